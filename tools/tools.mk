@@ -1,0 +1,15 @@
+# Tool commands for the Makefile. Every call of the simulator, synthesis,
+# the router and the equivalence checker goes through these variables.
+
+# Simulator: compile and run in one step
+SIM ?= poppy sim
+SIM_FLAGS ?= --timescale 1ns/1ps
+# Random initial state of the design under test
+SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module $(1)
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB ?= gatesyn lint
+ELAB_FLAGS ?= --rules chip --no-latches --gate br_clock_gate
+
+# Synthesis and storage count
+SYNTH ?= gatesyn
