@@ -1,0 +1,528 @@
+Brora-IFU interface specification
+=================================
+
+br_ifu is the instruction front end of an RV64GC core. The back end sees it as
+a source of micro-ops in program order, tagged with the fetch target queue
+(FTQ) index of the block that holds each instruction's start and with the
+instruction's PC. The back end steers it with redirects, trains it with
+commits and orders it with flushes. Memory is reached through an AXI4 read
+master, translation through a walk port to the L2 TLB, and the L2 keeps the
+instruction cache coherent with line-invalidate probes.
+
+Everything runs on one clock, ``clk``, rising edge. ``rst`` is synchronous and
+active high. All inputs are sampled at the rising edge and all outputs come
+from flops or from logic that depends only on flops and on the inputs named in
+the same table row.
+
+Terms
+-----
+
+======== ===================================================================
+Term     Meaning
+======== ===================================================================
+window   32-byte aligned span of code (VA[47:5]).
+block    What the predictor makes in one cycle: a start PC, an exclusive end
+         and the type, direction and target of the ending branch. A block
+         starts on any halfword and ends at its branch or at the end of the
+         window after its start window.
+stream   The instructions from a start point (a redirect target or a
+         predicted-taken target) up to the next predicted-taken end.
+offset   VA[5:1] of an instruction's first halfword. It names an
+         instruction uniquely within its block, because a block spans at
+         most two windows.
+======== ===================================================================
+
+An instruction belongs to the block in which its first halfword lies, even
+when its last halfword lies in the next block. Block boundaries inside a
+stream are nominal: the front end always follows the instruction chain.
+
+Ports
+-----
+
+Micro-op output
+~~~~~~~~~~~~~~~
+
+====================== ===== ======= ==========================================
+Signal                 Dir   Width   Meaning
+====================== ===== ======= ==========================================
+m_uop_valid            out   8       Lane valid. Lanes fill from lane 0 with
+                                     no hole; lane i is older than lane i+1.
+m_uop_data             out   8x64    Micro-op, lane i in bits [64i+63:64i].
+m_uop_ftq              out   8x5     FTQ index of the block holding the
+                                     instruction's start.
+m_uop_pc               out   8x48    Instruction PC (VA[47:0]).
+m_uop_ready            in    1       The back end takes every valid lane of
+                                     the beat when ready is high.
+iq_empty               in    1       The back end's issue queue is empty.
+====================== ===== ======= ==========================================
+
+A beat transfers when ``m_uop_ready`` is high and ``m_uop_valid[0]`` is high.
+While ready is low the valid lanes and their contents stay unchanged, except
+that a back-end redirect withdraws them in the cycle after it is received.
+Lanes never shrink while stalled, but more lanes may become valid.
+
+A micro-op is offered only after its block and every older block have passed
+the predictor's final stage (P3), so no later override can remove a micro-op
+that the back end has taken.
+
+Redirect
+~~~~~~~~
+
+===================== ===== ====== ===========================================
+Signal                Dir   Width  Meaning
+===================== ===== ====== ===========================================
+s_redirect_valid      in    1      A redirect. There is no ready: it is taken
+                                   in the cycle it is valid.
+s_redirect_ftq        in    5      FTQ index N of the resolving instruction.
+s_redirect_offset     in    5      Offset (VA[5:1]) of the resolving
+                                   instruction.
+s_redirect_keep       in    1      The resolving instruction commits (branch
+                                   outcome, trap return, fence), as opposed to
+                                   being replayed or trapping.
+s_redirect_target     in    64     Where fetch resumes.
+s_redirect_cause      in    3      See the cause table.
+s_redirect_taken      in    1      The resolving branch was taken.
+s_redirect_type       in    3      Branch type of the resolving instruction
+                                   (none if it is not a branch).
+s_redirect_rvc        in    1      The resolving instruction is 16 bits.
+===================== ===== ====== ===========================================
+
+======== ========= ======= ====================================================
+Code     Cause     keep    Use
+======== ========= ======= ====================================================
+0        DIR       1       Conditional branch direction wrong.
+1        TARGET    1       Indirect jump target wrong.
+2        RET       1       Return target wrong.
+3        MISFETCH  1       Decode-time: a direct jump or branch the predictor
+                           missed, a wrong direct target, or a predicted end
+                           on an instruction that is not a branch.
+4        EXC       0       The instruction traps; target is the trap vector.
+5        XRET      1       Trap return; target is the return address.
+6        REPLAY    0/1     keep 0: the instruction is fetched again (target is
+                           its own PC). keep 1: fetch resumes after a kept
+                           instruction, as after fence.i, sfence.vma or a satp
+                           write.
+======== ========= ======= ====================================================
+
+A redirect removes every micro-op that is younger than the resolving
+instruction (and the instruction itself when keep is 0), wherever it is inside
+the front end, and the micro-ops offered on ``m_uop`` in the same cycle. The
+back end sends a redirect only for an instruction it has received. The first
+micro-op of the new path is offered no earlier than the cycle after the
+redirect.
+
+Commit
+~~~~~~
+
+===================== ===== ====== ===========================================
+Signal                Dir   Width  Meaning
+===================== ===== ====== ===========================================
+s_commit_valid        in    1      One block commits. Blocks commit in FTQ
+                                   order, one per cycle at most, and only
+                                   after every micro-op of the block has been
+                                   received. No ready.
+s_commit_ftq          in    5      Index of the committing block.
+s_commit_offset       in    5      Offset of the block's last committed
+                                   branch, if any.
+s_commit_br_valid     in    1      The block contains a committed branch.
+s_commit_type         in    3      Its branch type.
+s_commit_rvc          in    1      It is 16 bits.
+s_commit_taken        in    1      It was taken.
+s_commit_target       in    48     Its target.
+s_commit_mispred      in    1      The block was redirected by the back end.
+s_commit_stall        in    7      Back-end stall cycles of the resteer whose
+                                   target this block is (saturating).
+===================== ===== ====== ===========================================
+
+A block whose every micro-op was squashed never commits. A block that was
+redirected commits once, with the resolved outcome. The commit of block N and
+a redirect naming N can arrive in the same cycle only if the redirect's
+instruction is in N and N is the commit block, which the back end never does:
+it redirects before it commits the resolving instruction. The front end still
+applies the redirect first and the commit second if both name N, and the
+FTQ checker flags it.
+
+Flush
+~~~~~
+
+===================== ===== ====== ===========================================
+Signal                Dir   Width  Meaning
+===================== ===== ====== ===========================================
+s_flush_valid         in    1      A flush request. Held until ready.
+s_flush_ready         out   1      The flush completes at this edge.
+s_flush_kind          in    2      0 fence.i, 1 sfence.vma, 2 satp write.
+s_flush_va_valid      in    1      sfence.vma names a VA (rs1 != x0).
+s_flush_va            in    48     That VA.
+s_flush_asid_valid    in    1      sfence.vma names an ASID (rs2 != x0).
+s_flush_asid          in    16     That ASID.
+===================== ===== ====== ===========================================
+
+The back end raises a flush in the same cycle as the REPLAY redirect (keep 1)
+past the fencing instruction. No block from the redirect target is fetched
+before the flush completes, so every byte after the fence is read under the
+new state.
+
+=========== ==================== ================ =============== =====================================
+Flush       Instruction cache    Micro-op cache   ITLB            In flight
+=========== ==================== ================ =============== =====================================
+fence.i     every line invalid   all lines        none            every MSHR poisoned, prefetch queue
+                                                                  flushed, fill builder cleared
+sfence.vma  none                 all lines        by VA and ASID  walks dropped, fill builder cleared
+satp write  none                 all lines        none            walks dropped, fill builder cleared
+=========== ==================== ================ =============== =====================================
+
+sfence.vma follows the privileged specification: with neither operand it
+removes every entry, with a VA only the entries that map it (global ones
+too), with an ASID only the non-global entries of that ASID, and with both
+the non-global entries of that ASID that map the VA.
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+================ ===== ====== ==================================================
+Signal           Dir   Width  Meaning
+================ ===== ====== ==================================================
+m_axi_arvalid    out   1
+m_axi_arready    in    1
+m_axi_arid       out   4      Each of the 12 MSHRs owns one ID, 0 to 11.
+m_axi_araddr     out   44     PA of the demanded 32-byte half.
+m_axi_arlen      out   8      Always 1 (two beats).
+m_axi_arsize     out   3      Always 5 (32 bytes).
+m_axi_arburst    out   2      Always WRAP.
+m_axi_rvalid     in    1
+m_axi_rready     out   1      Always high once reset has ended.
+m_axi_rid        in    4
+m_axi_rdata      in    256
+m_axi_rresp      in    2      SLVERR or DECERR marks the line as faulting.
+m_axi_rlast      in    1
+================ ===== ====== ==================================================
+
+The first beat carries the demanded half and the second the other half.
+Replies to different IDs may come in any order and interleave beat by beat.
+At most 12 reads are outstanding and no two of them are for one line.
+
+Line-invalidate probe
+~~~~~~~~~~~~~~~~~~~~~
+
+================ ===== ====== ==================================================
+Signal           Dir   Width  Meaning
+================ ===== ====== ==================================================
+s_probe_valid    in    1      Invalidate the 64-byte line.
+s_probe_ready    out   1      The probe is accepted at this edge.
+s_probe_pa       in    38     PA[43:6] of the line.
+m_probe_ack      out   1      One pulse per accepted probe, in order.
+================ ===== ====== ==================================================
+
+After ``m_probe_ack`` no byte of the line read before the probe is delivered
+in any later micro-op of a stream fetched after the acknowledgement, from
+either cache or from a fill in flight. The acknowledgement never waits for
+``m_uop_ready``, for the back end or for a flush.
+
+Walk port
+~~~~~~~~~
+
+==================== ===== ====== =============================================
+Signal               Dir   Width  Meaning
+==================== ===== ====== =============================================
+m_walk_req_valid     out   1      A walk request. Held until ready.
+m_walk_req_ready     in    1
+m_walk_req_vpn       out   36     VA[47:12].
+m_walk_req_asid      out   16     satp.ASID at the time of the request.
+m_walk_req_src       out   1      0 demand, 1 prefetch. At most one
+                                  outstanding walk per requester.
+s_walk_resp_valid    in    1      A walk response, in any order.
+s_walk_resp_src      in    1      Requester of this response.
+s_walk_resp_ppn      in    32     PPN of the leaf.
+s_walk_resp_level    in    2      0 4K, 1 2M, 2 1G, 3 512G.
+s_walk_resp_perm     in    7      Leaf bits {D, A, G, U, X, W, R}.
+s_walk_resp_pf       in    1      Page fault during the walk.
+s_walk_resp_af       in    1      Access fault during the walk.
+==================== ===== ====== =============================================
+
+The L2 TLB returns the leaf as it found it. The ITLB applies the checks of
+the privileged specification for an instruction fetch: X must be set, U must
+be set in U-mode and clear in S-mode, and A must be set (the front end never
+sets A). A failed check or a response with ``pf`` gives an instruction page
+fault, ``af`` an instruction access fault. A response that arrives after an
+sfence.vma or a satp write that was accepted while the walk was outstanding is
+dropped, and the lookup is retried.
+
+Privilege and satp
+~~~~~~~~~~~~~~~~~~
+
+============ ===== ====== =====================================================
+Signal       Dir   Width  Meaning
+============ ===== ====== =====================================================
+priv         in    2      Current privilege: 0 U, 1 S, 3 M.
+satp         in    64     MODE (0 Bare, 8 Sv39, 9 Sv48), ASID, PPN.
+============ ===== ====== =====================================================
+
+Both may change only together with a redirect (a trap, a trap return or a
+satp write with its flush). In M-mode and in Bare mode fetch is not
+translated, and a VA with any of bits 47:44 set raises an instruction access
+fault. Under Sv39, VA[47:39] must all equal VA[38], otherwise the fetch
+raises an instruction page fault. The 64-bit redirect target must be the sign
+extension of its bit 47 under Sv48 and Sv39 and have bits 63:44 clear
+otherwise; a target that fails is treated as if every byte fetched from it
+faulted in the same way.
+
+Register port
+~~~~~~~~~~~~~
+
+=============== ===== ====== ==================================================
+Signal          Dir   Width  Meaning
+=============== ===== ====== ==================================================
+s_reg_valid     in    1      An access.
+s_reg_ready     out   1      Accepted at this edge. Low during reset.
+s_reg_write     in    1      Write (1) or read (0).
+s_reg_addr      in    12     Byte address, 8-byte aligned.
+s_reg_wdata     in    64
+s_reg_rvalid    out   1      Read data, one cycle after the accepted read.
+s_reg_rdata     out   64
+=============== ===== ====== ==================================================
+
+Reset
+-----
+
+While ``rst`` is high every valid and every ready output is low, and the
+block's own state is cleared: the valid bits of both caches and of the ITLB,
+every queue, every pointer and every MSHR. A read that was outstanding on AXI
+when reset was asserted may still return after reset; its beats are taken and
+dropped, because no MSHR owns the ID. The L2 keeps its own state.
+
+After ``rst`` falls the predictor sweeps its arrays to zero for 256 cycles.
+The register port and ``s_probe`` are ready from the first cycle after reset,
+``s_flush`` from the first cycle with no flush in progress. A redirect received
+during the sweep or in the first cycle after reset is held and prediction
+starts from its target when the sweep ends. With no redirect, fetch starts at
+the reset vector 0x8000_0000.
+
+Micro-op format
+---------------
+
+Every micro-op is 64 bits. Most micro-ops carry the 32-bit encoding of their
+instruction, after RVC expansion, and a few fields that say how the
+instruction was split or joined.
+
+======== ========= ===========================================================
+Bits     Field     Meaning
+======== ========= ===========================================================
+63:60    LOFF      Halfword offset of the instruction start from the entry of
+                   the micro-op cache line that holds it (0 from the decoder
+                   when no line is being built). It is not part of the
+                   delivered stream's comparison.
+59       RVC       The instruction (for a fused pair, the first one) is 16 bits.
+58       LAST      Last micro-op of its instruction.
+57:56    KIND      0 single, 1 cracked part, 2 fused pair, 3 exception.
+55:54    PART      Part number of a cracked instruction, else 0.
+53:51    FKIND     Pair kind of a fused micro-op (KIND 2), else 0.
+53:49    CAUSE     Exception cause of an exception micro-op (KIND 3).
+48       HIHALF    Exception micro-op: the fault is on the second half of a
+                   32-bit instruction whose first half lies in the page or
+                   line before. The faulting address is PC + 2.
+47:36    FIMM      Fused micro-op: bits 31:20 of the second instruction.
+35:32    zero
+31:0     INSN      Expanded 32-bit encoding. For an illegal instruction, its
+                   bits as fetched (a 16-bit one zero-extended). Zero for a
+                   fetch fault.
+======== ========= ===========================================================
+
+Fields not used by a kind are zero. The delivered stream is compared on bits
+59:0 and on the PC and FTQ index of each micro-op.
+
+RVC expansion
+~~~~~~~~~~~~~
+
+A 16-bit instruction is expanded to the 32-bit instruction that the RVC
+chapter of the unprivileged specification names as its expansion, encoded
+with every field as that instruction's standard encoding gives it. The
+choices this leaves are fixed as follows:
+
+* c.nop is ``addi x0, x0, 0``, c.mv is ``add rd, x0, rs2``, c.li is
+  ``addi rd, x0, imm``, c.addi16sp is ``addi x2, x2, imm``, c.addi4spn is
+  ``addi rd', x2, imm``, c.j is ``jal x0, imm``, c.jr is ``jalr x0, 0(rs1)``,
+  c.jalr is ``jalr x1, 0(rs1)``, c.ebreak is ``ebreak``.
+* Hint forms (c.nop with a nonzero immediate, c.li, c.lui, c.mv, c.add,
+  c.addi, c.slli with rd = x0, c.slli64) expand like their non-hint forms.
+* Reserved encodings are illegal: the all-zero halfword, c.addi4spn with a
+  zero immediate, c.lw/c.ld/c.flw family with none reserved, c.addi16sp with
+  a zero immediate, c.lui with a zero immediate, c.jr with rs1 = x0, c.lwsp
+  and c.ldsp with rd = x0, c.addiw with rd = x0, the reserved c.srli/c.srai/
+  c.andi/c.sub group encodings (funct6 100111 with funct2 10 or 11), and
+  any encoding of quadrant 0, 1 or 2 that the chapter lists as reserved or
+  as RV32-only or RV128-only (c.flw, c.fsw, c.flwsp, c.fswsp, c.lq, c.sq).
+
+Legal instructions
+~~~~~~~~~~~~~~~~~~
+
+Legal are the encodings of RV64I, M, A, F, D, Zicsr, Zifencei, the C
+extension as above, and the privileged instructions ecall, ebreak, mret,
+sret, wfi and sfence.vma. Every field that the specifications fix must have
+its fixed value (funct7, funct3, funct5, the zero register fields of fence.i,
+ecall and friends, shift amounts below 64, fmt and rs2 selector fields). A
+floating-point instruction with a static rounding mode of 5 or 6 is illegal.
+fence takes any fm, pred and succ. Every other encoding is illegal and gives
+an exception micro-op with cause 2 and the bits as fetched.
+
+Cracking
+~~~~~~~~
+
+============================================== ===== ==========================
+Instruction                                    Parts Parts in order
+============================================== ===== ==========================
+jal with rd != x0                              2     jump, link
+jalr with rd != x0 (not fused)                 2     jump, link
+sb, sh, sw, sd, fsw, fsd (and their C forms)   2     address, data
+AMO other than lr and sc                       2     load, store
+every other legal instruction                  1
+============================================== ===== ==========================
+
+Each part of a cracked instruction has KIND 1, PART its number from 0, and
+LAST set on the last part. Every part carries the same INSN, RVC, PC and FTQ
+index. No instruction has more than 8 micro-ops, so every instruction can be
+held by one micro-op cache line.
+
+Fusion
+~~~~~~
+
+Two instructions A and B fuse into one micro-op when, in the committed
+instruction sequence, B is the instruction right after A, B starts at A's PC
+plus A's length, both lie wholly inside one aligned 32-byte window, neither is
+illegal or faulting, and the pair matches a row below (after RVC expansion).
+The sequence is scanned from the oldest instruction, and an instruction that
+was fused as B is never the A of another pair.
+
+===== ============== ============================== ==============================
+FKIND Name           A                              B
+===== ============== ============================== ==============================
+1     LUI_ADDI       lui rd, imm (rd != x0)         addi rd, rd, imm
+2     LUI_ADDIW      lui rd, imm (rd != x0)         addiw rd, rd, imm
+3     AUIPC_ADDI     auipc rd, imm (rd != x0)       addi rd, rd, imm
+4     AUIPC_JALR     auipc rd, imm (rd != x0)       jalr rd, imm(rd)
+5     AUIPC_JR       auipc rd, imm (rd != x0)       jalr x0, imm(rd)
+6     ZEXT_W         slli rd, rs1, 32 (rd != x0)    srli rd, rd, 32
+===== ============== ============================== ==============================
+
+The fused micro-op has KIND 2, LAST 1, INSN and RVC of A, FKIND, and FIMM
+equal to bits 31:20 of B's expanded encoding. Its PC is A's PC and its FTQ
+index A's. A fused jalr is not cracked. The back end resolves a fused pair as
+one micro-op: a redirect for it names A's offset.
+
+The rule depends only on the committed sequence. The decoder must therefore
+never split a pair that it can see, whatever the decode groups, block
+boundaries, line boundaries or predictions are: a predicted-taken end on A is
+ignored (see predecode correction), and a micro-op cache line never ends
+between A and B. The back end takes interrupts only between micro-ops.
+
+Exception micro-ops
+~~~~~~~~~~~~~~~~~~~
+
+The first instruction that touches a faulting byte becomes a single exception
+micro-op with KIND 3, LAST 1 and the cause of the fault: 12 for a page fault,
+1 for an access fault (PMP, a walk's access fault, an address out of range or
+an RRESP error on the line). For a 32-bit instruction whose first half is
+good and second half faults, HIHALF is 1. An illegal instruction gives cause
+2 with the instruction bits and its RVC flag. Nothing is fetched after an
+exception micro-op in its stream, so it is the last micro-op until the next
+redirect. The front end never raises anything; the back end traps only if the
+micro-op commits.
+
+Delivery rules
+--------------
+
+* Micro-ops are delivered in program order of the predicted path, each once.
+* The FTQ index of a micro-op is that of the block holding its instruction's
+  first halfword.
+* Every micro-op on the committed path equals the expansion above, whatever
+  the predictors do.
+* A block ends at a predicted-taken end only on the last halfword of a jump
+  or branch. When the decoder finds a predicted-taken end that is not the end
+  of a jump or branch (a stale predictor entry, or an end inside an
+  instruction), it ignores the end, removes the younger blocks and continues
+  on the sequential path (predecode correction). The instruction at that end
+  is delivered exactly as on the sequential path, so fused pairs stay fused.
+* A predicted-taken 32-bit branch whose last halfword lies past the block's
+  second window is still fetched whole: the front end reads the extra window.
+
+Meeting requests
+----------------
+
+================================== ============================================
+Pair                               Outcome
+================================== ============================================
+redirect and commit of index N in  redirect first, then commit (the checker
+one cycle                          flags it as a back-end fault)
+redirect and a flush in one cycle  the flush completes before the redirect
+                                   target is fetched
+two squash sources in one cycle    the oldest squash point wins; a back-end
+                                   redirect is always the oldest
+probe and an MSHR of the line      the MSHR is poisoned: its data is written
+                                   nowhere and served to nobody, and a new miss
+                                   to the line waits until it retires
+probe and a fill writing the line  the probe is ordered after the fill: the
+in the same cycle                  line is written and then invalidated
+probe and a line being streamed    the stream's bytes read before the probe
+to the decoder                     are delivered (they are older than the
+                                   probe) but never cached; bytes read after
+                                   are fetched again
+probe and a fill-builder line      the line is dropped
+probe in the same cycle as a       the lookup is ordered before the probe; the
+demand lookup hitting the line     acknowledgement waits until its data read
+                                   has finished, which takes one cycle and
+                                   never depends on the back end
+fence.i and walks or fills         fills in flight are poisoned; walks go on
+sfence.vma or satp and walks       walks in flight are dropped
+sfence.vma or satp and fills       fills go on (caches are physically tagged)
+redirect in the decoder's wake     the woken decoder starts on the redirect
+cycle                              target only; nothing from before the
+                                   redirect is decoded
+demand and prefetch for one line   the demand waits on the prefetch MSHR
+two prefetches for one line        the second is dropped
+================================== ============================================
+
+Register map
+------------
+
+All registers are 64 bits. Unlisted addresses read as zero and ignore writes.
+
+======== ==================== ====== ======= ====================================
+Address  Name                 Access Reset   Meaning
+======== ==================== ====== ======= ====================================
+0x000    CTRL                 RW     0x1     bit 0: micro-op cache enable
+0x008    CRIT_FE_THRESH       RW     10      front-end idle threshold, 7 bits
+0x010    CRIT_TOTAL_THRESH    RW     20      total idle threshold, 8 bits
+0x018    CRIT_WINDOWS         RW     4       windows prioritized per request, 4 bits
+0x020    UOC_PRIO_CAP         RW     2       priority lines per set, 3 bits
+0x028    UOC_HALF_LIFE        RW     256     set accesses per aging step, 16 bits
+0x100    PMPCFG0              RW     0       pmp0cfg to pmp7cfg
+0x108    PMPCFG2              RW     0       pmp8cfg to pmp15cfg
+0x180+8i PMPADDRi             RW     0       i = 0..15, PA[43:2] in bits 41:0
+0x400+8i COUNTERi             RW     0       48-bit event counters, below
+======== ==================== ====== ======= ====================================
+
+Writes take effect in the cycle after they are accepted. A PMP entry with L
+set ignores writes, as the privileged specification says; the rest of the PMP
+semantics (TOR, NA4, NAPOT, M-mode only when locked) also follow it.
+
+=== =================== =====================================================
+i   Counter             Counts
+=== =================== =====================================================
+0   UOPS_UOC            micro-ops written to the queue from the micro-op cache
+1   UOPS_DEC            micro-ops written to the queue from the decoder
+2   UOC_LOOKUPS         fetch-time micro-op cache lookups
+3   UOC_HITS            fetch-time micro-op cache hits
+4   EARLY_WAKES         decoder wakes ahead of a micro-op cache miss
+5   EMPTY_CYCLES        cycles with no valid lane while iq_empty is high
+6   SQ_DIR              back-end redirects, cause DIR
+7   SQ_TARGET           cause TARGET
+8   SQ_RET              cause RET
+9   SQ_MISFETCH         cause MISFETCH
+10  SQ_EXC              cause EXC
+11  SQ_XRET             cause XRET
+12  SQ_REPLAY           cause REPLAY
+13  SQ_OVERRIDE         predictor overrides
+14  SQ_PREDECODE        predecode corrections
+15  CYCLES              cycles since reset
+=== =================== =====================================================
+
+The C header sw/br_ifu_regs.h gives the same map.

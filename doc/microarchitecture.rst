@@ -1,0 +1,263 @@
+Brora-IFU microarchitecture
+===========================
+
+A decoupled predictor (br_npc) writes one block per cycle into the 24-entry
+fetch target queue (br_ftq). The selector (br_sel) walks the queue with the
+fetch pointer and sends the blocks to the decoder path: the instruction cache
+(br_icache, with br_itlb) reads each block's windows, the decoder (br_dec)
+turns them into micro-ops, and br_sel writes those into the 64-entry micro-op
+queue that drives ``m_uop``. When the decoder path is idle, the block in the
+predictor's P0 stage is read from the instruction cache in the same cycle
+(the bypass read), so a redirect reaches the micro-op queue in five cycles.
+The micro-op cache (br_uoc), the prefetcher (br_pfe), TAGE-SC-L (br_tage),
+ITTAGE with the return stack (br_ind) and br_crit plug into the same
+interfaces later.
+
+This page gives the contracts between the units. Widths and encodings are the
+macros of rtl/br_defs.vh; a signal written ``x[N]`` below is a flat vector of
+N elements, element i in the i-th slice.
+
+Pipelines
+---------
+
+======== ==================================================================
+Stage    Work
+======== ==================================================================
+P0       PC register, micro-BTB lookup and next PC (one-cycle loop). BTB
+         macro read starts. The bypass read of the block's windows starts.
+P1       BTB result; re-steer P0 with one bubble on disagreement. Block
+         written into the FTQ. D1 of a bypass-read block.
+P2, P3   TAGE stages (later). A block that has passed P3 may be delivered.
+F1       Demand read dispatched from the FTQ: ITLB lookup, tag compare and
+         the predicted way's data read in parallel. A wrong way replays once.
+D1       Instruction starts, up to 6 per cycle across windows, blocks,
+         pages and one predicted-taken end. Predecode check.
+D2       RVC expansion and decode.
+D3       Cracking and fusion.
+D4       Micro-op formatting. Holds its output while the queue does not
+         take it, and stalls D1 to D3 behind it.
+======== ==================================================================
+
+A redirect received in cycle 0 loads the P0 PC, so P0 runs in cycle 1, the
+bypass data reaches D1 in cycle 2 and D4 writes the micro-op queue in cycle 5.
+
+FTQ pointers and ages
+---------------------
+
+An FTQ pointer is ``{wrap, index}`` with index 0 to 23. Pointer a is older
+than pointer b when the wraps are equal and a's index is lower, or when they
+differ and a's index is higher. rtl/br_func.vh holds the compare and the
+increment as functions for module bodies.
+
+Inside a block, the position of an instruction is its halfword distance from
+the block's start window base, ``rel = (VA[5:1] - {start[5], 4'b0}) mod 32``,
+extended to six bits for the halfwords of a crossing instruction past the
+second window (32 to 34).
+
+The squash bus
+--------------
+
+br_ftq drives one squash broadcast per cycle, combinationally from
+``s_redirect`` and from the units' squash requests. Every unit removes each
+piece of work that is younger than the squash point: any block younger than
+``sq_ptr``, and the work of block ``sq_ptr`` whose rel is above ``sq_rel``
+(or equal to it when ``sq_keep`` is low). A back-end squash
+(``sq_backend``) also clears the micro-op queue and the whole decoder path,
+because everything in them is younger than a delivered instruction. The
+oldest of several squash requests in one cycle wins.
+
+============= ======= ========================================================
+Signal        Width   Meaning
+============= ======= ========================================================
+sq_valid      1       Squash this cycle.
+sq_ptr        6       Block N.
+sq_rel        6       Position of the resolving instruction in N.
+sq_keep       1       That instruction survives.
+sq_backend    1       Back-end redirect.
+sq_src        2       BR_SQSRC_*.
+sq_target     48      Where prediction restarts (block N+1's start).
+============= ======= ========================================================
+
+br_npc (predictor front)
+------------------------
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+sq_*                    in           Squash bus; restart P0 at sq_target.
+fetch_hold              in    1      Hold P0 (a flush is in progress).
+sweep_busy              out   1      Macros are being swept after reset.
+p0_valid                out   1      P0 holds a block start that moves to P1
+                                     at this edge.
+p0_pc                   out   48     Its start PC.
+enq_valid               out   1      P1 block for the FTQ.
+enq_ready               in    1      The FTQ takes it (not full).
+enq_start               out   48
+enq_end_rel             out   6      Exclusive end, rel of the first halfword
+                                     after the block (32 when size-limited).
+enq_br_valid            out   1      The block ends at a known branch.
+enq_br_type             out   3
+enq_br_rvc              out   1
+enq_taken               out   1      Predicted taken.
+enq_target              out   48     Predicted target when taken.
+enq_meta                out   16     Predictor state for training.
+bim_taken               in    1      Bimodal base direction for the P1 block
+                                     (from br_tage; a constant until then).
+tr_valid                in    1      Training from commit.
+tr_start                in    48     Block start.
+tr_br_valid             in    1
+tr_br_off               in    5      VA[5:1] of the branch start.
+tr_br_type              in    3
+tr_br_rvc               in    1
+tr_taken                in    1
+tr_target               in    48
+tr_mispred              in    1
+tr_meta                 in    16
+======================= ===== ====== ==========================================
+
+br_ftq (fetch target queue)
+---------------------------
+
+Holds the blocks from P1 until commit. Entry fields: start, end_rel, branch
+valid, type, RVC, taken, target, break (the next block starts a new stream:
+a predicted-taken end or a squash), meta, and later the present bit, first
+uncovered PC and fault tag. Pointers: tail, fetch, commit (probe and prefetch
+later) and final (every block older than it has passed P3).
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+enq_*                   in           From br_npc.
+enq_ready               out   1
+tail_ptr                out   6      Pointer the next enqueue gets.
+s_redirect_*            in           Top-level redirect port.
+pd_valid                in    1      Predecode correction from br_dec.
+pd_ptr                  in    6      Block N.
+pd_rel                  in    6      Start of the instruction at the false end.
+pd_end_rel              in    6      Its exclusive end. N is rewritten to end
+                                     here with no branch and no break.
+pd_target               in    48     Its end address: prediction restarts here.
+sq_*                    out          Squash bus.
+fetch_valid             out   1      fetch_ptr names a queued block.
+fetch_ptr               out   6
+fetch_start             out   48     Fields of that block.
+fetch_end_rel           out   6
+fetch_brk               out   1
+fetch_target            out   48
+fetch_fault             out   2      BR_FAULT_* for every byte of the block
+                                     (a redirect target that failed the
+                                     canonical or range check).
+fetch_present           out   1      Present bit (written by br_pfe).
+fetch_uncovered         out   48     First uncovered PC.
+fetch_adv               in    1      Advance the fetch pointer. Also allowed
+                                     when fetch_ptr equals tail and an enqueue
+                                     happens in the same cycle (bypass).
+final_ptr               out   6      Blocks older than this passed P3.
+s_commit_*              in           Top-level commit port.
+tr_*                    out          Training to br_npc.
+commit_ptr              out   6
+count                   out   5      Occupancy, for checkers.
+probe_ptr, prefetch_ptr out   6      Pointers walked by br_pfe.
+probe_adv, prefetch_adv in    1
+pr_valid                in    1      Probe result for block pr_ptr: present
+pr_ptr                  in    6      bit and first uncovered PC. Until it is
+pr_present              in    1      written a block is uncovered from its
+pr_uncovered_pc         in    48     start.
+priv, satp_mode         in           For the redirect target check.
+======================= ===== ====== ==========================================
+
+The queue depth is a parameter (DEPTH, 24 in the design) so the proofs can
+run at 4 to 6 entries.
+
+A squash at N sets tail to N+1 and rewrites N: a back-end squash with keep
+ends N after the resolving instruction with that branch's outcome, without
+keep ends N just before it; break is set in both cases. If the fetch pointer
+is past N it moves back to N+1.
+
+br_sel (dispatch, merge and micro-op queue)
+-------------------------------------------
+
+Walks the FTQ at the fetch pointer and issues demand reads. Each read covers
+one or two windows of one block, never crossing a 4 KiB page; a block needs
+one to three reads. For each read it pushes a descriptor into br_dec's fetch
+buffer in the same cycle. When the decoder path is idle (fetch pointer at the
+tail, nothing outstanding) and br_npc offers a P0 block, it issues the bypass
+read for the block's first two windows (one if the second lies on the next
+page), and pushes the descriptor in the next cycle from the P1 enqueue; if P1
+does not enqueue that block the descriptor has ``drop`` set.
+
+br_sel writes D4's output into the micro-op queue and drives ``m_uop``. A
+lane is offered only when its block is older than final_ptr.
+
+Demand port (br_sel to br_icache):
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+dm_req_valid            out   1
+dm_req_ready            in    1
+dm_req_win              out   43     VA[47:5] of the first window.
+dm_req_two              out   1      Read the next window too (same page).
+dm_kill                 out   1      Drop every outstanding demand response.
+dm_resp_valid           in    1      Responses come in request order.
+dm_resp_data            in    512    Window 0 in [255:0], window 1 above.
+dm_resp_fault           in    4      BR_FAULT_* for each window.
+======================= ===== ====== ==========================================
+
+Descriptor push (br_sel to br_dec):
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+fb_push                 out   1
+fb_space                in    4      Free descriptor slots in br_dec.
+fb_ptr                  out   6      Block of this read.
+fb_win                  out   43     First window.
+fb_two                  out   1      Two windows.
+fb_stream               out   1      The block starts a new stream: decoding
+                                     starts at fb_start (else it continues on
+                                     the instruction chain).
+fb_start                out   48     Block start.
+fb_end_rel              out   6      Block end.
+fb_brk                  out   1      A new stream follows the block.
+fb_last                 out   1      Last read of the block.
+fb_drop                 out   1      Bypass read that P1 did not enqueue.
+fb_fault                out   2      Fault tag of the whole block.
+======================= ===== ====== ==========================================
+
+br_dec output (D4 to br_sel):
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+d4_valid                out   6      Lanes valid from 0.
+d4_uop                  out   6x64
+d4_pc                   out   6x48
+d4_ptr                  out   6x6
+d4_ready                in    1      The queue takes every valid lane.
+======================= ===== ====== ==========================================
+
+br_dec also drives ``pd_*`` to br_ftq and the fill-builder port for br_uoc.
+
+br_icache and br_itlb
+---------------------
+
+The demand port is above. The ITLB lookup is combinational inside F1:
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+dl_valid / pl_valid     in    1      Demand / prefetch lookup.
+dl_vpn / pl_vpn         in    36     VA[47:12].
+dl_hit / pl_hit         out   1      A translation or a fault is known.
+dl_ppn / pl_ppn         out   32
+dl_fault / pl_fault     out   2      BR_FAULT_* (valid with hit).
+======================= ===== ====== ==========================================
+
+A lookup that misses starts a walk for its requester (one outstanding each)
+and is repeated by the cache until it hits. PMP entries come from the register
+block as ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``.
+
+br_icache also has the prefetch port (``pf_req_valid``, ``pf_req_ready``,
+``pf_req_pa``, best effort, below demand), the probe port, the fence.i flush
+(``fencei_valid``, ``fencei_ready``), and the AXI master.
