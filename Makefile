@@ -1,0 +1,78 @@
+# Brora-IFU build, lint and regression
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+PROG ?=
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+include tools/tools.mk
+
+RTL_F := rtl/br_ifu.f
+MODELS_F := rtl/models.f
+RTL_FILES := $(shell grep -v '^+' $(RTL_F))
+MODEL_FILES := $(shell cat $(MODELS_F))
+LINT_WAIVERS := lint/verilator.vlt
+
+.PHONY: all lint lint-verilator lint-slang test elab formal model synth ci mutants clean
+
+all: lint test elab
+
+# Lint every shipped file list
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl $(LINT_WAIVERS) -f $(MODELS_F) -f $(RTL_F) --top-module br_ifu
+
+lint-slang:
+	slang -q -Irtl --top br_ifu $(MODEL_FILES) $(RTL_FILES)
+
+# Regression: the whole list, or one program with PROG=name
+ifeq ($(PROG),)
+test:
+	$(PYTHON) dv/run_suite.py --list dv/tests.list --known dv/known_issues.txt --jobs $(JOBS)
+else
+test: prog-$(PROG)
+endif
+
+# Unit testbench: dv/unit/NAME/tb.f with top tb_NAME
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	cd $(BUILD)/unit/$* && $(SIM) $(SIM_FLAGS) -I $(CURDIR)/rtl -F $(CURDIR)/dv/unit/$*/tb.f --top tb_$* --seed $(SEED) $(PLUSARGS)
+
+# Reference model self-test
+ref-selftest:
+	$(PYTHON) dv/ref/expand.py --selftest
+
+# Decoder against generated vectors
+dec-vectors:
+	@mkdir -p $(BUILD)/unit/dec
+	$(PYTHON) dv/ref/gen_dec_vectors.py --seed $(SEED) --out $(BUILD)/unit/dec/vectors_$(SEED).txt
+	$(MAKE) --no-print-directory unit-dec PLUSARGS=+vectors=$(CURDIR)/$(BUILD)/unit/dec/vectors_$(SEED).txt
+
+# Program build and top-level run
+$(BUILD)/tests/%/exp.txt: dv/tests/cases/%.S dv/ref/build_prog.py
+	$(PYTHON) dv/ref/build_prog.py $* --out $(BUILD)/tests/$*
+
+prog-%: $(BUILD)/tests/%/exp.txt
+	cd $(BUILD)/tests/$* && $(SIM) $(SIM_FLAGS) -I $(CURDIR)/rtl -F $(CURDIR)/dv/tb/tb.f --top tb_top --seed $(SEED) \
+	  $(call SIM_RANDOM_INIT,br_ifu) +testdir=$(CURDIR)/$(BUILD)/tests/$* $(PLUSARGS)
+
+# Synthesis reads the whole design
+elab:
+	$(ELAB) --top br_ifu $(ELAB_FLAGS) $(foreach f,$(MODEL_FILES),--ours $(f)) -I rtl $(RTL_FILES)
+
+formal:
+	@set -e; for f in formal/*/*.sby; do \
+	  d=$$(dirname $$f); echo "== $$f"; (cd $$d && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$(basename $$d) $$(basename $$f)); done
+
+model:
+	$(MAKE) -C model BUILD=$(CURDIR)/$(BUILD)/model
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --jobs $(JOBS)
+
+ci: lint test elab
+
+clean:
+	rm -rf $(BUILD)
