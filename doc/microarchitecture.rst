@@ -261,3 +261,24 @@ block as ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``.
 br_icache also has the prefetch port (``pf_req_valid``, ``pf_req_ready``,
 ``pf_req_pa``, best effort, below demand), the probe port, the fence.i flush
 (``fencei_valid``, ``fencei_ready``), and the AXI master.
+
+Rules for the units that come later
+-----------------------------------
+
+These rules are fixed now so the units that land later keep the contracts
+above.
+
+* A fetch-time micro-op cache miss on code that the probe found present
+  flushes only the decoder work that is younger than the missing PC. Older
+  decoder work that has not been delivered finishes first, and the decoder
+  restarts at the missing PC behind it.
+* A probe cancels every micro-op cache lookup that has matched in U1 but not
+  yet read its data in U2 in the flushed sets, and repeats it from U1. The
+  probe acknowledgement therefore never waits for U3, the micro-op queue or
+  rename.
+* A TAGE-SC-L or ITTAGE override can only hit blocks that have not passed
+  P3. Since no micro-op of such a block has been offered on ``m_uop``, the
+  override removes micro-ops from the queue by FTQ pointer and rel, and the
+  back end never sees them.
+* Victim choice in the micro-op cache never takes a way that U1 has matched
+  and U2 has not yet read.

@@ -1,0 +1,185 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was worked through a concrete
+case, and the plan was changed before the RTL was written. Later reviews of
+the plan are added in the same form. The last column names the test or run
+that shows the fix holds; "not written" means the test does not exist yet and
+the case is in doc/test_plan.rst.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A taken branch in the middle of a size-limited block is resolved
+       late. The squash named only younger blocks, so the block's own
+       micro-ops after the branch, still in the decoder or waiting on an
+       MSHR, reached the cleared queue ahead of the target.
+     - critical
+     - The squash carries the FTQ index, the halfword offset and a keep
+       flag. Every unit drops the block's work past the offset as well as
+       younger blocks.
+     - FTQ unit test (mid-block redirects of every cause); program
+       mid_block at the top level.
+   * - DR-2
+     - A micro-op cache line built from old bytes waits in the fill buffer
+       while the cache streams. A probe and then fence.i drop only the
+       builder line, and the fill buffer writes the stale line later.
+     - critical
+     - Every flush clears the fill builder and the fill buffer. A probe
+       drops lines in the flushed sets and marks every window already read
+       as not cacheable.
+     - Not written: the micro-op cache is not built. Program smc_fence
+       covers the instruction cache side.
+   * - DR-3
+     - Blocks E1 to E4 are present and the decoder is woken for E5. An
+       eviction removes E3's line, U1 misses on E3 and sends it to the
+       decoder, which holds E5: deadlock.
+     - critical
+     - A miss at fetch on code found present flushes the decoder path and
+       restarts it at that PC, re-runs the wake and rewinds the prefetch
+       queue and pointer. Older undelivered decoder work is kept (see R2-1).
+     - Not written: the micro-op cache is not built.
+   * - DR-4
+     - A 32-bit instruction crossing a window or a size-limited block end
+       was split: the next window or block started at its nominal start
+       and decoded the upper half as an instruction.
+     - critical
+     - Every fetch path follows the instruction chain across sequential
+       block boundaries. A crossing instruction belongs to the block where
+       it starts.
+     - Decoder unit test with generated vectors (window, block and page
+       crossings); programs straight_rvc and page_cross.
+   * - DR-5
+     - An instruction whose line starts in the window before a probed line
+       reached into it; the probe flushed only the line's two sets, so the
+       old instruction was served after the acknowledgement.
+     - major
+     - A probe flushes the sets of the window before the line too.
+     - Not written: the micro-op cache is not built.
+   * - DR-6
+     - U1 hits a line while a fill picks the same way as its victim, and U2
+       reads the new line's micro-ops as the old line's.
+     - critical
+     - Victim choice never takes a way that U1 has matched and U2 has not
+       yet read.
+     - Not written: the micro-op cache is not built.
+   * - DR-7
+     - After a resteer onto one-line blocks, the probe never led the cache
+       path, so a missing line was found late and the switch to the
+       decoder left 3 to 5 empty cycles.
+     - critical
+     - The probe starts in P0 and walks two lines per cycle, and the bypass
+       read takes a block's windows from the instruction cache in P0, so the
+       decoder path is one cycle longer than the cache path.
+     - Not written: the early-wake footprint test needs the micro-op cache.
+       The bypass read latency is checked by the decoder unit test.
+   * - DR-8
+     - Lines bounded by the 32-byte window gave 6.4 micro-ops per cycle on a
+       128-byte loop whose head is 4 bytes past a window boundary.
+     - critical
+     - Lines end only at a predicted-taken branch, a full line or 32 bytes
+       from their entry.
+     - Not written: needs the micro-op cache. The decoder-only figure is
+       measured by the loop128 programs.
+   * - DR-9
+     - One single-port tag macro gave 5.33 micro-ops per cycle in the
+       decoder-only loop, cold streaming needed 1.5 to 2 tag accesses per
+       cycle, and an 8-MSHR prefetch cap limited a 20-cycle L2 to 25.6 bytes
+       per cycle.
+     - major
+     - Tags are in 8 per-way flop arrays with separate read ports for
+       demand, prefetch and probe, and prefetches may hold all MSHRs but
+       one.
+     - Instruction cache unit test (demand bandwidth and cold-stream bytes
+       per cycle); programs loop128_a0 to loop128_a28.
+   * - DR-10
+     - A block covers two windows but the probe had one tag port, so two-window
+       blocks were probed at half a block per cycle.
+     - major
+     - Two chained probe lookups per cycle (with DR-7).
+     - Not written: the probe is part of the prefetcher, not built.
+   * - DR-11
+     - Per-micro-op offset and flags kept beside the 64-bit micro-op needed
+       280 bits per 256-bit row, and aging needed a thirteenth tag bit.
+     - major
+     - The micro-op format carries the offset from the line entry, the RVC
+       flag and the last-of-instruction flag. Aging halves every priority
+       line of a set at each half-life event.
+     - The micro-op format is checked on every delivered micro-op. The
+       storage count in synthesis is not run yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - Stream S1 misses the micro-op cache and waits on the instruction
+       cache, while the cache path runs ahead into S2. A line of S2 is
+       evicted and U1 misses on it; flushing the decoder path throws away S1,
+       which is older and not yet delivered, so the merge waits forever.
+     - critical
+     - A late miss flushes only decoder work younger than the missing PC.
+       Older decoder work finishes, and the restart PC is queued behind it.
+     - Not written: the micro-op cache is not built. The rule is in
+       doc/microarchitecture.rst and the case in doc/test_plan.rst.
+   * - R2-2
+     - A store to code line L stalls rename behind it, the micro-op queue
+       fills and U3 holds. A probe of L must wait for a matched but unread
+       lookup, which waits for U3, rename and the store: the core hangs.
+     - critical
+     - A probe cancels matched but unread lookups in the flushed sets and
+       repeats them from U1. The acknowledgement never depends on U3, the
+       micro-op queue or rename.
+     - Instruction cache side: the acknowledgement rule is in
+       doc/interface.rst and in the cache unit test. The micro-op cache side
+       is not written.
+   * - R2-3
+     - Four one-instruction blocks come from one cached line and rename
+       takes their micro-ops before TAGE overrides an older block. The
+       override squashes micro-ops the back end holds, and one FTQ index then
+       names two blocks.
+     - critical
+     - A micro-op is offered on the output only after its block and every
+       older block have passed P3 (the FTQ's final pointer). An override can
+       then only remove micro-ops still in the queue.
+     - Selector unit test (final-pointer gating). The override itself comes
+       with TAGE-SC-L.
+   * - R2-4
+     - A 32-bit branch at 0x103E in a block starting at 0x1000 is trained as
+       taken. Its second half lies in the window at 0x1040, which no block
+       covers any more, so the decoder waits forever or joins the wrong
+       halfwords.
+     - major
+     - The decoder path fetches every window that holds a byte of a block,
+       up to a third window for a crossing branch, before it moves to the
+       target.
+     - Selector unit test (three-window block) and decoder unit test.
+   * - R2-5
+     - A stale BTB entry predicts a taken end right after the first
+       instruction of a fused pair. The decoder delivers it unfused, the back
+       end redirects to the second one, and the committed stream no longer
+       equals the expansion.
+     - major
+     - Predecode correction: D1 ignores a predicted-taken end that is not the
+       end of a jump or branch, squashes the younger blocks and continues on
+       the sequential path, so the pair stays fused.
+     - Decoder unit test (predecode correction on a fused pair).
