@@ -37,8 +37,7 @@ endif
 
 # Unit testbench: dv/unit/NAME/tb.f with top tb_NAME
 unit-%:
-	@mkdir -p $(BUILD)/unit/$*
-	cd $(BUILD)/unit/$* && $(SIM) $(SIM_FLAGS) -I $(CURDIR)/rtl -F $(CURDIR)/dv/unit/$*/tb.f --top tb_$* --seed $(SEED) $(PLUSARGS)
+	$(SIM) $(SIM_FLAGS) -f dv/unit/$*/tb.f --top tb_$* --seed $(SEED) $(PLUSARGS)
 
 # Reference model self-test
 ref-selftest:
@@ -55,8 +54,8 @@ $(BUILD)/tests/%/exp.txt: dv/tests/cases/%.S dv/ref/build_prog.py
 	$(PYTHON) dv/ref/build_prog.py $* --out $(BUILD)/tests/$*
 
 prog-%: $(BUILD)/tests/%/exp.txt
-	cd $(BUILD)/tests/$* && $(SIM) $(SIM_FLAGS) -I $(CURDIR)/rtl -F $(CURDIR)/dv/tb/tb.f --top tb_top --seed $(SEED) \
-	  $(call SIM_RANDOM_INIT,br_ifu) +testdir=$(CURDIR)/$(BUILD)/tests/$* $(PLUSARGS)
+	$(SIM) $(SIM_FLAGS) -f dv/tb/tb.f --top tb_top --seed $(SEED) \
+	  $(call SIM_RANDOM_INIT,br_ifu) +testdir=$(BUILD)/tests/$* $(PLUSARGS)
 
 # Synthesis reads the whole design
 elab:

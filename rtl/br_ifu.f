@@ -1,4 +1,7 @@
 +incdir+rtl
 rtl/br_ram_1p.v
 rtl/br_clock_gate.v
+rtl/br_ubtb.v
+rtl/br_btb.v
+rtl/br_npc.v
 rtl/br_ifu.v

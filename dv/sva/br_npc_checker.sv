@@ -1,0 +1,204 @@
+// Bound assertions for br_npc
+`include "br_defs.vh"
+
+module br_npc_checker (
+    input logic clk,
+    input logic rst,
+
+    input logic                      sq_valid,
+    input logic [      `BR_VA_W-1:0] sq_target,
+    input logic                      fetch_hold,
+    input logic                      sweep_busy,
+    input logic                      p0_valid,
+    input logic [      `BR_VA_W-1:0] p0_pc,
+    input logic                      enq_valid,
+    input logic                      enq_ready,
+    input logic [      `BR_VA_W-1:0] enq_start,
+    input logic [     `BR_REL_W-1:0] enq_end_rel,
+    input logic                      enq_br_valid,
+    input logic [     `BR_BRT_W-1:0] enq_br_type,
+    input logic                      enq_br_rvc,
+    input logic                      enq_taken,
+    input logic [      `BR_VA_W-1:0] enq_target,
+    input logic [`BR_NPC_META_W-1:0] enq_meta,
+
+    // Internals
+    input logic       p1_resteer,
+    input logic       p0_steal,
+    input logic       btb_rd_en,
+    input logic       btb_wr_en,
+    input logic [9:0] p0_set,
+    input logic [9:0] trq_head_set,
+    input logic [2:0] trq_count_reg,
+    input logic       trq_pop,
+    input logic       tr_drop
+);
+
+  localparam int SweepCycles = `BR_SWEEP_CYCLES;
+  localparam int TrqDepth = 4;
+  localparam int BankBits = 2;
+
+  // Start halfword of the block inside its first window
+  logic [`BR_REL_W-1:0] start_rel;
+  logic [`BR_REL_W-1:0] branch_rel;
+
+  assign start_rel  = {2'b00, enq_start[4:1]};
+  assign branch_rel = enq_end_rel - (enq_br_rvc ? 6'd1 : 6'd2);
+
+  // Reset and sweep
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !enq_valid && !p0_valid && sweep_busy)
+  else $error("valid output during reset");
+
+  a_sweep_quiet :
+  assert property (@(posedge clk) sweep_busy |-> !enq_valid && !p0_valid)
+  else $error("prediction during the sweep");
+
+  a_sweep_length :
+  assert property (@(posedge clk) disable iff (rst) $fell(
+      rst
+  ) |-> sweep_busy [* SweepCycles] ##1 !sweep_busy)
+  else $error("sweep is not %0d cycles", SweepCycles);
+
+  a_sweep_once :
+  assert property (@(posedge clk) disable iff (rst) !sweep_busy |=> !sweep_busy)
+  else $error("sweep restarted without reset");
+
+  // Squash and hold
+  a_squash_no_enq :
+  assert property (@(posedge clk) sq_valid |-> !enq_valid && !p0_valid)
+  else $error("block offered in a squash cycle");
+
+  a_squash_restart :
+  assert property (@(posedge clk) disable iff (rst) sq_valid |=> p0_pc == $past(sq_target))
+  else $error("P0 did not restart at the squash target");
+
+  a_hold :
+  assert property (@(posedge clk) fetch_hold |-> !p0_valid && !enq_valid)
+  else $error("block offered during fetch_hold");
+
+  // A block leaving P0 is offered next cycle unless squashed or held
+  a_p0_progress :
+  assert property (@(posedge clk) disable iff (rst) p0_valid |=> (enq_valid && enq_start == $past(
+      p0_pc
+  )) || sq_valid || fetch_hold)
+  else $error("P0 block lost");
+
+  // A re-steer happens once per block
+  a_resteer_once :
+  assert property (@(posedge clk) disable iff (rst) p1_resteer |=> !p1_resteer)
+  else $error("repeated re-steer");
+
+  // Enqueue handshake
+  a_enq_stable :
+  assert property (@(posedge clk) disable iff (rst) enq_valid && !enq_ready |=>
+      sq_valid || fetch_hold || (enq_valid && $stable(
+      {
+        enq_start,
+        enq_end_rel,
+        enq_br_valid,
+        enq_br_type,
+        enq_br_rvc,
+        enq_taken,
+        enq_target,
+        enq_meta
+      }
+  )))
+  else $error("enqueue changed while stalled");
+
+  a_enq_known :
+  assert property (@(posedge clk) enq_valid |-> !$isunknown(
+      {
+        enq_start,
+        enq_end_rel,
+        enq_br_valid,
+        enq_br_type,
+        enq_br_rvc,
+        enq_taken,
+        enq_target,
+        enq_meta
+      }
+  ))
+  else $error("unknown enqueue field");
+
+  a_control_known :
+  assert property (@(posedge clk) !rst |-> !$isunknown({enq_valid, p0_valid, sweep_busy}))
+  else $error("unknown control output");
+
+  // Block fields
+  a_size_block :
+  assert property (@(posedge clk) enq_valid && !enq_br_valid |->
+      enq_end_rel == `BR_REL_SIZE_END && enq_br_type == `BR_BRT_NONE && !enq_br_rvc && !enq_taken)
+  else $error("size-limited block with branch fields");
+
+  a_branch_block :
+  assert property (@(posedge clk) enq_valid && enq_br_valid |->
+      enq_br_type != `BR_BRT_NONE && enq_end_rel <= 6'd33 && enq_end_rel > start_rel &&
+      branch_rel >= start_rel && branch_rel < 6'd32)
+  else $error("branch block end out of range");
+
+  a_uncond_taken :
+  assert property (@(posedge clk) enq_valid && enq_br_valid && enq_br_type != `BR_BRT_COND |->
+      enq_taken)
+  else $error("unconditional branch predicted not taken");
+
+  // Macro port and training queue
+  a_port_split :
+  assert property (@(posedge clk) disable iff (rst) btb_rd_en && btb_wr_en |->
+      p0_set[BankBits-1:0] != trq_head_set[BankBits-1:0])
+  else $error("read and write on one bank");
+
+  a_steal_stalls :
+  assert property (@(posedge clk) disable iff (rst) p0_steal |-> !p0_valid && !btb_rd_en)
+  else $error("P0 moved without its read");
+
+  a_trq_bound :
+  assert property (@(posedge clk) disable iff (rst) trq_count_reg <= TrqDepth)
+  else $error("training queue over depth");
+
+  a_trq_pop_nonempty :
+  assert property (@(posedge clk) disable iff (rst) trq_pop |-> trq_count_reg != 0)
+  else $error("training queue popped while empty");
+
+  a_no_drop_after_sweep :
+  assert property (@(posedge clk) !sweep_busy |-> !tr_drop)
+  else $error("training dropped outside the sweep");
+
+  c_resteer :
+  cover property (@(posedge clk) p1_resteer);
+  c_steal :
+  cover property (@(posedge clk) p0_steal);
+  c_stall :
+  cover property (@(posedge clk) enq_valid && !enq_ready);
+
+endmodule
+
+bind br_npc br_npc_checker u_br_npc_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .sq_valid     (sq_valid),
+    .sq_target    (sq_target),
+    .fetch_hold   (fetch_hold),
+    .sweep_busy   (sweep_busy),
+    .p0_valid     (p0_valid),
+    .p0_pc        (p0_pc),
+    .enq_valid    (enq_valid),
+    .enq_ready    (enq_ready),
+    .enq_start    (enq_start),
+    .enq_end_rel  (enq_end_rel),
+    .enq_br_valid (enq_br_valid),
+    .enq_br_type  (enq_br_type),
+    .enq_br_rvc   (enq_br_rvc),
+    .enq_taken    (enq_taken),
+    .enq_target   (enq_target),
+    .enq_meta     (enq_meta),
+    .p1_resteer   (p1_resteer),
+    .p0_steal     (p0_steal),
+    .btb_rd_en    (btb_rd_en),
+    .btb_wr_en    (btb_wr_en),
+    .p0_set       (p0_set),
+    .trq_head_set (trq_head_set),
+    .trq_count_reg(trq_count_reg),
+    .trq_pop      (trq_pop),
+    .tr_drop      (tr_drop)
+);

@@ -1,0 +1,150 @@
+// Micro-BTB: 64 fully associative flop entries keyed by a partial tag of the
+// block start. The lookup sits in the P0 next-PC loop, so it is a tag compare,
+// a priority pick of the lowest matching entry and an AND-OR mux. Training
+// comes from commit with the entry index carried in the block's meta, and
+// new blocks go to a round-robin victim.
+`include "br_defs.vh"
+
+module br_ubtb #(
+    parameter ENTRIES = 64,
+    parameter IDX_W   = 6,
+    parameter TAG_W   = 16,
+    parameter TGT_W   = 30
+) (
+    input wire clk,
+    input wire rst,
+
+    // Lookup
+    input  wire [    TAG_W-1:0] lk_tag,
+    output wire                 lk_hit,
+    output reg  [    IDX_W-1:0] lk_idx,
+    output reg  [`BR_REL_W-1:0] lk_end_rel,
+    output reg  [`BR_BRT_W-1:0] lk_type,
+    output reg                  lk_ctr_taken,
+    output reg  [    TGT_W-1:0] lk_target,
+
+    // Training
+    input wire                 up_valid,
+    input wire                 up_hit,
+    input wire [    IDX_W-1:0] up_idx,
+    input wire [    TAG_W-1:0] up_tag,
+    input wire                 up_branch,
+    input wire [`BR_REL_W-1:0] up_end_rel,
+    input wire [`BR_BRT_W-1:0] up_type,
+    input wire                 up_taken,
+    input wire                 up_alloc,
+    input wire                 up_stale,
+    input wire [    TGT_W-1:0] up_target
+);
+
+  localparam PREFIX_LEVELS = IDX_W;
+  localparam [1:0] CTR_WEAK_TAKEN = 2'b10;
+  localparam [1:0] CTR_MAX = 2'b11;
+  localparam [1:0] CTR_MIN = 2'b00;
+
+  // Entry storage
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] valid_next;
+  reg [TAG_W-1:0] tag_reg[0:ENTRIES-1];
+  reg [`BR_REL_W-1:0] end_rel_reg[0:ENTRIES-1];
+  reg [`BR_BRT_W-1:0] type_reg[0:ENTRIES-1];
+  reg [1:0] ctr_reg[0:ENTRIES-1];
+  reg [TGT_W-1:0] target_reg[0:ENTRIES-1];
+  reg [IDX_W-1:0] victim_reg;
+  reg [IDX_W-1:0] victim_next;
+
+  // Tag match
+  wire [ENTRIES-1:0] match;
+
+  genvar i;
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_match
+      assign match[i] = valid_reg[i] && (tag_reg[i] == lk_tag);
+    end
+  endgenerate
+
+  assign lk_hit = |match;
+
+  // Lowest match wins: log-depth prefix OR of the matches below each entry
+  wire [ENTRIES-1:0] below[0:PREFIX_LEVELS];
+
+  assign below[0] = match;
+
+  genvar level;
+  generate
+    for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin : g_prefix
+      assign below[level+1] = below[level] | (below[level] << (1 << level));
+    end
+  endgenerate
+
+  wire [ENTRIES-1:0] first = match & ~(below[PREFIX_LEVELS] << 1);
+
+  // One-hot read mux
+  integer entry;
+
+  always @(*) begin
+    lk_idx       = {IDX_W{1'b0}};
+    lk_end_rel   = {`BR_REL_W{1'b0}};
+    lk_type      = {`BR_BRT_W{1'b0}};
+    lk_ctr_taken = 1'b0;
+    lk_target    = {TGT_W{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      lk_idx       = lk_idx | ({IDX_W{first[entry]}} & entry[IDX_W-1:0]);
+      lk_end_rel   = lk_end_rel | ({`BR_REL_W{first[entry]}} & end_rel_reg[entry]);
+      lk_type      = lk_type | ({`BR_BRT_W{first[entry]}} & type_reg[entry]);
+      lk_ctr_taken = lk_ctr_taken | (first[entry] & ctr_reg[entry][1]);
+      lk_target    = lk_target | ({TGT_W{first[entry]}} & target_reg[entry]);
+    end
+  end
+
+  // Training: check that the predicted entry still holds this block
+  wire       entry_ok = up_hit && valid_reg[up_idx] && (tag_reg[up_idx] == up_tag);
+  wire       same_branch = entry_ok && up_branch && (end_rel_reg[up_idx] == up_end_rel);
+  wire [1:0] ctr_old = ctr_reg[up_idx];
+
+  reg  [1:0] ctr_new;
+
+  always @(*) begin
+    ctr_new = CTR_WEAK_TAKEN;
+    if (same_branch) begin
+      ctr_new = ctr_old;
+      if (up_taken && ctr_old != CTR_MAX) ctr_new = ctr_old + 1'b1;
+      if (!up_taken && ctr_old != CTR_MIN) ctr_new = ctr_old - 1'b1;
+    end
+  end
+
+  wire             write_fields = up_valid && up_alloc;
+  wire             write_ctr = up_valid && (up_alloc || same_branch);
+  wire             clear_entry = up_valid && entry_ok && up_stale && !up_alloc;
+  wire             advance_victim = up_valid && up_alloc && !entry_ok;
+  wire [IDX_W-1:0] write_idx = entry_ok ? up_idx : victim_reg;
+
+  always @(*) begin
+    valid_next  = valid_reg;
+    victim_next = victim_reg;
+    if (write_fields) valid_next[write_idx] = 1'b1;
+    if (clear_entry) valid_next[up_idx] = 1'b0;
+    if (advance_victim) victim_next = victim_reg + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg  <= {ENTRIES{1'b0}};
+      victim_reg <= {IDX_W{1'b0}};
+    end else begin
+      valid_reg  <= valid_next;
+      victim_reg <= victim_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_fields) begin
+      tag_reg[write_idx]     <= up_tag;
+      end_rel_reg[write_idx] <= up_end_rel;
+      type_reg[write_idx]    <= up_type;
+      target_reg[write_idx]  <= up_target;
+    end
+    if (write_ctr) ctr_reg[write_idx] <= ctr_new;
+  end
+
+endmodule
