@@ -71,7 +71,7 @@ model:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --jobs $(JOBS)
 
-ci: lint test elab
+ci: lint test elab mutants
 
 clean:
 	rm -rf $(BUILD)
