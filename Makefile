@@ -61,12 +61,18 @@ prog-%: $(BUILD)/tests/%/exp.txt
 elab:
 	$(ELAB) --top br_ifu $(ELAB_FLAGS) $(foreach f,$(MODEL_FILES),--ours $(f)) -I rtl $(RTL_FILES)
 
+# Every proof must end in PASS; sby exits non-zero otherwise
 formal:
 	@set -e; for f in formal/*/*.sby; do \
-	  d=$$(dirname $$f); echo "== $$f"; (cd $$d && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$(basename $$d) $$(basename $$f)); done
+	  d=$$(dirname $$f); n=$$(basename $$f .sby); echo "== $$f"; \
+	  (cd $$d && sby -f -d $(CURDIR)/$(BUILD)/formal/$$(basename $$d)_$$n $$n.sby); done
 
+# Murphi model of probe, MSHR, fill and fence.i
 model:
-	$(MAKE) -C model BUILD=$(CURDIR)/$(BUILD)/model
+	@mkdir -p $(BUILD)/model
+	rumur --deadlock-detection stuck --output $(BUILD)/model/probe.c model/icache_probe.m
+	cc -O2 -mcx16 -o $(BUILD)/model/probe $(BUILD)/model/probe.c -lpthread
+	$(BUILD)/model/probe
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --jobs $(JOBS)

@@ -4,4 +4,9 @@ rtl/br_clock_gate.v
 rtl/br_ubtb.v
 rtl/br_btb.v
 rtl/br_npc.v
+rtl/br_icache_tags.v
+rtl/br_icache_repl.v
+rtl/br_icache_data.v
+rtl/br_icache_mshr.v
+rtl/br_icache.v
 rtl/br_ifu.v

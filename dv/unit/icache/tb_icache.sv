@@ -1,0 +1,890 @@
+// Unit testbench for the instruction cache
+`include "br_defs.vh"
+
+module tb_icache;
+
+  localparam int MSHRS = `BR_IC_MSHRS;
+  localparam int IDS = 1 << `BR_AXI_ID_W;
+  localparam int STALL_LIMIT = 3000;
+  localparam int CYCLE_LIMIT = 600000;
+  localparam logic [35:0] FAULT_VPN = 36'h20;
+  localparam logic [35:0] ERROR_VPN = 36'h21;
+  localparam logic [31:0] PPN_OFFSET = 32'h300;
+
+  // Modes of the traffic generators
+  localparam int MODE_DIRECTED = 0;
+  localparam int MODE_RANDOM = 1;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  // Design ports
+  logic                      dm_req_valid = 1'b0;
+  logic                      dm_req_ready;
+  logic [   `BR_WADDR_W-1:0] dm_req_win = '0;
+  logic                      dm_req_two = 1'b0;
+  logic                      dm_kill = 1'b0;
+  logic                      dm_resp_valid;
+  logic [    `BR_LINE_W-1:0] dm_resp_data;
+  logic [               3:0] dm_resp_fault;
+  logic                      dl_valid;
+  logic [     `BR_VPN_W-1:0] dl_vpn;
+  logic                      dl_hit;
+  logic [     `BR_PPN_W-1:0] dl_ppn;
+  logic [   `BR_FAULT_W-1:0] dl_fault;
+  logic                      pf_req_valid = 1'b0;
+  logic                      pf_req_ready;
+  logic [   `BR_LADDR_W-1:0] pf_req_pa = '0;
+  logic                      probe_valid = 1'b0;
+  logic                      probe_ready;
+  logic [   `BR_LADDR_W-1:0] probe_pa = '0;
+  logic                      probe_ack;
+  logic                      probe_seen_valid;
+  logic [   `BR_LADDR_W-1:0] probe_seen_pa;
+  logic                      fencei_valid = 1'b0;
+  logic                      fencei_ready;
+  logic                      axi_arvalid;
+  logic                      axi_arready = 1'b0;
+  logic [  `BR_AXI_ID_W-1:0] axi_arid;
+  logic [      `BR_PA_W-1:0] axi_araddr;
+  logic [ `BR_AXI_LEN_W-1:0] axi_arlen;
+  logic [               2:0] axi_arsize;
+  logic [               1:0] axi_arburst;
+  logic                      axi_rvalid = 1'b0;
+  logic                      axi_rready;
+  logic [  `BR_AXI_ID_W-1:0] axi_rid = '0;
+  logic [`BR_AXI_DATA_W-1:0] axi_rdata = '0;
+  logic [               1:0] axi_rresp = '0;
+  logic                      axi_rlast = 1'b0;
+
+  br_icache dut (
+      .clk             (clk),
+      .rst             (rst),
+      .dm_req_valid    (dm_req_valid),
+      .dm_req_ready    (dm_req_ready),
+      .dm_req_win      (dm_req_win),
+      .dm_req_two      (dm_req_two),
+      .dm_kill         (dm_kill),
+      .dm_resp_valid   (dm_resp_valid),
+      .dm_resp_data    (dm_resp_data),
+      .dm_resp_fault   (dm_resp_fault),
+      .dl_valid        (dl_valid),
+      .dl_vpn          (dl_vpn),
+      .dl_hit          (dl_hit),
+      .dl_ppn          (dl_ppn),
+      .dl_fault        (dl_fault),
+      .pf_req_valid    (pf_req_valid),
+      .pf_req_ready    (pf_req_ready),
+      .pf_req_pa       (pf_req_pa),
+      .probe_valid     (probe_valid),
+      .probe_ready     (probe_ready),
+      .probe_pa        (probe_pa),
+      .probe_ack       (probe_ack),
+      .probe_seen_valid(probe_seen_valid),
+      .probe_seen_pa   (probe_seen_pa),
+      .fencei_valid    (fencei_valid),
+      .fencei_ready    (fencei_ready),
+      .axi_arvalid     (axi_arvalid),
+      .axi_arready     (axi_arready),
+      .axi_arid        (axi_arid),
+      .axi_araddr      (axi_araddr),
+      .axi_arlen       (axi_arlen),
+      .axi_arsize      (axi_arsize),
+      .axi_arburst     (axi_arburst),
+      .axi_rvalid      (axi_rvalid),
+      .axi_rready      (axi_rready),
+      .axi_rid         (axi_rid),
+      .axi_rdata       (axi_rdata),
+      .axi_rresp       (axi_rresp),
+      .axi_rlast       (axi_rlast)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Address map and memory contents
+  function automatic logic [31:0] ppn_of(logic [35:0] vpn);
+    return vpn[31:0] + PPN_OFFSET;
+  endfunction
+
+  function automatic logic [37:0] line_of_win(logic [42:0] win);
+    return {ppn_of(win[42:7]), win[6:1]};
+  endfunction
+
+  function automatic logic [42:0] win_at(logic [35:0] vpn, logic [5:0] set, bit half);
+    return {vpn, set, half};
+  endfunction
+
+  function automatic bit error_line(logic [37:0] line);
+    return line[37:6] == ppn_of(ERROR_VPN);
+  endfunction
+
+  int unsigned mem_ver  [logic [37:0]];
+  int unsigned acked_ver[logic [37:0]];
+
+  function automatic int unsigned ver_of(logic [37:0] line);
+    return mem_ver.exists(line) ? mem_ver[line] : 0;
+  endfunction
+
+  function automatic int unsigned acked_of(logic [37:0] line);
+    return acked_ver.exists(line) ? acked_ver[line] : 0;
+  endfunction
+
+  function automatic void raise_acked(logic [37:0] line, int unsigned ver);
+    if (ver > acked_of(line)) acked_ver[line] = ver;
+  endfunction
+
+  function automatic logic [255:0] window_data(logic [37:0] line, bit half, int unsigned ver);
+    logic [255:0] data;
+    logic [ 31:0] x;
+    for (int k = 0; k < 8; k++) begin
+      x = line[31:0] ^ {line[37:32], 26'd0} ^ (ver * 32'h9e3779b9) ^ (k * 32'h85ebca6b) ^
+          (half ? 32'hc2b2ae35 : 32'h0);
+      x = x ^ (x >> 15);
+      x = x * 32'h2c1b3c6d;
+      x = x ^ (x >> 12);
+      data[k*32+:32] = x;
+    end
+    return data;
+  endfunction
+
+  // ITLB stub: a fixed offset map, one faulting page, random misses
+  bit   tlb_miss_enable = 1'b0;
+  logic tlb_miss_now = 1'b0;
+
+  always_comb begin
+    dl_hit   = !tlb_miss_now;
+    dl_ppn   = ppn_of(dl_vpn);
+    dl_fault = (dl_vpn == FAULT_VPN) ? `BR_FAULT_PAGE : `BR_FAULT_NONE;
+  end
+
+  always @(negedge clk) tlb_miss_now <= tlb_miss_enable && ($urandom_range(0, 7) == 0);
+
+  // L2 model
+  typedef struct {
+    bit active;
+    bit stale;
+    logic [37:0] line;
+    bit half;
+    int unsigned ver;
+    bit [1:0] err_beats;
+    int beats;
+    longint ready;
+  } txn_t;
+
+  txn_t txn[IDS];
+  int lat_min = 13;
+  int lat_max = 60;
+  int arready_pct = 75;
+  bit r_taken = 1'b0;
+  int reads = 0;
+  int stale_beats = 0;
+
+  always @(negedge clk) axi_arready <= ($urandom_range(0, 99) < arready_pct);
+
+  // Beats of every ready read in random order, so replies interleave
+  always @(negedge clk) begin
+    int choice[$];
+    int id;
+    if (!axi_rvalid || r_taken) begin
+      r_taken = 1'b0;
+      axi_rvalid <= 1'b0;
+      choice.delete();
+      for (int i = 0; i < IDS; i++) begin
+        if (txn[i].active && (txn[i].ready <= cycle)) choice.push_back(i);
+      end
+      if (choice.size() > 0) begin
+        id = choice[$urandom_range(0, choice.size()-1)];
+        axi_rvalid <= 1'b1;
+        axi_rid <= id[`BR_AXI_ID_W-1:0];
+        axi_rdata <= window_data(txn[id].line, txn[id].half ^ (txn[id].beats == 1), txn[id].ver);
+        axi_rresp <= txn[id].err_beats[txn[id].beats] ? `BR_AXI_RESP_SLVERR : `BR_AXI_RESP_OKAY;
+        axi_rlast <= (txn[id].beats == 1);
+      end
+    end
+  end
+
+  // Scoreboard
+  typedef struct {
+    logic [42:0] win;
+    bit two;
+    int unsigned min0;
+    int unsigned min1;
+  } req_t;
+
+  typedef struct {
+    logic [37:0] line;
+    int unsigned ver;
+  } probe_t;
+
+  req_t expq[$];
+  probe_t probeq[$];
+  int unsigned fence_snapshot[logic [37:0]];
+  int unsigned probe_raise_ver;
+  longint last_resp_cycle = 0;
+  longint last_ack_cycle = 0;
+  int responses = 0;
+  int windows_checked = 0;
+  int kills = 0;
+  int probes = 0;
+  int fences = 0;
+  int fault_windows = 0;
+
+  function automatic void check_window(req_t r, int w);
+    logic [42:0] win;
+    logic [37:0] line;
+    logic [1:0] fault;
+    logic [1:0] want_fault;
+    logic [255:0] data;
+    int unsigned lo;
+    int unsigned hi;
+    bit found;
+    win = r.win + w;
+    line = line_of_win(win);
+    fault = dm_resp_fault[2*w+:2];
+    want_fault = (win[42:7] == FAULT_VPN) ? `BR_FAULT_PAGE :
+        error_line(line) ? `BR_FAULT_ACCESS : `BR_FAULT_NONE;
+    check(fault == want_fault, $sformatf("window %h fault %0d, not %0d", win, fault, want_fault));
+    if (want_fault != `BR_FAULT_NONE) begin
+      fault_windows++;
+      return;
+    end
+    data = dm_resp_data[256*w+:256];
+    lo = (w == 0) ? r.min0 : r.min1;
+    hi = ver_of(line);
+    found = 1'b0;
+    for (int unsigned v = lo; v <= hi; v++) begin
+      if (data == window_data(line, win[0], v)) found = 1'b1;
+    end
+    windows_checked++;
+    check(found, $sformatf("window %h line %h: data is not version %0d to %0d", win, line, lo, hi));
+  endfunction
+
+  always @(posedge clk) begin
+    req_t r;
+    logic [37:0] line;
+    cycle <= cycle + 1;
+
+    if (rst) begin
+      // Reset clears the cache, so outstanding probes count as done
+      expq.delete();
+      while (probeq.size() > 0) begin
+        raise_acked(probeq[0].line, probeq[0].ver);
+        void'(probeq.pop_front());
+      end
+      for (int i = 0; i < IDS; i++) if (txn[i].active) txn[i].stale = 1'b1;
+    end else begin
+      // Responses in request order
+      if (dm_resp_valid) begin
+        responses++;
+        last_resp_cycle = cycle;
+        if (expq.size() == 0) begin
+          check(1'b0, "response without a request");
+        end else begin
+          r = expq.pop_front();
+          check_window(r, 0);
+          if (r.two) check_window(r, 1);
+          else check(dm_resp_fault[3:2] == `BR_FAULT_NONE, "fault on an unused window");
+        end
+      end
+
+      // Acknowledgements, in probe order
+      if (probe_ack) begin
+        last_ack_cycle = cycle;
+        if (probeq.size() == 0) begin
+          check(1'b0, "acknowledge without a probe");
+        end else begin
+          check(probe_seen_valid && (probe_seen_pa == probeq[0].line), "probe_seen with the ack");
+          raise_acked(probeq[0].line, probeq[0].ver);
+          void'(probeq.pop_front());
+        end
+      end
+
+      if (dm_kill) begin
+        kills++;
+        expq.delete();
+      end
+
+      // New requests see every acknowledgement up to this edge
+      if (dm_req_valid && dm_req_ready) begin
+        r.win  = dm_req_win;
+        r.two  = dm_req_two;
+        r.min0 = acked_of(line_of_win(dm_req_win));
+        r.min1 = acked_of(line_of_win(dm_req_win + 1));
+        expq.push_back(r);
+      end
+
+      if (probe_valid && probe_ready) begin
+        probes++;
+        probeq.push_back('{line: probe_pa, ver: probe_raise_ver});
+      end
+
+      // fence.i completes at this edge: requests from the next one on see it
+      if (fencei_valid && fencei_ready) begin
+        fences++;
+        foreach (fence_snapshot[key]) raise_acked(key, fence_snapshot[key]);
+      end
+
+      // Read address channel
+      if (axi_arvalid && axi_arready) begin
+        int id;
+        id   = axi_arid;
+        line = axi_araddr[43:6];
+        reads++;
+        check(
+            axi_arlen == 8'd1 && axi_arsize == 3'd5 && axi_arburst == `BR_AXI_BURST_WRAP &&
+                  axi_araddr[4:0] == 5'd0,
+            "read address fields");
+        check(id < MSHRS, "read ID in range");
+        check(!txn[id].active, $sformatf(
+              "read ID %0d reused while outstanding (stale %0d)", id, txn[id].stale));
+        check(line[37:6] != ppn_of(FAULT_VPN), "read of a page that faulted in the ITLB");
+        for (int i = 0; i < IDS; i++) begin
+          if (txn[i].active && !txn[i].stale && txn[i].line == line)
+            check(1'b0, $sformatf("two reads outstanding for line %h", line));
+        end
+        txn[id].active = 1'b1;
+        txn[id].stale = 1'b0;
+        txn[id].line = line;
+        txn[id].half = axi_araddr[5];
+        txn[id].ver = ver_of(line);
+        txn[id].err_beats = error_line(line) ? 2'($urandom_range(1, 3)) : 2'b00;
+        txn[id].beats = 0;
+        txn[id].ready = cycle + $urandom_range(lat_min, lat_max);
+      end
+    end
+
+    // Read data channel, also during reset
+    if (axi_rvalid && axi_rready) begin
+      int id;
+      id = axi_rid;
+      r_taken = 1'b1;
+      if (txn[id].stale) stale_beats++;
+      txn[id].beats++;
+      if (txn[id].beats == 2) begin
+        txn[id].active = 1'b0;
+        txn[id].stale  = 1'b0;
+      end
+    end
+  end
+
+  // Events worth seeing in the random runs
+  int replays = 0;
+  int probe_hit_meets = 0;
+  int fills_with_probe = 0;
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.replay) replays++;
+      if (probe_valid && probe_ready && dut.f2_valid_reg) probe_hit_meets++;
+      if (probe_valid && probe_ready && dut.fill_go) fills_with_probe++;
+    end
+  end
+
+  // Watchdog
+  longint stall_count = 0;
+  always @(posedge clk) begin
+    if (rst || expq.size() == 0 || dm_resp_valid) stall_count <= 0;
+    else stall_count <= stall_count + 1;
+    if (stall_count > STALL_LIMIT) begin
+      $error("watchdog: no response for %0d cycles", STALL_LIMIT);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+    if (cycle > CYCLE_LIMIT) begin
+      $error("watchdog: cycle limit");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Traffic
+  int mode = MODE_DIRECTED;
+  int req_pct = 70;
+  int pf_pct = 20;
+  int probe_per_mille = 15;
+  int fence_per_mille = 2;
+  int kill_per_mille = 10;
+  int store_per_mille = 5;
+  int hot_pct = 60;
+  bit dm_taken = 1'b0;
+
+  bit pf_taken = 1'b0;
+
+  always @(posedge clk) if (dm_req_valid && dm_req_ready) dm_taken <= 1'b1;
+  always @(posedge clk) if (pf_req_valid && pf_req_ready) pf_taken <= 1'b1;
+
+  function automatic logic [35:0] random_vpn();
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 3) return FAULT_VPN;
+    if (pick < 6) return ERROR_VPN;
+    return 36'h10 + $urandom_range(0, 11);
+  endfunction
+
+  // Most requests go to a few hot lines, which share sets, so hits, way
+  // replays and probes of resident lines are common
+  function automatic logic [42:0] random_win();
+    if ($urandom_range(0, 99) < hot_pct)
+      return win_at(
+          36'h10 + $urandom_range(0, 2), 6'($urandom_range(0, 5)), 1'($urandom_range(0, 1))
+      );
+    return win_at(random_vpn(), 6'($urandom_range(0, 15)), 1'($urandom_range(0, 1)));
+  endfunction
+
+  function automatic void silent_store(logic [37:0] line);
+    mem_ver[line] = ver_of(line) + 1;
+  endfunction
+
+  // Random demand, prefetch, probe, fence.i and kill
+  always @(negedge clk) begin
+    logic [42:0] win;
+    logic [37:0] line;
+    if (mode == MODE_RANDOM) begin
+      if (!dm_req_valid || dm_taken) begin
+        dm_req_valid = 1'b0;
+        if ($urandom_range(0, 99) < req_pct) begin
+          win = random_win();
+          dm_req_valid = 1'b1;
+          dm_req_win = win;
+          dm_req_two = (win[6:0] != 7'h7f) && $urandom_range(0, 1);
+        end
+      end
+      dm_taken = 1'b0;
+
+      // The prefetcher never asks for a page that faulted in translation
+      if (!pf_req_valid || pf_taken) begin
+        pf_taken = 1'b0;
+        win = random_win();
+        pf_req_valid = ($urandom_range(0, 99) < pf_pct) && (win[42:7] != FAULT_VPN);
+        pf_req_pa = line_of_win(win);
+      end
+
+      if (probe_valid && probe_ready) probe_valid = 1'b0;
+      if (!probe_valid && ($urandom_range(0, 999) < probe_per_mille)) begin
+        line = line_of_win(random_win());
+        mem_ver[line] = ver_of(line) + 1;
+        probe_raise_ver = mem_ver[line];
+        probe_valid = 1'b1;
+        probe_pa = line;
+      end
+
+      if ($urandom_range(0, 999) < store_per_mille) silent_store(line_of_win(random_win()));
+
+      // fence.i comes with the redirect, which kills the demand path
+      fencei_valid = 1'b0;
+      dm_kill = 1'b0;
+      if ($urandom_range(0, 999) < fence_per_mille) begin
+        silent_store(line_of_win(random_win()));
+        fence_snapshot = mem_ver;
+        fencei_valid = 1'b1;
+        dm_kill = 1'b1;
+      end else if ($urandom_range(0, 999) < kill_per_mille) begin
+        dm_kill = 1'b1;
+      end
+    end
+  end
+
+  // Directed helpers
+  task automatic dm_issue(input logic [42:0] win, input bit two);
+    @(negedge clk);
+    dm_req_valid = 1'b1;
+    dm_req_win   = win;
+    dm_req_two   = two;
+    forever begin
+      @(posedge clk);
+      if (dm_req_ready) break;
+    end
+  endtask
+
+  task automatic dm_stop();
+    @(negedge clk);
+    dm_req_valid = 1'b0;
+  endtask
+
+  task automatic wait_quiet();
+    int guard;
+    guard = 0;
+    dm_stop();
+    while ((expq.size() != 0 || dut.mshr_valid != '0 || probeq.size() != 0) &&
+           guard < STALL_LIMIT) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < STALL_LIMIT, "quiet within the limit");
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic prefetch(input logic [37:0] line);
+    @(negedge clk);
+    pf_req_valid = 1'b1;
+    pf_req_pa = line;
+    forever begin
+      @(posedge clk);
+      if (pf_req_ready) break;
+    end
+    @(negedge clk);
+    pf_req_valid = 1'b0;
+  endtask
+
+  task automatic fetch(input logic [42:0] win, input bit two);
+    dm_issue(win, two);
+    wait_quiet();
+  endtask
+
+  task automatic fence_all();
+    @(negedge clk);
+    fence_snapshot = mem_ver;
+    fencei_valid = 1'b1;
+    dm_kill = 1'b1;
+    @(negedge clk);
+    fencei_valid = 1'b0;
+    dm_kill = 1'b0;
+    wait_quiet();
+  endtask
+
+  // Raise a probe at the next falling edge, after a code write
+  task automatic probe_now(input logic [37:0] line);
+    mem_ver[line] = ver_of(line) + 1;
+    probe_raise_ver = mem_ver[line];
+    probe_valid = 1'b1;
+    probe_pa = line;
+  endtask
+
+  task automatic reset_for(input int cycles);
+    @(negedge clk);
+    rst = 1'b1;
+    repeat (cycles) @(negedge clk);
+    rst = 1'b0;
+  endtask
+
+  // Make line b's way the predicted one for its set, so line a mispredicts
+  task automatic make_mispredict(input logic [42:0] win_a, input logic [42:0] win_b);
+    fetch(win_a, 1'b0);
+    fetch(win_b, 1'b0);
+    fetch(win_b, 1'b0);
+  endtask
+
+  // Tests
+  task automatic test_first_cycle_after_reset();
+    logic [42:0] win;
+    win = win_at(36'h10, 6'd1, 1'b0);
+    rst = 1'b1;
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    dm_req_valid = 1'b1;
+    dm_req_win = win;
+    dm_req_two = 1'b1;
+    probe_now(line_of_win(win_at(36'h11, 6'd2, 1'b0)));
+    @(posedge clk);
+    check(dm_req_ready && probe_ready && pf_req_ready && fencei_ready,
+          "ready in the first cycle after reset");
+    @(negedge clk);
+    probe_valid  = 1'b0;
+    dm_req_valid = 1'b0;
+    wait_quiet();
+  endtask
+
+  // The probe meets a lookup that hits the line in the same cycle: the
+  // lookup's data, also when it replays, comes no later than the ack.
+  task automatic test_probe_meets_hit(input bit with_replay);
+    logic [42:0] win_a;
+    logic [42:0] win_b;
+    longint accept_cycle;
+    longint ack_cycle;
+    int responses_before;
+    win_a = win_at(36'h12, 6'd5, 1'b0);
+    win_b = win_at(36'h13, 6'd5, 1'b0);
+    if (with_replay) make_mispredict(win_a, win_b);
+    else fetch(win_a, 1'b1);
+    responses_before = responses;
+    @(negedge clk);
+    dm_req_valid = 1'b1;
+    dm_req_win   = win_a;
+    dm_req_two   = 1'b1;
+    probe_now(line_of_win(win_a));
+    @(posedge clk);
+    check(dm_req_ready && probe_ready, "hit and probe accepted together");
+    accept_cycle = cycle;
+    @(negedge clk);
+    dm_req_valid = 1'b0;
+    probe_valid  = 1'b0;
+    wait_quiet();
+    ack_cycle = last_ack_cycle;
+    check(responses == responses_before + 1, "the lookup answered");
+    check(last_resp_cycle <= ack_cycle, "lookup data before the acknowledgement");
+    check(ack_cycle == accept_cycle + 2, "acknowledged two cycles after the probe");
+    fetch(win_a, 1'b1);
+  endtask
+
+  // A demand miss waits on a poisoned MSHR of its line instead of
+  // allocating a second one.
+  task automatic test_poisoned_mshr();
+    logic [42:0] win;
+    int reads_before;
+    win = win_at(36'h14, 6'd9, 1'b1);
+    lat_min = 60;
+    lat_max = 60;
+    dm_issue(win, 1'b0);
+    dm_stop();
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    probe_now(line_of_win(win));
+    dm_kill = 1'b1;
+    @(negedge clk);
+    probe_valid = 1'b0;
+    dm_kill = 1'b0;
+    repeat (3) @(posedge clk);
+    reads_before = reads;
+    dm_issue(win, 1'b0);
+    dm_stop();
+    repeat (20) @(posedge clk);
+    check(reads == reads_before, "no second read while the poisoned MSHR is out");
+    wait_quiet();
+    check(reads == reads_before + 1, "one new read after the poisoned MSHR retired");
+    lat_min = 13;
+    lat_max = 60;
+  endtask
+
+  // fence.i with its kill while a read replays: the replay never answers,
+  // and the next fetch sees the store.
+  task automatic test_fence_kills_read();
+    logic [42:0] win_a;
+    logic [42:0] win_b;
+    int responses_before;
+    win_a = win_at(36'h15, 6'd12, 1'b0);
+    win_b = win_at(36'h16, 6'd12, 1'b0);
+    make_mispredict(win_a, win_b);
+    silent_store(line_of_win(win_a));
+    responses_before = responses;
+    dm_issue(win_a, 1'b1);
+    @(negedge clk);
+    dm_req_valid = 1'b0;
+    fence_snapshot = mem_ver;
+    fencei_valid = 1'b1;
+    dm_kill = 1'b1;
+    @(negedge clk);
+    fencei_valid = 1'b0;
+    dm_kill = 1'b0;
+    wait_quiet();
+    check(responses == responses_before, "no answer after the kill");
+    responses_before = responses;
+    fetch(win_a, 1'b1);
+    check(responses == responses_before + 1, "fetch after fence.i answered");
+  endtask
+
+  // A probe lands in the middle of back-to-back hits to the same line
+  task automatic test_probe_streaming_line();
+    logic [42:0] win;
+    win = win_at(36'h17, 6'd20, 1'b0);
+    fetch(win, 1'b1);
+    for (int i = 0; i < 24; i++) begin
+      @(negedge clk);
+      if (probe_valid) probe_valid = 1'b0;
+      if (i == 6) probe_now(line_of_win(win));
+      dm_req_valid = 1'b1;
+      dm_req_win   = win + (i & 1);
+      dm_req_two   = (i & 1) == 0;
+      forever begin
+        @(posedge clk);
+        if (dm_req_ready) break;
+        @(negedge clk);
+        if (probe_valid) probe_valid = 1'b0;
+      end
+    end
+    dm_stop();
+    probe_valid = 1'b0;
+    wait_quiet();
+  endtask
+
+  // Faults: ITLB fault, RRESP error on demand, prefetch of a failing line
+  task automatic test_faults();
+    int reads_before;
+    reads_before = reads;
+    fetch(win_at(FAULT_VPN, 6'd3, 1'b0), 1'b1);
+    check(reads == reads_before, "an ITLB fault reads nothing");
+    fetch(win_at(ERROR_VPN, 6'd4, 1'b1), 1'b1);
+    prefetch(line_of_win(win_at(ERROR_VPN, 6'd7, 1'b0)));
+    wait_quiet();
+    fetch(win_at(ERROR_VPN, 6'd7, 1'b0), 1'b1);
+  endtask
+
+  // Random traffic with everything enabled
+  task automatic run_random(input int cycles);
+    mode = MODE_RANDOM;
+    tlb_miss_enable = 1'b1;
+    repeat (cycles) @(negedge clk);
+    mode = MODE_DIRECTED;
+    tlb_miss_enable = 1'b0;
+    @(negedge clk);
+    dm_req_valid = 1'b0;
+    pf_req_valid = 1'b0;
+    dm_kill = 1'b0;
+    fencei_valid = 1'b0;
+    while (probe_valid) begin
+      @(posedge clk);
+      if (probe_ready) begin
+        @(negedge clk);
+        probe_valid = 1'b0;
+      end
+    end
+    wait_quiet();
+  endtask
+
+  task automatic test_reset_in_traffic();
+    mode = MODE_RANDOM;
+    tlb_miss_enable = 1'b1;
+    repeat (1500) @(negedge clk);
+    rst = 1'b1;
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
+    // The random generator keeps driving, so a request is waiting in the
+    // first cycle after reset; make sure of it.
+    dm_req_valid = 1'b1;
+    dm_req_win = win_at(36'h18, 6'd2, 1'b1);
+    dm_req_two = 1'b1;
+    @(posedge clk);
+    check(dm_req_ready, "demand ready in the first cycle after a reset in traffic");
+    run_random(4000);
+  endtask
+
+  // Cold stream: consecutive lines, prefetched ahead, with a 20-cycle L2
+  real stream_bytes_per_cycle;
+  real stream_steady_bytes_per_cycle;
+  task automatic measure_cold_stream(input int lines, input int distance);
+    longint start;
+    longint finish;
+    longint steady_start;
+    int demand_line;
+    int prefetch_line;
+    int responses_start;
+    lat_min = 20;
+    lat_max = 20;
+    arready_pct = 100;
+    fence_all();
+    demand_line = 0;
+    prefetch_line = 1;
+    start = -1;
+    responses_start = responses;
+    fork
+      begin
+        wait (responses == responses_start + lines / 4);
+        steady_start = last_resp_cycle;
+      end
+      begin
+        while (demand_line < lines) begin
+          dm_issue(win_at(36'h80 + (demand_line >> 6), 6'(demand_line), 1'b0), 1'b1);
+          if (start < 0) start = cycle;
+          demand_line++;
+        end
+        dm_stop();
+      end
+      begin
+        pf_taken = 1'b0;
+        while (prefetch_line < lines) begin
+          @(negedge clk);
+          if (!pf_req_valid || pf_taken) begin
+            pf_taken = 1'b0;
+            pf_req_valid = 1'b0;
+            if (prefetch_line < demand_line + distance) begin
+              pf_req_valid = 1'b1;
+              pf_req_pa =
+                  line_of_win(win_at(36'h80 + (prefetch_line >> 6), 6'(prefetch_line), 1'b0));
+              prefetch_line++;
+            end
+          end
+        end
+        while (pf_req_valid && !pf_taken) @(negedge clk);
+        pf_req_valid = 1'b0;
+      end
+    join
+    wait_quiet();
+    finish = last_resp_cycle;
+    stream_bytes_per_cycle = (64.0 * lines) / (finish - start + 1);
+    stream_steady_bytes_per_cycle = (64.0 * (lines - lines / 4)) / (finish - steady_start);
+    $display(
+        "cold stream: %0d lines in %0d cycles, %0.2f bytes per cycle, %0.2f %s %0d (sizing 32)",
+        lines, finish - start + 1, stream_bytes_per_cycle, stream_steady_bytes_per_cycle,
+        "after the first", lines / 4);
+    lat_min = 13;
+    lat_max = 60;
+    arready_pct = 75;
+  endtask
+
+  // Demand-port bandwidth on resident code: back-to-back two-window hits
+  real hit_requests_per_cycle;
+  task automatic measure_hit_bandwidth(input int requests);
+    longint start;
+    longint finish;
+    logic [42:0] win;
+    fence_all();
+    for (int s = 0; s < 64; s++) dm_issue(win_at(36'h90, 6'(s), 1'b0), 1'b1);
+    wait_quiet();
+    start = -1;
+    for (int i = 0; i < requests; i++) begin
+      win = win_at(36'h90, 6'($urandom_range(0, 63)), 1'($urandom_range(0, 1)));
+      dm_issue(win, win[6:0] != 7'h7f);
+      if (start < 0) start = cycle;
+    end
+    wait_quiet();
+    finish = last_resp_cycle;
+    hit_requests_per_cycle = real'(requests) / (finish - start);
+    $display("resident two-window hits: %0d requests in %0d cycles, %0.3f per cycle (target 1)",
+             requests, finish - start, hit_requests_per_cycle);
+  endtask
+
+  initial begin
+    for (int i = 0; i < IDS; i++) begin
+      txn[i].active = 1'b0;
+      txn[i].stale  = 1'b0;
+    end
+    test_first_cycle_after_reset();
+    if ($test$plusargs("perf")) begin
+      // Bandwidth runs, with their targets
+      measure_hit_bandwidth(256);
+      measure_cold_stream(256, 16);
+      check(hit_requests_per_cycle >= 1.0, "two-window hits one per cycle");
+      check(stream_steady_bytes_per_cycle >= 32.0,
+            "cold stream at the sizing of 32 bytes per cycle");
+    end else begin
+      test_probe_meets_hit(1'b0);
+      test_probe_meets_hit(1'b1);
+      test_poisoned_mshr();
+      test_fence_kills_read();
+      test_probe_streaming_line();
+      test_faults();
+      run_random(12000);
+      // Calmer traffic keeps more lines resident between probes
+      probe_per_mille = 3;
+      fence_per_mille = 0;
+      kill_per_mille = 2;
+      hot_pct = 90;
+      run_random(12000);
+      hot_pct = 60;
+      probe_per_mille = 15;
+      fence_per_mille = 2;
+      kill_per_mille = 10;
+      test_reset_in_traffic();
+    end
+
+    $display("responses %0d, windows checked %0d, fault windows %0d, reads %0d, stale beats %0d",
+             responses, windows_checked, fault_windows, reads, stale_beats);
+    $display(
+        "probes %0d, fences %0d, kills %0d, replays %0d, probes meeting a lookup %0d, a fill %0d",
+        probes, fences, kills, replays, probe_hit_meets, fills_with_probe);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "icache unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,531 @@
+`include "br_defs.vh"
+
+// The 32 KiB 8-way instruction cache. We look up the ITLB, both tag sets and
+// the predicted ways' data in F1 and answer in F2. A wrong way is read again
+// and answers in F3, and a TLB or cache miss parks the request until it can
+// look up again. Probes clear valid bits and poison MSHRs at once, and the
+// acknowledgement follows two cycles later, when no read that hit before the
+// probe remains.
+module br_icache #(
+    parameter MSHRS = `BR_IC_MSHRS,
+    parameter RESET_QUIET = 128,
+    parameter FILL_WAIT = 1
+) (
+    input wire clk,
+    input wire rst,
+
+    // Demand port
+    input  wire                   dm_req_valid,
+    output wire                   dm_req_ready,
+    input  wire [`BR_WADDR_W-1:0] dm_req_win,
+    input  wire                   dm_req_two,
+    input  wire                   dm_kill,
+    output wire                   dm_resp_valid,
+    output wire [ `BR_LINE_W-1:0] dm_resp_data,
+    output reg  [            3:0] dm_resp_fault,
+
+    // ITLB demand lookup
+    output wire                   dl_valid,
+    output wire [  `BR_VPN_W-1:0] dl_vpn,
+    input  wire                   dl_hit,
+    input  wire [  `BR_PPN_W-1:0] dl_ppn,
+    input  wire [`BR_FAULT_W-1:0] dl_fault,
+
+    // Prefetch port
+    input  wire                   pf_req_valid,
+    output wire                   pf_req_ready,
+    input  wire [`BR_LADDR_W-1:0] pf_req_pa,
+
+    // Line-invalidate probe
+    input  wire                   probe_valid,
+    output wire                   probe_ready,
+    input  wire [`BR_LADDR_W-1:0] probe_pa,
+    output wire                   probe_ack,
+    output wire                   probe_seen_valid,
+    output wire [`BR_LADDR_W-1:0] probe_seen_pa,
+
+    // fence.i
+    input  wire fencei_valid,
+    output wire fencei_ready,
+
+    // AXI read master
+    output wire                      axi_arvalid,
+    input  wire                      axi_arready,
+    output wire [  `BR_AXI_ID_W-1:0] axi_arid,
+    output wire [      `BR_PA_W-1:0] axi_araddr,
+    output wire [ `BR_AXI_LEN_W-1:0] axi_arlen,
+    output wire [               2:0] axi_arsize,
+    output wire [               1:0] axi_arburst,
+    input  wire                      axi_rvalid,
+    output wire                      axi_rready,
+    input  wire [  `BR_AXI_ID_W-1:0] axi_rid,
+    input  wire [`BR_AXI_DATA_W-1:0] axi_rdata,
+    input  wire [               1:0] axi_rresp,
+    input  wire                      axi_rlast
+);
+
+  // A completed line lets at most FILL_WAIT demand lookups go first and
+  // then holds them off for one cycle to take the data macros.
+  localparam WAIT_W = 2;
+  localparam [WAIT_W-1:0] FILL_WAIT_LIMIT = FILL_WAIT;
+
+  // Request registers
+  reg                          req_two_reg;
+  reg  [      `BR_WADDR_W-1:0] req_win_reg;
+  reg  [                  1:0] req_err_reg;
+  reg  [                  1:0] req_err_next;
+
+  // F2 lookup result
+  reg                          f2_valid_reg;
+  reg                          f2_tlb_hit_reg;
+  reg  [      `BR_FAULT_W-1:0] f2_fault_reg;
+  reg  [        `BR_PPN_W-1:0] f2_ppn_reg;
+  reg  [     `BR_IC_WAY_W-1:0] f2_way0_reg;
+  reg  [     `BR_IC_WAY_W-1:0] f2_way1_reg;
+  reg                          f2_ok0_reg;
+  reg                          f2_ok1_reg;
+  reg                          f2_pred_ok_reg;
+  reg  [                  1:0] f2_err_reg;
+
+  // F3 replay and the parked request
+  reg                          f3_valid_reg;
+  reg  [                  3:0] f3_fault_reg;
+  reg                          hold_valid_reg;
+  reg                          hold_valid_next;
+  reg                          hold_wait_reg;
+  reg                          hold_wait_next;
+  reg                          hold_miss_reg;
+  reg                          hold_miss_next;
+  reg                          hold_any_reg;
+  reg                          hold_any_next;
+
+  // Fills
+  reg  [           WAIT_W-1:0] fill_wait_reg;
+
+  // Probe acknowledgement
+  reg                          ack1_reg;
+  reg                          ack2_reg;
+  reg  [      `BR_LADDR_W-1:0] ack1_pa_reg;
+  reg  [      `BR_LADDR_W-1:0] ack2_pa_reg;
+
+  wire                         f1_port;
+  wire                         f1_retry;
+  wire                         f1_valid;
+  wire [      `BR_WADDR_W-1:0] f1_win;
+  wire                         f1_two;
+  wire [                  1:0] f1_err;
+  wire [     `BR_IC_SET_W-1:0] f1_set0;
+  wire [     `BR_IC_SET_W-1:0] f1_set1;
+  wire [      `BR_IC_WAYS-1:0] f1_hitv0;
+  wire [      `BR_IC_WAYS-1:0] f1_hitv1;
+  wire [     `BR_IC_WAY_W-1:0] pred_way0;
+  wire [     `BR_IC_WAY_W-1:0] pred_way1;
+  wire                         f1_hit0;
+  wire                         f1_hit1;
+  wire                         f1_ok0;
+  wire                         f1_ok1;
+  wire                         f1_pred_ok;
+
+  wire [     `BR_IC_SET_W-1:0] req_set0;
+  wire [     `BR_IC_SET_W-1:0] req_set1;
+  wire                         req_half0;
+  wire [      `BR_LADDR_W-1:0] req_line0;
+  wire [      `BR_LADDR_W-1:0] req_line1;
+  wire                         f2_faulted;
+  wire                         f2_all_ok;
+  wire                         f2_respond;
+  wire                         f2_replay;
+  wire                         f2_tlb_miss;
+  wire                         f2_miss;
+  wire                         replay;
+  wire [                  3:0] f2_err_fault;
+  wire                         resp_keep0;
+  wire                         resp_keep1;
+
+  wire                         rd_valid;
+  wire [     `BR_IC_SET_W-1:0] rd_set0;
+  wire [     `BR_IC_SET_W-1:0] rd_set1;
+  wire [     `BR_IC_WAY_W-1:0] rd_way0;
+  wire [     `BR_IC_WAY_W-1:0] rd_way1;
+  wire                         rd_half0;
+  wire                         rd_two;
+  wire [        `BR_WIN_W-1:0] rd_data0;
+  wire [        `BR_WIN_W-1:0] rd_data1;
+
+  wire                         pf_fire;
+  wire                         pf_present;
+  wire                         pf_alloc;
+  wire                         pf_room;
+
+  wire                         probe_fire;
+  wire                         fencei_fire;
+
+  wire                         fill_req;
+  wire [      `BR_LADDR_W-1:0] fill_line;
+  wire [       `BR_LINE_W-1:0] fill_data;
+  wire                         fill_force;
+  wire                         fill_go;
+  wire                         fill_set_valid;
+  wire [     `BR_IC_SET_W-1:0] fill_set;
+  wire [      `BR_IC_WAYS-1:0] victim_valid;
+  wire [     `BR_IC_WAY_W-1:0] victim_way;
+  wire                         drop_valid;
+  wire [      `BR_LADDR_W-1:0] drop_line;
+  wire                         drop_err;
+  wire                         retire_any;
+  wire                         retire_mine;
+  wire                         fill_mine;
+  wire                         drop_mine;
+  wire                         wake;
+  wire                         dm_no_room;
+
+  wire                         dm0_valid;
+  wire                         dm1_valid;
+
+  // MSHR state is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            MSHRS-1:0] mshr_valid;
+  wire [            MSHRS-1:0] mshr_poisoned;
+  wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [`BR_IC_WAY_W-1:0] way_encode;
+    input [`BR_IC_WAYS-1:0] onehot;
+    integer i;
+    begin
+      way_encode = {`BR_IC_WAY_W{1'b0}};
+      for (i = 0; i < `BR_IC_WAYS; i = i + 1) begin
+        if (onehot[i]) way_encode = way_encode | i[`BR_IC_WAY_W-1:0];
+      end
+    end
+  endfunction
+
+  // F1 request select
+  assign dm_req_ready = !rst && !hold_valid_reg && !(f2_valid_reg && !f2_respond) && !fill_force;
+  assign f1_port = dm_req_valid && dm_req_ready;
+  assign f1_retry = hold_valid_reg && !hold_wait_reg && !fill_force && !dm_kill;
+  assign f1_valid = f1_port || f1_retry;
+  assign f1_win = f1_port ? dm_req_win : req_win_reg;
+  assign f1_two = f1_port ? dm_req_two : req_two_reg;
+  assign f1_err = f1_port ? 2'b00 : req_err_reg;
+
+  // The second window is in the next set when the first is an upper half
+  assign f1_set0 = f1_win[`BR_IC_SET_W:1];
+  assign f1_set1 = f1_set0 + {{(`BR_IC_SET_W - 1) {1'b0}}, f1_win[0]};
+
+  // F1 translation and tag compare
+  assign dl_valid = f1_valid;
+  assign dl_vpn = f1_win[`BR_WADDR_W-1:`BR_IC_SET_W+1];
+
+  assign f1_hit0 = |f1_hitv0;
+  assign f1_hit1 = |f1_hitv1;
+  assign f1_ok0 = f1_err[0] || f1_hit0;
+  assign f1_ok1 = !f1_two || f1_err[1] || f1_hit1;
+  assign f1_pred_ok = (f1_err[0] || f1_hitv0[pred_way0]) &&
+      (!f1_two || f1_err[1] || f1_hitv1[pred_way1]);
+
+  always @(posedge clk) begin
+    if (rst) f2_valid_reg <= 1'b0;
+    else f2_valid_reg <= f1_valid;
+  end
+
+  always @(posedge clk) begin
+    if (f1_valid) begin
+      f2_tlb_hit_reg <= dl_hit;
+      f2_fault_reg   <= dl_fault;
+      f2_ppn_reg     <= dl_ppn;
+      f2_way0_reg    <= way_encode(f1_hitv0);
+      f2_way1_reg    <= way_encode(f1_hitv1);
+      f2_ok0_reg     <= f1_ok0;
+      f2_ok1_reg     <= f1_ok1;
+      f2_pred_ok_reg <= f1_pred_ok;
+      f2_err_reg     <= f1_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f1_port) begin
+      req_win_reg <= dm_req_win;
+      req_two_reg <= dm_req_two;
+    end
+  end
+
+  // F2 outcome
+  assign req_half0 = req_win_reg[0];
+  assign req_set0 = req_win_reg[`BR_IC_SET_W:1];
+  assign req_set1 = req_set0 + {{(`BR_IC_SET_W - 1) {1'b0}}, req_half0};
+  assign req_line0 = {f2_ppn_reg, req_set0};
+  assign req_line1 = {f2_ppn_reg, req_set1};
+
+  assign f2_faulted = f2_tlb_hit_reg && (f2_fault_reg != `BR_FAULT_NONE);
+  assign f2_all_ok = f2_tlb_hit_reg && !f2_faulted && f2_ok0_reg && f2_ok1_reg;
+  assign f2_tlb_miss = f2_valid_reg && !f2_tlb_hit_reg;
+  assign f2_respond = f2_valid_reg && (f2_faulted || (f2_all_ok && f2_pred_ok_reg));
+  assign f2_replay = f2_valid_reg && f2_all_ok && !f2_pred_ok_reg;
+  assign f2_miss = f2_valid_reg && f2_tlb_hit_reg && !f2_faulted && !(f2_ok0_reg && f2_ok1_reg);
+  assign replay = f2_replay && !dm_kill;
+  assign f2_err_fault = {
+    (req_two_reg && f2_err_reg[1]) ? `BR_FAULT_ACCESS : `BR_FAULT_NONE,
+    f2_err_reg[0] ? `BR_FAULT_ACCESS : `BR_FAULT_NONE
+  };
+
+  // Responses
+  always @* begin
+    dm_resp_fault = f3_fault_reg;
+    if (f2_respond) begin
+      if (f2_faulted) dm_resp_fault = {req_two_reg ? f2_fault_reg : `BR_FAULT_NONE, f2_fault_reg};
+      else dm_resp_fault = f2_err_fault;
+    end
+  end
+
+  assign dm_resp_valid = (f2_respond || f3_valid_reg) && !rst;
+  assign resp_keep0 = (dm_resp_fault[1:0] == `BR_FAULT_NONE);
+  assign resp_keep1 = req_two_reg && (dm_resp_fault[3:2] == `BR_FAULT_NONE);
+  assign dm_resp_data[`BR_WIN_W-1:0] = resp_keep0 ? rd_data0 : {`BR_WIN_W{1'b0}};
+  assign dm_resp_data[`BR_LINE_W-1:`BR_WIN_W] = resp_keep1 ? rd_data1 : {`BR_WIN_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) f3_valid_reg <= 1'b0;
+    else f3_valid_reg <= replay;
+  end
+
+  always @(posedge clk) begin
+    if (rst) f3_fault_reg <= 4'd0;
+    else if (replay) f3_fault_reg <= f2_err_fault;
+  end
+
+  // Parked request. A miss waits until an MSHR of one of its lines retires,
+  // or any MSHR when none was free for it, and then looks up again. A
+  // retirement in the cycle of the miss itself counts.
+  assign retire_any  = fill_go || drop_valid;
+  assign fill_mine   = (fill_line == req_line0) || (req_two_reg && (fill_line == req_line1));
+  assign drop_mine   = (drop_line == req_line0) || (req_two_reg && (drop_line == req_line1));
+  assign retire_mine = (fill_go && fill_mine) || (drop_valid && drop_mine);
+
+  always @* begin
+    hold_valid_next = hold_valid_reg;
+    hold_wait_next  = hold_wait_reg;
+    hold_miss_next  = hold_miss_reg;
+    hold_any_next   = hold_any_reg;
+    if (dm_kill) begin
+      hold_valid_next = 1'b0;
+      hold_wait_next  = 1'b0;
+      hold_miss_next  = 1'b0;
+      hold_any_next   = 1'b0;
+    end else if (f1_retry) begin
+      hold_valid_next = 1'b0;
+      hold_wait_next  = 1'b0;
+    end else if (f2_tlb_miss) begin
+      hold_valid_next = 1'b1;
+      hold_wait_next  = 1'b0;
+      hold_miss_next  = 1'b0;
+    end else if (f2_miss) begin
+      hold_valid_next = 1'b1;
+      hold_wait_next  = !(retire_mine || (dm_no_room && retire_any));
+      hold_miss_next  = 1'b1;
+      hold_any_next   = dm_no_room;
+    end else if (wake) begin
+      hold_wait_next = 1'b0;
+    end
+  end
+
+  assign wake = retire_mine || (hold_any_reg && retire_any);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_valid_reg <= 1'b0;
+      hold_wait_reg  <= 1'b0;
+      hold_miss_reg  <= 1'b0;
+      hold_any_reg   <= 1'b0;
+    end else begin
+      hold_valid_reg <= hold_valid_next;
+      hold_wait_reg  <= hold_wait_next;
+      hold_miss_reg  <= hold_miss_next;
+      hold_any_reg   <= hold_any_next;
+    end
+  end
+
+  // A failed line answers the waiting window with an access fault
+  always @* begin
+    req_err_next = req_err_reg;
+    if (f1_port) begin
+      req_err_next = 2'b00;
+    end else if ((f2_miss || (hold_valid_reg && hold_miss_reg)) && drop_valid && drop_err) begin
+      if (drop_line == req_line0) req_err_next[0] = 1'b1;
+      if (req_two_reg && (drop_line == req_line1)) req_err_next[1] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) req_err_reg <= 2'b00;
+    else req_err_reg <= req_err_next;
+  end
+
+  // Misses to the MSHRs. Window 1 needs an entry of its own only in the next line.
+  assign dm0_valid = f2_miss && !dm_kill && !f2_ok0_reg;
+  assign dm1_valid = f2_miss && !dm_kill && !f2_ok1_reg && req_two_reg && req_half0;
+
+  // Data read: the replay uses the ways found in F1
+  assign rd_valid = replay || f1_valid;
+  assign rd_two = replay ? req_two_reg : f1_two;
+  assign rd_half0 = replay ? req_half0 : f1_win[0];
+  assign rd_set0 = replay ? req_set0 : f1_set0;
+  assign rd_set1 = replay ? req_set1 : f1_set1;
+  assign rd_way0 = replay ? f2_way0_reg : pred_way0;
+  assign rd_way1 = replay ? f2_way1_reg : pred_way1;
+
+  // Fill arbitration
+  assign fill_force = fill_req && (fill_wait_reg == FILL_WAIT_LIMIT);
+  assign fill_go = fill_req && !replay && (fill_force || !f1_valid);
+  assign fill_set = fill_line[`BR_IC_SET_W-1:0];
+
+  // A probe or fence.i in the fill cycle is ordered after the fill
+  assign fill_set_valid = !fencei_fire && !(probe_fire && (probe_pa == fill_line));
+
+  always @(posedge clk) begin
+    if (rst || fill_go || !fill_req) fill_wait_reg <= {WAIT_W{1'b0}};
+    else if (fill_wait_reg != FILL_WAIT_LIMIT) fill_wait_reg <= fill_wait_reg + 1'b1;
+  end
+
+  // Prefetch: filtered against the tags and MSHRs and allocated in the
+  // cycle it is taken. A line being filled in that cycle is not in the
+  // tags yet but is still held by its MSHR, so it is dropped.
+  assign pf_req_ready = !rst && pf_room;
+  assign pf_fire = pf_req_valid && pf_req_ready;
+  assign pf_alloc = pf_fire && !pf_present;
+
+  // Probe and fence.i
+  assign probe_ready = !rst;
+  assign probe_fire = probe_valid && probe_ready;
+  assign fencei_ready = !rst;
+  assign fencei_fire = fencei_valid && fencei_ready;
+
+  // A lookup in the probe cycle reads its data in the next cycle and a
+  // replay one cycle after that, so the acknowledgement comes two cycles on.
+  always @(posedge clk) begin
+    if (rst) begin
+      ack1_reg <= 1'b0;
+      ack2_reg <= 1'b0;
+    end else begin
+      ack1_reg <= probe_fire;
+      ack2_reg <= ack1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    ack1_pa_reg <= probe_pa;
+    ack2_pa_reg <= ack1_pa_reg;
+  end
+
+  assign probe_ack = ack2_reg && !rst;
+  assign probe_seen_valid = ack2_reg && !rst;
+  assign probe_seen_pa = ack2_pa_reg;
+
+  // Arrays
+  br_icache_tags u_tags (
+      .clk           (clk),
+      .rst           (rst),
+      .dm_set0       (f1_set0),
+      .dm_set1       (f1_set1),
+      .dm_tag        (dl_ppn),
+      .dm_hit0       (f1_hitv0),
+      .dm_hit1       (f1_hitv1),
+      .pf_set        (pf_req_pa[`BR_IC_SET_W-1:0]),
+      .pf_tag        (pf_req_pa[`BR_LADDR_W-1:`BR_IC_SET_W]),
+      .pf_present    (pf_present),
+      .probe_valid   (probe_fire),
+      .probe_set     (probe_pa[`BR_IC_SET_W-1:0]),
+      .probe_tag     (probe_pa[`BR_LADDR_W-1:`BR_IC_SET_W]),
+      .fence_valid   (fencei_fire),
+      .victim_set    (fill_set),
+      .victim_valid  (victim_valid),
+      .fill_valid    (fill_go),
+      .fill_set_valid(fill_set_valid),
+      .fill_set      (fill_set),
+      .fill_way      (victim_way),
+      .fill_tag      (fill_line[`BR_LADDR_W-1:`BR_IC_SET_W])
+  );
+
+  br_icache_repl u_repl (
+      .clk         (clk),
+      .rst         (rst),
+      .pred_set0   (f1_set0),
+      .pred_set1   (f1_set1),
+      .pred_way0   (pred_way0),
+      .pred_way1   (pred_way1),
+      .hit0_valid  (f2_valid_reg && f2_all_ok && !f2_err_reg[0]),
+      .hit0_set    (req_set0),
+      .hit0_way    (f2_way0_reg),
+      .hit1_valid  (f2_valid_reg && f2_all_ok && req_two_reg && !f2_err_reg[1]),
+      .hit1_set    (req_set1),
+      .hit1_way    (f2_way1_reg),
+      .victim_set  (fill_set),
+      .victim_valid(victim_valid),
+      .victim_way  (victim_way),
+      .fill_valid  (fill_go),
+      .fill_set    (fill_set),
+      .fill_way    (victim_way)
+  );
+
+  br_icache_data u_data (
+      .clk       (clk),
+      .rd_valid  (rd_valid),
+      .rd_two    (rd_two),
+      .rd_half0  (rd_half0),
+      .rd_set0   (rd_set0),
+      .rd_way0   (rd_way0),
+      .rd_set1   (rd_set1),
+      .rd_way1   (rd_way1),
+      .rd_data0  (rd_data0),
+      .rd_data1  (rd_data1),
+      .fill_valid(fill_go),
+      .fill_set  (fill_set),
+      .fill_way  (victim_way),
+      .fill_data (fill_data)
+  );
+
+  br_icache_mshr #(
+      .MSHRS      (MSHRS),
+      .RESET_QUIET(RESET_QUIET)
+  ) u_mshr (
+      .clk          (clk),
+      .rst          (rst),
+      .dm0_valid    (dm0_valid),
+      .dm0_line     (req_line0),
+      .dm0_half     (req_half0),
+      .dm1_valid    (dm1_valid),
+      .dm1_line     (req_line1),
+      .dm1_half     (1'b0),
+      .dm_no_room   (dm_no_room),
+      .pf_valid     (pf_alloc),
+      .pf_line      (pf_req_pa),
+      .pf_room      (pf_room),
+      .probe_valid  (probe_fire),
+      .probe_line   (probe_pa),
+      .fence_valid  (fencei_fire),
+      .fill_req     (fill_req),
+      .fill_line    (fill_line),
+      .fill_data    (fill_data),
+      .fill_ack     (fill_go),
+      .drop_valid   (drop_valid),
+      .drop_line    (drop_line),
+      .drop_err     (drop_err),
+      .axi_arvalid  (axi_arvalid),
+      .axi_arready  (axi_arready),
+      .axi_arid     (axi_arid),
+      .axi_araddr   (axi_araddr),
+      .axi_arlen    (axi_arlen),
+      .axi_arsize   (axi_arsize),
+      .axi_arburst  (axi_arburst),
+      .axi_rvalid   (axi_rvalid),
+      .axi_rready   (axi_rready),
+      .axi_rid      (axi_rid),
+      .axi_rdata    (axi_rdata),
+      .axi_rresp    (axi_rresp),
+      .axi_rlast    (axi_rlast),
+      .mshr_valid   (mshr_valid),
+      .mshr_poisoned(mshr_poisoned),
+      .mshr_lines   (mshr_lines)
+  );
+
+endmodule

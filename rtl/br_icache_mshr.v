@@ -1,0 +1,356 @@
+`include "br_defs.vh"
+
+// Miss status holding registers and the AXI read master of the instruction
+// cache. Entry i owns AXI ID i, collects the two beats of its line and then
+// either offers the line for a fill or, when poisoned or failed, retires on
+// its own. Up to two demand misses and one prefetch allocate per cycle, and
+// each of them first checks that no entry already holds its line.
+module br_icache_mshr #(
+    parameter MSHRS = `BR_IC_MSHRS,
+    parameter RESET_QUIET = 128,
+    parameter QUIET_W = 8
+) (
+    input wire clk,
+    input wire rst,
+
+    // Demand misses
+    input  wire                   dm0_valid,
+    input  wire [`BR_LADDR_W-1:0] dm0_line,
+    input  wire                   dm0_half,
+    input  wire                   dm1_valid,
+    input  wire [`BR_LADDR_W-1:0] dm1_line,
+    input  wire                   dm1_half,
+    output wire                   dm_no_room,
+
+    // Prefetch
+    input  wire                   pf_valid,
+    input  wire [`BR_LADDR_W-1:0] pf_line,
+    output wire                   pf_room,
+
+    // Probe and fence.i
+    input wire                   probe_valid,
+    input wire [`BR_LADDR_W-1:0] probe_line,
+    input wire                   fence_valid,
+
+    // Completed line for the arrays
+    output wire                   fill_req,
+    output wire [`BR_LADDR_W-1:0] fill_line,
+    output reg  [ `BR_LINE_W-1:0] fill_data,
+    input  wire                   fill_ack,
+
+    // Retirement without a fill
+    output wire                   drop_valid,
+    output wire [`BR_LADDR_W-1:0] drop_line,
+    output wire                   drop_err,
+
+    // AXI read
+    output wire                      axi_arvalid,
+    input  wire                      axi_arready,
+    output wire [  `BR_AXI_ID_W-1:0] axi_arid,
+    output wire [      `BR_PA_W-1:0] axi_araddr,
+    output wire [ `BR_AXI_LEN_W-1:0] axi_arlen,
+    output wire [               2:0] axi_arsize,
+    output wire [               1:0] axi_arburst,
+    input  wire                      axi_rvalid,
+    output wire                      axi_rready,
+    input  wire [  `BR_AXI_ID_W-1:0] axi_rid,
+    input  wire [`BR_AXI_DATA_W-1:0] axi_rdata,
+    input  wire [               1:0] axi_rresp,
+    input  wire                      axi_rlast,
+
+    // State for checkers
+    output wire [            MSHRS-1:0] mshr_valid,
+    output wire [            MSHRS-1:0] mshr_poisoned,
+    output wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines
+);
+
+  localparam COUNT_W = 5;
+  localparam OFFSET_W = 5;
+  localparam [COUNT_W-1:0] PF_RESERVE = 2;
+
+  wire [MSHRS-1:0] valid;
+  wire [MSHRS-1:0] sent;
+  wire [MSHRS-1:0] done;
+  wire [MSHRS-1:0] poisoned;
+  wire [MSHRS-1:0] err;
+  wire [MSHRS-1:0] half;
+  wire [MSHRS*`BR_LADDR_W-1:0] lines;
+  wire [MSHRS*`BR_LINE_W-1:0] datas;
+
+  reg ar_valid_reg;
+  reg [`BR_AXI_ID_W-1:0] ar_id_reg;
+  reg [`BR_PA_W-1:0] ar_addr_reg;
+  reg [QUIET_W-1:0] quiet_reg;
+
+  wire [MSHRS-1:0] free;
+  wire [MSHRS-1:0] free_first;
+  wire [MSHRS-1:0] free_second;
+  wire [MSHRS-1:0] free_third;
+  wire [MSHRS-1:0] dm0_match;
+  wire [MSHRS-1:0] dm1_match;
+  wire [MSHRS-1:0] pf_match;
+  wire [MSHRS-1:0] probe_match;
+  wire dm0_take;
+  wire dm1_take;
+  wire pf_take;
+  wire [MSHRS-1:0] dm0_slot;
+  wire [MSHRS-1:0] dm1_slot;
+  wire [MSHRS-1:0] pf_slot;
+  wire [COUNT_W-1:0] free_count;
+  wire [COUNT_W-1:0] demand_takes;
+
+  wire [MSHRS-1:0] ar_pending;
+  wire [MSHRS-1:0] ar_sel;
+  wire [MSHRS-1:0] alloc_vec;
+  wire ar_bypass;
+  wire ar_load;
+  wire [`BR_LADDR_W-1:0] new_line;
+  wire new_half;
+  wire quiet_done;
+
+  wire beat_fire;
+  wire beat_error;
+  wire [MSHRS-1:0] beat_hit;
+
+  wire [MSHRS-1:0] fill_cand;
+  wire [MSHRS-1:0] fill_sel;
+  wire [MSHRS-1:0] drop_cand;
+  wire [MSHRS-1:0] drop_sel;
+  reg [`BR_LADDR_W-1:0] fill_line_mux;
+  reg [`BR_LADDR_W-1:0] drop_line_mux;
+  reg [`BR_LADDR_W-1:0] ar_line;
+
+  integer entry;
+
+  function [MSHRS-1:0] lowest;
+    input [MSHRS-1:0] bits;
+    begin
+      lowest = bits & (~bits + 1'b1);
+    end
+  endfunction
+
+  function [`BR_AXI_ID_W-1:0] encode;
+    input [MSHRS-1:0] onehot;
+    integer i;
+    begin
+      encode = {`BR_AXI_ID_W{1'b0}};
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        if (onehot[i]) encode = encode | i[`BR_AXI_ID_W-1:0];
+      end
+    end
+  endfunction
+
+  function [COUNT_W-1:0] popcount;
+    input [MSHRS-1:0] bits;
+    integer i;
+    begin
+      popcount = {COUNT_W{1'b0}};
+      for (i = 0; i < MSHRS; i = i + 1) popcount = popcount + bits[i];
+    end
+  endfunction
+
+  // Line matches
+  genvar idx;
+  generate
+    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_match
+      assign dm0_match[idx] = valid[idx] && (lines[idx*`BR_LADDR_W+:`BR_LADDR_W] == dm0_line);
+      assign dm1_match[idx] = valid[idx] && (lines[idx*`BR_LADDR_W+:`BR_LADDR_W] == dm1_line);
+      assign pf_match[idx] = valid[idx] && (lines[idx*`BR_LADDR_W+:`BR_LADDR_W] == pf_line);
+      assign probe_match[idx] = valid[idx] && (lines[idx*`BR_LADDR_W+:`BR_LADDR_W] == probe_line);
+    end
+  endgenerate
+
+  // Allocation: demand window 0, demand window 1, then the prefetch. A
+  // prefetch must leave one entry free for demand.
+  assign free = ~valid;
+  assign free_first = lowest(free);
+  assign free_second = lowest(free & ~free_first);
+  assign free_third = lowest(free & ~free_first & ~free_second);
+  assign free_count = popcount(free);
+
+  assign dm0_take = dm0_valid && !(|dm0_match) && (|free_first);
+  assign dm0_slot = free_first;
+  assign dm1_take = dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) &&
+      (dm0_take ? (|free_second) : (|free_first));
+  assign dm1_slot = dm0_take ? free_second : free_first;
+  assign dm_no_room = (dm0_valid && !(|dm0_match) && !dm0_take) ||
+      (dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) && !dm1_take);
+  assign demand_takes = {{(COUNT_W - 1) {1'b0}}, dm0_take} + {{(COUNT_W - 1) {1'b0}}, dm1_take};
+  assign pf_take = pf_valid && !(|pf_match) && !(dm0_valid && (pf_line == dm0_line)) &&
+      !(dm1_valid && (pf_line == dm1_line)) && (free_count >= demand_takes + PF_RESERVE);
+  // A prefetch is taken only while it would leave an entry for demand
+  assign pf_room = (free_count >= PF_RESERVE);
+  assign pf_slot = (demand_takes == 0) ? free_first :
+      (demand_takes == 1) ? free_second : free_third;
+
+  // Read address channel
+  assign quiet_done = (quiet_reg == RESET_QUIET);
+  // With nothing older waiting, a line allocated in this cycle goes
+  // straight into the address register. The first taker in priority order
+  // always has the lowest slot.
+  assign alloc_vec = (dm0_take ? dm0_slot : {MSHRS{1'b0}}) | (dm1_take ? dm1_slot : {MSHRS{1'b0}}) |
+      (pf_take ? pf_slot : {MSHRS{1'b0}});
+  assign new_line = dm0_take ? dm0_line : dm1_take ? dm1_line : pf_line;
+  assign new_half = dm0_take ? dm0_half : dm1_take ? dm1_half : 1'b0;
+  assign ar_pending = valid & ~sent;
+  assign ar_bypass = !(|ar_pending);
+  assign ar_sel = ar_bypass ? lowest(alloc_vec) : lowest(ar_pending);
+  assign ar_load = quiet_done && (|ar_sel) && (!ar_valid_reg || axi_arready);
+
+  // We issue no read for RESET_QUIET cycles after reset, so that replies to
+  // reads from before the reset drain before their IDs are used again. The
+  // predictor's sweep after reset is longer, so demand never waits for it.
+  always @(posedge clk) begin
+    if (rst) quiet_reg <= {QUIET_W{1'b0}};
+    else if (!quiet_done) quiet_reg <= quiet_reg + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst) ar_valid_reg <= 1'b0;
+    else if (ar_load) ar_valid_reg <= 1'b1;
+    else if (axi_arready) ar_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (ar_load) begin
+      ar_id_reg <= encode(ar_sel);
+      ar_addr_reg <= ar_bypass ? {new_line, new_half, {OFFSET_W{1'b0}}} :
+          {ar_line, |(ar_sel & half), {OFFSET_W{1'b0}}};
+    end
+  end
+
+  assign axi_arvalid = ar_valid_reg && !rst;
+  assign axi_arid = ar_id_reg;
+  assign axi_araddr = ar_addr_reg;
+  assign axi_arlen = 8'd1;
+  assign axi_arsize = `BR_AXI_SIZE_32B;
+  assign axi_arburst = `BR_AXI_BURST_WRAP;
+
+  // Read data channel. Beats for an ID that no entry is waiting on are
+  // taken and dropped, such as replies to reads issued before a reset.
+  assign axi_rready = !rst;
+  assign beat_fire = axi_rvalid && axi_rready;
+  assign beat_error = (axi_rresp == `BR_AXI_RESP_SLVERR) || (axi_rresp == `BR_AXI_RESP_DECERR);
+
+  generate
+    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_beat
+      assign beat_hit[idx] = beat_fire && (axi_rid == idx) && valid[idx] && sent[idx] && !done[idx];
+    end
+  endgenerate
+
+  // Completion
+  assign fill_cand  = valid & done & ~poisoned & ~err;
+  assign fill_sel   = lowest(fill_cand);
+  assign fill_req   = |fill_cand;
+  assign drop_cand  = valid & done & (poisoned | err);
+  assign drop_sel   = lowest(drop_cand);
+  assign drop_valid = |drop_cand;
+  assign drop_err   = |(drop_sel & err & ~poisoned);
+
+  always @* begin
+    fill_line_mux = {`BR_LADDR_W{1'b0}};
+    fill_data = {`BR_LINE_W{1'b0}};
+    drop_line_mux = {`BR_LADDR_W{1'b0}};
+    ar_line = {`BR_LADDR_W{1'b0}};
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      if (fill_sel[entry]) begin
+        fill_line_mux = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
+        fill_data = datas[entry*`BR_LINE_W+:`BR_LINE_W];
+      end
+      if (drop_sel[entry]) drop_line_mux = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
+      if (ar_sel[entry]) ar_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
+    end
+  end
+
+  assign fill_line = fill_line_mux;
+  assign drop_line = drop_line_mux;
+
+  // Entries
+  generate
+    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_entry
+      reg valid_reg;
+      reg sent_reg;
+      reg beat_reg;
+      reg done_reg;
+      reg poison_reg;
+      reg err_reg;
+      reg half_reg;
+      reg [`BR_LADDR_W-1:0] line_reg;
+      reg [`BR_LINE_W-1:0] data_reg;
+      wire alloc_dm0;
+      wire alloc_dm1;
+      wire alloc_pf;
+      wire retire;
+      wire poison;
+      wire beat_half;
+
+      assign alloc_dm0 = dm0_take && dm0_slot[idx];
+      assign alloc_dm1 = dm1_take && dm1_slot[idx];
+      assign alloc_pf = pf_take && pf_slot[idx];
+      assign retire = (fill_ack && fill_sel[idx]) || drop_sel[idx];
+      assign poison = (probe_valid && probe_match[idx]) || (fence_valid && valid_reg);
+      assign beat_half = half_reg ^ beat_reg;
+
+      always @(posedge clk) begin
+        if (rst || retire) begin
+          valid_reg  <= 1'b0;
+          sent_reg   <= 1'b0;
+          beat_reg   <= 1'b0;
+          done_reg   <= 1'b0;
+          poison_reg <= 1'b0;
+          err_reg    <= 1'b0;
+        end else if (alloc_dm0 || alloc_dm1 || alloc_pf) begin
+          valid_reg  <= 1'b1;
+          sent_reg   <= ar_load && ar_sel[idx];
+          beat_reg   <= 1'b0;
+          done_reg   <= 1'b0;
+          poison_reg <= 1'b0;
+          err_reg    <= 1'b0;
+        end else begin
+          if (ar_load && ar_sel[idx]) sent_reg <= 1'b1;
+          if (beat_hit[idx]) begin
+            beat_reg <= 1'b1;
+            if (axi_rlast) done_reg <= 1'b1;
+            if (beat_error) err_reg <= 1'b1;
+          end
+          if (poison) poison_reg <= 1'b1;
+        end
+      end
+
+      // Line and data are not reset
+      always @(posedge clk) begin
+        if (alloc_dm0) begin
+          line_reg <= dm0_line;
+          half_reg <= dm0_half;
+        end else if (alloc_dm1) begin
+          line_reg <= dm1_line;
+          half_reg <= dm1_half;
+        end else if (alloc_pf) begin
+          line_reg <= pf_line;
+          half_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (beat_hit[idx]) begin
+          if (beat_half) data_reg[`BR_LINE_W-1:`BR_WIN_W] <= axi_rdata;
+          else data_reg[`BR_WIN_W-1:0] <= axi_rdata;
+        end
+      end
+
+      assign valid[idx] = valid_reg;
+      assign sent[idx] = sent_reg;
+      assign done[idx] = done_reg;
+      assign poisoned[idx] = poison_reg;
+      assign err[idx] = err_reg;
+      assign half[idx] = half_reg;
+      assign lines[idx*`BR_LADDR_W+:`BR_LADDR_W] = line_reg;
+      assign datas[idx*`BR_LINE_W+:`BR_LINE_W] = data_reg;
+    end
+  endgenerate
+
+  assign mshr_valid = valid;
+  assign mshr_poisoned = poisoned;
+  assign mshr_lines = lines;
+
+endmodule
