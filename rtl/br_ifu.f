@@ -4,6 +4,7 @@ rtl/br_clock_gate.v
 rtl/br_ubtb.v
 rtl/br_btb.v
 rtl/br_npc.v
+rtl/br_ftq.v
 rtl/br_icache_tags.v
 rtl/br_icache_repl.v
 rtl/br_icache_data.v

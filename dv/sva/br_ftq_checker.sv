@@ -1,0 +1,318 @@
+// Bound checker for the fetch target queue
+`include "br_defs.vh"
+
+module br_ftq_checker #(
+    parameter DEPTH = `BR_FTQ_DEPTH
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                     enq_valid,
+    input logic                     enq_ready,
+    input logic [`BR_FTQ_PTR_W-1:0] tail_ptr,
+
+    input logic                     s_redirect_valid,
+    input logic [`BR_FTQ_IDX_W-1:0] s_redirect_ftq,
+    input logic                     pd_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] pd_ptr,
+
+    input logic                     sq_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic                     sq_backend,
+
+    input logic                     fetch_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] fetch_ptr,
+    input logic                     fetch_adv,
+    input logic [`BR_FTQ_PTR_W-1:0] final_ptr,
+
+    input logic                     s_commit_valid,
+    input logic [`BR_FTQ_IDX_W-1:0] s_commit_ftq,
+    input logic                     tr_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] commit_ptr,
+    input logic [`BR_FTQ_IDX_W-1:0] count,
+
+    input logic [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input logic [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
+    input logic                     probe_adv,
+    input logic                     prefetch_adv,
+    input logic                     pr_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] pr_ptr
+);
+
+  localparam int PTR_W = `BR_FTQ_PTR_W;
+  localparam int IDX_W = `BR_FTQ_IDX_W;
+
+  // Set by a testbench that drives a redirect and a commit of one index, or a
+  // stale predecode or probe result, on purpose. The first case is still
+  // counted.
+  bit allow_same_index = 1'b0;
+  bit allow_stale_requests = 1'b0;
+  int same_index_count;
+  int commit_skip_count;
+
+  function automatic logic [PTR_W-1:0] ptr_of(input int seq);
+    ptr_of = {1'(((seq / DEPTH) % 2)), IDX_W'(seq % DEPTH)};
+  endfunction
+
+  // Shadow queue in sequence numbers (the n-th block written since reset,
+  // rolled back on a squash), so every pointer can be checked against a
+  // model that never wraps
+  int head_seq;
+  int tail_seq;
+  int fetch_seq;
+  int probe_seq;
+  int prefetch_seq;
+  int final_seq;
+  bit p2_valid;
+  int p2_seq;
+  bit p3_valid;
+  int p3_seq;
+  bit delivered[DEPTH];
+
+  // Sequence number of the entry with index idx counted from the head. The
+  // helpers take every state as an argument, because an assertion samples
+  // its signals but not what a function reads on its own.
+  function automatic int seq_of_idx(input int idx, input int head);
+    seq_of_idx = head + ((idx - (head % DEPTH) + DEPTH) % DEPTH);
+  endfunction
+
+  function automatic bit ptr_live(input logic [PTR_W-1:0] p, input int head, input int tail);
+    int seq;
+    seq = seq_of_idx(int'(p[IDX_W-1:0]), head);
+    ptr_live = (p[IDX_W-1:0] < DEPTH) && (ptr_of(seq) == p) && (seq < tail);
+  endfunction
+
+  // Position of a pointer counted from the commit pointer
+  function automatic int pos(input logic [PTR_W-1:0] p, input logic [PTR_W-1:0] base);
+    if (p[PTR_W-1] == base[PTR_W-1]) pos = int'(p[IDX_W-1:0]) - int'(base[IDX_W-1:0]);
+    else pos = int'(p[IDX_W-1:0]) + DEPTH - int'(base[IDX_W-1:0]);
+  endfunction
+
+  // Shadow update, same order as the queue: squash, steps, commit
+  bit same_index;
+  bit squash_now;
+  bit enq_now;
+  bit commit_now;
+  bit fetch_step_now;
+  int keep_end;
+  int commit_seq_now;
+
+  always_comb begin
+    enq_now = enq_valid && enq_ready && !rst;
+    squash_now = 1'b0;
+    keep_end = tail_seq;
+    if (rst) begin
+      squash_now = 1'b0;
+    end else if (s_redirect_valid) begin
+      squash_now = 1'b1;
+      if ((s_redirect_ftq < DEPTH) && (seq_of_idx(int'(s_redirect_ftq), head_seq) < tail_seq))
+        keep_end = seq_of_idx(int'(s_redirect_ftq), head_seq) + 1;
+      else keep_end = head_seq;
+    end else if (pd_valid && ptr_live(pd_ptr, head_seq, tail_seq)) begin
+      squash_now = 1'b1;
+      keep_end   = seq_of_idx(int'(pd_ptr[IDX_W-1:0]), head_seq) + 1;
+    end
+    commit_seq_now = seq_of_idx(int'(s_commit_ftq), head_seq);
+    commit_now = s_commit_valid && !rst && (s_commit_ftq < DEPTH) &&
+        (commit_seq_now < (squash_now ? keep_end : tail_seq));
+    fetch_step_now = fetch_adv && ((fetch_seq < tail_seq) || enq_now);
+  end
+
+  function automatic int walk(input int seq, input bit adv, input bit enq, input bit squash,
+                              input int keep, input int head);
+    int next;
+    next = seq;
+    if (adv && ((seq < tail_seq) || enq)) next = seq + 1;
+    if (squash && (next > keep)) next = keep;
+    if (next < head) next = head;
+    walk = next;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    int head_next;
+    int final_next;
+    if (rst) begin
+      head_seq <= 0;
+      tail_seq <= 0;
+      fetch_seq <= 0;
+      probe_seq <= 0;
+      prefetch_seq <= 0;
+      final_seq <= 0;
+      p2_valid <= 1'b0;
+      p3_valid <= 1'b0;
+      same_index_count <= 0;
+      commit_skip_count <= 0;
+      for (int i = 0; i < DEPTH; i++) delivered[i] <= 1'b0;
+    end else begin
+      head_next = commit_now ? commit_seq_now + 1 : head_seq;
+      if (squash_now) tail_seq <= keep_end;
+      else if (enq_now) tail_seq <= tail_seq + 1;
+      head_seq <= head_next;
+      fetch_seq <= walk(fetch_seq, fetch_adv, enq_now, squash_now, keep_end, head_next);
+      probe_seq <= walk(probe_seq, probe_adv, enq_now, squash_now, keep_end, head_next);
+      prefetch_seq <= walk(prefetch_seq, prefetch_adv, enq_now, squash_now, keep_end, head_next);
+
+      // P3 stand-in
+      final_next = final_seq;
+      if (p3_valid && !(squash_now && (p3_seq >= keep_end))) final_next = p3_seq + 1;
+      if (squash_now && (final_next > keep_end)) final_next = keep_end;
+      if (final_next < head_next) final_next = head_next;
+      final_seq <= final_next;
+      p2_valid <= enq_now;
+      p2_seq <= tail_seq;
+      p3_valid <= p2_valid && !(squash_now && (p2_seq >= keep_end));
+      p3_seq <= p2_seq;
+
+      // Delivery marks: set when the fetch pointer steps over a block
+      if (enq_now) delivered[tail_seq%DEPTH] <= 1'b0;
+      if (fetch_step_now) delivered[fetch_seq%DEPTH] <= 1'b1;
+
+      if (commit_now && (commit_seq_now != head_seq)) commit_skip_count <= commit_skip_count + 1;
+      if (same_index) same_index_count <= same_index_count + 1;
+    end
+  end
+
+
+  // Derived values, sampled by the assertions below
+  int pos_tail;
+  int pos_fetch;
+  int pos_probe;
+  int pos_prefetch;
+  int pos_final;
+  bit sq_live;
+  int sq_seq;
+  bit pd_live;
+  bit pr_live;
+  bit redirect_live;
+  bit split_ok;
+  bit fetch_delivered;
+  bit previous_delivered;
+
+  always_comb begin
+    pos_tail = pos(tail_ptr, commit_ptr);
+    pos_fetch = pos(fetch_ptr, commit_ptr);
+    pos_probe = pos(probe_ptr, commit_ptr);
+    pos_prefetch = pos(prefetch_ptr, commit_ptr);
+    pos_final = pos(final_ptr, commit_ptr);
+    sq_live = ptr_live(sq_ptr, head_seq, tail_seq);
+    sq_seq = seq_of_idx(int'(sq_ptr[IDX_W-1:0]), head_seq);
+    pd_live = ptr_live(pd_ptr, head_seq, tail_seq);
+    pr_live = ptr_live(pr_ptr, head_seq, tail_seq);
+    redirect_live = (s_redirect_ftq < DEPTH) &&
+        (seq_of_idx(int'(s_redirect_ftq), head_seq) < tail_seq);
+    same_index = s_redirect_valid && s_commit_valid && (s_redirect_ftq == s_commit_ftq);
+    split_ok = 1'b1;
+    for (int seq = head_seq; seq < tail_seq; seq++)
+    if (delivered[seq%DEPTH] != (seq < fetch_seq)) split_ok = 1'b0;
+    fetch_delivered = delivered[fetch_ptr[IDX_W-1:0]%DEPTH];
+    previous_delivered = delivered[(int'(fetch_ptr[IDX_W-1:0])+DEPTH-1)%DEPTH];
+  end
+
+  // Occupancy and pointer order
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (rst) count <= DEPTH);
+  a_count_tail :
+  assert property (@(posedge clk) disable iff (rst) pos_tail == int'(count));
+  a_fetch_order :
+  assert property (@(posedge clk) disable iff (rst) pos_fetch >= 0 && pos_fetch <= int'(count));
+  a_probe_order :
+  assert property (@(posedge clk) disable iff (rst) pos_probe >= 0 && pos_probe <= int'(count));
+  a_prefetch_order :
+  assert property (@(posedge clk) disable iff (rst)
+      pos_prefetch >= 0 && pos_prefetch <= int'(count));
+  a_final_order :
+  assert property (@(posedge clk) disable iff (rst) pos_final >= 0 && pos_final <= int'(count));
+  a_fetch_valid :
+  assert property (@(posedge clk) disable iff (rst) fetch_valid == (fetch_ptr != tail_ptr));
+
+  // Every pointer matches the shadow queue
+  a_tail_shadow :
+  assert property (@(posedge clk) disable iff (rst) tail_ptr == ptr_of(tail_seq));
+  a_commit_shadow :
+  assert property (@(posedge clk) disable iff (rst) commit_ptr == ptr_of(head_seq));
+  a_fetch_shadow :
+  assert property (@(posedge clk) disable iff (rst) fetch_ptr == ptr_of(fetch_seq));
+  a_probe_shadow :
+  assert property (@(posedge clk) disable iff (rst) probe_ptr == ptr_of(probe_seq));
+  a_prefetch_shadow :
+  assert property (@(posedge clk) disable iff (rst) prefetch_ptr == ptr_of(prefetch_seq));
+  a_final_shadow :
+  assert property (@(posedge clk) disable iff (rst) final_ptr == ptr_of(final_seq));
+  a_count_shadow :
+  assert property (@(posedge clk) disable iff (rst) int'(count) == tail_seq - head_seq);
+
+  // Enqueue handshake
+  a_no_enq_full :
+  assert property (@(posedge clk) disable iff (rst) (count == DEPTH) |-> !enq_ready);
+  a_no_enq_squash :
+  assert property (@(posedge clk) disable iff (rst) sq_valid |-> !enq_ready);
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (rst) (count < DEPTH && !sq_valid) |-> enq_ready);
+
+  // A squash keeps exactly the blocks up to and including N
+  a_squash_exact :
+  assert property (@(posedge clk) disable iff (rst) (sq_valid && sq_live) |=> (tail_ptr == ptr_of(
+      $past(sq_seq) + 1
+  )));
+  a_squash_all :
+  assert property (@(posedge clk) disable iff (rst) (sq_valid && !sq_live) |=> (tail_ptr == $past(
+      commit_ptr
+  )));
+  a_squash_source :
+  assert property (@(posedge clk) disable iff (rst) sq_valid == (s_redirect_valid || (pd_valid && pd_live)));
+  a_squash_backend :
+  assert property (@(posedge clk) disable iff (rst) sq_valid |-> (sq_backend == s_redirect_valid));
+
+  // Delivery: each block once and in order. The blocks between the commit
+  // and fetch pointers have been handed out, the rest have not.
+  a_delivery_split :
+  assert property (@(posedge clk) disable iff (rst) split_ok);
+  a_deliver_once :
+  assert property (@(posedge clk) disable iff (rst)
+      (fetch_adv && fetch_valid) |-> !fetch_delivered);
+  a_deliver_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+      (fetch_adv && fetch_valid && (fetch_ptr != commit_ptr)) |-> previous_delivered);
+
+  // Consumers step only over a block that is there
+  a_fetch_adv_legal :
+  assert property (@(posedge clk) disable iff (rst || sq_valid)
+      fetch_adv |-> (fetch_valid || (enq_valid && enq_ready)));
+  a_probe_adv_legal :
+  assert property (@(posedge clk) disable iff (rst || sq_valid)
+      probe_adv |-> ((probe_ptr != tail_ptr) || (enq_valid && enq_ready)));
+  a_prefetch_adv_legal :
+  assert property (@(posedge clk) disable iff (rst || sq_valid)
+      prefetch_adv |-> ((prefetch_ptr != tail_ptr) || (enq_valid && enq_ready)));
+  a_probe_result_live :
+  assert property (@(posedge clk) disable iff (rst || sq_valid || allow_stale_requests)
+      pr_valid |-> pr_live);
+  a_predecode_live :
+  assert property (@(posedge clk) disable iff (rst || allow_stale_requests) pd_valid |-> pd_live);
+
+  // Back-end order: a redirect names a live block, a commit names a live
+  // block that was fetched and passed P3
+  a_redirect_live :
+  assert property (@(posedge clk) disable iff (rst)
+      (s_redirect_valid && count != 0) |-> redirect_live);
+  a_commit_live :
+  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> commit_now);
+  a_commit_fetched :
+  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (commit_seq_now < fetch_seq));
+  a_commit_final :
+  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (commit_seq_now < final_seq));
+  a_training :
+  assert property (@(posedge clk) disable iff (rst) tr_valid == $past(commit_now));
+  a_same_index :
+  assert property (@(posedge clk) disable iff (rst || allow_same_index) !same_index);
+
+  c_full :
+  cover property (@(posedge clk) disable iff (rst) count == DEPTH);
+  c_commit_skip :
+  cover property (@(posedge clk) disable iff (rst) commit_now && (commit_seq_now != head_seq));
+  c_bypass_fetch :
+  cover property (@(posedge clk) disable iff (rst) fetch_adv && !fetch_valid && enq_valid && enq_ready);
+
+endmodule
+
+bind br_ftq br_ftq_checker #(.DEPTH(DEPTH)) u_br_ftq_checker (.*);

@@ -1,0 +1,1029 @@
+// Unit testbench for the fetch target queue
+`include "br_defs.vh"
+
+module tb_ftq;
+
+  localparam int DEPTH = `BR_FTQ_DEPTH;
+  localparam int PTR_W = `BR_FTQ_PTR_W;
+  localparam int IDX_W = `BR_FTQ_IDX_W;
+  localparam int VA_W = `BR_VA_W;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  logic clk;
+
+  initial clk = 1'b0;
+  logic rst = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // Queue ports
+  logic                      enq_valid;
+  logic                      enq_ready;
+  logic [          VA_W-1:0] enq_start;
+  logic [     `BR_REL_W-1:0] enq_end_rel;
+  logic                      enq_br_valid;
+  logic [     `BR_BRT_W-1:0] enq_br_type;
+  logic                      enq_br_rvc;
+  logic                      enq_taken;
+  logic [          VA_W-1:0] enq_target;
+  logic [`BR_NPC_META_W-1:0] enq_meta;
+  logic [         PTR_W-1:0] tail_ptr;
+  logic                      s_redirect_valid;
+  logic [         IDX_W-1:0] s_redirect_ftq;
+  logic [     `BR_OFF_W-1:0] s_redirect_offset;
+  logic                      s_redirect_keep;
+  logic [      `BR_XLEN-1:0] s_redirect_target;
+  logic                      s_redirect_taken;
+  logic [     `BR_BRT_W-1:0] s_redirect_type;
+  logic                      s_redirect_rvc;
+  logic                      pd_valid;
+  logic [         PTR_W-1:0] pd_ptr;
+  logic [     `BR_REL_W-1:0] pd_rel;
+  logic [     `BR_REL_W-1:0] pd_end_rel;
+  logic [          VA_W-1:0] pd_target;
+  logic                      sq_valid;
+  logic [         PTR_W-1:0] sq_ptr;
+  logic [     `BR_REL_W-1:0] sq_rel;
+  logic                      sq_keep;
+  logic                      sq_backend;
+  logic [   `BR_SQSRC_W-1:0] sq_src;
+  logic [          VA_W-1:0] sq_target;
+  logic                      fetch_valid;
+  logic [         PTR_W-1:0] fetch_ptr;
+  logic [          VA_W-1:0] fetch_start;
+  logic [     `BR_REL_W-1:0] fetch_end_rel;
+  logic                      fetch_brk;
+  logic                      fetch_br_valid;
+  logic [     `BR_BRT_W-1:0] fetch_br_type;
+  logic                      fetch_br_rvc;
+  logic                      fetch_taken;
+  logic [          VA_W-1:0] fetch_target;
+  logic [   `BR_FAULT_W-1:0] fetch_fault;
+  logic                      fetch_present;
+  logic [          VA_W-1:0] fetch_uncovered;
+  logic                      fetch_adv;
+  logic [         PTR_W-1:0] final_ptr;
+  logic                      s_commit_valid;
+  logic [         IDX_W-1:0] s_commit_ftq;
+  logic [     `BR_OFF_W-1:0] s_commit_offset;
+  logic                      s_commit_br_valid;
+  logic [     `BR_BRT_W-1:0] s_commit_type;
+  logic                      s_commit_rvc;
+  logic                      s_commit_taken;
+  logic [          VA_W-1:0] s_commit_target;
+  logic                      s_commit_mispred;
+  logic                      tr_valid;
+  logic [          VA_W-1:0] tr_start;
+  logic                      tr_br_valid;
+  logic [     `BR_OFF_W-1:0] tr_br_off;
+  logic [     `BR_BRT_W-1:0] tr_br_type;
+  logic                      tr_br_rvc;
+  logic                      tr_taken;
+  logic [          VA_W-1:0] tr_target;
+  logic                      tr_mispred;
+  logic [`BR_NPC_META_W-1:0] tr_meta;
+  logic [         PTR_W-1:0] commit_ptr;
+  logic [         IDX_W-1:0] count;
+  logic [         PTR_W-1:0] probe_ptr;
+  logic [         PTR_W-1:0] prefetch_ptr;
+  logic                      probe_adv;
+  logic                      prefetch_adv;
+  logic                      pr_valid;
+  logic [         PTR_W-1:0] pr_ptr;
+  logic                      pr_present;
+  logic [          VA_W-1:0] pr_uncovered_pc;
+  logic [    `BR_PRIV_W-1:0] priv;
+  logic [               3:0] satp_mode;
+
+  br_ftq #(
+      .DEPTH(DEPTH)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .enq_valid        (enq_valid),
+      .enq_ready        (enq_ready),
+      .enq_start        (enq_start),
+      .enq_end_rel      (enq_end_rel),
+      .enq_br_valid     (enq_br_valid),
+      .enq_br_type      (enq_br_type),
+      .enq_br_rvc       (enq_br_rvc),
+      .enq_taken        (enq_taken),
+      .enq_target       (enq_target),
+      .enq_meta         (enq_meta),
+      .tail_ptr         (tail_ptr),
+      .s_redirect_valid (s_redirect_valid),
+      .s_redirect_ftq   (s_redirect_ftq),
+      .s_redirect_offset(s_redirect_offset),
+      .s_redirect_keep  (s_redirect_keep),
+      .s_redirect_target(s_redirect_target),
+      .s_redirect_taken (s_redirect_taken),
+      .s_redirect_type  (s_redirect_type),
+      .s_redirect_rvc   (s_redirect_rvc),
+      .pd_valid         (pd_valid),
+      .pd_ptr           (pd_ptr),
+      .pd_rel           (pd_rel),
+      .pd_end_rel       (pd_end_rel),
+      .pd_target        (pd_target),
+      .sq_valid         (sq_valid),
+      .sq_ptr           (sq_ptr),
+      .sq_rel           (sq_rel),
+      .sq_keep          (sq_keep),
+      .sq_backend       (sq_backend),
+      .sq_src           (sq_src),
+      .sq_target        (sq_target),
+      .fetch_valid      (fetch_valid),
+      .fetch_ptr        (fetch_ptr),
+      .fetch_start      (fetch_start),
+      .fetch_end_rel    (fetch_end_rel),
+      .fetch_brk        (fetch_brk),
+      .fetch_br_valid   (fetch_br_valid),
+      .fetch_br_type    (fetch_br_type),
+      .fetch_br_rvc     (fetch_br_rvc),
+      .fetch_taken      (fetch_taken),
+      .fetch_target     (fetch_target),
+      .fetch_fault      (fetch_fault),
+      .fetch_present    (fetch_present),
+      .fetch_uncovered  (fetch_uncovered),
+      .fetch_adv        (fetch_adv),
+      .final_ptr        (final_ptr),
+      .s_commit_valid   (s_commit_valid),
+      .s_commit_ftq     (s_commit_ftq),
+      .s_commit_offset  (s_commit_offset),
+      .s_commit_br_valid(s_commit_br_valid),
+      .s_commit_type    (s_commit_type),
+      .s_commit_rvc     (s_commit_rvc),
+      .s_commit_taken   (s_commit_taken),
+      .s_commit_target  (s_commit_target),
+      .s_commit_mispred (s_commit_mispred),
+      .tr_valid         (tr_valid),
+      .tr_start         (tr_start),
+      .tr_br_valid      (tr_br_valid),
+      .tr_br_off        (tr_br_off),
+      .tr_br_type       (tr_br_type),
+      .tr_br_rvc        (tr_br_rvc),
+      .tr_taken         (tr_taken),
+      .tr_target        (tr_target),
+      .tr_mispred       (tr_mispred),
+      .tr_meta          (tr_meta),
+      .commit_ptr       (commit_ptr),
+      .count            (count),
+      .probe_ptr        (probe_ptr),
+      .prefetch_ptr     (prefetch_ptr),
+      .probe_adv        (probe_adv),
+      .prefetch_adv     (prefetch_adv),
+      .pr_valid         (pr_valid),
+      .pr_ptr           (pr_ptr),
+      .pr_present       (pr_present),
+      .pr_uncovered_pc  (pr_uncovered_pc),
+      .priv             (priv),
+      .satp_mode        (satp_mode)
+  );
+
+  // Reference queue, in sequence numbers that never wrap
+  typedef struct {
+    logic [VA_W-1:0]           start;
+    logic [`BR_REL_W-1:0]      end_rel;
+    logic                      br_valid;
+    logic [`BR_BRT_W-1:0]      br_type;
+    logic                      br_rvc;
+    logic                      taken;
+    logic [VA_W-1:0]           target;
+    logic                      brk;
+    logic [`BR_NPC_META_W-1:0] meta;
+    logic                      present;
+    logic [VA_W-1:0]           uncovered;
+    logic [`BR_FAULT_W-1:0]    fault;
+  } entry_t;
+
+  entry_t                   model_entry       [DEPTH];
+  int                       model_head;
+  int                       model_tail;
+  int                       model_fetch;
+  int                       model_probe;
+  int                       model_prefetch;
+  int                       model_final;
+  bit                       model_p2_valid;
+  int                       model_p2_seq;
+  bit                       model_p3_valid;
+  int                       model_p3_seq;
+  logic   [`BR_FAULT_W-1:0] model_fault;
+  bit                       model_tr_valid;
+  entry_t                   model_tr_entry;
+  logic   [  `BR_OFF_W-1:0] model_tr_off;
+  logic                     model_tr_br_valid;
+  logic   [  `BR_BRT_W-1:0] model_tr_type;
+  logic                     model_tr_rvc;
+  logic                     model_tr_taken;
+  logic   [       VA_W-1:0] model_tr_target;
+  logic                     model_tr_mispred;
+
+  int                       passed = 0;
+  int                       failed = 0;
+  int                       cycles = 0;
+  int                       squash_count = 0;
+  int                       skip_count = 0;
+  int                       bypass_count = 0;
+  int                       full_count = 0;
+
+  function automatic logic [PTR_W-1:0] ptr_of(input int seq);
+    int wrapped;
+    wrapped = ((seq % (2 * DEPTH)) + 2 * DEPTH) % (2 * DEPTH);
+    ptr_of  = {1'(wrapped / DEPTH), IDX_W'(wrapped % DEPTH)};
+  endfunction
+
+  function automatic int seq_of_idx(input int idx);
+    seq_of_idx = model_head + ((idx - (model_head % DEPTH) + DEPTH) % DEPTH);
+  endfunction
+
+  function automatic bit seq_live_ptr(input logic [PTR_W-1:0] p, output int seq);
+    seq = seq_of_idx(int'(p[IDX_W-1:0]));
+    seq_live_ptr = (int'(p[IDX_W-1:0]) < DEPTH) && (ptr_of(seq) == p) && (seq < model_tail);
+  endfunction
+
+  function automatic logic [`BR_FAULT_W-1:0] target_fault(
+      input logic [63:`BR_PA_W] target, input logic [1:0] mode_priv, input logic [3:0] mode);
+    bit translated;
+    translated = (mode_priv != `BR_PRIV_M) && (mode == `BR_SATP_SV39 || mode == `BR_SATP_SV48);
+    if (translated)
+      target_fault = (target[63:47] == '0 || target[63:47] == '1) ? `BR_FAULT_NONE : `BR_FAULT_PAGE;
+    else target_fault = (target == '0) ? `BR_FAULT_NONE : `BR_FAULT_ACCESS;
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed <= 40) $display("FAIL at cycle %0d: %s", cycles, what);
+    end
+  endtask
+
+  task automatic idle_inputs();
+    enq_valid = 1'b0;
+    enq_start = '0;
+    enq_end_rel = '0;
+    enq_br_valid = 1'b0;
+    enq_br_type = '0;
+    enq_br_rvc = 1'b0;
+    enq_taken = 1'b0;
+    enq_target = '0;
+    enq_meta = '0;
+    s_redirect_valid = 1'b0;
+    s_redirect_ftq = '0;
+    s_redirect_offset = '0;
+    s_redirect_keep = 1'b0;
+    s_redirect_target = '0;
+    s_redirect_taken = 1'b0;
+    s_redirect_type = '0;
+    s_redirect_rvc = 1'b0;
+    pd_valid = 1'b0;
+    pd_ptr = '0;
+    pd_rel = '0;
+    pd_end_rel = '0;
+    pd_target = '0;
+    fetch_adv = 1'b0;
+    s_commit_valid = 1'b0;
+    s_commit_ftq = '0;
+    s_commit_offset = '0;
+    s_commit_br_valid = 1'b0;
+    s_commit_type = '0;
+    s_commit_rvc = 1'b0;
+    s_commit_taken = 1'b0;
+    s_commit_target = '0;
+    s_commit_mispred = 1'b0;
+    probe_adv = 1'b0;
+    prefetch_adv = 1'b0;
+    pr_valid = 1'b0;
+    pr_ptr = '0;
+    pr_present = 1'b0;
+    pr_uncovered_pc = '0;
+  endtask
+
+  task automatic model_reset();
+    model_head = 0;
+    model_tail = 0;
+    model_fetch = 0;
+    model_probe = 0;
+    model_prefetch = 0;
+    model_final = 0;
+    model_p2_valid = 0;
+    model_p3_valid = 0;
+    model_fault = `BR_FAULT_NONE;
+    model_tr_valid = 0;
+  endtask
+
+  function automatic int walk(input int seq, input bit adv, input bit enq, input bit squash,
+                              input int keep_end, input int head);
+    int next;
+    next = seq;
+    if (adv && ((seq < model_tail) || enq)) next = seq + 1;
+    if (squash && next > keep_end) next = keep_end;
+    if (next < head) next = head;
+    walk = next;
+  endfunction
+
+  // Mid-cycle scoring: check what the queue shows against the model, then
+  // advance the model by the inputs of this cycle
+  task automatic score_cycle();
+    bit squash;
+    bit backend;
+    bit live;
+    bit enq;
+    bit commit;
+    int squash_seq;
+    int keep_end;
+    int commit_seq;
+    int pr_seq;
+    int head_next;
+    int final_next;
+    logic [`BR_REL_W-1:0] rel;
+    logic [PTR_W-1:0] exp_sq_ptr;
+    entry_t e;
+
+    squash = 1'b0;
+    backend = 1'b0;
+    live = 1'b0;
+    keep_end = model_tail;
+    squash_seq = 0;
+    rel = '0;
+    if (rst) begin
+      check(!enq_ready && !sq_valid && !fetch_valid, "outputs quiet in reset");
+    end else begin
+      if (s_redirect_valid) begin
+        squash = 1'b1;
+        backend = 1'b1;
+        squash_seq = seq_of_idx(int'(s_redirect_ftq));
+        live = (int'(s_redirect_ftq) < DEPTH) && (squash_seq < model_tail);
+        if (live) begin
+          rel = {1'b0, 5'(s_redirect_offset - {model_entry[squash_seq%DEPTH].start[5], 4'b0})};
+          keep_end = squash_seq + 1;
+          exp_sq_ptr = ptr_of(squash_seq);
+        end else begin
+          rel = {1'b0, s_redirect_offset};
+          keep_end = model_head;
+          exp_sq_ptr = ptr_of(model_head - 1);
+        end
+      end else if (pd_valid && seq_live_ptr(pd_ptr, squash_seq)) begin
+        squash = 1'b1;
+        live = 1'b1;
+        rel = pd_rel;
+        keep_end = squash_seq + 1;
+        exp_sq_ptr = pd_ptr;
+      end
+
+      // Squash bus
+      check(sq_valid == squash, "sq_valid");
+      if (squash) begin
+        squash_count++;
+        check(sq_ptr == exp_sq_ptr, $sformatf("sq_ptr %h expected %h", sq_ptr, exp_sq_ptr));
+        check(sq_backend == backend, "sq_backend");
+        check(sq_src == (backend ? `BR_SQSRC_BACKEND : `BR_SQSRC_PREDECODE), "sq_src");
+        check(sq_keep == (backend ? s_redirect_keep : 1'b1), "sq_keep");
+        check(sq_target == (backend ? s_redirect_target[VA_W-1:0] : pd_target), "sq_target");
+        if (live) check(sq_rel == rel, $sformatf("sq_rel %0d expected %0d", sq_rel, rel));
+      end
+
+      // Enqueue handshake
+      check(enq_ready == (!squash && (model_tail - model_head < DEPTH)), "enq_ready");
+      if (model_tail - model_head == DEPTH) full_count++;
+
+      // Fetch read port
+      check(fetch_valid == (model_fetch < model_tail), "fetch_valid");
+      if (model_fetch < model_tail) begin
+        e = model_entry[model_fetch%DEPTH];
+        check(fetch_start == e.start, "fetch_start");
+        check(fetch_end_rel == e.end_rel, $sformatf(
+              "fetch_end_rel %0d expected %0d", fetch_end_rel, e.end_rel));
+        check(fetch_brk == e.brk, "fetch_brk");
+        check(fetch_br_valid == e.br_valid, "fetch_br_valid");
+        check(fetch_br_type == e.br_type, "fetch_br_type");
+        check(fetch_br_rvc == e.br_rvc, "fetch_br_rvc");
+        check(fetch_taken == e.taken, "fetch_taken");
+        check(fetch_target == e.target, "fetch_target");
+        check(fetch_fault == e.fault, $sformatf("fetch_fault %0d expected %0d", fetch_fault, e.fault
+              ));
+        check(fetch_present == e.present, "fetch_present");
+        check(fetch_uncovered == e.uncovered, "fetch_uncovered");
+      end
+    end
+
+    // Model update
+    if (rst) begin
+      model_reset();
+    end else begin
+      enq = enq_valid && !squash && (model_tail - model_head < DEPTH);
+      if (fetch_adv && model_fetch == model_tail && enq) bypass_count++;
+
+      // Rewrite of the squashed entry
+      if (squash && live) begin
+        e = model_entry[squash_seq%DEPTH];
+        if (backend && s_redirect_keep) begin
+          e.end_rel = rel + (s_redirect_rvc ? 6'd1 : 6'd2);
+          e.br_valid = s_redirect_type != `BR_BRT_NONE;
+          e.br_type = s_redirect_type;
+          e.br_rvc = s_redirect_rvc;
+          e.taken = s_redirect_taken;
+        end else if (backend) begin
+          e.end_rel = rel;
+          e.br_valid = 1'b0;
+          e.br_type = `BR_BRT_NONE;
+          e.br_rvc = 1'b0;
+          e.taken = 1'b0;
+        end else begin
+          e.end_rel = pd_end_rel;
+          e.br_valid = 1'b0;
+          e.br_type = `BR_BRT_NONE;
+          e.br_rvc = 1'b0;
+          e.taken = 1'b0;
+        end
+        e.target = backend ? s_redirect_target[VA_W-1:0] : pd_target;
+        e.brk = backend;
+        model_entry[squash_seq%DEPTH] = e;
+      end
+
+      // Commit, releasing any older block that never commits
+      commit_seq = seq_of_idx(int'(s_commit_ftq));
+      commit = s_commit_valid && (int'(s_commit_ftq) < DEPTH) && commit_seq < (squash ? keep_end : model_tail);
+      if (s_commit_valid) check(commit, "commit names a live block");
+      model_tr_valid = commit;
+      if (commit) begin
+        if (commit_seq != model_head) skip_count++;
+        model_tr_entry = model_entry[commit_seq%DEPTH];
+        model_tr_off = s_commit_offset;
+        model_tr_br_valid = s_commit_br_valid;
+        model_tr_type = s_commit_type;
+        model_tr_rvc = s_commit_rvc;
+        model_tr_taken = s_commit_taken;
+        model_tr_target = s_commit_target;
+        model_tr_mispred = s_commit_mispred;
+      end
+      head_next = commit ? commit_seq + 1 : model_head;
+
+      // Probe result for a live block
+      if (pr_valid && seq_live_ptr(pr_ptr, pr_seq) && pr_seq < keep_end) begin
+        model_entry[pr_seq%DEPTH].present   = pr_present;
+        model_entry[pr_seq%DEPTH].uncovered = pr_uncovered_pc;
+      end
+
+      // Enqueue
+      if (enq) begin
+        e.start = enq_start;
+        e.end_rel = enq_end_rel;
+        e.br_valid = enq_br_valid;
+        e.br_type = enq_br_type;
+        e.br_rvc = enq_br_rvc;
+        e.taken = enq_taken;
+        e.target = enq_target;
+        e.brk = enq_taken;
+        e.meta = enq_meta;
+        e.present = 1'b0;
+        e.uncovered = enq_start;
+        e.fault = model_fault;
+        model_entry[model_tail%DEPTH] = e;
+      end
+
+      // Pointers
+      model_fetch = walk(model_fetch, fetch_adv, enq, squash, keep_end, head_next);
+      model_probe = walk(model_probe, probe_adv, enq, squash, keep_end, head_next);
+      model_prefetch = walk(model_prefetch, prefetch_adv, enq, squash, keep_end, head_next);
+      final_next = model_final;
+      if (model_p3_valid && !(squash && model_p3_seq >= keep_end)) final_next = model_p3_seq + 1;
+      if (squash && final_next > keep_end) final_next = keep_end;
+      if (final_next < head_next) final_next = head_next;
+      model_final = final_next;
+      model_p3_valid = model_p2_valid && !(squash && model_p2_seq >= keep_end);
+      model_p3_seq = model_p2_seq;
+      model_p2_valid = enq;
+      model_p2_seq = model_tail;
+      if (squash) model_tail = keep_end;
+      else if (enq) model_tail = model_tail + 1;
+      model_head = head_next;
+      if (backend) model_fault = target_fault(s_redirect_target[63:`BR_PA_W], priv, satp_mode);
+    end
+
+  endtask
+
+  // State the queue registered at the last edge
+  task automatic score_registered();
+
+    begin
+      check(tail_ptr == ptr_of(model_tail), $sformatf(
+            "tail_ptr %h expected %h", tail_ptr, ptr_of(model_tail)));
+      check(commit_ptr == ptr_of(model_head), "commit_ptr");
+      check(fetch_ptr == ptr_of(model_fetch), $sformatf(
+            "fetch_ptr %h expected %h", fetch_ptr, ptr_of(model_fetch)));
+      check(probe_ptr == ptr_of(model_probe), "probe_ptr");
+      check(prefetch_ptr == ptr_of(model_prefetch), "prefetch_ptr");
+      check(final_ptr == ptr_of(model_final), $sformatf(
+            "final_ptr %h expected %h", final_ptr, ptr_of(model_final)));
+      check(int'(count) == model_tail - model_head, "count");
+      check(tr_valid == model_tr_valid, "tr_valid");
+      if (model_tr_valid) begin
+        check(tr_start == model_tr_entry.start, "tr_start");
+        check(tr_meta == model_tr_entry.meta, "tr_meta");
+        check(
+            tr_br_valid == model_tr_br_valid && tr_br_off == model_tr_off &&
+                  tr_br_type == model_tr_type && tr_br_rvc == model_tr_rvc &&
+                  tr_taken == model_tr_taken && tr_target == model_tr_target &&
+                  tr_mispred == model_tr_mispred,
+            "training branch fields");
+      end
+    end
+  endtask
+
+  bit scoreboard_armed;
+
+  initial scoreboard_armed = 1'b0;
+
+  always @(negedge clk) begin
+    if (scoreboard_armed) score_registered();
+    score_cycle();
+    scoreboard_armed <= 1'b1;
+  end
+
+  // Stimulus is driven just after each rising edge
+  task automatic step();
+    @(posedge clk);
+    #1;
+    cycles++;
+  endtask
+
+  // Cycle watchdog, independent of the stimulus
+  int watchdog_count;
+
+  initial watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count > WATCHDOG_CYCLES) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // Stimulus helpers
+
+  task automatic do_reset(input int cycles_in_reset);
+    rst = 1'b1;
+    repeat (cycles_in_reset) step();
+    rst = 1'b0;
+  endtask
+
+  task automatic set_block(input int seq);
+    enq_start = {16'h0000, 32'(seq * 40 + 32'h8000_0000)} & ~48'h1;
+    enq_end_rel = 6'(seq % 33);
+    enq_br_valid = seq[0];
+    enq_br_type = 3'(seq % 7);
+    enq_br_rvc = seq[1];
+    enq_taken = seq[2];
+    enq_target = {16'h0000, 32'(seq * 1000)};
+    enq_meta = 16'(seq * 7 + 3);
+  endtask
+
+  task automatic enqueue(input int n);
+    for (int i = 0; i < n; i++) begin
+      idle_inputs();
+      enq_valid = 1'b1;
+      set_block(model_tail);
+      step();
+    end
+    idle_inputs();
+  endtask
+
+  task automatic advance_fetch(input int n);
+    for (int i = 0; i < n; i++) begin
+      idle_inputs();
+      fetch_adv = 1'b1;
+      probe_adv = 1'b1;
+      prefetch_adv = 1'b1;
+      step();
+    end
+    idle_inputs();
+  endtask
+
+  task automatic commit_oldest(input int n);
+    for (int i = 0; i < n; i++) begin
+      idle_inputs();
+      s_commit_valid = 1'b1;
+      s_commit_ftq = IDX_W'(model_head % DEPTH);
+      s_commit_offset = 5'(i);
+      s_commit_br_valid = 1'b1;
+      s_commit_type = `BR_BRT_COND;
+      s_commit_taken = i[0];
+      s_commit_target = 48'h1234_0000 + 48'(i);
+      step();
+    end
+    idle_inputs();
+  endtask
+
+  task automatic drain();
+    idle_inputs();
+    advance_fetch(model_tail - model_fetch);
+    repeat (3) step();
+    commit_oldest(model_tail - model_head);
+  endtask
+
+  task automatic redirect(input int seq, input logic [4:0] offset, input bit keep,
+                          input logic [2:0] cause, input logic [2:0] brtype, input bit rvc,
+                          input bit taken, input logic [63:0] target);
+    idle_inputs();
+    s_redirect_valid = 1'b1;
+    s_redirect_ftq = IDX_W'(seq % DEPTH);
+    s_redirect_offset = offset;
+    s_redirect_keep = keep;
+    s_redirect_target = target;
+    s_redirect_type = brtype;
+    s_redirect_rvc = rvc;
+    s_redirect_taken = taken;
+    // cause only selects the test case; the queue treats every cause alike
+    if (cause == `BR_RD_EXC) s_redirect_keep = 1'b0;
+    step();
+    idle_inputs();
+  endtask
+
+  // Directed tests
+
+  task automatic test_first_cycle_redirect();
+    $display("first-cycle redirect");
+    do_reset(3);
+    priv = `BR_PRIV_M;
+    satp_mode = `BR_SATP_BARE;
+    redirect(5, 5'd3, 1'b1, `BR_RD_REPLAY, `BR_BRT_NONE, 1'b0, 1'b0, 64'h0000_1000_0000_0000);
+    check(int'(count) == 0 && tail_ptr == 0,
+          "queue stays empty after a redirect in the first cycle");
+    enqueue(2);
+    check(fetch_valid && fetch_fault == `BR_FAULT_ACCESS,
+          "bare target above 2^44 tags access fault");
+    drain();
+    redirect(0, 5'd0, 1'b1, `BR_RD_REPLAY, `BR_BRT_NONE, 1'b0, 1'b0, 64'h0000_0000_8000_0000);
+    enqueue(1);
+    check(fetch_fault == `BR_FAULT_NONE, "good target clears the fault");
+    drain();
+  endtask
+
+  task automatic test_full();
+    $display("full queue");
+    do_reset(2);
+    enqueue(DEPTH);
+    check(int'(count) == DEPTH && !enq_ready, "queue full");
+    enq_valid = 1'b1;
+    set_block(999);
+    repeat (4) step();
+    idle_inputs();
+    check(int'(count) == DEPTH, "no enqueue while full");
+    advance_fetch(DEPTH);
+    repeat (3) step();
+    commit_oldest(1);
+    enqueue(1);
+    check(int'(count) == DEPTH, "refilled one slot");
+    commit_oldest(5);
+    enqueue(5);
+    drain();
+  endtask
+
+  // Squash at every position for several wrap positions
+  task automatic test_squash_everywhere();
+    $display("squash at every position");
+    do_reset(2);
+    for (int base = 0; base < 2 * DEPTH + 3; base += 7) begin
+      for (int fill = 1; fill <= DEPTH; fill += (fill < 4 ? 1 : 5)) begin
+        for (int n = 0; n < fill; n++) begin
+          enqueue(fill);
+          advance_fetch(fill / 2);
+          redirect(model_head + n, 5'(n), n[0], `BR_RD_DIR, `BR_BRT_COND, n[1], 1'b1,
+                   64'h0000_0000_9000_0000 + 64'(n * 2));
+          check(int'(count) == n + 1, $sformatf("squash at %0d of %0d keeps %0d", n, fill, n + 1));
+          drain();
+        end
+      end
+      enqueue(7);
+      drain();
+    end
+    // Full queue, squash at every position and one position across the wrap
+    for (int n = 0; n < DEPTH; n++) begin
+      enqueue(DEPTH);
+      advance_fetch(DEPTH);
+      repeat (3) step();
+      redirect(model_head + n, 5'd31, 1'b1, `BR_RD_TARGET, `BR_BRT_JALR, 1'b0, 1'b1,
+               64'hffff_ffff_ffff_f000);
+      check(int'(count) == n + 1, "full queue squash");
+      drain();
+      enqueue(1);
+      drain();
+    end
+  endtask
+
+  // Mid-block redirects of every cause; the fetch pointer is left on the
+  // redirected block so its rewritten fields can be read back.
+  task automatic test_mid_block_causes();
+    logic [2:0] brtype;
+    logic [`BR_FAULT_W-1:0] fault_before;
+    bit keep;
+    $display("mid-block redirects");
+    do_reset(2);
+    priv = `BR_PRIV_S;
+    satp_mode = `BR_SATP_SV48;
+    for (int cause = 0; cause <= 6; cause++) begin
+      for (int variant = 0; variant < 8; variant++) begin
+        keep = (3'(cause) == `BR_RD_EXC) ? 1'b0 : (3'(cause) == `BR_RD_REPLAY) ? variant[0] : 1'b1;
+        case (3'(cause))
+          `BR_RD_DIR: brtype = `BR_BRT_COND;
+          `BR_RD_TARGET: brtype = variant[1] ? `BR_BRT_ICALL : `BR_BRT_JALR;
+          `BR_RD_RET: brtype = `BR_BRT_RET;
+          `BR_RD_MISFETCH: brtype = variant[1] ? `BR_BRT_JAL : `BR_BRT_NONE;
+          default: brtype = `BR_BRT_NONE;
+        endcase
+        enqueue(3);
+        idle_inputs();
+        enq_valid = 1'b1;
+        set_block(model_tail);
+        enq_start = 48'h0000_4000_0000 + 48'(variant * 34);
+        step();
+        enqueue(2);
+        advance_fetch(3);
+        fault_before = fetch_fault;
+        redirect(model_head + 3, 5'(variant * 5 + cause), keep, 3'(cause), brtype, variant[2],
+                 variant[1], variant[0] ? 64'hffff_8000_0000_1000 : 64'h0000_8000_0000_0000);
+        check(fetch_valid && fetch_brk, "rewritten block breaks the stream");
+        check(fetch_fault == fault_before, "fault of the rewritten block is kept");
+        enqueue(1);
+        advance_fetch(1);
+        check(fetch_fault == (variant[0] ? `BR_FAULT_NONE : `BR_FAULT_PAGE),
+              "translated target canonical check");
+        drain();
+      end
+    end
+  endtask
+
+  task automatic test_predecode();
+
+    $display("predecode squash");
+    do_reset(2);
+    priv = `BR_PRIV_U;
+    satp_mode = `BR_SATP_SV39;
+    redirect(0, 5'd0, 1'b1, `BR_RD_REPLAY, `BR_BRT_NONE, 1'b0, 1'b0, 64'h8000_0000_0000_0000);
+    for (int n = 0; n < 6; n++) begin
+      enqueue(6);
+      advance_fetch(2);
+      idle_inputs();
+      pd_valid = 1'b1;
+      pd_ptr = ptr_of(model_head + n);
+      pd_rel = 6'(n + 3);
+      pd_end_rel = 6'(n + 5);
+      pd_target = 48'h0000_0000_7000 + 48'(n);
+      step();
+      check(int'(count) == n + 1, "predecode squash keeps the block");
+      enqueue(1);
+      check(fetch_fault == `BR_FAULT_PAGE, "predecode squash keeps the target fault");
+      drain();
+    end
+    // A back-end redirect wins over predecode in the same cycle
+    enqueue(8);
+    idle_inputs();
+    pd_valid = 1'b1;
+    pd_ptr = ptr_of(model_head + 2);
+    pd_rel = 6'd1;
+    pd_end_rel = 6'd3;
+    s_redirect_valid = 1'b1;
+    s_redirect_ftq = IDX_W'((model_head + 5) % DEPTH);
+    s_redirect_target = 64'h0000_0000_0000_2000;
+    s_redirect_keep = 1'b1;
+
+    step();
+    idle_inputs();
+    check(int'(count) == 6, "back-end redirect beats predecode");
+    drain();
+  endtask
+
+  task automatic test_same_index();
+    int flags;
+    $display("redirect and commit of one index");
+    do_reset(2);
+    enqueue(5);
+    advance_fetch(5);
+    repeat (3) step();
+    commit_oldest(1);
+    flags = dut.u_br_ftq_checker.same_index_count;
+    dut.u_br_ftq_checker.allow_same_index = 1'b1;
+    idle_inputs();
+    s_redirect_valid = 1'b1;
+    s_redirect_ftq = IDX_W'(model_head % DEPTH);
+    s_redirect_offset = 5'd4;
+    s_redirect_keep = 1'b1;
+    s_redirect_type = `BR_BRT_COND;
+    s_redirect_taken = 1'b1;
+    s_redirect_target = 64'h0000_0000_0000_4000;
+    s_commit_valid = 1'b1;
+    s_commit_ftq = IDX_W'(model_head % DEPTH);
+    s_commit_br_valid = 1'b1;
+    s_commit_type = `BR_BRT_COND;
+    s_commit_taken = 1'b1;
+    s_commit_target = 48'h4000;
+    step();
+    idle_inputs();
+    dut.u_br_ftq_checker.allow_same_index = 1'b0;
+    check(int'(count) == 0, "redirect then commit empties the queue");
+    check(dut.u_br_ftq_checker.same_index_count == flags + 1, "checker counts the back-end fault");
+    enqueue(2);
+    drain();
+  endtask
+
+  task automatic test_probe_results();
+    $display("probe results");
+    do_reset(2);
+    enqueue(4);
+    idle_inputs();
+    pr_valid = 1'b1;
+    pr_ptr = ptr_of(model_head);
+    pr_present = 1'b1;
+    pr_uncovered_pc = 48'h0000_0000_abc0;
+    step();
+    idle_inputs();
+    check(fetch_present && fetch_uncovered == 48'habc0, "probe result on the fetch port");
+    advance_fetch(1);
+    check(!fetch_present && fetch_uncovered == fetch_start,
+          "unprobed block is uncovered from its start");
+    drain();
+  endtask
+
+  // Predecode and probe results naming a block that is not in the queue
+  // are dropped
+  task automatic test_stale_requests();
+    $display("stale predecode and probe results");
+    do_reset(2);
+    dut.u_br_ftq_checker.allow_stale_requests = 1'b1;
+    enqueue(DEPTH - 2);
+    advance_fetch(4);
+    repeat (3) step();
+    commit_oldest(3);
+    for (int k = 0; k < 4; k++) begin
+      idle_inputs();
+      pd_valid = 1'b1;
+      pd_rel = 6'd2;
+      pd_end_rel = 6'd4;
+      pd_target = 48'h5000;
+      case (k)
+        0: pd_ptr = ptr_of(model_tail);
+        1: pd_ptr = ptr_of(model_head - 1);
+        2: pd_ptr = ptr_of(model_head + DEPTH);
+        default: pd_ptr = {1'b0, 5'd31};
+      endcase
+      pr_valid = 1'b1;
+      pr_ptr = ptr_of(model_tail + k % 2);
+      pr_present = 1'b1;
+      pr_uncovered_pc = 48'h6000;
+      step();
+    end
+    idle_inputs();
+    dut.u_br_ftq_checker.allow_stale_requests = 1'b0;
+    check(int'(count) == DEPTH - 5, "stale predecode squashes nothing");
+    enqueue(1);
+    advance_fetch(model_tail - model_fetch - 1);
+    check(fetch_valid && !fetch_present, "stale probe result does not reach a later block");
+    drain();
+  endtask
+
+  task automatic test_commit_skip();
+    $display("commit skipping empty blocks");
+    do_reset(2);
+    enqueue(6);
+    advance_fetch(6);
+    repeat (3) step();
+    redirect(model_head + 1, 5'd0, 1'b0, `BR_RD_EXC, `BR_BRT_NONE, 1'b0, 1'b0,
+             64'h0000_0000_0000_0100);
+    enqueue(3);
+    advance_fetch(3);
+    repeat (3) step();
+    idle_inputs();
+    s_commit_valid = 1'b1;
+    s_commit_ftq   = IDX_W'((model_head + 2) % DEPTH);
+    step();
+    idle_inputs();
+    check(int'(count) == 2, "commit past an empty block releases it");
+    drain();
+  endtask
+
+  // Random traffic, always legal for the back end and the consumers
+  task automatic test_random(input int seed, input int length);
+    int seq;
+    int limit;
+    int keep_end;
+    bit squash;
+    bit enq_ok;
+    void'($urandom(seed));
+    $display("random traffic, seed %0d", seed);
+    do_reset(2);
+    for (int c = 0; c < length; c++) begin
+      idle_inputs();
+      priv = ($urandom % 3 == 0) ? `BR_PRIV_M : 2'($urandom % 2);
+      satp_mode = ($urandom % 2 != 0) ? `BR_SATP_SV48 :
+          (($urandom % 2 != 0) ? `BR_SATP_SV39 : `BR_SATP_BARE);
+      squash = 1'b0;
+      keep_end = model_tail;
+
+      // Back-end redirect or predecode correction
+      if (model_tail > model_head && $urandom % 100 < 4) begin
+        seq = model_head + $urandom % (model_tail - model_head);
+        s_redirect_valid = 1'b1;
+        s_redirect_ftq = IDX_W'(seq % DEPTH);
+        s_redirect_offset = 5'($urandom);
+        s_redirect_keep = $urandom % 3 != 0;
+        s_redirect_type = 3'($urandom % 7);
+        s_redirect_rvc = 1'($urandom % 2);
+        s_redirect_taken = 1'($urandom % 2);
+        s_redirect_target = ($urandom % 4 == 0) ? {$urandom, $urandom} : 64'($urandom);
+        squash = 1'b1;
+        keep_end = seq + 1;
+      end
+      if (model_tail > model_head && $urandom % 100 < 4) begin
+        seq = model_head + $urandom % (model_tail - model_head);
+        pd_valid = 1'b1;
+        pd_ptr = ptr_of(seq);
+        pd_rel = 6'($urandom % 32);
+        pd_end_rel = 6'($urandom % 35);
+        pd_target = 48'($urandom);
+        if (!squash) keep_end = seq + 1;
+        squash = 1'b1;
+      end
+
+      // Enqueue
+      enq_valid = $urandom % 100 < 70;
+      set_block(model_tail + c);
+      enq_ok = enq_valid && !squash && (model_tail - model_head < DEPTH);
+
+      // Consumers
+      fetch_adv = (model_fetch < model_tail || enq_ok) && ($urandom % 100 < 60);
+      probe_adv = (model_probe < model_tail || enq_ok) && ($urandom % 100 < 70);
+      prefetch_adv = (model_prefetch < model_tail || enq_ok) && ($urandom % 100 < 50);
+      if (model_tail > model_head && $urandom % 100 < 20) begin
+        seq = model_head + $urandom % (model_tail - model_head);
+        if (seq < keep_end) begin
+          pr_valid = 1'b1;
+          pr_ptr = ptr_of(seq);
+          pr_present = 1'($urandom % 2);
+          pr_uncovered_pc = 48'($urandom);
+        end
+      end
+
+      // Commit of a fetched block that passed P3, sometimes past empty ones
+      limit = model_fetch < model_final ? model_fetch : model_final;
+      if (limit > keep_end) limit = keep_end;
+      if (s_redirect_valid && limit > keep_end - 1) limit = keep_end - 1;
+      if (limit > model_head && $urandom % 100 < 35) begin
+        seq = model_head + (($urandom % 4 == 0) ? $urandom % (limit - model_head) : 0);
+        s_commit_valid = 1'b1;
+        s_commit_ftq = IDX_W'(seq % DEPTH);
+        s_commit_offset = 5'($urandom);
+        s_commit_br_valid = 1'($urandom % 2);
+        s_commit_type = 3'($urandom % 7);
+        s_commit_rvc = 1'($urandom % 2);
+        s_commit_taken = 1'($urandom % 2);
+        s_commit_target = 48'($urandom);
+        s_commit_mispred = 1'($urandom % 2);
+      end
+      step();
+    end
+
+    // Reset in mid-traffic, then a redirect in the first cycle after it
+    idle_inputs();
+    enq_valid = 1'b1;
+    fetch_adv = 1'b1;
+    s_commit_valid = 1'b1;
+    rst = 1'b1;
+    step();
+    step();
+    rst = 1'b0;
+    idle_inputs();
+    check(int'(count) == 0 && fetch_ptr == 0 && commit_ptr == 0, "reset empties the queue");
+    redirect(3, 5'd1, 1'b1, `BR_RD_XRET, `BR_BRT_NONE, 1'b0, 1'b0, 64'h0000_0000_8000_0000);
+    enqueue(2);
+    drain();
+  endtask
+
+  initial begin : main
+    priv = `BR_PRIV_M;
+    satp_mode = `BR_SATP_BARE;
+    idle_inputs();
+    model_reset();
+    test_first_cycle_redirect();
+    test_full();
+    test_squash_everywhere();
+    test_mid_block_causes();
+    test_predecode();
+    test_same_index();
+    test_probe_results();
+    test_commit_skip();
+    test_stale_requests();
+    test_random(1, 20000);
+    test_random(7, 20000);
+    test_random(12345, 20000);
+    check(bypass_count > 0, "bypass fetch exercised");
+    check(skip_count > 0, "commit skip exercised");
+    check(full_count > 0, "full queue exercised");
+    $display("cycles %0d, squashes %0d, bypass advances %0d, commit skips %0d, full cycles %0d",
+             cycles, squash_count, bypass_count, skip_count, full_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_ftq failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,495 @@
+// Fetch target queue. Blocks from the predictor's P1 stage wait here in flops
+// until the back end commits them, while fetch, probe and prefetch walk the
+// queue with their own pointers. Every squash is resolved here into one
+// broadcast that cuts the queue back to the squashed block and rewrites it.
+// We compare pointers as distances from the commit pointer, so the wrap is
+// handled in one place and any DEPTH up to 31 works.
+`include "br_defs.vh"
+
+module br_ftq #(
+    parameter DEPTH = `BR_FTQ_DEPTH
+) (
+    input wire clk,
+    input wire rst,
+
+    // Enqueue from the predictor
+    input  wire                      enq_valid,
+    output wire                      enq_ready,
+    input  wire [      `BR_VA_W-1:0] enq_start,
+    input  wire [     `BR_REL_W-1:0] enq_end_rel,
+    input  wire                      enq_br_valid,
+    input  wire [     `BR_BRT_W-1:0] enq_br_type,
+    input  wire                      enq_br_rvc,
+    input  wire                      enq_taken,
+    input  wire [      `BR_VA_W-1:0] enq_target,
+    input  wire [`BR_NPC_META_W-1:0] enq_meta,
+    output wire [ `BR_FTQ_PTR_W-1:0] tail_ptr,
+
+    // Back-end redirect
+    input wire                     s_redirect_valid,
+    input wire [`BR_FTQ_IDX_W-1:0] s_redirect_ftq,
+    input wire [    `BR_OFF_W-1:0] s_redirect_offset,
+    input wire                     s_redirect_keep,
+    input wire [     `BR_XLEN-1:0] s_redirect_target,
+    input wire                     s_redirect_taken,
+    input wire [    `BR_BRT_W-1:0] s_redirect_type,
+    input wire                     s_redirect_rvc,
+
+    // Predecode correction
+    input wire                     pd_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    input wire [    `BR_REL_W-1:0] pd_rel,
+    input wire [    `BR_REL_W-1:0] pd_end_rel,
+    input wire [     `BR_VA_W-1:0] pd_target,
+
+    // Squash bus
+    output wire                     sq_valid,
+    output wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    output wire [    `BR_REL_W-1:0] sq_rel,
+    output wire                     sq_keep,
+    output wire                     sq_backend,
+    output wire [  `BR_SQSRC_W-1:0] sq_src,
+    output wire [     `BR_VA_W-1:0] sq_target,
+
+    // Fetch read port
+    output wire                     fetch_valid,
+    output wire [`BR_FTQ_PTR_W-1:0] fetch_ptr,
+    output wire [     `BR_VA_W-1:0] fetch_start,
+    output wire [    `BR_REL_W-1:0] fetch_end_rel,
+    output wire                     fetch_brk,
+    output wire                     fetch_br_valid,
+    output wire [    `BR_BRT_W-1:0] fetch_br_type,
+    output wire                     fetch_br_rvc,
+    output wire                     fetch_taken,
+    output wire [     `BR_VA_W-1:0] fetch_target,
+    output wire [  `BR_FAULT_W-1:0] fetch_fault,
+    output wire                     fetch_present,
+    output wire [     `BR_VA_W-1:0] fetch_uncovered,
+    input  wire                     fetch_adv,
+    output wire [`BR_FTQ_PTR_W-1:0] final_ptr,
+
+    // Commit
+    input wire                     s_commit_valid,
+    input wire [`BR_FTQ_IDX_W-1:0] s_commit_ftq,
+    input wire [    `BR_OFF_W-1:0] s_commit_offset,
+    input wire                     s_commit_br_valid,
+    input wire [    `BR_BRT_W-1:0] s_commit_type,
+    input wire                     s_commit_rvc,
+    input wire                     s_commit_taken,
+    input wire [     `BR_VA_W-1:0] s_commit_target,
+    input wire                     s_commit_mispred,
+
+    // Training to the predictor
+    output wire                      tr_valid,
+    output wire [      `BR_VA_W-1:0] tr_start,
+    output wire                      tr_br_valid,
+    output wire [     `BR_OFF_W-1:0] tr_br_off,
+    output wire [     `BR_BRT_W-1:0] tr_br_type,
+    output wire                      tr_br_rvc,
+    output wire                      tr_taken,
+    output wire [      `BR_VA_W-1:0] tr_target,
+    output wire                      tr_mispred,
+    output wire [`BR_NPC_META_W-1:0] tr_meta,
+    output wire [ `BR_FTQ_PTR_W-1:0] commit_ptr,
+    output wire [ `BR_FTQ_IDX_W-1:0] count,
+
+    // Probe and prefetch walkers
+    output wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    output wire [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
+    input  wire                     probe_adv,
+    input  wire                     prefetch_adv,
+    input  wire                     pr_valid,
+    input  wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
+    input  wire                     pr_present,
+    input  wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+
+    // Translation mode for the redirect target check
+    input wire [`BR_PRIV_W-1:0] priv,
+    input wire [           3:0] satp_mode
+);
+
+  localparam PTR_W = `BR_FTQ_PTR_W;
+  localparam IDX_W = `BR_FTQ_IDX_W;
+  localparam WRAP = PTR_W - 1;
+  localparam SEL_W = $clog2(DEPTH);
+  localparam [31:0] DEPTH_WORD = DEPTH;
+  localparam [31:0] LAST_WORD = DEPTH - 1;
+  localparam [PTR_W-1:0] DEPTH_POS = DEPTH_WORD[PTR_W-1:0];
+  localparam [IDX_W-1:0] LAST_IDX = LAST_WORD[IDX_W-1:0];
+  localparam [IDX_W-1:0] DEPTH_IDX = DEPTH_WORD[IDX_W-1:0];
+
+  // Pointer arithmetic for a queue of DEPTH entries
+
+  function [PTR_W-1:0] ptr_inc;
+    input [PTR_W-1:0] p;
+    begin
+      if (p[IDX_W-1:0] == LAST_IDX) ptr_inc = {~p[WRAP], {IDX_W{1'b0}}};
+      else ptr_inc = p + 1'b1;
+    end
+  endfunction
+
+  function [PTR_W-1:0] ptr_dec;
+    input [PTR_W-1:0] p;
+    begin
+      if (p[IDX_W-1:0] == {IDX_W{1'b0}}) ptr_dec = {~p[WRAP], LAST_IDX};
+      else ptr_dec = p - 1'b1;
+    end
+  endfunction
+
+  // Distance of p from base, 0 to DEPTH for a pointer between them. A stale
+  // pointer behind base comes out above DEPTH, so "pos < count" is a full
+  // liveness test.
+  function [PTR_W-1:0] ptr_pos;
+    input [PTR_W-1:0] p;
+    input [PTR_W-1:0] base;
+    begin
+      if (p[WRAP] == base[WRAP]) ptr_pos = {1'b0, p[IDX_W-1:0]} - {1'b0, base[IDX_W-1:0]};
+      else ptr_pos = {1'b0, p[IDX_W-1:0]} + DEPTH_POS - {1'b0, base[IDX_W-1:0]};
+    end
+  endfunction
+
+  // The live pointer with index idx, taking base as the oldest entry
+  function [PTR_W-1:0] idx_to_ptr;
+    input [IDX_W-1:0] idx;
+    input [PTR_W-1:0] base;
+    begin
+      if (idx >= base[IDX_W-1:0]) idx_to_ptr = {base[WRAP], idx};
+      else idx_to_ptr = {~base[WRAP], idx};
+    end
+  endfunction
+
+  // Control state
+  reg [PTR_W-1:0] tail_reg;
+  reg [PTR_W-1:0] tail_next;
+  reg [PTR_W-1:0] commit_reg;
+  reg [PTR_W-1:0] commit_next;
+  reg [PTR_W-1:0] fetch_reg;
+  reg [PTR_W-1:0] fetch_next;
+  reg [PTR_W-1:0] probe_reg;
+  reg [PTR_W-1:0] probe_next;
+  reg [PTR_W-1:0] prefetch_reg;
+  reg [PTR_W-1:0] prefetch_next;
+  reg [PTR_W-1:0] final_reg;
+  reg [PTR_W-1:0] final_next;
+  reg p2_valid_reg;
+  reg p2_valid_next;
+  reg [PTR_W-1:0] p2_ptr_reg;
+  reg p3_valid_reg;
+  reg p3_valid_next;
+  reg [PTR_W-1:0] p3_ptr_reg;
+  reg [`BR_FAULT_W-1:0] fault_reg;
+  reg [`BR_FAULT_W-1:0] fault_next;
+  reg tr_valid_reg;
+  reg tr_valid_next;
+
+  // Entry storage, not reset
+  reg [`BR_VA_W-1:0] start_reg[0:DEPTH-1];
+  reg [`BR_REL_W-1:0] end_rel_reg[0:DEPTH-1];
+  reg br_valid_reg[0:DEPTH-1];
+  reg [`BR_BRT_W-1:0] br_type_reg[0:DEPTH-1];
+  reg br_rvc_reg[0:DEPTH-1];
+  reg taken_reg[0:DEPTH-1];
+  reg [`BR_VA_W-1:0] target_reg[0:DEPTH-1];
+  reg brk_reg[0:DEPTH-1];
+  reg [`BR_NPC_META_W-1:0] meta_reg[0:DEPTH-1];
+  reg present_reg[0:DEPTH-1];
+  reg [`BR_VA_W-1:0] uncovered_reg[0:DEPTH-1];
+  reg [`BR_FAULT_W-1:0] entry_fault_reg[0:DEPTH-1];
+
+  // Training record, not reset
+  reg [`BR_VA_W-1:0] tr_start_reg;
+  reg tr_br_valid_reg;
+  reg [`BR_OFF_W-1:0] tr_br_off_reg;
+  reg [`BR_BRT_W-1:0] tr_br_type_reg;
+  reg tr_br_rvc_reg;
+  reg tr_taken_reg;
+  reg [`BR_VA_W-1:0] tr_target_reg;
+  reg tr_mispred_reg;
+  reg [`BR_NPC_META_W-1:0] tr_meta_reg;
+
+  // Occupancy
+  wire [PTR_W-1:0] count_pos = ptr_pos(tail_reg, commit_reg);
+  wire full = count_pos == DEPTH_POS;
+
+  // Back-end redirect: find the live entry with the named index
+  wire redirect_valid = s_redirect_valid && !rst;
+  wire [PTR_W-1:0] redirect_ptr = idx_to_ptr(s_redirect_ftq, commit_reg);
+  wire [PTR_W-1:0] redirect_pos = ptr_pos(redirect_ptr, commit_reg);
+  wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && (redirect_pos < count_pos);
+  wire redirect_window_hi = start_reg[s_redirect_ftq[SEL_W-1:0]][`BR_OFF_W];
+  wire [`BR_OFF_W-1:0] redirect_window_base = {redirect_window_hi, {(`BR_OFF_W - 1) {1'b0}}};
+  wire [`BR_REL_W-1:0] redirect_rel;
+
+  // A redirect that names no live entry (the queue is empty after reset)
+  // still restarts the predictor, and then cuts the whole queue.
+  assign redirect_rel = redirect_live ? {1'b0, s_redirect_offset - redirect_window_base} :
+      {1'b0, s_redirect_offset};
+
+  // Predecode correction, ignored unless it names a live block
+  wire [PTR_W-1:0] pd_pos = ptr_pos(pd_ptr, commit_reg);
+  wire pd_live = pd_valid && !rst && (pd_ptr[IDX_W-1:0] < DEPTH_IDX) && (pd_pos < count_pos);
+
+  // Squash select, the back end always wins
+  wire squash_live = redirect_valid ? redirect_live : pd_live;
+  wire [PTR_W-1:0] squash_ptr;
+  wire [PTR_W-1:0] squash_pos = redirect_valid ? redirect_pos : pd_pos;
+  wire [PTR_W-1:0] squash_tail;
+  wire [PTR_W-1:0] keep_count = squash_live ? squash_pos + 1'b1 : {PTR_W{1'b0}};
+  wire [IDX_W-1:0] squash_idx = squash_ptr[IDX_W-1:0];
+
+  assign squash_ptr = !redirect_valid ? pd_ptr : redirect_live ? redirect_ptr : ptr_dec(commit_reg);
+  assign squash_tail = ptr_inc(squash_ptr);
+
+  assign sq_valid = redirect_valid || pd_live;
+  assign sq_ptr = squash_ptr;
+  assign sq_rel = redirect_valid ? redirect_rel : pd_rel;
+  assign sq_keep = redirect_valid ? s_redirect_keep : 1'b1;
+  assign sq_backend = redirect_valid;
+  assign sq_src = redirect_valid ? `BR_SQSRC_BACKEND : `BR_SQSRC_PREDECODE;
+  assign sq_target = redirect_valid ? s_redirect_target[`BR_VA_W-1:0] : pd_target;
+
+  // Rewrite of the squashed entry
+  wire resolved_keep = redirect_valid && s_redirect_keep;
+  wire [`BR_REL_W-1:0] resolved_length = s_redirect_rvc ? 6'd1 : 6'd2;
+  reg [`BR_REL_W-1:0] rewrite_end_rel;
+
+  always @(*) begin
+    if (!redirect_valid) rewrite_end_rel = pd_end_rel;
+    else if (s_redirect_keep) rewrite_end_rel = redirect_rel + resolved_length;
+    else rewrite_end_rel = redirect_rel;
+  end
+
+  wire rewrite_br_valid = resolved_keep && (s_redirect_type != `BR_BRT_NONE);
+  wire [`BR_BRT_W-1:0] rewrite_br_type = resolved_keep ? s_redirect_type : `BR_BRT_NONE;
+  wire rewrite_br_rvc = resolved_keep && s_redirect_rvc;
+  wire rewrite_taken = resolved_keep && s_redirect_taken;
+
+  // Redirect target check. Translated fetch needs a sign-extended bit 47
+  // (the Sv39 bits 47:38 are left to the ITLB), bare and M-mode fetch needs
+  // the address below 2^44.
+  wire translated = (priv != `BR_PRIV_M) &&
+      ((satp_mode == `BR_SATP_SV39) || (satp_mode == `BR_SATP_SV48));
+  wire [`BR_XLEN-1:`BR_VA_W-1] target_upper = s_redirect_target[`BR_XLEN-1:`BR_VA_W-1];
+  wire target_canonical = (&target_upper) || !(|target_upper);
+  wire target_in_range = !(|s_redirect_target[`BR_XLEN-1:`BR_PA_W]);
+  reg [`BR_FAULT_W-1:0] target_fault;
+
+  always @(*) begin
+    if (translated) target_fault = target_canonical ? `BR_FAULT_NONE : `BR_FAULT_PAGE;
+    else target_fault = target_in_range ? `BR_FAULT_NONE : `BR_FAULT_ACCESS;
+  end
+
+  always @(*) begin
+    if (redirect_valid) fault_next = target_fault;
+    else fault_next = fault_reg;
+  end
+
+  // Enqueue, never in a squash cycle because the P1 block is then younger
+  // than the squash point
+  wire enq_fire = enq_valid && enq_ready;
+  wire [IDX_W-1:0] tail_idx = tail_reg[IDX_W-1:0];
+
+  assign enq_ready = !rst && !full && !sq_valid;
+
+  // Commit of a live entry, which also releases the older entries that
+  // never commit because all their micro-ops were squashed
+  wire [PTR_W-1:0] commit_named_ptr = idx_to_ptr(s_commit_ftq, commit_reg);
+  wire [PTR_W-1:0] commit_named_pos = ptr_pos(commit_named_ptr, commit_reg);
+  wire [PTR_W-1:0] live_count = sq_valid ? keep_count : count_pos;
+  wire commit_fire = s_commit_valid && !rst && (s_commit_ftq < DEPTH_IDX) &&
+      (commit_named_pos < live_count);
+  wire [PTR_W-1:0] commit_next_pos = commit_fire ? commit_named_pos + 1'b1 : {PTR_W{1'b0}};
+
+  always @(*) begin
+    if (commit_fire) commit_next = ptr_inc(commit_named_ptr);
+    else commit_next = commit_reg;
+  end
+
+  always @(*) begin
+    if (sq_valid) tail_next = squash_tail;
+    else if (enq_fire) tail_next = ptr_inc(tail_reg);
+    else tail_next = tail_reg;
+  end
+
+  // Consumer pointers. Each steps over a stored block, or over the block
+  // written in this cycle when it sits at the tail, then is cut back to
+  // the squash point and pulled up to the commit pointer.
+  wire [PTR_W-1:0] fetch_pos = ptr_pos(fetch_reg, commit_reg);
+  wire [PTR_W-1:0] probe_pos = ptr_pos(probe_reg, commit_reg);
+  wire [PTR_W-1:0] prefetch_pos = ptr_pos(prefetch_reg, commit_reg);
+  wire fetch_step = fetch_adv && ((fetch_reg != tail_reg) || enq_fire);
+  wire probe_step = probe_adv && ((probe_reg != tail_reg) || enq_fire);
+  wire prefetch_step = prefetch_adv && ((prefetch_reg != tail_reg) || enq_fire);
+  wire [PTR_W-1:0] fetch_stepped = fetch_step ? ptr_inc(fetch_reg) : fetch_reg;
+  wire [PTR_W-1:0] probe_stepped = probe_step ? ptr_inc(probe_reg) : probe_reg;
+  wire [PTR_W-1:0] prefetch_stepped = prefetch_step ? ptr_inc(prefetch_reg) : prefetch_reg;
+  wire [PTR_W-1:0] fetch_stepped_pos = fetch_pos + {{(PTR_W - 1) {1'b0}}, fetch_step};
+  wire [PTR_W-1:0] probe_stepped_pos = probe_pos + {{(PTR_W - 1) {1'b0}}, probe_step};
+  wire [PTR_W-1:0] prefetch_stepped_pos = prefetch_pos + {{(PTR_W - 1) {1'b0}}, prefetch_step};
+
+  // P3 stand-in: a block passes P3 two cycles after its enqueue
+  wire [PTR_W-1:0] final_pos = ptr_pos(final_reg, commit_reg);
+  wire [PTR_W-1:0] p2_pos = ptr_pos(p2_ptr_reg, commit_reg);
+  wire [PTR_W-1:0] p3_pos = ptr_pos(p3_ptr_reg, commit_reg);
+  wire p2_survives = p2_valid_reg && (p2_pos < live_count);
+  wire p3_passes = p3_valid_reg && (p3_pos < live_count);
+  wire [PTR_W-1:0] final_stepped = p3_passes ? ptr_inc(p3_ptr_reg) : final_reg;
+  wire [PTR_W-1:0] final_stepped_pos = p3_passes ? p3_pos + 1'b1 : final_pos;
+
+  always @(*) begin
+    p2_valid_next = enq_fire;
+    p3_valid_next = p2_survives;
+  end
+
+  always @(*) begin
+    if (sq_valid && (fetch_stepped_pos > keep_count)) fetch_next = squash_tail;
+    else if (fetch_stepped_pos < commit_next_pos) fetch_next = commit_next;
+    else fetch_next = fetch_stepped;
+
+    if (sq_valid && (probe_stepped_pos > keep_count)) probe_next = squash_tail;
+    else if (probe_stepped_pos < commit_next_pos) probe_next = commit_next;
+    else probe_next = probe_stepped;
+
+    if (sq_valid && (prefetch_stepped_pos > keep_count)) prefetch_next = squash_tail;
+    else if (prefetch_stepped_pos < commit_next_pos) prefetch_next = commit_next;
+    else prefetch_next = prefetch_stepped;
+
+    if (sq_valid && (final_stepped_pos > keep_count)) final_next = squash_tail;
+    else if (final_stepped_pos < commit_next_pos) final_next = commit_next;
+    else final_next = final_stepped;
+  end
+
+  always @(*) begin
+    tr_valid_next = commit_fire;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tail_reg <= {PTR_W{1'b0}};
+      commit_reg <= {PTR_W{1'b0}};
+      fetch_reg <= {PTR_W{1'b0}};
+      probe_reg <= {PTR_W{1'b0}};
+      prefetch_reg <= {PTR_W{1'b0}};
+      final_reg <= {PTR_W{1'b0}};
+      p2_valid_reg <= 1'b0;
+      p3_valid_reg <= 1'b0;
+      fault_reg <= `BR_FAULT_NONE;
+      tr_valid_reg <= 1'b0;
+    end else begin
+      tail_reg <= tail_next;
+      commit_reg <= commit_next;
+      fetch_reg <= fetch_next;
+      probe_reg <= probe_next;
+      prefetch_reg <= prefetch_next;
+      final_reg <= final_next;
+      p2_valid_reg <= p2_valid_next;
+      p3_valid_reg <= p3_valid_next;
+      fault_reg <= fault_next;
+      tr_valid_reg <= tr_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    p2_ptr_reg <= tail_reg;
+    p3_ptr_reg <= p2_ptr_reg;
+  end
+
+  // Entry writes: enqueue at the tail, rewrite at the squash point, probe
+  // results anywhere live. An enqueue never meets a rewrite, and a probe
+  // result for the tail slot is not live, so no write meets another.
+  wire [PTR_W-1:0] pr_pos = ptr_pos(pr_ptr, commit_reg);
+  wire pr_live = pr_valid && !rst && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < live_count);
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      wire enq_here = enq_fire && (tail_idx == entry);
+      wire rewrite_here = squash_live && (squash_idx == entry);
+      wire probe_here = pr_live && (pr_ptr[IDX_W-1:0] == entry);
+
+      always @(posedge clk) begin
+        if (enq_here) begin
+          start_reg[entry] <= enq_start;
+          meta_reg[entry] <= enq_meta;
+          entry_fault_reg[entry] <= fault_reg;
+          end_rel_reg[entry] <= enq_end_rel;
+          br_valid_reg[entry] <= enq_br_valid;
+          br_type_reg[entry] <= enq_br_type;
+          br_rvc_reg[entry] <= enq_br_rvc;
+          taken_reg[entry] <= enq_taken;
+          target_reg[entry] <= enq_target;
+          brk_reg[entry] <= enq_taken;
+        end else if (rewrite_here) begin
+          end_rel_reg[entry] <= rewrite_end_rel;
+          br_valid_reg[entry] <= rewrite_br_valid;
+          br_type_reg[entry] <= rewrite_br_type;
+          br_rvc_reg[entry] <= rewrite_br_rvc;
+          taken_reg[entry] <= rewrite_taken;
+          target_reg[entry] <= sq_target;
+          brk_reg[entry] <= redirect_valid;
+        end
+
+        if (enq_here) begin
+          present_reg[entry]   <= 1'b0;
+          uncovered_reg[entry] <= enq_start;
+        end else if (probe_here) begin
+          present_reg[entry]   <= pr_present;
+          uncovered_reg[entry] <= pr_uncovered_pc;
+        end
+      end
+    end
+  endgenerate
+
+  // Training record, one cycle after the commit
+  wire [SEL_W-1:0] commit_sel = s_commit_ftq[SEL_W-1:0];
+
+  always @(posedge clk) begin
+    if (commit_fire) begin
+      tr_start_reg <= start_reg[commit_sel];
+      tr_meta_reg <= meta_reg[commit_sel];
+      tr_br_valid_reg <= s_commit_br_valid;
+      tr_br_off_reg <= s_commit_offset;
+      tr_br_type_reg <= s_commit_type;
+      tr_br_rvc_reg <= s_commit_rvc;
+      tr_taken_reg <= s_commit_taken;
+      tr_target_reg <= s_commit_target;
+      tr_mispred_reg <= s_commit_mispred;
+    end
+  end
+
+  // Outputs
+  wire [SEL_W-1:0] fetch_sel = fetch_reg[SEL_W-1:0];
+
+  assign tail_ptr = tail_reg;
+  assign commit_ptr = commit_reg;
+  assign probe_ptr = probe_reg;
+  assign prefetch_ptr = prefetch_reg;
+  assign final_ptr = final_reg;
+  assign count = count_pos[IDX_W-1:0];
+
+  assign fetch_valid = !rst && (fetch_reg != tail_reg);
+  assign fetch_ptr = fetch_reg;
+  assign fetch_start = start_reg[fetch_sel];
+  assign fetch_end_rel = end_rel_reg[fetch_sel];
+  assign fetch_brk = brk_reg[fetch_sel];
+  assign fetch_br_valid = br_valid_reg[fetch_sel];
+  assign fetch_br_type = br_type_reg[fetch_sel];
+  assign fetch_br_rvc = br_rvc_reg[fetch_sel];
+  assign fetch_taken = taken_reg[fetch_sel];
+  assign fetch_target = target_reg[fetch_sel];
+  assign fetch_fault = entry_fault_reg[fetch_sel];
+  assign fetch_present = present_reg[fetch_sel];
+  assign fetch_uncovered = uncovered_reg[fetch_sel];
+
+  assign tr_valid = tr_valid_reg;
+  assign tr_start = tr_start_reg;
+  assign tr_br_valid = tr_br_valid_reg;
+  assign tr_br_off = tr_br_off_reg;
+  assign tr_br_type = tr_br_type_reg;
+  assign tr_br_rvc = tr_br_rvc_reg;
+  assign tr_taken = tr_taken_reg;
+  assign tr_target = tr_target_reg;
+  assign tr_mispred = tr_mispred_reg;
+  assign tr_meta = tr_meta_reg;
+
+endmodule
