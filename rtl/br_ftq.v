@@ -63,6 +63,7 @@ module br_ftq #(
     output wire                     fetch_taken,
     output wire [     `BR_VA_W-1:0] fetch_target,
     output wire [  `BR_FAULT_W-1:0] fetch_fault,
+    output wire [  `BR_FAULT_W-1:0] enq_fault,
     output wire                     fetch_present,
     output wire [     `BR_VA_W-1:0] fetch_uncovered,
     input  wire                     fetch_adv,
@@ -478,6 +479,7 @@ module br_ftq #(
   assign fetch_taken = taken_reg[fetch_sel];
   assign fetch_target = target_reg[fetch_sel];
   assign fetch_fault = entry_fault_reg[fetch_sel];
+  assign enq_fault = fault_reg;
   assign fetch_present = present_reg[fetch_sel];
   assign fetch_uncovered = uncovered_reg[fetch_sel];
 

@@ -50,15 +50,19 @@ def run_row(row, root, timeout):
     target = os.path.join(work, row["path"])
     with open(target) as handle:
         lines = handle.readlines()
-    if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["original"]:
+    # The line is found by its text, nearest to where it was drawn, so that
+    # edits above it do not lose it.
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["original"]]
+    if not matches:
         return row, "line-gone"
-    text = lines[row["line"] - 1]
+    index = min(matches, key=lambda i: abs(i + 1 - row["line"]))
+    text = lines[index]
     code, sep, comment = text.partition("//")
     split = "<=" in code and "if" not in code
     head, body = (code.split("<=", 1)[0] + "<=", code.split("<=", 1)[1]) if split else ("", code)
     if row["old"] not in body:
         return row, "line-gone"
-    lines[row["line"] - 1] = head + body.replace(row["old"], row["new"], 1) + sep + comment
+    lines[index] = head + body.replace(row["old"], row["new"], 1) + sep + comment
     with open(target, "w") as handle:
         handle.writelines(lines)
 
