@@ -50,11 +50,13 @@ dec-vectors:
 	$(MAKE) --no-print-directory unit-dec PLUSARGS=+vectors=$(CURDIR)/$(BUILD)/unit/dec/vectors_$(SEED).txt
 
 # Program build and top-level run
-$(BUILD)/tests/%/exp.txt: dv/tests/cases/%.S dv/ref/build_prog.py
+PROG_DEPS := $(wildcard dv/tests/cases/*.h dv/tests/cases/*.S dv/tests/cases/*.ld dv/ref/*.py)
+
+$(BUILD)/tests/%/exp.txt: $(PROG_DEPS)
 	$(PYTHON) dv/ref/build_prog.py $* --out $(BUILD)/tests/$*
 
 prog-%: $(BUILD)/tests/%/exp.txt
-	$(SIM) $(SIM_FLAGS) -f dv/tb/tb.f --top tb_top --seed $(SEED) \
+	$(SIM) $(SIM_FLAGS) -f $(MODELS_F) -f $(RTL_F) -f dv/tb/tb.f --top tb_top --seed $(SEED) \
 	  $(call SIM_RANDOM_INIT,br_ifu) +testdir=$(BUILD)/tests/$* $(PLUSARGS)
 
 # Synthesis reads the whole design

@@ -1,0 +1,6 @@
+// Resident 128-byte loop with its head 28 bytes past a window boundary
+// #tb: measure_loop @loop_head @loop_end
+// #tb: min_rate 7.5
+#define HEAD_OFFSET 28
+#include "harness.h"
+#include "loop128.h"
