@@ -43,11 +43,19 @@ unit-%:
 ref-selftest:
 	$(PYTHON) dv/ref/expand.py --selftest
 
-# Decoder against generated vectors
+# Decoder against generated vectors, with a knob set in DEC_KNOBS
+DEC_KNOBS ?=
 dec-vectors:
 	@mkdir -p $(BUILD)/unit/dec
 	$(PYTHON) dv/ref/gen_dec_vectors.py --seed $(SEED) --out $(BUILD)/unit/dec/vectors_$(SEED).txt
-	$(MAKE) --no-print-directory unit-dec PLUSARGS=+vectors=$(CURDIR)/$(BUILD)/unit/dec/vectors_$(SEED).txt
+	$(MAKE) --no-print-directory unit-dec PLUSARGS="+vectors=$(BUILD)/unit/dec/vectors_$(SEED).txt +seed=$(SEED) $(DEC_KNOBS)"
+
+# Decoder directed cases: CASE names a file written by dec_cases.py
+dec-case:
+	@mkdir -p $(BUILD)/unit/dec
+	$(PYTHON) dv/unit/dec/dec_cases.py --out $(BUILD)/unit/dec/cases_$(CASE)
+	$(MAKE) --no-print-directory unit-dec PLUSARGS="+vectors=$(BUILD)/unit/dec/cases_$(CASE)/$(CASE).txt +seed=$(SEED) \
+	  $(if $(filter pd_%,$(CASE)),+pd_check=$$(awk '$$1=="$(CASE)"{print $$2}' $(BUILD)/unit/dec/cases_$(CASE)/targets.txt)) $(DEC_KNOBS)"
 
 # Program build and top-level run
 PROG_DEPS := $(wildcard dv/tests/cases/*.h dv/tests/cases/*.S dv/tests/cases/*.ld dv/ref/*.py)

@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import shlex
 import subprocess
 import sys
 import time
@@ -16,7 +17,7 @@ def read_list(path):
             line = line.split("#", 1)[0].strip()
             if not line:
                 continue
-            name, target, *args = line.split()
+            name, target, *args = shlex.split(line)
             entries.append((name, target, args))
     return entries
 

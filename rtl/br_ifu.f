@@ -5,6 +5,12 @@ rtl/br_ubtb.v
 rtl/br_btb.v
 rtl/br_npc.v
 rtl/br_ftq.v
+rtl/br_dec_fetchbuf.v
+rtl/br_dec_align.v
+rtl/br_dec_rvc.v
+rtl/br_dec_decode.v
+rtl/br_dec_fuse.v
+rtl/br_dec.v
 rtl/br_icache_tags.v
 rtl/br_icache_repl.v
 rtl/br_icache_data.v

@@ -1,0 +1,131 @@
+// Decoder checker: output hold, lane order, fetch-buffer bounds, predecode
+`include "br_defs.vh"
+
+module br_dec_checker #(
+    parameter int LANES = `BR_DEC_WIDTH,
+    parameter int FB_DEPTH = 8,
+    parameter int CNT_W = 4
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                     sq_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic                     sq_backend,
+
+    input logic       fb_push,
+    input logic [3:0] fb_space,
+    input logic       dm_resp_valid,
+
+    input logic [              LANES-1:0] d4_valid,
+    input logic [    LANES*`BR_UOP_W-1:0] d4_uop,
+    input logic [     LANES*`BR_VA_W-1:0] d4_pc,
+    input logic [LANES*`BR_FTQ_PTR_W-1:0] d4_ptr,
+    input logic                           d4_ready,
+
+    input logic                     pd_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] pd_ptr,
+
+    input logic [CNT_W-1:0] fb_count,
+    input logic [CNT_W-1:0] fb_data_count,
+    input logic [      1:0] pop_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // D4 holds its lanes until they are taken or squashed
+  property p_d4_hold;
+    (|d4_valid) && !d4_ready && !sq_valid |=> (d4_valid == $past(
+        d4_valid
+    )) && (d4_uop == $past(
+        d4_uop
+    )) && (d4_pc == $past(
+        d4_pc
+    )) && (d4_ptr == $past(
+        d4_ptr
+    ));
+  endproperty
+  a_d4_hold :
+  assert property (p_d4_hold)
+  else $error("D4 changed while stalled");
+
+  // Lanes fill from lane 0 with no hole
+  a_d4_contiguous :
+  assert property (((d4_valid + 1'b1) & d4_valid) == '0)
+  else $error("D4 lanes not contiguous: %b", d4_valid);
+
+  // Descriptor FIFO bounds
+  a_fb_overflow :
+  assert property (fb_push |-> fb_space != 4'd0)
+  else $error("descriptor pushed into a full fetch buffer");
+
+  a_fb_space :
+  assert property (fb_space <= FB_DEPTH)
+  else $error("fetch buffer space out of range: %0d", fb_space);
+
+  a_fb_underflow :
+  assert property (pop_count <= fb_count + fb_push)
+  else $error("fetch buffer popped past its last entry");
+
+  a_fb_pop_data :
+  assert property (pop_count <= fb_data_count + dm_resp_valid)
+  else $error("fetch buffer entry popped before its data arrived");
+
+  // Every response finds its descriptor, which is never pushed later
+  a_resp_has_desc :
+  assert property (dm_resp_valid && !(sq_valid && sq_backend) |-> (fb_data_count < fb_count) || fb_push)
+  else $error("demand response with no descriptor waiting");
+
+  // Predecode correction: a one-cycle request, at most once per block
+  logic                     pd_seen;
+  logic [`BR_FTQ_PTR_W-1:0] pd_seen_ptr;
+  always_ff @(posedge clk) begin
+    if (rst) pd_seen <= 1'b0;
+    else if (pd_valid) begin
+      pd_seen     <= 1'b1;
+      pd_seen_ptr <= pd_ptr;
+    end else if (sq_valid && (sq_backend || (sq_ptr != pd_seen_ptr))) pd_seen <= 1'b0;
+  end
+
+  a_pd_pulse :
+  assert property (pd_valid |=> !pd_valid)
+  else $error("predecode request held for two cycles");
+
+  a_pd_once :
+  assert property (pd_valid |-> !(pd_seen && (pd_seen_ptr == pd_ptr)))
+  else $error("second predecode correction for block %0d", pd_ptr);
+
+  // Covers
+  c_d4_full :
+  cover property (d4_valid == {LANES{1'b1}} && d4_ready);
+  c_d4_stall :
+  cover property ((|d4_valid) && !d4_ready);
+  c_pd :
+  cover property (pd_valid);
+  c_pop_two :
+  cover property (pop_count == 2'd2);
+
+endmodule
+
+bind br_dec br_dec_checker u_br_dec_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .sq_valid     (sq_valid),
+    .sq_ptr       (sq_ptr),
+    .sq_backend   (sq_backend),
+    .fb_push      (fb_push),
+    .fb_space     (fb_space),
+    .dm_resp_valid(dm_resp_valid),
+    .d4_valid     (d4_valid),
+    .d4_uop       (d4_uop),
+    .d4_pc        (d4_pc),
+    .d4_ptr       (d4_ptr),
+    .d4_ready     (d4_ready),
+    .pd_valid     (pd_valid),
+    .pd_ptr       (pd_ptr),
+    .fb_count     (fb_count),
+    .fb_data_count(u_fetchbuf.data_count_reg),
+    .pop_count    (pop_count)
+);

@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""Directed decoder vectors: predecode corrections and a taken loop."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "ref"))
+
+import expand as ref  # noqa: E402
+from expand import Fetch  # noqa: E402
+
+WINDOW = 32
+BASE = 0x80001000
+
+# Encodings used below
+ADDI_X1 = 0x00108093        # addi x1, x1, 1
+ADD_X2 = 0x00310133         # add x2, x2, x3
+LUI_X5 = 0x123452B7         # lui x5, 0x12345
+ADDI_X5 = 0x67828293        # addi x5, x5, 0x678
+C_NOP = 0x0001              # c.nop
+
+
+def jal_x0(offset):
+    return ref.enc_j(0x6F, 0, offset)
+
+
+class Program:
+    def __init__(self):
+        self.memory = {}
+        self.instrs = []
+
+    def put(self, pc, bits, length):
+        for index in range(length):
+            self.memory[pc + index] = (bits >> (8 * index)) & 0xFF
+        self.instrs.append((pc, bits, length))
+
+    def straight(self, pc, words):
+        """32-bit or 16-bit words laid out from pc; returns the next pc."""
+        for bits in words:
+            length = 4 if (bits & 3) == 3 else 2
+            self.put(pc, bits, length)
+            pc += length
+        return pc
+
+    def write(self, path, blocks, path_pcs, note):
+        """path_pcs: committed instruction addresses in order."""
+        table = {pc: (bits, length) for pc, bits, length in self.instrs}
+        records = [Fetch(pc, table[pc][0], table[pc][1]) for pc in path_pcs]
+        windows = sorted({address - address % WINDOW for address in self.memory})
+        with open(path, "w") as handle:
+            handle.write("# %s\n" % note)
+            for window in windows:
+                data = bytes(self.memory.get(window + index, 0) for index in range(WINDOW))
+                handle.write("M %x %s\n" % (window, data.hex()))
+            for start, end, taken, target in blocks:
+                handle.write("B %x %x %d %x\n" % (start, end, taken, target))
+            for pc, uop in ref.expand(records):
+                handle.write("U %x %016x\n" % (pc, uop))
+
+
+def pd_plain(path):
+    """False taken end right after an add in the middle of a window."""
+    prog = Program()
+    end = prog.straight(BASE, [ADDI_X1, ADDI_X1, ADDI_X1, ADD_X2, ADDI_X1, ADDI_X1])
+    stop = end
+    prog.put(stop, jal_x0(0), 4)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, BASE + 0x10, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (BASE + 0x10, stop + 4, 1, stop)]
+    path_pcs = [pc for pc, _, _ in prog.instrs if pc < stop + 4 and pc < bogus]
+    prog.write(path, blocks, path_pcs, "false taken end after a non-branch; correction to %x"
+               % (BASE + 0x10))
+    return BASE + 0x10
+
+
+def pd_inside(path):
+    """False taken end inside a 32-bit add whose upper half is in the window."""
+    prog = Program()
+    end = prog.straight(BASE, [ADDI_X1, ADDI_X1, ADDI_X1, ADD_X2, ADDI_X1])
+    prog.put(end, jal_x0(0), 4)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, BASE + 0xE, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (BASE + 0x10, end + 4, 1, end)]
+    path_pcs = [pc for pc, _, _ in prog.instrs if pc < bogus]
+    prog.write(path, blocks, path_pcs, "false taken end inside an instruction; correction to %x"
+               % (BASE + 0x10))
+    return BASE + 0x10
+
+
+def pd_window(path):
+    """False taken end at a window boundary inside a crossing add."""
+    prog = Program()
+    pc = prog.straight(BASE, [C_NOP] + [ADDI_X1] * 7)
+    assert pc == BASE + 0x1E
+    pc = prog.straight(pc, [ADD_X2, ADDI_X1, ADDI_X1])
+    prog.put(pc, jal_x0(0), 4)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, BASE + 0x20, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (BASE + 0x22, pc + 4, 1, pc)]
+    path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
+    prog.write(path, blocks, path_pcs,
+               "false taken end at a window boundary inside a crossing add; correction to %x"
+               % (BASE + 0x22))
+    return BASE + 0x22
+
+
+def pd_fused(path):
+    """False taken end after lui of a fusible lui/addi pair."""
+    prog = Program()
+    pc = prog.straight(BASE, [ADDI_X1, LUI_X5, ADDI_X5, ADDI_X1])
+    prog.put(pc, jal_x0(0), 4)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, BASE + 0x8, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (BASE + 0x8, pc + 4, 1, pc)]
+    path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
+    prog.write(path, blocks, path_pcs, "false taken end between a fusible pair; correction to %x"
+               % (BASE + 0x8))
+    return BASE + 0x8
+
+
+def loop(path, iterations=60):
+    """Resident loop of 32-bit ALU instructions with a taken jal every 128 bytes."""
+    prog = Program()
+    body = BASE + 0x1000
+    pc = prog.straight(body, [ADDI_X1] * 31)
+    prog.put(pc, jal_x0(body - pc), 4)
+    blocks = []
+    path_pcs = []
+    for _ in range(iterations):
+        blocks.append((body, body + 0x40, 0, body + 0x40))
+        blocks.append((body + 0x40, body + 0x80, 1, body))
+        path_pcs.extend(p for p, _, _ in prog.instrs)
+    prog.write(path, blocks, path_pcs, "taken branch every 128 bytes, %d iterations" % iterations)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, help="folder for the vector files")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    targets = {}
+    for name, case in (("pd_plain", pd_plain), ("pd_inside", pd_inside),
+                       ("pd_window", pd_window), ("pd_fused", pd_fused)):
+        targets[name] = case(os.path.join(args.out, name + ".txt"))
+    loop(os.path.join(args.out, "loop.txt"))
+    with open(os.path.join(args.out, "targets.txt"), "w") as handle:
+        for name, target in targets.items():
+            handle.write("%s %x\n" % (name, target))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,855 @@
+// Decoder unit testbench: the selector, cache and FTQ around br_dec
+`include "br_defs.vh"
+
+module tb_dec;
+
+  localparam int LANES = `BR_DEC_WIDTH;
+  localparam int PW = `BR_FTQ_PTR_W;
+  localparam int RW = `BR_REL_W;
+  localparam int VW = `BR_VA_W;
+  localparam int UW = `BR_UOP_W;
+  localparam int WATCHDOG_IDLE = 3000;
+  localparam int MAX_CYCLES = 400000;
+  localparam longint unsigned PAGE_WINDOWS = 128;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+
+  // Squash bus
+  logic sq_valid, sq_keep, sq_backend;
+  logic [PW-1:0] sq_ptr;
+  logic [RW-1:0] sq_rel;
+
+  // Squash chosen by the bench, merged with the one the FTQ makes from pd
+  logic tb_sq_valid, tb_sq_keep, tb_sq_backend;
+  logic [PW-1:0] tb_sq_ptr;
+  logic [RW-1:0] tb_sq_rel;
+
+  // Descriptor push and demand response
+  logic fb_push, fb_two, fb_stream, fb_brk, fb_last, fb_drop;
+  logic [3:0] fb_space;
+  logic [PW-1:0] fb_ptr;
+  logic [`BR_WADDR_W-1:0] fb_win;
+  logic [VW-1:0] fb_start;
+  logic [RW-1:0] fb_end_rel;
+  logic [`BR_FAULT_W-1:0] fb_fault;
+  logic dm_resp_valid;
+  logic [`BR_LINE_W-1:0] dm_resp_data;
+  logic [2*`BR_FAULT_W-1:0] dm_resp_fault;
+
+  // Outputs
+  logic [LANES-1:0] d4_valid;
+  logic [LANES*UW-1:0] d4_uop;
+  logic [LANES*VW-1:0] d4_pc;
+  logic [LANES*PW-1:0] d4_ptr;
+  logic d4_ready;
+  logic pd_valid;
+  logic [PW-1:0] pd_ptr;
+  logic [RW-1:0] pd_rel, pd_end_rel;
+  logic [VW-1:0] pd_target;
+  logic nocache_all;
+  logic [LANES-1:0] fbo_valid, fbo_taken, fbo_entry, fbo_cacheable;
+  logic [LANES*UW-1:0] fbo_uop;
+  logic [LANES*VW-1:0] fbo_pc;
+  logic [LANES*PW-1:0] fbo_ptr;
+  logic idle;
+
+  always_comb begin
+    if (pd_valid && !tb_sq_valid) begin
+      sq_valid   = 1'b1;
+      sq_ptr     = pd_ptr;
+      sq_rel     = pd_rel;
+      sq_keep    = 1'b1;
+      sq_backend = 1'b0;
+    end else begin
+      sq_valid   = tb_sq_valid;
+      sq_ptr     = tb_sq_ptr;
+      sq_rel     = tb_sq_rel;
+      sq_keep    = tb_sq_keep;
+      sq_backend = tb_sq_backend;
+    end
+  end
+
+  br_dec dut (
+      .clk          (clk),
+      .rst          (rst),
+      .sq_valid     (sq_valid),
+      .sq_ptr       (sq_ptr),
+      .sq_rel       (sq_rel),
+      .sq_keep      (sq_keep),
+      .sq_backend   (sq_backend),
+      .fb_push      (fb_push),
+      .fb_space     (fb_space),
+      .fb_ptr       (fb_ptr),
+      .fb_win       (fb_win),
+      .fb_two       (fb_two),
+      .fb_stream    (fb_stream),
+      .fb_start     (fb_start),
+      .fb_end_rel   (fb_end_rel),
+      .fb_brk       (fb_brk),
+      .fb_last      (fb_last),
+      .fb_drop      (fb_drop),
+      .fb_fault     (fb_fault),
+      .dm_resp_valid(dm_resp_valid),
+      .dm_resp_data (dm_resp_data),
+      .dm_resp_fault(dm_resp_fault),
+      .d4_valid     (d4_valid),
+      .d4_uop       (d4_uop),
+      .d4_pc        (d4_pc),
+      .d4_ptr       (d4_ptr),
+      .d4_ready     (d4_ready),
+      .pd_valid     (pd_valid),
+      .pd_ptr       (pd_ptr),
+      .pd_rel       (pd_rel),
+      .pd_end_rel   (pd_end_rel),
+      .pd_target    (pd_target),
+      .nocache_all  (nocache_all),
+      .fbo_valid    (fbo_valid),
+      .fbo_uop      (fbo_uop),
+      .fbo_pc       (fbo_pc),
+      .fbo_ptr      (fbo_ptr),
+      .fbo_taken    (fbo_taken),
+      .fbo_entry    (fbo_entry),
+      .fbo_cacheable(fbo_cacheable),
+      .idle         (idle)
+  );
+
+  // Vector contents
+  bit [255:0] mem[longint unsigned];
+  int unsigned win_fault[longint unsigned];
+  longint unsigned blk_start[$];
+  longint unsigned blk_end[$];
+  longint unsigned blk_target[$];
+  bit blk_brk[$];
+  longint unsigned exp_pc[$];
+  bit [63:0] exp_uop[$];
+  int exp_blk[$];
+  int exp_ptr[$];
+  int exp_rel[$];
+  int blk_first[$];
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Vector file reader
+  task automatic read_vectors(input string path);
+    int fd;
+    string line;
+    string tag;
+    longint unsigned a, b, c;
+    bit [255:0] raw;
+    bit [63:0] u;
+    int brk;
+    int n;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() < 2) continue;
+      tag = line.substr(0, 0);
+      if (tag == "M") begin
+        n = $sscanf(line, "M %h %h", a, raw);
+        // The file lists byte 0 first; the bus has byte 0 in bits 7:0
+        for (int i = 0; i < 32; i++) mem[a>>5][8*i+:8] = raw[255-8*i-:8];
+      end else if (tag == "B") begin
+        n = $sscanf(line, "B %h %h %d %h", a, b, brk, c);
+        blk_start.push_back(a);
+        blk_end.push_back(b);
+        blk_brk.push_back(brk != 0);
+        blk_target.push_back(c);
+      end else if (tag == "F") begin
+        n = $sscanf(line, "F %h %d", a, brk);
+        win_fault[a>>5] = brk;
+      end else if (tag == "U") begin
+        n = $sscanf(line, "U %h %h", a, u);
+        exp_pc.push_back(a);
+        exp_uop.push_back(u);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Block of each expected micro-op: the one holding its first halfword
+  task automatic map_blocks();
+    int b = 0;
+    for (int i = 0; i < blk_start.size(); i++) blk_first.push_back(-1);
+    foreach (exp_pc[j]) begin
+      while (b < blk_start.size() && !(exp_pc[j] >= blk_start[b] && exp_pc[j] < blk_end[b])) b++;
+      if (b >= blk_start.size()) $fatal(1, "micro-op at %h lies in no block", exp_pc[j]);
+      exp_blk.push_back(b);
+      exp_ptr.push_back(-1);
+      exp_rel.push_back(0);
+      if (blk_first[b] < 0) blk_first[b] = j;
+    end
+  endtask
+
+  function automatic bit [PW-1:0] ptr_inc(input bit [PW-1:0] p);
+    if (p[PW-2:0] == `BR_FTQ_DEPTH - 1) return {~p[PW-1], {(PW - 1) {1'b0}}};
+    return p + 1'b1;
+  endfunction
+
+  // Selector model
+  typedef struct packed {
+    bit [PW-1:0] ptr;
+    bit [63:0] win;
+    bit two;
+    bit stream;
+    bit [63:0] start;
+    bit [31:0] end_rel;
+    bit brk;
+    bit last;
+    bit drop;
+    bit block_fault;
+  } read_t;
+
+  read_t reads[$];
+  read_t resp_q[$];
+  int resp_due[$];
+  int next_blk = 0;
+  longint unsigned restart_pc = 0;
+  bit restart = 1'b0;
+  bit [PW-1:0] next_ptr = '0;
+  int cur_blk = -1;
+  bit cur_done = 1'b1;
+
+  // Split the next block into reads of one or two windows inside a page
+  task automatic open_block();
+    longint unsigned start, first_win, last_win, w;
+    read_t r;
+    int j;
+    start = restart ? restart_pc : blk_start[next_blk];
+    first_win = start >> 5;
+    last_win = (blk_end[next_blk] - 1) >> 5;
+    w = first_win;
+    while (w <= last_win) begin
+      r.ptr = next_ptr;
+      r.win = w;
+      r.two = (w + 1 <= last_win) && ((w + 1) / PAGE_WINDOWS == w / PAGE_WINDOWS);
+      r.stream = restart || (next_blk == 0) || blk_brk[next_blk-1];
+      // Later reads of a block sometimes carry the flag too; both forms are legal
+      if (w != first_win && $urandom_range(1) == 0) r.stream = 1'b0;
+      r.start = start;
+      r.end_rel = int'((blk_end[next_blk] >> 1) - (first_win << 4));
+      r.brk = blk_brk[next_blk];
+      w = w + (r.two ? 2 : 1);
+      r.last = (w > last_win);
+      r.drop = 1'b0;
+      r.block_fault = 1'b0;
+      reads.push_back(r);
+    end
+
+    // Expected pointers and rels of the block's micro-ops
+    j = blk_first[next_blk];
+    if (j >= 0) begin
+      while (j < exp_pc.size() && exp_blk[j] == next_blk) begin
+        if (exp_pc[j] >= start) begin
+          exp_ptr[j] = next_ptr;
+          exp_rel[j] = int'(((exp_pc[j] >> 1) - (first_win << 4)) & 63);
+        end
+        j++;
+      end
+    end
+    cur_blk  = next_blk;
+    cur_done = 1'b0;
+    restart  = 1'b0;
+    next_ptr = ptr_inc(next_ptr);
+    next_blk++;
+  endtask
+
+  function automatic bit [`BR_LINE_W-1:0] window_data(input read_t r);
+    bit [`BR_LINE_W-1:0] d;
+    d = '0;
+    if (mem.exists(r.win)) d[255:0] = mem[r.win];
+    if (r.two && mem.exists(r.win + 1)) d[511:256] = mem[r.win+1];
+    return d;
+  endfunction
+
+  function automatic bit [3:0] window_fault(input read_t r);
+    bit [3:0] f;
+    f = '0;
+    if (win_fault.exists(r.win)) f[1:0] = win_fault[r.win][1:0];
+    if (r.two && win_fault.exists(r.win + 1)) f[3:2] = win_fault[r.win+1][1:0];
+    return f;
+  endfunction
+
+  // Run state
+  int rcv = 0;
+  int last_progress = 0;
+  int ready_pct = 70;
+  int squash_rate = 0;
+  int push_pct = 85;
+  bit check_latency = 0;
+  int latency_t0 = -1;
+  bit latency_seen = 0;
+  bit wake_squash = 0;
+  longint unsigned pd_expect = 0;
+  bit pd_expected = 0;
+  int pd_count = 0;
+  int squash_count = 0;
+  int quiet = 0;
+  int drop_pct = 0;
+  int drop_count = 0;
+  int block_fault_count = 0;
+  longint unsigned stream_start[int];
+  int stage_hits[4];
+  bit stage_check = 0;
+  bit nocache_seen = 0;
+  int nocache_pct = 0;
+  int nocache_cycle = -1;
+  int read_cycle[int];
+  int reset_at = -1;
+  int reset_count = 0;
+  int first_out = -1;
+  int last_out = 0;
+  int min_rate = 0;
+
+  // Latest squash of this cycle, for the transfer filter
+  bit cyc_sq;
+  bit cyc_sq_backend;
+  int cyc_sq_last;
+
+  task automatic drive_idle();
+    fb_push       = 1'b0;
+    fb_ptr        = '0;
+    fb_win        = '0;
+    fb_two        = 1'b0;
+    fb_stream     = 1'b0;
+    fb_start      = '0;
+    fb_end_rel    = '0;
+    fb_brk        = 1'b0;
+    fb_last       = 1'b0;
+    fb_drop       = 1'b0;
+    fb_fault      = '0;
+    dm_resp_valid = 1'b0;
+    dm_resp_data  = '0;
+    dm_resp_fault = '0;
+    tb_sq_valid   = 1'b0;
+    tb_sq_ptr     = '0;
+    tb_sq_rel     = '0;
+    tb_sq_keep    = 1'b0;
+    tb_sq_backend = 1'b0;
+    nocache_all   = 1'b0;
+  endtask
+
+  // Restart the stream at expected micro-op j
+  task automatic restart_at(input int j);
+    reads.delete();
+    if (j >= exp_pc.size()) begin
+      next_blk = blk_start.size();
+      return;
+    end
+    next_blk   = exp_blk[j];
+    restart_pc = exp_pc[j];
+    restart    = 1'b1;
+  endtask
+
+  // Last micro-op of the instruction at expected index j
+  function automatic int inst_last(input int j);
+    int i = j;
+    while (i + 1 < exp_pc.size() && exp_pc[i+1] == exp_pc[j] && !exp_uop[i][`BR_UOP_LAST]) i++;
+    return i;
+  endfunction
+
+  task automatic pick_squash();
+    int i;
+    int lo;
+    bit backend;
+    cyc_sq = 1'b0;
+    if (squash_rate == 0 || rcv + 3 >= exp_pc.size()) return;
+    if ($urandom_range(squash_rate - 1) != 0) return;
+    backend = $urandom_range(1);
+    if (backend) begin
+      if (rcv == 0) return;
+      i = rcv - 1;
+    end else begin
+      lo = (rcv == 0) ? 0 : rcv - 1;
+      i  = lo + $urandom_range(8);
+      if (i >= exp_pc.size() - 2) return;
+      i = inst_last(i);
+      if (i >= exp_pc.size() - 2 || exp_ptr[i] < 0) return;
+      // The whole block must have been handed over
+      if (exp_blk[i] == cur_blk && !cur_done) return;
+      if (exp_blk[i] > cur_blk) return;
+      if (!exp_uop[i][`BR_UOP_LAST]) return;
+    end
+    if (exp_uop[i][`BR_UOP_KIND] == `BR_KIND_EXC) return;
+    tb_sq_valid = 1'b1;
+    tb_sq_ptr   = exp_ptr[i];
+    tb_sq_rel   = exp_rel[i];
+    // A predictor squash on a fused pair names its second instruction
+    if (!backend && exp_uop[i][`BR_UOP_KIND] == `BR_KIND_FUSED)
+      tb_sq_rel = exp_rel[i] + (exp_uop[i][`BR_UOP_RVC] ? 1 : 2);
+    tb_sq_keep     = 1'b1;
+    tb_sq_backend  = backend;
+    cyc_sq         = 1'b1;
+    cyc_sq_backend = backend;
+    cyc_sq_last    = i;
+    squash_count++;
+    count_stage_hits();
+    next_ptr = ptr_inc(exp_ptr[i]);
+    if (backend) begin
+      resp_q.delete();
+      resp_due.delete();
+    end
+    // Blocks past the squash point are fetched again under new pointers
+    for (int j = i + 1; j < exp_pc.size(); j++) exp_ptr[j] = -1;
+    restart_at(i + 1);
+  endtask
+
+  // Transfers out of D4
+  task automatic take_lanes();
+    bit [UW-1:0] u;
+    bit [VW-1:0] pc;
+    bit [PW-1:0] p;
+    if (!(d4_ready && d4_valid[0])) return;
+    for (int l = 0; l < LANES; l++) begin
+      if (!d4_valid[l]) continue;
+      u  = d4_uop[UW*l+:UW];
+      pc = d4_pc[VW*l+:VW];
+      p  = d4_ptr[PW*l+:PW];
+      if (check_latency && !latency_seen) begin
+        latency_seen = 1'b1;
+        check(cycle == latency_t0 + 3, $sformatf(
+              "bypass block left D4 in cycle %0d, expected %0d", cycle, latency_t0 + 3));
+      end
+      // Lanes younger than a squash in this cycle are dropped by the queue
+      if (cyc_sq && (cyc_sq_backend || rcv > cyc_sq_last)) continue;
+      if (rcv >= exp_pc.size()) begin
+        check(1'b0, $sformatf("micro-op past the end of the stream: pc %h uop %h", pc, u));
+        continue;
+      end
+      check(
+          (u & `BR_UOP_CMP_MASK) == (exp_uop[rcv] & `BR_UOP_CMP_MASK) && pc == exp_pc[rcv][VW-1:0],
+          $sformatf(
+          "micro-op %0d: got pc %h uop %h, expected pc %h uop %h",
+          rcv,
+          pc,
+          u,
+          exp_pc[rcv],
+          exp_uop[rcv]
+          ));
+      check(exp_ptr[rcv] == int'(p), $sformatf(
+            "micro-op %0d at %h: ptr %0d, expected %0d", rcv, pc, p, exp_ptr[rcv]));
+      check_fill(l, rcv, u, pc, p);
+      rcv++;
+      last_progress = cycle;
+      if (first_out < 0) first_out = cycle;
+      last_out = cycle;
+    end
+  endtask
+
+  // Fill-builder view of one transferred lane
+  task automatic check_fill(input int l, input int j, input bit [UW-1:0] u, input bit [VW-1:0] pc,
+                            input bit [PW-1:0] p);
+    bit exp_taken;
+    bit exp_entry;
+    bit [6:0] opcode;
+    longint unsigned len;
+    check(fbo_uop[UW*l+:UW] == u && fbo_pc[VW*l+:VW] == pc && fbo_ptr[PW*l+:PW] == p, $sformatf(
+          "fill-builder lane %0d differs from D4", l));
+    if (!nocache_seen)
+      check(fbo_cacheable[l] == (u[`BR_UOP_KIND] != `BR_KIND_EXC), $sformatf(
+            "micro-op %0d: cacheable flag %0d", j, fbo_cacheable[l]));
+    // Every read of the block came before the last probe mark
+    else if (read_cycle.exists(int'(p)) && read_cycle[int'(p)] <= nocache_cycle)
+      check(!fbo_cacheable[l], $sformatf("micro-op %0d at %h: cacheable after a probe mark", j, pc
+            ));
+    opcode = u[6:0];
+    len = u[`BR_UOP_RVC] ? 2 : 4;
+    exp_taken = u[`BR_UOP_LAST] && (u[`BR_UOP_KIND] != `BR_KIND_EXC) &&
+        (u[`BR_UOP_KIND] != `BR_KIND_FUSED) && blk_brk[exp_blk[j]] &&
+        (exp_pc[j] + len == blk_end[exp_blk[j]]) &&
+        (opcode == 7'b1100011 || opcode == 7'b1101111 || opcode == 7'b1100111);
+    if (u[`BR_UOP_KIND] != `BR_KIND_FUSED)
+      check(fbo_taken[l] == exp_taken, $sformatf(
+            "micro-op %0d at %h: taken-end flag %0d, expected %0d", j, pc, fbo_taken[l], exp_taken
+            ));
+    exp_entry = (u[`BR_UOP_PART] == 2'd0) && stream_start.exists(int'(p)) &&
+        (stream_start[int'(p)] == exp_pc[j]);
+    check(fbo_entry[l] == exp_entry, $sformatf(
+          "micro-op %0d at %h: stream-entry flag %0d, expected %0d", j, pc, fbo_entry[l], exp_entry
+          ));
+  endtask
+
+  // The fill builder sees exactly the lanes the queue takes
+  always @(posedge clk)
+    if (!rst)
+      check(fbo_valid == (d4_valid & {LANES{d4_ready}}), $sformatf(
+            "fill-builder valid %b with D4 valid %b ready %0d", fbo_valid, d4_valid, d4_ready));
+
+  // Work at (p, r) removed by the squash on the bus this cycle
+  function automatic bit removed(input bit [PW-1:0] p, input bit [RW-1:0] r);
+    if (tb_sq_backend) return 1'b1;
+    if (p == tb_sq_ptr) return (r > tb_sq_rel) || ((r == tb_sq_rel) && !tb_sq_keep);
+    if (p[PW-1] == tb_sq_ptr[PW-1]) return tb_sq_ptr[PW-2:0] < p[PW-2:0];
+    return tb_sq_ptr[PW-2:0] > p[PW-2:0];
+  endfunction
+
+  // Stages that held removed work at a squash
+  task automatic count_stage_hits();
+    bit hit;
+    if (dut.fb_count != 0) stage_hits[0]++;
+    hit = 1'b0;
+    for (int k = 0; k < LANES; k++)
+      if (dut.d2_valid[k] && removed(dut.d2_ptr[PW*k+:PW], dut.d2_rel[RW*k+:RW])) hit = 1'b1;
+    if (hit) stage_hits[1]++;
+    hit = 1'b0;
+    for (int k = 0; k < LANES; k++)
+      if (dut.u_fuse.g_valid[k] && removed(dut.u_fuse.g_ptr[k], dut.u_fuse.g_rel[k])) hit = 1'b1;
+    if (hit) stage_hits[2]++;
+    hit = 1'b0;
+    for (int k = 0; k < LANES; k++)
+      if (d4_valid[k] && !d4_ready && removed(d4_ptr[PW*k+:PW], dut.u_fuse.d4_rel[k])) hit = 1'b1;
+    if (hit) stage_hits[3]++;
+  endtask
+
+  // Predecode correction seen by the FTQ
+  task automatic handle_pd();
+    int b;
+    if (!pd_valid || tb_sq_valid) return;
+    pd_count++;
+    check(pd_expected, $sformatf("unexpected predecode correction to %h", pd_target));
+    if (pd_expected)
+      check(pd_target == pd_expect[VW-1:0], $sformatf(
+            "predecode target %h, expected %h", pd_target, pd_expect));
+    // Continue the stream at the block that starts there
+    reads.delete();
+    for (b = 0; b < blk_start.size(); b++) if (blk_start[b] == pd_target) break;
+    next_ptr   = ptr_inc(pd_ptr);
+    next_blk   = b;
+    restart    = 1'b1;
+    restart_pc = pd_target;
+  endtask
+
+  // Push and answer
+  task automatic drive_fetch();
+    read_t r;
+    bit push_now;
+    bit bypass;
+    bit [3:0] wf;
+    if (reads.size() == 0 && next_blk < blk_start.size() && !cyc_sq_backend_now()) open_block();
+    push_now = (reads.size() != 0) && (fb_space != 0) && ($urandom_range(99) < push_pct);
+    if (check_latency && latency_t0 < 0 && !idle) push_now = 1'b0;
+    // The new path is pushed from the cycle after its squash
+    if (tb_sq_valid || pd_valid) push_now = 1'b0;
+    bypass = 1'b0;
+    if (push_now) begin
+      if (!check_latency && ($urandom_range(99) < drop_pct)) begin
+        // A bypass read that the predictor did not enqueue
+        r      = reads[0];
+        r.drop = 1'b1;
+        r.win  = r.win + 64'($urandom_range(3));
+        drop_count++;
+      end else begin
+        r = reads.pop_front();
+        if (reads.size() == 0) cur_done = 1'b1;
+        // A fault over the whole read may come as the block's tag instead
+        wf = window_fault(r);
+        if (wf[1:0] != 2'b0 && (!r.two || wf[3:2] == wf[1:0]) && $urandom_range(1) == 0) begin
+          r.block_fault = 1'b1;
+          fb_fault      = wf[1:0];
+          block_fault_count++;
+        end
+        if (r.win == (r.start >> 5)) begin
+          if (r.stream) stream_start[int'(r.ptr)] = r.start;
+          else if (stream_start.exists(int'(r.ptr))) stream_start.delete(int'(r.ptr));
+        end
+      end
+      fb_push    = 1'b1;
+      fb_drop    = r.drop;
+      fb_ptr     = r.ptr;
+      fb_win     = r.win[`BR_WADDR_W-1:0];
+      fb_two     = r.two;
+      fb_stream  = r.stream;
+      fb_start   = r.start[VW-1:0];
+      fb_end_rel = r.end_rel[RW-1:0];
+      fb_brk     = r.brk;
+      fb_last    = r.last;
+      if (!r.drop) begin
+        if (r.win == (r.start >> 5)) read_cycle[int'(r.ptr)] = cycle;
+        else if (read_cycle.exists(int'(r.ptr))) read_cycle[int'(r.ptr)] = cycle;
+      end
+      resp_q.push_back(r);
+      bypass = (resp_q.size() == 1) &&
+          ($urandom_range(2) == 0 || (check_latency && latency_t0 < 0));
+      resp_due.push_back(bypass ? cycle : cycle + $urandom_range(1, 4));
+      if (check_latency && latency_t0 < 0) latency_t0 = cycle;
+    end
+    if (resp_q.size() != 0 && resp_due[0] <= cycle && !(tb_sq_valid && tb_sq_backend)) begin
+      r = resp_q.pop_front();
+      void'(resp_due.pop_front());
+      dm_resp_valid = 1'b1;
+      dm_resp_data  = window_data(r);
+      dm_resp_fault = r.block_fault ? 4'b0 : window_fault(r);
+    end
+  endtask
+
+  function automatic bit cyc_sq_backend_now();
+    return tb_sq_valid && tb_sq_backend;
+  endfunction
+
+  // Probe marks on the windows in flight
+  task automatic drive_nocache();
+    if (nocache_pct != 0 && $urandom_range(99) < nocache_pct) begin
+      nocache_all   = 1'b1;
+      nocache_seen  = 1'b1;
+      nocache_cycle = cycle;
+    end
+  endtask
+
+  // One bench cycle, evaluated at the falling edge
+  bit trace = 0;
+  always @(posedge clk)
+    if (trace && !rst) begin
+      if (fb_push)
+        $display(
+            "[%0d] push ptr %0d win %h two %0d stream %0d start %h end_rel %0d brk %0d last %0d",
+            cycle,
+            fb_ptr,
+            fb_win,
+            fb_two,
+            fb_stream,
+            fb_start,
+            fb_end_rel,
+            fb_brk,
+            fb_last
+        );
+      if (dm_resp_valid) $display("[%0d] resp fault %h", cycle, dm_resp_fault);
+      if (nocache_all) $display("[%0d] probe mark", cycle);
+      if (trace)
+        $display(
+            "[%0d]   f ready %b head %b winend %b cut %b exc %b pd %b run %0d stop %0d",
+            cycle,
+            dut.u_align.f_ready,
+            dut.u_align.f_head,
+            dut.u_align.f_win_end,
+            dut.u_align.f_cut,
+            dut.u_align.f_exc,
+            dut.u_align.f_pd,
+            dut.u_align.run,
+            dut.u_align.stop
+        );
+      if (trace)
+        $display(
+            "[%0d]   nc d2 %b/%b g %b/%b d4 %b/%b",
+            cycle,
+            dut.d2_nocache,
+            dut.d2_valid,
+            dut.u_fuse.g_nocache,
+            dut.u_fuse.g_valid,
+            dut.d4_nocache,
+            d4_valid
+        );
+      if (sq_valid)
+        $display(
+            "[%0d] squash ptr %0d rel %0d keep %0d backend %0d",
+            cycle,
+            sq_ptr,
+            sq_rel,
+            sq_keep,
+            sq_backend
+        );
+      for (int l = 0; l < LANES; l++)
+      if (d4_valid[l] && d4_ready)
+        $display(
+            "[%0d] out lane %0d pc %h uop %h ptr %0d",
+            cycle,
+            l,
+            d4_pc[VW*l+:VW],
+            d4_uop[UW*l+:UW],
+            d4_ptr[PW*l+:PW]
+        );
+      if (dut.u_align.h0_valid)
+        $display(
+            "[%0d]   d1 h0 ptr %0d data %0d skip %0d act %0d n0 %0d h1 ptr %0d ok %0d m %0d used %0d stnext %0d n1end %0d pop %0d sync %0d fresh %0d pos %h",
+            cycle,
+            dut.u_align.h0_ptr,
+            dut.u_align.h0_has_data,
+            dut.u_align.h0_skip,
+            dut.u_align.h0_active,
+            $signed(
+                dut.u_align.n0
+            ),
+            dut.u_align.h1_ptr,
+            dut.u_align.h1_ok,
+            dut.u_align.m,
+            dut.u_align.c_used,
+            dut.u_align.st_next,
+            $signed(
+                dut.u_align.n1_end
+            ),
+            dut.u_align.pop_count,
+            dut.u_align.sync_reg,
+            dut.u_align.fresh_reg,
+            dut.u_align.pos_eff
+        );
+      if (pd_valid)
+        $display(
+            "[%0d] pd ptr %0d rel %0d end %0d target %h",
+            cycle,
+            pd_ptr,
+            pd_rel,
+            pd_end_rel,
+            pd_target
+        );
+    end
+
+  // Reset in mid-traffic: the stream starts again from its first block, and
+  // the first descriptor arrives in the first cycle after reset.
+  task automatic mid_reset();
+    drive_idle();
+    rst = 1'b1;
+    @(negedge clk);
+    for (int i = 0; i < 3; i++) begin
+      check(d4_valid == '0 && !pd_valid && fb_space == 4'd8, "outputs not cleared in reset");
+      @(negedge clk);
+    end
+    rst = 1'b0;
+    reads.delete();
+    resp_q.delete();
+    resp_due.delete();
+    stream_start.delete();
+    read_cycle.delete();
+    foreach (exp_ptr[j]) exp_ptr[j] = -1;
+    next_blk      = 0;
+    restart       = 1'b0;
+    next_ptr      = '0;
+    cur_blk       = -1;
+    cur_done      = 1'b1;
+    rcv           = 0;
+    first_out     = -1;
+    last_progress = cycle;
+    push_pct      = 100;
+    reset_count++;
+  endtask
+
+  task automatic step();
+    drive_idle();
+    d4_ready = ($urandom_range(99) < ready_pct);
+    if (check_latency && !latency_seen) d4_ready = 1'b1;
+    cyc_sq = 1'b0;
+    if (!pd_valid) pick_squash();
+    take_lanes();
+    handle_pd();
+    drive_fetch();
+    drive_nocache();
+  endtask
+
+  initial begin
+    string path;
+    int seed;
+    drive_idle();
+    d4_ready = 1'b0;
+    // Stimulus
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors= file given");
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("push_pct=%d", push_pct));
+    void'($value$plusargs("drop_pct=%d", drop_pct));
+    void'($value$plusargs("nocache_pct=%d", nocache_pct));
+    // One squash in squash_rate cycles on average
+    void'($value$plusargs("squash_rate=%d", squash_rate));
+    if ($test$plusargs("mid_reset")) reset_at = $urandom_range(150, 30);
+    wake_squash = $test$plusargs("wake_squash");
+
+    // Checks beyond the micro-op stream
+    stage_check = $test$plusargs("stage_check");
+    foreach (stage_hits[s]) stage_hits[s] = 0;
+    // Delivery rate floor in micro-ops per hundred cycles
+    void'($value$plusargs("min_rate=%d", min_rate));
+    check_latency = $test$plusargs("latency");
+    if ($value$plusargs("pd_check=%h", pd_expect)) pd_expected = 1'b1;
+    trace = $test$plusargs("trace");
+    read_vectors(path);
+    map_blocks();
+    $display("vectors: %0d blocks, %0d micro-ops", blk_start.size(), exp_pc.size());
+
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    repeat (3) @(negedge clk);
+    check(idle, "decoder not idle after reset");
+
+    // A stale block pushed with its data in the wake cycle of a squash
+    if (wake_squash) begin
+      fb_push = 1'b1;
+      fb_ptr = 6'd9;
+      fb_win = blk_start[0] >> 5;
+      fb_stream = 1'b1;
+      fb_start = blk_start[0];
+      fb_end_rel = 6'd32;
+      fb_last = 1'b1;
+      dm_resp_valid = 1'b1;
+      dm_resp_data = {
+        mem.exists((blk_start[0] >> 5) + 1) ? mem[(blk_start[0]>>5)+1] : 256'b0,
+        mem.exists(blk_start[0] >> 5) ? mem[blk_start[0]>>5] : 256'b0
+      };
+      fb_two = 1'b1;
+      tb_sq_valid = 1'b1;
+      tb_sq_backend = 1'b1;
+      tb_sq_ptr = 6'd3;
+      @(negedge clk);
+      drive_idle();
+      @(negedge clk);
+      check(idle, "work left after a squash in the wake cycle");
+      next_ptr = 6'd4;
+    end
+
+    forever begin
+      cycle++;
+      if (cycle == reset_at) mid_reset();
+      step();
+      @(negedge clk);
+      if (rcv >= exp_pc.size()) begin
+        quiet++;
+        if (quiet > 50) break;
+      end
+      if (cycle - last_progress > WATCHDOG_IDLE || cycle > MAX_CYCLES) begin
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog: %0d of %0d micro-ops after %0d cycles", rcv, exp_pc.size(), cycle);
+      end
+    end
+
+    drive_idle();
+    repeat (20) @(negedge clk);
+    check(rcv == exp_pc.size(), $sformatf("received %0d of %0d micro-ops", rcv, exp_pc.size()));
+    check(idle, "decoder not idle at the end");
+    if (pd_expected)
+      check(pd_count == 1, $sformatf("%0d predecode corrections, expected 1", pd_count));
+    $display("squashes %0d, predecode corrections %0d, cycles %0d", squash_count, pd_count, cycle);
+    $display("dropped reads %0d, block fault tags %0d, resets %0d", drop_count, block_fault_count,
+             reset_count);
+    if (reset_at > 0) check(reset_count == 1, "reset in mid-traffic did not happen");
+    $display("squashes removing work from the fetch buffer %0d, D2 %0d, D3 %0d, D4 %0d",
+             stage_hits[0], stage_hits[1], stage_hits[2], stage_hits[3]);
+    if (stage_check)
+      foreach (stage_hits[s])
+      check(stage_hits[s] > 0, $sformatf("no squash removed work from stage %0d", s));
+    if (first_out >= 0)
+      $display(
+          "delivery: %0d micro-ops in %0d cycles, %0d per hundred cycles",
+          rcv,
+          last_out - first_out + 1,
+          100 * rcv / (last_out - first_out + 1)
+      );
+    if (min_rate != 0 && first_out >= 0)
+      check(100 * rcv / (last_out - first_out + 1) >= min_rate, $sformatf(
+            "delivery rate below %0d micro-ops per hundred cycles", min_rate));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "decoder test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,324 @@
+// Decoder fetch buffer: read descriptors with their window data.
+//
+// Each entry holds one demand-read descriptor and, once its response has
+// arrived, the one or two windows it read. Responses come in request order,
+// so the entries that hold data are always the oldest ones and a single
+// count tracks them. The first two entries are shown to D1, and an entry
+// being pushed or a response arriving in this cycle is shown at once, so a
+// bypass read reaches D1 in the cycle it arrives.
+`include "br_defs.vh"
+
+module br_dec_fetchbuf #(
+    parameter DEPTH = 8,
+    parameter IDX_W = 3,
+    parameter CNT_W = 4
+) (
+    input wire clk,
+    input wire rst,
+
+    // Squash bus
+    input wire                     sq_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input wire [    `BR_REL_W-1:0] sq_rel,
+    input wire                     sq_keep,
+    input wire                     sq_backend,
+
+    // Descriptor push
+    input  wire                     fb_push,
+    output wire [              3:0] fb_space,
+    input  wire [`BR_FTQ_PTR_W-1:0] fb_ptr,
+    input  wire [  `BR_WADDR_W-1:0] fb_win,
+    input  wire                     fb_two,
+    input  wire                     fb_stream,
+    input  wire [     `BR_VA_W-1:0] fb_start,
+    input  wire [    `BR_REL_W-1:0] fb_end_rel,
+    input  wire                     fb_brk,
+    input  wire                     fb_last,
+    input  wire                     fb_drop,
+    input  wire [  `BR_FAULT_W-1:0] fb_fault,
+
+    // Demand response
+    input wire                     dm_resp_valid,
+    input wire [   `BR_LINE_W-1:0] dm_resp_data,
+    input wire [2*`BR_FAULT_W-1:0] dm_resp_fault,
+
+    // Windows read before a probe or flush
+    input wire nocache_all,
+
+    // Entries taken by D1
+    input wire [1:0] pop_count,
+    input wire       drop_second,
+
+    output wire [CNT_W-1:0] count,
+
+    // Oldest entry
+    output wire                     h0_valid,
+    output wire                     h0_has_data,
+    output wire                     h0_dead,
+    output wire                     h0_cut_valid,
+    output wire [    `BR_REL_W-1:0] h0_cut_rel,
+    output wire                     h0_cut_keep,
+    output wire [`BR_FTQ_PTR_W-1:0] h0_ptr,
+    output wire [  `BR_WADDR_W-1:0] h0_win,
+    output wire                     h0_two,
+    output wire                     h0_stream,
+    output wire [     `BR_VA_W-1:0] h0_start,
+    output wire [    `BR_REL_W-1:0] h0_end_rel,
+    output wire                     h0_brk,
+    output wire                     h0_last,
+    output wire [2*`BR_FAULT_W-1:0] h0_fault,
+    output wire [   `BR_LINE_W-1:0] h0_data,
+    output wire                     h0_nocache,
+
+    // Second entry
+    output wire                     h1_valid,
+    output wire                     h1_has_data,
+    output wire                     h1_dead,
+    output wire                     h1_cut_valid,
+    output wire [    `BR_REL_W-1:0] h1_cut_rel,
+    output wire                     h1_cut_keep,
+    output wire [`BR_FTQ_PTR_W-1:0] h1_ptr,
+    output wire [  `BR_WADDR_W-1:0] h1_win,
+    output wire                     h1_two,
+    output wire                     h1_stream,
+    output wire [              6:1] h1_start_hw,
+    output wire [    `BR_REL_W-1:0] h1_end_rel,
+    output wire                     h1_brk,
+    output wire                     h1_last,
+    output wire [2*`BR_FAULT_W-1:0] h1_fault,
+    output wire [   `BR_LINE_W-1:0] h1_data,
+    output wire                     h1_nocache
+);
+
+  `include "br_func.vh"
+
+  localparam FW = `BR_FAULT_W;
+
+  // Entry storage
+  reg  [`BR_FTQ_PTR_W-1:0] ptr_mem                                           [0:DEPTH-1];
+  reg  [  `BR_WADDR_W-1:0] win_mem                                           [0:DEPTH-1];
+  reg                      two_mem                                           [0:DEPTH-1];
+  reg                      stream_mem                                        [0:DEPTH-1];
+  reg  [     `BR_VA_W-1:0] start_mem                                         [0:DEPTH-1];
+  reg  [    `BR_REL_W-1:0] end_rel_mem                                       [0:DEPTH-1];
+  reg                      brk_mem                                           [0:DEPTH-1];
+  reg                      last_mem                                          [0:DEPTH-1];
+  reg  [  `BR_FAULT_W-1:0] bfault_mem                                        [0:DEPTH-1];
+  reg  [         2*FW-1:0] wfault_mem                                        [0:DEPTH-1];
+  reg  [   `BR_LINE_W-1:0] data_mem                                          [0:DEPTH-1];
+
+  // Per-entry control
+  reg  [        DEPTH-1:0] dead_reg;
+  reg  [        DEPTH-1:0] dead_next;
+  reg  [        DEPTH-1:0] cut_valid_reg;
+  reg  [        DEPTH-1:0] cut_valid_next;
+  reg  [    `BR_REL_W-1:0] cut_rel_reg                                       [0:DEPTH-1];
+  reg  [    `BR_REL_W-1:0] cut_rel_next                                      [0:DEPTH-1];
+  reg  [        DEPTH-1:0] cut_keep_reg;
+  reg  [        DEPTH-1:0] cut_keep_next;
+  reg  [        DEPTH-1:0] nocache_reg;
+  reg  [        DEPTH-1:0] nocache_next;
+
+  reg  [        IDX_W-1:0] rd_ptr_reg;
+  reg  [        IDX_W-1:0] rd_ptr_next;
+  reg  [        IDX_W-1:0] wr_ptr_reg;
+  reg  [        IDX_W-1:0] wr_ptr_next;
+  reg  [        CNT_W-1:0] count_reg;
+  reg  [        CNT_W-1:0] count_next;
+  reg  [        CNT_W-1:0] data_count_reg;
+  reg  [        CNT_W-1:0] data_count_next;
+
+  wire [        IDX_W-1:0] rd_ptr_plus1 = rd_ptr_reg + 1'b1;
+  wire [        IDX_W-1:0] resp_idx = rd_ptr_reg + data_count_reg[IDX_W-1:0];
+
+  assign count    = count_reg;
+  assign fb_space = DEPTH[3:0] - count_reg;
+
+  // Squash of the descriptor being pushed
+  wire push_live = fb_push && !(sq_valid && sq_backend);
+  wire push_older_dead = sq_valid && br_ptr_older(sq_ptr, fb_ptr);
+  wire push_cut = sq_valid && (sq_ptr == fb_ptr);
+  wire push_dead = fb_drop || push_older_dead;
+
+  // Response lands in the oldest entry without data, possibly the new one
+  wire resp_live = dm_resp_valid && !(sq_valid && sq_backend);
+
+  // Removing a dead second entry moves the head one slot up
+  wire second_gone = drop_second && (pop_count == 2'd0) && (count_reg > 1) && (data_count_reg > 1) &&
+      !(sq_valid && sq_backend);
+
+  // Control update
+  integer i;
+  reg cut_older;
+  always @(*) begin
+    cut_older      = 1'b0;
+    dead_next      = dead_reg;
+    cut_valid_next = cut_valid_reg;
+    cut_keep_next  = cut_keep_reg;
+    nocache_next   = nocache_reg | {DEPTH{nocache_all}};
+    for (i = 0; i < DEPTH; i = i + 1) cut_rel_next[i] = cut_rel_reg[i];
+
+    // Mark squashed entries
+    if (sq_valid && !sq_backend) begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        if (br_ptr_older(sq_ptr, ptr_mem[i])) dead_next[i] = 1'b1;
+        cut_older = !cut_valid_reg[i] || (sq_rel < cut_rel_reg[i]) ||
+            ((sq_rel == cut_rel_reg[i]) && !sq_keep);
+        if ((sq_ptr == ptr_mem[i]) && cut_older) begin
+          cut_valid_next[i] = 1'b1;
+          cut_rel_next[i]   = sq_rel;
+          cut_keep_next[i]  = sq_keep;
+        end
+      end
+    end
+
+    // New entry
+    if (push_live) begin
+      dead_next[wr_ptr_reg]      = push_dead;
+      cut_valid_next[wr_ptr_reg] = push_cut;
+      cut_rel_next[wr_ptr_reg]   = sq_rel;
+      cut_keep_next[wr_ptr_reg]  = sq_keep;
+      nocache_next[wr_ptr_reg]   = nocache_all;
+    end
+
+    if (second_gone) begin
+      dead_next[rd_ptr_plus1]      = dead_next[rd_ptr_reg];
+      cut_valid_next[rd_ptr_plus1] = cut_valid_next[rd_ptr_reg];
+      cut_rel_next[rd_ptr_plus1]   = cut_rel_next[rd_ptr_reg];
+      cut_keep_next[rd_ptr_plus1]  = cut_keep_next[rd_ptr_reg];
+      nocache_next[rd_ptr_plus1]   = nocache_next[rd_ptr_reg];
+    end
+
+    // Pointers and counts
+    rd_ptr_next = rd_ptr_reg + {{(IDX_W - 2) {1'b0}}, pop_count} + {{(IDX_W - 1) {1'b0}}, second_gone};
+    wr_ptr_next = wr_ptr_reg + {{(IDX_W - 1) {1'b0}}, push_live};
+    count_next = count_reg + {{(CNT_W - 1) {1'b0}}, push_live} - {{(CNT_W - 2) {1'b0}}, pop_count} -
+        {{(CNT_W - 1) {1'b0}}, second_gone};
+    data_count_next = data_count_reg + {{(CNT_W - 1) {1'b0}}, resp_live} -
+        {{(CNT_W - 2) {1'b0}}, pop_count} - {{(CNT_W - 1) {1'b0}}, second_gone};
+    if (sq_valid && sq_backend) begin
+      rd_ptr_next     = {IDX_W{1'b0}};
+      wr_ptr_next     = {IDX_W{1'b0}};
+      count_next      = {CNT_W{1'b0}};
+      data_count_next = {CNT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_ptr_reg     <= {IDX_W{1'b0}};
+      wr_ptr_reg     <= {IDX_W{1'b0}};
+      count_reg      <= {CNT_W{1'b0}};
+      data_count_reg <= {CNT_W{1'b0}};
+      dead_reg       <= {DEPTH{1'b0}};
+      cut_valid_reg  <= {DEPTH{1'b0}};
+      cut_keep_reg   <= {DEPTH{1'b0}};
+      nocache_reg    <= {DEPTH{1'b0}};
+    end else begin
+      rd_ptr_reg     <= rd_ptr_next;
+      wr_ptr_reg     <= wr_ptr_next;
+      count_reg      <= count_next;
+      data_count_reg <= data_count_next;
+      dead_reg       <= dead_next;
+      cut_valid_reg  <= cut_valid_next;
+      cut_keep_reg   <= cut_keep_next;
+      nocache_reg    <= nocache_next;
+    end
+  end
+
+  // Datapath storage, unreset
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) cut_rel_reg[i] <= cut_rel_next[i];
+    if (push_live) begin
+      ptr_mem[wr_ptr_reg]     <= fb_ptr;
+      win_mem[wr_ptr_reg]     <= fb_win;
+      two_mem[wr_ptr_reg]     <= fb_two;
+      stream_mem[wr_ptr_reg]  <= fb_stream;
+      start_mem[wr_ptr_reg]   <= fb_start;
+      end_rel_mem[wr_ptr_reg] <= fb_end_rel;
+      brk_mem[wr_ptr_reg]     <= fb_brk;
+      last_mem[wr_ptr_reg]    <= fb_last;
+      bfault_mem[wr_ptr_reg]  <= fb_fault;
+    end
+    if (second_gone) begin
+      ptr_mem[rd_ptr_plus1]     <= ptr_mem[rd_ptr_reg];
+      win_mem[rd_ptr_plus1]     <= win_mem[rd_ptr_reg];
+      two_mem[rd_ptr_plus1]     <= two_mem[rd_ptr_reg];
+      stream_mem[rd_ptr_plus1]  <= stream_mem[rd_ptr_reg];
+      start_mem[rd_ptr_plus1]   <= start_mem[rd_ptr_reg];
+      end_rel_mem[rd_ptr_plus1] <= end_rel_mem[rd_ptr_reg];
+      brk_mem[rd_ptr_plus1]     <= brk_mem[rd_ptr_reg];
+      last_mem[rd_ptr_plus1]    <= last_mem[rd_ptr_reg];
+      bfault_mem[rd_ptr_plus1]  <= bfault_mem[rd_ptr_reg];
+      data_mem[rd_ptr_plus1]    <= data_mem[rd_ptr_reg];
+      wfault_mem[rd_ptr_plus1]  <= wfault_mem[rd_ptr_reg];
+    end
+    if (resp_live) begin
+      data_mem[resp_idx]   <= dm_resp_data;
+      wfault_mem[resp_idx] <= dm_resp_fault;
+    end
+  end
+
+  // Visible entries: stored ones first, then the one being pushed
+  wire h0_stored = (count_reg != {CNT_W{1'b0}});
+  wire h1_stored = (count_reg > 1);
+  wire h1_is_push = (count_reg == 1);
+
+  wire h0_data_stored = (data_count_reg != {CNT_W{1'b0}});
+  wire h1_data_stored = (data_count_reg > 1);
+  wire h0_data_resp = resp_live && (data_count_reg == {CNT_W{1'b0}});
+  wire h1_data_resp = resp_live && (data_count_reg == 1);
+
+  // Block fault tag takes priority over the window tags
+  function [2*FW-1:0] merge_fault;
+    input [FW-1:0] block_fault;
+    input [2*FW-1:0] window_fault;
+    begin
+      if (block_fault != `BR_FAULT_NONE) merge_fault = {block_fault, block_fault};
+      else merge_fault = window_fault;
+    end
+  endfunction
+
+  assign h0_valid = h0_stored || push_live;
+  assign h0_has_data = h0_data_stored || h0_data_resp;
+  assign h0_dead = h0_stored ? dead_reg[rd_ptr_reg] : push_dead;
+  assign h0_cut_valid = h0_stored ? cut_valid_reg[rd_ptr_reg] : push_cut;
+  assign h0_cut_rel = h0_stored ? cut_rel_reg[rd_ptr_reg] : sq_rel;
+  assign h0_cut_keep = h0_stored ? cut_keep_reg[rd_ptr_reg] : sq_keep;
+  assign h0_ptr = h0_stored ? ptr_mem[rd_ptr_reg] : fb_ptr;
+  assign h0_win = h0_stored ? win_mem[rd_ptr_reg] : fb_win;
+  assign h0_two = h0_stored ? two_mem[rd_ptr_reg] : fb_two;
+  assign h0_stream = h0_stored ? stream_mem[rd_ptr_reg] : fb_stream;
+  assign h0_start = h0_stored ? start_mem[rd_ptr_reg] : fb_start;
+  assign h0_end_rel = h0_stored ? end_rel_mem[rd_ptr_reg] : fb_end_rel;
+  assign h0_brk = h0_stored ? brk_mem[rd_ptr_reg] : fb_brk;
+  assign h0_last = h0_stored ? last_mem[rd_ptr_reg] : fb_last;
+  assign h0_nocache = h0_stored ? nocache_reg[rd_ptr_reg] : nocache_all;
+  assign h0_data = h0_data_stored ? data_mem[rd_ptr_reg] : dm_resp_data;
+  assign h0_fault = merge_fault(
+      h0_stored ? bfault_mem[rd_ptr_reg] : fb_fault,
+      h0_data_stored ? wfault_mem[rd_ptr_reg] : dm_resp_fault
+  );
+
+  assign h1_valid = h1_stored || (h1_is_push && push_live);
+  assign h1_has_data = h1_data_stored || h1_data_resp;
+  assign h1_dead = h1_stored ? dead_reg[rd_ptr_plus1] : push_dead;
+  assign h1_cut_valid = h1_stored ? cut_valid_reg[rd_ptr_plus1] : push_cut;
+  assign h1_cut_rel = h1_stored ? cut_rel_reg[rd_ptr_plus1] : sq_rel;
+  assign h1_cut_keep = h1_stored ? cut_keep_reg[rd_ptr_plus1] : sq_keep;
+  assign h1_ptr = h1_stored ? ptr_mem[rd_ptr_plus1] : fb_ptr;
+  assign h1_win = h1_stored ? win_mem[rd_ptr_plus1] : fb_win;
+  assign h1_two = h1_stored ? two_mem[rd_ptr_plus1] : fb_two;
+  assign h1_stream = h1_stored ? stream_mem[rd_ptr_plus1] : fb_stream;
+  assign h1_start_hw = h1_stored ? start_mem[rd_ptr_plus1][6:1] : fb_start[6:1];
+  assign h1_end_rel = h1_stored ? end_rel_mem[rd_ptr_plus1] : fb_end_rel;
+  assign h1_brk = h1_stored ? brk_mem[rd_ptr_plus1] : fb_brk;
+  assign h1_last = h1_stored ? last_mem[rd_ptr_plus1] : fb_last;
+  assign h1_nocache = h1_stored ? nocache_reg[rd_ptr_plus1] : nocache_all;
+  assign h1_data = h1_data_stored ? data_mem[rd_ptr_plus1] : dm_resp_data;
+  assign h1_fault = merge_fault(
+      h1_stored ? bfault_mem[rd_ptr_plus1] : fb_fault,
+      h1_data_stored ? wfault_mem[rd_ptr_plus1] : dm_resp_fault
+  );
+
+endmodule

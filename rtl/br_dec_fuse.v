@@ -1,0 +1,380 @@
+// D3 and D4: fusion, cracking and the micro-op output register.
+//
+// D3 holds one decoded group. Each cycle it pairs fusible neighbours, gives
+// every remaining instruction its micro-op count and moves the longest
+// prefix that fits in six lanes into D4, so a group of cracked instructions
+// takes two cycles and no instruction is split. D4 holds its lanes until
+// the queue takes them, and D3 and everything before it wait behind it.
+`include "br_defs.vh"
+
+module br_dec_fuse (
+    input wire clk,
+    input wire rst,
+
+    // Squash bus
+    input wire                     sq_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input wire [    `BR_REL_W-1:0] sq_rel,
+    input wire                     sq_keep,
+    input wire                     sq_backend,
+
+    // Decoded group from D2
+    input  wire [              `BR_DEC_WIDTH-1:0] in_valid,
+    output wire                                   in_take,
+    input  wire [           `BR_DEC_WIDTH*32-1:0] in_insn,
+    input  wire [              `BR_DEC_WIDTH-1:0] in_rvc,
+    input  wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] in_pc,
+    input  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] in_ptr,
+    input  wire [    `BR_DEC_WIDTH*`BR_REL_W-1:0] in_rel,
+    input  wire [              `BR_DEC_WIDTH-1:0] in_exc,
+    input  wire [  `BR_DEC_WIDTH*`BR_CAUSE_W-1:0] in_cause,
+    input  wire [              `BR_DEC_WIDTH-1:0] in_hihalf,
+    input  wire [              `BR_DEC_WIDTH-1:0] in_crack,
+    input  wire [            `BR_DEC_WIDTH*2-1:0] in_head_kind,
+    input  wire [            `BR_DEC_WIDTH*3-1:0] in_tail_kind,
+    input  wire [            `BR_DEC_WIDTH*5-1:0] in_rd,
+    input  wire [            `BR_DEC_WIDTH*5-1:0] in_rs1,
+    input  wire [              `BR_DEC_WIDTH-1:0] in_taken,
+    input  wire [              `BR_DEC_WIDTH-1:0] in_entry,
+    input  wire [              `BR_DEC_WIDTH-1:0] in_nocache,
+
+    // Windows read before a probe or flush
+    input wire nocache_all,
+
+    // D4 output
+    output reg  [              `BR_DEC_WIDTH-1:0] d4_valid,
+    output reg  [    `BR_DEC_WIDTH*`BR_UOP_W-1:0] d4_uop,
+    output reg  [     `BR_DEC_WIDTH*`BR_VA_W-1:0] d4_pc,
+    output reg  [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] d4_ptr,
+    output reg  [              `BR_DEC_WIDTH-1:0] d4_taken,
+    output reg  [              `BR_DEC_WIDTH-1:0] d4_entry,
+    output reg  [              `BR_DEC_WIDTH-1:0] d4_nocache,
+    input  wire                                   d4_ready,
+
+    // Exception handed to D4: the stream stops behind it
+    output wire                     stop_valid,
+    output reg  [`BR_FTQ_PTR_W-1:0] stop_ptr,
+    output reg  [    `BR_REL_W-1:0] stop_rel,
+
+    output wire busy
+);
+
+  `include "br_func.vh"
+
+  localparam LANES = `BR_DEC_WIDTH;
+  localparam PW = `BR_FTQ_PTR_W;
+  localparam RW = `BR_REL_W;
+  localparam VW = `BR_VA_W;
+  localparam UW = `BR_UOP_W;
+  localparam CW = `BR_CAUSE_W;
+  localparam CNT_W = 4;
+
+  localparam [1:0] HEAD_LUI = 2'd1;
+  localparam [1:0] HEAD_AUIPC = 2'd2;
+  localparam [1:0] HEAD_SLLI32 = 2'd3;
+  localparam [2:0] TAIL_ADDI = 3'd1;
+  localparam [2:0] TAIL_ADDIW = 3'd2;
+  localparam [2:0] TAIL_JALR = 3'd3;
+  localparam [2:0] TAIL_SRLI32 = 3'd4;
+
+  // D3 register
+  reg [LANES-1:0] g_valid;
+  reg [LANES-1:0] g_valid_next;
+  reg [     31:0] g_insn       [0:LANES-1];
+  reg [LANES-1:0] g_rvc;
+  reg [   VW-1:0] g_pc         [0:LANES-1];
+  reg [   PW-1:0] g_ptr        [0:LANES-1];
+  reg [   RW-1:0] g_rel        [0:LANES-1];
+  reg [LANES-1:0] g_exc;
+  reg [   CW-1:0] g_cause      [0:LANES-1];
+  reg [LANES-1:0] g_hihalf;
+  reg [LANES-1:0] g_crack;
+  reg [      1:0] g_head_kind  [0:LANES-1];
+  reg [      2:0] g_tail_kind  [0:LANES-1];
+  reg [      4:0] g_rd         [0:LANES-1];
+  reg [      4:0] g_rs1        [0:LANES-1];
+  reg [LANES-1:0] g_taken;
+  reg [LANES-1:0] g_entry;
+  reg [LANES-1:0] g_nocache;
+
+  // Rel of each output lane, kept for the squash compare
+  reg [   RW-1:0] lane_rel     [0:LANES-1];
+  reg [   RW-1:0] d4_rel       [0:LANES-1];
+
+  // Stream stopped behind a delivered exception
+  reg             halt_reg;
+  reg             halt_next;
+  reg [   PW-1:0] halt_ptr_reg;
+  reg [   RW-1:0] halt_rel_reg;
+
+  assign busy = |g_valid;
+
+  // Output stage flow
+  wire                d4_hold = (|d4_valid) && !d4_ready;
+  wire                d4_load = !d4_hold && !sq_valid;
+
+  // Nothing after an exception in the group is delivered
+  reg     [LANES-1:0] live;
+  reg                 exc_before;
+  integer             i;
+  always @(*) begin
+    exc_before = 1'b0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      live[i] = g_valid[i] && !exc_before;
+      if (g_valid[i] && g_exc[i]) exc_before = 1'b1;
+    end
+  end
+
+  // Fused pairs
+  reg     [LANES-1:0] pair;
+  reg     [      2:0] pair_kind[0:LANES-1];
+  reg                 same_reg;
+  reg     [      4:0] a_end;
+  integer             k;
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      pair[k]      = 1'b0;
+      pair_kind[k] = `BR_FKIND_NONE;
+      same_reg     = 1'b0;
+      a_end        = 5'd0;
+      if (k < LANES - 1) begin
+        same_reg = (g_rd[k+1] == g_rd[k]) && (g_rs1[k+1] == g_rd[k]);
+        case (g_head_kind[k])
+          HEAD_LUI: begin
+            if ((g_tail_kind[k+1] == TAIL_ADDI) && same_reg) pair_kind[k] = `BR_FKIND_LUI_ADDI;
+            else if ((g_tail_kind[k+1] == TAIL_ADDIW) && same_reg)
+              pair_kind[k] = `BR_FKIND_LUI_ADDIW;
+          end
+          HEAD_AUIPC: begin
+            if ((g_tail_kind[k+1] == TAIL_ADDI) && same_reg) pair_kind[k] = `BR_FKIND_AUIPC_ADDI;
+            else if ((g_tail_kind[k+1] == TAIL_JALR) && same_reg)
+              pair_kind[k] = `BR_FKIND_AUIPC_JALR;
+            else if ((g_tail_kind[k+1] == TAIL_JALR) && (g_rd[k+1] == 5'd0) && (g_rs1[k+1] == g_rd[k]))
+              pair_kind[k] = `BR_FKIND_AUIPC_JR;
+          end
+          HEAD_SLLI32: begin
+            if ((g_tail_kind[k+1] == TAIL_SRLI32) && same_reg) pair_kind[k] = `BR_FKIND_ZEXT_W;
+          end
+          default: pair_kind[k] = `BR_FKIND_NONE;
+        endcase
+
+        // Both wholly inside one window, the second right after the first
+        a_end = {1'b0, g_pc[k][4:1]} + (g_rvc[k] ? 5'd1 : 5'd2);
+        pair[k] = live[k] && live[k+1] && !g_exc[k] && !g_exc[k+1] &&
+            (pair_kind[k] != `BR_FKIND_NONE) &&
+            (g_pc[k][VW-1:5] == g_pc[k+1][VW-1:5]) &&
+            (a_end == {1'b0, g_pc[k+1][4:1]}) &&
+            !(!g_rvc[k+1] && (g_pc[k+1][4:1] == 4'hf));
+      end
+    end
+  end
+
+  // Micro-op counts and the prefix that fits
+  reg [LANES-1:0] is_tail;
+  reg [      1:0] cnt     [0:LANES-1];
+  reg [CNT_W-1:0] base    [  0:LANES];
+  reg [LANES-1:0] take;
+  always @(*) begin
+    base[0] = {CNT_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      is_tail[k] = (k > 0) ? pair[(k+LANES-1)%LANES] : 1'b0;
+      if (!live[k] || is_tail[k]) cnt[k] = 2'd0;
+      else if (pair[k] || g_exc[k] || !g_crack[k]) cnt[k] = 2'd1;
+      else cnt[k] = 2'd2;
+      base[k+1] = base[k] + {2'b0, cnt[k]};
+      take[k]   = live[k] && (base[k+1] <= LANES);
+    end
+  end
+
+  // Lane assembly
+  reg     [LANES-1:0] lane_valid;
+  reg     [   UW-1:0] lane_uop     [0:LANES-1];
+  reg     [   VW-1:0] lane_pc      [0:LANES-1];
+  reg     [   PW-1:0] lane_ptr     [0:LANES-1];
+  reg     [LANES-1:0] lane_taken;
+  reg     [LANES-1:0] lane_entry;
+  reg     [LANES-1:0] lane_nocache;
+  reg     [   UW-1:0] uop;
+  reg                 part;
+  integer             l;
+  always @(*) begin
+    part = 1'b0;
+    uop  = {UW{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      lane_valid[l]   = 1'b0;
+      lane_uop[l]     = {UW{1'b0}};
+      lane_pc[l]      = {VW{1'b0}};
+      lane_ptr[l]     = {PW{1'b0}};
+      lane_taken[l]   = 1'b0;
+      lane_entry[l]   = 1'b0;
+      lane_nocache[l] = 1'b0;
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (take[k] && (cnt[k] != 2'd0) && (base[k] <= l[CNT_W-1:0]) && (l[CNT_W-1:0] < base[k+1])) begin
+          part = (l[CNT_W-1:0] != base[k]);
+          uop = {UW{1'b0}};
+          uop[`BR_UOP_INSN] = g_insn[k];
+          uop[`BR_UOP_RVC] = g_rvc[k];
+          uop[`BR_UOP_LAST] = 1'b1;
+          if (g_exc[k]) begin
+            uop[`BR_UOP_KIND]   = `BR_KIND_EXC;
+            uop[`BR_UOP_CAUSE]  = g_cause[k];
+            uop[`BR_UOP_HIHALF] = g_hihalf[k];
+          end else if (pair[k]) begin
+            uop[`BR_UOP_KIND]  = `BR_KIND_FUSED;
+            uop[`BR_UOP_FKIND] = pair_kind[k];
+            uop[`BR_UOP_FIMM]  = g_insn[(k+1)%LANES][31:20];
+          end else if (g_crack[k]) begin
+            uop[`BR_UOP_KIND] = `BR_KIND_CRACK;
+            uop[`BR_UOP_PART] = {1'b0, part};
+            uop[`BR_UOP_LAST] = part;
+          end else begin
+            uop[`BR_UOP_KIND] = `BR_KIND_SINGLE;
+          end
+          lane_valid[l] = 1'b1;
+          lane_uop[l] = uop;
+          lane_pc[l] = g_pc[k];
+          lane_ptr[l] = g_ptr[k];
+          // The taken end of a fused pair sits on its second instruction
+          lane_taken[l] = (g_taken[k] || (pair[k] && g_taken[(k+1)%LANES])) && (!g_crack[k] || part || pair[k]);
+          lane_entry[l] = g_entry[k] && !part;
+          lane_nocache[l] = g_nocache[k] || (pair[k] && g_nocache[(k+1)%LANES]);
+        end
+      end
+    end
+  end
+
+  // Exception taken into D4 this cycle
+  reg exc_taken;
+  always @(*) begin
+    exc_taken = 1'b0;
+    stop_ptr  = {PW{1'b0}};
+    stop_rel  = {RW{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (take[k] && g_exc[k]) begin
+        exc_taken = 1'b1;
+        stop_ptr  = g_ptr[k];
+        stop_rel  = g_rel[k];
+      end
+    end
+  end
+  assign stop_valid = d4_load && exc_taken;
+
+  // D3 register update
+  wire [LANES-1:0] left = live & ~take;
+  wire g_done = !(|g_valid) || (d4_load && !(|left));
+  assign in_take = g_done;
+
+  always @(*) begin
+    halt_next = halt_reg;
+    if (stop_valid) halt_next = 1'b1;
+    if (sq_valid && (sq_backend || br_squashed(
+            halt_ptr_reg, halt_rel_reg, sq_ptr, sq_rel, sq_keep
+        )))
+      halt_next = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) halt_reg <= 1'b0;
+    else halt_reg <= halt_next;
+    if (stop_valid) begin
+      halt_ptr_reg <= stop_ptr;
+      halt_rel_reg <= stop_rel;
+    end
+  end
+
+  always @(*) begin
+    g_valid_next = g_valid;
+    if (d4_load) g_valid_next = left;
+    if (g_done) g_valid_next = (halt_reg || stop_valid) ? {LANES{1'b0}} : in_valid;
+    if (sq_valid) begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (g_done) begin
+          if (sq_backend || br_squashed(
+                  in_ptr[PW*k+:PW], in_rel[RW*k+:RW], sq_ptr, sq_rel, sq_keep
+              ))
+            g_valid_next[k] = 1'b0;
+        end else begin
+          if (sq_backend || br_squashed(g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep))
+            g_valid_next[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) g_valid <= {LANES{1'b0}};
+    else g_valid <= g_valid_next;
+  end
+
+  always @(posedge clk) begin
+    if (g_done && (|in_valid)) begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        g_insn[k]      <= in_insn[32*k+:32];
+        g_rvc[k]       <= in_rvc[k];
+        g_pc[k]        <= in_pc[VW*k+:VW];
+        g_ptr[k]       <= in_ptr[PW*k+:PW];
+        g_rel[k]       <= in_rel[RW*k+:RW];
+        g_exc[k]       <= in_exc[k];
+        g_cause[k]     <= in_cause[CW*k+:CW];
+        g_hihalf[k]    <= in_hihalf[k];
+        g_crack[k]     <= in_crack[k];
+        g_head_kind[k] <= in_head_kind[2*k+:2];
+        g_tail_kind[k] <= in_tail_kind[3*k+:3];
+        g_rd[k]        <= in_rd[5*k+:5];
+        g_rs1[k]       <= in_rs1[5*k+:5];
+        g_taken[k]     <= in_taken[k];
+        g_entry[k]     <= in_entry[k];
+        g_nocache[k]   <= in_nocache[k] || nocache_all;
+      end
+    end else if (nocache_all) begin
+      g_nocache <= {LANES{1'b1}};
+    end
+  end
+
+  // D4 register
+  reg [LANES-1:0] d4_valid_next;
+  always @(*) begin
+    d4_valid_next = d4_valid;
+    if (!d4_hold) d4_valid_next = d4_load ? lane_valid : {LANES{1'b0}};
+    if (sq_valid) begin
+      for (k = 0; k < LANES; k = k + 1)
+      if (sq_backend || br_squashed(d4_ptr[PW*k+:PW], d4_rel[k], sq_ptr, sq_rel, sq_keep))
+        d4_valid_next[k] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) d4_valid <= {LANES{1'b0}};
+    else d4_valid <= d4_valid_next;
+  end
+
+  always @(posedge clk) begin
+    if (d4_load) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        d4_uop[UW*l+:UW] <= lane_uop[l];
+        d4_pc[VW*l+:VW]  <= lane_pc[l];
+        d4_ptr[PW*l+:PW] <= lane_ptr[l];
+        d4_taken[l]      <= lane_taken[l];
+        d4_entry[l]      <= lane_entry[l];
+        d4_nocache[l]    <= lane_nocache[l] || nocache_all;
+      end
+    end else if (nocache_all) begin
+      d4_nocache <= {LANES{1'b1}};
+    end
+  end
+
+  // Rel of each lane, for squashes while D4 holds
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      lane_rel[l] = {RW{1'b0}};
+      for (k = 0; k < LANES; k = k + 1)
+      if (take[k] && (cnt[k] != 2'd0) && (base[k] <= l[CNT_W-1:0]) && (l[CNT_W-1:0] < base[k+1]))
+        lane_rel[l] = g_rel[k];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d4_load) for (l = 0; l < LANES; l = l + 1) d4_rel[l] <= lane_rel[l];
+  end
+
+endmodule
