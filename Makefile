@@ -37,7 +37,10 @@ endif
 
 # Unit testbench: dv/unit/NAME/tb.f with top tb_NAME
 unit-%:
-	$(SIM) $(SIM_FLAGS) -f dv/unit/$*/tb.f --top tb_$* --seed $(SEED) $(PLUSARGS)
+	$(SIM) $(SIM_FLAGS) -f dv/unit/$*/tb.f --top $(or $(TB_TOP),tb_$*) --seed $(SEED) $(PLUSARGS)
+
+unit-itlb: TB_TOP = tb_br_itlb
+unit-regs: TB_TOP = tb_br_regs
 
 # Reference model self-test
 ref-selftest:

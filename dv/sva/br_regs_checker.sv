@@ -1,0 +1,80 @@
+// Bound assertions for br_regs
+`include "br_defs.vh"
+
+module br_regs_checker #(
+    parameter PMP_CFG_W  = 8,
+    parameter PMP_ADDR_W = 42
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic s_reg_valid,
+    input logic s_reg_ready,
+    input logic s_reg_write,
+    input logic s_reg_rvalid,
+
+    input logic [ `BR_PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg,
+    input logic [`BR_PMP_ENTRIES*PMP_ADDR_W-1:0] pmp_addr
+);
+
+  localparam CFG_L = 7;
+
+  // Failures, read by the testbench for its summary line
+  int unsigned failures = 0;
+
+  // Port handshake
+  a_reset_not_ready :
+  assert property (@(posedge clk) rst |-> !s_reg_ready && !s_reg_rvalid)
+  else begin
+    failures++;
+    $error("a_reset_not_ready");
+  end
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) !rst |-> s_reg_ready)
+  else begin
+    failures++;
+    $error("a_ready_after_reset");
+  end
+
+  a_read_returns :
+  assert property (@(posedge clk) disable iff (rst)
+    s_reg_valid && s_reg_ready && !s_reg_write |=> s_reg_rvalid)
+  else begin
+    failures++;
+    $error("a_read_returns");
+  end
+
+  a_rvalid_only_after_read :
+  assert property (@(posedge clk) disable iff (rst) s_reg_rvalid |-> $past(
+      s_reg_valid && s_reg_ready && !s_reg_write
+  ))
+  else begin
+    failures++;
+    $error("a_rvalid_only_after_read");
+  end
+
+  // Locked PMP entries hold their settings until reset
+  for (genvar e = 0; e < `BR_PMP_ENTRIES; e++) begin : g_lock
+    a_cfg_locked :
+    assert property (@(posedge clk) disable iff (rst) pmp_cfg[e*PMP_CFG_W+CFG_L] |=> rst || $stable(
+        pmp_cfg[e*PMP_CFG_W+:PMP_CFG_W]
+    ))
+    else begin
+      failures++;
+      $error("a_cfg_locked");
+    end
+
+    a_addr_locked :
+    assert property (@(posedge clk) disable iff (rst) pmp_cfg[e*PMP_CFG_W+CFG_L] |=> rst || $stable(
+        pmp_addr[e*PMP_ADDR_W+:PMP_ADDR_W]
+    ))
+    else begin
+      failures++;
+      $error("a_addr_locked");
+    end
+  end
+
+endmodule
+
+bind br_regs br_regs_checker u_br_regs_checker (.*);

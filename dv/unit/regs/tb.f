@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/br_regs.v
+dv/sva/br_regs_checker.sv
+dv/unit/regs/tb_br_regs.sv
