@@ -11,6 +11,14 @@ rtl/br_dec_rvc.v
 rtl/br_dec_decode.v
 rtl/br_dec_fuse.v
 rtl/br_dec.v
+rtl/br_pmp.v
+rtl/br_itlb_lookup.v
+rtl/br_itlb.v
+rtl/br_regs.v
+rtl/br_uopq.v
+rtl/br_sel_dispatch.v
+rtl/br_sel_merge.v
+rtl/br_sel.v
 rtl/br_icache_tags.v
 rtl/br_icache_repl.v
 rtl/br_icache_data.v

@@ -1,0 +1,245 @@
+// Bound assertions for br_sel: requests, descriptors, dispatch order, merge
+`include "br_defs.vh"
+
+module br_sel_checker (
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     sq_valid,
+    input logic                     sq_backend,
+    input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic                     fetch_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] fetch_ptr,
+    input logic [    `BR_REL_W-1:0] fetch_end_rel,
+    input logic                     fetch_adv,
+    input logic                     dm_req_valid,
+    input logic                     dm_req_ready,
+    input logic                     dm_kill,
+    input logic                     fb_push,
+    input logic [              3:0] fb_space,
+    input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
+    input logic [  `BR_WADDR_W-1:0] fb_win,
+    input logic                     fb_two,
+    input logic [     `BR_VA_W-1:0] fb_start,
+    input logic [    `BR_REL_W-1:0] fb_end_rel,
+    input logic                     fb_last,
+    input logic                     fb_drop,
+    input logic                     bypass_pending,
+    input logic                     d4_ready,
+    input logic                     u3_ready,
+    input logic                     dec_write,
+    input logic                     uoc_write,
+    input logic [`BR_FTQ_PTR_W-1:0] wr_head_ptr,
+    input logic [     `BR_VA_W-1:0] wr_head_pc,
+    input logic                     expect_known,
+    input logic                     expect_done,
+    input logic                     d4_head_valid,
+    input logic                     u3_head_valid,
+    input logic                     write_open,
+    input logic                     dec_select,
+    input logic [`BR_FTQ_PTR_W-1:0] expect_ptr,
+    input logic [     `BR_VA_W-1:0] expect_pc
+);
+
+  localparam int PTR_W = `BR_FTQ_PTR_W;
+  localparam int IDX_W = `BR_FTQ_IDX_W;
+  localparam int WADDR_W = `BR_WADDR_W;
+
+  function automatic bit older(input logic [PTR_W-1:0] a, input logic [PTR_W-1:0] b);
+    if (a[PTR_W-1] == b[PTR_W-1]) return a[IDX_W-1:0] < b[IDX_W-1:0];
+    return a[IDX_W-1:0] > b[IDX_W-1:0];
+  endfunction
+
+  function automatic int last_window(input logic [`BR_REL_W-1:0] end_rel);
+    return (int'(end_rel) - 1) / 16;
+  endfunction
+
+  wire  req_fire = dm_req_valid && dm_req_ready;
+
+  // One descriptor per request: in the same cycle, or in the next one for a
+  // bypass read
+  logic unpaired_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || dm_kill) unpaired_reg <= 1'b0;
+    else unpaired_reg <= req_fire && !(fb_push && !unpaired_reg);
+  end
+
+  a_push_has_request :
+  assert property (@(posedge clk) disable iff (rst) fb_push |-> req_fire || unpaired_reg);
+
+  a_bypass_pushed :
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg && !dm_kill |-> fb_push);
+
+  a_one_unpaired :
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg && req_fire |-> fb_push);
+
+  a_unpaired_is_bypass :
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg == bypass_pending || dm_kill);
+
+  a_space :
+  assert property (@(posedge clk) disable iff (rst) fb_push && !unpaired_reg |-> fb_space != 4'd0);
+
+  a_kill_quiet :
+  assert property (@(posedge clk) disable iff (rst) dm_kill |-> !dm_req_valid && !fb_push);
+
+  a_quiet_in_squash :
+  assert property (@(posedge clk) disable iff (rst) sq_valid |-> !req_fire);
+
+  a_drop_is_bypass :
+  assert property (@(posedge clk) disable iff (rst) fb_push && fb_drop |-> unpaired_reg && fb_last);
+
+  a_last_advances :
+  assert property (@(posedge clk) disable iff (rst) fb_push && !unpaired_reg && fb_last |-> fetch_adv);
+
+  a_advance_names_block :
+  assert property (@(posedge clk) disable iff (rst) fetch_adv |-> fetch_valid || (fb_push && unpaired_reg));
+
+  a_end_in_range :
+  assert property (@(posedge clk) disable iff (rst)
+      fetch_valid |-> fetch_end_rel != '0 && fetch_end_rel <= 6'd34);
+
+  a_backend_not_behind :
+  assert property (@(posedge clk) disable iff (rst)
+      sq_valid && sq_backend && fetch_valid |-> !older(
+      fetch_ptr, sq_ptr
+  ));
+
+  // Each block's windows once and in order, between squashes
+  logic track_valid_reg;
+  logic [PTR_W-1:0] track_ptr_reg;
+  logic [WADDR_W-1:0] track_next_win_reg;
+  logic [WADDR_W-1:0] track_start_win_reg;
+  logic advanced_valid_reg;
+  logic [PTR_W-1:0] advanced_ptr_reg;
+
+  wire real_push = fb_push && !fb_drop;
+  wire same_block = track_valid_reg && fb_ptr == track_ptr_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || sq_valid) begin
+      // The tracked block survives a front-end squash at or after it
+      track_valid_reg <= sq_valid && track_valid_reg && !sq_backend && !older(
+          sq_ptr, track_ptr_reg
+      );
+      advanced_valid_reg <= 1'b0;
+    end else begin
+      if (real_push) begin
+        track_valid_reg <= 1'b1;
+        track_ptr_reg <= fb_ptr;
+        track_start_win_reg <= fb_start[`BR_VA_W-1:5];
+        track_next_win_reg <= fb_win + (fb_two ? 2 : 1);
+      end
+      if (fetch_adv) begin
+        advanced_valid_reg <= 1'b1;
+        advanced_ptr_reg   <= unpaired_reg ? fb_ptr : fetch_ptr;
+      end
+    end
+  end
+
+  a_first_read_at_start :
+  assert property (@(posedge clk) disable iff (rst)
+      real_push && !same_block |-> fb_win == fb_start[`BR_VA_W-1:5]);
+
+  a_windows_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+      real_push && same_block && !unpaired_reg |-> fb_win == track_next_win_reg);
+
+  a_window_in_block :
+  assert property (@(posedge clk) disable iff (rst)
+      real_push |-> fb_win - fb_start[`BR_VA_W-1:5] <= 43'(last_window(
+      fb_end_rel
+  )));
+
+  a_block_once :
+  assert property (@(posedge clk) disable iff (rst) real_push && advanced_valid_reg |-> older(
+      advanced_ptr_reg, fb_ptr
+  ));
+
+  a_advance_covers :
+  assert property (@(posedge clk) disable iff (rst)
+      fetch_adv && !unpaired_reg && track_valid_reg && track_ptr_reg == fetch_ptr && !(real_push && fb_last) |->
+      track_next_win_reg - track_start_win_reg > 43'(last_window(
+      fetch_end_rel
+  )));
+
+  // Merge
+  a_one_source :
+  assert property (@(posedge clk) disable iff (rst) !(dec_write && uoc_write));
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) rst |-> !d4_ready && !u3_ready);
+
+  // Program order at the queue write: the next micro-op of the block, or a
+  // younger block once the block is done
+  a_expected_next :
+  assert property (@(posedge clk) disable iff (rst)
+      (dec_write || uoc_write) && expect_known && !expect_done |->
+      wr_head_ptr == expect_ptr && wr_head_pc == expect_pc);
+
+  a_block_finished :
+  assert property (@(posedge clk) disable iff (rst)
+      (dec_write || uoc_write) && expect_known && expect_done |-> older(
+      expect_ptr, wr_head_ptr
+  ));
+
+  // With the micro-op cache path idle the decoder head is always the next
+  // micro-op, so a mismatch here is a stall that never clears
+  a_lone_decoder_next :
+  assert property (@(posedge clk) disable iff (rst)
+      d4_head_valid && !u3_head_valid && expect_known && write_open |-> dec_select);
+
+  a_write_order :
+  assert property (@(posedge clk) disable iff (rst)
+      (dec_write || uoc_write) && expect_known |-> !older(
+      wr_head_ptr, expect_ptr
+  ));
+
+  c_bypass :
+  cover property (@(posedge clk) disable iff (rst) fb_push && unpaired_reg && !fb_drop);
+
+  c_drop :
+  cover property (@(posedge clk) disable iff (rst) fb_push && fb_drop);
+
+  c_skip :
+  cover property (@(posedge clk) disable iff (rst) fetch_adv && !fb_push);
+
+endmodule
+
+bind br_sel br_sel_checker u_br_sel_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .sq_valid      (sq_valid),
+    .sq_backend    (sq_backend),
+    .sq_ptr        (sq_ptr),
+    .fetch_valid   (fetch_valid),
+    .fetch_ptr     (fetch_ptr),
+    .fetch_end_rel (fetch_end_rel),
+    .fetch_adv     (fetch_adv),
+    .dm_req_valid  (dm_req_valid),
+    .dm_req_ready  (dm_req_ready),
+    .dm_kill       (dm_kill),
+    .fb_push       (fb_push),
+    .fb_space      (fb_space),
+    .fb_ptr        (fb_ptr),
+    .fb_win        (fb_win),
+    .fb_two        (fb_two),
+    .fb_start      (fb_start),
+    .fb_end_rel    (fb_end_rel),
+    .fb_last       (fb_last),
+    .fb_drop       (fb_drop),
+    .bypass_pending(u_dispatch.bypass_pending_reg),
+    .d4_ready      (d4_ready),
+    .u3_ready      (u3_ready),
+    .dec_write     (u_merge.dec_write),
+    .uoc_write     (u_merge.uoc_write),
+    .wr_head_ptr   (wr_ptr[`BR_FTQ_PTR_W-1:0]),
+    .wr_head_pc    (wr_pc[`BR_VA_W-1:0]),
+    .expect_known  (u_merge.expect_known_reg),
+    .expect_done   (u_merge.expect_done_reg),
+    .d4_head_valid (d4_valid[0]),
+    .u3_head_valid (u3_valid[0]),
+    .write_open    (u_merge.write_open),
+    .dec_select    (u_merge.dec_select),
+    .expect_ptr    (u_merge.expect_ptr_reg),
+    .expect_pc     (u_merge.expect_pc_reg)
+);

@@ -1,0 +1,958 @@
+// Unit testbench for br_sel with behavioural FTQ, predictor, cache and D4
+`include "br_defs.vh"
+
+module tb_sel;
+
+  localparam int FTQ_DEPTH = `BR_FTQ_DEPTH;
+  localparam int PTR_W = `BR_FTQ_PTR_W;
+  localparam int IDX_W = `BR_FTQ_IDX_W;
+  localparam int VA_W = `BR_VA_W;
+  localparam int UOP_W = `BR_UOP_W;
+  localparam int LANES = `BR_LANES;
+  localparam int DEC_LANES = `BR_DEC_WIDTH;
+  localparam int FB_SLOTS = 8;
+  localparam int MAX_CYCLES = 200000;
+  localparam int STALL_LIMIT = 3000;
+  localparam logic [VA_W-1:0] RESET_VECTOR = 48'h0000_8000_0000;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  // DUT inputs, driven with nonblocking assignments at the clock edge
+  logic sq_valid;
+  logic [PTR_W-1:0] sq_ptr;
+  logic [`BR_REL_W-1:0] sq_rel;
+  logic sq_keep;
+  logic sq_backend;
+  logic [`BR_SQSRC_W-1:0] sq_src;
+  logic [VA_W-1:0] sq_target;
+  logic fetch_valid;
+  logic [PTR_W-1:0] fetch_ptr;
+  logic [VA_W-1:0] fetch_start;
+  logic [`BR_REL_W-1:0] fetch_end_rel;
+  logic fetch_brk;
+  logic [`BR_FAULT_W-1:0] fetch_fault;
+  logic [PTR_W-1:0] final_ptr;
+  logic p0_valid;
+  logic [VA_W-1:0] p0_pc;
+  logic enq_valid;
+  logic enq_ready;
+  logic [VA_W-1:0] enq_start;
+  logic [`BR_REL_W-1:0] enq_end_rel;
+  logic enq_taken;
+  logic [`BR_FAULT_W-1:0] enq_fault;
+  logic [PTR_W-1:0] tail_ptr;
+  logic dm_req_ready;
+  logic [3:0] fb_space;
+  logic [DEC_LANES-1:0] d4_valid;
+  logic [DEC_LANES*UOP_W-1:0] d4_uop;
+  logic [DEC_LANES*VA_W-1:0] d4_pc;
+  logic [DEC_LANES*PTR_W-1:0] d4_ptr;
+  logic m_uop_ready;
+  logic iq_empty;
+
+  // DUT outputs
+  wire fetch_adv;
+  wire dm_req_valid;
+  wire [`BR_WADDR_W-1:0] dm_req_win;
+  wire dm_req_two;
+  wire dm_kill;
+  wire fb_push;
+  wire [PTR_W-1:0] fb_ptr;
+  wire [`BR_WADDR_W-1:0] fb_win;
+  wire fb_two;
+  wire fb_stream;
+  wire [VA_W-1:0] fb_start;
+  wire [`BR_REL_W-1:0] fb_end_rel;
+  wire fb_brk;
+  wire fb_last;
+  wire fb_drop;
+  wire [`BR_FAULT_W-1:0] fb_fault;
+  wire d4_ready;
+  wire u3_ready;
+  wire [LANES-1:0] m_uop_valid;
+  wire [LANES*UOP_W-1:0] m_uop_data;
+  wire [LANES*IDX_W-1:0] m_uop_ftq;
+  wire [LANES*VA_W-1:0] m_uop_pc;
+  wire [3:0] cnt_uops_dec;
+  wire cnt_empty;
+
+  br_sel dut (
+      .clk            (clk),
+      .rst            (rst),
+      .sq_valid       (sq_valid),
+      .sq_ptr         (sq_ptr),
+      .sq_rel         (sq_rel),
+      .sq_keep        (sq_keep),
+      .sq_backend     (sq_backend),
+      .sq_src         (sq_src),
+      .sq_target      (sq_target),
+      .fetch_valid    (fetch_valid),
+      .fetch_ptr      (fetch_ptr),
+      .fetch_start    (fetch_start),
+      .fetch_end_rel  (fetch_end_rel),
+      .fetch_brk      (fetch_brk),
+      .fetch_fault    (fetch_fault),
+      .fetch_adv      (fetch_adv),
+      .final_ptr      (final_ptr),
+      .fetch_target   ({VA_W{1'b0}}),
+      .fetch_present  (1'b0),
+      .fetch_uncovered({VA_W{1'b0}}),
+      .p0_valid       (p0_valid),
+      .p0_pc          (p0_pc),
+      .enq_valid      (enq_valid),
+      .enq_ready      (enq_ready),
+      .enq_start      (enq_start),
+      .enq_end_rel    (enq_end_rel),
+      .enq_taken      (enq_taken),
+      .enq_fault      (enq_fault),
+      .tail_ptr       (tail_ptr),
+      .dm_req_valid   (dm_req_valid),
+      .dm_req_ready   (dm_req_ready),
+      .dm_req_win     (dm_req_win),
+      .dm_req_two     (dm_req_two),
+      .dm_kill        (dm_kill),
+      .fb_push        (fb_push),
+      .fb_space       (fb_space),
+      .fb_ptr         (fb_ptr),
+      .fb_win         (fb_win),
+      .fb_two         (fb_two),
+      .fb_stream      (fb_stream),
+      .fb_start       (fb_start),
+      .fb_end_rel     (fb_end_rel),
+      .fb_brk         (fb_brk),
+      .fb_last        (fb_last),
+      .fb_drop        (fb_drop),
+      .fb_fault       (fb_fault),
+      .d4_valid       (d4_valid),
+      .d4_uop         (d4_uop),
+      .d4_pc          (d4_pc),
+      .d4_ptr         (d4_ptr),
+      .d4_ready       (d4_ready),
+      .u3_valid       ({LANES{1'b0}}),
+      .u3_uop         ({LANES * UOP_W{1'b0}}),
+      .u3_pc          ({LANES * VA_W{1'b0}}),
+      .u3_ptr         ({LANES * PTR_W{1'b0}}),
+      .u3_ready       (u3_ready),
+      .m_uop_valid    (m_uop_valid),
+      .m_uop_data     (m_uop_data),
+      .m_uop_ftq      (m_uop_ftq),
+      .m_uop_pc       (m_uop_pc),
+      .m_uop_ready    (m_uop_ready),
+      .iq_empty       (iq_empty),
+      .cnt_uops_dec   (cnt_uops_dec),
+      .cnt_empty      (cnt_empty)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Pointer helpers, written from the pointer rules
+  function automatic logic [PTR_W-1:0] p_inc(input logic [PTR_W-1:0] a);
+    if (int'(a[IDX_W-1:0]) == FTQ_DEPTH - 1) return {~a[PTR_W-1], {IDX_W{1'b0}}};
+    return a + 1'b1;
+  endfunction
+
+  function automatic bit p_older(input logic [PTR_W-1:0] a, input logic [PTR_W-1:0] b);
+    if (a[PTR_W-1] == b[PTR_W-1]) return a[IDX_W-1:0] < b[IDX_W-1:0];
+    return a[IDX_W-1:0] > b[IDX_W-1:0];
+  endfunction
+
+  function automatic int p_dist(input logic [PTR_W-1:0] from, input logic [PTR_W-1:0] to);
+    int d = int'(to[IDX_W-1:0]) - int'(from[IDX_W-1:0]);
+    if (from[PTR_W-1] != to[PTR_W-1]) d += FTQ_DEPTH;
+    return d;
+  endfunction
+
+  function automatic int start_rel(input logic [VA_W-1:0] start);
+    return int'(start[4:1]);
+  endfunction
+
+  // Instructions are 32 bits on a 4-byte grid, so a sequential block that
+  // starts inside one has its first instruction one halfword later
+  function automatic int first_rel(input logic [VA_W-1:0] start, input bit phase);
+    int s = start_rel(start);
+    return s + ((s % 2 != int'(phase)) ? 1 : 0);
+  endfunction
+
+  function automatic int last_win(input int end_rel);
+    return (end_rel - 1) / 16;
+  endfunction
+
+  function automatic logic [VA_W-1:0] win_base(input logic [VA_W-1:0] start);
+    return {start[VA_W-1:5], 5'b0};
+  endfunction
+
+  // Micro-ops of the instruction at pc: one, or two parts when cracked
+  function automatic int uop_parts(input logic [VA_W-1:0] pc);
+    return ((pc[5:2] ^ pc[9:6]) % 3 == 0) ? 2 : 1;
+  endfunction
+
+  function automatic logic [UOP_W-1:0] make_uop(input logic [VA_W-1:0] pc, input int part,
+                                                input int parts);
+    logic [UOP_W-1:0] u = '0;
+    u[`BR_UOP_LAST] = (part == parts - 1);
+    u[`BR_UOP_KIND] = (parts > 1) ? `BR_KIND_CRACK : `BR_KIND_SINGLE;
+    u[`BR_UOP_PART] = part[1:0];
+    u[`BR_UOP_INSN] = pc[31:0] ^ 32'h0000_0013;
+    return u;
+  endfunction
+
+  // Models
+  typedef struct {
+    logic [VA_W-1:0] start;
+    bit phase;
+    int end_rel;
+    bit brk;
+    logic [1:0] fault;
+    bit stream;
+    int widx;
+  } block_t;
+
+  typedef struct {
+    logic [PTR_W-1:0] ptr;
+    logic [VA_W-1:0] pc;
+    logic [UOP_W-1:0] uop;
+    int rel;
+    int ready_cycle;
+  } uop_t;
+
+  typedef struct {
+    logic [PTR_W-1:0] ptr;
+    logic [VA_W-1:0] start;
+    bit phase;
+    int end_rel;
+    int widx;
+    int nwin;
+    bit drop;
+  } desc_t;
+
+  typedef struct {
+    logic [`BR_WADDR_W-1:0] win;
+    bit two;
+    int due;
+  } read_t;
+
+  block_t ftq[FTQ_DEPTH];
+  logic [PTR_W-1:0] m_tail, m_fetch, m_commit, m_final;
+  bit stream_pending;
+
+  uop_t expect_q[$];
+  uop_t d4_pending[$];
+  desc_t desc_q[$];
+  read_t read_q[$];
+  int responses_ready;
+  int d4_group;
+
+  // Predictor model
+  bit npc_on;
+  bit p0_has;
+  logic [VA_W-1:0] p0_pc_m;
+  bit p0_phase_m;
+  bit p1_has;
+  block_t p1_blk;
+
+  // Pairing of requests and descriptors
+  bit req_unpaired;
+  bit req_unpaired_before;
+  bit rst_prev;
+  logic [`BR_WADDR_W-1:0] unpaired_win;
+  bit unpaired_two;
+
+  // Output history
+  logic [LANES-1:0] prev_valid;
+  logic [LANES*UOP_W-1:0] prev_data;
+  logic [LANES*VA_W-1:0] prev_pc;
+  bit prev_stalled;
+  bit prev_backend;
+  int last_delivery;
+  bit have_last;
+  logic [PTR_W-1:0] last_ptr;
+  int last_rel;
+
+  // Knobs
+  int p0_rate;
+  int ready_rate;
+  int dm_ready_rate;
+  int be_rate;
+  int fe_rate;
+  int final_rate;
+  int d4_rate;
+  bit hold_ready_until_full;
+  bit draining;
+
+  // Coverage of the interesting cases
+  int
+      n_bypass,
+      n_drop,
+      n_skip,
+      n_three,
+      n_page_split,
+      n_full_beats,
+      n_backend,
+      n_frontend,
+      n_cut_uops;
+  int n_uops;
+  int n_queue_cuts;
+
+  function automatic bit ftq_full();
+    return p_dist(m_commit, m_tail) >= FTQ_DEPTH;
+  endfunction
+
+  function automatic logic [VA_W-1:0] random_target();
+    int r = $urandom_range(0, 99);
+    logic [VA_W-1:0] t;
+    if (r < 50) t = RESET_VECTOR + 48'($urandom_range(0, 32767) * 4);
+    else if (r < 80)
+      t = 48'h0000_8000_0FC0 + 48'($urandom_range(0, 15) * 4) + 48'($urandom_range(0, 15) * 4096);
+    else if (r < 95) t = 48'h0000_9000_0000 + 48'($urandom_range(0, 511) * 4);
+    else t = 48'h7FFF_FFFF_FF80 + 48'($urandom_range(0, 23) * 4);
+    return t + 48'($urandom_range(0, 1) * 2);
+  endfunction
+
+  // Block the predictor makes at start. Its ends lie on instruction ends,
+  // except the size limit, which may split an instruction.
+  function automatic block_t make_block(input logic [VA_W-1:0] start, input bit phase);
+    block_t b;
+    int f = first_rel(start, phase);
+    int r = $urandom_range(0, 99);
+    b.start = start;
+    b.phase = phase;
+    if (r < 8 && phase && f <= 31) begin
+      b.end_rel = 33;
+      b.brk = 1'b1;
+    end else if (r < 40 || f + 2 > 32) begin
+      b.end_rel = 32;
+      b.brk = !phase && ($urandom_range(0, 3) == 0);
+    end else begin
+      b.end_rel = f + 2 + 2 * $urandom_range(0, (32 - f - 2) / 2);
+      b.brk = ($urandom_range(0, 99) < 35);
+    end
+    b.fault  = ($urandom_range(0, 49) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
+    b.stream = 1'b0;
+    b.widx   = 0;
+    return b;
+  endfunction
+
+  function automatic logic [VA_W-1:0] next_start(input block_t b);
+    if (b.brk) return random_target();
+    return win_base(b.start) + 48'(b.end_rel * 2);
+  endfunction
+
+  // Expected micro-ops of a block, or of the windows of one read
+  task automatic block_uops(input logic [PTR_W-1:0] ptr, input logic [VA_W-1:0] start,
+                            input bit phase, input int end_rel, input int w0, input int nwin,
+                            input int due, ref uop_t q[$]);
+    for (int r = first_rel(start, phase); r < end_rel; r += 2) begin
+      if (r >= 16 * w0 && r < 16 * (w0 + nwin)) begin
+        logic [VA_W-1:0] pc = win_base(start) + 48'(r * 2);
+        int parts = uop_parts(pc);
+        for (int p = 0; p < parts; p++) begin
+          uop_t u;
+          u.ptr = ptr;
+          u.pc = pc;
+          u.uop = make_uop(pc, p, parts);
+          u.rel = r;
+          u.ready_cycle = due;
+          q.push_back(u);
+        end
+      end
+    end
+  endtask
+
+  // Work at (ptr, rel) is removed by a squash at (sp, sr) with keep
+  function automatic bit squashed(input logic [PTR_W-1:0] ptr, input int rel,
+                                  input logic [PTR_W-1:0] sp, input int sr, input bit keep);
+    if (ptr == sp) return (rel > sr) || (rel == sr && !keep);
+    return p_older(sp, ptr);
+  endfunction
+
+  task automatic model_reset();
+    m_tail = '0;
+    m_fetch = '0;
+    m_commit = '0;
+    m_final = '0;
+    stream_pending = 1'b1;
+    expect_q.delete();
+    d4_pending.delete();
+    desc_q.delete();
+    read_q.delete();
+    responses_ready = 0;
+    d4_group = 1;
+    p0_has = 1'b1;
+    p0_pc_m = RESET_VECTOR;
+    p0_phase_m = 1'b0;
+    p1_has = 1'b0;
+    req_unpaired = 1'b0;
+    prev_valid = '0;
+    prev_stalled = 1'b0;
+    prev_backend = 1'b0;
+    have_last = 1'b0;
+    last_delivery = cycle;
+  endtask
+
+  // Drive every DUT input from the model state for the next cycle
+  bit rst_next;
+  bit sq_next;
+  logic [PTR_W-1:0] sq_ptr_n;
+  int sq_rel_n;
+  bit sq_keep_n, sq_backend_n;
+  logic [1:0] sq_src_n;
+  logic [VA_W-1:0] sq_target_n;
+  int sq_new_end;
+  bit sq_new_brk;
+
+  task automatic drive_inputs();
+    block_t fb;
+    int nd;
+    fb = ftq[m_fetch[IDX_W-1:0]];
+    fetch_valid <= !rst_next && (m_fetch != m_tail);
+    fetch_ptr <= m_fetch;
+    fetch_start <= fb.start;
+    fetch_end_rel <= 6'(fb.end_rel);
+    fetch_brk <= fb.brk;
+    fetch_fault <= fb.fault;
+    final_ptr <= m_final;
+    tail_ptr <= m_tail;
+    enq_valid <= !rst_next && p1_has && !sq_next;
+    enq_ready <= !ftq_full();
+    enq_start <= p1_blk.start;
+    enq_end_rel <= 6'(p1_blk.end_rel);
+    enq_taken <= p1_blk.brk;
+    enq_fault <= p1_blk.fault;
+    p0_valid <= !rst_next && p0_has && !sq_next && !(p1_has && ftq_full());
+    p0_pc <= p0_pc_m;
+    dm_req_ready <= ($urandom_range(0, 99) < dm_ready_rate);
+    fb_space <= 4'(FB_SLOTS - desc_q.size());
+    sq_valid <= !rst_next && sq_next;
+    sq_ptr <= sq_ptr_n;
+    sq_rel <= 6'(sq_rel_n);
+    sq_keep <= sq_keep_n;
+    sq_backend <= sq_backend_n;
+    sq_src <= sq_src_n;
+    sq_target <= sq_target_n;
+    iq_empty <= ($urandom_range(0, 1) == 0);
+
+    // D4 presents ready micro-ops from the head
+    nd = 0;
+    while (nd < d4_group && nd < d4_pending.size() && d4_pending[nd].ready_cycle <= cycle) nd++;
+    for (int k = 0; k < DEC_LANES; k++) begin
+      if (k < nd) begin
+        d4_valid[k] <= 1'b1;
+        d4_uop[k*UOP_W+:UOP_W] <= d4_pending[k].uop;
+        d4_pc[k*VA_W+:VA_W] <= d4_pending[k].pc;
+        d4_ptr[k*PTR_W+:PTR_W] <= d4_pending[k].ptr;
+      end else begin
+        d4_valid[k] <= 1'b0;
+        d4_uop[k*UOP_W+:UOP_W] <= '0;
+        d4_pc[k*VA_W+:VA_W] <= '0;
+        d4_ptr[k*PTR_W+:PTR_W] <= '0;
+      end
+    end
+
+    if (hold_ready_until_full && !draining)
+      m_uop_ready <= (m_uop_valid == 8'hFF) || ($urandom_range(0, 99) < 3);
+    else m_uop_ready <= ($urandom_range(0, 99) < ready_rate);
+  endtask
+
+  // One clock edge of every model
+  task automatic step();
+    bit enq_fire;
+    bit req_fire;
+    logic [PTR_W-1:0] enq_ptr;
+    enq_fire = enq_valid && enq_ready;
+    req_fire = dm_req_valid && dm_req_ready;
+    enq_ptr  = m_tail;
+
+    // Reset behaviour, once the DUT has seen one reset edge
+    if (rst && !rst_prev) return;
+    if (rst) begin
+      check(m_uop_valid == '0, "no lane valid in reset");
+      check(!d4_ready && !u3_ready, "no ready in reset");
+      check(!fb_push && !dm_req_valid && !fetch_adv, "no request in reset");
+      return;
+    end
+
+    // Output checks
+    for (int k = 1; k < LANES; k++)
+      if (m_uop_valid[k]) check(m_uop_valid[k-1], "lanes fill from lane 0");
+    if (prev_backend) check(m_uop_valid == '0, "lanes withdrawn after a back-end squash");
+    if (prev_stalled && !prev_backend) begin
+      for (int k = 0; k < LANES; k++) begin
+        if (prev_valid[k]) begin
+          check(
+              m_uop_valid[k] && m_uop_data[k*UOP_W+:UOP_W] == prev_data[k*UOP_W+:UOP_W] &&
+                    m_uop_pc[k*VA_W+:VA_W] == prev_pc[k*VA_W+:VA_W],
+              "lane stable while not ready");
+        end
+      end
+    end
+    for (int k = 0; k < LANES; k++) begin
+      if (m_uop_valid[k] && k < expect_q.size())
+        check(p_dist(expect_q[k].ptr, final_ptr) >= 1, "offered lane older than final_ptr");
+    end
+    check(cnt_empty == (!m_uop_valid[0] && iq_empty), "empty-cycle event");
+    check(cnt_uops_dec == ((d4_valid[0] && d4_ready) ? 4'($countones(d4_valid)) : 4'd0),
+          "decoder micro-op count");
+
+    if (dut.u_uopq.cut_valid && dut.u_uopq.kept_count != dut.u_uopq.count_reg) n_queue_cuts++;
+
+    // Delivery
+    if (m_uop_ready && m_uop_valid[0] && !(sq_valid && sq_backend)) begin
+      if (m_uop_valid == 8'hFF) n_full_beats++;
+      for (int k = 0; k < LANES; k++) begin
+        if (m_uop_valid[k]) begin
+          if (expect_q.size() == 0) check(1'b0, "delivery with nothing expected");
+          else begin
+            uop_t e = expect_q.pop_front();
+            check(
+                m_uop_ftq[k*IDX_W+:IDX_W] == e.ptr[IDX_W-1:0] && m_uop_pc[k*VA_W+:VA_W] == e.pc &&
+                      m_uop_data[k*UOP_W+:UOP_W] == e.uop,
+                $sformatf(
+                "lane %0d delivers %h/%h, expected %h/%h",
+                k,
+                m_uop_ftq[k*IDX_W+:IDX_W],
+                m_uop_pc[k*VA_W+:VA_W],
+                e.ptr,
+                e.pc
+                ));
+            have_last = 1'b1;
+            last_ptr  = e.ptr;
+            last_rel  = e.rel;
+            n_uops++;
+          end
+        end
+      end
+      last_delivery = cycle;
+    end
+    prev_valid = m_uop_valid;
+    prev_data = m_uop_data;
+    prev_pc = m_uop_pc;
+    prev_stalled = m_uop_valid[0] && !m_uop_ready;
+    prev_backend = sq_valid && sq_backend;
+
+    // D4 hand-over
+    if (d4_valid[0] && d4_ready) begin
+      int n = $countones(d4_valid);
+      for (int k = 0; k < n; k++) void'(d4_pending.pop_front());
+      d4_group = $urandom_range(1, DEC_LANES);
+    end
+
+    // Enqueue from P1
+    if (enq_fire) begin
+      block_t b = p1_blk;
+      b.stream = stream_pending;
+      b.widx = 0;
+      ftq[m_tail[IDX_W-1:0]] = b;
+      stream_pending = b.brk;
+      block_uops(m_tail, b.start, b.phase, b.end_rel, 0, 3, 0, expect_q);
+      m_tail = p_inc(m_tail);
+    end
+
+    // Requests and descriptors
+    req_unpaired_before = req_unpaired;
+    if (dm_kill) check(!req_fire && !fb_push, "nothing issued with dm_kill");
+    if (fb_push) begin
+      bit bypass = req_unpaired;
+      logic [`BR_WADDR_W-1:0] rwin = bypass ? unpaired_win : dm_req_win;
+      bit rtwo = bypass ? unpaired_two : dm_req_two;
+      check(bypass || req_fire, "descriptor has its own request");
+      check(fb_win == rwin && fb_two == rtwo, "descriptor window matches its request");
+      if (bypass) n_bypass++;
+      if (fb_drop) begin
+        n_drop++;
+        check(bypass, "only a bypass descriptor is dropped");
+        check(!(enq_fire && enq_start[VA_W-1:5] == fb_win), "dropped descriptor had its enqueue");
+        desc_q.push_back('{ptr: fb_ptr, start: fb_start, phase: 1'b0, end_rel: 0, widx: 0,
+                         nwin: 0, drop: 1'b1});
+      end else begin
+        block_t b = ftq[fb_ptr[IDX_W-1:0]];
+        int last = last_win(b.end_rel);
+        bit page_end = &(b.start[11:5] + 7'(b.widx));
+        // The bypass read always takes the second window when the page allows
+        bit two = bypass ? !page_end : (b.widx < last) && !page_end;
+        if (bypass)
+          check(enq_fire && fb_ptr == enq_ptr, "bypass descriptor names the enqueued block");
+        else check(fb_ptr == m_fetch && m_fetch != m_tail, "descriptor names the fetch block");
+        check(
+            fb_start == b.start && int'(fb_end_rel) == b.end_rel && fb_brk == b.brk && fb_fault == b.fault,
+            "descriptor carries the block fields");
+        check(b.widx <= last, "no window read twice");
+        check(fb_win == b.start[VA_W-1:5] + 43'(b.widx), $sformatf(
+              "read in order: window %h", fb_win));
+        check(fb_two == two, "two windows when needed and in one page");
+        check(fb_last == (b.widx + 1 + int'(two) > last), "last read flagged");
+        check(fb_stream == (b.stream && b.widx == 0), "stream bit");
+        if (b.widx < last && page_end) n_page_split++;
+        if (last == 2 && b.widx == 0) n_three++;
+        desc_q.push_back('{ptr: fb_ptr, start: b.start, phase: b.phase, end_rel: b.end_rel,
+                         widx: b.widx, nwin: 1 + int'(two), drop: 1'b0});
+        b.widx += 1 + int'(two);
+        ftq[fb_ptr[IDX_W-1:0]] = b;
+      end
+    end else begin
+      check(!req_unpaired || dm_kill, "bypass read gets its descriptor in P1");
+    end
+    // A request is paired in its own cycle, or by the next push when it is a
+    // bypass read
+    req_unpaired = req_fire && !(fb_push && !req_unpaired_before);
+    unpaired_win = dm_req_win;
+    unpaired_two = dm_req_two;
+    if (req_fire)
+      read_q.push_back('{win: dm_req_win, two: dm_req_two, due: cycle + $urandom_range(1, 6)});
+
+    // Fetch pointer
+    if (fetch_adv) begin
+      block_t b = ftq[m_fetch[IDX_W-1:0]];
+      check(m_fetch != m_tail, "advance names a queued block");
+      check(b.widx > last_win(b.end_rel), "advance only after every window was read");
+      if (!fb_push) n_skip++;
+      m_fetch = p_inc(m_fetch);
+    end
+
+    // Cache responses in order
+    if (read_q.size() > 0 && read_q[0].due <= cycle) begin
+      void'(read_q.pop_front());
+      responses_ready++;
+    end
+
+    // D4 takes one descriptor with its data per cycle
+    if (responses_ready > 0 && desc_q.size() > 0 && d4_pending.size() < 16 && $urandom_range(
+            0, 99
+        ) < d4_rate) begin
+      desc_t d = desc_q.pop_front();
+      responses_ready--;
+      if (!d.drop)
+        block_uops(d.ptr, d.start, d.phase, d.end_rel, d.widx, d.nwin, cycle + 2, d4_pending);
+    end
+
+    // Squash of this cycle
+    if (sq_valid) apply_squash();
+
+    // Commit and final
+    if (m_commit != m_fetch && !(expect_q.size() > 0 && expect_q[0].ptr == m_commit) &&
+        $urandom_range(
+            0, 99
+        ) < 70)
+      m_commit = p_inc(m_commit);
+    if (m_final != m_tail && $urandom_range(0, 99) < final_rate) m_final = p_inc(m_final);
+    if (draining) m_final = m_tail;
+
+    // Predictor
+    if (!sq_valid) begin
+      if (enq_fire || !p1_has) p1_has = 1'b0;
+      if (p0_valid) begin
+        p1_blk = make_block(p0_pc_m, p0_phase_m);
+        // Now and then P1 kills its block and P0 starts it again
+        p1_has = ($urandom_range(0, 99) >= 3);
+        if (p1_has) begin
+          p0_pc_m = next_start(p1_blk);
+          p0_phase_m = p1_blk.brk ? p0_pc_m[1] : p1_blk.phase;
+        end
+      end
+      p0_has = npc_on && ($urandom_range(0, 99) < p0_rate);
+    end
+
+    if (cycle - last_delivery > STALL_LIMIT && expect_q.size() > 0) begin
+      check(1'b0, "delivery stalled");
+      last_delivery = cycle;
+    end
+
+    choose_squash();
+  endtask
+
+  task automatic apply_squash();
+    logic [PTR_W-1:0] n = sq_ptr;
+    block_t b = ftq[n[IDX_W-1:0]];
+    if (sq_backend) begin
+      n_backend++;
+      expect_q.delete();
+      d4_pending.delete();
+      desc_q.delete();
+      read_q.delete();
+      responses_ready = 0;
+      req_unpaired = 1'b0;
+      b.brk = 1'b1;
+      // N now ends at the resolving instruction, whose first window was read
+      b.end_rel = sq_keep ? int'(sq_rel) +
+          1 : ((int'(sq_rel) > start_rel(b.start)) ? int'(sq_rel) : start_rel(b.start) + 1);
+    end else begin
+      n_frontend++;
+      while (expect_q.size() > 0 && squashed(
+          expect_q[$].ptr, expect_q[$].rel, n, int'(sq_rel), sq_keep
+      )) begin
+        void'(expect_q.pop_back());
+        n_cut_uops++;
+      end
+      for (int i = d4_pending.size() - 1; i >= 0; i--)
+      if (squashed(d4_pending[i].ptr, d4_pending[i].rel, n, int'(sq_rel), sq_keep))
+        d4_pending.delete(i);
+      foreach (desc_q[i]) begin
+        if (desc_q[i].ptr == n) desc_q[i].end_rel = sq_new_end;
+        else if (p_older(n, desc_q[i].ptr)) desc_q[i].drop = 1'b1;
+      end
+      b.end_rel = sq_new_end;
+      b.brk = sq_new_brk;
+    end
+    ftq[n[IDX_W-1:0]] = b;
+    stream_pending = b.brk;
+    m_tail = p_inc(n);
+    if (p_older(n, m_fetch)) m_fetch = m_tail;
+    if (p_older(m_tail, m_final)) m_final = m_tail;
+    p1_has = 1'b0;
+    p0_has = npc_on;
+    p0_pc_m = sq_target;
+    p0_phase_m = sq_target[1];
+  endtask
+
+  // Pick the squash for the next cycle
+  task automatic choose_squash();
+    sq_next = 1'b0;
+    sq_ptr_n = '0;
+    sq_rel_n = 0;
+    sq_keep_n = 1'b1;
+    sq_backend_n = 1'b0;
+    sq_src_n = `BR_SQSRC_BACKEND;
+    sq_target_n = '0;
+    if (draining || rst_next) return;
+    if (have_last && $urandom_range(
+            0, 9999
+        ) < be_rate && !p_older(
+            last_ptr, m_commit
+        ) && p_older(
+            last_ptr, m_tail
+        )) begin
+      sq_next = 1'b1;
+      sq_ptr_n = last_ptr;
+      sq_rel_n = last_rel;
+      sq_keep_n = 1'($urandom_range(0, 1));
+      sq_backend_n = 1'b1;
+      sq_src_n = `BR_SQSRC_BACKEND;
+      sq_target_n = random_target();
+      have_last = 1'b0;
+    end else if ($urandom_range(
+            0, 9999
+        ) < fe_rate && m_final != m_tail && !p_older(
+            m_final, m_commit
+        )) begin
+      int span = p_dist(m_final, m_tail);
+      logic [PTR_W-1:0] n = m_final;
+      block_t b;
+      int s, k, r;
+      // The oldest block that has not passed P3 is the one an override hits,
+      // and final_ptr may pass it in the next cycle
+      if ($urandom_range(0, 99) < 60)
+        for (int i = $urandom_range(0, span - 1); i > 0; i--) n = p_inc(n);
+      // Now and then squash the block being read, at its first instruction,
+      // so that the windows already read cover the new end
+      if (m_fetch != m_tail && ftq[m_fetch[IDX_W-1:0]].widx > 0 && !p_older(
+              m_fetch, m_final
+          ) && $urandom_range(
+              0, 1
+          ) == 0)
+        n = m_fetch;
+      b = ftq[n[IDX_W-1:0]];
+      s = first_rel(b.start, b.phase);
+      // A block with no instruction start has no squash point
+      if (s >= b.end_rel) return;
+      k = (n == m_fetch) ? 0 : $urandom_range(0, (b.end_rel - 1 - s) / 2);
+      r = s + 2 * k;
+      sq_next = 1'b1;
+      sq_ptr_n = n;
+      sq_rel_n = r;
+      sq_keep_n = 1'b1;
+      sq_backend_n = 1'b0;
+      sq_new_end = (r + 2 <= b.end_rel) ? r + 2 : b.end_rel;
+      if ($urandom_range(0, 2) == 0) begin
+        sq_src_n = `BR_SQSRC_OVERRIDE;
+        sq_new_brk = 1'b1;
+        sq_target_n = random_target();
+      end else begin
+        sq_src_n = `BR_SQSRC_PREDECODE;
+        sq_new_brk = 1'b0;
+        sq_target_n = win_base(b.start) + 48'(sq_new_end * 2);
+      end
+    end
+  endtask
+
+  // Main loop. The reset request is counted here so the models know the
+  // reset value of the next cycle.
+  int reset_request = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    rst_next = (reset_request > 0);
+    if (reset_request > 0) reset_request--;
+    rst <= rst_next;
+    if (cycle > MAX_CYCLES) begin
+      $display("watchdog: %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+    if ($test$plusargs("trace") && cycle < 200)
+      $display(
+          "%0d rst=%b p0=%b/%h enq=%b%b fetch=%b/%h tail=%h adv=%b req=%b%b/%h two=%b push=%b ptr=%h win=%h last=%b drop=%b d4=%b/%b q=%b rdy=%b exp=%0d fin=%h",
+          cycle,
+          rst,
+          p0_valid,
+          p0_pc,
+          enq_valid,
+          enq_ready,
+          fetch_valid,
+          fetch_ptr,
+          tail_ptr,
+          fetch_adv,
+          dm_req_valid,
+          dm_req_ready,
+          dm_req_win,
+          dm_req_two,
+          fb_push,
+          fb_ptr,
+          fb_win,
+          fb_last,
+          fb_drop,
+          d4_valid,
+          d4_ready,
+          m_uop_valid,
+          m_uop_ready,
+          expect_q.size(),
+          final_ptr
+      );
+    if ($test$plusargs("trace") && cycle < 200)
+      $display(
+          "   lane0 ptr=%h pc=%h exp0=%h/%h count=%0d head=%0d tail=%0d wr=%0d cut=%b known=%b",
+          dut.u_uopq.lane_ptr[5:0],
+          m_uop_pc[47:0],
+          (expect_q.size() != 0) ? expect_q[0].ptr : 6'd0,
+          (expect_q.size() != 0) ? expect_q[0].pc : 48'd0,
+          dut.u_uopq.count_reg,
+          dut.u_uopq.head_reg,
+          dut.u_uopq.tail_reg,
+          dut.wr_count,
+          dut.u_merge.cut_valid_reg,
+          dut.u_merge.expect_known_reg
+      );
+    step();
+    rst_prev = rst;
+    if (rst) model_reset();
+    drive_inputs();
+  end
+
+  task automatic run_phase(input string name, input int cycles, input int p0r, input int rdy,
+                           input int dmr, input int be, input int fe, input int fin, input int d4r,
+                           input bit hold_full);
+    p0_rate = p0r;
+    ready_rate = rdy;
+    dm_ready_rate = dmr;
+    be_rate = be;
+    fe_rate = fe;
+    final_rate = fin;
+    d4_rate = d4r;
+    hold_ready_until_full = hold_full;
+    draining = 1'b0;
+    npc_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    $display("phase %s: %0d micro-ops delivered so far", name, n_uops);
+  endtask
+
+  task automatic drain(input string name);
+    int waited = 0;
+    draining = 1'b1;
+    npc_on = 1'b0;
+    ready_rate = 100;
+    dm_ready_rate = 100;
+    d4_rate = 100;
+    while ((expect_q.size() > 0 || m_fetch != m_tail || desc_q.size() > 0) && waited < STALL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(expect_q.size() == 0, {name, ": every expected micro-op delivered"});
+    check(m_fetch == m_tail && desc_q.size() == 0, {name, ": dispatch drained"});
+    repeat (4) @(posedge clk);
+    check(m_uop_valid == '0, {name, ": nothing left in the queue"});
+  endtask
+
+  task automatic do_reset(input int cycles);
+    reset_request = cycles;
+    repeat (cycles + 1) @(posedge clk);
+  endtask
+
+  initial begin
+    n_bypass = 0;
+    n_drop = 0;
+    n_skip = 0;
+    n_three = 0;
+    n_page_split = 0;
+    n_full_beats = 0;
+    n_backend = 0;
+    n_frontend = 0;
+    n_cut_uops = 0;
+    n_uops = 0;
+    n_queue_cuts = 0;
+    npc_on = 1'b0;
+    draining = 1'b0;
+    hold_ready_until_full = 1'b0;
+    p0_rate = 0;
+    ready_rate = 100;
+    dm_ready_rate = 100;
+    be_rate = 0;
+    fe_rate = 0;
+    final_rate = 100;
+    d4_rate = 100;
+    sq_next = 1'b0;
+    model_reset();
+    rst_next = 1'b1;
+
+    do_reset(5);
+    run_phase("stream", 3000, 95, 100, 100, 0, 0, 80, 100, 1'b0);
+    drain("stream");
+
+    run_phase("sparse predictor", 3000, 30, 90, 90, 0, 0, 80, 100, 1'b0);
+    drain("sparse predictor");
+
+    run_phase("full queue", 3000, 95, 100, 100, 0, 0, 90, 100, 1'b1);
+    drain("full queue");
+
+    run_phase("back-end squashes", 6000, 80, 60, 80, 150, 0, 60, 80, 1'b0);
+    drain("back-end squashes");
+
+    run_phase("front-end squashes", 6000, 80, 50, 80, 0, 200, 20, 80, 1'b0);
+    drain("front-end squashes");
+
+    run_phase("mixed", 4000, 60, 50, 70, 80, 120, 40, 60, 1'b0);
+    // Reset in mid-traffic, then traffic from the first cycle after it
+    do_reset(3);
+    run_phase("after reset", 6000, 70, 60, 70, 80, 120, 40, 70, 1'b0);
+    drain("after reset");
+
+    $display("bypass %0d drop %0d skip %0d three-window %0d page-split %0d full-beats %0d",
+             n_bypass, n_drop, n_skip, n_three, n_page_split, n_full_beats);
+    $display("back-end %0d front-end %0d cut micro-ops %0d queue cuts %0d delivered %0d",
+             n_backend, n_frontend, n_cut_uops, n_queue_cuts, n_uops);
+    check(n_bypass > 0, "bypass reads seen");
+    check(n_drop > 0, "dropped bypass descriptors seen");
+    check(n_three > 0, "three-window blocks seen");
+    check(n_page_split > 0, "page-split reads seen");
+    check(n_full_beats > 0, "beats of 8 micro-ops seen");
+    check(n_backend > 0 && n_frontend > 0, "squashes seen");
+    check(n_cut_uops > 0, "front-end cuts seen");
+    check(n_queue_cuts > 0, "front-end cuts of queue entries seen");
+    check(n_skip > 0, "pointer advances without a read seen");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_sel failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,324 @@
+// Merge of the two micro-op sources into br_uopq. The decoder path (D4) and
+// the micro-op cache path (U3) each deliver their own part of the stream in
+// FTQ order, and either may run ahead. We keep the FTQ pointer and PC of the
+// micro-op expected next and write only from the source whose head is that
+// micro-op, so the path that is ahead waits. Block boundaries are resolved
+// from a small copy of each FTQ block's start, end and break bit.
+`include "br_defs.vh"
+
+module br_sel_merge (
+    input wire clk,
+    input wire rst,
+
+    // Squash bus
+    input wire                     sq_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input wire [    `BR_REL_W-1:0] sq_rel,
+    input wire                     sq_keep,
+    input wire                     sq_backend,
+    input wire [     `BR_VA_W-1:0] sq_target,
+
+    // FTQ enqueue
+    input wire                     enq_valid,
+    input wire                     enq_ready,
+    input wire [     `BR_VA_W-1:0] enq_start,
+    input wire [    `BR_REL_W-1:0] enq_end_rel,
+    input wire                     enq_taken,
+    input wire [`BR_FTQ_IDX_W-1:0] tail_idx,
+
+    // D4
+    input  wire [              `BR_DEC_WIDTH-1:0] d4_valid,
+    input  wire [    `BR_DEC_WIDTH*`BR_UOP_W-1:0] d4_uop,
+    input  wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] d4_pc,
+    input  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] d4_ptr,
+    output wire                                   d4_ready,
+
+    // U3
+    input  wire [              `BR_LANES-1:0] u3_valid,
+    input  wire [    `BR_LANES*`BR_UOP_W-1:0] u3_uop,
+    input  wire [     `BR_LANES*`BR_VA_W-1:0] u3_pc,
+    input  wire [`BR_LANES*`BR_FTQ_PTR_W-1:0] u3_ptr,
+    output wire                               u3_ready,
+
+    // Queue write and cut
+    input  wire [         `BR_UOPQ_PTR_W-1:0] free_count,
+    output reg  [                        3:0] wr_count,
+    output reg  [    `BR_LANES*`BR_UOP_W-1:0] wr_uop,
+    output reg  [     `BR_LANES*`BR_VA_W-1:0] wr_pc,
+    output reg  [`BR_LANES*`BR_FTQ_PTR_W-1:0] wr_ptr,
+    output reg                                cut_valid_reg,
+    output reg  [          `BR_FTQ_PTR_W-1:0] cut_ptr_reg,
+    output reg  [              `BR_REL_W-1:0] cut_rel_reg,
+    output reg                                cut_keep_reg,
+    output reg  [                        1:0] cut_base_reg,
+
+    // Decoder micro-ops written this cycle
+    output wire [3:0] cnt_uops_dec
+);
+
+  `include "br_func.vh"
+
+  localparam LANES = `BR_LANES;
+  localparam DEC_LANES = `BR_DEC_WIDTH;
+  localparam DEPTH = `BR_FTQ_DEPTH;
+  localparam UOP_W = `BR_UOP_W;
+  localparam VA_W = `BR_VA_W;
+  localparam PTR_W = `BR_FTQ_PTR_W;
+  localparam IDX_W = `BR_FTQ_IDX_W;
+  localparam REL_W = `BR_REL_W;
+  localparam COUNT_W = `BR_UOPQ_PTR_W;
+  localparam WR_COUNT_W = 4;
+  localparam BASE_W = 2;
+  // Start window bits VA[6:5] give a PC's rel, VA[4:1] the start's own rel
+  localparam BASE_LSB = 5;
+  localparam REL_PC_LSB = 1;
+  localparam START_REL_W = 4;
+  // Low bit of the micro-op KIND field
+  localparam UOP_KIND_LSB = 56;
+  localparam [VA_W-1:0] INSN_BYTES_RVC = 2;
+  localparam [VA_W-1:0] INSN_BYTES_FULL = 4;
+  // Halfwords a 32-bit instruction can reach past its block's end
+  localparam OVER_W = 2;
+
+  integer i;
+
+  function [PTR_W-1:0] ptr_dec;
+    input [PTR_W-1:0] a;
+    begin
+      if (a[IDX_W-1:0] == {IDX_W{1'b0}}) ptr_dec = {~a[PTR_W-1], DEPTH[IDX_W-1:0] - 1'b1};
+      else ptr_dec = a - 1'b1;
+    end
+  endfunction
+
+  // Copy of every FTQ block's start, end and break bit. A front-end squash
+  // at N ends N just past the start of its kept instruction and marks the
+  // break, so the block after N is expected at its own start.
+  reg [DEPTH*VA_W-1:0] block_start_reg;
+  reg [DEPTH*REL_W-1:0] block_end_reg;
+  reg [DEPTH-1:0] block_brk_reg;
+
+  always @(posedge clk) begin
+    if (enq_valid && enq_ready) begin
+      block_start_reg[tail_idx*VA_W+:VA_W] <= enq_start;
+      block_end_reg[tail_idx*REL_W+:REL_W] <= enq_end_rel;
+      block_brk_reg[tail_idx] <= enq_taken;
+    end
+    if (sq_valid) begin
+      block_end_reg[sq_ptr[IDX_W-1:0]*REL_W+:REL_W] <= sq_keep ? sq_rel + 1'b1 : sq_rel;
+      block_brk_reg[sq_ptr[IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // Front-end squash, applied to the queue and to the expectation one cycle
+  // later. Nothing is written in that cycle, and the entries written in the
+  // squash cycle are cut with the rest.
+  wire [BASE_W-1:0] sq_block_base = block_start_reg[sq_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
+
+  always @(posedge clk) begin
+    if (rst) cut_valid_reg <= 1'b0;
+    else cut_valid_reg <= sq_valid && !sq_backend;
+  end
+
+  always @(posedge clk) begin
+    if (sq_valid) begin
+      cut_ptr_reg  <= sq_ptr;
+      cut_rel_reg  <= sq_rel;
+      cut_keep_reg <= sq_keep;
+      cut_base_reg <= sq_block_base;
+    end
+  end
+
+  // Source heads
+  reg [WR_COUNT_W-1:0] d4_count;
+  reg [WR_COUNT_W-1:0] u3_count;
+
+  always @* begin
+    d4_count = {WR_COUNT_W{1'b0}};
+    for (i = 0; i < DEC_LANES; i = i + 1)
+    d4_count = d4_count + {{(WR_COUNT_W - 1) {1'b0}}, d4_valid[i]};
+    u3_count = {WR_COUNT_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1)
+    u3_count = u3_count + {{(WR_COUNT_W - 1) {1'b0}}, u3_valid[i]};
+  end
+
+  wire [PTR_W-1:0] d4_head_ptr = d4_ptr[PTR_W-1:0];
+  wire [VA_W-1:0] d4_head_pc = d4_pc[VA_W-1:0];
+  wire [PTR_W-1:0] u3_head_ptr = u3_ptr[PTR_W-1:0];
+  wire [VA_W-1:0] u3_head_pc = u3_pc[VA_W-1:0];
+
+  // Expectation. Inside a block it is (ptr, pc) of the next micro-op. Once
+  // the block's last instruction is written (done), the next micro-op is the
+  // first of the following block: at that block's start after a break, else
+  // at the chain PC. A 32-bit instruction that crosses the block end can
+  // cover the whole of a one-halfword block, which then has no micro-op.
+  reg expect_known_reg;
+  reg expect_known_next;
+  reg expect_done_reg;
+  reg expect_done_next;
+  reg expect_brk_reg;
+  reg expect_brk_next;
+  reg [OVER_W-1:0] expect_over_reg;
+  reg [OVER_W-1:0] expect_over_next;
+  reg [PTR_W-1:0] expect_ptr_reg;
+  reg [PTR_W-1:0] expect_ptr_next;
+  reg [VA_W-1:0] expect_pc_reg;
+  reg [VA_W-1:0] expect_pc_next;
+
+  wire [PTR_W-1:0] following_ptr = br_ptr_inc(expect_ptr_reg);
+  wire [VA_W-1:0] following_start = block_start_reg[following_ptr[IDX_W-1:0]*VA_W+:VA_W];
+  wire [REL_W-1:0] following_end = block_end_reg[following_ptr[IDX_W-1:0]*REL_W+:REL_W];
+  wire [REL_W-1:0] following_length = following_end - {{(REL_W - START_REL_W) {1'b0}},
+      following_start[REL_PC_LSB+START_REL_W-1:REL_PC_LSB]};
+  wire following_empty = !expect_brk_reg && (expect_over_reg != {OVER_W{1'b0}}) &&
+      ({{(REL_W - OVER_W) {1'b0}}, expect_over_reg} >= following_length);
+
+  reg [PTR_W-1:0] target_ptr;
+  reg [VA_W-1:0] target_pc;
+
+  always @* begin
+    target_ptr = expect_ptr_reg;
+    target_pc  = expect_pc_reg;
+    if (expect_done_reg) begin
+      if (following_empty) begin
+        target_ptr = br_ptr_inc(following_ptr);
+      end else begin
+        target_ptr = following_ptr;
+        if (expect_brk_reg) target_pc = following_start;
+      end
+    end
+  end
+
+  wire d4_next = expect_known_reg && (d4_head_ptr == target_ptr) && (d4_head_pc == target_pc);
+  wire u3_next = expect_known_reg && (u3_head_ptr == target_ptr) && (u3_head_pc == target_pc);
+
+  // Without an expectation (after a fused pair) the older head goes first
+  wire u3_head_older = br_ptr_older(
+      u3_head_ptr, d4_head_ptr
+  ) || ((u3_head_ptr == d4_head_ptr) && (u3_head_pc < d4_head_pc));
+  wire dec_select = d4_valid[0] && (expect_known_reg ? d4_next : !(u3_valid[0] && u3_head_older));
+  wire uoc_select = u3_valid[0] && !dec_select && (!expect_known_reg || u3_next);
+
+  // Room and handshakes
+  wire write_open = !rst && !cut_valid_reg;
+  wire dec_room = (free_count >= DEC_LANES[COUNT_W-1:0]) ||
+      (free_count >= {{(COUNT_W - WR_COUNT_W) {1'b0}}, d4_count});
+  wire uoc_room = (free_count >= LANES[COUNT_W-1:0]) ||
+      (free_count >= {{(COUNT_W - WR_COUNT_W) {1'b0}}, u3_count});
+
+  assign d4_ready = write_open && dec_room && dec_select;
+  assign u3_ready = write_open && uoc_room && uoc_select;
+
+  wire dec_write = d4_valid[0] && d4_ready;
+  wire uoc_write = u3_valid[0] && u3_ready;
+
+  // Write lanes
+  always @* begin
+    wr_count = {WR_COUNT_W{1'b0}};
+    wr_uop   = u3_uop;
+    wr_pc    = u3_pc;
+    wr_ptr   = u3_ptr;
+    if (dec_write) begin
+      wr_count = d4_count;
+      wr_uop   = {{((LANES - DEC_LANES) * UOP_W) {1'b0}}, d4_uop};
+      wr_pc    = {{((LANES - DEC_LANES) * VA_W) {1'b0}}, d4_pc};
+      wr_ptr   = {{((LANES - DEC_LANES) * PTR_W) {1'b0}}, d4_ptr};
+    end else if (uoc_write) begin
+      wr_count = u3_count;
+    end
+  end
+
+  // Youngest written micro-op
+  wire [`BR_LANE_IDX_W-1:0] last_lane = wr_count[`BR_LANE_IDX_W-1:0] - 1'b1;
+  wire [VA_W-1:0] last_pc = wr_pc[last_lane*VA_W+:VA_W];
+  wire [PTR_W-1:0] last_ptr = wr_ptr[last_lane*PTR_W+:PTR_W];
+  wire [`BR_KIND_W-1:0] last_kind = wr_uop[last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
+  wire last_end = wr_uop[last_lane*UOP_W+`BR_UOP_LAST];
+  wire last_rvc = wr_uop[last_lane*UOP_W+`BR_UOP_RVC];
+  wire last_fused = last_kind == `BR_KIND_FUSED;
+
+  wire [BASE_W-1:0] last_block_base = block_start_reg[last_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
+  wire [REL_W-1:0] last_block_end = block_end_reg[last_ptr[IDX_W-1:0]*REL_W+:REL_W];
+  wire last_block_brk = block_brk_reg[last_ptr[IDX_W-1:0]];
+  wire [REL_W-1:0] last_rel = last_pc[REL_PC_LSB+REL_W-1:REL_PC_LSB] - {last_block_base, 4'b0000};
+  wire [REL_W:0] last_rel_end = {1'b0, last_rel} + (last_rvc ? 7'd1 : 7'd2);
+  wire [OVER_W-1:0] last_over = last_rel_end[OVER_W-1:0] - last_block_end[OVER_W-1:0];
+
+  // The squash point as seen by the expectation, one cycle after the squash
+  wire [BASE_W-1:0] cut_block_base = block_start_reg[cut_ptr_reg[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
+  wire [REL_W-1:0] expect_rel = expect_pc_reg[REL_PC_LSB+REL_W-1:REL_PC_LSB] -
+      {cut_block_base, 4'b0000};
+  wire expect_past_cut = expect_done_reg ? !br_ptr_older(
+      expect_ptr_reg, cut_ptr_reg
+  ) : br_squashed(
+      expect_ptr_reg, expect_rel, cut_ptr_reg, cut_rel_reg, cut_keep_reg
+  );
+
+  // A fused pair's second length is not in the micro-op, so the expectation
+  // is dropped after one and the older head is taken until the next write.
+  always @* begin
+    expect_known_next = expect_known_reg;
+    expect_done_next  = expect_done_reg;
+    expect_brk_next   = expect_brk_reg;
+    expect_over_next  = expect_over_reg;
+    expect_ptr_next   = expect_ptr_reg;
+    expect_pc_next    = expect_pc_reg;
+
+    if (wr_count != {WR_COUNT_W{1'b0}}) begin
+      expect_ptr_next = last_ptr;
+      expect_brk_next = last_block_brk;
+      if (!last_end) begin
+        expect_known_next = 1'b1;
+        expect_done_next  = 1'b0;
+        expect_over_next  = {OVER_W{1'b0}};
+        expect_pc_next    = last_pc;
+      end else begin
+        expect_known_next = !last_fused;
+        expect_done_next = last_rel_end >= {1'b0, last_block_end};
+        expect_over_next = (last_rel_end > {1'b0, last_block_end}) ? last_over : {OVER_W{1'b0}};
+        expect_pc_next = last_pc + (last_rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+      end
+    end
+
+    // After a front-end squash the next micro-op is either still the one
+    // expected, or the first of the block after N
+    if (cut_valid_reg && expect_past_cut) begin
+      expect_done_next = 1'b1;
+      expect_brk_next  = 1'b1;
+      expect_over_next = {OVER_W{1'b0}};
+      expect_ptr_next  = cut_ptr_reg;
+    end
+
+    if (sq_valid && sq_backend) begin
+      expect_known_next = 1'b1;
+      expect_done_next  = 1'b0;
+      expect_brk_next   = 1'b0;
+      expect_over_next  = {OVER_W{1'b0}};
+      expect_ptr_next   = br_ptr_inc(sq_ptr);
+      expect_pc_next    = sq_target;
+    end
+  end
+
+  // Out of reset the first block is FTQ entry 0, expected at its start
+  always @(posedge clk) begin
+    if (rst) begin
+      expect_known_reg <= 1'b1;
+      expect_done_reg  <= 1'b1;
+      expect_brk_reg   <= 1'b1;
+      expect_over_reg  <= {OVER_W{1'b0}};
+      expect_ptr_reg   <= ptr_dec({PTR_W{1'b0}});
+    end else begin
+      expect_known_reg <= expect_known_next;
+      expect_done_reg  <= expect_done_next;
+      expect_brk_reg   <= expect_brk_next;
+      expect_over_reg  <= expect_over_next;
+      expect_ptr_reg   <= expect_ptr_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    expect_pc_reg <= expect_pc_next;
+  end
+
+  assign cnt_uops_dec = dec_write ? d4_count : {WR_COUNT_W{1'b0}};
+
+endmodule

@@ -1,0 +1,213 @@
+// Micro-op queue: 64 entries in program order, up to 8 written and 8 read per
+// cycle. The entries sit in 8 banks of 8 rows, so a write lane or a read lane
+// only passes one 8-way rotation and one 8-way row select, never a shifter.
+// A front-end squash cuts the tail at the first removed entry, a back-end
+// squash empties the queue.
+`include "br_defs.vh"
+
+module br_uopq (
+    input wire clk,
+    input wire rst,
+
+    // Back-end squash: empty the queue
+    input wire flush,
+
+    // Front-end squash, registered by the selector
+    input wire                     cut_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] cut_ptr,
+    input wire [    `BR_REL_W-1:0] cut_rel,
+    input wire                     cut_keep,
+    input wire [              1:0] cut_base,
+
+    // Write lanes, filled from lane 0
+    input  wire [                        3:0] wr_count,
+    input  wire [    `BR_LANES*`BR_UOP_W-1:0] wr_uop,
+    input  wire [     `BR_LANES*`BR_VA_W-1:0] wr_pc,
+    input  wire [`BR_LANES*`BR_FTQ_PTR_W-1:0] wr_ptr,
+    output wire [         `BR_UOPQ_PTR_W-1:0] free_count,
+
+    // Read lanes
+    input  wire [          `BR_FTQ_PTR_W-1:0] final_ptr,
+    output reg  [              `BR_LANES-1:0] out_valid,
+    output reg  [    `BR_LANES*`BR_UOP_W-1:0] out_uop,
+    output reg  [     `BR_LANES*`BR_VA_W-1:0] out_pc,
+    output reg  [`BR_LANES*`BR_FTQ_IDX_W-1:0] out_ftq,
+    input  wire                               out_ready
+);
+
+  `include "br_func.vh"
+
+  localparam DEPTH = `BR_UOPQ_DEPTH;
+  localparam COUNT_W = `BR_UOPQ_PTR_W;
+  localparam INDEX_W = COUNT_W - 1;
+  localparam LANES = `BR_LANES;
+  localparam LANE_W = `BR_LANE_IDX_W;
+  localparam ROWS = DEPTH / LANES;
+  localparam ROW_W = INDEX_W - LANE_W;
+  localparam WR_COUNT_W = 4;
+  localparam UOP_W = `BR_UOP_W;
+  localparam VA_W = `BR_VA_W;
+  localparam PTR_W = `BR_FTQ_PTR_W;
+  localparam IDX_W = `BR_FTQ_IDX_W;
+  localparam REL_W = `BR_REL_W;
+  // Halfword address bits that give rel against the start window base
+  localparam REL_PC_LSB = 1;
+
+  // The block has passed P3. With a full FTQ whose every block has passed,
+  // final_ptr is the oldest block's pointer with the other wrap, which the
+  // plain age compare does not take as older.
+  function passed_final;
+    input [`BR_FTQ_PTR_W-1:0] ptr;
+    input [`BR_FTQ_PTR_W-1:0] final_ptr_in;
+    begin
+      passed_final = br_ptr_older(ptr, final_ptr_in) ||
+          (ptr == {~final_ptr_in[`BR_FTQ_PTR_W-1], final_ptr_in[`BR_FTQ_IDX_W-1:0]});
+    end
+  endfunction
+
+  // Entry storage, entry e in bank e[2:0], row e[5:3]. The entries are flat
+  // vectors so that the read logic is sensitive to every write.
+  reg [DEPTH*UOP_W-1:0] uop_reg;
+  reg [DEPTH*VA_W-1:0] pc_reg;
+  reg [DEPTH*PTR_W-1:0] ptr_reg;
+
+  reg [INDEX_W-1:0] head_reg;
+  reg [INDEX_W-1:0] head_next;
+  reg [INDEX_W-1:0] tail_reg;
+  reg [INDEX_W-1:0] tail_next;
+  reg [COUNT_W-1:0] count_reg;
+  reg [COUNT_W-1:0] count_next;
+
+  integer b;
+  integer k;
+  integer e;
+
+  assign free_count = DEPTH[COUNT_W-1:0] - count_reg;
+
+  // Write rotation: bank b takes write lane (b - tail) mod 8
+  reg [LANE_W-1:0] wr_bank_lane[0:LANES-1];
+  reg [ ROW_W-1:0] wr_bank_row [0:LANES-1];
+  reg [ LANES-1:0] wr_bank_en;
+  reg [ UOP_W-1:0] wr_bank_uop [0:LANES-1];
+  reg [  VA_W-1:0] wr_bank_pc  [0:LANES-1];
+  reg [ PTR_W-1:0] wr_bank_ptr [0:LANES-1];
+
+  always @* begin
+    for (b = 0; b < LANES; b = b + 1) begin
+      wr_bank_lane[b] = b[LANE_W-1:0] - tail_reg[LANE_W-1:0];
+      wr_bank_row[b] = tail_reg[INDEX_W-1:LANE_W] + {{(ROW_W - 1) {1'b0}}, (b[LANE_W-1:0] < tail_reg[LANE_W-1:0])};
+      wr_bank_en[b] = {1'b0, wr_bank_lane[b]} < wr_count;
+      wr_bank_uop[b] = wr_uop[wr_bank_lane[b]*UOP_W+:UOP_W];
+      wr_bank_pc[b] = wr_pc[wr_bank_lane[b]*VA_W+:VA_W];
+      wr_bank_ptr[b] = wr_ptr[wr_bank_lane[b]*PTR_W+:PTR_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (wr_bank_en[e[LANE_W-1:0]] && (wr_bank_row[e[LANE_W-1:0]] == e[INDEX_W-1:LANE_W])) begin
+        uop_reg[e*UOP_W+:UOP_W] <= wr_bank_uop[e[LANE_W-1:0]];
+        pc_reg[e*VA_W+:VA_W] <= wr_bank_pc[e[LANE_W-1:0]];
+        ptr_reg[e*PTR_W+:PTR_W] <= wr_bank_ptr[e[LANE_W-1:0]];
+      end
+    end
+  end
+
+  // Read rotation: lane k comes from bank (head + k) mod 8
+  reg [ROW_W-1:0] rd_bank_row[0:LANES-1];
+  reg [INDEX_W-1:0] rd_entry;
+  reg [UOP_W-1:0] rd_bank_uop[0:LANES-1];
+  reg [VA_W-1:0] rd_bank_pc[0:LANES-1];
+  reg [PTR_W-1:0] rd_bank_ptr[0:LANES-1];
+  reg [LANE_W-1:0] rd_lane_bank;
+  reg [LANES-1:0] lane_present;
+  reg [LANES*PTR_W-1:0] lane_ptr;
+  reg [REL_W-1:0] lane_rel;
+  reg lane_cut;
+  reg [COUNT_W-1:0] read_count;
+
+  always @* begin
+    for (b = 0; b < LANES; b = b + 1) begin
+      rd_bank_row[b] = head_reg[INDEX_W-1:LANE_W] + {{(ROW_W - 1) {1'b0}}, (b[LANE_W-1:0] < head_reg[LANE_W-1:0])};
+      rd_entry = {rd_bank_row[b], b[LANE_W-1:0]};
+      rd_bank_uop[b] = uop_reg[rd_entry*UOP_W+:UOP_W];
+      rd_bank_pc[b] = pc_reg[rd_entry*VA_W+:VA_W];
+      rd_bank_ptr[b] = ptr_reg[rd_entry*PTR_W+:PTR_W];
+    end
+
+    // Lanes in order, offered while their block is older than final_ptr. In
+    // a cut cycle final_ptr may already be past the squashed block, so the
+    // lanes being cut are held back here.
+    for (k = 0; k < LANES; k = k + 1) begin
+      rd_lane_bank = head_reg[LANE_W-1:0] + k[LANE_W-1:0];
+      out_uop[k*UOP_W+:UOP_W] = rd_bank_uop[rd_lane_bank];
+      out_pc[k*VA_W+:VA_W] = rd_bank_pc[rd_lane_bank];
+      lane_ptr[k*PTR_W+:PTR_W] = rd_bank_ptr[rd_lane_bank];
+      out_ftq[k*IDX_W+:IDX_W] = rd_bank_ptr[rd_lane_bank][IDX_W-1:0];
+      lane_present[k] = count_reg > k[COUNT_W-1:0];
+      lane_rel = rd_bank_pc[rd_lane_bank][REL_PC_LSB+REL_W-1:REL_PC_LSB] - {cut_base, 4'b0000};
+      lane_cut = cut_valid &&
+          br_squashed(lane_ptr[k*PTR_W+:PTR_W], lane_rel, cut_ptr, cut_rel, cut_keep);
+      out_valid[k] = lane_present[k] && !lane_cut &&
+          passed_final(lane_ptr[k*PTR_W+:PTR_W], final_ptr);
+      if (k > 0) out_valid[k] = out_valid[k] && out_valid[k-1];
+    end
+
+    read_count = {COUNT_W{1'b0}};
+    if (out_ready) begin
+      for (k = 0; k < LANES; k = k + 1)
+      read_count = read_count + {{(COUNT_W - 1) {1'b0}}, out_valid[k]};
+    end
+  end
+
+  // Front-end cut. Removed entries form a suffix of the queue because it is
+  // in program order, so the kept entries are counted instead of searched.
+  reg [LANES*ROWS-1:0] occupied;
+  reg [LANES*ROWS-1:0] removed;
+  reg [INDEX_W-1:0] entry_offset;
+  reg [REL_W-1:0] entry_rel;
+  reg [COUNT_W-1:0] removed_count;
+  reg [COUNT_W-1:0] kept_count;
+
+  always @* begin
+    removed_count = {COUNT_W{1'b0}};
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      entry_offset = e[INDEX_W-1:0] - head_reg;
+      occupied[e] = {1'b0, entry_offset} < count_reg;
+      entry_rel = pc_reg[e*VA_W+REL_PC_LSB+:REL_W] - {cut_base, 4'b0000};
+      removed[e] = occupied[e] &&
+          br_squashed(ptr_reg[e*PTR_W+:PTR_W], entry_rel, cut_ptr, cut_rel, cut_keep);
+      removed_count = removed_count + {{(COUNT_W - 1) {1'b0}}, removed[e]};
+    end
+    kept_count = count_reg - removed_count;
+  end
+
+  // Pointers
+  always @* begin
+    head_next  = head_reg + read_count[INDEX_W-1:0];
+    tail_next  = tail_reg + {{(INDEX_W - WR_COUNT_W) {1'b0}}, wr_count};
+    count_next = count_reg - read_count + {{(COUNT_W - WR_COUNT_W) {1'b0}}, wr_count};
+    if (cut_valid) begin
+      tail_next  = head_reg + kept_count[INDEX_W-1:0];
+      count_next = kept_count - read_count;
+    end
+    if (flush) begin
+      head_next  = {INDEX_W{1'b0}};
+      tail_next  = {INDEX_W{1'b0}};
+      count_next = {COUNT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_reg  <= {INDEX_W{1'b0}};
+      tail_reg  <= {INDEX_W{1'b0}};
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      head_reg  <= head_next;
+      tail_reg  <= tail_next;
+      count_reg <= count_next;
+    end
+  end
+
+endmodule
