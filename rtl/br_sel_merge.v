@@ -82,13 +82,8 @@ module br_sel_merge (
 
   integer i;
 
-  function [PTR_W-1:0] ptr_dec;
-    input [PTR_W-1:0] a;
-    begin
-      if (a[IDX_W-1:0] == {IDX_W{1'b0}}) ptr_dec = {~a[PTR_W-1], DEPTH[IDX_W-1:0] - 1'b1};
-      else ptr_dec = a - 1'b1;
-    end
-  endfunction
+  // Pointer just before entry 0, where the FTQ tail starts out of reset
+  localparam [IDX_W-1:0] LAST_IDX = DEPTH - 1;
 
   // Copy of every FTQ block's start, end and break bit. A front-end squash
   // at N ends N just past the start of its kept instruction and marks the
@@ -305,7 +300,7 @@ module br_sel_merge (
       expect_done_reg  <= 1'b1;
       expect_brk_reg   <= 1'b1;
       expect_over_reg  <= {OVER_W{1'b0}};
-      expect_ptr_reg   <= ptr_dec({PTR_W{1'b0}});
+      expect_ptr_reg   <= {1'b1, LAST_IDX};
     end else begin
       expect_known_reg <= expect_known_next;
       expect_done_reg  <= expect_done_next;
