@@ -99,10 +99,12 @@ def main():
         print(f"only {len(picked)} candidate lines for {opts.unit}", file=sys.stderr)
         return 1
 
+    # Ids are never reused, also after a row has left the table
     existing = 0
     if os.path.exists(opts.table):
         with open(opts.table) as handle:
-            existing = sum(1 for line in handle if line.strip() and not line.startswith("#"))
+            ids = [int(line[1:3]) for line in handle if line.startswith("M")]
+            existing = max(ids, default=0)
     with open(opts.table, "a") as table:
         for index, (path, number, kind, text) in enumerate(picked):
             old, new, _ = mutate(text)
