@@ -78,7 +78,13 @@ elab:
 formal:
 	@set -e; for f in formal/*/*.sby; do \
 	  d=$$(dirname $$f); n=$$(basename $$f .sby); echo "== $$f"; \
-	  (cd $$d && sby -f -d $(CURDIR)/$(BUILD)/formal/$$(basename $$d)_$$n $$n.sby); done
+	  (cd $$d && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$(basename $$d)_$$n $$n.sby); done
+
+# One unit's proofs, e.g. make formal-sel
+formal-%:
+	@set -e; for f in formal/$*/*.sby; do \
+	  n=$$(basename $$f .sby); echo "== $$f"; \
+	  (cd formal/$* && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$*_$$n $$n.sby); done
 
 # Murphi model of probe, MSHR, fill and fence.i
 model:

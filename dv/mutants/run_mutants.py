@@ -8,7 +8,7 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 
-COPY = ["rtl", "dv", "tools", "lint", "Makefile"]
+COPY = ["rtl", "dv", "tools", "lint", "formal", "Makefile"]
 
 
 def read_rows(path):
