@@ -9,7 +9,7 @@ SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module $(1)
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
 ELAB ?= gatesyn lint
-ELAB_FLAGS ?= --rules chip --no-latches --gate br_clock_gate
+ELAB_FLAGS ?= --rules chip --no-latches --empty-blackboxes --blackbox br_clock_gate
 
 # Synthesis and storage count
 SYNTH ?= gatesyn
