@@ -72,7 +72,7 @@ prog-%: $(BUILD)/tests/%/exp.txt
 
 # Synthesis reads the whole design
 elab:
-	$(ELAB) --top br_ifu $(ELAB_FLAGS) $(foreach f,$(MODEL_FILES),--ours $(f)) -I rtl $(RTL_FILES)
+	$(ELAB) --top br_ifu $(ELAB_FLAGS) --ours lint/pdk_cells.v $(foreach f,$(MODEL_FILES),--ours $(f)) -I rtl $(RTL_FILES)
 
 # Every proof must end in PASS; sby exits non-zero otherwise
 formal:

@@ -95,4 +95,498 @@ module br_ifu (
     output wire [`BR_REG_DATA_W-1:0]  s_reg_rdata
 );
 
+  // Squash bus
+  wire                          sq_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   sq_ptr;
+  wire [       `BR_REL_W-1:0]   sq_rel;
+  wire                          sq_keep;
+  wire                          sq_backend;
+  wire [     `BR_SQSRC_W-1:0]   sq_src;
+  wire [        `BR_VA_W-1:0]   sq_target;
+
+  // Predictor to queue
+  wire                          sweep_busy;
+  wire                          p0_valid;
+  wire [        `BR_VA_W-1:0]   p0_pc;
+  wire                          enq_valid;
+  wire                          enq_ready;
+  wire [        `BR_VA_W-1:0]   enq_start;
+  wire [       `BR_REL_W-1:0]   enq_end_rel;
+  wire                          enq_br_valid;
+  wire [       `BR_BRT_W-1:0]   enq_br_type;
+  wire                          enq_br_rvc;
+  wire                          enq_taken;
+  wire [        `BR_VA_W-1:0]   enq_target;
+  wire [  `BR_NPC_META_W-1:0]   enq_meta;
+  wire [     `BR_FAULT_W-1:0]   enq_fault;
+  wire [   `BR_FTQ_PTR_W-1:0]   tail_ptr;
+
+  // Training
+  wire                          tr_valid;
+  wire [        `BR_VA_W-1:0]   tr_start;
+  wire                          tr_br_valid;
+  wire [       `BR_OFF_W-1:0]   tr_br_off;
+  wire [       `BR_BRT_W-1:0]   tr_br_type;
+  wire                          tr_br_rvc;
+  wire                          tr_taken;
+  wire [        `BR_VA_W-1:0]   tr_target;
+  wire                          tr_mispred;
+  wire [  `BR_NPC_META_W-1:0]   tr_meta;
+
+  // Queue fetch port
+  wire                          fetch_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   fetch_ptr;
+  wire [        `BR_VA_W-1:0]   fetch_start;
+  wire [       `BR_REL_W-1:0]   fetch_end_rel;
+  wire                          fetch_brk;
+  wire                          fetch_br_valid;
+  wire [       `BR_BRT_W-1:0]   fetch_br_type;
+  wire                          fetch_br_rvc;
+  wire                          fetch_taken;
+  wire [        `BR_VA_W-1:0]   fetch_target;
+  wire [     `BR_FAULT_W-1:0]   fetch_fault;
+  wire                          fetch_present;
+  wire [        `BR_VA_W-1:0]   fetch_uncovered;
+  wire                          fetch_adv;
+  wire [   `BR_FTQ_PTR_W-1:0]   final_ptr;
+  wire [   `BR_FTQ_PTR_W-1:0]   commit_ptr;
+  wire [   `BR_FTQ_IDX_W-1:0]   ftq_count;
+  wire [   `BR_FTQ_PTR_W-1:0]   probe_ptr;
+  wire [   `BR_FTQ_PTR_W-1:0]   prefetch_ptr;
+
+  // Predecode correction
+  wire                          pd_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   pd_ptr;
+  wire [       `BR_REL_W-1:0]   pd_rel;
+  wire [       `BR_REL_W-1:0]   pd_end_rel;
+  wire [        `BR_VA_W-1:0]   pd_target;
+
+  // Demand port
+  wire                          dm_req_valid;
+  wire                          dm_req_ready;
+  wire [     `BR_WADDR_W-1:0]   dm_req_win;
+  wire                          dm_req_two;
+  wire                          dm_kill;
+  wire                          dm_resp_valid;
+  wire [      `BR_LINE_W-1:0]   dm_resp_data;
+  wire [   2*`BR_FAULT_W-1:0]   dm_resp_fault;
+
+  // Descriptor push
+  wire                          fb_push;
+  wire [                 3:0]   fb_space;
+  wire [   `BR_FTQ_PTR_W-1:0]   fb_ptr;
+  wire [     `BR_WADDR_W-1:0]   fb_win;
+  wire                          fb_two;
+  wire                          fb_stream;
+  wire [        `BR_VA_W-1:0]   fb_start;
+  wire [       `BR_REL_W-1:0]   fb_end_rel;
+  wire                          fb_brk;
+  wire                          fb_last;
+  wire                          fb_drop;
+  wire [     `BR_FAULT_W-1:0]   fb_fault;
+
+  // Decoder output
+  wire [   `BR_DEC_WIDTH-1:0]   d4_valid;
+  wire [`BR_DEC_WIDTH*`BR_UOP_W-1:0] d4_uop;
+  wire [`BR_DEC_WIDTH*`BR_VA_W-1:0] d4_pc;
+  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] d4_ptr;
+  wire                          d4_ready;
+  wire                          dec_idle;
+
+  // ITLB lookups
+  wire                          dl_valid;
+  wire [       `BR_VPN_W-1:0]   dl_vpn;
+  wire                          dl_hit;
+  wire [       `BR_PPN_W-1:0]   dl_ppn;
+  wire [     `BR_FAULT_W-1:0]   dl_fault;
+  wire                          pl_hit;
+  wire [       `BR_PPN_W-1:0]   pl_ppn;
+  wire [     `BR_FAULT_W-1:0]   pl_fault;
+
+  // Flushes
+  wire                          flush_fencei;
+  wire                          flush_sfence;
+  wire                          flush_satp;
+  wire                          fencei_ready;
+  wire                          sfence_ready;
+  wire                          satp_flush_ready;
+
+  // Registers
+  wire                          ctrl_uoc_enable;
+  wire [                 6:0]   crit_fe_thresh;
+  wire [                 7:0]   crit_total_thresh;
+  wire [                 3:0]   crit_windows;
+  wire [                 2:0]   uoc_prio_cap;
+  wire [                15:0]   uoc_half_life;
+  wire [`BR_PMP_ENTRIES*8-1:0]  pmp_cfg;
+  wire [`BR_PMP_ENTRIES*42-1:0] pmp_addr;
+  wire [`BR_CNT_NUM*4-1:0]      cnt_add;
+  wire                          pmp_update;
+  wire [                 3:0]   cnt_uops_dec;
+  wire                          cnt_empty;
+
+  // Probe side
+  wire                          probe_seen_valid;
+  wire [     `BR_LADDR_W-1:0]   probe_seen_pa;
+
+  // Flush routing: fetch from the redirect target waits for the flush
+  assign flush_fencei = s_flush_valid && (s_flush_kind == `BR_FLUSH_FENCEI);
+  assign flush_sfence = s_flush_valid && (s_flush_kind == `BR_FLUSH_SFENCE);
+  assign flush_satp = s_flush_valid && (s_flush_kind == `BR_FLUSH_SATP);
+  assign s_flush_ready = (flush_fencei && fencei_ready) || (flush_sfence && sfence_ready) ||
+      (flush_satp && satp_flush_ready);
+
+  br_npc u_npc (
+      .clk        (clk),
+      .rst        (rst),
+      .sq_valid   (sq_valid),
+      .sq_ptr     (sq_ptr),
+      .sq_rel     (sq_rel),
+      .sq_keep    (sq_keep),
+      .sq_backend (sq_backend),
+      .sq_src     (sq_src),
+      .sq_target  (sq_target),
+      .fetch_hold (s_flush_valid),
+      .sweep_busy (sweep_busy),
+      .p0_valid   (p0_valid),
+      .p0_pc      (p0_pc),
+      .enq_valid  (enq_valid),
+      .enq_ready  (enq_ready),
+      .enq_start  (enq_start),
+      .enq_end_rel(enq_end_rel),
+      .enq_br_valid(enq_br_valid),
+      .enq_br_type(enq_br_type),
+      .enq_br_rvc (enq_br_rvc),
+      .enq_taken  (enq_taken),
+      .enq_target (enq_target),
+      .enq_meta   (enq_meta),
+      .bim_taken  (1'b1),
+      .tr_valid   (tr_valid),
+      .tr_start   (tr_start),
+      .tr_br_valid(tr_br_valid),
+      .tr_br_off  (tr_br_off),
+      .tr_br_type (tr_br_type),
+      .tr_br_rvc  (tr_br_rvc),
+      .tr_taken   (tr_taken),
+      .tr_target  (tr_target),
+      .tr_mispred (tr_mispred),
+      .tr_meta    (tr_meta)
+  );
+
+  br_ftq u_ftq (
+      .clk              (clk),
+      .rst              (rst),
+      .enq_valid        (enq_valid),
+      .enq_ready        (enq_ready),
+      .enq_start        (enq_start),
+      .enq_end_rel      (enq_end_rel),
+      .enq_br_valid     (enq_br_valid),
+      .enq_br_type      (enq_br_type),
+      .enq_br_rvc       (enq_br_rvc),
+      .enq_taken        (enq_taken),
+      .enq_target       (enq_target),
+      .enq_meta         (enq_meta),
+      .tail_ptr         (tail_ptr),
+      .s_redirect_valid (s_redirect_valid),
+      .s_redirect_ftq   (s_redirect_ftq),
+      .s_redirect_offset(s_redirect_offset),
+      .s_redirect_keep  (s_redirect_keep),
+      .s_redirect_target(s_redirect_target),
+      .s_redirect_taken (s_redirect_taken),
+      .s_redirect_type  (s_redirect_type),
+      .s_redirect_rvc   (s_redirect_rvc),
+      .pd_valid         (pd_valid),
+      .pd_ptr           (pd_ptr),
+      .pd_rel           (pd_rel),
+      .pd_end_rel       (pd_end_rel),
+      .pd_target        (pd_target),
+      .sq_valid         (sq_valid),
+      .sq_ptr           (sq_ptr),
+      .sq_rel           (sq_rel),
+      .sq_keep          (sq_keep),
+      .sq_backend       (sq_backend),
+      .sq_src           (sq_src),
+      .sq_target        (sq_target),
+      .fetch_valid      (fetch_valid),
+      .fetch_ptr        (fetch_ptr),
+      .fetch_start      (fetch_start),
+      .fetch_end_rel    (fetch_end_rel),
+      .fetch_brk        (fetch_brk),
+      .fetch_br_valid   (fetch_br_valid),
+      .fetch_br_type    (fetch_br_type),
+      .fetch_br_rvc     (fetch_br_rvc),
+      .fetch_taken      (fetch_taken),
+      .fetch_target     (fetch_target),
+      .fetch_fault      (fetch_fault),
+      .enq_fault        (enq_fault),
+      .fetch_present    (fetch_present),
+      .fetch_uncovered  (fetch_uncovered),
+      .fetch_adv        (fetch_adv),
+      .final_ptr        (final_ptr),
+      .s_commit_valid   (s_commit_valid),
+      .s_commit_ftq     (s_commit_ftq),
+      .s_commit_offset  (s_commit_offset),
+      .s_commit_br_valid(s_commit_br_valid),
+      .s_commit_type    (s_commit_type),
+      .s_commit_rvc     (s_commit_rvc),
+      .s_commit_taken   (s_commit_taken),
+      .s_commit_target  (s_commit_target),
+      .s_commit_mispred (s_commit_mispred),
+      .tr_valid         (tr_valid),
+      .tr_start         (tr_start),
+      .tr_br_valid      (tr_br_valid),
+      .tr_br_off        (tr_br_off),
+      .tr_br_type       (tr_br_type),
+      .tr_br_rvc        (tr_br_rvc),
+      .tr_taken         (tr_taken),
+      .tr_target        (tr_target),
+      .tr_mispred       (tr_mispred),
+      .tr_meta          (tr_meta),
+      .commit_ptr       (commit_ptr),
+      .count            (ftq_count),
+      .probe_ptr        (probe_ptr),
+      .prefetch_ptr     (prefetch_ptr),
+      .probe_adv        (1'b0),
+      .prefetch_adv     (1'b0),
+      .pr_valid         (1'b0),
+      .pr_ptr           ({`BR_FTQ_PTR_W{1'b0}}),
+      .pr_present       (1'b0),
+      .pr_uncovered_pc  ({`BR_VA_W{1'b0}}),
+      .priv             (priv),
+      .satp_mode        (satp[`BR_SATP_MODE])
+  );
+
+  br_sel u_sel (
+      .clk            (clk),
+      .rst            (rst),
+      .sq_valid       (sq_valid),
+      .sq_ptr         (sq_ptr),
+      .sq_rel         (sq_rel),
+      .sq_keep        (sq_keep),
+      .sq_backend     (sq_backend),
+      .sq_src         (sq_src),
+      .sq_target      (sq_target),
+      .fetch_valid    (fetch_valid),
+      .fetch_ptr      (fetch_ptr),
+      .fetch_start    (fetch_start),
+      .fetch_end_rel  (fetch_end_rel),
+      .fetch_brk      (fetch_brk),
+      .fetch_fault    (fetch_fault),
+      .fetch_adv      (fetch_adv),
+      .final_ptr      (final_ptr),
+      .fetch_target   (fetch_target),
+      .fetch_present  (fetch_present),
+      .fetch_uncovered(fetch_uncovered),
+      .p0_valid       (p0_valid),
+      .p0_pc          (p0_pc),
+      .enq_valid      (enq_valid),
+      .enq_ready      (enq_ready),
+      .enq_start      (enq_start),
+      .enq_end_rel    (enq_end_rel),
+      .enq_taken      (enq_taken),
+      .enq_fault      (enq_fault),
+      .tail_ptr       (tail_ptr),
+      .dm_req_valid   (dm_req_valid),
+      .dm_req_ready   (dm_req_ready),
+      .dm_req_win     (dm_req_win),
+      .dm_req_two     (dm_req_two),
+      .dm_kill        (dm_kill),
+      .fb_push        (fb_push),
+      .fb_space       (fb_space),
+      .fb_ptr         (fb_ptr),
+      .fb_win         (fb_win),
+      .fb_two         (fb_two),
+      .fb_stream      (fb_stream),
+      .fb_start       (fb_start),
+      .fb_end_rel     (fb_end_rel),
+      .fb_brk         (fb_brk),
+      .fb_last        (fb_last),
+      .fb_drop        (fb_drop),
+      .fb_fault       (fb_fault),
+      .d4_valid       (d4_valid),
+      .d4_uop         (d4_uop),
+      .d4_pc          (d4_pc),
+      .d4_ptr         (d4_ptr),
+      .d4_ready       (d4_ready),
+      .u3_valid       ({`BR_LANES{1'b0}}),
+      .u3_uop         ({`BR_LANES*`BR_UOP_W{1'b0}}),
+      .u3_pc          ({`BR_LANES*`BR_VA_W{1'b0}}),
+      .u3_ptr         ({`BR_LANES*`BR_FTQ_PTR_W{1'b0}}),
+      .u3_ready       (),
+      .m_uop_valid    (m_uop_valid),
+      .m_uop_data     (m_uop_data),
+      .m_uop_ftq      (m_uop_ftq),
+      .m_uop_pc       (m_uop_pc),
+      .m_uop_ready    (m_uop_ready),
+      .iq_empty       (iq_empty),
+      .cnt_uops_dec   (cnt_uops_dec),
+      .cnt_empty      (cnt_empty)
+  );
+
+  br_dec u_dec (
+      .clk          (clk),
+      .rst          (rst),
+      .sq_valid     (sq_valid),
+      .sq_ptr       (sq_ptr),
+      .sq_rel       (sq_rel),
+      .sq_keep      (sq_keep),
+      .sq_backend   (sq_backend),
+      .fb_push      (fb_push),
+      .fb_space     (fb_space),
+      .fb_ptr       (fb_ptr),
+      .fb_win       (fb_win),
+      .fb_two       (fb_two),
+      .fb_stream    (fb_stream),
+      .fb_start     (fb_start),
+      .fb_end_rel   (fb_end_rel),
+      .fb_brk       (fb_brk),
+      .fb_last      (fb_last),
+      .fb_drop      (fb_drop),
+      .fb_fault     (fb_fault),
+      .dm_resp_valid(dm_resp_valid),
+      .dm_resp_data (dm_resp_data),
+      .dm_resp_fault(dm_resp_fault),
+      .d4_valid     (d4_valid),
+      .d4_uop       (d4_uop),
+      .d4_pc        (d4_pc),
+      .d4_ptr       (d4_ptr),
+      .d4_ready     (d4_ready),
+      .pd_valid     (pd_valid),
+      .pd_ptr       (pd_ptr),
+      .pd_rel       (pd_rel),
+      .pd_end_rel   (pd_end_rel),
+      .pd_target    (pd_target),
+      .nocache_all  (1'b0),
+      .fbo_valid    (),
+      .fbo_uop      (),
+      .fbo_pc       (),
+      .fbo_ptr      (),
+      .fbo_taken    (),
+      .fbo_entry    (),
+      .fbo_cacheable(),
+      .idle         (dec_idle)
+  );
+
+  br_icache u_icache (
+      .clk             (clk),
+      .rst             (rst),
+      .dm_req_valid    (dm_req_valid),
+      .dm_req_ready    (dm_req_ready),
+      .dm_req_win      (dm_req_win),
+      .dm_req_two      (dm_req_two),
+      .dm_kill         (dm_kill),
+      .dm_resp_valid   (dm_resp_valid),
+      .dm_resp_data    (dm_resp_data),
+      .dm_resp_fault   (dm_resp_fault),
+      .dl_valid        (dl_valid),
+      .dl_vpn          (dl_vpn),
+      .dl_hit          (dl_hit),
+      .dl_ppn          (dl_ppn),
+      .dl_fault        (dl_fault),
+      .pf_req_valid    (1'b0),
+      .pf_req_ready    (),
+      .pf_req_pa       ({`BR_LADDR_W{1'b0}}),
+      .probe_valid     (s_probe_valid),
+      .probe_ready     (s_probe_ready),
+      .probe_pa        (s_probe_pa),
+      .probe_ack       (m_probe_ack),
+      .probe_seen_valid(probe_seen_valid),
+      .probe_seen_pa   (probe_seen_pa),
+      .fencei_valid    (flush_fencei),
+      .fencei_ready    (fencei_ready),
+      .axi_arvalid     (m_axi_arvalid),
+      .axi_arready     (m_axi_arready),
+      .axi_arid        (m_axi_arid),
+      .axi_araddr      (m_axi_araddr),
+      .axi_arlen       (m_axi_arlen),
+      .axi_arsize      (m_axi_arsize),
+      .axi_arburst     (m_axi_arburst),
+      .axi_rvalid      (m_axi_rvalid),
+      .axi_rready      (m_axi_rready),
+      .axi_rid         (m_axi_rid),
+      .axi_rdata       (m_axi_rdata),
+      .axi_rresp       (m_axi_rresp),
+      .axi_rlast       (m_axi_rlast)
+  );
+
+  br_itlb u_itlb (
+      .clk              (clk),
+      .rst              (rst),
+      .priv             (priv),
+      .satp             (satp),
+      .dl_valid         (dl_valid),
+      .dl_vpn           (dl_vpn),
+      .dl_hit           (dl_hit),
+      .dl_ppn           (dl_ppn),
+      .dl_fault         (dl_fault),
+      .pl_valid         (1'b0),
+      .pl_vpn           ({`BR_VPN_W{1'b0}}),
+      .pl_hit           (pl_hit),
+      .pl_ppn           (pl_ppn),
+      .pl_fault         (pl_fault),
+      .m_walk_req_valid (m_walk_req_valid),
+      .m_walk_req_ready (m_walk_req_ready),
+      .m_walk_req_vpn   (m_walk_req_vpn),
+      .m_walk_req_asid  (m_walk_req_asid),
+      .m_walk_req_src   (m_walk_req_src),
+      .s_walk_resp_valid(s_walk_resp_valid),
+      .s_walk_resp_src  (s_walk_resp_src),
+      .s_walk_resp_ppn  (s_walk_resp_ppn),
+      .s_walk_resp_level(s_walk_resp_level),
+      .s_walk_resp_perm (s_walk_resp_perm),
+      .s_walk_resp_pf   (s_walk_resp_pf),
+      .s_walk_resp_af   (s_walk_resp_af),
+      .sfence_valid     (flush_sfence),
+      .sfence_ready     (sfence_ready),
+      .sfence_va_valid  (s_flush_va_valid),
+      .sfence_va        (s_flush_va),
+      .sfence_asid_valid(s_flush_asid_valid),
+      .sfence_asid      (s_flush_asid),
+      .satp_flush_valid (flush_satp),
+      .satp_flush_ready (satp_flush_ready),
+      .pmp_cfg          (pmp_cfg),
+      .pmp_addr         (pmp_addr),
+      .pmp_update       (pmp_update)
+  );
+
+  // Event counters
+  assign cnt_add[`BR_CNT_UOPS_UOC*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_UOPS_DEC*4+:4] = cnt_uops_dec;
+  assign cnt_add[`BR_CNT_UOC_LOOKUPS*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_UOC_HITS*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_EARLY_WAKES*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_EMPTY_CYCLES*4+:4] = {3'd0, cnt_empty};
+  assign cnt_add[`BR_CNT_SQ_DIR*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_DIR)};
+  assign cnt_add[`BR_CNT_SQ_TARGET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_TARGET)};
+  assign cnt_add[`BR_CNT_SQ_RET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_RET)};
+  assign cnt_add[`BR_CNT_SQ_MISFETCH*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_MISFETCH)};
+  assign cnt_add[`BR_CNT_SQ_EXC*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_EXC)};
+  assign cnt_add[`BR_CNT_SQ_XRET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_XRET)};
+  assign cnt_add[`BR_CNT_SQ_REPLAY*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_REPLAY)};
+  assign cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_PREDECODE)};
+  assign cnt_add[`BR_CNT_CYCLES*4+:4] = 4'd0;
+
+  br_regs u_regs (
+      .clk              (clk),
+      .rst              (rst),
+      .s_reg_valid      (s_reg_valid),
+      .s_reg_ready      (s_reg_ready),
+      .s_reg_write      (s_reg_write),
+      .s_reg_addr       (s_reg_addr),
+      .s_reg_wdata      (s_reg_wdata),
+      .s_reg_rvalid     (s_reg_rvalid),
+      .s_reg_rdata      (s_reg_rdata),
+      .cnt_add          (cnt_add),
+      .ctrl_uoc_enable  (ctrl_uoc_enable),
+      .crit_fe_thresh   (crit_fe_thresh),
+      .crit_total_thresh(crit_total_thresh),
+      .crit_windows     (crit_windows),
+      .uoc_prio_cap     (uoc_prio_cap),
+      .uoc_half_life    (uoc_half_life),
+      .pmp_cfg          (pmp_cfg),
+      .pmp_addr         (pmp_addr),
+      .pmp_update       (pmp_update)
+  );
+
 endmodule
