@@ -148,7 +148,8 @@ module br_uopq (
       lane_rel = rd_bank_pc[rd_lane_bank][REL_PC_LSB+REL_W-1:REL_PC_LSB] - {cut_base, 4'b0000};
       lane_cut = cut_valid &&
           br_squashed(lane_ptr[k*PTR_W+:PTR_W], lane_rel, cut_ptr, cut_rel, cut_keep);
-      out_valid[k] = lane_present[k] && !lane_cut &&
+      // Nothing is offered in a reset cycle, also in the first one
+      out_valid[k] = lane_present[k] && !lane_cut && !rst &&
           passed_final(lane_ptr[k*PTR_W+:PTR_W], final_ptr);
       if (k > 0) out_valid[k] = out_valid[k] && out_valid[k-1];
     end
