@@ -7,6 +7,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_F := rtl/br_ifu.f
 MODELS_F := rtl/models.f
