@@ -134,8 +134,11 @@ s_commit_stall        in    7      Back-end stall cycles of the resteer whose
                                    target this block is (saturating).
 ===================== ===== ====== ===========================================
 
-A block whose every micro-op was squashed never commits. A block that was
-redirected commits once, with the resolved outcome. The commit of block N and
+A block whose every micro-op was squashed never commits (for example a
+block that holds only the tail of an instruction from the block before), so
+the commit of block N also retires every older block still in the queue. A
+block that was redirected commits once, with the resolved outcome. The
+training record reaches the predictor one cycle after the commit. The commit of block N and
 a redirect naming N can arrive in the same cycle only if the redirect's
 instruction is in N and N is the commit block, which the back end never does:
 it redirects before it commits the resolving instruction. The front end still
@@ -213,7 +216,9 @@ s_probe_pa       in    38     PA[43:6] of the line.
 m_probe_ack      out   1      One pulse per accepted probe, in order.
 ================ ===== ====== ==================================================
 
-After ``m_probe_ack`` no byte of the line read before the probe is delivered
+The acknowledgement comes two cycles after the probe is accepted: a lookup
+in the cycle of the probe, and its one way replay, have read their data by
+then. After ``m_probe_ack`` no byte of the line read before the probe is delivered
 in any later micro-op of a stream fetched after the acknowledgement, from
 either cache or from a fill in flight. The acknowledgement never waits for
 ``m_uop_ready``, for the back end or for a flush.
@@ -245,7 +250,12 @@ be set in U-mode and clear in S-mode, and A must be set (the front end never
 sets A). A failed check or a response with ``pf`` gives an instruction page
 fault, ``af`` an instruction access fault. A response that arrives after an
 sfence.vma or a satp write that was accepted while the walk was outstanding is
-dropped, and the lookup is retried.
+dropped, and the lookup is retried; the next walk for that requester waits
+for the dropped one's response. Faulting translations are not kept in the
+ITLB: the fault is handed to the lookup that asked for it, and a later fetch
+of the page walks again. A leaf with W set and R clear, a misaligned
+superpage, or a 512G leaf under Sv39 gives a page fault, and when both ``af``
+and ``pf`` are set the access fault wins.
 
 Privilege and satp
 ~~~~~~~~~~~~~~~~~~
@@ -287,8 +297,10 @@ Reset
 While ``rst`` is high every valid and every ready output is low, and the
 block's own state is cleared: the valid bits of both caches and of the ITLB,
 every queue, every pointer and every MSHR. A read that was outstanding on AXI
-when reset was asserted may still return after reset; its beats are taken and
-dropped, because no MSHR owns the ID. The L2 keeps its own state.
+when reset was asserted may still return after reset; its beats are taken and dropped, because no MSHR owns the ID, and no new
+read is issued for 128 cycles after reset so that such replies drain before
+an ID is used again. The L2 TLB must not answer, after reset, a walk
+requested before it; such a response is ignored. The L2 keeps its own state.
 
 After ``rst`` falls the predictor sweeps its arrays to zero for 256 cycles.
 The register port and ``s_probe`` are ready from the first cycle after reset,
@@ -343,7 +355,9 @@ choices this leaves are fixed as follows:
   ``addi rd', x2, imm``, c.j is ``jal x0, imm``, c.jr is ``jalr x0, 0(rs1)``,
   c.jalr is ``jalr x1, 0(rs1)``, c.ebreak is ``ebreak``.
 * Hint forms (c.nop with a nonzero immediate, c.li, c.lui, c.mv, c.add,
-  c.addi, c.slli with rd = x0, c.slli64) expand like their non-hint forms.
+  c.addi, c.slli with rd = x0, c.slli64) expand like their non-hint forms, so
+  c.nop and c.addi with any immediate are ``addi rd, rd, imm``, and c.srli64
+  and c.srai64 are shifts by 0.
 * Reserved encodings are illegal: the all-zero halfword, c.addi4spn with a
   zero immediate, c.lw/c.ld/c.flw family with none reserved, c.addi16sp with
   a zero immediate, c.lui with a zero immediate, c.jr with rs1 = x0, c.lwsp
@@ -359,9 +373,13 @@ Legal are the encodings of RV64I, M, A, F, D, Zicsr, Zifencei, the C
 extension as above, and the privileged instructions ecall, ebreak, mret,
 sret, wfi and sfence.vma. Every field that the specifications fix must have
 its fixed value (funct7, funct3, funct5, the zero register fields of fence.i,
-ecall and friends, shift amounts below 64, fmt and rs2 selector fields). A
-floating-point instruction with a static rounding mode of 5 or 6 is illegal.
-fence takes any fm, pred and succ. Every other encoding is illegal and gives
+ecall and friends, shift amounts below 64, fmt and rs2 selector fields). Every instruction with a rounding-mode field is illegal with a static
+rounding mode of 5 or 6, including conversions whose result is exact. fence
+takes any fm, pred, succ, rd and rs1, while fence.i needs its immediate, rs1
+and rd to be zero. Every CSR number is legal at decode: an access the back
+end refuses traps after its normal micro-op. A halfword whose low bits are 11
+starts a 32-bit instruction, so the 48-bit and longer prefixes are illegal
+32-bit instructions. Every other encoding is illegal and gives
 an exception micro-op with cause 2 and the bits as fetched.
 
 Cracking
@@ -500,9 +518,16 @@ Address  Name                 Access Reset   Meaning
 0x400+8i COUNTERi             RW     0       48-bit event counters, below
 ======== ==================== ====== ======= ====================================
 
-Writes take effect in the cycle after they are accepted. A PMP entry with L
-set ignores writes, as the privileged specification says; the rest of the PMP
-semantics (TOR, NA4, NAPOT, M-mode only when locked) also follow it.
+Writes take effect in the cycle after they are accepted. Addresses that are
+not 8-byte aligned are unmapped. A PMP entry with L set ignores writes, and a
+locked TOR entry also protects the pmpaddr below it. pmpcfg bits 6:5 read as
+zero and W is cleared when R is clear. The rest of the PMP rules (TOR, NA4,
+NAPOT, lowest entry wins, M-mode checked only against locked entries, no
+match in S or U mode faults) follow the privileged specification, with one
+coarsening: the check is made per 4 KiB page, so a region that covers only
+part of a page makes fetches from the whole page fault. Every PMP write
+empties the ITLB. Counters see their events one cycle late, wrap at 48 bits,
+and a write replaces the events of its cycle.
 
 === =================== =====================================================
 i   Counter             Counts

@@ -137,6 +137,7 @@ pd_rel                  in    6      Start of the instruction at the false end.
 pd_end_rel              in    6      Its exclusive end. N is rewritten to end
                                      here with no branch and no break.
 pd_target               in    48     Its end address: prediction restarts here.
+enq_fault               out   2      Fault tag the enqueuing block gets.
 sq_*                    out          Squash bus.
 fetch_valid             out   1      fetch_ptr names a queued block.
 fetch_ptr               out   6
@@ -261,6 +262,68 @@ block as ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``.
 br_icache also has the prefetch port (``pf_req_valid``, ``pf_req_ready``,
 ``pf_req_pa``, best effort, below demand), the probe port, the fence.i flush
 (``fencei_valid``, ``fencei_ready``), and the AXI master.
+
+Unit notes
+----------
+
+br_npc
+~~~~~~
+
+The micro-BTB holds 64 entries with 16-bit partial tags (VA[16:1] ^
+VA[32:17] ^ VA[47:33]); the lowest matching entry wins and allocation is
+round-robin. The main BTB is 16 macros of 256 x 64 bits: 4 ways by 4 banks,
+1,024 sets, one entry per row, so a training write never needs a
+read-modify-write. The set is VA[14:5] ^ VA[24:15] ^ VA[4:1] (bank set[1:0],
+row set[9:2]) and the tag {VA[4:1], VA[34:15] ^ VA[47:35]}. An entry holds
+valid, type, RVC, the branch start rel, target VA[30:1] and the tag; the
+target's upper bits come from the block start, and a branch whose target
+lies outside that 2 GiB region is not allocated. enq_meta carries the BTB
+hit and way and the micro-BTB hit and index, so commit trains without a
+lookup. Training waits in a four-entry queue and writes when P0 reads
+another bank or is stalled, or takes a P0 cycle when the queue is full.
+
+br_ftq
+~~~~~~
+
+A redirect into an empty queue still raises the squash and restarts
+prediction. enq_ready is low in every squash cycle. A block enqueued in cycle
+t is older than final_ptr from cycle t+3 (P2 and P3 are a two-cycle stand-in
+until TAGE-SC-L lands). A predecode correction or probe result that names a
+block no longer in the queue is ignored.
+
+br_icache
+~~~~~~~~~
+
+A hit answers one cycle after the request, a way replay one cycle later, a
+miss two cycles after its line is filled. dm_kill drops the responses of
+requests accepted before it; a request accepted in the kill cycle is kept.
+fence.i comes with dm_kill, and no demand request is issued in its cycle. A
+completed fill waits for at most two demand reads. The prefetch port holds
+off (pf_req_ready low) while fewer than two MSHRs are free, and drops a
+line that is present or already held. Windows delivered up to the cycle of a
+probe acknowledgement count as read before the probe.
+
+br_dec
+~~~~~~
+
+The fetch buffer holds 8 descriptors with their windows. D1 cuts a group in
+front of a possible fused-pair head whose successor it cannot see yet. At a
+predecode correction the instruction at the false end is held back when its
+upper half was never fetched or when it may head a fused pair, and is
+delivered with the corrected stream. A squash that names the first
+instruction of a fused pair with keep set would drop the second one inside
+the decoder, so a front-end squash on a fused pair names the second
+instruction.
+
+br_sel
+~~~~~~
+
+The bypass read is offered only while dm_req_ready is high and br_dec has
+two free descriptor slots, and reads two windows whenever the page allows. No
+request or descriptor is issued in a squash cycle. The micro-op queue is a
+circular buffer of 8 banks by 8 rows. A lane whose pointer equals final_ptr
+with the other wrap bit is offered too: that is a full queue in which every
+block has passed P3.
 
 Rules for the units that come later
 -----------------------------------

@@ -1,0 +1,276 @@
+Top-level testbench
+===================
+
+The top-level testbench runs one RV64GC program through br_ifu and checks
+every micro-op that the front end delivers on the committed path against the
+reference model's expansion of the program's commit log. The front end sees
+models of everything around it: a back end that resolves branches against the
+commit log, an L2 that serves the AXI reads and sends probes, an L2 TLB that
+walks the program's own page tables, and an agent on the register port. A
+bound checker watches every port of br_ifu. The testbench is written for both
+the event simulator and Verilator, so it keeps to classes, queues,
+associative arrays and concurrent assertions built from ``|->`` and ``|=>``.
+
+Structure
+---------
+
+======================== =====================================================
+File                     Contents
+======================== =====================================================
+dv/tb/tb_top.sv          Clock, reset, br_ifu and the models, watchdogs, the
+                         end of the test and the summary.
+dv/tb/tb_pkg.sv          Program files, knobs, the L2 memory, the page walk,
+                         and a small random generator per model.
+dv/tb/tb_scoreboard.sv   Comparison with exp.txt, stale-byte checks, verdict.
+dv/tb/tb_backend.sv      Back-end model: micro-op sink, redirects, flushes,
+                         commits, priv and satp.
+dv/tb/tb_l2_axi.sv       L2 model: AXI4 read slave, committed stores, probes.
+dv/tb/tb_l2_tlb.sv       L2 TLB model: Sv39 and Sv48 walks.
+dv/tb/tb_regs.sv         Register port agent.
+dv/sva/br_ifu_checker.sv Port checker, bound to br_ifu by port names.
+dv/tb/tb.f               File list of the above.
+======================== =====================================================
+
+The design's own file lists come first on the command line, then
+``dv/tb/tb.f``. The top is ``tb_top``.
+
+Program files
+~~~~~~~~~~~~~
+
+A program is a folder holding ``mem.hex``, ``trace.txt``, ``exp.txt`` and
+``cfg.txt``, as the program build writes them. Every file must exist, so a
+program without knobs still has an empty ``cfg.txt``. At time zero the
+testbench joins the trace with exp.txt: every ``I`` or ``X`` line takes the
+exp.txt micro-ops up to the next one with LAST set, and a fused micro-op also
+takes the next ``I`` line. If the two files disagree the run stops before the
+first clock.
+
+Back end
+~~~~~~~~
+
+The back end takes every beat and walks the committed path. A micro-op that
+starts an instruction is on the committed path if its PC is the previous
+instruction's next PC. Otherwise the previous instruction was mispredicted,
+and from there on everything is discarded until the back end redirects. Every
+committed-path micro-op must equal its exp.txt entry on bits 59:0 and on the
+PC. Micro-ops of one instruction must share an FTQ index, and the index of the
+next instruction must be the same or the next one (modulo 24).
+
+The redirect names the resolving instruction's FTQ index and offset
+(``pc[5:1]``), has ``keep`` set and the trace's next PC as target. Its cause
+follows the instruction:
+
+=========================================== ========== ======
+Instruction                                 Cause      Delay
+=========================================== ========== ======
+not a branch, jal, call through jal         MISFETCH   8
+conditional branch, direction wrong         DIR        15
+conditional branch, taken to a wrong target MISFETCH   8
+jalr, indirect call                         TARGET     15
+return                                      RET        15
+trap (``X`` line)                           EXC        15
+mret, sret                                  XRET       15
+fence.i, sfence.vma, satp write             REPLAY     15
+=========================================== ========== ======
+
+The delay counts from the cycle in which the instruction's last micro-op
+arrived. If the wrong micro-op arrives later than that, the redirect goes out
+in the next cycle. When a taken branch or jump has arrived and nothing follows
+it within the delay, the back end redirects anyway, because a front end that
+stalls on its own prediction would otherwise wait forever. The correct
+micro-op arriving in time cancels that redirect. A fused pair resolves as one
+instruction: its redirect carries A's offset and RVC flag and B's branch
+type, while its commit describes the branch itself, B.
+
+A trap redirects with ``keep`` 0 and the handler as target, after the
+instruction's micro-ops or its exception micro-op, and the priv and satp of
+the ``X`` line take effect with it. The trap return and the fences redirect
+with ``keep`` 1 to the next instruction, and priv and satp change to those of
+the next ``I`` line. A fence raises ``s_flush_valid`` in the same cycle and
+holds it until ``s_flush_ready``. The trace has no register values, so an
+sfence.vma is always sent as a full flush. A fence waits until every older
+store is visible (see below). No new redirect is sent while a flush is
+pending. A beat offered in the cycle of a redirect is never taken.
+
+Blocks commit in the order in which the back end received them, one per cycle
+and two to six cycles after the first committed-path micro-op of a younger
+block arrived. The commit carries the block's last branch (offset, type, RVC
+flag, direction and target, the latter worked out from the encoding for a
+conditional branch that fell through), the mispredicted flag if any redirect
+named the block, and a random stall figure of 0 to 127 for the first block
+after each redirect. A block whose only micro-ops belong to a trapping
+instruction never commits. The last block commits when the program has ended, and from then on
+``m_uop_ready`` stays low, so that the counters read at the end can be
+compared with the micro-ops taken.
+
+``m_uop_ready`` is high unless the backpressure knob takes it low.
+``iq_empty`` follows a small issue-queue count that drains three to eight
+micro-ops a cycle.
+
+L2 and stores
+~~~~~~~~~~~~~
+
+Reads must be WRAP bursts of two 32-byte beats (``arlen`` 1, ``arsize`` 5), on
+an ID from 0 to 11 that is not outstanding, for a line that has no read
+outstanding, with at most 12 outstanding. The data is taken from memory when
+the address is accepted, and the reply starts 13 to 60 cycles later with the
+demanded half. Replies of different IDs come in random order and interleave
+beat by beat. ``m_axi_arready`` is random. Lines named by ``rresp_error``
+reply SLVERR on both beats.
+
+The stores of each instruction (``W`` lines) are queued when the instruction
+completes on the committed path and reach memory one per cycle. With
+``probe_on_store`` the L2 then probes every line the store touched, and the
+store is complete at the last ``m_probe_ack``. Without it a store is complete
+once it is in memory, and only a fence.i makes it visible to the front end.
+
+L2 TLB
+~~~~~~
+
+A walk uses the satp that was on the port when the request was raised, must
+carry that satp's ASID and must come from a requester with no walk
+outstanding. The model reads the page tables from the L2 memory, follows the
+privileged specification's walk for Sv39 or Sv48, and returns the leaf's PPN,
+level and ``{D, A, G, U, X, W, R}`` bits. An invalid or reserved PTE, a
+missing leaf or a misaligned superpage gives ``pf``, and a PTE or leaf beyond
+the 44-bit physical space gives ``af``. Responses come 3 to 40 cycles later
+(``walk_delay``), in any order between the two requesters.
+
+Register port
+~~~~~~~~~~~~~
+
+After every reset the agent reads CTRL, sets PMP entry 0 to NAPOT over the
+whole physical space with R, W and X (``pmpaddr0`` all ones, ``pmpcfg0``
+0x1F), clears CTRL bit 0 if ``uoc_enable`` is 0, and reads back PMP, CTRL,
+CRIT_FE_THRESH, UOC_HALF_LIFE and an unlisted address. At the end it reads
+and prints the 16 counters. The counters SQ_DIR to SQ_REPLAY must equal the
+redirects the back end sent since reset, UOPS_UOC plus UOPS_DEC must be at
+least the number of micro-ops taken, UOC_HITS must not exceed UOC_LOOKUPS, and
+CYCLES must be within 4 of the cycles since reset.
+
+Reset
+~~~~~
+
+Reset is held for 10 cycles at the start. A probe and a register read are
+held valid through reset and must be accepted in the first cycle after it.
+On odd seeds, or as ``reset_redirect`` says, the back end also sends a REPLAY
+redirect to 0x8000_0000 with a fence.i flush in that first cycle. With
+``reset_at`` the testbench asserts reset again for 1 to 8 cycles at the given
+cycle. The memory is restored from mem.hex, queued stores and probes are
+dropped, the TLB model forgets its walks, and the comparison starts again at
+the first micro-op of exp.txt. Reads that were outstanding on AXI are returned
+a few cycles after reset ends, and ``m_axi_arready`` stays low until they are
+all returned, so that no old reply can meet a new read on the same ID.
+
+For a random initial state the simulator is asked to start br_ifu's
+variables at random values. We pass it the same number as ``+seed``, so the
+seed in a report names both the stimulus and the initial state. The testbench
+itself sets every variable it uses in reset.
+
+Checks
+------
+
+The scoreboard checks these invariants:
+
+* every committed-path micro-op equals exp.txt, and a fault that exp.txt does
+  not have is reported as such;
+* FTQ indices follow the rules above;
+* a discarded 32-bit micro-op from a stream that started after the last
+  change to its lines was made visible (probe acknowledged, or fence.i
+  redirected) holds the bytes now in memory, which catches stale lines and
+  stale fills on any path;
+* every probe is acknowledged in order, within 1,000 cycles;
+* every flush completes within 2,000 cycles;
+* the program reaches the end of exp.txt.
+
+The bound checker asserts, at the ports of br_ifu:
+
+* no valid and no ready output is high while ``rst`` is high, and the outputs
+  are never unknown after reset;
+* ``m_uop`` lanes fill from lane 0 with no hole and carry an FTQ index below
+  24;
+* while ``m_uop_ready`` is low the valid lanes keep their contents and stay
+  valid, except in the cycle after a redirect;
+* nothing is offered while a flush raised with its redirect is pending;
+* ``s_flush``, ``s_probe``, ``m_walk_req``, ``s_reg`` and the AXI read address
+  hold their payload until ready, and the AXI reads have the fixed shape;
+* ``m_axi_rready`` is high whenever reset is low;
+* one ``m_probe_ack`` per accepted probe, within 256 cycles of the last one;
+* at most one walk per requester, and no response without a walk;
+* ``s_reg_rvalid`` follows exactly one cycle after an accepted read;
+* a commit and a redirect never name one FTQ index in one cycle.
+
+Byte checks cover only 32-bit encodings, because the testbench does not
+expand RVC, and under translation only while no store has been made since the
+last sfence.vma or satp write, because a changed page table would make the
+testbench's own walk disagree with the ITLB.
+
+Knobs
+-----
+
+Each line of ``cfg.txt`` is a knob name and its arguments, numbers in decimal
+and addresses in hex. An unknown knob stops the run.
+
+=================== ==================== ======= ================================
+Knob                Arguments            Default Effect
+=================== ==================== ======= ================================
+backpressure        percent              0       ``m_uop_ready`` low in that share
+                                                 of cycles
+arready             percent              75      ``m_axi_arready`` high
+walk_ready          percent              75      ``m_walk_req_ready`` high
+axi_delay           min max              13 60   cycles from address to first beat
+walk_delay          min max              3 40    cycles from walk request to response
+rresp_error         line PA (repeatable) none    that line replies SLVERR
+probe_on_store      0 or 1               0       probe every stored line
+probe_rate          per mille            0       probe a random program line
+reset_at            cycle                none    reset in mid-traffic once
+reset_redirect      0 or 1               seed    redirect and fence.i in the
+                                                 first cycle after reset
+uoc_enable          0 or 1               1       CTRL bit 0
+measure_loop        start end [skip]     none    measure delivery from the loop
+                                                 [start, end), skipping ``skip``
+                                                 iterations (default 4)
+min_rate            micro-ops per cycle  none    fail below this measured rate
+max_cycles          cycles               400000  cycle cap for the whole run
+watchdog            cycles               20000   cap without committed-path
+                                                 progress
+=================== ==================== ======= ================================
+
+A line listed by ``rresp_error`` must not be fetched on the committed path
+unless exp.txt expects the access fault there, because the commit log knows
+nothing of the L2's errors.
+
+The delivery rate is the number of committed-path micro-ops with a PC in the
+loop range, divided by the cycles between the first micro-op of the loop
+head in iteration ``skip`` and in the last iteration. The testbench prints it
+as ``delivery rate R micro-ops per cycle over N iterations``.
+
+Plusargs
+--------
+
+=============== ==============================================================
+Plusarg         Meaning
+=============== ==============================================================
++testdir=DIR    The program folder, relative to the directory the simulator
+                runs in (required).
++seed=N         Seed of the testbench's random generators (default 1).
++prog=NAME      Name used in reports (default the folder's last name).
++verbose        Print every redirect and every micro-op taken or discarded.
+=============== ==============================================================
+
+Reports
+-------
+
+A failed check prints the program, seed, cycle, what failed, and the expected
+and seen values, for example::
+
+    FAIL smc_fence seed 3 cycle 4127: committed-path micro-op 912 differs
+         expected pc 0000000080000a14 uop 0400000000c50533 ftq 7 (kind 0 last 1 insn 00c50533)
+         seen     pc 0000000080000a14 uop 0400000000a50533 ftq 7 (kind 0 last 1 insn 00a50533)
+
+The run ends at the first failed check. It always prints the counters (when
+it got that far), the number of micro-ops taken, discarded and compared, the
+redirects by cause, the L2 and walk statistics and, last, ``N passed, M
+failed``, where N and M count checks. A failed check or a failed assertion
+makes the simulator exit with a non-zero status. A run that reaches the end
+of exp.txt with no failure passes.
