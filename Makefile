@@ -69,7 +69,7 @@ $(BUILD)/tests/%/exp.txt: $(PROG_DEPS)
 
 prog-%: $(BUILD)/tests/%/exp.txt
 	$(SIM) $(SIM_FLAGS) -f $(MODELS_F) -f $(RTL_F) -f dv/tb/tb.f --top tb_top --seed $(SEED) \
-	  $(call SIM_RANDOM_INIT,br_ifu) +testdir=$(BUILD)/tests/$* $(PLUSARGS)
+	  $(call SIM_RANDOM_INIT,br_ifu) +testdir=$(BUILD)/tests/$* +seed=$(SEED) $(PLUSARGS)
 
 # Synthesis reads the whole design
 elab:

@@ -99,8 +99,10 @@ flag, direction and target, the latter worked out from the encoding for a
 conditional branch that fell through), the mispredicted flag if any redirect
 named the block, and a random stall figure of 0 to 127 for the first block
 after each redirect. A block whose only micro-ops belong to a trapping
-instruction never commits. The last block commits when the program has ended, and from then on
-``m_uop_ready`` stays low, so that the counters read at the end can be
+instruction never commits. Neither does the block that holds the last
+instruction of the trace, because the front end goes on fetching past the end
+of the program and the rest of that block never arrives. Once the program has
+ended ``m_uop_ready`` stays low, so that the counters read at the end can be
 compared with the micro-ops taken.
 
 ``m_uop_ready`` is high unless the backpressure knob takes it low.
@@ -155,12 +157,14 @@ Reset is held for 10 cycles at the start. A probe and a register read are
 held valid through reset and must be accepted in the first cycle after it.
 On odd seeds, or as ``reset_redirect`` says, the back end also sends a REPLAY
 redirect to 0x8000_0000 with a fence.i flush in that first cycle. With
-``reset_at`` the testbench asserts reset again for 1 to 8 cycles at the given
-cycle. The memory is restored from mem.hex, queued stores and probes are
-dropped, the TLB model forgets its walks, and the comparison starts again at
-the first micro-op of exp.txt. Reads that were outstanding on AXI are returned
-a few cycles after reset ends, and ``m_axi_arready`` stays low until they are
-all returned, so that no old reply can meet a new read on the same ID.
+``reset_at`` the testbench asserts reset again for 1 to 8 cycles, at the
+first cycle from the given one on in which an AXI read is outstanding (at most
+2,000 cycles later). The memory is restored from mem.hex, queued stores and
+probes are dropped, the TLB model forgets its walks, and the comparison starts
+again at the first micro-op of exp.txt. Reads that were outstanding on AXI
+are returned a few cycles after reset ends, the first beat sometimes in the
+first cycle after it, and ``m_axi_arready`` stays low until they are all
+returned, so that no old reply can meet a new read on the same ID.
 
 For a random initial state the simulator is asked to start br_ifu's
 variables at random values. We pass it the same number as ``+seed``, so the
@@ -195,7 +199,8 @@ The bound checker asserts, at the ports of br_ifu:
 * ``s_flush``, ``s_probe``, ``m_walk_req``, ``s_reg`` and the AXI read address
   hold their payload until ready, and the AXI reads have the fixed shape;
 * ``m_axi_rready`` is high whenever reset is low;
-* one ``m_probe_ack`` per accepted probe, within 256 cycles of the last one;
+* ``m_probe_ack`` comes exactly two cycles after each accepted probe, and at
+  no other time;
 * at most one walk per requester, and no response without a walk;
 * ``s_reg_rvalid`` follows exactly one cycle after an accepted read;
 * a commit and a redirect never name one FTQ index in one cycle.
@@ -223,7 +228,8 @@ walk_delay          min max              3 40    cycles from walk request to res
 rresp_error         line PA (repeatable) none    that line replies SLVERR
 probe_on_store      0 or 1               0       probe every stored line
 probe_rate          per mille            0       probe a random program line
-reset_at            cycle                none    reset in mid-traffic once
+reset_at            cycle                none    reset in mid-traffic once, near
+                                                 that cycle
 reset_redirect      0 or 1               seed    redirect and fence.i in the
                                                  first cycle after reset
 uoc_enable          0 or 1               1       CTRL bit 0

@@ -1,0 +1,401 @@
+// Port-level handshake and invariant checks of br_ifu, bound by port names
+`include "br_defs.vh"
+
+module br_ifu_checker (
+    input wire clk,
+    input wire rst,
+
+    input wire [              `BR_LANES-1:0] m_uop_valid,
+    input wire [    `BR_LANES*`BR_UOP_W-1:0] m_uop_data,
+    input wire [`BR_LANES*`BR_FTQ_IDX_W-1:0] m_uop_ftq,
+    input wire [     `BR_LANES*`BR_VA_W-1:0] m_uop_pc,
+    input wire                               m_uop_ready,
+    input wire                               iq_empty,
+
+    input wire                      s_redirect_valid,
+    input wire [ `BR_FTQ_IDX_W-1:0] s_redirect_ftq,
+    input wire [     `BR_OFF_W-1:0] s_redirect_offset,
+    input wire                      s_redirect_keep,
+    input wire [      `BR_XLEN-1:0] s_redirect_target,
+    input wire [`BR_CAUSE_RD_W-1:0] s_redirect_cause,
+    input wire                      s_redirect_taken,
+    input wire [     `BR_BRT_W-1:0] s_redirect_type,
+    input wire                      s_redirect_rvc,
+
+    input wire                     s_commit_valid,
+    input wire [`BR_FTQ_IDX_W-1:0] s_commit_ftq,
+    input wire [    `BR_OFF_W-1:0] s_commit_offset,
+    input wire                     s_commit_br_valid,
+    input wire [    `BR_BRT_W-1:0] s_commit_type,
+    input wire                     s_commit_rvc,
+    input wire                     s_commit_taken,
+    input wire [     `BR_VA_W-1:0] s_commit_target,
+    input wire                     s_commit_mispred,
+    input wire [              6:0] s_commit_stall,
+
+    input wire                   s_flush_valid,
+    input wire                   s_flush_ready,
+    input wire [`BR_FLUSH_W-1:0] s_flush_kind,
+    input wire                   s_flush_va_valid,
+    input wire [   `BR_VA_W-1:0] s_flush_va,
+    input wire                   s_flush_asid_valid,
+    input wire [ `BR_ASID_W-1:0] s_flush_asid,
+
+    input wire                      m_axi_arvalid,
+    input wire                      m_axi_arready,
+    input wire [  `BR_AXI_ID_W-1:0] m_axi_arid,
+    input wire [      `BR_PA_W-1:0] m_axi_araddr,
+    input wire [ `BR_AXI_LEN_W-1:0] m_axi_arlen,
+    input wire [               2:0] m_axi_arsize,
+    input wire [               1:0] m_axi_arburst,
+    input wire                      m_axi_rvalid,
+    input wire                      m_axi_rready,
+    input wire [  `BR_AXI_ID_W-1:0] m_axi_rid,
+    input wire [`BR_AXI_DATA_W-1:0] m_axi_rdata,
+    input wire [               1:0] m_axi_rresp,
+    input wire                      m_axi_rlast,
+
+    input wire                   s_probe_valid,
+    input wire                   s_probe_ready,
+    input wire [`BR_LADDR_W-1:0] s_probe_pa,
+    input wire                   m_probe_ack,
+
+    input wire                  m_walk_req_valid,
+    input wire                  m_walk_req_ready,
+    input wire [ `BR_VPN_W-1:0] m_walk_req_vpn,
+    input wire [`BR_ASID_W-1:0] m_walk_req_asid,
+    input wire                  m_walk_req_src,
+    input wire                  s_walk_resp_valid,
+    input wire                  s_walk_resp_src,
+    input wire [ `BR_PPN_W-1:0] s_walk_resp_ppn,
+    input wire [ `BR_LVL_W-1:0] s_walk_resp_level,
+    input wire [`BR_PERM_W-1:0] s_walk_resp_perm,
+    input wire                  s_walk_resp_pf,
+    input wire                  s_walk_resp_af,
+
+    input wire [`BR_PRIV_W-1:0] priv,
+    input wire [  `BR_XLEN-1:0] satp,
+
+    input wire                      s_reg_valid,
+    input wire                      s_reg_ready,
+    input wire                      s_reg_write,
+    input wire [`BR_REG_ADDR_W-1:0] s_reg_addr,
+    input wire [`BR_REG_DATA_W-1:0] s_reg_wdata,
+    input wire                      s_reg_rvalid,
+    input wire [`BR_REG_DATA_W-1:0] s_reg_rdata
+);
+
+  localparam [15:0] PROBE_ACK_BOUND = 16'd256;
+
+  // Failed assertions, read by the testbench for its summary
+  int failures = 0;
+
+  function automatic void report(string name);
+    failures++;
+    $error("%s failed at time %0t", name, $time);
+  endfunction
+
+  // Bookkeeping
+  reg                                flush_hold;
+  reg                                probe_taken_1;
+  reg                                probe_taken_2;
+  reg  [                        7:0] probes_open;
+  reg  [                       15:0] probe_age;
+  reg  [                        1:0] walks_open                                       [0:1];
+  reg                                reg_read_taken;
+  reg                                uop_stalled;
+  reg  [              `BR_LANES-1:0] stalled_valid;
+  reg  [    `BR_LANES*`BR_UOP_W-1:0] stalled_data;
+  reg  [`BR_LANES*`BR_FTQ_IDX_W-1:0] stalled_ftq;
+  reg  [     `BR_LANES*`BR_VA_W-1:0] stalled_pc;
+
+  wire                               probe_take = s_probe_valid && s_probe_ready;
+  wire                               walk_take = m_walk_req_valid && m_walk_req_ready;
+  wire [              `BR_LANES-1:0] kept_lanes = m_uop_valid & stalled_valid;
+
+  function automatic bit lanes_packed(input [`BR_LANES-1:0] valid);
+    return (valid & (valid + 1'b1)) == 0;
+  endfunction
+
+  function automatic [`BR_LANES*`BR_UOP_W-1:0] valid_lanes(input [`BR_LANES-1:0] valid,
+                                                           input [`BR_LANES*`BR_UOP_W-1:0] data);
+    for (int i = 0; i < `BR_LANES; i++) if (!valid[i]) data[i*`BR_UOP_W+:`BR_UOP_W] = 0;
+    return data;
+  endfunction
+
+  function automatic [`BR_LANES*`BR_VA_W-1:0] valid_lanes_pc(input [`BR_LANES-1:0] valid,
+                                                             input [`BR_LANES*`BR_VA_W-1:0] pc);
+    for (int i = 0; i < `BR_LANES; i++) if (!valid[i]) pc[i*`BR_VA_W+:`BR_VA_W] = 0;
+    return pc;
+  endfunction
+
+  function automatic bit ftq_in_range(input [`BR_LANES-1:0] valid, input [`BR_LANES*`BR_FTQ_IDX_W-1:0] ftq);
+    for (int i = 0; i < `BR_LANES; i++)
+    if (valid[i] && ftq[i*`BR_FTQ_IDX_W+:`BR_FTQ_IDX_W] >= `BR_FTQ_DEPTH) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit lanes_kept(
+      input [`BR_LANES-1:0] held, input [`BR_LANES-1:0] current, input [`BR_LANES*`BR_UOP_W-1:0] data_before,
+      input [`BR_LANES*`BR_UOP_W-1:0] data_now, input [`BR_LANES*`BR_FTQ_IDX_W-1:0] ftq_before,
+      input [`BR_LANES*`BR_FTQ_IDX_W-1:0] ftq_now, input [`BR_LANES*`BR_VA_W-1:0] pc_before,
+      input [`BR_LANES*`BR_VA_W-1:0] pc_now);
+    for (int i = 0; i < `BR_LANES; i++) begin
+      if (held[i]) begin
+        if (!current[i]) return 0;
+        if (data_now[i*`BR_UOP_W+:`BR_UOP_W] != data_before[i*`BR_UOP_W+:`BR_UOP_W]) return 0;
+        if (ftq_now[i*`BR_FTQ_IDX_W+:`BR_FTQ_IDX_W] != ftq_before[i*`BR_FTQ_IDX_W+:`BR_FTQ_IDX_W]) return 0;
+        if (pc_now[i*`BR_VA_W+:`BR_VA_W] != pc_before[i*`BR_VA_W+:`BR_VA_W]) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flush_hold <= 0;
+      probe_taken_1 <= 0;
+      probe_taken_2 <= 0;
+      probes_open <= 0;
+      probe_age <= 0;
+      walks_open[0] <= 0;
+      walks_open[1] <= 0;
+      reg_read_taken <= 0;
+      uop_stalled <= 0;
+    end else begin
+      // A flush raised with its redirect keeps the new path out until ready
+      if (s_flush_ready) flush_hold <= 0;
+      else if (s_flush_valid && s_redirect_valid) flush_hold <= 1;
+
+      probe_taken_1 <= probe_take;
+      probe_taken_2 <= probe_taken_1;
+      probes_open   <= probes_open + probe_take - m_probe_ack;
+      if (probes_open == 0 || m_probe_ack) probe_age <= 0;
+      else probe_age <= probe_age + 1'b1;
+
+      for (int s = 0; s < 2; s++)
+      walks_open[s] <= walks_open[s] + (walk_take && m_walk_req_src == 1'(s)) -
+                         (s_walk_resp_valid && s_walk_resp_src == 1'(s));
+
+      reg_read_taken <= s_reg_valid && s_reg_ready && !s_reg_write;
+
+      uop_stalled <= m_uop_valid[0] && !m_uop_ready && !s_redirect_valid;
+      stalled_valid <= m_uop_valid;
+      stalled_data <= m_uop_data;
+      stalled_ftq <= m_uop_ftq;
+      stalled_pc <= m_uop_pc;
+    end
+  end
+
+  // Reset: no valid and no ready while rst is high
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      rst |-> (m_uop_valid == 0 && !s_flush_ready && !m_axi_arvalid && !m_axi_rready && !s_probe_ready &&
+               !m_probe_ack && !m_walk_req_valid && !s_reg_ready && !s_reg_rvalid))
+  else report("a_reset_quiet");
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {
+        m_uop_valid,
+        s_flush_ready,
+        m_axi_arvalid,
+        m_axi_rready,
+        s_probe_ready,
+        m_probe_ack,
+        m_walk_req_valid,
+        s_reg_ready,
+        s_reg_rvalid
+      }
+  ))
+  else report("a_outputs_known");
+
+  a_payload_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      valid_lanes(m_uop_valid, m_uop_data)
+  ) && !$isunknown(
+      valid_lanes_pc(m_uop_valid, m_uop_pc)
+  ) && (!m_axi_arvalid || !$isunknown(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  )) && (!m_walk_req_valid || !$isunknown(
+      {m_walk_req_vpn, m_walk_req_asid, m_walk_req_src}
+  )) && (!s_reg_rvalid || !$isunknown(
+      s_reg_rdata
+  )))
+  else report("a_payload_known");
+
+  // Micro-op output
+  a_uop_lanes_packed :
+  assert property (@(posedge clk) disable iff (rst) lanes_packed(m_uop_valid))
+  else report("a_uop_lanes_packed");
+
+  a_uop_ftq_range :
+  assert property (@(posedge clk) disable iff (rst) ftq_in_range(m_uop_valid, m_uop_ftq))
+  else report("a_uop_ftq_range");
+
+  a_uop_stable :
+  assert property (@(posedge clk) disable iff (rst) uop_stalled |-> lanes_kept(
+      stalled_valid, m_uop_valid, stalled_data, m_uop_data, stalled_ftq, m_uop_ftq, stalled_pc, m_uop_pc
+  ))
+  else report("a_uop_stable");
+
+  a_uop_held_by_flush :
+  assert property (@(posedge clk) disable iff (rst) flush_hold |-> m_uop_valid == 0)
+  else report("a_uop_held_by_flush");
+
+  // Redirect and commit never name one block in one cycle
+  a_commit_redirect_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      !(s_commit_valid && s_redirect_valid && s_commit_ftq == s_redirect_ftq))
+  else report("a_commit_redirect_apart");
+
+  // Flush
+  a_flush_held :
+  assert property (@(posedge clk) disable iff (rst)
+      s_flush_valid && !s_flush_ready |=> s_flush_valid && $stable(
+      s_flush_kind
+  ) && $stable(
+      s_flush_va_valid
+  ) && $stable(
+      s_flush_asid_valid
+  ))
+  else report("a_flush_held");
+
+  // AXI read address
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (rst)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ))
+  else report("a_ar_held");
+
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (rst)
+      m_axi_arvalid |-> m_axi_arlen == 8'd1 && m_axi_arsize == `BR_AXI_SIZE_32B &&
+                        m_axi_arburst == `BR_AXI_BURST_WRAP && m_axi_araddr[4:0] == 0 &&
+                        m_axi_arid < `BR_IC_MSHRS)
+  else report("a_ar_shape");
+
+  a_r_ready :
+  assert property (@(posedge clk) !rst |-> m_axi_rready)
+  else report("a_r_ready");
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (rst) m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
+      m_axi_rid
+  ) && $stable(
+      m_axi_rdata
+  ) && $stable(
+      m_axi_rlast
+  ))
+  else report("a_r_held");
+
+  // Probes: one acknowledgement per accepted probe, within a bound
+  a_probe_held :
+  assert property (@(posedge clk) disable iff (rst)
+      s_probe_valid && !s_probe_ready |=> s_probe_valid && $stable(
+      s_probe_pa
+  ))
+  else report("a_probe_held");
+
+  a_probe_ack_owed :
+  assert property (@(posedge clk) disable iff (rst) m_probe_ack |-> probes_open != 0)
+  else report("a_probe_ack_owed");
+
+  a_probe_ack_bound :
+  assert property (@(posedge clk) disable iff (rst) probe_age < PROBE_ACK_BOUND)
+  else report("a_probe_ack_bound");
+
+  a_probe_ack_time :
+  assert property (@(posedge clk) disable iff (rst) probe_take |-> ##2 m_probe_ack)
+  else report("a_probe_ack_time");
+
+  a_probe_ack_taken :
+  assert property (@(posedge clk) disable iff (rst) m_probe_ack |-> probe_taken_2)
+  else report("a_probe_ack_taken");
+
+  // Walks
+  a_walk_held :
+  assert property (@(posedge clk) disable iff (rst)
+      m_walk_req_valid && !m_walk_req_ready |=> m_walk_req_valid && $stable(
+      m_walk_req_vpn
+  ) && $stable(
+      m_walk_req_asid
+  ) && $stable(
+      m_walk_req_src
+  ))
+  else report("a_walk_held");
+
+  a_walk_one_each :
+  assert property (@(posedge clk) disable iff (rst)
+      walk_take |-> walks_open[m_walk_req_src] ==
+                    ((s_walk_resp_valid && s_walk_resp_src == m_walk_req_src) ? 2'd1 : 2'd0))
+  else report("a_walk_one_each");
+
+  a_walk_resp_owed :
+  assert property (@(posedge clk) disable iff (rst) s_walk_resp_valid |-> walks_open[s_walk_resp_src] != 0)
+  else report("a_walk_resp_owed");
+
+  // Register port
+  a_reg_held :
+  assert property (@(posedge clk) disable iff (rst) s_reg_valid && !s_reg_ready |=> s_reg_valid && $stable(
+      s_reg_write
+  ) && $stable(
+      s_reg_addr
+  ))
+  else report("a_reg_held");
+
+  a_reg_rvalid :
+  assert property (@(posedge clk) disable iff (rst) s_reg_rvalid == reg_read_taken)
+  else report("a_reg_rvalid");
+
+  // Cover points
+  c_full_beat :
+  cover property (@(posedge clk) disable iff (rst) m_uop_ready && m_uop_valid == 8'hff);
+  c_stalled_beat :
+  cover property (@(posedge clk) disable iff (rst) m_uop_valid[0] && !m_uop_ready);
+  c_redirect_dir :
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && s_redirect_cause == 0);
+  c_redirect_target :
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && s_redirect_cause == 1);
+  c_redirect_ret :
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && s_redirect_cause == 2);
+  c_redirect_misfetch :
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && s_redirect_cause == 3);
+  c_redirect_exc :
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && s_redirect_cause == 4);
+  c_redirect_xret :
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && s_redirect_cause == 5);
+  c_redirect_replay :
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && s_redirect_cause == 6);
+  c_redirect_on_stall :
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && m_uop_valid[0] && !m_uop_ready);
+  c_flush_fence_i :
+  cover property (@(posedge clk) disable iff (rst) s_flush_valid && s_flush_ready && s_flush_kind == 0);
+  c_flush_sfence :
+  cover property (@(posedge clk) disable iff (rst) s_flush_valid && s_flush_ready && s_flush_kind == 1);
+  c_flush_satp :
+  cover property (@(posedge clk) disable iff (rst) s_flush_valid && s_flush_ready && s_flush_kind == 2);
+  c_probe_while_reading :
+  cover property (@(posedge clk) disable iff (rst) probe_take && m_axi_rvalid);
+  c_probe_while_delivering :
+  cover property (@(posedge clk) disable iff (rst) probe_take && m_uop_valid[0]);
+  c_read_error :
+  cover property (@(posedge clk) disable iff (rst) m_axi_rvalid && m_axi_rresp != 0);
+  c_beats_interleaved :
+  cover property (@(posedge clk) disable iff (rst)
+      m_axi_rvalid && m_axi_rready && !m_axi_rlast ##1 m_axi_rvalid && m_axi_rid != $past(
+      m_axi_rid
+  ));
+  c_walk_fault :
+  cover property (@(posedge clk) disable iff (rst) s_walk_resp_valid && (s_walk_resp_pf || s_walk_resp_af));
+  c_walks_both :
+  cover property (@(posedge clk) disable iff (rst) walks_open[0] != 0 && walks_open[1] != 0);
+  c_exception_uop :
+  cover property (@(posedge clk) disable iff (rst) m_uop_valid[0] && m_uop_data[57:56] == 2'd3);
+  c_fused_uop :
+  cover property (@(posedge clk) disable iff (rst) m_uop_valid[0] && m_uop_data[57:56] == 2'd2);
+
+endmodule

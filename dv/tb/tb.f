@@ -1,0 +1,9 @@
++incdir+rtl
+dv/tb/tb_pkg.sv
+dv/tb/tb_scoreboard.sv
+dv/tb/tb_backend.sv
+dv/tb/tb_l2_axi.sv
+dv/tb/tb_l2_tlb.sv
+dv/tb/tb_regs.sv
+dv/sva/br_ifu_checker.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,467 @@
+// Shared state of the br_ifu testbench: program files, knobs, memory
+package tb_pkg;
+
+  // Committed-path steps
+  localparam bit [2:0] STEP_PLAIN = 3'd0;
+  localparam bit [2:0] STEP_TRAP = 3'd1;
+  localparam bit [2:0] STEP_XRET = 3'd2;
+  localparam bit [2:0] STEP_FENCEI = 3'd3;
+  localparam bit [2:0] STEP_SFENCE = 3'd4;
+  localparam bit [2:0] STEP_SATP = 3'd5;
+
+  localparam bit [63:0] RESET_PC = 64'h8000_0000;
+  localparam int FTQ_DEPTH = 24;
+
+  // One exp.txt group: an instruction, a fused pair or an exception micro-op
+  typedef struct packed {
+    bit [63:0] pc;
+    bit [31:0] insn;
+    bit [31:0] insn_b;
+    bit [7:0]  len;
+    bit [2:0]  brtype;
+    bit [2:0]  kind;
+    bit        rvc;
+    bit        fused;
+    bit [1:0]  priv;
+    bit [63:0] satp;
+    bit [1:0]  next_priv;
+    bit [63:0] next_satp;
+    bit [63:0] next_pc;
+    bit [63:0] branch_target;
+    bit [31:0] uop_first;
+    bit [31:0] uop_count;
+    bit [31:0] store_first;
+    bit [31:0] store_count;
+  } step_t;
+
+  typedef struct packed {
+    bit [43:0] pa;
+    bit [3:0]  size;
+    bit [63:0] data;
+  } store_t;
+
+  // Program and run
+  string testdir = "";
+  string prog = "";
+  int unsigned seed = 1;
+  longint cycle = 0;
+  bit test_ending = 0;
+  bit verbose = 0;
+
+  // Knobs from cfg.txt
+  int knob_backpressure = 0;
+  int knob_arready = 75;
+  int knob_walk_ready = 75;
+  longint knob_max_cycles = 400000;
+  longint knob_watchdog = 20000;
+  bit knob_probe_on_store = 0;
+  bit [37:0] knob_rresp_lines[$];
+  bit knob_measure = 0;
+  bit [63:0] knob_loop_start = 0;
+  bit [63:0] knob_loop_end = 0;
+  int knob_loop_skip = 4;
+  real knob_min_rate = 0.0;
+  longint knob_reset_at = 0;
+  bit knob_uoc_enable = 1;
+  int knob_probe_rate = 0;
+  int knob_reset_redirect = -1;
+  int knob_axi_min = 13;
+  int knob_axi_max = 60;
+  int knob_walk_min = 3;
+  int knob_walk_max = 40;
+
+  // Expected stream and trace
+  bit [63:0] exp_pc[$];
+  bit [63:0] exp_uop[$];
+  step_t steps[$];
+  store_t stores[$];
+
+  // L2 memory, one 64-bit word per key (PA[43:3])
+  bit [63:0] mem[bit [40:0]];
+  bit [63:0] mem_init[bit [40:0]];
+  bit [37:0] code_lines[$];
+
+  // Stores from the back end to the L2 model
+  store_t store_queue[$];
+  int stores_in_flight = 0;
+
+  // Small random generator, one per user, so that the order in which
+  // always blocks run never changes another block's sequence.
+  class tb_random;
+    bit [63:0] state;
+
+    function new(int unsigned seed_value, int unsigned salt);
+      state = {32'h9E37_79B9 ^ salt, seed_value ^ (salt * 32'h85EB_CA6B)} | 64'h1;
+      repeat (8) void'(next());
+    endfunction
+
+    function bit [63:0] next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state;
+    endfunction
+
+    function int range(int low, int high);
+      if (high <= low) return low;
+      return low + int'(next() % 64'(longint'(high) - longint'(low) + 1));
+    endfunction
+
+    function bit percent(int value);
+      return range(0, 99) < value;
+    endfunction
+  endclass
+
+  // Memory access
+  function automatic bit [7:0] mem_byte(bit [43:0] pa);
+    bit [63:0] word;
+    word = mem.exists(pa[43:3]) ? mem[pa[43:3]] : 64'h0;
+    return word[pa[2:0]*8+:8];
+  endfunction
+
+  function automatic bit [63:0] mem_read64(bit [43:0] pa);
+    return mem.exists(pa[43:3]) ? mem[pa[43:3]] : 64'h0;
+  endfunction
+
+  function automatic void mem_write(bit [43:0] pa, int size, bit [63:0] data);
+    for (int i = 0; i < size; i++) begin
+      bit [43:0] a;
+      bit [63:0] word;
+      a = pa + 44'(i);
+      word = mem.exists(a[43:3]) ? mem[a[43:3]] : 64'h0;
+      word[a[2:0]*8+:8] = data[i*8+:8];
+      mem[a[43:3]] = word;
+    end
+  endfunction
+
+  function automatic bit [255:0] mem_half(bit [43:0] pa);
+    bit [255:0] half;
+    for (int i = 0; i < 4; i++) half[i*64+:64] = mem_read64({pa[43:5], 5'd0} + 44'(i * 8));
+    return half;
+  endfunction
+
+  function automatic void mem_restore();
+    mem = mem_init;
+  endfunction
+
+  // Sv39 and Sv48 walk, as the L2 TLB does it
+  function automatic void page_walk(input bit [63:0] satp_value, input bit [35:0] vpn, output bit [43:0] ppn,
+                                    output bit [1:0] level, output bit [6:0] perm, output bit pf,
+                                    output bit af);
+    int levels;
+    bit [63:0] table_pa;
+    ppn = 0;
+    level = 0;
+    perm = 0;
+    pf = 0;
+    af = 0;
+    levels = (satp_value[63:60] == 4'd9) ? 4 : 3;
+    table_pa = {8'd0, satp_value[43:0], 12'd0};
+    for (int i = levels - 1; i >= 0; i--) begin
+      bit [63:0] pte_pa;
+      bit [63:0] pte;
+      pte_pa = table_pa + 64'(vpn[i*9+:9]) * 8;
+      if (pte_pa[63:44] != 0) begin
+        af = 1;
+        return;
+      end
+      pte = mem_read64(pte_pa[43:0]);
+      if (!pte[0] || (!pte[1] && pte[2]) || pte[63:54] != 0) begin
+        pf = 1;
+        return;
+      end
+      if (pte[1] || pte[3]) begin
+        bit [43:0] leaf_ppn;
+        leaf_ppn = pte[53:10];
+        if (i > 0 && (leaf_ppn & ((44'd1 << (9 * i)) - 1)) != 0) begin
+          pf = 1;
+          return;
+        end
+        ppn   = leaf_ppn;
+        level = 2'(i);
+        perm  = pte[7:1];
+        if (leaf_ppn[43:32] != 0) af = 1;
+        return;
+      end
+      table_pa = {8'd0, pte[53:10], 12'd0};
+    end
+    pf = 1;
+  endfunction
+
+  // VA to PA of a fetch, as far as the testbench can tell. Returns 0 when
+  // the fetch would fault or the answer is unknown.
+  function automatic bit fetch_pa(input bit [63:0] va, input bit [1:0] priv_value,
+                                  input bit [63:0] satp_value, output bit [43:0] pa);
+    bit [43:0] ppn;
+    bit [ 1:0] level;
+    bit [ 6:0] perm;
+    bit pf, af;
+    bit [43:0] offset_mask;
+    pa = 0;
+    if (priv_value == 2'd3 || satp_value[63:60] == 4'd0) begin
+      if (va[63:44] != 0) return 0;
+      pa = va[43:0];
+      return 1;
+    end
+    page_walk(satp_value, va[47:12], ppn, level, perm, pf, af);
+    if (pf || af || !perm[2]) return 0;
+    offset_mask = (44'd1 << (12 + 9 * level)) - 44'd1;
+    pa = (44'({ppn, 12'd0}) & ~offset_mask) | (va[43:0] & offset_mask);
+    return 1;
+  endfunction
+
+  // Instruction classes
+  function automatic bit is_rvc(bit [31:0] insn);
+    return insn[1:0] != 2'b11;
+  endfunction
+
+  function automatic bit is_direct_jump(bit [31:0] insn);
+    if (is_rvc(insn)) return insn[1:0] == 2'b01 && insn[15:13] == 3'b101;
+    return insn[6:0] == 7'h6f;
+  endfunction
+
+  function automatic bit [63:0] cond_target(bit [63:0] pc, bit [31:0] insn);
+    bit [63:0] offset;
+    if (is_rvc(insn)) offset = {{56{insn[12]}}, insn[6:5], insn[2], insn[11:10], insn[4:3], 1'b0};
+    else offset = {{52{insn[31]}}, insn[7], insn[30:25], insn[11:8], 1'b0};
+    return pc + offset;
+  endfunction
+
+  function automatic bit [2:0] step_kind(bit [31:0] insn);
+    bit [2:0] funct3;
+    if (is_rvc(insn)) return STEP_PLAIN;
+    funct3 = insn[14:12];
+    if (insn == 32'h3020_0073 || insn == 32'h1020_0073) return STEP_XRET;
+    if ((insn & 32'h0000_707f) == 32'h0000_100f) return STEP_FENCEI;
+    if ((insn & 32'hfe00_7fff) == 32'h1200_0073) return STEP_SFENCE;
+    if (insn[6:0] == 7'h73 && funct3 != 0 && funct3 != 3'd4 && insn[31:20] == 12'h180) begin
+      if (funct3 == 3'd1 || funct3 == 3'd5 || insn[19:15] != 0) return STEP_SATP;
+    end
+    return STEP_PLAIN;
+  endfunction
+
+  // Knobs
+  function automatic void read_cfg(string path);
+    int fd;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      string name;
+      bit [63:0] a, b;
+      int count;
+      if (line.len() == 0 || line[0] == "\n" || line[0] == "#") continue;
+      count = $sscanf(line, "%s", name);
+      if (count < 1) continue;
+      case (name)
+        "backpressure": void'($sscanf(line, "%s %d", name, knob_backpressure));
+        "arready": void'($sscanf(line, "%s %d", name, knob_arready));
+        "walk_ready": void'($sscanf(line, "%s %d", name, knob_walk_ready));
+        "max_cycles": void'($sscanf(line, "%s %d", name, knob_max_cycles));
+        "watchdog": void'($sscanf(line, "%s %d", name, knob_watchdog));
+        "probe_on_store": void'($sscanf(line, "%s %d", name, knob_probe_on_store));
+        "probe_rate": void'($sscanf(line, "%s %d", name, knob_probe_rate));
+        "reset_at": void'($sscanf(line, "%s %d", name, knob_reset_at));
+        "reset_redirect": void'($sscanf(line, "%s %d", name, knob_reset_redirect));
+        "uoc_enable": void'($sscanf(line, "%s %d", name, knob_uoc_enable));
+        "min_rate": void'($sscanf(line, "%s %f", name, knob_min_rate));
+        "axi_delay": void'($sscanf(line, "%s %d %d", name, knob_axi_min, knob_axi_max));
+        "walk_delay": void'($sscanf(line, "%s %d %d", name, knob_walk_min, knob_walk_max));
+        "rresp_error": begin
+          void'($sscanf(line, "%s %h", name, a));
+          knob_rresp_lines.push_back(a[43:6]);
+        end
+        "measure_loop": begin
+          if ($sscanf(line, "%s %h %h", name, a, b) != 3)
+            $fatal(1, "measure_loop needs a start and an end PC");
+          if ($sscanf(line, "%s %h %h %d", name, a, b, count) == 4) knob_loop_skip = count;
+          knob_measure = 1;
+          knob_loop_start = a;
+          knob_loop_end = b;
+        end
+        default: $fatal(1, "unknown knob '%s' in %s", name, path);
+      endcase
+    end
+    $fclose(fd);
+    if (knob_axi_min < 1 || knob_axi_max < knob_axi_min)
+      $fatal(1, "axi_delay %0d %0d is not a range", knob_axi_min, knob_axi_max);
+    if (knob_walk_min < 1 || knob_walk_max < knob_walk_min)
+      $fatal(1, "walk_delay %0d %0d is not a range", knob_walk_min, knob_walk_max);
+  endfunction
+
+  function automatic void read_mem(string path);
+    int fd;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      bit [63:0] pa, data;
+      if ($sscanf(line, "%h %h", pa, data) != 2) continue;
+      if (pa[2:0] != 0 || pa[63:44] != 0) $fatal(1, "%s: bad address %h", path, pa);
+      mem_init[pa[43:3]] = data;
+    end
+    $fclose(fd);
+    mem = mem_init;
+    foreach (mem_init[key]) begin
+      bit [37:0] line_pa;
+      line_pa = key[40:3];
+      if (code_lines.size() == 0 || code_lines[$] != line_pa) code_lines.push_back(line_pa);
+    end
+  endfunction
+
+  function automatic void read_exp(string path);
+    int fd;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      bit [63:0] pc, uop;
+      if ($sscanf(line, "%h %h", pc, uop) != 2) continue;
+      exp_pc.push_back(pc);
+      exp_uop.push_back(uop & 64'h0fff_ffff_ffff_ffff);
+    end
+    $fclose(fd);
+    if (exp_pc.size() == 0) $fatal(1, "%s holds no micro-op", path);
+  endfunction
+
+  // Trace records are joined with the exp.txt groups: every I or X line
+  // takes one group, except the second instruction of a fused pair.
+  function automatic void read_trace(string path);
+    int fd;
+    string line;
+    int position;
+    bit pending_b;
+    bit [1:0] run_priv;
+    bit [63:0] run_satp;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    position  = 0;
+    pending_b = 0;
+    run_priv  = 2'd3;
+    run_satp  = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      bit [63:0] pc, insn, next_pc, satp_value, tval, cause, pa, data;
+      int len, priv_value, brtype, size;
+      step_t step;
+      if (line.len() < 2) continue;
+      if (line[0] == "W") begin
+        store_t store;
+        if ($sscanf(line, "W %h %d %h", pa, size, data) != 3) $fatal(1, "%s: bad line %s", path, line);
+        if (steps.size() == 0) $fatal(1, "%s: store before any instruction", path);
+        store.pa   = pa[43:0];
+        store.size = 4'(size);
+        store.data = data;
+        stores.push_back(store);
+        steps[$].store_count++;
+        continue;
+      end
+      if (line[0] == "I") begin
+        if ($sscanf(
+                line, "I %h %h %d %d %h %d %h", pc, insn, len, priv_value, satp_value, brtype, next_pc
+            ) != 7)
+          $fatal(1, "%s: bad line %s", path, line);
+        run_priv = 2'(priv_value);
+        run_satp = satp_value;
+        if (steps.size() > 0) begin
+          steps[$].next_priv = run_priv;
+          steps[$].next_satp = run_satp;
+        end
+        if (pending_b) begin
+          // second half of a fused pair
+          pending_b = 0;
+          if (pc != steps[$].pc + 64'(steps[$].len)) $fatal(1, "%s: fused pair broken at %h", path, pc);
+          steps[$].insn_b = insn[31:0];
+          steps[$].len += 8'(len);
+          steps[$].brtype = 3'(brtype);
+          steps[$].next_pc = next_pc;
+          steps[$].branch_target = next_pc;
+          continue;
+        end
+        step = '0;
+        step.pc = pc;
+        step.insn = insn[31:0];
+        step.len = 8'(len);
+        step.brtype = 3'(brtype);
+        step.rvc = (len == 2);
+        step.priv = run_priv;
+        step.satp = run_satp;
+        step.next_priv = run_priv;
+        step.next_satp = run_satp;
+        step.next_pc = next_pc;
+        step.kind = step_kind(insn[31:0]);
+        if (brtype == 1 && next_pc == pc + 64'(len)) step.branch_target = cond_target(pc, insn[31:0]);
+        else step.branch_target = next_pc;
+      end else if (line[0] == "X") begin
+        if ($sscanf(line, "X %h %h %h %h %d %h", pc, cause, tval, next_pc, priv_value, satp_value) != 6)
+          $fatal(1, "%s: bad line %s", path, line);
+        if (pending_b) $fatal(1, "%s: trap inside a fused pair at %h", path, pc);
+        if (steps.size() > 0) begin
+          steps[$].next_priv = run_priv;
+          steps[$].next_satp = run_satp;
+        end
+        step = '0;
+        step.pc = pc;
+        step.kind = STEP_TRAP;
+        step.priv = run_priv;
+        step.satp = run_satp;
+        step.next_priv = 2'(priv_value);
+        step.next_satp = satp_value;
+        step.next_pc = next_pc;
+        run_priv = 2'(priv_value);
+        run_satp = satp_value;
+      end else begin
+        $fatal(1, "%s: bad line %s", path, line);
+      end
+
+      // Attach the exp.txt group
+      if (position >= exp_pc.size()) $fatal(1, "exp.txt ends before the trace at %h", pc);
+      if (exp_pc[position] != pc)
+        $fatal(1, "exp.txt micro-op %0d at %h, trace expects %h", position, exp_pc[position], pc);
+      step.uop_first = position;
+      while (1) begin
+        if (position >= exp_pc.size() || exp_pc[position] != pc)
+          $fatal(1, "exp.txt group at %h has no last micro-op", pc);
+        position++;
+        step.uop_count++;
+        if (exp_uop[position-1][58]) break;
+      end
+      step.rvc = exp_uop[step.uop_first][59];
+      if (exp_uop[step.uop_first][57:56] == 2'd2) begin
+        step.fused = 1;
+        pending_b  = 1;
+      end
+      step.store_first = stores.size();
+      steps.push_back(step);
+    end
+    $fclose(fd);
+    if (pending_b) $fatal(1, "%s ends inside a fused pair", path);
+    if (position != exp_pc.size())
+      $fatal(1, "exp.txt has %0d micro-ops, the trace accounts for %0d", exp_pc.size(), position);
+  endfunction
+
+  function automatic void load_program();
+    int last;
+    if (!$value$plusargs("testdir=%s", testdir)) $fatal(1, "+testdir=<program folder> is missing");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
+    last = testdir.len() - 1;
+    while (last > 0 && testdir[last] == "/") last--;
+    prog = testdir.substr(0, last);
+    for (int i = 0; i < last; i++) if (testdir[i] == "/") prog = testdir.substr(i + 1, last);
+    void'($value$plusargs("prog=%s", prog));
+    read_cfg({testdir, "/cfg.txt"});
+    read_mem({testdir, "/mem.hex"});
+    read_exp({testdir, "/exp.txt"});
+    read_trace({testdir, "/trace.txt"});
+    if (knob_reset_redirect < 0) knob_reset_redirect = seed % 2;
+  endfunction
+
+endpackage

@@ -1,0 +1,123 @@
+// Register port agent: PMP set-up after every reset, counters at the end
+`include "br_defs.vh"
+
+module tb_regs (
+    input wire clk,
+    input wire rst,
+    input wire rst_last,
+
+    output reg                       s_reg_valid,
+    input  wire                      s_reg_ready,
+    output reg                       s_reg_write,
+    output reg  [`BR_REG_ADDR_W-1:0] s_reg_addr,
+    output reg  [`BR_REG_DATA_W-1:0] s_reg_wdata,
+    input  wire                      s_reg_rvalid,
+    input  wire [`BR_REG_DATA_W-1:0] s_reg_rdata,
+
+    input  wire read_counters,
+    output reg  counters_done
+);
+  import tb_pkg::*;
+  import tb_scoreboard_pkg::*;
+
+  typedef struct packed {
+    bit        write;
+    bit [11:0] addr;
+    bit [63:0] data;
+    bit        check;
+    int        counter;
+  } access_t;
+
+  access_t accesses[$];
+  access_t reads_waiting[$];
+  bit [63:0] counters[16];
+  longint counter_read_at[16];
+  bit first_cycle;
+  bit counters_asked;
+  int counters_left;
+
+  function automatic access_t make(bit write, bit [11:0] addr, bit [63:0] data, bit check, int counter);
+    access_t a;
+    a.write = write;
+    a.addr = addr;
+    a.data = data;
+    a.check = check;
+    a.counter = counter;
+    return a;
+  endfunction
+
+  // PMP entry 0 is NAPOT over the whole space with RWX, so S and U fetch work
+  function automatic void setup_after_reset();
+    accesses.delete();
+    reads_waiting.delete();
+    accesses.push_back(make(0, `BR_REG_CTRL, 64'h1, 1, -1));
+    accesses.push_back(make(1, `BR_REG_PMPADDR0, 64'h3ff_ffff_ffff, 0, -1));
+    accesses.push_back(make(1, `BR_REG_PMPCFG0, 64'h1f, 0, -1));
+    if (!knob_uoc_enable) accesses.push_back(make(1, `BR_REG_CTRL, 64'h0, 0, -1));
+    accesses.push_back(make(0, `BR_REG_PMPADDR0, 64'h3ff_ffff_ffff, 1, -1));
+    accesses.push_back(make(0, `BR_REG_PMPCFG0, 64'h1f, 1, -1));
+    accesses.push_back(make(0, `BR_REG_CRIT_FE_THRESH, 64'd10, 1, -1));
+    accesses.push_back(make(0, `BR_REG_UOC_HALF_LIFE, 64'd256, 1, -1));
+    accesses.push_back(make(0, `BR_REG_CTRL, 64'(knob_uoc_enable), 1, -1));
+    accesses.push_back(make(0, 12'h038, 64'h0, 1, -1));
+  endfunction
+
+  task automatic drive_head();
+    if (accesses.size() > 0) begin
+      s_reg_valid <= 1;
+      s_reg_write <= accesses[0].write;
+      s_reg_addr  <= accesses[0].addr;
+      s_reg_wdata <= accesses[0].data;
+    end else begin
+      s_reg_valid <= 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      // The first access waits through reset and must be taken right after it
+      setup_after_reset();
+      counters_done <= 0;
+      counters_asked = 0;
+      first_cycle = rst_last;
+      drive_head();
+    end else begin
+      if (first_cycle)
+        board.check(s_reg_ready, "register port not ready in the first cycle after reset", "s_reg_ready 1",
+                    "s_reg_ready 0");
+      first_cycle = 0;
+
+      if (s_reg_rvalid) begin
+        if (reads_waiting.size() == 0) begin
+          board.fail("register read data with no read", "no s_reg_rvalid", "s_reg_rvalid");
+        end else begin
+          access_t a;
+          a = reads_waiting.pop_front();
+          if (a.check)
+            board.check(s_reg_rdata == a.data, $sformatf("register %h reads back wrong", a.addr), $sformatf(
+                        "%h", a.data), $sformatf("%h", s_reg_rdata));
+          if (a.counter >= 0) begin
+            counters[a.counter] = s_reg_rdata;
+            counters_left--;
+            if (counters_left == 0) counters_done <= 1;
+          end
+        end
+      end
+
+      if (s_reg_valid && s_reg_ready) begin
+        access_t a;
+        a = accesses.pop_front();
+        if (!a.write) reads_waiting.push_back(a);
+        if (a.counter >= 0) counter_read_at[a.counter] = cycle;
+      end
+
+      if (read_counters && !counters_asked) begin
+        counters_asked = 1;
+        counters_left  = 16;
+        for (int i = 0; i < 16; i++) accesses.push_back(make(0, `BR_REG_CNT_BASE + 12'(8 * i), 0, 0, i));
+      end
+      drive_head();
+    end
+  end
+
+endmodule
