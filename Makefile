@@ -15,7 +15,7 @@ RTL_FILES := $(shell grep -v '^+' $(RTL_F))
 MODEL_FILES := $(shell cat $(MODELS_F))
 LINT_WAIVERS := lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang test elab formal model synth ci mutants clean
+.PHONY: all lint lint-verilator lint-slang test programs elab formal model synth ci mutants clean
 
 all: lint test elab
 
@@ -30,7 +30,7 @@ lint-slang:
 
 # Regression: the whole list, or one program with PROG=name
 ifeq ($(PROG),)
-test:
+test: programs
 	$(PYTHON) dv/run_suite.py --list dv/tests.list --known dv/known_issues.txt --jobs $(JOBS)
 else
 test: prog-$(PROG)
@@ -66,6 +66,13 @@ PROG_DEPS := $(wildcard dv/tests/cases/*.h dv/tests/cases/*.S dv/tests/cases/*.l
 
 $(BUILD)/tests/%/exp.txt: $(PROG_DEPS)
 	$(PYTHON) dv/ref/build_prog.py $* --out $(BUILD)/tests/$*
+
+# Program outputs are kept between runs
+.SECONDARY:
+
+# Every program at once, so that parallel runs never build one twice
+programs:
+	$(PYTHON) dv/ref/build_prog.py --all
 
 prog-%: $(BUILD)/tests/%/exp.txt
 	$(SIM) $(SIM_FLAGS) -f $(MODELS_F) -f $(RTL_F) -f dv/tb/tb.f --top tb_top --seed $(SEED) \
