@@ -127,6 +127,8 @@ module br_dec_align (
   reg          drop_head_next;
   reg          entry_wait_reg;
   reg          entry_wait_next;
+  reg          resume_reg;
+  reg          resume_next;
   reg          last_valid_reg;
   reg          last_valid_next;
   reg [PW-1:0] last_ptr_reg;
@@ -151,6 +153,8 @@ module br_dec_align (
   reg [RW-1:0] carry_rel_next;
   reg          carry_nocache_reg;
   reg          carry_nocache_next;
+  reg          carry_entry_reg;
+  reg          carry_entry_next;
 
   reg          pd_valid_next;
   reg [PW-1:0] pd_ptr_next;
@@ -190,7 +194,10 @@ module br_dec_align (
   // A block's later reads continue its chain even when it opens a stream
   wire h0_first = (h0_start[6:5] == h0_win[1:0]);
   wire h1_first = (h1_start_hw[6:5] == h1_win[1:0]);
-  wire h0_stream_start = h0_stream && h0_first;
+  // The selector sends the block after a predecode correction as a
+  // continuation, but D1 has left the chain at the false end, so that
+  // block's first read restarts decoding from its start.
+  wire h0_stream_start = (h0_stream || resume_reg) && h0_first;
   wire h1_stream_start = h1_stream && h1_first;
 
   // Head entry and decode position
@@ -198,6 +205,7 @@ module br_dec_align (
   wire h0_skip = h0_ready && (h0_dead || halt_reg || drop_head_reg || (!sync_reg && !h0_stream_start));
   wire h0_active = h0_ready && !h0_skip;
   wire use_start0 = h0_stream_start && (!sync_reg || fresh_reg);
+  wire entry0 = use_start0 && h0_stream;
   wire [VW-1:0] pos_eff = use_start0 ? h0_start : pos_reg;
 
   wire [1:0] pos_wdiff = pos_eff[6:5] - h0_win[1:0];
@@ -301,7 +309,7 @@ module br_dec_align (
               br_squashed(h1_ptr, slot_rel[j], h1_ptr, h1_cut_rel, h1_cut_keep);
         end
 
-        slot_entry[j] = ((j == 0) && (use_start0 || entry_wait_reg)) || (!in0 && h1_ok && h1_stream_start && (idx_b == s1));
+        slot_entry[j] = ((j == 0) && (entry0 || entry_wait_reg)) || (!in0 && h1_ok && h1_stream_start && (idx_b == s1));
       end
     end
   end
@@ -487,7 +495,7 @@ module br_dec_align (
         f_end_pc[k]  = carry_pc_reg;
         f_ptr[k]     = carry_ptr_reg;
         f_rel[k]     = carry_rel_reg;
-        f_entry[k]   = 1'b0;
+        f_entry[k]   = carry_entry_reg;
         f_nocache[k] = carry_nocache_reg;
       end else begin
         src          = carry_valid_reg ? k[2:0] - 3'd1 : k[2:0];
@@ -614,10 +622,11 @@ module br_dec_align (
     pd_wait_next    = pd_wait_reg;
     drop_head_next  = drop_head_reg && !(run && h0_skip);
     entry_wait_next = entry_wait_reg;
+    resume_next     = resume_reg && !(run && h0_active);
     // A stream start entered without an instruction leaving yet
     if (run && h0_skip) entry_wait_next = 1'b0;
     else if (run && h0_active)
-      entry_wait_next = (use_start0 || entry_wait_reg) && (c_used == 3'd0) && !pop0 && !carry_valid_reg;
+      entry_wait_next = (entry0 || entry_wait_reg) && (c_used == 3'd0) && !pop0 && !carry_valid_reg;
     last_valid_next    = last_valid_reg;
     last_ptr_next      = last_ptr_reg;
     last_rel_next      = last_rel_reg;
@@ -629,6 +638,7 @@ module br_dec_align (
     carry_ptr_next     = carry_ptr_reg;
     carry_rel_next     = carry_rel_reg;
     carry_nocache_next = carry_nocache_reg || nocache_all;
+    carry_entry_next   = carry_entry_reg;
     pd_valid_next      = 1'b0;
     pd_ptr_next        = pd_ptr;
     pd_rel_next        = pd_rel;
@@ -649,6 +659,7 @@ module br_dec_align (
         pd_end_rel_next = idx0[RW-1:0] + roff0;
         pd_target_next  = pos_eff;
         pd_wait_next    = 1'b1;
+        resume_next     = 1'b1;
         sync_next       = 1'b0;
       end
     end else if (run && h0_active) begin
@@ -681,6 +692,7 @@ module br_dec_align (
         pd_end_rel_next = f_rel[pd_at] + (f_bits[pd_at][1:0] == 2'b11 ? 6'd2 : 6'd1);
         pd_target_next  = f_end_pc[pd_at];
         pd_wait_next    = 1'b1;
+        resume_next     = 1'b1;
         sync_next       = 1'b0;
         if (ev_hold) begin
           carry_valid_next   = 1'b1;
@@ -691,6 +703,7 @@ module br_dec_align (
           carry_ptr_next     = f_ptr[pd_at];
           carry_rel_next     = f_rel[pd_at];
           carry_nocache_next = f_nocache[pd_at] || nocache_all;
+          carry_entry_next   = f_entry[pd_at];
         end
       end
     end
@@ -707,6 +720,7 @@ module br_dec_align (
       pd_wait_next = 1'b0;
       if (sq_backend) begin
         entry_wait_next  = 1'b0;
+        resume_next      = 1'b0;
         drop_head_next   = 1'b0;
         sync_next        = 1'b0;
         fresh_next       = 1'b1;
@@ -737,6 +751,7 @@ module br_dec_align (
       pd_wait_reg     <= 1'b0;
       drop_head_reg   <= 1'b0;
       entry_wait_reg  <= 1'b0;
+      resume_reg      <= 1'b0;
       last_valid_reg  <= 1'b0;
       carry_valid_reg <= 1'b0;
       pd_valid        <= 1'b0;
@@ -747,6 +762,7 @@ module br_dec_align (
       pd_wait_reg     <= pd_wait_next;
       drop_head_reg   <= drop_head_next;
       entry_wait_reg  <= entry_wait_next;
+      resume_reg      <= resume_next;
       last_valid_reg  <= last_valid_next;
       carry_valid_reg <= carry_valid_next;
       pd_valid        <= pd_valid_next;
@@ -766,6 +782,7 @@ module br_dec_align (
     carry_ptr_reg     <= carry_ptr_next;
     carry_rel_reg     <= carry_rel_next;
     carry_nocache_reg <= carry_nocache_next;
+    carry_entry_reg   <= carry_entry_next;
     pd_ptr            <= pd_ptr_next;
     pd_rel            <= pd_rel_next;
     pd_end_rel        <= pd_end_rel_next;

@@ -18,6 +18,7 @@ ADDI_X1 = 0x00108093        # addi x1, x1, 1
 ADD_X2 = 0x00310133         # add x2, x2, x3
 LUI_X5 = 0x123452B7         # lui x5, 0x12345
 ADDI_X5 = 0x67828293        # addi x5, x5, 0x678
+ADDIW_X5 = 0x6782829B       # addiw x5, x5, 0x678
 C_NOP = 0x0001              # c.nop
 
 
@@ -123,6 +124,22 @@ def pd_fused(path):
     return BASE + 0x8
 
 
+def pd_fused_start(path):
+    """Stale taken end after a lui that starts its block, as after code is rewritten."""
+    prog = Program()
+    pc = prog.straight(BASE, [LUI_X5, ADDIW_X5, ADDI_X1, ADDI_X1])
+    prog.put(pc, jal_x0(0), 4)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, BASE + 0x4, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (BASE + 0x4, pc + 4, 1, pc)]
+    path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
+    prog.write(path, blocks, path_pcs,
+               "false taken end after a lui that starts its block; correction to %x"
+               % (BASE + 0x4))
+    return BASE + 0x4
+
+
 def loop(path, iterations=60):
     """Resident loop of 32-bit ALU instructions with a taken jal every 128 bytes."""
     prog = Program()
@@ -145,7 +162,8 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     targets = {}
     for name, case in (("pd_plain", pd_plain), ("pd_inside", pd_inside),
-                       ("pd_window", pd_window), ("pd_fused", pd_fused)):
+                       ("pd_window", pd_window), ("pd_fused", pd_fused),
+                       ("pd_fused_start", pd_fused_start)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     with open(os.path.join(args.out, "targets.txt"), "w") as handle:

@@ -221,6 +221,7 @@ module tb_dec;
   int next_blk = 0;
   longint unsigned restart_pc = 0;
   bit restart = 1'b0;
+  bit restart_stream = 1'b1;
   bit [PW-1:0] next_ptr = '0;
   int cur_blk = -1;
   bit cur_done = 1'b1;
@@ -238,7 +239,7 @@ module tb_dec;
       r.ptr = next_ptr;
       r.win = w;
       r.two = (w + 1 <= last_win) && ((w + 1) / PAGE_WINDOWS == w / PAGE_WINDOWS);
-      r.stream = restart || (next_blk == 0) || blk_brk[next_blk-1];
+      r.stream = restart ? restart_stream : ((next_blk == 0) || blk_brk[next_blk-1]);
       // Later reads of a block sometimes carry the flag too; both forms are legal
       if (w != first_win && $urandom_range(1) == 0) r.stream = 1'b0;
       r.start = start;
@@ -351,9 +352,10 @@ module tb_dec;
       next_blk = blk_start.size();
       return;
     end
-    next_blk   = exp_blk[j];
-    restart_pc = exp_pc[j];
-    restart    = 1'b1;
+    next_blk       = exp_blk[j];
+    restart_pc     = exp_pc[j];
+    restart        = 1'b1;
+    restart_stream = 1'b1;
   endtask
 
   // Last micro-op of the instruction at expected index j
@@ -525,13 +527,16 @@ module tb_dec;
     if (pd_expected)
       check(pd_target == pd_expect[VW-1:0], $sformatf(
             "predecode target %h, expected %h", pd_target, pd_expect));
-    // Continue the stream at the block that starts there
+    // Continue the stream at the block that starts there. The corrected
+    // block ends with no break, so the selector sends the next one without
+    // the stream flag.
     reads.delete();
     for (b = 0; b < blk_start.size(); b++) if (blk_start[b] == pd_target) break;
-    next_ptr   = ptr_inc(pd_ptr);
-    next_blk   = b;
-    restart    = 1'b1;
-    restart_pc = pd_target;
+    next_ptr       = ptr_inc(pd_ptr);
+    next_blk       = b;
+    restart        = 1'b1;
+    restart_stream = 1'b0;
+    restart_pc     = pd_target;
   endtask
 
   // Push and answer
