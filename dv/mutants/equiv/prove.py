@@ -1,0 +1,75 @@
+#!/usr/bin/env python3
+"""Build the original and mutated copy of one mutant's module and run its proof."""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+sys.dont_write_bytecode = True
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+sys.path.insert(0, os.path.dirname(HERE))
+from run_mutants import read_rows  # noqa: E402
+
+
+def mutate(lines, row):
+    # Same rule as run_mutants.py: the line is found by its text, nearest to
+    # where it was drawn, and only the right-hand side of a nonblocking
+    # assignment is changed.
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["original"]]
+    if not matches:
+        sys.exit(f"{row['id']}: line gone")
+    index = min(matches, key=lambda i: abs(i + 1 - row["line"]))
+    code, sep, comment = lines[index].partition("//")
+    split = "<=" in code and "if" not in code
+    head, body = (code.split("<=", 1)[0] + "<=", code.split("<=", 1)[1]) if split else ("", code)
+    if row["old"] not in body:
+        sys.exit(f"{row['id']}: line gone")
+    lines[index] = head + body.replace(row["old"], row["new"], 1) + sep + comment
+    return index + 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mutant")
+    parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
+    parser.add_argument("--workdir", default=os.path.join(ROOT, "build", "equiv"))
+    opts = parser.parse_args()
+
+    rows = [r for r in read_rows(opts.table) if r["id"] == opts.mutant]
+    if not rows:
+        sys.exit(f"{opts.mutant}: no such mutant")
+    row = rows[0]
+    name = row["id"].lower()
+    script = next((os.path.join(HERE, name + ext) for ext in (".eqy", ".ys")
+                   if os.path.exists(os.path.join(HERE, name + ext))), None)
+    if script is None:
+        sys.exit(f"{row['id']}: no proof script")
+
+    # Copies for this run
+    work = os.path.join(opts.workdir, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    with open(os.path.join(ROOT, row["path"])) as handle:
+        lines = handle.readlines()
+    with open(os.path.join(work, "gold.v"), "w") as handle:
+        handle.writelines(lines)
+    number = mutate(lines, row)
+    with open(os.path.join(work, "gate.v"), "w") as handle:
+        handle.writelines(lines)
+    print(f"{row['id']}: {row['path']}:{number} '{row['old']}' -> '{row['new']}'", flush=True)
+
+    # Proof
+    if script.endswith(".eqy"):
+        command = ["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d", "proof", script]
+    else:
+        command = ["yosys", "-ql", "proof.log", script]
+    status = subprocess.run(command, cwd=work).returncode
+    print(f"{row['id']}: {'proved' if status == 0 else 'not proved'}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
