@@ -66,11 +66,17 @@ module br_btb #(
 
   assign sweep_busy = sweep_busy_reg;
 
-  // Bank of the last lookup selects the read data
-  reg [BANK_W-1:0] rd_bank_reg;
+  // Bank of the last lookup selects the read data. It is kept one-hot, a
+  // copy per way, because the select fans out to every read data bit and
+  // the P1 compare waits on it.
+  reg [BANKS-1:0] rd_bank_sel_reg[0:WAYS-1];
+  integer copy;
 
   always @(posedge clk) begin
-    if (rd_en && !sweep_busy_reg) rd_bank_reg <= rd_bank;
+    if (rd_en && !sweep_busy_reg) begin
+      for (copy = 0; copy < WAYS; copy = copy + 1)
+      rd_bank_sel_reg[copy] <= {{(BANKS - 1) {1'b0}}, 1'b1} << rd_bank;
+    end
   end
 
   // Macros
@@ -102,7 +108,16 @@ module br_btb #(
         );
       end
 
-      assign rd_data[way*ENTRY_W+:ENTRY_W] = bank_rdata[rd_bank_reg];
+      reg [ENTRY_W-1:0] way_rdata;
+      integer pick;
+
+      always @(*) begin
+        way_rdata = {ENTRY_W{1'b0}};
+        for (pick = 0; pick < BANKS; pick = pick + 1)
+        way_rdata = way_rdata | (bank_rdata[pick] & {ENTRY_W{rd_bank_sel_reg[way][pick]}});
+      end
+
+      assign rd_data[way*ENTRY_W+:ENTRY_W] = way_rdata;
     end
   endgenerate
 

@@ -286,11 +286,12 @@ module br_ftq #(
   end
 
   // Enqueue, never in a squash cycle because the P1 block is then younger
-  // than the squash point
-  wire enq_fire = enq_valid && enq_ready;
+  // than the squash point. enq_ready leaves the squash out so that the
+  // predictor's P0 stall comes from registers.
+  wire enq_fire = enq_valid && enq_ready && !sq_valid;
   wire [IDX_W-1:0] tail_idx = tail_reg[IDX_W-1:0];
 
-  assign enq_ready = !rst && !full && !sq_valid;
+  assign enq_ready = !rst && !full;
 
   // Commit of a live entry, which also releases the older entries that
   // never commit because all their micro-ops were squashed
@@ -441,11 +442,13 @@ module br_ftq #(
     end
   endgenerate
 
-  // Training record, one cycle after the commit
+  // Training record, one cycle after the commit. It loads on every commit
+  // request and tr_valid qualifies it, which keeps the redirect compare and
+  // the reset off the enables of these flops.
   wire [SEL_W-1:0] commit_sel = s_commit_ftq[SEL_W-1:0];
 
   always @(posedge clk) begin
-    if (commit_fire) begin
+    if (s_commit_valid) begin
       tr_start_reg <= start_reg[commit_sel];
       tr_meta_reg <= meta_reg[commit_sel];
       tr_br_valid_reg <= s_commit_br_valid;

@@ -221,7 +221,8 @@ module br_npc (
   wire [WIN_W-1:0] p1_win = p1_pc_reg[`BR_VA_W-1:WIN_LO];
   wire [WIN_W-1:0] p1_win_plus1 = p1_win + WIN_ONE;
   wire [WIN_W-1:0] p1_win_plus2 = p1_win + WIN_TWO;
-  wire [BTB_TAG_W-1:0] p1_tag = btb_tag(p1_pc_reg);
+  // The P1 tag is hashed in P0, which keeps the hash off the way compare
+  reg [BTB_TAG_W-1:0] p1_tag_reg;
 
   // Way match, lowest way first
   reg [BTB_WAYS-1:0] way_valid;
@@ -232,7 +233,7 @@ module br_npc (
     for (way = 0; way < BTB_WAYS; way = way + 1) begin
       way_valid[way] = btb_rd_data[way*BTB_ENTRY_W+BTB_VALID];
       way_match[way] = way_valid[way] &&
-          (btb_rd_data[way*BTB_ENTRY_W+BTB_TAG_LO+:BTB_TAG_W] == p1_tag);
+          (btb_rd_data[way*BTB_ENTRY_W+BTB_TAG_LO+:BTB_TAG_W] == p1_tag_reg);
     end
   end
 
@@ -255,7 +256,39 @@ module br_npc (
 
   reg [VICTIM_LFSR_W-1:0] victim_lfsr_reg;
 
-  wire [BTB_ENTRY_W-1:0] hit_entry = btb_rd_data[hit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
+  // Each way's end and direction are worked out beside the tag compare, so
+  // that the hit only selects them: the bypass descriptor carries the block
+  // end to D1 in this cycle.
+  reg [BTB_WAYS-1:0] way_first;
+  reg way_lower;
+  reg [BTB_ENTRY_W-1:0] way_entry;
+  reg [`BR_REL_W-1:0] way_end_rel;
+  reg way_dir;
+  reg [BTB_ENTRY_W-1:0] hit_entry;
+  reg [`BR_REL_W-1:0] hit_end_rel;
+  reg hit_taken;
+
+  always @(*) begin
+    hit_entry = {BTB_ENTRY_W{1'b0}};
+    hit_end_rel = {`BR_REL_W{1'b0}};
+    hit_taken = 1'b0;
+    way_lower = 1'b0;
+    for (way = 0; way < BTB_WAYS; way = way + 1) begin
+      way_first[way] = way_match[way] && !way_lower;
+      way_lower = way_lower || way_match[way];
+      way_entry = btb_rd_data[way*BTB_ENTRY_W+:BTB_ENTRY_W];
+      way_end_rel = {1'b0, way_entry[BTB_REL_HI:BTB_REL_LO]} + (way_entry[BTB_RVC] ? 6'd1 : 6'd2);
+      // Fast direction: the micro-BTB counter when it holds the same branch
+      way_dir = (p1_ubtb_hit_reg && (p1_ubtb_end_rel_reg == way_end_rel)) ?
+          p1_ubtb_ctr_taken_reg : bim_taken;
+      if (way_first[way]) begin
+        hit_entry = hit_entry | way_entry;
+        hit_end_rel = hit_end_rel | way_end_rel;
+        hit_taken = hit_taken |
+            ((way_entry[BTB_TYPE_HI:BTB_TYPE_LO] != `BR_BRT_COND) || way_dir);
+      end
+    end
+  end
 
   wire now_hit = |way_match;
   wire [BTB_WAY_W-1:0] now_way = now_hit ? hit_way :
@@ -264,12 +297,8 @@ module br_npc (
   wire now_rvc = hit_entry[BTB_RVC];
   wire [`BR_BRT_W-1:0] now_type = hit_entry[BTB_TYPE_HI:BTB_TYPE_LO];
   wire [TGT_W-1:0] now_target = hit_entry[BTB_TGT_HI:BTB_TGT_LO];
-  wire [`BR_REL_W-1:0] now_end_rel = {1'b0, now_rel} + (now_rvc ? 6'd1 : 6'd2);
-
-  // Fast direction: the micro-BTB counter when it holds the same branch
-  wire now_agree = p1_ubtb_hit_reg && (p1_ubtb_end_rel_reg == now_end_rel);
-  wire now_dir = now_agree ? p1_ubtb_ctr_taken_reg : bim_taken;
-  wire now_taken = now_hit && ((now_type != `BR_BRT_COND) || now_dir);
+  wire [`BR_REL_W-1:0] now_end_rel = now_hit ? hit_end_rel : `BR_REL_SIZE_END;
+  wire now_taken = hit_taken;
 
   // The macro output is only good in the first P1 cycle, so keep the result
   // in case the block stalls there.
@@ -280,6 +309,7 @@ module br_npc (
   reg [`BR_BRT_W-1:0] held_type_reg;
   reg [TGT_W-1:0] held_target_reg;
   reg held_taken_reg;
+  reg [`BR_REL_W-1:0] held_end_rel_reg;
 
   always @(posedge clk) begin
     if (p1_fresh_reg) begin
@@ -290,6 +320,7 @@ module br_npc (
       held_type_reg   <= now_type;
       held_target_reg <= now_target;
       held_taken_reg  <= now_taken;
+      held_end_rel_reg <= now_end_rel;
     end
   end
 
@@ -302,8 +333,7 @@ module br_npc (
   wire p1_taken = p1_fresh_reg ? now_taken : held_taken_reg;
 
   // Block and next PC from the BTB's view
-  wire [`BR_REL_W-1:0] p1_end_rel = p1_hit ? ({1'b0, p1_rel} + (p1_rvc ? 6'd1 : 6'd2)) :
-      `BR_REL_SIZE_END;
+  wire [`BR_REL_W-1:0] p1_end_rel = p1_fresh_reg ? now_end_rel : held_end_rel_reg;
   wire [`BR_VA_W-1:0] p1_target = {p1_pc_reg[`BR_VA_W-1:TGT_HI_LO], p1_target_lo, 1'b0};
 
   reg [WIN_W-1:0] p1_end_win;
@@ -322,9 +352,12 @@ module br_npc (
   // micro-BTB was wrong.
   wire p1_resteer = p1_valid_reg && (p1_next != pc_reg);
 
-  // Stage control
+  // Stage control. p0_valid comes from registers only, because the bypass
+  // read and the cache lookup hang off it in the same cycle. A P0 block
+  // that the re-steer or a squash kills is offered and then not enqueued.
+  wire p0_advance = p0_valid && !sq_valid && !p1_resteer;
 
-  assign p0_valid = btb_rd_en && !sq_valid && !p1_resteer;
+  assign p0_valid = btb_rd_en;
   assign p0_pc = pc_reg;
 
   assign enq_valid = p1_valid_reg && !rst && !sq_valid && !fetch_hold;
@@ -342,7 +375,7 @@ module br_npc (
   always @(*) begin
     p1_valid_next = p1_valid_reg;
     if (sq_valid) p1_valid_next = 1'b0;
-    else if (p0_valid) p1_valid_next = 1'b1;
+    else if (p0_advance) p1_valid_next = 1'b1;
     else if (enq_fire) p1_valid_next = 1'b0;
   end
 
@@ -366,6 +399,7 @@ module br_npc (
   always @(posedge clk) begin
     if (p0_valid) begin
       p1_pc_reg             <= pc_reg;
+      p1_tag_reg            <= btb_tag(pc_reg);
       p1_ubtb_hit_reg       <= ubtb_hit;
       p1_ubtb_idx_reg       <= ubtb_idx;
       p1_ubtb_end_rel_reg   <= ubtb_end_rel;

@@ -106,7 +106,10 @@ module br_sel_dispatch (
   wire cur_two = cur_more && !cur_page_end;
   wire cur_final = !cur_more || (cur_two && ((widx_reg + 1'b1) == cur_last));
 
-  wire dispatch_open = fetch_valid && !sq_valid && !bypass_pending_reg;
+  // Only a back-end squash holds the requests back: the cache would answer
+  // one issued in its cycle after the decoder path was cleared. A request in
+  // a front-end squash cycle is issued and its descriptor dies in br_dec.
+  wire dispatch_open = fetch_valid && !backend_squash && !bypass_pending_reg;
   wire normal_valid = dispatch_open && !cur_skip && (fb_space != {FB_SPACE_W{1'b0}});
   wire normal_fire = normal_valid && dm_req_ready;
   wire skip_adv = dispatch_open && cur_skip;
@@ -121,11 +124,14 @@ module br_sel_dispatch (
   wire p1_done = p1_keep && p1_covered;
 
   // P0 bypass read. It is offered only with dm_req_ready high, because the
-  // P0 block moves on at this edge and cannot wait for the cache.
+  // P0 block moves on at this edge and cannot wait for the cache. It does not
+  // wait for the P1 check of the previous bypass block nor for the
+  // re-steer: a P0 block that is killed, or that does not directly follow a
+  // finished bypass block, fails p1_match next cycle and is dropped.
   wire p0_page_end = &p0_win[PAGE_WIN_W-1:0];
-  wire bypass_fire = p0_valid && dm_req_ready && !sq_valid && !fetch_valid &&
+  wire bypass_fire = p0_valid && dm_req_ready && !backend_squash && !fetch_valid &&
       (widx_reg == WIDX_FIRST) && (fb_space >= BYPASS_SPACE) &&
-      (!enq_valid || p1_done) && (!bypass_pending_reg || p1_done);
+      (bypass_pending_reg || !enq_valid);
 
   // Demand request
   assign dm_req_valid = normal_valid || bypass_fire;
@@ -179,6 +185,9 @@ module br_sel_dispatch (
       stream_next = 1'b1;
     end else if (sq_valid && br_ptr_older(sq_ptr, fetch_ptr)) begin
       widx_next   = WIDX_FIRST;
+      stream_next = (sq_src != `BR_SQSRC_PREDECODE);
+    end else if (sq_valid && (sq_ptr == fetch_ptr) && ((normal_fire && cur_final) || skip_adv)) begin
+      // The block read to its end in the squash cycle takes its new break bit
       stream_next = (sq_src != `BR_SQSRC_PREDECODE);
     end
   end

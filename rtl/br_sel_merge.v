@@ -167,24 +167,26 @@ module br_sel_merge (
   wire following_empty = !expect_brk_reg && (expect_over_reg != {OVER_W{1'b0}}) &&
       ({{(REL_W - OVER_W) {1'b0}}, expect_over_reg} >= following_length);
 
-  reg [PTR_W-1:0] target_ptr;
-  reg [VA_W-1:0] target_pc;
+  // The head is compared with every candidate at once, and the block
+  // boundary only picks a result: the expected micro-op itself, the first of
+  // the following block, or the one after an empty following block.
+  wire [PTR_W-1:0] skip_ptr = br_ptr_inc(following_ptr);
+  wire target_at_start = !following_empty && expect_brk_reg;
 
-  always @* begin
-    target_ptr = expect_ptr_reg;
-    target_pc  = expect_pc_reg;
-    if (expect_done_reg) begin
-      if (following_empty) begin
-        target_ptr = br_ptr_inc(following_ptr);
-      end else begin
-        target_ptr = following_ptr;
-        if (expect_brk_reg) target_pc = following_start;
-      end
-    end
-  end
+  wire d4_at_expect = d4_head_pc == expect_pc_reg;
+  wire d4_at_start = d4_head_pc == following_start;
+  wire d4_at_pc = (expect_done_reg && target_at_start) ? d4_at_start : d4_at_expect;
+  wire d4_at_ptr = !expect_done_reg ? (d4_head_ptr == expect_ptr_reg) :
+      (following_empty ? (d4_head_ptr == skip_ptr) : (d4_head_ptr == following_ptr));
 
-  wire d4_next = expect_known_reg && (d4_head_ptr == target_ptr) && (d4_head_pc == target_pc);
-  wire u3_next = expect_known_reg && (u3_head_ptr == target_ptr) && (u3_head_pc == target_pc);
+  wire u3_at_expect = u3_head_pc == expect_pc_reg;
+  wire u3_at_start = u3_head_pc == following_start;
+  wire u3_at_pc = (expect_done_reg && target_at_start) ? u3_at_start : u3_at_expect;
+  wire u3_at_ptr = !expect_done_reg ? (u3_head_ptr == expect_ptr_reg) :
+      (following_empty ? (u3_head_ptr == skip_ptr) : (u3_head_ptr == following_ptr));
+
+  wire d4_next = expect_known_reg && d4_at_ptr && d4_at_pc;
+  wire u3_next = expect_known_reg && u3_at_ptr && u3_at_pc;
 
   // Without an expectation (after a fused pair) the older head goes first
   wire u3_head_older = br_ptr_older(
@@ -222,21 +224,56 @@ module br_sel_merge (
     end
   end
 
-  // Youngest written micro-op
-  wire [`BR_LANE_IDX_W-1:0] last_lane = wr_count[`BR_LANE_IDX_W-1:0] - 1'b1;
-  wire [VA_W-1:0] last_pc = wr_pc[last_lane*VA_W+:VA_W];
-  wire [PTR_W-1:0] last_ptr = wr_ptr[last_lane*PTR_W+:PTR_W];
-  wire [`BR_KIND_W-1:0] last_kind = wr_uop[last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
-  wire last_end = wr_uop[last_lane*UOP_W+`BR_UOP_LAST];
-  wire last_rvc = wr_uop[last_lane*UOP_W+`BR_UOP_RVC];
+  // Youngest micro-op of each source, worked out before the source is
+  // chosen
+  wire [LANES*VA_W-1:0] d4_pc_lanes = {{((LANES - DEC_LANES) * VA_W) {1'b0}}, d4_pc};
+  wire [LANES*PTR_W-1:0] d4_ptr_lanes = {{((LANES - DEC_LANES) * PTR_W) {1'b0}}, d4_ptr};
+  wire [LANES*UOP_W-1:0] d4_uop_lanes = {{((LANES - DEC_LANES) * UOP_W) {1'b0}}, d4_uop};
+
+  wire [`BR_LANE_IDX_W-1:0] d4_last_lane = d4_count[`BR_LANE_IDX_W-1:0] - 1'b1;
+  wire [VA_W-1:0] d4_last_pc = d4_pc_lanes[d4_last_lane*VA_W+:VA_W];
+  wire [PTR_W-1:0] d4_last_ptr = d4_ptr_lanes[d4_last_lane*PTR_W+:PTR_W];
+  wire [`BR_KIND_W-1:0] d4_last_kind = d4_uop_lanes[d4_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
+  wire d4_last_end = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_LAST];
+  wire d4_last_rvc = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_RVC];
+
+  wire [`BR_LANE_IDX_W-1:0] u3_last_lane = u3_count[`BR_LANE_IDX_W-1:0] - 1'b1;
+  wire [VA_W-1:0] u3_last_pc = u3_pc[u3_last_lane*VA_W+:VA_W];
+  wire [PTR_W-1:0] u3_last_ptr = u3_ptr[u3_last_lane*PTR_W+:PTR_W];
+  wire [`BR_KIND_W-1:0] u3_last_kind = u3_uop[u3_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
+  wire u3_last_end = u3_uop[u3_last_lane*UOP_W+`BR_UOP_LAST];
+  wire u3_last_rvc = u3_uop[u3_last_lane*UOP_W+`BR_UOP_RVC];
+
+  wire [VA_W-1:0] last_pc = dec_write ? d4_last_pc : u3_last_pc;
+  wire [PTR_W-1:0] last_ptr = dec_write ? d4_last_ptr : u3_last_ptr;
+  wire [`BR_KIND_W-1:0] last_kind = dec_write ? d4_last_kind : u3_last_kind;
+  wire last_end = dec_write ? d4_last_end : u3_last_end;
+  wire last_rvc = dec_write ? d4_last_rvc : u3_last_rvc;
   wire last_fused = last_kind == `BR_KIND_FUSED;
 
-  wire [BASE_W-1:0] last_block_base = block_start_reg[last_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
-  wire [REL_W-1:0] last_block_end = block_end_reg[last_ptr[IDX_W-1:0]*REL_W+:REL_W];
-  wire last_block_brk = block_brk_reg[last_ptr[IDX_W-1:0]];
-  wire [REL_W-1:0] last_rel = last_pc[REL_PC_LSB+REL_W-1:REL_PC_LSB] - {last_block_base, 4'b0000};
-  wire [REL_W:0] last_rel_end = {1'b0, last_rel} + (last_rvc ? 7'd1 : 7'd2);
-  wire [OVER_W-1:0] last_over = last_rel_end[OVER_W-1:0] - last_block_end[OVER_W-1:0];
+  // Position of each source's youngest micro-op against its block end
+  wire [BASE_W-1:0] d4_block_base = block_start_reg[d4_last_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
+  wire [REL_W-1:0] d4_block_end = block_end_reg[d4_last_ptr[IDX_W-1:0]*REL_W+:REL_W];
+  wire d4_block_brk = block_brk_reg[d4_last_ptr[IDX_W-1:0]];
+  wire [REL_W-1:0] d4_rel = d4_last_pc[REL_PC_LSB+REL_W-1:REL_PC_LSB] - {d4_block_base, 4'b0000};
+  wire [REL_W:0] d4_rel_end = {1'b0, d4_rel} + (d4_last_rvc ? 7'd1 : 7'd2);
+  wire [OVER_W-1:0] d4_over = d4_rel_end[OVER_W-1:0] - d4_block_end[OVER_W-1:0];
+  wire d4_reaches_end = d4_rel_end >= {1'b0, d4_block_end};
+  wire d4_past_end = d4_rel_end > {1'b0, d4_block_end};
+
+  wire [BASE_W-1:0] u3_block_base = block_start_reg[u3_last_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
+  wire [REL_W-1:0] u3_block_end = block_end_reg[u3_last_ptr[IDX_W-1:0]*REL_W+:REL_W];
+  wire u3_block_brk = block_brk_reg[u3_last_ptr[IDX_W-1:0]];
+  wire [REL_W-1:0] u3_rel = u3_last_pc[REL_PC_LSB+REL_W-1:REL_PC_LSB] - {u3_block_base, 4'b0000};
+  wire [REL_W:0] u3_rel_end = {1'b0, u3_rel} + (u3_last_rvc ? 7'd1 : 7'd2);
+  wire [OVER_W-1:0] u3_over = u3_rel_end[OVER_W-1:0] - u3_block_end[OVER_W-1:0];
+  wire u3_reaches_end = u3_rel_end >= {1'b0, u3_block_end};
+  wire u3_past_end = u3_rel_end > {1'b0, u3_block_end};
+
+  wire last_block_brk = dec_write ? d4_block_brk : u3_block_brk;
+  wire last_reaches_end = dec_write ? d4_reaches_end : u3_reaches_end;
+  wire last_past_end = dec_write ? d4_past_end : u3_past_end;
+  wire [OVER_W-1:0] last_over = dec_write ? d4_over : u3_over;
 
   // The squash point as seen by the expectation, one cycle after the squash
   wire [BASE_W-1:0] cut_block_base = block_start_reg[cut_ptr_reg[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
@@ -268,8 +305,8 @@ module br_sel_merge (
         expect_pc_next    = last_pc;
       end else begin
         expect_known_next = !last_fused;
-        expect_done_next = last_rel_end >= {1'b0, last_block_end};
-        expect_over_next = (last_rel_end > {1'b0, last_block_end}) ? last_over : {OVER_W{1'b0}};
+        expect_done_next = last_reaches_end;
+        expect_over_next = last_past_end ? last_over : {OVER_W{1'b0}};
         expect_pc_next = last_pc + (last_rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
       end
     end

@@ -113,17 +113,33 @@ module br_uopq (
     end
   end
 
+  // Per-entry state, judged before the read rotation so that a lane only
+  // selects one bit: squashed by the cut, and older than final_ptr
+  reg [DEPTH-1:0] entry_squashed;
+  reg [DEPTH-1:0] entry_passed;
+  reg [REL_W-1:0] entry_rel;
+
+  always @* begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      entry_rel = pc_reg[e*VA_W+REL_PC_LSB+:REL_W] - {cut_base, 4'b0000};
+      entry_squashed[e] = br_squashed(ptr_reg[e*PTR_W+:PTR_W], entry_rel, cut_ptr, cut_rel, cut_keep);
+      entry_passed[e] = passed_final(ptr_reg[e*PTR_W+:PTR_W], final_ptr);
+    end
+  end
+
   // Read rotation: lane k comes from bank (head + k) mod 8
   reg [ROW_W-1:0] rd_bank_row[0:LANES-1];
   reg [INDEX_W-1:0] rd_entry;
   reg [UOP_W-1:0] rd_bank_uop[0:LANES-1];
   reg [VA_W-1:0] rd_bank_pc[0:LANES-1];
   reg [PTR_W-1:0] rd_bank_ptr[0:LANES-1];
+  reg [LANES-1:0] rd_bank_squashed;
+  reg [LANES-1:0] rd_bank_passed;
   reg [LANE_W-1:0] rd_lane_bank;
   reg [LANES-1:0] lane_present;
   reg [LANES*PTR_W-1:0] lane_ptr;
-  reg [REL_W-1:0] lane_rel;
   reg lane_cut;
+  reg [LANES:0] valid_end;
   reg [COUNT_W-1:0] read_count;
 
   always @* begin
@@ -133,6 +149,8 @@ module br_uopq (
       rd_bank_uop[b] = uop_reg[rd_entry*UOP_W+:UOP_W];
       rd_bank_pc[b] = pc_reg[rd_entry*VA_W+:VA_W];
       rd_bank_ptr[b] = ptr_reg[rd_entry*PTR_W+:PTR_W];
+      rd_bank_squashed[b] = entry_squashed[rd_entry];
+      rd_bank_passed[b] = entry_passed[rd_entry];
     end
 
     // Lanes in order, offered while their block is older than final_ptr. In
@@ -143,21 +161,20 @@ module br_uopq (
       out_uop[k*UOP_W+:UOP_W] = rd_bank_uop[rd_lane_bank];
       out_pc[k*VA_W+:VA_W] = rd_bank_pc[rd_lane_bank];
       lane_ptr[k*PTR_W+:PTR_W] = rd_bank_ptr[rd_lane_bank];
-      out_ftq[k*IDX_W+:IDX_W] = rd_bank_ptr[rd_lane_bank][IDX_W-1:0];
+      out_ftq[k*IDX_W+:IDX_W] = lane_ptr[k*PTR_W+:IDX_W];
       lane_present[k] = count_reg > k[COUNT_W-1:0];
-      lane_rel = rd_bank_pc[rd_lane_bank][REL_PC_LSB+REL_W-1:REL_PC_LSB] - {cut_base, 4'b0000};
-      lane_cut = cut_valid &&
-          br_squashed(lane_ptr[k*PTR_W+:PTR_W], lane_rel, cut_ptr, cut_rel, cut_keep);
+      lane_cut = cut_valid && rd_bank_squashed[rd_lane_bank];
       // Nothing is offered in a reset cycle, also in the first one
-      out_valid[k] = lane_present[k] && !lane_cut && !rst &&
-          passed_final(lane_ptr[k*PTR_W+:PTR_W], final_ptr);
+      out_valid[k] = lane_present[k] && !lane_cut && !rst && rd_bank_passed[rd_lane_bank];
       if (k > 0) out_valid[k] = out_valid[k] && out_valid[k-1];
     end
 
+    // The valid lanes fill from lane 0, so the count is where they end
     read_count = {COUNT_W{1'b0}};
+    valid_end = {1'b0, out_valid};
     if (out_ready) begin
       for (k = 0; k < LANES; k = k + 1)
-      read_count = read_count + {{(COUNT_W - 1) {1'b0}}, out_valid[k]};
+      if (valid_end[k] && !valid_end[k+1]) read_count = read_count | (k[COUNT_W-1:0] + 1'b1);
     end
   end
 
@@ -166,7 +183,6 @@ module br_uopq (
   reg [LANES*ROWS-1:0] occupied;
   reg [LANES*ROWS-1:0] removed;
   reg [INDEX_W-1:0] entry_offset;
-  reg [REL_W-1:0] entry_rel;
   reg [COUNT_W-1:0] removed_count;
   reg [COUNT_W-1:0] kept_count;
 
@@ -175,9 +191,7 @@ module br_uopq (
     for (e = 0; e < DEPTH; e = e + 1) begin
       entry_offset = e[INDEX_W-1:0] - head_reg;
       occupied[e] = {1'b0, entry_offset} < count_reg;
-      entry_rel = pc_reg[e*VA_W+REL_PC_LSB+:REL_W] - {cut_base, 4'b0000};
-      removed[e] = occupied[e] &&
-          br_squashed(ptr_reg[e*PTR_W+:PTR_W], entry_rel, cut_ptr, cut_rel, cut_keep);
+      removed[e] = occupied[e] && entry_squashed[e];
       removed_count = removed_count + {{(COUNT_W - 1) {1'b0}}, removed[e]};
     end
     kept_count = count_reg - removed_count;

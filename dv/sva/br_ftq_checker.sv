@@ -98,7 +98,7 @@ module br_ftq_checker #(
   int commit_seq_now;
 
   always_comb begin
-    enq_now = enq_valid && enq_ready && !rst;
+    enq_now = enq_valid && enq_ready && !sq_valid && !rst;
     squash_now = 1'b0;
     keep_end = tail_seq;
     if (rst) begin
@@ -244,10 +244,8 @@ module br_ftq_checker #(
   // Enqueue handshake
   a_no_enq_full :
   assert property (@(posedge clk) disable iff (rst) (count == DEPTH) |-> !enq_ready);
-  a_no_enq_squash :
-  assert property (@(posedge clk) disable iff (rst) sq_valid |-> !enq_ready);
   a_ready_free :
-  assert property (@(posedge clk) disable iff (rst) (count < DEPTH && !sq_valid) |-> enq_ready);
+  assert property (@(posedge clk) disable iff (rst) (count < DEPTH) |-> enq_ready);
 
   // A squash keeps exactly the blocks up to and including N
   a_squash_exact :

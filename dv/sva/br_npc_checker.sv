@@ -66,8 +66,13 @@ module br_npc_checker (
 
   // Squash and hold
   a_squash_no_enq :
-  assert property (@(posedge clk) sq_valid |-> !enq_valid && !p0_valid)
+  assert property (@(posedge clk) sq_valid |-> !enq_valid)
   else $error("block offered in a squash cycle");
+
+  // P0 may be offered in a squash or re-steer cycle, and then dies there
+  a_killed_p0 :
+  assert property (@(posedge clk) disable iff (rst) p0_valid && (sq_valid || p1_resteer) |=> !enq_valid)
+  else $error("killed P0 block reached P1");
 
   a_squash_restart :
   assert property (@(posedge clk) disable iff (rst) sq_valid |=> p0_pc == $past(sq_target))
@@ -79,7 +84,8 @@ module br_npc_checker (
 
   // A block leaving P0 is offered next cycle unless squashed or held
   a_p0_progress :
-  assert property (@(posedge clk) disable iff (rst) p0_valid |=> (enq_valid && enq_start == $past(
+  assert property (@(posedge clk) disable iff (rst) p0_valid && !sq_valid && !p1_resteer |=>
+      (enq_valid && enq_start == $past(
       p0_pc
   )) || sq_valid || fetch_hold)
   else $error("P0 block lost");

@@ -82,8 +82,9 @@ module br_sel_checker (
   a_kill_quiet :
   assert property (@(posedge clk) disable iff (rst) dm_kill |-> !dm_req_valid && !fb_push);
 
-  a_quiet_in_squash :
-  assert property (@(posedge clk) disable iff (rst) sq_valid |-> !req_fire);
+  // A bypass read issued in a front-end squash cycle is for a killed P0 block
+  a_squashed_bypass_drops :
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg && $past(sq_valid) |-> fb_push && fb_drop);
 
   a_drop_is_bypass :
   assert property (@(posedge clk) disable iff (rst) fb_push && fb_drop |-> unpaired_reg && fb_last);
@@ -115,6 +116,10 @@ module br_sel_checker (
   wire real_push = fb_push && !fb_drop;
   wire same_block = track_valid_reg && fb_ptr == track_ptr_reg;
 
+  // A read of a block that a front-end squash keeps counts in the squash
+  // cycle too
+  wire push_survives = !sq_valid || (!sq_backend && !older(sq_ptr, fb_ptr));
+
   always_ff @(posedge clk) begin
     if (rst || sq_valid) begin
       // The tracked block survives a front-end squash at or after it
@@ -122,6 +127,12 @@ module br_sel_checker (
           sq_ptr, track_ptr_reg
       );
       advanced_valid_reg <= 1'b0;
+      if (!rst && real_push && push_survives) begin
+        track_valid_reg <= 1'b1;
+        track_ptr_reg <= fb_ptr;
+        track_start_win_reg <= fb_start[`BR_VA_W-1:5];
+        track_next_win_reg <= fb_win + (fb_two ? 2 : 1);
+      end
     end else begin
       if (real_push) begin
         track_valid_reg <= 1'b1;

@@ -308,7 +308,7 @@ module br_ftq_formal #(
         assert (sq_ptr == pointer_at(keep - 1'b1, head_reg, head_wrap_reg));
 
       // Enqueue handshake
-      if (!rst) assert (enq_ready == (!squash && (occupancy_reg < DEPTH_POS)));
+      if (!rst) assert (enq_ready == (occupancy_reg < DEPTH_POS));
 
       // Fetch hands out every block once, in order
       assert (fetched_reg <= occupancy_reg);

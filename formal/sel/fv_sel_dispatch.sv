@@ -259,7 +259,8 @@ module fv_sel_dispatch (
       if (dut.widx_reg == 2'd3) assert ({1'b0, last_window(fetch_end_rel)} < done_reg);
       if (dut.widx_reg != 2'd3) assert (done_reg == {1'b0, dut.widx_reg});
       if (dut.widx_reg != 2'd0) assert (fetch_valid);
-      if (unpaired_reg) assert (dut.widx_reg == 2'd0);
+      // A bypass read issued behind an unfinished block is dropped
+      if (unpaired_reg && dut.widx_reg != 2'd0) assert (fetch_valid && !dut.p1_match);
     end
   end
 

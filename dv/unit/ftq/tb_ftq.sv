@@ -383,7 +383,7 @@ module tb_ftq;
       end
 
       // Enqueue handshake
-      check(enq_ready == (!squash && (model_tail - model_head < DEPTH)), "enq_ready");
+      check(enq_ready == (model_tail - model_head < DEPTH), "enq_ready");
       if (model_tail - model_head == DEPTH) full_count++;
 
       // Fetch read port

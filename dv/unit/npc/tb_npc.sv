@@ -224,7 +224,8 @@ module tb_npc;
         sweep_len <= sweep_len + 1;
         if (enq_valid || p0_valid) check(1'b0, "block offered during the sweep");
       end
-      if (p0_valid && first_p0_cycle < 0) begin
+      // The first P0 block that moves on: one offered in a squash dies there
+      if (p0_valid && !sq_valid && !u_dut.p1_resteer && first_p0_cycle < 0) begin
         first_p0_cycle <= since_reset;
         first_p0_pc <= p0_pc;
       end

@@ -431,7 +431,8 @@ module tb_sel;
     enq_end_rel <= 6'(p1_blk.end_rel);
     enq_taken <= p1_blk.brk;
     enq_fault <= p1_blk.fault;
-    p0_valid <= !rst_next && p0_has && !sq_next && !(p1_has && ftq_full());
+    // P0 is offered in a squash cycle too, and the squash then kills it
+    p0_valid <= !rst_next && p0_has && !(p1_has && ftq_full());
     p0_pc <= p0_pc_m;
     dm_req_ready <= ($urandom_range(0, 99) < dm_ready_rate);
     fb_space <= 4'(FB_SLOTS - desc_q.size());
@@ -573,7 +574,10 @@ module tb_sel;
       if (fb_drop) begin
         n_drop++;
         check(bypass, "only a bypass descriptor is dropped");
-        check(!(enq_fire && enq_start[VA_W-1:5] == fb_win), "dropped descriptor had its enqueue");
+        // A bypass block that P1 enqueues right behind the finished blocks
+        // keeps its read
+        check(!(enq_fire && !fetch_valid && enq_start[VA_W-1:5] == fb_win),
+              "dropped descriptor had its enqueue");
         desc_q.push_back('{ptr: fb_ptr, start: fb_start, phase: 1'b0, end_rel: 0, widx: 0,
                          nwin: 0, drop: 1'b1});
       end else begin
