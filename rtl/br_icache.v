@@ -72,6 +72,8 @@ module br_icache #(
   // Request registers
   reg                          req_two_reg;
   reg  [      `BR_WADDR_W-1:0] req_win_reg;
+  reg  [     `BR_IC_SET_W-1:0] req_set0_reg;
+  reg  [     `BR_IC_SET_W-1:0] req_set1_reg;
   reg  [                  1:0] req_err_reg;
   reg  [                  1:0] req_err_next;
 
@@ -101,6 +103,7 @@ module br_icache #(
 
   // Fills
   reg  [           WAIT_W-1:0] fill_wait_reg;
+  reg  [     `BR_IC_WAY_W-1:0] fill_way_reg;
 
   // Probe acknowledgement
   reg                          ack1_reg;
@@ -126,6 +129,7 @@ module br_icache #(
   wire                         f1_ok1;
   wire                         f1_pred_ok;
 
+  wire [     `BR_IC_SET_W-1:0] port_set0;
   wire [     `BR_IC_SET_W-1:0] req_set0;
   wire [     `BR_IC_SET_W-1:0] req_set1;
   wire                         req_half0;
@@ -160,6 +164,9 @@ module br_icache #(
   wire                         probe_fire;
   wire                         fencei_fire;
 
+  wire                         fill_pending;
+  wire                         fill_stage_load;
+  wire [     `BR_IC_SET_W-1:0] fill_stage_set;
   wire                         fill_req;
   wire [      `BR_LADDR_W-1:0] fill_line;
   wire [       `BR_LINE_W-1:0] fill_data;
@@ -167,6 +174,7 @@ module br_icache #(
   wire                         fill_go;
   wire                         fill_set_valid;
   wire [     `BR_IC_SET_W-1:0] fill_set;
+  wire [     `BR_IC_SET_W-1:0] victim_set;
   wire [      `BR_IC_WAYS-1:0] victim_valid;
   wire [     `BR_IC_WAY_W-1:0] victim_way;
   wire                         drop_valid;
@@ -205,9 +213,11 @@ module br_icache #(
   assign f1_port = dm_req_valid && dm_req_ready;
   assign f1_retry = hold_valid_reg && !hold_wait_reg && !fill_force && !dm_kill;
   assign f1_valid = f1_port || f1_retry;
-  assign f1_win = f1_port ? dm_req_win : req_win_reg;
-  assign f1_two = f1_port ? dm_req_two : req_two_reg;
-  assign f1_err = f1_port ? 2'b00 : req_err_reg;
+  // Only a parked request can retry, and the port is not ready then, so the
+  // lookup address is chosen by the parked bit rather than by the late valid
+  assign f1_win = hold_valid_reg ? req_win_reg : dm_req_win;
+  assign f1_two = hold_valid_reg ? req_two_reg : dm_req_two;
+  assign f1_err = hold_valid_reg ? req_err_reg : 2'b00;
 
   // The second window is in the next set when the first is an upper half
   assign f1_set0 = f1_win[`BR_IC_SET_W:1];
@@ -243,17 +253,23 @@ module br_icache #(
     end
   end
 
+  // The sets are kept in registers of their own to spare the F2 logic the
+  // adder and the fanout of the window register
+  assign port_set0 = dm_req_win[`BR_IC_SET_W:1];
+
   always @(posedge clk) begin
     if (f1_port) begin
-      req_win_reg <= dm_req_win;
-      req_two_reg <= dm_req_two;
+      req_win_reg  <= dm_req_win;
+      req_two_reg  <= dm_req_two;
+      req_set0_reg <= port_set0;
+      req_set1_reg <= port_set0 + {{(`BR_IC_SET_W - 1) {1'b0}}, dm_req_win[0]};
     end
   end
 
   // F2 outcome
   assign req_half0 = req_win_reg[0];
-  assign req_set0 = req_win_reg[`BR_IC_SET_W:1];
-  assign req_set1 = req_set0 + {{(`BR_IC_SET_W - 1) {1'b0}}, req_half0};
+  assign req_set0 = req_set0_reg;
+  assign req_set1 = req_set1_reg;
   assign req_line0 = {f2_ppn_reg, req_set0};
   assign req_line1 = {f2_ppn_reg, req_set1};
 
@@ -374,16 +390,25 @@ module br_icache #(
   assign rd_way0 = replay ? f2_way0_reg : pred_way0;
   assign rd_way1 = replay ? f2_way1_reg : pred_way1;
 
-  // Fill arbitration
+  // Fill arbitration. The wait counts from the cycle the line completes, one
+  // cycle before it leaves the stage, so staging adds no wait under demand.
   assign fill_force = fill_req && (fill_wait_reg == FILL_WAIT_LIMIT);
   assign fill_go = fill_req && !replay && (fill_force || !f1_valid);
   assign fill_set = fill_line[`BR_IC_SET_W-1:0];
+
+  // The victim is chosen as the line enters the stage, when no other fill
+  // can be writing
+  assign victim_set = fill_stage_set;
+
+  always @(posedge clk) begin
+    if (fill_stage_load) fill_way_reg <= victim_way;
+  end
 
   // A probe or fence.i in the fill cycle is ordered after the fill
   assign fill_set_valid = !fencei_fire && !(probe_fire && (probe_pa == fill_line));
 
   always @(posedge clk) begin
-    if (rst || fill_go || !fill_req) fill_wait_reg <= {WAIT_W{1'b0}};
+    if (rst || fill_go || !fill_pending) fill_wait_reg <= {WAIT_W{1'b0}};
     else if (fill_wait_reg != FILL_WAIT_LIMIT) fill_wait_reg <= fill_wait_reg + 1'b1;
   end
 
@@ -437,15 +462,18 @@ module br_icache #(
       .probe_set     (probe_pa[`BR_IC_SET_W-1:0]),
       .probe_tag     (probe_pa[`BR_LADDR_W-1:`BR_IC_SET_W]),
       .fence_valid   (fencei_fire),
-      .victim_set    (fill_set),
+      .victim_set    (victim_set),
       .victim_valid  (victim_valid),
+      .stage_valid   (fill_req),
       .fill_valid    (fill_go),
       .fill_set_valid(fill_set_valid),
       .fill_set      (fill_set),
-      .fill_way      (victim_way),
+      .fill_way      (fill_way_reg),
       .fill_tag      (fill_line[`BR_LADDR_W-1:`BR_IC_SET_W])
   );
 
+  // Both tables learn a fill while it is staged, from registers, so a lookup
+  // of that set in the meantime may replay once
   br_icache_repl u_repl (
       .clk         (clk),
       .rst         (rst),
@@ -459,12 +487,12 @@ module br_icache #(
       .hit1_valid  (f2_valid_reg && f2_all_ok && req_two_reg && !f2_err_reg[1]),
       .hit1_set    (req_set1),
       .hit1_way    (f2_way1_reg),
-      .victim_set  (fill_set),
+      .victim_set  (victim_set),
       .victim_valid(victim_valid),
       .victim_way  (victim_way),
-      .fill_valid  (fill_go),
+      .fill_valid  (fill_req),
       .fill_set    (fill_set),
-      .fill_way    (victim_way)
+      .fill_way    (fill_way_reg)
   );
 
   br_icache_data u_data (
@@ -480,7 +508,7 @@ module br_icache #(
       .rd_data1  (rd_data1),
       .fill_valid(fill_go),
       .fill_set  (fill_set),
-      .fill_way  (victim_way),
+      .fill_way  (fill_way_reg),
       .fill_data (fill_data)
   );
 
@@ -488,44 +516,47 @@ module br_icache #(
       .MSHRS      (MSHRS),
       .RESET_QUIET(RESET_QUIET)
   ) u_mshr (
-      .clk          (clk),
-      .rst          (rst),
-      .dm0_valid    (dm0_valid),
-      .dm0_line     (req_line0),
-      .dm0_half     (req_half0),
-      .dm1_valid    (dm1_valid),
-      .dm1_line     (req_line1),
-      .dm1_half     (1'b0),
-      .dm_no_room   (dm_no_room),
-      .pf_valid     (pf_alloc),
-      .pf_line      (pf_req_pa),
-      .pf_room      (pf_room),
-      .probe_valid  (probe_fire),
-      .probe_line   (probe_pa),
-      .fence_valid  (fencei_fire),
-      .fill_req     (fill_req),
-      .fill_line    (fill_line),
-      .fill_data    (fill_data),
-      .fill_ack     (fill_go),
-      .drop_valid   (drop_valid),
-      .drop_line    (drop_line),
-      .drop_err     (drop_err),
-      .axi_arvalid  (axi_arvalid),
-      .axi_arready  (axi_arready),
-      .axi_arid     (axi_arid),
-      .axi_araddr   (axi_araddr),
-      .axi_arlen    (axi_arlen),
-      .axi_arsize   (axi_arsize),
-      .axi_arburst  (axi_arburst),
-      .axi_rvalid   (axi_rvalid),
-      .axi_rready   (axi_rready),
-      .axi_rid      (axi_rid),
-      .axi_rdata    (axi_rdata),
-      .axi_rresp    (axi_rresp),
-      .axi_rlast    (axi_rlast),
-      .mshr_valid   (mshr_valid),
-      .mshr_poisoned(mshr_poisoned),
-      .mshr_lines   (mshr_lines)
+      .clk            (clk),
+      .rst            (rst),
+      .dm0_valid      (dm0_valid),
+      .dm0_line       (req_line0),
+      .dm0_half       (req_half0),
+      .dm1_valid      (dm1_valid),
+      .dm1_line       (req_line1),
+      .dm1_half       (1'b0),
+      .dm_no_room     (dm_no_room),
+      .pf_valid       (pf_alloc),
+      .pf_line        (pf_req_pa),
+      .pf_room        (pf_room),
+      .probe_valid    (probe_fire),
+      .probe_line     (probe_pa),
+      .fence_valid    (fencei_fire),
+      .fill_pending   (fill_pending),
+      .fill_stage_load(fill_stage_load),
+      .fill_stage_set (fill_stage_set),
+      .fill_req       (fill_req),
+      .fill_line      (fill_line),
+      .fill_data      (fill_data),
+      .fill_ack       (fill_go),
+      .drop_valid     (drop_valid),
+      .drop_line      (drop_line),
+      .drop_err       (drop_err),
+      .axi_arvalid    (axi_arvalid),
+      .axi_arready    (axi_arready),
+      .axi_arid       (axi_arid),
+      .axi_araddr     (axi_araddr),
+      .axi_arlen      (axi_arlen),
+      .axi_arsize     (axi_arsize),
+      .axi_arburst    (axi_arburst),
+      .axi_rvalid     (axi_rvalid),
+      .axi_rready     (axi_rready),
+      .axi_rid        (axi_rid),
+      .axi_rdata      (axi_rdata),
+      .axi_rresp      (axi_rresp),
+      .axi_rlast      (axi_rlast),
+      .mshr_valid     (mshr_valid),
+      .mshr_poisoned  (mshr_poisoned),
+      .mshr_lines     (mshr_lines)
   );
 
 endmodule

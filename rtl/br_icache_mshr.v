@@ -3,7 +3,9 @@
 // Miss status holding registers and the AXI read master of the instruction
 // cache. Entry i owns AXI ID i, collects the two beats of its line and then
 // either offers the line for a fill or, when poisoned or failed, retires on
-// its own. Up to two demand misses and one prefetch allocate per cycle, and
+// its own. A line enters the fill stage as its last beat arrives, or later
+// when the stage is busy, and is offered from there, so the arrays write from
+// registers. Up to two demand misses and one prefetch allocate per cycle, and
 // each of them first checks that no entry already holds its line.
 module br_icache_mshr #(
     parameter MSHRS = `BR_IC_MSHRS,
@@ -33,10 +35,13 @@ module br_icache_mshr #(
     input wire                   fence_valid,
 
     // Completed line for the arrays
-    output wire                   fill_req,
-    output wire [`BR_LADDR_W-1:0] fill_line,
-    output reg  [ `BR_LINE_W-1:0] fill_data,
-    input  wire                   fill_ack,
+    output wire                    fill_pending,
+    output wire                    fill_stage_load,
+    output wire [`BR_IC_SET_W-1:0] fill_stage_set,
+    output wire                    fill_req,
+    output wire [ `BR_LADDR_W-1:0] fill_line,
+    output reg  [  `BR_LINE_W-1:0] fill_data,
+    input  wire                    fill_ack,
 
     // Retirement without a fill
     output wire                   drop_valid,
@@ -77,6 +82,8 @@ module br_icache_mshr #(
   wire [MSHRS*`BR_LADDR_W-1:0] lines;
   wire [MSHRS*`BR_LINE_W-1:0] datas;
 
+  reg [MSHRS-1:0] stage_reg;
+  reg [`BR_LADDR_W-1:0] stage_line_reg;
   reg ar_valid_reg;
   reg [`BR_AXI_ID_W-1:0] ar_id_reg;
   reg [`BR_PA_W-1:0] ar_addr_reg;
@@ -100,12 +107,14 @@ module br_icache_mshr #(
   wire [COUNT_W-1:0] demand_takes;
 
   wire [MSHRS-1:0] ar_pending;
+  wire [MSHRS-1:0] ar_pick;
   wire [MSHRS-1:0] ar_sel;
-  wire [MSHRS-1:0] alloc_vec;
   wire ar_bypass;
+  wire ar_free;
   wire ar_load;
   wire [`BR_LADDR_W-1:0] new_line;
   wire new_half;
+  wire new_take;
   wire quiet_done;
 
   wire beat_fire;
@@ -114,9 +123,14 @@ module br_icache_mshr #(
 
   wire [MSHRS-1:0] fill_cand;
   wire [MSHRS-1:0] fill_sel;
+  wire [MSHRS-1:0] arrive_cand;
+  wire [MSHRS-1:0] stage_pick;
+  wire stage_live;
   wire [MSHRS-1:0] drop_cand;
   wire [MSHRS-1:0] drop_sel;
   reg [`BR_LADDR_W-1:0] fill_line_mux;
+  reg [`BR_LADDR_W-1:0] pending_line;
+  reg [`BR_LADDR_W-1:0] arrive_line;
   reg [`BR_LADDR_W-1:0] drop_line_mux;
   reg [`BR_LADDR_W-1:0] ar_line;
 
@@ -185,17 +199,20 @@ module br_icache_mshr #(
 
   // Read address channel
   assign quiet_done = (quiet_reg == RESET_QUIET);
-  // With nothing older waiting, a line allocated in this cycle goes
-  // straight into the address register. The first taker in priority order
-  // always has the lowest slot.
-  assign alloc_vec = (dm0_take ? dm0_slot : {MSHRS{1'b0}}) | (dm1_take ? dm1_slot : {MSHRS{1'b0}}) |
-      (pf_take ? pf_slot : {MSHRS{1'b0}});
-  assign new_line = dm0_take ? dm0_line : dm1_take ? dm1_line : pf_line;
-  assign new_half = dm0_take ? dm0_half : dm1_take ? dm1_half : 1'b0;
+  // With nothing older waiting, the first valid requester in priority order
+  // goes straight into the address register when it allocates, and then it
+  // has the lowest free slot. The address is chosen by the requests alone and
+  // loaded whenever the register may change, so the line compares reach only
+  // the valid bit. A later requester that allocates instead waits a cycle.
+  assign new_line = dm0_valid ? dm0_line : dm1_valid ? dm1_line : pf_line;
+  assign new_half = dm0_valid ? dm0_half : dm1_valid ? dm1_half : 1'b0;
+  assign new_take = dm0_valid ? dm0_take : dm1_valid ? dm1_take : pf_take;
   assign ar_pending = valid & ~sent;
   assign ar_bypass = !(|ar_pending);
-  assign ar_sel = ar_bypass ? lowest(alloc_vec) : lowest(ar_pending);
-  assign ar_load = quiet_done && (|ar_sel) && (!ar_valid_reg || axi_arready);
+  assign ar_pick = ar_bypass ? free_first : lowest(ar_pending);
+  assign ar_sel = (ar_bypass && !new_take) ? {MSHRS{1'b0}} : ar_pick;
+  assign ar_free = !ar_valid_reg || axi_arready;
+  assign ar_load = quiet_done && (|ar_sel) && ar_free;
 
   // We issue no read for RESET_QUIET cycles after reset, so that replies to
   // reads from before the reset drain before their IDs are used again. The
@@ -212,10 +229,10 @@ module br_icache_mshr #(
   end
 
   always @(posedge clk) begin
-    if (ar_load) begin
-      ar_id_reg <= encode(ar_sel);
+    if (ar_free) begin
+      ar_id_reg <= encode(ar_pick);
       ar_addr_reg <= ar_bypass ? {new_line, new_half, {OFFSET_W{1'b0}}} :
-          {ar_line, |(ar_sel & half), {OFFSET_W{1'b0}}};
+          {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}};
     end
   end
 
@@ -238,32 +255,53 @@ module br_icache_mshr #(
     end
   endgenerate
 
-  // Completion
+  // Completion. The staged entry is offered until it fills, or leaves the
+  // stage when a probe or fence.i poisons it and then retires as a drop.
   assign fill_cand  = valid & done & ~poisoned & ~err;
   assign fill_sel   = lowest(fill_cand);
-  assign fill_req   = |fill_cand;
+  assign arrive_cand = beat_hit & ~poisoned & ~err & {MSHRS{axi_rlast}};
+  assign stage_pick = (|fill_cand) ? fill_sel : arrive_cand;
+  assign stage_live = |(stage_reg & valid & ~poisoned & ~err);
+  assign fill_pending = |fill_cand;
+  assign fill_stage_load = !stage_live && (|stage_pick);
+  assign fill_req   = stage_live;
   assign drop_cand  = valid & done & (poisoned | err);
   assign drop_sel   = lowest(drop_cand);
   assign drop_valid = |drop_cand;
   assign drop_err   = |(drop_sel & err & ~poisoned);
 
+  // The arriving line is selected by the beat's ID alone, so the victim
+  // search does not wait for the rest of the beat checks
   always @* begin
-    fill_line_mux = {`BR_LADDR_W{1'b0}};
+    pending_line = {`BR_LADDR_W{1'b0}};
+    arrive_line = {`BR_LADDR_W{1'b0}};
     fill_data = {`BR_LINE_W{1'b0}};
     drop_line_mux = {`BR_LADDR_W{1'b0}};
     ar_line = {`BR_LADDR_W{1'b0}};
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
-      if (fill_sel[entry]) begin
-        fill_line_mux = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
-        fill_data = datas[entry*`BR_LINE_W+:`BR_LINE_W];
-      end
+      if (fill_sel[entry]) pending_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
+      if (axi_rid == entry[`BR_AXI_ID_W-1:0]) arrive_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
+      if (stage_reg[entry]) fill_data = datas[entry*`BR_LINE_W+:`BR_LINE_W];
       if (drop_sel[entry]) drop_line_mux = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
-      if (ar_sel[entry]) ar_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
+      if (ar_pick[entry]) ar_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
     end
+    fill_line_mux = (|fill_cand) ? pending_line : arrive_line;
   end
 
-  assign fill_line = fill_line_mux;
+  assign fill_stage_set = fill_line_mux[`BR_IC_SET_W-1:0];
+  assign fill_line = stage_line_reg;
   assign drop_line = drop_line_mux;
+
+  // Fill stage, loaded only while empty
+  always @(posedge clk) begin
+    if (rst) stage_reg <= {MSHRS{1'b0}};
+    else if (!stage_live) stage_reg <= stage_pick;
+    else if (fill_ack) stage_reg <= {MSHRS{1'b0}};
+  end
+
+  always @(posedge clk) begin
+    if (fill_stage_load) stage_line_reg <= fill_line_mux;
+  end
 
   // Entries
   generate
@@ -287,7 +325,7 @@ module br_icache_mshr #(
       assign alloc_dm0 = dm0_take && dm0_slot[idx];
       assign alloc_dm1 = dm1_take && dm1_slot[idx];
       assign alloc_pf = pf_take && pf_slot[idx];
-      assign retire = (fill_ack && fill_sel[idx]) || drop_sel[idx];
+      assign retire = (fill_ack && stage_reg[idx]) || drop_sel[idx];
       assign poison = (probe_valid && probe_match[idx]) || (fence_valid && valid_reg);
       assign beat_half = half_reg ^ beat_reg;
 

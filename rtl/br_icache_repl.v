@@ -2,7 +2,8 @@
 
 // Way prediction and tree-PLRU state of the instruction cache, one entry per
 // set in flops. Both tables learn from every demand hit and every fill, and
-// the fill's victim is the lowest invalid way or else the PLRU way.
+// the fill's victim is the lowest invalid way or else the PLRU way. Hits
+// reach the PLRU state a cycle late, through registers of their own.
 module br_icache_repl (
     input wire clk,
     input wire rst,
@@ -40,6 +41,12 @@ module br_icache_repl (
   reg [PRED_BITS-1:0] pred_next;
   reg [PLRU_BITS-1:0] plru_reg;
   reg [PLRU_BITS-1:0] plru_next;
+  reg touch0_valid_reg;
+  reg [`BR_IC_SET_W-1:0] touch0_set_reg;
+  reg [`BR_IC_WAY_W-1:0] touch0_way_reg;
+  reg touch1_valid_reg;
+  reg [`BR_IC_SET_W-1:0] touch1_set_reg;
+  reg [`BR_IC_WAY_W-1:0] touch1_way_reg;
   reg [PLRU_W-1:0] victim_plru;
   reg victim_found;
   integer way;
@@ -92,13 +99,15 @@ module br_icache_repl (
   always @* begin
     pred_next = pred_reg;
     plru_next = plru_reg;
-    if (hit0_valid) begin
-      pred_next[hit0_set*`BR_IC_WAY_W+:`BR_IC_WAY_W] = hit0_way;
-      plru_next[hit0_set*PLRU_W+:PLRU_W] = plru_touch(plru_next[hit0_set*PLRU_W+:PLRU_W], hit0_way);
+    if (hit0_valid) pred_next[hit0_set*`BR_IC_WAY_W+:`BR_IC_WAY_W] = hit0_way;
+    if (hit1_valid) pred_next[hit1_set*`BR_IC_WAY_W+:`BR_IC_WAY_W] = hit1_way;
+    if (touch0_valid_reg) begin
+      plru_next[touch0_set_reg*PLRU_W+:PLRU_W] =
+          plru_touch(plru_next[touch0_set_reg*PLRU_W+:PLRU_W], touch0_way_reg);
     end
-    if (hit1_valid) begin
-      pred_next[hit1_set*`BR_IC_WAY_W+:`BR_IC_WAY_W] = hit1_way;
-      plru_next[hit1_set*PLRU_W+:PLRU_W] = plru_touch(plru_next[hit1_set*PLRU_W+:PLRU_W], hit1_way);
+    if (touch1_valid_reg) begin
+      plru_next[touch1_set_reg*PLRU_W+:PLRU_W] =
+          plru_touch(plru_next[touch1_set_reg*PLRU_W+:PLRU_W], touch1_way_reg);
     end
     if (fill_valid) begin
       pred_next[fill_set*`BR_IC_WAY_W+:`BR_IC_WAY_W] = fill_way;
@@ -110,10 +119,22 @@ module br_icache_repl (
     if (rst) begin
       pred_reg <= {PRED_BITS{1'b0}};
       plru_reg <= {PLRU_BITS{1'b0}};
+      touch0_valid_reg <= 1'b0;
+      touch1_valid_reg <= 1'b0;
     end else begin
       pred_reg <= pred_next;
       plru_reg <= plru_next;
+      touch0_valid_reg <= hit0_valid;
+      touch1_valid_reg <= hit1_valid;
     end
+  end
+
+  // Hit touches
+  always @(posedge clk) begin
+    touch0_set_reg <= hit0_set;
+    touch0_way_reg <= hit0_way;
+    touch1_set_reg <= hit1_set;
+    touch1_way_reg <= hit1_way;
   end
 
 endmodule

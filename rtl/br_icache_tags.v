@@ -3,7 +3,9 @@
 // Instruction cache tags and valid bits, one flop array per way. Every read
 // port compares all eight ways of its set at once and returns a one-hot hit
 // vector. A probe clears the valid bit of each way that holds its line, and
-// fence.i clears them all. The caller decides whether a fill sets its bit.
+// fence.i clears them all. A staged fill writes its tag and clears the
+// victim's valid bit while it waits for the data macros, and sets the bit in
+// the cycle it writes the data, unless the caller says otherwise.
 module br_icache_tags (
     input wire clk,
     input wire rst,
@@ -33,6 +35,7 @@ module br_icache_tags (
     output wire [ `BR_IC_WAYS-1:0] victim_valid,
 
     // Fill write
+    input wire                    stage_valid,
     input wire                    fill_valid,
     input wire                    fill_set_valid,
     input wire [`BR_IC_SET_W-1:0] fill_set,
@@ -49,13 +52,15 @@ module br_icache_tags (
       reg [`BR_IC_TAG_W-1:0] tag_mem[0:`BR_IC_SETS-1];
       reg [`BR_IC_SETS-1:0] valid_reg;
       reg [`BR_IC_SETS-1:0] valid_next;
+      wire stage_here;
       wire fill_here;
 
+      assign stage_here = stage_valid && (fill_way == way);
       assign fill_here = fill_valid && (fill_way == way);
 
-      // Tag write
+      // Tag write from the stage registers alone
       always @(posedge clk) begin
-        if (fill_here) tag_mem[fill_set] <= fill_tag;
+        if (stage_here) tag_mem[fill_set] <= fill_tag;
       end
 
       // Compares
@@ -70,6 +75,7 @@ module br_icache_tags (
         valid_next = valid_reg;
         if (probe_valid && probe_hit[way]) valid_next[probe_set] = 1'b0;
         if (fence_valid) valid_next = {`BR_IC_SETS{1'b0}};
+        if (stage_here) valid_next[fill_set] = 1'b0;
         if (fill_here && fill_set_valid) valid_next[fill_set] = 1'b1;
       end
 

@@ -1,10 +1,11 @@
 // Instruction TLB: 48 fully associative entries in flops for Sv39 and Sv48,
 // looked up by the demand and prefetch ports in the same cycle. A miss starts
-// a walk for its requester, and the response is checked against PMP as it
-// arrives and fills an entry a cycle later, replacing every entry it overlaps
-// so a VA never hits twice. Entries keep their PMP result until a PMP write
-// drops them all. Faulting walks are not cached: the fault waits in a register
-// of the requester and answers only that requester's next lookup.
+// a walk for its requester. The response is registered as it arrives, checked
+// against PMP in the next cycle and fills an entry in the cycle after that,
+// replacing every entry it overlaps so a VA never hits twice. Entries keep
+// their PMP result until a PMP write drops them all. Faulting walks are not
+// cached: the fault waits in a register of the requester and answers only
+// that requester's next lookup.
 `include "br_defs.vh"
 
 module br_itlb #(
@@ -117,6 +118,21 @@ module br_itlb #(
   reg  [            REQUESTERS-1:0] fault_valid_next;
   reg  [REQUESTERS*`BR_FAULT_W-1:0] fault_code_reg;
 
+  // Arrival stage
+  reg                               arrive_valid_reg;
+  reg                               arrive_src_reg;
+  reg  [             `BR_PPN_W-1:0] arrive_ppn_reg;
+  reg  [             `BR_LVL_W-1:0] arrive_level_reg;
+  reg  [                LEVELS-1:0] arrive_ignore_reg;
+  reg  [             `BR_PPN_W-1:0] arrive_page_ppn_reg;
+  reg  [            `BR_PERM_W-1:0] arrive_perm_reg;
+  reg                               arrive_pf_reg;
+  reg                               arrive_af_reg;
+  reg  [             `BR_VPN_W-1:0] arrive_vpn_reg;
+  reg  [            `BR_ASID_W-1:0] arrive_asid_reg;
+  reg                               arrive_sv48_reg;
+  reg                               arrive_pmp_fresh_reg;
+
   // Response stage
   reg                               resp_valid_reg;
   reg                               resp_src_reg;
@@ -218,20 +234,27 @@ module br_itlb #(
       .walk           (lookup_walk[`BR_WALK_PREFETCH])
   );
 
-  // PMP checks of a walk response as it arrives, over the whole leaf and over
-  // the page that was asked for. A PMP write in the arrival cycle makes both
-  // stale, and the staged response then fills nothing.
-  wire arrive_level_1 = s_walk_resp_level != `BR_LVL_4K;
-  wire arrive_level_2 = (s_walk_resp_level == `BR_LVL_1G) || (s_walk_resp_level == `BR_LVL_512G);
-  wire arrive_level_3 = s_walk_resp_level == `BR_LVL_512G;
+  // PMP checks of a registered walk response, over the whole leaf and over
+  // the page that was asked for. A PMP write in the arrival cycle or in the
+  // check cycle makes both stale, and the staged response then fills nothing.
+  // The superpage mask and the page are formed before the arrival register.
+  wire port_level_1 = s_walk_resp_level != `BR_LVL_4K;
+  wire port_level_2 = (s_walk_resp_level == `BR_LVL_1G) || (s_walk_resp_level == `BR_LVL_512G);
+  wire port_level_3 = s_walk_resp_level == `BR_LVL_512G;
+  wire [`BR_PPN_W-1:0] port_mask = {
+    {(`BR_PPN_W - TOP_LO) {1'b0}},
+    {PART_W{port_level_3}},
+    {PART_W{port_level_2}},
+    {PART_W{port_level_1}}
+  };
+  wire [`BR_PPN_W-1:0] port_vpn_low = walk_vpn_reg[s_walk_resp_src*`BR_VPN_W+:`BR_PPN_W];
+  wire [`BR_PPN_W-1:0] port_page_ppn = (s_walk_resp_ppn & ~port_mask) | (port_vpn_low & port_mask);
   wire [`BR_PPN_W-1:0] arrive_mask = {
     {(`BR_PPN_W - TOP_LO) {1'b0}},
-    {PART_W{arrive_level_3}},
-    {PART_W{arrive_level_2}},
-    {PART_W{arrive_level_1}}
+    {PART_W{arrive_ignore_reg[2]}},
+    {PART_W{arrive_ignore_reg[1]}},
+    {PART_W{arrive_ignore_reg[0]}}
   };
-  wire [`BR_PPN_W-1:0] arrive_vpn_low = walk_vpn_reg[s_walk_resp_src*`BR_VPN_W+:`BR_PPN_W];
-  wire [`BR_PPN_W-1:0] arrive_page_ppn = (s_walk_resp_ppn & ~arrive_mask) | (arrive_vpn_low & arrive_mask);
   wire arrive_region_fault;
   wire arrive_region_partial;
   wire arrive_page_fault;
@@ -244,7 +267,7 @@ module br_itlb #(
       .PMP_ADDR_W(PMP_ADDR_W)
   ) u_pmp_region (
       .priv    (`BR_PRIV_S),
-      .ppn     (s_walk_resp_ppn),
+      .ppn     (arrive_ppn_reg),
       .ppn_mask(arrive_mask),
       .pmp_cfg (pmp_cfg),
       .pmp_addr(pmp_addr),
@@ -257,7 +280,7 @@ module br_itlb #(
       .PMP_ADDR_W(PMP_ADDR_W)
   ) u_pmp_page (
       .priv    (`BR_PRIV_S),
-      .ppn     (arrive_page_ppn),
+      .ppn     (arrive_page_ppn_reg),
       .ppn_mask({`BR_PPN_W{1'b0}}),
       .pmp_cfg (pmp_cfg),
       .pmp_addr(pmp_addr),
@@ -424,6 +447,10 @@ module br_itlb #(
   wire                  req_accept = m_walk_req_valid && m_walk_req_ready;
   wire [REQUESTERS-1:0] busy = pend_reg | out_reg;
   wire [REQUESTERS-1:0] walk_start = lookup_walk & ~busy & {REQUESTERS{!rst}};
+  // An idle requester records every lookup, so the CAM result does not reach
+  // the payload enables. A held fault is compared before that edge, and the
+  // lookup that overwrites its VPN clears it anyway.
+  wire [REQUESTERS-1:0] walk_load = lookup_valid & ~busy;
 
   assign m_walk_req_valid = pend_reg[req_src] && !rst;
   assign m_walk_req_vpn   = walk_vpn_reg[req_src*`BR_VPN_W+:`BR_VPN_W];
@@ -470,32 +497,34 @@ module br_itlb #(
 
   always @(posedge clk) begin
     if (rst) begin
-      pend_reg        <= {REQUESTERS{1'b0}};
-      out_reg         <= {REQUESTERS{1'b0}};
-      drop_reg        <= {REQUESTERS{1'b0}};
-      fault_valid_reg <= {REQUESTERS{1'b0}};
-      hold_reg        <= 1'b0;
-      hold_src_reg    <= 1'b0;
-      resp_valid_reg  <= 1'b0;
+      pend_reg         <= {REQUESTERS{1'b0}};
+      out_reg          <= {REQUESTERS{1'b0}};
+      drop_reg         <= {REQUESTERS{1'b0}};
+      fault_valid_reg  <= {REQUESTERS{1'b0}};
+      hold_reg         <= 1'b0;
+      hold_src_reg     <= 1'b0;
+      arrive_valid_reg <= 1'b0;
+      resp_valid_reg   <= 1'b0;
     end else begin
-      pend_reg        <= pend_next;
-      out_reg         <= out_next;
-      drop_reg        <= drop_next;
-      fault_valid_reg <= fault_valid_next;
-      hold_reg        <= m_walk_req_valid && !m_walk_req_ready;
-      hold_src_reg    <= req_src;
-      resp_valid_reg  <= s_walk_resp_valid;
+      pend_reg         <= pend_next;
+      out_reg          <= out_next;
+      drop_reg         <= drop_next;
+      fault_valid_reg  <= fault_valid_next;
+      hold_reg         <= m_walk_req_valid && !m_walk_req_ready;
+      hold_src_reg     <= req_src;
+      arrive_valid_reg <= s_walk_resp_valid;
+      resp_valid_reg   <= arrive_valid_reg;
     end
   end
 
   // Walk and fault payloads
   always @(posedge clk) begin
-    if (walk_start[`BR_WALK_DEMAND]) begin
+    if (walk_load[`BR_WALK_DEMAND]) begin
       walk_vpn_reg[`BR_WALK_DEMAND*`BR_VPN_W+:`BR_VPN_W]    <= dl_vpn;
       walk_asid_reg[`BR_WALK_DEMAND*`BR_ASID_W+:`BR_ASID_W] <= satp_asid;
       walk_sv48_reg[`BR_WALK_DEMAND]                        <= mode_sv48;
     end
-    if (walk_start[`BR_WALK_PREFETCH]) begin
+    if (walk_load[`BR_WALK_PREFETCH]) begin
       walk_vpn_reg[`BR_WALK_PREFETCH*`BR_VPN_W+:`BR_VPN_W]    <= pl_vpn;
       walk_asid_reg[`BR_WALK_PREFETCH*`BR_ASID_W+:`BR_ASID_W] <= satp_asid;
       walk_sv48_reg[`BR_WALK_PREFETCH]                        <= mode_sv48;
@@ -504,20 +533,34 @@ module br_itlb #(
       fault_code_reg[resp_src*`BR_FAULT_W+:`BR_FAULT_W] <= resp_code;
     end
     if (s_walk_resp_valid) begin
-      resp_src_reg   <= s_walk_resp_src;
-      resp_ppn_reg   <= s_walk_resp_ppn;
-      resp_page_ppn_reg <= arrive_page_ppn;
-      resp_split_reg <= arrive_region_partial;
+      arrive_src_reg       <= s_walk_resp_src;
+      arrive_ppn_reg       <= s_walk_resp_ppn;
+      arrive_level_reg     <= s_walk_resp_level;
+      arrive_ignore_reg    <= {port_level_3, port_level_2, port_level_1};
+      arrive_page_ppn_reg  <= port_page_ppn;
+      arrive_perm_reg      <= s_walk_resp_perm;
+      arrive_pf_reg        <= s_walk_resp_pf;
+      arrive_af_reg        <= s_walk_resp_af;
+      arrive_vpn_reg       <= walk_vpn_reg[s_walk_resp_src*`BR_VPN_W+:`BR_VPN_W];
+      arrive_asid_reg      <= walk_asid_reg[s_walk_resp_src*`BR_ASID_W+:`BR_ASID_W];
+      arrive_sv48_reg      <= walk_sv48_reg[s_walk_resp_src];
+      arrive_pmp_fresh_reg <= !pmp_update;
+    end
+    if (arrive_valid_reg) begin
+      resp_src_reg          <= arrive_src_reg;
+      resp_ppn_reg          <= arrive_ppn_reg;
+      resp_page_ppn_reg     <= arrive_page_ppn_reg;
+      resp_split_reg        <= arrive_region_partial;
       resp_region_fault_reg <= arrive_region_fault;
-      resp_page_fault_reg <= arrive_page_fault;
-      resp_pmp_fresh_reg <= !pmp_update;
-      resp_level_reg <= s_walk_resp_level;
-      resp_perm_reg  <= s_walk_resp_perm;
-      resp_pf_reg    <= s_walk_resp_pf;
-      resp_af_reg    <= s_walk_resp_af;
-      resp_vpn_reg   <= walk_vpn_reg[s_walk_resp_src*`BR_VPN_W+:`BR_VPN_W];
-      resp_asid_reg  <= walk_asid_reg[s_walk_resp_src*`BR_ASID_W+:`BR_ASID_W];
-      resp_sv48_reg  <= walk_sv48_reg[s_walk_resp_src];
+      resp_page_fault_reg   <= arrive_page_fault;
+      resp_pmp_fresh_reg    <= arrive_pmp_fresh_reg && !pmp_update;
+      resp_level_reg        <= arrive_level_reg;
+      resp_perm_reg         <= arrive_perm_reg;
+      resp_pf_reg           <= arrive_pf_reg;
+      resp_af_reg           <= arrive_af_reg;
+      resp_vpn_reg          <= arrive_vpn_reg;
+      resp_asid_reg         <= arrive_asid_reg;
+      resp_sv48_reg         <= arrive_sv48_reg;
     end
   end
 

@@ -50,6 +50,7 @@ module br_icache_checker #(
   logic [1:0] pending_reg;
   logic duplicate;
   logic fill_poisoned;
+  logic fill_held;
   logic ar_fire;
   logic r_fire;
 
@@ -60,6 +61,7 @@ module br_icache_checker #(
   always_comb begin
     duplicate = 1'b0;
     fill_poisoned = 1'b0;
+    fill_held = 1'b0;
     for (int i = 0; i < MSHRS; i++) begin
       for (int j = i + 1; j < MSHRS; j++) begin
         if (mshr_valid[i] && mshr_valid[j] &&
@@ -69,6 +71,8 @@ module br_icache_checker #(
       if (mshr_valid[i] && mshr_poisoned[i] &&
           (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == fill_line))
         fill_poisoned = 1'b1;
+      if (mshr_valid[i] && !mshr_poisoned[i] && (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == fill_line))
+        fill_held = 1'b1;
     end
   end
 
@@ -139,6 +143,8 @@ module br_icache_checker #(
   assert property (@(posedge clk) disable iff (rst) !duplicate);
   a_fill_not_poisoned :
   assert property (@(posedge clk) disable iff (rst) fill_go |-> !fill_poisoned);
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (rst) fill_go |-> fill_held);
   a_fill_owns_macros :
   assert property (@(posedge clk) disable iff (rst) fill_go |-> !rd_valid);
   a_fill_bounded :
