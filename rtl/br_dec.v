@@ -94,7 +94,9 @@ module br_dec (
   );
 
   // Fetch buffer
-  wire                   h0_valid;
+  wire                   h0_new;
+  wire                   h1_new;
+  wire                   h2_new;
   wire                   h0_has_data;
   wire                   h0_dead;
   wire                   h0_cut_valid;
@@ -111,7 +113,6 @@ module br_dec (
   wire [       2*FW-1:0] h0_fault;
   wire [ `BR_LINE_W-1:0] h0_data;
   wire                   h0_nocache;
-  wire                   h1_valid;
   wire                   h1_has_data;
   wire                   h1_dead;
   wire                   h1_cut_valid;
@@ -128,8 +129,23 @@ module br_dec (
   wire [       2*FW-1:0] h1_fault;
   wire [ `BR_LINE_W-1:0] h1_data;
   wire                   h1_nocache;
+  wire                   h2_has_data;
+  wire                   h2_dead;
+  wire                   h2_cut_valid;
+  wire [         RW-1:0] h2_cut_rel;
+  wire                   h2_cut_keep;
+  wire [         PW-1:0] h2_ptr;
+  wire [`BR_WADDR_W-1:0] h2_win;
+  wire                   h2_two;
+  wire                   h2_stream;
+  wire [            6:1] h2_start_hw;
+  wire [         RW-1:0] h2_end_rel;
+  wire                   h2_brk;
+  wire                   h2_last;
+  wire [       2*FW-1:0] h2_fault;
+  wire [ `BR_LINE_W-1:0] h2_data;
+  wire                   h2_nocache;
   wire [            1:0] pop_count;
-  wire                   drop_second;
 
   br_dec_fetchbuf #(
       .DEPTH(FB_DEPTH),
@@ -160,9 +176,10 @@ module br_dec (
       .dm_resp_fault(dm_resp_fault),
       .nocache_all  (nocache_all),
       .pop_count    (pop_count),
-      .drop_second  (drop_second),
       .count        (fb_count),
-      .h0_valid     (h0_valid),
+      .h0_new       (h0_new),
+      .h1_new       (h1_new),
+      .h2_new       (h2_new),
       .h0_has_data  (h0_has_data),
       .h0_dead      (h0_dead),
       .h0_cut_valid (h0_cut_valid),
@@ -179,7 +196,6 @@ module br_dec (
       .h0_fault     (h0_fault),
       .h0_data      (h0_data),
       .h0_nocache   (h0_nocache),
-      .h1_valid     (h1_valid),
       .h1_has_data  (h1_has_data),
       .h1_dead      (h1_dead),
       .h1_cut_valid (h1_cut_valid),
@@ -195,7 +211,23 @@ module br_dec (
       .h1_last      (h1_last),
       .h1_fault     (h1_fault),
       .h1_data      (h1_data),
-      .h1_nocache   (h1_nocache)
+      .h1_nocache   (h1_nocache),
+      .h2_has_data  (h2_has_data),
+      .h2_dead      (h2_dead),
+      .h2_cut_valid (h2_cut_valid),
+      .h2_cut_rel   (h2_cut_rel),
+      .h2_cut_keep  (h2_cut_keep),
+      .h2_ptr       (h2_ptr),
+      .h2_win       (h2_win),
+      .h2_two       (h2_two),
+      .h2_stream    (h2_stream),
+      .h2_start_hw  (h2_start_hw),
+      .h2_end_rel   (h2_end_rel),
+      .h2_brk       (h2_brk),
+      .h2_last      (h2_last),
+      .h2_fault     (h2_fault),
+      .h2_data      (h2_data),
+      .h2_nocache   (h2_nocache)
   );
 
   // D1
@@ -221,7 +253,9 @@ module br_dec (
       .sq_rel      (sq_rel),
       .sq_keep     (sq_keep),
       .sq_backend  (sq_backend),
-      .h0_valid    (h0_valid),
+      .h0_new      (h0_new),
+      .h1_new      (h1_new),
+      .h2_new      (h2_new),
       .h0_has_data (h0_has_data),
       .h0_dead     (h0_dead),
       .h0_cut_valid(h0_cut_valid),
@@ -238,7 +272,6 @@ module br_dec (
       .h0_fault    (h0_fault),
       .h0_data     (h0_data),
       .h0_nocache  (h0_nocache),
-      .h1_valid    (h1_valid),
       .h1_has_data (h1_has_data),
       .h1_dead     (h1_dead),
       .h1_cut_valid(h1_cut_valid),
@@ -255,9 +288,24 @@ module br_dec (
       .h1_fault    (h1_fault),
       .h1_data     (h1_data),
       .h1_nocache  (h1_nocache),
+      .h2_has_data (h2_has_data),
+      .h2_dead     (h2_dead),
+      .h2_cut_valid(h2_cut_valid),
+      .h2_cut_rel  (h2_cut_rel),
+      .h2_cut_keep (h2_cut_keep),
+      .h2_ptr      (h2_ptr),
+      .h2_win      (h2_win),
+      .h2_two      (h2_two),
+      .h2_stream   (h2_stream),
+      .h2_start_hw (h2_start_hw),
+      .h2_end_rel  (h2_end_rel),
+      .h2_brk      (h2_brk),
+      .h2_last     (h2_last),
+      .h2_fault    (h2_fault),
+      .h2_data     (h2_data),
+      .h2_nocache  (h2_nocache),
       .nocache_all (nocache_all),
       .pop_count   (pop_count),
-      .drop_second (drop_second),
       .d2_take     (d2_take),
       .d2_valid    (d2_valid),
       .d2_bits     (d2_bits),

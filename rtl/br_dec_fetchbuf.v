@@ -3,9 +3,10 @@
 // Each entry holds one demand-read descriptor and, once its response has
 // arrived, the one or two windows it read. Responses come in request order,
 // so the entries that hold data are always the oldest ones and a single
-// count tracks them. The first two entries are shown to D1, and an entry
+// count tracks them. The first three entries are shown to D1, and an entry
 // being pushed or a response arriving in this cycle is shown at once, so a
-// bypass read reaches D1 in the cycle it arrives.
+// bypass read reaches D1 in the cycle it arrives. The entry being pushed is
+// marked new: D1 leaves its late fields (end, break, drop) to the next cycle.
 `include "br_defs.vh"
 
 module br_dec_fetchbuf #(
@@ -47,12 +48,15 @@ module br_dec_fetchbuf #(
 
     // Entries taken by D1
     input wire [1:0] pop_count,
-    input wire       drop_second,
 
     output wire [CNT_W-1:0] count,
 
+    // Entry i is the one being pushed
+    output wire                     h0_new,
+    output wire                     h1_new,
+    output wire                     h2_new,
+
     // Oldest entry
-    output wire                     h0_valid,
     output wire                     h0_has_data,
     output wire                     h0_dead,
     output wire                     h0_cut_valid,
@@ -71,7 +75,6 @@ module br_dec_fetchbuf #(
     output wire                     h0_nocache,
 
     // Second entry
-    output wire                     h1_valid,
     output wire                     h1_has_data,
     output wire                     h1_dead,
     output wire                     h1_cut_valid,
@@ -87,7 +90,25 @@ module br_dec_fetchbuf #(
     output wire                     h1_last,
     output wire [2*`BR_FAULT_W-1:0] h1_fault,
     output wire [   `BR_LINE_W-1:0] h1_data,
-    output wire                     h1_nocache
+    output wire                     h1_nocache,
+
+    // Third entry
+    output wire                     h2_has_data,
+    output wire                     h2_dead,
+    output wire                     h2_cut_valid,
+    output wire [    `BR_REL_W-1:0] h2_cut_rel,
+    output wire                     h2_cut_keep,
+    output wire [`BR_FTQ_PTR_W-1:0] h2_ptr,
+    output wire [  `BR_WADDR_W-1:0] h2_win,
+    output wire                     h2_two,
+    output wire                     h2_stream,
+    output wire [              6:1] h2_start_hw,
+    output wire [    `BR_REL_W-1:0] h2_end_rel,
+    output wire                     h2_brk,
+    output wire                     h2_last,
+    output wire [2*`BR_FAULT_W-1:0] h2_fault,
+    output wire [   `BR_LINE_W-1:0] h2_data,
+    output wire                     h2_nocache
 );
 
   `include "br_func.vh"
@@ -129,6 +150,7 @@ module br_dec_fetchbuf #(
   reg  [        CNT_W-1:0] data_count_next;
 
   wire [        IDX_W-1:0] rd_ptr_plus1 = rd_ptr_reg + 1'b1;
+  wire [        IDX_W-1:0] rd_ptr_plus2 = rd_ptr_reg + {{(IDX_W - 2) {1'b0}}, 2'd2};
   wire [        IDX_W-1:0] resp_idx = rd_ptr_reg + data_count_reg[IDX_W-1:0];
 
   assign count    = count_reg;
@@ -143,9 +165,15 @@ module br_dec_fetchbuf #(
   // Response lands in the oldest entry without data, possibly the new one
   wire resp_live = dm_resp_valid && !(sq_valid && sq_backend);
 
-  // Removing a dead second entry moves the head one slot up
-  wire second_gone = drop_second && (pop_count == 2'd0) && (count_reg > 1) && (data_count_reg > 1) &&
+  // A dead second entry leaves at once: the head moves one slot up into its
+  // place, or leaves with it when D1 pops the head. This is decided from
+  // registered state only, so that the window writes below never wait for D1.
+  wire second_gone = (count_reg > 1) && (data_count_reg > 1) && dead_reg[rd_ptr_plus1] &&
       !(sq_valid && sq_backend);
+
+  // Descriptor fields are written into the free slot at the tail in every
+  // cycle, so that the late push only moves the pointer.
+  wire tail_free = (count_reg != DEPTH[CNT_W-1:0]);
 
   // Control update
   integer i;
@@ -229,7 +257,7 @@ module br_dec_fetchbuf #(
   // Datapath storage, unreset
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) cut_rel_reg[i] <= cut_rel_next[i];
-    if (push_live) begin
+    if (tail_free) begin
       ptr_mem[wr_ptr_reg]     <= fb_ptr;
       win_mem[wr_ptr_reg]     <= fb_win;
       two_mem[wr_ptr_reg]     <= fb_two;
@@ -262,12 +290,13 @@ module br_dec_fetchbuf #(
   // Visible entries: stored ones first, then the one being pushed
   wire h0_stored = (count_reg != {CNT_W{1'b0}});
   wire h1_stored = (count_reg > 1);
-  wire h1_is_push = (count_reg == 1);
 
   wire h0_data_stored = (data_count_reg != {CNT_W{1'b0}});
   wire h1_data_stored = (data_count_reg > 1);
-  wire h0_data_resp = resp_live && (data_count_reg == {CNT_W{1'b0}});
-  wire h1_data_resp = resp_live && (data_count_reg == 1);
+  // D1 does not run in a squash cycle, so the entries it is shown leave out
+  // this cycle's squash, which arrives late.
+  wire h0_data_resp = dm_resp_valid && (data_count_reg == {CNT_W{1'b0}});
+  wire h1_data_resp = dm_resp_valid && (data_count_reg == 1);
 
   // Block fault tag takes priority over the window tags
   function [2*FW-1:0] merge_fault;
@@ -279,12 +308,15 @@ module br_dec_fetchbuf #(
     end
   endfunction
 
-  assign h0_valid = h0_stored || push_live;
+  assign h0_new = !h0_stored;
+  assign h1_new = (count_reg == 1);
+  assign h2_new = (count_reg == 2);
+
   assign h0_has_data = h0_data_stored || h0_data_resp;
   assign h0_dead = h0_stored ? dead_reg[rd_ptr_reg] : push_dead;
-  assign h0_cut_valid = h0_stored ? cut_valid_reg[rd_ptr_reg] : push_cut;
-  assign h0_cut_rel = h0_stored ? cut_rel_reg[rd_ptr_reg] : sq_rel;
-  assign h0_cut_keep = h0_stored ? cut_keep_reg[rd_ptr_reg] : sq_keep;
+  assign h0_cut_valid = h0_stored && cut_valid_reg[rd_ptr_reg];
+  assign h0_cut_rel = cut_rel_reg[rd_ptr_reg];
+  assign h0_cut_keep = cut_keep_reg[rd_ptr_reg];
   assign h0_ptr = h0_stored ? ptr_mem[rd_ptr_reg] : fb_ptr;
   assign h0_win = h0_stored ? win_mem[rd_ptr_reg] : fb_win;
   assign h0_two = h0_stored ? two_mem[rd_ptr_reg] : fb_two;
@@ -300,12 +332,11 @@ module br_dec_fetchbuf #(
       h0_data_stored ? wfault_mem[rd_ptr_reg] : dm_resp_fault
   );
 
-  assign h1_valid = h1_stored || (h1_is_push && push_live);
   assign h1_has_data = h1_data_stored || h1_data_resp;
   assign h1_dead = h1_stored ? dead_reg[rd_ptr_plus1] : push_dead;
-  assign h1_cut_valid = h1_stored ? cut_valid_reg[rd_ptr_plus1] : push_cut;
-  assign h1_cut_rel = h1_stored ? cut_rel_reg[rd_ptr_plus1] : sq_rel;
-  assign h1_cut_keep = h1_stored ? cut_keep_reg[rd_ptr_plus1] : sq_keep;
+  assign h1_cut_valid = h1_stored && cut_valid_reg[rd_ptr_plus1];
+  assign h1_cut_rel = cut_rel_reg[rd_ptr_plus1];
+  assign h1_cut_keep = cut_keep_reg[rd_ptr_plus1];
   assign h1_ptr = h1_stored ? ptr_mem[rd_ptr_plus1] : fb_ptr;
   assign h1_win = h1_stored ? win_mem[rd_ptr_plus1] : fb_win;
   assign h1_two = h1_stored ? two_mem[rd_ptr_plus1] : fb_two;
@@ -319,6 +350,30 @@ module br_dec_fetchbuf #(
   assign h1_fault = merge_fault(
       h1_stored ? bfault_mem[rd_ptr_plus1] : fb_fault,
       h1_data_stored ? wfault_mem[rd_ptr_plus1] : dm_resp_fault
+  );
+
+  wire h2_stored = (count_reg > 2);
+  wire h2_data_stored = (data_count_reg > 2);
+  wire h2_data_resp = dm_resp_valid && (data_count_reg == 2);
+
+  assign h2_has_data = h2_data_stored || h2_data_resp;
+  assign h2_dead = h2_stored ? dead_reg[rd_ptr_plus2] : push_dead;
+  assign h2_cut_valid = h2_stored && cut_valid_reg[rd_ptr_plus2];
+  assign h2_cut_rel = cut_rel_reg[rd_ptr_plus2];
+  assign h2_cut_keep = cut_keep_reg[rd_ptr_plus2];
+  assign h2_ptr = h2_stored ? ptr_mem[rd_ptr_plus2] : fb_ptr;
+  assign h2_win = h2_stored ? win_mem[rd_ptr_plus2] : fb_win;
+  assign h2_two = h2_stored ? two_mem[rd_ptr_plus2] : fb_two;
+  assign h2_stream = h2_stored ? stream_mem[rd_ptr_plus2] : fb_stream;
+  assign h2_start_hw = h2_stored ? start_mem[rd_ptr_plus2][6:1] : fb_start[6:1];
+  assign h2_end_rel = h2_stored ? end_rel_mem[rd_ptr_plus2] : fb_end_rel;
+  assign h2_brk = h2_stored ? brk_mem[rd_ptr_plus2] : fb_brk;
+  assign h2_last = h2_stored ? last_mem[rd_ptr_plus2] : fb_last;
+  assign h2_nocache = h2_stored ? nocache_reg[rd_ptr_plus2] : nocache_all;
+  assign h2_data = h2_data_stored ? data_mem[rd_ptr_plus2] : dm_resp_data;
+  assign h2_fault = merge_fault(
+      h2_stored ? bfault_mem[rd_ptr_plus2] : fb_fault,
+      h2_data_stored ? wfault_mem[rd_ptr_plus2] : dm_resp_fault
   );
 
 endmodule

@@ -106,6 +106,8 @@ module br_dec_checker #(
   cover property (pd_valid);
   c_pop_two :
   cover property (pop_count == 2'd2);
+  c_pop_three :
+  cover property (pop_count == 2'd3);
 
 endmodule
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Directed decoder vectors: predecode corrections and a taken loop."""
+"""Directed decoder vectors: predecode corrections and taken loops."""
 
 import argparse
 import os
@@ -155,6 +155,46 @@ def loop(path, iterations=60):
     prog.write(path, blocks, path_pcs, "taken branch every 128 bytes, %d iterations" % iterations)
 
 
+def loop_a4(path, iterations=60):
+    """The same loop with its head at 0x44: a one-instruction block ends each pass."""
+    prog = Program()
+    body = BASE + 0x1044
+    pc = prog.straight(body, [ADDI_X1] * 31)
+    prog.put(pc, jal_x0(body - pc), 4)
+    blocks = []
+    path_pcs = []
+    for _ in range(iterations):
+        blocks.append((body, body + 0x3C, 0, body + 0x3C))
+        blocks.append((body + 0x3C, body + 0x7C, 0, body + 0x7C))
+        blocks.append((body + 0x7C, body + 0x80, 1, body))
+        path_pcs.extend(p for p, _, _ in prog.instrs)
+    prog.write(path, blocks, path_pcs, "taken branch every 128 bytes from 0x44, %d iterations"
+               % iterations)
+
+
+def short_taken(path, iterations=40):
+    """A block that ends inside a window, then a one-jump block back to the head.
+
+    The bytes behind the jump differ from the loop head, so a group that runs
+    from the first block through the jump into the next pass must take the
+    head's bytes from the new pass, not the first block's own window.
+    """
+    prog = Program()
+    body = BASE + 0x2000
+    pc = prog.straight(body, [ADDI_X1] * 2)
+    prog.put(pc, jal_x0(body - pc), 4)
+    prog.straight(pc + 4, [ADD_X2] * 8)
+    head = [p for p, _, _ in prog.instrs if p <= pc]
+    blocks = []
+    path_pcs = []
+    for _ in range(iterations):
+        blocks.append((body, pc, 0, pc))
+        blocks.append((pc, pc + 4, 1, body))
+        path_pcs.extend(head)
+    prog.write(path, blocks, path_pcs, "size-limited block, then a one-jump block, %d iterations"
+               % iterations)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="folder for the vector files")
@@ -166,6 +206,8 @@ def main():
                        ("pd_fused_start", pd_fused_start)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
+    loop_a4(os.path.join(args.out, "loop_a4.txt"))
+    short_taken(os.path.join(args.out, "short_taken.txt"))
     with open(os.path.join(args.out, "targets.txt"), "w") as handle:
         for name, target in targets.items():
             handle.write("%s %x\n" % (name, target))

@@ -677,7 +677,7 @@ module tb_dec;
             d4_uop[UW*l+:UW],
             d4_ptr[PW*l+:PW]
         );
-      if (dut.u_align.h0_valid)
+      if (dut.u_align.h0_has_data)
         $display(
             "[%0d]   d1 h0 ptr %0d data %0d skip %0d act %0d n0 %0d h1 ptr %0d ok %0d m %0d used %0d stnext %0d n1end %0d pop %0d sync %0d fresh %0d pos %h",
             cycle,
