@@ -87,8 +87,10 @@ Signal                  Dir   Width  Meaning
 sq_*                    in           Squash bus; restart P0 at sq_target.
 fetch_hold              in    1      Hold P0 (a flush is in progress).
 sweep_busy              out   1      Macros are being swept after reset.
-p0_valid                out   1      P0 holds a block start that moves to P1
-                                     at this edge.
+p0_valid                out   1      P0 holds a block start. It comes from
+                                     registers only, so a re-steer or squash
+                                     in the same cycle can still kill the
+                                     block, which then does not enqueue.
 p0_pc                   out   48     Its start PC.
 enq_valid               out   1      P1 block for the FTQ.
 enq_ready               in    1      The FTQ takes it (not full).
@@ -128,7 +130,8 @@ later) and final (every block older than it has passed P3).
 Signal                  Dir   Width  Meaning
 ======================= ===== ====== ==========================================
 enq_*                   in           From br_npc.
-enq_ready               out   1
+enq_ready               out   1      Not full. Nothing is taken in a squash
+                                     cycle.
 tail_ptr                out   6      Pointer the next enqueue gets.
 s_redirect_*            in           Top-level redirect port.
 pd_valid                in    1      Predecode correction from br_dec.
@@ -181,11 +184,16 @@ br_sel (dispatch, merge and micro-op queue)
 Walks the FTQ at the fetch pointer and issues demand reads. Each read covers
 one or two windows of one block, never crossing a 4 KiB page; a block needs
 one to three reads. For each read it pushes a descriptor into br_dec's fetch
-buffer in the same cycle. When the decoder path is idle (fetch pointer at the
-tail, nothing outstanding) and br_npc offers a P0 block, it issues the bypass
-read for the block's first two windows (one if the second lies on the next
-page), and pushes the descriptor in the next cycle from the P1 enqueue; if P1
-does not enqueue that block the descriptor has ``drop`` set.
+buffer in the same cycle. When the decoder path is idle (fetch pointer at the tail, nothing
+outstanding, no back-end squash) and br_npc offers a P0 block, it issues the
+bypass read for the block's first two windows (one if the second lies on the
+next page), without waiting for the previous block's P1 check, and pushes
+the descriptor in the next cycle from the P1 enqueue. The descriptor has
+``drop`` set when P1 does not enqueue that block right behind the blocks
+already read (a re-steer or squash killed it, the previous block still has
+windows to read, or the queue is full or held). Only a back-end squash, with
+``dm_kill``, holds requests back; a request in a front-end squash cycle is
+issued and br_dec marks its descriptor dead or cut.
 
 br_sel writes D4's output into the micro-op queue and drives ``m_uop``. A
 lane is offered only when its block is older than final_ptr.
@@ -222,7 +230,8 @@ fb_start                out   48     Block start.
 fb_end_rel              out   6      Block end.
 fb_brk                  out   1      A new stream follows the block.
 fb_last                 out   1      Last read of the block.
-fb_drop                 out   1      Bypass read that P1 did not enqueue.
+fb_drop                 out   1      Bypass read whose block P1 did not
+                                     enqueue right behind the blocks read.
 fb_fault                out   2      Fault tag of the whole block.
 ======================= ===== ====== ==========================================
 
@@ -286,7 +295,7 @@ br_ftq
 ~~~~~~
 
 A redirect into an empty queue still raises the squash and restarts
-prediction. enq_ready is low in every squash cycle. A block enqueued in cycle
+prediction. enq_ready is simply not full, and nothing is taken in a squash cycle. A block enqueued in cycle
 t is older than final_ptr from cycle t+3 (P2 and P3 are a two-cycle stand-in
 until TAGE-SC-L lands). A predecode correction or probe result that names a
 block no longer in the queue is ignored.
@@ -306,7 +315,14 @@ probe acknowledgement count as read before the probe.
 br_dec
 ~~~~~~
 
-The fetch buffer holds 8 descriptors with their windows. D1 cuts a group in
+The fetch buffer holds 8 descriptors with their windows; response data is
+written at the read pointer plus the data count and descriptors go into the
+free tail slot every cycle, so neither write waits on the push. D1 sees three
+entries, so a group runs through a short block that ends taken and on into
+the target stream. A bypass entry is decoded in its first cycle from its
+start and windows alone; its end, break and drop bits are registered and
+applied one stage later, when lanes past the end or of a dropped read leave
+D2 and D1 rewinds to the first removed lane. D1 cuts a group in
 front of a possible fused-pair head whose successor it cannot see yet. At a
 predecode correction the instruction at the false end is held back when its
 upper half was never fetched or when it may head a fused pair, and is
@@ -319,8 +335,7 @@ br_sel
 ~~~~~~
 
 The bypass read is offered only while dm_req_ready is high and br_dec has
-two free descriptor slots, and reads two windows whenever the page allows. No
-request or descriptor is issued in a squash cycle. The micro-op queue is a
+two free descriptor slots, and reads two windows whenever the page allows. No request or descriptor is issued in a back-end squash cycle. The micro-op queue is a
 circular buffer of 8 banks by 8 rows. A lane whose pointer equals final_ptr
 with the other wrap bit is offered too: that is a full queue in which every
 block has passed P3.
