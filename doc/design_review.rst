@@ -29,8 +29,8 @@ First review
      - The squash carries the FTQ index, the halfword offset and a keep
        flag. Every unit drops the block's work past the offset as well as
        younger blocks.
-     - FTQ unit test (mid-block redirects of every cause); program
-       mid_block at the top level.
+     - FTQ unit test (unit_ftq_s1: mid-block redirects of every cause);
+       programs mid_block and branchy at the top level. Passes.
    * - DR-2
      - A micro-op cache line built from old bytes waits in the fill buffer
        while the cache streams. A probe and then fence.i drop only the
@@ -39,8 +39,9 @@ First review
      - Every flush clears the fill builder and the fill buffer. A probe
        drops lines in the flushed sets and marks every window already read
        as not cacheable.
-     - Not written: the micro-op cache is not built. Program smc_fence
-       covers the instruction cache side.
+     - Programs smc_fence, probe_stream and satp_fills cover the instruction
+       cache side and pass. The micro-op cache side is not written, because
+       that unit is not built.
    * - DR-3
      - Blocks E1 to E4 are present and the decoder is woken for E5. An
        eviction removes E3's line, U1 misses on E3 and sends it to the
@@ -58,15 +59,19 @@ First review
      - Every fetch path follows the instruction chain across sequential
        block boundaries. A crossing instruction belongs to the block where
        it starts.
-     - Decoder unit test with generated vectors (window, block and page
-       crossings); programs straight_rvc and page_cross.
+     - Decoder unit test with generated vectors (dec_vec_s1 to dec_vec_s9:
+       window, block and page crossings); programs straight_rvc, page_cross,
+       straddle_itlb and straddle_fault. Pass.
    * - DR-5
      - An instruction whose line starts in the window before a probed line
        reached into it; the probe flushed only the line's two sets, so the
        old instruction was served after the acknowledgement.
      - major
      - A probe flushes the sets of the window before the line too.
-     - Not written: the micro-op cache is not built.
+     - Program smc_fence rewrites the upper half of an instruction that starts
+       in the line before, with the stale-byte check on; it passes for the
+       instruction cache. The micro-op cache side is not written, because
+       that unit is not built.
    * - DR-6
      - U1 hits a line while a fill picks the same way as its victim, and U2
        reads the new line's micro-ops as the old line's.
@@ -90,8 +95,9 @@ First review
      - critical
      - Lines end only at a predicted-taken branch, a full line or 32 bytes
        from their entry.
-     - Not written: needs the micro-op cache. The decoder-only figure is
-       measured by the loop128 programs.
+     - Programs loop128_a0, a4, a8 and a28 check 7.5 and fail, because the
+       micro-op cache is not built (known issue). The decoder alone gives
+       5.99 at every alignment.
    * - DR-9
      - One single-port tag macro gave 5.33 micro-ops per cycle in the
        decoder-only loop, cold streaming needed 1.5 to 2 tag accesses per
@@ -101,8 +107,9 @@ First review
      - Tags are in 8 per-way flop arrays with separate read ports for
        demand, prefetch and probe, and prefetches may hold all MSHRs but
        one.
-     - Instruction cache unit test (demand bandwidth and cold-stream bytes
-       per cycle); programs loop128_a0 to loop128_a28.
+     - Program loop128_dec (5.99 against 5.5, passes); instruction cache unit
+       test icache_bandwidth: one two-window hit per cycle, but cold streaming
+       reaches 28.2 bytes per cycle against 32 (known issue).
    * - DR-10
      - A block covers two windows but the probe had one tag port, so two-window
        blocks were probed at half a block per cycle.
@@ -116,8 +123,9 @@ First review
      - The micro-op format carries the offset from the line entry, the RVC
        flag and the last-of-instruction flag. Aging halves every priority
        line of a set at each half-life event.
-     - The micro-op format is checked on every delivered micro-op. The
-       storage count in synthesis is not run yet.
+     - The micro-op format is checked on every delivered micro-op of every
+       program. make synth counts the storage; the added tag bits are not
+       counted, because the micro-op cache is not built.
 
 Second review
 -------------
@@ -161,8 +169,8 @@ Second review
      - A micro-op is offered on the output only after its block and every
        older block have passed P3 (the FTQ's final pointer). An override can
        then only remove micro-ops still in the queue.
-     - Selector unit test (final-pointer gating). The override itself comes
-       with TAGE-SC-L.
+     - Selector unit test (unit_sel_s1, unit_sel_s2: final-pointer gating).
+       The override itself comes with TAGE-SC-L.
    * - R2-4
      - A 32-bit branch at 0x103E in a block starting at 0x1000 is trained as
        taken. Its second half lies in the window at 0x1040, which no block
@@ -172,7 +180,8 @@ Second review
      - The decoder path fetches every window that holds a byte of a block,
        up to a third window for a crossing branch, before it moves to the
        target.
-     - Selector unit test (three-window block) and decoder unit test.
+     - Selector unit test (three-window block) and program branchy, whose
+       cross_head branch crosses its block's second window. Pass.
    * - R2-5
      - A stale BTB entry predicts a taken end right after the first
        instruction of a fused pair. The decoder delivers it unfused, the back
@@ -182,4 +191,5 @@ Second review
      - Predecode correction: D1 ignores a predicted-taken end that is not the
        end of a jump or branch, squashes the younger blocks and continues on
        the sequential path, so the pair stays fused.
-     - Decoder unit test (predecode correction on a fused pair).
+     - Decoder cases dec_pd_fused and dec_pd_fused_start, and program
+       smc_fence, where a trained jump is rewritten into a fused pair. Pass.
