@@ -37,7 +37,8 @@ module br_dec_checker #(
 
   // D4 holds its lanes until they are taken or squashed
   property p_d4_hold;
-    (|d4_valid) && !d4_ready && !sq_valid |=> (d4_valid == $past(
+    // A reset sampled in the stall cycle clears D4 at the next edge
+    !rst && (|d4_valid) && !d4_ready && !sq_valid |=> (d4_valid == $past(
         d4_valid
     )) && (d4_uop == $past(
         d4_uop

@@ -245,7 +245,7 @@ module br_ftq_checker #(
   a_no_enq_full :
   assert property (@(posedge clk) disable iff (rst) (count == DEPTH) |-> !enq_ready);
   a_ready_free :
-  assert property (@(posedge clk) disable iff (rst) (count < DEPTH) |-> enq_ready);
+  assert property (@(posedge clk) disable iff (rst) (!rst && count < DEPTH) |-> enq_ready);
 
   // A squash keeps exactly the blocks up to and including N
   a_squash_exact :

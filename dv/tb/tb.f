@@ -6,4 +6,12 @@ dv/tb/tb_l2_axi.sv
 dv/tb/tb_l2_tlb.sv
 dv/tb/tb_regs.sv
 dv/sva/br_ifu_checker.sv
+dv/sva/br_npc_checker.sv
+dv/sva/br_ftq_checker.sv
+dv/sva/br_icache_checker.sv
+dv/sva/br_itlb_checker.sv
+dv/sva/br_regs_checker.sv
+dv/sva/br_dec_checker.sv
+dv/sva/br_sel_checker.sv
+dv/sva/br_uopq_checker.sv
 dv/tb/tb_top.sv
