@@ -214,6 +214,34 @@ module br_sel_checker (
   c_skip :
   cover property (@(posedge clk) disable iff (rst) fetch_adv && !fb_push);
 
+  // Redirect to first queue write, counted from the redirect cycle
+  int since_squash = -1;
+  int latency_min = 0;
+  int latency_five = 0;
+  int latency_count = 0;
+  always @(posedge clk) begin
+    if (rst) begin
+      since_squash <= -1;
+    end else if (sq_valid && sq_backend) begin
+      since_squash <= 0;
+    end else if (since_squash >= 0) begin
+      if (dec_write || uoc_write) begin
+        latency_count++;
+        if (latency_min == 0 || since_squash + 1 < latency_min) latency_min = since_squash + 1;
+        if (since_squash + 1 == 5) latency_five++;
+        since_squash <= -1;
+      end else begin
+        since_squash <= since_squash + 1;
+      end
+    end
+  end
+
+  final begin
+    if (latency_count > 0)
+      $display("redirect to queue write: %0d redirects, fastest %0d cycles, %0d in 5 cycles", latency_count,
+               latency_min, latency_five);
+  end
+
 endmodule
 
 bind br_sel br_sel_checker u_br_sel_checker (
