@@ -67,6 +67,10 @@ PROG_DEPS := $(wildcard dv/tests/cases/*.h dv/tests/cases/*.S dv/tests/cases/*.l
 $(BUILD)/tests/%/exp.txt: $(PROG_DEPS)
 	$(PYTHON) dv/ref/build_prog.py $* --out $(BUILD)/tests/$*
 
+# Front-end squashes inside taken blocks, with the decoder often stalled
+dec-squash:
+	$(MAKE) --no-print-directory dec-case CASE=squash_taken DEC_KNOBS="+squash_rate=2 +ready_pct=20 +push_pct=90"
+
 # Program outputs are kept between runs
 .SECONDARY:
 
@@ -82,8 +86,9 @@ prog-%: $(BUILD)/tests/%/exp.txt
 COV_DIR := $(BUILD)/coverage
 COV_PROGS ?= $(basename $(notdir $(filter-out dv/tests/cases/crt.S,$(wildcard dv/tests/cases/*.S))))
 coverage: programs
+	@mkdir -p $(COV_DIR)/obj
 	verilator --binary --timing --assert -Wno-fatal --x-initial unique --coverage-line \
-	  --coverage-underscore --top-module tb_top -Mdir $(COV_DIR)/obj -o tb_cov -j $(JOBS) \
+	  --top-module tb_top -Mdir $(COV_DIR)/obj -o tb_cov -j $(JOBS) \
 	  -f $(RTL_F) -f $(MODELS_F) -f dv/tb/tb.f >/dev/null
 	@set -e; rm -f $(COV_DIR)/*.dat; for p in $(COV_PROGS); do \
 	  $(COV_DIR)/obj/tb_cov +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(COV_DIR)/$$p.dat \

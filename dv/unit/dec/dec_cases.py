@@ -195,6 +195,28 @@ def short_taken(path, iterations=40):
                % iterations)
 
 
+def squash_taken(path, iterations=200):
+    """A loop whose long block ends taken, for front-end squashes inside it.
+
+    A squash inside the block cuts the head entry short of its taken end,
+    while the restarted stream behind it opens a new entry that D1 may see
+    in the same cycle. No group may reach past the cut into that entry.
+    """
+    prog = Program()
+    body = BASE + 0x3000
+    pc = prog.straight(body, [ADDI_X1, ADD_X2, C_NOP, ADDI_X1, ADD_X2, C_NOP, ADDI_X1])
+    prog.put(pc, jal_x0(body - pc), 4)
+    # The head instruction is a block of its own so that passes map apart
+    blocks = []
+    path_pcs = []
+    for _ in range(iterations):
+        blocks.append((body, body + 4, 0, body + 4))
+        blocks.append((body + 4, pc + 4, 1, body))
+        path_pcs.extend(p for p, _, _ in prog.instrs)
+    prog.write(path, blocks, path_pcs, "a taken block of seven instructions, %d iterations"
+               % iterations)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="folder for the vector files")
@@ -208,6 +230,7 @@ def main():
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))
     short_taken(os.path.join(args.out, "short_taken.txt"))
+    squash_taken(os.path.join(args.out, "squash_taken.txt"))
     with open(os.path.join(args.out, "targets.txt"), "w") as handle:
         for name, target in targets.items():
             handle.write("%s %x\n" % (name, target))
