@@ -97,6 +97,25 @@ module br_dec (
   wire                   h0_new;
   wire                   h1_new;
   wire                   h2_new;
+  wire                   h0_q_first;
+  wire [            1:0] h0_q_win_lo;
+  wire [            1:0] h0_q_roff;
+  wire [         RW-1:0] h0_q_end_rel;
+  wire                   h0_q_last;
+  wire                   h0_q_brk;
+  wire                   h0_q_dead;
+  wire                   h1_q_first;
+  wire [            1:0] h1_q_roff;
+  wire [         RW-1:0] h1_q_end_rel;
+  wire                   h1_q_last;
+  wire                   h1_q_brk;
+  wire                   h1_q_dead;
+  wire                   h2_q_first;
+  wire [            1:0] h2_q_roff;
+  wire [         RW-1:0] h2_q_end_rel;
+  wire                   h2_q_last;
+  wire                   h2_q_brk;
+  wire                   h2_q_dead;
   wire                   h0_has_data;
   wire                   h0_dead;
   wire                   h0_cut_valid;
@@ -180,6 +199,25 @@ module br_dec (
       .h0_new       (h0_new),
       .h1_new       (h1_new),
       .h2_new       (h2_new),
+      .h0_q_first   (h0_q_first),
+      .h0_q_win_lo  (h0_q_win_lo),
+      .h0_q_roff    (h0_q_roff),
+      .h0_q_end_rel (h0_q_end_rel),
+      .h0_q_last    (h0_q_last),
+      .h0_q_brk     (h0_q_brk),
+      .h0_q_dead    (h0_q_dead),
+      .h1_q_first   (h1_q_first),
+      .h1_q_roff    (h1_q_roff),
+      .h1_q_end_rel (h1_q_end_rel),
+      .h1_q_last    (h1_q_last),
+      .h1_q_brk     (h1_q_brk),
+      .h1_q_dead    (h1_q_dead),
+      .h2_q_first   (h2_q_first),
+      .h2_q_roff    (h2_q_roff),
+      .h2_q_end_rel (h2_q_end_rel),
+      .h2_q_last    (h2_q_last),
+      .h2_q_brk     (h2_q_brk),
+      .h2_q_dead    (h2_q_dead),
       .h0_has_data  (h0_has_data),
       .h0_dead      (h0_dead),
       .h0_cut_valid (h0_cut_valid),
@@ -256,6 +294,25 @@ module br_dec (
       .h0_new      (h0_new),
       .h1_new      (h1_new),
       .h2_new      (h2_new),
+      .h0_q_first  (h0_q_first),
+      .h0_q_win_lo (h0_q_win_lo),
+      .h0_q_roff   (h0_q_roff),
+      .h0_q_end_rel(h0_q_end_rel),
+      .h0_q_last   (h0_q_last),
+      .h0_q_brk    (h0_q_brk),
+      .h0_q_dead   (h0_q_dead),
+      .h1_q_first  (h1_q_first),
+      .h1_q_roff   (h1_q_roff),
+      .h1_q_end_rel(h1_q_end_rel),
+      .h1_q_last   (h1_q_last),
+      .h1_q_brk    (h1_q_brk),
+      .h1_q_dead   (h1_q_dead),
+      .h2_q_first  (h2_q_first),
+      .h2_q_roff   (h2_q_roff),
+      .h2_q_end_rel(h2_q_end_rel),
+      .h2_q_last   (h2_q_last),
+      .h2_q_brk    (h2_q_brk),
+      .h2_q_dead   (h2_q_dead),
       .h0_has_data (h0_has_data),
       .h0_dead     (h0_dead),
       .h0_cut_valid(h0_cut_valid),

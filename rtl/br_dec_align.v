@@ -28,6 +28,27 @@ module br_dec_align (
     input wire h1_new,
     input wire h2_new,
 
+    // Stored fields of entry i, for the paths that do not wait for the push
+    input wire                 h0_q_first,
+    input wire [          1:0] h0_q_win_lo,
+    input wire [          1:0] h0_q_roff,
+    input wire [`BR_REL_W-1:0] h0_q_end_rel,
+    input wire                 h0_q_last,
+    input wire                 h0_q_brk,
+    input wire                 h0_q_dead,
+    input wire                 h1_q_first,
+    input wire [          1:0] h1_q_roff,
+    input wire [`BR_REL_W-1:0] h1_q_end_rel,
+    input wire                 h1_q_last,
+    input wire                 h1_q_brk,
+    input wire                 h1_q_dead,
+    input wire                 h2_q_first,
+    input wire [          1:0] h2_q_roff,
+    input wire [`BR_REL_W-1:0] h2_q_end_rel,
+    input wire                 h2_q_last,
+    input wire                 h2_q_brk,
+    input wire                 h2_q_dead,
+
     // Oldest fetch-buffer entry
     input wire                     h0_has_data,
     input wire                     h0_dead,
@@ -264,32 +285,38 @@ module br_dec_align (
   // The selector sends the block after a predecode correction as a
   // continuation, but D1 has left the chain at the false end, so that
   // block's first read restarts decoding from its start.
-  wire h0_stream_start = (h0_stream || resume_reg) && h0_first;
-  wire h1_stream_start = h1_stream && h1_first;
-  wire h2_stream_start = h2_stream && h2_first;
+  // A new entry is taken only as a block's first read, so everything but
+  // that check assumes it is one, and the push stays off the chain.
+  wire h0_first_a = h0_new || h0_q_first;
+  wire h1_first_a = h1_new || h1_q_first;
+  wire h2_first_a = h2_new || h2_q_first;
+  wire h0_stream_start = (h0_stream || resume_reg) && h0_first_a;
+  wire h1_stream_start = h1_stream && h1_first_a;
+  wire h2_stream_start = h2_stream && h2_first_a;
 
   // Late fields of an entry pushed this cycle are not used here. Its data
   // implies its push, so the push itself is not looked at either.
-  wire h0_dead_known = !h0_new && h0_dead;
-  wire h0_last_known = !h0_new && h0_last;
-  wire h0_brk_known = !h0_new && h0_brk;
-  wire h1_dead_known = !h1_new && h1_dead;
-  wire h1_last_known = !h1_new && h1_last;
-  wire h1_brk_known = !h1_new && h1_brk;
-  wire h2_dead_known = !h2_new && h2_dead;
-  wire h2_last_known = !h2_new && h2_last;
-  wire h2_brk_known = !h2_new && h2_brk;
+  wire h0_dead_known = !h0_new && h0_q_dead;
+  wire h0_last_known = !h0_new && h0_q_last;
+  wire h0_brk_known = !h0_new && h0_q_brk;
+  wire h1_dead_known = !h1_new && h1_q_dead;
+  wire h1_last_known = !h1_new && h1_q_last;
+  wire h1_brk_known = !h1_new && h1_q_brk;
+  wire h2_dead_known = !h2_new && h2_q_dead;
+  wire h2_last_known = !h2_new && h2_q_last;
+  wire h2_brk_known = !h2_new && h2_q_brk;
 
   // Head entry and decode position
   wire use_start0 = h0_stream_start && (!sync_reg || fresh_reg);
   wire entry0 = use_start0 && h0_stream;
   wire [VW-1:0] pos_eff = use_start0 ? h0_start : pos_reg;
 
-  wire [1:0] pos_wdiff = pos_eff[6:5] - h0_win[1:0];
+  wire [1:0] h0_win_lo = h0_new ? h0_start[6:5] : h0_q_win_lo;
+  wire [1:0] pos_wdiff = use_start0 ? 2'd0 : pos_reg[6:5] - h0_win_lo;
   wire [SI_W-1:0] idx0 = {1'b0, pos_wdiff, pos_eff[4:1]};
-  wire [RW-1:0] roff0 = {h0_win[1:0] - h0_start[6:5], 4'b0};
+  wire [RW-1:0] roff0 = {h0_new ? 2'd0 : h0_q_roff, 4'b0};
   wire [SI_W-1:0] data_end0 = h0_two ? 7'd32 : 7'd16;
-  wire [SI_W-1:0] end_idx0 = {1'b0, h0_end_rel} - {1'b0, roff0};
+  wire [SI_W-1:0] end_idx0 = {1'b0, h0_q_end_rel} - {1'b0, roff0};
   wire [SI_W-1:0] own_end0 = !h0_last_known ? data_end0 : (end_idx0[SI_W-1] ? {SI_W{1'b0}} : end_idx0);
   wire [SI_W-1:0] n0 = own_end0 - idx0;
   wire n0_pos = !n0[SI_W-1] && (n0 != {SI_W{1'b0}});
@@ -303,10 +330,10 @@ module br_dec_align (
 
   // Second entry: continues the chain, or opens the stream after a taken end
   wire h1_ok = h1_has_data && (!h1_new || h1_first) && !h1_dead_known && (brk_last0 ? h1_stream_start : !h1_stream_start);
-  wire [SI_W-1:0] s1 = h1_first ? {3'b0, h1_start_hw[4:1]} : {SI_W{1'b0}};
-  wire [RW-1:0] roff1 = {h1_win[1:0] - h1_start_hw[6:5], 4'b0};
+  wire [SI_W-1:0] s1 = h1_first_a ? {3'b0, h1_start_hw[4:1]} : {SI_W{1'b0}};
+  wire [RW-1:0] roff1 = {h1_new ? 2'd0 : h1_q_roff, 4'b0};
   wire [SI_W-1:0] data_end1 = h1_two ? 7'd32 : 7'd16;
-  wire [SI_W-1:0] end_idx1 = {1'b0, h1_end_rel} - {1'b0, roff1};
+  wire [SI_W-1:0] end_idx1 = {1'b0, h1_q_end_rel} - {1'b0, roff1};
   wire [SI_W-1:0] own_end1 = !h1_last_known ? data_end1 : (end_idx1[SI_W-1] ? {SI_W{1'b0}} : end_idx1);
   wire brk_last1 = h1_brk_known && h1_last_known;
   wire [SI_W-1:0] n1_end = n0 + own_end1 - s1;
@@ -316,10 +343,10 @@ module br_dec_align (
 
   // Third entry, after a short second entry
   wire h2_ok = h1_ok && h2_has_data && (!h2_new || h2_first) && !h2_dead_known && (brk_last1 ? h2_stream_start : !h2_stream_start);
-  wire [SI_W-1:0] s2 = h2_first ? {3'b0, h2_start_hw[4:1]} : {SI_W{1'b0}};
-  wire [RW-1:0] roff2 = {h2_win[1:0] - h2_start_hw[6:5], 4'b0};
+  wire [SI_W-1:0] s2 = h2_first_a ? {3'b0, h2_start_hw[4:1]} : {SI_W{1'b0}};
+  wire [RW-1:0] roff2 = {h2_new ? 2'd0 : h2_q_roff, 4'b0};
   wire [SI_W-1:0] data_end2 = h2_two ? 7'd32 : 7'd16;
-  wire [SI_W-1:0] end_idx2 = {1'b0, h2_end_rel} - {1'b0, roff2};
+  wire [SI_W-1:0] end_idx2 = {1'b0, h2_q_end_rel} - {1'b0, roff2};
   wire [SI_W-1:0] own_end2 = !h2_last_known ? data_end2 : (end_idx2[SI_W-1] ? {SI_W{1'b0}} : end_idx2);
   wire brk_last2 = h2_brk_known && h2_last_known;
   wire [SI_W-1:0] n2_end = n1_end + own_end2 - s2;
@@ -443,16 +470,28 @@ module br_dec_align (
     end
   end
 
-  // Instruction chain through the view
+  // Instruction chain through the view. Every slot's start one and two
+  // instructions on is known at once, so lane k's start takes k/2 lookups
+  // instead of k.
   reg     [   4:0] st        [0:LANES];
+  reg     [   4:0] st_nx1    [0:NPC-1];
+  reg     [   4:0] st_nx2    [0:NPC-1];
   reg     [VS-1:0] slot_is32;
   integer          k;
   always @(*) begin
     for (k = 0; k < VS; k = k + 1) slot_is32[k] = (slot_hw[k][1:0] == 2'b11);
+    for (k = 0; k < NPC; k = k + 1) begin
+      if (k < VS) st_nx1[k] = k[4:0] + (slot_is32[k] ? 5'd2 : 5'd1);
+      else st_nx1[k] = k[4:0];
+    end
+    for (k = 0; k < NPC; k = k + 1) begin
+      if (k < VS) st_nx2[k] = slot_is32[k] ? st_nx1[k+2] : st_nx1[k+1];
+      else st_nx2[k] = k[4:0];
+    end
     st[0] = 5'd0;
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (st[k] < VS) st[k+1] = st[k] + (slot_is32[st[k][3:0]] ? 5'd2 : 5'd1);
-      else st[k+1] = st[k];
+    for (k = 1; k <= LANES; k = k + 1) begin
+      if (k[0]) st[k] = st_nx1[st[k-1]];
+      else st[k] = st_nx2[st[k-2]];
     end
   end
 
@@ -789,31 +828,48 @@ module br_dec_align (
   end
 
   // Chain consumption and entry pops
-  reg [2:0] c_used;
-  reg [4:0] st_next;
-  reg [4:0] st_last;
-  reg       pop0;
-  reg       pop1;
-  reg       pop2;
-  reg       skip_pd;
+  reg [     2:0] c_used;
+  reg [ LANES:0] st_ge0;
+  reg [ LANES:0] st_ge1;
+  reg [ LANES:0] st_ge2;
+  reg [  VW-1:0] st_pc    [0:LANES];
+  reg            ge0_next;
+  reg            ge1_next;
+  reg            ge2_next;
+  reg            ge0_last;
+  reg            ge1_last;
+  reg            pop0;
+  reg            pop1;
+  reg            pop2;
+  reg            skip_pd;
   always @(*) begin
     c_used = (carry_valid_reg && (m != 3'd0)) ? m - 1'b1 : m;
     if (ev_hold) c_used = c_used + 1'b1;
-    st_next = st[c_used];
-    st_last = (c_used != 3'd0) ? st[c_used-1'b1] : 5'd0;
+    // Every lane's end is compared before the group size is known
+    for (k = 0; k <= LANES; k = k + 1) begin
+      st_ge0[k] = ({2'b0, st[k]} >= n0);
+      st_ge1[k] = ({2'b0, st[k]} >= n1_end);
+      st_ge2[k] = ({2'b0, st[k]} >= n2_end);
+      st_pc[k]  = slot_pc[st[k]];
+    end
+    ge0_next = st_ge0[c_used];
+    ge1_next = st_ge1[c_used];
+    ge2_next = st_ge2[c_used];
+    ge0_last = (c_used != 3'd0) && st_ge0[c_used-1'b1];
+    ge1_last = (c_used != 3'd0) && st_ge1[c_used-1'b1];
     skip_pd = h0_active && !n0_pos && brk_last0;
     pop0 = 1'b0;
     pop1 = 1'b0;
     pop2 = 1'b0;
     if (run) begin
       if (h0_skip || (h0_active && !n0_pos)) pop0 = 1'b1;
-      else if (h0_active && !h0_new && (({2'b0, st_next} >= n0) || ev_pd || ev_cut)) pop0 = 1'b1;
-      if (h0_active && n0_pos && h1_ok && !h1_new && ({2'b0, st_next} >= n1_end) && (c_used != 3'd0))
+      else if (h0_active && !h0_new && (ge0_next || ev_pd || ev_cut)) pop0 = 1'b1;
+      if (h0_active && n0_pos && h1_ok && !h1_new && ge1_next && (c_used != 3'd0))
         pop1 = 1'b1;
       // A cut inside the second entry ends it as well
-      if (h0_active && n0_pos && h1_ok && ev_cut && ({2'b0, st_next} >= n0)) pop1 = 1'b1;
-      if (pop1 && h2_ok && !h2_new && ({2'b0, st_next} >= n2_end)) pop2 = 1'b1;
-      if (pop1 && h2_ok && ev_cut && ({2'b0, st_next} >= n1_end)) pop2 = 1'b1;
+      if (h0_active && n0_pos && h1_ok && ev_cut && ge0_next) pop1 = 1'b1;
+      if (pop1 && h2_ok && !h2_new && ge2_next) pop2 = 1'b1;
+      if (pop1 && h2_ok && ev_cut && ge1_next) pop2 = 1'b1;
     end
     if (fix_end) pop_count = 2'd1;
     else if (pop2) pop_count = 2'd3;
@@ -884,10 +940,10 @@ module br_dec_align (
       end
     end else if (run && h0_active) begin
       sync_next = 1'b1;
-      pos_next  = slot_pc[st_next];
+      pos_next  = st_pc[c_used];
       if (pop2) fresh_next = 1'b1;
-      else if (pop1) fresh_next = !((c_used != 3'd0) && ({2'b0, st_last} >= n1_end));
-      else if (pop0) fresh_next = !((c_used != 3'd0) && ({2'b0, st_last} >= n0));
+      else if (pop1) fresh_next = !ge1_last;
+      else if (pop0) fresh_next = !ge0_last;
       else fresh_next = 1'b0;
 
       if (carry_valid_reg && (m != 3'd0)) carry_valid_next = 1'b0;

@@ -7,6 +7,8 @@
 // being pushed or a response arriving in this cycle is shown at once, so a
 // bypass read reaches D1 in the cycle it arrives. The entry being pushed is
 // marked new: D1 leaves its late fields (end, break, drop) to the next cycle.
+// The stored fields that D1's position arithmetic needs are also given
+// without the pushed entry, so that those paths start at registers.
 `include "br_defs.vh"
 
 module br_dec_fetchbuf #(
@@ -55,6 +57,27 @@ module br_dec_fetchbuf #(
     output wire                     h0_new,
     output wire                     h1_new,
     output wire                     h2_new,
+
+    // Stored fields of entry i, without the entry being pushed
+    output wire                     h0_q_first,
+    output wire [              1:0] h0_q_win_lo,
+    output wire [              1:0] h0_q_roff,
+    output wire [    `BR_REL_W-1:0] h0_q_end_rel,
+    output wire                     h0_q_last,
+    output wire                     h0_q_brk,
+    output wire                     h0_q_dead,
+    output wire                     h1_q_first,
+    output wire [              1:0] h1_q_roff,
+    output wire [    `BR_REL_W-1:0] h1_q_end_rel,
+    output wire                     h1_q_last,
+    output wire                     h1_q_brk,
+    output wire                     h1_q_dead,
+    output wire                     h2_q_first,
+    output wire [              1:0] h2_q_roff,
+    output wire [    `BR_REL_W-1:0] h2_q_end_rel,
+    output wire                     h2_q_last,
+    output wire                     h2_q_brk,
+    output wire                     h2_q_dead,
 
     // Oldest entry
     output wire                     h0_has_data,
@@ -175,6 +198,13 @@ module br_dec_fetchbuf #(
   // cycle, so that the late push only moves the pointer.
   wire tail_free = (count_reg != DEPTH[CNT_W-1:0]);
 
+  // Pointers and counts before D1's pops
+  wire [IDX_W-1:0] rd_ptr_base = rd_ptr_reg + {{(IDX_W - 1) {1'b0}}, second_gone};
+  wire [CNT_W-1:0] count_base = count_reg + {{(CNT_W - 1) {1'b0}}, push_live} -
+      {{(CNT_W - 1) {1'b0}}, second_gone};
+  wire [CNT_W-1:0] data_count_base = data_count_reg + {{(CNT_W - 1) {1'b0}}, resp_live} -
+      {{(CNT_W - 1) {1'b0}}, second_gone};
+
   // Control update
   integer i;
   reg cut_older;
@@ -217,13 +247,30 @@ module br_dec_fetchbuf #(
       nocache_next[rd_ptr_plus1]   = nocache_next[rd_ptr_reg];
     end
 
-    // Pointers and counts
-    rd_ptr_next = rd_ptr_reg + {{(IDX_W - 2) {1'b0}}, pop_count} + {{(IDX_W - 1) {1'b0}}, second_gone};
+    // Pointers and counts. D1's pop count arrives last, so it only selects.
     wr_ptr_next = wr_ptr_reg + {{(IDX_W - 1) {1'b0}}, push_live};
-    count_next = count_reg + {{(CNT_W - 1) {1'b0}}, push_live} - {{(CNT_W - 2) {1'b0}}, pop_count} -
-        {{(CNT_W - 1) {1'b0}}, second_gone};
-    data_count_next = data_count_reg + {{(CNT_W - 1) {1'b0}}, resp_live} -
-        {{(CNT_W - 2) {1'b0}}, pop_count} - {{(CNT_W - 1) {1'b0}}, second_gone};
+    case (pop_count)
+      2'd0: begin
+        rd_ptr_next     = rd_ptr_base;
+        count_next      = count_base;
+        data_count_next = data_count_base;
+      end
+      2'd1: begin
+        rd_ptr_next     = rd_ptr_base + {{(IDX_W - 1) {1'b0}}, 1'b1};
+        count_next      = count_base - {{(CNT_W - 1) {1'b0}}, 1'b1};
+        data_count_next = data_count_base - {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+      2'd2: begin
+        rd_ptr_next     = rd_ptr_base + {{(IDX_W - 2) {1'b0}}, 2'd2};
+        count_next      = count_base - {{(CNT_W - 2) {1'b0}}, 2'd2};
+        data_count_next = data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd2};
+      end
+      default: begin
+        rd_ptr_next     = rd_ptr_base + {{(IDX_W - 2) {1'b0}}, 2'd3};
+        count_next      = count_base - {{(CNT_W - 2) {1'b0}}, 2'd3};
+        data_count_next = data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd3};
+      end
+    endcase
     if (sq_valid && sq_backend) begin
       rd_ptr_next     = {IDX_W{1'b0}};
       wr_ptr_next     = {IDX_W{1'b0}};
@@ -311,6 +358,33 @@ module br_dec_fetchbuf #(
   assign h0_new = !h0_stored;
   assign h1_new = (count_reg == 1);
   assign h2_new = (count_reg == 2);
+
+  // Stored fields for the D1 paths that must not wait for the push
+  wire [1:0] h0_q_start_lo = start_mem[rd_ptr_reg][6:5];
+  wire [1:0] h1_q_start_lo = start_mem[rd_ptr_plus1][6:5];
+  wire [1:0] h2_q_start_lo = start_mem[rd_ptr_plus2][6:5];
+  wire [1:0] h1_q_win_lo = win_mem[rd_ptr_plus1][1:0];
+  wire [1:0] h2_q_win_lo = win_mem[rd_ptr_plus2][1:0];
+
+  assign h0_q_win_lo  = win_mem[rd_ptr_reg][1:0];
+  assign h0_q_first   = (h0_q_start_lo == h0_q_win_lo);
+  assign h0_q_roff    = h0_q_win_lo - h0_q_start_lo;
+  assign h0_q_end_rel = end_rel_mem[rd_ptr_reg];
+  assign h0_q_last    = last_mem[rd_ptr_reg];
+  assign h0_q_brk     = brk_mem[rd_ptr_reg];
+  assign h0_q_dead    = dead_reg[rd_ptr_reg];
+  assign h1_q_first   = (h1_q_start_lo == h1_q_win_lo);
+  assign h1_q_roff    = h1_q_win_lo - h1_q_start_lo;
+  assign h1_q_end_rel = end_rel_mem[rd_ptr_plus1];
+  assign h1_q_last    = last_mem[rd_ptr_plus1];
+  assign h1_q_brk     = brk_mem[rd_ptr_plus1];
+  assign h1_q_dead    = dead_reg[rd_ptr_plus1];
+  assign h2_q_first   = (h2_q_start_lo == h2_q_win_lo);
+  assign h2_q_roff    = h2_q_win_lo - h2_q_start_lo;
+  assign h2_q_end_rel = end_rel_mem[rd_ptr_plus2];
+  assign h2_q_last    = last_mem[rd_ptr_plus2];
+  assign h2_q_brk     = brk_mem[rd_ptr_plus2];
+  assign h2_q_dead    = dead_reg[rd_ptr_plus2];
 
   assign h0_has_data = h0_data_stored || h0_data_resp;
   assign h0_dead = h0_stored ? dead_reg[rd_ptr_reg] : push_dead;

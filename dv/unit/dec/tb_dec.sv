@@ -692,7 +692,7 @@ module tb_dec;
             dut.u_align.h1_ok,
             dut.u_align.m,
             dut.u_align.c_used,
-            dut.u_align.st_next,
+            dut.u_align.st[dut.u_align.c_used],
             $signed(
                 dut.u_align.n1_end
             ),
