@@ -212,11 +212,28 @@ module br_ftq #(
   wire [PTR_W-1:0] count_pos = ptr_pos(tail_reg, commit_reg);
   wire full = count_pos == DEPTH_POS;
 
+  // Liveness of every index, from registers only, so that the redirect
+  // finds its entry with one lookup
+  localparam SEL_N = 1 << SEL_W;
+  wire [SEL_N-1:0] idx_live;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SEL_N; slot = slot + 1) begin : g_live
+      if (slot < DEPTH) begin : g_entry
+        localparam [IDX_W-1:0] SLOT_IDX = slot;
+        assign idx_live[slot] = ptr_pos(idx_to_ptr(SLOT_IDX, commit_reg), commit_reg) < count_pos;
+      end else begin : g_none
+        assign idx_live[slot] = 1'b0;
+      end
+    end
+  endgenerate
+
   // Back-end redirect: find the live entry with the named index
   wire redirect_valid = s_redirect_valid && !rst;
   wire [PTR_W-1:0] redirect_ptr = idx_to_ptr(s_redirect_ftq, commit_reg);
   wire [PTR_W-1:0] redirect_pos = ptr_pos(redirect_ptr, commit_reg);
-  wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && (redirect_pos < count_pos);
+  wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && idx_live[s_redirect_ftq[SEL_W-1:0]];
   wire redirect_window_hi = start_reg[s_redirect_ftq[SEL_W-1:0]][`BR_OFF_W];
   wire [`BR_OFF_W-1:0] redirect_window_base = {redirect_window_hi, {(`BR_OFF_W - 1) {1'b0}}};
   wire [`BR_REL_W-1:0] redirect_rel;
@@ -461,9 +478,138 @@ module br_ftq #(
     end
   end
 
-  // Outputs
-  wire [SEL_W-1:0] fetch_sel = fetch_reg[SEL_W-1:0];
+  // Fetch read port, driven from flops. The next entry at the fetch pointer
+  // is read from register-indexed candidates (the same entry, the following
+  // one, or the one after a commit pull-up), and a write to it in this cycle
+  // is forwarded. After a pull-back to the new tail nothing is queued there,
+  // so any candidate will do.
+  localparam RD_W = 3 * `BR_VA_W + `BR_REL_W + `BR_BRT_W + `BR_FAULT_W + 5;
+  localparam RW_W = `BR_REL_W + `BR_BRT_W + `BR_VA_W + 4;
+  localparam PR_W = `BR_VA_W + 1;
+  localparam [RD_W-1:0] REWRITE_MASK = {{`BR_VA_W{1'b0}}, {RW_W{1'b1}}, {(`BR_FAULT_W + PR_W) {1'b0}}};
+  localparam [RD_W-1:0] PROBE_MASK = {{(RD_W - PR_W) {1'b0}}, {PR_W{1'b1}}};
 
+  function [RD_W-1:0] forward;
+    input [RD_W-1:0] stored;
+    input enq_hit;
+    input rewrite_hit;
+    input probe_hit;
+    input [RD_W-1:0] enq_word;
+    input [RD_W-1:0] write_word;
+    reg [RD_W-1:0] mask;
+    begin
+      mask = (rewrite_hit ? REWRITE_MASK : {RD_W{1'b0}}) | (probe_hit ? PROBE_MASK : {RD_W{1'b0}});
+      if (enq_hit) forward = enq_word;
+      else forward = (stored & ~mask) | (write_word & mask);
+    end
+  endfunction
+
+  wire [RD_W-1:0] enq_word = {
+    enq_start,
+    enq_end_rel,
+    enq_taken,
+    enq_br_valid,
+    enq_br_type,
+    enq_br_rvc,
+    enq_taken,
+    enq_target,
+    fault_reg,
+    1'b0,
+    enq_start
+  };
+  // Rewrite fields, then the probe fields
+  wire [RD_W-1:0] write_word = {
+    {`BR_VA_W{1'b0}},
+    rewrite_end_rel,
+    redirect_valid,
+    rewrite_br_valid,
+    rewrite_br_type,
+    rewrite_br_rvc,
+    rewrite_taken,
+    sq_target,
+    {`BR_FAULT_W{1'b0}},
+    pr_present,
+    pr_uncovered_pc
+  };
+
+  reg [RD_W-1:0] fetch_word_reg;
+  reg [RD_W-1:0] fetch_word_next;
+
+  wire [IDX_W-1:0] fetch_idx = fetch_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] step_idx = (fetch_idx == LAST_IDX) ? {IDX_W{1'b0}} : fetch_idx + 1'b1;
+  wire [SEL_W-1:0] hold_sel = fetch_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] step_sel = step_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] pull_sel = commit_next[SEL_W-1:0];
+  wire [SEL_W-1:0] tail_sel = tail_reg[SEL_W-1:0];
+  wire [SEL_W-1:0] squash_sel = squash_ptr[SEL_W-1:0];
+  wire [SEL_W-1:0] pr_sel = pr_ptr[SEL_W-1:0];
+
+  wire [RD_W-1:0] step_stored = {
+    start_reg[step_sel],
+    end_rel_reg[step_sel],
+    brk_reg[step_sel],
+    br_valid_reg[step_sel],
+    br_type_reg[step_sel],
+    br_rvc_reg[step_sel],
+    taken_reg[step_sel],
+    target_reg[step_sel],
+    entry_fault_reg[step_sel],
+    present_reg[step_sel],
+    uncovered_reg[step_sel]
+  };
+  wire [RD_W-1:0] pull_stored = {
+    start_reg[pull_sel],
+    end_rel_reg[pull_sel],
+    brk_reg[pull_sel],
+    br_valid_reg[pull_sel],
+    br_type_reg[pull_sel],
+    br_rvc_reg[pull_sel],
+    taken_reg[pull_sel],
+    target_reg[pull_sel],
+    entry_fault_reg[pull_sel],
+    present_reg[pull_sel],
+    uncovered_reg[pull_sel]
+  };
+
+  wire [RD_W-1:0] hold_word = forward(
+      fetch_word_reg,
+      enq_fire && (tail_sel == hold_sel),
+      squash_live && (squash_sel == hold_sel),
+      pr_live && (pr_sel == hold_sel),
+      enq_word,
+      write_word
+  );
+  wire [RD_W-1:0] step_word = forward(
+      step_stored,
+      enq_fire && (tail_sel == step_sel),
+      squash_live && (squash_sel == step_sel),
+      pr_live && (pr_sel == step_sel),
+      enq_word,
+      write_word
+  );
+  wire [RD_W-1:0] pull_word = forward(
+      pull_stored,
+      enq_fire && (tail_sel == pull_sel),
+      squash_live && (squash_sel == pull_sel),
+      pr_live && (pr_sel == pull_sel),
+      enq_word,
+      write_word
+  );
+
+  wire fetch_pulled_back = sq_valid && (fetch_stepped_pos > keep_count);
+  wire fetch_pulled_up = !fetch_pulled_back && (fetch_stepped_pos < commit_next_pos);
+
+  always @(*) begin
+    if (fetch_pulled_up) fetch_word_next = pull_word;
+    else if (fetch_step) fetch_word_next = step_word;
+    else fetch_word_next = hold_word;
+  end
+
+  always @(posedge clk) begin
+    fetch_word_reg <= fetch_word_next;
+  end
+
+  // Outputs
   assign tail_ptr = tail_reg;
   assign commit_ptr = commit_reg;
   assign probe_ptr = probe_reg;
@@ -473,18 +619,20 @@ module br_ftq #(
 
   assign fetch_valid = !rst && (fetch_reg != tail_reg);
   assign fetch_ptr = fetch_reg;
-  assign fetch_start = start_reg[fetch_sel];
-  assign fetch_end_rel = end_rel_reg[fetch_sel];
-  assign fetch_brk = brk_reg[fetch_sel];
-  assign fetch_br_valid = br_valid_reg[fetch_sel];
-  assign fetch_br_type = br_type_reg[fetch_sel];
-  assign fetch_br_rvc = br_rvc_reg[fetch_sel];
-  assign fetch_taken = taken_reg[fetch_sel];
-  assign fetch_target = target_reg[fetch_sel];
-  assign fetch_fault = entry_fault_reg[fetch_sel];
+  assign {
+    fetch_start,
+    fetch_end_rel,
+    fetch_brk,
+    fetch_br_valid,
+    fetch_br_type,
+    fetch_br_rvc,
+    fetch_taken,
+    fetch_target,
+    fetch_fault,
+    fetch_present,
+    fetch_uncovered
+  } = fetch_word_reg;
   assign enq_fault = fault_reg;
-  assign fetch_present = present_reg[fetch_sel];
-  assign fetch_uncovered = uncovered_reg[fetch_sel];
 
   assign tr_valid = tr_valid_reg;
   assign tr_start = tr_start_reg;

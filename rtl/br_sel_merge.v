@@ -158,8 +158,11 @@ module br_sel_merge (
   reg [PTR_W-1:0] expect_ptr_next;
   reg [VA_W-1:0] expect_pc_reg;
   reg [VA_W-1:0] expect_pc_next;
+  // Pointer after expect_ptr, kept in flops to select the following block
+  reg [PTR_W-1:0] following_ptr_reg;
+  wire [PTR_W-1:0] following_ptr_next = br_ptr_inc(expect_ptr_next);
 
-  wire [PTR_W-1:0] following_ptr = br_ptr_inc(expect_ptr_reg);
+  wire [PTR_W-1:0] following_ptr = following_ptr_reg;
   wire [VA_W-1:0] following_start = block_start_reg[following_ptr[IDX_W-1:0]*VA_W+:VA_W];
   wire [REL_W-1:0] following_end = block_end_reg[following_ptr[IDX_W-1:0]*REL_W+:REL_W];
   wire [REL_W-1:0] following_length = following_end - {{(REL_W - START_REL_W) {1'b0}},
@@ -333,17 +336,19 @@ module br_sel_merge (
   // Out of reset the first block is FTQ entry 0, expected at its start
   always @(posedge clk) begin
     if (rst) begin
-      expect_known_reg <= 1'b1;
-      expect_done_reg  <= 1'b1;
-      expect_brk_reg   <= 1'b1;
-      expect_over_reg  <= {OVER_W{1'b0}};
-      expect_ptr_reg   <= {1'b1, LAST_IDX};
+      expect_known_reg  <= 1'b1;
+      expect_done_reg   <= 1'b1;
+      expect_brk_reg    <= 1'b1;
+      expect_over_reg   <= {OVER_W{1'b0}};
+      expect_ptr_reg    <= {1'b1, LAST_IDX};
+      following_ptr_reg <= {PTR_W{1'b0}};
     end else begin
-      expect_known_reg <= expect_known_next;
-      expect_done_reg  <= expect_done_next;
-      expect_brk_reg   <= expect_brk_next;
-      expect_over_reg  <= expect_over_next;
-      expect_ptr_reg   <= expect_ptr_next;
+      expect_known_reg  <= expect_known_next;
+      expect_done_reg   <= expect_done_next;
+      expect_brk_reg    <= expect_brk_next;
+      expect_over_reg   <= expect_over_next;
+      expect_ptr_reg    <= expect_ptr_next;
+      following_ptr_reg <= following_ptr_next;
     end
   end
 
