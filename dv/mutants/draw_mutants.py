@@ -32,6 +32,14 @@ CONTROL_WORDS = re.compile(
     r"valid|ready|ptr|state|kill|squash|stall|hit|full|empty|busy|hold|fire|adv|keep|drop|poison|ack|\bif\b|case")
 
 
+def split_assignment(code):
+    """Split off the target of a nonblocking assignment, which is never mutated."""
+    if re.search(r"<=\s*[^=]", code) and "if" not in code:
+        target, value = code.split("<=", 1)
+        return target + "<=", value
+    return "", code
+
+
 def candidate_lines(path):
     lines = []
     with open(path) as handle:
@@ -45,8 +53,7 @@ def candidate_lines(path):
             for pattern, replacement in OPERATORS:
                 if replacement is None:
                     continue
-                body = code.split("<=", 1)[1] if re.search(r"<=\s*[^=]", code) and "if" not in code else code
-                if re.search(pattern, body):
+                if re.search(pattern, split_assignment(code)[1]):
                     kind = "control" if CONTROL_WORDS.search(code) else "data"
                     lines.append((path, number, kind, text.rstrip("\n")))
                     break
@@ -55,8 +62,7 @@ def candidate_lines(path):
 
 def mutate(text):
     code, sep, comment = text.partition("//")
-    split = re.search(r"<=\s*[^=]", code) and "if" not in code
-    head, body = (code.split("<=", 1)[0] + "<=", code.split("<=", 1)[1]) if split else ("", code)
+    head, body = split_assignment(code)
     for pattern, replacement in OPERATORS:
         if replacement is None:
             continue

@@ -8,6 +8,8 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 
+from draw_mutants import split_assignment
+
 COPY = ["rtl", "dv", "tools", "lint", "formal", "Makefile"]
 
 
@@ -36,6 +38,22 @@ def read_set(path):
     return entries
 
 
+def apply_mutant(lines, row):
+    """Mutate the row's line in place and return its index, or None if it is gone."""
+    # The line is found by its text, nearest to where it was drawn, so that
+    # edits above it do not lose it.
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["original"]]
+    if not matches:
+        return None
+    index = min(matches, key=lambda i: abs(i + 1 - row["line"]))
+    code, sep, comment = lines[index].partition("//")
+    head, body = split_assignment(code)
+    if row["old"] not in body:
+        return None
+    lines[index] = head + body.replace(row["old"], row["new"], 1) + sep + comment
+    return index
+
+
 def run_row(row, root, timeout):
     work = os.path.join(root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -50,19 +68,8 @@ def run_row(row, root, timeout):
     target = os.path.join(work, row["path"])
     with open(target) as handle:
         lines = handle.readlines()
-    # The line is found by its text, nearest to where it was drawn, so that
-    # edits above it do not lose it.
-    matches = [i for i, line in enumerate(lines) if line.strip() == row["original"]]
-    if not matches:
+    if apply_mutant(lines, row) is None:
         return row, "line-gone"
-    index = min(matches, key=lambda i: abs(i + 1 - row["line"]))
-    text = lines[index]
-    code, sep, comment = text.partition("//")
-    split = "<=" in code and "if" not in code
-    head, body = (code.split("<=", 1)[0] + "<=", code.split("<=", 1)[1]) if split else ("", code)
-    if row["old"] not in body:
-        return row, "line-gone"
-    lines[index] = head + body.replace(row["old"], row["new"], 1) + sep + comment
     with open(target, "w") as handle:
         handle.writelines(lines)
 

@@ -11,23 +11,13 @@ sys.dont_write_bytecode = True
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, os.path.dirname(HERE))
-from run_mutants import read_rows  # noqa: E402
+from run_mutants import apply_mutant, read_rows  # noqa: E402
 
 
 def mutate(lines, row):
-    # Same rule as run_mutants.py: the line is found by its text, nearest to
-    # where it was drawn, and only the right-hand side of a nonblocking
-    # assignment is changed.
-    matches = [i for i, line in enumerate(lines) if line.strip() == row["original"]]
-    if not matches:
+    index = apply_mutant(lines, row)
+    if index is None:
         sys.exit(f"{row['id']}: line gone")
-    index = min(matches, key=lambda i: abs(i + 1 - row["line"]))
-    code, sep, comment = lines[index].partition("//")
-    split = "<=" in code and "if" not in code
-    head, body = (code.split("<=", 1)[0] + "<=", code.split("<=", 1)[1]) if split else ("", code)
-    if row["old"] not in body:
-        sys.exit(f"{row['id']}: line gone")
-    lines[index] = head + body.replace(row["old"], row["new"], 1) + sep + comment
     return index + 1
 
 
