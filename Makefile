@@ -61,15 +61,15 @@ dec-case:
 	$(MAKE) --no-print-directory unit-dec PLUSARGS="+vectors=$(BUILD)/unit/dec/cases_$(CASE)/$(CASE).txt +seed=$(SEED) \
 	  $(if $(filter pd_%,$(CASE)),+pd_check=$$(awk '$$1=="$(CASE)"{print $$2}' $(BUILD)/unit/dec/cases_$(CASE)/targets.txt)) $(DEC_KNOBS)"
 
+# Front-end squashes inside taken blocks, with the decoder often stalled
+dec-squash:
+	$(MAKE) --no-print-directory dec-case CASE=squash_taken DEC_KNOBS="+squash_rate=2 +ready_pct=20 +push_pct=90"
+
 # Program build and top-level run
 PROG_DEPS := $(wildcard dv/tests/cases/*.h dv/tests/cases/*.S dv/tests/cases/*.ld dv/ref/*.py)
 
 $(BUILD)/tests/%/exp.txt: $(PROG_DEPS)
 	$(PYTHON) dv/ref/build_prog.py $* --out $(BUILD)/tests/$*
-
-# Front-end squashes inside taken blocks, with the decoder often stalled
-dec-squash:
-	$(MAKE) --no-print-directory dec-case CASE=squash_taken DEC_KNOBS="+squash_rate=2 +ready_pct=20 +push_pct=90"
 
 # Program outputs are kept between runs
 .SECONDARY:
@@ -101,10 +101,7 @@ elab:
 	$(ELAB) --top br_ifu $(ELAB_FLAGS) --ours lint/pdk_cells.v $(foreach f,$(MODEL_FILES),--ours $(f)) -I rtl $(RTL_FILES)
 
 # Every proof must end in PASS; sby exits non-zero otherwise
-formal:
-	@set -e; for f in formal/*/*.sby; do \
-	  d=$$(dirname $$f); n=$$(basename $$f .sby); echo "== $$f"; \
-	  (cd $$d && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$(basename $$d)_$$n $$n.sby); done
+formal: $(addprefix formal-,$(notdir $(wildcard formal/*)))
 
 # One unit's proofs, e.g. make formal-sel
 formal-%:
