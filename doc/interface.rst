@@ -521,12 +521,14 @@ Address  Name                 Access Reset   Meaning
 Writes take effect in the cycle after they are accepted. Addresses that are
 not 8-byte aligned are unmapped. A PMP entry with L set ignores writes, and a
 locked TOR entry also protects the pmpaddr below it. pmpcfg bits 6:5 read as
-zero and W is cleared when R is clear. The rest of the PMP rules (TOR, NA4,
-NAPOT, lowest entry wins, M-mode checked only against locked entries, no
-match in S or U mode faults) follow the privileged specification, with one
-coarsening: the check is made per 4 KiB page, so a region that covers only
-part of a page makes fetches from the whole page fault. Every PMP write
-empties the ITLB. Counters see their events one cycle late, wrap at 48 bits,
+zero and W is cleared when R is clear. The PMP grain is 4 KiB (G = 10 in the
+privileged specification), so every region is a whole number of pages: in
+NAPOT mode pmpaddr bits 8:0 read as ones, in OFF and TOR mode bits 9:0 read
+as zeros, and those bits keep the value written. NA4 is not selectable, and
+a write of NA4 sets NAPOT. The rest of the PMP rules (TOR, NAPOT, lowest entry
+wins, M-mode checked only against locked entries, no match in S or U mode
+faults) follow the privileged specification. Every PMP write empties the
+ITLB. Counters see their events one cycle late, wrap at 48 bits,
 and a write replaces the events of its cycle.
 
 === =================== =====================================================

@@ -266,7 +266,10 @@ dl_fault / pl_fault     out   2      BR_FAULT_* (valid with hit).
 
 A lookup that misses starts a walk for its requester (one outstanding each)
 and is repeated by the cache until it hits. PMP entries come from the register
-block as ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``.
+block as ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``, as written. br_pmp applies
+the 4 KiB grain itself: TOR compares pmpaddr bits 41:10, NAPOT takes bits 8:0
+as ones, and A = NA4 (which the register block never stores) is taken as
+NAPOT, so a region is always whole pages and the per-page check is exact.
 
 br_icache also has the prefetch port (``pf_req_valid``, ``pf_req_ready``,
 ``pf_req_pa``, best effort, below demand), the probe port, the fence.i flush

@@ -68,6 +68,13 @@ module br_regs #(
   localparam CFG_RSVD_W = 2;
   localparam CFG_L = 7;
   localparam [CFG_A_W-1:0] MODE_TOR = 2'd1;
+  localparam [CFG_A_W-1:0] MODE_NA4 = 2'd2;
+  localparam [CFG_A_W-1:0] MODE_NAPOT = 2'd3;
+  localparam CFG_A_NAPOT_BIT = CFG_A_LO + 1;
+
+  // PMP grain of 4 KiB (G = 10): pmpaddr bits below it read as ones in NAPOT
+  // and as zeros in OFF and TOR, and keep the value written
+  localparam PMP_GRAIN = 10;
 
   // Access decode
   wire accept = s_reg_valid && !rst;
@@ -166,6 +173,10 @@ module br_regs #(
           !cfg_reg[e*PMP_CFG_W+CFG_L]) begin
         cfg_next[e*PMP_CFG_W+:PMP_CFG_W] = s_reg_wdata[(e%PMP_PER_REG)*PMP_CFG_W+:PMP_CFG_W];
         cfg_next[e*PMP_CFG_W+CFG_RSVD_LO+:CFG_RSVD_W] = {CFG_RSVD_W{1'b0}};
+        // NA4 is not selectable with this grain; it becomes NAPOT
+        if (s_reg_wdata[(e%PMP_PER_REG)*PMP_CFG_W+CFG_A_LO+:CFG_A_W] == MODE_NA4) begin
+          cfg_next[e*PMP_CFG_W+CFG_A_LO+:CFG_A_W] = MODE_NAPOT;
+        end
         cfg_next[e*PMP_CFG_W+CFG_W] = s_reg_wdata[(e%PMP_PER_REG)*PMP_CFG_W+CFG_W] &&
                                       s_reg_wdata[(e%PMP_PER_REG)*PMP_CFG_W+CFG_R];
       end
@@ -260,6 +271,11 @@ module br_regs #(
     end
     if (sel_pmpaddr) begin
       rdata_next[PMP_ADDR_W-1:0] = addr_reg[index*PMP_ADDR_W+:PMP_ADDR_W];
+      if (cfg_reg[index*PMP_CFG_W+CFG_A_NAPOT_BIT]) begin
+        rdata_next[PMP_GRAIN-2:0] = {(PMP_GRAIN - 1) {1'b1}};
+      end else begin
+        rdata_next[PMP_GRAIN-1:0] = {PMP_GRAIN{1'b0}};
+      end
     end
     if (sel_counter) begin
       rdata_next[`BR_CNT_W-1:0] = count_reg[index*`BR_CNT_W+:`BR_CNT_W];

@@ -29,7 +29,6 @@ module tb_br_itlb;
 
   // PMP cfg bytes
   localparam logic [7:0] CFG_TOR_X = 8'h0c;
-  localparam logic [7:0] CFG_NA4_X = 8'h14;
   localparam logic [7:0] CFG_NAPOT_X = 8'h1c;
   localparam logic [7:0] CFG_NAPOT_R = 8'h19;
   localparam logic [7:0] CFG_L = 8'h80;
@@ -182,7 +181,9 @@ module tb_br_itlb;
     return 1'b0;
   endfunction
 
-  // PMP reference, whole 4 KiB page as the access
+  // PMP reference, whole 4 KiB page as the access, with a 4 KiB grain:
+  // TOR ignores pmpaddr bits 9:0, NAPOT reads bits 8:0 as ones, and NA4
+  // is taken as NAPOT
   function automatic bit pmp_allows(input logic [1:0] p, input logic [31:0] ppn);
     logic [63:0] page_lo, page_hi, lo, hi, a, size;
     logic [7:0] cfg;
@@ -193,15 +194,12 @@ module tb_br_itlb;
       a   = {22'd0, pmp_addr[42*i+:42]};
       case (cfg[4:3])
         2'd1: begin
-          lo = (i == 0) ? 64'd0 : {22'd0, pmp_addr[42*(i-1)+:42]} << 2;
-          hi = a << 2;
+          lo = (i == 0) ? 64'd0 : ({22'd0, pmp_addr[42*(i-1)+:42]} >> 10) << 12;
+          hi = (a >> 10) << 12;
         end
-        2'd2: begin
-          lo = a << 2;
-          hi = lo + 64'd4;
-        end
-        2'd3: begin
+        2'd2, 2'd3: begin
           int t;
+          a = a | 64'h1ff;
           t = 0;
           while (t < 42 && a[t]) t++;
           size = 64'd8 << t;
@@ -851,19 +849,20 @@ module tb_br_itlb;
     set_pmp(2, 8'h09, 42'(44'h0_8000_6000 >> 2));
     for (int p = 0; p < 8; p++)
     probe_fault(p % 2, 36'h0_0030_0000 + p, (p < 4) ? F_NONE : F_ACCESS, "TOR");
-    // TOR ending inside a page fails that page
+    // A TOR top inside a page rounds down to the page, and so does the
+    // bottom, which is also the next entry's top
     set_pmp(1, CFG_TOR_X, 42'(44'h0_8000_4800 >> 2));
-    probe_fault(DEMAND, 36'h0_0030_0004, F_ACCESS, "TOR high partial");
-    probe_fault(PREFETCH, 36'h0_0030_0003, F_NONE, "TOR full");
-    // TOR starting inside a page fails that page
+    probe_fault(DEMAND, 36'h0_0030_0004, F_ACCESS, "TOR top rounds down");
+    probe_fault(PREFETCH, 36'h0_0030_0003, F_NONE, "TOR below top");
     set_pmp(0, 8'h00, 42'(44'h0_8000_1800 >> 2));
-    probe_fault(DEMAND, 36'h0_0030_0001, F_ACCESS, "TOR low partial");
-    probe_fault(PREFETCH, 36'h0_0030_0002, F_NONE, "TOR low full");
+    probe_fault(DEMAND, 36'h0_0030_0001, F_NONE, "TOR bottom rounds down");
+    probe_fault(PREFETCH, 36'h0_0030_0000, F_ACCESS, "TOR below bottom");
+    probe_fault(PREFETCH, 36'h0_0030_0002, F_NONE, "TOR inside");
     // TOR in entry 0 starts at zero
     clear_pmp();
     set_pmp(0, CFG_TOR_X, 42'(44'h0_8000_0800 >> 2));
     set_pmp(1, CFG_TOR_X, 42'(44'h0_8000_3000 >> 2));
-    probe_fault(DEMAND, 36'h0_0030_0000, F_ACCESS, "TOR entry 0 partial");
+    probe_fault(DEMAND, 36'h0_0030_0000, F_NONE, "TOR entry 0 top rounds down");
     probe_fault(PREFETCH, 36'h0_0030_0001, F_NONE, "TOR entry 1");
     set_pmp(0, CFG_TOR_X, 42'(44'h0_8000_1000 >> 2));
     probe_fault(DEMAND, 36'h0_0030_0000, F_NONE, "TOR entry 0 full");
@@ -872,12 +871,13 @@ module tb_br_itlb;
     // An empty TOR range matches nothing
     set_pmp(0, 8'h00, 42'(44'h0_8000_5000 >> 2));
     probe_fault(DEMAND, 36'h0_0030_0002, F_ACCESS, "TOR empty range");
-    // NA4 inside a page makes the page fail, even above a NAPOT with X
+    // NA4 acts as a one-page NAPOT; without X it hides the NAPOT below
     clear_pmp();
-    set_pmp(3, CFG_NA4_X, 42'(44'h0_8000_2010 >> 2));
+    set_pmp(3, 8'h11, 42'(44'h0_8000_2010 >> 2));
     set_pmp(4, CFG_NAPOT_X, napot(44'h0_8000_0000, 44'h10000));
-    probe_fault(DEMAND, 36'h0_0030_0002, F_ACCESS, "NA4");
-    probe_fault(PREFETCH, 36'h0_0030_0003, F_NONE, "NA4 elsewhere");
+    probe_fault(DEMAND, 36'h0_0030_0002, F_ACCESS, "NA4 page");
+    probe_fault(PREFETCH, 36'h0_0030_0003, F_NONE, "NA4 next page");
+    probe_fault(PREFETCH, 36'h0_0030_0001, F_NONE, "NA4 page before");
     // NAPOT without X ahead of one with X
     clear_pmp();
     set_pmp(0, CFG_NAPOT_R, napot(44'h0_8000_4000, 44'h2000));
@@ -887,11 +887,13 @@ module tb_br_itlb;
                   "NAPOT priority");
     end
     probe_fault(DEMAND, 36'h0_0030_0010, F_ACCESS, "NAPOT outside");
-    // NAPOT regions smaller than a page
+    // NAPOT regions smaller than a page grow to the page
     set_pmp(0, CFG_NAPOT_X, napot(44'h0_8000_5100, 44'h100));
-    probe_fault(DEMAND, 36'h0_0030_0005, F_ACCESS, "NAPOT small");
-    set_pmp(0, CFG_NAPOT_X, napot(44'h0_8000_4000, 44'h800));
+    probe_fault(DEMAND, 36'h0_0030_0005, F_NONE, "NAPOT small");
+    probe_fault(DEMAND, 36'h0_0030_0006, F_NONE, "NAPOT small next page");
+    set_pmp(0, CFG_NAPOT_R, napot(44'h0_8000_4000, 44'h800));
     probe_fault(PREFETCH, 36'h0_0030_0004, F_ACCESS, "NAPOT half page");
+    probe_fault(PREFETCH, 36'h0_0030_0003, F_NONE, "NAPOT half page edge");
     // A superpage that PMP splits is entered page by page
     map(16'd30, 1, 36'h0_0031_0000, 2'd1, 32'h0008_0200, P_RX);
     map(16'd30, 1, 36'h0_4000_0000, 2'd2, 32'h0008_0000, P_RX);

@@ -101,7 +101,13 @@ module tb_br_regs;
       12'h100: for (int i = 0; i < 8; i++) v[8*i+:8] = m_cfg[i];
       12'h108: for (int i = 0; i < 8; i++) v[8*i+:8] = m_cfg[8+i];
       default: begin
-        if (addr >= 12'h180 && addr < 12'h200) v = m_addr[(addr-12'h180)>>3];
+        if (addr >= 12'h180 && addr < 12'h200) begin
+          int e = (addr - 12'h180) >> 3;
+          // 4 KiB grain: bits 8:0 read as ones in NAPOT, bits 9:0 as zeros otherwise
+          v = m_addr[e];
+          if (m_cfg[e][4]) v[8:0] = 9'h1ff;
+          else v[9:0] = 10'h000;
+        end
         else if (addr >= 12'h400 && addr < 12'h480) v = m_count[(addr-12'h400)>>3];
       end
     endcase
@@ -112,6 +118,8 @@ module tb_br_regs;
     logic [7:0] c;
     c = b & 8'h9f;
     if (!c[0]) c[1] = 1'b0;
+    // NA4 is not selectable with a 4 KiB grain and becomes NAPOT
+    if (c[4:3] == 2'd2) c[4:3] = 2'd3;
     return c;
   endfunction
 
