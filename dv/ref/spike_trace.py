@@ -49,7 +49,7 @@ def find_spike():
 
 
 def run_spike(elf, max_insns=2000000, timeout=300):
-    command = [find_spike(), "--isa=rv64gc", "--log-commits", "-l",
+    command = [find_spike(), "--isa=rv64gc", "--pmpgranularity=4096", "--log-commits", "-l",
                "--instructions=%d" % max_insns, elf]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE,
                             text=True, timeout=timeout)

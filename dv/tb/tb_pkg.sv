@@ -63,6 +63,10 @@ package tb_pkg;
   real knob_min_rate = 0.0;
   longint knob_reset_at = 0;
   bit knob_uoc_enable = 1;
+  // PMP entries the register agent writes after reset: {index, cfg, pmpaddr}
+  bit [63:0] knob_pmp_addr[16];
+  bit [7:0] knob_pmp_cfg[16];
+  bit knob_pmp = 0;
   int knob_probe_rate = 0;
   int knob_reset_redirect = -1;
   int knob_axi_min = 13;
@@ -269,6 +273,20 @@ package tb_pkg;
         "min_rate": void'($sscanf(line, "%s %f", name, knob_min_rate));
         "axi_delay": void'($sscanf(line, "%s %d %d", name, knob_axi_min, knob_axi_max));
         "walk_delay": void'($sscanf(line, "%s %d %d", name, knob_walk_min, knob_walk_max));
+        "pmp": begin
+          // pmp INDEX CFG BASE SIZE: NAPOT over SIZE bytes at BASE (SIZE 0 is
+          // all memory), else pmpaddr = BASE >> 2
+          bit [63:0] size;
+          int index;
+          bit [7:0] cfg;
+          if ($sscanf(line, "%s %d %h %h %h", name, index, cfg, a, size) != 5 || index > 15)
+            $fatal(1, "pmp needs an index, a cfg byte, a base and a size");
+          knob_pmp = 1;
+          knob_pmp_cfg[index] = cfg;
+          if (cfg[4:3] != 2'd3) knob_pmp_addr[index] = a >> 2;
+          else if (size == 0) knob_pmp_addr[index] = 64'h3ff_ffff_ffff;
+          else knob_pmp_addr[index] = (a | ((size >> 1) - 1)) >> 2;
+        end
         "rresp_error": begin
           void'($sscanf(line, "%s %h", name, a));
           knob_rresp_lines.push_back(a[43:6]);

@@ -51,11 +51,24 @@ module tb_regs (
     accesses.delete();
     reads_waiting.delete();
     accesses.push_back(make(0, `BR_REG_CTRL, 64'h1, 1, -1));
-    accesses.push_back(make(1, `BR_REG_PMPADDR0, 64'h3ff_ffff_ffff, 0, -1));
-    accesses.push_back(make(1, `BR_REG_PMPCFG0, 64'h1f, 0, -1));
+    if (knob_pmp) begin
+      bit [63:0] cfg0, cfg2;
+      for (int i = 0; i < 8; i++) begin
+        cfg0[8*i+:8] = knob_pmp_cfg[i];
+        cfg2[8*i+:8] = knob_pmp_cfg[8+i];
+      end
+      for (int i = 0; i < 16; i++) accesses.push_back(make(1, `BR_REG_PMPADDR0 + 12'(8 * i), knob_pmp_addr[i], 0, -1));
+      accesses.push_back(make(1, `BR_REG_PMPCFG0, cfg0, 0, -1));
+      accesses.push_back(make(1, `BR_REG_PMPCFG2, cfg2, 0, -1));
+    end else begin
+      accesses.push_back(make(1, `BR_REG_PMPADDR0, 64'h3ff_ffff_ffff, 0, -1));
+      accesses.push_back(make(1, `BR_REG_PMPCFG0, 64'h1f, 0, -1));
+    end
     if (!knob_uoc_enable) accesses.push_back(make(1, `BR_REG_CTRL, 64'h0, 0, -1));
-    accesses.push_back(make(0, `BR_REG_PMPADDR0, 64'h3ff_ffff_ffff, 1, -1));
-    accesses.push_back(make(0, `BR_REG_PMPCFG0, 64'h1f, 1, -1));
+    if (!knob_pmp) begin
+      accesses.push_back(make(0, `BR_REG_PMPADDR0, 64'h3ff_ffff_ffff, 1, -1));
+      accesses.push_back(make(0, `BR_REG_PMPCFG0, 64'h1f, 1, -1));
+    end
     accesses.push_back(make(0, `BR_REG_CRIT_FE_THRESH, 64'd10, 1, -1));
     accesses.push_back(make(0, `BR_REG_UOC_HALF_LIFE, 64'd256, 1, -1));
     accesses.push_back(make(0, `BR_REG_CTRL, 64'(knob_uoc_enable), 1, -1));
