@@ -206,12 +206,19 @@ module br_regs #(
   // Event counters. Events are registered first, so each is counted a cycle
   // after it happens, and a counter write replaces the events that land in
   // its cycle.
-  reg     [`BR_CNT_NUM*CNT_ADD_W-1:0] event_reg;
-  reg     [`BR_CNT_NUM*`BR_CNT_W-1:0] count_reg;
-  reg     [`BR_CNT_NUM*`BR_CNT_W-1:0] count_next;
-  reg     [            CNT_ADD_W-1:0] amount;
+  reg [`BR_CNT_NUM*CNT_ADD_W-1:0] event_reg;
+  reg [`BR_CNT_NUM*`BR_CNT_W-1:0] count_reg;
+  reg [`BR_CNT_NUM*`BR_CNT_W-1:0] count_next;
+  reg [            CNT_ADD_W-1:0] amount;
 
-  integer                             c;
+  // Carry select: the upper part is incremented beside the lower add, which
+  // keeps the 48-bit carry chain off the counter path
+  localparam CNT_LOW_W = 12;
+  localparam CNT_HIGH_W = `BR_CNT_W - CNT_LOW_W;
+  reg     [   CNT_LOW_W:0] low_sum;
+  reg     [CNT_HIGH_W-1:0] high_plus;
+
+  integer                  c;
   always @(*) begin
     for (c = 0; c < `BR_CNT_NUM; c = c + 1) begin
       if (c[`BR_CNT_IDX_W-1:0] == `BR_CNT_CYCLES) begin
@@ -219,11 +226,14 @@ module br_regs #(
       end else begin
         amount = event_reg[c*CNT_ADD_W+:CNT_ADD_W];
       end
+      low_sum = {1'b0, count_reg[c*`BR_CNT_W+:CNT_LOW_W]} + {{(CNT_LOW_W + 1 - CNT_ADD_W) {1'b0}}, amount};
+      high_plus = count_reg[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W] + 1'b1;
       if (write && sel_counter && (index == c[INDEX_W-1:0])) begin
         count_next[c*`BR_CNT_W+:`BR_CNT_W] = s_reg_wdata[`BR_CNT_W-1:0];
       end else begin
-        count_next[c*`BR_CNT_W+:`BR_CNT_W] = count_reg[c*`BR_CNT_W+:`BR_CNT_W] +
-                                             {{(`BR_CNT_W - CNT_ADD_W) {1'b0}}, amount};
+        count_next[c*`BR_CNT_W+:CNT_LOW_W] = low_sum[CNT_LOW_W-1:0];
+        count_next[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W] = low_sum[CNT_LOW_W] ? high_plus :
+            count_reg[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W];
       end
     end
   end
