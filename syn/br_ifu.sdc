@@ -8,9 +8,11 @@ set output_delay_min -20
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition 20 [get_clocks clk]
 
-# Ports, reset included
-# The reset is timed as a data input until the layout buffers it.
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+# Data ports
+# The reset reaches every register and has no buffer tree before placement,
+# so its fan-out delay here is meaningless. It gets no input delay until the
+# layout has buffered it, and is timed there.
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst}]]
 
 set_input_delay -clock clk -max $port_delay_max $data_inputs
 set_input_delay -clock clk -min $input_delay_min $data_inputs
