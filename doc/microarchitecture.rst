@@ -310,9 +310,10 @@ A hit answers one cycle after the request, a way replay one cycle later, a
 miss two cycles after its line is filled. dm_kill drops the responses of
 requests accepted before it; a request accepted in the kill cycle is kept.
 fence.i comes with dm_kill, and no demand request is issued in its cycle. A
-completed fill waits for at most two demand reads. The prefetch port holds
-off (pf_req_ready low) while fewer than two MSHRs are free, and drops a
-line that is present or already held. Windows delivered up to the cycle of a
+completed fill waits for at most two demand reads. A prefetch is taken into
+a stage register and filtered against the tags and MSHRs in the next cycle.
+The stage holds while fewer than two MSHRs are free (pf_req_ready is then
+low), and a line that is present or already held is dropped. Windows delivered up to the cycle of a
 probe acknowledgement count as read before the probe.
 
 br_dec

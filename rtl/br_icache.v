@@ -412,12 +412,27 @@ module br_icache #(
     else if (fill_wait_reg != FILL_WAIT_LIMIT) fill_wait_reg <= fill_wait_reg + 1'b1;
   end
 
-  // Prefetch: filtered against the tags and MSHRs and allocated in the
-  // cycle it is taken. A line being filled in that cycle is not in the
-  // tags yet but is still held by its MSHR, so it is dropped.
-  assign pf_req_ready = !rst && pf_room;
+  // Prefetch: taken into a stage register, then filtered against the tags
+  // and MSHRs and allocated in the next cycle, which keeps the tag compare
+  // off the port. A line being filled in that cycle is not in the tags yet
+  // but is still held by its MSHR, so it is dropped.
+  reg                   pf_stage_valid_reg;
+  reg [`BR_LADDR_W-1:0] pf_stage_pa_reg;
+  wire                  pf_stage_done = pf_stage_valid_reg && pf_room;
+
+  assign pf_req_ready = !rst && (!pf_stage_valid_reg || pf_stage_done);
   assign pf_fire = pf_req_valid && pf_req_ready;
-  assign pf_alloc = pf_fire && !pf_present;
+  assign pf_alloc = pf_stage_done && !pf_present;
+
+  always @(posedge clk) begin
+    if (rst) pf_stage_valid_reg <= 1'b0;
+    else if (pf_fire) pf_stage_valid_reg <= 1'b1;
+    else if (pf_stage_done) pf_stage_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (pf_fire) pf_stage_pa_reg <= pf_req_pa;
+  end
 
   // Probe and fence.i
   assign probe_ready = !rst;
@@ -455,8 +470,8 @@ module br_icache #(
       .dm_tag        (dl_ppn),
       .dm_hit0       (f1_hitv0),
       .dm_hit1       (f1_hitv1),
-      .pf_set        (pf_req_pa[`BR_IC_SET_W-1:0]),
-      .pf_tag        (pf_req_pa[`BR_LADDR_W-1:`BR_IC_SET_W]),
+      .pf_set        (pf_stage_pa_reg[`BR_IC_SET_W-1:0]),
+      .pf_tag        (pf_stage_pa_reg[`BR_LADDR_W-1:`BR_IC_SET_W]),
       .pf_present    (pf_present),
       .probe_valid   (probe_fire),
       .probe_set     (probe_pa[`BR_IC_SET_W-1:0]),
@@ -526,7 +541,7 @@ module br_icache #(
       .dm1_half       (1'b0),
       .dm_no_room     (dm_no_room),
       .pf_valid       (pf_alloc),
-      .pf_line        (pf_req_pa),
+      .pf_line        (pf_stage_pa_reg),
       .pf_room        (pf_room),
       .probe_valid    (probe_fire),
       .probe_line     (probe_pa),
