@@ -266,7 +266,10 @@ dl_fault / pl_fault     out   2      BR_FAULT_* (valid with hit).
 
 A lookup that misses starts a walk for its requester (one outstanding each)
 and is repeated by the cache until it hits. PMP entries come from the register
-block as ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``.
+block as ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``, as written. br_pmp applies
+the 4 KiB grain itself: TOR compares pmpaddr bits 41:10, NAPOT takes bits 8:0
+as ones, and A = NA4 (which the register block never stores) is taken as
+NAPOT, so a region is always whole pages and the per-page check is exact.
 
 br_icache also has the prefetch port (``pf_req_valid``, ``pf_req_ready``,
 ``pf_req_pa``, best effort, below demand), the probe port, the fence.i flush
@@ -307,9 +310,10 @@ A hit answers one cycle after the request, a way replay one cycle later, a
 miss two cycles after its line is filled. dm_kill drops the responses of
 requests accepted before it; a request accepted in the kill cycle is kept.
 fence.i comes with dm_kill, and no demand request is issued in its cycle. A
-completed fill waits for at most two demand reads. The prefetch port holds
-off (pf_req_ready low) while fewer than two MSHRs are free, and drops a
-line that is present or already held. Windows delivered up to the cycle of a
+completed fill waits for at most two demand reads. A prefetch is taken into
+a stage register and filtered against the tags and MSHRs in the next cycle.
+The stage holds while fewer than two MSHRs are free (pf_req_ready is then
+low), and a line that is present or already held is dropped. Windows delivered up to the cycle of a
 probe acknowledgement count as read before the probe.
 
 br_dec

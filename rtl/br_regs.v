@@ -68,6 +68,13 @@ module br_regs #(
   localparam CFG_RSVD_W = 2;
   localparam CFG_L = 7;
   localparam [CFG_A_W-1:0] MODE_TOR = 2'd1;
+  localparam [CFG_A_W-1:0] MODE_NA4 = 2'd2;
+  localparam [CFG_A_W-1:0] MODE_NAPOT = 2'd3;
+  localparam CFG_A_NAPOT_BIT = CFG_A_LO + 1;
+
+  // PMP grain of 4 KiB (G = 10): pmpaddr bits below it read as ones in NAPOT
+  // and as zeros in OFF and TOR, and keep the value written
+  localparam PMP_GRAIN = 10;
 
   // Access decode
   wire accept = s_reg_valid && !rst;
@@ -166,6 +173,10 @@ module br_regs #(
           !cfg_reg[e*PMP_CFG_W+CFG_L]) begin
         cfg_next[e*PMP_CFG_W+:PMP_CFG_W] = s_reg_wdata[(e%PMP_PER_REG)*PMP_CFG_W+:PMP_CFG_W];
         cfg_next[e*PMP_CFG_W+CFG_RSVD_LO+:CFG_RSVD_W] = {CFG_RSVD_W{1'b0}};
+        // NA4 is not selectable with this grain; it becomes NAPOT
+        if (s_reg_wdata[(e%PMP_PER_REG)*PMP_CFG_W+CFG_A_LO+:CFG_A_W] == MODE_NA4) begin
+          cfg_next[e*PMP_CFG_W+CFG_A_LO+:CFG_A_W] = MODE_NAPOT;
+        end
         cfg_next[e*PMP_CFG_W+CFG_W] = s_reg_wdata[(e%PMP_PER_REG)*PMP_CFG_W+CFG_W] &&
                                       s_reg_wdata[(e%PMP_PER_REG)*PMP_CFG_W+CFG_R];
       end
@@ -195,12 +206,19 @@ module br_regs #(
   // Event counters. Events are registered first, so each is counted a cycle
   // after it happens, and a counter write replaces the events that land in
   // its cycle.
-  reg     [`BR_CNT_NUM*CNT_ADD_W-1:0] event_reg;
-  reg     [`BR_CNT_NUM*`BR_CNT_W-1:0] count_reg;
-  reg     [`BR_CNT_NUM*`BR_CNT_W-1:0] count_next;
-  reg     [            CNT_ADD_W-1:0] amount;
+  reg [`BR_CNT_NUM*CNT_ADD_W-1:0] event_reg;
+  reg [`BR_CNT_NUM*`BR_CNT_W-1:0] count_reg;
+  reg [`BR_CNT_NUM*`BR_CNT_W-1:0] count_next;
+  reg [            CNT_ADD_W-1:0] amount;
 
-  integer                             c;
+  // Carry select: the upper part is incremented beside the lower add, which
+  // keeps the 48-bit carry chain off the counter path
+  localparam CNT_LOW_W = 12;
+  localparam CNT_HIGH_W = `BR_CNT_W - CNT_LOW_W;
+  reg     [   CNT_LOW_W:0] low_sum;
+  reg     [CNT_HIGH_W-1:0] high_plus;
+
+  integer                  c;
   always @(*) begin
     for (c = 0; c < `BR_CNT_NUM; c = c + 1) begin
       if (c[`BR_CNT_IDX_W-1:0] == `BR_CNT_CYCLES) begin
@@ -208,11 +226,14 @@ module br_regs #(
       end else begin
         amount = event_reg[c*CNT_ADD_W+:CNT_ADD_W];
       end
+      low_sum = {1'b0, count_reg[c*`BR_CNT_W+:CNT_LOW_W]} + {{(CNT_LOW_W + 1 - CNT_ADD_W) {1'b0}}, amount};
+      high_plus = count_reg[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W] + 1'b1;
       if (write && sel_counter && (index == c[INDEX_W-1:0])) begin
         count_next[c*`BR_CNT_W+:`BR_CNT_W] = s_reg_wdata[`BR_CNT_W-1:0];
       end else begin
-        count_next[c*`BR_CNT_W+:`BR_CNT_W] = count_reg[c*`BR_CNT_W+:`BR_CNT_W] +
-                                             {{(`BR_CNT_W - CNT_ADD_W) {1'b0}}, amount};
+        count_next[c*`BR_CNT_W+:CNT_LOW_W] = low_sum[CNT_LOW_W-1:0];
+        count_next[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W] = low_sum[CNT_LOW_W] ? high_plus :
+            count_reg[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W];
       end
     end
   end
@@ -260,6 +281,11 @@ module br_regs #(
     end
     if (sel_pmpaddr) begin
       rdata_next[PMP_ADDR_W-1:0] = addr_reg[index*PMP_ADDR_W+:PMP_ADDR_W];
+      if (cfg_reg[index*PMP_CFG_W+CFG_A_NAPOT_BIT]) begin
+        rdata_next[PMP_GRAIN-2:0] = {(PMP_GRAIN - 1) {1'b1}};
+      end else begin
+        rdata_next[PMP_GRAIN-1:0] = {PMP_GRAIN{1'b0}};
+      end
     end
     if (sel_counter) begin
       rdata_next[`BR_CNT_W-1:0] = count_reg[index*`BR_CNT_W+:`BR_CNT_W];
