@@ -5,6 +5,7 @@ dv/tb/tb_backend.sv
 dv/tb/tb_l2_axi.sv
 dv/tb/tb_l2_tlb.sv
 dv/tb/tb_regs.sv
+dv/tb/tb_delivery.sv
 dv/sva/br_ifu_checker.sv
 dv/sva/br_npc_checker.sv
 dv/sva/br_ftq_checker.sv

@@ -113,6 +113,9 @@ module tb_backend (
   longint loop_uops[$];
   longint loop_uop_count;
 
+  // Visits of the counter-window marker
+  int marker_visits;
+
   function automatic bit [63:0] sign_pc(bit [47:0] pc48);
     return {{16{pc48[47]}}, pc48};
   endfunction
@@ -161,6 +164,8 @@ module tb_backend (
     loop_cycles.delete();
     loop_uops.delete();
     loop_uop_count = 0;
+    marker_visits = 0;
+    count_marker_hit = 0;
     last_progress = cycle;
     last_redirect_cycle = cycle;
   endfunction
@@ -285,6 +290,13 @@ module tb_backend (
       step_ftq = ftq;
       last_ftq = ftq;
       have_last_ftq = 1;
+      if (knob_count_from && pc == knob_count_pc && !count_marker_hit) begin
+        marker_visits++;
+        if (marker_visits == knob_count_visits) begin
+          count_marker_hit = 1;
+          $display("cycle %0d: counter window opens at %h, visit %0d", cycle, pc, marker_visits);
+        end
+      end
       if (knob_measure && pc == knob_loop_start) begin
         loop_cycles.push_back(cycle);
         loop_uops.push_back(loop_uop_count);
@@ -297,7 +309,7 @@ module tb_backend (
       close_block();
       open_block = '0;
       open_block.ftq = ftq;
-      if (stall_pending) open_block.stall = 7'(rng.range(0, 127));
+      if (stall_pending) open_block.stall = 7'(rng.range(knob_stall_min, knob_stall_max));
       stall_pending = 0;
       block_open = 1;
     end

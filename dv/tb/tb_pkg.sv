@@ -69,6 +69,66 @@ package tb_pkg;
   int knob_axi_max = 60;
   int knob_walk_min = 3;
   int knob_walk_max = 40;
+  int knob_stall_min = 0;
+  int knob_stall_max = 127;
+
+  // Delivery checks from the queue's write sources
+  typedef struct packed {
+    bit [63:0] pc;
+    bit        from_uoc;
+    int        skip;
+    int        min_count;
+  } source_rule_t;
+
+  int knob_wake_share = 0;
+  int knob_wake_min = 0;
+  source_rule_t knob_first_source[$];
+  int knob_reset_source = -1;
+  int knob_wake_redirects = 0;
+  int knob_override_redirects = 0;
+
+  // Register writes after reset, counter windows from a marker instruction
+  typedef struct packed {
+    bit [11:0] addr;
+    bit [63:0] data;
+  } reg_write_t;
+
+  typedef struct packed {
+    int  counter;
+    bit  is_max;
+    longint limit;
+  } count_rule_t;
+
+  reg_write_t knob_reg_writes[$];
+  bit knob_count_from = 0;
+  bit [63:0] knob_count_pc = 0;
+  int knob_count_visits = 1;
+  count_rule_t knob_count_rules[$];
+  bit count_marker_hit = 0;
+
+  string counter_names[16] = '{
+      "UOPS_UOC",
+      "UOPS_DEC",
+      "UOC_LOOKUPS",
+      "UOC_HITS",
+      "EARLY_WAKES",
+      "EMPTY_CYCLES",
+      "SQ_DIR",
+      "SQ_TARGET",
+      "SQ_RET",
+      "SQ_MISFETCH",
+      "SQ_EXC",
+      "SQ_XRET",
+      "SQ_REPLAY",
+      "SQ_OVERRIDE",
+      "SQ_PREDECODE",
+      "CYCLES"
+  };
+
+  function automatic int counter_index(string name);
+    foreach (counter_names[i]) if (counter_names[i] == name) return i;
+    return -1;
+  endfunction
 
   // Expected stream and trace
   bit [63:0] exp_pc[$];
@@ -269,6 +329,56 @@ package tb_pkg;
         "min_rate": void'($sscanf(line, "%s %f", name, knob_min_rate));
         "axi_delay": void'($sscanf(line, "%s %d %d", name, knob_axi_min, knob_axi_max));
         "walk_delay": void'($sscanf(line, "%s %d %d", name, knob_walk_min, knob_walk_max));
+        "commit_stall": void'($sscanf(line, "%s %d %d", name, knob_stall_min, knob_stall_max));
+        "wake_share": begin
+          if ($sscanf(line, "%s %d %d", name, knob_wake_share, knob_wake_min) != 3)
+            $fatal(1, "wake_share needs a percentage and a minimum count");
+        end
+        "first_source": begin
+          source_rule_t rule;
+          string source;
+          int skip, min_count;
+          if ($sscanf(line, "%s %h %s %d %d", name, a, source, skip, min_count) != 5 ||
+              (source != "uoc" && source != "dec"))
+            $fatal(1, "first_source needs a PC, uoc or dec, a skip count and a minimum count");
+          rule.pc = a;
+          rule.from_uoc = (source == "uoc");
+          rule.skip = skip;
+          rule.min_count = min_count;
+          knob_first_source.push_back(rule);
+        end
+        "reset_source": begin
+          string source;
+          void'($sscanf(line, "%s %s", name, source));
+          if (source != "uoc" && source != "dec") $fatal(1, "reset_source needs uoc or dec");
+          knob_reset_source = (source == "uoc");
+        end
+        "wake_redirects": void'($sscanf(line, "%s %d", name, knob_wake_redirects));
+        "override_redirects": void'($sscanf(line, "%s %d", name, knob_override_redirects));
+        "reg_write": begin
+          reg_write_t write;
+          if ($sscanf(line, "%s %h %d", name, a, b) != 3) $fatal(1, "reg_write needs an address and a value");
+          write.addr = a[11:0];
+          write.data = b;
+          knob_reg_writes.push_back(write);
+        end
+        "count_from": begin
+          if ($sscanf(line, "%s %h", name, a) != 2) $fatal(1, "count_from needs a PC");
+          if ($sscanf(line, "%s %h %d", name, a, count) == 3) knob_count_visits = count;
+          knob_count_from = 1;
+          knob_count_pc = a;
+        end
+        "count_max", "count_min": begin
+          count_rule_t rule;
+          string counter;
+          longint limit;
+          if ($sscanf(line, "%s %s %d", name, counter, limit) != 3 || counter_index(counter) < 0)
+            $fatal(1, "%s needs a counter name and a limit", name);
+          rule.counter = counter_index(counter);
+          rule.is_max = (name == "count_max");
+          rule.limit = limit;
+          knob_count_rules.push_back(rule);
+        end
         "rresp_error": begin
           void'($sscanf(line, "%s %h", name, a));
           knob_rresp_lines.push_back(a[43:6]);
@@ -289,6 +399,9 @@ package tb_pkg;
       $fatal(1, "axi_delay %0d %0d is not a range", knob_axi_min, knob_axi_max);
     if (knob_walk_min < 1 || knob_walk_max < knob_walk_min)
       $fatal(1, "walk_delay %0d %0d is not a range", knob_walk_min, knob_walk_max);
+    if (knob_stall_min < 0 || knob_stall_max > 127 || knob_stall_max < knob_stall_min)
+      $fatal(1, "commit_stall %0d %0d is not a range within 0 to 127", knob_stall_min, knob_stall_max);
+    if (knob_count_rules.size() > 0 && !knob_count_from) $fatal(1, "count_max and count_min need count_from");
   endfunction
 
   function automatic void read_mem(string path);

@@ -32,6 +32,12 @@ module tb_regs (
   access_t reads_waiting[$];
   bit [63:0] counters[16];
   longint counter_read_at[16];
+
+  // Counters read when the counter window opens; -2 tags those reads
+  bit [63:0] window_start[16];
+  bit window_asked;
+  int window_left;
+  bit window_done;
   bit first_cycle;
   bit counters_asked;
   int counters_left;
@@ -60,6 +66,10 @@ module tb_regs (
     accesses.push_back(make(0, `BR_REG_UOC_HALF_LIFE, 64'd256, 1, -1));
     accesses.push_back(make(0, `BR_REG_CTRL, 64'(knob_uoc_enable), 1, -1));
     accesses.push_back(make(0, 12'h038, 64'h0, 1, -1));
+    foreach (knob_reg_writes[i]) begin
+      accesses.push_back(make(1, knob_reg_writes[i].addr, knob_reg_writes[i].data, 0, -1));
+      accesses.push_back(make(0, knob_reg_writes[i].addr, knob_reg_writes[i].data, 1, -1));
+    end
   endfunction
 
   task automatic drive_head();
@@ -79,6 +89,8 @@ module tb_regs (
       setup_after_reset();
       counters_done <= 0;
       counters_asked = 0;
+      window_asked = 0;
+      window_done = 0;
       first_cycle = rst_last;
       drive_head();
     end else begin
@@ -96,6 +108,11 @@ module tb_regs (
           if (a.check)
             board.check(s_reg_rdata == a.data, $sformatf("register %h reads back wrong", a.addr), $sformatf(
                         "%h", a.data), $sformatf("%h", s_reg_rdata));
+          if (a.counter <= -2) begin
+            window_start[-2-a.counter] = s_reg_rdata;
+            window_left--;
+            if (window_left == 0) window_done = 1;
+          end
           if (a.counter >= 0) begin
             counters[a.counter] = s_reg_rdata;
             counters_left--;
@@ -109,6 +126,12 @@ module tb_regs (
         a = accesses.pop_front();
         if (!a.write) reads_waiting.push_back(a);
         if (a.counter >= 0) counter_read_at[a.counter] = cycle;
+      end
+
+      if (count_marker_hit && !window_asked) begin
+        window_asked = 1;
+        window_left  = 16;
+        for (int i = 0; i < 16; i++) accesses.push_back(make(0, `BR_REG_CNT_BASE + 12'(8 * i), 0, 0, -2 - i));
       end
 
       if (read_counters && !counters_asked) begin

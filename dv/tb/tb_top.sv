@@ -266,6 +266,23 @@ module tb_top;
       .counters_done(counters_done)
   );
 
+  // The queue's write sources come from the counter events inside the top
+  tb_delivery u_delivery (
+      .clk(clk),
+      .rst(rst),
+      .cnt_add(u_dut.cnt_add),
+      .s_redirect_valid(s_redirect_valid),
+      .s_redirect_target(s_redirect_target),
+      .m_uop_valid(m_uop_valid),
+      .m_uop_pc(m_uop_pc),
+      .m_uop_ready(m_uop_ready),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_araddr(m_axi_araddr),
+      .priv(priv),
+      .satp(satp)
+  );
+
   bind br_ifu br_ifu_checker u_checker (.*);
 
   always #5 clk = ~clk;
@@ -348,7 +365,9 @@ module tb_top;
 
   task automatic finish_test();
     check_counters();
+    check_window();
     report_rate();
+    if (end_state == END_REPORT) u_delivery.report();
     $display(
         "program %s seed %0d: %0d cycles, %0d micro-ops taken, %0d on the committed path, %0d discarded",
         prog, seed, cycle, u_backend.uops_total, u_backend.uops_committed_path, u_backend.uops_wrong_path);
@@ -373,24 +392,7 @@ module tb_top;
   task automatic check_counters();
     string names[16];
     if (end_state != END_REPORT) return;
-    names = '{
-        "UOPS_UOC",
-        "UOPS_DEC",
-        "UOC_LOOKUPS",
-        "UOC_HITS",
-        "EARLY_WAKES",
-        "EMPTY_CYCLES",
-        "SQ_DIR",
-        "SQ_TARGET",
-        "SQ_RET",
-        "SQ_MISFETCH",
-        "SQ_EXC",
-        "SQ_XRET",
-        "SQ_REPLAY",
-        "SQ_OVERRIDE",
-        "SQ_PREDECODE",
-        "CYCLES"
-    };
+    names = counter_names;
     for (int i = 0; i < 16; i++) $display("  counter %s %0d", names[i], u_regs.counters[i]);
     for (int i = 0; i < 7; i++)
       board.check(u_regs.counters[6+i] == 64'(u_backend.redirects_by_cause[i]), $sformatf(
@@ -407,6 +409,32 @@ module tb_top;
                 u_regs.counters[15] <= 64'(u_regs.counter_read_at[15] - reset_end) + 4,
         "CYCLES counter", $sformatf("about %0d", u_regs.counter_read_at[15] - reset_end), $sformatf(
         "%0d", u_regs.counters[15]));
+  endtask
+
+  // Counter events from the window marker to the end
+  task automatic check_window();
+    if (!knob_count_from || end_state != END_REPORT) return;
+    if (!u_regs.window_done) begin
+      board.fail("counter window never opened", $sformatf("visit %0d of %h", knob_count_visits, knob_count_pc),
+                 $sformatf("%0d visits", u_backend.marker_visits));
+      return;
+    end
+    for (int i = 0; i < 16; i++)
+      $display("  window %s %0d", counter_names[i], u_regs.counters[i] - u_regs.window_start[i]);
+    foreach (knob_count_rules[i]) begin
+      longint events;
+      int index;
+      index  = knob_count_rules[i].counter;
+      events = longint'(u_regs.counters[index] - u_regs.window_start[index]);
+      if (knob_count_rules[i].is_max)
+        board.check(events <= knob_count_rules[i].limit, $sformatf(
+                    "%s events after the warm-up above the bound", counter_names[index]), $sformatf(
+                    "at most %0d", knob_count_rules[i].limit), $sformatf("%0d", events));
+      else
+        board.check(events >= knob_count_rules[i].limit, $sformatf(
+                    "%s events after the warm-up below the bound", counter_names[index]), $sformatf(
+                    "at least %0d", knob_count_rules[i].limit), $sformatf("%0d", events));
+    end
   endtask
 
   // Micro-ops per cycle from the loop, over whole iterations after the skipped ones

@@ -1,0 +1,256 @@
+// Queue-write sources after each resteer: early wake, criticality, reset
+`include "br_defs.vh"
+
+module tb_delivery (
+    input wire clk,
+    input wire rst,
+
+    input wire [`BR_CNT_NUM*4-1:0] cnt_add,
+
+    input wire                s_redirect_valid,
+    input wire [`BR_XLEN-1:0] s_redirect_target,
+
+    input wire [         `BR_LANES-1:0] m_uop_valid,
+    input wire [`BR_LANES*`BR_VA_W-1:0] m_uop_pc,
+    input wire                          m_uop_ready,
+
+    input wire                m_axi_arvalid,
+    input wire                m_axi_arready,
+    input wire [`BR_PA_W-1:0] m_axi_araddr,
+
+    input wire [`BR_PRIV_W-1:0] priv,
+    input wire [  `BR_XLEN-1:0] satp
+);
+  import tb_pkg::*;
+  import tb_scoreboard_pkg::*;
+
+  localparam int WAKE_UOC_CYCLES = 6;
+
+  localparam int EP_IDLE = 0;
+  localparam int EP_FIRST = 1;
+  localparam int EP_UOC = 2;
+  localparam int EP_RESOLVE = 3;
+
+  // Episode from one back-end redirect to the next
+  int ep_state;
+  longint ep_start;
+  bit [63:0] ep_target;
+  int uoc_cycles;
+  int uoc_uops;
+  int gap;
+  int switch_gap;
+  int switch_index;
+  bit [63:0] delivered_pc[$];
+  bit [37:0] lines_read[bit [37:0]];
+  bit reading_lines;
+
+  // Results
+  int resteers = 0;
+  int uoc_first = 0;
+  int wake_switches = 0;
+  int wake_line_missed = 0;
+  int wake_interrupted = 0;
+  int wake_qualifying = 0;
+  int wake_good = 0;
+  int source_visits[$];
+  int source_checked[$];
+  int source_from_uoc[$];
+  int wake_in_redirect = 0;
+  int override_near_redirect = 0;
+  longint last_redirect_at;
+  longint last_override_at;
+  bit reset_pending;
+  int reset_checked = 0;
+
+  function automatic void new_episode(bit [63:0] target);
+    ep_state = EP_FIRST;
+    ep_start = cycle;
+    ep_target = target;
+    uoc_cycles = 0;
+    uoc_uops = 0;
+    gap = 0;
+    delivered_pc.delete();
+    lines_read.delete();
+    reading_lines = 1;
+  endfunction
+
+  function automatic void first_write(bit from_uoc);
+    string want;
+    string seen;
+    if (from_uoc) uoc_first++;
+    foreach (knob_first_source[i]) begin
+      if (knob_first_source[i].pc[47:0] != ep_target[47:0]) continue;
+      source_visits[i]++;
+      if (source_visits[i] <= knob_first_source[i].skip) continue;
+      source_checked[i]++;
+      if (from_uoc) source_from_uoc[i]++;
+      want = knob_first_source[i].from_uoc ? "micro-op cache" : "decoder";
+      seen = from_uoc ? "micro-op cache" : "decoder";
+      board.check(from_uoc == knob_first_source[i].from_uoc, $sformatf(
+                  "first queue write after resteer %0d to %h", source_visits[i], ep_target), $sformatf(
+                  "from the %s", want), $sformatf("from the %s", seen));
+    end
+  endfunction
+
+  // The switch line hits the instruction cache if no AXI read fetched it
+  // between the resteer and the switch.
+  function automatic void resolve(bit [63:0] pc);
+    bit [43:0] pa;
+    ep_state = EP_IDLE;
+    if (!fetch_pa(pc, priv, satp, pa) || lines_read.exists(pa[43:6])) begin
+      wake_line_missed++;
+      return;
+    end
+    wake_qualifying++;
+    if (switch_gap <= 1) wake_good++;
+    if (verbose)
+      $display("cycle %0d: wake switch at %h after %0d cycles from the micro-op cache, %0d empty", cycle, pc,
+               uoc_cycles, switch_gap);
+  endfunction
+
+  // Knobs are read at time zero in another block, so the tallies are sized at the first edge
+  function automatic void size_tallies();
+    while (source_visits.size() < knob_first_source.size()) begin
+      source_visits.push_back(0);
+      source_checked.push_back(0);
+      source_from_uoc.push_back(0);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    size_tallies();
+    if (rst) begin
+      ep_state = EP_IDLE;
+      reset_pending = 1;
+      last_redirect_at = -100;
+      last_override_at = -100;
+    end else begin
+      bit [3:0] from_uoc;
+      bit [3:0] from_dec;
+      bit squash;
+      from_uoc = cnt_add[`BR_CNT_UOPS_UOC*4+:4];
+      from_dec = cnt_add[`BR_CNT_UOPS_DEC*4+:4];
+      squash = cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] != 0 || cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] != 0;
+
+      // First queue write after reset
+      if (reset_pending && (from_uoc != 0 || from_dec != 0)) begin
+        reset_pending = 0;
+        if (knob_reset_source >= 0) begin
+          reset_checked++;
+          board.check((from_uoc != 0) == knob_reset_source, "first queue write after reset", $sformatf(
+                      "from the %s", knob_reset_source ? "micro-op cache" : "decoder"), $sformatf(
+                      "%0d micro-ops from the micro-op cache, %0d from the decoder", from_uoc, from_dec));
+        end
+      end
+
+      // Proximity of overrides, wakes and back-end redirects
+      if (cnt_add[`BR_CNT_EARLY_WAKES*4+:4] != 0 && s_redirect_valid) wake_in_redirect++;
+      if (cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] != 0) begin
+        if (cycle - last_redirect_at <= 2) override_near_redirect++;
+        last_override_at = cycle;
+      end
+      if (s_redirect_valid && cycle - last_override_at <= 2 && last_override_at != cycle)
+        override_near_redirect++;
+
+      // Lines read from L2 while the episode waits for its switch
+      if (m_axi_arvalid && m_axi_arready && reading_lines) lines_read[m_axi_araddr[43:6]] = 1;
+
+      // Micro-ops taken by the back end, in order
+      if (ep_state != EP_IDLE && !s_redirect_valid && m_uop_ready && m_uop_valid[0]) begin
+        for (int lane = 0; lane < `BR_LANES; lane++)
+          if (m_uop_valid[lane]) delivered_pc.push_back({{16{m_uop_pc[lane*`BR_VA_W+47]}}, m_uop_pc[lane*`BR_VA_W+:`BR_VA_W]});
+      end
+
+      // Writes in the cycle after the redirect may still come from the squashed path
+      if (ep_state != EP_IDLE && cycle > ep_start + 1) begin
+        case (ep_state)
+          EP_FIRST:
+          if (from_uoc != 0 || from_dec != 0) begin
+            first_write(from_uoc != 0);
+            if (from_uoc != 0 && from_dec == 0) begin
+              ep_state = EP_UOC;
+              uoc_cycles = 1;
+              uoc_uops = from_uoc;
+            end else begin
+              ep_state = EP_IDLE;
+            end
+          end
+          EP_UOC:
+          if (squash) begin
+            wake_interrupted++;
+            ep_state = EP_IDLE;
+          end else if (from_dec != 0) begin
+            switch_gap = (from_uoc != 0) ? 0 : gap;
+            if (from_uoc != 0) uoc_cycles++;
+            switch_index = uoc_uops + from_uoc;
+            reading_lines = 0;
+            if (uoc_cycles >= WAKE_UOC_CYCLES) begin
+              wake_switches++;
+              ep_state = EP_RESOLVE;
+            end else begin
+              ep_state = EP_IDLE;
+            end
+          end else if (from_uoc != 0) begin
+            uoc_cycles++;
+            uoc_uops += from_uoc;
+            gap = 0;
+          end else begin
+            gap++;
+          end
+          default: ;
+        endcase
+      end
+      if (ep_state == EP_RESOLVE && delivered_pc.size() > switch_index) resolve(delivered_pc[switch_index]);
+
+      // A new resteer ends the episode before it
+      if (s_redirect_valid) begin
+        if (ep_state == EP_UOC || ep_state == EP_RESOLVE) wake_interrupted++;
+        resteers++;
+        last_redirect_at = cycle;
+        new_episode(s_redirect_target);
+      end
+    end
+  end
+
+  // Summary and the end-of-test checks
+  task automatic report();
+    real share;
+    if (knob_wake_share > 0 || knob_wake_min > 0) begin
+      share = (wake_qualifying > 0) ? 100.0 * real'(wake_good) / real'(wake_qualifying) : 0.0;
+      $display("  resteers %0d, %0d starting from the micro-op cache, %0d switching to the decoder after %0d cycles",
+               resteers, uoc_first, wake_switches, WAKE_UOC_CYCLES);
+      $display("  switches whose line was read from L2 %0d, interrupted %0d", wake_line_missed, wake_interrupted);
+      $display("early wake: %0d qualifying resteers, %0d with at most one empty cycle at the switch (%0.1f%%)",
+               wake_qualifying, wake_good, share);
+      board.check(wake_qualifying >= knob_wake_min, "too few qualifying resteers for the early-wake share",
+                  $sformatf("at least %0d", knob_wake_min), $sformatf("%0d", wake_qualifying));
+      if (wake_qualifying > 0)
+        board.check(share >= real'(knob_wake_share), "early-wake share below the target", $sformatf(
+                    "at least %0d%%", knob_wake_share), $sformatf("%0.1f%%", share));
+    end
+    foreach (knob_first_source[i]) begin
+      $display("resteers to %h: %0d, %0d checked, %0d starting from the micro-op cache", knob_first_source[i].pc,
+               source_visits[i], source_checked[i], source_from_uoc[i]);
+      board.check(source_checked[i] >= knob_first_source[i].min_count, $sformatf(
+                  "too few resteers to %h", knob_first_source[i].pc), $sformatf(
+                  "at least %0d checked", knob_first_source[i].min_count), $sformatf("%0d", source_checked[i]));
+    end
+    if (knob_reset_source >= 0) begin
+      $display("first writes after reset checked: %0d", reset_checked);
+      board.check(reset_checked >= 1 + (knob_reset_at != 0), "first write after a reset not seen", $sformatf(
+                  "%0d", 1 + (knob_reset_at != 0)), $sformatf("%0d", reset_checked));
+    end
+    if (knob_wake_redirects > 0) begin
+      $display("back-end redirects in a wake cycle: %0d", wake_in_redirect);
+      board.check(wake_in_redirect >= knob_wake_redirects, "too few redirects in a wake cycle", $sformatf(
+                  "at least %0d", knob_wake_redirects), $sformatf("%0d", wake_in_redirect));
+    end
+    if (knob_override_redirects > 0) begin
+      $display("overrides within two cycles of a back-end redirect: %0d", override_near_redirect);
+      board.check(override_near_redirect >= knob_override_redirects,
+                  "too few overrides next to a back-end redirect", $sformatf(
+                  "at least %0d", knob_override_redirects), $sformatf("%0d", override_near_redirect));
+    end
+  endtask
+
+endmodule
