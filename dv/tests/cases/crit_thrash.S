@@ -1,0 +1,87 @@
+// A cold resteer target that must keep its micro-op cache lines through a
+// thrash of every set, and two return targets that must not
+// #tb: commit_stall 16 16
+// #tb: first_source @crit_target uoc 1 7
+// #tb: first_source @return_a dec 1 3
+// #tb: first_source @return_b dec 1 3
+#include "harness.h"
+
+#define ROUNDS 8
+
+  .macro alu_lines count
+  .rept \count
+  add a1, a1, a2
+  xor a2, a2, a3
+  or a3, a3, a4
+  sub a4, a4, a5
+  .endr
+  .endm
+
+  .text
+  .option push
+  .option norvc
+
+// The targets sit below every other program line, so no wrong path that runs
+// on sequentially can bring them into the instruction cache early. The
+// first XRET to crit_target misses, and with a stall of 16 its resteer is
+// critical. The returns to return_a and return_b are always mispredicted,
+// because fake_return replaces ra, and they are never prioritized.
+  .balign 1024
+return_a:
+  alu_lines 4
+  j thrash
+
+  .balign 128
+return_b:
+  alu_lines 4
+  j thrash
+
+  .balign 1024
+  .skip 0x140
+crit_target:
+  alu_lines 4
+  jal ra, fake_return
+  FAIL(2)
+
+  .balign 1024
+  .skip 0x280
+fake_return:
+  andi t0, s2, 1
+  addi s2, s2, 1
+  la t1, return_a
+  la t2, return_b
+  sub t2, t2, t1
+  neg t0, t0
+  and t2, t2, t0
+  add ra, t1, t2
+  ret
+
+  .balign 1024
+  .globl test_main
+test_main:
+  li s1, ROUNDS
+  li s2, 0
+
+round:
+  RESUME_AT(crit_target)
+  li a7, 0
+  ecall
+  FAIL(1)
+
+// Ten lines in every micro-op cache set, run twice, evict every line that is
+// not prioritized
+thrash:
+  li s5, 2
+  j thrash_loop
+
+  .balign 1024
+  .skip 0x300
+thrash_loop:
+  alu_lines 640
+  addi s5, s5, -1
+  bnez s5, thrash_loop
+
+  addi s1, s1, -1
+  bnez s1, round
+  PASS
+  .option pop
