@@ -1,0 +1,47 @@
+// A switch through a jump table whose case follows an 8-step pattern: the
+// last target alone never names the next one, two earlier targets always do
+// #tb: count_from @switch_loop 65
+// #tb: count_max SQ_TARGET 16
+#include "harness.h"
+
+  .text
+  .globl test_main
+test_main:
+  li s1, 320
+  li s3, 0
+  la s4, pattern
+  la s5, cases
+  j switch_loop
+
+  .balign 64
+switch_loop:
+  andi t3, s3, 7
+  add t3, t3, s4
+  lbu t3, 0(t3)
+  slli t3, t3, 3
+  add t3, t3, s5
+  ld t3, 0(t3)
+  jr t3
+case0:
+  addi a1, a1, 1
+  j join
+case1:
+  xor a2, a2, a1
+  j join
+case2:
+  add a3, a3, a2
+  j join
+case3:
+  sub a4, a4, a3
+join:
+  addi s3, s3, 1
+  addi s1, s1, -1
+  bnez s1, switch_loop
+  PASS
+
+  .data
+pattern:
+  .byte 0, 1, 2, 3, 2, 1, 3, 0
+  .balign 8
+cases:
+  .dword case0, case1, case2, case3
