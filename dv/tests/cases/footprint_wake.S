@@ -6,6 +6,9 @@
 #ifndef CALLS
 #define CALLS 200
 #endif
+#ifndef FUNCTION_MASK
+#define FUNCTION_MASK 15
+#endif
 
   .text
   .globl test_main
@@ -13,7 +16,6 @@ test_main:
   li s0, 0x5a3c
   li s1, CALLS
   la s3, function_table
-  li s4, 16
   j call_loop
 
   .balign 64
@@ -25,7 +27,7 @@ call_loop:
   li t1, 0xb400
   xor s0, s0, t1
 1:
-  andi t0, s0, 15
+  andi t0, s0, FUNCTION_MASK
   slli t0, t0, 3
   add t0, t0, s3
   ld t0, 0(t0)
@@ -34,8 +36,9 @@ call_loop:
   bnez s1, call_loop
   PASS
 
-// 16 functions, 11 windows apart, so that no micro-op cache set holds more
-// than six of their lines. Each has eight full lines, then a window ending
+// 32 functions, 11 windows apart. The first 16 are called unless
+// FUNCTION_MASK says otherwise, and no micro-op cache set holds more than
+// six of their lines. Each has eight full lines, then a window ending
 // in an illegal instruction: a line holding an exception micro-op is never
 // written, so that window always comes from the decoder, and after the first
 // call from the instruction cache.
@@ -64,7 +67,7 @@ function_\k:
   .balign 32
   .option push
   .option norvc
-  .irp k, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15
+  .irp k, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
   function \k
   .endr
   .option pop
@@ -72,6 +75,6 @@ function_\k:
   .data
   .balign 8
 function_table:
-  .irp k, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15
+  .irp k, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
   .dword function_\k
   .endr
