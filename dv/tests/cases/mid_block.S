@@ -32,12 +32,13 @@ loop:
   or t4, t4, t3
   and t5, t5, t4
 
-  // Indirect jump with a changing target, mid-block
-  andi t0, s0, 6
-  slli t0, t0, 2
-  add t0, t0, s3
-  ld t0, 0(t0)
-  jr t0
+  // Indirect jump with a changing target, mid-block. Its register is not
+  // x1 or x5, which would make it a return.
+  andi a6, s0, 6
+  slli a6, a6, 2
+  add a6, a6, s3
+  ld a6, 0(a6)
+  jr a6
 back:
   // Return and call inside one block
   jal ra, short_leaf
