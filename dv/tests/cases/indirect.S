@@ -17,11 +17,11 @@ loop:
   li t1, 0xb400
   xor s0, s0, t1
 1:
-  andi t0, s0, 3
-  slli t0, t0, 3
-  add t0, t0, s3
-  ld t0, 0(t0)
-  jr t0
+  andi a6, s0, 3
+  slli a6, a6, 3
+  add a6, a6, s3
+  ld a6, 0(a6)
+  jr a6
 case0:
   addi s2, s2, 1
   j join
