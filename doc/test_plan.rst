@@ -14,6 +14,11 @@ the decoder's is driven by ``dv/ref/gen_dec_vectors.py``.
 Status "written" means the program or test exists. It does not say that the
 test passes; the known-issues list says that.
 
+Many checks of the micro-op cache, the early wake, criticality and the
+predictors are figures rather than exact streams. Each figure follows from
+the program's structure, is stated once in the bounds table below, and fails
+the test when missed.
+
 Features
 --------
 
@@ -110,7 +115,10 @@ Features
    * - Mid-block redirect of every cause
      - mid_block (DIR, TARGET, RET, MISFETCH, EXC by ecall, XRET, REPLAY by
        fence.i, sfence.vma and satp); keep-0 replays come from the back-end
-       model
+       model. mid_block_uoc runs it with the loop resident in the micro-op
+       cache, random probes (``probe_rate 40``) and slow replies
+       (``axi_delay 40 60``), so the window after a squash point is often in
+       an outstanding MSHR
      - Committed stream; nothing of the block past the offset is delivered
      - written
    * - Taken 32-bit branch past its block's second window
@@ -127,10 +135,27 @@ Features
      - Measured rate at or above the target
      - written
    * - Early wake, one empty cycle on 95% of qualifying resteers
-     - footprint
-     - The share of qualifying resteers; the testbench does not measure it
-       yet
-     - not written (check)
+     - footprint_wake (``wake_share``)
+     - Share and count of qualifying resteers, as bounded below
+     - written
+   * - Redirect in the decoder's wake cycle
+     - wake_redirect (``wake_redirects 1``)
+     - Committed stream; at least one redirect in a wake cycle
+     - written
+   * - Critical resteer target kept, return target not prioritized
+     - crit_thrash (``first_source``, ``commit_stall 16 16``)
+     - First queue write after each resteer, as bounded below
+     - written
+   * - Criticality thresholds through the register port
+     - crit_fe_thresh (CRIT_FE_THRESH 127), crit_total_thresh
+       (CRIT_TOTAL_THRESH 255 with a stall of 127)
+     - Register read back; the critical target now comes from the decoder
+     - written
+   * - Loop predictor, tagged tables, ITTAGE, return stack
+     - pred_loop, pred_corr, pred_switch, pred_calls (``count_from``,
+       ``count_max``)
+     - Redirect counters after the warm-up, as bounded below
+     - written
    * - Cold streaming bytes per cycle
      - cold_stream
      - Bytes per cycle from a cold cache; no knob measures it yet
@@ -139,10 +164,21 @@ Features
      - reset_mid (``reset_at 1500``); every odd seed resets with a redirect
      - Comparison restarts; outputs quiet during reset
      - written
+   * - Reset with the micro-op cache warm, and an access in the first cycle
+       after it
+     - reset_uoc (footprint_wake reset while the cache streams), reset_smc
+       (smc_fence reset after its code was patched, so a surviving line
+       would deliver the patched code); both without the redirect and
+       fence.i after reset (``reset_redirect 0``). The probe and register
+       read held through every reset must be taken in its first cycle
+     - Committed stream restarts; the first queue write after every reset
+       comes from the decoder (``reset_source dec``)
+     - written
    * - Predictor override never removes a taken micro-op
-     - branchy, indirect under TAGE-SC-L
-     - Bound checker and FTQ index rules
-     - not written (needs TAGE-SC-L)
+     - pred_override (``backpressure 40``, ``override_redirects 1``)
+     - Committed stream, bound checker and FTQ index rules; overrides and
+       their meeting with redirects as bounded below
+     - written
 
 Second review
 -------------
@@ -157,18 +193,22 @@ Second review
      - Status
    * - A late micro-op cache miss flushes only decoder work younger than
        the missing PC (R2-1)
-     - late_miss (``probe_rate 50``); directed micro-op cache test
-     - Committed stream completes; watchdog
-     - program written, directed test not written
+     - late_miss (``probe_rate 50``); late_miss_wake (``probe_rate 100``,
+       ``axi_delay 30 60``), whose tails wait on L2 in the decoder while
+       probes remove younger heads found present
+     - Committed stream completes; watchdog; stale-byte check
+     - written
    * - A probe acknowledgement must not wait on rename (R2-2)
-     - probe_stream (``backpressure 90``); instruction cache unit test
-     - Every probe acknowledged within the limit while ready is low
-     - written for the instruction cache, not written for the micro-op
-       cache
+     - probe_stream (``backpressure 90``); probe_rename (a three-line
+       resident loop probing its own last line, ``backpressure 97``);
+       instruction cache unit test
+     - Every acknowledgement exactly two cycles after its probe (bound
+       checker)
+     - written
    * - A TAGE override squashing micro-ops rename already took (R2-3)
-     - Selector unit test; branchy and indirect once TAGE-SC-L exists
-     - No offered micro-op before its block passed P3
-     - unit test written, top level not written
+     - Selector unit test; pred_override
+     - No offered micro-op before its block passed P3; committed stream
+     - written
    * - A taken branch crossing its block's last window (R2-4)
      - branchy (cross_head); decoder vectors; selector unit test
      - Committed stream; branch fetched whole
@@ -191,7 +231,7 @@ Design review findings
      - Check
      - Status
    * - DR-1
-     - mid_block; FTQ unit test
+     - mid_block, mid_block_uoc; FTQ unit test
      - Nothing past the squash offset delivered
      - written
    * - DR-2
@@ -200,9 +240,11 @@ Design review findings
      - written for the instruction cache, not written for the micro-op
        cache
    * - DR-3
-     - late_miss; directed eviction test; progress proof
+     - late_miss, late_miss_wake; uoc_evict (all 32 functions of
+       footprint_wake, about twelve lines to a set, ``backpressure 60``);
+       progress proof
      - Watchdog; committed stream completes
-     - program written, directed test not written
+     - written
    * - DR-4
      - Decoder vectors; straight_rvc, page_cross, straddle_itlb
      - Committed stream
@@ -217,9 +259,9 @@ Design review findings
      - Bound assertion
      - not written
    * - DR-7
-     - footprint
+     - footprint_wake
      - Early-wake share
-     - not written (check)
+     - written
    * - DR-8
      - loop128_a0 to loop128_a28
      - ``min_rate 7.5``
@@ -229,10 +271,86 @@ Design review findings
      - ``min_rate 5.5``; bytes per cycle
      - written, cold-stream check not written
    * - DR-10
-     - footprint, loop128 programs
+     - footprint_wake, loop128 programs
      - As DR-7 and DR-8
-     - not written (check)
+     - written
    * - DR-11
      - Every program (micro-op format); synthesis storage report
      - Bits 59:0 of every micro-op; added tag bits per line
      - written for the format, storage report not written
+
+Bounds
+------
+
+Each bound below follows from the program and fails the test when missed.
+Counter windows open at the marker named (``count_from``) and run to the end
+of the program. Seeds 1 and 2 of every program are in the regression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Program
+     - Structure
+     - Bound
+   * - footprint_wake
+     - 200 calls through a random jalr into 16 functions. Each function has
+       eight full lines, which stay in the micro-op cache (no set holds more
+       than six of them), followed by a window that ends in an illegal
+       instruction, which is never cached and stays in the instruction
+       cache after the first call. The target predictors cannot follow the
+       random choice, and only the first call of each function is cold.
+     - At least 100 qualifying resteers, and at least 95% of them with at
+       most one empty cycle at the switch.
+   * - wake_redirect
+     - 240 random calls into six functions whose heads are 24 to 34 windows
+       long, so the wake falls between about 12 and 17 cycles after the
+       resteer, where the mispredicted call's redirect arrives.
+     - At least one back-end redirect in a cycle in which the decoder is
+       woken.
+   * - crit_thrash
+     - Eight rounds. An ecall resumes with an XRET at a target that the
+       first time misses the instruction cache (more than 10 idle cycles,
+       plus a stall of 16), then a return that is always mispredicted goes
+       to one of two return targets, and 10 KiB of straight code run twice
+       put ten lines in every set. The targets lie in sets of their own and
+       below all other code.
+     - From the second resteer on, all 7 resteers to the critical target
+       start with a micro-op cache write, and the 3 later resteers to each
+       return target start with a decoder write.
+   * - crit_fe_thresh, crit_total_thresh
+     - crit_thrash with CRIT_FE_THRESH at 127, which no resteer reaches
+       because the L2 replies within 60 cycles, or with CRIT_TOTAL_THRESH at
+       255 and the stall at 127, whose sum cannot exceed 254.
+     - All 7 later resteers to the critical target start with a decoder
+       write.
+   * - pred_loop
+     - 16 outer iterations of an inner loop of 300. The window opens at the
+       sixth outer iteration.
+     - SQ_DIR at most 1 (the outer loop's own exit).
+   * - pred_corr
+     - 320 iterations of a random branch followed by four branches, each
+       reached through a taken jump to one PC: two follow the iteration's
+       parity and two the random branch two and four branches back. The
+       window opens at iteration 65.
+     - SQ_DIR at most 217: half of the 256 random branches, 24 for their
+       spread (three standard deviations), one in sixteen of the 1,024 other
+       branches, and the loop exit.
+   * - pred_switch
+     - 320 passes through a four-case jump table in the pattern 0, 1, 2, 3,
+       2, 1, 3, 0, where the last case never names the next one and the two
+       before it always do. The window opens at pass 65.
+     - SQ_TARGET at most 16 of the 256 switches.
+   * - pred_calls
+     - Eight rounds of a recursion 32 calls deep and one 40 deep, whose
+       returns alternate between two call sites, then 24 calls in which a
+       random branch and a random indirect call squash paths that call and
+       return. The window opens at round 3.
+     - SQ_RET at most 48: the 8 outer returns of the deep recursion in each
+       of the 6 rounds.
+   * - pred_override
+     - pred_corr with rename stalled 40% of cycles. The fast prediction is
+       wrong on about half of the 1,024 history-predicted branches in the
+       window.
+     - SQ_OVERRIDE at least 64, and at least one override within two cycles
+       of a back-end redirect.

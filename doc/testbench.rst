@@ -27,6 +27,8 @@ dv/tb/tb_backend.sv      Back-end model: micro-op sink, redirects, flushes,
 dv/tb/tb_l2_axi.sv       L2 model: AXI4 read slave, committed stores, probes.
 dv/tb/tb_l2_tlb.sv       L2 TLB model: Sv39 and Sv48 walks.
 dv/tb/tb_regs.sv         Register port agent.
+dv/tb/tb_delivery.sv     Queue-write sources after each resteer and reset:
+                         early-wake share, criticality and reset checks.
 dv/sva/br_ifu_checker.sv Port checker, bound to br_ifu by port names.
 dv/tb/tb.f               File list of the above.
 ======================== =====================================================
@@ -97,8 +99,8 @@ and two to six cycles after the first committed-path micro-op of a younger
 block arrived. The commit carries the block's last branch (offset, type, RVC
 flag, direction and target, the latter worked out from the encoding for a
 conditional branch that fell through), the mispredicted flag if any redirect
-named the block, and a random stall figure of 0 to 127 for the first block
-after each redirect. A block whose only micro-ops belong to a trapping
+named the block, and a stall figure for the first block after each redirect,
+drawn from 0 to 127 unless ``commit_stall`` narrows the range. A block whose only micro-ops belong to a trapping
 instruction never commits. Neither does the block that holds the last
 instruction of the trace, because the front end goes on fetching past the end
 of the program and the rest of that block never arrives. Once the program has
@@ -144,8 +146,13 @@ Register port
 After every reset the agent reads CTRL, sets PMP entry 0 to NAPOT over the
 whole physical space with R, W and X (``pmpaddr0`` all ones, ``pmpcfg0``
 0x1F), clears CTRL bit 0 if ``uoc_enable`` is 0, and reads back PMP, CTRL,
-CRIT_FE_THRESH, UOC_HALF_LIFE and an unlisted address. At the end it reads
-and prints the 16 counters. The counters SQ_DIR to SQ_REPLAY must equal the
+CRIT_FE_THRESH, UOC_HALF_LIFE and an unlisted address. It then makes the
+writes that ``reg_write`` asks for, each read back. When ``count_from`` names
+a marker, the agent reads all 16 counters as soon as the back end takes the
+marker's micro-op for the given time, and at the end it reads and prints the
+16 counters again, with the events between the two reads as ``window`` lines.
+The window starts with the read of each counter, a few cycles after the
+marker, so a bound on it never counts an event from before the marker. The counters SQ_DIR to SQ_REPLAY must equal the
 redirects the back end sent since reset, UOPS_UOC plus UOPS_DEC must be at
 least the number of micro-ops taken, UOC_HITS must not exceed UOC_LOOKUPS, and
 CYCLES must be within 4 of the cycles since reset.
@@ -240,6 +247,26 @@ min_rate            micro-ops per cycle  none    fail below this measured rate
 max_cycles          cycles               400000  cycle cap for the whole run
 watchdog            cycles               20000   cap without committed-path
                                                  progress
+commit_stall        min max              0 127   range of the stall figure
+reg_write           address value        none    register write after reset,
+                    (repeatable)                 read back
+count_from          PC [visit]           none    open the counter window at that
+                                                 visit of PC (default 1)
+count_max           counter limit        none    fail if the counter's window
+                    (repeatable)                 events are above the limit
+count_min           counter limit        none    fail if they are below it
+                    (repeatable)
+wake_share          percent minimum      none    fail below the early-wake share
+                                                 or with fewer qualifying resteers
+first_source        PC uoc|dec skip      none    source of the first write after
+                    minimum (repeatable)         each resteer to PC past ``skip``;
+                                                 fail with fewer checked
+reset_source        uoc or dec           none    source of the first write after
+                                                 every reset
+wake_redirects      minimum              none    fail with fewer redirects in a
+                                                 wake cycle
+override_redirects  minimum              none    fail with fewer overrides next
+                                                 to a back-end redirect
 =================== ==================== ======= ================================
 
 A line listed by ``rresp_error`` must not be fetched on the committed path
@@ -250,6 +277,47 @@ The delivery rate is the number of committed-path micro-ops with a PC in the
 loop range, divided by the cycles between the first micro-op of the loop
 head in iteration ``skip`` and in the last iteration. The testbench prints it
 as ``delivery rate R micro-ops per cycle over N iterations``.
+
+Queue-write sources
+~~~~~~~~~~~~~~~~~~~
+
+Which path wrote the micro-op queue in a cycle is not visible at the ports,
+so tb_delivery reads the per-cycle event inputs of the counters inside the
+top, ``u_dut.cnt_add`` (four bits per counter, counter i at bits 4i+3 to 4i,
+numbered as in the register map). Lane UOPS_UOC counts the micro-ops written
+from the micro-op cache in the cycle and lane UOPS_DEC those from the
+decoder. This is the only place where the testbench looks inside br_ifu.
+
+Each back-end redirect starts an episode that lasts until the next one. We
+ignore writes in the cycle right after the redirect, because they may still
+come from the squashed path, and call the first write after that the
+episode's first write. A write with any UOPS_UOC micro-op counts as coming
+from the micro-op cache.
+
+An episode qualifies for the early-wake share when:
+
+* its first write comes from the micro-op cache only;
+* at least six cycles with micro-op cache writes follow, with no override
+  and no predecode correction (lanes SQ_OVERRIDE and SQ_PREDECODE);
+* then a write with decoder micro-ops comes (the switch), and the
+  instruction that the back end takes at the switch position lies in a line
+  that no AXI read fetched between the redirect and the switch, so it hit
+  the instruction cache.
+
+The empty cycles at the switch are the cycles with no write between the last
+micro-op cache write and the switch, and zero when both sources write in the
+switch cycle. The testbench prints, for example::
+
+    early wake: 180 qualifying resteers, 176 with at most one empty cycle at the switch (97.8%)
+
+``first_source`` checks the first write of every episode whose redirect
+target is the given PC, after the skipped ones, and prints how many it
+checked. ``reset_source`` checks the first write after every reset.
+``wake_redirects`` counts the cycles in which lane EARLY_WAKES is set and a
+redirect arrives. ``override_redirects`` counts overrides (lane SQ_OVERRIDE)
+in the two cycles before or after a back-end redirect. An override that
+meets a redirect in the same cycle loses to it and is not counted, so that
+exact case is not observable here.
 
 Plusargs
 --------
