@@ -104,8 +104,13 @@ module tb_delivery (
     wake_qualifying++;
     if (switch_gap <= 1) wake_good++;
     if (verbose)
-      $display("cycle %0d: wake switch at %h after %0d cycles from the micro-op cache, %0d empty", cycle, pc,
-               uoc_cycles, switch_gap);
+      $display(
+          "cycle %0d: wake switch at %h after %0d cycles from the micro-op cache, %0d empty",
+          cycle,
+          pc,
+          uoc_cycles,
+          switch_gap
+      );
   endfunction
 
   // Knobs are read at time zero in another block, so the tallies are sized at the first edge
@@ -130,7 +135,7 @@ module tb_delivery (
       bit squash;
       from_uoc = cnt_add[`BR_CNT_UOPS_UOC*4+:4];
       from_dec = cnt_add[`BR_CNT_UOPS_DEC*4+:4];
-      squash = cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] != 0 || cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] != 0;
+      squash   = cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] != 0 || cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] != 0;
 
       // First queue write after reset
       if (reset_pending && (from_uoc != 0 || from_dec != 0)) begin
@@ -158,7 +163,8 @@ module tb_delivery (
       // Micro-ops taken by the back end, in order
       if (ep_state != EP_IDLE && !s_redirect_valid && m_uop_ready && m_uop_valid[0]) begin
         for (int lane = 0; lane < `BR_LANES; lane++)
-          if (m_uop_valid[lane]) delivered_pc.push_back({{16{m_uop_pc[lane*`BR_VA_W+47]}}, m_uop_pc[lane*`BR_VA_W+:`BR_VA_W]});
+        if (m_uop_valid[lane])
+          delivered_pc.push_back({{16{m_uop_pc[lane*`BR_VA_W+47]}}, m_uop_pc[lane*`BR_VA_W+:`BR_VA_W]});
       end
 
       // Writes in the cycle after the redirect may still come from the squashed path
@@ -168,9 +174,9 @@ module tb_delivery (
           if (from_uoc != 0 || from_dec != 0) begin
             first_write(from_uoc != 0);
             if (from_uoc != 0 && from_dec == 0) begin
-              ep_state = EP_UOC;
+              ep_state   = EP_UOC;
               uoc_cycles = 1;
-              uoc_uops = from_uoc;
+              uoc_uops   = from_uoc;
             end else begin
               ep_state = EP_IDLE;
             end
@@ -182,7 +188,7 @@ module tb_delivery (
           end else if (from_dec != 0) begin
             switch_gap = (from_uoc != 0) ? 0 : gap;
             if (from_uoc != 0) uoc_cycles++;
-            switch_index = uoc_uops + from_uoc;
+            switch_index  = uoc_uops + from_uoc;
             reading_lines = 0;
             if (uoc_cycles >= WAKE_UOC_CYCLES) begin
               wake_switches++;
@@ -217,11 +223,14 @@ module tb_delivery (
     real share;
     if (knob_wake_share > 0 || knob_wake_min > 0) begin
       share = (wake_qualifying > 0) ? 100.0 * real'(wake_good) / real'(wake_qualifying) : 0.0;
-      $display("  resteers %0d, %0d starting from the micro-op cache, %0d switching to the decoder after %0d cycles",
-               resteers, uoc_first, wake_switches, WAKE_UOC_CYCLES);
-      $display("  switches whose line was read from L2 %0d, interrupted %0d", wake_line_missed, wake_interrupted);
-      $display("early wake: %0d qualifying resteers, %0d with at most one empty cycle at the switch (%0.1f%%)",
-               wake_qualifying, wake_good, share);
+      $display(
+          "  resteers %0d, %0d starting from the micro-op cache, %0d switching to the decoder after %0d cycles",
+          resteers, uoc_first, wake_switches, WAKE_UOC_CYCLES);
+      $display("  switches whose line was read from L2 %0d, interrupted %0d", wake_line_missed,
+               wake_interrupted);
+      $display(
+          "early wake: %0d qualifying resteers, %0d with at most one empty cycle at the switch (%0.1f%%)",
+          wake_qualifying, wake_good, share);
       board.check(wake_qualifying >= knob_wake_min, "too few qualifying resteers for the early-wake share",
                   $sformatf("at least %0d", knob_wake_min), $sformatf("%0d", wake_qualifying));
       if (wake_qualifying > 0)
@@ -229,11 +238,12 @@ module tb_delivery (
                     "at least %0d%%", knob_wake_share), $sformatf("%0.1f%%", share));
     end
     foreach (knob_first_source[i]) begin
-      $display("resteers to %h: %0d, %0d checked, %0d starting from the micro-op cache", knob_first_source[i].pc,
-               source_visits[i], source_checked[i], source_from_uoc[i]);
+      $display("resteers to %h: %0d, %0d checked, %0d starting from the micro-op cache",
+               knob_first_source[i].pc, source_visits[i], source_checked[i], source_from_uoc[i]);
       board.check(source_checked[i] >= knob_first_source[i].min_count, $sformatf(
                   "too few resteers to %h", knob_first_source[i].pc), $sformatf(
-                  "at least %0d checked", knob_first_source[i].min_count), $sformatf("%0d", source_checked[i]));
+                  "at least %0d checked", knob_first_source[i].min_count), $sformatf("%0d", source_checked[i]
+                  ));
     end
     if (knob_reset_source >= 0) begin
       $display("first writes after reset checked: %0d", reset_checked);

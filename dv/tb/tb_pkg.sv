@@ -94,8 +94,8 @@ package tb_pkg;
   } reg_write_t;
 
   typedef struct packed {
-    int  counter;
-    bit  is_max;
+    int counter;
+    bit is_max;
     longint limit;
   } count_rule_t;
 
@@ -338,8 +338,9 @@ package tb_pkg;
           source_rule_t rule;
           string source;
           int skip, min_count;
-          if ($sscanf(line, "%s %h %s %d %d", name, a, source, skip, min_count) != 5 ||
-              (source != "uoc" && source != "dec"))
+          if ($sscanf(
+                  line, "%s %h %s %d %d", name, a, source, skip, min_count
+              ) != 5 || (source != "uoc" && source != "dec"))
             $fatal(1, "first_source needs a PC, uoc or dec, a skip count and a minimum count");
           rule.pc = a;
           rule.from_uoc = (source == "uoc");
@@ -366,7 +367,7 @@ package tb_pkg;
           if ($sscanf(line, "%s %h", name, a) != 2) $fatal(1, "count_from needs a PC");
           if ($sscanf(line, "%s %h %d", name, a, count) == 3) knob_count_visits = count;
           knob_count_from = 1;
-          knob_count_pc = a;
+          knob_count_pc   = a;
         end
         "count_max", "count_min": begin
           count_rule_t rule;
@@ -375,8 +376,8 @@ package tb_pkg;
           if ($sscanf(line, "%s %s %d", name, counter, limit) != 3 || counter_index(counter) < 0)
             $fatal(1, "%s needs a counter name and a limit", name);
           rule.counter = counter_index(counter);
-          rule.is_max = (name == "count_max");
-          rule.limit = limit;
+          rule.is_max  = (name == "count_max");
+          rule.limit   = limit;
           knob_count_rules.push_back(rule);
         end
         "rresp_error": begin

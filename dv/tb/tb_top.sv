@@ -415,8 +415,8 @@ module tb_top;
   task automatic check_window();
     if (!knob_count_from || end_state != END_REPORT) return;
     if (!u_regs.window_done) begin
-      board.fail("counter window never opened", $sformatf("visit %0d of %h", knob_count_visits, knob_count_pc),
-                 $sformatf("%0d visits", u_backend.marker_visits));
+      board.fail("counter window never opened", $sformatf("visit %0d of %h", knob_count_visits, knob_count_pc
+                 ), $sformatf("%0d visits", u_backend.marker_visits));
       return;
     end
     for (int i = 0; i < 16; i++)
