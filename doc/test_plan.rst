@@ -309,12 +309,12 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - At least one back-end redirect in a cycle in which the decoder is
        woken.
    * - crit_thrash
-     - Eight rounds. An ecall resumes with an XRET at a target that the
-       first time misses the instruction cache (more than 10 idle cycles,
-       plus a stall of 16), then a return that is always mispredicted goes
-       to one of two return targets, and 10 KiB of straight code run twice
-       put ten lines in every set. The targets lie in sets of their own and
-       below all other code.
+     - Eight rounds. mtvec points at the critical target, so each round's
+       ecall resteers there with cause EXC. The first time the target misses
+       the instruction cache (more than 10 idle cycles, plus a stall of 16).
+       Then a return that is always mispredicted goes to one of two return
+       targets, and 10 KiB of straight code run twice put ten lines in every
+       set. The targets lie in sets of their own and below all other code.
      - From the second resteer on, all 7 resteers to the critical target
        start with a micro-op cache write, and the 3 later resteers to each
        return target start with a decoder write.
@@ -325,8 +325,8 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - All 7 later resteers to the critical target start with a decoder
        write.
    * - pred_loop
-     - 16 outer iterations of an inner loop of 300. The window opens at the
-       sixth outer iteration.
+     - 20 outer iterations of an inner loop of 300. The window opens at the
+       ninth outer iteration, so the loop predictor has seen eight exits.
      - SQ_DIR at most 1 (the outer loop's own exit).
    * - pred_corr
      - 320 iterations of a random branch followed by four branches, each
@@ -339,7 +339,8 @@ of the program. Seeds 1 and 2 of every program are in the regression.
    * - pred_switch
      - 320 passes through a four-case jump table in the pattern 0, 1, 2, 3,
        2, 1, 3, 0, where the last case never names the next one and the two
-       before it always do. The window opens at pass 65.
+       before it always do. Each case also leaves its own pair of branch
+       directions in the global history. The window opens at pass 65.
      - SQ_TARGET at most 16 of the 256 switches.
    * - pred_calls
      - Eight rounds of a recursion 32 calls deep and one 40 deep, whose

@@ -22,9 +22,10 @@
   .option norvc
 
 // The targets sit below every other program line, so no wrong path that runs
-// on sequentially can bring them into the instruction cache early. The
-// first XRET to crit_target misses, and with a stall of 16 its resteer is
-// critical. The returns to return_a and return_b are always mispredicted,
+// on sequentially can bring them into the instruction cache early. mtvec
+// points at crit_target, so every round's ecall resteers there with cause
+// EXC, which is never a return. The first of those resteers misses, and with
+// a stall of 16 it is critical. The returns to return_a and return_b are always mispredicted,
 // because fake_return replaces ra, and they are never prioritized.
   .balign 1024
 return_a:
@@ -38,6 +39,7 @@ return_b:
 
   .balign 1024
   .skip 0x140
+  .balign 4
 crit_target:
   alu_lines 4
   jal ra, fake_return
@@ -61,9 +63,11 @@ fake_return:
 test_main:
   li s1, ROUNDS
   li s2, 0
+  csrr s6, mtvec
+  la t0, crit_target
+  csrw mtvec, t0
 
 round:
-  RESUME_AT(crit_target)
   li a7, 0
   ecall
   FAIL(1)
@@ -83,5 +87,6 @@ thrash_loop:
 
   addi s1, s1, -1
   bnez s1, round
+  csrw mtvec, s6
   PASS
   .option pop

@@ -1,13 +1,13 @@
 // An inner loop of 300 iterations, too long for any global history, whose
 // exit only the loop predictor can foresee
-// #tb: count_from @outer 6
+// #tb: count_from @outer 9
 // #tb: count_max SQ_DIR 1
 #include "harness.h"
 
   .text
   .globl test_main
 test_main:
-  li s1, 16
+  li s1, 20
   j outer
 
   .balign 64

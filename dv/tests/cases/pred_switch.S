@@ -1,5 +1,7 @@
 // A switch through a jump table whose case follows an 8-step pattern: the
-// last target alone never names the next one, two earlier targets always do
+// last target alone never names the next one, two earlier targets always do.
+// Each case takes its own pair of branch directions, so the direction history
+// tells the cases apart as well as the path does.
 // #tb: count_from @switch_loop 65
 // #tb: count_max SQ_TARGET 16
 #include "harness.h"
@@ -24,15 +26,23 @@ switch_loop:
   jr t3
 case0:
   addi a1, a1, 1
-  j join
+  beq zero, zero, 1f
+1:
+  beq zero, zero, join
 case1:
   xor a2, a2, a1
+  beq zero, zero, 1f
+1:
+  bne zero, zero, join
   j join
 case2:
   add a3, a3, a2
-  j join
+  bne zero, zero, join
+  beq zero, zero, join
 case3:
   sub a4, a4, a3
+  bne zero, zero, join
+  bne zero, zero, join
 join:
   addi s3, s3, 1
   addi s1, s1, -1
