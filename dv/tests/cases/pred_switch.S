@@ -27,11 +27,13 @@ switch_loop:
 case0:
   addi a1, a1, 1
   beq zero, zero, 1f
+  addi a1, a1, 1
 1:
   beq zero, zero, join
 case1:
   xor a2, a2, a1
   beq zero, zero, 1f
+  addi a2, a2, 1
 1:
   bne zero, zero, join
   j join
