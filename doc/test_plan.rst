@@ -162,7 +162,8 @@ Features
      - not written (check)
    * - Reset in mid-traffic
      - reset_mid (``reset_at 1500``); every odd seed resets with a redirect
-     - Comparison restarts; outputs quiet during reset
+     - Comparison restarts; outputs quiet during reset; the first queue
+       write after every reset comes from the decoder
      - written
    * - Reset with the micro-op cache warm, and an access in the first cycle
        after it

@@ -146,7 +146,8 @@ Register port
 After every reset the agent reads CTRL, sets PMP entry 0 to NAPOT over the
 whole physical space with R, W and X (``pmpaddr0`` all ones, ``pmpcfg0``
 0x1F), clears CTRL bit 0 if ``uoc_enable`` is 0, and reads back PMP, CTRL,
-CRIT_FE_THRESH, UOC_HALF_LIFE and an unlisted address. It then makes the
+the reset values of CRIT_FE_THRESH, CRIT_TOTAL_THRESH, CRIT_WINDOWS,
+UOC_PRIO_CAP and UOC_HALF_LIFE, and an unlisted address. It then makes the
 writes that ``reg_write`` asks for, each read back. When ``count_from`` names
 a marker, the agent reads all 16 counters as soon as the back end takes the
 marker's micro-op for the given time, and at the end it reads and prints the

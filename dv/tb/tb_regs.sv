@@ -63,6 +63,9 @@ module tb_regs (
     accesses.push_back(make(0, `BR_REG_PMPADDR0, 64'h3ff_ffff_ffff, 1, -1));
     accesses.push_back(make(0, `BR_REG_PMPCFG0, 64'h1f, 1, -1));
     accesses.push_back(make(0, `BR_REG_CRIT_FE_THRESH, 64'd10, 1, -1));
+    accesses.push_back(make(0, `BR_REG_CRIT_TOTAL_THRESH, 64'd20, 1, -1));
+    accesses.push_back(make(0, `BR_REG_CRIT_WINDOWS, 64'd4, 1, -1));
+    accesses.push_back(make(0, `BR_REG_UOC_PRIO_CAP, 64'd2, 1, -1));
     accesses.push_back(make(0, `BR_REG_UOC_HALF_LIFE, 64'd256, 1, -1));
     accesses.push_back(make(0, `BR_REG_CTRL, 64'(knob_uoc_enable), 1, -1));
     accesses.push_back(make(0, 12'h038, 64'h0, 1, -1));
