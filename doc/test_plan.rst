@@ -96,7 +96,7 @@ Features
      - written
    * - Code changed by stores and fence.i, including the line just run and
        the half of an instruction in the next line
-     - smc_fence (``probe_on_store``)
+     - smc_fence, smc_stream (``probe_on_store``)
      - Committed stream; stale-byte check on every discarded micro-op
      - written
    * - Probe to a line that is present and streaming
@@ -110,7 +110,8 @@ Features
    * - Instruction whose micro-ops overflow the line
      - uop_overflow (7 singles then a store, a call or an AMO; 6 singles
        and a store filling a line; 15 RVC singles)
-     - Committed stream; micro-op cache lines checked once the cache exists
+     - Committed stream; its loop runs 20 times, so the later passes are
+       served from the lines the earlier ones built
      - written
    * - Mid-block redirect of every cause
      - mid_block (DIR, TARGET, RET, MISFETCH, EXC by ecall, XRET, REPLAY by
@@ -236,10 +237,12 @@ Design review findings
      - Nothing past the squash offset delivered
      - written
    * - DR-2
-     - smc_fence, probe_stream, satp_fills with the fill buffer held full
-     - Stale-byte check
-     - written for the instruction cache, not written for the micro-op
-       cache
+     - smc_fence, probe_stream, satp_fills; smc_stream, where a function is
+       decoded into a line right before a stream that the micro-op cache
+       serves and that stream's own store rewrites the function before
+       fence.i
+     - Stale-byte check; committed stream of the rewritten function
+     - written
    * - DR-3
      - late_miss, late_miss_wake; uoc_evict (all 32 functions of
        footprint_wake, about twelve lines to a set, ``backpressure 60``);
