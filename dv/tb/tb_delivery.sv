@@ -142,8 +142,8 @@ module tb_delivery (
         reset_pending = 0;
         if (knob_reset_source >= 0) begin
           reset_checked++;
-          board.check((from_uoc != 0) == knob_reset_source, "first queue write after reset", $sformatf(
-                      "from the %s", knob_reset_source ? "micro-op cache" : "decoder"), $sformatf(
+          board.check(int'(from_uoc != 0) == knob_reset_source, "first queue write after reset", $sformatf(
+                      "from the %s", knob_reset_source != 0 ? "micro-op cache" : "decoder"), $sformatf(
                       "%0d micro-ops from the micro-op cache, %0d from the decoder", from_uoc, from_dec));
         end
       end
@@ -176,7 +176,7 @@ module tb_delivery (
             if (from_uoc != 0 && from_dec == 0) begin
               ep_state   = EP_UOC;
               uoc_cycles = 1;
-              uoc_uops   = from_uoc;
+              uoc_uops   = int'(from_uoc);
             end else begin
               ep_state = EP_IDLE;
             end
@@ -188,7 +188,7 @@ module tb_delivery (
           end else if (from_dec != 0) begin
             switch_gap = (from_uoc != 0) ? 0 : gap;
             if (from_uoc != 0) uoc_cycles++;
-            switch_index  = uoc_uops + from_uoc;
+            switch_index  = uoc_uops + int'(from_uoc);
             reading_lines = 0;
             if (uoc_cycles >= WAKE_UOC_CYCLES) begin
               wake_switches++;
@@ -198,7 +198,7 @@ module tb_delivery (
             end
           end else if (from_uoc != 0) begin
             uoc_cycles++;
-            uoc_uops += from_uoc;
+            uoc_uops += int'(from_uoc);
             gap = 0;
           end else begin
             gap++;

@@ -352,7 +352,7 @@ package tb_pkg;
           string source;
           void'($sscanf(line, "%s %s", name, source));
           if (source != "uoc" && source != "dec") $fatal(1, "reset_source needs uoc or dec");
-          knob_reset_source = (source == "uoc");
+          knob_reset_source = int'(source == "uoc");
         end
         "wake_redirects": void'($sscanf(line, "%s %d", name, knob_wake_redirects));
         "override_redirects": void'($sscanf(line, "%s %d", name, knob_override_redirects));
