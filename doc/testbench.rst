@@ -100,12 +100,12 @@ block arrived. The commit carries the block's last branch (offset, type, RVC
 flag, direction and target, the latter worked out from the encoding for a
 conditional branch that fell through), the mispredicted flag if any redirect
 named the block, and a stall figure for the first block after each redirect,
-drawn from 0 to 127 unless ``commit_stall`` narrows the range. A block whose only micro-ops belong to a trapping
-instruction never commits. Neither does the block that holds the last
-instruction of the trace, because the front end goes on fetching past the end
-of the program and the rest of that block never arrives. Once the program has
-ended ``m_uop_ready`` stays low, so that the counters read at the end can be
-compared with the micro-ops taken.
+drawn from 0 to 127 unless ``commit_stall`` narrows the range. A block whose
+only micro-ops belong to a trapping instruction never commits. Neither does
+the block that holds the last instruction of the trace, because the front end
+goes on fetching past the end of the program and the rest of that block never
+arrives. Once the program has ended ``m_uop_ready`` stays low, so that the
+counters read at the end can be compared with the micro-ops taken.
 
 ``m_uop_ready`` is high unless the backpressure knob takes it low.
 ``iq_empty`` follows a small issue-queue count that drains three to eight
@@ -153,10 +153,11 @@ a marker, the agent reads all 16 counters as soon as the back end takes the
 marker's micro-op for the given time, and at the end it reads and prints the
 16 counters again, with the events between the two reads as ``window`` lines.
 The window starts with the read of each counter, a few cycles after the
-marker, so a bound on it never counts an event from before the marker. The counters SQ_DIR to SQ_REPLAY must equal the
-redirects the back end sent since reset, UOPS_UOC plus UOPS_DEC must be at
-least the number of micro-ops taken, UOC_HITS must not exceed UOC_LOOKUPS, and
-CYCLES must be within 4 of the cycles since reset.
+marker, so a bound on it never counts an event from before the marker. The
+counters SQ_DIR to SQ_REPLAY must equal the redirects the back end sent since
+reset, UOPS_UOC plus UOPS_DEC must be at least the number of micro-ops taken,
+UOC_HITS must not exceed UOC_LOOKUPS, and CYCLES must be within 4 of the
+cycles since reset.
 
 Reset
 ~~~~~
@@ -287,7 +288,8 @@ so tb_delivery reads the per-cycle event inputs of the counters inside the
 top, ``u_dut.cnt_add`` (four bits per counter, counter i at bits 4i+3 to 4i,
 numbered as in the register map). Lane UOPS_UOC counts the micro-ops written
 from the micro-op cache in the cycle and lane UOPS_DEC those from the
-decoder. This is the only place where the testbench looks inside br_ifu.
+decoder. This is the only design signal that the testbench reads inside
+br_ifu.
 
 Each back-end redirect starts an episode that lasts until the next one. We
 ignore writes in the cycle right after the redirect, because they may still
@@ -298,8 +300,9 @@ from the micro-op cache.
 An episode qualifies for the early-wake share when:
 
 * its first write comes from the micro-op cache only;
-* at least six cycles with micro-op cache writes follow, with no override
-  and no predecode correction (lanes SQ_OVERRIDE and SQ_PREDECODE);
+* at least six cycles with micro-op cache writes, the first included, come
+  before any decoder write, with no override and no predecode correction
+  (lanes SQ_OVERRIDE and SQ_PREDECODE) among them;
 * then a write with decoder micro-ops comes (the switch), and the
   instruction that the back end takes at the switch position lies in a line
   that no AXI read fetched between the redirect and the switch, so it hit
@@ -307,9 +310,9 @@ An episode qualifies for the early-wake share when:
 
 The empty cycles at the switch are the cycles with no write between the last
 micro-op cache write and the switch, and zero when both sources write in the
-switch cycle. The testbench prints, for example::
+switch cycle. The testbench prints the result in this form::
 
-    early wake: 180 qualifying resteers, 176 with at most one empty cycle at the switch (97.8%)
+    early wake: N qualifying resteers, M with at most one empty cycle at the switch (S%)
 
 ``first_source`` checks the first write of every episode whose redirect
 target is the given PC, after the skipped ones, and prints how many it
