@@ -317,8 +317,10 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        ecall resteers there with cause EXC. The first time the target misses
        the instruction cache (more than 10 idle cycles, plus a stall of 16).
        Then a return that is always mispredicted goes to one of two return
-       targets, and 10 KiB of straight code run twice put ten lines in every
-       set. The targets lie in sets of their own and below all other code.
+       targets, and 8 KiB of one-line loops, each run eight times, put eight
+       lines that are hit right after their fill in every set, so every set
+       ages its other lines eight times a round. The targets lie in sets of
+       their own and below all other code.
      - From the second resteer on, all 7 resteers to the critical target
        start with a micro-op cache write, and the 3 later resteers to each
        return target start with a decoder write.

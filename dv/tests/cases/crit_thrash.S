@@ -72,18 +72,27 @@ round:
   ecall
   FAIL(1)
 
-// Ten lines in every micro-op cache set, run twice, evict every line that is
-// not prioritized
+// Every window of 8 KiB holds a loop of one line that runs eight times, so
+// each line is hit right after its fill and every set ages its other lines
+// eight times a round. Only a prioritized line survives that.
 thrash:
-  li s5, 2
-  j thrash_loop
+  li s7, 8
+  j thrash_run
 
   .balign 1024
   .skip 0x300
-thrash_loop:
-  alu_lines 640
-  addi s5, s5, -1
-  bnez s5, thrash_loop
+thrash_run:
+  .rept 256
+1:
+  add a1, a1, a2
+  xor a2, a2, a3
+  or a3, a3, a4
+  sub a4, a4, a5
+  add a5, a5, a6
+  addi s7, s7, -1
+  bnez s7, 1b
+  li s7, 8
+  .endr
 
   addi s1, s1, -1
   bnez s1, round
