@@ -310,8 +310,7 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - 240 random calls into six functions whose heads are 24 to 34 windows
        long, so the wake falls between about 12 and 17 cycles after the
        resteer, where the mispredicted call's redirect arrives.
-     - At least one back-end redirect in a cycle in which the decoder is
-       woken.
+     - At least one back-end redirect in the decoder's wake cycle.
    * - crit_thrash
      - Eight rounds. mtvec points at the critical target, so each round's
        ecall resteers there with cause EXC. The first time the target misses

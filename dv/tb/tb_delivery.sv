@@ -59,6 +59,7 @@ module tb_delivery (
   int override_near_redirect = 0;
   longint last_redirect_at;
   longint last_override_at;
+  longint last_wake_at;
   bit reset_pending;
   int reset_checked = 0;
 
@@ -129,6 +130,7 @@ module tb_delivery (
       reset_pending = 1;
       last_redirect_at = -100;
       last_override_at = -100;
+      last_wake_at = -100;
     end else begin
       bit [3:0] from_uoc;
       bit [3:0] from_dec;
@@ -149,7 +151,9 @@ module tb_delivery (
       end
 
       // Proximity of overrides, wakes and back-end redirects
-      if (cnt_add[`BR_CNT_EARLY_WAKES*4+:4] != 0 && s_redirect_valid) wake_in_redirect++;
+      // The decoder takes a cycle to wake, so the cycle after a wake event counts too
+      if (cnt_add[`BR_CNT_EARLY_WAKES*4+:4] != 0) last_wake_at = cycle;
+      if (s_redirect_valid && cycle - last_wake_at <= 1) wake_in_redirect++;
       if (cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] != 0) begin
         if (cycle - last_redirect_at <= 2) override_near_redirect++;
         last_override_at = cycle;
