@@ -1,5 +1,5 @@
 // The criticality program with CRIT_FE_THRESH at 127, which no resteer
-// reaches, so the target's lines are evicted like any other
+// reaches
 // #tb: commit_stall 16 16
 // #tb: reg_write 008 127
 // #tb: first_source @crit_target dec 1 7

@@ -21,12 +21,9 @@
   .option push
   .option norvc
 
-// The targets sit below every other program line, so no wrong path that runs
-// on sequentially can bring them into the instruction cache early. mtvec
-// points at crit_target, so every round's ecall resteers there with cause
-// EXC, which is never a return. The first of those resteers misses, and with
-// a stall of 16 it is critical. The returns to return_a and return_b are always mispredicted,
-// because fake_return replaces ra, and they are never prioritized.
+// The targets sit below all other code, so no wrong path running on
+// sequentially warms them early. fake_return replaces ra, so the returns to
+// return_a and return_b are always mispredicted.
   .balign 1024
 return_a:
   alu_lines 4
@@ -63,6 +60,8 @@ fake_return:
 test_main:
   li s1, ROUNDS
   li s2, 0
+  // Each round's ecall traps straight to crit_target, a resteer with cause
+  // EXC and never a return
   csrr s6, mtvec
   la t0, crit_target
   csrw mtvec, t0
@@ -72,9 +71,8 @@ round:
   ecall
   FAIL(1)
 
-// Every window of 8 KiB holds a loop of one line that runs eight times, so
-// each line is hit right after its fill and every set ages its other lines
-// eight times a round. Only a prioritized line survives that.
+// One-line loops run eight times each, so every line is hit right after its
+// fill and no set keeps a line that is not prioritized
 thrash:
   li s7, 8
   j thrash_run

@@ -1,5 +1,5 @@
-// The criticality program with CRIT_TOTAL_THRESH at 255, which the largest
-// sum of 127 front-end and 127 back-end cycles cannot exceed
+// The criticality program with CRIT_TOTAL_THRESH at 255 and the largest
+// stall, whose sum cannot exceed it
 // #tb: commit_stall 127 127
 // #tb: reg_write 010 255
 // #tb: first_source @crit_target dec 1 7

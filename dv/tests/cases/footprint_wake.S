@@ -36,12 +36,9 @@ call_loop:
   bnez s1, call_loop
   PASS
 
-// 32 functions, 11 windows apart. The first 16 are called unless
-// FUNCTION_MASK says otherwise, and no micro-op cache set holds more than
-// six of their lines. Each has eight full lines, then a window ending
-// in an illegal instruction: a line holding an exception micro-op is never
-// written, so that window always comes from the decoder, and after the first
-// call from the instruction cache.
+// 32 functions 11 windows apart, so no set holds more than six lines of the
+// first 16. The illegal instruction keeps each tail window out of the
+// micro-op cache, because a line with an exception micro-op is never written.
   .macro function k
   .balign 32
 function_\k:

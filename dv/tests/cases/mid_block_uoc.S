@@ -1,7 +1,5 @@
-// The mid-block program once its loop is resident in the micro-op cache,
-// with random probes and slow L2 replies: a probe that drops the line after
-// a redirecting instruction from the instruction cache leaves that window in
-// an outstanding MSHR when the squash arrives
+// The mid-block program from the micro-op cache, with probes and slow L2
+// replies leaving the window after a squash point in an MSHR
 // #tb: probe_rate 40
 // #tb: axi_delay 40 60
 #include "mid_block.S"

@@ -1,8 +1,5 @@
-// Recursion 32 and 40 calls deep, whose returns alternate between two call
-// sites, and calls and returns on paths that a random branch or a random
-// indirect call squashes. A 32-entry return stack repaired at every squash
-// misses only the outer 8 returns of the deep recursion, so after 2 rounds of
-// warm-up the bound is 8 for each of the 6 rounds left.
+// Recursion 32 and 40 calls deep with alternating return sites, then calls
+// and returns on paths squashed by a random branch or indirect call
 // #tb: count_from @round 3
 // #tb: count_max SQ_RET 48
 #include "harness.h"

@@ -1,10 +1,5 @@
-// A random branch, then branches that follow either the iteration's parity
-// or the random branch two or four branches back. Each path rejoins through a
-// taken jump, so every branch starts a block at the same PC whatever came
-// before. A bimodal predictor, or one that sees only the branch before, gets
-// the four of them wrong about half the time. The tagged tables predict them,
-// so after 64 iterations of warm-up the bound is half of the 256 random
-// branches, 24 for their spread, 64 for the other four and 1 for the exit.
+// Branches that repeat the parity or a random branch two or four branches
+// back, each entered through a taken jump so that its block start never varies
 // #tb: count_from @corr_loop 65
 // #tb: count_max SQ_DIR 217
 #include "harness.h"

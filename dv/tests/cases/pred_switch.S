@@ -1,7 +1,5 @@
-// A switch through a jump table whose case follows an 8-step pattern: the
-// last target alone never names the next one, two earlier targets always do.
-// Each case takes its own pair of branch directions, so the direction history
-// tells the cases apart as well as the path does.
+// A switch whose next case follows from the two cases before it, in the
+// path and in each case's own branch directions
 // #tb: count_from @switch_loop 65
 // #tb: count_max SQ_TARGET 16
 #include "harness.h"

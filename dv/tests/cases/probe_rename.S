@@ -1,7 +1,5 @@
-// A three-line loop, resident in the micro-op cache, stores into a slot of
-// its own last line while rename is stalled in almost every cycle. Each store
-// probes that line, and the port checker requires the acknowledgement two
-// cycles after the probe, however long rename holds the queue.
+// A resident three-line loop probes its own last line while rename is
+// stalled in almost every cycle
 // #tb: probe_on_store 1
 // #tb: backpressure 97
 #include "harness.h"

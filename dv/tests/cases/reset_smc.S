@@ -1,6 +1,5 @@
-// The self-modifying program reset after it has patched and run its code.
-// Reset puts the original code back in memory, so a micro-op cache line of
-// the patched code that survived the reset would be delivered in its place.
+// The self-modifying program reset after its code was patched; memory goes
+// back to the original code, so a surviving patched line would show
 // #tb: probe_on_store 1
 // #tb: reset_at 1500
 // #tb: reset_redirect 0

@@ -1,8 +1,5 @@
-// A function is decoded into a new line just before a stream that the
-// micro-op cache serves, and a store inside that stream rewrites the
-// function. The line may still wait in the fill buffer while the stream keeps
-// the data array busy, so the probe and the fence.i must drop it, or the next
-// call would run the old code.
+// A line built just before a cached stream whose own store rewrites that
+// line's code ahead of fence.i
 // #tb: probe_on_store 1
 #include "harness.h"
 

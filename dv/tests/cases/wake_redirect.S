@@ -1,8 +1,5 @@
-// Mispredicted calls into functions whose heads are 24 to 34 windows long.
-// The probe reaches a head's end, where the never-cached window waits, about
-// one cycle per two windows after the head starts, so for some head length
-// the decoder is woken in the cycle in which the mispredicted call's TARGET
-// redirect arrives.
+// Mispredicted calls into heads of 24 to 34 windows, so that the wake for
+// the window after a head meets the call's redirect
 // #tb: wake_redirects 1
 #include "harness.h"
 
