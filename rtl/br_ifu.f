@@ -6,6 +6,7 @@ rtl/br_btb.v
 rtl/br_npc.v
 rtl/br_ftq.v
 rtl/br_dec_fetchbuf.v
+rtl/br_dec_view.v
 rtl/br_dec_align.v
 rtl/br_dec_rvc.v
 rtl/br_dec_decode.v

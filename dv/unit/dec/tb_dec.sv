@@ -686,15 +686,15 @@ module tb_dec;
             dut.u_align.h0_skip,
             dut.u_align.h0_active,
             $signed(
-                dut.u_align.n0
+                dut.u_align.u_view.n0
             ),
             dut.u_align.h1_ptr,
             dut.u_align.h1_ok,
             dut.u_align.m,
             dut.u_align.c_used,
-            dut.u_align.st[dut.u_align.c_used],
+            dut.u_align.u_view.st[dut.u_align.c_used],
             $signed(
-                dut.u_align.n1_end
+                dut.u_align.u_view.n1_end
             ),
             dut.u_align.pop_count,
             dut.u_align.sync_reg,

@@ -1,0 +1,546 @@
+// D1 view: the halfwords of the three oldest fetch-buffer entries laid out
+// along the instruction chain, and the first six instructions on it.
+//
+// The view starts at the decode position: the head's own halfwords first,
+// then each next entry's, from its start when it opens a new stream and on
+// the sequential path otherwise. For each lane we give the instruction bits,
+// its place in the FTQ and the checks that decide whether it may leave.
+`include "br_defs.vh"
+
+module br_dec_view (
+    // Entry i is the one being pushed
+    input wire h0_new,
+    input wire h1_new,
+    input wire h2_new,
+
+    // Stored fields of entry i, for the paths that do not wait for the push
+    input wire                 h0_q_first,
+    input wire [          1:0] h0_q_win_lo,
+    input wire [          1:0] h0_q_roff,
+    input wire [`BR_REL_W-1:0] h0_q_end_rel,
+    input wire                 h0_q_last,
+    input wire                 h0_q_brk,
+    input wire                 h0_q_dead,
+    input wire                 h1_q_first,
+    input wire [          1:0] h1_q_roff,
+    input wire [`BR_REL_W-1:0] h1_q_end_rel,
+    input wire                 h1_q_last,
+    input wire                 h1_q_brk,
+    input wire                 h1_q_dead,
+    input wire                 h2_q_first,
+    input wire [          1:0] h2_q_roff,
+    input wire [`BR_REL_W-1:0] h2_q_end_rel,
+    input wire                 h2_q_last,
+    input wire                 h2_q_brk,
+    input wire                 h2_q_dead,
+
+    // Oldest fetch-buffer entry
+    input wire                     h0_has_data,
+    input wire                     h0_cut_valid,
+    input wire [    `BR_REL_W-1:0] h0_cut_rel,
+    input wire                     h0_cut_keep,
+    input wire [`BR_FTQ_PTR_W-1:0] h0_ptr,
+    input wire [  `BR_WADDR_W-1:0] h0_win,
+    input wire                     h0_two,
+    input wire                     h0_stream,
+    input wire [     `BR_VA_W-1:0] h0_start,
+    input wire [2*`BR_FAULT_W-1:0] h0_fault,
+    input wire [   `BR_LINE_W-1:0] h0_data,
+    input wire                     h0_nocache,
+
+    // Second entry
+    input wire                     h1_has_data,
+    input wire                     h1_cut_valid,
+    input wire [    `BR_REL_W-1:0] h1_cut_rel,
+    input wire                     h1_cut_keep,
+    input wire [`BR_FTQ_PTR_W-1:0] h1_ptr,
+    input wire [  `BR_WADDR_W-1:0] h1_win,
+    input wire                     h1_two,
+    input wire                     h1_stream,
+    input wire [              6:1] h1_start_hw,
+    input wire [2*`BR_FAULT_W-1:0] h1_fault,
+    input wire [   `BR_LINE_W-1:0] h1_data,
+    input wire                     h1_nocache,
+
+    // Third entry
+    input wire                     h2_has_data,
+    input wire                     h2_cut_valid,
+    input wire [    `BR_REL_W-1:0] h2_cut_rel,
+    input wire                     h2_cut_keep,
+    input wire [`BR_FTQ_PTR_W-1:0] h2_ptr,
+    input wire [  `BR_WADDR_W-1:0] h2_win,
+    input wire                     h2_two,
+    input wire                     h2_stream,
+    input wire [              6:1] h2_start_hw,
+    input wire [2*`BR_FAULT_W-1:0] h2_fault,
+    input wire [   `BR_LINE_W-1:0] h2_data,
+    input wire                     h2_nocache,
+
+    // Stage state
+    input wire                sync,
+    input wire                fresh,
+    input wire [`BR_VA_W-1:0] pos,
+    input wire                resume,
+    input wire                halt,
+    input wire                drop_head,
+    input wire                entry_wait,
+    input wire                carry_valid,
+
+    // Head entry
+    output wire                 use_start0,
+    output wire                 entry0,
+    output wire [ `BR_VA_W-1:0] pos_eff,
+    output wire [`BR_REL_W-1:0] pos_rel,
+    output wire                 n0_pos,
+    output wire                 h0_skip,
+    output wire                 h0_active,
+    output wire                 brk_last0,
+    output wire                 h1_ok,
+    output wire                 h2_ok,
+
+    // Halfword before the stream start
+    output wire                   pre_ok,
+    output wire [           15:0] pre_hw,
+    output wire [`BR_FAULT_W-1:0] pre_fault,
+
+    // First six instructions on the chain
+    output reg  [              `BR_DEC_WIDTH-1:0] c_ready,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_is32,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_hi_ok,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_exc,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_hihalf,
+    output wire [  `BR_DEC_WIDTH*`BR_FAULT_W-1:0] lane_cause,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_cut,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_pd,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_taken,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_head,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_branch,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_win_end,
+    output wire [           `BR_DEC_WIDTH*32-1:0] lane_bits,
+    output wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] lane_pc,
+    output wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] lane_end_pc,
+    output wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] lane_ptr,
+    output wire [    `BR_DEC_WIDTH*`BR_REL_W-1:0] lane_rel,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_entry,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_nocache,
+    output reg  [              `BR_DEC_WIDTH-1:0] c_new,
+
+    // Start of each lane and of the one after: past the end of each entry,
+    // and its PC
+    output reg  [               `BR_DEC_WIDTH:0] st_ge0,
+    output reg  [               `BR_DEC_WIDTH:0] st_ge1,
+    output reg  [               `BR_DEC_WIDTH:0] st_ge2,
+    output wire [(`BR_DEC_WIDTH+1)*`BR_VA_W-1:0] st_pc
+);
+
+  `include "br_func.vh"
+
+  localparam LANES = `BR_DEC_WIDTH;
+  localparam VS = 16;
+  localparam NPC = VS + 2;
+  localparam SI_W = 7;
+  localparam HW = 16;
+  localparam PW = `BR_FTQ_PTR_W;
+  localparam RW = `BR_REL_W;
+  localparam FW = `BR_FAULT_W;
+  localparam VW = `BR_VA_W;
+  localparam WW = `BR_WADDR_W;
+  localparam OWN_H0 = 2'd0;
+  localparam OWN_H1 = 2'd1;
+  localparam OWN_H2 = 2'd2;
+  localparam OWN_NONE = 2'd3;
+
+
+  // Halfwords and window faults of the entries
+  wire [HW-1:0] h0_hw[0:31];
+  wire [HW-1:0] h1_hw[0:31];
+  wire [HW-1:0] h2_hw[0:31];
+  genvar g;
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_hw
+      assign h0_hw[g] = h0_data[HW*g+:HW];
+      assign h1_hw[g] = h1_data[HW*g+:HW];
+      assign h2_hw[g] = h2_data[HW*g+:HW];
+    end
+  endgenerate
+
+  wire [FW-1:0] h0_wfault0 = h0_fault[FW-1:0];
+  wire [FW-1:0] h0_wfault1 = h0_fault[2*FW-1:FW];
+  wire [FW-1:0] h1_wfault0 = h1_fault[FW-1:0];
+  wire [FW-1:0] h1_wfault1 = h1_fault[2*FW-1:FW];
+  wire [FW-1:0] h2_wfault0 = h2_fault[FW-1:0];
+  wire [FW-1:0] h2_wfault1 = h2_fault[2*FW-1:FW];
+
+  wire [WW-1:0] h0_win_p1 = h0_win + 1'b1;
+  wire [WW-1:0] h0_win_p2 = h0_win + {{(WW - 2) {1'b0}}, 2'd2};
+  wire [WW-1:0] h1_win_p1 = h1_win + 1'b1;
+  wire [WW-1:0] h1_win_p2 = h1_win + {{(WW - 2) {1'b0}}, 2'd2};
+  wire [WW-1:0] h2_win_p1 = h2_win + 1'b1;
+  wire [WW-1:0] h2_win_p2 = h2_win + {{(WW - 2) {1'b0}}, 2'd2};
+
+  // A block's later reads continue its chain even when it opens a stream
+  wire h0_first = (h0_start[6:5] == h0_win[1:0]);
+  wire h1_first = (h1_start_hw[6:5] == h1_win[1:0]);
+  wire h2_first = (h2_start_hw[6:5] == h2_win[1:0]);
+  // The selector sends the block after a predecode correction as a
+  // continuation, but D1 has left the chain at the false end, so that
+  // block's first read restarts decoding from its start.
+  // A new entry is taken only as a block's first read, so everything but
+  // that check assumes it is one, and the push stays off the chain.
+  wire h0_first_a = h0_new || h0_q_first;
+  wire h1_first_a = h1_new || h1_q_first;
+  wire h2_first_a = h2_new || h2_q_first;
+  wire h0_stream_start = (h0_stream || resume) && h0_first_a;
+  wire h1_stream_start = h1_stream && h1_first_a;
+  wire h2_stream_start = h2_stream && h2_first_a;
+
+  // Late fields of an entry pushed this cycle are not used here. Its data
+  // implies its push, so the push itself is not looked at either.
+  wire h0_dead_known = !h0_new && h0_q_dead;
+  wire h0_last_known = !h0_new && h0_q_last;
+  wire h0_brk_known = !h0_new && h0_q_brk;
+  wire h1_dead_known = !h1_new && h1_q_dead;
+  wire h1_last_known = !h1_new && h1_q_last;
+  wire h1_brk_known = !h1_new && h1_q_brk;
+  wire h2_dead_known = !h2_new && h2_q_dead;
+  wire h2_last_known = !h2_new && h2_q_last;
+  wire h2_brk_known = !h2_new && h2_q_brk;
+
+  // Head entry and decode position
+  assign use_start0 = h0_stream_start && (!sync || fresh);
+  assign entry0 = use_start0 && h0_stream;
+  assign pos_eff = use_start0 ? h0_start : pos;
+
+  wire [1:0] h0_win_lo = h0_new ? h0_start[6:5] : h0_q_win_lo;
+  wire [1:0] pos_wdiff = use_start0 ? 2'd0 : pos[6:5] - h0_win_lo;
+  wire [SI_W-1:0] idx0 = {1'b0, pos_wdiff, pos_eff[4:1]};
+  wire [RW-1:0] roff0 = {h0_new ? 2'd0 : h0_q_roff, 4'b0};
+  assign pos_rel = idx0[RW-1:0] + roff0;
+  wire [SI_W-1:0] data_end0 = h0_two ? 7'd32 : 7'd16;
+  wire [SI_W-1:0] end_idx0 = {1'b0, h0_q_end_rel} - {1'b0, roff0};
+  wire [SI_W-1:0] own_end0 = !h0_last_known ? data_end0 : (end_idx0[SI_W-1] ? {SI_W{1'b0}} : end_idx0);
+  wire [SI_W-1:0] n0 = own_end0 - idx0;
+  assign n0_pos = !n0[SI_W-1] && (n0 != {SI_W{1'b0}});
+
+  // A new head is taken only as a block's first read, with no held
+  // instruction in front of it and with its start ahead of the position
+  wire h0_ready = h0_has_data && (!h0_new || (h0_first && !carry_valid && n0_pos));
+  assign h0_skip = h0_ready && (h0_dead_known || halt || drop_head || (!sync && !h0_stream_start));
+  assign h0_active = h0_ready && !h0_skip;
+  assign brk_last0 = h0_brk_known && h0_last_known;
+
+  // Second entry: continues the chain, or opens the stream after a taken end
+  assign h1_ok = h1_has_data && (!h1_new || h1_first) && !h1_dead_known && (brk_last0 ? h1_stream_start : !h1_stream_start);
+  wire [SI_W-1:0] s1 = h1_first_a ? {3'b0, h1_start_hw[4:1]} : {SI_W{1'b0}};
+  wire [RW-1:0] roff1 = {h1_new ? 2'd0 : h1_q_roff, 4'b0};
+  wire [SI_W-1:0] data_end1 = h1_two ? 7'd32 : 7'd16;
+  wire [SI_W-1:0] end_idx1 = {1'b0, h1_q_end_rel} - {1'b0, roff1};
+  wire [SI_W-1:0] own_end1 = !h1_last_known ? data_end1 : (end_idx1[SI_W-1] ? {SI_W{1'b0}} : end_idx1);
+  wire brk_last1 = h1_brk_known && h1_last_known;
+  wire [SI_W-1:0] n1_end = n0 + own_end1 - s1;
+
+  // The head's block goes on in the second entry and ends there taken
+  wire cont_brk1 = !h0_last_known && h1_ok && brk_last1;
+
+  // Third entry, after a short second entry
+  assign h2_ok = h1_ok && h2_has_data && (!h2_new || h2_first) && !h2_dead_known && (brk_last1 ? h2_stream_start : !h2_stream_start);
+  wire [SI_W-1:0] s2 = h2_first_a ? {3'b0, h2_start_hw[4:1]} : {SI_W{1'b0}};
+  wire [RW-1:0] roff2 = {h2_new ? 2'd0 : h2_q_roff, 4'b0};
+  wire [SI_W-1:0] data_end2 = h2_two ? 7'd32 : 7'd16;
+  wire [SI_W-1:0] end_idx2 = {1'b0, h2_q_end_rel} - {1'b0, roff2};
+  wire [SI_W-1:0] own_end2 = !h2_last_known ? data_end2 : (end_idx2[SI_W-1] ? {SI_W{1'b0}} : end_idx2);
+  wire brk_last2 = h2_brk_known && h2_last_known;
+  wire [SI_W-1:0] n2_end = n1_end + own_end2 - s2;
+  wire cont_brk2 = !h1_last_known && h2_ok && brk_last2;
+
+  // Halfword after a taken end, for an instruction that crosses it
+  wire alt_ok = (own_end0 < data_end0);
+  wire [HW-1:0] alt_hw = h0_hw[own_end0[4:0]];
+  wire [FW-1:0] alt_fault = own_end0[4] ? h0_wfault1 : h0_wfault0;
+
+  // Halfword before the stream start, for a held crossing instruction
+  wire [4:0] idx0_m1 = idx0[4:0] - 1'b1;
+  assign pre_ok = (idx0 != {SI_W{1'b0}}) && !idx0[5];
+  assign pre_hw = h0_hw[idx0_m1[4:0]];
+  assign pre_fault = idx0_m1[4] ? h0_wfault1 : h0_wfault0;
+
+  // View slots
+  reg [VS-1:0] slot_dv;
+  reg [HW-1:0] slot_hw[0:VS-1];
+  reg [FW-1:0] slot_fault[0:VS-1];
+  reg [1:0] slot_own[0:VS-1];
+  reg [PW-1:0] slot_ptr[0:VS-1];
+  reg [RW-1:0] slot_rel[0:VS-1];
+  reg [VS-1:0] slot_cut;
+  reg [VS-1:0] slot_entry;
+  reg [VS-1:0] slot_nocache;
+  reg [VS-1:0] slot_new;
+  reg [VW-1:0] slot_pc[0:NPC-1];
+  reg [VW-1:0] slot_pc0[0:NPC-1];
+
+  reg [SI_W-1:0] idx_a;
+  reg [SI_W-1:0] idx_b;
+  reg [SI_W-1:0] idx_c;
+  reg [SI_W-1:0] jj;
+  reg in0;
+  reg in1;
+  reg from0;
+  reg from1;
+  reg b_ok;
+  reg c_ok;
+  reg [WW-1:0] win_a;
+  reg [WW-1:0] win_b;
+  reg [WW-1:0] win_c;
+  integer j;
+
+  always @(*) begin
+    for (j = 0; j < NPC; j = j + 1) begin
+      jj    = j[SI_W-1:0];
+      idx_a = idx0 + jj;
+      idx_b = s1 + jj - n0;
+      idx_c = s2 + jj - n1_end;
+      in0   = n0_pos && (jj < n0);
+      in1   = (jj < n1_end);
+      case (idx_a[5:4])
+        2'd0: win_a = h0_win;
+        2'd1: win_a = h0_win_p1;
+        default: win_a = h0_win_p2;
+      endcase
+      case (idx_b[5:4])
+        2'd0: win_b = h1_win;
+        2'd1: win_b = h1_win_p1;
+        default: win_b = h1_win_p2;
+      endcase
+      case (idx_c[5:4])
+        2'd0: win_c = h2_win;
+        2'd1: win_c = h2_win_p1;
+        default: win_c = h2_win_p2;
+      endcase
+      slot_pc0[j] = {win_a, idx_a[3:0], 1'b0};
+      if (in0 || !h1_ok) slot_pc[j] = slot_pc0[j];
+      else if (in1 || !h2_ok) slot_pc[j] = {win_b, idx_b[3:0], 1'b0};
+      else slot_pc[j] = {win_c, idx_c[3:0], 1'b0};
+
+      if (j < VS) begin
+        // Past a taken end the third entry's halfwords follow, else the
+        // earlier entry's own sequential halfwords
+        from0 = (idx_a < data_end0) && (in0 || (!brk_last0 && (in1 || !brk_last1 || !h2_ok)));
+        b_ok = h1_ok && !in0 && !idx_b[SI_W-1] && (idx_b < data_end1);
+        from1 = b_ok && (in1 || !brk_last1 || !h2_ok);
+        c_ok = h2_ok && !in0 && !in1 && !idx_c[SI_W-1] && (idx_c < data_end2);
+        slot_dv[j] = h0_active && (from0 || from1 || c_ok);
+        if (from0) slot_hw[j] = h0_hw[idx_a[4:0]];
+        else if (from1) slot_hw[j] = h1_hw[idx_b[4:0]];
+        else slot_hw[j] = h2_hw[idx_c[4:0]];
+        if (from0) slot_fault[j] = idx_a[4] ? h0_wfault1 : h0_wfault0;
+        else if (from1) slot_fault[j] = idx_b[4] ? h1_wfault1 : h1_wfault0;
+        else slot_fault[j] = idx_c[4] ? h2_wfault1 : h2_wfault0;
+        if (from0) slot_nocache[j] = h0_nocache;
+        else if (from1) slot_nocache[j] = h1_nocache;
+        else slot_nocache[j] = h2_nocache;
+
+        if (in0) slot_own[j] = OWN_H0;
+        else if (h1_ok && !idx_b[SI_W-1] && (idx_b < own_end1)) slot_own[j] = OWN_H1;
+        else if (h2_ok && !idx_c[SI_W-1] && (idx_c < own_end2)) slot_own[j] = OWN_H2;
+        else slot_own[j] = OWN_NONE;
+
+        if (slot_own[j] == OWN_H0) begin
+          slot_ptr[j] = h0_ptr;
+          slot_rel[j] = idx_a[RW-1:0] + roff0;
+          slot_cut[j] = h0_cut_valid &&
+              br_squashed(h0_ptr, slot_rel[j], h0_ptr, h0_cut_rel, h0_cut_keep);
+        end else if (slot_own[j] == OWN_H2) begin
+          slot_ptr[j] = h2_ptr;
+          slot_rel[j] = idx_c[RW-1:0] + roff2;
+          slot_cut[j] = h2_cut_valid &&
+              br_squashed(h2_ptr, slot_rel[j], h2_ptr, h2_cut_rel, h2_cut_keep);
+        end else begin
+          slot_ptr[j] = h1_ptr;
+          slot_rel[j] = idx_b[RW-1:0] + roff1;
+          slot_cut[j] = h1_cut_valid &&
+              br_squashed(h1_ptr, slot_rel[j], h1_ptr, h1_cut_rel, h1_cut_keep);
+        end
+
+        slot_new[j] = ((slot_own[j] == OWN_H0) && h0_new) || ((slot_own[j] == OWN_H1) && h1_new) ||
+            ((slot_own[j] == OWN_H2) && h2_new);
+
+        slot_entry[j] = ((j == 0) && (entry0 || entry_wait)) ||
+            (!in0 && h1_ok && h1_stream_start && (idx_b == s1)) ||
+            (!in0 && !in1 && h2_ok && h2_stream_start && (idx_c == s2));
+      end
+    end
+  end
+
+  // Instruction chain through the view. Every slot's start one and two
+  // instructions on is known at once, so lane k's start takes k/2 lookups
+  // instead of k.
+  reg     [   4:0] st        [0:LANES];
+  reg     [   4:0] st_nx1    [0:NPC-1];
+  reg     [   4:0] st_nx2    [0:NPC-1];
+  reg     [VS-1:0] slot_is32;
+  integer          k;
+  always @(*) begin
+    for (k = 0; k < VS; k = k + 1) slot_is32[k] = (slot_hw[k][1:0] == 2'b11);
+    for (k = 0; k < NPC; k = k + 1) begin
+      if (k < VS) st_nx1[k] = k[4:0] + (slot_is32[k] ? 5'd2 : 5'd1);
+      else st_nx1[k] = k[4:0];
+    end
+    for (k = 0; k < NPC; k = k + 1) begin
+      if (k < VS) st_nx2[k] = slot_is32[k] ? st_nx1[k+2] : st_nx1[k+1];
+      else st_nx2[k] = k[4:0];
+    end
+    st[0] = 5'd0;
+    for (k = 1; k <= LANES; k = k + 1) begin
+      if (k[0]) st[k] = st_nx1[st[k-1]];
+      else st[k] = st_nx2[st[k-2]];
+    end
+  end
+
+  // Jump or branch predecode. Bit 12 is not needed because c.jr and c.jalr
+  // are both jumps.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function is_branch;
+    input [15:0] bits;
+    begin
+      if (bits[1:0] == 2'b11)
+        is_branch = (bits[6:0] == 7'b1100011) || (bits[6:0] == 7'b1101111) || (bits[6:0] == 7'b1100111);
+      else
+        is_branch = ((bits[1:0] == 2'b01) && (bits[15:13] == 3'b101)) ||
+            ((bits[1:0] == 2'b01) && (bits[15:14] == 2'b11)) ||
+            ((bits[1:0] == 2'b10) && (bits[15:13] == 3'b100) && (bits[6:2] == 5'd0) && (bits[11:7] != 5'd0));
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Possible first instruction of a fused pair. It matches more than the
+  // fusion rule does, but never an instruction that can be the second of a
+  // pair (hence no c.addi16sp), so a group cut before it splits no pair.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function is_fuse_head;
+    input [15:0] half;
+    begin
+      if (half[1:0] == 2'b11)
+        is_fuse_head = (half[6:0] == 7'b0110111) || (half[6:0] == 7'b0010111) ||
+            ((half[6:0] == 7'b0010011) && (half[14:12] == 3'b001));
+      else
+        is_fuse_head = ((half[1:0] == 2'b01) && (half[15:13] == 3'b011) && (half[11:7] != 5'd2)) ||
+            ((half[1:0] == 2'b10) && (half[15:13] == 3'b000));
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Chain instructions
+  reg [FW-1:0] c_cause   [0:LANES-1];
+  reg [  31:0] c_bits    [0:LANES-1];
+  reg [VW-1:0] c_pc      [0:LANES-1];
+  reg [VW-1:0] c_end_pc  [0:LANES-1];
+  reg [PW-1:0] c_ptr     [0:LANES-1];
+  reg [RW-1:0] c_rel     [0:LANES-1];
+
+  reg [   4:0] s;
+  reg [   3:0] s_p1;
+  reg [   4:0] e;
+  reg [HW-1:0] lo;
+  reg [HW-1:0] hi;
+  reg [FW-1:0] hi_fault;
+  reg          cross_brk;
+  reg          own0;
+  reg          own1;
+  reg          own2;
+  reg          ends_at0;
+  reg          ends_at1;
+  reg          ends_at2;
+
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      s = st[k];
+      s_p1 = s[3:0] + 1'b1;
+      lo = slot_hw[s[3:0]];
+      c_is32[k] = (s < VS) && slot_is32[s[3:0]];
+      e = s + (c_is32[k] ? 5'd2 : 5'd1);
+      own0 = (s < VS) && (slot_own[s[3:0]] == OWN_H0);
+      own1 = (s < VS) && (slot_own[s[3:0]] == OWN_H1);
+      own2 = (s < VS) && (slot_own[s[3:0]] == OWN_H2);
+      ends_at0 = ({2'b0, e} == n0);
+      ends_at1 = ({2'b0, e} == n1_end);
+      ends_at2 = ({2'b0, e} == n2_end);
+
+      cross_brk = own0 && brk_last0 && c_is32[k] && ({2'b0, s} + 1'b1 == n0);
+      if (cross_brk) begin
+        c_hi_ok[k] = alt_ok;
+        hi         = alt_hw;
+        hi_fault   = alt_fault;
+      end else begin
+        c_hi_ok[k] = (s + 1 < VS) && slot_dv[s_p1];
+        hi         = slot_hw[s_p1];
+        hi_fault   = slot_fault[s_p1];
+      end
+
+      c_bits[k] = c_is32[k] ? {hi, lo} : {16'b0, lo};
+      c_exc[k] = (slot_fault[s[3:0]] != `BR_FAULT_NONE) || (c_is32[k] && c_hi_ok[k] && (hi_fault != `BR_FAULT_NONE));
+      c_hihalf[k] = (slot_fault[s[3:0]] == `BR_FAULT_NONE);
+      c_cause[k] = (slot_fault[s[3:0]] != `BR_FAULT_NONE) ? slot_fault[s[3:0]] : hi_fault;
+
+      c_ready[k] = (s < VS) && slot_dv[s[3:0]] && (own0 || own1 || own2) &&
+          ((slot_fault[s[3:0]] != `BR_FAULT_NONE) || !c_is32[k] || c_hi_ok[k] || cross_brk);
+
+      // An instruction at a later entry's taken end waits until that entry
+      // is the head, where the predecode check runs. One that crosses the
+      // second entry's taken end also waits when the third entry follows,
+      // since its upper half would come from the new stream.
+      if (own1 && brk_last1 && !c_exc[k] && ({2'b0, e} > n1_end || (ends_at1 && !is_branch(
+              c_bits[k][15:0]
+          ))))
+        c_ready[k] = 1'b0;
+      if (own1 && brk_last1 && h2_ok && ({2'b0, e} > n1_end)) c_ready[k] = 1'b0;
+      if ((own2 || (own1 && cont_brk2)) && brk_last2 && !c_exc[k] &&
+          ({2'b0, e} > n2_end || (ends_at2 && !is_branch(
+              c_bits[k][15:0]
+          ))))
+        c_ready[k] = 1'b0;
+
+      c_pd[k] = !c_exc[k] &&
+          ((own0 && brk_last0 && (({2'b0, e} > n0) || (ends_at0 && !is_branch(c_bits[k][15:0])))) ||
+           (own0 && cont_brk1 &&
+            (({2'b0, e} > n1_end) || (ends_at1 && !is_branch(c_bits[k][15:0])))));
+      c_taken[k] = (own0 && brk_last0 && ends_at0 && is_branch(c_bits[k][15:0])) ||
+          ((own1 || (own0 && cont_brk1)) && brk_last1 && ends_at1 && is_branch(c_bits[k][15:0])) ||
+          ((own2 || (own1 && cont_brk2)) && brk_last2 && ends_at2 && is_branch(c_bits[k][15:0]));
+      c_cut[k] = slot_cut[s[3:0]];
+      c_head[k] = is_fuse_head(lo);
+      c_branch[k] = is_branch(lo);
+      c_pc[k] = slot_pc[s];
+      c_end_pc[k] = slot_pc0[e];
+      c_win_end[k] = (c_pc[k][4:1] == 4'hf) || (c_is32[k] && (c_pc[k][4:1] == 4'he));
+      c_ptr[k] = slot_ptr[s[3:0]];
+      c_rel[k] = slot_rel[s[3:0]];
+      c_entry[k] = slot_entry[s[3:0]];
+      c_nocache[k] = slot_nocache[s[3:0]];
+      c_new[k] = slot_new[s[3:0]];
+    end
+  end
+
+  // Lane ends against the entry ends, and the PC at each lane start
+  always @(*) begin
+    for (k = 0; k <= LANES; k = k + 1) begin
+      st_ge0[k] = ({2'b0, st[k]} >= n0);
+      st_ge1[k] = ({2'b0, st[k]} >= n1_end);
+      st_ge2[k] = ({2'b0, st[k]} >= n2_end);
+    end
+  end
+
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_lane
+      assign lane_cause[FW*g+:FW] = c_cause[g];
+      assign lane_bits[32*g+:32]  = c_bits[g];
+      assign lane_pc[VW*g+:VW]    = c_pc[g];
+      assign lane_end_pc[VW*g+:VW] = c_end_pc[g];
+      assign lane_ptr[PW*g+:PW]   = c_ptr[g];
+      assign lane_rel[RW*g+:RW]   = c_rel[g];
+    end
+    for (g = 0; g <= LANES; g = g + 1) begin : g_start_pc
+      assign st_pc[VW*g+:VW] = slot_pc[st[g]];
+    end
+  endgenerate
+
+endmodule
