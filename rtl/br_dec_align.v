@@ -565,7 +565,6 @@ module br_dec_align (
   reg       ev_pd;
   reg       ev_hold;
   reg       ev_exc_new;
-  reg [2:0] m;
   reg [2:0] pd_at;
   always @(*) begin
     stop       = 1'b0;
@@ -574,7 +573,6 @@ module br_dec_align (
     ev_pd      = 1'b0;
     ev_hold    = 1'b0;
     ev_exc_new = 1'b0;
-    m          = 3'd0;
     pd_at      = 3'd0;
     for (k = 0; k < LANES; k = k + 1) begin
       if (!stop) begin
@@ -587,47 +585,82 @@ module br_dec_align (
           stop       = 1'b1;
           ev_exc     = 1'b1;
           ev_exc_new = f_new[k];
-          m          = k[2:0] + 3'd1;
         end else if (f_pd[k]) begin
           // The instruction at a false taken end is held when its upper
           // half is missing or when it may head a fused pair, so that it
           // meets its successor from the corrected stream.
-          stop  = 1'b1;
+          stop = 1'b1;
           ev_pd = 1'b1;
           pd_at = k[2:0];
-          if (f_full[k] && !f_head[k]) m = k[2:0] + 3'd1;
-          else ev_hold = 1'b1;
-        end else begin
-          m = k[2:0] + 3'd1;
+          ev_hold = !f_full[k] || f_head[k];
         end
       end
     end
-
-    // Never end a group on a possible pair head whose successor is unseen
-    if (!ev_exc && !ev_pd && (m != 3'd0) && f_head[m-1] && !f_win_end[m-1] &&
-        ((m == LANES) || !f_ready[m]))
-      m = m - 1'b1;
   end
 
-  // Chain consumption and entry pops
-  reg [2:0] c_used;
-  reg       ge0_next;
-  reg       ge1_next;
-  reg       ge2_next;
-  reg       ge0_last;
-  reg       ge1_last;
-  reg       pop0;
-  reg       pop1;
-  reg       pop2;
-  reg       skip_pd;
+  // Chain consumption and entry pops. The lanes used from the chain are
+  // kept one-hot so that the late group size only steers AND-OR selects.
+  reg [LANES-1:0] clean;
+  reg [  LANES:0] go;
+  reg [  LANES:0] adj;
+  reg [  LANES:0] m_oh;
+  reg [  LANES:0] used_oh;
+  reg [  LANES:0] used_less;
+  reg             ge0_next;
+  reg             ge1_next;
+  reg             ge2_next;
+  reg             ge0_last;
+  reg             ge1_last;
+  reg             pop0;
+  reg             pop1;
+  reg             pop2;
+  reg             skip_pd;
+  reg [   VW-1:0] used_pc;
   always @(*) begin
-    c_used = (carry_valid_reg && (m != 3'd0)) ? m - 1'b1 : m;
-    if (ev_hold) c_used = c_used + 1'b1;
-    ge0_next = st_ge0[c_used];
-    ge1_next = st_ge1[c_used];
-    ge2_next = st_ge2[c_used];
-    ge0_last = (c_used != 3'd0) && st_ge0[c_used-1'b1];
-    ge1_last = (c_used != 3'd0) && st_ge1[c_used-1'b1];
+    go[0] = 1'b1;
+    for (k = 0; k < LANES; k = k + 1) begin
+      clean[k] = f_ready[k] && !f_cut[k] && !f_exc[k] && !f_pd[k];
+      go[k+1]  = go[k] && clean[k];
+    end
+
+    // Group size as one-hot, fused-pair cut included
+    adj[0] = 1'b0;
+    for (k = 1; k <= LANES; k = k + 1) adj[k] = f_head[k-1] && !f_win_end[k-1];
+    m_oh = {LANES + 1{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (go[k] && !f_ready[k] && !adj[k]) m_oh[k] = 1'b1;
+      if (go[k] && f_ready[k] && f_cut[k]) m_oh[k] = 1'b1;
+      if (go[k] && f_ready[k] && !f_cut[k] && f_exc[k]) m_oh[k+1] = 1'b1;
+      if (go[k] && f_ready[k] && !f_cut[k] && !f_exc[k] && f_pd[k]) begin
+        if (f_full[k] && !f_head[k]) m_oh[k+1] = 1'b1;
+        else m_oh[k] = 1'b1;
+      end
+    end
+    for (k = 1; k < LANES; k = k + 1) if (go[k] && !f_ready[k] && adj[k]) m_oh[k-1] = 1'b1;
+    if (go[LANES] && adj[LANES]) m_oh[LANES-1] = 1'b1;
+    if (go[LANES] && !adj[LANES]) m_oh[LANES] = 1'b1;
+
+    // Less one for a held instruction that leaves, plus one for one held back
+    used_oh = m_oh;
+    if (carry_valid_reg) used_oh = {1'b0, m_oh[LANES:2], m_oh[1] | m_oh[0]};
+    if (ev_hold) used_oh = {used_oh[LANES-1:0], 1'b0};
+    used_less = {1'b0, used_oh[LANES:1]};
+
+    ge0_next  = 1'b0;
+    ge1_next  = 1'b0;
+    ge2_next  = 1'b0;
+    ge0_last  = 1'b0;
+    ge1_last  = 1'b0;
+    used_pc   = {VW{1'b0}};
+    for (k = 0; k <= LANES; k = k + 1) begin
+      ge0_next = ge0_next | (used_oh[k] & st_ge0[k]);
+      ge1_next = ge1_next | (used_oh[k] & st_ge1[k]);
+      ge2_next = ge2_next | (used_oh[k] & st_ge2[k]);
+      ge0_last = ge0_last | (used_less[k] & st_ge0[k]);
+      ge1_last = ge1_last | (used_less[k] & st_ge1[k]);
+      used_pc  = used_pc | ({VW{used_oh[k]}} & st_pc[VW*k+:VW]);
+    end
+
     skip_pd = h0_active && !n0_pos && brk_last0;
     pop0 = 1'b0;
     pop1 = 1'b0;
@@ -635,7 +668,7 @@ module br_dec_align (
     if (run) begin
       if (h0_skip || (h0_active && !n0_pos)) pop0 = 1'b1;
       else if (h0_active && !h0_new && (ge0_next || ev_pd || ev_cut)) pop0 = 1'b1;
-      if (h0_active && n0_pos && h1_ok && !h1_new && ge1_next && (c_used != 3'd0)) pop1 = 1'b1;
+      if (h0_active && n0_pos && h1_ok && !h1_new && ge1_next && !used_oh[0]) pop1 = 1'b1;
       // A cut inside the second entry ends it as well
       if (h0_active && n0_pos && h1_ok && ev_cut && ge0_next) pop1 = 1'b1;
       if (pop1 && h2_ok && !h2_new && ge2_next) pop2 = 1'b1;
@@ -648,12 +681,27 @@ module br_dec_align (
     else pop_count = 2'd0;
   end
 
+  // Last lane of the group
+  reg [PW-1:0] end_ptr;
+  reg [RW-1:0] end_rel;
+  always @(*) begin
+    end_ptr = {PW{1'b0}};
+    end_rel = {RW{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      end_ptr = end_ptr | ({PW{m_oh[k+1]}} & f_ptr[k]);
+      end_rel = end_rel | ({RW{m_oh[k+1]}} & f_rel[k]);
+    end
+  end
+
   // Emitted group
   reg [LANES-1:0] grp_valid;
+  reg             above;
   always @(*) begin
-    for (k = 0; k < LANES; k = k + 1) grp_valid[k] = run && h0_active && n0_pos && (k < m);
-    if (carry_valid_reg)
-      for (k = 0; k < LANES; k = k + 1) grp_valid[k] = run && h0_active && (k < m);
+    above = 1'b0;
+    for (k = LANES - 1; k >= 0; k = k - 1) begin
+      above = above || m_oh[k+1];
+      grp_valid[k] = run && h0_active && (n0_pos || carry_valid_reg) && above;
+    end
   end
   wire grp_any = |grp_valid;
 
@@ -672,7 +720,7 @@ module br_dec_align (
     // A stream start entered without an instruction leaving yet
     if (run && h0_skip) entry_wait_next = 1'b0;
     else if (run && h0_active)
-      entry_wait_next = (entry0 || entry_wait_reg) && (c_used == 3'd0) && !pop0 && !carry_valid_reg;
+      entry_wait_next = (entry0 || entry_wait_reg) && used_oh[0] && !pop0 && !carry_valid_reg;
     last_valid_next    = last_valid_cur;
     last_ptr_next      = last_ptr_cur;
     last_rel_next      = last_rel_cur;
@@ -711,26 +759,26 @@ module br_dec_align (
       end
     end else if (run && h0_active) begin
       sync_next = 1'b1;
-      pos_next  = st_pc[VW*c_used+:VW];
+      pos_next  = used_pc;
       if (pop2) fresh_next = 1'b1;
       else if (pop1) fresh_next = !ge1_last;
       else if (pop0) fresh_next = !ge0_last;
       else fresh_next = 1'b0;
 
-      if (carry_valid_reg && (m != 3'd0)) carry_valid_next = 1'b0;
+      if (carry_valid_reg && !m_oh[0]) carry_valid_next = 1'b0;
 
-      if (m != 3'd0) begin
+      if (!m_oh[0]) begin
         last_valid_next = 1'b1;
-        last_ptr_next   = f_ptr[m-1];
-        last_rel_next   = f_rel[m-1];
+        last_ptr_next   = end_ptr;
+        last_rel_next   = end_rel;
       end
 
       if (ev_cut) sync_next = 1'b0;
 
       if (ev_exc) begin
         halt_next     = 1'b1;
-        halt_ptr_next = f_ptr[m-1];
-        halt_rel_next = f_rel[m-1];
+        halt_ptr_next = end_ptr;
+        halt_rel_next = end_rel;
       end
 
       if (ev_pd) begin

@@ -96,6 +96,7 @@ module br_dec_fuse (
   reg [LANES-1:0] g_taken;
   reg [LANES-1:0] g_entry;
   reg [LANES-1:0] g_nocache;
+  reg [LANES-1:0] g_adjacent;
 
   // Rel of each output lane, kept for the squash compare
   reg [   RW-1:0] lane_rel     [0:LANES-1];
@@ -129,14 +130,12 @@ module br_dec_fuse (
   reg     [LANES-1:0] pair;
   reg     [      2:0] pair_kind[0:LANES-1];
   reg                 same_reg;
-  reg     [      4:0] a_end;
   integer             k;
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
       pair[k]      = 1'b0;
       pair_kind[k] = `BR_FKIND_NONE;
       same_reg     = 1'b0;
-      a_end        = 5'd0;
       if (k < LANES - 1) begin
         same_reg = (g_rd[k+1] == g_rd[k]) && (g_rs1[k+1] == g_rd[k]);
         case (g_head_kind[k])
@@ -158,13 +157,8 @@ module br_dec_fuse (
           default: pair_kind[k] = `BR_FKIND_NONE;
         endcase
 
-        // Both wholly inside one window, the second right after the first
-        a_end = {1'b0, g_pc[k][4:1]} + (g_rvc[k] ? 5'd1 : 5'd2);
         pair[k] = live[k] && live[k+1] && !g_exc[k] && !g_exc[k+1] &&
-            (pair_kind[k] != `BR_FKIND_NONE) &&
-            (g_pc[k][VW-1:5] == g_pc[k+1][VW-1:5]) &&
-            (a_end == {1'b0, g_pc[k+1][4:1]}) &&
-            !(!g_rvc[k+1] && (g_pc[k+1][4:1] == 4'hf));
+            (pair_kind[k] != `BR_FKIND_NONE) && g_adjacent[k];
       end
     end
   end
@@ -259,6 +253,21 @@ module br_dec_fuse (
   end
   assign stop_valid = d4_load && exc_taken;
 
+  // Neighbours both wholly inside one window, the second right after the
+  // first. This is found in D2 so that the PC compare stays off D3.
+  reg [LANES-1:0] in_adjacent;
+  reg [      4:0] a_end;
+  always @(*) begin
+    in_adjacent = {LANES{1'b0}};
+    a_end = 5'd0;
+    for (k = 0; k < LANES - 1; k = k + 1) begin
+      a_end = {1'b0, in_pc[VW*k+1+:4]} + (in_rvc[k] ? 5'd1 : 5'd2);
+      in_adjacent[k] = (in_pc[VW*k+5+:VW-5] == in_pc[VW*(k+1)+5+:VW-5]) &&
+          (a_end == {1'b0, in_pc[VW*(k+1)+1+:4]}) &&
+          !(!in_rvc[k+1] && (in_pc[VW*(k+1)+1+:4] == 4'hf));
+    end
+  end
+
   // D3 register update
   wire [LANES-1:0] left = live & ~take;
   wire g_done = !(|g_valid) || (d4_load && !(|left));
@@ -325,6 +334,7 @@ module br_dec_fuse (
         g_taken[k]     <= in_taken[k];
         g_entry[k]     <= in_entry[k];
         g_nocache[k]   <= in_nocache[k] || nocache_all;
+        g_adjacent[k]  <= in_adjacent[k];
       end
     end else if (nocache_all) begin
       g_nocache <= {LANES{1'b1}};

@@ -679,7 +679,7 @@ module tb_dec;
         );
       if (dut.u_align.h0_has_data)
         $display(
-            "[%0d]   d1 h0 ptr %0d data %0d skip %0d act %0d n0 %0d h1 ptr %0d ok %0d m %0d used %0d stnext %0d n1end %0d pop %0d sync %0d fresh %0d pos %h",
+            "[%0d]   d1 h0 ptr %0d data %0d skip %0d act %0d n0 %0d h1 ptr %0d ok %0d m %b used %b stnext %0d n1end %0d pop %0d sync %0d fresh %0d pos %h",
             cycle,
             dut.u_align.h0_ptr,
             dut.u_align.h0_has_data,
@@ -690,9 +690,9 @@ module tb_dec;
             ),
             dut.u_align.h1_ptr,
             dut.u_align.h1_ok,
-            dut.u_align.m,
-            dut.u_align.c_used,
-            dut.u_align.u_view.st[dut.u_align.c_used],
+            dut.u_align.m_oh,
+            dut.u_align.used_oh,
+            dut.u_align.used_pc[6:1],
             $signed(
                 dut.u_align.u_view.n1_end
             ),
