@@ -558,71 +558,56 @@ module br_dec_align (
     end
   end
 
-  // Group selection
-  reg       stop;
-  reg       ev_cut;
-  reg       ev_exc;
-  reg       ev_pd;
-  reg       ev_hold;
-  reg       ev_exc_new;
-  reg [2:0] pd_at;
+  // Group events: the first lane that cannot leave with the ones before it
+  reg [LANES-1:0] clean;
+  reg [  LANES:0] go;
+  reg [LANES-1:0] pd_lane;
+  reg             ev_cut;
+  reg             ev_exc;
+  reg             ev_pd;
+  reg             ev_hold;
+  reg             ev_exc_new;
+  reg [      2:0] pd_at;
   always @(*) begin
-    stop       = 1'b0;
+    go[0]      = 1'b1;
     ev_cut     = 1'b0;
     ev_exc     = 1'b0;
-    ev_pd      = 1'b0;
-    ev_hold    = 1'b0;
     ev_exc_new = 1'b0;
+    ev_hold    = 1'b0;
     pd_at      = 3'd0;
     for (k = 0; k < LANES; k = k + 1) begin
-      if (!stop) begin
-        if (!f_ready[k]) begin
-          stop = 1'b1;
-        end else if (f_cut[k]) begin
-          stop   = 1'b1;
-          ev_cut = 1'b1;
-        end else if (f_exc[k]) begin
-          stop       = 1'b1;
-          ev_exc     = 1'b1;
-          ev_exc_new = f_new[k];
-        end else if (f_pd[k]) begin
-          // The instruction at a false taken end is held when its upper
-          // half is missing or when it may head a fused pair, so that it
-          // meets its successor from the corrected stream.
-          stop = 1'b1;
-          ev_pd = 1'b1;
-          pd_at = k[2:0];
-          ev_hold = !f_full[k] || f_head[k];
-        end
-      end
+      clean[k]   = f_ready[k] && !f_cut[k] && !f_exc[k] && !f_pd[k];
+      go[k+1]    = go[k] && clean[k];
+      pd_lane[k] = go[k] && f_ready[k] && !f_cut[k] && !f_exc[k] && f_pd[k];
+      ev_cut     = ev_cut || (go[k] && f_ready[k] && f_cut[k]);
+      ev_exc     = ev_exc || (go[k] && f_ready[k] && !f_cut[k] && f_exc[k]);
+      ev_exc_new = ev_exc_new || (go[k] && f_ready[k] && !f_cut[k] && f_exc[k] && f_new[k]);
+      // The instruction at a false taken end is held when its upper half is
+      // missing or when it may head a fused pair, so that it meets its
+      // successor from the corrected stream.
+      ev_hold    = ev_hold || (pd_lane[k] && (!f_full[k] || f_head[k]));
+      pd_at      = pd_at | ({3{pd_lane[k]}} & k[2:0]);
     end
+    ev_pd = |pd_lane;
   end
 
   // Chain consumption and entry pops. The lanes used from the chain are
   // kept one-hot so that the late group size only steers AND-OR selects.
-  reg [LANES-1:0] clean;
-  reg [  LANES:0] go;
-  reg [  LANES:0] adj;
-  reg [  LANES:0] m_oh;
-  reg [  LANES:0] used_oh;
-  reg [  LANES:0] used_less;
-  reg             ge0_next;
-  reg             ge1_next;
-  reg             ge2_next;
-  reg             ge0_last;
-  reg             ge1_last;
-  reg             pop0;
-  reg             pop1;
-  reg             pop2;
-  reg             skip_pd;
-  reg [   VW-1:0] used_pc;
+  reg [LANES:0] adj;
+  reg [LANES:0] m_oh;
+  reg [LANES:0] used_oh;
+  reg [LANES:0] used_less;
+  reg           ge0_next;
+  reg           ge1_next;
+  reg           ge2_next;
+  reg           ge0_last;
+  reg           ge1_last;
+  reg           pop0;
+  reg           pop1;
+  reg           pop2;
+  reg           skip_pd;
+  reg [ VW-1:0] used_pc;
   always @(*) begin
-    go[0] = 1'b1;
-    for (k = 0; k < LANES; k = k + 1) begin
-      clean[k] = f_ready[k] && !f_cut[k] && !f_exc[k] && !f_pd[k];
-      go[k+1]  = go[k] && clean[k];
-    end
-
     // Group size as one-hot, fused-pair cut included
     adj[0] = 1'b0;
     for (k = 1; k <= LANES; k = k + 1) adj[k] = f_head[k-1] && !f_win_end[k-1];

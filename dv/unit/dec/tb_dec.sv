@@ -636,7 +636,7 @@ module tb_dec;
       if (nocache_all) $display("[%0d] probe mark", cycle);
       if (trace)
         $display(
-            "[%0d]   f ready %b head %b winend %b cut %b exc %b pd %b run %0d stop %0d",
+            "[%0d]   f ready %b head %b winend %b cut %b exc %b pd %b run %0d go %b",
             cycle,
             dut.u_align.f_ready,
             dut.u_align.f_head,
@@ -645,7 +645,7 @@ module tb_dec;
             dut.u_align.f_exc,
             dut.u_align.f_pd,
             dut.u_align.run,
-            dut.u_align.stop
+            dut.u_align.go
         );
       if (trace)
         $display(
