@@ -319,8 +319,13 @@ The fetch buffer holds 8 descriptors with their windows; response data is
 written at the read pointer plus the data count and descriptors go into the
 free tail slot every cycle, so neither write waits on the push. D1 sees three
 entries, so a group runs through a short block that ends taken and on into
-the target stream. A bypass entry is decoded in its first cycle from its
-start and windows alone; its end, break and drop bits are registered and
+the target stream. D1 is two modules. br_dec_view lays the halfwords of
+those entries out along the instruction chain from the decode position and
+gives the first six instructions on it, and br_dec_align picks the group,
+pops entries and loads the D2 register. The group size is kept one-hot, so it
+only steers the selects of the pop count and the next position, which are
+compared for every lane in parallel. A bypass entry is decoded in its first
+cycle from its start and windows alone; its end, break and drop bits are registered and
 applied one stage later, when lanes past the end or of a dropped read leave
 D2 and D1 rewinds to the first removed lane. D1 cuts a group in
 front of a possible fused-pair head whose successor it cannot see yet. At a
@@ -329,7 +334,9 @@ upper half was never fetched or when it may head a fused pair, and is
 delivered with the corrected stream. A squash that names the first
 instruction of a fused pair with keep set would drop the second one inside
 the decoder, so a front-end squash on a fused pair names the second
-instruction.
+instruction. D2 checks that each pair of neighbours lies in one window, the
+second right after the first, and D3 pairs them from that flag and the
+decoded kinds.
 
 br_sel
 ~~~~~~
