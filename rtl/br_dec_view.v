@@ -125,8 +125,7 @@ module br_dec_view (
     output reg  [              `BR_DEC_WIDTH-1:0] c_nocache,
     output reg  [              `BR_DEC_WIDTH-1:0] c_new,
 
-    // Start of each lane and of the one after: past the end of each entry,
-    // and its PC
+    // Lane starts against each entry end, and their PCs
     output reg  [               `BR_DEC_WIDTH:0] st_ge0,
     output reg  [               `BR_DEC_WIDTH:0] st_ge1,
     output reg  [               `BR_DEC_WIDTH:0] st_ge2,
