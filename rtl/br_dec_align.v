@@ -913,8 +913,10 @@ module br_dec_align (
     end
   end
 
+  // Lane data is loaded whenever D1 runs, since the D2 register is then
+  // empty or being taken, so that the group size never steers these enables
   always @(posedge clk) begin
-    if (grp_any) begin
+    if (run) begin
       for (k = 0; k < LANES; k = k + 1) begin
         d2_bits[32*k+:32]  <= f_bits[k];
         d2_pc[VW*k+:VW]    <= f_pc[k];
