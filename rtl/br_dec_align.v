@@ -568,6 +568,7 @@ module br_dec_align (
   reg             ev_hold;
   reg             ev_exc_new;
   reg [      2:0] pd_at;
+  reg             pd_found;
   always @(*) begin
     go[0]      = 1'b1;
     ev_cut     = 1'b0;
@@ -575,6 +576,7 @@ module br_dec_align (
     ev_exc_new = 1'b0;
     ev_hold    = 1'b0;
     pd_at      = 3'd0;
+    pd_found   = 1'b0;
     for (k = 0; k < LANES; k = k + 1) begin
       clean[k]   = f_ready[k] && !f_cut[k] && !f_exc[k] && !f_pd[k];
       go[k+1]    = go[k] && clean[k];
@@ -586,7 +588,10 @@ module br_dec_align (
       // missing or when it may head a fused pair, so that it meets its
       // successor from the corrected stream.
       ev_hold    = ev_hold || (pd_lane[k] && (!f_full[k] || f_head[k]));
-      pd_at      = pd_at | ({3{pd_lane[k]}} & k[2:0]);
+      // The lane that raises the correction is the first with a mismatch,
+      // so its select does not wait for the lanes in front of it
+      if (f_pd[k] && !pd_found) pd_at = k[2:0];
+      pd_found = pd_found || f_pd[k];
     end
     ev_pd = |pd_lane;
   end
@@ -720,10 +725,23 @@ module br_dec_align (
     carry_entry_next   = carry_entry_reg;
     carry_head_next    = carry_head_reg;
     pd_valid_next      = 1'b0;
+    // Correction fields count only with pd_valid, so they are loaded in
+    // every cycle that D1 runs and the late group events never enable them
     pd_ptr_next        = pd_ptr;
     pd_rel_next        = pd_rel;
     pd_end_rel_next    = pd_end_rel;
     pd_target_next     = pd_target;
+    if (run && h0_active && !n0_pos && !carry_valid_reg) begin
+      pd_ptr_next     = h0_ptr;
+      pd_rel_next     = pos_rel;
+      pd_end_rel_next = pos_rel;
+      pd_target_next  = pos_eff;
+    end else if (run) begin
+      pd_ptr_next     = f_ptr[pd_at];
+      pd_rel_next     = f_rel[pd_at];
+      pd_end_rel_next = f_rel[pd_at] + (f_bits[pd_at][1:0] == 2'b11 ? 6'd2 : 6'd1);
+      pd_target_next  = f_end_pc[pd_at];
+    end
 
     if (run && h0_skip) begin
       fresh_next = 1'b1;
@@ -733,14 +751,10 @@ module br_dec_align (
       pos_next   = pos_eff;
       sync_next  = 1'b1;
       if (skip_pd) begin
-        pd_valid_next   = 1'b1;
-        pd_ptr_next     = h0_ptr;
-        pd_rel_next     = pos_rel;
-        pd_end_rel_next = pos_rel;
-        pd_target_next  = pos_eff;
-        pd_wait_next    = 1'b1;
-        resume_next     = 1'b1;
-        sync_next       = 1'b0;
+        pd_valid_next = 1'b1;
+        pd_wait_next  = 1'b1;
+        resume_next   = 1'b1;
+        sync_next     = 1'b0;
       end
     end else if (run && h0_active) begin
       sync_next = 1'b1;
@@ -767,14 +781,10 @@ module br_dec_align (
       end
 
       if (ev_pd) begin
-        pd_valid_next   = 1'b1;
-        pd_ptr_next     = f_ptr[pd_at];
-        pd_rel_next     = f_rel[pd_at];
-        pd_end_rel_next = f_rel[pd_at] + (f_bits[pd_at][1:0] == 2'b11 ? 6'd2 : 6'd1);
-        pd_target_next  = f_end_pc[pd_at];
-        pd_wait_next    = 1'b1;
-        resume_next     = 1'b1;
-        sync_next       = 1'b0;
+        pd_valid_next = 1'b1;
+        pd_wait_next  = 1'b1;
+        resume_next   = 1'b1;
+        sync_next     = 1'b0;
         if (ev_hold) begin
           carry_valid_next   = 1'b1;
           carry_full_next    = f_full[pd_at];
