@@ -236,7 +236,11 @@ module br_dec_view (
   wire [SI_W-1:0] end_idx1 = {1'b0, h1_q_end_rel} - {1'b0, roff1};
   wire [SI_W-1:0] own_end1 = !h1_last_known ? data_end1 : (end_idx1[SI_W-1] ? {SI_W{1'b0}} : end_idx1);
   wire brk_last1 = h1_brk_known && h1_last_known;
-  wire [SI_W-1:0] n1_end = n0 + own_end1 - s1;
+  // Entry ends and slot offsets are taken from the stored fields first and
+  // the position is applied last, so that each needs one adder after it
+  wire [SI_W-1:0] end1 = own_end0 + own_end1 - s1;
+  wire [SI_W-1:0] n1_end = end1 - idx0;
+  wire [SI_W-1:0] base1 = s1 - own_end0;
 
   // The head's block goes on in the second entry and ends there taken
   wire cont_brk1 = !h0_last_known && h1_ok && brk_last1;
@@ -249,7 +253,9 @@ module br_dec_view (
   wire [SI_W-1:0] end_idx2 = {1'b0, h2_q_end_rel} - {1'b0, roff2};
   wire [SI_W-1:0] own_end2 = !h2_last_known ? data_end2 : (end_idx2[SI_W-1] ? {SI_W{1'b0}} : end_idx2);
   wire brk_last2 = h2_brk_known && h2_last_known;
-  wire [SI_W-1:0] n2_end = n1_end + own_end2 - s2;
+  wire [SI_W-1:0] end2 = end1 + own_end2 - s2;
+  wire [SI_W-1:0] n2_end = end2 - idx0;
+  wire [SI_W-1:0] base2 = s2 - end1;
   wire cont_brk2 = !h1_last_known && h2_ok && brk_last2;
 
   // Halfword after a taken end, for an instruction that crosses it
@@ -296,8 +302,8 @@ module br_dec_view (
     for (j = 0; j < NPC; j = j + 1) begin
       jj    = j[SI_W-1:0];
       idx_a = idx0 + jj;
-      idx_b = s1 + jj - n0;
-      idx_c = s2 + jj - n1_end;
+      idx_b = idx0 + (base1 + jj);
+      idx_c = idx0 + (base2 + jj);
       in0   = n0_pos && (jj < n0);
       in1   = (jj < n1_end);
       case (idx_a[5:4])
