@@ -141,6 +141,7 @@ module br_dec_align (
   localparam RW = `BR_REL_W;
   localparam FW = `BR_FAULT_W;
   localparam VW = `BR_VA_W;
+  localparam WW = `BR_WADDR_W;
 
   // Stage state
   reg             sync_reg;
@@ -237,43 +238,45 @@ module br_dec_align (
   assign busy = pd_valid;
 
   // Chain view
-  wire                    use_start0;
-  wire                    entry0;
-  wire [          VW-1:0] pos_eff;
-  wire [          RW-1:0] pos_rel;
-  wire                    n0_pos;
-  wire                    h0_skip;
-  wire                    h0_active;
-  wire                    brk_last0;
-  wire                    h1_ok;
-  wire                    h2_ok;
-  wire                    pre_ok;
-  wire [          HW-1:0] pre_hw;
-  wire [          FW-1:0] pre_fault;
-  wire [       LANES-1:0] c_ready;
-  wire [       LANES-1:0] c_is32;
-  wire [       LANES-1:0] c_hi_ok;
-  wire [       LANES-1:0] c_exc;
-  wire [       LANES-1:0] c_hihalf;
-  wire [    LANES*FW-1:0] lane_cause;
-  wire [       LANES-1:0] c_cut;
-  wire [       LANES-1:0] c_pd;
-  wire [       LANES-1:0] c_taken;
-  wire [       LANES-1:0] c_head;
-  wire [       LANES-1:0] c_branch;
-  wire [       LANES-1:0] c_win_end;
-  wire [    LANES*32-1:0] lane_bits;
-  wire [    LANES*VW-1:0] lane_pc;
-  wire [    LANES*VW-1:0] lane_end_pc;
-  wire [    LANES*PW-1:0] lane_ptr;
-  wire [    LANES*RW-1:0] lane_rel;
-  wire [       LANES-1:0] c_entry;
-  wire [       LANES-1:0] c_nocache;
-  wire [       LANES-1:0] c_new;
-  wire [         LANES:0] st_ge0;
-  wire [         LANES:0] st_ge1;
-  wire [         LANES:0] st_ge2;
-  wire [(LANES+1)*VW-1:0] st_pc;
+  wire                   use_start0;
+  wire                   entry0;
+  wire [         VW-1:0] pos_eff;
+  wire [         RW-1:0] pos_rel;
+  wire                   n0_pos;
+  wire                   h0_skip;
+  wire                   h0_active;
+  wire                   brk_last0;
+  wire                   h1_ok;
+  wire                   h2_ok;
+  wire                   pre_ok;
+  wire [         HW-1:0] pre_hw;
+  wire [         FW-1:0] pre_fault;
+  wire [      LANES-1:0] c_ready;
+  wire [      LANES-1:0] c_is32;
+  wire [      LANES-1:0] c_hi_ok;
+  wire [      LANES-1:0] c_exc;
+  wire [      LANES-1:0] c_hihalf;
+  wire [   LANES*FW-1:0] lane_cause;
+  wire [      LANES-1:0] c_cut;
+  wire [      LANES-1:0] c_pd;
+  wire [      LANES-1:0] c_taken;
+  wire [      LANES-1:0] c_head;
+  wire [      LANES-1:0] c_branch;
+  wire [      LANES-1:0] c_win_end;
+  wire [   LANES*32-1:0] lane_bits;
+  wire [   LANES*VW-1:0] lane_pc;
+  wire [   LANES*VW-1:0] lane_end_pc;
+  wire [   LANES*PW-1:0] lane_ptr;
+  wire [   LANES*RW-1:0] lane_rel;
+  wire [      LANES-1:0] c_entry;
+  wire [      LANES-1:0] c_nocache;
+  wire [      LANES-1:0] c_new;
+  wire [        LANES:0] st_ge0;
+  wire [        LANES:0] st_ge1;
+  wire [        LANES:0] st_ge2;
+  wire [(LANES+1)*4-1:0] st_code;
+  wire [(LANES+1)*4-1:0] st_lo;
+  wire [       9*WW-1:0] win_cands;
 
   br_dec_view u_view (
       .h0_new      (h0_new),
@@ -378,7 +381,9 @@ module br_dec_align (
       .st_ge0      (st_ge0),
       .st_ge1      (st_ge1),
       .st_ge2      (st_ge2),
-      .st_pc       (st_pc)
+      .st_code     (st_code),
+      .st_lo       (st_lo),
+      .win_cands   (win_cands)
   );
 
   wire [FW-1:0] c_cause[0:LANES-1];
@@ -611,6 +616,9 @@ module br_dec_align (
   reg           pop1;
   reg           pop2;
   reg           skip_pd;
+  reg [    3:0] used_code;
+  reg [    3:0] used_lo;
+  reg [ WW-1:0] used_win;
   reg [ VW-1:0] used_pc;
   always @(*) begin
     // Group size as one-hot, fused-pair cut included
@@ -641,15 +649,22 @@ module br_dec_align (
     ge2_next  = 1'b0;
     ge0_last  = 1'b0;
     ge1_last  = 1'b0;
-    used_pc   = {VW{1'b0}};
+    used_code = 4'd0;
+    used_lo   = 4'd0;
     for (k = 0; k <= LANES; k = k + 1) begin
-      ge0_next = ge0_next | (used_oh[k] & st_ge0[k]);
-      ge1_next = ge1_next | (used_oh[k] & st_ge1[k]);
-      ge2_next = ge2_next | (used_oh[k] & st_ge2[k]);
-      ge0_last = ge0_last | (used_less[k] & st_ge0[k]);
-      ge1_last = ge1_last | (used_less[k] & st_ge1[k]);
-      used_pc  = used_pc | ({VW{used_oh[k]}} & st_pc[VW*k+:VW]);
+      ge0_next  = ge0_next | (used_oh[k] & st_ge0[k]);
+      ge1_next  = ge1_next | (used_oh[k] & st_ge1[k]);
+      ge2_next  = ge2_next | (used_oh[k] & st_ge2[k]);
+      ge0_last  = ge0_last | (used_less[k] & st_ge0[k]);
+      ge1_last  = ge1_last | (used_less[k] & st_ge1[k]);
+      used_code = used_code | ({4{used_oh[k]}} & st_code[4*k+:4]);
+      used_lo   = used_lo | ({4{used_oh[k]}} & st_lo[4*k+:4]);
     end
+
+    // The window of the next position is picked last, from a small code
+    used_win = {WW{1'b0}};
+    for (k = 0; k < 9; k = k + 1) if (used_code == k[3:0]) used_win = win_cands[WW*k+:WW];
+    used_pc = {used_win, used_lo, 1'b0};
 
     skip_pd = h0_active && !n0_pos && brk_last0;
     pop0 = 1'b0;

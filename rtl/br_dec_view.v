@@ -126,10 +126,12 @@ module br_dec_view (
     output reg  [              `BR_DEC_WIDTH-1:0] c_new,
 
     // Lane starts against each entry end, and their PCs
-    output reg  [               `BR_DEC_WIDTH:0] st_ge0,
-    output reg  [               `BR_DEC_WIDTH:0] st_ge1,
-    output reg  [               `BR_DEC_WIDTH:0] st_ge2,
-    output wire [(`BR_DEC_WIDTH+1)*`BR_VA_W-1:0] st_pc
+    output reg  [        `BR_DEC_WIDTH:0] st_ge0,
+    output reg  [        `BR_DEC_WIDTH:0] st_ge1,
+    output reg  [        `BR_DEC_WIDTH:0] st_ge2,
+    output wire [(`BR_DEC_WIDTH+1)*4-1:0] st_code,
+    output wire [(`BR_DEC_WIDTH+1)*4-1:0] st_lo,
+    output wire [      9*`BR_WADDR_W-1:0] win_cands
 );
 
   `include "br_func.vh"
@@ -269,6 +271,19 @@ module br_dec_view (
   assign pre_hw = h0_hw[idx0_m1[4:0]];
   assign pre_fault = idx0_m1[4] ? h0_wfault1 : h0_wfault0;
 
+  // Window of a slot as an index into win_cands: three per entry
+  function [3:0] window_code;
+    input [1:0] entry;
+    input [1:0] step;
+    begin
+      window_code = {2'b00, entry} * 4'd3 + ((step == 2'd0) ? 4'd0 : (step == 2'd1) ? 4'd1 : 4'd2);
+    end
+  endfunction
+
+  assign win_cands = {
+    h2_win_p2, h2_win_p1, h2_win, h1_win_p2, h1_win_p1, h1_win, h0_win_p2, h0_win_p1, h0_win
+  };
+
   // View slots
   reg [VS-1:0] slot_dv;
   reg [HW-1:0] slot_hw[0:VS-1];
@@ -282,6 +297,8 @@ module br_dec_view (
   reg [VS-1:0] slot_new;
   reg [VW-1:0] slot_pc[0:NPC-1];
   reg [VW-1:0] slot_pc0[0:NPC-1];
+  reg [3:0] slot_code[0:NPC-1];
+  reg [3:0] slot_lo[0:NPC-1];
 
   reg [SI_W-1:0] idx_a;
   reg [SI_W-1:0] idx_b;
@@ -322,9 +339,19 @@ module br_dec_view (
         default: win_c = h2_win_p2;
       endcase
       slot_pc0[j] = {win_a, idx_a[3:0], 1'b0};
-      if (in0 || !h1_ok) slot_pc[j] = slot_pc0[j];
-      else if (in1 || !h2_ok) slot_pc[j] = {win_b, idx_b[3:0], 1'b0};
-      else slot_pc[j] = {win_c, idx_c[3:0], 1'b0};
+      if (in0 || !h1_ok) begin
+        slot_pc[j]   = slot_pc0[j];
+        slot_code[j] = window_code(2'd0, idx_a[5:4]);
+        slot_lo[j]   = idx_a[3:0];
+      end else if (in1 || !h2_ok) begin
+        slot_pc[j]   = {win_b, idx_b[3:0], 1'b0};
+        slot_code[j] = window_code(2'd1, idx_b[5:4]);
+        slot_lo[j]   = idx_b[3:0];
+      end else begin
+        slot_pc[j]   = {win_c, idx_c[3:0], 1'b0};
+        slot_code[j] = window_code(2'd2, idx_c[5:4]);
+        slot_lo[j]   = idx_c[3:0];
+      end
 
       if (j < VS) begin
         // Past a taken end the third entry's halfwords follow, else the
@@ -544,7 +571,8 @@ module br_dec_view (
       assign lane_rel[RW*g+:RW]   = c_rel[g];
     end
     for (g = 0; g <= LANES; g = g + 1) begin : g_start_pc
-      assign st_pc[VW*g+:VW] = slot_pc[st[g]];
+      assign st_code[4*g+:4] = slot_code[st[g]];
+      assign st_lo[4*g+:4]   = slot_lo[st[g]];
     end
   endgenerate
 
