@@ -133,7 +133,6 @@ module br_dec (
   wire [ `BR_LINE_W-1:0] h0_data;
   wire                   h0_nocache;
   wire                   h1_has_data;
-  wire                   h1_dead;
   wire                   h1_cut_valid;
   wire [         RW-1:0] h1_cut_rel;
   wire                   h1_cut_keep;
@@ -141,15 +140,11 @@ module br_dec (
   wire [`BR_WADDR_W-1:0] h1_win;
   wire                   h1_two;
   wire                   h1_stream;
-  wire [            6:1] h1_start_hw;
-  wire [         RW-1:0] h1_end_rel;
-  wire                   h1_brk;
-  wire                   h1_last;
+  wire [            4:1] h1_start_hw;
   wire [       2*FW-1:0] h1_fault;
   wire [ `BR_LINE_W-1:0] h1_data;
   wire                   h1_nocache;
   wire                   h2_has_data;
-  wire                   h2_dead;
   wire                   h2_cut_valid;
   wire [         RW-1:0] h2_cut_rel;
   wire                   h2_cut_keep;
@@ -157,10 +152,7 @@ module br_dec (
   wire [`BR_WADDR_W-1:0] h2_win;
   wire                   h2_two;
   wire                   h2_stream;
-  wire [            6:1] h2_start_hw;
-  wire [         RW-1:0] h2_end_rel;
-  wire                   h2_brk;
-  wire                   h2_last;
+  wire [            4:1] h2_start_hw;
   wire [       2*FW-1:0] h2_fault;
   wire [ `BR_LINE_W-1:0] h2_data;
   wire                   h2_nocache;
@@ -235,7 +227,6 @@ module br_dec (
       .h0_data      (h0_data),
       .h0_nocache   (h0_nocache),
       .h1_has_data  (h1_has_data),
-      .h1_dead      (h1_dead),
       .h1_cut_valid (h1_cut_valid),
       .h1_cut_rel   (h1_cut_rel),
       .h1_cut_keep  (h1_cut_keep),
@@ -244,14 +235,10 @@ module br_dec (
       .h1_two       (h1_two),
       .h1_stream    (h1_stream),
       .h1_start_hw  (h1_start_hw),
-      .h1_end_rel   (h1_end_rel),
-      .h1_brk       (h1_brk),
-      .h1_last      (h1_last),
       .h1_fault     (h1_fault),
       .h1_data      (h1_data),
       .h1_nocache   (h1_nocache),
       .h2_has_data  (h2_has_data),
-      .h2_dead      (h2_dead),
       .h2_cut_valid (h2_cut_valid),
       .h2_cut_rel   (h2_cut_rel),
       .h2_cut_keep  (h2_cut_keep),
@@ -260,9 +247,6 @@ module br_dec (
       .h2_two       (h2_two),
       .h2_stream    (h2_stream),
       .h2_start_hw  (h2_start_hw),
-      .h2_end_rel   (h2_end_rel),
-      .h2_brk       (h2_brk),
-      .h2_last      (h2_last),
       .h2_fault     (h2_fault),
       .h2_data      (h2_data),
       .h2_nocache   (h2_nocache)
@@ -330,7 +314,6 @@ module br_dec (
       .h0_data     (h0_data),
       .h0_nocache  (h0_nocache),
       .h1_has_data (h1_has_data),
-      .h1_dead     (h1_dead),
       .h1_cut_valid(h1_cut_valid),
       .h1_cut_rel  (h1_cut_rel),
       .h1_cut_keep (h1_cut_keep),
@@ -339,14 +322,10 @@ module br_dec (
       .h1_two      (h1_two),
       .h1_stream   (h1_stream),
       .h1_start_hw (h1_start_hw),
-      .h1_end_rel  (h1_end_rel),
-      .h1_brk      (h1_brk),
-      .h1_last     (h1_last),
       .h1_fault    (h1_fault),
       .h1_data     (h1_data),
       .h1_nocache  (h1_nocache),
       .h2_has_data (h2_has_data),
-      .h2_dead     (h2_dead),
       .h2_cut_valid(h2_cut_valid),
       .h2_cut_rel  (h2_cut_rel),
       .h2_cut_keep (h2_cut_keep),
@@ -355,9 +334,6 @@ module br_dec (
       .h2_two      (h2_two),
       .h2_stream   (h2_stream),
       .h2_start_hw (h2_start_hw),
-      .h2_end_rel  (h2_end_rel),
-      .h2_brk      (h2_brk),
-      .h2_last     (h2_last),
       .h2_fault    (h2_fault),
       .h2_data     (h2_data),
       .h2_nocache  (h2_nocache),

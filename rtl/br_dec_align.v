@@ -66,7 +66,6 @@ module br_dec_align (
 
     // Second entry
     input wire                     h1_has_data,
-    input wire                     h1_dead,
     input wire                     h1_cut_valid,
     input wire [    `BR_REL_W-1:0] h1_cut_rel,
     input wire                     h1_cut_keep,
@@ -74,17 +73,13 @@ module br_dec_align (
     input wire [  `BR_WADDR_W-1:0] h1_win,
     input wire                     h1_two,
     input wire                     h1_stream,
-    input wire [              6:1] h1_start_hw,
-    input wire [    `BR_REL_W-1:0] h1_end_rel,
-    input wire                     h1_brk,
-    input wire                     h1_last,
+    input wire [              4:1] h1_start_hw,
     input wire [2*`BR_FAULT_W-1:0] h1_fault,
     input wire [   `BR_LINE_W-1:0] h1_data,
     input wire                     h1_nocache,
 
     // Third entry
     input wire                     h2_has_data,
-    input wire                     h2_dead,
     input wire                     h2_cut_valid,
     input wire [    `BR_REL_W-1:0] h2_cut_rel,
     input wire                     h2_cut_keep,
@@ -92,10 +87,7 @@ module br_dec_align (
     input wire [  `BR_WADDR_W-1:0] h2_win,
     input wire                     h2_two,
     input wire                     h2_stream,
-    input wire [              6:1] h2_start_hw,
-    input wire [    `BR_REL_W-1:0] h2_end_rel,
-    input wire                     h2_brk,
-    input wire                     h2_last,
+    input wire [              4:1] h2_start_hw,
     input wire [2*`BR_FAULT_W-1:0] h2_fault,
     input wire [   `BR_LINE_W-1:0] h2_data,
     input wire                     h2_nocache,
@@ -877,10 +869,10 @@ module br_dec_align (
   end
 
   always @(posedge clk) begin
-    late_end_rel_reg      <= h0_new ? h0_end_rel : (h1_new ? h1_end_rel : h2_end_rel);
-    late_brk_reg          <= h0_new ? h0_brk : (h1_new ? h1_brk : h2_brk);
-    late_last_reg         <= h0_new ? h0_last : (h1_new ? h1_last : h2_last);
-    late_dead_reg         <= h0_new ? h0_dead : (h1_new ? h1_dead : h2_dead);
+    late_end_rel_reg      <= h0_end_rel;
+    late_brk_reg          <= h0_brk;
+    late_last_reg         <= h0_last;
+    late_dead_reg         <= h0_dead;
     late_halt_reg         <= ev_exc_new;
     before_sync_reg       <= sync_reg;
     before_fresh_reg      <= fresh_reg;

@@ -54,30 +54,30 @@ module br_dec_fetchbuf #(
     output wire [CNT_W-1:0] count,
 
     // Entry i is the one being pushed
-    output wire                     h0_new,
-    output wire                     h1_new,
-    output wire                     h2_new,
+    output wire h0_new,
+    output wire h1_new,
+    output wire h2_new,
 
     // Stored fields of entry i, without the entry being pushed
-    output wire                     h0_q_first,
-    output wire [              1:0] h0_q_win_lo,
-    output wire [              1:0] h0_q_roff,
-    output wire [    `BR_REL_W-1:0] h0_q_end_rel,
-    output wire                     h0_q_last,
-    output wire                     h0_q_brk,
-    output wire                     h0_q_dead,
-    output wire                     h1_q_first,
-    output wire [              1:0] h1_q_roff,
-    output wire [    `BR_REL_W-1:0] h1_q_end_rel,
-    output wire                     h1_q_last,
-    output wire                     h1_q_brk,
-    output wire                     h1_q_dead,
-    output wire                     h2_q_first,
-    output wire [              1:0] h2_q_roff,
-    output wire [    `BR_REL_W-1:0] h2_q_end_rel,
-    output wire                     h2_q_last,
-    output wire                     h2_q_brk,
-    output wire                     h2_q_dead,
+    output wire                 h0_q_first,
+    output wire [          1:0] h0_q_win_lo,
+    output wire [          1:0] h0_q_roff,
+    output wire [`BR_REL_W-1:0] h0_q_end_rel,
+    output wire                 h0_q_last,
+    output wire                 h0_q_brk,
+    output wire                 h0_q_dead,
+    output wire                 h1_q_first,
+    output wire [          1:0] h1_q_roff,
+    output wire [`BR_REL_W-1:0] h1_q_end_rel,
+    output wire                 h1_q_last,
+    output wire                 h1_q_brk,
+    output wire                 h1_q_dead,
+    output wire                 h2_q_first,
+    output wire [          1:0] h2_q_roff,
+    output wire [`BR_REL_W-1:0] h2_q_end_rel,
+    output wire                 h2_q_last,
+    output wire                 h2_q_brk,
+    output wire                 h2_q_dead,
 
     // Oldest entry
     output wire                     h0_has_data,
@@ -99,7 +99,6 @@ module br_dec_fetchbuf #(
 
     // Second entry
     output wire                     h1_has_data,
-    output wire                     h1_dead,
     output wire                     h1_cut_valid,
     output wire [    `BR_REL_W-1:0] h1_cut_rel,
     output wire                     h1_cut_keep,
@@ -107,17 +106,13 @@ module br_dec_fetchbuf #(
     output wire [  `BR_WADDR_W-1:0] h1_win,
     output wire                     h1_two,
     output wire                     h1_stream,
-    output wire [              6:1] h1_start_hw,
-    output wire [    `BR_REL_W-1:0] h1_end_rel,
-    output wire                     h1_brk,
-    output wire                     h1_last,
+    output wire [              4:1] h1_start_hw,
     output wire [2*`BR_FAULT_W-1:0] h1_fault,
     output wire [   `BR_LINE_W-1:0] h1_data,
     output wire                     h1_nocache,
 
     // Third entry
     output wire                     h2_has_data,
-    output wire                     h2_dead,
     output wire                     h2_cut_valid,
     output wire [    `BR_REL_W-1:0] h2_cut_rel,
     output wire                     h2_cut_keep,
@@ -125,10 +120,7 @@ module br_dec_fetchbuf #(
     output wire [  `BR_WADDR_W-1:0] h2_win,
     output wire                     h2_two,
     output wire                     h2_stream,
-    output wire [              6:1] h2_start_hw,
-    output wire [    `BR_REL_W-1:0] h2_end_rel,
-    output wire                     h2_brk,
-    output wire                     h2_last,
+    output wire [              4:1] h2_start_hw,
     output wire [2*`BR_FAULT_W-1:0] h2_fault,
     output wire [   `BR_LINE_W-1:0] h2_data,
     output wire                     h2_nocache
@@ -139,25 +131,25 @@ module br_dec_fetchbuf #(
   localparam FW = `BR_FAULT_W;
 
   // Entry storage
-  reg  [`BR_FTQ_PTR_W-1:0] ptr_mem                                           [0:DEPTH-1];
-  reg  [  `BR_WADDR_W-1:0] win_mem                                           [0:DEPTH-1];
-  reg                      two_mem                                           [0:DEPTH-1];
-  reg                      stream_mem                                        [0:DEPTH-1];
-  reg  [     `BR_VA_W-1:0] start_mem                                         [0:DEPTH-1];
-  reg  [    `BR_REL_W-1:0] end_rel_mem                                       [0:DEPTH-1];
-  reg                      brk_mem                                           [0:DEPTH-1];
-  reg                      last_mem                                          [0:DEPTH-1];
-  reg  [  `BR_FAULT_W-1:0] bfault_mem                                        [0:DEPTH-1];
-  reg  [         2*FW-1:0] wfault_mem                                        [0:DEPTH-1];
-  reg  [   `BR_LINE_W-1:0] data_mem                                          [0:DEPTH-1];
+  reg  [`BR_FTQ_PTR_W-1:0] ptr_mem                                                  [0:DEPTH-1];
+  reg  [  `BR_WADDR_W-1:0] win_mem                                                  [0:DEPTH-1];
+  reg                      two_mem                                                  [0:DEPTH-1];
+  reg                      stream_mem                                               [0:DEPTH-1];
+  reg  [     `BR_VA_W-1:0] start_mem                                                [0:DEPTH-1];
+  reg  [    `BR_REL_W-1:0] end_rel_mem                                              [0:DEPTH-1];
+  reg                      brk_mem                                                  [0:DEPTH-1];
+  reg                      last_mem                                                 [0:DEPTH-1];
+  reg  [  `BR_FAULT_W-1:0] bfault_mem                                               [0:DEPTH-1];
+  reg  [         2*FW-1:0] wfault_mem                                               [0:DEPTH-1];
+  reg  [   `BR_LINE_W-1:0] data_mem                                                 [0:DEPTH-1];
 
   // Per-entry control
   reg  [        DEPTH-1:0] dead_reg;
   reg  [        DEPTH-1:0] dead_next;
   reg  [        DEPTH-1:0] cut_valid_reg;
   reg  [        DEPTH-1:0] cut_valid_next;
-  reg  [    `BR_REL_W-1:0] cut_rel_reg                                       [0:DEPTH-1];
-  reg  [    `BR_REL_W-1:0] cut_rel_next                                      [0:DEPTH-1];
+  reg  [    `BR_REL_W-1:0] cut_rel_reg                                              [0:DEPTH-1];
+  reg  [    `BR_REL_W-1:0] cut_rel_next                                             [0:DEPTH-1];
   reg  [        DEPTH-1:0] cut_keep_reg;
   reg  [        DEPTH-1:0] cut_keep_next;
   reg  [        DEPTH-1:0] nocache_reg;
@@ -366,25 +358,25 @@ module br_dec_fetchbuf #(
   wire [1:0] h1_q_win_lo = win_mem[rd_ptr_plus1][1:0];
   wire [1:0] h2_q_win_lo = win_mem[rd_ptr_plus2][1:0];
 
-  assign h0_q_win_lo  = win_mem[rd_ptr_reg][1:0];
-  assign h0_q_first   = (h0_q_start_lo == h0_q_win_lo);
-  assign h0_q_roff    = h0_q_win_lo - h0_q_start_lo;
+  assign h0_q_win_lo = win_mem[rd_ptr_reg][1:0];
+  assign h0_q_first = (h0_q_start_lo == h0_q_win_lo);
+  assign h0_q_roff = h0_q_win_lo - h0_q_start_lo;
   assign h0_q_end_rel = end_rel_mem[rd_ptr_reg];
-  assign h0_q_last    = last_mem[rd_ptr_reg];
-  assign h0_q_brk     = brk_mem[rd_ptr_reg];
-  assign h0_q_dead    = dead_reg[rd_ptr_reg];
-  assign h1_q_first   = (h1_q_start_lo == h1_q_win_lo);
-  assign h1_q_roff    = h1_q_win_lo - h1_q_start_lo;
+  assign h0_q_last = last_mem[rd_ptr_reg];
+  assign h0_q_brk = brk_mem[rd_ptr_reg];
+  assign h0_q_dead = dead_reg[rd_ptr_reg];
+  assign h1_q_first = (h1_q_start_lo == h1_q_win_lo);
+  assign h1_q_roff = h1_q_win_lo - h1_q_start_lo;
   assign h1_q_end_rel = end_rel_mem[rd_ptr_plus1];
-  assign h1_q_last    = last_mem[rd_ptr_plus1];
-  assign h1_q_brk     = brk_mem[rd_ptr_plus1];
-  assign h1_q_dead    = dead_reg[rd_ptr_plus1];
-  assign h2_q_first   = (h2_q_start_lo == h2_q_win_lo);
-  assign h2_q_roff    = h2_q_win_lo - h2_q_start_lo;
+  assign h1_q_last = last_mem[rd_ptr_plus1];
+  assign h1_q_brk = brk_mem[rd_ptr_plus1];
+  assign h1_q_dead = dead_reg[rd_ptr_plus1];
+  assign h2_q_first = (h2_q_start_lo == h2_q_win_lo);
+  assign h2_q_roff = h2_q_win_lo - h2_q_start_lo;
   assign h2_q_end_rel = end_rel_mem[rd_ptr_plus2];
-  assign h2_q_last    = last_mem[rd_ptr_plus2];
-  assign h2_q_brk     = brk_mem[rd_ptr_plus2];
-  assign h2_q_dead    = dead_reg[rd_ptr_plus2];
+  assign h2_q_last = last_mem[rd_ptr_plus2];
+  assign h2_q_brk = brk_mem[rd_ptr_plus2];
+  assign h2_q_dead = dead_reg[rd_ptr_plus2];
 
   assign h0_has_data = h0_data_stored || h0_data_resp;
   assign h0_dead = h0_stored ? dead_reg[rd_ptr_reg] : push_dead;
@@ -407,23 +399,18 @@ module br_dec_fetchbuf #(
   );
 
   assign h1_has_data = h1_data_stored || h1_data_resp;
-  assign h1_dead = h1_stored ? dead_reg[rd_ptr_plus1] : push_dead;
   assign h1_cut_valid = h1_stored && cut_valid_reg[rd_ptr_plus1];
   assign h1_cut_rel = cut_rel_reg[rd_ptr_plus1];
   assign h1_cut_keep = cut_keep_reg[rd_ptr_plus1];
-  assign h1_ptr = h1_stored ? ptr_mem[rd_ptr_plus1] : fb_ptr;
-  assign h1_win = h1_stored ? win_mem[rd_ptr_plus1] : fb_win;
-  assign h1_two = h1_stored ? two_mem[rd_ptr_plus1] : fb_two;
-  assign h1_stream = h1_stored ? stream_mem[rd_ptr_plus1] : fb_stream;
-  assign h1_start_hw = h1_stored ? start_mem[rd_ptr_plus1][6:1] : fb_start[6:1];
-  assign h1_end_rel = h1_stored ? end_rel_mem[rd_ptr_plus1] : fb_end_rel;
-  assign h1_brk = h1_stored ? brk_mem[rd_ptr_plus1] : fb_brk;
-  assign h1_last = h1_stored ? last_mem[rd_ptr_plus1] : fb_last;
-  assign h1_nocache = h1_stored ? nocache_reg[rd_ptr_plus1] : nocache_all;
+  assign h1_ptr = ptr_mem[rd_ptr_plus1];
+  assign h1_win = win_mem[rd_ptr_plus1];
+  assign h1_two = two_mem[rd_ptr_plus1];
+  assign h1_stream = stream_mem[rd_ptr_plus1];
+  assign h1_start_hw = start_mem[rd_ptr_plus1][4:1];
+  assign h1_nocache = nocache_reg[rd_ptr_plus1];
   assign h1_data = h1_data_stored ? data_mem[rd_ptr_plus1] : dm_resp_data;
   assign h1_fault = merge_fault(
-      h1_stored ? bfault_mem[rd_ptr_plus1] : fb_fault,
-      h1_data_stored ? wfault_mem[rd_ptr_plus1] : dm_resp_fault
+      bfault_mem[rd_ptr_plus1], h1_data_stored ? wfault_mem[rd_ptr_plus1] : dm_resp_fault
   );
 
   wire h2_stored = (count_reg > 2);
@@ -431,23 +418,18 @@ module br_dec_fetchbuf #(
   wire h2_data_resp = dm_resp_valid && (data_count_reg == 2);
 
   assign h2_has_data = h2_data_stored || h2_data_resp;
-  assign h2_dead = h2_stored ? dead_reg[rd_ptr_plus2] : push_dead;
   assign h2_cut_valid = h2_stored && cut_valid_reg[rd_ptr_plus2];
   assign h2_cut_rel = cut_rel_reg[rd_ptr_plus2];
   assign h2_cut_keep = cut_keep_reg[rd_ptr_plus2];
-  assign h2_ptr = h2_stored ? ptr_mem[rd_ptr_plus2] : fb_ptr;
-  assign h2_win = h2_stored ? win_mem[rd_ptr_plus2] : fb_win;
-  assign h2_two = h2_stored ? two_mem[rd_ptr_plus2] : fb_two;
-  assign h2_stream = h2_stored ? stream_mem[rd_ptr_plus2] : fb_stream;
-  assign h2_start_hw = h2_stored ? start_mem[rd_ptr_plus2][6:1] : fb_start[6:1];
-  assign h2_end_rel = h2_stored ? end_rel_mem[rd_ptr_plus2] : fb_end_rel;
-  assign h2_brk = h2_stored ? brk_mem[rd_ptr_plus2] : fb_brk;
-  assign h2_last = h2_stored ? last_mem[rd_ptr_plus2] : fb_last;
-  assign h2_nocache = h2_stored ? nocache_reg[rd_ptr_plus2] : nocache_all;
+  assign h2_ptr = ptr_mem[rd_ptr_plus2];
+  assign h2_win = win_mem[rd_ptr_plus2];
+  assign h2_two = two_mem[rd_ptr_plus2];
+  assign h2_stream = stream_mem[rd_ptr_plus2];
+  assign h2_start_hw = start_mem[rd_ptr_plus2][4:1];
+  assign h2_nocache = nocache_reg[rd_ptr_plus2];
   assign h2_data = h2_data_stored ? data_mem[rd_ptr_plus2] : dm_resp_data;
   assign h2_fault = merge_fault(
-      h2_stored ? bfault_mem[rd_ptr_plus2] : fb_fault,
-      h2_data_stored ? wfault_mem[rd_ptr_plus2] : dm_resp_fault
+      bfault_mem[rd_ptr_plus2], h2_data_stored ? wfault_mem[rd_ptr_plus2] : dm_resp_fault
   );
 
 endmodule

@@ -57,7 +57,7 @@ module br_dec_view (
     input wire [  `BR_WADDR_W-1:0] h1_win,
     input wire                     h1_two,
     input wire                     h1_stream,
-    input wire [              6:1] h1_start_hw,
+    input wire [              4:1] h1_start_hw,
     input wire [2*`BR_FAULT_W-1:0] h1_fault,
     input wire [   `BR_LINE_W-1:0] h1_data,
     input wire                     h1_nocache,
@@ -71,7 +71,7 @@ module br_dec_view (
     input wire [  `BR_WADDR_W-1:0] h2_win,
     input wire                     h2_two,
     input wire                     h2_stream,
-    input wire [              6:1] h2_start_hw,
+    input wire [              4:1] h2_start_hw,
     input wire [2*`BR_FAULT_W-1:0] h2_fault,
     input wire [   `BR_LINE_W-1:0] h2_data,
     input wire                     h2_nocache,
@@ -181,16 +181,14 @@ module br_dec_view (
 
   // A block's later reads continue its chain even when it opens a stream
   wire h0_first = (h0_start[6:5] == h0_win[1:0]);
-  wire h1_first = (h1_start_hw[6:5] == h1_win[1:0]);
-  wire h2_first = (h2_start_hw[6:5] == h2_win[1:0]);
   // The selector sends the block after a predecode correction as a
   // continuation, but D1 has left the chain at the false end, so that
   // block's first read restarts decoding from its start.
   // A new entry is taken only as a block's first read, so everything but
   // that check assumes it is one, and the push stays off the chain.
   wire h0_first_a = h0_new || h0_q_first;
-  wire h1_first_a = h1_new || h1_q_first;
-  wire h2_first_a = h2_new || h2_q_first;
+  wire h1_first_a = h1_q_first;
+  wire h2_first_a = h2_q_first;
   wire h0_stream_start = (h0_stream || resume) && h0_first_a;
   wire h1_stream_start = h1_stream && h1_first_a;
   wire h2_stream_start = h2_stream && h2_first_a;
@@ -200,20 +198,25 @@ module br_dec_view (
   wire h0_dead_known = !h0_new && h0_q_dead;
   wire h0_last_known = !h0_new && h0_q_last;
   wire h0_brk_known = !h0_new && h0_q_brk;
-  wire h1_dead_known = !h1_new && h1_q_dead;
-  wire h1_last_known = !h1_new && h1_q_last;
-  wire h1_brk_known = !h1_new && h1_q_brk;
-  wire h2_dead_known = !h2_new && h2_q_dead;
-  wire h2_last_known = !h2_new && h2_q_last;
-  wire h2_brk_known = !h2_new && h2_q_brk;
+  wire h1_dead_known = h1_q_dead;
+  wire h1_last_known = h1_q_last;
+  wire h1_brk_known = h1_q_brk;
+  wire h2_dead_known = h2_q_dead;
+  wire h2_last_known = h2_q_last;
+  wire h2_brk_known = h2_q_brk;
 
   // Head entry and decode position
   assign use_start0 = h0_stream_start && (!sync || fresh);
   assign entry0 = use_start0 && h0_stream;
-  assign pos_eff = use_start0 ? h0_start : pos;
 
-  wire [1:0] h0_win_lo = h0_new ? h0_start[6:5] : h0_q_win_lo;
-  wire [1:0] pos_wdiff = use_start0 ? 2'd0 : pos[6:5] - h0_win_lo;
+  // An entry pushed in this cycle is decoded at once only when it starts a
+  // stream, and otherwise from the next cycle on. Its late stream bit then
+  // only gates the stage, and the position starts from its start offset.
+  wire new_taken = !h0_new || use_start0;
+  wire from_start = h0_new || use_start0;
+  assign pos_eff = from_start ? h0_start : pos;
+
+  wire [1:0] pos_wdiff = from_start ? 2'd0 : pos[6:5] - h0_q_win_lo;
   wire [SI_W-1:0] idx0 = {1'b0, pos_wdiff, pos_eff[4:1]};
   wire [RW-1:0] roff0 = {h0_new ? 2'd0 : h0_q_roff, 4'b0};
   assign pos_rel = idx0[RW-1:0] + roff0;
@@ -225,15 +228,15 @@ module br_dec_view (
 
   // A new head is taken only as a block's first read, with no held
   // instruction in front of it and with its start ahead of the position
-  wire h0_ready = h0_has_data && (!h0_new || (h0_first && !carry_valid && n0_pos));
+  wire h0_ready = h0_has_data && new_taken && (!h0_new || (h0_first && !carry_valid && n0_pos));
   assign h0_skip = h0_ready && (h0_dead_known || halt || drop_head || (!sync && !h0_stream_start));
   assign h0_active = h0_ready && !h0_skip;
   assign brk_last0 = h0_brk_known && h0_last_known;
 
   // Second entry: continues the chain, or opens the stream after a taken end
-  assign h1_ok = h1_has_data && (!h1_new || h1_first) && !h1_dead_known && (brk_last0 ? h1_stream_start : !h1_stream_start);
+  assign h1_ok = h1_has_data && !h1_new && !h1_dead_known && (brk_last0 ? h1_stream_start : !h1_stream_start);
   wire [SI_W-1:0] s1 = h1_first_a ? {3'b0, h1_start_hw[4:1]} : {SI_W{1'b0}};
-  wire [RW-1:0] roff1 = {h1_new ? 2'd0 : h1_q_roff, 4'b0};
+  wire [RW-1:0] roff1 = {h1_q_roff, 4'b0};
   wire [SI_W-1:0] data_end1 = h1_two ? 7'd32 : 7'd16;
   wire [SI_W-1:0] end_idx1 = {1'b0, h1_q_end_rel} - {1'b0, roff1};
   wire [SI_W-1:0] own_end1 = !h1_last_known ? data_end1 : (end_idx1[SI_W-1] ? {SI_W{1'b0}} : end_idx1);
@@ -248,9 +251,9 @@ module br_dec_view (
   wire cont_brk1 = !h0_last_known && h1_ok && brk_last1;
 
   // Third entry, after a short second entry
-  assign h2_ok = h1_ok && h2_has_data && (!h2_new || h2_first) && !h2_dead_known && (brk_last1 ? h2_stream_start : !h2_stream_start);
+  assign h2_ok = h1_ok && h2_has_data && !h2_new && !h2_dead_known && (brk_last1 ? h2_stream_start : !h2_stream_start);
   wire [SI_W-1:0] s2 = h2_first_a ? {3'b0, h2_start_hw[4:1]} : {SI_W{1'b0}};
-  wire [RW-1:0] roff2 = {h2_new ? 2'd0 : h2_q_roff, 4'b0};
+  wire [RW-1:0] roff2 = {h2_q_roff, 4'b0};
   wire [SI_W-1:0] data_end2 = h2_two ? 7'd32 : 7'd16;
   wire [SI_W-1:0] end_idx2 = {1'b0, h2_q_end_rel} - {1'b0, roff2};
   wire [SI_W-1:0] own_end2 = !h2_last_known ? data_end2 : (end_idx2[SI_W-1] ? {SI_W{1'b0}} : end_idx2);
@@ -393,8 +396,7 @@ module br_dec_view (
               br_squashed(h1_ptr, slot_rel[j], h1_ptr, h1_cut_rel, h1_cut_keep);
         end
 
-        slot_new[j] = ((slot_own[j] == OWN_H0) && h0_new) || ((slot_own[j] == OWN_H1) && h1_new) ||
-            ((slot_own[j] == OWN_H2) && h2_new);
+        slot_new[j] = (slot_own[j] == OWN_H0) && h0_new;
 
         slot_entry[j] = ((j == 0) && (entry0 || entry_wait)) ||
             (!in0 && h1_ok && h1_stream_start && (idx_b == s1)) ||
