@@ -324,10 +324,16 @@ those entries out along the instruction chain from the decode position and
 gives the first six instructions on it, and br_dec_align picks the group,
 pops entries and loads the D2 register. The group size is kept one-hot, so it
 only steers the selects of the pop count and the next position, which are
-compared for every lane in parallel. A bypass entry is decoded in its first
-cycle from its start and windows alone; its end, break and drop bits are registered and
-applied one stage later, when lanes past the end or of a dropped read leave
-D2 and D1 rewinds to the first removed lane. D1 cuts a group in
+compared for every lane in parallel. The next position is kept as its low
+bits and a small code that names its window, and the window address is
+picked last. A bypass entry (pushed in the cycle its response arrives) is
+decoded in that cycle only when it starts a stream, from its start and
+windows alone. One that continues a stream waits a cycle in the buffer like
+any other entry, and so does a bypass entry behind a stored head, so the
+pushed fields only reach D1's position arithmetic through the head's start.
+The end, break and drop bits of a bypass entry are registered and applied one
+stage later, when lanes past the end or of a dropped read leave D2 and D1
+rewinds to the first removed lane. D1 cuts a group in
 front of a possible fused-pair head whose successor it cannot see yet. At a
 predecode correction the instruction at the false end is held back when its
 upper half was never fetched or when it may head a fused pair, and is
