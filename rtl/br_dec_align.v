@@ -4,9 +4,9 @@
 // out, into the D2 register. The stage also checks predicted-taken ends
 // (predecode correction), turns faulting bytes into exception slots and stops
 // the stream behind an exception. An entry pushed in this cycle (a bypass read)
-// is decoded from its start and windows alone; its end, break and drop arrive
-// late, so they are applied to the D2 register in the next cycle, which trims
-// the group and rewinds the stage if needed.
+// that starts a stream is decoded from its start and windows alone. Its end,
+// break and drop arrive late, so they are applied to the D2 register in the
+// next cycle, which trims the group and rewinds the stage if needed.
 `include "br_defs.vh"
 
 module br_dec_align (

@@ -274,7 +274,7 @@ module br_dec_view (
   assign pre_hw = h0_hw[idx0_m1[4:0]];
   assign pre_fault = idx0_m1[4] ? h0_wfault1 : h0_wfault0;
 
-  // Window of a slot as an index into win_cands: three per entry
+  // Window of a slot, as an index into win_cands with three per entry
   function [3:0] window_code;
     input [1:0] entry;
     input [1:0] step;
@@ -554,7 +554,7 @@ module br_dec_view (
     end
   end
 
-  // Lane ends against the entry ends, and the PC at each lane start
+  // Lane starts against the entry ends, with the window code and offset of each
   always @(*) begin
     for (k = 0; k <= LANES; k = k + 1) begin
       st_ge0[k] = ({2'b0, st[k]} >= n0);
