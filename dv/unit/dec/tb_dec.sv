@@ -636,7 +636,7 @@ module tb_dec;
       if (nocache_all) $display("[%0d] probe mark", cycle);
       if (trace)
         $display(
-            "[%0d]   f ready %b head %b winend %b cut %b exc %b pd %b run %0d stop %0d",
+            "[%0d]   f ready %b head %b winend %b cut %b exc %b pd %b run %0d go %b",
             cycle,
             dut.u_align.f_ready,
             dut.u_align.f_head,
@@ -645,7 +645,7 @@ module tb_dec;
             dut.u_align.f_exc,
             dut.u_align.f_pd,
             dut.u_align.run,
-            dut.u_align.stop
+            dut.u_align.go
         );
       if (trace)
         $display(
@@ -679,22 +679,22 @@ module tb_dec;
         );
       if (dut.u_align.h0_has_data)
         $display(
-            "[%0d]   d1 h0 ptr %0d data %0d skip %0d act %0d n0 %0d h1 ptr %0d ok %0d m %0d used %0d stnext %0d n1end %0d pop %0d sync %0d fresh %0d pos %h",
+            "[%0d]   d1 h0 ptr %0d data %0d skip %0d act %0d n0 %0d h1 ptr %0d ok %0d m %b used %b stnext %0d n1end %0d pop %0d sync %0d fresh %0d pos %h",
             cycle,
             dut.u_align.h0_ptr,
             dut.u_align.h0_has_data,
             dut.u_align.h0_skip,
             dut.u_align.h0_active,
             $signed(
-                dut.u_align.n0
+                dut.u_align.u_view.n0
             ),
             dut.u_align.h1_ptr,
             dut.u_align.h1_ok,
-            dut.u_align.m,
-            dut.u_align.c_used,
-            dut.u_align.st[dut.u_align.c_used],
+            dut.u_align.m_oh,
+            dut.u_align.used_oh,
+            dut.u_align.used_pc[6:1],
             $signed(
-                dut.u_align.n1_end
+                dut.u_align.u_view.n1_end
             ),
             dut.u_align.pop_count,
             dut.u_align.sync_reg,
