@@ -42,6 +42,12 @@ module br_ftq #(
     input wire [    `BR_REL_W-1:0] pd_end_rel,
     input wire [     `BR_VA_W-1:0] pd_target,
 
+    // P3 override
+    input wire                     ov_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] ov_ptr,
+    input wire                     ov_taken,
+    input wire [     `BR_VA_W-1:0] ov_target,
+
     // Squash bus
     output wire                     sq_valid,
     output wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
@@ -50,6 +56,9 @@ module br_ftq #(
     output wire                     sq_backend,
     output wire [  `BR_SQSRC_W-1:0] sq_src,
     output wire [     `BR_VA_W-1:0] sq_target,
+    output wire [    `BR_BRT_W-1:0] sq_brtype,
+    output wire                     sq_taken,
+    output wire [     `BR_VA_W-1:0] sq_ret_pc,
 
     // Fetch read port
     output wire                     fetch_valid,
@@ -247,40 +256,79 @@ module br_ftq #(
   wire [PTR_W-1:0] pd_pos = ptr_pos(pd_ptr, commit_reg);
   wire pd_live = pd_valid && !rst && (pd_ptr[IDX_W-1:0] < DEPTH_IDX) && (pd_pos < count_pos);
 
+  // Override from P3, ignored unless it names a live block
+  wire [PTR_W-1:0] ov_pos = ptr_pos(ov_ptr, commit_reg);
+  wire ov_live = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && (ov_pos < count_pos);
+  wire [SEL_W-1:0] ov_sel = ov_ptr[SEL_W-1:0];
+  wire [`BR_REL_W-1:0] ov_end_rel = end_rel_reg[ov_sel];
+  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (br_rvc_reg[ov_sel] ? 6'd1 : 6'd2);
+
+  // A predecode correction of the same block wins, because the branch that
+  // the override is about was never there.
+  wire ov_wins = ov_live && (!pd_live || (ov_pos < pd_pos));
+
   // Squash select, the back end always wins
-  wire squash_live = redirect_valid ? redirect_live : pd_live;
+  wire front_live = pd_live || ov_live;
+  wire squash_live = redirect_valid ? redirect_live : front_live;
   wire [PTR_W-1:0] squash_ptr;
-  wire [PTR_W-1:0] squash_pos = redirect_valid ? redirect_pos : pd_pos;
+  wire [PTR_W-1:0] squash_pos = redirect_valid ? redirect_pos : (ov_wins ? ov_pos : pd_pos);
   wire [PTR_W-1:0] squash_tail;
   wire [PTR_W-1:0] keep_count = squash_live ? squash_pos + 1'b1 : {PTR_W{1'b0}};
   wire [IDX_W-1:0] squash_idx = squash_ptr[IDX_W-1:0];
 
-  assign squash_ptr = !redirect_valid ? pd_ptr : redirect_live ? redirect_ptr : ptr_dec(commit_reg);
+  wire [PTR_W-1:0] front_ptr = ov_wins ? ov_ptr : pd_ptr;
+
+  assign squash_ptr = !redirect_valid ? front_ptr : redirect_live ? redirect_ptr : ptr_dec(commit_reg);
   assign squash_tail = ptr_inc(squash_ptr);
 
-  assign sq_valid = redirect_valid || pd_live;
+  reg [`BR_SQSRC_W-1:0] squash_src;
+
+  always @(*) begin
+    if (redirect_valid) squash_src = `BR_SQSRC_BACKEND;
+    else if (ov_wins) squash_src = `BR_SQSRC_OVERRIDE;
+    else squash_src = `BR_SQSRC_PREDECODE;
+  end
+
+  assign sq_valid = redirect_valid || front_live;
   assign sq_ptr = squash_ptr;
-  assign sq_rel = redirect_valid ? redirect_rel : pd_rel;
+  assign sq_rel = redirect_valid ? redirect_rel : (ov_wins ? ov_rel : pd_rel);
   assign sq_keep = redirect_valid ? s_redirect_keep : 1'b1;
   assign sq_backend = redirect_valid;
-  assign sq_src = redirect_valid ? `BR_SQSRC_BACKEND : `BR_SQSRC_PREDECODE;
-  assign sq_target = redirect_valid ? s_redirect_target[`BR_VA_W-1:0] : pd_target;
+  assign sq_src = squash_src;
+  assign sq_target = redirect_valid ? s_redirect_target[`BR_VA_W-1:0] :
+      (ov_wins ? ov_target : pd_target);
 
   // Rewrite of the squashed entry
   wire resolved_keep = redirect_valid && s_redirect_keep;
   wire [`BR_REL_W-1:0] resolved_length = s_redirect_rvc ? 6'd1 : 6'd2;
   reg [`BR_REL_W-1:0] rewrite_end_rel;
 
+  wire front_ov = !redirect_valid && ov_wins;
+
   always @(*) begin
-    if (!redirect_valid) rewrite_end_rel = pd_end_rel;
+    if (front_ov) rewrite_end_rel = ov_end_rel;
+    else if (!redirect_valid) rewrite_end_rel = pd_end_rel;
     else if (s_redirect_keep) rewrite_end_rel = redirect_rel + resolved_length;
     else rewrite_end_rel = redirect_rel;
   end
 
-  wire rewrite_br_valid = resolved_keep && (s_redirect_type != `BR_BRT_NONE);
-  wire [`BR_BRT_W-1:0] rewrite_br_type = resolved_keep ? s_redirect_type : `BR_BRT_NONE;
-  wire rewrite_br_rvc = resolved_keep && s_redirect_rvc;
-  wire rewrite_taken = resolved_keep && s_redirect_taken;
+  // An override keeps the block's branch and changes only its direction
+  wire rewrite_br_valid = front_ov ? br_valid_reg[ov_sel] :
+      (resolved_keep && (s_redirect_type != `BR_BRT_NONE));
+  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? br_type_reg[ov_sel] :
+      (resolved_keep ? s_redirect_type : `BR_BRT_NONE);
+  wire rewrite_br_rvc = front_ov ? br_rvc_reg[ov_sel] : (resolved_keep && s_redirect_rvc);
+  wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
+  wire rewrite_brk = redirect_valid || (front_ov && ov_taken);
+
+  // Return address of the instruction at the squash point, for the return
+  // stack. It is only meaningful when sq_brtype names a call.
+  wire [`BR_WADDR_W-1:0] squash_start_win = start_reg[squash_ptr[SEL_W-1:0]][`BR_VA_W-1:5];
+  wire [`BR_WADDR_W-1:0] squash_end_win = squash_start_win + {{(`BR_WADDR_W - 2) {1'b0}}, rewrite_end_rel[5:4]};
+
+  assign sq_brtype = (sq_keep && rewrite_br_valid) ? rewrite_br_type : `BR_BRT_NONE;
+  assign sq_taken = rewrite_taken;
+  assign sq_ret_pc = {squash_end_win, rewrite_end_rel[3:0], 1'b0};
 
   // Redirect target check. Translated fetch needs a sign-extended bit 47
   // (the Sv39 bits 47:38 are left to the ITLB), bare and M-mode fetch needs
@@ -445,7 +493,7 @@ module br_ftq #(
           br_rvc_reg[entry] <= rewrite_br_rvc;
           taken_reg[entry] <= rewrite_taken;
           target_reg[entry] <= sq_target;
-          brk_reg[entry] <= redirect_valid;
+          brk_reg[entry] <= rewrite_brk;
         end
 
         if (enq_here) begin
@@ -521,7 +569,7 @@ module br_ftq #(
   wire [RD_W-1:0] write_word = {
     {`BR_VA_W{1'b0}},
     rewrite_end_rel,
-    redirect_valid,
+    rewrite_brk,
     rewrite_br_valid,
     rewrite_br_type,
     rewrite_br_rvc,

@@ -103,11 +103,17 @@ module br_ifu (
   wire                          sq_backend;
   wire [     `BR_SQSRC_W-1:0]   sq_src;
   wire [        `BR_VA_W-1:0]   sq_target;
+  wire [       `BR_BRT_W-1:0]   sq_brtype;
+  wire                          sq_taken;
+  wire [        `BR_VA_W-1:0]   sq_ret_pc;
 
   // Predictor to queue
   wire                          sweep_busy;
   wire                          p0_valid;
   wire [        `BR_VA_W-1:0]   p0_pc;
+  wire                          p0_fire;
+  wire [        `BR_VA_W-1:0]   p1_ret_pc;
+  wire                          p1_fire;
   wire                          enq_valid;
   wire                          enq_ready;
   wire [        `BR_VA_W-1:0]   enq_start;
@@ -132,6 +138,20 @@ module br_ifu (
   wire [        `BR_VA_W-1:0]   tr_target;
   wire                          tr_mispred;
   wire [  `BR_NPC_META_W-1:0]   tr_meta;
+
+  // P3 overrides, ORed into the queue's port
+  wire                          ov_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   ov_ptr;
+  wire                          ov_taken;
+  wire [        `BR_VA_W-1:0]   ov_target;
+  wire                          tage_ov_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   tage_ov_ptr;
+  wire                          tage_ov_taken;
+  wire [        `BR_VA_W-1:0]   tage_ov_target;
+  wire                          ind_ov_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   ind_ov_ptr;
+  wire                          ind_ov_taken;
+  wire [        `BR_VA_W-1:0]   ind_ov_target;
 
   // Queue fetch port
   wire                          fetch_valid;
@@ -250,6 +270,7 @@ module br_ifu (
       .sweep_busy (sweep_busy),
       .p0_valid   (p0_valid),
       .p0_pc      (p0_pc),
+      .p0_fire    (p0_fire),
       .enq_valid  (enq_valid),
       .enq_ready  (enq_ready),
       .enq_start  (enq_start),
@@ -260,6 +281,7 @@ module br_ifu (
       .enq_taken  (enq_taken),
       .enq_target (enq_target),
       .enq_meta   (enq_meta),
+      .p1_ret_pc  (p1_ret_pc),
       .bim_taken  (1'b1),
       .tr_valid   (tr_valid),
       .tr_start   (tr_start),
@@ -272,6 +294,30 @@ module br_ifu (
       .tr_mispred (tr_mispred),
       .tr_meta    (tr_meta)
   );
+
+  assign p1_fire = enq_valid && enq_ready;
+
+  // A block ends with either a conditional branch or an indirect jump, so
+  // the two predictors never override one block in one cycle. TAGE wins if
+  // they ever do.
+  assign tage_ov_valid = 1'b0;
+  assign tage_ov_ptr = {`BR_FTQ_PTR_W{1'b0}};
+  assign tage_ov_taken = 1'b0;
+  assign tage_ov_target = {`BR_VA_W{1'b0}};
+  assign ind_ov_valid = 1'b0;
+  assign ind_ov_ptr = {`BR_FTQ_PTR_W{1'b0}};
+  assign ind_ov_taken = 1'b0;
+  assign ind_ov_target = {`BR_VA_W{1'b0}};
+
+  // Inputs of the predictors that are not instantiated yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_pred = &{1'b0, sq_brtype, sq_taken, sq_ret_pc, p0_fire, p1_ret_pc, p1_fire};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ov_valid = tage_ov_valid || ind_ov_valid;
+  assign ov_ptr = tage_ov_valid ? tage_ov_ptr : ind_ov_ptr;
+  assign ov_taken = tage_ov_valid ? tage_ov_taken : ind_ov_taken;
+  assign ov_target = tage_ov_valid ? tage_ov_target : ind_ov_target;
 
   br_ftq u_ftq (
       .clk              (clk),
@@ -300,6 +346,10 @@ module br_ifu (
       .pd_rel           (pd_rel),
       .pd_end_rel       (pd_end_rel),
       .pd_target        (pd_target),
+      .ov_valid         (ov_valid),
+      .ov_ptr           (ov_ptr),
+      .ov_taken         (ov_taken),
+      .ov_target        (ov_target),
       .sq_valid         (sq_valid),
       .sq_ptr           (sq_ptr),
       .sq_rel           (sq_rel),
@@ -307,6 +357,9 @@ module br_ifu (
       .sq_backend       (sq_backend),
       .sq_src           (sq_src),
       .sq_target        (sq_target),
+      .sq_brtype        (sq_brtype),
+      .sq_taken         (sq_taken),
+      .sq_ret_pc        (sq_ret_pc),
       .fetch_valid      (fetch_valid),
       .fetch_ptr        (fetch_ptr),
       .fetch_start      (fetch_start),
@@ -563,7 +616,7 @@ module br_ifu (
   assign cnt_add[`BR_CNT_SQ_EXC*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_EXC)};
   assign cnt_add[`BR_CNT_SQ_XRET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_XRET)};
   assign cnt_add[`BR_CNT_SQ_REPLAY*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_REPLAY)};
-  assign cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)};
   assign cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_PREDECODE)};
   assign cnt_add[`BR_CNT_CYCLES*4+:4] = 4'd0;
 

@@ -25,6 +25,7 @@ module br_npc (
     // Block in P0
     output wire                p0_valid,
     output wire [`BR_VA_W-1:0] p0_pc,
+    output wire                p0_fire,
 
     // Block to the FTQ
     output wire                      enq_valid,
@@ -37,6 +38,7 @@ module br_npc (
     output wire                      enq_taken,
     output wire [      `BR_VA_W-1:0] enq_target,
     output wire [`BR_NPC_META_W-1:0] enq_meta,
+    output wire [      `BR_VA_W-1:0] p1_ret_pc,
 
     input wire bim_taken,
 
@@ -346,7 +348,8 @@ module br_npc (
     endcase
   end
 
-  wire [`BR_VA_W-1:0] p1_next = p1_taken ? p1_target : {p1_end_win, p1_end_rel[3:0], 1'b0};
+  wire [`BR_VA_W-1:0] p1_fall = {p1_end_win, p1_end_rel[3:0], 1'b0};
+  wire [`BR_VA_W-1:0] p1_next = p1_taken ? p1_target : p1_fall;
 
   // P0 always predicts P1's successor, so a different PC means the
   // micro-BTB was wrong.
@@ -359,6 +362,7 @@ module br_npc (
 
   assign p0_valid = btb_rd_en;
   assign p0_pc = pc_reg;
+  assign p0_fire = p0_advance;
 
   assign enq_valid = p1_valid_reg && !rst && !sq_valid && !fetch_hold;
   wire enq_fire = enq_valid && enq_ready;
@@ -429,6 +433,7 @@ module br_npc (
   end
 
   assign enq_meta = meta;
+  assign p1_ret_pc = p1_fall;
 
   // Training
 
