@@ -4,6 +4,10 @@ rtl/br_clock_gate.v
 rtl/br_ubtb.v
 rtl/br_btb.v
 rtl/br_npc.v
+rtl/br_ind_ras.v
+rtl/br_ind_path.v
+rtl/br_ind_ittage.v
+rtl/br_ind.v
 rtl/br_ftq.v
 rtl/br_dec_fetchbuf.v
 rtl/br_dec_align.v

@@ -1,0 +1,110 @@
+// Bound assertions for br_ind
+`include "br_defs.vh"
+
+module br_ind_checker (
+    input logic clk,
+    input logic rst,
+
+    input logic                     sq_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic                     sq_keep,
+    input logic [    `BR_BRT_W-1:0] sq_brtype,
+    input logic [     `BR_VA_W-1:0] sq_ret_pc,
+
+    input logic                     p1_fire,
+    input logic [`BR_FTQ_PTR_W-1:0] p1_ptr,
+    input logic                     p1_br_valid,
+    input logic [    `BR_BRT_W-1:0] p1_br_type,
+    input logic [     `BR_VA_W-1:0] p1_ret_pc,
+
+    input logic                ras_top_valid,
+    input logic [`BR_VA_W-1:0] ras_top,
+
+    input logic                     ov_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] ov_ptr,
+    input logic                     ov_taken
+);
+
+  `include "br_func.vh"
+
+  function automatic bit is_call(input logic [`BR_BRT_W-1:0] kind);
+    return (kind == `BR_BRT_CALL) || (kind == `BR_BRT_ICALL);
+  endfunction
+
+  logic call_enq;
+  logic call_reapply;
+
+  assign call_enq = p1_fire && !sq_valid && p1_br_valid && is_call(p1_br_type);
+  assign call_reapply = sq_valid && sq_keep && is_call(sq_brtype);
+
+  // Reset
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !ov_valid)
+  else $error("override during reset");
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {ov_valid, ras_top_valid}
+  ))
+  else $error("unknown override or return stack valid");
+
+  // Override timing: a block enqueued two cycles earlier that no squash has
+  // reached since
+  a_override_taken :
+  assert property (@(posedge clk) disable iff (rst) ov_valid |-> ov_taken)
+  else $error("override not taken");
+
+  a_override_p3 :
+  assert property (@(posedge clk) disable iff (rst) ov_valid |-> $past(
+      p1_fire && !sq_valid, 2
+  ) && (ov_ptr == $past(
+      p1_ptr, 2
+  )))
+  else $error("override does not name the block enqueued two cycles earlier");
+
+  a_override_live :
+  assert property (@(posedge clk) disable iff (rst) ov_valid |-> !$past(
+      sq_valid && !br_ptr_older(ov_ptr, sq_ptr)
+  ))
+  else $error("override for a block that a squash reached");
+
+  // The return stack restores one cycle after a squash, so P1 must not
+  // enqueue in that cycle.
+  a_no_enq_after_squash :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      sq_valid
+  ) |-> !p1_fire)
+  else $error("block enqueued in the cycle after a squash");
+
+  // Return stack updates
+  a_push_top :
+  assert property (@(posedge clk) disable iff (rst) call_enq |=> ras_top_valid && (ras_top == $past(
+      p1_ret_pc
+  )))
+  else $error("call did not put its return address on top");
+
+  a_reapply_top :
+  assert property (@(posedge clk) disable iff (rst) call_reapply ##1 !sq_valid |=> ras_top_valid &&
+      (ras_top == $past(
+      sq_ret_pc, 2
+  )))
+  else $error("kept call at a squash did not put its return address on top");
+
+  a_top_stable :
+  assert property (@(posedge clk) disable iff (rst) !p1_fire && !sq_valid && !$past(
+      sq_valid
+  ) |=> $stable(
+      ras_top_valid
+  ) && $stable(
+      ras_top
+  ))
+  else $error("return stack top changed without a block or a squash");
+
+  // Covers
+  c_override : cover property (@(posedge clk) disable iff (rst) ov_valid);
+  c_reapply_call : cover property (@(posedge clk) disable iff (rst) call_reapply);
+  c_empty_return :
+  cover property (@(posedge clk) disable iff (rst)
+      p1_fire && p1_br_valid && (p1_br_type == `BR_BRT_RET) && !ras_top_valid);
+
+endmodule

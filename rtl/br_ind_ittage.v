@@ -1,0 +1,519 @@
+// ITTAGE tables for indirect targets: four tagged tables of 256 entries, one
+// macro each, indexed by the block start hashed with 2, 4, 8 and 16 symbols of
+// path history. P0 reads all four, P2 matches the tags and picks the longest
+// hit, and P3 overrides the fast target when a confident provider names
+// another one. Commit trains from a record kept per FTQ entry, so a training
+// write never reads the table first.
+`include "br_defs.vh"
+
+module br_ind_ittage #(
+    parameter HIST_W = 64,
+    parameter SYM_W = 4,
+    parameter FTQ_DEPTH = `BR_FTQ_DEPTH
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                     sq_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
+
+    // P0 lookup
+    input wire                p0_valid,
+    input wire [`BR_VA_W-1:0] p0_pc,
+    input wire                p0_fire,
+    input wire [  HIST_W-1:0] hist,
+
+    // Block leaving P1
+    input wire                     p1_fire,
+    input wire [`BR_FTQ_PTR_W-1:0] p1_ptr,
+    input wire                     p1_br_valid,
+    input wire [    `BR_BRT_W-1:0] p1_br_type,
+    input wire                     p1_taken,
+    input wire [     `BR_VA_W-1:0] p1_target,
+
+    // Override at P3
+    output wire                     ov_valid,
+    output wire [`BR_FTQ_PTR_W-1:0] ov_ptr,
+    output wire                     ov_taken,
+    output wire [     `BR_VA_W-1:0] ov_target,
+
+    // Training from commit
+    input wire                     tr_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] tr_ptr,
+    input wire [    `BR_BRT_W-1:0] tr_br_type,
+    input wire                     tr_taken,
+    input wire [     `BR_VA_W-1:0] tr_target,
+    input wire                     tr_mispred
+);
+
+  `include "br_func.vh"
+
+  // Geometry
+  localparam TABLES = 4;
+  localparam TABLE_W = 2;
+  localparam ROW_IDX_W = 8;
+  localparam BANKS = 2;
+  localparam BANK_ROWS = 128;
+  localparam BANK_ROW_W = 7;
+  localparam TAG_W = 13;
+  localparam CONF_W = 2;
+  localparam TGT_W = `BR_VA_W - 1;
+  localparam IDX_W = `BR_FTQ_IDX_W;
+
+  // Entry layout, one entry per macro row
+  localparam ROW_W = 64;
+  localparam ROW_VALID = 63;
+  localparam ROW_TAG_HI = 62;
+  localparam ROW_TAG_LO = 50;
+  localparam ROW_CONF_HI = 49;
+  localparam ROW_CONF_LO = 48;
+  localparam ROW_USEFUL = 47;
+  localparam ROW_TGT_HI = 46;
+  localparam ROW_TGT_LO = 0;
+
+  localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
+  localparam [BANK_ROW_W-1:0] LAST_BANK_ROW = {BANK_ROW_W{1'b1}};
+  localparam [TABLE_W-1:0] LAST_TABLE = {TABLE_W{1'b1}};
+
+  // Failed allocations before one replaces a useful entry
+  localparam FAIL_W = 2;
+
+  // Cycles a training write waits for a free bank
+  localparam WAIT_W = 2;
+  localparam [WAIT_W-1:0] MAX_WAIT = {WAIT_W{1'b1}};
+
+  // Training record per FTQ entry
+  localparam REC_W = 1 + TABLE_W + ROW_IDX_W + TAG_W + CONF_W + 1 + TGT_W + 1 +
+      1 + 1 + TABLE_W + ROW_IDX_W + TAG_W;
+
+  // History bits each table hashes
+  function integer hist_bits;
+    input integer table_index;
+    begin
+      hist_bits = (2 << table_index) * SYM_W;
+    end
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [ROW_IDX_W-1:0] row_hash;
+    input [`BR_VA_W-1:0] pc;
+    input [HIST_W-1:0] path;
+    input integer length;
+    integer bit_index;
+    begin
+      row_hash = pc[ROW_IDX_W:1] ^ pc[2*ROW_IDX_W:ROW_IDX_W+1];
+      for (bit_index = 0; bit_index < HIST_W; bit_index = bit_index + 1)
+      if (bit_index < length)
+        row_hash[bit_index%ROW_IDX_W] = row_hash[bit_index%ROW_IDX_W] ^ path[bit_index];
+    end
+  endfunction
+
+  // The tag folds the history a second time, shifted by one, so that two
+  // paths that meet in the row hash still differ in the tag.
+  function [TAG_W-1:0] tag_hash;
+    input [`BR_VA_W-1:0] pc;
+    input [HIST_W-1:0] path;
+    input integer length;
+    integer bit_index;
+    begin
+      tag_hash = pc[TAG_W+9:10] ^ {pc[4:1], {(TAG_W - 4) {1'b0}}};
+      for (bit_index = 0; bit_index < HIST_W; bit_index = bit_index + 1)
+      if (bit_index < length) begin
+        tag_hash[bit_index%TAG_W] = tag_hash[bit_index%TAG_W] ^ path[bit_index];
+        tag_hash[(bit_index+1)%(TAG_W-1)] = tag_hash[(bit_index+1)%(TAG_W-1)] ^ path[bit_index];
+      end
+    end
+  endfunction
+
+  wire unused_ptr_bits = &{1'b0, tr_ptr[`BR_FTQ_PTR_W-1], tr_target[0], p1_target[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function is_indirect;
+    input [`BR_BRT_W-1:0] brtype;
+    begin
+      is_indirect = (brtype == `BR_BRT_JALR) || (brtype == `BR_BRT_ICALL);
+    end
+  endfunction
+
+  // Reset sweep, both banks at once
+  reg sweep_busy_reg;
+  reg [BANK_ROW_W-1:0] sweep_row_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_busy_reg <= 1'b1;
+      sweep_row_reg  <= {BANK_ROW_W{1'b0}};
+    end else if (sweep_busy_reg) begin
+      sweep_row_reg <= sweep_row_reg + 1'b1;
+      if (sweep_row_reg == LAST_BANK_ROW) sweep_busy_reg <= 1'b0;
+    end
+  end
+
+  // Training writes wait per table for a cycle in which P0 reads the other
+  // bank. A write that has waited too long, or that a newer write to the same
+  // table pushes out, takes the bank and the P0 read there is lost.
+  wire [TABLES-1:0] train_valid;
+  wire [TABLES*ROW_IDX_W-1:0] train_row;
+  wire [TABLES*ROW_W-1:0] train_data;
+
+  // P0 lookup
+  wire [TABLES*ROW_IDX_W-1:0] p0_row;
+  wire [TABLES*TAG_W-1:0] p0_tag;
+  wire [TABLES-1:0] p0_read;
+  wire [TABLES*BANKS*ROW_W-1:0] bank_data;
+
+  genvar table_index;
+  genvar bank;
+  generate
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin : g_table
+      assign p0_row[table_index*ROW_IDX_W+:ROW_IDX_W] = row_hash(
+          p0_pc, hist, hist_bits(table_index)
+      );
+      assign p0_tag[table_index*TAG_W+:TAG_W] = tag_hash(p0_pc, hist, hist_bits(table_index));
+
+      wire [ROW_IDX_W-1:0] read_row = p0_row[table_index*ROW_IDX_W+:ROW_IDX_W];
+
+      reg pending_valid_reg;
+      reg [ROW_IDX_W-1:0] pending_row_reg;
+      reg [ROW_W-1:0] pending_data_reg;
+      reg [WAIT_W-1:0] pending_wait_reg;
+
+      wire pending_urgent = train_valid[table_index] || (pending_wait_reg == MAX_WAIT);
+      wire pending_clash = p0_valid && (read_row[0] == pending_row_reg[0]);
+      wire write_now = pending_valid_reg && !sweep_busy_reg && (!pending_clash || pending_urgent);
+
+      assign p0_read[table_index] = p0_valid && !sweep_busy_reg && !(write_now && pending_clash);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          pending_valid_reg <= 1'b0;
+          pending_wait_reg  <= {WAIT_W{1'b0}};
+        end else if (train_valid[table_index]) begin
+          pending_valid_reg <= 1'b1;
+          pending_wait_reg  <= {WAIT_W{1'b0}};
+        end else if (write_now) begin
+          pending_valid_reg <= 1'b0;
+          pending_wait_reg  <= {WAIT_W{1'b0}};
+        end else if (pending_valid_reg) begin
+          pending_wait_reg <= pending_wait_reg + 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (train_valid[table_index]) begin
+          pending_row_reg  <= train_row[table_index*ROW_IDX_W+:ROW_IDX_W];
+          pending_data_reg <= train_data[table_index*ROW_W+:ROW_W];
+        end
+      end
+
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+        wire write_here = write_now && (pending_row_reg[0] == bank);
+        wire read_here = p0_read[table_index] && (read_row[0] == bank);
+        wire macro_ce = sweep_busy_reg || write_here || read_here;
+        wire macro_we = sweep_busy_reg || write_here;
+        reg [BANK_ROW_W-1:0] macro_addr;
+
+        always @(*) begin
+          if (sweep_busy_reg) macro_addr = sweep_row_reg;
+          else if (write_here) macro_addr = pending_row_reg[ROW_IDX_W-1:1];
+          else macro_addr = read_row[ROW_IDX_W-1:1];
+        end
+
+        br_ram_1p #(
+            .DEPTH (BANK_ROWS),
+            .WIDTH (ROW_W),
+            .ADDR_W(BANK_ROW_W)
+        ) u_ram (
+            .clk  (clk),
+            .ce   (macro_ce),
+            .we   (macro_we),
+            .addr (macro_addr),
+            .wdata(sweep_busy_reg ? {ROW_W{1'b0}} : pending_data_reg),
+            .rdata(bank_data[(table_index*BANKS+bank)*ROW_W+:ROW_W])
+        );
+      end
+    end
+  endgenerate
+
+  // P1: the rows arrive in the block's first P1 cycle and are held there
+  // until its P2 cycle, because no other block can leave P0 before it
+  // leaves P1.
+  reg p1_fresh_reg;
+  reg [TABLES-1:0] p1_read_reg;
+  reg [TABLES*ROW_IDX_W-1:0] p1_row_reg;
+  reg [TABLES*TAG_W-1:0] p1_tag_reg;
+  reg [TABLES*ROW_W-1:0] held_data_reg;
+
+  wire p0_take = p0_fire && !sq_valid;
+
+  always @(posedge clk) begin
+    if (rst) p1_fresh_reg <= 1'b0;
+    else p1_fresh_reg <= p0_take;
+  end
+
+  // Read data of the bank each table read
+  reg [TABLES*ROW_W-1:0] rd_data;
+  integer pick;
+
+  always @(*) begin
+    for (pick = 0; pick < TABLES; pick = pick + 1) begin
+      if (p1_row_reg[pick*ROW_IDX_W])
+        rd_data[pick*ROW_W+:ROW_W] = bank_data[(pick*BANKS+1)*ROW_W+:ROW_W];
+      else rd_data[pick*ROW_W+:ROW_W] = bank_data[pick*BANKS*ROW_W+:ROW_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p0_take) begin
+      p1_read_reg <= p0_read;
+      p1_row_reg  <= p0_row;
+      p1_tag_reg  <= p0_tag;
+    end
+    if (p1_fresh_reg) held_data_reg <= rd_data;
+  end
+
+
+  // P2 stage registers
+  reg p2_valid_reg;
+  reg [`BR_FTQ_PTR_W-1:0] p2_ptr_reg;
+  reg p2_indirect_reg;
+  reg [TGT_W-1:0] p2_fast_reg;
+  reg [TABLES-1:0] p2_read_reg;
+  reg [TABLES*ROW_IDX_W-1:0] p2_row_reg;
+  reg [TABLES*TAG_W-1:0] p2_tag_reg;
+
+  wire p1_take = p1_fire && !sq_valid;
+
+  always @(posedge clk) begin
+    if (rst) p2_valid_reg <= 1'b0;
+    else p2_valid_reg <= p1_take;
+  end
+
+  always @(posedge clk) begin
+    if (p1_take) begin
+      p2_ptr_reg      <= p1_ptr;
+      p2_indirect_reg <= p1_br_valid && p1_taken && is_indirect(p1_br_type);
+      p2_fast_reg     <= p1_target[`BR_VA_W-1:1];
+      p2_read_reg     <= p1_read_reg;
+      p2_row_reg      <= p1_row_reg;
+      p2_tag_reg      <= p1_tag_reg;
+    end
+  end
+
+  // P2: tag match, longest hit provides, first free longer table allocates
+  reg [TABLES-1:0] hit;
+  reg [TABLES-1:0] free;
+  reg prov_valid;
+  reg [TABLE_W-1:0] prov_table;
+  reg [ROW_W-1:0] prov_entry;
+  reg alloc_valid;
+  reg alloc_forced;
+  reg [TABLE_W-1:0] alloc_table;
+  reg [ROW_W-1:0] table_entry;
+  integer probe;
+
+  always @(*) begin
+    prov_valid = 1'b0;
+    prov_table = {TABLE_W{1'b0}};
+    prov_entry = {ROW_W{1'b0}};
+    for (probe = 0; probe < TABLES; probe = probe + 1) begin
+      table_entry = held_data_reg[probe*ROW_W+:ROW_W];
+      hit[probe] = p2_read_reg[probe] && table_entry[ROW_VALID] &&
+          (table_entry[ROW_TAG_HI:ROW_TAG_LO] == p2_tag_reg[probe*TAG_W+:TAG_W]);
+      free[probe] = p2_read_reg[probe] && !(table_entry[ROW_VALID] && table_entry[ROW_USEFUL]);
+      if (hit[probe]) begin
+        prov_valid = 1'b1;
+        prov_table = probe[TABLE_W-1:0];
+        prov_entry = table_entry;
+      end
+    end
+
+    // A table whose read lost the port counts as not free
+    alloc_valid  = 1'b0;
+    alloc_forced = 1'b0;
+    alloc_table  = {TABLE_W{1'b0}};
+    for (probe = TABLES - 1; probe >= 0; probe = probe - 1) begin
+      if ((!prov_valid || (probe > prov_table)) && free[probe]) begin
+        alloc_valid = 1'b1;
+        alloc_table = probe[TABLE_W-1:0];
+      end
+    end
+    if (!alloc_valid && !(prov_valid && (prov_table == LAST_TABLE))) begin
+      alloc_valid  = 1'b1;
+      alloc_forced = 1'b1;
+      alloc_table  = prov_valid ? prov_table + 1'b1 : {TABLE_W{1'b0}};
+    end
+  end
+
+  wire [TGT_W-1:0] prov_target = prov_entry[ROW_TGT_HI:ROW_TGT_LO];
+  wire [CONF_W-1:0] prov_conf = prov_entry[ROW_CONF_HI:ROW_CONF_LO];
+  wire prov_confident = prov_valid && (prov_conf != {CONF_W{1'b0}});
+  wire fast_same = prov_target == p2_fast_reg;
+  wire p2_override = p2_indirect_reg && prov_confident && !fast_same;
+
+  // A squash at or before the P2 block cancels its override; the record
+  // stays unless the block itself is removed.
+  wire p2_removed = sq_valid && br_ptr_older(sq_ptr, p2_ptr_reg);
+  wire p2_cut = sq_valid && !br_ptr_older(p2_ptr_reg, sq_ptr);
+  wire p2_record = p2_valid_reg && !p2_removed;
+
+  // P3: the override, from registers only
+  reg p3_valid_reg;
+  reg [`BR_FTQ_PTR_W-1:0] p3_ptr_reg;
+  reg [TGT_W-1:0] p3_target_reg;
+
+  always @(posedge clk) begin
+    if (rst) p3_valid_reg <= 1'b0;
+    else p3_valid_reg <= p2_valid_reg && p2_override && !p2_cut;
+  end
+
+  always @(posedge clk) begin
+    p3_ptr_reg    <= p2_ptr_reg;
+    p3_target_reg <= prov_target;
+  end
+
+  assign ov_valid  = p3_valid_reg && !rst;
+  assign ov_ptr    = p3_ptr_reg;
+  assign ov_taken  = 1'b1;
+  assign ov_target = {p3_target_reg, 1'b0};
+
+  // Training record
+  reg [REC_W-1:0] rec_reg[0:FTQ_DEPTH-1];
+  reg [FTQ_DEPTH-1:0] rec_valid_reg;
+
+  wire [IDX_W-1:0] p1_idx = p1_ptr[IDX_W-1:0];
+  wire [IDX_W-1:0] p2_idx = p2_ptr_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] tr_idx = tr_ptr[IDX_W-1:0];
+
+  wire [ROW_IDX_W-1:0] prov_row = p2_row_reg[prov_table*ROW_IDX_W+:ROW_IDX_W];
+  wire [TAG_W-1:0] prov_tag = p2_tag_reg[prov_table*TAG_W+:TAG_W];
+  wire [ROW_IDX_W-1:0] alloc_row = p2_row_reg[alloc_table*ROW_IDX_W+:ROW_IDX_W];
+  wire [TAG_W-1:0] alloc_tag = p2_tag_reg[alloc_table*TAG_W+:TAG_W];
+
+  wire [REC_W-1:0] p2_rec = {
+    prov_valid,
+    prov_table,
+    prov_row,
+    prov_tag,
+    prov_conf,
+    prov_entry[ROW_USEFUL],
+    prov_target,
+    fast_same,
+    alloc_valid,
+    alloc_forced,
+    alloc_table,
+    alloc_row,
+    alloc_tag
+  };
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rec_valid_reg <= {FTQ_DEPTH{1'b0}};
+    end else begin
+      if (p1_take) rec_valid_reg[p1_idx] <= 1'b0;
+      if (p2_record) rec_valid_reg[p2_idx] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_record) rec_reg[p2_idx] <= p2_rec;
+  end
+
+  // Training
+  wire rec_ok = rec_valid_reg[tr_idx];
+  wire tr_prov_valid;
+  wire [TABLE_W-1:0] tr_prov_table;
+  wire [ROW_IDX_W-1:0] tr_prov_row;
+  wire [TAG_W-1:0] tr_prov_tag;
+  wire [CONF_W-1:0] tr_prov_conf;
+  wire tr_prov_useful;
+  wire [TGT_W-1:0] tr_prov_target;
+  wire tr_fast_same;
+  wire tr_alloc_valid;
+  wire tr_alloc_forced;
+  wire [TABLE_W-1:0] tr_alloc_table;
+  wire [ROW_IDX_W-1:0] tr_alloc_row;
+  wire [TAG_W-1:0] tr_alloc_tag;
+
+  assign {
+    tr_prov_valid,
+    tr_prov_table,
+    tr_prov_row,
+    tr_prov_tag,
+    tr_prov_conf,
+    tr_prov_useful,
+    tr_prov_target,
+    tr_fast_same,
+    tr_alloc_valid,
+    tr_alloc_forced,
+    tr_alloc_table,
+    tr_alloc_row,
+    tr_alloc_tag
+  } = rec_reg[tr_idx];
+
+  wire tr_go = tr_valid && rec_ok && tr_taken && is_indirect(tr_br_type) && !sweep_busy_reg;
+  wire tr_correct = tr_prov_target == tr_target[`BR_VA_W-1:1];
+
+  // Provider: confidence up when right; when wrong, down, and the target is
+  // replaced once it reaches zero. Useful follows the provider whenever the
+  // fast target disagreed with it.
+  reg [CONF_W-1:0] upd_conf;
+  reg [TGT_W-1:0] upd_target;
+  reg upd_useful;
+
+  always @(*) begin
+    upd_conf   = tr_prov_conf;
+    upd_target = tr_prov_target;
+    upd_useful = tr_prov_useful;
+    if (tr_correct) begin
+      if (tr_prov_conf != CONF_MAX) upd_conf = tr_prov_conf + 1'b1;
+    end else if (tr_prov_conf != {CONF_W{1'b0}}) begin
+      upd_conf = tr_prov_conf - 1'b1;
+    end else begin
+      upd_target = tr_target[`BR_VA_W-1:1];
+    end
+    if (!tr_fast_same) upd_useful = tr_correct;
+  end
+
+  // Allocation after a wrong final target that the provider did not have.
+  // Useful bits cannot be cleared in place without reading the row, so every
+  // fourth allocation that finds no free table takes the next one anyway.
+  reg [FAIL_W-1:0] fail_count_reg;
+
+  wire want_alloc = tr_go && tr_mispred && !(tr_prov_valid && tr_correct) && tr_alloc_valid;
+  wire fail_full = &fail_count_reg;
+  wire do_alloc = want_alloc && (!tr_alloc_forced || fail_full);
+
+  always @(posedge clk) begin
+    if (rst) fail_count_reg <= {FAIL_W{1'b0}};
+    else if (want_alloc && tr_alloc_forced)
+      fail_count_reg <= fail_full ? {FAIL_W{1'b0}} : fail_count_reg + 1'b1;
+  end
+
+  // The provider update and the allocation always name different tables
+  reg [TABLES-1:0] train_valid_bits;
+  reg [TABLES*ROW_IDX_W-1:0] train_row_bits;
+  reg [TABLES*ROW_W-1:0] train_data_bits;
+  integer slot;
+
+  always @(*) begin
+    for (slot = 0; slot < TABLES; slot = slot + 1) begin
+      if (do_alloc && (tr_alloc_table == slot[TABLE_W-1:0])) begin
+        train_valid_bits[slot] = 1'b1;
+        train_row_bits[slot*ROW_IDX_W+:ROW_IDX_W] = tr_alloc_row;
+        train_data_bits[slot*ROW_W+:ROW_W] = {
+          1'b1, tr_alloc_tag, {CONF_W{1'b0}}, 1'b0, tr_target[`BR_VA_W-1:1]
+        };
+      end else begin
+        train_valid_bits[slot] = tr_go && tr_prov_valid && (tr_prov_table == slot[TABLE_W-1:0]);
+        train_row_bits[slot*ROW_IDX_W+:ROW_IDX_W] = tr_prov_row;
+        train_data_bits[slot*ROW_W+:ROW_W] = {1'b1, tr_prov_tag, upd_conf, upd_useful, upd_target};
+      end
+    end
+  end
+
+  assign train_valid = train_valid_bits;
+  assign train_row   = train_row_bits;
+  assign train_data  = train_data_bits;
+
+endmodule

@@ -1,0 +1,115 @@
+// Path history for ITTAGE. Every block that leaves P0 writes a small hash of
+// its start PC into a circular buffer, and the last HIST symbols before the
+// write position form the history that the next P0 lookup hashes with its PC.
+// Each FTQ entry keeps only the write position after its own symbol. A squash
+// moves the position back, and the history register is rebuilt from the
+// buffer in the next cycle, since the buffer is deep enough that no block
+// still in flight has lost its symbols.
+`include "br_defs.vh"
+
+module br_ind_path #(
+    parameter SYM_W = 4,
+    parameter DEPTH = 64,
+    parameter PTR_W = 6,
+    parameter HIST = 16,
+    parameter FTQ_DEPTH = `BR_FTQ_DEPTH
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                     sq_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
+
+    input wire                p0_fire,
+    input wire [`BR_VA_W-1:0] p0_pc,
+
+    input wire                     p1_fire,
+    input wire [`BR_FTQ_PTR_W-1:0] p1_ptr,
+
+    // Newest symbol in the low bits
+    output wire [HIST*SYM_W-1:0] hist
+);
+
+  localparam IDX_W = `BR_FTQ_IDX_W;
+  localparam HIST_W = HIST * SYM_W;
+  localparam BUF_W = DEPTH * SYM_W;
+
+  // Symbol of a block start: halfword bits folded to SYM_W
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [SYM_W-1:0] symbol;
+    input [`BR_VA_W-1:0] pc;
+    integer bit_index;
+    begin
+      symbol = {SYM_W{1'b0}};
+      for (bit_index = 1; bit_index <= 4 * SYM_W; bit_index = bit_index + 1)
+      symbol[(bit_index-1)%SYM_W] = symbol[(bit_index-1)%SYM_W] ^ pc[bit_index];
+    end
+  endfunction
+
+  wire unused_ptr_bits = &{1'b0, sq_ptr[`BR_FTQ_PTR_W-1], p1_ptr[`BR_FTQ_PTR_W-1]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [BUF_W-1:0] buf_reg;
+  reg [PTR_W-1:0] ptr_reg;
+  reg [HIST_W-1:0] hist_reg;
+  reg rebuild_reg;
+
+  reg [PTR_W-1:0] ckpt_reg[0:FTQ_DEPTH-1];
+  reg [FTQ_DEPTH-1:0] ckpt_valid_reg;
+
+  wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
+  wire [IDX_W-1:0] p1_idx = p1_ptr[IDX_W-1:0];
+  wire push = p0_fire && !sq_valid;
+  wire [SYM_W-1:0] push_sym = symbol(p0_pc);
+
+  // History rebuilt from the buffer after a squash
+  reg [HIST_W-1:0] hist_rebuilt;
+  reg [PTR_W-1:0] read_pos;
+  integer age;
+
+  always @(*) begin
+    for (age = 0; age < HIST; age = age + 1) begin
+      read_pos = ptr_reg - 1'b1 - age[PTR_W-1:0];
+      hist_rebuilt[age*SYM_W+:SYM_W] = buf_reg[read_pos*SYM_W+:SYM_W];
+    end
+  end
+
+  wire [HIST_W-1:0] hist_now = rebuild_reg ? hist_rebuilt : hist_reg;
+
+  reg  [ PTR_W-1:0] ptr_next;
+
+  always @(*) begin
+    if (sq_valid) ptr_next = ckpt_valid_reg[sq_idx] ? ckpt_reg[sq_idx] : {PTR_W{1'b0}};
+    else if (push) ptr_next = ptr_reg + 1'b1;
+    else ptr_next = ptr_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      buf_reg        <= {BUF_W{1'b0}};
+      ptr_reg        <= {PTR_W{1'b0}};
+      hist_reg       <= {HIST_W{1'b0}};
+      rebuild_reg    <= 1'b0;
+      ckpt_valid_reg <= {FTQ_DEPTH{1'b0}};
+    end else begin
+      ptr_reg <= ptr_next;
+      rebuild_reg <= sq_valid;
+      if (push) begin
+        buf_reg[ptr_reg*SYM_W+:SYM_W] <= push_sym;
+        hist_reg <= {hist_now[HIST_W-SYM_W-1:0], push_sym};
+      end else begin
+        hist_reg <= hist_now;
+      end
+      if (p1_fire && !sq_valid) ckpt_valid_reg[p1_idx] <= 1'b1;
+    end
+  end
+
+  // The block leaving P1 left P0 earlier, and nothing behind it has been
+  // pushed yet, so the current position is the one after its own symbol.
+  always @(posedge clk) begin
+    if (p1_fire && !sq_valid) ckpt_reg[p1_idx] <= ptr_reg;
+  end
+
+  assign hist = hist_now;
+
+endmodule
