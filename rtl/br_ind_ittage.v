@@ -150,8 +150,11 @@ module br_ind_ittage #(
   end
 
   // Training writes wait per table for a cycle in which P0 reads the other
-  // bank. A write that has waited too long, or that a newer write to the same
-  // table pushes out, takes the bank and the P0 read there is lost.
+  // bank. A write that has waited too long, or that the commit of any taken
+  // indirect jump may push out, takes the bank and the P0 read there is lost.
+  // The push-out test leaves the training record out, as the record read is
+  // too slow to reach the macro address in the same cycle.
+  wire train_coming = tr_valid && tr_taken && is_indirect(tr_br_type);
   wire [TABLES-1:0] train_valid;
   wire [TABLES*ROW_IDX_W-1:0] train_row;
   wire [TABLES*ROW_W-1:0] train_data;
@@ -178,7 +181,7 @@ module br_ind_ittage #(
       reg [ROW_W-1:0] pending_data_reg;
       reg [WAIT_W-1:0] pending_wait_reg;
 
-      wire pending_urgent = train_valid[table_index] || (pending_wait_reg == MAX_WAIT);
+      wire pending_urgent = train_coming || (pending_wait_reg == MAX_WAIT);
       wire pending_clash = p0_valid && (read_row[0] == pending_row_reg[0]);
       wire write_now = pending_valid_reg && !sweep_busy_reg && (!pending_clash || pending_urgent);
 
