@@ -340,6 +340,131 @@ circular buffer of 8 banks by 8 rows. A lane whose pointer equals final_ptr
 with the other wrap bit is offered too: that is a full queue in which every
 block has passed P3.
 
+br_ind (indirect targets and return stack)
+------------------------------------------
+
+br_ind predicts the targets of indirect jumps with an ITTAGE and the targets
+of returns with a 32-entry return stack. Both follow the blocks as they leave
+P0 and P1, keep a small checkpoint per FTQ entry and are repaired from it on
+every squash. br_ftq takes the ITTAGE override on the same port as the TAGE
+override.
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+sq_*                    in           Squash bus.
+sq_brtype               in    3      Branch type at the squash point when keep
+                                     is set, else BR_BRT_NONE.
+sq_ret_pc               in    48     PC after that instruction.
+p0_valid, p0_pc         in    1, 48  P0 block start; the ITTAGE read starts.
+p0_fire                 in    1      The P0 block moves to P1.
+p1_fire                 in    1      The P1 block is enqueued at p1_ptr.
+p1_ptr                  in    6      Its FTQ pointer.
+p1_br_valid             in    1      Its ending branch, as enqueued.
+p1_br_type              in    3
+p1_taken                in    1
+p1_ret_pc               in    48     PC after the ending branch.
+p1_target               in    48     Target the block was enqueued with.
+ras_top_valid           out   1      The return stack is not empty (register).
+ras_top                 out   48     Return target for a return in the P1
+                                     block (register).
+ov_valid                out   1      Override of block ov_ptr at P3.
+ov_ptr                  out   6
+ov_taken                out   1      Always 1.
+ov_target               out   48     ITTAGE target.
+tr_valid                in    1      Training from commit of block tr_ptr.
+tr_ptr                  in    6
+tr_br_type              in    3
+tr_taken                in    1
+tr_target               in    48
+tr_mispred              in    1      The block's final prediction was wrong.
+======================= ===== ====== ==========================================
+
+Return stack
+~~~~~~~~~~~~
+
+The stack holds 32 return addresses in flops. When a block leaves P1, a call
+(BR_BRT_CALL or BR_BRT_ICALL) pushes ``p1_ret_pc`` and a return pops.
+``ras_top`` is the top before the P1 block's own push or pop, so a return in
+P1 uses it as its target. A push onto a full stack wraps and overwrites the
+oldest entry, and the depth stays at 32. A pop from an empty stack changes
+nothing, and ``ras_top_valid`` low tells br_npc to keep the BTB target.
+
+Every enqueued block saves the top pointer, the depth and the top entry from
+before its own push or pop in its FTQ entry's checkpoint (59 bits). A squash
+at block N restores N's checkpoint, writes the saved top entry back into the
+stack, and then applies N's call or return again when ``sq_keep`` is set and
+``sq_brtype`` names one. We apply the restore in the cycle after the squash,
+which is safe because P1 is always empty then. Entries below the top that a
+wrong path overwrote stay wrong. For example, a wrong path that pops twice and
+pushes once leaves the entry under the restored top replaced.
+
+ITTAGE
+~~~~~~
+
+Four tagged tables of 256 entries hash the block start with 2, 4, 8 and 16
+symbols of path history. Each table is two macros of 128 x 64 bits split by
+the low row bit, with one entry per row:
+
+====== ======= ===================================================
+Bits   Field   Meaning
+====== ======= ===================================================
+63     VALID   Entry in use.
+62:50  TAG     13-bit tag.
+49:48  CONF    Confidence, 0 to 3.
+47     USEFUL  The entry was right where the fast target was not.
+46:0   TARGET  Target VA[47:1].
+====== ======= ===================================================
+
+The path history has one 4-bit symbol per block that leaves P0, the XOR fold
+of its start PC bits 16:1 (symbol bit i is the XOR of PC bits i+1, i+5, i+9
+and i+13). A P0 lookup uses the 16 symbols written before its own, newest in
+the low bits, so the block just ahead in P1 is already included. Symbols go
+into a 64-entry circular buffer, and each FTQ entry saves only the write
+position after its own symbol. A squash at N moves the position back to N's
+value and the history register is rebuilt from the buffer in the next cycle.
+The buffer is deep enough because at most 26 blocks are in flight behind a
+checkpoint.
+
+The pipeline:
+
+* P0 reads the row of each table with ``p0_pc`` and the history.
+* P1 holds the rows, since no other block can leave P0 until this one leaves
+  P1.
+* P2 matches the tags. The longest hitting table provides, and the first
+  longer table whose entry is not useful is marked for an allocation.
+* P3 raises ``ov_valid`` when the block was enqueued with a taken JALR or
+  ICALL, the provider's confidence is not zero and its target differs from
+  ``p1_target``.
+
+A squash at or before the block in P2 cancels its override. P2 also writes
+the block's training record (100 bits per FTQ entry: the provider's table,
+row, tag, confidence, useful bit and target, whether it matched
+``p1_target``, and the allocation candidate), so commit never reads a table.
+
+Training takes commits of taken JALR and ICALL blocks that have a record. The
+provider's confidence goes up when its target was right and down when it was
+wrong. At zero the target is replaced. The useful bit follows the provider
+whenever its target differed from the fast one. When ``tr_mispred`` is set
+and the provider did not have the right target, a new entry with confidence
+0 is written in the candidate table. If every longer table was useful, every
+fourth such allocation takes the next longer table anyway, because clearing
+useful bits in place would need a read of the row.
+
+A training write waits in a one-entry slot per table until P0 reads the other
+bank of that table. After three cycles of waiting, or when another taken
+indirect jump commits, it takes its bank, and the P0 read of that bank is
+lost (that table then misses for the block). After reset the macros are
+cleared for 128 cycles and lookups miss until then.
+
+The unit testbench (``make unit-ind``) compares the return stack and the path
+history against a model at every enqueue and P0 cycle, with random squashes,
+kept calls and returns at the squash point, overflow, underflow and a reset in
+mid-traffic. It then runs a switch whose case follows from the path through a
+two-level decision and three common blocks. After 1,200 dispatches the last
+300 must all be predicted right, and the fast target alone, the last target
+seen, would be wrong for about three quarters of them.
+
 Rules for the units that come later
 -----------------------------------
 
