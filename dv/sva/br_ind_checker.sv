@@ -108,3 +108,5 @@ module br_ind_checker (
       p1_fire && p1_br_valid && (p1_br_type == `BR_BRT_RET) && !ras_top_valid);
 
 endmodule
+
+bind br_ind br_ind_checker u_br_ind_checker (.*);

@@ -86,8 +86,6 @@ module tb_ind;
       .tr_mispred   (tr_mispred)
   );
 
-  bind br_ind br_ind_checker u_checker (.*);
-
   // Results
   int passed = 0;
   int failed = 0;
