@@ -11,6 +11,7 @@ module br_ind_checker (
     input logic [    `BR_BRT_W-1:0] sq_brtype,
     input logic [     `BR_VA_W-1:0] sq_ret_pc,
 
+    input logic                     p0_fire,
     input logic                     p1_fire,
     input logic [`BR_FTQ_PTR_W-1:0] p1_ptr,
     input logic                     p1_br_valid,
@@ -33,6 +34,14 @@ module br_ind_checker (
 
   logic call_enq;
   logic call_reapply;
+  logic p1_held;
+
+  // P1 occupancy as the P0 and P1 handshakes show it
+  always_ff @(posedge clk) begin
+    if (rst || sq_valid) p1_held <= 1'b0;
+    else if (p0_fire) p1_held <= 1'b1;
+    else if (p1_fire) p1_held <= 1'b0;
+  end
 
   assign call_enq = p1_fire && !sq_valid && p1_br_valid && is_call(p1_br_type);
   assign call_reapply = sq_valid && sq_keep && is_call(sq_brtype);
@@ -75,6 +84,16 @@ module br_ind_checker (
       sq_valid
   ) |-> !p1_fire)
   else $error("block enqueued in the cycle after a squash");
+
+  // ITTAGE holds the rows of the P1 block in one register, so no block may
+  // leave P0 while another waits in P1.
+  a_p0_waits_for_p1 :
+  assert property (@(posedge clk) disable iff (rst) p0_fire && !sq_valid |-> !p1_held || p1_fire)
+  else $error("block left P0 while P1 held another");
+
+  a_p1_from_p0 :
+  assert property (@(posedge clk) disable iff (rst) p1_fire && !sq_valid |-> p1_held)
+  else $error("block enqueued that never left P0");
 
   // Return stack updates
   a_push_top :
