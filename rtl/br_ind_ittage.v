@@ -1,9 +1,9 @@
-// ITTAGE tables for indirect targets: four tagged tables of 256 entries, one
-// macro each, indexed by the block start hashed with 2, 4, 8 and 16 symbols of
-// path history. P0 reads all four, P2 matches the tags and picks the longest
-// hit, and P3 overrides the fast target when a confident provider names
-// another one. Commit trains from a record kept per FTQ entry, so a training
-// write never reads the table first.
+// ITTAGE for indirect targets: four tagged tables of 256 entries, each split
+// over two macros by the low row bit, indexed by the block start hashed with
+// 2, 4, 8 and 16 symbols of path history. P0 reads all four, P2 matches the
+// tags and picks the longest hit, and P3 overrides the fast target when a
+// confident provider names another one. Commit trains from a record kept per
+// FTQ entry, so a training write never reads the table first.
 `include "br_defs.vh"
 
 module br_ind_ittage #(
@@ -83,7 +83,7 @@ module br_ind_ittage #(
   localparam [WAIT_W-1:0] MAX_WAIT = {WAIT_W{1'b1}};
 
   // Training record per FTQ entry
-  localparam REC_W = 1 + TABLE_W + ROW_IDX_W + TAG_W + CONF_W + 1 + TGT_W + 1 +
+  localparam RECORD_W = 1 + TABLE_W + ROW_IDX_W + TAG_W + CONF_W + 1 + TGT_W + 1 +
       1 + 1 + TABLE_W + ROW_IDX_W + TAG_W;
 
   // History bits each table hashes
@@ -275,7 +275,6 @@ module br_ind_ittage #(
     if (p1_fresh_reg) held_data_reg <= rd_data;
   end
 
-
   // P2 stage registers
   reg p2_valid_reg;
   reg [`BR_FTQ_PTR_W-1:0] p2_ptr_reg;
@@ -306,9 +305,9 @@ module br_ind_ittage #(
   // P2: tag match, longest hit provides, first free longer table allocates
   reg [TABLES-1:0] hit;
   reg [TABLES-1:0] free;
-  reg prov_valid;
-  reg [TABLE_W-1:0] prov_table;
-  reg [ROW_W-1:0] prov_entry;
+  reg provider_valid;
+  reg [TABLE_W-1:0] provider_table;
+  reg [ROW_W-1:0] provider_entry;
   reg alloc_valid;
   reg alloc_forced;
   reg [TABLE_W-1:0] alloc_table;
@@ -316,49 +315,49 @@ module br_ind_ittage #(
   integer probe;
 
   always @(*) begin
-    prov_valid = 1'b0;
-    prov_table = {TABLE_W{1'b0}};
-    prov_entry = {ROW_W{1'b0}};
+    provider_valid = 1'b0;
+    provider_table = {TABLE_W{1'b0}};
+    provider_entry = {ROW_W{1'b0}};
     for (probe = 0; probe < TABLES; probe = probe + 1) begin
       table_entry = held_data_reg[probe*ROW_W+:ROW_W];
       hit[probe] = p2_read_reg[probe] && table_entry[ROW_VALID] &&
           (table_entry[ROW_TAG_HI:ROW_TAG_LO] == p2_tag_reg[probe*TAG_W+:TAG_W]);
+      // A table whose read lost the port counts as not free
       free[probe] = p2_read_reg[probe] && !(table_entry[ROW_VALID] && table_entry[ROW_USEFUL]);
       if (hit[probe]) begin
-        prov_valid = 1'b1;
-        prov_table = probe[TABLE_W-1:0];
-        prov_entry = table_entry;
+        provider_valid = 1'b1;
+        provider_table = probe[TABLE_W-1:0];
+        provider_entry = table_entry;
       end
     end
 
-    // A table whose read lost the port counts as not free
     alloc_valid  = 1'b0;
     alloc_forced = 1'b0;
     alloc_table  = {TABLE_W{1'b0}};
     for (probe = TABLES - 1; probe >= 0; probe = probe - 1) begin
-      if ((!prov_valid || (probe > prov_table)) && free[probe]) begin
+      if ((!provider_valid || (probe > provider_table)) && free[probe]) begin
         alloc_valid = 1'b1;
         alloc_table = probe[TABLE_W-1:0];
       end
     end
-    if (!alloc_valid && !(prov_valid && (prov_table == LAST_TABLE))) begin
+    if (!alloc_valid && !(provider_valid && (provider_table == LAST_TABLE))) begin
       alloc_valid  = 1'b1;
       alloc_forced = 1'b1;
-      alloc_table  = prov_valid ? prov_table + 1'b1 : {TABLE_W{1'b0}};
+      alloc_table  = provider_valid ? provider_table + 1'b1 : {TABLE_W{1'b0}};
     end
   end
 
-  wire [TGT_W-1:0] prov_target = prov_entry[ROW_TGT_HI:ROW_TGT_LO];
-  wire [CONF_W-1:0] prov_conf = prov_entry[ROW_CONF_HI:ROW_CONF_LO];
-  wire prov_confident = prov_valid && (prov_conf != {CONF_W{1'b0}});
-  wire fast_same = prov_target == p2_fast_reg;
-  wire p2_override = p2_indirect_reg && prov_confident && !fast_same;
+  wire [TGT_W-1:0] provider_target = provider_entry[ROW_TGT_HI:ROW_TGT_LO];
+  wire [CONF_W-1:0] provider_conf = provider_entry[ROW_CONF_HI:ROW_CONF_LO];
+  wire provider_confident = provider_valid && (provider_conf != {CONF_W{1'b0}});
+  wire fast_same = provider_target == p2_fast_reg;
+  wire p2_override = p2_indirect_reg && provider_confident && !fast_same;
 
-  // A squash at or before the P2 block cancels its override; the record
-  // stays unless the block itself is removed.
+  // A squash at or before the P2 block cancels its override. The record stays
+  // unless the block itself is removed.
   wire p2_removed = sq_valid && br_ptr_older(sq_ptr, p2_ptr_reg);
   wire p2_cut = sq_valid && !br_ptr_older(p2_ptr_reg, sq_ptr);
-  wire p2_record = p2_valid_reg && !p2_removed;
+  wire p2_recorded = p2_valid_reg && !p2_removed;
 
   // P3: the override, from registers only
   reg p3_valid_reg;
@@ -372,7 +371,7 @@ module br_ind_ittage #(
 
   always @(posedge clk) begin
     p3_ptr_reg    <= p2_ptr_reg;
-    p3_target_reg <= prov_target;
+    p3_target_reg <= provider_target;
   end
 
   assign ov_valid  = p3_valid_reg && !rst;
@@ -381,26 +380,26 @@ module br_ind_ittage #(
   assign ov_target = {p3_target_reg, 1'b0};
 
   // Training record
-  reg [REC_W-1:0] rec_reg[0:FTQ_DEPTH-1];
-  reg [FTQ_DEPTH-1:0] rec_valid_reg;
+  reg [RECORD_W-1:0] record_reg[0:FTQ_DEPTH-1];
+  reg [FTQ_DEPTH-1:0] record_valid_reg;
 
   wire [IDX_W-1:0] p1_idx = p1_ptr[IDX_W-1:0];
   wire [IDX_W-1:0] p2_idx = p2_ptr_reg[IDX_W-1:0];
   wire [IDX_W-1:0] tr_idx = tr_ptr[IDX_W-1:0];
 
-  wire [ROW_IDX_W-1:0] prov_row = p2_row_reg[prov_table*ROW_IDX_W+:ROW_IDX_W];
-  wire [TAG_W-1:0] prov_tag = p2_tag_reg[prov_table*TAG_W+:TAG_W];
+  wire [ROW_IDX_W-1:0] provider_row = p2_row_reg[provider_table*ROW_IDX_W+:ROW_IDX_W];
+  wire [TAG_W-1:0] provider_tag = p2_tag_reg[provider_table*TAG_W+:TAG_W];
   wire [ROW_IDX_W-1:0] alloc_row = p2_row_reg[alloc_table*ROW_IDX_W+:ROW_IDX_W];
   wire [TAG_W-1:0] alloc_tag = p2_tag_reg[alloc_table*TAG_W+:TAG_W];
 
-  wire [REC_W-1:0] p2_rec = {
-    prov_valid,
-    prov_table,
-    prov_row,
-    prov_tag,
-    prov_conf,
-    prov_entry[ROW_USEFUL],
-    prov_target,
+  wire [RECORD_W-1:0] p2_record = {
+    provider_valid,
+    provider_table,
+    provider_row,
+    provider_tag,
+    provider_conf,
+    provider_entry[ROW_USEFUL],
+    provider_target,
     fast_same,
     alloc_valid,
     alloc_forced,
@@ -411,26 +410,26 @@ module br_ind_ittage #(
 
   always @(posedge clk) begin
     if (rst) begin
-      rec_valid_reg <= {FTQ_DEPTH{1'b0}};
+      record_valid_reg <= {FTQ_DEPTH{1'b0}};
     end else begin
-      if (p1_take) rec_valid_reg[p1_idx] <= 1'b0;
-      if (p2_record) rec_valid_reg[p2_idx] <= 1'b1;
+      if (p1_take) record_valid_reg[p1_idx] <= 1'b0;
+      if (p2_recorded) record_valid_reg[p2_idx] <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (p2_record) rec_reg[p2_idx] <= p2_rec;
+    if (p2_recorded) record_reg[p2_idx] <= p2_record;
   end
 
   // Training
-  wire rec_ok = rec_valid_reg[tr_idx];
-  wire tr_prov_valid;
-  wire [TABLE_W-1:0] tr_prov_table;
-  wire [ROW_IDX_W-1:0] tr_prov_row;
-  wire [TAG_W-1:0] tr_prov_tag;
-  wire [CONF_W-1:0] tr_prov_conf;
-  wire tr_prov_useful;
-  wire [TGT_W-1:0] tr_prov_target;
+  wire record_ok = record_valid_reg[tr_idx];
+  wire tr_provider_valid;
+  wire [TABLE_W-1:0] tr_provider_table;
+  wire [ROW_IDX_W-1:0] tr_provider_row;
+  wire [TAG_W-1:0] tr_provider_tag;
+  wire [CONF_W-1:0] tr_provider_conf;
+  wire tr_provider_useful;
+  wire [TGT_W-1:0] tr_provider_target;
   wire tr_fast_same;
   wire tr_alloc_valid;
   wire tr_alloc_forced;
@@ -439,43 +438,42 @@ module br_ind_ittage #(
   wire [TAG_W-1:0] tr_alloc_tag;
 
   assign {
-    tr_prov_valid,
-    tr_prov_table,
-    tr_prov_row,
-    tr_prov_tag,
-    tr_prov_conf,
-    tr_prov_useful,
-    tr_prov_target,
+    tr_provider_valid,
+    tr_provider_table,
+    tr_provider_row,
+    tr_provider_tag,
+    tr_provider_conf,
+    tr_provider_useful,
+    tr_provider_target,
     tr_fast_same,
     tr_alloc_valid,
     tr_alloc_forced,
     tr_alloc_table,
     tr_alloc_row,
     tr_alloc_tag
-  } = rec_reg[tr_idx];
+  } = record_reg[tr_idx];
 
-  wire tr_go = tr_valid && rec_ok && tr_taken && is_indirect(tr_br_type) && !sweep_busy_reg;
-  wire tr_correct = tr_prov_target == tr_target[`BR_VA_W-1:1];
+  wire tr_use = tr_valid && record_ok && tr_taken && is_indirect(tr_br_type) && !sweep_busy_reg;
+  wire tr_correct = tr_provider_target == tr_target[`BR_VA_W-1:1];
 
-  // Provider: confidence up when right; when wrong, down, and the target is
-  // replaced once it reaches zero. Useful follows the provider whenever the
-  // fast target disagreed with it.
-  reg [CONF_W-1:0] upd_conf;
-  reg [TGT_W-1:0] upd_target;
-  reg upd_useful;
+  // Provider update. At zero confidence a wrong target is replaced. The useful
+  // bit follows the provider only when the fast target disagreed with it.
+  reg [CONF_W-1:0] update_conf;
+  reg [TGT_W-1:0] update_target;
+  reg update_useful;
 
   always @(*) begin
-    upd_conf   = tr_prov_conf;
-    upd_target = tr_prov_target;
-    upd_useful = tr_prov_useful;
+    update_conf   = tr_provider_conf;
+    update_target = tr_provider_target;
+    update_useful = tr_provider_useful;
     if (tr_correct) begin
-      if (tr_prov_conf != CONF_MAX) upd_conf = tr_prov_conf + 1'b1;
-    end else if (tr_prov_conf != {CONF_W{1'b0}}) begin
-      upd_conf = tr_prov_conf - 1'b1;
+      if (tr_provider_conf != CONF_MAX) update_conf = tr_provider_conf + 1'b1;
+    end else if (tr_provider_conf != {CONF_W{1'b0}}) begin
+      update_conf = tr_provider_conf - 1'b1;
     end else begin
-      upd_target = tr_target[`BR_VA_W-1:1];
+      update_target = tr_target[`BR_VA_W-1:1];
     end
-    if (!tr_fast_same) upd_useful = tr_correct;
+    if (!tr_fast_same) update_useful = tr_correct;
   end
 
   // Allocation after a wrong final target that the provider did not have.
@@ -483,7 +481,7 @@ module br_ind_ittage #(
   // fourth allocation that finds no free table takes the next one anyway.
   reg [FAIL_W-1:0] fail_count_reg;
 
-  wire want_alloc = tr_go && tr_mispred && !(tr_prov_valid && tr_correct) && tr_alloc_valid;
+  wire want_alloc = tr_use && tr_mispred && !(tr_provider_valid && tr_correct) && tr_alloc_valid;
   wire fail_full = &fail_count_reg;
   wire do_alloc = want_alloc && (!tr_alloc_forced || fail_full);
 
@@ -508,9 +506,11 @@ module br_ind_ittage #(
           1'b1, tr_alloc_tag, {CONF_W{1'b0}}, 1'b0, tr_target[`BR_VA_W-1:1]
         };
       end else begin
-        train_valid_bits[slot] = tr_go && tr_prov_valid && (tr_prov_table == slot[TABLE_W-1:0]);
-        train_row_bits[slot*ROW_IDX_W+:ROW_IDX_W] = tr_prov_row;
-        train_data_bits[slot*ROW_W+:ROW_W] = {1'b1, tr_prov_tag, upd_conf, upd_useful, upd_target};
+        train_valid_bits[slot] = tr_use && tr_provider_valid && (tr_provider_table == slot[TABLE_W-1:0]);
+        train_row_bits[slot*ROW_IDX_W+:ROW_IDX_W] = tr_provider_row;
+        train_data_bits[slot*ROW_W+:ROW_W] = {
+          1'b1, tr_provider_tag, update_conf, update_useful, update_target
+        };
       end
     end
   end
