@@ -54,8 +54,8 @@ module br_ind_path #(
   reg [HIST_W-1:0] hist_reg;
   reg rebuild_reg;
 
-  reg [PTR_W-1:0] ckpt_reg[0:FTQ_DEPTH-1];
-  reg [FTQ_DEPTH-1:0] ckpt_valid_reg;
+  reg [PTR_W-1:0] checkpoint_reg[0:FTQ_DEPTH-1];
+  reg [FTQ_DEPTH-1:0] checkpoint_valid_reg;
 
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
   wire [IDX_W-1:0] p1_idx = p1_ptr[IDX_W-1:0];
@@ -79,18 +79,18 @@ module br_ind_path #(
   reg  [ PTR_W-1:0] ptr_next;
 
   always @(*) begin
-    if (sq_valid) ptr_next = ckpt_valid_reg[sq_idx] ? ckpt_reg[sq_idx] : {PTR_W{1'b0}};
+    if (sq_valid) ptr_next = checkpoint_valid_reg[sq_idx] ? checkpoint_reg[sq_idx] : {PTR_W{1'b0}};
     else if (push) ptr_next = ptr_reg + 1'b1;
     else ptr_next = ptr_reg;
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      buf_reg        <= {BUF_W{1'b0}};
-      ptr_reg        <= {PTR_W{1'b0}};
-      hist_reg       <= {HIST_W{1'b0}};
-      rebuild_reg    <= 1'b0;
-      ckpt_valid_reg <= {FTQ_DEPTH{1'b0}};
+      buf_reg              <= {BUF_W{1'b0}};
+      ptr_reg              <= {PTR_W{1'b0}};
+      hist_reg             <= {HIST_W{1'b0}};
+      rebuild_reg          <= 1'b0;
+      checkpoint_valid_reg <= {FTQ_DEPTH{1'b0}};
     end else begin
       ptr_reg <= ptr_next;
       rebuild_reg <= sq_valid;
@@ -100,14 +100,14 @@ module br_ind_path #(
       end else begin
         hist_reg <= hist_now;
       end
-      if (p1_fire && !sq_valid) ckpt_valid_reg[p1_idx] <= 1'b1;
+      if (p1_fire && !sq_valid) checkpoint_valid_reg[p1_idx] <= 1'b1;
     end
   end
 
   // The block leaving P1 left P0 earlier, and nothing behind it has been
   // pushed yet, so the current position is the one after its own symbol.
   always @(posedge clk) begin
-    if (p1_fire && !sq_valid) ckpt_reg[p1_idx] <= ptr_reg;
+    if (p1_fire && !sq_valid) checkpoint_reg[p1_idx] <= ptr_reg;
   end
 
   assign hist = hist_now;

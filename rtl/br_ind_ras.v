@@ -34,7 +34,7 @@ module br_ind_ras #(
   localparam CNT_W = PTR_W + 1;
   localparam IDX_W = `BR_FTQ_IDX_W;
   localparam [CNT_W-1:0] FULL_COUNT = DEPTH;
-  localparam CKPT_W = PTR_W + CNT_W + `BR_VA_W;
+  localparam CHECKPOINT_W = PTR_W + CNT_W + `BR_VA_W;
 
   function is_push;
     input [`BR_BRT_W-1:0] brtype;
@@ -54,8 +54,8 @@ module br_ind_ras #(
   reg [CNT_W-1:0] count_reg;
   reg [`BR_VA_W-1:0] top_reg;
 
-  reg [CKPT_W-1:0] ckpt_reg[0:FTQ_DEPTH-1];
-  reg [FTQ_DEPTH-1:0] ckpt_valid_reg;
+  reg [CHECKPOINT_W-1:0] checkpoint_reg[0:FTQ_DEPTH-1];
+  reg [FTQ_DEPTH-1:0] checkpoint_valid_reg;
 
   // Squash waiting for its restore
   reg restore_reg;
@@ -69,8 +69,8 @@ module br_ind_ras #(
 
   // State the cycle's push or pop starts from. A squash that names an entry
   // never written since reset restarts from an empty stack.
-  wire [CKPT_W-1:0] ckpt_word = ckpt_reg[restore_idx_reg];
-  wire ckpt_good = ckpt_valid_reg[restore_idx_reg];
+  wire [CHECKPOINT_W-1:0] checkpoint_word = checkpoint_reg[restore_idx_reg];
+  wire checkpoint_good = checkpoint_valid_reg[restore_idx_reg];
 
   reg [PTR_W-1:0] base_ptr;
   reg [CNT_W-1:0] base_count;
@@ -81,8 +81,8 @@ module br_ind_ras #(
       base_ptr   = ptr_reg;
       base_count = count_reg;
       base_top   = top_reg;
-    end else if (ckpt_good) begin
-      {base_ptr, base_count, base_top} = ckpt_word;
+    end else if (checkpoint_good) begin
+      {base_ptr, base_count, base_top} = checkpoint_word;
     end else begin
       base_ptr   = {PTR_W{1'b0}};
       base_count = {CNT_W{1'b0}};
@@ -134,13 +134,13 @@ module br_ind_ras #(
 
   always @(posedge clk) begin
     if (rst) begin
-      ptr_reg          <= {PTR_W{1'b0}};
-      count_reg        <= {CNT_W{1'b0}};
-      top_reg          <= {`BR_VA_W{1'b0}};
-      restore_reg      <= 1'b0;
-      restore_push_reg <= 1'b0;
-      restore_pop_reg  <= 1'b0;
-      ckpt_valid_reg   <= {FTQ_DEPTH{1'b0}};
+      ptr_reg              <= {PTR_W{1'b0}};
+      count_reg            <= {CNT_W{1'b0}};
+      top_reg              <= {`BR_VA_W{1'b0}};
+      restore_reg          <= 1'b0;
+      restore_push_reg     <= 1'b0;
+      restore_pop_reg      <= 1'b0;
+      checkpoint_valid_reg <= {FTQ_DEPTH{1'b0}};
     end else begin
       ptr_reg          <= ptr_next;
       count_reg        <= count_next;
@@ -148,7 +148,7 @@ module br_ind_ras #(
       restore_reg      <= sq_valid;
       restore_push_reg <= sq_valid && sq_keep && is_push(sq_brtype);
       restore_pop_reg  <= sq_valid && sq_keep && (sq_brtype == `BR_BRT_RET);
-      if (p1_take) ckpt_valid_reg[p1_idx] <= 1'b1;
+      if (p1_take) checkpoint_valid_reg[p1_idx] <= 1'b1;
     end
   end
 
@@ -172,7 +172,7 @@ module br_ind_ras #(
   endgenerate
 
   always @(posedge clk) begin
-    if (p1_take) ckpt_reg[p1_idx] <= {ptr_reg, count_reg, top_reg};
+    if (p1_take) checkpoint_reg[p1_idx] <= {ptr_reg, count_reg, top_reg};
   end
 
   assign top_valid = count_reg != {CNT_W{1'b0}};
