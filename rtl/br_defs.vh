@@ -222,4 +222,36 @@
 `define BR_SWEEP_CYCLES 256
 `define BR_NPC_META_W 16
 
+// TAGE-SC-L: six tagged tables of 1,024 entries, four 16-bit entries to a
+// macro row, and an 8,192-entry bimodal base, 32 counters to a row
+`define BR_TAGE_TABLES 6
+`define BR_TAGE_ROW_W 8
+`define BR_TAGE_COL_W 2
+`define BR_TAGE_IDX_W 10
+`define BR_TAGE_TAG_W 11
+`define BR_TAGE_ENTRY_W 16
+`define BR_TAGE_RAM_W 64
+`define BR_TAGE_BIM_COL_W 5
+// Entry fields
+`define BR_TAGE_E_TAG 15:5
+`define BR_TAGE_E_CTR 4:2
+`define BR_TAGE_E_U 1:0
+// Speculative history: circular buffer pointer, path bits, and per table
+// an index fold and two tag folds
+`define BR_TAGE_HPTR_W 8
+`define BR_TAGE_PATH_W 16
+`define BR_TAGE_FOLDS_W 31
+// Statistical corrector: 6-bit counters, 64-entry index
+`define BR_TAGE_SC_W 6
+`define BR_TAGE_SC_IDX_W 6
+// The corrector flips a weak TAGE direction at this sum or beyond, and
+// trains while its sum is below the second bound
+`define BR_TAGE_SC_FLIP 8'sd8
+`define BR_TAGE_SC_TRAIN 8'sd12
+// Loop predictor
+`define BR_TAGE_LOOP_WAYS 4
+`define BR_TAGE_LOOP_WAY_W 2
+`define BR_TAGE_LOOP_TAG_W 12
+`define BR_TAGE_LOOP_ITER_W 10
+
 `endif

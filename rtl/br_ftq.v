@@ -100,6 +100,7 @@ module br_ftq #(
     output wire [      `BR_VA_W-1:0] tr_target,
     output wire                      tr_mispred,
     output wire [`BR_NPC_META_W-1:0] tr_meta,
+    output wire [ `BR_FTQ_PTR_W-1:0] tr_ptr,
     output wire [ `BR_FTQ_PTR_W-1:0] commit_ptr,
     output wire [ `BR_FTQ_IDX_W-1:0] count,
 
@@ -216,6 +217,7 @@ module br_ftq #(
   reg [`BR_VA_W-1:0] tr_target_reg;
   reg tr_mispred_reg;
   reg [`BR_NPC_META_W-1:0] tr_meta_reg;
+  reg [PTR_W-1:0] tr_ptr_reg;
 
   // Occupancy
   wire [PTR_W-1:0] count_pos = ptr_pos(tail_reg, commit_reg);
@@ -516,6 +518,7 @@ module br_ftq #(
     if (s_commit_valid) begin
       tr_start_reg <= start_reg[commit_sel];
       tr_meta_reg <= meta_reg[commit_sel];
+      tr_ptr_reg <= commit_named_ptr;
       tr_br_valid_reg <= s_commit_br_valid;
       tr_br_off_reg <= s_commit_offset;
       tr_br_type_reg <= s_commit_type;
@@ -692,5 +695,6 @@ module br_ftq #(
   assign tr_target = tr_target_reg;
   assign tr_mispred = tr_mispred_reg;
   assign tr_meta = tr_meta_reg;
+  assign tr_ptr = tr_ptr_reg;
 
 endmodule

@@ -4,6 +4,12 @@ rtl/br_clock_gate.v
 rtl/br_ubtb.v
 rtl/br_btb.v
 rtl/br_npc.v
+rtl/br_tage_hist.v
+rtl/br_tage_tables.v
+rtl/br_tage_sc.v
+rtl/br_tage_loop.v
+rtl/br_tage_train.v
+rtl/br_tage.v
 rtl/br_ind_ras.v
 rtl/br_ind_path.v
 rtl/br_ind_ittage.v

@@ -114,6 +114,9 @@ module br_ifu (
   wire                          p0_fire;
   wire [        `BR_VA_W-1:0]   p1_ret_pc;
   wire                          p1_fire;
+  wire                          p1_valid;
+  wire                          bim_taken;
+  wire                          tage_steal;
   wire                          enq_valid;
   wire                          enq_ready;
   wire [        `BR_VA_W-1:0]   enq_start;
@@ -138,6 +141,7 @@ module br_ifu (
   wire [        `BR_VA_W-1:0]   tr_target;
   wire                          tr_mispred;
   wire [  `BR_NPC_META_W-1:0]   tr_meta;
+  wire [   `BR_FTQ_PTR_W-1:0]   tr_ptr;
 
   // P3 overrides, ORed into the queue's port
   wire                          ov_valid;
@@ -271,6 +275,7 @@ module br_ifu (
       .p0_valid   (p0_valid),
       .p0_pc      (p0_pc),
       .p0_fire    (p0_fire),
+      .p1_valid   (p1_valid),
       .enq_valid  (enq_valid),
       .enq_ready  (enq_ready),
       .enq_start  (enq_start),
@@ -282,7 +287,8 @@ module br_ifu (
       .enq_target (enq_target),
       .enq_meta   (enq_meta),
       .p1_ret_pc  (p1_ret_pc),
-      .bim_taken  (1'b1),
+      .bim_taken  (bim_taken),
+      .tage_steal (tage_steal),
       .tr_valid   (tr_valid),
       .tr_start   (tr_start),
       .tr_br_valid(tr_br_valid),
@@ -300,10 +306,6 @@ module br_ifu (
   // A block ends with either a conditional branch or an indirect jump, so
   // the two predictors never override one block in one cycle. TAGE wins if
   // they ever do.
-  assign tage_ov_valid = 1'b0;
-  assign tage_ov_ptr = {`BR_FTQ_PTR_W{1'b0}};
-  assign tage_ov_taken = 1'b0;
-  assign tage_ov_target = {`BR_VA_W{1'b0}};
   assign ind_ov_valid = 1'b0;
   assign ind_ov_ptr = {`BR_FTQ_PTR_W{1'b0}};
   assign ind_ov_taken = 1'b0;
@@ -311,13 +313,46 @@ module br_ifu (
 
   // Inputs of the predictors that are not instantiated yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_pred = &{1'b0, sq_brtype, sq_taken, sq_ret_pc, p0_fire, p1_ret_pc, p1_fire};
+  wire unused_pred = &{1'b0, sq_ret_pc, p0_fire};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ov_valid = tage_ov_valid || ind_ov_valid;
   assign ov_ptr = tage_ov_valid ? tage_ov_ptr : ind_ov_ptr;
   assign ov_taken = tage_ov_valid ? tage_ov_taken : ind_ov_taken;
   assign ov_target = tage_ov_valid ? tage_ov_target : ind_ov_target;
+
+  br_tage u_tage (
+      .clk        (clk),
+      .rst        (rst),
+      .sq_valid   (sq_valid),
+      .sq_ptr     (sq_ptr),
+      .sq_brtype  (sq_brtype),
+      .sq_taken   (sq_taken),
+      .p0_valid   (p0_valid),
+      .p0_pc      (p0_pc),
+      .p1_valid   (p1_valid),
+      .p1_fire    (p1_fire),
+      .p1_ptr     (tail_ptr),
+      .p1_start   (enq_start),
+      .p1_br_valid(enq_br_valid),
+      .p1_br_type (enq_br_type),
+      .p1_taken   (enq_taken),
+      .p1_target  (enq_target),
+      .p1_ret_pc  (p1_ret_pc),
+      .bim_taken  (bim_taken),
+      .steal      (tage_steal),
+      .ov_valid   (tage_ov_valid),
+      .ov_ptr     (tage_ov_ptr),
+      .ov_taken   (tage_ov_taken),
+      .ov_target  (tage_ov_target),
+      .tr_valid   (tr_valid),
+      .tr_ptr     (tr_ptr),
+      .tr_start   (tr_start),
+      .tr_br_valid(tr_br_valid),
+      .tr_br_type (tr_br_type),
+      .tr_taken   (tr_taken),
+      .tr_mispred (tr_mispred)
+  );
 
   br_ftq u_ftq (
       .clk              (clk),
@@ -395,6 +430,7 @@ module br_ifu (
       .tr_target        (tr_target),
       .tr_mispred       (tr_mispred),
       .tr_meta          (tr_meta),
+      .tr_ptr           (tr_ptr),
       .commit_ptr       (commit_ptr),
       .count            (ftq_count),
       .probe_ptr        (probe_ptr),

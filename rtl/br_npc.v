@@ -26,6 +26,7 @@ module br_npc (
     output wire                p0_valid,
     output wire [`BR_VA_W-1:0] p0_pc,
     output wire                p0_fire,
+    output wire                p1_valid,
 
     // Block to the FTQ
     output wire                      enq_valid,
@@ -41,6 +42,7 @@ module br_npc (
     output wire [      `BR_VA_W-1:0] p1_ret_pc,
 
     input wire bim_taken,
+    input wire tage_steal,
 
     // Training from commit
     input wire                      tr_valid,
@@ -201,7 +203,7 @@ module br_npc (
   // out to keep the redirect path off the macro enables.
   wire predict_on = !rst && !btb_sweep;
   wire p1_blocked = p1_valid_reg && !enq_ready;
-  wire p0_read_want = predict_on && !fetch_hold && !p1_blocked;
+  wire p0_read_want = predict_on && !fetch_hold && !p1_blocked && !tage_steal;
 
   wire bank_conflict = p0_read_want && (trq_head_set[BTB_BANK_W-1:0] == p0_set[BTB_BANK_W-1:0]);
   wire trq_urgent = trq_full || (trq_wait_reg == TRQ_MAX_WAIT);
@@ -363,6 +365,7 @@ module br_npc (
   assign p0_valid = btb_rd_en;
   assign p0_pc = pc_reg;
   assign p0_fire = p0_advance;
+  assign p1_valid = p1_valid_reg;
 
   assign enq_valid = p1_valid_reg && !rst && !sq_valid && !fetch_hold;
   wire enq_fire = enq_valid && enq_ready;

@@ -15,10 +15,13 @@ module br_ftq_checker #(
     input logic [`BR_FTQ_IDX_W-1:0] s_redirect_ftq,
     input logic                     pd_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    input logic                     ov_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] ov_ptr,
 
     input logic                     sq_valid,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
     input logic                     sq_backend,
+    input logic [  `BR_SQSRC_W-1:0] sq_src,
 
     input logic                     fetch_valid,
     input logic [`BR_FTQ_PTR_W-1:0] fetch_ptr,
@@ -108,6 +111,12 @@ module br_ftq_checker #(
       if ((s_redirect_ftq < DEPTH) && (seq_of_idx(int'(s_redirect_ftq), head_seq) < tail_seq))
         keep_end = seq_of_idx(int'(s_redirect_ftq), head_seq) + 1;
       else keep_end = head_seq;
+    end else if (ov_valid && ptr_live(ov_ptr, head_seq, tail_seq) &&
+                 !(pd_valid && ptr_live(pd_ptr, head_seq, tail_seq) &&
+                   (seq_of_idx(int'(pd_ptr[IDX_W-1:0]), head_seq) <=
+                    seq_of_idx(int'(ov_ptr[IDX_W-1:0]), head_seq)))) begin
+      squash_now = 1'b1;
+      keep_end   = seq_of_idx(int'(ov_ptr[IDX_W-1:0]), head_seq) + 1;
     end else if (pd_valid && ptr_live(pd_ptr, head_seq, tail_seq)) begin
       squash_now = 1'b1;
       keep_end   = seq_of_idx(int'(pd_ptr[IDX_W-1:0]), head_seq) + 1;
@@ -182,6 +191,8 @@ module br_ftq_checker #(
   bit sq_live;
   int sq_seq;
   bit pd_live;
+  bit ov_live;
+  int ov_seq;
   bit pr_live;
   bit redirect_live;
   bit split_ok;
@@ -197,6 +208,8 @@ module br_ftq_checker #(
     sq_live = ptr_live(sq_ptr, head_seq, tail_seq);
     sq_seq = seq_of_idx(int'(sq_ptr[IDX_W-1:0]), head_seq);
     pd_live = ptr_live(pd_ptr, head_seq, tail_seq);
+    ov_live = ptr_live(ov_ptr, head_seq, tail_seq);
+    ov_seq = seq_of_idx(int'(ov_ptr[IDX_W-1:0]), head_seq);
     pr_live = ptr_live(pr_ptr, head_seq, tail_seq);
     redirect_live = (s_redirect_ftq < DEPTH) &&
         (seq_of_idx(int'(s_redirect_ftq), head_seq) < tail_seq);
@@ -257,7 +270,15 @@ module br_ftq_checker #(
       commit_ptr
   )));
   a_squash_source :
-  assert property (@(posedge clk) disable iff (rst) sq_valid == (s_redirect_valid || (pd_valid && pd_live)));
+  assert property (@(posedge clk) disable iff (rst)
+      sq_valid == (s_redirect_valid || (pd_valid && pd_live) || (ov_valid && ov_live)));
+
+  // An override names a block that has not passed P3
+  a_override_before_final :
+  assert property (@(posedge clk) disable iff (rst) (ov_valid && ov_live) |-> (ov_seq >= final_seq));
+  a_override_source :
+  assert property (@(posedge clk) disable iff (rst)
+      (sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)) |-> (ov_valid && !s_redirect_valid && (sq_ptr == ov_ptr)));
   a_squash_backend :
   assert property (@(posedge clk) disable iff (rst) sq_valid |-> (sq_backend == s_redirect_valid));
 

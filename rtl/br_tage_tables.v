@@ -1,0 +1,99 @@
+// TAGE-SC-L arrays: the bimodal base and six tagged tables, one 256 x 64
+// macro each. The base is read for P0 and the tagged tables for P1, and
+// training takes every port at once for a row read or a row write. After
+// reset every row is written with zero for 256 cycles.
+`include "br_defs.vh"
+
+module br_tage_tables (
+    input wire clk,
+    input wire rst,
+
+    output wire sweep_busy,
+
+    // Bimodal read for the P0 block
+    input  wire                      p0_read,
+    input  wire [`BR_TAGE_ROW_W-1:0] p0_row,
+    output wire [`BR_TAGE_RAM_W-1:0] bim_rdata,
+
+    // Tagged read for the P1 block
+    input  wire                                        p1_read,
+    input  wire [ `BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] p1_rows,
+    output wire [`BR_TAGE_TABLES*`BR_TAGE_RAM_W-1:0] tag_rdata,
+
+    // Training access
+    input wire                                       tr_grant,
+    input wire                                       tr_write,
+    input wire                                       tr_bim_write,
+    input wire [                 `BR_TAGE_ROW_W-1:0] tr_bim_row,
+    input wire [ `BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] tr_rows,
+    input wire [                 `BR_TAGE_RAM_W-1:0] tr_bim_wdata,
+    input wire [`BR_TAGE_TABLES*`BR_TAGE_RAM_W-1:0] tr_wdata
+);
+
+  localparam TABLES = `BR_TAGE_TABLES;
+  localparam ROW_W = `BR_TAGE_ROW_W;
+  localparam RAM_W = `BR_TAGE_RAM_W;
+  localparam ROWS = 1 << ROW_W;
+  localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
+
+  // Reset sweep
+  reg sweep_busy_reg;
+  reg [ROW_W-1:0] sweep_row_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_busy_reg <= 1'b1;
+      sweep_row_reg  <= {ROW_W{1'b0}};
+    end else if (sweep_busy_reg) begin
+      sweep_row_reg <= sweep_row_reg + 1'b1;
+      if (sweep_row_reg == LAST_ROW) sweep_busy_reg <= 1'b0;
+    end
+  end
+
+  assign sweep_busy = sweep_busy_reg;
+
+  // Bimodal base
+  wire bim_ce = sweep_busy_reg || tr_grant || p0_read;
+  wire bim_we = sweep_busy_reg || (tr_grant && tr_bim_write);
+  wire [ROW_W-1:0] bim_addr = sweep_busy_reg ? sweep_row_reg : (tr_grant ? tr_bim_row : p0_row);
+  wire [RAM_W-1:0] bim_wdata = sweep_busy_reg ? {RAM_W{1'b0}} : tr_bim_wdata;
+
+  br_ram_1p #(
+      .DEPTH (ROWS),
+      .WIDTH (RAM_W),
+      .ADDR_W(ROW_W)
+  ) u_bim (
+      .clk  (clk),
+      .ce   (bim_ce),
+      .we   (bim_we),
+      .addr (bim_addr),
+      .wdata(bim_wdata),
+      .rdata(bim_rdata)
+  );
+
+  // Tagged tables
+  genvar t;
+  generate
+    for (t = 0; t < TABLES; t = t + 1) begin : g_table
+      wire table_ce = sweep_busy_reg || tr_grant || p1_read;
+      wire table_we = sweep_busy_reg || (tr_grant && tr_write);
+      wire [ROW_W-1:0] table_addr = sweep_busy_reg ? sweep_row_reg :
+          (tr_grant ? tr_rows[t*ROW_W+:ROW_W] : p1_rows[t*ROW_W+:ROW_W]);
+      wire [RAM_W-1:0] table_wdata = sweep_busy_reg ? {RAM_W{1'b0}} : tr_wdata[t*RAM_W+:RAM_W];
+
+      br_ram_1p #(
+          .DEPTH (ROWS),
+          .WIDTH (RAM_W),
+          .ADDR_W(ROW_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (table_ce),
+          .we   (table_we),
+          .addr (table_addr),
+          .wdata(table_wdata),
+          .rdata(tag_rdata[t*RAM_W+:RAM_W])
+      );
+    end
+  endgenerate
+
+endmodule
