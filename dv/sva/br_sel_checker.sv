@@ -82,9 +82,11 @@ module br_sel_checker (
   a_kill_quiet :
   assert property (@(posedge clk) disable iff (rst) dm_kill |-> !dm_req_valid && !fb_push);
 
-  // A bypass read issued in a front-end squash cycle is for a killed P0 block
+  // A bypass read issued in a front-end squash cycle is for a killed P0 block,
+  // unless a back-end squash right behind it kills the read itself
   a_squashed_bypass_drops :
-  assert property (@(posedge clk) disable iff (rst) unpaired_reg && $past(sq_valid) |-> fb_push && fb_drop);
+  assert property (@(posedge clk) disable iff (rst)
+      unpaired_reg && $past(sq_valid) && !dm_kill |-> fb_push && fb_drop);
 
   a_drop_is_bypass :
   assert property (@(posedge clk) disable iff (rst) fb_push && fb_drop |-> unpaired_reg && fb_last);
