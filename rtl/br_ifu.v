@@ -117,6 +117,8 @@ module br_ifu (
   wire                          p1_valid;
   wire                          bim_taken;
   wire                          tage_steal;
+  wire                          ras_top_valid;
+  wire [        `BR_VA_W-1:0]   ras_top;
   wire                          enq_valid;
   wire                          enq_ready;
   wire [        `BR_VA_W-1:0]   enq_start;
@@ -289,6 +291,8 @@ module br_ifu (
       .p1_ret_pc  (p1_ret_pc),
       .bim_taken  (bim_taken),
       .tage_steal (tage_steal),
+      .ras_top_valid(ras_top_valid),
+      .ras_top    (ras_top),
       .tr_valid   (tr_valid),
       .tr_start   (tr_start),
       .tr_br_valid(tr_br_valid),
@@ -306,15 +310,41 @@ module br_ifu (
   // A block ends with either a conditional branch or an indirect jump, so
   // the two predictors never override one block in one cycle. TAGE wins if
   // they ever do.
-  assign ind_ov_valid = 1'b0;
-  assign ind_ov_ptr = {`BR_FTQ_PTR_W{1'b0}};
-  assign ind_ov_taken = 1'b0;
-  assign ind_ov_target = {`BR_VA_W{1'b0}};
-
-  // Inputs of the predictors that are not instantiated yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_pred = &{1'b0, sq_ret_pc, p0_fire};
-  /* verilator lint_on UNUSEDSIGNAL */
+  br_ind u_ind (
+      .clk          (clk),
+      .rst          (rst),
+      .sq_valid     (sq_valid),
+      .sq_ptr       (sq_ptr),
+      .sq_rel       (sq_rel),
+      .sq_keep      (sq_keep),
+      .sq_backend   (sq_backend),
+      .sq_src       (sq_src),
+      .sq_target    (sq_target),
+      .sq_brtype    (sq_brtype),
+      .sq_ret_pc    (sq_ret_pc),
+      .p0_valid     (p0_valid),
+      .p0_pc        (p0_pc),
+      .p0_fire      (p0_fire),
+      .p1_fire      (p1_fire),
+      .p1_ptr       (tail_ptr),
+      .p1_br_valid  (enq_br_valid),
+      .p1_br_type   (enq_br_type),
+      .p1_taken     (enq_taken),
+      .p1_ret_pc    (p1_ret_pc),
+      .p1_target    (enq_target),
+      .ras_top_valid(ras_top_valid),
+      .ras_top      (ras_top),
+      .ov_valid     (ind_ov_valid),
+      .ov_ptr       (ind_ov_ptr),
+      .ov_taken     (ind_ov_taken),
+      .ov_target    (ind_ov_target),
+      .tr_valid     (tr_valid),
+      .tr_ptr       (tr_ptr),
+      .tr_br_type   (tr_br_type),
+      .tr_taken     (tr_taken),
+      .tr_target    (tr_target),
+      .tr_mispred   (tr_mispred)
+  );
 
   assign ov_valid = tage_ov_valid || ind_ov_valid;
   assign ov_ptr = tage_ov_valid ? tage_ov_ptr : ind_ov_ptr;

@@ -44,6 +44,10 @@ module br_npc (
     input wire bim_taken,
     input wire tage_steal,
 
+    // Return stack top for a return in the P1 block
+    input wire                ras_top_valid,
+    input wire [`BR_VA_W-1:0] ras_top,
+
     // Training from commit
     input wire                      tr_valid,
     input wire [      `BR_VA_W-1:0] tr_start,
@@ -338,7 +342,9 @@ module br_npc (
 
   // Block and next PC from the BTB's view
   wire [`BR_REL_W-1:0] p1_end_rel = p1_fresh_reg ? now_end_rel : held_end_rel_reg;
-  wire [`BR_VA_W-1:0] p1_target = {p1_pc_reg[`BR_VA_W-1:TGT_HI_LO], p1_target_lo, 1'b0};
+  wire p1_return = (p1_type == `BR_BRT_RET) && ras_top_valid;
+  wire [`BR_VA_W-1:0] p1_target = p1_return ? ras_top :
+      {p1_pc_reg[`BR_VA_W-1:TGT_HI_LO], p1_target_lo, 1'b0};
 
   reg [WIN_W-1:0] p1_end_win;
 
