@@ -167,9 +167,7 @@ module br_tage (
 
   wire [BCOL_W-1:0] p1_bim_col = p1_start[BCOL_W:1];
   wire [1:0] bim_now = bim_rdata[p1_bim_col*2+:2] ^ BIM_FLIP;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] p1_bim = p1_fresh_reg ? bim_now : bim_held_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (rst) p1_fresh_reg <= 1'b0;
@@ -220,7 +218,7 @@ module br_tage (
   reg [`BR_VA_W-1:0] p2_fall_reg;
   reg [TABLES*IDX_W-1:0] p2_idx_reg;
   reg [TABLES*TAG_W-1:0] p2_tag_reg;
-  reg p2_bim_reg;
+  reg [1:0] p2_bim_ctr_reg;
   reg p2_stolen_reg;
   reg [SC_W-1:0] p2_sc_nt_reg;
   reg [SC_W-1:0] p2_sc_t_reg;
@@ -241,7 +239,7 @@ module br_tage (
       p2_fall_reg <= p1_ret_pc;
       p2_idx_reg <= p1_idx;
       p2_tag_reg <= p1_tag;
-      p2_bim_reg <= p1_bim[1];
+      p2_bim_ctr_reg <= p1_bim;
       p2_stolen_reg <= tr_grant;
       p2_sc_nt_reg <= sc_bias_nt;
       p2_sc_t_reg <= sc_bias_t;
@@ -294,9 +292,10 @@ module br_tage (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] prov_u = p2_entry[prov][`BR_TAGE_E_U];
   wire prov_weak = (prov_ctr == 3'd3) || (prov_ctr == 3'd4);
-  wire alt_pred = alt_hit ? alt_ctr[2] : p2_bim_reg;
+  wire p2_bim = p2_bim_ctr_reg[1];
+  wire alt_pred = alt_hit ? alt_ctr[2] : p2_bim;
   wire prov_new = prov_weak && (prov_u == 2'd0);
-  wire tage_pred = !prov_hit ? p2_bim_reg : ((prov_new && use_alt) ? alt_pred : prov_ctr[2]);
+  wire tage_pred = !prov_hit ? p2_bim : ((prov_new && use_alt) ? alt_pred : prov_ctr[2]);
   wire tage_weak = !prov_hit || prov_weak;
 
   // Corrector: flips a weak TAGE direction when its sum is strong enough
@@ -313,6 +312,12 @@ module br_tage (
   wire loop_use;
   wire loop_pred;
   wire final_pred = loop_use ? loop_pred : sc_pred;
+
+  // Only a confident direction overrides. A weak counter is right about as
+  // often as the fast direction, and a wrong override costs a redirect.
+  wire bim_strong = p2_bim_ctr_reg == 2'd0 || p2_bim_ctr_reg == 2'd3;
+  wire tage_strong = prov_hit ? !prov_weak : bim_strong;
+  wire final_strong = loop_use || sc_flip || tage_strong;
 
   br_tage_loop u_loop (
       .clk       (clk),
@@ -343,7 +348,7 @@ module br_tage (
 
   always @(posedge clk) begin
     if (rst) ov_valid_reg <= 1'b0;
-    else ov_valid_reg <= p2_live && p2_cond_reg && (final_pred != p2_fast_reg);
+    else ov_valid_reg <= p2_live && p2_cond_reg && final_strong && (final_pred != p2_fast_reg);
   end
 
   always @(posedge clk) begin

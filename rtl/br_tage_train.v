@@ -59,11 +59,11 @@ module br_tage_train (
   localparam COLS = 1 << COL_W;
   localparam OP_W = ROW_W + BCOL_W + TABLES * (IDX_W + TAG_W) + 2 * SC_IDX_W + 1;
 
-  localparam Q_DEPTH = 4;
-  localparam Q_PTR_W = 2;
-  localparam Q_CNT_W = 3;
-  localparam WAIT_W = 3;
-  localparam [WAIT_W-1:0] MAX_WAIT = 3'd7;
+  localparam Q_DEPTH = 8;
+  localparam Q_PTR_W = 3;
+  localparam Q_CNT_W = 4;
+  localparam WAIT_W = 2;
+  localparam [WAIT_W-1:0] MAX_WAIT = 2'd3;
   localparam U_EPOCH_W = 13;
 
   // Phases of the one operation in flight
@@ -92,6 +92,7 @@ module br_tage_train (
   reg op_sweep_reg;
   reg [OP_W-1:0] op_reg;
   reg [RAM_W-1:0] bim_wdata_reg;
+  reg dirty_reg;
   reg [TABLES*RAM_W-1:0] wdata_reg;
   reg u_sweep_reg;
   reg [ROW_W-1:0] u_row_reg;
@@ -107,7 +108,7 @@ module br_tage_train (
   assign steal = want && urgent;
   assign grant = want && !p0_valid;
   assign write = grant && write_want;
-  assign bim_write = write && !op_sweep_reg;
+  assign bim_write = write && !op_sweep_reg && dirty_reg;
 
   wire start = grant && start_want;
   wire start_queued = start && q_nonempty;
@@ -325,12 +326,18 @@ module br_tage_train (
   assign sc_write = in_data && ((sc_dir != op_taken) || sc_weak);
   assign sc_taken = op_taken;
 
+  // A row that comes out unchanged is not written back, which saves the
+  // second port cycle for most correct predictions
+  wire tag_dirty = new_rows != tag_rdata;
+  wire bim_dirty = !op_sweep_reg && (new_bim_row != bim_rdata);
+  wire row_dirty = tag_dirty || bim_dirty;
+
   // Phase sequence
   always @(*) begin
     phase_next = phase_reg;
     case (phase_reg)
       PH_IDLE: if (start) phase_next = PH_DATA;
-      PH_DATA: phase_next = PH_WRITE;
+      PH_DATA: phase_next = row_dirty ? PH_WRITE : PH_IDLE;
       default: if (write) phase_next = PH_IDLE;
     endcase
   end
@@ -379,6 +386,7 @@ module br_tage_train (
     if (phase_reg == PH_DATA) begin
       wdata_reg <= new_rows;
       bim_wdata_reg <= new_bim_row;
+      dirty_reg <= bim_dirty;
     end
   end
 
