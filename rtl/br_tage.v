@@ -124,12 +124,16 @@ module br_tage (
   wire [TABLES*ROW_W-1:0] p1_rows;
   wire tr_grant;
   wire tr_write;
+  wire tr_bim_access;
   wire tr_bim_write;
+  wire [RAM_W-1:0] tr_bim_rdata;
   wire [ROW_W-1:0] tr_bim_row;
   wire [TABLES*ROW_W-1:0] tr_rows;
   wire [RAM_W-1:0] tr_bim_wdata;
   wire [TABLES*RAM_W-1:0] tr_wdata;
   wire train_steal;
+
+  wire [ROW_W-1:0] p0_bim_row = bim_row_of(p0_pc);
 
   genvar t;
   generate
@@ -143,14 +147,16 @@ module br_tage (
       .rst         (rst),
       .sweep_busy  (sweep_busy),
       .p0_read     (p0_valid),
-      .p0_row      (bim_row_of(p0_pc)),
+      .p0_row      (p0_bim_row),
       .bim_rdata   (bim_rdata),
       .p1_read     (p1_valid),
       .p1_rows     (p1_rows),
       .tag_rdata   (tag_rdata),
       .tr_grant    (tr_grant),
       .tr_write    (tr_write),
+      .tr_bim_access(tr_bim_access),
       .tr_bim_write(tr_bim_write),
+      .tr_bim_rdata(tr_bim_rdata),
       .tr_bim_row  (tr_bim_row),
       .tr_rows     (tr_rows),
       .tr_bim_wdata(tr_bim_wdata),
@@ -362,16 +368,35 @@ module br_tage (
   assign ov_taken = ov_taken_reg;
   assign ov_target = ov_target_reg;
 
+  // Settled blocks: every counter that a correct outcome would train is
+  // already saturated that way, so such a commit needs no array access.
+  // The record is written when the block leaves P2, killed or not.
+  reg settled_reg[0:`BR_FTQ_DEPTH-1];
+  reg settled_dir_reg[0:`BR_FTQ_DEPTH-1];
+
+  wire prov_saturated = (prov_ctr == 3'd0) || (prov_ctr == 3'd7);
+  wire p2_settled = prov_hit && prov_saturated && !prov_new && (alt_pred == prov_ctr[2]) &&
+      bim_strong && (p2_bim == prov_ctr[2]) && !sc_flip && !loop_use;
+
+  always @(posedge clk) begin
+    if (p2_valid_reg) begin
+      settled_reg[p2_ptr_reg[`BR_FTQ_IDX_W-1:0]] <= p2_settled;
+      settled_dir_reg[p2_ptr_reg[`BR_FTQ_IDX_W-1:0]] <= prov_ctr[2];
+    end
+  end
+
   // Training. The record slot is the FTQ index, so the wrap bit is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_tr_wrap = tr_ptr[`BR_FTQ_PTR_W-1];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [`BR_FTQ_IDX_W-1:0] tr_slot = tr_ptr[`BR_FTQ_IDX_W-1:0];
   wire tr_cond = tr_valid && tr_br_valid && (tr_br_type == `BR_BRT_COND);
+  wire tr_settled = settled_reg[tr_slot] && (settled_dir_reg[tr_slot] == tr_taken);
 
   br_tage_train u_train (
       .clk         (clk),
       .rst         (rst),
-      .push        (tr_cond),
+      .push        (tr_cond && !tr_settled),
       .push_bim_row(bim_row_of(tr_start)),
       .push_bim_col(tr_start[BCOL_W:1]),
       .push_idx    (tr_idx),
@@ -380,16 +405,18 @@ module br_tage (
       .push_sc_hist(tr_sc_idx),
       .push_taken  (tr_taken),
       .p0_valid    (p0_valid),
+      .p0_bank     (p0_bim_row[0]),
       .sweep_busy  (sweep_busy),
       .steal       (train_steal),
       .grant       (tr_grant),
       .write       (tr_write),
+      .bim_access  (tr_bim_access),
       .bim_write   (tr_bim_write),
       .bim_row     (tr_bim_row),
       .rows        (tr_rows),
       .bim_wdata   (tr_bim_wdata),
       .wdata       (tr_wdata),
-      .bim_rdata   (bim_rdata),
+      .bim_rdata   (tr_bim_rdata),
       .tag_rdata   (tag_rdata),
       .use_alt     (use_alt),
       .sc_bias_idx (tr_sc_bias_idx),

@@ -1,7 +1,7 @@
-// TAGE-SC-L arrays: the bimodal base and six tagged tables, one 256 x 64
-// macro each. The base is read for P0 and the tagged tables for P1, and
-// training takes every port at once for a row read or a row write. After
-// reset every row is written with zero for 256 cycles.
+// TAGE-SC-L arrays: the bimodal base in two banks of 128 x 64 and six tagged
+// tables of 256 x 64. The base is read for P0 and the tagged tables for P1.
+// Training takes every tagged port and one base bank at once for a row read
+// or a row write. After reset every row is written with zero for 256 cycles.
 `include "br_defs.vh"
 
 module br_tage_tables (
@@ -23,7 +23,9 @@ module br_tage_tables (
     // Training access
     input wire                                       tr_grant,
     input wire                                       tr_write,
+    input wire                                       tr_bim_access,
     input wire                                       tr_bim_write,
+    output wire [                 `BR_TAGE_RAM_W-1:0] tr_bim_rdata,
     input wire [                 `BR_TAGE_ROW_W-1:0] tr_bim_row,
     input wire [ `BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] tr_rows,
     input wire [                 `BR_TAGE_RAM_W-1:0] tr_bim_wdata,
@@ -52,24 +54,48 @@ module br_tage_tables (
 
   assign sweep_busy = sweep_busy_reg;
 
-  // Bimodal base
-  wire bim_ce = sweep_busy_reg || tr_grant || p0_read;
-  wire bim_we = sweep_busy_reg || (tr_grant && tr_bim_write);
-  wire [ROW_W-1:0] bim_addr = sweep_busy_reg ? sweep_row_reg : (tr_grant ? tr_bim_row : p0_row);
-  wire [RAM_W-1:0] bim_wdata = sweep_busy_reg ? {RAM_W{1'b0}} : tr_bim_wdata;
+  // Bimodal base, banked on row bit 0. Training never takes the bank that
+  // P0 reads in the same cycle, so each bank output stays with its reader
+  // until that reader has used it.
+  localparam BANK_ROW_W = ROW_W - 1;
 
-  br_ram_1p #(
-      .DEPTH (ROWS),
-      .WIDTH (RAM_W),
-      .ADDR_W(ROW_W)
-  ) u_bim (
-      .clk  (clk),
-      .ce   (bim_ce),
-      .we   (bim_we),
-      .addr (bim_addr),
-      .wdata(bim_wdata),
-      .rdata(bim_rdata)
-  );
+  reg p0_bank_reg;
+  reg tr_bank_reg;
+  wire [RAM_W-1:0] bank_rdata[0:1];
+
+  always @(posedge clk) begin
+    if (p0_read) p0_bank_reg <= p0_row[0];
+    if (tr_bim_access) tr_bank_reg <= tr_bim_row[0];
+  end
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bim
+      wire tr_here = tr_bim_access && (tr_bim_row[0] == b);
+      wire p0_here = p0_read && (p0_row[0] == b);
+      wire bank_ce = sweep_busy_reg || tr_here || p0_here;
+      wire bank_we = sweep_busy_reg || (tr_here && tr_bim_write);
+      wire [BANK_ROW_W-1:0] bank_addr = sweep_busy_reg ? sweep_row_reg[BANK_ROW_W-1:0] :
+          (tr_here ? tr_bim_row[ROW_W-1:1] : p0_row[ROW_W-1:1]);
+      wire [RAM_W-1:0] bank_wdata = sweep_busy_reg ? {RAM_W{1'b0}} : tr_bim_wdata;
+
+      br_ram_1p #(
+          .DEPTH (ROWS / 2),
+          .WIDTH (RAM_W),
+          .ADDR_W(BANK_ROW_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_ce),
+          .we   (bank_we),
+          .addr (bank_addr),
+          .wdata(bank_wdata),
+          .rdata(bank_rdata[b])
+      );
+    end
+  endgenerate
+
+  assign bim_rdata = bank_rdata[p0_bank_reg];
+  assign tr_bim_rdata = bank_rdata[tr_bank_reg];
 
   // Tagged tables
   genvar t;

@@ -22,10 +22,12 @@ module br_tage_train (
 
     // Array port
     input  wire                                       p0_valid,
+    input  wire                                       p0_bank,
     input  wire                                       sweep_busy,
     output wire                                       steal,
     output wire                                       grant,
     output wire                                       write,
+    output wire                                       bim_access,
     output wire                                       bim_write,
     output wire [                 `BR_TAGE_ROW_W-1:0] bim_row,
     output wire [ `BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] rows,
@@ -105,10 +107,16 @@ module br_tage_train (
   wire want = !sweep_busy && (start_want || write_want);
   wire urgent = q_full || (wait_reg == MAX_WAIT);
 
+  // Only the base bank that P0 reads is in the way. A tagged read of the P1
+  // block that loses its port to us goes without tagged hits.
+  wire bim_use = start_want ? q_nonempty : (!op_sweep_reg && dirty_reg);
+  wire bank_busy = p0_valid && bim_use && (p0_bank == bim_row[0]);
+
   assign steal = want && urgent;
-  assign grant = want && !p0_valid;
+  assign grant = want && !bank_busy;
   assign write = grant && write_want;
-  assign bim_write = write && !op_sweep_reg && dirty_reg;
+  assign bim_access = grant && bim_use;
+  assign bim_write = write && bim_use;
 
   wire start = grant && start_want;
   wire start_queued = start && q_nonempty;
