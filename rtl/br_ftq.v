@@ -128,6 +128,8 @@ module br_ftq #(
   localparam [PTR_W-1:0] DEPTH_POS = DEPTH_WORD[PTR_W-1:0];
   localparam [IDX_W-1:0] LAST_IDX = LAST_WORD[IDX_W-1:0];
   localparam [IDX_W-1:0] DEPTH_IDX = DEPTH_WORD[IDX_W-1:0];
+  localparam [SEL_W-1:0] DEPTH_SEL = DEPTH_WORD[SEL_W-1:0];
+  localparam [SEL_W-1:0] SEL_ZERO = {SEL_W{1'b0}};
 
   // Pointer arithmetic for a queue of DEPTH entries
 
@@ -245,7 +247,8 @@ module br_ftq #(
   wire [PTR_W-1:0] redirect_ptr = idx_to_ptr(s_redirect_ftq, commit_reg);
   wire [PTR_W-1:0] redirect_pos = ptr_pos(redirect_ptr, commit_reg);
   wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && idx_live[s_redirect_ftq[SEL_W-1:0]];
-  wire redirect_window_hi = start_reg[s_redirect_ftq[SEL_W-1:0]][`BR_OFF_W];
+  wire redirect_window_hi = (s_redirect_ftq[SEL_W-1:0] < DEPTH_SEL) &&
+      start_reg[s_redirect_ftq[SEL_W-1:0]][`BR_OFF_W];
   wire [`BR_OFF_W-1:0] redirect_window_base = {redirect_window_hi, {(`BR_OFF_W - 1) {1'b0}}};
   wire [`BR_REL_W-1:0] redirect_rel;
 
@@ -261,9 +264,11 @@ module br_ftq #(
   // Override from P3, ignored unless it names a live block
   wire [PTR_W-1:0] ov_pos = ptr_pos(ov_ptr, commit_reg);
   wire ov_live = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && (ov_pos < count_pos);
+  // Every read with an index that could pass the last entry is clamped in
+  // place, which also tells synthesis that it cannot.
   wire [SEL_W-1:0] ov_sel = ov_ptr[SEL_W-1:0];
-  wire [`BR_REL_W-1:0] ov_end_rel = end_rel_reg[ov_sel];
-  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (br_rvc_reg[ov_sel] ? 6'd1 : 6'd2);
+  wire [`BR_REL_W-1:0] ov_end_rel = end_rel_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO];
+  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (br_rvc_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO] ? 6'd1 : 6'd2);
 
   // A predecode correction of the same block wins, because the branch that
   // the override is about was never there.
@@ -315,17 +320,18 @@ module br_ftq #(
   end
 
   // An override keeps the block's branch and changes only its direction
-  wire rewrite_br_valid = front_ov ? br_valid_reg[ov_sel] :
+  wire rewrite_br_valid = front_ov ? br_valid_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO] :
       (resolved_keep && (s_redirect_type != `BR_BRT_NONE));
-  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? br_type_reg[ov_sel] :
+  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? br_type_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO] :
       (resolved_keep ? s_redirect_type : `BR_BRT_NONE);
-  wire rewrite_br_rvc = front_ov ? br_rvc_reg[ov_sel] : (resolved_keep && s_redirect_rvc);
+  wire rewrite_br_rvc = front_ov ? br_rvc_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO] : (resolved_keep && s_redirect_rvc);
   wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
   wire rewrite_brk = redirect_valid || (front_ov && ov_taken);
 
   // Return address of the instruction at the squash point, for the return
   // stack. It is only meaningful when sq_brtype names a call.
-  wire [`BR_WADDR_W-1:0] squash_start_win = start_reg[squash_ptr[SEL_W-1:0]][`BR_VA_W-1:5];
+  wire [`BR_WADDR_W-1:0] squash_start_win = start_reg[(squash_ptr[SEL_W-1:0] < DEPTH_SEL) ?
+      squash_ptr[SEL_W-1:0] : SEL_ZERO][`BR_VA_W-1:5];
   wire [`BR_WADDR_W-1:0] squash_end_win = squash_start_win + {{(`BR_WADDR_W - 2) {1'b0}}, rewrite_end_rel[5:4]};
 
   assign sq_brtype = (sq_keep && rewrite_br_valid) ? rewrite_br_type : `BR_BRT_NONE;
@@ -516,8 +522,8 @@ module br_ftq #(
 
   always @(posedge clk) begin
     if (s_commit_valid) begin
-      tr_start_reg <= start_reg[commit_sel];
-      tr_meta_reg <= meta_reg[commit_sel];
+      tr_start_reg <= start_reg[(commit_sel < DEPTH_SEL) ? commit_sel : SEL_ZERO];
+      tr_meta_reg <= meta_reg[(commit_sel < DEPTH_SEL) ? commit_sel : SEL_ZERO];
       tr_ptr_reg <= commit_named_ptr;
       tr_br_valid_reg <= s_commit_br_valid;
       tr_br_off_reg <= s_commit_offset;
@@ -596,30 +602,30 @@ module br_ftq #(
   wire [SEL_W-1:0] pr_sel = pr_ptr[SEL_W-1:0];
 
   wire [RD_W-1:0] step_stored = {
-    start_reg[step_sel],
-    end_rel_reg[step_sel],
-    brk_reg[step_sel],
-    br_valid_reg[step_sel],
-    br_type_reg[step_sel],
-    br_rvc_reg[step_sel],
-    taken_reg[step_sel],
-    target_reg[step_sel],
-    entry_fault_reg[step_sel],
-    present_reg[step_sel],
-    uncovered_reg[step_sel]
+    start_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    end_rel_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    brk_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    br_valid_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    br_type_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    br_rvc_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    taken_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    target_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    entry_fault_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    present_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
+    uncovered_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO]
   };
   wire [RD_W-1:0] pull_stored = {
-    start_reg[pull_sel],
-    end_rel_reg[pull_sel],
-    brk_reg[pull_sel],
-    br_valid_reg[pull_sel],
-    br_type_reg[pull_sel],
-    br_rvc_reg[pull_sel],
-    taken_reg[pull_sel],
-    target_reg[pull_sel],
-    entry_fault_reg[pull_sel],
-    present_reg[pull_sel],
-    uncovered_reg[pull_sel]
+    start_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    end_rel_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    brk_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    br_valid_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    br_type_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    br_rvc_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    taken_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    target_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    entry_fault_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    present_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
+    uncovered_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO]
   };
 
   wire [RD_W-1:0] hold_word = forward(

@@ -292,11 +292,11 @@ module br_tage (
   end
 
   wire use_alt;
-  wire [2:0] prov_ctr = p2_entry[prov][`BR_TAGE_E_CTR] ^ CTR_FLIP;
+  wire [2:0] prov_ctr = p2_entry[(prov < TABLES) ? prov : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] alt_ctr = p2_entry[alt][`BR_TAGE_E_CTR] ^ CTR_FLIP;
+  wire [2:0] alt_ctr = p2_entry[(alt < TABLES) ? alt : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] prov_u = p2_entry[prov][`BR_TAGE_E_U];
+  wire [1:0] prov_u = p2_entry[(prov < TABLES) ? prov : 3'd0][`BR_TAGE_E_U];
   wire prov_weak = (prov_ctr == 3'd3) || (prov_ctr == 3'd4);
   wire p2_bim = p2_bim_ctr_reg[1];
   wire alt_pred = alt_hit ? alt_ctr[2] : p2_bim;
@@ -391,7 +391,8 @@ module br_tage (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`BR_FTQ_IDX_W-1:0] tr_slot = tr_ptr[`BR_FTQ_IDX_W-1:0];
   wire tr_cond = tr_valid && tr_br_valid && (tr_br_type == `BR_BRT_COND);
-  wire tr_settled = settled_reg[tr_slot] && (settled_dir_reg[tr_slot] == tr_taken);
+  wire tr_settled = (tr_slot < `BR_FTQ_DEPTH) ?
+      (settled_reg[tr_slot] && (settled_dir_reg[tr_slot] == tr_taken)) : 1'b0;
 
   br_tage_train u_train (
       .clk         (clk),

@@ -49,6 +49,10 @@ module br_tage_hist (
   localparam SC_IDX_W = `BR_TAGE_SC_IDX_W;
 
   // Fold layout inside a table's FOLD_W bits
+  localparam [31:0] DEPTH_WORD = DEPTH;
+  localparam [SEL_W-1:0] DEPTH_SEL = DEPTH_WORD[SEL_W-1:0];
+  localparam [SEL_W-1:0] SEL_ZERO = {SEL_W{1'b0}};
+
   localparam IF_W = 10;
   localparam T1_W = 11;
   localparam T2_W = 10;
@@ -108,11 +112,16 @@ module br_tage_hist (
   reg [PATH_W-1:0] path_reg;
   reg [FOLDS_W-1:0] folds_reg;
 
-  // Checkpoints, one per FTQ entry, not reset. The valid bits keep a
+  // Checkpoints, one per FTQ entry, not reset. Each table's folds sit in an
+  // array of their own to keep every array small. The valid bits keep a
   // squash from restoring a slot that no block has written since reset.
-  reg [STATE_W-1:0] ckpt_reg[0:DEPTH-1];
+  localparam HEAD_W = HPTR_W + PATH_W;
+
+  reg [HEAD_W-1:0] ckpt_head_reg[0:DEPTH-1];
   reg ckpt_pbit_reg[0:DEPTH-1];
   reg [DEPTH-1:0] ckpt_valid_reg;
+  wire [FOLDS_W-1:0] rs_ckpt_folds;
+  wire [FOLDS_W-1:0] tr_ckpt_folds;
 
   // Restore, one cycle after the squash
   reg rs_valid_reg;
@@ -131,8 +140,9 @@ module br_tage_hist (
     rs_taken_reg <= sq_taken;
   end
 
-  wire rs_known = ckpt_valid_reg[rs_sel_reg];
-  wire [STATE_W-1:0] rs_state = rs_known ? ckpt_reg[rs_sel_reg] : {STATE_W{1'b0}};
+  wire rs_known = ckpt_valid_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO];
+  wire [STATE_W-1:0] rs_state = rs_known ? {ckpt_head_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO], rs_ckpt_folds} :
+      {STATE_W{1'b0}};
 
   // One update path serves both the enqueue and the restore, which never
   // meet because nothing is enqueued in or just after a squash cycle.
@@ -143,7 +153,7 @@ module br_tage_hist (
   wire [FOLDS_W-1:0] base_folds = base_state[FOLDS_W-1:0];
   wire step = rs_valid_reg ? (rs_known && rs_br_reg) : (enq_fire && enq_br_valid);
   wire step_bit = rs_valid_reg ? rs_taken_reg : enq_taken;
-  wire step_pbit = rs_valid_reg ? ckpt_pbit_reg[rs_sel_reg] : enq_pbit;
+  wire step_pbit = rs_valid_reg ? ckpt_pbit_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO] : enq_pbit;
 
   wire [FOLDS_W-1:0] stepped_folds;
 
@@ -209,15 +219,28 @@ module br_tage_hist (
 
   always @(posedge clk) begin
     if (enq_fire) begin
-      ckpt_reg[enq_sel] <= {hptr_reg, path_reg, folds_reg};
+      ckpt_head_reg[enq_sel] <= {hptr_reg, path_reg};
       ckpt_pbit_reg[enq_sel] <= enq_pbit;
     end
   end
 
+  generate
+    for (t = 0; t < TABLES; t = t + 1) begin : g_ckpt
+      reg [FOLD_W-1:0] fold_reg[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (enq_fire) fold_reg[enq_sel] <= folds_reg[t*FOLD_W+:FOLD_W];
+      end
+
+      assign rs_ckpt_folds[t*FOLD_W+:FOLD_W] = fold_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO];
+      assign tr_ckpt_folds[t*FOLD_W+:FOLD_W] = fold_reg[(tr_slot < DEPTH_SEL) ? tr_slot : SEL_ZERO];
+    end
+  endgenerate
+
   // Hashes
-  wire [STATE_W-1:0] tr_state = ckpt_reg[tr_slot];
-  wire [PATH_W-1:0] tr_path = tr_state[FOLDS_W+:PATH_W];
-  wire [FOLDS_W-1:0] tr_folds = tr_state[FOLDS_W-1:0];
+  wire [HEAD_W-1:0] tr_head = ckpt_head_reg[(tr_slot < DEPTH_SEL) ? tr_slot : SEL_ZERO];
+  wire [PATH_W-1:0] tr_path = tr_head[PATH_W-1:0];
+  wire [FOLDS_W-1:0] tr_folds = tr_ckpt_folds;
 
   generate
     for (t = 0; t < TABLES; t = t + 1) begin : g_hash
@@ -245,7 +268,7 @@ module br_tage_hist (
 
   // The training read ignores the pointer field
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [HPTR_W-1:0] unused_tr_hptr = tr_state[STATE_W-1-:HPTR_W];
+  wire [HPTR_W-1:0] unused_tr_hptr = tr_head[HEAD_W-1-:HPTR_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

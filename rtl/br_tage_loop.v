@@ -38,6 +38,9 @@ module br_tage_loop (
   localparam DEPTH = `BR_FTQ_DEPTH;
   localparam SEL_W = `BR_FTQ_IDX_W;
   localparam REC_W = 1 + WAY_W + WAYS * ITER_W;
+  localparam [31:0] DEPTH_WORD = DEPTH;
+  localparam [SEL_W-1:0] DEPTH_SEL = DEPTH_WORD[SEL_W-1:0];
+  localparam [SEL_W-1:0] SEL_ZERO = {SEL_W{1'b0}};
   localparam [1:0] CONF_MAX = 2'd3;
 
   // Entries
@@ -101,7 +104,7 @@ module br_tage_loop (
     rs_taken_reg <= sq_taken;
   end
 
-  wire [REC_W-1:0] rs_rec = rec_valid_reg[rs_sel_reg] ? rec_reg[rs_sel_reg] : {REC_W{1'b0}};
+  wire [REC_W-1:0] rs_rec = rec_valid_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO] ? rec_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO] : {REC_W{1'b0}};
   wire rs_hit = rs_rec[REC_W-1] && rs_cond_reg;
   wire [WAY_W-1:0] rs_way = rs_rec[REC_W-2-:WAY_W];
   wire [WAYS*ITER_W-1:0] rs_iters = rs_rec[WAYS*ITER_W-1:0];

@@ -230,10 +230,10 @@ module br_tage_train (
     end
   end
 
-  wire [2:0] prov_ctr = entry[prov][`BR_TAGE_E_CTR] ^ CTR_FLIP;
-  wire [1:0] prov_u = entry[prov][`BR_TAGE_E_U];
+  wire [2:0] prov_ctr = entry[(prov < TABLES) ? prov : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
+  wire [1:0] prov_u = entry[(prov < TABLES) ? prov : 3'd0][`BR_TAGE_E_U];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] alt_ctr = entry[alt][`BR_TAGE_E_CTR] ^ CTR_FLIP;
+  wire [2:0] alt_ctr = entry[(alt < TABLES) ? alt : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
   /* verilator lint_on UNUSEDSIGNAL */
   wire prov_pred = prov_ctr[2];
   wire alt_pred = alt_hit ? alt_ctr[2] : bim_pred;
