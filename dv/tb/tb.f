@@ -9,6 +9,7 @@ dv/sva/br_ifu_checker.sv
 dv/sva/br_npc_checker.sv
 dv/sva/br_tage_checker.sv
 dv/sva/br_tage_hist_checker.sv
+dv/sva/br_ind_checker.sv
 dv/sva/br_ftq_checker.sv
 dv/sva/br_icache_checker.sv
 dv/sva/br_itlb_checker.sv
