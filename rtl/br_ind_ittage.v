@@ -59,6 +59,8 @@ module br_ind_ittage #(
   localparam CONF_W = 2;
   localparam TGT_W = `BR_VA_W - 1;
   localparam IDX_W = `BR_FTQ_IDX_W;
+  localparam [31:0] FTQ_DEPTH_WORD = FTQ_DEPTH;
+  localparam [IDX_W-1:0] FTQ_SLOTS = FTQ_DEPTH_WORD[IDX_W-1:0];
 
   // Entry layout, one entry per macro row
   localparam ROW_W = 64;
@@ -422,7 +424,7 @@ module br_ind_ittage #(
   end
 
   // Training
-  wire record_ok = record_valid_reg[tr_idx];
+  wire record_ok = record_valid_reg[(tr_idx<FTQ_SLOTS)?tr_idx : {IDX_W{1'b0}}];
   wire tr_provider_valid;
   wire [TABLE_W-1:0] tr_provider_table;
   wire [ROW_IDX_W-1:0] tr_provider_row;
@@ -451,7 +453,7 @@ module br_ind_ittage #(
     tr_alloc_table,
     tr_alloc_row,
     tr_alloc_tag
-  } = record_reg[tr_idx];
+  } = record_reg[(tr_idx < FTQ_SLOTS) ? tr_idx : {IDX_W{1'b0}}];
 
   wire tr_use = tr_valid && record_ok && tr_taken && is_indirect(tr_br_type) && !sweep_busy_reg;
   wire tr_correct = tr_provider_target == tr_target[`BR_VA_W-1:1];
@@ -506,7 +508,8 @@ module br_ind_ittage #(
           1'b1, tr_alloc_tag, {CONF_W{1'b0}}, 1'b0, tr_target[`BR_VA_W-1:1]
         };
       end else begin
-        train_valid_bits[slot] = tr_use && tr_provider_valid && (tr_provider_table == slot[TABLE_W-1:0]);
+        train_valid_bits[slot] = tr_use && tr_provider_valid &&
+            (tr_provider_table == slot[TABLE_W-1:0]);
         train_row_bits[slot*ROW_IDX_W+:ROW_IDX_W] = tr_provider_row;
         train_data_bits[slot*ROW_W+:ROW_W] = {
           1'b1, tr_provider_tag, update_conf, update_useful, update_target

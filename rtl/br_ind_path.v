@@ -33,6 +33,8 @@ module br_ind_path #(
   localparam IDX_W = `BR_FTQ_IDX_W;
   localparam HIST_W = HIST * SYM_W;
   localparam BUF_W = DEPTH * SYM_W;
+  localparam [31:0] FTQ_DEPTH_WORD = FTQ_DEPTH;
+  localparam [IDX_W-1:0] FTQ_SLOTS = FTQ_DEPTH_WORD[IDX_W-1:0];
 
   // Symbol of a block start: halfword bits folded to SYM_W
   /* verilator lint_off UNUSEDSIGNAL */
@@ -79,7 +81,9 @@ module br_ind_path #(
   reg  [ PTR_W-1:0] ptr_next;
 
   always @(*) begin
-    if (sq_valid) ptr_next = checkpoint_valid_reg[sq_idx] ? checkpoint_reg[sq_idx] : {PTR_W{1'b0}};
+    if (sq_valid)
+      ptr_next = checkpoint_valid_reg[(sq_idx < FTQ_SLOTS) ? sq_idx : {IDX_W{1'b0}}] ?
+        checkpoint_reg[(sq_idx < FTQ_SLOTS) ? sq_idx : {IDX_W{1'b0}}] : {PTR_W{1'b0}};
     else if (push) ptr_next = ptr_reg + 1'b1;
     else ptr_next = ptr_reg;
   end

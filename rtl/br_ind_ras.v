@@ -35,6 +35,8 @@ module br_ind_ras #(
   localparam IDX_W = `BR_FTQ_IDX_W;
   localparam [CNT_W-1:0] FULL_COUNT = DEPTH;
   localparam CHECKPOINT_W = PTR_W + CNT_W + `BR_VA_W;
+  localparam [31:0] FTQ_DEPTH_WORD = FTQ_DEPTH;
+  localparam [IDX_W-1:0] FTQ_SLOTS = FTQ_DEPTH_WORD[IDX_W-1:0];
 
   function is_push;
     input [`BR_BRT_W-1:0] brtype;
@@ -69,8 +71,10 @@ module br_ind_ras #(
 
   // State the cycle's push or pop starts from. A squash that names an entry
   // never written since reset restarts from an empty stack.
-  wire [CHECKPOINT_W-1:0] checkpoint_word = checkpoint_reg[restore_idx_reg];
-  wire checkpoint_good = checkpoint_valid_reg[restore_idx_reg];
+  wire [CHECKPOINT_W-1:0] checkpoint_word =
+      checkpoint_reg[(restore_idx_reg < FTQ_SLOTS) ? restore_idx_reg : {IDX_W{1'b0}}];
+  wire checkpoint_good =
+      checkpoint_valid_reg[(restore_idx_reg < FTQ_SLOTS) ? restore_idx_reg : {IDX_W{1'b0}}];
 
   reg [PTR_W-1:0] base_ptr;
   reg [CNT_W-1:0] base_count;

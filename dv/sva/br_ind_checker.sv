@@ -52,9 +52,7 @@ module br_ind_checker (
   else $error("override during reset");
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(
-      {ov_valid, ras_top_valid}
-  ))
+  assert property (@(posedge clk) disable iff (rst) !$isunknown({ov_valid, ras_top_valid}))
   else $error("unknown override or return stack valid");
 
   // Override timing: a block enqueued two cycles earlier that no squash has
@@ -80,9 +78,7 @@ module br_ind_checker (
   // The return stack restores one cycle after a squash, so P1 must not
   // enqueue in that cycle.
   a_no_enq_after_squash :
-  assert property (@(posedge clk) disable iff (rst) $past(
-      sq_valid
-  ) |-> !p1_fire)
+  assert property (@(posedge clk) disable iff (rst) $past(sq_valid) |-> !p1_fire)
   else $error("block enqueued in the cycle after a squash");
 
   // ITTAGE holds the rows of the P1 block in one register, so no block may
@@ -120,8 +116,10 @@ module br_ind_checker (
   else $error("return stack top changed without a block or a squash");
 
   // Covers
-  c_override : cover property (@(posedge clk) disable iff (rst) ov_valid);
-  c_reapply_call : cover property (@(posedge clk) disable iff (rst) call_reapply);
+  c_override :
+  cover property (@(posedge clk) disable iff (rst) ov_valid);
+  c_reapply_call :
+  cover property (@(posedge clk) disable iff (rst) call_reapply);
   c_empty_return :
   cover property (@(posedge clk) disable iff (rst)
       p1_fire && p1_br_valid && (p1_br_type == `BR_BRT_RET) && !ras_top_valid);

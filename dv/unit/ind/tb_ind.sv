@@ -18,37 +18,37 @@ module tb_ind;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic                      sq_valid;
-  logic [ `BR_FTQ_PTR_W-1:0] sq_ptr;
-  logic [     `BR_REL_W-1:0] sq_rel;
-  logic                      sq_keep;
-  logic                      sq_backend;
-  logic [   `BR_SQSRC_W-1:0] sq_src;
-  logic [      `BR_VA_W-1:0] sq_target;
-  logic [     `BR_BRT_W-1:0] sq_brtype;
-  logic [      `BR_VA_W-1:0] sq_ret_pc;
-  logic                      p0_valid;
-  logic [      `BR_VA_W-1:0] p0_pc;
-  logic                      p0_fire;
-  logic                      p1_fire;
-  logic [ `BR_FTQ_PTR_W-1:0] p1_ptr;
-  logic                      p1_br_valid;
-  logic [     `BR_BRT_W-1:0] p1_br_type;
-  logic                      p1_taken;
-  logic [      `BR_VA_W-1:0] p1_ret_pc;
-  logic [      `BR_VA_W-1:0] p1_target;
-  logic                      ras_top_valid;
-  logic [      `BR_VA_W-1:0] ras_top;
-  logic                      ov_valid;
-  logic [ `BR_FTQ_PTR_W-1:0] ov_ptr;
-  logic                      ov_taken;
-  logic [      `BR_VA_W-1:0] ov_target;
-  logic                      tr_valid;
-  logic [ `BR_FTQ_PTR_W-1:0] tr_ptr;
-  logic [     `BR_BRT_W-1:0] tr_br_type;
-  logic                      tr_taken;
-  logic [      `BR_VA_W-1:0] tr_target;
-  logic                      tr_mispred;
+  logic                     sq_valid;
+  logic [`BR_FTQ_PTR_W-1:0] sq_ptr;
+  logic [    `BR_REL_W-1:0] sq_rel;
+  logic                     sq_keep;
+  logic                     sq_backend;
+  logic [  `BR_SQSRC_W-1:0] sq_src;
+  logic [     `BR_VA_W-1:0] sq_target;
+  logic [    `BR_BRT_W-1:0] sq_brtype;
+  logic [     `BR_VA_W-1:0] sq_ret_pc;
+  logic                     p0_valid;
+  logic [     `BR_VA_W-1:0] p0_pc;
+  logic                     p0_fire;
+  logic                     p1_fire;
+  logic [`BR_FTQ_PTR_W-1:0] p1_ptr;
+  logic                     p1_br_valid;
+  logic [    `BR_BRT_W-1:0] p1_br_type;
+  logic                     p1_taken;
+  logic [     `BR_VA_W-1:0] p1_ret_pc;
+  logic [     `BR_VA_W-1:0] p1_target;
+  logic                     ras_top_valid;
+  logic [     `BR_VA_W-1:0] ras_top;
+  logic                     ov_valid;
+  logic [`BR_FTQ_PTR_W-1:0] ov_ptr;
+  logic                     ov_taken;
+  logic [     `BR_VA_W-1:0] ov_target;
+  logic                     tr_valid;
+  logic [`BR_FTQ_PTR_W-1:0] tr_ptr;
+  logic [    `BR_BRT_W-1:0] tr_br_type;
+  logic                     tr_taken;
+  logic [     `BR_VA_W-1:0] tr_target;
+  logic                     tr_mispred;
 
   br_ind u_dut (
       .clk          (clk),
@@ -176,9 +176,9 @@ module tb_ind;
 
   function automatic void ras_save(input int idx);
     ras_ckpt[idx].valid = 1'b1;
-    ras_ckpt[idx].ptr = ras_ptr;
+    ras_ckpt[idx].ptr   = ras_ptr;
     ras_ckpt[idx].count = ras_count;
-    ras_ckpt[idx].top = ras_top_model;
+    ras_ckpt[idx].top   = ras_top_model;
   endfunction
 
   function automatic void ras_restore(input int idx);
@@ -237,7 +237,7 @@ module tb_ind;
     logic [4*HistSymbols-1:0] h;
     h = '0;
     for (int k = 0; k < HistSymbols && k < path_pcs.size(); k++)
-      h[4*k+:4] = path_symbol(path_pcs[path_pcs.size()-1-k]);
+    h[4*k+:4] = path_symbol(path_pcs[path_pcs.size()-1-k]);
     return h;
   endfunction
 
@@ -297,7 +297,9 @@ module tb_ind;
       if (roll < call_pct) b.kind = ($urandom_range(1) != 0) ? `BR_BRT_CALL : `BR_BRT_ICALL;
       else if (roll < call_pct + ret_pct) b.kind = `BR_BRT_RET;
       else begin
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: begin
             b.br_valid = 1'b0;
             b.kind = `BR_BRT_NONE;
@@ -312,7 +314,7 @@ module tb_ind;
         endcase
       end
       b.target = {$urandom(), $urandom_range(65535), 1'b0};
-      b.fall = {$urandom(), $urandom_range(65535), 1'b0};
+      b.fall   = {$urandom(), $urandom_range(65535), 1'b0};
       b.actual = predicted_next(b);
       return b;
     end
@@ -322,21 +324,21 @@ module tb_ind;
     case (pc)
       PcHead: begin
         if (on_path) cur_case = $urandom_range(3);
-        b.kind = `BR_BRT_COND;
+        b.kind   = `BR_BRT_COND;
         b.target = PcA1;
-        b.fall = PcA0;
-        b.taken = on_path ? cur_case[0] : $urandom_range(1);
+        b.fall   = PcA0;
+        b.taken  = on_path ? cur_case[0] : $urandom_range(1);
       end
       PcA0, PcA1: begin
-        b.kind = `BR_BRT_COND;
+        b.kind   = `BR_BRT_COND;
         b.target = PcC1;
-        b.fall = PcC0;
-        b.taken = on_path ? cur_case[1] : $urandom_range(1);
+        b.fall   = PcC0;
+        b.taken  = on_path ? cur_case[1] : $urandom_range(1);
       end
       PcC0, PcC1: begin
-        b.kind = `BR_BRT_JAL;
+        b.kind   = `BR_BRT_JAL;
         b.target = PcF1;
-        b.fall = pc + 48'h10;
+        b.fall   = pc + 48'h10;
       end
       PcF1, PcF2, PcF3: begin
         b.br_valid = 1'b0;
@@ -345,15 +347,15 @@ module tb_ind;
         b.fall = pc + 48'h40;
       end
       PcDispatch: begin
-        b.kind = `BR_BRT_JALR;
+        b.kind   = `BR_BRT_JALR;
         b.target = btb_dispatch_target;
-        b.fall = pc + 48'h4;
+        b.fall   = pc + 48'h4;
       end
       default: begin
         // A case block, or any other address reached on a wrong path
-        b.kind = `BR_BRT_JAL;
+        b.kind   = `BR_BRT_JAL;
         b.target = PcHead;
-        b.fall = pc + 48'h8;
+        b.fall   = pc + 48'h8;
       end
     endcase
     b.actual = (pc == PcDispatch) ? PcCase[cur_case] : predicted_next(b);
@@ -481,7 +483,9 @@ module tb_ind;
     end else if (mode == 0 && ftq.size() > 0 && $urandom_range(99) < squash_pct) begin
       logic [`BR_BRT_W-1:0] kind;
       pick = $urandom_range(ftq.size() - 1);
-      case ($urandom_range(5))
+      case ($urandom_range(
+          5
+      ))
         0: kind = `BR_BRT_CALL;
         1: kind = `BR_BRT_ICALL;
         2: kind = `BR_BRT_RET;
@@ -489,8 +493,8 @@ module tb_ind;
         4: kind = `BR_BRT_COND;
         default: kind = `BR_BRT_NONE;
       endcase
-      squash(pick, $urandom_range(1), kind, {$urandom(), $urandom_range(65535), 1'b0},
-             {$urandom(), $urandom_range(65535), 1'b0}, 1'b1, 1'b0);
+      squash(pick, $urandom_range(1), kind, {$urandom(), $urandom_range(65535), 1'b0}, {
+             $urandom(), $urandom_range(65535), 1'b0}, 1'b1, 1'b0);
       squashed = 1'b1;
     end
 
@@ -532,7 +536,8 @@ module tb_ind;
         p1_has = 1'b0;
       end else if (p1_has) begin
         check(ras_top_valid == (ras_count != 0), "return stack valid changed in a P1 hold");
-        if (ras_count != 0) check(ras_top == ras_top_model, "return stack top changed in a P1 hold");
+        if (ras_count != 0)
+          check(ras_top == ras_top_model, "return stack top changed in a P1 hold");
       end
 
       // P0 moves on when P1 is free; sometimes it is read and killed instead
@@ -541,13 +546,13 @@ module tb_ind;
         p0_pc = next_pc;
         if ($urandom_range(99) < 95) begin
           block_t b;
-          p0_fire  = 1'b1;
+          p0_fire = 1'b1;
           b = make_block(next_pc, next_on_path);
           path_pcs.push_back(next_pc);
           b.path_len = path_pcs.size();
           p1_block = b;
-          p1_has   = 1'b1;
-          next_pc  = predicted_next(b);
+          p1_has = 1'b1;
+          next_pc = predicted_next(b);
           next_on_path = b.on_path && (predicted_next(b) == b.actual);
         end
       end
@@ -556,7 +561,9 @@ module tb_ind;
     // Commit the oldest block once it is old enough and resolved
     if (!squashed && ftq.size() > 0 && cycle - ftq[0].enq_cycle >= CommitAge &&
         ftq[0].on_path == (mode != 0) && !(backend_pending && backend_ptr == ftq[0].ptr) &&
-        $urandom_range(99) < 80) begin
+        $urandom_range(
+            99
+        ) < 80) begin
       block_t b;
       b = ftq.pop_front();
       tr_valid = 1'b1;
@@ -628,8 +635,10 @@ module tb_ind;
     check(underflows > 0, "no return stack underflow was exercised");
     check(reapplied_calls > 0, "no squash re-applied a kept call");
     check(reapplied_returns > 0, "no squash re-applied a kept return");
-    $display("return stack: %0d checks, %0d overflows, %0d underflows, %0d calls and %0d returns re-applied at squashes",
-             ras_checks, overflows, underflows, reapplied_calls, reapplied_returns);
+    $display("return stack: %0d checks, %0d overflows, %0d underflows", ras_checks, overflows,
+             underflows);
+    $display("return stack: %0d calls and %0d returns re-applied at squashes", reapplied_calls,
+             reapplied_returns);
   endtask
 
   // The switch: learning shows as dispatch blocks that commit without a
@@ -651,8 +660,8 @@ module tb_ind;
     $display("switch: %0d dispatches, %0d mispredicted, %0d in the last %0d, %0d overrides",
              dispatch_commits, dispatch_wrong, window_wrong, LearnWindow, overrides_seen);
     check(overrides_seen > 0, "ITTAGE never overrode the fast target");
-    check(window_wrong == 0, $sformatf("%0d of the last %0d dispatches mispredicted",
-                                       window_wrong, LearnWindow));
+    check(window_wrong == 0, $sformatf(
+          "%0d of the last %0d dispatches mispredicted", window_wrong, LearnWindow));
   endtask
 
   initial begin
