@@ -355,11 +355,11 @@ module br_ind_ittage #(
   wire fast_same = provider_target == p2_fast_reg;
   wire p2_override = p2_indirect_reg && provider_confident && !fast_same;
 
-  // A squash at or before the P2 block cancels its override. The record stays
-  // unless the block itself is removed.
-  wire p2_removed = sq_valid && br_ptr_older(sq_ptr, p2_ptr_reg);
+  // A squash at or before the P2 block cancels its override. The record is
+  // written even for a block that the squash removes, to keep the squash bus
+  // off the enables of the record flops. Such a block never commits, and the
+  // next block to take its FTQ entry clears the record in P1.
   wire p2_cut = sq_valid && !br_ptr_older(p2_ptr_reg, sq_ptr);
-  wire p2_recorded = p2_valid_reg && !p2_removed;
 
   // P3: the override, from registers only
   reg p3_valid_reg;
@@ -415,12 +415,12 @@ module br_ind_ittage #(
       record_valid_reg <= {FTQ_DEPTH{1'b0}};
     end else begin
       if (p1_take) record_valid_reg[p1_idx] <= 1'b0;
-      if (p2_recorded) record_valid_reg[p2_idx] <= 1'b1;
+      if (p2_valid_reg) record_valid_reg[p2_idx] <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (p2_recorded) record_reg[p2_idx] <= p2_record;
+    if (p2_valid_reg) record_reg[p2_idx] <= p2_record;
   end
 
   // Training
