@@ -156,11 +156,11 @@ module br_ind_ras #(
     end
   end
 
+  // We load these every cycle and use them only after a squash, to keep the
+  // late squash valid off their enables.
   always @(posedge clk) begin
-    if (sq_valid) begin
-      restore_idx_reg <= sq_ptr[IDX_W-1:0];
-      restore_pc_reg  <= sq_ret_pc;
-    end
+    restore_idx_reg <= sq_ptr[IDX_W-1:0];
+    restore_pc_reg  <= sq_ret_pc;
   end
 
   // Entries. A restore also writes the saved top back, because wrong-path
