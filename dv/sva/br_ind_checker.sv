@@ -98,15 +98,17 @@ module br_ind_checker (
   )))
   else $error("call did not put its return address on top");
 
+  // A reset edge inside the window is left out: some simulators let the
+  // attempt run when the reset is high only in its first cycle.
   a_reapply_top :
-  assert property (@(posedge clk) disable iff (rst) call_reapply ##1 !sq_valid |=> ras_top_valid &&
-      (ras_top == $past(
+  assert property (@(posedge clk) disable iff (rst) call_reapply ##1 (!sq_valid && !rst) |=>
+      ras_top_valid && (ras_top == $past(
       sq_ret_pc, 2
   )))
   else $error("kept call at a squash did not put its return address on top");
 
   a_top_stable :
-  assert property (@(posedge clk) disable iff (rst) !p1_fire && !sq_valid && !$past(
+  assert property (@(posedge clk) disable iff (rst) !rst && !p1_fire && !sq_valid && !$past(
       sq_valid
   ) |=> $stable(
       ras_top_valid
