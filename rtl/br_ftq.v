@@ -128,8 +128,15 @@ module br_ftq #(
   localparam [PTR_W-1:0] DEPTH_POS = DEPTH_WORD[PTR_W-1:0];
   localparam [IDX_W-1:0] LAST_IDX = LAST_WORD[IDX_W-1:0];
   localparam [IDX_W-1:0] DEPTH_IDX = DEPTH_WORD[IDX_W-1:0];
-  localparam [SEL_W-1:0] DEPTH_SEL = DEPTH_WORD[SEL_W-1:0];
-  localparam [SEL_W-1:0] SEL_ZERO = {SEL_W{1'b0}};
+  localparam [SEL_W:0] DEPTH_SEL = DEPTH_WORD[SEL_W:0];
+
+  // Entry index clamped to the queue, so that no read can pass its end
+  function [SEL_W-1:0] queue_sel;
+    input [SEL_W-1:0] sel;
+    begin
+      queue_sel = ({1'b0, sel} < DEPTH_SEL) ? sel : {SEL_W{1'b0}};
+    end
+  endfunction
 
   // Pointer arithmetic for a queue of DEPTH entries
 
@@ -247,7 +254,7 @@ module br_ftq #(
   wire [PTR_W-1:0] redirect_ptr = idx_to_ptr(s_redirect_ftq, commit_reg);
   wire [PTR_W-1:0] redirect_pos = ptr_pos(redirect_ptr, commit_reg);
   wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && idx_live[s_redirect_ftq[SEL_W-1:0]];
-  wire redirect_window_hi = (s_redirect_ftq[SEL_W-1:0] < DEPTH_SEL) &&
+  wire redirect_window_hi = ({1'b0, s_redirect_ftq[SEL_W-1:0]} < DEPTH_SEL) &&
       start_reg[s_redirect_ftq[SEL_W-1:0]][`BR_OFF_W];
   wire [`BR_OFF_W-1:0] redirect_window_base = {redirect_window_hi, {(`BR_OFF_W - 1) {1'b0}}};
   wire [`BR_REL_W-1:0] redirect_rel;
@@ -264,15 +271,15 @@ module br_ftq #(
   // Override from P3, ignored unless it names a live block
   wire [PTR_W-1:0] ov_pos = ptr_pos(ov_ptr, commit_reg);
   wire ov_live = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && (ov_pos < count_pos);
-  // Every read with an index that could pass the last entry is clamped in
-  // place, which also tells synthesis that it cannot.
   wire [SEL_W-1:0] ov_sel = ov_ptr[SEL_W-1:0];
-  wire [`BR_REL_W-1:0] ov_end_rel = end_rel_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO];
-  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (br_rvc_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO] ? 6'd1 : 6'd2);
+  wire [`BR_REL_W-1:0] ov_end_rel = end_rel_reg[queue_sel(ov_sel)];
+  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (br_rvc_reg[queue_sel(ov_sel)] ? 6'd1 : 6'd2);
 
   // A predecode correction of the same block wins, because the branch that
   // the override is about was never there.
-  wire ov_wins = ov_live && (!pd_live || (ov_pos < pd_pos));
+  wire ov_older = (ov_ptr[WRAP] == pd_ptr[WRAP]) ? (ov_ptr[IDX_W-1:0] < pd_ptr[IDX_W-1:0]) :
+      (ov_ptr[IDX_W-1:0] > pd_ptr[IDX_W-1:0]);
+  wire ov_wins = ov_live && (!pd_live || ov_older);
 
   // Squash select, the back end always wins
   wire front_live = pd_live || ov_live;
@@ -320,18 +327,17 @@ module br_ftq #(
   end
 
   // An override keeps the block's branch and changes only its direction
-  wire rewrite_br_valid = front_ov ? br_valid_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO] :
+  wire rewrite_br_valid = front_ov ? br_valid_reg[queue_sel(ov_sel)] :
       (resolved_keep && (s_redirect_type != `BR_BRT_NONE));
-  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? br_type_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO] :
+  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? br_type_reg[queue_sel(ov_sel)] :
       (resolved_keep ? s_redirect_type : `BR_BRT_NONE);
-  wire rewrite_br_rvc = front_ov ? br_rvc_reg[(ov_sel < DEPTH_SEL) ? ov_sel : SEL_ZERO] : (resolved_keep && s_redirect_rvc);
+  wire rewrite_br_rvc = front_ov ? br_rvc_reg[queue_sel(ov_sel)] : (resolved_keep && s_redirect_rvc);
   wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
   wire rewrite_brk = redirect_valid || (front_ov && ov_taken);
 
   // Return address of the instruction at the squash point, for the return
   // stack. It is only meaningful when sq_brtype names a call.
-  wire [`BR_WADDR_W-1:0] squash_start_win = start_reg[(squash_ptr[SEL_W-1:0] < DEPTH_SEL) ?
-      squash_ptr[SEL_W-1:0] : SEL_ZERO][`BR_VA_W-1:5];
+  wire [`BR_WADDR_W-1:0] squash_start_win = start_reg[queue_sel(squash_ptr[SEL_W-1:0])][`BR_VA_W-1:5];
   wire [`BR_WADDR_W-1:0] squash_end_win = squash_start_win + {{(`BR_WADDR_W - 2) {1'b0}}, rewrite_end_rel[5:4]};
 
   assign sq_brtype = (sq_keep && rewrite_br_valid) ? rewrite_br_type : `BR_BRT_NONE;
@@ -522,8 +528,8 @@ module br_ftq #(
 
   always @(posedge clk) begin
     if (s_commit_valid) begin
-      tr_start_reg <= start_reg[(commit_sel < DEPTH_SEL) ? commit_sel : SEL_ZERO];
-      tr_meta_reg <= meta_reg[(commit_sel < DEPTH_SEL) ? commit_sel : SEL_ZERO];
+      tr_start_reg <= start_reg[queue_sel(commit_sel)];
+      tr_meta_reg <= meta_reg[queue_sel(commit_sel)];
       tr_ptr_reg <= commit_named_ptr;
       tr_br_valid_reg <= s_commit_br_valid;
       tr_br_off_reg <= s_commit_offset;
@@ -596,69 +602,95 @@ module br_ftq #(
   wire [IDX_W-1:0] step_idx = (fetch_idx == LAST_IDX) ? {IDX_W{1'b0}} : fetch_idx + 1'b1;
   wire [SEL_W-1:0] hold_sel = fetch_idx[SEL_W-1:0];
   wire [SEL_W-1:0] step_sel = step_idx[SEL_W-1:0];
-  wire [SEL_W-1:0] pull_sel = commit_next[SEL_W-1:0];
+  wire [IDX_W-1:0] pull_idx = (s_commit_ftq == LAST_IDX) ? {IDX_W{1'b0}} : s_commit_ftq + 1'b1;
+  wire [SEL_W-1:0] pull_sel = pull_idx[SEL_W-1:0];
   wire [SEL_W-1:0] tail_sel = tail_reg[SEL_W-1:0];
-  wire [SEL_W-1:0] squash_sel = squash_ptr[SEL_W-1:0];
   wire [SEL_W-1:0] pr_sel = pr_ptr[SEL_W-1:0];
 
   wire [RD_W-1:0] step_stored = {
-    start_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    end_rel_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    brk_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    br_valid_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    br_type_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    br_rvc_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    taken_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    target_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    entry_fault_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    present_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO],
-    uncovered_reg[(step_sel < DEPTH_SEL) ? step_sel : SEL_ZERO]
+    start_reg[queue_sel(step_sel)],
+    end_rel_reg[queue_sel(step_sel)],
+    brk_reg[queue_sel(step_sel)],
+    br_valid_reg[queue_sel(step_sel)],
+    br_type_reg[queue_sel(step_sel)],
+    br_rvc_reg[queue_sel(step_sel)],
+    taken_reg[queue_sel(step_sel)],
+    target_reg[queue_sel(step_sel)],
+    entry_fault_reg[queue_sel(step_sel)],
+    present_reg[queue_sel(step_sel)],
+    uncovered_reg[queue_sel(step_sel)]
   };
   wire [RD_W-1:0] pull_stored = {
-    start_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    end_rel_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    brk_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    br_valid_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    br_type_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    br_rvc_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    taken_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    target_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    entry_fault_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    present_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO],
-    uncovered_reg[(pull_sel < DEPTH_SEL) ? pull_sel : SEL_ZERO]
+    start_reg[queue_sel(pull_sel)],
+    end_rel_reg[queue_sel(pull_sel)],
+    brk_reg[queue_sel(pull_sel)],
+    br_valid_reg[queue_sel(pull_sel)],
+    br_type_reg[queue_sel(pull_sel)],
+    br_rvc_reg[queue_sel(pull_sel)],
+    taken_reg[queue_sel(pull_sel)],
+    target_reg[queue_sel(pull_sel)],
+    entry_fault_reg[queue_sel(pull_sel)],
+    present_reg[queue_sel(pull_sel)],
+    uncovered_reg[queue_sel(pull_sel)]
   };
+
+  // The word logic leaves the squash out wherever the squash makes the word
+  // dead: an entry past the squash point is either the new tail or behind
+  // a pulled-back fetch pointer, and neither word is used. Only the rewrite
+  // of the squashed entry itself must be forwarded, and its hit is worked
+  // out for each squash source and picked afterwards.
+  wire word_enq = enq_valid && enq_ready;
+  wire word_step = fetch_adv && ((fetch_reg != tail_reg) || word_enq);
+  wire word_pr = pr_valid && !rst && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < count_pos);
+  wire [SEL_W-1:0] redirect_sel = s_redirect_ftq[SEL_W-1:0];
+  wire [SEL_W-1:0] pd_sel = pd_ptr[SEL_W-1:0];
+
+  function rewrite_at;
+    input [SEL_W-1:0] sel;
+    begin
+      if (redirect_valid) rewrite_at = redirect_live && (redirect_sel == sel);
+      else if (ov_wins) rewrite_at = ov_sel == sel;
+      else rewrite_at = pd_live && (pd_sel == sel);
+    end
+  endfunction
 
   wire [RD_W-1:0] hold_word = forward(
       fetch_word_reg,
-      enq_fire && (tail_sel == hold_sel),
-      squash_live && (squash_sel == hold_sel),
-      pr_live && (pr_sel == hold_sel),
+      word_enq && (tail_sel == hold_sel),
+      rewrite_at(hold_sel),
+      word_pr && (pr_sel == hold_sel),
       enq_word,
       write_word
   );
   wire [RD_W-1:0] step_word = forward(
       step_stored,
-      enq_fire && (tail_sel == step_sel),
-      squash_live && (squash_sel == step_sel),
-      pr_live && (pr_sel == step_sel),
+      word_enq && (tail_sel == step_sel),
+      rewrite_at(step_sel),
+      word_pr && (pr_sel == step_sel),
       enq_word,
       write_word
   );
   wire [RD_W-1:0] pull_word = forward(
       pull_stored,
-      enq_fire && (tail_sel == pull_sel),
-      squash_live && (squash_sel == pull_sel),
-      pr_live && (pr_sel == pull_sel),
+      word_enq && (tail_sel == pull_sel),
+      rewrite_at(pull_sel),
+      word_pr && (pr_sel == pull_sel),
       enq_word,
       write_word
   );
 
-  wire fetch_pulled_back = sq_valid && (fetch_stepped_pos > keep_count);
-  wire fetch_pulled_up = !fetch_pulled_back && (fetch_stepped_pos < commit_next_pos);
+  // A pull-back leaves the fetch pointer at the new tail, where nothing is
+  // queued and any word will do, so only the pull-up and the step pick it.
+  // The pull-up ignores a squash in the same cycle: a commit names a fetched
+  // block, so a squash that cuts it also pulls the fetch pointer back.
+  wire commit_raw = s_commit_valid && !rst && (s_commit_ftq < DEPTH_IDX) &&
+      (commit_named_pos < count_pos);
+  wire [PTR_W-1:0] word_stepped_pos = fetch_pos + {{(PTR_W - 1) {1'b0}}, word_step};
+  wire fetch_pulled_up = commit_raw && (word_stepped_pos <= commit_named_pos);
 
   always @(*) begin
     if (fetch_pulled_up) fetch_word_next = pull_word;
-    else if (fetch_step) fetch_word_next = step_word;
+    else if (word_step) fetch_word_next = step_word;
     else fetch_word_next = hold_word;
   end
 
