@@ -119,6 +119,7 @@ module br_tage_hist (
 
   reg [HEAD_W-1:0] ckpt_head_reg[0:DEPTH-1];
   reg ckpt_pbit_reg[0:DEPTH-1];
+  reg [TABLES-1:0] ckpt_out_reg[0:DEPTH-1];
   reg [DEPTH-1:0] ckpt_valid_reg;
   wire [FOLDS_W-1:0] rs_ckpt_folds;
   wire [FOLDS_W-1:0] tr_ckpt_folds;
@@ -155,6 +156,14 @@ module br_tage_hist (
   wire step_bit = rs_valid_reg ? rs_taken_reg : enq_taken;
   wire step_pbit = rs_valid_reg ? ckpt_pbit_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO] : enq_pbit;
 
+  // The bits that leave each window. A checkpoint keeps the ones its own
+  // enqueue read, which are still in the buffer at the restore because the
+  // pointer moves by fewer than 96 blocks in between, so the restore does
+  // not read the buffer through the checkpoint's pointer.
+  wire [TABLES-1:0] enq_out;
+  wire [TABLES-1:0] rs_out = rs_known ? ckpt_out_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO] :
+      {TABLES{1'b0}};
+
   wire [FOLDS_W-1:0] stepped_folds;
 
   genvar t;
@@ -171,9 +180,9 @@ module br_tage_hist (
       wire [T1_W-1:0] fold_1 = base_folds[t*FOLD_W+T1_LO+:T1_W];
       wire [T2_W-1:0] fold_2 = base_folds[t*FOLD_W+T2_LO+:T2_W];
 
-      // The bit that leaves this table's window
-      wire [HPTR_W-1:0] out_ptr = base_hptr - LEN_PTR;
-      wire out_bit = hbuf_reg[out_ptr];
+      wire [HPTR_W-1:0] out_ptr = hptr_reg - LEN_PTR;
+      assign enq_out[t] = hbuf_reg[out_ptr];
+      wire out_bit = rs_valid_reg ? rs_out[t] : enq_out[t];
 
       wire [IF_W-1:0] next_i = {fold_i[IF_W-2:0], fold_i[IF_W-1] ^ step_bit} ^
           ({{(IF_W - 1) {1'b0}}, out_bit} << IF_POS);
@@ -221,6 +230,7 @@ module br_tage_hist (
     if (enq_fire) begin
       ckpt_head_reg[enq_sel] <= {hptr_reg, path_reg};
       ckpt_pbit_reg[enq_sel] <= enq_pbit;
+      ckpt_out_reg[enq_sel] <= enq_out;
     end
   end
 
