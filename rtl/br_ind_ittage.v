@@ -152,11 +152,11 @@ module br_ind_ittage #(
   end
 
   // Training writes wait per table for a cycle in which P0 reads the other
-  // bank. A write that has waited too long, or that the commit of any taken
+  // bank. A write that has waited too long, or that the training of any taken
   // indirect jump may push out, takes the bank and the P0 read there is lost.
-  // The push-out test leaves the training record out, as the record read is
-  // too slow to reach the macro address in the same cycle.
-  wire train_coming = tr_valid && tr_taken && is_indirect(tr_br_type);
+  // The push-out test is the training stage's valid alone, without the
+  // provider and allocation choice, which are too slow for the macro address.
+  wire train_coming;
   wire [TABLES-1:0] train_valid;
   wire [TABLES*ROW_IDX_W-1:0] train_row;
   wire [TABLES*ROW_W-1:0] train_data;
@@ -423,8 +423,26 @@ module br_ind_ittage #(
     if (p2_valid_reg) record_reg[p2_idx] <= p2_record;
   end
 
-  // Training
+  // Training reads the record in the commit cycle and works out the writes
+  // in the next one
+  reg train_use_reg;
+  reg [RECORD_W-1:0] train_record_reg;
+  reg [TGT_W-1:0] train_target_reg;
+  reg train_mispred_reg;
+
   wire record_ok = record_valid_reg[(tr_idx<FTQ_SLOTS)?tr_idx : {IDX_W{1'b0}}];
+
+  always @(posedge clk) begin
+    if (rst) train_use_reg <= 1'b0;
+    else train_use_reg <= tr_valid && record_ok && tr_taken && is_indirect(tr_br_type);
+  end
+
+  always @(posedge clk) begin
+    train_record_reg  <= record_reg[(tr_idx<FTQ_SLOTS)?tr_idx : {IDX_W{1'b0}}];
+    train_target_reg  <= tr_target[`BR_VA_W-1:1];
+    train_mispred_reg <= tr_mispred;
+  end
+
   wire tr_provider_valid;
   wire [TABLE_W-1:0] tr_provider_table;
   wire [ROW_IDX_W-1:0] tr_provider_row;
@@ -453,10 +471,12 @@ module br_ind_ittage #(
     tr_alloc_table,
     tr_alloc_row,
     tr_alloc_tag
-  } = record_reg[(tr_idx < FTQ_SLOTS) ? tr_idx : {IDX_W{1'b0}}];
+  } = train_record_reg;
 
-  wire tr_use = tr_valid && record_ok && tr_taken && is_indirect(tr_br_type) && !sweep_busy_reg;
-  wire tr_correct = tr_provider_target == tr_target[`BR_VA_W-1:1];
+  wire tr_use = train_use_reg && !sweep_busy_reg;
+
+  assign train_coming = train_use_reg;
+  wire tr_correct = tr_provider_target == train_target_reg;
 
   // Provider update. At zero confidence a wrong target is replaced. The useful
   // bit follows the provider only when the fast target disagreed with it.
@@ -473,7 +493,7 @@ module br_ind_ittage #(
     end else if (tr_provider_conf != {CONF_W{1'b0}}) begin
       update_conf = tr_provider_conf - 1'b1;
     end else begin
-      update_target = tr_target[`BR_VA_W-1:1];
+      update_target = train_target_reg;
     end
     if (!tr_fast_same) update_useful = tr_correct;
   end
@@ -483,7 +503,7 @@ module br_ind_ittage #(
   // fourth allocation that finds no free table takes the next one anyway.
   reg [FAIL_W-1:0] fail_count_reg;
 
-  wire want_alloc = tr_use && tr_mispred && !(tr_provider_valid && tr_correct) && tr_alloc_valid;
+  wire want_alloc = tr_use && train_mispred_reg && !(tr_provider_valid && tr_correct) && tr_alloc_valid;
   wire fail_full = &fail_count_reg;
   wire do_alloc = want_alloc && (!tr_alloc_forced || fail_full);
 
@@ -505,7 +525,7 @@ module br_ind_ittage #(
         train_valid_bits[slot] = 1'b1;
         train_row_bits[slot*ROW_IDX_W+:ROW_IDX_W] = tr_alloc_row;
         train_data_bits[slot*ROW_W+:ROW_W] = {
-          1'b1, tr_alloc_tag, {CONF_W{1'b0}}, 1'b0, tr_target[`BR_VA_W-1:1]
+          1'b1, tr_alloc_tag, {CONF_W{1'b0}}, 1'b0, train_target_reg
         };
       end else begin
         train_valid_bits[slot] = tr_use && tr_provider_valid &&
