@@ -15,6 +15,8 @@ module br_ind_checker (
     input logic                     p1_fire,
     input logic [`BR_FTQ_PTR_W-1:0] p1_ptr,
     input logic                     p1_br_valid,
+    input logic                     p1_taken,
+    input logic [     `BR_VA_W-1:0] p1_target,
     input logic [    `BR_BRT_W-1:0] p1_br_type,
     input logic [     `BR_VA_W-1:0] p1_ret_pc,
 
@@ -23,7 +25,8 @@ module br_ind_checker (
 
     input logic                     ov_valid,
     input logic [`BR_FTQ_PTR_W-1:0] ov_ptr,
-    input logic                     ov_taken
+    input logic                     ov_taken,
+    input logic [     `BR_VA_W-1:0] ov_target
 );
 
   `include "br_func.vh"
@@ -68,6 +71,14 @@ module br_ind_checker (
       p1_ptr, 2
   )))
   else $error("override does not name the block enqueued two cycles earlier");
+
+  a_override_indirect :
+  assert property (@(posedge clk) disable iff (rst) ov_valid |-> $past(
+      p1_br_valid && p1_taken && ((p1_br_type == `BR_BRT_JALR) || (p1_br_type == `BR_BRT_ICALL)), 2
+  ) && (ov_target != $past(
+      p1_target, 2
+  )))
+  else $error("override of a block without a taken indirect jump, or to its own target");
 
   a_override_live :
   assert property (@(posedge clk) disable iff (rst) ov_valid |-> !$past(
