@@ -222,12 +222,15 @@
 `define BR_SWEEP_CYCLES 256
 `define BR_NPC_META_W 16
 
-// TAGE-SC-L: six tagged tables of 1,024 entries, four 16-bit entries to a
-// macro row, and an 8,192-entry bimodal base, 32 counters to a row
+// TAGE-SC-L: six tagged tables, four 16-bit entries to a macro row, of
+// 1,024 entries for the two short histories and 2,048 (two macros) for the
+// four long ones, and an 8,192-entry bimodal base, 32 counters to a row
 `define BR_TAGE_TABLES 6
-`define BR_TAGE_ROW_W 8
+`define BR_TAGE_SMALL_TABLES 2
+`define BR_TAGE_ROW_W 9
+`define BR_TAGE_BIM_ROW_W 8
 `define BR_TAGE_COL_W 2
-`define BR_TAGE_IDX_W 10
+`define BR_TAGE_IDX_W 11
 `define BR_TAGE_TAG_W 11
 `define BR_TAGE_ENTRY_W 16
 `define BR_TAGE_RAM_W 64

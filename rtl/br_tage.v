@@ -51,6 +51,7 @@ module br_tage (
 
   localparam TABLES = `BR_TAGE_TABLES;
   localparam ROW_W = `BR_TAGE_ROW_W;
+  localparam BIM_ROW_W = `BR_TAGE_BIM_ROW_W;
   localparam COL_W = `BR_TAGE_COL_W;
   localparam IDX_W = `BR_TAGE_IDX_W;
   localparam TAG_W = `BR_TAGE_TAG_W;
@@ -65,7 +66,7 @@ module br_tage (
 
   // Hashes read only some of the PC bits
   /* verilator lint_off UNUSEDSIGNAL */
-  function [ROW_W-1:0] bim_row_of;
+  function [BIM_ROW_W-1:0] bim_row_of;
     input [`BR_VA_W-1:0] pc;
     begin
       bim_row_of = pc[13:6] ^ pc[21:14];
@@ -127,13 +128,13 @@ module br_tage (
   wire tr_bim_access;
   wire tr_bim_write;
   wire [RAM_W-1:0] tr_bim_rdata;
-  wire [ROW_W-1:0] tr_bim_row;
+  wire [BIM_ROW_W-1:0] tr_bim_row;
   wire [TABLES*ROW_W-1:0] tr_rows;
   wire [RAM_W-1:0] tr_bim_wdata;
   wire [TABLES*RAM_W-1:0] tr_wdata;
   wire train_steal;
 
-  wire [ROW_W-1:0] p0_bim_row = bim_row_of(p0_pc);
+  wire [BIM_ROW_W-1:0] p0_bim_row = bim_row_of(p0_pc);
 
   genvar t;
   generate
@@ -312,6 +313,12 @@ module br_tage (
   wire sc_flip = tage_weak && (tage_pred ? (sc_sum <= -`BR_TAGE_SC_FLIP) : (sc_sum >= `BR_TAGE_SC_FLIP));
   wire sc_pred = tage_pred ^ sc_flip;
 
+  // P3 registers
+  reg ov_valid_reg;
+  reg [`BR_FTQ_PTR_W-1:0] ov_ptr_reg;
+  reg ov_taken_reg;
+  reg [`BR_VA_W-1:0] ov_target_reg;
+
   // Loop predictor wins when it is confident
   wire p2_killed = sq_valid && !br_ptr_older(p2_ptr_reg, sq_ptr);
   wire p2_live = p2_valid_reg && !p2_killed;
@@ -335,7 +342,7 @@ module br_tage (
       .p2_tag    (p2_loop_tag_reg),
       .p2_use    (loop_use),
       .p2_pred   (loop_pred),
-      .p2_final  (final_pred),
+      .p3_final  (ov_taken_reg),
       .sq_valid  (sq_valid),
       .sq_slot   (sq_ptr[`BR_FTQ_IDX_W-1:0]),
       .sq_brtype (sq_brtype),
@@ -347,10 +354,6 @@ module br_tage (
   );
 
   // P3: the override request, from registers
-  reg ov_valid_reg;
-  reg [`BR_FTQ_PTR_W-1:0] ov_ptr_reg;
-  reg ov_taken_reg;
-  reg [`BR_VA_W-1:0] ov_target_reg;
 
   always @(posedge clk) begin
     if (rst) ov_valid_reg <= 1'b0;

@@ -78,13 +78,15 @@ module br_tage_hist (
 
   // Hashes read only some of the PC bits
   /* verilator lint_off UNUSEDSIGNAL */
+  // The top index bit, used by the 2,048-entry tables only, takes PC bits
+  // beyond the fold's reach
   function [IDX_W-1:0] hash_idx;
     input [`BR_VA_W-1:0] pc;
     input [IF_W-1:0] fold;
     input [PATH_W-1:0] path;
     input [IDX_W-1:0] path_mask;
     begin
-      hash_idx = pc[10:1] ^ pc[20:11] ^ fold ^ (path[IDX_W-1:0] & path_mask);
+      hash_idx = {pc[21] ^ pc[32], pc[10:1] ^ pc[20:11] ^ fold} ^ (path[IDX_W-1:0] & path_mask);
     end
   endfunction
 

@@ -12,7 +12,7 @@ module br_tage_train (
 
     // Committed conditional branch
     input wire                                        push,
-    input wire [                  `BR_TAGE_ROW_W-1:0] push_bim_row,
+    input wire [              `BR_TAGE_BIM_ROW_W-1:0] push_bim_row,
     input wire [              `BR_TAGE_BIM_COL_W-1:0] push_bim_col,
     input wire [ `BR_TAGE_TABLES*`BR_TAGE_IDX_W-1:0] push_idx,
     input wire [ `BR_TAGE_TABLES*`BR_TAGE_TAG_W-1:0] push_tag,
@@ -29,7 +29,7 @@ module br_tage_train (
     output wire                                       write,
     output wire                                       bim_access,
     output wire                                       bim_write,
-    output wire [                 `BR_TAGE_ROW_W-1:0] bim_row,
+    output wire [             `BR_TAGE_BIM_ROW_W-1:0] bim_row,
     output wire [ `BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] rows,
     output wire [                 `BR_TAGE_RAM_W-1:0] bim_wdata,
     output wire [`BR_TAGE_TABLES*`BR_TAGE_RAM_W-1:0] wdata,
@@ -50,6 +50,7 @@ module br_tage_train (
 
   localparam TABLES = `BR_TAGE_TABLES;
   localparam ROW_W = `BR_TAGE_ROW_W;
+  localparam BIM_ROW_W = `BR_TAGE_BIM_ROW_W;
   localparam COL_W = `BR_TAGE_COL_W;
   localparam IDX_W = `BR_TAGE_IDX_W;
   localparam TAG_W = `BR_TAGE_TAG_W;
@@ -59,7 +60,7 @@ module br_tage_train (
   localparam SC_IDX_W = `BR_TAGE_SC_IDX_W;
   localparam SC_W = `BR_TAGE_SC_W;
   localparam COLS = 1 << COL_W;
-  localparam OP_W = ROW_W + BCOL_W + TABLES * (IDX_W + TAG_W) + 2 * SC_IDX_W + 1;
+  localparam OP_W = BIM_ROW_W + BCOL_W + TABLES * (IDX_W + TAG_W) + 2 * SC_IDX_W + 1;
 
   localparam Q_DEPTH = 8;
   localparam Q_PTR_W = 3;
@@ -129,17 +130,17 @@ module br_tage_train (
 
   // Each field reader takes the whole operation word
   /* verilator lint_off UNUSEDSIGNAL */
-  function [ROW_W-1:0] op_bim_row;
+  function [BIM_ROW_W-1:0] op_bim_row;
     input [OP_W-1:0] op;
     begin
-      op_bim_row = op[OP_W-1-:ROW_W];
+      op_bim_row = op[OP_W-1-:BIM_ROW_W];
     end
   endfunction
 
   function [BCOL_W-1:0] op_bim_col;
     input [OP_W-1:0] op;
     begin
-      op_bim_col = op[OP_W-1-ROW_W-:BCOL_W];
+      op_bim_col = op[OP_W-1-BIM_ROW_W-:BCOL_W];
     end
   endfunction
 
@@ -320,7 +321,15 @@ module br_tage_train (
     new_bim_row[bim_col*2+:2] = ctr2_step(bim_ctr, op_taken) ^ BIM_FLIP;
   end
 
-  // Statistical corrector update, in the cycle the rows arrive
+  // Statistical corrector update, one cycle after the rows arrive, to keep
+  // the TAGE direction off the corrector's write enables. The next update
+  // is at least two cycles later, so nothing reads a stale counter.
+  reg sc_pending_reg;
+  reg sc_pred_reg;
+  reg sc_taken_reg;
+  reg [SC_IDX_W-1:0] sc_bias_idx_reg;
+  reg [SC_IDX_W-1:0] sc_hist_idx_reg;
+
   wire [SC_W:0] sc_bias_c = {sc_bias, 1'b1};
   wire [SC_W:0] sc_hist_c = {sc_hist, 1'b1};
   wire signed [7:0] sc_sum = $signed({sc_bias_c[SC_W], sc_bias_c}) + $signed({sc_hist_c[SC_W], sc_hist_c});
@@ -328,11 +337,25 @@ module br_tage_train (
   wire sc_weak = (sc_sum < `BR_TAGE_SC_TRAIN) && (sc_sum > -`BR_TAGE_SC_TRAIN);
   wire in_data = (phase_reg == PH_DATA) && !op_sweep_reg;
 
-  assign sc_bias_idx = op_reg[2*SC_IDX_W:SC_IDX_W+1];
-  assign sc_hist_idx = op_reg[SC_IDX_W:1];
-  assign sc_pred = tage_pred;
-  assign sc_write = in_data && ((sc_dir != op_taken) || sc_weak);
-  assign sc_taken = op_taken;
+  always @(posedge clk) begin
+    if (rst) sc_pending_reg <= 1'b0;
+    else sc_pending_reg <= in_data;
+  end
+
+  always @(posedge clk) begin
+    if (in_data) begin
+      sc_pred_reg <= tage_pred;
+      sc_taken_reg <= op_taken;
+      sc_bias_idx_reg <= op_reg[2*SC_IDX_W:SC_IDX_W+1];
+      sc_hist_idx_reg <= op_reg[SC_IDX_W:1];
+    end
+  end
+
+  assign sc_bias_idx = sc_bias_idx_reg;
+  assign sc_hist_idx = sc_hist_idx_reg;
+  assign sc_pred = sc_pred_reg;
+  assign sc_write = sc_pending_reg && ((sc_dir != sc_taken_reg) || sc_weak);
+  assign sc_taken = sc_taken_reg;
 
   // A row that comes out unchanged is not written back, which saves the
   // second port cycle for most correct predictions

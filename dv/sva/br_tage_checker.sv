@@ -32,8 +32,8 @@ module br_tage_checker (
     input logic                      tr_grant,
     input logic                      tr_write,
     input logic                      tr_bim_access,
-    input logic [`BR_TAGE_ROW_W-1:0] tr_bim_row,
-    input logic [`BR_TAGE_ROW_W-1:0] p0_bim_row,
+    input logic [`BR_TAGE_BIM_ROW_W-1:0] tr_bim_row,
+    input logic [`BR_TAGE_BIM_ROW_W-1:0] p0_bim_row,
     input logic                      p2_valid_reg,
     input logic [ `BR_FTQ_PTR_W-1:0] p2_ptr_reg
 );
