@@ -16,7 +16,7 @@ module br_tage_loop (
     input  wire [`BR_TAGE_LOOP_TAG_W-1:0] p2_tag,
     output wire                           p2_use,
     output wire                           p2_pred,
-    input  wire                           p2_final,
+    input  wire                           p3_final,
 
     // Squash bus
     input wire                     sq_valid,
@@ -66,8 +66,23 @@ module br_tage_loop (
     end
   end
 
+  // The step of the block in P3 is written at the end of P3 and forwarded
+  // to the block in P2, so that the final direction reaches only registers.
+  reg p3_step_reg;
+  reg [WAY_W-1:0] p3_way_reg;
+  reg [ITER_W-1:0] p3_iter_reg;
+
+  wire [ITER_W-1:0] p3_new = (p3_final == dir_reg[p3_way_reg]) ? p3_iter_reg + 1'b1 : {ITER_W{1'b0}};
+
+  reg [WAYS*ITER_W-1:0] spec_view;
+
+  always @(*) begin
+    spec_view = spec_iter_reg;
+    if (p3_step_reg) spec_view[p3_way_reg*ITER_W+:ITER_W] = p3_new;
+  end
+
   wire p2_hit = |p2_match;
-  wire [ITER_W-1:0] p2_iter = spec_iter_reg[p2_way*ITER_W+:ITER_W];
+  wire [ITER_W-1:0] p2_iter = spec_view[p2_way*ITER_W+:ITER_W];
   wire p2_exit = p2_iter == trip_reg[p2_way];
 
   assign p2_use = p2_hit && p2_cond && (conf_reg[p2_way] == CONF_MAX);
@@ -84,7 +99,7 @@ module br_tage_loop (
   end
 
   always @(posedge clk) begin
-    if (p2_valid) rec_reg[p2_sel] <= {p2_hit && p2_cond, p2_way, spec_iter_reg};
+    if (p2_valid) rec_reg[p2_sel] <= {p2_hit && p2_cond, p2_way, spec_view};
   end
 
   // Restore, one cycle after the squash
@@ -122,21 +137,26 @@ module br_tage_loop (
   end
 
   wire tr_hit = tr_valid && (|tr_match);
-  // A confident victim is not replaced at once, only weakened, so that an
-  // unrelated mispredict cannot push a learned loop out
-  wire tr_miss = tr_valid && !(|tr_match) && tr_mispred;
+  // Only a mispredicted fall-through allocates, as the exit of a loop whose
+  // body branch is taken. Taking the direction from any mispredict would
+  // teach a mostly taken branch that taken is its exit. A confident victim
+  // is not replaced at once, only weakened, so that an unrelated mispredict
+  // cannot push a learned loop out.
+  wire tr_miss = tr_valid && !(|tr_match) && tr_mispred && !tr_taken;
   wire victim_strong = valid_reg[victim_reg] && (conf_reg[victim_reg] == CONF_MAX);
   wire tr_alloc = tr_miss && !victim_strong;
   wire tr_weaken = tr_miss && victim_strong;
   wire tr_body = tr_taken == dir_reg[tr_way];
   wire [ITER_W-1:0] tr_iter = commit_iter_reg[tr_way];
 
-  // Speculative counts: the restore, then the P2 step, then a new entry
+  // Speculative counts: the restore, else the P3 step, then a new entry.
+  // A restore never meets a P3 step, because the block in P2 at the squash
+  // is the squashed one or younger.
   reg [WAYS*ITER_W-1:0] spec_next;
   reg [ITER_W-1:0] spec_way;
 
   always @(*) begin
-    spec_next = spec_iter_reg;
+    spec_next = spec_view;
     spec_way = {ITER_W{1'b0}};
     if (rs_valid_reg) begin
       spec_next = rs_iters;
@@ -145,11 +165,18 @@ module br_tage_loop (
         spec_next[rs_way*ITER_W+:ITER_W] = (rs_taken_reg == dir_reg[rs_way]) ?
             spec_way + 1'b1 : {ITER_W{1'b0}};
       end
-    end else if (p2_live && p2_hit && p2_cond) begin
-      spec_next[p2_way*ITER_W+:ITER_W] = (p2_final == dir_reg[p2_way]) ?
-          p2_iter + 1'b1 : {ITER_W{1'b0}};
     end
     if (tr_alloc) spec_next[victim_reg*ITER_W+:ITER_W] = {ITER_W{1'b0}};
+  end
+
+  always @(posedge clk) begin
+    if (rst) p3_step_reg <= 1'b0;
+    else p3_step_reg <= p2_live && p2_hit && p2_cond;
+  end
+
+  always @(posedge clk) begin
+    p3_way_reg  <= p2_way;
+    p3_iter_reg <= p2_iter;
   end
 
   always @(posedge clk) begin
