@@ -413,7 +413,9 @@ module br_ftq #(
   wire [PTR_W-1:0] p2_pos = ptr_pos(p2_ptr_reg, commit_reg);
   wire [PTR_W-1:0] p3_pos = ptr_pos(p3_ptr_reg, commit_reg);
   wire p2_survives = p2_valid_reg && (p2_pos < live_count);
-  wire p3_passes = p3_valid_reg && (p3_pos < live_count);
+  // A P3 block cut by the squash steps final_ptr past the squash point,
+  // where the pull-back below catches it, so the squash is left out here.
+  wire p3_passes = p3_valid_reg && (p3_pos < count_pos);
   wire [PTR_W-1:0] final_stepped = p3_passes ? ptr_inc(p3_ptr_reg) : final_reg;
   wire [PTR_W-1:0] final_stepped_pos = p3_passes ? p3_pos + 1'b1 : final_pos;
 
@@ -634,14 +636,15 @@ module br_ftq #(
     uncovered_reg[queue_sel(pull_sel)]
   };
 
-  // The word logic leaves the squash out wherever the squash makes the word
-  // dead: an entry past the squash point is either the new tail or behind
+  // The word logic leaves the squash and the reset out wherever they make the
+  // word dead. After a reset the fetch pointer sits at the tail. The squash
+  // leaves an entry past the squash point either at the new tail or behind
   // a pulled-back fetch pointer, and neither word is used. Only the rewrite
   // of the squashed entry itself must be forwarded, and its hit is worked
   // out for each squash source and picked afterwards.
   wire word_enq = enq_valid && enq_ready;
   wire word_step = fetch_adv && ((fetch_reg != tail_reg) || word_enq);
-  wire word_pr = pr_valid && !rst && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < count_pos);
+  wire word_pr = pr_valid && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < count_pos);
   wire [SEL_W-1:0] redirect_sel = s_redirect_ftq[SEL_W-1:0];
   wire [SEL_W-1:0] pd_sel = pd_ptr[SEL_W-1:0];
 
@@ -683,8 +686,7 @@ module br_ftq #(
   // queued and any word will do, so only the pull-up and the step pick it.
   // The pull-up ignores a squash in the same cycle: a commit names a fetched
   // block, so a squash that cuts it also pulls the fetch pointer back.
-  wire commit_raw = s_commit_valid && !rst && (s_commit_ftq < DEPTH_IDX) &&
-      (commit_named_pos < count_pos);
+  wire commit_raw = s_commit_valid && (s_commit_ftq < DEPTH_IDX) && (commit_named_pos < count_pos);
   wire [PTR_W-1:0] word_stepped_pos = fetch_pos + {{(PTR_W - 1) {1'b0}}, word_step};
   wire fetch_pulled_up = commit_raw && (word_stepped_pos <= commit_named_pos);
 
