@@ -23,11 +23,16 @@ Pipelines
 ======== ==================================================================
 Stage    Work
 ======== ==================================================================
-P0       PC register, micro-BTB lookup and next PC (one-cycle loop). BTB
-         macro read starts. The bypass read of the block's windows starts.
-P1       BTB result; re-steer P0 with one bubble on disagreement. Block
-         written into the FTQ. D1 of a bypass-read block.
-P2, P3   TAGE stages (later). A block that has passed P3 may be delivered.
+P0       PC register, micro-BTB lookup and next PC (one-cycle loop). BTB,
+         bimodal and ITTAGE reads start. The bypass read of the block's
+         windows starts.
+P1       BTB result with the bimodal direction and the return stack top;
+         re-steer P0 with one bubble on disagreement. Block written into
+         the FTQ, and the TAGE tagged tables are read. D1 of a bypass-read
+         block.
+P2       TAGE tag match, corrector sum and loop lookup.
+P3       Override request from TAGE or ITTAGE. A block that has passed P3
+         may be delivered.
 F1       Demand read dispatched from the FTQ: ITLB lookup, tag compare and
          the predicted way's data read in parallel. A wrong way replays once.
 D1       Instruction starts, up to 6 per cycle across windows, blocks,
@@ -104,7 +109,14 @@ enq_taken               out   1      Predicted taken.
 enq_target              out   48     Predicted target when taken.
 enq_meta                out   16     Predictor state for training.
 bim_taken               in    1      Bimodal base direction for the P1 block
-                                     (from br_tage; a constant until then).
+                                     (from br_tage).
+tage_steal              in    1      Keep P0 off for this cycle (br_tage
+                                     sweeps or must train).
+ras_top_valid, ras_top  in    1, 48  Return stack top (br_ind). A return in
+                                     the P1 block takes it as its target.
+p0_fire                 out   1      The P0 block moves to P1.
+p1_valid                out   1      P1 holds a block.
+p1_ret_pc               out   48     PC after the P1 block's ending branch.
 tr_valid                in    1      Training from commit.
 tr_start                in    48     Block start.
 tr_br_valid             in    1
@@ -140,8 +152,18 @@ pd_rel                  in    6      Start of the instruction at the false end.
 pd_end_rel              in    6      Its exclusive end. N is rewritten to end
                                      here with no branch and no break.
 pd_target               in    48     Its end address: prediction restarts here.
+ov_valid                in    1      P3 override of block ov_ptr (br_tage OR
+ov_ptr                  in    6      br_ind).
+ov_taken                in    1      New direction of its ending branch.
+ov_target               in    48     Where prediction restarts.
 enq_fault               out   2      Fault tag the enqueuing block gets.
 sq_*                    out          Squash bus.
+sq_brtype               out   3      Type of the rewritten ending branch of
+                                     sq_ptr when keep is set, else
+                                     BR_BRT_NONE.
+sq_taken                out   1      Its rewritten direction.
+sq_ret_pc               out   48     PC after it (the return address of a
+                                     call).
 fetch_valid             out   1      fetch_ptr names a queued block.
 fetch_ptr               out   6
 fetch_start             out   48     Fields of that block.
@@ -158,7 +180,9 @@ fetch_adv               in    1      Advance the fetch pointer. Also allowed
                                      happens in the same cycle (bypass).
 final_ptr               out   6      Blocks older than this passed P3.
 s_commit_*              in           Top-level commit port.
-tr_*                    out          Training to br_npc.
+tr_*                    out          Training to br_npc, br_tage and
+                                     br_ind.
+tr_ptr                  out   6      Pointer of the committed block.
 commit_ptr              out   6
 count                   out   5      Occupancy, for checkers.
 probe_ptr, prefetch_ptr out   6      Pointers walked by br_pfe.
@@ -296,9 +320,17 @@ br_ftq
 
 A redirect into an empty queue still raises the squash and restarts
 prediction. enq_ready is simply not full, and nothing is taken in a squash cycle. A block enqueued in cycle
-t is older than final_ptr from cycle t+3 (P2 and P3 are a two-cycle stand-in
-until TAGE-SC-L lands). A predecode correction or probe result that names a
-block no longer in the queue is ignored.
+t reaches P3 in cycle t+2 and is older than final_ptr from cycle t+3. A
+predecode correction, override or probe result that names a block no longer
+in the queue is ignored.
+
+An override at block N becomes a squash with ``sq_src`` OVERRIDE and keep
+set at N's ending branch (``sq_rel`` is N's end minus the branch length).
+N keeps its end, branch type and RVC bit, and takes ``ov_taken``, the new
+target and a break bit equal to ``ov_taken``. Between an override and a
+predecode correction in one cycle the older block wins, and the correction
+wins on the same block, because it says that the overridden branch is not
+there.
 
 br_icache
 ~~~~~~~~~
@@ -339,6 +371,173 @@ two free descriptor slots, and reads two windows whenever the page allows. No re
 circular buffer of 8 banks by 8 rows. A lane whose pointer equals final_ptr
 with the other wrap bit is offered too: that is a full queue in which every
 block has passed P3.
+
+br_tage (TAGE-SC-L)
+-------------------
+
+br_tage predicts the direction of the conditional branch that ends a block.
+Its bimodal base answers in P1, where br_npc uses it for every BTB way that
+the micro-BTB has no counter for. The six tagged tables are read when the
+block is written into the FTQ, because only then does the speculative
+history hold every older block. P2 matches the tags and adds the statistical
+corrector and the loop predictor, and P3 asks br_ftq to override the block
+when the final direction differs from the fast one and is confident. The
+override costs three bubbles, against the full redirect that it saves when
+it is right.
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+sq_valid, sq_ptr        in    1, 6   Squash bus.
+sq_brtype, sq_taken     in    3, 1   Rewritten ending branch of sq_ptr (from
+                                     br_ftq).
+p0_valid, p0_pc         in    1, 48  P0 read: the bimodal row is read.
+p1_valid                in    1      P1 holds a block: the tagged rows are
+                                     read.
+p1_fire                 in    1      The P1 block is enqueued at p1_ptr.
+p1_ptr                  in    6
+p1_start                in    48
+p1_br_valid             in    1      Its ending branch, as enqueued.
+p1_br_type              in    3
+p1_taken                in    1      The fast direction.
+p1_target               in    48
+p1_ret_pc               in    48     PC after the ending branch.
+bim_taken               out   1      Bimodal direction of the P1 block.
+steal                   out   1      Keep P0 off (sweep or urgent training).
+ov_valid                out   1      Override of block ov_ptr (register).
+ov_ptr                  out   6
+ov_taken                out   1      Final direction.
+ov_target               out   48     p1_target when taken, else p1_ret_pc.
+tr_valid, tr_ptr        in    1, 6   Commit of block tr_ptr.
+tr_start                in    48
+tr_br_valid, tr_br_type in    1, 3
+tr_taken, tr_mispred    in    1, 1
+======================= ===== ====== ==========================================
+
+Tables
+~~~~~~
+
+=============== ============================ ============ ==================
+Table           Macros                       Entries      History (blocks)
+=============== ============================ ============ ==================
+Bimodal         2 x 128 x 64, banked by row  8,192 x 2 b  none
+T1, T2          1 x 256 x 64 each            1,024 x 16 b 5, 10
+T3 to T6        2 x 256 x 64 each, banked by 2,048 x 16 b 20, 40, 80, 160
+                the top row bit
+Corrector       flops                        192 x 6 b    10 (one table)
+Loop            flops                        4 entries    none
+=============== ============================ ============ ==================
+
+A tagged entry is ``{tag[10:0], ctr[2:0], u[1:0]}`` and a row holds four of
+them. The bimodal row holds 32 two-bit counters. Both kinds of counter are
+stored with the top bit inverted, so a row cleared by the reset sweep reads
+as weakly taken. The bimodal row is ``PC[13:6] ^ PC[21:14]`` and its counter
+``PC[5:1]``. Table t is indexed by ``{PC[21] ^ PC[32], PC[10:1] ^ PC[20:11]
+^ fold_t} ^ path`` (path bits limited to the table's length, and the top bit
+used by T3 to T6 only) and tagged with ``PC[11:1] ^ PC[22:12] ^ fold1_t ^
+(fold2_t << 1)``, with 10-, 11- and 10-bit folds. The two low index bits
+pick the entry in the row.
+
+The provider is the longest hitting table and the alternate the next one,
+or the bimodal base. A provider whose counter is weak (3 or 4) and whose
+useful count is zero counts as new, and a global 4-bit counter decides
+whether a new provider or its alternate is used. The corrector sums two
+6-bit signed counters, one indexed by ``PC[6:1] ^ PC[12:7]`` and the TAGE
+direction, one by ``PC[6:1]`` and table 2's fold. It flips a weak TAGE
+direction (weak provider, or no provider) when the sum is 8 or more against
+it. The loop predictor wins when its entry has seen the same trip count
+three times in a row.
+
+History and checkpoints
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every block with an ending branch shifts its direction into a 256-bit
+circular buffer and the bit ``PC[1] ^ PC[5]`` of its start into a 16-bit path
+register. Each fold is updated from the new bit and the bit that leaves its
+window, which is read from the buffer at ``pointer - L``. The enqueue of a
+block applies its own update, so the tagged read of the next block sees it.
+
+Each FTQ entry keeps the state from before its own update: the buffer
+pointer, the path and the 18 folds (210 bits), plus the block's path bit and
+the six bits that left the windows at its enqueue. A squash at N restores
+N's state in the cycle after the squash and replays N's rewritten branch
+(``sq_brtype``, ``sq_taken``), so a back-end redirect, an override and a
+predecode correction all leave exactly the history of the surviving blocks.
+The replay takes the leaving bits from the checkpoint rather than from the
+buffer, which keeps the 256-to-1 buffer read off the restore path. They are
+still the buffer's bits at that point, because fewer than 96 blocks can
+follow a live checkpoint. Nothing is enqueued in the squash cycle or the one
+after it, so the restore never meets an enqueue. The loop predictor
+keeps its speculative iteration counts the same way, written when a block
+leaves P2.
+
+Pipeline
+~~~~~~~~
+
+* P0 reads the bimodal row. P1 picks the counter (held if the block waits in
+  P1) and drives ``bim_taken``.
+* In P1 the tagged rows and the corrector counters are read with the current
+  history.
+* P2 compares the tags and works out the provider, the alternate, the
+  corrector and the loop prediction. The loop predictor's own step of the
+  block is written at the end of P3 and forwarded to the block then in P2.
+* P3 raises ``ov_valid`` from a register when the block ends with a
+  conditional branch, the final direction differs from ``p1_taken``, and it
+  is confident: the loop predictor or the corrector decided, the provider's
+  counter is not weak, or, with no provider, the bimodal counter is
+  saturated. A squash of the block while it is in P2 cancels its override.
+
+Training
+~~~~~~~~
+
+Commits of conditional branches go into an 8-entry queue with their rows,
+counter positions and tags, computed from the block's checkpoint and
+``tr_start`` in the commit cycle. A block whose P2 found a saturated
+provider that agreed with its alternate and with a saturated bimodal counter
+is skipped when its outcome matches. One queued branch at a time, we read
+its rows in every table, update the provider's counter and useful count,
+allocate on a wrong TAGE direction (in the shortest longer table with a zero
+useful count, or lower every longer useful count when there is none), step
+the bimodal counter, and write back the rows that changed. The corrector
+is updated in the cycle after the read, when its sum is wrong or below 12.
+The loop predictor trains in the commit cycle from its own flops. A
+committed branch that misses the loop table allocates an entry only when it
+was mispredicted and fell through, because that is the exit of a loop whose
+body branch is taken. Every 8,192 trainings a sweep halves every useful
+count, one row of all six tables per read and write (512 rows).
+
+A training access takes all six tagged ports and one bimodal bank. It goes
+ahead in any cycle in which P0 does not read that bank, and the tagged read
+of a P1 block in the same cycle is lost, so that block sees no tagged hit
+and keeps its fast direction. When the queue is full, or an access has
+waited three cycles, br_tage raises ``steal`` and P0 does not read in that
+cycle, so prediction loses one cycle. A commit that finds the queue full is
+not trained.
+
+After reset the macros are swept to zero for 256 cycles with ``steal``
+raised.
+
+Storage
+~~~~~~~
+
+br_tage alone (``make synth SYNTH_TOP=br_tage``) counts 190,470 bits, 23.3
+KiB: 180,224 in macros (16,384 bimodal and 163,840 tagged) and 10,246
+flops, mostly the history checkpoints (5,232), the corrector (1,152), the
+loop records (1,056) and the training queue and write-back rows (about
+2,000).
+
+Verification
+~~~~~~~~~~~~
+
+br_tage has no unit testbench. The top-level programs check that the
+committed stream is right whatever it predicts, and two bound checkers run
+in them. One checks that an override names the conditional block enqueued
+two cycles earlier that no squash has removed, flips its direction and
+carries the matching target, and that training never takes the bimodal bank
+P0 reads. The other keeps a shadow of the direction and path bits, rolled
+back on every squash, and checks the history pointer, the buffer, the path
+and every fold against it in every cycle. The program ``pred_loop_sc``
+exercises the loop predictor and the tagged tables.
 
 br_ind (indirect targets and return stack)
 ------------------------------------------
