@@ -305,12 +305,17 @@ module br_tage (
   wire tage_pred = !prov_hit ? p2_bim : ((prov_new && use_alt) ? alt_pred : prov_ctr[2]);
   wire tage_weak = !prov_hit || prov_weak;
 
-  // Corrector: flips a weak TAGE direction when its sum is strong enough
-  wire [SC_W-1:0] p2_sc_bias = tage_pred ? p2_sc_t_reg : p2_sc_nt_reg;
-  wire [SC_W:0] sc_bias_c = {p2_sc_bias, 1'b1};
+  // Corrector: flips a weak TAGE direction when its sum is strong enough.
+  // Both sums are formed from registers, and the TAGE direction only picks
+  // one at the end.
+  wire [SC_W:0] sc_t_c = {p2_sc_t_reg, 1'b1};
+  wire [SC_W:0] sc_nt_c = {p2_sc_nt_reg, 1'b1};
   wire [SC_W:0] sc_hist_c = {p2_sc_hist_reg, 1'b1};
-  wire signed [7:0] sc_sum = $signed({sc_bias_c[SC_W], sc_bias_c}) + $signed({sc_hist_c[SC_W], sc_hist_c});
-  wire sc_flip = tage_weak && (tage_pred ? (sc_sum <= -`BR_TAGE_SC_FLIP) : (sc_sum >= `BR_TAGE_SC_FLIP));
+  wire signed [7:0] sc_sum_t = $signed({sc_t_c[SC_W], sc_t_c}) + $signed({sc_hist_c[SC_W], sc_hist_c});
+  wire signed [7:0] sc_sum_nt = $signed({sc_nt_c[SC_W], sc_nt_c}) + $signed({sc_hist_c[SC_W], sc_hist_c});
+  wire sc_flip_t = sc_sum_t <= -`BR_TAGE_SC_FLIP;
+  wire sc_flip_nt = sc_sum_nt >= `BR_TAGE_SC_FLIP;
+  wire sc_flip = tage_weak && (tage_pred ? sc_flip_t : sc_flip_nt);
   wire sc_pred = tage_pred ^ sc_flip;
 
   // P3 registers

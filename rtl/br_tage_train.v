@@ -358,9 +358,14 @@ module br_tage_train (
   assign sc_taken = sc_taken_reg;
 
   // A row that comes out unchanged is not written back, which saves the
-  // second port cycle for most correct predictions
-  wire tag_dirty = new_rows != tag_rdata;
-  wire bim_dirty = !op_sweep_reg && (new_bim_row != bim_rdata);
+  // second port cycle for most correct predictions. The change is read off
+  // the update decisions rather than by comparing the rows.
+  wire prov_ctr_moves = op_taken ? (prov_ctr != 3'd7) : (prov_ctr != 3'd0);
+  wire prov_u_moves = (prov_pred != alt_pred) &&
+      ((prov_pred == op_taken) ? (prov_u != 2'd3) : (prov_u != 2'd0));
+  wire tag_dirty = op_sweep_reg || do_alloc || do_decay ||
+      (prov_hit && (prov_ctr_moves || prov_u_moves));
+  wire bim_dirty = !op_sweep_reg && (op_taken ? (bim_ctr != 2'd3) : (bim_ctr != 2'd0));
   wire row_dirty = tag_dirty || bim_dirty;
 
   // Phase sequence
