@@ -343,8 +343,8 @@ module br_npc (
   // Block and next PC from the BTB's view
   wire [`BR_REL_W-1:0] p1_end_rel = p1_fresh_reg ? now_end_rel : held_end_rel_reg;
   wire p1_return = (p1_type == `BR_BRT_RET) && ras_top_valid;
-  wire [`BR_VA_W-1:0] p1_target = p1_return ? ras_top :
-      {p1_pc_reg[`BR_VA_W-1:TGT_HI_LO], p1_target_lo, 1'b0};
+  wire [`BR_VA_W-1:0] p1_btb_target = {p1_pc_reg[`BR_VA_W-1:TGT_HI_LO], p1_target_lo, 1'b0};
+  wire [`BR_VA_W-1:0] p1_target = p1_return ? ras_top : p1_btb_target;
 
   reg [WIN_W-1:0] p1_end_win;
 
@@ -361,7 +361,13 @@ module br_npc (
 
   // P0 always predicts P1's successor, so a different PC means the
   // micro-BTB was wrong.
-  wire p1_resteer = p1_valid_reg && (p1_next != pc_reg);
+  // Each candidate is compared on its own, so that the return stack top,
+  // which comes from registers, stays off the BTB's path to the re-steer.
+  wire p1_miss_btb = p1_btb_target != pc_reg;
+  wire p1_miss_ras = ras_top != pc_reg;
+  wire p1_miss_fall = p1_fall != pc_reg;
+  wire p1_miss_taken = p1_return ? p1_miss_ras : p1_miss_btb;
+  wire p1_resteer = p1_valid_reg && (p1_taken ? p1_miss_taken : p1_miss_fall);
 
   // Stage control. p0_valid comes from registers only, because the bypass
   // read and the cache lookup hang off it in the same cycle. A P0 block
