@@ -277,10 +277,10 @@ module br_npc (
   reg hit_taken;
 
   always @(*) begin
-    hit_entry = {BTB_ENTRY_W{1'b0}};
+    hit_entry   = {BTB_ENTRY_W{1'b0}};
     hit_end_rel = {`BR_REL_W{1'b0}};
-    hit_taken = 1'b0;
-    way_lower = 1'b0;
+    hit_taken   = 1'b0;
+    way_lower   = 1'b0;
     for (way = 0; way < BTB_WAYS; way = way + 1) begin
       way_first[way] = way_match[way] && !way_lower;
       way_lower = way_lower || way_match[way];
@@ -290,10 +290,9 @@ module br_npc (
       way_dir = (p1_ubtb_hit_reg && (p1_ubtb_end_rel_reg == way_end_rel)) ?
           p1_ubtb_ctr_taken_reg : bim_taken;
       if (way_first[way]) begin
-        hit_entry = hit_entry | way_entry;
+        hit_entry   = hit_entry | way_entry;
         hit_end_rel = hit_end_rel | way_end_rel;
-        hit_taken = hit_taken |
-            ((way_entry[BTB_TYPE_HI:BTB_TYPE_LO] != `BR_BRT_COND) || way_dir);
+        hit_taken   = hit_taken | ((way_entry[BTB_TYPE_HI:BTB_TYPE_LO] != `BR_BRT_COND) || way_dir);
       end
     end
   end
@@ -447,7 +446,7 @@ module br_npc (
         {UBTB_IDX_W{1'b0}};
   end
 
-  assign enq_meta = meta;
+  assign enq_meta  = meta;
   assign p1_ret_pc = p1_fall;
 
   // Training

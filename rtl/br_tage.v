@@ -144,24 +144,24 @@ module br_tage (
   endgenerate
 
   br_tage_tables u_tables (
-      .clk         (clk),
-      .rst         (rst),
-      .sweep_busy  (sweep_busy),
-      .p0_read     (p0_valid),
-      .p0_row      (p0_bim_row),
-      .bim_rdata   (bim_rdata),
-      .p1_read     (p1_valid),
-      .p1_rows     (p1_rows),
-      .tag_rdata   (tag_rdata),
-      .tr_grant    (tr_grant),
-      .tr_write    (tr_write),
+      .clk          (clk),
+      .rst          (rst),
+      .sweep_busy   (sweep_busy),
+      .p0_read      (p0_valid),
+      .p0_row       (p0_bim_row),
+      .bim_rdata    (bim_rdata),
+      .p1_read      (p1_valid),
+      .p1_rows      (p1_rows),
+      .tag_rdata    (tag_rdata),
+      .tr_grant     (tr_grant),
+      .tr_write     (tr_write),
       .tr_bim_access(tr_bim_access),
-      .tr_bim_write(tr_bim_write),
-      .tr_bim_rdata(tr_bim_rdata),
-      .tr_bim_row  (tr_bim_row),
-      .tr_rows     (tr_rows),
-      .tr_bim_wdata(tr_bim_wdata),
-      .tr_wdata    (tr_wdata)
+      .tr_bim_write (tr_bim_write),
+      .tr_bim_rdata (tr_bim_rdata),
+      .tr_bim_row   (tr_bim_row),
+      .tr_rows      (tr_rows),
+      .tr_bim_wdata (tr_bim_wdata),
+      .tr_wdata     (tr_wdata)
   );
 
   // P0 stays off the arrays while they are swept or training must go ahead
@@ -293,11 +293,11 @@ module br_tage (
   end
 
   wire use_alt;
-  wire [2:0] prov_ctr = p2_entry[(prov < TABLES) ? prov : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
+  wire [2:0] prov_ctr = p2_entry[(prov<TABLES)?prov : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] alt_ctr = p2_entry[(alt < TABLES) ? alt : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
+  wire [2:0] alt_ctr = p2_entry[(alt<TABLES)?alt : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] prov_u = p2_entry[(prov < TABLES) ? prov : 3'd0][`BR_TAGE_E_U];
+  wire [1:0] prov_u = p2_entry[(prov<TABLES)?prov : 3'd0][`BR_TAGE_E_U];
   wire prov_weak = (prov_ctr == 3'd3) || (prov_ctr == 3'd4);
   wire p2_bim = p2_bim_ctr_reg[1];
   wire alt_pred = alt_hit ? alt_ctr[2] : p2_bim;
@@ -311,8 +311,16 @@ module br_tage (
   wire [SC_W:0] sc_t_c = {p2_sc_t_reg, 1'b1};
   wire [SC_W:0] sc_nt_c = {p2_sc_nt_reg, 1'b1};
   wire [SC_W:0] sc_hist_c = {p2_sc_hist_reg, 1'b1};
-  wire signed [7:0] sc_sum_t = $signed({sc_t_c[SC_W], sc_t_c}) + $signed({sc_hist_c[SC_W], sc_hist_c});
-  wire signed [7:0] sc_sum_nt = $signed({sc_nt_c[SC_W], sc_nt_c}) + $signed({sc_hist_c[SC_W], sc_hist_c});
+  wire signed [7:0] sc_sum_t = $signed(
+      {sc_t_c[SC_W], sc_t_c}
+  ) + $signed(
+      {sc_hist_c[SC_W], sc_hist_c}
+  );
+  wire signed [7:0] sc_sum_nt = $signed(
+      {sc_nt_c[SC_W], sc_nt_c}
+  ) + $signed(
+      {sc_hist_c[SC_W], sc_hist_c}
+  );
   wire sc_flip_t = sc_sum_t <= -`BR_TAGE_SC_FLIP;
   wire sc_flip_nt = sc_sum_nt >= `BR_TAGE_SC_FLIP;
   wire sc_flip = tage_weak && (tage_pred ? sc_flip_t : sc_flip_nt);

@@ -25,14 +25,14 @@ module br_tage_hist (
     // Table hashes of the P1 block
     output wire [`BR_TAGE_TABLES*`BR_TAGE_IDX_W-1:0] p1_idx,
     output wire [`BR_TAGE_TABLES*`BR_TAGE_TAG_W-1:0] p1_tag,
-    output wire [              `BR_TAGE_SC_IDX_W-1:0] p1_sc_idx,
+    output wire [             `BR_TAGE_SC_IDX_W-1:0] p1_sc_idx,
 
     // Table hashes of a committed block
-    input  wire [                     `BR_FTQ_IDX_W-1:0] tr_slot,
-    input  wire [                          `BR_VA_W-1:0] tr_start,
+    input  wire [                 `BR_FTQ_IDX_W-1:0] tr_slot,
+    input  wire [                      `BR_VA_W-1:0] tr_start,
     output wire [`BR_TAGE_TABLES*`BR_TAGE_IDX_W-1:0] tr_idx,
     output wire [`BR_TAGE_TABLES*`BR_TAGE_TAG_W-1:0] tr_tag,
-    output wire [              `BR_TAGE_SC_IDX_W-1:0] tr_sc_idx
+    output wire [             `BR_TAGE_SC_IDX_W-1:0] tr_sc_idx
 );
 
   localparam TABLES = `BR_TAGE_TABLES;
@@ -110,9 +110,9 @@ module br_tage_hist (
 
   // History state
   reg [HIST_LEN-1:0] hbuf_reg;
-  reg [HPTR_W-1:0] hptr_reg;
-  reg [PATH_W-1:0] path_reg;
-  reg [FOLDS_W-1:0] folds_reg;
+  reg [  HPTR_W-1:0] hptr_reg;
+  reg [  PATH_W-1:0] path_reg;
+  reg [ FOLDS_W-1:0] folds_reg;
 
   // Checkpoints, one per FTQ entry, not reset. Each table's folds sit in an
   // array of their own to keep every array small. The valid bits keep a
@@ -143,7 +143,7 @@ module br_tage_hist (
     rs_taken_reg <= sq_taken;
   end
 
-  wire rs_known = ckpt_valid_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO];
+  wire rs_known = ckpt_valid_reg[(rs_sel_reg<DEPTH_SEL)?rs_sel_reg : SEL_ZERO];
   wire [STATE_W-1:0] rs_state = rs_known ? {ckpt_head_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO], rs_ckpt_folds} :
       {STATE_W{1'b0}};
 
@@ -178,9 +178,9 @@ module br_tage_hist (
       localparam integer T1_POS = LEN % T1_W;
       localparam integer T2_POS = LEN % T2_W;
 
-      wire [IF_W-1:0] fold_i = base_folds[t*FOLD_W+IF_LO+:IF_W];
-      wire [T1_W-1:0] fold_1 = base_folds[t*FOLD_W+T1_LO+:T1_W];
-      wire [T2_W-1:0] fold_2 = base_folds[t*FOLD_W+T2_LO+:T2_W];
+      wire [  IF_W-1:0] fold_i = base_folds[t*FOLD_W+IF_LO+:IF_W];
+      wire [  T1_W-1:0] fold_1 = base_folds[t*FOLD_W+T1_LO+:T1_W];
+      wire [  T2_W-1:0] fold_2 = base_folds[t*FOLD_W+T2_LO+:T2_W];
 
       wire [HPTR_W-1:0] out_ptr = hptr_reg - LEN_PTR;
       assign enq_out[t] = hbuf_reg[out_ptr];
@@ -202,9 +202,9 @@ module br_tage_hist (
 
   always @(posedge clk) begin
     if (rst) begin
-      hbuf_reg <= {HIST_LEN{1'b0}};
-      hptr_reg <= {HPTR_W{1'b0}};
-      path_reg <= {PATH_W{1'b0}};
+      hbuf_reg  <= {HIST_LEN{1'b0}};
+      hptr_reg  <= {HPTR_W{1'b0}};
+      path_reg  <= {PATH_W{1'b0}};
       folds_reg <= {FOLDS_W{1'b0}};
     end else if (rs_valid_reg || enq_fire) begin
       if (step) begin
@@ -213,8 +213,8 @@ module br_tage_hist (
         path_reg <= stepped_path;
         folds_reg <= stepped_folds;
       end else begin
-        hptr_reg <= base_hptr;
-        path_reg <= base_path;
+        hptr_reg  <= base_hptr;
+        path_reg  <= base_path;
         folds_reg <= base_folds;
       end
     end
@@ -232,7 +232,7 @@ module br_tage_hist (
     if (enq_fire) begin
       ckpt_head_reg[enq_sel] <= {hptr_reg, path_reg};
       ckpt_pbit_reg[enq_sel] <= enq_pbit;
-      ckpt_out_reg[enq_sel] <= enq_out;
+      ckpt_out_reg[enq_sel]  <= enq_out;
     end
   end
 
@@ -245,13 +245,13 @@ module br_tage_hist (
       end
 
       assign rs_ckpt_folds[t*FOLD_W+:FOLD_W] = fold_reg[(rs_sel_reg < DEPTH_SEL) ? rs_sel_reg : SEL_ZERO];
-      assign tr_ckpt_folds[t*FOLD_W+:FOLD_W] = fold_reg[(tr_slot < DEPTH_SEL) ? tr_slot : SEL_ZERO];
+      assign tr_ckpt_folds[t*FOLD_W+:FOLD_W] = fold_reg[(tr_slot<DEPTH_SEL)?tr_slot : SEL_ZERO];
     end
   endgenerate
 
   // Hashes
-  wire [HEAD_W-1:0] tr_head = ckpt_head_reg[(tr_slot < DEPTH_SEL) ? tr_slot : SEL_ZERO];
-  wire [PATH_W-1:0] tr_path = tr_head[PATH_W-1:0];
+  wire [ HEAD_W-1:0] tr_head = ckpt_head_reg[(tr_slot<DEPTH_SEL)?tr_slot : SEL_ZERO];
+  wire [ PATH_W-1:0] tr_path = tr_head[PATH_W-1:0];
   wire [FOLDS_W-1:0] tr_folds = tr_ckpt_folds;
 
   generate

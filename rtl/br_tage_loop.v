@@ -85,7 +85,7 @@ module br_tage_loop (
   wire [ITER_W-1:0] p2_iter = spec_view[p2_way*ITER_W+:ITER_W];
   wire p2_exit = p2_iter == trip_reg[p2_way];
 
-  assign p2_use = p2_hit && p2_cond && (conf_reg[p2_way] == CONF_MAX);
+  assign p2_use  = p2_hit && p2_cond && (conf_reg[p2_way] == CONF_MAX);
   assign p2_pred = p2_exit ? !dir_reg[p2_way] : dir_reg[p2_way];
 
   // Records, written when a block leaves P2, killed or not
@@ -114,8 +114,8 @@ module br_tage_loop (
   end
 
   always @(posedge clk) begin
-    rs_sel_reg <= sq_slot;
-    rs_cond_reg <= sq_brtype == `BR_BRT_COND;
+    rs_sel_reg   <= sq_slot;
+    rs_cond_reg  <= sq_brtype == `BR_BRT_COND;
     rs_taken_reg <= sq_taken;
   end
 
@@ -157,7 +157,7 @@ module br_tage_loop (
 
   always @(*) begin
     spec_next = spec_view;
-    spec_way = {ITER_W{1'b0}};
+    spec_way  = {ITER_W{1'b0}};
     if (rs_valid_reg) begin
       spec_next = rs_iters;
       if (rs_hit) begin

@@ -31,7 +31,7 @@ module br_tage_sc (
 
   // Signed counters, zero after reset
   reg [W-1:0] bias_reg[0:2*ENTRIES-1];
-  reg [W-1:0] hist_reg[0:ENTRIES-1];
+  reg [W-1:0] hist_reg[  0:ENTRIES-1];
 
   assign rd_bias_nt = bias_reg[{rd_bias_idx, 1'b0}];
   assign rd_bias_t = bias_reg[{rd_bias_idx, 1'b1}];

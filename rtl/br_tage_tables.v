@@ -17,19 +17,19 @@ module br_tage_tables (
     output wire [    `BR_TAGE_RAM_W-1:0] bim_rdata,
 
     // Tagged read for the P1 block
-    input  wire                                        p1_read,
-    input  wire [ `BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] p1_rows,
+    input  wire                                      p1_read,
+    input  wire [`BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] p1_rows,
     output wire [`BR_TAGE_TABLES*`BR_TAGE_RAM_W-1:0] tag_rdata,
 
     // Training access
-    input  wire                                       tr_grant,
-    input  wire                                       tr_write,
-    input  wire                                       tr_bim_access,
-    input  wire                                       tr_bim_write,
-    output wire [                 `BR_TAGE_RAM_W-1:0] tr_bim_rdata,
-    input  wire [             `BR_TAGE_BIM_ROW_W-1:0] tr_bim_row,
-    input  wire [ `BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] tr_rows,
-    input  wire [                 `BR_TAGE_RAM_W-1:0] tr_bim_wdata,
+    input  wire                                      tr_grant,
+    input  wire                                      tr_write,
+    input  wire                                      tr_bim_access,
+    input  wire                                      tr_bim_write,
+    output wire [                `BR_TAGE_RAM_W-1:0] tr_bim_rdata,
+    input  wire [            `BR_TAGE_BIM_ROW_W-1:0] tr_bim_row,
+    input  wire [`BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] tr_rows,
+    input  wire [                `BR_TAGE_RAM_W-1:0] tr_bim_wdata,
     input  wire [`BR_TAGE_TABLES*`BR_TAGE_RAM_W-1:0] tr_wdata
 );
 

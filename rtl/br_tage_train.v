@@ -11,29 +11,29 @@ module br_tage_train (
     input wire rst,
 
     // Committed conditional branch
-    input wire                                        push,
-    input wire [              `BR_TAGE_BIM_ROW_W-1:0] push_bim_row,
-    input wire [              `BR_TAGE_BIM_COL_W-1:0] push_bim_col,
-    input wire [ `BR_TAGE_TABLES*`BR_TAGE_IDX_W-1:0] push_idx,
-    input wire [ `BR_TAGE_TABLES*`BR_TAGE_TAG_W-1:0] push_tag,
-    input wire [               `BR_TAGE_SC_IDX_W-1:0] push_sc_bias,
-    input wire [               `BR_TAGE_SC_IDX_W-1:0] push_sc_hist,
-    input wire                                        push_taken,
+    input wire                                      push,
+    input wire [            `BR_TAGE_BIM_ROW_W-1:0] push_bim_row,
+    input wire [            `BR_TAGE_BIM_COL_W-1:0] push_bim_col,
+    input wire [`BR_TAGE_TABLES*`BR_TAGE_IDX_W-1:0] push_idx,
+    input wire [`BR_TAGE_TABLES*`BR_TAGE_TAG_W-1:0] push_tag,
+    input wire [             `BR_TAGE_SC_IDX_W-1:0] push_sc_bias,
+    input wire [             `BR_TAGE_SC_IDX_W-1:0] push_sc_hist,
+    input wire                                      push_taken,
 
     // Array port
-    input  wire                                       p0_valid,
-    input  wire                                       p0_bank,
-    input  wire                                       sweep_busy,
-    output wire                                       steal,
-    output wire                                       grant,
-    output wire                                       write,
-    output wire                                       bim_access,
-    output wire                                       bim_write,
-    output wire [             `BR_TAGE_BIM_ROW_W-1:0] bim_row,
-    output wire [ `BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] rows,
-    output wire [                 `BR_TAGE_RAM_W-1:0] bim_wdata,
+    input  wire                                      p0_valid,
+    input  wire                                      p0_bank,
+    input  wire                                      sweep_busy,
+    output wire                                      steal,
+    output wire                                      grant,
+    output wire                                      write,
+    output wire                                      bim_access,
+    output wire                                      bim_write,
+    output wire [            `BR_TAGE_BIM_ROW_W-1:0] bim_row,
+    output wire [`BR_TAGE_TABLES*`BR_TAGE_ROW_W-1:0] rows,
+    output wire [                `BR_TAGE_RAM_W-1:0] bim_wdata,
     output wire [`BR_TAGE_TABLES*`BR_TAGE_RAM_W-1:0] wdata,
-    input  wire [                 `BR_TAGE_RAM_W-1:0] bim_rdata,
+    input  wire [                `BR_TAGE_RAM_W-1:0] bim_rdata,
     input  wire [`BR_TAGE_TABLES*`BR_TAGE_RAM_W-1:0] tag_rdata,
 
     output wire use_alt,
@@ -204,9 +204,9 @@ module br_tage_train (
   always @(*) begin
     for (t = 0; t < TABLES; t = t + 1) begin
       op_index = op_idx(op_reg, t);
-      col[t] = op_index[COL_W-1:0];
+      col[t]   = op_index[COL_W-1:0];
       entry[t] = tag_rdata[t*RAM_W+col[t]*ENTRY_W+:ENTRY_W];
-      hit[t] = entry[t][`BR_TAGE_E_TAG] == op_tag(op_reg, t);
+      hit[t]   = entry[t][`BR_TAGE_E_TAG] == op_tag(op_reg, t);
     end
   end
 
@@ -231,10 +231,10 @@ module br_tage_train (
     end
   end
 
-  wire [2:0] prov_ctr = entry[(prov < TABLES) ? prov : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
-  wire [1:0] prov_u = entry[(prov < TABLES) ? prov : 3'd0][`BR_TAGE_E_U];
+  wire [2:0] prov_ctr = entry[(prov<TABLES)?prov : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
+  wire [1:0] prov_u = entry[(prov<TABLES)?prov : 3'd0][`BR_TAGE_E_U];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] alt_ctr = entry[(alt < TABLES) ? alt : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
+  wire [2:0] alt_ctr = entry[(alt<TABLES)?alt : 3'd0][`BR_TAGE_E_CTR] ^ CTR_FLIP;
   /* verilator lint_on UNUSEDSIGNAL */
   wire prov_pred = prov_ctr[2];
   wire alt_pred = alt_hit ? alt_ctr[2] : bim_pred;
@@ -332,7 +332,11 @@ module br_tage_train (
 
   wire [SC_W:0] sc_bias_c = {sc_bias, 1'b1};
   wire [SC_W:0] sc_hist_c = {sc_hist, 1'b1};
-  wire signed [7:0] sc_sum = $signed({sc_bias_c[SC_W], sc_bias_c}) + $signed({sc_hist_c[SC_W], sc_hist_c});
+  wire signed [7:0] sc_sum = $signed(
+      {sc_bias_c[SC_W], sc_bias_c}
+  ) + $signed(
+      {sc_hist_c[SC_W], sc_hist_c}
+  );
   wire sc_dir = !sc_sum[7];
   wire sc_weak = (sc_sum < `BR_TAGE_SC_TRAIN) && (sc_sum > -`BR_TAGE_SC_TRAIN);
   wire in_data = (phase_reg == PH_DATA) && !op_sweep_reg;

@@ -111,10 +111,15 @@ module br_ftq_checker #(
       if ((s_redirect_ftq < DEPTH) && (seq_of_idx(int'(s_redirect_ftq), head_seq) < tail_seq))
         keep_end = seq_of_idx(int'(s_redirect_ftq), head_seq) + 1;
       else keep_end = head_seq;
-    end else if (ov_valid && ptr_live(ov_ptr, head_seq, tail_seq) &&
-                 !(pd_valid && ptr_live(pd_ptr, head_seq, tail_seq) &&
-                   (seq_of_idx(int'(pd_ptr[IDX_W-1:0]), head_seq) <=
-                    seq_of_idx(int'(ov_ptr[IDX_W-1:0]), head_seq)))) begin
+    end else if (ov_valid && ptr_live(
+            ov_ptr, head_seq, tail_seq
+        ) && !(pd_valid && ptr_live(
+            pd_ptr, head_seq, tail_seq
+        ) && (seq_of_idx(
+            int'(pd_ptr[IDX_W-1:0]), head_seq
+        ) <= seq_of_idx(
+            int'(ov_ptr[IDX_W-1:0]), head_seq
+        )))) begin
       squash_now = 1'b1;
       keep_end   = seq_of_idx(int'(ov_ptr[IDX_W-1:0]), head_seq) + 1;
     end else if (pd_valid && ptr_live(pd_ptr, head_seq, tail_seq)) begin

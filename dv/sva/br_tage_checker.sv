@@ -23,19 +23,19 @@ module br_tage_checker (
     input logic                     ov_taken,
     input logic [     `BR_VA_W-1:0] ov_target,
 
-    input logic                      tr_valid,
-    input logic                      tr_br_valid,
-    input logic [     `BR_BRT_W-1:0] tr_br_type,
+    input logic                 tr_valid,
+    input logic                 tr_br_valid,
+    input logic [`BR_BRT_W-1:0] tr_br_type,
 
     // Internals
-    input logic                      sweep_busy,
-    input logic                      tr_grant,
-    input logic                      tr_write,
-    input logic                      tr_bim_access,
+    input logic                          sweep_busy,
+    input logic                          tr_grant,
+    input logic                          tr_write,
+    input logic                          tr_bim_access,
     input logic [`BR_TAGE_BIM_ROW_W-1:0] tr_bim_row,
     input logic [`BR_TAGE_BIM_ROW_W-1:0] p0_bim_row,
-    input logic                      p2_valid_reg,
-    input logic [ `BR_FTQ_PTR_W-1:0] p2_ptr_reg
+    input logic                          p2_valid_reg,
+    input logic [     `BR_FTQ_PTR_W-1:0] p2_ptr_reg
 );
 
   `include "br_func.vh"
@@ -124,9 +124,12 @@ module br_tage_checker (
   else $error("array write without the port");
 
   // Covers
-  c_override_taken : cover property (@(posedge clk) disable iff (rst) ov_valid && ov_taken);
-  c_override_not_taken : cover property (@(posedge clk) disable iff (rst) ov_valid && !ov_taken);
-  c_steal : cover property (@(posedge clk) disable iff (rst) steal && !sweep_busy);
+  c_override_taken :
+  cover property (@(posedge clk) disable iff (rst) ov_valid && ov_taken);
+  c_override_not_taken :
+  cover property (@(posedge clk) disable iff (rst) ov_valid && !ov_taken);
+  c_steal :
+  cover property (@(posedge clk) disable iff (rst) steal && !sweep_busy);
   c_train_cond :
   cover property (@(posedge clk) disable iff (rst)
       tr_valid && tr_br_valid && (tr_br_type == `BR_BRT_COND));

@@ -19,11 +19,11 @@ module br_tage_hist_checker (
     input logic                     sq_taken,
 
     // Internals
-    input logic [(1<<`BR_TAGE_HPTR_W)-1:0] hbuf_reg,
-    input logic [   `BR_TAGE_HPTR_W-1:0] hptr_reg,
-    input logic [   `BR_TAGE_PATH_W-1:0] path_reg,
+    input logic [            (1<<`BR_TAGE_HPTR_W)-1:0] hbuf_reg,
+    input logic [                 `BR_TAGE_HPTR_W-1:0] hptr_reg,
+    input logic [                 `BR_TAGE_PATH_W-1:0] path_reg,
     input logic [`BR_TAGE_TABLES*`BR_TAGE_FOLDS_W-1:0] folds_reg,
-    input logic                          rs_valid_reg
+    input logic                                        rs_valid_reg
 );
 
   localparam int Depth = `BR_FTQ_DEPTH;
@@ -69,9 +69,9 @@ module br_tage_hist_checker (
           len <= 0;
         end
       end else if (enq_fire) begin
-        slot_len[enq_slot] <= len;
+        slot_len[enq_slot]   <= len;
         slot_known[enq_slot] <= 1'b1;
-        slot_pbit[enq_slot] <= enq_start[1] ^ enq_start[5];
+        slot_pbit[enq_slot]  <= enq_start[1] ^ enq_start[5];
         if (enq_br_valid) begin
           bits[len%Shadow] <= enq_taken;
           pbits[len%Shadow] <= enq_start[1] ^ enq_start[5];
@@ -147,7 +147,8 @@ module br_tage_hist_checker (
   assert property (@(posedge clk) disable iff (rst) folds_ok)
   else $error("a folded history is not the fold of the buffer");
 
-  c_restore_with_branch : cover property (@(posedge clk) disable iff (rst) rs_valid_reg && rs_br);
+  c_restore_with_branch :
+  cover property (@(posedge clk) disable iff (rst) rs_valid_reg && rs_br);
 
 endmodule
 
