@@ -292,7 +292,9 @@ module br_ftq #(
 
   wire [PTR_W-1:0] front_ptr = ov_wins ? ov_ptr : pd_ptr;
 
-  assign squash_ptr = !redirect_valid ? front_ptr : redirect_live ? redirect_ptr : ptr_dec(commit_reg);
+  assign squash_ptr = !redirect_valid ? front_ptr : redirect_live ? redirect_ptr : ptr_dec(
+      commit_reg
+  );
   assign squash_tail = ptr_inc(squash_ptr);
 
   reg [`BR_SQSRC_W-1:0] squash_src;
@@ -327,21 +329,27 @@ module br_ftq #(
   end
 
   // An override keeps the block's branch and changes only its direction
-  wire rewrite_br_valid = front_ov ? br_valid_reg[queue_sel(ov_sel)] :
-      (resolved_keep && (s_redirect_type != `BR_BRT_NONE));
-  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? br_type_reg[queue_sel(ov_sel)] :
-      (resolved_keep ? s_redirect_type : `BR_BRT_NONE);
-  wire rewrite_br_rvc = front_ov ? br_rvc_reg[queue_sel(ov_sel)] : (resolved_keep && s_redirect_rvc);
+  wire rewrite_br_valid = front_ov ? br_valid_reg[queue_sel(
+      ov_sel
+  )] : (resolved_keep && (s_redirect_type != `BR_BRT_NONE));
+  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? br_type_reg[queue_sel(
+      ov_sel
+  )] : (resolved_keep ? s_redirect_type : `BR_BRT_NONE);
+  wire rewrite_br_rvc = front_ov ? br_rvc_reg[queue_sel(
+      ov_sel
+  )] : (resolved_keep && s_redirect_rvc);
   wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
   wire rewrite_brk = redirect_valid || (front_ov && ov_taken);
 
   // Return address of the instruction at the squash point, for the return
   // stack. It is only meaningful when sq_brtype names a call.
-  wire [`BR_WADDR_W-1:0] squash_start_win = start_reg[queue_sel(squash_ptr[SEL_W-1:0])][`BR_VA_W-1:5];
+  wire [`BR_WADDR_W-1:0] squash_start_win = start_reg[queue_sel(
+      squash_ptr[SEL_W-1:0]
+  )][`BR_VA_W-1:5];
   wire [`BR_WADDR_W-1:0] squash_end_win = squash_start_win + {{(`BR_WADDR_W - 2) {1'b0}}, rewrite_end_rel[5:4]};
 
   assign sq_brtype = (sq_keep && rewrite_br_valid) ? rewrite_br_type : `BR_BRT_NONE;
-  assign sq_taken = rewrite_taken;
+  assign sq_taken  = rewrite_taken;
   assign sq_ret_pc = {squash_end_win, rewrite_end_rel[3:0], 1'b0};
 
   // Redirect target check. Translated fetch needs a sign-extended bit 47
@@ -551,7 +559,9 @@ module br_ftq #(
   localparam RD_W = 3 * `BR_VA_W + `BR_REL_W + `BR_BRT_W + `BR_FAULT_W + 5;
   localparam RW_W = `BR_REL_W + `BR_BRT_W + `BR_VA_W + 4;
   localparam PR_W = `BR_VA_W + 1;
-  localparam [RD_W-1:0] REWRITE_MASK = {{`BR_VA_W{1'b0}}, {RW_W{1'b1}}, {(`BR_FAULT_W + PR_W) {1'b0}}};
+  localparam [RD_W-1:0] REWRITE_MASK = {
+    {`BR_VA_W{1'b0}}, {RW_W{1'b1}}, {(`BR_FAULT_W + PR_W) {1'b0}}
+  };
   localparam [RD_W-1:0] PROBE_MASK = {{(RD_W - PR_W) {1'b0}}, {PR_W{1'b1}}};
 
   function [RD_W-1:0] forward;
@@ -643,24 +653,33 @@ module br_ftq #(
   // of the squashed entry itself must be forwarded, and its hit is worked
   // out for each squash source and picked afterwards.
   wire word_enq = enq_valid && enq_ready;
-  wire word_step = fetch_adv && ((fetch_reg != tail_reg) || word_enq);
+  wire word_can_step = (fetch_reg != tail_reg) || word_enq;
   wire word_pr = pr_valid && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < count_pos);
   wire [SEL_W-1:0] redirect_sel = s_redirect_ftq[SEL_W-1:0];
   wire [SEL_W-1:0] pd_sel = pd_ptr[SEL_W-1:0];
 
   function rewrite_at;
     input [SEL_W-1:0] sel;
+    input by_redirect;
+    input redirect_hit;
+    input [SEL_W-1:0] redirect_at;
+    input by_ov;
+    input [SEL_W-1:0] ov_at;
+    input pd_hit;
+    input [SEL_W-1:0] pd_at;
     begin
-      if (redirect_valid) rewrite_at = redirect_live && (redirect_sel == sel);
-      else if (ov_wins) rewrite_at = ov_sel == sel;
-      else rewrite_at = pd_live && (pd_sel == sel);
+      if (by_redirect) rewrite_at = redirect_hit && (redirect_at == sel);
+      else if (by_ov) rewrite_at = ov_at == sel;
+      else rewrite_at = pd_hit && (pd_at == sel);
     end
   endfunction
 
   wire [RD_W-1:0] hold_word = forward(
       fetch_word_reg,
       word_enq && (tail_sel == hold_sel),
-      rewrite_at(hold_sel),
+      rewrite_at(
+          hold_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
       word_pr && (pr_sel == hold_sel),
       enq_word,
       write_word
@@ -668,7 +687,9 @@ module br_ftq #(
   wire [RD_W-1:0] step_word = forward(
       step_stored,
       word_enq && (tail_sel == step_sel),
-      rewrite_at(step_sel),
+      rewrite_at(
+          step_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
       word_pr && (pr_sel == step_sel),
       enq_word,
       write_word
@@ -676,7 +697,9 @@ module br_ftq #(
   wire [RD_W-1:0] pull_word = forward(
       pull_stored,
       word_enq && (tail_sel == pull_sel),
-      rewrite_at(pull_sel),
+      rewrite_at(
+          pull_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
       word_pr && (pr_sel == pull_sel),
       enq_word,
       write_word
@@ -686,14 +709,20 @@ module br_ftq #(
   // queued and any word will do, so only the pull-up and the step pick it.
   // The pull-up ignores a squash in the same cycle: a commit names a fetched
   // block, so a squash that cuts it also pulls the fetch pointer back.
+  // fetch_adv comes late from the selector, so both outcomes are built
+  // and it only drives the last select.
   wire commit_raw = s_commit_valid && (s_commit_ftq < DEPTH_IDX) && (commit_named_pos < count_pos);
-  wire [PTR_W-1:0] word_stepped_pos = fetch_pos + {{(PTR_W - 1) {1'b0}}, word_step};
-  wire fetch_pulled_up = commit_raw && (word_stepped_pos <= commit_named_pos);
+  wire pull_if_hold = commit_raw && (fetch_pos <= commit_named_pos);
+  wire pull_if_step = commit_raw && (fetch_pos < commit_named_pos);
+
+  reg [RD_W-1:0] word_if_adv;
+  reg [RD_W-1:0] word_if_idle;
 
   always @(*) begin
-    if (fetch_pulled_up) fetch_word_next = pull_word;
-    else if (word_step) fetch_word_next = step_word;
-    else fetch_word_next = hold_word;
+    if (!word_can_step) word_if_adv = pull_if_hold ? pull_word : hold_word;
+    else word_if_adv = pull_if_step ? pull_word : step_word;
+    word_if_idle = pull_if_hold ? pull_word : hold_word;
+    fetch_word_next = fetch_adv ? word_if_adv : word_if_idle;
   end
 
   always @(posedge clk) begin
