@@ -1,9 +1,9 @@
-// TAGE-SC-L training. Committed conditional branches wait in a short queue
-// with their row addresses and tags. One at a time, we read the rows of
-// every table, work out the provider, the alternate, the new counters and
-// any allocation, and write the rows back whole. Both accesses use a cycle
-// in which P0 does not read, or take one from P0 when the queue is full or
-// has waited too long. A periodic sweep halves every useful counter.
+// Committed conditional branches wait in a short queue with their row
+// addresses and tags. One at a time, we read the rows of every table, work
+// out the provider, the alternate, the new counters and any allocation, and
+// write back the rows that changed, whole. Both accesses wait for a cycle in
+// which P0 leaves their bimodal bank alone, or take one from P0 when the
+// queue is full or has waited too long.
 `include "br_defs.vh"
 
 module br_tage_train (
