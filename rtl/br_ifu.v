@@ -103,11 +103,22 @@ module br_ifu (
   wire                          sq_backend;
   wire [     `BR_SQSRC_W-1:0]   sq_src;
   wire [        `BR_VA_W-1:0]   sq_target;
+  wire [       `BR_BRT_W-1:0]   sq_brtype;
+  wire                          sq_taken;
+  wire [        `BR_VA_W-1:0]   sq_ret_pc;
 
   // Predictor to queue
   wire                          sweep_busy;
   wire                          p0_valid;
   wire [        `BR_VA_W-1:0]   p0_pc;
+  wire                          p0_fire;
+  wire [        `BR_VA_W-1:0]   p1_ret_pc;
+  wire                          p1_fire;
+  wire                          p1_valid;
+  wire                          bim_taken;
+  wire                          tage_steal;
+  wire                          ras_top_valid;
+  wire [        `BR_VA_W-1:0]   ras_top;
   wire                          enq_valid;
   wire                          enq_ready;
   wire [        `BR_VA_W-1:0]   enq_start;
@@ -132,6 +143,21 @@ module br_ifu (
   wire [        `BR_VA_W-1:0]   tr_target;
   wire                          tr_mispred;
   wire [  `BR_NPC_META_W-1:0]   tr_meta;
+  wire [   `BR_FTQ_PTR_W-1:0]   tr_ptr;
+
+  // P3 overrides, ORed into the queue's port
+  wire                          ov_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   ov_ptr;
+  wire                          ov_taken;
+  wire [        `BR_VA_W-1:0]   ov_target;
+  wire                          tage_ov_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   tage_ov_ptr;
+  wire                          tage_ov_taken;
+  wire [        `BR_VA_W-1:0]   tage_ov_target;
+  wire                          ind_ov_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   ind_ov_ptr;
+  wire                          ind_ov_taken;
+  wire [        `BR_VA_W-1:0]   ind_ov_target;
 
   // Queue fetch port
   wire                          fetch_valid;
@@ -250,6 +276,8 @@ module br_ifu (
       .sweep_busy (sweep_busy),
       .p0_valid   (p0_valid),
       .p0_pc      (p0_pc),
+      .p0_fire    (p0_fire),
+      .p1_valid   (p1_valid),
       .enq_valid  (enq_valid),
       .enq_ready  (enq_ready),
       .enq_start  (enq_start),
@@ -260,7 +288,11 @@ module br_ifu (
       .enq_taken  (enq_taken),
       .enq_target (enq_target),
       .enq_meta   (enq_meta),
-      .bim_taken  (1'b1),
+      .p1_ret_pc  (p1_ret_pc),
+      .bim_taken  (bim_taken),
+      .tage_steal (tage_steal),
+      .ras_top_valid(ras_top_valid),
+      .ras_top    (ras_top),
       .tr_valid   (tr_valid),
       .tr_start   (tr_start),
       .tr_br_valid(tr_br_valid),
@@ -271,6 +303,85 @@ module br_ifu (
       .tr_target  (tr_target),
       .tr_mispred (tr_mispred),
       .tr_meta    (tr_meta)
+  );
+
+  assign p1_fire = enq_valid && enq_ready;
+
+  // A block ends with either a conditional branch or an indirect jump, so
+  // the two predictors never override one block in one cycle. TAGE wins if
+  // they ever do.
+  br_ind u_ind (
+      .clk          (clk),
+      .rst          (rst),
+      .sq_valid     (sq_valid),
+      .sq_ptr       (sq_ptr),
+      .sq_rel       (sq_rel),
+      .sq_keep      (sq_keep),
+      .sq_backend   (sq_backend),
+      .sq_src       (sq_src),
+      .sq_target    (sq_target),
+      .sq_brtype    (sq_brtype),
+      .sq_ret_pc    (sq_ret_pc),
+      .p0_valid     (p0_valid),
+      .p0_pc        (p0_pc),
+      .p0_fire      (p0_fire),
+      .p1_fire      (p1_fire),
+      .p1_ptr       (tail_ptr),
+      .p1_br_valid  (enq_br_valid),
+      .p1_br_type   (enq_br_type),
+      .p1_taken     (enq_taken),
+      .p1_ret_pc    (p1_ret_pc),
+      .p1_target    (enq_target),
+      .ras_top_valid(ras_top_valid),
+      .ras_top      (ras_top),
+      .ov_valid     (ind_ov_valid),
+      .ov_ptr       (ind_ov_ptr),
+      .ov_taken     (ind_ov_taken),
+      .ov_target    (ind_ov_target),
+      .tr_valid     (tr_valid),
+      .tr_ptr       (tr_ptr),
+      .tr_br_type   (tr_br_type),
+      .tr_taken     (tr_taken),
+      .tr_target    (tr_target),
+      .tr_mispred   (tr_mispred)
+  );
+
+  assign ov_valid = tage_ov_valid || ind_ov_valid;
+  assign ov_ptr = tage_ov_valid ? tage_ov_ptr : ind_ov_ptr;
+  assign ov_taken = tage_ov_valid ? tage_ov_taken : ind_ov_taken;
+  assign ov_target = tage_ov_valid ? tage_ov_target : ind_ov_target;
+
+  br_tage u_tage (
+      .clk        (clk),
+      .rst        (rst),
+      .sq_valid   (sq_valid),
+      .sq_ptr     (sq_ptr),
+      .sq_brtype  (sq_brtype),
+      .sq_taken   (sq_taken),
+      .p0_valid   (p0_valid),
+      .p0_pc      (p0_pc),
+      .p1_valid   (p1_valid),
+      .p1_fire    (p1_fire),
+      .p1_ptr     (tail_ptr),
+      .p1_start   (enq_start),
+      .p1_br_valid(enq_br_valid),
+      .p1_br_type (enq_br_type),
+      .p1_taken   (enq_taken),
+      .p1_target  (enq_target),
+      .p1_ret_pc  (p1_ret_pc),
+      .bim_taken  (bim_taken),
+      .steal      (tage_steal),
+      .ov_valid   (tage_ov_valid),
+      .ov_ptr     (tage_ov_ptr),
+      .ov_taken   (tage_ov_taken),
+      .ov_target  (tage_ov_target),
+      .tr_valid   (tr_valid),
+      .tr_ptr     (tr_ptr),
+      .tr_start   (tr_start),
+      .tr_br_valid(tr_br_valid),
+      .tr_br_type (tr_br_type),
+      .tr_taken   (tr_taken),
+      .tr_mispred (tr_mispred)
   );
 
   br_ftq u_ftq (
@@ -300,6 +411,10 @@ module br_ifu (
       .pd_rel           (pd_rel),
       .pd_end_rel       (pd_end_rel),
       .pd_target        (pd_target),
+      .ov_valid         (ov_valid),
+      .ov_ptr           (ov_ptr),
+      .ov_taken         (ov_taken),
+      .ov_target        (ov_target),
       .sq_valid         (sq_valid),
       .sq_ptr           (sq_ptr),
       .sq_rel           (sq_rel),
@@ -307,6 +422,9 @@ module br_ifu (
       .sq_backend       (sq_backend),
       .sq_src           (sq_src),
       .sq_target        (sq_target),
+      .sq_brtype        (sq_brtype),
+      .sq_taken         (sq_taken),
+      .sq_ret_pc        (sq_ret_pc),
       .fetch_valid      (fetch_valid),
       .fetch_ptr        (fetch_ptr),
       .fetch_start      (fetch_start),
@@ -342,6 +460,7 @@ module br_ifu (
       .tr_target        (tr_target),
       .tr_mispred       (tr_mispred),
       .tr_meta          (tr_meta),
+      .tr_ptr           (tr_ptr),
       .commit_ptr       (commit_ptr),
       .count            (ftq_count),
       .probe_ptr        (probe_ptr),
@@ -563,7 +682,7 @@ module br_ifu (
   assign cnt_add[`BR_CNT_SQ_EXC*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_EXC)};
   assign cnt_add[`BR_CNT_SQ_XRET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_XRET)};
   assign cnt_add[`BR_CNT_SQ_REPLAY*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_REPLAY)};
-  assign cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)};
   assign cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_PREDECODE)};
   assign cnt_add[`BR_CNT_CYCLES*4+:4] = 4'd0;
 
