@@ -31,7 +31,7 @@ lint-slang:
 # Regression: the whole list, or one program with PROG=name
 ifeq ($(PROG),)
 test: programs
-	$(PYTHON) dv/run_suite.py --list dv/tests.list --known dv/known_issues.txt --jobs $(JOBS)
+	$(PYTHON) dv/run_suite.py --list dv/tests.list --known dv/known_issues.txt --jobs $(JOBS) --logdir $(BUILD)/logs
 else
 test: prog-$(PROG)
 endif
@@ -76,7 +76,7 @@ $(BUILD)/tests/%/exp.txt: $(PROG_DEPS)
 
 # Every program at once, so that parallel runs never build one twice
 programs:
-	$(PYTHON) dv/ref/build_prog.py --all
+	$(PYTHON) dv/ref/build_prog.py --all --tests-dir $(BUILD)/tests
 
 prog-%: $(BUILD)/tests/%/exp.txt
 	$(SIM) $(SIM_FLAGS) -f $(MODELS_F) -f $(RTL_F) -f dv/tb/tb.f --top tb_top --seed $(SEED) \

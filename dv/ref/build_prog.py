@@ -101,6 +101,8 @@ def main():
     parser.add_argument("name", nargs="*", help="program name in dv/tests/cases")
     parser.add_argument("--all", action="store_true", help="every program in dv/tests/cases")
     parser.add_argument("--out", help="output folder (one program only)")
+    parser.add_argument("--tests-dir", default=os.path.join(ROOT, "build", "tests"),
+                        help="folder that holds one output folder per program")
     args = parser.parse_args()
     if args.all:
         args.name = sorted(os.path.splitext(entry)[0] for entry in os.listdir(CASES)
@@ -111,7 +113,7 @@ def main():
         parser.error("--out takes one program")
     status = 0
     for name in args.name:
-        out_dir = args.out or os.path.join(ROOT, "build", "tests", name)
+        out_dir = args.out or os.path.join(args.tests_dir, name)
         try:
             steps, uops, refused = build(name, out_dir)
             note = ""
