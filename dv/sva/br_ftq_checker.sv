@@ -240,8 +240,10 @@ module br_ftq_checker #(
       pos_prefetch >= 0 && pos_prefetch <= int'(count));
   a_final_order :
   assert property (@(posedge clk) disable iff (rst) pos_final >= 0 && pos_final <= int'(count));
+  // fetch_valid is gated by rst, so an edge where rst falls samples it low
+  // while the pointers still hold their values from before the reset
   a_fetch_valid :
-  assert property (@(posedge clk) disable iff (rst) fetch_valid == (fetch_ptr != tail_ptr));
+  assert property (@(posedge clk) disable iff (rst) !rst |-> fetch_valid == (fetch_ptr != tail_ptr));
 
   // Every pointer matches the shadow queue
   a_tail_shadow :
