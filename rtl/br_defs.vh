@@ -222,4 +222,27 @@
 `define BR_SWEEP_CYCLES 256
 `define BR_NPC_META_W 16
 
+// Micro-op cache geometry
+`define BR_UOC_SETS 32
+`define BR_UOC_SET_W 5
+`define BR_UOC_WAYS 8
+`define BR_UOC_WAY_W 3
+`define BR_UOC_UOPS 8
+`define BR_UOC_COUNT_W 4
+`define BR_UOC_LINE_W 512
+// Micro-op cache tag: VA[47:10], entry offset VA[4:1], privilege, RRIP state
+`define BR_UOC_TAG_W 38
+`define BR_UOC_EOFF_W 4
+`define BR_UOC_RRIP_W 2
+`define BR_UOC_RRIP_HIT 2'd0
+`define BR_UOC_RRIP_FILL 2'd2
+`define BR_UOC_RRIP_FAR 2'd3
+// The two added tag fields; the storage report sums these widths
+`define BR_UOC_VB_W 5
+`define BR_UOC_COST_W 7
+// Prioritization and aging settings
+`define BR_UOC_PRIO_CAP_W 3
+`define BR_UOC_HALF_LIFE_W 16
+`define BR_UOC_PRIO_WINDOWS_W 4
+
 `endif
