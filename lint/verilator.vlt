@@ -33,3 +33,13 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'ftq_count'*"
 // the break bit, the fields stay for the checkers and later predictors.
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'fetch_br_*'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'fetch_taken'*"
+
+// br_uoc: bit 0 of a PC is always zero, a probe names a line but only its
+// set bits pick what is flushed, lines carry no FTQ pointer, and the fill
+// lookup needs the match alone
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'pp0_pc'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'pp1_pc'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'fh_pc'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'inv_pa'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'fbo_ptr'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'fill_match_vb'*"

@@ -1,5 +1,11 @@
-// Micro-op cache: 32 sets of 8 lines, 8 micro-ops each, virtually indexed
-// and tagged.
+// Micro-op cache: 32 sets of 8 lines of 8 micro-ops, virtually indexed and
+// tagged, with the tags in flops and the micro-ops in two data macros.
+//
+// A fetch lookup matches in U1, reads its line from both macros in U2 and
+// offers it in U3, where two hold registers keep lines that br_sel has not
+// taken yet. The probe ports only read the tags. Finished lines from the fill
+// builder are written in cycles when U2 does not read, and victims follow
+// RRIP among ordinary lines while priority lines stay until they age out.
 `include "br_defs.vh"
 
 module br_uoc (
@@ -64,20 +70,459 @@ module br_uoc (
     output wire cnt_hits
 );
 
-  assign ul_ready    = 1'b0;
-  assign ul_hit      = 1'b0;
-  assign ul_vb       = {`BR_UOC_VB_W{1'b0}};
-  assign ud_valid    = 1'b0;
-  assign ud_pc       = {`BR_VA_W{1'b0}};
-  assign ud_count    = {`BR_UOC_COUNT_W{1'b0}};
-  assign ud_uop      = {`BR_UOC_UOPS * `BR_UOP_W{1'b0}};
-  assign pp0_hit     = 1'b0;
-  assign pp0_vb      = {`BR_UOC_VB_W{1'b0}};
-  assign pp1_hit     = 1'b0;
-  assign pp1_vb      = {`BR_UOC_VB_W{1'b0}};
-  assign nocache_all = inv_done || flush_all;
-  assign prio_ready  = 1'b0;
-  assign cnt_lookups = 1'b0;
-  assign cnt_hits    = 1'b0;
+
+  localparam SETS = `BR_UOC_SETS;
+  localparam WAYS = `BR_UOC_WAYS;
+  localparam LINES = SETS * WAYS;
+  localparam SW = `BR_UOC_SET_W;
+  localparam WW = `BR_UOC_WAY_W;
+  localparam TW = `BR_UOC_TAG_W;
+  localparam EW = `BR_UOC_EOFF_W;
+  localparam PRW = `BR_PRIV_W;
+  localparam RRW = `BR_UOC_RRIP_W;
+  localparam VBW = `BR_UOC_VB_W;
+  localparam CSW = `BR_UOC_COST_W;
+  localparam UW = `BR_UOP_W;
+  localparam VW = `BR_VA_W;
+  localparam CNTW = `BR_UOC_COUNT_W;
+  localparam LINE_W = `BR_UOC_LINE_W;
+  localparam HALF_W = LINE_W / 2;
+
+  // Tags
+  reg     [    LINES-1:0] valid_reg;
+  reg     [ LINES*TW-1:0] tag_reg;
+  reg     [ LINES*EW-1:0] eoff_reg;
+  reg     [LINES*PRW-1:0] priv_reg;
+  reg     [LINES*RRW-1:0] rrip_reg;
+  reg     [LINES*VBW-1:0] vb_reg;
+  reg     [LINES*CSW-1:0] cost_reg;
+
+  // Sets cleared this cycle. A probe of line L clears the sets of its two
+  // windows and of the window before, whose lines can run into L.
+  wire    [          3:0] inv_line = inv_pa[3:0];
+  wire    [          3:0] inv_before = inv_line - 4'd1;
+  reg     [     SETS-1:0] flush_sets;
+  integer                 f;
+  always @(*) begin
+    for (f = 0; f < SETS; f = f + 1) begin
+      flush_sets[f] = !rst && inv_valid && ((f[SW-1:1] == inv_line) || ((f[SW-1:1] == inv_before) && f[0]));
+    end
+  end
+  wire       flush_every = !rst && flush_all;
+
+  // Probes still waiting for their acknowledgement
+  reg  [1:0] probe_count_reg;
+  wire       probe_open = inv_valid || inv_done || (probe_count_reg != 2'd0);
+  always @(posedge clk) begin
+    if (rst) probe_count_reg <= 2'd0;
+    else
+      probe_count_reg <= probe_count_reg + {1'b0, inv_valid} - {1'b0, inv_done && (probe_count_reg != 2'd0)};
+  end
+
+  assign nocache_all = !rst && (inv_done || flush_all);
+
+  // Lookups
+  wire [  WAYS-1:0] ul_match;
+  wire [   VBW-1:0] ul_match_vb;
+  wire [  WAYS-1:0] pp0_match;
+  wire [   VBW-1:0] pp0_match_vb;
+  wire [  WAYS-1:0] pp1_match;
+  wire [   VBW-1:0] pp1_match_vb;
+  wire [  WAYS-1:0] fill_match;
+  wire [   VBW-1:0] fill_match_vb;
+  wire              fh_valid;
+  wire [    VW-1:0] fh_pc;
+  wire [   PRW-1:0] fh_priv;
+  wire [   VBW-1:0] fh_vb;
+  wire [LINE_W-1:0] fh_uop;
+  wire              fh_pop;
+
+  br_uoc_match u_match_ul (
+      .valid_all(valid_reg),
+      .tag_all  (tag_reg),
+      .eoff_all (eoff_reg),
+      .priv_all (priv_reg),
+      .vb_all   (vb_reg),
+      .pc       (ul_pc[VW-1:1]),
+      .priv     (priv),
+      .match    (ul_match),
+      .vb       (ul_match_vb)
+  );
+
+  br_uoc_match u_match_pp0 (
+      .valid_all(valid_reg),
+      .tag_all  (tag_reg),
+      .eoff_all (eoff_reg),
+      .priv_all (priv_reg),
+      .vb_all   (vb_reg),
+      .pc       (pp0_pc[VW-1:1]),
+      .priv     (priv),
+      .match    (pp0_match),
+      .vb       (pp0_match_vb)
+  );
+
+  br_uoc_match u_match_pp1 (
+      .valid_all(valid_reg),
+      .tag_all  (tag_reg),
+      .eoff_all (eoff_reg),
+      .priv_all (priv_reg),
+      .vb_all   (vb_reg),
+      .pc       (pp1_pc[VW-1:1]),
+      .priv     (priv),
+      .match    (pp1_match),
+      .vb       (pp1_match_vb)
+  );
+
+  br_uoc_match u_match_fill (
+      .valid_all(valid_reg),
+      .tag_all  (tag_reg),
+      .eoff_all (eoff_reg),
+      .priv_all (priv_reg),
+      .vb_all   (vb_reg),
+      .pc       (fh_pc[VW-1:1]),
+      .priv     (fh_priv),
+      .match    (fill_match),
+      .vb       (fill_match_vb)
+  );
+
+  wire [SW-1:0] ul_set = ul_pc[9:5];
+  wire [SW-1:0] pp0_set = pp0_pc[9:5];
+  wire [SW-1:0] pp1_set = pp1_pc[9:5];
+  wire [SW-1:0] fh_set = fh_pc[9:5];
+
+  // A set cleared this cycle already misses, so no lookup matches a line
+  // that is gone before U2 reads it.
+  wire lookup_on = !rst && enable;
+  assign ul_hit  = lookup_on && (|ul_match) && !flush_every && !flush_sets[ul_set];
+  assign ul_vb   = ul_match_vb;
+  assign pp0_hit = lookup_on && (|pp0_match) && !flush_every && !flush_sets[pp0_set];
+  assign pp0_vb  = pp0_match_vb;
+  assign pp1_hit = lookup_on && (|pp1_match) && !flush_every && !flush_sets[pp1_set];
+  assign pp1_vb  = pp1_match_vb;
+
+  // U1 to U3
+  reg               u2_valid_reg;
+  reg  [    SW-1:0] u2_set_reg;
+  reg  [    WW-1:0] u2_way_reg;
+  reg  [    VW-1:0] u2_pc_reg;
+  reg               out_valid_reg;
+  reg  [    VW-1:0] out_pc_reg;
+  reg  [       1:0] hold_count_reg;
+  reg  [    VW-1:0] hold_pc_reg                                                               [0:1];
+  reg  [  CNTW-1:0] hold_count_uops_reg                                                       [0:1];
+  reg  [LINE_W-1:0] hold_uop_reg                                                              [0:1];
+  wire [LINE_W-1:0] ram_rdata;
+
+  // Lines in U2 and U3. With at most two of them when U1 takes a line, the
+  // lines ahead of it fit in the hold registers by the time it is read.
+  wire [       1:0] occupancy = {1'b0, u2_valid_reg} + {1'b0, out_valid_reg} + hold_count_reg;
+  assign ul_ready = !rst && (occupancy != 2'd3) && !(hold_count_reg == 2'd2 && (u2_valid_reg || out_valid_reg));
+
+  wire ul_take = ul_valid && ul_ready;
+  wire hit_take = ul_take && ul_hit;
+
+  reg [WW-1:0] ul_way;
+  integer e;
+  always @(*) begin
+    ul_way = {WW{1'b0}};
+    for (e = 0; e < WAYS; e = e + 1) begin
+      if (ul_match[e]) ul_way = e[WW-1:0];
+    end
+  end
+
+  // Unused slots are written as zero and a cached micro-op always has
+  // INSN[1:0] = 2'b11, so bit 0 of each slot counts the line.
+  reg [CNTW-1:0] out_count;
+  integer o;
+  always @(*) begin
+    out_count = {CNTW{1'b0}};
+    for (o = 0; o < `BR_UOC_UOPS; o = o + 1)
+    out_count = out_count + {{(CNTW - 1) {1'b0}}, ram_rdata[UW*o]};
+  end
+
+  wire hold_any = (hold_count_reg != 2'd0);
+  assign ud_valid = !rst && (hold_any || out_valid_reg);
+  assign ud_pc    = hold_any ? hold_pc_reg[0] : out_pc_reg;
+  assign ud_count = hold_any ? hold_count_uops_reg[0] : out_count;
+  assign ud_uop   = hold_any ? hold_uop_reg[0] : ram_rdata;
+  wire          ud_take = ud_valid && ud_ready;
+
+  // The line at the macro output moves into a hold register unless it
+  // leaves now. It may stay at the output only while the macro is idle.
+  wire          hold_pop = ud_take && hold_any;
+  wire          out_direct = ud_take && !hold_any;
+  wire    [1:0] hold_left = hold_count_reg - {1'b0, hold_pop};
+  wire          out_move = out_valid_reg && !out_direct && (hold_left != 2'd2);
+  wire          out_stay = out_valid_reg && !out_direct && (hold_left == 2'd2);
+
+  integer       h;
+  always @(posedge clk) begin
+    if (rst || ud_flush) begin
+      u2_valid_reg   <= 1'b0;
+      out_valid_reg  <= 1'b0;
+      hold_count_reg <= 2'd0;
+    end else begin
+      u2_valid_reg   <= 1'b0;
+      out_valid_reg  <= u2_valid_reg || out_stay;
+      hold_count_reg <= hold_left + {1'b0, out_move};
+    end
+    if (!rst && hit_take) u2_valid_reg <= 1'b1;
+    if (hit_take) begin
+      u2_set_reg <= ul_set;
+      u2_way_reg <= ul_way;
+      u2_pc_reg  <= ul_pc;
+    end
+    if (u2_valid_reg) out_pc_reg <= u2_pc_reg;
+
+    // Hold registers shift up on a take
+    if (hold_pop) begin
+      hold_pc_reg[0]         <= hold_pc_reg[1];
+      hold_count_uops_reg[0] <= hold_count_uops_reg[1];
+      hold_uop_reg[0]        <= hold_uop_reg[1];
+    end
+    if (out_move) begin
+      for (h = 0; h < 2; h = h + 1) begin
+        if (hold_left == h[1:0]) begin
+          hold_pc_reg[h]         <= out_pc_reg;
+          hold_count_uops_reg[h] <= out_count;
+          hold_uop_reg[h]        <= ram_rdata;
+        end
+      end
+    end
+  end
+
+  // Fill builder
+  br_uoc_fill u_fill (
+      .clk          (clk),
+      .rst          (rst),
+      .enable       (enable),
+      .priv         (priv),
+      .fbo_valid    (fbo_valid),
+      .fbo_uop      (fbo_uop),
+      .fbo_pc       (fbo_pc),
+      .fbo_taken    (fbo_taken),
+      .fbo_entry    (fbo_entry),
+      .fbo_cacheable(fbo_cacheable),
+      .flush_sets   (flush_sets),
+      .flush_all    (flush_every),
+      .probe_open   (probe_open),
+      .fh_valid     (fh_valid),
+      .fh_pc        (fh_pc),
+      .fh_priv      (fh_priv),
+      .fh_vb        (fh_vb),
+      .fh_uop       (fh_uop),
+      .fh_pop       (fh_pop)
+  );
+
+  // Victim for the fill head: an invalid way first, else the ordinary line
+  // with the highest RRIP value. The runner-up stands in when U1 has just
+  // matched the first choice, whose line U2 still has to read.
+  reg     [WAYS-1:0] fs_valid;
+  reg     [ RRW-1:0] fs_rrip      [0:WAYS-1];
+  reg     [ CSW-1:0] fs_cost      [0:WAYS-1];
+  reg     [     2:0] score        [0:WAYS-1];
+  reg     [WAYS-1:0] candidate;
+  reg     [  WW-1:0] first_way;
+  reg     [     2:0] first_score;
+  reg                first_ok;
+  reg     [  WW-1:0] second_way;
+  reg     [     2:0] second_score;
+  reg                second_ok;
+  integer            v;
+  always @(*) begin
+    first_way    = {WW{1'b0}};
+    first_score  = 3'd0;
+    first_ok     = 1'b0;
+    second_way   = {WW{1'b0}};
+    second_score = 3'd0;
+    second_ok    = 1'b0;
+    for (v = 0; v < WAYS; v = v + 1) begin
+      fs_valid[v] = valid_reg[fh_set*WAYS+v];
+      fs_rrip[v] = rrip_reg[RRW*(fh_set*WAYS+v)+:RRW];
+      fs_cost[v] = cost_reg[CSW*(fh_set*WAYS+v)+:CSW];
+      candidate[v] = !fs_valid[v] || (fs_cost[v] == {CSW{1'b0}});
+      score[v] = fs_valid[v] ? {1'b0, fs_rrip[v]} : 3'd4;
+      if (candidate[v] && (!first_ok || (score[v] > first_score))) begin
+        first_way   = v[WW-1:0];
+        first_score = score[v];
+        first_ok    = 1'b1;
+      end
+    end
+    for (v = 0; v < WAYS; v = v + 1) begin
+      if (candidate[v] && (v[WW-1:0] != first_way) && (!second_ok || (score[v] > second_score))) begin
+        second_way   = v[WW-1:0];
+        second_score = score[v];
+        second_ok    = 1'b1;
+      end
+    end
+  end
+
+  wire first_busy = hit_take && (ul_set == fh_set) && ul_match[first_way];
+  wire [WW-1:0] victim = first_busy ? second_way : first_way;
+  wire victim_ok = first_busy ? second_ok : first_ok;
+  wire [2:0] victim_score = first_busy ? second_score : first_score;
+  wire [RRW-1:0] age_step = victim_score[2] ? {RRW{1'b0}} : (`BR_UOC_RRIP_FAR - victim_score[RRW-1:0]);
+
+  wire macro_free = !u2_valid_reg && !(out_valid_reg && (hold_count_reg == 2'd2));
+  wire fill_drop = fh_valid && ((|fill_match) || (fh_priv != priv));
+  wire fill_we = !rst && fh_valid && enable && !fill_drop && !flush_every && !flush_sets[fh_set] &&
+      macro_free && victim_ok;
+  assign fh_pop = fill_we || fill_drop;
+
+  // Data macros: micro-ops 0 to 3 and 4 to 7 of a line share one row
+  wire ram_ce = u2_valid_reg || fill_we;
+  wire [7:0] ram_addr = u2_valid_reg ? {u2_set_reg, u2_way_reg} : {fh_set, victim};
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_data
+      br_ram_1p #(
+          .DEPTH (256),
+          .WIDTH (HALF_W),
+          .ADDR_W(8)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (ram_ce),
+          .we   (fill_we),
+          .addr (ram_addr),
+          .wdata(fh_uop[HALF_W*g+:HALF_W]),
+          .rdata(ram_rdata[HALF_W*g+:HALF_W])
+      );
+    end
+  endgenerate
+
+  // Prioritization walks one window per cycle and promotes at most one
+  // ordinary line of it per cycle, so a window stays until none is left.
+  reg                              prio_busy_reg;
+  reg [           `BR_WADDR_W-1:0] prio_win_reg;
+  reg [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_left_reg;
+  reg [                   CSW-1:0] prio_cost_reg;
+
+  assign prio_ready = !rst && !prio_busy_reg;
+
+  wire    [  SW-1:0] prio_set = prio_win_reg[SW-1:0];
+  reg     [WAYS-1:0] prio_hit;
+  reg     [WAYS-1:0] prio_lines;
+  reg     [     3:0] prio_total;
+  reg     [  WW-1:0] promote_way;
+  reg                promote_any;
+  reg     [  WW-1:0] lowest_way;
+  reg     [ CSW-1:0] lowest_cost;
+  reg                lowest_any;
+  reg     [ CSW-1:0] ps_cost                         [0:WAYS-1];
+  integer            p;
+  always @(*) begin
+    prio_total  = 4'd0;
+    promote_way = {WW{1'b0}};
+    promote_any = 1'b0;
+    lowest_way  = {WW{1'b0}};
+    lowest_cost = {CSW{1'b0}};
+    lowest_any  = 1'b0;
+    for (p = 0; p < WAYS; p = p + 1) begin
+      ps_cost[p] = cost_reg[CSW*(prio_set*WAYS+p)+:CSW];
+      prio_hit[p] = valid_reg[prio_set*WAYS+p] && (tag_reg[TW*(prio_set*WAYS+p)+:TW] == prio_win_reg[`BR_WADDR_W-1:SW]);
+      prio_lines[p] = valid_reg[prio_set*WAYS+p] && (ps_cost[p] != {CSW{1'b0}});
+      prio_total = prio_total + {3'd0, prio_lines[p]};
+      if (prio_hit[p] && !prio_lines[p] && !promote_any) begin
+        promote_way = p[WW-1:0];
+        promote_any = 1'b1;
+      end
+      if (prio_lines[p] && !prio_hit[p] && (ps_cost[p] < prio_cost_reg) && (!lowest_any || (ps_cost[p] < lowest_cost))) begin
+        lowest_way  = p[WW-1:0];
+        lowest_cost = ps_cost[p];
+        lowest_any  = 1'b1;
+      end
+    end
+  end
+
+  wire prio_try = prio_busy_reg && promote_any && (prio_cost_reg != {CSW{1'b0}});
+  wire prio_room = (prio_total < {1'b0, prio_cap});
+  wire prio_promote = prio_try && (prio_room || lowest_any);
+  wire prio_evict = prio_try && !prio_room && lowest_any;
+  wire prio_next = prio_busy_reg && !prio_promote;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prio_busy_reg <= 1'b0;
+    end else if (prio_valid && prio_ready) begin
+      prio_busy_reg <= (prio_windows != {`BR_UOC_PRIO_WINDOWS_W{1'b0}});
+    end else if (prio_next && (prio_left_reg == 4'd1)) begin
+      prio_busy_reg <= 1'b0;
+    end
+    if (prio_valid && prio_ready) begin
+      prio_win_reg  <= prio_win;
+      prio_left_reg <= prio_windows;
+      prio_cost_reg <= prio_cost;
+    end else if (prio_next) begin
+      prio_win_reg  <= prio_win_reg + 1'b1;
+      prio_left_reg <= prio_left_reg - 1'b1;
+    end
+  end
+
+  // Aging: every taken fetch lookup counts against its set
+  reg [`BR_UOC_HALF_LIFE_W-1:0] access_reg[0:SETS-1];
+  wire [`BR_UOC_HALF_LIFE_W-1:0] access_next = access_reg[ul_set] + 1'b1;
+  wire age_now = ul_take && enable && (access_next >= half_life);
+  integer a;
+  always @(posedge clk) begin
+    for (a = 0; a < SETS; a = a + 1) begin
+      if (rst) access_reg[a] <= {`BR_UOC_HALF_LIFE_W{1'b0}};
+      else if (ul_take && enable && (ul_set == a[SW-1:0]))
+        access_reg[a] <= age_now ? {`BR_UOC_HALF_LIFE_W{1'b0}} : access_next;
+    end
+  end
+
+  // Tag updates, line by line
+  genvar t;
+  generate
+    for (t = 0; t < LINES; t = t + 1) begin : g_line
+      localparam [31:0] INDEX = t;
+      localparam [SW-1:0] LINE_SET = INDEX[WW+SW-1:WW];
+      localparam [WW-1:0] LINE_WAY = INDEX[WW-1:0];
+      wire [RRW-1:0] rrip = rrip_reg[RRW*t+:RRW];
+      wire [CSW-1:0] cost = cost_reg[CSW*t+:CSW];
+      wire flush = flush_every || flush_sets[LINE_SET];
+      wire fill = fill_we && (fh_set == LINE_SET) && (victim == LINE_WAY);
+      wire hit = hit_take && (ul_set == LINE_SET) && ul_match[LINE_WAY];
+      wire seen = hit || (pp0_valid && pp0_hit && (pp0_set == LINE_SET) && pp0_match[LINE_WAY]) ||
+          (pp1_valid && pp1_hit && (pp1_set == LINE_SET) && pp1_match[LINE_WAY]);
+      wire age_rrip = fill_we && (fh_set == LINE_SET) && (cost == {CSW{1'b0}});
+      wire [RRW:0] rrip_sum = {1'b0, rrip} + {1'b0, age_step};
+
+      // A hit doubles a priority cost and aging halves it after that
+      wire [CSW:0] doubled = {cost, 1'b0};
+      wire [CSW-1:0] after_hit = !hit ? cost : (doubled[CSW] ? {CSW{1'b1}} : doubled[CSW-1:0]);
+      wire [CSW-1:0] after_age = (age_now && (ul_set == LINE_SET)) ? (after_hit >> 1) : after_hit;
+      wire in_walk = prio_busy_reg && (prio_set == LINE_SET);
+      wire raise = in_walk && ((prio_hit[LINE_WAY] && prio_lines[LINE_WAY] && (cost < prio_cost_reg)) ||
+          (prio_promote && (promote_way == LINE_WAY)));
+      wire demote = in_walk && prio_evict && (lowest_way == LINE_WAY);
+
+      always @(posedge clk) begin
+        if (rst || flush) valid_reg[t] <= 1'b0;
+        else if (fill) valid_reg[t] <= 1'b1;
+
+        if (fill) begin
+          tag_reg[TW*t+:TW]    <= fh_pc[VW-1:10];
+          eoff_reg[EW*t+:EW]   <= fh_pc[4:1];
+          priv_reg[PRW*t+:PRW] <= fh_priv;
+          vb_reg[VBW*t+:VBW]   <= fh_vb;
+        end
+
+        if (fill) rrip_reg[RRW*t+:RRW] <= `BR_UOC_RRIP_FILL;
+        else if (seen) rrip_reg[RRW*t+:RRW] <= `BR_UOC_RRIP_HIT;
+        else if (age_rrip)
+          rrip_reg[RRW*t+:RRW] <= rrip_sum[RRW] ? `BR_UOC_RRIP_FAR : rrip_sum[RRW-1:0];
+
+        if (flush || fill || demote) cost_reg[CSW*t+:CSW] <= {CSW{1'b0}};
+        else if (raise) cost_reg[CSW*t+:CSW] <= prio_cost_reg;
+        else cost_reg[CSW*t+:CSW] <= after_age;
+      end
+    end
+  endgenerate
+
+  // Counters
+  assign cnt_lookups = ul_take && enable;
+  assign cnt_hits    = hit_take;
 
 endmodule
