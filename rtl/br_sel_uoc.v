@@ -1,0 +1,693 @@
+// Micro-op cache path of the selector. U1 walks the stream's line chain in
+// br_uoc, one lookup per cycle, and U3 cuts each returned line to its blocks
+// and to the plan the probe left (first uncovered PC per block) before it
+// offers the micro-ops to the merge. We keep our own copy of the FTQ fields
+// we need and a small queue that shadows the lines inside br_uoc.
+`include "br_defs.vh"
+
+module br_sel_uoc (
+    input wire clk,
+    input wire rst,
+
+    // Squash bus
+    input wire                     sq_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input wire [    `BR_REL_W-1:0] sq_rel,
+    input wire                     sq_keep,
+    input wire                     sq_backend,
+    input wire [  `BR_SQSRC_W-1:0] sq_src,
+
+    // FTQ enqueue
+    input wire                     enq_valid,
+    input wire                     enq_ready,
+    input wire [     `BR_VA_W-1:0] enq_start,
+    input wire [    `BR_REL_W-1:0] enq_end_rel,
+    input wire                     enq_taken,
+    input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
+
+    // Probe results
+    input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input wire                     pr_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
+    input wire                     pr_present,
+    // Only PC[8:1] is kept: a plan is compared inside its own block
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // U1 lookup
+    output wire                    ul_valid,
+    output wire [    `BR_VA_W-1:0] ul_pc,
+    input  wire                    ul_ready,
+    input  wire                    ul_hit,
+    input  wire [`BR_UOC_VB_W-1:0] ul_vb,
+
+    // U3 line
+    input  wire                              ud_valid,
+    input  wire [              `BR_VA_W-1:0] ud_pc,
+    input  wire [       `BR_UOC_COUNT_W-1:0] ud_count,
+    input  wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] ud_uop,
+    output wire                              ud_ready,
+    output wire                              ud_flush,
+
+    // Late miss
+    output reg                     lm_valid,
+    output reg [`BR_FTQ_PTR_W-1:0] lm_ptr,
+    output reg [     `BR_VA_W-1:0] lm_pc,
+
+    // Predecode correction request
+    output reg                     pd_valid,
+    output reg [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    output reg [    `BR_REL_W-1:0] pd_rel,
+    output reg [    `BR_REL_W-1:0] pd_end_rel,
+    output reg [     `BR_VA_W-1:0] pd_target,
+
+    // Micro-ops for the merge
+    output reg  [              `BR_LANES-1:0] u3_valid,
+    output wire [    `BR_LANES*`BR_UOP_W-1:0] u3_uop,
+    output reg  [     `BR_LANES*`BR_VA_W-1:0] u3_pc,
+    output reg  [`BR_LANES*`BR_FTQ_PTR_W-1:0] u3_ptr,
+    input  wire                               u3_ready,
+
+    // Micro-ops written from U3 this cycle
+    output reg [3:0] cnt_uops_uoc
+);
+
+  `include "br_func.vh"
+
+  localparam DEPTH = `BR_FTQ_DEPTH;
+  localparam LANES = `BR_LANES;
+  localparam UOP_W = `BR_UOP_W;
+  localparam VA_W = `BR_VA_W;
+  localparam PTR_W = `BR_FTQ_PTR_W;
+  localparam IDX_W = `BR_FTQ_IDX_W;
+  localparam REL_W = `BR_REL_W;
+  localparam VB_W = `BR_UOC_VB_W;
+  // PC[8:1]: halfword distances inside a block and a line fit in 8 bits
+  localparam HW_W = 8;
+  localparam HW_LSB = 1;
+  // PC[6:5]: the start window bits that turn a PC into a rel
+  localparam BASE_W = 2;
+  localparam BASE_LSB = 5;
+  localparam LOFF_LSB = 60;
+  localparam LOFF_W = 4;
+  localparam KIND_LSB = 56;
+  localparam FKIND_LSB = 51;
+  // Blocks a line is resolved against in U3; a lane beyond them gives up
+  localparam SPAN = 4;
+  localparam BLK_W = 2;
+  // Lines in flight inside br_uoc (U2 and U3) with a spare
+  localparam SHADOW = 4;
+  localparam SHADOW_W = 2;
+
+  integer i;
+  integer j;
+
+  // Halfword compares on 8-bit distances taken modulo 256
+
+  function hw_positive;
+    input [HW_W-1:0] d;
+    begin
+      hw_positive = (d != {HW_W{1'b0}}) && !d[HW_W-1];
+    end
+  endfunction
+
+  // Offset s from the line entry is at or past the signed distance d
+  function at_or_past;
+    input [VB_W-1:0] s;
+    input [HW_W-1:0] d;
+    begin
+      at_or_past = d[HW_W-1] || ({{(HW_W - VB_W) {1'b0}}, s} >= d);
+    end
+  endfunction
+
+  // Block copies
+  reg [DEPTH*VA_W-1:0] start_reg;
+  reg [DEPTH*HW_W-1:0] end_reg;
+  reg [DEPTH-1:0] brk_reg;
+  reg [DEPTH-1:0] taken_reg;
+  reg [DEPTH-1:0] stream_reg;
+  reg [DEPTH-1:0] present_reg;
+  reg [DEPTH*HW_W-1:0] uncovered_reg;
+
+  wire enq_fire = enq_valid && enq_ready && !sq_valid;
+  wire [IDX_W-1:0] tail_idx = tail_ptr[IDX_W-1:0];
+  wire [HW_W-1:0] enq_end_hw = {enq_start[BASE_LSB+3:BASE_LSB], 4'b0000} + {2'b00, enq_end_rel};
+
+  wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
+  wire [HW_W-1:0] sq_base_hw = {start_reg[sq_idx*VA_W+BASE_LSB+:4], 4'b0000};
+  wire [HW_W-1:0] sq_end_hw = sq_base_hw + {2'b00, sq_rel} + {{(HW_W - 1) {1'b0}}, sq_keep};
+  wire [BASE_W-1:0] sq_base = start_reg[sq_idx*VA_W+BASE_LSB+:BASE_W];
+
+  wire pr_live = pr_valid && br_ptr_older(pr_ptr, tail_ptr);
+  wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
+
+  // Late miss, from U1 or from a line that spans too many blocks
+  reg lm_set;
+  reg [PTR_W-1:0] lm_set_ptr;
+  reg [VA_W-1:0] lm_set_pc;
+  wire lm_from_line;
+  wire [PTR_W-1:0] act_ptr;
+  wire [VA_W-1:0] act_pc;
+  wire lm_next = lm_set || lm_from_line;
+  wire [PTR_W-1:0] lm_ptr_next = lm_from_line ? act_ptr : lm_set_ptr;
+  wire [VA_W-1:0] lm_pc_next = lm_from_line ? act_pc : lm_set_pc;
+  wire [IDX_W-1:0] lm_idx = lm_ptr_next[IDX_W-1:0];
+
+  // A squash rewrites the end of N to just past its kept instruction and
+  // marks the break, so lanes past the squash point fall behind a taken end
+  // and no line cut needs to be kept per shadow entry.
+  always @(posedge clk) begin
+    if (enq_fire) begin
+      start_reg[tail_idx*VA_W+:VA_W] <= enq_start;
+      end_reg[tail_idx*HW_W+:HW_W] <= enq_end_hw;
+      brk_reg[tail_idx] <= enq_taken;
+      taken_reg[tail_idx] <= enq_taken;
+      stream_reg[tail_idx] <= enq_taken;
+    end
+    if (sq_valid) begin
+      end_reg[sq_idx*HW_W+:HW_W] <= sq_end_hw;
+      brk_reg[sq_idx] <= 1'b1;
+      taken_reg[sq_idx] <= 1'b0;
+      stream_reg[sq_idx] <= sq_src != `BR_SQSRC_PREDECODE;
+    end
+  end
+
+  // Plan copy. Until the probe result lands a block counts as uncovered
+  // from its start, as in the FTQ; a late miss uncovers from its PC.
+  always @(posedge clk) begin
+    if (enq_fire) begin
+      present_reg[tail_idx] <= 1'b0;
+      uncovered_reg[tail_idx*HW_W+:HW_W] <= enq_start[HW_LSB+:HW_W];
+    end
+    if (pr_live) begin
+      present_reg[pr_idx] <= pr_present;
+      uncovered_reg[pr_idx*HW_W+:HW_W] <= pr_uncovered_pc[HW_LSB+:HW_W];
+    end
+    if (lm_next) begin
+      present_reg[lm_idx] <= 1'b0;
+      uncovered_reg[lm_idx*HW_W+:HW_W] <= lm_pc_next[HW_LSB+:HW_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // U1
+  // ---------------------------------------------------------------------
+
+  // Position: PC X in block N. With start set, X is N's start and has not
+  // been loaded yet because N was not enqueued. With seek set, N is not
+  // served at all and we look for the next stream start after it.
+  reg [PTR_W-1:0] u1_ptr_reg;
+  reg [PTR_W-1:0] u1_ptr_next;
+  reg [VA_W-1:0] u1_pc_reg;
+  reg [VA_W-1:0] u1_pc_next;
+  reg u1_start_reg;
+  reg u1_start_next;
+  reg u1_seek_reg;
+  reg u1_seek_next;
+  reg u1_tried_reg;
+  reg u1_tried_next;
+
+  wire [PTR_W-1:0] u1_ptr1 = br_ptr_inc(u1_ptr_reg);
+  wire [PTR_W-1:0] u1_ptr2 = br_ptr_inc(u1_ptr1);
+  wire [IDX_W-1:0] u1_idx0 = u1_ptr_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] u1_idx1 = u1_ptr1[IDX_W-1:0];
+  wire [IDX_W-1:0] u1_idx2 = u1_ptr2[IDX_W-1:0];
+
+  // Candidate blocks N, N+1 and N+2, the block being enqueued bypassed
+  wire u1_byp0 = enq_fire && (u1_ptr_reg == tail_ptr);
+  wire u1_byp1 = enq_fire && (u1_ptr1 == tail_ptr);
+  wire u1_byp2 = enq_fire && (u1_ptr2 == tail_ptr);
+  wire u1_live0 = br_ptr_older(u1_ptr_reg, tail_ptr);
+  wire u1_ready1 = br_ptr_older(u1_ptr1, tail_ptr) || u1_byp1;
+  wire u1_ready2 = br_ptr_older(u1_ptr2, tail_ptr) || u1_byp2;
+
+  wire [VA_W-1:0] u1_start0 = u1_byp0 ? enq_start : start_reg[u1_idx0*VA_W+:VA_W];
+  wire [VA_W-1:0] u1_start1 = u1_byp1 ? enq_start : start_reg[u1_idx1*VA_W+:VA_W];
+  wire [VA_W-1:0] u1_start2 = u1_byp2 ? enq_start : start_reg[u1_idx2*VA_W+:VA_W];
+  wire [HW_W-1:0] u1_end0 = u1_byp0 ? enq_end_hw : end_reg[u1_idx0*HW_W+:HW_W];
+  wire [HW_W-1:0] u1_end1 = u1_byp1 ? enq_end_hw : end_reg[u1_idx1*HW_W+:HW_W];
+  wire u1_brk0 = u1_byp0 ? enq_taken : brk_reg[u1_idx0];
+  wire u1_brk1 = u1_byp1 ? enq_taken : brk_reg[u1_idx1];
+  wire u1_stream0 = u1_byp0 ? enq_taken : stream_reg[u1_idx0];
+  wire u1_known0 = br_ptr_older(u1_ptr_reg, probe_ptr);
+  wire u1_present0 = present_reg[u1_idx0];
+  wire [HW_W-1:0] u1_uncovered0 = uncovered_reg[u1_idx0*HW_W+:HW_W];
+
+  // The lookup PC is a register, or the start of the block being enqueued
+  wire [VA_W-1:0] u1_cur_pc = u1_start_reg ? enq_start : u1_pc_reg;
+  wire [HW_W-1:0] u1_cur_hw = u1_cur_pc[HW_LSB+:HW_W];
+  wire [HW_W-1:0] u1_to_end0 = u1_end0 - u1_cur_hw;
+  wire [HW_W-1:0] u1_to_end1 = u1_end1 - u1_cur_hw;
+  wire [HW_W-1:0] u1_to_uncovered0 = u1_uncovered0 - u1_cur_hw;
+
+  wire u1_in0 = hw_positive(u1_to_end0);
+  wire u1_plan_stop = u1_known0 && !u1_present0 && !hw_positive(u1_to_uncovered0);
+
+  // U3 stops U1 while a line with a stop, a late miss or a predecode
+  // correction is offered, and a pending correction holds it until its
+  // squash arrives.
+  wire head_halt;
+  reg pd_pending_reg;
+  wire u1_halt = rst || head_halt || pd_pending_reg;
+
+  wire u1_at_pos = !u1_seek_reg && (u1_start_reg ? u1_byp0 : (u1_live0 || u1_byp0));
+  wire u1_step_seek = !u1_halt && u1_seek_reg && (u1_live0 || u1_byp0);
+  wire u1_step_load = !u1_halt && !u1_seek_reg && u1_start_reg && u1_live0;
+  wire u1_step_norm = !u1_halt && u1_at_pos && !u1_in0;
+  wire u1_step_stop = !u1_halt && u1_at_pos && u1_in0 && u1_plan_stop;
+  wire u1_plan_wait = u1_tried_reg && !u1_known0;
+
+  // No lookup in a squash cycle, so ud_flush never meets a new lookup
+  assign ul_valid = !u1_halt && u1_at_pos && u1_in0 && !u1_plan_stop && !u1_plan_wait && !sq_valid;
+  assign ul_pc = u1_cur_pc;
+
+  wire u1_look = ul_valid && ul_ready;
+  wire u1_hit = u1_look && ul_hit;
+  wire u1_miss = u1_look && !ul_hit;
+
+  // Next line: entry + 2*VB, or the start of the block after a taken end
+  // that the line reaches. The end compares use distances that are ready
+  // before the tag match, so only a 5-bit compare follows ul_vb.
+  wire [VA_W-1:0] u1_line_end = u1_cur_pc + {{(VA_W - VB_W - 1) {1'b0}}, ul_vb, 1'b0};
+  wire u1_reach0 = at_or_past(ul_vb, u1_to_end0);
+  wire u1_reach1 = u1_ready1 && at_or_past(ul_vb, u1_to_end1);
+
+  always @* begin
+    u1_ptr_next   = u1_ptr_reg;
+    u1_pc_next    = u1_pc_reg;
+    u1_start_next = u1_start_reg;
+    u1_seek_next  = u1_seek_reg;
+    u1_tried_next = u1_tried_reg;
+    lm_set        = 1'b0;
+    lm_set_ptr    = u1_ptr_reg;
+    lm_set_pc     = u1_cur_pc;
+
+    if (u1_step_seek || u1_step_stop || (u1_miss && u1_known0)) begin
+      // Leave N: the next block is looked at only if it starts a stream
+      lm_set        = u1_miss;
+      u1_ptr_next   = u1_ptr1;
+      u1_seek_next  = !u1_stream0;
+      u1_tried_next = 1'b0;
+      u1_pc_next    = u1_start1;
+      u1_start_next = !u1_ready1;
+    end else if (u1_step_load) begin
+      u1_pc_next    = u1_start0;
+      u1_start_next = 1'b0;
+    end else if (u1_step_norm) begin
+      u1_ptr_next = u1_ptr1;
+      if (u1_brk0) begin
+        u1_pc_next    = u1_start1;
+        u1_start_next = !u1_ready1;
+      end
+    end else if (u1_hit) begin
+      u1_tried_next = 1'b0;
+      if (u1_reach0 && u1_brk0) begin
+        u1_ptr_next   = u1_ptr1;
+        u1_pc_next    = u1_start1;
+        u1_start_next = !u1_ready1;
+      end else if (u1_reach0 && u1_reach1 && u1_brk1) begin
+        u1_ptr_next   = u1_ptr2;
+        u1_pc_next    = u1_start2;
+        u1_start_next = !u1_ready2;
+      end else begin
+        // A line that runs past N+1 leaves N tentative, U1 steps it later
+        u1_ptr_next   = u1_reach0 ? (u1_reach1 ? u1_ptr2 : u1_ptr1) : u1_ptr_reg;
+        u1_pc_next    = u1_line_end;
+        u1_start_next = 1'b0;
+      end
+    end else if (u1_miss) begin
+      // The plan is not known yet: wait for it before looking again
+      u1_tried_next = 1'b1;
+      u1_pc_next    = u1_cur_pc;
+      u1_start_next = 1'b0;
+    end else if (!u1_halt && u1_start_reg && u1_byp0) begin
+      u1_pc_next    = enq_start;
+      u1_start_next = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Shadow of the lines inside br_uoc, oldest at the read pointer
+  // ---------------------------------------------------------------------
+
+  reg [SHADOW-1:0] sh_valid_reg;
+  reg [SHADOW-1:0] sh_dead_reg;
+  reg [SHADOW*PTR_W-1:0] sh_ptr_reg;
+  reg [SHADOW*HW_W-1:0] sh_hw_reg;
+  reg [SHADOW*VB_W-1:0] sh_vb_reg;
+  reg [SHADOW*BASE_W-1:0] sh_base_reg;
+  reg [SHADOW_W-1:0] sh_rd_reg;
+  reg [SHADOW_W-1:0] sh_wr_reg;
+
+  wire [PTR_W-1:0] head_ptr = sh_ptr_reg[sh_rd_reg*PTR_W+:PTR_W];
+  wire [HW_W-1:0] head_hw = sh_hw_reg[sh_rd_reg*HW_W+:HW_W];
+  wire [VB_W-1:0] head_vb = sh_vb_reg[sh_rd_reg*VB_W+:VB_W];
+  wire head_valid = sh_valid_reg[sh_rd_reg];
+  wire head_dead = sh_dead_reg[sh_rd_reg];
+
+  // Squash of shadow entries: a line is dead when its entry is removed
+  reg [SHADOW-1:0] sh_removed;
+  reg [REL_W-1:0] sh_rel;
+  reg sh_all_removed;
+
+  always @* begin
+    sh_all_removed = 1'b1;
+    for (i = 0; i < SHADOW; i = i + 1) begin
+      sh_rel = sh_hw_reg[i*HW_W+:REL_W] - {sh_base_reg[i*BASE_W+:BASE_W], 4'b0000};
+      sh_removed[i] = sq_valid &&
+          (sq_backend || br_squashed(sh_ptr_reg[i*PTR_W+:PTR_W], sh_rel, sq_ptr, sq_rel, sq_keep));
+      if (sh_valid_reg[i] && !sh_removed[i] && !sh_dead_reg[i]) sh_all_removed = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // U3
+  // ---------------------------------------------------------------------
+
+  // Blocks N to N+3 of the head line and the one after, for a lane that
+  // runs past them
+  reg [PTR_W-1:0] blk_ptr[0:SPAN];
+  reg [SPAN:0] blk_live;
+  reg [SPAN-1:0] blk_brk;
+  reg [SPAN-1:0] blk_taken;
+  reg [SPAN-1:0] blk_known;
+  reg [SPAN-1:0] blk_present;
+  reg [HW_W-1:0] blk_to_end[0:SPAN-1];
+  reg [HW_W-1:0] blk_to_uncovered[0:SPAN-1];
+  reg [BASE_W-1:0] blk_base[0:SPAN-1];
+
+  always @* begin
+    blk_ptr[0] = head_ptr;
+    for (j = 1; j <= SPAN; j = j + 1) blk_ptr[j] = br_ptr_inc(blk_ptr[j-1]);
+    for (j = 0; j <= SPAN; j = j + 1) blk_live[j] = br_ptr_older(blk_ptr[j], tail_ptr);
+    for (j = 0; j < SPAN; j = j + 1) begin
+      blk_brk[j] = brk_reg[blk_ptr[j][IDX_W-1:0]];
+      blk_taken[j] = taken_reg[blk_ptr[j][IDX_W-1:0]];
+      blk_known[j] = br_ptr_older(blk_ptr[j], probe_ptr);
+      blk_present[j] = present_reg[blk_ptr[j][IDX_W-1:0]];
+      blk_to_end[j] = end_reg[blk_ptr[j][IDX_W-1:0]*HW_W+:HW_W] - head_hw;
+      blk_to_uncovered[j] = uncovered_reg[blk_ptr[j][IDX_W-1:0]*HW_W+:HW_W] - head_hw;
+      blk_base[j] = start_reg[blk_ptr[j][IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
+    end
+  end
+
+  // Lane fields
+  reg [VB_W-1:0] lane_off[0:LANES-1];
+  reg [VB_W-1:0] lane_end[0:LANES-1];
+  reg [VB_W-1:0] lane_last_start[0:LANES-1];
+  reg [LANES-1:0] lane_in;
+  reg [LANES-1:0] lane_last;
+  reg [LANES-1:0] lane_jump;
+  reg [`BR_KIND_W-1:0] lane_kind;
+  reg [`BR_FKIND_W-1:0] lane_fkind;
+  reg [6:0] lane_opcode;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      lane_off[i] = {1'b0, ud_uop[i*UOP_W+LOFF_LSB+:LOFF_W]};
+      lane_in[i] = i < ud_count;
+      lane_last[i] = ud_uop[i*UOP_W+`BR_UOP_LAST];
+      lane_kind = ud_uop[i*UOP_W+KIND_LSB+:`BR_KIND_W];
+      lane_fkind = ud_uop[i*UOP_W+FKIND_LSB+:`BR_FKIND_W];
+      lane_opcode = ud_uop[i*UOP_W+:7];
+      // A fused pair ends with its second instruction, which starts where
+      // the first one ends
+      if (lane_kind == `BR_KIND_FUSED) begin
+        lane_jump[i] = (lane_fkind == `BR_FKIND_AUIPC_JALR) || (lane_fkind == `BR_FKIND_AUIPC_JR);
+        lane_last_start[i] = lane_off[i] + (ud_uop[i*UOP_W+`BR_UOP_RVC] ? 5'd1 : 5'd2);
+      end else begin
+        lane_jump[i] = (lane_kind != `BR_KIND_EXC) &&
+            ((lane_opcode == 7'b1100011) || (lane_opcode == 7'b1101111) || (lane_opcode == 7'b1100111));
+        lane_last_start[i] = lane_off[i];
+      end
+    end
+    // An instruction ends where the next one starts, the line's last at VB
+    for (i = 0; i < LANES; i = i + 1) begin
+      if ((i < LANES - 1) && (i + 1 < ud_count)) lane_end[i] = lane_off[i+1];
+      else lane_end[i] = head_vb;
+    end
+  end
+
+  // Lane status. A lane is offered when its block is resolved, enqueued,
+  // probed and covers it. The first lane that is not offered decides the
+  // line: wait for the FTQ, drop behind a taken end, stop at the plan's
+  // uncovered PC, or give up on a line that spans more than SPAN blocks.
+  reg [LANES-1:0] lane_offer;
+  reg [LANES-1:0] lane_wait;
+  reg [LANES-1:0] lane_stop;
+  reg [LANES-1:0] lane_over;
+  reg [LANES-1:0] lane_pd;
+  reg [BLK_W-1:0] lane_blk[0:LANES-1];
+  reg resolved;
+  reg past;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      lane_wait[i] = 1'b0;
+      lane_stop[i] = 1'b0;
+      lane_over[i] = 1'b0;
+      lane_pd[i] = 1'b0;
+      lane_offer[i] = 1'b0;
+      lane_blk[i] = {BLK_W{1'b0}};
+      resolved = 1'b0;
+      past = 1'b0;
+      for (j = 0; j < SPAN; j = j + 1) begin
+        if (!resolved) begin
+          if (!blk_live[j]) begin
+            lane_wait[i] = 1'b1;
+            resolved = 1'b1;
+          end else if (!at_or_past(lane_off[i], blk_to_end[j])) begin
+            lane_blk[i] = j[BLK_W-1:0];
+            resolved = 1'b1;
+          end else if (blk_brk[j]) begin
+            past = 1'b1;
+            resolved = 1'b1;
+          end
+        end
+      end
+      if (!resolved) begin
+        if (blk_live[SPAN]) lane_over[i] = 1'b1;
+        else lane_wait[i] = 1'b1;
+      end else if (!past && !lane_wait[i]) begin
+        if (!blk_known[lane_blk[i]]) lane_wait[i] = 1'b1;
+        else if (!blk_present[lane_blk[i]] && at_or_past(
+                lane_off[i], blk_to_uncovered[lane_blk[i]]
+            ))
+          lane_stop[i] = 1'b1;
+        else lane_offer[i] = 1'b1;
+      end
+
+      // An instruction that reaches a predicted-taken end must end there
+      // and be a jump or branch, else the end is stale
+      lane_pd[i] = lane_offer[i] && lane_last[i] && blk_brk[lane_blk[i]] && blk_taken[lane_blk[i]] &&
+          at_or_past(lane_end[i], blk_to_end[lane_blk[i]]) &&
+          !(({3'b000, lane_end[i]} == blk_to_end[lane_blk[i]]) && lane_jump[i]);
+    end
+  end
+
+  // Offered prefix and the lane that ends it
+  reg [LANES-1:0] prefix;
+  reg line_wait;
+  reg line_stop;
+  reg line_over;
+  reg line_pd;
+  reg [2:0] act_lane;
+  reg [2:0] pd_lane;
+  reg seen_end;
+
+  always @* begin
+    line_wait = 1'b0;
+    line_stop = 1'b0;
+    line_over = 1'b0;
+    line_pd   = 1'b0;
+    act_lane  = 3'd0;
+    pd_lane   = 3'd0;
+    seen_end  = 1'b0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      prefix[i] = lane_in[i] && lane_offer[i] && !seen_end;
+      if (prefix[i] && lane_pd[i]) begin
+        line_pd = 1'b1;
+        pd_lane = i[2:0];
+      end
+      if (lane_in[i] && !lane_offer[i] && !seen_end) begin
+        seen_end  = 1'b1;
+        act_lane  = i[2:0];
+        line_wait = lane_wait[i];
+        line_stop = lane_stop[i];
+        line_over = lane_over[i];
+      end
+    end
+  end
+
+  wire head_here = ud_valid && head_valid;
+  wire head_offer = head_here && !head_dead && !line_wait;
+  assign head_halt = head_offer && (line_stop || line_over || line_pd);
+
+  wire u3_take = u3_ready && u3_valid[0];
+  wire head_pop = head_here && (head_dead || (!line_wait && (!prefix[0] || u3_ready)));
+  assign ud_ready = head_pop;
+
+  assign u3_uop   = ud_uop;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      u3_valid[i] = head_offer && prefix[i];
+      u3_pc[i*VA_W+:VA_W] = ud_pc + {{(VA_W - VB_W - 1) {1'b0}}, lane_off[i], 1'b0};
+      u3_ptr[i*PTR_W+:PTR_W] = blk_ptr[{1'b0, lane_blk[i]}];
+    end
+    cnt_uops_uoc = 4'd0;
+    if (u3_take)
+      for (i = 0; i < LANES; i = i + 1) cnt_uops_uoc = cnt_uops_uoc + {3'b000, u3_valid[i]};
+  end
+
+  // Line actions, taken when the line leaves U3 unless a squash in the same
+  // cycle removes the lane they name
+  assign act_ptr = line_over ? blk_ptr[SPAN] : blk_ptr[{1'b0, lane_blk[act_lane]}];
+  assign act_pc  = u3_pc[act_lane*VA_W+:VA_W];
+  wire [PTR_W-1:0] pd_blk_ptr = blk_ptr[{1'b0, lane_blk[pd_lane]}];
+  wire [VB_W-1:0] pd_start_off = lane_last_start[pd_lane];
+  wire [REL_W-1:0] pd_start_rel = (head_hw[REL_W-1:0] + {1'b0, pd_start_off}) -
+      {blk_base[lane_blk[pd_lane]], 4'b0000};
+  wire [REL_W-1:0] pd_end_rel_next = pd_start_rel + {1'b0, lane_end[pd_lane] - pd_start_off};
+  wire [VA_W-1:0] pd_target_next = ud_pc + {{(VA_W - VB_W - 1) {1'b0}}, lane_end[pd_lane], 1'b0};
+
+  wire [REL_W-1:0] act_sq_rel = act_pc[HW_LSB+:REL_W] - {sq_base, 4'b0000};
+  wire act_squashed = sq_valid && (sq_backend || br_squashed(
+      act_ptr, act_sq_rel, sq_ptr, sq_rel, sq_keep
+  ));
+  wire [REL_W-1:0] pd_sq_rel = pd_start_rel;
+  wire pd_squashed = sq_valid && (sq_backend || br_squashed(
+      pd_blk_ptr, pd_sq_rel, sq_ptr, sq_rel, sq_keep
+  ));
+
+  wire pop_stop = head_pop && !head_dead && (line_stop || line_over) && !act_squashed;
+  wire pop_pd = head_pop && !head_dead && line_pd && !pd_squashed;
+  wire pop_flush = head_pop && !head_dead && (line_stop || line_over || line_pd) &&
+      (sh_valid_reg != ({{(SHADOW - 1) {1'b0}}, 1'b1} << sh_rd_reg));
+
+  // ---------------------------------------------------------------------
+  // Squash of U1 and the pending correction
+  // ---------------------------------------------------------------------
+
+  wire [REL_W-1:0] u1_pos_low = (u1_start_reg || u1_seek_reg) ? u1_start0[HW_LSB+:REL_W] :
+      u1_pc_reg[HW_LSB+:REL_W];
+  wire [BASE_W-1:0] u1_base0 = u1_start0[BASE_LSB+:BASE_W];
+  wire [REL_W-1:0] u1_pos_rel = u1_pos_low - {u1_base0, 4'b0000};
+  wire u1_pos_in0 = u1_start_reg || u1_seek_reg || u1_in0;
+  wire u1_removed = sq_valid && (sq_backend || br_ptr_older(
+      sq_ptr, u1_ptr_reg
+  ) || ((sq_ptr == u1_ptr_reg) && (u1_seek_reg || !u1_pos_in0 || (u1_pos_rel > sq_rel) ||
+                                   ((u1_pos_rel == sq_rel) && !sq_keep))));
+
+  // A squash at or before the requested point settles the request
+  wire pd_settled = sq_valid && (sq_backend || br_ptr_older(
+      sq_ptr, pd_ptr
+  ) || ((sq_ptr == pd_ptr) && (sq_rel <= pd_rel)));
+
+  assign ud_flush = (sq_valid && sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})) ||
+      (sq_valid && sq_backend) || pop_flush;
+
+  // ---------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------
+
+  reg [PTR_W-1:0] u1_ptr_final;
+  reg [VA_W-1:0] u1_pc_final;
+  reg u1_start_final;
+  reg u1_seek_final;
+  reg u1_tried_final;
+
+  always @* begin
+    u1_ptr_final   = u1_ptr_next;
+    u1_pc_final    = u1_pc_next;
+    u1_start_final = u1_start_next;
+    u1_seek_final  = u1_seek_next;
+    u1_tried_final = u1_tried_next;
+    if (pop_stop) begin
+      u1_ptr_final   = act_ptr;
+      u1_seek_final  = 1'b1;
+      u1_start_final = 1'b0;
+      u1_tried_final = 1'b0;
+    end
+    if (u1_removed) begin
+      u1_ptr_final   = br_ptr_inc(sq_ptr);
+      u1_seek_final  = 1'b0;
+      u1_start_final = 1'b1;
+      u1_tried_final = 1'b0;
+    end
+  end
+
+  assign lm_from_line = pop_stop && line_over;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      u1_ptr_reg <= {PTR_W{1'b0}};
+      u1_start_reg <= 1'b1;
+      u1_seek_reg <= 1'b0;
+      u1_tried_reg <= 1'b0;
+      lm_valid <= 1'b0;
+      pd_valid <= 1'b0;
+      pd_pending_reg <= 1'b0;
+    end else begin
+      u1_ptr_reg <= u1_ptr_final;
+      u1_start_reg <= u1_start_final;
+      u1_seek_reg <= u1_seek_final;
+      u1_tried_reg <= u1_tried_final;
+      lm_valid <= lm_next;
+      if (pop_pd) begin
+        pd_valid <= 1'b1;
+        pd_pending_reg <= 1'b1;
+      end else if (pd_settled) begin
+        pd_valid <= 1'b0;
+        pd_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    u1_pc_reg <= u1_pc_final;
+    lm_ptr <= lm_ptr_next;
+    lm_pc <= lm_pc_next;
+    if (pop_pd) begin
+      pd_ptr     <= pd_blk_ptr;
+      pd_rel     <= pd_start_rel;
+      pd_end_rel <= pd_end_rel_next;
+      pd_target  <= pd_target_next;
+    end
+  end
+
+  // Shadow pointers and entries
+  wire sh_push = u1_hit;
+
+  always @(posedge clk) begin
+    if (rst || ud_flush) begin
+      sh_valid_reg <= {SHADOW{1'b0}};
+      sh_rd_reg <= {SHADOW_W{1'b0}};
+      sh_wr_reg <= {SHADOW_W{1'b0}};
+    end else begin
+      if (head_pop) begin
+        sh_valid_reg[sh_rd_reg] <= 1'b0;
+        sh_rd_reg <= sh_rd_reg + 1'b1;
+      end
+      if (sh_push) begin
+        sh_valid_reg[sh_wr_reg] <= 1'b1;
+        sh_wr_reg <= sh_wr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < SHADOW; i = i + 1) begin
+      if (sh_push && (sh_wr_reg == i[SHADOW_W-1:0])) sh_dead_reg[i] <= 1'b0;
+      else if (sh_removed[i]) sh_dead_reg[i] <= 1'b1;
+    end
+    if (sh_push) begin
+      sh_ptr_reg[sh_wr_reg*PTR_W+:PTR_W] <= u1_ptr_reg;
+      sh_hw_reg[sh_wr_reg*HW_W+:HW_W] <= u1_cur_hw;
+      sh_vb_reg[sh_wr_reg*VB_W+:VB_W] <= ul_vb;
+      sh_base_reg[sh_wr_reg*BASE_W+:BASE_W] <= u1_base0;
+    end
+  end
+
+endmodule
