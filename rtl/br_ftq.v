@@ -104,6 +104,12 @@ module br_ftq #(
     input  wire                     pr_present,
     input  wire [     `BR_VA_W-1:0] pr_uncovered_pc,
 
+    // Late micro-op cache miss: block lm_ptr is uncovered from lm_pc, and
+    // the fetch pointer goes back to it
+    input wire                     lm_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] lm_ptr,
+    input wire [     `BR_VA_W-1:0] lm_pc,
+
     // Translation mode for the redirect target check
     input wire [`BR_PRIV_W-1:0] priv,
     input wire [           3:0] satp_mode
@@ -339,10 +345,13 @@ module br_ftq #(
   wire fetch_step = fetch_adv && ((fetch_reg != tail_reg) || enq_fire);
   wire probe_step = probe_adv && ((probe_reg != tail_reg) || enq_fire);
   wire prefetch_step = prefetch_adv && ((prefetch_reg != tail_reg) || enq_fire);
-  wire [PTR_W-1:0] fetch_stepped = fetch_step ? ptr_inc(fetch_reg) : fetch_reg;
+  wire [PTR_W-1:0] lm_pos = ptr_pos(lm_ptr, commit_reg);
+  wire lm_live = lm_valid && !rst && (lm_ptr[IDX_W-1:0] < DEPTH_IDX) && (lm_pos < live_count);
+  wire fetch_rewind = lm_live && (lm_pos <= fetch_pos);
+  wire [PTR_W-1:0] fetch_stepped = fetch_rewind ? lm_ptr : fetch_step ? ptr_inc(fetch_reg) : fetch_reg;
   wire [PTR_W-1:0] probe_stepped = probe_step ? ptr_inc(probe_reg) : probe_reg;
   wire [PTR_W-1:0] prefetch_stepped = prefetch_step ? ptr_inc(prefetch_reg) : prefetch_reg;
-  wire [PTR_W-1:0] fetch_stepped_pos = fetch_pos + {{(PTR_W - 1) {1'b0}}, fetch_step};
+  wire [PTR_W-1:0] fetch_stepped_pos = fetch_rewind ? lm_pos : fetch_pos + {{(PTR_W - 1) {1'b0}}, fetch_step};
   wire [PTR_W-1:0] probe_stepped_pos = probe_pos + {{(PTR_W - 1) {1'b0}}, probe_step};
   wire [PTR_W-1:0] prefetch_stepped_pos = prefetch_pos + {{(PTR_W - 1) {1'b0}}, prefetch_step};
 
@@ -414,10 +423,16 @@ module br_ftq #(
   end
 
   // Entry writes: enqueue at the tail, rewrite at the squash point, probe
-  // results anywhere live. An enqueue never meets a rewrite, and a probe
-  // result for the tail slot is not live, so no write meets another.
+  // results and late misses anywhere live. An enqueue never meets a rewrite.
+  // A probe result for the block being enqueued goes in with it, and a late
+  // miss wins over a probe result for the same block.
   wire [PTR_W-1:0] pr_pos = ptr_pos(pr_ptr, commit_reg);
   wire pr_live = pr_valid && !rst && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < live_count);
+
+  // The probe may report a block in its enqueue cycle
+  wire pr_at_tail = pr_valid && enq_fire && (pr_ptr == tail_reg);
+  wire enq_present = pr_at_tail && pr_present;
+  wire [`BR_VA_W-1:0] enq_uncovered = pr_at_tail ? pr_uncovered_pc : enq_start;
 
   genvar entry;
   generate
@@ -425,6 +440,7 @@ module br_ftq #(
       wire enq_here = enq_fire && (tail_idx == entry);
       wire rewrite_here = squash_live && (squash_idx == entry);
       wire probe_here = pr_live && (pr_ptr[IDX_W-1:0] == entry);
+      wire lm_here = lm_live && (lm_ptr[IDX_W-1:0] == entry);
 
       always @(posedge clk) begin
         if (enq_here) begin
@@ -449,8 +465,11 @@ module br_ftq #(
         end
 
         if (enq_here) begin
+          present_reg[entry]   <= enq_present;
+          uncovered_reg[entry] <= enq_uncovered;
+        end else if (lm_here) begin
           present_reg[entry]   <= 1'b0;
-          uncovered_reg[entry] <= enq_start;
+          uncovered_reg[entry] <= lm_pc;
         end else if (probe_here) begin
           present_reg[entry]   <= pr_present;
           uncovered_reg[entry] <= pr_uncovered_pc;
@@ -514,8 +533,8 @@ module br_ftq #(
     enq_taken,
     enq_target,
     fault_reg,
-    1'b0,
-    enq_start
+    enq_present,
+    enq_uncovered
   };
   // Rewrite fields, then the probe fields
   wire [RD_W-1:0] write_word = {
@@ -531,6 +550,8 @@ module br_ftq #(
     pr_present,
     pr_uncovered_pc
   };
+  // The same with the late miss in the probe fields, which wins
+  wire [RD_W-1:0] lm_word = {write_word[RD_W-1:PR_W], 1'b0, lm_pc};
 
   reg [RD_W-1:0] fetch_word_reg;
   reg [RD_W-1:0] fetch_word_next;
@@ -543,6 +564,7 @@ module br_ftq #(
   wire [SEL_W-1:0] tail_sel = tail_reg[SEL_W-1:0];
   wire [SEL_W-1:0] squash_sel = squash_ptr[SEL_W-1:0];
   wire [SEL_W-1:0] pr_sel = pr_ptr[SEL_W-1:0];
+  wire [SEL_W-1:0] lm_sel = lm_ptr[SEL_W-1:0];
 
   wire [RD_W-1:0] step_stored = {
     start_reg[step_sel],
@@ -571,29 +593,52 @@ module br_ftq #(
     uncovered_reg[pull_sel]
   };
 
+  wire [RD_W-1:0] rewind_stored = {
+    start_reg[lm_sel],
+    end_rel_reg[lm_sel],
+    brk_reg[lm_sel],
+    br_valid_reg[lm_sel],
+    br_type_reg[lm_sel],
+    br_rvc_reg[lm_sel],
+    taken_reg[lm_sel],
+    target_reg[lm_sel],
+    entry_fault_reg[lm_sel],
+    present_reg[lm_sel],
+    uncovered_reg[lm_sel]
+  };
+
   wire [RD_W-1:0] hold_word = forward(
       fetch_word_reg,
       enq_fire && (tail_sel == hold_sel),
       squash_live && (squash_sel == hold_sel),
-      pr_live && (pr_sel == hold_sel),
+      (pr_live && (pr_sel == hold_sel)) || (lm_live && (lm_sel == hold_sel)),
       enq_word,
-      write_word
+      (lm_live && (lm_sel == hold_sel)) ? lm_word : write_word
   );
   wire [RD_W-1:0] step_word = forward(
       step_stored,
       enq_fire && (tail_sel == step_sel),
       squash_live && (squash_sel == step_sel),
-      pr_live && (pr_sel == step_sel),
+      (pr_live && (pr_sel == step_sel)) || (lm_live && (lm_sel == step_sel)),
       enq_word,
-      write_word
+      (lm_live && (lm_sel == step_sel)) ? lm_word : write_word
   );
   wire [RD_W-1:0] pull_word = forward(
       pull_stored,
       enq_fire && (tail_sel == pull_sel),
       squash_live && (squash_sel == pull_sel),
-      pr_live && (pr_sel == pull_sel),
+      (pr_live && (pr_sel == pull_sel)) || (lm_live && (lm_sel == pull_sel)),
       enq_word,
-      write_word
+      (lm_live && (lm_sel == pull_sel)) ? lm_word : write_word
+  );
+
+  wire [RD_W-1:0] rewind_word = forward(
+      rewind_stored,
+      1'b0,
+      squash_live && (squash_sel == lm_sel),
+      1'b1,
+      enq_word,
+      lm_word
   );
 
   wire fetch_pulled_back = sq_valid && (fetch_stepped_pos > keep_count);
@@ -601,6 +646,7 @@ module br_ftq #(
 
   always @(*) begin
     if (fetch_pulled_up) fetch_word_next = pull_word;
+    else if (fetch_rewind) fetch_word_next = rewind_word;
     else if (fetch_step) fetch_word_next = step_word;
     else fetch_word_next = hold_word;
   end

@@ -172,6 +172,9 @@ module br_ftq_formal #(
       .pr_ptr           (pr_ptr),
       .pr_present       (pr_present),
       .pr_uncovered_pc  (pr_uncovered_pc),
+      .lm_valid         (1'b0),
+      .lm_ptr           ('0),
+      .lm_pc            ('0),
       .priv             (priv),
       .satp_mode        (satp_mode)
   );
