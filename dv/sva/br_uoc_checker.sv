@@ -1,0 +1,78 @@
+// Bound checker for the micro-op cache
+`include "br_defs.vh"
+
+module br_uoc_checker (
+    input logic clk,
+    input logic rst,
+
+    input logic                              ul_valid,
+    input logic                              ul_ready,
+    input logic                              ul_hit,
+    input logic                              ud_valid,
+    input logic [              `BR_VA_W-1:0] ud_pc,
+    input logic [       `BR_UOC_COUNT_W-1:0] ud_count,
+    input logic [`BR_UOC_UOPS*`BR_UOP_W-1:0] ud_uop,
+    input logic                              ud_ready,
+    input logic                              ud_flush,
+    input logic                              prio_valid,
+    input logic                              prio_ready,
+    input logic [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_windows,
+    input logic                              nocache_all,
+
+    input logic                     hit_take,
+    input logic [`BR_UOC_SET_W-1:0] ul_set,
+    input logic [ `BR_UOC_WAYS-1:0] ul_match,
+    input logic                     fill_we,
+    input logic [`BR_UOC_SET_W-1:0] fh_set,
+    input logic [`BR_UOC_WAY_W-1:0] victim,
+    input logic                     u2_valid_reg,
+    input logic                     out_stay,
+    input logic [              1:0] hold_count_reg,
+    input logic [ `BR_UOC_SETS-1:0] flush_sets,
+    input logic                     flush_every
+);
+
+  // Reset
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !ul_ready && !ud_valid && !prio_ready && !nocache_all);
+
+  // U1 to U3
+  a_hit_reaches_u3 :
+  assert property (@(posedge clk) disable iff (rst) hit_take ##1 !ud_flush |-> ##1 ud_valid);
+  a_u3_held :
+  assert property (@(posedge clk) disable iff (rst)
+      ud_valid && !ud_ready && !ud_flush |=> ud_valid && $stable(
+      ud_pc
+  ) && $stable(
+      ud_count
+  ) && $stable(
+      ud_uop
+  ));
+  a_u3_count :
+  assert property (@(posedge clk) disable iff (rst) ud_valid |-> ud_count != 0 && ud_count <= `BR_UOC_UOPS);
+  a_read_has_room :
+  assert property (@(posedge clk) disable iff (rst) u2_valid_reg |-> !out_stay);
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (rst) hold_count_reg <= 2'd2);
+
+  // Fills: the macro port, the matched way, the flushed sets
+  a_fill_port_free :
+  assert property (@(posedge clk) disable iff (rst) fill_we |-> !u2_valid_reg);
+  a_victim_not_matched :
+  assert property (@(posedge clk) disable iff (rst)
+      fill_we && hit_take && (ul_set == fh_set) |-> !ul_match[victim]);
+  a_fill_not_flushed :
+  assert property (@(posedge clk) disable iff (rst) fill_we |-> !flush_every && !flush_sets[fh_set]);
+
+  // Prioritization handshake
+  a_prio_one_at_a_time :
+  assert property (@(posedge clk) disable iff (rst) prio_valid && prio_ready && (prio_windows != 0) |=> !prio_ready);
+
+  c_fill_meets_hit :
+  cover property (@(posedge clk) disable iff (rst) fill_we && hit_take && (ul_set == fh_set));
+  c_u3_backpressure :
+  cover property (@(posedge clk) disable iff (rst) hold_count_reg == 2'd2);
+
+endmodule
+
+bind br_uoc br_uoc_checker u_br_uoc_checker (.*);
