@@ -245,4 +245,11 @@
 `define BR_UOC_HALF_LIFE_W 16
 `define BR_UOC_PRIO_WINDOWS_W 4
 
+// Probe and prefetch engine
+`define BR_PFQ_DEPTH 16
+
+// Criticality: idle count width, pending resteer records
+`define BR_CRIT_CNT_W 7
+`define BR_CRIT_RECORDS 4
+
 `endif

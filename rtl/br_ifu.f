@@ -24,4 +24,7 @@ rtl/br_icache_repl.v
 rtl/br_icache_data.v
 rtl/br_icache_mshr.v
 rtl/br_icache.v
+rtl/br_pfe_queue.v
+rtl/br_pfe.v
+rtl/br_crit.v
 rtl/br_ifu.v

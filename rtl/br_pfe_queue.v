@@ -1,0 +1,225 @@
+// Prefetch side of br_pfe. The prefetch pointer follows the probe pointer and
+// turns the uncovered part of each block into at most two 64-byte lines,
+// which enter a 16-line queue unless it holds them already. The queue head is
+// translated on the ITLB prefetch port and the physical line waits in an
+// issue register for the instruction cache, which filters it against its
+// tags and MSHRs.
+`include "br_defs.vh"
+
+module br_pfe_queue (
+    input wire clk,
+    input wire rst,
+
+    input wire                     sq_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input wire                     flush,
+
+    // Block at the prefetch pointer
+    input  wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input  wire [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
+    // The block's window base is all we need of its start
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `BR_VA_W-1:0] prefetch_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    `BR_REL_W-1:0] prefetch_end_rel,
+    input  wire                     prefetch_present,
+    input  wire [     `BR_VA_W-1:0] prefetch_uncovered,
+    output wire                     prefetch_adv,
+    output wire                     prefetch_rewind,
+    output wire [`BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
+
+    input wire                     lm_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] lm_ptr,
+
+    // ITLB prefetch lookup
+    output wire                   pl_valid,
+    output wire [  `BR_VPN_W-1:0] pl_vpn,
+    input  wire                   pl_hit,
+    input  wire [  `BR_PPN_W-1:0] pl_ppn,
+    input  wire [`BR_FAULT_W-1:0] pl_fault,
+
+    // Instruction cache prefetch port
+    output wire                   pf_req_valid,
+    input  wire                   pf_req_ready,
+    output wire [`BR_LADDR_W-1:0] pf_req_pa
+);
+
+  `include "br_func.vh"
+
+  localparam VA_W = `BR_VA_W;
+  localparam LINE_W = `BR_VA_W - 6;
+  localparam PTR_W = `BR_FTQ_PTR_W;
+  localparam DEPTH = `BR_PFQ_DEPTH;
+
+  // Late miss: when the prefetch pointer has reached the missing block, the
+  // queue is flushed and the pointer goes back to that block
+  wire rewind = lm_valid && !rst && !br_ptr_older(prefetch_ptr, lm_ptr);
+  wire drop_all = rst || flush || rewind;
+
+  assign prefetch_rewind = rewind;
+  assign prefetch_rewind_ptr = lm_ptr;
+
+  // Stage A: lines of the block at the prefetch pointer
+  wire a_valid = (prefetch_ptr != probe_ptr) && !rst;
+  // Offsets in bytes from the block's first window. The uncovered PC lies
+  // in the block, so 8 bits of it are enough.
+  wire [7:0] a_first_off = prefetch_uncovered[7:0] - {prefetch_start[7:5], 5'd0};
+  wire [7:0] a_last_off = {1'b0, prefetch_end_rel, 1'b0} - 1'b1;
+  wire [7:0] a_first_pos = {2'b00, prefetch_start[5], 5'd0} + a_first_off;
+  wire [7:0] a_last_pos = {2'b00, prefetch_start[5], 5'd0} + a_last_off;
+  wire [LINE_W-1:0] a_first_line = prefetch_uncovered[VA_W-1:6];
+  wire a_any = !prefetch_present && (a_first_off <= a_last_off);
+  wire a_two = (a_first_pos < 8'd64) && (a_last_pos >= 8'd64);
+
+  // Stage B register: lines waiting to enter the queue
+  reg b_valid_reg;
+  reg b_valid_next;
+  reg b_two_reg;
+  reg [LINE_W-1:0] b_line0_reg;
+  reg [LINE_W-1:0] b_line1_reg;
+  reg [PTR_W-1:0] b_ptr_reg;
+
+  // Queue, head in slot 0, valid slots form a prefix
+  reg [DEPTH-1:0] q_valid_reg;
+  reg [DEPTH-1:0] q_valid_next;
+  reg [LINE_W-1:0] q_line_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] q_ptr_reg[0:DEPTH-1];
+
+  // Issue register
+  reg iss_valid_reg;
+  reg iss_valid_next;
+  reg [`BR_LADDR_W-1:0] iss_pa_reg;
+  reg [LINE_W-1:0] iss_line_reg;
+  reg [PTR_W-1:0] iss_ptr_reg;
+
+  // Squash of queued work: blocks younger than the squash point
+  wire b_killed = sq_valid && br_ptr_older(sq_ptr, b_ptr_reg);
+  wire iss_killed = sq_valid && br_ptr_older(sq_ptr, iss_ptr_reg);
+  wire a_killed = sq_valid && br_ptr_older(sq_ptr, prefetch_ptr);
+
+  // Duplicate filter against the queue and the issue register
+  reg b_held0;
+  reg b_held1;
+  integer slot;
+
+  always @(*) begin
+    b_held0 = iss_valid_reg && (iss_line_reg == b_line0_reg);
+    b_held1 = iss_valid_reg && (iss_line_reg == b_line1_reg);
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      if (q_valid_reg[slot] && (q_line_reg[slot] == b_line0_reg)) b_held0 = 1'b1;
+      if (q_valid_reg[slot] && (q_line_reg[slot] == b_line1_reg)) b_held1 = 1'b1;
+    end
+  end
+
+  wire b_push0 = b_valid_reg && !b_held0;
+  wire b_push1 = b_valid_reg && b_two_reg && !b_held1;
+
+  // The head is translated when the issue register is free or leaves this
+  // cycle, and a miss is repeated until the ITLB walk fills the entry
+  wire iss_leaves = iss_valid_reg && pf_req_ready;
+  wire head_try = q_valid_reg[0] && (!iss_valid_reg || iss_leaves) && !rst;
+  wire pop = head_try && pl_hit;
+  wire head_ok = pl_fault == `BR_FAULT_NONE;
+
+  assign pl_valid = head_try;
+  assign pl_vpn = q_line_reg[0][LINE_W-1:6];
+
+  assign pf_req_valid = iss_valid_reg && !rst;
+  assign pf_req_pa = iss_pa_reg;
+
+  // Room: B drains when two slots are free after this cycle's pop
+  wire [DEPTH-1:0] after_pop_valid = pop ? {1'b0, q_valid_reg[DEPTH-1:1]} : q_valid_reg;
+  wire b_drains = b_valid_reg && !after_pop_valid[DEPTH-2];
+  wire b_free = !b_valid_reg || b_drains;
+  wire a_take = a_valid && b_free && !rewind;
+
+  assign prefetch_adv = a_take;
+
+  always @(*) begin
+    if (drop_all) b_valid_next = 1'b0;
+    else if (a_take) b_valid_next = a_any && !a_killed;
+    else if (b_drains || b_killed) b_valid_next = 1'b0;
+    else b_valid_next = b_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (a_take) begin
+      b_two_reg   <= a_two;
+      b_line0_reg <= a_first_line;
+      b_line1_reg <= a_first_line + 1'b1;
+      b_ptr_reg   <= prefetch_ptr;
+    end
+  end
+
+  // Queue update: pop shifts toward the head, then B writes the first free
+  // slots. A squash drops a suffix because entries are in block order.
+  wire [DEPTH-1:0] free_first = after_pop_valid ^ {after_pop_valid[DEPTH-2:0], 1'b1};
+  wire [DEPTH-1:0] free_second = {free_first[DEPTH-2:0], 1'b0};
+  reg [DEPTH-1:0] q_killed;
+  reg [LINE_W-1:0] q_line_next[0:DEPTH-1];
+  reg [PTR_W-1:0] q_ptr_next[0:DEPTH-1];
+  reg [DEPTH-1:0] q_write;
+
+  always @(*) begin
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      if (pop && (slot < DEPTH - 1)) begin
+        q_line_next[slot] = q_line_reg[slot+1];
+        q_ptr_next[slot]  = q_ptr_reg[slot+1];
+      end else begin
+        q_line_next[slot] = q_line_reg[slot];
+        q_ptr_next[slot]  = q_ptr_reg[slot];
+      end
+      q_write[slot] = 1'b0;
+      if (b_drains && !b_killed) begin
+        if (b_push0 && free_first[slot]) begin
+          q_line_next[slot] = b_line0_reg;
+          q_write[slot] = 1'b1;
+        end
+        if (b_push1 && (b_push0 ? free_second[slot] : free_first[slot])) begin
+          q_line_next[slot] = b_line1_reg;
+          q_write[slot] = 1'b1;
+        end
+        if (q_write[slot]) q_ptr_next[slot] = b_ptr_reg;
+      end
+      q_killed[slot] = sq_valid && br_ptr_older(sq_ptr, q_ptr_next[slot]);
+      q_valid_next[slot] = !drop_all && (after_pop_valid[slot] || q_write[slot]) && !q_killed[slot];
+    end
+  end
+
+  always @(posedge clk) begin
+    q_valid_reg <= q_valid_next;
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      q_line_reg[slot] <= q_line_next[slot];
+      q_ptr_reg[slot]  <= q_ptr_next[slot];
+    end
+  end
+
+  // Issue register. Faulting translations are dropped.
+  wire iss_load = pop && head_ok && !drop_all && !(sq_valid && br_ptr_older(sq_ptr, q_ptr_reg[0]));
+
+  always @(*) begin
+    if (drop_all) iss_valid_next = 1'b0;
+    else if (iss_load) iss_valid_next = 1'b1;
+    else if (iss_leaves || iss_killed) iss_valid_next = 1'b0;
+    else iss_valid_next = iss_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (iss_load) begin
+      iss_pa_reg   <= {pl_ppn, q_line_reg[0][5:0]};
+      iss_line_reg <= q_line_reg[0];
+      iss_ptr_reg  <= q_ptr_reg[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg   <= 1'b0;
+      iss_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg   <= b_valid_next;
+      iss_valid_reg <= iss_valid_next;
+    end
+  end
+
+endmodule
