@@ -103,6 +103,16 @@ module br_ftq #(
     input  wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
     input  wire                     pr_present,
     input  wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+    output wire [     `BR_VA_W-1:0] probe_start,
+    output wire [    `BR_REL_W-1:0] probe_end_rel,
+    output wire                     probe_brk,
+    output wire [     `BR_VA_W-1:0] probe_target,
+    output wire [     `BR_VA_W-1:0] prefetch_start,
+    output wire [    `BR_REL_W-1:0] prefetch_end_rel,
+    output wire                     prefetch_present,
+    output wire [     `BR_VA_W-1:0] prefetch_uncovered,
+    input  wire                     prefetch_rewind,
+    input  wire [`BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
 
     // Late micro-op cache miss: block lm_ptr is uncovered from lm_pc, and
     // the fetch pointer goes back to it
@@ -355,6 +365,13 @@ module br_ftq #(
   wire [PTR_W-1:0] probe_stepped_pos = probe_pos + {{(PTR_W - 1) {1'b0}}, probe_step};
   wire [PTR_W-1:0] prefetch_stepped_pos = prefetch_pos + {{(PTR_W - 1) {1'b0}}, prefetch_step};
 
+  // br_pfe moves the prefetch pointer back to a late-miss block
+  wire [PTR_W-1:0] rewind_pos = ptr_pos(prefetch_rewind_ptr, commit_reg);
+  wire rewind_live = prefetch_rewind && !rst && (prefetch_rewind_ptr[IDX_W-1:0] < DEPTH_IDX) &&
+      (rewind_pos < count_pos) && (rewind_pos < prefetch_stepped_pos);
+  wire [PTR_W-1:0] prefetch_moved = rewind_live ? prefetch_rewind_ptr : prefetch_stepped;
+  wire [PTR_W-1:0] prefetch_moved_pos = rewind_live ? rewind_pos : prefetch_stepped_pos;
+
   // P3 stand-in: a block passes P3 two cycles after its enqueue
   wire [PTR_W-1:0] final_pos = ptr_pos(final_reg, commit_reg);
   wire [PTR_W-1:0] p2_pos = ptr_pos(p2_ptr_reg, commit_reg);
@@ -378,9 +395,9 @@ module br_ftq #(
     else if (probe_stepped_pos < commit_next_pos) probe_next = commit_next;
     else probe_next = probe_stepped;
 
-    if (sq_valid && (prefetch_stepped_pos > keep_count)) prefetch_next = squash_tail;
-    else if (prefetch_stepped_pos < commit_next_pos) prefetch_next = commit_next;
-    else prefetch_next = prefetch_stepped;
+    if (sq_valid && (prefetch_moved_pos > keep_count)) prefetch_next = squash_tail;
+    else if (prefetch_moved_pos < commit_next_pos) prefetch_next = commit_next;
+    else prefetch_next = prefetch_moved;
 
     if (sq_valid && (final_stepped_pos > keep_count)) final_next = squash_tail;
     else if (final_stepped_pos < commit_next_pos) final_next = commit_next;
@@ -654,6 +671,20 @@ module br_ftq #(
   always @(posedge clk) begin
     fetch_word_reg <= fetch_word_next;
   end
+
+  // Probe and prefetch read ports. br_pfe takes a block in its enqueue
+  // cycle from the enqueue port itself.
+  wire [SEL_W-1:0] probe_sel = probe_reg[SEL_W-1:0];
+  wire [SEL_W-1:0] prefetch_sel = prefetch_reg[SEL_W-1:0];
+
+  assign probe_start = start_reg[probe_sel];
+  assign probe_end_rel = end_rel_reg[probe_sel];
+  assign probe_brk = brk_reg[probe_sel];
+  assign probe_target = target_reg[probe_sel];
+  assign prefetch_start = start_reg[prefetch_sel];
+  assign prefetch_end_rel = end_rel_reg[prefetch_sel];
+  assign prefetch_present = present_reg[prefetch_sel];
+  assign prefetch_uncovered = uncovered_reg[prefetch_sel];
 
   // Outputs
   assign tail_ptr = tail_reg;

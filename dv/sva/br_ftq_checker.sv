@@ -197,7 +197,7 @@ module br_ftq_checker #(
     sq_live = ptr_live(sq_ptr, head_seq, tail_seq);
     sq_seq = seq_of_idx(int'(sq_ptr[IDX_W-1:0]), head_seq);
     pd_live = ptr_live(pd_ptr, head_seq, tail_seq);
-    pr_live = ptr_live(pr_ptr, head_seq, tail_seq);
+    pr_live = ptr_live(pr_ptr, head_seq, tail_seq) || (enq_now && (pr_ptr == tail_ptr));
     redirect_live = (s_redirect_ftq < DEPTH) &&
         (seq_of_idx(int'(s_redirect_ftq), head_seq) < tail_seq);
     same_index = s_redirect_valid && s_commit_valid && (s_redirect_ftq == s_commit_ftq);
