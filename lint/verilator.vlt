@@ -6,27 +6,21 @@ lint_off -rule WIDTHEXPAND -file "rtl/models/*"
 // the wrapper onto the PDK's integrated clock gate cell instead.
 lint_off -rule LATCH -file "rtl/br_clock_gate.v"
 
-// Top-level signals whose consumers are units not built yet: the stall
-// figure, thresholds and UOC settings go to br_crit and br_uoc, the probe and
-// prefetch pointers and the prefetch lookup port to br_pfe, the probe notice
-// and the fill-builder port to br_uoc. They stay wired so the register map
-// and the unit contracts are complete.
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'s_commit_stall'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'crit_*'*"
+// Top-level signals whose consumer, br_uoc, is not wired yet: the UOC
+// settings, the probe notice, the fill-builder port and the prioritization
+// request. They stay wired so the register map and the unit contracts are
+// complete.
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'uoc_*'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'ctrl_uoc_enable'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'probe_seen_*'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'probe_ptr'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'prefetch_ptr'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'pl_*'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'prio_*'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'pp0_*'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'pp1_*'*"
 lint_off -rule PINCONNECTEMPTY -file "rtl/br_ifu.v" -match "*'fbo_*'*"
 lint_off -rule PINCONNECTEMPTY -file "rtl/br_ifu.v" -match "*'u3_ready'*"
-lint_off -rule PINCONNECTEMPTY -file "rtl/br_ifu.v" -match "*'pf_req_ready'*"
 
 // Status outputs that only the bound checkers read at the top
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'sweep_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'dec_idle'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'commit_ptr'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'ftq_count'*"
 
 // The queue's stored branch fields: the fetch side needs only the end and

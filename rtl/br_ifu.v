@@ -229,12 +229,55 @@ module br_ifu (
   wire                          probe_seen_valid;
   wire [     `BR_LADDR_W-1:0]   probe_seen_pa;
 
+  // Probe and prefetch engine
+  wire [        `BR_VA_W-1:0]   probe_start;
+  wire [       `BR_REL_W-1:0]   probe_end_rel;
+  wire                          probe_brk;
+  wire [        `BR_VA_W-1:0]   probe_target;
+  wire                          probe_adv;
+  wire                          pr_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   pr_ptr;
+  wire                          pr_present;
+  wire [        `BR_VA_W-1:0]   pr_uncovered_pc;
+  wire [        `BR_VA_W-1:0]   prefetch_start;
+  wire [       `BR_REL_W-1:0]   prefetch_end_rel;
+  wire                          prefetch_present;
+  wire [        `BR_VA_W-1:0]   prefetch_uncovered;
+  wire                          prefetch_adv;
+  wire                          prefetch_rewind;
+  wire [   `BR_FTQ_PTR_W-1:0]   prefetch_rewind_ptr;
+  wire                          pp0_valid;
+  wire [        `BR_VA_W-1:0]   pp0_pc;
+  wire                          pp0_hit;
+  wire [     `BR_UOC_VB_W-1:0]  pp0_vb;
+  wire                          pp1_valid;
+  wire [        `BR_VA_W-1:0]   pp1_pc;
+  wire                          pp1_hit;
+  wire [     `BR_UOC_VB_W-1:0]  pp1_vb;
+  wire                          lm_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   lm_ptr;
+  wire [        `BR_VA_W-1:0]   lm_pc;
+  wire                          pl_valid;
+  wire [       `BR_VPN_W-1:0]   pl_vpn;
+  wire                          pf_req_valid;
+  wire                          pf_req_ready;
+  wire [     `BR_LADDR_W-1:0]   pf_req_pa;
+  wire                          flush_all;
+
+  // Criticality requests
+  wire                          prio_valid;
+  wire                          prio_ready;
+  wire [     `BR_WADDR_W-1:0]   prio_win;
+  wire [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_windows;
+  wire [   `BR_UOC_COST_W-1:0]  prio_cost;
+
   // Flush routing: fetch from the redirect target waits for the flush
   assign flush_fencei = s_flush_valid && (s_flush_kind == `BR_FLUSH_FENCEI);
   assign flush_sfence = s_flush_valid && (s_flush_kind == `BR_FLUSH_SFENCE);
   assign flush_satp = s_flush_valid && (s_flush_kind == `BR_FLUSH_SATP);
   assign s_flush_ready = (flush_fencei && fencei_ready) || (flush_sfence && sfence_ready) ||
       (flush_satp && satp_flush_ready);
+  assign flush_all = s_flush_valid && s_flush_ready;
 
   br_npc u_npc (
       .clk        (clk),
@@ -346,12 +389,25 @@ module br_ifu (
       .count            (ftq_count),
       .probe_ptr        (probe_ptr),
       .prefetch_ptr     (prefetch_ptr),
-      .probe_adv        (1'b0),
-      .prefetch_adv     (1'b0),
-      .pr_valid         (1'b0),
-      .pr_ptr           ({`BR_FTQ_PTR_W{1'b0}}),
-      .pr_present       (1'b0),
-      .pr_uncovered_pc  ({`BR_VA_W{1'b0}}),
+      .probe_adv        (probe_adv),
+      .prefetch_adv     (prefetch_adv),
+      .pr_valid         (pr_valid),
+      .pr_ptr           (pr_ptr),
+      .pr_present       (pr_present),
+      .pr_uncovered_pc  (pr_uncovered_pc),
+      .probe_start      (probe_start),
+      .probe_end_rel    (probe_end_rel),
+      .probe_brk        (probe_brk),
+      .probe_target     (probe_target),
+      .prefetch_start   (prefetch_start),
+      .prefetch_end_rel (prefetch_end_rel),
+      .prefetch_present (prefetch_present),
+      .prefetch_uncovered(prefetch_uncovered),
+      .prefetch_rewind  (prefetch_rewind),
+      .prefetch_rewind_ptr(prefetch_rewind_ptr),
+      .lm_valid         (lm_valid),
+      .lm_ptr           (lm_ptr),
+      .lm_pc            (lm_pc),
       .priv             (priv),
       .satp_mode        (satp[`BR_SATP_MODE])
   );
@@ -483,9 +539,9 @@ module br_ifu (
       .dl_hit          (dl_hit),
       .dl_ppn          (dl_ppn),
       .dl_fault        (dl_fault),
-      .pf_req_valid    (1'b0),
-      .pf_req_ready    (),
-      .pf_req_pa       ({`BR_LADDR_W{1'b0}}),
+      .pf_req_valid    (pf_req_valid),
+      .pf_req_ready    (pf_req_ready),
+      .pf_req_pa       (pf_req_pa),
       .probe_valid     (s_probe_valid),
       .probe_ready     (s_probe_ready),
       .probe_pa        (s_probe_pa),
@@ -519,8 +575,8 @@ module br_ifu (
       .dl_hit           (dl_hit),
       .dl_ppn           (dl_ppn),
       .dl_fault         (dl_fault),
-      .pl_valid         (1'b0),
-      .pl_vpn           ({`BR_VPN_W{1'b0}}),
+      .pl_valid         (pl_valid),
+      .pl_vpn           (pl_vpn),
       .pl_hit           (pl_hit),
       .pl_ppn           (pl_ppn),
       .pl_fault         (pl_fault),
@@ -547,6 +603,94 @@ module br_ifu (
       .pmp_cfg          (pmp_cfg),
       .pmp_addr         (pmp_addr),
       .pmp_update       (pmp_update)
+  );
+
+  // Stand-ins until br_uoc and the selector's late-miss port are wired
+  assign pp0_hit = 1'b0;
+  assign pp0_vb = {`BR_UOC_VB_W{1'b0}};
+  assign pp1_hit = 1'b0;
+  assign pp1_vb = {`BR_UOC_VB_W{1'b0}};
+  assign lm_valid = 1'b0;
+  assign lm_ptr = {`BR_FTQ_PTR_W{1'b0}};
+  assign lm_pc = {`BR_VA_W{1'b0}};
+  assign prio_ready = 1'b1;
+
+  br_pfe u_pfe (
+      .clk                (clk),
+      .rst                (rst),
+      .sq_valid           (sq_valid),
+      .sq_ptr             (sq_ptr),
+      .sq_target          (sq_target),
+      .enable             (ctrl_uoc_enable),
+      .flush              (flush_all),
+      .enq_valid          (enq_valid),
+      .enq_ready          (enq_ready),
+      .enq_start          (enq_start),
+      .enq_end_rel        (enq_end_rel),
+      .enq_taken          (enq_taken),
+      .enq_target         (enq_target),
+      .tail_ptr           (tail_ptr),
+      .probe_ptr          (probe_ptr),
+      .probe_start        (probe_start),
+      .probe_end_rel      (probe_end_rel),
+      .probe_brk          (probe_brk),
+      .probe_target       (probe_target),
+      .probe_adv          (probe_adv),
+      .pr_valid           (pr_valid),
+      .pr_ptr             (pr_ptr),
+      .pr_present         (pr_present),
+      .pr_uncovered_pc    (pr_uncovered_pc),
+      .pp0_valid          (pp0_valid),
+      .pp0_pc             (pp0_pc),
+      .pp0_hit            (pp0_hit),
+      .pp0_vb             (pp0_vb),
+      .pp1_valid          (pp1_valid),
+      .pp1_pc             (pp1_pc),
+      .pp1_hit            (pp1_hit),
+      .pp1_vb             (pp1_vb),
+      .prefetch_ptr       (prefetch_ptr),
+      .prefetch_start     (prefetch_start),
+      .prefetch_end_rel   (prefetch_end_rel),
+      .prefetch_present   (prefetch_present),
+      .prefetch_uncovered (prefetch_uncovered),
+      .prefetch_adv       (prefetch_adv),
+      .prefetch_rewind    (prefetch_rewind),
+      .prefetch_rewind_ptr(prefetch_rewind_ptr),
+      .lm_valid           (lm_valid),
+      .lm_ptr             (lm_ptr),
+      .pl_valid           (pl_valid),
+      .pl_vpn             (pl_vpn),
+      .pl_hit             (pl_hit),
+      .pl_ppn             (pl_ppn),
+      .pl_fault           (pl_fault),
+      .pf_req_valid       (pf_req_valid),
+      .pf_req_ready       (pf_req_ready),
+      .pf_req_pa          (pf_req_pa)
+  );
+
+  br_crit u_crit (
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (sq_valid),
+      .sq_ptr           (sq_ptr),
+      .sq_backend       (sq_backend),
+      .s_redirect_cause (s_redirect_cause),
+      .s_redirect_type  (s_redirect_type),
+      .uop_valid        (m_uop_valid[0]),
+      .iq_empty         (iq_empty),
+      .s_commit_valid   (s_commit_valid),
+      .s_commit_ftq     (s_commit_ftq),
+      .s_commit_stall   (s_commit_stall),
+      .commit_ptr       (commit_ptr),
+      .tr_start         (tr_start),
+      .crit_fe_thresh   (crit_fe_thresh),
+      .crit_total_thresh(crit_total_thresh),
+      .crit_windows     (crit_windows),
+      .prio_valid       (prio_valid),
+      .prio_ready       (prio_ready),
+      .prio_win         (prio_win),
+      .prio_windows     (prio_windows),
+      .prio_cost        (prio_cost)
   );
 
   // Event counters

@@ -14,4 +14,6 @@ dv/sva/br_regs_checker.sv
 dv/sva/br_dec_checker.sv
 dv/sva/br_sel_checker.sv
 dv/sva/br_uopq_checker.sv
+dv/sva/br_pfe_checker.sv
+dv/sva/br_crit_checker.sv
 dv/tb/tb_top.sv

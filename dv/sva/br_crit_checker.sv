@@ -1,0 +1,83 @@
+// Bound checker for the criticality unit
+`include "br_defs.vh"
+
+module br_crit_checker #(
+    parameter int RECORDS = `BR_CRIT_RECORDS
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                      redirect,
+    input logic                      pop,
+    input logic [       RECORDS-1:0] rec_valid_reg,
+    input logic [       RECORDS-1:0] rec_count_reg,
+    input logic [`BR_CRIT_CNT_W-1:0] rec_idle_reg [RECORDS],
+    input logic                      uop_valid,
+    input logic                      iq_empty,
+    input logic                      critical,
+    input logic [  `BR_CRIT_CNT_W:0] total,
+    input logic                      eval_reg,
+    input logic [`BR_CRIT_CNT_W-1:0] eval_cost_reg,
+
+    input logic                              prio_valid,
+    input logic                              prio_ready,
+    input logic [           `BR_WADDR_W-1:0] prio_win,
+    input logic [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_windows,
+    input logic [        `BR_UOC_COST_W-1:0] prio_cost
+);
+
+  localparam logic [`BR_CRIT_CNT_W-1:0] CNT_MAX = '1;
+
+  a_prefix :
+  assert property (@(posedge clk) disable iff (rst) (rec_valid_reg & (rec_valid_reg + 1'b1)) == '0);
+  a_one_counting :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(rec_count_reg));
+  a_counting_valid :
+  assert property (@(posedge clk) disable iff (rst) (rec_count_reg & ~rec_valid_reg) == '0);
+
+  // The idle count of a record that stays in its slot only grows, and
+  // stops at its maximum
+  genvar i;
+  generate
+    for (i = 0; i < RECORDS; i++) begin : g_record
+      a_idle_grows :
+      assert property (@(posedge clk) disable iff (rst)
+          rec_valid_reg[i] && !pop && !redirect |=> rec_idle_reg[i] >= $past(
+          rec_idle_reg[i]
+      ));
+      a_idle_saturates :
+      assert property (@(posedge clk) disable iff (rst)
+          rec_count_reg[i] && rec_idle_reg[i] == CNT_MAX && !pop && !redirect && iq_empty && !uop_valid
+          |=> rec_idle_reg[i] == CNT_MAX);
+    end
+  endgenerate
+
+  // The cost is the sum, saturated at its maximum
+  a_cost :
+  assert property (@(posedge clk) disable iff (rst) critical |=> eval_cost_reg == ($past(
+      total
+  ) > CNT_MAX ? CNT_MAX : $past(
+      total[`BR_CRIT_CNT_W-1:0]
+  )));
+
+  // Request handshake
+  a_prio_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      prio_valid && !prio_ready |=> prio_valid && $stable(
+      prio_win
+  ) && $stable(
+      prio_windows
+  ) && $stable(
+      prio_cost
+  ));
+  a_idle_in_reset :
+  assert property (@(posedge clk) rst |-> !prio_valid);
+
+  c_critical :
+  cover property (@(posedge clk) disable iff (rst) eval_reg);
+  c_saturated :
+  cover property (@(posedge clk) disable iff (rst) rec_valid_reg[0] && rec_idle_reg[0] == CNT_MAX);
+
+endmodule
+
+bind br_crit br_crit_checker u_br_crit_checker (.*);

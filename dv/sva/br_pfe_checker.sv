@@ -1,0 +1,136 @@
+// Bound checkers for the probe walker and the prefetch queue
+`include "br_defs.vh"
+
+module br_pfe_checker (
+    input logic clk,
+    input logic rst,
+
+    input logic                     sq_valid,
+    input logic                     enable,
+    input logic [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input logic [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
+    input logic                     probe_adv,
+    input logic                     prefetch_adv,
+    input logic                     pr_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] pr_ptr,
+    input logic                     pr_present,
+    input logic [     `BR_VA_W-1:0] pr_uncovered_pc,
+    input logic [     `BR_VA_W-1:0] block_start,
+    input logic [     `BR_VA_W-1:0] block_end,
+    input logic                     pp0_valid,
+    input logic                     pp0_hit,
+    input logic                     pp1_valid,
+    input logic                     walk_valid_reg,
+    input logic                     walk_miss_reg
+);
+
+  // Probe results
+  a_report_at_pointer :
+  assert property (@(posedge clk) disable iff (rst) pr_valid |-> pr_ptr == probe_ptr && probe_adv);
+  a_present_ends_at_end :
+  assert property (@(posedge clk) disable iff (rst) pr_valid && pr_present |-> pr_uncovered_pc == block_end);
+  a_uncovered_in_block :
+  assert property (@(posedge clk) disable iff (rst)
+      pr_valid && !pr_present |-> pr_uncovered_pc >= block_start && pr_uncovered_pc < block_end);
+
+  // Lookups
+  a_chain :
+  assert property (@(posedge clk) disable iff (rst) pp1_valid |-> pp0_valid && pp0_hit);
+  a_no_lookup_after_miss :
+  assert property (@(posedge clk) disable iff (rst) pp0_valid |-> walk_valid_reg && !walk_miss_reg);
+  a_idle_in_reset :
+  assert property (@(posedge clk) rst |-> !pr_valid && !pp0_valid && !pp1_valid);
+
+  // The prefetch pointer stays behind the probe pointer
+  a_prefetch_behind :
+  assert property (@(posedge clk) disable iff (rst) prefetch_adv |-> prefetch_ptr != probe_ptr);
+
+  c_present :
+  cover property (@(posedge clk) disable iff (rst) pr_valid && pr_present);
+  c_partial :
+  cover property (@(posedge clk) disable iff (rst)
+      pr_valid && !pr_present && pr_uncovered_pc != block_start);
+  c_disabled :
+  cover property (@(posedge clk) disable iff (rst) pr_valid && !enable);
+  c_squash_report :
+  cover property (@(posedge clk) disable iff (rst) pr_valid && sq_valid);
+
+endmodule
+
+module br_pfe_queue_checker #(
+    parameter int DEPTH = `BR_PFQ_DEPTH
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                   sq_valid,
+    input logic                   flush,
+    input logic                   rewind,
+    input logic                   prefetch_present,
+    input logic                   a_take,
+    input logic                   b_valid_next,
+    input logic [      DEPTH-1:0] q_valid_reg,
+    input logic [   `BR_VA_W-7:0] q_line_reg      [DEPTH],
+    input logic                   iss_valid_reg,
+    input logic [   `BR_VA_W-7:0] iss_line_reg,
+    input logic                   pl_valid,
+    input logic                   pl_hit,
+    input logic [  `BR_VPN_W-1:0] pl_vpn,
+    input logic                   pf_req_valid,
+    input logic                   pf_req_ready,
+    input logic [`BR_LADDR_W-1:0] pf_req_pa
+);
+
+  // Valid slots form a prefix from the head
+  a_prefix :
+  assert property (@(posedge clk) disable iff (rst) (q_valid_reg & (q_valid_reg + 1'b1)) == '0);
+
+  // No line is held twice, in the queue or between the queue and the issue
+  // register
+  genvar i, j;
+  generate
+    for (i = 0; i < DEPTH; i++) begin : g_slot
+      a_not_issued :
+      assert property (@(posedge clk) disable iff (rst)
+          q_valid_reg[i] && iss_valid_reg |-> q_line_reg[i] != iss_line_reg);
+      for (j = i + 1; j < DEPTH; j++) begin : g_other
+        a_unique :
+        assert property (@(posedge clk) disable iff (rst)
+            q_valid_reg[i] && q_valid_reg[j] |-> q_line_reg[i] != q_line_reg[j]);
+      end
+    end
+  endgenerate
+
+  // A present block never reaches the queue
+  a_present_skipped :
+  assert property (@(posedge clk) disable iff (rst) a_take && b_valid_next |-> !prefetch_present);
+
+  // Handshakes hold until taken, unless the work is dropped
+  a_pf_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      pf_req_valid && !pf_req_ready && !sq_valid && !flush && !rewind
+      |=> pf_req_valid && $stable(
+      pf_req_pa
+  ));
+  a_pl_repeat :
+  assert property (@(posedge clk) disable iff (rst)
+      pl_valid && !pl_hit && !sq_valid && !flush && !rewind
+      |=> pl_valid && $stable(
+      pl_vpn
+  ));
+  a_idle_in_reset :
+  assert property (@(posedge clk) rst |-> !pf_req_valid && !pl_valid);
+  a_empty_after_reset :
+  assert property (@(posedge clk) rst |=> q_valid_reg == '0 && !iss_valid_reg);
+
+  c_full :
+  cover property (@(posedge clk) disable iff (rst) &q_valid_reg);
+  c_issue_waits :
+  cover property (@(posedge clk) disable iff (rst) pf_req_valid && !pf_req_ready);
+  c_translation_miss :
+  cover property (@(posedge clk) disable iff (rst) pl_valid && !pl_hit);
+
+endmodule
+
+bind br_pfe br_pfe_checker u_br_pfe_checker (.*);
+bind br_pfe_queue br_pfe_queue_checker u_br_pfe_queue_checker (.*);
