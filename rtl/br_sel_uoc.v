@@ -51,20 +51,20 @@ module br_sel_uoc (
     output wire                              ud_flush,
 
     // Late miss
-    output reg                     lm_valid,
-    output reg [`BR_FTQ_PTR_W-1:0] lm_ptr,
-    output reg [     `BR_VA_W-1:0] lm_pc,
+    output wire                     lm_valid,
+    output reg  [`BR_FTQ_PTR_W-1:0] lm_ptr,
+    output reg  [     `BR_VA_W-1:0] lm_pc,
 
     // Predecode correction request
-    output reg                     pd_valid,
-    output reg [`BR_FTQ_PTR_W-1:0] pd_ptr,
-    output reg [    `BR_REL_W-1:0] pd_rel,
-    output reg [    `BR_REL_W-1:0] pd_end_rel,
-    output reg [     `BR_VA_W-1:0] pd_target,
+    output wire                     pd_valid,
+    output reg  [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    output reg  [    `BR_REL_W-1:0] pd_rel,
+    output reg  [    `BR_REL_W-1:0] pd_end_rel,
+    output reg  [     `BR_VA_W-1:0] pd_target,
 
     // Micro-ops for the merge
     output reg  [              `BR_LANES-1:0] u3_valid,
-    output wire [    `BR_LANES*`BR_UOP_W-1:0] u3_uop,
+    output reg  [    `BR_LANES*`BR_UOP_W-1:0] u3_uop,
     output reg  [     `BR_LANES*`BR_VA_W-1:0] u3_pc,
     output reg  [`BR_LANES*`BR_FTQ_PTR_W-1:0] u3_ptr,
     input  wire                               u3_ready,
@@ -96,12 +96,33 @@ module br_sel_uoc (
   // Blocks a line is resolved against in U3; a lane beyond them gives up
   localparam SPAN = 4;
   localparam BLK_W = 2;
+  localparam LANE_IDX_W = `BR_LANE_IDX_W;
   // Lines in flight inside br_uoc (U2 and U3) with a spare
   localparam SHADOW = 4;
   localparam SHADOW_W = 2;
 
+  // PC[5:0] take the halfword add, PC[47:6] only an increment
+  localparam LOW_W = 6;
+  localparam HIGH_W = VA_W - LOW_W;
+
   integer i;
   integer j;
+  integer level;
+  integer bit_index;
+
+  // Increment with a log-depth carry. Written out because synthesis maps a
+  // plain "+ 1" on these paths to a ripple chain that misses the clock.
+  function [HIGH_W-1:0] increment;
+    input [HIGH_W-1:0] value;
+    reg [HIGH_W-1:0] ones;
+    begin
+      ones = value;
+      for (level = 1; level < HIGH_W; level = level * 2)
+      for (bit_index = HIGH_W - 1; bit_index >= level; bit_index = bit_index - 1)
+      ones[bit_index] = ones[bit_index] & ones[bit_index-level];
+      increment = value ^ {ones[HIGH_W-2:0], 1'b1};
+    end
+  endfunction
 
   // Halfword compares on 8-bit distances taken modulo 256
 
@@ -118,6 +139,16 @@ module br_sel_uoc (
     input [HW_W-1:0] d;
     begin
       at_or_past = d[HW_W-1] || ({{(HW_W - VB_W) {1'b0}}, s} >= d);
+    end
+  endfunction
+
+  // p lies before limit. In a full FTQ the oldest block has the tail's
+  // index with the other wrap, which the plain age compare does not order.
+  function ahead_of;
+    input [PTR_W-1:0] p;
+    input [PTR_W-1:0] limit;
+    begin
+      ahead_of = br_ptr_older(p, limit) || (p == {~limit[PTR_W-1], limit[IDX_W-1:0]});
     end
   endfunction
 
@@ -139,10 +170,12 @@ module br_sel_uoc (
   wire [HW_W-1:0] sq_end_hw = sq_base_hw + {2'b00, sq_rel} + {{(HW_W - 1) {1'b0}}, sq_keep};
   wire [BASE_W-1:0] sq_base = start_reg[sq_idx*VA_W+BASE_LSB+:BASE_W];
 
-  wire pr_live = pr_valid && br_ptr_older(pr_ptr, tail_ptr);
+  // The probe may report the block being enqueued in its enqueue cycle
+  wire pr_live = pr_valid && (ahead_of(pr_ptr, tail_ptr) || (enq_fire && (pr_ptr == tail_ptr)));
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
 
   // Late miss, from U1 or from a line that spans too many blocks
+  reg lm_valid_reg;
   reg lm_set;
   reg [PTR_W-1:0] lm_set_ptr;
   reg [VA_W-1:0] lm_set_pc;
@@ -152,7 +185,7 @@ module br_sel_uoc (
   wire lm_next = lm_set || lm_from_line;
   wire [PTR_W-1:0] lm_ptr_next = lm_from_line ? act_ptr : lm_set_ptr;
   wire [VA_W-1:0] lm_pc_next = lm_from_line ? act_pc : lm_set_pc;
-  wire [IDX_W-1:0] lm_idx = lm_ptr_next[IDX_W-1:0];
+  wire [IDX_W-1:0] lm_idx = lm_ptr[IDX_W-1:0];
 
   // A squash rewrites the end of N to just past its kept instruction and
   // marks the break, so lanes past the squash point fall behind a taken end
@@ -174,7 +207,9 @@ module br_sel_uoc (
   end
 
   // Plan copy. Until the probe result lands a block counts as uncovered
-  // from its start, as in the FTQ; a late miss uncovers from its PC.
+  // from its start, as in the FTQ. A late miss uncovers from its PC one
+  // cycle later, from the lm outputs, which keeps the U3 decision off the
+  // write enables; U1 and U3 have left that block by then.
   always @(posedge clk) begin
     if (enq_fire) begin
       present_reg[tail_idx] <= 1'b0;
@@ -184,9 +219,9 @@ module br_sel_uoc (
       present_reg[pr_idx] <= pr_present;
       uncovered_reg[pr_idx*HW_W+:HW_W] <= pr_uncovered_pc[HW_LSB+:HW_W];
     end
-    if (lm_next) begin
+    if (lm_valid_reg) begin
       present_reg[lm_idx] <= 1'b0;
-      uncovered_reg[lm_idx*HW_W+:HW_W] <= lm_pc_next[HW_LSB+:HW_W];
+      uncovered_reg[lm_idx*HW_W+:HW_W] <= lm_pc[HW_LSB+:HW_W];
     end
   end
 
@@ -218,9 +253,9 @@ module br_sel_uoc (
   wire u1_byp0 = enq_fire && (u1_ptr_reg == tail_ptr);
   wire u1_byp1 = enq_fire && (u1_ptr1 == tail_ptr);
   wire u1_byp2 = enq_fire && (u1_ptr2 == tail_ptr);
-  wire u1_live0 = br_ptr_older(u1_ptr_reg, tail_ptr);
-  wire u1_ready1 = br_ptr_older(u1_ptr1, tail_ptr) || u1_byp1;
-  wire u1_ready2 = br_ptr_older(u1_ptr2, tail_ptr) || u1_byp2;
+  wire u1_live0 = ahead_of(u1_ptr_reg, tail_ptr);
+  wire u1_ready1 = ahead_of(u1_ptr1, tail_ptr) || u1_byp1;
+  wire u1_ready2 = ahead_of(u1_ptr2, tail_ptr) || u1_byp2;
 
   wire [VA_W-1:0] u1_start0 = u1_byp0 ? enq_start : start_reg[u1_idx0*VA_W+:VA_W];
   wire [VA_W-1:0] u1_start1 = u1_byp1 ? enq_start : start_reg[u1_idx1*VA_W+:VA_W];
@@ -230,7 +265,7 @@ module br_sel_uoc (
   wire u1_brk0 = u1_byp0 ? enq_taken : brk_reg[u1_idx0];
   wire u1_brk1 = u1_byp1 ? enq_taken : brk_reg[u1_idx1];
   wire u1_stream0 = u1_byp0 ? enq_taken : stream_reg[u1_idx0];
-  wire u1_known0 = br_ptr_older(u1_ptr_reg, probe_ptr);
+  wire u1_known0 = ahead_of(u1_ptr_reg, probe_ptr);
   wire u1_present0 = present_reg[u1_idx0];
   wire [HW_W-1:0] u1_uncovered0 = uncovered_reg[u1_idx0*HW_W+:HW_W];
 
@@ -258,18 +293,23 @@ module br_sel_uoc (
   wire u1_step_stop = !u1_halt && u1_at_pos && u1_in0 && u1_plan_stop;
   wire u1_plan_wait = u1_tried_reg && !u1_known0;
 
-  // No lookup in a squash cycle, so ud_flush never meets a new lookup
-  assign ul_valid = !u1_halt && u1_at_pos && u1_in0 && !u1_plan_stop && !u1_plan_wait && !sq_valid;
+  // No lookup in a squash cycle, so ud_flush never meets a new lookup. The
+  // squash only selects the final U1 state, off the next-line path.
+  wire u1_want = !u1_halt && u1_at_pos && u1_in0 && !u1_plan_stop && !u1_plan_wait;
+  assign ul_valid = u1_want && !sq_valid;
   assign ul_pc = u1_cur_pc;
 
-  wire u1_look = ul_valid && ul_ready;
+  wire u1_look = u1_want && ul_ready;
   wire u1_hit = u1_look && ul_hit;
   wire u1_miss = u1_look && !ul_hit;
 
   // Next line: entry + 2*VB, or the start of the block after a taken end
   // that the line reaches. The end compares use distances that are ready
   // before the tag match, so only a 5-bit compare follows ul_vb.
-  wire [VA_W-1:0] u1_line_end = u1_cur_pc + {{(VA_W - VB_W - 1) {1'b0}}, ul_vb, 1'b0};
+  wire [LOW_W:0] u1_low_end = {1'b0, u1_cur_pc[LOW_W-1:0]} + {1'b0, ul_vb, 1'b0};
+  wire [HIGH_W-1:0] u1_high = u1_cur_pc[VA_W-1:LOW_W];
+  wire [HIGH_W-1:0] u1_high_inc = increment(u1_high);
+  wire [VA_W-1:0] u1_line_end = {u1_low_end[LOW_W] ? u1_high_inc : u1_high, u1_low_end[LOW_W-1:0]};
   wire u1_reach0 = at_or_past(ul_vb, u1_to_end0);
   wire u1_reach1 = u1_ready1 && at_or_past(ul_vb, u1_to_end1);
 
@@ -380,11 +420,11 @@ module br_sel_uoc (
   always @* begin
     blk_ptr[0] = head_ptr;
     for (j = 1; j <= SPAN; j = j + 1) blk_ptr[j] = br_ptr_inc(blk_ptr[j-1]);
-    for (j = 0; j <= SPAN; j = j + 1) blk_live[j] = br_ptr_older(blk_ptr[j], tail_ptr);
+    for (j = 0; j <= SPAN; j = j + 1) blk_live[j] = ahead_of(blk_ptr[j], tail_ptr);
     for (j = 0; j < SPAN; j = j + 1) begin
       blk_brk[j] = brk_reg[blk_ptr[j][IDX_W-1:0]];
       blk_taken[j] = taken_reg[blk_ptr[j][IDX_W-1:0]];
-      blk_known[j] = br_ptr_older(blk_ptr[j], probe_ptr);
+      blk_known[j] = ahead_of(blk_ptr[j], probe_ptr);
       blk_present[j] = present_reg[blk_ptr[j][IDX_W-1:0]];
       blk_to_end[j] = end_reg[blk_ptr[j][IDX_W-1:0]*HW_W+:HW_W] - head_hw;
       blk_to_uncovered[j] = uncovered_reg[blk_ptr[j][IDX_W-1:0]*HW_W+:HW_W] - head_hw;
@@ -486,33 +526,40 @@ module br_sel_uoc (
     end
   end
 
-  // Offered prefix and the lane that ends it
+  // Offered prefix and the lane that ends it. Lanes before first_lane were
+  // taken in an earlier cycle: a line whose later blocks are not enqueued
+  // or probed yet offers its resolved lanes and keeps the rest, so the first
+  // micro-ops after a redirect do not wait for the next block.
+  reg [LANE_IDX_W-1:0] first_lane_reg;
   reg [LANES-1:0] prefix;
+  reg [LANE_IDX_W:0] prefix_count;
   reg line_wait;
   reg line_stop;
   reg line_over;
   reg line_pd;
-  reg [2:0] act_lane;
-  reg [2:0] pd_lane;
+  reg [LANE_IDX_W-1:0] act_lane;
+  reg [LANE_IDX_W-1:0] pd_lane;
   reg seen_end;
 
   always @* begin
     line_wait = 1'b0;
     line_stop = 1'b0;
     line_over = 1'b0;
-    line_pd   = 1'b0;
-    act_lane  = 3'd0;
-    pd_lane   = 3'd0;
-    seen_end  = 1'b0;
+    line_pd = 1'b0;
+    act_lane = {LANE_IDX_W{1'b0}};
+    pd_lane = {LANE_IDX_W{1'b0}};
+    seen_end = 1'b0;
+    prefix_count = {(LANE_IDX_W + 1) {1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
-      prefix[i] = lane_in[i] && lane_offer[i] && !seen_end;
+      prefix[i] = lane_in[i] && (i >= first_lane_reg) && lane_offer[i] && !seen_end;
+      prefix_count = prefix_count + {{LANE_IDX_W{1'b0}}, prefix[i]};
       if (prefix[i] && lane_pd[i]) begin
         line_pd = 1'b1;
-        pd_lane = i[2:0];
+        pd_lane = i[LANE_IDX_W-1:0];
       end
-      if (lane_in[i] && !lane_offer[i] && !seen_end) begin
+      if (lane_in[i] && (i >= first_lane_reg) && !lane_offer[i] && !seen_end) begin
         seen_end  = 1'b1;
-        act_lane  = i[2:0];
+        act_lane  = i[LANE_IDX_W-1:0];
         line_wait = lane_wait[i];
         line_stop = lane_stop[i];
         line_over = lane_over[i];
@@ -520,37 +567,57 @@ module br_sel_uoc (
     end
   end
 
-  wire head_here = ud_valid && head_valid;
-  wire head_offer = head_here && !head_dead && !line_wait;
-  assign head_halt = head_offer && (line_stop || line_over || line_pd);
+  wire head_here = ud_valid && head_valid && !rst;
+  wire head_offer = head_here && !head_dead;
+  wire prefix_any = prefix != {LANES{1'b0}};
+  assign head_halt = head_offer && !line_wait && (line_stop || line_over || line_pd);
 
   wire u3_take = u3_ready && u3_valid[0];
-  wire head_pop = head_here && (head_dead || (!line_wait && (!prefix[0] || u3_ready)));
+  wire head_pop = head_here && (head_dead || (!line_wait && (!prefix_any || u3_ready)));
+  wire head_part = head_offer && line_wait && prefix_any && u3_ready;
   assign ud_ready = head_pop;
 
-  assign u3_uop   = ud_uop;
+  wire [HIGH_W-1:0] ud_high = ud_pc[VA_W-1:LOW_W];
+  wire [HIGH_W-1:0] ud_high_inc = increment(ud_high);
+  reg [LOW_W:0] lane_low;
+  reg [VA_W-1:0] lane_pc[0:LANES-1];
+  reg [LANE_IDX_W:0] from_lane;
 
+  // Lanes move down by first_lane so the offer fills from lane 0
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
-      u3_valid[i] = head_offer && prefix[i];
-      u3_pc[i*VA_W+:VA_W] = ud_pc + {{(VA_W - VB_W - 1) {1'b0}}, lane_off[i], 1'b0};
-      u3_ptr[i*PTR_W+:PTR_W] = blk_ptr[{1'b0, lane_blk[i]}];
+      lane_low   = {1'b0, ud_pc[LOW_W-1:0]} + {1'b0, lane_off[i], 1'b0};
+      lane_pc[i] = {lane_low[LOW_W] ? ud_high_inc : ud_high, lane_low[LOW_W-1:0]};
+    end
+    for (i = 0; i < LANES; i = i + 1) begin
+      from_lane = {1'b0, first_lane_reg} + i[LANE_IDX_W:0];
+      u3_valid[i] = head_offer && !from_lane[LANE_IDX_W] && prefix[from_lane[LANE_IDX_W-1:0]];
+      u3_uop[i*UOP_W+:UOP_W] = ud_uop[from_lane[LANE_IDX_W-1:0]*UOP_W+:UOP_W];
+      u3_pc[i*VA_W+:VA_W] = lane_pc[from_lane[LANE_IDX_W-1:0]];
+      u3_ptr[i*PTR_W+:PTR_W] = blk_ptr[{1'b0, lane_blk[from_lane[LANE_IDX_W-1:0]]}];
     end
     cnt_uops_uoc = 4'd0;
-    if (u3_take)
-      for (i = 0; i < LANES; i = i + 1) cnt_uops_uoc = cnt_uops_uoc + {3'b000, u3_valid[i]};
+    if (u3_take) cnt_uops_uoc = prefix_count;
+  end
+
+  always @(posedge clk) begin
+    if (rst || ud_flush || head_pop) first_lane_reg <= {LANE_IDX_W{1'b0}};
+    else if (head_part) first_lane_reg <= first_lane_reg + prefix_count[LANE_IDX_W-1:0];
   end
 
   // Line actions, taken when the line leaves U3 unless a squash in the same
   // cycle removes the lane they name
   assign act_ptr = line_over ? blk_ptr[SPAN] : blk_ptr[{1'b0, lane_blk[act_lane]}];
-  assign act_pc  = u3_pc[act_lane*VA_W+:VA_W];
+  assign act_pc  = lane_pc[act_lane];
   wire [PTR_W-1:0] pd_blk_ptr = blk_ptr[{1'b0, lane_blk[pd_lane]}];
   wire [VB_W-1:0] pd_start_off = lane_last_start[pd_lane];
   wire [REL_W-1:0] pd_start_rel = (head_hw[REL_W-1:0] + {1'b0, pd_start_off}) -
       {blk_base[lane_blk[pd_lane]], 4'b0000};
   wire [REL_W-1:0] pd_end_rel_next = pd_start_rel + {1'b0, lane_end[pd_lane] - pd_start_off};
-  wire [VA_W-1:0] pd_target_next = ud_pc + {{(VA_W - VB_W - 1) {1'b0}}, lane_end[pd_lane], 1'b0};
+  wire [LOW_W:0] pd_target_low = {1'b0, ud_pc[LOW_W-1:0]} + {1'b0, lane_end[pd_lane], 1'b0};
+  wire [VA_W-1:0] pd_target_next = {
+    pd_target_low[LOW_W] ? ud_high_inc : ud_high, pd_target_low[LOW_W-1:0]
+  };
 
   wire [REL_W-1:0] act_sq_rel = act_pc[HW_LSB+:REL_W] - {sq_base, 4'b0000};
   wire act_squashed = sq_valid && (sq_backend || br_squashed(
@@ -575,7 +642,7 @@ module br_sel_uoc (
   wire [BASE_W-1:0] u1_base0 = u1_start0[BASE_LSB+:BASE_W];
   wire [REL_W-1:0] u1_pos_rel = u1_pos_low - {u1_base0, 4'b0000};
   wire u1_pos_in0 = u1_start_reg || u1_seek_reg || u1_in0;
-  wire u1_removed = sq_valid && (sq_backend || br_ptr_older(
+  wire u1_removed = sq_valid && (sq_backend || ahead_of(
       sq_ptr, u1_ptr_reg
   ) || ((sq_ptr == u1_ptr_reg) && (u1_seek_reg || !u1_pos_in0 || (u1_pos_rel > sq_rel) ||
                                    ((u1_pos_rel == sq_rel) && !sq_keep))));
@@ -585,8 +652,11 @@ module br_sel_uoc (
       sq_ptr, pd_ptr
   ) || ((sq_ptr == pd_ptr) && (sq_rel <= pd_rel)));
 
-  assign ud_flush = (sq_valid && sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})) ||
-      (sq_valid && sq_backend) || pop_flush;
+  assign lm_valid = lm_valid_reg && !rst;
+  assign pd_valid = pd_pending_reg && !rst;
+
+  assign ud_flush = !rst && ((sq_valid && sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})) ||
+      (sq_valid && sq_backend) || pop_flush);
 
   // ---------------------------------------------------------------------
   // State
@@ -604,6 +674,13 @@ module br_sel_uoc (
     u1_start_final = u1_start_next;
     u1_seek_final  = u1_seek_next;
     u1_tried_final = u1_tried_next;
+    if (sq_valid) begin
+      u1_ptr_final   = u1_ptr_reg;
+      u1_pc_final    = u1_pc_reg;
+      u1_start_final = u1_start_reg;
+      u1_seek_final  = u1_seek_reg;
+      u1_tried_final = u1_tried_reg;
+    end
     if (pop_stop) begin
       u1_ptr_final   = act_ptr;
       u1_seek_final  = 1'b1;
@@ -626,22 +703,16 @@ module br_sel_uoc (
       u1_start_reg <= 1'b1;
       u1_seek_reg <= 1'b0;
       u1_tried_reg <= 1'b0;
-      lm_valid <= 1'b0;
-      pd_valid <= 1'b0;
+      lm_valid_reg <= 1'b0;
       pd_pending_reg <= 1'b0;
     end else begin
-      u1_ptr_reg <= u1_ptr_final;
+      u1_ptr_reg   <= u1_ptr_final;
       u1_start_reg <= u1_start_final;
-      u1_seek_reg <= u1_seek_final;
+      u1_seek_reg  <= u1_seek_final;
       u1_tried_reg <= u1_tried_final;
-      lm_valid <= lm_next;
-      if (pop_pd) begin
-        pd_valid <= 1'b1;
-        pd_pending_reg <= 1'b1;
-      end else if (pd_settled) begin
-        pd_valid <= 1'b0;
-        pd_pending_reg <= 1'b0;
-      end
+      lm_valid_reg <= lm_next && !(lm_set && sq_valid);
+      if (pop_pd) pd_pending_reg <= 1'b1;
+      else if (pd_settled) pd_pending_reg <= 1'b0;
     end
   end
 
@@ -649,7 +720,7 @@ module br_sel_uoc (
     u1_pc_reg <= u1_pc_final;
     lm_ptr <= lm_ptr_next;
     lm_pc <= lm_pc_next;
-    if (pop_pd) begin
+    if (!pd_pending_reg) begin
       pd_ptr     <= pd_blk_ptr;
       pd_rel     <= pd_start_rel;
       pd_end_rel <= pd_end_rel_next;
@@ -658,7 +729,7 @@ module br_sel_uoc (
   end
 
   // Shadow pointers and entries
-  wire sh_push = u1_hit;
+  wire sh_push = u1_hit && !sq_valid;
 
   always @(posedge clk) begin
     if (rst || ud_flush) begin

@@ -1,0 +1,164 @@
+// Bound assertions for br_sel_uoc: lane order, block bounds, U1 and U3 handshakes
+`include "br_defs.vh"
+
+module br_sel_uoc_checker (
+    input logic                               clk,
+    input logic                               rst,
+    input logic                               sq_valid,
+    input logic [          `BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic [              `BR_REL_W-1:0] sq_rel,
+    input logic                               sq_keep,
+    input logic                               enq_valid,
+    input logic                               enq_ready,
+    input logic [               `BR_VA_W-1:0] enq_start,
+    input logic [              `BR_REL_W-1:0] enq_end_rel,
+    input logic                               enq_taken,
+    input logic [          `BR_FTQ_PTR_W-1:0] tail_ptr,
+    input logic                               ul_valid,
+    input logic                               ud_valid,
+    input logic [               `BR_VA_W-1:0] ud_pc,
+    input logic                               ud_ready,
+    input logic                               ud_flush,
+    input logic                               lm_valid,
+    input logic                               pd_valid,
+    input logic [          `BR_FTQ_PTR_W-1:0] pd_ptr,
+    input logic [              `BR_REL_W-1:0] pd_rel,
+    input logic [              `BR_LANES-1:0] u3_valid,
+    input logic [     `BR_LANES*`BR_VA_W-1:0] u3_pc,
+    input logic [`BR_LANES*`BR_FTQ_PTR_W-1:0] u3_ptr,
+    input logic                               sh_push,
+    input logic                               sh_full,
+    input logic                               head_valid,
+    input logic [                        7:0] head_hw
+);
+
+  localparam int LANES = `BR_LANES;
+  localparam int VA_W = `BR_VA_W;
+  localparam int PTR_W = `BR_FTQ_PTR_W;
+  localparam int IDX_W = `BR_FTQ_IDX_W;
+  localparam int DEPTH = `BR_FTQ_DEPTH;
+
+  // Our own copy of every block's bounds: start and the PC where the next
+  // instruction start falls into the following block. A squash ends the
+  // block just past its kept instruction.
+  logic [VA_W-1:0] bound_start[DEPTH];
+  logic [VA_W-1:0] bound_end[DEPTH];
+  logic [DEPTH-1:0] bound_brk;
+
+  wire enq_fire = enq_valid && enq_ready && !sq_valid;
+
+  always_ff @(posedge clk) begin
+    if (enq_fire) begin
+      bound_start[tail_ptr[IDX_W-1:0]] <= enq_start;
+      bound_end[tail_ptr[IDX_W-1:0]]   <= {enq_start[VA_W-1:5], 5'b0} + {enq_end_rel, 1'b0};
+      bound_brk[tail_ptr[IDX_W-1:0]]   <= enq_taken;
+    end
+    if (sq_valid) begin
+      bound_end[sq_ptr[IDX_W-1:0]] <= {bound_start[sq_ptr[IDX_W-1:0]][VA_W-1:5], 5'b0} +
+          {sq_rel, 1'b0} + {sq_keep, 1'b0};
+      bound_brk[sq_ptr[IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // Lanes fill from 0
+  genvar k;
+  generate
+    for (k = 1; k < LANES; k++) begin : g_lane
+      wire [ VA_W-1:0] pc = u3_pc[k*VA_W+:VA_W];
+      wire [ VA_W-1:0] pc_before = u3_pc[(k-1)*VA_W+:VA_W];
+      wire [PTR_W-1:0] ptr = u3_ptr[k*PTR_W+:PTR_W];
+      wire [PTR_W-1:0] ptr_before = u3_ptr[(k-1)*PTR_W+:PTR_W];
+
+      a_packed :
+      assert property (@(posedge clk) disable iff (rst) u3_valid[k] |-> u3_valid[k-1])
+      else $error("br_sel_uoc: lane %0d valid without lane %0d", k, k - 1);
+
+      // In order: same block and not behind, or the next block further on
+      a_order :
+      assert property (@(posedge clk) disable iff (rst) u3_valid[k] |->
+          (pc >= pc_before) && ((ptr == ptr_before) ||
+          (ptr[IDX_W-1:0] == ((ptr_before[IDX_W-1:0] == DEPTH - 1) ? '0 : ptr_before[IDX_W-1:0] + 1'b1))))
+      else $error("br_sel_uoc: lane %0d out of order", k);
+    end
+
+    // Every lane lies inside its block, so nothing past a taken end
+    for (k = 0; k < LANES; k++) begin : g_bound
+      wire [ VA_W-1:0] pc = u3_pc[k*VA_W+:VA_W];
+      wire [IDX_W-1:0] idx = u3_ptr[k*PTR_W+:IDX_W];
+
+      a_below_end :
+      assert property (@(posedge clk) disable iff (rst) u3_valid[k] && !sq_valid |-> pc < bound_end[idx])
+      else $error("br_sel_uoc: lane %0d at %h past its block end %h", k, pc, bound_end[idx]);
+
+      a_after_start :
+      assert property (@(posedge clk) disable iff (rst) u3_valid[k] && !sq_valid |-> pc >= bound_start[idx])
+      else $error("br_sel_uoc: lane %0d at %h before its block start", k, pc);
+    end
+  endgenerate
+
+  // Handshakes
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !ul_valid && (u3_valid == '0) && !lm_valid && !pd_valid)
+  else $error("br_sel_uoc: valid driven in reset");
+
+  a_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (rst) ud_ready |-> ud_valid)
+  else $error("br_sel_uoc: ud_ready without a line");
+
+  a_flush_no_lookup :
+  assert property (@(posedge clk) disable iff (rst) ud_flush |-> !ul_valid)
+  else $error("br_sel_uoc: lookup in a flush cycle");
+
+  a_shadow_room :
+  assert property (@(posedge clk) disable iff (rst) sh_push |-> !sh_full)
+  else $error("br_sel_uoc: shadow queue overflow");
+
+  a_shadow_line :
+  assert property (@(posedge clk) disable iff (rst) ud_valid |-> head_valid && (ud_pc[8:1] == head_hw))
+  else $error("br_sel_uoc: U3 line %h does not match the shadow head", ud_pc);
+
+  a_lanes_from_line :
+  assert property (@(posedge clk) disable iff (rst) (u3_valid != '0) |-> ud_valid)
+  else $error("br_sel_uoc: lanes offered without a line");
+
+  // The predecode request stays until a squash answers it
+  a_pd_held :
+  assert property (@(posedge clk) disable iff (rst) pd_valid && !sq_valid |=> pd_valid && $stable(
+      pd_ptr
+  ) && $stable(
+      pd_rel
+  ))
+  else $error("br_sel_uoc: predecode request dropped");
+
+endmodule
+
+bind br_sel_uoc br_sel_uoc_checker u_br_sel_uoc_checker (
+    .clk        (clk),
+    .rst        (rst),
+    .sq_valid   (sq_valid),
+    .sq_ptr     (sq_ptr),
+    .sq_rel     (sq_rel),
+    .sq_keep    (sq_keep),
+    .enq_valid  (enq_valid),
+    .enq_ready  (enq_ready),
+    .enq_start  (enq_start),
+    .enq_end_rel(enq_end_rel),
+    .enq_taken  (enq_taken),
+    .tail_ptr   (tail_ptr),
+    .ul_valid   (ul_valid),
+    .ud_valid   (ud_valid),
+    .ud_pc      (ud_pc),
+    .ud_ready   (ud_ready),
+    .ud_flush   (ud_flush),
+    .lm_valid   (lm_valid),
+    .pd_valid   (pd_valid),
+    .pd_ptr     (pd_ptr),
+    .pd_rel     (pd_rel),
+    .u3_valid   (u3_valid),
+    .u3_pc      (u3_pc),
+    .u3_ptr     (u3_ptr),
+    .sh_push    (sh_push),
+    .sh_full    (sh_valid_reg[sh_wr_reg]),
+    .head_valid (head_valid),
+    .head_hw    (head_hw)
+);

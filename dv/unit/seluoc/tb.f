@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/br_sel_uoc.v
+dv/sva/br_sel_uoc_checker.sv
+dv/unit/seluoc/tb_seluoc.sv

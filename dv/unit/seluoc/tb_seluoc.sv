@@ -1,0 +1,885 @@
+// Unit testbench for br_sel_uoc with behavioural FTQ, predictor, probe,
+// micro-op cache and merge
+`include "br_defs.vh"
+
+module tb_seluoc;
+
+  localparam int DEPTH = `BR_FTQ_DEPTH;
+  localparam int PTR_W = `BR_FTQ_PTR_W;
+  localparam int IDX_W = `BR_FTQ_IDX_W;
+  localparam int REL_W = `BR_REL_W;
+  localparam int VA_W = `BR_VA_W;
+  localparam int UOP_W = `BR_UOP_W;
+  localparam int LANES = `BR_LANES;
+  localparam longint CODE_BASE = 64'h0000_7a40_1000;
+  localparam int STALL_LIMIT = 3000;
+  localparam logic [59:0] CMP_MASK = 60'hfff_ffff_ffff_ffff;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+
+  // Knobs
+  int seed = 1;
+  int cycles = 20000;
+  int enq_pct = 80;
+  int probe_pct = 70;
+  int ul_ready_pct = 90;
+  int ready_pct = 70;
+  int line_pct = 88;
+  int squash_rate = 4;  // per thousand cycles, front end
+  int backend_rate = 2;  // per thousand cycles
+  int evict_rate = 6;  // per thousand cycles
+  int jump_pct = 12;
+  int end_pct = 50;
+  int stale_pct = 5;
+  int fill_pct = 40;
+  int steal_rate = 10;  // per thousand hits
+  int latency_mode = 0;
+  int debug = 0;
+
+  // DUT ports
+  logic sq_valid;
+  logic [PTR_W-1:0] sq_ptr;
+  logic [REL_W-1:0] sq_rel;
+  logic sq_keep;
+  logic sq_backend;
+  logic [`BR_SQSRC_W-1:0] sq_src;
+  logic enq_valid;
+  logic enq_ready;
+  logic [VA_W-1:0] enq_start;
+  logic [REL_W-1:0] enq_end_rel;
+  logic enq_taken;
+  logic [PTR_W-1:0] tail_ptr;
+  logic [PTR_W-1:0] probe_ptr;
+  logic pr_valid;
+  logic [PTR_W-1:0] pr_ptr;
+  logic pr_present;
+  logic [VA_W-1:0] pr_uncovered_pc;
+  logic ul_ready;
+  logic ul_hit;
+  logic [`BR_UOC_VB_W-1:0] ul_vb;
+  logic ud_valid;
+  logic [VA_W-1:0] ud_pc;
+  logic [`BR_UOC_COUNT_W-1:0] ud_count;
+  logic [LANES*UOP_W-1:0] ud_uop;
+  logic u3_ready;
+
+  wire ul_valid;
+  wire [VA_W-1:0] ul_pc;
+  wire ud_ready;
+  wire ud_flush;
+  wire lm_valid;
+  wire [PTR_W-1:0] lm_ptr;
+  wire [VA_W-1:0] lm_pc;
+  wire pd_valid;
+  wire [PTR_W-1:0] pd_ptr;
+  wire [REL_W-1:0] pd_rel;
+  wire [REL_W-1:0] pd_end_rel;
+  wire [VA_W-1:0] pd_target;
+  wire [LANES-1:0] u3_valid;
+  wire [LANES*UOP_W-1:0] u3_uop;
+  wire [LANES*VA_W-1:0] u3_pc;
+  wire [LANES*PTR_W-1:0] u3_ptr;
+  wire [3:0] cnt_uops_uoc;
+
+  br_sel_uoc dut (
+      .clk            (clk),
+      .rst            (rst),
+      .sq_valid       (sq_valid),
+      .sq_ptr         (sq_ptr),
+      .sq_rel         (sq_rel),
+      .sq_keep        (sq_keep),
+      .sq_backend     (sq_backend),
+      .sq_src         (sq_src),
+      .enq_valid      (enq_valid),
+      .enq_ready      (enq_ready),
+      .enq_start      (enq_start),
+      .enq_end_rel    (enq_end_rel),
+      .enq_taken      (enq_taken),
+      .tail_ptr       (tail_ptr),
+      .probe_ptr      (probe_ptr),
+      .pr_valid       (pr_valid),
+      .pr_ptr         (pr_ptr),
+      .pr_present     (pr_present),
+      .pr_uncovered_pc(pr_uncovered_pc),
+      .ul_valid       (ul_valid),
+      .ul_pc          (ul_pc),
+      .ul_ready       (ul_ready),
+      .ul_hit         (ul_hit),
+      .ul_vb          (ul_vb),
+      .ud_valid       (ud_valid),
+      .ud_pc          (ud_pc),
+      .ud_count       (ud_count),
+      .ud_uop         (ud_uop),
+      .ud_ready       (ud_ready),
+      .ud_flush       (ud_flush),
+      .lm_valid       (lm_valid),
+      .lm_ptr         (lm_ptr),
+      .lm_pc          (lm_pc),
+      .pd_valid       (pd_valid),
+      .pd_ptr         (pd_ptr),
+      .pd_rel         (pd_rel),
+      .pd_end_rel     (pd_end_rel),
+      .pd_target      (pd_target),
+      .u3_valid       (u3_valid),
+      .u3_uop         (u3_uop),
+      .u3_pc          (u3_pc),
+      .u3_ptr         (u3_ptr),
+      .u3_ready       (u3_ready),
+      .cnt_uops_uoc   (cnt_uops_uoc)
+  );
+
+  // ---------------------------------------------------------------------
+  // Pointer helpers, as the FTQ defines them
+  // ---------------------------------------------------------------------
+
+  function automatic logic older(logic [PTR_W-1:0] a, logic [PTR_W-1:0] b);
+    if (a[PTR_W-1] == b[PTR_W-1]) return a[IDX_W-1:0] < b[IDX_W-1:0];
+    return a[IDX_W-1:0] > b[IDX_W-1:0];
+  endfunction
+
+  function automatic logic [PTR_W-1:0] inc(logic [PTR_W-1:0] a);
+    if (a[IDX_W-1:0] == DEPTH - 1) return {~a[PTR_W-1], {IDX_W{1'b0}}};
+    return a + 1'b1;
+  endfunction
+
+  // rel of pc against the start window base of a block starting at start
+  function automatic int rel_of(longint pc, longint start);
+    return int'(((pc >> 1) - ((start >> 5) << 4)) & 63);
+  endfunction
+
+  function automatic logic removed_by(logic [PTR_W-1:0] p, int r, logic [PTR_W-1:0] sp, int sr,
+                                      logic keep);
+    if (p == sp) return (r > sr) || ((r == sr) && !keep);
+    return older(sp, p);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Program: straight code with 16- and 32-bit instructions, some jumps,
+  // some cracked into two micro-ops
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    longint pc;
+    int len;
+    int uops;
+    bit jump;
+    logic [31:0] insn;
+  } insn_t;
+
+  insn_t prog[$];
+  int index_of[longint];
+  longint code_end;
+
+  function automatic logic [63:0] uop_of(int k, int part, int loff);
+    logic [63:0] u;
+    u = '0;
+    u[`BR_UOP_LOFF] = loff[3:0];
+    u[`BR_UOP_RVC] = prog[k].len == 2;
+    u[`BR_UOP_LAST] = part == prog[k].uops - 1;
+    u[`BR_UOP_KIND] = (prog[k].uops > 1) ? `BR_KIND_CRACK : `BR_KIND_SINGLE;
+    u[`BR_UOP_PART] = part[1:0];
+    u[`BR_UOP_INSN] = prog[k].insn;
+    return u;
+  endfunction
+
+  task automatic build_program(int count);
+    longint pc = CODE_BASE;
+    for (int k = 0; k < count; k++) begin
+      insn_t ins;
+      ins.pc = pc;
+      ins.len = ($urandom_range(0, 99) < 45) ? 2 : 4;
+      ins.jump = $urandom_range(0, 99) < jump_pct;
+      ins.uops = ins.jump ? 1 : (($urandom_range(0, 99) < 15) ? 2 : 1);
+      // jal for jumps, addi otherwise; the index keeps micro-ops distinct
+      ins.insn = {k[19:0], 5'd1, ins.jump ? 7'b1101111 : 7'b0010011};
+      index_of[pc] = k;
+      prog.push_back(ins);
+      pc += ins.len;
+    end
+    code_end = pc;
+  endtask
+
+  function automatic int first_at_or_after(longint pc);
+    longint p = pc;
+    while (p < code_end) begin
+      if (index_of.exists(p)) return index_of[p];
+      p += 2;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Micro-op cache contents: one line per entry PC, decided on first use
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    int vb;
+    int count;
+    logic [63:0] uop[LANES];
+  } line_t;
+
+  line_t lines[longint];
+  bit decided[longint];
+  int evictions;
+  int fills;
+  int steals;
+  longint fill_pc[$];
+  int fill_due[$];
+
+  function automatic void build_line(longint entry);
+    line_t line;
+    int k;
+    int used = 0;
+    longint last_end = entry;
+    line.count = 0;
+    line.vb = 0;
+    for (int lane = 0; lane < LANES; lane++) line.uop[lane] = '0;
+    k = index_of[entry];
+    while (k < prog.size() && prog[k].pc < entry + 32 && used + prog[k].uops <= LANES) begin
+      for (int part = 0; part < prog[k].uops; part++) begin
+        line.uop[used] = uop_of(k, part, int'((prog[k].pc - entry) >> 1));
+        used++;
+      end
+      last_end = prog[k].pc + prog[k].len;
+      // A line built while this jump was predicted taken ends here
+      if (prog[k].jump && $urandom_range(0, 1)) break;
+      k++;
+    end
+    line.count = used;
+    line.vb = int'((last_end - entry) >> 1);
+    lines[entry] = line;
+  endfunction
+
+  function automatic bit line_at(longint entry);
+    if (!decided.exists(entry)) begin
+      decided[entry] = 1'b1;
+      if (index_of.exists(entry) && ($urandom_range(0, 99) < line_pct)) build_line(entry);
+    end
+    return lines.exists(entry);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // FTQ model
+  // ---------------------------------------------------------------------
+
+  longint b_start[DEPTH];
+  longint b_end[DEPTH];  // first PC whose instruction start lies past the block
+  bit b_brk[DEPTH];
+  bit b_stale[DEPTH];
+  bit b_first[DEPTH];  // starts a stream
+  int b_stream[DEPTH];
+  bit b_present[DEPTH];
+  longint b_uncovered[DEPTH];
+
+  logic [PTR_W-1:0] tail;
+  logic [PTR_W-1:0] commit;
+  logic [PTR_W-1:0] probe;
+  int stream_count;
+
+  // Position from the commit pointer, which orders a full queue too
+  function automatic int pos(logic [PTR_W-1:0] p);
+    if (p[PTR_W-1] == commit[PTR_W-1]) return p[IDX_W-1:0] - commit[IDX_W-1:0];
+    return DEPTH - commit[IDX_W-1:0] + p[IDX_W-1:0];
+  endfunction
+
+  function automatic int live_count();
+    if (tail[PTR_W-1] == commit[PTR_W-1]) return tail[IDX_W-1:0] - commit[IDX_W-1:0];
+    return DEPTH - commit[IDX_W-1:0] + tail[IDX_W-1:0];
+  endfunction
+
+  // Predictor
+  longint pred_pc;
+  bit pred_first;
+  int pred_delay;
+
+  typedef struct {
+    longint start;
+    int end_rel;
+    bit taken;
+    bit stale;
+    longint next_pc;
+  } block_t;
+
+  block_t offer;
+  bit offer_valid;
+
+  function automatic block_t make_block(longint pc);
+    block_t b;
+    longint base = (pc >> 5) << 5;
+    longint size_end = base + 64;
+    int k = first_at_or_after(pc);
+    b.start   = pc;
+    b.taken   = 1'b0;
+    b.stale   = 1'b0;
+    b.end_rel = 32;
+    b.next_pc = size_end;
+    if (k < 0 || pc + 64 >= code_end) begin
+      // Out of code: jump back to the start
+      b.taken   = 1'b1;
+      b.end_rel = 32;
+      b.next_pc = CODE_BASE;
+      return b;
+    end
+    if ($urandom_range(0, 99) < stale_pct) begin
+      // Stale taken end on an instruction that is not a jump, or inside one
+      int pick = k + $urandom_range(0, 3);
+      if (pick < prog.size() && prog[pick].pc < size_end && !prog[pick].jump) begin
+        longint e = ($urandom_range(
+            0, 1
+        ) && prog[pick].len == 4) ? prog[pick].pc + 2 : prog[pick].pc + prog[pick].len;
+        b.taken   = 1'b1;
+        b.stale   = 1'b1;
+        b.end_rel = int'((e - base) >> 1);
+        b.next_pc = prog[$urandom_range(0, prog.size()-80)].pc;
+        return b;
+      end
+    end
+    while (k < prog.size() && prog[k].pc < size_end) begin
+      if (prog[k].jump && $urandom_range(0, 99) < end_pct) begin
+        b.end_rel = int'((prog[k].pc + prog[k].len - base) >> 1);
+        b.taken = $urandom_range(0, 99) < 75;
+        b.next_pc = b.taken ? prog[$urandom_range(0, prog.size()-80)].pc : prog[k].pc + prog[k].len;
+        return b;
+      end
+      k++;
+    end
+    return b;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Probe model: walks each stream's line chain, block by block
+  // ---------------------------------------------------------------------
+
+  longint chain_pc;
+  bit chain_missed;
+  bit killed_stream[int];
+
+  typedef struct {
+    logic [PTR_W-1:0] ptr;
+    longint pc;
+    logic [59:0] uop;
+    int stream;
+  } item_t;
+
+  item_t expected[$];
+  int delivered;
+  int lanes_seen;
+  int late_misses;
+  int corrections;
+  int squashes;
+  int failed;
+  int cycle;
+  logic [PTR_W-1:0] last_ptr;
+  longint last_pc;
+  bit last_valid;
+
+  task automatic fail(string what);
+    failed++;
+    if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+  endtask
+
+  // The plan: the cache serves a block from where the chain enters it up to
+  // its first uncovered PC
+  task automatic probe_block(logic [PTR_W-1:0] p);
+    int i = p[IDX_W-1:0];
+    longint limit;
+    if (b_first[i]) begin
+      chain_pc = b_start[i];
+      chain_missed = 1'b0;
+    end
+    if (chain_missed) begin
+      b_present[i]   = 1'b0;
+      b_uncovered[i] = b_start[i];
+    end else begin
+      b_present[i]   = 1'b1;
+      b_uncovered[i] = b_end[i];
+      while (chain_pc < b_end[i]) begin
+        if (line_at(chain_pc)) begin
+          chain_pc += 2 * lines[chain_pc].vb;
+        end else begin
+          b_present[i]   = 1'b0;
+          b_uncovered[i] = chain_pc;
+          chain_missed   = 1'b1;
+          // The decoder's fill may write this line after the probe
+          if (index_of.exists(chain_pc) && $urandom_range(0, 99) < fill_pct) begin
+            fill_pc.push_back(chain_pc);
+            fill_due.push_back(cycle + $urandom_range(1, 12));
+          end
+          break;
+        end
+      end
+    end
+    limit = b_present[i] ? b_end[i] : b_uncovered[i];
+    if (!killed_stream.exists(b_stream[i])) begin
+      int k = first_at_or_after(b_start[i]);
+      while (k >= 0 && k < prog.size() && prog[k].pc < limit) begin
+        for (int part = 0; part < prog[k].uops; part++) begin
+          item_t it;
+          it.ptr = p;
+          it.pc = prog[k].pc;
+          it.uop = uop_of(k, part, 0);
+          it.stream = b_stream[i];
+          expected.push_back(it);
+        end
+        k++;
+      end
+    end
+  endtask
+
+  // Remove expected work younger than a squash point
+  task automatic squash_expected(logic [PTR_W-1:0] sp, int sr, logic keep);
+    item_t kept[$];
+    foreach (expected[n]) begin
+      int r = rel_of(expected[n].pc, b_start[expected[n].ptr[IDX_W-1:0]]);
+      if (!removed_by(expected[n].ptr, r, sp, sr, keep)) kept.push_back(expected[n]);
+    end
+    expected = kept;
+  endtask
+
+  task automatic apply_squash(logic [PTR_W-1:0] sp, int sr, logic keep, logic backend,
+                              longint target, bit continue_stream);
+    int i = sp[IDX_W-1:0];
+    squash_expected(sp, sr, keep);
+    b_end[i] = ((b_start[i] >> 5) << 5) + 2 * (sr + keep);
+    b_brk[i] = 1'b1;
+    b_stale[i] = 1'b0;
+    tail = inc(sp);
+    if (pos(probe) > pos(tail)) probe = tail;
+    pred_pc = target;
+    pred_first = 1'b1;
+    pred_delay = 2;
+    offer_valid = 1'b0;
+    squashes++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Micro-op cache model: U2 and U3 registers behind the lookup
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    bit valid;
+    longint pc;
+    line_t line;
+  } stage_t;
+
+  stage_t u2;
+  stage_t u3;
+
+  // ---------------------------------------------------------------------
+  // Cycle loop
+  // ---------------------------------------------------------------------
+
+  int last_accept;
+  int since_squash;
+  bit measuring;
+  int latency_min;
+  int latency_max;
+  int latency_count;
+  int squash_wait;
+
+  task automatic drive_inputs();
+    int roll;
+    // Squash: the correction the DUT asks for, or a random one
+    sq_valid = 1'b0;
+    sq_backend = 1'b0;
+    sq_keep = 1'b1;
+    sq_src = `BR_SQSRC_OVERRIDE;
+    sq_ptr = '0;
+    sq_rel = '0;
+    if (!rst && pd_valid && pos(pd_ptr) < live_count()) begin
+      sq_valid = 1'b1;
+      sq_ptr   = pd_ptr;
+      sq_rel   = pd_rel;
+      sq_src   = `BR_SQSRC_PREDECODE;
+    end else if (!rst && !pd_valid) begin
+      roll = $urandom_range(0, 999);
+      if (latency_mode) begin
+        if (squash_wait == 0 && last_valid) begin
+          sq_valid = 1'b1;
+          sq_backend = 1'b1;
+          sq_src = `BR_SQSRC_BACKEND;
+          sq_ptr = last_ptr;
+          sq_rel = rel_of(last_pc, b_start[last_ptr[IDX_W-1:0]]);
+        end
+      end else if (roll < backend_rate && last_valid && pos(last_ptr) < live_count()) begin
+        sq_valid = 1'b1;
+        sq_backend = 1'b1;
+        sq_src = `BR_SQSRC_BACKEND;
+        sq_ptr = last_ptr;
+        sq_rel = rel_of(last_pc, b_start[last_ptr[IDX_W-1:0]]);
+      end else if (roll < backend_rate + squash_rate && live_count() > 1) begin
+        // Front-end squash at an instruction of a queued block
+        logic [PTR_W-1:0] p = commit;
+        int k;
+        int steps = $urandom_range(0, live_count() - 1);
+        for (int n = 0; n < steps; n++) p = inc(p);
+        k = first_at_or_after(b_start[p[IDX_W-1:0]]);
+        if (k >= 0 && prog[k].pc < b_end[p[IDX_W-1:0]] && !(last_valid && pos(
+                last_ptr
+            ) >= pos(
+                p
+            ))) begin
+          sq_valid = 1'b1;
+          sq_ptr   = p;
+          sq_rel   = rel_of(prog[k].pc, b_start[p[IDX_W-1:0]]);
+        end
+      end
+    end
+
+    // Predictor offer
+    enq_valid = 1'b0;
+    if (!rst && pred_delay == 0) begin
+      if (!offer_valid) begin
+        offer = make_block(pred_pc);
+        offer_valid = 1'b1;
+      end
+      enq_valid = latency_mode ? 1'b1 : ($urandom_range(0, 99) < enq_pct);
+    end
+    enq_start = offer.start;
+    enq_end_rel = offer.end_rel[REL_W-1:0];
+    enq_taken = offer.taken;
+    enq_ready = !rst && live_count() < DEPTH;
+    tail_ptr = tail;
+    probe_ptr = probe;
+
+    // Probe result for the block at the probe pointer
+    pr_valid = 1'b0;
+    pr_ptr = probe;
+    pr_present = 1'b0;
+    pr_uncovered_pc = '0;
+    if (!rst && !sq_valid && pos(
+            probe
+        ) < live_count() && (latency_mode || $urandom_range(
+            0, 99
+        ) < probe_pct)) begin
+      probe_block(probe);
+      pr_valid = 1'b1;
+      pr_present = b_present[probe[IDX_W-1:0]];
+      pr_uncovered_pc = b_uncovered[probe[IDX_W-1:0]][VA_W-1:0];
+    end
+
+    // Micro-op cache
+    ul_ready = !rst && !(u2.valid && u3.valid) &&
+        (latency_mode || $urandom_range(0, 99) < ul_ready_pct);
+    ud_valid = u3.valid;
+    ud_pc = u3.pc[VA_W-1:0];
+    ud_count = u3.line.count[`BR_UOC_COUNT_W-1:0];
+    for (int lane = 0; lane < LANES; lane++) ud_uop[lane*UOP_W+:UOP_W] = u3.line.uop[lane];
+    u3_ready = latency_mode ? 1'b1 : ($urandom_range(0, 99) < ready_pct);
+  endtask
+
+  task automatic respond_lookup();
+    ul_hit = 1'b0;
+    ul_vb  = '0;
+    if (ul_valid && line_at(longint'(ul_pc))) begin
+      ul_hit = 1'b1;
+      ul_vb  = lines[longint'(ul_pc)].vb[`BR_UOC_VB_W-1:0];
+    end
+  endtask
+
+  // Lanes the merge takes; a lane cut by this cycle's squash is dropped
+  task automatic check_lanes();
+    if (!(u3_ready && u3_valid[0])) return;
+    last_accept = cycle;
+    if (measuring) begin
+      if (since_squash < latency_min) latency_min = since_squash;
+      if (since_squash > latency_max) latency_max = since_squash;
+      latency_count++;
+      measuring = 1'b0;
+      if (latency_mode && since_squash != 4)
+        fail($sformatf(
+             "redirect to first U3 lane took %0d cycles (block %h to %h, line vb %0d)",
+             since_squash,
+             b_start[u3_ptr[IDX_W-1:0]],
+             b_end[u3_ptr[IDX_W-1:0]],
+             lines.exists(
+                 b_start[u3_ptr[IDX_W-1:0]]
+             ) ? lines[b_start[u3_ptr[IDX_W-1:0]]].vb : -1
+             ));
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (u3_valid[lane]) begin
+        logic [PTR_W-1:0] p = u3_ptr[lane*PTR_W+:PTR_W];
+        longint pc = longint'(u3_pc[lane*VA_W+:VA_W]);
+        logic [59:0] u = u3_uop[lane*UOP_W+:60];
+        lanes_seen++;
+        if (sq_valid && (sq_backend || removed_by(
+                p, rel_of(pc, b_start[p[IDX_W-1:0]]), sq_ptr, sq_rel, sq_keep
+            )))
+          continue;
+        if (expected.size() == 0) begin
+          fail($sformatf("lane %0d: unexpected micro-op ptr %h pc %h", lane, p, pc));
+        end else if (expected[0].ptr != p || expected[0].pc != pc || (expected[0].uop & CMP_MASK) != (u & CMP_MASK)) begin
+          fail($sformatf(
+               "lane %0d: got ptr %h pc %h uop %h, expected ptr %h pc %h uop %h",
+               lane,
+               p,
+               pc,
+               u,
+               expected[0].ptr,
+               expected[0].pc,
+               expected[0].uop
+               ));
+          expected.pop_front();
+        end else begin
+          expected.pop_front();
+          delivered++;
+          last_ptr = p;
+          last_pc = pc;
+          last_valid = 1'b1;
+        end
+      end
+    end
+    if (cnt_uops_uoc != $countones(u3_valid)) fail("cnt_uops_uoc does not count the written lanes");
+  endtask
+
+  // A late miss must name a PC the plan gave to the cache and that has no
+  // line now; the decoder then serves the rest of that stream
+  task automatic check_late_miss();
+    int at = -1;
+    int stream;
+    item_t kept[$];
+    if (!lm_valid) return;
+    late_misses++;
+    foreach (expected[n])
+      if (at < 0 && expected[n].ptr == lm_ptr && expected[n].pc == longint'(lm_pc)) at = n;
+    if (at < 0) begin
+      fail($sformatf("late miss at ptr %h pc %h names no expected micro-op", lm_ptr, lm_pc));
+      return;
+    end
+    if (lines.exists(longint'(lm_pc))) fail($sformatf("late miss at %h, which has a line", lm_pc));
+    stream = expected[at].stream;
+    foreach (expected[n]) if (n < at || expected[n].stream != stream) kept.push_back(expected[n]);
+    expected = kept;
+    killed_stream[stream] = 1'b1;
+    b_present[lm_ptr[IDX_W-1:0]] = 1'b0;
+    b_uncovered[lm_ptr[IDX_W-1:0]] = longint'(lm_pc);
+  endtask
+
+  // A predecode request must name the instruction that reaches a stale end
+  task automatic check_correction();
+    int i;
+    longint base;
+    longint e;
+    int k;
+    if (!(pd_valid && sq_valid && sq_src == `BR_SQSRC_PREDECODE)) return;
+    corrections++;
+    i = pd_ptr[IDX_W-1:0];
+    base = (b_start[i] >> 5) << 5;
+    e = b_end[i];
+    k = first_at_or_after(b_start[i]);
+    while (k >= 0 && prog[k].pc + prog[k].len < e) k++;
+    if (!b_stale[i])
+      fail($sformatf("predecode request for block %h, whose end is not stale", pd_ptr));
+    else if (k < 0 || pd_rel != rel_of(
+            prog[k].pc, b_start[i]
+        ) || pd_end_rel != int'((prog[k].pc + prog[k].len - base) >> 1) ||
+            longint'(pd_target) != prog[k].pc + prog[k].len)
+      fail($sformatf(
+           "predecode request rel %0d end %0d target %h does not match the instruction at %h",
+           pd_rel,
+           pd_end_rel,
+           pd_target,
+           (k < 0) ? 0 : prog[k].pc
+           ));
+  endtask
+
+  task automatic update_state();
+    // Transactions of this cycle, in the order the hardware sees them
+    check_lanes();
+    check_late_miss();
+    check_correction();
+
+    // Micro-op cache pipeline
+    if (ul_valid && ud_flush) fail("lookup in a flush cycle");
+    if (ud_flush) begin
+      u2.valid = 1'b0;
+      u3.valid = 1'b0;
+    end else begin
+      stage_t next_u2;
+      next_u2.valid = 1'b0;
+      if (ul_valid && ul_ready && ul_hit) begin
+        next_u2.valid = 1'b1;
+        next_u2.pc = longint'(ul_pc);
+        next_u2.line = lines[longint'(ul_pc)];
+        // A line replaced right after its fetch, possibly before its probe
+        if ($urandom_range(0, 999) < steal_rate) begin
+          lines.delete(longint'(ul_pc));
+          steals++;
+        end
+      end
+      if (ud_ready) u3.valid = 1'b0;
+      if (!u3.valid) begin
+        u3 = u2;
+        u2 = next_u2;
+      end else if (!u2.valid) begin
+        u2 = next_u2;
+      end else if (next_u2.valid) begin
+        fail("lookup taken with U2 and U3 full");
+      end
+    end
+
+    // FTQ
+    if (sq_valid) begin
+      apply_squash(sq_ptr, sq_rel, sq_keep, sq_backend,
+                   (sq_src == `BR_SQSRC_PREDECODE) ? longint'(pd_target) : prog[$urandom_range(
+                   0, prog.size()-80)].pc, sq_src == `BR_SQSRC_PREDECODE);
+      if (sq_backend) begin
+        expected.delete();
+        measuring = 1'b1;
+        since_squash = 0;
+        squash_wait = 60;
+      end
+    end else begin
+      if (enq_valid && enq_ready) begin
+        int i = tail[IDX_W-1:0];
+        b_start[i] = offer.start;
+        b_end[i]   = ((offer.start >> 5) << 5) + 2 * offer.end_rel;
+        b_brk[i]   = offer.taken;
+        b_stale[i] = offer.stale;
+        b_first[i] = pred_first;
+        if (pred_first) stream_count++;
+        b_stream[i] = stream_count;
+        pred_first = offer.taken;
+        pred_pc = offer.next_pc;
+        offer_valid = 1'b0;
+        tail = inc(tail);
+      end
+      if (pr_valid) probe = inc(probe);
+    end
+    if (pred_delay > 0) pred_delay--;
+    if (squash_wait > 0) squash_wait--;
+    since_squash++;
+
+    while (fill_due.size() > 0 && fill_due[0] <= cycle) begin
+      if (!lines.exists(fill_pc[0])) begin
+        build_line(fill_pc[0]);
+        fills++;
+      end
+      void'(fill_pc.pop_front());
+      void'(fill_due.pop_front());
+    end
+
+    // Evict a line of a probed block that the cache path has not fetched yet
+    if (!latency_mode && $urandom_range(0, 999) < evict_rate && expected.size() > 4) begin
+      item_t it = expected[$urandom_range(2, expected.size()-1)];
+      if (lines.exists(it.pc)) begin
+        lines.delete(it.pc);
+        evictions++;
+      end
+    end
+
+    // Commit blocks that every part of the DUT has left
+    if (live_count() > 0 && pos(
+            probe
+        ) > 0 && pos(
+            dut.u1_ptr_reg
+        ) > 0 && (dut.sh_valid_reg == '0 || pos(
+            dut.head_ptr
+        ) > 0) && !(pd_valid && pos(
+            pd_ptr
+        ) == 0) && ($urandom_range(
+            0, 99
+        ) < 60)) begin
+      bit pending = 1'b0;
+      foreach (expected[n]) if (expected[n].ptr == commit) pending = 1'b1;
+      if (pending) fail($sformatf("block %h left behind with micro-ops undelivered", commit));
+      if (last_valid && last_ptr == commit) last_valid = 1'b0;
+      commit = inc(commit);
+    end
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("enq_pct=%d", enq_pct));
+    void'($value$plusargs("probe_pct=%d", probe_pct));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("line_pct=%d", line_pct));
+    void'($value$plusargs("squash_rate=%d", squash_rate));
+    void'($value$plusargs("backend_rate=%d", backend_rate));
+    void'($value$plusargs("evict_rate=%d", evict_rate));
+    void'($value$plusargs("jump_pct=%d", jump_pct));
+    void'($value$plusargs("end_pct=%d", end_pct));
+    void'($value$plusargs("stale_pct=%d", stale_pct));
+    void'($value$plusargs("fill_pct=%d", fill_pct));
+    void'($value$plusargs("steal_rate=%d", steal_rate));
+    void'($value$plusargs("latency=%d", latency_mode));
+    void'($value$plusargs("debug=%d", debug));
+    if (latency_mode) begin
+      line_pct  = 100;
+      stale_pct = 0;
+    end
+
+    build_program(3000);
+    tail = '0;
+    commit = '0;
+    probe = '0;
+    pred_pc = prog[0].pc;
+    pred_first = 1'b1;
+    pred_delay = 0;
+    offer_valid = 1'b0;
+    u2.valid = 1'b0;
+    u3.valid = 1'b0;
+    latency_min = 1000;
+    latency_max = 0;
+    squash_wait = 40;
+    ul_hit = 1'b0;
+    ul_vb = '0;
+
+    rst = 1'b1;
+    repeat (4) begin
+      @(negedge clk);
+      drive_inputs();
+    end
+    @(negedge clk);
+    rst = 1'b0;
+    last_accept = 0;
+
+    for (cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      drive_inputs();
+      #1;
+      respond_lookup();
+      #3;
+      update_state();
+      if (debug && cycle % debug == 0)
+        $display(
+            "cycle %0d: delivered %0d expected %0d tail %h commit %h probe %h u1 %h seek %0d start %0d tried %0d halt %0d sh %b",
+            cycle,
+            delivered,
+            expected.size(),
+            tail,
+            commit,
+            probe,
+            dut.u1_ptr_reg,
+            dut.u1_seek_reg,
+            dut.u1_start_reg,
+            dut.u1_tried_reg,
+            dut.u1_halt,
+            dut.sh_valid_reg
+        );
+      if (cycle - last_accept > STALL_LIMIT) begin
+        fail($sformatf(
+             "no micro-op taken for %0d cycles, %0d expected", STALL_LIMIT, expected.size()));
+        break;
+      end
+    end
+
+    $display("tb_seluoc: %0d micro-ops delivered in %0d cycles, %0d lanes offered, %0d squashes,",
+             delivered, cycles, lanes_seen, squashes);
+    $display(
+        "  %0d late misses after %0d evictions, %0d lines replaced after their fetch, %0d filled after their probe,",
+        late_misses, evictions, steals, fills);
+    $display("  %0d predecode corrections", corrections);
+    $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
+             latency_max, latency_count);
+    if (delivered < cycles / 4) fail($sformatf("only %0d micro-ops delivered", delivered));
+    if (failed != 0) $fatal(1, "tb_seluoc failed");
+    $display("PASS tb_seluoc");
+    $finish;
+  end
+
+endmodule
