@@ -178,16 +178,19 @@ module br_pfe (
   // A squash that cuts the probe pointer, or a reported block that ends a
   // stream, restarts the walker at the next stream start for the next
   // cycle. A stream start that still does not match restarts it at once.
+  // A taken end back to the walker's own stream start (a loop) keeps the
+  // walk, because the chain from one start is always the same.
   wire [`BR_FTQ_PTR_W-1:0] probe_stepped = block_done ? br_ptr_inc(probe_ptr) : probe_ptr;
   wire cut = sq_valid && !br_ptr_older(probe_stepped, br_ptr_inc(sq_ptr));
   wire restart_mismatch = block_valid && stream_reg && !walk_matches;
+  wire target_walked = walk_valid_reg && (block_target == walk_start_reg);
   reg restart;
   reg [VA_W-1:0] restart_pc;
 
   always @(*) begin
     restart = 1'b1;
     if (cut) restart_pc = sq_target;
-    else if (block_done && block_brk) restart_pc = block_target;
+    else if (block_done && block_brk && !target_walked) restart_pc = block_target;
     else if (restart_mismatch) restart_pc = block_start;
     else begin
       restart = 1'b0;
