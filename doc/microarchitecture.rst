@@ -122,9 +122,9 @@ br_ftq (fetch target queue)
 
 Holds the blocks from P1 until commit. Entry fields: start, end_rel, branch
 valid, type, RVC, taken, target, break (the next block starts a new stream:
-a predicted-taken end or a squash), meta, and later the present bit, first
-uncovered PC and fault tag. Pointers: tail, fetch, commit (probe and prefetch
-later) and final (every block older than it has passed P3).
+a predicted-taken end or a squash), meta, the present bit, first
+uncovered PC and fault tag. Pointers: tail, fetch, commit, probe, prefetch
+and final (every block older than it has passed P3).
 
 ======================= ===== ====== ==========================================
 Signal                  Dir   Width  Meaning
@@ -166,7 +166,18 @@ probe_adv, prefetch_adv in    1
 pr_valid                in    1      Probe result for block pr_ptr: present
 pr_ptr                  in    6      bit and first uncovered PC. Until it is
 pr_present              in    1      written a block is uncovered from its
-pr_uncovered_pc         in    48     start.
+pr_uncovered_pc         in    48     start. A result for the block being
+                                     enqueued is written with it.
+probe_start,            out          Start, end, break and target of the
+probe_end_rel,                       block at probe_ptr, read from the entry
+probe_brk, probe_target              flops without forwarding.
+prefetch_start,         out          Start, end, present bit and first
+prefetch_end_rel,                    uncovered PC of the block at
+prefetch_present,                    prefetch_ptr, likewise.
+prefetch_uncovered
+prefetch_rewind         in    1      Move the prefetch pointer back to
+prefetch_rewind_ptr     in    6      this live block (a late miss) when the
+                                     pointer has passed it.
 priv, satp_mode         in           For the redirect target check.
 ======================= ===== ====== ==========================================
 
@@ -271,6 +282,157 @@ block as ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``.
 br_icache also has the prefetch port (``pf_req_valid``, ``pf_req_ready``,
 ``pf_req_pa``, best effort, below demand), the probe port, the fence.i flush
 (``fencei_valid``, ``fencei_ready``), and the AXI master.
+
+br_pfe (probe and prefetch)
+---------------------------
+
+br_pfe owns the micro-op cache's two probe ports. It has a walker, which
+follows the line chain of one stream, and a reporter at the FTQ probe
+pointer, which turns what the walker has found into a present bit and a
+first uncovered PC for each block.
+
+The walker keeps a cursor: the start PC of the stream it walks, the first PC
+not yet found covered, and a miss flag. Every cycle it looks the cursor up on
+``pp0`` and, on a hit, looks up ``cursor + 2*VB`` on ``pp1``; after two hits
+the cursor moves to the end of the second line. A miss stops the walk at
+that PC. The cursor is a register, so ``pp0_pc`` never waits on the FTQ. The
+walker moves to a new stream in three cases: a squash that cuts the probe
+pointer restarts it at ``sq_target``, a reported block with its break bit set
+restarts it at that block's target, and a stream-start block whose start is
+not the walker's stream start restarts it at that start. A taken end back to
+the walker's own stream start (a loop) keeps the walk, because the chain
+from one start never changes while the lines stay. After a redirect
+received in cycle 0, the walker looks up the first two lines in cycle 1,
+which is the new block's P0, so the first block is reported in its enqueue
+cycle whenever its first two lines cover it. While no block waits at the
+probe pointer, the walker stops four lookup cycles ahead of the last report.
+
+The reporter looks at the block at the probe pointer, or at the block being
+enqueued when the pointer is at the tail. For a stream start it needs the
+walker on that stream. It reports the block when the walker's cursor lies at
+or past the block end (present, uncovered PC at the end) or when the walk has
+missed (not present, uncovered PC at the cursor if the cursor lies in the
+block, else at the block start). Otherwise the block waits. The walk crosses
+sequential block boundaries, so a line that runs past a block end covers the
+start of the next block. For example, blocks A [0x1000, 0x1010) and B
+[0x1010, 0x1040) with a line at 0x1000 of VB 16 and nothing at 0x1020 give A
+present and B uncovered from 0x1020, and every later block of that stream is
+uncovered from its start. With the CTRL enable bit low every lookup counts
+as a miss, so every block is reported uncovered from its start.
+
+The prefetch side follows the probe pointer. For a block that is not present
+it takes the 64-byte lines from the first uncovered PC to the block end (one
+or two) and, one cycle later, writes those that the queue and the issue
+register do not hold into the 16-line queue. The queue head is translated on
+the ITLB prefetch port, repeated until it hits (a miss starts a prefetch
+walk). A fault drops the line. The physical line then waits in an issue
+register until ``pf_req_ready``, and the instruction cache drops it there if
+its tags or an MSHR hold it. The queue keeps its lines in block order, so a
+squash removes the entries of blocks younger than ``sq_ptr`` from the tail
+end. A late miss (``lm_valid``) at a block that the prefetch pointer has
+reached or passed flushes the queue, the issue register and the staged
+lines, and moves the pointer back to that block, whose uncovered PC br_ftq
+has updated. fence.i, sfence.vma and a satp write flush them too.
+
+========================= ===== ====== ========================================
+Signal                    Dir   Width  Meaning
+========================= ===== ====== ========================================
+sq_valid, sq_ptr,         in           Squash bus.
+sq_target
+enable                    in    1      CTRL bit 0.
+flush                     in    1      A fence.i, sfence.vma or satp write is
+                                       accepted.
+enq_valid, enq_ready,     in           The P1 block and the FTQ tail, so a
+enq_start, enq_end_rel,                block is reported in its enqueue cycle.
+enq_taken, enq_target,
+tail_ptr
+probe_ptr, probe_*        in           Block at the probe pointer.
+probe_adv                 out   1      Equals pr_valid.
+pr_valid, pr_ptr,         out          Probe result, combinational from the
+pr_present,                            walker registers and the block fields.
+pr_uncovered_pc
+pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register.
+pp0_hit, pp0_vb           in    1, 5
+pp1_valid, pp1_pc         out   1, 48  Second lookup, at pp0_pc + 2*pp0_vb,
+                                       valid only on a pp0 hit.
+pp1_hit, pp1_vb           in    1, 5
+prefetch_ptr,             in           Block at the prefetch pointer.
+prefetch_*
+prefetch_adv              out   1
+prefetch_rewind,          out   1, 6   Late-miss rewind.
+prefetch_rewind_ptr
+lm_valid, lm_ptr          in    1, 6   Late miss from br_sel.
+pl_valid, pl_vpn          out   1, 36  ITLB prefetch lookup of the queue head.
+pl_hit, pl_ppn, pl_fault  in
+pf_req_valid, pf_req_pa   out   1, 38  Prefetch of PA[43:6].
+pf_req_ready              in    1
+========================= ===== ====== ========================================
+
+The two chained lookups with their VB adds are the one long path: the second
+lookup's window index comes out of a 9-bit add, and the upper PC bits only
+select a precomputed increment of the cursor. The reporter compares the
+cursor with the block in 128-byte chunks, so no wide subtract waits on the
+FTQ read.
+
+========================================== ========= ======= ============ =====
+Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst
+                                                                          slack
+========================================== ========= ======= ============ =====
+br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,337     1,059   987          +44 ps
+br_crit (``make synth SYNTH_TOP=br_crit``) 604       123     80           +849 ps
+========================================== ========= ======= ============ =====
+
+Ports are timed with 500 ps of input and output delay, so the lookups count
+as ports here. The chain through br_uoc's tag compare has not been timed as
+a whole.
+
+br_crit (criticality)
+---------------------
+
+br_crit measures how long each back-end resteer starved the core. On a
+back-end squash at N it opens a record for block N+1, the first block of the
+new path, unless the redirect was to a return target (cause RET or branch
+type RET). From the next cycle the record counts the cycles in which lane 0
+of ``m_uop`` is not valid while ``iq_empty`` is high, saturating at 127, and
+stops at the first valid lane. When block N+1 commits, br_crit adds
+``s_commit_stall``. If the count reached CRIT_FE_THRESH and the sum exceeds
+CRIT_TOTAL_THRESH (both read at commit), it sends br_uoc a prioritization
+request one cycle later: the block's window (from ``tr_start``),
+CRIT_WINDOWS windows and the sum as the cost, saturated at 127. For example,
+with the defaults a resteer that left 12 idle cycles and reports 9 stall
+cycles gives a request of cost 21, while 12 and 8 give none.
+
+Records wait in a four-entry queue in age order. A back-end squash drops the
+records of blocks younger than its own block. A record whose block leaves
+the FTQ without a commit of its own (a commit of a younger block released it)
+is dropped when the commit pointer passes it. When all four are taken a new
+record replaces the youngest. A request that finds the previous one still
+waiting for ``prio_ready`` is dropped.
+
+========================= ===== ====== ========================================
+Signal                    Dir   Width  Meaning
+========================= ===== ====== ========================================
+sq_valid, sq_ptr,         in           Squash bus, back-end squashes only.
+sq_backend
+s_redirect_cause,         in    3, 3   To find returns.
+s_redirect_type
+uop_valid                 in    1      m_uop_valid[0].
+iq_empty                  in    1
+s_commit_valid,           in           Commit port and its stall figure.
+s_commit_ftq,
+s_commit_stall
+commit_ptr                in    6      Releases records without a commit.
+tr_start                  in    48     Start of the block committed in the
+                                       previous cycle.
+crit_fe_thresh,           in    7, 8,  Registers.
+crit_total_thresh,              4
+crit_windows
+prio_valid                out   1      Request to br_uoc, held until taken.
+prio_ready                in    1
+prio_win                  out   43     VA[47:5] of the first window.
+prio_windows              out   4
+prio_cost                 out   7
+========================= ===== ====== ========================================
 
 Unit notes
 ----------
