@@ -6,21 +6,12 @@ lint_off -rule WIDTHEXPAND -file "rtl/models/*"
 // the wrapper onto the PDK's integrated clock gate cell instead.
 lint_off -rule LATCH -file "rtl/br_clock_gate.v"
 
-// Top-level signals whose consumer, br_uoc, is not wired yet: the UOC
-// settings, the probe notice, the fill-builder port and the prioritization
-// request. They stay wired so the register map and the unit contracts are
-// complete.
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'uoc_*'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'probe_seen_*'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'prio_*'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'pp0_*'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'pp1_*'*"
-lint_off -rule PINCONNECTEMPTY -file "rtl/br_ifu.v" -match "*'fbo_*'*"
-lint_off -rule PINCONNECTEMPTY -file "rtl/br_ifu.v" -match "*'u3_ready'*"
+// The probe notice names its line for the checkers; the micro-op cache
+// only needs the acknowledge pulse, since the probe itself gave the set.
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'probe_seen_pa'*"
 
 // Status outputs that only the bound checkers read at the top
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'sweep_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'dec_idle'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'ftq_count'*"
 
 // The queue's stored branch fields: the fetch side needs only the end and

@@ -16,6 +16,7 @@ rtl/br_itlb_lookup.v
 rtl/br_itlb.v
 rtl/br_regs.v
 rtl/br_uopq.v
+rtl/br_sel_uoc.v
 rtl/br_sel_dispatch.v
 rtl/br_sel_merge.v
 rtl/br_sel.v
@@ -27,4 +28,7 @@ rtl/br_icache.v
 rtl/br_pfe_queue.v
 rtl/br_pfe.v
 rtl/br_crit.v
+rtl/br_uoc_match.v
+rtl/br_uoc_fill.v
+rtl/br_uoc.v
 rtl/br_ifu.v

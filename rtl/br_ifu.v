@@ -154,7 +154,12 @@ module br_ifu (
   wire [   `BR_FTQ_PTR_W-1:0]   probe_ptr;
   wire [   `BR_FTQ_PTR_W-1:0]   prefetch_ptr;
 
-  // Predecode correction
+  // Predecode correction: from br_dec, and the older of both paths to the FTQ
+  wire                          dec_pd_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   dec_pd_ptr;
+  wire [       `BR_REL_W-1:0]   dec_pd_rel;
+  wire [       `BR_REL_W-1:0]   dec_pd_end_rel;
+  wire [        `BR_VA_W-1:0]   dec_pd_target;
   wire                          pd_valid;
   wire [   `BR_FTQ_PTR_W-1:0]   pd_ptr;
   wire [       `BR_REL_W-1:0]   pd_rel;
@@ -192,6 +197,38 @@ module br_ifu (
   wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] d4_ptr;
   wire                          d4_ready;
   wire                          dec_idle;
+
+  // Decoder squash: the squash bus, or the cut of a late miss
+  wire                          dsq_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   dsq_ptr;
+  wire [       `BR_REL_W-1:0]   dsq_rel;
+  wire                          dsq_keep;
+  wire                          dsq_backend;
+
+  // Micro-op cache fetch port, fill builder and counters
+  wire                          ul_valid;
+  wire [        `BR_VA_W-1:0]   ul_pc;
+  wire                          ul_ready;
+  wire                          ul_hit;
+  wire [     `BR_UOC_VB_W-1:0]  ul_vb;
+  wire                          ud_valid;
+  wire [        `BR_VA_W-1:0]   ud_pc;
+  wire [  `BR_UOC_COUNT_W-1:0]  ud_count;
+  wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] ud_uop;
+  wire                          ud_ready;
+  wire                          ud_flush;
+  wire [   `BR_DEC_WIDTH-1:0]   fbo_valid;
+  wire [`BR_DEC_WIDTH*`BR_UOP_W-1:0] fbo_uop;
+  wire [`BR_DEC_WIDTH*`BR_VA_W-1:0] fbo_pc;
+  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] fbo_ptr;
+  wire [   `BR_DEC_WIDTH-1:0]   fbo_taken;
+  wire [   `BR_DEC_WIDTH-1:0]   fbo_entry;
+  wire [   `BR_DEC_WIDTH-1:0]   fbo_cacheable;
+  wire                          nocache_all;
+  wire [                 3:0]   cnt_uops_uoc;
+  wire                          cnt_early_wake;
+  wire                          cnt_uoc_lookups;
+  wire                          cnt_uoc_hits;
 
   // ITLB lookups
   wire                          dl_valid;
@@ -422,6 +459,20 @@ module br_ifu (
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
       .sq_target      (sq_target),
+      .enable         (ctrl_uoc_enable),
+      .probe_ptr      (probe_ptr),
+      .pr_valid       (pr_valid),
+      .pr_ptr         (pr_ptr),
+      .pr_present     (pr_present),
+      .pr_uncovered_pc(pr_uncovered_pc),
+      .dsq_valid      (dsq_valid),
+      .dsq_ptr        (dsq_ptr),
+      .dsq_rel        (dsq_rel),
+      .dsq_keep       (dsq_keep),
+      .dsq_backend    (dsq_backend),
+      .lm_valid       (lm_valid),
+      .lm_ptr         (lm_ptr),
+      .lm_pc          (lm_pc),
       .fetch_valid    (fetch_valid),
       .fetch_ptr      (fetch_ptr),
       .fetch_start    (fetch_start),
@@ -464,11 +515,28 @@ module br_ifu (
       .d4_pc          (d4_pc),
       .d4_ptr         (d4_ptr),
       .d4_ready       (d4_ready),
-      .u3_valid       ({`BR_LANES{1'b0}}),
-      .u3_uop         ({`BR_LANES*`BR_UOP_W{1'b0}}),
-      .u3_pc          ({`BR_LANES*`BR_VA_W{1'b0}}),
-      .u3_ptr         ({`BR_LANES*`BR_FTQ_PTR_W{1'b0}}),
-      .u3_ready       (),
+      .dec_idle       (dec_idle),
+      .dec_pd_valid   (dec_pd_valid),
+      .dec_pd_ptr     (dec_pd_ptr),
+      .dec_pd_rel     (dec_pd_rel),
+      .dec_pd_end_rel (dec_pd_end_rel),
+      .dec_pd_target  (dec_pd_target),
+      .pd_valid       (pd_valid),
+      .pd_ptr         (pd_ptr),
+      .pd_rel         (pd_rel),
+      .pd_end_rel     (pd_end_rel),
+      .pd_target      (pd_target),
+      .ul_valid       (ul_valid),
+      .ul_pc          (ul_pc),
+      .ul_ready       (ul_ready),
+      .ul_hit         (ul_hit),
+      .ul_vb          (ul_vb),
+      .ud_valid       (ud_valid),
+      .ud_pc          (ud_pc),
+      .ud_count       (ud_count),
+      .ud_uop         (ud_uop),
+      .ud_ready       (ud_ready),
+      .ud_flush       (ud_flush),
       .m_uop_valid    (m_uop_valid),
       .m_uop_data     (m_uop_data),
       .m_uop_ftq      (m_uop_ftq),
@@ -476,17 +544,19 @@ module br_ifu (
       .m_uop_ready    (m_uop_ready),
       .iq_empty       (iq_empty),
       .cnt_uops_dec   (cnt_uops_dec),
+      .cnt_uops_uoc   (cnt_uops_uoc),
+      .cnt_early_wake (cnt_early_wake),
       .cnt_empty      (cnt_empty)
   );
 
   br_dec u_dec (
       .clk          (clk),
       .rst          (rst),
-      .sq_valid     (sq_valid),
-      .sq_ptr       (sq_ptr),
-      .sq_rel       (sq_rel),
-      .sq_keep      (sq_keep),
-      .sq_backend   (sq_backend),
+      .sq_valid     (dsq_valid),
+      .sq_ptr       (dsq_ptr),
+      .sq_rel       (dsq_rel),
+      .sq_keep      (dsq_keep),
+      .sq_backend   (dsq_backend),
       .fb_push      (fb_push),
       .fb_space     (fb_space),
       .fb_ptr       (fb_ptr),
@@ -507,19 +577,19 @@ module br_ifu (
       .d4_pc        (d4_pc),
       .d4_ptr       (d4_ptr),
       .d4_ready     (d4_ready),
-      .pd_valid     (pd_valid),
-      .pd_ptr       (pd_ptr),
-      .pd_rel       (pd_rel),
-      .pd_end_rel   (pd_end_rel),
-      .pd_target    (pd_target),
-      .nocache_all  (1'b0),
-      .fbo_valid    (),
-      .fbo_uop      (),
-      .fbo_pc       (),
-      .fbo_ptr      (),
-      .fbo_taken    (),
-      .fbo_entry    (),
-      .fbo_cacheable(),
+      .pd_valid     (dec_pd_valid),
+      .pd_ptr       (dec_pd_ptr),
+      .pd_rel       (dec_pd_rel),
+      .pd_end_rel   (dec_pd_end_rel),
+      .pd_target    (dec_pd_target),
+      .nocache_all  (nocache_all),
+      .fbo_valid    (fbo_valid),
+      .fbo_uop      (fbo_uop),
+      .fbo_pc       (fbo_pc),
+      .fbo_ptr      (fbo_ptr),
+      .fbo_taken    (fbo_taken),
+      .fbo_entry    (fbo_entry),
+      .fbo_cacheable(fbo_cacheable),
       .idle         (dec_idle)
   );
 
@@ -605,15 +675,52 @@ module br_ifu (
       .pmp_update       (pmp_update)
   );
 
-  // Stand-ins until br_uoc and the selector's late-miss port are wired
-  assign pp0_hit = 1'b0;
-  assign pp0_vb = {`BR_UOC_VB_W{1'b0}};
-  assign pp1_hit = 1'b0;
-  assign pp1_vb = {`BR_UOC_VB_W{1'b0}};
-  assign lm_valid = 1'b0;
-  assign lm_ptr = {`BR_FTQ_PTR_W{1'b0}};
-  assign lm_pc = {`BR_VA_W{1'b0}};
-  assign prio_ready = 1'b1;
+  br_uoc u_uoc (
+      .clk          (clk),
+      .rst          (rst),
+      .priv         (priv),
+      .enable       (ctrl_uoc_enable),
+      .ul_valid     (ul_valid),
+      .ul_pc        (ul_pc),
+      .ul_ready     (ul_ready),
+      .ul_hit       (ul_hit),
+      .ul_vb        (ul_vb),
+      .ud_valid     (ud_valid),
+      .ud_pc        (ud_pc),
+      .ud_count     (ud_count),
+      .ud_uop       (ud_uop),
+      .ud_ready     (ud_ready),
+      .ud_flush     (ud_flush),
+      .pp0_valid    (pp0_valid),
+      .pp0_pc       (pp0_pc),
+      .pp0_hit      (pp0_hit),
+      .pp0_vb       (pp0_vb),
+      .pp1_valid    (pp1_valid),
+      .pp1_pc       (pp1_pc),
+      .pp1_hit      (pp1_hit),
+      .pp1_vb       (pp1_vb),
+      .fbo_valid    (fbo_valid),
+      .fbo_uop      (fbo_uop),
+      .fbo_pc       (fbo_pc),
+      .fbo_ptr      (fbo_ptr),
+      .fbo_taken    (fbo_taken),
+      .fbo_entry    (fbo_entry),
+      .fbo_cacheable(fbo_cacheable),
+      .nocache_all  (nocache_all),
+      .inv_valid    (s_probe_valid && s_probe_ready),
+      .inv_pa       (s_probe_pa),
+      .inv_done     (probe_seen_valid),
+      .flush_all    (flush_all),
+      .prio_valid   (prio_valid),
+      .prio_ready   (prio_ready),
+      .prio_win     (prio_win),
+      .prio_windows (prio_windows),
+      .prio_cost    (prio_cost),
+      .prio_cap     (uoc_prio_cap),
+      .half_life    (uoc_half_life),
+      .cnt_lookups  (cnt_uoc_lookups),
+      .cnt_hits     (cnt_uoc_hits)
+  );
 
   br_pfe u_pfe (
       .clk                (clk),
@@ -694,11 +801,11 @@ module br_ifu (
   );
 
   // Event counters
-  assign cnt_add[`BR_CNT_UOPS_UOC*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_UOPS_UOC*4+:4] = cnt_uops_uoc;
   assign cnt_add[`BR_CNT_UOPS_DEC*4+:4] = cnt_uops_dec;
-  assign cnt_add[`BR_CNT_UOC_LOOKUPS*4+:4] = 4'd0;
-  assign cnt_add[`BR_CNT_UOC_HITS*4+:4] = 4'd0;
-  assign cnt_add[`BR_CNT_EARLY_WAKES*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_UOC_LOOKUPS*4+:4] = {3'd0, cnt_uoc_lookups};
+  assign cnt_add[`BR_CNT_UOC_HITS*4+:4] = {3'd0, cnt_uoc_hits};
+  assign cnt_add[`BR_CNT_EARLY_WAKES*4+:4] = {3'd0, cnt_early_wake};
   assign cnt_add[`BR_CNT_EMPTY_CYCLES*4+:4] = {3'd0, cnt_empty};
   assign cnt_add[`BR_CNT_SQ_DIR*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_DIR)};
   assign cnt_add[`BR_CNT_SQ_TARGET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_TARGET)};

@@ -1,6 +1,9 @@
-// Source selector: br_sel_dispatch sends the FTQ blocks to the decoder path,
-// br_sel_merge writes the micro-ops of D4 and U3 in program order, and
-// br_uopq drives m_uop.
+// Source selector. The probe results split each stream between the micro-op
+// cache path (br_sel_uoc, lines up to the first uncovered PC) and the decoder
+// path (br_sel_dispatch, from there to the next break), and both run ahead in
+// FTQ order. br_sel_merge writes their micro-ops into br_uopq in program
+// order. A late cache miss cuts the decoder behind the missing PC and starts
+// it again there.
 `include "br_defs.vh"
 
 module br_sel (
@@ -16,6 +19,26 @@ module br_sel (
     input wire [  `BR_SQSRC_W-1:0] sq_src,
     input wire [     `BR_VA_W-1:0] sq_target,
 
+    // Source plan
+    input wire                     enable,
+    input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input wire                     pr_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
+    input wire                     pr_present,
+    input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+
+    // Decoder squash: the squash bus, or the cut of a late miss
+    output wire                     dsq_valid,
+    output wire [`BR_FTQ_PTR_W-1:0] dsq_ptr,
+    output wire [    `BR_REL_W-1:0] dsq_rel,
+    output wire                     dsq_keep,
+    output wire                     dsq_backend,
+
+    // Late miss to the FTQ and the prefetcher
+    output wire                     lm_valid,
+    output wire [`BR_FTQ_PTR_W-1:0] lm_ptr,
+    output wire [     `BR_VA_W-1:0] lm_pc,
+
     // FTQ fetch port
     input  wire                     fetch_valid,
     input  wire [`BR_FTQ_PTR_W-1:0] fetch_ptr,
@@ -26,12 +49,12 @@ module br_sel (
     output wire                     fetch_adv,
     input  wire [`BR_FTQ_PTR_W-1:0] final_ptr,
 
-    // Micro-op cache fields of the fetch block, used once that path lands
+    // The cache path keeps its own copy of the targets
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`BR_VA_W-1:0] fetch_target,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                fetch_present,
     input wire [`BR_VA_W-1:0] fetch_uncovered,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Predictor P0 and P1
     input wire                     p0_valid,
@@ -74,13 +97,32 @@ module br_sel (
     input  wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] d4_pc,
     input  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] d4_ptr,
     output wire                                   d4_ready,
+    input  wire                                   dec_idle,
 
-    // U3
-    input  wire [              `BR_LANES-1:0] u3_valid,
-    input  wire [    `BR_LANES*`BR_UOP_W-1:0] u3_uop,
-    input  wire [     `BR_LANES*`BR_VA_W-1:0] u3_pc,
-    input  wire [`BR_LANES*`BR_FTQ_PTR_W-1:0] u3_ptr,
-    output wire                               u3_ready,
+    // Predecode correction from br_dec, and on to the FTQ
+    input  wire                     dec_pd_valid,
+    input  wire [`BR_FTQ_PTR_W-1:0] dec_pd_ptr,
+    input  wire [    `BR_REL_W-1:0] dec_pd_rel,
+    input  wire [    `BR_REL_W-1:0] dec_pd_end_rel,
+    input  wire [     `BR_VA_W-1:0] dec_pd_target,
+    output wire                     pd_valid,
+    output wire [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    output wire [    `BR_REL_W-1:0] pd_rel,
+    output wire [    `BR_REL_W-1:0] pd_end_rel,
+    output wire [     `BR_VA_W-1:0] pd_target,
+
+    // Micro-op cache fetch lookup and line out
+    output wire                              ul_valid,
+    output wire [              `BR_VA_W-1:0] ul_pc,
+    input  wire                              ul_ready,
+    input  wire                              ul_hit,
+    input  wire [          `BR_UOC_VB_W-1:0] ul_vb,
+    input  wire                              ud_valid,
+    input  wire [              `BR_VA_W-1:0] ud_pc,
+    input  wire [       `BR_UOC_COUNT_W-1:0] ud_count,
+    input  wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] ud_uop,
+    output wire                              ud_ready,
+    output wire                              ud_flush,
 
     // Micro-ops to rename
     output wire [              `BR_LANES-1:0] m_uop_valid,
@@ -92,56 +134,199 @@ module br_sel (
 
     // Event counts
     output wire [3:0] cnt_uops_dec,
+    output wire [3:0] cnt_uops_uoc,
+    output wire       cnt_early_wake,
     output wire       cnt_empty
 );
+
+  `include "br_func.vh"
+
 
   localparam LANES = `BR_LANES;
   localparam PTR_W = `BR_FTQ_PTR_W;
   localparam REL_W = `BR_REL_W;
   localparam WR_COUNT_W = 4;
   localparam BASE_W = 2;
+  localparam DEPTH = `BR_FTQ_DEPTH;
+  localparam IDX_W = `BR_FTQ_IDX_W;
+  localparam [REL_W-1:0] REL_WINDOW = 6'd16;
+
+  // Micro-op cache path
+  wire [LANES-1:0] u3_valid;
+  wire [LANES*`BR_UOP_W-1:0] u3_uop;
+  wire [LANES*`BR_VA_W-1:0] u3_pc;
+  wire [LANES*PTR_W-1:0] u3_ptr;
+  wire u3_ready;
+  wire uoc_lm_valid;
+  wire [PTR_W-1:0] uoc_lm_ptr;
+  wire [`BR_VA_W-1:0] uoc_lm_pc;
+  wire uoc_pd_valid;
+  wire [PTR_W-1:0] uoc_pd_ptr;
+  wire [REL_W-1:0] uoc_pd_rel;
+  wire [REL_W-1:0] uoc_pd_end_rel;
+  wire [`BR_VA_W-1:0] uoc_pd_target;
+
+  br_sel_uoc u_uoc (
+      .clk            (clk),
+      .rst            (rst),
+      .sq_valid       (sq_valid),
+      .sq_ptr         (sq_ptr),
+      .sq_rel         (sq_rel),
+      .sq_keep        (sq_keep),
+      .sq_backend     (sq_backend),
+      .sq_src         (sq_src),
+      .enq_valid      (enq_valid),
+      .enq_ready      (enq_ready),
+      .enq_start      (enq_start),
+      .enq_end_rel    (enq_end_rel),
+      .enq_taken      (enq_taken),
+      .tail_ptr       (tail_ptr),
+      .probe_ptr      (probe_ptr),
+      .pr_valid       (pr_valid),
+      .pr_ptr         (pr_ptr),
+      .pr_present     (pr_present),
+      .pr_uncovered_pc(pr_uncovered_pc),
+      .ul_valid       (ul_valid),
+      .ul_pc          (ul_pc),
+      .ul_ready       (ul_ready),
+      .ul_hit         (ul_hit),
+      .ul_vb          (ul_vb),
+      .ud_valid       (ud_valid),
+      .ud_pc          (ud_pc),
+      .ud_count       (ud_count),
+      .ud_uop         (ud_uop),
+      .ud_ready       (ud_ready),
+      .ud_flush       (ud_flush),
+      .lm_valid       (uoc_lm_valid),
+      .lm_ptr         (uoc_lm_ptr),
+      .lm_pc          (uoc_lm_pc),
+      .pd_valid       (uoc_pd_valid),
+      .pd_ptr         (uoc_pd_ptr),
+      .pd_rel         (uoc_pd_rel),
+      .pd_end_rel     (uoc_pd_end_rel),
+      .pd_target      (uoc_pd_target),
+      .u3_valid       (u3_valid),
+      .u3_uop         (u3_uop),
+      .u3_pc          (u3_pc),
+      .u3_ptr         (u3_ptr),
+      .u3_ready       (u3_ready),
+      .cnt_uops_uoc   (cnt_uops_uoc)
+  );
+
+  // Start window bit of every block, for the rel of a late-miss PC
+  reg [DEPTH-1:0] block_base_reg;
+
+  always @(posedge clk) begin
+    if (enq_valid && enq_ready) block_base_reg[tail_ptr[IDX_W-1:0]] <= enq_start[5];
+  end
+
+  wire [REL_W-1:0] miss_rel = {
+    1'b0, uoc_lm_pc[5:1] - {block_base_reg[uoc_lm_ptr[IDX_W-1:0]], 4'b0000}
+  };
+
+  // A squash that removes the missing PC itself wins, and the miss is
+  // forgotten. A younger squash goes to the FTQ and the predictor as usual
+  // while the decoder gets the cut, which removes more.
+  wire miss_take = uoc_lm_valid && !(sq_valid && (sq_backend || br_squashed(
+      uoc_lm_ptr, miss_rel, sq_ptr, sq_rel, sq_keep
+  )));
+
+  assign lm_valid = miss_take;
+  assign lm_ptr = uoc_lm_ptr;
+  assign lm_pc = uoc_lm_pc;
+
+  // Blocks the decoder reads from their second window, because their
+  // stream starts there. The decoder counts rel from that window, so every
+  // rel that crosses between br_dec and the FTQ is moved by one window.
+  reg [DEPTH-1:0] shifted_reg;
+  wire fb_shift;
+
+  always @(posedge clk) begin
+    if (fb_push && !fb_drop) shifted_reg[fb_ptr[IDX_W-1:0]] <= fb_shift;
+  end
+
+  wire [PTR_W-1:0] cut_src_ptr = miss_take ? uoc_lm_ptr : sq_ptr;
+  wire [REL_W-1:0] cut_src_rel = miss_take ? miss_rel : sq_rel;
+  wire cut_src_keep = miss_take ? 1'b0 : sq_keep;
+  wire cut_shifted = shifted_reg[cut_src_ptr[IDX_W-1:0]];
+  wire cut_before = cut_shifted && (cut_src_rel < REL_WINDOW);
+
+  assign dsq_valid = sq_valid || miss_take;
+  assign dsq_ptr = cut_src_ptr;
+  assign dsq_rel = cut_before ? {REL_W{1'b0}} : cut_src_rel - {1'b0, cut_shifted, 4'b0000};
+  assign dsq_keep = cut_src_keep && !cut_before;
+  assign dsq_backend = sq_backend && !miss_take;
+
+  // Predecode corrections of both paths, the older one goes to the FTQ
+  wire pd_shifted = shifted_reg[dec_pd_ptr[IDX_W-1:0]];
+  wire [REL_W-1:0] dec_pd_ftq_rel = dec_pd_rel + {1'b0, pd_shifted, 4'b0000};
+  wire [REL_W-1:0] dec_pd_ftq_end = dec_pd_end_rel + {1'b0, pd_shifted, 4'b0000};
+  wire pd_from_uoc = uoc_pd_valid && (!dec_pd_valid || br_ptr_older(
+      uoc_pd_ptr, dec_pd_ptr
+  ) || ((uoc_pd_ptr == dec_pd_ptr) && (uoc_pd_rel < dec_pd_ftq_rel)));
+
+  assign pd_valid = dec_pd_valid || uoc_pd_valid;
+  assign pd_ptr = pd_from_uoc ? uoc_pd_ptr : dec_pd_ptr;
+  assign pd_rel = pd_from_uoc ? uoc_pd_rel : dec_pd_ftq_rel;
+  assign pd_end_rel = pd_from_uoc ? uoc_pd_end_rel : dec_pd_ftq_end;
+  assign pd_target = pd_from_uoc ? uoc_pd_target : dec_pd_target;
 
   // Dispatch
+  wire wake;
+
   br_sel_dispatch u_dispatch (
-      .clk          (clk),
-      .rst          (rst),
-      .sq_valid     (sq_valid),
-      .sq_ptr       (sq_ptr),
-      .sq_backend   (sq_backend),
-      .sq_src       (sq_src),
-      .fetch_valid  (fetch_valid),
-      .fetch_ptr    (fetch_ptr),
-      .fetch_start  (fetch_start),
-      .fetch_end_rel(fetch_end_rel),
-      .fetch_brk    (fetch_brk),
-      .fetch_fault  (fetch_fault),
-      .fetch_adv    (fetch_adv),
-      .p0_valid     (p0_valid),
-      .p0_win       (p0_pc[`BR_VA_W-1:5]),
-      .enq_valid    (enq_valid),
-      .enq_ready    (enq_ready),
-      .enq_start    (enq_start),
-      .enq_end_rel  (enq_end_rel),
-      .enq_taken    (enq_taken),
-      .enq_fault    (enq_fault),
-      .tail_ptr     (tail_ptr),
-      .dm_req_valid (dm_req_valid),
-      .dm_req_ready (dm_req_ready),
-      .dm_req_win   (dm_req_win),
-      .dm_req_two   (dm_req_two),
-      .dm_kill      (dm_kill),
-      .fb_push      (fb_push),
-      .fb_space     (fb_space),
-      .fb_ptr       (fb_ptr),
-      .fb_win       (fb_win),
-      .fb_two       (fb_two),
-      .fb_stream    (fb_stream),
-      .fb_start     (fb_start),
-      .fb_end_rel   (fb_end_rel),
-      .fb_brk       (fb_brk),
-      .fb_last      (fb_last),
-      .fb_drop      (fb_drop),
-      .fb_fault     (fb_fault)
+      .clk            (clk),
+      .rst            (rst),
+      .sq_valid       (sq_valid),
+      .sq_ptr         (sq_ptr),
+      .sq_backend     (sq_backend),
+      .sq_src         (sq_src),
+      .enable         (enable),
+      .probe_ptr      (probe_ptr),
+      .fetch_present  (fetch_present),
+      .fetch_uncovered(fetch_uncovered),
+      .pr_valid       (pr_valid),
+      .pr_ptr         (pr_ptr),
+      .pr_present     (pr_present),
+      .pr_uncovered_pc(pr_uncovered_pc),
+      .lm_valid       (miss_take),
+      .lm_ptr         (uoc_lm_ptr),
+      .dec_idle       (dec_idle),
+      .fetch_valid    (fetch_valid),
+      .fetch_ptr      (fetch_ptr),
+      .fetch_start    (fetch_start),
+      .fetch_end_rel  (fetch_end_rel),
+      .fetch_brk      (fetch_brk),
+      .fetch_fault    (fetch_fault),
+      .fetch_adv      (fetch_adv),
+      .p0_valid       (p0_valid),
+      .p0_win         (p0_pc[`BR_VA_W-1:5]),
+      .enq_valid      (enq_valid),
+      .enq_ready      (enq_ready),
+      .enq_start      (enq_start),
+      .enq_end_rel    (enq_end_rel),
+      .enq_taken      (enq_taken),
+      .enq_fault      (enq_fault),
+      .tail_ptr       (tail_ptr),
+      .dm_req_valid   (dm_req_valid),
+      .dm_req_ready   (dm_req_ready),
+      .dm_req_win     (dm_req_win),
+      .dm_req_two     (dm_req_two),
+      .dm_kill        (dm_kill),
+      .fb_push        (fb_push),
+      .fb_space       (fb_space),
+      .fb_ptr         (fb_ptr),
+      .fb_win         (fb_win),
+      .fb_two         (fb_two),
+      .fb_stream      (fb_stream),
+      .fb_start       (fb_start),
+      .fb_end_rel     (fb_end_rel),
+      .fb_brk         (fb_brk),
+      .fb_last        (fb_last),
+      .fb_drop        (fb_drop),
+      .fb_fault       (fb_fault),
+      .fb_shift       (fb_shift),
+      .wake           (wake)
   );
 
   // Merge
@@ -155,6 +340,7 @@ module br_sel (
   wire [REL_W-1:0] cut_rel;
   wire cut_keep;
   wire [BASE_W-1:0] cut_base;
+  wire [PTR_W-1:0] expect_ptr;
 
   br_sel_merge u_merge (
       .clk          (clk),
@@ -191,6 +377,7 @@ module br_sel (
       .cut_rel_reg  (cut_rel),
       .cut_keep_reg (cut_keep),
       .cut_base_reg (cut_base),
+      .expect_ptr   (expect_ptr),
       .cnt_uops_dec (cnt_uops_dec)
   );
 
@@ -217,7 +404,9 @@ module br_sel (
       .out_ready (m_uop_ready)
   );
 
-  // Events
+  // Events. A wake is early while the merge still waits for code older than
+  // the woken block.
   assign cnt_empty = !m_uop_valid[0] && iq_empty;
+  assign cnt_early_wake = wake && !br_ptr_older(fb_ptr, expect_ptr);
 
 endmodule

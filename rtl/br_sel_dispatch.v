@@ -1,8 +1,11 @@
-// Demand dispatch for the decoder path. We walk the FTQ at the fetch pointer
-// and issue one demand read per cycle (one window, or two in one page), with
-// its fetch-buffer descriptor in the same cycle, and advance the fetch pointer
-// after a block's last read. When the decoder path is idle the P0 block is
-// read at once (bypass read) and its descriptor follows in P1 from the enqueue.
+// Demand dispatch for the decoder path. We walk the FTQ at the fetch pointer,
+// skip what the micro-op cache serves and start the decoder at each block's
+// first uncovered PC as soon as the probe has reported the block, so the
+// decoder wakes while the cache path still streams older code. Each cycle
+// issues one demand read (one window, or two in one page) with its
+// descriptor. When the decoder path is idle the P0 block is read at once
+// (bypass read) and P1 decides from the probe result whether its bytes are
+// used.
 `include "br_defs.vh"
 
 module br_sel_dispatch (
@@ -14,6 +17,23 @@ module br_sel_dispatch (
     input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
     input wire                     sq_backend,
     input wire [  `BR_SQSRC_W-1:0] sq_src,
+
+    // Source plan: probe results and the cache enable
+    input wire                     enable,
+    input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input wire                     fetch_present,
+    input wire [     `BR_VA_W-1:0] fetch_uncovered,
+    input wire                     pr_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
+    input wire                     pr_present,
+    input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+
+    // Late miss, already checked against the squash of the same cycle
+    input wire                     lm_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] lm_ptr,
+
+    // br_dec holds no work
+    input wire dec_idle,
 
     // FTQ fetch port
     input  wire                     fetch_valid,
@@ -54,7 +74,9 @@ module br_sel_dispatch (
     output wire                     fb_brk,
     output wire                     fb_last,
     output wire                     fb_drop,
-    output wire [  `BR_FAULT_W-1:0] fb_fault
+    output wire [  `BR_FAULT_W-1:0] fb_fault,
+    output wire                     fb_shift,
+    output wire                     wake
 );
 
   `include "br_func.vh"
@@ -94,34 +116,82 @@ module br_sel_dispatch (
   reg bypass_pending_reg;
   reg [`BR_WADDR_W-1:0] bypass_win_reg;
   reg bypass_two_reg;
+  // The decoder serves the stream up to its next break
+  reg owned_reg;
+  reg owned_next;
+  // The decoder read the block before the fetch pointer to its end
+  reg adjacent_reg;
+  reg adjacent_next;
 
   wire backend_squash = sq_valid && sq_backend;
 
+  // Plan of the block at the fetch pointer. With the cache off, or inside a
+  // stretch the decoder already serves, the block is read whole from its
+  // start as before. Otherwise the probe result decides: a present block is
+  // skipped, any other one is decoded as a new stream from its first
+  // uncovered PC, which lies in its first or second window.
+  wire plan_off = !enable || owned_reg;
+  // A probe pointer one whole queue ahead (same index, other wrap) has
+  // passed every block of a full FTQ
+  wire probe_lapped = (fetch_ptr[`BR_FTQ_IDX_W-1:0] == probe_ptr[`BR_FTQ_IDX_W-1:0]) &&
+      (fetch_ptr[`BR_FTQ_PTR_W-1] != probe_ptr[`BR_FTQ_PTR_W-1]);
+  wire plan_known = plan_off || br_ptr_older(fetch_ptr, probe_ptr) || probe_lapped;
+  wire [`BR_VA_W-1:0] cur_from = plan_off ? fetch_start : fetch_uncovered;
+
+  // A squash can end the block before the PC the probe left, and then the
+  // cache serves all that is left of it
+  wire [`BR_OFF_W-1:0] cur_from_off = cur_from[WIN_LSB:1] - {fetch_start[WIN_LSB], {(`BR_OFF_W - 1) {1'b0}}};
+  wire cur_past = {1'b0, cur_from_off} >= fetch_end_rel;
+  wire cur_present = !plan_off && (fetch_present || cur_past);
+  wire cur_shift = cur_from[WIN_LSB] ^ fetch_start[WIN_LSB];
+  wire cur_first = widx_reg == WIDX_FIRST;
+
+  // D1 joins a taken end with the stream start behind it in one group, and
+  // the merge takes a group whole. A decoder stream that does not follow
+  // the decoder's last block directly therefore waits until br_dec is
+  // empty, or the group would carry younger code past the cache path's part
+  // between them.
+  wire start_open = !enable || dec_idle || adjacent_reg;
+  wire cur_wait = cur_first && !plan_off && !(start_open && (dec_idle || (cur_from == fetch_start)));
+  wire [WIDX_W-1:0] cur_widx = cur_first ? {1'b0, cur_shift} : widx_reg;
+
   // Normal dispatch at the fetch pointer
   wire [WIDX_W-1:0] cur_last = last_window(fetch_end_rel);
-  wire cur_skip = widx_reg > cur_last;
-  wire [`BR_WADDR_W-1:0] cur_win = fetch_start[`BR_VA_W-1:WIN_LSB] + {{(`BR_WADDR_W - WIDX_W) {1'b0}}, widx_reg};
+  wire cur_skip = (cur_widx > cur_last) || cur_present;
+  wire [`BR_WADDR_W-1:0] cur_win = fetch_start[`BR_VA_W-1:WIN_LSB] + {{(`BR_WADDR_W - WIDX_W) {1'b0}}, cur_widx};
   wire cur_page_end = &cur_win[PAGE_WIN_W-1:0];
-  wire cur_more = widx_reg < cur_last;
+  wire cur_more = cur_widx < cur_last;
   wire cur_two = cur_more && !cur_page_end;
-  wire cur_final = !cur_more || (cur_two && ((widx_reg + 1'b1) == cur_last));
+  wire cur_final = !cur_more || (cur_two && ((cur_widx + 1'b1) == cur_last));
 
   // Only a back-end squash holds the requests back: the cache would answer
   // one issued in its cycle after the decoder path was cleared. A request in
   // a front-end squash cycle is issued and its descriptor dies in br_dec.
-  wire dispatch_open = fetch_valid && !backend_squash && !bypass_pending_reg;
-  wire normal_valid = dispatch_open && !cur_skip && (fb_space != {FB_SPACE_W{1'b0}});
+  wire dispatch_open = fetch_valid && !backend_squash && !bypass_pending_reg && plan_known;
+  wire normal_valid = dispatch_open && !cur_skip && !cur_wait && (fb_space != {FB_SPACE_W{1'b0}});
   wire normal_fire = normal_valid && dm_req_ready;
   wire skip_adv = dispatch_open && cur_skip;
 
-  // P1 half of a bypass read
+  // P1 half of a bypass read. The probe reports the P1 block in this cycle
+  // or the read is dropped and the normal dispatch takes the block once its
+  // result is in the FTQ. A first uncovered PC in the second window is read
+  // again from there, because the decoder starts a stream only in the first
+  // window of its read.
   wire [WIDX_W-1:0] p1_last = last_window(enq_end_rel);
   wire p1_push = bypass_pending_reg && !backend_squash;
-  wire p1_match = enq_valid && enq_ready && !sq_valid && !fetch_valid &&
+  wire p1_enq = enq_valid && enq_ready && !sq_valid && !lm_valid && !fetch_valid &&
       (enq_start[`BR_VA_W-1:WIN_LSB] == bypass_win_reg);
+  wire p1_plan_off = !enable || owned_reg;
+  wire p1_known = p1_plan_off || (pr_valid && (pr_ptr == tail_ptr));
+  wire p1_present = !p1_plan_off && pr_present;
+  wire [`BR_VA_W-1:0] p1_from = p1_plan_off ? enq_start : pr_uncovered_pc;
+  wire p1_shift = p1_from[WIN_LSB] ^ enq_start[WIN_LSB];
+  wire p1_open = start_open && (dec_idle || (pr_uncovered_pc == enq_start));
+  wire p1_match = p1_enq && p1_known && !p1_present && !p1_shift && (p1_plan_off || p1_open);
   wire p1_covered = bypass_two_reg ? (p1_last <= WIDX_SECOND) : (p1_last == WIDX_FIRST);
   wire p1_keep = p1_push && p1_match;
   wire p1_done = p1_keep && p1_covered;
+  wire p1_skip = p1_push && p1_enq && p1_known && p1_present;
 
   // P0 bypass read. It is offered only with dm_req_ready high, because the
   // P0 block moves on at this edge and cannot wait for the cache. It does not
@@ -144,51 +214,94 @@ module br_sel_dispatch (
   assign fb_ptr = bypass_pending_reg ? tail_ptr : fetch_ptr;
   assign fb_win = bypass_pending_reg ? bypass_win_reg : cur_win;
   assign fb_two = bypass_pending_reg ? bypass_two_reg : cur_two;
-  assign fb_stream = stream_reg && (bypass_pending_reg || (widx_reg == WIDX_FIRST));
-  assign fb_start = bypass_pending_reg ? enq_start : fetch_start;
-  assign fb_end_rel = bypass_pending_reg ? enq_end_rel : fetch_end_rel;
+  assign fb_stream = bypass_pending_reg ? (stream_reg || !p1_plan_off) : (cur_first && (stream_reg || !plan_off));
+  assign fb_start = bypass_pending_reg ? p1_from : cur_from;
+
+  // A stream that starts in the block's second window is decoded with that
+  // window as its base, so the block end moves down by one window
+  assign fb_shift = !bypass_pending_reg && cur_shift;
+  assign fb_end_rel = bypass_pending_reg ? enq_end_rel : fetch_end_rel - {fb_shift, 4'b0000};
   assign fb_brk = bypass_pending_reg ? enq_taken : fetch_brk;
   assign fb_last = bypass_pending_reg ? (!p1_match || p1_covered) : cur_final;
   assign fb_drop = bypass_pending_reg && !p1_match;
   assign fb_fault = bypass_pending_reg ? enq_fault : fetch_fault;
 
-  assign fetch_adv = (normal_fire && cur_final) || skip_adv || p1_done;
+  assign fetch_adv = (normal_fire && cur_final) || skip_adv || p1_done || p1_skip;
+
+  // A decoder stream that starts where the cache path leaves the stream
+  assign wake = (normal_fire && cur_first && !plan_off && (!stream_reg ||
+      (fetch_uncovered != fetch_start))) ||
+      (p1_keep && !p1_plan_off && (!stream_reg || (pr_uncovered_pc != enq_start)));
+
+  // The decoder position goes back to the block of a late miss unless it
+  // has not reached it yet
+  wire rewind = lm_valid && !br_ptr_older(fetch_ptr, lm_ptr);
 
   // Window position and stream tracking
   always @* begin
-    widx_next   = widx_reg;
+    widx_next = widx_reg;
     stream_next = stream_reg;
+    owned_next = owned_reg;
+    adjacent_next = adjacent_reg;
 
     if (normal_fire) begin
       if (cur_final) begin
-        widx_next   = WIDX_FIRST;
+        widx_next = WIDX_FIRST;
         stream_next = fetch_brk;
+        owned_next = !fetch_brk;
+        adjacent_next = 1'b1;
       end else begin
-        widx_next = widx_reg + (cur_two ? 2'd2 : 2'd1);
+        widx_next = cur_widx + (cur_two ? 2'd2 : 2'd1);
       end
     end
 
     if (skip_adv) begin
-      widx_next   = WIDX_FIRST;
+      widx_next = WIDX_FIRST;
       stream_next = fetch_brk;
+      owned_next = 1'b0;
+      adjacent_next = 1'b0;
     end
 
     if (p1_keep) begin
-      if (p1_covered) stream_next = enq_taken;
-      else widx_next = bypass_two_reg ? WIDX_THIRD : WIDX_SECOND;
+      if (p1_covered) begin
+        stream_next = enq_taken;
+        owned_next = !enq_taken;
+        adjacent_next = 1'b1;
+      end else begin
+        widx_next = bypass_two_reg ? WIDX_THIRD : WIDX_SECOND;
+      end
+    end
+
+    if (p1_skip) begin
+      stream_next = enq_taken;
+      owned_next = 1'b0;
+      adjacent_next = 1'b0;
     end
 
     // A back-end squash at the block being read means its remaining windows
     // are past the resolving instruction: only the pointer advance is left.
     if (backend_squash) begin
-      widx_next   = (fetch_ptr == sq_ptr) ? WIDX_DONE : WIDX_FIRST;
+      widx_next = (fetch_ptr == sq_ptr) ? WIDX_DONE : WIDX_FIRST;
       stream_next = 1'b1;
+      owned_next = 1'b0;
+      adjacent_next = 1'b0;
     end else if (sq_valid && br_ptr_older(sq_ptr, fetch_ptr)) begin
-      widx_next   = WIDX_FIRST;
+      widx_next = WIDX_FIRST;
       stream_next = (sq_src != `BR_SQSRC_PREDECODE);
+      owned_next = 1'b0;
+      adjacent_next = 1'b0;
     end else if (sq_valid && (sq_ptr == fetch_ptr) && ((normal_fire && cur_final) || skip_adv)) begin
       // The block read to its end in the squash cycle takes its new break bit
       stream_next = (sq_src != `BR_SQSRC_PREDECODE);
+      owned_next  = 1'b0;
+    end
+
+    // Late miss: the block is read again as a new stream from the missing PC
+    if (rewind) begin
+      widx_next = WIDX_FIRST;
+      stream_next = 1'b1;
+      owned_next = 1'b0;
+      adjacent_next = 1'b0;
     end
   end
 
@@ -196,10 +309,14 @@ module br_sel_dispatch (
     if (rst) begin
       widx_reg <= WIDX_FIRST;
       stream_reg <= 1'b1;
+      owned_reg <= 1'b0;
+      adjacent_reg <= 1'b0;
       bypass_pending_reg <= 1'b0;
     end else begin
       widx_reg <= widx_next;
       stream_reg <= stream_next;
+      owned_reg <= owned_next;
+      adjacent_reg <= adjacent_next;
       bypass_pending_reg <= bypass_fire;
     end
   end

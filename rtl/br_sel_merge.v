@@ -52,6 +52,9 @@ module br_sel_merge (
     output reg                                cut_keep_reg,
     output reg  [                        1:0] cut_base_reg,
 
+    // Block of the micro-op expected next
+    output wire [`BR_FTQ_PTR_W-1:0] expect_ptr,
+
     // Decoder micro-ops written this cycle
     output wire [3:0] cnt_uops_dec
 );
@@ -247,11 +250,17 @@ module br_sel_merge (
   wire u3_last_end = u3_uop[u3_last_lane*UOP_W+`BR_UOP_LAST];
   wire u3_last_rvc = u3_uop[u3_last_lane*UOP_W+`BR_UOP_RVC];
 
-  wire [VA_W-1:0] last_pc = dec_write ? d4_last_pc : u3_last_pc;
+  // PC after each source's youngest instruction, added before the source
+  // is chosen, so the adder stays off the head compare
+  wire [VA_W-1:0] d4_after_pc = d4_last_pc + (d4_last_rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+  wire [VA_W-1:0] u3_after_pc = u3_last_pc + (u3_last_rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+  wire [VA_W-1:0] d4_resume_pc = d4_last_end ? d4_after_pc : d4_last_pc;
+  wire [VA_W-1:0] u3_resume_pc = u3_last_end ? u3_after_pc : u3_last_pc;
+  wire [VA_W-1:0] resume_pc = dec_write ? d4_resume_pc : u3_resume_pc;
+
   wire [PTR_W-1:0] last_ptr = dec_write ? d4_last_ptr : u3_last_ptr;
   wire [`BR_KIND_W-1:0] last_kind = dec_write ? d4_last_kind : u3_last_kind;
   wire last_end = dec_write ? d4_last_end : u3_last_end;
-  wire last_rvc = dec_write ? d4_last_rvc : u3_last_rvc;
   wire last_fused = last_kind == `BR_KIND_FUSED;
 
   // Position of each source's youngest micro-op against its block end
@@ -305,12 +314,12 @@ module br_sel_merge (
         expect_known_next = 1'b1;
         expect_done_next  = 1'b0;
         expect_over_next  = {OVER_W{1'b0}};
-        expect_pc_next    = last_pc;
+        expect_pc_next    = resume_pc;
       end else begin
         expect_known_next = !last_fused;
         expect_done_next = last_reaches_end;
         expect_over_next = last_past_end ? last_over : {OVER_W{1'b0}};
-        expect_pc_next = last_pc + (last_rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+        expect_pc_next = resume_pc;
       end
     end
 
@@ -357,5 +366,6 @@ module br_sel_merge (
   end
 
   assign cnt_uops_dec = dec_write ? d4_count : {WR_COUNT_W{1'b0}};
+  assign expect_ptr   = expect_ptr_reg;
 
 endmodule

@@ -4,6 +4,7 @@
 module br_sel_checker (
     input logic                     clk,
     input logic                     rst,
+    input logic                     enable,
     input logic                     sq_valid,
     input logic                     sq_backend,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
@@ -84,7 +85,9 @@ module br_sel_checker (
 
   // A bypass read issued in a front-end squash cycle is for a killed P0 block
   a_squashed_bypass_drops :
-  assert property (@(posedge clk) disable iff (rst) unpaired_reg && $past(sq_valid) |-> fb_push && fb_drop);
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg && $past(
+      sq_valid
+  ) |-> fb_push && fb_drop);
 
   a_drop_is_bypass :
   assert property (@(posedge clk) disable iff (rst) fb_push && fb_drop |-> unpaired_reg && fb_last);
@@ -193,11 +196,12 @@ module br_sel_checker (
       expect_ptr, wr_head_ptr
   ));
 
-  // With the micro-op cache path idle the decoder head is always the next
-  // micro-op, so a mismatch here is a stall that never clears
+  // With the micro-op cache off the decoder head is always the next
+  // micro-op, so a mismatch here is a stall that never clears. With it on,
+  // the woken decoder may wait for lines that U3 has not offered yet.
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
-      d4_head_valid && !u3_head_valid && expect_known && write_open |-> dec_select);
+      !enable && d4_head_valid && !u3_head_valid && expect_known && write_open |-> dec_select);
 
   a_write_order :
   assert property (@(posedge clk) disable iff (rst)
@@ -238,8 +242,12 @@ module br_sel_checker (
 
   final begin
     if (latency_count > 0)
-      $display("redirect to queue write: %0d redirects, fastest %0d cycles, %0d in 5 cycles", latency_count,
-               latency_min, latency_five);
+      $display(
+          "redirect to queue write: %0d redirects, fastest %0d cycles, %0d in 5 cycles",
+          latency_count,
+          latency_min,
+          latency_five
+      );
   end
 
 endmodule
@@ -247,6 +255,7 @@ endmodule
 bind br_sel br_sel_checker u_br_sel_checker (
     .clk           (clk),
     .rst           (rst),
+    .enable        (enable),
     .sq_valid      (sq_valid),
     .sq_backend    (sq_backend),
     .sq_ptr        (sq_ptr),

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/br_uopq.v
+rtl/br_sel_uoc.v
 rtl/br_sel_dispatch.v
 rtl/br_sel_merge.v
 rtl/br_sel.v

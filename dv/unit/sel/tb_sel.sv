@@ -1,4 +1,4 @@
-// Unit testbench for br_sel with behavioural FTQ, predictor, cache and D4
+// Unit testbench for br_sel with behavioural FTQ, predictor, probe, caches and D4
 `include "br_defs.vh"
 
 module tb_sel;
@@ -51,6 +51,22 @@ module tb_sel;
   logic [DEC_LANES*PTR_W-1:0] d4_ptr;
   logic m_uop_ready;
   logic iq_empty;
+  logic dec_idle;
+  logic enable;
+  logic [PTR_W-1:0] probe_ptr;
+  logic pr_valid;
+  logic [PTR_W-1:0] pr_ptr;
+  logic pr_present;
+  logic [VA_W-1:0] pr_uncovered_pc;
+  logic fetch_present;
+  logic [VA_W-1:0] fetch_uncovered;
+  logic ul_ready;
+  logic ul_hit;
+  logic [`BR_UOC_VB_W-1:0] ul_vb;
+  logic ud_valid;
+  logic [VA_W-1:0] ud_pc;
+  logic [`BR_UOC_COUNT_W-1:0] ud_count;
+  logic [LANES*UOP_W-1:0] ud_uop;
 
   // DUT outputs
   wire fetch_adv;
@@ -70,12 +86,30 @@ module tb_sel;
   wire fb_drop;
   wire [`BR_FAULT_W-1:0] fb_fault;
   wire d4_ready;
-  wire u3_ready;
+  wire dsq_valid;
+  wire [PTR_W-1:0] dsq_ptr;
+  wire [`BR_REL_W-1:0] dsq_rel;
+  wire dsq_keep;
+  wire dsq_backend;
+  wire lm_valid;
+  wire [PTR_W-1:0] lm_ptr;
+  wire [VA_W-1:0] lm_pc;
+  wire pd_valid;
+  wire [PTR_W-1:0] pd_ptr;
+  wire [`BR_REL_W-1:0] pd_rel;
+  wire [`BR_REL_W-1:0] pd_end_rel;
+  wire [VA_W-1:0] pd_target;
+  wire ul_valid;
+  wire [VA_W-1:0] ul_pc;
+  wire ud_ready;
+  wire ud_flush;
   wire [LANES-1:0] m_uop_valid;
   wire [LANES*UOP_W-1:0] m_uop_data;
   wire [LANES*IDX_W-1:0] m_uop_ftq;
   wire [LANES*VA_W-1:0] m_uop_pc;
   wire [3:0] cnt_uops_dec;
+  wire [3:0] cnt_uops_uoc;
+  wire cnt_early_wake;
   wire cnt_empty;
 
   br_sel dut (
@@ -88,6 +122,20 @@ module tb_sel;
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
       .sq_target      (sq_target),
+      .enable         (enable),
+      .probe_ptr      (probe_ptr),
+      .pr_valid       (pr_valid),
+      .pr_ptr         (pr_ptr),
+      .pr_present     (pr_present),
+      .pr_uncovered_pc(pr_uncovered_pc),
+      .dsq_valid      (dsq_valid),
+      .dsq_ptr        (dsq_ptr),
+      .dsq_rel        (dsq_rel),
+      .dsq_keep       (dsq_keep),
+      .dsq_backend    (dsq_backend),
+      .lm_valid       (lm_valid),
+      .lm_ptr         (lm_ptr),
+      .lm_pc          (lm_pc),
       .fetch_valid    (fetch_valid),
       .fetch_ptr      (fetch_ptr),
       .fetch_start    (fetch_start),
@@ -97,8 +145,8 @@ module tb_sel;
       .fetch_adv      (fetch_adv),
       .final_ptr      (final_ptr),
       .fetch_target   ({VA_W{1'b0}}),
-      .fetch_present  (1'b0),
-      .fetch_uncovered({VA_W{1'b0}}),
+      .fetch_present  (fetch_present),
+      .fetch_uncovered(fetch_uncovered),
       .p0_valid       (p0_valid),
       .p0_pc          (p0_pc),
       .enq_valid      (enq_valid),
@@ -130,11 +178,28 @@ module tb_sel;
       .d4_pc          (d4_pc),
       .d4_ptr         (d4_ptr),
       .d4_ready       (d4_ready),
-      .u3_valid       ({LANES{1'b0}}),
-      .u3_uop         ({LANES * UOP_W{1'b0}}),
-      .u3_pc          ({LANES * VA_W{1'b0}}),
-      .u3_ptr         ({LANES * PTR_W{1'b0}}),
-      .u3_ready       (u3_ready),
+      .dec_idle       (dec_idle),
+      .dec_pd_valid   (1'b0),
+      .dec_pd_ptr     ({PTR_W{1'b0}}),
+      .dec_pd_rel     ({`BR_REL_W{1'b0}}),
+      .dec_pd_end_rel ({`BR_REL_W{1'b0}}),
+      .dec_pd_target  ({VA_W{1'b0}}),
+      .pd_valid       (pd_valid),
+      .pd_ptr         (pd_ptr),
+      .pd_rel         (pd_rel),
+      .pd_end_rel     (pd_end_rel),
+      .pd_target      (pd_target),
+      .ul_valid       (ul_valid),
+      .ul_pc          (ul_pc),
+      .ul_ready       (ul_ready),
+      .ul_hit         (ul_hit),
+      .ul_vb          (ul_vb),
+      .ud_valid       (ud_valid),
+      .ud_pc          (ud_pc),
+      .ud_count       (ud_count),
+      .ud_uop         (ud_uop),
+      .ud_ready       (ud_ready),
+      .ud_flush       (ud_flush),
       .m_uop_valid    (m_uop_valid),
       .m_uop_data     (m_uop_data),
       .m_uop_ftq      (m_uop_ftq),
@@ -142,6 +207,8 @@ module tb_sel;
       .m_uop_ready    (m_uop_ready),
       .iq_empty       (iq_empty),
       .cnt_uops_dec   (cnt_uops_dec),
+      .cnt_uops_uoc   (cnt_uops_uoc),
+      .cnt_early_wake (cnt_early_wake),
       .cnt_empty      (cnt_empty)
   );
 
@@ -199,13 +266,14 @@ module tb_sel;
     return ((pc[5:2] ^ pc[9:6]) % 3 == 0) ? 2 : 1;
   endfunction
 
+  // Every instruction is a jal, so a predicted-taken end is never stale
   function automatic logic [UOP_W-1:0] make_uop(input logic [VA_W-1:0] pc, input int part,
                                                 input int parts);
     logic [UOP_W-1:0] u = '0;
     u[`BR_UOP_LAST] = (part == parts - 1);
     u[`BR_UOP_KIND] = (parts > 1) ? `BR_KIND_CRACK : `BR_KIND_SINGLE;
     u[`BR_UOP_PART] = part[1:0];
-    u[`BR_UOP_INSN] = pc[31:0] ^ 32'h0000_0013;
+    u[`BR_UOP_INSN] = {pc[31:7], 7'b1101111};
     return u;
   endfunction
 
@@ -218,6 +286,11 @@ module tb_sel;
     logic [1:0] fault;
     bit stream;
     int widx;
+    bit reported;
+    bit present;
+    logic [VA_W-1:0] uncovered;
+    logic [VA_W-1:0] dec_from;
+    logic [VA_W-1:0] read_start;
   } block_t;
 
   typedef struct {
@@ -225,16 +298,21 @@ module tb_sel;
     logic [VA_W-1:0] pc;
     logic [UOP_W-1:0] uop;
     int rel;
+    int frel;
     int ready_cycle;
   } uop_t;
 
+  // A read as the decoder sees it: instructions from `from` up to the block
+  // end, in the windows read, with rel counted from the window of `base`
   typedef struct {
     logic [PTR_W-1:0] ptr;
-    logic [VA_W-1:0] start;
-    bit phase;
+    logic [VA_W-1:0] from;
+    logic [VA_W-1:0] base;
+    logic [VA_W-1:0] block_base;
     int end_rel;
-    int widx;
+    logic [`BR_WADDR_W-1:0] win;
     int nwin;
+    int limit;
     bit drop;
   } desc_t;
 
@@ -244,16 +322,36 @@ module tb_sel;
     int due;
   } read_t;
 
+  typedef struct {
+    logic [VA_W-1:0] pc;
+    int count;
+    logic [LANES*UOP_W-1:0] uops;
+    int due;
+  } line_t;
+
   block_t ftq[FTQ_DEPTH];
-  logic [PTR_W-1:0] m_tail, m_fetch, m_commit, m_final;
+  logic [PTR_W-1:0] m_tail, m_fetch, m_commit, m_final, m_probe;
   bit stream_pending;
 
   uop_t expect_q[$];
   uop_t d4_pending[$];
   desc_t desc_q[$];
   read_t read_q[$];
+  line_t uoc_pipe[$];
   int responses_ready;
   int d4_group;
+
+  // Probe chain: the next PC of the stream's line chain, and whether the
+  // chain has missed
+  logic [VA_W-1:0] chain_pc;
+  bit chain_missed;
+  bit chain_restart;
+
+  // Lines the testbench evicts behind the probe's back, and when
+  int evicted[logic [VA_W-1:0]];
+  logic [VA_W-1:0] evict_next[$];
+  logic [VA_W-1:0] probed_lines[$];
+  int uoc_epoch;
 
   // Predictor model
   bit npc_on;
@@ -289,8 +387,11 @@ module tb_sel;
   int fe_rate;
   int final_rate;
   int d4_rate;
+  int probe_rate;
+  int evict_rate;
   bit hold_ready_until_full;
   bit draining;
+  bit cache_on;
 
   // Coverage of the interesting cases
   int
@@ -305,6 +406,7 @@ module tb_sel;
       n_cut_uops;
   int n_uops;
   int n_queue_cuts;
+  int n_wakes, n_early, n_late, n_rewinds, n_second_window, n_uoc_uops, n_present;
 
   function automatic bit ftq_full();
     return p_dist(m_commit, m_tail) >= FTQ_DEPTH;
@@ -339,9 +441,14 @@ module tb_sel;
       b.end_rel = f + 2 + 2 * $urandom_range(0, (32 - f - 2) / 2);
       b.brk = ($urandom_range(0, 99) < 35);
     end
-    b.fault  = ($urandom_range(0, 49) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
+    b.fault = ($urandom_range(0, 49) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
     b.stream = 1'b0;
-    b.widx   = 0;
+    b.widx = 0;
+    b.reported = 1'b0;
+    b.present = 1'b0;
+    b.uncovered = start;
+    b.dec_from = start;
+    b.read_start = start;
     return b;
   endfunction
 
@@ -350,20 +457,102 @@ module tb_sel;
     return win_base(b.start) + 48'(b.end_rel * 2);
   endfunction
 
-  // Expected micro-ops of a block, or of the windows of one read
+  function automatic logic [VA_W-1:0] block_end_pc(input block_t b);
+    return win_base(b.start) + 48'(b.end_rel * 2);
+  endfunction
+
+  // Micro-op cache contents: a line at every instruction start of the hot
+  // regions, most of them resident, minus the ones evicted lately
+  function automatic int line_pct(input logic [VA_W-1:0] e);
+    if (e[47:12] == 36'h0_0009_0000) return 95;
+    if (e[47:16] == 32'h0000_8000) return 80;
+    if (e[47:20] == 28'h000_0800) return 45;
+    return 0;
+  endfunction
+
+  function automatic bit line_resident(input logic [VA_W-1:0] e);
+    int h;
+    if (!cache_on) return 1'b0;
+    if (evicted.exists(e) && cycle - evicted[e] < 400) return 1'b0;
+    h = int'((e[31:1] * 32'h9E37_79B1) >> 7) % 100;
+    return h < line_pct(e);
+  endfunction
+
+  // Instructions in the line at e: 32 bytes or 8 micro-ops
+  function automatic int line_insns(input logic [VA_W-1:0] e);
+    int n = 0;
+    int u = 0;
+    while (n < 8 && u + uop_parts(
+        e + 48'(4 * n)
+    ) <= LANES) begin
+      u += uop_parts(e + 48'(4 * n));
+      n++;
+    end
+    return n;
+  endfunction
+
+  // Probe result of block b, walking the chain as br_pfe does
+  task automatic probe_block(inout block_t b, input bit stream);
+    logic [VA_W-1:0] end_pc = block_end_pc(b);
+    if (stream || chain_restart) begin
+      chain_pc = b.start;
+      chain_missed = !cache_on;
+      chain_restart = 1'b0;
+    end
+    b.reported = 1'b1;
+    if (chain_missed) begin
+      b.present   = 1'b0;
+      b.uncovered = b.start;
+    end else begin
+      while (chain_pc < end_pc && line_resident(
+          chain_pc
+      )) begin
+        probed_lines.push_back(chain_pc);
+        if (probed_lines.size() > 16) void'(probed_lines.pop_front());
+        chain_pc += 48'(4 * line_insns(chain_pc));
+      end
+      chain_missed = chain_pc < end_pc;
+      b.present = !chain_missed;
+      b.uncovered = chain_pc;
+      if (b.present) n_present++;
+    end
+    if (b.brk) chain_restart = 1'b1;
+  endtask
+
+  // Expected micro-ops of a block
   task automatic block_uops(input logic [PTR_W-1:0] ptr, input logic [VA_W-1:0] start,
-                            input bit phase, input int end_rel, input int w0, input int nwin,
-                            input int due, ref uop_t q[$]);
+                            input bit phase, input int end_rel, input int due, ref uop_t q[$]);
     for (int r = first_rel(start, phase); r < end_rel; r += 2) begin
-      if (r >= 16 * w0 && r < 16 * (w0 + nwin)) begin
-        logic [VA_W-1:0] pc = win_base(start) + 48'(r * 2);
+      logic [VA_W-1:0] pc = win_base(start) + 48'(r * 2);
+      int parts = uop_parts(pc);
+      for (int p = 0; p < parts; p++) begin
+        uop_t u;
+        u.ptr = ptr;
+        u.pc = pc;
+        u.uop = make_uop(pc, p, parts);
+        u.rel = r;
+        u.frel = r;
+        u.ready_cycle = due;
+        q.push_back(u);
+      end
+    end
+  endtask
+
+  // Micro-ops the decoder makes from one read
+  task automatic desc_uops(input desc_t d, input int due, ref uop_t q[$]);
+    logic [VA_W-1:0] end_pc = d.block_base + 48'(d.end_rel * 2);
+    for (logic [VA_W-1:0] pc = d.from; pc < end_pc; pc += 4) begin
+      int w = int'(pc[VA_W-1:5] - d.win);
+      int frel = int'((pc - d.base) >> 1);
+      if (w >= 0 && w < d.nwin && frel < d.limit) begin
         int parts = uop_parts(pc);
         for (int p = 0; p < parts; p++) begin
           uop_t u;
-          u.ptr = ptr;
+          u.ptr = d.ptr;
           u.pc = pc;
           u.uop = make_uop(pc, p, parts);
-          u.rel = r;
+          u.rel = int'((pc - d.block_base) >> 1);
+          u.frel = frel;
           u.ready_cycle = due;
           q.push_back(u);
         end
@@ -383,11 +572,13 @@ module tb_sel;
     m_fetch = '0;
     m_commit = '0;
     m_final = '0;
+    m_probe = '0;
     stream_pending = 1'b1;
     expect_q.delete();
     d4_pending.delete();
     desc_q.delete();
     read_q.delete();
+    uoc_pipe.delete();
     responses_ready = 0;
     d4_group = 1;
     p0_has = 1'b1;
@@ -400,6 +591,8 @@ module tb_sel;
     prev_backend = 1'b0;
     have_last = 1'b0;
     last_delivery = cycle;
+    chain_restart = 1'b1;
+    chain_missed = 1'b0;
   endtask
 
   // Drive every DUT input from the model state for the next cycle
@@ -412,6 +605,8 @@ module tb_sel;
   logic [VA_W-1:0] sq_target_n;
   int sq_new_end;
   bit sq_new_brk;
+  bit enq_next;
+  block_t probed_blk;
 
   task automatic drive_inputs();
     block_t fb;
@@ -423,9 +618,13 @@ module tb_sel;
     fetch_end_rel <= 6'(fb.end_rel);
     fetch_brk <= fb.brk;
     fetch_fault <= fb.fault;
+    fetch_present <= fb.present;
+    fetch_uncovered <= fb.uncovered;
     final_ptr <= m_final;
     tail_ptr <= m_tail;
-    enq_valid <= !rst_next && p1_has && !sq_next;
+    probe_ptr <= m_probe;
+    enq_next = !rst_next && p1_has && !sq_next;
+    enq_valid <= enq_next;
     enq_ready <= !ftq_full();
     enq_start <= p1_blk.start;
     enq_end_rel <= 6'(p1_blk.end_rel);
@@ -444,8 +643,38 @@ module tb_sel;
     sq_src <= sq_src_n;
     sq_target <= sq_target_n;
     iq_empty <= ($urandom_range(0, 1) == 0);
+    enable <= cache_on;
+
+    // Probe: the block at the probe pointer, or the one being enqueued
+    pr_valid <= 1'b0;
+    if (!rst_next && !sq_next && $urandom_range(0, 99) < probe_rate) begin
+      if (m_probe != m_tail) begin
+        probed_blk = ftq[m_probe[IDX_W-1:0]];
+        probe_block(probed_blk, probed_blk.stream);
+        pr_valid <= 1'b1;
+      end else if (enq_next && !ftq_full() && $urandom_range(0, 1) == 0) begin
+        probed_blk = p1_blk;
+        probe_block(probed_blk, stream_pending);
+        pr_valid <= 1'b1;
+      end
+    end
+    pr_ptr <= m_probe;
+    pr_present <= probed_blk.present;
+    pr_uncovered_pc <= probed_blk.uncovered;
+
+    // Micro-op cache: U1 room and the U3 line
+    ul_ready <= !rst_next && uoc_pipe.size() < 3 && ($urandom_range(0, 99) < 90);
+    if (uoc_pipe.size() > 0 && uoc_pipe[0].due <= cycle + 1) begin
+      ud_valid <= 1'b1;
+      ud_pc <= uoc_pipe[0].pc;
+      ud_count <= 4'(uoc_pipe[0].count);
+      ud_uop <= uoc_pipe[0].uops;
+    end else begin
+      ud_valid <= 1'b0;
+    end
 
     // D4 presents ready micro-ops from the head
+    dec_idle <= desc_q.size() == 0 && d4_pending.size() == 0;
     nd = 0;
     while (nd < d4_group && nd < d4_pending.size() && d4_pending[nd].ready_cycle <= cycle) nd++;
     for (int k = 0; k < DEC_LANES; k++) begin
@@ -467,6 +696,18 @@ module tb_sel;
     else m_uop_ready <= ($urandom_range(0, 99) < ready_rate);
   endtask
 
+  // U1 hit and VB, combinational on the lookup PC
+  always @(ul_pc, ul_valid, uoc_epoch) begin
+    ul_hit = ul_valid && line_resident(ul_pc);
+    ul_vb  = 5'(2 * line_insns(ul_pc));
+  end
+
+  // Evictions land between clock edges, so a lookup never races them
+  always @(negedge clk) begin
+    while (evict_next.size() > 0) evicted[evict_next.pop_front()] = cycle;
+    uoc_epoch++;
+  end
+
   // One clock edge of every model
   task automatic step();
     bit enq_fire;
@@ -480,8 +721,8 @@ module tb_sel;
     if (rst && !rst_prev) return;
     if (rst) begin
       check(m_uop_valid == '0, "no lane valid in reset");
-      check(!d4_ready && !u3_ready, "no ready in reset");
-      check(!fb_push && !dm_req_valid && !fetch_adv, "no request in reset");
+      check(!d4_ready && !ul_valid && !ud_ready, "no ready or lookup in reset");
+      check(!fb_push && !dm_req_valid && !fetch_adv && !lm_valid, "no request in reset");
       return;
     end
 
@@ -506,10 +747,14 @@ module tb_sel;
     check(cnt_empty == (!m_uop_valid[0] && iq_empty), "empty-cycle event");
     check(cnt_uops_dec == ((d4_valid[0] && d4_ready) ? 4'($countones(d4_valid)) : 4'd0),
           "decoder micro-op count");
+    check(!(d4_valid[0] && d4_ready && cnt_uops_uoc != 0), "one source written per cycle");
+    n_uoc_uops += int'(cnt_uops_uoc);
+    if (cnt_early_wake) n_early++;
+    if (!cache_on) check(!lm_valid, "no late miss while the cache is off");
 
     if (dut.u_uopq.cut_valid && dut.u_uopq.kept_count != dut.u_uopq.count_reg) n_queue_cuts++;
 
-    // Delivery
+    // Delivery, compared on every bit but the line offset
     if (m_uop_ready && m_uop_valid[0] && !(sq_valid && sq_backend)) begin
       if (m_uop_valid == 8'hFF) n_full_beats++;
       for (int k = 0; k < LANES; k++) begin
@@ -519,7 +764,7 @@ module tb_sel;
             uop_t e = expect_q.pop_front();
             check(
                 m_uop_ftq[k*IDX_W+:IDX_W] == e.ptr[IDX_W-1:0] && m_uop_pc[k*VA_W+:VA_W] == e.pc &&
-                      m_uop_data[k*UOP_W+:UOP_W] == e.uop,
+                      (m_uop_data[k*UOP_W+:UOP_W] & `BR_UOP_CMP_MASK) == e.uop,
                 $sformatf(
                 "lane %0d delivers %h/%h, expected %h/%h",
                 k,
@@ -550,6 +795,30 @@ module tb_sel;
       d4_group = $urandom_range(1, DEC_LANES);
     end
 
+    // Micro-op cache: U3 hand-over, flush, then the U1 lookup
+    if (ud_valid && ud_ready) void'(uoc_pipe.pop_front());
+    if (ud_flush) uoc_pipe.delete();
+    if (ul_valid && ul_ready && ul_hit) begin
+      line_t l;
+      int n = line_insns(ul_pc);
+      int lane = 0;
+      l.pc   = ul_pc;
+      l.uops = '0;
+      l.due  = cycle + 2;
+      for (int i = 0; i < n; i++) begin
+        logic [VA_W-1:0] pc = ul_pc + 48'(4 * i);
+        int parts = uop_parts(pc);
+        for (int p = 0; p < parts; p++) begin
+          logic [UOP_W-1:0] u = make_uop(pc, p, parts);
+          u[`BR_UOP_LOFF] = 4'(2 * i);
+          l.uops[lane*UOP_W+:UOP_W] = u;
+          lane++;
+        end
+      end
+      l.count = lane;
+      uoc_pipe.push_back(l);
+    end
+
     // Enqueue from P1
     if (enq_fire) begin
       block_t b = p1_blk;
@@ -557,8 +826,19 @@ module tb_sel;
       b.widx = 0;
       ftq[m_tail[IDX_W-1:0]] = b;
       stream_pending = b.brk;
-      block_uops(m_tail, b.start, b.phase, b.end_rel, 0, 3, 0, expect_q);
+      block_uops(m_tail, b.start, b.phase, b.end_rel, 0, expect_q);
       m_tail = p_inc(m_tail);
+    end
+
+    // Probe result, the enqueued block included
+    if (pr_valid) begin
+      block_t b = ftq[pr_ptr[IDX_W-1:0]];
+      check(pr_ptr == m_probe, "probe model in step");
+      b.reported = 1'b1;
+      b.present = pr_present;
+      b.uncovered = pr_uncovered_pc;
+      ftq[pr_ptr[IDX_W-1:0]] = b;
+      m_probe = p_inc(m_probe);
     end
 
     // Requests and descriptors
@@ -574,34 +854,55 @@ module tb_sel;
       if (fb_drop) begin
         n_drop++;
         check(bypass, "only a bypass descriptor is dropped");
-        // A bypass block that P1 enqueues right behind the finished blocks
-        // keeps its read
-        check(!(enq_fire && !fetch_valid && enq_start[VA_W-1:5] == fb_win),
-              "dropped descriptor had its enqueue");
-        desc_q.push_back('{ptr: fb_ptr, start: fb_start, phase: 1'b0, end_rel: 0, widx: 0,
-                         nwin: 0, drop: 1'b1});
+        desc_q.push_back('{ptr: fb_ptr, from : fb_start, base: fb_start, block_base: fb_start,
+                         end_rel: 0, win: fb_win, nwin: 0, limit: 0, drop: 1'b1});
       end else begin
         block_t b = ftq[fb_ptr[IDX_W-1:0]];
         int last = last_win(b.end_rel);
-        bit page_end = &(b.start[11:5] + 7'(b.widx));
-        // The bypass read always takes the second window when the page allows
-        bit two = bypass ? !page_end : (b.widx < last) && !page_end;
+        int shift;
+        bit page_end;
+        bit two;
         if (bypass)
           check(enq_fire && fb_ptr == enq_ptr, "bypass descriptor names the enqueued block");
         else check(fb_ptr == m_fetch && m_fetch != m_tail, "descriptor names the fetch block");
-        check(
-            fb_start == b.start && int'(fb_end_rel) == b.end_rel && fb_brk == b.brk && fb_fault == b.fault,
-            "descriptor carries the block fields");
+        // A stream starts at the block start or at its first uncovered PC,
+        // the latter only once the probe has reported the block
+        if (fb_stream) begin
+          check(b.widx == 0, "stream only on a block's first read");
+          if (cache_on) begin
+            check(b.reported && !b.present && fb_start == b.uncovered, $sformatf(
+                  "stream starts at the first uncovered PC %h, not %h", b.uncovered, fb_start));
+            if (fb_start != b.start || !b.stream) n_wakes++;
+          end else begin
+            check(fb_start == b.start, "stream at the block start with the cache off");
+          end
+          b.dec_from = fb_start;
+          b.read_start = fb_start;
+          b.widx = int'(fb_start[VA_W-1:5] - b.start[VA_W-1:5]);
+          if (b.widx == 1) n_second_window++;
+        end else if (b.widx == 0) begin
+          check(fb_start == b.start, "a continued block is read from its start");
+          b.read_start = fb_start;
+          b.dec_from   = win_base(b.start) + 48'(2 * first_rel(b.start, b.phase));
+        end else begin
+          check(fb_start == b.read_start, "later reads keep the first read's start");
+        end
+        shift = int'(fb_start[VA_W-1:5] - b.start[VA_W-1:5]);
+        page_end = &(b.start[11:5] + 7'(b.widx));
+        // The bypass read always takes the second window when the page allows
+        two = bypass ? !page_end : (b.widx < last) && !page_end;
+        check(int'(fb_end_rel) == b.end_rel - 16 * shift && fb_brk == b.brk && fb_fault == b.fault,
+              "descriptor carries the block fields");
         check(b.widx <= last, "no window read twice");
         check(fb_win == b.start[VA_W-1:5] + 43'(b.widx), $sformatf(
               "read in order: window %h", fb_win));
         check(fb_two == two, "two windows when needed and in one page");
         check(fb_last == (b.widx + 1 + int'(two) > last), "last read flagged");
-        check(fb_stream == (b.stream && b.widx == 0), "stream bit");
         if (b.widx < last && page_end) n_page_split++;
         if (last == 2 && b.widx == 0) n_three++;
-        desc_q.push_back('{ptr: fb_ptr, start: b.start, phase: b.phase, end_rel: b.end_rel,
-                         widx: b.widx, nwin: 1 + int'(two), drop: 1'b0});
+        desc_q.push_back('{ptr: fb_ptr, from : b.dec_from, base: win_base(fb_start),
+                         block_base: win_base(b.start), end_rel: b.end_rel, win: fb_win,
+                         nwin: 1 + int'(two), limit: 64, drop: 1'b0});
         b.widx += 1 + int'(two);
         ftq[fb_ptr[IDX_W-1:0]] = b;
       end
@@ -619,10 +920,29 @@ module tb_sel;
     // Fetch pointer
     if (fetch_adv) begin
       block_t b = ftq[m_fetch[IDX_W-1:0]];
-      check(m_fetch != m_tail, "advance names a queued block");
-      check(b.widx > last_win(b.end_rel), "advance only after every window was read");
+      bit covered = cache_on && b.reported && (b.present || b.uncovered >= block_end_pc(b));
+      check(m_fetch != m_tail || enq_fire, "advance names a queued block");
+      check(b.widx > last_win(b.end_rel) || covered,
+            "advance only after every window was read or the cache serves the rest");
       if (!fb_push) n_skip++;
       m_fetch = p_inc(m_fetch);
+    end
+
+    // Late miss: the block is uncovered from the missing PC, and the fetch
+    // pointer moves back to it
+    if (lm_valid) begin
+      block_t b = ftq[lm_ptr[IDX_W-1:0]];
+      n_late++;
+      check(cache_on && b.reported && (b.present || lm_pc < b.uncovered),
+            "late miss on code the probe gave to the cache");
+      b.present = 1'b0;
+      b.uncovered = lm_pc;
+      ftq[lm_ptr[IDX_W-1:0]] = b;
+      if (!p_older(m_fetch, lm_ptr)) begin
+        n_rewinds++;
+        for (logic [PTR_W-1:0] p = lm_ptr; p != m_tail; p = p_inc(p)) ftq[p[IDX_W-1:0]].widx = 0;
+        m_fetch = lm_ptr;
+      end
     end
 
     // Cache responses in order
@@ -637,9 +957,11 @@ module tb_sel;
         ) < d4_rate) begin
       desc_t d = desc_q.pop_front();
       responses_ready--;
-      if (!d.drop)
-        block_uops(d.ptr, d.start, d.phase, d.end_rel, d.widx, d.nwin, cycle + 2, d4_pending);
+      if (!d.drop) desc_uops(d, cycle + 2, d4_pending);
     end
+
+    // The decoder's squash, in the decoder's own rel
+    if (dsq_valid) apply_decoder_squash();
 
     // Squash of this cycle
     if (sq_valid) apply_squash();
@@ -650,6 +972,10 @@ module tb_sel;
             0, 99
         ) < 70)
       m_commit = p_inc(m_commit);
+    if (p_older(m_probe, m_commit)) begin
+      m_probe = m_commit;
+      chain_restart = 1'b1;
+    end
     if (m_final != m_tail && $urandom_range(0, 99) < final_rate) m_final = p_inc(m_final);
     if (draining) m_final = m_tail;
 
@@ -668,6 +994,10 @@ module tb_sel;
       p0_has = npc_on && ($urandom_range(0, 99) < p0_rate);
     end
 
+    // Evict a line the probe found lately, so that U1 may miss it
+    if (cache_on && !draining && probed_lines.size() > 0 && $urandom_range(0, 9999) < evict_rate)
+      evict_next.push_back(probed_lines[$urandom_range(0, probed_lines.size()-1)]);
+
     if (cycle - last_delivery > STALL_LIMIT && expect_q.size() > 0) begin
       check(1'b0, "delivery stalled");
       last_delivery = cycle;
@@ -676,14 +1006,31 @@ module tb_sel;
     choose_squash();
   endtask
 
+  task automatic apply_decoder_squash();
+    if (dsq_backend) begin
+      d4_pending.delete();
+      desc_q.delete();
+      return;
+    end
+    for (int i = d4_pending.size() - 1; i >= 0; i--)
+      if (squashed(d4_pending[i].ptr, d4_pending[i].frel, dsq_ptr, int'(dsq_rel), dsq_keep))
+        d4_pending.delete(i);
+    foreach (desc_q[i]) begin
+      if (desc_q[i].ptr == dsq_ptr) begin
+        int lim = int'(dsq_rel) + int'(dsq_keep);
+        if (lim < desc_q[i].limit) desc_q[i].limit = lim;
+      end else if (p_older(dsq_ptr, desc_q[i].ptr)) begin
+        desc_q[i].drop = 1'b1;
+      end
+    end
+  endtask
+
   task automatic apply_squash();
     logic [PTR_W-1:0] n = sq_ptr;
     block_t b = ftq[n[IDX_W-1:0]];
     if (sq_backend) begin
       n_backend++;
       expect_q.delete();
-      d4_pending.delete();
-      desc_q.delete();
       read_q.delete();
       responses_ready = 0;
       req_unpaired = 1'b0;
@@ -699,13 +1046,6 @@ module tb_sel;
         void'(expect_q.pop_back());
         n_cut_uops++;
       end
-      for (int i = d4_pending.size() - 1; i >= 0; i--)
-      if (squashed(d4_pending[i].ptr, d4_pending[i].rel, n, int'(sq_rel), sq_keep))
-        d4_pending.delete(i);
-      foreach (desc_q[i]) begin
-        if (desc_q[i].ptr == n) desc_q[i].end_rel = sq_new_end;
-        else if (p_older(n, desc_q[i].ptr)) desc_q[i].drop = 1'b1;
-      end
       b.end_rel = sq_new_end;
       b.brk = sq_new_brk;
     end
@@ -713,14 +1053,16 @@ module tb_sel;
     stream_pending = b.brk;
     m_tail = p_inc(n);
     if (p_older(n, m_fetch)) m_fetch = m_tail;
+    if (p_older(n, m_probe)) begin
+      m_probe = m_tail;
+      chain_restart = 1'b1;
+    end
     if (p_older(m_tail, m_final)) m_final = m_tail;
     p1_has = 1'b0;
     p0_has = npc_on;
     p0_pc_m = sq_target;
     p0_phase_m = sq_target[1];
   endtask
-
-  // Pick the squash for the next cycle
   task automatic choose_squash();
     sq_next = 1'b0;
     sq_ptr_n = '0;
@@ -778,7 +1120,9 @@ module tb_sel;
       sq_keep_n = 1'b1;
       sq_backend_n = 1'b0;
       sq_new_end = (r + 2 <= b.end_rel) ? r + 2 : b.end_rel;
-      if ($urandom_range(0, 2) == 0) begin
+      // With the cache on, a predecode correction comes from the paths
+      // themselves, so the testbench only overrides
+      if (cache_on || $urandom_range(0, 2) == 0) begin
         sq_src_n = `BR_SQSRC_OVERRIDE;
         sq_new_brk = 1'b1;
         sq_target_n = random_target();
@@ -793,6 +1137,17 @@ module tb_sel;
   // Main loop. The reset request is counted here so the models know the
   // reset value of the next cycle.
   int reset_request = 0;
+  int trace_from = 0;
+  int trace_to = 0;
+  bit tracing;
+
+  initial begin
+    if ($test$plusargs("trace")) trace_to = 200;
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+  end
+
+  always @(posedge clk) tracing <= (cycle + 1 >= trace_from) && (cycle + 1 < trace_to);
 
   always @(posedge clk) begin
     cycle++;
@@ -804,7 +1159,7 @@ module tb_sel;
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog expired");
     end
-    if ($test$plusargs("trace") && cycle < 200)
+    if (tracing)
       $display(
           "%0d rst=%b p0=%b/%h enq=%b%b fetch=%b/%h tail=%h adv=%b req=%b%b/%h two=%b push=%b ptr=%h win=%h last=%b drop=%b d4=%b/%b q=%b rdy=%b exp=%0d fin=%h",
           cycle,
@@ -833,7 +1188,7 @@ module tb_sel;
           expect_q.size(),
           final_ptr
       );
-    if ($test$plusargs("trace") && cycle < 200)
+    if (tracing)
       $display(
           "   lane0 ptr=%h pc=%h exp0=%h/%h count=%0d head=%0d tail=%0d wr=%0d cut=%b known=%b",
           dut.u_uopq.lane_ptr[5:0],
@@ -847,6 +1202,71 @@ module tb_sel;
           dut.u_merge.cut_valid_reg,
           dut.u_merge.expect_known_reg
       );
+    if (tracing)
+      $display(
+          "   probe=%h pr=%b/%h/%b/%h ul=%b%b%b/%h ud=%b%b flush=%b lm=%b/%h/%h dsq=%b/%h/%0d/%b",
+          probe_ptr,
+          pr_valid,
+          pr_ptr,
+          pr_present,
+          pr_uncovered_pc,
+          ul_valid,
+          ul_ready,
+          ul_hit,
+          ul_pc,
+          ud_valid,
+          ud_ready,
+          ud_flush,
+          lm_valid,
+          lm_ptr,
+          lm_pc,
+          dsq_valid,
+          dsq_ptr,
+          dsq_rel,
+          dsq_keep
+      );
+    if (tracing)
+      $display(
+          "   chk track=%b/%h/%h adv=%b/%h unpaired=%b",
+          dut.u_br_sel_checker.track_valid_reg,
+          dut.u_br_sel_checker.track_ptr_reg,
+          dut.u_br_sel_checker.track_next_win_reg,
+          dut.u_br_sel_checker.advanced_valid_reg,
+          dut.u_br_sel_checker.advanced_ptr_reg,
+          dut.u_br_sel_checker.unpaired_reg
+      );
+    if (tracing)
+      $display(
+          "   dec idle=%b desc=%0d resp=%0d reads=%0d pend=%0d wait=%b open=%b known=%b from=%h",
+          dec_idle,
+          desc_q.size(),
+          responses_ready,
+          read_q.size(),
+          d4_pending.size(),
+          dut.u_dispatch.cur_wait,
+          dut.u_dispatch.dispatch_open,
+          dut.u_dispatch.plan_known,
+          dut.u_dispatch.cur_from
+      );
+    if (tracing)
+      $display(
+          "   merge u3=%b/%h/%h rdy=%b d4h=%h/%h done=%b brk=%b exp=%h/%h fol=%h/%h empty=%b d4n=%b u3n=%b",
+          dut.u3_valid,
+          dut.u3_ptr[5:0],
+          dut.u3_pc[47:0],
+          dut.u3_ready,
+          d4_ptr[5:0],
+          d4_pc[47:0],
+          dut.u_merge.expect_done_reg,
+          dut.u_merge.expect_brk_reg,
+          dut.u_merge.expect_ptr_reg,
+          dut.u_merge.expect_pc_reg,
+          dut.u_merge.following_ptr,
+          dut.u_merge.following_start,
+          dut.u_merge.following_empty,
+          dut.u_merge.d4_next,
+          dut.u_merge.u3_next
+      );
     step();
     rst_prev = rst;
     if (rst) model_reset();
@@ -856,6 +1276,7 @@ module tb_sel;
   task automatic run_phase(input string name, input int cycles, input int p0r, input int rdy,
                            input int dmr, input int be, input int fe, input int fin, input int d4r,
                            input bit hold_full);
+    probe_rate = cache_on ? 85 : 100;
     p0_rate = p0r;
     ready_rate = rdy;
     dm_ready_rate = dmr;
@@ -877,6 +1298,7 @@ module tb_sel;
     ready_rate = 100;
     dm_ready_rate = 100;
     d4_rate = 100;
+    probe_rate = 100;
     while ((expect_q.size() > 0 || m_fetch != m_tail || desc_q.size() > 0) && waited < STALL_LIMIT) begin
       @(posedge clk);
       waited++;
@@ -904,6 +1326,17 @@ module tb_sel;
     n_cut_uops = 0;
     n_uops = 0;
     n_queue_cuts = 0;
+    n_wakes = 0;
+    n_early = 0;
+    n_late = 0;
+    n_rewinds = 0;
+    n_second_window = 0;
+    n_uoc_uops = 0;
+    n_present = 0;
+    uoc_epoch = 0;
+    cache_on = 1'b0;
+    probe_rate = 100;
+    evict_rate = 0;
     npc_on = 1'b0;
     draining = 1'b0;
     hold_ready_until_full = 1'b0;
@@ -940,10 +1373,30 @@ module tb_sel;
     run_phase("after reset", 6000, 70, 60, 70, 80, 120, 40, 70, 1'b0);
     drain("after reset");
 
+    // Micro-op cache on: the wake, then late misses from evictions
+    cache_on = 1'b1;
+    run_phase("cache stream", 6000, 95, 100, 100, 0, 0, 80, 100, 1'b0);
+    drain("cache stream");
+
+    run_phase("cache squashes", 6000, 80, 60, 80, 100, 120, 50, 80, 1'b0);
+    drain("cache squashes");
+
+    evict_rate = 400;
+    run_phase("late misses", 8000, 90, 80, 90, 0, 0, 70, 70, 1'b0);
+    drain("late misses");
+
+    run_phase("late misses and squashes", 8000, 80, 60, 80, 80, 100, 50, 70, 1'b0);
+    do_reset(3);
+    run_phase("cache after reset", 4000, 80, 60, 80, 80, 100, 50, 70, 1'b0);
+    drain("cache after reset");
+
     $display("bypass %0d drop %0d skip %0d three-window %0d page-split %0d full-beats %0d",
              n_bypass, n_drop, n_skip, n_three, n_page_split, n_full_beats);
     $display("back-end %0d front-end %0d cut micro-ops %0d queue cuts %0d delivered %0d",
              n_backend, n_frontend, n_cut_uops, n_queue_cuts, n_uops);
+    $display(
+        "present %0d wakes %0d early %0d second-window %0d late misses %0d rewinds %0d cache micro-ops %0d",
+        n_present, n_wakes, n_early, n_second_window, n_late, n_rewinds, n_uoc_uops);
     check(n_bypass > 0, "bypass reads seen");
     check(n_drop > 0, "dropped bypass descriptors seen");
     check(n_three > 0, "three-window blocks seen");
@@ -953,6 +1406,10 @@ module tb_sel;
     check(n_cut_uops > 0, "front-end cuts seen");
     check(n_queue_cuts > 0, "front-end cuts of queue entries seen");
     check(n_skip > 0, "pointer advances without a read seen");
+    check(n_wakes > 0 && n_early > 0, "early wakes seen");
+    check(n_second_window > 0, "streams from a second window seen");
+    check(n_late > 0 && n_rewinds > 0, "late misses with a rewind seen");
+    check(n_uoc_uops > 0, "micro-ops from the cache path seen");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sel failed");
