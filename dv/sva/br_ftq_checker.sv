@@ -35,6 +35,8 @@ module br_ftq_checker #(
     input logic [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
     input logic                     probe_adv,
     input logic                     prefetch_adv,
+    input logic                     prefetch_rewind,
+    input logic [`BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
     input logic                     pr_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pr_ptr
 );
@@ -128,6 +130,21 @@ module br_ftq_checker #(
     walk = next;
   endfunction
 
+  // The prefetch pointer also moves back to a live block it has passed
+  function automatic int walk_back(input int seq, input bit adv, input bit enq, input bit back,
+                                   input logic [PTR_W-1:0] back_ptr, input bit squash,
+                                   input int keep, input int head);
+    int next;
+    int back_seq;
+    next = seq;
+    if (adv && ((seq < tail_seq) || enq)) next = seq + 1;
+    back_seq = seq_of_idx(int'(back_ptr[IDX_W-1:0]), head_seq);
+    if (back && ptr_live(back_ptr, head_seq, tail_seq) && (back_seq < next)) next = back_seq;
+    if (squash && (next > keep)) next = keep;
+    if (next < head) next = head;
+    walk_back = next;
+  endfunction
+
   always_ff @(posedge clk) begin
     int head_next;
     int final_next;
@@ -150,7 +167,8 @@ module br_ftq_checker #(
       head_seq <= head_next;
       fetch_seq <= walk(fetch_seq, fetch_adv, enq_now, squash_now, keep_end, head_next);
       probe_seq <= walk(probe_seq, probe_adv, enq_now, squash_now, keep_end, head_next);
-      prefetch_seq <= walk(prefetch_seq, prefetch_adv, enq_now, squash_now, keep_end, head_next);
+      prefetch_seq <= walk_back(prefetch_seq, prefetch_adv, enq_now, prefetch_rewind && !rst,
+                                prefetch_rewind_ptr, squash_now, keep_end, head_next);
 
       // P3 stand-in
       final_next = final_seq;
