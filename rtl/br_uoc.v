@@ -357,15 +357,39 @@ module br_uoc (
     end
   end
 
-  wire first_busy = hit_take && (ul_set == fh_set) && ul_match[first_way];
-  wire [WW-1:0] victim = first_busy ? second_way : first_way;
-  wire victim_ok = first_busy ? second_ok : first_ok;
-  wire [2:0] victim_score = first_busy ? second_score : first_score;
+  // The choice is made for the head in one cycle and used in the next, so
+  // the write enables of the tag flops start from registers. A head that
+  // is new, or whose set was flushed, is prepared again first.
+  reg prep_ok_reg;
+  reg prep_dup_reg;
+  reg [WW-1:0] prep_first_way_reg;
+  reg [2:0] prep_first_score_reg;
+  reg prep_first_ok_reg;
+  reg [WW-1:0] prep_second_way_reg;
+  reg [2:0] prep_second_score_reg;
+  reg prep_second_ok_reg;
+
+  always @(posedge clk) begin
+    if (rst) prep_ok_reg <= 1'b0;
+    else prep_ok_reg <= fh_valid && !fh_pop && !flush_every && !flush_sets[fh_set];
+    prep_dup_reg          <= |fill_match;
+    prep_first_way_reg    <= first_way;
+    prep_first_score_reg  <= first_score;
+    prep_first_ok_reg     <= first_ok;
+    prep_second_way_reg   <= second_way;
+    prep_second_score_reg <= second_score;
+    prep_second_ok_reg    <= second_ok;
+  end
+
+  wire first_busy = hit_take && (ul_set == fh_set) && ul_match[prep_first_way_reg];
+  wire [WW-1:0] victim = first_busy ? prep_second_way_reg : prep_first_way_reg;
+  wire victim_ok = first_busy ? prep_second_ok_reg : prep_first_ok_reg;
+  wire [2:0] victim_score = first_busy ? prep_second_score_reg : prep_first_score_reg;
   wire [RRW-1:0] age_step = victim_score[2] ? {RRW{1'b0}} : (`BR_UOC_RRIP_FAR - victim_score[RRW-1:0]);
 
   wire macro_free = !u2_valid_reg && !(out_valid_reg && (hold_count_reg == 2'd2));
-  wire fill_drop = fh_valid && ((|fill_match) || (fh_priv != priv));
-  wire fill_we = !rst && fh_valid && enable && !fill_drop && !flush_every && !flush_sets[fh_set] &&
+  wire fill_drop = prep_ok_reg && (prep_dup_reg || (fh_priv != priv));
+  wire fill_we = !rst && prep_ok_reg && enable && !fill_drop && !flush_every && !flush_sets[fh_set] &&
       macro_free && victim_ok;
   assign fh_pop = fill_we || fill_drop;
 
@@ -391,9 +415,13 @@ module br_uoc (
     end
   endgenerate
 
-  // Prioritization walks one window per cycle and promotes at most one
-  // ordinary line of it per cycle, so a window stays until none is left.
+  // Prioritization takes two cycles a step: the window's tags are matched
+  // in the first, and the second promotes at most one ordinary line of them
+  // or moves on to the next window. A fill into the set between the two
+  // repeats the match.
   reg                              prio_busy_reg;
+  reg                              prio_decide_reg;
+  reg [                  WAYS-1:0] prio_match_reg;
   reg [           `BR_WADDR_W-1:0] prio_win_reg;
   reg [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_left_reg;
   reg [                   CSW-1:0] prio_cost_reg;
@@ -401,6 +429,7 @@ module br_uoc (
   assign prio_ready = !rst && !prio_busy_reg;
 
   wire    [  SW-1:0] prio_set = prio_win_reg[SW-1:0];
+  reg     [WAYS-1:0] prio_match;
   reg     [WAYS-1:0] prio_hit;
   reg     [WAYS-1:0] prio_lines;
   reg     [     3:0] prio_total;
@@ -420,7 +449,8 @@ module br_uoc (
     lowest_any  = 1'b0;
     for (p = 0; p < WAYS; p = p + 1) begin
       ps_cost[p] = cost_reg[CSW*(prio_set*WAYS+p)+:CSW];
-      prio_hit[p] = valid_reg[prio_set*WAYS+p] && (tag_reg[TW*(prio_set*WAYS+p)+:TW] == prio_win_reg[`BR_WADDR_W-1:SW]);
+      prio_match[p] = (tag_reg[TW*(prio_set*WAYS+p)+:TW] == prio_win_reg[`BR_WADDR_W-1:SW]);
+      prio_hit[p] = valid_reg[prio_set*WAYS+p] && prio_match_reg[p];
       prio_lines[p] = valid_reg[prio_set*WAYS+p] && (ps_cost[p] != {CSW{1'b0}});
       prio_total = prio_total + {3'd0, prio_lines[p]};
       if (prio_hit[p] && !prio_lines[p] && !promote_any) begin
@@ -435,11 +465,12 @@ module br_uoc (
     end
   end
 
-  wire prio_try = prio_busy_reg && promote_any && (prio_cost_reg != {CSW{1'b0}});
+  wire prio_step = prio_busy_reg && prio_decide_reg;
+  wire prio_try = prio_step && promote_any && (prio_cost_reg != {CSW{1'b0}});
   wire prio_room = (prio_total < {1'b0, prio_cap});
   wire prio_promote = prio_try && (prio_room || lowest_any);
   wire prio_evict = prio_try && !prio_room && lowest_any;
-  wire prio_next = prio_busy_reg && !prio_promote;
+  wire prio_next = prio_step && !prio_promote;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -449,6 +480,9 @@ module br_uoc (
     end else if (prio_next && (prio_left_reg == 4'd1)) begin
       prio_busy_reg <= 1'b0;
     end
+    if (rst || !prio_busy_reg || prio_decide_reg) prio_decide_reg <= 1'b0;
+    else prio_decide_reg <= !(fill_we && (fh_set == prio_set));
+    prio_match_reg <= prio_match;
     if (prio_valid && prio_ready) begin
       prio_win_reg  <= prio_win;
       prio_left_reg <= prio_windows;
@@ -459,15 +493,37 @@ module br_uoc (
     end
   end
 
+  // A fetch hit refreshes RRIP and doubles a priority cost one cycle after
+  // U1, and the lookup counts for aging then, to keep U1's match off the
+  // cost update paths.
+  reg          hq_valid_reg;
+  reg [SW-1:0] hq_set_reg;
+  reg [WW-1:0] hq_way_reg;
+  reg          aq_valid_reg;
+  reg [SW-1:0] aq_set_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hq_valid_reg <= 1'b0;
+      aq_valid_reg <= 1'b0;
+    end else begin
+      hq_valid_reg <= hit_take;
+      aq_valid_reg <= ul_take && enable;
+    end
+    hq_set_reg <= ul_set;
+    hq_way_reg <= ul_way;
+    aq_set_reg <= ul_set;
+  end
+
   // Aging: every taken fetch lookup counts against its set
   reg [`BR_UOC_HALF_LIFE_W-1:0] access_reg[0:SETS-1];
-  wire [`BR_UOC_HALF_LIFE_W-1:0] access_next = access_reg[ul_set] + 1'b1;
-  wire age_now = ul_take && enable && (access_next >= half_life);
+  wire [`BR_UOC_HALF_LIFE_W-1:0] access_next = access_reg[aq_set_reg] + 1'b1;
+  wire age_now = aq_valid_reg && (access_next >= half_life);
   integer a;
   always @(posedge clk) begin
     for (a = 0; a < SETS; a = a + 1) begin
       if (rst) access_reg[a] <= {`BR_UOC_HALF_LIFE_W{1'b0}};
-      else if (ul_take && enable && (ul_set == a[SW-1:0]))
+      else if (aq_valid_reg && (aq_set_reg == a[SW-1:0]))
         access_reg[a] <= age_now ? {`BR_UOC_HALF_LIFE_W{1'b0}} : access_next;
     end
   end
@@ -483,7 +539,7 @@ module br_uoc (
       wire [CSW-1:0] cost = cost_reg[CSW*t+:CSW];
       wire flush = flush_every || flush_sets[LINE_SET];
       wire fill = fill_we && (fh_set == LINE_SET) && (victim == LINE_WAY);
-      wire hit = hit_take && (ul_set == LINE_SET) && ul_match[LINE_WAY];
+      wire hit = hq_valid_reg && (hq_set_reg == LINE_SET) && (hq_way_reg == LINE_WAY);
       wire seen = hit || (pp0_valid && pp0_hit && (pp0_set == LINE_SET) && pp0_match[LINE_WAY]) ||
           (pp1_valid && pp1_hit && (pp1_set == LINE_SET) && pp1_match[LINE_WAY]);
       wire age_rrip = fill_we && (fh_set == LINE_SET) && (cost == {CSW{1'b0}});
@@ -492,8 +548,8 @@ module br_uoc (
       // A hit doubles a priority cost and aging halves it after that
       wire [CSW:0] doubled = {cost, 1'b0};
       wire [CSW-1:0] after_hit = !hit ? cost : (doubled[CSW] ? {CSW{1'b1}} : doubled[CSW-1:0]);
-      wire [CSW-1:0] after_age = (age_now && (ul_set == LINE_SET)) ? (after_hit >> 1) : after_hit;
-      wire in_walk = prio_busy_reg && (prio_set == LINE_SET);
+      wire [CSW-1:0] after_age = (age_now && (aq_set_reg == LINE_SET)) ? (after_hit >> 1) : after_hit;
+      wire in_walk = prio_step && (prio_set == LINE_SET);
       wire raise = in_walk && ((prio_hit[LINE_WAY] && prio_lines[LINE_WAY] && (cost < prio_cost_reg)) ||
           (prio_promote && (promote_way == LINE_WAY)));
       wire demote = in_walk && prio_evict && (lowest_way == LINE_WAY);

@@ -1,10 +1,11 @@
 // Micro-op cache fill builder and the two-line fill buffer.
 //
-// We register each D4 beat, then walk its instructions in one cycle and cut
-// them into lines: a line starts at a stream entry or where the last line of
-// the stream ended, and it ends at a predicted-taken instruction, at eight
-// micro-ops or at 32 bytes from its entry. Up to two lines finish per beat
-// and go into the fill buffer, which the cache drains one line per cycle.
+// Each D4 beat is registered with the lane facts that need no builder
+// state, then walked in one cycle that cuts its instructions into lines: a
+// line starts at a stream entry or where the last line of the stream ended,
+// and ends at a predicted-taken instruction, at eight micro-ops or at 32
+// bytes from its entry. The next cycle gathers the micro-ops of the lines
+// that finished, up to two per beat, into the two-line fill buffer.
 `include "br_defs.vh"
 
 module br_uoc_fill (
@@ -95,129 +96,218 @@ module br_uoc_fill (
     end
   endfunction
 
+  // Lane facts known at the D4 output
+  wire [UW-1:0] fbo_lane_uop[0:LANES-1];
+  wire [VW-1:0] fbo_lane_pc [0:LANES-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_fbo_lane
+      assign fbo_lane_uop[g] = fbo_uop[UW*g+:UW];
+      assign fbo_lane_pc[g]  = fbo_pc[VW*g+:VW];
+    end
+  endgenerate
+
+  // Continuity of lane b after lane a. The second length of a fused pair
+  // is not in the micro-op, so either length is accepted.
+  function follows;
+    input [VW-1:0] a_pc;
+    input a_rvc;
+    input a_fused;
+    input [VW-1:0] b_pc;
+    reg [VW-1:0] step;
+    begin
+      step = b_pc - a_pc;
+      if (!a_fused) follows = (step == (a_rvc ? 48'd2 : 48'd4));
+      else if (a_rvc) follows = (step == 48'd4) || (step == 48'd6);
+      else follows = (step == 48'd6) || (step == 48'd8);
+    end
+  endfunction
+
+  // An unfused pair that the committed sequence fuses, B right after A
+  function splits;
+    input [VW-1:5] a_win;
+    input a_fused;
+    input [1:0] a_head;
+    input [4:0] a_rd;
+    input [VW-1:1] b_pc;
+    input b_rvc;
+    input [1:0] b_kind;
+    input [31:0] b_insn;
+    begin
+      splits = !a_fused && (b_pc[VW-1:5] == a_win) && !(!b_rvc && (b_pc[4:1] == 4'hf)) &&
+          ((b_kind == `BR_KIND_SINGLE) || (b_kind == `BR_KIND_CRACK)) && pairs(a_head, a_rd,
+                                                                               b_insn);
+    end
+  endfunction
+
+  reg     [LANES-1:0] cap_first;
+  reg     [LANES-1:0] cap_two;
+  reg     [LANES-1:0] cap_fused;
+  reg     [LANES-1:0] cap_taken;
+  reg     [LANES-1:0] cap_ok;
+  reg     [      1:0] cap_head   [0:LANES-1];
+  reg     [LANES-1:0] cap_cont1;
+  reg     [LANES-1:0] cap_cont2;
+  reg     [LANES-1:0] cap_split1;
+  reg     [LANES-1:0] cap_split2;
+  reg     [      5:0] cap_off    [0:LANES-1] [0:LANES-1];
+  integer             i;
+  integer             j;
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      cap_first[i] = !((fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_CRACK) && (fbo_lane_uop[i][`BR_UOP_PART] != 2'd0));
+      cap_two[i] = !fbo_lane_uop[i][`BR_UOP_LAST] && (i < LANES - 1) && fbo_lane_uop[(i+1)%LANES][`BR_UOP_LAST];
+      cap_fused[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_FUSED);
+      cap_taken[i] = cap_two[i] ? fbo_taken[(i+1)%LANES] : fbo_taken[i];
+      cap_ok[i] = fbo_cacheable[i] && (!cap_two[i] || fbo_cacheable[(i+1)%LANES]);
+      cap_head[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_SINGLE) ?
+          head_kind(fbo_lane_uop[i][31:20], fbo_lane_uop[i][14:12], fbo_lane_uop[i][11:7],
+                    fbo_lane_uop[i][6:0]) : HEAD_NONE;
+    end
+    for (i = 0; i < LANES; i = i + 1) begin
+      cap_cont1[i]  = 1'b0;
+      cap_cont2[i]  = 1'b0;
+      cap_split1[i] = 1'b0;
+      cap_split2[i] = 1'b0;
+      if (i >= 1) begin
+        cap_cont1[i] = follows(
+          fbo_lane_pc[(i+LANES-1)%LANES],
+          fbo_lane_uop[(i+LANES-1)%LANES][`BR_UOP_RVC],
+          cap_fused[(i+LANES-1)%LANES],
+          fbo_lane_pc[i]
+        );
+        cap_split1[i] = splits(
+          fbo_lane_pc[(i+LANES-1)%LANES][VW-1:5],
+          cap_fused[(i+LANES-1)%LANES],
+          cap_head[(i+LANES-1)%LANES],
+          fbo_lane_uop[(i+LANES-1)%LANES][11:7],
+          fbo_lane_pc[i][VW-1:1],
+          fbo_lane_uop[i][`BR_UOP_RVC],
+          fbo_lane_uop[i][`BR_UOP_KIND],
+          fbo_lane_uop[i][`BR_UOP_INSN]
+        );
+      end
+      if (i >= 2) begin
+        cap_cont2[i] = follows(
+          fbo_lane_pc[(i+LANES-2)%LANES],
+          fbo_lane_uop[(i+LANES-2)%LANES][`BR_UOP_RVC],
+          cap_fused[(i+LANES-2)%LANES],
+          fbo_lane_pc[i]
+        );
+        cap_split2[i] = splits(
+          fbo_lane_pc[(i+LANES-2)%LANES][VW-1:5],
+          cap_fused[(i+LANES-2)%LANES],
+          cap_head[(i+LANES-2)%LANES],
+          fbo_lane_uop[(i+LANES-2)%LANES][11:7],
+          fbo_lane_pc[i][VW-1:1],
+          fbo_lane_uop[i][`BR_UOP_RVC],
+          fbo_lane_uop[i][`BR_UOP_KIND],
+          fbo_lane_uop[i][`BR_UOP_INSN]
+        );
+      end
+      for (j = 0; j < LANES; j = j + 1) cap_off[j][i] = fbo_lane_pc[i][6:1] - fbo_lane_pc[j][6:1];
+    end
+  end
+
   // Beat register
-  reg [   LANES-1:0] in_valid_reg;
-  reg [LANES*UW-1:0] in_uop_reg;
-  reg [LANES*VW-1:0] in_pc_reg;
-  reg [   LANES-1:0] in_taken_reg;
-  reg [   LANES-1:0] in_entry_reg;
-  reg [   LANES-1:0] in_cacheable_reg;
-  reg                in_poison_reg;
+  reg     [   LANES-1:0] in_valid_reg;
+  reg     [LANES*UW-1:0] in_uop_reg;
+  reg     [LANES*VW-1:0] in_pc_reg;
+  reg     [   LANES-1:0] in_entry_reg;
+  reg                    in_poison_reg;
+  reg     [   LANES-1:0] in_first_reg;
+  reg     [   LANES-1:0] in_two_reg;
+  reg     [   LANES-1:0] in_fused_reg;
+  reg     [   LANES-1:0] in_taken_reg;
+  reg     [   LANES-1:0] in_ok_reg;
+  reg     [         1:0] in_head_reg   [0:LANES-1];
+  reg     [   LANES-1:0] in_cont1_reg;
+  reg     [   LANES-1:0] in_cont2_reg;
+  reg     [   LANES-1:0] in_split1_reg;
+  reg     [   LANES-1:0] in_split2_reg;
+  reg     [         5:0] in_off_reg    [0:LANES-1] [0:LANES-1];
 
   // A beat that leaves D4 while a probe is open, or in a flush cycle, may
   // hold bytes read before the probe that br_dec has not marked yet, so
   // every line it touches is dropped.
+  integer                r;
   always @(posedge clk) begin
-    if (rst || flush_all || !enable) begin
-      in_valid_reg <= {LANES{1'b0}};
-    end else begin
-      in_valid_reg <= fbo_valid;
+    if (rst || flush_all || !enable) in_valid_reg <= {LANES{1'b0}};
+    else in_valid_reg <= fbo_valid;
+    in_uop_reg    <= fbo_uop;
+    in_pc_reg     <= fbo_pc;
+    in_entry_reg  <= fbo_entry;
+    in_poison_reg <= probe_open || flush_all;
+    in_first_reg  <= cap_first;
+    in_two_reg    <= cap_two;
+    in_fused_reg  <= cap_fused;
+    in_taken_reg  <= cap_taken;
+    in_ok_reg     <= cap_ok;
+    in_cont1_reg  <= cap_cont1;
+    in_cont2_reg  <= cap_cont2;
+    in_split1_reg <= cap_split1;
+    in_split2_reg <= cap_split2;
+    for (r = 0; r < LANES; r = r + 1) begin
+      in_head_reg[r] <= cap_head[r];
+      for (j = 0; j < LANES; j = j + 1) in_off_reg[j][r] <= cap_off[j][r];
     end
-    in_uop_reg       <= fbo_uop;
-    in_pc_reg        <= fbo_pc;
-    in_taken_reg     <= fbo_taken;
-    in_entry_reg     <= fbo_entry;
-    in_cacheable_reg <= fbo_cacheable;
-    in_poison_reg    <= probe_open || flush_all;
   end
 
-  // Open line and the last instruction seen
-  reg              open_reg;
-  reg  [   VW-1:0] open_pc_reg;
-  reg  [  PRW-1:0] open_priv_reg;
-  reg  [      3:0] open_count_reg;
-  reg  [   UW-1:0] open_uop_reg       [ 0:UOPS-1];
-  reg              open_bad_reg;
-  reg              open_end_known_reg;
-  reg  [      5:0] open_end_reg;
-  reg              chain_reg;
-  reg              last_known_reg;
-  reg  [   VW-1:0] last_pc_reg;
-  reg              last_rvc_reg;
-  reg              last_fused_reg;
-  reg  [      1:0] last_head_reg;
-  reg  [      4:0] last_rd_reg;
+  // Walk state: the open line and the last instruction seen
+  reg                 open_reg;
+  reg     [      8:0] open_low_reg;
+  reg     [  PRW-1:0] open_priv_reg;
+  reg     [      3:0] open_count_reg;
+  reg                 open_bad_reg;
+  reg                 open_end_known_reg;
+  reg     [      5:0] open_end_reg;
+  reg                 chain_reg;
+  reg                 last_known_reg;
+  reg     [   VW-1:0] last_pc_reg;
+  reg                 last_rvc_reg;
+  reg                 last_fused_reg;
+  reg     [      1:0] last_head_reg;
+  reg     [      4:0] last_rd_reg;
 
-  // Per-lane facts that do not depend on the open line
-  reg  [   UW-1:0] lane_uop           [0:LANES-1];
-  reg  [   VW-1:0] lane_pc            [0:LANES-1];
-  reg  [LANES-1:0] first;
-  reg  [LANES-1:0] two_part;
-  reg  [LANES-1:0] too_long;
-  reg  [LANES-1:0] fused;
-  reg  [LANES-1:0] inst_taken;
-  reg  [LANES-1:0] inst_ok;
-  reg  [LANES-1:0] contig;
-  reg  [LANES-1:0] split;
-  reg  [      1:0] lane_head          [0:LANES-1];
-  reg  [   VW-1:0] prev_pc;
-  reg              prev_rvc;
-  reg              prev_fused;
-  reg  [      1:0] prev_head;
-  reg  [      4:0] prev_rd;
-  reg              prev_known;
-  wire [   VW-1:0] lane_pc_w          [0:LANES-1];
-  reg  [   VW-1:0] step_one;
-  reg  [   VW-1:0] step_two;
-  reg  [   VW-1:0] step_three;
-  reg  [   VW-1:0] step_four;
-
-  genvar g;
-  generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_lane
-      assign lane_pc_w[g] = in_pc_reg[VW*g+:VW];
-    end
-  endgenerate
-
-  integer i;
+  reg     [   UW-1:0] lane_uop           [0:LANES-1];
+  reg     [   VW-1:0] lane_pc            [0:LANES-1];
+  reg     [LANES-1:0] first;
+  reg     [LANES-1:0] two_part;
+  reg     [LANES-1:0] too_long;
+  reg     [LANES-1:0] contig;
+  reg     [LANES-1:0] split;
+  reg     [      5:0] held_off           [0:LANES-1];
+  integer             l;
   always @(*) begin
-    prev_pc    = last_pc_reg;
-    prev_rvc   = last_rvc_reg;
-    prev_fused = last_fused_reg;
-    prev_head  = last_head_reg;
-    prev_rd    = last_rd_reg;
-    prev_known = last_known_reg;
-    for (i = 0; i < LANES; i = i + 1) begin
-      lane_uop[i] = in_uop_reg[UW*i+:UW];
-      lane_pc[i]  = lane_pc_w[i];
+    for (l = 0; l < LANES; l = l + 1) begin
+      lane_uop[l] = in_uop_reg[UW*l+:UW];
+      lane_pc[l]  = in_pc_reg[VW*l+:VW];
     end
-    for (i = 0; i < LANES; i = i + 1) begin
-      first[i] = in_valid_reg[i] && !((lane_uop[i][`BR_UOP_KIND] == `BR_KIND_CRACK) &&
-          (lane_uop[i][`BR_UOP_PART] != 2'd0));
-      two_part[i] = !lane_uop[i][`BR_UOP_LAST] && (i < LANES - 1) && in_valid_reg[(i+1)%LANES] &&
-          lane_uop[(i+1)%LANES][`BR_UOP_LAST];
-      too_long[i] = !lane_uop[i][`BR_UOP_LAST] && !two_part[i];
-      fused[i] = (lane_uop[i][`BR_UOP_KIND] == `BR_KIND_FUSED);
-      inst_taken[i] = two_part[i] ? in_taken_reg[(i+1)%LANES] : in_taken_reg[i];
-      inst_ok[i] = in_cacheable_reg[i] && (!two_part[i] || in_cacheable_reg[(i+1)%LANES]);
-      lane_head[i] = (lane_uop[i][`BR_UOP_KIND] == `BR_KIND_SINGLE) ? head_kind(
-          lane_uop[i][31:20], lane_uop[i][14:12], lane_uop[i][11:7], lane_uop[i][6:0]) : HEAD_NONE;
-
-      // Continuity with the instruction before. A fused pair's second
-      // length is not in the micro-op, so either length is accepted.
-      step_one = prev_pc + 48'd2;
-      step_two = prev_pc + 48'd4;
-      step_three = prev_pc + 48'd6;
-      step_four = prev_pc + 48'd8;
-      if (!prev_fused) contig[i] = prev_known && (lane_pc[i] == (prev_rvc ? step_one : step_two));
-      else if (prev_rvc)
-        contig[i] = prev_known && ((lane_pc[i] == step_two) || (lane_pc[i] == step_three));
-      else contig[i] = prev_known && ((lane_pc[i] == step_three) || (lane_pc[i] == step_four));
-
-      // An unfused pair that the committed sequence fuses
-      split[i] = contig[i] && !prev_fused && (lane_pc[i][VW-1:5] == prev_pc[VW-1:5]) &&
-          !(!lane_uop[i][`BR_UOP_RVC] && (lane_pc[i][4:1] == 4'hf)) &&
-          ((lane_uop[i][`BR_UOP_KIND] == `BR_KIND_SINGLE) ||
-           (lane_uop[i][`BR_UOP_KIND] == `BR_KIND_CRACK)) &&
-          pairs(prev_head, prev_rd, lane_uop[i][`BR_UOP_INSN]);
-
-      if (first[i]) begin
-        prev_pc    = lane_pc[i];
-        prev_rvc   = lane_uop[i][`BR_UOP_RVC];
-        prev_fused = fused[i];
-        prev_head  = lane_head[i];
-        prev_rd    = lane_uop[i][11:7];
-        prev_known = !too_long[i];
+    for (l = 0; l < LANES; l = l + 1) begin
+      first[l] = in_valid_reg[l] && in_first_reg[l];
+      two_part[l] = in_two_reg[l] && in_valid_reg[(l+1)%LANES];
+      too_long[l] = first[l] && !lane_uop[l][`BR_UOP_LAST] && !two_part[l];
+      held_off[l] = lane_pc[l][6:1] - open_low_reg[5:0];
+    end
+    contig[0] = last_known_reg && follows(last_pc_reg, last_rvc_reg, last_fused_reg, lane_pc[0]);
+    split[0] = contig[0] && splits(
+      last_pc_reg[VW-1:5],
+      last_fused_reg,
+      last_head_reg,
+      last_rd_reg,
+      lane_pc[0][VW-1:1],
+      lane_uop[0][`BR_UOP_RVC],
+      lane_uop[0][`BR_UOP_KIND],
+      lane_uop[0][`BR_UOP_INSN]
+    );
+    for (l = 1; l < LANES; l = l + 1) begin
+      if (first[l-1]) begin
+        contig[l] = in_cont1_reg[l] && !too_long[l-1];
+        split[l]  = in_cont1_reg[l] && in_split1_reg[l];
+      end else begin
+        contig[l] = (l >= 2) && in_cont2_reg[l] && !too_long[(l+LANES-2)%LANES];
+        split[l]  = (l >= 2) && in_cont2_reg[l] && in_split2_reg[l];
       end
     end
   end
@@ -231,7 +321,6 @@ module br_uoc_fill (
   reg             open;
   reg [ ID_W-1:0] id;
   reg [      3:0] count;
-  reg [      5:0] entry_hw;
   reg             bad;
   reg             end_known;
   reg [      5:0] end_off;
@@ -242,6 +331,7 @@ module br_uoc_fill (
   reg [      1:0] close_good;
   reg [ ID_W-1:0] close_id   [      0:1];
   reg [  VBW-1:0] close_vb   [      0:1];
+  reg [  PRW-1:0] close_priv [      0:1];
 
   // Record a finished line; a third one in a beat is dropped
   task finish_line;
@@ -252,31 +342,46 @@ module br_uoc_fill (
         close_id[closes[0]]   = id;
         close_vb[closes[0]]   = vb;
         close_good[closes[0]] = good;
+        close_priv[closes[0]] = (id == {ID_W{1'b0}}) ? open_priv_reg : priv;
         closes                = closes + 2'd1;
       end
       open = 1'b0;
     end
   endtask
 
+  // Offset of lane k from the entry of the line being built
+  function [5:0] offset_of;
+    input [ID_W-1:0] source;
+    input [2:0] k;
+    integer m;
+    begin
+      offset_of = held_off[k];
+      for (m = 0; m < LANES; m = m + 1) begin
+        if (source == m[ID_W-1:0] + 1'b1) offset_of = in_off_reg[m][k];
+      end
+    end
+  endfunction
+
   integer k;
   always @(*) begin
-    open        = open_reg;
-    id          = {ID_W{1'b0}};
-    count       = open_count_reg;
-    entry_hw    = open_pc_reg[6:1];
-    bad         = open_bad_reg || (open_priv_reg != priv);
-    end_known   = open_end_known_reg;
-    end_off     = open_end_reg;
-    chain       = chain_reg;
-    closes      = 2'd0;
-    close_good  = 2'b00;
-    close_id[0] = {ID_W{1'b0}};
-    close_id[1] = {ID_W{1'b0}};
-    close_vb[0] = {VBW{1'b0}};
-    close_vb[1] = {VBW{1'b0}};
-    lane_used   = {LANES{1'b0}};
-    off         = 6'd0;
-    need        = 5'd0;
+    open          = open_reg;
+    id            = {ID_W{1'b0}};
+    count         = open_count_reg;
+    bad           = open_bad_reg || (open_priv_reg != priv);
+    end_known     = open_end_known_reg;
+    end_off       = open_end_reg;
+    chain         = chain_reg;
+    closes        = 2'd0;
+    close_good    = 2'b00;
+    close_id[0]   = {ID_W{1'b0}};
+    close_id[1]   = {ID_W{1'b0}};
+    close_vb[0]   = {VBW{1'b0}};
+    close_vb[1]   = {VBW{1'b0}};
+    close_priv[0] = priv;
+    close_priv[1] = priv;
+    lane_used     = {LANES{1'b0}};
+    off           = 6'd0;
+    need          = 5'd0;
     for (k = 0; k < LANES; k = k + 1) begin
       lane_id[k]   = {ID_W{1'b0}};
       lane_slot[k] = 3'd0;
@@ -285,7 +390,7 @@ module br_uoc_fill (
 
     for (k = 0; k < LANES; k = k + 1) begin
       if (first[k]) begin
-        off   = lane_pc[k][6:1] - entry_hw;
+        off   = offset_of(id, k[2:0]);
         need  = {1'b0, count} + (two_part[k] ? 5'd2 : 5'd1);
         chain = chain && contig[k];
 
@@ -298,12 +403,11 @@ module br_uoc_fill (
 
         // Open a line here at an entry or where the stream's last line ended
         if (!open && !too_long[k] && (in_entry_reg[k] || chain)) begin
-          open = 1'b1;
-          id = k[ID_W-1:0] + 1'b1;
+          open  = 1'b1;
+          id    = k[ID_W-1:0] + 1'b1;
           count = 4'd0;
-          entry_hw = lane_pc[k][6:1];
-          off = 6'd0;
-          bad = 1'b0;
+          off   = 6'd0;
+          bad   = 1'b0;
         end
 
         // Add it
@@ -319,17 +423,18 @@ module br_uoc_fill (
             lane_off[(k+1)%LANES]  = off[3:0];
           end
           count     = count + (two_part[k] ? 4'd2 : 4'd1);
-          bad       = bad || !inst_ok[k] || in_poison_reg || (split[k] && !in_entry_reg[k]);
+          bad       = bad || !in_ok_reg[k] || in_poison_reg || (split[k] && !in_entry_reg[k]);
           end_off   = off + (lane_uop[k][`BR_UOP_RVC] ? 6'd1 : 6'd2);
-          end_known = !fused[k];
+          end_known = !in_fused_reg[k];
           chain     = 1'b1;
 
           // Cut after it. A fused pair or a fusion head never ends a line by
           // size: the next instruction gives the pair's end or shows a split.
-          if (inst_taken[k]) begin
-            finish_line(!bad && !fused[k], end_off[VBW-1:0]);
+          if (in_taken_reg[k]) begin
+            finish_line(!bad && !in_fused_reg[k], end_off[VBW-1:0]);
             chain = 1'b0;
-          end else if (!fused[k] && (lane_head[k] == HEAD_NONE) && ((count == 4'd8) || (end_off >= 6'd16))) begin
+          end else if (!in_fused_reg[k] && (in_head_reg[k] == HEAD_NONE) &&
+                       ((count == 4'd8) || (end_off >= 6'd16))) begin
             finish_line(!bad, end_off[VBW-1:0]);
           end
         end else begin
@@ -339,82 +444,46 @@ module br_uoc_fill (
     end
   end
 
-  // Micro-ops of a line id, LOFF in place
-  function [LINE_W-1:0] gather;
+  // Set and low PC bits of a line id
+  function [8:0] low_of;
     input [ID_W-1:0] want;
-    input [UOPS*UW-1:0] held;
-    input [3:0] held_count;
-    input [LANES*UW-1:0] uops;
-    input [LANES*ID_W-1:0] ids;
-    input [LANES*3-1:0] slots;
-    input [LANES*4-1:0] offs;
-    input [LANES-1:0] used;
-    integer j;
-    integer l;
+    input [8:0] held;
+    input [LANES*VW-1:0] pcs;
+    integer m;
     begin
-      gather = {LINE_W{1'b0}};
-      for (j = 0; j < UOPS; j = j + 1) begin
-        if ((want == {ID_W{1'b0}}) && (j < held_count)) gather[UW*j+:UW] = held[UW*j+:UW];
-        for (l = 0; l < LANES; l = l + 1) begin
-          if (used[l] && (ids[ID_W*l+:ID_W] == want) && (slots[3*l+:3] == j[2:0])) begin
-            gather[UW*j+:UW] = {offs[4*l+:4], uops[UW*l+:UW-4]};
-          end
-        end
+      low_of = held;
+      for (m = 0; m < LANES; m = m + 1) begin
+        if (want == m[ID_W-1:0] + 1'b1) low_of = pcs[VW*m+1+:9];
       end
     end
   endfunction
 
-  reg [LANES*ID_W-1:0] ids_flat;
-  reg [   LANES*3-1:0] slots_flat;
-  reg [   LANES*4-1:0] offs_flat;
-  reg [   UOPS*UW-1:0] held_flat;
-  integer m;
-  always @(*) begin
-    for (m = 0; m < LANES; m = m + 1) begin
-      ids_flat[ID_W*m+:ID_W] = lane_id[m];
-      slots_flat[3*m+:3]     = lane_slot[m];
-      offs_flat[4*m+:4]      = lane_off[m];
-    end
-    for (m = 0; m < UOPS; m = m + 1) held_flat[UW*m+:UW] = open_uop_reg[m];
-  end
-
-  wire [LINE_W-1:0] close_line0 = gather(
-      close_id[0], held_flat, open_count_reg, in_uop_reg, ids_flat, slots_flat, offs_flat, lane_used
-  );
-  wire [LINE_W-1:0] close_line1 = gather(
-      close_id[1], held_flat, open_count_reg, in_uop_reg, ids_flat, slots_flat, offs_flat, lane_used
-  );
-  wire [LINE_W-1:0] open_line = gather(
-      id, held_flat, open_count_reg, in_uop_reg, ids_flat, slots_flat, offs_flat, lane_used
-  );
-
-  function [VW-1:0] entry_of;
+  function [`BR_UOC_SET_W-1:0] set_of;
     input [ID_W-1:0] want;
-    input [VW-1:0] held;
+    input [`BR_UOC_SET_W-1:0] held;
     input [LANES*VW-1:0] pcs;
-    integer lane;
+    integer m;
     begin
-      lane = {29'd0, want};
-      if (want == {ID_W{1'b0}}) entry_of = held;
-      else entry_of = pcs[VW*(lane-1)+:VW];
+      set_of = held;
+      for (m = 0; m < LANES; m = m + 1) begin
+        if (want == m[ID_W-1:0] + 1'b1) set_of = pcs[VW*m+5+:`BR_UOC_SET_W];
+      end
     end
   endfunction
 
-  wire    [ VW-1:0] close_pc0 = entry_of(close_id[0], open_pc_reg, in_pc_reg);
-  wire    [ VW-1:0] close_pc1 = entry_of(close_id[1], open_pc_reg, in_pc_reg);
-  wire    [ VW-1:0] open_pc = entry_of(id, open_pc_reg, in_pc_reg);
-  wire    [PRW-1:0] close_priv0 = (close_id[0] == {ID_W{1'b0}}) ? open_priv_reg : priv;
-  wire    [PRW-1:0] close_priv1 = (close_id[1] == {ID_W{1'b0}}) ? open_priv_reg : priv;
+  wire    [              8:0] open_low = low_of(id, open_low_reg, in_pc_reg);
+  wire    [`BR_UOC_SET_W-1:0] close_set0 = set_of(close_id[0], open_low_reg[8:4], in_pc_reg);
+  wire    [`BR_UOC_SET_W-1:0] close_set1 = set_of(close_id[1], open_low_reg[8:4], in_pc_reg);
 
   // Last instruction of the beat, for the next beat's first one
-  reg               beat_any;
-  reg     [ VW-1:0] beat_pc;
-  reg               beat_rvc;
-  reg               beat_fused;
-  reg     [    1:0] beat_head;
-  reg     [    4:0] beat_rd;
-  reg               beat_known;
-  integer           n;
+  reg                         beat_any;
+  reg     [           VW-1:0] beat_pc;
+  reg                         beat_rvc;
+  reg                         beat_fused;
+  reg     [              1:0] beat_head;
+  reg     [              4:0] beat_rd;
+  reg                         beat_known;
+  integer                     n;
   always @(*) begin
     beat_any   = 1'b0;
     beat_pc    = last_pc_reg;
@@ -428,16 +497,14 @@ module br_uoc_fill (
         beat_any   = 1'b1;
         beat_pc    = lane_pc[n];
         beat_rvc   = lane_uop[n][`BR_UOP_RVC];
-        beat_fused = fused[n];
-        beat_head  = lane_head[n];
+        beat_fused = in_fused_reg[n];
+        beat_head  = in_head_reg[n];
         beat_rd    = lane_uop[n][11:7];
         beat_known = !too_long[n];
       end
     end
   end
 
-  // Builder state
-  integer q;
   always @(posedge clk) begin
     if (rst || flush_all || !enable) begin
       open_reg       <= 1'b0;
@@ -449,24 +516,143 @@ module br_uoc_fill (
       last_known_reg <= beat_known;
     end
     if (beat_any) begin
-      open_pc_reg        <= open_pc;
+      open_low_reg       <= open_low;
       open_count_reg     <= count;
-      open_bad_reg       <= bad || flush_sets[open_pc[9:5]];
+      open_bad_reg       <= bad || flush_sets[open_low[8:4]];
       open_end_known_reg <= end_known;
       open_end_reg       <= end_off;
       if (id != {ID_W{1'b0}}) open_priv_reg <= priv;
-      for (q = 0; q < UOPS; q = q + 1) open_uop_reg[q] <= open_line[UW*q+:UW];
       last_pc_reg    <= beat_pc;
       last_rvc_reg   <= beat_rvc;
       last_fused_reg <= beat_fused;
       last_head_reg  <= beat_head;
       last_rd_reg    <= beat_rd;
-    end else if (flush_sets[open_pc_reg[9:5]]) begin
+    end else if (flush_sets[open_low_reg[8:4]]) begin
       open_bad_reg <= 1'b1;
     end
   end
 
-  // Fill buffer: survivors in age order, then this beat's lines
+  // Gather stage: the walk's choices with the beat's micro-ops
+  reg                      gather_valid_reg;
+  reg     [     LANES-1:0] gather_used_reg;
+  reg     [LANES*ID_W-1:0] gather_id_reg;
+  reg     [   LANES*3-1:0] gather_slot_reg;
+  reg     [   LANES*4-1:0] gather_off_reg;
+  reg     [  LANES*UW-1:0] gather_uop_reg;
+  reg     [  LANES*VW-1:0] gather_pc_reg;
+  reg     [           3:0] gather_held_reg;
+  reg     [      ID_W-1:0] gather_open_id_reg;
+  reg     [           1:0] gather_push_reg;
+  reg     [      ID_W-1:0] gather_close_id_reg  [0:1];
+  reg     [       VBW-1:0] gather_close_vb_reg  [0:1];
+  reg     [       PRW-1:0] gather_close_priv_reg[0:1];
+
+  integer                  q;
+  always @(posedge clk) begin
+    if (rst || flush_all || !enable) gather_valid_reg <= 1'b0;
+    else gather_valid_reg <= beat_any;
+    gather_used_reg    <= lane_used;
+    gather_uop_reg     <= in_uop_reg;
+    gather_pc_reg      <= in_pc_reg;
+    gather_held_reg    <= open_count_reg;
+    gather_open_id_reg <= id;
+    gather_push_reg[0] <= (closes != 2'd0) && close_good[0] && !flush_sets[close_set0];
+    gather_push_reg[1] <= (closes == 2'd2) && close_good[1] && !flush_sets[close_set1];
+    for (q = 0; q < 2; q = q + 1) begin
+      gather_close_id_reg[q]   <= close_id[q];
+      gather_close_vb_reg[q]   <= close_vb[q];
+      gather_close_priv_reg[q] <= close_priv[q];
+    end
+    for (q = 0; q < LANES; q = q + 1) begin
+      gather_id_reg[ID_W*q+:ID_W] <= lane_id[q];
+      gather_slot_reg[3*q+:3]     <= lane_slot[q];
+      gather_off_reg[4*q+:4]      <= lane_off[q];
+    end
+  end
+
+  // Micro-ops of a line id, LOFF in place
+  reg [LINE_W-1:0] held_line_reg;
+  reg [    VW-1:0] held_pc_reg;
+
+  function [LINE_W-1:0] gather;
+    input [ID_W-1:0] want;
+    input [LINE_W-1:0] held;
+    input [3:0] held_count;
+    input [LANES*UW-1:0] uops;
+    input [LANES*ID_W-1:0] ids;
+    input [LANES*3-1:0] slots;
+    input [LANES*4-1:0] offs;
+    input [LANES-1:0] used;
+    integer s;
+    integer t;
+    begin
+      gather = {LINE_W{1'b0}};
+      for (s = 0; s < UOPS; s = s + 1) begin
+        if ((want == {ID_W{1'b0}}) && (s < held_count)) gather[UW*s+:UW] = held[UW*s+:UW];
+        for (t = 0; t < LANES; t = t + 1) begin
+          if (used[t] && (ids[ID_W*t+:ID_W] == want) && (slots[3*t+:3] == s[2:0])) begin
+            gather[UW*s+:UW] = {offs[4*t+:4], uops[UW*t+:UW-4]};
+          end
+        end
+      end
+    end
+  endfunction
+
+  function [VW-1:0] entry_of;
+    input [ID_W-1:0] want;
+    input [VW-1:0] held;
+    input [LANES*VW-1:0] pcs;
+    integer m;
+    begin
+      entry_of = held;
+      for (m = 0; m < LANES; m = m + 1) begin
+        if (want == m[ID_W-1:0] + 1'b1) entry_of = pcs[VW*m+:VW];
+      end
+    end
+  endfunction
+
+  wire [LINE_W-1:0] close_line0 = gather(
+      gather_close_id_reg[0],
+      held_line_reg,
+      gather_held_reg,
+      gather_uop_reg,
+      gather_id_reg,
+      gather_slot_reg,
+      gather_off_reg,
+      gather_used_reg
+  );
+  wire [LINE_W-1:0] close_line1 = gather(
+      gather_close_id_reg[1],
+      held_line_reg,
+      gather_held_reg,
+      gather_uop_reg,
+      gather_id_reg,
+      gather_slot_reg,
+      gather_off_reg,
+      gather_used_reg
+  );
+  wire [LINE_W-1:0] open_line = gather(
+      gather_open_id_reg,
+      held_line_reg,
+      gather_held_reg,
+      gather_uop_reg,
+      gather_id_reg,
+      gather_slot_reg,
+      gather_off_reg,
+      gather_used_reg
+  );
+  wire [VW-1:0] close_pc0 = entry_of(gather_close_id_reg[0], held_pc_reg, gather_pc_reg);
+  wire [VW-1:0] close_pc1 = entry_of(gather_close_id_reg[1], held_pc_reg, gather_pc_reg);
+  wire [VW-1:0] open_pc = entry_of(gather_open_id_reg, held_pc_reg, gather_pc_reg);
+
+  always @(posedge clk) begin
+    if (gather_valid_reg) begin
+      held_line_reg <= open_line;
+      held_pc_reg   <= open_pc;
+    end
+  end
+
+  // Fill buffer: survivors in age order, then the lines gathered this cycle
   reg buf_valid_reg[0:1];
   reg [VW-1:0] buf_pc_reg[0:1];
   reg [PRW-1:0] buf_priv_reg[0:1];
@@ -475,8 +661,8 @@ module br_uoc_fill (
 
   wire keep0 = buf_valid_reg[0] && !fh_pop && !flush_sets[buf_pc_reg[0][9:5]];
   wire keep1 = buf_valid_reg[1] && !flush_sets[buf_pc_reg[1][9:5]];
-  wire push0 = (closes != 2'd0) && close_good[0] && !flush_sets[close_pc0[9:5]];
-  wire push1 = (closes == 2'd2) && close_good[1] && !flush_sets[close_pc1[9:5]];
+  wire push0 = gather_valid_reg && gather_push_reg[0] && !flush_sets[close_pc0[9:5]];
+  wire push1 = gather_valid_reg && gather_push_reg[1] && !flush_sets[close_pc1[9:5]];
 
   reg [3:0] cand_valid;
   reg [VW-1:0] cand_pc[0:3];
@@ -497,12 +683,12 @@ module br_uoc_fill (
     cand_vb[1]   = buf_vb_reg[1];
     cand_uop[1]  = buf_uop_reg[1];
     cand_pc[2]   = close_pc0;
-    cand_priv[2] = close_priv0;
-    cand_vb[2]   = close_vb[0];
+    cand_priv[2] = gather_close_priv_reg[0];
+    cand_vb[2]   = gather_close_vb_reg[0];
     cand_uop[2]  = close_line0;
     cand_pc[3]   = close_pc1;
-    cand_priv[3] = close_priv1;
-    cand_vb[3]   = close_vb[1];
+    cand_priv[3] = gather_close_priv_reg[1];
+    cand_vb[3]   = gather_close_vb_reg[1];
     cand_uop[3]  = close_line1;
     found        = 2'd0;
     pick[0]      = 2'd0;

@@ -372,20 +372,44 @@ module tb_uoc;
     return best;
   endfunction
 
+  // Model state that follows the design's registered decisions
+  bit m_prep_ok = 0;
+  bit m_prep_dup;
+  int m_prep_first;
+  int m_prep_first_score;
+  int m_prep_second;
+  int m_prep_second_score;
+  bit m_hq_valid = 0;
+  int m_hq_set;
+  int m_hq_way;
+  bit m_aq_valid = 0;
+  int m_aq_set;
+  bit m_prio_decide = 0;
+  bit m_prio_match[WAYS];
+  fill_t gathered[$];
+
   always @(posedge clk) begin
     int ul_way;
     int p0_way;
     int p1_way;
     bit hit_take;
-    bit flush_set  [SETS];
+    bit flush_set[SETS];
     bit do_fill;
+    bit fill_drop;
     int fill_set;
     int fill_way;
     int fill_score;
-    bit fill_drop;
     int arrived;
     bit age_set;
-    int age_s;
+    bit seen[SETS][WAYS];
+    bit next_prep_ok;
+    bit next_prep_dup;
+    int next_first;
+    int next_first_score;
+    int next_second;
+    int next_second_score;
+    bit next_match[WAYS];
+    bit next_decide;
     cycle++;
 
     for (int s = 0; s < SETS; s++) begin
@@ -400,13 +424,18 @@ module tb_uoc;
       end
       u3_queue.delete();
       m_buffer.delete();
+      gathered.delete();
       b_open = 0;
       b_chain = 0;
       p_known = 0;
       pending_any = 0;
       m_prio_busy = 0;
+      m_prio_decide = 0;
       m_probe_count = 0;
       m_read_now = 0;
+      m_prep_ok = 0;
+      m_hq_valid = 0;
+      m_aq_valid = 0;
     end else begin
       // Tag state left by the last edge
       for (int s = 0; s < SETS; s++) begin
@@ -440,8 +469,9 @@ module tb_uoc;
         check(pp1_hit == (p1_way >= 0), $sformatf("pp1_hit at %h", pp1_pc));
         if (p1_way >= 0) check(pp1_vb == m_vb[set_of(pp1_pc)][p1_way], "pp1_vb");
       end
+      hit_take = ul_valid && ul_ready && (ul_way >= 0);
       check(cnt_lookups == (ul_valid && ul_ready && enable), "lookup counter");
-      check(cnt_hits == (ul_valid && ul_ready && ul_way >= 0), "hit counter");
+      check(cnt_hits == hit_take, "hit counter");
       check(nocache_all == (inv_done || flush_all), "nocache_all");
 
       // U3 in order, each line from two cycles after its hit
@@ -461,24 +491,25 @@ module tb_uoc;
         while (u3_queue.size() != 0 && u3_queue[0].taken_cycle < cycle) void'(u3_queue.pop_front());
       end
 
-      // Fill buffer head: dropped, written or waiting
-      hit_take  = ul_valid && ul_ready && (ul_way >= 0);
-      do_fill   = 0;
+      // Fill head, with the victim prepared in the last cycle
+      do_fill = 0;
       fill_drop = 0;
-      fill_way  = -1;
-      fill_set  = 0;
-      if (m_buffer.size() != 0) begin
-        fill_set = set_of(m_buffer[0].entry);
-        fill_drop = (m_find(m_buffer[0].entry, m_buffer[0].priv) >= 0) ||
-            (m_buffer[0].priv != priv);
+      fill_way = -1;
+      fill_score = 0;
+      fill_set = (m_buffer.size() != 0) ? set_of(m_buffer[0].entry) : 0;
+      if (m_buffer.size() != 0 && m_prep_ok) begin
+        fill_drop = m_prep_dup || (m_buffer[0].priv != priv);
         if (!fill_drop && enable && !flush_set[fill_set] && !m_read_now && !(arrived >= 3)) begin
-          automatic int skip = (hit_take && set_of(ul_pc) == fill_set) ? ul_way : -1;
-          int first_score;
-          automatic int first = rrip_victim(fill_set, -1, first_score);
-          fill_way = rrip_victim(fill_set, skip, fill_score);
-          if (first >= 0 && first == skip) victim_moved++;
+          if (hit_take && set_of(ul_pc) == fill_set && ul_way == m_prep_first) begin
+            fill_way   = m_prep_second;
+            fill_score = m_prep_second_score;
+            victim_moved++;
+          end else begin
+            fill_way   = m_prep_first;
+            fill_score = m_prep_first_score;
+          end
           do_fill = (fill_way >= 0);
-          if (do_fill && skip >= 0) fill_meets_lookup++;
+          if (do_fill && hit_take && set_of(ul_pc) == fill_set) fill_meets_lookup++;
         end
       end
       check(dut.fill_we == do_fill, "fill write when the macro is free");
@@ -491,102 +522,121 @@ module tb_uoc;
         check(same, $sformatf("fill of %h into way %0d", m_buffer[0].entry, fill_way));
       end
 
-      // Costs: a fetch hit doubles, aging halves, the walk raises and clears
+      // Choices the design registers this cycle, from the state before the edge
+      next_prep_ok = (m_buffer.size() != 0) && !(do_fill || fill_drop) && !flush_set[fill_set];
+      next_prep_dup = (m_buffer.size() != 0) && (m_find(m_buffer[0].entry, m_buffer[0].priv) >= 0);
+      next_first = rrip_victim(fill_set, -1, next_first_score);
+      next_second = rrip_victim(fill_set, next_first, next_second_score);
+      for (int w = 0; w < WAYS; w++)
+      next_match[w] = (m_entry[m_prio_win[4:0]][w][47:10] == m_prio_win[42:5]);
+      next_decide = m_prio_busy && !m_prio_decide && !(do_fill && fill_set == int'(m_prio_win[4:0]));
+
+      // Costs: a hit from the last cycle doubles, aging halves, the walk
+      // raises and clears
       age_set = 0;
-      age_s   = set_of(ul_pc);
-      if (ul_valid && ul_ready && enable) begin
-        if (m_access[age_s] + 1 >= half_life) begin
+      if (m_aq_valid) begin
+        if (m_access[m_aq_set] + 1 >= half_life) begin
           age_set = 1;
-          m_access[age_s] = 0;
+          m_access[m_aq_set] = 0;
         end else begin
-          m_access[age_s]++;
+          m_access[m_aq_set]++;
         end
       end
-      begin
-        for (int s = 0; s < SETS; s++) begin
-          for (int w = 0; w < WAYS; w++) begin
-            automatic int c = m_cost[s][w];
-            if (hit_take && s == set_of(ul_pc) && w == ul_way) c = (c * 2 > 127) ? 127 : c * 2;
-            if (age_set && s == age_s) c = c / 2;
-            m_new_cost[s][w] = c;
-          end
-        end
-        if (m_prio_busy) begin
-          automatic int ps = int'(m_prio_win[4:0]);
-          automatic int total = 0;
-          automatic int promote = -1;
-          automatic int lowest = -1;
-          for (int w = 0; w < WAYS; w++) begin
-            automatic bit match = m_valid[ps][w] && (m_entry[ps][w][47:10] == m_prio_win[42:5]);
-            automatic bit is_prio = m_valid[ps][w] && (m_cost[ps][w] != 0);
-            if (is_prio) total++;
-            if (match && !is_prio && promote < 0) promote = w;
-            if (is_prio && !match && m_cost[ps][w] < m_prio_cost && (lowest < 0 || m_cost[ps][w] < m_cost[ps][lowest]))
-              lowest = w;
-            if (match && is_prio && m_cost[ps][w] < m_prio_cost) m_new_cost[ps][w] = m_prio_cost;
-          end
-          if (promote >= 0 && m_prio_cost != 0 && (total < prio_cap || lowest >= 0)) begin
-            m_new_cost[ps][promote] = m_prio_cost;
-            if (total >= prio_cap) m_new_cost[ps][lowest] = 0;
-            promotions++;
-          end else begin
-            m_prio_win = m_prio_win + 1;
-            m_prio_left--;
-            if (m_prio_left == 0) m_prio_busy = 0;
-          end
+      for (int s = 0; s < SETS; s++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          automatic int c = m_cost[s][w];
+          if (m_hq_valid && s == m_hq_set && w == m_hq_way) c = (c * 2 > 127) ? 127 : c * 2;
+          if (age_set && s == m_aq_set) c = c / 2;
+          m_new_cost[s][w] = c;
         end
       end
-      // Model update for this edge: flushes first
+      if (m_prio_busy && m_prio_decide) begin
+        automatic int ps = int'(m_prio_win[4:0]);
+        automatic int total = 0;
+        automatic int promote = -1;
+        automatic int lowest = -1;
+        for (int w = 0; w < WAYS; w++) begin
+          automatic bit match = m_valid[ps][w] && m_prio_match[w];
+          automatic bit is_prio = m_valid[ps][w] && (m_cost[ps][w] != 0);
+          if (is_prio) total++;
+          if (match && !is_prio && promote < 0) promote = w;
+          if (is_prio && !match && m_cost[ps][w] < m_prio_cost &&
+              (lowest < 0 || m_cost[ps][w] < m_cost[ps][lowest]))
+            lowest = w;
+          if (match && is_prio && m_cost[ps][w] < m_prio_cost) m_new_cost[ps][w] = m_prio_cost;
+        end
+        if (promote >= 0 && m_prio_cost != 0 && (total < prio_cap || lowest >= 0)) begin
+          m_new_cost[ps][promote] = m_prio_cost;
+          if (total >= prio_cap) m_new_cost[ps][lowest] = 0;
+          promotions++;
+        end else begin
+          m_prio_win = m_prio_win + 1;
+          m_prio_left--;
+          if (m_prio_left == 0) m_prio_busy = 0;
+        end
+      end
+      m_prio_match  = next_match;
+      m_prio_decide = next_decide;
+
+      // RRIP: a fill, else a hit, else the fill's aging step
+      for (int s = 0; s < SETS; s++) for (int w = 0; w < WAYS; w++) seen[s][w] = 0;
+      if (m_hq_valid) seen[m_hq_set][m_hq_way] = 1;
+      if (pp0_valid && p0_way >= 0) seen[set_of(pp0_pc)][p0_way] = 1;
+      if (pp1_valid && p1_way >= 0) seen[set_of(pp1_pc)][p1_way] = 1;
+      if (do_fill) begin
+        automatic int step = (fill_score == 4) ? 0 : 3 - fill_score;
+        for (int w = 0; w < WAYS; w++) begin
+          if (!seen[fill_set][w] && m_cost[fill_set][w] == 0)
+            m_rrip[fill_set][w] = (m_rrip[fill_set][w] + step > 3) ? 3 : m_rrip[fill_set][w] + step;
+        end
+      end
+      for (int s = 0; s < SETS; s++)
+      for (int w = 0; w < WAYS; w++) if (seen[s][w]) m_rrip[s][w] = 0;
+
+      // Flushes, then the fill
       for (int s = 0; s < SETS; s++) begin
         if (flush_set[s]) begin
           for (int w = 0; w < WAYS; w++) begin
             m_valid[s][w] = 0;
-            m_cost[s][w]  = 0;
+            m_new_cost[s][w] = 0;
           end
         end
       end
       if (flush_all) full_flushes++;
       if (inv_valid) probe_flushes++;
-
-      // RRIP of lines looked up
-      if (hit_take) m_rrip[set_of(ul_pc)][ul_way] = -1;
-      if (pp0_valid && p0_way >= 0) m_rrip[set_of(pp0_pc)][p0_way] = -1;
-      if (pp1_valid && p1_way >= 0) m_rrip[set_of(pp1_pc)][p1_way] = -1;
-
-      // Fill write with the aging of the ordinary lines of its set
       if (do_fill) begin
-        automatic int step = (fill_score == 4) ? 0 : 3 - fill_score;
-        for (int w = 0; w < WAYS; w++) begin
-          if (m_rrip[fill_set][w] >= 0 && m_cost[fill_set][w] == 0 && !flush_set[fill_set])
-            m_rrip[fill_set][w] = (m_rrip[fill_set][w] + step > 3) ? 3 : m_rrip[fill_set][w] + step;
-        end
         m_valid[fill_set][fill_way] = 1;
         m_entry[fill_set][fill_way] = m_buffer[0].entry;
         m_priv[fill_set][fill_way] = m_buffer[0].priv;
         m_vb[fill_set][fill_way] = m_buffer[0].vb;
         m_rrip[fill_set][fill_way] = 2;
-        m_cost[fill_set][fill_way] = 0;
+        m_new_cost[fill_set][fill_way] = 0;
         for (int j = 0; j < UOPS; j++) m_data[fill_set][fill_way][j] = m_buffer[0].uop[j];
         fills++;
       end
-      for (int s = 0; s < SETS; s++) begin
-        for (int w = 0; w < WAYS; w++) begin
-          if (m_rrip[s][w] < 0) m_rrip[s][w] = 0;
-          if (!flush_set[s] && !(do_fill && s == fill_set && w == fill_way))
-            m_cost[s][w] = m_new_cost[s][w];
-        end
-      end
+      for (int s = 0; s < SETS; s++) for (int w = 0; w < WAYS; w++) m_cost[s][w] = m_new_cost[s][w];
 
       if (prio_valid && prio_ready) begin
         m_prio_busy = (prio_windows != 0);
-        m_prio_win  = prio_win;
+        m_prio_decide = 0;
+        m_prio_win = prio_win;
         m_prio_left = prio_windows;
         m_prio_cost = prio_cost;
       end
+      m_prep_ok = next_prep_ok;
+      m_prep_dup = next_prep_dup;
+      m_prep_first = next_first;
+      m_prep_first_score = next_first_score;
+      m_prep_second = next_second;
+      m_prep_second_score = next_second_score;
 
-      // U2 and U3
+      // U2 and U3, and the delayed effects of this cycle's lookup
       m_read_now = hit_take;
-      if (ud_flush) m_read_now = hit_take;
+      m_hq_valid = hit_take;
+      m_hq_set = set_of(ul_pc);
+      m_hq_way = ul_way;
+      m_aq_valid = ul_valid && ul_ready && enable;
+      m_aq_set = set_of(ul_pc);
       if (hit_take) begin
         line_t l;
         automatic int s = set_of(ul_pc);
@@ -602,25 +652,34 @@ module tb_uoc;
       end
       if (ul_valid && ul_ready) lookups++;
 
-      // Fill buffer: head out, flushed lines out, then this cycle's lines
-      if (do_fill || (m_buffer.size() != 0 && fill_drop)) begin
+      // Fill buffer: head out, flushed lines out, then the lines gathered
+      // this cycle (walked in the last one)
+      if (m_buffer.size() != 0 && (do_fill || fill_drop)) begin
         if (fill_drop) fills_dropped++;
         void'(m_buffer.pop_front());
       end
       for (int i = m_buffer.size() - 1; i >= 0; i--) begin
         if (flush_set[set_of(m_buffer[i].entry)]) m_buffer.delete(i);
       end
+      foreach (gathered[i]) begin
+        if (!flush_set[set_of(gathered[i].entry)] && m_buffer.size() < 2)
+          m_buffer.push_back(gathered[i]);
+        else fills_dropped++;
+      end
+      gathered.delete();
+
+      // Walk of the beat captured in the last cycle
       if (pending_any) begin
         build(pending_beat, priv);
         foreach (closed[i]) begin
-          if (!flush_set[set_of(closed[i].entry)] && m_buffer.size() < 2)
-            m_buffer.push_back(closed[i]);
+          if (!flush_set[set_of(closed[i].entry)]) gathered.push_back(closed[i]);
           else fills_dropped++;
         end
       end
       if (b_open && flush_set[set_of(b_entry)]) b_bad = 1;
       if (flush_all || !enable) begin
         m_buffer.delete();
+        gathered.delete();
         b_open  = 0;
         b_chain = 0;
         p_known = 0;
@@ -966,8 +1025,9 @@ module tb_uoc;
       drive_prog(6);
     end
     idle(8);
-    // The fill buffer holds the next line two cycles after its beat. In that
-    // cycle U1 hits the line the victim choice would take first.
+    // The fill buffer holds the next line three cycles after its beat, and
+    // its victim is chosen one cycle later. In the cycle of the write U1
+    // hits the line that victim choice took first.
     for (int r = 0; r < 8; r++) begin
       int moved_before = victim_moved;
       stream(base + 48'h80 + (48'(8 + r) << 10), 3, 0, 1);
@@ -976,7 +1036,7 @@ module tb_uoc;
         begin
           int score;
           int way;
-          idle(3);
+          idle(5);
           way = rrip_victim(4, -1, score);
           ul_valid = 1;
           ul_pc = m_entry[4][way];
