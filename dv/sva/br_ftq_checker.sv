@@ -37,6 +37,8 @@ module br_ftq_checker #(
     input logic                     prefetch_adv,
     input logic                     prefetch_rewind,
     input logic [`BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
+    input logic                     lm_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] lm_ptr,
     input logic                     pr_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pr_ptr
 );
@@ -165,7 +167,8 @@ module br_ftq_checker #(
       if (squash_now) tail_seq <= keep_end;
       else if (enq_now) tail_seq <= tail_seq + 1;
       head_seq <= head_next;
-      fetch_seq <= walk(fetch_seq, fetch_adv, enq_now, squash_now, keep_end, head_next);
+      fetch_seq <= walk_back(fetch_seq, fetch_adv, enq_now, lm_valid && !rst, lm_ptr, squash_now,
+                             keep_end, head_next);
       probe_seq <= walk(probe_seq, probe_adv, enq_now, squash_now, keep_end, head_next);
       prefetch_seq <= walk_back(prefetch_seq, prefetch_adv, enq_now, prefetch_rewind && !rst,
                                 prefetch_rewind_ptr, squash_now, keep_end, head_next);
@@ -184,6 +187,11 @@ module br_ftq_checker #(
       // Delivery marks: set when the fetch pointer steps over a block
       if (enq_now) delivered[tail_seq%DEPTH] <= 1'b0;
       if (fetch_step_now) delivered[fetch_seq%DEPTH] <= 1'b1;
+      // A late miss takes the fetch pointer back over blocks it had passed
+      if (lm_valid && ptr_live(lm_ptr, head_seq, tail_seq))
+        for (int k = 0; k < DEPTH; k++)
+          if (seq_of_idx(int'(lm_ptr[IDX_W-1:0]), head_seq) + k <= fetch_seq)
+            delivered[(seq_of_idx(int'(lm_ptr[IDX_W-1:0]), head_seq)+k)%DEPTH] <= 1'b0;
 
       if (commit_now && (commit_seq_now != head_seq)) commit_skip_count <= commit_skip_count + 1;
       if (same_index) same_index_count <= same_index_count + 1;

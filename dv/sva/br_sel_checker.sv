@@ -5,6 +5,8 @@ module br_sel_checker (
     input logic                     clk,
     input logic                     rst,
     input logic                     enable,
+    input logic                     lm_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] lm_ptr,
     input logic                     sq_valid,
     input logic                     sq_backend,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
@@ -121,14 +123,21 @@ module br_sel_checker (
 
   // A read of a block that a front-end squash keeps counts in the squash
   // cycle too
-  wire push_survives = !sq_valid || (!sq_backend && !older(sq_ptr, fb_ptr));
+  wire push_survives = (!sq_valid || (!sq_backend && !older(
+      sq_ptr, fb_ptr
+  ))) && (!lm_valid || older(
+      fb_ptr, lm_ptr
+  ));
 
+  // A late miss sends the decoder back to its block, which is read again
   always_ff @(posedge clk) begin
-    if (rst || sq_valid) begin
+    if (rst || sq_valid || lm_valid) begin
       // The tracked block survives a front-end squash at or after it
-      track_valid_reg <= sq_valid && track_valid_reg && !sq_backend && !older(
+      track_valid_reg <= track_valid_reg && (!sq_valid || (!sq_backend && !older(
           sq_ptr, track_ptr_reg
-      );
+      ))) && (!lm_valid || older(
+          track_ptr_reg, lm_ptr
+      ));
       advanced_valid_reg <= 1'b0;
       if (!rst && real_push && push_survives) begin
         track_valid_reg <= 1'b1;
@@ -256,6 +265,8 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .clk           (clk),
     .rst           (rst),
     .enable        (enable),
+    .lm_valid      (lm_valid),
+    .lm_ptr        (lm_ptr),
     .sq_valid      (sq_valid),
     .sq_backend    (sq_backend),
     .sq_ptr        (sq_ptr),
