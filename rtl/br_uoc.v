@@ -315,27 +315,22 @@ module br_uoc (
   );
 
   // Victim for the fill head: an invalid way first, else the ordinary line
-  // with the highest RRIP value. The runner-up stands in when U1 has just
-  // matched the first choice, whose line U2 still has to read.
+  // with the highest RRIP value, lowest way first. It is chosen in one cycle
+  // and used in the next, so the tag write enables start from registers. A
+  // head that is new, or whose set was flushed, is prepared again first.
   reg     [WAYS-1:0] fs_valid;
-  reg     [ RRW-1:0] fs_rrip      [0:WAYS-1];
-  reg     [ CSW-1:0] fs_cost      [0:WAYS-1];
-  reg     [     2:0] score        [0:WAYS-1];
+  reg     [ RRW-1:0] fs_rrip     [0:WAYS-1];
+  reg     [ CSW-1:0] fs_cost     [0:WAYS-1];
+  reg     [     2:0] score       [0:WAYS-1];
   reg     [WAYS-1:0] candidate;
   reg     [  WW-1:0] first_way;
   reg     [     2:0] first_score;
   reg                first_ok;
-  reg     [  WW-1:0] second_way;
-  reg     [     2:0] second_score;
-  reg                second_ok;
   integer            v;
   always @(*) begin
-    first_way    = {WW{1'b0}};
-    first_score  = 3'd0;
-    first_ok     = 1'b0;
-    second_way   = {WW{1'b0}};
-    second_score = 3'd0;
-    second_ok    = 1'b0;
+    first_way   = {WW{1'b0}};
+    first_score = 3'd0;
+    first_ok    = 1'b0;
     for (v = 0; v < WAYS; v = v + 1) begin
       fs_valid[v] = valid_reg[fh_set*WAYS+v];
       fs_rrip[v] = rrip_reg[RRW*(fh_set*WAYS+v)+:RRW];
@@ -348,49 +343,32 @@ module br_uoc (
         first_ok    = 1'b1;
       end
     end
-    for (v = 0; v < WAYS; v = v + 1) begin
-      if (candidate[v] && (v[WW-1:0] != first_way) && (!second_ok || (score[v] > second_score))) begin
-        second_way   = v[WW-1:0];
-        second_score = score[v];
-        second_ok    = 1'b1;
-      end
-    end
   end
 
-  // The choice is made for the head in one cycle and used in the next, so
-  // the write enables of the tag flops start from registers. A head that
-  // is new, or whose set was flushed, is prepared again first.
-  reg prep_ok_reg;
-  reg prep_dup_reg;
-  reg [WW-1:0] prep_first_way_reg;
-  reg [2:0] prep_first_score_reg;
-  reg prep_first_ok_reg;
-  reg [WW-1:0] prep_second_way_reg;
-  reg [2:0] prep_second_score_reg;
-  reg prep_second_ok_reg;
+  reg          prep_ok_reg;
+  reg          prep_dup_reg;
+  reg [WW-1:0] victim;
+  reg [   2:0] victim_score;
+  reg          victim_ok;
 
   always @(posedge clk) begin
     if (rst) prep_ok_reg <= 1'b0;
     else prep_ok_reg <= fh_valid && !fh_pop && !flush_every && !flush_sets[fh_set];
-    prep_dup_reg          <= |fill_match;
-    prep_first_way_reg    <= first_way;
-    prep_first_score_reg  <= first_score;
-    prep_first_ok_reg     <= first_ok;
-    prep_second_way_reg   <= second_way;
-    prep_second_score_reg <= second_score;
-    prep_second_ok_reg    <= second_ok;
+    prep_dup_reg <= |fill_match;
+    victim       <= first_way;
+    victim_score <= first_score;
+    victim_ok    <= first_ok;
   end
 
-  wire first_busy = hit_take && (ul_set == fh_set) && ul_match[prep_first_way_reg];
-  wire [WW-1:0] victim = first_busy ? prep_second_way_reg : prep_first_way_reg;
-  wire victim_ok = first_busy ? prep_second_ok_reg : prep_first_ok_reg;
-  wire [2:0] victim_score = first_busy ? prep_second_score_reg : prep_first_score_reg;
   wire [RRW-1:0] age_step = victim_score[2] ? {RRW{1'b0}} : (`BR_UOC_RRIP_FAR - victim_score[RRW-1:0]);
 
+  // A fill waits while U1 takes a lookup in its set: U2 reads the matched
+  // way in the next cycle, and that way must still hold the matched line.
   wire macro_free = !u2_valid_reg && !(out_valid_reg && (hold_count_reg == 2'd2));
+  wire fill_wait = ul_take && (ul_set == fh_set);
   wire fill_drop = prep_ok_reg && (prep_dup_reg || (fh_priv != priv));
   wire fill_we = !rst && prep_ok_reg && enable && !fill_drop && !flush_every && !flush_sets[fh_set] &&
-      macro_free && victim_ok;
+      macro_free && victim_ok && !fill_wait;
   assign fh_pop = fill_we || fill_drop;
 
   // Data macros: micro-ops 0 to 3 and 4 to 7 of a line share one row
@@ -415,13 +393,15 @@ module br_uoc (
     end
   endgenerate
 
-  // Prioritization takes two cycles a step: the window's tags are matched
-  // in the first, and the second promotes at most one ordinary line of them
-  // or moves on to the next window. A fill into the set between the two
-  // repeats the match.
+  // Prioritization takes two cycles a step: the window's tags are matched,
+  // and the set's valid bits and costs copied, in the first, and the second
+  // promotes at most one ordinary line of them or moves on to the next
+  // window. A fill into the set between the two repeats the match.
   reg                              prio_busy_reg;
   reg                              prio_decide_reg;
   reg [                  WAYS-1:0] prio_match_reg;
+  reg [                  WAYS-1:0] prio_valid_reg;
+  reg [              WAYS*CSW-1:0] prio_costs_reg;
   reg [           `BR_WADDR_W-1:0] prio_win_reg;
   reg [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_left_reg;
   reg [                   CSW-1:0] prio_cost_reg;
@@ -448,10 +428,10 @@ module br_uoc (
     lowest_cost = {CSW{1'b0}};
     lowest_any  = 1'b0;
     for (p = 0; p < WAYS; p = p + 1) begin
-      ps_cost[p] = cost_reg[CSW*(prio_set*WAYS+p)+:CSW];
+      ps_cost[p] = prio_costs_reg[CSW*p+:CSW];
       prio_match[p] = (tag_reg[TW*(prio_set*WAYS+p)+:TW] == prio_win_reg[`BR_WADDR_W-1:SW]);
-      prio_hit[p] = valid_reg[prio_set*WAYS+p] && prio_match_reg[p];
-      prio_lines[p] = valid_reg[prio_set*WAYS+p] && (ps_cost[p] != {CSW{1'b0}});
+      prio_hit[p] = prio_valid_reg[p] && prio_match_reg[p];
+      prio_lines[p] = prio_valid_reg[p] && (ps_cost[p] != {CSW{1'b0}});
       prio_total = prio_total + {3'd0, prio_lines[p]};
       if (prio_hit[p] && !prio_lines[p] && !promote_any) begin
         promote_way = p[WW-1:0];
@@ -483,6 +463,8 @@ module br_uoc (
     if (rst || !prio_busy_reg || prio_decide_reg) prio_decide_reg <= 1'b0;
     else prio_decide_reg <= !(fill_we && (fh_set == prio_set));
     prio_match_reg <= prio_match;
+    prio_valid_reg <= valid_reg[prio_set*WAYS+:WAYS];
+    prio_costs_reg <= cost_reg[CSW*WAYS*prio_set+:CSW*WAYS];
     if (prio_valid && prio_ready) begin
       prio_win_reg  <= prio_win;
       prio_left_reg <= prio_windows;
@@ -550,7 +532,7 @@ module br_uoc (
       wire [CSW-1:0] after_hit = !hit ? cost : (doubled[CSW] ? {CSW{1'b1}} : doubled[CSW-1:0]);
       wire [CSW-1:0] after_age = (age_now && (aq_set_reg == LINE_SET)) ? (after_hit >> 1) : after_hit;
       wire in_walk = prio_step && (prio_set == LINE_SET);
-      wire raise = in_walk && ((prio_hit[LINE_WAY] && prio_lines[LINE_WAY] && (cost < prio_cost_reg)) ||
+      wire raise = in_walk && ((prio_hit[LINE_WAY] && prio_lines[LINE_WAY] && (ps_cost[LINE_WAY] < prio_cost_reg)) ||
           (prio_promote && (promote_way == LINE_WAY)));
       wire demote = in_walk && prio_evict && (lowest_way == LINE_WAY);
 

@@ -109,18 +109,22 @@ module br_uoc_fill (
   endgenerate
 
   // Continuity of lane b after lane a. The second length of a fused pair
-  // is not in the micro-op, so either length is accepted.
+  // is not in the micro-op, so either length is accepted. Steps are short,
+  // so the low bits give the step and the upper bits only have to be equal,
+  // or one higher across a 64-byte boundary.
   function follows;
-    input [VW-1:0] a_pc;
+    input [VW-1:1] a_pc;
     input a_rvc;
     input a_fused;
-    input [VW-1:0] b_pc;
-    reg [VW-1:0] step;
+    input [VW-1:1] b_pc;
+    reg [4:0] step;
+    reg upper;
     begin
-      step = b_pc - a_pc;
-      if (!a_fused) follows = (step == (a_rvc ? 48'd2 : 48'd4));
-      else if (a_rvc) follows = (step == 48'd4) || (step == 48'd6);
-      else follows = (step == 48'd6) || (step == 48'd8);
+      step = b_pc[5:1] - a_pc[5:1];
+      upper = (b_pc[5:1] < a_pc[5:1]) ? (b_pc[VW-1:6] == a_pc[VW-1:6] + 1'b1) : (b_pc[VW-1:6] == a_pc[VW-1:6]);
+      if (!a_fused) follows = upper && (step == (a_rvc ? 5'd1 : 5'd2));
+      else if (a_rvc) follows = upper && ((step == 5'd2) || (step == 5'd3));
+      else follows = upper && ((step == 5'd3) || (step == 5'd4));
     end
   endfunction
 
@@ -172,10 +176,10 @@ module br_uoc_fill (
       cap_split2[i] = 1'b0;
       if (i >= 1) begin
         cap_cont1[i] = follows(
-          fbo_lane_pc[(i+LANES-1)%LANES],
+          fbo_lane_pc[(i+LANES-1)%LANES][VW-1:1],
           fbo_lane_uop[(i+LANES-1)%LANES][`BR_UOP_RVC],
           cap_fused[(i+LANES-1)%LANES],
-          fbo_lane_pc[i]
+          fbo_lane_pc[i][VW-1:1]
         );
         cap_split1[i] = splits(
           fbo_lane_pc[(i+LANES-1)%LANES][VW-1:5],
@@ -190,10 +194,10 @@ module br_uoc_fill (
       end
       if (i >= 2) begin
         cap_cont2[i] = follows(
-          fbo_lane_pc[(i+LANES-2)%LANES],
+          fbo_lane_pc[(i+LANES-2)%LANES][VW-1:1],
           fbo_lane_uop[(i+LANES-2)%LANES][`BR_UOP_RVC],
           cap_fused[(i+LANES-2)%LANES],
-          fbo_lane_pc[i]
+          fbo_lane_pc[i][VW-1:1]
         );
         cap_split2[i] = splits(
           fbo_lane_pc[(i+LANES-2)%LANES][VW-1:5],
@@ -290,7 +294,8 @@ module br_uoc_fill (
       too_long[l] = first[l] && !lane_uop[l][`BR_UOP_LAST] && !two_part[l];
       held_off[l] = lane_pc[l][6:1] - open_low_reg[5:0];
     end
-    contig[0] = last_known_reg && follows(last_pc_reg, last_rvc_reg, last_fused_reg, lane_pc[0]);
+    contig[0] = last_known_reg &&
+        follows(last_pc_reg[VW-1:1], last_rvc_reg, last_fused_reg, lane_pc[0][VW-1:1]);
     split[0] = contig[0] && splits(
       last_pc_reg[VW-1:5],
       last_fused_reg,

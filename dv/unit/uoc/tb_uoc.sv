@@ -114,7 +114,7 @@ module tb_uoc;
   int fills = 0;
   int fills_dropped = 0;
   int fill_meets_lookup = 0;
-  int victim_moved = 0;
+  int fills_waited = 0;
   int probe_flushes = 0;
   int full_flushes = 0;
   int promotions = 0;
@@ -377,8 +377,6 @@ module tb_uoc;
   bit m_prep_dup;
   int m_prep_first;
   int m_prep_first_score;
-  int m_prep_second;
-  int m_prep_second_score;
   bit m_hq_valid = 0;
   int m_hq_set;
   int m_hq_way;
@@ -386,6 +384,8 @@ module tb_uoc;
   int m_aq_set;
   bit m_prio_decide = 0;
   bit m_prio_match[WAYS];
+  bit m_prio_valid[WAYS];
+  int m_prio_costs[WAYS];
   fill_t gathered[$];
 
   always @(posedge clk) begin
@@ -406,9 +406,9 @@ module tb_uoc;
     bit next_prep_dup;
     int next_first;
     int next_first_score;
-    int next_second;
-    int next_second_score;
     bit next_match[WAYS];
+    bit next_valid[WAYS];
+    int next_costs[WAYS];
     bit next_decide;
     cycle++;
 
@@ -445,7 +445,15 @@ module tb_uoc;
             check(0, $sformatf("valid of set %0d way %0d", s, w));
           else if (m_valid[s][w] && (int'(dut.cost_reg[7*line+:7]) != m_cost[s][w] ||
                                      int'(dut.rrip_reg[2*line+:2]) != m_rrip[s][w]))
-            check(0, $sformatf("cost or RRIP of set %0d way %0d", s, w));
+            check(0, $sformatf(
+                  "cost or RRIP of set %0d way %0d: %0d %0d, model %0d %0d",
+                  s,
+                  w,
+                  dut.cost_reg[7*line+:7],
+                  dut.rrip_reg[2*line+:2],
+                  m_cost[s][w],
+                  m_rrip[s][w]
+                  ));
         end
       end
 
@@ -499,17 +507,15 @@ module tb_uoc;
       fill_set = (m_buffer.size() != 0) ? set_of(m_buffer[0].entry) : 0;
       if (m_buffer.size() != 0 && m_prep_ok) begin
         fill_drop = m_prep_dup || (m_buffer[0].priv != priv);
-        if (!fill_drop && enable && !flush_set[fill_set] && !m_read_now && !(arrived >= 3)) begin
-          if (hit_take && set_of(ul_pc) == fill_set && ul_way == m_prep_first) begin
-            fill_way   = m_prep_second;
-            fill_score = m_prep_second_score;
-            victim_moved++;
+        if (!fill_drop && enable && !flush_set[fill_set] && !m_read_now && !(arrived >= 3) && m_prep_first >= 0) begin
+          if (ul_valid && ul_ready && set_of(ul_pc) == fill_set) begin
+            fills_waited++;
           end else begin
-            fill_way   = m_prep_first;
+            fill_way = m_prep_first;
             fill_score = m_prep_first_score;
+            do_fill = 1;
+            if (hit_take) fill_meets_lookup++;
           end
-          do_fill = (fill_way >= 0);
-          if (do_fill && hit_take && set_of(ul_pc) == fill_set) fill_meets_lookup++;
         end
       end
       check(dut.fill_we == do_fill, "fill write when the macro is free");
@@ -526,9 +532,11 @@ module tb_uoc;
       next_prep_ok = (m_buffer.size() != 0) && !(do_fill || fill_drop) && !flush_set[fill_set];
       next_prep_dup = (m_buffer.size() != 0) && (m_find(m_buffer[0].entry, m_buffer[0].priv) >= 0);
       next_first = rrip_victim(fill_set, -1, next_first_score);
-      next_second = rrip_victim(fill_set, next_first, next_second_score);
-      for (int w = 0; w < WAYS; w++)
-      next_match[w] = (m_entry[m_prio_win[4:0]][w][47:10] == m_prio_win[42:5]);
+      for (int w = 0; w < WAYS; w++) begin
+        next_match[w] = (m_entry[m_prio_win[4:0]][w][47:10] == m_prio_win[42:5]);
+        next_valid[w] = m_valid[m_prio_win[4:0]][w];
+        next_costs[w] = m_cost[m_prio_win[4:0]][w];
+      end
       next_decide = m_prio_busy && !m_prio_decide && !(do_fill && fill_set == int'(m_prio_win[4:0]));
 
       // Costs: a hit from the last cycle doubles, aging halves, the walk
@@ -556,14 +564,13 @@ module tb_uoc;
         automatic int promote = -1;
         automatic int lowest = -1;
         for (int w = 0; w < WAYS; w++) begin
-          automatic bit match = m_valid[ps][w] && m_prio_match[w];
-          automatic bit is_prio = m_valid[ps][w] && (m_cost[ps][w] != 0);
+          automatic bit match = m_prio_valid[w] && m_prio_match[w];
+          automatic bit is_prio = m_prio_valid[w] && (m_prio_costs[w] != 0);
           if (is_prio) total++;
           if (match && !is_prio && promote < 0) promote = w;
-          if (is_prio && !match && m_cost[ps][w] < m_prio_cost &&
-              (lowest < 0 || m_cost[ps][w] < m_cost[ps][lowest]))
+          if (is_prio && !match && m_prio_costs[w] < m_prio_cost && (lowest < 0 || m_prio_costs[w] < m_prio_costs[lowest]))
             lowest = w;
-          if (match && is_prio && m_cost[ps][w] < m_prio_cost) m_new_cost[ps][w] = m_prio_cost;
+          if (match && is_prio && m_prio_costs[w] < m_prio_cost) m_new_cost[ps][w] = m_prio_cost;
         end
         if (promote >= 0 && m_prio_cost != 0 && (total < prio_cap || lowest >= 0)) begin
           m_new_cost[ps][promote] = m_prio_cost;
@@ -576,6 +583,8 @@ module tb_uoc;
         end
       end
       m_prio_match  = next_match;
+      m_prio_valid  = next_valid;
+      m_prio_costs  = next_costs;
       m_prio_decide = next_decide;
 
       // RRIP: a fill, else a hit, else the fill's aging step
@@ -627,8 +636,6 @@ module tb_uoc;
       m_prep_dup = next_prep_dup;
       m_prep_first = next_first;
       m_prep_first_score = next_first_score;
-      m_prep_second = next_second;
-      m_prep_second_score = next_second_score;
 
       // U2 and U3, and the delayed effects of this cycle's lookup
       m_read_now = hit_take;
@@ -1029,7 +1036,7 @@ module tb_uoc;
     // its victim is chosen one cycle later. In the cycle of the write U1
     // hits the line that victim choice took first.
     for (int r = 0; r < 8; r++) begin
-      int moved_before = victim_moved;
+      int waited_before = fills_waited;
       stream(base + 48'h80 + (48'(8 + r) << 10), 3, 0, 1);
       fork
         drive_prog(6);
@@ -1045,7 +1052,7 @@ module tb_uoc;
         end
       join
       idle(6);
-      check(victim_moved == moved_before + 1, "fill met a hit on its first victim");
+      check(fills_waited > waited_before, "fill waited for a lookup in its set");
     end
 
     // Then random collisions with backpressure
@@ -1259,8 +1266,8 @@ module tb_uoc;
 
     $display("lookups %0d, hits %0d, lines out %0d, fills %0d, fills dropped %0d", lookups, hits,
              lines_out, fills, fills_dropped);
-    $display("fills meeting a lookup in their set %0d, victims moved off a matched way %0d",
-             fill_meets_lookup, victim_moved);
+    $display("fills beside a hit %0d, fills held back by a lookup in their set %0d",
+             fill_meets_lookup, fills_waited);
     $display("probe flushes %0d, full flushes %0d, promotions %0d", probe_flushes, full_flushes,
              promotions);
     $display("%0d passed, %0d failed", passed, failed);
