@@ -301,7 +301,9 @@ pointer restarts it at ``sq_target``, a reported block with its break bit set
 restarts it at that block's target, and a stream-start block whose start is
 not the walker's stream start restarts it at that start. A taken end back to
 the walker's own stream start (a loop) keeps the walk, because the chain
-from one start never changes while the lines stay. After a redirect
+from one start never changes while the lines stay. A walk that missed
+before the loop's taken end starts again, because the missing line may have
+been filled since. After a redirect
 received in cycle 0, the walker looks up the first two lines in cycle 1,
 which is the new block's P0, so the first block is reported in its enqueue
 cycle whenever its first two lines cover it. While no block waits at the

@@ -179,11 +179,14 @@ module br_pfe (
   // stream, restarts the walker at the next stream start for the next
   // cycle. A stream start that still does not match restarts it at once.
   // A taken end back to the walker's own stream start (a loop) keeps the
-  // walk, because the chain from one start is always the same.
+  // walk, because the chain from one start is always the same. A walk that
+  // missed inside the loop starts again, since the line may have been
+  // filled since.
   wire [`BR_FTQ_PTR_W-1:0] probe_stepped = block_done ? br_ptr_inc(probe_ptr) : probe_ptr;
   wire cut = sq_valid && !br_ptr_older(probe_stepped, br_ptr_inc(sq_ptr));
   wire restart_mismatch = block_valid && stream_reg && !walk_matches;
-  wire target_walked = walk_valid_reg && (block_target == walk_start_reg);
+  wire target_walked = walk_valid_reg && (block_target == walk_start_reg) &&
+      (!walk_miss_reg || walk_covers);
   reg restart;
   reg [VA_W-1:0] restart_pc;
 
