@@ -388,6 +388,9 @@ Ports are timed with 500 ps of input and output delay, so the lookups count
 as ports here. The chain through br_uoc's tag compare has not been timed as
 a whole.
 
+With prefetch the cold_stream program (``make prog-cold_stream SEED=1``)
+takes 1,015 cycles. Before br_pfe was connected it took 6,303.
+
 br_crit (criticality)
 ---------------------
 
