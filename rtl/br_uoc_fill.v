@@ -336,7 +336,6 @@ module br_uoc_fill (
   reg [      1:0] close_good;
   reg [ ID_W-1:0] close_id   [      0:1];
   reg [  VBW-1:0] close_vb   [      0:1];
-  reg [  PRW-1:0] close_priv [      0:1];
 
   // Record a finished line; a third one in a beat is dropped
   task finish_line;
@@ -347,46 +346,32 @@ module br_uoc_fill (
         close_id[closes[0]]   = id;
         close_vb[closes[0]]   = vb;
         close_good[closes[0]] = good;
-        close_priv[closes[0]] = (id == {ID_W{1'b0}}) ? open_priv_reg : priv;
         closes                = closes + 2'd1;
       end
       open = 1'b0;
     end
   endtask
 
-  // Offset of lane k from the entry of the line being built
-  function [5:0] offset_of;
-    input [ID_W-1:0] source;
-    input [2:0] k;
-    integer m;
-    begin
-      offset_of = held_off[k];
-      for (m = 0; m < LANES; m = m + 1) begin
-        if (source == m[ID_W-1:0] + 1'b1) offset_of = in_off_reg[m][k];
-      end
-    end
-  endfunction
 
   integer k;
+  integer lane_from;
   always @(*) begin
-    open          = open_reg;
-    id            = {ID_W{1'b0}};
-    count         = open_count_reg;
-    bad           = open_bad_reg || (open_priv_reg != priv);
-    end_known     = open_end_known_reg;
-    end_off       = open_end_reg;
-    chain         = chain_reg;
-    closes        = 2'd0;
-    close_good    = 2'b00;
-    close_id[0]   = {ID_W{1'b0}};
-    close_id[1]   = {ID_W{1'b0}};
-    close_vb[0]   = {VBW{1'b0}};
-    close_vb[1]   = {VBW{1'b0}};
-    close_priv[0] = priv;
-    close_priv[1] = priv;
-    lane_used     = {LANES{1'b0}};
-    off           = 6'd0;
-    need          = 5'd0;
+    open        = open_reg;
+    id          = {ID_W{1'b0}};
+    count       = open_count_reg;
+    bad         = open_bad_reg || (open_priv_reg != priv);
+    end_known   = open_end_known_reg;
+    end_off     = open_end_reg;
+    chain       = chain_reg;
+    closes      = 2'd0;
+    close_good  = 2'b00;
+    close_id[0] = {ID_W{1'b0}};
+    close_id[1] = {ID_W{1'b0}};
+    close_vb[0] = {VBW{1'b0}};
+    close_vb[1] = {VBW{1'b0}};
+    lane_used   = {LANES{1'b0}};
+    off         = 6'd0;
+    need        = 5'd0;
     for (k = 0; k < LANES; k = k + 1) begin
       lane_id[k]   = {ID_W{1'b0}};
       lane_slot[k] = 3'd0;
@@ -395,7 +380,10 @@ module br_uoc_fill (
 
     for (k = 0; k < LANES; k = k + 1) begin
       if (first[k]) begin
-        off   = offset_of(id, k[2:0]);
+        off = held_off[k];
+        for (lane_from = 0; lane_from < LANES; lane_from = lane_from + 1) begin
+          if (id == lane_from[ID_W-1:0] + 1'b1) off = in_off_reg[lane_from][k];
+        end
         need  = {1'b0, count} + (two_part[k] ? 5'd2 : 5'd1);
         chain = chain && contig[k];
 
@@ -448,6 +436,10 @@ module br_uoc_fill (
       end
     end
   end
+
+  wire [PRW-1:0] close_priv[0:1];
+  assign close_priv[0] = (close_id[0] == {ID_W{1'b0}}) ? open_priv_reg : priv;
+  assign close_priv[1] = (close_id[1] == {ID_W{1'b0}}) ? open_priv_reg : priv;
 
   // Set and low PC bits of a line id
   function [8:0] low_of;

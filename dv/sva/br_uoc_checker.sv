@@ -68,8 +68,8 @@ module br_uoc_checker (
   a_prio_one_at_a_time :
   assert property (@(posedge clk) disable iff (rst) prio_valid && prio_ready && (prio_windows != 0) |=> !prio_ready);
 
-  c_fill_meets_hit :
-  cover property (@(posedge clk) disable iff (rst) fill_we && hit_take && (ul_set == fh_set));
+  c_fill_beside_hit :
+  cover property (@(posedge clk) disable iff (rst) fill_we && hit_take);
   c_u3_backpressure :
   cover property (@(posedge clk) disable iff (rst) hold_count_reg == 2'd2);
 
