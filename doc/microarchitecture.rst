@@ -439,6 +439,218 @@ prio_windows              out   4
 prio_cost                 out   7
 ========================= ===== ====== ========================================
 
+br_uoc (micro-op cache)
+-----------------------
+
+The micro-op cache holds 32 sets of 8 lines. A line holds up to 8 micro-ops
+of consecutive instructions that start within 32 bytes of its entry PC, and
+its set is VA[9:5] of that entry. The cache is virtually indexed and tagged
+and is not inclusive of the instruction cache. Tags sit in flops. The
+micro-ops sit in two 256x256 macros behind br_ram_1p, both addressed by
+``{set, way}``: the first holds micro-ops 0 to 3 of a line and the second
+4 to 7, so a line is read in one cycle and always written whole.
+
+=============== ===== ========================================================
+Tag field       Bits  Meaning
+=============== ===== ========================================================
+valid           1     Kept as a 32x8 flop array that reset clears in one
+                      cycle.
+tag             38    VA[47:10] of the entry.
+entry offset    4     VA[4:1] of the entry.
+privilege       2     Privilege the line was built at. A hit needs the
+                      current privilege.
+RRIP            2     0 is most recent, 3 is the first to go.
+VB              5     Halfwords from the entry to the end of the last
+                      instruction.
+cost            7     Priority cost, zero for an ordinary line.
+=============== ===== ========================================================
+
+VB and cost are the only tag bits added for this design. Their widths are
+``BR_UOC_VB_W`` and ``BR_UOC_COST_W`` in rtl/br_defs.vh, and the storage
+report of ``make synth`` sums these two defines (12 bits per line). The
+micro-op count of a line is not stored: unused slots are written as zero,
+and a cached micro-op always has INSN[1:0] = 11 because exception micro-ops
+are never cached, so U3 counts bit 0 of the eight slots.
+
+Fetch lookups
+~~~~~~~~~~~~~
+
+U1 compares ``ul_pc`` with the eight ways of set ``ul_pc[9:5]`` (valid, tag,
+entry offset and privilege) and drives ``ul_hit`` and ``ul_vb`` straight from
+the tag flops, with a one-hot mux for VB. A hit taken in cycle t reads both
+macros in t+1 (U2) and is offered on ``ud_*`` from t+2 (U3). Two hold
+registers behind the macro output keep lines that br_sel has not taken yet.
+``ul_ready`` comes from registers only: it is high while U2, the macro
+output and the hold registers together hold at most two lines and the hold
+registers are not both full behind another line. A taken hit therefore
+always finds room by the time it is read, and a lookup never waits between
+match and read. With ``ud_ready`` high the pipeline takes one lookup per
+cycle. ``ud_flush`` drops U2 and U3, while a lookup taken in the same cycle
+is kept.
+
+The probe ports ``pp0`` and ``pp1`` make the same compare without a data
+read. A probe hit sets the line's RRIP to 0 at the end of the cycle, and a
+taken fetch hit does so one cycle later.
+
+A set that is flushed in the current cycle, by a probe or by ``flush_all``,
+already misses on all three lookups. A hit taken one cycle before the flush
+reads its data in the flush cycle, so it is ordered before the probe. No
+lookup is ever left matched but unread in a flushed set, and the probe
+acknowledgement does not depend on U3, the micro-op queue or rename.
+
+Fill builder
+~~~~~~~~~~~~
+
+The builder takes br_dec's D4 output (``fbo_*``). Each beat is registered
+together with the lane facts that need no builder state (instruction starts,
+continuity between neighbours, offsets and fusion checks). In the next cycle
+the beat is walked instruction by instruction and cut into lines, and in the
+cycle after that the micro-ops of the finished lines are gathered into the
+fill buffer. A line starts at an instruction marked ``fbo_entry`` (a stream
+start) or at the instruction right after the previous line of the same
+stream. It ends at a predicted-taken instruction (``fbo_taken``), at 8
+micro-ops, or in front of an instruction that starts 32 bytes or more after
+the entry. An instruction whose micro-ops do not fit starts the next line.
+The builder writes LOFF of every micro-op as its halfword offset from the
+entry.
+
+For example, ten 32-bit instructions from 0x1000 that end with a taken branch
+give a line at 0x1000 with 8 micro-ops and VB 16, and a line at 0x1020 with
+2 micro-ops and VB 4. Sixteen RVC instructions from 0x2004 give lines at
+0x2004 and 0x2014, each of 8 micro-ops and VB 8.
+
+A line never ends by size after a fused pair or after an instruction that
+can head a fused pair. The micro-op of a fused pair does not give the length
+of its second instruction, so the next instruction's PC gives the line's
+end. It also shows whether a pair was split. Such a line is therefore cut in
+front of the next instruction instead.
+
+These lines are dropped and never written:
+
+* a line holding an exception micro-op or a micro-op with ``fbo_cacheable``
+  low (bytes read before a probe),
+* a line touched by a beat that left D4 between ``inv_valid`` and the
+  matching ``inv_done``, or in a ``flush_all`` cycle, because br_dec marks
+  the windows it holds only at those points,
+* a line in a set that a probe flushes while the line is built or waits in
+  the fill buffer, and every line at ``flush_all``,
+* a line ending with a fused pair at a taken end, whose VB is unknown,
+* a line holding an unfused pair that the fusion table fuses (a split pair),
+  and the line that starts with the second instruction of such a pair,
+* a line whose entry is present when it reaches the head of the fill
+  buffer, or whose privilege differs from the current one then,
+* a third line finished in one beat, or a line that finds the fill buffer
+  full.
+
+The fill buffer holds two lines. Its head gets its duplicate check and its
+victim in one cycle, and is written in a later cycle in which the macros are
+idle (no U2 read and no line parked at the macro output) and U1 takes no
+lookup in the head's set. That last rule keeps a victim from being a way
+that U1 has matched and U2 has not read yet. A fill therefore takes at least
+two cycles.
+
+Replacement and priority
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The victim is an invalid way, or else the ordinary line with the highest
+RRIP value, the lowest way on a tie. Priority lines (cost above zero) are
+never victims. A new line starts with RRIP 2 and cost 0. When it replaces a
+valid line, every other ordinary line of the set ages by 3 minus the
+victim's RRIP, saturating at 3, which is the usual RRIP search done in one
+step. On one line in one cycle a flush wins over a fill, a fill over a hit,
+and a hit over aging.
+
+A taken fetch hit on a priority line doubles its cost, saturating at 127.
+Every taken fetch lookup counts against its set, and when the set's 16-bit
+count reaches ``half_life`` the count restarts and every cost in the set is
+halved. A ``half_life`` of 0 or 1 ages at every lookup. Both updates happen
+one cycle after U1.
+
+A prioritization request is taken when ``prio_ready`` is high and walks the
+windows ``prio_win`` to ``prio_win + prio_windows - 1``. Each step takes two
+cycles. The first matches the window's tag (VA[47:10], any entry offset and
+privilege) against its set and copies the set's valid bits and costs. The
+second raises every priority line of the window to ``prio_cost`` if its cost
+is lower, and makes the first ordinary line of the window a priority line
+with cost ``prio_cost``. That promotion needs a set with fewer than
+``prio_cap`` priority lines, or else a priority line outside the window with
+a lower cost, and the lowest of those becomes ordinary. After a promotion the
+walk stays on the window, and otherwise it moves on. A fill into the set
+between the two cycles repeats the match. A ``prio_cost`` of zero changes
+nothing. For example, with the cap at 2, a request of cost 9 over a window
+that holds three ordinary lines promotes two of them and leaves the third
+ordinary.
+
+Flushes, enable and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============== ===============================================================
+Event          Effect
+============== ===============================================================
+inv_valid      With L = ``inv_pa[3:0]``, sets ``{L, 0}``, ``{L, 1}`` and
+               ``{L-1, 1}`` (windows W, W+1 and W-1) lose every line at the
+               end of the cycle and miss in it. Builder and fill-buffer lines
+               of those sets are dropped.
+inv_done       ``nocache_all`` to br_dec in the same cycle. It ends the
+               probe's window for beats.
+flush_all      Every valid bit, the builder and the fill buffer are cleared,
+               and ``nocache_all`` is raised in the same cycle.
+enable low     Every lookup misses. The builder and fill buffer are cleared
+               and nothing is written.
+rst            Valid bits, U2 and U3, builder, fill buffer, walk and aging
+               counts are cleared. ``ul_ready``, ``ud_valid``,
+               ``prio_ready`` and ``nocache_all`` stay low.
+============== ===============================================================
+
+Ports
+~~~~~
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+priv, enable            in    2, 1   Current privilege, CTRL bit 0.
+ul_valid, ul_pc         in    1, 48  U1 fetch lookup.
+ul_ready                out   1      From registers only.
+ul_hit, ul_vb           out   1, 5   Combinational from the tag flops.
+ud_valid, ud_pc,        out          U3 line, held until taken.
+ud_count, ud_uop                     
+ud_ready, ud_flush      in    1, 1
+pp0_*, pp1_*            in/out       Probe lookups, as U1.
+fbo_*                   in           br_dec's D4 output. ``fbo_ptr`` is not
+                                     used.
+nocache_all             out   1
+inv_valid, inv_pa,      in    1, 38,
+inv_done, flush_all           1, 1
+prio_valid, prio_win,   in           Prioritization request and the
+prio_windows,                        UOC_PRIO_CAP and UOC_HALF_LIFE
+prio_cost, prio_cap,                 registers.
+half_life
+prio_ready              out   1
+cnt_lookups, cnt_hits   out   1, 1   Taken fetch lookups (with enable high)
+                                     and taken hits.
+======================= ===== ====== ==========================================
+
+Verification and synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-uoc`` runs dv/unit/uoc, whose testbench keeps its own model of
+the tags, the data, replacement, the fill builder and the fill buffer. Every
+cycle it checks the lookups, the U3 lines, each fill's entry, data, VB and
+victim, and the valid bits, costs and RRIP of every line. Directed cases
+cover the line ends, the lines that are never written, probes of W-1, W and
+W+1, a probe in the cycle of a lookup, ``flush_all`` during a fill,
+prioritization, and fills that meet lookups in their set (DR-6). Random
+traffic with ``ud_ready`` backpressure, ``ud_flush``, probes, full flushes,
+prioritization and privilege changes follows, then reset in mid-traffic and
+a lookup and a fill right after reset. dv/sva/br_uoc_checker.sv holds the
+DR-6 assertion, the U3 handshake and the reset rules. With seed 1 the run
+makes 143,487 checks, 11,458 lookups, 4,235 hits and 1,755 fills, and 255
+fills waited for a lookup in their set.
+
+``make synth SYNTH_TOP=br_uoc SYNTH_FILE_LIST=rtl/br_uoc.f`` synthesizes the
+unit alone at the slow corner. The unit is not yet instantiated in br_ifu,
+and nothing in it has been through the router.
+
 Unit notes
 ----------
 

@@ -93,7 +93,7 @@ module br_sel_uoc (
   localparam LOFF_W = 4;
   localparam KIND_LSB = 56;
   localparam FKIND_LSB = 51;
-  // Blocks a line is resolved against in U3; a lane beyond them gives up
+  // Blocks a line is resolved against in one U3 pass
   localparam SPAN = 4;
   localparam BLK_W = 2;
   localparam LANE_IDX_W = `BR_LANE_IDX_W;
@@ -174,17 +174,11 @@ module br_sel_uoc (
   wire pr_live = pr_valid && (ahead_of(pr_ptr, tail_ptr) || (enq_fire && (pr_ptr == tail_ptr)));
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
 
-  // Late miss, from U1 or from a line that spans too many blocks
+  // Late miss from U1
   reg lm_valid_reg;
   reg lm_set;
   reg [PTR_W-1:0] lm_set_ptr;
   reg [VA_W-1:0] lm_set_pc;
-  wire lm_from_line;
-  wire [PTR_W-1:0] act_ptr;
-  wire [VA_W-1:0] act_pc;
-  wire lm_next = lm_set || lm_from_line;
-  wire [PTR_W-1:0] lm_ptr_next = lm_from_line ? act_ptr : lm_set_ptr;
-  wire [VA_W-1:0] lm_pc_next = lm_from_line ? act_pc : lm_set_pc;
   wire [IDX_W-1:0] lm_idx = lm_ptr[IDX_W-1:0];
 
   // A squash rewrites the end of N to just past its kept instruction and
@@ -284,7 +278,9 @@ module br_sel_uoc (
   // squash arrives.
   wire head_halt;
   reg pd_pending_reg;
-  wire u1_halt = rst || head_halt || pd_pending_reg;
+  reg stop_pending_reg;
+  reg [PTR_W-1:0] stop_ptr_reg;
+  wire u1_halt = rst || head_halt || pd_pending_reg || stop_pending_reg;
 
   wire u1_at_pos = !u1_seek_reg && (u1_start_reg ? u1_byp0 : (u1_live0 || u1_byp0));
   wire u1_step_seek = !u1_halt && u1_seek_reg && (u1_live0 || u1_byp0);
@@ -405,10 +401,12 @@ module br_sel_uoc (
   // U3
   // ---------------------------------------------------------------------
 
-  // Blocks N to N+3 of the head line and the one after, for a lane that
-  // runs past them
+  // Blocks N to N+3 of the head line. A line that runs past them is taken
+  // in passes: the next pass starts at the block after them (base_ptr).
+  reg base_moved_reg;
+  reg [PTR_W-1:0] base_ptr_reg;
   reg [PTR_W-1:0] blk_ptr[0:SPAN];
-  reg [SPAN:0] blk_live;
+  reg [SPAN-1:0] blk_live;
   reg [SPAN-1:0] blk_brk;
   reg [SPAN-1:0] blk_taken;
   reg [SPAN-1:0] blk_known;
@@ -418,9 +416,9 @@ module br_sel_uoc (
   reg [BASE_W-1:0] blk_base[0:SPAN-1];
 
   always @* begin
-    blk_ptr[0] = head_ptr;
+    blk_ptr[0] = base_moved_reg ? base_ptr_reg : head_ptr;
     for (j = 1; j <= SPAN; j = j + 1) blk_ptr[j] = br_ptr_inc(blk_ptr[j-1]);
-    for (j = 0; j <= SPAN; j = j + 1) blk_live[j] = ahead_of(blk_ptr[j], tail_ptr);
+    for (j = 0; j < SPAN; j = j + 1) blk_live[j] = ahead_of(blk_ptr[j], tail_ptr);
     for (j = 0; j < SPAN; j = j + 1) begin
       blk_brk[j] = brk_reg[blk_ptr[j][IDX_W-1:0]];
       blk_taken[j] = taken_reg[blk_ptr[j][IDX_W-1:0]];
@@ -472,7 +470,7 @@ module br_sel_uoc (
   // Lane status. A lane is offered when its block is resolved, enqueued,
   // probed and covers it. The first lane that is not offered decides the
   // line: wait for the FTQ, drop behind a taken end, stop at the plan's
-  // uncovered PC, or give up on a line that spans more than SPAN blocks.
+  // uncovered PC, or take the rest in a pass that starts SPAN blocks on.
   reg [LANES-1:0] lane_offer;
   reg [LANES-1:0] lane_wait;
   reg [LANES-1:0] lane_stop;
@@ -506,10 +504,8 @@ module br_sel_uoc (
           end
         end
       end
-      if (!resolved) begin
-        if (blk_live[SPAN]) lane_over[i] = 1'b1;
-        else lane_wait[i] = 1'b1;
-      end else if (!past && !lane_wait[i]) begin
+      if (!resolved) lane_over[i] = 1'b1;
+      else if (!past && !lane_wait[i]) begin
         if (!blk_known[lane_blk[i]]) lane_wait[i] = 1'b1;
         else if (!blk_present[lane_blk[i]] && at_or_past(
                 lane_off[i], blk_to_uncovered[lane_blk[i]]
@@ -538,7 +534,6 @@ module br_sel_uoc (
   reg line_over;
   reg line_pd;
   reg [LANE_IDX_W-1:0] act_lane;
-  reg [LANE_IDX_W-1:0] pd_lane;
   reg seen_end;
 
   always @* begin
@@ -547,7 +542,6 @@ module br_sel_uoc (
     line_over = 1'b0;
     line_pd = 1'b0;
     act_lane = {LANE_IDX_W{1'b0}};
-    pd_lane = {LANE_IDX_W{1'b0}};
     seen_end = 1'b0;
     prefix_count = {(LANE_IDX_W + 1) {1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
@@ -555,7 +549,6 @@ module br_sel_uoc (
       prefix_count = prefix_count + {{LANE_IDX_W{1'b0}}, prefix[i]};
       if (prefix[i] && lane_pd[i]) begin
         line_pd = 1'b1;
-        pd_lane = i[LANE_IDX_W-1:0];
       end
       if (lane_in[i] && (i >= first_lane_reg) && !lane_offer[i] && !seen_end) begin
         seen_end  = 1'b1;
@@ -570,11 +563,12 @@ module br_sel_uoc (
   wire head_here = ud_valid && head_valid && !rst;
   wire head_offer = head_here && !head_dead;
   wire prefix_any = prefix != {LANES{1'b0}};
-  assign head_halt = head_offer && !line_wait && (line_stop || line_over || line_pd);
+  assign head_halt = head_offer && !line_wait && !line_over && (line_stop || line_pd);
 
   wire u3_take = u3_ready && u3_valid[0];
-  wire head_pop = head_here && (head_dead || (!line_wait && (!prefix_any || u3_ready)));
-  wire head_part = head_offer && line_wait && prefix_any && u3_ready;
+  wire head_pop = head_here && (head_dead || (!line_wait && !line_over && (!prefix_any || u3_ready)));
+  wire head_part = head_offer && ((line_wait && prefix_any && u3_ready) ||
+      (line_over && (!prefix_any || u3_ready)));
   assign ud_ready = head_pop;
 
   wire [HIGH_W-1:0] ud_high = ud_pc[VA_W-1:LOW_W];
@@ -601,36 +595,61 @@ module br_sel_uoc (
   end
 
   always @(posedge clk) begin
-    if (rst || ud_flush || head_pop) first_lane_reg <= {LANE_IDX_W{1'b0}};
-    else if (head_part) first_lane_reg <= first_lane_reg + prefix_count[LANE_IDX_W-1:0];
+    if (rst || ud_flush || head_pop) begin
+      first_lane_reg <= {LANE_IDX_W{1'b0}};
+      base_moved_reg <= 1'b0;
+    end else if (head_part) begin
+      first_lane_reg <= first_lane_reg + prefix_count[LANE_IDX_W-1:0];
+      if (line_over) base_moved_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_part && line_over) base_ptr_reg <= blk_ptr[SPAN];
   end
 
   // Line actions, taken when the line leaves U3 unless a squash in the same
   // cycle removes the lane they name
-  assign act_ptr = line_over ? blk_ptr[SPAN] : blk_ptr[{1'b0, lane_blk[act_lane]}];
-  assign act_pc  = lane_pc[act_lane];
-  wire [PTR_W-1:0] pd_blk_ptr = blk_ptr[{1'b0, lane_blk[pd_lane]}];
-  wire [VB_W-1:0] pd_start_off = lane_last_start[pd_lane];
-  wire [REL_W-1:0] pd_start_rel = (head_hw[REL_W-1:0] + {1'b0, pd_start_off}) -
-      {blk_base[lane_blk[pd_lane]], 4'b0000};
-  wire [REL_W-1:0] pd_end_rel_next = pd_start_rel + {1'b0, lane_end[pd_lane] - pd_start_off};
-  wire [LOW_W:0] pd_target_low = {1'b0, ud_pc[LOW_W-1:0]} + {1'b0, lane_end[pd_lane], 1'b0};
-  wire [VA_W-1:0] pd_target_next = {
-    pd_target_low[LOW_W] ? ud_high_inc : ud_high, pd_target_low[LOW_W-1:0]
-  };
+  wire [PTR_W-1:0] act_ptr = blk_ptr[{1'b0, lane_blk[act_lane]}];
+  wire [REL_W-1:0] act_low = lane_pc[act_lane][HW_LSB+:REL_W];
+  // Predecode request fields of every lane, picked by the one lane whose
+  // instruction reaches a stale end
+  reg  [PTR_W-1:0] pd_blk_ptr;
+  reg  [REL_W-1:0] pd_start_rel;
+  reg  [REL_W-1:0] pd_end_rel_next;
+  reg  [ VA_W-1:0] pd_target_next;
+  reg  [REL_W-1:0] lane_base_rel;
+  reg  [  LOW_W:0] lane_end_low;
 
-  wire [REL_W-1:0] act_sq_rel = act_pc[HW_LSB+:REL_W] - {sq_base, 4'b0000};
+  always @* begin
+    pd_blk_ptr = {PTR_W{1'b0}};
+    pd_start_rel = {REL_W{1'b0}};
+    pd_end_rel_next = {REL_W{1'b0}};
+    pd_target_next = {VA_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      lane_base_rel = {blk_base[lane_blk[i]], 4'b0000} - head_hw[REL_W-1:0];
+      lane_end_low  = {1'b0, ud_pc[LOW_W-1:0]} + {1'b0, lane_end[i], 1'b0};
+      if (prefix[i] && lane_pd[i]) begin
+        pd_blk_ptr = pd_blk_ptr | blk_ptr[{1'b0, lane_blk[i]}];
+        pd_start_rel = pd_start_rel | ({1'b0, lane_last_start[i]} - lane_base_rel);
+        pd_end_rel_next = pd_end_rel_next | ({1'b0, lane_end[i]} - lane_base_rel);
+        pd_target_next = pd_target_next |
+            {lane_end_low[LOW_W] ? ud_high_inc : ud_high, lane_end_low[LOW_W-1:0]};
+      end
+    end
+  end
+
+  wire [REL_W-1:0] act_sq_rel = act_low - {sq_base, 4'b0000};
   wire act_squashed = sq_valid && (sq_backend || br_squashed(
       act_ptr, act_sq_rel, sq_ptr, sq_rel, sq_keep
   ));
-  wire [REL_W-1:0] pd_sq_rel = pd_start_rel;
-  wire pd_squashed = sq_valid && (sq_backend || br_squashed(
-      pd_blk_ptr, pd_sq_rel, sq_ptr, sq_rel, sq_keep
-  ));
 
-  wire pop_stop = head_pop && !head_dead && (line_stop || line_over) && !act_squashed;
-  wire pop_pd = head_pop && !head_dead && line_pd && !pd_squashed;
-  wire pop_flush = head_pop && !head_dead && (line_stop || line_over || line_pd) &&
+  wire pop_stop = head_pop && !head_dead && line_stop && !act_squashed;
+  // A correction whose line leaves in a squash cycle is dropped rather than
+  // checked against the squash, which keeps the request off the long U3
+  // path. The stale end then resolves as a misfetch at the back end.
+  wire pop_pd = head_pop && !head_dead && line_pd && !sq_valid;
+  wire pop_flush = (pop_stop || pop_pd) &&
       (sh_valid_reg != ({{(SHADOW - 1) {1'b0}}, 1'b1} << sh_rd_reg));
 
   // ---------------------------------------------------------------------
@@ -642,7 +661,12 @@ module br_sel_uoc (
   wire [BASE_W-1:0] u1_base0 = u1_start0[BASE_LSB+:BASE_W];
   wire [REL_W-1:0] u1_pos_rel = u1_pos_low - {u1_base0, 4'b0000};
   wire u1_pos_in0 = u1_start_reg || u1_seek_reg || u1_in0;
-  wire u1_removed = sq_valid && (sq_backend || ahead_of(
+  // A stop taken in the cycle before moves U1 back to the stop's block, and
+  // a squash is then judged against that position
+  wire stop_removed = sq_valid && (sq_backend || ahead_of(
+      sq_ptr, stop_ptr_reg
+  ) || (sq_ptr == stop_ptr_reg));
+  wire u1_removed = stop_pending_reg ? stop_removed : sq_valid && (sq_backend || ahead_of(
       sq_ptr, u1_ptr_reg
   ) || ((sq_ptr == u1_ptr_reg) && (u1_seek_reg || !u1_pos_in0 || (u1_pos_rel > sq_rel) ||
                                    ((u1_pos_rel == sq_rel) && !sq_keep))));
@@ -681,8 +705,8 @@ module br_sel_uoc (
       u1_seek_final  = u1_seek_reg;
       u1_tried_final = u1_tried_reg;
     end
-    if (pop_stop) begin
-      u1_ptr_final   = act_ptr;
+    if (stop_pending_reg) begin
+      u1_ptr_final   = stop_ptr_reg;
       u1_seek_final  = 1'b1;
       u1_start_final = 1'b0;
       u1_tried_final = 1'b0;
@@ -695,7 +719,6 @@ module br_sel_uoc (
     end
   end
 
-  assign lm_from_line = pop_stop && line_over;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -704,13 +727,15 @@ module br_sel_uoc (
       u1_seek_reg <= 1'b0;
       u1_tried_reg <= 1'b0;
       lm_valid_reg <= 1'b0;
+      stop_pending_reg <= 1'b0;
       pd_pending_reg <= 1'b0;
     end else begin
-      u1_ptr_reg   <= u1_ptr_final;
+      u1_ptr_reg <= u1_ptr_final;
       u1_start_reg <= u1_start_final;
-      u1_seek_reg  <= u1_seek_final;
+      u1_seek_reg <= u1_seek_final;
       u1_tried_reg <= u1_tried_final;
-      lm_valid_reg <= lm_next && !(lm_set && sq_valid);
+      lm_valid_reg <= lm_set && !sq_valid;
+      stop_pending_reg <= pop_stop;
       if (pop_pd) pd_pending_reg <= 1'b1;
       else if (pd_settled) pd_pending_reg <= 1'b0;
     end
@@ -718,8 +743,9 @@ module br_sel_uoc (
 
   always @(posedge clk) begin
     u1_pc_reg <= u1_pc_final;
-    lm_ptr <= lm_ptr_next;
-    lm_pc <= lm_pc_next;
+    stop_ptr_reg <= act_ptr;
+    lm_ptr <= lm_set_ptr;
+    lm_pc <= lm_set_pc;
     if (!pd_pending_reg) begin
       pd_ptr     <= pd_blk_ptr;
       pd_rel     <= pd_start_rel;

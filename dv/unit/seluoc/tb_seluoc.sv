@@ -37,6 +37,11 @@ module tb_seluoc;
   int steal_rate = 10;  // per thousand hits
   int latency_mode = 0;
   int debug = 0;
+  int taken_pct = 75;
+  int mid_reset = 0;
+  int resets;
+  bit release_reset;
+  int trace_from = -1;
 
   // DUT ports
   logic sq_valid;
@@ -315,9 +320,10 @@ module tb_seluoc;
     b.stale   = 1'b0;
     b.end_rel = 32;
     b.next_pc = size_end;
-    if (k < 0 || pc + 64 >= code_end) begin
-      // Out of code: jump back to the start
+    if (k < 0 || pc + 128 >= code_end) begin
+      // Near the end of the code: back to the start, a stale end too
       b.taken   = 1'b1;
+      b.stale   = 1'b1;
       b.end_rel = 32;
       b.next_pc = CODE_BASE;
       return b;
@@ -339,7 +345,7 @@ module tb_seluoc;
     while (k < prog.size() && prog[k].pc < size_end) begin
       if (prog[k].jump && $urandom_range(0, 99) < end_pct) begin
         b.end_rel = int'((prog[k].pc + prog[k].len - base) >> 1);
-        b.taken = $urandom_range(0, 99) < 75;
+        b.taken = $urandom_range(0, 99) < taken_pct;
         b.next_pc = b.taken ? prog[$urandom_range(0, prog.size()-80)].pc : prog[k].pc + prog[k].len;
         return b;
       end
@@ -506,6 +512,7 @@ module tb_seluoc;
       end else if (roll < backend_rate && last_valid && pos(last_ptr) < live_count()) begin
         sq_valid = 1'b1;
         sq_backend = 1'b1;
+        sq_keep = $urandom_range(0, 1);
         sq_src = `BR_SQSRC_BACKEND;
         sq_ptr = last_ptr;
         sq_rel = rel_of(last_pc, b_start[last_ptr[IDX_W-1:0]]);
@@ -672,7 +679,16 @@ module tb_seluoc;
     k = first_at_or_after(b_start[i]);
     while (k >= 0 && prog[k].pc + prog[k].len < e) k++;
     if (!b_stale[i])
-      fail($sformatf("predecode request for block %h, whose end is not stale", pd_ptr));
+      fail($sformatf(
+           "predecode request for block %h [%h, %h) brk %0d, whose end is not stale: rel %0d end %0d target %h",
+           pd_ptr,
+           b_start[i],
+           b_end[i],
+           b_brk[i],
+           pd_rel,
+           pd_end_rel,
+           pd_target
+           ));
     else if (k < 0 || pd_rel != rel_of(
             prog[k].pc, b_start[i]
         ) || pd_end_rel != int'((prog[k].pc + prog[k].len - base) >> 1) ||
@@ -686,7 +702,52 @@ module tb_seluoc;
            ));
   endtask
 
+  task automatic trace_cycle();
+    if (sq_valid)
+      $display(
+          "%0d sq ptr %h rel %0d keep %0d be %0d src %0d",
+          cycle,
+          sq_ptr,
+          sq_rel,
+          sq_keep,
+          sq_backend,
+          sq_src
+      );
+    if (enq_valid && enq_ready && !sq_valid)
+      $display(
+          "%0d enq %h start %h end_rel %0d taken %0d stale %0d",
+          cycle,
+          tail,
+          enq_start,
+          enq_end_rel,
+          enq_taken,
+          offer.stale
+      );
+    if (pr_valid && !sq_valid)
+      $display("%0d pr %h present %0d unc %h", cycle, pr_ptr, pr_present, pr_uncovered_pc);
+    if (ul_valid && ul_ready)
+      $display("%0d lookup %h ptr %h hit %0d vb %0d", cycle, ul_pc, dut.u1_ptr_reg, ul_hit, ul_vb);
+    if (ud_valid)
+      $display(
+          "%0d ud %h count %0d ready %0d flush %0d first %0d",
+          cycle,
+          ud_pc,
+          ud_count,
+          ud_ready,
+          ud_flush,
+          dut.first_lane_reg
+      );
+    if (u3_ready && u3_valid[0])
+      for (int l = 0; l < LANES; l++)
+        if (u3_valid[l])
+          $display(
+              "%0d   lane %0d ptr %h pc %h", cycle, l, u3_ptr[l*PTR_W+:PTR_W], u3_pc[l*VA_W+:VA_W]
+          );
+    if (lm_valid) $display("%0d lm %h %h", cycle, lm_ptr, lm_pc);
+  endtask
+
   task automatic update_state();
+    if (trace_from >= 0 && cycle >= trace_from) trace_cycle();
     // Transactions of this cycle, in the order the hardware sees them
     check_lanes();
     check_late_miss();
@@ -771,24 +832,52 @@ module tb_seluoc;
       end
     end
 
-    // Commit blocks that every part of the DUT has left
-    if (live_count() > 0 && pos(
-            probe
-        ) > 0 && pos(
-            dut.u1_ptr_reg
-        ) > 0 && (dut.sh_valid_reg == '0 || pos(
-            dut.head_ptr
-        ) > 0) && !(pd_valid && pos(
-            pd_ptr
-        ) == 0) && ($urandom_range(
-            0, 99
-        ) < 60)) begin
+    // Commit the oldest block once the DUT has left it and its micro-ops
+    // are delivered. A skipped micro-op shows as a lane mismatch instead.
+    begin
       bit pending = 1'b0;
+      bit left = live_count() > 0 && pos(
+          probe
+      ) > 0 && pos(
+          dut.u1_ptr_reg
+      ) > 0 && !dut.stop_pending_reg && (dut.sh_valid_reg == '0 || pos(
+          dut.head_ptr
+      ) > 0) && !(pd_valid && pos(
+          pd_ptr
+      ) == 0);
       foreach (expected[n]) if (expected[n].ptr == commit) pending = 1'b1;
-      if (pending) fail($sformatf("block %h left behind with micro-ops undelivered", commit));
-      if (last_valid && last_ptr == commit) last_valid = 1'b0;
-      commit = inc(commit);
+      if (left && !pending && $urandom_range(0, 99) < 60) begin
+        if (last_valid && last_ptr == commit) last_valid = 1'b0;
+        commit = inc(commit);
+      end
     end
+  endtask
+
+  // Reset in mid-traffic: every model starts over with the DUT, and the
+  // predictor offers a block in the first cycle after reset
+  task automatic reset_mid_traffic();
+    rst = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      drive_inputs();
+    end
+    tail   = '0;
+    commit = '0;
+    probe  = '0;
+    expected.delete();
+    u2.valid = 1'b0;
+    u3.valid = 1'b0;
+    pred_pc = prog[$urandom_range(0, prog.size()-80)].pc;
+    pred_first = 1'b1;
+    pred_delay = 0;
+    offer_valid = 1'b0;
+    last_valid = 1'b0;
+    measuring = 1'b0;
+    fill_pc.delete();
+    fill_due.delete();
+    resets++;
+    last_accept   = cycle;
+    release_reset = 1'b1;
   endtask
 
   initial begin
@@ -808,9 +897,13 @@ module tb_seluoc;
     void'($value$plusargs("steal_rate=%d", steal_rate));
     void'($value$plusargs("latency=%d", latency_mode));
     void'($value$plusargs("debug=%d", debug));
+    void'($value$plusargs("taken_pct=%d", taken_pct));
+    void'($value$plusargs("mid_reset=%d", mid_reset));
+    void'($value$plusargs("trace_from=%d", trace_from));
     if (latency_mode) begin
-      line_pct  = 100;
-      stale_pct = 0;
+      line_pct   = 100;
+      stale_pct  = 0;
+      steal_rate = 0;
     end
 
     build_program(3000);
@@ -839,7 +932,11 @@ module tb_seluoc;
     last_accept = 0;
 
     for (cycle = 0; cycle < cycles; cycle++) begin
+      if (mid_reset != 0 && cycle != 0 && (cycle % (cycles / (mid_reset + 1)) == 0))
+        reset_mid_traffic();
       @(negedge clk);
+      if (release_reset) rst = 1'b0;
+      release_reset = 1'b0;
       drive_inputs();
       #1;
       respond_lookup();
@@ -873,7 +970,7 @@ module tb_seluoc;
     $display(
         "  %0d late misses after %0d evictions, %0d lines replaced after their fetch, %0d filled after their probe,",
         late_misses, evictions, steals, fills);
-    $display("  %0d predecode corrections", corrections);
+    $display("  %0d predecode corrections, %0d resets in traffic", corrections, resets);
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
              latency_max, latency_count);
     if (delivered < cycles / 4) fail($sformatf("only %0d micro-ops delivered", delivered));
