@@ -156,6 +156,7 @@ module br_uoc_fill (
   reg     [LANES-1:0] cap_split1;
   reg     [LANES-1:0] cap_split2;
   reg     [      5:0] cap_off    [0:LANES-1] [0:LANES-1];
+  reg     [      5:0] cap_end    [0:LANES-1] [0:LANES-1];
   integer             i;
   integer             j;
   always @(*) begin
@@ -210,7 +211,10 @@ module br_uoc_fill (
           fbo_lane_uop[i][`BR_UOP_INSN]
         );
       end
-      for (j = 0; j < LANES; j = j + 1) cap_off[j][i] = fbo_lane_pc[i][6:1] - fbo_lane_pc[j][6:1];
+      for (j = 0; j < LANES; j = j + 1) begin
+        cap_off[j][i] = fbo_lane_pc[i][6:1] - fbo_lane_pc[j][6:1];
+        cap_end[j][i] = cap_off[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
+      end
     end
   end
 
@@ -231,6 +235,7 @@ module br_uoc_fill (
   reg     [   LANES-1:0] in_split1_reg;
   reg     [   LANES-1:0] in_split2_reg;
   reg     [         5:0] in_off_reg    [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] in_end_reg    [0:LANES-1] [0:LANES-1];
 
   // A beat that leaves D4 while a probe is open, or in a flush cycle, may
   // hold bytes read before the probe that br_dec has not marked yet, so
@@ -254,7 +259,10 @@ module br_uoc_fill (
     in_split2_reg <= cap_split2;
     for (r = 0; r < LANES; r = r + 1) begin
       in_head_reg[r] <= cap_head[r];
-      for (j = 0; j < LANES; j = j + 1) in_off_reg[j][r] <= cap_off[j][r];
+      for (j = 0; j < LANES; j = j + 1) begin
+        in_off_reg[j][r] <= cap_off[j][r];
+        in_end_reg[j][r] <= cap_end[j][r];
+      end
     end
   end
 
@@ -282,6 +290,8 @@ module br_uoc_fill (
   reg     [LANES-1:0] contig;
   reg     [LANES-1:0] split;
   reg     [      5:0] held_off           [0:LANES-1];
+  reg     [      5:0] held_end           [0:LANES-1];
+  reg     [LANES-1:0] lane_flushed;
   integer             l;
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
@@ -293,6 +303,8 @@ module br_uoc_fill (
       two_part[l] = in_two_reg[l] && in_valid_reg[(l+1)%LANES];
       too_long[l] = first[l] && !lane_uop[l][`BR_UOP_LAST] && !two_part[l];
       held_off[l] = lane_pc[l][6:1] - open_low_reg[5:0];
+      held_end[l] = held_off[l] + (lane_uop[l][`BR_UOP_RVC] ? 6'd1 : 6'd2);
+      lane_flushed[l] = flush_sets[lane_pc[l][9:5]];
     end
     contig[0] = last_known_reg &&
         follows(last_pc_reg[VW-1:1], last_rvc_reg, last_fused_reg, lane_pc[0][VW-1:1]);
@@ -331,7 +343,7 @@ module br_uoc_fill (
   reg [      5:0] end_off;
   reg             chain;
   reg [      5:0] off;
-  reg [      4:0] need;
+  reg             full;
   reg [      1:0] closes;
   reg [      1:0] close_good;
   reg [ ID_W-1:0] close_id   [      0:1];
@@ -371,7 +383,7 @@ module br_uoc_fill (
     close_vb[1] = {VBW{1'b0}};
     lane_used   = {LANES{1'b0}};
     off         = 6'd0;
-    need        = 5'd0;
+    full        = 1'b0;
     for (k = 0; k < LANES; k = k + 1) begin
       lane_id[k]   = {ID_W{1'b0}};
       lane_slot[k] = 3'd0;
@@ -384,13 +396,13 @@ module br_uoc_fill (
         for (lane_from = 0; lane_from < LANES; lane_from = lane_from + 1) begin
           if (id == lane_from[ID_W-1:0] + 1'b1) off = in_off_reg[lane_from][k];
         end
-        need  = {1'b0, count} + (two_part[k] ? 5'd2 : 5'd1);
+        full  = (count[3] || ((count == 4'd7) && two_part[k]));
         chain = chain && contig[k];
 
         // Cut in front of this instruction
         if (open && (in_entry_reg[k] || !contig[k] || too_long[k])) begin
           finish_line(!bad && end_known && !split[k], end_off[VBW-1:0]);
-        end else if (open && ((off >= 6'd16) || (need > 5'd8))) begin
+        end else if (open && (off[5] || off[4] || full)) begin
           finish_line(!bad && !split[k], off[VBW-1:0]);
         end
 
@@ -415,9 +427,12 @@ module br_uoc_fill (
             lane_slot[(k+1)%LANES] = count[2:0] + 3'd1;
             lane_off[(k+1)%LANES]  = off[3:0];
           end
-          count     = count + (two_part[k] ? 4'd2 : 4'd1);
-          bad       = bad || !in_ok_reg[k] || in_poison_reg || (split[k] && !in_entry_reg[k]);
-          end_off   = off + (lane_uop[k][`BR_UOP_RVC] ? 6'd1 : 6'd2);
+          count   = count + (two_part[k] ? 4'd2 : 4'd1);
+          bad     = bad || !in_ok_reg[k] || in_poison_reg || (split[k] && !in_entry_reg[k]);
+          end_off = held_end[k];
+          for (lane_from = 0; lane_from < LANES; lane_from = lane_from + 1) begin
+            if (id == lane_from[ID_W-1:0] + 1'b1) end_off = in_end_reg[lane_from][k];
+          end
           end_known = !in_fused_reg[k];
           chain     = 1'b1;
 
@@ -427,7 +442,7 @@ module br_uoc_fill (
             finish_line(!bad && !in_fused_reg[k], end_off[VBW-1:0]);
             chain = 1'b0;
           end else if (!in_fused_reg[k] && (in_head_reg[k] == HEAD_NONE) &&
-                       ((count == 4'd8) || (end_off >= 6'd16))) begin
+                       (count[3] || end_off[5] || end_off[4])) begin
             finish_line(!bad, end_off[VBW-1:0]);
           end
         end else begin
@@ -455,32 +470,33 @@ module br_uoc_fill (
     end
   endfunction
 
-  function [`BR_UOC_SET_W-1:0] set_of;
+  function flushed_of;
     input [ID_W-1:0] want;
-    input [`BR_UOC_SET_W-1:0] held;
-    input [LANES*VW-1:0] pcs;
+    input held;
+    input [LANES-1:0] lanes;
     integer m;
     begin
-      set_of = held;
+      flushed_of = held;
       for (m = 0; m < LANES; m = m + 1) begin
-        if (want == m[ID_W-1:0] + 1'b1) set_of = pcs[VW*m+5+:`BR_UOC_SET_W];
+        if (want == m[ID_W-1:0] + 1'b1) flushed_of = lanes[m];
       end
     end
   endfunction
 
-  wire    [              8:0] open_low = low_of(id, open_low_reg, in_pc_reg);
-  wire    [`BR_UOC_SET_W-1:0] close_set0 = set_of(close_id[0], open_low_reg[8:4], in_pc_reg);
-  wire    [`BR_UOC_SET_W-1:0] close_set1 = set_of(close_id[1], open_low_reg[8:4], in_pc_reg);
+  wire [8:0] open_low = low_of(id, open_low_reg, in_pc_reg);
+  wire close_flushed0 = flushed_of(close_id[0], flush_sets[open_low_reg[8:4]], lane_flushed);
+  wire close_flushed1 = flushed_of(close_id[1], flush_sets[open_low_reg[8:4]], lane_flushed);
+  wire open_flushed = flushed_of(id, flush_sets[open_low_reg[8:4]], lane_flushed);
 
   // Last instruction of the beat, for the next beat's first one
-  reg                         beat_any;
-  reg     [           VW-1:0] beat_pc;
-  reg                         beat_rvc;
-  reg                         beat_fused;
-  reg     [              1:0] beat_head;
-  reg     [              4:0] beat_rd;
-  reg                         beat_known;
-  integer                     n;
+  reg beat_any;
+  reg [VW-1:0] beat_pc;
+  reg beat_rvc;
+  reg beat_fused;
+  reg [1:0] beat_head;
+  reg [4:0] beat_rd;
+  reg beat_known;
+  integer n;
   always @(*) begin
     beat_any   = 1'b0;
     beat_pc    = last_pc_reg;
@@ -515,7 +531,7 @@ module br_uoc_fill (
     if (beat_any) begin
       open_low_reg       <= open_low;
       open_count_reg     <= count;
-      open_bad_reg       <= bad || flush_sets[open_low[8:4]];
+      open_bad_reg       <= bad || open_flushed;
       open_end_known_reg <= end_known;
       open_end_reg       <= end_off;
       if (id != {ID_W{1'b0}}) open_priv_reg <= priv;
@@ -553,8 +569,8 @@ module br_uoc_fill (
     gather_pc_reg      <= in_pc_reg;
     gather_held_reg    <= open_count_reg;
     gather_open_id_reg <= id;
-    gather_push_reg[0] <= (closes != 2'd0) && close_good[0] && !flush_sets[close_set0];
-    gather_push_reg[1] <= (closes == 2'd2) && close_good[1] && !flush_sets[close_set1];
+    gather_push_reg[0] <= (closes != 2'd0) && close_good[0] && !close_flushed0;
+    gather_push_reg[1] <= (closes == 2'd2) && close_good[1] && !close_flushed1;
     for (q = 0; q < 2; q = q + 1) begin
       gather_close_id_reg[q]   <= close_id[q];
       gather_close_vb_reg[q]   <= close_vb[q];
