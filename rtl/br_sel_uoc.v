@@ -380,7 +380,13 @@ module br_sel_uoc (
   wire [HW_W-1:0] head_hw = sh_hw_reg[sh_rd_reg*HW_W+:HW_W];
   wire [VB_W-1:0] head_vb = sh_vb_reg[sh_rd_reg*VB_W+:VB_W];
   wire head_valid = sh_valid_reg[sh_rd_reg];
-  wire head_dead = sh_dead_reg[sh_rd_reg];
+  // The rest of a line taken in passes is dead when a squash removes its
+  // base block, as the block copies past that point no longer belong to it
+  reg base_moved_reg;
+  reg [PTR_W-1:0] base_ptr_reg;
+  reg moved_dead_reg;
+  wire rest_removed = base_moved_reg && sq_valid && (sq_backend || ahead_of(sq_ptr, base_ptr_reg));
+  wire head_dead = sh_dead_reg[sh_rd_reg] || moved_dead_reg;
 
   // Squash of shadow entries: a line is dead when its entry is removed
   reg [SHADOW-1:0] sh_removed;
@@ -403,8 +409,6 @@ module br_sel_uoc (
 
   // Blocks N to N+3 of the head line. A line that runs past them is taken
   // in passes: the next pass starts at the block after them (base_ptr).
-  reg base_moved_reg;
-  reg [PTR_W-1:0] base_ptr_reg;
   reg [PTR_W-1:0] blk_ptr[0:SPAN];
   reg [SPAN-1:0] blk_live;
   reg [SPAN-1:0] blk_brk;
@@ -598,9 +602,12 @@ module br_sel_uoc (
     if (rst || ud_flush || head_pop) begin
       first_lane_reg <= {LANE_IDX_W{1'b0}};
       base_moved_reg <= 1'b0;
+      moved_dead_reg <= 1'b0;
     end else if (head_part) begin
       first_lane_reg <= first_lane_reg + prefix_count[LANE_IDX_W-1:0];
       if (line_over) base_moved_reg <= 1'b1;
+      if (line_over && sq_valid && (sq_backend || ahead_of(sq_ptr, blk_ptr[SPAN])))
+        moved_dead_reg <= 1'b1;
     end
   end
 
@@ -777,7 +784,8 @@ module br_sel_uoc (
   always @(posedge clk) begin
     for (i = 0; i < SHADOW; i = i + 1) begin
       if (sh_push && (sh_wr_reg == i[SHADOW_W-1:0])) sh_dead_reg[i] <= 1'b0;
-      else if (sh_removed[i]) sh_dead_reg[i] <= 1'b1;
+      else if (sh_removed[i] || (rest_removed && (sh_rd_reg == i[SHADOW_W-1:0])))
+        sh_dead_reg[i] <= 1'b1;
     end
     if (sh_push) begin
       sh_ptr_reg[sh_wr_reg*PTR_W+:PTR_W] <= u1_ptr_reg;
