@@ -237,25 +237,41 @@ module br_sel_merge (
   wire [LANES*UOP_W-1:0] d4_uop_lanes = {{((LANES - DEC_LANES) * UOP_W) {1'b0}}, d4_uop};
 
   wire [`BR_LANE_IDX_W-1:0] d4_last_lane = d4_count[`BR_LANE_IDX_W-1:0] - 1'b1;
-  wire [VA_W-1:0] d4_last_pc = d4_pc_lanes[d4_last_lane*VA_W+:VA_W];
+  wire [REL_W-1:0] d4_last_hw = d4_pc_lanes[d4_last_lane*VA_W+REL_PC_LSB+:REL_W];
   wire [PTR_W-1:0] d4_last_ptr = d4_ptr_lanes[d4_last_lane*PTR_W+:PTR_W];
   wire [`BR_KIND_W-1:0] d4_last_kind = d4_uop_lanes[d4_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
   wire d4_last_end = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_LAST];
   wire d4_last_rvc = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_RVC];
 
   wire [`BR_LANE_IDX_W-1:0] u3_last_lane = u3_count[`BR_LANE_IDX_W-1:0] - 1'b1;
-  wire [VA_W-1:0] u3_last_pc = u3_pc[u3_last_lane*VA_W+:VA_W];
+  wire [REL_W-1:0] u3_last_hw = u3_pc[u3_last_lane*VA_W+REL_PC_LSB+:REL_W];
   wire [PTR_W-1:0] u3_last_ptr = u3_ptr[u3_last_lane*PTR_W+:PTR_W];
   wire [`BR_KIND_W-1:0] u3_last_kind = u3_uop[u3_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
   wire u3_last_end = u3_uop[u3_last_lane*UOP_W+`BR_UOP_LAST];
   wire u3_last_rvc = u3_uop[u3_last_lane*UOP_W+`BR_UOP_RVC];
 
-  // PC after each source's youngest instruction, added before the source
-  // is chosen, so the adder stays off the head compare
-  wire [VA_W-1:0] d4_after_pc = d4_last_pc + (d4_last_rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
-  wire [VA_W-1:0] u3_after_pc = u3_last_pc + (u3_last_rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
-  wire [VA_W-1:0] d4_resume_pc = d4_last_end ? d4_after_pc : d4_last_pc;
-  wire [VA_W-1:0] u3_resume_pc = u3_last_end ? u3_after_pc : u3_last_pc;
+  // PC the stream resumes at after each lane, added for every lane before
+  // the lane count and the source are known. The count of U3 settles late
+  // (the line is cut to the plan in the same cycle), and an adder behind
+  // the source choice missed the clock.
+  reg [LANES*VA_W-1:0] d4_resume_lanes;
+  reg [LANES*VA_W-1:0] u3_resume_lanes;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (d4_uop_lanes[i*UOP_W+`BR_UOP_LAST])
+        d4_resume_lanes[i*VA_W+:VA_W] = d4_pc_lanes[i*VA_W+:VA_W] +
+            (d4_uop_lanes[i*UOP_W+`BR_UOP_RVC] ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+      else d4_resume_lanes[i*VA_W+:VA_W] = d4_pc_lanes[i*VA_W+:VA_W];
+      if (u3_uop[i*UOP_W+`BR_UOP_LAST])
+        u3_resume_lanes[i*VA_W+:VA_W] = u3_pc[i*VA_W+:VA_W] +
+            (u3_uop[i*UOP_W+`BR_UOP_RVC] ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+      else u3_resume_lanes[i*VA_W+:VA_W] = u3_pc[i*VA_W+:VA_W];
+    end
+  end
+
+  wire [VA_W-1:0] d4_resume_pc = d4_resume_lanes[d4_last_lane*VA_W+:VA_W];
+  wire [VA_W-1:0] u3_resume_pc = u3_resume_lanes[u3_last_lane*VA_W+:VA_W];
   wire [VA_W-1:0] resume_pc = dec_write ? d4_resume_pc : u3_resume_pc;
 
   wire [PTR_W-1:0] last_ptr = dec_write ? d4_last_ptr : u3_last_ptr;
@@ -267,7 +283,7 @@ module br_sel_merge (
   wire [BASE_W-1:0] d4_block_base = block_start_reg[d4_last_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
   wire [REL_W-1:0] d4_block_end = block_end_reg[d4_last_ptr[IDX_W-1:0]*REL_W+:REL_W];
   wire d4_block_brk = block_brk_reg[d4_last_ptr[IDX_W-1:0]];
-  wire [REL_W-1:0] d4_rel = d4_last_pc[REL_PC_LSB+REL_W-1:REL_PC_LSB] - {d4_block_base, 4'b0000};
+  wire [REL_W-1:0] d4_rel = d4_last_hw - {d4_block_base, 4'b0000};
   wire [REL_W:0] d4_rel_end = {1'b0, d4_rel} + (d4_last_rvc ? 7'd1 : 7'd2);
   wire [OVER_W-1:0] d4_over = d4_rel_end[OVER_W-1:0] - d4_block_end[OVER_W-1:0];
   wire d4_reaches_end = d4_rel_end >= {1'b0, d4_block_end};
@@ -276,7 +292,7 @@ module br_sel_merge (
   wire [BASE_W-1:0] u3_block_base = block_start_reg[u3_last_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
   wire [REL_W-1:0] u3_block_end = block_end_reg[u3_last_ptr[IDX_W-1:0]*REL_W+:REL_W];
   wire u3_block_brk = block_brk_reg[u3_last_ptr[IDX_W-1:0]];
-  wire [REL_W-1:0] u3_rel = u3_last_pc[REL_PC_LSB+REL_W-1:REL_PC_LSB] - {u3_block_base, 4'b0000};
+  wire [REL_W-1:0] u3_rel = u3_last_hw - {u3_block_base, 4'b0000};
   wire [REL_W:0] u3_rel_end = {1'b0, u3_rel} + (u3_last_rvc ? 7'd1 : 7'd2);
   wire [OVER_W-1:0] u3_over = u3_rel_end[OVER_W-1:0] - u3_block_end[OVER_W-1:0];
   wire u3_reaches_end = u3_rel_end >= {1'b0, u3_block_end};
@@ -291,8 +307,10 @@ module br_sel_merge (
   wire [BASE_W-1:0] cut_block_base = block_start_reg[cut_ptr_reg[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
   wire [REL_W-1:0] expect_rel = expect_pc_reg[REL_PC_LSB+REL_W-1:REL_PC_LSB] -
       {cut_block_base, 4'b0000};
-  wire expect_past_cut = expect_done_reg ? !br_ptr_older(
-      expect_ptr_reg, cut_ptr_reg
+  // A finished block can lie a whole queue behind the squash point when the
+  // FTQ is full, so the compare uses the live block after it
+  wire expect_past_cut = expect_done_reg ? br_ptr_older(
+      cut_ptr_reg, following_ptr_reg
   ) : br_squashed(
       expect_ptr_reg, expect_rel, cut_ptr_reg, cut_rel_reg, cut_keep_reg
   );

@@ -44,6 +44,7 @@ module br_sel_checker (
 );
 
   localparam int PTR_W = `BR_FTQ_PTR_W;
+  localparam int PROGRESS_LIMIT = 512;
   localparam int IDX_W = `BR_FTQ_IDX_W;
   localparam int WADDR_W = `BR_WADDR_W;
 
@@ -248,6 +249,12 @@ module br_sel_checker (
       end
     end
   end
+
+  // Progress: after a back-end redirect the queue is written again within
+  // PROGRESS_LIMIT cycles unless another redirect comes first. The limit
+  // covers an L2 miss, a walk and the decoder, and assumes memory answers.
+  a_redirect_progress :
+  assert property (@(posedge clk) disable iff (rst) since_squash < PROGRESS_LIMIT);
 
   final begin
     if (latency_count > 0)

@@ -1,6 +1,7 @@
 // Proof harness: br_sel_dispatch against an abstract FTQ of at most four live
 // blocks. Every FTQ field is free, held stable while its block is at the fetch
-// pointer, and changed only by the squash rules.
+// pointer, and changed only by the squash rules. The micro-op cache is off, so
+// every block is read whole.
 `include "br_defs.vh"
 
 module fv_sel_dispatch (
@@ -25,7 +26,8 @@ module fv_sel_dispatch (
     input logic                   enq_taken,
     input logic [`BR_FAULT_W-1:0] enq_fault,
     input logic                   dm_req_ready,
-    input logic [            3:0] fb_space
+    input logic [            3:0] fb_space,
+    input logic                   dec_idle
 );
 
   localparam int PTR_W = `BR_FTQ_PTR_W;
@@ -93,6 +95,8 @@ module fv_sel_dispatch (
   wire fb_last;
   wire fb_drop;
   wire [`BR_FAULT_W-1:0] fb_fault;
+  wire fb_shift;
+  wire wake;
 
   br_sel_dispatch dut (
       .clk          (clk),
@@ -101,6 +105,17 @@ module fv_sel_dispatch (
       .sq_ptr       (sq_ptr),
       .sq_backend   (sq_backend),
       .sq_src       (sq_src),
+      .enable       (1'b0),
+      .probe_ptr    ({PTR_W{1'b0}}),
+      .fetch_present(1'b0),
+      .fetch_uncovered({`BR_VA_W{1'b0}}),
+      .pr_valid     (1'b0),
+      .pr_ptr       ({PTR_W{1'b0}}),
+      .pr_present   (1'b0),
+      .pr_uncovered_pc({`BR_VA_W{1'b0}}),
+      .lm_valid     (1'b0),
+      .lm_ptr       ({PTR_W{1'b0}}),
+      .dec_idle     (dec_idle),
       .fetch_valid  (fetch_valid),
       .fetch_ptr    (fetch_reg),
       .fetch_start  (fetch_start),
@@ -133,7 +148,9 @@ module fv_sel_dispatch (
       .fb_brk       (fb_brk),
       .fb_last      (fb_last),
       .fb_drop      (fb_drop),
-      .fb_fault     (fb_fault)
+      .fb_fault     (fb_fault),
+      .fb_shift     (fb_shift),
+      .wake         (wake)
   );
 
   wire enq_fire = enq_valid && enq_ready && !sq_valid;
@@ -272,6 +289,7 @@ module fv_sel_dispatch (
       cover (normal_push && done_reg == 3'd2);
       cover (fetch_adv && !fb_push);
       cover (normal_push && fb_stream);
+      assert (!fb_shift && !wake);
     end
   end
 

@@ -167,6 +167,7 @@ module fv_sel_merge (
   wire cut_keep;
   wire [1:0] cut_base;
   wire [3:0] cnt_uops_dec;
+  wire [PTR_W-1:0] expect_ptr;
 
   br_sel_merge dut (
       .clk          (clk),
@@ -203,6 +204,7 @@ module fv_sel_merge (
       .cut_rel_reg  (cut_rel),
       .cut_keep_reg (cut_keep),
       .cut_base_reg (cut_base),
+      .expect_ptr   (expect_ptr),
       .cnt_uops_dec (cnt_uops_dec)
   );
 
