@@ -178,6 +178,10 @@ prefetch_uncovered
 prefetch_rewind         in    1      Move the prefetch pointer back to
 prefetch_rewind_ptr     in    6      this live block (a late miss) when the
                                      pointer has passed it.
+lm_valid                in    1      Late miss from br_sel: block lm_ptr
+lm_ptr                  in    6      becomes uncovered from lm_pc (present
+lm_pc                   in    48     cleared), and the fetch pointer moves
+                                     back to it unless it has not reached it.
 priv, satp_mode         in           For the redirect target check.
 ======================= ===== ====== ==========================================
 
@@ -187,7 +191,8 @@ run at 4 to 6 entries.
 A squash at N sets tail to N+1 and rewrites N: a back-end squash with keep
 ends N after the resolving instruction with that branch's outcome, without
 keep ends N just before it; break is set in both cases. If the fetch pointer
-is past N it moves back to N+1.
+is past N it moves back to N+1. A late miss wins over a probe result for the
+same block in the same cycle.
 
 br_sel (dispatch, merge and micro-op queue)
 -------------------------------------------
@@ -206,8 +211,100 @@ windows to read, or the queue is full or held). Only a back-end squash, with
 ``dm_kill``, holds requests back; a request in a front-end squash cycle is
 issued and br_dec marks its descriptor dead or cut.
 
-br_sel writes D4's output into the micro-op queue and drives ``m_uop``. A
-lane is offered only when its block is older than final_ptr.
+br_sel writes the output of D4 and U3 into the micro-op queue and drives
+``m_uop``. A lane is offered only when its block is older than final_ptr.
+
+Source plan and early wake
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The probe result of each block splits its stream between the two paths.
+br_sel_uoc serves a block from where the line chain enters it up to its
+first uncovered PC, and the decoder serves from there to the next break.
+The dispatch follows this plan with the fetch pointer, which is the decoder
+position:
+
+* A block is not read before its probe result is in, that is before the
+  probe pointer has passed it. Inside a stretch the decoder already serves
+  (the block before ended without a break and was decoded to its end) the
+  result is not needed, and the block is read whole as before.
+* A present block is skipped without a read, one block per cycle. So is a
+  block whose end a squash has moved to or before its first uncovered PC.
+* Any other block is decoded as a new stream from its first uncovered PC X:
+  ``fb_stream`` is high, ``fb_start`` is X and the first read is X's window.
+
+The fetch pointer may run ahead of the cache path up to the probe pointer,
+which is the wake: the decoder starts on uncovered code while U3 still
+streams the older lines, and D4 holds its output until the merge reaches it.
+The wake is always on. The CTRL enable bit only turns the cache off, and
+then the dispatch ignores the probe and reads every block as a decoder-only
+front end does.
+
+For example, take a taken branch to 0x1000 with lines at 0x1000 (VB 16) and
+0x1020 (VB 16) and no line at 0x1040, and a size-limited block N from 0x1000
+to 0x1040 followed by block N+1 at 0x1040. The probe reports N present and
+N+1 uncovered from 0x1040. The dispatch skips N and sends the decoder to
+0x1040 as soon as N+1's result is in, while U1 still looks up 0x1020.
+
+X lies in the block's first or second window. br_dec counts rel from the
+window of ``fb_start``, so a block decoded from its second window gets
+``fb_end_rel`` one window lower, and br_sel moves every rel that crosses
+between br_dec and the FTQ by one window for that block (a 24-bit table
+written at each push). A squash point in front of X becomes rel 0 with
+keep low for the decoder. Predecode corrections of both paths go to the FTQ
+through br_sel, the older of the two in a cycle.
+
+The P0 bypass read stays. In P1 the descriptor is pushed as a new stream at
+X when the probe reports the block in its enqueue cycle and X lies in the
+first window, so a miss found in the block's second line still uses the
+bypass bytes when that line starts in the first window. The descriptor is
+dropped when the block is present (the fetch pointer then steps over it),
+when its result is not in yet, and when X lies in the second window, which
+the normal dispatch reads one cycle later.
+
+D1 joins a taken end with the stream start behind it into one group, and
+the merge takes a D4 group whole. A decoder stream whose code does not follow
+the decoder's last block directly (the cache path serves something between
+them) therefore waits until br_dec is empty (``idle``). A stream that
+continues the decoder's last block at a break, with X at the block start, is
+pushed at once.
+
+EARLY_WAKES counts the decoder streams started at an uncovered PC inside a
+stream while the merge still waits for older code.
+
+Late miss
+~~~~~~~~~
+
+U1 decides, not the present bit. When U1 misses at a PC X that the plan gave
+to the cache (the line was evicted since the probe), br_sel_uoc raises
+``lm_*`` for one cycle and stops its stream at X. br_sel then:
+
+#. cuts the decoder behind X: ``dsq_*`` carries a squash at (N, rel of X)
+   with keep low in place of the squash bus. A squash of the same cycle that
+   removes X itself wins and the miss is forgotten; a younger one still goes
+   to every other unit.
+#. records X in the FTQ (present cleared, first uncovered PC X) and rewinds
+   the fetch pointer to N, unless the dispatch has not reached N yet. br_pfe
+   flushes its prefetch queue and rewinds its own pointer.
+#. restarts the decoder at X as a new stream once br_dec is empty, so older
+   decoder work is delivered first. The decoder then serves the rest of the
+   stream up to its next break.
+
+Decoder squash (br_sel to br_dec's ``sq_*`` inputs):
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+dsq_valid               out   1      Squash bus or late-miss cut.
+dsq_ptr                 out   6
+dsq_rel                 out   6      In br_dec's own rel, see above.
+dsq_keep                out   1      Low for a late-miss cut.
+dsq_backend             out   1      Back-end squash, never with a cut.
+======================= ===== ====== ==========================================
+
+Other ports added to br_sel: ``enable``, ``probe_ptr``, the snooped
+``pr_*``, ``lm_valid``/``lm_ptr``/``lm_pc`` (out), ``ul_*`` and ``ud_*`` to
+br_uoc, ``dec_idle``, ``dec_pd_*`` from br_dec and ``pd_*`` to the FTQ, and
+the counters ``cnt_uops_uoc`` and ``cnt_early_wake``.
 
 Demand port (br_sel to br_icache):
 
@@ -714,8 +811,11 @@ br_sel
 ~~~~~~
 
 The bypass read is offered only while dm_req_ready is high and br_dec has
-two free descriptor slots, and reads two windows whenever the page allows. No request or descriptor is issued in a back-end squash cycle. The micro-op queue is a
-circular buffer of 8 banks by 8 rows. A lane whose pointer equals final_ptr
+two free descriptor slots, and reads two windows whenever the page allows. No
+request or descriptor is issued in a back-end squash cycle. The merge adds
+the length of each source's youngest instruction before it chooses the
+source, so the expected-PC register does not wait on the head compare. The
+micro-op queue is a circular buffer of 8 banks by 8 rows. A lane whose pointer equals final_ptr
 with the other wrap bit is offered too: that is a full queue in which every
 block has passed P3.
 
@@ -725,10 +825,6 @@ Rules for the units that come later
 These rules are fixed now so the units that land later keep the contracts
 above.
 
-* A fetch-time micro-op cache miss on code that the probe found present
-  flushes only the decoder work that is younger than the missing PC. Older
-  decoder work that has not been delivered finishes first, and the decoder
-  restarts at the missing PC behind it.
 * A probe cancels every micro-op cache lookup that has matched in U1 but not
   yet read its data in U2 in the flushed sets, and repeats it from U1. The
   probe acknowledgement therefore never waits for U3, the micro-op queue or
