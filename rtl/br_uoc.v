@@ -108,7 +108,19 @@ module br_uoc (
       flush_sets[f] = !rst && inv_valid && ((f[SW-1:1] == inv_line) || ((f[SW-1:1] == inv_before) && f[0]));
     end
   end
-  wire       flush_every = !rst && flush_all;
+  wire flush_every = !rst && flush_all;
+  wire probe_now = !rst && inv_valid;
+
+  // The same test for one set, without the 32-way lookup
+  function probed;
+    input [SW-1:0] set;
+    input valid;
+    input [3:0] line;
+    input [3:0] below;
+    begin
+      probed = valid && ((set[SW-1:1] == line) || ((set[SW-1:1] == below) && set[0]));
+    end
+  endfunction
 
   // Probes still waiting for their acknowledgement
   reg  [1:0] probe_count_reg;
@@ -193,12 +205,18 @@ module br_uoc (
   // A set cleared this cycle already misses, so no lookup matches a line
   // that is gone before U2 reads it.
   wire lookup_on = !rst && enable;
-  assign ul_hit  = lookup_on && (|ul_match) && !flush_every && !flush_sets[ul_set];
-  assign ul_vb   = ul_match_vb;
-  assign pp0_hit = lookup_on && (|pp0_match) && !flush_every && !flush_sets[pp0_set];
-  assign pp0_vb  = pp0_match_vb;
-  assign pp1_hit = lookup_on && (|pp1_match) && !flush_every && !flush_sets[pp1_set];
-  assign pp1_vb  = pp1_match_vb;
+  assign ul_hit = lookup_on && (|ul_match) && !flush_every && !probed(
+      ul_set, probe_now, inv_line, inv_before
+  );
+  assign ul_vb = ul_match_vb;
+  assign pp0_hit = lookup_on && (|pp0_match) && !flush_every && !probed(
+      pp0_set, probe_now, inv_line, inv_before
+  );
+  assign pp0_vb = pp0_match_vb;
+  assign pp1_hit = lookup_on && (|pp1_match) && !flush_every && !probed(
+      pp1_set, probe_now, inv_line, inv_before
+  );
+  assign pp1_vb = pp1_match_vb;
 
   // U1 to U3
   reg               u2_valid_reg;
@@ -303,7 +321,8 @@ module br_uoc (
       .fbo_taken    (fbo_taken),
       .fbo_entry    (fbo_entry),
       .fbo_cacheable(fbo_cacheable),
-      .flush_sets   (flush_sets),
+      .probe_valid  (probe_now),
+      .probe_line   (inv_line),
       .flush_all    (flush_every),
       .probe_open   (probe_open),
       .fh_valid     (fh_valid),
@@ -353,7 +372,10 @@ module br_uoc (
 
   always @(posedge clk) begin
     if (rst) prep_ok_reg <= 1'b0;
-    else prep_ok_reg <= fh_valid && !fh_pop && !flush_every && !flush_sets[fh_set];
+    else
+      prep_ok_reg <= fh_valid && !fh_pop && !flush_every && !probed(
+          fh_set, probe_now, inv_line, inv_before
+      );
     prep_dup_reg <= |fill_match;
     victim       <= first_way;
     victim_score <= first_score;
@@ -367,8 +389,9 @@ module br_uoc (
   wire macro_free = !u2_valid_reg && !(out_valid_reg && (hold_count_reg == 2'd2));
   wire fill_wait = ul_take && (ul_set == fh_set);
   wire fill_drop = prep_ok_reg && (prep_dup_reg || (fh_priv != priv));
-  wire fill_we = !rst && prep_ok_reg && enable && !fill_drop && !flush_every && !flush_sets[fh_set] &&
-      macro_free && victim_ok && !fill_wait;
+  wire fill_we = !rst && prep_ok_reg && enable && !fill_drop && !flush_every && !probed(
+      fh_set, probe_now, inv_line, inv_before
+  ) && macro_free && victim_ok && !fill_wait;
   assign fh_pop = fill_we || fill_drop;
 
   // Data macros: micro-ops 0 to 3 and 4 to 7 of a line share one row

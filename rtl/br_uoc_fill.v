@@ -23,10 +23,12 @@ module br_uoc_fill (
     input wire [          `BR_DEC_WIDTH-1:0] fbo_entry,
     input wire [          `BR_DEC_WIDTH-1:0] fbo_cacheable,
 
-    // Flushes: sets cleared this cycle, every line, a probe still open
-    input wire [`BR_UOC_SETS-1:0] flush_sets,
-    input wire                    flush_all,
-    input wire                    probe_open,
+    // Flushes: a probe of PA line bits 9:6 this cycle, every line, a probe
+    // still waiting for its acknowledgement
+    input wire       probe_valid,
+    input wire [3:0] probe_line,
+    input wire       flush_all,
+    input wire       probe_open,
 
     // Fill buffer head
     output wire                              fh_valid,
@@ -47,6 +49,19 @@ module br_uoc_fill (
   // Line ids in a beat: 0 is the line open from earlier beats, 1 + i a line
   // started at lane i
   localparam ID_W = 3;
+
+  // A probe clears the sets of its line's two windows and the window before
+  wire [3:0] probe_before = probe_line - 4'd1;
+
+  function probed;
+    input [`BR_UOC_SET_W-1:0] set;
+    input valid;
+    input [3:0] line;
+    input [3:0] below;
+    begin
+      probed = valid && ((set[`BR_UOC_SET_W-1:1] == line) || ((set[`BR_UOC_SET_W-1:1] == below) && set[0]));
+    end
+  endfunction
 
   // Fusion heads and tails, for the split-pair check
   localparam HEAD_NONE = 2'd0;
@@ -304,7 +319,7 @@ module br_uoc_fill (
       too_long[l] = first[l] && !lane_uop[l][`BR_UOP_LAST] && !two_part[l];
       held_off[l] = lane_pc[l][6:1] - open_low_reg[5:0];
       held_end[l] = held_off[l] + (lane_uop[l][`BR_UOP_RVC] ? 6'd1 : 6'd2);
-      lane_flushed[l] = flush_sets[lane_pc[l][9:5]];
+      lane_flushed[l] = probed(lane_pc[l][9:5], probe_valid, probe_line, probe_before);
     end
     contig[0] = last_known_reg &&
         follows(last_pc_reg[VW-1:1], last_rvc_reg, last_fused_reg, lane_pc[0][VW-1:1]);
@@ -329,126 +344,209 @@ module br_uoc_fill (
     end
   end
 
-  // Walk of the beat: line id, slot and offset of every lane, and the lines
-  // that finish in it
-  reg [ ID_W-1:0] lane_id    [0:LANES-1];
-  reg [      2:0] lane_slot  [0:LANES-1];
-  reg [      3:0] lane_off   [0:LANES-1];
-  reg [LANES-1:0] lane_used;
-  reg             open;
-  reg [ ID_W-1:0] id;
-  reg [      3:0] count;
-  reg             bad;
-  reg             end_known;
-  reg [      5:0] end_off;
-  reg             chain;
-  reg [      5:0] off;
-  reg             full;
-  reg [      1:0] closes;
-  reg [      1:0] close_good;
-  reg [ ID_W-1:0] close_id   [      0:1];
-  reg [  VBW-1:0] close_vb   [      0:1];
+  // Walk of the beat. Only the open line's source (the held line or the lane
+  // it started at) and the stream chain are carried from instruction to
+  // instruction. Every lane of a line from its source on belongs to it, so
+  // counts, offsets, ends and drop reasons come from precomputed values once
+  // the walk has placed the cuts.
+  localparam CUT_BREAK = 2'd0;
+  localparam CUT_SIZE = 2'd1;
+  localparam CUT_TAKEN = 2'd2;
+  localparam CUT_AFTER = 2'd3;
 
-  // Record a finished line; a third one in a beat is dropped
-  task finish_line;
-    input good;
-    input [VBW-1:0] vb;
+  reg [5:0] src_off[0:LANES][0:LANES-1];
+  reg [5:0] src_end[0:LANES][0:LANES-1];
+  reg [LANES-1:0] held_full;
+  reg [LANES-1:0] held_eight;
+  reg [LANES-1:0] lane_bad;
+  reg [3:0] lanes_in;
+  integer x;
+  integer y;
+  always @(*) begin
+    lanes_in = 4'd0;
+    for (x = 0; x < LANES; x = x + 1) begin
+      src_off[0][x] = held_off[x];
+      src_end[0][x] = held_end[x];
+      for (y = 0; y < LANES; y = y + 1) begin
+        src_off[y+1][x] = in_off_reg[y][x];
+        src_end[y+1][x] = in_end_reg[y][x];
+      end
+      held_full[x] = ({1'b0, open_count_reg} + x[4:0] + (two_part[x] ? 5'd2 : 5'd1)) > 5'd8;
+      held_eight[x] = ({1'b0, open_count_reg} + x[4:0] + (two_part[x] ? 5'd2 : 5'd1)) == 5'd8;
+      lane_bad[x] = !in_ok_reg[x] || in_poison_reg || (split[x] && !in_entry_reg[x]);
+      lanes_in = lanes_in + {3'd0, in_valid_reg[x]};
+    end
+  end
+
+  reg [LANES-1:0] lane_used;
+  reg [ID_W-1:0] lane_id[0:LANES-1];
+  reg open;
+  reg [ID_W-1:0] id;
+  reg chain;
+  reg has_last;
+  reg [2:0] last;
+  reg [1:0] closes;
+  reg [ID_W-1:0] cut_id[0:1];
+  reg [1:0] cut_kind[0:1];
+  reg [2:0] cut_lane[0:1];
+  reg cut_has_last[0:1];
+  reg [2:0] cut_last[0:1];
+
+  // Record a cut; a third line finished in one beat is dropped
+  task cut;
+    input [1:0] kind;
+    input [2:0] lane;
     begin
       if (closes != 2'd2) begin
-        close_id[closes[0]]   = id;
-        close_vb[closes[0]]   = vb;
-        close_good[closes[0]] = good;
-        closes                = closes + 2'd1;
+        cut_id[closes[0]]       = id;
+        cut_kind[closes[0]]     = kind;
+        cut_lane[closes[0]]     = lane;
+        cut_has_last[closes[0]] = has_last;
+        cut_last[closes[0]]     = last;
+        closes                  = closes + 2'd1;
       end
       open = 1'b0;
     end
   endtask
 
-
   integer k;
-  integer lane_from;
   always @(*) begin
-    open        = open_reg;
-    id          = {ID_W{1'b0}};
-    count       = open_count_reg;
-    bad         = open_bad_reg || (open_priv_reg != priv);
-    end_known   = open_end_known_reg;
-    end_off     = open_end_reg;
-    chain       = chain_reg;
-    closes      = 2'd0;
-    close_good  = 2'b00;
-    close_id[0] = {ID_W{1'b0}};
-    close_id[1] = {ID_W{1'b0}};
-    close_vb[0] = {VBW{1'b0}};
-    close_vb[1] = {VBW{1'b0}};
-    lane_used   = {LANES{1'b0}};
-    off         = 6'd0;
-    full        = 1'b0;
-    for (k = 0; k < LANES; k = k + 1) begin
-      lane_id[k]   = {ID_W{1'b0}};
-      lane_slot[k] = 3'd0;
-      lane_off[k]  = 4'd0;
+    open     = open_reg;
+    id       = {ID_W{1'b0}};
+    chain    = chain_reg;
+    has_last = 1'b0;
+    last     = 3'd0;
+    closes   = 2'd0;
+    for (k = 0; k < 2; k = k + 1) begin
+      cut_id[k]       = {ID_W{1'b0}};
+      cut_kind[k]     = CUT_BREAK;
+      cut_lane[k]     = 3'd0;
+      cut_has_last[k] = 1'b0;
+      cut_last[k]     = 3'd0;
     end
+    lane_used = {LANES{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) lane_id[k] = {ID_W{1'b0}};
 
     for (k = 0; k < LANES; k = k + 1) begin
       if (first[k]) begin
-        off = held_off[k];
-        for (lane_from = 0; lane_from < LANES; lane_from = lane_from + 1) begin
-          if (id == lane_from[ID_W-1:0] + 1'b1) off = in_off_reg[lane_from][k];
-        end
-        full  = (count[3] || ((count == 4'd7) && two_part[k]));
         chain = chain && contig[k];
 
         // Cut in front of this instruction
         if (open && (in_entry_reg[k] || !contig[k] || too_long[k])) begin
-          finish_line(!bad && end_known && !split[k], end_off[VBW-1:0]);
-        end else if (open && (off[5] || off[4] || full)) begin
-          finish_line(!bad && !split[k], off[VBW-1:0]);
+          cut(CUT_BREAK, k[2:0]);
+        end else if (open && (src_off[id][k][5] || src_off[id][k][4] || ((id == {ID_W{1'b0}}) && held_full[k]))) begin
+          cut(CUT_SIZE, k[2:0]);
         end
 
         // Open a line here at an entry or where the stream's last line ended
         if (!open && !too_long[k] && (in_entry_reg[k] || chain)) begin
-          open  = 1'b1;
-          id    = k[ID_W-1:0] + 1'b1;
-          count = 4'd0;
-          off   = 6'd0;
-          bad   = 1'b0;
+          open     = 1'b1;
+          id       = k[ID_W-1:0] + 1'b1;
+          has_last = 1'b0;
         end
 
-        // Add it
+        // Add it, then cut after it at a taken end or by size. A fused pair
+        // or a fusion head never ends a line by size: the next instruction
+        // gives the pair's end or shows a split.
         if (open) begin
           lane_used[k] = 1'b1;
           lane_id[k]   = id;
-          lane_slot[k] = count[2:0];
-          lane_off[k]  = off[3:0];
           if (two_part[k]) begin
             lane_used[(k+1)%LANES] = 1'b1;
             lane_id[(k+1)%LANES]   = id;
-            lane_slot[(k+1)%LANES] = count[2:0] + 3'd1;
-            lane_off[(k+1)%LANES]  = off[3:0];
           end
-          count   = count + (two_part[k] ? 4'd2 : 4'd1);
-          bad     = bad || !in_ok_reg[k] || in_poison_reg || (split[k] && !in_entry_reg[k]);
-          end_off = held_end[k];
-          for (lane_from = 0; lane_from < LANES; lane_from = lane_from + 1) begin
-            if (id == lane_from[ID_W-1:0] + 1'b1) end_off = in_end_reg[lane_from][k];
-          end
-          end_known = !in_fused_reg[k];
-          chain     = 1'b1;
-
-          // Cut after it. A fused pair or a fusion head never ends a line by
-          // size: the next instruction gives the pair's end or shows a split.
+          has_last = 1'b1;
+          last     = k[2:0];
+          chain    = 1'b1;
           if (in_taken_reg[k]) begin
-            finish_line(!bad && !in_fused_reg[k], end_off[VBW-1:0]);
+            cut(CUT_TAKEN, k[2:0]);
             chain = 1'b0;
           end else if (!in_fused_reg[k] && (in_head_reg[k] == HEAD_NONE) &&
-                       (count[3] || end_off[5] || end_off[4])) begin
-            finish_line(!bad, end_off[VBW-1:0]);
+                       (src_end[id][k][5] || src_end[id][k][4] || ((id == {ID_W{1'b0}}) && held_eight[k]))) begin
+            cut(CUT_AFTER, k[2:0]);
           end
         end else begin
           chain = 1'b0;
         end
       end
+    end
+  end
+
+  // A line's drop reasons from its source through a lane
+  function bad_through;
+    input [ID_W-1:0] source;
+    input upto_valid;
+    input [2:0] upto;
+    input held_bad;
+    input [LANES-1:0] lanes_bad;
+    input [LANES-1:0] firsts;
+    integer m;
+    begin
+      bad_through = (source == {ID_W{1'b0}}) && held_bad;
+      for (m = 0; m < LANES; m = m + 1) begin
+        if (upto_valid && firsts[m] && (m[2:0] <= upto) && ((source == {ID_W{1'b0}}) || ({1'b0, m[2:0]} >= {1'b0, source} - 4'd1)))
+          bad_through = bad_through || lanes_bad[m];
+      end
+    end
+  endfunction
+
+  wire held_bad = open_bad_reg || (open_priv_reg != priv);
+
+  // The two lines that finish, and the one left open
+  reg [1:0] close_good;
+  reg [VBW-1:0] close_vb[0:1];
+  reg [ID_W-1:0] close_id[0:1];
+  reg cut_bad;
+  reg cut_known;
+  reg [VBW-1:0] cut_end;
+  integer z;
+  always @(*) begin
+    for (z = 0; z < 2; z = z + 1) begin
+      close_id[z] = cut_id[z];
+      cut_bad = bad_through(
+        cut_id[z],
+        (cut_kind[z] == CUT_TAKEN) || (cut_kind[z] == CUT_AFTER) || cut_has_last[z],
+        ((cut_kind[z] == CUT_TAKEN) || (cut_kind[z] == CUT_AFTER)) ? cut_lane[z] : cut_last[z],
+        held_bad,
+        lane_bad,
+        first
+      );
+      cut_known = cut_has_last[z] ? !in_fused_reg[cut_last[z]] : open_end_known_reg;
+      cut_end = cut_has_last[z] ? src_end[cut_id[z]][cut_last[z]][VBW-1:0] : open_end_reg[VBW-1:0];
+      case (cut_kind[z])
+        CUT_BREAK: begin
+          close_good[z] = !cut_bad && cut_known && !split[cut_lane[z]];
+          close_vb[z]   = cut_end;
+        end
+        CUT_SIZE: begin
+          close_good[z] = !cut_bad && !split[cut_lane[z]];
+          close_vb[z]   = src_off[cut_id[z]][cut_lane[z]][VBW-1:0];
+        end
+        CUT_TAKEN: begin
+          close_good[z] = !cut_bad && !in_fused_reg[cut_lane[z]];
+          close_vb[z]   = src_end[cut_id[z]][cut_lane[z]][VBW-1:0];
+        end
+        default: begin
+          close_good[z] = !cut_bad;
+          close_vb[z]   = src_end[cut_id[z]][cut_lane[z]][VBW-1:0];
+        end
+      endcase
+    end
+  end
+
+  wire [3:0] count = (id == {ID_W{1'b0}}) ? (open_count_reg + lanes_in) : (lanes_in - {1'b0, id} + 4'd1);
+  wire bad = bad_through(id, has_last, last, held_bad, lane_bad, first);
+  wire end_known = has_last ? !in_fused_reg[last] : open_end_known_reg;
+  wire [5:0] end_off = has_last ? src_end[id][last] : open_end_reg;
+
+  // Slot and LOFF of every lane in its line
+  reg [2:0] lane_slot[0:LANES-1];
+  reg [3:0] lane_off[0:LANES-1];
+  integer u;
+  always @(*) begin
+    for (u = 0; u < LANES; u = u + 1) begin
+      lane_slot[u] = (lane_id[u] == {ID_W{1'b0}}) ? (open_count_reg[2:0] + u[2:0]) : (u[2:0] - lane_id[u] + 3'd1);
+      lane_off[u] = src_off[lane_id[u]][u][3:0];
     end
   end
 
@@ -484,9 +582,15 @@ module br_uoc_fill (
   endfunction
 
   wire [8:0] open_low = low_of(id, open_low_reg, in_pc_reg);
-  wire close_flushed0 = flushed_of(close_id[0], flush_sets[open_low_reg[8:4]], lane_flushed);
-  wire close_flushed1 = flushed_of(close_id[1], flush_sets[open_low_reg[8:4]], lane_flushed);
-  wire open_flushed = flushed_of(id, flush_sets[open_low_reg[8:4]], lane_flushed);
+  wire close_flushed0 = flushed_of(
+      close_id[0], probed(open_low_reg[8:4], probe_valid, probe_line, probe_before), lane_flushed
+  );
+  wire close_flushed1 = flushed_of(
+      close_id[1], probed(open_low_reg[8:4], probe_valid, probe_line, probe_before), lane_flushed
+  );
+  wire open_flushed = flushed_of(
+      id, probed(open_low_reg[8:4], probe_valid, probe_line, probe_before), lane_flushed
+  );
 
   // Last instruction of the beat, for the next beat's first one
   reg beat_any;
@@ -540,7 +644,7 @@ module br_uoc_fill (
       last_fused_reg <= beat_fused;
       last_head_reg  <= beat_head;
       last_rd_reg    <= beat_rd;
-    end else if (flush_sets[open_low_reg[8:4]]) begin
+    end else if (probed(open_low_reg[8:4], probe_valid, probe_line, probe_before)) begin
       open_bad_reg <= 1'b1;
     end
   end
@@ -672,10 +776,18 @@ module br_uoc_fill (
   reg [VBW-1:0] buf_vb_reg[0:1];
   reg [LINE_W-1:0] buf_uop_reg[0:1];
 
-  wire keep0 = buf_valid_reg[0] && !fh_pop && !flush_sets[buf_pc_reg[0][9:5]];
-  wire keep1 = buf_valid_reg[1] && !flush_sets[buf_pc_reg[1][9:5]];
-  wire push0 = gather_valid_reg && gather_push_reg[0] && !flush_sets[close_pc0[9:5]];
-  wire push1 = gather_valid_reg && gather_push_reg[1] && !flush_sets[close_pc1[9:5]];
+  wire keep0 = buf_valid_reg[0] && !fh_pop && !probed(
+      buf_pc_reg[0][9:5], probe_valid, probe_line, probe_before
+  );
+  wire keep1 = buf_valid_reg[1] && !probed(
+      buf_pc_reg[1][9:5], probe_valid, probe_line, probe_before
+  );
+  wire push0 = gather_valid_reg && gather_push_reg[0] && !probed(
+      close_pc0[9:5], probe_valid, probe_line, probe_before
+  );
+  wire push1 = gather_valid_reg && gather_push_reg[1] && !probed(
+      close_pc1[9:5], probe_valid, probe_line, probe_before
+  );
 
   reg [3:0] cand_valid;
   reg [VW-1:0] cand_pc[0:3];
