@@ -36,6 +36,12 @@ module tb_seluoc;
   int fill_pct = 40;
   int steal_rate = 10;  // per thousand hits
   int latency_mode = 0;
+  int loop_mode = 0;
+  int commit_pct = 60;
+  int loop_align = 0;
+  int min_rate = 0;  // micro-ops per 100 cycles in loop mode
+  int loop_from;
+  int loop_base_count;
   int debug = 0;
   int taken_pct = 75;
   int mid_reset = 0;
@@ -206,6 +212,24 @@ module tb_seluoc;
     code_end = pc;
   endtask
 
+  // Resident loop: 32-bit ALU instructions with a taken jal every 128
+  // bytes, the head loop_align bytes into a window
+  task automatic build_loop();
+    longint pc = CODE_BASE + loop_align;
+    for (int k = 0; k < 32 + 96; k++) begin
+      insn_t ins;
+      ins.pc = pc;
+      ins.len = 4;
+      ins.jump = k == 31;
+      ins.uops = 1;
+      ins.insn = {k[19:0], 5'd1, ins.jump ? 7'b1101111 : 7'b0010011};
+      index_of[pc] = k;
+      prog.push_back(ins);
+      pc += ins.len;
+    end
+    code_end = pc;
+  endtask
+
   function automatic int first_at_or_after(longint pc);
     longint p = pc;
     while (p < code_end) begin
@@ -249,7 +273,7 @@ module tb_seluoc;
       end
       last_end = prog[k].pc + prog[k].len;
       // A line built while this jump was predicted taken ends here
-      if (prog[k].jump && $urandom_range(0, 1)) break;
+      if (prog[k].jump && (loop_mode || $urandom_range(0, 1))) break;
       k++;
     end
     line.count = used;
@@ -315,6 +339,23 @@ module tb_seluoc;
     longint base = (pc >> 5) << 5;
     longint size_end = base + 64;
     int k = first_at_or_after(pc);
+    if (loop_mode) begin
+      b.start   = pc;
+      b.stale   = 1'b0;
+      b.taken   = 1'b0;
+      b.end_rel = 32;
+      b.next_pc = size_end;
+      while (k < prog.size() && prog[k].pc < size_end) begin
+        if (prog[k].jump) begin
+          b.taken   = 1'b1;
+          b.end_rel = int'((prog[k].pc + prog[k].len - base) >> 1);
+          b.next_pc = prog[0].pc;
+          break;
+        end
+        k++;
+      end
+      return b;
+    end
     b.start   = pc;
     b.taken   = 1'b0;
     b.stale   = 1'b0;
@@ -374,6 +415,9 @@ module tb_seluoc;
   int lanes_seen;
   int late_misses;
   int corrections;
+  bit pd_due;
+  logic [PTR_W-1:0] pd_due_ptr;
+  int pd_due_cycle;
   int squashes;
   int failed;
   int cycle;
@@ -464,14 +508,15 @@ module tb_seluoc;
   // Micro-op cache model: U2 and U3 registers behind the lookup
   // ---------------------------------------------------------------------
 
+  // Lines behind the lookup: a hit taken in cycle t is offered from t+2,
+  // and up to three lines are in flight
   typedef struct {
-    bit valid;
     longint pc;
     line_t line;
+    int due;
   } stage_t;
 
-  stage_t u2;
-  stage_t u3;
+  stage_t inflight[$];
 
   // ---------------------------------------------------------------------
   // Cycle loop
@@ -568,12 +613,19 @@ module tb_seluoc;
     end
 
     // Micro-op cache
-    ul_ready = !rst && !(u2.valid && u3.valid) &&
+    ul_ready = !rst && inflight.size() < 3 &&
         (latency_mode || $urandom_range(0, 99) < ul_ready_pct);
-    ud_valid = u3.valid;
-    ud_pc = u3.pc[VA_W-1:0];
-    ud_count = u3.line.count[`BR_UOC_COUNT_W-1:0];
-    for (int lane = 0; lane < LANES; lane++) ud_uop[lane*UOP_W+:UOP_W] = u3.line.uop[lane];
+    ud_valid = 1'b0;
+    ud_pc = '0;
+    ud_count = '0;
+    ud_uop = '0;
+    if (!rst && inflight.size() > 0 && inflight[0].due <= cycle) begin
+      ud_valid = 1'b1;
+      ud_pc = inflight[0].pc[VA_W-1:0];
+      ud_count = inflight[0].line.count[`BR_UOC_COUNT_W-1:0];
+      for (int lane = 0; lane < LANES; lane++)
+      ud_uop[lane*UOP_W+:UOP_W] = inflight[0].line.uop[lane];
+    end
     u3_ready = latency_mode ? 1'b1 : ($urandom_range(0, 99) < ready_pct);
   endtask
 
@@ -636,6 +688,17 @@ module tb_seluoc;
           last_ptr = p;
           last_pc = pc;
           last_valid = 1'b1;
+          // The last micro-op of an instruction that reaches a stale end
+          // must be followed by a correction for it
+          if (b_stale[p[IDX_W-1:0]] && u[`BR_UOP_LAST] && !sq_valid && index_of.exists(pc)) begin
+            int k = index_of[pc];
+            if (pc < b_end[p[IDX_W-1:0]] && pc + prog[k].len >= b_end[p[IDX_W-1:0]] &&
+                !(prog[k].jump && pc + prog[k].len == b_end[p[IDX_W-1:0]])) begin
+              pd_due = 1'b1;
+              pd_due_ptr = p;
+              pd_due_cycle = cycle + 4;
+            end
+          end
         end
       end
     end
@@ -671,7 +734,14 @@ module tb_seluoc;
     longint base;
     longint e;
     int k;
+    if (pd_due && sq_valid && !(sq_src == `BR_SQSRC_PREDECODE && pd_valid && pd_ptr == pd_due_ptr))
+      pd_due = 1'b0;
+    if (pd_due && cycle > pd_due_cycle) begin
+      fail($sformatf("no predecode correction for the stale end of block %h", pd_due_ptr));
+      pd_due = 1'b0;
+    end
     if (!(pd_valid && sq_valid && sq_src == `BR_SQSRC_PREDECODE)) return;
+    pd_due = 1'b0;
     corrections++;
     i = pd_ptr[IDX_W-1:0];
     base = (b_start[i] >> 5) << 5;
@@ -756,29 +826,20 @@ module tb_seluoc;
     // Micro-op cache pipeline
     if (ul_valid && ud_flush) fail("lookup in a flush cycle");
     if (ud_flush) begin
-      u2.valid = 1'b0;
-      u3.valid = 1'b0;
+      inflight.delete();
     end else begin
-      stage_t next_u2;
-      next_u2.valid = 1'b0;
+      if (ud_ready) void'(inflight.pop_front());
       if (ul_valid && ul_ready && ul_hit) begin
-        next_u2.valid = 1'b1;
-        next_u2.pc = longint'(ul_pc);
-        next_u2.line = lines[longint'(ul_pc)];
+        stage_t taken;
+        taken.pc   = longint'(ul_pc);
+        taken.line = lines[longint'(ul_pc)];
+        taken.due  = cycle + 2;
+        inflight.push_back(taken);
         // A line replaced right after its fetch, possibly before its probe
         if ($urandom_range(0, 999) < steal_rate) begin
           lines.delete(longint'(ul_pc));
           steals++;
         end
-      end
-      if (ud_ready) u3.valid = 1'b0;
-      if (!u3.valid) begin
-        u3 = u2;
-        u2 = next_u2;
-      end else if (!u2.valid) begin
-        u2 = next_u2;
-      end else if (next_u2.valid) begin
-        fail("lookup taken with U2 and U3 full");
       end
     end
 
@@ -846,7 +907,7 @@ module tb_seluoc;
           pd_ptr
       ) == 0);
       foreach (expected[n]) if (expected[n].ptr == commit) pending = 1'b1;
-      if (left && !pending && $urandom_range(0, 99) < 60) begin
+      if (left && !pending && $urandom_range(0, 99) < commit_pct) begin
         if (last_valid && last_ptr == commit) last_valid = 1'b0;
         commit = inc(commit);
       end
@@ -865,8 +926,8 @@ module tb_seluoc;
     commit = '0;
     probe  = '0;
     expected.delete();
-    u2.valid = 1'b0;
-    u3.valid = 1'b0;
+    inflight.delete();
+    pd_due = 1'b0;
     pred_pc = prog[$urandom_range(0, prog.size()-80)].pc;
     pred_first = 1'b1;
     pred_delay = 0;
@@ -896,6 +957,9 @@ module tb_seluoc;
     void'($value$plusargs("fill_pct=%d", fill_pct));
     void'($value$plusargs("steal_rate=%d", steal_rate));
     void'($value$plusargs("latency=%d", latency_mode));
+    void'($value$plusargs("loop=%d", loop_mode));
+    void'($value$plusargs("loop_align=%d", loop_align));
+    void'($value$plusargs("min_rate=%d", min_rate));
     void'($value$plusargs("debug=%d", debug));
     void'($value$plusargs("taken_pct=%d", taken_pct));
     void'($value$plusargs("mid_reset=%d", mid_reset));
@@ -906,7 +970,22 @@ module tb_seluoc;
       steal_rate = 0;
     end
 
-    build_program(3000);
+    if (loop_mode) begin
+      line_pct = 100;
+      stale_pct = 0;
+      steal_rate = 0;
+      evict_rate = 0;
+      squash_rate = 0;
+      backend_rate = 0;
+      enq_pct = 100;
+      probe_pct = 100;
+      ready_pct = 100;
+      ul_ready_pct = 100;
+      commit_pct = 100;
+      build_loop();
+    end else begin
+      build_program(3000);
+    end
     tail = '0;
     commit = '0;
     probe = '0;
@@ -914,8 +993,7 @@ module tb_seluoc;
     pred_first = 1'b1;
     pred_delay = 0;
     offer_valid = 1'b0;
-    u2.valid = 1'b0;
-    u3.valid = 1'b0;
+    inflight.delete();
     latency_min = 1000;
     latency_max = 0;
     squash_wait = 40;
@@ -942,6 +1020,7 @@ module tb_seluoc;
       respond_lookup();
       #3;
       update_state();
+      if (cycle == 200) loop_base_count = delivered;
       if (debug && cycle % debug == 0)
         $display(
             "cycle %0d: delivered %0d expected %0d tail %h commit %h probe %h u1 %h seek %0d start %0d tried %0d halt %0d sh %b",
@@ -974,6 +1053,13 @@ module tb_seluoc;
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
              latency_max, latency_count);
     if (delivered < cycles / 4) fail($sformatf("only %0d micro-ops delivered", delivered));
+    if (loop_mode) begin
+      automatic int rate = (delivered - loop_base_count) * 100 / (cycles - 201);
+      $display("loop head %0d bytes into a window: %0d.%02d micro-ops per cycle", loop_align,
+               rate / 100, rate % 100);
+      if (rate < min_rate)
+        fail($sformatf("loop rate below %0d.%02d", min_rate / 100, min_rate % 100));
+    end
     if (failed != 0) $fatal(1, "tb_seluoc failed");
     $display("PASS tb_seluoc");
     $finish;
