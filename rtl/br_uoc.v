@@ -416,25 +416,30 @@ module br_uoc (
     end
   endgenerate
 
-  // Prioritization takes two cycles a step: the window's tags are matched,
-  // and the set's valid bits and costs copied, in the first, and the second
-  // promotes at most one ordinary line of them or moves on to the next
-  // window. A fill into the set between the two repeats the match.
+  // Prioritization takes two cycles a step. The first matches the window's
+  // tag in its set and makes every choice from the set's valid bits and
+  // costs, and the second applies them: it raises the window's priority
+  // lines, promotes at most one ordinary line of the window, and then stays
+  // on the window after a promotion or moves on. A fill into the set
+  // between the two repeats the first cycle.
   reg                              prio_busy_reg;
   reg                              prio_decide_reg;
-  reg [                  WAYS-1:0] prio_match_reg;
-  reg [                  WAYS-1:0] prio_valid_reg;
-  reg [              WAYS*CSW-1:0] prio_costs_reg;
   reg [           `BR_WADDR_W-1:0] prio_win_reg;
   reg [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_left_reg;
   reg [                   CSW-1:0] prio_cost_reg;
+  reg [                  WAYS-1:0] prio_raise_reg;
+  reg [                       3:0] prio_total_reg;
+  reg [                    WW-1:0] promote_way_reg;
+  reg                              promote_any_reg;
+  reg [                    WW-1:0] lowest_way_reg;
+  reg                              lowest_any_reg;
 
   assign prio_ready = !rst && !prio_busy_reg;
 
   wire    [  SW-1:0] prio_set = prio_win_reg[SW-1:0];
-  reg     [WAYS-1:0] prio_match;
   reg     [WAYS-1:0] prio_hit;
   reg     [WAYS-1:0] prio_lines;
+  reg     [WAYS-1:0] prio_raise;
   reg     [     3:0] prio_total;
   reg     [  WW-1:0] promote_way;
   reg                promote_any;
@@ -451,10 +456,11 @@ module br_uoc (
     lowest_cost = {CSW{1'b0}};
     lowest_any  = 1'b0;
     for (p = 0; p < WAYS; p = p + 1) begin
-      ps_cost[p] = prio_costs_reg[CSW*p+:CSW];
-      prio_match[p] = (tag_reg[TW*(prio_set*WAYS+p)+:TW] == prio_win_reg[`BR_WADDR_W-1:SW]);
-      prio_hit[p] = prio_valid_reg[p] && prio_match_reg[p];
-      prio_lines[p] = prio_valid_reg[p] && (ps_cost[p] != {CSW{1'b0}});
+      ps_cost[p] = cost_reg[CSW*(prio_set*WAYS+p)+:CSW];
+      prio_hit[p] = valid_reg[prio_set*WAYS+p] &&
+          (tag_reg[TW*(prio_set*WAYS+p)+:TW] == prio_win_reg[`BR_WADDR_W-1:SW]);
+      prio_lines[p] = valid_reg[prio_set*WAYS+p] && (ps_cost[p] != {CSW{1'b0}});
+      prio_raise[p] = prio_hit[p] && prio_lines[p] && (ps_cost[p] < prio_cost_reg);
       prio_total = prio_total + {3'd0, prio_lines[p]};
       if (prio_hit[p] && !prio_lines[p] && !promote_any) begin
         promote_way = p[WW-1:0];
@@ -469,10 +475,10 @@ module br_uoc (
   end
 
   wire prio_step = prio_busy_reg && prio_decide_reg;
-  wire prio_try = prio_step && promote_any && (prio_cost_reg != {CSW{1'b0}});
-  wire prio_room = (prio_total < {1'b0, prio_cap});
-  wire prio_promote = prio_try && (prio_room || lowest_any);
-  wire prio_evict = prio_try && !prio_room && lowest_any;
+  wire prio_try = prio_step && promote_any_reg && (prio_cost_reg != {CSW{1'b0}});
+  wire prio_room = (prio_total_reg < {1'b0, prio_cap});
+  wire prio_promote = prio_try && (prio_room || lowest_any_reg);
+  wire prio_evict = prio_try && !prio_room && lowest_any_reg;
   wire prio_next = prio_step && !prio_promote;
 
   always @(posedge clk) begin
@@ -485,9 +491,12 @@ module br_uoc (
     end
     if (rst || !prio_busy_reg || prio_decide_reg) prio_decide_reg <= 1'b0;
     else prio_decide_reg <= !(fill_we && (fh_set == prio_set));
-    prio_match_reg <= prio_match;
-    prio_valid_reg <= valid_reg[prio_set*WAYS+:WAYS];
-    prio_costs_reg <= cost_reg[CSW*WAYS*prio_set+:CSW*WAYS];
+    prio_raise_reg  <= prio_raise;
+    prio_total_reg  <= prio_total;
+    promote_way_reg <= promote_way;
+    promote_any_reg <= promote_any;
+    lowest_way_reg  <= lowest_way;
+    lowest_any_reg  <= lowest_any;
     if (prio_valid && prio_ready) begin
       prio_win_reg  <= prio_win;
       prio_left_reg <= prio_windows;
@@ -555,9 +564,8 @@ module br_uoc (
       wire [CSW-1:0] after_hit = !hit ? cost : (doubled[CSW] ? {CSW{1'b1}} : doubled[CSW-1:0]);
       wire [CSW-1:0] after_age = (age_now && (aq_set_reg == LINE_SET)) ? (after_hit >> 1) : after_hit;
       wire in_walk = prio_step && (prio_set == LINE_SET);
-      wire raise = in_walk && ((prio_hit[LINE_WAY] && prio_lines[LINE_WAY] && (ps_cost[LINE_WAY] < prio_cost_reg)) ||
-          (prio_promote && (promote_way == LINE_WAY)));
-      wire demote = in_walk && prio_evict && (lowest_way == LINE_WAY);
+      wire raise = in_walk && (prio_raise_reg[LINE_WAY] || (prio_promote && (promote_way_reg == LINE_WAY)));
+      wire demote = in_walk && prio_evict && (lowest_way_reg == LINE_WAY);
 
       always @(posedge clk) begin
         if (rst || flush) valid_reg[t] <= 1'b0;

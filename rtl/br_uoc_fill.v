@@ -160,20 +160,27 @@ module br_uoc_fill (
     end
   endfunction
 
-  reg     [LANES-1:0] cap_first;
-  reg     [LANES-1:0] cap_two;
-  reg     [LANES-1:0] cap_fused;
-  reg     [LANES-1:0] cap_taken;
-  reg     [LANES-1:0] cap_ok;
-  reg     [      1:0] cap_head   [0:LANES-1];
-  reg     [LANES-1:0] cap_cont1;
-  reg     [LANES-1:0] cap_cont2;
-  reg     [LANES-1:0] cap_split1;
-  reg     [LANES-1:0] cap_split2;
-  reg     [      5:0] cap_off    [0:LANES-1] [0:LANES-1];
-  reg     [      5:0] cap_end    [0:LANES-1] [0:LANES-1];
-  integer             i;
-  integer             j;
+
+  // Beat PCs and the open line's entry bits, which the lane facts also use
+  reg     [LANES*VW-1:0] in_pc_reg;
+  reg     [         8:0] open_low_reg;
+  reg     [    ID_W-1:0] open_src_reg;
+  reg     [   LANES-1:0] cap_first;
+  reg     [   LANES-1:0] cap_two;
+  reg     [   LANES-1:0] cap_fused;
+  reg     [   LANES-1:0] cap_taken;
+  reg     [   LANES-1:0] cap_ok;
+  reg     [         1:0] cap_head     [0:LANES-1];
+  reg     [   LANES-1:0] cap_cont1;
+  reg     [   LANES-1:0] cap_cont2;
+  reg     [   LANES-1:0] cap_split1;
+  reg     [   LANES-1:0] cap_split2;
+  reg     [         5:0] cap_off      [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] cap_end      [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] cap_hoff     [  0:LANES] [0:LANES-1];
+  reg     [         5:0] cap_hend     [  0:LANES] [0:LANES-1];
+  integer                i;
+  integer                j;
   always @(*) begin
     for (i = 0; i < LANES; i = i + 1) begin
       cap_first[i] = !((fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_CRACK) && (fbo_lane_uop[i][`BR_UOP_PART] != 2'd0));
@@ -230,13 +237,20 @@ module br_uoc_fill (
         cap_off[j][i] = fbo_lane_pc[i][6:1] - fbo_lane_pc[j][6:1];
         cap_end[j][i] = cap_off[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
       end
+
+      // Offsets from every entry the open line can have after this cycle's
+      // walk: the held one, or a lane of the beat being walked
+      cap_hoff[0][i] = fbo_lane_pc[i][6:1] - open_low_reg[5:0];
+      for (j = 0; j < LANES; j = j + 1)
+      cap_hoff[j+1][i] = fbo_lane_pc[i][6:1] - in_pc_reg[VW*j+1+:6];
+      for (j = 0; j <= LANES; j = j + 1)
+      cap_hend[j][i] = cap_hoff[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
     end
   end
 
   // Beat register
   reg     [   LANES-1:0] in_valid_reg;
   reg     [LANES*UW-1:0] in_uop_reg;
-  reg     [LANES*VW-1:0] in_pc_reg;
   reg     [   LANES-1:0] in_entry_reg;
   reg                    in_poison_reg;
   reg     [   LANES-1:0] in_first_reg;
@@ -251,6 +265,8 @@ module br_uoc_fill (
   reg     [   LANES-1:0] in_split2_reg;
   reg     [         5:0] in_off_reg    [0:LANES-1] [0:LANES-1];
   reg     [         5:0] in_end_reg    [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] in_hoff_reg   [  0:LANES] [0:LANES-1];
+  reg     [         5:0] in_hend_reg   [  0:LANES] [0:LANES-1];
 
   // A beat that leaves D4 while a probe is open, or in a flush cycle, may
   // hold bytes read before the probe that br_dec has not marked yet, so
@@ -278,12 +294,15 @@ module br_uoc_fill (
         in_off_reg[j][r] <= cap_off[j][r];
         in_end_reg[j][r] <= cap_end[j][r];
       end
+      for (j = 0; j <= LANES; j = j + 1) begin
+        in_hoff_reg[j][r] <= cap_hoff[j][r];
+        in_hend_reg[j][r] <= cap_hend[j][r];
+      end
     end
   end
 
   // Walk state: the open line and the last instruction seen
   reg                 open_reg;
-  reg     [      8:0] open_low_reg;
   reg     [  PRW-1:0] open_priv_reg;
   reg     [      3:0] open_count_reg;
   reg                 open_bad_reg;
@@ -317,8 +336,8 @@ module br_uoc_fill (
       first[l] = in_valid_reg[l] && in_first_reg[l];
       two_part[l] = in_two_reg[l] && in_valid_reg[(l+1)%LANES];
       too_long[l] = first[l] && !lane_uop[l][`BR_UOP_LAST] && !two_part[l];
-      held_off[l] = lane_pc[l][6:1] - open_low_reg[5:0];
-      held_end[l] = held_off[l] + (lane_uop[l][`BR_UOP_RVC] ? 6'd1 : 6'd2);
+      held_off[l] = in_hoff_reg[open_src_reg][l];
+      held_end[l] = in_hend_reg[open_src_reg][l];
       lane_flushed[l] = probed(lane_pc[l][9:5], probe_valid, probe_line, probe_before);
     end
     contig[0] = last_known_reg &&
@@ -623,6 +642,8 @@ module br_uoc_fill (
   end
 
   always @(posedge clk) begin
+    if (rst || !beat_any) open_src_reg <= {ID_W{1'b0}};
+    else open_src_reg <= id;
     if (rst || flush_all || !enable) begin
       open_reg       <= 1'b0;
       chain_reg      <= 1'b0;
