@@ -271,6 +271,102 @@ pushed at once.
 EARLY_WAKES counts the decoder streams started at an uncovered PC inside a
 stream while the merge still waits for older code.
 
+Micro-op cache path
+~~~~~~~~~~~~~~~~~~~
+
+br_sel_uoc runs U1 and U3 of the cache path, and U2 is br_uoc's data read.
+U1 holds the stream position, a PC X in block N, and looks X up on ``ul_*``
+once per cycle. After a hit the next PC is X + 2*VB, or the start of the
+next block when the line reaches a predicted-taken end of N or of N+1. We
+compare the two block ends as halfword distances from X, which are ready
+before the tag match, so only a 5-bit compare and a select follow
+``ul_vb``. PC bits 47:6 only pick a precomputed increment. A line that runs
+past the end of N+1 leaves U1 one block short, and U1 steps N without a
+lookup in the next cycle.
+
+The stream follows the plan. At a stream start U1 looks the block's start up
+in the cycle the block is enqueued, before its probe result is in, which is
+what lets a redirect whose target hits write the queue in cycle 4. Once the
+result is in, U1 stops at the block's first uncovered PC and skips blocks up
+to the next stream start, and a stream start whose start is uncovered is
+skipped too. A miss before the result is in waits for it and is looked up
+again. A miss at a PC that the plan gives to the cache is a late miss
+(below).
+
+U3 cuts each line that br_uoc returns on ``ud_*``. A lane's PC is
+``ud_pc + 2*LOFF``, and its block is found by comparing LOFF with the ends of
+N to N+3. A lane is offered when its block is enqueued and probed and the
+lane lies below the block's first uncovered PC. Lanes behind a taken end are
+dropped. The offer is the longest run of such lanes from lane 0, moved down
+so it starts at lane 0. A line whose next block is not enqueued yet
+therefore offers its first lanes now and the rest later, and a line that
+spans more than four blocks is taken in passes. The first lane at or past
+the uncovered PC ends the stream: the younger lines in br_uoc are dropped
+with ``ud_flush`` and U1 skips to the next stream start.
+
+For example, take a line at 0x2008 with VB 10 (instructions at 0x2008,
+0x200c, 0x2010, 0x2014 and 0x2018, each 32 bits), block N from 0x2000 to
+0x2010 without a taken end and block N+1 from 0x2010. The first two lanes
+get N's pointer and the last three N+1's. If the probe found N+1 uncovered
+from 0x2014 (it saw a shorter line at 0x2008), U3 offers three lanes, drops
+the rest and stops the stream, and the decoder starts at 0x2014.
+
+The instruction that reaches a predicted-taken end must end there and be a
+jump or branch (a fused auipc and jalr counts). Otherwise the end is stale:
+U3 offers that instruction, drops the lanes behind it and holds a request on
+``pd_*`` until its squash arrives, with U1 stopped. The request ends the
+block after that instruction, or after the second instruction of a fused
+pair, so the pair stays whole. A request whose line leaves U3 in a squash
+cycle is dropped to keep it off the long U3 path, and the back end then
+resolves the stale end as a misfetch.
+
+A squash that removes U1's position restarts U1 at the start of block
+``sq_ptr`` + 1 under the plan. Lines in br_uoc whose entry is removed are
+dropped when they reach U3, or at once with ``ud_flush`` when no older line
+is left, and no lookup is issued in a squash cycle. A line that is only
+partly removed needs no cut of its own, because the squash rewrites the end
+and break bit of its block in our block copy and the removed lanes fall
+behind that end.
+
+======================= ====== ====== ==========================================
+Signal (br_sel_uoc)     Dir    Width  Meaning
+======================= ====== ====== ==========================================
+ul_*, ud_*              out/in        br_uoc's fetch lookup and U3 line.
+enq_*, tail_ptr         in            FTQ enqueue, for the block copy.
+probe_ptr, pr_*         in            Probe results. A block's plan is known
+                                      once the probe pointer has passed it.
+lm_valid                out    1      Late miss, from a register.
+lm_ptr, lm_pc           out    6, 48  Block and PC of the miss.
+pd_valid                out    1      Stale taken end, held until a squash at
+                                      or before the requested point.
+pd_ptr, pd_rel,         out           As br_dec's ``pd_*``.
+pd_end_rel, pd_target
+u3_valid                out    8      Lanes for the merge, from lane 0.
+u3_uop, u3_pc, u3_ptr   out           Micro-op, PC and FTQ pointer per lane.
+u3_ready                in     1      The merge takes every valid lane.
+cnt_uops_uoc            out    4      Lanes taken this cycle (UOPS_UOC).
+======================= ====== ====== ==========================================
+
+``make unit-seluoc`` runs the path against models of the FTQ, predictor,
+probe, br_uoc and merge, with lines replaced after their fetch and filled
+after their probe, squashes of every kind, stale ends and resets in traffic.
+The regression runs it as the ``unit_seluoc_*`` tests. Synthesis of
+br_sel_uoc alone (``make synth SYNTH_TOP=br_sel_uoc``) times its ports at
+500 ps, so the U1 loop through br_uoc's tag compare has not been timed as a
+whole.
+
+=========================================== ========================== ===================================
+Result                                      Measured                   Measured by
+=========================================== ========================== ===================================
+Resident 128-byte loop, 32-bit ALU code,    8.00 micro-ops per cycle   ``unit_seluoc_loop_a0`` (a4, a8,
+cache path alone, head 0, 4, 8, 28 bytes    at every alignment         a28)
+into a window
+Back-end redirect to first U3 lane when the 4 cycles (333 redirects)   ``unit_seluoc_latency``
+target line hits
+br_sel_uoc at 400 MHz, slow corner          +29.9 ps worst slack,      ``make synth SYNTH_TOP=br_sel_uoc``
+                                            15,912 cells, 1,925 flops
+=========================================== ========================== ===================================
+
 Late miss
 ~~~~~~~~~
 
