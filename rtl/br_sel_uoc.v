@@ -97,7 +97,7 @@ module br_sel_uoc (
   localparam SPAN = 4;
   localparam BLK_W = 2;
   localparam LANE_IDX_W = `BR_LANE_IDX_W;
-  // Lines in flight inside br_uoc (U2 and U3) with a spare
+  // Lines in flight inside br_uoc, at most three, with a spare
   localparam SHADOW = 4;
   localparam SHADOW_W = 2;
 
@@ -219,11 +219,7 @@ module br_sel_uoc (
     end
   end
 
-  // ---------------------------------------------------------------------
-  // U1
-  // ---------------------------------------------------------------------
-
-  // Position: PC X in block N. With start set, X is N's start and has not
+  // U1 position: PC X in block N. With start set, X is N's start and has not
   // been loaded yet because N was not enqueued. With seek set, N is not
   // served at all and we look for the next stream start after it.
   reg [PTR_W-1:0] u1_ptr_reg;
@@ -273,9 +269,9 @@ module br_sel_uoc (
   wire u1_in0 = hw_positive(u1_to_end0);
   wire u1_plan_stop = u1_known0 && !u1_present0 && !hw_positive(u1_to_uncovered0);
 
-  // U3 stops U1 while a line with a stop, a late miss or a predecode
-  // correction is offered, and a pending correction holds it until its
-  // squash arrives.
+  // U1 waits while U3 offers a line that stops the stream or ends at a
+  // stale taken end, for the cycle after such a stop, and while a
+  // correction waits for its squash.
   wire head_halt;
   reg pd_pending_reg;
   reg stop_pending_reg;
@@ -363,9 +359,7 @@ module br_sel_uoc (
     end
   end
 
-  // ---------------------------------------------------------------------
   // Shadow of the lines inside br_uoc, oldest at the read pointer
-  // ---------------------------------------------------------------------
 
   reg [SHADOW-1:0] sh_valid_reg;
   reg [SHADOW-1:0] sh_dead_reg;
@@ -403,11 +397,7 @@ module br_sel_uoc (
     end
   end
 
-  // ---------------------------------------------------------------------
-  // U3
-  // ---------------------------------------------------------------------
-
-  // Blocks N to N+3 of the head line. A line that runs past them is taken
+  // U3 looks at blocks N to N+3 of the head line. A line that runs past them is taken
   // in passes: the next pass starts at the block after them (base_ptr).
   reg [PTR_W-1:0] blk_ptr[0:SPAN];
   reg [SPAN-1:0] blk_live;
@@ -619,6 +609,7 @@ module br_sel_uoc (
   // cycle removes the lane they name
   wire [PTR_W-1:0] act_ptr = blk_ptr[{1'b0, lane_blk[act_lane]}];
   wire [REL_W-1:0] act_low = lane_pc[act_lane][HW_LSB+:REL_W];
+
   // Predecode request fields of every lane, picked by the one lane whose
   // instruction reaches a stale end
   reg  [PTR_W-1:0] pd_blk_ptr;
@@ -659,10 +650,7 @@ module br_sel_uoc (
   wire pop_flush = (pop_stop || pop_pd) &&
       (sh_valid_reg != ({{(SHADOW - 1) {1'b0}}, 1'b1} << sh_rd_reg));
 
-  // ---------------------------------------------------------------------
   // Squash of U1 and the pending correction
-  // ---------------------------------------------------------------------
-
   wire [REL_W-1:0] u1_pos_low = (u1_start_reg || u1_seek_reg) ? u1_start0[HW_LSB+:REL_W] :
       u1_pc_reg[HW_LSB+:REL_W];
   wire [BASE_W-1:0] u1_base0 = u1_start0[BASE_LSB+:BASE_W];
@@ -689,10 +677,7 @@ module br_sel_uoc (
   assign ud_flush = !rst && ((sq_valid && sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})) ||
       (sq_valid && sq_backend) || pop_flush);
 
-  // ---------------------------------------------------------------------
   // State
-  // ---------------------------------------------------------------------
-
   reg [PTR_W-1:0] u1_ptr_final;
   reg [VA_W-1:0] u1_pc_final;
   reg u1_start_final;
@@ -725,7 +710,6 @@ module br_sel_uoc (
       u1_tried_final = 1'b0;
     end
   end
-
 
   always @(posedge clk) begin
     if (rst) begin
