@@ -431,54 +431,67 @@ module br_uoc (
   reg [                       3:0] prio_total_reg;
   reg [                    WW-1:0] promote_way_reg;
   reg                              promote_any_reg;
-  reg [                    WW-1:0] lowest_way_reg;
-  reg                              lowest_any_reg;
+  reg [                  WAYS-1:0] prio_spare_reg;
+  reg [             WAYS*WAYS-1:0] prio_beats_reg;
 
   assign prio_ready = !rst && !prio_busy_reg;
 
-  wire    [  SW-1:0] prio_set = prio_win_reg[SW-1:0];
-  reg     [WAYS-1:0] prio_hit;
-  reg     [WAYS-1:0] prio_lines;
-  reg     [WAYS-1:0] prio_raise;
-  reg     [     3:0] prio_total;
-  reg     [  WW-1:0] promote_way;
-  reg                promote_any;
-  reg     [  WW-1:0] lowest_way;
-  reg     [ CSW-1:0] lowest_cost;
-  reg                lowest_any;
-  reg     [ CSW-1:0] ps_cost                         [0:WAYS-1];
-  integer            p;
+  wire    [       SW-1:0] prio_set = prio_win_reg[SW-1:0];
+  reg     [     WAYS-1:0] prio_hit;
+  reg     [     WAYS-1:0] prio_lines;
+  reg     [     WAYS-1:0] prio_raise;
+  reg     [     WAYS-1:0] prio_spare;
+  reg     [WAYS*WAYS-1:0] prio_beats;
+  reg     [          3:0] prio_total;
+  reg     [       WW-1:0] promote_way;
+  reg                     promote_any;
+  reg     [      CSW-1:0] ps_cost                         [0:WAYS-1];
+  integer                 p;
+  integer                 q;
   always @(*) begin
     prio_total  = 4'd0;
     promote_way = {WW{1'b0}};
     promote_any = 1'b0;
-    lowest_way  = {WW{1'b0}};
-    lowest_cost = {CSW{1'b0}};
-    lowest_any  = 1'b0;
     for (p = 0; p < WAYS; p = p + 1) begin
       ps_cost[p] = cost_reg[CSW*(prio_set*WAYS+p)+:CSW];
       prio_hit[p] = valid_reg[prio_set*WAYS+p] &&
           (tag_reg[TW*(prio_set*WAYS+p)+:TW] == prio_win_reg[`BR_WADDR_W-1:SW]);
       prio_lines[p] = valid_reg[prio_set*WAYS+p] && (ps_cost[p] != {CSW{1'b0}});
       prio_raise[p] = prio_hit[p] && prio_lines[p] && (ps_cost[p] < prio_cost_reg);
+      prio_spare[p] = prio_lines[p] && !prio_hit[p] && (ps_cost[p] < prio_cost_reg);
       prio_total = prio_total + {3'd0, prio_lines[p]};
       if (prio_hit[p] && !prio_lines[p] && !promote_any) begin
         promote_way = p[WW-1:0];
         promote_any = 1'b1;
       end
-      if (prio_lines[p] && !prio_hit[p] && (ps_cost[p] < prio_cost_reg) && (!lowest_any || (ps_cost[p] < lowest_cost))) begin
-        lowest_way  = p[WW-1:0];
-        lowest_cost = ps_cost[p];
-        lowest_any  = 1'b1;
+    end
+    // Way p is below way q: a lower cost, or the same cost and a lower way
+    for (p = 0; p < WAYS; p = p + 1) begin
+      for (q = 0; q < WAYS; q = q + 1) begin
+        prio_beats[WAYS*p+q] = (ps_cost[p] < ps_cost[q]) || ((ps_cost[p] == ps_cost[q]) && (p < q));
       end
     end
   end
 
+  // The lowest-cost priority line outside the window, below the request
+  reg [WAYS-1:0] lowest;
+  integer c;
+  integer d;
+  always @(*) begin
+    for (c = 0; c < WAYS; c = c + 1) begin
+      lowest[c] = prio_spare_reg[c];
+      for (d = 0; d < WAYS; d = d + 1) begin
+        if ((d != c) && prio_spare_reg[d] && !prio_beats_reg[WAYS*c+d]) lowest[c] = 1'b0;
+      end
+    end
+  end
+  wire lowest_any = |prio_spare_reg;
+
   wire prio_step = prio_busy_reg && prio_decide_reg;
   wire prio_try = prio_step && promote_any_reg && (prio_cost_reg != {CSW{1'b0}});
   wire prio_room = (prio_total_reg < {1'b0, prio_cap});
-  wire prio_promote = prio_try && (prio_room || lowest_any_reg);
-  wire prio_evict = prio_try && !prio_room && lowest_any_reg;
+  wire prio_promote = prio_try && (prio_room || lowest_any);
+  wire prio_evict = prio_try && !prio_room && lowest_any;
   wire prio_next = prio_step && !prio_promote;
 
   always @(posedge clk) begin
@@ -495,8 +508,8 @@ module br_uoc (
     prio_total_reg  <= prio_total;
     promote_way_reg <= promote_way;
     promote_any_reg <= promote_any;
-    lowest_way_reg  <= lowest_way;
-    lowest_any_reg  <= lowest_any;
+    prio_spare_reg  <= prio_spare;
+    prio_beats_reg  <= prio_beats;
     if (prio_valid && prio_ready) begin
       prio_win_reg  <= prio_win;
       prio_left_reg <= prio_windows;
@@ -565,7 +578,7 @@ module br_uoc (
       wire [CSW-1:0] after_age = (age_now && (aq_set_reg == LINE_SET)) ? (after_hit >> 1) : after_hit;
       wire in_walk = prio_step && (prio_set == LINE_SET);
       wire raise = in_walk && (prio_raise_reg[LINE_WAY] || (prio_promote && (promote_way_reg == LINE_WAY)));
-      wire demote = in_walk && prio_evict && (lowest_way_reg == LINE_WAY);
+      wire demote = in_walk && prio_evict && lowest[LINE_WAY];
 
       always @(posedge clk) begin
         if (rst || flush) valid_reg[t] <= 1'b0;

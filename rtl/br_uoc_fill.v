@@ -363,16 +363,10 @@ module br_uoc_fill (
     end
   end
 
-  // Walk of the beat. Only the open line's source (the held line or the lane
-  // it started at) and the stream chain are carried from instruction to
-  // instruction. Every lane of a line from its source on belongs to it, so
-  // counts, offsets, ends and drop reasons come from precomputed values once
-  // the walk has placed the cuts.
-  localparam CUT_BREAK = 2'd0;
-  localparam CUT_SIZE = 2'd1;
-  localparam CUT_TAKEN = 2'd2;
-  localparam CUT_AFTER = 2'd3;
-
+  // Walk of the beat. Every lane of a line from its source (the held line
+  // or the lane it started at) on belongs to it, so offsets, ends and counts
+  // are picked from values worked out for each source, with no arithmetic in
+  // the walk itself.
   reg [5:0] src_off[0:LANES][0:LANES-1];
   reg [5:0] src_end[0:LANES][0:LANES-1];
   reg [LANES-1:0] held_full;
@@ -402,71 +396,75 @@ module br_uoc_fill (
   reg open;
   reg [ID_W-1:0] id;
   reg chain;
-  reg has_last;
-  reg [2:0] last;
+  reg bad;
+  reg end_known;
+  reg [5:0] end_off;
+  reg [5:0] off;
+  reg [5:0] end_here;
   reg [1:0] closes;
-  reg [ID_W-1:0] cut_id[0:1];
-  reg [1:0] cut_kind[0:1];
-  reg [2:0] cut_lane[0:1];
-  reg cut_has_last[0:1];
-  reg [2:0] cut_last[0:1];
+  reg [1:0] close_good;
+  reg [VBW-1:0] close_vb[0:1];
+  reg [ID_W-1:0] close_id[0:1];
 
-  // Record a cut; a third line finished in one beat is dropped
-  task cut;
-    input [1:0] kind;
-    input [2:0] lane;
+  // Record a finished line; a third one in a beat is dropped
+  task finish_line;
+    input good;
+    input [VBW-1:0] vb;
     begin
       if (closes != 2'd2) begin
-        cut_id[closes[0]]       = id;
-        cut_kind[closes[0]]     = kind;
-        cut_lane[closes[0]]     = lane;
-        cut_has_last[closes[0]] = has_last;
-        cut_last[closes[0]]     = last;
-        closes                  = closes + 2'd1;
+        close_id[closes[0]]   = id;
+        close_vb[closes[0]]   = vb;
+        close_good[closes[0]] = good;
+        closes                = closes + 2'd1;
       end
       open = 1'b0;
     end
   endtask
 
+  wire held_bad = open_bad_reg || (open_priv_reg != priv);
+
   integer k;
   always @(*) begin
-    open     = open_reg;
-    id       = {ID_W{1'b0}};
-    chain    = chain_reg;
-    has_last = 1'b0;
-    last     = 3'd0;
-    closes   = 2'd0;
+    open      = open_reg;
+    id        = {ID_W{1'b0}};
+    chain     = chain_reg;
+    bad       = held_bad;
+    end_known = open_end_known_reg;
+    end_off   = open_end_reg;
+    off       = 6'd0;
+    end_here  = 6'd0;
+    closes    = 2'd0;
     for (k = 0; k < 2; k = k + 1) begin
-      cut_id[k]       = {ID_W{1'b0}};
-      cut_kind[k]     = CUT_BREAK;
-      cut_lane[k]     = 3'd0;
-      cut_has_last[k] = 1'b0;
-      cut_last[k]     = 3'd0;
+      close_id[k]   = {ID_W{1'b0}};
+      close_vb[k]   = {VBW{1'b0}};
+      close_good[k] = 1'b0;
     end
     lane_used = {LANES{1'b0}};
     for (k = 0; k < LANES; k = k + 1) lane_id[k] = {ID_W{1'b0}};
 
     for (k = 0; k < LANES; k = k + 1) begin
       if (first[k]) begin
+        off   = src_off[id][k];
         chain = chain && contig[k];
 
         // Cut in front of this instruction
         if (open && (in_entry_reg[k] || !contig[k] || too_long[k])) begin
-          cut(CUT_BREAK, k[2:0]);
-        end else if (open && (src_off[id][k][5] || src_off[id][k][4] || ((id == {ID_W{1'b0}}) && held_full[k]))) begin
-          cut(CUT_SIZE, k[2:0]);
+          finish_line(!bad && end_known && !split[k], end_off[VBW-1:0]);
+        end else if (open && (off[5] || off[4] || ((id == {ID_W{1'b0}}) && held_full[k]))) begin
+          finish_line(!bad && !split[k], off[VBW-1:0]);
         end
 
         // Open a line here at an entry or where the stream's last line ended
         if (!open && !too_long[k] && (in_entry_reg[k] || chain)) begin
-          open     = 1'b1;
-          id       = k[ID_W-1:0] + 1'b1;
-          has_last = 1'b0;
+          open = 1'b1;
+          id   = k[ID_W-1:0] + 1'b1;
+          bad  = 1'b0;
         end
 
         // Add it, then cut after it at a taken end or by size. A fused pair
         // or a fusion head never ends a line by size: the next instruction
         // gives the pair's end or shows a split.
+        end_here = src_end[id][k];
         if (open) begin
           lane_used[k] = 1'b1;
           lane_id[k]   = id;
@@ -474,15 +472,16 @@ module br_uoc_fill (
             lane_used[(k+1)%LANES] = 1'b1;
             lane_id[(k+1)%LANES]   = id;
           end
-          has_last = 1'b1;
-          last     = k[2:0];
-          chain    = 1'b1;
+          bad       = bad || lane_bad[k];
+          end_known = !in_fused_reg[k];
+          end_off   = end_here;
+          chain     = 1'b1;
           if (in_taken_reg[k]) begin
-            cut(CUT_TAKEN, k[2:0]);
+            finish_line(!bad && !in_fused_reg[k], end_here[VBW-1:0]);
             chain = 1'b0;
           end else if (!in_fused_reg[k] && (in_head_reg[k] == HEAD_NONE) &&
-                       (src_end[id][k][5] || src_end[id][k][4] || ((id == {ID_W{1'b0}}) && held_eight[k]))) begin
-            cut(CUT_AFTER, k[2:0]);
+                       (end_here[5] || end_here[4] || ((id == {ID_W{1'b0}}) && held_eight[k]))) begin
+            finish_line(!bad, end_here[VBW-1:0]);
           end
         end else begin
           chain = 1'b0;
@@ -491,72 +490,7 @@ module br_uoc_fill (
     end
   end
 
-  // A line's drop reasons from its source through a lane
-  function bad_through;
-    input [ID_W-1:0] source;
-    input upto_valid;
-    input [2:0] upto;
-    input held_bad;
-    input [LANES-1:0] lanes_bad;
-    input [LANES-1:0] firsts;
-    integer m;
-    begin
-      bad_through = (source == {ID_W{1'b0}}) && held_bad;
-      for (m = 0; m < LANES; m = m + 1) begin
-        if (upto_valid && firsts[m] && (m[2:0] <= upto) && ((source == {ID_W{1'b0}}) || ({1'b0, m[2:0]} >= {1'b0, source} - 4'd1)))
-          bad_through = bad_through || lanes_bad[m];
-      end
-    end
-  endfunction
-
-  wire held_bad = open_bad_reg || (open_priv_reg != priv);
-
-  // The two lines that finish, and the one left open
-  reg [1:0] close_good;
-  reg [VBW-1:0] close_vb[0:1];
-  reg [ID_W-1:0] close_id[0:1];
-  reg cut_bad;
-  reg cut_known;
-  reg [VBW-1:0] cut_end;
-  integer z;
-  always @(*) begin
-    for (z = 0; z < 2; z = z + 1) begin
-      close_id[z] = cut_id[z];
-      cut_bad = bad_through(
-        cut_id[z],
-        (cut_kind[z] == CUT_TAKEN) || (cut_kind[z] == CUT_AFTER) || cut_has_last[z],
-        ((cut_kind[z] == CUT_TAKEN) || (cut_kind[z] == CUT_AFTER)) ? cut_lane[z] : cut_last[z],
-        held_bad,
-        lane_bad,
-        first
-      );
-      cut_known = cut_has_last[z] ? !in_fused_reg[cut_last[z]] : open_end_known_reg;
-      cut_end = cut_has_last[z] ? src_end[cut_id[z]][cut_last[z]][VBW-1:0] : open_end_reg[VBW-1:0];
-      case (cut_kind[z])
-        CUT_BREAK: begin
-          close_good[z] = !cut_bad && cut_known && !split[cut_lane[z]];
-          close_vb[z]   = cut_end;
-        end
-        CUT_SIZE: begin
-          close_good[z] = !cut_bad && !split[cut_lane[z]];
-          close_vb[z]   = src_off[cut_id[z]][cut_lane[z]][VBW-1:0];
-        end
-        CUT_TAKEN: begin
-          close_good[z] = !cut_bad && !in_fused_reg[cut_lane[z]];
-          close_vb[z]   = src_end[cut_id[z]][cut_lane[z]][VBW-1:0];
-        end
-        default: begin
-          close_good[z] = !cut_bad;
-          close_vb[z]   = src_end[cut_id[z]][cut_lane[z]][VBW-1:0];
-        end
-      endcase
-    end
-  end
-
   wire [3:0] count = (id == {ID_W{1'b0}}) ? (open_count_reg + lanes_in) : (lanes_in - {1'b0, id} + 4'd1);
-  wire bad = bad_through(id, has_last, last, held_bad, lane_bad, first);
-  wire end_known = has_last ? !in_fused_reg[last] : open_end_known_reg;
-  wire [5:0] end_off = has_last ? src_end[id][last] : open_end_reg;
 
   // Slot and LOFF of every lane in its line
   reg [2:0] lane_slot[0:LANES-1];
