@@ -122,6 +122,8 @@ module br_sel_dispatch (
   // The decoder read the block before the fetch pointer to its end
   reg adjacent_reg;
   reg adjacent_next;
+  // br_dec holds no live work: nothing was pushed since a back-end squash
+  reg clear_reg;
 
   wire backend_squash = sq_valid && sq_backend;
 
@@ -148,11 +150,12 @@ module br_sel_dispatch (
 
   // D1 joins a taken end with the stream start behind it in one group, and
   // the merge takes a group whole. A decoder stream that does not follow
-  // the decoder's last block directly therefore waits until br_dec is
-  // empty, or the group would carry younger code past the cache path's part
-  // between them.
-  wire start_open = !enable || dec_idle || adjacent_reg;
-  wire cur_wait = cur_first && !plan_off && !(start_open && (dec_idle || (cur_from == fetch_start)));
+  // the decoder's last block directly therefore waits until br_dec holds no
+  // live work (it is empty, or only dropped reads are left since a back-end
+  // redirect), or the group would carry younger code past the cache path's
+  // part between them.
+  wire start_free = !enable || dec_idle || clear_reg;
+  wire cur_wait = cur_first && !plan_off && !start_free && !(adjacent_reg && (cur_from == fetch_start));
   wire [WIDX_W-1:0] cur_widx = cur_first ? {1'b0, cur_shift} : widx_reg;
 
   // Normal dispatch at the fetch pointer
@@ -186,7 +189,7 @@ module br_sel_dispatch (
   wire p1_present = !p1_plan_off && pr_present;
   wire [`BR_VA_W-1:0] p1_from = p1_plan_off ? enq_start : pr_uncovered_pc;
   wire p1_shift = p1_from[WIN_LSB] ^ enq_start[WIN_LSB];
-  wire p1_open = start_open && (dec_idle || (pr_uncovered_pc == enq_start));
+  wire p1_open = start_free || (adjacent_reg && (pr_uncovered_pc == enq_start));
   wire p1_match = p1_enq && p1_known && !p1_present && !p1_shift && (p1_plan_off || p1_open);
   wire p1_covered = bypass_two_reg ? (p1_last <= WIDX_SECOND) : (p1_last == WIDX_FIRST);
   wire p1_keep = p1_push && p1_match;
@@ -311,12 +314,14 @@ module br_sel_dispatch (
       stream_reg <= 1'b1;
       owned_reg <= 1'b0;
       adjacent_reg <= 1'b0;
+      clear_reg <= 1'b1;
       bypass_pending_reg <= 1'b0;
     end else begin
       widx_reg <= widx_next;
       stream_reg <= stream_next;
       owned_reg <= owned_next;
       adjacent_reg <= adjacent_next;
+      clear_reg <= backend_squash || (clear_reg && !(fb_push && !fb_drop));
       bypass_pending_reg <= bypass_fire;
     end
   end
