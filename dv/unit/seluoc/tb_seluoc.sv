@@ -38,6 +38,7 @@ module tb_seluoc;
   int latency_mode = 0;
   int loop_mode = 0;
   int commit_pct = 60;
+  int fuse_pct = 8;
   int loop_align = 0;
   int min_rate = 0;  // micro-ops per 100 cycles in loop mode
   int loop_from;
@@ -171,11 +172,15 @@ module tb_seluoc;
   // some cracked into two micro-ops
   // ---------------------------------------------------------------------
 
+  // A fused pair is two entries: the first (pair 1) carries the pair's
+  // micro-op, the second (pair 2) has none of its own
   typedef struct {
     longint pc;
     int len;
     int uops;
     bit jump;
+    int pair;
+    logic [2:0] fkind;
     logic [31:0] insn;
   } insn_t;
 
@@ -192,7 +197,25 @@ module tb_seluoc;
     u[`BR_UOP_KIND] = (prog[k].uops > 1) ? `BR_KIND_CRACK : `BR_KIND_SINGLE;
     u[`BR_UOP_PART] = part[1:0];
     u[`BR_UOP_INSN] = prog[k].insn;
+    if (prog[k].pair == 1) begin
+      u[`BR_UOP_KIND]  = `BR_KIND_FUSED;
+      u[`BR_UOP_FKIND] = prog[k].fkind;
+      u[`BR_UOP_FIMM]  = prog[k+1].insn[31:20];
+    end
     return u;
+  endfunction
+
+  // End of an instruction, or of the pair it starts
+  function automatic longint span_end(int k);
+    if (prog[k].pair == 1) return prog[k+1].pc + prog[k+1].len;
+    return prog[k].pc + prog[k].len;
+  endfunction
+
+  // A target or stream start never lands inside a pair
+  function automatic longint random_target();
+    int k = $urandom_range(0, prog.size() - 80);
+    while (prog[k].pair == 2) k++;
+    return prog[k].pc;
   endfunction
 
   task automatic build_program(int count);
@@ -205,11 +228,28 @@ module tb_seluoc;
       ins.uops = ins.jump ? 1 : (($urandom_range(0, 99) < 15) ? 2 : 1);
       // jal for jumps, addi otherwise; the index keeps micro-ops distinct
       ins.insn = {k[19:0], 5'd1, ins.jump ? 7'b1101111 : 7'b0010011};
+      ins.pair = 0;
+      ins.fkind = `BR_FKIND_NONE;
       index_of[pc] = k;
       prog.push_back(ins);
       pc += ins.len;
     end
     code_end = pc;
+    // Fused pairs lie inside one 32-byte window; a jump as the second
+    // instruction makes an auipc and jalr pair
+    for (int k = 0; k + 1 < count; k++) begin
+      if (!prog[k].jump && prog[k].uops == 1 && prog[k+1].uops == 1 &&
+          ((prog[k].pc >> 5) == ((prog[k+1].pc + prog[k+1].len - 1) >> 5)) &&
+          $urandom_range(
+              0, 99
+          ) < fuse_pct) begin
+        prog[k].pair = 1;
+        prog[k+1].pair = 2;
+        prog[k].fkind = prog[k+1].jump ?
+            ($urandom_range(0, 1) ? `BR_FKIND_AUIPC_JALR : `BR_FKIND_AUIPC_JR) : `BR_FKIND_LUI_ADDI;
+        k++;
+      end
+    end
   endtask
 
   // Resident loop: 32-bit ALU instructions with a taken jal every 128
@@ -223,6 +263,8 @@ module tb_seluoc;
       ins.jump = k == 31;
       ins.uops = 1;
       ins.insn = {k[19:0], 5'd1, ins.jump ? 7'b1101111 : 7'b0010011};
+      ins.pair = 0;
+      ins.fkind = `BR_FKIND_NONE;
       index_of[pc] = k;
       prog.push_back(ins);
       pc += ins.len;
@@ -271,7 +313,8 @@ module tb_seluoc;
         line.uop[used] = uop_of(k, part, int'((prog[k].pc - entry) >> 1));
         used++;
       end
-      last_end = prog[k].pc + prog[k].len;
+      last_end = span_end(k);
+      if (prog[k].pair == 1) k++;
       // A line built while this jump was predicted taken ends here
       if (prog[k].jump && (loop_mode || $urandom_range(0, 1))) break;
       k++;
@@ -379,15 +422,15 @@ module tb_seluoc;
         b.taken   = 1'b1;
         b.stale   = 1'b1;
         b.end_rel = int'((e - base) >> 1);
-        b.next_pc = prog[$urandom_range(0, prog.size()-80)].pc;
+        b.next_pc = random_target();
         return b;
       end
     end
     while (k < prog.size() && prog[k].pc < size_end) begin
       if (prog[k].jump && $urandom_range(0, 99) < end_pct) begin
         b.end_rel = int'((prog[k].pc + prog[k].len - base) >> 1);
-        b.taken = $urandom_range(0, 99) < taken_pct;
-        b.next_pc = b.taken ? prog[$urandom_range(0, prog.size()-80)].pc : prog[k].pc + prog[k].len;
+        b.taken   = $urandom_range(0, 99) < taken_pct;
+        b.next_pc = b.taken ? random_target() : prog[k].pc + prog[k].len;
         return b;
       end
       k++;
@@ -465,14 +508,15 @@ module tb_seluoc;
     if (!killed_stream.exists(b_stream[i])) begin
       int k = first_at_or_after(b_start[i]);
       while (k >= 0 && k < prog.size() && prog[k].pc < limit) begin
-        for (int part = 0; part < prog[k].uops; part++) begin
-          item_t it;
-          it.ptr = p;
-          it.pc = prog[k].pc;
-          it.uop = uop_of(k, part, 0);
-          it.stream = b_stream[i];
-          expected.push_back(it);
-        end
+        if (prog[k].pair != 2)
+          for (int part = 0; part < prog[k].uops; part++) begin
+            item_t it;
+            it.ptr = p;
+            it.pc = prog[k].pc;
+            it.uop = uop_of(k, part, 0);
+            it.stream = b_stream[i];
+            expected.push_back(it);
+          end
         k++;
       end
     end
@@ -692,8 +736,12 @@ module tb_seluoc;
           // must be followed by a correction for it
           if (b_stale[p[IDX_W-1:0]] && u[`BR_UOP_LAST] && !sq_valid && index_of.exists(pc)) begin
             int k = index_of[pc];
-            if (pc < b_end[p[IDX_W-1:0]] && pc + prog[k].len >= b_end[p[IDX_W-1:0]] &&
-                !(prog[k].jump && pc + prog[k].len == b_end[p[IDX_W-1:0]])) begin
+            int last = (prog[k].pair == 1) ? k + 1 : k;
+            if (pc < b_end[p[IDX_W-1:0]] && span_end(
+                    k
+                ) >= b_end[p[IDX_W-1:0]] && !(prog[last].jump && span_end(
+                    k
+                ) == b_end[p[IDX_W-1:0]])) begin
               pd_due = 1'b1;
               pd_due_ptr = p;
               pd_due_cycle = cycle + 4;
@@ -748,6 +796,8 @@ module tb_seluoc;
     e = b_end[i];
     k = first_at_or_after(b_start[i]);
     while (k >= 0 && prog[k].pc + prog[k].len < e) k++;
+    // The request names the second instruction of a pair
+    if (k >= 0 && prog[k].pair == 1) k++;
     if (!b_stale[i])
       fail($sformatf(
            "predecode request for block %h [%h, %h) brk %0d, whose end is not stale: rel %0d end %0d target %h",
@@ -846,8 +896,8 @@ module tb_seluoc;
     // FTQ
     if (sq_valid) begin
       apply_squash(sq_ptr, sq_rel, sq_keep, sq_backend,
-                   (sq_src == `BR_SQSRC_PREDECODE) ? longint'(pd_target) : prog[$urandom_range(
-                   0, prog.size()-80)].pc, sq_src == `BR_SQSRC_PREDECODE);
+                   (sq_src == `BR_SQSRC_PREDECODE) ? longint'(pd_target) : random_target(),
+                   sq_src == `BR_SQSRC_PREDECODE);
       if (sq_backend) begin
         expected.delete();
         measuring = 1'b1;
@@ -928,7 +978,7 @@ module tb_seluoc;
     expected.delete();
     inflight.delete();
     pd_due = 1'b0;
-    pred_pc = prog[$urandom_range(0, prog.size()-80)].pc;
+    pred_pc = random_target();
     pred_first = 1'b1;
     pred_delay = 0;
     offer_valid = 1'b0;
@@ -960,6 +1010,7 @@ module tb_seluoc;
     void'($value$plusargs("loop=%d", loop_mode));
     void'($value$plusargs("loop_align=%d", loop_align));
     void'($value$plusargs("min_rate=%d", min_rate));
+    void'($value$plusargs("fuse_pct=%d", fuse_pct));
     void'($value$plusargs("debug=%d", debug));
     void'($value$plusargs("taken_pct=%d", taken_pct));
     void'($value$plusargs("mid_reset=%d", mid_reset));
