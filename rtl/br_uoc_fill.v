@@ -403,17 +403,28 @@ module br_uoc_fill (
   reg [5:0] end_here;
   reg [1:0] closes;
   reg [1:0] close_good;
-  reg [VBW-1:0] close_vb[0:1];
   reg [ID_W-1:0] close_id[0:1];
+  reg [4:0] close_from[0:1];
+  reg has_last;
+  reg [2:0] last;
+  reg [VBW-1:0] lane_vb_off[0:LANES-1];
+  reg [VBW-1:0] lane_vb_end[0:LANES-1];
+
+  // Where a finished line's VB comes from: the held line's end, or the
+  // offset or the end at a lane. The gather stage picks the value.
+  localparam FROM_END = 2'd0;
+  localparam FROM_OFF = 2'd1;
+  localparam FROM_HELD = 2'd2;
 
   // Record a finished line; a third one in a beat is dropped
   task finish_line;
     input good;
-    input [VBW-1:0] vb;
+    input [1:0] from;
+    input [2:0] lane;
     begin
       if (closes != 2'd2) begin
         close_id[closes[0]]   = id;
-        close_vb[closes[0]]   = vb;
+        close_from[closes[0]] = {from, lane};
         close_good[closes[0]] = good;
         closes                = closes + 2'd1;
       end
@@ -436,35 +447,44 @@ module br_uoc_fill (
     closes    = 2'd0;
     for (k = 0; k < 2; k = k + 1) begin
       close_id[k]   = {ID_W{1'b0}};
-      close_vb[k]   = {VBW{1'b0}};
+      close_from[k] = 5'd0;
       close_good[k] = 1'b0;
     end
     lane_used = {LANES{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) lane_id[k] = {ID_W{1'b0}};
+    has_last  = 1'b0;
+    last      = 3'd0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_id[k]     = {ID_W{1'b0}};
+      lane_vb_off[k] = {VBW{1'b0}};
+      lane_vb_end[k] = {VBW{1'b0}};
+    end
 
     for (k = 0; k < LANES; k = k + 1) begin
       if (first[k]) begin
-        off   = src_off[id][k];
+        off = src_off[id][k];
         chain = chain && contig[k];
+        lane_vb_off[k] = off[VBW-1:0];
 
         // Cut in front of this instruction
         if (open && (in_entry_reg[k] || !contig[k] || too_long[k])) begin
-          finish_line(!bad && end_known && !split[k], end_off[VBW-1:0]);
+          finish_line(!bad && end_known && !split[k], has_last ? FROM_END : FROM_HELD, last);
         end else if (open && (off[5] || off[4] || ((id == {ID_W{1'b0}}) && held_full[k]))) begin
-          finish_line(!bad && !split[k], off[VBW-1:0]);
+          finish_line(!bad && !split[k], FROM_OFF, k[2:0]);
         end
 
         // Open a line here at an entry or where the stream's last line ended
         if (!open && !too_long[k] && (in_entry_reg[k] || chain)) begin
-          open = 1'b1;
-          id   = k[ID_W-1:0] + 1'b1;
-          bad  = 1'b0;
+          open     = 1'b1;
+          id       = k[ID_W-1:0] + 1'b1;
+          bad      = 1'b0;
+          has_last = 1'b0;
         end
 
         // Add it, then cut after it at a taken end or by size. A fused pair
         // or a fusion head never ends a line by size: the next instruction
         // gives the pair's end or shows a split.
         end_here = src_end[id][k];
+        lane_vb_end[k] = end_here[VBW-1:0];
         if (open) begin
           lane_used[k] = 1'b1;
           lane_id[k]   = id;
@@ -476,12 +496,14 @@ module br_uoc_fill (
           end_known = !in_fused_reg[k];
           end_off   = end_here;
           chain     = 1'b1;
+          has_last  = 1'b1;
+          last      = k[2:0];
           if (in_taken_reg[k]) begin
-            finish_line(!bad && !in_fused_reg[k], end_here[VBW-1:0]);
+            finish_line(!bad && !in_fused_reg[k], FROM_END, k[2:0]);
             chain = 1'b0;
           end else if (!in_fused_reg[k] && (in_head_reg[k] == HEAD_NONE) &&
                        (end_here[5] || end_here[4] || ((id == {ID_W{1'b0}}) && held_eight[k]))) begin
-            finish_line(!bad, end_here[VBW-1:0]);
+            finish_line(!bad, FROM_END, k[2:0]);
           end
         end else begin
           chain = 1'b0;
@@ -535,12 +557,6 @@ module br_uoc_fill (
   endfunction
 
   wire [8:0] open_low = low_of(id, open_low_reg, in_pc_reg);
-  wire close_flushed0 = flushed_of(
-      close_id[0], probed(open_low_reg[8:4], probe_valid, probe_line, probe_before), lane_flushed
-  );
-  wire close_flushed1 = flushed_of(
-      close_id[1], probed(open_low_reg[8:4], probe_valid, probe_line, probe_before), lane_flushed
-  );
   wire open_flushed = flushed_of(
       id, probed(open_low_reg[8:4], probe_valid, probe_line, probe_before), lane_flushed
   );
@@ -615,30 +631,40 @@ module br_uoc_fill (
   reg     [           3:0] gather_held_reg;
   reg     [      ID_W-1:0] gather_open_id_reg;
   reg     [           1:0] gather_push_reg;
-  reg     [      ID_W-1:0] gather_close_id_reg  [0:1];
-  reg     [       VBW-1:0] gather_close_vb_reg  [0:1];
-  reg     [       PRW-1:0] gather_close_priv_reg[0:1];
+  reg     [      ID_W-1:0] gather_close_id_reg     [0:1];
+  reg     [           4:0] gather_close_from_reg   [0:1];
+  reg     [ LANES*VBW-1:0] gather_vb_off_reg;
+  reg     [ LANES*VBW-1:0] gather_vb_end_reg;
+  reg     [       VBW-1:0] gather_held_end_reg;
+  reg     [     LANES-1:0] gather_flushed_reg;
+  reg                      gather_held_flushed_reg;
+  reg     [       PRW-1:0] gather_close_priv_reg   [0:1];
 
   integer                  q;
   always @(posedge clk) begin
     if (rst || flush_all || !enable) gather_valid_reg <= 1'b0;
     else gather_valid_reg <= beat_any;
-    gather_used_reg    <= lane_used;
-    gather_uop_reg     <= in_uop_reg;
-    gather_pc_reg      <= in_pc_reg;
-    gather_held_reg    <= open_count_reg;
-    gather_open_id_reg <= id;
-    gather_push_reg[0] <= (closes != 2'd0) && close_good[0] && !close_flushed0;
-    gather_push_reg[1] <= (closes == 2'd2) && close_good[1] && !close_flushed1;
+    gather_used_reg         <= lane_used;
+    gather_uop_reg          <= in_uop_reg;
+    gather_pc_reg           <= in_pc_reg;
+    gather_held_reg         <= open_count_reg;
+    gather_open_id_reg      <= id;
+    gather_push_reg[0]      <= (closes != 2'd0) && close_good[0];
+    gather_push_reg[1]      <= (closes == 2'd2) && close_good[1];
+    gather_held_end_reg     <= open_end_reg[VBW-1:0];
+    gather_flushed_reg      <= lane_flushed;
+    gather_held_flushed_reg <= probed(open_low_reg[8:4], probe_valid, probe_line, probe_before);
     for (q = 0; q < 2; q = q + 1) begin
       gather_close_id_reg[q]   <= close_id[q];
-      gather_close_vb_reg[q]   <= close_vb[q];
+      gather_close_from_reg[q] <= close_from[q];
       gather_close_priv_reg[q] <= close_priv[q];
     end
     for (q = 0; q < LANES; q = q + 1) begin
-      gather_id_reg[ID_W*q+:ID_W] <= lane_id[q];
-      gather_slot_reg[3*q+:3]     <= lane_slot[q];
-      gather_off_reg[4*q+:4]      <= lane_off[q];
+      gather_id_reg[ID_W*q+:ID_W]   <= lane_id[q];
+      gather_slot_reg[3*q+:3]       <= lane_slot[q];
+      gather_off_reg[4*q+:4]        <= lane_off[q];
+      gather_vb_off_reg[VBW*q+:VBW] <= lane_vb_off[q];
+      gather_vb_end_reg[VBW*q+:VBW] <= lane_vb_end[q];
     end
   end
 
@@ -713,6 +739,37 @@ module br_uoc_fill (
       gather_off_reg,
       gather_used_reg
   );
+  // VB of a finished line, and whether the walk's cycle flushed its set
+  function [VBW-1:0] vb_of;
+    input [4:0] from;
+    input [VBW-1:0] held_vb;
+    input [LANES*VBW-1:0] offs;
+    input [LANES*VBW-1:0] ends;
+    integer m;
+    begin
+      vb_of = held_vb;
+      for (m = 0; m < LANES; m = m + 1) begin
+        if (from[2:0] == m[2:0]) begin
+          if (from[4:3] == FROM_OFF) vb_of = offs[VBW*m+:VBW];
+          else if (from[4:3] == FROM_END) vb_of = ends[VBW*m+:VBW];
+        end
+      end
+    end
+  endfunction
+
+  wire [VBW-1:0] close_vb0 = vb_of(
+      gather_close_from_reg[0], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
+  );
+  wire [VBW-1:0] close_vb1 = vb_of(
+      gather_close_from_reg[1], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
+  );
+  wire close_flushed0 = flushed_of(
+      gather_close_id_reg[0], gather_held_flushed_reg, gather_flushed_reg
+  );
+  wire close_flushed1 = flushed_of(
+      gather_close_id_reg[1], gather_held_flushed_reg, gather_flushed_reg
+  );
+
   wire [VW-1:0] close_pc0 = entry_of(gather_close_id_reg[0], held_pc_reg, gather_pc_reg);
   wire [VW-1:0] close_pc1 = entry_of(gather_close_id_reg[1], held_pc_reg, gather_pc_reg);
   wire [VW-1:0] open_pc = entry_of(gather_open_id_reg, held_pc_reg, gather_pc_reg);
@@ -737,10 +794,10 @@ module br_uoc_fill (
   wire keep1 = buf_valid_reg[1] && !probed(
       buf_pc_reg[1][9:5], probe_valid, probe_line, probe_before
   );
-  wire push0 = gather_valid_reg && gather_push_reg[0] && !probed(
+  wire push0 = gather_valid_reg && gather_push_reg[0] && !close_flushed0 && !probed(
       close_pc0[9:5], probe_valid, probe_line, probe_before
   );
-  wire push1 = gather_valid_reg && gather_push_reg[1] && !probed(
+  wire push1 = gather_valid_reg && gather_push_reg[1] && !close_flushed1 && !probed(
       close_pc1[9:5], probe_valid, probe_line, probe_before
   );
 
@@ -764,11 +821,11 @@ module br_uoc_fill (
     cand_uop[1]  = buf_uop_reg[1];
     cand_pc[2]   = close_pc0;
     cand_priv[2] = gather_close_priv_reg[0];
-    cand_vb[2]   = gather_close_vb_reg[0];
+    cand_vb[2]   = close_vb0;
     cand_uop[2]  = close_line0;
     cand_pc[3]   = close_pc1;
     cand_priv[3] = gather_close_priv_reg[1];
-    cand_vb[3]   = gather_close_vb_reg[1];
+    cand_vb[3]   = close_vb1;
     cand_uop[3]  = close_line1;
     found        = 2'd0;
     pick[0]      = 2'd0;
