@@ -39,6 +39,9 @@ module tb_seluoc;
   int loop_mode = 0;
   int commit_pct = 60;
   int fuse_pct = 8;
+  int min_uops = -1;
+  int lookups;
+  int hits;
   int loop_align = 0;
   int min_rate = 0;  // micro-ops per 100 cycles in loop mode
   int loop_from;
@@ -875,6 +878,10 @@ module tb_seluoc;
 
     // Micro-op cache pipeline
     if (ul_valid && ud_flush) fail("lookup in a flush cycle");
+    if (ul_valid && ul_ready) begin
+      lookups++;
+      if (ul_hit) hits++;
+    end
     if (ud_flush) begin
       inflight.delete();
     end else begin
@@ -1011,6 +1018,7 @@ module tb_seluoc;
     void'($value$plusargs("loop_align=%d", loop_align));
     void'($value$plusargs("min_rate=%d", min_rate));
     void'($value$plusargs("fuse_pct=%d", fuse_pct));
+    void'($value$plusargs("min_uops=%d", min_uops));
     void'($value$plusargs("debug=%d", debug));
     void'($value$plusargs("taken_pct=%d", taken_pct));
     void'($value$plusargs("mid_reset=%d", mid_reset));
@@ -1088,6 +1096,7 @@ module tb_seluoc;
             dut.u1_halt,
             dut.sh_valid_reg
         );
+      if (expected.size() == 0) last_accept = cycle;
       if (cycle - last_accept > STALL_LIMIT) begin
         fail($sformatf(
              "no micro-op taken for %0d cycles, %0d expected", STALL_LIMIT, expected.size()));
@@ -1100,10 +1109,12 @@ module tb_seluoc;
     $display(
         "  %0d late misses after %0d evictions, %0d lines replaced after their fetch, %0d filled after their probe,",
         late_misses, evictions, steals, fills);
-    $display("  %0d predecode corrections, %0d resets in traffic", corrections, resets);
+    $display("  %0d predecode corrections, %0d resets in traffic, %0d lookups with %0d hits",
+             corrections, resets, lookups, hits);
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
              latency_max, latency_count);
-    if (delivered < cycles / 4) fail($sformatf("only %0d micro-ops delivered", delivered));
+    if (min_uops < 0) min_uops = cycles / 4;
+    if (delivered < min_uops) fail($sformatf("only %0d micro-ops delivered", delivered));
     if (loop_mode) begin
       automatic int rate = (delivered - loop_base_count) * 100 / (cycles - 201);
       $display("loop head %0d bytes into a window: %0d.%02d micro-ops per cycle", loop_align,
