@@ -370,6 +370,9 @@ module br_uoc_fill (
   reg [5:0] src_off[0:LANES][0:LANES-1];
   reg [5:0] src_end[0:LANES][0:LANES-1];
   reg [LANES-1:0] held_full;
+  reg [LANES:0] size_before[0:LANES-1];
+  reg [LANES:0] size_after[0:LANES-1];
+  reg [LANES-1:0] breaks;
   reg [LANES-1:0] held_eight;
   reg [LANES-1:0] lane_bad;
   reg [3:0] lanes_in;
@@ -389,6 +392,16 @@ module br_uoc_fill (
       lane_bad[x] = !in_ok_reg[x] || in_poison_reg || (split[x] && !in_entry_reg[x]);
       lanes_in = lanes_in + {3'd0, in_valid_reg[x]};
     end
+
+    // Cuts by size for each source of the line, before and after a lane
+    for (x = 0; x < LANES; x = x + 1) begin
+      breaks[x] = in_entry_reg[x] || !contig[x] || too_long[x];
+      for (y = 0; y <= LANES; y = y + 1) begin
+        size_before[x][y] = src_off[y][x][5] || src_off[y][x][4] || ((y == 0) && held_full[x]);
+        size_after[x][y] = !in_fused_reg[x] && (in_head_reg[x] == HEAD_NONE) &&
+            (src_end[y][x][5] || src_end[y][x][4] || ((y == 0) && held_eight[x]));
+      end
+    end
   end
 
   reg [LANES-1:0] lane_used;
@@ -399,7 +412,7 @@ module br_uoc_fill (
   reg bad;
   reg end_known;
   reg [5:0] end_off;
-  reg [5:0] off;
+  reg [VBW-1:0] off;
   reg [5:0] end_here;
   reg [1:0] closes;
   reg [1:0] close_good;
@@ -434,15 +447,17 @@ module br_uoc_fill (
 
   wire held_bad = open_bad_reg || (open_priv_reg != priv);
 
+  reg [LANES:0] source;
   integer k;
   always @(*) begin
     open      = open_reg;
     id        = {ID_W{1'b0}};
+    source    = {{LANES{1'b0}}, 1'b1};
     chain     = chain_reg;
     bad       = held_bad;
     end_known = open_end_known_reg;
     end_off   = open_end_reg;
-    off       = 6'd0;
+    off       = {VBW{1'b0}};
     end_here  = 6'd0;
     closes    = 2'd0;
     for (k = 0; k < 2; k = k + 1) begin
@@ -461,14 +476,14 @@ module br_uoc_fill (
 
     for (k = 0; k < LANES; k = k + 1) begin
       if (first[k]) begin
-        off = src_off[id][k];
+        off = src_off[id][k][VBW-1:0];
         chain = chain && contig[k];
-        lane_vb_off[k] = off[VBW-1:0];
+        lane_vb_off[k] = off;
 
         // Cut in front of this instruction
-        if (open && (in_entry_reg[k] || !contig[k] || too_long[k])) begin
+        if (open && breaks[k]) begin
           finish_line(!bad && end_known && !split[k], has_last ? FROM_END : FROM_HELD, last);
-        end else if (open && (off[5] || off[4] || ((id == {ID_W{1'b0}}) && held_full[k]))) begin
+        end else if (open && |(source & size_before[k])) begin
           finish_line(!bad && !split[k], FROM_OFF, k[2:0]);
         end
 
@@ -476,6 +491,7 @@ module br_uoc_fill (
         if (!open && !too_long[k] && (in_entry_reg[k] || chain)) begin
           open     = 1'b1;
           id       = k[ID_W-1:0] + 1'b1;
+          source   = {{LANES{1'b0}}, 1'b1} << (k + 1);
           bad      = 1'b0;
           has_last = 1'b0;
         end
@@ -501,8 +517,7 @@ module br_uoc_fill (
           if (in_taken_reg[k]) begin
             finish_line(!bad && !in_fused_reg[k], FROM_END, k[2:0]);
             chain = 1'b0;
-          end else if (!in_fused_reg[k] && (in_head_reg[k] == HEAD_NONE) &&
-                       (end_here[5] || end_here[4] || ((id == {ID_W{1'b0}}) && held_eight[k]))) begin
+          end else if (|(source & size_after[k])) begin
             finish_line(!bad, FROM_END, k[2:0]);
           end
         end else begin
@@ -525,9 +540,6 @@ module br_uoc_fill (
     end
   end
 
-  wire [PRW-1:0] close_priv[0:1];
-  assign close_priv[0] = (close_id[0] == {ID_W{1'b0}}) ? open_priv_reg : priv;
-  assign close_priv[1] = (close_id[1] == {ID_W{1'b0}}) ? open_priv_reg : priv;
 
   // Set and low PC bits of a line id
   function [8:0] low_of;
@@ -638,7 +650,8 @@ module br_uoc_fill (
   reg     [       VBW-1:0] gather_held_end_reg;
   reg     [     LANES-1:0] gather_flushed_reg;
   reg                      gather_held_flushed_reg;
-  reg     [       PRW-1:0] gather_close_priv_reg   [0:1];
+  reg     [       PRW-1:0] gather_held_priv_reg;
+  reg     [       PRW-1:0] gather_priv_reg;
 
   integer                  q;
   always @(posedge clk) begin
@@ -652,12 +665,13 @@ module br_uoc_fill (
     gather_push_reg[0]      <= (closes != 2'd0) && close_good[0];
     gather_push_reg[1]      <= (closes == 2'd2) && close_good[1];
     gather_held_end_reg     <= open_end_reg[VBW-1:0];
+    gather_held_priv_reg    <= open_priv_reg;
+    gather_priv_reg         <= priv;
     gather_flushed_reg      <= lane_flushed;
     gather_held_flushed_reg <= probed(open_low_reg[8:4], probe_valid, probe_line, probe_before);
     for (q = 0; q < 2; q = q + 1) begin
       gather_close_id_reg[q]   <= close_id[q];
       gather_close_from_reg[q] <= close_from[q];
-      gather_close_priv_reg[q] <= close_priv[q];
     end
     for (q = 0; q < LANES; q = q + 1) begin
       gather_id_reg[ID_W*q+:ID_W]   <= lane_id[q];
@@ -810,26 +824,26 @@ module br_uoc_fill (
   reg [1:0] found;
   integer c;
   always @(*) begin
-    cand_valid   = {push1, push0, keep1, keep0};
-    cand_pc[0]   = buf_pc_reg[0];
+    cand_valid = {push1, push0, keep1, keep0};
+    cand_pc[0] = buf_pc_reg[0];
     cand_priv[0] = buf_priv_reg[0];
-    cand_vb[0]   = buf_vb_reg[0];
-    cand_uop[0]  = buf_uop_reg[0];
-    cand_pc[1]   = buf_pc_reg[1];
+    cand_vb[0] = buf_vb_reg[0];
+    cand_uop[0] = buf_uop_reg[0];
+    cand_pc[1] = buf_pc_reg[1];
     cand_priv[1] = buf_priv_reg[1];
-    cand_vb[1]   = buf_vb_reg[1];
-    cand_uop[1]  = buf_uop_reg[1];
-    cand_pc[2]   = close_pc0;
-    cand_priv[2] = gather_close_priv_reg[0];
-    cand_vb[2]   = close_vb0;
-    cand_uop[2]  = close_line0;
-    cand_pc[3]   = close_pc1;
-    cand_priv[3] = gather_close_priv_reg[1];
-    cand_vb[3]   = close_vb1;
-    cand_uop[3]  = close_line1;
-    found        = 2'd0;
-    pick[0]      = 2'd0;
-    pick[1]      = 2'd0;
+    cand_vb[1] = buf_vb_reg[1];
+    cand_uop[1] = buf_uop_reg[1];
+    cand_pc[2] = close_pc0;
+    cand_priv[2] = (gather_close_id_reg[0] == {ID_W{1'b0}}) ? gather_held_priv_reg : gather_priv_reg;
+    cand_vb[2] = close_vb0;
+    cand_uop[2] = close_line0;
+    cand_pc[3] = close_pc1;
+    cand_priv[3] = (gather_close_id_reg[1] == {ID_W{1'b0}}) ? gather_held_priv_reg : gather_priv_reg;
+    cand_vb[3] = close_vb1;
+    cand_uop[3] = close_line1;
+    found = 2'd0;
+    pick[0] = 2'd0;
+    pick[1] = 2'd0;
     for (c = 0; c < 4; c = c + 1) begin
       if (cand_valid[c] && (found != 2'd2)) begin
         pick[found[0]] = c[1:0];
