@@ -41,6 +41,9 @@ module tb_seluoc;
   int fuse_pct = 8;
   int min_uops = -1;
   int lookups;
+  int same_cycle_pct = 30;
+  int same_cycle_probes;
+  bit offer_recorded;
   int hits;
   int loop_align = 0;
   int min_rate = 0;  // micro-ops per 100 cycles in loop mode
@@ -577,6 +580,18 @@ module tb_seluoc;
   int latency_count;
   int squash_wait;
 
+  // The block being enqueued goes into the FTQ model, once
+  task automatic record_offer();
+    int i = tail[IDX_W-1:0];
+    b_start[i] = offer.start;
+    b_end[i]   = ((offer.start >> 5) << 5) + 2 * offer.end_rel;
+    b_brk[i]   = offer.taken;
+    b_stale[i] = offer.stale;
+    b_first[i] = pred_first;
+    if (pred_first) stream_count++;
+    b_stream[i] = stream_count;
+  endtask
+
   task automatic drive_inputs();
     int roll;
     // Squash: the correction the DUT asks for, or a random one
@@ -643,18 +658,27 @@ module tb_seluoc;
     tail_ptr = tail;
     probe_ptr = probe;
 
-    // Probe result for the block at the probe pointer
+    // Probe result for the block at the probe pointer, which may be the
+    // block being enqueued in this cycle
     pr_valid = 1'b0;
     pr_ptr = probe;
     pr_present = 1'b0;
     pr_uncovered_pc = '0;
-    if (!rst && !sq_valid && pos(
-            probe
-        ) < live_count() && (latency_mode || $urandom_range(
-            0, 99
-        ) < probe_pct)) begin
+    offer_recorded = 1'b0;
+    if (!rst && !sq_valid && (latency_mode || $urandom_range(0, 99) < probe_pct)) begin
+      if (pos(probe) < live_count()) begin
+        pr_valid = 1'b1;
+      end else if (probe == tail && enq_valid && enq_ready && $urandom_range(
+              0, 99
+          ) < same_cycle_pct) begin
+        record_offer();
+        offer_recorded = 1'b1;
+        pr_valid = 1'b1;
+        same_cycle_probes++;
+      end
+    end
+    if (pr_valid) begin
       probe_block(probe);
-      pr_valid = 1'b1;
       pr_present = b_present[probe[IDX_W-1:0]];
       pr_uncovered_pc = b_uncovered[probe[IDX_W-1:0]][VA_W-1:0];
     end
@@ -913,14 +937,8 @@ module tb_seluoc;
       end
     end else begin
       if (enq_valid && enq_ready) begin
-        int i = tail[IDX_W-1:0];
-        b_start[i] = offer.start;
-        b_end[i]   = ((offer.start >> 5) << 5) + 2 * offer.end_rel;
-        b_brk[i]   = offer.taken;
-        b_stale[i] = offer.stale;
-        b_first[i] = pred_first;
-        if (pred_first) stream_count++;
-        b_stream[i] = stream_count;
+        if (!offer_recorded) record_offer();
+        offer_recorded = 1'b0;
         pred_first = offer.taken;
         pred_pc = offer.next_pc;
         offer_valid = 1'b0;
@@ -1019,6 +1037,7 @@ module tb_seluoc;
     void'($value$plusargs("min_rate=%d", min_rate));
     void'($value$plusargs("fuse_pct=%d", fuse_pct));
     void'($value$plusargs("min_uops=%d", min_uops));
+    void'($value$plusargs("same_cycle_pct=%d", same_cycle_pct));
     void'($value$plusargs("debug=%d", debug));
     void'($value$plusargs("taken_pct=%d", taken_pct));
     void'($value$plusargs("mid_reset=%d", mid_reset));
@@ -1111,6 +1130,7 @@ module tb_seluoc;
         late_misses, evictions, steals, fills);
     $display("  %0d predecode corrections, %0d resets in traffic, %0d lookups with %0d hits",
              corrections, resets, lookups, hits);
+    $display("  %0d blocks probed in their enqueue cycle", same_cycle_probes);
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
              latency_max, latency_count);
     if (min_uops < 0) min_uops = cycles / 4;
