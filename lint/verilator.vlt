@@ -12,6 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'probe_seen_pa'*"
 
 // Status outputs that only the bound checkers read at the top
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'sweep_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'dec_idle'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'ftq_count'*"
 
 // The queue's stored branch fields: the fetch side needs only the end and

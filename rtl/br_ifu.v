@@ -515,7 +515,6 @@ module br_ifu (
       .d4_pc          (d4_pc),
       .d4_ptr         (d4_ptr),
       .d4_ready       (d4_ready),
-      .dec_idle       (dec_idle),
       .dec_pd_valid   (dec_pd_valid),
       .dec_pd_ptr     (dec_pd_ptr),
       .dec_pd_rel     (dec_pd_rel),

@@ -97,7 +97,6 @@ module br_sel (
     input  wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] d4_pc,
     input  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] d4_ptr,
     output wire                                   d4_ready,
-    input  wire                                   dec_idle,
 
     // Predecode correction from br_dec, and on to the FTQ
     input  wire                     dec_pd_valid,
@@ -291,7 +290,6 @@ module br_sel (
       .pr_uncovered_pc(pr_uncovered_pc),
       .lm_valid       (miss_take),
       .lm_ptr         (uoc_lm_ptr),
-      .dec_idle       (dec_idle),
       .fetch_valid    (fetch_valid),
       .fetch_ptr      (fetch_ptr),
       .fetch_start    (fetch_start),

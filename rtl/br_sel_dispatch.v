@@ -32,9 +32,6 @@ module br_sel_dispatch (
     input wire                     lm_valid,
     input wire [`BR_FTQ_PTR_W-1:0] lm_ptr,
 
-    // br_dec holds no work
-    input wire dec_idle,
-
     // FTQ fetch port
     input  wire                     fetch_valid,
     input  wire [`BR_FTQ_PTR_W-1:0] fetch_ptr,
@@ -95,6 +92,8 @@ module br_sel_dispatch (
   // The bypass read reserves a slot for its own descriptor and for the one
   // the previous bypass block pushes in the same cycle
   localparam [FB_SPACE_W-1:0] BYPASS_SPACE = 4'd2;
+  // Every descriptor slot free: the fetch buffer is empty
+  localparam [FB_SPACE_W-1:0] FB_EMPTY_SPACE = 4'd8;
 
   // Index of the window holding the block's last halfword
   localparam [`BR_REL_W-1:0] REL_ONE_WINDOW = 6'd16;
@@ -124,6 +123,10 @@ module br_sel_dispatch (
   reg adjacent_next;
   // br_dec holds no live work: nothing was pushed since a back-end squash
   reg clear_reg;
+  // The block at the fetch pointer was read whole by a bypass read while
+  // the pointer still stepped over the block before it
+  reg done_full_reg;
+  reg done_full_next;
 
   wire backend_squash = sq_valid && sq_backend;
 
@@ -137,24 +140,28 @@ module br_sel_dispatch (
   // passed every block of a full FTQ
   wire probe_lapped = (fetch_ptr[`BR_FTQ_IDX_W-1:0] == probe_ptr[`BR_FTQ_IDX_W-1:0]) &&
       (fetch_ptr[`BR_FTQ_PTR_W-1] != probe_ptr[`BR_FTQ_PTR_W-1]);
-  wire plan_known = plan_off || br_ptr_older(fetch_ptr, probe_ptr) || probe_lapped;
-  wire [`BR_VA_W-1:0] cur_from = plan_off ? fetch_start : fetch_uncovered;
+  // A result for the fetch block in this cycle is used at once rather than
+  // one cycle later from the FTQ, so the pointer keeps pace with the probe
+  wire pr_here = pr_valid && (pr_ptr == fetch_ptr);
+  wire plan_known = plan_off || br_ptr_older(fetch_ptr, probe_ptr) || probe_lapped || pr_here;
+  wire [`BR_VA_W-1:0] plan_uncovered = pr_here ? pr_uncovered_pc : fetch_uncovered;
+  wire [`BR_VA_W-1:0] cur_from = plan_off ? fetch_start : plan_uncovered;
 
   // A squash can end the block before the PC the probe left, and then the
   // cache serves all that is left of it
   wire [`BR_OFF_W-1:0] cur_from_off = cur_from[WIN_LSB:1] - {fetch_start[WIN_LSB], {(`BR_OFF_W - 1) {1'b0}}};
   wire cur_past = {1'b0, cur_from_off} >= fetch_end_rel;
-  wire cur_present = !plan_off && (fetch_present || cur_past);
+  wire cur_present = !plan_off && ((pr_here ? pr_present : fetch_present) || cur_past);
   wire cur_shift = cur_from[WIN_LSB] ^ fetch_start[WIN_LSB];
   wire cur_first = widx_reg == WIDX_FIRST;
 
   // D1 joins a taken end with the stream start behind it in one group, and
   // the merge takes a group whole. A decoder stream that does not follow
-  // the decoder's last block directly therefore waits until br_dec holds no
-  // live work (it is empty, or only dropped reads are left since a back-end
-  // redirect), or the group would carry younger code past the cache path's
-  // part between them.
-  wire start_free = !enable || dec_idle || clear_reg;
+  // the decoder's last block directly therefore waits until D1 has taken
+  // every older read (the fetch buffer is empty, or only dropped reads are
+  // left since a back-end redirect), or the group would carry younger code
+  // past the cache path's part between them.
+  wire start_free = !enable || (fb_space == FB_EMPTY_SPACE) || clear_reg;
   wire cur_wait = cur_first && !plan_off && !start_free && !(adjacent_reg && (cur_from == fetch_start));
   wire [WIDX_W-1:0] cur_widx = cur_first ? {1'b0, cur_shift} : widx_reg;
 
@@ -173,7 +180,16 @@ module br_sel_dispatch (
   wire dispatch_open = fetch_valid && !backend_squash && !bypass_pending_reg && plan_known;
   wire normal_valid = dispatch_open && !cur_skip && !cur_wait && (fb_space != {FB_SPACE_W{1'b0}});
   wire normal_fire = normal_valid && dm_req_ready;
-  wire skip_adv = dispatch_open && cur_skip;
+
+  // With the cache on, a skip needs neither the demand port nor the
+  // descriptor, so it also runs beside the P1 half of a bypass read
+  wire skip_open = fetch_valid && !backend_squash && plan_known && (enable || !bypass_pending_reg);
+  wire skip_adv = skip_open && cur_skip;
+
+  // The fetch pointer steps over a cache-served block onto the tail, so the
+  // block P1 enqueues now is the next one the decoder reads. This lets the
+  // bypass read serve a stream whose first blocks the cache delivers.
+  wire follow_skip = enable && skip_adv && (br_ptr_inc(fetch_ptr) == tail_ptr);
 
   // P1 half of a bypass read. The probe reports the P1 block in this cycle
   // or the read is dropped and the normal dispatch takes the block once its
@@ -182,14 +198,17 @@ module br_sel_dispatch (
   // window of its read.
   wire [WIDX_W-1:0] p1_last = last_window(enq_end_rel);
   wire p1_push = bypass_pending_reg && !backend_squash;
-  wire p1_enq = enq_valid && enq_ready && !sq_valid && !lm_valid && !fetch_valid &&
+  wire p1_enq = enq_valid && enq_ready && !sq_valid && !lm_valid && (!fetch_valid || follow_skip) &&
       (enq_start[`BR_VA_W-1:WIN_LSB] == bypass_win_reg);
-  wire p1_plan_off = !enable || owned_reg;
+  wire p1_owned = owned_reg && !follow_skip;
+  wire p1_stream = follow_skip ? fetch_brk : stream_reg;
+  wire p1_adjacent = adjacent_reg && !follow_skip;
+  wire p1_plan_off = !enable || p1_owned;
   wire p1_known = p1_plan_off || (pr_valid && (pr_ptr == tail_ptr));
   wire p1_present = !p1_plan_off && pr_present;
   wire [`BR_VA_W-1:0] p1_from = p1_plan_off ? enq_start : pr_uncovered_pc;
   wire p1_shift = p1_from[WIN_LSB] ^ enq_start[WIN_LSB];
-  wire p1_open = start_free || (adjacent_reg && (pr_uncovered_pc == enq_start));
+  wire p1_open = start_free || (p1_adjacent && (pr_uncovered_pc == enq_start));
   wire p1_match = p1_enq && p1_known && !p1_present && !p1_shift && (p1_plan_off || p1_open);
   wire p1_covered = bypass_two_reg ? (p1_last <= WIDX_SECOND) : (p1_last == WIDX_FIRST);
   wire p1_keep = p1_push && p1_match;
@@ -202,14 +221,15 @@ module br_sel_dispatch (
   // re-steer: a P0 block that is killed, or that does not directly follow a
   // finished bypass block, fails p1_match next cycle and is dropped.
   wire p0_page_end = &p0_win[PAGE_WIN_W-1:0];
-  wire bypass_fire = p0_valid && dm_req_ready && !backend_squash && !fetch_valid &&
-      (widx_reg == WIDX_FIRST) && (fb_space >= BYPASS_SPACE) &&
-      (bypass_pending_reg || !enq_valid);
+  wire enq_skips = enable && pr_valid && (pr_ptr == tail_ptr) && pr_present;
+  wire p0_lands = (!fetch_valid && (widx_reg == WIDX_FIRST)) || follow_skip;
+  wire bypass_fire = p0_valid && dm_req_ready && !backend_squash && !normal_valid && p0_lands &&
+      (fb_space >= BYPASS_SPACE) && (bypass_pending_reg || !enq_valid || enq_skips);
 
   // Demand request
   assign dm_req_valid = normal_valid || bypass_fire;
-  assign dm_req_win = fetch_valid ? cur_win : p0_win;
-  assign dm_req_two = fetch_valid ? cur_two : !p0_page_end;
+  assign dm_req_win = normal_valid ? cur_win : p0_win;
+  assign dm_req_two = normal_valid ? cur_two : !p0_page_end;
   assign dm_kill = backend_squash;
 
   // Descriptor
@@ -217,7 +237,7 @@ module br_sel_dispatch (
   assign fb_ptr = bypass_pending_reg ? tail_ptr : fetch_ptr;
   assign fb_win = bypass_pending_reg ? bypass_win_reg : cur_win;
   assign fb_two = bypass_pending_reg ? bypass_two_reg : cur_two;
-  assign fb_stream = bypass_pending_reg ? (stream_reg || !p1_plan_off) : (cur_first && (stream_reg || !plan_off));
+  assign fb_stream = bypass_pending_reg ? (p1_stream || !p1_plan_off) : (cur_first && (stream_reg || !plan_off));
   assign fb_start = bypass_pending_reg ? p1_from : cur_from;
 
   // A stream that starts in the block's second window is decoded with that
@@ -229,12 +249,12 @@ module br_sel_dispatch (
   assign fb_drop = bypass_pending_reg && !p1_match;
   assign fb_fault = bypass_pending_reg ? enq_fault : fetch_fault;
 
-  assign fetch_adv = (normal_fire && cur_final) || skip_adv || p1_done || p1_skip;
+  assign fetch_adv = (normal_fire && cur_final) || skip_adv || ((p1_done || p1_skip) && !fetch_valid);
 
   // A decoder stream that starts where the cache path leaves the stream
   assign wake = (normal_fire && cur_first && !plan_off && (!stream_reg ||
-      (fetch_uncovered != fetch_start))) ||
-      (p1_keep && !p1_plan_off && (!stream_reg || (pr_uncovered_pc != enq_start)));
+      (cur_from != fetch_start))) ||
+      (p1_keep && !p1_plan_off && (!p1_stream || (pr_uncovered_pc != enq_start)));
 
   // The decoder position goes back to the block of a late miss unless it
   // has not reached it yet
@@ -246,6 +266,7 @@ module br_sel_dispatch (
     stream_next = stream_reg;
     owned_next = owned_reg;
     adjacent_next = adjacent_reg;
+    done_full_next = done_full_reg;
 
     if (normal_fire) begin
       if (cur_final) begin
@@ -261,8 +282,9 @@ module br_sel_dispatch (
     if (skip_adv) begin
       widx_next = WIDX_FIRST;
       stream_next = fetch_brk;
-      owned_next = 1'b0;
-      adjacent_next = 1'b0;
+      owned_next = done_full_reg && !fetch_brk;
+      adjacent_next = done_full_reg;
+      done_full_next = 1'b0;
     end
 
     if (p1_keep) begin
@@ -270,12 +292,16 @@ module br_sel_dispatch (
         stream_next = enq_taken;
         owned_next = !enq_taken;
         adjacent_next = 1'b1;
+        if (follow_skip) begin
+          widx_next = WIDX_DONE;
+          done_full_next = 1'b1;
+        end
       end else begin
         widx_next = bypass_two_reg ? WIDX_THIRD : WIDX_SECOND;
       end
     end
 
-    if (p1_skip) begin
+    if (p1_skip && !fetch_valid) begin
       stream_next = enq_taken;
       owned_next = 1'b0;
       adjacent_next = 1'b0;
@@ -288,11 +314,13 @@ module br_sel_dispatch (
       stream_next = 1'b1;
       owned_next = 1'b0;
       adjacent_next = 1'b0;
+      done_full_next = 1'b0;
     end else if (sq_valid && br_ptr_older(sq_ptr, fetch_ptr)) begin
       widx_next = WIDX_FIRST;
       stream_next = (sq_src != `BR_SQSRC_PREDECODE);
       owned_next = 1'b0;
       adjacent_next = 1'b0;
+      done_full_next = 1'b0;
     end else if (sq_valid && (sq_ptr == fetch_ptr) && ((normal_fire && cur_final) || skip_adv)) begin
       // The block read to its end in the squash cycle takes its new break bit
       stream_next = (sq_src != `BR_SQSRC_PREDECODE);
@@ -305,6 +333,7 @@ module br_sel_dispatch (
       stream_next = 1'b1;
       owned_next = 1'b0;
       adjacent_next = 1'b0;
+      done_full_next = 1'b0;
     end
   end
 
@@ -315,12 +344,14 @@ module br_sel_dispatch (
       owned_reg <= 1'b0;
       adjacent_reg <= 1'b0;
       clear_reg <= 1'b1;
+      done_full_reg <= 1'b0;
       bypass_pending_reg <= 1'b0;
     end else begin
       widx_reg <= widx_next;
       stream_reg <= stream_next;
       owned_reg <= owned_next;
       adjacent_reg <= adjacent_next;
+      done_full_reg <= done_full_next;
       clear_reg <= backend_squash || (clear_reg && !(fb_push && !fb_drop));
       bypass_pending_reg <= bypass_fire;
     end

@@ -155,7 +155,7 @@ module br_sel_checker (
       end
       if (fetch_adv) begin
         advanced_valid_reg <= 1'b1;
-        advanced_ptr_reg   <= unpaired_reg ? fb_ptr : fetch_ptr;
+        advanced_ptr_reg   <= (unpaired_reg && !fetch_valid) ? fb_ptr : fetch_ptr;
       end
     end
   end
@@ -256,7 +256,42 @@ module br_sel_checker (
   a_redirect_progress :
   assert property (@(posedge clk) disable iff (rst) since_squash < PROGRESS_LIMIT);
 
+  // Switch gap: after a redirect whose first micro-ops came from the cache
+  // path for at least six cycles, the empty write cycles before the first
+  // decoder write. Switches whose line also missed the instruction cache
+  // are counted too, so the share is a lower bound.
+  localparam int SWITCH_MIN_RUN = 6;
+  int uoc_run = -1;
+  int switch_gap = 0;
+  int switch_count = 0;
+  int switch_fast = 0;
+  always @(posedge clk) begin
+    if (rst || (sq_valid && sq_backend)) begin
+      uoc_run <= 0;
+      switch_gap <= 0;
+    end else if (uoc_run >= 0) begin
+      if (uoc_write) begin
+        uoc_run <= uoc_run + 1 + switch_gap;
+        switch_gap <= 0;
+      end else if (dec_write) begin
+        if (uoc_run >= SWITCH_MIN_RUN) begin
+          switch_count++;
+          if (switch_gap <= 1) switch_fast++;
+        end
+        uoc_run <= -1;
+      end else if (uoc_run > 0) begin
+        switch_gap <= switch_gap + 1;
+      end
+    end
+  end
+
   final begin
+    if (switch_count > 0)
+      $display(
+          "cache-to-decoder switches after a redirect: %0d, %0d with at most one empty cycle",
+          switch_count,
+          switch_fast
+      );
     if (latency_count > 0)
       $display(
           "redirect to queue write: %0d redirects, fastest %0d cycles, %0d in 5 cycles",

@@ -26,8 +26,7 @@ module fv_sel_dispatch (
     input logic                   enq_taken,
     input logic [`BR_FAULT_W-1:0] enq_fault,
     input logic                   dm_req_ready,
-    input logic [            3:0] fb_space,
-    input logic                   dec_idle
+    input logic [            3:0] fb_space
 );
 
   localparam int PTR_W = `BR_FTQ_PTR_W;
@@ -115,7 +114,6 @@ module fv_sel_dispatch (
       .pr_uncovered_pc({`BR_VA_W{1'b0}}),
       .lm_valid     (1'b0),
       .lm_ptr       ({PTR_W{1'b0}}),
-      .dec_idle     (dec_idle),
       .fetch_valid  (fetch_valid),
       .fetch_ptr    (fetch_reg),
       .fetch_start  (fetch_start),

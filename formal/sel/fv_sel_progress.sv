@@ -229,7 +229,6 @@ module fv_sel_progress (
     end
   end
 
-  wire dec_idle = desc_count_reg == 3'd0 && !d4_busy_reg;
 
   // Selector parts
   br_sel_dispatch u_dispatch (
@@ -249,7 +248,6 @@ module fv_sel_progress (
       .pr_uncovered_pc(target_c),
       .lm_valid       (1'b0),
       .lm_ptr         ({PTR_W{1'b0}}),
-      .dec_idle       (dec_idle),
       .fetch_valid    (fetch_valid),
       .fetch_ptr      (fetch_ptr),
       .fetch_start    (fetch_start),
@@ -350,7 +348,8 @@ module fv_sel_progress (
       if (step_reg == 5'(1 + PROGRESS_BOUND)) assert (written_reg || wr_count != 4'd0);
       if (wr_count != 4'd0) assert (wr_ptr[PTR_W-1:0] == BLOCK_PTR && wr_pc[VA_W-1:0] == target_c);
       cover (wr_count != 4'd0 && step_reg == 5'(1 + PROGRESS_BOUND));
-      cover (wr_count != 4'd0 && step_reg == 5'd5);
+      // The five-cycle redirect latency of an instruction cache hit
+      cover (wr_count != 4'd0 && step_reg == 5'd6);
     end
   end
 

@@ -51,7 +51,6 @@ module tb_sel;
   logic [DEC_LANES*PTR_W-1:0] d4_ptr;
   logic m_uop_ready;
   logic iq_empty;
-  logic dec_idle;
   logic enable;
   logic [PTR_W-1:0] probe_ptr;
   logic pr_valid;
@@ -178,7 +177,6 @@ module tb_sel;
       .d4_pc          (d4_pc),
       .d4_ptr         (d4_ptr),
       .d4_ready       (d4_ready),
-      .dec_idle       (dec_idle),
       .dec_pd_valid   (1'b0),
       .dec_pd_ptr     ({PTR_W{1'b0}}),
       .dec_pd_rel     ({`BR_REL_W{1'b0}}),
@@ -300,6 +298,7 @@ module tb_sel;
     int rel;
     int frel;
     int ready_cycle;
+    int batch;
   } uop_t;
 
   // A read as the decoder sees it: instructions from `from` up to the block
@@ -314,6 +313,7 @@ module tb_sel;
     int nwin;
     int limit;
     bit drop;
+    int batch;
   } desc_t;
 
   typedef struct {
@@ -340,6 +340,9 @@ module tb_sel;
   line_t uoc_pipe[$];
   int responses_ready;
   int d4_group;
+  // Reads pushed into an empty fetch buffer start a new batch, and a D4
+  // group never mixes batches, as D1 only joins reads it holds together
+  int fb_batch;
 
   // Probe chain: the next PC of the stream's line chain, and whether the
   // chain has missed
@@ -554,6 +557,7 @@ module tb_sel;
           u.rel = int'((pc - d.block_base) >> 1);
           u.frel = frel;
           u.ready_cycle = due;
+          u.batch = d.batch;
           q.push_back(u);
         end
       end
@@ -581,6 +585,7 @@ module tb_sel;
     uoc_pipe.delete();
     responses_ready = 0;
     d4_group = 1;
+    fb_batch = 0;
     p0_has = 1'b1;
     p0_pc_m = RESET_VECTOR;
     p0_phase_m = 1'b0;
@@ -674,9 +679,10 @@ module tb_sel;
     end
 
     // D4 presents ready micro-ops from the head
-    dec_idle <= desc_q.size() == 0 && d4_pending.size() == 0;
     nd = 0;
-    while (nd < d4_group && nd < d4_pending.size() && d4_pending[nd].ready_cycle <= cycle) nd++;
+    while (nd < d4_group && nd < d4_pending.size() && d4_pending[nd].ready_cycle <= cycle &&
+           d4_pending[nd].batch == d4_pending[0].batch)
+      nd++;
     for (int k = 0; k < DEC_LANES; k++) begin
       if (k < nd) begin
         d4_valid[k] <= 1'b1;
@@ -848,6 +854,7 @@ module tb_sel;
       bit bypass = req_unpaired;
       logic [`BR_WADDR_W-1:0] rwin = bypass ? unpaired_win : dm_req_win;
       bit rtwo = bypass ? unpaired_two : dm_req_two;
+      if (desc_q.size() == 0) fb_batch++;
       check(bypass || req_fire, "descriptor has its own request");
       check(fb_win == rwin && fb_two == rtwo, "descriptor window matches its request");
       if (bypass) n_bypass++;
@@ -855,7 +862,7 @@ module tb_sel;
         n_drop++;
         check(bypass, "only a bypass descriptor is dropped");
         desc_q.push_back('{ptr: fb_ptr, from : fb_start, base: fb_start, block_base: fb_start,
-                         end_rel: 0, win: fb_win, nwin: 0, limit: 0, drop: 1'b1});
+                         end_rel: 0, win: fb_win, nwin: 0, limit: 0, drop: 1'b1, batch: fb_batch});
       end else begin
         block_t b = ftq[fb_ptr[IDX_W-1:0]];
         int last = last_win(b.end_rel);
@@ -902,7 +909,7 @@ module tb_sel;
         if (last == 2 && b.widx == 0) n_three++;
         desc_q.push_back('{ptr: fb_ptr, from : b.dec_from, base: win_base(fb_start),
                          block_base: win_base(b.start), end_rel: b.end_rel, win: fb_win,
-                         nwin: 1 + int'(two), limit: 64, drop: 1'b0});
+                         nwin: 1 + int'(two), limit: 64, drop: 1'b0, batch: fb_batch});
         b.widx += 1 + int'(two);
         ftq[fb_ptr[IDX_W-1:0]] = b;
       end
@@ -1237,8 +1244,7 @@ module tb_sel;
       );
     if (tracing)
       $display(
-          "   dec idle=%b desc=%0d resp=%0d reads=%0d pend=%0d wait=%b open=%b known=%b from=%h",
-          dec_idle,
+          "   dec desc=%0d resp=%0d reads=%0d pend=%0d wait=%b open=%b known=%b from=%h",
           desc_q.size(),
           responses_ready,
           read_q.size(),
