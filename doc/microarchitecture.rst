@@ -334,7 +334,9 @@ Signal (br_sel_uoc)     Dir    Width  Meaning
 ul_*, ud_*              out/in        br_uoc's fetch lookup and U3 line.
 enq_*, tail_ptr         in            FTQ enqueue, for the block copy.
 probe_ptr, pr_*         in            Probe results. A block's plan is known
-                                      once the probe pointer has passed it.
+                                      once the probe pointer has passed it,
+                                      and a result for the block being
+                                      enqueued is written with it.
 lm_valid                out    1      Late miss, from a register.
 lm_ptr, lm_pc           out    6, 48  Block and PC of the miss.
 pd_valid                out    1      Stale taken end, held until a squash at
