@@ -2,7 +2,7 @@
 // br_uoc, one lookup per cycle, and U3 cuts each returned line to its blocks
 // and to the plan the probe left (first uncovered PC per block) before it
 // offers the micro-ops to the merge. We keep our own copy of the FTQ fields
-// we need and a small queue that shadows the lines inside br_uoc.
+// we need and a small queue that shadows the lines in_block br_uoc.
 `include "br_defs.vh"
 
 module br_sel_uoc (
@@ -30,7 +30,7 @@ module br_sel_uoc (
     input wire                     pr_valid,
     input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
     input wire                     pr_present,
-    // Only PC[8:1] is kept: a plan is compared inside its own block
+    // Only PC[8:1] is kept: a plan is compared in_block its own block
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -83,7 +83,7 @@ module br_sel_uoc (
   localparam IDX_W = `BR_FTQ_IDX_W;
   localparam REL_W = `BR_REL_W;
   localparam VB_W = `BR_UOC_VB_W;
-  // PC[8:1]: halfword distances inside a block and a line fit in 8 bits
+  // PC[8:1]: halfword distances in_block a block and a line fit in 8 bits
   localparam HW_W = 8;
   localparam HW_LSB = 1;
   // PC[6:5]: the start window bits that turn a PC into a rel
@@ -97,7 +97,7 @@ module br_sel_uoc (
   localparam SPAN = 4;
   localparam BLK_W = 2;
   localparam LANE_IDX_W = `BR_LANE_IDX_W;
-  // Lines in flight inside br_uoc, at most three, with a spare
+  // Lines in flight in_block br_uoc, at most three, with a spare
   localparam SHADOW = 4;
   localparam SHADOW_W = 2;
 
@@ -149,6 +149,18 @@ module br_sel_uoc (
     input [PTR_W-1:0] limit;
     begin
       ahead_of = br_ptr_older(p, limit) || (p == {~limit[PTR_W-1], limit[IDX_W-1:0]});
+    end
+  endfunction
+
+  // Pointer plus a small step, all steps side by side rather than chained
+  function [PTR_W-1:0] ptr_add;
+    input [PTR_W-1:0] p;
+    input [2:0] step;
+    reg [IDX_W:0] sum;
+    begin
+      sum = {1'b0, p[IDX_W-1:0]} + {{(IDX_W - 2) {1'b0}}, step};
+      if (sum >= DEPTH) ptr_add = {~p[PTR_W-1], sum[IDX_W-1:0] - DEPTH[IDX_W-1:0]};
+      else ptr_add = {p[PTR_W-1], sum[IDX_W-1:0]};
     end
   endfunction
 
@@ -234,7 +246,7 @@ module br_sel_uoc (
   reg u1_tried_next;
 
   wire [PTR_W-1:0] u1_ptr1 = br_ptr_inc(u1_ptr_reg);
-  wire [PTR_W-1:0] u1_ptr2 = br_ptr_inc(u1_ptr1);
+  wire [PTR_W-1:0] u1_ptr2 = ptr_add(u1_ptr_reg, 3'd2);
   wire [IDX_W-1:0] u1_idx0 = u1_ptr_reg[IDX_W-1:0];
   wire [IDX_W-1:0] u1_idx1 = u1_ptr1[IDX_W-1:0];
   wire [IDX_W-1:0] u1_idx2 = u1_ptr2[IDX_W-1:0];
@@ -359,7 +371,7 @@ module br_sel_uoc (
     end
   end
 
-  // Shadow of the lines inside br_uoc, oldest at the read pointer
+  // Shadow of the lines in_block br_uoc, oldest at the read pointer
 
   reg [SHADOW-1:0] sh_valid_reg;
   reg [SHADOW-1:0] sh_dead_reg;
@@ -411,7 +423,7 @@ module br_sel_uoc (
 
   always @* begin
     blk_ptr[0] = base_moved_reg ? base_ptr_reg : head_ptr;
-    for (j = 1; j <= SPAN; j = j + 1) blk_ptr[j] = br_ptr_inc(blk_ptr[j-1]);
+    for (j = 1; j <= SPAN; j = j + 1) blk_ptr[j] = ptr_add(blk_ptr[0], j[2:0]);
     for (j = 0; j < SPAN; j = j + 1) blk_live[j] = ahead_of(blk_ptr[j], tail_ptr);
     for (j = 0; j < SPAN; j = j + 1) begin
       blk_brk[j] = brk_reg[blk_ptr[j][IDX_W-1:0]];
@@ -471,48 +483,49 @@ module br_sel_uoc (
   reg [LANES-1:0] lane_over;
   reg [LANES-1:0] lane_pd;
   reg [BLK_W-1:0] lane_blk[0:LANES-1];
-  reg resolved;
-  reg past;
+
+  // Every compare of a lane against every block runs side by side, and the
+  // block the lane falls in only picks the results.
+  reg [SPAN-1:0] at_end;
+  reg [SPAN-1:0] at_uncovered;
+  reg [SPAN-1:0] reaches_end;
+  reg [SPAN-1:0] ends_at_end;
+  reg [SPAN-1:0] passed;
+  reg [SPAN-1:0] in_block;
 
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
-      lane_wait[i] = 1'b0;
-      lane_stop[i] = 1'b0;
-      lane_over[i] = 1'b0;
-      lane_pd[i] = 1'b0;
-      lane_offer[i] = 1'b0;
-      lane_blk[i] = {BLK_W{1'b0}};
-      resolved = 1'b0;
-      past = 1'b0;
       for (j = 0; j < SPAN; j = j + 1) begin
-        if (!resolved) begin
-          if (!blk_live[j]) begin
-            lane_wait[i] = 1'b1;
-            resolved = 1'b1;
-          end else if (!at_or_past(lane_off[i], blk_to_end[j])) begin
-            lane_blk[i] = j[BLK_W-1:0];
-            resolved = 1'b1;
-          end else if (blk_brk[j]) begin
-            past = 1'b1;
-            resolved = 1'b1;
-          end
-        end
-      end
-      if (!resolved) lane_over[i] = 1'b1;
-      else if (!past && !lane_wait[i]) begin
-        if (!blk_known[lane_blk[i]]) lane_wait[i] = 1'b1;
-        else if (!blk_present[lane_blk[i]] && at_or_past(
-                lane_off[i], blk_to_uncovered[lane_blk[i]]
-            ))
-          lane_stop[i] = 1'b1;
-        else lane_offer[i] = 1'b1;
+        at_end[j] = at_or_past(lane_off[i], blk_to_end[j]);
+        at_uncovered[j] = at_or_past(lane_off[i], blk_to_uncovered[j]);
+        reaches_end[j] = at_or_past(lane_end[i], blk_to_end[j]);
+        ends_at_end[j] = {3'b000, lane_end[i]} == blk_to_end[j];
       end
 
-      // An instruction that reaches a predicted-taken end must end there
-      // and be a jump or branch, else the end is stale
-      lane_pd[i] = lane_offer[i] && lane_last[i] && blk_brk[lane_blk[i]] && blk_taken[lane_blk[i]] &&
-          at_or_past(lane_end[i], blk_to_end[lane_blk[i]]) &&
-          !(({3'b000, lane_end[i]} == blk_to_end[lane_blk[i]]) && lane_jump[i]);
+      // passed[j]: the lane lies past blocks 0 to j-1, none of them ends taken
+      passed[0] = 1'b1;
+      for (j = 1; j < SPAN; j = j + 1) passed[j] = passed[j-1] && at_end[j-1] && !blk_brk[j-1];
+      for (j = 0; j < SPAN; j = j + 1) in_block[j] = passed[j] && blk_live[j] && !at_end[j];
+
+      lane_over[i] = passed[SPAN-1] && blk_live[SPAN-1] && at_end[SPAN-1] && !blk_brk[SPAN-1];
+      lane_wait[i] = 1'b0;
+      lane_stop[i] = 1'b0;
+      lane_offer[i] = 1'b0;
+      lane_pd[i] = 1'b0;
+      lane_blk[i] = {BLK_W{1'b0}};
+      for (j = 0; j < SPAN; j = j + 1) begin
+        if (passed[j] && !blk_live[j]) lane_wait[i] = 1'b1;
+        if (in_block[j]) begin
+          lane_blk[i] = j[BLK_W-1:0];
+          if (!blk_known[j]) lane_wait[i] = 1'b1;
+          else if (!blk_present[j] && at_uncovered[j]) lane_stop[i] = 1'b1;
+          else lane_offer[i] = 1'b1;
+          // An instruction that reaches a predicted-taken end must end
+          // there and be a jump or branch, else the end is stale
+          lane_pd[i] = blk_known[j] && (blk_present[j] || !at_uncovered[j]) && lane_last[i] &&
+              blk_brk[j] && blk_taken[j] && reaches_end[j] && !(ends_at_end[j] && lane_jump[i]);
+        end
+      end
     end
   end
 
