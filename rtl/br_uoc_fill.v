@@ -123,6 +123,28 @@ module br_uoc_fill (
     end
   endgenerate
 
+  // Upper PC bits one higher: x ^ y must be a mask of low bits, with y
+  // holding ones and x zeros below its top bit. This needs no carry chain.
+  function one_higher;
+    input [VW-1:6] x;
+    input [VW-1:6] y;
+    reg [VW-1:6] t;
+    integer i;
+    begin
+      t = x ^ y;
+      one_higher = t[6];
+      for (i = 6; i < VW; i = i + 1) begin
+        if (i < VW - 1) begin
+          if (t[i+1] && !t[i]) one_higher = 1'b0;
+          if (t[i] && t[i+1] && !(y[i] && !x[i])) one_higher = 1'b0;
+          if (t[i] && !t[i+1] && !(!y[i] && x[i])) one_higher = 1'b0;
+        end else if (t[i] && !(!y[i] && x[i])) begin
+          one_higher = 1'b0;
+        end
+      end
+    end
+  endfunction
+
   // Continuity of lane b after lane a. The second length of a fused pair
   // is not in the micro-op, so either length is accepted. Steps are short,
   // so the low bits give the step and the upper bits only have to be equal,
@@ -136,7 +158,8 @@ module br_uoc_fill (
     reg upper;
     begin
       step = b_pc[5:1] - a_pc[5:1];
-      upper = (b_pc[5:1] < a_pc[5:1]) ? (b_pc[VW-1:6] == a_pc[VW-1:6] + 1'b1) : (b_pc[VW-1:6] == a_pc[VW-1:6]);
+      upper = (b_pc[5:1] < a_pc[5:1]) ?
+          one_higher(b_pc[VW-1:6], a_pc[VW-1:6]) : (b_pc[VW-1:6] == a_pc[VW-1:6]);
       if (!a_fused) follows = upper && (step == (a_rvc ? 5'd1 : 5'd2));
       else if (a_rvc) follows = upper && ((step == 5'd2) || (step == 5'd3));
       else follows = upper && ((step == 5'd3) || (step == 5'd4));
