@@ -223,10 +223,11 @@ first uncovered PC, and the decoder serves from there to the next break.
 The dispatch follows this plan with the fetch pointer, which is the decoder
 position:
 
-* A block is not read before its probe result is in, that is before the
-  probe pointer has passed it. Inside a stretch the decoder already serves
-  (the block before ended without a break and was decoded to its end) the
-  result is not needed, and the block is read whole as before.
+* A block is not read before its probe result is in: the probe pointer has
+  passed it, or the probe reports it in this cycle. Inside a stretch the
+  decoder already serves (the block before ended without a break and was
+  decoded to its end) the result is not needed, and the block is read whole
+  as before.
 * A present block is skipped without a read, one block per cycle. So is a
   block whose end a squash has moved to or before its first uncovered PC.
 * Any other block is decoded as a new stream from its first uncovered PC X:
@@ -253,20 +254,25 @@ written at each push). A squash point in front of X becomes rel 0 with
 keep low for the decoder. Predecode corrections of both paths go to the FTQ
 through br_sel, the older of the two in a cycle.
 
-The P0 bypass read stays. In P1 the descriptor is pushed as a new stream at
-X when the probe reports the block in its enqueue cycle and X lies in the
-first window, so a miss found in the block's second line still uses the
-bypass bytes when that line starts in the first window. The descriptor is
-dropped when the block is present (the fetch pointer then steps over it),
-when its result is not in yet, and when X lies in the second window, which
-the normal dispatch reads one cycle later.
+The P0 bypass read stays, and with the cache on it is also issued while the
+fetch pointer steps over a cache-served block onto the tail, so the first
+uncovered block behind a run of present blocks still gets its windows in P0.
+In P1 the descriptor is pushed as a new stream at X when the probe reports
+the block in its enqueue cycle and X lies in the first window, so a miss
+found in the block's second line still uses the bypass bytes when that line
+starts in the first window. The descriptor is dropped when the block is
+present (the fetch pointer then steps over it), when its result is not in
+yet, and when X lies in the second window, which the normal dispatch reads
+one cycle later.
 
 D1 joins a taken end with the stream start behind it into one group, and
 the merge takes a D4 group whole. A decoder stream whose code does not follow
 the decoder's last block directly (the cache path serves something between
-them) therefore waits until br_dec is empty (``idle``). A stream that
-continues the decoder's last block at a break, with X at the block start, is
-pushed at once.
+them) therefore waits until D1 has taken every older read: the fetch buffer
+is empty (``fb_space`` is 8), or it holds only dropped reads since a back-end
+redirect. Older micro-ops may still sit in D2 to D4, in groups of their own.
+A stream that continues the decoder's last block at a break, with X at the
+block start, is pushed at once.
 
 EARLY_WAKES counts the decoder streams started at an uncovered PC inside a
 stream while the merge still waits for older code.
@@ -383,9 +389,9 @@ to the cache (the line was evicted since the probe), br_sel_uoc raises
 #. records X in the FTQ (present cleared, first uncovered PC X) and rewinds
    the fetch pointer to N, unless the dispatch has not reached N yet. br_pfe
    flushes its prefetch queue and rewinds its own pointer.
-#. restarts the decoder at X as a new stream once br_dec is empty, so older
-   decoder work is delivered first. The decoder then serves the rest of the
-   stream up to its next break.
+#. restarts the decoder at X as a new stream once the fetch buffer is empty,
+   behind the older decoder work, which is delivered first. The decoder then
+   serves the rest of the stream up to its next break.
 
 Decoder squash (br_sel to br_dec's ``sq_*`` inputs):
 
@@ -399,10 +405,36 @@ dsq_keep                out   1      Low for a late-miss cut.
 dsq_backend             out   1      Back-end squash, never with a cut.
 ======================= ===== ====== ==========================================
 
+Verification of the selector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench (``make unit-sel``) drives br_sel with models of the FTQ,
+the predictor, the probe, br_uoc, the instruction cache and D4. The probe
+model walks a line chain over a set of resident lines, and the testbench
+evicts lines it has just found, so U1 misses them later. The D4 model works
+in the decoder's own rel and applies ``dsq_*``, and it never joins reads into
+one group that D1 would not hold together. Expected micro-ops come from the
+block list alone, whichever path delivers them.
+
+The bound checker asserts program order at every queue write with both
+sources live (the expected micro-op, or a younger block once the block is
+done) and progress after a redirect: the queue is written within 512 cycles
+of a back-end redirect unless another redirect comes first. It also counts
+cache-to-decoder switches after a redirect and their empty cycles.
+
+The proofs in formal/sel run at small sizes. The merge keeps program order
+with D4 and U3 heads chosen freely by the solver within their in-order rules
+(bounded, depth 14). The dispatch reads every block's windows once and in
+order with the cache off (k-induction). After a back-end redirect, the
+target's first micro-op is written into the queue within 12 cycles when the
+instruction cache takes a request at least every other cycle and answers
+within four, and the probe reports the block at most one cycle late
+(bounded, depth 18; a five-cycle write is reachable).
+
 Other ports added to br_sel: ``enable``, ``probe_ptr``, the snooped
 ``pr_*``, ``lm_valid``/``lm_ptr``/``lm_pc`` (out), ``ul_*`` and ``ud_*`` to
-br_uoc, ``dec_idle``, ``dec_pd_*`` from br_dec and ``pd_*`` to the FTQ, and
-the counters ``cnt_uops_uoc`` and ``cnt_early_wake``.
+br_uoc, ``dec_pd_*`` from br_dec and ``pd_*`` to the FTQ, and the counters
+``cnt_uops_uoc`` and ``cnt_early_wake``.
 
 Demand port (br_sel to br_icache):
 
