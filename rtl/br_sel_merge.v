@@ -244,11 +244,9 @@ module br_sel_merge (
   wire d4_last_rvc = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_RVC];
 
   wire [`BR_LANE_IDX_W-1:0] u3_last_lane = u3_count[`BR_LANE_IDX_W-1:0] - 1'b1;
-  wire [REL_W-1:0] u3_last_hw = u3_pc[u3_last_lane*VA_W+REL_PC_LSB+:REL_W];
   wire [PTR_W-1:0] u3_last_ptr = u3_ptr[u3_last_lane*PTR_W+:PTR_W];
   wire [`BR_KIND_W-1:0] u3_last_kind = u3_uop[u3_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
   wire u3_last_end = u3_uop[u3_last_lane*UOP_W+`BR_UOP_LAST];
-  wire u3_last_rvc = u3_uop[u3_last_lane*UOP_W+`BR_UOP_RVC];
 
   // PC the stream resumes at after each lane, added for every lane before
   // the lane count and the source are known. The count of U3 settles late
@@ -289,14 +287,34 @@ module br_sel_merge (
   wire d4_reaches_end = d4_rel_end >= {1'b0, d4_block_end};
   wire d4_past_end = d4_rel_end > {1'b0, d4_block_end};
 
-  wire [BASE_W-1:0] u3_block_base = block_start_reg[u3_last_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
-  wire [REL_W-1:0] u3_block_end = block_end_reg[u3_last_ptr[IDX_W-1:0]*REL_W+:REL_W];
-  wire u3_block_brk = block_brk_reg[u3_last_ptr[IDX_W-1:0]];
-  wire [REL_W-1:0] u3_rel = u3_last_hw - {u3_block_base, 4'b0000};
-  wire [REL_W:0] u3_rel_end = {1'b0, u3_rel} + (u3_last_rvc ? 7'd1 : 7'd2);
-  wire [OVER_W-1:0] u3_over = u3_rel_end[OVER_W-1:0] - u3_block_end[OVER_W-1:0];
-  wire u3_reaches_end = u3_rel_end >= {1'b0, u3_block_end};
-  wire u3_past_end = u3_rel_end > {1'b0, u3_block_end};
+  // U3 does the same for every lane, then picks the last one, for the same
+  // reason as the resume PC
+  reg [LANES-1:0] u3_brk_lanes;
+  reg [LANES-1:0] u3_reaches_lanes;
+  reg [LANES-1:0] u3_past_lanes;
+  reg [LANES*OVER_W-1:0] u3_over_lanes;
+  reg [BASE_W-1:0] lane_base;
+  reg [REL_W-1:0] lane_end;
+  reg [REL_W-1:0] lane_rel;
+  reg [REL_W:0] lane_rel_end;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      lane_base = block_start_reg[u3_ptr[i*PTR_W+:IDX_W]*VA_W+BASE_LSB+:BASE_W];
+      lane_end = block_end_reg[u3_ptr[i*PTR_W+:IDX_W]*REL_W+:REL_W];
+      u3_brk_lanes[i] = block_brk_reg[u3_ptr[i*PTR_W+:IDX_W]];
+      lane_rel = u3_pc[i*VA_W+REL_PC_LSB+:REL_W] - {lane_base, 4'b0000};
+      lane_rel_end = {1'b0, lane_rel} + (u3_uop[i*UOP_W+`BR_UOP_RVC] ? 7'd1 : 7'd2);
+      u3_over_lanes[i*OVER_W+:OVER_W] = lane_rel_end[OVER_W-1:0] - lane_end[OVER_W-1:0];
+      u3_reaches_lanes[i] = lane_rel_end >= {1'b0, lane_end};
+      u3_past_lanes[i] = lane_rel_end > {1'b0, lane_end};
+    end
+  end
+
+  wire u3_block_brk = u3_brk_lanes[u3_last_lane];
+  wire [OVER_W-1:0] u3_over = u3_over_lanes[u3_last_lane*OVER_W+:OVER_W];
+  wire u3_reaches_end = u3_reaches_lanes[u3_last_lane];
+  wire u3_past_end = u3_past_lanes[u3_last_lane];
 
   wire last_block_brk = dec_write ? d4_block_brk : u3_block_brk;
   wire last_reaches_end = dec_write ? d4_reaches_end : u3_reaches_end;
