@@ -188,20 +188,27 @@ module br_uoc_fill (
   reg     [LANES*VW-1:0] in_pc_reg;
   reg     [         8:0] open_low_reg;
   reg     [    ID_W-1:0] open_src_reg;
+  reg     [     LANES:0] open_source_reg;
+  reg     [         3:0] open_count_reg;
   reg     [   LANES-1:0] cap_first;
   reg     [   LANES-1:0] cap_two;
   reg     [   LANES-1:0] cap_fused;
   reg     [   LANES-1:0] cap_taken;
   reg     [   LANES-1:0] cap_ok;
-  reg     [         1:0] cap_head     [0:LANES-1];
+  reg     [         1:0] cap_head        [0:LANES-1];
   reg     [   LANES-1:0] cap_cont1;
   reg     [   LANES-1:0] cap_cont2;
   reg     [   LANES-1:0] cap_split1;
   reg     [   LANES-1:0] cap_split2;
-  reg     [         5:0] cap_off      [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] cap_end      [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] cap_hoff     [  0:LANES] [0:LANES-1];
-  reg     [         5:0] cap_hend     [  0:LANES] [0:LANES-1];
+  reg     [         5:0] cap_off         [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] cap_end         [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] cap_hoff        [  0:LANES] [0:LANES-1];
+  reg     [         5:0] cap_hend        [  0:LANES] [0:LANES-1];
+  reg     [         3:0] cap_count       [  0:LANES];
+  reg     [         3:0] walk_lanes;
+  reg     [   LANES-1:0] cap_hfar        [  0:LANES];
+  reg     [   LANES-1:0] cap_hend_far    [  0:LANES];
+  reg     [         4:0] cap_fill;
   integer                i;
   integer                j;
   always @(*) begin
@@ -269,6 +276,20 @@ module br_uoc_fill (
       for (j = 0; j <= LANES; j = j + 1)
       cap_hend[j][i] = cap_hoff[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
     end
+
+    // Micro-op count of the open line after this cycle's walk, for each of
+    // its possible sources, and the size cuts of the held line that follow
+    walk_lanes = 4'd0;
+    for (j = 0; j < LANES; j = j + 1) walk_lanes = walk_lanes + {3'd0, in_valid_reg[j]};
+    cap_count[0] = open_count_reg + walk_lanes;
+    for (j = 0; j < LANES; j = j + 1) cap_count[j+1] = walk_lanes - j[3:0];
+    for (j = 0; j <= LANES; j = j + 1) begin
+      for (i = 0; i < LANES; i = i + 1) begin
+        cap_fill = {1'b0, cap_count[j]} + i[4:0] + ((cap_two[i] && fbo_valid[(i+1)%LANES]) ? 5'd2 : 5'd1);
+        cap_hfar[j][i] = cap_hoff[j][i][5] || cap_hoff[j][i][4] || (cap_fill > 5'd8);
+        cap_hend_far[j][i] = cap_hend[j][i][5] || cap_hend[j][i][4] || (cap_fill == 5'd8);
+      end
+    end
   end
 
   // Beat register
@@ -281,15 +302,17 @@ module br_uoc_fill (
   reg     [   LANES-1:0] in_fused_reg;
   reg     [   LANES-1:0] in_taken_reg;
   reg     [   LANES-1:0] in_ok_reg;
-  reg     [         1:0] in_head_reg   [0:LANES-1];
+  reg     [         1:0] in_head_reg    [0:LANES-1];
   reg     [   LANES-1:0] in_cont1_reg;
   reg     [   LANES-1:0] in_cont2_reg;
   reg     [   LANES-1:0] in_split1_reg;
   reg     [   LANES-1:0] in_split2_reg;
-  reg     [         5:0] in_off_reg    [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] in_end_reg    [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] in_hoff_reg   [  0:LANES] [0:LANES-1];
-  reg     [         5:0] in_hend_reg   [  0:LANES] [0:LANES-1];
+  reg     [         5:0] in_off_reg     [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] in_end_reg     [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] in_hoff_reg    [  0:LANES] [0:LANES-1];
+  reg     [         5:0] in_hend_reg    [  0:LANES] [0:LANES-1];
+  reg     [   LANES-1:0] in_hfar_reg    [  0:LANES];
+  reg     [   LANES-1:0] in_hend_far_reg[  0:LANES];
 
   // A beat that leaves D4 while a probe is open, or in a flush cycle, may
   // hold bytes read before the probe that br_dec has not marked yet, so
@@ -320,6 +343,8 @@ module br_uoc_fill (
       for (j = 0; j <= LANES; j = j + 1) begin
         in_hoff_reg[j][r] <= cap_hoff[j][r];
         in_hend_reg[j][r] <= cap_hend[j][r];
+        in_hfar_reg[j][r] <= cap_hfar[j][r];
+        in_hend_far_reg[j][r] <= cap_hend_far[j][r];
       end
     end
   end
@@ -327,7 +352,6 @@ module br_uoc_fill (
   // Walk state: the open line and the last instruction seen
   reg                 open_reg;
   reg     [  PRW-1:0] open_priv_reg;
-  reg     [      3:0] open_count_reg;
   reg                 open_bad_reg;
   reg                 open_end_known_reg;
   reg     [      5:0] open_end_reg;
@@ -392,11 +416,11 @@ module br_uoc_fill (
   // the walk itself.
   reg [5:0] src_off[0:LANES][0:LANES-1];
   reg [5:0] src_end[0:LANES][0:LANES-1];
-  reg [LANES-1:0] held_full;
+  reg [LANES-1:0] held_far;
   reg [LANES:0] size_before[0:LANES-1];
   reg [LANES:0] size_after[0:LANES-1];
   reg [LANES-1:0] breaks;
-  reg [LANES-1:0] held_eight;
+  reg [LANES-1:0] held_end_far;
   reg [LANES-1:0] lane_bad;
   reg [3:0] lanes_in;
   integer x;
@@ -410,8 +434,12 @@ module br_uoc_fill (
         src_off[y+1][x] = in_off_reg[y][x];
         src_end[y+1][x] = in_end_reg[y][x];
       end
-      held_full[x] = ({1'b0, open_count_reg} + x[4:0] + (two_part[x] ? 5'd2 : 5'd1)) > 5'd8;
-      held_eight[x] = ({1'b0, open_count_reg} + x[4:0] + (two_part[x] ? 5'd2 : 5'd1)) == 5'd8;
+      held_far[x] = 1'b0;
+      held_end_far[x] = 1'b0;
+      for (y = 0; y <= LANES; y = y + 1) begin
+        held_far[x] = held_far[x] || (open_source_reg[y] && in_hfar_reg[y][x]);
+        held_end_far[x] = held_end_far[x] || (open_source_reg[y] && in_hend_far_reg[y][x]);
+      end
       lane_bad[x] = !in_ok_reg[x] || in_poison_reg || (split[x] && !in_entry_reg[x]);
       lanes_in = lanes_in + {3'd0, in_valid_reg[x]};
     end
@@ -420,9 +448,13 @@ module br_uoc_fill (
     for (x = 0; x < LANES; x = x + 1) begin
       breaks[x] = in_entry_reg[x] || !contig[x] || too_long[x];
       for (y = 0; y <= LANES; y = y + 1) begin
-        size_before[x][y] = src_off[y][x][5] || src_off[y][x][4] || ((y == 0) && held_full[x]);
-        size_after[x][y] = !in_fused_reg[x] && (in_head_reg[x] == HEAD_NONE) &&
-            (src_end[y][x][5] || src_end[y][x][4] || ((y == 0) && held_eight[x]));
+        if (y == 0) begin
+          size_before[x][y] = held_far[x];
+          size_after[x][y]  = !in_fused_reg[x] && (in_head_reg[x] == HEAD_NONE) && held_end_far[x];
+        end else begin
+          size_before[x][y] = src_off[y][x][5] || src_off[y][x][4];
+          size_after[x][y] = !in_fused_reg[x] && (in_head_reg[x] == HEAD_NONE) && (src_end[y][x][5] || src_end[y][x][4]);
+        end
       end
     end
   end
@@ -627,8 +659,13 @@ module br_uoc_fill (
   end
 
   always @(posedge clk) begin
-    if (rst || !beat_any) open_src_reg <= {ID_W{1'b0}};
-    else open_src_reg <= id;
+    if (rst || !beat_any) begin
+      open_src_reg    <= {ID_W{1'b0}};
+      open_source_reg <= {{LANES{1'b0}}, 1'b1};
+    end else begin
+      open_src_reg    <= id;
+      open_source_reg <= source;
+    end
     if (rst || flush_all || !enable) begin
       open_reg       <= 1'b0;
       chain_reg      <= 1'b0;
