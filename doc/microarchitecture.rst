@@ -519,29 +519,44 @@ pointer, which turns what the walker has found into a present bit and a
 first uncovered PC for each block.
 
 The walker keeps a cursor: the start PC of the stream it walks, the first PC
-not yet found covered, and a miss flag. Every cycle it looks the cursor up on
-``pp0`` and, on a hit, looks up ``cursor + 2*VB`` on ``pp1``; after two hits
-the cursor moves to the end of the second line. A miss stops the walk at
-that PC. The cursor is a register, so ``pp0_pc`` never waits on the FTQ. The
-walker moves to a new stream in three cases: a squash that cuts the probe
-pointer restarts it at ``sq_target``, a reported block with its break bit set
-restarts it at that block's target, and a stream-start block whose start is
-not the walker's stream start restarts it at that start. A taken end back to
-the walker's own stream start (a loop) keeps the walk, because the chain
-from one start never changes while the lines stay. A walk that missed
-before the loop's taken end starts again, because the missing line may have
-been filled since. After a redirect
-received in cycle 0, the walker looks up the first two lines in cycle 1,
-which is the new block's P0, so the first block is reported in its enqueue
-cycle whenever its first two lines cover it. While no block waits at the
-probe pointer, the walker stops four lookup cycles ahead of the last report.
+not yet found covered, a miss flag, and the cursor's distance in halfwords
+from the first window of the next block to report. Every cycle it looks the
+cursor up on ``pp0`` and, at the same time, looks up the line after it on
+``pp1``, at ``cursor + 2*G`` where G is a guess of the first line's VB (the
+last VB it walked, 16 after a restart). When ``pp0`` hits with VB equal to G
+the two lookups form a chain of two lines, and the cursor moves to the end
+of the second. Otherwise it moves one line. A miss stops the walk at that
+PC. For example, a stream of 32-bit instructions has full lines of VB 16, so
+the walker covers 64 bytes a cycle. The cursor and G are registers, so
+neither lookup waits on the FTQ or on the other lookup. The walker moves to a new stream in three cases: a squash that cuts
+the probe pointer restarts it at ``sq_target``, a reported block with its
+break bit set restarts it at that block's target, and a stream-start block
+whose start is not the walker's stream start restarts it at that start. A
+taken end back to the walker's own stream start (a loop) keeps the walk,
+because the chain from one start never changes while the lines stay. A walk
+that missed before the loop's taken end starts again, because the missing
+line may have been filled since. The walker pauses while its distance is 256
+halfwords or more.
+
+Two cases save a cycle at a stream start. After a redirect received in cycle
+0, the walker looks up the first two lines in cycle 1, which is the new
+block's P0, so the first block is reported in its enqueue cycle whenever
+those lines cover it. And when the block at the probe pointer is already
+stored in the FTQ and ends its stream, ``pp1`` looks up that block's target
+instead of chaining, so the next stream's first block can be reported in
+the following cycle. The block being enqueued is left out of the second
+case, because its taken bit and target come late from P1. A probe that falls
+behind by a cycle at a taken branch therefore stays one cycle behind rather
+than losing a cycle at every stream.
 
 The reporter looks at the block at the probe pointer, or at the block being
 enqueued when the pointer is at the tail. For a stream start it needs the
-walker on that stream. It reports the block when the walker's cursor lies at
-or past the block end (present, uncovered PC at the end) or when the walk has
-missed (not present, uncovered PC at the cursor if the cursor lies in the
-block, else at the block start). Otherwise the block waits. The walk crosses
+walker on that stream. It reports the block when the walker's distance
+reaches the block's end_rel (present, uncovered PC at the end) or when the
+walk has missed (not present, uncovered PC at the cursor if the cursor lies
+in the block, else at the block start). Otherwise the block waits. The
+report compares only the distance with end_rel, so no address compare waits
+on the FTQ read, and a report moves the distance back by whole windows. The walk crosses
 sequential block boundaries, so a line that runs past a block end covers the
 start of the next block. For example, blocks A [0x1000, 0x1010) and B
 [0x1010, 0x1040) with a line at 0x1000 of VB 16 and nothing at 0x1020 give A
@@ -582,8 +597,10 @@ pr_present,                            walker registers and the block fields.
 pr_uncovered_pc
 pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register.
 pp0_hit, pp0_vb           in    1, 5
-pp1_valid, pp1_pc         out   1, 48  Second lookup, at pp0_pc + 2*pp0_vb,
-                                       valid only on a pp0 hit.
+pp1_valid, pp1_pc         out   1, 48  Second lookup, at pp0_pc + 2*G and
+                                       valid when pp0 hits with VB equal to
+                                       G, or at the target of a stored block
+                                       that ends its stream.
 pp1_hit, pp1_vb           in    1, 5
 prefetch_ptr,             in           Block at the prefetch pointer.
 prefetch_*
@@ -597,11 +614,15 @@ pf_req_valid, pf_req_pa   out   1, 38  Prefetch of PA[43:6].
 pf_req_ready              in    1
 ========================= ===== ====== ========================================
 
-The two chained lookups with their VB adds are the one long path: the second
-lookup's window index comes out of a 9-bit add, and the upper PC bits only
-select a precomputed increment of the cursor. The reporter compares the
-cursor with the block in 128-byte chunks, so no wide subtract waits on the
-FTQ read.
+Two tag lookups chained in one cycle, with a VB add between them, missed
+the clock by 100 to 270 ps when br_pfe and br_uoc were synthesized
+together, so the second lookup runs on the guessed VB instead. The guess
+costs a line of walk in a cycle where a line is shorter or longer than the
+one before. Against the chained version, the share of blocks reported within
+one cycle of their enqueue stayed within 2 points on footprint, branchy and
+late_miss and fell from 100% to 89% on loop128_a0 (``make prog-NAME
+SEED=1``), where the probe only leads the micro-op cache path. A copy of the cursor's set bits drives ``pp0_pc`` alone, so the
+set decode in br_uoc does not share the cursor's other loads.
 
 ========================================== ========= ======= ============ =====
 Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst

@@ -81,22 +81,35 @@ module br_pfe (
 
   localparam VA_W = `BR_VA_W;
   localparam HI_W = VA_W - 10;
-  // The walker stops four lookup cycles ahead while no block waits
-  localparam LEAD_W = 3;
-  localparam [LEAD_W-1:0] LEAD_STEPS = 3'd4;
+
+  // Walker distances are in halfwords from a window base. The walker
+  // pauses once it is this far past the first window of the next block to
+  // report.
+  localparam POS_W = 12;
+  localparam [POS_W-1:0] LEAD_LIMIT = 12'd256;
+  localparam [`BR_UOC_VB_W-1:0] FULL_LINE_VB = 5'd16;
 
   // Walker state: the stream start it walks from, the first PC it has not
-  // found covered, and whether the lookup there missed
+  // found covered, whether the lookup there missed, and the cursor's
+  // distance from the first window of the next block to report (signed)
+  // and from the first window of the stream start
   reg walk_valid_reg;
   reg walk_valid_next;
   reg [VA_W-1:0] walk_start_reg;
   reg [VA_W-1:0] walk_start_next;
   reg [VA_W-1:0] walk_pc_reg;
   reg [VA_W-1:0] walk_pc_next;
+  // The cursor's set bits again, driving pp0 alone so the set decode in
+  // br_uoc does not share the cursor's other loads
+  reg [4:0] walk_set_reg;
   reg walk_miss_reg;
   reg walk_miss_next;
-  reg [LEAD_W-1:0] walk_lead_reg;
-  reg [LEAD_W-1:0] walk_lead_next;
+  reg [`BR_UOC_VB_W-1:0] guess_vb_reg;
+  reg [`BR_UOC_VB_W-1:0] guess_vb_next;
+  reg [POS_W-1:0] walk_pos_reg;
+  reg [POS_W-1:0] walk_pos_next;
+  reg [POS_W-1:0] walk_dist_reg;
+  reg [POS_W-1:0] walk_dist_next;
 
   // The block at the probe pointer starts a stream
   reg stream_reg;
@@ -113,25 +126,11 @@ module br_pfe (
   wire [VA_W-1:0] block_base = {block_start[VA_W-1:5], 5'd0};
   wire [VA_W-1:0] block_end = block_base + {{(VA_W - 7) {1'b0}}, block_end_rel, 1'b0};
 
-  // Walker position against the block's first window. Only the 128-byte
-  // chunks are compared in full, against the walker's own chunk and the
-  // one before it, so no wide subtract waits on the block fields. Past 63
-  // halfwords the walker is beyond any block end.
-  wire [VA_W-8:0] walk_chunk = walk_pc_reg[VA_W-1:7];
-  wire [VA_W-8:0] walk_chunk_prev = walk_chunk - 1'b1;
-  wire [VA_W-8:0] block_chunk = block_start[VA_W-1:7];
-  wire same_chunk = walk_chunk == block_chunk;
-  wire next_chunk = walk_chunk_prev == block_chunk;
-  wire later_chunk = walk_chunk > block_chunk;
-  wire [7:0] near_delta = {1'b0, next_chunk, walk_pc_reg[6:1]} - {2'b00, block_start[6:5], 4'd0};
-  wire walk_near = same_chunk || next_chunk;
-  wire walk_behind = walk_near ? near_delta[7] : !later_chunk;
-  wire walk_far = walk_near ? near_delta[6] : later_chunk;
-  wire [`BR_REL_W-1:0] walk_rel = near_delta[5:0];
-  wire walk_covers = !walk_behind && (walk_far || (walk_rel >= block_end_rel));
-  wire walk_in_block = !walk_behind && (walk_far || (walk_rel >= {2'b00, block_start[4:1]}));
-
   // Report
+  wire walk_negative = walk_pos_reg[POS_W-1];
+  wire walk_covers = !walk_negative &&
+      (walk_pos_reg >= {{(POS_W - `BR_REL_W) {1'b0}}, block_end_rel});
+  wire walk_behind = walk_negative || (walk_pos_reg < {{(POS_W - 4) {1'b0}}, block_start[4:1]});
   wire walk_matches = walk_valid_reg && (!stream_reg || (walk_start_reg == block_start));
   wire block_done = block_valid && walk_matches && (walk_covers || walk_miss_reg);
 
@@ -139,12 +138,14 @@ module br_pfe (
   assign pr_valid = block_done;
   assign pr_ptr = probe_ptr;
   assign pr_present = walk_covers;
-  assign pr_uncovered_pc = walk_covers ? block_end : walk_in_block ? walk_pc_reg : block_start;
+  assign pr_uncovered_pc = walk_covers ? block_end : walk_behind ? block_start : walk_pc_reg;
 
-  // Chained lookups from the cursor. The window index of the second lookup
-  // comes out of a 9-bit add, and the upper bits only pick a precomputed
-  // increment, to keep the chain short.
-  wire walk_pause = !block_valid && (walk_lead_reg >= LEAD_STEPS);
+  // Lookups from the cursor. pp1 looks up the line after the cursor's line
+  // on a guess of its VB (the last VB walked, a full line after a restart),
+  // so the two lookups run side by side instead of in a chain, and the
+  // second line counts only when the guess was right. Two chained tag
+  // lookups with their adds did not fit the clock.
+  wire walk_pause = !walk_negative && (walk_pos_reg >= LEAD_LIMIT);
   wire look = !rst && walk_valid_reg && !walk_miss_reg && !walk_pause;
   wire hit0 = pp0_hit && enable;
   wire hit1 = pp1_hit && enable;
@@ -153,13 +154,15 @@ module br_pfe (
   wire [HI_W-1:0] walk_hi_one = walk_hi + 1'b1;
   wire [HI_W-1:0] walk_hi_two = walk_hi + {{(HI_W - 2) {1'b0}}, 2'd2};
   wire [9:0] first_sum = {1'b0, walk_pc_reg[9:1]} + {5'd0, pp0_vb};
-  wire [9:0] second_sum = {1'b0, first_sum[8:0]} + {5'd0, pp1_vb};
+  wire [9:0] guess_sum = {1'b0, walk_pc_reg[9:1]} + {5'd0, guess_vb_reg};
+  wire [9:0] second_sum = {1'b0, guess_sum[8:0]} + {5'd0, pp1_vb};
   wire [HI_W-1:0] first_hi = first_sum[9] ? walk_hi_one : walk_hi;
+  wire guess_right = hit0 && (pp0_vb == guess_vb_reg);
   reg [HI_W-1:0] second_hi;
 
   always @(*) begin
     case ({
-      first_sum[9], second_sum[9]
+      guess_sum[9], second_sum[9]
     })
       2'b00:   second_hi = walk_hi;
       2'b11:   second_hi = walk_hi_two;
@@ -168,12 +171,27 @@ module br_pfe (
   end
 
   wire [VA_W-1:0] first_pc = {first_hi, first_sum[8:0], 1'b0};
+  wire [VA_W-1:0] guess_pc = {guess_sum[9] ? walk_hi_one : walk_hi, guess_sum[8:0], 1'b0};
   wire [VA_W-1:0] second_pc = {second_hi, second_sum[8:0], 1'b0};
 
+  // A stored block that ends its stream has its target looked up on pp1 in
+  // the same cycle, so the next stream's first block can be reported one
+  // cycle later. The current walk gets only pp0 then. The enqueuing block
+  // is left out, because its taken bit and target come late from P1.
+  wire early = stored && probe_brk && !rst;
+  wire [HI_W-1:0] target_hi = probe_target[VA_W-1:10];
+  wire [9:0] target_sum = {1'b0, probe_target[9:1]} + {5'd0, pp1_vb};
+  wire [VA_W-1:0] target_next_pc = {target_hi, target_sum[8:0], 1'b0};
+
+  // The target's first line is taken from the early lookup unless it ends
+  // past a 1 KiB boundary, which would need a wide increment of the target
+  // in this cycle. The walk then starts again from the target.
+  wire early_hit = hit1 && !target_sum[9];
+
   assign pp0_valid = look;
-  assign pp0_pc = walk_pc_reg;
-  assign pp1_valid = look && hit0;
-  assign pp1_pc = first_pc;
+  assign pp0_pc = {walk_pc_reg[VA_W-1:10], walk_set_reg, walk_pc_reg[4:0]};
+  assign pp1_valid = early || (look && guess_right);
+  assign pp1_pc = early ? probe_target : guess_pc;
 
   // A squash that cuts the probe pointer, or a reported block that ends a
   // stream, restarts the walker at the next stream start for the next
@@ -182,11 +200,13 @@ module br_pfe (
   // walk, because the chain from one start is always the same. A walk that
   // missed inside the loop starts again, since the line may have been
   // filled since.
-  wire [`BR_FTQ_PTR_W-1:0] probe_stepped = block_done ? br_ptr_inc(probe_ptr) : probe_ptr;
-  wire cut = sq_valid && !br_ptr_older(probe_stepped, br_ptr_inc(sq_ptr));
+  wire [`BR_FTQ_PTR_W-1:0] squash_tail = br_ptr_inc(sq_ptr);
+  wire cut_held = sq_valid && !br_ptr_older(probe_ptr, squash_tail);
+  wire cut_stepped = sq_valid && !br_ptr_older(br_ptr_inc(probe_ptr), squash_tail);
+  wire cut = block_done ? cut_stepped : cut_held;
   wire restart_mismatch = block_valid && stream_reg && !walk_matches;
   wire target_walked = walk_valid_reg && (block_target == walk_start_reg) &&
-      (!walk_miss_reg || walk_covers);
+      !walk_dist_reg[POS_W-1] && (!walk_miss_reg || walk_covers);
   reg restart;
   reg [VA_W-1:0] restart_pc;
 
@@ -207,26 +227,79 @@ module br_pfe (
     else stream_next = stream_reg;
   end
 
+  // Distances for the next cycle. A report moves the base to the next
+  // block's first window, which lies 0, 1 or 2 windows on, and a kept loop
+  // walk moves it back to the stream start's window. Each line's VB is
+  // added on its own, so only one short add follows pp1. A walk that missed
+  // stays put, and once it is 1,024 halfwords behind its distance is held
+  // there, so it can never wrap to a positive value. The stream distance
+  // stops growing at 2,048, which only turns the loop case off.
+  // The adds run for the held and the moved base side by side, and the
+  // report picks one at the end, because it settles late.
+  wire far_behind = walk_pos_reg[POS_W-1:POS_W-2] == 2'b10;
+  wire [POS_W-1:0] pos_after = {
+    walk_pos_reg[POS_W-1:4] - {{(POS_W - 6) {1'b0}}, block_end_rel[5:4]}, walk_pos_reg[3:0]
+  };
+  wire [POS_W-1:0] vb0_wide = {{(POS_W - 5) {1'b0}}, pp0_vb};
+  wire [POS_W-1:0] vb1_wide = {{(POS_W - 5) {1'b0}}, pp1_vb};
+  wire [POS_W-1:0] hold_one = walk_pos_reg + vb0_wide;
+  wire [POS_W-1:0] hold_two = hold_one + vb1_wide;
+  wire [POS_W-1:0] after_one = pos_after + vb0_wide;
+  wire [POS_W-1:0] after_two = after_one + vb1_wide;
+  wire dist_held = walk_dist_reg[POS_W-1];
+  wire [POS_W-1:0] dist_one = dist_held ? walk_dist_reg : walk_dist_reg + vb0_wide;
+  wire [POS_W-1:0] dist_two = dist_held ? walk_dist_reg : dist_one + vb1_wide;
+  wire use_dist = block_done && block_brk;
+  wire use_after = block_done && !block_brk && !far_behind;
+  wire [POS_W-1:0] pos_zero = use_dist ? walk_dist_reg : use_after ? pos_after : walk_pos_reg;
+  wire [POS_W-1:0] pos_one = use_dist ? dist_one : use_after ? after_one : hold_one;
+  wire [POS_W-1:0] pos_two = use_dist ? dist_two : use_after ? after_two : hold_two;
+
+  // Cursor for the next cycle. Every case but the end of a second chained
+  // line settles before pp1 answers, so the last step is one 2:1 mux.
+  reg [VA_W-1:0] other_pc;
+  wire chain_two = !restart && look && guess_right && !early;
+
+  always @(*) begin
+    if (restart && early && !cut && block_done && early_hit) other_pc = target_next_pc;
+    else if (restart) other_pc = restart_pc;
+    else if (look && hit0) other_pc = first_pc;
+    else other_pc = walk_pc_reg;
+    walk_pc_next = (chain_two && hit1) ? second_pc : other_pc;
+  end
+
   always @(*) begin
     walk_valid_next = walk_valid_reg;
     walk_start_next = walk_start_reg;
-    walk_pc_next = walk_pc_reg;
-    walk_miss_next = walk_miss_reg;
-    walk_lead_next = block_done ? {LEAD_W{1'b0}} : walk_lead_reg;
+    walk_miss_next  = walk_miss_reg;
+    guess_vb_next   = guess_vb_reg;
+    walk_dist_next  = walk_dist_reg;
+    walk_pos_next   = pos_zero;
 
     if (restart) begin
       walk_valid_next = 1'b1;
       walk_start_next = restart_pc;
-      walk_pc_next = restart_pc;
-      walk_miss_next = 1'b0;
-      walk_lead_next = {LEAD_W{1'b0}};
+      walk_miss_next  = 1'b0;
+      guess_vb_next   = FULL_LINE_VB;
+      walk_pos_next   = {{(POS_W - 4) {1'b0}}, restart_pc[4:1]};
+      walk_dist_next  = walk_pos_next;
+      if (early && !cut && block_done && !hit1) walk_miss_next = 1'b1;
+      if (early && !cut && block_done && early_hit) begin
+        guess_vb_next  = pp1_vb;
+        walk_pos_next  = {{(POS_W - 4) {1'b0}}, restart_pc[4:1]} + vb1_wide;
+        walk_dist_next = walk_pos_next;
+      end
     end else if (look) begin
-      if (!hit0) walk_miss_next = 1'b1;
-      else if (!hit1) begin
-        walk_pc_next   = first_pc;
-        walk_miss_next = 1'b1;
-      end else walk_pc_next = second_pc;
-      if (!block_done && (walk_lead_reg < LEAD_STEPS)) walk_lead_next = walk_lead_reg + 1'b1;
+      if (!hit0 || (!early && guess_right && !hit1)) walk_miss_next = 1'b1;
+      if (guess_right && !early && hit1) guess_vb_next = pp1_vb;
+      else if (hit0) guess_vb_next = pp0_vb;
+      if (guess_right && !early && hit1) begin
+        walk_pos_next  = pos_two;
+        walk_dist_next = dist_two;
+      end else if (hit0) begin
+        walk_pos_next  = pos_one;
+        walk_dist_next = dist_one;
+      end
     end
   end
 
@@ -234,12 +307,10 @@ module br_pfe (
     if (rst) begin
       walk_valid_reg <= 1'b0;
       walk_miss_reg <= 1'b0;
-      walk_lead_reg <= {LEAD_W{1'b0}};
       stream_reg <= 1'b1;
     end else begin
       walk_valid_reg <= walk_valid_next;
       walk_miss_reg <= walk_miss_next;
-      walk_lead_reg <= walk_lead_next;
       stream_reg <= stream_next;
     end
   end
@@ -247,6 +318,10 @@ module br_pfe (
   always @(posedge clk) begin
     walk_start_reg <= walk_start_next;
     walk_pc_reg <= walk_pc_next;
+    walk_set_reg <= walk_pc_next[9:5];
+    guess_vb_reg <= guess_vb_next;
+    walk_pos_reg <= walk_pos_next;
+    walk_dist_reg <= walk_dist_next;
   end
 
   br_pfe_queue u_queue (

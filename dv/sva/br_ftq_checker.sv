@@ -190,7 +190,8 @@ module br_ftq_checker #(
       // A late miss takes the fetch pointer back over blocks it had passed
       if (lm_valid && ptr_live(lm_ptr, head_seq, tail_seq))
         for (int k = 0; k < DEPTH; k++)
-          if (seq_of_idx(int'(lm_ptr[IDX_W-1:0]), head_seq) + k <= fetch_seq)
+          if ((seq_of_idx(int'(lm_ptr[IDX_W-1:0]), head_seq) + k <= fetch_seq) &&
+              (seq_of_idx(int'(lm_ptr[IDX_W-1:0]), head_seq) + k < tail_seq))
             delivered[(seq_of_idx(int'(lm_ptr[IDX_W-1:0]), head_seq)+k)%DEPTH] <= 1'b0;
 
       if (commit_now && (commit_seq_now != head_seq)) commit_skip_count <= commit_skip_count + 1;

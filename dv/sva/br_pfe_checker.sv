@@ -20,6 +20,7 @@ module br_pfe_checker (
     input logic                     pp0_valid,
     input logic                     pp0_hit,
     input logic                     pp1_valid,
+    input logic                     early,
     input logic                     walk_valid_reg,
     input logic                     walk_miss_reg
 );
@@ -35,7 +36,7 @@ module br_pfe_checker (
 
   // Lookups
   a_chain :
-  assert property (@(posedge clk) disable iff (rst) pp1_valid |-> pp0_valid && pp0_hit);
+  assert property (@(posedge clk) disable iff (rst) pp1_valid && !early |-> pp0_valid && pp0_hit);
   a_no_lookup_after_miss :
   assert property (@(posedge clk) disable iff (rst) pp0_valid |-> walk_valid_reg && !walk_miss_reg);
   a_idle_in_reset :
