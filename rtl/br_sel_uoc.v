@@ -99,7 +99,6 @@ module br_sel_uoc (
   localparam LANE_IDX_W = `BR_LANE_IDX_W;
   // Lines in flight in_block br_uoc, at most three, with a spare
   localparam SHADOW = 4;
-  localparam SHADOW_W = 2;
 
   // PC[5:0] take the halfword add, PC[47:6] only an increment
   localparam LOW_W = 6;
@@ -288,7 +287,7 @@ module br_sel_uoc (
   reg pd_pending_reg;
   reg stop_pending_reg;
   reg [PTR_W-1:0] stop_ptr_reg;
-  wire u1_halt = rst || head_halt || pd_pending_reg || stop_pending_reg;
+  wire u1_halt = rst || pd_pending_reg || stop_pending_reg;
 
   wire u1_at_pos = !u1_seek_reg && (u1_start_reg ? u1_byp0 : (u1_live0 || u1_byp0));
   wire u1_step_seek = !u1_halt && u1_seek_reg && (u1_live0 || u1_byp0);
@@ -298,9 +297,10 @@ module br_sel_uoc (
   wire u1_plan_wait = u1_tried_reg && !u1_known0;
 
   // No lookup in a squash cycle, so ud_flush never meets a new lookup. The
-  // squash only selects the final U1 state, off the next-line path.
+  // squash and the U3 halt only select the final U1 state, off the
+  // next-line path.
   wire u1_want = !u1_halt && u1_at_pos && u1_in0 && !u1_plan_stop && !u1_plan_wait;
-  assign ul_valid = u1_want && !sq_valid;
+  assign ul_valid = u1_want && !sq_valid && !head_halt;
   assign ul_pc = u1_cur_pc;
 
   wire u1_look = u1_want && ul_ready;
@@ -371,28 +371,31 @@ module br_sel_uoc (
     end
   end
 
-  // Shadow of the lines in_block br_uoc, oldest at the read pointer
-
+  // Shadow of the lines inside br_uoc, oldest in entry 0. The entries move
+  // down when U3 takes a line, so U3 reads its line from fixed registers,
+  // and each entry keeps the pointers of its next SPAN blocks.
   reg [SHADOW-1:0] sh_valid_reg;
   reg [SHADOW-1:0] sh_dead_reg;
   reg [SHADOW*PTR_W-1:0] sh_ptr_reg;
+  reg [SHADOW*SPAN*PTR_W-1:0] sh_next_reg;
   reg [SHADOW*HW_W-1:0] sh_hw_reg;
   reg [SHADOW*VB_W-1:0] sh_vb_reg;
   reg [SHADOW*BASE_W-1:0] sh_base_reg;
-  reg [SHADOW_W-1:0] sh_rd_reg;
-  reg [SHADOW_W-1:0] sh_wr_reg;
 
-  wire [PTR_W-1:0] head_ptr = sh_ptr_reg[sh_rd_reg*PTR_W+:PTR_W];
-  wire [HW_W-1:0] head_hw = sh_hw_reg[sh_rd_reg*HW_W+:HW_W];
-  wire [VB_W-1:0] head_vb = sh_vb_reg[sh_rd_reg*VB_W+:VB_W];
-  wire head_valid = sh_valid_reg[sh_rd_reg];
+  wire [PTR_W-1:0] head_ptr = sh_ptr_reg[PTR_W-1:0];
+  wire [HW_W-1:0] head_hw = sh_hw_reg[HW_W-1:0];
+  wire [VB_W-1:0] head_vb = sh_vb_reg[VB_W-1:0];
+  wire head_valid = sh_valid_reg[0];
+
   // The rest of a line taken in passes is dead when a squash removes its
   // base block, as the block copies past that point no longer belong to it
   reg base_moved_reg;
-  reg [PTR_W-1:0] base_ptr_reg;
+  reg [(SPAN+1)*PTR_W-1:0] base_ptr_reg;
   reg moved_dead_reg;
-  wire rest_removed = base_moved_reg && sq_valid && (sq_backend || ahead_of(sq_ptr, base_ptr_reg));
-  wire head_dead = sh_dead_reg[sh_rd_reg] || moved_dead_reg;
+  wire rest_removed = base_moved_reg && sq_valid && (sq_backend || ahead_of(
+      sq_ptr, base_ptr_reg[PTR_W-1:0]
+  ));
+  wire head_dead = sh_dead_reg[0] || moved_dead_reg;
 
   // Squash of shadow entries: a line is dead when its entry is removed
   reg [SHADOW-1:0] sh_removed;
@@ -422,8 +425,9 @@ module br_sel_uoc (
   reg [BASE_W-1:0] blk_base[0:SPAN-1];
 
   always @* begin
-    blk_ptr[0] = base_moved_reg ? base_ptr_reg : head_ptr;
-    for (j = 1; j <= SPAN; j = j + 1) blk_ptr[j] = ptr_add(blk_ptr[0], j[2:0]);
+    blk_ptr[0] = base_moved_reg ? base_ptr_reg[PTR_W-1:0] : head_ptr;
+    for (j = 1; j <= SPAN; j = j + 1)
+    blk_ptr[j] = base_moved_reg ? base_ptr_reg[j*PTR_W+:PTR_W] : sh_next_reg[(j-1)*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) blk_live[j] = ahead_of(blk_ptr[j], tail_ptr);
     for (j = 0; j < SPAN; j = j + 1) begin
       blk_brk[j] = brk_reg[blk_ptr[j][IDX_W-1:0]];
@@ -615,7 +619,9 @@ module br_sel_uoc (
   end
 
   always @(posedge clk) begin
-    if (head_part && line_over) base_ptr_reg <= blk_ptr[SPAN];
+    if (head_part && line_over)
+      for (j = 0; j <= SPAN; j = j + 1)
+      base_ptr_reg[j*PTR_W+:PTR_W] <= ptr_add(blk_ptr[SPAN], j[2:0]);
   end
 
   // Line actions, taken when the line leaves U3 unless a squash in the same
@@ -660,8 +666,7 @@ module br_sel_uoc (
   // checked against the squash, which keeps the request off the long U3
   // path. The stale end then resolves as a misfetch at the back end.
   wire pop_pd = head_pop && !head_dead && line_pd && !sq_valid;
-  wire pop_flush = (pop_stop || pop_pd) &&
-      (sh_valid_reg != ({{(SHADOW - 1) {1'b0}}, 1'b1} << sh_rd_reg));
+  wire pop_flush = (pop_stop || pop_pd) && sh_valid_reg[1];
 
   // Squash of U1 and the pending correction
   wire [REL_W-1:0] u1_pos_low = (u1_start_reg || u1_seek_reg) ? u1_start0[HW_LSB+:REL_W] :
@@ -703,7 +708,7 @@ module br_sel_uoc (
     u1_start_final = u1_start_next;
     u1_seek_final  = u1_seek_next;
     u1_tried_final = u1_tried_next;
-    if (sq_valid) begin
+    if (sq_valid || head_halt) begin
       u1_ptr_final   = u1_ptr_reg;
       u1_pc_final    = u1_pc_reg;
       u1_start_final = u1_start_reg;
@@ -738,7 +743,7 @@ module br_sel_uoc (
       u1_start_reg <= u1_start_final;
       u1_seek_reg <= u1_seek_final;
       u1_tried_reg <= u1_tried_final;
-      lm_valid_reg <= lm_set && !sq_valid;
+      lm_valid_reg <= lm_set && !sq_valid && !head_halt;
       stop_pending_reg <= pop_stop;
       if (pop_pd) pd_pending_reg <= 1'b1;
       else if (pd_settled) pd_pending_reg <= 1'b0;
@@ -758,38 +763,63 @@ module br_sel_uoc (
     end
   end
 
-  // Shadow pointers and entries
-  wire sh_push = u1_hit && !sq_valid;
+  // Shadow entries: squash marks, the move on a take, then the push into
+  // the first free entry
+  wire sh_push = u1_hit && !sq_valid && !head_halt;
 
-  always @(posedge clk) begin
-    if (rst || ud_flush) begin
-      sh_valid_reg <= {SHADOW{1'b0}};
-      sh_rd_reg <= {SHADOW_W{1'b0}};
-      sh_wr_reg <= {SHADOW_W{1'b0}};
-    end else begin
-      if (head_pop) begin
-        sh_valid_reg[sh_rd_reg] <= 1'b0;
-        sh_rd_reg <= sh_rd_reg + 1'b1;
-      end
-      if (sh_push) begin
-        sh_valid_reg[sh_wr_reg] <= 1'b1;
-        sh_wr_reg <= sh_wr_reg + 1'b1;
+  reg [SHADOW-1:0] sh_valid_next;
+  reg [SHADOW-1:0] sh_dead_next;
+  reg [SHADOW-1:0] sh_marked;
+  reg [SHADOW*PTR_W-1:0] sh_ptr_next;
+  reg [SHADOW*SPAN*PTR_W-1:0] sh_next_next;
+  reg [SHADOW*HW_W-1:0] sh_hw_next;
+  reg [SHADOW*VB_W-1:0] sh_vb_next;
+  reg [SHADOW*BASE_W-1:0] sh_base_next;
+
+  always @* begin
+    sh_marked = sh_dead_reg | sh_removed | {{(SHADOW - 1) {1'b0}}, rest_removed};
+    sh_valid_next = sh_valid_reg;
+    sh_dead_next = sh_marked;
+    sh_ptr_next = sh_ptr_reg;
+    sh_next_next = sh_next_reg;
+    sh_hw_next = sh_hw_reg;
+    sh_vb_next = sh_vb_reg;
+    sh_base_next = sh_base_reg;
+    if (head_pop) begin
+      sh_valid_next = {1'b0, sh_valid_reg[SHADOW-1:1]};
+      sh_dead_next = {1'b0, sh_marked[SHADOW-1:1]};
+      sh_ptr_next = {{PTR_W{1'b0}}, sh_ptr_reg[SHADOW*PTR_W-1:PTR_W]};
+      sh_next_next = {{(SPAN * PTR_W) {1'b0}}, sh_next_reg[SHADOW*SPAN*PTR_W-1:SPAN*PTR_W]};
+      sh_hw_next = {{HW_W{1'b0}}, sh_hw_reg[SHADOW*HW_W-1:HW_W]};
+      sh_vb_next = {{VB_W{1'b0}}, sh_vb_reg[SHADOW*VB_W-1:VB_W]};
+      sh_base_next = {{BASE_W{1'b0}}, sh_base_reg[SHADOW*BASE_W-1:BASE_W]};
+    end
+    for (i = SHADOW - 1; i >= 0; i = i - 1) begin
+      if (sh_push && !sh_valid_next[i] && ((i == 0) || sh_valid_next[(i>0)?i-1 : 0])) begin
+        sh_valid_next[i] = 1'b1;
+        sh_dead_next[i] = 1'b0;
+        sh_ptr_next[i*PTR_W+:PTR_W] = u1_ptr_reg;
+        for (j = 0; j < SPAN; j = j + 1)
+        sh_next_next[(i*SPAN+j)*PTR_W+:PTR_W] = ptr_add(u1_ptr_reg, j[2:0] + 3'd1);
+        sh_hw_next[i*HW_W+:HW_W] = u1_cur_hw;
+        sh_vb_next[i*VB_W+:VB_W] = ul_vb;
+        sh_base_next[i*BASE_W+:BASE_W] = u1_base0;
       end
     end
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < SHADOW; i = i + 1) begin
-      if (sh_push && (sh_wr_reg == i[SHADOW_W-1:0])) sh_dead_reg[i] <= 1'b0;
-      else if (sh_removed[i] || (rest_removed && (sh_rd_reg == i[SHADOW_W-1:0])))
-        sh_dead_reg[i] <= 1'b1;
-    end
-    if (sh_push) begin
-      sh_ptr_reg[sh_wr_reg*PTR_W+:PTR_W] <= u1_ptr_reg;
-      sh_hw_reg[sh_wr_reg*HW_W+:HW_W] <= u1_cur_hw;
-      sh_vb_reg[sh_wr_reg*VB_W+:VB_W] <= ul_vb;
-      sh_base_reg[sh_wr_reg*BASE_W+:BASE_W] <= u1_base0;
-    end
+    if (rst || ud_flush) sh_valid_reg <= {SHADOW{1'b0}};
+    else sh_valid_reg <= sh_valid_next;
+  end
+
+  always @(posedge clk) begin
+    sh_dead_reg <= sh_dead_next;
+    sh_ptr_reg  <= sh_ptr_next;
+    sh_next_reg <= sh_next_next;
+    sh_hw_reg   <= sh_hw_next;
+    sh_vb_reg   <= sh_vb_next;
+    sh_base_reg <= sh_base_next;
   end
 
 endmodule

@@ -158,7 +158,7 @@ bind br_sel_uoc br_sel_uoc_checker u_br_sel_uoc_checker (
     .u3_pc      (u3_pc),
     .u3_ptr     (u3_ptr),
     .sh_push    (sh_push),
-    .sh_full    (sh_valid_reg[sh_wr_reg]),
+    .sh_full    (sh_valid_reg[SHADOW-1]),
     .head_valid (head_valid),
     .head_hw    (head_hw)
 );
