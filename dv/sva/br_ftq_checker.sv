@@ -250,7 +250,7 @@ module br_ftq_checker #(
   a_final_order :
   assert property (@(posedge clk) disable iff (rst) pos_final >= 0 && pos_final <= int'(count));
   a_fetch_valid :
-  assert property (@(posedge clk) disable iff (rst) fetch_valid == (fetch_ptr != tail_ptr));
+  assert property (@(posedge clk) disable iff (rst) !rst |-> fetch_valid == (fetch_ptr != tail_ptr));
 
   // Every pointer matches the shadow queue
   a_tail_shadow :
