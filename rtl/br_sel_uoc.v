@@ -250,10 +250,12 @@ module br_sel_uoc (
   wire [IDX_W-1:0] u1_idx1 = u1_ptr1[IDX_W-1:0];
   wire [IDX_W-1:0] u1_idx2 = u1_ptr2[IDX_W-1:0];
 
-  // Candidate blocks N, N+1 and N+2, the block being enqueued bypassed
-  wire u1_byp0 = enq_fire && (u1_ptr_reg == tail_ptr);
-  wire u1_byp1 = enq_fire && (u1_ptr1 == tail_ptr);
-  wire u1_byp2 = enq_fire && (u1_ptr2 == tail_ptr);
+  // Candidate blocks N, N+1 and N+2, the block being enqueued bypassed.
+  // The bypass leaves out the squash, which only holds the final state.
+  wire enq_offer = enq_valid && enq_ready;
+  wire u1_byp0 = enq_offer && (u1_ptr_reg == tail_ptr);
+  wire u1_byp1 = enq_offer && (u1_ptr1 == tail_ptr);
+  wire u1_byp2 = enq_offer && (u1_ptr2 == tail_ptr);
   wire u1_live0 = ahead_of(u1_ptr_reg, tail_ptr);
   wire u1_ready1 = ahead_of(u1_ptr1, tail_ptr) || u1_byp1;
   wire u1_ready2 = ahead_of(u1_ptr2, tail_ptr) || u1_byp2;
