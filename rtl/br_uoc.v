@@ -1,11 +1,8 @@
 // Micro-op cache: 32 sets of 8 lines of 8 micro-ops, virtually indexed and
-// tagged, with the tags in flops and the micro-ops in two data macros.
-//
-// A fetch lookup matches in U1, reads its line from both macros in U2 and
-// offers it in U3, where two hold registers keep lines that br_sel has not
-// taken yet. The probe ports only read the tags. Finished lines from the fill
-// builder are written in cycles when U2 does not read, and victims follow
-// RRIP among ordinary lines while priority lines stay until they age out.
+// tagged, with tags in flops and micro-ops in two data macros. A fetch
+// lookup matches in U1, reads both macros in U2 and offers the line in U3,
+// where two hold registers wait for br_sel. Lines from the fill builder are
+// written when U2 does not read, over the RRIP victim among ordinary lines.
 `include "br_defs.vh"
 
 module br_uoc (
@@ -111,7 +108,7 @@ module br_uoc (
   wire flush_every = !rst && flush_all;
   wire probe_now = !rst && inv_valid;
 
-  // The same test for one set, without the 32-way lookup
+  // Probe test for one set
   function probed;
     input [SW-1:0] set;
     input valid;
@@ -416,12 +413,8 @@ module br_uoc (
     end
   endgenerate
 
-  // Prioritization takes two cycles a step. The first matches the window's
-  // tag in its set and makes every choice from the set's valid bits and
-  // costs, and the second applies them: it raises the window's priority
-  // lines, promotes at most one ordinary line of the window, and then stays
-  // on the window after a promotion or moves on. A fill into the set
-  // between the two repeats the first cycle.
+  // Prioritization: each step matches and chooses in one cycle and applies
+  // in the next. A fill into the set between the two repeats the match.
   reg                              prio_busy_reg;
   reg                              prio_decide_reg;
   reg [           `BR_WADDR_W-1:0] prio_win_reg;
@@ -520,9 +513,8 @@ module br_uoc (
     end
   end
 
-  // A fetch hit refreshes RRIP and doubles a priority cost one cycle after
-  // U1, and the lookup counts for aging then, to keep U1's match off the
-  // cost update paths.
+  // Fetch hits update RRIP, cost and aging one cycle after U1, to keep U1's
+  // match off the tag update paths.
   reg          hq_valid_reg;
   reg [SW-1:0] hq_set_reg;
   reg [WW-1:0] hq_way_reg;

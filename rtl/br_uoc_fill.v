@@ -293,6 +293,8 @@ module br_uoc_fill (
   end
 
   // Beat register
+  reg                    in_cont0_reg;
+  reg                    in_split0_reg;
   reg     [   LANES-1:0] in_valid_reg;
   reg     [LANES*UW-1:0] in_uop_reg;
   reg     [   LANES-1:0] in_entry_reg;
@@ -387,18 +389,8 @@ module br_uoc_fill (
       held_end[l] = in_hend_reg[open_src_reg][l];
       lane_flushed[l] = probed(lane_pc[l][9:5], probe_valid, probe_line, probe_before);
     end
-    contig[0] = last_known_reg &&
-        follows(last_pc_reg[VW-1:1], last_rvc_reg, last_fused_reg, lane_pc[0][VW-1:1]);
-    split[0] = contig[0] && splits(
-      last_pc_reg[VW-1:5],
-      last_fused_reg,
-      last_head_reg,
-      last_rd_reg,
-      lane_pc[0][VW-1:1],
-      lane_uop[0][`BR_UOP_RVC],
-      lane_uop[0][`BR_UOP_KIND],
-      lane_uop[0][`BR_UOP_INSN]
-    );
+    contig[0] = in_cont0_reg;
+    split[0]  = in_split0_reg;
     for (l = 1; l < LANES; l = l + 1) begin
       if (first[l-1]) begin
         contig[l] = in_cont1_reg[l] && !too_long[l-1];
@@ -655,7 +647,29 @@ module br_uoc_fill (
         beat_rd    = lane_uop[n][11:7];
         beat_known = !too_long[n];
       end
+
     end
+  end
+
+  // Lane 0 of the next beat against the last instruction of this one, or
+  // of an earlier beat when this one has none
+  wire cap_cont0 = beat_known && follows(
+      beat_pc[VW-1:1], beat_rvc, beat_fused, fbo_lane_pc[0][VW-1:1]
+  );
+  wire cap_split0 = cap_cont0 && splits(
+      beat_pc[VW-1:5],
+      beat_fused,
+      beat_head,
+      beat_rd,
+      fbo_lane_pc[0][VW-1:1],
+      fbo_lane_uop[0][`BR_UOP_RVC],
+      fbo_lane_uop[0][`BR_UOP_KIND],
+      fbo_lane_uop[0][`BR_UOP_INSN]
+  );
+
+  always @(posedge clk) begin
+    in_cont0_reg  <= cap_cont0;
+    in_split0_reg <= cap_split0;
   end
 
   always @(posedge clk) begin
