@@ -115,6 +115,23 @@ module br_pfe (
   reg stream_reg;
   reg stream_next;
 
+  // A squash that cuts the probe pointer only sets a flag and the target,
+  // and the walker starts from them in the next cycle, which is the P0 of
+  // the new stream's first block. This keeps the late squash decision off
+  // the walker's wide muxes. Everything below reads the walker through
+  // these views.
+  reg squash_pending_reg;
+  reg [VA_W-1:0] squash_pc_reg;
+  wire pend = squash_pending_reg;
+  wire walk_valid = pend || walk_valid_reg;
+  wire [VA_W-1:0] walk_start = pend ? squash_pc_reg : walk_start_reg;
+  wire [VA_W-1:0] walk_pc = pend ? squash_pc_reg : walk_pc_reg;
+  wire [4:0] walk_set = pend ? squash_pc_reg[9:5] : walk_set_reg;
+  wire walk_miss = !pend && walk_miss_reg;
+  wire [`BR_UOC_VB_W-1:0] guess_vb = pend ? FULL_LINE_VB : guess_vb_reg;
+  wire [POS_W-1:0] walk_pos = pend ? {{(POS_W - 4) {1'b0}}, squash_pc_reg[4:1]} : walk_pos_reg;
+  wire [POS_W-1:0] walk_dist = pend ? {{(POS_W - 4) {1'b0}}, squash_pc_reg[4:1]} : walk_dist_reg;
+
   // Block at the probe pointer, stored or being enqueued
   wire enq_fire = enq_valid && enq_ready && !sq_valid;
   wire stored = probe_ptr != tail_ptr;
@@ -127,37 +144,43 @@ module br_pfe (
   wire [VA_W-1:0] block_end = block_base + {{(VA_W - 7) {1'b0}}, block_end_rel, 1'b0};
 
   // Report
-  wire walk_negative = walk_pos_reg[POS_W-1];
-  wire walk_covers = !walk_negative &&
-      (walk_pos_reg >= {{(POS_W - `BR_REL_W) {1'b0}}, block_end_rel});
-  wire walk_behind = walk_negative || (walk_pos_reg < {{(POS_W - 4) {1'b0}}, block_start[4:1]});
-  wire walk_matches = walk_valid_reg && (!stream_reg || (walk_start_reg == block_start));
-  wire block_done = block_valid && walk_matches && (walk_covers || walk_miss_reg);
+  wire walk_negative = walk_pos[POS_W-1];
+  wire walk_behind = walk_negative || (walk_pos < {{(POS_W - 4) {1'b0}}, block_start[4:1]});
+
+  // The compares run on both block sources and the stored flag picks one
+  // after them, which keeps the source mux off the report's path
+  wire covers_stored = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, probe_end_rel};
+  wire covers_enq = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, enq_end_rel};
+  wire walk_covers = !walk_negative && (stored ? covers_stored : covers_enq);
+  wire start_stored = walk_start == probe_start;
+  wire start_enq = walk_start == enq_start;
+  wire walk_matches = walk_valid && (!stream_reg || (stored ? start_stored : start_enq));
+  wire block_done = block_valid && !pend && walk_matches && (walk_covers || walk_miss);
 
   assign probe_adv = block_done;
   assign pr_valid = block_done;
   assign pr_ptr = probe_ptr;
   assign pr_present = walk_covers;
-  assign pr_uncovered_pc = walk_covers ? block_end : walk_behind ? block_start : walk_pc_reg;
+  assign pr_uncovered_pc = walk_covers ? block_end : walk_behind ? block_start : walk_pc;
 
   // Lookups from the cursor. pp1 looks up the line after the cursor's line
   // on a guess of its VB (the last VB walked, a full line after a restart),
   // so the two lookups run side by side instead of in a chain, and the
   // second line counts only when the guess was right. Two chained tag
   // lookups with their adds did not fit the clock.
-  wire walk_pause = !walk_negative && (walk_pos_reg >= LEAD_LIMIT);
-  wire look = !rst && walk_valid_reg && !walk_miss_reg && !walk_pause;
+  wire walk_pause = !walk_negative && (walk_pos >= LEAD_LIMIT);
+  wire look = !rst && walk_valid && !walk_miss && !walk_pause;
   wire hit0 = pp0_hit && enable;
   wire hit1 = pp1_hit && enable;
 
-  wire [HI_W-1:0] walk_hi = walk_pc_reg[VA_W-1:10];
+  wire [HI_W-1:0] walk_hi = walk_pc[VA_W-1:10];
   wire [HI_W-1:0] walk_hi_one = walk_hi + 1'b1;
   wire [HI_W-1:0] walk_hi_two = walk_hi + {{(HI_W - 2) {1'b0}}, 2'd2};
-  wire [9:0] first_sum = {1'b0, walk_pc_reg[9:1]} + {5'd0, pp0_vb};
-  wire [9:0] guess_sum = {1'b0, walk_pc_reg[9:1]} + {5'd0, guess_vb_reg};
+  wire [9:0] first_sum = {1'b0, walk_pc[9:1]} + {5'd0, pp0_vb};
+  wire [9:0] guess_sum = {1'b0, walk_pc[9:1]} + {5'd0, guess_vb};
   wire [9:0] second_sum = {1'b0, guess_sum[8:0]} + {5'd0, pp1_vb};
   wire [HI_W-1:0] first_hi = first_sum[9] ? walk_hi_one : walk_hi;
-  wire guess_right = hit0 && (pp0_vb == guess_vb_reg);
+  wire guess_right = hit0 && (pp0_vb == guess_vb);
   reg [HI_W-1:0] second_hi;
 
   always @(*) begin
@@ -189,13 +212,13 @@ module br_pfe (
   wire early_hit = hit1 && !target_sum[9];
 
   assign pp0_valid = look;
-  assign pp0_pc = {walk_pc_reg[VA_W-1:10], walk_set_reg, walk_pc_reg[4:0]};
+  assign pp0_pc = {walk_pc[VA_W-1:10], walk_set, walk_pc[4:0]};
   assign pp1_valid = early || (look && guess_right);
   assign pp1_pc = early ? probe_target : guess_pc;
 
-  // A squash that cuts the probe pointer, or a reported block that ends a
-  // stream, restarts the walker at the next stream start for the next
-  // cycle. A stream start that still does not match restarts it at once.
+  // A reported block that ends a stream restarts the walker at its target
+  // for the next cycle. A stream start that still does not match restarts
+  // it at once.
   // A taken end back to the walker's own stream start (a loop) keeps the
   // walk, because the chain from one start is always the same. A walk that
   // missed inside the loop starts again, since the line may have been
@@ -204,16 +227,15 @@ module br_pfe (
   wire cut_held = sq_valid && !br_ptr_older(probe_ptr, squash_tail);
   wire cut_stepped = sq_valid && !br_ptr_older(br_ptr_inc(probe_ptr), squash_tail);
   wire cut = block_done ? cut_stepped : cut_held;
-  wire restart_mismatch = block_valid && stream_reg && !walk_matches;
-  wire target_walked = walk_valid_reg && (block_target == walk_start_reg) &&
-      !walk_dist_reg[POS_W-1] && (!walk_miss_reg || walk_covers);
+  wire restart_mismatch = block_valid && !pend && stream_reg && !walk_matches;
+  wire target_walked = walk_valid && (block_target == walk_start) &&
+      !walk_dist[POS_W-1] && (!walk_miss || walk_covers);
   reg restart;
   reg [VA_W-1:0] restart_pc;
 
   always @(*) begin
     restart = 1'b1;
-    if (cut) restart_pc = sq_target;
-    else if (block_done && block_brk && !target_walked) restart_pc = block_target;
+    if (block_done && block_brk && !target_walked) restart_pc = block_target;
     else if (restart_mismatch) restart_pc = block_start;
     else begin
       restart = 1'b0;
@@ -236,22 +258,22 @@ module br_pfe (
   // stops growing at 2,048, which only turns the loop case off.
   // The adds run for the held and the moved base side by side, and the
   // report picks one at the end, because it settles late.
-  wire far_behind = walk_pos_reg[POS_W-1:POS_W-2] == 2'b10;
+  wire far_behind = walk_pos[POS_W-1:POS_W-2] == 2'b10;
   wire [POS_W-1:0] pos_after = {
-    walk_pos_reg[POS_W-1:4] - {{(POS_W - 6) {1'b0}}, block_end_rel[5:4]}, walk_pos_reg[3:0]
+    walk_pos[POS_W-1:4] - {{(POS_W - 6) {1'b0}}, block_end_rel[5:4]}, walk_pos[3:0]
   };
   wire [POS_W-1:0] vb0_wide = {{(POS_W - 5) {1'b0}}, pp0_vb};
   wire [POS_W-1:0] vb1_wide = {{(POS_W - 5) {1'b0}}, pp1_vb};
-  wire [POS_W-1:0] hold_one = walk_pos_reg + vb0_wide;
+  wire [POS_W-1:0] hold_one = walk_pos + vb0_wide;
   wire [POS_W-1:0] hold_two = hold_one + vb1_wide;
   wire [POS_W-1:0] after_one = pos_after + vb0_wide;
   wire [POS_W-1:0] after_two = after_one + vb1_wide;
-  wire dist_held = walk_dist_reg[POS_W-1];
-  wire [POS_W-1:0] dist_one = dist_held ? walk_dist_reg : walk_dist_reg + vb0_wide;
-  wire [POS_W-1:0] dist_two = dist_held ? walk_dist_reg : dist_one + vb1_wide;
+  wire dist_held = walk_dist[POS_W-1];
+  wire [POS_W-1:0] dist_one = dist_held ? walk_dist : walk_dist + vb0_wide;
+  wire [POS_W-1:0] dist_two = dist_held ? walk_dist : dist_one + vb1_wide;
   wire use_dist = block_done && block_brk;
   wire use_after = block_done && !block_brk && !far_behind;
-  wire [POS_W-1:0] pos_zero = use_dist ? walk_dist_reg : use_after ? pos_after : walk_pos_reg;
+  wire [POS_W-1:0] pos_zero = use_dist ? walk_dist : use_after ? pos_after : walk_pos;
   wire [POS_W-1:0] pos_one = use_dist ? dist_one : use_after ? after_one : hold_one;
   wire [POS_W-1:0] pos_two = use_dist ? dist_two : use_after ? after_two : hold_two;
 
@@ -261,19 +283,19 @@ module br_pfe (
   wire chain_two = !restart && look && guess_right && !early;
 
   always @(*) begin
-    if (restart && early && !cut && block_done && early_hit) other_pc = target_next_pc;
+    if (restart && early && block_done && early_hit) other_pc = target_next_pc;
     else if (restart) other_pc = restart_pc;
     else if (look && hit0) other_pc = first_pc;
-    else other_pc = walk_pc_reg;
+    else other_pc = walk_pc;
     walk_pc_next = (chain_two && hit1) ? second_pc : other_pc;
   end
 
   always @(*) begin
-    walk_valid_next = walk_valid_reg;
-    walk_start_next = walk_start_reg;
-    walk_miss_next  = walk_miss_reg;
-    guess_vb_next   = guess_vb_reg;
-    walk_dist_next  = walk_dist_reg;
+    walk_valid_next = walk_valid;
+    walk_start_next = walk_start;
+    walk_miss_next  = walk_miss;
+    guess_vb_next   = guess_vb;
+    walk_dist_next  = walk_dist;
     walk_pos_next   = pos_zero;
 
     if (restart) begin
@@ -283,8 +305,8 @@ module br_pfe (
       guess_vb_next   = FULL_LINE_VB;
       walk_pos_next   = {{(POS_W - 4) {1'b0}}, restart_pc[4:1]};
       walk_dist_next  = walk_pos_next;
-      if (early && !cut && block_done && !hit1) walk_miss_next = 1'b1;
-      if (early && !cut && block_done && early_hit) begin
+      if (early && block_done && !hit1) walk_miss_next = 1'b1;
+      if (early && block_done && early_hit) begin
         guess_vb_next  = pp1_vb;
         walk_pos_next  = {{(POS_W - 4) {1'b0}}, restart_pc[4:1]} + vb1_wide;
         walk_dist_next = walk_pos_next;
@@ -301,6 +323,15 @@ module br_pfe (
         walk_dist_next = dist_one;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst) squash_pending_reg <= 1'b0;
+    else squash_pending_reg <= cut;
+  end
+
+  always @(posedge clk) begin
+    if (sq_valid) squash_pc_reg <= sq_target;
   end
 
   always @(posedge clk) begin

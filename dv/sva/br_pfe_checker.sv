@@ -21,8 +21,8 @@ module br_pfe_checker (
     input logic                     pp0_hit,
     input logic                     pp1_valid,
     input logic                     early,
-    input logic                     walk_valid_reg,
-    input logic                     walk_miss_reg
+    input logic                     walk_valid,
+    input logic                     walk_miss
 );
 
   // Probe results
@@ -38,7 +38,7 @@ module br_pfe_checker (
   a_chain :
   assert property (@(posedge clk) disable iff (rst) pp1_valid && !early |-> pp0_valid && pp0_hit);
   a_no_lookup_after_miss :
-  assert property (@(posedge clk) disable iff (rst) pp0_valid |-> walk_valid_reg && !walk_miss_reg);
+  assert property (@(posedge clk) disable iff (rst) pp0_valid |-> walk_valid && !walk_miss);
   a_idle_in_reset :
   assert property (@(posedge clk) rst |-> !pr_valid && !pp0_valid && !pp1_valid);
 
