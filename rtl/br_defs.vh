@@ -240,6 +240,12 @@
 // The two added tag fields; the storage report sums these widths
 `define BR_UOC_VB_W 5
 `define BR_UOC_COST_W 7
+// Fill builder: one-hot line sources within a beat, and where a finished
+// line's VB comes from
+`define BR_UOC_SRC_W 7
+`define BR_UOC_FROM_END 2'd0
+`define BR_UOC_FROM_OFF 2'd1
+`define BR_UOC_FROM_HELD 2'd2
 // Prioritization and aging settings
 `define BR_UOC_PRIO_CAP_W 3
 `define BR_UOC_HALF_LIFE_W 16

@@ -1,11 +1,11 @@
-// Micro-op cache fill builder and the two-line fill buffer.
+// Micro-op cache fill builder.
 //
 // Each D4 beat is registered with the lane facts that need no builder
 // state, then walked in one cycle that cuts its instructions into lines: a
 // line starts at a stream entry or where the last line of the stream ended,
 // and ends at a predicted-taken instruction, at eight micro-ops or at 32
-// bytes from its entry. The next cycle gathers the micro-ops of the lines
-// that finished, up to two per beat, into the two-line fill buffer.
+// bytes from its entry. Up to two finished lines per beat go on to the
+// gather stage and the fill buffer.
 `include "br_defs.vh"
 
 module br_uoc_fill (
@@ -40,15 +40,13 @@ module br_uoc_fill (
 );
 
   localparam LANES = `BR_DEC_WIDTH;
-  localparam UOPS = `BR_UOC_UOPS;
   localparam UW = `BR_UOP_W;
   localparam VW = `BR_VA_W;
   localparam VBW = `BR_UOC_VB_W;
   localparam PRW = `BR_PRIV_W;
-  localparam LINE_W = UOPS * UW;
-  // Line ids in a beat: 0 is the line open from earlier beats, 1 + i a line
-  // started at lane i
-  localparam ID_W = 3;
+  // Line sources in a beat, one-hot: bit 0 is the line open from earlier
+  // beats, bit 1 + i a line started at lane i
+  localparam SRC_W = `BR_UOC_SRC_W;
 
   // A probe clears the sets of its line's two windows and the window before
   wire [3:0] probe_before = probe_line - 4'd1;
@@ -185,9 +183,9 @@ module br_uoc_fill (
 
 
   // Beat PCs and the open line's entry bits, which the lane facts also use
+  reg     [   LANES-1:0] in_valid_reg;
   reg     [LANES*VW-1:0] in_pc_reg;
   reg     [         8:0] open_low_reg;
-  reg     [    ID_W-1:0] open_src_reg;
   reg     [     LANES:0] open_source_reg;
   reg     [         3:0] open_count_reg;
   reg     [   LANES-1:0] cap_first;
@@ -295,7 +293,6 @@ module br_uoc_fill (
   // Beat register
   reg                    in_cont0_reg;
   reg                    in_split0_reg;
-  reg     [   LANES-1:0] in_valid_reg;
   reg     [LANES*UW-1:0] in_uop_reg;
   reg     [   LANES-1:0] in_entry_reg;
   reg                    in_poison_reg;
@@ -385,8 +382,14 @@ module br_uoc_fill (
       first[l] = in_valid_reg[l] && in_first_reg[l];
       two_part[l] = in_two_reg[l] && in_valid_reg[(l+1)%LANES];
       too_long[l] = first[l] && !lane_uop[l][`BR_UOP_LAST] && !two_part[l];
-      held_off[l] = in_hoff_reg[open_src_reg][l];
-      held_end[l] = in_hend_reg[open_src_reg][l];
+      held_off[l] = 6'd0;
+      held_end[l] = 6'd0;
+      for (j = 0; j <= LANES; j = j + 1) begin
+        if (open_source_reg[j]) begin
+          held_off[l] = held_off[l] | in_hoff_reg[j][l];
+          held_end[l] = held_end[l] | in_hend_reg[j][l];
+        end
+      end
       lane_flushed[l] = probed(lane_pc[l][9:5], probe_valid, probe_line, probe_before);
     end
     contig[0] = in_cont0_reg;
@@ -452,9 +455,8 @@ module br_uoc_fill (
   end
 
   reg [LANES-1:0] lane_used;
-  reg [ID_W-1:0] lane_id[0:LANES-1];
+  reg [SRC_W-1:0] lane_src[0:LANES-1];
   reg open;
-  reg [ID_W-1:0] id;
   reg chain;
   reg bad;
   reg end_known;
@@ -463,7 +465,8 @@ module br_uoc_fill (
   reg [5:0] end_here;
   reg [1:0] closes;
   reg [1:0] close_good;
-  reg [ID_W-1:0] close_id[0:1];
+  reg [SRC_W-1:0] close_src[0:1];
+  reg [LANES:0] source;
   reg [4:0] close_from[0:1];
   reg has_last;
   reg [2:0] last;
@@ -472,9 +475,9 @@ module br_uoc_fill (
 
   // Where a finished line's VB comes from: the held line's end, or the
   // offset or the end at a lane. The gather stage picks the value.
-  localparam FROM_END = 2'd0;
-  localparam FROM_OFF = 2'd1;
-  localparam FROM_HELD = 2'd2;
+  localparam FROM_END = `BR_UOC_FROM_END;
+  localparam FROM_OFF = `BR_UOC_FROM_OFF;
+  localparam FROM_HELD = `BR_UOC_FROM_HELD;
 
   // Record a finished line; a third one in a beat is dropped
   task finish_line;
@@ -483,7 +486,7 @@ module br_uoc_fill (
     input [2:0] lane;
     begin
       if (closes != 2'd2) begin
-        close_id[closes[0]]   = id;
+        close_src[closes[0]]  = source;
         close_from[closes[0]] = {from, lane};
         close_good[closes[0]] = good;
         closes                = closes + 2'd1;
@@ -494,11 +497,9 @@ module br_uoc_fill (
 
   wire held_bad = open_bad_reg || (open_priv_reg != priv);
 
-  reg [LANES:0] source;
   integer k;
   always @(*) begin
     open      = open_reg;
-    id        = {ID_W{1'b0}};
     source    = {{LANES{1'b0}}, 1'b1};
     chain     = chain_reg;
     bad       = held_bad;
@@ -508,7 +509,7 @@ module br_uoc_fill (
     end_here  = 6'd0;
     closes    = 2'd0;
     for (k = 0; k < 2; k = k + 1) begin
-      close_id[k]   = {ID_W{1'b0}};
+      close_src[k]  = {SRC_W{1'b0}};
       close_from[k] = 5'd0;
       close_good[k] = 1'b0;
     end
@@ -516,14 +517,15 @@ module br_uoc_fill (
     has_last  = 1'b0;
     last      = 3'd0;
     for (k = 0; k < LANES; k = k + 1) begin
-      lane_id[k]     = {ID_W{1'b0}};
+      lane_src[k]    = {SRC_W{1'b0}};
       lane_vb_off[k] = {VBW{1'b0}};
       lane_vb_end[k] = {VBW{1'b0}};
     end
 
     for (k = 0; k < LANES; k = k + 1) begin
       if (first[k]) begin
-        off = src_off[id][k][VBW-1:0];
+        off = {VBW{1'b0}};
+        for (y = 0; y <= LANES; y = y + 1) if (source[y]) off = off | src_off[y][k][VBW-1:0];
         chain = chain && contig[k];
         lane_vb_off[k] = off;
 
@@ -537,7 +539,6 @@ module br_uoc_fill (
         // Open a line here at an entry or where the stream's last line ended
         if (!open && !too_long[k] && (in_entry_reg[k] || chain)) begin
           open     = 1'b1;
-          id       = k[ID_W-1:0] + 1'b1;
           source   = {{LANES{1'b0}}, 1'b1} << (k + 1);
           bad      = 1'b0;
           has_last = 1'b0;
@@ -546,14 +547,15 @@ module br_uoc_fill (
         // Add it, then cut after it at a taken end or by size. A fused pair
         // or a fusion head never ends a line by size: the next instruction
         // gives the pair's end or shows a split.
-        end_here = src_end[id][k];
+        end_here = 6'd0;
+        for (y = 0; y <= LANES; y = y + 1) if (source[y]) end_here = end_here | src_end[y][k];
         lane_vb_end[k] = end_here[VBW-1:0];
         if (open) begin
           lane_used[k] = 1'b1;
-          lane_id[k]   = id;
+          lane_src[k]  = source;
           if (two_part[k]) begin
             lane_used[(k+1)%LANES] = 1'b1;
-            lane_id[(k+1)%LANES]   = id;
+            lane_src[(k+1)%LANES]  = source;
           end
           bad       = bad || lane_bad[k];
           end_known = !in_fused_reg[k];
@@ -574,7 +576,15 @@ module br_uoc_fill (
     end
   end
 
-  wire [3:0] count = (id == {ID_W{1'b0}}) ? (open_count_reg + lanes_in) : (lanes_in - {1'b0, id} + 4'd1);
+  // Micro-ops of the line left open
+  reg [3:0] count;
+  integer v;
+  always @(*) begin
+    count = source[0] ? (open_count_reg + lanes_in) : 4'd0;
+    for (v = 0; v < LANES; v = v + 1) begin
+      if (source[v+1]) count = count | (lanes_in - v[3:0]);
+    end
+  end
 
   // Slot and LOFF of every lane in its line
   reg [2:0] lane_slot[0:LANES-1];
@@ -582,42 +592,44 @@ module br_uoc_fill (
   integer u;
   always @(*) begin
     for (u = 0; u < LANES; u = u + 1) begin
-      lane_slot[u] = (lane_id[u] == {ID_W{1'b0}}) ? (open_count_reg[2:0] + u[2:0]) : (u[2:0] - lane_id[u] + 3'd1);
-      lane_off[u] = src_off[lane_id[u]][u][3:0];
+      lane_slot[u] = lane_src[u][0] ? (open_count_reg[2:0] + u[2:0]) : 3'd0;
+      lane_off[u]  = lane_src[u][0] ? src_off[0][u][3:0] : 4'd0;
+      for (v = 0; v < LANES; v = v + 1) begin
+        if (lane_src[u][v+1]) begin
+          lane_slot[u] = lane_slot[u] | (u[2:0] - v[2:0]);
+          lane_off[u]  = lane_off[u] | src_off[v+1][u][3:0];
+        end
+      end
     end
   end
 
 
-  // Set and low PC bits of a line id
+  // Set and low PC bits of a line source
   function [8:0] low_of;
-    input [ID_W-1:0] want;
+    input [SRC_W-1:0] want;
     input [8:0] held;
     input [LANES*VW-1:0] pcs;
     integer m;
     begin
-      low_of = held;
+      low_of = want[0] ? held : 9'd0;
       for (m = 0; m < LANES; m = m + 1) begin
-        if (want == m[ID_W-1:0] + 1'b1) low_of = pcs[VW*m+1+:9];
+        if (want[m+1]) low_of = low_of | pcs[VW*m+1+:9];
       end
     end
   endfunction
 
   function flushed_of;
-    input [ID_W-1:0] want;
+    input [SRC_W-1:0] want;
     input held;
     input [LANES-1:0] lanes;
-    integer m;
     begin
-      flushed_of = held;
-      for (m = 0; m < LANES; m = m + 1) begin
-        if (want == m[ID_W-1:0] + 1'b1) flushed_of = lanes[m];
-      end
+      flushed_of = (want[0] && held) || |(want[SRC_W-1:1] & lanes);
     end
   endfunction
 
-  wire [8:0] open_low = low_of(id, open_low_reg, in_pc_reg);
+  wire [8:0] open_low = low_of(source, open_low_reg, in_pc_reg);
   wire open_flushed = flushed_of(
-      id, probed(open_low_reg[8:4], probe_valid, probe_line, probe_before), lane_flushed
+      source, probed(open_low_reg[8:4], probe_valid, probe_line, probe_before), lane_flushed
   );
 
   // Last instruction of the beat, for the next beat's first one
@@ -674,10 +686,8 @@ module br_uoc_fill (
 
   always @(posedge clk) begin
     if (rst || !beat_any) begin
-      open_src_reg    <= {ID_W{1'b0}};
       open_source_reg <= {{LANES{1'b0}}, 1'b1};
     end else begin
-      open_src_reg    <= id;
       open_source_reg <= source;
     end
     if (rst || flush_all || !enable) begin
@@ -695,7 +705,7 @@ module br_uoc_fill (
       open_bad_reg       <= bad || open_flushed;
       open_end_known_reg <= end_known;
       open_end_reg       <= end_off;
-      if (id != {ID_W{1'b0}}) open_priv_reg <= priv;
+      if (!source[0]) open_priv_reg <= priv;
       last_pc_reg    <= beat_pc;
       last_rvc_reg   <= beat_rvc;
       last_fused_reg <= beat_fused;
@@ -706,242 +716,55 @@ module br_uoc_fill (
     end
   end
 
-  // Gather stage: the walk's choices with the beat's micro-ops
-  reg                      gather_valid_reg;
-  reg     [     LANES-1:0] gather_used_reg;
-  reg     [LANES*ID_W-1:0] gather_id_reg;
-  reg     [   LANES*3-1:0] gather_slot_reg;
-  reg     [   LANES*4-1:0] gather_off_reg;
-  reg     [  LANES*UW-1:0] gather_uop_reg;
-  reg     [  LANES*VW-1:0] gather_pc_reg;
-  reg     [           3:0] gather_held_reg;
-  reg     [      ID_W-1:0] gather_open_id_reg;
-  reg     [           1:0] gather_push_reg;
-  reg     [      ID_W-1:0] gather_close_id_reg     [0:1];
-  reg     [           4:0] gather_close_from_reg   [0:1];
-  reg     [ LANES*VBW-1:0] gather_vb_off_reg;
-  reg     [ LANES*VBW-1:0] gather_vb_end_reg;
-  reg     [       VBW-1:0] gather_held_end_reg;
-  reg     [     LANES-1:0] gather_flushed_reg;
-  reg                      gather_held_flushed_reg;
-  reg     [       PRW-1:0] gather_held_priv_reg;
-  reg     [       PRW-1:0] gather_priv_reg;
-
-  integer                  q;
-  always @(posedge clk) begin
-    if (rst || flush_all || !enable) gather_valid_reg <= 1'b0;
-    else gather_valid_reg <= beat_any;
-    gather_used_reg         <= lane_used;
-    gather_uop_reg          <= in_uop_reg;
-    gather_pc_reg           <= in_pc_reg;
-    gather_held_reg         <= open_count_reg;
-    gather_open_id_reg      <= id;
-    gather_push_reg[0]      <= (closes != 2'd0) && close_good[0];
-    gather_push_reg[1]      <= (closes == 2'd2) && close_good[1];
-    gather_held_end_reg     <= open_end_reg[VBW-1:0];
-    gather_held_priv_reg    <= open_priv_reg;
-    gather_priv_reg         <= priv;
-    gather_flushed_reg      <= lane_flushed;
-    gather_held_flushed_reg <= probed(open_low_reg[8:4], probe_valid, probe_line, probe_before);
-    for (q = 0; q < 2; q = q + 1) begin
-      gather_close_id_reg[q]   <= close_id[q];
-      gather_close_from_reg[q] <= close_from[q];
-    end
-    for (q = 0; q < LANES; q = q + 1) begin
-      gather_id_reg[ID_W*q+:ID_W]   <= lane_id[q];
-      gather_slot_reg[3*q+:3]       <= lane_slot[q];
-      gather_off_reg[4*q+:4]        <= lane_off[q];
-      gather_vb_off_reg[VBW*q+:VBW] <= lane_vb_off[q];
-      gather_vb_end_reg[VBW*q+:VBW] <= lane_vb_end[q];
-    end
-  end
-
-  // Micro-ops of a line id, LOFF in place
-  reg [LINE_W-1:0] held_line_reg;
-  reg [    VW-1:0] held_pc_reg;
-
-  function [LINE_W-1:0] gather;
-    input [ID_W-1:0] want;
-    input [LINE_W-1:0] held;
-    input [3:0] held_count;
-    input [LANES*UW-1:0] uops;
-    input [LANES*ID_W-1:0] ids;
-    input [LANES*3-1:0] slots;
-    input [LANES*4-1:0] offs;
-    input [LANES-1:0] used;
-    integer s;
-    integer t;
-    begin
-      gather = {LINE_W{1'b0}};
-      for (s = 0; s < UOPS; s = s + 1) begin
-        if ((want == {ID_W{1'b0}}) && (s < held_count)) gather[UW*s+:UW] = held[UW*s+:UW];
-        for (t = 0; t < LANES; t = t + 1) begin
-          if (used[t] && (ids[ID_W*t+:ID_W] == want) && (slots[3*t+:3] == s[2:0])) begin
-            gather[UW*s+:UW] = {offs[4*t+:4], uops[UW*t+:UW-4]};
-          end
-        end
-      end
-    end
-  endfunction
-
-  function [VW-1:0] entry_of;
-    input [ID_W-1:0] want;
-    input [VW-1:0] held;
-    input [LANES*VW-1:0] pcs;
-    integer m;
-    begin
-      entry_of = held;
-      for (m = 0; m < LANES; m = m + 1) begin
-        if (want == m[ID_W-1:0] + 1'b1) entry_of = pcs[VW*m+:VW];
-      end
-    end
-  endfunction
-
-  wire [LINE_W-1:0] close_line0 = gather(
-      gather_close_id_reg[0],
-      held_line_reg,
-      gather_held_reg,
-      gather_uop_reg,
-      gather_id_reg,
-      gather_slot_reg,
-      gather_off_reg,
-      gather_used_reg
-  );
-  wire [LINE_W-1:0] close_line1 = gather(
-      gather_close_id_reg[1],
-      held_line_reg,
-      gather_held_reg,
-      gather_uop_reg,
-      gather_id_reg,
-      gather_slot_reg,
-      gather_off_reg,
-      gather_used_reg
-  );
-  wire [LINE_W-1:0] open_line = gather(
-      gather_open_id_reg,
-      held_line_reg,
-      gather_held_reg,
-      gather_uop_reg,
-      gather_id_reg,
-      gather_slot_reg,
-      gather_off_reg,
-      gather_used_reg
-  );
-  // VB of a finished line, and whether the walk's cycle flushed its set
-  function [VBW-1:0] vb_of;
-    input [4:0] from;
-    input [VBW-1:0] held_vb;
-    input [LANES*VBW-1:0] offs;
-    input [LANES*VBW-1:0] ends;
-    integer m;
-    begin
-      vb_of = held_vb;
-      for (m = 0; m < LANES; m = m + 1) begin
-        if (from[2:0] == m[2:0]) begin
-          if (from[4:3] == FROM_OFF) vb_of = offs[VBW*m+:VBW];
-          else if (from[4:3] == FROM_END) vb_of = ends[VBW*m+:VBW];
-        end
-      end
-    end
-  endfunction
-
-  wire [VBW-1:0] close_vb0 = vb_of(
-      gather_close_from_reg[0], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
-  );
-  wire [VBW-1:0] close_vb1 = vb_of(
-      gather_close_from_reg[1], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
-  );
-  wire close_flushed0 = flushed_of(
-      gather_close_id_reg[0], gather_held_flushed_reg, gather_flushed_reg
-  );
-  wire close_flushed1 = flushed_of(
-      gather_close_id_reg[1], gather_held_flushed_reg, gather_flushed_reg
-  );
-
-  wire [VW-1:0] close_pc0 = entry_of(gather_close_id_reg[0], held_pc_reg, gather_pc_reg);
-  wire [VW-1:0] close_pc1 = entry_of(gather_close_id_reg[1], held_pc_reg, gather_pc_reg);
-  wire [VW-1:0] open_pc = entry_of(gather_open_id_reg, held_pc_reg, gather_pc_reg);
-
-  always @(posedge clk) begin
-    if (gather_valid_reg) begin
-      held_line_reg <= open_line;
-      held_pc_reg   <= open_pc;
-    end
-  end
-
-  // Fill buffer: survivors in age order, then the lines gathered this cycle
-  reg buf_valid_reg[0:1];
-  reg [VW-1:0] buf_pc_reg[0:1];
-  reg [PRW-1:0] buf_priv_reg[0:1];
-  reg [VBW-1:0] buf_vb_reg[0:1];
-  reg [LINE_W-1:0] buf_uop_reg[0:1];
-
-  wire keep0 = buf_valid_reg[0] && !fh_pop && !probed(
-      buf_pc_reg[0][9:5], probe_valid, probe_line, probe_before
-  );
-  wire keep1 = buf_valid_reg[1] && !probed(
-      buf_pc_reg[1][9:5], probe_valid, probe_line, probe_before
-  );
-  wire push0 = gather_valid_reg && gather_push_reg[0] && !close_flushed0 && !probed(
-      close_pc0[9:5], probe_valid, probe_line, probe_before
-  );
-  wire push1 = gather_valid_reg && gather_push_reg[1] && !close_flushed1 && !probed(
-      close_pc1[9:5], probe_valid, probe_line, probe_before
-  );
-
-  reg [3:0] cand_valid;
-  reg [VW-1:0] cand_pc[0:3];
-  reg [PRW-1:0] cand_priv[0:3];
-  reg [VBW-1:0] cand_vb[0:3];
-  reg [LINE_W-1:0] cand_uop[0:3];
-  reg [1:0] pick[0:1];
-  reg [1:0] found;
-  integer c;
+  // Gather stage and fill buffer
+  reg [LANES*SRC_W-1:0] walk_src;
+  reg [LANES*3-1:0] walk_slot;
+  reg [LANES*4-1:0] walk_off;
+  reg [LANES*VBW-1:0] walk_vb_off;
+  reg [LANES*VBW-1:0] walk_vb_end;
+  integer q;
   always @(*) begin
-    cand_valid = {push1, push0, keep1, keep0};
-    cand_pc[0] = buf_pc_reg[0];
-    cand_priv[0] = buf_priv_reg[0];
-    cand_vb[0] = buf_vb_reg[0];
-    cand_uop[0] = buf_uop_reg[0];
-    cand_pc[1] = buf_pc_reg[1];
-    cand_priv[1] = buf_priv_reg[1];
-    cand_vb[1] = buf_vb_reg[1];
-    cand_uop[1] = buf_uop_reg[1];
-    cand_pc[2] = close_pc0;
-    cand_priv[2] = (gather_close_id_reg[0] == {ID_W{1'b0}}) ? gather_held_priv_reg : gather_priv_reg;
-    cand_vb[2] = close_vb0;
-    cand_uop[2] = close_line0;
-    cand_pc[3] = close_pc1;
-    cand_priv[3] = (gather_close_id_reg[1] == {ID_W{1'b0}}) ? gather_held_priv_reg : gather_priv_reg;
-    cand_vb[3] = close_vb1;
-    cand_uop[3] = close_line1;
-    found = 2'd0;
-    pick[0] = 2'd0;
-    pick[1] = 2'd0;
-    for (c = 0; c < 4; c = c + 1) begin
-      if (cand_valid[c] && (found != 2'd2)) begin
-        pick[found[0]] = c[1:0];
-        found = found + 2'd1;
-      end
+    for (q = 0; q < LANES; q = q + 1) begin
+      walk_src[SRC_W*q+:SRC_W] = lane_src[q];
+      walk_slot[3*q+:3]        = lane_slot[q];
+      walk_off[4*q+:4]         = lane_off[q];
+      walk_vb_off[VBW*q+:VBW]  = lane_vb_off[q];
+      walk_vb_end[VBW*q+:VBW]  = lane_vb_end[q];
     end
   end
 
-  integer b;
-  always @(posedge clk) begin
-    for (b = 0; b < 2; b = b + 1) begin
-      if (rst || flush_all || !enable) buf_valid_reg[b] <= 1'b0;
-      else buf_valid_reg[b] <= (found > b[1:0]);
-      buf_pc_reg[b]   <= cand_pc[pick[b]];
-      buf_priv_reg[b] <= cand_priv[pick[b]];
-      buf_vb_reg[b]   <= cand_vb[pick[b]];
-      buf_uop_reg[b]  <= cand_uop[pick[b]];
-    end
-  end
-
-  assign fh_valid = buf_valid_reg[0];
-  assign fh_pc    = buf_pc_reg[0];
-  assign fh_priv  = buf_priv_reg[0];
-  assign fh_vb    = buf_vb_reg[0];
-  assign fh_uop   = buf_uop_reg[0];
+  br_uoc_gather u_gather (
+      .clk              (clk),
+      .rst              (rst),
+      .enable           (enable),
+      .priv             (priv),
+      .flush_all        (flush_all),
+      .probe_valid      (probe_valid),
+      .probe_line       (probe_line),
+      .walk_valid       (beat_any),
+      .walk_used        (lane_used),
+      .walk_src         (walk_src),
+      .walk_slot        (walk_slot),
+      .walk_off         (walk_off),
+      .walk_uop         (in_uop_reg),
+      .walk_pc          (in_pc_reg),
+      .walk_held_count  (open_count_reg),
+      .walk_open_src    (source),
+      .walk_push        ({(closes == 2'd2) && close_good[1], (closes != 2'd0) && close_good[0]}),
+      .walk_close_src   ({close_src[1], close_src[0]}),
+      .walk_close_from  ({close_from[1], close_from[0]}),
+      .walk_vb_off      (walk_vb_off),
+      .walk_vb_end      (walk_vb_end),
+      .walk_held_end    (open_end_reg[VBW-1:0]),
+      .walk_held_priv   (open_priv_reg),
+      .walk_flushed     (lane_flushed),
+      .walk_held_flushed(probed(open_low_reg[8:4], probe_valid, probe_line, probe_before)),
+      .fh_valid         (fh_valid),
+      .fh_pc            (fh_pc),
+      .fh_priv          (fh_priv),
+      .fh_vb            (fh_vb),
+      .fh_uop           (fh_uop),
+      .fh_pop           (fh_pop)
+  );
 
 endmodule
