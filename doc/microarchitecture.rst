@@ -371,8 +371,8 @@ cache path alone, head 0, 4, 8, 28 bytes    at every alignment         a28)
 into a window
 Back-end redirect to first U3 lane when the 4 cycles (333 redirects)   ``unit_seluoc_latency``
 target line hits
-br_sel_uoc at 400 MHz, slow corner          +29.9 ps worst slack,      ``make synth SYNTH_TOP=br_sel_uoc``
-                                            15,912 cells, 1,925 flops
+br_sel_uoc at 400 MHz, slow corner          +30.9 ps worst slack,      ``make synth SYNTH_TOP=br_sel_uoc``
+                                            16,156 cells, 2,037 flops
 =========================================== ========================== ===================================
 
 Late miss
