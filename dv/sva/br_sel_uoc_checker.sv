@@ -12,7 +12,6 @@ module br_sel_uoc_checker (
     input logic                               enq_ready,
     input logic [               `BR_VA_W-1:0] enq_start,
     input logic [              `BR_REL_W-1:0] enq_end_rel,
-    input logic                               enq_taken,
     input logic [          `BR_FTQ_PTR_W-1:0] tail_ptr,
     input logic                               ul_valid,
     input logic                               ud_valid,
@@ -43,7 +42,6 @@ module br_sel_uoc_checker (
   // block just past its kept instruction.
   logic [VA_W-1:0] bound_start[DEPTH];
   logic [VA_W-1:0] bound_end[DEPTH];
-  logic [DEPTH-1:0] bound_brk;
 
   wire enq_fire = enq_valid && enq_ready && !sq_valid;
 
@@ -51,12 +49,10 @@ module br_sel_uoc_checker (
     if (enq_fire) begin
       bound_start[tail_ptr[IDX_W-1:0]] <= enq_start;
       bound_end[tail_ptr[IDX_W-1:0]]   <= {enq_start[VA_W-1:5], 5'b0} + {enq_end_rel, 1'b0};
-      bound_brk[tail_ptr[IDX_W-1:0]]   <= enq_taken;
     end
     if (sq_valid) begin
       bound_end[sq_ptr[IDX_W-1:0]] <= {bound_start[sq_ptr[IDX_W-1:0]][VA_W-1:5], 5'b0} +
           {sq_rel, 1'b0} + {sq_keep, 1'b0};
-      bound_brk[sq_ptr[IDX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -143,7 +139,6 @@ bind br_sel_uoc br_sel_uoc_checker u_br_sel_uoc_checker (
     .enq_ready  (enq_ready),
     .enq_start  (enq_start),
     .enq_end_rel(enq_end_rel),
-    .enq_taken  (enq_taken),
     .tail_ptr   (tail_ptr),
     .ul_valid   (ul_valid),
     .ud_valid   (ud_valid),
