@@ -621,20 +621,28 @@ costs a line of walk in a cycle where a line is shorter or longer than the
 one before. Against the chained version, the share of blocks reported within
 one cycle of their enqueue stayed within 2 points on footprint, branchy and
 late_miss and fell from 100% to 89% on loop128_a0 (``make prog-NAME
-SEED=1``), where the probe only leads the micro-op cache path. A copy of the cursor's set bits drives ``pp0_pc`` alone, so the
-set decode in br_uoc does not share the cursor's other loads.
+SEED=1``), where the probe only leads the micro-op cache path. A copy of
+the cursor's set bits drives ``pp0_pc`` alone, so the set decode in br_uoc
+does not share the cursor's other loads. A squash that cuts the probe
+pointer only sets a pending flag and keeps its target, and the walker starts
+from them in the next cycle, so the late squash decision does not drive the
+walker's wide muxes.
 
 ========================================== ========= ======= ============ =====
 Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst
                                                                           slack
 ========================================== ========= ======= ============ =====
-br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,337     1,059   987          +44 ps
+br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,569     1,134   1,025        +14 ps
 br_crit (``make synth SYNTH_TOP=br_crit``) 604       123     80           +849 ps
 ========================================== ========= ======= ============ =====
 
 Ports are timed with 500 ps of input and output delay, so the lookups count
-as ports here. The chain through br_uoc's tag compare has not been timed as
-a whole.
+as ports here. br_pfe and br_uoc were also synthesized together in a scratch
+wrapper with the same port delays. There the worst br_pfe path is -134 ps.
+It runs from the probe pointer through the early target select and one
+br_uoc lookup into the cursor. In br_ifu the probe pointer and the block
+fields come from FTQ flops rather than from a port with 500 ps of delay, but
+the whole design has not been timed with this change.
 
 With prefetch the cold_stream program (``make prog-cold_stream SEED=1``)
 takes 1,015 cycles. Before br_pfe was connected it took 6,303.
