@@ -1,6 +1,6 @@
 // Probe and prefetch engine. A walker follows the micro-op cache line chain
-// of the current stream, two chained lookups a cycle from a registered
-// cursor, and runs ahead of the blocks where it can. The probe pointer
+// of the current stream from a registered cursor, up to two lines a cycle,
+// and runs ahead of the blocks where it can. The probe pointer
 // reports each FTQ block as covered or uncovered from what the walker has
 // found so far, and br_pfe_queue turns the uncovered part into prefetches.
 `include "br_defs.vh"
@@ -218,11 +218,10 @@ module br_pfe (
 
   // A reported block that ends a stream restarts the walker at its target
   // for the next cycle. A stream start that still does not match restarts
-  // it at once.
-  // A taken end back to the walker's own stream start (a loop) keeps the
-  // walk, because the chain from one start is always the same. A walk that
-  // missed inside the loop starts again, since the line may have been
-  // filled since.
+  // it at once. A taken end back to the walker's own stream start (a loop)
+  // keeps the walk, because the chain from one start is always the same. A
+  // walk that missed inside the loop starts again, since the line may have
+  // been filled since.
   wire [`BR_FTQ_PTR_W-1:0] squash_tail = br_ptr_inc(sq_ptr);
   wire cut_held = sq_valid && !br_ptr_older(probe_ptr, squash_tail);
   wire cut_stepped = sq_valid && !br_ptr_older(br_ptr_inc(probe_ptr), squash_tail);
