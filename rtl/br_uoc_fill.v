@@ -463,11 +463,7 @@ module br_uoc_fill (
   reg [5:0] end_off;
   reg [VBW-1:0] off;
   reg [5:0] end_here;
-  reg [1:0] closes;
-  reg [1:0] close_good;
-  reg [SRC_W-1:0] close_src[0:1];
   reg [LANES:0] source;
-  reg [4:0] close_from[0:1];
   reg has_last;
   reg [2:0] last;
   reg [VBW-1:0] lane_vb_off[0:LANES-1];
@@ -479,39 +475,31 @@ module br_uoc_fill (
   localparam FROM_OFF = `BR_UOC_FROM_OFF;
   localparam FROM_HELD = `BR_UOC_FROM_HELD;
 
-  // Record a finished line; a third one in a beat is dropped
-  task finish_line;
-    input good;
-    input [1:0] from;
-    input [2:0] lane;
-    begin
-      if (closes != 2'd2) begin
-        close_src[closes[0]]  = source;
-        close_from[closes[0]] = {from, lane};
-        close_good[closes[0]] = good;
-        closes                = closes + 2'd1;
-      end
-      open = 1'b0;
-    end
-  endtask
+  // Cut events of every lane, in front of it and after it. The first two
+  // in lane order are the lines that finish in this beat, and a third one
+  // is dropped.
+  reg [2*LANES-1:0] event_cut;
+  reg [SRC_W-1:0] event_src[0:2*LANES-1];
+  reg [4:0] event_from[0:2*LANES-1];
+  reg [2*LANES-1:0] event_good;
 
   wire held_bad = open_bad_reg || (open_priv_reg != priv);
 
   integer k;
   always @(*) begin
-    open      = open_reg;
-    source    = {{LANES{1'b0}}, 1'b1};
-    chain     = chain_reg;
-    bad       = held_bad;
-    end_known = open_end_known_reg;
-    end_off   = open_end_reg;
-    off       = {VBW{1'b0}};
-    end_here  = 6'd0;
-    closes    = 2'd0;
-    for (k = 0; k < 2; k = k + 1) begin
-      close_src[k]  = {SRC_W{1'b0}};
-      close_from[k] = 5'd0;
-      close_good[k] = 1'b0;
+    open       = open_reg;
+    source     = {{LANES{1'b0}}, 1'b1};
+    chain      = chain_reg;
+    bad        = held_bad;
+    end_known  = open_end_known_reg;
+    end_off    = open_end_reg;
+    off        = {VBW{1'b0}};
+    end_here   = 6'd0;
+    event_cut  = {2 * LANES{1'b0}};
+    event_good = {2 * LANES{1'b0}};
+    for (k = 0; k < 2 * LANES; k = k + 1) begin
+      event_src[k]  = {SRC_W{1'b0}};
+      event_from[k] = 5'd0;
     end
     lane_used = {LANES{1'b0}};
     has_last  = 1'b0;
@@ -530,10 +518,17 @@ module br_uoc_fill (
         lane_vb_off[k] = off;
 
         // Cut in front of this instruction
+        event_src[2*k] = source;
         if (open && breaks[k]) begin
-          finish_line(!bad && end_known && !split[k], has_last ? FROM_END : FROM_HELD, last);
+          event_cut[2*k]  = 1'b1;
+          event_good[2*k] = !bad && end_known && !split[k];
+          event_from[2*k] = {has_last ? FROM_END : FROM_HELD, last};
+          open            = 1'b0;
         end else if (open && |(source & size_before[k])) begin
-          finish_line(!bad && !split[k], FROM_OFF, k[2:0]);
+          event_cut[2*k]  = 1'b1;
+          event_good[2*k] = !bad && !split[k];
+          event_from[2*k] = {FROM_OFF, k[2:0]};
+          open            = 1'b0;
         end
 
         // Open a line here at an entry or where the stream's last line ended
@@ -550,6 +545,8 @@ module br_uoc_fill (
         end_here = 6'd0;
         for (y = 0; y <= LANES; y = y + 1) if (source[y]) end_here = end_here | src_end[y][k];
         lane_vb_end[k] = end_here[VBW-1:0];
+        event_src[2*k+1] = source;
+        event_from[2*k+1] = {FROM_END, k[2:0]};
         if (open) begin
           lane_used[k] = 1'b1;
           lane_src[k]  = source;
@@ -564,14 +561,41 @@ module br_uoc_fill (
           has_last  = 1'b1;
           last      = k[2:0];
           if (in_taken_reg[k]) begin
-            finish_line(!bad && !in_fused_reg[k], FROM_END, k[2:0]);
-            chain = 1'b0;
+            event_cut[2*k+1]  = 1'b1;
+            event_good[2*k+1] = !bad && !in_fused_reg[k];
+            open              = 1'b0;
+            chain             = 1'b0;
           end else if (|(source & size_after[k])) begin
-            finish_line(!bad, FROM_END, k[2:0]);
+            event_cut[2*k+1]  = 1'b1;
+            event_good[2*k+1] = !bad;
+            open              = 1'b0;
           end
         end else begin
           chain = 1'b0;
         end
+      end
+    end
+  end
+
+  // The first two cut events
+  reg [1:0] closes;
+  reg [1:0] close_good;
+  reg [SRC_W-1:0] close_src[0:1];
+  reg [4:0] close_from[0:1];
+  integer ev;
+  always @(*) begin
+    closes = 2'd0;
+    close_good = 2'b00;
+    for (ev = 0; ev < 2; ev = ev + 1) begin
+      close_src[ev]  = {SRC_W{1'b0}};
+      close_from[ev] = 5'd0;
+    end
+    for (ev = 0; ev < 2 * LANES; ev = ev + 1) begin
+      if (event_cut[ev] && (closes != 2'd2)) begin
+        close_src[closes[0]]  = event_src[ev];
+        close_from[closes[0]] = event_from[ev];
+        close_good[closes[0]] = event_good[ev];
+        closes                = closes + 2'd1;
       end
     end
   end
