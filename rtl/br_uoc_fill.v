@@ -475,9 +475,9 @@ module br_uoc_fill (
   localparam FROM_OFF = `BR_UOC_FROM_OFF;
   localparam FROM_HELD = `BR_UOC_FROM_HELD;
 
-  // Cut events of every lane, in front of it and after it. The first two
-  // in lane order are the lines that finish in this beat, and a third one
-  // is dropped.
+  // Cut events of every lane, in front of it and after it. The gather
+  // stage takes the first two in lane order as the lines that finish in this
+  // beat and drops a third.
   reg [2*LANES-1:0] event_cut;
   reg [SRC_W-1:0] event_src[0:2*LANES-1];
   reg [4:0] event_from[0:2*LANES-1];
@@ -577,26 +577,13 @@ module br_uoc_fill (
     end
   end
 
-  // The first two cut events
-  reg [1:0] closes;
-  reg [1:0] close_good;
-  reg [SRC_W-1:0] close_src[0:1];
-  reg [4:0] close_from[0:1];
+  reg [2*LANES*SRC_W-1:0] event_src_flat;
+  reg [2*LANES*5-1:0] event_from_flat;
   integer ev;
   always @(*) begin
-    closes = 2'd0;
-    close_good = 2'b00;
-    for (ev = 0; ev < 2; ev = ev + 1) begin
-      close_src[ev]  = {SRC_W{1'b0}};
-      close_from[ev] = 5'd0;
-    end
     for (ev = 0; ev < 2 * LANES; ev = ev + 1) begin
-      if (event_cut[ev] && (closes != 2'd2)) begin
-        close_src[closes[0]]  = event_src[ev];
-        close_from[closes[0]] = event_from[ev];
-        close_good[closes[0]] = event_good[ev];
-        closes                = closes + 2'd1;
-      end
+      event_src_flat[SRC_W*ev+:SRC_W] = event_src[ev];
+      event_from_flat[5*ev+:5]        = event_from[ev];
     end
   end
 
@@ -774,9 +761,10 @@ module br_uoc_fill (
       .walk_pc          (in_pc_reg),
       .walk_held_count  (open_count_reg),
       .walk_open_src    (source),
-      .walk_push        ({(closes == 2'd2) && close_good[1], (closes != 2'd0) && close_good[0]}),
-      .walk_close_src   ({close_src[1], close_src[0]}),
-      .walk_close_from  ({close_from[1], close_from[0]}),
+      .walk_cut         (event_cut),
+      .walk_cut_good    (event_good),
+      .walk_cut_src     (event_src_flat),
+      .walk_cut_from    (event_from_flat),
       .walk_vb_off      (walk_vb_off),
       .walk_vb_end      (walk_vb_end),
       .walk_held_end    (open_end_reg[VBW-1:0]),

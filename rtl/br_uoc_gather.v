@@ -14,24 +14,25 @@ module br_uoc_gather (
     input wire [           3:0] probe_line,
 
     // Walk results of one beat
-    input wire                                   walk_valid,
-    input wire [              `BR_DEC_WIDTH-1:0] walk_used,
-    input wire [`BR_DEC_WIDTH*`BR_UOC_SRC_W-1:0] walk_src,
-    input wire [            `BR_DEC_WIDTH*3-1:0] walk_slot,
-    input wire [            `BR_DEC_WIDTH*4-1:0] walk_off,
-    input wire [    `BR_DEC_WIDTH*`BR_UOP_W-1:0] walk_uop,
-    input wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] walk_pc,
-    input wire [                            3:0] walk_held_count,
-    input wire [              `BR_UOC_SRC_W-1:0] walk_open_src,
-    input wire [                            1:0] walk_push,
-    input wire [            2*`BR_UOC_SRC_W-1:0] walk_close_src,
-    input wire [                            9:0] walk_close_from,
-    input wire [ `BR_DEC_WIDTH*`BR_UOC_VB_W-1:0] walk_vb_off,
-    input wire [ `BR_DEC_WIDTH*`BR_UOC_VB_W-1:0] walk_vb_end,
-    input wire [               `BR_UOC_VB_W-1:0] walk_held_end,
-    input wire [                 `BR_PRIV_W-1:0] walk_held_priv,
-    input wire [              `BR_DEC_WIDTH-1:0] walk_flushed,
-    input wire                                   walk_held_flushed,
+    input wire                                     walk_valid,
+    input wire [                `BR_DEC_WIDTH-1:0] walk_used,
+    input wire [  `BR_DEC_WIDTH*`BR_UOC_SRC_W-1:0] walk_src,
+    input wire [              `BR_DEC_WIDTH*3-1:0] walk_slot,
+    input wire [              `BR_DEC_WIDTH*4-1:0] walk_off,
+    input wire [      `BR_DEC_WIDTH*`BR_UOP_W-1:0] walk_uop,
+    input wire [       `BR_DEC_WIDTH*`BR_VA_W-1:0] walk_pc,
+    input wire [                              3:0] walk_held_count,
+    input wire [                `BR_UOC_SRC_W-1:0] walk_open_src,
+    input wire [              2*`BR_DEC_WIDTH-1:0] walk_cut,
+    input wire [              2*`BR_DEC_WIDTH-1:0] walk_cut_good,
+    input wire [2*`BR_DEC_WIDTH*`BR_UOC_SRC_W-1:0] walk_cut_src,
+    input wire [            2*`BR_DEC_WIDTH*5-1:0] walk_cut_from,
+    input wire [   `BR_DEC_WIDTH*`BR_UOC_VB_W-1:0] walk_vb_off,
+    input wire [   `BR_DEC_WIDTH*`BR_UOC_VB_W-1:0] walk_vb_end,
+    input wire [                 `BR_UOC_VB_W-1:0] walk_held_end,
+    input wire [                   `BR_PRIV_W-1:0] walk_held_priv,
+    input wire [                `BR_DEC_WIDTH-1:0] walk_flushed,
+    input wire                                     walk_held_flushed,
 
     // Fill buffer head
     output wire                              fh_valid,
@@ -66,27 +67,28 @@ module br_uoc_gather (
   endfunction
 
   // Walk results, registered
-  reg                       gather_valid_reg;
-  reg     [      LANES-1:0] gather_used_reg;
-  reg     [LANES*SRC_W-1:0] gather_src_reg;
-  reg     [    LANES*3-1:0] gather_slot_reg;
-  reg     [    LANES*4-1:0] gather_off_reg;
-  reg     [   LANES*UW-1:0] gather_uop_reg;
-  reg     [   LANES*VW-1:0] gather_pc_reg;
-  reg     [            3:0] gather_held_reg;
-  reg     [      SRC_W-1:0] gather_open_src_reg;
-  reg     [            1:0] gather_push_reg;
-  reg     [      SRC_W-1:0] gather_close_src_reg    [0:1];
-  reg     [            4:0] gather_close_from_reg   [0:1];
-  reg     [  LANES*VBW-1:0] gather_vb_off_reg;
-  reg     [  LANES*VBW-1:0] gather_vb_end_reg;
-  reg     [        VBW-1:0] gather_held_end_reg;
-  reg     [      LANES-1:0] gather_flushed_reg;
-  reg                       gather_held_flushed_reg;
-  reg     [        PRW-1:0] gather_held_priv_reg;
-  reg     [        PRW-1:0] gather_priv_reg;
+  reg                         gather_valid_reg;
+  reg     [        LANES-1:0] gather_used_reg;
+  reg     [  LANES*SRC_W-1:0] gather_src_reg;
+  reg     [      LANES*3-1:0] gather_slot_reg;
+  reg     [      LANES*4-1:0] gather_off_reg;
+  reg     [     LANES*UW-1:0] gather_uop_reg;
+  reg     [     LANES*VW-1:0] gather_pc_reg;
+  reg     [              3:0] gather_held_reg;
+  reg     [        SRC_W-1:0] gather_open_src_reg;
+  reg     [      2*LANES-1:0] gather_cut_reg;
+  reg     [      2*LANES-1:0] gather_cut_good_reg;
+  reg     [2*LANES*SRC_W-1:0] gather_cut_src_reg;
+  reg     [    2*LANES*5-1:0] gather_cut_from_reg;
+  reg     [    LANES*VBW-1:0] gather_vb_off_reg;
+  reg     [    LANES*VBW-1:0] gather_vb_end_reg;
+  reg     [          VBW-1:0] gather_held_end_reg;
+  reg     [        LANES-1:0] gather_flushed_reg;
+  reg                         gather_held_flushed_reg;
+  reg     [          PRW-1:0] gather_held_priv_reg;
+  reg     [          PRW-1:0] gather_priv_reg;
 
-  integer                   q;
+  integer                     q;
   always @(posedge clk) begin
     if (rst || flush_all || !enable) gather_valid_reg <= 1'b0;
     else gather_valid_reg <= walk_valid;
@@ -95,21 +97,45 @@ module br_uoc_gather (
     gather_pc_reg           <= walk_pc;
     gather_held_reg         <= walk_held_count;
     gather_open_src_reg     <= walk_open_src;
-    gather_push_reg         <= walk_push;
+    gather_cut_reg          <= walk_cut;
+    gather_cut_good_reg     <= walk_cut_good;
+    gather_cut_src_reg      <= walk_cut_src;
+    gather_cut_from_reg     <= walk_cut_from;
     gather_held_end_reg     <= walk_held_end;
     gather_held_priv_reg    <= walk_held_priv;
     gather_priv_reg         <= priv;
     gather_flushed_reg      <= walk_flushed;
     gather_held_flushed_reg <= walk_held_flushed;
     for (q = 0; q < 2; q = q + 1) begin
-      gather_close_src_reg[q]  <= walk_close_src[SRC_W*q+:SRC_W];
-      gather_close_from_reg[q] <= walk_close_from[5*q+:5];
     end
     gather_src_reg <= walk_src;
     gather_slot_reg   <= walk_slot;
     gather_off_reg    <= walk_off;
     gather_vb_off_reg <= walk_vb_off;
     gather_vb_end_reg <= walk_vb_end;
+  end
+
+  // The first two cuts of the beat are its finished lines
+  reg [1:0] close_push;
+  reg [SRC_W-1:0] close_src[0:1];
+  reg [4:0] close_from[0:1];
+  reg [1:0] taken_cuts;
+  integer e;
+  always @(*) begin
+    taken_cuts = 2'd0;
+    close_push = 2'b00;
+    for (e = 0; e < 2; e = e + 1) begin
+      close_src[e]  = {SRC_W{1'b0}};
+      close_from[e] = 5'd0;
+    end
+    for (e = 0; e < 2 * LANES; e = e + 1) begin
+      if (gather_cut_reg[e] && (taken_cuts != 2'd2)) begin
+        close_src[taken_cuts[0]]  = gather_cut_src_reg[SRC_W*e+:SRC_W];
+        close_from[taken_cuts[0]] = gather_cut_from_reg[5*e+:5];
+        close_push[taken_cuts[0]] = gather_cut_good_reg[e];
+        taken_cuts                = taken_cuts + 2'd1;
+      end
+    end
   end
 
   // Micro-ops of a line, LOFF in place
@@ -154,7 +180,7 @@ module br_uoc_gather (
   endfunction
 
   wire [LINE_W-1:0] close_line0 = gather(
-      gather_close_src_reg[0],
+      close_src[0],
       held_line_reg,
       gather_held_reg,
       gather_uop_reg,
@@ -164,7 +190,7 @@ module br_uoc_gather (
       gather_used_reg
   );
   wire [LINE_W-1:0] close_line1 = gather(
-      gather_close_src_reg[1],
+      close_src[1],
       held_line_reg,
       gather_held_reg,
       gather_uop_reg,
@@ -211,20 +237,16 @@ module br_uoc_gather (
   endfunction
 
   wire [VBW-1:0] close_vb0 = vb_of(
-      gather_close_from_reg[0], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
+      close_from[0], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
   );
   wire [VBW-1:0] close_vb1 = vb_of(
-      gather_close_from_reg[1], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
+      close_from[1], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
   );
-  wire close_flushed0 = flushed_of(
-      gather_close_src_reg[0], gather_held_flushed_reg, gather_flushed_reg
-  );
-  wire close_flushed1 = flushed_of(
-      gather_close_src_reg[1], gather_held_flushed_reg, gather_flushed_reg
-  );
+  wire close_flushed0 = flushed_of(close_src[0], gather_held_flushed_reg, gather_flushed_reg);
+  wire close_flushed1 = flushed_of(close_src[1], gather_held_flushed_reg, gather_flushed_reg);
 
-  wire [VW-1:0] close_pc0 = entry_of(gather_close_src_reg[0], held_pc_reg, gather_pc_reg);
-  wire [VW-1:0] close_pc1 = entry_of(gather_close_src_reg[1], held_pc_reg, gather_pc_reg);
+  wire [VW-1:0] close_pc0 = entry_of(close_src[0], held_pc_reg, gather_pc_reg);
+  wire [VW-1:0] close_pc1 = entry_of(close_src[1], held_pc_reg, gather_pc_reg);
   wire [VW-1:0] open_pc = entry_of(gather_open_src_reg, held_pc_reg, gather_pc_reg);
 
   always @(posedge clk) begin
@@ -247,10 +269,10 @@ module br_uoc_gather (
   wire keep1 = buf_valid_reg[1] && !probed(
       buf_pc_reg[1][9:5], probe_valid, probe_line, probe_before
   );
-  wire push0 = gather_valid_reg && gather_push_reg[0] && !close_flushed0 && !probed(
+  wire push0 = gather_valid_reg && close_push[0] && !close_flushed0 && !probed(
       close_pc0[9:5], probe_valid, probe_line, probe_before
   );
-  wire push1 = gather_valid_reg && gather_push_reg[1] && !close_flushed1 && !probed(
+  wire push1 = gather_valid_reg && close_push[1] && !close_flushed1 && !probed(
       close_pc1[9:5], probe_valid, probe_line, probe_before
   );
 
@@ -273,11 +295,11 @@ module br_uoc_gather (
     cand_vb[1] = buf_vb_reg[1];
     cand_uop[1] = buf_uop_reg[1];
     cand_pc[2] = close_pc0;
-    cand_priv[2] = gather_close_src_reg[0][0] ? gather_held_priv_reg : gather_priv_reg;
+    cand_priv[2] = close_src[0][0] ? gather_held_priv_reg : gather_priv_reg;
     cand_vb[2] = close_vb0;
     cand_uop[2] = close_line0;
     cand_pc[3] = close_pc1;
-    cand_priv[3] = gather_close_src_reg[1][0] ? gather_held_priv_reg : gather_priv_reg;
+    cand_priv[3] = close_src[1][0] ? gather_held_priv_reg : gather_priv_reg;
     cand_vb[3] = close_vb1;
     cand_uop[3] = close_line1;
     found = 2'd0;
