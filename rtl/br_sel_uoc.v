@@ -298,11 +298,12 @@ module br_sel_uoc (
   wire u1_step_stop = !u1_halt && u1_at_pos && u1_in0 && u1_plan_stop;
   wire u1_plan_wait = u1_tried_reg && !u1_known0;
 
-  // No lookup in a squash cycle, so ud_flush never meets a new lookup. The
-  // squash and the U3 halt only select the final U1 state, off the
-  // next-line path.
+  // No lookup in a squash cycle. The squash and the U3 halt only select the
+  // final U1 state, off the next-line path. A lookup taken during the halt
+  // repeats once the halt ends, so its line is kept as dead: the halt stays
+  // off ul_valid, which br_uoc uses deep in its tag update.
   wire u1_want = !u1_halt && u1_at_pos && u1_in0 && !u1_plan_stop && !u1_plan_wait;
-  assign ul_valid = u1_want && !sq_valid && !head_halt;
+  assign ul_valid = u1_want && !sq_valid;
   assign ul_pc = u1_cur_pc;
 
   wire u1_look = u1_want && ul_ready;
@@ -767,7 +768,7 @@ module br_sel_uoc (
 
   // Shadow entries: squash marks, the move on a take, then the push into
   // the first free entry
-  wire sh_push = u1_hit && !sq_valid && !head_halt;
+  wire sh_push = u1_hit && !sq_valid;
 
   reg [SHADOW-1:0] sh_valid_next;
   reg [SHADOW-1:0] sh_dead_next;
@@ -796,10 +797,12 @@ module br_sel_uoc (
       sh_vb_next = {{VB_W{1'b0}}, sh_vb_reg[SHADOW*VB_W-1:VB_W]};
       sh_base_next = {{BASE_W{1'b0}}, sh_base_reg[SHADOW*BASE_W-1:BASE_W]};
     end
+    // br_uoc keeps a line looked up in its flush cycle
+    if (ud_flush) sh_valid_next = {SHADOW{1'b0}};
     for (i = SHADOW - 1; i >= 0; i = i - 1) begin
       if (sh_push && !sh_valid_next[i] && ((i == 0) || sh_valid_next[(i>0)?i-1 : 0])) begin
         sh_valid_next[i] = 1'b1;
-        sh_dead_next[i] = 1'b0;
+        sh_dead_next[i] = head_halt;
         sh_ptr_next[i*PTR_W+:PTR_W] = u1_ptr_reg;
         for (j = 0; j < SPAN; j = j + 1)
         sh_next_next[(i*SPAN+j)*PTR_W+:PTR_W] = ptr_add(u1_ptr_reg, j[2:0] + 3'd1);
@@ -811,7 +814,7 @@ module br_sel_uoc (
   end
 
   always @(posedge clk) begin
-    if (rst || ud_flush) sh_valid_reg <= {SHADOW{1'b0}};
+    if (rst) sh_valid_reg <= {SHADOW{1'b0}};
     else sh_valid_reg <= sh_valid_next;
   end
 

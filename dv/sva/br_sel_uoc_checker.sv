@@ -101,9 +101,9 @@ module br_sel_uoc_checker (
   assert property (@(posedge clk) disable iff (rst) ud_ready |-> ud_valid)
   else $error("br_sel_uoc: ud_ready without a line");
 
-  a_flush_no_lookup :
-  assert property (@(posedge clk) disable iff (rst) ud_flush |-> !ul_valid)
-  else $error("br_sel_uoc: lookup in a flush cycle");
+  a_squash_no_lookup :
+  assert property (@(posedge clk) disable iff (rst) sq_valid |-> !ul_valid)
+  else $error("br_sel_uoc: lookup in a squash cycle");
 
   a_shadow_room :
   assert property (@(posedge clk) disable iff (rst) sh_push |-> !sh_full)

@@ -901,15 +901,14 @@ module tb_seluoc;
     check_correction();
 
     // Micro-op cache pipeline
-    if (ul_valid && ud_flush) fail("lookup in a flush cycle");
     if (ul_valid && ul_ready) begin
       lookups++;
       if (ul_hit) hits++;
     end
-    if (ud_flush) begin
-      inflight.delete();
-    end else begin
-      if (ud_ready) void'(inflight.pop_front());
+    // A flush drops the lines in flight but not a lookup of the same cycle
+    begin
+      if (ud_flush) inflight.delete();
+      else if (ud_ready) void'(inflight.pop_front());
       if (ul_valid && ul_ready && ul_hit) begin
         stage_t taken;
         taken.pc   = longint'(ul_pc);
