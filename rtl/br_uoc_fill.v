@@ -1,11 +1,9 @@
-// Micro-op cache fill builder.
-//
-// Each D4 beat is registered with the lane facts that need no builder
-// state, then walked in one cycle that cuts its instructions into lines: a
-// line starts at a stream entry or where the last line of the stream ended,
-// and ends at a predicted-taken instruction, at eight micro-ops or at 32
-// bytes from its entry. Up to two finished lines per beat go on to the
-// gather stage and the fill buffer.
+// Micro-op cache fill builder. Each D4 beat is registered with the lane
+// facts that need no builder state, then walked in one cycle that cuts its
+// instructions into lines: a line starts at a stream entry or where the
+// last line of the stream ended, and ends at a predicted-taken instruction,
+// at eight micro-ops or 32 bytes from its entry. Up to two finished lines
+// per beat go on to the gather stage and the fill buffer.
 `include "br_defs.vh"
 
 module br_uoc_fill (
@@ -143,10 +141,8 @@ module br_uoc_fill (
     end
   endfunction
 
-  // Continuity of lane b after lane a. The second length of a fused pair
-  // is not in the micro-op, so either length is accepted. Steps are short,
-  // so the low bits give the step and the upper bits only have to be equal,
-  // or one higher across a 64-byte boundary.
+  // Lane b follows lane a. A fused pair's second length is not in the
+  // micro-op, so either length is accepted.
   function follows;
     input [VW-1:1] a_pc;
     input a_rvc;
@@ -266,8 +262,7 @@ module br_uoc_fill (
         cap_end[j][i] = cap_off[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
       end
 
-      // Offsets from every entry the open line can have after this cycle's
-      // walk: the held one, or a lane of the beat being walked
+      // Offsets from each entry the open line may have next
       cap_hoff[0][i] = fbo_lane_pc[i][6:1] - open_low_reg[5:0];
       for (j = 0; j < LANES; j = j + 1)
       cap_hoff[j+1][i] = fbo_lane_pc[i][6:1] - in_pc_reg[VW*j+1+:6];
@@ -275,8 +270,7 @@ module br_uoc_fill (
       cap_hend[j][i] = cap_hoff[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
     end
 
-    // Micro-op count of the open line after this cycle's walk, for each of
-    // its possible sources, and the size cuts of the held line that follow
+    // Held line counts and size cuts for each source
     walk_lanes = 4'd0;
     for (j = 0; j < LANES; j = j + 1) walk_lanes = walk_lanes + {3'd0, in_valid_reg[j]};
     cap_count[0] = open_count_reg + walk_lanes;
@@ -405,10 +399,8 @@ module br_uoc_fill (
     end
   end
 
-  // Walk of the beat. Every lane of a line from its source (the held line
-  // or the lane it started at) on belongs to it, so offsets, ends and counts
-  // are picked from values worked out for each source, with no arithmetic in
-  // the walk itself.
+  // Walk of the beat. A line holds every lane from its source on, so the
+  // walk only picks values worked out for each source.
   reg [5:0] src_off[0:LANES][0:LANES-1];
   reg [5:0] src_end[0:LANES][0:LANES-1];
   reg [LANES-1:0] held_far;
@@ -469,15 +461,12 @@ module br_uoc_fill (
   reg [VBW-1:0] lane_vb_off[0:LANES-1];
   reg [VBW-1:0] lane_vb_end[0:LANES-1];
 
-  // Where a finished line's VB comes from: the held line's end, or the
-  // offset or the end at a lane. The gather stage picks the value.
+  // Sources of a finished line's VB
   localparam FROM_END = `BR_UOC_FROM_END;
   localparam FROM_OFF = `BR_UOC_FROM_OFF;
   localparam FROM_HELD = `BR_UOC_FROM_HELD;
 
-  // Cut events of every lane, in front of it and after it. The gather
-  // stage takes the first two in lane order as the lines that finish in this
-  // beat and drops a third.
+  // Cut events in front of and after each lane
   reg [2*LANES-1:0] event_cut;
   reg [SRC_W-1:0] event_src[0:2*LANES-1];
   reg [4:0] event_from[0:2*LANES-1];
@@ -539,9 +528,9 @@ module br_uoc_fill (
           has_last = 1'b0;
         end
 
-        // Add it, then cut after it at a taken end or by size. A fused pair
-        // or a fusion head never ends a line by size: the next instruction
-        // gives the pair's end or shows a split.
+        // Add it and cut after it. A fused pair or a fusion head never ends
+        // a line by size, because the next instruction gives the pair's end
+        // or shows a split.
         end_here = 6'd0;
         for (y = 0; y <= LANES; y = y + 1) if (source[y]) end_here = end_here | src_end[y][k];
         lane_vb_end[k] = end_here[VBW-1:0];
@@ -674,8 +663,7 @@ module br_uoc_fill (
     end
   end
 
-  // Lane 0 of the next beat against the last instruction of this one, or
-  // of an earlier beat when this one has none
+  // Lane 0 of the next beat against this beat's last instruction
   wire cap_cont0 = beat_known && follows(
       beat_pc[VW-1:1], beat_rvc, beat_fused, fbo_lane_pc[0][VW-1:1]
   );
