@@ -385,7 +385,6 @@ module br_sel_uoc (
   reg [SHADOW*VB_W-1:0] sh_vb_reg;
   reg [SHADOW*BASE_W-1:0] sh_base_reg;
 
-  wire [PTR_W-1:0] head_ptr = sh_ptr_reg[PTR_W-1:0];
   wire [HW_W-1:0] head_hw = sh_hw_reg[HW_W-1:0];
   wire [VB_W-1:0] head_vb = sh_vb_reg[VB_W-1:0];
   wire head_valid = sh_valid_reg[0];
@@ -393,10 +392,10 @@ module br_sel_uoc (
   // The rest of a line taken in passes is dead when a squash removes its
   // base block, as the block copies past that point no longer belong to it
   reg base_moved_reg;
-  reg [(SPAN+1)*PTR_W-1:0] base_ptr_reg;
   reg moved_dead_reg;
+  reg [(SPAN+1)*PTR_W-1:0] view_ptr_reg;
   wire rest_removed = base_moved_reg && sq_valid && (sq_backend || ahead_of(
-      sq_ptr, base_ptr_reg[PTR_W-1:0]
+      sq_ptr, view_ptr_reg[PTR_W-1:0]
   ));
   wire head_dead = sh_dead_reg[0] || moved_dead_reg;
 
@@ -415,8 +414,22 @@ module br_sel_uoc (
     end
   end
 
-  // U3 looks at blocks N to N+3 of the head line. A line that runs past them is taken
-  // in passes: the next pass starts at the block after them (base_ptr).
+  // U3 looks at blocks N to N+3 of the head line. A line that runs past
+  // them is taken in passes, the next one starting at the block after them.
+  // The blocks' fields sit in registers (the view), read from the block
+  // copies one cycle ahead with that cycle's copy writes forwarded, for the
+  // head of the next cycle: the same line, or the next one when U3 takes
+  // the head. A line that becomes head otherwise, or starts a new pass,
+  // waits one cycle for its view. This keeps the copy reads off U3's path
+  // into the merge.
+  reg view_valid_reg;
+  reg [SPAN*HW_W-1:0] view_to_end_reg;
+  reg [SPAN*HW_W-1:0] view_to_uncovered_reg;
+  reg [SPAN-1:0] view_brk_reg;
+  reg [SPAN-1:0] view_taken_reg;
+  reg [SPAN-1:0] view_present_reg;
+  reg [SPAN*BASE_W-1:0] view_base_reg;
+
   reg [PTR_W-1:0] blk_ptr[0:SPAN];
   reg [SPAN-1:0] blk_live;
   reg [SPAN-1:0] blk_brk;
@@ -428,18 +441,16 @@ module br_sel_uoc (
   reg [BASE_W-1:0] blk_base[0:SPAN-1];
 
   always @* begin
-    blk_ptr[0] = base_moved_reg ? base_ptr_reg[PTR_W-1:0] : head_ptr;
-    for (j = 1; j <= SPAN; j = j + 1)
-    blk_ptr[j] = base_moved_reg ? base_ptr_reg[j*PTR_W+:PTR_W] : sh_next_reg[(j-1)*PTR_W+:PTR_W];
-    for (j = 0; j < SPAN; j = j + 1) blk_live[j] = ahead_of(blk_ptr[j], tail_ptr);
+    for (j = 0; j <= SPAN; j = j + 1) blk_ptr[j] = view_ptr_reg[j*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) begin
-      blk_brk[j] = brk_reg[blk_ptr[j][IDX_W-1:0]];
-      blk_taken[j] = taken_reg[blk_ptr[j][IDX_W-1:0]];
+      blk_live[j] = view_valid_reg && ahead_of(blk_ptr[j], tail_ptr);
       blk_known[j] = ahead_of(blk_ptr[j], probe_ptr);
-      blk_present[j] = present_reg[blk_ptr[j][IDX_W-1:0]];
-      blk_to_end[j] = end_reg[blk_ptr[j][IDX_W-1:0]*HW_W+:HW_W] - head_hw;
-      blk_to_uncovered[j] = uncovered_reg[blk_ptr[j][IDX_W-1:0]*HW_W+:HW_W] - head_hw;
-      blk_base[j] = start_reg[blk_ptr[j][IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
+      blk_brk[j] = view_brk_reg[j];
+      blk_taken[j] = view_taken_reg[j];
+      blk_present[j] = view_present_reg[j];
+      blk_to_end[j] = view_to_end_reg[j*HW_W+:HW_W];
+      blk_to_uncovered[j] = view_to_uncovered_reg[j*HW_W+:HW_W];
+      blk_base[j] = view_base_reg[j*BASE_W+:BASE_W];
     end
   end
 
@@ -621,11 +632,6 @@ module br_sel_uoc (
     end
   end
 
-  always @(posedge clk) begin
-    if (head_part && line_over)
-      for (j = 0; j <= SPAN; j = j + 1)
-      base_ptr_reg[j*PTR_W+:PTR_W] <= ptr_add(blk_ptr[SPAN], j[2:0]);
-  end
 
   // Line actions, taken when the line leaves U3 unless a squash in the same
   // cycle removes the lane they name
@@ -764,6 +770,103 @@ module br_sel_uoc (
       pd_end_rel <= pd_end_rel_next;
       pd_target  <= pd_target_next;
     end
+  end
+
+  // View of the next cycle. Candidate 0 is the head's own blocks and
+  // candidate 1 the blocks of the line behind it.
+  reg [(SPAN+1)*PTR_W-1:0] cand_ptr[0:1];
+  reg [HW_W-1:0] cand_hw[0:1];
+  reg [SPAN*HW_W-1:0] cand_to_end[0:1];
+  reg [SPAN*HW_W-1:0] cand_to_uncovered[0:1];
+  reg [SPAN-1:0] cand_brk[0:1];
+  reg [SPAN-1:0] cand_taken[0:1];
+  reg [SPAN-1:0] cand_present[0:1];
+  reg [SPAN*BASE_W-1:0] cand_base[0:1];
+  reg [IDX_W-1:0] cand_idx;
+  reg [HW_W-1:0] cand_end;
+  reg [HW_W-1:0] cand_uncovered;
+  integer c;
+
+  always @* begin
+    cand_ptr[0] = view_ptr_reg;
+    cand_hw[0]  = head_hw;
+    cand_ptr[1] = {sh_next_reg[SPAN*PTR_W+:SPAN*PTR_W], sh_ptr_reg[PTR_W+:PTR_W]};
+    cand_hw[1]  = sh_hw_reg[HW_W+:HW_W];
+    for (c = 0; c < 2; c = c + 1) begin
+      for (j = 0; j < SPAN; j = j + 1) begin
+        cand_idx = cand_ptr[c][j*PTR_W+:IDX_W];
+        cand_end = end_reg[cand_idx*HW_W+:HW_W];
+        cand_uncovered = uncovered_reg[cand_idx*HW_W+:HW_W];
+        cand_brk[c][j] = brk_reg[cand_idx];
+        cand_taken[c][j] = taken_reg[cand_idx];
+        cand_present[c][j] = present_reg[cand_idx];
+        cand_base[c][j*BASE_W+:BASE_W] = start_reg[cand_idx*VA_W+BASE_LSB+:BASE_W];
+        // Copy writes of this cycle, in the order the copies take them
+        if (enq_fire && (cand_idx == tail_idx)) begin
+          cand_end = enq_end_hw;
+          cand_uncovered = enq_start[HW_LSB+:HW_W];
+          cand_brk[c][j] = enq_taken;
+          cand_taken[c][j] = enq_taken;
+          cand_present[c][j] = 1'b0;
+          cand_base[c][j*BASE_W+:BASE_W] = enq_start[BASE_LSB+:BASE_W];
+        end
+        if (sq_valid && (cand_idx == sq_idx)) begin
+          cand_end = sq_end_hw;
+          cand_brk[c][j] = 1'b1;
+          cand_taken[c][j] = 1'b0;
+        end
+        if (pr_live && (cand_idx == pr_idx)) begin
+          cand_present[c][j] = pr_present;
+          cand_uncovered = pr_uncovered_pc[HW_LSB+:HW_W];
+        end
+        if (lm_valid_reg && (cand_idx == lm_idx)) begin
+          cand_present[c][j] = 1'b0;
+          cand_uncovered = lm_pc[HW_LSB+:HW_W];
+        end
+        cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
+        cand_to_uncovered[c][j*HW_W+:HW_W] = cand_uncovered - cand_hw[c];
+      end
+    end
+  end
+
+  // The next head: the line behind after a take, the same line, or a line
+  // or pass whose view is read in the next cycle
+  reg view_valid_next;
+  reg view_pick;
+  reg [(SPAN+1)*PTR_W-1:0] view_ptr_next;
+  reg [(SPAN+1)*PTR_W-1:0] push_ptr;
+
+  always @* begin
+    view_pick = 1'b0;
+    view_valid_next = 1'b1;
+    view_ptr_next = view_ptr_reg;
+    for (j = 0; j <= SPAN; j = j + 1) push_ptr[j*PTR_W+:PTR_W] = ptr_add(u1_ptr_reg, j[2:0]);
+    if (ud_flush || (head_pop && !sh_valid_reg[1]) || (!sh_valid_reg[0] && !head_pop)) begin
+      view_valid_next = 1'b0;
+      view_ptr_next   = push_ptr;
+    end else if (head_pop) begin
+      view_pick = 1'b1;
+      view_ptr_next = cand_ptr[1];
+    end else if (head_part && line_over) begin
+      view_valid_next = 1'b0;
+      for (j = 0; j <= SPAN; j = j + 1)
+      view_ptr_next[j*PTR_W+:PTR_W] = ptr_add(blk_ptr[SPAN], j[2:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) view_valid_reg <= 1'b0;
+    else view_valid_reg <= view_valid_next;
+  end
+
+  always @(posedge clk) begin
+    view_ptr_reg <= view_ptr_next;
+    view_to_end_reg <= cand_to_end[view_pick];
+    view_to_uncovered_reg <= cand_to_uncovered[view_pick];
+    view_brk_reg <= cand_brk[view_pick];
+    view_taken_reg <= cand_taken[view_pick];
+    view_present_reg <= cand_present[view_pick];
+    view_base_reg <= cand_base[view_pick];
   end
 
   // Shadow entries: squash marks, the move on a take, then the push into

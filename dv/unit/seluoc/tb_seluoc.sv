@@ -971,12 +971,13 @@ module tb_seluoc;
     // are delivered. A skipped micro-op shows as a lane mismatch instead.
     begin
       bit pending = 1'b0;
+      logic [PTR_W-1:0] head = dut.sh_ptr_reg[PTR_W-1:0];
       bit left = live_count() > 0 && pos(
           probe
       ) > 0 && pos(
           dut.u1_ptr_reg
       ) > 0 && !dut.stop_pending_reg && (dut.sh_valid_reg == '0 || pos(
-          dut.head_ptr
+          head
       ) > 0) && !(pd_valid && pos(
           pd_ptr
       ) == 0);
