@@ -135,7 +135,7 @@ module br_pfe (
   // Block at the probe pointer, stored or being enqueued
   wire enq_fire = enq_valid && enq_ready && !sq_valid;
   wire stored = probe_ptr != tail_ptr;
-  wire block_valid = !rst && (stored || enq_fire);
+  wire block_valid = stored || enq_fire;
   wire [VA_W-1:0] block_start = stored ? probe_start : enq_start;
   wire [`BR_REL_W-1:0] block_end_rel = stored ? probe_end_rel : enq_end_rel;
   wire block_brk = stored ? probe_brk : enq_taken;
@@ -157,8 +157,10 @@ module br_pfe (
   wire walk_matches = walk_valid && (!stream_reg || (stored ? start_stored : start_enq));
   wire block_done = block_valid && !pend && walk_matches && (walk_covers || walk_miss);
 
-  assign probe_adv = block_done;
-  assign pr_valid = block_done;
+  // The reset is left out of the walker's logic, whose state resets anyway,
+  // and only quiets its outputs
+  assign probe_adv = block_done && !rst;
+  assign pr_valid = block_done && !rst;
   assign pr_ptr = probe_ptr;
   assign pr_present = walk_covers;
   assign pr_uncovered_pc = walk_covers ? block_end : walk_behind ? block_start : walk_pc;
@@ -169,7 +171,7 @@ module br_pfe (
   // second line counts only when the guess was right. Two chained tag
   // lookups with their adds did not fit the clock.
   wire walk_pause = !walk_negative && (walk_pos >= LEAD_LIMIT);
-  wire look = !rst && walk_valid && !walk_miss && !walk_pause;
+  wire look = walk_valid && !walk_miss && !walk_pause;
   wire hit0 = pp0_hit && enable;
   wire hit1 = pp1_hit && enable;
 
@@ -201,7 +203,7 @@ module br_pfe (
   // the same cycle, so the next stream's first block can be reported one
   // cycle later. The current walk gets only pp0 then. The enqueuing block
   // is left out, because its taken bit and target come late from P1.
-  wire early = stored && probe_brk && !rst;
+  wire early = stored && probe_brk;
   wire [HI_W-1:0] target_hi = probe_target[VA_W-1:10];
   wire [9:0] target_sum = {1'b0, probe_target[9:1]} + {5'd0, pp1_vb};
   wire [VA_W-1:0] target_next_pc = {target_hi, target_sum[8:0], 1'b0};
@@ -211,9 +213,9 @@ module br_pfe (
   // in this cycle. The walk then starts again from the target.
   wire early_hit = hit1 && !target_sum[9];
 
-  assign pp0_valid = look;
+  assign pp0_valid = look && !rst;
   assign pp0_pc = {walk_pc[VA_W-1:10], walk_set, walk_pc[4:0]};
-  assign pp1_valid = early || (look && guess_right);
+  assign pp1_valid = (early || (look && guess_right)) && !rst;
   assign pp1_pc = early ? probe_target : guess_pc;
 
   // A reported block that ends a stream restarts the walker at its target

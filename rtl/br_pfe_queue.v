@@ -114,15 +114,24 @@ module br_pfe_queue (
   wire b_push0 = b_valid_reg && !b_held0;
   wire b_push1 = b_valid_reg && b_two_reg && !b_held1;
 
-  // The head is translated when the issue register is free or leaves this
-  // cycle, and a miss is repeated until the ITLB walk fills the entry
-  wire iss_leaves = iss_valid_reg && pf_req_ready;
-  wire head_try = q_valid_reg[0] && (!iss_valid_reg || iss_leaves) && !rst;
-  wire pop = head_try && pl_hit;
-  wire head_ok = pl_fault == `BR_FAULT_NONE;
+  // Translation. The ITLB answers in the cycle of the lookup, and the
+  // answer is registered before the queue acts on it, because the lookup is
+  // deep. While the registered answer for the head is used, the next line
+  // is already looked up, so a line can leave every cycle. A miss is looked
+  // up again until the ITLB walk fills the entry.
+  reg tr_valid_reg;
+  reg tr_valid_next;
+  reg tr_hit_reg;
+  reg [`BR_PPN_W-1:0] tr_ppn_reg;
+  reg [`BR_FAULT_W-1:0] tr_fault_reg;
 
-  assign pl_valid = head_try;
-  assign pl_vpn = q_line_reg[0][LINE_W-1:6];
+  wire iss_leaves = iss_valid_reg && pf_req_ready;
+  wire head_ok = tr_fault_reg == `BR_FAULT_NONE;
+  wire head_known = tr_valid_reg && tr_hit_reg && q_valid_reg[0];
+  wire pop = head_known && (!head_ok || !iss_valid_reg || iss_leaves);
+  wire look_valid = pop ? q_valid_reg[1] : q_valid_reg[0];
+  assign pl_valid = look_valid && !rst;
+  assign pl_vpn = pop ? q_line_reg[1][LINE_W-1:6] : q_line_reg[0][LINE_W-1:6];
 
   assign pf_req_valid = iss_valid_reg && !rst;
   assign pf_req_pa = iss_pa_reg;
@@ -152,7 +161,11 @@ module br_pfe_queue (
   end
 
   // Queue update: pop shifts toward the head, then B writes the first free
-  // slots. A squash drops a suffix because entries are in block order.
+  // slots. Entries are in block order, so a squash drops everything from
+  // the first squashed entry on. The cut is made a suffix explicitly,
+  // because the age compare of an entry whose block has long committed can
+  // come out either way.
+  reg kill_rest;
   wire [DEPTH-1:0] free_first = after_pop_valid ^ {after_pop_valid[DEPTH-2:0], 1'b1};
   wire [DEPTH-1:0] free_second = {free_first[DEPTH-2:0], 1'b0};
   reg [DEPTH-1:0] q_killed;
@@ -161,6 +174,7 @@ module br_pfe_queue (
   reg [DEPTH-1:0] q_write;
 
   always @(*) begin
+    kill_rest = 1'b0;
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       if (pop && (slot < DEPTH - 1)) begin
         q_line_next[slot] = q_line_reg[slot+1];
@@ -181,7 +195,8 @@ module br_pfe_queue (
         end
         if (q_write[slot]) q_ptr_next[slot] = b_ptr_reg;
       end
-      q_killed[slot] = sq_valid && br_ptr_older(sq_ptr, q_ptr_next[slot]);
+      kill_rest = kill_rest || (sq_valid && br_ptr_older(sq_ptr, q_ptr_next[slot]));
+      q_killed[slot] = kill_rest;
       q_valid_next[slot] = !drop_all && (after_pop_valid[slot] || q_write[slot]) && !q_killed[slot];
     end
   end
@@ -192,6 +207,23 @@ module br_pfe_queue (
       q_line_reg[slot] <= q_line_next[slot];
       q_ptr_reg[slot]  <= q_ptr_next[slot];
     end
+  end
+
+  // The line looked up now is the head in the next cycle unless the queue
+  // loses it
+  always @(*) begin
+    tr_valid_next = look_valid && q_valid_next[0];
+  end
+
+  always @(posedge clk) begin
+    if (rst) tr_valid_reg <= 1'b0;
+    else tr_valid_reg <= tr_valid_next;
+  end
+
+  always @(posedge clk) begin
+    tr_hit_reg   <= pl_hit;
+    tr_ppn_reg   <= pl_ppn;
+    tr_fault_reg <= pl_fault;
   end
 
   // Issue register. Faulting translations are dropped.
@@ -206,7 +238,7 @@ module br_pfe_queue (
 
   always @(posedge clk) begin
     if (iss_load) begin
-      iss_pa_reg   <= {pl_ppn, q_line_reg[0][5:0]};
+      iss_pa_reg   <= {tr_ppn_reg, q_line_reg[0][5:0]};
       iss_line_reg <= q_line_reg[0];
       iss_ptr_reg  <= q_ptr_reg[0];
     end
