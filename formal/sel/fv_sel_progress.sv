@@ -26,7 +26,7 @@ module fv_sel_progress (
   localparam int REL_W = `BR_REL_W;
   localparam int STEP_W = 5;
   // Cycles from the redirect to the first write into the micro-op queue
-  localparam int PROGRESS_BOUND = 12;
+  localparam int PROGRESS_BOUND = 11;
   localparam int D4_LATENCY = 3;
 
   // Reset in cycle 0, the redirect in cycle 1, P0 in 2 and P1 in 3
@@ -347,9 +347,9 @@ module fv_sel_progress (
     if (!rst) begin
       if (step_reg == 5'(1 + PROGRESS_BOUND)) assert (written_reg || wr_count != 4'd0);
       if (wr_count != 4'd0) assert (wr_ptr[PTR_W-1:0] == BLOCK_PTR && wr_pc[VA_W-1:0] == target_c);
-      cover (wr_count != 4'd0 && step_reg == 5'(1 + PROGRESS_BOUND));
-      // The five-cycle redirect latency of an instruction cache hit
-      cover (wr_count != 4'd0 && step_reg == 5'd6);
+      // The bound is reached, and so is the fastest first write of the models
+      cover (wr_count != 4'd0 && !written_reg && step_reg == 5'(1 + PROGRESS_BOUND));
+      cover (wr_count != 4'd0 && !written_reg && step_reg == 5'd7);
     end
   end
 
