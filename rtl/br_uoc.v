@@ -370,7 +370,7 @@ module br_uoc (
   always @(posedge clk) begin
     if (rst) prep_ok_reg <= 1'b0;
     else
-      prep_ok_reg <= fh_valid && !fh_pop && !flush_every && !probed(
+      prep_ok_reg <= fh_valid && !fh_pop && enable && !flush_every && !probed(
           fh_set, probe_now, inv_line, inv_before
       );
     prep_dup_reg <= |fill_match;
@@ -385,8 +385,8 @@ module br_uoc (
   // way in the next cycle, and that way must still hold the matched line.
   wire macro_free = !u2_valid_reg && !(out_valid_reg && (hold_count_reg == 2'd2));
   wire fill_wait = ul_take && (ul_set == fh_set);
-  wire fill_drop = prep_ok_reg && (prep_dup_reg || (fh_priv != priv));
-  wire fill_we = !rst && prep_ok_reg && enable && !fill_drop && !flush_every && !probed(
+  wire fill_drop = prep_ok_reg && fh_valid && (prep_dup_reg || (fh_priv != priv));
+  wire fill_we = !rst && prep_ok_reg && fh_valid && enable && !fill_drop && !flush_every && !probed(
       fh_set, probe_now, inv_line, inv_before
   ) && macro_free && victim_ok && !fill_wait;
   assign fh_pop = fill_we || fill_drop;

@@ -529,7 +529,7 @@ module tb_uoc;
       end
 
       // Choices the design registers this cycle, from the state before the edge
-      next_prep_ok = (m_buffer.size() != 0) && !(do_fill || fill_drop) && !flush_set[fill_set];
+      next_prep_ok = (m_buffer.size() != 0) && !(do_fill || fill_drop) && enable && !flush_set[fill_set];
       next_prep_dup = (m_buffer.size() != 0) && (m_find(m_buffer[0].entry, m_buffer[0].priv) >= 0);
       next_first = rrip_victim(fill_set, -1, next_first_score);
       for (int w = 0; w < WAYS; w++) begin
@@ -938,6 +938,21 @@ module tb_uoc;
     drive_prog(6);
     idle(6);
     check(!present(48'h5400), "line with a split fusion pair");
+
+    // enable low for one cycle while a line waits in the fill buffer: the
+    // buffer is cleared and nothing is written from it afterwards
+    stream(48'h5500, 3, 0, 1);
+    fork
+      drive_prog(6);
+      begin
+        idle(4);
+        enable = 0;
+        @(negedge clk);
+        enable = 1;
+      end
+    join
+    idle(6);
+    check(!present(48'h5500), "line cleared by a one-cycle enable low");
 
     // Already present: not written twice
     stream(48'h1000, 10, 0, 1);
