@@ -238,7 +238,9 @@ which is the wake: the decoder starts on uncovered code while U3 still
 streams the older lines, and D4 holds its output until the merge reaches it.
 The wake is always on. The CTRL enable bit only turns the cache off, and
 then the dispatch ignores the probe and reads every block as a decoder-only
-front end does.
+front end does. The bit should be cleared only while no block in the FTQ is
+planned for the cache: a block whose start the cache path still serves would
+otherwise be read whole by the decoder too.
 
 For example, take a taken branch to 0x1000 with lines at 0x1000 (VB 16) and
 0x1020 (VB 16) and no line at 0x1040, and a size-limited block N from 0x1000
