@@ -905,8 +905,9 @@ fill buffer. Every cycle it checks the lookups, the U3 lines, the timing,
 entry, data, VB and victim of each fill, and the valid bits, costs and RRIP
 of every line. Directed cases cover the line ends, the lines that are never
 written, probes of W-1, W and W+1, a probe in the cycle of a lookup,
-``flush_all`` during a fill, prioritization with doubling and aging, and
-fills that wait for a lookup in their set (DR-6). Random traffic with
+``flush_all`` during a fill, ``enable`` low for one cycle while a line
+waits in the fill buffer, prioritization with doubling and aging, and fills
+that wait for a lookup in their set (DR-6). Random traffic with
 ``ud_ready`` backpressure, ``ud_flush``, probes, full flushes,
 prioritization, privilege changes and ``enable`` low follows, then reset in
 mid-traffic and a lookup and a fill in the first cycles after reset.
@@ -916,9 +917,9 @@ macro port rule and the reset rules.
 ========================================== =================================
 Run                                        Result
 ========================================== =================================
-``make unit-uoc SEED=1``                   143,487 checks passed, 0 failed
-                                           (11,458 lookups, 4,235 hits,
-                                           1,755 fills, 255 fills held back
+``make unit-uoc SEED=1``                   135,298 checks passed, 0 failed
+                                           (12,260 lookups, 2,663 hits,
+                                           1,093 fills, 173 fills held back
                                            by a lookup in their set)
 ``make unit-uoc`` with seeds 3, 5, 7 and 9 0 failed
 ========================================== =================================
@@ -929,9 +930,9 @@ unit alone with the project's constraints at the slow corner.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack at 400 MHz    +31 ps, no failing path
-Cells                           119,761
-Area                            22,413 um2
+Worst setup slack at 400 MHz    +16 ps, no failing path
+Cells                           119,539
+Area                            22,436 um2
 Flip-flops                      21,051
 Data macros                     2 fakeram7_256x256 (131,072 bits)
 Storage                         152,123 bits
