@@ -425,6 +425,7 @@ module br_sel_uoc (
   reg view_valid_reg;
   reg [SPAN*HW_W-1:0] view_to_end_reg;
   reg [SPAN*HW_W-1:0] view_to_uncovered_reg;
+  reg [SPAN-1:0] view_live_reg;
   reg [SPAN-1:0] view_brk_reg;
   reg [SPAN-1:0] view_taken_reg;
   reg [SPAN-1:0] view_present_reg;
@@ -443,7 +444,7 @@ module br_sel_uoc (
   always @* begin
     for (j = 0; j <= SPAN; j = j + 1) blk_ptr[j] = view_ptr_reg[j*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) begin
-      blk_live[j] = view_valid_reg && ahead_of(blk_ptr[j], tail_ptr);
+      blk_live[j] = view_valid_reg && view_live_reg[j];
       blk_known[j] = ahead_of(blk_ptr[j], probe_ptr);
       blk_brk[j] = view_brk_reg[j];
       blk_taken[j] = view_taken_reg[j];
@@ -778,6 +779,7 @@ module br_sel_uoc (
   reg [HW_W-1:0] cand_hw[0:1];
   reg [SPAN*HW_W-1:0] cand_to_end[0:1];
   reg [SPAN*HW_W-1:0] cand_to_uncovered[0:1];
+  reg [SPAN-1:0] cand_live[0:1];
   reg [SPAN-1:0] cand_brk[0:1];
   reg [SPAN-1:0] cand_taken[0:1];
   reg [SPAN-1:0] cand_present[0:1];
@@ -795,6 +797,11 @@ module br_sel_uoc (
     for (c = 0; c < 2; c = c + 1) begin
       for (j = 0; j < SPAN; j = j + 1) begin
         cand_idx = cand_ptr[c][j*PTR_W+:IDX_W];
+        // Enqueued after this cycle: a squash keeps the blocks up to its own
+        cand_live[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], tail_ptr);
+        if (sq_valid)
+          cand_live[c][j] = cand_live[c][j] && !ahead_of(sq_ptr, cand_ptr[c][j*PTR_W+:PTR_W]);
+        else if (enq_fire && (cand_ptr[c][j*PTR_W+:PTR_W] == tail_ptr)) cand_live[c][j] = 1'b1;
         cand_end = end_reg[cand_idx*HW_W+:HW_W];
         cand_uncovered = uncovered_reg[cand_idx*HW_W+:HW_W];
         cand_brk[c][j] = brk_reg[cand_idx];
@@ -863,6 +870,7 @@ module br_sel_uoc (
     view_ptr_reg <= view_ptr_next;
     view_to_end_reg <= cand_to_end[view_pick];
     view_to_uncovered_reg <= cand_to_uncovered[view_pick];
+    view_live_reg <= cand_live[view_pick];
     view_brk_reg <= cand_brk[view_pick];
     view_taken_reg <= cand_taken[view_pick];
     view_present_reg <= cand_present[view_pick];
