@@ -247,7 +247,10 @@ module br_sel (
   wire [PTR_W-1:0] cut_src_ptr = miss_take ? uoc_lm_ptr : sq_ptr;
   wire [REL_W-1:0] cut_src_rel = miss_take ? miss_rel : sq_rel;
   wire cut_src_keep = miss_take ? 1'b0 : sq_keep;
-  wire cut_shifted = shifted_reg[cut_src_ptr[IDX_W-1:0]];
+  // A read of the cut block pushed in the same cycle is cut by br_dec too,
+  // in the rel of its own push
+  wire cut_pushed = fb_push && !fb_drop && (fb_ptr == cut_src_ptr);
+  wire cut_shifted = cut_pushed ? fb_shift : shifted_reg[cut_src_ptr[IDX_W-1:0]];
   wire cut_before = cut_shifted && (cut_src_rel < REL_WINDOW);
 
   assign dsq_valid = sq_valid || miss_take;

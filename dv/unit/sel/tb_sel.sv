@@ -979,7 +979,9 @@ module tb_sel;
             0, 99
         ) < 70)
       m_commit = p_inc(m_commit);
-    if (p_older(m_probe, m_commit)) begin
+    // A probe pointer behind the commit pointer (a whole queue behind, too)
+    // is pulled up to it, as in the FTQ
+    if (p_dist(m_commit, m_probe) > p_dist(m_commit, m_tail)) begin
       m_probe = m_commit;
       chain_restart = 1'b1;
     end
