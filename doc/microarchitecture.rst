@@ -433,6 +433,15 @@ instruction cache takes a request at least every other cycle and answers
 within four, and the probe reports the block at most one cycle late
 (bounded, depth 18; covers show that 11 cycles are reached).
 
+Synthesis of br_sel alone (``make synth SYNTH_TOP=br_sel`` with a file list
+of br_uopq, br_sel_uoc, br_sel_dispatch, br_sel_merge and br_sel, ideal
+clock, 500 ps port delays) gives 65,906 cells, 10,972 flip-flops and
+8,827 um2, with a worst slack of -202 ps over 628 endpoints. Every failing
+path starts at the U3 shadow read pointer of br_sel_uoc or at ``ud_pc`` and
+runs through the U3 cut into the merge's bookkeeping and the queue write.
+The decoder side of the merge, whose expected-PC path was -124 ps before,
+meets the clock.
+
 Other ports added to br_sel: ``enable``, ``probe_ptr``, the snooped
 ``pr_*``, ``lm_valid``/``lm_ptr``/``lm_pc`` (out), ``ul_*`` and ``ud_*`` to
 br_uoc, ``dec_pd_*`` from br_dec and ``pd_*`` to the FTQ, and the counters
