@@ -560,29 +560,33 @@ module br_sel_uoc (
   reg line_over;
   reg line_pd;
   reg [LANE_IDX_W-1:0] act_lane;
-  reg seen_end;
+
+  // A lane ends the offer when it is in the line, not before first_lane and
+  // not offered. Every lane looks at all lanes before it at once.
+  reg [LANES-1:0] lane_bad;
+  reg [LANES-1:0] bad_before;
+  reg [LANES-1:0] first_bad;
 
   always @* begin
+    for (i = 0; i < LANES; i = i + 1)
+    lane_bad[i] = lane_in[i] && (i >= first_lane_reg) && !lane_offer[i];
+    bad_before[0] = 1'b0;
+    for (i = 1; i < LANES; i = i + 1) bad_before[i] = |(lane_bad & ((1 << i) - 1));
     line_wait = 1'b0;
     line_stop = 1'b0;
     line_over = 1'b0;
     line_pd = 1'b0;
     act_lane = {LANE_IDX_W{1'b0}};
-    seen_end = 1'b0;
     prefix_count = {(LANE_IDX_W + 1) {1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
-      prefix[i] = lane_in[i] && (i >= first_lane_reg) && lane_offer[i] && !seen_end;
+      prefix[i] = lane_in[i] && (i >= first_lane_reg) && lane_offer[i] && !bad_before[i];
+      first_bad[i] = lane_bad[i] && !bad_before[i];
       prefix_count = prefix_count + {{LANE_IDX_W{1'b0}}, prefix[i]};
-      if (prefix[i] && lane_pd[i]) begin
-        line_pd = 1'b1;
-      end
-      if (lane_in[i] && (i >= first_lane_reg) && !lane_offer[i] && !seen_end) begin
-        seen_end  = 1'b1;
-        act_lane  = i[LANE_IDX_W-1:0];
-        line_wait = lane_wait[i];
-        line_stop = lane_stop[i];
-        line_over = lane_over[i];
-      end
+      line_pd = line_pd || (prefix[i] && lane_pd[i]);
+      line_wait = line_wait || (first_bad[i] && lane_wait[i]);
+      line_stop = line_stop || (first_bad[i] && lane_stop[i]);
+      line_over = line_over || (first_bad[i] && lane_over[i]);
+      if (first_bad[i]) act_lane = i[LANE_IDX_W-1:0];
     end
   end
 
