@@ -672,15 +672,82 @@ module br_ftq #(
     fetch_word_reg <= fetch_word_next;
   end
 
-  // Probe and prefetch read ports. br_pfe takes a block in its enqueue
-  // cycle from the enqueue port itself.
-  wire [SEL_W-1:0] probe_sel = probe_reg[SEL_W-1:0];
+  // Probe read port, driven from flops like the fetch port and built the
+  // same way, with the four fields the probe needs. br_pfe takes a block in
+  // its enqueue cycle from the enqueue port itself.
+  localparam PW_W = 2 * `BR_VA_W + `BR_REL_W + 1;
+
+  function [PW_W-1:0] probe_forward;
+    input [PW_W-1:0] stored;
+    input enq_hit;
+    input rewrite_hit;
+    input [PW_W-1:0] enq_fields;
+    input [PW_W-`BR_VA_W-1:0] rewrite_fields;
+    begin
+      if (enq_hit) probe_forward = enq_fields;
+      else if (rewrite_hit)
+        probe_forward = {stored[PW_W-1:PW_W-`BR_VA_W], rewrite_fields};
+      else probe_forward = stored;
+    end
+  endfunction
+
+  reg [PW_W-1:0] probe_word_reg;
+  reg [PW_W-1:0] probe_word_next;
+
+  wire [PW_W-1:0] probe_enq_fields = {enq_start, enq_end_rel, enq_taken, enq_target};
+  wire [PW_W-`BR_VA_W-1:0] probe_rewrite_fields = {rewrite_end_rel, redirect_valid, sq_target};
+  wire [IDX_W-1:0] probe_idx = probe_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] probe_step_idx = (probe_idx == LAST_IDX) ? {IDX_W{1'b0}} : probe_idx + 1'b1;
+  wire [SEL_W-1:0] probe_sel = probe_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] probe_step_sel = probe_step_idx[SEL_W-1:0];
+
+  wire [PW_W-1:0] probe_hold_word = probe_forward(
+      probe_word_reg,
+      enq_fire && (tail_sel == probe_sel),
+      squash_live && (squash_sel == probe_sel),
+      probe_enq_fields,
+      probe_rewrite_fields
+  );
+  wire [PW_W-1:0] probe_step_word = probe_forward(
+      {
+        start_reg[probe_step_sel],
+        end_rel_reg[probe_step_sel],
+        brk_reg[probe_step_sel],
+        target_reg[probe_step_sel]
+      },
+      enq_fire && (tail_sel == probe_step_sel),
+      squash_live && (squash_sel == probe_step_sel),
+      probe_enq_fields,
+      probe_rewrite_fields
+  );
+  wire [PW_W-1:0] probe_pull_word = probe_forward(
+      {
+        start_reg[pull_sel], end_rel_reg[pull_sel], brk_reg[pull_sel], target_reg[pull_sel]
+      },
+      enq_fire && (tail_sel == pull_sel),
+      squash_live && (squash_sel == pull_sel),
+      probe_enq_fields,
+      probe_rewrite_fields
+  );
+
+  wire probe_pulled_back = sq_valid && (probe_stepped_pos > keep_count);
+  wire probe_pulled_up = !probe_pulled_back && (probe_stepped_pos < commit_next_pos);
+
+  always @(*) begin
+    if (probe_pulled_up) probe_word_next = probe_pull_word;
+    else if (probe_step) probe_word_next = probe_step_word;
+    else probe_word_next = probe_hold_word;
+  end
+
+  always @(posedge clk) begin
+    probe_word_reg <= probe_word_next;
+  end
+
+  assign {probe_start, probe_end_rel, probe_brk, probe_target} = probe_word_reg;
+
+  // Prefetch read port
   wire [SEL_W-1:0] prefetch_sel = prefetch_reg[SEL_W-1:0];
 
-  assign probe_start = start_reg[probe_sel];
-  assign probe_end_rel = end_rel_reg[probe_sel];
-  assign probe_brk = brk_reg[probe_sel];
-  assign probe_target = target_reg[probe_sel];
   assign prefetch_start = start_reg[prefetch_sel];
   assign prefetch_end_rel = end_rel_reg[prefetch_sel];
   assign prefetch_present = present_reg[prefetch_sel];
