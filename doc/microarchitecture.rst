@@ -435,12 +435,12 @@ within four, and the probe reports the block at most one cycle late
 
 Synthesis of br_sel alone (``make synth SYNTH_TOP=br_sel`` with a file list
 of br_uopq, br_sel_uoc, br_sel_dispatch, br_sel_merge and br_sel, ideal
-clock, 500 ps port delays) gives 65,906 cells, 10,972 flip-flops and
-8,827 um2, with a worst slack of -202 ps over 628 endpoints. Every failing
-path starts at the U3 shadow read pointer of br_sel_uoc or at ``ud_pc`` and
-runs through the U3 cut into the merge's bookkeeping and the queue write.
-The decoder side of the merge, whose expected-PC path was -124 ps before,
-meets the clock.
+clock, 500 ps port delays) gives 67,836 cells, 11,171 flip-flops and
+9,107 um2, with a worst slack of -239 ps over 199 endpoints. Every failing
+path starts at the ``ud_uop`` or ``tail_ptr`` port, where the 500 ps input
+delay stands in for br_uoc and br_ftq, and runs through the U3 lane PCs into
+the merge's expected PC, the queue write or the U1 PC. The decoder side of
+the merge, whose expected-PC path was -124 ps before, meets the clock.
 
 Other ports added to br_sel: ``enable``, ``probe_ptr``, the snooped
 ``pr_*``, ``lm_valid``/``lm_ptr``/``lm_pc`` (out), ``ul_*`` and ``ud_*`` to
