@@ -680,7 +680,10 @@ module br_sel_uoc (
   // checked against the squash, which keeps the request off the long U3
   // path. The stale end then resolves as a misfetch at the back end.
   wire pop_pd = head_pop && !head_dead && line_pd && !sq_valid;
-  wire pop_flush = (pop_stop || pop_pd) && sh_valid_reg[1];
+  // The lines behind a stop or a correction are marked dead and drain
+  // through U3 rather than being flushed, which keeps this decision off
+  // ud_flush and its fan-out
+  wire pop_drop = pop_stop || pop_pd;
 
   // Squash of U1 and the pending correction
   wire [REL_W-1:0] u1_pos_low = (u1_start_reg || u1_seek_reg) ? u1_start0[HW_LSB+:REL_W] :
@@ -707,7 +710,7 @@ module br_sel_uoc (
   assign pd_valid = pd_pending_reg && !rst;
 
   assign ud_flush = !rst && ((sq_valid && sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})) ||
-      (sq_valid && sq_backend) || pop_flush);
+      (sq_valid && sq_backend));
 
   // State
   reg [PTR_W-1:0] u1_ptr_final;
@@ -895,7 +898,7 @@ module br_sel_uoc (
   reg [SHADOW*BASE_W-1:0] sh_base_next;
 
   always @* begin
-    sh_marked = sh_dead_reg | sh_removed | {{(SHADOW - 1) {1'b0}}, rest_removed};
+    sh_marked = sh_dead_reg | sh_removed | {{(SHADOW - 1) {1'b0}}, rest_removed} | {SHADOW{pop_drop}};
     sh_valid_next = sh_valid_reg;
     sh_dead_next = sh_marked;
     sh_ptr_next = sh_ptr_reg;
