@@ -426,6 +426,7 @@ module br_sel_uoc (
   reg [SPAN*HW_W-1:0] view_to_end_reg;
   reg [SPAN*HW_W-1:0] view_to_uncovered_reg;
   reg [SPAN-1:0] view_live_reg;
+  reg [SPAN-1:0] view_known_reg;
   reg [SPAN-1:0] view_brk_reg;
   reg [SPAN-1:0] view_taken_reg;
   reg [SPAN-1:0] view_present_reg;
@@ -445,7 +446,7 @@ module br_sel_uoc (
     for (j = 0; j <= SPAN; j = j + 1) blk_ptr[j] = view_ptr_reg[j*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) begin
       blk_live[j] = view_valid_reg && view_live_reg[j];
-      blk_known[j] = ahead_of(blk_ptr[j], probe_ptr);
+      blk_known[j] = view_known_reg[j];
       blk_brk[j] = view_brk_reg[j];
       blk_taken[j] = view_taken_reg[j];
       blk_present[j] = view_present_reg[j];
@@ -787,6 +788,7 @@ module br_sel_uoc (
   reg [SPAN*HW_W-1:0] cand_to_end[0:1];
   reg [SPAN*HW_W-1:0] cand_to_uncovered[0:1];
   reg [SPAN-1:0] cand_live[0:1];
+  reg [SPAN-1:0] cand_known[0:1];
   reg [SPAN-1:0] cand_brk[0:1];
   reg [SPAN-1:0] cand_taken[0:1];
   reg [SPAN-1:0] cand_present[0:1];
@@ -809,6 +811,9 @@ module br_sel_uoc (
         if (sq_valid)
           cand_live[c][j] = cand_live[c][j] && !ahead_of(sq_ptr, cand_ptr[c][j*PTR_W+:PTR_W]);
         else if (enq_fire && (cand_ptr[c][j*PTR_W+:PTR_W] == tail_ptr)) cand_live[c][j] = 1'b1;
+        // Probed after this cycle: passed by the probe pointer, or reported now
+        cand_known[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], probe_ptr) ||
+            (pr_live && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
         cand_end = end_reg[cand_idx*HW_W+:HW_W];
         cand_uncovered = uncovered_reg[cand_idx*HW_W+:HW_W];
         cand_brk[c][j] = brk_reg[cand_idx];
@@ -878,6 +883,7 @@ module br_sel_uoc (
     view_to_end_reg <= cand_to_end[view_pick];
     view_to_uncovered_reg <= cand_to_uncovered[view_pick];
     view_live_reg <= cand_live[view_pick];
+    view_known_reg <= cand_known[view_pick];
     view_brk_reg <= cand_brk[view_pick];
     view_taken_reg <= cand_taken[view_pick];
     view_present_reg <= cand_present[view_pick];
