@@ -165,7 +165,7 @@ module br_pfe_queue (
   // the first squashed entry on. The cut is made a suffix explicitly,
   // because the age compare of an entry whose block has long committed can
   // come out either way.
-  reg kill_rest;
+  reg [DEPTH-1:0] kill_here;
   wire [DEPTH-1:0] free_first = after_pop_valid ^ {after_pop_valid[DEPTH-2:0], 1'b1};
   wire [DEPTH-1:0] free_second = {free_first[DEPTH-2:0], 1'b0};
   reg [DEPTH-1:0] q_killed;
@@ -174,7 +174,6 @@ module br_pfe_queue (
   reg [DEPTH-1:0] q_write;
 
   always @(*) begin
-    kill_rest = 1'b0;
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       if (pop && (slot < DEPTH - 1)) begin
         q_line_next[slot] = q_line_reg[slot+1];
@@ -195,8 +194,13 @@ module br_pfe_queue (
         end
         if (q_write[slot]) q_ptr_next[slot] = b_ptr_reg;
       end
-      kill_rest = kill_rest || (sq_valid && br_ptr_older(sq_ptr, q_ptr_next[slot]));
-      q_killed[slot] = kill_rest;
+      kill_here[slot] = sq_valid && br_ptr_older(sq_ptr, q_ptr_next[slot]);
+    end
+
+    // Each slot looks at every slot up to its own, as a tree rather than a
+    // chain, because the squash pointer comes late
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      q_killed[slot] = |(kill_here & ({DEPTH{1'b1}} >> (DEPTH - 1 - slot)));
       q_valid_next[slot] = !drop_all && (after_pop_valid[slot] || q_write[slot]) && !q_killed[slot];
     end
   end
