@@ -136,9 +136,10 @@ module br_pfe_queue (
   assign pf_req_valid = iss_valid_reg && !rst;
   assign pf_req_pa = iss_pa_reg;
 
-  // Room: B drains when two slots are free after this cycle's pop
+  // Room: B drains when two slots are free before this cycle's pop, which
+  // keeps the cache's ready off the room check
   wire [DEPTH-1:0] after_pop_valid = pop ? {1'b0, q_valid_reg[DEPTH-1:1]} : q_valid_reg;
-  wire b_drains = b_valid_reg && !after_pop_valid[DEPTH-2];
+  wire b_drains = b_valid_reg && !q_valid_reg[DEPTH-2];
   wire b_free = !b_valid_reg || b_drains;
   wire a_take = a_valid && b_free && !rewind;
 
