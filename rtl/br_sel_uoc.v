@@ -683,8 +683,9 @@ module br_sel_uoc (
   wire pop_pd = head_pop && !head_dead && line_pd && !sq_valid;
   // The lines behind a stop or a correction are marked dead and drain
   // through U3 rather than being flushed, which keeps this decision off
-  // ud_flush and its fan-out
-  wire pop_drop = pop_stop || pop_pd;
+  // ud_flush and its fan-out. Behind a stop they are dead even when a squash
+  // removes the stop lane, since they are younger still.
+  wire pop_drop = head_pop && !head_dead && (line_stop || (line_pd && !sq_valid));
 
   // Squash of U1 and the pending correction
   wire [REL_W-1:0] u1_pos_low = (u1_start_reg || u1_seek_reg) ? u1_start0[HW_LSB+:REL_W] :
