@@ -375,12 +375,10 @@ module br_sel_uoc (
   end
 
   // Shadow of the lines inside br_uoc, oldest in entry 0. The entries move
-  // down when U3 takes a line, so U3 reads its line from fixed registers,
-  // and each entry keeps the pointers of its next SPAN blocks.
+  // down when U3 takes a line, so U3 reads its line from fixed registers.
   reg [SHADOW-1:0] sh_valid_reg;
   reg [SHADOW-1:0] sh_dead_reg;
   reg [SHADOW*PTR_W-1:0] sh_ptr_reg;
-  reg [SHADOW*SPAN*PTR_W-1:0] sh_next_reg;
   reg [SHADOW*HW_W-1:0] sh_hw_reg;
   reg [SHADOW*VB_W-1:0] sh_vb_reg;
   reg [SHADOW*BASE_W-1:0] sh_base_reg;
@@ -802,8 +800,9 @@ module br_sel_uoc (
   always @* begin
     cand_ptr[0] = view_ptr_reg;
     cand_hw[0]  = head_hw;
-    cand_ptr[1] = {sh_next_reg[SPAN*PTR_W+:SPAN*PTR_W], sh_ptr_reg[PTR_W+:PTR_W]};
-    cand_hw[1]  = sh_hw_reg[HW_W+:HW_W];
+    for (j = 0; j <= SPAN; j = j + 1)
+    cand_ptr[1][j*PTR_W+:PTR_W] = ptr_add(sh_ptr_reg[PTR_W+:PTR_W], j[2:0]);
+    cand_hw[1] = sh_hw_reg[HW_W+:HW_W];
     for (c = 0; c < 2; c = c + 1) begin
       for (j = 0; j < SPAN; j = j + 1) begin
         cand_idx = cand_ptr[c][j*PTR_W+:IDX_W];
@@ -899,7 +898,6 @@ module br_sel_uoc (
   reg [SHADOW-1:0] sh_dead_next;
   reg [SHADOW-1:0] sh_marked;
   reg [SHADOW*PTR_W-1:0] sh_ptr_next;
-  reg [SHADOW*SPAN*PTR_W-1:0] sh_next_next;
   reg [SHADOW*HW_W-1:0] sh_hw_next;
   reg [SHADOW*VB_W-1:0] sh_vb_next;
   reg [SHADOW*BASE_W-1:0] sh_base_next;
@@ -909,7 +907,6 @@ module br_sel_uoc (
     sh_valid_next = sh_valid_reg;
     sh_dead_next = sh_marked;
     sh_ptr_next = sh_ptr_reg;
-    sh_next_next = sh_next_reg;
     sh_hw_next = sh_hw_reg;
     sh_vb_next = sh_vb_reg;
     sh_base_next = sh_base_reg;
@@ -917,7 +914,6 @@ module br_sel_uoc (
       sh_valid_next = {1'b0, sh_valid_reg[SHADOW-1:1]};
       sh_dead_next = {1'b0, sh_marked[SHADOW-1:1]};
       sh_ptr_next = {{PTR_W{1'b0}}, sh_ptr_reg[SHADOW*PTR_W-1:PTR_W]};
-      sh_next_next = {{(SPAN * PTR_W) {1'b0}}, sh_next_reg[SHADOW*SPAN*PTR_W-1:SPAN*PTR_W]};
       sh_hw_next = {{HW_W{1'b0}}, sh_hw_reg[SHADOW*HW_W-1:HW_W]};
       sh_vb_next = {{VB_W{1'b0}}, sh_vb_reg[SHADOW*VB_W-1:VB_W]};
       sh_base_next = {{BASE_W{1'b0}}, sh_base_reg[SHADOW*BASE_W-1:BASE_W]};
@@ -929,8 +925,6 @@ module br_sel_uoc (
         sh_valid_next[i] = 1'b1;
         sh_dead_next[i] = head_halt;
         sh_ptr_next[i*PTR_W+:PTR_W] = u1_ptr_reg;
-        for (j = 0; j < SPAN; j = j + 1)
-        sh_next_next[(i*SPAN+j)*PTR_W+:PTR_W] = ptr_add(u1_ptr_reg, j[2:0] + 3'd1);
         sh_hw_next[i*HW_W+:HW_W] = u1_cur_hw;
         sh_vb_next[i*VB_W+:VB_W] = ul_vb;
         sh_base_next[i*BASE_W+:BASE_W] = u1_base0;
@@ -946,7 +940,6 @@ module br_sel_uoc (
   always @(posedge clk) begin
     sh_dead_reg <= sh_dead_next;
     sh_ptr_reg  <= sh_ptr_next;
-    sh_next_reg <= sh_next_next;
     sh_hw_reg   <= sh_hw_next;
     sh_vb_reg   <= sh_vb_next;
     sh_base_reg <= sh_base_next;
