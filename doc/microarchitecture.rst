@@ -305,12 +305,21 @@ U3 cuts each line that br_uoc returns on ``ud_*``. A lane's PC is
 ``ud_pc + 2*LOFF``, and its block is found by comparing LOFF with the ends of
 N to N+3. A lane is offered when its block is enqueued and probed and the
 lane lies below the block's first uncovered PC. Lanes behind a taken end are
-dropped. The offer is the longest run of such lanes from lane 0, moved down
-so it starts at lane 0. A line whose next block is not enqueued yet
-therefore offers its first lanes now and the rest later, and a line that
-spans more than four blocks is taken in passes. The first lane at or past
-the uncovered PC ends the stream: the younger lines in br_uoc are dropped
-with ``ud_flush`` and U1 skips to the next stream start.
+dropped. The offer is the longest run of such lanes from the first lane not
+yet taken, moved down to start at lane 0. A line whose next block is not
+enqueued yet therefore offers its first lanes now and the rest later, and a
+line that spans more than four blocks is taken in passes. The first lane at
+or past the uncovered PC ends the stream: the younger lines in br_uoc are
+marked dead and dropped as they reach U3, and U1 skips to the next stream
+start.
+
+U3 takes its block fields from registers rather than from the block copy.
+They are read one cycle ahead for the line that will be at the head, with
+that cycle's copy writes forwarded, so the copy reads stay off the path into
+the merge. Only a line that starts a new pass waits one cycle for them.
+While U3 offers a line that stops the stream or ends at a stale end, U1
+keeps its position, and a lookup it makes in that time comes back as a dead
+line that U3 drops.
 
 For example, take a line at 0x2008 with VB 10 (instructions at 0x2008,
 0x200c, 0x2010, 0x2014 and 0x2018, each 32 bits), block N from 0x2000 to
@@ -363,7 +372,11 @@ after their probe, squashes of every kind, stale ends and resets in traffic.
 The regression runs it as the ``unit_seluoc_*`` tests. Synthesis of
 br_sel_uoc alone (``make synth SYNTH_TOP=br_sel_uoc``) times its ports at
 500 ps, so the U1 loop through br_uoc's tag compare has not been timed as a
-whole.
+whole. Its failing paths all start at ``ud_uop``: U3's lane checks decide
+whether the head line leaves, and that decision selects the next shadow
+entry and block view. In the selector as a whole the same checks feed the
+merge and the queue write in the same cycle, which does not meet 400 MHz
+yet.
 
 =========================================== ========================== ===================================
 Result                                      Measured                   Measured by
@@ -373,8 +386,8 @@ cache path alone, head 0, 4, 8, 28 bytes    at every alignment         a28)
 into a window
 Back-end redirect to first U3 lane when the 4 cycles (333 redirects)   ``unit_seluoc_latency``
 target line hits
-br_sel_uoc at 400 MHz, slow corner          +30.9 ps worst slack,      ``make synth SYNTH_TOP=br_sel_uoc``
-                                            16,156 cells, 2,037 flops
+br_sel_uoc at 400 MHz, slow corner          -195.8 ps worst slack,     ``make synth SYNTH_TOP=br_sel_uoc``
+                                            17,907 cells, 2,036 flops
 =========================================== ========================== ===================================
 
 Late miss
