@@ -169,12 +169,13 @@ pr_present              in    1      written a block is uncovered from its
 pr_uncovered_pc         in    48     start. A result for the block being
                                      enqueued is written with it.
 probe_start,            out          Start, end, break and target of the
-probe_end_rel,                       block at probe_ptr, read from the entry
-probe_brk, probe_target              flops without forwarding.
+probe_end_rel,                       block at probe_ptr, from flops like the
+probe_brk, probe_target              fetch port, with an enqueue or rewrite
+                                     of that block forwarded.
 prefetch_start,         out          Start, end, present bit and first
 prefetch_end_rel,                    uncovered PC of the block at
-prefetch_present,                    prefetch_ptr, likewise.
-prefetch_uncovered
+prefetch_present,                    prefetch_ptr, read from the entry flops
+prefetch_uncovered                   without forwarding.
 prefetch_rewind         in    1      Move the prefetch pointer back to
 prefetch_rewind_ptr     in    6      this live block (a late miss) when the
                                      pointer has passed it.
@@ -593,11 +594,13 @@ it takes the 64-byte lines from the first uncovered PC to the block end (one
 or two) and, one cycle later, writes those that the queue and the issue
 register do not hold into the 16-line queue. The queue head is translated on
 the ITLB prefetch port, repeated until it hits (a miss starts a prefetch
-walk). A fault drops the line. The physical line then waits in an issue
-register until ``pf_req_ready``, and the instruction cache drops it there if
-its tags or an MSHR hold it. The queue keeps its lines in block order, so a
-squash removes the entries of blocks younger than ``sq_ptr`` from the tail
-end. A late miss (``lm_valid``) at a block that the prefetch pointer has
+walk). The ITLB answer is registered before the queue acts on it, and the
+next line is looked up in the meantime, so a line can leave every cycle. A
+fault drops the line. The physical line then waits in an issue register
+until ``pf_req_ready``, and the instruction cache drops it there if its tags
+or an MSHR hold it. The queue keeps its lines in block order, so a squash
+removes everything from the first entry of a block younger than ``sq_ptr``
+to the tail. A late miss (``lm_valid``) at a block that the prefetch pointer has
 reached or passed flushes the queue, the issue register and the staged
 lines, and moves the pointer back to that block, whose uncovered PC br_ftq
 has updated. fence.i, sfence.vma and a satp write flush them too.
@@ -618,7 +621,9 @@ probe_ptr, probe_*        in           Block at the probe pointer.
 probe_adv                 out   1      Equals pr_valid.
 pr_valid, pr_ptr,         out          Probe result, combinational from the
 pr_present,                            walker registers and the block fields.
-pr_uncovered_pc
+pr_uncovered_pc                        A consumer that cannot take it late
+                                       reads fetch_present and
+                                       fetch_uncovered from the FTQ.
 pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register.
 pp0_hit, pp0_vb           in    1, 5
 pp1_valid, pp1_pc         out   1, 48  Second lookup, at pp0_pc + 2*G and
@@ -656,17 +661,31 @@ walker's wide muxes.
 Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst
                                                                           slack
 ========================================== ========= ======= ============ =====
-br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,569     1,134   1,025        +14 ps
+br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,653     1,170   1,032        -15 ps
 br_crit (``make synth SYNTH_TOP=br_crit``) 604       123     80           +849 ps
 ========================================== ========= ======= ============ =====
 
 Ports are timed with 500 ps of input and output delay, so the lookups count
-as ports here. br_pfe and br_uoc were also synthesized together in a scratch
-wrapper with the same port delays. There the worst br_pfe path is -134 ps.
-It runs from the probe pointer through the early target select and one
-br_uoc lookup into the cursor. In br_ifu the probe pointer and the block
-fields come from FTQ flops rather than from a port with 500 ps of delay, but
-the whole design has not been timed with this change.
+as ports here. The worst br_pfe path (-15 ps) runs from the probe pointer
+port through the report into the cursor. In br_ifu the probe pointer and the
+block fields come from FTQ flops. A static timing run on the synthesized
+br_ifu netlist (``make synth``, then OpenSTA without wire loads) gave these
+worst paths into br_pfe and br_crit:
+
+====================================================================== ========
+Path                                                                   Slack
+====================================================================== ========
+Reset port through the ITLB prefetch lookup into the translation       -83 ps
+register
+Redirect port through the squash pointer into the prefetch queue's     -71 ps
+cut
+Pending squash restart into the cursor                                 -9 ps
+Into br_crit                                                           +555 ps
+====================================================================== ========
+
+The same run showed br_sel taking ``pr_*`` on a path of its own into the
+decoder's fetch buffer, 919 ps over. The whole design misses the clock
+elsewhere, so the synthesis slack of br_ifu says little about these paths.
 
 With prefetch the cold_stream program (``make prog-cold_stream SEED=1``)
 takes 1,015 cycles. Before br_pfe was connected it took 6,303.
