@@ -93,9 +93,23 @@ module br_pfe_queue (
   reg [PTR_W-1:0] iss_ptr_reg;
 
   // Squash of queued work: blocks younger than the squash point
-  wire b_killed = sq_valid && br_ptr_older(sq_ptr, b_ptr_reg);
-  wire iss_killed = sq_valid && br_ptr_older(sq_ptr, iss_ptr_reg);
-  wire a_killed = sq_valid && br_ptr_older(sq_ptr, prefetch_ptr);
+  // A squash reaches the queued work one cycle late, from registers, to
+  // keep the redirect port off the queue. At worst a line of a squashed
+  // block is issued in that cycle, which is only a wasted prefetch.
+  reg kill_valid_reg;
+  reg [PTR_W-1:0] kill_ptr_reg;
+
+  always @(posedge clk) begin
+    if (rst) kill_valid_reg <= 1'b0;
+    else kill_valid_reg <= sq_valid;
+  end
+
+  always @(posedge clk) begin
+    kill_ptr_reg <= sq_ptr;
+  end
+
+  wire b_killed = kill_valid_reg && br_ptr_older(kill_ptr_reg, b_ptr_reg);
+  wire iss_killed = kill_valid_reg && br_ptr_older(kill_ptr_reg, iss_ptr_reg);
 
   // Duplicate filter against the queue and the issue register
   reg b_held0;
@@ -147,7 +161,7 @@ module br_pfe_queue (
 
   always @(*) begin
     if (drop_all) b_valid_next = 1'b0;
-    else if (a_take) b_valid_next = a_any && !a_killed;
+    else if (a_take) b_valid_next = a_any;
     else if (b_drains || b_killed) b_valid_next = 1'b0;
     else b_valid_next = b_valid_reg;
   end
@@ -195,7 +209,7 @@ module br_pfe_queue (
         end
         if (q_write[slot]) q_ptr_next[slot] = b_ptr_reg;
       end
-      kill_here[slot] = sq_valid && br_ptr_older(sq_ptr, q_ptr_next[slot]);
+      kill_here[slot] = kill_valid_reg && br_ptr_older(kill_ptr_reg, q_ptr_next[slot]);
     end
 
     // Each slot looks at every slot up to its own, as a tree rather than a
@@ -232,7 +246,8 @@ module br_pfe_queue (
   end
 
   // Issue register. Faulting translations are dropped.
-  wire iss_load = pop && head_ok && !drop_all && !(sq_valid && br_ptr_older(sq_ptr, q_ptr_reg[0]));
+  wire head_killed = kill_valid_reg && br_ptr_older(kill_ptr_reg, q_ptr_reg[0]);
+  wire iss_load = pop && head_ok && !drop_all && !head_killed;
 
   always @(*) begin
     if (drop_all) iss_valid_next = 1'b0;

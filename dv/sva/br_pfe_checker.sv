@@ -64,7 +64,7 @@ module br_pfe_queue_checker #(
     input logic clk,
     input logic rst,
 
-    input logic                   sq_valid,
+    input logic                   kill_valid_reg,
     input logic                   flush,
     input logic                   rewind,
     input logic                   prefetch_present,
@@ -109,13 +109,13 @@ module br_pfe_queue_checker #(
   // Handshakes hold until taken, unless the work is dropped
   a_pf_hold :
   assert property (@(posedge clk) disable iff (rst)
-      pf_req_valid && !pf_req_ready && !sq_valid && !flush && !rewind
+      pf_req_valid && !pf_req_ready && !kill_valid_reg && !flush && !rewind
       |=> pf_req_valid && $stable(
       pf_req_pa
   ));
   a_pl_repeat :
   assert property (@(posedge clk) disable iff (rst)
-      pl_valid && !pl_hit && !sq_valid && !flush && !rewind
+      pl_valid && !pl_hit && !kill_valid_reg && !flush && !rewind
       |=> pl_valid && $stable(
       pl_vpn
   ));
