@@ -165,20 +165,29 @@ module br_sel_uoc (
 
   // Block copies
   reg [DEPTH*VA_W-1:0] start_reg;
-  reg [DEPTH*HW_W-1:0] end_reg;
+  reg [DEPTH*REL_W-1:0] end_rel_reg;
   reg [DEPTH-1:0] brk_reg;
   reg [DEPTH-1:0] taken_reg;
   reg [DEPTH-1:0] stream_reg;
   reg [DEPTH-1:0] present_reg;
   reg [DEPTH*HW_W-1:0] uncovered_reg;
 
+  // The copy keeps a block's end as a rel, so a squash writes it without
+  // reading the block's start
+  function [HW_W-1:0] end_hw;
+    input [3:0] start_bits;
+    input [REL_W-1:0] end_rel;
+    begin
+      end_hw = {start_bits, 4'b0000} + {2'b00, end_rel};
+    end
+  endfunction
+
   wire enq_fire = enq_valid && enq_ready && !sq_valid;
   wire [IDX_W-1:0] tail_idx = tail_ptr[IDX_W-1:0];
   wire [HW_W-1:0] enq_end_hw = {enq_start[BASE_LSB+3:BASE_LSB], 4'b0000} + {2'b00, enq_end_rel};
 
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
-  wire [HW_W-1:0] sq_base_hw = {start_reg[sq_idx*VA_W+BASE_LSB+:4], 4'b0000};
-  wire [HW_W-1:0] sq_end_hw = sq_base_hw + {2'b00, sq_rel} + {{(HW_W - 1) {1'b0}}, sq_keep};
+  wire [REL_W-1:0] sq_end_rel = sq_rel + {{(REL_W - 1) {1'b0}}, sq_keep};
   wire [BASE_W-1:0] sq_base = start_reg[sq_idx*VA_W+BASE_LSB+:BASE_W];
 
   // The probe may report the block being enqueued in its enqueue cycle
@@ -198,13 +207,13 @@ module br_sel_uoc (
   always @(posedge clk) begin
     if (enq_fire) begin
       start_reg[tail_idx*VA_W+:VA_W] <= enq_start;
-      end_reg[tail_idx*HW_W+:HW_W] <= enq_end_hw;
+      end_rel_reg[tail_idx*REL_W+:REL_W] <= enq_end_rel;
       brk_reg[tail_idx] <= enq_taken;
       taken_reg[tail_idx] <= enq_taken;
       stream_reg[tail_idx] <= enq_taken;
     end
     if (sq_valid) begin
-      end_reg[sq_idx*HW_W+:HW_W] <= sq_end_hw;
+      end_rel_reg[sq_idx*REL_W+:REL_W] <= sq_end_rel;
       brk_reg[sq_idx] <= 1'b1;
       taken_reg[sq_idx] <= 1'b0;
       stream_reg[sq_idx] <= sq_src != `BR_SQSRC_PREDECODE;
@@ -263,8 +272,12 @@ module br_sel_uoc (
   wire [VA_W-1:0] u1_start0 = u1_byp0 ? enq_start : start_reg[u1_idx0*VA_W+:VA_W];
   wire [VA_W-1:0] u1_start1 = u1_byp1 ? enq_start : start_reg[u1_idx1*VA_W+:VA_W];
   wire [VA_W-1:0] u1_start2 = u1_byp2 ? enq_start : start_reg[u1_idx2*VA_W+:VA_W];
-  wire [HW_W-1:0] u1_end0 = u1_byp0 ? enq_end_hw : end_reg[u1_idx0*HW_W+:HW_W];
-  wire [HW_W-1:0] u1_end1 = u1_byp1 ? enq_end_hw : end_reg[u1_idx1*HW_W+:HW_W];
+  wire [HW_W-1:0] u1_end0 = u1_byp0 ? enq_end_hw : end_hw(
+      start_reg[u1_idx0*VA_W+BASE_LSB+:4], end_rel_reg[u1_idx0*REL_W+:REL_W]
+  );
+  wire [HW_W-1:0] u1_end1 = u1_byp1 ? enq_end_hw : end_hw(
+      start_reg[u1_idx1*VA_W+BASE_LSB+:4], end_rel_reg[u1_idx1*REL_W+:REL_W]
+  );
   wire u1_brk0 = u1_byp0 ? enq_taken : brk_reg[u1_idx0];
   wire u1_brk1 = u1_byp1 ? enq_taken : brk_reg[u1_idx1];
   wire u1_stream0 = u1_byp0 ? enq_taken : stream_reg[u1_idx0];
@@ -814,7 +827,7 @@ module br_sel_uoc (
         // Probed after this cycle: passed by the probe pointer, or reported now
         cand_known[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], probe_ptr) ||
             (pr_live && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
-        cand_end = end_reg[cand_idx*HW_W+:HW_W];
+        cand_end = end_hw(start_reg[cand_idx*VA_W+BASE_LSB+:4], end_rel_reg[cand_idx*REL_W+:REL_W]);
         cand_uncovered = uncovered_reg[cand_idx*HW_W+:HW_W];
         cand_brk[c][j] = brk_reg[cand_idx];
         cand_taken[c][j] = taken_reg[cand_idx];
@@ -830,7 +843,7 @@ module br_sel_uoc (
           cand_base[c][j*BASE_W+:BASE_W] = enq_start[BASE_LSB+:BASE_W];
         end
         if (sq_valid && (cand_idx == sq_idx)) begin
-          cand_end = sq_end_hw;
+          cand_end = end_hw(start_reg[cand_idx*VA_W+BASE_LSB+:4], sq_end_rel);
           cand_brk[c][j] = 1'b1;
           cand_taken[c][j] = 1'b0;
         end
