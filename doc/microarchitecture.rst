@@ -134,9 +134,9 @@ br_ftq (fetch target queue)
 
 Holds the blocks from P1 until commit. Entry fields: start, end_rel, branch
 valid, type, RVC, taken, target, break (the next block starts a new stream:
-a predicted-taken end or a squash), meta, and later the present bit, first
-uncovered PC and fault tag. Pointers: tail, fetch, commit (probe and prefetch
-later) and final (every block older than it has passed P3).
+a predicted-taken end or a squash), meta, the present bit, first
+uncovered PC and fault tag. Pointers: tail, fetch, commit, probe, prefetch
+and final (every block older than it has passed P3).
 
 ======================= ===== ====== ==========================================
 Signal                  Dir   Width  Meaning
@@ -190,7 +190,23 @@ probe_adv, prefetch_adv in    1
 pr_valid                in    1      Probe result for block pr_ptr: present
 pr_ptr                  in    6      bit and first uncovered PC. Until it is
 pr_present              in    1      written a block is uncovered from its
-pr_uncovered_pc         in    48     start.
+pr_uncovered_pc         in    48     start. A result for the block being
+                                     enqueued is written with it.
+probe_start,            out          Start, end, break and target of the
+probe_end_rel,                       block at probe_ptr, from flops like the
+probe_brk, probe_target              fetch port, with an enqueue or rewrite
+                                     of that block forwarded.
+prefetch_start,         out          Start, end, present bit and first
+prefetch_end_rel,                    uncovered PC of the block at
+prefetch_present,                    prefetch_ptr, read from the entry flops
+prefetch_uncovered                   without forwarding.
+prefetch_rewind         in    1      Move the prefetch pointer back to
+prefetch_rewind_ptr     in    6      this live block (a late miss) when the
+                                     pointer has passed it.
+lm_valid                in    1      Late miss from br_sel: block lm_ptr
+lm_ptr                  in    6      becomes uncovered from lm_pc (present
+lm_pc                   in    48     cleared), and the fetch pointer moves
+                                     back to it unless it has not reached it.
 priv, satp_mode         in           For the redirect target check.
 ======================= ===== ====== ==========================================
 
@@ -200,7 +216,8 @@ run at 4 to 6 entries.
 A squash at N sets tail to N+1 and rewrites N: a back-end squash with keep
 ends N after the resolving instruction with that branch's outcome, without
 keep ends N just before it; break is set in both cases. If the fetch pointer
-is past N it moves back to N+1.
+is past N it moves back to N+1. A late miss wins over a probe result for the
+same block in the same cycle.
 
 br_sel (dispatch, merge and micro-op queue)
 -------------------------------------------
@@ -219,8 +236,254 @@ windows to read, or the queue is full or held). Only a back-end squash, with
 ``dm_kill``, holds requests back; a request in a front-end squash cycle is
 issued and br_dec marks its descriptor dead or cut.
 
-br_sel writes D4's output into the micro-op queue and drives ``m_uop``. A
-lane is offered only when its block is older than final_ptr.
+br_sel writes the output of D4 and U3 into the micro-op queue and drives
+``m_uop``. A lane is offered only when its block is older than final_ptr.
+
+Source plan and early wake
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The probe result of each block splits its stream between the two paths.
+br_sel_uoc serves a block from where the line chain enters it up to its
+first uncovered PC, and the decoder serves from there to the next break.
+The dispatch follows this plan with the fetch pointer, which is the decoder
+position:
+
+* A block is not read before its probe result is in: the probe pointer has
+  passed it, or the probe reports it in this cycle. Inside a stretch the
+  decoder already serves (the block before ended without a break and was
+  decoded to its end) the result is not needed, and the block is read whole
+  as before.
+* A present block is skipped without a read, one block per cycle. So is a
+  block whose end a squash has moved to or before its first uncovered PC.
+* Any other block is decoded as a new stream from its first uncovered PC X:
+  ``fb_stream`` is high, ``fb_start`` is X and the first read is X's window.
+
+The fetch pointer may run ahead of the cache path up to the probe pointer,
+which is the wake: the decoder starts on uncovered code while U3 still
+streams the older lines, and D4 holds its output until the merge reaches it.
+The wake is always on. The CTRL enable bit only turns the cache off, and
+then the dispatch ignores the probe and reads every block as a decoder-only
+front end does. The bit should be cleared only while no block in the FTQ is
+planned for the cache: a block whose start the cache path still serves would
+otherwise be read whole by the decoder too.
+
+For example, take a taken branch to 0x1000 with lines at 0x1000 (VB 16) and
+0x1020 (VB 16) and no line at 0x1040, and a size-limited block N from 0x1000
+to 0x1040 followed by block N+1 at 0x1040. The probe reports N present and
+N+1 uncovered from 0x1040. The dispatch skips N and sends the decoder to
+0x1040 as soon as N+1's result is in, while U1 still looks up 0x1020.
+
+X lies in the block's first or second window. br_dec counts rel from the
+window of ``fb_start``, so a block decoded from its second window gets
+``fb_end_rel`` one window lower, and br_sel moves every rel that crosses
+between br_dec and the FTQ by one window for that block (a 24-bit table
+written at each push). A squash point in front of X becomes rel 0 with
+keep low for the decoder. Predecode corrections of both paths go to the FTQ
+through br_sel, the older of the two in a cycle.
+
+The P0 bypass read stays, and with the cache on it is also issued while the
+fetch pointer steps over a cache-served block onto the tail, so the first
+uncovered block behind a run of present blocks still gets its windows in P0.
+In P1 the descriptor is pushed as a new stream at X when the probe reports
+the block in its enqueue cycle and X lies in the first window, so a miss
+found in the block's second line still uses the bypass bytes when that line
+starts in the first window. The descriptor is dropped when the block is
+present (the fetch pointer then steps over it), when its result is not in
+yet, and when X lies in the second window, which the normal dispatch reads
+one cycle later.
+
+D1 joins a taken end with the stream start behind it into one group, and
+the merge takes a D4 group whole. A decoder stream whose code does not follow
+the decoder's last block directly (the cache path serves something between
+them) therefore waits until D1 has taken every older read: the fetch buffer
+is empty (``fb_space`` is 8), or it holds only dropped reads since a back-end
+redirect. Older micro-ops may still sit in D2 to D4, in groups of their own.
+A stream that continues the decoder's last block at a break, with X at the
+block start, is pushed at once.
+
+EARLY_WAKES counts the decoder streams started at an uncovered PC inside a
+stream while the merge still waits for older code.
+
+Micro-op cache path
+~~~~~~~~~~~~~~~~~~~
+
+br_sel_uoc runs U1 and U3 of the cache path, and U2 is br_uoc's data read.
+U1 holds the stream position, a PC X in block N, and looks X up on ``ul_*``
+once per cycle. After a hit the next PC is X + 2*VB, or the start of the
+next block when the line reaches a predicted-taken end of N or of N+1. We
+compare the two block ends as halfword distances from X, which are ready
+before the tag match, so only a 5-bit compare and a select follow
+``ul_vb``. PC bits 47:6 only pick a precomputed increment. A line that runs
+past the end of N+1 leaves U1 one block short, and U1 steps N without a
+lookup in the next cycle.
+
+The stream follows the plan. At a stream start U1 looks the block's start up
+in the cycle the block is enqueued, before its probe result is in, which is
+what lets a redirect whose target hits write the queue in cycle 4. Once the
+result is in, U1 stops at the block's first uncovered PC and skips blocks up
+to the next stream start, and a stream start whose start is uncovered is
+skipped too. A miss before the result is in waits for it and is looked up
+again. A miss at a PC that the plan gives to the cache is a late miss
+(below).
+
+U3 cuts each line that br_uoc returns on ``ud_*``. A lane's PC is
+``ud_pc + 2*LOFF``, and its block is found by comparing LOFF with the ends of
+N to N+3. A lane is offered when its block is enqueued and probed and the
+lane lies below the block's first uncovered PC. Lanes behind a taken end are
+dropped. The offer is the longest run of such lanes from the first lane not
+yet taken, moved down to start at lane 0. A line whose next block is not
+enqueued yet therefore offers its first lanes now and the rest later, and a
+line that spans more than four blocks is taken in passes. The first lane at
+or past the uncovered PC ends the stream: the younger lines in br_uoc are
+marked dead and dropped as they reach U3, and U1 skips to the next stream
+start.
+
+U3 takes its block fields from registers rather than from the block copy.
+They are read one cycle ahead for the line that will be at the head, with
+that cycle's copy writes forwarded, so the copy reads stay off the path into
+the merge. Only a line that starts a new pass waits one cycle for them.
+While U3 offers a line that stops the stream or ends at a stale end, U1
+keeps its position, and a lookup it makes in that time comes back as a dead
+line that U3 drops.
+
+For example, take a line at 0x2008 with VB 10 (instructions at 0x2008,
+0x200c, 0x2010, 0x2014 and 0x2018, each 32 bits), block N from 0x2000 to
+0x2010 without a taken end and block N+1 from 0x2010. The first two lanes
+get N's pointer and the last three N+1's. If the probe found N+1 uncovered
+from 0x2014 (it saw a shorter line at 0x2008), U3 offers three lanes, drops
+the rest and stops the stream, and the decoder starts at 0x2014.
+
+The instruction that reaches a predicted-taken end must end there and be a
+jump or branch (a fused auipc and jalr counts). Otherwise the end is stale:
+U3 offers that instruction, drops the lanes behind it and holds a request on
+``pd_*`` until its squash arrives, with U1 stopped. The request ends the
+block after that instruction, or after the second instruction of a fused
+pair, so the pair stays whole. A request whose line leaves U3 in a squash
+cycle is dropped to keep it off the long U3 path, and the back end then
+resolves the stale end as a misfetch.
+
+A squash that removes U1's position restarts U1 at the start of block
+``sq_ptr`` + 1 under the plan. Lines in br_uoc whose entry is removed are
+dropped when they reach U3, or at once with ``ud_flush`` when no older line
+is left, and no lookup is issued in a squash cycle. A line that is only
+partly removed needs no cut of its own, because the squash rewrites the end
+and break bit of its block in our block copy and the removed lanes fall
+behind that end.
+
+======================= ====== ====== ==========================================
+Signal (br_sel_uoc)     Dir    Width  Meaning
+======================= ====== ====== ==========================================
+ul_*, ud_*              out/in        br_uoc's fetch lookup and U3 line.
+enq_*, tail_ptr         in            FTQ enqueue, for the block copy.
+probe_ptr, pr_*         in            Probe results. A block's plan is known
+                                      once the probe pointer has passed it,
+                                      and a result for the block being
+                                      enqueued is written with it.
+lm_valid                out    1      Late miss, from a register.
+lm_ptr, lm_pc           out    6, 48  Block and PC of the miss.
+pd_valid                out    1      Stale taken end, held until a squash at
+                                      or before the requested point.
+pd_ptr, pd_rel,         out           As br_dec's ``pd_*``.
+pd_end_rel, pd_target
+u3_valid                out    8      Lanes for the merge, from lane 0.
+u3_uop, u3_pc, u3_ptr   out           Micro-op, PC and FTQ pointer per lane.
+u3_ready                in     1      The merge takes every valid lane.
+cnt_uops_uoc            out    4      Lanes taken this cycle (UOPS_UOC).
+======================= ====== ====== ==========================================
+
+``make unit-seluoc`` runs the path against models of the FTQ, predictor,
+probe, br_uoc and merge, with lines replaced after their fetch and filled
+after their probe, squashes of every kind, stale ends and resets in traffic.
+The regression runs it as the ``unit_seluoc_*`` tests. Synthesis of
+br_sel_uoc alone (``make synth SYNTH_TOP=br_sel_uoc``) times its ports at
+500 ps, so the U1 loop through br_uoc's tag compare has not been timed as a
+whole. Its failing paths all start at ``ud_uop``: U3's lane checks decide
+whether the head line leaves, and that decision selects the next shadow
+entry and block view. In the selector as a whole the same checks feed the
+merge and the queue write in the same cycle, which does not meet 400 MHz
+yet.
+
+=========================================== ========================== ===================================
+Result                                      Measured                   Measured by
+=========================================== ========================== ===================================
+Resident 128-byte loop, 32-bit ALU code,    8.00 micro-ops per cycle   ``unit_seluoc_loop_a0`` (a4, a8,
+cache path alone, head 0, 4, 8, 28 bytes    at every alignment         a28)
+into a window
+Back-end redirect to first U3 lane when the 4 cycles (333 redirects)   ``unit_seluoc_latency``
+target line hits
+br_sel_uoc at 400 MHz, slow corner          -195.8 ps worst slack,     ``make synth SYNTH_TOP=br_sel_uoc``
+                                            17,907 cells, 2,036 flops
+=========================================== ========================== ===================================
+
+Late miss
+~~~~~~~~~
+
+U1 decides, not the present bit. When U1 misses at a PC X that the plan gave
+to the cache (the line was evicted since the probe), br_sel_uoc raises
+``lm_*`` for one cycle and stops its stream at X. br_sel then:
+
+#. cuts the decoder behind X: ``dsq_*`` carries a squash at (N, rel of X)
+   with keep low in place of the squash bus. A squash of the same cycle that
+   removes X itself wins and the miss is forgotten; a younger one still goes
+   to every other unit.
+#. records X in the FTQ (present cleared, first uncovered PC X) and rewinds
+   the fetch pointer to N, unless the dispatch has not reached N yet. br_pfe
+   flushes its prefetch queue and rewinds its own pointer.
+#. restarts the decoder at X as a new stream once the fetch buffer is empty,
+   behind the older decoder work, which is delivered first. The decoder then
+   serves the rest of the stream up to its next break.
+
+Decoder squash (br_sel to br_dec's ``sq_*`` inputs):
+
+======================= ===== ====== ==========================================
+Signal                  Dir   Width  Meaning
+======================= ===== ====== ==========================================
+dsq_valid               out   1      Squash bus or late-miss cut.
+dsq_ptr                 out   6
+dsq_rel                 out   6      In br_dec's own rel, see above.
+dsq_keep                out   1      Low for a late-miss cut.
+dsq_backend             out   1      Back-end squash, never with a cut.
+======================= ===== ====== ==========================================
+
+Verification of the selector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench (``make unit-sel``) drives br_sel with models of the FTQ,
+the predictor, the probe, br_uoc, the instruction cache and D4. The probe
+model walks a line chain over a set of resident lines, and the testbench
+evicts lines it has just found, so U1 misses them later. The D4 model works
+in the decoder's own rel and applies ``dsq_*``, and it never joins reads into
+one group that D1 would not hold together. Expected micro-ops come from the
+block list alone, whichever path delivers them.
+
+The bound checker asserts program order at every queue write with both
+sources live (the expected micro-op, or a younger block once the block is
+done) and progress after a redirect: the queue is written within 512 cycles
+of a back-end redirect unless another redirect comes first. It also counts
+cache-to-decoder switches after a redirect and their empty cycles.
+
+The proofs in formal/sel run at small sizes. The merge keeps program order
+with D4 and U3 heads chosen freely by the solver within their in-order rules
+(bounded, depth 14). The dispatch reads every block's windows once and in
+order with the cache off (k-induction). After a back-end redirect, the
+target's first micro-op is written into the queue within 11 cycles when the
+instruction cache takes a request at least every other cycle and answers
+within four, and the probe reports the block at most one cycle late
+(bounded, depth 18; covers show that 11 cycles are reached).
+
+Synthesis of br_sel alone (``make synth SYNTH_TOP=br_sel`` with a file list
+of br_uopq, br_sel_uoc, br_sel_dispatch, br_sel_merge and br_sel, ideal
+clock, 500 ps port delays) gives 67,836 cells, 11,171 flip-flops and
+9,107 um2, with a worst slack of -239 ps over 199 endpoints. Every failing
+path starts at the ``ud_uop`` or ``tail_ptr`` port, where the 500 ps input
+delay stands in for br_uoc and br_ftq, and runs through the U3 lane PCs into
+the merge's expected PC, the queue write or the U1 PC. The decoder side of
+the merge, whose expected-PC path was -124 ps before, meets the clock.
+
+Other ports added to br_sel: ``enable``, ``probe_ptr``, the snooped
+``pr_*``, ``lm_valid``/``lm_ptr``/``lm_pc`` (out), ``ul_*`` and ``ud_*`` to
+br_uoc, ``dec_pd_*`` from br_dec and ``pd_*`` to the FTQ, and the counters
+``cnt_uops_uoc`` and ``cnt_early_wake``.
 
 Demand port (br_sel to br_icache):
 
@@ -298,6 +561,453 @@ NAPOT, so a region is always whole pages and the per-page check is exact.
 br_icache also has the prefetch port (``pf_req_valid``, ``pf_req_ready``,
 ``pf_req_pa``, best effort, below demand), the probe port, the fence.i flush
 (``fencei_valid``, ``fencei_ready``), and the AXI master.
+
+br_pfe (probe and prefetch)
+---------------------------
+
+br_pfe owns the micro-op cache's two probe ports. It has a walker, which
+follows the line chain of one stream, and a reporter at the FTQ probe
+pointer, which turns what the walker has found into a present bit and a
+first uncovered PC for each block.
+
+The walker keeps a cursor: the start PC of the stream it walks, the first PC
+not yet found covered, a miss flag, and the cursor's distance in halfwords
+from the first window of the next block to report. Every cycle it looks the
+cursor up on ``pp0`` and, at the same time, looks up the line after it on
+``pp1``, at ``cursor + 2*G`` where G is a guess of the first line's VB (the
+last VB it walked, 16 after a restart). When ``pp0`` hits with VB equal to G
+the two lookups form a chain of two lines, and the cursor moves to the end
+of the second. Otherwise it moves one line. A miss stops the walk at that
+PC. For example, a stream of 32-bit instructions has full lines of VB 16, so
+the walker covers 64 bytes a cycle. The cursor and G are registers, so
+neither lookup waits on the FTQ or on the other lookup. The walker moves to a new stream in three cases: a squash that cuts
+the probe pointer restarts it at ``sq_target``, a reported block with its
+break bit set restarts it at that block's target, and a stream-start block
+whose start is not the walker's stream start restarts it at that start. A
+taken end back to the walker's own stream start (a loop) keeps the walk,
+because the chain from one start never changes while the lines stay. A walk
+that missed before the loop's taken end starts again, because the missing
+line may have been filled since. The walker pauses while its distance is 256
+halfwords or more.
+
+Two cases save a cycle at a stream start. After a redirect received in cycle
+0, the walker looks up the first two lines in cycle 1, which is the new
+block's P0, so the first block is reported in its enqueue cycle whenever
+those lines cover it. And when the block at the probe pointer is already
+stored in the FTQ and ends its stream, ``pp1`` looks up that block's target
+instead of chaining, so the next stream's first block can be reported in
+the following cycle. The block being enqueued is left out of the second
+case, because its taken bit and target come late from P1. A probe that falls
+behind by a cycle at a taken branch therefore stays one cycle behind rather
+than losing a cycle at every stream.
+
+The reporter looks at the block at the probe pointer, or at the block being
+enqueued when the pointer is at the tail. For a stream start it needs the
+walker on that stream. It reports the block when the walker's distance
+reaches the block's end_rel (present, uncovered PC at the end) or when the
+walk has missed (not present, uncovered PC at the cursor if the cursor lies
+in the block, else at the block start). Otherwise the block waits. The
+report compares only the distance with end_rel, so no address compare waits
+on the FTQ read, and a report moves the distance back by whole windows. The walk crosses
+sequential block boundaries, so a line that runs past a block end covers the
+start of the next block. For example, blocks A [0x1000, 0x1010) and B
+[0x1010, 0x1040) with a line at 0x1000 of VB 16 and nothing at 0x1020 give A
+present and B uncovered from 0x1020, and every later block of that stream is
+uncovered from its start. With the CTRL enable bit low every lookup counts
+as a miss, so every block is reported uncovered from its start.
+
+The prefetch side follows the probe pointer. For a block that is not present
+it takes the 64-byte lines from the first uncovered PC to the block end (one
+or two) and, one cycle later, writes those that the queue and the issue
+register do not hold into the 16-line queue. The queue head is translated on
+the ITLB prefetch port, repeated until it hits (a miss starts a prefetch
+walk). The ITLB answer is registered before the queue acts on it, and the
+next line is looked up in the meantime, so a line can leave every cycle. A
+fault drops the line. The physical line then waits in an issue register
+until ``pf_req_ready``, and the instruction cache drops it there if its tags
+or an MSHR hold it. The queue keeps its lines in block order, so a squash
+removes everything from the first entry of a block younger than ``sq_ptr``
+to the tail. A late miss (``lm_valid``) at a block that the prefetch pointer has
+reached or passed flushes the queue, the issue register and the staged
+lines, and moves the pointer back to that block, whose uncovered PC br_ftq
+has updated. fence.i, sfence.vma and a satp write flush them too.
+
+========================= ===== ====== ========================================
+Signal                    Dir   Width  Meaning
+========================= ===== ====== ========================================
+sq_valid, sq_ptr,         in           Squash bus.
+sq_target
+enable                    in    1      CTRL bit 0.
+flush                     in    1      A fence.i, sfence.vma or satp write is
+                                       accepted.
+enq_valid, enq_ready,     in           The P1 block and the FTQ tail, so a
+enq_start, enq_end_rel,                block is reported in its enqueue cycle.
+enq_taken, enq_target,
+tail_ptr
+probe_ptr, probe_*        in           Block at the probe pointer.
+probe_adv                 out   1      Equals pr_valid.
+pr_valid, pr_ptr,         out          Probe result, combinational from the
+pr_present,                            walker registers and the block fields.
+pr_uncovered_pc                        A consumer that cannot take it late
+                                       reads fetch_present and
+                                       fetch_uncovered from the FTQ.
+pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register.
+pp0_hit, pp0_vb           in    1, 5
+pp1_valid, pp1_pc         out   1, 48  Second lookup, at pp0_pc + 2*G and
+                                       valid when pp0 hits with VB equal to
+                                       G, or at the target of a stored block
+                                       that ends its stream.
+pp1_hit, pp1_vb           in    1, 5
+prefetch_ptr,             in           Block at the prefetch pointer.
+prefetch_*
+prefetch_adv              out   1
+prefetch_rewind,          out   1, 6   Late-miss rewind.
+prefetch_rewind_ptr
+lm_valid, lm_ptr          in    1, 6   Late miss from br_sel.
+pl_valid, pl_vpn          out   1, 36  ITLB prefetch lookup of the queue head.
+pl_hit, pl_ppn, pl_fault  in
+pf_req_valid, pf_req_pa   out   1, 38  Prefetch of PA[43:6].
+pf_req_ready              in    1
+========================= ===== ====== ========================================
+
+Two tag lookups chained in one cycle, with a VB add between them, missed
+the clock by 100 to 270 ps when br_pfe and br_uoc were synthesized
+together, so the second lookup runs on the guessed VB instead. The guess
+costs a line of walk in a cycle where a line is shorter or longer than the
+one before. Against the chained version, the share of blocks reported within
+one cycle of their enqueue stayed within 2 points on footprint, branchy and
+late_miss and fell from 100% to 89% on loop128_a0 (``make prog-NAME
+SEED=1``), where the probe only leads the micro-op cache path. A copy of
+the cursor's set bits drives ``pp0_pc`` alone, so the set decode in br_uoc
+does not share the cursor's other loads. A squash that cuts the probe
+pointer only sets a pending flag and keeps its target, and the walker starts
+from them in the next cycle, so the late squash decision does not drive the
+walker's wide muxes.
+
+========================================== ========= ======= ============ =====
+Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst
+                                                                          slack
+========================================== ========= ======= ============ =====
+br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,653     1,170   1,032        -15 ps
+br_crit (``make synth SYNTH_TOP=br_crit``) 604       123     80           +849 ps
+========================================== ========= ======= ============ =====
+
+Ports are timed with 500 ps of input and output delay, so the lookups count
+as ports here. The worst br_pfe path (-15 ps) runs from the probe pointer
+port through the report into the cursor. In br_ifu the probe pointer and the
+block fields come from FTQ flops. A static timing run on the synthesized
+br_ifu netlist (``make synth``, then OpenSTA without wire loads) gave these
+worst paths into br_pfe and br_crit:
+
+====================================================================== ========
+Path                                                                   Slack
+====================================================================== ========
+Reset port through the ITLB prefetch lookup into the translation       -83 ps
+register
+Redirect port through the squash pointer into the prefetch queue's     -71 ps
+cut
+Pending squash restart into the cursor                                 -9 ps
+Into br_crit                                                           +555 ps
+====================================================================== ========
+
+The same run showed br_sel taking ``pr_*`` on a path of its own into the
+decoder's fetch buffer, 919 ps over. The whole design misses the clock
+elsewhere, so the synthesis slack of br_ifu says little about these paths.
+
+With prefetch the cold_stream program (``make prog-cold_stream SEED=1``)
+takes 1,015 cycles. Before br_pfe was connected it took 6,303.
+
+br_crit (criticality)
+---------------------
+
+br_crit measures how long each back-end resteer starved the core. On a
+back-end squash at N it opens a record for block N+1, the first block of the
+new path, unless the redirect was to a return target (cause RET or branch
+type RET). From the next cycle the record counts the cycles in which lane 0
+of ``m_uop`` is not valid while ``iq_empty`` is high, saturating at 127, and
+stops at the first valid lane. When block N+1 commits, br_crit adds
+``s_commit_stall``. If the count reached CRIT_FE_THRESH and the sum exceeds
+CRIT_TOTAL_THRESH (both read at commit), it sends br_uoc a prioritization
+request one cycle later: the block's window (from ``tr_start``),
+CRIT_WINDOWS windows and the sum as the cost, saturated at 127. For example,
+with the defaults a resteer that left 12 idle cycles and reports 9 stall
+cycles gives a request of cost 21, while 12 and 8 give none.
+
+Records wait in a four-entry queue in age order. A back-end squash drops the
+records of blocks younger than its own block. A record whose block leaves
+the FTQ without a commit of its own (a commit of a younger block released it)
+is dropped when the commit pointer passes it. When all four are taken a new
+record replaces the youngest. A request that finds the previous one still
+waiting for ``prio_ready`` is dropped.
+
+========================= ===== ====== ========================================
+Signal                    Dir   Width  Meaning
+========================= ===== ====== ========================================
+sq_valid, sq_ptr,         in           Squash bus, back-end squashes only.
+sq_backend
+s_redirect_cause,         in    3, 3   To find returns.
+s_redirect_type
+uop_valid                 in    1      m_uop_valid[0].
+iq_empty                  in    1
+s_commit_valid,           in           Commit port and its stall figure.
+s_commit_ftq,
+s_commit_stall
+commit_ptr                in    6      Releases records without a commit.
+tr_start                  in    48     Start of the block committed in the
+                                       previous cycle.
+crit_fe_thresh,           in    7, 8,  Registers.
+crit_total_thresh,              4
+crit_windows
+prio_valid                out   1      Request to br_uoc, held until taken.
+prio_ready                in    1
+prio_win                  out   43     VA[47:5] of the first window.
+prio_windows              out   4
+prio_cost                 out   7
+========================= ===== ====== ========================================
+
+br_uoc (micro-op cache)
+-----------------------
+
+The micro-op cache holds 32 sets of 8 lines. A line holds up to 8 micro-ops
+of consecutive instructions that start within 32 bytes of its entry PC, and
+its set is VA[9:5] of that entry. The cache is virtually indexed and tagged
+and is not inclusive of the instruction cache. Tags sit in flops. The
+micro-ops sit in two 256x256 macros behind br_ram_1p, both addressed by
+``{set, way}``: the first holds micro-ops 0 to 3 of a line and the second
+4 to 7, so a line is read in one cycle and always written whole.
+
+=============== ===== ========================================================
+Tag field       Bits  Meaning
+=============== ===== ========================================================
+valid           1     Kept as a 32x8 flop array that reset clears in one
+                      cycle.
+tag             38    VA[47:10] of the entry.
+entry offset    4     VA[4:1] of the entry.
+privilege       2     Privilege the line was built at. A hit needs the
+                      current privilege.
+RRIP            2     0 is most recent, 3 is the first to go.
+VB              5     Halfwords from the entry to the end of the last
+                      instruction.
+cost            7     Priority cost, zero for an ordinary line.
+=============== ===== ========================================================
+
+VB and cost are the only tag bits added for this design. Their widths are
+``BR_UOC_VB_W`` and ``BR_UOC_COST_W`` in rtl/br_defs.vh, and the storage
+report of ``make synth`` sums these two defines (12 bits per line). The
+micro-op count of a line is not stored: unused slots are written as zero,
+and a cached micro-op always has INSN[1:0] = 11 because exception micro-ops
+are never cached, so U3 counts bit 0 of the eight slots.
+
+Fetch lookups
+~~~~~~~~~~~~~
+
+U1 compares ``ul_pc`` with the eight ways of set ``ul_pc[9:5]`` (valid, tag,
+entry offset and privilege) and drives ``ul_hit`` and ``ul_vb`` straight from
+the tag flops, with a one-hot mux for VB. A hit taken in cycle t reads both
+macros in t+1 (U2) and is offered on ``ud_*`` from t+2 (U3). Two hold
+registers behind the macro output keep lines that br_sel has not taken yet.
+``ul_ready`` comes from registers only: it is high while U2, the macro
+output and the hold registers together hold at most two lines and the hold
+registers are not both full behind another line. A taken hit therefore
+always finds room by the time it is read, and a lookup never waits between
+match and read. With ``ud_ready`` high the pipeline takes one lookup per
+cycle. ``ud_flush`` drops U2 and U3, while a lookup taken in the same cycle
+is kept.
+
+The probe ports ``pp0`` and ``pp1`` make the same compare without a data
+read. A probe hit sets the line's RRIP to 0 at the end of the cycle, and a
+taken fetch hit does so one cycle later.
+
+A set that is flushed in the current cycle, by a probe or by ``flush_all``,
+already misses on all three lookups. A hit taken one cycle before the flush
+reads its data in the flush cycle, so it is ordered before the probe. No
+lookup is ever left matched but unread in a flushed set, and the probe
+acknowledgement does not depend on U3, the micro-op queue or rename.
+
+Fill builder
+~~~~~~~~~~~~
+
+The builder takes br_dec's D4 output (``fbo_*``). Each beat is registered
+together with the lane facts that need no builder state (instruction starts,
+continuity between neighbours, offsets and fusion checks). In the next cycle
+the beat is walked instruction by instruction and cut into lines, and in the
+cycle after that the micro-ops of the finished lines are gathered into the
+fill buffer. A line starts at an instruction marked ``fbo_entry`` (a stream
+start) or at the instruction right after the previous line of the same
+stream. It ends at a predicted-taken instruction (``fbo_taken``), at 8
+micro-ops, or in front of an instruction that starts 32 bytes or more after
+the entry. An instruction whose micro-ops do not fit starts the next line.
+The builder writes LOFF of every micro-op as its halfword offset from the
+entry.
+
+The walk carries only the open line's source (the held line or the lane
+where a line started) and the stream chain from one instruction to the next.
+Offsets, ends, micro-op counts and size cuts are worked out at the beat
+register for every source the line can have, so the walk picks precomputed
+bits and does no arithmetic. The walk records a cut event in front of and
+after each lane, and the gather stage takes the first two events of the beat
+as its finished lines.
+
+For example, ten 32-bit instructions from 0x1000 that end with a taken branch
+give a line at 0x1000 with 8 micro-ops and VB 16, and a line at 0x1020 with
+2 micro-ops and VB 4. Sixteen RVC instructions from 0x2004 give lines at
+0x2004 and 0x2014, each of 8 micro-ops and VB 8.
+
+A line never ends by size after a fused pair or after an instruction that
+can head a fused pair. The micro-op of a fused pair does not give the length
+of its second instruction, so the next instruction's PC gives the line's
+end. It also shows whether a pair was split. Such a line is therefore cut in
+front of the next instruction instead.
+
+These lines are dropped and never written:
+
+* a line holding an exception micro-op or a micro-op with ``fbo_cacheable``
+  low (bytes read before a probe),
+* a line touched by a beat that left D4 between ``inv_valid`` and the
+  matching ``inv_done``, or in a ``flush_all`` cycle, because br_dec marks
+  the windows it holds only at those points,
+* a line in a set that a probe flushes while the line is built or waits in
+  the fill buffer, and every line at ``flush_all``,
+* a line ending with a fused pair at a taken end, whose VB is unknown,
+* a line holding an unfused pair that the fusion table fuses (a split pair),
+  and the line that starts with the second instruction of such a pair,
+* a line whose entry is present when it reaches the head of the fill
+  buffer, or whose privilege differs from the current one then,
+* a third line finished in one beat, or a line that finds the fill buffer
+  full.
+
+The fill buffer holds two lines. Its head gets its duplicate check and its
+victim in one cycle, and is written in a later cycle in which the macros are
+idle (no U2 read and no line parked at the macro output) and U1 takes no
+lookup in the head's set. That last rule keeps a victim from being a way
+that U1 has matched and U2 has not read yet. A fill therefore takes at least
+two cycles.
+
+Replacement and priority
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The victim is an invalid way, or else the ordinary line with the highest
+RRIP value, the lowest way on a tie. Priority lines (cost above zero) are
+never victims. A new line starts with RRIP 2 and cost 0. When it replaces a
+valid line, every other ordinary line of the set ages by 3 minus the
+victim's RRIP, saturating at 3, which is the usual RRIP search done in one
+step. On one line in one cycle a flush wins over a fill, a fill over a hit,
+and a hit over aging.
+
+A taken fetch hit on a priority line doubles its cost, saturating at 127.
+Every taken fetch lookup counts against its set, and when the set's 16-bit
+count reaches ``half_life`` the count restarts and every cost in the set is
+halved. A ``half_life`` of 0 or 1 ages at every lookup. Both updates happen
+one cycle after U1.
+
+A prioritization request is taken when ``prio_ready`` is high and walks the
+windows ``prio_win`` to ``prio_win + prio_windows - 1``. Each step takes two
+cycles. The first matches the window's tag (VA[47:10], any entry offset and
+privilege) against its set and makes every choice from the set's valid bits
+and costs in that cycle. The second applies them: every priority line of the
+window is raised to ``prio_cost`` if its cost is lower, and the first
+ordinary line of the window becomes a priority line with cost
+``prio_cost``. That promotion needs a set with fewer than
+``prio_cap`` priority lines, or else a priority line outside the window with
+a lower cost, and the lowest of those becomes ordinary. After a promotion the
+walk stays on the window, and otherwise it moves on. A fill into the set
+between the two cycles repeats the match. A ``prio_cost`` of zero changes
+nothing. For example, with the cap at 2, a request of cost 9 over a window
+that holds three ordinary lines promotes two of them and leaves the third
+ordinary.
+
+Flushes, enable and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============== ===============================================================
+Event          Effect
+============== ===============================================================
+inv_valid      With L = ``inv_pa[3:0]``, sets ``{L, 0}``, ``{L, 1}`` and
+               ``{L-1, 1}`` (windows W, W+1 and W-1) lose every line at the
+               end of the cycle and miss in it. Builder and fill-buffer lines
+               of those sets are dropped.
+inv_done       ``nocache_all`` to br_dec in the same cycle. It ends the
+               probe's window for beats.
+flush_all      Every valid bit, the builder and the fill buffer are cleared,
+               and ``nocache_all`` is raised in the same cycle.
+enable low     Every lookup misses. The builder and fill buffer are cleared
+               and nothing is written.
+rst            Valid bits, U2 and U3, builder, fill buffer, walk and aging
+               counts are cleared. ``ul_ready``, ``ud_valid``,
+               ``prio_ready`` and ``nocache_all`` stay low.
+============== ===============================================================
+
+Ports
+~~~~~
+
+============================ ====== ====== =====================================
+Signal                       Dir    Width  Meaning
+============================ ====== ====== =====================================
+priv, enable                 in     2, 1   Current privilege, CTRL bit 0.
+ul_valid, ul_pc              in     1, 48  U1 fetch lookup.
+ul_ready                     out    1      From registers only.
+ul_hit, ul_vb                out    1, 5   Combinational from the tag flops.
+ud_valid, ud_pc              out    1, 48  U3 line, held until taken.
+ud_count, ud_uop             out    4, 512 Micro-op count and micro-ops.
+ud_ready, ud_flush           in     1, 1
+pp0_*, pp1_*                 in/out        Probe lookups, as U1.
+fbo_*                        in            br_dec's D4 output. ``fbo_ptr``
+                                           is not used.
+nocache_all                  out    1
+inv_valid, inv_pa            in     1, 38
+inv_done, flush_all          in     1, 1
+prio_valid, prio_win         in     1, 43  Prioritization request.
+prio_windows, prio_cost      in     4, 7
+prio_cap, half_life          in     3, 16  UOC_PRIO_CAP and UOC_HALF_LIFE.
+prio_ready                   out    1
+cnt_lookups, cnt_hits        out    1, 1   Taken fetch lookups (with enable
+                                           high) and taken hits.
+============================ ====== ====== =====================================
+
+Verification and synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-uoc`` runs dv/unit/uoc, whose testbench keeps its own model of
+the tags, the data, replacement, prioritization, the fill builder and the
+fill buffer. Every cycle it checks the lookups, the U3 lines, the timing,
+entry, data, VB and victim of each fill, and the valid bits, costs and RRIP
+of every line. Directed cases cover the line ends, the lines that are never
+written, probes of W-1, W and W+1, a probe in the cycle of a lookup,
+``flush_all`` during a fill, ``enable`` low for one cycle while a line
+waits in the fill buffer, prioritization with doubling and aging, and fills
+that wait for a lookup in their set (DR-6). Random traffic with
+``ud_ready`` backpressure, ``ud_flush``, probes, full flushes,
+prioritization, privilege changes and ``enable`` low follows, then reset in
+mid-traffic and a lookup and a fill in the first cycles after reset.
+dv/sva/br_uoc_checker.sv holds the DR-6 assertion, the U3 handshake, the
+macro port rule and the reset rules.
+
+========================================== =================================
+Run                                        Result
+========================================== =================================
+``make unit-uoc SEED=1``                   135,298 checks passed, 0 failed
+                                           (12,260 lookups, 2,663 hits,
+                                           1,093 fills, 173 fills held back
+                                           by a lookup in their set)
+``make unit-uoc`` with seeds 3, 5, 7 and 9 0 failed
+========================================== =================================
+
+``make synth SYNTH_TOP=br_uoc SYNTH_FILE_LIST=rtl/br_uoc.f`` synthesizes the
+unit alone with the project's constraints at the slow corner.
+
+=============================== ==============================================
+Figure                          Value
+=============================== ==============================================
+Worst setup slack at 400 MHz    +16 ps, no failing path
+Cells                           119,539
+Area                            22,436 um2
+Flip-flops                      21,051
+Data macros                     2 fakeram7_256x256 (131,072 bits)
+Storage                         152,123 bits
+Added tag bits per line         12 of 12
+=============================== ==============================================
+
+The unit has not been through the router.
 
 Unit notes
 ----------
@@ -384,8 +1094,11 @@ br_sel
 ~~~~~~
 
 The bypass read is offered only while dm_req_ready is high and br_dec has
-two free descriptor slots, and reads two windows whenever the page allows. No request or descriptor is issued in a back-end squash cycle. The micro-op queue is a
-circular buffer of 8 banks by 8 rows. A lane whose pointer equals final_ptr
+two free descriptor slots, and reads two windows whenever the page allows. No
+request or descriptor is issued in a back-end squash cycle. The merge adds
+the length of each source's youngest instruction before it chooses the
+source, so the expected-PC register does not wait on the head compare. The
+micro-op queue is a circular buffer of 8 banks by 8 rows. A lane whose pointer equals final_ptr
 with the other wrap bit is offered too: that is a full queue in which every
 block has passed P3.
 
@@ -687,10 +1400,6 @@ Rules for the units that come later
 These rules are fixed now so the units that land later keep the contracts
 above.
 
-* A fetch-time micro-op cache miss on code that the probe found present
-  flushes only the decoder work that is younger than the missing PC. Older
-  decoder work that has not been delivered finishes first, and the decoder
-  restarts at the missing PC behind it.
 * A probe cancels every micro-op cache lookup that has matched in U1 but not
   yet read its data in U2 in the flushed sets, and repeats it from U1. The
   probe acknowledgement therefore never waits for U3, the micro-op queue or

@@ -113,6 +113,22 @@ module br_ftq #(
     input  wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
     input  wire                     pr_present,
     input  wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+    output wire [     `BR_VA_W-1:0] probe_start,
+    output wire [    `BR_REL_W-1:0] probe_end_rel,
+    output wire                     probe_brk,
+    output wire [     `BR_VA_W-1:0] probe_target,
+    output wire [     `BR_VA_W-1:0] prefetch_start,
+    output wire [    `BR_REL_W-1:0] prefetch_end_rel,
+    output wire                     prefetch_present,
+    output wire [     `BR_VA_W-1:0] prefetch_uncovered,
+    input  wire                     prefetch_rewind,
+    input  wire [`BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
+
+    // Late micro-op cache miss: block lm_ptr is uncovered from lm_pc, and
+    // the fetch pointer goes back to it
+    input wire                     lm_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] lm_ptr,
+    input wire [     `BR_VA_W-1:0] lm_pc,
 
     // Translation mode for the redirect target check
     input wire [`BR_PRIV_W-1:0] priv,
@@ -409,12 +425,22 @@ module br_ftq #(
   wire fetch_step = fetch_adv && ((fetch_reg != tail_reg) || enq_fire);
   wire probe_step = probe_adv && ((probe_reg != tail_reg) || enq_fire);
   wire prefetch_step = prefetch_adv && ((prefetch_reg != tail_reg) || enq_fire);
-  wire [PTR_W-1:0] fetch_stepped = fetch_step ? ptr_inc(fetch_reg) : fetch_reg;
+  wire [PTR_W-1:0] lm_pos = ptr_pos(lm_ptr, commit_reg);
+  wire lm_live = lm_valid && !rst && (lm_ptr[IDX_W-1:0] < DEPTH_IDX) && (lm_pos < live_count);
+  wire fetch_rewind = lm_live && (lm_pos <= fetch_pos);
+  wire [PTR_W-1:0] fetch_stepped = fetch_rewind ? lm_ptr : fetch_step ? ptr_inc(fetch_reg) : fetch_reg;
   wire [PTR_W-1:0] probe_stepped = probe_step ? ptr_inc(probe_reg) : probe_reg;
   wire [PTR_W-1:0] prefetch_stepped = prefetch_step ? ptr_inc(prefetch_reg) : prefetch_reg;
-  wire [PTR_W-1:0] fetch_stepped_pos = fetch_pos + {{(PTR_W - 1) {1'b0}}, fetch_step};
+  wire [PTR_W-1:0] fetch_stepped_pos = fetch_rewind ? lm_pos : fetch_pos + {{(PTR_W - 1) {1'b0}}, fetch_step};
   wire [PTR_W-1:0] probe_stepped_pos = probe_pos + {{(PTR_W - 1) {1'b0}}, probe_step};
   wire [PTR_W-1:0] prefetch_stepped_pos = prefetch_pos + {{(PTR_W - 1) {1'b0}}, prefetch_step};
+
+  // br_pfe moves the prefetch pointer back to a late-miss block
+  wire [PTR_W-1:0] rewind_pos = ptr_pos(prefetch_rewind_ptr, commit_reg);
+  wire rewind_live = prefetch_rewind && !rst && (prefetch_rewind_ptr[IDX_W-1:0] < DEPTH_IDX) &&
+      (rewind_pos < count_pos) && (rewind_pos < prefetch_stepped_pos);
+  wire [PTR_W-1:0] prefetch_moved = rewind_live ? prefetch_rewind_ptr : prefetch_stepped;
+  wire [PTR_W-1:0] prefetch_moved_pos = rewind_live ? rewind_pos : prefetch_stepped_pos;
 
   // P3 stand-in: a block passes P3 two cycles after its enqueue
   wire [PTR_W-1:0] final_pos = ptr_pos(final_reg, commit_reg);
@@ -441,9 +467,9 @@ module br_ftq #(
     else if (probe_stepped_pos < commit_next_pos) probe_next = commit_next;
     else probe_next = probe_stepped;
 
-    if (sq_valid && (prefetch_stepped_pos > keep_count)) prefetch_next = squash_tail;
-    else if (prefetch_stepped_pos < commit_next_pos) prefetch_next = commit_next;
-    else prefetch_next = prefetch_stepped;
+    if (sq_valid && (prefetch_moved_pos > keep_count)) prefetch_next = squash_tail;
+    else if (prefetch_moved_pos < commit_next_pos) prefetch_next = commit_next;
+    else prefetch_next = prefetch_moved;
 
     if (sq_valid && (final_stepped_pos > keep_count)) final_next = squash_tail;
     else if (final_stepped_pos < commit_next_pos) final_next = commit_next;
@@ -486,10 +512,16 @@ module br_ftq #(
   end
 
   // Entry writes: enqueue at the tail, rewrite at the squash point, probe
-  // results anywhere live. An enqueue never meets a rewrite, and a probe
-  // result for the tail slot is not live, so no write meets another.
+  // results and late misses anywhere live. An enqueue never meets a rewrite.
+  // A probe result for the block being enqueued goes in with it, and a late
+  // miss wins over a probe result for the same block.
   wire [PTR_W-1:0] pr_pos = ptr_pos(pr_ptr, commit_reg);
   wire pr_live = pr_valid && !rst && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < live_count);
+
+  // The probe may report a block in its enqueue cycle
+  wire pr_at_tail = pr_valid && enq_fire && (pr_ptr == tail_reg);
+  wire enq_present = pr_at_tail && pr_present;
+  wire [`BR_VA_W-1:0] enq_uncovered = pr_at_tail ? pr_uncovered_pc : enq_start;
 
   genvar entry;
   generate
@@ -497,6 +529,7 @@ module br_ftq #(
       wire enq_here = enq_fire && (tail_idx == entry);
       wire rewrite_here = squash_live && (squash_idx == entry);
       wire probe_here = pr_live && (pr_ptr[IDX_W-1:0] == entry);
+      wire lm_here = lm_live && (lm_ptr[IDX_W-1:0] == entry);
 
       always @(posedge clk) begin
         if (enq_here) begin
@@ -521,8 +554,11 @@ module br_ftq #(
         end
 
         if (enq_here) begin
+          present_reg[entry]   <= enq_present;
+          uncovered_reg[entry] <= enq_uncovered;
+        end else if (lm_here) begin
           present_reg[entry]   <= 1'b0;
-          uncovered_reg[entry] <= enq_start;
+          uncovered_reg[entry] <= lm_pc;
         end else if (probe_here) begin
           present_reg[entry]   <= pr_present;
           uncovered_reg[entry] <= pr_uncovered_pc;
@@ -589,8 +625,8 @@ module br_ftq #(
     enq_taken,
     enq_target,
     fault_reg,
-    1'b0,
-    enq_start
+    enq_present,
+    enq_uncovered
   };
   // Rewrite fields, then the probe fields
   wire [RD_W-1:0] write_word = {
@@ -606,6 +642,8 @@ module br_ftq #(
     pr_present,
     pr_uncovered_pc
   };
+  // The same with the late miss in the probe fields, which wins
+  wire [RD_W-1:0] lm_word = {write_word[RD_W-1:PR_W], 1'b0, lm_pc};
 
   reg [RD_W-1:0] fetch_word_reg;
   reg [RD_W-1:0] fetch_word_next;
@@ -618,6 +656,7 @@ module br_ftq #(
   wire [SEL_W-1:0] pull_sel = pull_idx[SEL_W-1:0];
   wire [SEL_W-1:0] tail_sel = tail_reg[SEL_W-1:0];
   wire [SEL_W-1:0] pr_sel = pr_ptr[SEL_W-1:0];
+  wire [SEL_W-1:0] lm_sel = lm_ptr[SEL_W-1:0];
 
   wire [RD_W-1:0] step_stored = {
     start_reg[queue_sel(step_sel)],
@@ -655,6 +694,8 @@ module br_ftq #(
   wire word_enq = enq_valid && enq_ready;
   wire word_can_step = (fetch_reg != tail_reg) || word_enq;
   wire word_pr = pr_valid && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < count_pos);
+  wire word_lm = lm_valid && (lm_ptr[IDX_W-1:0] < DEPTH_IDX) && (lm_pos < count_pos);
+  wire word_rewind = word_lm && (lm_pos <= fetch_pos);
   wire [SEL_W-1:0] redirect_sel = s_redirect_ftq[SEL_W-1:0];
   wire [SEL_W-1:0] pd_sel = pd_ptr[SEL_W-1:0];
 
@@ -674,15 +715,29 @@ module br_ftq #(
     end
   endfunction
 
+  wire [RD_W-1:0] rewind_stored = {
+    start_reg[queue_sel(lm_sel)],
+    end_rel_reg[queue_sel(lm_sel)],
+    brk_reg[queue_sel(lm_sel)],
+    br_valid_reg[queue_sel(lm_sel)],
+    br_type_reg[queue_sel(lm_sel)],
+    br_rvc_reg[queue_sel(lm_sel)],
+    taken_reg[queue_sel(lm_sel)],
+    target_reg[queue_sel(lm_sel)],
+    entry_fault_reg[queue_sel(lm_sel)],
+    present_reg[queue_sel(lm_sel)],
+    uncovered_reg[queue_sel(lm_sel)]
+  };
+
   wire [RD_W-1:0] hold_word = forward(
       fetch_word_reg,
       word_enq && (tail_sel == hold_sel),
       rewrite_at(
           hold_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
-      word_pr && (pr_sel == hold_sel),
+      (word_pr && (pr_sel == hold_sel)) || (word_lm && (lm_sel == hold_sel)),
       enq_word,
-      write_word
+      (word_lm && (lm_sel == hold_sel)) ? lm_word : write_word
   );
   wire [RD_W-1:0] step_word = forward(
       step_stored,
@@ -690,9 +745,9 @@ module br_ftq #(
       rewrite_at(
           step_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
-      word_pr && (pr_sel == step_sel),
+      (word_pr && (pr_sel == step_sel)) || (word_lm && (lm_sel == step_sel)),
       enq_word,
-      write_word
+      (word_lm && (lm_sel == step_sel)) ? lm_word : write_word
   );
   wire [RD_W-1:0] pull_word = forward(
       pull_stored,
@@ -700,9 +755,20 @@ module br_ftq #(
       rewrite_at(
           pull_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
-      word_pr && (pr_sel == pull_sel),
+      (word_pr && (pr_sel == pull_sel)) || (word_lm && (lm_sel == pull_sel)),
       enq_word,
-      write_word
+      (word_lm && (lm_sel == pull_sel)) ? lm_word : write_word
+  );
+
+  wire [RD_W-1:0] rewind_word = forward(
+      rewind_stored,
+      1'b0,
+      rewrite_at(
+          lm_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
+      1'b1,
+      enq_word,
+      lm_word
   );
 
   // A pull-back leaves the fetch pointer at the new tail, where nothing is
@@ -722,12 +788,102 @@ module br_ftq #(
     if (!word_can_step) word_if_adv = pull_if_hold ? pull_word : hold_word;
     else word_if_adv = pull_if_step ? pull_word : step_word;
     word_if_idle = pull_if_hold ? pull_word : hold_word;
-    fetch_word_next = fetch_adv ? word_if_adv : word_if_idle;
+    // A rewind never meets a pull-up: commit names a delivered block, and
+    // the late-miss block is not delivered yet
+    if (word_rewind) fetch_word_next = rewind_word;
+    else fetch_word_next = fetch_adv ? word_if_adv : word_if_idle;
   end
 
   always @(posedge clk) begin
     fetch_word_reg <= fetch_word_next;
   end
+
+  // Probe read port, driven from flops like the fetch port and built the
+  // same way, with the four fields the probe needs. br_pfe takes a block in
+  // its enqueue cycle from the enqueue port itself.
+  localparam PW_W = 2 * `BR_VA_W + `BR_REL_W + 1;
+
+  function [PW_W-1:0] probe_forward;
+    input [PW_W-1:0] stored;
+    input enq_hit;
+    input rewrite_hit;
+    input [PW_W-1:0] enq_fields;
+    input [PW_W-`BR_VA_W-1:0] rewrite_fields;
+    begin
+      if (enq_hit) probe_forward = enq_fields;
+      else if (rewrite_hit)
+        probe_forward = {stored[PW_W-1:PW_W-`BR_VA_W], rewrite_fields};
+      else probe_forward = stored;
+    end
+  endfunction
+
+  reg [PW_W-1:0] probe_word_reg;
+  reg [PW_W-1:0] probe_word_next;
+
+  wire [PW_W-1:0] probe_enq_fields = {enq_start, enq_end_rel, enq_taken, enq_target};
+  wire [PW_W-`BR_VA_W-1:0] probe_rewrite_fields = {rewrite_end_rel, redirect_valid, sq_target};
+  wire [IDX_W-1:0] probe_idx = probe_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] probe_step_idx = (probe_idx == LAST_IDX) ? {IDX_W{1'b0}} : probe_idx + 1'b1;
+  wire [SEL_W-1:0] probe_sel = probe_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] probe_step_sel = probe_step_idx[SEL_W-1:0];
+
+  wire [PW_W-1:0] probe_hold_word = probe_forward(
+      probe_word_reg,
+      enq_fire && (tail_sel == probe_sel),
+      rewrite_at(
+          probe_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
+      probe_enq_fields,
+      probe_rewrite_fields
+  );
+  wire [PW_W-1:0] probe_step_word = probe_forward(
+      {
+        start_reg[probe_step_sel],
+        end_rel_reg[probe_step_sel],
+        brk_reg[probe_step_sel],
+        target_reg[probe_step_sel]
+      },
+      enq_fire && (tail_sel == probe_step_sel),
+      rewrite_at(
+          probe_step_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
+      probe_enq_fields,
+      probe_rewrite_fields
+  );
+  wire [PW_W-1:0] probe_pull_word = probe_forward(
+      {
+        start_reg[pull_sel], end_rel_reg[pull_sel], brk_reg[pull_sel], target_reg[pull_sel]
+      },
+      enq_fire && (tail_sel == pull_sel),
+      rewrite_at(
+          pull_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
+      probe_enq_fields,
+      probe_rewrite_fields
+  );
+
+  wire probe_pulled_back = sq_valid && (probe_stepped_pos > keep_count);
+  wire probe_pulled_up = !probe_pulled_back && (probe_stepped_pos < commit_next_pos);
+
+  always @(*) begin
+    if (probe_pulled_up) probe_word_next = probe_pull_word;
+    else if (probe_step) probe_word_next = probe_step_word;
+    else probe_word_next = probe_hold_word;
+  end
+
+  always @(posedge clk) begin
+    probe_word_reg <= probe_word_next;
+  end
+
+  assign {probe_start, probe_end_rel, probe_brk, probe_target} = probe_word_reg;
+
+  // Prefetch read port
+  wire [SEL_W-1:0] prefetch_sel = prefetch_reg[SEL_W-1:0];
+
+  assign prefetch_start = start_reg[prefetch_sel];
+  assign prefetch_end_rel = end_rel_reg[prefetch_sel];
+  assign prefetch_present = present_reg[prefetch_sel];
+  assign prefetch_uncovered = uncovered_reg[prefetch_sel];
 
   // Outputs
   assign tail_ptr = tail_reg;

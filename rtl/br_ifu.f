@@ -27,6 +27,7 @@ rtl/br_itlb_lookup.v
 rtl/br_itlb.v
 rtl/br_regs.v
 rtl/br_uopq.v
+rtl/br_sel_uoc.v
 rtl/br_sel_dispatch.v
 rtl/br_sel_merge.v
 rtl/br_sel.v
@@ -35,4 +36,11 @@ rtl/br_icache_repl.v
 rtl/br_icache_data.v
 rtl/br_icache_mshr.v
 rtl/br_icache.v
+rtl/br_pfe_queue.v
+rtl/br_pfe.v
+rtl/br_crit.v
+rtl/br_uoc_match.v
+rtl/br_uoc_gather.v
+rtl/br_uoc_fill.v
+rtl/br_uoc.v
 rtl/br_ifu.v

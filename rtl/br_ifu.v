@@ -180,7 +180,12 @@ module br_ifu (
   wire [   `BR_FTQ_PTR_W-1:0]   probe_ptr;
   wire [   `BR_FTQ_PTR_W-1:0]   prefetch_ptr;
 
-  // Predecode correction
+  // Predecode correction: from br_dec, and the older of both paths to the FTQ
+  wire                          dec_pd_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   dec_pd_ptr;
+  wire [       `BR_REL_W-1:0]   dec_pd_rel;
+  wire [       `BR_REL_W-1:0]   dec_pd_end_rel;
+  wire [        `BR_VA_W-1:0]   dec_pd_target;
   wire                          pd_valid;
   wire [   `BR_FTQ_PTR_W-1:0]   pd_ptr;
   wire [       `BR_REL_W-1:0]   pd_rel;
@@ -219,6 +224,38 @@ module br_ifu (
   wire                          d4_ready;
   wire                          dec_idle;
 
+  // Decoder squash: the squash bus, or the cut of a late miss
+  wire                          dsq_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   dsq_ptr;
+  wire [       `BR_REL_W-1:0]   dsq_rel;
+  wire                          dsq_keep;
+  wire                          dsq_backend;
+
+  // Micro-op cache fetch port, fill builder and counters
+  wire                          ul_valid;
+  wire [        `BR_VA_W-1:0]   ul_pc;
+  wire                          ul_ready;
+  wire                          ul_hit;
+  wire [     `BR_UOC_VB_W-1:0]  ul_vb;
+  wire                          ud_valid;
+  wire [        `BR_VA_W-1:0]   ud_pc;
+  wire [  `BR_UOC_COUNT_W-1:0]  ud_count;
+  wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] ud_uop;
+  wire                          ud_ready;
+  wire                          ud_flush;
+  wire [   `BR_DEC_WIDTH-1:0]   fbo_valid;
+  wire [`BR_DEC_WIDTH*`BR_UOP_W-1:0] fbo_uop;
+  wire [`BR_DEC_WIDTH*`BR_VA_W-1:0] fbo_pc;
+  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] fbo_ptr;
+  wire [   `BR_DEC_WIDTH-1:0]   fbo_taken;
+  wire [   `BR_DEC_WIDTH-1:0]   fbo_entry;
+  wire [   `BR_DEC_WIDTH-1:0]   fbo_cacheable;
+  wire                          nocache_all;
+  wire [                 3:0]   cnt_uops_uoc;
+  wire                          cnt_early_wake;
+  wire                          cnt_uoc_lookups;
+  wire                          cnt_uoc_hits;
+
   // ITLB lookups
   wire                          dl_valid;
   wire [       `BR_VPN_W-1:0]   dl_vpn;
@@ -255,12 +292,55 @@ module br_ifu (
   wire                          probe_seen_valid;
   wire [     `BR_LADDR_W-1:0]   probe_seen_pa;
 
+  // Probe and prefetch engine
+  wire [        `BR_VA_W-1:0]   probe_start;
+  wire [       `BR_REL_W-1:0]   probe_end_rel;
+  wire                          probe_brk;
+  wire [        `BR_VA_W-1:0]   probe_target;
+  wire                          probe_adv;
+  wire                          pr_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   pr_ptr;
+  wire                          pr_present;
+  wire [        `BR_VA_W-1:0]   pr_uncovered_pc;
+  wire [        `BR_VA_W-1:0]   prefetch_start;
+  wire [       `BR_REL_W-1:0]   prefetch_end_rel;
+  wire                          prefetch_present;
+  wire [        `BR_VA_W-1:0]   prefetch_uncovered;
+  wire                          prefetch_adv;
+  wire                          prefetch_rewind;
+  wire [   `BR_FTQ_PTR_W-1:0]   prefetch_rewind_ptr;
+  wire                          pp0_valid;
+  wire [        `BR_VA_W-1:0]   pp0_pc;
+  wire                          pp0_hit;
+  wire [     `BR_UOC_VB_W-1:0]  pp0_vb;
+  wire                          pp1_valid;
+  wire [        `BR_VA_W-1:0]   pp1_pc;
+  wire                          pp1_hit;
+  wire [     `BR_UOC_VB_W-1:0]  pp1_vb;
+  wire                          lm_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   lm_ptr;
+  wire [        `BR_VA_W-1:0]   lm_pc;
+  wire                          pl_valid;
+  wire [       `BR_VPN_W-1:0]   pl_vpn;
+  wire                          pf_req_valid;
+  wire                          pf_req_ready;
+  wire [     `BR_LADDR_W-1:0]   pf_req_pa;
+  wire                          flush_all;
+
+  // Criticality requests
+  wire                          prio_valid;
+  wire                          prio_ready;
+  wire [     `BR_WADDR_W-1:0]   prio_win;
+  wire [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_windows;
+  wire [   `BR_UOC_COST_W-1:0]  prio_cost;
+
   // Flush routing: fetch from the redirect target waits for the flush
   assign flush_fencei = s_flush_valid && (s_flush_kind == `BR_FLUSH_FENCEI);
   assign flush_sfence = s_flush_valid && (s_flush_kind == `BR_FLUSH_SFENCE);
   assign flush_satp = s_flush_valid && (s_flush_kind == `BR_FLUSH_SATP);
   assign s_flush_ready = (flush_fencei && fencei_ready) || (flush_sfence && sfence_ready) ||
       (flush_satp && satp_flush_ready);
+  assign flush_all = s_flush_valid && s_flush_ready;
 
   br_npc u_npc (
       .clk        (clk),
@@ -465,12 +545,25 @@ module br_ifu (
       .count            (ftq_count),
       .probe_ptr        (probe_ptr),
       .prefetch_ptr     (prefetch_ptr),
-      .probe_adv        (1'b0),
-      .prefetch_adv     (1'b0),
-      .pr_valid         (1'b0),
-      .pr_ptr           ({`BR_FTQ_PTR_W{1'b0}}),
-      .pr_present       (1'b0),
-      .pr_uncovered_pc  ({`BR_VA_W{1'b0}}),
+      .probe_adv        (probe_adv),
+      .prefetch_adv     (prefetch_adv),
+      .pr_valid         (pr_valid),
+      .pr_ptr           (pr_ptr),
+      .pr_present       (pr_present),
+      .pr_uncovered_pc  (pr_uncovered_pc),
+      .probe_start      (probe_start),
+      .probe_end_rel    (probe_end_rel),
+      .probe_brk        (probe_brk),
+      .probe_target     (probe_target),
+      .prefetch_start   (prefetch_start),
+      .prefetch_end_rel (prefetch_end_rel),
+      .prefetch_present (prefetch_present),
+      .prefetch_uncovered(prefetch_uncovered),
+      .prefetch_rewind  (prefetch_rewind),
+      .prefetch_rewind_ptr(prefetch_rewind_ptr),
+      .lm_valid         (lm_valid),
+      .lm_ptr           (lm_ptr),
+      .lm_pc            (lm_pc),
       .priv             (priv),
       .satp_mode        (satp[`BR_SATP_MODE])
   );
@@ -485,6 +578,20 @@ module br_ifu (
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
       .sq_target      (sq_target),
+      .enable         (ctrl_uoc_enable),
+      .probe_ptr      (probe_ptr),
+      .pr_valid       (pr_valid),
+      .pr_ptr         (pr_ptr),
+      .pr_present     (pr_present),
+      .pr_uncovered_pc(pr_uncovered_pc),
+      .dsq_valid      (dsq_valid),
+      .dsq_ptr        (dsq_ptr),
+      .dsq_rel        (dsq_rel),
+      .dsq_keep       (dsq_keep),
+      .dsq_backend    (dsq_backend),
+      .lm_valid       (lm_valid),
+      .lm_ptr         (lm_ptr),
+      .lm_pc          (lm_pc),
       .fetch_valid    (fetch_valid),
       .fetch_ptr      (fetch_ptr),
       .fetch_start    (fetch_start),
@@ -527,11 +634,27 @@ module br_ifu (
       .d4_pc          (d4_pc),
       .d4_ptr         (d4_ptr),
       .d4_ready       (d4_ready),
-      .u3_valid       ({`BR_LANES{1'b0}}),
-      .u3_uop         ({`BR_LANES*`BR_UOP_W{1'b0}}),
-      .u3_pc          ({`BR_LANES*`BR_VA_W{1'b0}}),
-      .u3_ptr         ({`BR_LANES*`BR_FTQ_PTR_W{1'b0}}),
-      .u3_ready       (),
+      .dec_pd_valid   (dec_pd_valid),
+      .dec_pd_ptr     (dec_pd_ptr),
+      .dec_pd_rel     (dec_pd_rel),
+      .dec_pd_end_rel (dec_pd_end_rel),
+      .dec_pd_target  (dec_pd_target),
+      .pd_valid       (pd_valid),
+      .pd_ptr         (pd_ptr),
+      .pd_rel         (pd_rel),
+      .pd_end_rel     (pd_end_rel),
+      .pd_target      (pd_target),
+      .ul_valid       (ul_valid),
+      .ul_pc          (ul_pc),
+      .ul_ready       (ul_ready),
+      .ul_hit         (ul_hit),
+      .ul_vb          (ul_vb),
+      .ud_valid       (ud_valid),
+      .ud_pc          (ud_pc),
+      .ud_count       (ud_count),
+      .ud_uop         (ud_uop),
+      .ud_ready       (ud_ready),
+      .ud_flush       (ud_flush),
       .m_uop_valid    (m_uop_valid),
       .m_uop_data     (m_uop_data),
       .m_uop_ftq      (m_uop_ftq),
@@ -539,17 +662,19 @@ module br_ifu (
       .m_uop_ready    (m_uop_ready),
       .iq_empty       (iq_empty),
       .cnt_uops_dec   (cnt_uops_dec),
+      .cnt_uops_uoc   (cnt_uops_uoc),
+      .cnt_early_wake (cnt_early_wake),
       .cnt_empty      (cnt_empty)
   );
 
   br_dec u_dec (
       .clk          (clk),
       .rst          (rst),
-      .sq_valid     (sq_valid),
-      .sq_ptr       (sq_ptr),
-      .sq_rel       (sq_rel),
-      .sq_keep      (sq_keep),
-      .sq_backend   (sq_backend),
+      .sq_valid     (dsq_valid),
+      .sq_ptr       (dsq_ptr),
+      .sq_rel       (dsq_rel),
+      .sq_keep      (dsq_keep),
+      .sq_backend   (dsq_backend),
       .fb_push      (fb_push),
       .fb_space     (fb_space),
       .fb_ptr       (fb_ptr),
@@ -570,19 +695,19 @@ module br_ifu (
       .d4_pc        (d4_pc),
       .d4_ptr       (d4_ptr),
       .d4_ready     (d4_ready),
-      .pd_valid     (pd_valid),
-      .pd_ptr       (pd_ptr),
-      .pd_rel       (pd_rel),
-      .pd_end_rel   (pd_end_rel),
-      .pd_target    (pd_target),
-      .nocache_all  (1'b0),
-      .fbo_valid    (),
-      .fbo_uop      (),
-      .fbo_pc       (),
-      .fbo_ptr      (),
-      .fbo_taken    (),
-      .fbo_entry    (),
-      .fbo_cacheable(),
+      .pd_valid     (dec_pd_valid),
+      .pd_ptr       (dec_pd_ptr),
+      .pd_rel       (dec_pd_rel),
+      .pd_end_rel   (dec_pd_end_rel),
+      .pd_target    (dec_pd_target),
+      .nocache_all  (nocache_all),
+      .fbo_valid    (fbo_valid),
+      .fbo_uop      (fbo_uop),
+      .fbo_pc       (fbo_pc),
+      .fbo_ptr      (fbo_ptr),
+      .fbo_taken    (fbo_taken),
+      .fbo_entry    (fbo_entry),
+      .fbo_cacheable(fbo_cacheable),
       .idle         (dec_idle)
   );
 
@@ -602,9 +727,9 @@ module br_ifu (
       .dl_hit          (dl_hit),
       .dl_ppn          (dl_ppn),
       .dl_fault        (dl_fault),
-      .pf_req_valid    (1'b0),
-      .pf_req_ready    (),
-      .pf_req_pa       ({`BR_LADDR_W{1'b0}}),
+      .pf_req_valid    (pf_req_valid),
+      .pf_req_ready    (pf_req_ready),
+      .pf_req_pa       (pf_req_pa),
       .probe_valid     (s_probe_valid),
       .probe_ready     (s_probe_ready),
       .probe_pa        (s_probe_pa),
@@ -638,8 +763,8 @@ module br_ifu (
       .dl_hit           (dl_hit),
       .dl_ppn           (dl_ppn),
       .dl_fault         (dl_fault),
-      .pl_valid         (1'b0),
-      .pl_vpn           ({`BR_VPN_W{1'b0}}),
+      .pl_valid         (pl_valid),
+      .pl_vpn           (pl_vpn),
       .pl_hit           (pl_hit),
       .pl_ppn           (pl_ppn),
       .pl_fault         (pl_fault),
@@ -668,12 +793,137 @@ module br_ifu (
       .pmp_update       (pmp_update)
   );
 
+  br_uoc u_uoc (
+      .clk          (clk),
+      .rst          (rst),
+      .priv         (priv),
+      .enable       (ctrl_uoc_enable),
+      .ul_valid     (ul_valid),
+      .ul_pc        (ul_pc),
+      .ul_ready     (ul_ready),
+      .ul_hit       (ul_hit),
+      .ul_vb        (ul_vb),
+      .ud_valid     (ud_valid),
+      .ud_pc        (ud_pc),
+      .ud_count     (ud_count),
+      .ud_uop       (ud_uop),
+      .ud_ready     (ud_ready),
+      .ud_flush     (ud_flush),
+      .pp0_valid    (pp0_valid),
+      .pp0_pc       (pp0_pc),
+      .pp0_hit      (pp0_hit),
+      .pp0_vb       (pp0_vb),
+      .pp1_valid    (pp1_valid),
+      .pp1_pc       (pp1_pc),
+      .pp1_hit      (pp1_hit),
+      .pp1_vb       (pp1_vb),
+      .fbo_valid    (fbo_valid),
+      .fbo_uop      (fbo_uop),
+      .fbo_pc       (fbo_pc),
+      .fbo_ptr      (fbo_ptr),
+      .fbo_taken    (fbo_taken),
+      .fbo_entry    (fbo_entry),
+      .fbo_cacheable(fbo_cacheable),
+      .nocache_all  (nocache_all),
+      .inv_valid    (s_probe_valid && s_probe_ready),
+      .inv_pa       (s_probe_pa),
+      .inv_done     (probe_seen_valid),
+      .flush_all    (flush_all),
+      .prio_valid   (prio_valid),
+      .prio_ready   (prio_ready),
+      .prio_win     (prio_win),
+      .prio_windows (prio_windows),
+      .prio_cost    (prio_cost),
+      .prio_cap     (uoc_prio_cap),
+      .half_life    (uoc_half_life),
+      .cnt_lookups  (cnt_uoc_lookups),
+      .cnt_hits     (cnt_uoc_hits)
+  );
+
+  br_pfe u_pfe (
+      .clk                (clk),
+      .rst                (rst),
+      .sq_valid           (sq_valid),
+      .sq_ptr             (sq_ptr),
+      .sq_target          (sq_target),
+      .enable             (ctrl_uoc_enable),
+      .flush              (flush_all),
+      .enq_valid          (enq_valid),
+      .enq_ready          (enq_ready),
+      .enq_start          (enq_start),
+      .enq_end_rel        (enq_end_rel),
+      .enq_taken          (enq_taken),
+      .enq_target         (enq_target),
+      .tail_ptr           (tail_ptr),
+      .probe_ptr          (probe_ptr),
+      .probe_start        (probe_start),
+      .probe_end_rel      (probe_end_rel),
+      .probe_brk          (probe_brk),
+      .probe_target       (probe_target),
+      .probe_adv          (probe_adv),
+      .pr_valid           (pr_valid),
+      .pr_ptr             (pr_ptr),
+      .pr_present         (pr_present),
+      .pr_uncovered_pc    (pr_uncovered_pc),
+      .pp0_valid          (pp0_valid),
+      .pp0_pc             (pp0_pc),
+      .pp0_hit            (pp0_hit),
+      .pp0_vb             (pp0_vb),
+      .pp1_valid          (pp1_valid),
+      .pp1_pc             (pp1_pc),
+      .pp1_hit            (pp1_hit),
+      .pp1_vb             (pp1_vb),
+      .prefetch_ptr       (prefetch_ptr),
+      .prefetch_start     (prefetch_start),
+      .prefetch_end_rel   (prefetch_end_rel),
+      .prefetch_present   (prefetch_present),
+      .prefetch_uncovered (prefetch_uncovered),
+      .prefetch_adv       (prefetch_adv),
+      .prefetch_rewind    (prefetch_rewind),
+      .prefetch_rewind_ptr(prefetch_rewind_ptr),
+      .lm_valid           (lm_valid),
+      .lm_ptr             (lm_ptr),
+      .pl_valid           (pl_valid),
+      .pl_vpn             (pl_vpn),
+      .pl_hit             (pl_hit),
+      .pl_ppn             (pl_ppn),
+      .pl_fault           (pl_fault),
+      .pf_req_valid       (pf_req_valid),
+      .pf_req_ready       (pf_req_ready),
+      .pf_req_pa          (pf_req_pa)
+  );
+
+  br_crit u_crit (
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (sq_valid),
+      .sq_ptr           (sq_ptr),
+      .sq_backend       (sq_backend),
+      .s_redirect_cause (s_redirect_cause),
+      .s_redirect_type  (s_redirect_type),
+      .uop_valid        (m_uop_valid[0]),
+      .iq_empty         (iq_empty),
+      .s_commit_valid   (s_commit_valid),
+      .s_commit_ftq     (s_commit_ftq),
+      .s_commit_stall   (s_commit_stall),
+      .commit_ptr       (commit_ptr),
+      .tr_start         (tr_start),
+      .crit_fe_thresh   (crit_fe_thresh),
+      .crit_total_thresh(crit_total_thresh),
+      .crit_windows     (crit_windows),
+      .prio_valid       (prio_valid),
+      .prio_ready       (prio_ready),
+      .prio_win         (prio_win),
+      .prio_windows     (prio_windows),
+      .prio_cost        (prio_cost)
+  );
+
   // Event counters
-  assign cnt_add[`BR_CNT_UOPS_UOC*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_UOPS_UOC*4+:4] = cnt_uops_uoc;
   assign cnt_add[`BR_CNT_UOPS_DEC*4+:4] = cnt_uops_dec;
-  assign cnt_add[`BR_CNT_UOC_LOOKUPS*4+:4] = 4'd0;
-  assign cnt_add[`BR_CNT_UOC_HITS*4+:4] = 4'd0;
-  assign cnt_add[`BR_CNT_EARLY_WAKES*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_UOC_LOOKUPS*4+:4] = {3'd0, cnt_uoc_lookups};
+  assign cnt_add[`BR_CNT_UOC_HITS*4+:4] = {3'd0, cnt_uoc_hits};
+  assign cnt_add[`BR_CNT_EARLY_WAKES*4+:4] = {3'd0, cnt_early_wake};
   assign cnt_add[`BR_CNT_EMPTY_CYCLES*4+:4] = {3'd0, cnt_empty};
   assign cnt_add[`BR_CNT_SQ_DIR*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_DIR)};
   assign cnt_add[`BR_CNT_SQ_TARGET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_TARGET)};

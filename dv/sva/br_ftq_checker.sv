@@ -38,6 +38,10 @@ module br_ftq_checker #(
     input logic [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
     input logic                     probe_adv,
     input logic                     prefetch_adv,
+    input logic                     prefetch_rewind,
+    input logic [`BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
+    input logic                     lm_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] lm_ptr,
     input logic                     pr_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pr_ptr
 );
@@ -142,6 +146,21 @@ module br_ftq_checker #(
     walk = next;
   endfunction
 
+  // The prefetch pointer also moves back to a live block it has passed
+  function automatic int walk_back(input int seq, input bit adv, input bit enq, input bit back,
+                                   input logic [PTR_W-1:0] back_ptr, input bit squash,
+                                   input int keep, input int head);
+    int next;
+    int back_seq;
+    next = seq;
+    if (adv && ((seq < tail_seq) || enq)) next = seq + 1;
+    back_seq = seq_of_idx(int'(back_ptr[IDX_W-1:0]), head_seq);
+    if (back && ptr_live(back_ptr, head_seq, tail_seq) && (back_seq < next)) next = back_seq;
+    if (squash && (next > keep)) next = keep;
+    if (next < head) next = head;
+    walk_back = next;
+  endfunction
+
   always_ff @(posedge clk) begin
     int head_next;
     int final_next;
@@ -162,9 +181,11 @@ module br_ftq_checker #(
       if (squash_now) tail_seq <= keep_end;
       else if (enq_now) tail_seq <= tail_seq + 1;
       head_seq <= head_next;
-      fetch_seq <= walk(fetch_seq, fetch_adv, enq_now, squash_now, keep_end, head_next);
+      fetch_seq <= walk_back(fetch_seq, fetch_adv, enq_now, lm_valid && !rst, lm_ptr, squash_now,
+                             keep_end, head_next);
       probe_seq <= walk(probe_seq, probe_adv, enq_now, squash_now, keep_end, head_next);
-      prefetch_seq <= walk(prefetch_seq, prefetch_adv, enq_now, squash_now, keep_end, head_next);
+      prefetch_seq <= walk_back(prefetch_seq, prefetch_adv, enq_now, prefetch_rewind && !rst,
+                                prefetch_rewind_ptr, squash_now, keep_end, head_next);
 
       // P3 stand-in
       final_next = final_seq;
@@ -180,6 +201,12 @@ module br_ftq_checker #(
       // Delivery marks: set when the fetch pointer steps over a block
       if (enq_now) delivered[tail_seq%DEPTH] <= 1'b0;
       if (fetch_step_now) delivered[fetch_seq%DEPTH] <= 1'b1;
+      // A late miss takes the fetch pointer back over blocks it had passed
+      if (lm_valid && ptr_live(lm_ptr, head_seq, tail_seq))
+        for (int k = 0; k < DEPTH; k++)
+          if ((seq_of_idx(int'(lm_ptr[IDX_W-1:0]), head_seq) + k <= fetch_seq) &&
+              (seq_of_idx(int'(lm_ptr[IDX_W-1:0]), head_seq) + k < tail_seq))
+            delivered[(seq_of_idx(int'(lm_ptr[IDX_W-1:0]), head_seq)+k)%DEPTH] <= 1'b0;
 
       if (commit_now && (commit_seq_now != head_seq)) commit_skip_count <= commit_skip_count + 1;
       if (same_index) same_index_count <= same_index_count + 1;
@@ -215,7 +242,7 @@ module br_ftq_checker #(
     pd_live = ptr_live(pd_ptr, head_seq, tail_seq);
     ov_live = ptr_live(ov_ptr, head_seq, tail_seq);
     ov_seq = seq_of_idx(int'(ov_ptr[IDX_W-1:0]), head_seq);
-    pr_live = ptr_live(pr_ptr, head_seq, tail_seq);
+    pr_live = ptr_live(pr_ptr, head_seq, tail_seq) || (enq_now && (pr_ptr == tail_ptr));
     redirect_live = (s_redirect_ftq < DEPTH) &&
         (seq_of_idx(int'(s_redirect_ftq), head_seq) < tail_seq);
     same_index = s_redirect_valid && s_commit_valid && (s_redirect_ftq == s_commit_ftq);

@@ -4,6 +4,9 @@
 module br_sel_checker (
     input logic                     clk,
     input logic                     rst,
+    input logic                     enable,
+    input logic                     lm_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] lm_ptr,
     input logic                     sq_valid,
     input logic                     sq_backend,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
@@ -41,6 +44,7 @@ module br_sel_checker (
 );
 
   localparam int PTR_W = `BR_FTQ_PTR_W;
+  localparam int PROGRESS_LIMIT = 512;
   localparam int IDX_W = `BR_FTQ_IDX_W;
   localparam int WADDR_W = `BR_WADDR_W;
 
@@ -120,14 +124,21 @@ module br_sel_checker (
 
   // A read of a block that a front-end squash keeps counts in the squash
   // cycle too
-  wire push_survives = !sq_valid || (!sq_backend && !older(sq_ptr, fb_ptr));
+  wire push_survives = (!sq_valid || (!sq_backend && !older(
+      sq_ptr, fb_ptr
+  ))) && (!lm_valid || older(
+      fb_ptr, lm_ptr
+  ));
 
+  // A late miss sends the decoder back to its block, which is read again
   always_ff @(posedge clk) begin
-    if (rst || sq_valid) begin
+    if (rst || sq_valid || lm_valid) begin
       // The tracked block survives a front-end squash at or after it
-      track_valid_reg <= sq_valid && track_valid_reg && !sq_backend && !older(
+      track_valid_reg <= track_valid_reg && (!sq_valid || (!sq_backend && !older(
           sq_ptr, track_ptr_reg
-      );
+      ))) && (!lm_valid || older(
+          track_ptr_reg, lm_ptr
+      ));
       advanced_valid_reg <= 1'b0;
       if (!rst && real_push && push_survives) begin
         track_valid_reg <= 1'b1;
@@ -144,7 +155,7 @@ module br_sel_checker (
       end
       if (fetch_adv) begin
         advanced_valid_reg <= 1'b1;
-        advanced_ptr_reg   <= unpaired_reg ? fb_ptr : fetch_ptr;
+        advanced_ptr_reg   <= (unpaired_reg && !fetch_valid) ? fb_ptr : fetch_ptr;
       end
     end
   end
@@ -195,11 +206,12 @@ module br_sel_checker (
       expect_ptr, wr_head_ptr
   ));
 
-  // With the micro-op cache path idle the decoder head is always the next
-  // micro-op, so a mismatch here is a stall that never clears
+  // With the micro-op cache off the decoder head is always the next
+  // micro-op, so a mismatch here is a stall that never clears. With it on,
+  // the woken decoder may wait for lines that U3 has not offered yet.
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
-      d4_head_valid && !u3_head_valid && expect_known && write_open |-> dec_select);
+      !enable && d4_head_valid && !u3_head_valid && expect_known && write_open |-> dec_select);
 
   a_write_order :
   assert property (@(posedge clk) disable iff (rst)
@@ -238,10 +250,55 @@ module br_sel_checker (
     end
   end
 
+  // Progress: after a back-end redirect the queue is written again within
+  // PROGRESS_LIMIT cycles unless another redirect comes first. The limit
+  // covers an L2 miss, a walk and the decoder, and assumes memory answers.
+  a_redirect_progress :
+  assert property (@(posedge clk) disable iff (rst) since_squash < PROGRESS_LIMIT);
+
+  // Switch gap: after a redirect whose first micro-ops came from the cache
+  // path for at least six cycles, the empty write cycles before the first
+  // decoder write. Switches whose line also missed the instruction cache
+  // are counted too, so the share is a lower bound.
+  localparam int SWITCH_MIN_RUN = 6;
+  int uoc_run = -1;
+  int switch_gap = 0;
+  int switch_count = 0;
+  int switch_fast = 0;
+  always @(posedge clk) begin
+    if (rst || (sq_valid && sq_backend)) begin
+      uoc_run <= 0;
+      switch_gap <= 0;
+    end else if (uoc_run >= 0) begin
+      if (uoc_write) begin
+        uoc_run <= uoc_run + 1 + switch_gap;
+        switch_gap <= 0;
+      end else if (dec_write) begin
+        if (uoc_run >= SWITCH_MIN_RUN) begin
+          switch_count++;
+          if (switch_gap <= 1) switch_fast++;
+        end
+        uoc_run <= -1;
+      end else if (uoc_run > 0) begin
+        switch_gap <= switch_gap + 1;
+      end
+    end
+  end
+
   final begin
+    if (switch_count > 0)
+      $display(
+          "cache-to-decoder switches after a redirect: %0d, %0d with at most one empty cycle",
+          switch_count,
+          switch_fast
+      );
     if (latency_count > 0)
-      $display("redirect to queue write: %0d redirects, fastest %0d cycles, %0d in 5 cycles", latency_count,
-               latency_min, latency_five);
+      $display(
+          "redirect to queue write: %0d redirects, fastest %0d cycles, %0d in 5 cycles",
+          latency_count,
+          latency_min,
+          latency_five
+      );
   end
 
 endmodule
@@ -249,6 +306,9 @@ endmodule
 bind br_sel br_sel_checker u_br_sel_checker (
     .clk           (clk),
     .rst           (rst),
+    .enable        (enable),
+    .lm_valid      (lm_valid),
+    .lm_ptr        (lm_ptr),
     .sq_valid      (sq_valid),
     .sq_backend    (sq_backend),
     .sq_ptr        (sq_ptr),

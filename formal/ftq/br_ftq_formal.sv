@@ -45,6 +45,8 @@ module br_ftq_formal #(
     input logic [ `BR_FTQ_PTR_W-1:0] pr_ptr,
     input logic                      pr_present,
     input logic [      `BR_VA_W-1:0] pr_uncovered_pc,
+    input logic                      prefetch_rewind,
+    input logic [ `BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
     input logic [    `BR_PRIV_W-1:0] priv,
     input logic [               3:0] satp_mode
 );
@@ -179,6 +181,19 @@ module br_ftq_formal #(
       .pr_ptr           (pr_ptr),
       .pr_present       (pr_present),
       .pr_uncovered_pc  (pr_uncovered_pc),
+      .probe_start        (),
+      .probe_end_rel      (),
+      .probe_brk          (),
+      .probe_target       (),
+      .prefetch_start     (),
+      .prefetch_end_rel   (),
+      .prefetch_present   (),
+      .prefetch_uncovered (),
+      .prefetch_rewind    (prefetch_rewind),
+      .prefetch_rewind_ptr(prefetch_rewind_ptr),
+      .lm_valid         (1'b0),
+      .lm_ptr           ('0),
+      .lm_pc            ('0),
       .priv             (priv),
       .satp_mode        (satp_mode)
   );
