@@ -838,10 +838,10 @@ module br_ftq #(
   );
   wire [PW_W-1:0] probe_step_word = probe_forward(
       {
-        start_reg[probe_step_sel],
-        end_rel_reg[probe_step_sel],
-        brk_reg[probe_step_sel],
-        target_reg[probe_step_sel]
+        start_reg[queue_sel(probe_step_sel)],
+        end_rel_reg[queue_sel(probe_step_sel)],
+        brk_reg[queue_sel(probe_step_sel)],
+        target_reg[queue_sel(probe_step_sel)]
       },
       enq_fire && (tail_sel == probe_step_sel),
       rewrite_at(
@@ -852,7 +852,7 @@ module br_ftq #(
   );
   wire [PW_W-1:0] probe_pull_word = probe_forward(
       {
-        start_reg[pull_sel], end_rel_reg[pull_sel], brk_reg[pull_sel], target_reg[pull_sel]
+        start_reg[queue_sel(pull_sel)], end_rel_reg[queue_sel(pull_sel)], brk_reg[queue_sel(pull_sel)], target_reg[queue_sel(pull_sel)]
       },
       enq_fire && (tail_sel == pull_sel),
       rewrite_at(
@@ -880,10 +880,10 @@ module br_ftq #(
   // Prefetch read port
   wire [SEL_W-1:0] prefetch_sel = prefetch_reg[SEL_W-1:0];
 
-  assign prefetch_start = start_reg[prefetch_sel];
-  assign prefetch_end_rel = end_rel_reg[prefetch_sel];
-  assign prefetch_present = present_reg[prefetch_sel];
-  assign prefetch_uncovered = uncovered_reg[prefetch_sel];
+  assign prefetch_start = start_reg[queue_sel(prefetch_sel)];
+  assign prefetch_end_rel = end_rel_reg[queue_sel(prefetch_sel)];
+  assign prefetch_present = present_reg[queue_sel(prefetch_sel)];
+  assign prefetch_uncovered = uncovered_reg[queue_sel(prefetch_sel)];
 
   // Outputs
   assign tail_ptr = tail_reg;
