@@ -373,11 +373,11 @@ after their probe, squashes of every kind, stale ends and resets in traffic.
 The regression runs it as the ``unit_seluoc_*`` tests. Synthesis of
 br_sel_uoc alone (``make synth SYNTH_TOP=br_sel_uoc``) times its ports at
 500 ps, so the U1 loop through br_uoc's tag compare has not been timed as a
-whole. Its failing paths all start at ``ud_uop``: U3's lane checks decide
-whether the head line leaves, and that decision selects the next shadow
-entry and block view. In the selector as a whole the same checks feed the
-merge and the queue write in the same cycle, which does not meet 400 MHz
-yet.
+whole. Its failing paths start at two ports: ``tail_ptr`` into U1's next
+state and ``ud_uop`` into U3's choice of the next shadow entry and block
+view. In br_ifu the U3 checks also feed the merge and the queue write in the
+same cycle, behind br_uoc's choice between its hold registers and the macro
+output, and those paths miss 400 MHz by up to 0.98 ns (``make synth``).
 
 =========================================== ========================== ===================================
 Result                                      Measured                   Measured by
@@ -387,8 +387,8 @@ cache path alone, head 0, 4, 8, 28 bytes    at every alignment         a28)
 into a window
 Back-end redirect to first U3 lane when the 4 cycles (333 redirects)   ``unit_seluoc_latency``
 target line hits
-br_sel_uoc at 400 MHz, slow corner          -195.8 ps worst slack,     ``make synth SYNTH_TOP=br_sel_uoc``
-                                            17,907 cells, 2,036 flops
+br_sel_uoc at 400 MHz, slow corner          -129.3 ps worst slack,     ``make synth SYNTH_TOP=br_sel_uoc``
+                                            18,004 cells, 1,988 flops
 =========================================== ========================== ===================================
 
 Late miss
