@@ -600,7 +600,8 @@ fault drops the line. The physical line then waits in an issue register
 until ``pf_req_ready``, and the instruction cache drops it there if its tags
 or an MSHR hold it. The queue keeps its lines in block order, so a squash
 removes everything from the first entry of a block younger than ``sq_ptr``
-to the tail. A late miss (``lm_valid``) at a block that the prefetch pointer has
+to the tail. It does so one cycle after the squash, from registers, so a
+line of a squashed block can still be issued in that cycle. A late miss (``lm_valid``) at a block that the prefetch pointer has
 reached or passed flushes the queue, the issue register and the staged
 lines, and moves the pointer back to that block, whose uncovered PC br_ftq
 has updated. fence.i, sfence.vma and a satp write flush them too.
@@ -661,13 +662,13 @@ walker's wide muxes.
 Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst
                                                                           slack
 ========================================== ========= ======= ============ =====
-br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,653     1,170   1,032        -15 ps
+br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,688     1,177   1,040        -120 ps
 br_crit (``make synth SYNTH_TOP=br_crit``) 604       123     80           +849 ps
 ========================================== ========= ======= ============ =====
 
 Ports are timed with 500 ps of input and output delay, so the lookups count
-as ports here. The worst br_pfe path (-15 ps) runs from the probe pointer
-port through the report into the cursor. In br_ifu the probe pointer and the
+as ports here. The worst br_pfe path (-120 ps) runs from the probe pointer
+port through the report into the cursor's distance. In br_ifu the probe pointer and the
 block fields come from FTQ flops. A static timing run on the synthesized
 br_ifu netlist (``make synth``, then OpenSTA without wire loads) gave these
 worst paths into br_pfe and br_crit:
@@ -675,17 +676,17 @@ worst paths into br_pfe and br_crit:
 ====================================================================== ========
 Path                                                                   Slack
 ====================================================================== ========
-Reset port through the ITLB prefetch lookup into the translation       -83 ps
+Reset port through the ITLB prefetch lookup into the translation       +43 ps
 register
-Redirect port through the squash pointer into the prefetch queue's     -71 ps
-cut
-Pending squash restart into the cursor                                 -9 ps
-Into br_crit                                                           +555 ps
+Pending squash restart into the cursor                                 +125 ps
+Into the prefetch queue                                                +503 ps
+Into br_crit                                                           +632 ps
 ====================================================================== ========
 
-The same run showed br_sel taking ``pr_*`` on a path of its own into the
-decoder's fetch buffer, 919 ps over. The whole design misses the clock
-elsewhere, so the synthesis slack of br_ifu says little about these paths.
+Paths that start in br_pfe and run through ``pr_*`` into br_sel's dispatch
+and the decoder's fetch buffer were 728 ps over in the same run. The whole
+design misses the clock elsewhere, so the synthesis slack of br_ifu says
+little about these paths.
 
 With prefetch the cold_stream program (``make prog-cold_stream SEED=1``)
 takes 1,015 cycles. Before br_pfe was connected it took 6,303.
