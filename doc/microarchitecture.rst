@@ -658,7 +658,10 @@ the block's training record (100 bits per FTQ entry: the provider's table,
 row, tag, confidence, useful bit and target, whether it matched
 ``p1_target``, and the allocation candidate), so commit never reads a table.
 
-Training takes commits of taken JALR and ICALL blocks that have a record. The
+Training takes commits of JALR and ICALL blocks that have a record, taken or
+not. A jump to its own fall-through PC commits as not taken, with that PC as
+its target, and it must still train (a switch case placed right after the
+jump is an example). The
 provider's confidence goes up when its target was right and down when it was
 wrong. At zero the target is replaced. The useful bit follows the provider
 whenever its target differed from the fast one. When ``tr_mispred`` is set

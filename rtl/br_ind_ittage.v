@@ -128,6 +128,7 @@ module br_ind_ittage #(
   endfunction
 
   wire unused_ptr_bits = &{1'b0, tr_ptr[`BR_FTQ_PTR_W-1], tr_target[0], p1_target[0]};
+  wire unused_taken = tr_taken;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function is_indirect;
@@ -432,9 +433,12 @@ module br_ind_ittage #(
 
   wire record_ok = record_valid_reg[(tr_idx<FTQ_SLOTS)?tr_idx : {IDX_W{1'b0}}];
 
+  // An indirect jump to its own fall-through commits as not taken, and
+  // tr_target still holds that address. We train on it anyway, because
+  // otherwise a case placed right after the jump is never learnt.
   always @(posedge clk) begin
     if (rst) train_use_reg <= 1'b0;
-    else train_use_reg <= tr_valid && record_ok && tr_taken && is_indirect(tr_br_type);
+    else train_use_reg <= tr_valid && record_ok && is_indirect(tr_br_type);
   end
 
   always @(posedge clk) begin
