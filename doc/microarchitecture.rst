@@ -110,8 +110,9 @@ enq_target              out   48     Predicted target when taken.
 enq_meta                out   16     Predictor state for training.
 bim_taken               in    1      Bimodal base direction for the P1 block
                                      (from br_tage).
-tage_steal              in    1      Keep P0 off for this cycle (br_tage
-                                     sweeps or must train).
+tage_steal              in    1      Keep P0 off and hold the P1 block for
+                                     this cycle (br_tage sweeps or must
+                                     train).
 ras_top_valid, ras_top  in    1, 48  Return stack top (br_ind). A return in
                                      the P1 block takes it as its target.
 p0_fire                 out   1      The P0 block moves to P1.
@@ -420,7 +421,8 @@ p1_taken                in    1      The fast direction.
 p1_target               in    48
 p1_ret_pc               in    48     PC after the ending branch.
 bim_taken               out   1      Bimodal direction of the P1 block.
-steal                   out   1      Keep P0 off (sweep or urgent training).
+steal                   out   1      Keep P0 off and hold the P1 block
+                                     (sweep or urgent training).
 ov_valid                out   1      Override of block ov_ptr (register).
 ov_ptr                  out   6
 ov_taken                out   1      Final direction.
@@ -509,9 +511,11 @@ Training
 
 Commits of conditional branches go into an 8-entry queue with their rows,
 counter positions and tags, computed from the block's checkpoint and
-``tr_start`` in the commit cycle. A block whose P2 found a saturated
-provider that agreed with its alternate and with a saturated bimodal counter
-is skipped when its outcome matches. One queued branch at a time, we read
+``tr_start`` in the commit cycle. A block is skipped when its outcome
+matches what P2 found settled: a saturated provider that agreed with its
+alternate and with a saturated bimodal counter, or no provider and a
+saturated bimodal counter. In both cases a right outcome would change no
+counter and allocate nothing. One queued branch at a time, we read
 its rows in every table, update the provider's counter and useful count,
 allocate on a wrong TAGE direction (in the shortest longer table with a zero
 useful count, or lower every longer useful count when there is none), step
@@ -524,12 +528,15 @@ body branch is taken. Every 8,192 trainings a sweep halves every useful
 count, one row of all six tables per read and write (512 rows).
 
 A training access takes all six tagged ports and one bimodal bank. It goes
-ahead in any cycle in which P0 does not read that bank, and the tagged read
-of a P1 block in the same cycle is lost, so that block sees no tagged hit
-and keeps its fast direction. When the queue is full, or an access has
-waited three cycles, br_tage raises ``steal`` and P0 does not read in that
-cycle, so prediction loses one cycle. A commit that finds the queue full is
-not trained.
+ahead in a cycle in which P1 holds no block and P0 does not read that bank,
+which leaves the tagged read of every enqueued block alone. Such cycles
+come after every squash and re-steer. When six branches are queued, or an
+access has waited 15 cycles, br_tage raises ``steal`` in a cycle in which P1
+holds a block. br_npc then keeps P0 off and holds the P1 block, the access
+takes the port, and the block reads its rows again in the next cycle, so
+prediction loses one cycle per access. A commit that finds all eight entries
+taken is not trained, which happens only in tight loops that leave no free
+cycle.
 
 After reset the macros are swept to zero for 256 cycles with ``steal``
 raised.

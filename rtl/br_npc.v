@@ -206,7 +206,7 @@ module br_npc (
   // P0 wants the macros whenever its block could move on. A squash is left
   // out to keep the redirect path off the macro enables.
   wire predict_on = !rst && !btb_sweep;
-  wire p1_blocked = p1_valid_reg && !enq_ready;
+  wire p1_blocked = p1_valid_reg && (!enq_ready || tage_steal);
   wire p0_read_want = predict_on && !fetch_hold && !p1_blocked && !tage_steal;
 
   wire bank_conflict = p0_read_want && (trq_head_set[BTB_BANK_W-1:0] == p0_set[BTB_BANK_W-1:0]);
@@ -378,7 +378,7 @@ module br_npc (
   assign p0_fire = p0_advance;
   assign p1_valid = p1_valid_reg;
 
-  assign enq_valid = p1_valid_reg && !rst && !sq_valid && !fetch_hold;
+  assign enq_valid = p1_valid_reg && !rst && !sq_valid && !fetch_hold && !tage_steal;
   wire enq_fire = enq_valid && enq_ready;
 
   always @(*) begin

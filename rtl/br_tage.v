@@ -226,7 +226,6 @@ module br_tage (
   reg [TABLES*IDX_W-1:0] p2_idx_reg;
   reg [TABLES*TAG_W-1:0] p2_tag_reg;
   reg [1:0] p2_bim_ctr_reg;
-  reg p2_stolen_reg;
   reg [SC_W-1:0] p2_sc_nt_reg;
   reg [SC_W-1:0] p2_sc_t_reg;
   reg [SC_W-1:0] p2_sc_hist_reg;
@@ -247,7 +246,6 @@ module br_tage (
       p2_idx_reg <= p1_idx;
       p2_tag_reg <= p1_tag;
       p2_bim_ctr_reg <= p1_bim;
-      p2_stolen_reg <= tr_grant;
       p2_sc_nt_reg <= sc_bias_nt;
       p2_sc_t_reg <= sc_bias_t;
       p2_sc_hist_reg <= sc_hist;
@@ -255,8 +253,8 @@ module br_tage (
     end
   end
 
-  // P2: tag match. A block whose read lost the port to training sees no
-  // tagged hit.
+  // P2: tag match. Training never takes the tagged port in the cycle a block
+  // leaves P1, so every block has its own rows.
   reg [TABLES-1:0] p2_hit;
   reg [ENTRY_W-1:0] p2_entry[0:TABLES-1];
   /* verilator lint_off UNUSEDSIGNAL */
@@ -268,7 +266,7 @@ module br_tage (
     for (k = 0; k < TABLES; k = k + 1) begin
       p2_index = p2_idx_reg[k*IDX_W+:IDX_W];
       p2_entry[k] = tag_rdata[k*RAM_W+p2_index[COL_W-1:0]*ENTRY_W+:ENTRY_W];
-      p2_hit[k] = !p2_stolen_reg && (p2_entry[k][`BR_TAGE_E_TAG] == p2_tag_reg[k*TAG_W+:TAG_W]);
+      p2_hit[k] = p2_entry[k][`BR_TAGE_E_TAG] == p2_tag_reg[k*TAG_W+:TAG_W];
     end
   end
 
@@ -390,14 +388,19 @@ module br_tage (
   reg settled_reg[0:`BR_FTQ_DEPTH-1];
   reg settled_dir_reg[0:`BR_FTQ_DEPTH-1];
 
+  // A block with no provider is settled on a saturated bimodal counter alone,
+  // because a right outcome then neither moves it nor allocates. The loop
+  // predictor trains from its own flops, so it does not unsettle a block.
   wire prov_saturated = (prov_ctr == 3'd0) || (prov_ctr == 3'd7);
-  wire p2_settled = prov_hit && prov_saturated && !prov_new && (alt_pred == prov_ctr[2]) &&
-      bim_strong && (p2_bim == prov_ctr[2]) && !sc_flip && !loop_use;
+  wire prov_settled = prov_saturated && !prov_new && (alt_pred == prov_ctr[2]);
+  wire settled_dir = prov_hit ? prov_ctr[2] : p2_bim;
+  wire p2_settled = (!prov_hit || prov_settled) && bim_strong && (p2_bim == settled_dir) &&
+      !sc_flip;
 
   always @(posedge clk) begin
     if (p2_valid_reg) begin
       settled_reg[p2_ptr_reg[`BR_FTQ_IDX_W-1:0]] <= p2_settled;
-      settled_dir_reg[p2_ptr_reg[`BR_FTQ_IDX_W-1:0]] <= prov_ctr[2];
+      settled_dir_reg[p2_ptr_reg[`BR_FTQ_IDX_W-1:0]] <= settled_dir;
     end
   end
 
@@ -422,6 +425,7 @@ module br_tage (
       .push_sc_hist(tr_sc_idx),
       .push_taken  (tr_taken),
       .p0_valid    (p0_valid),
+      .p1_valid    (p1_valid),
       .p0_bank     (p0_bim_row[0]),
       .sweep_busy  (sweep_busy),
       .steal       (train_steal),

@@ -22,6 +22,7 @@ module br_tage_train (
 
     // Array port
     input  wire                                      p0_valid,
+    input  wire                                      p1_valid,
     input  wire                                      p0_bank,
     input  wire                                      sweep_busy,
     output wire                                      steal,
@@ -65,8 +66,9 @@ module br_tage_train (
   localparam Q_DEPTH = 8;
   localparam Q_PTR_W = 3;
   localparam Q_CNT_W = 4;
-  localparam WAIT_W = 2;
-  localparam [WAIT_W-1:0] MAX_WAIT = 2'd3;
+  localparam Q_HIGH = 6;
+  localparam WAIT_W = 4;
+  localparam [WAIT_W-1:0] MAX_WAIT = 4'd15;
   localparam U_EPOCH_W = 13;
 
   // Phases of the one operation in flight
@@ -88,6 +90,7 @@ module br_tage_train (
 
   wire q_nonempty = q_count_reg != {Q_CNT_W{1'b0}};
   wire q_full = q_count_reg == Q_DEPTH[Q_CNT_W-1:0];
+  wire q_high = q_count_reg >= Q_HIGH[Q_CNT_W-1:0];
 
   // Operation state
   reg [PH_W-1:0] phase_reg;
@@ -106,15 +109,17 @@ module br_tage_train (
   wire start_want = (phase_reg == PH_IDLE) && (q_nonempty || u_sweep_reg);
   wire write_want = phase_reg == PH_WRITE;
   wire want = !sweep_busy && (start_want || write_want);
-  wire urgent = q_full || (wait_reg == MAX_WAIT);
+  wire urgent = q_high || (wait_reg == MAX_WAIT);
 
-  // Only the base bank that P0 reads is in the way. A tagged read of the P1
-  // block that loses its port to us goes without tagged hits.
+  // The tagged port is free when P1 holds no block, since a block that loses
+  // its read there would go without tagged hits. An urgent access holds the
+  // P1 block and keeps P0 off for a cycle instead, and the block reads again
+  // in the next one. Otherwise only the base bank that P0 reads is in the way.
   wire bim_use = start_want ? q_nonempty : (!op_sweep_reg && dirty_reg);
   wire bank_busy = p0_valid && bim_use && (p0_bank == bim_row[0]);
 
-  assign steal = want && urgent;
-  assign grant = want && !bank_busy;
+  assign steal = want && urgent && p1_valid;
+  assign grant = want && !bank_busy && (!p1_valid || steal);
   assign write = grant && write_want;
   assign bim_access = grant && bim_use;
   assign bim_write = write && bim_use;

@@ -8,6 +8,7 @@ module br_npc_checker (
     input logic                      sq_valid,
     input logic [      `BR_VA_W-1:0] sq_target,
     input logic                      fetch_hold,
+    input logic                      tage_steal,
     input logic                      sweep_busy,
     input logic                      p0_valid,
     input logic [      `BR_VA_W-1:0] p0_pc,
@@ -82,10 +83,11 @@ module br_npc_checker (
   assert property (@(posedge clk) fetch_hold |-> !p0_valid && !enq_valid)
   else $error("block offered during fetch_hold");
 
-  // A block leaving P0 is offered next cycle unless squashed or held
+  // A block leaving P0 is offered next cycle unless squashed or held. TAGE
+  // may hold it in P1 for training, and it is offered later.
   a_p0_progress :
   assert property (@(posedge clk) disable iff (rst) p0_valid && !sq_valid && !p1_resteer |=>
-      (enq_valid && enq_start == $past(
+      ((enq_valid || tage_steal) && enq_start == $past(
       p0_pc
   )) || sq_valid || fetch_hold)
   else $error("P0 block lost");
@@ -98,7 +100,7 @@ module br_npc_checker (
   // Enqueue handshake
   a_enq_stable :
   assert property (@(posedge clk) disable iff (rst) enq_valid && !enq_ready |=>
-      sq_valid || fetch_hold || (enq_valid && $stable(
+      sq_valid || fetch_hold || ((enq_valid || tage_steal) && $stable(
       {
         enq_start,
         enq_end_rel,
@@ -185,6 +187,7 @@ bind br_npc br_npc_checker u_br_npc_checker (
     .sq_valid     (sq_valid),
     .sq_target    (sq_target),
     .fetch_hold   (fetch_hold),
+    .tage_steal   (tage_steal),
     .sweep_busy   (sweep_busy),
     .p0_valid     (p0_valid),
     .p0_pc        (p0_pc),

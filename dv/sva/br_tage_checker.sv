@@ -105,7 +105,8 @@ module br_tage_checker (
   else $error("P2 does not hold the block enqueued last cycle");
 
   // Array port: nothing during the reset sweep, never the base bank P0
-  // reads, and P0 stays off while we steal
+  // reads nor the tagged read of a block leaving P1, and P0 stays off while
+  // we steal
   a_no_grant_in_sweep :
   assert property (@(posedge clk) disable iff (rst) sweep_busy |-> !tr_grant)
   else $error("training access during the sweep");
@@ -118,6 +119,10 @@ module br_tage_checker (
   a_steal_holds_p0 :
   assert property (@(posedge clk) disable iff (rst) steal |-> !p0_valid)
   else $error("P0 reads while the arrays are taken");
+
+  a_p1_keeps_read :
+  assert property (@(posedge clk) disable iff (rst) tr_grant |-> !p1_fire)
+  else $error("training takes the tagged port from a block leaving P1");
 
   a_write_granted :
   assert property (@(posedge clk) disable iff (rst) tr_write |-> tr_grant)
