@@ -613,14 +613,20 @@ P1 uses it as its target. A push onto a full stack wraps and overwrites the
 oldest entry, and the depth stays at 32. A pop from an empty stack changes
 nothing, and ``ras_top_valid`` low tells br_npc to keep the BTB target.
 
-Every enqueued block saves the top pointer, the depth and the top entry from
-before its own push or pop in its FTQ entry's checkpoint (59 bits). A squash
-at block N restores N's checkpoint, writes the saved top entry back into the
-stack, and then applies N's call or return again when ``sq_keep`` is set and
-``sq_brtype`` names one. We apply the restore in the cycle after the squash,
-which is safe because P1 is always empty then. Entries below the top that a
-wrong path overwrote stay wrong. For example, a wrong path that pops twice and
-pushes once leaves the entry under the restored top replaced.
+Every enqueued block saves the top pointer, the depth, the top entry and the
+entry above the top from before its own push or pop in its FTQ entry's
+checkpoint (106 bits). A squash at block N restores N's checkpoint, writes
+the two saved entries back into the stack, and then applies N's call or
+return again when ``sq_keep`` is set and ``sq_brtype`` names one. We apply
+the restore in the cycle after the squash, which is safe because P1 is always
+empty then.
+
+The entry above the top matters on a full stack, where it is the oldest
+entry. At the bottom of a recursion 32 calls deep, a mispredicted exit branch
+sends the wrong path into one more call, whose push would otherwise replace
+the return address of the outermost call. Other entries that a wrong path
+overwrote stay wrong. For example, a wrong path that pops twice and pushes
+once leaves the entry under the restored top replaced.
 
 ITTAGE
 ~~~~~~

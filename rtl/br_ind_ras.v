@@ -1,8 +1,9 @@
 // Return stack. Calls push and returns pop as their blocks leave P1, and the
 // stack wraps when a call finds it full. Each FTQ entry keeps the top pointer,
-// depth and top entry from before its own call or return. A squash restores
-// them one cycle later and re-applies the call or return kept at the squash
-// point, which is early enough because P1 is empty in that cycle.
+// depth, top entry and the entry above the top from before its own call or
+// return. A squash restores them one cycle later and re-applies the call or
+// return kept at the squash point, which is early enough because P1 is empty
+// in that cycle.
 `include "br_defs.vh"
 
 module br_ind_ras #(
@@ -34,7 +35,7 @@ module br_ind_ras #(
   localparam CNT_W = PTR_W + 1;
   localparam IDX_W = `BR_FTQ_IDX_W;
   localparam [CNT_W-1:0] FULL_COUNT = DEPTH;
-  localparam CHECKPOINT_W = PTR_W + CNT_W + `BR_VA_W;
+  localparam CHECKPOINT_W = PTR_W + CNT_W + 2 * `BR_VA_W;
   localparam [31:0] FTQ_DEPTH_WORD = FTQ_DEPTH;
   localparam [IDX_W-1:0] FTQ_SLOTS = FTQ_DEPTH_WORD[IDX_W-1:0];
 
@@ -79,18 +80,21 @@ module br_ind_ras #(
   reg [PTR_W-1:0] base_ptr;
   reg [CNT_W-1:0] base_count;
   reg [`BR_VA_W-1:0] base_top;
+  reg [`BR_VA_W-1:0] base_above;
 
   always @(*) begin
     if (!restore_reg) begin
       base_ptr   = ptr_reg;
       base_count = count_reg;
       base_top   = top_reg;
+      base_above = {`BR_VA_W{1'b0}};
     end else if (checkpoint_good) begin
-      {base_ptr, base_count, base_top} = checkpoint_word;
+      {base_ptr, base_count, base_top, base_above} = checkpoint_word;
     end else begin
       base_ptr   = {PTR_W{1'b0}};
       base_count = {CNT_W{1'b0}};
       base_top   = {`BR_VA_W{1'b0}};
+      base_above = {`BR_VA_W{1'b0}};
     end
   end
 
@@ -163,20 +167,25 @@ module br_ind_ras #(
     restore_pc_reg  <= sq_ret_pc;
   end
 
-  // Entries. A restore also writes the saved top back, because wrong-path
-  // pushes may have overwritten it.
+  // Entries. A restore also writes back the saved top and the entry above
+  // it, because wrong-path pushes may have overwritten them. On a full stack
+  // the entry above the top is the oldest one, which a single wrong-path call
+  // at the bottom of a deep recursion would otherwise lose.
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
       always @(posedge clk) begin
         if (do_push && (ptr_up == entry)) stack_reg[entry] <= push_pc;
         else if (restore_reg && (base_ptr == entry)) stack_reg[entry] <= base_top;
+        else if (restore_reg && (ptr_up == entry)) stack_reg[entry] <= base_above;
       end
     end
   endgenerate
 
+  wire [PTR_W-1:0] above_ptr = ptr_reg + 1'b1;
+
   always @(posedge clk) begin
-    if (p1_take) checkpoint_reg[p1_idx] <= {ptr_reg, count_reg, top_reg};
+    if (p1_take) checkpoint_reg[p1_idx] <= {ptr_reg, count_reg, top_reg, stack_reg[above_ptr]};
   end
 
   assign top_valid = count_reg != {CNT_W{1'b0}};

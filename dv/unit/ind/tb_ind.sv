@@ -120,7 +120,8 @@ module tb_ind;
     return p + 1'b1;
   endfunction
 
-  // Return stack model: top pointer, depth and top entry saved per FTQ entry
+  // Return stack model: top pointer, depth, top entry and the entry above
+  // the top saved per FTQ entry
 
   logic [`BR_VA_W-1:0] ras_stack[RasDepth];
   int ras_ptr;
@@ -132,6 +133,7 @@ module tb_ind;
     int ptr;
     int count;
     logic [`BR_VA_W-1:0] top;
+    logic [`BR_VA_W-1:0] above;
   } ras_ckpt_t;
 
   ras_ckpt_t ras_ckpt[FtqDepth];
@@ -179,6 +181,7 @@ module tb_ind;
     ras_ckpt[idx].ptr   = ras_ptr;
     ras_ckpt[idx].count = ras_count;
     ras_ckpt[idx].top   = ras_top_model;
+    ras_ckpt[idx].above = ras_stack[(ras_ptr+1)%RasDepth];
   endfunction
 
   function automatic void ras_restore(input int idx);
@@ -186,10 +189,12 @@ module tb_ind;
       ras_ptr = ras_ckpt[idx].ptr;
       ras_count = ras_ckpt[idx].count;
       ras_top_model = ras_ckpt[idx].top;
+      ras_stack[(ras_ptr+1)%RasDepth] = ras_ckpt[idx].above;
     end else begin
       ras_ptr = 0;
       ras_count = 0;
       ras_top_model = '0;
+      ras_stack[1] = '0;
     end
     ras_stack[ras_ptr] = ras_top_model;
   endfunction
