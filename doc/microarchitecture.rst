@@ -632,7 +632,9 @@ ITTAGE
 ~~~~~~
 
 Four tagged tables of 256 entries hash the block start with 2, 4, 8 and 16
-symbols of path history. Each table is two macros of 128 x 64 bits split by
+symbols of path history. The row index folds the history in 8-bit pieces,
+each rotated by one bit more than the one before, so that a symbol that
+repeats two places later does not cancel itself. Each table is two macros of 128 x 64 bits split by
 the low row bit, with one entry per row:
 
 ====== ======= ===================================================

@@ -106,7 +106,8 @@ module br_ind_ittage #(
       row_hash = pc[ROW_IDX_W:1] ^ pc[2*ROW_IDX_W:ROW_IDX_W+1];
       for (bit_index = 0; bit_index < HIST_W; bit_index = bit_index + 1)
       if (bit_index < length)
-        row_hash[bit_index%ROW_IDX_W] = row_hash[bit_index%ROW_IDX_W] ^ path[bit_index];
+        row_hash[(bit_index+bit_index/ROW_IDX_W)%ROW_IDX_W] =
+            row_hash[(bit_index+bit_index/ROW_IDX_W)%ROW_IDX_W] ^ path[bit_index];
     end
   endfunction
 

@@ -272,6 +272,8 @@ module tb_ind;
   localparam logic [`BR_VA_W-1:0] PcF2 = 48'h0000_1000_0740;
   localparam logic [`BR_VA_W-1:0] PcF3 = 48'h0000_1000_0780;
   localparam logic [`BR_VA_W-1:0] PcDispatch = 48'h0000_1000_07c0;
+  // Case 0 sits right after the dispatch jump, which then commits as not
+  // taken
   localparam logic [`BR_VA_W-1:0] PcCase[4] = '{
       48'h0000_1000_0900,
       48'h0000_1000_0a20,
@@ -574,7 +576,7 @@ module tb_ind;
       tr_valid = 1'b1;
       tr_ptr = b.ptr;
       tr_br_type = b.br_valid ? b.kind : `BR_BRT_NONE;
-      tr_taken = b.br_valid && b.taken;
+      tr_taken = b.br_valid && ((b.kind == `BR_BRT_COND) ? b.taken : (b.actual != b.fall));
       tr_target = b.actual;
       tr_mispred = b.resolved || (b.final_target != b.actual);
       if (mode == 0) tr_mispred = $urandom_range(1);
