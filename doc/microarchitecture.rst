@@ -307,16 +307,18 @@ br_npc
 ~~~~~~
 
 The micro-BTB holds 64 entries with 16-bit partial tags (VA[16:1] ^
-VA[32:17] ^ VA[47:33]); the lowest matching entry wins and allocation is
-round-robin. The main BTB is 16 macros of 256 x 64 bits: 4 ways by 4 banks,
+VA[32:17] ^ VA[47:33]). Training looks the committed block up by its tag
+and allocates a round-robin victim only when no entry holds that tag, so at
+most one entry matches a lookup and the read is a plain AND-OR mux. The main BTB is 16 macros of 256 x 64 bits: 4 ways by 4 banks,
 1,024 sets, one entry per row, so a training write never needs a
 read-modify-write. The set is VA[14:5] ^ VA[24:15] ^ VA[4:1] (bank set[1:0],
 row set[9:2]) and the tag {VA[4:1], VA[34:15] ^ VA[47:35]}. An entry holds
 valid, type, RVC, the branch start rel, target VA[30:1] and the tag; the
 target's upper bits come from the block start, and a branch whose target
 lies outside that 2 GiB region is not allocated. enq_meta carries the BTB
-hit and way and the micro-BTB hit and index, so commit trains without a
-lookup. Training waits in a four-entry queue and writes when P0 reads
+hit, way and branch rel, so commit trains the BTB without a lookup, and
+the micro-BTB hit. A micro-BTB counter keeps its history only when its
+entry predicted the block. Training waits in a four-entry queue and writes when P0 reads
 another bank or is stalled, or takes a P0 cycle when the queue is full.
 
 br_ftq

@@ -106,8 +106,6 @@ module br_npc (
   localparam META_BTB_REL_HI = 12;
   localparam META_BTB_REL_LO = 8;
   localparam META_UBTB_HIT = 7;
-  localparam META_UBTB_IDX_HI = 6;
-  localparam META_UBTB_IDX_LO = 1;
 
   // Training queue
   localparam TRQ_DEPTH = 4;
@@ -148,9 +146,9 @@ module br_npc (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The squash point only matters to units that hold blocks, and bit 0 of a
-  // target and meta bit 0 carry nothing here.
+  // target and meta bits 6:0 carry nothing here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, sq_ptr, sq_rel, sq_keep, sq_backend, sq_src, tr_target[0], tr_meta[0]};
+  wire unused_inputs = &{1'b0, sq_ptr, sq_rel, sq_keep, sq_backend, sq_src, tr_target[0], tr_meta[6:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P0: PC and micro-BTB next PC
@@ -163,7 +161,6 @@ module br_npc (
   wire [WIN_W-1:0] p0_win_plus2 = p0_win + WIN_TWO;
 
   wire ubtb_hit;
-  wire [UBTB_IDX_W-1:0] ubtb_idx;
   wire [`BR_REL_W-1:0] ubtb_end_rel;
   wire [`BR_BRT_W-1:0] ubtb_type;
   wire ubtb_ctr_taken;
@@ -220,7 +217,6 @@ module br_npc (
   reg p1_fresh_reg;
   reg [`BR_VA_W-1:0] p1_pc_reg;
   reg p1_ubtb_hit_reg;
-  reg [UBTB_IDX_W-1:0] p1_ubtb_idx_reg;
   reg [`BR_REL_W-1:0] p1_ubtb_end_rel_reg;
   reg p1_ubtb_ctr_taken_reg;
 
@@ -419,7 +415,6 @@ module br_npc (
       p1_pc_reg             <= pc_reg;
       p1_tag_reg            <= btb_tag(pc_reg);
       p1_ubtb_hit_reg       <= ubtb_hit;
-      p1_ubtb_idx_reg       <= ubtb_idx;
       p1_ubtb_end_rel_reg   <= ubtb_end_rel;
       p1_ubtb_ctr_taken_reg <= ubtb_ctr_taken;
     end
@@ -442,8 +437,6 @@ module br_npc (
     meta[META_BTB_WAY_HI:META_BTB_WAY_LO] = p1_way;
     meta[META_BTB_REL_HI:META_BTB_REL_LO] = p1_hit ? p1_rel : {BTB_REL_W{1'b0}};
     meta[META_UBTB_HIT] = p1_ubtb_hit_reg;
-    meta[META_UBTB_IDX_HI:META_UBTB_IDX_LO] = p1_ubtb_hit_reg ? p1_ubtb_idx_reg :
-        {UBTB_IDX_W{1'b0}};
   end
 
   assign enq_meta  = meta;
@@ -452,10 +445,9 @@ module br_npc (
   // Training
 
   wire tr_meta_btb_hit = tr_meta[META_BTB_HIT];
+  wire tr_meta_ubtb_hit = tr_meta[META_UBTB_HIT];
   wire [BTB_WAY_W-1:0] tr_meta_btb_way = tr_meta[META_BTB_WAY_HI:META_BTB_WAY_LO];
   wire [BTB_REL_W-1:0] tr_meta_btb_rel = tr_meta[META_BTB_REL_HI:META_BTB_REL_LO];
-  wire tr_meta_ubtb_hit = tr_meta[META_UBTB_HIT];
-  wire [UBTB_IDX_W-1:0] tr_meta_ubtb_idx = tr_meta[META_UBTB_IDX_HI:META_UBTB_IDX_LO];
 
   // Branch position relative to the start window base
   wire [BTB_REL_W-1:0] tr_rel = {tr_br_off[4] ^ tr_start[5], tr_br_off[3:0]};
@@ -553,14 +545,12 @@ module br_npc (
       .rst         (rst),
       .lk_tag      (ubtb_tag(pc_reg)),
       .lk_hit      (ubtb_hit),
-      .lk_idx      (ubtb_idx),
       .lk_end_rel  (ubtb_end_rel),
       .lk_type     (ubtb_type),
       .lk_ctr_taken(ubtb_ctr_taken),
       .lk_target   (ubtb_target),
       .up_valid    (tr_valid),
       .up_hit      (tr_meta_ubtb_hit),
-      .up_idx      (tr_meta_ubtb_idx),
       .up_tag      (ubtb_tag(tr_start)),
       .up_branch   (tr_branch),
       .up_end_rel  (tr_end_rel),

@@ -1,8 +1,8 @@
 // Micro-BTB: 64 fully associative flop entries keyed by a partial tag of the
-// block start. The lookup sits in the P0 next-PC loop, so it is a tag compare,
-// a priority pick of the lowest matching entry and an AND-OR mux. Training
-// comes from commit with the entry index carried in the block's meta, and
-// new blocks go to a round-robin victim.
+// block start. The lookup sits in the P0 next-PC loop, so it is only a tag
+// compare and an AND-OR mux. Training looks the committed block up by its
+// tag and allocates a round-robin victim only when no entry holds that tag,
+// so at most one entry ever matches and the lookup needs no priority pick.
 `include "br_defs.vh"
 
 module br_ubtb #(
@@ -17,7 +17,6 @@ module br_ubtb #(
     // Lookup
     input  wire [    TAG_W-1:0] lk_tag,
     output wire                 lk_hit,
-    output reg  [    IDX_W-1:0] lk_idx,
     output reg  [`BR_REL_W-1:0] lk_end_rel,
     output reg  [`BR_BRT_W-1:0] lk_type,
     output reg                  lk_ctr_taken,
@@ -26,7 +25,6 @@ module br_ubtb #(
     // Training
     input wire                 up_valid,
     input wire                 up_hit,
-    input wire [    IDX_W-1:0] up_idx,
     input wire [    TAG_W-1:0] up_tag,
     input wire                 up_branch,
     input wire [`BR_REL_W-1:0] up_end_rel,
@@ -37,7 +35,6 @@ module br_ubtb #(
     input wire [    TGT_W-1:0] up_target
 );
 
-  localparam PREFIX_LEVELS = IDX_W;
   localparam [1:0] CTR_WEAK_TAKEN = 2'b10;
   localparam [1:0] CTR_MAX = 2'b11;
   localparam [1:0] CTR_MIN = 2'b00;
@@ -65,41 +62,37 @@ module br_ubtb #(
 
   assign lk_hit = |match;
 
-  // Lowest match wins: log-depth prefix OR of the matches below each entry
-  wire [ENTRIES-1:0] below[0:PREFIX_LEVELS];
-
-  assign below[0] = match;
-
-  genvar level;
-  generate
-    for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin : g_prefix
-      assign below[level+1] = below[level] | (below[level] << (1 << level));
-    end
-  endgenerate
-
-  wire [ENTRIES-1:0] first = match & ~(below[PREFIX_LEVELS] << 1);
-
   // One-hot read mux
   integer entry;
 
   always @(*) begin
-    lk_idx       = {IDX_W{1'b0}};
     lk_end_rel   = {`BR_REL_W{1'b0}};
     lk_type      = {`BR_BRT_W{1'b0}};
     lk_ctr_taken = 1'b0;
     lk_target    = {TGT_W{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      lk_idx       = lk_idx | ({IDX_W{first[entry]}} & entry[IDX_W-1:0]);
-      lk_end_rel   = lk_end_rel | ({`BR_REL_W{first[entry]}} & end_rel_reg[entry]);
-      lk_type      = lk_type | ({`BR_BRT_W{first[entry]}} & type_reg[entry]);
-      lk_ctr_taken = lk_ctr_taken | (first[entry] & ctr_reg[entry][1]);
-      lk_target    = lk_target | ({TGT_W{first[entry]}} & target_reg[entry]);
+      lk_end_rel   = lk_end_rel | ({`BR_REL_W{match[entry]}} & end_rel_reg[entry]);
+      lk_type      = lk_type | ({`BR_BRT_W{match[entry]}} & type_reg[entry]);
+      lk_ctr_taken = lk_ctr_taken | (match[entry] & ctr_reg[entry][1]);
+      lk_target    = lk_target | ({TGT_W{match[entry]}} & target_reg[entry]);
     end
   end
 
-  // Training: check that the predicted entry still holds this block
-  wire       entry_ok = up_hit && valid_reg[up_idx] && (tag_reg[up_idx] == up_tag);
-  wire       same_branch = entry_ok && up_branch && (end_rel_reg[up_idx] == up_end_rel);
+  // Training: the entry that holds this block's tag, if any
+  reg [ENTRIES-1:0] up_match;
+  reg [  IDX_W-1:0] up_idx;
+
+  always @(*) begin
+    up_idx = {IDX_W{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      up_match[entry] = valid_reg[entry] && (tag_reg[entry] == up_tag);
+      up_idx = up_idx | ({IDX_W{up_match[entry]}} & entry[IDX_W-1:0]);
+    end
+  end
+
+  // The counter keeps its history only when this entry predicted the block
+  wire       entry_ok = |up_match;
+  wire       same_branch = entry_ok && up_hit && up_branch && (end_rel_reg[up_idx] == up_end_rel);
   wire [1:0] ctr_old = ctr_reg[up_idx];
 
   reg  [1:0] ctr_new;
@@ -115,7 +108,7 @@ module br_ubtb #(
 
   wire             write_fields = up_valid && up_alloc;
   wire             write_ctr = up_valid && (up_alloc || same_branch);
-  wire             clear_entry = up_valid && entry_ok && up_stale && !up_alloc;
+  wire             clear_entry = up_valid && entry_ok && up_hit && up_stale && !up_alloc;
   wire             advance_victim = up_valid && up_alloc && !entry_ok;
   wire [IDX_W-1:0] write_idx = entry_ok ? up_idx : victim_reg;
 

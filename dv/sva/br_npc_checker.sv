@@ -24,15 +24,16 @@ module br_npc_checker (
     input logic [`BR_NPC_META_W-1:0] enq_meta,
 
     // Internals
-    input logic       p1_resteer,
-    input logic       p0_steal,
-    input logic       btb_rd_en,
-    input logic       btb_wr_en,
-    input logic [9:0] p0_set,
-    input logic [9:0] trq_head_set,
-    input logic [2:0] trq_count_reg,
-    input logic       trq_pop,
-    input logic       tr_drop
+    input logic        p1_resteer,
+    input logic        p0_steal,
+    input logic        btb_rd_en,
+    input logic        btb_wr_en,
+    input logic [ 9:0] p0_set,
+    input logic [ 9:0] trq_head_set,
+    input logic [ 2:0] trq_count_reg,
+    input logic        trq_pop,
+    input logic        tr_drop,
+    input logic [63:0] ubtb_match
 );
 
   localparam int SweepCycles = `BR_SWEEP_CYCLES;
@@ -91,6 +92,11 @@ module br_npc_checker (
       p0_pc
   )) || sq_valid || fetch_hold)
   else $error("P0 block lost");
+
+  // The micro-BTB read mux relies on at most one matching entry
+  a_ubtb_unique :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(ubtb_match))
+  else $error("two micro-BTB entries match one PC");
 
   // A re-steer happens once per block
   a_resteer_once :
@@ -209,5 +215,6 @@ bind br_npc br_npc_checker u_br_npc_checker (
     .trq_head_set (trq_head_set),
     .trq_count_reg(trq_count_reg),
     .trq_pop      (trq_pop),
-    .tr_drop      (tr_drop)
+    .tr_drop      (tr_drop),
+    .ubtb_match   (u_ubtb.match)
 );
