@@ -164,7 +164,7 @@ sq_brtype               out   3      Type of the rewritten ending branch of
                                      BR_BRT_NONE.
 sq_taken                out   1      Its rewritten direction.
 sq_ret_pc               out   48     PC after it (the return address of a
-                                     call).
+                                     call), in the cycle after the squash.
 fetch_valid             out   1      fetch_ptr names a queued block.
 fetch_ptr               out   6
 fetch_start             out   48     Fields of that block.
@@ -197,6 +197,14 @@ priv, satp_mode         in           For the redirect target check.
 
 The queue depth is a parameter (DEPTH, 24 in the design) so the proofs can
 run at 4 to 6 entries.
+
+``sq_ret_pc`` is read from the rewritten entry one cycle after the squash,
+because the window add behind it is too slow after the redirect inputs and
+the entry select. A back-end redirect of a fused auipc and jalr names the
+auipc, so the rewritten entry ends after the auipc. When the entry had
+predicted a branch that starts exactly there (the jalr), ``sq_ret_pc`` takes
+the end of that branch instead. A fused call that the BTB did not know still
+hands the return stack an address 4 bytes short.
 
 A squash at N sets tail to N+1 and rewrites N: a back-end squash with keep
 ends N after the resolving instruction with that branch's outcome, without
@@ -580,7 +588,8 @@ Signal                  Dir   Width  Meaning
 sq_*                    in           Squash bus.
 sq_brtype               in    3      Branch type at the squash point when keep
                                      is set, else BR_BRT_NONE.
-sq_ret_pc               in    48     PC after that instruction.
+sq_ret_pc               in    48     PC after that instruction, in the
+                                     cycle after the squash.
 p0_valid, p0_pc         in    1, 48  P0 block start; the ITTAGE read starts.
 p0_fire                 in    1      The P0 block moves to P1.
 p1_fire                 in    1      The P1 block is enqueued at p1_ptr.

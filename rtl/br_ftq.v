@@ -341,16 +341,37 @@ module br_ftq #(
   wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
   wire rewrite_brk = redirect_valid || (front_ov && ov_taken);
 
-  // Return address of the instruction at the squash point, for the return
-  // stack. It is only meaningful when sq_brtype names a call.
-  wire [`BR_WADDR_W-1:0] squash_start_win = start_reg[queue_sel(
-      squash_ptr[SEL_W-1:0]
-  )][`BR_VA_W-1:5];
-  wire [`BR_WADDR_W-1:0] squash_end_win = squash_start_win + {{(`BR_WADDR_W - 2) {1'b0}}, rewrite_end_rel[5:4]};
-
   assign sq_brtype = (sq_keep && rewrite_br_valid) ? rewrite_br_type : `BR_BRT_NONE;
   assign sq_taken  = rewrite_taken;
-  assign sq_ret_pc = {squash_end_win, rewrite_end_rel[3:0], 1'b0};
+
+  // Return address of the instruction at the squash point, for the return
+  // stack. It is read from the rewritten entry in the cycle after the squash,
+  // which keeps the redirect inputs off the window add. A back-end redirect
+  // of a fused auipc and jalr names the auipc, so when the entry predicted a
+  // branch that starts right where the resolved instruction ends, we take
+  // the end of that branch instead.
+  reg [SEL_W-1:0] ret_sel_reg;
+  reg ret_pair_reg;
+  reg ret_old_br_reg;
+  reg ret_old_rvc_reg;
+  reg [`BR_REL_W-1:0] ret_old_end_reg;
+
+  always @(posedge clk) begin
+    ret_sel_reg <= squash_ptr[SEL_W-1:0];
+    ret_pair_reg <= resolved_keep && !s_redirect_rvc;
+    ret_old_br_reg <= br_valid_reg[queue_sel(squash_ptr[SEL_W-1:0])];
+    ret_old_rvc_reg <= br_rvc_reg[queue_sel(squash_ptr[SEL_W-1:0])];
+    ret_old_end_reg <= end_rel_reg[queue_sel(squash_ptr[SEL_W-1:0])];
+  end
+
+  wire [`BR_REL_W-1:0] ret_new_end = end_rel_reg[queue_sel(ret_sel_reg)];
+  wire [`BR_REL_W-1:0] ret_old_start = ret_old_end_reg - (ret_old_rvc_reg ? 6'd1 : 6'd2);
+  wire ret_fused = ret_pair_reg && ret_old_br_reg && (ret_old_start == ret_new_end);
+  wire [`BR_REL_W-1:0] ret_end = ret_fused ? ret_old_end_reg : ret_new_end;
+  wire [`BR_WADDR_W-1:0] ret_start_win = start_reg[queue_sel(ret_sel_reg)][`BR_VA_W-1:5];
+  wire [`BR_WADDR_W-1:0] ret_end_win = ret_start_win + {{(`BR_WADDR_W - 2) {1'b0}}, ret_end[5:4]};
+
+  assign sq_ret_pc = {ret_end_win, ret_end[3:0], 1'b0};
 
   // Redirect target check. Translated fetch needs a sign-extended bit 47
   // (the Sv39 bits 47:38 are left to the ITLB), bare and M-mode fetch needs

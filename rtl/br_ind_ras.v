@@ -65,7 +65,6 @@ module br_ind_ras #(
   reg [IDX_W-1:0] restore_idx_reg;
   reg restore_push_reg;
   reg restore_pop_reg;
-  reg [`BR_VA_W-1:0] restore_pc_reg;
 
   wire [IDX_W-1:0] p1_idx = p1_ptr[IDX_W-1:0];
   wire p1_take = p1_fire && !sq_valid && !restore_reg;
@@ -107,7 +106,7 @@ module br_ind_ras #(
     if (restore_reg) begin
       do_push = restore_push_reg;
       do_pop  = restore_pop_reg;
-      push_pc = restore_pc_reg;
+      push_pc = sq_ret_pc;
     end else begin
       do_push = p1_take && p1_br_valid && is_push(p1_br_type);
       do_pop  = p1_take && p1_br_valid && (p1_br_type == `BR_BRT_RET);
@@ -160,11 +159,10 @@ module br_ind_ras #(
     end
   end
 
-  // We load these every cycle and use them only after a squash, to keep the
-  // late squash valid off their enables.
+  // We load this every cycle and use it only after a squash, to keep the
+  // late squash valid off its enables.
   always @(posedge clk) begin
     restore_idx_reg <= sq_ptr[IDX_W-1:0];
-    restore_pc_reg  <= sq_ret_pc;
   end
 
   // Entries. A restore also writes back the saved top and the entry above

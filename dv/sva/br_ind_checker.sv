@@ -114,7 +114,7 @@ module br_ind_checker (
   a_reapply_top :
   assert property (@(posedge clk) disable iff (rst) call_reapply ##1 (!sq_valid && !rst) |=>
       ras_top_valid && (ras_top == $past(
-      sq_ret_pc, 2
+      sq_ret_pc, 1
   )))
   else $error("kept call at a squash did not put its return address on top");
 

@@ -27,6 +27,7 @@ module tb_ind;
   logic [     `BR_VA_W-1:0] sq_target;
   logic [    `BR_BRT_W-1:0] sq_brtype;
   logic [     `BR_VA_W-1:0] sq_ret_pc;
+  logic [     `BR_VA_W-1:0] late_ret_pc = '0;
   logic                     p0_valid;
   logic [     `BR_VA_W-1:0] p0_pc;
   logic                     p0_fire;
@@ -381,7 +382,9 @@ module tb_ind;
     sq_src = `BR_SQSRC_BACKEND;
     sq_target = '0;
     sq_brtype = `BR_BRT_NONE;
-    sq_ret_pc = '0;
+    // The return address follows its squash by one cycle
+    sq_ret_pc = late_ret_pc;
+    late_ret_pc = '0;
     p0_valid = 1'b0;
     p0_pc = '0;
     p0_fire = 1'b0;
@@ -419,7 +422,7 @@ module tb_ind;
     sq_src = backend ? `BR_SQSRC_BACKEND : `BR_SQSRC_OVERRIDE;
     sq_target = target;
     sq_brtype = keep ? kind : `BR_BRT_NONE;
-    sq_ret_pc = ret_pc;
+    late_ret_pc = ret_pc;
 
     ras_restore(idx);
     if (keep && is_call(kind)) reapplied_calls++;
