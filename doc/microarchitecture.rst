@@ -554,8 +554,8 @@ raised.
 Storage
 ~~~~~~~
 
-br_tage alone (``make synth SYNTH_TOP=br_tage``) counts 190,470 bits, 23.3
-KiB: 180,224 in macros (16,384 bimodal and 163,840 tagged) and 10,246
+br_tage alone (``make synth SYNTH_TOP=br_tage``) counts 190,471 bits, 23.3
+KiB: 180,224 in macros (16,384 bimodal and 163,840 tagged) and 10,247
 flops, mostly the history checkpoints (5,232), the corrector (1,152), the
 loop records (1,056) and the training queue and write-back rows (about
 2,000).
@@ -568,9 +568,10 @@ committed stream is right whatever it predicts, and two bound checkers run
 in them. One checks that an override names the conditional block enqueued
 two cycles earlier that no squash has removed, flips its direction and
 carries the matching target, and that training never takes the bimodal bank
-P0 reads. The other keeps a shadow of the direction and path bits, rolled
-back on every squash, and checks the history pointer, the buffer, the path
-and every fold against it in every cycle. The program ``pred_loop_sc``
+P0 reads nor the tagged read of a block leaving P1. The other keeps a shadow
+of the direction and path bits, rolled back on every squash, and checks the
+history pointer, the buffer, the path and every fold against it in every
+cycle. The program ``pred_loop_sc``
 exercises the loop predictor and the tagged tables.
 
 br_ind (indirect targets and return stack)
