@@ -625,20 +625,23 @@ P1 uses it as its target. A push onto a full stack wraps and overwrites the
 oldest entry, and the depth stays at 32. A pop from an empty stack changes
 nothing, and ``ras_top_valid`` low tells br_npc to keep the BTB target.
 
-Every enqueued block saves the top pointer, the depth, the top entry and the
-entry above the top from before its own push or pop in its FTQ entry's
-checkpoint (106 bits). A squash at block N restores N's checkpoint, writes
-the two saved entries back into the stack, and then applies N's call or
-return again when ``sq_keep`` is set and ``sq_brtype`` names one. We apply
-the restore in the cycle after the squash, which is safe because P1 is always
-empty then.
+Every enqueued block saves the top pointer, the depth, and the top entry with
+its neighbours below and above from before its own push or pop in its FTQ
+entry's checkpoint (155 bits). A squash at block N restores N's checkpoint,
+writes the three saved entries back into the stack, and then applies N's
+call or return again when ``sq_keep`` is set and ``sq_brtype`` names one. A
+return applied again takes the saved entry below the top as its new top,
+because the written-back copy is not in the stack until the end of that
+cycle. We apply the restore in the cycle after the squash, which is safe
+because P1 is always empty then.
 
-The entry above the top matters on a full stack, where it is the oldest
-entry. At the bottom of a recursion 32 calls deep, a mispredicted exit branch
-sends the wrong path into one more call, whose push would otherwise replace
-the return address of the outermost call. Other entries that a wrong path
-overwrote stay wrong. For example, a wrong path that pops twice and pushes
-once leaves the entry under the restored top replaced.
+The two neighbours cover the common wrong paths. On a full stack the entry
+above the top is the oldest one. At the bottom of a recursion 32 calls deep,
+a mispredicted exit branch sends the wrong path into one more call, whose
+push would otherwise replace the return address of the outermost call. A
+wrong path that returns twice and then calls once replaces the entry below
+the top. Entries further away that a wrong path overwrote stay wrong, as
+after three returns and a call.
 
 ITTAGE
 ~~~~~~

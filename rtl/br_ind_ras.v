@@ -1,7 +1,7 @@
 // Return stack. Calls push and returns pop as their blocks leave P1, and the
 // stack wraps when a call finds it full. Each FTQ entry keeps the top pointer,
-// depth, top entry and the entry above the top from before its own call or
-// return. A squash restores them one cycle later and re-applies the call or
+// depth, and the top entry with its neighbours below and above from before
+// its own call or return. A squash restores them one cycle later and re-applies the call or
 // return kept at the squash point, which is early enough because P1 is empty
 // in that cycle.
 `include "br_defs.vh"
@@ -35,7 +35,7 @@ module br_ind_ras #(
   localparam CNT_W = PTR_W + 1;
   localparam IDX_W = `BR_FTQ_IDX_W;
   localparam [CNT_W-1:0] FULL_COUNT = DEPTH;
-  localparam CHECKPOINT_W = PTR_W + CNT_W + 2 * `BR_VA_W;
+  localparam CHECKPOINT_W = PTR_W + CNT_W + 3 * `BR_VA_W;
   localparam [31:0] FTQ_DEPTH_WORD = FTQ_DEPTH;
   localparam [IDX_W-1:0] FTQ_SLOTS = FTQ_DEPTH_WORD[IDX_W-1:0];
 
@@ -80,6 +80,7 @@ module br_ind_ras #(
   reg [CNT_W-1:0] base_count;
   reg [`BR_VA_W-1:0] base_top;
   reg [`BR_VA_W-1:0] base_above;
+  reg [`BR_VA_W-1:0] base_below;
 
   always @(*) begin
     if (!restore_reg) begin
@@ -87,13 +88,15 @@ module br_ind_ras #(
       base_count = count_reg;
       base_top   = top_reg;
       base_above = {`BR_VA_W{1'b0}};
+      base_below = {`BR_VA_W{1'b0}};
     end else if (checkpoint_good) begin
-      {base_ptr, base_count, base_top, base_above} = checkpoint_word;
+      {base_ptr, base_count, base_top, base_above, base_below} = checkpoint_word;
     end else begin
       base_ptr   = {PTR_W{1'b0}};
       base_count = {CNT_W{1'b0}};
       base_top   = {`BR_VA_W{1'b0}};
       base_above = {`BR_VA_W{1'b0}};
+      base_below = {`BR_VA_W{1'b0}};
     end
   end
 
@@ -135,7 +138,9 @@ module br_ind_ras #(
     end else if (pop_live) begin
       ptr_next   = ptr_down;
       count_next = base_count - 1'b1;
-      top_next   = stack_reg[ptr_down];
+      // A return kept at the squash point pops the saved entry, since the
+      // stack copy is only written back at the end of this cycle
+      top_next   = restore_reg ? base_below : stack_reg[ptr_down];
     end
   end
 
@@ -165,10 +170,11 @@ module br_ind_ras #(
     restore_idx_reg <= sq_ptr[IDX_W-1:0];
   end
 
-  // Entries. A restore also writes back the saved top and the entry above
-  // it, because wrong-path pushes may have overwritten them. On a full stack
-  // the entry above the top is the oldest one, which a single wrong-path call
-  // at the bottom of a deep recursion would otherwise lose.
+  // Entries. A restore also writes back the saved top and its neighbours,
+  // because wrong-path pushes may have overwritten them. On a full stack the
+  // entry above the top is the oldest one, which a single wrong-path call at
+  // the bottom of a deep recursion would otherwise lose, and the entry below
+  // is what a wrong path that returns twice and calls once replaces.
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
@@ -176,14 +182,19 @@ module br_ind_ras #(
         if (do_push && (ptr_up == entry)) stack_reg[entry] <= push_pc;
         else if (restore_reg && (base_ptr == entry)) stack_reg[entry] <= base_top;
         else if (restore_reg && (ptr_up == entry)) stack_reg[entry] <= base_above;
+        else if (restore_reg && (ptr_down == entry)) stack_reg[entry] <= base_below;
       end
     end
   endgenerate
 
   wire [PTR_W-1:0] above_ptr = ptr_reg + 1'b1;
+  wire [PTR_W-1:0] below_ptr = ptr_reg - 1'b1;
 
   always @(posedge clk) begin
-    if (p1_take) checkpoint_reg[p1_idx] <= {ptr_reg, count_reg, top_reg, stack_reg[above_ptr]};
+    if (p1_take)
+      checkpoint_reg[p1_idx] <= {
+        ptr_reg, count_reg, top_reg, stack_reg[above_ptr], stack_reg[below_ptr]
+      };
   end
 
   assign top_valid = count_reg != {CNT_W{1'b0}};

@@ -121,8 +121,8 @@ module tb_ind;
     return p + 1'b1;
   endfunction
 
-  // Return stack model: top pointer, depth, top entry and the entry above
-  // the top saved per FTQ entry
+  // Return stack model: top pointer, depth, and the top entry with its
+  // neighbours below and above saved per FTQ entry
 
   logic [`BR_VA_W-1:0] ras_stack[RasDepth];
   int ras_ptr;
@@ -135,6 +135,7 @@ module tb_ind;
     int count;
     logic [`BR_VA_W-1:0] top;
     logic [`BR_VA_W-1:0] above;
+    logic [`BR_VA_W-1:0] below;
   } ras_ckpt_t;
 
   ras_ckpt_t ras_ckpt[FtqDepth];
@@ -183,6 +184,7 @@ module tb_ind;
     ras_ckpt[idx].count = ras_count;
     ras_ckpt[idx].top   = ras_top_model;
     ras_ckpt[idx].above = ras_stack[(ras_ptr+1)%RasDepth];
+    ras_ckpt[idx].below = ras_stack[(ras_ptr+RasDepth-1)%RasDepth];
   endfunction
 
   function automatic void ras_restore(input int idx);
@@ -191,11 +193,13 @@ module tb_ind;
       ras_count = ras_ckpt[idx].count;
       ras_top_model = ras_ckpt[idx].top;
       ras_stack[(ras_ptr+1)%RasDepth] = ras_ckpt[idx].above;
+      ras_stack[(ras_ptr+RasDepth-1)%RasDepth] = ras_ckpt[idx].below;
     end else begin
       ras_ptr = 0;
       ras_count = 0;
       ras_top_model = '0;
       ras_stack[1] = '0;
+      ras_stack[RasDepth-1] = '0;
     end
     ras_stack[ras_ptr] = ras_top_model;
   endfunction
