@@ -27,6 +27,7 @@ module tb_ind;
   logic [     `BR_VA_W-1:0] sq_target;
   logic [    `BR_BRT_W-1:0] sq_brtype;
   logic [     `BR_VA_W-1:0] sq_ret_pc;
+  logic [     `BR_VA_W-1:0] late_ret_pc = '0;
   logic                     p0_valid;
   logic [     `BR_VA_W-1:0] p0_pc;
   logic                     p0_fire;
@@ -120,7 +121,8 @@ module tb_ind;
     return p + 1'b1;
   endfunction
 
-  // Return stack model: top pointer, depth and top entry saved per FTQ entry
+  // Return stack model: top pointer, depth, and the top entry with its
+  // neighbours below and above saved per FTQ entry
 
   logic [`BR_VA_W-1:0] ras_stack[RasDepth];
   int ras_ptr;
@@ -132,6 +134,8 @@ module tb_ind;
     int ptr;
     int count;
     logic [`BR_VA_W-1:0] top;
+    logic [`BR_VA_W-1:0] above;
+    logic [`BR_VA_W-1:0] below;
   } ras_ckpt_t;
 
   ras_ckpt_t ras_ckpt[FtqDepth];
@@ -179,6 +183,8 @@ module tb_ind;
     ras_ckpt[idx].ptr   = ras_ptr;
     ras_ckpt[idx].count = ras_count;
     ras_ckpt[idx].top   = ras_top_model;
+    ras_ckpt[idx].above = ras_stack[(ras_ptr+1)%RasDepth];
+    ras_ckpt[idx].below = ras_stack[(ras_ptr+RasDepth-1)%RasDepth];
   endfunction
 
   function automatic void ras_restore(input int idx);
@@ -186,10 +192,14 @@ module tb_ind;
       ras_ptr = ras_ckpt[idx].ptr;
       ras_count = ras_ckpt[idx].count;
       ras_top_model = ras_ckpt[idx].top;
+      ras_stack[(ras_ptr+1)%RasDepth] = ras_ckpt[idx].above;
+      ras_stack[(ras_ptr+RasDepth-1)%RasDepth] = ras_ckpt[idx].below;
     end else begin
       ras_ptr = 0;
       ras_count = 0;
       ras_top_model = '0;
+      ras_stack[1] = '0;
+      ras_stack[RasDepth-1] = '0;
     end
     ras_stack[ras_ptr] = ras_top_model;
   endfunction
@@ -267,6 +277,8 @@ module tb_ind;
   localparam logic [`BR_VA_W-1:0] PcF2 = 48'h0000_1000_0740;
   localparam logic [`BR_VA_W-1:0] PcF3 = 48'h0000_1000_0780;
   localparam logic [`BR_VA_W-1:0] PcDispatch = 48'h0000_1000_07c0;
+  // Case 0 sits right after the dispatch jump, which then commits as not
+  // taken
   localparam logic [`BR_VA_W-1:0] PcCase[4] = '{
       48'h0000_1000_0900,
       48'h0000_1000_0a20,
@@ -374,7 +386,9 @@ module tb_ind;
     sq_src = `BR_SQSRC_BACKEND;
     sq_target = '0;
     sq_brtype = `BR_BRT_NONE;
-    sq_ret_pc = '0;
+    // The return address follows its squash by one cycle
+    sq_ret_pc = late_ret_pc;
+    late_ret_pc = '0;
     p0_valid = 1'b0;
     p0_pc = '0;
     p0_fire = 1'b0;
@@ -412,7 +426,7 @@ module tb_ind;
     sq_src = backend ? `BR_SQSRC_BACKEND : `BR_SQSRC_OVERRIDE;
     sq_target = target;
     sq_brtype = keep ? kind : `BR_BRT_NONE;
-    sq_ret_pc = ret_pc;
+    late_ret_pc = ret_pc;
 
     ras_restore(idx);
     if (keep && is_call(kind)) reapplied_calls++;
@@ -569,7 +583,7 @@ module tb_ind;
       tr_valid = 1'b1;
       tr_ptr = b.ptr;
       tr_br_type = b.br_valid ? b.kind : `BR_BRT_NONE;
-      tr_taken = b.br_valid && b.taken;
+      tr_taken = b.br_valid && ((b.kind == `BR_BRT_COND) ? b.taken : (b.actual != b.fall));
       tr_target = b.actual;
       tr_mispred = b.resolved || (b.final_target != b.actual);
       if (mode == 0) tr_mispred = $urandom_range(1);
