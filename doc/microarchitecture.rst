@@ -110,8 +110,9 @@ enq_target              out   48     Predicted target when taken.
 enq_meta                out   16     Predictor state for training.
 bim_taken               in    1      Bimodal base direction for the P1 block
                                      (from br_tage).
-tage_steal              in    1      Keep P0 off for this cycle (br_tage
-                                     sweeps or must train).
+tage_steal              in    1      Keep P0 off and hold the P1 block for
+                                     this cycle (br_tage sweeps or must
+                                     train).
 ras_top_valid, ras_top  in    1, 48  Return stack top (br_ind). A return in
                                      the P1 block takes it as its target.
 p0_fire                 out   1      The P0 block moves to P1.
@@ -163,7 +164,7 @@ sq_brtype               out   3      Type of the rewritten ending branch of
                                      BR_BRT_NONE.
 sq_taken                out   1      Its rewritten direction.
 sq_ret_pc               out   48     PC after it (the return address of a
-                                     call).
+                                     call), in the cycle after the squash.
 fetch_valid             out   1      fetch_ptr names a queued block.
 fetch_ptr               out   6
 fetch_start             out   48     Fields of that block.
@@ -212,6 +213,14 @@ priv, satp_mode         in           For the redirect target check.
 
 The queue depth is a parameter (DEPTH, 24 in the design) so the proofs can
 run at 4 to 6 entries.
+
+``sq_ret_pc`` is read from the rewritten entry one cycle after the squash,
+because the window add behind it is too slow after the redirect inputs and
+the entry select. A back-end redirect of a fused auipc and jalr names the
+auipc, so the rewritten entry ends after the auipc. When the entry had
+predicted a branch that starts exactly there (the jalr), ``sq_ret_pc`` takes
+the end of that branch instead. A fused call that the BTB did not know still
+hands the return stack an address 4 bytes short.
 
 A squash at N sets tail to N+1 and rewrites N: a back-end squash with keep
 ends N after the resolving instruction with that branch's outcome, without
@@ -1017,16 +1026,18 @@ br_npc
 ~~~~~~
 
 The micro-BTB holds 64 entries with 16-bit partial tags (VA[16:1] ^
-VA[32:17] ^ VA[47:33]); the lowest matching entry wins and allocation is
-round-robin. The main BTB is 16 macros of 256 x 64 bits: 4 ways by 4 banks,
+VA[32:17] ^ VA[47:33]). Training looks the committed block up by its tag
+and allocates a round-robin victim only when no entry holds that tag, so at
+most one entry matches a lookup and the read is a plain AND-OR mux. The main BTB is 16 macros of 256 x 64 bits: 4 ways by 4 banks,
 1,024 sets, one entry per row, so a training write never needs a
 read-modify-write. The set is VA[14:5] ^ VA[24:15] ^ VA[4:1] (bank set[1:0],
 row set[9:2]) and the tag {VA[4:1], VA[34:15] ^ VA[47:35]}. An entry holds
 valid, type, RVC, the branch start rel, target VA[30:1] and the tag; the
 target's upper bits come from the block start, and a branch whose target
 lies outside that 2 GiB region is not allocated. enq_meta carries the BTB
-hit and way and the micro-BTB hit and index, so commit trains without a
-lookup. Training waits in a four-entry queue and writes when P0 reads
+hit, way and branch rel, so commit trains the BTB without a lookup, and
+the micro-BTB hit. A micro-BTB counter keeps its history only when its
+entry predicted the block. Training waits in a four-entry queue and writes when P0 reads
 another bank or is stalled, or takes a P0 cycle when the queue is full.
 
 br_ftq
@@ -1134,7 +1145,8 @@ p1_taken                in    1      The fast direction.
 p1_target               in    48
 p1_ret_pc               in    48     PC after the ending branch.
 bim_taken               out   1      Bimodal direction of the P1 block.
-steal                   out   1      Keep P0 off (sweep or urgent training).
+steal                   out   1      Keep P0 off and hold the P1 block
+                                     (sweep or urgent training).
 ov_valid                out   1      Override of block ov_ptr (register).
 ov_ptr                  out   6
 ov_taken                out   1      Final direction.
@@ -1223,9 +1235,11 @@ Training
 
 Commits of conditional branches go into an 8-entry queue with their rows,
 counter positions and tags, computed from the block's checkpoint and
-``tr_start`` in the commit cycle. A block whose P2 found a saturated
-provider that agreed with its alternate and with a saturated bimodal counter
-is skipped when its outcome matches. One queued branch at a time, we read
+``tr_start`` in the commit cycle. A block is skipped when its outcome
+matches what P2 found settled: a saturated provider that agreed with its
+alternate and with a saturated bimodal counter, or no provider and a
+saturated bimodal counter. In both cases a right outcome would change no
+counter and allocate nothing. One queued branch at a time, we read
 its rows in every table, update the provider's counter and useful count,
 allocate on a wrong TAGE direction (in the shortest longer table with a zero
 useful count, or lower every longer useful count when there is none), step
@@ -1238,12 +1252,15 @@ body branch is taken. Every 8,192 trainings a sweep halves every useful
 count, one row of all six tables per read and write (512 rows).
 
 A training access takes all six tagged ports and one bimodal bank. It goes
-ahead in any cycle in which P0 does not read that bank, and the tagged read
-of a P1 block in the same cycle is lost, so that block sees no tagged hit
-and keeps its fast direction. When the queue is full, or an access has
-waited three cycles, br_tage raises ``steal`` and P0 does not read in that
-cycle, so prediction loses one cycle. A commit that finds the queue full is
-not trained.
+ahead in a cycle in which P1 holds no block and P0 does not read that bank,
+which leaves the tagged read of every enqueued block alone. Such cycles
+come after every squash and re-steer. When six branches are queued, or an
+access has waited 15 cycles, br_tage raises ``steal`` in a cycle in which P1
+holds a block. br_npc then keeps P0 off and holds the P1 block, the access
+takes the port, and the block reads its rows again in the next cycle, so
+prediction loses one cycle per access. A commit that finds all eight entries
+taken is not trained, which happens only in tight loops that leave no free
+cycle.
 
 After reset the macros are swept to zero for 256 cycles with ``steal``
 raised.
@@ -1251,8 +1268,8 @@ raised.
 Storage
 ~~~~~~~
 
-br_tage alone (``make synth SYNTH_TOP=br_tage``) counts 190,470 bits, 23.3
-KiB: 180,224 in macros (16,384 bimodal and 163,840 tagged) and 10,246
+br_tage alone (``make synth SYNTH_TOP=br_tage``) counts 190,471 bits, 23.3
+KiB: 180,224 in macros (16,384 bimodal and 163,840 tagged) and 10,247
 flops, mostly the history checkpoints (5,232), the corrector (1,152), the
 loop records (1,056) and the training queue and write-back rows (about
 2,000).
@@ -1265,9 +1282,10 @@ committed stream is right whatever it predicts, and two bound checkers run
 in them. One checks that an override names the conditional block enqueued
 two cycles earlier that no squash has removed, flips its direction and
 carries the matching target, and that training never takes the bimodal bank
-P0 reads. The other keeps a shadow of the direction and path bits, rolled
-back on every squash, and checks the history pointer, the buffer, the path
-and every fold against it in every cycle. The program ``pred_loop_sc``
+P0 reads nor the tagged read of a block leaving P1. The other keeps a shadow
+of the direction and path bits, rolled back on every squash, and checks the
+history pointer, the buffer, the path and every fold against it in every
+cycle. The program ``pred_loop_sc``
 exercises the loop predictor and the tagged tables.
 
 br_ind (indirect targets and return stack)
@@ -1285,7 +1303,8 @@ Signal                  Dir   Width  Meaning
 sq_*                    in           Squash bus.
 sq_brtype               in    3      Branch type at the squash point when keep
                                      is set, else BR_BRT_NONE.
-sq_ret_pc               in    48     PC after that instruction.
+sq_ret_pc               in    48     PC after that instruction, in the
+                                     cycle after the squash.
 p0_valid, p0_pc         in    1, 48  P0 block start; the ITTAGE read starts.
 p0_fire                 in    1      The P0 block moves to P1.
 p1_fire                 in    1      The P1 block is enqueued at p1_ptr.
@@ -1320,20 +1339,31 @@ P1 uses it as its target. A push onto a full stack wraps and overwrites the
 oldest entry, and the depth stays at 32. A pop from an empty stack changes
 nothing, and ``ras_top_valid`` low tells br_npc to keep the BTB target.
 
-Every enqueued block saves the top pointer, the depth and the top entry from
-before its own push or pop in its FTQ entry's checkpoint (59 bits). A squash
-at block N restores N's checkpoint, writes the saved top entry back into the
-stack, and then applies N's call or return again when ``sq_keep`` is set and
-``sq_brtype`` names one. We apply the restore in the cycle after the squash,
-which is safe because P1 is always empty then. Entries below the top that a
-wrong path overwrote stay wrong. For example, a wrong path that pops twice and
-pushes once leaves the entry under the restored top replaced.
+Every enqueued block saves the top pointer, the depth, and the top entry with
+its neighbours below and above from before its own push or pop in its FTQ
+entry's checkpoint (155 bits). A squash at block N restores N's checkpoint,
+writes the three saved entries back into the stack, and then applies N's
+call or return again when ``sq_keep`` is set and ``sq_brtype`` names one. A
+return applied again takes the saved entry below the top as its new top,
+because the written-back copy is not in the stack until the end of that
+cycle. We apply the restore in the cycle after the squash, which is safe
+because P1 is always empty then.
+
+The two neighbours cover the common wrong paths. On a full stack the entry
+above the top is the oldest one. At the bottom of a recursion 32 calls deep,
+a mispredicted exit branch sends the wrong path into one more call, whose
+push would otherwise replace the return address of the outermost call. A
+wrong path that returns twice and then calls once replaces the entry below
+the top. Entries further away that a wrong path overwrote stay wrong, as
+after three returns and a call.
 
 ITTAGE
 ~~~~~~
 
 Four tagged tables of 256 entries hash the block start with 2, 4, 8 and 16
-symbols of path history. Each table is two macros of 128 x 64 bits split by
+symbols of path history. The row index folds the history in 8-bit pieces,
+each rotated by one bit more than the one before, so that a symbol that
+repeats two places later does not cancel itself. Each table is two macros of 128 x 64 bits split by
 the low row bit, with one entry per row:
 
 ====== ======= ===================================================
@@ -1372,7 +1402,10 @@ the block's training record (100 bits per FTQ entry: the provider's table,
 row, tag, confidence, useful bit and target, whether it matched
 ``p1_target``, and the allocation candidate), so commit never reads a table.
 
-Training takes commits of taken JALR and ICALL blocks that have a record. The
+Training takes commits of JALR and ICALL blocks that have a record, taken or
+not. A jump to its own fall-through PC commits as not taken, with that PC as
+its target, and it must still train (a switch case placed right after the
+jump is an example). The
 provider's confidence goes up when its target was right and down when it was
 wrong. At zero the target is replaced. The useful bit follows the provider
 whenever its target differed from the fast one. When ``tr_mispred`` is set
