@@ -42,6 +42,12 @@ module br_ftq #(
     input wire [    `BR_REL_W-1:0] pd_end_rel,
     input wire [     `BR_VA_W-1:0] pd_target,
 
+    // P3 override
+    input wire                     ov_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] ov_ptr,
+    input wire                     ov_taken,
+    input wire [     `BR_VA_W-1:0] ov_target,
+
     // Squash bus
     output wire                     sq_valid,
     output wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
@@ -50,6 +56,9 @@ module br_ftq #(
     output wire                     sq_backend,
     output wire [  `BR_SQSRC_W-1:0] sq_src,
     output wire [     `BR_VA_W-1:0] sq_target,
+    output wire [    `BR_BRT_W-1:0] sq_brtype,
+    output wire                     sq_taken,
+    output wire [     `BR_VA_W-1:0] sq_ret_pc,
 
     // Fetch read port
     output wire                     fetch_valid,
@@ -91,6 +100,7 @@ module br_ftq #(
     output wire [      `BR_VA_W-1:0] tr_target,
     output wire                      tr_mispred,
     output wire [`BR_NPC_META_W-1:0] tr_meta,
+    output wire [ `BR_FTQ_PTR_W-1:0] tr_ptr,
     output wire [ `BR_FTQ_PTR_W-1:0] commit_ptr,
     output wire [ `BR_FTQ_IDX_W-1:0] count,
 
@@ -118,6 +128,15 @@ module br_ftq #(
   localparam [PTR_W-1:0] DEPTH_POS = DEPTH_WORD[PTR_W-1:0];
   localparam [IDX_W-1:0] LAST_IDX = LAST_WORD[IDX_W-1:0];
   localparam [IDX_W-1:0] DEPTH_IDX = DEPTH_WORD[IDX_W-1:0];
+  localparam [SEL_W:0] DEPTH_SEL = DEPTH_WORD[SEL_W:0];
+
+  // Entry index clamped to the queue, so that no read can pass its end
+  function [SEL_W-1:0] queue_sel;
+    input [SEL_W-1:0] sel;
+    begin
+      queue_sel = ({1'b0, sel} < DEPTH_SEL) ? sel : {SEL_W{1'b0}};
+    end
+  endfunction
 
   // Pointer arithmetic for a queue of DEPTH entries
 
@@ -207,6 +226,7 @@ module br_ftq #(
   reg [`BR_VA_W-1:0] tr_target_reg;
   reg tr_mispred_reg;
   reg [`BR_NPC_META_W-1:0] tr_meta_reg;
+  reg [PTR_W-1:0] tr_ptr_reg;
 
   // Occupancy
   wire [PTR_W-1:0] count_pos = ptr_pos(tail_reg, commit_reg);
@@ -234,7 +254,8 @@ module br_ftq #(
   wire [PTR_W-1:0] redirect_ptr = idx_to_ptr(s_redirect_ftq, commit_reg);
   wire [PTR_W-1:0] redirect_pos = ptr_pos(redirect_ptr, commit_reg);
   wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && idx_live[s_redirect_ftq[SEL_W-1:0]];
-  wire redirect_window_hi = start_reg[s_redirect_ftq[SEL_W-1:0]][`BR_OFF_W];
+  wire redirect_window_hi = ({1'b0, s_redirect_ftq[SEL_W-1:0]} < DEPTH_SEL) &&
+      start_reg[s_redirect_ftq[SEL_W-1:0]][`BR_OFF_W];
   wire [`BR_OFF_W-1:0] redirect_window_base = {redirect_window_hi, {(`BR_OFF_W - 1) {1'b0}}};
   wire [`BR_REL_W-1:0] redirect_rel;
 
@@ -247,40 +268,89 @@ module br_ftq #(
   wire [PTR_W-1:0] pd_pos = ptr_pos(pd_ptr, commit_reg);
   wire pd_live = pd_valid && !rst && (pd_ptr[IDX_W-1:0] < DEPTH_IDX) && (pd_pos < count_pos);
 
+  // Override from P3, ignored unless it names a live block
+  wire [PTR_W-1:0] ov_pos = ptr_pos(ov_ptr, commit_reg);
+  wire ov_live = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && (ov_pos < count_pos);
+  wire [SEL_W-1:0] ov_sel = ov_ptr[SEL_W-1:0];
+  wire [`BR_REL_W-1:0] ov_end_rel = end_rel_reg[queue_sel(ov_sel)];
+  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (br_rvc_reg[queue_sel(ov_sel)] ? 6'd1 : 6'd2);
+
+  // A predecode correction of the same block wins, because the branch that
+  // the override is about was never there.
+  wire ov_older = (ov_ptr[WRAP] == pd_ptr[WRAP]) ? (ov_ptr[IDX_W-1:0] < pd_ptr[IDX_W-1:0]) :
+      (ov_ptr[IDX_W-1:0] > pd_ptr[IDX_W-1:0]);
+  wire ov_wins = ov_live && (!pd_live || ov_older);
+
   // Squash select, the back end always wins
-  wire squash_live = redirect_valid ? redirect_live : pd_live;
+  wire front_live = pd_live || ov_live;
+  wire squash_live = redirect_valid ? redirect_live : front_live;
   wire [PTR_W-1:0] squash_ptr;
-  wire [PTR_W-1:0] squash_pos = redirect_valid ? redirect_pos : pd_pos;
+  wire [PTR_W-1:0] squash_pos = redirect_valid ? redirect_pos : (ov_wins ? ov_pos : pd_pos);
   wire [PTR_W-1:0] squash_tail;
   wire [PTR_W-1:0] keep_count = squash_live ? squash_pos + 1'b1 : {PTR_W{1'b0}};
   wire [IDX_W-1:0] squash_idx = squash_ptr[IDX_W-1:0];
 
-  assign squash_ptr = !redirect_valid ? pd_ptr : redirect_live ? redirect_ptr : ptr_dec(commit_reg);
+  wire [PTR_W-1:0] front_ptr = ov_wins ? ov_ptr : pd_ptr;
+
+  assign squash_ptr = !redirect_valid ? front_ptr : redirect_live ? redirect_ptr : ptr_dec(
+      commit_reg
+  );
   assign squash_tail = ptr_inc(squash_ptr);
 
-  assign sq_valid = redirect_valid || pd_live;
+  reg [`BR_SQSRC_W-1:0] squash_src;
+
+  always @(*) begin
+    if (redirect_valid) squash_src = `BR_SQSRC_BACKEND;
+    else if (ov_wins) squash_src = `BR_SQSRC_OVERRIDE;
+    else squash_src = `BR_SQSRC_PREDECODE;
+  end
+
+  assign sq_valid = redirect_valid || front_live;
   assign sq_ptr = squash_ptr;
-  assign sq_rel = redirect_valid ? redirect_rel : pd_rel;
+  assign sq_rel = redirect_valid ? redirect_rel : (ov_wins ? ov_rel : pd_rel);
   assign sq_keep = redirect_valid ? s_redirect_keep : 1'b1;
   assign sq_backend = redirect_valid;
-  assign sq_src = redirect_valid ? `BR_SQSRC_BACKEND : `BR_SQSRC_PREDECODE;
-  assign sq_target = redirect_valid ? s_redirect_target[`BR_VA_W-1:0] : pd_target;
+  assign sq_src = squash_src;
+  assign sq_target = redirect_valid ? s_redirect_target[`BR_VA_W-1:0] :
+      (ov_wins ? ov_target : pd_target);
 
   // Rewrite of the squashed entry
   wire resolved_keep = redirect_valid && s_redirect_keep;
   wire [`BR_REL_W-1:0] resolved_length = s_redirect_rvc ? 6'd1 : 6'd2;
   reg [`BR_REL_W-1:0] rewrite_end_rel;
 
+  wire front_ov = !redirect_valid && ov_wins;
+
   always @(*) begin
-    if (!redirect_valid) rewrite_end_rel = pd_end_rel;
+    if (front_ov) rewrite_end_rel = ov_end_rel;
+    else if (!redirect_valid) rewrite_end_rel = pd_end_rel;
     else if (s_redirect_keep) rewrite_end_rel = redirect_rel + resolved_length;
     else rewrite_end_rel = redirect_rel;
   end
 
-  wire rewrite_br_valid = resolved_keep && (s_redirect_type != `BR_BRT_NONE);
-  wire [`BR_BRT_W-1:0] rewrite_br_type = resolved_keep ? s_redirect_type : `BR_BRT_NONE;
-  wire rewrite_br_rvc = resolved_keep && s_redirect_rvc;
-  wire rewrite_taken = resolved_keep && s_redirect_taken;
+  // An override keeps the block's branch and changes only its direction
+  wire rewrite_br_valid = front_ov ? br_valid_reg[queue_sel(
+      ov_sel
+  )] : (resolved_keep && (s_redirect_type != `BR_BRT_NONE));
+  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? br_type_reg[queue_sel(
+      ov_sel
+  )] : (resolved_keep ? s_redirect_type : `BR_BRT_NONE);
+  wire rewrite_br_rvc = front_ov ? br_rvc_reg[queue_sel(
+      ov_sel
+  )] : (resolved_keep && s_redirect_rvc);
+  wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
+  wire rewrite_brk = redirect_valid || (front_ov && ov_taken);
+
+  // Return address of the instruction at the squash point, for the return
+  // stack. It is only meaningful when sq_brtype names a call.
+  wire [`BR_WADDR_W-1:0] squash_start_win = start_reg[queue_sel(
+      squash_ptr[SEL_W-1:0]
+  )][`BR_VA_W-1:5];
+  wire [`BR_WADDR_W-1:0] squash_end_win = squash_start_win + {{(`BR_WADDR_W - 2) {1'b0}}, rewrite_end_rel[5:4]};
+
+  assign sq_brtype = (sq_keep && rewrite_br_valid) ? rewrite_br_type : `BR_BRT_NONE;
+  assign sq_taken  = rewrite_taken;
+  assign sq_ret_pc = {squash_end_win, rewrite_end_rel[3:0], 1'b0};
 
   // Redirect target check. Translated fetch needs a sign-extended bit 47
   // (the Sv39 bits 47:38 are left to the ITLB), bare and M-mode fetch needs
@@ -351,7 +421,9 @@ module br_ftq #(
   wire [PTR_W-1:0] p2_pos = ptr_pos(p2_ptr_reg, commit_reg);
   wire [PTR_W-1:0] p3_pos = ptr_pos(p3_ptr_reg, commit_reg);
   wire p2_survives = p2_valid_reg && (p2_pos < live_count);
-  wire p3_passes = p3_valid_reg && (p3_pos < live_count);
+  // A P3 block cut by the squash steps final_ptr past the squash point,
+  // where the pull-back below catches it, so the squash is left out here.
+  wire p3_passes = p3_valid_reg && (p3_pos < count_pos);
   wire [PTR_W-1:0] final_stepped = p3_passes ? ptr_inc(p3_ptr_reg) : final_reg;
   wire [PTR_W-1:0] final_stepped_pos = p3_passes ? p3_pos + 1'b1 : final_pos;
 
@@ -445,7 +517,7 @@ module br_ftq #(
           br_rvc_reg[entry] <= rewrite_br_rvc;
           taken_reg[entry] <= rewrite_taken;
           target_reg[entry] <= sq_target;
-          brk_reg[entry] <= redirect_valid;
+          brk_reg[entry] <= rewrite_brk;
         end
 
         if (enq_here) begin
@@ -466,8 +538,9 @@ module br_ftq #(
 
   always @(posedge clk) begin
     if (s_commit_valid) begin
-      tr_start_reg <= start_reg[commit_sel];
-      tr_meta_reg <= meta_reg[commit_sel];
+      tr_start_reg <= start_reg[queue_sel(commit_sel)];
+      tr_meta_reg <= meta_reg[queue_sel(commit_sel)];
+      tr_ptr_reg <= commit_named_ptr;
       tr_br_valid_reg <= s_commit_br_valid;
       tr_br_off_reg <= s_commit_offset;
       tr_br_type_reg <= s_commit_type;
@@ -486,7 +559,9 @@ module br_ftq #(
   localparam RD_W = 3 * `BR_VA_W + `BR_REL_W + `BR_BRT_W + `BR_FAULT_W + 5;
   localparam RW_W = `BR_REL_W + `BR_BRT_W + `BR_VA_W + 4;
   localparam PR_W = `BR_VA_W + 1;
-  localparam [RD_W-1:0] REWRITE_MASK = {{`BR_VA_W{1'b0}}, {RW_W{1'b1}}, {(`BR_FAULT_W + PR_W) {1'b0}}};
+  localparam [RD_W-1:0] REWRITE_MASK = {
+    {`BR_VA_W{1'b0}}, {RW_W{1'b1}}, {(`BR_FAULT_W + PR_W) {1'b0}}
+  };
   localparam [RD_W-1:0] PROBE_MASK = {{(RD_W - PR_W) {1'b0}}, {PR_W{1'b1}}};
 
   function [RD_W-1:0] forward;
@@ -521,7 +596,7 @@ module br_ftq #(
   wire [RD_W-1:0] write_word = {
     {`BR_VA_W{1'b0}},
     rewrite_end_rel,
-    redirect_valid,
+    rewrite_brk,
     rewrite_br_valid,
     rewrite_br_type,
     rewrite_br_rvc,
@@ -539,70 +614,115 @@ module br_ftq #(
   wire [IDX_W-1:0] step_idx = (fetch_idx == LAST_IDX) ? {IDX_W{1'b0}} : fetch_idx + 1'b1;
   wire [SEL_W-1:0] hold_sel = fetch_idx[SEL_W-1:0];
   wire [SEL_W-1:0] step_sel = step_idx[SEL_W-1:0];
-  wire [SEL_W-1:0] pull_sel = commit_next[SEL_W-1:0];
+  wire [IDX_W-1:0] pull_idx = (s_commit_ftq == LAST_IDX) ? {IDX_W{1'b0}} : s_commit_ftq + 1'b1;
+  wire [SEL_W-1:0] pull_sel = pull_idx[SEL_W-1:0];
   wire [SEL_W-1:0] tail_sel = tail_reg[SEL_W-1:0];
-  wire [SEL_W-1:0] squash_sel = squash_ptr[SEL_W-1:0];
   wire [SEL_W-1:0] pr_sel = pr_ptr[SEL_W-1:0];
 
   wire [RD_W-1:0] step_stored = {
-    start_reg[step_sel],
-    end_rel_reg[step_sel],
-    brk_reg[step_sel],
-    br_valid_reg[step_sel],
-    br_type_reg[step_sel],
-    br_rvc_reg[step_sel],
-    taken_reg[step_sel],
-    target_reg[step_sel],
-    entry_fault_reg[step_sel],
-    present_reg[step_sel],
-    uncovered_reg[step_sel]
+    start_reg[queue_sel(step_sel)],
+    end_rel_reg[queue_sel(step_sel)],
+    brk_reg[queue_sel(step_sel)],
+    br_valid_reg[queue_sel(step_sel)],
+    br_type_reg[queue_sel(step_sel)],
+    br_rvc_reg[queue_sel(step_sel)],
+    taken_reg[queue_sel(step_sel)],
+    target_reg[queue_sel(step_sel)],
+    entry_fault_reg[queue_sel(step_sel)],
+    present_reg[queue_sel(step_sel)],
+    uncovered_reg[queue_sel(step_sel)]
   };
   wire [RD_W-1:0] pull_stored = {
-    start_reg[pull_sel],
-    end_rel_reg[pull_sel],
-    brk_reg[pull_sel],
-    br_valid_reg[pull_sel],
-    br_type_reg[pull_sel],
-    br_rvc_reg[pull_sel],
-    taken_reg[pull_sel],
-    target_reg[pull_sel],
-    entry_fault_reg[pull_sel],
-    present_reg[pull_sel],
-    uncovered_reg[pull_sel]
+    start_reg[queue_sel(pull_sel)],
+    end_rel_reg[queue_sel(pull_sel)],
+    brk_reg[queue_sel(pull_sel)],
+    br_valid_reg[queue_sel(pull_sel)],
+    br_type_reg[queue_sel(pull_sel)],
+    br_rvc_reg[queue_sel(pull_sel)],
+    taken_reg[queue_sel(pull_sel)],
+    target_reg[queue_sel(pull_sel)],
+    entry_fault_reg[queue_sel(pull_sel)],
+    present_reg[queue_sel(pull_sel)],
+    uncovered_reg[queue_sel(pull_sel)]
   };
+
+  // The word logic leaves the squash and the reset out wherever they make the
+  // word dead. After a reset the fetch pointer sits at the tail. The squash
+  // leaves an entry past the squash point either at the new tail or behind
+  // a pulled-back fetch pointer, and neither word is used. Only the rewrite
+  // of the squashed entry itself must be forwarded, and its hit is worked
+  // out for each squash source and picked afterwards.
+  wire word_enq = enq_valid && enq_ready;
+  wire word_can_step = (fetch_reg != tail_reg) || word_enq;
+  wire word_pr = pr_valid && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < count_pos);
+  wire [SEL_W-1:0] redirect_sel = s_redirect_ftq[SEL_W-1:0];
+  wire [SEL_W-1:0] pd_sel = pd_ptr[SEL_W-1:0];
+
+  function rewrite_at;
+    input [SEL_W-1:0] sel;
+    input by_redirect;
+    input redirect_hit;
+    input [SEL_W-1:0] redirect_at;
+    input by_ov;
+    input [SEL_W-1:0] ov_at;
+    input pd_hit;
+    input [SEL_W-1:0] pd_at;
+    begin
+      if (by_redirect) rewrite_at = redirect_hit && (redirect_at == sel);
+      else if (by_ov) rewrite_at = ov_at == sel;
+      else rewrite_at = pd_hit && (pd_at == sel);
+    end
+  endfunction
 
   wire [RD_W-1:0] hold_word = forward(
       fetch_word_reg,
-      enq_fire && (tail_sel == hold_sel),
-      squash_live && (squash_sel == hold_sel),
-      pr_live && (pr_sel == hold_sel),
+      word_enq && (tail_sel == hold_sel),
+      rewrite_at(
+          hold_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
+      word_pr && (pr_sel == hold_sel),
       enq_word,
       write_word
   );
   wire [RD_W-1:0] step_word = forward(
       step_stored,
-      enq_fire && (tail_sel == step_sel),
-      squash_live && (squash_sel == step_sel),
-      pr_live && (pr_sel == step_sel),
+      word_enq && (tail_sel == step_sel),
+      rewrite_at(
+          step_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
+      word_pr && (pr_sel == step_sel),
       enq_word,
       write_word
   );
   wire [RD_W-1:0] pull_word = forward(
       pull_stored,
-      enq_fire && (tail_sel == pull_sel),
-      squash_live && (squash_sel == pull_sel),
-      pr_live && (pr_sel == pull_sel),
+      word_enq && (tail_sel == pull_sel),
+      rewrite_at(
+          pull_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+      ),
+      word_pr && (pr_sel == pull_sel),
       enq_word,
       write_word
   );
 
-  wire fetch_pulled_back = sq_valid && (fetch_stepped_pos > keep_count);
-  wire fetch_pulled_up = !fetch_pulled_back && (fetch_stepped_pos < commit_next_pos);
+  // A pull-back leaves the fetch pointer at the new tail, where nothing is
+  // queued and any word will do, so only the pull-up and the step pick it.
+  // The pull-up ignores a squash in the same cycle: a commit names a fetched
+  // block, so a squash that cuts it also pulls the fetch pointer back.
+  // fetch_adv comes late from the selector, so both outcomes are built
+  // and it only drives the last select.
+  wire commit_raw = s_commit_valid && (s_commit_ftq < DEPTH_IDX) && (commit_named_pos < count_pos);
+  wire pull_if_hold = commit_raw && (fetch_pos <= commit_named_pos);
+  wire pull_if_step = commit_raw && (fetch_pos < commit_named_pos);
+
+  reg [RD_W-1:0] word_if_adv;
+  reg [RD_W-1:0] word_if_idle;
 
   always @(*) begin
-    if (fetch_pulled_up) fetch_word_next = pull_word;
-    else if (fetch_step) fetch_word_next = step_word;
-    else fetch_word_next = hold_word;
+    if (!word_can_step) word_if_adv = pull_if_hold ? pull_word : hold_word;
+    else word_if_adv = pull_if_step ? pull_word : step_word;
+    word_if_idle = pull_if_hold ? pull_word : hold_word;
+    fetch_word_next = fetch_adv ? word_if_adv : word_if_idle;
   end
 
   always @(posedge clk) begin
@@ -644,5 +764,6 @@ module br_ftq #(
   assign tr_target = tr_target_reg;
   assign tr_mispred = tr_mispred_reg;
   assign tr_meta = tr_meta_reg;
+  assign tr_ptr = tr_ptr_reg;
 
 endmodule

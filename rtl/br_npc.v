@@ -25,6 +25,8 @@ module br_npc (
     // Block in P0
     output wire                p0_valid,
     output wire [`BR_VA_W-1:0] p0_pc,
+    output wire                p0_fire,
+    output wire                p1_valid,
 
     // Block to the FTQ
     output wire                      enq_valid,
@@ -37,8 +39,14 @@ module br_npc (
     output wire                      enq_taken,
     output wire [      `BR_VA_W-1:0] enq_target,
     output wire [`BR_NPC_META_W-1:0] enq_meta,
+    output wire [      `BR_VA_W-1:0] p1_ret_pc,
 
     input wire bim_taken,
+    input wire tage_steal,
+
+    // Return stack top for a return in the P1 block
+    input wire                ras_top_valid,
+    input wire [`BR_VA_W-1:0] ras_top,
 
     // Training from commit
     input wire                      tr_valid,
@@ -199,7 +207,7 @@ module br_npc (
   // out to keep the redirect path off the macro enables.
   wire predict_on = !rst && !btb_sweep;
   wire p1_blocked = p1_valid_reg && !enq_ready;
-  wire p0_read_want = predict_on && !fetch_hold && !p1_blocked;
+  wire p0_read_want = predict_on && !fetch_hold && !p1_blocked && !tage_steal;
 
   wire bank_conflict = p0_read_want && (trq_head_set[BTB_BANK_W-1:0] == p0_set[BTB_BANK_W-1:0]);
   wire trq_urgent = trq_full || (trq_wait_reg == TRQ_MAX_WAIT);
@@ -269,10 +277,10 @@ module br_npc (
   reg hit_taken;
 
   always @(*) begin
-    hit_entry = {BTB_ENTRY_W{1'b0}};
+    hit_entry   = {BTB_ENTRY_W{1'b0}};
     hit_end_rel = {`BR_REL_W{1'b0}};
-    hit_taken = 1'b0;
-    way_lower = 1'b0;
+    hit_taken   = 1'b0;
+    way_lower   = 1'b0;
     for (way = 0; way < BTB_WAYS; way = way + 1) begin
       way_first[way] = way_match[way] && !way_lower;
       way_lower = way_lower || way_match[way];
@@ -282,10 +290,9 @@ module br_npc (
       way_dir = (p1_ubtb_hit_reg && (p1_ubtb_end_rel_reg == way_end_rel)) ?
           p1_ubtb_ctr_taken_reg : bim_taken;
       if (way_first[way]) begin
-        hit_entry = hit_entry | way_entry;
+        hit_entry   = hit_entry | way_entry;
         hit_end_rel = hit_end_rel | way_end_rel;
-        hit_taken = hit_taken |
-            ((way_entry[BTB_TYPE_HI:BTB_TYPE_LO] != `BR_BRT_COND) || way_dir);
+        hit_taken   = hit_taken | ((way_entry[BTB_TYPE_HI:BTB_TYPE_LO] != `BR_BRT_COND) || way_dir);
       end
     end
   end
@@ -334,7 +341,9 @@ module br_npc (
 
   // Block and next PC from the BTB's view
   wire [`BR_REL_W-1:0] p1_end_rel = p1_fresh_reg ? now_end_rel : held_end_rel_reg;
-  wire [`BR_VA_W-1:0] p1_target = {p1_pc_reg[`BR_VA_W-1:TGT_HI_LO], p1_target_lo, 1'b0};
+  wire p1_return = (p1_type == `BR_BRT_RET) && ras_top_valid;
+  wire [`BR_VA_W-1:0] p1_btb_target = {p1_pc_reg[`BR_VA_W-1:TGT_HI_LO], p1_target_lo, 1'b0};
+  wire [`BR_VA_W-1:0] p1_target = p1_return ? ras_top : p1_btb_target;
 
   reg [WIN_W-1:0] p1_end_win;
 
@@ -346,11 +355,18 @@ module br_npc (
     endcase
   end
 
-  wire [`BR_VA_W-1:0] p1_next = p1_taken ? p1_target : {p1_end_win, p1_end_rel[3:0], 1'b0};
+  wire [`BR_VA_W-1:0] p1_fall = {p1_end_win, p1_end_rel[3:0], 1'b0};
+  wire [`BR_VA_W-1:0] p1_next = p1_taken ? p1_target : p1_fall;
 
   // P0 always predicts P1's successor, so a different PC means the
   // micro-BTB was wrong.
-  wire p1_resteer = p1_valid_reg && (p1_next != pc_reg);
+  // Each candidate is compared on its own, so that the return stack top,
+  // which comes from registers, stays off the BTB's path to the re-steer.
+  wire p1_miss_btb = p1_btb_target != pc_reg;
+  wire p1_miss_ras = ras_top != pc_reg;
+  wire p1_miss_fall = p1_fall != pc_reg;
+  wire p1_miss_taken = p1_return ? p1_miss_ras : p1_miss_btb;
+  wire p1_resteer = p1_valid_reg && (p1_taken ? p1_miss_taken : p1_miss_fall);
 
   // Stage control. p0_valid comes from registers only, because the bypass
   // read and the cache lookup hang off it in the same cycle. A P0 block
@@ -359,6 +375,8 @@ module br_npc (
 
   assign p0_valid = btb_rd_en;
   assign p0_pc = pc_reg;
+  assign p0_fire = p0_advance;
+  assign p1_valid = p1_valid_reg;
 
   assign enq_valid = p1_valid_reg && !rst && !sq_valid && !fetch_hold;
   wire enq_fire = enq_valid && enq_ready;
@@ -428,7 +446,8 @@ module br_npc (
         {UBTB_IDX_W{1'b0}};
   end
 
-  assign enq_meta = meta;
+  assign enq_meta  = meta;
+  assign p1_ret_pc = p1_fall;
 
   // Training
 
