@@ -99,6 +99,7 @@ module br_dec (
   wire                   h2_new;
   wire                   h0_q_first;
   wire [            1:0] h0_q_win_lo;
+  wire                   h0_q_two;
   wire [            1:0] h0_q_roff;
   wire [         RW-1:0] h0_q_end_rel;
   wire                   h0_q_last;
@@ -193,6 +194,7 @@ module br_dec (
       .h2_new       (h2_new),
       .h0_q_first   (h0_q_first),
       .h0_q_win_lo  (h0_q_win_lo),
+      .h0_q_two     (h0_q_two),
       .h0_q_roff    (h0_q_roff),
       .h0_q_end_rel (h0_q_end_rel),
       .h0_q_last    (h0_q_last),
@@ -280,6 +282,7 @@ module br_dec (
       .h2_new      (h2_new),
       .h0_q_first  (h0_q_first),
       .h0_q_win_lo (h0_q_win_lo),
+      .h0_q_two    (h0_q_two),
       .h0_q_roff   (h0_q_roff),
       .h0_q_end_rel(h0_q_end_rel),
       .h0_q_last   (h0_q_last),

@@ -4,9 +4,9 @@
 // out, into the D2 register. The stage also checks predicted-taken ends
 // (predecode correction), turns faulting bytes into exception slots and stops
 // the stream behind an exception. An entry pushed in this cycle (a bypass read)
-// that starts a stream is decoded from its start and windows alone. Its end,
-// break and drop arrive late, so they are applied to the D2 register in the
-// next cycle, which trims the group and rewinds the stage if needed.
+// that starts a stream is decoded from its start and windows alone. Its size,
+// end, break and drop arrive late, so they are applied to the D2 register in
+// the next cycle, which trims the group and rewinds the stage if needed.
 `include "br_defs.vh"
 
 module br_dec_align (
@@ -28,6 +28,7 @@ module br_dec_align (
     // Stored fields of entry i, for the paths that do not wait for the push
     input wire                 h0_q_first,
     input wire [          1:0] h0_q_win_lo,
+    input wire                 h0_q_two,
     input wire [          1:0] h0_q_roff,
     input wire [`BR_REL_W-1:0] h0_q_end_rel,
     input wire                 h0_q_last,
@@ -174,6 +175,7 @@ module br_dec_align (
   reg             late_brk_reg;
   reg             late_last_reg;
   reg             late_dead_reg;
+  reg             late_two_reg;
   reg             late_halt_reg;
 
   // Stage state in front of the last group
@@ -276,6 +278,7 @@ module br_dec_align (
       .h2_new      (h2_new),
       .h0_q_first  (h0_q_first),
       .h0_q_win_lo (h0_q_win_lo),
+      .h0_q_two    (h0_q_two),
       .h0_q_roff   (h0_q_roff),
       .h0_q_end_rel(h0_q_end_rel),
       .h0_q_last   (h0_q_last),
@@ -299,7 +302,6 @@ module br_dec_align (
       .h0_cut_keep (h0_cut_keep),
       .h0_ptr      (h0_ptr),
       .h0_win      (h0_win),
-      .h0_two      (h0_two),
       .h0_stream   (h0_stream),
       .h0_start    (h0_start),
       .h0_fault    (h0_fault),
@@ -404,9 +406,10 @@ module br_dec_align (
   wire                d2_free = !(|d2_valid) || d2_take;
   wire                run = !sq_valid && !pd_wait_reg && d2_free && !fix_any;
 
-  // Fixup of the lanes that came from a new entry, now that its end, break
-  // and drop are known. A lane past the end, every lane of a dropped read
-  // and a lane that fails the predecode check are removed with all lanes
+  // Fixup of the lanes that came from a new entry, now that its end, break,
+  // drop and size are known. A lane past the end, a lane that reaches into a
+  // window the read did not fetch, every lane of a dropped read and a lane
+  // that fails the predecode check are removed with all lanes
   // behind them, and the stage goes back to the first removed lane. A
   // branch at the taken end gets its taken flag, and the entry is popped.
   // The stage does not decode in a fixup cycle.
@@ -429,6 +432,7 @@ module br_dec_align (
       fix_taken[x] = d2_new_reg[x] && d2_valid_reg[x] && fix_at_end && d2_branch_reg[x];
       fix_bad[x] = d2_new_reg[x] && d2_valid_reg[x] &&
           (late_dead_reg || (late_last_reg && (fix_start >= {1'b0, late_end_rel_reg})) ||
+           (!late_two_reg && (fix_stop > 7'd16)) ||
            (late_last_reg && late_brk_reg && !fix_exc && (fix_stop > {1'b0, late_end_rel_reg})) ||
            (fix_at_end && !fix_exc && !d2_branch_reg[x]));
     end
@@ -873,6 +877,7 @@ module br_dec_align (
     late_brk_reg          <= h0_brk;
     late_last_reg         <= h0_last;
     late_dead_reg         <= h0_dead;
+    late_two_reg          <= h0_two;
     late_halt_reg         <= ev_exc_new;
     before_sync_reg       <= sync_reg;
     before_fresh_reg      <= fresh_reg;

@@ -6,8 +6,8 @@
 // count tracks them. The first three entries are shown to D1, and an entry
 // being pushed or a response arriving in this cycle is shown at once, so a
 // bypass read reaches D1 in the cycle it arrives. The entry being pushed is
-// marked new: D1 leaves its late fields (end, break, drop) to the next cycle.
-// The stored fields that D1's position arithmetic needs are also given
+// marked new: D1 leaves its late fields (size, end, break, drop) to the next
+// cycle. The stored fields that D1's position arithmetic needs are also given
 // without the pushed entry, so that those paths start at registers.
 `include "br_defs.vh"
 
@@ -61,6 +61,7 @@ module br_dec_fetchbuf #(
     // Stored fields of entry i, without the entry being pushed
     output wire                 h0_q_first,
     output wire [          1:0] h0_q_win_lo,
+    output wire                 h0_q_two,
     output wire [          1:0] h0_q_roff,
     output wire [`BR_REL_W-1:0] h0_q_end_rel,
     output wire                 h0_q_last,
@@ -359,6 +360,7 @@ module br_dec_fetchbuf #(
   wire [1:0] h2_q_win_lo = win_mem[rd_ptr_plus2][1:0];
 
   assign h0_q_win_lo = win_mem[rd_ptr_reg][1:0];
+  assign h0_q_two = two_mem[rd_ptr_reg];
   assign h0_q_first = (h0_q_start_lo == h0_q_win_lo);
   assign h0_q_roff = h0_q_win_lo - h0_q_start_lo;
   assign h0_q_end_rel = end_rel_mem[rd_ptr_reg];

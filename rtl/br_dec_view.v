@@ -16,6 +16,7 @@ module br_dec_view (
     // Stored fields of entry i, for the paths that do not wait for the push
     input wire                 h0_q_first,
     input wire [          1:0] h0_q_win_lo,
+    input wire                 h0_q_two,
     input wire [          1:0] h0_q_roff,
     input wire [`BR_REL_W-1:0] h0_q_end_rel,
     input wire                 h0_q_last,
@@ -41,7 +42,6 @@ module br_dec_view (
     input wire                     h0_cut_keep,
     input wire [`BR_FTQ_PTR_W-1:0] h0_ptr,
     input wire [  `BR_WADDR_W-1:0] h0_win,
-    input wire                     h0_two,
     input wire                     h0_stream,
     input wire [     `BR_VA_W-1:0] h0_start,
     input wire [2*`BR_FAULT_W-1:0] h0_fault,
@@ -220,7 +220,9 @@ module br_dec_view (
   wire [SI_W-1:0] idx0 = {1'b0, pos_wdiff, pos_eff[4:1]};
   wire [RW-1:0] roff0 = {h0_new ? 2'd0 : h0_q_roff, 4'b0};
   assign pos_rel = idx0[RW-1:0] + roff0;
-  wire [SI_W-1:0] data_end0 = h0_two ? 7'd32 : 7'd16;
+  // A pushed entry is taken to hold two windows, because its size arrives
+  // too late for the chain. D2 removes the lanes it had past one window.
+  wire [SI_W-1:0] data_end0 = (h0_new || h0_q_two) ? 7'd32 : 7'd16;
   wire [SI_W-1:0] end_idx0 = {1'b0, h0_q_end_rel} - {1'b0, roff0};
   wire [SI_W-1:0] own_end0 = !h0_last_known ? data_end0 : (end_idx0[SI_W-1] ? {SI_W{1'b0}} : end_idx0);
   wire [SI_W-1:0] n0 = own_end0 - idx0;
