@@ -100,6 +100,7 @@ module br_dec (
   wire                   h0_q_first;
   wire [            1:0] h0_q_win_lo;
   wire                   h0_q_two;
+  wire                   h0_q_stream;
   wire [            1:0] h0_q_roff;
   wire [         RW-1:0] h0_q_end_rel;
   wire                   h0_q_last;
@@ -195,6 +196,7 @@ module br_dec (
       .h0_q_first   (h0_q_first),
       .h0_q_win_lo  (h0_q_win_lo),
       .h0_q_two     (h0_q_two),
+      .h0_q_stream  (h0_q_stream),
       .h0_q_roff    (h0_q_roff),
       .h0_q_end_rel (h0_q_end_rel),
       .h0_q_last    (h0_q_last),
@@ -283,6 +285,7 @@ module br_dec (
       .h0_q_first  (h0_q_first),
       .h0_q_win_lo (h0_q_win_lo),
       .h0_q_two    (h0_q_two),
+      .h0_q_stream (h0_q_stream),
       .h0_q_roff   (h0_q_roff),
       .h0_q_end_rel(h0_q_end_rel),
       .h0_q_last   (h0_q_last),

@@ -29,6 +29,7 @@ module br_dec_align (
     input wire                 h0_q_first,
     input wire [          1:0] h0_q_win_lo,
     input wire                 h0_q_two,
+    input wire                 h0_q_stream,
     input wire [          1:0] h0_q_roff,
     input wire [`BR_REL_W-1:0] h0_q_end_rel,
     input wire                 h0_q_last,
@@ -232,7 +233,7 @@ module br_dec_align (
   assign busy = pd_valid;
 
   // Chain view
-  wire                   use_start0;
+  wire                   use_start_q;
   wire                   entry0;
   wire [         VW-1:0] pos_eff;
   wire [         RW-1:0] pos_rel;
@@ -279,6 +280,7 @@ module br_dec_align (
       .h0_q_first  (h0_q_first),
       .h0_q_win_lo (h0_q_win_lo),
       .h0_q_two    (h0_q_two),
+      .h0_q_stream (h0_q_stream),
       .h0_q_roff   (h0_q_roff),
       .h0_q_end_rel(h0_q_end_rel),
       .h0_q_last   (h0_q_last),
@@ -339,7 +341,7 @@ module br_dec_align (
       .drop_head   (drop_head_reg),
       .entry_wait  (entry_wait_reg),
       .carry_valid (carry_valid_reg),
-      .use_start0  (use_start0),
+      .use_start_q (use_start_q),
       .entry0      (entry0),
       .pos_eff     (pos_eff),
       .pos_rel     (pos_rel),
@@ -481,7 +483,7 @@ module br_dec_align (
   end
 
   // Held instruction in front of the new stream
-  wire k_hi_ok = carry_full_reg || (use_start0 && pre_ok);
+  wire k_hi_ok = carry_full_reg || (use_start_q && pre_ok);
   wire [HW-1:0] k_hi = carry_full_reg ? carry_hi_reg : pre_hw;
   wire k_is32 = (carry_lo_reg[1:0] == 2'b11);
   wire k_exc = !carry_full_reg && k_is32 && (pre_fault != `BR_FAULT_NONE);
@@ -513,7 +515,7 @@ module br_dec_align (
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
       if (carry_valid_reg && (k == 0)) begin
-        f_ready[k]   = h0_active && use_start0 && (!k_is32 || k_hi_ok);
+        f_ready[k]   = use_start_q && (!k_is32 || k_hi_ok);
         f_exc[k]     = k_exc;
         f_hihalf[k]  = 1'b1;
         f_cause[k]   = pre_fault;

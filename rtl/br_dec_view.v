@@ -17,6 +17,7 @@ module br_dec_view (
     input wire                 h0_q_first,
     input wire [          1:0] h0_q_win_lo,
     input wire                 h0_q_two,
+    input wire                 h0_q_stream,
     input wire [          1:0] h0_q_roff,
     input wire [`BR_REL_W-1:0] h0_q_end_rel,
     input wire                 h0_q_last,
@@ -87,7 +88,7 @@ module br_dec_view (
     input wire                carry_valid,
 
     // Head entry
-    output wire                 use_start0,
+    output wire                 use_start_q,
     output wire                 entry0,
     output wire [ `BR_VA_W-1:0] pos_eff,
     output wire [`BR_REL_W-1:0] pos_rel,
@@ -185,11 +186,13 @@ module br_dec_view (
   // continuation, but D1 has left the chain at the false end, so that
   // block's first read restarts decoding from its start.
   // A new entry is taken only as a block's first read, so everything but
-  // that check assumes it is one, and the push stays off the chain.
-  wire h0_first_a = h0_new || h0_q_first;
+  // that check assumes it is one, and the push stays off the chain. The
+  // position and the held instruction use the stored head's stream start,
+  // and the pushed stream bit only gates the head.
   wire h1_first_a = h1_q_first;
   wire h2_first_a = h2_q_first;
-  wire h0_stream_start = (h0_stream || resume) && h0_first_a;
+  wire h0_stream_start_q = (h0_q_stream || resume) && h0_q_first;
+  wire h0_stream_start = h0_new ? (h0_stream || resume) : h0_stream_start_q;
   wire h1_stream_start = h1_stream && h1_first_a;
   wire h2_stream_start = h2_stream && h2_first_a;
 
@@ -206,14 +209,15 @@ module br_dec_view (
   wire h2_brk_known = h2_q_brk;
 
   // Head entry and decode position
-  assign use_start0 = h0_stream_start && (!sync || fresh);
+  wire use_start0 = h0_stream_start && (!sync || fresh);
+  assign use_start_q = h0_stream_start_q && (!sync || fresh);
   assign entry0 = use_start0 && h0_stream;
 
   // An entry pushed in this cycle is decoded at once only when it starts a
   // stream, and otherwise from the next cycle on. Its late stream bit then
   // only gates the stage, and the position starts from its start offset.
   wire new_taken = !h0_new || use_start0;
-  wire from_start = h0_new || use_start0;
+  wire from_start = h0_new || use_start_q;
   assign pos_eff = from_start ? h0_start : pos;
 
   wire [1:0] pos_wdiff = from_start ? 2'd0 : pos[6:5] - h0_q_win_lo;
