@@ -367,9 +367,15 @@ decoded in that cycle only when it starts a stream, from its start and
 windows alone. One that continues a stream waits a cycle in the buffer like
 any other entry, and so does a bypass entry behind a stored head, so the
 pushed fields only reach D1's position arithmetic through the head's start.
-The end, break and drop bits of a bypass entry are registered and applied one
-stage later, when lanes past the end or of a dropped read leave D2 and D1
-rewinds to the first removed lane. D1 cuts a group in
+The pushed stream bit only gates the head. The decode position is chosen by
+the stored head's stream bit, because a pushed head always starts at its
+start. D1 takes a bypass entry to hold two windows. Its size,
+end, break and drop bits are registered and applied one stage later, when
+lanes past the end, lanes that reach into a window the read did not fetch
+(a one-window read at a page end) or lanes of a dropped read leave D2 and D1
+rewinds to the first removed lane. For example, a 4-byte instruction at
+halfword 15 of a one-window read is removed in D2 and decoded again from the
+stored entry, where it waits for the next read. D1 cuts a group in
 front of a possible fused-pair head whose successor it cannot see yet. At a
 predecode correction the instruction at the false end is held back when its
 upper half was never fetched or when it may head a fused pair, and is
