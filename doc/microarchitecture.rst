@@ -353,13 +353,13 @@ br_dec
 
 The fetch buffer holds 8 descriptors with their windows; response data is
 written at the read pointer plus the data count and descriptors go into the
-free tail slot every cycle, so neither write waits on the push. D1 sees three
-entries, so a group runs through a short block that ends taken and on into
-the target stream. D1 is two modules. br_dec_view lays the halfwords of
+free tail slot every cycle, so neither write waits on the push. D1 sees
+three entries, so a group runs through a short block that ends taken and on
+into the target stream. D1 is two modules. br_dec_view lays the halfwords of
 those entries out along the instruction chain from the decode position and
 gives the first six instructions on it, and br_dec_align picks the group,
-pops entries and loads the D2 register. The group size is kept one-hot, so it
-only steers the selects of the pop count and the next position, which are
+pops entries and loads the D2 register. The group size is kept one-hot, so
+it only steers the selects of the pop count and the next position, which are
 compared for every lane in parallel. The next position is kept as its low
 bits and a small code that names its window, and the window address is
 picked last. A bypass entry (pushed in the cycle its response arrives) is
@@ -368,20 +368,22 @@ windows alone. One that continues a stream waits a cycle in the buffer like
 any other entry, and so does a bypass entry behind a stored head, so the
 pushed fields only reach D1's position arithmetic through the head's start.
 The pushed stream bit only gates the head. The decode position is chosen by
-the stored head's stream bit, because a pushed head always starts at its
-start. D1 takes a bypass entry to hold two windows. Its size,
-end, break and drop bits are registered and applied one stage later, when
-lanes past the end, lanes that reach into a window the read did not fetch
-(a one-window read at a page end) or lanes of a dropped read leave D2 and D1
+the stored head's stream bit, because a pushed head is only taken when it
+starts a stream. D1 takes a bypass entry to hold two windows. Its size, end,
+break and drop bits are registered and applied one stage later, when lanes
+past the end, lanes that reach into a window the read did not fetch (a
+one-window read at a page end) or lanes of a dropped read leave D2 and D1
 rewinds to the first removed lane. For example, a 4-byte instruction at
 halfword 15 of a one-window read is removed in D2 and decoded again from the
-stored entry, where it waits for the next read. D1 cuts a group in
-front of a possible fused-pair head whose successor it cannot see yet. At a
-predecode correction the instruction at the false end is held back when its
-upper half was never fetched or when it may head a fused pair, and is
-delivered with the corrected stream. A squash that names the first
-instruction of a fused pair with keep set would drop the second one inside
-the decoder, so a front-end squash on a fused pair names the second
+stored entry, where it waits for the next read. D1 cuts a group in front of
+a possible fused-pair head whose successor it cannot see yet. At a predecode
+correction the instruction at the false end is held back when its upper half
+was never fetched or when it may head a fused pair, and is delivered with
+the corrected stream. It is copied from its D2 lane in the cycle after the
+correction is raised, while D1 waits for the squash, so the select of the
+correcting lane stays off the holding registers. A squash that names the
+first instruction of a fused pair with keep set would drop the second one
+inside the decoder, so a front-end squash on a fused pair names the second
 instruction. D2 checks that each pair of neighbours lies in one window, the
 second right after the first, and D3 pairs them from that flag and the
 decoded kinds.

@@ -223,6 +223,11 @@ module br_dec_align (
   reg             carry_entry_next;
   reg             carry_head_reg;
   reg             carry_head_next;
+  reg             carry_load_reg;
+  reg             carry_load_next;
+  reg [      2:0] carry_at_reg;
+  reg [LANES-1:0] d2_full_reg;
+  reg [LANES-1:0] d2_head_reg;
 
   reg             pd_valid_next;
   reg [   PW-1:0] pd_ptr_next;
@@ -509,7 +514,6 @@ module br_dec_align (
   reg [LANES-1:0] f_entry;
   reg [LANES-1:0] f_nocache;
   reg [LANES-1:0] f_new;
-  reg [HW-1:0] f_hi[0:LANES-1];
   reg [2:0] src;
 
   always @(*) begin
@@ -527,7 +531,6 @@ module br_dec_align (
         f_branch[k]  = 1'b0;
         f_win_end[k] = k_win_end;
         f_bits[k]    = k_is32 ? {k_hi, carry_lo_reg} : {16'b0, carry_lo_reg};
-        f_hi[k]      = k_hi;
         f_pc[k]      = carry_pc_reg;
         f_end_pc[k]  = carry_pc_reg;
         f_ptr[k]     = carry_ptr_reg;
@@ -549,7 +552,6 @@ module br_dec_align (
         f_branch[k]  = c_branch[src];
         f_win_end[k] = c_win_end[src];
         f_bits[k]    = c_bits[src];
-        f_hi[k]      = c_bits[src][31:16];
         f_pc[k]      = c_pc[src];
         f_end_pc[k]  = c_end_pc[src];
         f_ptr[k]     = c_ptr[src];
@@ -706,7 +708,21 @@ module br_dec_align (
       grp_valid[k] = run && h0_active && (n0_pos || carry_valid_reg) && above;
     end
   end
-  wire grp_any = |grp_valid;
+  wire          grp_any = |grp_valid;
+
+  // A held instruction is copied from its D2 lane in the cycle after the
+  // hold, when D1 waits for the correction and the lane data still stands.
+  // That keeps the correcting lane's select off the holding registers.
+  wire [   2:0] carry_at = carry_at_reg;
+  wire          carry_full_cur = carry_load_reg ? d2_full_reg[carry_at] : carry_full_reg;
+  wire [HW-1:0] carry_lo_cur = carry_load_reg ? d2_bits[32*carry_at+:HW] : carry_lo_reg;
+  wire [HW-1:0] carry_hi_cur = carry_load_reg ? d2_bits[32*carry_at+HW+:HW] : carry_hi_reg;
+  wire [VW-1:0] carry_pc_cur = carry_load_reg ? d2_pc[VW*carry_at+:VW] : carry_pc_reg;
+  wire [PW-1:0] carry_ptr_cur = carry_load_reg ? d2_ptr[PW*carry_at+:PW] : carry_ptr_reg;
+  wire [RW-1:0] carry_rel_cur = carry_load_reg ? d2_rel[RW*carry_at+:RW] : carry_rel_reg;
+  wire          carry_nocache_cur = carry_load_reg ? d2_nocache[carry_at] : carry_nocache_reg;
+  wire          carry_entry_cur = carry_load_reg ? d2_entry[carry_at] : carry_entry_reg;
+  wire          carry_head_cur = carry_load_reg ? d2_head_reg[carry_at] : carry_head_reg;
 
   // State update
   always @(*) begin
@@ -728,15 +744,16 @@ module br_dec_align (
     last_ptr_next      = last_ptr_cur;
     last_rel_next      = last_rel_cur;
     carry_valid_next   = carry_valid_reg;
-    carry_full_next    = carry_full_reg;
-    carry_lo_next      = carry_lo_reg;
-    carry_hi_next      = carry_hi_reg;
-    carry_pc_next      = carry_pc_reg;
-    carry_ptr_next     = carry_ptr_reg;
-    carry_rel_next     = carry_rel_reg;
-    carry_nocache_next = carry_nocache_reg || nocache_all;
-    carry_entry_next   = carry_entry_reg;
-    carry_head_next    = carry_head_reg;
+    carry_load_next    = 1'b0;
+    carry_full_next    = carry_full_cur;
+    carry_lo_next      = carry_lo_cur;
+    carry_hi_next      = carry_hi_cur;
+    carry_pc_next      = carry_pc_cur;
+    carry_ptr_next     = carry_ptr_cur;
+    carry_rel_next     = carry_rel_cur;
+    carry_nocache_next = carry_nocache_cur || nocache_all;
+    carry_entry_next   = carry_entry_cur;
+    carry_head_next    = carry_head_cur;
     pd_valid_next      = 1'b0;
     // Correction fields count only with pd_valid, so they are loaded in
     // every cycle that D1 runs and the late group events never enable them
@@ -799,16 +816,8 @@ module br_dec_align (
         resume_next   = 1'b1;
         sync_next     = 1'b0;
         if (ev_hold) begin
-          carry_valid_next   = 1'b1;
-          carry_full_next    = f_full[pd_at];
-          carry_lo_next      = f_bits[pd_at][15:0];
-          carry_hi_next      = f_hi[pd_at];
-          carry_pc_next      = f_pc[pd_at];
-          carry_ptr_next     = f_ptr[pd_at];
-          carry_rel_next     = f_rel[pd_at];
-          carry_nocache_next = f_nocache[pd_at] || nocache_all;
-          carry_entry_next   = f_entry[pd_at];
-          carry_head_next    = f_head[pd_at];
+          carry_valid_next = 1'b1;
+          carry_load_next  = 1'b1;
         end
       end
     end
@@ -842,7 +851,7 @@ module br_dec_align (
         end
         if (halt_cur && br_squashed(halt_ptr_reg, halt_rel_reg, sq_ptr, sq_rel, sq_keep))
           halt_next = 1'b0;
-        if (carry_valid_reg && br_squashed(carry_ptr_reg, carry_rel_reg, sq_ptr, sq_rel, sq_keep))
+        if (carry_valid_reg && br_squashed(carry_ptr_cur, carry_rel_cur, sq_ptr, sq_rel, sq_keep))
           carry_valid_next = 1'b0;
       end
     end
@@ -859,6 +868,7 @@ module br_dec_align (
       resume_reg      <= 1'b0;
       last_valid_reg  <= 1'b0;
       carry_valid_reg <= 1'b0;
+      carry_load_reg  <= 1'b0;
       pd_valid        <= 1'b0;
     end else begin
       sync_reg        <= sync_next;
@@ -870,6 +880,7 @@ module br_dec_align (
       resume_reg      <= resume_next;
       last_valid_reg  <= last_valid_next;
       carry_valid_reg <= carry_valid_next;
+      carry_load_reg  <= carry_load_next;
       pd_valid        <= pd_valid_next;
     end
   end
@@ -952,7 +963,10 @@ module br_dec_align (
         d2_branch_reg[k]   <= f_branch[k];
         d2_entry[k]        <= f_entry[k];
         d2_nocache[k]      <= f_nocache[k] || nocache_all;
+        d2_full_reg[k]     <= f_full[k];
+        d2_head_reg[k]     <= f_head[k];
       end
+      carry_at_reg <= pd_at;
     end else begin
       d2_taken_reg <= d2_taken;
       if (nocache_all) d2_nocache <= {LANES{1'b1}};
