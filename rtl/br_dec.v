@@ -101,6 +101,7 @@ module br_dec (
   wire [            1:0] h0_q_win_lo;
   wire                   h0_q_two;
   wire                   h0_q_stream;
+  wire [            4:1] h0_q_offset;
   wire [            1:0] h0_q_roff;
   wire [         RW-1:0] h0_q_end_rel;
   wire                   h0_q_last;
@@ -197,6 +198,7 @@ module br_dec (
       .h0_q_win_lo  (h0_q_win_lo),
       .h0_q_two     (h0_q_two),
       .h0_q_stream  (h0_q_stream),
+      .h0_q_offset  (h0_q_offset),
       .h0_q_roff    (h0_q_roff),
       .h0_q_end_rel (h0_q_end_rel),
       .h0_q_last    (h0_q_last),
@@ -286,6 +288,7 @@ module br_dec (
       .h0_q_win_lo (h0_q_win_lo),
       .h0_q_two    (h0_q_two),
       .h0_q_stream (h0_q_stream),
+      .h0_q_offset (h0_q_offset),
       .h0_q_roff   (h0_q_roff),
       .h0_q_end_rel(h0_q_end_rel),
       .h0_q_last   (h0_q_last),

@@ -30,6 +30,7 @@ module br_dec_align (
     input wire [          1:0] h0_q_win_lo,
     input wire                 h0_q_two,
     input wire                 h0_q_stream,
+    input wire [          4:1] h0_q_offset,
     input wire [          1:0] h0_q_roff,
     input wire [`BR_REL_W-1:0] h0_q_end_rel,
     input wire                 h0_q_last,
@@ -286,6 +287,7 @@ module br_dec_align (
       .h0_q_win_lo (h0_q_win_lo),
       .h0_q_two    (h0_q_two),
       .h0_q_stream (h0_q_stream),
+      .h0_q_offset (h0_q_offset),
       .h0_q_roff   (h0_q_roff),
       .h0_q_end_rel(h0_q_end_rel),
       .h0_q_last   (h0_q_last),
@@ -708,21 +710,29 @@ module br_dec_align (
       grp_valid[k] = run && h0_active && (n0_pos || carry_valid_reg) && above;
     end
   end
-  wire          grp_any = |grp_valid;
+  wire grp_any = |grp_valid;
 
   // A held instruction is copied from its D2 lane in the cycle after the
   // hold, when D1 waits for the correction and the lane data still stands.
   // That keeps the correcting lane's select off the holding registers.
-  wire [   2:0] carry_at = carry_at_reg;
-  wire          carry_full_cur = carry_load_reg ? d2_full_reg[carry_at] : carry_full_reg;
+  wire [2:0] carry_at = carry_at_reg;
+  wire carry_full_cur = carry_load_reg ? d2_full_reg[carry_at] : carry_full_reg;
   wire [HW-1:0] carry_lo_cur = carry_load_reg ? d2_bits[32*carry_at+:HW] : carry_lo_reg;
   wire [HW-1:0] carry_hi_cur = carry_load_reg ? d2_bits[32*carry_at+HW+:HW] : carry_hi_reg;
   wire [VW-1:0] carry_pc_cur = carry_load_reg ? d2_pc[VW*carry_at+:VW] : carry_pc_reg;
   wire [PW-1:0] carry_ptr_cur = carry_load_reg ? d2_ptr[PW*carry_at+:PW] : carry_ptr_reg;
   wire [RW-1:0] carry_rel_cur = carry_load_reg ? d2_rel[RW*carry_at+:RW] : carry_rel_reg;
-  wire          carry_nocache_cur = carry_load_reg ? d2_nocache[carry_at] : carry_nocache_reg;
-  wire          carry_entry_cur = carry_load_reg ? d2_entry[carry_at] : carry_entry_reg;
-  wire          carry_head_cur = carry_load_reg ? d2_head_reg[carry_at] : carry_head_reg;
+  wire carry_nocache_cur = carry_load_reg ? d2_nocache[carry_at] : carry_nocache_reg;
+  wire carry_entry_cur = carry_load_reg ? d2_entry[carry_at] : carry_entry_reg;
+  wire carry_head_cur = carry_load_reg ? d2_head_reg[carry_at] : carry_head_reg;
+
+  // End of each lane, formed before the correcting lane is known
+  reg [RW-1:0] f_end_rel[0:LANES-1];
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      f_end_rel[k] = f_rel[k] + ((f_bits[k][1:0] == 2'b11) ? 6'd2 : 6'd1);
+    end
+  end
 
   // State update
   always @(*) begin
@@ -769,7 +779,7 @@ module br_dec_align (
     end else if (run) begin
       pd_ptr_next     = f_ptr[pd_at];
       pd_rel_next     = f_rel[pd_at];
-      pd_end_rel_next = f_rel[pd_at] + (f_bits[pd_at][1:0] == 2'b11 ? 6'd2 : 6'd1);
+      pd_end_rel_next = f_end_rel[pd_at];
       pd_target_next  = f_end_pc[pd_at];
     end
 

@@ -63,6 +63,7 @@ module br_dec_fetchbuf #(
     output wire [          1:0] h0_q_win_lo,
     output wire                 h0_q_two,
     output wire                 h0_q_stream,
+    output wire [          4:1] h0_q_offset,
     output wire [          1:0] h0_q_roff,
     output wire [`BR_REL_W-1:0] h0_q_end_rel,
     output wire                 h0_q_last,
@@ -363,6 +364,7 @@ module br_dec_fetchbuf #(
   assign h0_q_win_lo = win_mem[rd_ptr_reg][1:0];
   assign h0_q_two = two_mem[rd_ptr_reg];
   assign h0_q_stream = stream_mem[rd_ptr_reg];
+  assign h0_q_offset = start_mem[rd_ptr_reg][4:1];
   assign h0_q_first = (h0_q_start_lo == h0_q_win_lo);
   assign h0_q_roff = h0_q_win_lo - h0_q_start_lo;
   assign h0_q_end_rel = end_rel_mem[rd_ptr_reg];

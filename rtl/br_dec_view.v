@@ -18,6 +18,7 @@ module br_dec_view (
     input wire [          1:0] h0_q_win_lo,
     input wire                 h0_q_two,
     input wire                 h0_q_stream,
+    input wire [          4:1] h0_q_offset,
     input wire [          1:0] h0_q_roff,
     input wire [`BR_REL_W-1:0] h0_q_end_rel,
     input wire                 h0_q_last,
@@ -220,8 +221,11 @@ module br_dec_view (
   wire from_start = h0_new || use_start_q;
   assign pos_eff = from_start ? h0_start : pos;
 
+  // The pushed start passes one select on its way to the index
+  wire [3:0] stored_offset = use_start_q ? h0_q_offset : pos[4:1];
+  wire [3:0] head_offset = h0_new ? h0_start[4:1] : stored_offset;
   wire [1:0] pos_wdiff = from_start ? 2'd0 : pos[6:5] - h0_q_win_lo;
-  wire [SI_W-1:0] idx0 = {1'b0, pos_wdiff, pos_eff[4:1]};
+  wire [SI_W-1:0] idx0 = {1'b0, pos_wdiff, head_offset};
   wire [RW-1:0] roff0 = {h0_new ? 2'd0 : h0_q_roff, 4'b0};
   assign pos_rel = idx0[RW-1:0] + roff0;
   // A pushed entry is taken to hold two windows, because its size arrives
