@@ -99,6 +99,9 @@ module br_dec (
   wire                   h2_new;
   wire                   h0_q_first;
   wire [            1:0] h0_q_win_lo;
+  wire                   h0_q_two;
+  wire                   h0_q_stream;
+  wire [            4:1] h0_q_offset;
   wire [            1:0] h0_q_roff;
   wire [         RW-1:0] h0_q_end_rel;
   wire                   h0_q_last;
@@ -193,6 +196,9 @@ module br_dec (
       .h2_new       (h2_new),
       .h0_q_first   (h0_q_first),
       .h0_q_win_lo  (h0_q_win_lo),
+      .h0_q_two     (h0_q_two),
+      .h0_q_stream  (h0_q_stream),
+      .h0_q_offset  (h0_q_offset),
       .h0_q_roff    (h0_q_roff),
       .h0_q_end_rel (h0_q_end_rel),
       .h0_q_last    (h0_q_last),
@@ -280,6 +286,9 @@ module br_dec (
       .h2_new      (h2_new),
       .h0_q_first  (h0_q_first),
       .h0_q_win_lo (h0_q_win_lo),
+      .h0_q_two    (h0_q_two),
+      .h0_q_stream (h0_q_stream),
+      .h0_q_offset (h0_q_offset),
       .h0_q_roff   (h0_q_roff),
       .h0_q_end_rel(h0_q_end_rel),
       .h0_q_last   (h0_q_last),

@@ -4,9 +4,9 @@
 // out, into the D2 register. The stage also checks predicted-taken ends
 // (predecode correction), turns faulting bytes into exception slots and stops
 // the stream behind an exception. An entry pushed in this cycle (a bypass read)
-// that starts a stream is decoded from its start and windows alone. Its end,
-// break and drop arrive late, so they are applied to the D2 register in the
-// next cycle, which trims the group and rewinds the stage if needed.
+// that starts a stream is decoded from its start and windows alone. Its size,
+// end, break and drop arrive late, so they are applied to the D2 register in
+// the next cycle, which trims the group and rewinds the stage if needed.
 `include "br_defs.vh"
 
 module br_dec_align (
@@ -28,6 +28,9 @@ module br_dec_align (
     // Stored fields of entry i, for the paths that do not wait for the push
     input wire                 h0_q_first,
     input wire [          1:0] h0_q_win_lo,
+    input wire                 h0_q_two,
+    input wire                 h0_q_stream,
+    input wire [          4:1] h0_q_offset,
     input wire [          1:0] h0_q_roff,
     input wire [`BR_REL_W-1:0] h0_q_end_rel,
     input wire                 h0_q_last,
@@ -174,6 +177,7 @@ module br_dec_align (
   reg             late_brk_reg;
   reg             late_last_reg;
   reg             late_dead_reg;
+  reg             late_two_reg;
   reg             late_halt_reg;
 
   // Stage state in front of the last group
@@ -220,6 +224,11 @@ module br_dec_align (
   reg             carry_entry_next;
   reg             carry_head_reg;
   reg             carry_head_next;
+  reg             carry_load_reg;
+  reg             carry_load_next;
+  reg [      2:0] carry_at_reg;
+  reg [LANES-1:0] d2_full_reg;
+  reg [LANES-1:0] d2_head_reg;
 
   reg             pd_valid_next;
   reg [   PW-1:0] pd_ptr_next;
@@ -230,7 +239,7 @@ module br_dec_align (
   assign busy = pd_valid;
 
   // Chain view
-  wire                   use_start0;
+  wire                   use_start_q;
   wire                   entry0;
   wire [         VW-1:0] pos_eff;
   wire [         RW-1:0] pos_rel;
@@ -276,6 +285,9 @@ module br_dec_align (
       .h2_new      (h2_new),
       .h0_q_first  (h0_q_first),
       .h0_q_win_lo (h0_q_win_lo),
+      .h0_q_two    (h0_q_two),
+      .h0_q_stream (h0_q_stream),
+      .h0_q_offset (h0_q_offset),
       .h0_q_roff   (h0_q_roff),
       .h0_q_end_rel(h0_q_end_rel),
       .h0_q_last   (h0_q_last),
@@ -299,7 +311,6 @@ module br_dec_align (
       .h0_cut_keep (h0_cut_keep),
       .h0_ptr      (h0_ptr),
       .h0_win      (h0_win),
-      .h0_two      (h0_two),
       .h0_stream   (h0_stream),
       .h0_start    (h0_start),
       .h0_fault    (h0_fault),
@@ -337,7 +348,7 @@ module br_dec_align (
       .drop_head   (drop_head_reg),
       .entry_wait  (entry_wait_reg),
       .carry_valid (carry_valid_reg),
-      .use_start0  (use_start0),
+      .use_start_q (use_start_q),
       .entry0      (entry0),
       .pos_eff     (pos_eff),
       .pos_rel     (pos_rel),
@@ -404,9 +415,10 @@ module br_dec_align (
   wire                d2_free = !(|d2_valid) || d2_take;
   wire                run = !sq_valid && !pd_wait_reg && d2_free && !fix_any;
 
-  // Fixup of the lanes that came from a new entry, now that its end, break
-  // and drop are known. A lane past the end, every lane of a dropped read
-  // and a lane that fails the predecode check are removed with all lanes
+  // Fixup of the lanes that came from a new entry, now that its end, break,
+  // drop and size are known. A lane past the end, a lane that reaches into a
+  // window the read did not fetch, every lane of a dropped read and a lane
+  // that fails the predecode check are removed with all lanes
   // behind them, and the stage goes back to the first removed lane. A
   // branch at the taken end gets its taken flag, and the entry is popped.
   // The stage does not decode in a fixup cycle.
@@ -429,6 +441,7 @@ module br_dec_align (
       fix_taken[x] = d2_new_reg[x] && d2_valid_reg[x] && fix_at_end && d2_branch_reg[x];
       fix_bad[x] = d2_new_reg[x] && d2_valid_reg[x] &&
           (late_dead_reg || (late_last_reg && (fix_start >= {1'b0, late_end_rel_reg})) ||
+           (!late_two_reg && (fix_stop > 7'd16)) ||
            (late_last_reg && late_brk_reg && !fix_exc && (fix_stop > {1'b0, late_end_rel_reg})) ||
            (fix_at_end && !fix_exc && !d2_branch_reg[x]));
     end
@@ -477,7 +490,7 @@ module br_dec_align (
   end
 
   // Held instruction in front of the new stream
-  wire k_hi_ok = carry_full_reg || (use_start0 && pre_ok);
+  wire k_hi_ok = carry_full_reg || (use_start_q && pre_ok);
   wire [HW-1:0] k_hi = carry_full_reg ? carry_hi_reg : pre_hw;
   wire k_is32 = (carry_lo_reg[1:0] == 2'b11);
   wire k_exc = !carry_full_reg && k_is32 && (pre_fault != `BR_FAULT_NONE);
@@ -503,13 +516,12 @@ module br_dec_align (
   reg [LANES-1:0] f_entry;
   reg [LANES-1:0] f_nocache;
   reg [LANES-1:0] f_new;
-  reg [HW-1:0] f_hi[0:LANES-1];
   reg [2:0] src;
 
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
       if (carry_valid_reg && (k == 0)) begin
-        f_ready[k]   = h0_active && use_start0 && (!k_is32 || k_hi_ok);
+        f_ready[k]   = use_start_q && (!k_is32 || k_hi_ok);
         f_exc[k]     = k_exc;
         f_hihalf[k]  = 1'b1;
         f_cause[k]   = pre_fault;
@@ -521,7 +533,6 @@ module br_dec_align (
         f_branch[k]  = 1'b0;
         f_win_end[k] = k_win_end;
         f_bits[k]    = k_is32 ? {k_hi, carry_lo_reg} : {16'b0, carry_lo_reg};
-        f_hi[k]      = k_hi;
         f_pc[k]      = carry_pc_reg;
         f_end_pc[k]  = carry_pc_reg;
         f_ptr[k]     = carry_ptr_reg;
@@ -543,7 +554,6 @@ module br_dec_align (
         f_branch[k]  = c_branch[src];
         f_win_end[k] = c_win_end[src];
         f_bits[k]    = c_bits[src];
-        f_hi[k]      = c_bits[src][31:16];
         f_pc[k]      = c_pc[src];
         f_end_pc[k]  = c_end_pc[src];
         f_ptr[k]     = c_ptr[src];
@@ -702,6 +712,28 @@ module br_dec_align (
   end
   wire grp_any = |grp_valid;
 
+  // A held instruction is copied from its D2 lane in the cycle after the
+  // hold, when D1 waits for the correction and the lane data still stands.
+  // That keeps the correcting lane's select off the holding registers.
+  wire [2:0] carry_at = carry_at_reg;
+  wire carry_full_cur = carry_load_reg ? d2_full_reg[carry_at] : carry_full_reg;
+  wire [HW-1:0] carry_lo_cur = carry_load_reg ? d2_bits[32*carry_at+:HW] : carry_lo_reg;
+  wire [HW-1:0] carry_hi_cur = carry_load_reg ? d2_bits[32*carry_at+HW+:HW] : carry_hi_reg;
+  wire [VW-1:0] carry_pc_cur = carry_load_reg ? d2_pc[VW*carry_at+:VW] : carry_pc_reg;
+  wire [PW-1:0] carry_ptr_cur = carry_load_reg ? d2_ptr[PW*carry_at+:PW] : carry_ptr_reg;
+  wire [RW-1:0] carry_rel_cur = carry_load_reg ? d2_rel[RW*carry_at+:RW] : carry_rel_reg;
+  wire carry_nocache_cur = carry_load_reg ? d2_nocache[carry_at] : carry_nocache_reg;
+  wire carry_entry_cur = carry_load_reg ? d2_entry[carry_at] : carry_entry_reg;
+  wire carry_head_cur = carry_load_reg ? d2_head_reg[carry_at] : carry_head_reg;
+
+  // End of each lane, formed before the correcting lane is known
+  reg [RW-1:0] f_end_rel[0:LANES-1];
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      f_end_rel[k] = f_rel[k] + ((f_bits[k][1:0] == 2'b11) ? 6'd2 : 6'd1);
+    end
+  end
+
   // State update
   always @(*) begin
     sync_next       = sync_cur;
@@ -722,15 +754,16 @@ module br_dec_align (
     last_ptr_next      = last_ptr_cur;
     last_rel_next      = last_rel_cur;
     carry_valid_next   = carry_valid_reg;
-    carry_full_next    = carry_full_reg;
-    carry_lo_next      = carry_lo_reg;
-    carry_hi_next      = carry_hi_reg;
-    carry_pc_next      = carry_pc_reg;
-    carry_ptr_next     = carry_ptr_reg;
-    carry_rel_next     = carry_rel_reg;
-    carry_nocache_next = carry_nocache_reg || nocache_all;
-    carry_entry_next   = carry_entry_reg;
-    carry_head_next    = carry_head_reg;
+    carry_load_next    = 1'b0;
+    carry_full_next    = carry_full_cur;
+    carry_lo_next      = carry_lo_cur;
+    carry_hi_next      = carry_hi_cur;
+    carry_pc_next      = carry_pc_cur;
+    carry_ptr_next     = carry_ptr_cur;
+    carry_rel_next     = carry_rel_cur;
+    carry_nocache_next = carry_nocache_cur || nocache_all;
+    carry_entry_next   = carry_entry_cur;
+    carry_head_next    = carry_head_cur;
     pd_valid_next      = 1'b0;
     // Correction fields count only with pd_valid, so they are loaded in
     // every cycle that D1 runs and the late group events never enable them
@@ -746,7 +779,7 @@ module br_dec_align (
     end else if (run) begin
       pd_ptr_next     = f_ptr[pd_at];
       pd_rel_next     = f_rel[pd_at];
-      pd_end_rel_next = f_rel[pd_at] + (f_bits[pd_at][1:0] == 2'b11 ? 6'd2 : 6'd1);
+      pd_end_rel_next = f_end_rel[pd_at];
       pd_target_next  = f_end_pc[pd_at];
     end
 
@@ -793,16 +826,8 @@ module br_dec_align (
         resume_next   = 1'b1;
         sync_next     = 1'b0;
         if (ev_hold) begin
-          carry_valid_next   = 1'b1;
-          carry_full_next    = f_full[pd_at];
-          carry_lo_next      = f_bits[pd_at][15:0];
-          carry_hi_next      = f_hi[pd_at];
-          carry_pc_next      = f_pc[pd_at];
-          carry_ptr_next     = f_ptr[pd_at];
-          carry_rel_next     = f_rel[pd_at];
-          carry_nocache_next = f_nocache[pd_at] || nocache_all;
-          carry_entry_next   = f_entry[pd_at];
-          carry_head_next    = f_head[pd_at];
+          carry_valid_next = 1'b1;
+          carry_load_next  = 1'b1;
         end
       end
     end
@@ -836,7 +861,7 @@ module br_dec_align (
         end
         if (halt_cur && br_squashed(halt_ptr_reg, halt_rel_reg, sq_ptr, sq_rel, sq_keep))
           halt_next = 1'b0;
-        if (carry_valid_reg && br_squashed(carry_ptr_reg, carry_rel_reg, sq_ptr, sq_rel, sq_keep))
+        if (carry_valid_reg && br_squashed(carry_ptr_cur, carry_rel_cur, sq_ptr, sq_rel, sq_keep))
           carry_valid_next = 1'b0;
       end
     end
@@ -853,6 +878,7 @@ module br_dec_align (
       resume_reg      <= 1'b0;
       last_valid_reg  <= 1'b0;
       carry_valid_reg <= 1'b0;
+      carry_load_reg  <= 1'b0;
       pd_valid        <= 1'b0;
     end else begin
       sync_reg        <= sync_next;
@@ -864,6 +890,7 @@ module br_dec_align (
       resume_reg      <= resume_next;
       last_valid_reg  <= last_valid_next;
       carry_valid_reg <= carry_valid_next;
+      carry_load_reg  <= carry_load_next;
       pd_valid        <= pd_valid_next;
     end
   end
@@ -873,6 +900,7 @@ module br_dec_align (
     late_brk_reg          <= h0_brk;
     late_last_reg         <= h0_last;
     late_dead_reg         <= h0_dead;
+    late_two_reg          <= h0_two;
     late_halt_reg         <= ev_exc_new;
     before_sync_reg       <= sync_reg;
     before_fresh_reg      <= fresh_reg;
@@ -945,7 +973,10 @@ module br_dec_align (
         d2_branch_reg[k]   <= f_branch[k];
         d2_entry[k]        <= f_entry[k];
         d2_nocache[k]      <= f_nocache[k] || nocache_all;
+        d2_full_reg[k]     <= f_full[k];
+        d2_head_reg[k]     <= f_head[k];
       end
+      carry_at_reg <= pd_at;
     end else begin
       d2_taken_reg <= d2_taken;
       if (nocache_all) d2_nocache <= {LANES{1'b1}};
