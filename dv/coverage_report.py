@@ -3,6 +3,9 @@
 
 import sys
 
+# Required line and branch coverage of the RTL, in percent
+TARGET_PCT = 90.0
+
 
 def main():
     lines_hit = lines_all = branches_hit = branches_all = 0
@@ -36,6 +39,9 @@ def main():
     branch_pct = 100.0 * branches_hit / max(branches_all, 1)
     print(f"total lines {line_pct:.1f}% ({lines_hit}/{lines_all}), branches {branch_pct:.1f}% "
           f"({branches_hit}/{branches_all})")
+    if line_pct < TARGET_PCT or branch_pct < TARGET_PCT:
+        print(f"coverage below the {TARGET_PCT:.0f}% target")
+        return 1
     return 0
 
 
