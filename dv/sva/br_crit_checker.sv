@@ -40,11 +40,14 @@ module br_crit_checker #(
   genvar i;
   generate
     for (i = 0; i < RECORDS; i++) begin : g_record
+      // A packed copy, because Verilator cannot take $past of an element of an
+      // unpacked port
+      logic [`BR_CRIT_CNT_W-1:0] idle;
+      assign idle = rec_idle_reg[i];
+
       a_idle_grows :
       assert property (@(posedge clk) disable iff (rst)
-          rec_valid_reg[i] && !pop && !redirect |=> rec_idle_reg[i] >= $past(
-          rec_idle_reg[i]
-      ));
+          rec_valid_reg[i] && !pop && !redirect |=> idle >= $past(idle));
       a_idle_saturates :
       assert property (@(posedge clk) disable iff (rst)
           rec_count_reg[i] && rec_idle_reg[i] == CNT_MAX && !pop && !redirect && iq_empty && !uop_valid
