@@ -40,14 +40,18 @@ module br_crit_checker #(
   genvar i;
   generate
     for (i = 0; i < RECORDS; i++) begin : g_record
-      // A packed copy, because Verilator cannot take $past of an element of an
-      // unpacked port
-      logic [`BR_CRIT_CNT_W-1:0] idle;
-      assign idle = rec_idle_reg[i];
+      // The previous count is kept here rather than taken with $past, which
+      // Verilator gets wrong on an element of an unpacked port
+      logic [`BR_CRIT_CNT_W-1:0] idle_prev;
+      logic                      grow_check;
+
+      always @(posedge clk) begin
+        idle_prev  <= rec_idle_reg[i];
+        grow_check <= !rst && rec_valid_reg[i] && !pop && !redirect;
+      end
 
       a_idle_grows :
-      assert property (@(posedge clk) disable iff (rst)
-          rec_valid_reg[i] && !pop && !redirect |=> idle >= $past(idle));
+      assert property (@(posedge clk) disable iff (rst) grow_check |-> rec_idle_reg[i] >= idle_prev);
       a_idle_saturates :
       assert property (@(posedge clk) disable iff (rst)
           rec_count_reg[i] && rec_idle_reg[i] == CNT_MAX && !pop && !redirect && iq_empty && !uop_valid
