@@ -40,8 +40,8 @@ module br_crit_checker #(
   genvar i;
   generate
     for (i = 0; i < RECORDS; i++) begin : g_record
-      // The previous count is kept here rather than taken with $past, which
-      // Verilator gets wrong on an element of an unpacked port
+      // The previous count is kept in a register, because $past of an
+      // element of an unpacked port fails in the coverage build
       logic [`BR_CRIT_CNT_W-1:0] idle_prev;
       logic                      grow_check;
 
