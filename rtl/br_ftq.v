@@ -842,7 +842,7 @@ module br_ftq #(
   reg [PW_W-1:0] probe_word_next;
 
   wire [PW_W-1:0] probe_enq_fields = {enq_start, enq_end_rel, enq_taken, enq_target};
-  wire [PW_W-`BR_VA_W-1:0] probe_rewrite_fields = {rewrite_end_rel, redirect_valid, sq_target};
+  wire [PW_W-`BR_VA_W-1:0] probe_rewrite_fields = {rewrite_end_rel, rewrite_brk, sq_target};
   wire [IDX_W-1:0] probe_idx = probe_reg[IDX_W-1:0];
   wire [IDX_W-1:0] probe_step_idx = (probe_idx == LAST_IDX) ? {IDX_W{1'b0}} : probe_idx + 1'b1;
   wire [SEL_W-1:0] probe_sel = probe_idx[SEL_W-1:0];
