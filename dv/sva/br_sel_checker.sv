@@ -120,7 +120,9 @@ module br_sel_checker (
   logic [PTR_W-1:0] advanced_ptr_reg;
 
   wire real_push = fb_push && !fb_drop;
+  wire [PTR_W-1:0] advance_ptr = (unpaired_reg && !fetch_valid) ? fb_ptr : fetch_ptr;
   wire same_block = track_valid_reg && fb_ptr == track_ptr_reg;
+  wire track_push;
 
   // A read of a block that a front-end squash keeps counts in the squash
   // cycle too
@@ -129,6 +131,8 @@ module br_sel_checker (
   ))) && (!lm_valid || older(
       fb_ptr, lm_ptr
   ));
+
+  assign track_push = real_push && (!(sq_valid || lm_valid) || push_survives);
 
   // A late miss sends the decoder back to its block, which is read again
   always_ff @(posedge clk) begin
@@ -155,9 +159,15 @@ module br_sel_checker (
       end
       if (fetch_adv) begin
         advanced_valid_reg <= 1'b1;
-        advanced_ptr_reg   <= (unpaired_reg && !fetch_valid) ? fb_ptr : fetch_ptr;
+        advanced_ptr_reg   <= advance_ptr;
       end
     end
+
+    // The track ends with its block's advance. Pointers repeat every two
+    // queue lengths, and a stretch served from the micro-op cache can pass
+    // that many blocks without a push.
+    if (!rst && fetch_adv && advance_ptr == (track_push ? fb_ptr : track_ptr_reg))
+      track_valid_reg <= 1'b0;
   end
 
   a_first_read_at_start :
