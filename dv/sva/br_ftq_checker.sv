@@ -303,9 +303,11 @@ module br_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst) (sq_valid && !sq_live) |=> (tail_ptr == $past(
       commit_ptr
   )));
+  // The back end may hold a redirect through a reset, and the queue ignores
+  // it while rst is high. The edge where rst falls samples rst high.
   a_squash_source :
   assert property (@(posedge clk) disable iff (rst)
-      sq_valid == (s_redirect_valid || (pd_valid && pd_live) || (ov_valid && ov_live)));
+      sq_valid == ((s_redirect_valid && !rst) || (pd_valid && pd_live) || (ov_valid && ov_live)));
 
   // An override names a block that has not passed P3
   a_override_before_final :
