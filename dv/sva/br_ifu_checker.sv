@@ -233,8 +233,10 @@ module br_ifu_checker (
   assert property (@(posedge clk) disable iff (rst) ftq_in_range(m_uop_valid, m_uop_ftq))
   else report("a_uop_ftq_range");
 
+  // A reset drops the stalled lanes. The edge where a one-cycle reset falls
+  // samples rst high while disable iff already sees it low.
   a_uop_stable :
-  assert property (@(posedge clk) disable iff (rst) uop_stalled |-> lanes_kept(
+  assert property (@(posedge clk) disable iff (rst) !rst && uop_stalled |-> lanes_kept(
       stalled_valid, m_uop_valid, stalled_data, m_uop_data, stalled_ftq, m_uop_ftq, stalled_pc, m_uop_pc
   ))
   else report("a_uop_stable");
