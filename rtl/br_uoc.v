@@ -223,6 +223,9 @@ module br_uoc (
   reg               out_valid_reg;
   reg  [    VW-1:0] out_pc_reg;
   reg  [       1:0] hold_count_reg;
+  // A copy of hold_count_reg != 0. It selects every bit of the U3 line, so
+  // it comes straight from a flop to keep the compare off the U3 path.
+  reg               hold_any_reg;
   reg  [    VW-1:0] hold_pc_reg                                                               [0:1];
   reg  [  CNTW-1:0] hold_count_uops_reg                                                       [0:1];
   reg  [LINE_W-1:0] hold_uop_reg                                                              [0:1];
@@ -255,7 +258,7 @@ module br_uoc (
     out_count = out_count + {{(CNTW - 1) {1'b0}}, ram_rdata[UW*o]};
   end
 
-  wire hold_any = (hold_count_reg != 2'd0);
+  wire hold_any = hold_any_reg;
   assign ud_valid = !rst && (hold_any || out_valid_reg);
   assign ud_pc    = hold_any ? hold_pc_reg[0] : out_pc_reg;
   assign ud_count = hold_any ? hold_count_uops_reg[0] : out_count;
@@ -269,6 +272,7 @@ module br_uoc (
   wire    [1:0] hold_left = hold_count_reg - {1'b0, hold_pop};
   wire          out_move = out_valid_reg && !out_direct && (hold_left != 2'd2);
   wire          out_stay = out_valid_reg && !out_direct && (hold_left == 2'd2);
+  wire    [1:0] hold_count_next = hold_left + {1'b0, out_move};
 
   integer       h;
   always @(posedge clk) begin
@@ -276,10 +280,12 @@ module br_uoc (
       u2_valid_reg   <= 1'b0;
       out_valid_reg  <= 1'b0;
       hold_count_reg <= 2'd0;
+      hold_any_reg   <= 1'b0;
     end else begin
       u2_valid_reg   <= 1'b0;
       out_valid_reg  <= u2_valid_reg || out_stay;
-      hold_count_reg <= hold_left + {1'b0, out_move};
+      hold_count_reg <= hold_count_next;
+      hold_any_reg   <= hold_count_next != 2'd0;
     end
     if (!rst && hit_take) u2_valid_reg <= 1'b1;
     if (hit_take) begin

@@ -28,6 +28,7 @@ module br_uoc_checker (
     input logic                     u2_valid_reg,
     input logic                     out_stay,
     input logic [              1:0] hold_count_reg,
+    input logic                     hold_any_reg,
     input logic [ `BR_UOC_SETS-1:0] flush_sets,
     input logic                     flush_every
 );
@@ -54,6 +55,8 @@ module br_uoc_checker (
   assert property (@(posedge clk) disable iff (rst) u2_valid_reg |-> !out_stay);
   a_hold_bound :
   assert property (@(posedge clk) disable iff (rst) hold_count_reg <= 2'd2);
+  a_hold_any :
+  assert property (@(posedge clk) disable iff (rst) hold_any_reg == (hold_count_reg != 2'd0));
 
   // Fills: the macro port, the matched way, the flushed sets
   a_fill_port_free :
