@@ -410,7 +410,14 @@ whole. Its failing paths start at two ports: ``tail_ptr`` into U1's next
 state and ``ud_uop`` into U3's choice of the next shadow entry and block
 view. In br_ifu the U3 checks also feed the merge and the queue write in the
 same cycle, behind br_uoc's choice between its hold registers and the macro
-output, and those paths miss 400 MHz by up to 0.98 ns (``make synth``).
+output. That choice now comes from a flop of its own (``hold_any_reg``), and
+the paths from it still miss 400 MHz by up to 565 ps over 4,881 endpoints,
+against 573 ps over 8,939 endpoints from ``hold_count_reg`` before
+(``make synth``). The run-to-run spread of about 200 ps covers the change in
+the worst slack. Only a register stage on ``ud_*`` or on the U3 offer would
+close these paths, and either adds a cycle to the redirect-to-queue latency
+of a micro-op cache hit (4 cycles today). In the same runs no path from the
+probe results through the dispatch into the fetch buffer failed.
 
 =========================================== ========================== ===================================
 Result                                      Measured                   Measured by
@@ -815,7 +822,9 @@ U1 compares ``ul_pc`` with the eight ways of set ``ul_pc[9:5]`` (valid, tag,
 entry offset and privilege) and drives ``ul_hit`` and ``ul_vb`` straight from
 the tag flops, with a one-hot mux for VB. A hit taken in cycle t reads both
 macros in t+1 (U2) and is offered on ``ud_*`` from t+2 (U3). Two hold
-registers behind the macro output keep lines that br_sel has not taken yet.
+registers behind the macro output keep lines that br_sel has not taken yet,
+and ``hold_any_reg`` (a flop copy of a nonzero ``hold_count_reg``) picks
+between them and the macro output.
 ``ul_ready`` comes from registers only: it is high while U2, the macro
 output and the hold registers together hold at most two lines and the hold
 registers are not both full behind another line. A taken hit therefore
