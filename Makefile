@@ -119,7 +119,7 @@ model:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --jobs $(JOBS)
 
-ci: lint test elab mutants
+ci: lint test elab formal coverage mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -39,9 +39,10 @@ First review
      - Every flush clears the fill builder and the fill buffer. A probe
        drops lines in the flushed sets and marks every window already read
        as not cacheable.
-     - Programs smc_fence, probe_stream and satp_fills cover the instruction
-       cache side and pass. The micro-op cache side is not written, because
-       that unit is not built.
+     - Programs smc_fence, smc_stream, probe_stream and satp_fills, with the
+       micro-op cache on. The micro-op cache unit test (unit_uoc_s1, s3, s5)
+       drops builder and fill-buffer lines on every flush kind and checks
+       each fill against its own model. Pass.
    * - DR-3
      - Blocks E1 to E4 are present and the decoder is woken for E5. An
        eviction removes E3's line, U1 misses on E3 and sends it to the
@@ -50,7 +51,11 @@ First review
      - A miss at fetch on code found present flushes the decoder path and
        restarts it at that PC, re-runs the wake and rewinds the prefetch
        queue and pointer. Older undelivered decoder work is kept (see R2-1).
-     - Not written: the micro-op cache is not built.
+     - Programs late_miss, late_miss_wake and uoc_evict (a present line
+       evicted or probed between probe and fetch while the decoder holds
+       younger work); selector unit test (unit_sel_s1, s2: late misses and
+       rewinds against a probe and cache model); micro-op cache path test
+       (unit_seluoc_s1 to stress). Pass.
    * - DR-4
      - A 32-bit instruction crossing a window or a size-limited block end
        was split: the next window or block started at its nominal start
@@ -69,16 +74,17 @@ First review
      - major
      - A probe flushes the sets of the window before the line too.
      - Program smc_fence rewrites the upper half of an instruction that starts
-       in the line before, with the stale-byte check on; it passes for the
-       instruction cache. The micro-op cache side is not written, because
-       that unit is not built.
+       in the line before, with the stale-byte check on. The micro-op cache
+       unit test probes lines and checks that the sets of W-1, W and W+1 are
+       flushed. Pass.
    * - DR-6
      - U1 hits a line while a fill picks the same way as its victim, and U2
        reads the new line's micro-ops as the old line's.
      - critical
      - Victim choice never takes a way that U1 has matched and U2 has not
        yet read.
-     - Not written: the micro-op cache is not built.
+     - Micro-op cache unit test: fills meeting lookups in one set, against
+       its own model, and the bound assertion of br_uoc_checker. Pass.
    * - DR-7
      - After a resteer onto one-line blocks, the probe never led the cache
        path, so a missing line was found late and the switch to the
@@ -87,17 +93,18 @@ First review
      - The probe starts in P0 and walks two lines per cycle, and the bypass
        read takes a block's windows from the instruction cache in P0, so the
        decoder path is one cycle longer than the cache path.
-     - Not written: the early-wake footprint test needs the micro-op cache.
-       The bypass read latency is checked by the decoder unit test.
+     - Program footprint_wake measures the share of qualifying resteers with
+       at most one empty delivery cycle at the switch (figure in the
+       README). The probe runs its second lookup on a guessed VB instead of
+       chaining it, because two chained lookups did not fit the clock.
    * - DR-8
      - Lines bounded by the 32-byte window gave 6.4 micro-ops per cycle on a
        128-byte loop whose head is 4 bytes past a window boundary.
      - critical
      - Lines end only at a predicted-taken branch, a full line or 32 bytes
        from their entry.
-     - Programs loop128_a0, a4, a8 and a28 check 7.5 and fail, because the
-       micro-op cache is not built (known issue). The decoder alone gives
-       5.99 at every alignment.
+     - Programs loop128_a0, a4, a8 and a28 check 7.5 and reach 8.00 at
+       every alignment; the decoder alone gives 5.99 (loop128_dec). Pass.
    * - DR-9
      - One single-port tag macro gave 5.33 micro-ops per cycle in the
        decoder-only loop, cold streaming needed 1.5 to 2 tag accesses per
@@ -115,7 +122,8 @@ First review
        blocks were probed at half a block per cycle.
      - major
      - Two chained probe lookups per cycle (with DR-7).
-     - Not written: the probe is part of the prefetcher, not built.
+     - Program footprint_wake (with DR-7). The second lookup runs on a
+       guessed VB, which loses a line when consecutive lines differ in VB.
    * - DR-11
      - Per-micro-op offset and flags kept beside the 64-bit micro-op needed
        280 bits per 256-bit row, and aging needed a thirteenth tag bit.
@@ -124,8 +132,8 @@ First review
        flag and the last-of-instruction flag. Aging halves every priority
        line of a set at each half-life event.
      - The micro-op format is checked on every delivered micro-op of every
-       program. make synth counts the storage; the added tag bits are not
-       counted, because the micro-op cache is not built.
+       program. make synth counts the storage and the 12 added tag bits per
+       micro-op cache line from the tag layout.
 
 Second review
 -------------
@@ -147,8 +155,8 @@ Second review
      - critical
      - A late miss flushes only decoder work younger than the missing PC.
        Older decoder work finishes, and the restart PC is queued behind it.
-     - Not written: the micro-op cache is not built. The rule is in
-       doc/microarchitecture.rst and the case in doc/test_plan.rst.
+     - Programs late_miss_wake and uoc_evict, and the selector unit test,
+       where late misses meet older undelivered decoder work. Pass.
    * - R2-2
      - A store to code line L stalls rename behind it, the micro-op queue
        fills and U3 holds. A probe of L must wait for a matched but unread
@@ -157,9 +165,9 @@ Second review
      - A probe cancels matched but unread lookups in the flushed sets and
        repeats them from U1. The acknowledgement never depends on U3, the
        micro-op queue or rename.
-     - Instruction cache side: the acknowledgement rule is in
-       doc/interface.rst and in the cache unit test. The micro-op cache side
-       is not written.
+     - Program probe_rename (rename stalled while a probe hits a streaming
+       line) with the port checker bound on the acknowledgement; the micro-op
+       cache unit test, where a lookup in the probe cycle misses. Pass.
    * - R2-3
      - Four one-instruction blocks come from one cached line and rename
        takes their micro-ops before TAGE overrides an older block. The
@@ -169,8 +177,9 @@ Second review
      - A micro-op is offered on the output only after its block and every
        older block have passed P3 (the FTQ's final pointer). An override can
        then only remove micro-ops still in the queue.
-     - Selector unit test (unit_sel_s1, unit_sel_s2: final-pointer gating).
-       The override itself comes with TAGE-SC-L.
+     - Selector unit test (unit_sel_s1, unit_sel_s2: final-pointer gating)
+       and program pred_override (overrides with younger micro-ops queued and
+       back-end redirects next to them). Pass.
    * - R2-4
      - A 32-bit branch at 0x103E in a block starting at 0x1000 is trained as
        taken. Its second half lies in the window at 0x1040, which no block
@@ -192,4 +201,7 @@ Second review
        end of a jump or branch, squashes the younger blocks and continues on
        the sequential path, so the pair stays fused.
      - Decoder cases dec_pd_fused and dec_pd_fused_start, and program
-       smc_fence, where a trained jump is rewritten into a fused pair. Pass.
+       smc_fence, where a trained jump is rewritten into a fused pair. On the
+       micro-op cache side the unit test checks that a split pair is never
+       written, and the cache path test covers stale ends inside and after a
+       pair. Pass.
