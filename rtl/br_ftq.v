@@ -679,32 +679,28 @@ module br_ftq #(
   wire [SEL_W-1:0] pr_sel = pr_ptr[SEL_W-1:0];
   wire [SEL_W-1:0] lm_sel = lm_ptr[SEL_W-1:0];
 
-  wire [RD_W-1:0] step_stored = {
-    start_reg[queue_sel(step_sel)],
-    end_rel_reg[queue_sel(step_sel)],
-    brk_reg[queue_sel(step_sel)],
-    br_valid_reg[queue_sel(step_sel)],
-    br_type_reg[queue_sel(step_sel)],
-    br_rvc_reg[queue_sel(step_sel)],
-    taken_reg[queue_sel(step_sel)],
-    target_reg[queue_sel(step_sel)],
-    entry_fault_reg[queue_sel(step_sel)],
-    present_reg[queue_sel(step_sel)],
-    uncovered_reg[queue_sel(step_sel)]
-  };
-  wire [RD_W-1:0] pull_stored = {
-    start_reg[queue_sel(pull_sel)],
-    end_rel_reg[queue_sel(pull_sel)],
-    brk_reg[queue_sel(pull_sel)],
-    br_valid_reg[queue_sel(pull_sel)],
-    br_type_reg[queue_sel(pull_sel)],
-    br_rvc_reg[queue_sel(pull_sel)],
-    taken_reg[queue_sel(pull_sel)],
-    target_reg[queue_sel(pull_sel)],
-    entry_fault_reg[queue_sel(pull_sel)],
-    present_reg[queue_sel(pull_sel)],
-    uncovered_reg[queue_sel(pull_sel)]
-  };
+  // Stored word of an entry, in the field order of write_word
+  function [RD_W-1:0] stored_word;
+    input [SEL_W-1:0] sel;
+    begin
+      stored_word = {
+        start_reg[queue_sel(sel)],
+        end_rel_reg[queue_sel(sel)],
+        brk_reg[queue_sel(sel)],
+        br_valid_reg[queue_sel(sel)],
+        br_type_reg[queue_sel(sel)],
+        br_rvc_reg[queue_sel(sel)],
+        taken_reg[queue_sel(sel)],
+        target_reg[queue_sel(sel)],
+        entry_fault_reg[queue_sel(sel)],
+        present_reg[queue_sel(sel)],
+        uncovered_reg[queue_sel(sel)]
+      };
+    end
+  endfunction
+
+  wire [RD_W-1:0] step_stored = stored_word(step_sel);
+  wire [RD_W-1:0] pull_stored = stored_word(pull_sel);
 
   // The word logic leaves the squash and the reset out wherever they make the
   // word dead. After a reset the fetch pointer sits at the tail. The squash
@@ -736,19 +732,7 @@ module br_ftq #(
     end
   endfunction
 
-  wire [RD_W-1:0] rewind_stored = {
-    start_reg[queue_sel(lm_sel)],
-    end_rel_reg[queue_sel(lm_sel)],
-    brk_reg[queue_sel(lm_sel)],
-    br_valid_reg[queue_sel(lm_sel)],
-    br_type_reg[queue_sel(lm_sel)],
-    br_rvc_reg[queue_sel(lm_sel)],
-    taken_reg[queue_sel(lm_sel)],
-    target_reg[queue_sel(lm_sel)],
-    entry_fault_reg[queue_sel(lm_sel)],
-    present_reg[queue_sel(lm_sel)],
-    uncovered_reg[queue_sel(lm_sel)]
-  };
+  wire [RD_W-1:0] rewind_stored = stored_word(lm_sel);
 
   wire [RD_W-1:0] hold_word = forward(
       fetch_word_reg,
