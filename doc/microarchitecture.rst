@@ -9,9 +9,12 @@ turns them into micro-ops, and br_sel writes those into the 64-entry micro-op
 queue that drives ``m_uop``. When the decoder path is idle, the block in the
 predictor's P0 stage is read from the instruction cache in the same cycle
 (the bypass read), so a redirect reaches the micro-op queue in five cycles.
-The micro-op cache (br_uoc), the prefetcher (br_pfe), TAGE-SC-L (br_tage),
-ITTAGE with the return stack (br_ind) and br_crit plug into the same
-interfaces later.
+The probe (br_pfe) looks each new block up in the micro-op cache (br_uoc),
+which then serves present code eight micro-ops per cycle while the decoder
+is woken for the first code it does not hold. br_pfe also prefetches that
+code into the instruction cache. TAGE-SC-L (br_tage) and ITTAGE with the
+return stack (br_ind) override the fast prediction at P3, and br_crit asks
+br_uoc to keep the lines of critical resteer targets.
 
 This page gives the contracts between the units. Widths and encodings are the
 macros of rtl/br_defs.vh; a signal written ``x[N]`` below is a flat vector of
@@ -1445,11 +1448,10 @@ two-level decision and three common blocks. After 1,200 dispatches the last
 300 must all be predicted right, and the fast target alone, the last target
 seen, would be wrong for about three quarters of them.
 
-Rules for the units that come later
------------------------------------
+Rules across units
+------------------
 
-These rules are fixed now so the units that land later keep the contracts
-above.
+These rules tie the micro-op cache and the predictors to the contracts above.
 
 * A probe cancels every micro-op cache lookup that has matched in U1 but not
   yet read its data in U2 in the flushed sets, and repeats it from U1. The
