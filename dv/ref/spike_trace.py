@@ -161,6 +161,7 @@ class Step:
         self.next_pc = None
         self.priv_after = None
         self.satp_after = None
+        self.sfence = None
 
 
 def split_bits(value):
@@ -177,19 +178,32 @@ def parse_log(text, tohost, memory):
     fetched = {}
     pending_trap = None
     finished = False
+    # Integer registers as the commit log writes them, for sfence.vma operands
+    registers = [0] * 32
 
     for line in text.splitlines():
         match = COMMIT_LINE.match(line)
         if match:
             priv = int(match.group(1))
             pc = int(match.group(2), 16)
+            tokens = match.group(4).split()
+            bits, length = split_bits(int(match.group(3), 16))
+            if length == 4 and (bits & 0xFE007FFF) == 0x12000073:
+                rs1 = (bits >> 15) & 31
+                rs2 = (bits >> 20) & 31
+                sfence = (rs1 != 0, registers[rs1], rs2 != 0, registers[rs2] & 0xFFFF)
+            else:
+                sfence = None
+            for index, token in enumerate(tokens[:-1]):
+                written = re.fullmatch(r"x(\d+)", token)
+                if written and tokens[index + 1].startswith("0x") and int(written.group(1)) != 0:
+                    registers[int(written.group(1))] = int(tokens[index + 1], 16)
             if not started:
                 if pc != RESET_PC:
                     continue
                 started = True
-            bits, length = split_bits(int(match.group(3), 16))
             step = Step("I", pc, bits, length, priv, satp)
-            tokens = match.group(4).split()
+            step.sfence = sfence
             index = 0
             new_satp = None
             while index < len(tokens):
@@ -318,6 +332,9 @@ def trace_lines(steps):
             yield "I %x %0*x %d %d %016x %d %x" % (step.pc, step.length * 2, step.bits,
                                                   step.length, step.priv, step.satp,
                                                   branch, step.next_pc)
+            if step.sfence is not None:
+                va_valid, va, asid_valid, asid = step.sfence
+                yield "V %d %x %d %x" % (va_valid, va & ((1 << 48) - 1), asid_valid, asid)
             for address, size, value in step.stores:
                 yield "W %x %d %016x" % (address, size, value)
         else:

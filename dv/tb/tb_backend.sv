@@ -116,6 +116,18 @@ module tb_backend (
   // Visits of the counter-window marker
   int marker_visits;
 
+  // Redirects resolved inside the knob's PC range, by cause
+  longint range_redirects[8];
+
+  // Instruction chain of everything taken since the last redirect
+  bit chain_valid;
+  bit chain_in_insn;
+  bit chain_jump;
+  bit [4:0] chain_ftq;
+  bit [47:0] chain_pc;
+  bit [47:0] chain_next;
+  bit [47:0] chain_next_alt;
+
   function automatic bit [63:0] sign_pc(bit [47:0] pc48);
     return {{16{pc48[47]}}, pc48};
   endfunction
@@ -166,6 +178,9 @@ module tb_backend (
     loop_uop_count = 0;
     marker_visits = 0;
     count_marker_hit = 0;
+    foreach (range_redirects[i]) range_redirects[i] = 0;
+    chain_valid = 0;
+    chain_in_insn = 0;
     last_progress = cycle;
     last_redirect_cycle = cycle;
   endfunction
@@ -229,12 +244,59 @@ module tb_backend (
     in_step = 0;
   endfunction
 
+  // Every taken micro-op, on any path: instructions of one block are
+  // consecutive, and only a jump or branch may be followed by anything but
+  // the next instruction. A fused pair's second length is not in the
+  // micro-op, so both are allowed.
+  function automatic void check_chain(bit [47:0] pc, bit [63:0] uop, bit [4:0] ftq);
+    bit [31:0] insn;
+    bit [47:0] length;
+    bit sequential;
+    if (chain_in_insn) begin
+      chain_in_insn = !uop[58];
+      return;
+    end
+    sequential = chain_valid && (pc == chain_next || pc == chain_next_alt);
+    if (chain_valid && !sequential) begin
+      if (ftq == chain_ftq)
+        board.fail("instruction is not the next one in its block", $sformatf(
+                   "pc %h in ftq %0d after pc %h", chain_next, ftq, chain_pc), $sformatf(
+                   "pc %h ftq %0d", pc, ftq));
+      else if (!chain_jump)
+        board.fail("delivery leaves the instruction chain after an instruction that is not a jump or branch",
+                   $sformatf("pc %h after pc %h", chain_next, chain_pc), $sformatf(
+                   "pc %h ftq %0d", pc, ftq));
+    end
+
+    // Nothing follows an exception micro-op until the next redirect
+    if (uop[57:56] == 2'd3) begin
+      chain_valid = 0;
+      chain_in_insn = 0;
+      return;
+    end
+    insn = uop[31:0];
+    length = uop[59] ? 48'd2 : 48'd4;
+    chain_valid = 1;
+    chain_in_insn = !uop[58];
+    chain_ftq = ftq;
+    chain_pc = pc;
+    chain_next = pc + length;
+    chain_next_alt = chain_next;
+    chain_jump = insn[6:0] == 7'h6f || insn[6:0] == 7'h67 || insn[6:0] == 7'h63;
+    if (uop[57:56] == 2'd2) begin
+      chain_next = pc + length + 48'd2;
+      chain_next_alt = pc + length + 48'd4;
+      chain_jump = uop[53:51] == 3'd4 || uop[53:51] == 3'd5;
+    end
+  endfunction
+
   function automatic void take_uop(bit [47:0] pc48, bit [63:0] uop, bit [4:0] ftq);
     bit [63:0] pc;
     bit [63:0] want_pc;
     pc = sign_pc(pc48);
     uops_received++;
     uops_total++;
+    check_chain(pc48, uop, ftq);
     if (int'(ftq) >= FTQ_DEPTH) board.fail("FTQ index out of range", "below 24", $sformatf("%0d", ftq));
     if (discard || beyond) begin
       wrong_path_uop(pc, uop);
@@ -342,14 +404,20 @@ module tb_backend (
       s_flush_valid <= 1;
       s_flush_kind <= (u.kind == STEP_FENCEI) ? `BR_FLUSH_FENCEI :
                       (u.kind == STEP_SFENCE) ? `BR_FLUSH_SFENCE : `BR_FLUSH_SATP;
-      s_flush_va_valid <= 0;
-      s_flush_va <= 0;
-      s_flush_asid_valid <= 0;
-      s_flush_asid <= 0;
+      s_flush_va_valid <= u.kind == STEP_SFENCE && u.sf_va_valid;
+      s_flush_va <= (u.kind == STEP_SFENCE && u.sf_va_valid) ? u.sf_va : 48'd0;
+      s_flush_asid_valid <= u.kind == STEP_SFENCE && u.sf_asid_valid;
+      s_flush_asid <= (u.kind == STEP_SFENCE && u.sf_asid_valid) ? u.sf_asid : 16'd0;
       flush_busy  = 1;
       flush_since = cycle;
       if (u.kind == STEP_FENCEI) board.note_fence_i(cycle + 1);
-      else board.note_translation_flush();
+      // An sfence.vma of one VA or ASID may leave other translations cached
+      else if (u.kind == STEP_SATP || (!u.sf_va_valid && !u.sf_asid_valid)) board.note_translation_flush();
+    end
+    if (knob_range && (!knob_count_from || count_marker_hit) && u.pc[47:0] >= knob_range_start[47:0] &&
+        u.pc[47:0] < knob_range_end[47:0]) begin
+      range_redirects[rd_cause]++;
+      if (verbose) $display("cycle %0d: redirect cause %0d inside the counted range", cycle, rd_cause);
     end
     if (verbose)
       $display(
@@ -368,6 +436,8 @@ module tb_backend (
     discard = 0;
     beyond = 0;
     last_redirect_cycle = cycle + 1;
+    chain_valid = 0;
+    chain_in_insn = 0;
     if (block_open) open_block.mispred = 1;
     stall_pending = 1;
     iq_count = 0;
@@ -428,6 +498,8 @@ module tb_backend (
         flush_since = cycle;
         redirects_by_cause[`BR_RD_REPLAY]++;
         last_redirect_cycle = cycle + 1;
+        chain_valid = 0;
+        chain_in_insn = 0;
       end
     end else begin
       bit redirect_now;

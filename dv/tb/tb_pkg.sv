@@ -32,6 +32,10 @@ package tb_pkg;
     bit [31:0] uop_count;
     bit [31:0] store_first;
     bit [31:0] store_count;
+    bit        sf_va_valid;
+    bit [47:0] sf_va;
+    bit        sf_asid_valid;
+    bit [15:0] sf_asid;
   } step_t;
 
   typedef struct packed {
@@ -90,6 +94,31 @@ package tb_pkg;
   int knob_reset_source = -1;
   int knob_wake_redirects = 0;
   int knob_override_redirects = 0;
+
+  // Back-end redirects resolved inside one PC range, from the counter window on
+  typedef struct packed {
+    bit [2:0] cause;
+    longint   limit;
+  } range_rule_t;
+
+  bit knob_range = 0;
+  bit [63:0] knob_range_start = 0;
+  bit [63:0] knob_range_end = 0;
+  range_rule_t knob_range_rules[$];
+
+  // CTRL enable toggled under traffic, some toggles in a redirect cycle
+  bit knob_toggle = 0;
+  int knob_toggle_min = 0;
+  int knob_toggle_max = 0;
+  int knob_toggle_redirect_pct = 0;
+  int knob_toggle_redirect_min = 0;
+
+  string cause_names[7] = '{"DIR", "TARGET", "RET", "MISFETCH", "EXC", "XRET", "REPLAY"};
+
+  function automatic int cause_index(string name);
+    foreach (cause_names[i]) if (cause_names[i] == name) return i;
+    return -1;
+  endfunction
 
   // Register writes after reset, counter windows from a marker instruction
   typedef struct packed {
@@ -398,6 +427,36 @@ package tb_pkg;
           rule.limit   = limit;
           knob_count_rules.push_back(rule);
         end
+        "redirect_range": begin
+          if ($sscanf(line, "%s %h %h", name, a, b) != 3 || b <= a)
+            $fatal(1, "redirect_range needs a start and an end PC");
+          knob_range = 1;
+          knob_range_start = a;
+          knob_range_end = b;
+        end
+        "range_max": begin
+          range_rule_t rule;
+          string cause;
+          longint limit;
+          if ($sscanf(line, "%s %s %d", name, cause, limit) != 3 || cause_index(cause) < 0)
+            $fatal(1, "range_max needs a redirect cause and a limit");
+          rule.cause = 3'(cause_index(cause));
+          rule.limit = limit;
+          knob_range_rules.push_back(rule);
+        end
+        "uoc_toggle": begin
+          if ($sscanf(
+                  line,
+                  "%s %d %d %d %d",
+                  name,
+                  knob_toggle_min,
+                  knob_toggle_max,
+                  knob_toggle_redirect_pct,
+                  knob_toggle_redirect_min
+              ) != 5 || knob_toggle_min < 1 || knob_toggle_max < knob_toggle_min)
+            $fatal(1, "uoc_toggle needs a cycle range, a redirect share and a minimum count");
+          knob_toggle = 1;
+        end
         "rresp_error": begin
           void'($sscanf(line, "%s %h", name, a));
           knob_rresp_lines.push_back(a[43:6]);
@@ -421,6 +480,7 @@ package tb_pkg;
     if (knob_stall_min < 0 || knob_stall_max > 127 || knob_stall_max < knob_stall_min)
       $fatal(1, "commit_stall %0d %0d is not a range within 0 to 127", knob_stall_min, knob_stall_max);
     if (knob_count_rules.size() > 0 && !knob_count_from) $fatal(1, "count_max and count_min need count_from");
+    if (knob_range_rules.size() > 0 && !knob_range) $fatal(1, "range_max needs redirect_range");
   endfunction
 
   function automatic void read_mem(string path);
@@ -493,6 +553,18 @@ package tb_pkg;
         store.data = data;
         stores.push_back(store);
         steps[$].store_count++;
+        continue;
+      end
+      if (line[0] == "V") begin
+        bit [63:0] va_valid, va, asid_valid, asid;
+        if ($sscanf(line, "V %h %h %h %h", va_valid, va, asid_valid, asid) != 4)
+          $fatal(1, "%s: bad line %s", path, line);
+        if (steps.size() == 0 || steps[$].kind != STEP_SFENCE)
+          $fatal(1, "%s: sfence.vma operands without an sfence.vma", path);
+        steps[$].sf_va_valid = va_valid[0];
+        steps[$].sf_va = va[47:0];
+        steps[$].sf_asid_valid = asid_valid[0];
+        steps[$].sf_asid = asid[15:0];
         continue;
       end
       if (line[0] == "I") begin

@@ -14,6 +14,8 @@ module tb_regs (
     input  wire                      s_reg_rvalid,
     input  wire [`BR_REG_DATA_W-1:0] s_reg_rdata,
 
+    input wire s_redirect_valid,
+
     input  wire read_counters,
     output reg  counters_done
 );
@@ -41,6 +43,14 @@ module tb_regs (
   bit first_cycle;
   bit counters_asked;
   int counters_left;
+
+  // CTRL enable toggles: [new value][accepted with a redirect]
+  tb_random rng;
+  bit enable_value;
+  longint toggle_at;
+  bit armed;
+  longint armed_since;
+  longint toggles[2][2];
 
   function automatic access_t make(bit write, bit [11:0] addr, bit [63:0] data, bit check, int counter);
     access_t a;
@@ -88,6 +98,56 @@ module tb_regs (
     end
   endfunction
 
+  function automatic void push_toggle(bit at_front);
+    enable_value = !enable_value;
+    if (at_front) begin
+      accesses.push_front(make(0, `BR_REG_CTRL, 64'(enable_value), 1, -1));
+      accesses.push_front(make(1, `BR_REG_CTRL, 64'(enable_value), 0, -1));
+    end else begin
+      accesses.push_back(make(1, `BR_REG_CTRL, 64'(enable_value), 0, -1));
+      accesses.push_back(make(0, `BR_REG_CTRL, 64'(enable_value), 1, -1));
+    end
+  endfunction
+
+  // Toggles wait for a queue with nothing else in it, and the armed ones for
+  // a redirect, which they join in its cycle because they are driven here.
+  always @(negedge clk) begin
+    if (!rst && armed && s_redirect_valid && !s_reg_valid) begin
+      armed = 0;
+      push_toggle(1);
+      drive_head();
+    end
+  end
+
+  task automatic toggle_step();
+    if (!knob_toggle || test_ending || accesses.size() != 0) return;
+    if (armed) begin
+      if (cycle - armed_since > 2000) begin
+        armed = 0;
+        push_toggle(0);
+      end
+      return;
+    end
+    if (cycle < toggle_at) return;
+    toggle_at = cycle + longint'(rng.range(knob_toggle_min, knob_toggle_max));
+    if (rng.percent(knob_toggle_redirect_pct)) begin
+      armed = 1;
+      armed_since = cycle;
+    end else begin
+      push_toggle(0);
+    end
+  endtask
+
+  function automatic void report();
+    if (!knob_toggle) return;
+    $display("  enable toggles: %0d set and %0d cleared, of which %0d and %0d in a redirect cycle",
+             toggles[1][0] + toggles[1][1], toggles[0][0] + toggles[0][1], toggles[1][1], toggles[0][1]);
+    for (int value = 0; value < 2; value++)
+      board.check(toggles[value][1] >= knob_toggle_redirect_min, $sformatf(
+                  "enable %s in a redirect cycle too rarely", value ? "set" : "cleared"), $sformatf(
+                  "at least %0d", knob_toggle_redirect_min), $sformatf("%0d", toggles[value][1]));
+  endfunction
+
   task automatic drive_head();
     if (accesses.size() > 0) begin
       s_reg_valid <= 1;
@@ -100,9 +160,14 @@ module tb_regs (
   endtask
 
   always @(posedge clk) begin
+    if (rng == null) rng = new(seed, 32'h0000_4e61);
     if (rst) begin
       // The first access waits through reset and must be taken right after it
       setup_after_reset();
+      enable_value = knob_uoc_enable;
+      armed = 0;
+      toggle_at = cycle + longint'(knob_toggle_max);
+      foreach (toggles[i, j]) toggles[i][j] = 0;
       counters_done <= 0;
       counters_asked = 0;
       window_asked = 0;
@@ -141,6 +206,7 @@ module tb_regs (
         access_t a;
         a = accesses.pop_front();
         if (!a.write) reads_waiting.push_back(a);
+        if (a.write && a.addr == `BR_REG_CTRL && knob_toggle) toggles[a.data[0]][s_redirect_valid]++;
         if (a.counter >= 0) counter_read_at[a.counter] = cycle;
       end
 
@@ -149,6 +215,8 @@ module tb_regs (
         window_left  = 16;
         for (int i = 0; i < 16; i++) accesses.push_back(make(0, `BR_REG_CNT_BASE + 12'(8 * i), 0, 0, -2 - i));
       end
+
+      toggle_step();
 
       if (read_counters && !counters_asked) begin
         counters_asked = 1;

@@ -262,6 +262,7 @@ module tb_top;
       .s_reg_wdata(s_reg_wdata),
       .s_reg_rvalid(s_reg_rvalid),
       .s_reg_rdata(s_reg_rdata),
+      .s_redirect_valid(s_redirect_valid),
       .read_counters(read_counters),
       .counters_done(counters_done)
   );
@@ -366,6 +367,8 @@ module tb_top;
   task automatic finish_test();
     check_counters();
     check_window();
+    check_range();
+    if (end_state == END_REPORT) u_regs.report();
     report_rate();
     if (end_state == END_REPORT) u_delivery.report();
     $display(
@@ -435,6 +438,18 @@ module tb_top;
                     "%s events after the warm-up below the bound", counter_names[index]), $sformatf(
                     "at least %0d", knob_count_rules[i].limit), $sformatf("%0d", events));
     end
+  endtask
+
+  // Redirects resolved inside the knob's PC range
+  task automatic check_range();
+    if (!knob_range || end_state != END_REPORT) return;
+    for (int i = 0; i < 7; i++)
+      $display("  range %s %0d", cause_names[i], u_backend.range_redirects[i]);
+    foreach (knob_range_rules[i])
+      board.check(u_backend.range_redirects[knob_range_rules[i].cause] <= knob_range_rules[i].limit, $sformatf(
+                  "%s redirects inside %h to %h above the bound", cause_names[knob_range_rules[i].cause],
+                  knob_range_start, knob_range_end), $sformatf("at most %0d", knob_range_rules[i].limit),
+                  $sformatf("%0d", u_backend.range_redirects[knob_range_rules[i].cause]));
   endtask
 
   // Micro-ops per cycle from the loop, over whole iterations after the skipped ones

@@ -1,7 +1,8 @@
 // An inner loop of 300 iterations, too long for any global history, whose
 // exit only the loop predictor can foresee
 // #tb: count_from @outer 9
-// #tb: count_max SQ_DIR 1
+// #tb: redirect_range @outer @loop_end
+// #tb: range_max DIR 1
 #include "harness.h"
 
   .text
@@ -20,4 +21,5 @@ inner:
   bnez s2, inner
   addi s1, s1, -1
   bnez s1, outer
+loop_end:
   PASS
