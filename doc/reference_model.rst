@@ -129,6 +129,11 @@ X priv_after     The privilege of the next commit (M-mode for every program
 X bits           For a trap other than a fetch fault, the bits come from the
                  simulator's fetch line, so an ecall or a refused CSR access
                  expands like any other instruction.
+V operands       A line after each sfence.vma: whether rs1 and rs2 are
+                 nonzero registers, VA[47:0] from rs1 and the ASID from
+                 rs2[15:0]. The values come from a copy of the integer
+                 registers that follows every register write in the log,
+                 boot ROM included.
 ================ ============================================================
 
 A fetch fault gives HIHALF when tval is PC + 2. PCs in exp.txt are VA[47:0],

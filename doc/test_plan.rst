@@ -67,6 +67,11 @@ Features
      - calls
      - Committed stream; RET redirects repair the stack
      - written
+   * - Return after a fused auipc and jalr call that the predictors never
+       saw, pushed by the back-end redirect
+     - ras_cold_call (``redirect_range``, ``range_max``)
+     - Return redirects of the callee, as bounded below
+     - written
    * - Indirect jumps and calls with changing targets
      - indirect
      - Committed stream; TARGET redirects
@@ -105,7 +110,17 @@ Features
      - written
    * - satp written with fills in flight, sfence.vma of each operand form
      - satp_fills
-     - Committed stream; flush completes; dropped walks are retried
+     - Committed stream; flush completes; dropped walks are retried; the
+       VA and ASID of each sfence.vma reach ``s_flush``
+     - written
+   * - Two address spaces with different code at one VA: satp switches
+       between them, a satp write that changes only the ASID, and
+       sfence.vma by VA, by ASID and by both after a leaf PTE is rewritten
+     - asid_alias (each page runs a small loop, so its lines are in the
+       micro-op cache and its translation in the ITLB when the other space
+       takes the VA)
+     - Committed stream: a line or an ITLB entry of one space used by the
+       other delivers the wrong page's code at that PC
      - written
    * - Instruction whose micro-ops overflow the line
      - uop_overflow (7 singles then a store, a call or an AMO; 6 singles
@@ -176,6 +191,12 @@ Features
      - Committed stream restarts; the first queue write after every reset
        comes from the decoder (``reset_source dec``)
      - written
+   * - Micro-op cache enable written under traffic, also in the cycle of a
+       redirect
+     - uoc_toggle (``uoc_toggle``, ``backpressure 15``)
+     - Committed stream and instruction chain: no micro-op dropped or
+       repeated; toggles in redirect cycles as bounded below
+     - written
    * - Predictor override never removes a taken micro-op
      - pred_override (``backpressure 40``, ``override_redirects 1``)
      - Committed stream, bound checker and FTQ index rules; overrides and
@@ -219,6 +240,45 @@ Second review
      - smc_fence (a taken jump at X trained, then replaced by a fused pair
        at X); decoder unit test
      - Pair delivered fused; predecode correction counted
+     - written
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 34 14
+
+   * - Case
+     - Program or test
+     - Check
+     - Status
+   * - A probe while the fill builder's input register holds the probed
+       window (R3-1)
+     - probe_fill (``probe_on_store``, ``backpressure 25``): ten slots, each
+       rewritten by a store 0 to 19 instructions after it runs, in each of
+       24 rounds; an ecall between rounds starts the next stream after the
+       last acknowledgement. The distances and the backpressure spread the
+       probe over the decoder and builder stages, but the program cannot
+       see or force the cycle in which the builder holds the window.
+     - Committed stream of the next round: a line built from bytes read
+       before the probe delivers the old slot
+     - written
+   * - A stale BTB end on a non-branch, corrected by predecode, that a TAGE
+       or ITTAGE override must not make taken again (R3-2)
+     - stale_btb: a conditional branch and an indirect jump trained 64
+       times, rewritten into adds with fence.i, run once on the decoder
+       path right after the fence.i (decoder idle) and 12 more times from
+       the lines that run built. The program cannot see whether the BTB
+       still holds the old end in the later runs.
+     - Instruction chain (the add must be followed by the next
+       instruction); committed stream; predecode corrections as bounded
+       below
+     - written
+   * - The enable bit written while lines of a block are in U3 and U4
+       (R3-3)
+     - uoc_toggle
+     - As in the features table
      - written
 
 Design review findings
@@ -332,7 +392,25 @@ of the program. Seeds 1 and 2 of every program are in the regression.
    * - pred_loop
      - 20 outer iterations of an inner loop of 300. The window opens at the
        ninth outer iteration, so the loop predictor has seen eight exits.
-     - SQ_DIR at most 1 (the outer loop's own exit).
+     - DIR redirects of branches inside the loop (``redirect_range`` from
+       ``outer`` to ``loop_end``) at most 1, the outer loop's own exit.
+   * - ras_cold_call
+     - A callee called 40 times from one site, so its return is known, then
+       24 fused ``call`` pairs at fresh sites, each at the start of its own
+       window. Every cold call is resolved by a TARGET redirect, which must
+       push the return address after the pair. The window opens at the
+       first cold site.
+     - RET redirects of the callee's return at most 0.
+   * - stale_btb
+     - The window opens after the rewrite, so every stale end in it is on an
+       add.
+     - SQ_PREDECODE at least 1.
+   * - uoc_toggle
+     - 360 rounds of four bodies of two to four lines each, entered at odd
+       halfwords, with random branches and calls. CTRL bit 0 is inverted
+       every 30 to 250 cycles, and 40% of the toggles go with a back-end
+       redirect.
+     - At least 8 sets and 8 clears accepted in a redirect cycle.
    * - pred_corr
      - 320 iterations of a random branch followed by four branches, each
        reached through a taken jump to one PC: two follow the iteration's

@@ -50,7 +50,18 @@ first clock.
 Back end
 ~~~~~~~~
 
-The back end takes every beat and walks the committed path. A micro-op that
+The back end takes every beat and checks the instruction chain of everything
+it takes, on any path, from one redirect to the next. Two instructions in a
+row with the same FTQ index must be consecutive (the second starts where the
+first ends), and an instruction may be followed by one that does not start
+at its end only if it is a jump or branch (for a fused pair, AUIPC_JALR or
+AUIPC_JR). A fused pair may be followed at either length of its second
+instruction, because the micro-op does not carry it, and nothing is checked
+after an exception micro-op. This catches a block start delivered twice and
+a line dropped between two blocks, which the back end would otherwise take
+for a mispredict and repair.
+
+The back end then walks the committed path. A micro-op that
 starts an instruction is on the committed path if its PC is the previous
 instruction's next PC. Otherwise the previous instruction was mispredicted,
 and from there on everything is discarded until the back end redirects. Every
@@ -89,9 +100,11 @@ instruction's micro-ops or its exception micro-op, and the priv and satp of
 the ``X`` line take effect with it. The trap return and the fences redirect
 with ``keep`` 1 to the next instruction, and priv and satp change to those of
 the next ``I`` line. A fence raises ``s_flush_valid`` in the same cycle and
-holds it until ``s_flush_ready``. The trace has no register values, so an
-sfence.vma is always sent as a full flush. A fence waits until every older
-store is visible (see below). No new redirect is sent while a flush is
+holds it until ``s_flush_ready``. An sfence.vma carries the VA and ASID of
+its ``V`` line, each with its valid bit, so all four operand forms reach the
+port. A satp write sends whatever the trace's next satp is, including one
+that changes only the ASID. A fence waits until every older store is visible
+(see below). No new redirect is sent while a flush is
 pending. A beat offered in the cycle of a redirect is never taken.
 
 Blocks commit in the order in which the back end received them, one per cycle
@@ -106,6 +119,13 @@ the block that holds the last instruction of the trace, because the front end
 goes on fetching past the end of the program and the rest of that block never
 arrives. Once the program has ended ``m_uop_ready`` stays low, so that the
 counters read at the end can be compared with the micro-ops taken.
+
+With ``redirect_range`` the back end also counts its redirects by cause when
+the resolving instruction's PC lies in the range, from the opening of the
+counter window on (from reset when there is no ``count_from``), and
+``range_max`` bounds one cause. Unlike the counters, this leaves out
+redirects from code outside the range, such as the trap handler that PASS
+runs through.
 
 ``m_uop_ready`` is high unless the backpressure knob takes it low.
 ``iq_empty`` follows a small issue-queue count that drains three to eight
@@ -152,6 +172,15 @@ writes that ``reg_write`` asks for, each read back. When ``count_from`` names
 a marker, the agent reads all 16 counters as soon as the back end takes the
 marker's micro-op for the given time, and at the end it reads and prints the
 16 counters again, with the events between the two reads as ``window`` lines.
+
+With ``uoc_toggle MIN MAX SHARE COUNT`` the agent inverts CTRL bit 0 every MIN
+to MAX cycles while it has nothing else to send, and reads it back. SHARE
+percent of the toggles wait for the next back-end redirect and are driven on
+the falling edge of its cycle, so that br_ifu accepts the write at the same
+edge as the redirect (a toggle that waits 2,000 cycles goes out alone). At
+the end the agent prints how many set and cleared writes were accepted, and
+how many of them together with a redirect, and fails unless both directions
+reach COUNT in a redirect cycle.
 The window starts with the read of each counter, a few cycles after the
 marker, so a bound on it never counts an event from before the marker. The
 counters SQ_DIR to SQ_REPLAY must equal the redirects the back end sent since
@@ -188,6 +217,8 @@ The scoreboard checks these invariants:
 * every committed-path micro-op equals exp.txt, and a fault that exp.txt does
   not have is reported as such;
 * FTQ indices follow the rules above;
+* every instruction taken, on any path, follows the instruction chain as
+  above;
 * a discarded 32-bit micro-op from a stream that started after the last
   change to its lines was made visible (probe acknowledged, or fence.i
   redirected) holds the bytes now in memory, which catches stale lines and
@@ -216,8 +247,10 @@ The bound checker asserts, at the ports of br_ifu:
 
 Byte checks cover only 32-bit encodings, because the testbench does not
 expand RVC, and under translation only while no store has been made since the
-last sfence.vma or satp write, because a changed page table would make the
-testbench's own walk disagree with the ITLB.
+last sfence.vma without operands or satp write, because a changed page table
+would make the testbench's own walk disagree with the ITLB. An sfence.vma of
+one VA or ASID may leave other translations cached, so it does not reopen the
+check.
 
 Knobs
 -----
@@ -269,6 +302,11 @@ wake_redirects      minimum              none    fail with fewer redirects in a
                                                  wake cycle
 override_redirects  minimum              none    fail with fewer overrides next
                                                  to a back-end redirect
+redirect_range      start end            none    count back-end redirects of
+                                                 instructions in [start, end)
+range_max           cause limit          none    fail if redirects of that cause
+                    (repeatable)                 in the range exceed the limit
+uoc_toggle          min max share count  none    toggle CTRL bit 0 under traffic
 =================== ==================== ======= ================================
 
 A line listed by ``rresp_error`` must not be fetched on the committed path

@@ -206,7 +206,12 @@ module tb_regs (
         access_t a;
         a = accesses.pop_front();
         if (!a.write) reads_waiting.push_back(a);
-        if (a.write && a.addr == `BR_REG_CTRL && knob_toggle) toggles[a.data[0]][s_redirect_valid]++;
+        if (a.write && a.addr == `BR_REG_CTRL && knob_toggle) begin
+          toggles[a.data[0]][s_redirect_valid]++;
+          if (verbose)
+            $display("cycle %0d: CTRL enable %0d accepted%s", cycle, a.data[0], s_redirect_valid ?
+                     " with a redirect" : "");
+        end
         if (a.counter >= 0) counter_read_at[a.counter] = cycle;
       end
 
