@@ -110,14 +110,14 @@ module tb_regs (
   endfunction
 
   // Toggles wait for a queue with nothing else in it, and the armed ones for
-  // a redirect, which they join in its cycle because they are driven here.
-  always @(negedge clk) begin
+  // a redirect, which they join in its cycle by driving on the falling edge.
+  task automatic falling_edge();
     if (!rst && armed && s_redirect_valid && !s_reg_valid) begin
       armed = 0;
       push_toggle(1);
       drive_head();
     end
-  end
+  endtask
 
   task automatic toggle_step();
     if (!knob_toggle || test_ending || accesses.size() != 0) return;
@@ -159,7 +159,7 @@ module tb_regs (
     end
   endtask
 
-  always @(posedge clk) begin
+  task automatic rising_edge();
     if (rng == null) rng = new(seed, 32'h0000_4e61);
     if (rst) begin
       // The first access waits through reset and must be taken right after it
@@ -230,6 +230,12 @@ module tb_regs (
       end
       drive_head();
     end
+  endtask
+
+  // One process drives the port on both edges
+  always @(posedge clk or negedge clk) begin
+    if (clk) rising_edge();
+    else falling_edge();
   end
 
 endmodule
