@@ -63,6 +63,12 @@ module tb_delivery (
   bit reset_pending;
   int reset_checked = 0;
 
+  // Predecode corrections by the source of the last queue write before them
+  bit last_write_uoc;
+  bit have_last_write;
+  int corrections_after_uoc = 0;
+  int corrections_after_dec = 0;
+
   function automatic void new_episode(bit [63:0] target);
     ep_state = EP_FIRST;
     ep_start = cycle;
@@ -128,6 +134,7 @@ module tb_delivery (
     if (rst) begin
       ep_state = EP_IDLE;
       reset_pending = 1;
+      have_last_write = 0;
       last_redirect_at = -100;
       last_override_at = -100;
       last_wake_at = -100;
@@ -138,6 +145,15 @@ module tb_delivery (
       from_uoc = cnt_add[`BR_CNT_UOPS_UOC*4+:4];
       from_dec = cnt_add[`BR_CNT_UOPS_DEC*4+:4];
       squash   = cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] != 0 || cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] != 0;
+
+      if (cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] != 0 && have_last_write) begin
+        if (last_write_uoc) corrections_after_uoc++;
+        else corrections_after_dec++;
+      end
+      if (from_uoc != 0 || from_dec != 0) begin
+        have_last_write = 1;
+        last_write_uoc  = from_uoc != 0 && from_dec == 0;
+      end
 
       // First queue write after reset
       if (reset_pending && (from_uoc != 0 || from_dec != 0)) begin
@@ -225,6 +241,9 @@ module tb_delivery (
   // Summary and the end-of-test checks
   task automatic report();
     real share;
+    if (corrections_after_uoc + corrections_after_dec > 0)
+      $display("  predecode corrections: %0d after a micro-op cache write, %0d after a decoder write",
+               corrections_after_uoc, corrections_after_dec);
     if (knob_wake_share > 0 || knob_wake_min > 0) begin
       share = (wake_qualifying > 0) ? 100.0 * real'(wake_good) / real'(wake_qualifying) : 0.0;
       $display(
