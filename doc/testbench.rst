@@ -357,13 +357,15 @@ target is the given PC, after the skipped ones, and prints how many it
 checked. ``reset_source`` checks the first write after every reset.
 ``wake_redirects`` counts the redirects that arrive in a cycle in which lane
 EARLY_WAKES is set, or in the cycle after it, which is the decoder's wake
-cycle because the decoder takes one cycle to wake. At the end it also prints the predecode corrections (lane SQ_PREDECODE) by
-the source of the last queue write before each, which tells roughly whether a
-stale end was met on the micro-op cache path or the decoder path.
-``override_redirects`` counts overrides (lane SQ_OVERRIDE)
-in the two cycles before or after a back-end redirect. An override that
-meets a redirect in the same cycle loses to it and is not counted, so that
-exact case is not observable here.
+cycle because the decoder takes one cycle to wake. ``override_redirects``
+counts overrides (lane SQ_OVERRIDE) in the two cycles before or after a
+back-end redirect. An override that meets a redirect in the same cycle loses
+to it and is not counted, so that exact case is not observable here.
+
+At the end the monitor also prints the predecode corrections (lane
+SQ_PREDECODE) by the source of the last queue write before each. This tells
+roughly whether a stale end was met on the micro-op cache path or on the
+decoder path.
 
 Plusargs
 --------
