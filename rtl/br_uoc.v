@@ -200,8 +200,9 @@ module br_uoc (
   wire [SW-1:0] fh_set = fh_pc[9:5];
 
   // A set cleared this cycle already misses, so no lookup matches a line
-  // that is gone before U2 reads it.
-  wire lookup_on = !rst && enable;
+  // that is gone before U2 reads it. The enable bit does not gate lookups,
+  // because lines planned before it was cleared must still be read.
+  wire lookup_on = !rst;
   assign ul_hit = lookup_on && (|ul_match) && !flush_every && !probed(
       ul_set, probe_now, inv_line, inv_before
   );
@@ -337,64 +338,76 @@ module br_uoc (
   );
 
   // Victim for the fill head: an invalid way first, else the ordinary line
-  // with the highest RRIP value, lowest way first. It is chosen in one cycle
-  // and used in the next, so the tag write enables start from registers. A
-  // head that is new, or whose set was flushed, is prepared again first.
-  reg     [WAYS-1:0] fs_valid;
-  reg     [ RRW-1:0] fs_rrip     [0:WAYS-1];
-  reg     [ CSW-1:0] fs_cost     [0:WAYS-1];
-  reg     [     2:0] score       [0:WAYS-1];
-  reg     [WAYS-1:0] candidate;
-  reg     [  WW-1:0] first_way;
-  reg     [     2:0] first_score;
-  reg                first_ok;
-  integer            v;
+  // with the highest RRIP value, lowest way first. It is chosen once per
+  // head and written in a later cycle. The chosen way is invalidated in the
+  // cycle of the choice, so a U1 lookup from the next cycle on misses it and
+  // no U2 read can meet the write of the new line under the old tag.
+  reg  [WAYS-1:0] fs_valid;
+  reg  [WAYS-1:0] fs_ordinary;
+  reg  [ RRW-1:0] fs_rrip     [0:WAYS-1];
+  reg  [WAYS-1:0] fs_level    [     0:4];
+  integer         v;
   always @(*) begin
-    first_way   = {WW{1'b0}};
-    first_score = 3'd0;
-    first_ok    = 1'b0;
     for (v = 0; v < WAYS; v = v + 1) begin
-      fs_valid[v] = valid_reg[fh_set*WAYS+v];
-      fs_rrip[v] = rrip_reg[RRW*(fh_set*WAYS+v)+:RRW];
-      fs_cost[v] = cost_reg[CSW*(fh_set*WAYS+v)+:CSW];
-      candidate[v] = !fs_valid[v] || (fs_cost[v] == {CSW{1'b0}});
-      score[v] = fs_valid[v] ? {1'b0, fs_rrip[v]} : 3'd4;
-      if (candidate[v] && (!first_ok || (score[v] > first_score))) begin
-        first_way   = v[WW-1:0];
-        first_score = score[v];
-        first_ok    = 1'b1;
-      end
+      fs_valid[v]    = valid_reg[fh_set*WAYS+v];
+      fs_rrip[v]     = rrip_reg[RRW*(fh_set*WAYS+v)+:RRW];
+      fs_ordinary[v] = cost_reg[CSW*(fh_set*WAYS+v)+:CSW] == {CSW{1'b0}};
+      fs_level[4][v] = !fs_valid[v];
+      fs_level[3][v] = fs_valid[v] && fs_ordinary[v] && (fs_rrip[v] == 2'd3);
+      fs_level[2][v] = fs_valid[v] && fs_ordinary[v] && (fs_rrip[v] == 2'd2);
+      fs_level[1][v] = fs_valid[v] && fs_ordinary[v] && (fs_rrip[v] == 2'd1);
+      fs_level[0][v] = fs_valid[v] && fs_ordinary[v] && (fs_rrip[v] == 2'd0);
     end
   end
 
+  // Highest score present, then its lowest way
+  wire [WAYS-1:0] pick_ways = (|fs_level[4]) ? fs_level[4] : (|fs_level[3]) ? fs_level[3] :
+      (|fs_level[2]) ? fs_level[2] : (|fs_level[1]) ? fs_level[1] : fs_level[0];
+  wire [2:0] first_score = (|fs_level[4]) ? 3'd4 : (|fs_level[3]) ? 3'd3 :
+      (|fs_level[2]) ? 3'd2 : (|fs_level[1]) ? 3'd1 : 3'd0;
+  wire first_ok = |pick_ways;
+  wire [WAYS-1:0] first_onehot = pick_ways & ~(pick_ways - 1'b1);
+  reg [WW-1:0] first_way;
+  integer fw;
+  always @(*) begin
+    first_way = {WW{1'b0}};
+    for (fw = 0; fw < WAYS; fw = fw + 1) if (first_onehot[fw]) first_way = first_way | fw[WW-1:0];
+  end
+
   reg          prep_ok_reg;
-  reg          prep_dup_reg;
+  reg          prep_drop_reg;
   reg [WW-1:0] victim;
   reg [   2:0] victim_score;
   reg          victim_ok;
 
+  // A prepared head keeps its victim until it is written or dropped
+  wire fill_drop = prep_ok_reg && fh_valid && (prep_drop_reg || (fh_priv != priv));
+  wire prep_next = fh_valid && !fh_pop && enable && !flush_every && !probed(
+      fh_set, probe_now, inv_line, inv_before
+  );
+  wire prep_held = prep_ok_reg && victim_ok && !prep_drop_reg;
+  wire choose = !rst && prep_next && !prep_held;
+  wire choose_drop = (|fill_match) || (fh_priv != priv);
+  wire victim_kill = choose && first_ok && !choose_drop;
+
   always @(posedge clk) begin
     if (rst) prep_ok_reg <= 1'b0;
-    else
-      prep_ok_reg <= fh_valid && !fh_pop && enable && !flush_every && !probed(
-          fh_set, probe_now, inv_line, inv_before
-      );
-    prep_dup_reg <= |fill_match;
-    victim       <= first_way;
-    victim_score <= first_score;
-    victim_ok    <= first_ok;
+    else prep_ok_reg <= prep_next;
+    if (choose) begin
+      prep_drop_reg <= choose_drop;
+      victim        <= first_way;
+      victim_score  <= first_score;
+      victim_ok     <= first_ok;
+    end
   end
 
   wire [RRW-1:0] age_step = victim_score[2] ? {RRW{1'b0}} : (`BR_UOC_RRIP_FAR - victim_score[RRW-1:0]);
 
-  // A fill waits while U1 takes a lookup in its set: U2 reads the matched
-  // way in the next cycle, and that way must still hold the matched line.
+  // The write needs the macro port, which a U2 read holds
   wire macro_free = !u2_valid_reg && !(out_valid_reg && (hold_count_reg == 2'd2));
-  wire fill_wait = ul_take && (ul_set == fh_set);
-  wire fill_drop = prep_ok_reg && fh_valid && (prep_dup_reg || (fh_priv != priv));
   wire fill_we = !rst && prep_ok_reg && fh_valid && enable && !fill_drop && !flush_every && !probed(
       fh_set, probe_now, inv_line, inv_before
-  ) && macro_free && victim_ok && !fill_wait;
+  ) && macro_free && victim_ok;
   assign fh_pop = fill_we || fill_drop;
 
   // Data macros: micro-ops 0 to 3 and 4 to 7 of a line share one row
@@ -420,7 +433,8 @@ module br_uoc (
   endgenerate
 
   // Prioritization: each step matches and chooses in one cycle and applies
-  // in the next. A fill into the set between the two repeats the match.
+  // in the next. A fill or a victim choice in the set between the two
+  // repeats the match.
   reg                              prio_busy_reg;
   reg                              prio_decide_reg;
   reg [           `BR_WADDR_W-1:0] prio_win_reg;
@@ -502,7 +516,7 @@ module br_uoc (
       prio_busy_reg <= 1'b0;
     end
     if (rst || !prio_busy_reg || prio_decide_reg) prio_decide_reg <= 1'b0;
-    else prio_decide_reg <= !(fill_we && (fh_set == prio_set));
+    else prio_decide_reg <= !((fill_we || victim_kill) && (fh_set == prio_set));
     prio_raise_reg  <= prio_raise;
     prio_total_reg  <= prio_total;
     promote_way_reg <= promote_way;
@@ -533,7 +547,7 @@ module br_uoc (
       aq_valid_reg <= 1'b0;
     end else begin
       hq_valid_reg <= hit_take;
-      aq_valid_reg <= ul_take && enable;
+      aq_valid_reg <= ul_take;
     end
     hq_set_reg <= ul_set;
     hq_way_reg <= ul_way;
@@ -544,6 +558,17 @@ module br_uoc (
   reg [`BR_UOC_HALF_LIFE_W-1:0] access_reg[0:SETS-1];
   wire [`BR_UOC_HALF_LIFE_W-1:0] access_next = access_reg[aq_set_reg] + 1'b1;
   wire age_now = aq_valid_reg && (access_next >= half_life);
+
+  // Costs are halved one cycle after the count reaches the half-life, to
+  // keep the counter compare off the cost registers.
+  reg age_reg;
+  reg [SW-1:0] age_set_reg;
+  always @(posedge clk) begin
+    if (rst) age_reg <= 1'b0;
+    else age_reg <= age_now;
+    age_set_reg <= aq_set_reg;
+  end
+
   integer a;
   always @(posedge clk) begin
     for (a = 0; a < SETS; a = a + 1) begin
@@ -564,6 +589,7 @@ module br_uoc (
       wire [CSW-1:0] cost = cost_reg[CSW*t+:CSW];
       wire flush = flush_every || flush_sets[LINE_SET];
       wire fill = fill_we && (fh_set == LINE_SET) && (victim == LINE_WAY);
+      wire kill = victim_kill && (fh_set == LINE_SET) && first_onehot[LINE_WAY];
       wire hit = hq_valid_reg && (hq_set_reg == LINE_SET) && (hq_way_reg == LINE_WAY);
       wire seen = hit || (pp0_valid && pp0_hit && (pp0_set == LINE_SET) && pp0_match[LINE_WAY]) ||
           (pp1_valid && pp1_hit && (pp1_set == LINE_SET) && pp1_match[LINE_WAY]);
@@ -573,13 +599,13 @@ module br_uoc (
       // A hit doubles a priority cost and aging halves it after that
       wire [CSW:0] doubled = {cost, 1'b0};
       wire [CSW-1:0] after_hit = !hit ? cost : (doubled[CSW] ? {CSW{1'b1}} : doubled[CSW-1:0]);
-      wire [CSW-1:0] after_age = (age_now && (aq_set_reg == LINE_SET)) ? (after_hit >> 1) : after_hit;
+      wire [CSW-1:0] after_age = (age_reg && (age_set_reg == LINE_SET)) ? (after_hit >> 1) : after_hit;
       wire in_walk = prio_step && (prio_set == LINE_SET);
       wire raise = in_walk && (prio_raise_reg[LINE_WAY] || (prio_promote && (promote_way_reg == LINE_WAY)));
       wire demote = in_walk && prio_evict && lowest[LINE_WAY];
 
       always @(posedge clk) begin
-        if (rst || flush) valid_reg[t] <= 1'b0;
+        if (rst || flush || kill) valid_reg[t] <= 1'b0;
         else if (fill) valid_reg[t] <= 1'b1;
 
         if (fill) begin
@@ -602,7 +628,7 @@ module br_uoc (
   endgenerate
 
   // Counters
-  assign cnt_lookups = ul_take && enable;
+  assign cnt_lookups = ul_take;
   assign cnt_hits    = hit_take;
 
 endmodule

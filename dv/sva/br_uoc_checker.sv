@@ -22,9 +22,12 @@ module br_uoc_checker (
     input logic                     hit_take,
     input logic [`BR_UOC_SET_W-1:0] ul_set,
     input logic [ `BR_UOC_WAYS-1:0] ul_match,
+    input logic [`BR_UOC_WAY_W-1:0] ul_way,
     input logic                     fill_we,
     input logic [`BR_UOC_SET_W-1:0] fh_set,
     input logic [`BR_UOC_WAY_W-1:0] victim,
+    input logic                     victim_kill,
+    input logic [`BR_UOC_SETS*`BR_UOC_WAYS-1:0] valid_reg,
     input logic                     u2_valid_reg,
     input logic                     out_stay,
     input logic [              1:0] hold_count_reg,
@@ -64,6 +67,11 @@ module br_uoc_checker (
   a_victim_not_matched :
   assert property (@(posedge clk) disable iff (rst)
       fill_we && hit_take && (ul_set == fh_set) |-> !ul_match[victim]);
+  a_u2_reads_matched_line :
+  assert property (@(posedge clk) disable iff (rst)
+      hit_take |-> !(fill_we && (fh_set == ul_set) && (victim == ul_way)));
+  a_victim_invalid :
+  assert property (@(posedge clk) disable iff (rst) fill_we |-> !valid_reg[{fh_set, victim}]);
   a_fill_not_flushed :
   assert property (@(posedge clk) disable iff (rst) fill_we |-> !flush_every && !flush_sets[fh_set]);
 
@@ -73,6 +81,8 @@ module br_uoc_checker (
 
   c_fill_beside_hit :
   cover property (@(posedge clk) disable iff (rst) fill_we && hit_take);
+  c_lookup_after_kill :
+  cover property (@(posedge clk) disable iff (rst) victim_kill ##1 (ul_valid && (ul_set == fh_set)));
   c_u3_backpressure :
   cover property (@(posedge clk) disable iff (rst) hold_count_reg == 2'd2);
 

@@ -114,7 +114,8 @@ module tb_uoc;
   int fills = 0;
   int fills_dropped = 0;
   int fill_meets_lookup = 0;
-  int fills_waited = 0;
+  int fills_in_lookup_set = 0;
+  int victim_lookups = 0;
   int probe_flushes = 0;
   int full_flushes = 0;
   int promotions = 0;
@@ -374,7 +375,11 @@ module tb_uoc;
 
   // Model state that follows the design's registered decisions
   bit m_prep_ok = 0;
-  bit m_prep_dup;
+  bit m_prep_drop;
+  bit m_age_valid = 0;
+  int m_age_set;
+  logic [47:0] m_killed_entry;
+  int m_killed_cycle = -10;
   int m_prep_first;
   int m_prep_first_score;
   bit m_hq_valid = 0;
@@ -403,7 +408,9 @@ module tb_uoc;
     bit age_set;
     bit seen[SETS][WAYS];
     bit next_prep_ok;
-    bit next_prep_dup;
+    bit next_prep_drop;
+    bit choose;
+    int kill_way;
     int next_first;
     int next_first_score;
     bit next_match[WAYS];
@@ -434,6 +441,7 @@ module tb_uoc;
       m_probe_count = 0;
       m_read_now = 0;
       m_prep_ok = 0;
+      m_age_valid = 0;
       m_hq_valid = 0;
       m_aq_valid = 0;
     end else begin
@@ -458,16 +466,16 @@ module tb_uoc;
       end
 
       // U1 and the probe ports against the model tags
-      ul_way = enable ? m_find(ul_pc, priv) : -1;
+      ul_way = m_find(ul_pc, priv);
       if (ul_way >= 0 && flush_set[set_of(ul_pc)]) ul_way = -1;
       if (ul_valid) begin
         check(ul_hit == (ul_way >= 0), $sformatf("ul_hit at %h", ul_pc));
         if (ul_way >= 0)
           check(ul_vb == m_vb[set_of(ul_pc)][ul_way], $sformatf("ul_vb at %h", ul_pc));
       end
-      p0_way = enable ? m_find(pp0_pc, priv) : -1;
+      p0_way = m_find(pp0_pc, priv);
       if (p0_way >= 0 && flush_set[set_of(pp0_pc)]) p0_way = -1;
-      p1_way = enable ? m_find(pp1_pc, priv) : -1;
+      p1_way = m_find(pp1_pc, priv);
       if (p1_way >= 0 && flush_set[set_of(pp1_pc)]) p1_way = -1;
       if (pp0_valid) begin
         check(pp0_hit == (p0_way >= 0), $sformatf("pp0_hit at %h", pp0_pc));
@@ -478,7 +486,7 @@ module tb_uoc;
         if (p1_way >= 0) check(pp1_vb == m_vb[set_of(pp1_pc)][p1_way], "pp1_vb");
       end
       hit_take = ul_valid && ul_ready && (ul_way >= 0);
-      check(cnt_lookups == (ul_valid && ul_ready && enable), "lookup counter");
+      check(cnt_lookups == (ul_valid && ul_ready), "lookup counter");
       check(cnt_hits == hit_take, "hit counter");
       check(nocache_all == (inv_done || flush_all), "nocache_all");
 
@@ -506,18 +514,16 @@ module tb_uoc;
       fill_score = 0;
       fill_set = (m_buffer.size() != 0) ? set_of(m_buffer[0].entry) : 0;
       if (m_buffer.size() != 0 && m_prep_ok) begin
-        fill_drop = m_prep_dup || (m_buffer[0].priv != priv);
+        fill_drop = m_prep_drop || (m_buffer[0].priv != priv);
         if (!fill_drop && enable && !flush_set[fill_set] && !m_read_now && !(arrived >= 3) && m_prep_first >= 0) begin
-          if (ul_valid && ul_ready && set_of(ul_pc) == fill_set) begin
-            fills_waited++;
-          end else begin
-            fill_way = m_prep_first;
-            fill_score = m_prep_first_score;
-            do_fill = 1;
-            if (hit_take) fill_meets_lookup++;
-          end
+          fill_way = m_prep_first;
+          fill_score = m_prep_first_score;
+          do_fill = 1;
+          if (hit_take) fill_meets_lookup++;
+          if (hit_take && set_of(ul_pc) == fill_set) fills_in_lookup_set++;
         end
       end
+      if (ul_valid && cycle == m_killed_cycle + 1 && ul_pc == m_killed_entry) victim_lookups++;
       check(dut.fill_we == do_fill, "fill write when the macro is free");
       if (do_fill && dut.fill_we) begin
         automatic
@@ -529,18 +535,29 @@ module tb_uoc;
       end
 
       // Choices the design registers this cycle, from the state before the edge
+      // A head keeps its victim until written or dropped; a new choice
+      // invalidates the way it takes
       next_prep_ok = (m_buffer.size() != 0) && !(do_fill || fill_drop) && enable && !flush_set[fill_set];
-      next_prep_dup = (m_buffer.size() != 0) && (m_find(m_buffer[0].entry, m_buffer[0].priv) >= 0);
-      next_first = rrip_victim(fill_set, -1, next_first_score);
+      choose = next_prep_ok && !(m_prep_ok && m_prep_first >= 0 && !m_prep_drop);
+      kill_way = -1;
+      next_prep_drop = m_prep_drop;
+      next_first = m_prep_first;
+      next_first_score = m_prep_first_score;
+      if (choose) begin
+        next_prep_drop = (m_find(m_buffer[0].entry, m_buffer[0].priv) >= 0) || (m_buffer[0].priv != priv);
+        next_first = rrip_victim(fill_set, -1, next_first_score);
+        if (next_first >= 0 && !next_prep_drop) kill_way = next_first;
+      end
       for (int w = 0; w < WAYS; w++) begin
         next_match[w] = (m_entry[m_prio_win[4:0]][w][47:10] == m_prio_win[42:5]);
         next_valid[w] = m_valid[m_prio_win[4:0]][w];
         next_costs[w] = m_cost[m_prio_win[4:0]][w];
       end
-      next_decide = m_prio_busy && !m_prio_decide && !(do_fill && fill_set == int'(m_prio_win[4:0]));
+      next_decide = m_prio_busy && !m_prio_decide && !((do_fill || kill_way >= 0) && fill_set == int'(m_prio_win[4:0]));
 
       // Costs: a hit from the last cycle doubles, aging halves, the walk
       // raises and clears
+      // Aging halves the costs one cycle after the count reaches the half-life
       age_set = 0;
       if (m_aq_valid) begin
         if (m_access[m_aq_set] + 1 >= half_life) begin
@@ -554,7 +571,7 @@ module tb_uoc;
         for (int w = 0; w < WAYS; w++) begin
           automatic int c = m_cost[s][w];
           if (m_hq_valid && s == m_hq_set && w == m_hq_way) c = (c * 2 > 127) ? 127 : c * 2;
-          if (age_set && s == m_aq_set) c = c / 2;
+          if (m_age_valid && s == m_age_set) c = c / 2;
           m_new_cost[s][w] = c;
         end
       end
@@ -611,6 +628,11 @@ module tb_uoc;
           end
         end
       end
+      if (kill_way >= 0) begin
+        m_killed_entry = m_entry[fill_set][kill_way];
+        m_killed_cycle = m_valid[fill_set][kill_way] ? cycle : -10;
+        m_valid[fill_set][kill_way] = 0;
+      end
       if (flush_all) full_flushes++;
       if (inv_valid) probe_flushes++;
       if (do_fill) begin
@@ -633,7 +655,7 @@ module tb_uoc;
         m_prio_cost = prio_cost;
       end
       m_prep_ok = next_prep_ok;
-      m_prep_dup = next_prep_dup;
+      m_prep_drop = next_prep_drop;
       m_prep_first = next_first;
       m_prep_first_score = next_first_score;
 
@@ -642,7 +664,9 @@ module tb_uoc;
       m_hq_valid = hit_take;
       m_hq_set = set_of(ul_pc);
       m_hq_way = ul_way;
-      m_aq_valid = ul_valid && ul_ready && enable;
+      m_age_valid = age_set;
+      m_age_set = m_aq_set;
+      m_aq_valid = ul_valid && ul_ready;
       m_aq_set = set_of(ul_pc);
       if (hit_take) begin
         line_t l;
@@ -1047,18 +1071,43 @@ module tb_uoc;
       drive_prog(6);
     end
     idle(8);
-    // The fill buffer holds the next line three cycles after its beat, and
-    // its victim is chosen one cycle later. In the cycle of the write U1
-    // hits the line that victim choice took first.
+    // The victim is chosen one cycle before a U1 lookup of its old line: the
+    // way is already invalid, so the lookup misses (R3-1)
     for (int r = 0; r < 8; r++) begin
-      int waited_before = fills_waited;
+      int seen_before = victim_lookups;
       stream(base + 48'h80 + (48'(8 + r) << 10), 3, 0, 1);
+      fork
+        drive_prog(6);
+        begin
+          int waited = 0;
+          do begin
+            @(negedge clk);
+            waited++;
+          end while (m_killed_cycle != cycle && waited < 40);
+          ul_valid = 1;
+          ul_pc = m_killed_entry;
+          @(negedge clk);
+          ul_valid = 0;
+        end
+      join
+      idle(6);
+      check(victim_lookups > seen_before, "U1 lookup of a victim chosen one cycle earlier");
+    end
+
+    // U1 hits the victim in the cycle of its choice: U2 reads the old line,
+    // and the write waits for the macro port
+    for (int r = 0; r < 4; r++) begin
+      stream(base + 48'h80 + (48'(24 + r) << 10), 3, 0, 1);
       fork
         drive_prog(6);
         begin
           int score;
           int way;
-          idle(5);
+          int waited = 0;
+          do begin
+            @(negedge clk);
+            waited++;
+          end while (!(dut.fh_valid && !dut.prep_ok_reg) && waited < 40);
           way = rrip_victim(4, -1, score);
           ul_valid = 1;
           ul_pc = m_entry[4][way];
@@ -1067,12 +1116,11 @@ module tb_uoc;
         end
       join
       idle(6);
-      check(fills_waited > waited_before, "fill waited for a lookup in its set");
     end
 
     // Then random collisions with backpressure
     for (int r = 0; r < 12; r++) begin
-      stream(base + 48'h80 + (48'(16 + r) << 10), 3, 0, 1);
+      stream(base + 48'h80 + (48'(32 + r) << 10), 3, 0, 1);
       fork
         drive_prog(6);
         begin
@@ -1080,7 +1128,7 @@ module tb_uoc;
             @(negedge clk);
             ud_ready = ($urandom % 2);
             ul_valid = ($urandom % 2);
-            ul_pc = base + 48'h80 + (48'($urandom % (16 + r)) << 10);
+            ul_pc = base + 48'h80 + (48'($urandom % (32 + r)) << 10);
           end
           @(negedge clk);
           ul_valid = 0;
@@ -1281,8 +1329,8 @@ module tb_uoc;
 
     $display("lookups %0d, hits %0d, lines out %0d, fills %0d, fills dropped %0d", lookups, hits,
              lines_out, fills, fills_dropped);
-    $display("fills beside a hit %0d, fills held back by a lookup in their set %0d",
-             fill_meets_lookup, fills_waited);
+    $display("fills beside a hit %0d, in the hit's set %0d, lookups of a victim chosen one cycle earlier %0d",
+             fill_meets_lookup, fills_in_lookup_set, victim_lookups);
     $display("probe flushes %0d, full flushes %0d, promotions %0d", probe_flushes, full_flushes,
              promotions);
     $display("%0d passed, %0d failed", passed, failed);
