@@ -29,3 +29,8 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'fh_pc'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'inv_pa'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'fbo_ptr'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'fill_match_vb'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'next_match_vb'*"
+
+// Finished fill lines dropped before the fill buffer, by reason: only the
+// testbench reads these counts
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc_gather.v" -match "*'lines_*'*"

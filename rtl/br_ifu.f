@@ -40,6 +40,8 @@ rtl/br_pfe_queue.v
 rtl/br_pfe.v
 rtl/br_crit.v
 rtl/br_uoc_match.v
+rtl/br_uoc_victim.v
+rtl/br_uoc_fill_lanes.v
 rtl/br_uoc_gather.v
 rtl/br_uoc_fill.v
 rtl/br_uoc.v

@@ -145,6 +145,11 @@ module br_uoc (
   wire [   VBW-1:0] fh_vb;
   wire [LINE_W-1:0] fh_uop;
   wire              fh_pop;
+  wire              fn_valid;
+  wire [    VW-1:0] fn_pc;
+  wire [   PRW-1:0] fn_priv;
+  wire [  WAYS-1:0] next_match;
+  wire [   VBW-1:0] next_match_vb;
 
   br_uoc_match u_match_ul (
       .valid_all(valid_reg),
@@ -194,10 +199,23 @@ module br_uoc (
       .vb       (fill_match_vb)
   );
 
+  br_uoc_match u_match_next (
+      .valid_all(valid_reg),
+      .tag_all  (tag_reg),
+      .eoff_all (eoff_reg),
+      .priv_all (priv_reg),
+      .vb_all   (vb_reg),
+      .pc       (fn_pc[VW-1:1]),
+      .priv     (fn_priv),
+      .match    (next_match),
+      .vb       (next_match_vb)
+  );
+
   wire [SW-1:0] ul_set = ul_pc[9:5];
   wire [SW-1:0] pp0_set = pp0_pc[9:5];
   wire [SW-1:0] pp1_set = pp1_pc[9:5];
   wire [SW-1:0] fh_set = fh_pc[9:5];
+  wire [SW-1:0] fn_set = fn_pc[9:5];
 
   // A set cleared this cycle already misses, so no lookup matches a line
   // that is gone before U2 reads it. The enable bit does not gate lookups,
@@ -334,70 +352,91 @@ module br_uoc (
       .fh_priv      (fh_priv),
       .fh_vb        (fh_vb),
       .fh_uop       (fh_uop),
-      .fh_pop       (fh_pop)
+      .fh_pop       (fh_pop),
+      .fn_valid     (fn_valid),
+      .fn_pc        (fn_pc),
+      .fn_priv      (fn_priv)
   );
 
-  // Victim for the fill head: an invalid way first, else the ordinary line
-  // with the highest RRIP value, lowest way first. It is chosen once per
-  // head and written in a later cycle. The chosen way is invalidated in the
-  // cycle of the choice, so a U1 lookup from the next cycle on misses it and
-  // no U2 read can meet the write of the new line under the old tag.
-  reg  [WAYS-1:0] fs_valid;
-  reg  [WAYS-1:0] fs_ordinary;
-  reg  [ RRW-1:0] fs_rrip     [0:WAYS-1];
-  reg  [WAYS-1:0] fs_level    [     0:4];
-  integer         v;
-  always @(*) begin
-    for (v = 0; v < WAYS; v = v + 1) begin
-      fs_valid[v]    = valid_reg[fh_set*WAYS+v];
-      fs_rrip[v]     = rrip_reg[RRW*(fh_set*WAYS+v)+:RRW];
-      fs_ordinary[v] = cost_reg[CSW*(fh_set*WAYS+v)+:CSW] == {CSW{1'b0}};
-      fs_level[4][v] = !fs_valid[v];
-      fs_level[3][v] = fs_valid[v] && fs_ordinary[v] && (fs_rrip[v] == 2'd3);
-      fs_level[2][v] = fs_valid[v] && fs_ordinary[v] && (fs_rrip[v] == 2'd2);
-      fs_level[1][v] = fs_valid[v] && fs_ordinary[v] && (fs_rrip[v] == 2'd1);
-      fs_level[0][v] = fs_valid[v] && fs_ordinary[v] && (fs_rrip[v] == 2'd0);
-    end
-  end
+  // Victim for a fill: an invalid way first, else the ordinary line with the
+  // highest RRIP value, lowest way first. It is chosen once per line, for
+  // the head or, in the cycle the head leaves, for the entry behind it, so
+  // fills can go back to back. The chosen way is invalidated in the cycle of
+  // the choice: a U1 lookup from the next cycle on misses it, so no U2 read
+  // meets the write of the new line under the old tag.
+  wire [WAYS-1:0] head_pick;
+  wire [     2:0] head_score;
+  wire [WAYS-1:0] next_pick;
+  wire [     2:0] next_score;
 
-  // Highest score present, then its lowest way
-  wire [WAYS-1:0] pick_ways = (|fs_level[4]) ? fs_level[4] : (|fs_level[3]) ? fs_level[3] :
-      (|fs_level[2]) ? fs_level[2] : (|fs_level[1]) ? fs_level[1] : fs_level[0];
-  wire [2:0] first_score = (|fs_level[4]) ? 3'd4 : (|fs_level[3]) ? 3'd3 :
-      (|fs_level[2]) ? 3'd2 : (|fs_level[1]) ? 3'd1 : 3'd0;
-  wire first_ok = |pick_ways;
-  wire [WAYS-1:0] first_onehot = pick_ways & ~(pick_ways - 1'b1);
-  reg [WW-1:0] first_way;
-  integer fw;
-  always @(*) begin
-    first_way = {WW{1'b0}};
-    for (fw = 0; fw < WAYS; fw = fw + 1) if (first_onehot[fw]) first_way = first_way | fw[WW-1:0];
-  end
+  br_uoc_victim u_victim_head (
+      .set_valid(valid_reg[fh_set*WAYS+:WAYS]),
+      .set_rrip (rrip_reg[RRW*WAYS*fh_set+:RRW*WAYS]),
+      .set_cost (cost_reg[CSW*WAYS*fh_set+:CSW*WAYS]),
+      .exclude  ({WAYS{1'b0}}),
+      .pick     (head_pick),
+      .score    (head_score)
+  );
+
+  // The entry behind the head never takes the head's way, which may be
+  // written in the cycle of its choice
+  reg  [WW-1:0] victim;
+  reg           victim_ok;
+  wire [WAYS-1:0] head_way_mask = {{(WAYS - 1) {1'b0}}, victim_ok && (fn_set == fh_set)} << victim;
+
+  br_uoc_victim u_victim_next (
+      .set_valid(valid_reg[fn_set*WAYS+:WAYS]),
+      .set_rrip (rrip_reg[RRW*WAYS*fn_set+:RRW*WAYS]),
+      .set_cost (cost_reg[CSW*WAYS*fn_set+:CSW*WAYS]),
+      .exclude  (head_way_mask),
+      .pick     (next_pick),
+      .score    (next_score)
+  );
 
   reg          prep_ok_reg;
   reg          prep_drop_reg;
-  reg [WW-1:0] victim;
   reg [   2:0] victim_score;
-  reg          victim_ok;
 
   // A prepared head keeps its victim until it is written or dropped
   wire fill_drop = prep_ok_reg && fh_valid && (prep_drop_reg || (fh_priv != priv));
-  wire prep_next = fh_valid && !fh_pop && enable && !flush_every && !probed(
+  wire head_prep = fh_valid && !fh_pop && enable && !flush_every && !probed(
       fh_set, probe_now, inv_line, inv_before
   );
+  wire next_prep = fn_valid && fh_pop && enable && !flush_every && !probed(
+      fn_set, probe_now, inv_line, inv_before
+  );
   wire prep_held = prep_ok_reg && victim_ok && !prep_drop_reg;
-  wire choose = !rst && prep_next && !prep_held;
-  wire choose_drop = (|fill_match) || (fh_priv != priv);
-  wire victim_kill = choose && first_ok && !choose_drop;
+  wire choose_head = !rst && head_prep && !prep_held;
+  wire choose_next = !rst && next_prep;
+  wire head_drop = (|fill_match) || (fh_priv != priv);
+  wire next_drop = (|next_match) || (fn_priv != priv) || ((fn_pc == fh_pc) && (fn_priv == fh_priv));
+  wire [WAYS-1:0] head_onehot = head_pick;
+  wire [WAYS-1:0] next_onehot = next_pick;
+  wire head_kill = choose_head && (|head_pick) && !head_drop;
+  wire next_kill = choose_next && (|next_pick) && !next_drop;
+
+  function [WW-1:0] way_of;
+    input [WAYS-1:0] onehot;
+    integer i;
+    begin
+      way_of = {WW{1'b0}};
+      for (i = 0; i < WAYS; i = i + 1) if (onehot[i]) way_of = way_of | i[WW-1:0];
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst) prep_ok_reg <= 1'b0;
-    else prep_ok_reg <= prep_next;
-    if (choose) begin
-      prep_drop_reg <= choose_drop;
-      victim        <= first_way;
-      victim_score  <= first_score;
-      victim_ok     <= first_ok;
+    else prep_ok_reg <= head_prep || next_prep;
+    if (choose_next) begin
+      prep_drop_reg <= next_drop;
+      victim        <= way_of(next_onehot);
+      victim_score  <= next_score;
+      victim_ok     <= |next_pick;
+    end else if (choose_head) begin
+      prep_drop_reg <= head_drop;
+      victim        <= way_of(head_onehot);
+      victim_score  <= head_score;
+      victim_ok     <= |head_pick;
     end
   end
 
@@ -516,7 +555,8 @@ module br_uoc (
       prio_busy_reg <= 1'b0;
     end
     if (rst || !prio_busy_reg || prio_decide_reg) prio_decide_reg <= 1'b0;
-    else prio_decide_reg <= !((fill_we || victim_kill) && (fh_set == prio_set));
+    else
+      prio_decide_reg <= !((fill_we || head_kill) && (fh_set == prio_set)) && !(next_kill && (fn_set == prio_set));
     prio_raise_reg  <= prio_raise;
     prio_total_reg  <= prio_total;
     promote_way_reg <= promote_way;
@@ -589,7 +629,8 @@ module br_uoc (
       wire [CSW-1:0] cost = cost_reg[CSW*t+:CSW];
       wire flush = flush_every || flush_sets[LINE_SET];
       wire fill = fill_we && (fh_set == LINE_SET) && (victim == LINE_WAY);
-      wire kill = victim_kill && (fh_set == LINE_SET) && first_onehot[LINE_WAY];
+      wire kill = (head_kill && (fh_set == LINE_SET) && head_onehot[LINE_WAY]) ||
+          (next_kill && (fn_set == LINE_SET) && next_onehot[LINE_WAY]);
       wire hit = hq_valid_reg && (hq_set_reg == LINE_SET) && (hq_way_reg == LINE_WAY);
       wire seen = hit || (pp0_valid && pp0_hit && (pp0_set == LINE_SET) && pp0_match[LINE_WAY]) ||
           (pp1_valid && pp1_hit && (pp1_set == LINE_SET) && pp1_match[LINE_WAY]);

@@ -34,7 +34,12 @@ module br_uoc_fill (
     output wire [            `BR_PRIV_W-1:0] fh_priv,
     output wire [          `BR_UOC_VB_W-1:0] fh_vb,
     output wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] fh_uop,
-    input  wire                              fh_pop
+    input  wire                              fh_pop,
+
+    // Entry behind the head
+    output wire                  fn_valid,
+    output wire [  `BR_VA_W-1:0] fn_pc,
+    output wire [`BR_PRIV_W-1:0] fn_priv
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -45,6 +50,8 @@ module br_uoc_fill (
   // Line sources in a beat, one-hot: bit 0 is the line open from earlier
   // beats, bit 1 + i a line started at lane i
   localparam SRC_W = `BR_UOC_SRC_W;
+  localparam SOURCES = LANES + 1;
+  localparam HEAD_NONE = 2'd0;
 
   // A probe clears the sets of its line's two windows and the window before
   wire [3:0] probe_before = probe_line - 4'd1;
@@ -59,288 +66,113 @@ module br_uoc_fill (
     end
   endfunction
 
-  // Fusion heads and tails, for the split-pair check
-  localparam HEAD_NONE = 2'd0;
-  localparam HEAD_LUI = 2'd1;
-  localparam HEAD_AUIPC = 2'd2;
-  localparam HEAD_SLLI32 = 2'd3;
+  // Lane facts and the beat register
+  wire [         LANES-1:0] in_valid_reg;
+  wire [      LANES*UW-1:0] in_uop_reg;
+  wire [      LANES*VW-1:0] in_pc_reg;
+  wire [         LANES-1:0] in_entry_reg;
+  wire                      in_poison_reg;
+  wire [         LANES-1:0] in_first_reg;
+  wire [         LANES-1:0] in_two_reg;
+  wire [         LANES-1:0] in_fused_reg;
+  wire [         LANES-1:0] in_fknown_reg;
+  wire [         LANES-1:0] in_taken_reg;
+  wire [         LANES-1:0] in_ok_reg;
+  wire [       LANES*2-1:0] in_head_flat;
+  wire                      in_cont0_reg;
+  wire                      in_split0_reg;
+  wire [         LANES-1:0] in_cont1_reg;
+  wire [         LANES-1:0] in_cont2_reg;
+  wire [         LANES-1:0] in_split1_reg;
+  wire [         LANES-1:0] in_split2_reg;
+  wire [ LANES*LANES*6-1:0] in_off_flat;
+  wire [ LANES*LANES*6-1:0] in_end_flat;
+  wire [SOURCES*LANES*6-1:0] in_hoff_flat;
+  wire [SOURCES*LANES*6-1:0] in_hend_flat;
+  wire [ SOURCES*LANES-1:0] in_hfar_flat;
+  wire [ SOURCES*LANES-1:0] in_hend_far_flat;
+  reg  [               8:0] open_low_reg;
+  reg  [         LANES:0] open_source_reg;
+  reg  [               3:0] open_count_reg;
+  reg                       beat_any;
+  reg  [            VW-1:0] beat_pc;
+  reg                       beat_rvc;
+  reg                       beat_fused;
+  reg  [               1:0] beat_head;
+  reg  [               4:0] beat_rd;
+  reg                       beat_known;
 
-  function [1:0] head_kind;
-    input [11:0] imm;
-    input [2:0] funct3;
-    input [4:0] rd;
-    input [6:0] opcode;
-    begin
-      head_kind = HEAD_NONE;
-      if (rd != 5'd0) begin
-        if (opcode == 7'b0110111) head_kind = HEAD_LUI;
-        else if (opcode == 7'b0010111) head_kind = HEAD_AUIPC;
-        else if ((opcode == 7'b0010011) && (funct3 == 3'b001) && (imm == 12'h020))
-          head_kind = HEAD_SLLI32;
-      end
-    end
-  endfunction
+  br_uoc_fill_lanes u_lanes (
+      .clk          (clk),
+      .rst          (rst),
+      .enable       (enable),
+      .flush_all    (flush_all),
+      .probe_open   (probe_open),
+      .fbo_valid    (fbo_valid),
+      .fbo_uop      (fbo_uop),
+      .fbo_pc       (fbo_pc),
+      .fbo_taken    (fbo_taken),
+      .fbo_entry    (fbo_entry),
+      .fbo_cacheable(fbo_cacheable),
+      .open_low     (open_low_reg[5:0]),
+      .open_count   (open_count_reg),
+      .beat_known   (beat_known),
+      .beat_pc      (beat_pc[VW-1:1]),
+      .beat_rvc     (beat_rvc),
+      .beat_fused   (beat_fused),
+      .beat_head    (beat_head),
+      .beat_rd      (beat_rd),
+      .in_valid     (in_valid_reg),
+      .in_uop       (in_uop_reg),
+      .in_pc        (in_pc_reg),
+      .in_entry     (in_entry_reg),
+      .in_poison    (in_poison_reg),
+      .in_first     (in_first_reg),
+      .in_two       (in_two_reg),
+      .in_fused     (in_fused_reg),
+      .in_fknown    (in_fknown_reg),
+      .in_taken     (in_taken_reg),
+      .in_ok        (in_ok_reg),
+      .in_head      (in_head_flat),
+      .in_cont0     (in_cont0_reg),
+      .in_split0    (in_split0_reg),
+      .in_cont1     (in_cont1_reg),
+      .in_cont2     (in_cont2_reg),
+      .in_split1    (in_split1_reg),
+      .in_split2    (in_split2_reg),
+      .in_off       (in_off_flat),
+      .in_end       (in_end_flat),
+      .in_hoff      (in_hoff_flat),
+      .in_hend      (in_hend_flat),
+      .in_hfar      (in_hfar_flat),
+      .in_hend_far  (in_hend_far_flat)
+  );
 
-  function pairs;
-    input [1:0] head;
-    input [4:0] head_rd;
-    input [31:0] tail;
-    reg is_addi;
-    reg is_addiw;
-    reg is_jalr;
-    reg is_srli32;
-    reg same;
-    begin
-      is_addi = (tail[6:0] == 7'b0010011) && (tail[14:12] == 3'b000);
-      is_addiw = (tail[6:0] == 7'b0011011) && (tail[14:12] == 3'b000);
-      is_jalr = (tail[6:0] == 7'b1100111) && (tail[14:12] == 3'b000);
-      is_srli32 = (tail[6:0] == 7'b0010011) && (tail[14:12] == 3'b101) && (tail[31:20] == 12'h020);
-      same = (tail[11:7] == head_rd) && (tail[19:15] == head_rd);
-      case (head)
-        HEAD_LUI: pairs = (is_addi || is_addiw) && same;
-        HEAD_AUIPC:
-        pairs = (is_addi && same) || (is_jalr && (tail[19:15] == head_rd) &&
-            ((tail[11:7] == head_rd) || (tail[11:7] == 5'd0)));
-        HEAD_SLLI32: pairs = is_srli32 && same;
-        default: pairs = 1'b0;
-      endcase
-    end
-  endfunction
+  wire [1:0] in_head_reg    [0:LANES-1];
+  wire [5:0] in_off_reg     [0:LANES-1][0:LANES-1];
+  wire [5:0] in_end_reg     [0:LANES-1][0:LANES-1];
+  wire [5:0] in_hoff_reg    [  0:LANES][0:LANES-1];
+  wire [5:0] in_hend_reg    [  0:LANES][0:LANES-1];
+  wire [LANES-1:0] in_hfar_reg    [  0:LANES];
+  wire [LANES-1:0] in_hend_far_reg[  0:LANES];
 
-  // Lane facts known at the D4 output
-  wire [UW-1:0] fbo_lane_uop[0:LANES-1];
-  wire [VW-1:0] fbo_lane_pc [0:LANES-1];
-
-  genvar g;
+  genvar a;
+  genvar b;
   generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_fbo_lane
-      assign fbo_lane_uop[g] = fbo_uop[UW*g+:UW];
-      assign fbo_lane_pc[g]  = fbo_pc[VW*g+:VW];
+    for (b = 0; b < LANES; b = b + 1) begin : g_in_lane
+      assign in_head_reg[b] = in_head_flat[2*b+:2];
+      for (a = 0; a < LANES; a = a + 1) begin : g_from_lane
+        assign in_off_reg[a][b] = in_off_flat[6*(LANES*a+b)+:6];
+        assign in_end_reg[a][b] = in_end_flat[6*(LANES*a+b)+:6];
+      end
+      for (a = 0; a <= LANES; a = a + 1) begin : g_from_source
+        assign in_hoff_reg[a][b] = in_hoff_flat[6*(LANES*a+b)+:6];
+        assign in_hend_reg[a][b] = in_hend_flat[6*(LANES*a+b)+:6];
+        assign in_hfar_reg[a][b] = in_hfar_flat[LANES*a+b];
+        assign in_hend_far_reg[a][b] = in_hend_far_flat[LANES*a+b];
+      end
     end
   endgenerate
-
-  // Upper PC bits one higher: x ^ y must be a mask of low bits, with y
-  // holding ones and x zeros below its top bit. This needs no carry chain.
-  function one_higher;
-    input [VW-1:6] x;
-    input [VW-1:6] y;
-    reg [VW-1:6] t;
-    integer i;
-    begin
-      t = x ^ y;
-      one_higher = t[6];
-      for (i = 6; i < VW; i = i + 1) begin
-        if (i < VW - 1) begin
-          if (t[i+1] && !t[i]) one_higher = 1'b0;
-          if (t[i] && t[i+1] && !(y[i] && !x[i])) one_higher = 1'b0;
-          if (t[i] && !t[i+1] && !(!y[i] && x[i])) one_higher = 1'b0;
-        end else if (t[i] && !(!y[i] && x[i])) begin
-          one_higher = 1'b0;
-        end
-      end
-    end
-  endfunction
-
-  // Lane b follows lane a. A fused pair's second length is not in the
-  // micro-op, so either length is accepted.
-  function follows;
-    input [VW-1:1] a_pc;
-    input a_rvc;
-    input a_fused;
-    input [VW-1:1] b_pc;
-    reg [4:0] step;
-    reg upper;
-    begin
-      step = b_pc[5:1] - a_pc[5:1];
-      upper = (b_pc[5:1] < a_pc[5:1]) ?
-          one_higher(b_pc[VW-1:6], a_pc[VW-1:6]) : (b_pc[VW-1:6] == a_pc[VW-1:6]);
-      if (!a_fused) follows = upper && (step == (a_rvc ? 5'd1 : 5'd2));
-      else if (a_rvc) follows = upper && ((step == 5'd2) || (step == 5'd3));
-      else follows = upper && ((step == 5'd3) || (step == 5'd4));
-    end
-  endfunction
-
-  // An unfused pair that the committed sequence fuses, B right after A
-  function splits;
-    input [VW-1:5] a_win;
-    input a_fused;
-    input [1:0] a_head;
-    input [4:0] a_rd;
-    input [VW-1:1] b_pc;
-    input b_rvc;
-    input [1:0] b_kind;
-    input [31:0] b_insn;
-    begin
-      splits = !a_fused && (b_pc[VW-1:5] == a_win) && !(!b_rvc && (b_pc[4:1] == 4'hf)) &&
-          ((b_kind == `BR_KIND_SINGLE) || (b_kind == `BR_KIND_CRACK)) && pairs(a_head, a_rd,
-                                                                               b_insn);
-    end
-  endfunction
-
-
-  // Beat PCs and the open line's entry bits, which the lane facts also use
-  reg     [   LANES-1:0] in_valid_reg;
-  reg     [LANES*VW-1:0] in_pc_reg;
-  reg     [         8:0] open_low_reg;
-  reg     [     LANES:0] open_source_reg;
-  reg     [         3:0] open_count_reg;
-  reg     [   LANES-1:0] cap_first;
-  reg     [   LANES-1:0] cap_two;
-  reg     [   LANES-1:0] cap_fused;
-  reg     [   LANES-1:0] cap_taken;
-  reg     [   LANES-1:0] cap_ok;
-  reg     [         1:0] cap_head        [0:LANES-1];
-  reg     [   LANES-1:0] cap_cont1;
-  reg     [   LANES-1:0] cap_cont2;
-  reg     [   LANES-1:0] cap_split1;
-  reg     [   LANES-1:0] cap_split2;
-  reg     [         5:0] cap_off         [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] cap_end         [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] cap_hoff        [  0:LANES] [0:LANES-1];
-  reg     [         5:0] cap_hend        [  0:LANES] [0:LANES-1];
-  reg     [         3:0] cap_count       [  0:LANES];
-  reg     [         3:0] walk_lanes;
-  reg     [   LANES-1:0] cap_hfar        [  0:LANES];
-  reg     [   LANES-1:0] cap_hend_far    [  0:LANES];
-  reg     [         4:0] cap_fill;
-  integer                i;
-  integer                j;
-  always @(*) begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      cap_first[i] = !((fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_CRACK) && (fbo_lane_uop[i][`BR_UOP_PART] != 2'd0));
-      cap_two[i] = !fbo_lane_uop[i][`BR_UOP_LAST] && (i < LANES - 1) && fbo_lane_uop[(i+1)%LANES][`BR_UOP_LAST];
-      cap_fused[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_FUSED);
-      cap_taken[i] = cap_two[i] ? fbo_taken[(i+1)%LANES] : fbo_taken[i];
-      cap_ok[i] = fbo_cacheable[i] && (!cap_two[i] || fbo_cacheable[(i+1)%LANES]);
-      cap_head[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_SINGLE) ?
-          head_kind(fbo_lane_uop[i][31:20], fbo_lane_uop[i][14:12], fbo_lane_uop[i][11:7],
-                    fbo_lane_uop[i][6:0]) : HEAD_NONE;
-    end
-    for (i = 0; i < LANES; i = i + 1) begin
-      cap_cont1[i]  = 1'b0;
-      cap_cont2[i]  = 1'b0;
-      cap_split1[i] = 1'b0;
-      cap_split2[i] = 1'b0;
-      if (i >= 1) begin
-        cap_cont1[i] = follows(
-          fbo_lane_pc[(i+LANES-1)%LANES][VW-1:1],
-          fbo_lane_uop[(i+LANES-1)%LANES][`BR_UOP_RVC],
-          cap_fused[(i+LANES-1)%LANES],
-          fbo_lane_pc[i][VW-1:1]
-        );
-        cap_split1[i] = splits(
-          fbo_lane_pc[(i+LANES-1)%LANES][VW-1:5],
-          cap_fused[(i+LANES-1)%LANES],
-          cap_head[(i+LANES-1)%LANES],
-          fbo_lane_uop[(i+LANES-1)%LANES][11:7],
-          fbo_lane_pc[i][VW-1:1],
-          fbo_lane_uop[i][`BR_UOP_RVC],
-          fbo_lane_uop[i][`BR_UOP_KIND],
-          fbo_lane_uop[i][`BR_UOP_INSN]
-        );
-      end
-      if (i >= 2) begin
-        cap_cont2[i] = follows(
-          fbo_lane_pc[(i+LANES-2)%LANES][VW-1:1],
-          fbo_lane_uop[(i+LANES-2)%LANES][`BR_UOP_RVC],
-          cap_fused[(i+LANES-2)%LANES],
-          fbo_lane_pc[i][VW-1:1]
-        );
-        cap_split2[i] = splits(
-          fbo_lane_pc[(i+LANES-2)%LANES][VW-1:5],
-          cap_fused[(i+LANES-2)%LANES],
-          cap_head[(i+LANES-2)%LANES],
-          fbo_lane_uop[(i+LANES-2)%LANES][11:7],
-          fbo_lane_pc[i][VW-1:1],
-          fbo_lane_uop[i][`BR_UOP_RVC],
-          fbo_lane_uop[i][`BR_UOP_KIND],
-          fbo_lane_uop[i][`BR_UOP_INSN]
-        );
-      end
-      for (j = 0; j < LANES; j = j + 1) begin
-        cap_off[j][i] = fbo_lane_pc[i][6:1] - fbo_lane_pc[j][6:1];
-        cap_end[j][i] = cap_off[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
-      end
-
-      // Offsets from each entry the open line may have next
-      cap_hoff[0][i] = fbo_lane_pc[i][6:1] - open_low_reg[5:0];
-      for (j = 0; j < LANES; j = j + 1)
-      cap_hoff[j+1][i] = fbo_lane_pc[i][6:1] - in_pc_reg[VW*j+1+:6];
-      for (j = 0; j <= LANES; j = j + 1)
-      cap_hend[j][i] = cap_hoff[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
-    end
-
-    // Held line counts and size cuts for each source
-    walk_lanes = 4'd0;
-    for (j = 0; j < LANES; j = j + 1) walk_lanes = walk_lanes + {3'd0, in_valid_reg[j]};
-    cap_count[0] = open_count_reg + walk_lanes;
-    for (j = 0; j < LANES; j = j + 1) cap_count[j+1] = walk_lanes - j[3:0];
-    for (j = 0; j <= LANES; j = j + 1) begin
-      for (i = 0; i < LANES; i = i + 1) begin
-        cap_fill = {1'b0, cap_count[j]} + i[4:0] + ((cap_two[i] && fbo_valid[(i+1)%LANES]) ? 5'd2 : 5'd1);
-        cap_hfar[j][i] = cap_hoff[j][i][5] || cap_hoff[j][i][4] || (cap_fill > 5'd8);
-        cap_hend_far[j][i] = cap_hend[j][i][5] || cap_hend[j][i][4] || (cap_fill == 5'd8);
-      end
-    end
-  end
-
-  // Beat register
-  reg                    in_cont0_reg;
-  reg                    in_split0_reg;
-  reg     [LANES*UW-1:0] in_uop_reg;
-  reg     [   LANES-1:0] in_entry_reg;
-  reg                    in_poison_reg;
-  reg     [   LANES-1:0] in_first_reg;
-  reg     [   LANES-1:0] in_two_reg;
-  reg     [   LANES-1:0] in_fused_reg;
-  reg     [   LANES-1:0] in_taken_reg;
-  reg     [   LANES-1:0] in_ok_reg;
-  reg     [         1:0] in_head_reg    [0:LANES-1];
-  reg     [   LANES-1:0] in_cont1_reg;
-  reg     [   LANES-1:0] in_cont2_reg;
-  reg     [   LANES-1:0] in_split1_reg;
-  reg     [   LANES-1:0] in_split2_reg;
-  reg     [         5:0] in_off_reg     [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] in_end_reg     [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] in_hoff_reg    [  0:LANES] [0:LANES-1];
-  reg     [         5:0] in_hend_reg    [  0:LANES] [0:LANES-1];
-  reg     [   LANES-1:0] in_hfar_reg    [  0:LANES];
-  reg     [   LANES-1:0] in_hend_far_reg[  0:LANES];
-
-  // A beat that leaves D4 while a probe is open, or in a flush cycle, may
-  // hold bytes read before the probe that br_dec has not marked yet, so
-  // every line it touches is dropped.
-  integer                r;
-  always @(posedge clk) begin
-    if (rst || flush_all || !enable) in_valid_reg <= {LANES{1'b0}};
-    else in_valid_reg <= fbo_valid;
-    in_uop_reg    <= fbo_uop;
-    in_pc_reg     <= fbo_pc;
-    in_entry_reg  <= fbo_entry;
-    in_poison_reg <= probe_open || flush_all;
-    in_first_reg  <= cap_first;
-    in_two_reg    <= cap_two;
-    in_fused_reg  <= cap_fused;
-    in_taken_reg  <= cap_taken;
-    in_ok_reg     <= cap_ok;
-    in_cont1_reg  <= cap_cont1;
-    in_cont2_reg  <= cap_cont2;
-    in_split1_reg <= cap_split1;
-    in_split2_reg <= cap_split2;
-    for (r = 0; r < LANES; r = r + 1) begin
-      in_head_reg[r] <= cap_head[r];
-      for (j = 0; j < LANES; j = j + 1) begin
-        in_off_reg[j][r] <= cap_off[j][r];
-        in_end_reg[j][r] <= cap_end[j][r];
-      end
-      for (j = 0; j <= LANES; j = j + 1) begin
-        in_hoff_reg[j][r] <= cap_hoff[j][r];
-        in_hend_reg[j][r] <= cap_hend[j][r];
-        in_hfar_reg[j][r] <= cap_hfar[j][r];
-        in_hend_far_reg[j][r] <= cap_hend_far[j][r];
-      end
-    end
-  end
 
   // Walk state: the open line and the last instruction seen
   reg                 open_reg;
@@ -366,6 +198,7 @@ module br_uoc_fill (
   reg     [      5:0] held_off           [0:LANES-1];
   reg     [      5:0] held_end           [0:LANES-1];
   reg     [LANES-1:0] lane_flushed;
+  integer             j;
   integer             l;
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
@@ -544,14 +377,14 @@ module br_uoc_fill (
             lane_src[(k+1)%LANES]  = source;
           end
           bad       = bad || lane_bad[k];
-          end_known = !in_fused_reg[k];
+          end_known = !in_fused_reg[k] || in_fknown_reg[k];
           end_off   = end_here;
           chain     = 1'b1;
           has_last  = 1'b1;
           last      = k[2:0];
           if (in_taken_reg[k]) begin
             event_cut[2*k+1]  = 1'b1;
-            event_good[2*k+1] = !bad && !in_fused_reg[k];
+            event_good[2*k+1] = !bad && (!in_fused_reg[k] || in_fknown_reg[k]);
             open              = 1'b0;
             chain             = 1'b0;
           end else if (|(source & size_after[k])) begin
@@ -633,13 +466,6 @@ module br_uoc_fill (
   );
 
   // Last instruction of the beat, for the next beat's first one
-  reg beat_any;
-  reg [VW-1:0] beat_pc;
-  reg beat_rvc;
-  reg beat_fused;
-  reg [1:0] beat_head;
-  reg [4:0] beat_rd;
-  reg beat_known;
   integer n;
   always @(*) begin
     beat_any   = 1'b0;
@@ -663,25 +489,6 @@ module br_uoc_fill (
     end
   end
 
-  // Lane 0 of the next beat against this beat's last instruction
-  wire cap_cont0 = beat_known && follows(
-      beat_pc[VW-1:1], beat_rvc, beat_fused, fbo_lane_pc[0][VW-1:1]
-  );
-  wire cap_split0 = cap_cont0 && splits(
-      beat_pc[VW-1:5],
-      beat_fused,
-      beat_head,
-      beat_rd,
-      fbo_lane_pc[0][VW-1:1],
-      fbo_lane_uop[0][`BR_UOP_RVC],
-      fbo_lane_uop[0][`BR_UOP_KIND],
-      fbo_lane_uop[0][`BR_UOP_INSN]
-  );
-
-  always @(posedge clk) begin
-    in_cont0_reg  <= cap_cont0;
-    in_split0_reg <= cap_split0;
-  end
 
   always @(posedge clk) begin
     if (rst || !beat_any) begin
@@ -764,7 +571,10 @@ module br_uoc_fill (
       .fh_priv          (fh_priv),
       .fh_vb            (fh_vb),
       .fh_uop           (fh_uop),
-      .fh_pop           (fh_pop)
+      .fh_pop           (fh_pop),
+      .fn_valid         (fn_valid),
+      .fn_pc            (fn_pc),
+      .fn_priv          (fn_priv)
   );
 
 endmodule

@@ -1,6 +1,8 @@
-// Micro-op cache gather stage and two-line fill buffer: the micro-ops of the
-// lines the builder's walk finished, with LOFF in place, join the buffer
-// behind the lines still waiting there.
+// Micro-op cache gather stage and three-line fill buffer. The first two lines
+// that the builder's walk finished in a beat are gathered with LOFF in
+// place and join the buffer behind the lines still waiting there. Every
+// selection here is a one-hot AND-OR, so no serial count sits in front of the
+// buffer's wide data muxes.
 `include "br_defs.vh"
 
 module br_uoc_gather (
@@ -34,16 +36,20 @@ module br_uoc_gather (
     input wire [                `BR_DEC_WIDTH-1:0] walk_flushed,
     input wire                                     walk_held_flushed,
 
-    // Fill buffer head
+    // Fill buffer head and the entry behind it
     output wire                              fh_valid,
     output wire [              `BR_VA_W-1:0] fh_pc,
     output wire [            `BR_PRIV_W-1:0] fh_priv,
     output wire [          `BR_UOC_VB_W-1:0] fh_vb,
     output wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] fh_uop,
-    input  wire                              fh_pop
+    input  wire                              fh_pop,
+    output wire                              fn_valid,
+    output wire [              `BR_VA_W-1:0] fn_pc,
+    output wire [            `BR_PRIV_W-1:0] fn_priv
 );
 
   localparam LANES = `BR_DEC_WIDTH;
+  localparam EVENTS = 2 * LANES;
   localparam UOPS = `BR_UOC_UOPS;
   localparam UW = `BR_UOP_W;
   localparam VW = `BR_VA_W;
@@ -53,6 +59,8 @@ module br_uoc_gather (
   localparam SRC_W = `BR_UOC_SRC_W;
   localparam FROM_END = `BR_UOC_FROM_END;
   localparam FROM_OFF = `BR_UOC_FROM_OFF;
+  localparam DEPTH = 3;
+  localparam CANDS = DEPTH + 2;
 
   wire [3:0] probe_before = probe_line - 4'd1;
 
@@ -76,10 +84,10 @@ module br_uoc_gather (
   reg     [     LANES*VW-1:0] gather_pc_reg;
   reg     [              3:0] gather_held_reg;
   reg     [        SRC_W-1:0] gather_open_src_reg;
-  reg     [      2*LANES-1:0] gather_cut_reg;
-  reg     [      2*LANES-1:0] gather_cut_good_reg;
-  reg     [2*LANES*SRC_W-1:0] gather_cut_src_reg;
-  reg     [    2*LANES*5-1:0] gather_cut_from_reg;
+  reg     [       EVENTS-1:0] gather_cut_reg;
+  reg     [       EVENTS-1:0] gather_cut_good_reg;
+  reg     [ EVENTS*SRC_W-1:0] gather_cut_src_reg;
+  reg     [     EVENTS*5-1:0] gather_cut_from_reg;
   reg     [    LANES*VBW-1:0] gather_vb_off_reg;
   reg     [    LANES*VBW-1:0] gather_vb_end_reg;
   reg     [          VBW-1:0] gather_held_end_reg;
@@ -88,11 +96,13 @@ module br_uoc_gather (
   reg     [          PRW-1:0] gather_held_priv_reg;
   reg     [          PRW-1:0] gather_priv_reg;
 
-  integer                     q;
   always @(posedge clk) begin
     if (rst || flush_all || !enable) gather_valid_reg <= 1'b0;
     else gather_valid_reg <= walk_valid;
     gather_used_reg         <= walk_used;
+    gather_src_reg          <= walk_src;
+    gather_slot_reg         <= walk_slot;
+    gather_off_reg          <= walk_off;
     gather_uop_reg          <= walk_uop;
     gather_pc_reg           <= walk_pc;
     gather_held_reg         <= walk_held_count;
@@ -101,44 +111,62 @@ module br_uoc_gather (
     gather_cut_good_reg     <= walk_cut_good;
     gather_cut_src_reg      <= walk_cut_src;
     gather_cut_from_reg     <= walk_cut_from;
+    gather_vb_off_reg       <= walk_vb_off;
+    gather_vb_end_reg       <= walk_vb_end;
     gather_held_end_reg     <= walk_held_end;
     gather_held_priv_reg    <= walk_held_priv;
     gather_priv_reg         <= priv;
     gather_flushed_reg      <= walk_flushed;
     gather_held_flushed_reg <= walk_held_flushed;
-    for (q = 0; q < 2; q = q + 1) begin
-    end
-    gather_src_reg <= walk_src;
-    gather_slot_reg   <= walk_slot;
-    gather_off_reg    <= walk_off;
-    gather_vb_off_reg <= walk_vb_off;
-    gather_vb_end_reg <= walk_vb_end;
   end
 
-  // The first two cuts of the beat are its finished lines
-  reg [1:0] close_push;
-  reg [SRC_W-1:0] close_src[0:1];
-  reg [4:0] close_from[0:1];
-  reg [1:0] taken_cuts;
+  // First and second cut of the beat, one-hot over the events
+  reg [EVENTS-1:0] cut_first;
+  reg [EVENTS-1:0] cut_second;
+  reg [EVENTS-1:0] none_before;
   integer e;
+  integer f;
   always @(*) begin
-    taken_cuts = 2'd0;
-    close_push = 2'b00;
-    for (e = 0; e < 2; e = e + 1) begin
-      close_src[e]  = {SRC_W{1'b0}};
-      close_from[e] = 5'd0;
+    for (e = 0; e < EVENTS; e = e + 1) begin
+      none_before[e] = 1'b1;
+      for (f = 0; f < e; f = f + 1) if (gather_cut_reg[f]) none_before[e] = 1'b0;
+      cut_first[e] = gather_cut_reg[e] && none_before[e];
     end
-    for (e = 0; e < 2 * LANES; e = e + 1) begin
-      if (gather_cut_reg[e] && (taken_cuts != 2'd2)) begin
-        close_src[taken_cuts[0]]  = gather_cut_src_reg[SRC_W*e+:SRC_W];
-        close_from[taken_cuts[0]] = gather_cut_from_reg[5*e+:5];
-        close_push[taken_cuts[0]] = gather_cut_good_reg[e];
-        taken_cuts                = taken_cuts + 2'd1;
+    for (e = 0; e < EVENTS; e = e + 1) begin
+      cut_second[e] = 1'b0;
+      for (f = 0; f < e; f = f + 1) begin
+        if (cut_first[f] && ((gather_cut_reg >> (f + 1)) & ~({EVENTS{1'b1}} << (e - f - 1))) == {EVENTS{1'b0}})
+          cut_second[e] = gather_cut_reg[e];
       end
     end
   end
 
-  // Micro-ops of a line, LOFF in place
+  // Finished lines, each as its source and where its VB comes from
+  reg [SRC_W-1:0] close_src[0:1];
+  reg [4:0] close_from[0:1];
+  reg [1:0] close_push;
+  integer c;
+  always @(*) begin
+    close_src[0] = {SRC_W{1'b0}};
+    close_src[1] = {SRC_W{1'b0}};
+    close_from[0] = 5'd0;
+    close_from[1] = 5'd0;
+    close_push = 2'b00;
+    for (c = 0; c < EVENTS; c = c + 1) begin
+      if (cut_first[c]) begin
+        close_src[0]  = close_src[0] | gather_cut_src_reg[SRC_W*c+:SRC_W];
+        close_from[0] = close_from[0] | gather_cut_from_reg[5*c+:5];
+        close_push[0] = close_push[0] | gather_cut_good_reg[c];
+      end
+      if (cut_second[c]) begin
+        close_src[1]  = close_src[1] | gather_cut_src_reg[SRC_W*c+:SRC_W];
+        close_from[1] = close_from[1] | gather_cut_from_reg[5*c+:5];
+        close_push[1] = close_push[1] | gather_cut_good_reg[c];
+      end
+    end
+  end
+
+  // Micro-ops of a line, LOFF in place. At most one lane fills a slot.
   reg [LINE_W-1:0] held_line_reg;
   reg [    VW-1:0] held_pc_reg;
 
@@ -159,7 +187,7 @@ module br_uoc_gather (
         if (want[0] && (s < held_count)) gather[UW*s+:UW] = held[UW*s+:UW];
         for (t = 0; t < LANES; t = t + 1) begin
           if (used[t] && |(sources[SRC_W*t+:SRC_W] & want) && (slots[3*t+:3] == s[2:0])) begin
-            gather[UW*s+:UW] = {offs[4*t+:4], uops[UW*t+:UW-4]};
+            gather[UW*s+:UW] = gather[UW*s+:UW] | {offs[4*t+:4], uops[UW*t+:UW-4]};
           end
         end
       end
@@ -178,6 +206,37 @@ module br_uoc_gather (
       end
     end
   endfunction
+
+  function [VBW-1:0] vb_of;
+    input [4:0] from;
+    input [VBW-1:0] held_vb;
+    input [LANES*VBW-1:0] offs;
+    input [LANES*VBW-1:0] ends;
+    integer m;
+    begin
+      vb_of = ((from[4:3] != FROM_OFF) && (from[4:3] != FROM_END)) ? held_vb : {VBW{1'b0}};
+      for (m = 0; m < LANES; m = m + 1) begin
+        if (from[2:0] == m[2:0]) begin
+          if (from[4:3] == FROM_OFF) vb_of = vb_of | offs[VBW*m+:VBW];
+          else if (from[4:3] == FROM_END) vb_of = vb_of | ends[VBW*m+:VBW];
+        end
+      end
+    end
+  endfunction
+
+  // A source's set was flushed in the walk's cycle, or is flushed now
+  reg [SRC_W-1:0] source_flushed;
+  integer m;
+  always @(*) begin
+    source_flushed[0] = gather_held_flushed_reg || probed(
+        held_pc_reg[9:5], probe_valid, probe_line, probe_before
+    );
+    for (m = 0; m < LANES; m = m + 1) begin
+      source_flushed[m+1] = gather_flushed_reg[m] || probed(
+          gather_pc_reg[VW*m+5+:5], probe_valid, probe_line, probe_before
+      );
+    end
+  end
 
   wire [LINE_W-1:0] close_line0 = gather(
       close_src[0],
@@ -209,32 +268,6 @@ module br_uoc_gather (
       gather_off_reg,
       gather_used_reg
   );
-  // VB of a finished line, and whether the walk's cycle flushed its set
-  function flushed_of;
-    input [SRC_W-1:0] want;
-    input held;
-    input [LANES-1:0] lanes;
-    begin
-      flushed_of = (want[0] && held) || |(want[SRC_W-1:1] & lanes);
-    end
-  endfunction
-
-  function [VBW-1:0] vb_of;
-    input [4:0] from;
-    input [VBW-1:0] held_vb;
-    input [LANES*VBW-1:0] offs;
-    input [LANES*VBW-1:0] ends;
-    integer m;
-    begin
-      vb_of = held_vb;
-      for (m = 0; m < LANES; m = m + 1) begin
-        if (from[2:0] == m[2:0]) begin
-          if (from[4:3] == FROM_OFF) vb_of = offs[VBW*m+:VBW];
-          else if (from[4:3] == FROM_END) vb_of = ends[VBW*m+:VBW];
-        end
-      end
-    end
-  endfunction
 
   wire [VBW-1:0] close_vb0 = vb_of(
       close_from[0], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
@@ -242,9 +275,6 @@ module br_uoc_gather (
   wire [VBW-1:0] close_vb1 = vb_of(
       close_from[1], gather_held_end_reg, gather_vb_off_reg, gather_vb_end_reg
   );
-  wire close_flushed0 = flushed_of(close_src[0], gather_held_flushed_reg, gather_flushed_reg);
-  wire close_flushed1 = flushed_of(close_src[1], gather_held_flushed_reg, gather_flushed_reg);
-
   wire [VW-1:0] close_pc0 = entry_of(close_src[0], held_pc_reg, gather_pc_reg);
   wire [VW-1:0] close_pc1 = entry_of(close_src[1], held_pc_reg, gather_pc_reg);
   wire [VW-1:0] open_pc = entry_of(gather_open_src_reg, held_pc_reg, gather_pc_reg);
@@ -257,78 +287,109 @@ module br_uoc_gather (
   end
 
   // Fill buffer: survivors in age order, then the lines gathered this cycle
-  reg buf_valid_reg[0:1];
-  reg [VW-1:0] buf_pc_reg[0:1];
-  reg [PRW-1:0] buf_priv_reg[0:1];
-  reg [VBW-1:0] buf_vb_reg[0:1];
-  reg [LINE_W-1:0] buf_uop_reg[0:1];
+  reg              buf_valid_reg[0:DEPTH-1];
+  reg [    VW-1:0] buf_pc_reg   [0:DEPTH-1];
+  reg [   PRW-1:0] buf_priv_reg [0:DEPTH-1];
+  reg [   VBW-1:0] buf_vb_reg   [0:DEPTH-1];
+  reg [LINE_W-1:0] buf_uop_reg  [0:DEPTH-1];
 
-  wire keep0 = buf_valid_reg[0] && !fh_pop && !probed(
-      buf_pc_reg[0][9:5], probe_valid, probe_line, probe_before
-  );
-  wire keep1 = buf_valid_reg[1] && !probed(
-      buf_pc_reg[1][9:5], probe_valid, probe_line, probe_before
-  );
-  wire push0 = gather_valid_reg && close_push[0] && !close_flushed0 && !probed(
-      close_pc0[9:5], probe_valid, probe_line, probe_before
-  );
-  wire push1 = gather_valid_reg && close_push[1] && !close_flushed1 && !probed(
-      close_pc1[9:5], probe_valid, probe_line, probe_before
-  );
+  wire close_good0 = gather_valid_reg && close_push[0];
+  wire close_good1 = gather_valid_reg && close_push[1];
+  wire push0 = close_good0 && !(|(close_src[0] & source_flushed));
+  wire push1 = close_good1 && !(|(close_src[1] & source_flushed));
 
-  reg [3:0] cand_valid;
-  reg [VW-1:0] cand_pc[0:3];
-  reg [PRW-1:0] cand_priv[0:3];
-  reg [VBW-1:0] cand_vb[0:3];
-  reg [LINE_W-1:0] cand_uop[0:3];
-  reg [1:0] pick[0:1];
-  reg [1:0] found;
-  integer c;
+  reg [CANDS-1:0] cand_valid;
+  reg [VW-1:0] cand_pc[0:CANDS-1];
+  reg [PRW-1:0] cand_priv[0:CANDS-1];
+  reg [VBW-1:0] cand_vb[0:CANDS-1];
+  reg [LINE_W-1:0] cand_uop[0:CANDS-1];
+  reg [2:0] rank[0:CANDS-1];
+  reg [CANDS-1:0] place[0:DEPTH-1];
+  integer k;
+  integer b;
   always @(*) begin
-    cand_valid = {push1, push0, keep1, keep0};
-    cand_pc[0] = buf_pc_reg[0];
-    cand_priv[0] = buf_priv_reg[0];
-    cand_vb[0] = buf_vb_reg[0];
-    cand_uop[0] = buf_uop_reg[0];
-    cand_pc[1] = buf_pc_reg[1];
-    cand_priv[1] = buf_priv_reg[1];
-    cand_vb[1] = buf_vb_reg[1];
-    cand_uop[1] = buf_uop_reg[1];
-    cand_pc[2] = close_pc0;
-    cand_priv[2] = close_src[0][0] ? gather_held_priv_reg : gather_priv_reg;
-    cand_vb[2] = close_vb0;
-    cand_uop[2] = close_line0;
-    cand_pc[3] = close_pc1;
-    cand_priv[3] = close_src[1][0] ? gather_held_priv_reg : gather_priv_reg;
-    cand_vb[3] = close_vb1;
-    cand_uop[3] = close_line1;
-    found = 2'd0;
-    pick[0] = 2'd0;
-    pick[1] = 2'd0;
-    for (c = 0; c < 4; c = c + 1) begin
-      if (cand_valid[c] && (found != 2'd2)) begin
-        pick[found[0]] = c[1:0];
-        found = found + 2'd1;
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      cand_valid[k] = buf_valid_reg[k] && !((k == 0) && fh_pop) && !probed(
+          buf_pc_reg[k][9:5], probe_valid, probe_line, probe_before
+      );
+      cand_pc[k] = buf_pc_reg[k];
+      cand_priv[k] = buf_priv_reg[k];
+      cand_vb[k] = buf_vb_reg[k];
+      cand_uop[k] = buf_uop_reg[k];
+    end
+    cand_valid[DEPTH] = push0;
+    cand_pc[DEPTH] = close_pc0;
+    cand_priv[DEPTH] = close_src[0][0] ? gather_held_priv_reg : gather_priv_reg;
+    cand_vb[DEPTH] = close_vb0;
+    cand_uop[DEPTH] = close_line0;
+    cand_valid[DEPTH+1] = push1;
+    cand_pc[DEPTH+1] = close_pc1;
+    cand_priv[DEPTH+1] = close_src[1][0] ? gather_held_priv_reg : gather_priv_reg;
+    cand_vb[DEPTH+1] = close_vb1;
+    cand_uop[DEPTH+1] = close_line1;
+
+    // Each candidate goes to the slot given by the candidates before it
+    for (k = 0; k < CANDS; k = k + 1) begin
+      rank[k] = 3'd0;
+      for (b = 0; b < k; b = b + 1) rank[k] = rank[k] + {2'd0, cand_valid[b]};
+    end
+    for (b = 0; b < DEPTH; b = b + 1) begin
+      for (k = 0; k < CANDS; k = k + 1) place[b][k] = cand_valid[k] && (rank[k] == b[2:0]) && (k >= b);
+    end
+  end
+
+  reg [    VW-1:0] next_pc  [0:DEPTH-1];
+  reg [   PRW-1:0] next_priv[0:DEPTH-1];
+  reg [   VBW-1:0] next_vb  [0:DEPTH-1];
+  reg [LINE_W-1:0] next_uop [0:DEPTH-1];
+  always @(*) begin
+    for (b = 0; b < DEPTH; b = b + 1) begin
+      next_pc[b]   = {VW{1'b0}};
+      next_priv[b] = {PRW{1'b0}};
+      next_vb[b]   = {VBW{1'b0}};
+      next_uop[b]  = {LINE_W{1'b0}};
+      for (k = 0; k < CANDS; k = k + 1) begin
+        if (place[b][k]) begin
+          next_pc[b]   = next_pc[b] | cand_pc[k];
+          next_priv[b] = next_priv[b] | cand_priv[k];
+          next_vb[b]   = next_vb[b] | cand_vb[k];
+          next_uop[b]  = next_uop[b] | cand_uop[k];
+        end
       end
     end
   end
 
-  integer b;
   always @(posedge clk) begin
-    for (b = 0; b < 2; b = b + 1) begin
+    for (b = 0; b < DEPTH; b = b + 1) begin
       if (rst || flush_all || !enable) buf_valid_reg[b] <= 1'b0;
-      else buf_valid_reg[b] <= (found > b[1:0]);
-      buf_pc_reg[b]   <= cand_pc[pick[b]];
-      buf_priv_reg[b] <= cand_priv[pick[b]];
-      buf_vb_reg[b]   <= cand_vb[pick[b]];
-      buf_uop_reg[b]  <= cand_uop[pick[b]];
+      else buf_valid_reg[b] <= |place[b];
+      buf_pc_reg[b]   <= next_pc[b];
+      buf_priv_reg[b] <= next_priv[b];
+      buf_vb_reg[b]   <= next_vb[b];
+      buf_uop_reg[b]  <= next_uop[b];
     end
   end
 
-  assign fh_valid = buf_valid_reg[0];
-  assign fh_pc    = buf_pc_reg[0];
-  assign fh_priv  = buf_priv_reg[0];
-  assign fh_vb    = buf_vb_reg[0];
-  assign fh_uop   = buf_uop_reg[0];
+  assign fh_valid      = buf_valid_reg[0];
+  assign fh_pc         = buf_pc_reg[0];
+  assign fh_priv       = buf_priv_reg[0];
+  assign fh_vb         = buf_vb_reg[0];
+  assign fh_uop        = buf_uop_reg[0];
+  assign fn_valid = buf_valid_reg[1];
+  assign fn_pc    = buf_pc_reg[1];
+  assign fn_priv  = buf_priv_reg[1];
+
+  // Finished lines that never reach the buffer, by reason. Nothing in the
+  // design reads these; the testbench counts them.
+  reg [3:0] lines_finished;
+  reg [3:0] lines_extra;
+  always @(*) begin
+    lines_finished = 4'd0;
+    for (e = 0; e < EVENTS; e = e + 1)
+    lines_finished = lines_finished + {3'd0, gather_valid_reg && gather_cut_reg[e] && gather_cut_good_reg[e]};
+    lines_extra = lines_finished - {3'd0, close_good0} - {3'd0, close_good1};
+  end
+  wire [1:0] lines_flushed = {1'b0, close_good0 && !push0} + {1'b0, close_good1 && !push1};
+  wire [1:0] lines_full = {1'b0, push0 && (rank[DEPTH] >= DEPTH)} + {1'b0, push1 && (rank[DEPTH+1] >= DEPTH)};
 
 endmodule

@@ -26,13 +26,16 @@ module br_uoc_checker (
     input logic                     fill_we,
     input logic [`BR_UOC_SET_W-1:0] fh_set,
     input logic [`BR_UOC_WAY_W-1:0] victim,
-    input logic                     victim_kill,
+    input logic                     head_kill,
     input logic [`BR_UOC_SETS*`BR_UOC_WAYS-1:0] valid_reg,
     input logic                     u2_valid_reg,
     input logic                     out_stay,
     input logic [              1:0] hold_count_reg,
     input logic                     hold_any_reg,
     input logic [ `BR_UOC_SETS-1:0] flush_sets,
+    input logic                     inv_valid,
+    input logic                     inv_done,
+    input logic [              1:0] probe_count_reg,
     input logic                     flush_every
 );
 
@@ -75,6 +78,10 @@ module br_uoc_checker (
   a_fill_not_flushed :
   assert property (@(posedge clk) disable iff (rst) fill_we |-> !flush_every && !flush_sets[fh_set]);
 
+  // Open probes fit the count that poisons the fill builder's beats
+  a_probe_count_room :
+  assert property (@(posedge clk) disable iff (rst) inv_valid && !inv_done |-> probe_count_reg != 2'd3);
+
   // Prioritization handshake
   a_prio_one_at_a_time :
   assert property (@(posedge clk) disable iff (rst) prio_valid && prio_ready && (prio_windows != 0) |=> !prio_ready);
@@ -82,7 +89,7 @@ module br_uoc_checker (
   c_fill_beside_hit :
   cover property (@(posedge clk) disable iff (rst) fill_we && hit_take);
   c_lookup_after_kill :
-  cover property (@(posedge clk) disable iff (rst) victim_kill ##1 (ul_valid && (ul_set == fh_set)));
+  cover property (@(posedge clk) disable iff (rst) head_kill ##1 (ul_valid && (ul_set == $past(fh_set))));
   c_u3_backpressure :
   cover property (@(posedge clk) disable iff (rst) hold_count_reg == 2'd2);
 

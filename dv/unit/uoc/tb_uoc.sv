@@ -115,6 +115,9 @@ module tb_uoc;
   int fills_dropped = 0;
   int fill_meets_lookup = 0;
   int fills_in_lookup_set = 0;
+  int fills_full = 0;
+  int fills_back_to_back = 0;
+  int last_fill_cycle = -10;
   int victim_lookups = 0;
   int probe_flushes = 0;
   int full_flushes = 0;
@@ -267,6 +270,7 @@ module tb_uoc;
       bit contiguous;
       bit split;
       bit fused;
+      bit wide_tail;
       bit taken;
       bit ok;
       int off;
@@ -285,6 +289,7 @@ module tb_uoc;
       else if (lane + 1 < LANES && beat.valid[lane+1] && beat.uop[lane+1][58]) parts = 2;
       else parts = 0;
       fused = (u[57:56] == `BR_KIND_FUSED);
+      wide_tail = fused && wide_jump_tail(u);
       taken = (parts == 2) ? beat.taken[lane+1] : beat.taken[lane];
       ok = beat.cacheable[lane] && (parts != 2 || beat.cacheable[lane+1]);
 
@@ -318,11 +323,11 @@ module tb_uoc;
           b_count++;
         end
         b_bad = b_bad || !ok || beat.poison || (split && !beat.entry[lane]);
-        b_end = off + (u[59] ? 1 : 2);
-        b_end_known = !fused;
+        b_end = off + (u[59] ? 1 : 2) + (wide_tail ? 2 : 0);
+        b_end_known = !fused || wide_tail;
         b_chain = 1;
         if (taken) begin
-          finish(!b_bad && !fused, b_end);
+          finish(!b_bad && b_end_known, b_end);
           b_chain = 0;
         end else if (!fused && !is_head_single(u) && (b_count == 8 || b_end >= 16)) begin
           finish(!b_bad, b_end);
@@ -339,6 +344,14 @@ module tb_uoc;
       p_single = (u[57:56] == `BR_KIND_SINGLE);
       lane += (parts == 0) ? 1 : parts;
     end
+  endfunction
+
+  // A fused jump whose second instruction cannot be c.jr or c.jalr, which
+  // have a zero immediate and, for c.jalr, link x1
+  function automatic bit wide_jump_tail(input logic [63:0] u);
+    if (u[53:51] == `BR_FKIND_AUIPC_JR) return u[47:36] != 0;
+    if (u[53:51] == `BR_FKIND_AUIPC_JALR) return (u[47:36] != 0) || (u[11:7] != 5'd1);
+    return 0;
   endfunction
 
   function automatic bit is_head_single(input logic [63:0] u);
@@ -410,7 +423,9 @@ module tb_uoc;
     bit next_prep_ok;
     bit next_prep_drop;
     bit choose;
+    int target;
     int kill_way;
+    int kill_set;
     int next_first;
     int next_first_score;
     bit next_match[WAYS];
@@ -535,17 +550,29 @@ module tb_uoc;
       end
 
       // Choices the design registers this cycle, from the state before the edge
-      // A head keeps its victim until written or dropped; a new choice
-      // invalidates the way it takes
-      next_prep_ok = (m_buffer.size() != 0) && !(do_fill || fill_drop) && enable && !flush_set[fill_set];
-      choose = next_prep_ok && !(m_prep_ok && m_prep_first >= 0 && !m_prep_drop);
+      // A head keeps its victim until written or dropped. When the head
+      // leaves, the entry behind it chooses in the same cycle, never taking
+      // the head's way. A new choice invalidates the way it takes.
+      target = -1;
+      if (do_fill || fill_drop) begin
+        if (m_buffer.size() >= 2 && enable && !flush_set[set_of(m_buffer[1].entry)]) target = 1;
+      end else if (m_buffer.size() != 0 && enable && !flush_set[fill_set]) begin
+        target = 0;
+      end
+      next_prep_ok = (target >= 0);
+      choose = (target == 1) || ((target == 0) && !(m_prep_ok && m_prep_first >= 0 && !m_prep_drop));
       kill_way = -1;
+      kill_set = 0;
       next_prep_drop = m_prep_drop;
       next_first = m_prep_first;
       next_first_score = m_prep_first_score;
       if (choose) begin
-        next_prep_drop = (m_find(m_buffer[0].entry, m_buffer[0].priv) >= 0) || (m_buffer[0].priv != priv);
-        next_first = rrip_victim(fill_set, -1, next_first_score);
+        automatic fill_t t = m_buffer[target];
+        kill_set = set_of(t.entry);
+        next_prep_drop = (m_find(t.entry, t.priv) >= 0) || (t.priv != priv) ||
+            ((target == 1) && (t.entry == m_buffer[0].entry) && (t.priv == m_buffer[0].priv));
+        next_first = rrip_victim(kill_set, ((target == 1) && (kill_set == fill_set)) ? m_prep_first : -1,
+                                 next_first_score);
         if (next_first >= 0 && !next_prep_drop) kill_way = next_first;
       end
       for (int w = 0; w < WAYS; w++) begin
@@ -553,7 +580,8 @@ module tb_uoc;
         next_valid[w] = m_valid[m_prio_win[4:0]][w];
         next_costs[w] = m_cost[m_prio_win[4:0]][w];
       end
-      next_decide = m_prio_busy && !m_prio_decide && !((do_fill || kill_way >= 0) && fill_set == int'(m_prio_win[4:0]));
+      next_decide = m_prio_busy && !m_prio_decide && !(do_fill && fill_set == int'(m_prio_win[4:0])) &&
+          !(kill_way >= 0 && kill_set == int'(m_prio_win[4:0]));
 
       // Costs: a hit from the last cycle doubles, aging halves, the walk
       // raises and clears
@@ -629,9 +657,9 @@ module tb_uoc;
         end
       end
       if (kill_way >= 0) begin
-        m_killed_entry = m_entry[fill_set][kill_way];
-        m_killed_cycle = m_valid[fill_set][kill_way] ? cycle : -10;
-        m_valid[fill_set][kill_way] = 0;
+        m_killed_entry = m_entry[kill_set][kill_way];
+        m_killed_cycle = m_valid[kill_set][kill_way] ? cycle : -10;
+        m_valid[kill_set][kill_way] = 0;
       end
       if (flush_all) full_flushes++;
       if (inv_valid) probe_flushes++;
@@ -644,6 +672,8 @@ module tb_uoc;
         m_new_cost[fill_set][fill_way] = 0;
         for (int j = 0; j < UOPS; j++) m_data[fill_set][fill_way][j] = m_buffer[0].uop[j];
         fills++;
+        if (last_fill_cycle == cycle - 1) fills_back_to_back++;
+        last_fill_cycle = cycle;
       end
       for (int s = 0; s < SETS; s++) for (int w = 0; w < WAYS; w++) m_cost[s][w] = m_new_cost[s][w];
 
@@ -693,9 +723,9 @@ module tb_uoc;
         if (flush_set[set_of(m_buffer[i].entry)]) m_buffer.delete(i);
       end
       foreach (gathered[i]) begin
-        if (!flush_set[set_of(gathered[i].entry)] && m_buffer.size() < 2)
-          m_buffer.push_back(gathered[i]);
-        else fills_dropped++;
+        if (flush_set[set_of(gathered[i].entry)]) fills_dropped++;
+        else if (m_buffer.size() < 3) m_buffer.push_back(gathered[i]);
+        else fills_full++;
       end
       gathered.delete();
 
@@ -744,6 +774,8 @@ module tb_uoc;
     bit entry;
     bit cacheable;
     bit exc;
+    logic [2:0] fkind;
+    logic [11:0] fimm;
     logic [31:0] insn;
   } inst_t;
 
@@ -766,6 +798,8 @@ module tb_uoc;
     i.entry = entry;
     i.cacheable = 1;
     i.exc = 0;
+    i.fkind = `BR_FKIND_LUI_ADDI;
+    i.fimm = 0;
     i.insn = plain_insn($urandom);
     prog.push_back(i);
   endfunction
@@ -784,7 +818,8 @@ module tb_uoc;
       end else if (i.fused) begin
         u[p][57:56] = `BR_KIND_FUSED;
         u[p][58] = 1;
-        u[p][53:51] = `BR_FKIND_LUI_ADDI;
+        u[p][53:51] = i.fkind;
+        u[p][47:36] = i.fimm;
       end else if (i.parts == 2) begin
         u[p][57:56] = `BR_KIND_CRACK;
         u[p][55:54] = 2'(p);
@@ -942,6 +977,35 @@ module tb_uoc;
     drive_prog(6);
     idle(6);
     check(!present(48'h5200), "fused pair at a taken end");
+
+    // A fused jump at a taken end whose jalr must be 32 bits is cached, with
+    // its end after the jalr; one that may end in c.jr is not
+    stream(48'h5600, 2, 0, 0);
+    i = prog[1];
+    i.pc = 48'h5608;
+    i.fused = 1;
+    i.fkind = `BR_FKIND_AUIPC_JALR;
+    i.fimm = 12'h010;
+    i.taken = 1;
+    i.entry = 0;
+    prog.push_back(i);
+    drive_prog(6);
+    idle(6);
+    check(present(48'h5600), "fused jump at a taken end");
+    if (present(48'h5600)) check(m_vb[set_of(48'h5600)][m_find(48'h5600, priv)] == 8, "VB of a fused jump at a taken end");
+    lookup(48'h5600);
+    stream(48'h5700, 2, 0, 0);
+    i = prog[1];
+    i.pc = 48'h5708;
+    i.fused = 1;
+    i.fkind = `BR_FKIND_AUIPC_JR;
+    i.fimm = 12'h000;
+    i.taken = 1;
+    i.entry = 0;
+    prog.push_back(i);
+    drive_prog(6);
+    idle(6);
+    check(!present(48'h5700), "fused jump that may end in c.jr at a taken end");
 
     // A fused pair inside a line is kept; the next instruction gives its end
     stream(48'h5300, 2, 0, 0);
@@ -1195,6 +1259,8 @@ module tb_uoc;
         x.entry = (i == 0);
         x.cacheable = ($urandom % 40 != 0);
         x.exc = ($urandom % 60 == 0);
+        x.fkind = ($urandom % 2) ? `BR_FKIND_LUI_ADDI : 3'(`BR_FKIND_AUIPC_JALR + $urandom % 2);
+        x.fimm = ($urandom % 2) ? 12'($urandom) : 12'd0;
         x.insn = plain_insn($urandom);
         prog.push_back(x);
         at += x.fused ? (rvc ? 6 : 8) : (rvc ? 2 : 4);
@@ -1240,10 +1306,12 @@ module tb_uoc;
     ud_flush   = 0;
     flush_all  = 0;
     prio_valid = 0;
-    @(negedge clk);
-    inv_done = ack_due();
-    @(negedge clk);
-    inv_done = ack_due();
+    // Acknowledge the probes of the last cycles
+    inv_done   = ack_due();
+    repeat (2) begin
+      @(negedge clk);
+      inv_done = ack_due();
+    end
     @(negedge clk);
     inv_done = 0;
     ud_ready = 1;
@@ -1327,8 +1395,10 @@ module tb_uoc;
     $display("%0d: test_reset_in_traffic done, %0d passed, %0d failed", cycle, passed, failed);
     run_random(20);
 
-    $display("lookups %0d, hits %0d, lines out %0d, fills %0d, fills dropped %0d", lookups, hits,
-             lines_out, fills, fills_dropped);
+    $display("lookups %0d, hits %0d, lines out %0d, fills %0d (%0d right after another)", lookups,
+             hits, lines_out, fills, fills_back_to_back);
+    $display("lines dropped: %0d flushed, duplicate or privilege, %0d with the fill buffer full",
+             fills_dropped, fills_full);
     $display("fills beside a hit %0d, in the hit's set %0d, lookups of a victim chosen one cycle earlier %0d",
              fill_meets_lookup, fills_in_lookup_set, victim_lookups);
     $display("probe flushes %0d, full flushes %0d, promotions %0d", probe_flushes, full_flushes,
