@@ -849,7 +849,7 @@ Fill builder
 The builder takes br_dec's D4 output (``fbo_*``). Each beat is registered
 together with the lane facts that need no builder state (instruction starts,
 continuity between neighbours, offsets and fusion checks). In the next cycle
-the beat is walked instruction by instruction and cut into lines, and in the
+the walk cuts the beat into lines, and in the
 cycle after that the micro-ops of the finished lines are gathered into the
 fill buffer. A line starts at an instruction marked ``fbo_entry`` (a stream
 start) or at the instruction right after the previous line of the same
@@ -859,13 +859,17 @@ the entry. An instruction whose micro-ops do not fit starts the next line.
 The builder writes LOFF of every micro-op as its halfword offset from the
 entry.
 
-The walk carries only the open line's source (the held line or the lane
-where a line started) and the stream chain from one instruction to the next.
 Offsets, ends, micro-op counts and size cuts are worked out at the beat
-register for every source the line can have, so the walk picks precomputed
-bits and does no arithmetic. The walk records a cut event in front of and
-after each lane, and the gather stage takes the first two events of the beat
-as its finished lines.
+register (br_uoc_fill_lanes) for every source a line can have: the line held
+from earlier beats, or a line opened at one of the six lanes. The walk
+(br_uoc_fill) does no arithmetic and no lane-by-lane search. For each source
+it finds the first cut event in parallel, where a cut event sits in front of
+or after a lane, and from the cut it knows where the next line opens. A line
+opened at a lane depends only on the beat, so the lines a beat holds follow
+from the held line's cut, or from the first start when no line is held,
+through a table of which starts lead to which. Every lane then takes the one
+line that holds it. The gather stage takes the first two cut events of the
+beat as its finished lines.
 
 For example, ten 32-bit instructions from 0x1000 that end with a taken branch
 give a line at 0x1000 with 8 micro-ops and VB 16, and a line at 0x1020 with
@@ -876,7 +880,11 @@ A line never ends by size after a fused pair or after an instruction that
 can head a fused pair. The micro-op of a fused pair does not give the length
 of its second instruction, so the next instruction's PC gives the line's
 end. It also shows whether a pair was split. Such a line is therefore cut in
-front of the next instruction instead.
+front of the next instruction instead. A fused jump (auipc with jalr) at a
+taken end has no next instruction, but its jalr is 32 bits whenever its
+immediate is nonzero, or, for AUIPC_JALR, when it does not link x1, because
+c.jr and c.jalr have a zero immediate and c.jalr links x1. Such a line is
+kept with the jalr's end as its VB.
 
 These lines are dropped and never written:
 
@@ -887,7 +895,8 @@ These lines are dropped and never written:
   the windows it holds only at those points,
 * a line in a set that a probe flushes while the line is built or waits in
   the fill buffer, and every line at ``flush_all``,
-* a line ending with a fused pair at a taken end, whose VB is unknown,
+* a line ending at a taken end with a fused jump whose jalr may be c.jr or
+  c.jalr, whose VB is unknown,
 * a line holding an unfused pair that the fusion table fuses (a split pair),
   and the line that starts with the second instruction of such a pair,
 * a line whose entry is present when it reaches the head of the fill
@@ -895,19 +904,35 @@ These lines are dropped and never written:
 * a third line finished in one beat, or a line that finds the fill buffer
   full.
 
-The fill buffer holds two lines. Its head gets its duplicate check and its
-victim in one cycle, and is written in a later cycle in which the macros are
-idle (no U2 read and no line parked at the macro output) and U1 takes no
-lookup in the head's set. That last rule keeps a victim from being a way
-that U1 has matched and U2 has not read yet. A fill therefore takes at least
-two cycles.
+The fill buffer holds three lines, kept in age order. Lines leave from the
+head and the survivors and new lines are packed behind it by one-hot
+selects. A line gets its duplicate check and its victim once, either as the
+head or, in the cycle the head is written or dropped, as the entry behind
+it, and is written in a later cycle in which the macros are idle (no U2
+read and no line parked at the macro output). Fills can therefore go back to
+back. The entry behind the head never takes the head's way, and a line equal
+to the head is dropped as a duplicate.
+
+The gather stage names, for the testbench, the finished lines that never
+reach the buffer: ``lines_finished`` counts the finished lines of a beat,
+``lines_extra`` those after the second, ``lines_flushed`` those dropped by a
+probe or a flush, and ``lines_full`` those that found the buffer full (all
+in ``u_uoc.u_fill.u_gather``). br_uoc's ``fill_drop`` marks a head dropped as
+a duplicate or for its privilege. Nothing in the design reads them.
 
 Replacement and priority
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The victim is an invalid way, or else the ordinary line with the highest
 RRIP value, the lowest way on a tie. Priority lines (cost above zero) are
-never victims. A new line starts with RRIP 2 and cost 0. When it replaces a
+never victims. The choice (br_uoc_victim) builds one mask of ways per score
+and takes the lowest way of the highest mask. The chosen way loses its valid
+bit in the cycle of the choice, unless the line is a duplicate or has the
+wrong privilege. A U1 lookup from the next cycle on misses that way and takes
+the late-miss path, and a U1 hit in the cycle of the choice reads the old
+line in the next cycle, when the macro port is busy and the write must wait.
+So U2 never reads a way written after its U1 match, and a victim is never a
+way that U1 has matched and U2 has not read yet (DR-6, R3-1). A new line starts with RRIP 2 and cost 0. When it replaces a
 valid line, every other ordinary line of the set ages by 3 minus the
 victim's RRIP, saturating at 3, which is the usual RRIP search done in one
 step. On one line in one cycle a flush wins over a fill, a fill over a hit,
@@ -916,8 +941,9 @@ and a hit over aging.
 A taken fetch hit on a priority line doubles its cost, saturating at 127.
 Every taken fetch lookup counts against its set, and when the set's 16-bit
 count reaches ``half_life`` the count restarts and every cost in the set is
-halved. A ``half_life`` of 0 or 1 ages at every lookup. Both updates happen
-one cycle after U1.
+halved. A ``half_life`` of 0 or 1 ages at every lookup. The doubling and the
+count happen one cycle after U1, and the halving one cycle after the count,
+so the count's compare never reaches the cost flops.
 
 A prioritization request is taken when ``prio_ready`` is high and walks the
 windows ``prio_win`` to ``prio_win + prio_windows - 1``. Each step takes two
@@ -929,8 +955,8 @@ ordinary line of the window becomes a priority line with cost
 ``prio_cost``. That promotion needs a set with fewer than
 ``prio_cap`` priority lines, or else a priority line outside the window with
 a lower cost, and the lowest of those becomes ordinary. After a promotion the
-walk stays on the window, and otherwise it moves on. A fill into the set
-between the two cycles repeats the match. A ``prio_cost`` of zero changes
+walk stays on the window, and otherwise it moves on. A fill or a victim
+choice in the set between the two cycles repeats the match. A ``prio_cost`` of zero changes
 nothing. For example, with the cap at 2, a request of cost 9 over a window
 that holds three ordinary lines promotes two of them and leaves the third
 ordinary.
@@ -949,7 +975,8 @@ inv_done       ``nocache_all`` to br_dec in the same cycle. It ends the
                probe's window for beats.
 flush_all      Every valid bit, the builder and the fill buffer are cleared,
                and ``nocache_all`` is raised in the same cycle.
-enable low     Every lookup misses. The builder and fill buffer are cleared
+enable low     Lookups go on, so lines planned before the bit was cleared are
+               still read. The builder and fill buffer are cleared at once
                and nothing is written.
 rst            Valid bits, U2 and U3, builder, fill buffer, walk and aging
                counts are cleared. ``ul_ready``, ``ud_valid``,
@@ -979,8 +1006,8 @@ prio_valid, prio_win         in     1, 43  Prioritization request.
 prio_windows, prio_cost      in     4, 7
 prio_cap, half_life          in     3, 16  UOC_PRIO_CAP and UOC_HALF_LIFE.
 prio_ready                   out    1
-cnt_lookups, cnt_hits        out    1, 1   Taken fetch lookups (with enable
-                                           high) and taken hits.
+cnt_lookups, cnt_hits        out    1, 1   Taken fetch lookups and taken
+                                           hits.
 ============================ ====== ====== =====================================
 
 Verification and synthesis
@@ -993,13 +1020,17 @@ entry, data, VB and victim of each fill, and the valid bits, costs and RRIP
 of every line. Directed cases cover the line ends, the lines that are never
 written, probes of W-1, W and W+1, a probe in the cycle of a lookup,
 ``flush_all`` during a fill, ``enable`` low for one cycle while a line
-waits in the fill buffer, prioritization with doubling and aging, and fills
-that wait for a lookup in their set (DR-6). Random traffic with
+waits in the fill buffer, prioritization with doubling and aging, a U1
+lookup of a victim chosen one cycle earlier, which must miss (R3-1), and a U1
+hit on a victim in the cycle of its choice, whose U3 line must be the old
+one. Random traffic with
 ``ud_ready`` backpressure, ``ud_flush``, probes, full flushes,
 prioritization, privilege changes and ``enable`` low follows, then reset in
 mid-traffic and a lookup and a fill in the first cycles after reset.
-dv/sva/br_uoc_checker.sv holds the DR-6 assertion, the U3 handshake, the
-macro port rule and the reset rules.
+dv/sva/br_uoc_checker.sv holds the U3 handshake, the macro port rule, the
+reset rules, and the victim rules: U2 never reads a way written after its
+U1 match, a written way was invalid since its choice, and the entry behind
+the head never takes the head's way.
 
 ========================================== =================================
 Run                                        Result

@@ -279,122 +279,201 @@ module br_uoc_fill (
     end
   end
 
+  // Sources of a finished line's VB
+  localparam FROM_END = `BR_UOC_FROM_END;
+  localparam FROM_OFF = `BR_UOC_FROM_OFF;
+  localparam FROM_HELD = `BR_UOC_FROM_HELD;
+  localparam EVENTS = 2 * LANES;
+
+  wire held_bad = open_bad_reg || (open_priv_reg != priv);
+
+  // Line starts that need no walk state. A lane index is one-hot here, zero
+  // for none. A line opens at lane m when the chain holds (open_at), or at
+  // a stream entry whatever the chain (at_entry).
+  reg [LANES-1:0] open_at;
+  reg [LANES-1:0] at_entry;
+  reg [LANES-1:0] end_known_at;
+  reg [LANES-1:0] next_entry[0:LANES];
+  reg [LANES-1:0] next_first[0:LANES];
+  reg [LANES-1:0] prev_first[0:LANES-1];
+  reg [LANES-1:0] after_event[0:EVENTS-1];
+  reg [LANES-1:0] upto_event[0:EVENTS-1];
+  integer i;
+  integer t;
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      open_at[i] = first[i] && !too_long[i] && (in_entry_reg[i] || contig[i]);
+      at_entry[i] = first[i] && !too_long[i] && in_entry_reg[i];
+      end_known_at[i] = !in_fused_reg[i] || in_fknown_reg[i];
+    end
+    next_entry[LANES] = {LANES{1'b0}};
+    next_first[LANES] = {LANES{1'b0}};
+    for (i = LANES - 1; i >= 0; i = i - 1) begin
+      next_entry[i] = at_entry[i] ? ({{(LANES - 1) {1'b0}}, 1'b1} << i) : next_entry[i+1];
+      next_first[i] = first[i] ? ({{(LANES - 1) {1'b0}}, 1'b1} << i) : next_first[i+1];
+    end
+    prev_first[0] = {LANES{1'b0}};
+    for (i = 1; i < LANES; i = i + 1)
+    prev_first[i] = first[i-1] ? ({{(LANES - 1) {1'b0}}, 1'b1} << (i - 1)) : prev_first[i-1];
+
+    // Where the next line opens after a cut. In front of lane k the chain
+    // is lane k's contiguity. After a taken end it is broken, after a size
+    // cut it carries to the next instruction.
+    for (i = 0; i < LANES; i = i + 1) begin
+      after_event[2*i] = open_at[i] ? ({{(LANES - 1) {1'b0}}, 1'b1} << i) : next_entry[i+1];
+      after_event[2*i+1] = next_entry[i+1];
+      if (!in_taken_reg[i]) begin
+        for (t = i + 1; t < LANES; t = t + 1) begin
+          if (next_first[i+1][t])
+            after_event[2*i+1] = open_at[t] ? ({{(LANES - 1) {1'b0}}, 1'b1} << t) : next_entry[t+1];
+        end
+      end
+      upto_event[2*i]   = ~({LANES{1'b1}} << i);
+      upto_event[2*i+1] = ~({LANES{1'b1}} << (i + 1));
+    end
+  end
+
+  // For each source of a line: its first cut, the lanes it holds and the
+  // line that opens after it. Source 0 is the line held from earlier beats,
+  // source 1 + s a line opened at lane s.
+  reg [EVENTS-1:0] cut_of[0:LANES];
+  reg [LANES-1:0] lanes_of[0:LANES];
+  reg [LANES-1:0] next_of[0:LANES];
+  reg [EVENTS-1:0] cuts;
+  integer z;
+  always @(*) begin
+    for (z = 0; z <= LANES; z = z + 1) begin
+      for (t = 0; t < LANES; t = t + 1) begin
+        cuts[2*t] = first[t] && (breaks[t] || size_before[t][z]) && ((z == 0) || (t >= z));
+        cuts[2*t+1] = first[t] && (in_taken_reg[t] || size_after[t][z]) && ((z == 0) || (t >= z - 1));
+      end
+      cut_of[z] = cuts & ~(cuts - 1'b1);
+      lanes_of[z] = (z == 0) ? {LANES{1'b1}} : ({LANES{1'b1}} << (z - 1));
+      next_of[z] = {LANES{1'b0}};
+      if (cuts != {EVENTS{1'b0}}) begin
+        for (t = 0; t < EVENTS; t = t + 1) begin
+          if (cut_of[z][t]) begin
+            lanes_of[z] = lanes_of[z] & upto_event[t];
+            next_of[z]  = after_event[t];
+          end
+        end
+      end
+    end
+  end
+
+  // Every line start the beat reaches from one start
+  reg [LANES-1:0] reach[0:LANES-1];
+  always @(*) begin
+    for (z = LANES - 1; z >= 0; z = z - 1) begin
+      reach[z] = {{(LANES - 1) {1'b0}}, 1'b1} << z;
+      for (t = z + 1; t < LANES; t = t + 1) begin
+        if (next_of[z+1][t]) reach[z] = reach[z] | reach[t];
+      end
+    end
+  end
+
+  // The walk: the held line, then the lines it leads to
+  reg [LANES-1:0] start_first;
+  reg [LANES-1:0] starts;
+  reg [LANES:0] line_on;
+  reg [LANES:0] line_bad;
+  reg [LANES:0] lane_line[0:LANES-1];
   reg [LANES-1:0] lane_used;
   reg [SRC_W-1:0] lane_src[0:LANES-1];
+  reg [2*LANES-1:0] event_cut;
+  reg [SRC_W-1:0] event_src[0:2*LANES-1];
+  reg [4:0] event_from[0:2*LANES-1];
+  reg [2*LANES-1:0] event_good;
+  reg [VBW-1:0] lane_vb_off[0:LANES-1];
+  reg [VBW-1:0] lane_vb_end[0:LANES-1];
   reg open;
   reg chain;
   reg bad;
   reg end_known;
   reg [5:0] end_off;
-  reg [VBW-1:0] off;
-  reg [5:0] end_here;
   reg [LANES:0] source;
-  reg has_last;
-  reg [2:0] last;
-  reg [VBW-1:0] lane_vb_off[0:LANES-1];
-  reg [VBW-1:0] lane_vb_end[0:LANES-1];
-
-  // Sources of a finished line's VB
-  localparam FROM_END = `BR_UOC_FROM_END;
-  localparam FROM_OFF = `BR_UOC_FROM_OFF;
-  localparam FROM_HELD = `BR_UOC_FROM_HELD;
-
-  // Cut events in front of and after each lane
-  reg [2*LANES-1:0] event_cut;
-  reg [SRC_W-1:0] event_src[0:2*LANES-1];
-  reg [4:0] event_from[0:2*LANES-1];
-  reg [2*LANES-1:0] event_good;
-
-  wire held_bad = open_bad_reg || (open_priv_reg != priv);
-
+  reg cut_bad;
+  reg [LANES:0] line_open;
   integer k;
   always @(*) begin
-    open       = open_reg;
-    source     = {{LANES{1'b0}}, 1'b1};
-    chain      = chain_reg;
-    bad        = held_bad;
-    end_known  = open_end_known_reg;
-    end_off    = open_end_reg;
-    off        = {VBW{1'b0}};
-    end_here   = 6'd0;
-    event_cut  = {2 * LANES{1'b0}};
-    event_good = {2 * LANES{1'b0}};
-    for (k = 0; k < 2 * LANES; k = k + 1) begin
-      event_src[k]  = {SRC_W{1'b0}};
-      event_from[k] = 5'd0;
+    // First line of the beat when none is held
+    start_first = {LANES{1'b0}};
+    for (t = 0; t < LANES; t = t + 1) begin
+      if (next_first[0][t])
+        start_first = (!too_long[t] && (in_entry_reg[t] || (chain_reg && contig[t]))) ?
+            ({{(LANES - 1) {1'b0}}, 1'b1} << t) : next_entry[t+1];
     end
-    lane_used = {LANES{1'b0}};
-    has_last  = 1'b0;
-    last      = 3'd0;
+    starts = {LANES{1'b0}};
+    for (t = 0; t < LANES; t = t + 1) begin
+      if (open_reg ? next_of[0][t] : start_first[t]) starts = starts | reach[t];
+    end
+    line_on = {starts, open_reg};
+    for (y = 0; y <= LANES; y = y + 1)
+    line_bad[y] = ((y == 0) && held_bad) || |(lanes_of[y] & first & lane_bad);
+
+    // Lanes of each line; the second part of a two-part instruction goes
+    // with its first
     for (k = 0; k < LANES; k = k + 1) begin
-      lane_src[k]    = {SRC_W{1'b0}};
-      lane_vb_off[k] = {VBW{1'b0}};
+      for (y = 0; y <= LANES; y = y + 1) lane_line[k][y] = line_on[y] && first[k] && lanes_of[y][k];
+    end
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_src[k] = lane_line[k];
+      if ((k >= 1) && two_part[(k+LANES-1)%LANES]) lane_src[k] = lane_src[k] | lane_line[(k+LANES-1)%LANES];
+      lane_used[k] = |lane_src[k];
       lane_vb_end[k] = {VBW{1'b0}};
+      for (y = 0; y <= LANES; y = y + 1) if (lane_line[k][y]) lane_vb_end[k] = lane_vb_end[k] | src_end[y][k][VBW-1:0];
     end
 
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (first[k]) begin
-        off = {VBW{1'b0}};
-        for (y = 0; y <= LANES; y = y + 1) if (source[y]) off = off | src_off[y][k][VBW-1:0];
-        chain = chain && contig[k];
-        lane_vb_off[k] = off;
-
-        // Cut in front of this instruction
-        event_src[2*k] = source;
-        if (open && breaks[k]) begin
-          event_cut[2*k]  = 1'b1;
-          event_good[2*k] = !bad && end_known && !split[k];
-          event_from[2*k] = {has_last ? FROM_END : FROM_HELD, last};
-          open            = 1'b0;
-        end else if (open && |(source & size_before[k])) begin
-          event_cut[2*k]  = 1'b1;
-          event_good[2*k] = !bad && !split[k];
-          event_from[2*k] = {FROM_OFF, k[2:0]};
-          open            = 1'b0;
+    // Cut events and whether each finished line is written
+    for (k = 0; k < 2 * LANES; k = k + 1) begin
+      event_cut[k] = 1'b0;
+      event_src[k] = {SRC_W{1'b0}};
+      cut_bad = 1'b0;
+      for (y = 0; y <= LANES; y = y + 1) begin
+        if (line_on[y] && cut_of[y][k]) begin
+          event_cut[k] = 1'b1;
+          event_src[k] = event_src[k] | ({{LANES{1'b0}}, 1'b1} << y);
+          cut_bad = cut_bad | line_bad[y];
         end
-
-        // Open a line here at an entry or where the stream's last line ended
-        if (!open && !too_long[k] && (in_entry_reg[k] || chain)) begin
-          open     = 1'b1;
-          source   = {{LANES{1'b0}}, 1'b1} << (k + 1);
-          bad      = 1'b0;
-          has_last = 1'b0;
-        end
-
-        // Add it and cut after it. A fused pair or a fusion head never ends
-        // a line by size, because the next instruction gives the pair's end
-        // or shows a split.
-        end_here = 6'd0;
-        for (y = 0; y <= LANES; y = y + 1) if (source[y]) end_here = end_here | src_end[y][k];
-        lane_vb_end[k] = end_here[VBW-1:0];
-        event_src[2*k+1] = source;
-        event_from[2*k+1] = {FROM_END, k[2:0]};
-        if (open) begin
-          lane_used[k] = 1'b1;
-          lane_src[k]  = source;
-          if (two_part[k]) begin
-            lane_used[(k+1)%LANES] = 1'b1;
-            lane_src[(k+1)%LANES]  = source;
-          end
-          bad       = bad || lane_bad[k];
-          end_known = !in_fused_reg[k] || in_fknown_reg[k];
-          end_off   = end_here;
-          chain     = 1'b1;
-          has_last  = 1'b1;
-          last      = k[2:0];
-          if (in_taken_reg[k]) begin
-            event_cut[2*k+1]  = 1'b1;
-            event_good[2*k+1] = !bad && (!in_fused_reg[k] || in_fknown_reg[k]);
-            open              = 1'b0;
-            chain             = 1'b0;
-          end else if (|(source & size_after[k])) begin
-            event_cut[2*k+1]  = 1'b1;
-            event_good[2*k+1] = !bad;
-            open              = 1'b0;
-          end
+      end
+      if (k % 2 == 0) begin
+        if (breaks[k/2]) begin
+          event_good[k] = !cut_bad && !split[k/2] &&
+              ((prev_first[k/2] != {LANES{1'b0}}) ? |(prev_first[k/2] & end_known_at) : open_end_known_reg);
+          event_from[k] = {(prev_first[k/2] != {LANES{1'b0}}) ? FROM_END : FROM_HELD, 3'd0};
+          for (t = 0; t < LANES; t = t + 1) if (prev_first[k/2][t]) event_from[k] = {FROM_END, t[2:0]};
         end else begin
-          chain = 1'b0;
+          event_good[k] = !cut_bad && !split[k/2];
+          event_from[k] = {FROM_OFF, k[3:1]};
         end
+      end else begin
+        event_good[k] = !cut_bad && (!in_taken_reg[k/2] || end_known_at[k/2]);
+        event_from[k] = {FROM_END, k[3:1]};
+      end
+    end
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_vb_off[k] = {VBW{1'b0}};
+      for (y = 0; y <= LANES; y = y + 1)
+      if (line_on[y] && cut_of[y][2*k]) lane_vb_off[k] = lane_vb_off[k] | src_off[y][k][VBW-1:0];
+    end
+
+    // State for the next beat. A line without a cut is the last of the
+    // beat and stays open; the state of a closed line is never read.
+    for (y = 0; y <= LANES; y = y + 1) line_open[y] = line_on[y] && (cut_of[y] == {EVENTS{1'b0}});
+    open = |line_open;
+    source = open ? line_open : {{LANES{1'b0}}, 1'b1};
+    bad = |(line_open & line_bad);
+    chain = open;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (event_cut[2*k+1] && !in_taken_reg[k] && (next_first[k+1] == {LANES{1'b0}})) chain = 1'b1;
+    end
+    end_known = open_end_known_reg;
+    end_off = open_end_reg;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (first[k] && (next_first[k+1] == {LANES{1'b0}})) begin
+        end_known = end_known_at[k];
+        end_off   = 6'd0;
+        for (y = 0; y <= LANES; y = y + 1) if (line_open[y]) end_off = end_off | src_end[y][k];
       end
     end
   end

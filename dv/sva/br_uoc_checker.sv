@@ -27,6 +27,12 @@ module br_uoc_checker (
     input logic [`BR_UOC_SET_W-1:0] fh_set,
     input logic [`BR_UOC_WAY_W-1:0] victim,
     input logic                     head_kill,
+    input logic                     next_kill,
+    input logic [ `BR_UOC_WAYS-1:0] next_pick,
+    input logic                     victim_ok,
+    input logic                     fh_valid,
+    input logic                     fn_valid,
+    input logic [`BR_UOC_SET_W-1:0] fn_set,
     input logic [`BR_UOC_SETS*`BR_UOC_WAYS-1:0] valid_reg,
     input logic                     u2_valid_reg,
     input logic                     out_stay,
@@ -75,6 +81,13 @@ module br_uoc_checker (
       hit_take |-> !(fill_we && (fh_set == ul_set) && (victim == ul_way)));
   a_victim_invalid :
   assert property (@(posedge clk) disable iff (rst) fill_we |-> !valid_reg[{fh_set, victim}]);
+  a_next_victim_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      next_kill && victim_ok && (fn_set == fh_set) |-> !next_pick[victim]);
+  a_one_choice :
+  assert property (@(posedge clk) disable iff (rst) !(head_kill && next_kill));
+  a_buffer_in_order :
+  assert property (@(posedge clk) disable iff (rst) fn_valid |-> fh_valid);
   a_fill_not_flushed :
   assert property (@(posedge clk) disable iff (rst) fill_we |-> !flush_every && !flush_sets[fh_set]);
 
@@ -88,6 +101,8 @@ module br_uoc_checker (
 
   c_fill_beside_hit :
   cover property (@(posedge clk) disable iff (rst) fill_we && hit_take);
+  c_fills_back_to_back :
+  cover property (@(posedge clk) disable iff (rst) fill_we ##1 fill_we);
   c_lookup_after_kill :
   cover property (@(posedge clk) disable iff (rst) head_kill ##1 (ul_valid && (ul_set == $past(fh_set))));
   c_u3_backpressure :
