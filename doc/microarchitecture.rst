@@ -867,7 +867,8 @@ it finds the first cut event in parallel, where a cut event sits in front of
 or after a lane, and from the cut it knows where the next line opens. A line
 opened at a lane depends only on the beat, so the lines a beat holds follow
 from the held line's cut, or from the first start when no line is held,
-through a table of which starts lead to which. Every lane then takes the one
+through a table of which starts lead to which, closed by doubling (one,
+two, four and eight steps). Every lane then takes the one
 line that holds it. The gather stage takes the first two cut events of the
 beat as its finished lines.
 
@@ -926,7 +927,9 @@ Replacement and priority
 The victim is an invalid way, or else the ordinary line with the highest
 RRIP value, the lowest way on a tie. Priority lines (cost above zero) are
 never victims. The choice (br_uoc_victim) builds one mask of ways per score
-and takes the lowest way of the highest mask. The chosen way loses its valid
+and takes the lowest way of the highest mask. Every set makes its choice in
+each cycle, once as it is and once without the head's way, so clearing the
+chosen valid bit needs no set mux. The chosen way loses its valid
 bit in the cycle of the choice, unless the line is a duplicate or has the
 wrong privilege. A U1 lookup from the next cycle on misses that way and takes
 the late-miss path, and a U1 hit in the cycle of the choice reads the old
@@ -1035,10 +1038,13 @@ the head never takes the head's way.
 ========================================== =================================
 Run                                        Result
 ========================================== =================================
-``make unit-uoc SEED=1``                   135,298 checks passed, 0 failed
-                                           (12,260 lookups, 2,663 hits,
-                                           1,093 fills, 173 fills held back
-                                           by a lookup in their set)
+``make unit-uoc SEED=1``                   143,329 checks passed, 0 failed
+                                           (11,816 lookups, 4,116 hits,
+                                           1,849 fills of which 331 right
+                                           after another, 9 lines that found
+                                           the fill buffer full, 9 lookups
+                                           of a victim chosen one cycle
+                                           earlier)
 ``make unit-uoc`` with seeds 3, 5, 7 and 9 0 failed
 ========================================== =================================
 

@@ -364,34 +364,45 @@ module br_uoc (
   // fills can go back to back. The chosen way is invalidated in the cycle of
   // the choice: a U1 lookup from the next cycle on misses it, so no U2 read
   // meets the write of the new line under the old tag.
-  wire [WAYS-1:0] head_pick;
-  wire [     2:0] head_score;
-  wire [WAYS-1:0] next_pick;
-  wire [     2:0] next_score;
-
-  br_uoc_victim u_victim_head (
-      .set_valid(valid_reg[fh_set*WAYS+:WAYS]),
-      .set_rrip (rrip_reg[RRW*WAYS*fh_set+:RRW*WAYS]),
-      .set_cost (cost_reg[CSW*WAYS*fh_set+:CSW*WAYS]),
-      .exclude  ({WAYS{1'b0}}),
-      .pick     (head_pick),
-      .score    (head_score)
-  );
-
-  // The entry behind the head never takes the head's way, which may be
-  // written in the cycle of its choice
   reg  [WW-1:0] victim;
   reg           victim_ok;
-  wire [WAYS-1:0] head_way_mask = {{(WAYS - 1) {1'b0}}, victim_ok && (fn_set == fh_set)} << victim;
 
-  br_uoc_victim u_victim_next (
-      .set_valid(valid_reg[fn_set*WAYS+:WAYS]),
-      .set_rrip (rrip_reg[RRW*WAYS*fn_set+:RRW*WAYS]),
-      .set_cost (cost_reg[CSW*WAYS*fn_set+:CSW*WAYS]),
-      .exclude  (head_way_mask),
-      .pick     (next_pick),
-      .score    (next_score)
-  );
+  // Every set makes its choice, once as it is and once without the head's
+  // way, for the entry behind the head. A kill then needs no set mux.
+  wire [WAYS-1:0] set_pick      [0:SETS-1];
+  wire [     2:0] set_score     [0:SETS-1];
+  wire [WAYS-1:0] set_pick_apart[0:SETS-1];
+  wire [     2:0] set_score_apart[0:SETS-1];
+
+  genvar vs;
+  generate
+    for (vs = 0; vs < SETS; vs = vs + 1) begin : g_victim
+      wire [WAYS-1:0] head_way = {{(WAYS - 1) {1'b0}}, victim_ok && (fh_set == vs)} << victim;
+
+      br_uoc_victim u_any (
+          .set_valid(valid_reg[vs*WAYS+:WAYS]),
+          .set_rrip (rrip_reg[RRW*WAYS*vs+:RRW*WAYS]),
+          .set_cost (cost_reg[CSW*WAYS*vs+:CSW*WAYS]),
+          .exclude  ({WAYS{1'b0}}),
+          .pick     (set_pick[vs]),
+          .score    (set_score[vs])
+      );
+
+      br_uoc_victim u_apart (
+          .set_valid(valid_reg[vs*WAYS+:WAYS]),
+          .set_rrip (rrip_reg[RRW*WAYS*vs+:RRW*WAYS]),
+          .set_cost (cost_reg[CSW*WAYS*vs+:CSW*WAYS]),
+          .exclude  (head_way),
+          .pick     (set_pick_apart[vs]),
+          .score    (set_score_apart[vs])
+      );
+    end
+  endgenerate
+
+  wire [WAYS-1:0] head_pick = set_pick[fh_set];
+  wire [     2:0] head_score = set_score[fh_set];
+  wire [WAYS-1:0] next_pick = set_pick_apart[fn_set];
+  wire [     2:0] next_score = set_score_apart[fn_set];
 
   reg          prep_ok_reg;
   reg          prep_drop_reg;
@@ -410,10 +421,10 @@ module br_uoc (
   wire choose_next = !rst && next_prep;
   wire head_drop = (|fill_match) || (fh_priv != priv);
   wire next_drop = (|next_match) || (fn_priv != priv) || ((fn_pc == fh_pc) && (fn_priv == fh_priv));
-  wire [WAYS-1:0] head_onehot = head_pick;
-  wire [WAYS-1:0] next_onehot = next_pick;
-  wire head_kill = choose_head && (|head_pick) && !head_drop;
-  wire next_kill = choose_next && (|next_pick) && !next_drop;
+  wire head_take = choose_head && !head_drop;
+  wire next_take = choose_next && !next_drop;
+  wire head_kill = head_take && (|head_pick);
+  wire next_kill = next_take && (|next_pick);
 
   function [WW-1:0] way_of;
     input [WAYS-1:0] onehot;
@@ -429,12 +440,12 @@ module br_uoc (
     else prep_ok_reg <= head_prep || next_prep;
     if (choose_next) begin
       prep_drop_reg <= next_drop;
-      victim        <= way_of(next_onehot);
+      victim        <= way_of(next_pick);
       victim_score  <= next_score;
       victim_ok     <= |next_pick;
     end else if (choose_head) begin
       prep_drop_reg <= head_drop;
-      victim        <= way_of(head_onehot);
+      victim        <= way_of(head_pick);
       victim_score  <= head_score;
       victim_ok     <= |head_pick;
     end
@@ -629,8 +640,8 @@ module br_uoc (
       wire [CSW-1:0] cost = cost_reg[CSW*t+:CSW];
       wire flush = flush_every || flush_sets[LINE_SET];
       wire fill = fill_we && (fh_set == LINE_SET) && (victim == LINE_WAY);
-      wire kill = (head_kill && (fh_set == LINE_SET) && head_onehot[LINE_WAY]) ||
-          (next_kill && (fn_set == LINE_SET) && next_onehot[LINE_WAY]);
+      wire kill = (head_take && (fh_set == LINE_SET) && set_pick[LINE_SET][LINE_WAY]) ||
+          (next_take && (fn_set == LINE_SET) && set_pick_apart[LINE_SET][LINE_WAY]);
       wire hit = hq_valid_reg && (hq_set_reg == LINE_SET) && (hq_way_reg == LINE_WAY);
       wire seen = hit || (pp0_valid && pp0_hit && (pp0_set == LINE_SET) && pp0_match[LINE_WAY]) ||
           (pp1_valid && pp1_hit && (pp1_set == LINE_SET) && pp1_match[LINE_WAY]);

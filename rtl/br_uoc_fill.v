@@ -361,14 +361,44 @@ module br_uoc_fill (
     end
   end
 
-  // Every line start the beat reaches from one start
+  // Every line start the beat reaches from one start, by doubling: reach1
+  // holds the starts up to one step on, reach2 up to two, reach4 up to four
+  // and reach up to eight, more than a beat can hold
+  reg [LANES-1:0] step1[0:LANES-1];
+  reg [LANES-1:0] step2[0:LANES-1];
+  reg [LANES-1:0] step4[0:LANES-1];
+  reg [LANES-1:0] reach1[0:LANES-1];
+  reg [LANES-1:0] reach2[0:LANES-1];
+  reg [LANES-1:0] reach4[0:LANES-1];
   reg [LANES-1:0] reach[0:LANES-1];
   always @(*) begin
-    for (z = LANES - 1; z >= 0; z = z - 1) begin
-      reach[z] = {{(LANES - 1) {1'b0}}, 1'b1} << z;
-      for (t = z + 1; t < LANES; t = t + 1) begin
-        if (next_of[z+1][t]) reach[z] = reach[z] | reach[t];
+    for (z = 0; z < LANES; z = z + 1) begin
+      step1[z]  = next_of[z+1];
+      reach1[z] = ({{(LANES - 1) {1'b0}}, 1'b1} << z) | step1[z];
+    end
+    for (z = 0; z < LANES; z = z + 1) begin
+      step2[z]  = {LANES{1'b0}};
+      reach2[z] = reach1[z];
+      for (t = 0; t < LANES; t = t + 1) begin
+        if (step1[z][t]) begin
+          step2[z]  = step2[z] | step1[t];
+          reach2[z] = reach2[z] | reach1[t];
+        end
       end
+    end
+    for (z = 0; z < LANES; z = z + 1) begin
+      step4[z]  = {LANES{1'b0}};
+      reach4[z] = reach2[z];
+      for (t = 0; t < LANES; t = t + 1) begin
+        if (step2[z][t]) begin
+          step4[z]  = step4[z] | step2[t];
+          reach4[z] = reach4[z] | reach2[t];
+        end
+      end
+    end
+    for (z = 0; z < LANES; z = z + 1) begin
+      reach[z] = reach4[z];
+      for (t = 0; t < LANES; t = t + 1) if (step4[z][t]) reach[z] = reach[z] | reach4[t];
     end
   end
 

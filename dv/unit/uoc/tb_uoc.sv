@@ -947,6 +947,16 @@ module tb_uoc;
     idle(6);
     check(present(48'h4002), "line entered off a halfword boundary");
     lookup(48'h4002);
+
+    // Six lines in one beat: five taken RVC jumps, each its own stream, then
+    // a stream that goes on into the next beat
+    for (int i = 0; i < 5; i++) add_inst(48'h6000 + 48'(i) * 48'h400, 1, 1, 1, 1);
+    add_inst(48'h7010, 1, 0, 0, 1);
+    for (int i = 1; i < 4; i++) add_inst(48'h7010 + 48'(i) * 4, 1, 0, i == 3, 0);
+    drive_prog(6);
+    idle(6);
+    check(present(48'h6000) && present(48'h6400), "first two lines of a beat");
+    check(present(48'h7010), "line opened by the sixth line start of a beat");
   endtask
 
   // Lines that are never written
