@@ -894,8 +894,9 @@ These lines are dropped and never written:
 * a line touched by a beat that left D4 between ``inv_valid`` and the
   matching ``inv_done``, or in a ``flush_all`` cycle, because br_dec marks
   the windows it holds only at those points,
-* a line in a set that a probe flushes while the line is built or waits in
-  the fill buffer, and every line at ``flush_all``,
+* a line in a set that a probe flushes while the line is built, every line
+  in the fill buffer or gathered in a probe's cycle, and every line at
+  ``flush_all``,
 * a line ending at a taken end with a fused jump whose jalr may be c.jr or
   c.jalr, whose VB is unknown,
 * a line holding an unfused pair that the fusion table fuses (a split pair),
@@ -912,7 +913,10 @@ head or, in the cycle the head is written or dropped, as the entry behind
 it, and is written in a later cycle in which the macros are idle (no U2
 read and no line parked at the macro output). Fills can therefore go back to
 back. The entry behind the head never takes the head's way, and a line equal
-to the head is dropped as a duplicate.
+to the head is dropped as a duplicate. A probe clears the whole buffer and
+the lines gathered in its cycle, whatever their sets, and no line is written
+in that cycle: the probe's set compare then stays off the buffer's wide
+selects, and probes are rare.
 
 The gather stage names, for the testbench, the finished lines that never
 reach the buffer: ``lines_finished`` counts the finished lines of a beat,
@@ -972,8 +976,8 @@ Event          Effect
 ============== ===============================================================
 inv_valid      With L = ``inv_pa[3:0]``, sets ``{L, 0}``, ``{L, 1}`` and
                ``{L-1, 1}`` (windows W, W+1 and W-1) lose every line at the
-               end of the cycle and miss in it. Builder and fill-buffer lines
-               of those sets are dropped.
+               end of the cycle and miss in it. Builder lines of those sets
+               and every fill-buffer line are dropped.
 inv_done       ``nocache_all`` to br_dec in the same cycle. It ends the
                probe's window for beats.
 flush_all      Every valid bit, the builder and the fill buffer are cleared,

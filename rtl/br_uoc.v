@@ -410,12 +410,8 @@ module br_uoc (
 
   // A prepared head keeps its victim until it is written or dropped
   wire fill_drop = prep_ok_reg && fh_valid && (prep_drop_reg || (fh_priv != priv));
-  wire head_prep = fh_valid && !fh_pop && enable && !flush_every && !probed(
-      fh_set, probe_now, inv_line, inv_before
-  );
-  wire next_prep = fn_valid && fh_pop && enable && !flush_every && !probed(
-      fn_set, probe_now, inv_line, inv_before
-  );
+  wire head_prep = fh_valid && !fh_pop && enable && !flush_every && !probe_now;
+  wire next_prep = fn_valid && fh_pop && enable && !flush_every && !probe_now;
   wire prep_held = prep_ok_reg && victim_ok && !prep_drop_reg;
   wire choose_head = !rst && head_prep && !prep_held;
   wire choose_next = !rst && next_prep;
@@ -455,9 +451,9 @@ module br_uoc (
 
   // The write needs the macro port, which a U2 read holds
   wire macro_free = !u2_valid_reg && !(out_valid_reg && (hold_count_reg == 2'd2));
-  wire fill_we = !rst && prep_ok_reg && fh_valid && enable && !fill_drop && !flush_every && !probed(
-      fh_set, probe_now, inv_line, inv_before
-  ) && macro_free && victim_ok;
+  // A probe clears the whole fill buffer, so no line is written in its cycle
+  wire fill_we = !rst && prep_ok_reg && fh_valid && enable && !fill_drop && !flush_every && !probe_now &&
+      macro_free && victim_ok;
   assign fh_pop = fill_we || fill_drop;
 
   // Data macros: micro-ops 0 to 3 and 4 to 7 of a line share one row

@@ -655,7 +655,6 @@ module br_uoc_fill (
       .priv             (priv),
       .flush_all        (flush_all),
       .probe_valid      (probe_valid),
-      .probe_line       (probe_line),
       .walk_valid       (beat_any),
       .walk_used        (lane_used),
       .walk_src         (walk_src),

@@ -288,14 +288,17 @@ module br_uoc_fill_lanes (
       cap_hend[j][i] = cap_hoff[j][i] + cap_len[i];
     end
 
-    // Held line counts and size cuts for each source
+    // Held line counts and size cuts for each source. fbo_valid comes late
+    // from the micro-op queue's ready, so only the beat register takes it: a
+    // two-part instruction whose second lane is not valid never joins a
+    // line, whatever its size.
     walk_lanes = 4'd0;
     for (j = 0; j < LANES; j = j + 1) walk_lanes = walk_lanes + {3'd0, in_valid_reg[j]};
     cap_count[0] = open_count + walk_lanes;
     for (j = 0; j < LANES; j = j + 1) cap_count[j+1] = walk_lanes - j[3:0];
     for (j = 0; j <= LANES; j = j + 1) begin
       for (i = 0; i < LANES; i = i + 1) begin
-        cap_fill = {1'b0, cap_count[j]} + i[4:0] + ((cap_two[i] && fbo_valid[(i+1)%LANES]) ? 5'd2 : 5'd1);
+        cap_fill = {1'b0, cap_count[j]} + i[4:0] + (cap_two[i] ? 5'd2 : 5'd1);
         cap_hfar[j][i] = cap_hoff[j][i][5] || cap_hoff[j][i][4] || (cap_fill > 5'd8);
         cap_hend_far[j][i] = cap_hend[j][i][5] || cap_hend[j][i][4] || (cap_fill == 5'd8);
       end

@@ -13,7 +13,6 @@ module br_uoc_gather (
     input wire [`BR_PRIV_W-1:0] priv,
     input wire                  flush_all,
     input wire                  probe_valid,
-    input wire [           3:0] probe_line,
 
     // Walk results of one beat
     input wire                                     walk_valid,
@@ -61,18 +60,6 @@ module br_uoc_gather (
   localparam FROM_OFF = `BR_UOC_FROM_OFF;
   localparam DEPTH = 3;
   localparam CANDS = DEPTH + 2;
-
-  wire [3:0] probe_before = probe_line - 4'd1;
-
-  function probed;
-    input [`BR_UOC_SET_W-1:0] set;
-    input valid;
-    input [3:0] line;
-    input [3:0] below;
-    begin
-      probed = valid && ((set[`BR_UOC_SET_W-1:1] == line) || ((set[`BR_UOC_SET_W-1:1] == below) && set[0]));
-    end
-  endfunction
 
   // Walk results, registered
   reg                         gather_valid_reg;
@@ -224,19 +211,8 @@ module br_uoc_gather (
     end
   endfunction
 
-  // A source's set was flushed in the walk's cycle, or is flushed now
-  reg [SRC_W-1:0] source_flushed;
-  integer m;
-  always @(*) begin
-    source_flushed[0] = gather_held_flushed_reg || probed(
-        held_pc_reg[9:5], probe_valid, probe_line, probe_before
-    );
-    for (m = 0; m < LANES; m = m + 1) begin
-      source_flushed[m+1] = gather_flushed_reg[m] || probed(
-          gather_pc_reg[VW*m+5+:5], probe_valid, probe_line, probe_before
-      );
-    end
-  end
+  // A source's set was flushed in the walk's cycle
+  wire [SRC_W-1:0] source_flushed = {gather_flushed_reg, gather_held_flushed_reg};
 
   wire [LINE_W-1:0] close_line0 = gather(
       close_src[0],
@@ -286,7 +262,9 @@ module br_uoc_gather (
     end
   end
 
-  // Fill buffer: survivors in age order, then the lines gathered this cycle
+  // Fill buffer: survivors in age order, then the lines gathered this cycle.
+  // A probe in this cycle clears the buffer and the gathered lines, whatever
+  // their sets, so the probe's set compare stays off the wide data selects.
   reg              buf_valid_reg[0:DEPTH-1];
   reg [    VW-1:0] buf_pc_reg   [0:DEPTH-1];
   reg [   PRW-1:0] buf_priv_reg [0:DEPTH-1];
@@ -309,9 +287,7 @@ module br_uoc_gather (
   integer b;
   always @(*) begin
     for (k = 0; k < DEPTH; k = k + 1) begin
-      cand_valid[k] = buf_valid_reg[k] && !((k == 0) && fh_pop) && !probed(
-          buf_pc_reg[k][9:5], probe_valid, probe_line, probe_before
-      );
+      cand_valid[k] = buf_valid_reg[k] && !((k == 0) && fh_pop);
       cand_pc[k] = buf_pc_reg[k];
       cand_priv[k] = buf_priv_reg[k];
       cand_vb[k] = buf_vb_reg[k];
@@ -361,7 +337,7 @@ module br_uoc_gather (
 
   always @(posedge clk) begin
     for (b = 0; b < DEPTH; b = b + 1) begin
-      if (rst || flush_all || !enable) buf_valid_reg[b] <= 1'b0;
+      if (rst || flush_all || !enable || probe_valid) buf_valid_reg[b] <= 1'b0;
       else buf_valid_reg[b] <= |place[b];
       buf_pc_reg[b]   <= next_pc[b];
       buf_priv_reg[b] <= next_priv[b];
@@ -389,7 +365,9 @@ module br_uoc_gather (
     lines_finished = lines_finished + {3'd0, gather_valid_reg && gather_cut_reg[e] && gather_cut_good_reg[e]};
     lines_extra = lines_finished - {3'd0, close_good0} - {3'd0, close_good1};
   end
-  wire [1:0] lines_flushed = {1'b0, close_good0 && !push0} + {1'b0, close_good1 && !push1};
-  wire [1:0] lines_full = {1'b0, push0 && (rank[DEPTH] >= DEPTH)} + {1'b0, push1 && (rank[DEPTH+1] >= DEPTH)};
+  wire [1:0] lines_flushed = {1'b0, close_good0 && (!push0 || probe_valid)} +
+      {1'b0, close_good1 && (!push1 || probe_valid)};
+  wire [1:0] lines_full = {1'b0, push0 && !probe_valid && (rank[DEPTH] >= DEPTH)} +
+      {1'b0, push1 && !probe_valid && (rank[DEPTH+1] >= DEPTH)};
 
 endmodule

@@ -412,6 +412,7 @@ module tb_uoc;
     int p1_way;
     bit hit_take;
     bit flush_set[SETS];
+    bit probe_any;
     bit do_fill;
     bit fill_drop;
     int fill_set;
@@ -437,6 +438,7 @@ module tb_uoc;
     for (int s = 0; s < SETS; s++) begin
       flush_set[s] = !rst && (flush_all || (inv_valid && probe_hits_set(inv_pa, s)));
     end
+    probe_any = !rst && (flush_all || inv_valid);
 
     if (rst) begin
       check(!ul_ready && !ud_valid && !prio_ready, "no ready and no valid in reset");
@@ -530,7 +532,7 @@ module tb_uoc;
       fill_set = (m_buffer.size() != 0) ? set_of(m_buffer[0].entry) : 0;
       if (m_buffer.size() != 0 && m_prep_ok) begin
         fill_drop = m_prep_drop || (m_buffer[0].priv != priv);
-        if (!fill_drop && enable && !flush_set[fill_set] && !m_read_now && !(arrived >= 3) && m_prep_first >= 0) begin
+        if (!fill_drop && enable && !probe_any && !m_read_now && !(arrived >= 3) && m_prep_first >= 0) begin
           fill_way = m_prep_first;
           fill_score = m_prep_first_score;
           do_fill = 1;
@@ -555,8 +557,8 @@ module tb_uoc;
       // the head's way. A new choice invalidates the way it takes.
       target = -1;
       if (do_fill || fill_drop) begin
-        if (m_buffer.size() >= 2 && enable && !flush_set[set_of(m_buffer[1].entry)]) target = 1;
-      end else if (m_buffer.size() != 0 && enable && !flush_set[fill_set]) begin
+        if (m_buffer.size() >= 2 && enable && !probe_any) target = 1;
+      end else if (m_buffer.size() != 0 && enable && !probe_any) begin
         target = 0;
       end
       next_prep_ok = (target >= 0);
@@ -719,11 +721,10 @@ module tb_uoc;
         if (fill_drop) fills_dropped++;
         void'(m_buffer.pop_front());
       end
-      for (int i = m_buffer.size() - 1; i >= 0; i--) begin
-        if (flush_set[set_of(m_buffer[i].entry)]) m_buffer.delete(i);
-      end
+      // A probe clears the whole buffer and the lines gathered with it
+      if (probe_any) m_buffer.delete();
       foreach (gathered[i]) begin
-        if (flush_set[set_of(gathered[i].entry)]) fills_dropped++;
+        if (probe_any) fills_dropped++;
         else if (m_buffer.size() < 3) m_buffer.push_back(gathered[i]);
         else fills_full++;
       end
