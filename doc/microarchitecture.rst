@@ -834,8 +834,8 @@ cycle. ``ud_flush`` drops U2 and U3, while a lookup taken in the same cycle
 is kept.
 
 The probe ports ``pp0`` and ``pp1`` make the same compare without a data
-read. A probe hit sets the line's RRIP to 0 at the end of the cycle, and a
-taken fetch hit does so one cycle later.
+read. A probe hit and a taken fetch hit set the line's RRIP to 0 one cycle
+later, to keep the tag compares off the RRIP flops.
 
 A set that is flushed in the current cycle, by a probe or by ``flush_all``,
 already misses on all three lookups. A hit taken one cycle before the flush
@@ -1058,12 +1058,14 @@ unit alone with the project's constraints at the slow corner.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack at 400 MHz    +16 ps, no failing path
-Cells                           119,539
-Area                            22,436 um2
-Flip-flops                      21,051
+Worst setup slack at 400 MHz    +191 ps (U1 input to ``cnt_hits``); fill,
+                                victim, gather and cost paths +267 ps or
+                                more
+Cells                           133,046
+Area                            24,152 um2
+Flip-flops                      21,734
 Data macros                     2 fakeram7_256x256 (131,072 bits)
-Storage                         152,123 bits
+Storage                         152,806 bits
 Added tag bits per line         12 of 12
 =============================== ==============================================
 

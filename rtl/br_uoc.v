@@ -588,17 +588,34 @@ module br_uoc (
   reg          aq_valid_reg;
   reg [SW-1:0] aq_set_reg;
 
+  // Probe hits set RRIP one cycle later too, which keeps the probe's tag
+  // compare off the RRIP flops
+  reg            pq0_valid_reg;
+  reg [  SW-1:0] pq0_set_reg;
+  reg [WAYS-1:0] pq0_match_reg;
+  reg            pq1_valid_reg;
+  reg [  SW-1:0] pq1_set_reg;
+  reg [WAYS-1:0] pq1_match_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      hq_valid_reg <= 1'b0;
-      aq_valid_reg <= 1'b0;
+      hq_valid_reg  <= 1'b0;
+      aq_valid_reg  <= 1'b0;
+      pq0_valid_reg <= 1'b0;
+      pq1_valid_reg <= 1'b0;
     end else begin
-      hq_valid_reg <= hit_take;
-      aq_valid_reg <= ul_take;
+      hq_valid_reg  <= hit_take;
+      aq_valid_reg  <= ul_take;
+      pq0_valid_reg <= pp0_valid && pp0_hit;
+      pq1_valid_reg <= pp1_valid && pp1_hit;
     end
-    hq_set_reg <= ul_set;
-    hq_way_reg <= ul_way;
-    aq_set_reg <= ul_set;
+    hq_set_reg    <= ul_set;
+    hq_way_reg    <= ul_way;
+    aq_set_reg    <= ul_set;
+    pq0_set_reg   <= pp0_set;
+    pq0_match_reg <= pp0_match;
+    pq1_set_reg   <= pp1_set;
+    pq1_match_reg <= pp1_match;
   end
 
   // Aging: every taken fetch lookup counts against its set
@@ -639,8 +656,8 @@ module br_uoc (
       wire kill = (head_take && (fh_set == LINE_SET) && set_pick[LINE_SET][LINE_WAY]) ||
           (next_take && (fn_set == LINE_SET) && set_pick_apart[LINE_SET][LINE_WAY]);
       wire hit = hq_valid_reg && (hq_set_reg == LINE_SET) && (hq_way_reg == LINE_WAY);
-      wire seen = hit || (pp0_valid && pp0_hit && (pp0_set == LINE_SET) && pp0_match[LINE_WAY]) ||
-          (pp1_valid && pp1_hit && (pp1_set == LINE_SET) && pp1_match[LINE_WAY]);
+      wire seen = hit || (pq0_valid_reg && (pq0_set_reg == LINE_SET) && pq0_match_reg[LINE_WAY]) ||
+          (pq1_valid_reg && (pq1_set_reg == LINE_SET) && pq1_match_reg[LINE_WAY]);
       wire age_rrip = fill_we && (fh_set == LINE_SET) && (cost == {CSW{1'b0}});
       wire [RRW:0] rrip_sum = {1'b0, rrip} + {1'b0, age_step};
 

@@ -390,6 +390,12 @@ module tb_uoc;
   bit m_prep_ok = 0;
   bit m_prep_drop;
   bit m_age_valid = 0;
+  bit m_pq0_valid = 0;
+  int m_pq0_set;
+  int m_pq0_way;
+  bit m_pq1_valid = 0;
+  int m_pq1_set;
+  int m_pq1_way;
   int m_age_set;
   logic [47:0] m_killed_entry;
   int m_killed_cycle = -10;
@@ -459,6 +465,8 @@ module tb_uoc;
       m_read_now = 0;
       m_prep_ok = 0;
       m_age_valid = 0;
+      m_pq0_valid = 0;
+      m_pq1_valid = 0;
       m_hq_valid = 0;
       m_aq_valid = 0;
     end else begin
@@ -637,8 +645,8 @@ module tb_uoc;
       // RRIP: a fill, else a hit, else the fill's aging step
       for (int s = 0; s < SETS; s++) for (int w = 0; w < WAYS; w++) seen[s][w] = 0;
       if (m_hq_valid) seen[m_hq_set][m_hq_way] = 1;
-      if (pp0_valid && p0_way >= 0) seen[set_of(pp0_pc)][p0_way] = 1;
-      if (pp1_valid && p1_way >= 0) seen[set_of(pp1_pc)][p1_way] = 1;
+      if (m_pq0_valid) seen[m_pq0_set][m_pq0_way] = 1;
+      if (m_pq1_valid) seen[m_pq1_set][m_pq1_way] = 1;
       if (do_fill) begin
         automatic int step = (fill_score == 4) ? 0 : 3 - fill_score;
         for (int w = 0; w < WAYS; w++) begin
@@ -696,6 +704,12 @@ module tb_uoc;
       m_hq_valid = hit_take;
       m_hq_set = set_of(ul_pc);
       m_hq_way = ul_way;
+      m_pq0_valid = pp0_valid && p0_way >= 0;
+      m_pq0_set = set_of(pp0_pc);
+      m_pq0_way = p0_way;
+      m_pq1_valid = pp1_valid && p1_way >= 0;
+      m_pq1_set = set_of(pp1_pc);
+      m_pq1_way = p1_way;
       m_age_valid = age_set;
       m_age_set = m_aq_set;
       m_aq_valid = ul_valid && ul_ready;
