@@ -364,14 +364,14 @@ module br_uoc (
   // fills can go back to back. The chosen way is invalidated in the cycle of
   // the choice: a U1 lookup from the next cycle on misses it, so no U2 read
   // meets the write of the new line under the old tag.
-  reg  [WW-1:0] victim;
-  reg           victim_ok;
+  reg  [  WW-1:0] victim;
+  reg             victim_ok;
 
   // Every set makes its choice, once as it is and once without the head's
   // way, for the entry behind the head. A kill then needs no set mux.
-  wire [WAYS-1:0] set_pick      [0:SETS-1];
-  wire [     2:0] set_score     [0:SETS-1];
-  wire [WAYS-1:0] set_pick_apart[0:SETS-1];
+  wire [WAYS-1:0] set_pick       [0:SETS-1];
+  wire [     2:0] set_score      [0:SETS-1];
+  wire [WAYS-1:0] set_pick_apart [0:SETS-1];
   wire [     2:0] set_score_apart[0:SETS-1];
 
   genvar vs;
@@ -400,13 +400,13 @@ module br_uoc (
   endgenerate
 
   wire [WAYS-1:0] head_pick = set_pick[fh_set];
-  wire [     2:0] head_score = set_score[fh_set];
+  wire [2:0] head_score = set_score[fh_set];
   wire [WAYS-1:0] next_pick = set_pick_apart[fn_set];
-  wire [     2:0] next_score = set_score_apart[fn_set];
+  wire [2:0] next_score = set_score_apart[fn_set];
 
-  reg          prep_ok_reg;
-  reg          prep_drop_reg;
-  reg [   2:0] victim_score;
+  reg prep_ok_reg;
+  reg prep_drop_reg;
+  reg [2:0] victim_score;
 
   // A prepared head keeps its victim until it is written or dropped
   wire fill_drop = prep_ok_reg && fh_valid && (prep_drop_reg || (fh_priv != priv));
@@ -582,11 +582,11 @@ module br_uoc (
 
   // Fetch hits update RRIP, cost and aging one cycle after U1, to keep U1's
   // match off the tag update paths.
-  reg          hq_valid_reg;
-  reg [SW-1:0] hq_set_reg;
-  reg [WW-1:0] hq_way_reg;
-  reg          aq_valid_reg;
-  reg [SW-1:0] aq_set_reg;
+  reg            hq_valid_reg;
+  reg [  SW-1:0] hq_set_reg;
+  reg [  WW-1:0] hq_way_reg;
+  reg            aq_valid_reg;
+  reg [  SW-1:0] aq_set_reg;
 
   // Probe hits set RRIP one cycle later too, which keeps the probe's tag
   // compare off the RRIP flops

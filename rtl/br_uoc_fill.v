@@ -67,40 +67,40 @@ module br_uoc_fill (
   endfunction
 
   // Lane facts and the beat register
-  wire [         LANES-1:0] in_valid_reg;
-  wire [      LANES*UW-1:0] in_uop_reg;
-  wire [      LANES*VW-1:0] in_pc_reg;
-  wire [         LANES-1:0] in_entry_reg;
-  wire                      in_poison_reg;
-  wire [         LANES-1:0] in_first_reg;
-  wire [         LANES-1:0] in_two_reg;
-  wire [         LANES-1:0] in_fused_reg;
-  wire [         LANES-1:0] in_fknown_reg;
-  wire [         LANES-1:0] in_taken_reg;
-  wire [         LANES-1:0] in_ok_reg;
-  wire [       LANES*2-1:0] in_head_flat;
-  wire                      in_cont0_reg;
-  wire                      in_split0_reg;
-  wire [         LANES-1:0] in_cont1_reg;
-  wire [         LANES-1:0] in_cont2_reg;
-  wire [         LANES-1:0] in_split1_reg;
-  wire [         LANES-1:0] in_split2_reg;
-  wire [ LANES*LANES*6-1:0] in_off_flat;
-  wire [ LANES*LANES*6-1:0] in_end_flat;
+  wire [          LANES-1:0] in_valid_reg;
+  wire [       LANES*UW-1:0] in_uop_reg;
+  wire [       LANES*VW-1:0] in_pc_reg;
+  wire [          LANES-1:0] in_entry_reg;
+  wire                       in_poison_reg;
+  wire [          LANES-1:0] in_first_reg;
+  wire [          LANES-1:0] in_two_reg;
+  wire [          LANES-1:0] in_fused_reg;
+  wire [          LANES-1:0] in_fknown_reg;
+  wire [          LANES-1:0] in_taken_reg;
+  wire [          LANES-1:0] in_ok_reg;
+  wire [        LANES*2-1:0] in_head_flat;
+  wire                       in_cont0_reg;
+  wire                       in_split0_reg;
+  wire [          LANES-1:0] in_cont1_reg;
+  wire [          LANES-1:0] in_cont2_reg;
+  wire [          LANES-1:0] in_split1_reg;
+  wire [          LANES-1:0] in_split2_reg;
+  wire [  LANES*LANES*6-1:0] in_off_flat;
+  wire [  LANES*LANES*6-1:0] in_end_flat;
   wire [SOURCES*LANES*6-1:0] in_hoff_flat;
   wire [SOURCES*LANES*6-1:0] in_hend_flat;
-  wire [ SOURCES*LANES-1:0] in_hfar_flat;
-  wire [ SOURCES*LANES-1:0] in_hend_far_flat;
-  reg  [               8:0] open_low_reg;
-  reg  [         LANES:0] open_source_reg;
-  reg  [               3:0] open_count_reg;
-  reg                       beat_any;
-  reg  [            VW-1:0] beat_pc;
-  reg                       beat_rvc;
-  reg                       beat_fused;
-  reg  [               1:0] beat_head;
-  reg  [               4:0] beat_rd;
-  reg                       beat_known;
+  wire [  SOURCES*LANES-1:0] in_hfar_flat;
+  wire [  SOURCES*LANES-1:0] in_hend_far_flat;
+  reg  [                8:0] open_low_reg;
+  reg  [            LANES:0] open_source_reg;
+  reg  [                3:0] open_count_reg;
+  reg                        beat_any;
+  reg  [             VW-1:0] beat_pc;
+  reg                        beat_rvc;
+  reg                        beat_fused;
+  reg  [                1:0] beat_head;
+  reg  [                4:0] beat_rd;
+  reg                        beat_known;
 
   br_uoc_fill_lanes u_lanes (
       .clk          (clk),
@@ -148,11 +148,11 @@ module br_uoc_fill (
       .in_hend_far  (in_hend_far_flat)
   );
 
-  wire [1:0] in_head_reg    [0:LANES-1];
-  wire [5:0] in_off_reg     [0:LANES-1][0:LANES-1];
-  wire [5:0] in_end_reg     [0:LANES-1][0:LANES-1];
-  wire [5:0] in_hoff_reg    [  0:LANES][0:LANES-1];
-  wire [5:0] in_hend_reg    [  0:LANES][0:LANES-1];
+  wire [      1:0] in_head_reg    [0:LANES-1];
+  wire [      5:0] in_off_reg     [0:LANES-1] [0:LANES-1];
+  wire [      5:0] in_end_reg     [0:LANES-1] [0:LANES-1];
+  wire [      5:0] in_hoff_reg    [  0:LANES] [0:LANES-1];
+  wire [      5:0] in_hend_reg    [  0:LANES] [0:LANES-1];
   wire [LANES-1:0] in_hfar_reg    [  0:LANES];
   wire [LANES-1:0] in_hend_far_reg[  0:LANES];
 
@@ -320,7 +320,7 @@ module br_uoc_fill (
     // is lane k's contiguity. After a taken end it is broken, after a size
     // cut it carries to the next instruction.
     for (i = 0; i < LANES; i = i + 1) begin
-      after_event[2*i] = open_at[i] ? ({{(LANES - 1) {1'b0}}, 1'b1} << i) : next_entry[i+1];
+      after_event[2*i]   = open_at[i] ? ({{(LANES - 1) {1'b0}}, 1'b1} << i) : next_entry[i+1];
       after_event[2*i+1] = next_entry[i+1];
       if (!in_taken_reg[i]) begin
         for (t = i + 1; t < LANES; t = t + 1) begin
@@ -347,9 +347,9 @@ module br_uoc_fill (
         cuts[2*t] = first[t] && (breaks[t] || size_before[t][z]) && ((z == 0) || (t >= z));
         cuts[2*t+1] = first[t] && (in_taken_reg[t] || size_after[t][z]) && ((z == 0) || (t >= z - 1));
       end
-      cut_of[z] = cuts & ~(cuts - 1'b1);
+      cut_of[z]   = cuts & ~(cuts - 1'b1);
       lanes_of[z] = (z == 0) ? {LANES{1'b1}} : ({LANES{1'b1}} << (z - 1));
-      next_of[z] = {LANES{1'b0}};
+      next_of[z]  = {LANES{1'b0}};
       if (cuts != {EVENTS{1'b0}}) begin
         for (t = 0; t < EVENTS; t = t + 1) begin
           if (cut_of[z][t]) begin
@@ -364,13 +364,13 @@ module br_uoc_fill (
   // Every line start the beat reaches from one start, by doubling: reach1
   // holds the starts up to one step on, reach2 up to two, reach4 up to four
   // and reach up to eight, more than a beat can hold
-  reg [LANES-1:0] step1[0:LANES-1];
-  reg [LANES-1:0] step2[0:LANES-1];
-  reg [LANES-1:0] step4[0:LANES-1];
+  reg [LANES-1:0] step1 [0:LANES-1];
+  reg [LANES-1:0] step2 [0:LANES-1];
+  reg [LANES-1:0] step4 [0:LANES-1];
   reg [LANES-1:0] reach1[0:LANES-1];
   reg [LANES-1:0] reach2[0:LANES-1];
   reg [LANES-1:0] reach4[0:LANES-1];
-  reg [LANES-1:0] reach[0:LANES-1];
+  reg [LANES-1:0] reach [0:LANES-1];
   always @(*) begin
     for (z = 0; z < LANES; z = z + 1) begin
       step1[z]  = next_of[z+1];
@@ -448,10 +448,12 @@ module br_uoc_fill (
     end
     for (k = 0; k < LANES; k = k + 1) begin
       lane_src[k] = lane_line[k];
-      if ((k >= 1) && two_part[(k+LANES-1)%LANES]) lane_src[k] = lane_src[k] | lane_line[(k+LANES-1)%LANES];
-      lane_used[k] = |lane_src[k];
+      if ((k >= 1) && two_part[(k+LANES-1)%LANES])
+        lane_src[k] = lane_src[k] | lane_line[(k+LANES-1)%LANES];
+      lane_used[k]   = |lane_src[k];
       lane_vb_end[k] = {VBW{1'b0}};
-      for (y = 0; y <= LANES; y = y + 1) if (lane_line[k][y]) lane_vb_end[k] = lane_vb_end[k] | src_end[y][k][VBW-1:0];
+      for (y = 0; y <= LANES; y = y + 1)
+      if (lane_line[k][y]) lane_vb_end[k] = lane_vb_end[k] | src_end[y][k][VBW-1:0];
     end
 
     // Cut events and whether each finished line is written
@@ -471,7 +473,8 @@ module br_uoc_fill (
           event_good[k] = !cut_bad && !split[k/2] &&
               ((prev_first[k/2] != {LANES{1'b0}}) ? |(prev_first[k/2] & end_known_at) : open_end_known_reg);
           event_from[k] = {(prev_first[k/2] != {LANES{1'b0}}) ? FROM_END : FROM_HELD, 3'd0};
-          for (t = 0; t < LANES; t = t + 1) if (prev_first[k/2][t]) event_from[k] = {FROM_END, t[2:0]};
+          for (t = 0; t < LANES; t = t + 1)
+          if (prev_first[k/2][t]) event_from[k] = {FROM_END, t[2:0]};
         end else begin
           event_good[k] = !cut_bad && !split[k/2];
           event_from[k] = {FROM_OFF, k[3:1]};
@@ -498,7 +501,7 @@ module br_uoc_fill (
       if (event_cut[2*k+1] && !in_taken_reg[k] && (next_first[k+1] == {LANES{1'b0}})) chain = 1'b1;
     end
     end_known = open_end_known_reg;
-    end_off = open_end_reg;
+    end_off   = open_end_reg;
     for (k = 0; k < LANES; k = k + 1) begin
       if (first[k] && (next_first[k+1] == {LANES{1'b0}})) begin
         end_known = end_known_at[k];

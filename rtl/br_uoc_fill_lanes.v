@@ -22,36 +22,36 @@ module br_uoc_fill_lanes (
     input wire [          `BR_DEC_WIDTH-1:0] fbo_cacheable,
 
     // Open line and the last instruction the walk has seen
-    input wire [           5:0] open_low,
-    input wire [           3:0] open_count,
-    input wire                  beat_known,
-    input wire [  `BR_VA_W-1:1] beat_pc,
-    input wire                  beat_rvc,
-    input wire                  beat_fused,
-    input wire [           1:0] beat_head,
-    input wire [           4:0] beat_rd,
+    input wire [         5:0] open_low,
+    input wire [         3:0] open_count,
+    input wire                beat_known,
+    input wire [`BR_VA_W-1:1] beat_pc,
+    input wire                beat_rvc,
+    input wire                beat_fused,
+    input wire [         1:0] beat_head,
+    input wire [         4:0] beat_rd,
 
     // Beat register
-    output wire [                            `BR_DEC_WIDTH-1:0] in_valid,
-    output wire [                  `BR_DEC_WIDTH*`BR_UOP_W-1:0] in_uop,
-    output wire [                   `BR_DEC_WIDTH*`BR_VA_W-1:0] in_pc,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_entry,
-    output wire                                                 in_poison,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_first,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_two,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_fused,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_fknown,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_taken,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_ok,
-    output wire [                          `BR_DEC_WIDTH*2-1:0] in_head,
-    output wire                                                 in_cont0,
-    output wire                                                 in_split0,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_cont1,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_cont2,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_split1,
-    output wire [                            `BR_DEC_WIDTH-1:0] in_split2,
-    output wire [        `BR_DEC_WIDTH*`BR_DEC_WIDTH*6-1:0] in_off,
-    output wire [        `BR_DEC_WIDTH*`BR_DEC_WIDTH*6-1:0] in_end,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_valid,
+    output wire [          `BR_DEC_WIDTH*`BR_UOP_W-1:0] in_uop,
+    output wire [           `BR_DEC_WIDTH*`BR_VA_W-1:0] in_pc,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_entry,
+    output wire                                         in_poison,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_first,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_two,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_fused,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_fknown,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_taken,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_ok,
+    output wire [                  `BR_DEC_WIDTH*2-1:0] in_head,
+    output wire                                         in_cont0,
+    output wire                                         in_split0,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_cont1,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_cont2,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_split1,
+    output wire [                    `BR_DEC_WIDTH-1:0] in_split2,
+    output wire [    `BR_DEC_WIDTH*`BR_DEC_WIDTH*6-1:0] in_off,
+    output wire [    `BR_DEC_WIDTH*`BR_DEC_WIDTH*6-1:0] in_end,
     output wire [(`BR_DEC_WIDTH+1)*`BR_DEC_WIDTH*6-1:0] in_hoff,
     output wire [(`BR_DEC_WIDTH+1)*`BR_DEC_WIDTH*6-1:0] in_hend,
     output wire [  (`BR_DEC_WIDTH+1)*`BR_DEC_WIDTH-1:0] in_hfar,
@@ -200,22 +200,22 @@ module br_uoc_fill_lanes (
   reg     [   LANES-1:0] cap_two;
   reg     [   LANES-1:0] cap_fused;
   reg     [   LANES-1:0] cap_fknown;
-  reg     [         5:0] cap_len         [0:LANES-1];
+  reg     [         5:0] cap_len      [0:LANES-1];
   reg     [   LANES-1:0] cap_taken;
   reg     [   LANES-1:0] cap_ok;
-  reg     [         1:0] cap_head        [0:LANES-1];
+  reg     [         1:0] cap_head     [0:LANES-1];
   reg     [   LANES-1:0] cap_cont1;
   reg     [   LANES-1:0] cap_cont2;
   reg     [   LANES-1:0] cap_split1;
   reg     [   LANES-1:0] cap_split2;
-  reg     [         5:0] cap_off         [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] cap_end         [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] cap_hoff        [  0:LANES] [0:LANES-1];
-  reg     [         5:0] cap_hend        [  0:LANES] [0:LANES-1];
-  reg     [         3:0] cap_count       [  0:LANES];
+  reg     [         5:0] cap_off      [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] cap_end      [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] cap_hoff     [  0:LANES] [0:LANES-1];
+  reg     [         5:0] cap_hend     [  0:LANES] [0:LANES-1];
+  reg     [         3:0] cap_count    [  0:LANES];
   reg     [         3:0] walk_lanes;
-  reg     [   LANES-1:0] cap_hfar        [  0:LANES];
-  reg     [   LANES-1:0] cap_hend_far    [  0:LANES];
+  reg     [   LANES-1:0] cap_hfar     [  0:LANES];
+  reg     [   LANES-1:0] cap_hend_far [  0:LANES];
   reg     [         4:0] cap_fill;
   integer                i;
   integer                j;
@@ -225,8 +225,7 @@ module br_uoc_fill_lanes (
       cap_two[i] = !fbo_lane_uop[i][`BR_UOP_LAST] && (i < LANES - 1) && fbo_lane_uop[(i+1)%LANES][`BR_UOP_LAST];
       cap_fused[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_FUSED);
       cap_fknown[i] = cap_fused[i] && jump_tail_wide(
-          fbo_lane_uop[i][`BR_UOP_FKIND], fbo_lane_uop[i][`BR_UOP_FIMM], fbo_lane_uop[i][11:7]
-      );
+          fbo_lane_uop[i][`BR_UOP_FKIND], fbo_lane_uop[i][`BR_UOP_FIMM], fbo_lane_uop[i][11:7]);
       cap_len[i] = (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2) + (cap_fknown[i] ? 6'd2 : 6'd0);
       cap_taken[i] = cap_two[i] ? fbo_taken[(i+1)%LANES] : fbo_taken[i];
       cap_ok[i] = fbo_cacheable[i] && (!cap_two[i] || fbo_cacheable[(i+1)%LANES]);
@@ -284,8 +283,7 @@ module br_uoc_fill_lanes (
       cap_hoff[0][i] = fbo_lane_pc[i][6:1] - open_low[5:0];
       for (j = 0; j < LANES; j = j + 1)
       cap_hoff[j+1][i] = fbo_lane_pc[i][6:1] - in_pc_reg[VW*j+1+:6];
-      for (j = 0; j <= LANES; j = j + 1)
-      cap_hend[j][i] = cap_hoff[j][i] + cap_len[i];
+      for (j = 0; j <= LANES; j = j + 1) cap_hend[j][i] = cap_hoff[j][i] + cap_len[i];
     end
 
     // Held line counts and size cuts for each source. fbo_valid comes late

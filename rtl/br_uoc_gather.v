@@ -62,26 +62,26 @@ module br_uoc_gather (
   localparam CANDS = DEPTH + 2;
 
   // Walk results, registered
-  reg                         gather_valid_reg;
-  reg     [        LANES-1:0] gather_used_reg;
-  reg     [  LANES*SRC_W-1:0] gather_src_reg;
-  reg     [      LANES*3-1:0] gather_slot_reg;
-  reg     [      LANES*4-1:0] gather_off_reg;
-  reg     [     LANES*UW-1:0] gather_uop_reg;
-  reg     [     LANES*VW-1:0] gather_pc_reg;
-  reg     [              3:0] gather_held_reg;
-  reg     [        SRC_W-1:0] gather_open_src_reg;
-  reg     [       EVENTS-1:0] gather_cut_reg;
-  reg     [       EVENTS-1:0] gather_cut_good_reg;
-  reg     [ EVENTS*SRC_W-1:0] gather_cut_src_reg;
-  reg     [     EVENTS*5-1:0] gather_cut_from_reg;
-  reg     [    LANES*VBW-1:0] gather_vb_off_reg;
-  reg     [    LANES*VBW-1:0] gather_vb_end_reg;
-  reg     [          VBW-1:0] gather_held_end_reg;
-  reg     [        LANES-1:0] gather_flushed_reg;
-  reg                         gather_held_flushed_reg;
-  reg     [          PRW-1:0] gather_held_priv_reg;
-  reg     [          PRW-1:0] gather_priv_reg;
+  reg                    gather_valid_reg;
+  reg [       LANES-1:0] gather_used_reg;
+  reg [ LANES*SRC_W-1:0] gather_src_reg;
+  reg [     LANES*3-1:0] gather_slot_reg;
+  reg [     LANES*4-1:0] gather_off_reg;
+  reg [    LANES*UW-1:0] gather_uop_reg;
+  reg [    LANES*VW-1:0] gather_pc_reg;
+  reg [             3:0] gather_held_reg;
+  reg [       SRC_W-1:0] gather_open_src_reg;
+  reg [      EVENTS-1:0] gather_cut_reg;
+  reg [      EVENTS-1:0] gather_cut_good_reg;
+  reg [EVENTS*SRC_W-1:0] gather_cut_src_reg;
+  reg [    EVENTS*5-1:0] gather_cut_from_reg;
+  reg [   LANES*VBW-1:0] gather_vb_off_reg;
+  reg [   LANES*VBW-1:0] gather_vb_end_reg;
+  reg [         VBW-1:0] gather_held_end_reg;
+  reg [       LANES-1:0] gather_flushed_reg;
+  reg                    gather_held_flushed_reg;
+  reg [         PRW-1:0] gather_held_priv_reg;
+  reg [         PRW-1:0] gather_priv_reg;
 
   always @(posedge clk) begin
     if (rst || flush_all || !enable) gather_valid_reg <= 1'b0;
@@ -265,26 +265,26 @@ module br_uoc_gather (
   // Fill buffer: survivors in age order, then the lines gathered this cycle.
   // A probe in this cycle clears the buffer and the gathered lines, whatever
   // their sets, so the probe's set compare stays off the wide data selects.
-  reg              buf_valid_reg[0:DEPTH-1];
-  reg [    VW-1:0] buf_pc_reg   [0:DEPTH-1];
-  reg [   PRW-1:0] buf_priv_reg [0:DEPTH-1];
-  reg [   VBW-1:0] buf_vb_reg   [0:DEPTH-1];
-  reg [LINE_W-1:0] buf_uop_reg  [0:DEPTH-1];
+  reg                  buf_valid_reg                                              [0:DEPTH-1];
+  reg     [    VW-1:0] buf_pc_reg                                                 [0:DEPTH-1];
+  reg     [   PRW-1:0] buf_priv_reg                                               [0:DEPTH-1];
+  reg     [   VBW-1:0] buf_vb_reg                                                 [0:DEPTH-1];
+  reg     [LINE_W-1:0] buf_uop_reg                                                [0:DEPTH-1];
 
-  wire close_good0 = gather_valid_reg && close_push[0];
-  wire close_good1 = gather_valid_reg && close_push[1];
-  wire push0 = close_good0 && !(|(close_src[0] & source_flushed));
-  wire push1 = close_good1 && !(|(close_src[1] & source_flushed));
+  wire                 close_good0 = gather_valid_reg && close_push[0];
+  wire                 close_good1 = gather_valid_reg && close_push[1];
+  wire                 push0 = close_good0 && !(|(close_src[0] & source_flushed));
+  wire                 push1 = close_good1 && !(|(close_src[1] & source_flushed));
 
-  reg [CANDS-1:0] cand_valid;
-  reg [VW-1:0] cand_pc[0:CANDS-1];
-  reg [PRW-1:0] cand_priv[0:CANDS-1];
-  reg [VBW-1:0] cand_vb[0:CANDS-1];
-  reg [LINE_W-1:0] cand_uop[0:CANDS-1];
-  reg [2:0] rank[0:CANDS-1];
-  reg [CANDS-1:0] place[0:DEPTH-1];
-  integer k;
-  integer b;
+  reg     [ CANDS-1:0] cand_valid;
+  reg     [    VW-1:0] cand_pc                                                    [0:CANDS-1];
+  reg     [   PRW-1:0] cand_priv                                                  [0:CANDS-1];
+  reg     [   VBW-1:0] cand_vb                                                    [0:CANDS-1];
+  reg     [LINE_W-1:0] cand_uop                                                   [0:CANDS-1];
+  reg     [       2:0] rank                                                       [0:CANDS-1];
+  reg     [ CANDS-1:0] place                                                      [0:DEPTH-1];
+  integer              k;
+  integer              b;
   always @(*) begin
     for (k = 0; k < DEPTH; k = k + 1) begin
       cand_valid[k] = buf_valid_reg[k] && !((k == 0) && fh_pop);
@@ -310,7 +310,8 @@ module br_uoc_gather (
       for (b = 0; b < k; b = b + 1) rank[k] = rank[k] + {2'd0, cand_valid[b]};
     end
     for (b = 0; b < DEPTH; b = b + 1) begin
-      for (k = 0; k < CANDS; k = k + 1) place[b][k] = cand_valid[k] && (rank[k] == b[2:0]) && (k >= b);
+      for (k = 0; k < CANDS; k = k + 1)
+      place[b][k] = cand_valid[k] && (rank[k] == b[2:0]) && (k >= b);
     end
   end
 
@@ -346,11 +347,11 @@ module br_uoc_gather (
     end
   end
 
-  assign fh_valid      = buf_valid_reg[0];
-  assign fh_pc         = buf_pc_reg[0];
-  assign fh_priv       = buf_priv_reg[0];
-  assign fh_vb         = buf_vb_reg[0];
-  assign fh_uop        = buf_uop_reg[0];
+  assign fh_valid = buf_valid_reg[0];
+  assign fh_pc    = buf_pc_reg[0];
+  assign fh_priv  = buf_priv_reg[0];
+  assign fh_vb    = buf_vb_reg[0];
+  assign fh_uop   = buf_uop_reg[0];
   assign fn_valid = buf_valid_reg[1];
   assign fn_pc    = buf_pc_reg[1];
   assign fn_priv  = buf_priv_reg[1];

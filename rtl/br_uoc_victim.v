@@ -5,12 +5,12 @@
 `include "br_defs.vh"
 
 module br_uoc_victim (
-    input  wire [                `BR_UOC_WAYS-1:0] set_valid,
+    input  wire [               `BR_UOC_WAYS-1:0] set_valid,
     input  wire [`BR_UOC_WAYS*`BR_UOC_RRIP_W-1:0] set_rrip,
     input  wire [`BR_UOC_WAYS*`BR_UOC_COST_W-1:0] set_cost,
-    input  wire [                `BR_UOC_WAYS-1:0] exclude,
-    output wire [                `BR_UOC_WAYS-1:0] pick,
-    output wire [                             2:0] score
+    input  wire [               `BR_UOC_WAYS-1:0] exclude,
+    output wire [               `BR_UOC_WAYS-1:0] pick,
+    output wire [                            2:0] score
 );
 
   localparam WAYS = `BR_UOC_WAYS;

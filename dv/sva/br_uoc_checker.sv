@@ -19,30 +19,30 @@ module br_uoc_checker (
     input logic [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_windows,
     input logic                              nocache_all,
 
-    input logic                     hit_take,
-    input logic [`BR_UOC_SET_W-1:0] ul_set,
-    input logic [ `BR_UOC_WAYS-1:0] ul_match,
-    input logic [`BR_UOC_WAY_W-1:0] ul_way,
-    input logic                     fill_we,
-    input logic [`BR_UOC_SET_W-1:0] fh_set,
-    input logic [`BR_UOC_WAY_W-1:0] victim,
-    input logic                     head_kill,
-    input logic                     next_kill,
-    input logic [ `BR_UOC_WAYS-1:0] next_pick,
-    input logic                     victim_ok,
-    input logic                     fh_valid,
-    input logic                     fn_valid,
-    input logic [`BR_UOC_SET_W-1:0] fn_set,
+    input logic                                 hit_take,
+    input logic [            `BR_UOC_SET_W-1:0] ul_set,
+    input logic [             `BR_UOC_WAYS-1:0] ul_match,
+    input logic [            `BR_UOC_WAY_W-1:0] ul_way,
+    input logic                                 fill_we,
+    input logic [            `BR_UOC_SET_W-1:0] fh_set,
+    input logic [            `BR_UOC_WAY_W-1:0] victim,
+    input logic                                 head_kill,
+    input logic                                 next_kill,
+    input logic [             `BR_UOC_WAYS-1:0] next_pick,
+    input logic                                 victim_ok,
+    input logic                                 fh_valid,
+    input logic                                 fn_valid,
+    input logic [            `BR_UOC_SET_W-1:0] fn_set,
     input logic [`BR_UOC_SETS*`BR_UOC_WAYS-1:0] valid_reg,
-    input logic                     u2_valid_reg,
-    input logic                     out_stay,
-    input logic [              1:0] hold_count_reg,
-    input logic                     hold_any_reg,
-    input logic [ `BR_UOC_SETS-1:0] flush_sets,
-    input logic                     inv_valid,
-    input logic                     inv_done,
-    input logic [              1:0] probe_count_reg,
-    input logic                     flush_every
+    input logic                                 u2_valid_reg,
+    input logic                                 out_stay,
+    input logic [                          1:0] hold_count_reg,
+    input logic                                 hold_any_reg,
+    input logic [             `BR_UOC_SETS-1:0] flush_sets,
+    input logic                                 inv_valid,
+    input logic                                 inv_done,
+    input logic [                          1:0] probe_count_reg,
+    input logic                                 flush_every
 );
 
   // Reset
@@ -104,7 +104,9 @@ module br_uoc_checker (
   c_fills_back_to_back :
   cover property (@(posedge clk) disable iff (rst) fill_we ##1 fill_we);
   c_lookup_after_kill :
-  cover property (@(posedge clk) disable iff (rst) head_kill ##1 (ul_valid && (ul_set == $past(fh_set))));
+  cover property (@(posedge clk) disable iff (rst) head_kill ##1 (ul_valid && (ul_set == $past(
+      fh_set
+  ))));
   c_u3_backpressure :
   cover property (@(posedge clk) disable iff (rst) hold_count_reg == 2'd2);
 

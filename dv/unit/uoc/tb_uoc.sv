@@ -581,8 +581,8 @@ module tb_uoc;
         kill_set = set_of(t.entry);
         next_prep_drop = (m_find(t.entry, t.priv) >= 0) || (t.priv != priv) ||
             ((target == 1) && (t.entry == m_buffer[0].entry) && (t.priv == m_buffer[0].priv));
-        next_first = rrip_victim(kill_set, ((target == 1) && (kill_set == fill_set)) ? m_prep_first : -1,
-                                 next_first_score);
+        next_first = rrip_victim(kill_set, ((target == 1) && (kill_set == fill_set)) ?
+                                 m_prep_first : -1, next_first_score);
         if (next_first >= 0 && !next_prep_drop) kill_way = next_first;
       end
       for (int w = 0; w < WAYS; w++) begin
@@ -1017,7 +1017,9 @@ module tb_uoc;
     drive_prog(6);
     idle(6);
     check(present(48'h5600), "fused jump at a taken end");
-    if (present(48'h5600)) check(m_vb[set_of(48'h5600)][m_find(48'h5600, priv)] == 8, "VB of a fused jump at a taken end");
+    if (present(48'h5600))
+      check(m_vb[set_of(48'h5600)][m_find(48'h5600, priv)] == 8,
+            "VB of a fused jump at a taken end");
     lookup(48'h5600);
     stream(48'h5700, 2, 0, 0);
     i = prog[1];
@@ -1424,8 +1426,9 @@ module tb_uoc;
              hits, lines_out, fills, fills_back_to_back);
     $display("lines dropped: %0d flushed, duplicate or privilege, %0d with the fill buffer full",
              fills_dropped, fills_full);
-    $display("fills beside a hit %0d, in the hit's set %0d, lookups of a victim chosen one cycle earlier %0d",
-             fill_meets_lookup, fills_in_lookup_set, victim_lookups);
+    $display(
+        "fills beside a hit %0d, in the hit's set %0d, lookups of a victim chosen one cycle earlier %0d",
+        fill_meets_lookup, fills_in_lookup_set, victim_lookups);
     $display("probe flushes %0d, full flushes %0d, promotions %0d", probe_flushes, full_flushes,
              promotions);
     $display("%0d passed, %0d failed", passed, failed);
