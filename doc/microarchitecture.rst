@@ -849,9 +849,8 @@ Fill builder
 The builder takes br_dec's D4 output (``fbo_*``). Each beat is registered
 together with the lane facts that need no builder state (instruction starts,
 continuity between neighbours, offsets and fusion checks). In the next cycle
-the walk cuts the beat into lines, and in the
-cycle after that the micro-ops of the finished lines are gathered into the
-fill buffer. A line starts at an instruction marked ``fbo_entry`` (a stream
+the walk cuts the beat into lines, and in the cycle after that the micro-ops
+of the finished lines are gathered into the fill buffer. A line starts at an instruction marked ``fbo_entry`` (a stream
 start) or at the instruction right after the previous line of the same
 stream. It ends at a predicted-taken instruction (``fbo_taken``), at 8
 micro-ops, or in front of an instruction that starts 32 bytes or more after
@@ -868,9 +867,9 @@ or after a lane, and from the cut it knows where the next line opens. A line
 opened at a lane depends only on the beat, so the lines a beat holds follow
 from the held line's cut, or from the first start when no line is held,
 through a table of which starts lead to which, closed by doubling (one,
-two, four and eight steps). Every lane then takes the one
-line that holds it. The gather stage takes the first two cut events of the
-beat as its finished lines.
+two, four and eight steps). Every lane then takes the one line that holds
+it. The gather stage takes the first two cut events of the beat as its
+finished lines.
 
 For example, ten 32-bit instructions from 0x1000 that end with a taken branch
 give a line at 0x1000 with 8 micro-ops and VB 16, and a line at 0x1020 with
@@ -933,14 +932,17 @@ RRIP value, the lowest way on a tie. Priority lines (cost above zero) are
 never victims. The choice (br_uoc_victim) builds one mask of ways per score
 and takes the lowest way of the highest mask. Every set makes its choice in
 each cycle, once as it is and once without the head's way, so clearing the
-chosen valid bit needs no set mux. The chosen way loses its valid
-bit in the cycle of the choice, unless the line is a duplicate or has the
-wrong privilege. A U1 lookup from the next cycle on misses that way and takes
-the late-miss path, and a U1 hit in the cycle of the choice reads the old
-line in the next cycle, when the macro port is busy and the write must wait.
-So U2 never reads a way written after its U1 match, and a victim is never a
-way that U1 has matched and U2 has not read yet (DR-6, R3-1). A new line starts with RRIP 2 and cost 0. When it replaces a
-valid line, every other ordinary line of the set ages by 3 minus the
+chosen valid bit needs no set mux.
+
+The chosen way loses its valid bit in the cycle of the choice, unless the
+line is a duplicate or has the wrong privilege. A U1 lookup from the next
+cycle on misses that way and takes the late-miss path, and a U1 hit in the
+cycle of the choice reads the old line in the next cycle, when the macro
+port is busy and the write must wait. So U2 never reads a way written after
+its U1 match, and a victim is never a way that U1 has matched and U2 has not
+read yet (DR-6, R3-1).
+
+A new line starts with RRIP 2 and cost 0. When it replaces a valid line, every other ordinary line of the set ages by 3 minus the
 victim's RRIP, saturating at 3, which is the usual RRIP search done in one
 step. On one line in one cycle a flush wins over a fill, a fill over a hit,
 and a hit over aging.
