@@ -145,6 +145,11 @@ module br_uoc (
   wire [   VBW-1:0] fh_vb;
   wire [LINE_W-1:0] fh_uop;
   wire              fh_pop;
+  wire              fn_valid;
+  wire [    VW-1:0] fn_pc;
+  wire [   PRW-1:0] fn_priv;
+  wire [  WAYS-1:0] next_match;
+  wire [   VBW-1:0] next_match_vb;
 
   br_uoc_match u_match_ul (
       .valid_all(valid_reg),
@@ -194,14 +199,28 @@ module br_uoc (
       .vb       (fill_match_vb)
   );
 
+  br_uoc_match u_match_next (
+      .valid_all(valid_reg),
+      .tag_all  (tag_reg),
+      .eoff_all (eoff_reg),
+      .priv_all (priv_reg),
+      .vb_all   (vb_reg),
+      .pc       (fn_pc[VW-1:1]),
+      .priv     (fn_priv),
+      .match    (next_match),
+      .vb       (next_match_vb)
+  );
+
   wire [SW-1:0] ul_set = ul_pc[9:5];
   wire [SW-1:0] pp0_set = pp0_pc[9:5];
   wire [SW-1:0] pp1_set = pp1_pc[9:5];
   wire [SW-1:0] fh_set = fh_pc[9:5];
+  wire [SW-1:0] fn_set = fn_pc[9:5];
 
   // A set cleared this cycle already misses, so no lookup matches a line
-  // that is gone before U2 reads it.
-  wire lookup_on = !rst && enable;
+  // that is gone before U2 reads it. The enable bit does not gate lookups,
+  // because lines planned before it was cleared must still be read.
+  wire lookup_on = !rst;
   assign ul_hit = lookup_on && (|ul_match) && !flush_every && !probed(
       ul_set, probe_now, inv_line, inv_before
   );
@@ -333,68 +352,108 @@ module br_uoc (
       .fh_priv      (fh_priv),
       .fh_vb        (fh_vb),
       .fh_uop       (fh_uop),
-      .fh_pop       (fh_pop)
+      .fh_pop       (fh_pop),
+      .fn_valid     (fn_valid),
+      .fn_pc        (fn_pc),
+      .fn_priv      (fn_priv)
   );
 
-  // Victim for the fill head: an invalid way first, else the ordinary line
-  // with the highest RRIP value, lowest way first. It is chosen in one cycle
-  // and used in the next, so the tag write enables start from registers. A
-  // head that is new, or whose set was flushed, is prepared again first.
-  reg     [WAYS-1:0] fs_valid;
-  reg     [ RRW-1:0] fs_rrip     [0:WAYS-1];
-  reg     [ CSW-1:0] fs_cost     [0:WAYS-1];
-  reg     [     2:0] score       [0:WAYS-1];
-  reg     [WAYS-1:0] candidate;
-  reg     [  WW-1:0] first_way;
-  reg     [     2:0] first_score;
-  reg                first_ok;
-  integer            v;
-  always @(*) begin
-    first_way   = {WW{1'b0}};
-    first_score = 3'd0;
-    first_ok    = 1'b0;
-    for (v = 0; v < WAYS; v = v + 1) begin
-      fs_valid[v] = valid_reg[fh_set*WAYS+v];
-      fs_rrip[v] = rrip_reg[RRW*(fh_set*WAYS+v)+:RRW];
-      fs_cost[v] = cost_reg[CSW*(fh_set*WAYS+v)+:CSW];
-      candidate[v] = !fs_valid[v] || (fs_cost[v] == {CSW{1'b0}});
-      score[v] = fs_valid[v] ? {1'b0, fs_rrip[v]} : 3'd4;
-      if (candidate[v] && (!first_ok || (score[v] > first_score))) begin
-        first_way   = v[WW-1:0];
-        first_score = score[v];
-        first_ok    = 1'b1;
-      end
-    end
-  end
+  // Victim for a fill: an invalid way first, else the ordinary line with the
+  // highest RRIP value, lowest way first. It is chosen once per line, for
+  // the head or, in the cycle the head leaves, for the entry behind it, so
+  // fills can go back to back. The chosen way is invalidated in the cycle of
+  // the choice: a U1 lookup from the next cycle on misses it, so no U2 read
+  // meets the write of the new line under the old tag.
+  reg  [  WW-1:0] victim;
+  reg             victim_ok;
 
-  reg          prep_ok_reg;
-  reg          prep_dup_reg;
-  reg [WW-1:0] victim;
-  reg [   2:0] victim_score;
-  reg          victim_ok;
+  // Every set makes its choice, once as it is and once without the head's
+  // way, for the entry behind the head. A kill then needs no set mux.
+  wire [WAYS-1:0] set_pick       [0:SETS-1];
+  wire [     2:0] set_score      [0:SETS-1];
+  wire [WAYS-1:0] set_pick_apart [0:SETS-1];
+  wire [     2:0] set_score_apart[0:SETS-1];
+
+  genvar vs;
+  generate
+    for (vs = 0; vs < SETS; vs = vs + 1) begin : g_victim
+      wire [WAYS-1:0] head_way = {{(WAYS - 1) {1'b0}}, victim_ok && (fh_set == vs)} << victim;
+
+      br_uoc_victim u_any (
+          .set_valid(valid_reg[vs*WAYS+:WAYS]),
+          .set_rrip (rrip_reg[RRW*WAYS*vs+:RRW*WAYS]),
+          .set_cost (cost_reg[CSW*WAYS*vs+:CSW*WAYS]),
+          .exclude  ({WAYS{1'b0}}),
+          .pick     (set_pick[vs]),
+          .score    (set_score[vs])
+      );
+
+      br_uoc_victim u_apart (
+          .set_valid(valid_reg[vs*WAYS+:WAYS]),
+          .set_rrip (rrip_reg[RRW*WAYS*vs+:RRW*WAYS]),
+          .set_cost (cost_reg[CSW*WAYS*vs+:CSW*WAYS]),
+          .exclude  (head_way),
+          .pick     (set_pick_apart[vs]),
+          .score    (set_score_apart[vs])
+      );
+    end
+  endgenerate
+
+  wire [WAYS-1:0] head_pick = set_pick[fh_set];
+  wire [2:0] head_score = set_score[fh_set];
+  wire [WAYS-1:0] next_pick = set_pick_apart[fn_set];
+  wire [2:0] next_score = set_score_apart[fn_set];
+
+  reg prep_ok_reg;
+  reg prep_drop_reg;
+  reg [2:0] victim_score;
+
+  // A prepared head keeps its victim until it is written or dropped
+  wire fill_drop = prep_ok_reg && fh_valid && (prep_drop_reg || (fh_priv != priv));
+  wire head_prep = fh_valid && !fh_pop && enable && !flush_every && !probe_now;
+  wire next_prep = fn_valid && fh_pop && enable && !flush_every && !probe_now;
+  wire prep_held = prep_ok_reg && victim_ok && !prep_drop_reg;
+  wire choose_head = !rst && head_prep && !prep_held;
+  wire choose_next = !rst && next_prep;
+  wire head_drop = (|fill_match) || (fh_priv != priv);
+  wire next_drop = (|next_match) || (fn_priv != priv) || ((fn_pc == fh_pc) && (fn_priv == fh_priv));
+  wire head_take = choose_head && !head_drop;
+  wire next_take = choose_next && !next_drop;
+  wire head_kill = head_take && (|head_pick);
+  wire next_kill = next_take && (|next_pick);
+
+  function [WW-1:0] way_of;
+    input [WAYS-1:0] onehot;
+    integer i;
+    begin
+      way_of = {WW{1'b0}};
+      for (i = 0; i < WAYS; i = i + 1) if (onehot[i]) way_of = way_of | i[WW-1:0];
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst) prep_ok_reg <= 1'b0;
-    else
-      prep_ok_reg <= fh_valid && !fh_pop && enable && !flush_every && !probed(
-          fh_set, probe_now, inv_line, inv_before
-      );
-    prep_dup_reg <= |fill_match;
-    victim       <= first_way;
-    victim_score <= first_score;
-    victim_ok    <= first_ok;
+    else prep_ok_reg <= head_prep || next_prep;
+    if (choose_next) begin
+      prep_drop_reg <= next_drop;
+      victim        <= way_of(next_pick);
+      victim_score  <= next_score;
+      victim_ok     <= |next_pick;
+    end else if (choose_head) begin
+      prep_drop_reg <= head_drop;
+      victim        <= way_of(head_pick);
+      victim_score  <= head_score;
+      victim_ok     <= |head_pick;
+    end
   end
 
   wire [RRW-1:0] age_step = victim_score[2] ? {RRW{1'b0}} : (`BR_UOC_RRIP_FAR - victim_score[RRW-1:0]);
 
-  // A fill waits while U1 takes a lookup in its set: U2 reads the matched
-  // way in the next cycle, and that way must still hold the matched line.
+  // The write needs the macro port, which a U2 read holds
   wire macro_free = !u2_valid_reg && !(out_valid_reg && (hold_count_reg == 2'd2));
-  wire fill_wait = ul_take && (ul_set == fh_set);
-  wire fill_drop = prep_ok_reg && fh_valid && (prep_dup_reg || (fh_priv != priv));
-  wire fill_we = !rst && prep_ok_reg && fh_valid && enable && !fill_drop && !flush_every && !probed(
-      fh_set, probe_now, inv_line, inv_before
-  ) && macro_free && victim_ok && !fill_wait;
+  // A probe clears the whole fill buffer, so no line is written in its cycle
+  wire fill_we = !rst && prep_ok_reg && fh_valid && enable && !fill_drop && !flush_every && !probe_now &&
+      macro_free && victim_ok;
   assign fh_pop = fill_we || fill_drop;
 
   // Data macros: micro-ops 0 to 3 and 4 to 7 of a line share one row
@@ -420,7 +479,8 @@ module br_uoc (
   endgenerate
 
   // Prioritization: each step matches and chooses in one cycle and applies
-  // in the next. A fill into the set between the two repeats the match.
+  // in the next. A fill or a victim choice in the set between the two
+  // repeats the match.
   reg                              prio_busy_reg;
   reg                              prio_decide_reg;
   reg [           `BR_WADDR_W-1:0] prio_win_reg;
@@ -502,7 +562,8 @@ module br_uoc (
       prio_busy_reg <= 1'b0;
     end
     if (rst || !prio_busy_reg || prio_decide_reg) prio_decide_reg <= 1'b0;
-    else prio_decide_reg <= !(fill_we && (fh_set == prio_set));
+    else
+      prio_decide_reg <= !((fill_we || head_kill) && (fh_set == prio_set)) && !(next_kill && (fn_set == prio_set));
     prio_raise_reg  <= prio_raise;
     prio_total_reg  <= prio_total;
     promote_way_reg <= promote_way;
@@ -521,29 +582,57 @@ module br_uoc (
 
   // Fetch hits update RRIP, cost and aging one cycle after U1, to keep U1's
   // match off the tag update paths.
-  reg          hq_valid_reg;
-  reg [SW-1:0] hq_set_reg;
-  reg [WW-1:0] hq_way_reg;
-  reg          aq_valid_reg;
-  reg [SW-1:0] aq_set_reg;
+  reg            hq_valid_reg;
+  reg [  SW-1:0] hq_set_reg;
+  reg [  WW-1:0] hq_way_reg;
+  reg            aq_valid_reg;
+  reg [  SW-1:0] aq_set_reg;
+
+  // Probe hits set RRIP one cycle later too, which keeps the probe's tag
+  // compare off the RRIP flops
+  reg            pq0_valid_reg;
+  reg [  SW-1:0] pq0_set_reg;
+  reg [WAYS-1:0] pq0_match_reg;
+  reg            pq1_valid_reg;
+  reg [  SW-1:0] pq1_set_reg;
+  reg [WAYS-1:0] pq1_match_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      hq_valid_reg <= 1'b0;
-      aq_valid_reg <= 1'b0;
+      hq_valid_reg  <= 1'b0;
+      aq_valid_reg  <= 1'b0;
+      pq0_valid_reg <= 1'b0;
+      pq1_valid_reg <= 1'b0;
     end else begin
-      hq_valid_reg <= hit_take;
-      aq_valid_reg <= ul_take && enable;
+      hq_valid_reg  <= hit_take;
+      aq_valid_reg  <= ul_take;
+      pq0_valid_reg <= pp0_valid && pp0_hit;
+      pq1_valid_reg <= pp1_valid && pp1_hit;
     end
-    hq_set_reg <= ul_set;
-    hq_way_reg <= ul_way;
-    aq_set_reg <= ul_set;
+    hq_set_reg    <= ul_set;
+    hq_way_reg    <= ul_way;
+    aq_set_reg    <= ul_set;
+    pq0_set_reg   <= pp0_set;
+    pq0_match_reg <= pp0_match;
+    pq1_set_reg   <= pp1_set;
+    pq1_match_reg <= pp1_match;
   end
 
   // Aging: every taken fetch lookup counts against its set
   reg [`BR_UOC_HALF_LIFE_W-1:0] access_reg[0:SETS-1];
   wire [`BR_UOC_HALF_LIFE_W-1:0] access_next = access_reg[aq_set_reg] + 1'b1;
   wire age_now = aq_valid_reg && (access_next >= half_life);
+
+  // Costs are halved one cycle after the count reaches the half-life, to
+  // keep the counter compare off the cost registers.
+  reg age_reg;
+  reg [SW-1:0] age_set_reg;
+  always @(posedge clk) begin
+    if (rst) age_reg <= 1'b0;
+    else age_reg <= age_now;
+    age_set_reg <= aq_set_reg;
+  end
+
   integer a;
   always @(posedge clk) begin
     for (a = 0; a < SETS; a = a + 1) begin
@@ -564,22 +653,24 @@ module br_uoc (
       wire [CSW-1:0] cost = cost_reg[CSW*t+:CSW];
       wire flush = flush_every || flush_sets[LINE_SET];
       wire fill = fill_we && (fh_set == LINE_SET) && (victim == LINE_WAY);
+      wire kill = (head_take && (fh_set == LINE_SET) && set_pick[LINE_SET][LINE_WAY]) ||
+          (next_take && (fn_set == LINE_SET) && set_pick_apart[LINE_SET][LINE_WAY]);
       wire hit = hq_valid_reg && (hq_set_reg == LINE_SET) && (hq_way_reg == LINE_WAY);
-      wire seen = hit || (pp0_valid && pp0_hit && (pp0_set == LINE_SET) && pp0_match[LINE_WAY]) ||
-          (pp1_valid && pp1_hit && (pp1_set == LINE_SET) && pp1_match[LINE_WAY]);
+      wire seen = hit || (pq0_valid_reg && (pq0_set_reg == LINE_SET) && pq0_match_reg[LINE_WAY]) ||
+          (pq1_valid_reg && (pq1_set_reg == LINE_SET) && pq1_match_reg[LINE_WAY]);
       wire age_rrip = fill_we && (fh_set == LINE_SET) && (cost == {CSW{1'b0}});
       wire [RRW:0] rrip_sum = {1'b0, rrip} + {1'b0, age_step};
 
       // A hit doubles a priority cost and aging halves it after that
       wire [CSW:0] doubled = {cost, 1'b0};
       wire [CSW-1:0] after_hit = !hit ? cost : (doubled[CSW] ? {CSW{1'b1}} : doubled[CSW-1:0]);
-      wire [CSW-1:0] after_age = (age_now && (aq_set_reg == LINE_SET)) ? (after_hit >> 1) : after_hit;
+      wire [CSW-1:0] after_age = (age_reg && (age_set_reg == LINE_SET)) ? (after_hit >> 1) : after_hit;
       wire in_walk = prio_step && (prio_set == LINE_SET);
       wire raise = in_walk && (prio_raise_reg[LINE_WAY] || (prio_promote && (promote_way_reg == LINE_WAY)));
       wire demote = in_walk && prio_evict && lowest[LINE_WAY];
 
       always @(posedge clk) begin
-        if (rst || flush) valid_reg[t] <= 1'b0;
+        if (rst || flush || kill) valid_reg[t] <= 1'b0;
         else if (fill) valid_reg[t] <= 1'b1;
 
         if (fill) begin
@@ -602,7 +693,7 @@ module br_uoc (
   endgenerate
 
   // Counters
-  assign cnt_lookups = ul_take && enable;
+  assign cnt_lookups = ul_take;
   assign cnt_hits    = hit_take;
 
 endmodule

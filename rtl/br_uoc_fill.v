@@ -34,7 +34,12 @@ module br_uoc_fill (
     output wire [            `BR_PRIV_W-1:0] fh_priv,
     output wire [          `BR_UOC_VB_W-1:0] fh_vb,
     output wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] fh_uop,
-    input  wire                              fh_pop
+    input  wire                              fh_pop,
+
+    // Entry behind the head
+    output wire                  fn_valid,
+    output wire [  `BR_VA_W-1:0] fn_pc,
+    output wire [`BR_PRIV_W-1:0] fn_priv
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -45,6 +50,8 @@ module br_uoc_fill (
   // Line sources in a beat, one-hot: bit 0 is the line open from earlier
   // beats, bit 1 + i a line started at lane i
   localparam SRC_W = `BR_UOC_SRC_W;
+  localparam SOURCES = LANES + 1;
+  localparam HEAD_NONE = 2'd0;
 
   // A probe clears the sets of its line's two windows and the window before
   wire [3:0] probe_before = probe_line - 4'd1;
@@ -59,288 +66,113 @@ module br_uoc_fill (
     end
   endfunction
 
-  // Fusion heads and tails, for the split-pair check
-  localparam HEAD_NONE = 2'd0;
-  localparam HEAD_LUI = 2'd1;
-  localparam HEAD_AUIPC = 2'd2;
-  localparam HEAD_SLLI32 = 2'd3;
+  // Lane facts and the beat register
+  wire [          LANES-1:0] in_valid_reg;
+  wire [       LANES*UW-1:0] in_uop_reg;
+  wire [       LANES*VW-1:0] in_pc_reg;
+  wire [          LANES-1:0] in_entry_reg;
+  wire                       in_poison_reg;
+  wire [          LANES-1:0] in_first_reg;
+  wire [          LANES-1:0] in_two_reg;
+  wire [          LANES-1:0] in_fused_reg;
+  wire [          LANES-1:0] in_fknown_reg;
+  wire [          LANES-1:0] in_taken_reg;
+  wire [          LANES-1:0] in_ok_reg;
+  wire [        LANES*2-1:0] in_head_flat;
+  wire                       in_cont0_reg;
+  wire                       in_split0_reg;
+  wire [          LANES-1:0] in_cont1_reg;
+  wire [          LANES-1:0] in_cont2_reg;
+  wire [          LANES-1:0] in_split1_reg;
+  wire [          LANES-1:0] in_split2_reg;
+  wire [  LANES*LANES*6-1:0] in_off_flat;
+  wire [  LANES*LANES*6-1:0] in_end_flat;
+  wire [SOURCES*LANES*6-1:0] in_hoff_flat;
+  wire [SOURCES*LANES*6-1:0] in_hend_flat;
+  wire [  SOURCES*LANES-1:0] in_hfar_flat;
+  wire [  SOURCES*LANES-1:0] in_hend_far_flat;
+  reg  [                8:0] open_low_reg;
+  reg  [            LANES:0] open_source_reg;
+  reg  [                3:0] open_count_reg;
+  reg                        beat_any;
+  reg  [             VW-1:0] beat_pc;
+  reg                        beat_rvc;
+  reg                        beat_fused;
+  reg  [                1:0] beat_head;
+  reg  [                4:0] beat_rd;
+  reg                        beat_known;
 
-  function [1:0] head_kind;
-    input [11:0] imm;
-    input [2:0] funct3;
-    input [4:0] rd;
-    input [6:0] opcode;
-    begin
-      head_kind = HEAD_NONE;
-      if (rd != 5'd0) begin
-        if (opcode == 7'b0110111) head_kind = HEAD_LUI;
-        else if (opcode == 7'b0010111) head_kind = HEAD_AUIPC;
-        else if ((opcode == 7'b0010011) && (funct3 == 3'b001) && (imm == 12'h020))
-          head_kind = HEAD_SLLI32;
-      end
-    end
-  endfunction
+  br_uoc_fill_lanes u_lanes (
+      .clk          (clk),
+      .rst          (rst),
+      .enable       (enable),
+      .flush_all    (flush_all),
+      .probe_open   (probe_open),
+      .fbo_valid    (fbo_valid),
+      .fbo_uop      (fbo_uop),
+      .fbo_pc       (fbo_pc),
+      .fbo_taken    (fbo_taken),
+      .fbo_entry    (fbo_entry),
+      .fbo_cacheable(fbo_cacheable),
+      .open_low     (open_low_reg[5:0]),
+      .open_count   (open_count_reg),
+      .beat_known   (beat_known),
+      .beat_pc      (beat_pc[VW-1:1]),
+      .beat_rvc     (beat_rvc),
+      .beat_fused   (beat_fused),
+      .beat_head    (beat_head),
+      .beat_rd      (beat_rd),
+      .in_valid     (in_valid_reg),
+      .in_uop       (in_uop_reg),
+      .in_pc        (in_pc_reg),
+      .in_entry     (in_entry_reg),
+      .in_poison    (in_poison_reg),
+      .in_first     (in_first_reg),
+      .in_two       (in_two_reg),
+      .in_fused     (in_fused_reg),
+      .in_fknown    (in_fknown_reg),
+      .in_taken     (in_taken_reg),
+      .in_ok        (in_ok_reg),
+      .in_head      (in_head_flat),
+      .in_cont0     (in_cont0_reg),
+      .in_split0    (in_split0_reg),
+      .in_cont1     (in_cont1_reg),
+      .in_cont2     (in_cont2_reg),
+      .in_split1    (in_split1_reg),
+      .in_split2    (in_split2_reg),
+      .in_off       (in_off_flat),
+      .in_end       (in_end_flat),
+      .in_hoff      (in_hoff_flat),
+      .in_hend      (in_hend_flat),
+      .in_hfar      (in_hfar_flat),
+      .in_hend_far  (in_hend_far_flat)
+  );
 
-  function pairs;
-    input [1:0] head;
-    input [4:0] head_rd;
-    input [31:0] tail;
-    reg is_addi;
-    reg is_addiw;
-    reg is_jalr;
-    reg is_srli32;
-    reg same;
-    begin
-      is_addi = (tail[6:0] == 7'b0010011) && (tail[14:12] == 3'b000);
-      is_addiw = (tail[6:0] == 7'b0011011) && (tail[14:12] == 3'b000);
-      is_jalr = (tail[6:0] == 7'b1100111) && (tail[14:12] == 3'b000);
-      is_srli32 = (tail[6:0] == 7'b0010011) && (tail[14:12] == 3'b101) && (tail[31:20] == 12'h020);
-      same = (tail[11:7] == head_rd) && (tail[19:15] == head_rd);
-      case (head)
-        HEAD_LUI: pairs = (is_addi || is_addiw) && same;
-        HEAD_AUIPC:
-        pairs = (is_addi && same) || (is_jalr && (tail[19:15] == head_rd) &&
-            ((tail[11:7] == head_rd) || (tail[11:7] == 5'd0)));
-        HEAD_SLLI32: pairs = is_srli32 && same;
-        default: pairs = 1'b0;
-      endcase
-    end
-  endfunction
+  wire [      1:0] in_head_reg    [0:LANES-1];
+  wire [      5:0] in_off_reg     [0:LANES-1] [0:LANES-1];
+  wire [      5:0] in_end_reg     [0:LANES-1] [0:LANES-1];
+  wire [      5:0] in_hoff_reg    [  0:LANES] [0:LANES-1];
+  wire [      5:0] in_hend_reg    [  0:LANES] [0:LANES-1];
+  wire [LANES-1:0] in_hfar_reg    [  0:LANES];
+  wire [LANES-1:0] in_hend_far_reg[  0:LANES];
 
-  // Lane facts known at the D4 output
-  wire [UW-1:0] fbo_lane_uop[0:LANES-1];
-  wire [VW-1:0] fbo_lane_pc [0:LANES-1];
-
-  genvar g;
+  genvar a;
+  genvar b;
   generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_fbo_lane
-      assign fbo_lane_uop[g] = fbo_uop[UW*g+:UW];
-      assign fbo_lane_pc[g]  = fbo_pc[VW*g+:VW];
+    for (b = 0; b < LANES; b = b + 1) begin : g_in_lane
+      assign in_head_reg[b] = in_head_flat[2*b+:2];
+      for (a = 0; a < LANES; a = a + 1) begin : g_from_lane
+        assign in_off_reg[a][b] = in_off_flat[6*(LANES*a+b)+:6];
+        assign in_end_reg[a][b] = in_end_flat[6*(LANES*a+b)+:6];
+      end
+      for (a = 0; a <= LANES; a = a + 1) begin : g_from_source
+        assign in_hoff_reg[a][b] = in_hoff_flat[6*(LANES*a+b)+:6];
+        assign in_hend_reg[a][b] = in_hend_flat[6*(LANES*a+b)+:6];
+        assign in_hfar_reg[a][b] = in_hfar_flat[LANES*a+b];
+        assign in_hend_far_reg[a][b] = in_hend_far_flat[LANES*a+b];
+      end
     end
   endgenerate
-
-  // Upper PC bits one higher: x ^ y must be a mask of low bits, with y
-  // holding ones and x zeros below its top bit. This needs no carry chain.
-  function one_higher;
-    input [VW-1:6] x;
-    input [VW-1:6] y;
-    reg [VW-1:6] t;
-    integer i;
-    begin
-      t = x ^ y;
-      one_higher = t[6];
-      for (i = 6; i < VW; i = i + 1) begin
-        if (i < VW - 1) begin
-          if (t[i+1] && !t[i]) one_higher = 1'b0;
-          if (t[i] && t[i+1] && !(y[i] && !x[i])) one_higher = 1'b0;
-          if (t[i] && !t[i+1] && !(!y[i] && x[i])) one_higher = 1'b0;
-        end else if (t[i] && !(!y[i] && x[i])) begin
-          one_higher = 1'b0;
-        end
-      end
-    end
-  endfunction
-
-  // Lane b follows lane a. A fused pair's second length is not in the
-  // micro-op, so either length is accepted.
-  function follows;
-    input [VW-1:1] a_pc;
-    input a_rvc;
-    input a_fused;
-    input [VW-1:1] b_pc;
-    reg [4:0] step;
-    reg upper;
-    begin
-      step = b_pc[5:1] - a_pc[5:1];
-      upper = (b_pc[5:1] < a_pc[5:1]) ?
-          one_higher(b_pc[VW-1:6], a_pc[VW-1:6]) : (b_pc[VW-1:6] == a_pc[VW-1:6]);
-      if (!a_fused) follows = upper && (step == (a_rvc ? 5'd1 : 5'd2));
-      else if (a_rvc) follows = upper && ((step == 5'd2) || (step == 5'd3));
-      else follows = upper && ((step == 5'd3) || (step == 5'd4));
-    end
-  endfunction
-
-  // An unfused pair that the committed sequence fuses, B right after A
-  function splits;
-    input [VW-1:5] a_win;
-    input a_fused;
-    input [1:0] a_head;
-    input [4:0] a_rd;
-    input [VW-1:1] b_pc;
-    input b_rvc;
-    input [1:0] b_kind;
-    input [31:0] b_insn;
-    begin
-      splits = !a_fused && (b_pc[VW-1:5] == a_win) && !(!b_rvc && (b_pc[4:1] == 4'hf)) &&
-          ((b_kind == `BR_KIND_SINGLE) || (b_kind == `BR_KIND_CRACK)) && pairs(a_head, a_rd,
-                                                                               b_insn);
-    end
-  endfunction
-
-
-  // Beat PCs and the open line's entry bits, which the lane facts also use
-  reg     [   LANES-1:0] in_valid_reg;
-  reg     [LANES*VW-1:0] in_pc_reg;
-  reg     [         8:0] open_low_reg;
-  reg     [     LANES:0] open_source_reg;
-  reg     [         3:0] open_count_reg;
-  reg     [   LANES-1:0] cap_first;
-  reg     [   LANES-1:0] cap_two;
-  reg     [   LANES-1:0] cap_fused;
-  reg     [   LANES-1:0] cap_taken;
-  reg     [   LANES-1:0] cap_ok;
-  reg     [         1:0] cap_head        [0:LANES-1];
-  reg     [   LANES-1:0] cap_cont1;
-  reg     [   LANES-1:0] cap_cont2;
-  reg     [   LANES-1:0] cap_split1;
-  reg     [   LANES-1:0] cap_split2;
-  reg     [         5:0] cap_off         [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] cap_end         [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] cap_hoff        [  0:LANES] [0:LANES-1];
-  reg     [         5:0] cap_hend        [  0:LANES] [0:LANES-1];
-  reg     [         3:0] cap_count       [  0:LANES];
-  reg     [         3:0] walk_lanes;
-  reg     [   LANES-1:0] cap_hfar        [  0:LANES];
-  reg     [   LANES-1:0] cap_hend_far    [  0:LANES];
-  reg     [         4:0] cap_fill;
-  integer                i;
-  integer                j;
-  always @(*) begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      cap_first[i] = !((fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_CRACK) && (fbo_lane_uop[i][`BR_UOP_PART] != 2'd0));
-      cap_two[i] = !fbo_lane_uop[i][`BR_UOP_LAST] && (i < LANES - 1) && fbo_lane_uop[(i+1)%LANES][`BR_UOP_LAST];
-      cap_fused[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_FUSED);
-      cap_taken[i] = cap_two[i] ? fbo_taken[(i+1)%LANES] : fbo_taken[i];
-      cap_ok[i] = fbo_cacheable[i] && (!cap_two[i] || fbo_cacheable[(i+1)%LANES]);
-      cap_head[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_SINGLE) ?
-          head_kind(fbo_lane_uop[i][31:20], fbo_lane_uop[i][14:12], fbo_lane_uop[i][11:7],
-                    fbo_lane_uop[i][6:0]) : HEAD_NONE;
-    end
-    for (i = 0; i < LANES; i = i + 1) begin
-      cap_cont1[i]  = 1'b0;
-      cap_cont2[i]  = 1'b0;
-      cap_split1[i] = 1'b0;
-      cap_split2[i] = 1'b0;
-      if (i >= 1) begin
-        cap_cont1[i] = follows(
-          fbo_lane_pc[(i+LANES-1)%LANES][VW-1:1],
-          fbo_lane_uop[(i+LANES-1)%LANES][`BR_UOP_RVC],
-          cap_fused[(i+LANES-1)%LANES],
-          fbo_lane_pc[i][VW-1:1]
-        );
-        cap_split1[i] = splits(
-          fbo_lane_pc[(i+LANES-1)%LANES][VW-1:5],
-          cap_fused[(i+LANES-1)%LANES],
-          cap_head[(i+LANES-1)%LANES],
-          fbo_lane_uop[(i+LANES-1)%LANES][11:7],
-          fbo_lane_pc[i][VW-1:1],
-          fbo_lane_uop[i][`BR_UOP_RVC],
-          fbo_lane_uop[i][`BR_UOP_KIND],
-          fbo_lane_uop[i][`BR_UOP_INSN]
-        );
-      end
-      if (i >= 2) begin
-        cap_cont2[i] = follows(
-          fbo_lane_pc[(i+LANES-2)%LANES][VW-1:1],
-          fbo_lane_uop[(i+LANES-2)%LANES][`BR_UOP_RVC],
-          cap_fused[(i+LANES-2)%LANES],
-          fbo_lane_pc[i][VW-1:1]
-        );
-        cap_split2[i] = splits(
-          fbo_lane_pc[(i+LANES-2)%LANES][VW-1:5],
-          cap_fused[(i+LANES-2)%LANES],
-          cap_head[(i+LANES-2)%LANES],
-          fbo_lane_uop[(i+LANES-2)%LANES][11:7],
-          fbo_lane_pc[i][VW-1:1],
-          fbo_lane_uop[i][`BR_UOP_RVC],
-          fbo_lane_uop[i][`BR_UOP_KIND],
-          fbo_lane_uop[i][`BR_UOP_INSN]
-        );
-      end
-      for (j = 0; j < LANES; j = j + 1) begin
-        cap_off[j][i] = fbo_lane_pc[i][6:1] - fbo_lane_pc[j][6:1];
-        cap_end[j][i] = cap_off[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
-      end
-
-      // Offsets from each entry the open line may have next
-      cap_hoff[0][i] = fbo_lane_pc[i][6:1] - open_low_reg[5:0];
-      for (j = 0; j < LANES; j = j + 1)
-      cap_hoff[j+1][i] = fbo_lane_pc[i][6:1] - in_pc_reg[VW*j+1+:6];
-      for (j = 0; j <= LANES; j = j + 1)
-      cap_hend[j][i] = cap_hoff[j][i] + (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2);
-    end
-
-    // Held line counts and size cuts for each source
-    walk_lanes = 4'd0;
-    for (j = 0; j < LANES; j = j + 1) walk_lanes = walk_lanes + {3'd0, in_valid_reg[j]};
-    cap_count[0] = open_count_reg + walk_lanes;
-    for (j = 0; j < LANES; j = j + 1) cap_count[j+1] = walk_lanes - j[3:0];
-    for (j = 0; j <= LANES; j = j + 1) begin
-      for (i = 0; i < LANES; i = i + 1) begin
-        cap_fill = {1'b0, cap_count[j]} + i[4:0] + ((cap_two[i] && fbo_valid[(i+1)%LANES]) ? 5'd2 : 5'd1);
-        cap_hfar[j][i] = cap_hoff[j][i][5] || cap_hoff[j][i][4] || (cap_fill > 5'd8);
-        cap_hend_far[j][i] = cap_hend[j][i][5] || cap_hend[j][i][4] || (cap_fill == 5'd8);
-      end
-    end
-  end
-
-  // Beat register
-  reg                    in_cont0_reg;
-  reg                    in_split0_reg;
-  reg     [LANES*UW-1:0] in_uop_reg;
-  reg     [   LANES-1:0] in_entry_reg;
-  reg                    in_poison_reg;
-  reg     [   LANES-1:0] in_first_reg;
-  reg     [   LANES-1:0] in_two_reg;
-  reg     [   LANES-1:0] in_fused_reg;
-  reg     [   LANES-1:0] in_taken_reg;
-  reg     [   LANES-1:0] in_ok_reg;
-  reg     [         1:0] in_head_reg    [0:LANES-1];
-  reg     [   LANES-1:0] in_cont1_reg;
-  reg     [   LANES-1:0] in_cont2_reg;
-  reg     [   LANES-1:0] in_split1_reg;
-  reg     [   LANES-1:0] in_split2_reg;
-  reg     [         5:0] in_off_reg     [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] in_end_reg     [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] in_hoff_reg    [  0:LANES] [0:LANES-1];
-  reg     [         5:0] in_hend_reg    [  0:LANES] [0:LANES-1];
-  reg     [   LANES-1:0] in_hfar_reg    [  0:LANES];
-  reg     [   LANES-1:0] in_hend_far_reg[  0:LANES];
-
-  // A beat that leaves D4 while a probe is open, or in a flush cycle, may
-  // hold bytes read before the probe that br_dec has not marked yet, so
-  // every line it touches is dropped.
-  integer                r;
-  always @(posedge clk) begin
-    if (rst || flush_all || !enable) in_valid_reg <= {LANES{1'b0}};
-    else in_valid_reg <= fbo_valid;
-    in_uop_reg    <= fbo_uop;
-    in_pc_reg     <= fbo_pc;
-    in_entry_reg  <= fbo_entry;
-    in_poison_reg <= probe_open || flush_all;
-    in_first_reg  <= cap_first;
-    in_two_reg    <= cap_two;
-    in_fused_reg  <= cap_fused;
-    in_taken_reg  <= cap_taken;
-    in_ok_reg     <= cap_ok;
-    in_cont1_reg  <= cap_cont1;
-    in_cont2_reg  <= cap_cont2;
-    in_split1_reg <= cap_split1;
-    in_split2_reg <= cap_split2;
-    for (r = 0; r < LANES; r = r + 1) begin
-      in_head_reg[r] <= cap_head[r];
-      for (j = 0; j < LANES; j = j + 1) begin
-        in_off_reg[j][r] <= cap_off[j][r];
-        in_end_reg[j][r] <= cap_end[j][r];
-      end
-      for (j = 0; j <= LANES; j = j + 1) begin
-        in_hoff_reg[j][r] <= cap_hoff[j][r];
-        in_hend_reg[j][r] <= cap_hend[j][r];
-        in_hfar_reg[j][r] <= cap_hfar[j][r];
-        in_hend_far_reg[j][r] <= cap_hend_far[j][r];
-      end
-    end
-  end
 
   // Walk state: the open line and the last instruction seen
   reg                 open_reg;
@@ -366,6 +198,7 @@ module br_uoc_fill (
   reg     [      5:0] held_off           [0:LANES-1];
   reg     [      5:0] held_end           [0:LANES-1];
   reg     [LANES-1:0] lane_flushed;
+  integer             j;
   integer             l;
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
@@ -446,122 +279,234 @@ module br_uoc_fill (
     end
   end
 
+  // Sources of a finished line's VB
+  localparam FROM_END = `BR_UOC_FROM_END;
+  localparam FROM_OFF = `BR_UOC_FROM_OFF;
+  localparam FROM_HELD = `BR_UOC_FROM_HELD;
+  localparam EVENTS = 2 * LANES;
+
+  wire held_bad = open_bad_reg || (open_priv_reg != priv);
+
+  // Line starts that need no walk state. A lane index is one-hot here, zero
+  // for none. A line opens at lane m when the chain holds (open_at), or at
+  // a stream entry whatever the chain (at_entry).
+  reg [LANES-1:0] open_at;
+  reg [LANES-1:0] at_entry;
+  reg [LANES-1:0] end_known_at;
+  reg [LANES-1:0] next_entry[0:LANES];
+  reg [LANES-1:0] next_first[0:LANES];
+  reg [LANES-1:0] prev_first[0:LANES-1];
+  reg [LANES-1:0] after_event[0:EVENTS-1];
+  reg [LANES-1:0] upto_event[0:EVENTS-1];
+  integer i;
+  integer t;
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      open_at[i] = first[i] && !too_long[i] && (in_entry_reg[i] || contig[i]);
+      at_entry[i] = first[i] && !too_long[i] && in_entry_reg[i];
+      end_known_at[i] = !in_fused_reg[i] || in_fknown_reg[i];
+    end
+    next_entry[LANES] = {LANES{1'b0}};
+    next_first[LANES] = {LANES{1'b0}};
+    for (i = LANES - 1; i >= 0; i = i - 1) begin
+      next_entry[i] = at_entry[i] ? ({{(LANES - 1) {1'b0}}, 1'b1} << i) : next_entry[i+1];
+      next_first[i] = first[i] ? ({{(LANES - 1) {1'b0}}, 1'b1} << i) : next_first[i+1];
+    end
+    prev_first[0] = {LANES{1'b0}};
+    for (i = 1; i < LANES; i = i + 1)
+    prev_first[i] = first[i-1] ? ({{(LANES - 1) {1'b0}}, 1'b1} << (i - 1)) : prev_first[i-1];
+
+    // Where the next line opens after a cut. In front of lane k the chain
+    // is lane k's contiguity. After a taken end it is broken, after a size
+    // cut it carries to the next instruction.
+    for (i = 0; i < LANES; i = i + 1) begin
+      after_event[2*i]   = open_at[i] ? ({{(LANES - 1) {1'b0}}, 1'b1} << i) : next_entry[i+1];
+      after_event[2*i+1] = next_entry[i+1];
+      if (!in_taken_reg[i]) begin
+        for (t = i + 1; t < LANES; t = t + 1) begin
+          if (next_first[i+1][t])
+            after_event[2*i+1] = open_at[t] ? ({{(LANES - 1) {1'b0}}, 1'b1} << t) : next_entry[t+1];
+        end
+      end
+      upto_event[2*i]   = ~({LANES{1'b1}} << i);
+      upto_event[2*i+1] = ~({LANES{1'b1}} << (i + 1));
+    end
+  end
+
+  // For each source of a line: its first cut, the lanes it holds and the
+  // line that opens after it. Source 0 is the line held from earlier beats,
+  // source 1 + s a line opened at lane s.
+  reg [EVENTS-1:0] cut_of[0:LANES];
+  reg [LANES-1:0] lanes_of[0:LANES];
+  reg [LANES-1:0] next_of[0:LANES];
+  reg [EVENTS-1:0] cuts;
+  integer z;
+  always @(*) begin
+    for (z = 0; z <= LANES; z = z + 1) begin
+      for (t = 0; t < LANES; t = t + 1) begin
+        cuts[2*t] = first[t] && (breaks[t] || size_before[t][z]) && ((z == 0) || (t >= z));
+        cuts[2*t+1] = first[t] && (in_taken_reg[t] || size_after[t][z]) && ((z == 0) || (t >= z - 1));
+      end
+      cut_of[z]   = cuts & ~(cuts - 1'b1);
+      lanes_of[z] = (z == 0) ? {LANES{1'b1}} : ({LANES{1'b1}} << (z - 1));
+      next_of[z]  = {LANES{1'b0}};
+      if (cuts != {EVENTS{1'b0}}) begin
+        for (t = 0; t < EVENTS; t = t + 1) begin
+          if (cut_of[z][t]) begin
+            lanes_of[z] = lanes_of[z] & upto_event[t];
+            next_of[z]  = after_event[t];
+          end
+        end
+      end
+    end
+  end
+
+  // Every line start the beat reaches from one start, by doubling: reach1
+  // holds the starts up to one step on, reach2 up to two, reach4 up to four
+  // and reach up to eight, more than a beat can hold
+  reg [LANES-1:0] step1 [0:LANES-1];
+  reg [LANES-1:0] step2 [0:LANES-1];
+  reg [LANES-1:0] step4 [0:LANES-1];
+  reg [LANES-1:0] reach1[0:LANES-1];
+  reg [LANES-1:0] reach2[0:LANES-1];
+  reg [LANES-1:0] reach4[0:LANES-1];
+  reg [LANES-1:0] reach [0:LANES-1];
+  always @(*) begin
+    for (z = 0; z < LANES; z = z + 1) begin
+      step1[z]  = next_of[z+1];
+      reach1[z] = ({{(LANES - 1) {1'b0}}, 1'b1} << z) | step1[z];
+    end
+    for (z = 0; z < LANES; z = z + 1) begin
+      step2[z]  = {LANES{1'b0}};
+      reach2[z] = reach1[z];
+      for (t = 0; t < LANES; t = t + 1) begin
+        if (step1[z][t]) begin
+          step2[z]  = step2[z] | step1[t];
+          reach2[z] = reach2[z] | reach1[t];
+        end
+      end
+    end
+    for (z = 0; z < LANES; z = z + 1) begin
+      step4[z]  = {LANES{1'b0}};
+      reach4[z] = reach2[z];
+      for (t = 0; t < LANES; t = t + 1) begin
+        if (step2[z][t]) begin
+          step4[z]  = step4[z] | step2[t];
+          reach4[z] = reach4[z] | reach2[t];
+        end
+      end
+    end
+    for (z = 0; z < LANES; z = z + 1) begin
+      reach[z] = reach4[z];
+      for (t = 0; t < LANES; t = t + 1) if (step4[z][t]) reach[z] = reach[z] | reach4[t];
+    end
+  end
+
+  // The walk: the held line, then the lines it leads to
+  reg [LANES-1:0] start_first;
+  reg [LANES-1:0] starts;
+  reg [LANES:0] line_on;
+  reg [LANES:0] line_bad;
+  reg [LANES:0] lane_line[0:LANES-1];
   reg [LANES-1:0] lane_used;
   reg [SRC_W-1:0] lane_src[0:LANES-1];
+  reg [2*LANES-1:0] event_cut;
+  reg [SRC_W-1:0] event_src[0:2*LANES-1];
+  reg [4:0] event_from[0:2*LANES-1];
+  reg [2*LANES-1:0] event_good;
+  reg [VBW-1:0] lane_vb_off[0:LANES-1];
+  reg [VBW-1:0] lane_vb_end[0:LANES-1];
   reg open;
   reg chain;
   reg bad;
   reg end_known;
   reg [5:0] end_off;
-  reg [VBW-1:0] off;
-  reg [5:0] end_here;
   reg [LANES:0] source;
-  reg has_last;
-  reg [2:0] last;
-  reg [VBW-1:0] lane_vb_off[0:LANES-1];
-  reg [VBW-1:0] lane_vb_end[0:LANES-1];
-
-  // Sources of a finished line's VB
-  localparam FROM_END = `BR_UOC_FROM_END;
-  localparam FROM_OFF = `BR_UOC_FROM_OFF;
-  localparam FROM_HELD = `BR_UOC_FROM_HELD;
-
-  // Cut events in front of and after each lane
-  reg [2*LANES-1:0] event_cut;
-  reg [SRC_W-1:0] event_src[0:2*LANES-1];
-  reg [4:0] event_from[0:2*LANES-1];
-  reg [2*LANES-1:0] event_good;
-
-  wire held_bad = open_bad_reg || (open_priv_reg != priv);
-
+  reg cut_bad;
+  reg [LANES:0] line_open;
   integer k;
   always @(*) begin
-    open       = open_reg;
-    source     = {{LANES{1'b0}}, 1'b1};
-    chain      = chain_reg;
-    bad        = held_bad;
-    end_known  = open_end_known_reg;
-    end_off    = open_end_reg;
-    off        = {VBW{1'b0}};
-    end_here   = 6'd0;
-    event_cut  = {2 * LANES{1'b0}};
-    event_good = {2 * LANES{1'b0}};
-    for (k = 0; k < 2 * LANES; k = k + 1) begin
-      event_src[k]  = {SRC_W{1'b0}};
-      event_from[k] = 5'd0;
+    // First line of the beat when none is held
+    start_first = {LANES{1'b0}};
+    for (t = 0; t < LANES; t = t + 1) begin
+      if (next_first[0][t])
+        start_first = (!too_long[t] && (in_entry_reg[t] || (chain_reg && contig[t]))) ?
+            ({{(LANES - 1) {1'b0}}, 1'b1} << t) : next_entry[t+1];
     end
-    lane_used = {LANES{1'b0}};
-    has_last  = 1'b0;
-    last      = 3'd0;
+    starts = {LANES{1'b0}};
+    for (t = 0; t < LANES; t = t + 1) begin
+      if (open_reg ? next_of[0][t] : start_first[t]) starts = starts | reach[t];
+    end
+    line_on = {starts, open_reg};
+    for (y = 0; y <= LANES; y = y + 1)
+    line_bad[y] = ((y == 0) && held_bad) || |(lanes_of[y] & first & lane_bad);
+
+    // Lanes of each line; the second part of a two-part instruction goes
+    // with its first
     for (k = 0; k < LANES; k = k + 1) begin
-      lane_src[k]    = {SRC_W{1'b0}};
-      lane_vb_off[k] = {VBW{1'b0}};
+      for (y = 0; y <= LANES; y = y + 1) lane_line[k][y] = line_on[y] && first[k] && lanes_of[y][k];
+    end
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_src[k] = lane_line[k];
+      if ((k >= 1) && two_part[(k+LANES-1)%LANES])
+        lane_src[k] = lane_src[k] | lane_line[(k+LANES-1)%LANES];
+      lane_used[k]   = |lane_src[k];
       lane_vb_end[k] = {VBW{1'b0}};
+      for (y = 0; y <= LANES; y = y + 1)
+      if (lane_line[k][y]) lane_vb_end[k] = lane_vb_end[k] | src_end[y][k][VBW-1:0];
     end
 
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (first[k]) begin
-        off = {VBW{1'b0}};
-        for (y = 0; y <= LANES; y = y + 1) if (source[y]) off = off | src_off[y][k][VBW-1:0];
-        chain = chain && contig[k];
-        lane_vb_off[k] = off;
-
-        // Cut in front of this instruction
-        event_src[2*k] = source;
-        if (open && breaks[k]) begin
-          event_cut[2*k]  = 1'b1;
-          event_good[2*k] = !bad && end_known && !split[k];
-          event_from[2*k] = {has_last ? FROM_END : FROM_HELD, last};
-          open            = 1'b0;
-        end else if (open && |(source & size_before[k])) begin
-          event_cut[2*k]  = 1'b1;
-          event_good[2*k] = !bad && !split[k];
-          event_from[2*k] = {FROM_OFF, k[2:0]};
-          open            = 1'b0;
+    // Cut events and whether each finished line is written
+    for (k = 0; k < 2 * LANES; k = k + 1) begin
+      event_cut[k] = 1'b0;
+      event_src[k] = {SRC_W{1'b0}};
+      cut_bad = 1'b0;
+      for (y = 0; y <= LANES; y = y + 1) begin
+        if (line_on[y] && cut_of[y][k]) begin
+          event_cut[k] = 1'b1;
+          event_src[k] = event_src[k] | ({{LANES{1'b0}}, 1'b1} << y);
+          cut_bad = cut_bad | line_bad[y];
         end
-
-        // Open a line here at an entry or where the stream's last line ended
-        if (!open && !too_long[k] && (in_entry_reg[k] || chain)) begin
-          open     = 1'b1;
-          source   = {{LANES{1'b0}}, 1'b1} << (k + 1);
-          bad      = 1'b0;
-          has_last = 1'b0;
-        end
-
-        // Add it and cut after it. A fused pair or a fusion head never ends
-        // a line by size, because the next instruction gives the pair's end
-        // or shows a split.
-        end_here = 6'd0;
-        for (y = 0; y <= LANES; y = y + 1) if (source[y]) end_here = end_here | src_end[y][k];
-        lane_vb_end[k] = end_here[VBW-1:0];
-        event_src[2*k+1] = source;
-        event_from[2*k+1] = {FROM_END, k[2:0]};
-        if (open) begin
-          lane_used[k] = 1'b1;
-          lane_src[k]  = source;
-          if (two_part[k]) begin
-            lane_used[(k+1)%LANES] = 1'b1;
-            lane_src[(k+1)%LANES]  = source;
-          end
-          bad       = bad || lane_bad[k];
-          end_known = !in_fused_reg[k];
-          end_off   = end_here;
-          chain     = 1'b1;
-          has_last  = 1'b1;
-          last      = k[2:0];
-          if (in_taken_reg[k]) begin
-            event_cut[2*k+1]  = 1'b1;
-            event_good[2*k+1] = !bad && !in_fused_reg[k];
-            open              = 1'b0;
-            chain             = 1'b0;
-          end else if (|(source & size_after[k])) begin
-            event_cut[2*k+1]  = 1'b1;
-            event_good[2*k+1] = !bad;
-            open              = 1'b0;
-          end
+      end
+      if (k % 2 == 0) begin
+        if (breaks[k/2]) begin
+          event_good[k] = !cut_bad && !split[k/2] &&
+              ((prev_first[k/2] != {LANES{1'b0}}) ? |(prev_first[k/2] & end_known_at) : open_end_known_reg);
+          event_from[k] = {(prev_first[k/2] != {LANES{1'b0}}) ? FROM_END : FROM_HELD, 3'd0};
+          for (t = 0; t < LANES; t = t + 1)
+          if (prev_first[k/2][t]) event_from[k] = {FROM_END, t[2:0]};
         end else begin
-          chain = 1'b0;
+          event_good[k] = !cut_bad && !split[k/2];
+          event_from[k] = {FROM_OFF, k[3:1]};
         end
+      end else begin
+        event_good[k] = !cut_bad && (!in_taken_reg[k/2] || end_known_at[k/2]);
+        event_from[k] = {FROM_END, k[3:1]};
+      end
+    end
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_vb_off[k] = {VBW{1'b0}};
+      for (y = 0; y <= LANES; y = y + 1)
+      if (line_on[y] && cut_of[y][2*k]) lane_vb_off[k] = lane_vb_off[k] | src_off[y][k][VBW-1:0];
+    end
+
+    // State for the next beat. A line without a cut is the last of the
+    // beat and stays open; the state of a closed line is never read.
+    for (y = 0; y <= LANES; y = y + 1) line_open[y] = line_on[y] && (cut_of[y] == {EVENTS{1'b0}});
+    open = |line_open;
+    source = open ? line_open : {{LANES{1'b0}}, 1'b1};
+    bad = |(line_open & line_bad);
+    chain = open;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (event_cut[2*k+1] && !in_taken_reg[k] && (next_first[k+1] == {LANES{1'b0}})) chain = 1'b1;
+    end
+    end_known = open_end_known_reg;
+    end_off   = open_end_reg;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (first[k] && (next_first[k+1] == {LANES{1'b0}})) begin
+        end_known = end_known_at[k];
+        end_off   = 6'd0;
+        for (y = 0; y <= LANES; y = y + 1) if (line_open[y]) end_off = end_off | src_end[y][k];
       end
     end
   end
@@ -633,13 +578,6 @@ module br_uoc_fill (
   );
 
   // Last instruction of the beat, for the next beat's first one
-  reg beat_any;
-  reg [VW-1:0] beat_pc;
-  reg beat_rvc;
-  reg beat_fused;
-  reg [1:0] beat_head;
-  reg [4:0] beat_rd;
-  reg beat_known;
   integer n;
   always @(*) begin
     beat_any   = 1'b0;
@@ -663,25 +601,6 @@ module br_uoc_fill (
     end
   end
 
-  // Lane 0 of the next beat against this beat's last instruction
-  wire cap_cont0 = beat_known && follows(
-      beat_pc[VW-1:1], beat_rvc, beat_fused, fbo_lane_pc[0][VW-1:1]
-  );
-  wire cap_split0 = cap_cont0 && splits(
-      beat_pc[VW-1:5],
-      beat_fused,
-      beat_head,
-      beat_rd,
-      fbo_lane_pc[0][VW-1:1],
-      fbo_lane_uop[0][`BR_UOP_RVC],
-      fbo_lane_uop[0][`BR_UOP_KIND],
-      fbo_lane_uop[0][`BR_UOP_INSN]
-  );
-
-  always @(posedge clk) begin
-    in_cont0_reg  <= cap_cont0;
-    in_split0_reg <= cap_split0;
-  end
 
   always @(posedge clk) begin
     if (rst || !beat_any) begin
@@ -739,7 +658,6 @@ module br_uoc_fill (
       .priv             (priv),
       .flush_all        (flush_all),
       .probe_valid      (probe_valid),
-      .probe_line       (probe_line),
       .walk_valid       (beat_any),
       .walk_used        (lane_used),
       .walk_src         (walk_src),
@@ -764,7 +682,10 @@ module br_uoc_fill (
       .fh_priv          (fh_priv),
       .fh_vb            (fh_vb),
       .fh_uop           (fh_uop),
-      .fh_pop           (fh_pop)
+      .fh_pop           (fh_pop),
+      .fn_valid         (fn_valid),
+      .fn_pc            (fn_pc),
+      .fn_priv          (fn_priv)
   );
 
 endmodule

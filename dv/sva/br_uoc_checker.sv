@@ -19,18 +19,30 @@ module br_uoc_checker (
     input logic [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_windows,
     input logic                              nocache_all,
 
-    input logic                     hit_take,
-    input logic [`BR_UOC_SET_W-1:0] ul_set,
-    input logic [ `BR_UOC_WAYS-1:0] ul_match,
-    input logic                     fill_we,
-    input logic [`BR_UOC_SET_W-1:0] fh_set,
-    input logic [`BR_UOC_WAY_W-1:0] victim,
-    input logic                     u2_valid_reg,
-    input logic                     out_stay,
-    input logic [              1:0] hold_count_reg,
-    input logic                     hold_any_reg,
-    input logic [ `BR_UOC_SETS-1:0] flush_sets,
-    input logic                     flush_every
+    input logic                                 hit_take,
+    input logic [            `BR_UOC_SET_W-1:0] ul_set,
+    input logic [             `BR_UOC_WAYS-1:0] ul_match,
+    input logic [            `BR_UOC_WAY_W-1:0] ul_way,
+    input logic                                 fill_we,
+    input logic [            `BR_UOC_SET_W-1:0] fh_set,
+    input logic [            `BR_UOC_WAY_W-1:0] victim,
+    input logic                                 head_kill,
+    input logic                                 next_kill,
+    input logic [             `BR_UOC_WAYS-1:0] next_pick,
+    input logic                                 victim_ok,
+    input logic                                 fh_valid,
+    input logic                                 fn_valid,
+    input logic [            `BR_UOC_SET_W-1:0] fn_set,
+    input logic [`BR_UOC_SETS*`BR_UOC_WAYS-1:0] valid_reg,
+    input logic                                 u2_valid_reg,
+    input logic                                 out_stay,
+    input logic [                          1:0] hold_count_reg,
+    input logic                                 hold_any_reg,
+    input logic [             `BR_UOC_SETS-1:0] flush_sets,
+    input logic                                 inv_valid,
+    input logic                                 inv_done,
+    input logic [                          1:0] probe_count_reg,
+    input logic                                 flush_every
 );
 
   // Reset
@@ -64,8 +76,24 @@ module br_uoc_checker (
   a_victim_not_matched :
   assert property (@(posedge clk) disable iff (rst)
       fill_we && hit_take && (ul_set == fh_set) |-> !ul_match[victim]);
+  a_u2_reads_matched_line :
+  assert property (@(posedge clk) disable iff (rst)
+      hit_take |-> !(fill_we && (fh_set == ul_set) && (victim == ul_way)));
+  a_victim_invalid :
+  assert property (@(posedge clk) disable iff (rst) fill_we |-> !valid_reg[{fh_set, victim}]);
+  a_next_victim_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      next_kill && victim_ok && (fn_set == fh_set) |-> !next_pick[victim]);
+  a_one_choice :
+  assert property (@(posedge clk) disable iff (rst) !(head_kill && next_kill));
+  a_buffer_in_order :
+  assert property (@(posedge clk) disable iff (rst) fn_valid |-> fh_valid);
   a_fill_not_flushed :
   assert property (@(posedge clk) disable iff (rst) fill_we |-> !flush_every && !flush_sets[fh_set]);
+
+  // Open probes fit the count that poisons the fill builder's beats
+  a_probe_count_room :
+  assert property (@(posedge clk) disable iff (rst) inv_valid && !inv_done |-> probe_count_reg != 2'd3);
 
   // Prioritization handshake
   a_prio_one_at_a_time :
@@ -73,6 +101,12 @@ module br_uoc_checker (
 
   c_fill_beside_hit :
   cover property (@(posedge clk) disable iff (rst) fill_we && hit_take);
+  c_fills_back_to_back :
+  cover property (@(posedge clk) disable iff (rst) fill_we ##1 fill_we);
+  c_lookup_after_kill :
+  cover property (@(posedge clk) disable iff (rst) head_kill ##1 (ul_valid && (ul_set == $past(
+      fh_set
+  ))));
   c_u3_backpressure :
   cover property (@(posedge clk) disable iff (rst) hold_count_reg == 2'd2);
 

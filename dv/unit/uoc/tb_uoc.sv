@@ -114,7 +114,11 @@ module tb_uoc;
   int fills = 0;
   int fills_dropped = 0;
   int fill_meets_lookup = 0;
-  int fills_waited = 0;
+  int fills_in_lookup_set = 0;
+  int fills_full = 0;
+  int fills_back_to_back = 0;
+  int last_fill_cycle = -10;
+  int victim_lookups = 0;
   int probe_flushes = 0;
   int full_flushes = 0;
   int promotions = 0;
@@ -266,6 +270,7 @@ module tb_uoc;
       bit contiguous;
       bit split;
       bit fused;
+      bit wide_tail;
       bit taken;
       bit ok;
       int off;
@@ -284,6 +289,7 @@ module tb_uoc;
       else if (lane + 1 < LANES && beat.valid[lane+1] && beat.uop[lane+1][58]) parts = 2;
       else parts = 0;
       fused = (u[57:56] == `BR_KIND_FUSED);
+      wide_tail = fused && wide_jump_tail(u);
       taken = (parts == 2) ? beat.taken[lane+1] : beat.taken[lane];
       ok = beat.cacheable[lane] && (parts != 2 || beat.cacheable[lane+1]);
 
@@ -317,11 +323,11 @@ module tb_uoc;
           b_count++;
         end
         b_bad = b_bad || !ok || beat.poison || (split && !beat.entry[lane]);
-        b_end = off + (u[59] ? 1 : 2);
-        b_end_known = !fused;
+        b_end = off + (u[59] ? 1 : 2) + (wide_tail ? 2 : 0);
+        b_end_known = !fused || wide_tail;
         b_chain = 1;
         if (taken) begin
-          finish(!b_bad && !fused, b_end);
+          finish(!b_bad && b_end_known, b_end);
           b_chain = 0;
         end else if (!fused && !is_head_single(u) && (b_count == 8 || b_end >= 16)) begin
           finish(!b_bad, b_end);
@@ -338,6 +344,14 @@ module tb_uoc;
       p_single = (u[57:56] == `BR_KIND_SINGLE);
       lane += (parts == 0) ? 1 : parts;
     end
+  endfunction
+
+  // A fused jump whose second instruction cannot be c.jr or c.jalr, which
+  // have a zero immediate and, for c.jalr, link x1
+  function automatic bit wide_jump_tail(input logic [63:0] u);
+    if (u[53:51] == `BR_FKIND_AUIPC_JR) return u[47:36] != 0;
+    if (u[53:51] == `BR_FKIND_AUIPC_JALR) return (u[47:36] != 0) || (u[11:7] != 5'd1);
+    return 0;
   endfunction
 
   function automatic bit is_head_single(input logic [63:0] u);
@@ -374,7 +388,17 @@ module tb_uoc;
 
   // Model state that follows the design's registered decisions
   bit m_prep_ok = 0;
-  bit m_prep_dup;
+  bit m_prep_drop;
+  bit m_age_valid = 0;
+  bit m_pq0_valid = 0;
+  int m_pq0_set;
+  int m_pq0_way;
+  bit m_pq1_valid = 0;
+  int m_pq1_set;
+  int m_pq1_way;
+  int m_age_set;
+  logic [47:0] m_killed_entry;
+  int m_killed_cycle = -10;
   int m_prep_first;
   int m_prep_first_score;
   bit m_hq_valid = 0;
@@ -394,6 +418,7 @@ module tb_uoc;
     int p1_way;
     bit hit_take;
     bit flush_set[SETS];
+    bit probe_any;
     bit do_fill;
     bit fill_drop;
     int fill_set;
@@ -403,7 +428,11 @@ module tb_uoc;
     bit age_set;
     bit seen[SETS][WAYS];
     bit next_prep_ok;
-    bit next_prep_dup;
+    bit next_prep_drop;
+    bit choose;
+    int target;
+    int kill_way;
+    int kill_set;
     int next_first;
     int next_first_score;
     bit next_match[WAYS];
@@ -415,6 +444,7 @@ module tb_uoc;
     for (int s = 0; s < SETS; s++) begin
       flush_set[s] = !rst && (flush_all || (inv_valid && probe_hits_set(inv_pa, s)));
     end
+    probe_any = !rst && (flush_all || inv_valid);
 
     if (rst) begin
       check(!ul_ready && !ud_valid && !prio_ready, "no ready and no valid in reset");
@@ -434,6 +464,9 @@ module tb_uoc;
       m_probe_count = 0;
       m_read_now = 0;
       m_prep_ok = 0;
+      m_age_valid = 0;
+      m_pq0_valid = 0;
+      m_pq1_valid = 0;
       m_hq_valid = 0;
       m_aq_valid = 0;
     end else begin
@@ -458,16 +491,16 @@ module tb_uoc;
       end
 
       // U1 and the probe ports against the model tags
-      ul_way = enable ? m_find(ul_pc, priv) : -1;
+      ul_way = m_find(ul_pc, priv);
       if (ul_way >= 0 && flush_set[set_of(ul_pc)]) ul_way = -1;
       if (ul_valid) begin
         check(ul_hit == (ul_way >= 0), $sformatf("ul_hit at %h", ul_pc));
         if (ul_way >= 0)
           check(ul_vb == m_vb[set_of(ul_pc)][ul_way], $sformatf("ul_vb at %h", ul_pc));
       end
-      p0_way = enable ? m_find(pp0_pc, priv) : -1;
+      p0_way = m_find(pp0_pc, priv);
       if (p0_way >= 0 && flush_set[set_of(pp0_pc)]) p0_way = -1;
-      p1_way = enable ? m_find(pp1_pc, priv) : -1;
+      p1_way = m_find(pp1_pc, priv);
       if (p1_way >= 0 && flush_set[set_of(pp1_pc)]) p1_way = -1;
       if (pp0_valid) begin
         check(pp0_hit == (p0_way >= 0), $sformatf("pp0_hit at %h", pp0_pc));
@@ -478,7 +511,7 @@ module tb_uoc;
         if (p1_way >= 0) check(pp1_vb == m_vb[set_of(pp1_pc)][p1_way], "pp1_vb");
       end
       hit_take = ul_valid && ul_ready && (ul_way >= 0);
-      check(cnt_lookups == (ul_valid && ul_ready && enable), "lookup counter");
+      check(cnt_lookups == (ul_valid && ul_ready), "lookup counter");
       check(cnt_hits == hit_take, "hit counter");
       check(nocache_all == (inv_done || flush_all), "nocache_all");
 
@@ -506,18 +539,16 @@ module tb_uoc;
       fill_score = 0;
       fill_set = (m_buffer.size() != 0) ? set_of(m_buffer[0].entry) : 0;
       if (m_buffer.size() != 0 && m_prep_ok) begin
-        fill_drop = m_prep_dup || (m_buffer[0].priv != priv);
-        if (!fill_drop && enable && !flush_set[fill_set] && !m_read_now && !(arrived >= 3) && m_prep_first >= 0) begin
-          if (ul_valid && ul_ready && set_of(ul_pc) == fill_set) begin
-            fills_waited++;
-          end else begin
-            fill_way = m_prep_first;
-            fill_score = m_prep_first_score;
-            do_fill = 1;
-            if (hit_take) fill_meets_lookup++;
-          end
+        fill_drop = m_prep_drop || (m_buffer[0].priv != priv);
+        if (!fill_drop && enable && !probe_any && !m_read_now && !(arrived >= 3) && m_prep_first >= 0) begin
+          fill_way = m_prep_first;
+          fill_score = m_prep_first_score;
+          do_fill = 1;
+          if (hit_take) fill_meets_lookup++;
+          if (hit_take && set_of(ul_pc) == fill_set) fills_in_lookup_set++;
         end
       end
+      if (ul_valid && cycle == m_killed_cycle + 1 && ul_pc == m_killed_entry) victim_lookups++;
       check(dut.fill_we == do_fill, "fill write when the macro is free");
       if (do_fill && dut.fill_we) begin
         automatic
@@ -529,18 +560,42 @@ module tb_uoc;
       end
 
       // Choices the design registers this cycle, from the state before the edge
-      next_prep_ok = (m_buffer.size() != 0) && !(do_fill || fill_drop) && enable && !flush_set[fill_set];
-      next_prep_dup = (m_buffer.size() != 0) && (m_find(m_buffer[0].entry, m_buffer[0].priv) >= 0);
-      next_first = rrip_victim(fill_set, -1, next_first_score);
+      // A head keeps its victim until written or dropped. When the head
+      // leaves, the entry behind it chooses in the same cycle, never taking
+      // the head's way. A new choice invalidates the way it takes.
+      target = -1;
+      if (do_fill || fill_drop) begin
+        if (m_buffer.size() >= 2 && enable && !probe_any) target = 1;
+      end else if (m_buffer.size() != 0 && enable && !probe_any) begin
+        target = 0;
+      end
+      next_prep_ok = (target >= 0);
+      choose = (target == 1) || ((target == 0) && !(m_prep_ok && m_prep_first >= 0 && !m_prep_drop));
+      kill_way = -1;
+      kill_set = 0;
+      next_prep_drop = m_prep_drop;
+      next_first = m_prep_first;
+      next_first_score = m_prep_first_score;
+      if (choose) begin
+        automatic fill_t t = m_buffer[target];
+        kill_set = set_of(t.entry);
+        next_prep_drop = (m_find(t.entry, t.priv) >= 0) || (t.priv != priv) ||
+            ((target == 1) && (t.entry == m_buffer[0].entry) && (t.priv == m_buffer[0].priv));
+        next_first = rrip_victim(kill_set, ((target == 1) && (kill_set == fill_set)) ?
+                                 m_prep_first : -1, next_first_score);
+        if (next_first >= 0 && !next_prep_drop) kill_way = next_first;
+      end
       for (int w = 0; w < WAYS; w++) begin
         next_match[w] = (m_entry[m_prio_win[4:0]][w][47:10] == m_prio_win[42:5]);
         next_valid[w] = m_valid[m_prio_win[4:0]][w];
         next_costs[w] = m_cost[m_prio_win[4:0]][w];
       end
-      next_decide = m_prio_busy && !m_prio_decide && !(do_fill && fill_set == int'(m_prio_win[4:0]));
+      next_decide = m_prio_busy && !m_prio_decide && !(do_fill && fill_set == int'(m_prio_win[4:0])) &&
+          !(kill_way >= 0 && kill_set == int'(m_prio_win[4:0]));
 
       // Costs: a hit from the last cycle doubles, aging halves, the walk
       // raises and clears
+      // Aging halves the costs one cycle after the count reaches the half-life
       age_set = 0;
       if (m_aq_valid) begin
         if (m_access[m_aq_set] + 1 >= half_life) begin
@@ -554,7 +609,7 @@ module tb_uoc;
         for (int w = 0; w < WAYS; w++) begin
           automatic int c = m_cost[s][w];
           if (m_hq_valid && s == m_hq_set && w == m_hq_way) c = (c * 2 > 127) ? 127 : c * 2;
-          if (age_set && s == m_aq_set) c = c / 2;
+          if (m_age_valid && s == m_age_set) c = c / 2;
           m_new_cost[s][w] = c;
         end
       end
@@ -590,8 +645,8 @@ module tb_uoc;
       // RRIP: a fill, else a hit, else the fill's aging step
       for (int s = 0; s < SETS; s++) for (int w = 0; w < WAYS; w++) seen[s][w] = 0;
       if (m_hq_valid) seen[m_hq_set][m_hq_way] = 1;
-      if (pp0_valid && p0_way >= 0) seen[set_of(pp0_pc)][p0_way] = 1;
-      if (pp1_valid && p1_way >= 0) seen[set_of(pp1_pc)][p1_way] = 1;
+      if (m_pq0_valid) seen[m_pq0_set][m_pq0_way] = 1;
+      if (m_pq1_valid) seen[m_pq1_set][m_pq1_way] = 1;
       if (do_fill) begin
         automatic int step = (fill_score == 4) ? 0 : 3 - fill_score;
         for (int w = 0; w < WAYS; w++) begin
@@ -611,6 +666,11 @@ module tb_uoc;
           end
         end
       end
+      if (kill_way >= 0) begin
+        m_killed_entry = m_entry[kill_set][kill_way];
+        m_killed_cycle = m_valid[kill_set][kill_way] ? cycle : -10;
+        m_valid[kill_set][kill_way] = 0;
+      end
       if (flush_all) full_flushes++;
       if (inv_valid) probe_flushes++;
       if (do_fill) begin
@@ -622,6 +682,8 @@ module tb_uoc;
         m_new_cost[fill_set][fill_way] = 0;
         for (int j = 0; j < UOPS; j++) m_data[fill_set][fill_way][j] = m_buffer[0].uop[j];
         fills++;
+        if (last_fill_cycle == cycle - 1) fills_back_to_back++;
+        last_fill_cycle = cycle;
       end
       for (int s = 0; s < SETS; s++) for (int w = 0; w < WAYS; w++) m_cost[s][w] = m_new_cost[s][w];
 
@@ -633,7 +695,7 @@ module tb_uoc;
         m_prio_cost = prio_cost;
       end
       m_prep_ok = next_prep_ok;
-      m_prep_dup = next_prep_dup;
+      m_prep_drop = next_prep_drop;
       m_prep_first = next_first;
       m_prep_first_score = next_first_score;
 
@@ -642,7 +704,15 @@ module tb_uoc;
       m_hq_valid = hit_take;
       m_hq_set = set_of(ul_pc);
       m_hq_way = ul_way;
-      m_aq_valid = ul_valid && ul_ready && enable;
+      m_pq0_valid = pp0_valid && p0_way >= 0;
+      m_pq0_set = set_of(pp0_pc);
+      m_pq0_way = p0_way;
+      m_pq1_valid = pp1_valid && p1_way >= 0;
+      m_pq1_set = set_of(pp1_pc);
+      m_pq1_way = p1_way;
+      m_age_valid = age_set;
+      m_age_set = m_aq_set;
+      m_aq_valid = ul_valid && ul_ready;
       m_aq_set = set_of(ul_pc);
       if (hit_take) begin
         line_t l;
@@ -665,13 +735,12 @@ module tb_uoc;
         if (fill_drop) fills_dropped++;
         void'(m_buffer.pop_front());
       end
-      for (int i = m_buffer.size() - 1; i >= 0; i--) begin
-        if (flush_set[set_of(m_buffer[i].entry)]) m_buffer.delete(i);
-      end
+      // A probe clears the whole buffer and the lines gathered with it
+      if (probe_any) m_buffer.delete();
       foreach (gathered[i]) begin
-        if (!flush_set[set_of(gathered[i].entry)] && m_buffer.size() < 2)
-          m_buffer.push_back(gathered[i]);
-        else fills_dropped++;
+        if (probe_any) fills_dropped++;
+        else if (m_buffer.size() < 3) m_buffer.push_back(gathered[i]);
+        else fills_full++;
       end
       gathered.delete();
 
@@ -720,6 +789,8 @@ module tb_uoc;
     bit entry;
     bit cacheable;
     bit exc;
+    logic [2:0] fkind;
+    logic [11:0] fimm;
     logic [31:0] insn;
   } inst_t;
 
@@ -742,6 +813,8 @@ module tb_uoc;
     i.entry = entry;
     i.cacheable = 1;
     i.exc = 0;
+    i.fkind = `BR_FKIND_LUI_ADDI;
+    i.fimm = 0;
     i.insn = plain_insn($urandom);
     prog.push_back(i);
   endfunction
@@ -760,7 +833,8 @@ module tb_uoc;
       end else if (i.fused) begin
         u[p][57:56] = `BR_KIND_FUSED;
         u[p][58] = 1;
-        u[p][53:51] = `BR_FKIND_LUI_ADDI;
+        u[p][53:51] = i.fkind;
+        u[p][47:36] = i.fimm;
       end else if (i.parts == 2) begin
         u[p][57:56] = `BR_KIND_CRACK;
         u[p][55:54] = 2'(p);
@@ -888,6 +962,16 @@ module tb_uoc;
     idle(6);
     check(present(48'h4002), "line entered off a halfword boundary");
     lookup(48'h4002);
+
+    // Six lines in one beat: five taken RVC jumps, each its own stream, then
+    // a stream that goes on into the next beat
+    for (int i = 0; i < 5; i++) add_inst(48'h6000 + 48'(i) * 48'h400, 1, 1, 1, 1);
+    add_inst(48'h7010, 1, 0, 0, 1);
+    for (int i = 1; i < 4; i++) add_inst(48'h7010 + 48'(i) * 4, 1, 0, i == 3, 0);
+    drive_prog(6);
+    idle(6);
+    check(present(48'h6000) && present(48'h6400), "first two lines of a beat");
+    check(present(48'h7010), "line opened by the sixth line start of a beat");
   endtask
 
   // Lines that are never written
@@ -918,6 +1002,37 @@ module tb_uoc;
     drive_prog(6);
     idle(6);
     check(!present(48'h5200), "fused pair at a taken end");
+
+    // A fused jump at a taken end whose jalr must be 32 bits is cached, with
+    // its end after the jalr; one that may end in c.jr is not
+    stream(48'h5600, 2, 0, 0);
+    i = prog[1];
+    i.pc = 48'h5608;
+    i.fused = 1;
+    i.fkind = `BR_FKIND_AUIPC_JALR;
+    i.fimm = 12'h010;
+    i.taken = 1;
+    i.entry = 0;
+    prog.push_back(i);
+    drive_prog(6);
+    idle(6);
+    check(present(48'h5600), "fused jump at a taken end");
+    if (present(48'h5600))
+      check(m_vb[set_of(48'h5600)][m_find(48'h5600, priv)] == 8,
+            "VB of a fused jump at a taken end");
+    lookup(48'h5600);
+    stream(48'h5700, 2, 0, 0);
+    i = prog[1];
+    i.pc = 48'h5708;
+    i.fused = 1;
+    i.fkind = `BR_FKIND_AUIPC_JR;
+    i.fimm = 12'h000;
+    i.taken = 1;
+    i.entry = 0;
+    prog.push_back(i);
+    drive_prog(6);
+    idle(6);
+    check(!present(48'h5700), "fused jump that may end in c.jr at a taken end");
 
     // A fused pair inside a line is kept; the next instruction gives its end
     stream(48'h5300, 2, 0, 0);
@@ -1047,18 +1162,43 @@ module tb_uoc;
       drive_prog(6);
     end
     idle(8);
-    // The fill buffer holds the next line three cycles after its beat, and
-    // its victim is chosen one cycle later. In the cycle of the write U1
-    // hits the line that victim choice took first.
+    // The victim is chosen one cycle before a U1 lookup of its old line: the
+    // way is already invalid, so the lookup misses (R3-1)
     for (int r = 0; r < 8; r++) begin
-      int waited_before = fills_waited;
+      int seen_before = victim_lookups;
       stream(base + 48'h80 + (48'(8 + r) << 10), 3, 0, 1);
+      fork
+        drive_prog(6);
+        begin
+          int waited = 0;
+          do begin
+            @(negedge clk);
+            waited++;
+          end while (m_killed_cycle != cycle && waited < 40);
+          ul_valid = 1;
+          ul_pc = m_killed_entry;
+          @(negedge clk);
+          ul_valid = 0;
+        end
+      join
+      idle(6);
+      check(victim_lookups > seen_before, "U1 lookup of a victim chosen one cycle earlier");
+    end
+
+    // U1 hits the victim in the cycle of its choice: U2 reads the old line,
+    // and the write waits for the macro port
+    for (int r = 0; r < 4; r++) begin
+      stream(base + 48'h80 + (48'(24 + r) << 10), 3, 0, 1);
       fork
         drive_prog(6);
         begin
           int score;
           int way;
-          idle(5);
+          int waited = 0;
+          do begin
+            @(negedge clk);
+            waited++;
+          end while (!(dut.fh_valid && !dut.prep_ok_reg) && waited < 40);
           way = rrip_victim(4, -1, score);
           ul_valid = 1;
           ul_pc = m_entry[4][way];
@@ -1067,12 +1207,11 @@ module tb_uoc;
         end
       join
       idle(6);
-      check(fills_waited > waited_before, "fill waited for a lookup in its set");
     end
 
     // Then random collisions with backpressure
     for (int r = 0; r < 12; r++) begin
-      stream(base + 48'h80 + (48'(16 + r) << 10), 3, 0, 1);
+      stream(base + 48'h80 + (48'(32 + r) << 10), 3, 0, 1);
       fork
         drive_prog(6);
         begin
@@ -1080,7 +1219,7 @@ module tb_uoc;
             @(negedge clk);
             ud_ready = ($urandom % 2);
             ul_valid = ($urandom % 2);
-            ul_pc = base + 48'h80 + (48'($urandom % (16 + r)) << 10);
+            ul_pc = base + 48'h80 + (48'($urandom % (32 + r)) << 10);
           end
           @(negedge clk);
           ul_valid = 0;
@@ -1147,6 +1286,8 @@ module tb_uoc;
         x.entry = (i == 0);
         x.cacheable = ($urandom % 40 != 0);
         x.exc = ($urandom % 60 == 0);
+        x.fkind = ($urandom % 2) ? `BR_FKIND_LUI_ADDI : 3'(`BR_FKIND_AUIPC_JALR + $urandom % 2);
+        x.fimm = ($urandom % 2) ? 12'($urandom) : 12'd0;
         x.insn = plain_insn($urandom);
         prog.push_back(x);
         at += x.fused ? (rvc ? 6 : 8) : (rvc ? 2 : 4);
@@ -1192,10 +1333,12 @@ module tb_uoc;
     ud_flush   = 0;
     flush_all  = 0;
     prio_valid = 0;
-    @(negedge clk);
-    inv_done = ack_due();
-    @(negedge clk);
-    inv_done = ack_due();
+    // Acknowledge the probes of the last cycles
+    inv_done   = ack_due();
+    repeat (2) begin
+      @(negedge clk);
+      inv_done = ack_due();
+    end
     @(negedge clk);
     inv_done = 0;
     ud_ready = 1;
@@ -1279,10 +1422,13 @@ module tb_uoc;
     $display("%0d: test_reset_in_traffic done, %0d passed, %0d failed", cycle, passed, failed);
     run_random(20);
 
-    $display("lookups %0d, hits %0d, lines out %0d, fills %0d, fills dropped %0d", lookups, hits,
-             lines_out, fills, fills_dropped);
-    $display("fills beside a hit %0d, fills held back by a lookup in their set %0d",
-             fill_meets_lookup, fills_waited);
+    $display("lookups %0d, hits %0d, lines out %0d, fills %0d (%0d right after another)", lookups,
+             hits, lines_out, fills, fills_back_to_back);
+    $display("lines dropped: %0d flushed, duplicate or privilege, %0d with the fill buffer full",
+             fills_dropped, fills_full);
+    $display(
+        "fills beside a hit %0d, in the hit's set %0d, lookups of a victim chosen one cycle earlier %0d",
+        fill_meets_lookup, fills_in_lookup_set, victim_lookups);
     $display("probe flushes %0d, full flushes %0d, promotions %0d", probe_flushes, full_flushes,
              promotions);
     $display("%0d passed, %0d failed", passed, failed);
