@@ -100,10 +100,10 @@ module br_icache #(
   reg                          hold_miss_next;
   reg                          hold_any_reg;
   reg                          hold_any_next;
+  reg                          dm_owed_reg;
 
   // Fills
   reg  [           WAIT_W-1:0] fill_wait_reg;
-  reg  [     `BR_IC_WAY_W-1:0] fill_way_reg;
 
   // Probe acknowledgement
   reg                          ack1_reg;
@@ -158,15 +158,12 @@ module br_icache #(
 
   wire                         pf_fire;
   wire                         pf_present;
-  wire                         pf_alloc;
   wire                         pf_room;
 
   wire                         probe_fire;
   wire                         fencei_fire;
 
   wire                         fill_pending;
-  wire                         fill_stage_load;
-  wire [     `BR_IC_SET_W-1:0] fill_stage_set;
   wire                         fill_req;
   wire [      `BR_LADDR_W-1:0] fill_line;
   wire [       `BR_LINE_W-1:0] fill_data;
@@ -174,9 +171,8 @@ module br_icache #(
   wire                         fill_go;
   wire                         fill_set_valid;
   wire [     `BR_IC_SET_W-1:0] fill_set;
-  wire [     `BR_IC_SET_W-1:0] victim_set;
+  wire [     `BR_IC_WAY_W-1:0] fill_way;
   wire [      `BR_IC_WAYS-1:0] victim_valid;
-  wire [     `BR_IC_WAY_W-1:0] victim_way;
   wire                         drop_valid;
   wire [      `BR_LADDR_W-1:0] drop_line;
   wire                         drop_err;
@@ -190,12 +186,12 @@ module br_icache #(
   wire                         dm0_valid;
   wire                         dm1_valid;
 
-  // MSHR state is read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The poisoned bits are read only by the bound checker
   wire [            MSHRS-1:0] mshr_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [            MSHRS-1:0] mshr_poisoned;
-  wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines;
 
   function [`BR_IC_WAY_W-1:0] way_encode;
     input [`BR_IC_WAYS-1:0] onehot;
@@ -361,6 +357,13 @@ module br_icache #(
     end
   end
 
+  // A miss that found every MSHR busy is owed the first one to free, so
+  // prefetches wait until its lookup comes round again
+  always @(posedge clk) begin
+    if (rst || dm_kill) dm_owed_reg <= 1'b0;
+    else if (f2_valid_reg) dm_owed_reg <= f2_miss && dm_no_room;
+  end
+
   // A failed line answers the waiting window with an access fault
   always @* begin
     req_err_next = req_err_reg;
@@ -396,14 +399,11 @@ module br_icache #(
   assign fill_go = fill_req && !replay && (fill_force || !f1_valid);
   assign fill_set = fill_line[`BR_IC_SET_W-1:0];
 
-  // The victim is chosen as the line enters the stage, when no other fill
-  // can be writing
-  assign victim_set = fill_stage_set;
-
-  always @(posedge clk) begin
-    if (fill_stage_load) fill_way_reg <= victim_way;
-  end
-
+  // The victim is chosen while the line is staged, from the stage register,
+  // so the choice never waits on the MSHR select. The stage clears the
+  // victim's valid bit in its first cycle, which keeps the choice the same
+  // until the fill unless a probe frees a lower way, and any way it settles
+  // on gets the tag, the data and the valid bit together.
   // A probe or fence.i in the fill cycle is ordered after the fill
   assign fill_set_valid = !fencei_fire && !(probe_fire && (probe_pa == fill_line));
 
@@ -412,26 +412,50 @@ module br_icache #(
     else if (fill_wait_reg != FILL_WAIT_LIMIT) fill_wait_reg <= fill_wait_reg + 1'b1;
   end
 
-  // Prefetch: taken into a stage register, then filtered against the tags
-  // and MSHRs and allocated in the next cycle, which keeps the tag compare
-  // off the port. A line being filled in that cycle is not in the tags yet
-  // but is still held by its MSHR, so it is dropped.
-  reg                   pf_stage_valid_reg;
-  reg [`BR_LADDR_W-1:0] pf_stage_pa_reg;
-  wire                  pf_stage_done = pf_stage_valid_reg && pf_room;
+  // Prefetch, in two stages. The first checks the line against the tags and
+  // the MSHRs. A line that is filled in that cycle is not in the tags yet but
+  // is still held by its MSHR, so it is dropped. The second allocates, and
+  // the MSHR file refuses a line that an entry took in the meantime. The
+  // port's ready comes from registers alone.
+  reg                   pf_check_valid_reg;
+  reg [`BR_LADDR_W-1:0] pf_check_pa_reg;
+  reg                   pf_alloc_valid_reg;
+  reg [`BR_LADDR_W-1:0] pf_alloc_pa_reg;
+  reg                   pf_held;
+  wire                  pf_alloc_go = pf_alloc_valid_reg && !dm_owed_reg;
+  wire                  pf_alloc_free = !pf_alloc_valid_reg || (pf_room && !dm_owed_reg);
+  wire                  pf_check_done = pf_check_valid_reg && pf_alloc_free;
+  wire                  pf_check_keep = pf_check_done && !pf_present && !pf_held;
+  integer               entry;
 
-  assign pf_req_ready = !rst && (!pf_stage_valid_reg || pf_stage_done);
+  always @* begin
+    pf_held = 1'b0;
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      if (mshr_valid[entry] && (mshr_lines[entry*`BR_LADDR_W+:`BR_LADDR_W] == pf_check_pa_reg))
+        pf_held = 1'b1;
+    end
+  end
+
+  assign pf_req_ready = !rst && (!pf_check_valid_reg || pf_alloc_free);
   assign pf_fire = pf_req_valid && pf_req_ready;
-  assign pf_alloc = pf_stage_done && !pf_present;
 
   always @(posedge clk) begin
-    if (rst) pf_stage_valid_reg <= 1'b0;
-    else if (pf_fire) pf_stage_valid_reg <= 1'b1;
-    else if (pf_stage_done) pf_stage_valid_reg <= 1'b0;
+    if (rst) pf_check_valid_reg <= 1'b0;
+    else if (pf_fire) pf_check_valid_reg <= 1'b1;
+    else if (pf_check_done) pf_check_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
-    if (pf_fire) pf_stage_pa_reg <= pf_req_pa;
+    if (pf_fire) pf_check_pa_reg <= pf_req_pa;
+  end
+
+  always @(posedge clk) begin
+    if (rst) pf_alloc_valid_reg <= 1'b0;
+    else if (pf_alloc_free) pf_alloc_valid_reg <= pf_check_keep;
+  end
+
+  always @(posedge clk) begin
+    if (pf_check_keep) pf_alloc_pa_reg <= pf_check_pa_reg;
   end
 
   // Probe and fence.i
@@ -470,25 +494,25 @@ module br_icache #(
       .dm_tag        (dl_ppn),
       .dm_hit0       (f1_hitv0),
       .dm_hit1       (f1_hitv1),
-      .pf_set        (pf_stage_pa_reg[`BR_IC_SET_W-1:0]),
-      .pf_tag        (pf_stage_pa_reg[`BR_LADDR_W-1:`BR_IC_SET_W]),
+      .pf_set        (pf_check_pa_reg[`BR_IC_SET_W-1:0]),
+      .pf_tag        (pf_check_pa_reg[`BR_LADDR_W-1:`BR_IC_SET_W]),
       .pf_present    (pf_present),
       .probe_valid   (probe_fire),
       .probe_set     (probe_pa[`BR_IC_SET_W-1:0]),
       .probe_tag     (probe_pa[`BR_LADDR_W-1:`BR_IC_SET_W]),
       .fence_valid   (fencei_fire),
-      .victim_set    (victim_set),
+      .victim_set    (fill_set),
       .victim_valid  (victim_valid),
       .stage_valid   (fill_req),
       .fill_valid    (fill_go),
       .fill_set_valid(fill_set_valid),
       .fill_set      (fill_set),
-      .fill_way      (fill_way_reg),
+      .fill_way      (fill_way),
       .fill_tag      (fill_line[`BR_LADDR_W-1:`BR_IC_SET_W])
   );
 
-  // Both tables learn a fill while it is staged, from registers, so a lookup
-  // of that set in the meantime may replay once
+  // Both tables learn a fill while it is staged, so a lookup of that set in
+  // the meantime may replay once
   br_icache_repl u_repl (
       .clk         (clk),
       .rst         (rst),
@@ -502,12 +526,12 @@ module br_icache #(
       .hit1_valid  (f2_valid_reg && f2_all_ok && req_two_reg && !f2_err_reg[1]),
       .hit1_set    (req_set1),
       .hit1_way    (f2_way1_reg),
-      .victim_set  (victim_set),
+      .victim_set  (fill_set),
       .victim_valid(victim_valid),
-      .victim_way  (victim_way),
+      .victim_way  (fill_way),
       .fill_valid  (fill_req),
       .fill_set    (fill_set),
-      .fill_way    (fill_way_reg)
+      .fill_way    (fill_way)
   );
 
   br_icache_data u_data (
@@ -523,7 +547,7 @@ module br_icache #(
       .rd_data1  (rd_data1),
       .fill_valid(fill_go),
       .fill_set  (fill_set),
-      .fill_way  (fill_way_reg),
+      .fill_way  (fill_way),
       .fill_data (fill_data)
   );
 
@@ -540,15 +564,13 @@ module br_icache #(
       .dm1_line       (req_line1),
       .dm1_half       (1'b0),
       .dm_no_room     (dm_no_room),
-      .pf_valid       (pf_alloc),
-      .pf_line        (pf_stage_pa_reg),
+      .pf_valid       (pf_alloc_go),
+      .pf_line        (pf_alloc_pa_reg),
       .pf_room        (pf_room),
       .probe_valid    (probe_fire),
       .probe_line     (probe_pa),
       .fence_valid    (fencei_fire),
       .fill_pending   (fill_pending),
-      .fill_stage_load(fill_stage_load),
-      .fill_stage_set (fill_stage_set),
       .fill_req       (fill_req),
       .fill_line      (fill_line),
       .fill_data      (fill_data),

@@ -1,12 +1,13 @@
 `include "br_defs.vh"
 
 // Miss status holding registers and the AXI read master of the instruction
-// cache. Entry i owns AXI ID i, collects the two beats of its line and then
-// either offers the line for a fill or, when poisoned or failed, retires on
-// its own. A line enters the fill stage as its last beat arrives, or later
-// when the stage is busy, and is offered from there, so the arrays write from
-// registers. Up to two demand misses and one prefetch allocate per cycle, and
-// each of them first checks that no entry already holds its line.
+// cache. Entry i owns AXI ID i and sends its read in the cycle it allocates,
+// when no older read is waiting. It collects the two beats of its line and
+// then either offers the line for a fill or, when poisoned or failed, retires
+// on its own. A line enters the fill stage as its last beat arrives, or later
+// when the stage is busy, and the entry frees with the fill write. Up to two
+// demand misses and one prefetch allocate per cycle, demand first, and each
+// of them first checks that no entry already holds its line.
 module br_icache_mshr #(
     parameter MSHRS = `BR_IC_MSHRS,
     parameter RESET_QUIET = 128,
@@ -36,8 +37,6 @@ module br_icache_mshr #(
 
     // Completed line for the arrays
     output wire                    fill_pending,
-    output wire                    fill_stage_load,
-    output wire [`BR_IC_SET_W-1:0] fill_stage_set,
     output wire                    fill_req,
     output wire [ `BR_LADDR_W-1:0] fill_line,
     output reg  [  `BR_LINE_W-1:0] fill_data,
@@ -69,9 +68,7 @@ module br_icache_mshr #(
     output wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines
 );
 
-  localparam COUNT_W = 5;
   localparam OFFSET_W = 5;
-  localparam [COUNT_W-1:0] PF_RESERVE = 2;
 
   wire [MSHRS-1:0] valid;
   wire [MSHRS-1:0] sent;
@@ -84,10 +81,11 @@ module br_icache_mshr #(
 
   reg [MSHRS-1:0] stage_reg;
   reg [`BR_LADDR_W-1:0] stage_line_reg;
-  reg ar_valid_reg;
+  reg ar_hold_reg;
   reg [`BR_AXI_ID_W-1:0] ar_id_reg;
   reg [`BR_PA_W-1:0] ar_addr_reg;
   reg [QUIET_W-1:0] quiet_reg;
+  reg room_reg;
 
   wire [MSHRS-1:0] free;
   wire [MSHRS-1:0] free_first;
@@ -103,15 +101,16 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] dm0_slot;
   wire [MSHRS-1:0] dm1_slot;
   wire [MSHRS-1:0] pf_slot;
-  wire [COUNT_W-1:0] free_count;
-  wire [COUNT_W-1:0] demand_takes;
+  wire [MSHRS-1:0] alloc;
+  wire [MSHRS-1:0] retire;
 
   wire [MSHRS-1:0] ar_pending;
   wire [MSHRS-1:0] ar_pick;
   wire [MSHRS-1:0] ar_sel;
-  wire ar_bypass;
-  wire ar_free;
-  wire ar_load;
+  wire ar_waiting;
+  wire ar_offer;
+  wire [`BR_AXI_ID_W-1:0] ar_offer_id;
+  wire [`BR_PA_W-1:0] ar_offer_addr;
   wire [`BR_LADDR_W-1:0] new_line;
   wire new_half;
   wire new_take;
@@ -126,6 +125,7 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] arrive_cand;
   wire [MSHRS-1:0] stage_pick;
   wire stage_live;
+  wire stage_load;
   wire [MSHRS-1:0] drop_cand;
   wire [MSHRS-1:0] drop_sel;
   reg [`BR_LADDR_W-1:0] fill_line_mux;
@@ -154,15 +154,6 @@ module br_icache_mshr #(
     end
   endfunction
 
-  function [COUNT_W-1:0] popcount;
-    input [MSHRS-1:0] bits;
-    integer i;
-    begin
-      popcount = {COUNT_W{1'b0}};
-      for (i = 0; i < MSHRS; i = i + 1) popcount = popcount + bits[i];
-    end
-  endfunction
-
   // Line matches
   genvar idx;
   generate
@@ -174,13 +165,12 @@ module br_icache_mshr #(
     end
   endgenerate
 
-  // Allocation: demand window 0, demand window 1, then the prefetch. A
-  // prefetch must leave one entry free for demand.
+  // Allocation: demand window 0, demand window 1, then the prefetch, each
+  // into the lowest entry left free. A prefetch may take the last entry.
   assign free = ~valid;
   assign free_first = lowest(free);
   assign free_second = lowest(free & ~free_first);
   assign free_third = lowest(free & ~free_first & ~free_second);
-  assign free_count = popcount(free);
 
   assign dm0_take = dm0_valid && !(|dm0_match) && (|free_first);
   assign dm0_slot = free_first;
@@ -189,30 +179,44 @@ module br_icache_mshr #(
   assign dm1_slot = dm0_take ? free_second : free_first;
   assign dm_no_room = (dm0_valid && !(|dm0_match) && !dm0_take) ||
       (dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) && !dm1_take);
-  assign demand_takes = {{(COUNT_W - 1) {1'b0}}, dm0_take} + {{(COUNT_W - 1) {1'b0}}, dm1_take};
+  assign pf_slot = (dm0_take && dm1_take) ? free_third :
+      (dm0_take || dm1_take) ? free_second : free_first;
   assign pf_take = pf_valid && !(|pf_match) && !(dm0_valid && (pf_line == dm0_line)) &&
-      !(dm1_valid && (pf_line == dm1_line)) && (free_count >= demand_takes + PF_RESERVE);
-  // A prefetch is taken only while it would leave an entry for demand
-  assign pf_room = (free_count >= PF_RESERVE);
-  assign pf_slot = (demand_takes == 0) ? free_first :
-      (demand_takes == 1) ? free_second : free_third;
+      !(dm1_valid && (pf_line == dm1_line)) && (|pf_slot);
 
-  // Read address channel
+  generate
+    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_alloc
+      assign alloc[idx] = (dm0_take && dm0_slot[idx]) || (dm1_take && dm1_slot[idx]) ||
+          (pf_take && pf_slot[idx]);
+    end
+  endgenerate
+
+  // The prefetch side sees a registered copy of the free-entry check, which
+  // keeps the entry state off its queue. A prefetch that loses the last
+  // entry to a demand miss in the same cycle is dropped.
+  always @(posedge clk) begin
+    if (rst) room_reg <= 1'b1;
+    else room_reg <= !(&((valid & ~retire) | alloc));
+  end
+
+  assign pf_room = room_reg;
+
+  // Read address channel. A read that was offered and not taken waits in
+  // the hold registers. Otherwise the oldest entry still to send goes out,
+  // and with none waiting the first requester of this cycle goes out
+  // directly, which always allocates the lowest free entry.
   assign quiet_done = (quiet_reg == RESET_QUIET);
-  // With nothing older waiting, the first valid requester in priority order
-  // goes straight into the address register when it allocates, and then it
-  // has the lowest free slot. The address is chosen by the requests alone and
-  // loaded whenever the register may change, so the line compares reach only
-  // the valid bit. A later requester that allocates instead waits a cycle.
   assign new_line = dm0_valid ? dm0_line : dm1_valid ? dm1_line : pf_line;
   assign new_half = dm0_valid ? dm0_half : dm1_valid ? dm1_half : 1'b0;
   assign new_take = dm0_valid ? dm0_take : dm1_valid ? dm1_take : pf_take;
   assign ar_pending = valid & ~sent;
-  assign ar_bypass = !(|ar_pending);
-  assign ar_pick = ar_bypass ? free_first : lowest(ar_pending);
-  assign ar_sel = (ar_bypass && !new_take) ? {MSHRS{1'b0}} : ar_pick;
-  assign ar_free = !ar_valid_reg || axi_arready;
-  assign ar_load = quiet_done && (|ar_sel) && ar_free;
+  assign ar_waiting = |ar_pending;
+  assign ar_pick = ar_waiting ? lowest(ar_pending) : free_first;
+  assign ar_offer = quiet_done && !ar_hold_reg && (ar_waiting || new_take);
+  assign ar_sel = ar_offer ? ar_pick : {MSHRS{1'b0}};
+  assign ar_offer_id = encode(ar_pick);
+  assign ar_offer_addr = ar_waiting ? {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}} :
+      {new_line, new_half, {OFFSET_W{1'b0}}};
 
   // We issue no read for RESET_QUIET cycles after reset, so that replies to
   // reads from before the reset drain before their IDs are used again. The
@@ -223,22 +227,21 @@ module br_icache_mshr #(
   end
 
   always @(posedge clk) begin
-    if (rst) ar_valid_reg <= 1'b0;
-    else if (ar_load) ar_valid_reg <= 1'b1;
-    else if (axi_arready) ar_valid_reg <= 1'b0;
+    if (rst) ar_hold_reg <= 1'b0;
+    else if (ar_offer) ar_hold_reg <= !axi_arready;
+    else if (axi_arready) ar_hold_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
-    if (ar_free) begin
-      ar_id_reg <= encode(ar_pick);
-      ar_addr_reg <= ar_bypass ? {new_line, new_half, {OFFSET_W{1'b0}}} :
-          {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}};
+    if (ar_offer) begin
+      ar_id_reg   <= ar_offer_id;
+      ar_addr_reg <= ar_offer_addr;
     end
   end
 
-  assign axi_arvalid = ar_valid_reg && !rst;
-  assign axi_arid = ar_id_reg;
-  assign axi_araddr = ar_addr_reg;
+  assign axi_arvalid = (ar_hold_reg || ar_offer) && !rst;
+  assign axi_arid = ar_hold_reg ? ar_id_reg : ar_offer_id;
+  assign axi_araddr = ar_hold_reg ? ar_addr_reg : ar_offer_addr;
   assign axi_arlen = 8'd1;
   assign axi_arsize = `BR_AXI_SIZE_32B;
   assign axi_arburst = `BR_AXI_BURST_WRAP;
@@ -263,7 +266,7 @@ module br_icache_mshr #(
   assign stage_pick = (|fill_cand) ? fill_sel : arrive_cand;
   assign stage_live = |(stage_reg & valid & ~poisoned & ~err);
   assign fill_pending = |fill_cand;
-  assign fill_stage_load = !stage_live && (|stage_pick);
+  assign stage_load = !stage_live && (|stage_pick);
   assign fill_req   = stage_live;
   assign drop_cand  = valid & done & (poisoned | err);
   assign drop_sel   = lowest(drop_cand);
@@ -288,7 +291,6 @@ module br_icache_mshr #(
     fill_line_mux = (|fill_cand) ? pending_line : arrive_line;
   end
 
-  assign fill_stage_set = fill_line_mux[`BR_IC_SET_W-1:0];
   assign fill_line = stage_line_reg;
   assign drop_line = drop_line_mux;
 
@@ -300,7 +302,7 @@ module br_icache_mshr #(
   end
 
   always @(posedge clk) begin
-    if (fill_stage_load) stage_line_reg <= fill_line_mux;
+    if (stage_load) stage_line_reg <= fill_line_mux;
   end
 
   // Entries
@@ -318,19 +320,18 @@ module br_icache_mshr #(
       wire alloc_dm0;
       wire alloc_dm1;
       wire alloc_pf;
-      wire retire;
       wire poison;
       wire beat_half;
 
       assign alloc_dm0 = dm0_take && dm0_slot[idx];
       assign alloc_dm1 = dm1_take && dm1_slot[idx];
       assign alloc_pf = pf_take && pf_slot[idx];
-      assign retire = (fill_ack && stage_reg[idx]) || drop_sel[idx];
+      assign retire[idx] = (fill_ack && stage_reg[idx]) || drop_sel[idx];
       assign poison = (probe_valid && probe_match[idx]) || (fence_valid && valid_reg);
       assign beat_half = half_reg ^ beat_reg;
 
       always @(posedge clk) begin
-        if (rst || retire) begin
+        if (rst || retire[idx]) begin
           valid_reg  <= 1'b0;
           sent_reg   <= 1'b0;
           beat_reg   <= 1'b0;
@@ -339,13 +340,13 @@ module br_icache_mshr #(
           err_reg    <= 1'b0;
         end else if (alloc_dm0 || alloc_dm1 || alloc_pf) begin
           valid_reg  <= 1'b1;
-          sent_reg   <= ar_load && ar_sel[idx];
+          sent_reg   <= ar_sel[idx];
           beat_reg   <= 1'b0;
           done_reg   <= 1'b0;
           poison_reg <= 1'b0;
           err_reg    <= 1'b0;
         end else begin
-          if (ar_load && ar_sel[idx]) sent_reg <= 1'b1;
+          if (ar_sel[idx]) sent_reg <= 1'b1;
           if (beat_hit[idx]) begin
             beat_reg <= 1'b1;
             if (axi_rlast) done_reg <= 1'b1;

@@ -14,7 +14,9 @@ module br_icache_checker #(
     input logic                   dm_kill,
     input logic                   dm_resp_valid,
 
-    input logic pf_req_ready,
+    input logic                   pf_req_valid,
+    input logic                   pf_req_ready,
+    input logic [`BR_LADDR_W-1:0] pf_req_pa,
     input logic probe_valid,
     input logic probe_ready,
     input logic probe_ack,
@@ -33,6 +35,17 @@ module br_icache_checker #(
     input logic                     axi_rlast,
 
     input logic                         hold_valid_reg,
+    input logic                         f2_valid_reg,
+    input logic                         f2_miss,
+    input logic                         dm0_valid,
+    input logic                         dm1_valid,
+    input logic                         dm_no_room,
+    input logic                         dm_owed_reg,
+    input logic                         pf_check_valid_reg,
+    input logic                         pf_alloc_valid_reg,
+    input logic                         pf_alloc_go,
+    input logic [      `BR_LADDR_W-1:0] pf_alloc_pa_reg,
+    input logic                         pf_room,
     input logic                         rd_valid,
     input logic                         replay,
     input logic                         fill_go,
@@ -53,6 +66,7 @@ module br_icache_checker #(
   logic fill_held;
   logic ar_fire;
   logic r_fire;
+  logic pf_alloc_held;
 
   assign ar_fire = axi_arvalid && axi_arready;
   assign r_fire  = axi_rvalid && axi_rready;
@@ -73,6 +87,14 @@ module br_icache_checker #(
         fill_poisoned = 1'b1;
       if (mshr_valid[i] && !mshr_poisoned[i] && (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == fill_line))
         fill_held = 1'b1;
+    end
+  end
+
+  always_comb begin
+    pf_alloc_held = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (mshr_valid[i] && (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == pf_alloc_pa_reg))
+        pf_alloc_held = 1'b1;
     end
   end
 
@@ -138,6 +160,25 @@ module br_icache_checker #(
   assert property (@(posedge clk) disable iff (rst)
       r_fire && outstanding_reg[axi_rid] |-> axi_rlast == second_beat_reg[axi_rid]);
 
+  // Every read names an entry that holds its line
+  a_ar_names_entry :
+  assert property (@(posedge clk) disable iff (rst) ar_fire |=> mshr_valid[$past(axi_arid)]);
+
+  // Prefetch: the port's ready and the room flag come from registers, the
+  // room flag is exact, and a prefetch waits while a demand miss is owed
+  a_pf_room_exact :
+  assert property (@(posedge clk) disable iff (rst) pf_room == !(&mshr_valid));
+  a_pf_waits_for_demand :
+  assert property (@(posedge clk) disable iff (rst) dm_owed_reg |-> !pf_alloc_go);
+  a_pf_ready_stages :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst |-> pf_req_ready == (!pf_check_valid_reg || !pf_alloc_valid_reg || (pf_room && !dm_owed_reg)));
+  a_pf_alloc_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      pf_alloc_valid_reg && !(pf_room && !dm_owed_reg) |=> pf_alloc_valid_reg && $stable(
+      pf_alloc_pa_reg
+  ));
+
   // MSHRs and fills
   a_mshr_unique :
   assert property (@(posedge clk) disable iff (rst) !duplicate);
@@ -158,10 +199,67 @@ module br_icache_checker #(
       probe_valid && probe_ready, 2
   ));
 
+  c_pf_refused :
+  cover property (@(posedge clk) disable iff (rst) pf_alloc_go && pf_room && pf_alloc_held);
+  c_dm_owed :
+  cover property (@(posedge clk) disable iff (rst) dm_owed_reg && pf_alloc_valid_reg);
   c_probe_and_fill :
   cover property (@(posedge clk) disable iff (rst) probe_valid && probe_ready && fill_go);
   c_replay :
   cover property (@(posedge clk) disable iff (rst) replay);
+
+  // MSHR wait of the first demand miss after each resteer: cycles from the
+  // F2 cycle that found every MSHR busy to the F2 cycle of the lookup that
+  // got one, or to the kill that ended it
+  longint cycle_count = 0;
+  logic after_resteer_reg = 1'b0;
+  logic room_wait_reg = 1'b0;
+  longint room_wait_start = 0;
+  int resteer_misses = 0;
+  int resteer_waits = 0;
+  longint resteer_wait_sum = 0;
+  longint resteer_wait_max = 0;
+
+  function automatic void record_wait(longint length);
+    resteer_wait_sum += length;
+    if (length > resteer_wait_max) resteer_wait_max = length;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (rst) begin
+      after_resteer_reg <= 1'b0;
+      room_wait_reg <= 1'b0;
+    end else if (dm_kill) begin
+      if (room_wait_reg) record_wait(cycle_count - room_wait_start);
+      after_resteer_reg <= 1'b1;
+      room_wait_reg <= 1'b0;
+    end else if (f2_valid_reg) begin
+      if (room_wait_reg && !(f2_miss && dm_no_room)) begin
+        record_wait(cycle_count - room_wait_start);
+        room_wait_reg <= 1'b0;
+      end else if (after_resteer_reg && (dm0_valid || dm1_valid)) begin
+        resteer_misses++;
+        after_resteer_reg <= 1'b0;
+        if (dm_no_room) begin
+          resteer_waits++;
+          room_wait_reg <= 1'b1;
+          room_wait_start <= cycle_count;
+        end
+      end
+    end
+  end
+
+  final begin
+    if (resteer_misses > 0)
+      $display(
+          "demand misses after a resteer: %0d, %0d waited for an MSHR, %0d cycles in all, at most %0d",
+          resteer_misses,
+          resteer_waits,
+          resteer_wait_sum,
+          resteer_wait_max
+      );
+  end
 
 endmodule
 

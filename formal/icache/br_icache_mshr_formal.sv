@@ -29,8 +29,6 @@ module br_icache_mshr_formal (
   logic                         dm_no_room;
   logic                         pf_room;
   logic                         fill_pending;
-  logic                         fill_stage_load;
-  logic [     `BR_IC_SET_W-1:0] fill_stage_set;
   logic                         fill_req;
   logic [      `BR_LADDR_W-1:0] fill_line;
   logic [       `BR_LINE_W-1:0] fill_data;
@@ -71,8 +69,6 @@ module br_icache_mshr_formal (
       .probe_line     (probe_line),
       .fence_valid    (fence_valid),
       .fill_pending   (fill_pending),
-      .fill_stage_load(fill_stage_load),
-      .fill_stage_set (fill_stage_set),
       .fill_req       (fill_req),
       .fill_line      (fill_line),
       .fill_data      (fill_data),

@@ -758,9 +758,22 @@ module tb_icache;
     run_random(4000);
   endtask
 
+  // MSHR occupancy: busy entry-cycles over allocations
+  longint mshr_busy_cycles = 0;
+  longint mshr_allocs = 0;
+  logic [MSHRS-1:0] mshr_valid_prev = '0;
+  always @(posedge clk) begin
+    mshr_valid_prev <= dut.mshr_valid;
+    if (!rst) begin
+      mshr_busy_cycles <= mshr_busy_cycles + $countones(dut.mshr_valid);
+      mshr_allocs <= mshr_allocs + $countones(dut.mshr_valid & ~mshr_valid_prev);
+    end
+  end
+
   // Cold stream: consecutive lines, prefetched ahead, with a 20-cycle L2
   real stream_bytes_per_cycle;
   real stream_steady_bytes_per_cycle;
+  real stream_mshr_hold;
   task automatic measure_cold_stream(input int lines, input int distance);
     longint start;
     longint finish;
@@ -768,6 +781,8 @@ module tb_icache;
     int demand_line;
     int prefetch_line;
     int responses_start;
+    longint busy_start;
+    longint allocs_start;
     lat_min = 20;
     lat_max = 20;
     arready_pct = 100;
@@ -776,6 +791,8 @@ module tb_icache;
     prefetch_line = 1;
     start = -1;
     responses_start = responses;
+    busy_start = mshr_busy_cycles;
+    allocs_start = mshr_allocs;
     fork
       begin
         wait (responses == responses_start + lines / 4);
@@ -816,6 +833,9 @@ module tb_icache;
         "cold stream: %0d lines in %0d cycles, %0.2f bytes per cycle, %0.2f %s %0d (sizing 32)",
         lines, finish - start + 1, stream_bytes_per_cycle, stream_steady_bytes_per_cycle,
         "after the first", lines / 4);
+    stream_mshr_hold = real'(mshr_busy_cycles - busy_start) / (mshr_allocs - allocs_start);
+    $display("cold stream: MSHR held %0.2f cycles per line over %0d lines", stream_mshr_hold,
+             mshr_allocs - allocs_start);
     lat_min = 13;
     lat_max = 60;
     arready_pct = 75;
