@@ -55,6 +55,8 @@ var
   ic_ver: array [line_t] of ver_t;
   mshr: array [mshr_t] of mshr_rec_t;
   req: req_rec_t;
+  -- A demand miss that found every MSHR busy is owed the next free one
+  owed: boolean;
   decoder: bytes_rec_t;
   builder: bytes_rec_t;
   uoc_valid: array [line_t] of boolean;
@@ -165,6 +167,7 @@ begin
   req.state := R_IDLE;
   undefine req.line;
   undefine req.min_ver;
+  owed := false;
   clear_bytes(decoder);
   clear_bytes(builder);
   probe.state := P_NONE;
@@ -209,6 +212,7 @@ ruleset l: line_t do
       req.state := R_IDLE;
       undefine req.line;
       undefine req.min_ver;
+      owed := false;
     endif;
     clear_bytes(decoder);
     clear_bytes(builder);
@@ -270,6 +274,7 @@ rule "demand lookup"
   req.state = R_LOOKUP
 ==>
 begin
+  owed := false;
   if uoc_valid[req.line] then
     serve(req.line, uoc_ver[req.line]);
     req.state := R_IDLE;
@@ -284,6 +289,7 @@ begin
     req.state := R_WAIT;
   else
     req.state := R_WAIT;
+    owed := true;
   endif;
 end;
 
@@ -302,10 +308,11 @@ begin
   undefine req.min_ver;
 end;
 
--- Prefetch: never the last free MSHR, dropped if present or held
+-- Prefetch: any free MSHR unless a demand miss is owed one, dropped if
+-- present or held
 ruleset l: line_t do
   rule "prefetch"
-    !ic_valid[l] & !mshr_holds(l) & free_count() >= 2
+    !ic_valid[l] & !mshr_holds(l) & free_count() >= 1 & !owed
   ==>
   begin
     allocate(l);
