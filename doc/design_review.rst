@@ -112,11 +112,12 @@ First review
        per cycle.
      - major
      - Tags are in 8 per-way flop arrays with separate read ports for
-       demand, prefetch and probe, and prefetches may hold all MSHRs but
-       one.
+       demand, prefetch and probe. An MSHR sends its read in its allocation
+       cycle and frees with the fill write, and prefetches may hold every
+       MSHR, with a demand miss allocated first.
      - Program loop128_dec (5.99 against 5.5, passes); instruction cache unit
-       test icache_bandwidth: one two-window hit per cycle, but cold streaming
-       reaches 28.2 bytes per cycle against 32 (known issue).
+       test icache_bandwidth: one two-window hit per cycle, and cold
+       streaming at 32.00 to 32.08 bytes per cycle against 32 (passes).
    * - DR-10
      - A block covers two windows but the probe had one tag port, so two-window
        blocks were probed at half a block per cycle.
