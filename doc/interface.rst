@@ -202,7 +202,10 @@ m_axi_rlast      in    1
 
 The first beat carries the demanded half and the second the other half.
 Replies to different IDs may come in any order and interleave beat by beat.
-At most 12 reads are outstanding and no two of them are for one line.
+At most 12 reads are outstanding and no two of them are for one line. A
+read can be offered in the cycle its miss is found, so m_axi_arvalid and the
+address are not driven from flops. Once offered, a read is held unchanged
+until m_axi_arready.
 
 Line-invalidate probe
 ~~~~~~~~~~~~~~~~~~~~~
@@ -495,6 +498,10 @@ redirect in the decoder's wake     the woken decoder starts on the redirect
 cycle                              target only; nothing from before the
                                    redirect is decoded
 demand and prefetch for one line   the demand waits on the prefetch MSHR
+demand and prefetch for the last   the demand gets it and the prefetch is
+free MSHR in one cycle             dropped
+demand miss with all 12 MSHRs      the miss takes the first MSHR to free; no
+busy                               prefetch allocates before it
 two prefetches for one line        the second is dropped
 ================================== ============================================
 

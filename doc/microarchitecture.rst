@@ -618,7 +618,11 @@ behind by a cycle at a taken branch therefore stays one cycle behind rather
 than losing a cycle at every stream.
 
 The reporter looks at the block at the probe pointer, or at the block being
-enqueued when the pointer is at the tail. For a stream start it needs the
+enqueued when the pointer is at the tail. br_pfe keeps its own copy of the
+tail, moved by the FTQ's rule (to ``sq_ptr`` + 1 on a squash, else one on
+an enqueue), so this choice starts from a local register rather than from
+the FTQ's widely loaded one. The bound checker compares the copy with
+``tail_ptr`` every cycle. For a stream start it needs the
 walker on that stream. It reports the block when the walker's distance
 reaches the block's end_rel (present, uncovered PC at the end) or when the
 walk has missed (not present, uncovered PC at the cursor if the cursor lies
@@ -635,7 +639,10 @@ as a miss, so every block is reported uncovered from its start.
 The prefetch side follows the probe pointer. For a block that is not present
 it takes the 64-byte lines from the first uncovered PC to the block end (one
 or two) and, one cycle later, writes those that the queue and the issue
-register do not hold into the 16-line queue. The queue head is translated on
+register do not hold into the 16-line queue. Only the line offset of the
+second line is added in the cycle of the FTQ read. When the second line lies
+in the next 4 KiB page, its upper bits are added in the stage register one
+cycle later, and the lines wait there for that cycle. The queue head is translated on
 the ITLB prefetch port, repeated until it hits (a miss starts a prefetch
 walk). The ITLB answer is registered before the queue acts on it, and the
 next line is looked up in the meantime, so a line can leave every cycle. A
@@ -1073,11 +1080,26 @@ A hit answers one cycle after the request, a way replay one cycle later, a
 miss two cycles after its line is filled. dm_kill drops the responses of
 requests accepted before it; a request accepted in the kill cycle is kept.
 fence.i comes with dm_kill, and no demand request is issued in its cycle. A
-completed fill waits for at most two demand reads. A prefetch is taken into
-a stage register and filtered against the tags and MSHRs in the next cycle.
-The stage holds while fewer than two MSHRs are free (pf_req_ready is then
-low), and a line that is present or already held is dropped. Windows delivered up to the cycle of a
-probe acknowledgement count as read before the probe.
+completed fill waits for at most two demand reads. Windows delivered up to
+the cycle of a probe acknowledgement count as read before the probe.
+
+An MSHR sends its read in the cycle it is allocated, unless an older read
+still waits for ``m_axi_arready``, and it is freed by the fill write of its
+line. The line enters the fill stage with its last beat and is written in
+the next cycle unless a demand read holds the macros, so at a 20-cycle L2 an
+MSHR is held for 22 cycles plus any wait for the macros or the R channel
+(23.5 on average in the unit testbench's cold stream). The fill's victim is
+chosen while the line is staged, from the stage register.
+
+A prefetch passes two registers. In the first it is checked against the
+tags and the MSHRs, and a line that either holds is dropped (a line being
+filled in that cycle is still held by its MSHR). In the second it is offered
+to the MSHR file, after the demand misses of the cycle, and it may take the
+last free MSHR. The file drops it if an entry took the line in the meantime
+or a demand miss took the last free entry. It waits in the second register
+while all MSHRs are busy, and while a demand miss that found them all busy
+waits for one, so that miss gets the first MSHR to free. ``pf_req_ready``
+comes from these registers alone.
 
 br_dec
 ~~~~~~

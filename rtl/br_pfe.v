@@ -24,7 +24,10 @@ module br_pfe (
     input wire [    `BR_REL_W-1:0] enq_end_rel,
     input wire                     enq_taken,
     input wire [     `BR_VA_W-1:0] enq_target,
+    // Read only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Block at the probe pointer
     input  wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
@@ -132,9 +135,19 @@ module br_pfe (
   wire [POS_W-1:0] walk_pos = pend ? {{(POS_W - 4) {1'b0}}, squash_pc_reg[4:1]} : walk_pos_reg;
   wire [POS_W-1:0] walk_dist = pend ? {{(POS_W - 4) {1'b0}}, squash_pc_reg[4:1]} : walk_dist_reg;
 
-  // Block at the probe pointer, stored or being enqueued
+  // The FTQ tail, kept here by the FTQ's own rule so that the stored check
+  // starts from a local register rather than the FTQ's widely loaded one
+  reg [`BR_FTQ_PTR_W-1:0] tail_copy_reg;
   wire enq_fire = enq_valid && enq_ready && !sq_valid;
-  wire stored = probe_ptr != tail_ptr;
+
+  always @(posedge clk) begin
+    if (rst) tail_copy_reg <= {`BR_FTQ_PTR_W{1'b0}};
+    else if (sq_valid) tail_copy_reg <= br_ptr_inc(sq_ptr);
+    else if (enq_fire) tail_copy_reg <= br_ptr_inc(tail_copy_reg);
+  end
+
+  // Block at the probe pointer, stored or being enqueued
+  wire stored = probe_ptr != tail_copy_reg;
   wire block_valid = stored || enq_fire;
   wire [VA_W-1:0] block_start = stored ? probe_start : enq_start;
   wire [`BR_REL_W-1:0] block_end_rel = stored ? probe_end_rel : enq_end_rel;

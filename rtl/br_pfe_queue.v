@@ -77,6 +77,7 @@ module br_pfe_queue (
   reg b_two_reg;
   reg [LINE_W-1:0] b_line0_reg;
   reg [LINE_W-1:0] b_line1_reg;
+  reg b_wrap_reg;
   reg [PTR_W-1:0] b_ptr_reg;
 
   // Queue, head in slot 0, valid slots form a prefix
@@ -153,7 +154,7 @@ module br_pfe_queue (
   // Room: B drains when two slots are free before this cycle's pop, which
   // keeps the cache's ready off the room check
   wire [DEPTH-1:0] after_pop_valid = pop ? {1'b0, q_valid_reg[DEPTH-1:1]} : q_valid_reg;
-  wire b_drains = b_valid_reg && !q_valid_reg[DEPTH-2];
+  wire b_drains = b_valid_reg && !b_wrap_reg && !q_valid_reg[DEPTH-2];
   wire b_free = !b_valid_reg || b_drains;
   wire a_take = a_valid && b_free && !rewind;
 
@@ -170,9 +171,9 @@ module br_pfe_queue (
     if (a_take) begin
       b_two_reg   <= a_two;
       b_line0_reg <= a_first_line;
-      b_line1_reg <= a_first_line + 1'b1;
+      b_line1_reg <= {a_first_line[LINE_W-1:6], a_first_line[5:0] + 6'd1};
       b_ptr_reg   <= prefetch_ptr;
-    end
+    end else if (b_wrap_reg) b_line1_reg <= b_line0_reg + 1'b1;
   end
 
   // Queue update: pop shifts toward the head, then B writes the first free
@@ -272,6 +273,15 @@ module br_pfe_queue (
       b_valid_reg   <= b_valid_next;
       iss_valid_reg <= iss_valid_next;
     end
+  end
+
+  // Stage B takes only the line offset's add from the FTQ read. A second
+  // line in the next page gets its upper bits a cycle later, and B waits
+  // for them.
+  always @(posedge clk) begin
+    if (rst) b_wrap_reg <= 1'b0;
+    else if (a_take) b_wrap_reg <= a_two && (&a_first_line[5:0]);
+    else b_wrap_reg <= 1'b0;
   end
 
 endmodule

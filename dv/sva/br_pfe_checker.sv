@@ -8,6 +8,8 @@ module br_pfe_checker (
     input logic                     sq_valid,
     input logic                     enable,
     input logic [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input logic [`BR_FTQ_PTR_W-1:0] tail_ptr,
+    input logic [`BR_FTQ_PTR_W-1:0] tail_copy_reg,
     input logic [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
     input logic                     probe_adv,
     input logic                     prefetch_adv,
@@ -24,6 +26,10 @@ module br_pfe_checker (
     input logic                     walk_valid,
     input logic                     walk_miss
 );
+
+  // The local tail follows the FTQ's
+  a_tail_copy :
+  assert property (@(posedge clk) disable iff (rst) !rst |-> tail_copy_reg == tail_ptr);
 
   // Probe results
   a_report_at_pointer :
@@ -70,6 +76,11 @@ module br_pfe_queue_checker #(
     input logic                   prefetch_present,
     input logic                   a_take,
     input logic                   b_valid_next,
+    input logic                   b_drains,
+    input logic                   b_two_reg,
+    input logic                   b_wrap_reg,
+    input logic [   `BR_VA_W-7:0] b_line0_reg,
+    input logic [   `BR_VA_W-7:0] b_line1_reg,
     input logic [      DEPTH-1:0] q_valid_reg,
     input logic [   `BR_VA_W-7:0] q_line_reg      [DEPTH],
     input logic                   iss_valid_reg,
@@ -106,6 +117,11 @@ module br_pfe_queue_checker #(
   a_present_skipped :
   assert property (@(posedge clk) disable iff (rst) a_take && b_valid_next |-> !prefetch_present);
 
+  // A second line is complete before stage B drains
+  a_second_line :
+  assert property (@(posedge clk) disable iff (rst)
+      b_drains && b_two_reg |-> !b_wrap_reg && b_line1_reg == b_line0_reg + 1'b1);
+
   // Handshakes hold until taken, unless the work is dropped
   a_pf_hold :
   assert property (@(posedge clk) disable iff (rst)
@@ -128,6 +144,8 @@ module br_pfe_queue_checker #(
   cover property (@(posedge clk) disable iff (rst) &q_valid_reg);
   c_issue_waits :
   cover property (@(posedge clk) disable iff (rst) pf_req_valid && !pf_req_ready);
+  c_page_wrap :
+  cover property (@(posedge clk) disable iff (rst) b_wrap_reg && b_valid_next);
   c_translation_miss :
   cover property (@(posedge clk) disable iff (rst) pl_valid && !pl_hit);
 
