@@ -159,6 +159,7 @@ module br_icache #(
   wire                         pf_fire;
   wire                         pf_present;
   wire                         pf_room;
+  wire                         pf_room_next;
 
   wire                         probe_fire;
   wire                         fencei_fire;
@@ -359,9 +360,16 @@ module br_icache #(
 
   // A miss that found every MSHR busy is owed the first one to free, so
   // prefetches wait until its lookup comes round again
+  reg dm_owed_next;
+
+  always @* begin
+    if (rst || dm_kill) dm_owed_next = 1'b0;
+    else if (f2_valid_reg) dm_owed_next = f2_miss && dm_no_room;
+    else dm_owed_next = dm_owed_reg;
+  end
+
   always @(posedge clk) begin
-    if (rst || dm_kill) dm_owed_reg <= 1'b0;
-    else if (f2_valid_reg) dm_owed_reg <= f2_miss && dm_no_room;
+    dm_owed_reg <= dm_owed_next;
   end
 
   // A failed line answers the waiting window with an access fault
@@ -416,12 +424,17 @@ module br_icache #(
   // the MSHRs. A line that is filled in that cycle is not in the tags yet but
   // is still held by its MSHR, so it is dropped. The second allocates, and
   // the MSHR file refuses a line that an entry took in the meantime. The
-  // port's ready comes from registers alone.
+  // port's ready is a register of its own, loaded from the next state of the
+  // stages, the room and the owed miss, so the prefetch queue's pop sees a
+  // flop.
   reg                   pf_check_valid_reg;
   reg [`BR_LADDR_W-1:0] pf_check_pa_reg;
   reg                   pf_alloc_valid_reg;
   reg [`BR_LADDR_W-1:0] pf_alloc_pa_reg;
   reg                   pf_held;
+  reg                   pf_ready_reg;
+  reg                   pf_check_valid_next;
+  reg                   pf_alloc_valid_next;
   wire                  pf_alloc_go = pf_alloc_valid_reg && !dm_owed_reg;
   wire                  pf_alloc_free = !pf_alloc_valid_reg || (pf_room && !dm_owed_reg);
   wire                  pf_check_done = pf_check_valid_reg && pf_alloc_free;
@@ -436,23 +449,33 @@ module br_icache #(
     end
   end
 
-  assign pf_req_ready = !rst && (!pf_check_valid_reg || pf_alloc_free);
+  assign pf_req_ready = !rst && pf_ready_reg;
   assign pf_fire = pf_req_valid && pf_req_ready;
 
+  always @* begin
+    if (rst) pf_check_valid_next = 1'b0;
+    else if (pf_fire) pf_check_valid_next = 1'b1;
+    else if (pf_check_done) pf_check_valid_next = 1'b0;
+    else pf_check_valid_next = pf_check_valid_reg;
+  end
+
+  always @* begin
+    if (rst) pf_alloc_valid_next = 1'b0;
+    else if (pf_alloc_free) pf_alloc_valid_next = pf_check_keep;
+    else pf_alloc_valid_next = pf_alloc_valid_reg;
+  end
+
   always @(posedge clk) begin
-    if (rst) pf_check_valid_reg <= 1'b0;
-    else if (pf_fire) pf_check_valid_reg <= 1'b1;
-    else if (pf_check_done) pf_check_valid_reg <= 1'b0;
+    pf_check_valid_reg <= pf_check_valid_next;
+    pf_alloc_valid_reg <= pf_alloc_valid_next;
+    pf_ready_reg <= !pf_check_valid_next || !pf_alloc_valid_next ||
+        (pf_room_next && !dm_owed_next);
   end
 
   always @(posedge clk) begin
     if (pf_fire) pf_check_pa_reg <= pf_req_pa;
   end
 
-  always @(posedge clk) begin
-    if (rst) pf_alloc_valid_reg <= 1'b0;
-    else if (pf_alloc_free) pf_alloc_valid_reg <= pf_check_keep;
-  end
 
   always @(posedge clk) begin
     if (pf_check_keep) pf_alloc_pa_reg <= pf_check_pa_reg;
@@ -567,6 +590,7 @@ module br_icache #(
       .pf_valid       (pf_alloc_go),
       .pf_line        (pf_alloc_pa_reg),
       .pf_room        (pf_room),
+      .pf_room_next   (pf_room_next),
       .probe_valid    (probe_fire),
       .probe_line     (probe_pa),
       .fence_valid    (fencei_fire),

@@ -29,6 +29,7 @@ module br_icache_mshr #(
     input  wire                   pf_valid,
     input  wire [`BR_LADDR_W-1:0] pf_line,
     output wire                   pf_room,
+    output wire                   pf_room_next,
 
     // Probe and fence.i
     input wire                   probe_valid,
@@ -194,9 +195,10 @@ module br_icache_mshr #(
   // The prefetch side sees a registered copy of the free-entry check, which
   // keeps the entry state off its queue. A prefetch that loses the last
   // entry to a demand miss in the same cycle is dropped.
+  assign pf_room_next = rst || !(&((valid & ~retire) | alloc));
+
   always @(posedge clk) begin
-    if (rst) room_reg <= 1'b1;
-    else room_reg <= !(&((valid & ~retire) | alloc));
+    room_reg <= pf_room_next;
   end
 
   assign pf_room = room_reg;

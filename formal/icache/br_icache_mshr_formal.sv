@@ -65,6 +65,7 @@ module br_icache_mshr_formal (
       .pf_valid       (pf_valid && pf_room),
       .pf_line        (pf_line),
       .pf_room        (pf_room),
+      .pf_room_next   (),
       .probe_valid    (probe_valid),
       .probe_line     (probe_line),
       .fence_valid    (fence_valid),
