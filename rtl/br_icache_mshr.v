@@ -109,9 +109,8 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] ar_pick;
   wire [MSHRS-1:0] ar_sel;
   wire ar_waiting;
-  wire ar_offer;
-  wire [`BR_AXI_ID_W-1:0] ar_offer_id;
-  wire [`BR_PA_W-1:0] ar_offer_addr;
+  wire ar_direct;
+  wire ar_load;
   wire [`BR_LADDR_W-1:0] new_line;
   wire new_half;
   wire new_take;
@@ -203,22 +202,21 @@ module br_icache_mshr #(
 
   assign pf_room = room_reg;
 
-  // Read address channel. A read that was offered and not taken waits in
-  // the hold registers. Otherwise the oldest entry still to send goes out,
-  // and with none waiting the first requester of this cycle goes out
-  // directly, which always allocates the lowest free entry.
+  // Read address channel. With no older read waiting, the first requester
+  // of this cycle offers its read directly, which always allocates the
+  // lowest free entry. Every other read goes out from the hold registers: a
+  // direct read that was not taken, or the oldest entry still to send, loaded
+  // as the registers free up.
   assign quiet_done = (quiet_reg == RESET_QUIET);
   assign new_line = dm0_valid ? dm0_line : dm1_valid ? dm1_line : pf_line;
   assign new_half = dm0_valid ? dm0_half : dm1_valid ? dm1_half : 1'b0;
   assign new_take = dm0_valid ? dm0_take : dm1_valid ? dm1_take : pf_take;
   assign ar_pending = valid & ~sent;
   assign ar_waiting = |ar_pending;
-  assign ar_pick = ar_waiting ? lowest(ar_pending) : free_first;
-  assign ar_offer = quiet_done && !ar_hold_reg && (ar_waiting || new_take);
-  assign ar_sel = ar_offer ? ar_pick : {MSHRS{1'b0}};
-  assign ar_offer_id = encode(ar_pick);
-  assign ar_offer_addr = ar_waiting ? {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}} :
-      {new_line, new_half, {OFFSET_W{1'b0}}};
+  assign ar_pick = lowest(ar_pending);
+  assign ar_direct = quiet_done && !ar_hold_reg && !ar_waiting && new_take;
+  assign ar_load = quiet_done && ar_waiting && (!ar_hold_reg || axi_arready);
+  assign ar_sel = ar_direct ? free_first : ar_load ? ar_pick : {MSHRS{1'b0}};
 
   // We issue no read for RESET_QUIET cycles after reset, so that replies to
   // reads from before the reset drain before their IDs are used again. The
@@ -230,20 +228,24 @@ module br_icache_mshr #(
 
   always @(posedge clk) begin
     if (rst) ar_hold_reg <= 1'b0;
-    else if (ar_offer) ar_hold_reg <= !axi_arready;
+    else if (ar_direct) ar_hold_reg <= !axi_arready;
+    else if (ar_load) ar_hold_reg <= 1'b1;
     else if (axi_arready) ar_hold_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
-    if (ar_offer) begin
-      ar_id_reg   <= ar_offer_id;
-      ar_addr_reg <= ar_offer_addr;
+    if (ar_direct) begin
+      ar_id_reg   <= encode(free_first);
+      ar_addr_reg <= {new_line, new_half, {OFFSET_W{1'b0}}};
+    end else if (ar_load) begin
+      ar_id_reg   <= encode(ar_pick);
+      ar_addr_reg <= {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}};
     end
   end
 
-  assign axi_arvalid = (ar_hold_reg || ar_offer) && !rst;
-  assign axi_arid = ar_hold_reg ? ar_id_reg : ar_offer_id;
-  assign axi_araddr = ar_hold_reg ? ar_addr_reg : ar_offer_addr;
+  assign axi_arvalid = (ar_hold_reg || ar_direct) && !rst;
+  assign axi_arid = ar_hold_reg ? ar_id_reg : encode(free_first);
+  assign axi_araddr = ar_hold_reg ? ar_addr_reg : {new_line, new_half, {OFFSET_W{1'b0}}};
   assign axi_arlen = 8'd1;
   assign axi_arsize = `BR_AXI_SIZE_32B;
   assign axi_arburst = `BR_AXI_BURST_WRAP;
