@@ -1083,8 +1083,11 @@ fence.i comes with dm_kill, and no demand request is issued in its cycle. A
 completed fill waits for at most two demand reads. Windows delivered up to
 the cycle of a probe acknowledgement count as read before the probe.
 
-An MSHR sends its read in the cycle it is allocated, unless an older read
-still waits for ``m_axi_arready``, and it is freed by the fill write of its
+An MSHR sends its read in the cycle it is allocated when it is the cycle's
+first requester and no older read is waiting. Any other read goes out from
+a hold register, which takes the oldest waiting entry whenever it is empty
+or its read is taken, and which also keeps a direct read that
+``m_axi_arready`` did not take. An MSHR is freed by the fill write of its
 line. The line enters the fill stage with its last beat and is written in
 the next cycle unless a demand read holds the macros, so at a 20-cycle L2 an
 MSHR is held for 22 cycles plus any wait for the macros or the R channel

@@ -92,6 +92,8 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] free_first;
   wire [MSHRS-1:0] free_second;
   wire [MSHRS-1:0] free_third;
+  wire free_any;
+  reg free_two;
   wire [MSHRS-1:0] dm0_match;
   wire [MSHRS-1:0] dm1_match;
   wire [MSHRS-1:0] pf_match;
@@ -172,17 +174,29 @@ module br_icache_mshr #(
   assign free_second = lowest(free & ~free_first);
   assign free_third = lowest(free & ~free_first & ~free_second);
 
-  assign dm0_take = dm0_valid && !(|dm0_match) && (|free_first);
+  // The take decisions count free entries in parallel rather than through
+  // the lowest-bit chains, which only steer the slots
+  assign free_any = |free;
+
+  always @* begin
+    free_two = 1'b0;
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      if (free[entry] && |(free & ~({MSHRS{1'b1}} >> (MSHRS - 1 - entry)))) free_two = 1'b1;
+    end
+  end
+
+  assign dm0_take = dm0_valid && !(|dm0_match) && free_any;
   assign dm0_slot = free_first;
   assign dm1_take = dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) &&
-      (dm0_take ? (|free_second) : (|free_first));
+      (dm0_take ? free_two : free_any);
   assign dm1_slot = dm0_take ? free_second : free_first;
   assign dm_no_room = (dm0_valid && !(|dm0_match) && !dm0_take) ||
       (dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) && !dm1_take);
   assign pf_slot = (dm0_take && dm1_take) ? free_third :
       (dm0_take || dm1_take) ? free_second : free_first;
   assign pf_take = pf_valid && !(|pf_match) && !(dm0_valid && (pf_line == dm0_line)) &&
-      !(dm1_valid && (pf_line == dm1_line)) && (|pf_slot);
+      !(dm1_valid && (pf_line == dm1_line)) &&
+      ((dm0_take && dm1_take) ? (|free_third) : (dm0_take || dm1_take) ? free_two : free_any);
 
   generate
     for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_alloc
