@@ -1091,8 +1091,12 @@ or its read is taken, and which also keeps a direct read that
 line. The line enters the fill stage with its last beat and is written in
 the next cycle unless a demand read holds the macros, so at a 20-cycle L2 an
 MSHR is held for 22 cycles plus any wait for the macros or the R channel
-(23.5 on average in the unit testbench's cold stream). The fill's victim is
-chosen while the line is staged, from the stage register.
+(23.5 on average in the unit testbench's cold stream). The victim way is
+chosen in the cycle after the line's first beat, from registers, and it
+leaves out the ways that other lines in flight to the same set have taken,
+as long as one is left. A miss found in the cycle of ``dm_kill`` still
+allocates its MSHR and fills its line, as a prefetch would, so the kill does
+not reach the read address channel.
 
 A prefetch passes two registers. In the first it is checked against the
 tags and the MSHRs, and a line that either holds is dropped (a line being

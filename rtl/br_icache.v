@@ -173,7 +173,10 @@ module br_icache #(
   wire                         fill_set_valid;
   wire [     `BR_IC_SET_W-1:0] fill_set;
   wire [     `BR_IC_WAY_W-1:0] fill_way;
+  wire [     `BR_IC_SET_W-1:0] victim_set;
   wire [      `BR_IC_WAYS-1:0] victim_valid;
+  wire [      `BR_IC_WAYS-1:0] victim_mask;
+  wire [     `BR_IC_WAY_W-1:0] victim_way;
   wire                         drop_valid;
   wire [      `BR_LADDR_W-1:0] drop_line;
   wire                         drop_err;
@@ -388,9 +391,11 @@ module br_icache #(
     else req_err_reg <= req_err_next;
   end
 
-  // Misses to the MSHRs. Window 1 needs an entry of its own only in the next line.
-  assign dm0_valid = f2_miss && !dm_kill && !f2_ok0_reg;
-  assign dm1_valid = f2_miss && !dm_kill && !f2_ok1_reg && req_two_reg && req_half0;
+  // Misses to the MSHRs. Window 1 needs an entry of its own only in the next
+  // line. A miss in the cycle of a kill still allocates, as a prefetch would,
+  // which keeps the redirect off the read address channel.
+  assign dm0_valid = f2_miss && !f2_ok0_reg;
+  assign dm1_valid = f2_miss && !f2_ok1_reg && req_two_reg && req_half0;
 
   // Data read: the replay uses the ways found in F1
   assign rd_valid = replay || f1_valid;
@@ -407,11 +412,6 @@ module br_icache #(
   assign fill_go = fill_req && !replay && (fill_force || !f1_valid);
   assign fill_set = fill_line[`BR_IC_SET_W-1:0];
 
-  // The victim is chosen while the line is staged, from the stage register,
-  // so the choice never waits on the MSHR select. The stage clears the
-  // victim's valid bit in its first cycle, which keeps the choice the same
-  // until the fill unless a probe frees a lower way, and any way it settles
-  // on gets the tag, the data and the valid bit together.
   // A probe or fence.i in the fill cycle is ordered after the fill
   assign fill_set_valid = !fencei_fire && !(probe_fire && (probe_pa == fill_line));
 
@@ -524,7 +524,7 @@ module br_icache #(
       .probe_set     (probe_pa[`BR_IC_SET_W-1:0]),
       .probe_tag     (probe_pa[`BR_LADDR_W-1:`BR_IC_SET_W]),
       .fence_valid   (fencei_fire),
-      .victim_set    (fill_set),
+      .victim_set    (victim_set),
       .victim_valid  (victim_valid),
       .stage_valid   (fill_req),
       .fill_valid    (fill_go),
@@ -534,8 +534,9 @@ module br_icache #(
       .fill_tag      (fill_line[`BR_LADDR_W-1:`BR_IC_SET_W])
   );
 
-  // Both tables learn a fill while it is staged, so a lookup of that set in
-  // the meantime may replay once
+  // Both tables learn a fill while it is staged, from registers, so a lookup
+  // of that set in the meantime may replay once. The victim is chosen in the
+  // MSHR file's victim stage, a cycle after the line's first beat.
   br_icache_repl u_repl (
       .clk         (clk),
       .rst         (rst),
@@ -549,9 +550,10 @@ module br_icache #(
       .hit1_valid  (f2_valid_reg && f2_all_ok && req_two_reg && !f2_err_reg[1]),
       .hit1_set    (req_set1),
       .hit1_way    (f2_way1_reg),
-      .victim_set  (fill_set),
+      .victim_set  (victim_set),
       .victim_valid(victim_valid),
-      .victim_way  (fill_way),
+      .victim_mask (victim_mask),
+      .victim_way  (victim_way),
       .fill_valid  (fill_req),
       .fill_set    (fill_set),
       .fill_way    (fill_way)
@@ -594,8 +596,12 @@ module br_icache #(
       .probe_valid    (probe_fire),
       .probe_line     (probe_pa),
       .fence_valid    (fencei_fire),
+      .victim_set     (victim_set),
+      .victim_mask    (victim_mask),
+      .victim_way     (victim_way),
       .fill_pending   (fill_pending),
       .fill_req       (fill_req),
+      .fill_way       (fill_way),
       .fill_line      (fill_line),
       .fill_data      (fill_data),
       .fill_ack       (fill_go),

@@ -4,7 +4,9 @@
 // cache. Entry i owns AXI ID i and sends its read in the cycle it allocates,
 // when no older read is waiting. It collects the two beats of its line and
 // then either offers the line for a fill or, when poisoned or failed, retires
-// on its own. A line enters the fill stage as its last beat arrives, or later
+// on its own. The fill's victim way is chosen in the cycle after the first
+// beat, away from the ways that other lines in flight to that set have
+// taken. A line enters the fill stage as its last beat arrives, or later
 // when the stage is busy, and the entry frees with the fill write. Up to two
 // demand misses and one prefetch allocate per cycle, demand first, and each
 // of them first checks that no entry already holds its line.
@@ -36,9 +38,15 @@ module br_icache_mshr #(
     input wire [`BR_LADDR_W-1:0] probe_line,
     input wire                   fence_valid,
 
+    // Victim choice
+    output wire [`BR_IC_SET_W-1:0] victim_set,
+    output reg  [ `BR_IC_WAYS-1:0] victim_mask,
+    input  wire [`BR_IC_WAY_W-1:0] victim_way,
+
     // Completed line for the arrays
     output wire                    fill_pending,
     output wire                    fill_req,
+    output wire [`BR_IC_WAY_W-1:0] fill_way,
     output wire [ `BR_LADDR_W-1:0] fill_line,
     output reg  [  `BR_LINE_W-1:0] fill_data,
     input  wire                    fill_ack,
@@ -77,11 +85,18 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] poisoned;
   wire [MSHRS-1:0] err;
   wire [MSHRS-1:0] half;
+  wire [MSHRS-1:0] beat_seen;
+  wire [MSHRS-1:0] way_valid;
+  wire [MSHRS*`BR_IC_WAY_W-1:0] ways;
   wire [MSHRS*`BR_LADDR_W-1:0] lines;
   wire [MSHRS*`BR_LINE_W-1:0] datas;
 
   reg [MSHRS-1:0] stage_reg;
   reg [`BR_LADDR_W-1:0] stage_line_reg;
+  reg [`BR_IC_WAY_W-1:0] fill_way_reg;
+  reg [MSHRS-1:0] victim_req_reg;
+  reg [`BR_IC_SET_W-1:0] victim_set_reg;
+  reg [`BR_IC_WAY_W-1:0] stage_way;
   reg ar_hold_reg;
   reg [`BR_AXI_ID_W-1:0] ar_id_reg;
   reg [`BR_PA_W-1:0] ar_addr_reg;
@@ -247,13 +262,13 @@ module br_icache_mshr #(
     else if (axi_arready) ar_hold_reg <= 1'b0;
   end
 
+  // The hold registers load whenever they may change, picked by registers
+  // alone, so the allocation decision reaches only their valid bit
   always @(posedge clk) begin
-    if (ar_direct) begin
-      ar_id_reg   <= encode(free_first);
-      ar_addr_reg <= {new_line, new_half, {OFFSET_W{1'b0}}};
-    end else if (ar_load) begin
-      ar_id_reg   <= encode(ar_pick);
-      ar_addr_reg <= {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}};
+    if (!ar_hold_reg || axi_arready) begin
+      ar_id_reg   <= ar_waiting ? encode(ar_pick) : encode(free_first);
+      ar_addr_reg <= ar_waiting ? {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}} :
+          {new_line, new_half, {OFFSET_W{1'b0}}};
     end
   end
 
@@ -310,6 +325,7 @@ module br_icache_mshr #(
   end
 
   assign fill_line = stage_line_reg;
+  assign fill_way = fill_way_reg;
   assign drop_line = drop_line_mux;
 
   // Fill stage, loaded only while empty
@@ -323,6 +339,38 @@ module br_icache_mshr #(
     if (stage_load) stage_line_reg <= fill_line_mux;
   end
 
+  // Victim choice from registers: the set of the line whose first beat came
+  // in the last cycle, masked by the ways that other entries have taken in
+  // it. A line whose last beat follows its first at once takes the way as it
+  // is chosen.
+  always @(posedge clk) begin
+    if (rst) victim_req_reg <= {MSHRS{1'b0}};
+    else victim_req_reg <= beat_hit & ~beat_seen;
+  end
+
+  always @(posedge clk) begin
+    if (rst) victim_set_reg <= {`BR_IC_SET_W{1'b0}};
+    else victim_set_reg <= arrive_line[`BR_IC_SET_W-1:0];
+  end
+
+  assign victim_set = victim_set_reg;
+
+  always @* begin
+    victim_mask = {`BR_IC_WAYS{1'b0}};
+    stage_way = {`BR_IC_WAY_W{1'b0}};
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      if (way_valid[entry] &&
+          (lines[entry*`BR_LADDR_W+:`BR_IC_SET_W] == victim_set_reg))
+        victim_mask = victim_mask |
+            ({{(`BR_IC_WAYS - 1) {1'b0}}, 1'b1} << ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W]);
+      if (stage_pick[entry]) stage_way = stage_way | ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_load) fill_way_reg <= (|(stage_pick & victim_req_reg)) ? victim_way : stage_way;
+  end
+
   // Entries
   generate
     for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_entry
@@ -333,6 +381,8 @@ module br_icache_mshr #(
       reg poison_reg;
       reg err_reg;
       reg half_reg;
+      reg way_valid_reg;
+      reg [`BR_IC_WAY_W-1:0] way_reg;
       reg [`BR_LADDR_W-1:0] line_reg;
       reg [`BR_LINE_W-1:0] data_reg;
       wire alloc_dm0;
@@ -395,12 +445,25 @@ module br_icache_mshr #(
         end
       end
 
+      // Victim way, held until the entry retires
+      always @(posedge clk) begin
+        if (rst || retire[idx] || alloc[idx]) way_valid_reg <= 1'b0;
+        else if (victim_req_reg[idx]) way_valid_reg <= 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (victim_req_reg[idx]) way_reg <= victim_way;
+      end
+
       assign valid[idx] = valid_reg;
       assign sent[idx] = sent_reg;
       assign done[idx] = done_reg;
       assign poisoned[idx] = poison_reg;
       assign err[idx] = err_reg;
       assign half[idx] = half_reg;
+      assign beat_seen[idx] = beat_reg;
+      assign way_valid[idx] = way_valid_reg;
+      assign ways[idx*`BR_IC_WAY_W+:`BR_IC_WAY_W] = way_reg;
       assign lines[idx*`BR_LADDR_W+:`BR_LADDR_W] = line_reg;
       assign datas[idx*`BR_LINE_W+:`BR_LINE_W] = data_reg;
     end

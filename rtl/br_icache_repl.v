@@ -1,9 +1,10 @@
 `include "br_defs.vh"
 
 // Way prediction and tree-PLRU state of the instruction cache, one entry per
-// set in flops. Both tables learn from every demand hit and every fill, and
-// the fill's victim is the lowest invalid way or else the PLRU way. Hits
-// reach the PLRU state a cycle late, through registers of their own.
+// set in flops. Both tables learn from every demand hit and every fill. The
+// fill's victim is the lowest invalid way, else the PLRU way, leaving out the
+// ways that other lines in flight to the set have taken while one is left.
+// Hits reach the PLRU state a cycle late, through registers of their own.
 module br_icache_repl (
     input wire clk,
     input wire rst,
@@ -25,6 +26,7 @@ module br_icache_repl (
     // Victim for the fill set
     input  wire [`BR_IC_SET_W-1:0] victim_set,
     input  wire [ `BR_IC_WAYS-1:0] victim_valid,
+    input  wire [ `BR_IC_WAYS-1:0] victim_mask,
     output reg  [`BR_IC_WAY_W-1:0] victim_way,
 
     // Fill
@@ -48,6 +50,7 @@ module br_icache_repl (
   reg [`BR_IC_SET_W-1:0] touch1_set_reg;
   reg [`BR_IC_WAY_W-1:0] touch1_way_reg;
   reg [PLRU_W-1:0] victim_plru;
+  reg [`BR_IC_WAY_W-1:0] plru_way;
   reg victim_found;
   integer way;
 
@@ -85,12 +88,21 @@ module br_icache_repl (
   // Victim choice
   always @* begin
     victim_plru  = plru_reg[victim_set*PLRU_W+:PLRU_W];
-    victim_way   = plru_victim(victim_plru);
+    plru_way     = plru_victim(victim_plru);
+    victim_way   = plru_way;
     victim_found = 1'b0;
     for (way = 0; way < `BR_IC_WAYS; way = way + 1) begin
-      if (!victim_found && !victim_valid[way]) begin
+      if (!victim_found && !victim_valid[way] && !victim_mask[way]) begin
         victim_way   = way[`BR_IC_WAY_W-1:0];
         victim_found = 1'b1;
+      end
+    end
+    if (!victim_found && victim_mask[plru_way]) begin
+      for (way = 0; way < `BR_IC_WAYS; way = way + 1) begin
+        if (!victim_found && !victim_mask[way]) begin
+          victim_way   = way[`BR_IC_WAY_W-1:0];
+          victim_found = 1'b1;
+        end
       end
     end
   end

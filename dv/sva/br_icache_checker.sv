@@ -46,6 +46,8 @@ module br_icache_checker #(
     input logic                         pf_alloc_go,
     input logic [      `BR_LADDR_W-1:0] pf_alloc_pa_reg,
     input logic                         pf_room,
+    input logic [      `BR_IC_WAYS-1:0] victim_mask,
+    input logic [     `BR_IC_WAY_W-1:0] victim_way,
     input logic                         rd_valid,
     input logic                         replay,
     input logic                         fill_go,
@@ -179,6 +181,12 @@ module br_icache_checker #(
       pf_alloc_pa_reg
   ));
 
+  // A victim is never a way that another line in flight to the set has
+  // taken, while a way is left
+  a_victim_unmasked :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && !$isunknown({victim_mask, victim_way}) && !(&victim_mask) |-> !victim_mask[victim_way]);
+
   // MSHRs and fills
   a_mshr_unique :
   assert property (@(posedge clk) disable iff (rst) !duplicate);
@@ -199,6 +207,8 @@ module br_icache_checker #(
       probe_valid && probe_ready, 2
   ));
 
+  c_victim_masked :
+  cover property (@(posedge clk) disable iff (rst) victim_mask != '0);
   c_pf_refused :
   cover property (@(posedge clk) disable iff (rst) pf_alloc_go && pf_room && pf_alloc_held);
   c_dm_owed :
