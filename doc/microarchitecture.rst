@@ -712,13 +712,15 @@ walker's wide muxes.
 Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst
                                                                           slack
 ========================================== ========= ======= ============ =====
-br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,688     1,177   1,040        -120 ps
+br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,737     1,184   1,048        -229 ps
 br_crit (``make synth SYNTH_TOP=br_crit``) 604       123     80           +849 ps
 ========================================== ========= ======= ============ =====
 
 Ports are timed with 500 ps of input and output delay, so the lookups count
-as ports here. The worst br_pfe path (-120 ps) runs from the probe pointer
-port through the report into the cursor's distance. In br_ifu the probe pointer and the
+as ports here. The worst br_pfe path (-229 ps) runs from the probe pointer
+port through the report into the cursor's position. Its slack moves by a few
+hundred picoseconds between runs with unrelated changes, because the report
+and the cursor update form one deep cone. In br_ifu the probe pointer and the
 block fields come from FTQ flops. A static timing run on the synthesized
 br_ifu netlist (``make synth``, then OpenSTA without wire loads) gave these
 worst paths into br_pfe and br_crit:
