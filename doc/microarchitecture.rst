@@ -712,15 +712,15 @@ walker's wide muxes.
 Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst
                                                                           slack
 ========================================== ========= ======= ============ =====
-br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,737     1,184   1,048        -229 ps
+br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,720     1,184   1,053        +30 ps
 br_crit (``make synth SYNTH_TOP=br_crit``) 604       123     80           +849 ps
 ========================================== ========= ======= ============ =====
 
 Ports are timed with 500 ps of input and output delay, so the lookups count
-as ports here. The worst br_pfe path (-229 ps) runs from the probe pointer
-port through the report into the cursor's position. Its slack moves by a few
-hundred picoseconds between runs with unrelated changes, because the report
-and the cursor update form one deep cone. In br_ifu the probe pointer and the
+as ports here. The worst br_pfe path (+30 ps) runs from the probe pointer
+port through the report into the cursor. Its slack moves by a few hundred
+picoseconds between runs with small changes elsewhere in the unit, because
+the report and the cursor update form one deep cone. In br_ifu the probe pointer and the
 block fields come from FTQ flops. A static timing run on the synthesized
 br_ifu netlist (``make synth``, then OpenSTA without wire loads) gave these
 worst paths into br_pfe and br_crit:
@@ -728,20 +728,20 @@ worst paths into br_pfe and br_crit:
 ====================================================================== ========
 Path                                                                   Slack
 ====================================================================== ========
-Reset port through the ITLB prefetch lookup into the translation       +43 ps
+Issue register through the ITLB prefetch lookup into the translation   +340 ps
 register
-Pending squash restart into the cursor                                 +125 ps
-Into the prefetch queue                                                +503 ps
-Into br_crit                                                           +632 ps
+Pending squash restart into the cursor                                 +127 ps
+Into the prefetch queue                                                +565 ps
+Into br_crit                                                           +849 ps
 ====================================================================== ========
 
 Paths that start in br_pfe and run through ``pr_*`` into br_sel's dispatch
-and the decoder's fetch buffer were 728 ps over in the same run. The whole
+and the decoder's fetch buffer were 728 ps over in an earlier run. The whole
 design misses the clock elsewhere, so the synthesis slack of br_ifu says
 little about these paths.
 
 With prefetch the cold_stream program (``make prog-cold_stream SEED=1``)
-takes 1,015 cycles. Before br_pfe was connected it took 6,303.
+takes 1,004 cycles. Before br_pfe was connected it took 6,303.
 
 br_crit (criticality)
 ---------------------

@@ -158,7 +158,9 @@ module br_pfe (
 
   // Report
   wire walk_negative = walk_pos[POS_W-1];
-  wire walk_behind = walk_negative || (walk_pos < {{(POS_W - 4) {1'b0}}, block_start[4:1]});
+  wire behind_stored = walk_pos < {{(POS_W - 4) {1'b0}}, probe_start[4:1]};
+  wire behind_enq = walk_pos < {{(POS_W - 4) {1'b0}}, enq_start[4:1]};
+  wire walk_behind = walk_negative || (stored ? behind_stored : behind_enq);
 
   // The compares run on both block sources and the stored flag picks one
   // after them, which keeps the source mux off the report's path
@@ -242,7 +244,9 @@ module br_pfe (
   wire cut_stepped = sq_valid && !br_ptr_older(br_ptr_inc(probe_ptr), squash_tail);
   wire cut = block_done ? cut_stepped : cut_held;
   wire restart_mismatch = block_valid && !pend && stream_reg && !walk_matches;
-  wire target_walked = walk_valid && (block_target == walk_start) &&
+  wire target_stored = probe_target == walk_start;
+  wire target_enq = enq_target == walk_start;
+  wire target_walked = walk_valid && (stored ? target_stored : target_enq) &&
       !walk_dist[POS_W-1] && (!walk_miss || walk_covers);
   reg restart;
   reg [VA_W-1:0] restart_pc;
