@@ -621,7 +621,11 @@ behind by a cycle at a taken branch therefore stays one cycle behind rather
 than losing a cycle at every stream.
 
 The reporter looks at the block at the probe pointer, or at the block being
-enqueued when the pointer is at the tail. For a stream start it needs the
+enqueued when the pointer is at the tail. br_pfe keeps its own copy of the
+tail, moved by the FTQ's rule (to ``sq_ptr`` + 1 on a squash, else one on
+an enqueue), so this choice starts from a local register rather than from
+the FTQ's widely loaded one. The bound checker compares the copy with
+``tail_ptr`` every cycle. For a stream start it needs the
 walker on that stream. It reports the block when the walker's distance
 reaches the block's end_rel (present, uncovered PC at the end) or when the
 walk has missed (not present, uncovered PC at the cursor if the cursor lies
@@ -638,7 +642,10 @@ as a miss, so every block is reported uncovered from its start.
 The prefetch side follows the probe pointer. For a block that is not present
 it takes the 64-byte lines from the first uncovered PC to the block end (one
 or two) and, one cycle later, writes those that the queue and the issue
-register do not hold into the 16-line queue. The queue head is translated on
+register do not hold into the 16-line queue. Only the line offset of the
+second line is added in the cycle of the FTQ read. When the second line lies
+in the next 4 KiB page, its upper bits are added in the stage register one
+cycle later, and the lines wait there for that cycle. The queue head is translated on
 the ITLB prefetch port, repeated until it hits (a miss starts a prefetch
 walk). The ITLB answer is registered before the queue acts on it, and the
 next line is looked up in the meantime, so a line can leave every cycle. A
@@ -708,13 +715,15 @@ walker's wide muxes.
 Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst
                                                                           slack
 ========================================== ========= ======= ============ =====
-br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,688     1,177   1,040        -120 ps
+br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,720     1,184   1,053        +30 ps
 br_crit (``make synth SYNTH_TOP=br_crit``) 604       123     80           +849 ps
 ========================================== ========= ======= ============ =====
 
 Ports are timed with 500 ps of input and output delay, so the lookups count
-as ports here. The worst br_pfe path (-120 ps) runs from the probe pointer
-port through the report into the cursor's distance. In br_ifu the probe pointer and the
+as ports here. The worst br_pfe path (+30 ps) runs from the probe pointer
+port through the report into the cursor. Its slack moves by a few hundred
+picoseconds between runs with small changes elsewhere in the unit, because
+the report and the cursor update form one deep cone. In br_ifu the probe pointer and the
 block fields come from FTQ flops. A static timing run on the synthesized
 br_ifu netlist (``make synth``, then OpenSTA without wire loads) gave these
 worst paths into br_pfe and br_crit:
@@ -722,20 +731,20 @@ worst paths into br_pfe and br_crit:
 ====================================================================== ========
 Path                                                                   Slack
 ====================================================================== ========
-Reset port through the ITLB prefetch lookup into the translation       +43 ps
+Issue register through the ITLB prefetch lookup into the translation   +340 ps
 register
-Pending squash restart into the cursor                                 +125 ps
-Into the prefetch queue                                                +503 ps
-Into br_crit                                                           +632 ps
+Pending squash restart into the cursor                                 +127 ps
+Into the prefetch queue                                                +565 ps
+Into br_crit                                                           +849 ps
 ====================================================================== ========
 
 Paths that start in br_pfe and run through ``pr_*`` into br_sel's dispatch
-and the decoder's fetch buffer were 728 ps over in the same run. The whole
+and the decoder's fetch buffer were 728 ps over in an earlier run. The whole
 design misses the clock elsewhere, so the synthesis slack of br_ifu says
 little about these paths.
 
 With prefetch the cold_stream program (``make prog-cold_stream SEED=1``)
-takes 1,015 cycles. Before br_pfe was connected it took 6,303.
+takes 1,004 cycles. Before br_pfe was connected it took 6,303.
 
 br_crit (criticality)
 ---------------------
@@ -1121,11 +1130,33 @@ A hit answers one cycle after the request, a way replay one cycle later, a
 miss two cycles after its line is filled. dm_kill drops the responses of
 requests accepted before it; a request accepted in the kill cycle is kept.
 fence.i comes with dm_kill, and no demand request is issued in its cycle. A
-completed fill waits for at most two demand reads. A prefetch is taken into
-a stage register and filtered against the tags and MSHRs in the next cycle.
-The stage holds while fewer than two MSHRs are free (pf_req_ready is then
-low), and a line that is present or already held is dropped. Windows delivered up to the cycle of a
-probe acknowledgement count as read before the probe.
+completed fill waits for at most two demand reads. Windows delivered up to
+the cycle of a probe acknowledgement count as read before the probe.
+
+An MSHR sends its read in the cycle it is allocated when it is the cycle's
+first requester and no older read is waiting. Any other read goes out from
+a hold register, which takes the oldest waiting entry whenever it is empty
+or its read is taken, and which also keeps a direct read that
+``m_axi_arready`` did not take. An MSHR is freed by the fill write of its
+line. The line enters the fill stage with its last beat and is written in
+the next cycle unless a demand read holds the macros, so at a 20-cycle L2 an
+MSHR is held for 22 cycles plus any wait for the macros or the R channel
+(23.5 on average in the unit testbench's cold stream). The victim way is
+chosen in the cycle after the line's first beat, from registers, and it
+leaves out the ways that other lines in flight to the same set have taken,
+as long as one is left. A miss found in the cycle of ``dm_kill`` still
+allocates its MSHR and fills its line, as a prefetch would, so the kill does
+not reach the read address channel.
+
+A prefetch passes two registers. In the first it is checked against the
+tags and the MSHRs, and a line that either holds is dropped (a line being
+filled in that cycle is still held by its MSHR). In the second it is offered
+to the MSHR file, after the demand misses of the cycle, and it may take the
+last free MSHR. The file drops it if an entry took the line in the meantime
+or a demand miss took the last free entry. It waits in the second register
+while all MSHRs are busy, and while a demand miss that found them all busy
+waits for one, so that miss gets the first MSHR to free. ``pf_req_ready``
+comes from these registers alone.
 
 br_dec
 ~~~~~~

@@ -1,12 +1,15 @@
 `include "br_defs.vh"
 
 // Miss status holding registers and the AXI read master of the instruction
-// cache. Entry i owns AXI ID i, collects the two beats of its line and then
-// either offers the line for a fill or, when poisoned or failed, retires on
-// its own. A line enters the fill stage as its last beat arrives, or later
-// when the stage is busy, and is offered from there, so the arrays write from
-// registers. Up to two demand misses and one prefetch allocate per cycle, and
-// each of them first checks that no entry already holds its line.
+// cache. Entry i owns AXI ID i and sends its read in the cycle it allocates,
+// when no older read is waiting. It collects the two beats of its line and
+// then either offers the line for a fill or, when poisoned or failed, retires
+// on its own. The fill's victim way is chosen in the cycle after the first
+// beat, away from the ways that other lines in flight to that set have
+// taken. A line enters the fill stage as its last beat arrives, or later
+// when the stage is busy, and the entry frees with the fill write. Up to two
+// demand misses and one prefetch allocate per cycle, demand first, and each
+// of them first checks that no entry already holds its line.
 module br_icache_mshr #(
     parameter MSHRS = `BR_IC_MSHRS,
     parameter RESET_QUIET = 128,
@@ -28,17 +31,22 @@ module br_icache_mshr #(
     input  wire                   pf_valid,
     input  wire [`BR_LADDR_W-1:0] pf_line,
     output wire                   pf_room,
+    output wire                   pf_room_next,
 
     // Probe and fence.i
     input wire                   probe_valid,
     input wire [`BR_LADDR_W-1:0] probe_line,
     input wire                   fence_valid,
 
+    // Victim choice
+    output wire [`BR_IC_SET_W-1:0] victim_set,
+    output reg  [ `BR_IC_WAYS-1:0] victim_mask,
+    input  wire [`BR_IC_WAY_W-1:0] victim_way,
+
     // Completed line for the arrays
     output wire                    fill_pending,
-    output wire                    fill_stage_load,
-    output wire [`BR_IC_SET_W-1:0] fill_stage_set,
     output wire                    fill_req,
+    output wire [`BR_IC_WAY_W-1:0] fill_way,
     output wire [ `BR_LADDR_W-1:0] fill_line,
     output reg  [  `BR_LINE_W-1:0] fill_data,
     input  wire                    fill_ack,
@@ -69,9 +77,7 @@ module br_icache_mshr #(
     output wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines
 );
 
-  localparam COUNT_W = 5;
   localparam OFFSET_W = 5;
-  localparam [COUNT_W-1:0] PF_RESERVE = 2;
 
   wire [MSHRS-1:0] valid;
   wire [MSHRS-1:0] sent;
@@ -79,20 +85,30 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] poisoned;
   wire [MSHRS-1:0] err;
   wire [MSHRS-1:0] half;
+  wire [MSHRS-1:0] beat_seen;
+  wire [MSHRS-1:0] way_valid;
+  wire [MSHRS*`BR_IC_WAY_W-1:0] ways;
   wire [MSHRS*`BR_LADDR_W-1:0] lines;
   wire [MSHRS*`BR_LINE_W-1:0] datas;
 
   reg [MSHRS-1:0] stage_reg;
   reg [`BR_LADDR_W-1:0] stage_line_reg;
-  reg ar_valid_reg;
+  reg [`BR_IC_WAY_W-1:0] fill_way_reg;
+  reg [MSHRS-1:0] victim_req_reg;
+  reg [`BR_IC_SET_W-1:0] victim_set_reg;
+  reg [`BR_IC_WAY_W-1:0] stage_way;
+  reg ar_hold_reg;
   reg [`BR_AXI_ID_W-1:0] ar_id_reg;
   reg [`BR_PA_W-1:0] ar_addr_reg;
   reg [QUIET_W-1:0] quiet_reg;
+  reg room_reg;
 
   wire [MSHRS-1:0] free;
   wire [MSHRS-1:0] free_first;
   wire [MSHRS-1:0] free_second;
   wire [MSHRS-1:0] free_third;
+  wire free_any;
+  reg free_two;
   wire [MSHRS-1:0] dm0_match;
   wire [MSHRS-1:0] dm1_match;
   wire [MSHRS-1:0] pf_match;
@@ -103,14 +119,14 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] dm0_slot;
   wire [MSHRS-1:0] dm1_slot;
   wire [MSHRS-1:0] pf_slot;
-  wire [COUNT_W-1:0] free_count;
-  wire [COUNT_W-1:0] demand_takes;
+  wire [MSHRS-1:0] alloc;
+  wire [MSHRS-1:0] retire;
 
   wire [MSHRS-1:0] ar_pending;
   wire [MSHRS-1:0] ar_pick;
   wire [MSHRS-1:0] ar_sel;
-  wire ar_bypass;
-  wire ar_free;
+  wire ar_waiting;
+  wire ar_direct;
   wire ar_load;
   wire [`BR_LADDR_W-1:0] new_line;
   wire new_half;
@@ -126,6 +142,7 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] arrive_cand;
   wire [MSHRS-1:0] stage_pick;
   wire stage_live;
+  wire stage_load;
   wire [MSHRS-1:0] drop_cand;
   wire [MSHRS-1:0] drop_sel;
   reg [`BR_LADDR_W-1:0] fill_line_mux;
@@ -154,15 +171,6 @@ module br_icache_mshr #(
     end
   endfunction
 
-  function [COUNT_W-1:0] popcount;
-    input [MSHRS-1:0] bits;
-    integer i;
-    begin
-      popcount = {COUNT_W{1'b0}};
-      for (i = 0; i < MSHRS; i = i + 1) popcount = popcount + bits[i];
-    end
-  endfunction
-
   // Line matches
   genvar idx;
   generate
@@ -174,45 +182,70 @@ module br_icache_mshr #(
     end
   endgenerate
 
-  // Allocation: demand window 0, demand window 1, then the prefetch. A
-  // prefetch must leave one entry free for demand.
+  // Allocation: demand window 0, demand window 1, then the prefetch, each
+  // into the lowest entry left free. A prefetch may take the last entry.
   assign free = ~valid;
   assign free_first = lowest(free);
   assign free_second = lowest(free & ~free_first);
   assign free_third = lowest(free & ~free_first & ~free_second);
-  assign free_count = popcount(free);
 
-  assign dm0_take = dm0_valid && !(|dm0_match) && (|free_first);
+  // The take decisions count free entries in parallel rather than through
+  // the lowest-bit chains, which only steer the slots
+  assign free_any = |free;
+
+  always @* begin
+    free_two = 1'b0;
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      if (free[entry] && |(free & ~({MSHRS{1'b1}} >> (MSHRS - 1 - entry)))) free_two = 1'b1;
+    end
+  end
+
+  assign dm0_take = dm0_valid && !(|dm0_match) && free_any;
   assign dm0_slot = free_first;
   assign dm1_take = dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) &&
-      (dm0_take ? (|free_second) : (|free_first));
+      (dm0_take ? free_two : free_any);
   assign dm1_slot = dm0_take ? free_second : free_first;
   assign dm_no_room = (dm0_valid && !(|dm0_match) && !dm0_take) ||
       (dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) && !dm1_take);
-  assign demand_takes = {{(COUNT_W - 1) {1'b0}}, dm0_take} + {{(COUNT_W - 1) {1'b0}}, dm1_take};
+  assign pf_slot = (dm0_take && dm1_take) ? free_third :
+      (dm0_take || dm1_take) ? free_second : free_first;
   assign pf_take = pf_valid && !(|pf_match) && !(dm0_valid && (pf_line == dm0_line)) &&
-      !(dm1_valid && (pf_line == dm1_line)) && (free_count >= demand_takes + PF_RESERVE);
-  // A prefetch is taken only while it would leave an entry for demand
-  assign pf_room = (free_count >= PF_RESERVE);
-  assign pf_slot = (demand_takes == 0) ? free_first :
-      (demand_takes == 1) ? free_second : free_third;
+      !(dm1_valid && (pf_line == dm1_line)) &&
+      ((dm0_take && dm1_take) ? (|free_third) : (dm0_take || dm1_take) ? free_two : free_any);
 
-  // Read address channel
+  generate
+    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_alloc
+      assign alloc[idx] = (dm0_take && dm0_slot[idx]) || (dm1_take && dm1_slot[idx]) ||
+          (pf_take && pf_slot[idx]);
+    end
+  endgenerate
+
+  // The prefetch side sees a registered copy of the free-entry check, which
+  // keeps the entry state off its queue. A prefetch that loses the last
+  // entry to a demand miss in the same cycle is dropped.
+  assign pf_room_next = rst || !(&((valid & ~retire) | alloc));
+
+  always @(posedge clk) begin
+    room_reg <= pf_room_next;
+  end
+
+  assign pf_room = room_reg;
+
+  // Read address channel. With no older read waiting, the first requester
+  // of this cycle offers its read directly, which always allocates the
+  // lowest free entry. Every other read goes out from the hold registers: a
+  // direct read that was not taken, or the oldest entry still to send, loaded
+  // as the registers free up.
   assign quiet_done = (quiet_reg == RESET_QUIET);
-  // With nothing older waiting, the first valid requester in priority order
-  // goes straight into the address register when it allocates, and then it
-  // has the lowest free slot. The address is chosen by the requests alone and
-  // loaded whenever the register may change, so the line compares reach only
-  // the valid bit. A later requester that allocates instead waits a cycle.
   assign new_line = dm0_valid ? dm0_line : dm1_valid ? dm1_line : pf_line;
   assign new_half = dm0_valid ? dm0_half : dm1_valid ? dm1_half : 1'b0;
   assign new_take = dm0_valid ? dm0_take : dm1_valid ? dm1_take : pf_take;
   assign ar_pending = valid & ~sent;
-  assign ar_bypass = !(|ar_pending);
-  assign ar_pick = ar_bypass ? free_first : lowest(ar_pending);
-  assign ar_sel = (ar_bypass && !new_take) ? {MSHRS{1'b0}} : ar_pick;
-  assign ar_free = !ar_valid_reg || axi_arready;
-  assign ar_load = quiet_done && (|ar_sel) && ar_free;
+  assign ar_waiting = |ar_pending;
+  assign ar_pick = lowest(ar_pending);
+  assign ar_direct = quiet_done && !ar_hold_reg && !ar_waiting && new_take;
+  assign ar_load = quiet_done && ar_waiting && (!ar_hold_reg || axi_arready);
+  assign ar_sel = ar_direct ? free_first : ar_load ? ar_pick : {MSHRS{1'b0}};
 
   // We issue no read for RESET_QUIET cycles after reset, so that replies to
   // reads from before the reset drain before their IDs are used again. The
@@ -223,22 +256,25 @@ module br_icache_mshr #(
   end
 
   always @(posedge clk) begin
-    if (rst) ar_valid_reg <= 1'b0;
-    else if (ar_load) ar_valid_reg <= 1'b1;
-    else if (axi_arready) ar_valid_reg <= 1'b0;
+    if (rst) ar_hold_reg <= 1'b0;
+    else if (ar_direct) ar_hold_reg <= !axi_arready;
+    else if (ar_load) ar_hold_reg <= 1'b1;
+    else if (axi_arready) ar_hold_reg <= 1'b0;
   end
 
+  // The hold registers load whenever they may change, picked by registers
+  // alone, so the allocation decision reaches only their valid bit
   always @(posedge clk) begin
-    if (ar_free) begin
-      ar_id_reg <= encode(ar_pick);
-      ar_addr_reg <= ar_bypass ? {new_line, new_half, {OFFSET_W{1'b0}}} :
-          {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}};
+    if (!ar_hold_reg || axi_arready) begin
+      ar_id_reg   <= ar_waiting ? encode(ar_pick) : encode(free_first);
+      ar_addr_reg <= ar_waiting ? {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}} :
+          {new_line, new_half, {OFFSET_W{1'b0}}};
     end
   end
 
-  assign axi_arvalid = ar_valid_reg && !rst;
-  assign axi_arid = ar_id_reg;
-  assign axi_araddr = ar_addr_reg;
+  assign axi_arvalid = (ar_hold_reg || ar_direct) && !rst;
+  assign axi_arid = ar_hold_reg ? ar_id_reg : encode(free_first);
+  assign axi_araddr = ar_hold_reg ? ar_addr_reg : {new_line, new_half, {OFFSET_W{1'b0}}};
   assign axi_arlen = 8'd1;
   assign axi_arsize = `BR_AXI_SIZE_32B;
   assign axi_arburst = `BR_AXI_BURST_WRAP;
@@ -263,7 +299,7 @@ module br_icache_mshr #(
   assign stage_pick = (|fill_cand) ? fill_sel : arrive_cand;
   assign stage_live = |(stage_reg & valid & ~poisoned & ~err);
   assign fill_pending = |fill_cand;
-  assign fill_stage_load = !stage_live && (|stage_pick);
+  assign stage_load = !stage_live && (|stage_pick);
   assign fill_req   = stage_live;
   assign drop_cand  = valid & done & (poisoned | err);
   assign drop_sel   = lowest(drop_cand);
@@ -288,8 +324,8 @@ module br_icache_mshr #(
     fill_line_mux = (|fill_cand) ? pending_line : arrive_line;
   end
 
-  assign fill_stage_set = fill_line_mux[`BR_IC_SET_W-1:0];
   assign fill_line = stage_line_reg;
+  assign fill_way = fill_way_reg;
   assign drop_line = drop_line_mux;
 
   // Fill stage, loaded only while empty
@@ -300,7 +336,39 @@ module br_icache_mshr #(
   end
 
   always @(posedge clk) begin
-    if (fill_stage_load) stage_line_reg <= fill_line_mux;
+    if (stage_load) stage_line_reg <= fill_line_mux;
+  end
+
+  // Victim choice from registers: the set of the line whose first beat came
+  // in the last cycle, masked by the ways that other entries have taken in
+  // it. A line whose last beat follows its first at once takes the way as it
+  // is chosen.
+  always @(posedge clk) begin
+    if (rst) victim_req_reg <= {MSHRS{1'b0}};
+    else victim_req_reg <= beat_hit & ~beat_seen;
+  end
+
+  always @(posedge clk) begin
+    if (rst) victim_set_reg <= {`BR_IC_SET_W{1'b0}};
+    else victim_set_reg <= arrive_line[`BR_IC_SET_W-1:0];
+  end
+
+  assign victim_set = victim_set_reg;
+
+  always @* begin
+    victim_mask = {`BR_IC_WAYS{1'b0}};
+    stage_way = {`BR_IC_WAY_W{1'b0}};
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      if (way_valid[entry] &&
+          (lines[entry*`BR_LADDR_W+:`BR_IC_SET_W] == victim_set_reg))
+        victim_mask = victim_mask |
+            ({{(`BR_IC_WAYS - 1) {1'b0}}, 1'b1} << ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W]);
+      if (stage_pick[entry]) stage_way = stage_way | ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_load) fill_way_reg <= (|(stage_pick & victim_req_reg)) ? victim_way : stage_way;
   end
 
   // Entries
@@ -313,24 +381,25 @@ module br_icache_mshr #(
       reg poison_reg;
       reg err_reg;
       reg half_reg;
+      reg way_valid_reg;
+      reg [`BR_IC_WAY_W-1:0] way_reg;
       reg [`BR_LADDR_W-1:0] line_reg;
       reg [`BR_LINE_W-1:0] data_reg;
       wire alloc_dm0;
       wire alloc_dm1;
       wire alloc_pf;
-      wire retire;
       wire poison;
       wire beat_half;
 
       assign alloc_dm0 = dm0_take && dm0_slot[idx];
       assign alloc_dm1 = dm1_take && dm1_slot[idx];
       assign alloc_pf = pf_take && pf_slot[idx];
-      assign retire = (fill_ack && stage_reg[idx]) || drop_sel[idx];
+      assign retire[idx] = (fill_ack && stage_reg[idx]) || drop_sel[idx];
       assign poison = (probe_valid && probe_match[idx]) || (fence_valid && valid_reg);
       assign beat_half = half_reg ^ beat_reg;
 
       always @(posedge clk) begin
-        if (rst || retire) begin
+        if (rst || retire[idx]) begin
           valid_reg  <= 1'b0;
           sent_reg   <= 1'b0;
           beat_reg   <= 1'b0;
@@ -339,13 +408,13 @@ module br_icache_mshr #(
           err_reg    <= 1'b0;
         end else if (alloc_dm0 || alloc_dm1 || alloc_pf) begin
           valid_reg  <= 1'b1;
-          sent_reg   <= ar_load && ar_sel[idx];
+          sent_reg   <= ar_sel[idx];
           beat_reg   <= 1'b0;
           done_reg   <= 1'b0;
           poison_reg <= 1'b0;
           err_reg    <= 1'b0;
         end else begin
-          if (ar_load && ar_sel[idx]) sent_reg <= 1'b1;
+          if (ar_sel[idx]) sent_reg <= 1'b1;
           if (beat_hit[idx]) begin
             beat_reg <= 1'b1;
             if (axi_rlast) done_reg <= 1'b1;
@@ -376,12 +445,25 @@ module br_icache_mshr #(
         end
       end
 
+      // Victim way, held until the entry retires
+      always @(posedge clk) begin
+        if (rst || retire[idx] || alloc[idx]) way_valid_reg <= 1'b0;
+        else if (victim_req_reg[idx]) way_valid_reg <= 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (victim_req_reg[idx]) way_reg <= victim_way;
+      end
+
       assign valid[idx] = valid_reg;
       assign sent[idx] = sent_reg;
       assign done[idx] = done_reg;
       assign poisoned[idx] = poison_reg;
       assign err[idx] = err_reg;
       assign half[idx] = half_reg;
+      assign beat_seen[idx] = beat_reg;
+      assign way_valid[idx] = way_valid_reg;
+      assign ways[idx*`BR_IC_WAY_W+:`BR_IC_WAY_W] = way_reg;
       assign lines[idx*`BR_LADDR_W+:`BR_LADDR_W] = line_reg;
       assign datas[idx*`BR_LINE_W+:`BR_LINE_W] = data_reg;
     end

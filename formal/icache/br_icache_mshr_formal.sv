@@ -17,6 +17,7 @@ module br_icache_mshr_formal (
     input logic                      fence_valid,
     input logic                      fill_ack,
     input logic                      axi_arready,
+    input logic [    `BR_IC_WAY_W-1:0] victim_way,
     input logic                      axi_rvalid,
     input logic [  `BR_AXI_ID_W-1:0] axi_rid,
     input logic [`BR_AXI_DATA_W-1:0] axi_rdata,
@@ -29,8 +30,6 @@ module br_icache_mshr_formal (
   logic                         dm_no_room;
   logic                         pf_room;
   logic                         fill_pending;
-  logic                         fill_stage_load;
-  logic [     `BR_IC_SET_W-1:0] fill_stage_set;
   logic                         fill_req;
   logic [      `BR_LADDR_W-1:0] fill_line;
   logic [       `BR_LINE_W-1:0] fill_data;
@@ -67,13 +66,16 @@ module br_icache_mshr_formal (
       .pf_valid       (pf_valid && pf_room),
       .pf_line        (pf_line),
       .pf_room        (pf_room),
+      .pf_room_next   (),
       .probe_valid    (probe_valid),
       .probe_line     (probe_line),
       .fence_valid    (fence_valid),
+      .victim_set     (),
+      .victim_mask    (),
+      .victim_way     (victim_way),
       .fill_pending   (fill_pending),
-      .fill_stage_load(fill_stage_load),
-      .fill_stage_set (fill_stage_set),
       .fill_req       (fill_req),
+      .fill_way       (),
       .fill_line      (fill_line),
       .fill_data      (fill_data),
       .fill_ack       (fill_ack && fill_req),
