@@ -146,8 +146,9 @@ module br_sel (
   localparam REL_W = `BR_REL_W;
   localparam WR_COUNT_W = 4;
   localparam BASE_W = 2;
-  localparam DEPTH = `BR_FTQ_DEPTH;
   localparam IDX_W = `BR_FTQ_IDX_W;
+  // One copy entry for every index value, so no read passes the end
+  localparam COPIES = 1 << IDX_W;
   localparam [REL_W-1:0] REL_WINDOW = 6'd16;
 
   // Micro-op cache path
@@ -213,7 +214,7 @@ module br_sel (
   );
 
   // Start window bit of every block, for the rel of a late-miss PC
-  reg [DEPTH-1:0] block_base_reg;
+  reg [COPIES-1:0] block_base_reg;
 
   always @(posedge clk) begin
     if (enq_valid && enq_ready) block_base_reg[tail_ptr[IDX_W-1:0]] <= enq_start[5];
@@ -237,7 +238,7 @@ module br_sel (
   // Blocks the decoder reads from their second window, because their
   // stream starts there. The decoder counts rel from that window, so every
   // rel that crosses between br_dec and the FTQ is moved by one window.
-  reg [DEPTH-1:0] shifted_reg;
+  reg [COPIES-1:0] shifted_reg;
   wire fb_shift;
 
   always @(posedge clk) begin

@@ -68,6 +68,8 @@ module br_sel_merge (
   localparam VA_W = `BR_VA_W;
   localparam PTR_W = `BR_FTQ_PTR_W;
   localparam IDX_W = `BR_FTQ_IDX_W;
+  // One copy entry for every index value, so no read passes the end
+  localparam COPIES = 1 << IDX_W;
   localparam REL_W = `BR_REL_W;
   localparam COUNT_W = `BR_UOPQ_PTR_W;
   localparam WR_COUNT_W = 4;
@@ -91,9 +93,9 @@ module br_sel_merge (
   // Copy of every FTQ block's start, end and break bit. A front-end squash
   // at N ends N just past the start of its kept instruction and marks the
   // break, so the block after N is expected at its own start.
-  reg [DEPTH*VA_W-1:0] block_start_reg;
-  reg [DEPTH*REL_W-1:0] block_end_reg;
-  reg [DEPTH-1:0] block_brk_reg;
+  reg [COPIES*VA_W-1:0] block_start_reg;
+  reg [COPIES*REL_W-1:0] block_end_reg;
+  reg [COPIES-1:0] block_brk_reg;
 
   always @(posedge clk) begin
     if (enq_valid && enq_ready) begin

@@ -76,11 +76,14 @@ module br_sel_uoc (
   `include "br_func.vh"
 
   localparam DEPTH = `BR_FTQ_DEPTH;
+  localparam IDX_W = `BR_FTQ_IDX_W;
+  // The block copies have an entry for every index value, so no read can
+  // pass their end. Entries past the FTQ depth are never written.
+  localparam COPIES = 1 << IDX_W;
   localparam LANES = `BR_LANES;
   localparam UOP_W = `BR_UOP_W;
   localparam VA_W = `BR_VA_W;
   localparam PTR_W = `BR_FTQ_PTR_W;
-  localparam IDX_W = `BR_FTQ_IDX_W;
   localparam REL_W = `BR_REL_W;
   localparam VB_W = `BR_UOC_VB_W;
   // PC[8:1]: halfword distances in_block a block and a line fit in 8 bits
@@ -164,13 +167,13 @@ module br_sel_uoc (
   endfunction
 
   // Block copies
-  reg [DEPTH*VA_W-1:0] start_reg;
-  reg [DEPTH*REL_W-1:0] end_rel_reg;
-  reg [DEPTH-1:0] brk_reg;
-  reg [DEPTH-1:0] taken_reg;
-  reg [DEPTH-1:0] stream_reg;
-  reg [DEPTH-1:0] present_reg;
-  reg [DEPTH*HW_W-1:0] uncovered_reg;
+  reg [COPIES*VA_W-1:0] start_reg;
+  reg [COPIES*REL_W-1:0] end_rel_reg;
+  reg [COPIES-1:0] brk_reg;
+  reg [COPIES-1:0] taken_reg;
+  reg [COPIES-1:0] stream_reg;
+  reg [COPIES-1:0] present_reg;
+  reg [COPIES*HW_W-1:0] uncovered_reg;
 
   // The copy keeps a block's end as a rel, so a squash writes it without
   // reading the block's start
