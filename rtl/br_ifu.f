@@ -29,6 +29,7 @@ rtl/br_regs.v
 rtl/br_uopq.v
 rtl/br_sel_uoc.v
 rtl/br_sel_dispatch.v
+rtl/br_sel_u4.v
 rtl/br_sel_merge.v
 rtl/br_sel.v
 rtl/br_icache_tags.v

@@ -1,7 +1,8 @@
 // Source selector. The probe results split each stream between the micro-op
 // cache path (br_sel_uoc, lines up to the first uncovered PC) and the decoder
 // path (br_sel_dispatch, from there to the next break), and both run ahead in
-// FTQ order. br_sel_merge writes their micro-ops into br_uopq in program
+// FTQ order. Cache lines pass a register stage (U4, br_sel_u4), and
+// br_sel_merge writes the micro-ops of both paths into br_uopq in program
 // order. A late cache miss cuts the decoder behind the missing PC and starts
 // it again there.
 `include "br_defs.vh"
@@ -209,8 +210,7 @@ module br_sel (
       .u3_uop         (u3_uop),
       .u3_pc          (u3_pc),
       .u3_ptr         (u3_ptr),
-      .u3_ready       (u3_ready),
-      .cnt_uops_uoc   (cnt_uops_uoc)
+      .u3_ready       (u3_ready)
   );
 
   // Start window bit of every block, for the rel of a late-miss PC
@@ -331,17 +331,45 @@ module br_sel (
       .wake           (wake)
   );
 
+  // U4: the cut line in registers before the merge
+  wire [LANES-1:0] u4_valid;
+  wire [LANES*`BR_UOP_W-1:0] u4_uop;
+  wire [LANES*`BR_VA_W-1:0] u4_pc;
+  wire [LANES*PTR_W-1:0] u4_ptr;
+  wire u4_ready;
+  wire cut_valid;
+  wire [PTR_W-1:0] cut_ptr;
+  wire [REL_W-1:0] cut_rel;
+  wire cut_keep;
+  wire [BASE_W-1:0] cut_base;
+
+  br_sel_u4 u_u4 (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (sq_valid && sq_backend),
+      .cut_valid(cut_valid),
+      .cut_ptr  (cut_ptr),
+      .cut_rel  (cut_rel),
+      .cut_keep (cut_keep),
+      .cut_base (cut_base),
+      .u3_valid (u3_valid),
+      .u3_uop   (u3_uop),
+      .u3_pc    (u3_pc),
+      .u3_ptr   (u3_ptr),
+      .u3_ready (u3_ready),
+      .u4_valid (u4_valid),
+      .u4_uop   (u4_uop),
+      .u4_pc    (u4_pc),
+      .u4_ptr   (u4_ptr),
+      .u4_ready (u4_ready)
+  );
+
   // Merge
   wire [`BR_UOPQ_PTR_W-1:0] free_count;
   wire [WR_COUNT_W-1:0] wr_count;
   wire [LANES*`BR_UOP_W-1:0] wr_uop;
   wire [LANES*`BR_VA_W-1:0] wr_pc;
   wire [LANES*PTR_W-1:0] wr_ptr;
-  wire cut_valid;
-  wire [PTR_W-1:0] cut_ptr;
-  wire [REL_W-1:0] cut_rel;
-  wire cut_keep;
-  wire [BASE_W-1:0] cut_base;
   wire [PTR_W-1:0] expect_ptr;
 
   br_sel_merge u_merge (
@@ -364,11 +392,11 @@ module br_sel (
       .d4_pc        (d4_pc),
       .d4_ptr       (d4_ptr),
       .d4_ready     (d4_ready),
-      .u3_valid     (u3_valid),
-      .u3_uop       (u3_uop),
-      .u3_pc        (u3_pc),
-      .u3_ptr       (u3_ptr),
-      .u3_ready     (u3_ready),
+      .u4_valid     (u4_valid),
+      .u4_uop       (u4_uop),
+      .u4_pc        (u4_pc),
+      .u4_ptr       (u4_ptr),
+      .u4_ready     (u4_ready),
       .free_count   (free_count),
       .wr_count     (wr_count),
       .wr_uop       (wr_uop),
@@ -380,7 +408,8 @@ module br_sel (
       .cut_keep_reg (cut_keep),
       .cut_base_reg (cut_base),
       .expect_ptr   (expect_ptr),
-      .cnt_uops_dec (cnt_uops_dec)
+      .cnt_uops_dec (cnt_uops_dec),
+      .cnt_uops_uoc (cnt_uops_uoc)
   );
 
   // Queue

@@ -1,5 +1,5 @@
 // Merge of the two micro-op sources into br_uopq. The decoder path (D4) and
-// the micro-op cache path (U3) each deliver their own part of the stream in
+// the micro-op cache path (U4) each deliver their own part of the stream in
 // FTQ order, and either may run ahead. We keep the FTQ pointer and PC of the
 // micro-op expected next and write only from the source whose head is that
 // micro-op, so the path that is ahead waits. Block boundaries are resolved
@@ -33,12 +33,12 @@ module br_sel_merge (
     input  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] d4_ptr,
     output wire                                   d4_ready,
 
-    // U3
-    input  wire [              `BR_LANES-1:0] u3_valid,
-    input  wire [    `BR_LANES*`BR_UOP_W-1:0] u3_uop,
-    input  wire [     `BR_LANES*`BR_VA_W-1:0] u3_pc,
-    input  wire [`BR_LANES*`BR_FTQ_PTR_W-1:0] u3_ptr,
-    output wire                               u3_ready,
+    // U4
+    input  wire [              `BR_LANES-1:0] u4_valid,
+    input  wire [    `BR_LANES*`BR_UOP_W-1:0] u4_uop,
+    input  wire [     `BR_LANES*`BR_VA_W-1:0] u4_pc,
+    input  wire [`BR_LANES*`BR_FTQ_PTR_W-1:0] u4_ptr,
+    output wire                               u4_ready,
 
     // Queue write and cut
     input  wire [         `BR_UOPQ_PTR_W-1:0] free_count,
@@ -55,8 +55,9 @@ module br_sel_merge (
     // Block of the micro-op expected next
     output wire [`BR_FTQ_PTR_W-1:0] expect_ptr,
 
-    // Decoder micro-ops written this cycle
-    output wire [3:0] cnt_uops_dec
+    // Micro-ops written this cycle from each source
+    output wire [3:0] cnt_uops_dec,
+    output wire [3:0] cnt_uops_uoc
 );
 
   `include "br_func.vh"
@@ -130,21 +131,21 @@ module br_sel_merge (
 
   // Source heads
   reg [WR_COUNT_W-1:0] d4_count;
-  reg [WR_COUNT_W-1:0] u3_count;
+  reg [WR_COUNT_W-1:0] u4_count;
 
   always @* begin
     d4_count = {WR_COUNT_W{1'b0}};
     for (i = 0; i < DEC_LANES; i = i + 1)
     d4_count = d4_count + {{(WR_COUNT_W - 1) {1'b0}}, d4_valid[i]};
-    u3_count = {WR_COUNT_W{1'b0}};
+    u4_count = {WR_COUNT_W{1'b0}};
     for (i = 0; i < LANES; i = i + 1)
-    u3_count = u3_count + {{(WR_COUNT_W - 1) {1'b0}}, u3_valid[i]};
+    u4_count = u4_count + {{(WR_COUNT_W - 1) {1'b0}}, u4_valid[i]};
   end
 
   wire [PTR_W-1:0] d4_head_ptr = d4_ptr[PTR_W-1:0];
   wire [VA_W-1:0] d4_head_pc = d4_pc[VA_W-1:0];
-  wire [PTR_W-1:0] u3_head_ptr = u3_ptr[PTR_W-1:0];
-  wire [VA_W-1:0] u3_head_pc = u3_pc[VA_W-1:0];
+  wire [PTR_W-1:0] u4_head_ptr = u4_ptr[PTR_W-1:0];
+  wire [VA_W-1:0] u4_head_pc = u4_pc[VA_W-1:0];
 
   // Expectation. Inside a block it is (ptr, pc) of the next micro-op. Once
   // the block's last instruction is written (done), the next micro-op is the
@@ -187,48 +188,48 @@ module br_sel_merge (
   wire d4_at_ptr = !expect_done_reg ? (d4_head_ptr == expect_ptr_reg) :
       (following_empty ? (d4_head_ptr == skip_ptr) : (d4_head_ptr == following_ptr));
 
-  wire u3_at_expect = u3_head_pc == expect_pc_reg;
-  wire u3_at_start = u3_head_pc == following_start;
-  wire u3_at_pc = (expect_done_reg && target_at_start) ? u3_at_start : u3_at_expect;
-  wire u3_at_ptr = !expect_done_reg ? (u3_head_ptr == expect_ptr_reg) :
-      (following_empty ? (u3_head_ptr == skip_ptr) : (u3_head_ptr == following_ptr));
+  wire u4_at_expect = u4_head_pc == expect_pc_reg;
+  wire u4_at_start = u4_head_pc == following_start;
+  wire u4_at_pc = (expect_done_reg && target_at_start) ? u4_at_start : u4_at_expect;
+  wire u4_at_ptr = !expect_done_reg ? (u4_head_ptr == expect_ptr_reg) :
+      (following_empty ? (u4_head_ptr == skip_ptr) : (u4_head_ptr == following_ptr));
 
   wire d4_next = expect_known_reg && d4_at_ptr && d4_at_pc;
-  wire u3_next = expect_known_reg && u3_at_ptr && u3_at_pc;
+  wire u4_next = expect_known_reg && u4_at_ptr && u4_at_pc;
 
   // Without an expectation (after a fused pair) the older head goes first
-  wire u3_head_older = br_ptr_older(
-      u3_head_ptr, d4_head_ptr
-  ) || ((u3_head_ptr == d4_head_ptr) && (u3_head_pc < d4_head_pc));
-  wire dec_select = d4_valid[0] && (expect_known_reg ? d4_next : !(u3_valid[0] && u3_head_older));
-  wire uoc_select = u3_valid[0] && !dec_select && (!expect_known_reg || u3_next);
+  wire u4_head_older = br_ptr_older(
+      u4_head_ptr, d4_head_ptr
+  ) || ((u4_head_ptr == d4_head_ptr) && (u4_head_pc < d4_head_pc));
+  wire dec_select = d4_valid[0] && (expect_known_reg ? d4_next : !(u4_valid[0] && u4_head_older));
+  wire uoc_select = u4_valid[0] && !dec_select && (!expect_known_reg || u4_next);
 
   // Room and handshakes
   wire write_open = !rst && !cut_valid_reg;
   wire dec_room = (free_count >= DEC_LANES[COUNT_W-1:0]) ||
       (free_count >= {{(COUNT_W - WR_COUNT_W) {1'b0}}, d4_count});
   wire uoc_room = (free_count >= LANES[COUNT_W-1:0]) ||
-      (free_count >= {{(COUNT_W - WR_COUNT_W) {1'b0}}, u3_count});
+      (free_count >= {{(COUNT_W - WR_COUNT_W) {1'b0}}, u4_count});
 
   assign d4_ready = write_open && dec_room && dec_select;
-  assign u3_ready = write_open && uoc_room && uoc_select;
+  assign u4_ready = write_open && uoc_room && uoc_select;
 
   wire dec_write = d4_valid[0] && d4_ready;
-  wire uoc_write = u3_valid[0] && u3_ready;
+  wire uoc_write = u4_valid[0] && u4_ready;
 
   // Write lanes
   always @* begin
     wr_count = {WR_COUNT_W{1'b0}};
-    wr_uop   = u3_uop;
-    wr_pc    = u3_pc;
-    wr_ptr   = u3_ptr;
+    wr_uop   = u4_uop;
+    wr_pc    = u4_pc;
+    wr_ptr   = u4_ptr;
     if (dec_write) begin
       wr_count = d4_count;
       wr_uop   = {{((LANES - DEC_LANES) * UOP_W) {1'b0}}, d4_uop};
       wr_pc    = {{((LANES - DEC_LANES) * VA_W) {1'b0}}, d4_pc};
       wr_ptr   = {{((LANES - DEC_LANES) * PTR_W) {1'b0}}, d4_ptr};
     end else if (uoc_write) begin
-      wr_count = u3_count;
+      wr_count = u4_count;
     end
   end
 
@@ -245,17 +246,16 @@ module br_sel_merge (
   wire d4_last_end = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_LAST];
   wire d4_last_rvc = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_RVC];
 
-  wire [`BR_LANE_IDX_W-1:0] u3_last_lane = u3_count[`BR_LANE_IDX_W-1:0] - 1'b1;
-  wire [PTR_W-1:0] u3_last_ptr = u3_ptr[u3_last_lane*PTR_W+:PTR_W];
-  wire [`BR_KIND_W-1:0] u3_last_kind = u3_uop[u3_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
-  wire u3_last_end = u3_uop[u3_last_lane*UOP_W+`BR_UOP_LAST];
+  wire [`BR_LANE_IDX_W-1:0] u4_last_lane = u4_count[`BR_LANE_IDX_W-1:0] - 1'b1;
+  wire [PTR_W-1:0] u4_last_ptr = u4_ptr[u4_last_lane*PTR_W+:PTR_W];
+  wire [`BR_KIND_W-1:0] u4_last_kind = u4_uop[u4_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
+  wire u4_last_end = u4_uop[u4_last_lane*UOP_W+`BR_UOP_LAST];
 
   // PC the stream resumes at after each lane, added for every lane before
-  // the lane count and the source are known. The count of U3 settles late
-  // (the line is cut to the plan in the same cycle), and an adder behind
-  // the source choice missed the clock.
+  // the lane count and the source are known, which keeps the adders off the
+  // source choice
   reg [LANES*VA_W-1:0] d4_resume_lanes;
-  reg [LANES*VA_W-1:0] u3_resume_lanes;
+  reg [LANES*VA_W-1:0] u4_resume_lanes;
 
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
@@ -263,20 +263,20 @@ module br_sel_merge (
         d4_resume_lanes[i*VA_W+:VA_W] = d4_pc_lanes[i*VA_W+:VA_W] +
             (d4_uop_lanes[i*UOP_W+`BR_UOP_RVC] ? INSN_BYTES_RVC : INSN_BYTES_FULL);
       else d4_resume_lanes[i*VA_W+:VA_W] = d4_pc_lanes[i*VA_W+:VA_W];
-      if (u3_uop[i*UOP_W+`BR_UOP_LAST])
-        u3_resume_lanes[i*VA_W+:VA_W] = u3_pc[i*VA_W+:VA_W] +
-            (u3_uop[i*UOP_W+`BR_UOP_RVC] ? INSN_BYTES_RVC : INSN_BYTES_FULL);
-      else u3_resume_lanes[i*VA_W+:VA_W] = u3_pc[i*VA_W+:VA_W];
+      if (u4_uop[i*UOP_W+`BR_UOP_LAST])
+        u4_resume_lanes[i*VA_W+:VA_W] = u4_pc[i*VA_W+:VA_W] +
+            (u4_uop[i*UOP_W+`BR_UOP_RVC] ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+      else u4_resume_lanes[i*VA_W+:VA_W] = u4_pc[i*VA_W+:VA_W];
     end
   end
 
   wire [VA_W-1:0] d4_resume_pc = d4_resume_lanes[d4_last_lane*VA_W+:VA_W];
-  wire [VA_W-1:0] u3_resume_pc = u3_resume_lanes[u3_last_lane*VA_W+:VA_W];
-  wire [VA_W-1:0] resume_pc = dec_write ? d4_resume_pc : u3_resume_pc;
+  wire [VA_W-1:0] u4_resume_pc = u4_resume_lanes[u4_last_lane*VA_W+:VA_W];
+  wire [VA_W-1:0] resume_pc = dec_write ? d4_resume_pc : u4_resume_pc;
 
-  wire [PTR_W-1:0] last_ptr = dec_write ? d4_last_ptr : u3_last_ptr;
-  wire [`BR_KIND_W-1:0] last_kind = dec_write ? d4_last_kind : u3_last_kind;
-  wire last_end = dec_write ? d4_last_end : u3_last_end;
+  wire [PTR_W-1:0] last_ptr = dec_write ? d4_last_ptr : u4_last_ptr;
+  wire [`BR_KIND_W-1:0] last_kind = dec_write ? d4_last_kind : u4_last_kind;
+  wire last_end = dec_write ? d4_last_end : u4_last_end;
   wire last_fused = last_kind == `BR_KIND_FUSED;
 
   // Position of each source's youngest micro-op against its block end
@@ -289,12 +289,11 @@ module br_sel_merge (
   wire d4_reaches_end = d4_rel_end >= {1'b0, d4_block_end};
   wire d4_past_end = d4_rel_end > {1'b0, d4_block_end};
 
-  // U3 does the same for every lane, then picks the last one, for the same
-  // reason as the resume PC
-  reg [LANES-1:0] u3_brk_lanes;
-  reg [LANES-1:0] u3_reaches_lanes;
-  reg [LANES-1:0] u3_past_lanes;
-  reg [LANES*OVER_W-1:0] u3_over_lanes;
+  // U4 does the same for every lane, then picks the last one
+  reg [LANES-1:0] u4_brk_lanes;
+  reg [LANES-1:0] u4_reaches_lanes;
+  reg [LANES-1:0] u4_past_lanes;
+  reg [LANES*OVER_W-1:0] u4_over_lanes;
   reg [BASE_W-1:0] lane_base;
   reg [REL_W-1:0] lane_end;
   reg [REL_W-1:0] lane_rel;
@@ -302,26 +301,26 @@ module br_sel_merge (
 
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
-      lane_base = block_start_reg[u3_ptr[i*PTR_W+:IDX_W]*VA_W+BASE_LSB+:BASE_W];
-      lane_end = block_end_reg[u3_ptr[i*PTR_W+:IDX_W]*REL_W+:REL_W];
-      u3_brk_lanes[i] = block_brk_reg[u3_ptr[i*PTR_W+:IDX_W]];
-      lane_rel = u3_pc[i*VA_W+REL_PC_LSB+:REL_W] - {lane_base, 4'b0000};
-      lane_rel_end = {1'b0, lane_rel} + (u3_uop[i*UOP_W+`BR_UOP_RVC] ? 7'd1 : 7'd2);
-      u3_over_lanes[i*OVER_W+:OVER_W] = lane_rel_end[OVER_W-1:0] - lane_end[OVER_W-1:0];
-      u3_reaches_lanes[i] = lane_rel_end >= {1'b0, lane_end};
-      u3_past_lanes[i] = lane_rel_end > {1'b0, lane_end};
+      lane_base = block_start_reg[u4_ptr[i*PTR_W+:IDX_W]*VA_W+BASE_LSB+:BASE_W];
+      lane_end = block_end_reg[u4_ptr[i*PTR_W+:IDX_W]*REL_W+:REL_W];
+      u4_brk_lanes[i] = block_brk_reg[u4_ptr[i*PTR_W+:IDX_W]];
+      lane_rel = u4_pc[i*VA_W+REL_PC_LSB+:REL_W] - {lane_base, 4'b0000};
+      lane_rel_end = {1'b0, lane_rel} + (u4_uop[i*UOP_W+`BR_UOP_RVC] ? 7'd1 : 7'd2);
+      u4_over_lanes[i*OVER_W+:OVER_W] = lane_rel_end[OVER_W-1:0] - lane_end[OVER_W-1:0];
+      u4_reaches_lanes[i] = lane_rel_end >= {1'b0, lane_end};
+      u4_past_lanes[i] = lane_rel_end > {1'b0, lane_end};
     end
   end
 
-  wire u3_block_brk = u3_brk_lanes[u3_last_lane];
-  wire [OVER_W-1:0] u3_over = u3_over_lanes[u3_last_lane*OVER_W+:OVER_W];
-  wire u3_reaches_end = u3_reaches_lanes[u3_last_lane];
-  wire u3_past_end = u3_past_lanes[u3_last_lane];
+  wire u4_block_brk = u4_brk_lanes[u4_last_lane];
+  wire [OVER_W-1:0] u4_over = u4_over_lanes[u4_last_lane*OVER_W+:OVER_W];
+  wire u4_reaches_end = u4_reaches_lanes[u4_last_lane];
+  wire u4_past_end = u4_past_lanes[u4_last_lane];
 
-  wire last_block_brk = dec_write ? d4_block_brk : u3_block_brk;
-  wire last_reaches_end = dec_write ? d4_reaches_end : u3_reaches_end;
-  wire last_past_end = dec_write ? d4_past_end : u3_past_end;
-  wire [OVER_W-1:0] last_over = dec_write ? d4_over : u3_over;
+  wire last_block_brk = dec_write ? d4_block_brk : u4_block_brk;
+  wire last_reaches_end = dec_write ? d4_reaches_end : u4_reaches_end;
+  wire last_past_end = dec_write ? d4_past_end : u4_past_end;
+  wire [OVER_W-1:0] last_over = dec_write ? d4_over : u4_over;
 
   // The squash point as seen by the expectation, one cycle after the squash
   wire [BASE_W-1:0] cut_block_base = block_start_reg[cut_ptr_reg[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
@@ -404,6 +403,7 @@ module br_sel_merge (
   end
 
   assign cnt_uops_dec = dec_write ? d4_count : {WR_COUNT_W{1'b0}};
+  assign cnt_uops_uoc = uoc_write ? u4_count : {WR_COUNT_W{1'b0}};
   assign expect_ptr   = expect_ptr_reg;
 
 endmodule

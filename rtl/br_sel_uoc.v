@@ -67,10 +67,7 @@ module br_sel_uoc (
     output reg  [    `BR_LANES*`BR_UOP_W-1:0] u3_uop,
     output reg  [     `BR_LANES*`BR_VA_W-1:0] u3_pc,
     output reg  [`BR_LANES*`BR_FTQ_PTR_W-1:0] u3_ptr,
-    input  wire                               u3_ready,
-
-    // Micro-ops written from U3 this cycle
-    output reg [3:0] cnt_uops_uoc
+    input  wire                               u3_ready
 );
 
   `include "br_func.vh"
@@ -610,7 +607,6 @@ module br_sel_uoc (
   wire prefix_any = prefix != {LANES{1'b0}};
   assign head_halt = head_offer && !line_wait && !line_over && (line_stop || line_pd);
 
-  wire u3_take = u3_ready && u3_valid[0];
   wire head_pop = head_here && (head_dead || (!line_wait && !line_over && (!prefix_any || u3_ready)));
   wire head_part = head_offer && ((line_wait && prefix_any && u3_ready) ||
       (line_over && (!prefix_any || u3_ready)));
@@ -635,8 +631,6 @@ module br_sel_uoc (
       u3_pc[i*VA_W+:VA_W] = lane_pc[from_lane[LANE_IDX_W-1:0]];
       u3_ptr[i*PTR_W+:PTR_W] = blk_ptr[{1'b0, lane_blk[from_lane[LANE_IDX_W-1:0]]}];
     end
-    cnt_uops_uoc = 4'd0;
-    if (u3_take) cnt_uops_uoc = prefix_count;
   end
 
   always @(posedge clk) begin

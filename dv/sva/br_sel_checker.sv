@@ -28,7 +28,11 @@ module br_sel_checker (
     input logic                     fb_drop,
     input logic                     bypass_pending,
     input logic                     d4_ready,
+    input logic                     u4_ready,
+    input logic                     u3_head_valid,
     input logic                     u3_ready,
+    input logic [    `BR_LANES-1:0] u4_valid,
+    input logic [              1:0] u4_count,
     input logic                     dec_write,
     input logic                     uoc_write,
     input logic [`BR_FTQ_PTR_W-1:0] wr_head_ptr,
@@ -36,7 +40,7 @@ module br_sel_checker (
     input logic                     expect_known,
     input logic                     expect_done,
     input logic                     d4_head_valid,
-    input logic                     u3_head_valid,
+    input logic                     u4_head_valid,
     input logic                     write_open,
     input logic                     dec_select,
     input logic [`BR_FTQ_PTR_W-1:0] expect_ptr,
@@ -201,7 +205,7 @@ module br_sel_checker (
   assert property (@(posedge clk) disable iff (rst) !(dec_write && uoc_write));
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) rst |-> !d4_ready && !u3_ready);
+  assert property (@(posedge clk) rst |-> !d4_ready && !u4_ready);
 
   // Program order at the queue write: the next micro-op of the block, or a
   // younger block once the block is done
@@ -218,16 +222,37 @@ module br_sel_checker (
 
   // With the micro-op cache off the decoder head is always the next
   // micro-op, so a mismatch here is a stall that never clears. With it on,
-  // the woken decoder may wait for lines that U3 has not offered yet.
+  // the woken decoder may wait for lines that U4 has not offered yet.
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
-      !enable && d4_head_valid && !u3_head_valid && expect_known && write_open |-> dec_select);
+      !enable && d4_head_valid && !u4_head_valid && expect_known && write_open |-> dec_select);
 
   a_write_order :
   assert property (@(posedge clk) disable iff (rst)
       (dec_write || uoc_write) && expect_known |-> !older(
       wr_head_ptr, expect_ptr
   ));
+
+  // U4 line registers. Their ready to U3 is a flop and their lanes fill
+  // from lane 0, also after a cut.
+  a_u4_count :
+  assert property (@(posedge clk) disable iff (rst) u4_count <= 2'd2);
+
+  a_u4_ready_from_count :
+  assert property (@(posedge clk) u3_ready == (!rst && u4_count != 2'd2));
+
+  a_u4_lanes_from_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      (u4_valid & ~(u4_valid << 1) & ~`BR_LANES'(1)) == '0);
+
+  a_u4_empty_after_backend :
+  assert property (@(posedge clk) disable iff (rst) $past(sq_valid && sq_backend) |-> u4_count == '0);
+
+  a_u4_no_write_from_empty :
+  assert property (@(posedge clk) disable iff (rst) uoc_write |-> u4_valid[0] && u4_count != '0);
+
+  c_u4_full :
+  cover property (@(posedge clk) disable iff (rst) u4_count == 2'd2 && u3_head_valid);
 
   c_bypass :
   cover property (@(posedge clk) disable iff (rst) fb_push && unpaired_reg && !fb_drop);
@@ -340,7 +365,11 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .fb_drop       (fb_drop),
     .bypass_pending(u_dispatch.bypass_pending_reg),
     .d4_ready      (d4_ready),
+    .u4_ready      (u4_ready),
+    .u3_head_valid (u3_valid[0]),
     .u3_ready      (u3_ready),
+    .u4_valid      (u4_valid),
+    .u4_count      (u_u4.count_reg),
     .dec_write     (u_merge.dec_write),
     .uoc_write     (u_merge.uoc_write),
     .wr_head_ptr   (wr_ptr[`BR_FTQ_PTR_W-1:0]),
@@ -348,7 +377,7 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .expect_known  (u_merge.expect_known_reg),
     .expect_done   (u_merge.expect_done_reg),
     .d4_head_valid (d4_valid[0]),
-    .u3_head_valid (u3_valid[0]),
+    .u4_head_valid (u4_valid[0]),
     .write_open    (u_merge.write_open),
     .dec_select    (u_merge.dec_select),
     .expect_ptr    (u_merge.expect_ptr_reg),

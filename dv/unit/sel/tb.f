@@ -2,6 +2,7 @@
 rtl/br_uopq.v
 rtl/br_sel_uoc.v
 rtl/br_sel_dispatch.v
+rtl/br_sel_u4.v
 rtl/br_sel_merge.v
 rtl/br_sel.v
 dv/sva/br_uopq_checker.sv

@@ -1258,11 +1258,11 @@ module tb_sel;
       );
     if (tracing)
       $display(
-          "   merge u3=%b/%h/%h rdy=%b d4h=%h/%h done=%b brk=%b exp=%h/%h fol=%h/%h empty=%b d4n=%b u3n=%b",
-          dut.u3_valid,
-          dut.u3_ptr[5:0],
-          dut.u3_pc[47:0],
-          dut.u3_ready,
+          "   merge u4=%b/%h/%h rdy=%b d4h=%h/%h done=%b brk=%b exp=%h/%h fol=%h/%h empty=%b d4n=%b u4n=%b",
+          dut.u4_valid,
+          dut.u4_ptr[5:0],
+          dut.u4_pc[47:0],
+          dut.u4_ready,
           d4_ptr[5:0],
           d4_pc[47:0],
           dut.u_merge.expect_done_reg,
@@ -1273,7 +1273,7 @@ module tb_sel;
           dut.u_merge.following_start,
           dut.u_merge.following_empty,
           dut.u_merge.d4_next,
-          dut.u_merge.u3_next
+          dut.u_merge.u4_next
       );
     step();
     rst_prev = rst;

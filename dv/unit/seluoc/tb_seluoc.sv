@@ -99,7 +99,6 @@ module tb_seluoc;
   wire [LANES*UOP_W-1:0] u3_uop;
   wire [LANES*VA_W-1:0] u3_pc;
   wire [LANES*PTR_W-1:0] u3_ptr;
-  wire [3:0] cnt_uops_uoc;
 
   br_sel_uoc dut (
       .clk            (clk),
@@ -144,8 +143,7 @@ module tb_seluoc;
       .u3_uop         (u3_uop),
       .u3_pc          (u3_pc),
       .u3_ptr         (u3_ptr),
-      .u3_ready       (u3_ready),
-      .cnt_uops_uoc   (cnt_uops_uoc)
+      .u3_ready       (u3_ready)
   );
 
   // ---------------------------------------------------------------------
@@ -777,7 +775,6 @@ module tb_seluoc;
         end
       end
     end
-    if (cnt_uops_uoc != $countones(u3_valid)) fail("cnt_uops_uoc does not count the written lanes");
   endtask
 
   // A late miss must name a PC the plan gave to the cache and that has no
