@@ -578,7 +578,6 @@ module br_ifu (
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
       .sq_target      (sq_target),
-      .enable         (ctrl_uoc_enable),
       .probe_ptr      (probe_ptr),
       .pr_valid       (pr_valid),
       .pr_ptr         (pr_ptr),

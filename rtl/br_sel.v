@@ -21,7 +21,6 @@ module br_sel (
     input wire [     `BR_VA_W-1:0] sq_target,
 
     // Source plan
-    input wire                     enable,
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input wire                     pr_valid,
     input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
@@ -284,7 +283,6 @@ module br_sel (
       .sq_ptr         (sq_ptr),
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
-      .enable         (enable),
       .probe_ptr      (probe_ptr),
       .fetch_present  (fetch_present),
       .fetch_uncovered(fetch_uncovered),

@@ -18,8 +18,7 @@ module br_sel_dispatch (
     input wire                     sq_backend,
     input wire [  `BR_SQSRC_W-1:0] sq_src,
 
-    // Source plan: probe results and the cache enable
-    input wire                     enable,
+    // Source plan: probe results
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input wire                     fetch_present,
     input wire [     `BR_VA_W-1:0] fetch_uncovered,
@@ -130,12 +129,14 @@ module br_sel_dispatch (
 
   wire backend_squash = sq_valid && sq_backend;
 
-  // Plan of the block at the fetch pointer. With the cache off, or inside a
-  // stretch the decoder already serves, the block is read whole from its
-  // start as before. Otherwise the probe result decides: a present block is
-  // skipped, any other one is decoded as a new stream from its first
-  // uncovered PC, which lies in its first or second window.
-  wire plan_off = !enable || owned_reg;
+  // Plan of the block at the fetch pointer. Inside a stretch the decoder
+  // already serves, the block is read whole from its start. Otherwise the
+  // probe result decides: a present block is skipped, any other one is
+  // decoded as a new stream from its first uncovered PC, which lies in its
+  // first or second window. The cache enable bit never enters here: the
+  // probe applies it when it plans a block, so a block keeps the plan it
+  // got whenever the bit changes.
+  wire plan_off = owned_reg;
   // A probe pointer one whole queue ahead (same index, other wrap) has
   // passed every block of a full FTQ
   wire probe_lapped = (fetch_ptr[`BR_FTQ_IDX_W-1:0] == probe_ptr[`BR_FTQ_IDX_W-1:0]) &&
@@ -161,7 +162,7 @@ module br_sel_dispatch (
   // every older read (the fetch buffer is empty, or only dropped reads are
   // left since a back-end redirect), or the group would carry younger code
   // past the cache path's part between them.
-  wire start_free = !enable || (fb_space == FB_EMPTY_SPACE) || clear_reg;
+  wire start_free = (fb_space == FB_EMPTY_SPACE) || clear_reg;
   wire cur_wait = cur_first && !plan_off && !start_free && !(adjacent_reg && (cur_from == fetch_start));
   wire [WIDX_W-1:0] cur_widx = cur_first ? {1'b0, cur_shift} : widx_reg;
 
@@ -181,15 +182,15 @@ module br_sel_dispatch (
   wire normal_valid = dispatch_open && !cur_skip && !cur_wait && (fb_space != {FB_SPACE_W{1'b0}});
   wire normal_fire = normal_valid && dm_req_ready;
 
-  // With the cache on, a skip needs neither the demand port nor the
-  // descriptor, so it also runs beside the P1 half of a bypass read
-  wire skip_open = fetch_valid && !backend_squash && plan_known && (enable || !bypass_pending_reg);
+  // A skip needs neither the demand port nor the descriptor, so it also
+  // runs beside the P1 half of a bypass read
+  wire skip_open = fetch_valid && !backend_squash && plan_known;
   wire skip_adv = skip_open && cur_skip;
 
   // The fetch pointer steps over a cache-served block onto the tail, so the
   // block P1 enqueues now is the next one the decoder reads. This lets the
   // bypass read serve a stream whose first blocks the cache delivers.
-  wire follow_skip = enable && skip_adv && (br_ptr_inc(fetch_ptr) == tail_ptr);
+  wire follow_skip = skip_adv && (br_ptr_inc(fetch_ptr) == tail_ptr);
 
   // P1 half of a bypass read. The probe reports the P1 block in this cycle
   // or the read is dropped and the normal dispatch takes the block once its
@@ -203,7 +204,7 @@ module br_sel_dispatch (
   wire p1_owned = owned_reg && !follow_skip;
   wire p1_stream = follow_skip ? fetch_brk : stream_reg;
   wire p1_adjacent = adjacent_reg && !follow_skip;
-  wire p1_plan_off = !enable || p1_owned;
+  wire p1_plan_off = p1_owned;
   wire p1_known = p1_plan_off || (pr_valid && (pr_ptr == tail_ptr));
   wire p1_present = !p1_plan_off && pr_present;
   wire [`BR_VA_W-1:0] p1_from = p1_plan_off ? enq_start : pr_uncovered_pc;
@@ -221,7 +222,7 @@ module br_sel_dispatch (
   // re-steer: a P0 block that is killed, or that does not directly follow a
   // finished bypass block, fails p1_match next cycle and is dropped.
   wire p0_page_end = &p0_win[PAGE_WIN_W-1:0];
-  wire enq_skips = enable && pr_valid && (pr_ptr == tail_ptr) && pr_present;
+  wire enq_skips = pr_valid && (pr_ptr == tail_ptr) && pr_present;
   wire p0_lands = (!fetch_valid && (widx_reg == WIDX_FIRST)) || follow_skip;
   wire bypass_fire = p0_valid && dm_req_ready && !backend_squash && !normal_valid && p0_lands &&
       (fb_space >= BYPASS_SPACE) && (bypass_pending_reg || !enq_valid || enq_skips);

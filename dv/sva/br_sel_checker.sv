@@ -4,7 +4,6 @@
 module br_sel_checker (
     input logic                     clk,
     input logic                     rst,
-    input logic                     enable,
     input logic                     lm_valid,
     input logic [`BR_FTQ_PTR_W-1:0] lm_ptr,
     input logic                     sq_valid,
@@ -220,12 +219,21 @@ module br_sel_checker (
       expect_ptr, wr_head_ptr
   ));
 
-  // With the micro-op cache off the decoder head is always the next
-  // micro-op, so a mismatch here is a stall that never clears. With it on,
-  // the woken decoder may wait for lines that U4 has not offered yet.
+  // While the cache path has served nothing since reset (the cache is off or
+  // cold), the decoder head is always the next micro-op, so a mismatch here
+  // is a stall that never clears. Otherwise the woken decoder may wait for
+  // lines that U4 has not offered yet.
+  logic cache_used_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) cache_used_reg <= 1'b0;
+    else if (u3_head_valid || lm_valid) cache_used_reg <= 1'b1;
+  end
+
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
-      !enable && d4_head_valid && !u4_head_valid && expect_known && write_open |-> dec_select);
+      !cache_used_reg && !u3_head_valid && d4_head_valid && !u4_head_valid && expect_known &&
+      write_open |-> dec_select);
 
   a_write_order :
   assert property (@(posedge clk) disable iff (rst)
@@ -341,7 +349,6 @@ endmodule
 bind br_sel br_sel_checker u_br_sel_checker (
     .clk           (clk),
     .rst           (rst),
-    .enable        (enable),
     .lm_valid      (lm_valid),
     .lm_ptr        (lm_ptr),
     .sq_valid      (sq_valid),

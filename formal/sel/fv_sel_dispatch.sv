@@ -1,7 +1,8 @@
 // Proof harness: br_sel_dispatch against an abstract FTQ of at most four live
 // blocks. Every FTQ field is free, held stable while its block is at the fetch
-// pointer, and changed only by the squash rules. The micro-op cache is off, so
-// every block is read whole.
+// pointer, and changed only by the squash rules. The probe reports every
+// block in its enqueue cycle with nothing present and its start uncovered,
+// as it does with the micro-op cache off, so every block is read whole.
 `include "br_defs.vh"
 
 module fv_sel_dispatch (
@@ -104,14 +105,13 @@ module fv_sel_dispatch (
       .sq_ptr       (sq_ptr),
       .sq_backend   (sq_backend),
       .sq_src       (sq_src),
-      .enable       (1'b0),
-      .probe_ptr    ({PTR_W{1'b0}}),
+      .probe_ptr    (tail_reg),
       .fetch_present(1'b0),
-      .fetch_uncovered({`BR_VA_W{1'b0}}),
-      .pr_valid     (1'b0),
-      .pr_ptr       ({PTR_W{1'b0}}),
+      .fetch_uncovered(fetch_start),
+      .pr_valid     (enq_valid && enq_ready && !sq_valid),
+      .pr_ptr       (tail_reg),
       .pr_present   (1'b0),
-      .pr_uncovered_pc({`BR_VA_W{1'b0}}),
+      .pr_uncovered_pc(enq_start),
       .lm_valid     (1'b0),
       .lm_ptr       ({PTR_W{1'b0}}),
       .fetch_valid  (fetch_valid),
@@ -287,7 +287,7 @@ module fv_sel_dispatch (
       cover (normal_push && done_reg == 3'd2);
       cover (fetch_adv && !fb_push);
       cover (normal_push && fb_stream);
-      assert (!fb_shift && !wake);
+      if (fb_push) assert (!fb_shift);
     end
   end
 

@@ -15,8 +15,8 @@ module fv_sel_merge (
     input logic                insn_owner_any [6],
     input logic                d4_offer,
     input logic                d4_two,
-    input logic                u3_offer,
-    input logic                u3_two,
+    input logic                u4_offer,
+    input logic                u4_two,
     input logic [         6:0] free_count
 );
 
@@ -91,44 +91,44 @@ module fv_sel_merge (
   // Sources. Each offers its next micro-ops from its own position, and a
   // second lane only while the program order stays with it.
   logic [G_W-1:0] d4_pos_reg;
-  logic [G_W-1:0] u3_pos_reg;
+  logic [G_W-1:0] u4_pos_reg;
   logic [G_W-1:0] written_reg;
   logic [G_W-1:0] d4_cur;
-  logic [G_W-1:0] u3_cur;
+  logic [G_W-1:0] u4_cur;
 
   always_comb begin
     d4_cur = uop_count;
     for (int k = UOPS - 1; k >= 0; k--)
     if (G_W'(k) >= d4_pos_reg && G_W'(k) < uop_count && !uop_owner[k]) d4_cur = G_W'(k);
-    u3_cur = uop_count;
+    u4_cur = uop_count;
     for (int k = UOPS - 1; k >= 0; k--)
-    if (G_W'(k) >= u3_pos_reg && G_W'(k) < uop_count && uop_owner[k]) u3_cur = G_W'(k);
+    if (G_W'(k) >= u4_pos_reg && G_W'(k) < uop_count && uop_owner[k]) u4_cur = G_W'(k);
   end
 
   wire tables_ready = step_reg >= 3'd4;
   wire d4_has = tables_ready && d4_cur < uop_count;
-  wire u3_has = tables_ready && u3_cur < uop_count;
+  wire u4_has = tables_ready && u4_cur < uop_count;
   wire d4_has_two = d4_has && d4_two && (d4_cur + 1'b1 < uop_count) && !uop_owner[d4_cur+1'b1];
-  wire u3_has_two = u3_has && u3_two && (u3_cur + 1'b1 < uop_count) && uop_owner[u3_cur+1'b1];
+  wire u4_has_two = u4_has && u4_two && (u4_cur + 1'b1 < uop_count) && uop_owner[u4_cur+1'b1];
 
   logic [`BR_DEC_WIDTH-1:0] d4_valid;
   logic [`BR_DEC_WIDTH*UOP_W-1:0] d4_uop;
   logic [`BR_DEC_WIDTH*VA_W-1:0] d4_pc;
   logic [`BR_DEC_WIDTH*PTR_W-1:0] d4_ptr;
-  logic [`BR_LANES-1:0] u3_valid;
-  logic [`BR_LANES*UOP_W-1:0] u3_uop;
-  logic [`BR_LANES*VA_W-1:0] u3_pc;
-  logic [`BR_LANES*PTR_W-1:0] u3_ptr;
+  logic [`BR_LANES-1:0] u4_valid;
+  logic [`BR_LANES*UOP_W-1:0] u4_uop;
+  logic [`BR_LANES*VA_W-1:0] u4_pc;
+  logic [`BR_LANES*PTR_W-1:0] u4_ptr;
 
   always_comb begin
     d4_valid = '0;
     d4_uop = '0;
     d4_pc = '0;
     d4_ptr = '0;
-    u3_valid = '0;
-    u3_uop = '0;
-    u3_pc = '0;
-    u3_ptr = '0;
+    u4_valid = '0;
+    u4_uop = '0;
+    u4_pc = '0;
+    u4_ptr = '0;
     if (d4_offer && d4_has) begin
       d4_valid[0] = 1'b1;
       d4_uop[0+:UOP_W] = uop_word[d4_cur];
@@ -141,22 +141,22 @@ module fv_sel_merge (
         d4_ptr[PTR_W+:PTR_W] = uop_ptr[d4_cur+1'b1];
       end
     end
-    if (u3_offer && u3_has) begin
-      u3_valid[0] = 1'b1;
-      u3_uop[0+:UOP_W] = uop_word[u3_cur];
-      u3_pc[0+:VA_W] = uop_pc[u3_cur];
-      u3_ptr[0+:PTR_W] = uop_ptr[u3_cur];
-      if (u3_has_two) begin
-        u3_valid[1] = 1'b1;
-        u3_uop[UOP_W+:UOP_W] = uop_word[u3_cur+1'b1];
-        u3_pc[VA_W+:VA_W] = uop_pc[u3_cur+1'b1];
-        u3_ptr[PTR_W+:PTR_W] = uop_ptr[u3_cur+1'b1];
+    if (u4_offer && u4_has) begin
+      u4_valid[0] = 1'b1;
+      u4_uop[0+:UOP_W] = uop_word[u4_cur];
+      u4_pc[0+:VA_W] = uop_pc[u4_cur];
+      u4_ptr[0+:PTR_W] = uop_ptr[u4_cur];
+      if (u4_has_two) begin
+        u4_valid[1] = 1'b1;
+        u4_uop[UOP_W+:UOP_W] = uop_word[u4_cur+1'b1];
+        u4_pc[VA_W+:VA_W] = uop_pc[u4_cur+1'b1];
+        u4_ptr[PTR_W+:PTR_W] = uop_ptr[u4_cur+1'b1];
       end
     end
   end
 
   wire d4_ready;
-  wire u3_ready;
+  wire u4_ready;
   wire [3:0] wr_count;
   wire [`BR_LANES*UOP_W-1:0] wr_uop;
   wire [`BR_LANES*VA_W-1:0] wr_pc;
@@ -189,11 +189,11 @@ module fv_sel_merge (
       .d4_pc        (d4_pc),
       .d4_ptr       (d4_ptr),
       .d4_ready     (d4_ready),
-      .u3_valid     (u3_valid),
-      .u3_uop       (u3_uop),
-      .u3_pc        (u3_pc),
-      .u3_ptr       (u3_ptr),
-      .u3_ready     (u3_ready),
+      .u4_valid     (u4_valid),
+      .u4_uop       (u4_uop),
+      .u4_pc        (u4_pc),
+      .u4_ptr       (u4_ptr),
+      .u4_ready     (u4_ready),
       .free_count   (free_count),
       .wr_count     (wr_count),
       .wr_uop       (wr_uop),
@@ -205,27 +205,28 @@ module fv_sel_merge (
       .cut_keep_reg (cut_keep),
       .cut_base_reg (cut_base),
       .expect_ptr   (expect_ptr),
-      .cnt_uops_dec (cnt_uops_dec)
+      .cnt_uops_dec (cnt_uops_dec),
+      .cnt_uops_uoc ()
   );
 
   wire d4_write = d4_valid[0] && d4_ready;
-  wire u3_write = u3_valid[0] && u3_ready;
+  wire u4_write = u4_valid[0] && u4_ready;
   wire [G_W-1:0] d4_lanes = d4_valid[1] ? 5'd2 : 5'd1;
-  wire [G_W-1:0] u3_lanes = u3_valid[1] ? 5'd2 : 5'd1;
+  wire [G_W-1:0] u4_lanes = u4_valid[1] ? 5'd2 : 5'd1;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       d4_pos_reg  <= '0;
-      u3_pos_reg  <= '0;
+      u4_pos_reg  <= '0;
       written_reg <= '0;
     end else begin
       if (d4_write) begin
         d4_pos_reg  <= d4_cur + d4_lanes;
         written_reg <= written_reg + d4_lanes;
       end
-      if (u3_write) begin
-        u3_pos_reg  <= u3_cur + u3_lanes;
-        written_reg <= written_reg + u3_lanes;
+      if (u4_write) begin
+        u4_pos_reg  <= u4_cur + u4_lanes;
+        written_reg <= written_reg + u4_lanes;
       end
     end
   end
@@ -234,20 +235,20 @@ module fv_sel_merge (
     assume (free_count <= 7'd64);
     if (!rst) begin
       // Every write is the next micro-op of the program
-      assert (!(d4_write && u3_write));
+      assert (!(d4_write && u4_write));
       if (d4_write) assert (d4_cur == written_reg);
-      if (u3_write) assert (u3_cur == written_reg);
+      if (u4_write) assert (u4_cur == written_reg);
 
       // The source holding the next micro-op is never refused for order
       if (d4_valid[0] && d4_cur == written_reg && free_count >= 7'd6) assert (d4_ready);
-      if (u3_valid[0] && u3_cur == written_reg && free_count >= 7'd8) assert (u3_ready);
+      if (u4_valid[0] && u4_cur == written_reg && free_count >= 7'd8) assert (u4_ready);
     end
   end
 
   always_comb begin
     if (!rst) begin
       cover (written_reg == uop_count);
-      cover (u3_write && written_reg != 5'd0 && !uop_owner[written_reg-1'b1]);
+      cover (u4_write && written_reg != 5'd0 && !uop_owner[written_reg-1'b1]);
       cover (d4_write && written_reg != 5'd0 && uop_owner[written_reg-1'b1] && block_brk_c[0]);
     end
   end

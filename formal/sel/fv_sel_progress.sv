@@ -13,7 +13,6 @@ module fv_sel_progress (
     input logic [ `BR_VA_W-1:0] target_any,
     input logic [`BR_REL_W-1:0] end_any,
     input logic                 taken_any,
-    input logic                 enable_any,
     input logic                 dm_ready_any,
     input logic [          1:0] resp_delay_any,
     input logic                 probe_go_any,
@@ -40,14 +39,12 @@ module fv_sel_progress (
   logic [VA_W-1:0] target_c;
   logic [REL_W-1:0] end_c;
   logic taken_c;
-  logic enable_c;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       target_c <= target_any;
       end_c <= end_any;
       taken_c <= taken_any;
-      enable_c <= enable_any;
     end
   end
 
@@ -238,7 +235,6 @@ module fv_sel_progress (
       .sq_ptr         (sq_ptr),
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
-      .enable         (enable_c),
       .probe_ptr      (probe_ptr),
       .fetch_present  (fetch_present),
       .fetch_uncovered(fetch_uncovered),
@@ -315,11 +311,11 @@ module fv_sel_progress (
       .d4_pc        (d4_pc),
       .d4_ptr       (d4_ptr),
       .d4_ready     (d4_ready),
-      .u3_valid     ({`BR_LANES{1'b0}}),
-      .u3_uop       ({`BR_LANES * UOP_W{1'b0}}),
-      .u3_pc        ({`BR_LANES * VA_W{1'b0}}),
-      .u3_ptr       ({`BR_LANES * PTR_W{1'b0}}),
-      .u3_ready     (),
+      .u4_valid     ({`BR_LANES{1'b0}}),
+      .u4_uop       ({`BR_LANES * UOP_W{1'b0}}),
+      .u4_pc        ({`BR_LANES * VA_W{1'b0}}),
+      .u4_ptr       ({`BR_LANES * PTR_W{1'b0}}),
+      .u4_ready     (),
       .free_count   (7'd64),
       .wr_count     (wr_count),
       .wr_uop       (wr_uop),
@@ -331,7 +327,8 @@ module fv_sel_progress (
       .cut_keep_reg (cut_keep),
       .cut_base_reg (cut_base),
       .expect_ptr   (),
-      .cnt_uops_dec ()
+      .cnt_uops_dec (),
+      .cnt_uops_uoc ()
   );
 
   // Progress: the redirect target's first micro-op is written into the

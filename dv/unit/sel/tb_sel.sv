@@ -51,7 +51,6 @@ module tb_sel;
   logic [DEC_LANES*PTR_W-1:0] d4_ptr;
   logic m_uop_ready;
   logic iq_empty;
-  logic enable;
   logic [PTR_W-1:0] probe_ptr;
   logic pr_valid;
   logic [PTR_W-1:0] pr_ptr;
@@ -121,7 +120,6 @@ module tb_sel;
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
       .sq_target      (sq_target),
-      .enable         (enable),
       .probe_ptr      (probe_ptr),
       .pr_valid       (pr_valid),
       .pr_ptr         (pr_ptr),
@@ -285,6 +283,8 @@ module tb_sel;
     bit stream;
     int widx;
     bit reported;
+    // Probed with the cache on: the plan may give code to the cache
+    bit planned;
     bit present;
     logic [VA_W-1:0] uncovered;
     logic [VA_W-1:0] dec_from;
@@ -392,6 +392,9 @@ module tb_sel;
   int d4_rate;
   int probe_rate;
   int evict_rate;
+  int toggle_rate;
+  // Enable bit seen by the probe result on pr_*
+  bit pr_planned;
   bit hold_ready_until_full;
   bit draining;
   bit cache_on;
@@ -410,6 +413,7 @@ module tb_sel;
   int n_uops;
   int n_queue_cuts;
   int n_wakes, n_early, n_late, n_rewinds, n_second_window, n_uoc_uops, n_present;
+  int n_toggles, n_toggles_squash;
 
   function automatic bit ftq_full();
     return p_dist(m_commit, m_tail) >= FTQ_DEPTH;
@@ -448,6 +452,7 @@ module tb_sel;
     b.stream = 1'b0;
     b.widx = 0;
     b.reported = 1'b0;
+    b.planned = 1'b0;
     b.present = 1'b0;
     b.uncovered = start;
     b.dec_from = start;
@@ -473,12 +478,17 @@ module tb_sel;
     return 0;
   endfunction
 
-  function automatic bit line_resident(input logic [VA_W-1:0] e);
+  // The lookup finds a line whatever the enable bit, and the probe sees one
+  // only with the cache on, as br_pfe gates its hits
+  function automatic bit line_held(input logic [VA_W-1:0] e);
     int h;
-    if (!cache_on) return 1'b0;
     if (evicted.exists(e) && cycle - evicted[e] < 400) return 1'b0;
     h = int'((e[31:1] * 32'h9E37_79B1) >> 7) % 100;
     return h < line_pct(e);
+  endfunction
+
+  function automatic bit line_resident(input logic [VA_W-1:0] e);
+    return cache_on && line_held(e);
   endfunction
 
   // Instructions in the line at e: 32 bytes or 8 micro-ops
@@ -503,6 +513,7 @@ module tb_sel;
       chain_restart = 1'b0;
     end
     b.reported = 1'b1;
+    b.planned = cache_on;
     if (chain_missed) begin
       b.present   = 1'b0;
       b.uncovered = b.start;
@@ -648,7 +659,13 @@ module tb_sel;
     sq_src <= sq_src_n;
     sq_target <= sq_target_n;
     iq_empty <= ($urandom_range(0, 1) == 0);
-    enable <= cache_on;
+    // The enable bit flips under traffic, also with a squash on the bus
+    if (toggle_rate > 0 && !draining && ($urandom_range(0, 9999) < toggle_rate ||
+                                         (sq_next && $urandom_range(0, 3) == 0))) begin
+      cache_on = !cache_on;
+      n_toggles++;
+      if (sq_next) n_toggles_squash++;
+    end
 
     // Probe: the block at the probe pointer, or the one being enqueued
     pr_valid <= 1'b0;
@@ -665,6 +682,7 @@ module tb_sel;
     end
     pr_ptr <= m_probe;
     pr_present <= probed_blk.present;
+    pr_planned <= probed_blk.planned;
     pr_uncovered_pc <= probed_blk.uncovered;
 
     // Micro-op cache: U1 room and the U3 line
@@ -704,7 +722,7 @@ module tb_sel;
 
   // U1 hit and VB, combinational on the lookup PC
   always @(ul_pc, ul_valid, uoc_epoch) begin
-    ul_hit = ul_valid && line_resident(ul_pc);
+    ul_hit = ul_valid && line_held(ul_pc);
     ul_vb  = 5'(2 * line_insns(ul_pc));
   end
 
@@ -756,7 +774,6 @@ module tb_sel;
     check(!(d4_valid[0] && d4_ready && cnt_uops_uoc != 0), "one source written per cycle");
     n_uoc_uops += int'(cnt_uops_uoc);
     if (cnt_early_wake) n_early++;
-    if (!cache_on) check(!lm_valid, "no late miss while the cache is off");
 
     if (dut.u_uopq.cut_valid && dut.u_uopq.kept_count != dut.u_uopq.count_reg) n_queue_cuts++;
 
@@ -841,6 +858,7 @@ module tb_sel;
       block_t b = ftq[pr_ptr[IDX_W-1:0]];
       check(pr_ptr == m_probe, "probe model in step");
       b.reported = 1'b1;
+      b.planned = pr_planned;
       b.present = pr_present;
       b.uncovered = pr_uncovered_pc;
       ftq[pr_ptr[IDX_W-1:0]] = b;
@@ -872,17 +890,15 @@ module tb_sel;
         if (bypass)
           check(enq_fire && fb_ptr == enq_ptr, "bypass descriptor names the enqueued block");
         else check(fb_ptr == m_fetch && m_fetch != m_tail, "descriptor names the fetch block");
-        // A stream starts at the block start or at its first uncovered PC,
-        // the latter only once the probe has reported the block
+        // A stream starts at the block's first uncovered PC once the probe
+        // has reported the block. A block probed with the cache off is
+        // uncovered from its start, or from where the chain of a block
+        // planned before the bit was cleared ends.
         if (fb_stream) begin
           check(b.widx == 0, "stream only on a block's first read");
-          if (cache_on) begin
-            check(b.reported && !b.present && fb_start == b.uncovered, $sformatf(
-                  "stream starts at the first uncovered PC %h, not %h", b.uncovered, fb_start));
-            if (fb_start != b.start || !b.stream) n_wakes++;
-          end else begin
-            check(fb_start == b.start, "stream at the block start with the cache off");
-          end
+          check(b.reported && !b.present && fb_start == b.uncovered, $sformatf(
+                "stream starts at the first uncovered PC %h, not %h", b.uncovered, fb_start));
+          if (b.planned && (fb_start != b.start || !b.stream)) n_wakes++;
           b.dec_from = fb_start;
           b.read_start = fb_start;
           b.widx = int'(fb_start[VA_W-1:5] - b.start[VA_W-1:5]);
@@ -927,7 +943,7 @@ module tb_sel;
     // Fetch pointer
     if (fetch_adv) begin
       block_t b = ftq[m_fetch[IDX_W-1:0]];
-      bit covered = cache_on && b.reported && (b.present || b.uncovered >= block_end_pc(b));
+      bit covered = b.reported && (b.present || b.uncovered >= block_end_pc(b));
       check(m_fetch != m_tail || enq_fire, "advance names a queued block");
       check(b.widx > last_win(b.end_rel) || covered,
             "advance only after every window was read or the cache serves the rest");
@@ -940,7 +956,7 @@ module tb_sel;
     if (lm_valid) begin
       block_t b = ftq[lm_ptr[IDX_W-1:0]];
       n_late++;
-      check(cache_on && b.reported && (b.present || lm_pc < b.uncovered),
+      check(b.planned && b.reported && (b.present || lm_pc < b.uncovered),
             "late miss on code the probe gave to the cache");
       b.present = 1'b0;
       b.uncovered = lm_pc;
@@ -1130,8 +1146,10 @@ module tb_sel;
       sq_backend_n = 1'b0;
       sq_new_end = (r + 2 <= b.end_rel) ? r + 2 : b.end_rel;
       // With the cache on, a predecode correction comes from the paths
-      // themselves, so the testbench only overrides
-      if (cache_on || $urandom_range(0, 2) == 0) begin
+      // themselves, so the testbench only overrides. So it does while the
+      // enable bit flips, because the bit may be set again before the
+      // blocks behind the correction are planned.
+      if (cache_on || toggle_rate > 0 || $urandom_range(0, 2) == 0) begin
         sq_src_n = `BR_SQSRC_OVERRIDE;
         sq_new_brk = 1'b1;
         sq_target_n = random_target();
@@ -1341,6 +1359,9 @@ module tb_sel;
     n_second_window = 0;
     n_uoc_uops = 0;
     n_present = 0;
+    n_toggles = 0;
+    n_toggles_squash = 0;
+    toggle_rate = 0;
     uoc_epoch = 0;
     cache_on = 1'b0;
     probe_rate = 100;
@@ -1398,6 +1419,14 @@ module tb_sel;
     run_phase("cache after reset", 4000, 80, 60, 80, 80, 100, 50, 70, 1'b0);
     drain("cache after reset");
 
+    // Enable bit flipped every few hundred cycles and in redirect cycles,
+    // with late misses and squashes of both kinds
+    toggle_rate = 40;
+    run_phase("enable toggles", 8000, 85, 70, 85, 60, 80, 60, 75, 1'b0);
+    toggle_rate = 0;
+    drain("enable toggles");
+    cache_on = 1'b1;
+
     $display("bypass %0d drop %0d skip %0d three-window %0d page-split %0d full-beats %0d",
              n_bypass, n_drop, n_skip, n_three, n_page_split, n_full_beats);
     $display("back-end %0d front-end %0d cut micro-ops %0d queue cuts %0d delivered %0d",
@@ -1405,6 +1434,7 @@ module tb_sel;
     $display(
         "present %0d wakes %0d early %0d second-window %0d late misses %0d rewinds %0d cache micro-ops %0d",
         n_present, n_wakes, n_early, n_second_window, n_late, n_rewinds, n_uoc_uops);
+    $display("enable toggles %0d, %0d of them in squash cycles", n_toggles, n_toggles_squash);
     check(n_bypass > 0, "bypass reads seen");
     check(n_drop > 0, "dropped bypass descriptors seen");
     check(n_three > 0, "three-window blocks seen");
@@ -1418,6 +1448,7 @@ module tb_sel;
     check(n_second_window > 0, "streams from a second window seen");
     check(n_late > 0 && n_rewinds > 0, "late misses with a rewind seen");
     check(n_uoc_uops > 0, "micro-ops from the cache path seen");
+    check(n_toggles > 0 && n_toggles_squash > 0, "enable toggles, also in squash cycles, seen");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sel failed");
