@@ -27,6 +27,7 @@ rtl/br_itlb_lookup.v
 rtl/br_itlb.v
 rtl/br_regs.v
 rtl/br_uopq.v
+rtl/br_sel_uoc_cut.v
 rtl/br_sel_uoc.v
 rtl/br_sel_dispatch.v
 rtl/br_sel_u4.v

@@ -152,8 +152,8 @@ bind br_sel_uoc br_sel_uoc_checker u_br_sel_uoc_checker (
     .u3_valid   (u3_valid),
     .u3_pc      (u3_pc),
     .u3_ptr     (u3_ptr),
-    .sh_push    (sh_push),
-    .sh_full    (sh_valid_reg[SHADOW-1]),
-    .head_valid (head_valid),
-    .head_hw    (head_hw)
+    .sh_push    (u_cut.sh_push),
+    .sh_full    (u_cut.sh_valid_reg[$high(u_cut.sh_valid_reg)]),
+    .head_valid (u_cut.head_valid),
+    .head_hw    (u_cut.head_hw)
 );

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/br_uopq.v
+rtl/br_sel_uoc_cut.v
 rtl/br_sel_uoc.v
 rtl/br_sel_dispatch.v
 rtl/br_sel_u4.v

@@ -879,7 +879,7 @@ module tb_seluoc;
           ud_count,
           ud_ready,
           ud_flush,
-          dut.first_lane_reg
+          dut.u_cut.first_lane_reg
       );
     if (u3_ready && u3_valid[0])
       for (int l = 0; l < LANES; l++)
@@ -968,12 +968,12 @@ module tb_seluoc;
     // are delivered. A skipped micro-op shows as a lane mismatch instead.
     begin
       bit pending = 1'b0;
-      logic [PTR_W-1:0] head = dut.sh_ptr_reg[PTR_W-1:0];
+      logic [PTR_W-1:0] head = dut.u_cut.sh_ptr_reg[PTR_W-1:0];
       bit left = live_count() > 0 && pos(
           probe
       ) > 0 && pos(
           dut.u1_ptr_reg
-      ) > 0 && !dut.stop_pending_reg && (dut.sh_valid_reg == '0 || pos(
+      ) > 0 && !dut.stop_pending_reg && (dut.u_cut.sh_valid_reg == '0 || pos(
           head
       ) > 0) && !(pd_valid && pos(
           pd_ptr
@@ -1110,7 +1110,7 @@ module tb_seluoc;
             dut.u1_start_reg,
             dut.u1_tried_reg,
             dut.u1_halt,
-            dut.sh_valid_reg
+            dut.u_cut.sh_valid_reg
         );
       if (expected.size() == 0) last_accept = cycle;
       if (cycle - last_accept > STALL_LIMIT) begin
