@@ -81,12 +81,38 @@ module br_sel_merge (
   localparam START_REL_W = 4;
   // Low bit of the micro-op KIND field
   localparam UOP_KIND_LSB = 56;
-  localparam [VA_W-1:0] INSN_BYTES_RVC = 2;
-  localparam [VA_W-1:0] INSN_BYTES_FULL = 4;
+  // PC[5:0] take the instruction length, PC[47:6] only an increment
+  localparam LOW_W = 6;
+  localparam HIGH_W = VA_W - LOW_W;
+  localparam [LOW_W:0] INSN_BYTES_RVC = 2;
+  localparam [LOW_W:0] INSN_BYTES_FULL = 4;
   // Halfwords a 32-bit instruction can reach past its block's end
   localparam OVER_W = 2;
 
   integer i;
+  integer level;
+  integer bit_index;
+
+  // PC of the instruction after the one at pc. The upper bits take a
+  // log-depth increment, because synthesis made a ripple chain of a plain
+  // 48-bit add here, which missed the clock behind the D4 lanes.
+  function [VA_W-1:0] next_pc;
+    input [VA_W-1:0] pc;
+    input rvc;
+    reg [LOW_W:0] low;
+    reg [HIGH_W-1:0] ones;
+    begin
+      low  = {1'b0, pc[LOW_W-1:0]} + (rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+      ones = pc[VA_W-1:LOW_W];
+      for (level = 1; level < HIGH_W; level = level * 2)
+      for (bit_index = HIGH_W - 1; bit_index >= level; bit_index = bit_index - 1)
+      ones[bit_index] = ones[bit_index] & ones[bit_index-level];
+      next_pc = {
+        low[LOW_W] ? pc[VA_W-1:LOW_W] ^ {ones[HIGH_W-2:0], 1'b1} : pc[VA_W-1:LOW_W],
+        low[LOW_W-1:0]
+      };
+    end
+  endfunction
 
   // Pointer just before entry 0, where the FTQ tail starts out of reset
   localparam [IDX_W-1:0] LAST_IDX = DEPTH - 1;
@@ -260,12 +286,12 @@ module br_sel_merge (
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
       if (d4_uop_lanes[i*UOP_W+`BR_UOP_LAST])
-        d4_resume_lanes[i*VA_W+:VA_W] = d4_pc_lanes[i*VA_W+:VA_W] +
-            (d4_uop_lanes[i*UOP_W+`BR_UOP_RVC] ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+        d4_resume_lanes[i*VA_W+:VA_W] = next_pc(
+            d4_pc_lanes[i*VA_W+:VA_W], d4_uop_lanes[i*UOP_W+`BR_UOP_RVC]
+        );
       else d4_resume_lanes[i*VA_W+:VA_W] = d4_pc_lanes[i*VA_W+:VA_W];
       if (u4_uop[i*UOP_W+`BR_UOP_LAST])
-        u4_resume_lanes[i*VA_W+:VA_W] = u4_pc[i*VA_W+:VA_W] +
-            (u4_uop[i*UOP_W+`BR_UOP_RVC] ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+        u4_resume_lanes[i*VA_W+:VA_W] = next_pc(u4_pc[i*VA_W+:VA_W], u4_uop[i*UOP_W+`BR_UOP_RVC]);
       else u4_resume_lanes[i*VA_W+:VA_W] = u4_pc[i*VA_W+:VA_W];
     end
   end
