@@ -32,6 +32,8 @@ module br_sel_checker (
     input logic                     u3_ready,
     input logic [    `BR_LANES-1:0] u4_valid,
     input logic [              1:0] u4_count,
+    input logic [`BR_FTQ_PTR_W-1:0] u4_head_ptr,
+    input logic [     `BR_VA_W-1:0] u4_head_pc,
     input logic                     dec_write,
     input logic                     uoc_write,
     input logic [`BR_FTQ_PTR_W-1:0] wr_head_ptr,
@@ -299,6 +301,16 @@ module br_sel_checker (
   a_redirect_progress :
   assert property (@(posedge clk) disable iff (rst) since_squash < PROGRESS_LIMIT);
 
+  // Twin of the cache-path delivery proof: after a back-end redirect, a line
+  // that U3 hands to an empty U4 before anything is written, and whose head
+  // is the expected micro-op, is written in the next cycle unless a squash
+  // comes between. U4 adds exactly one cycle.
+  a_u4_first_line_next :
+  assert property (@(posedge clk) disable iff (rst)
+      since_squash >= 0 && u3_head_valid && u3_ready && u4_count == '0 && !sq_valid ##1
+      !sq_valid && expect_known && !expect_done && u4_head_ptr == expect_ptr &&
+      u4_head_pc == expect_pc |-> uoc_write);
+
   // Switch gap: after a redirect whose first micro-ops came from the cache
   // path for at least six cycles, the empty write cycles before the first
   // decoder write. Switches whose line also missed the instruction cache
@@ -377,6 +389,8 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .u3_ready      (u3_ready),
     .u4_valid      (u4_valid),
     .u4_count      (u_u4.count_reg),
+    .u4_head_ptr   (u4_ptr[`BR_FTQ_PTR_W-1:0]),
+    .u4_head_pc    (u4_pc[`BR_VA_W-1:0]),
     .dec_write     (u_merge.dec_write),
     .uoc_write     (u_merge.uoc_write),
     .wr_head_ptr   (wr_ptr[`BR_FTQ_PTR_W-1:0]),
