@@ -244,23 +244,19 @@ module br_sel (
     if (fb_push && !fb_drop) shifted_reg[fb_ptr[IDX_W-1:0]] <= fb_shift;
   end
 
-  // The cut is worked out for the squash and for the late miss side by side,
-  // and the late miss picks one at the end, so the squash compare that
-  // decides it stays off the table read. A read of the cut block pushed in
-  // the same cycle is cut by br_dec too, in the rel of its own push.
-  wire fb_real = fb_push && !fb_drop;
-  wire sq_shifted = (fb_real && (fb_ptr == sq_ptr)) ? fb_shift : shifted_reg[sq_ptr[IDX_W-1:0]];
-  wire sq_before = sq_shifted && (sq_rel < REL_WINDOW);
-  wire [REL_W-1:0] sq_dec_rel = sq_before ? {REL_W{1'b0}} : sq_rel - {1'b0, sq_shifted, 4'b0000};
-  wire miss_shifted = (fb_real && (fb_ptr == uoc_lm_ptr)) ? fb_shift :
-      shifted_reg[uoc_lm_ptr[IDX_W-1:0]];
-  wire miss_before = miss_shifted && (miss_rel < REL_WINDOW);
-  wire [REL_W-1:0] miss_dec_rel = miss_before ? {REL_W{1'b0}} : miss_rel - {1'b0, miss_shifted, 4'b0000};
+  wire [PTR_W-1:0] cut_src_ptr = miss_take ? uoc_lm_ptr : sq_ptr;
+  wire [REL_W-1:0] cut_src_rel = miss_take ? miss_rel : sq_rel;
+  wire cut_src_keep = miss_take ? 1'b0 : sq_keep;
+  // A read of the cut block pushed in the same cycle is cut by br_dec too,
+  // in the rel of its own push
+  wire cut_pushed = fb_push && !fb_drop && (fb_ptr == cut_src_ptr);
+  wire cut_shifted = cut_pushed ? fb_shift : shifted_reg[cut_src_ptr[IDX_W-1:0]];
+  wire cut_before = cut_shifted && (cut_src_rel < REL_WINDOW);
 
   assign dsq_valid = sq_valid || miss_take;
-  assign dsq_ptr = miss_take ? uoc_lm_ptr : sq_ptr;
-  assign dsq_rel = miss_take ? miss_dec_rel : sq_dec_rel;
-  assign dsq_keep = !miss_take && sq_keep && !sq_before;
+  assign dsq_ptr = cut_src_ptr;
+  assign dsq_rel = cut_before ? {REL_W{1'b0}} : cut_src_rel - {1'b0, cut_shifted, 4'b0000};
+  assign dsq_keep = cut_src_keep && !cut_before;
   assign dsq_backend = sq_backend && !miss_take;
 
   // Predecode corrections of both paths, the older one goes to the FTQ

@@ -332,7 +332,6 @@ module br_sel_uoc (
   ) || ((sq_ptr == pd_ptr) && (sq_rel <= pd_rel)));
 
   // U3
-  wire pr_offer = pr_valid && (ahead_of(pr_ptr, tail_ptr) || (enq_offer && (pr_ptr == tail_ptr)));
   wire pop_stop;
   wire pop_pd;
   wire [PTR_W-1:0] act_ptr;
@@ -349,13 +348,13 @@ module br_sel_uoc (
       .sq_rel         (sq_rel),
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
-      .enq_offer      (enq_offer),
+      .enq_fire       (enq_fire),
       .tail_ptr       (tail_ptr),
       .enq_start_hw   (enq_start[HW_LSB+:HW_W]),
       .enq_end_rel    (enq_end_rel),
       .enq_taken      (enq_taken),
       .probe_ptr      (probe_ptr),
-      .pr_offer       (pr_offer),
+      .pr_live        (pr_live),
       .pr_ptr         (pr_ptr),
       .pr_present     (pr_present),
       .pr_uncovered_hw(pr_uncovered_pc[HW_LSB+:HW_W]),
@@ -405,22 +404,18 @@ module br_sel_uoc (
   reg u1_tried_final;
 
   // U3's halt arrives last, behind the cut of the line, so it only selects
-  // between the held state and everything else. The PC is held by a squash
-  // or the halt alone, so it waits on neither the stop nor the squash
-  // compare.
+  // between the held state and everything else
   wire u1_keep = head_halt && !stop_pending_reg && !u1_removed;
 
   always @* begin
-    u1_pc_final = (sq_valid || head_halt) ? u1_pc_reg : u1_pc_next;
-  end
-
-  always @* begin
     u1_ptr_final   = u1_ptr_next;
+    u1_pc_final    = u1_pc_next;
     u1_start_final = u1_start_next;
     u1_seek_final  = u1_seek_next;
     u1_tried_final = u1_tried_next;
     if (sq_valid) begin
       u1_ptr_final   = u1_ptr_reg;
+      u1_pc_final    = u1_pc_reg;
       u1_start_final = u1_start_reg;
       u1_seek_final  = u1_seek_reg;
       u1_tried_final = u1_tried_reg;
@@ -439,6 +434,7 @@ module br_sel_uoc (
     end
     if (u1_keep) begin
       u1_ptr_final   = u1_ptr_reg;
+      u1_pc_final    = u1_pc_reg;
       u1_start_final = u1_start_reg;
       u1_seek_final  = u1_seek_reg;
       u1_tried_final = u1_tried_reg;

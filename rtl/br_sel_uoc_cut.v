@@ -16,14 +16,14 @@ module br_sel_uoc_cut (
     input wire                     sq_keep,
     input wire                     sq_backend,
 
-    // Block copy writes of this cycle, without the squash of the same cycle
-    input wire                     enq_offer,
+    // Block copy writes of this cycle
+    input wire                     enq_fire,
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
     input wire [              7:0] enq_start_hw,
     input wire [    `BR_REL_W-1:0] enq_end_rel,
     input wire                     enq_taken,
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
-    input wire                     pr_offer,
+    input wire                     pr_live,
     input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
     input wire                     pr_present,
     input wire [              7:0] pr_uncovered_hw,
@@ -426,11 +426,7 @@ module br_sel_uoc_cut (
       (sq_valid && sq_backend));
 
   // View of the next cycle. Candidate 0 is the head's own blocks and
-  // candidate 1 the blocks of the line behind it. The enqueue and the probe
-  // result are forwarded even when a squash of the same cycle cancels them,
-  // which keeps the squash off these selects. The block they name is then
-  // not live, because every squash removes the tail, so its fields are
-  // never used.
+  // candidate 1 the blocks of the line behind it.
   reg [(SPAN+1)*PTR_W-1:0] cand_ptr[0:1];
   reg [HW_W-1:0] cand_hw[0:1];
   reg [SPAN*HW_W-1:0] cand_to_end[0:1];
@@ -459,10 +455,10 @@ module br_sel_uoc_cut (
         cand_live[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], tail_ptr);
         if (sq_valid)
           cand_live[c][j] = cand_live[c][j] && !ahead_of(sq_ptr, cand_ptr[c][j*PTR_W+:PTR_W]);
-        else if (enq_offer && (cand_ptr[c][j*PTR_W+:PTR_W] == tail_ptr)) cand_live[c][j] = 1'b1;
+        else if (enq_fire && (cand_ptr[c][j*PTR_W+:PTR_W] == tail_ptr)) cand_live[c][j] = 1'b1;
         // Probed after this cycle: passed by the probe pointer, or reported now
         cand_known[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], probe_ptr) ||
-            (pr_offer && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
+            (pr_live && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
         cand_end = end_hw(copy_start[cand_idx*VA_W+BASE_LSB+:4], copy_end_rel[cand_idx*REL_W+:REL_W]);
         cand_uncovered = copy_uncovered[cand_idx*HW_W+:HW_W];
         cand_brk[c][j] = copy_brk[cand_idx];
@@ -470,7 +466,7 @@ module br_sel_uoc_cut (
         cand_present[c][j] = copy_present[cand_idx];
         cand_base[c][j*BASE_W+:BASE_W] = copy_start[cand_idx*VA_W+BASE_LSB+:BASE_W];
         // Copy writes of this cycle, in the order the copies take them
-        if (enq_offer && (cand_idx == tail_idx)) begin
+        if (enq_fire && (cand_idx == tail_idx)) begin
           cand_end = enq_end_hw;
           cand_uncovered = enq_start_hw;
           cand_brk[c][j] = enq_taken;
@@ -483,7 +479,7 @@ module br_sel_uoc_cut (
           cand_brk[c][j] = 1'b1;
           cand_taken[c][j] = 1'b0;
         end
-        if (pr_offer && (cand_idx == pr_idx)) begin
+        if (pr_live && (cand_idx == pr_idx)) begin
           cand_present[c][j] = pr_present;
           cand_uncovered = pr_uncovered_hw;
         end
