@@ -519,8 +519,20 @@ Address  Name                 Access Reset   Meaning
 ======== ==================== ====== ======= ====================================
 
 Writes take effect in the cycle after they are accepted. Addresses that are
-not 8-byte aligned are unmapped. A PMP entry with L set ignores writes, and a
-locked TOR entry also protects the pmpaddr below it. pmpcfg bits 6:5 read as
+not 8-byte aligned are unmapped.
+
+The micro-op cache enable bit (CTRL bit 0) may be written at any time, also
+in the cycle of a redirect, and a change never drops or repeats a micro-op.
+It applies to the blocks that the probe plans after the write. A block
+planned with the bit clear is served by the decoder from its start, or from
+the point where the cache lines of an older block planned with the bit set
+end inside it. Code already planned for the micro-op cache is still
+delivered once and in order. Fills stop in the cycle the bit is cleared, and
+the lines already in the cache stay valid, so setting the bit again finds
+them.
+
+A PMP entry with L set ignores writes, and a locked TOR entry also protects
+the pmpaddr below it. pmpcfg bits 6:5 read as
 zero and W is cleared when R is clear. The PMP grain is 4 KiB (G = 10 in the
 privileged specification), so every region is a whole number of pages: in
 NAPOT mode pmpaddr bits 8:0 read as ones, in OFF and TOR mode bits 9:0 read

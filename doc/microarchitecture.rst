@@ -245,7 +245,7 @@ windows to read, or the queue is full or held). Only a back-end squash, with
 ``dm_kill``, holds requests back; a request in a front-end squash cycle is
 issued and br_dec marks its descriptor dead or cut.
 
-br_sel writes the output of D4 and U3 into the micro-op queue and drives
+br_sel writes the output of D4 and U4 into the micro-op queue and drives
 ``m_uop``. A lane is offered only when its block is older than final_ptr.
 
 Source plan and early wake
@@ -268,13 +268,23 @@ position:
   ``fb_stream`` is high, ``fb_start`` is X and the first read is X's window.
 
 The fetch pointer may run ahead of the cache path up to the probe pointer,
-which is the wake: the decoder starts on uncovered code while U3 still
-streams the older lines, and D4 holds its output until the merge reaches it.
-The wake is always on. The CTRL enable bit only turns the cache off, and
-then the dispatch ignores the probe and reads every block as a decoder-only
-front end does. The bit should be cleared only while no block in the FTQ is
-planned for the cache: a block whose start the cache path still serves would
-otherwise be read whole by the decoder too.
+which is the wake: the decoder starts on uncovered code while U3 and U4
+still stream the older lines, and D4 holds its output until the merge
+reaches it. The wake is always on.
+
+The CTRL enable bit never reaches the selector. br_pfe applies it when it
+plans a block: with the bit clear its lookups find nothing, so the block is
+reported uncovered from its start, or from the point where the line chain
+of an older block planned with the bit set ends inside it. Every selector
+decision on a block (skip, new stream, wait for the fetch buffer, the
+bypass read) follows that recorded plan, so the bit may change at any time,
+also in a redirect cycle. A block already planned for the cache keeps its
+plan, and its lines are looked up and delivered as before. With the bit
+clear from reset every block is decoded from its start, as in a front end
+without the cache. The dispatch then still waits for each block's probe
+result, which the probe gives in the enqueue cycle of a stream start, and a
+stream start that does not follow the decoder's last block waits for the
+fetch buffer to drain (after a front-end squash, for example).
 
 For example, take a taken branch to 0x1000 with lines at 0x1000 (VB 16) and
 0x1020 (VB 16) and no line at 0x1040, and a size-limited block N from 0x1000
@@ -316,7 +326,9 @@ stream while the merge still waits for older code.
 Micro-op cache path
 ~~~~~~~~~~~~~~~~~~~
 
-br_sel_uoc runs U1 and U3 of the cache path, and U2 is br_uoc's data read.
+br_sel_uoc runs U1 of the cache path and keeps the block and plan copies,
+its child br_sel_uoc_cut runs U3, U2 is br_uoc's data read, and br_sel_u4
+is the U4 register stage in front of the merge.
 U1 holds the stream position, a PC X in block N, and looks X up on ``ul_*``
 once per cycle. After a hit the next PC is X + 2*VB, or the start of the
 next block when the line reaches a predicted-taken end of N or of N+1. We
@@ -328,7 +340,7 @@ lookup in the next cycle.
 
 The stream follows the plan. At a stream start U1 looks the block's start up
 in the cycle the block is enqueued, before its probe result is in, which is
-what lets a redirect whose target hits write the queue in cycle 4. Once the
+what lets a redirect whose target hits write the queue in cycle 5. Once the
 result is in, U1 stops at the block's first uncovered PC and skips blocks up
 to the next stream start, and a stream start whose start is uncovered is
 skipped too. A miss before the result is in waits for it and is looked up
@@ -371,6 +383,20 @@ pair, so the pair stays whole. A request whose line leaves U3 in a squash
 cycle is dropped to keep it off the long U3 path, and the back end then
 resolves the stale end as a misfetch.
 
+U4 holds two cut lines, each with its lane PCs and FTQ pointers, so the
+merge compares and writes from flops. U3 hands a line over whenever a
+register is free, which the register count tells, so neither the merge's
+choice nor a full queue reaches back into U3 or br_uoc's hold registers.
+The merge's ready into D4 and into U4 is then worked out from registers
+alone (D4's and U4's heads, the expectation and the queue count) through
+one level of compares.
+Two registers let U3 hand over a line in every cycle while the merge takes
+one. The stage adds one cycle between a hit and the queue write. A
+front-end squash clears the U4 lanes it removes one cycle later, with the
+merge's registered cut, in the cycle in which the merge writes nothing, and
+a line left without lanes leaves U4 without a write. A back-end squash
+empties U4.
+
 A squash that removes U1's position restarts U1 at the start of block
 ``sq_ptr`` + 1 under the plan. Lines in br_uoc whose entry is removed are
 dropped when they reach U3, or at once with ``ud_flush`` when no older line
@@ -396,28 +422,27 @@ pd_ptr, pd_rel,         out           As br_dec's ``pd_*``.
 pd_end_rel, pd_target
 u3_valid                out    8      Lanes for the merge, from lane 0.
 u3_uop, u3_pc, u3_ptr   out           Micro-op, PC and FTQ pointer per lane.
-u3_ready                in     1      The merge takes every valid lane.
-cnt_uops_uoc            out    4      Lanes taken this cycle (UOPS_UOC).
+u3_ready                in     1      U4 takes every valid lane (a U4
+                                      register is free).
 ======================= ====== ====== ==========================================
 
 ``make unit-seluoc`` runs the path against models of the FTQ, predictor,
 probe, br_uoc and merge, with lines replaced after their fetch and filled
 after their probe, squashes of every kind, stale ends and resets in traffic.
-The regression runs it as the ``unit_seluoc_*`` tests. Synthesis of
-br_sel_uoc alone (``make synth SYNTH_TOP=br_sel_uoc``) times its ports at
-500 ps, so the U1 loop through br_uoc's tag compare has not been timed as a
-whole. Its failing paths start at two ports: ``tail_ptr`` into U1's next
-state and ``ud_uop`` into U3's choice of the next shadow entry and block
-view. In br_ifu the U3 checks also feed the merge and the queue write in the
-same cycle, behind br_uoc's choice between its hold registers and the macro
-output. That choice now comes from a flop of its own (``hold_any_reg``), and
-the paths from it still miss 400 MHz by up to 565 ps over 4,881 endpoints,
-against 573 ps over 8,939 endpoints from ``hold_count_reg`` before
-(``make synth``). The run-to-run spread of about 200 ps covers the change in
-the worst slack. Only a register stage on ``ud_*`` or on the U3 offer would
-close these paths, and either adds a cycle to the redirect-to-queue latency
-of a micro-op cache hit (4 cycles today). In the same runs no path from the
-probe results through the dispatch into the fetch buffer failed.
+The regression runs it as the ``unit_seluoc_*`` tests.
+
+In ``make synth`` of the whole design (slow corner, 400 MHz) the U4
+registers take every path that ran from br_uoc's hold registers and data
+macros through U3 into the merge, the queue write and D4. Before U4 those
+paths missed the clock by up to 109 ps into D4, 74 ps into the merge's
+expectation and 61 ps into the queue. With U4 the worst endpoints of the
+merge and of the queue have +59 ps and +82 ps, every U4 register has more
+than +400 ps, and no path into D4 within 400 ps of failing starts in
+br_uoc. The worst selector endpoints are U3's block view and U1's PC,
+reached from the squash bus: -230 ps from the redirect port through the FTQ
+into the view, and -140 ps from D1's registered correction into U1's PC.
+These figures move by up to about 200 ps between runs with unrelated
+changes, so they are a guide rather than a bound.
 
 =========================================== ========================== ===================================
 Result                                      Measured                   Measured by
@@ -427,8 +452,6 @@ cache path alone, head 0, 4, 8, 28 bytes    at every alignment         a28)
 into a window
 Back-end redirect to first U3 lane when the 4 cycles (333 redirects)   ``unit_seluoc_latency``
 target line hits
-br_sel_uoc at 400 MHz, slow corner          -129.3 ps worst slack,     ``make synth SYNTH_TOP=br_sel_uoc``
-                                            18,004 cells, 1,988 flops
 =========================================== ========================== ===================================
 
 Late miss
@@ -470,33 +493,41 @@ model walks a line chain over a set of resident lines, and the testbench
 evicts lines it has just found, so U1 misses them later. The D4 model works
 in the decoder's own rel and applies ``dsq_*``, and it never joins reads into
 one group that D1 would not hold together. Expected micro-ops come from the
-block list alone, whichever path delivers them.
+block list alone, whichever path delivers them. In its last phase the
+testbench flips the enable bit every few hundred cycles and in about a
+quarter of the squash cycles. Its probe model sees lines only with the bit
+set, while its br_uoc model finds every resident line, and every check
+follows the plan of each block.
 
 The bound checker asserts program order at every queue write with both
 sources live (the expected micro-op, or a younger block once the block is
 done) and progress after a redirect: the queue is written within 512 cycles
 of a back-end redirect unless another redirect comes first. It also counts
-cache-to-decoder switches after a redirect and their empty cycles.
+cache-to-decoder switches after a redirect and their empty cycles. For U4 it
+asserts at most two lines, a ready to U3 that follows the line count alone,
+lanes that fill from lane 0 also after a cut, an empty stage after a
+back-end squash, and no cache write from an empty stage.
 
 The proofs in formal/sel run at small sizes. The merge keeps program order
-with D4 and U3 heads chosen freely by the solver within their in-order rules
+with D4 and U4 heads chosen freely by the solver within their in-order rules
 (bounded, depth 14). The dispatch reads every block's windows once and in
-order with the cache off (k-induction). After a back-end redirect, the
+order when the probe plans every block uncovered from its start, as it does
+with the cache off (k-induction). After a back-end redirect, the
 target's first micro-op is written into the queue within 11 cycles when the
-instruction cache takes a request at least every other cycle and answers
-within four, and the probe reports the block at most one cycle late
-(bounded, depth 18; covers show that 11 cycles are reached).
+plan gives the block to the decoder, the instruction cache takes a request
+at least every other cycle and answers within four, and the probe reports
+the block at most one cycle late (``sel_progress``, bounded, depth 18;
+covers show that 11 cycles are reached). When the plan gives the block to
+the cache and a U3 model offers its line 4 to 7 cycles after the redirect,
+U4 and the merge write the first micro-op within 8 cycles, also with a
+wrong-path line and a front-end squash just before the redirect
+(``sel_cache_progress``, bounded, depth 12; covers reach the fastest write
+in cycle 5 and the bound). In simulation the bound checker asserts the
+queue write within 512 cycles of a redirect, because the testbench's memory
+has no bounded latency, and that a first line handed to an empty U4 after
+a redirect, with the expected head, is written in the next cycle.
 
-Synthesis of br_sel alone (``make synth SYNTH_TOP=br_sel`` with a file list
-of br_uopq, br_sel_uoc, br_sel_dispatch, br_sel_merge and br_sel, ideal
-clock, 500 ps port delays) gives 67,836 cells, 11,171 flip-flops and
-9,107 um2, with a worst slack of -239 ps over 199 endpoints. Every failing
-path starts at the ``ud_uop`` or ``tail_ptr`` port, where the 500 ps input
-delay stands in for br_uoc and br_ftq, and runs through the U3 lane PCs into
-the merge's expected PC, the queue write or the U1 PC. The decoder side of
-the merge, whose expected-PC path was -124 ps before, meets the clock.
-
-Other ports added to br_sel: ``enable``, ``probe_ptr``, the snooped
+Other ports added to br_sel: ``probe_ptr``, the snooped
 ``pr_*``, ``lm_valid``/``lm_ptr``/``lm_pc`` (out), ``ul_*`` and ``ud_*`` to
 br_uoc, ``dec_pd_*`` from br_dec and ``pd_*`` to the FTQ, and the counters
 ``cnt_uops_uoc`` and ``cnt_early_wake``.
