@@ -1,7 +1,8 @@
 // Source selector. The probe results split each stream between the micro-op
 // cache path (br_sel_uoc, lines up to the first uncovered PC) and the decoder
 // path (br_sel_dispatch, from there to the next break), and both run ahead in
-// FTQ order. br_sel_merge writes their micro-ops into br_uopq in program
+// FTQ order. Cache lines pass a register stage (U4, br_sel_u4), and
+// br_sel_merge writes the micro-ops of both paths into br_uopq in program
 // order. A late cache miss cuts the decoder behind the missing PC and starts
 // it again there.
 `include "br_defs.vh"
@@ -20,7 +21,6 @@ module br_sel (
     input wire [     `BR_VA_W-1:0] sq_target,
 
     // Source plan
-    input wire                     enable,
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input wire                     pr_valid,
     input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
@@ -146,8 +146,9 @@ module br_sel (
   localparam REL_W = `BR_REL_W;
   localparam WR_COUNT_W = 4;
   localparam BASE_W = 2;
-  localparam DEPTH = `BR_FTQ_DEPTH;
   localparam IDX_W = `BR_FTQ_IDX_W;
+  // One copy entry for every index value, so no read passes the end
+  localparam COPIES = 1 << IDX_W;
   localparam [REL_W-1:0] REL_WINDOW = 6'd16;
 
   // Micro-op cache path
@@ -208,12 +209,11 @@ module br_sel (
       .u3_uop         (u3_uop),
       .u3_pc          (u3_pc),
       .u3_ptr         (u3_ptr),
-      .u3_ready       (u3_ready),
-      .cnt_uops_uoc   (cnt_uops_uoc)
+      .u3_ready       (u3_ready)
   );
 
   // Start window bit of every block, for the rel of a late-miss PC
-  reg [DEPTH-1:0] block_base_reg;
+  reg [COPIES-1:0] block_base_reg;
 
   always @(posedge clk) begin
     if (enq_valid && enq_ready) block_base_reg[tail_ptr[IDX_W-1:0]] <= enq_start[5];
@@ -237,7 +237,7 @@ module br_sel (
   // Blocks the decoder reads from their second window, because their
   // stream starts there. The decoder counts rel from that window, so every
   // rel that crosses between br_dec and the FTQ is moved by one window.
-  reg [DEPTH-1:0] shifted_reg;
+  reg [COPIES-1:0] shifted_reg;
   wire fb_shift;
 
   always @(posedge clk) begin
@@ -283,7 +283,6 @@ module br_sel (
       .sq_ptr         (sq_ptr),
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
-      .enable         (enable),
       .probe_ptr      (probe_ptr),
       .fetch_present  (fetch_present),
       .fetch_uncovered(fetch_uncovered),
@@ -330,17 +329,45 @@ module br_sel (
       .wake           (wake)
   );
 
+  // U4: the cut line in registers before the merge
+  wire [LANES-1:0] u4_valid;
+  wire [LANES*`BR_UOP_W-1:0] u4_uop;
+  wire [LANES*`BR_VA_W-1:0] u4_pc;
+  wire [LANES*PTR_W-1:0] u4_ptr;
+  wire u4_ready;
+  wire cut_valid;
+  wire [PTR_W-1:0] cut_ptr;
+  wire [REL_W-1:0] cut_rel;
+  wire cut_keep;
+  wire [BASE_W-1:0] cut_base;
+
+  br_sel_u4 u_u4 (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (sq_valid && sq_backend),
+      .cut_valid(cut_valid),
+      .cut_ptr  (cut_ptr),
+      .cut_rel  (cut_rel),
+      .cut_keep (cut_keep),
+      .cut_base (cut_base),
+      .u3_valid (u3_valid),
+      .u3_uop   (u3_uop),
+      .u3_pc    (u3_pc),
+      .u3_ptr   (u3_ptr),
+      .u3_ready (u3_ready),
+      .u4_valid (u4_valid),
+      .u4_uop   (u4_uop),
+      .u4_pc    (u4_pc),
+      .u4_ptr   (u4_ptr),
+      .u4_ready (u4_ready)
+  );
+
   // Merge
   wire [`BR_UOPQ_PTR_W-1:0] free_count;
   wire [WR_COUNT_W-1:0] wr_count;
   wire [LANES*`BR_UOP_W-1:0] wr_uop;
   wire [LANES*`BR_VA_W-1:0] wr_pc;
   wire [LANES*PTR_W-1:0] wr_ptr;
-  wire cut_valid;
-  wire [PTR_W-1:0] cut_ptr;
-  wire [REL_W-1:0] cut_rel;
-  wire cut_keep;
-  wire [BASE_W-1:0] cut_base;
   wire [PTR_W-1:0] expect_ptr;
 
   br_sel_merge u_merge (
@@ -363,11 +390,11 @@ module br_sel (
       .d4_pc        (d4_pc),
       .d4_ptr       (d4_ptr),
       .d4_ready     (d4_ready),
-      .u3_valid     (u3_valid),
-      .u3_uop       (u3_uop),
-      .u3_pc        (u3_pc),
-      .u3_ptr       (u3_ptr),
-      .u3_ready     (u3_ready),
+      .u4_valid     (u4_valid),
+      .u4_uop       (u4_uop),
+      .u4_pc        (u4_pc),
+      .u4_ptr       (u4_ptr),
+      .u4_ready     (u4_ready),
       .free_count   (free_count),
       .wr_count     (wr_count),
       .wr_uop       (wr_uop),
@@ -379,7 +406,8 @@ module br_sel (
       .cut_keep_reg (cut_keep),
       .cut_base_reg (cut_base),
       .expect_ptr   (expect_ptr),
-      .cnt_uops_dec (cnt_uops_dec)
+      .cnt_uops_dec (cnt_uops_dec),
+      .cnt_uops_uoc (cnt_uops_uoc)
   );
 
   // Queue

@@ -4,7 +4,6 @@
 module br_sel_checker (
     input logic                     clk,
     input logic                     rst,
-    input logic                     enable,
     input logic                     lm_valid,
     input logic [`BR_FTQ_PTR_W-1:0] lm_ptr,
     input logic                     sq_valid,
@@ -28,7 +27,13 @@ module br_sel_checker (
     input logic                     fb_drop,
     input logic                     bypass_pending,
     input logic                     d4_ready,
+    input logic                     u4_ready,
+    input logic                     u3_head_valid,
     input logic                     u3_ready,
+    input logic [    `BR_LANES-1:0] u4_valid,
+    input logic [              1:0] u4_count,
+    input logic [`BR_FTQ_PTR_W-1:0] u4_head_ptr,
+    input logic [     `BR_VA_W-1:0] u4_head_pc,
     input logic                     dec_write,
     input logic                     uoc_write,
     input logic [`BR_FTQ_PTR_W-1:0] wr_head_ptr,
@@ -36,7 +41,7 @@ module br_sel_checker (
     input logic                     expect_known,
     input logic                     expect_done,
     input logic                     d4_head_valid,
-    input logic                     u3_head_valid,
+    input logic                     u4_head_valid,
     input logic                     write_open,
     input logic                     dec_select,
     input logic [`BR_FTQ_PTR_W-1:0] expect_ptr,
@@ -201,7 +206,7 @@ module br_sel_checker (
   assert property (@(posedge clk) disable iff (rst) !(dec_write && uoc_write));
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) rst |-> !d4_ready && !u3_ready);
+  assert property (@(posedge clk) rst |-> !d4_ready && !u4_ready);
 
   // Program order at the queue write: the next micro-op of the block, or a
   // younger block once the block is done
@@ -216,18 +221,48 @@ module br_sel_checker (
       expect_ptr, wr_head_ptr
   ));
 
-  // With the micro-op cache off the decoder head is always the next
-  // micro-op, so a mismatch here is a stall that never clears. With it on,
-  // the woken decoder may wait for lines that U3 has not offered yet.
+  // While the cache path has served nothing since reset (the cache is off or
+  // cold), the decoder head is always the next micro-op, so a mismatch here
+  // is a stall that never clears. Otherwise the woken decoder may wait for
+  // lines that U4 has not offered yet.
+  logic cache_used_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) cache_used_reg <= 1'b0;
+    else if (u3_head_valid || lm_valid) cache_used_reg <= 1'b1;
+  end
+
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
-      !enable && d4_head_valid && !u3_head_valid && expect_known && write_open |-> dec_select);
+      !cache_used_reg && !u3_head_valid && d4_head_valid && !u4_head_valid && expect_known &&
+      write_open |-> dec_select);
 
   a_write_order :
   assert property (@(posedge clk) disable iff (rst)
       (dec_write || uoc_write) && expect_known |-> !older(
       wr_head_ptr, expect_ptr
   ));
+
+  // U4 line registers. Their ready to U3 is a flop and their lanes fill
+  // from lane 0, also after a cut.
+  a_u4_count :
+  assert property (@(posedge clk) disable iff (rst) u4_count <= 2'd2);
+
+  a_u4_ready_from_count :
+  assert property (@(posedge clk) u3_ready == (!rst && u4_count != 2'd2));
+
+  a_u4_lanes_from_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      (u4_valid & ~(u4_valid << 1) & ~`BR_LANES'(1)) == '0);
+
+  a_u4_empty_after_backend :
+  assert property (@(posedge clk) disable iff (rst) $past(sq_valid && sq_backend) |-> u4_count == '0);
+
+  a_u4_no_write_from_empty :
+  assert property (@(posedge clk) disable iff (rst) uoc_write |-> u4_valid[0] && u4_count != '0);
+
+  c_u4_full :
+  cover property (@(posedge clk) disable iff (rst) u4_count == 2'd2 && u3_head_valid);
 
   c_bypass :
   cover property (@(posedge clk) disable iff (rst) fb_push && unpaired_reg && !fb_drop);
@@ -265,6 +300,16 @@ module br_sel_checker (
   // covers an L2 miss, a walk and the decoder, and assumes memory answers.
   a_redirect_progress :
   assert property (@(posedge clk) disable iff (rst) since_squash < PROGRESS_LIMIT);
+
+  // Twin of the cache-path delivery proof: after a back-end redirect, a line
+  // that U3 hands to an empty U4 before anything is written, and whose head
+  // is the expected micro-op, is written in the next cycle unless a squash
+  // comes between. U4 adds exactly one cycle.
+  a_u4_first_line_next :
+  assert property (@(posedge clk) disable iff (rst)
+      since_squash >= 0 && u3_head_valid && u3_ready && u4_count == '0 && !sq_valid ##1
+      !sq_valid && expect_known && !expect_done && u4_head_ptr == expect_ptr &&
+      u4_head_pc == expect_pc |-> uoc_write);
 
   // Switch gap: after a redirect whose first micro-ops came from the cache
   // path for at least six cycles, the empty write cycles before the first
@@ -316,7 +361,6 @@ endmodule
 bind br_sel br_sel_checker u_br_sel_checker (
     .clk           (clk),
     .rst           (rst),
-    .enable        (enable),
     .lm_valid      (lm_valid),
     .lm_ptr        (lm_ptr),
     .sq_valid      (sq_valid),
@@ -340,7 +384,13 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .fb_drop       (fb_drop),
     .bypass_pending(u_dispatch.bypass_pending_reg),
     .d4_ready      (d4_ready),
+    .u4_ready      (u4_ready),
+    .u3_head_valid (u3_valid[0]),
     .u3_ready      (u3_ready),
+    .u4_valid      (u4_valid),
+    .u4_count      (u_u4.count_reg),
+    .u4_head_ptr   (u4_ptr[`BR_FTQ_PTR_W-1:0]),
+    .u4_head_pc    (u4_pc[`BR_VA_W-1:0]),
     .dec_write     (u_merge.dec_write),
     .uoc_write     (u_merge.uoc_write),
     .wr_head_ptr   (wr_ptr[`BR_FTQ_PTR_W-1:0]),
@@ -348,7 +398,7 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .expect_known  (u_merge.expect_known_reg),
     .expect_done   (u_merge.expect_done_reg),
     .d4_head_valid (d4_valid[0]),
-    .u3_head_valid (u3_valid[0]),
+    .u4_head_valid (u4_valid[0]),
     .write_open    (u_merge.write_open),
     .dec_select    (u_merge.dec_select),
     .expect_ptr    (u_merge.expect_ptr_reg),
