@@ -217,6 +217,23 @@ module br_ftq #(
   reg [`BR_FAULT_W-1:0] fault_next;
   reg tr_valid_reg;
   reg tr_valid_next;
+  reg pd_valid_reg;
+  reg pd_valid_next;
+  reg commit_valid_reg;
+
+  // Registered predecode correction and commit request, not reset
+  reg [PTR_W-1:0] pd_ptr_reg;
+  reg [`BR_REL_W-1:0] pd_rel_reg;
+  reg [`BR_REL_W-1:0] pd_end_rel_reg;
+  reg [`BR_VA_W-1:0] pd_target_reg;
+  reg [IDX_W-1:0] commit_ftq_reg;
+  reg [`BR_OFF_W-1:0] commit_offset_reg;
+  reg commit_br_valid_reg;
+  reg [`BR_BRT_W-1:0] commit_type_reg;
+  reg commit_rvc_reg;
+  reg commit_taken_reg;
+  reg [`BR_VA_W-1:0] commit_target_reg;
+  reg commit_mispred_reg;
 
   // Entry storage, not reset
   reg [`BR_VA_W-1:0] start_reg[0:DEPTH-1];
@@ -231,6 +248,7 @@ module br_ftq #(
   reg present_reg[0:DEPTH-1];
   reg [`BR_VA_W-1:0] uncovered_reg[0:DEPTH-1];
   reg [`BR_FAULT_W-1:0] entry_fault_reg[0:DEPTH-1];
+  reg not_branch_reg[0:DEPTH-1];
 
   // Training record, not reset
   reg [`BR_VA_W-1:0] tr_start_reg;
@@ -247,11 +265,13 @@ module br_ftq #(
   // Occupancy
   wire [PTR_W-1:0] count_pos = ptr_pos(tail_reg, commit_reg);
   wire full = count_pos == DEPTH_POS;
+  wire [PTR_W-1:0] pd_pos = ptr_pos(pd_ptr_reg, commit_reg);
 
   // Liveness of every index, from registers only, so that the redirect
   // finds its entry with one lookup
   localparam SEL_N = 1 << SEL_W;
   wire [SEL_N-1:0] idx_live;
+  wire [SEL_N-1:0] idx_before_pd;
 
   genvar slot;
   generate
@@ -259,8 +279,10 @@ module br_ftq #(
       if (slot < DEPTH) begin : g_entry
         localparam [IDX_W-1:0] SLOT_IDX = slot;
         assign idx_live[slot] = ptr_pos(idx_to_ptr(SLOT_IDX, commit_reg), commit_reg) < count_pos;
+        assign idx_before_pd[slot] = ptr_pos(idx_to_ptr(SLOT_IDX, commit_reg), commit_reg) < pd_pos;
       end else begin : g_none
         assign idx_live[slot] = 1'b0;
+        assign idx_before_pd[slot] = 1'b0;
       end
     end
   endgenerate
@@ -280,35 +302,43 @@ module br_ftq #(
   assign redirect_rel = redirect_live ? {1'b0, s_redirect_offset - redirect_window_base} :
       {1'b0, s_redirect_offset};
 
-  // Predecode correction, ignored unless it names a live block
-  wire [PTR_W-1:0] pd_pos = ptr_pos(pd_ptr, commit_reg);
-  wire pd_live = pd_valid && !rst && (pd_ptr[IDX_W-1:0] < DEPTH_IDX) && (pd_pos < count_pos);
+  // Registered predecode correction
+  wire pd_live = pd_valid_reg && !rst && (pd_pos < count_pos);
+  wire [SEL_W-1:0] pd_sel = pd_ptr_reg[SEL_W-1:0];
 
-  // Override from P3, ignored unless it names a live block
+  // Override from P3. It is dropped for a block whose end was found not to
+  // be a branch, or whose correction waits in the register, so that P3 never
+  // makes that end taken again.
   wire [PTR_W-1:0] ov_pos = ptr_pos(ov_ptr, commit_reg);
-  wire ov_live = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && (ov_pos < count_pos);
   wire [SEL_W-1:0] ov_sel = ov_ptr[SEL_W-1:0];
+  wire ov_in_queue = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && (ov_pos < count_pos);
+  wire ov_not_branch = not_branch_reg[queue_sel(ov_sel)] || (pd_live && (ov_ptr == pd_ptr_reg));
+  wire ov_live = ov_in_queue && !ov_not_branch;
   wire [`BR_REL_W-1:0] ov_end_rel = end_rel_reg[queue_sel(ov_sel)];
   wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (br_rvc_reg[queue_sel(ov_sel)] ? 6'd1 : 6'd2);
 
-  // A predecode correction of the same block wins, because the branch that
-  // the override is about was never there.
-  wire ov_older = (ov_ptr[WRAP] == pd_ptr[WRAP]) ? (ov_ptr[IDX_W-1:0] < pd_ptr[IDX_W-1:0]) :
-      (ov_ptr[IDX_W-1:0] > pd_ptr[IDX_W-1:0]);
-  wire ov_wins = ov_live && (!pd_live || ov_older);
+  // Squash select by age. A back-end redirect is older than any override,
+  // because it names a block that has passed P3. Against the registered
+  // correction it is compared by entry and then by offset, from a vector
+  // built from registers, and it wins a tie because the back end resolved
+  // that very instruction.
+  wire redirect_at_pd = s_redirect_ftq == pd_ptr_reg[IDX_W-1:0];
+  wire redirect_first = !redirect_live || !pd_live || idx_before_pd[s_redirect_ftq[SEL_W-1:0]] ||
+      (redirect_at_pd && (redirect_rel <= pd_rel_reg));
+  wire redirect_wins = redirect_valid && redirect_first;
+  wire ov_wins = !redirect_wins && ov_live && (!pd_live || (ov_pos < pd_pos));
+  wire pd_wins = !redirect_wins && !ov_wins && pd_live;
 
-  // Squash select, the back end always wins
-  wire front_live = pd_live || ov_live;
-  wire squash_live = redirect_valid ? redirect_live : front_live;
+  wire squash_live = redirect_wins ? redirect_live : (ov_live || pd_live);
   wire [PTR_W-1:0] squash_ptr;
-  wire [PTR_W-1:0] squash_pos = redirect_valid ? redirect_pos : (ov_wins ? ov_pos : pd_pos);
+  wire [PTR_W-1:0] squash_pos = redirect_wins ? redirect_pos : (ov_wins ? ov_pos : pd_pos);
   wire [PTR_W-1:0] squash_tail;
   wire [PTR_W-1:0] keep_count = squash_live ? squash_pos + 1'b1 : {PTR_W{1'b0}};
   wire [IDX_W-1:0] squash_idx = squash_ptr[IDX_W-1:0];
 
-  wire [PTR_W-1:0] front_ptr = ov_wins ? ov_ptr : pd_ptr;
+  wire [PTR_W-1:0] front_ptr = ov_wins ? ov_ptr : pd_ptr_reg;
 
-  assign squash_ptr = !redirect_valid ? front_ptr : redirect_live ? redirect_ptr : ptr_dec(
+  assign squash_ptr = !redirect_wins ? front_ptr : redirect_live ? redirect_ptr : ptr_dec(
       commit_reg
   );
   assign squash_tail = ptr_inc(squash_ptr);
@@ -316,30 +346,51 @@ module br_ftq #(
   reg [`BR_SQSRC_W-1:0] squash_src;
 
   always @(*) begin
-    if (redirect_valid) squash_src = `BR_SQSRC_BACKEND;
+    if (redirect_wins) squash_src = `BR_SQSRC_BACKEND;
     else if (ov_wins) squash_src = `BR_SQSRC_OVERRIDE;
     else squash_src = `BR_SQSRC_PREDECODE;
   end
 
-  assign sq_valid = redirect_valid || front_live;
+  assign sq_valid = redirect_valid || ov_live || pd_live;
   assign sq_ptr = squash_ptr;
-  assign sq_rel = redirect_valid ? redirect_rel : (ov_wins ? ov_rel : pd_rel);
-  assign sq_keep = redirect_valid ? s_redirect_keep : 1'b1;
-  assign sq_backend = redirect_valid;
+  assign sq_rel = redirect_wins ? redirect_rel : (ov_wins ? ov_rel : pd_rel_reg);
+  assign sq_keep = redirect_wins ? s_redirect_keep : 1'b1;
+  assign sq_backend = redirect_wins;
   assign sq_src = squash_src;
-  assign sq_target = redirect_valid ? s_redirect_target[`BR_VA_W-1:0] :
-      (ov_wins ? ov_target : pd_target);
+  assign sq_target = redirect_wins ? s_redirect_target[`BR_VA_W-1:0] :
+      (ov_wins ? ov_target : pd_target_reg);
+
+  // Correction register. A correction is dropped when a squash in this cycle
+  // removes its instruction: an older block, or an earlier or equal offset
+  // in the same block. The squash of the registered copy itself counts, so a
+  // correction held on the port is taken once. An override of the same block
+  // does not drop it, because the branch it is about is not there.
+  wire [PTR_W-1:0] pd_in_pos = ptr_pos(pd_ptr, commit_reg);
+  wire pd_in_live = pd_valid && !rst && (pd_ptr[IDX_W-1:0] < DEPTH_IDX) && (pd_in_pos < count_pos);
+  wire pd_in_cut = sq_valid && ((pd_in_pos >= keep_count) ||
+      ((pd_in_pos == squash_pos) && !ov_wins && (sq_rel <= pd_rel)));
+
+  always @(*) begin
+    pd_valid_next = pd_in_live && !pd_in_cut;
+  end
+
+  always @(posedge clk) begin
+    pd_ptr_reg <= pd_ptr;
+    pd_rel_reg <= pd_rel;
+    pd_end_rel_reg <= pd_end_rel;
+    pd_target_reg <= pd_target;
+  end
 
   // Rewrite of the squashed entry
-  wire resolved_keep = redirect_valid && s_redirect_keep;
+  wire resolved_keep = redirect_wins && s_redirect_keep;
   wire [`BR_REL_W-1:0] resolved_length = s_redirect_rvc ? 6'd1 : 6'd2;
   reg [`BR_REL_W-1:0] rewrite_end_rel;
 
-  wire front_ov = !redirect_valid && ov_wins;
+  wire front_ov = ov_wins;
 
   always @(*) begin
     if (front_ov) rewrite_end_rel = ov_end_rel;
-    else if (!redirect_valid) rewrite_end_rel = pd_end_rel;
+    else if (!redirect_wins) rewrite_end_rel = pd_end_rel_reg;
     else if (s_redirect_keep) rewrite_end_rel = redirect_rel + resolved_length;
     else rewrite_end_rel = redirect_rel;
   end
@@ -355,7 +406,7 @@ module br_ftq #(
       ov_sel
   )] : (resolved_keep && s_redirect_rvc);
   wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
-  wire rewrite_brk = redirect_valid || (front_ov && ov_taken);
+  wire rewrite_brk = redirect_wins || (front_ov && ov_taken);
 
   assign sq_brtype = (sq_keep && rewrite_br_valid) ? rewrite_br_type : `BR_BRT_NONE;
   assign sq_taken  = rewrite_taken;
@@ -405,7 +456,7 @@ module br_ftq #(
   end
 
   always @(*) begin
-    if (redirect_valid) fault_next = target_fault;
+    if (redirect_wins) fault_next = target_fault;
     else fault_next = fault_reg;
   end
 
@@ -419,10 +470,10 @@ module br_ftq #(
 
   // Commit of a live entry, which also releases the older entries that
   // never commit because all their micro-ops were squashed
-  wire [PTR_W-1:0] commit_named_ptr = idx_to_ptr(s_commit_ftq, commit_reg);
+  wire [PTR_W-1:0] commit_named_ptr = idx_to_ptr(commit_ftq_reg, commit_reg);
   wire [PTR_W-1:0] commit_named_pos = ptr_pos(commit_named_ptr, commit_reg);
   wire [PTR_W-1:0] live_count = sq_valid ? keep_count : count_pos;
-  wire commit_fire = s_commit_valid && !rst && (s_commit_ftq < DEPTH_IDX) &&
+  wire commit_fire = commit_valid_reg && !rst && (commit_ftq_reg < DEPTH_IDX) &&
       (commit_named_pos < live_count);
   wire [PTR_W-1:0] commit_next_pos = commit_fire ? commit_named_pos + 1'b1 : {PTR_W{1'b0}};
 
@@ -513,6 +564,8 @@ module br_ftq #(
       p3_valid_reg <= 1'b0;
       fault_reg <= `BR_FAULT_NONE;
       tr_valid_reg <= 1'b0;
+      pd_valid_reg <= 1'b0;
+      commit_valid_reg <= 1'b0;
     end else begin
       tail_reg <= tail_next;
       commit_reg <= commit_next;
@@ -524,6 +577,8 @@ module br_ftq #(
       p3_valid_reg <= p3_valid_next;
       fault_reg <= fault_next;
       tr_valid_reg <= tr_valid_next;
+      pd_valid_reg <= pd_valid_next;
+      commit_valid_reg <= s_commit_valid;
     end
   end
 
@@ -564,6 +619,7 @@ module br_ftq #(
           taken_reg[entry] <= enq_taken;
           target_reg[entry] <= enq_target;
           brk_reg[entry] <= enq_taken;
+          not_branch_reg[entry] <= 1'b0;
         end else if (rewrite_here) begin
           end_rel_reg[entry] <= rewrite_end_rel;
           br_valid_reg[entry] <= rewrite_br_valid;
@@ -572,6 +628,7 @@ module br_ftq #(
           taken_reg[entry] <= rewrite_taken;
           target_reg[entry] <= sq_target;
           brk_reg[entry] <= rewrite_brk;
+          not_branch_reg[entry] <= pd_wins;
         end
 
         if (enq_here) begin
@@ -591,20 +648,35 @@ module br_ftq #(
   // Training record, one cycle after the commit. It loads on every commit
   // request and tr_valid qualifies it, which keeps the redirect compare and
   // the reset off the enables of these flops.
-  wire [SEL_W-1:0] commit_sel = s_commit_ftq[SEL_W-1:0];
+  wire [SEL_W-1:0] commit_sel = commit_ftq_reg[SEL_W-1:0];
 
   always @(posedge clk) begin
-    if (s_commit_valid) begin
+    if (commit_valid_reg) begin
       tr_start_reg <= start_reg[queue_sel(commit_sel)];
       tr_meta_reg <= meta_reg[queue_sel(commit_sel)];
       tr_ptr_reg <= commit_named_ptr;
-      tr_br_valid_reg <= s_commit_br_valid;
-      tr_br_off_reg <= s_commit_offset;
-      tr_br_type_reg <= s_commit_type;
-      tr_br_rvc_reg <= s_commit_rvc;
-      tr_taken_reg <= s_commit_taken;
-      tr_target_reg <= s_commit_target;
-      tr_mispred_reg <= s_commit_mispred;
+      tr_br_valid_reg <= commit_br_valid_reg;
+      tr_br_off_reg <= commit_offset_reg;
+      tr_br_type_reg <= commit_type_reg;
+      tr_br_rvc_reg <= commit_rvc_reg;
+      tr_taken_reg <= commit_taken_reg;
+      tr_target_reg <= commit_target_reg;
+      tr_mispred_reg <= commit_mispred_reg;
+    end
+  end
+
+  // Commit port register. Commit is off every latency path, so its request
+  // waits a cycle here before it reaches the pointer and fetch word logic.
+  always @(posedge clk) begin
+    if (s_commit_valid) begin
+      commit_ftq_reg <= s_commit_ftq;
+      commit_offset_reg <= s_commit_offset;
+      commit_br_valid_reg <= s_commit_br_valid;
+      commit_type_reg <= s_commit_type;
+      commit_rvc_reg <= s_commit_rvc;
+      commit_taken_reg <= s_commit_taken;
+      commit_target_reg <= s_commit_target;
+      commit_mispred_reg <= s_commit_mispred;
     end
   end
 
@@ -673,7 +745,7 @@ module br_ftq #(
   wire [IDX_W-1:0] step_idx = (fetch_idx == LAST_IDX) ? {IDX_W{1'b0}} : fetch_idx + 1'b1;
   wire [SEL_W-1:0] hold_sel = fetch_idx[SEL_W-1:0];
   wire [SEL_W-1:0] step_sel = step_idx[SEL_W-1:0];
-  wire [IDX_W-1:0] pull_idx = (s_commit_ftq == LAST_IDX) ? {IDX_W{1'b0}} : s_commit_ftq + 1'b1;
+  wire [IDX_W-1:0] pull_idx = (commit_ftq_reg == LAST_IDX) ? {IDX_W{1'b0}} : commit_ftq_reg + 1'b1;
   wire [SEL_W-1:0] pull_sel = pull_idx[SEL_W-1:0];
   wire [SEL_W-1:0] tail_sel = tail_reg[SEL_W-1:0];
   wire [SEL_W-1:0] pr_sel = pr_ptr[SEL_W-1:0];
@@ -714,7 +786,6 @@ module br_ftq #(
   wire word_lm = lm_valid && (lm_ptr[IDX_W-1:0] < DEPTH_IDX) && (lm_pos < count_pos);
   wire word_rewind = word_lm && (lm_pos <= fetch_pos);
   wire [SEL_W-1:0] redirect_sel = s_redirect_ftq[SEL_W-1:0];
-  wire [SEL_W-1:0] pd_sel = pd_ptr[SEL_W-1:0];
 
   function rewrite_at;
     input [SEL_W-1:0] sel;
@@ -738,7 +809,7 @@ module br_ftq #(
       fetch_word_reg,
       word_enq && (tail_sel == hold_sel),
       rewrite_at(
-          hold_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+          hold_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
       (word_pr && (pr_sel == hold_sel)) || (word_lm && (lm_sel == hold_sel)),
       enq_word,
@@ -748,7 +819,7 @@ module br_ftq #(
       step_stored,
       word_enq && (tail_sel == step_sel),
       rewrite_at(
-          step_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+          step_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
       (word_pr && (pr_sel == step_sel)) || (word_lm && (lm_sel == step_sel)),
       enq_word,
@@ -758,7 +829,7 @@ module br_ftq #(
       pull_stored,
       word_enq && (tail_sel == pull_sel),
       rewrite_at(
-          pull_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+          pull_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
       (word_pr && (pr_sel == pull_sel)) || (word_lm && (lm_sel == pull_sel)),
       enq_word,
@@ -769,7 +840,7 @@ module br_ftq #(
       rewind_stored,
       1'b0,
       rewrite_at(
-          lm_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+          lm_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
       1'b1,
       enq_word,
@@ -782,7 +853,7 @@ module br_ftq #(
   // block, so a squash that cuts it also pulls the fetch pointer back.
   // fetch_adv comes late from the selector, so both outcomes are built
   // and it only drives the last select.
-  wire commit_raw = s_commit_valid && (s_commit_ftq < DEPTH_IDX) && (commit_named_pos < count_pos);
+  wire commit_raw = commit_valid_reg && (commit_ftq_reg < DEPTH_IDX) && (commit_named_pos < count_pos);
   wire pull_if_hold = commit_raw && (fetch_pos <= commit_named_pos);
   wire pull_if_step = commit_raw && (fetch_pos < commit_named_pos);
 
@@ -836,7 +907,7 @@ module br_ftq #(
       probe_word_reg,
       enq_fire && (tail_sel == probe_sel),
       rewrite_at(
-          probe_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+          probe_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
       probe_enq_fields,
       probe_rewrite_fields
@@ -850,7 +921,7 @@ module br_ftq #(
       },
       enq_fire && (tail_sel == probe_step_sel),
       rewrite_at(
-          probe_step_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+          probe_step_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
       probe_enq_fields,
       probe_rewrite_fields
@@ -861,7 +932,7 @@ module br_ftq #(
       },
       enq_fire && (tail_sel == pull_sel),
       rewrite_at(
-          pull_sel, redirect_valid, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+          pull_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
       ),
       probe_enq_fields,
       probe_rewrite_fields

@@ -15,11 +15,13 @@ module br_ftq_checker #(
     input logic [`BR_FTQ_IDX_W-1:0] s_redirect_ftq,
     input logic                     pd_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    input logic [    `BR_REL_W-1:0] pd_rel,
     input logic                     ov_valid,
     input logic [`BR_FTQ_PTR_W-1:0] ov_ptr,
 
     input logic                     sq_valid,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic [    `BR_REL_W-1:0] sq_rel,
     input logic                     sq_backend,
     input logic [  `BR_SQSRC_W-1:0] sq_src,
 
@@ -75,6 +77,14 @@ module br_ftq_checker #(
   bit p3_valid;
   int p3_seq;
   bit delivered[DEPTH];
+  bit not_branch[DEPTH];
+
+  // Registered requests, as the queue holds them
+  bit commit_held;
+  logic [IDX_W-1:0] commit_held_ftq;
+  bit pd_held;
+  int pd_held_seq;
+  logic [`BR_REL_W-1:0] pd_held_rel;
 
   // Sequence number of the entry with index idx counted from the head. The
   // helpers take every state as an argument, because an assertion samples
@@ -104,36 +114,30 @@ module br_ftq_checker #(
   int keep_end;
   int commit_seq_now;
 
+  bit sq_live_now;
+  int sq_seq_now;
+  bit pd_port_live;
+  int pd_port_seq;
+  bit pd_cut;
+
   always_comb begin
     enq_now = enq_valid && enq_ready && !sq_valid && !rst;
-    squash_now = 1'b0;
+    sq_live_now = ptr_live(sq_ptr, head_seq, tail_seq);
+    sq_seq_now = seq_of_idx(int'(sq_ptr[IDX_W-1:0]), head_seq);
+    squash_now = sq_valid && !rst;
     keep_end = tail_seq;
-    if (rst) begin
-      squash_now = 1'b0;
-    end else if (s_redirect_valid) begin
-      squash_now = 1'b1;
-      if ((s_redirect_ftq < DEPTH) && (seq_of_idx(int'(s_redirect_ftq), head_seq) < tail_seq))
-        keep_end = seq_of_idx(int'(s_redirect_ftq), head_seq) + 1;
-      else keep_end = head_seq;
-    end else if (ov_valid && ptr_live(
-            ov_ptr, head_seq, tail_seq
-        ) && !(pd_valid && ptr_live(
-            pd_ptr, head_seq, tail_seq
-        ) && (seq_of_idx(
-            int'(pd_ptr[IDX_W-1:0]), head_seq
-        ) <= seq_of_idx(
-            int'(ov_ptr[IDX_W-1:0]), head_seq
-        )))) begin
-      squash_now = 1'b1;
-      keep_end   = seq_of_idx(int'(ov_ptr[IDX_W-1:0]), head_seq) + 1;
-    end else if (pd_valid && ptr_live(pd_ptr, head_seq, tail_seq)) begin
-      squash_now = 1'b1;
-      keep_end   = seq_of_idx(int'(pd_ptr[IDX_W-1:0]), head_seq) + 1;
-    end
-    commit_seq_now = seq_of_idx(int'(s_commit_ftq), head_seq);
-    commit_now = s_commit_valid && !rst && (s_commit_ftq < DEPTH) &&
+    if (squash_now) keep_end = sq_live_now ? sq_seq_now + 1 : head_seq;
+    commit_seq_now = seq_of_idx(int'(commit_held_ftq), head_seq);
+    commit_now = commit_held && !rst && (commit_held_ftq < DEPTH) &&
         (commit_seq_now < (squash_now ? keep_end : tail_seq));
     fetch_step_now = fetch_adv && ((fetch_seq < tail_seq) || enq_now);
+
+    // A correction on the port is held for a cycle unless this cycle's
+    // squash removes its instruction
+    pd_port_live = pd_valid && !rst && ptr_live(pd_ptr, head_seq, tail_seq);
+    pd_port_seq = seq_of_idx(int'(pd_ptr[IDX_W-1:0]), head_seq);
+    pd_cut = squash_now && ((pd_port_seq >= keep_end) ||
+        ((pd_port_seq == sq_seq_now) && (sq_src != `BR_SQSRC_OVERRIDE) && (sq_rel <= pd_rel)));
   end
 
   function automatic int walk(input int seq, input bit adv, input bit enq, input bit squash,
@@ -175,8 +179,24 @@ module br_ftq_checker #(
       p3_valid <= 1'b0;
       same_index_count <= 0;
       commit_skip_count <= 0;
+      commit_held <= 1'b0;
+      pd_held <= 1'b0;
       for (int i = 0; i < DEPTH; i++) delivered[i] <= 1'b0;
     end else begin
+      commit_held <= s_commit_valid;
+      commit_held_ftq <= s_commit_ftq;
+      pd_held <= pd_port_live && !pd_cut;
+      pd_held_seq <= pd_port_seq;
+      pd_held_rel <= pd_rel;
+
+      // Not-a-branch marks: set by a correction, cleared by a new block or a
+      // back-end rewrite
+      if (enq_now) not_branch[tail_seq%DEPTH] <= 1'b0;
+      if (squash_now && sq_live_now) begin
+        if (sq_src == `BR_SQSRC_PREDECODE) not_branch[sq_seq_now%DEPTH] <= 1'b1;
+        else if (sq_src == `BR_SQSRC_BACKEND) not_branch[sq_seq_now%DEPTH] <= 1'b0;
+      end
+
       head_next = commit_now ? commit_seq_now + 1 : head_seq;
       if (squash_now) tail_seq <= keep_end;
       else if (enq_now) tail_seq <= tail_seq + 1;
@@ -230,6 +250,12 @@ module br_ftq_checker #(
   bit split_ok;
   bit fetch_delivered;
   bit previous_delivered;
+  int port_commit_seq;
+  int redirect_seq;
+  bit pd_held_live;
+  bit sq_at_or_before_pd;
+  bit redirect_before_pd;
+  bit sq_not_branch;
 
   always_comb begin
     pos_tail = pos(tail_ptr, commit_ptr);
@@ -246,6 +272,14 @@ module br_ftq_checker #(
     redirect_live = (s_redirect_ftq < DEPTH) &&
         (seq_of_idx(int'(s_redirect_ftq), head_seq) < tail_seq);
     same_index = s_redirect_valid && s_commit_valid && (s_redirect_ftq == s_commit_ftq);
+    port_commit_seq = seq_of_idx(int'(s_commit_ftq), head_seq);
+    redirect_seq = seq_of_idx(int'(s_redirect_ftq), head_seq);
+    pd_held_live = pd_held && (pd_held_seq >= head_seq) && (pd_held_seq < tail_seq);
+    sq_at_or_before_pd = !sq_live || (sq_seq < pd_held_seq) ||
+        ((sq_seq == pd_held_seq) && (sq_src != `BR_SQSRC_OVERRIDE) && (sq_rel <= pd_held_rel));
+    redirect_before_pd = !redirect_live || (redirect_seq < pd_held_seq) ||
+        (redirect_seq == pd_held_seq);
+    sq_not_branch = not_branch[sq_ptr[IDX_W-1:0]%DEPTH];
     split_ok = 1'b1;
     for (int seq = head_seq; seq < tail_seq; seq++)
     if (delivered[seq%DEPTH] != (seq < fetch_seq)) split_ok = 1'b0;
@@ -307,7 +341,27 @@ module br_ftq_checker #(
   // it while rst is high. The edge where rst falls samples rst high.
   a_squash_source :
   assert property (@(posedge clk) disable iff (rst)
-      sq_valid == ((s_redirect_valid && !rst) || (pd_valid && pd_live) || (ov_valid && ov_live)));
+      sq_valid |-> (s_redirect_valid || pd_held_live || (ov_valid && ov_live)));
+  a_squash_redirect :
+  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> sq_valid);
+
+  // A held correction is applied in the next cycle unless an older squash
+  // wins, and an override never wins over it in the same block
+  a_predecode_applied :
+  assert property (@(posedge clk) disable iff (rst) pd_held_live |-> (sq_valid && sq_at_or_before_pd));
+  a_predecode_source :
+  assert property (@(posedge clk) disable iff (rst)
+      (sq_valid && (sq_src == `BR_SQSRC_PREDECODE)) |->
+      (pd_held_live && (sq_seq == pd_held_seq) && (sq_rel == pd_held_rel)));
+  // Squashes of one cycle resolve by age, and the back end wins a tie
+  a_redirect_by_age :
+  assert property (@(posedge clk) disable iff (rst)
+      (s_redirect_valid && (!pd_held_live || redirect_before_pd) &&
+       !(pd_held_live && redirect_live && (redirect_seq == pd_held_seq))) |-> sq_backend);
+  // An override of a block whose end is not a branch is never applied
+  a_override_not_branch :
+  assert property (@(posedge clk) disable iff (rst)
+      (sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)) |-> !sq_not_branch);
 
   // An override names a block that has not passed P3
   a_override_before_final :
@@ -316,7 +370,7 @@ module br_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst)
       (sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)) |-> (ov_valid && !s_redirect_valid && (sq_ptr == ov_ptr)));
   a_squash_backend :
-  assert property (@(posedge clk) disable iff (rst) sq_valid |-> (sq_backend == s_redirect_valid));
+  assert property (@(posedge clk) disable iff (rst) sq_backend |-> (sq_valid && s_redirect_valid));
 
   // Delivery: each block once and in order. The blocks between the commit
   // and fetch pointers have been handed out, the rest have not.
@@ -351,11 +405,11 @@ module br_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst)
       (s_redirect_valid && count != 0) |-> redirect_live);
   a_commit_live :
-  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> commit_now);
+  assert property (@(posedge clk) disable iff (rst) commit_held |-> commit_now);
   a_commit_fetched :
-  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (commit_seq_now < fetch_seq));
+  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (port_commit_seq < fetch_seq));
   a_commit_final :
-  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (commit_seq_now < final_seq));
+  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (port_commit_seq < final_seq));
   a_training :
   assert property (@(posedge clk) disable iff (rst) tr_valid == $past(commit_now));
   a_same_index :

@@ -1,6 +1,12 @@
 // Formal harness for the fetch target queue
 `include "br_defs.vh"
 
+// Registers inside the queue that the reference follows
+`define FTQ_PD_VALID dut.pd_valid_reg
+`define FTQ_PD_PTR dut.pd_ptr_reg
+`define FTQ_COMMIT_VALID dut.commit_valid_reg
+`define FTQ_COMMIT_FTQ dut.commit_ftq_reg
+
 module br_ftq_formal #(
     parameter DEPTH = 4
 ) (
@@ -257,23 +263,31 @@ module br_ftq_formal #(
   logic             commit_live;
   logic [PTR_W-1:0] released;
   logic [PTR_W-1:0] head_sum;
+  logic [PTR_W-1:0] port_commit_position;
 
   always_comb begin
     redirect_position = position_of(s_redirect_ftq, head_reg);
     redirect_live = (s_redirect_ftq < IDX_W'(DEPTH)) && (redirect_position < occupancy_reg);
-    pd_position = position_of(pd_ptr[IDX_W-1:0], head_reg);
-    pd_live = pd_valid && (pd_ptr[IDX_W-1:0] < IDX_W'(DEPTH)) && (pd_position < occupancy_reg) &&
-        (pointer_at(pd_position, head_reg, head_wrap_reg) == pd_ptr);
+    // The queue holds a predecode correction for a cycle, and the older of
+    // it and a redirect wins
+    pd_position = position_of(`FTQ_PD_PTR[IDX_W-1:0], head_reg);
+    pd_live = `FTQ_PD_VALID && !rst && (`FTQ_PD_PTR[IDX_W-1:0] < IDX_W'(DEPTH)) &&
+        (pd_position < occupancy_reg) &&
+        (pointer_at(pd_position, head_reg, head_wrap_reg) == `FTQ_PD_PTR);
     squash = s_redirect_valid || pd_live;
-    if (s_redirect_valid) keep = redirect_live ? redirect_position + 1'b1 : '0;
-    else keep = pd_position + 1'b1;
+    keep = pd_live ? pd_position + 1'b1 : occupancy_reg;
+    if (s_redirect_valid && !redirect_live) keep = '0;
+    else if (s_redirect_valid && (redirect_position + 1'b1 < keep)) keep = redirect_position + 1'b1;
     enqueue = enq_valid && !squash && (occupancy_reg < DEPTH_POS);
     fetched_step = fetched_reg;
     if (fetch_adv && ((fetched_reg < occupancy_reg) || enqueue)) fetched_step = fetched_reg + 1'b1;
     occupancy_cut = squash ? keep : occupancy_reg + PTR_W'(enqueue);
     fetched_cut = (squash && (fetched_step > keep)) ? keep : fetched_step;
-    commit_position = position_of(s_commit_ftq, head_reg);
-    commit_live = s_commit_valid && (s_commit_ftq < IDX_W'(DEPTH)) && (commit_position < (squash ? keep : occupancy_reg));
+    // The commit request is taken from the queue's port register
+    commit_position = position_of(`FTQ_COMMIT_FTQ, head_reg);
+    commit_live = `FTQ_COMMIT_VALID && (`FTQ_COMMIT_FTQ < IDX_W'(DEPTH)) &&
+        (commit_position < (squash ? keep : occupancy_reg));
+    port_commit_position = position_of(s_commit_ftq, head_reg);
     released = commit_live ? commit_position + 1'b1 : '0;
     head_sum = {1'b0, head_reg} + released;
   end
@@ -317,7 +331,8 @@ module br_ftq_formal #(
   // bound checker demands
   always_comb
     if (s_commit_valid)
-      assume ((commit_position < fetched_reg) && (commit_position < final_position));
+      assume ((port_commit_position < fetched_reg) && (port_commit_position < final_position));
+
 
   always_comb begin
     if (!init_reg) begin
@@ -326,7 +341,7 @@ module br_ftq_formal #(
       assert (tail_ptr == pointer_at(occupancy_reg, head_reg, head_wrap_reg));
       assert ({1'b0, count} == occupancy_reg);
       assert (occupancy_reg <= DEPTH_POS);
-      if (!rst && squash && (s_redirect_valid ? redirect_live : 1'b1))
+      if (!rst && squash && (keep != '0))
         assert (sq_ptr == pointer_at(keep - 1'b1, head_reg, head_wrap_reg));
 
       // Enqueue handshake

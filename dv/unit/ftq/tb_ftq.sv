@@ -237,6 +237,24 @@ module tb_ftq;
   logic   [       VA_W-1:0] model_tr_target;
   logic                     model_tr_mispred;
 
+  // Predecode correction and commit request held for a cycle, as the queue
+  // registers them
+  bit                       held_pd_valid;
+  int                       held_pd_seq;
+  logic   [      PTR_W-1:0] held_pd_ptr;
+  logic   [  `BR_REL_W-1:0] held_pd_rel;
+  logic   [  `BR_REL_W-1:0] held_pd_end_rel;
+  logic   [       VA_W-1:0] held_pd_target;
+  bit                       held_commit_valid;
+  logic   [      IDX_W-1:0] held_commit_ftq;
+  logic   [  `BR_OFF_W-1:0] held_commit_offset;
+  logic                     held_commit_br_valid;
+  logic   [  `BR_BRT_W-1:0] held_commit_type;
+  logic                     held_commit_rvc;
+  logic                     held_commit_taken;
+  logic   [       VA_W-1:0] held_commit_target;
+  logic                     held_commit_mispred;
+
   int                       passed = 0;
   int                       failed = 0;
   int                       cycles = 0;
@@ -329,6 +347,8 @@ module tb_ftq;
     model_p3_valid = 0;
     model_fault = `BR_FAULT_NONE;
     model_tr_valid = 0;
+    held_pd_valid = 0;
+    held_commit_valid = 0;
   endtask
 
   function automatic int walk(input int seq, input bit adv, input bit enq, input bit squash,
@@ -347,6 +367,12 @@ module tb_ftq;
     bit squash;
     bit backend;
     bit live;
+    bit held_live;
+    bit redirect_first;
+    bit pd_in_live;
+    int pd_in_seq;
+    int redirect_seq;
+    logic [`BR_REL_W-1:0] redirect_rel;
     bit enq;
     bit commit;
     int squash_seq;
@@ -368,26 +394,39 @@ module tb_ftq;
     if (rst) begin
       check(!enq_ready && !sq_valid && !fetch_valid, "outputs quiet in reset");
     end else begin
+      // Back-end redirect and the held correction, the older wins
+      held_live = held_pd_valid && (held_pd_seq >= model_head) && (held_pd_seq < model_tail);
+      redirect_first = 1'b1;
       if (s_redirect_valid) begin
+        redirect_seq = seq_of_idx(int'(s_redirect_ftq));
+        live = (int'(s_redirect_ftq) < DEPTH) && (redirect_seq < model_tail);
+        if (live)
+          redirect_rel = {
+            1'b0, 5'(s_redirect_offset - {model_entry[redirect_seq%DEPTH].start[5], 4'b0})
+          };
+        else redirect_rel = {1'b0, s_redirect_offset};
+        redirect_first = !live || !held_live || (redirect_seq < held_pd_seq) ||
+            ((redirect_seq == held_pd_seq) && (redirect_rel <= held_pd_rel));
+      end
+      if (s_redirect_valid && redirect_first) begin
         squash = 1'b1;
         backend = 1'b1;
-        squash_seq = seq_of_idx(int'(s_redirect_ftq));
-        live = (int'(s_redirect_ftq) < DEPTH) && (squash_seq < model_tail);
+        squash_seq = redirect_seq;
+        rel = redirect_rel;
         if (live) begin
-          rel = {1'b0, 5'(s_redirect_offset - {model_entry[squash_seq%DEPTH].start[5], 4'b0})};
           keep_end = squash_seq + 1;
           exp_sq_ptr = ptr_of(squash_seq);
         end else begin
-          rel = {1'b0, s_redirect_offset};
           keep_end = model_head;
           exp_sq_ptr = ptr_of(model_head - 1);
         end
-      end else if (pd_valid && seq_live_ptr(pd_ptr, squash_seq)) begin
+      end else if (held_live) begin
         squash = 1'b1;
         live = 1'b1;
-        rel = pd_rel;
+        squash_seq = held_pd_seq;
+        rel = held_pd_rel;
         keep_end = squash_seq + 1;
-        exp_sq_ptr = pd_ptr;
+        exp_sq_ptr = held_pd_ptr;
       end
 
       // Squash bus
@@ -398,7 +437,7 @@ module tb_ftq;
         check(sq_backend == backend, "sq_backend");
         check(sq_src == (backend ? `BR_SQSRC_BACKEND : `BR_SQSRC_PREDECODE), "sq_src");
         check(sq_keep == (backend ? s_redirect_keep : 1'b1), "sq_keep");
-        check(sq_target == (backend ? s_redirect_target[VA_W-1:0] : pd_target), "sq_target");
+        check(sq_target == (backend ? s_redirect_target[VA_W-1:0] : held_pd_target), "sq_target");
         if (live) check(sq_rel == rel, $sformatf("sq_rel %0d expected %0d", sq_rel, rel));
       end
 
@@ -449,33 +488,55 @@ module tb_ftq;
           e.br_rvc = 1'b0;
           e.taken = 1'b0;
         end else begin
-          e.end_rel = pd_end_rel;
+          e.end_rel = held_pd_end_rel;
           e.br_valid = 1'b0;
           e.br_type = `BR_BRT_NONE;
           e.br_rvc = 1'b0;
           e.taken = 1'b0;
         end
-        e.target = backend ? s_redirect_target[VA_W-1:0] : pd_target;
+        e.target = backend ? s_redirect_target[VA_W-1:0] : held_pd_target;
         e.brk = backend;
         model_entry[squash_seq%DEPTH] = e;
       end
 
       // Commit, releasing any older block that never commits
-      commit_seq = seq_of_idx(int'(s_commit_ftq));
-      commit = s_commit_valid && (int'(s_commit_ftq) < DEPTH) && commit_seq < (squash ? keep_end : model_tail);
-      if (s_commit_valid) check(commit, "commit names a live block");
+      commit_seq = seq_of_idx(int'(held_commit_ftq));
+      commit = held_commit_valid && (int'(held_commit_ftq) < DEPTH) &&
+          commit_seq < (squash ? keep_end : model_tail);
+      if (held_commit_valid) check(commit, "commit names a live block");
       model_tr_valid = commit;
       if (commit) begin
         if (commit_seq != model_head) skip_count++;
         model_tr_entry = model_entry[commit_seq%DEPTH];
-        model_tr_off = s_commit_offset;
-        model_tr_br_valid = s_commit_br_valid;
-        model_tr_type = s_commit_type;
-        model_tr_rvc = s_commit_rvc;
-        model_tr_taken = s_commit_taken;
-        model_tr_target = s_commit_target;
-        model_tr_mispred = s_commit_mispred;
+        model_tr_off = held_commit_offset;
+        model_tr_br_valid = held_commit_br_valid;
+        model_tr_type = held_commit_type;
+        model_tr_rvc = held_commit_rvc;
+        model_tr_taken = held_commit_taken;
+        model_tr_target = held_commit_target;
+        model_tr_mispred = held_commit_mispred;
       end
+
+      // The correction on the port is held unless this squash removes its
+      // instruction, which includes the squash of the held copy itself
+      pd_in_live = pd_valid && seq_live_ptr(pd_ptr, pd_in_seq);
+      if (squash && ((pd_in_seq >= keep_end) || ((pd_in_seq == squash_seq) && (rel <= pd_rel))))
+        pd_in_live = 1'b0;
+      held_pd_valid = pd_in_live;
+      held_pd_seq = pd_in_seq;
+      held_pd_ptr = pd_ptr;
+      held_pd_rel = pd_rel;
+      held_pd_end_rel = pd_end_rel;
+      held_pd_target = pd_target;
+      held_commit_valid = s_commit_valid;
+      held_commit_ftq = s_commit_ftq;
+      held_commit_offset = s_commit_offset;
+      held_commit_br_valid = s_commit_br_valid;
+      held_commit_type = s_commit_type;
+      held_commit_rvc = s_commit_rvc;
+      held_commit_taken = s_commit_taken;
+      held_commit_target = s_commit_target;
+      held_commit_mispred = s_commit_mispred;
       head_next = commit ? commit_seq + 1 : model_head;
 
       // Probe result for a live block
@@ -620,11 +681,15 @@ module tb_ftq;
     idle_inputs();
   endtask
 
+  // The queue takes a commit a cycle after the port, so the task counts the
+  // blocks itself and waits for the last one
   task automatic commit_oldest(input int n);
+    int first;
+    first = model_head;
     for (int i = 0; i < n; i++) begin
       idle_inputs();
       s_commit_valid = 1'b1;
-      s_commit_ftq = IDX_W'(model_head % DEPTH);
+      s_commit_ftq = IDX_W'((first + i) % DEPTH);
       s_commit_offset = 5'(i);
       s_commit_br_valid = 1'b1;
       s_commit_type = `BR_BRT_COND;
@@ -633,6 +698,7 @@ module tb_ftq;
       step();
     end
     idle_inputs();
+    if (n > 0) step();
   endtask
 
   task automatic drain();
@@ -791,27 +857,38 @@ module tb_ftq;
       pd_end_rel = 6'(n + 5);
       pd_target = 48'h0000_0000_7000 + 48'(n);
       step();
+      idle_inputs();
+      step();
       check(int'(count) == n + 1, "predecode squash keeps the block");
       enqueue(1);
       check(fetch_fault == `BR_FAULT_PAGE, "predecode squash keeps the target fault");
       drain();
     end
-    // A back-end redirect wins over predecode in the same cycle
-    enqueue(8);
-    idle_inputs();
-    pd_valid = 1'b1;
-    pd_ptr = ptr_of(model_head + 2);
-    pd_rel = 6'd1;
-    pd_end_rel = 6'd3;
-    s_redirect_valid = 1'b1;
-    s_redirect_ftq = IDX_W'((model_head + 5) % DEPTH);
-    s_redirect_target = 64'h0000_0000_0000_2000;
-    s_redirect_keep = 1'b1;
-
-    step();
-    idle_inputs();
-    check(int'(count) == 6, "back-end redirect beats predecode");
-    drain();
+    // A redirect and the held correction in one cycle: the older wins, by
+    // block and then by offset, and the back end wins a tie
+    for (int k = 0; k < 4; k++) begin
+      enqueue(8);
+      idle_inputs();
+      pd_valid = 1'b1;
+      pd_ptr = ptr_of(model_head + ((k == 1) ? 5 : 2));
+      pd_rel = 6'd6;
+      pd_end_rel = 6'd8;
+      step();
+      idle_inputs();
+      s_redirect_valid = 1'b1;
+      s_redirect_ftq = IDX_W'((model_head + ((k == 0) ? 5 : 2)) % DEPTH);
+      s_redirect_offset = {model_entry[(model_head+2)%DEPTH].start[5], 4'b0} +
+          ((k == 2) ? 5'd4 : ((k == 3) ? 5'd6 : 5'd9));
+      s_redirect_target = 64'h0000_0000_0000_2000;
+      s_redirect_keep = 1'b1;
+      #1;
+      check(sq_valid && (sq_backend == (k != 0)), $sformatf("older squash wins, case %0d", k));
+      step();
+      idle_inputs();
+      step();
+      check(int'(count) == 3, "one squash applied");
+      drain();
+    end
   endtask
 
   task automatic test_same_index();
@@ -840,6 +917,7 @@ module tb_ftq;
     s_commit_target = 48'h4000;
     step();
     idle_inputs();
+    step();
     dut.u_br_ftq_checker.allow_same_index = 1'b0;
     check(int'(count) == 0, "redirect then commit empties the queue");
     check(dut.u_br_ftq_checker.same_index_count == flags + 1, "checker counts the back-end fault");
@@ -918,6 +996,7 @@ module tb_ftq;
     s_commit_ftq   = IDX_W'((model_head + 2) % DEPTH);
     step();
     idle_inputs();
+    step();
     check(int'(count) == 2, "commit past an empty block releases it");
     drain();
   endtask
@@ -925,8 +1004,10 @@ module tb_ftq;
   // Random traffic, always legal for the back end and the consumers
   task automatic test_random(input int seed, input int length);
     int seq;
+    int low;
     int limit;
     int keep_end;
+    int pd_keep;
     bit squash;
     bit enq_ok;
     void'($urandom(seed));
@@ -940,9 +1021,18 @@ module tb_ftq;
       squash = 1'b0;
       keep_end = model_tail;
 
-      // Back-end redirect or predecode correction
-      if (model_tail > model_head && $urandom % 100 < 4) begin
-        seq = model_head + $urandom % (model_tail - model_head);
+      // Back-end redirect, never older than a commit still held, and a new
+      // predecode correction. The held correction squashes in this cycle
+      // unless the redirect is older.
+      low = model_head;
+      if (held_commit_valid && seq_of_idx(int'(held_commit_ftq)) > low)
+        low = seq_of_idx(int'(held_commit_ftq));
+      if (held_pd_valid && held_pd_seq >= model_head && held_pd_seq < model_tail) begin
+        keep_end = held_pd_seq + 1;
+        squash = 1'b1;
+      end
+      if (model_tail > low && $urandom % 100 < 4) begin
+        seq = low + $urandom % (model_tail - low);
         s_redirect_valid = 1'b1;
         s_redirect_ftq = IDX_W'(seq % DEPTH);
         s_redirect_offset = 5'($urandom);
@@ -952,8 +1042,9 @@ module tb_ftq;
         s_redirect_taken = 1'($urandom % 2);
         s_redirect_target = ($urandom % 4 == 0) ? {$urandom, $urandom} : 64'($urandom);
         squash = 1'b1;
-        keep_end = seq + 1;
+        if (seq + 1 < keep_end) keep_end = seq + 1;
       end
+      pd_keep = model_tail;
       if (model_tail > model_head && $urandom % 100 < 4) begin
         seq = model_head + $urandom % (model_tail - model_head);
         pd_valid = 1'b1;
@@ -961,8 +1052,7 @@ module tb_ftq;
         pd_rel = 6'($urandom % 32);
         pd_end_rel = 6'($urandom % 35);
         pd_target = 48'($urandom);
-        if (!squash) keep_end = seq + 1;
-        squash = 1'b1;
+        pd_keep = seq + 1;
       end
 
       // Enqueue
@@ -988,8 +1078,10 @@ module tb_ftq;
       limit = model_fetch < model_final ? model_fetch : model_final;
       if (limit > keep_end) limit = keep_end;
       if (s_redirect_valid && limit > keep_end - 1) limit = keep_end - 1;
-      if (limit > model_head && $urandom % 100 < 35) begin
-        seq = model_head + (($urandom % 4 == 0) ? $urandom % (limit - model_head) : 0);
+      if (limit > pd_keep) limit = pd_keep;
+      low = held_commit_valid ? seq_of_idx(int'(held_commit_ftq)) + 1 : model_head;
+      if (limit > low && $urandom % 100 < 35) begin
+        seq = low + (($urandom % 4 == 0) ? $urandom % (limit - low) : 0);
         s_commit_valid = 1'b1;
         s_commit_ftq = IDX_W'(seq % DEPTH);
         s_commit_offset = 5'($urandom);
