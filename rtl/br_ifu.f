@@ -14,6 +14,10 @@ rtl/br_ind_ras.v
 rtl/br_ind_path.v
 rtl/br_ind_ittage.v
 rtl/br_ind.v
+rtl/br_ftq_store.v
+rtl/br_ftq_read.v
+rtl/br_ftq_commit.v
+rtl/br_ftq_pair.v
 rtl/br_ftq.v
 rtl/br_dec_fetchbuf.v
 rtl/br_dec_view.v

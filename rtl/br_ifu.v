@@ -564,6 +564,11 @@ module br_ifu (
       .lm_valid         (lm_valid),
       .lm_ptr           (lm_ptr),
       .lm_pc            (lm_pc),
+      .uop_valid        (m_uop_valid),
+      .uop_ready        (m_uop_ready),
+      .uop_data         (m_uop_data),
+      .uop_ftq          (m_uop_ftq),
+      .uop_pc           (m_uop_pc),
       .priv             (priv),
       .satp_mode        (satp[`BR_SATP_MODE])
   );

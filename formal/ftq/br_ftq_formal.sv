@@ -4,8 +4,8 @@
 // Registers inside the queue that the reference follows
 `define FTQ_PD_VALID dut.pd_valid_reg
 `define FTQ_PD_PTR dut.pd_ptr_reg
-`define FTQ_COMMIT_VALID dut.commit_valid_reg
-`define FTQ_COMMIT_FTQ dut.commit_ftq_reg
+`define FTQ_COMMIT_VALID dut.commit_req_valid
+`define FTQ_COMMIT_FTQ dut.commit_req_ftq
 
 module br_ftq_formal #(
     parameter DEPTH = 4
@@ -200,6 +200,11 @@ module br_ftq_formal #(
       .lm_valid         (1'b0),
       .lm_ptr           ('0),
       .lm_pc            ('0),
+      .uop_valid        ('0),
+      .uop_ready        (1'b0),
+      .uop_data         ('0),
+      .uop_ftq          ('0),
+      .uop_pc           ('0),
       .priv             (priv),
       .satp_mode        (satp_mode)
   );
@@ -383,7 +388,7 @@ module br_ftq_formal #(
       always_comb begin
         slot_position = position_of(IDX_W'(slot), head_reg);
         if (!init_reg && (slot_position < occupancy_reg))
-          assert (dut.start_reg[slot][TAG_W:1] == head_tag_reg + TAG_W'(slot_position));
+          assert (dut.u_store.start_reg[slot][TAG_W:1] == head_tag_reg + TAG_W'(slot_position));
       end
     end
   endgenerate

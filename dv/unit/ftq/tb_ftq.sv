@@ -94,6 +94,12 @@ module tb_ftq;
   logic [          VA_W-1:0] pr_uncovered_pc;
   logic [    `BR_PRIV_W-1:0] priv;
   logic [               3:0] satp_mode;
+  logic [          VA_W-1:0] sq_ret_pc;
+  logic [    `BR_LANES-1:0] uop_valid;
+  logic                      uop_ready;
+  logic [`BR_LANES*`BR_UOP_W-1:0] uop_data;
+  logic [`BR_LANES*IDX_W-1:0] uop_ftq;
+  logic [`BR_LANES*VA_W-1:0] uop_pc;
 
   br_ftq #(
       .DEPTH(DEPTH)
@@ -137,7 +143,7 @@ module tb_ftq;
       .sq_target        (sq_target),
       .sq_brtype        (),
       .sq_taken         (),
-      .sq_ret_pc        (),
+      .sq_ret_pc        (sq_ret_pc),
       .fetch_valid      (fetch_valid),
       .fetch_ptr        (fetch_ptr),
       .fetch_start      (fetch_start),
@@ -195,6 +201,11 @@ module tb_ftq;
       .lm_valid         (1'b0),
       .lm_ptr           ('0),
       .lm_pc            ('0),
+      .uop_valid        (uop_valid),
+      .uop_ready        (uop_ready),
+      .uop_data         (uop_data),
+      .uop_ftq          (uop_ftq),
+      .uop_pc           (uop_pc),
       .priv             (priv),
       .satp_mode        (satp_mode)
   );
@@ -334,6 +345,11 @@ module tb_ftq;
     pr_ptr = '0;
     pr_present = 1'b0;
     pr_uncovered_pc = '0;
+    uop_valid = '0;
+    uop_ready = 1'b0;
+    uop_data = '0;
+    uop_ftq = '0;
+    uop_pc = '0;
   endtask
 
   task automatic model_reset();
@@ -891,6 +907,46 @@ module tb_ftq;
     end
   endtask
 
+  // Return address of a call found by the back end. A fused auipc and jalr
+  // that the back end has taken returns 8 bytes after the auipc, a plain
+  // jalr 4 bytes after it, whatever the lanes around them carry.
+  task automatic test_fused_call();
+    logic [VA_W-1:0] call_pc;
+    logic [`BR_UOP_W-1:0] uop;
+    int seq;
+    $display("return address of fused and plain calls");
+    do_reset(2);
+    for (int k = 0; k < 8; k++) begin
+      enqueue(4);
+      advance_fetch(4);
+      repeat (3) step();
+      // A plain call goes in a block with no predicted branch, whose end
+      // would otherwise stand for the second half of a pair
+      seq = model_head + 1 + k % 3;
+      if (!k[0] && model_entry[seq%DEPTH].br_valid) seq = (seq == model_head + 3) ? seq - 1 : seq + 1;
+      call_pc = model_entry[seq%DEPTH].start + 48'(2 * (k + 1));
+      idle_inputs();
+      uop = '0;
+      uop[`BR_UOP_KIND] = k[0] ? `BR_KIND_FUSED : `BR_KIND_SINGLE;
+      uop[`BR_UOP_FKIND] = k[0] ? `BR_FKIND_AUIPC_JALR : `BR_FKIND_NONE;
+      uop_ready = 1'b1;
+      for (int lane = 0; lane < `BR_LANES; lane++) begin
+        uop_valid[lane] = lane <= k % 4 + 1;
+        uop_ftq[lane*IDX_W+:IDX_W] = IDX_W'((model_head + (lane == k % 4 ? seq - model_head : 0)) % DEPTH);
+        uop_pc[lane*VA_W+:VA_W] = (lane == k % 4) ? call_pc : 48'h1000 + 48'(lane * 4);
+        uop_data[lane*`BR_UOP_W+:`BR_UOP_W] = (lane == k % 4) ? uop : '0;
+      end
+      step();
+      idle_inputs();
+      step();
+      redirect(seq, call_pc[5:1], 1'b1, `BR_RD_TARGET, `BR_BRT_ICALL, 1'b0, 1'b1,
+               64'h0000_0000_0000_3000);
+      check(sq_ret_pc == call_pc + (k[0] ? 48'd8 : 48'd4),
+            $sformatf("%s call at %h returns to %h", k[0] ? "fused" : "plain", call_pc, sq_ret_pc));
+      drain();
+    end
+  endtask
+
   task automatic test_same_index();
     int flags;
     $display("redirect and commit of one index");
@@ -1122,6 +1178,7 @@ module tb_ftq;
     test_mid_block_causes();
     test_predecode();
     test_same_index();
+    test_fused_call();
     test_probe_results();
     test_commit_skip();
     test_stale_requests();

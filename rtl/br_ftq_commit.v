@@ -1,0 +1,134 @@
+// Commit port register and training record of the fetch target queue. A
+// commit request waits one cycle in the port register before it moves the
+// queue, and the cycle after that the training record hands the block's
+// start, predictor metadata and committed branch to the predictors.
+`include "br_defs.vh"
+
+module br_ftq_commit #(
+    parameter DEPTH = `BR_FTQ_DEPTH
+) (
+    input wire clk,
+    input wire rst,
+
+    // Commit port
+    input wire                     s_commit_valid,
+    input wire [`BR_FTQ_IDX_W-1:0] s_commit_ftq,
+    input wire [    `BR_OFF_W-1:0] s_commit_offset,
+    input wire                     s_commit_br_valid,
+    input wire [    `BR_BRT_W-1:0] s_commit_type,
+    input wire                     s_commit_rvc,
+    input wire                     s_commit_taken,
+    input wire [     `BR_VA_W-1:0] s_commit_target,
+    input wire                     s_commit_mispred,
+
+    // Registered request, and whether the queue took it
+    output wire                     commit_valid,
+    output wire [`BR_FTQ_IDX_W-1:0] commit_ftq,
+    input  wire                     commit_fire,
+    input  wire [`BR_FTQ_PTR_W-1:0] commit_named_ptr,
+
+    // Stored fields of the committed block
+    input wire [      DEPTH*`BR_VA_W-1:0] start_flat,
+    input wire [DEPTH*`BR_NPC_META_W-1:0] meta_flat,
+
+    // Training record
+    output wire                      tr_valid,
+    output wire [      `BR_VA_W-1:0] tr_start,
+    output wire                      tr_br_valid,
+    output wire [     `BR_OFF_W-1:0] tr_br_off,
+    output wire [     `BR_BRT_W-1:0] tr_br_type,
+    output wire                      tr_br_rvc,
+    output wire                      tr_taken,
+    output wire [      `BR_VA_W-1:0] tr_target,
+    output wire                      tr_mispred,
+    output wire [`BR_NPC_META_W-1:0] tr_meta,
+    output wire [ `BR_FTQ_PTR_W-1:0] tr_ptr
+);
+
+  localparam SEL_W = $clog2(DEPTH);
+  localparam [31:0] DEPTH_WORD = DEPTH;
+  localparam [SEL_W:0] DEPTH_SEL = DEPTH_WORD[SEL_W:0];
+
+  // Port register. Commit is off every latency path, so the request waits
+  // here and the pointer and fetch word logic start from flops.
+  reg commit_valid_reg;
+  reg [`BR_FTQ_IDX_W-1:0] commit_ftq_reg;
+  reg [`BR_OFF_W-1:0] commit_offset_reg;
+  reg commit_br_valid_reg;
+  reg [`BR_BRT_W-1:0] commit_type_reg;
+  reg commit_rvc_reg;
+  reg commit_taken_reg;
+  reg [`BR_VA_W-1:0] commit_target_reg;
+  reg commit_mispred_reg;
+
+  always @(posedge clk) begin
+    if (rst) commit_valid_reg <= 1'b0;
+    else commit_valid_reg <= s_commit_valid;
+  end
+
+  always @(posedge clk) begin
+    if (s_commit_valid) begin
+      commit_ftq_reg <= s_commit_ftq;
+      commit_offset_reg <= s_commit_offset;
+      commit_br_valid_reg <= s_commit_br_valid;
+      commit_type_reg <= s_commit_type;
+      commit_rvc_reg <= s_commit_rvc;
+      commit_taken_reg <= s_commit_taken;
+      commit_target_reg <= s_commit_target;
+      commit_mispred_reg <= s_commit_mispred;
+    end
+  end
+
+  assign commit_valid = commit_valid_reg;
+  assign commit_ftq = commit_ftq_reg;
+
+  // Training record. It loads on every registered request and tr_valid
+  // qualifies it, which keeps the squash and the reset off the enables.
+  reg tr_valid_reg;
+  reg [`BR_VA_W-1:0] tr_start_reg;
+  reg tr_br_valid_reg;
+  reg [`BR_OFF_W-1:0] tr_br_off_reg;
+  reg [`BR_BRT_W-1:0] tr_br_type_reg;
+  reg tr_br_rvc_reg;
+  reg tr_taken_reg;
+  reg [`BR_VA_W-1:0] tr_target_reg;
+  reg tr_mispred_reg;
+  reg [`BR_NPC_META_W-1:0] tr_meta_reg;
+  reg [`BR_FTQ_PTR_W-1:0] tr_ptr_reg;
+
+  wire [SEL_W-1:0] commit_sel = commit_ftq_reg[SEL_W-1:0];
+  wire [SEL_W-1:0] read_sel = ({1'b0, commit_sel} < DEPTH_SEL) ? commit_sel : {SEL_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) tr_valid_reg <= 1'b0;
+    else tr_valid_reg <= commit_fire;
+  end
+
+  always @(posedge clk) begin
+    if (commit_valid_reg) begin
+      tr_start_reg <= start_flat[read_sel*`BR_VA_W+:`BR_VA_W];
+      tr_meta_reg <= meta_flat[read_sel*`BR_NPC_META_W+:`BR_NPC_META_W];
+      tr_ptr_reg <= commit_named_ptr;
+      tr_br_valid_reg <= commit_br_valid_reg;
+      tr_br_off_reg <= commit_offset_reg;
+      tr_br_type_reg <= commit_type_reg;
+      tr_br_rvc_reg <= commit_rvc_reg;
+      tr_taken_reg <= commit_taken_reg;
+      tr_target_reg <= commit_target_reg;
+      tr_mispred_reg <= commit_mispred_reg;
+    end
+  end
+
+  assign tr_valid = tr_valid_reg;
+  assign tr_start = tr_start_reg;
+  assign tr_br_valid = tr_br_valid_reg;
+  assign tr_br_off = tr_br_off_reg;
+  assign tr_br_type = tr_br_type_reg;
+  assign tr_br_rvc = tr_br_rvc_reg;
+  assign tr_taken = tr_taken_reg;
+  assign tr_target = tr_target_reg;
+  assign tr_mispred = tr_mispred_reg;
+  assign tr_meta = tr_meta_reg;
+  assign tr_ptr = tr_ptr_reg;
+
+endmodule

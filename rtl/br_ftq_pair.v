@@ -1,0 +1,105 @@
+// Fused call marks of the fetch target queue. We watch the micro-ops that
+// the back end takes and note, per entry, the offset of the first fused
+// auipc and jalr call. A back-end redirect names the auipc of such a pair,
+// and the mark tells the return address logic that the call ends 8 bytes
+// after it, even when the predictor never saw the call.
+`include "br_defs.vh"
+
+module br_ftq_pair #(
+    parameter DEPTH = `BR_FTQ_DEPTH
+) (
+    input wire clk,
+    input wire rst,
+
+    // Micro-ops taken by the back end
+    input wire [          `BR_LANES-1:0] uop_valid,
+    input wire                           uop_ready,
+    input wire [`BR_LANES*`BR_UOP_W-1:0] uop_data,
+    input wire [`BR_LANES*`BR_FTQ_IDX_W-1:0] uop_ftq,
+    input wire [  `BR_LANES*`BR_VA_W-1:0] uop_pc,
+
+    // Entry start windows, bit 5 of each start address
+    input wire [DEPTH-1:0] start_half,
+
+    // Enqueue and squash
+    input wire                     enq_write,
+    input wire [`BR_FTQ_IDX_W-1:0] enq_idx,
+    input wire                     sq_write,
+    input wire [`BR_FTQ_IDX_W-1:0] sq_idx,
+    input wire [    `BR_REL_W-1:0] sq_rel,
+    input wire                     sq_keep,
+
+    // Lookup for a back-end redirect
+    input  wire [`BR_FTQ_IDX_W-1:0] redirect_idx,
+    input  wire [    `BR_REL_W-1:0] redirect_rel,
+    output wire                     redirect_pair
+);
+
+  localparam LANES = `BR_LANES;
+  localparam IDX_W = `BR_FTQ_IDX_W;
+  localparam OFF_W = `BR_OFF_W;
+
+  reg [DEPTH-1:0] mark_valid_reg;
+  reg [OFF_W-1:0] mark_rel_reg[0:DEPTH-1];
+
+  // Lanes that carry a fused call. Only the kind fields of a micro-op are
+  // looked at.
+  reg [LANES-1:0] lane_call;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`BR_UOP_W-1:0] lane_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer lane;
+
+  always @(*) begin
+    lane_uop = {`BR_UOP_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_uop = uop_data[lane*`BR_UOP_W+:`BR_UOP_W];
+      lane_call[lane] = uop_valid[lane] && uop_ready &&
+          (lane_uop[`BR_UOP_KIND] == `BR_KIND_FUSED) &&
+          (lane_uop[`BR_UOP_FKIND] == `BR_FKIND_AUIPC_JALR);
+    end
+  end
+
+  // Per entry, the first lane in program order that marks it
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      reg hit;
+      reg [OFF_W-1:0] hit_offset;
+      integer k;
+
+      always @(*) begin
+        hit = 1'b0;
+        hit_offset = {OFF_W{1'b0}};
+        for (k = LANES - 1; k >= 0; k = k - 1)
+          if (lane_call[k] && (uop_ftq[k*IDX_W+:IDX_W] == entry)) begin
+            hit = 1'b1;
+            hit_offset = uop_pc[k*`BR_VA_W+1+:OFF_W];
+          end
+      end
+
+      // Offset from the start window, as the squash counts it
+      wire [OFF_W-1:0] hit_rel = hit_offset - {start_half[entry], {(OFF_W - 1) {1'b0}}};
+      wire cut = sq_write && (sq_idx == entry) &&
+          (({1'b0, mark_rel_reg[entry]} > sq_rel) ||
+           (({1'b0, mark_rel_reg[entry]} == sq_rel) && !sq_keep));
+
+      always @(posedge clk) begin
+        if (rst) mark_valid_reg[entry] <= 1'b0;
+        else if (enq_write && (enq_idx == entry)) mark_valid_reg[entry] <= 1'b0;
+        else if (mark_valid_reg[entry] && cut) mark_valid_reg[entry] <= 1'b0;
+        else if (!mark_valid_reg[entry] && hit) mark_valid_reg[entry] <= 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (!mark_valid_reg[entry] && hit) mark_rel_reg[entry] <= hit_rel;
+      end
+    end
+  endgenerate
+
+  wire [IDX_W-1:0] lookup = (redirect_idx < DEPTH) ? redirect_idx : {IDX_W{1'b0}};
+
+  assign redirect_pair = mark_valid_reg[lookup] &&
+      ({1'b0, mark_rel_reg[lookup]} == redirect_rel);
+
+endmodule

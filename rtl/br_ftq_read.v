@@ -1,0 +1,492 @@
+// Read ports of the fetch target queue. Fetch, probe and prefetch each see
+// the entry at their pointer from a register, loaded with the entry the
+// pointer moves to and with any write to that entry in the same cycle
+// forwarded. A pointer pulled back by a squash lands on the new tail, where
+// nothing is queued, so its word is never used and is not built.
+`include "br_defs.vh"
+
+module br_ftq_read #(
+    parameter DEPTH = `BR_FTQ_DEPTH
+) (
+    input wire clk,
+
+    // Stored fields
+    input wire [   DEPTH*`BR_VA_W-1:0] start_flat,
+    input wire [  DEPTH*`BR_REL_W-1:0] end_rel_flat,
+    input wire [            DEPTH-1:0] br_valid_flat,
+    input wire [  DEPTH*`BR_BRT_W-1:0] br_type_flat,
+    input wire [            DEPTH-1:0] br_rvc_flat,
+    input wire [            DEPTH-1:0] taken_flat,
+    input wire [   DEPTH*`BR_VA_W-1:0] target_flat,
+    input wire [            DEPTH-1:0] brk_flat,
+    input wire [DEPTH*`BR_FAULT_W-1:0] fault_flat,
+    input wire [            DEPTH-1:0] present_flat,
+    input wire [   DEPTH*`BR_VA_W-1:0] uncovered_flat,
+
+    // Enqueue. The fetch word takes the handshake without the squash, which
+    // is safe because a squash makes that word dead.
+    input wire                     enq_handshake,
+    input wire                     enq_fire,
+    input wire [`BR_FTQ_IDX_W-1:0] tail_idx,
+    input wire [     `BR_VA_W-1:0] enq_start,
+    input wire [    `BR_REL_W-1:0] enq_end_rel,
+    input wire                     enq_br_valid,
+    input wire [    `BR_BRT_W-1:0] enq_br_type,
+    input wire                     enq_br_rvc,
+    input wire                     enq_taken,
+    input wire [     `BR_VA_W-1:0] enq_target,
+    input wire [  `BR_FAULT_W-1:0] enq_fault,
+    input wire                     enq_present,
+    input wire [     `BR_VA_W-1:0] enq_uncovered,
+
+    // Rewrite at the squash point, with its entry worked out per source
+    input wire                     redirect_wins,
+    input wire                     redirect_live,
+    input wire [`BR_FTQ_IDX_W-1:0] redirect_idx,
+    input wire                     ov_wins,
+    input wire [`BR_FTQ_IDX_W-1:0] ov_idx,
+    input wire                     pd_live,
+    input wire [`BR_FTQ_IDX_W-1:0] pd_idx,
+    input wire [    `BR_REL_W-1:0] rewrite_end_rel,
+    input wire                     rewrite_brk,
+    input wire                     rewrite_br_valid,
+    input wire [    `BR_BRT_W-1:0] rewrite_br_type,
+    input wire                     rewrite_br_rvc,
+    input wire                     rewrite_taken,
+    input wire [     `BR_VA_W-1:0] rewrite_target,
+
+    // Probe result and late miss
+    input wire                     pr_write,
+    input wire [`BR_FTQ_IDX_W-1:0] pr_idx,
+    input wire                     pr_present,
+    input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+    input wire                     lm_write,
+    input wire [`BR_FTQ_IDX_W-1:0] lm_idx,
+    input wire [     `BR_VA_W-1:0] lm_pc,
+
+    // Pointer moves
+    input wire [`BR_FTQ_IDX_W-1:0] pull_idx,
+    input wire [`BR_FTQ_IDX_W-1:0] fetch_idx,
+    input wire                     fetch_can_step,
+    input wire                     fetch_adv,
+    input wire                     fetch_rewind,
+    input wire                     fetch_pull_if_hold,
+    input wire                     fetch_pull_if_step,
+    input wire [`BR_FTQ_IDX_W-1:0] probe_idx,
+    input wire                     probe_step,
+    input wire                     probe_pulled_up,
+    input wire [`BR_FTQ_IDX_W-1:0] prefetch_idx,
+    input wire                     prefetch_step,
+    input wire                     prefetch_rewind,
+    input wire [`BR_FTQ_IDX_W-1:0] prefetch_rewind_idx,
+    input wire                     prefetch_pulled_up,
+
+    // Fetch word
+    output wire [   `BR_VA_W-1:0] fetch_start,
+    output wire [  `BR_REL_W-1:0] fetch_end_rel,
+    output wire                   fetch_brk,
+    output wire                   fetch_br_valid,
+    output wire [  `BR_BRT_W-1:0] fetch_br_type,
+    output wire                   fetch_br_rvc,
+    output wire                   fetch_taken,
+    output wire [   `BR_VA_W-1:0] fetch_target,
+    output wire [`BR_FAULT_W-1:0] fetch_fault,
+    output wire                   fetch_present,
+    output wire [   `BR_VA_W-1:0] fetch_uncovered,
+
+    // Probe word
+    output wire [ `BR_VA_W-1:0] probe_start,
+    output wire [`BR_REL_W-1:0] probe_end_rel,
+    output wire                 probe_brk,
+    output wire [ `BR_VA_W-1:0] probe_target,
+
+    // Prefetch word
+    output wire [ `BR_VA_W-1:0] prefetch_start,
+    output wire [`BR_REL_W-1:0] prefetch_end_rel,
+    output wire                 prefetch_present,
+    output wire [ `BR_VA_W-1:0] prefetch_uncovered
+);
+
+  localparam SEL_W = $clog2(DEPTH);
+  localparam [31:0] DEPTH_WORD = DEPTH;
+  localparam [SEL_W:0] DEPTH_SEL = DEPTH_WORD[SEL_W:0];
+  localparam VA_W = `BR_VA_W;
+  localparam REL_W = `BR_REL_W;
+
+  function [SEL_W-1:0] queue_sel;
+    input [SEL_W-1:0] sel;
+    begin
+      queue_sel = ({1'b0, sel} < DEPTH_SEL) ? sel : {SEL_W{1'b0}};
+    end
+  endfunction
+
+  // Entry sels
+  wire [SEL_W-1:0] tail_sel = tail_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] redirect_sel = redirect_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] ov_sel = ov_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] pd_sel = pd_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] pr_sel = pr_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] lm_sel = lm_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] pull_sel = pull_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] hold_sel = fetch_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] step_sel = (fetch_idx == DEPTH - 1) ? {SEL_W{1'b0}} : hold_sel + 1'b1;
+  wire [SEL_W-1:0] probe_sel = probe_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] probe_step_sel = (probe_idx == DEPTH - 1) ? {SEL_W{1'b0}} : probe_sel + 1'b1;
+  wire [SEL_W-1:0] prefetch_sel = prefetch_idx[SEL_W-1:0];
+  wire [SEL_W-1:0] prefetch_step_sel =
+      (prefetch_idx == DEPTH - 1) ? {SEL_W{1'b0}} : prefetch_sel + 1'b1;
+  wire [SEL_W-1:0] rewind_sel = prefetch_rewind_idx[SEL_W-1:0];
+
+  // Rewrite hit of an entry, worked out for each squash source and picked
+  // afterwards, which keeps the source select off the compares
+  function rewrite_at;
+    input [SEL_W-1:0] sel;
+    input by_redirect;
+    input redirect_hit;
+    input [SEL_W-1:0] redirect_at;
+    input by_ov;
+    input [SEL_W-1:0] ov_at;
+    input pd_hit;
+    input [SEL_W-1:0] pd_at;
+    begin
+      if (by_redirect) rewrite_at = redirect_hit && (redirect_at == sel);
+      else if (by_ov) rewrite_at = ov_at == sel;
+      else rewrite_at = pd_hit && (pd_at == sel);
+    end
+  endfunction
+
+  wire hold_rw = rewrite_at(
+      hold_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire step_rw = rewrite_at(
+      step_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire pull_rw = rewrite_at(
+      pull_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire lm_rw = rewrite_at(
+      lm_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire probe_rw = rewrite_at(
+      probe_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire probe_step_rw = rewrite_at(
+      probe_step_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire prefetch_rw = rewrite_at(
+      prefetch_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire prefetch_step_rw = rewrite_at(
+      prefetch_step_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire rewind_rw = rewrite_at(
+      rewind_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+
+  // Stored word of every entry, in the field order of the fetch word
+  localparam RD_W = 3 * VA_W + REL_W + `BR_BRT_W + `BR_FAULT_W + 5;
+  localparam RW_W = REL_W + `BR_BRT_W + VA_W + 4;
+  localparam PR_W = VA_W + 1;
+
+  localparam PW_W = 2 * VA_W + REL_W + 1;
+  localparam FW_W = 2 * VA_W + REL_W + 1;
+
+  wire [RD_W-1:0] entry_word[0:DEPTH-1];
+  wire [PW_W-1:0] entry_probe[0:DEPTH-1];
+  wire [FW_W-1:0] entry_prefetch[0:DEPTH-1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_word
+      assign entry_word[entry] = {
+        start_flat[entry*VA_W+:VA_W],
+        end_rel_flat[entry*REL_W+:REL_W],
+        brk_flat[entry],
+        br_valid_flat[entry],
+        br_type_flat[entry*`BR_BRT_W+:`BR_BRT_W],
+        br_rvc_flat[entry],
+        taken_flat[entry],
+        target_flat[entry*VA_W+:VA_W],
+        fault_flat[entry*`BR_FAULT_W+:`BR_FAULT_W],
+        present_flat[entry],
+        uncovered_flat[entry*VA_W+:VA_W]
+      };
+      assign entry_probe[entry] = {
+        start_flat[entry*VA_W+:VA_W],
+        end_rel_flat[entry*REL_W+:REL_W],
+        brk_flat[entry],
+        target_flat[entry*VA_W+:VA_W]
+      };
+      assign entry_prefetch[entry] = {
+        start_flat[entry*VA_W+:VA_W],
+        end_rel_flat[entry*REL_W+:REL_W],
+        present_flat[entry],
+        uncovered_flat[entry*VA_W+:VA_W]
+      };
+    end
+  endgenerate
+
+  // Fetch word
+  localparam [RD_W-1:0] REWRITE_MASK = {
+    {VA_W{1'b0}}, {RW_W{1'b1}}, {(`BR_FAULT_W + PR_W) {1'b0}}
+  };
+  localparam [RD_W-1:0] PROBE_MASK = {{(RD_W - PR_W) {1'b0}}, {PR_W{1'b1}}};
+
+  function [RD_W-1:0] forward;
+    input [RD_W-1:0] stored;
+    input enq_hit;
+    input write_hit;
+    input probe_hit;
+    input [RD_W-1:0] enq_word;
+    input [RD_W-1:0] write_word;
+    reg [RD_W-1:0] mask;
+    begin
+      mask = (write_hit ? REWRITE_MASK : {RD_W{1'b0}}) | (probe_hit ? PROBE_MASK : {RD_W{1'b0}});
+      if (enq_hit) forward = enq_word;
+      else forward = (stored & ~mask) | (write_word & mask);
+    end
+  endfunction
+
+  wire [RD_W-1:0] enq_word = {
+    enq_start,
+    enq_end_rel,
+    enq_taken,
+    enq_br_valid,
+    enq_br_type,
+    enq_br_rvc,
+    enq_taken,
+    enq_target,
+    enq_fault,
+    enq_present,
+    enq_uncovered
+  };
+  // Rewrite fields, then the probe fields
+  wire [RD_W-1:0] write_word = {
+    {VA_W{1'b0}},
+    rewrite_end_rel,
+    rewrite_brk,
+    rewrite_br_valid,
+    rewrite_br_type,
+    rewrite_br_rvc,
+    rewrite_taken,
+    rewrite_target,
+    {`BR_FAULT_W{1'b0}},
+    pr_present,
+    pr_uncovered_pc
+  };
+  // The same with the late miss in the probe fields, which wins
+  wire [RD_W-1:0] lm_word = {write_word[RD_W-1:PR_W], 1'b0, lm_pc};
+
+  wire hold_lm = lm_write && (lm_sel == hold_sel);
+  wire step_lm = lm_write && (lm_sel == step_sel);
+  wire pull_lm = lm_write && (lm_sel == pull_sel);
+
+  reg [RD_W-1:0] fetch_word_reg;
+  reg [RD_W-1:0] fetch_word_next;
+
+  wire [RD_W-1:0] hold_word = forward(
+      fetch_word_reg,
+      enq_handshake && (tail_sel == hold_sel),
+      hold_rw,
+      (pr_write && (pr_sel == hold_sel)) || hold_lm,
+      enq_word,
+      hold_lm ? lm_word : write_word
+  );
+  wire [RD_W-1:0] step_word = forward(
+      entry_word[queue_sel(step_sel)],
+      enq_handshake && (tail_sel == step_sel),
+      step_rw,
+      (pr_write && (pr_sel == step_sel)) || step_lm,
+      enq_word,
+      step_lm ? lm_word : write_word
+  );
+  wire [RD_W-1:0] pull_word = forward(
+      entry_word[queue_sel(pull_sel)],
+      enq_handshake && (tail_sel == pull_sel),
+      pull_rw,
+      (pr_write && (pr_sel == pull_sel)) || pull_lm,
+      enq_word,
+      pull_lm ? lm_word : write_word
+  );
+  wire [RD_W-1:0] rewind_word = forward(
+      entry_word[queue_sel(lm_sel)], 1'b0, lm_rw, 1'b1, enq_word, lm_word
+  );
+  // A pull-back leaves the fetch pointer at the new tail, so only the
+  // pull-up and the step pick the word. The pull-up ignores a squash in the
+  // same cycle: a commit names a fetched block, so a squash that cuts it
+  // also pulls the fetch pointer back. fetch_adv comes late from the
+  // selector, so both outcomes are built and it only drives the last select.
+  reg [RD_W-1:0] word_if_adv;
+  reg [RD_W-1:0] word_if_idle;
+
+  always @(*) begin
+    if (!fetch_can_step) word_if_adv = fetch_pull_if_hold ? pull_word : hold_word;
+    else word_if_adv = fetch_pull_if_step ? pull_word : step_word;
+    word_if_idle = fetch_pull_if_hold ? pull_word : hold_word;
+    // A rewind never meets a pull-up: commit names a delivered block, and
+    // the late-miss block is not delivered yet
+    if (fetch_rewind) fetch_word_next = rewind_word;
+    else fetch_word_next = fetch_adv ? word_if_adv : word_if_idle;
+  end
+
+  always @(posedge clk) begin
+    fetch_word_reg <= fetch_word_next;
+  end
+
+  assign {
+    fetch_start,
+    fetch_end_rel,
+    fetch_brk,
+    fetch_br_valid,
+    fetch_br_type,
+    fetch_br_rvc,
+    fetch_taken,
+    fetch_target,
+    fetch_fault,
+    fetch_present,
+    fetch_uncovered
+  } = fetch_word_reg;
+
+  // Probe word: start, end, break and target
+
+  function [PW_W-1:0] probe_forward;
+    input [PW_W-1:0] stored;
+    input enq_hit;
+    input write_hit;
+    input [PW_W-1:0] enq_fields;
+    input [PW_W-VA_W-1:0] write_fields;
+    begin
+      if (enq_hit) probe_forward = enq_fields;
+      else if (write_hit) probe_forward = {stored[PW_W-1:PW_W-VA_W], write_fields};
+      else probe_forward = stored;
+    end
+  endfunction
+
+  wire [PW_W-1:0] probe_enq_fields = {enq_start, enq_end_rel, enq_taken, enq_target};
+  wire [PW_W-VA_W-1:0] probe_write_fields = {rewrite_end_rel, rewrite_brk, rewrite_target};
+
+  reg [PW_W-1:0] probe_word_reg;
+  reg [PW_W-1:0] probe_word_next;
+
+  wire [PW_W-1:0] probe_hold_word = probe_forward(
+      probe_word_reg,
+      enq_fire && (tail_sel == probe_sel),
+      probe_rw,
+      probe_enq_fields,
+      probe_write_fields
+  );
+  wire [PW_W-1:0] probe_step_word = probe_forward(
+      entry_probe[queue_sel(probe_step_sel)],
+      enq_fire && (tail_sel == probe_step_sel),
+      probe_step_rw,
+      probe_enq_fields,
+      probe_write_fields
+  );
+  wire [PW_W-1:0] probe_pull_word = probe_forward(
+      entry_probe[queue_sel(pull_sel)],
+      enq_fire && (tail_sel == pull_sel),
+      pull_rw,
+      probe_enq_fields,
+      probe_write_fields
+  );
+
+  always @(*) begin
+    if (probe_pulled_up) probe_word_next = probe_pull_word;
+    else if (probe_step) probe_word_next = probe_step_word;
+    else probe_word_next = probe_hold_word;
+  end
+
+  always @(posedge clk) begin
+    probe_word_reg <= probe_word_next;
+  end
+
+  assign {probe_start, probe_end_rel, probe_brk, probe_target} = probe_word_reg;
+
+  // Prefetch word: start, end, present bit and first uncovered PC
+
+  function [FW_W-1:0] prefetch_forward;
+    input [FW_W-1:0] stored;
+    input enq_hit;
+    input write_hit;
+    input miss_hit;
+    input probe_hit;
+    input [FW_W-1:0] enq_fields;
+    input [REL_W-1:0] write_end_rel;
+    input [PR_W-1:0] miss_fields;
+    input [PR_W-1:0] probe_result;
+    reg [FW_W-1:0] word;
+    begin
+      word = stored;
+      if (write_hit) word[FW_W-VA_W-1:PR_W] = write_end_rel;
+      if (miss_hit) word[PR_W-1:0] = miss_fields;
+      else if (probe_hit) word[PR_W-1:0] = probe_result;
+      prefetch_forward = enq_hit ? enq_fields : word;
+    end
+  endfunction
+
+  wire [FW_W-1:0] prefetch_enq_fields = {enq_start, enq_end_rel, enq_present, enq_uncovered};
+  wire [PR_W-1:0] miss_fields = {1'b0, lm_pc};
+  wire [PR_W-1:0] probe_result = {pr_present, pr_uncovered_pc};
+
+  reg [FW_W-1:0] prefetch_word_reg;
+  reg [FW_W-1:0] prefetch_word_next;
+
+  wire [FW_W-1:0] prefetch_hold_word = prefetch_forward(
+      prefetch_word_reg,
+      enq_fire && (tail_sel == prefetch_sel),
+      prefetch_rw,
+      lm_write && (lm_sel == prefetch_sel),
+      pr_write && (pr_sel == prefetch_sel),
+      prefetch_enq_fields,
+      rewrite_end_rel,
+      miss_fields,
+      probe_result
+  );
+  wire [FW_W-1:0] prefetch_step_word = prefetch_forward(
+      entry_prefetch[queue_sel(prefetch_step_sel)],
+      enq_fire && (tail_sel == prefetch_step_sel),
+      prefetch_step_rw,
+      lm_write && (lm_sel == prefetch_step_sel),
+      pr_write && (pr_sel == prefetch_step_sel),
+      prefetch_enq_fields,
+      rewrite_end_rel,
+      miss_fields,
+      probe_result
+  );
+  wire [FW_W-1:0] prefetch_pull_word = prefetch_forward(
+      entry_prefetch[queue_sel(pull_sel)],
+      enq_fire && (tail_sel == pull_sel),
+      pull_rw,
+      pull_lm,
+      pr_write && (pr_sel == pull_sel),
+      prefetch_enq_fields,
+      rewrite_end_rel,
+      miss_fields,
+      probe_result
+  );
+  wire [FW_W-1:0] prefetch_rewind_word = prefetch_forward(
+      entry_prefetch[queue_sel(rewind_sel)],
+      enq_fire && (tail_sel == rewind_sel),
+      rewind_rw,
+      lm_write && (lm_sel == rewind_sel),
+      pr_write && (pr_sel == rewind_sel),
+      prefetch_enq_fields,
+      rewrite_end_rel,
+      miss_fields,
+      probe_result
+  );
+
+  always @(*) begin
+    if (prefetch_pulled_up) prefetch_word_next = prefetch_pull_word;
+    else if (prefetch_rewind) prefetch_word_next = prefetch_rewind_word;
+    else if (prefetch_step) prefetch_word_next = prefetch_step_word;
+    else prefetch_word_next = prefetch_hold_word;
+  end
+
+  always @(posedge clk) begin
+    prefetch_word_reg <= prefetch_word_next;
+  end
+
+  assign {prefetch_start, prefetch_end_rel, prefetch_present, prefetch_uncovered} = prefetch_word_reg;
+
+endmodule
