@@ -78,45 +78,43 @@ module br_ubtb #(
     end
   end
 
-  // Training: the entry that holds this block's tag, if any
+  // Training: the entry that holds this block's tag, if any. Everything
+  // below stays one-hot, so no entry number is encoded and decoded again on
+  // the way from the tag compare to the counter write.
   reg [ENTRIES-1:0] up_match;
-  reg [  IDX_W-1:0] up_idx;
+  reg [ENTRIES-1:0] up_same_end;
 
   always @(*) begin
-    up_idx = {IDX_W{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       up_match[entry] = valid_reg[entry] && (tag_reg[entry] == up_tag);
-      up_idx = up_idx | ({IDX_W{up_match[entry]}} & entry[IDX_W-1:0]);
+      up_same_end[entry] = end_rel_reg[entry] == up_end_rel;
     end
   end
 
   // The counter keeps its history only when this entry predicted the block
-  wire       entry_ok = |up_match;
-  wire       same_branch = entry_ok && up_hit && up_branch && (end_rel_reg[up_idx] == up_end_rel);
-  wire [1:0] ctr_old = ctr_reg[up_idx];
+  wire entry_ok = |up_match;
+  wire same_branch = up_hit && up_branch && |(up_match & up_same_end);
 
-  reg  [1:0] ctr_new;
+  // Write targets: the matching entry, or the victim for a new tag
+  reg [ENTRIES-1:0] victim_onehot;
 
   always @(*) begin
-    ctr_new = CTR_WEAK_TAKEN;
-    if (same_branch) begin
-      ctr_new = ctr_old;
-      if (up_taken && ctr_old != CTR_MAX) ctr_new = ctr_old + 1'b1;
-      if (!up_taken && ctr_old != CTR_MIN) ctr_new = ctr_old - 1'b1;
-    end
+    for (entry = 0; entry < ENTRIES; entry = entry + 1)
+      victim_onehot[entry] = victim_reg == entry[IDX_W-1:0];
   end
 
-  wire             write_fields = up_valid && up_alloc;
-  wire             write_ctr = up_valid && (up_alloc || same_branch);
-  wire             clear_entry = up_valid && entry_ok && up_hit && up_stale && !up_alloc;
-  wire             advance_victim = up_valid && up_alloc && !entry_ok;
-  wire [IDX_W-1:0] write_idx = entry_ok ? up_idx : victim_reg;
+  wire write_fields = up_valid && up_alloc;
+  wire clear_entry = up_valid && entry_ok && up_hit && up_stale && !up_alloc;
+  wire advance_victim = up_valid && up_alloc && !entry_ok;
+  wire [ENTRIES-1:0] write_onehot = entry_ok ? up_match : victim_onehot;
+  wire [ENTRIES-1:0] field_write = write_fields ? write_onehot : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] ctr_write = (up_valid && up_alloc) ? write_onehot :
+      ((up_valid && same_branch) ? up_match : {ENTRIES{1'b0}});
 
   always @(*) begin
-    valid_next  = valid_reg;
+    valid_next  = valid_reg | field_write;
     victim_next = victim_reg;
-    if (write_fields) valid_next[write_idx] = 1'b1;
-    if (clear_entry) valid_next[up_idx] = 1'b0;
+    if (clear_entry) valid_next = valid_next & ~up_match;
     if (advance_victim) victim_next = victim_reg + 1'b1;
   end
 
@@ -130,14 +128,30 @@ module br_ubtb #(
     end
   end
 
-  always @(posedge clk) begin
-    if (write_fields) begin
-      tag_reg[write_idx]     <= up_tag;
-      end_rel_reg[write_idx] <= up_end_rel;
-      type_reg[write_idx]    <= up_type;
-      target_reg[write_idx]  <= up_target;
+  // Every entry works out its own next counter
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
+      reg [1:0] ctr_new;
+
+      always @(*) begin
+        ctr_new = CTR_WEAK_TAKEN;
+        if (same_branch) begin
+          ctr_new = ctr_reg[i];
+          if (up_taken && ctr_reg[i] != CTR_MAX) ctr_new = ctr_reg[i] + 1'b1;
+          if (!up_taken && ctr_reg[i] != CTR_MIN) ctr_new = ctr_reg[i] - 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (field_write[i]) begin
+          tag_reg[i]     <= up_tag;
+          end_rel_reg[i] <= up_end_rel;
+          type_reg[i]    <= up_type;
+          target_reg[i]  <= up_target;
+        end
+        if (ctr_write[i]) ctr_reg[i] <= ctr_new;
+      end
     end
-    if (write_ctr) ctr_reg[write_idx] <= ctr_new;
-  end
+  endgenerate
 
 endmodule
