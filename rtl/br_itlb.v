@@ -123,7 +123,7 @@ module br_itlb #(
   reg                               arrive_src_reg;
   reg  [             `BR_PPN_W-1:0] arrive_ppn_reg;
   reg  [             `BR_LVL_W-1:0] arrive_level_reg;
-  reg  [                LEVELS-1:0] arrive_ignore_reg;
+  reg  [                TOP_LO-1:0] arrive_mask_reg;
   reg  [             `BR_PPN_W-1:0] arrive_page_ppn_reg;
   reg  [            `BR_PERM_W-1:0] arrive_perm_reg;
   reg                               arrive_pf_reg;
@@ -249,12 +249,9 @@ module br_itlb #(
   };
   wire [`BR_PPN_W-1:0] port_vpn_low = walk_vpn_reg[s_walk_resp_src*`BR_VPN_W+:`BR_PPN_W];
   wire [`BR_PPN_W-1:0] port_page_ppn = (s_walk_resp_ppn & ~port_mask) | (port_vpn_low & port_mask);
-  wire [`BR_PPN_W-1:0] arrive_mask = {
-    {(`BR_PPN_W - TOP_LO) {1'b0}},
-    {PART_W{arrive_ignore_reg[2]}},
-    {PART_W{arrive_ignore_reg[1]}},
-    {PART_W{arrive_ignore_reg[0]}}
-  };
+  // The superpage mask is registered whole, because three level bits
+  // fanning out to every PMP comparator made the region check miss the clock
+  wire [`BR_PPN_W-1:0] arrive_mask = {{(`BR_PPN_W - TOP_LO) {1'b0}}, arrive_mask_reg};
   wire arrive_region_fault;
   wire arrive_region_partial;
   wire arrive_page_fault;
@@ -536,7 +533,7 @@ module br_itlb #(
       arrive_src_reg       <= s_walk_resp_src;
       arrive_ppn_reg       <= s_walk_resp_ppn;
       arrive_level_reg     <= s_walk_resp_level;
-      arrive_ignore_reg    <= {port_level_3, port_level_2, port_level_1};
+      arrive_mask_reg      <= port_mask[TOP_LO-1:0];
       arrive_page_ppn_reg  <= port_page_ppn;
       arrive_perm_reg      <= s_walk_resp_perm;
       arrive_pf_reg        <= s_walk_resp_pf;

@@ -108,21 +108,31 @@ module br_pmp #(
     end
   endgenerate
 
-  // Lowest-numbered match decides
-  reg [`BR_PMP_ENTRIES-1:0] lower_match;
-  integer k;
+  // Lowest-numbered match decides. The choice is made by a tree of pairwise
+  // picks rather than a chain over all entries, to keep the ITLB fill check
+  // within the clock. The entry count must be a power of two.
+  reg [`BR_PMP_ENTRIES-1:0] pick_any;
+  reg [`BR_PMP_ENTRIES-1:0] pick_allow;
+  reg [`BR_PMP_ENTRIES-1:0] pick_part;
+  integer width;
+  integer pair;
+
   always @(*) begin
-    lower_match[0] = 1'b0;
-    for (k = 1; k < `BR_PMP_ENTRIES; k = k + 1) begin
-      lower_match[k] = lower_match[k-1] | match_any[k-1];
+    pick_any   = match_any;
+    pick_allow = entry_allow;
+    pick_part  = ~match_all;
+    for (width = `BR_PMP_ENTRIES; width > 1; width = width / 2) begin
+      for (pair = 0; pair < width / 2; pair = pair + 1) begin
+        pick_allow[pair] = pick_any[2*pair] ? pick_allow[2*pair] : pick_allow[2*pair+1];
+        pick_part[pair]  = pick_any[2*pair] ? pick_part[2*pair] : pick_part[2*pair+1];
+        pick_any[pair]   = pick_any[2*pair] | pick_any[2*pair+1];
+      end
     end
   end
 
-  wire [`BR_PMP_ENTRIES-1:0] winner = match_any & ~lower_match;
-  wire                       no_match = ~|match_any;
-  wire                       allow = |(winner & entry_allow) || (no_match && priv == `BR_PRIV_M);
+  wire allow = pick_any[0] ? pick_allow[0] : (priv == `BR_PRIV_M);
 
   assign fault   = !allow;
-  assign partial = |(winner & ~match_all);
+  assign partial = pick_any[0] && pick_part[0];
 
 endmodule
