@@ -45,7 +45,21 @@ module br_ftq_checker #(
     input logic                     lm_valid,
     input logic [`BR_FTQ_PTR_W-1:0] lm_ptr,
     input logic                     pr_valid,
-    input logic [`BR_FTQ_PTR_W-1:0] pr_ptr
+    input logic [`BR_FTQ_PTR_W-1:0] pr_ptr,
+
+    // Read port words and the stored entries behind them
+    input logic [     `BR_VA_W-1:0] fetch_start,
+    input logic [    `BR_REL_W-1:0] fetch_end_rel,
+    input logic [     `BR_VA_W-1:0] probe_start,
+    input logic [    `BR_REL_W-1:0] probe_end_rel,
+    input logic [     `BR_VA_W-1:0] prefetch_start,
+    input logic [    `BR_REL_W-1:0] prefetch_end_rel,
+    input logic                     prefetch_present,
+    input logic [     `BR_VA_W-1:0] prefetch_uncovered,
+    input logic [   DEPTH*`BR_VA_W-1:0] start_flat,
+    input logic [  DEPTH*`BR_REL_W-1:0] end_rel_flat,
+    input logic [            DEPTH-1:0] present_flat,
+    input logic [   DEPTH*`BR_VA_W-1:0] uncovered_flat
 );
 
   localparam int PTR_W = `BR_FTQ_PTR_W;
@@ -414,6 +428,36 @@ module br_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst) tr_valid == $past(commit_now));
   a_same_index :
   assert property (@(posedge clk) disable iff (rst || allow_same_index) !same_index);
+
+  // Every read port word is the stored entry at its pointer, for a queued
+  // block
+  function automatic logic [`BR_VA_W-1:0] start_at(input logic [PTR_W-1:0] p,
+                                                   input logic [DEPTH*`BR_VA_W-1:0] flat);
+    start_at = flat[int'(p[IDX_W-1:0])%DEPTH*`BR_VA_W+:`BR_VA_W];
+  endfunction
+
+  function automatic logic [`BR_REL_W-1:0] end_at(input logic [PTR_W-1:0] p,
+                                                  input logic [DEPTH*`BR_REL_W-1:0] flat);
+    end_at = flat[int'(p[IDX_W-1:0])%DEPTH*`BR_REL_W+:`BR_REL_W];
+  endfunction
+
+  a_fetch_word :
+  assert property (@(posedge clk) disable iff (rst)
+      (pos_fetch < int'(count)) |->
+      (fetch_start == start_at(fetch_ptr, start_flat)) &&
+      (fetch_end_rel == end_at(fetch_ptr, end_rel_flat)));
+  a_probe_word :
+  assert property (@(posedge clk) disable iff (rst)
+      (pos_probe < int'(count)) |->
+      (probe_start == start_at(probe_ptr, start_flat)) &&
+      (probe_end_rel == end_at(probe_ptr, end_rel_flat)));
+  a_prefetch_word :
+  assert property (@(posedge clk) disable iff (rst)
+      (pos_prefetch < int'(count)) |->
+      (prefetch_start == start_at(prefetch_ptr, start_flat)) &&
+      (prefetch_end_rel == end_at(prefetch_ptr, end_rel_flat)) &&
+      (prefetch_present == present_flat[int'(prefetch_ptr[IDX_W-1:0])%DEPTH]) &&
+      (prefetch_uncovered == start_at(prefetch_ptr, uncovered_flat)));
 
   c_full :
   cover property (@(posedge clk) disable iff (rst) count == DEPTH);
