@@ -138,7 +138,7 @@ A block whose every micro-op was squashed never commits (for example a
 block that holds only the tail of an instruction from the block before), so
 the commit of block N also retires every older block still in the queue. A
 block that was redirected commits once, with the resolved outcome. The
-training record reaches the predictor one cycle after the commit. The commit of block N and
+commit is registered on arrival and takes effect in the next cycle. The commit of block N and
 a redirect naming N can arrive in the same cycle only if the redirect's
 instruction is in N and N is the commit block, which the back end never does:
 it redirects before it commits the resolving instruction. The front end still
@@ -459,6 +459,7 @@ Delivery rules
   instruction), it ignores the end, removes the younger blocks and continues
   on the sequential path (predecode correction). The instruction at that end
   is delivered exactly as on the sequential path, so fused pairs stay fused.
+  The final predictor stage never makes that end taken again.
 * A predicted-taken 32-bit branch whose last halfword lies past the block's
   second window is still fetched whole: the front end reads the extra window.
 
@@ -472,8 +473,9 @@ redirect and commit of index N in  redirect first, then commit (the checker
 one cycle                          flags it as a back-end fault)
 redirect and a flush in one cycle  the flush completes before the redirect
                                    target is fetched
-two squash sources in one cycle    the oldest squash point wins; a back-end
-                                   redirect is always the oldest
+two squash sources in one cycle    the oldest squash point wins, by block and
+                                   then by offset; a back-end redirect wins a
+                                   tie and is always older than an override
 probe and an MSHR of the line      the MSHR is poisoned: its data is written
                                    nowhere and served to nobody, and a new miss
                                    to the line waits until it retires

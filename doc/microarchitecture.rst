@@ -63,13 +63,17 @@ The squash bus
 --------------
 
 br_ftq drives one squash broadcast per cycle, combinationally from
-``s_redirect`` and from the units' squash requests. Every unit removes each
+``s_redirect``, from the P3 override (flops in br_tage and br_ind) and from
+the predecode correction, which br_ftq takes into a register first, so no
+decoder or micro-op cache state reaches the bus in the cycle it is found.
+Every unit removes each
 piece of work that is younger than the squash point: any block younger than
 ``sq_ptr``, and the work of block ``sq_ptr`` whose rel is above ``sq_rel``
 (or equal to it when ``sq_keep`` is low). A back-end squash
 (``sq_backend``) also clears the micro-op queue and the whole decoder path,
 because everything in them is younger than a delivered instruction. The
-oldest of several squash requests in one cycle wins.
+oldest of several squash requests in one cycle wins, by block and then by
+rel, and the younger ones are dropped (see br_ftq below).
 
 ============= ======= ========================================================
 Signal        Width   Meaning
@@ -136,8 +140,16 @@ br_ftq (fetch target queue)
 Holds the blocks from P1 until commit. Entry fields: start, end_rel, branch
 valid, type, RVC, taken, target, break (the next block starts a new stream:
 a predicted-taken end or a squash), meta, the present bit, first
-uncovered PC and fault tag. Pointers: tail, fetch, commit, probe, prefetch
-and final (every block older than it has passed P3).
+uncovered PC, fault tag and not-a-branch (a predecode correction found the
+end). Pointers: tail, fetch, commit, probe, prefetch and final (every block
+older than it has passed P3).
+
+The queue is built from five modules. br_ftq holds the pointers, resolves
+the squash sources and registers the predecode correction. br_ftq_store
+holds the entries and writes them, br_ftq_read serves the fetch, probe and
+prefetch ports from registers, br_ftq_commit registers the commit port and
+builds the training record, and br_ftq_pair keeps the fused call marks used
+for return addresses. rtl/br_ftq_ptr.vh holds their pointer arithmetic.
 
 ======================= ===== ====== ==========================================
 Signal                  Dir   Width  Meaning
@@ -147,7 +159,9 @@ enq_ready               out   1      Not full. Nothing is taken in a squash
                                      cycle.
 tail_ptr                out   6      Pointer the next enqueue gets.
 s_redirect_*            in           Top-level redirect port.
-pd_valid                in    1      Predecode correction from br_dec.
+pd_valid                in    1      Predecode correction from br_dec or
+                                     br_sel. It is registered and squashes
+                                     one cycle later.
 pd_ptr                  in    6      Block N.
 pd_rel                  in    6      Start of the instruction at the false end.
 pd_end_rel              in    6      Its exclusive end. N is rewritten to end
@@ -199,8 +213,9 @@ probe_brk, probe_target              fetch port, with an enqueue or rewrite
                                      of that block forwarded.
 prefetch_start,         out          Start, end, present bit and first
 prefetch_end_rel,                    uncovered PC of the block at
-prefetch_present,                    prefetch_ptr, read from the entry flops
-prefetch_uncovered                   without forwarding.
+prefetch_present,                    prefetch_ptr, from flops like the probe
+prefetch_uncovered                   port, with every write to that block
+                                     forwarded.
 prefetch_rewind         in    1      Move the prefetch pointer back to
 prefetch_rewind_ptr     in    6      this live block (a late miss) when the
                                      pointer has passed it.
@@ -208,8 +223,14 @@ lm_valid                in    1      Late miss from br_sel: block lm_ptr
 lm_ptr                  in    6      becomes uncovered from lm_pc (present
 lm_pc                   in    48     cleared), and the fetch pointer moves
                                      back to it unless it has not reached it.
+uop_*                   in           Micro-ops taken by the back end
+                                     (m_uop_valid, ready, data, ftq, pc).
 priv, satp_mode         in           For the redirect target check.
 ======================= ===== ====== ==========================================
+
+The commit port is registered before it moves the commit pointer, so a
+commit takes effect one cycle after it is received and the training record
+reaches the predictors two cycles after it.
 
 The queue depth is a parameter (DEPTH, 24 in the design) so the proofs can
 run at 4 to 6 entries.
@@ -217,10 +238,15 @@ run at 4 to 6 entries.
 ``sq_ret_pc`` is read from the rewritten entry one cycle after the squash,
 because the window add behind it is too slow after the redirect inputs and
 the entry select. A back-end redirect of a fused auipc and jalr names the
-auipc, so the rewritten entry ends after the auipc. When the entry had
-predicted a branch that starts exactly there (the jalr), ``sq_ret_pc`` takes
-the end of that branch instead. A fused call that the BTB did not know still
-hands the return stack an address 4 bytes short.
+auipc, so the rewritten entry ends after the auipc. br_ftq_pair therefore
+watches the micro-ops that the back end takes and marks, per entry, the rel
+of the first fused auipc and jalr call. When a redirect names that rel,
+``sq_ret_pc`` is the auipc's address plus 8. For example, a cold call pair at
+0x1010 that the BTB never saw returns to 0x1018. A mark is cleared when its
+entry is enqueued again or squashed at or before the pair. Without a mark,
+when the entry had predicted a branch that starts right where the resolved
+instruction ends (the jalr of a pair the BTB knows), ``sq_ret_pc`` takes the
+end of that branch.
 
 A squash at N sets tail to N+1 and rewrites N: a back-end squash with keep
 ends N after the resolving instruction with that branch's outcome, without
@@ -1061,10 +1087,32 @@ in the queue is ignored.
 An override at block N becomes a squash with ``sq_src`` OVERRIDE and keep
 set at N's ending branch (``sq_rel`` is N's end minus the branch length).
 N keeps its end, branch type and RVC bit, and takes ``ov_taken``, the new
-target and a break bit equal to ``ov_taken``. Between an override and a
-predecode correction in one cycle the older block wins, and the correction
-wins on the same block, because it says that the overridden branch is not
-there.
+target and a break bit equal to ``ov_taken``.
+
+A predecode correction is held in a register for one cycle and then
+squashes at N with keep set, rewrites N to end at ``pd_end_rel`` with no
+branch and no break, and sets N's not-a-branch bit. An override of a block
+whose not-a-branch bit is set, or whose correction waits in the register, is
+dropped, so P3 never makes a non-branch end taken again. The bit is cleared
+when the entry is enqueued or rewritten by the back end.
+
+When several squashes meet in one cycle, the oldest wins and the others are
+dropped:
+
+* A back-end redirect is older than any override, because it names a block
+  that has passed P3.
+* Between a redirect and the registered correction the older block wins. In
+  one block the lower rel wins, and the back end wins a tie because it
+  resolved that very instruction.
+* Between an override and the registered correction the older block wins.
+  In one block the correction wins.
+
+A correction arriving on the port is dropped when the squash of that cycle
+removes its instruction (an older block, or the same block at a lower or
+equal rel). The squash of its own registered copy counts, so a correction
+that br_sel holds on the port until it is answered is taken once. An override
+of the same block does not drop it, and the correction then undoes the
+override one cycle later.
 
 br_icache
 ~~~~~~~~~
