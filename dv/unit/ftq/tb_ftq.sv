@@ -37,6 +37,10 @@ module tb_ftq;
   logic [     `BR_BRT_W-1:0] s_redirect_type;
   logic                      s_redirect_rvc;
   logic                      pd_valid;
+  logic                      ov_valid;
+  logic [         PTR_W-1:0] ov_ptr;
+  logic                      ov_taken;
+  logic [          VA_W-1:0] ov_target;
   logic [         PTR_W-1:0] pd_ptr;
   logic [     `BR_REL_W-1:0] pd_rel;
   logic [     `BR_REL_W-1:0] pd_end_rel;
@@ -130,10 +134,10 @@ module tb_ftq;
       .pd_rel           (pd_rel),
       .pd_end_rel       (pd_end_rel),
       .pd_target        (pd_target),
-      .ov_valid         (1'b0),
-      .ov_ptr           ({`BR_FTQ_PTR_W{1'b0}}),
-      .ov_taken         (1'b0),
-      .ov_target        ({`BR_VA_W{1'b0}}),
+      .ov_valid         (ov_valid),
+      .ov_ptr           (ov_ptr),
+      .ov_taken         (ov_taken),
+      .ov_target        (ov_target),
       .sq_valid         (sq_valid),
       .sq_ptr           (sq_ptr),
       .sq_rel           (sq_rel),
@@ -224,6 +228,7 @@ module tb_ftq;
     logic                      present;
     logic [VA_W-1:0]           uncovered;
     logic [`BR_FAULT_W-1:0]    fault;
+    logic                      not_branch;
   } entry_t;
 
   entry_t                   model_entry       [DEPTH];
@@ -329,6 +334,10 @@ module tb_ftq;
     pd_rel = '0;
     pd_end_rel = '0;
     pd_target = '0;
+    ov_valid = 1'b0;
+    ov_ptr = '0;
+    ov_taken = 1'b0;
+    ov_target = '0;
     fetch_adv = 1'b0;
     s_commit_valid = 1'b0;
     s_commit_ftq = '0;
@@ -385,6 +394,9 @@ module tb_ftq;
     bit live;
     bit held_live;
     bit redirect_first;
+    bit override;
+    bit ov_live;
+    int ov_seq;
     bit pd_in_live;
     int pd_in_seq;
     int redirect_seq;
@@ -403,6 +415,7 @@ module tb_ftq;
 
     squash = 1'b0;
     backend = 1'b0;
+    override = 1'b0;
     live = 1'b0;
     keep_end = model_tail;
     squash_seq = 0;
@@ -436,7 +449,22 @@ module tb_ftq;
           keep_end = model_head;
           exp_sq_ptr = ptr_of(model_head - 1);
         end
-      end else if (held_live) begin
+      end
+
+      // An override of a block whose end is not a branch, or whose
+      // correction is held, is dropped
+      ov_live = ov_valid && seq_live_ptr(ov_ptr, ov_seq);
+      if (ov_live && (model_entry[ov_seq%DEPTH].not_branch || (held_live && ov_seq == held_pd_seq)))
+        ov_live = 1'b0;
+      if (!squash && ov_live && (!held_live || ov_seq < held_pd_seq)) begin
+        squash = 1'b1;
+        override = 1'b1;
+        live = 1'b1;
+        squash_seq = ov_seq;
+        rel = model_entry[ov_seq%DEPTH].end_rel - (model_entry[ov_seq%DEPTH].br_rvc ? 6'd1 : 6'd2);
+        keep_end = squash_seq + 1;
+        exp_sq_ptr = ov_ptr;
+      end else if (!squash && held_live) begin
         squash = 1'b1;
         live = 1'b1;
         squash_seq = held_pd_seq;
@@ -451,9 +479,11 @@ module tb_ftq;
         squash_count++;
         check(sq_ptr == exp_sq_ptr, $sformatf("sq_ptr %h expected %h", sq_ptr, exp_sq_ptr));
         check(sq_backend == backend, "sq_backend");
-        check(sq_src == (backend ? `BR_SQSRC_BACKEND : `BR_SQSRC_PREDECODE), "sq_src");
+        check(sq_src == (backend ? `BR_SQSRC_BACKEND :
+                         (override ? `BR_SQSRC_OVERRIDE : `BR_SQSRC_PREDECODE)), "sq_src");
         check(sq_keep == (backend ? s_redirect_keep : 1'b1), "sq_keep");
-        check(sq_target == (backend ? s_redirect_target[VA_W-1:0] : held_pd_target), "sq_target");
+        check(sq_target == (backend ? s_redirect_target[VA_W-1:0] :
+                            (override ? ov_target : held_pd_target)), "sq_target");
         if (live) check(sq_rel == rel, $sformatf("sq_rel %0d expected %0d", sq_rel, rel));
       end
 
@@ -503,6 +533,8 @@ module tb_ftq;
           e.br_type = `BR_BRT_NONE;
           e.br_rvc = 1'b0;
           e.taken = 1'b0;
+        end else if (override) begin
+          e.taken = ov_taken;
         end else begin
           e.end_rel = held_pd_end_rel;
           e.br_valid = 1'b0;
@@ -510,8 +542,9 @@ module tb_ftq;
           e.br_rvc = 1'b0;
           e.taken = 1'b0;
         end
-        e.target = backend ? s_redirect_target[VA_W-1:0] : held_pd_target;
-        e.brk = backend;
+        e.target = backend ? s_redirect_target[VA_W-1:0] : (override ? ov_target : held_pd_target);
+        e.brk = backend || (override && ov_taken);
+        e.not_branch = !backend && !override;
         model_entry[squash_seq%DEPTH] = e;
       end
 
@@ -536,7 +569,8 @@ module tb_ftq;
       // The correction on the port is held unless this squash removes its
       // instruction, which includes the squash of the held copy itself
       pd_in_live = pd_valid && seq_live_ptr(pd_ptr, pd_in_seq);
-      if (squash && ((pd_in_seq >= keep_end) || ((pd_in_seq == squash_seq) && (rel <= pd_rel))))
+      if (squash && ((pd_in_seq >= keep_end) ||
+                     ((pd_in_seq == squash_seq) && !override && (rel <= pd_rel))))
         pd_in_live = 1'b0;
       held_pd_valid = pd_in_live;
       held_pd_seq = pd_in_seq;
@@ -575,6 +609,7 @@ module tb_ftq;
         e.present = 1'b0;
         e.uncovered = enq_start;
         e.fault = model_fault;
+        e.not_branch = 1'b0;
         model_entry[model_tail%DEPTH] = e;
       end
 
@@ -947,6 +982,47 @@ module tb_ftq;
     end
   endtask
 
+  // Overrides meeting predecode corrections. An override of a block whose
+  // correction is held, or whose end was corrected, is dropped. An override
+  // in the cycle a correction arrives is applied and the correction undoes
+  // it a cycle later. Across blocks the older squash wins.
+  task automatic test_override();
+    int seq;
+    $display("overrides and predecode corrections");
+    do_reset(2);
+    for (int k = 0; k < 4; k++) begin
+      enqueue(3);
+      seq = model_tail - 1;
+      idle_inputs();
+      pd_valid = 1'b1;
+      pd_ptr = ptr_of((k == 2) ? seq - 1 : seq);
+      pd_rel = 6'd3;
+      pd_end_rel = 6'd5;
+      pd_target = 48'h0000_0000_6000;
+      if (k == 1 || k == 3) begin
+        ov_valid = 1'b1;
+        ov_ptr = ptr_of(seq);
+        ov_taken = 1'b1;
+        ov_target = 48'h0000_0000_7000;
+      end
+      #1;
+      if (k == 1) check(sq_valid && sq_src == `BR_SQSRC_OVERRIDE, "override beside a new correction");
+      step();
+      idle_inputs();
+      ov_valid = (k != 3);
+      ov_ptr = ptr_of((k == 2) ? seq : seq);
+      ov_taken = 1'b1;
+      ov_target = 48'h0000_0000_7000;
+      #1;
+      check(sq_valid && sq_src == `BR_SQSRC_PREDECODE,
+            $sformatf("held correction wins over the override, case %0d", k));
+      step();
+      idle_inputs();
+      check(!fetch_valid || fetch_ptr != ptr_of(seq) || !fetch_brk, "corrected block has no break");
+      drain();
+    end
+  endtask
+
   task automatic test_same_index();
     int flags;
     $display("redirect and commit of one index");
@@ -1111,6 +1187,17 @@ module tb_ftq;
         pd_keep = seq + 1;
       end
 
+      // Override of a block before P3, in a cycle without a redirect
+      if (!s_redirect_valid && model_tail > model_final && $urandom % 100 < 4) begin
+        seq = model_final + $urandom % (model_tail - model_final);
+        ov_valid = 1'b1;
+        ov_ptr = ptr_of(seq);
+        ov_taken = 1'($urandom % 2);
+        ov_target = 48'($urandom);
+        squash = 1'b1;
+        if (seq + 1 < keep_end) keep_end = seq + 1;
+      end
+
       // Enqueue
       enq_valid = $urandom % 100 < 70;
       set_block(model_tail + c);
@@ -1179,6 +1266,7 @@ module tb_ftq;
     test_predecode();
     test_same_index();
     test_fused_call();
+    test_override();
     test_probe_results();
     test_commit_skip();
     test_stale_requests();
