@@ -474,8 +474,8 @@ one cycle                          flags it as a back-end fault)
 redirect and a flush in one cycle  the flush completes before the redirect
                                    target is fetched
 two squash sources in one cycle    the oldest squash point wins, by block and
-                                   then by offset; a back-end redirect wins a
-                                   tie and is always older than an override
+                                   then by offset; a back-end redirect is
+                                   always the oldest
 probe and an MSHR of the line      the MSHR is poisoned: its data is written
                                    nowhere and served to nobody, and a new miss
                                    to the line waits until it retires

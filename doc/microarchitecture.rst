@@ -1099,13 +1099,18 @@ when the entry is enqueued or rewritten by the back end.
 When several squashes meet in one cycle, the oldest wins and the others are
 dropped:
 
-* A back-end redirect is older than any override, because it names a block
-  that has passed P3.
-* Between a redirect and the registered correction the older block wins. In
-  one block the lower rel wins, and the back end wins a tie because it
-  resolved that very instruction.
+* A back-end redirect always takes the bus. It is older than any override,
+  because it names a block that has passed P3, and it is never younger than
+  the registered correction, because the decoder and U3 hold back all work
+  younger than an instruction they correct. A redirect at the corrected
+  instruction or before it drops the correction. Taking the bus without a
+  compare keeps the redirect port off a deeper select.
 * Between an override and the registered correction the older block wins.
   In one block the correction wins.
+
+Should a redirect ever arrive younger than the registered correction (a
+back-end fault, which the FTQ checker flags), the correction is kept and
+squashes in the next cycle, so the older squash still stands.
 
 A correction arriving on the port is dropped when the squash of that cycle
 removes its instruction (an older block, or the same block at a lower or

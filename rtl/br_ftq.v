@@ -214,7 +214,6 @@ module br_ftq #(
   // finds its entry with one lookup
   localparam SEL_N = 1 << SEL_W;
   wire [SEL_N-1:0] idx_live;
-  wire [SEL_N-1:0] idx_before_pd;
 
   genvar slot;
   generate
@@ -222,10 +221,8 @@ module br_ftq #(
       if (slot < DEPTH) begin : g_entry
         localparam [IDX_W-1:0] SLOT_IDX = slot;
         assign idx_live[slot] = ptr_pos(idx_to_ptr(SLOT_IDX, commit_reg), commit_reg) < count_pos;
-        assign idx_before_pd[slot] = ptr_pos(idx_to_ptr(SLOT_IDX, commit_reg), commit_reg) < pd_pos;
       end else begin : g_none
         assign idx_live[slot] = 1'b0;
-        assign idx_before_pd[slot] = 1'b0;
       end
     end
   endgenerate
@@ -261,15 +258,13 @@ module br_ftq #(
   wire [`BR_REL_W-1:0] ov_end_rel = end_rel_flat[ov_at*`BR_REL_W+:`BR_REL_W];
   wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (br_rvc_flat[ov_at] ? 6'd1 : 6'd2);
 
-  // Squash select by age. A back-end redirect is older than any override,
-  // because it names a block that has passed P3. Against the registered
-  // correction it is compared by entry and then by offset, from a vector
-  // built from registers, and it wins a tie because the back end resolved
-  // that very instruction.
-  wire redirect_at_pd = s_redirect_ftq == pd_ptr_reg[IDX_W-1:0];
-  wire redirect_first = !redirect_live || !pd_live || idx_before_pd[s_redirect_ftq[SEL_W-1:0]] ||
-      (redirect_at_pd && (redirect_rel <= pd_rel_reg));
-  wire redirect_wins = redirect_valid && redirect_first;
+  // Squash select by age. A back-end redirect is the oldest request: it
+  // names a block that has passed P3, so it is older than any override, and
+  // the decoder and U3 hold back everything younger than an instruction they
+  // correct, so it is never younger than the registered correction. It takes
+  // the bus without a compare, which keeps the port off a deeper select. The
+  // override and the correction are compared by block.
+  wire redirect_wins = redirect_valid;
   wire ov_wins = !redirect_wins && ov_live && (!pd_live || (ov_pos < pd_pos));
   wire pd_wins = !redirect_wins && !ov_wins && pd_live;
 
@@ -314,15 +309,26 @@ module br_ftq #(
   wire pd_in_cut = sq_valid && ((pd_in_pos >= keep_count) ||
       ((pd_in_pos == squash_pos) && !ov_wins && (sq_rel <= pd_rel)));
 
+  // A registered correction older than a redirect of the same cycle would be
+  // a back-end fault (the checker flags it). It is then kept and squashes in
+  // the next cycle, so the older squash still takes effect.
+  wire pd_before_redirect = redirect_wins && redirect_live && pd_live &&
+      ((pd_pos < redirect_pos) || ((pd_pos == redirect_pos) && (pd_rel_reg < redirect_rel)));
+  wire pd_in_first = !pd_before_redirect || (pd_in_pos < pd_pos) ||
+      ((pd_in_pos == pd_pos) && (pd_rel < pd_rel_reg));
+  wire pd_load = pd_in_live && !pd_in_cut && pd_in_first;
+
   always @(*) begin
-    pd_valid_next = pd_in_live && !pd_in_cut;
+    pd_valid_next = pd_load || pd_before_redirect;
   end
 
   always @(posedge clk) begin
-    pd_ptr_reg <= pd_ptr;
-    pd_rel_reg <= pd_rel;
-    pd_end_rel_reg <= pd_end_rel;
-    pd_target_reg <= pd_target;
+    if (pd_load) begin
+      pd_ptr_reg <= pd_ptr;
+      pd_rel_reg <= pd_rel;
+      pd_end_rel_reg <= pd_end_rel;
+      pd_target_reg <= pd_target;
+    end
   end
 
   // Rewrite of the squashed entry

@@ -70,6 +70,9 @@ module br_ftq_checker #(
   // counted.
   bit allow_same_index = 1'b0;
   bit allow_stale_requests = 1'b0;
+  // Set by a testbench that sends a redirect younger than a held predecode
+  // correction on purpose
+  bit allow_young_redirect = 1'b0;
   int same_index_count;
   int commit_skip_count;
 
@@ -199,9 +202,12 @@ module br_ftq_checker #(
     end else begin
       commit_held <= s_commit_valid;
       commit_held_ftq <= s_commit_ftq;
-      pd_held <= pd_port_live && !pd_cut;
-      pd_held_seq <= pd_port_seq;
-      pd_held_rel <= pd_rel;
+      // A held correction older than a redirect is kept for the next cycle
+      pd_held <= pd_retain || (pd_port_live && !pd_cut && pd_port_first);
+      if (pd_port_live && !pd_cut && pd_port_first) begin
+        pd_held_seq <= pd_port_seq;
+        pd_held_rel <= pd_rel;
+      end
 
       // Not-a-branch marks: set by a correction, cleared by a new block or a
       // back-end rewrite
@@ -269,6 +275,8 @@ module br_ftq_checker #(
   bit pd_held_live;
   bit sq_at_or_before_pd;
   bit redirect_before_pd;
+  bit pd_retain;
+  bit pd_port_first;
   bit sq_not_branch;
 
   always_comb begin
@@ -291,8 +299,11 @@ module br_ftq_checker #(
     pd_held_live = pd_held && (pd_held_seq >= head_seq) && (pd_held_seq < tail_seq);
     sq_at_or_before_pd = !sq_live || (sq_seq < pd_held_seq) ||
         ((sq_seq == pd_held_seq) && (sq_src != `BR_SQSRC_OVERRIDE) && (sq_rel <= pd_held_rel));
-    redirect_before_pd = !redirect_live || (redirect_seq < pd_held_seq) ||
-        (redirect_seq == pd_held_seq);
+    redirect_before_pd = !redirect_live || (redirect_seq <= pd_held_seq);
+    pd_retain = sq_valid && sq_backend && sq_live && pd_held_live &&
+        ((pd_held_seq < sq_seq) || ((pd_held_seq == sq_seq) && (pd_held_rel < sq_rel)));
+    pd_port_first = !pd_retain || (pd_port_seq < pd_held_seq) ||
+        ((pd_port_seq == pd_held_seq) && (pd_rel < pd_held_rel));
     sq_not_branch = not_branch[sq_ptr[IDX_W-1:0]%DEPTH];
     split_ok = 1'b1;
     for (int seq = head_seq; seq < tail_seq; seq++)
@@ -360,18 +371,22 @@ module br_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> sq_valid);
 
   // A held correction is applied in the next cycle unless an older squash
-  // wins, and an override never wins over it in the same block
+  // or a redirect takes the bus, and an override never wins over it in the
+  // same block
   a_predecode_applied :
-  assert property (@(posedge clk) disable iff (rst) pd_held_live |-> (sq_valid && sq_at_or_before_pd));
+  assert property (@(posedge clk) disable iff (rst)
+      pd_held_live |-> (sq_valid && (sq_at_or_before_pd || sq_backend)));
   a_predecode_source :
   assert property (@(posedge clk) disable iff (rst)
       (sq_valid && (sq_src == `BR_SQSRC_PREDECODE)) |->
       (pd_held_live && (sq_seq == pd_held_seq) && (sq_rel == pd_held_rel)));
-  // Squashes of one cycle resolve by age, and the back end wins a tie
-  a_redirect_by_age :
-  assert property (@(posedge clk) disable iff (rst)
-      (s_redirect_valid && (!pd_held_live || redirect_before_pd) &&
-       !(pd_held_live && redirect_live && (redirect_seq == pd_held_seq))) |-> sq_backend);
+  // A redirect takes the bus, and it is never younger than a held
+  // correction, because the decoder and U3 hold back the younger work
+  a_redirect_first :
+  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> sq_backend);
+  a_redirect_oldest :
+  assert property (@(posedge clk) disable iff (rst || allow_young_redirect)
+      (s_redirect_valid && pd_held_live) |-> redirect_before_pd);
   // An override of a block whose end is not a branch is never applied
   a_override_not_branch :
   assert property (@(posedge clk) disable iff (rst)

@@ -273,8 +273,8 @@ module br_ftq_formal #(
   always_comb begin
     redirect_position = position_of(s_redirect_ftq, head_reg);
     redirect_live = (s_redirect_ftq < IDX_W'(DEPTH)) && (redirect_position < occupancy_reg);
-    // The queue holds a predecode correction for a cycle, and the older of
-    // it and a redirect wins
+    // The queue holds a predecode correction for a cycle, and a redirect,
+    // never younger than it, wins
     pd_position = position_of(`FTQ_PD_PTR[IDX_W-1:0], head_reg);
     pd_live = `FTQ_PD_VALID && !rst && (`FTQ_PD_PTR[IDX_W-1:0] < IDX_W'(DEPTH)) &&
         (pd_position < occupancy_reg) &&
@@ -316,6 +316,11 @@ module br_ftq_formal #(
       head_tag_reg  <= head_tag_reg + TAG_W'(released);
     end
   end
+
+  // The back end never redirects a block younger than a held correction,
+  // because the decoder holds back the work behind it
+  always_comb
+    if (s_redirect_valid && pd_live && redirect_live) assume (redirect_position <= pd_position);
 
   // Properties
   logic [PTR_W-1:0] probe_position;

@@ -394,6 +394,7 @@ module tb_ftq;
     bit live;
     bit held_live;
     bit redirect_first;
+    bit retained;
     bit override;
     bit ov_live;
     int ov_seq;
@@ -434,10 +435,11 @@ module tb_ftq;
             1'b0, 5'(s_redirect_offset - {model_entry[redirect_seq%DEPTH].start[5], 4'b0})
           };
         else redirect_rel = {1'b0, s_redirect_offset};
+        // A held correction older than the redirect is kept for a cycle
         redirect_first = !live || !held_live || (redirect_seq < held_pd_seq) ||
             ((redirect_seq == held_pd_seq) && (redirect_rel <= held_pd_rel));
       end
-      if (s_redirect_valid && redirect_first) begin
+      if (s_redirect_valid) begin
         squash = 1'b1;
         backend = 1'b1;
         squash_seq = redirect_seq;
@@ -572,12 +574,18 @@ module tb_ftq;
       if (squash && ((pd_in_seq >= keep_end) ||
                      ((pd_in_seq == squash_seq) && !override && (rel <= pd_rel))))
         pd_in_live = 1'b0;
-      held_pd_valid = pd_in_live;
-      held_pd_seq = pd_in_seq;
-      held_pd_ptr = pd_ptr;
-      held_pd_rel = pd_rel;
-      held_pd_end_rel = pd_end_rel;
-      held_pd_target = pd_target;
+      retained = backend && held_live && !redirect_first;
+      if (retained && !((pd_in_seq < held_pd_seq) ||
+                        ((pd_in_seq == held_pd_seq) && (pd_rel < held_pd_rel))))
+        pd_in_live = 1'b0;
+      held_pd_valid = pd_in_live || retained;
+      if (pd_in_live) begin
+        held_pd_seq = pd_in_seq;
+        held_pd_ptr = pd_ptr;
+        held_pd_rel = pd_rel;
+        held_pd_end_rel = pd_end_rel;
+        held_pd_target = pd_target;
+      end
       held_commit_valid = s_commit_valid;
       held_commit_ftq = s_commit_ftq;
       held_commit_offset = s_commit_offset;
@@ -915,8 +923,9 @@ module tb_ftq;
       check(fetch_fault == `BR_FAULT_PAGE, "predecode squash keeps the target fault");
       drain();
     end
-    // A redirect and the held correction in one cycle: the older wins, by
-    // block and then by offset, and the back end wins a tie
+    // A redirect and the held correction in one cycle. The redirect takes
+    // the bus, and a correction older than it, which the back end never
+    // causes, squashes in the next cycle.
     for (int k = 0; k < 4; k++) begin
       enqueue(8);
       idle_inputs();
@@ -932,12 +941,16 @@ module tb_ftq;
           ((k == 2) ? 5'd4 : ((k == 3) ? 5'd6 : 5'd9));
       s_redirect_target = 64'h0000_0000_0000_2000;
       s_redirect_keep = 1'b1;
+      dut.u_br_ftq_checker.allow_young_redirect = (k == 0);
       #1;
-      check(sq_valid && (sq_backend == (k != 0)), $sformatf("older squash wins, case %0d", k));
+      check(sq_valid && sq_backend, $sformatf("the redirect takes the bus, case %0d", k));
       step();
       idle_inputs();
+      dut.u_br_ftq_checker.allow_young_redirect = 1'b0;
+      #1;
+      check(sq_valid == (k == 0), $sformatf("an older correction squashes next, case %0d", k));
       step();
-      check(int'(count) == 3, "one squash applied");
+      check(int'(count) == 3, "the older squash stands");
       drain();
     end
   endtask
@@ -1137,6 +1150,7 @@ module tb_ftq;
   task automatic test_random(input int seed, input int length);
     int seq;
     int low;
+    int high;
     int limit;
     int keep_end;
     int pd_keep;
@@ -1163,8 +1177,11 @@ module tb_ftq;
         keep_end = held_pd_seq + 1;
         squash = 1'b1;
       end
-      if (model_tail > low && $urandom % 100 < 4) begin
-        seq = low + $urandom % (model_tail - low);
+      high = model_tail;
+      if (held_pd_valid && held_pd_seq >= model_head && held_pd_seq < model_tail)
+        high = held_pd_seq + 1;
+      if (high > low && $urandom % 100 < 4) begin
+        seq = low + $urandom % (high - low);
         s_redirect_valid = 1'b1;
         s_redirect_ftq = IDX_W'(seq % DEPTH);
         s_redirect_offset = 5'($urandom);
