@@ -1063,7 +1063,10 @@ br_npc
 The micro-BTB holds 64 entries with 16-bit partial tags (VA[16:1] ^
 VA[32:17] ^ VA[47:33]). Training looks the committed block up by its tag
 and allocates a round-robin victim only when no entry holds that tag, so at
-most one entry matches a lookup and the read is a plain AND-OR mux. The main BTB is 16 macros of 256 x 64 bits: 4 ways by 4 banks,
+most one entry matches a lookup and the read is a plain AND-OR mux. br_npc
+registers each training record for the micro-BTB with its tag, end and
+allocation checks worked out, and the micro-BTB applies it in the next cycle
+from the tag match one-hot to the counter write. The main BTB is 16 macros of 256 x 64 bits: 4 ways by 4 banks,
 1,024 sets, one entry per row, so a training write never needs a
 read-modify-write. The set is VA[14:5] ^ VA[24:15] ^ VA[4:1] (bank set[1:0],
 row set[9:2]) and the tag {VA[4:1], VA[34:15] ^ VA[47:35]}. An entry holds

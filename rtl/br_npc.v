@@ -533,6 +533,39 @@ module br_npc (
     if (trq_accept) trq_entry_reg[trq_tail_reg] <= {tr_meta_btb_way, btb_set(tr_start), tr_entry};
   end
 
+  // uBTB training register. The tag hash, the end add and the allocation
+  // checks of a training record are done here, a cycle before the uBTB
+  // compares and writes, which keeps them off the counter write path.
+  reg ubtb_up_valid_reg;
+  reg ubtb_up_hit_reg;
+  reg [UBTB_TAG_W-1:0] ubtb_up_tag_reg;
+  reg ubtb_up_branch_reg;
+  reg [`BR_REL_W-1:0] ubtb_up_end_rel_reg;
+  reg [`BR_BRT_W-1:0] ubtb_up_type_reg;
+  reg ubtb_up_taken_reg;
+  reg ubtb_up_alloc_reg;
+  reg ubtb_up_stale_reg;
+  reg [TGT_W-1:0] ubtb_up_target_reg;
+
+  always @(posedge clk) begin
+    if (rst) ubtb_up_valid_reg <= 1'b0;
+    else ubtb_up_valid_reg <= tr_valid;
+  end
+
+  always @(posedge clk) begin
+    if (tr_valid) begin
+      ubtb_up_hit_reg <= tr_meta_ubtb_hit;
+      ubtb_up_tag_reg <= ubtb_tag(tr_start);
+      ubtb_up_branch_reg <= tr_branch;
+      ubtb_up_end_rel_reg <= tr_end_rel;
+      ubtb_up_type_reg <= tr_br_type;
+      ubtb_up_taken_reg <= tr_taken;
+      ubtb_up_alloc_reg <= tr_alloc;
+      ubtb_up_stale_reg <= tr_stale;
+      ubtb_up_target_reg <= tr_target[TGT_W:1];
+    end
+  end
+
   // Arrays
 
   br_ubtb #(
@@ -549,16 +582,16 @@ module br_npc (
       .lk_type     (ubtb_type),
       .lk_ctr_taken(ubtb_ctr_taken),
       .lk_target   (ubtb_target),
-      .up_valid    (tr_valid),
-      .up_hit      (tr_meta_ubtb_hit),
-      .up_tag      (ubtb_tag(tr_start)),
-      .up_branch   (tr_branch),
-      .up_end_rel  (tr_end_rel),
-      .up_type     (tr_br_type),
-      .up_taken    (tr_taken),
-      .up_alloc    (tr_alloc),
-      .up_stale    (tr_stale),
-      .up_target   (tr_target[TGT_W:1])
+      .up_valid    (ubtb_up_valid_reg),
+      .up_hit      (ubtb_up_hit_reg),
+      .up_tag      (ubtb_up_tag_reg),
+      .up_branch   (ubtb_up_branch_reg),
+      .up_end_rel  (ubtb_up_end_rel_reg),
+      .up_type     (ubtb_up_type_reg),
+      .up_taken    (ubtb_up_taken_reg),
+      .up_alloc    (ubtb_up_alloc_reg),
+      .up_stale    (ubtb_up_stale_reg),
+      .up_target   (ubtb_up_target_reg)
   );
 
   br_btb #(
