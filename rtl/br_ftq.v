@@ -244,7 +244,8 @@ module br_ftq #(
       {1'b0, s_redirect_offset};
 
   // Registered predecode correction
-  wire pd_live = pd_valid_reg && !rst && (pd_pos < count_pos);
+  wire pd_live = pd_valid_reg && !rst && (pd_ptr_reg[IDX_W-1:0] < DEPTH_IDX) &&
+      (pd_pos < count_pos);
 
   // Override from P3. It is dropped for a block whose end was found not to
   // be a branch, or whose correction waits in the register, so that P3 never
