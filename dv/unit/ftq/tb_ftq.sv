@@ -37,6 +37,10 @@ module tb_ftq;
   logic [     `BR_BRT_W-1:0] s_redirect_type;
   logic                      s_redirect_rvc;
   logic                      pd_valid;
+  logic                      ov_valid;
+  logic [         PTR_W-1:0] ov_ptr;
+  logic                      ov_taken;
+  logic [          VA_W-1:0] ov_target;
   logic [         PTR_W-1:0] pd_ptr;
   logic [     `BR_REL_W-1:0] pd_rel;
   logic [     `BR_REL_W-1:0] pd_end_rel;
@@ -94,6 +98,12 @@ module tb_ftq;
   logic [          VA_W-1:0] pr_uncovered_pc;
   logic [    `BR_PRIV_W-1:0] priv;
   logic [               3:0] satp_mode;
+  logic [          VA_W-1:0] sq_ret_pc;
+  logic [    `BR_LANES-1:0] uop_valid;
+  logic                      uop_ready;
+  logic [`BR_LANES*`BR_UOP_W-1:0] uop_data;
+  logic [`BR_LANES*IDX_W-1:0] uop_ftq;
+  logic [`BR_LANES*VA_W-1:0] uop_pc;
 
   br_ftq #(
       .DEPTH(DEPTH)
@@ -124,10 +134,10 @@ module tb_ftq;
       .pd_rel           (pd_rel),
       .pd_end_rel       (pd_end_rel),
       .pd_target        (pd_target),
-      .ov_valid         (1'b0),
-      .ov_ptr           ({`BR_FTQ_PTR_W{1'b0}}),
-      .ov_taken         (1'b0),
-      .ov_target        ({`BR_VA_W{1'b0}}),
+      .ov_valid         (ov_valid),
+      .ov_ptr           (ov_ptr),
+      .ov_taken         (ov_taken),
+      .ov_target        (ov_target),
       .sq_valid         (sq_valid),
       .sq_ptr           (sq_ptr),
       .sq_rel           (sq_rel),
@@ -137,7 +147,7 @@ module tb_ftq;
       .sq_target        (sq_target),
       .sq_brtype        (),
       .sq_taken         (),
-      .sq_ret_pc        (),
+      .sq_ret_pc        (sq_ret_pc),
       .fetch_valid      (fetch_valid),
       .fetch_ptr        (fetch_ptr),
       .fetch_start      (fetch_start),
@@ -195,6 +205,11 @@ module tb_ftq;
       .lm_valid         (1'b0),
       .lm_ptr           ('0),
       .lm_pc            ('0),
+      .uop_valid        (uop_valid),
+      .uop_ready        (uop_ready),
+      .uop_data         (uop_data),
+      .uop_ftq          (uop_ftq),
+      .uop_pc           (uop_pc),
       .priv             (priv),
       .satp_mode        (satp_mode)
   );
@@ -213,6 +228,7 @@ module tb_ftq;
     logic                      present;
     logic [VA_W-1:0]           uncovered;
     logic [`BR_FAULT_W-1:0]    fault;
+    logic                      not_branch;
   } entry_t;
 
   entry_t                   model_entry       [DEPTH];
@@ -236,6 +252,24 @@ module tb_ftq;
   logic                     model_tr_taken;
   logic   [       VA_W-1:0] model_tr_target;
   logic                     model_tr_mispred;
+
+  // Predecode correction and commit request held for a cycle, as the queue
+  // registers them
+  bit                       held_pd_valid;
+  int                       held_pd_seq;
+  logic   [      PTR_W-1:0] held_pd_ptr;
+  logic   [  `BR_REL_W-1:0] held_pd_rel;
+  logic   [  `BR_REL_W-1:0] held_pd_end_rel;
+  logic   [       VA_W-1:0] held_pd_target;
+  bit                       held_commit_valid;
+  logic   [      IDX_W-1:0] held_commit_ftq;
+  logic   [  `BR_OFF_W-1:0] held_commit_offset;
+  logic                     held_commit_br_valid;
+  logic   [  `BR_BRT_W-1:0] held_commit_type;
+  logic                     held_commit_rvc;
+  logic                     held_commit_taken;
+  logic   [       VA_W-1:0] held_commit_target;
+  logic                     held_commit_mispred;
 
   int                       passed = 0;
   int                       failed = 0;
@@ -300,6 +334,10 @@ module tb_ftq;
     pd_rel = '0;
     pd_end_rel = '0;
     pd_target = '0;
+    ov_valid = 1'b0;
+    ov_ptr = '0;
+    ov_taken = 1'b0;
+    ov_target = '0;
     fetch_adv = 1'b0;
     s_commit_valid = 1'b0;
     s_commit_ftq = '0;
@@ -316,6 +354,11 @@ module tb_ftq;
     pr_ptr = '0;
     pr_present = 1'b0;
     pr_uncovered_pc = '0;
+    uop_valid = '0;
+    uop_ready = 1'b0;
+    uop_data = '0;
+    uop_ftq = '0;
+    uop_pc = '0;
   endtask
 
   task automatic model_reset();
@@ -329,6 +372,8 @@ module tb_ftq;
     model_p3_valid = 0;
     model_fault = `BR_FAULT_NONE;
     model_tr_valid = 0;
+    held_pd_valid = 0;
+    held_commit_valid = 0;
   endtask
 
   function automatic int walk(input int seq, input bit adv, input bit enq, input bit squash,
@@ -347,6 +392,16 @@ module tb_ftq;
     bit squash;
     bit backend;
     bit live;
+    bit held_live;
+    bit redirect_first;
+    bit retained;
+    bit override;
+    bit ov_live;
+    int ov_seq;
+    bit pd_in_live;
+    int pd_in_seq;
+    int redirect_seq;
+    logic [`BR_REL_W-1:0] redirect_rel;
     bit enq;
     bit commit;
     int squash_seq;
@@ -361,6 +416,7 @@ module tb_ftq;
 
     squash = 1'b0;
     backend = 1'b0;
+    override = 1'b0;
     live = 1'b0;
     keep_end = model_tail;
     squash_seq = 0;
@@ -368,26 +424,55 @@ module tb_ftq;
     if (rst) begin
       check(!enq_ready && !sq_valid && !fetch_valid, "outputs quiet in reset");
     end else begin
+      // Back-end redirect and the held correction, the older wins
+      held_live = held_pd_valid && (held_pd_seq >= model_head) && (held_pd_seq < model_tail);
+      redirect_first = 1'b1;
+      if (s_redirect_valid) begin
+        redirect_seq = seq_of_idx(int'(s_redirect_ftq));
+        live = (int'(s_redirect_ftq) < DEPTH) && (redirect_seq < model_tail);
+        if (live)
+          redirect_rel = {
+            1'b0, 5'(s_redirect_offset - {model_entry[redirect_seq%DEPTH].start[5], 4'b0})
+          };
+        else redirect_rel = {1'b0, s_redirect_offset};
+        // A held correction older than the redirect is kept for a cycle
+        redirect_first = !live || !held_live || (redirect_seq < held_pd_seq) ||
+            ((redirect_seq == held_pd_seq) && (redirect_rel <= held_pd_rel));
+      end
       if (s_redirect_valid) begin
         squash = 1'b1;
         backend = 1'b1;
-        squash_seq = seq_of_idx(int'(s_redirect_ftq));
-        live = (int'(s_redirect_ftq) < DEPTH) && (squash_seq < model_tail);
+        squash_seq = redirect_seq;
+        rel = redirect_rel;
         if (live) begin
-          rel = {1'b0, 5'(s_redirect_offset - {model_entry[squash_seq%DEPTH].start[5], 4'b0})};
           keep_end = squash_seq + 1;
           exp_sq_ptr = ptr_of(squash_seq);
         end else begin
-          rel = {1'b0, s_redirect_offset};
           keep_end = model_head;
           exp_sq_ptr = ptr_of(model_head - 1);
         end
-      end else if (pd_valid && seq_live_ptr(pd_ptr, squash_seq)) begin
+      end
+
+      // An override of a block whose end is not a branch, or whose
+      // correction is held, is dropped
+      ov_live = ov_valid && seq_live_ptr(ov_ptr, ov_seq);
+      if (ov_live && (model_entry[ov_seq%DEPTH].not_branch || (held_live && ov_seq == held_pd_seq)))
+        ov_live = 1'b0;
+      if (!squash && ov_live && (!held_live || ov_seq < held_pd_seq)) begin
+        squash = 1'b1;
+        override = 1'b1;
+        live = 1'b1;
+        squash_seq = ov_seq;
+        rel = model_entry[ov_seq%DEPTH].end_rel - (model_entry[ov_seq%DEPTH].br_rvc ? 6'd1 : 6'd2);
+        keep_end = squash_seq + 1;
+        exp_sq_ptr = ov_ptr;
+      end else if (!squash && held_live) begin
         squash = 1'b1;
         live = 1'b1;
-        rel = pd_rel;
+        squash_seq = held_pd_seq;
+        rel = held_pd_rel;
         keep_end = squash_seq + 1;
-        exp_sq_ptr = pd_ptr;
+        exp_sq_ptr = held_pd_ptr;
       end
 
       // Squash bus
@@ -396,9 +481,11 @@ module tb_ftq;
         squash_count++;
         check(sq_ptr == exp_sq_ptr, $sformatf("sq_ptr %h expected %h", sq_ptr, exp_sq_ptr));
         check(sq_backend == backend, "sq_backend");
-        check(sq_src == (backend ? `BR_SQSRC_BACKEND : `BR_SQSRC_PREDECODE), "sq_src");
+        check(sq_src == (backend ? `BR_SQSRC_BACKEND :
+                         (override ? `BR_SQSRC_OVERRIDE : `BR_SQSRC_PREDECODE)), "sq_src");
         check(sq_keep == (backend ? s_redirect_keep : 1'b1), "sq_keep");
-        check(sq_target == (backend ? s_redirect_target[VA_W-1:0] : pd_target), "sq_target");
+        check(sq_target == (backend ? s_redirect_target[VA_W-1:0] :
+                            (override ? ov_target : held_pd_target)), "sq_target");
         if (live) check(sq_rel == rel, $sformatf("sq_rel %0d expected %0d", sq_rel, rel));
       end
 
@@ -448,34 +535,66 @@ module tb_ftq;
           e.br_type = `BR_BRT_NONE;
           e.br_rvc = 1'b0;
           e.taken = 1'b0;
+        end else if (override) begin
+          e.taken = ov_taken;
         end else begin
-          e.end_rel = pd_end_rel;
+          e.end_rel = held_pd_end_rel;
           e.br_valid = 1'b0;
           e.br_type = `BR_BRT_NONE;
           e.br_rvc = 1'b0;
           e.taken = 1'b0;
         end
-        e.target = backend ? s_redirect_target[VA_W-1:0] : pd_target;
-        e.brk = backend;
+        e.target = backend ? s_redirect_target[VA_W-1:0] : (override ? ov_target : held_pd_target);
+        e.brk = backend || (override && ov_taken);
+        e.not_branch = !backend && !override;
         model_entry[squash_seq%DEPTH] = e;
       end
 
       // Commit, releasing any older block that never commits
-      commit_seq = seq_of_idx(int'(s_commit_ftq));
-      commit = s_commit_valid && (int'(s_commit_ftq) < DEPTH) && commit_seq < (squash ? keep_end : model_tail);
-      if (s_commit_valid) check(commit, "commit names a live block");
+      commit_seq = seq_of_idx(int'(held_commit_ftq));
+      commit = held_commit_valid && (int'(held_commit_ftq) < DEPTH) &&
+          commit_seq < (squash ? keep_end : model_tail);
+      if (held_commit_valid) check(commit, "commit names a live block");
       model_tr_valid = commit;
       if (commit) begin
         if (commit_seq != model_head) skip_count++;
         model_tr_entry = model_entry[commit_seq%DEPTH];
-        model_tr_off = s_commit_offset;
-        model_tr_br_valid = s_commit_br_valid;
-        model_tr_type = s_commit_type;
-        model_tr_rvc = s_commit_rvc;
-        model_tr_taken = s_commit_taken;
-        model_tr_target = s_commit_target;
-        model_tr_mispred = s_commit_mispred;
+        model_tr_off = held_commit_offset;
+        model_tr_br_valid = held_commit_br_valid;
+        model_tr_type = held_commit_type;
+        model_tr_rvc = held_commit_rvc;
+        model_tr_taken = held_commit_taken;
+        model_tr_target = held_commit_target;
+        model_tr_mispred = held_commit_mispred;
       end
+
+      // The correction on the port is held unless this squash removes its
+      // instruction, which includes the squash of the held copy itself
+      pd_in_live = pd_valid && seq_live_ptr(pd_ptr, pd_in_seq);
+      if (squash && ((pd_in_seq >= keep_end) ||
+                     ((pd_in_seq == squash_seq) && !override && (rel <= pd_rel))))
+        pd_in_live = 1'b0;
+      retained = backend && held_live && !redirect_first;
+      if (retained && !((pd_in_seq < held_pd_seq) ||
+                        ((pd_in_seq == held_pd_seq) && (pd_rel < held_pd_rel))))
+        pd_in_live = 1'b0;
+      held_pd_valid = pd_in_live || retained;
+      if (pd_in_live) begin
+        held_pd_seq = pd_in_seq;
+        held_pd_ptr = pd_ptr;
+        held_pd_rel = pd_rel;
+        held_pd_end_rel = pd_end_rel;
+        held_pd_target = pd_target;
+      end
+      held_commit_valid = s_commit_valid;
+      held_commit_ftq = s_commit_ftq;
+      held_commit_offset = s_commit_offset;
+      held_commit_br_valid = s_commit_br_valid;
+      held_commit_type = s_commit_type;
+      held_commit_rvc = s_commit_rvc;
+      held_commit_taken = s_commit_taken;
+      held_commit_target = s_commit_target;
+      held_commit_mispred = s_commit_mispred;
       head_next = commit ? commit_seq + 1 : model_head;
 
       // Probe result for a live block
@@ -498,6 +617,7 @@ module tb_ftq;
         e.present = 1'b0;
         e.uncovered = enq_start;
         e.fault = model_fault;
+        e.not_branch = 1'b0;
         model_entry[model_tail%DEPTH] = e;
       end
 
@@ -620,11 +740,15 @@ module tb_ftq;
     idle_inputs();
   endtask
 
+  // The queue takes a commit a cycle after the port, so the task counts the
+  // blocks itself and waits for the last one
   task automatic commit_oldest(input int n);
+    int first;
+    first = model_head;
     for (int i = 0; i < n; i++) begin
       idle_inputs();
       s_commit_valid = 1'b1;
-      s_commit_ftq = IDX_W'(model_head % DEPTH);
+      s_commit_ftq = IDX_W'((first + i) % DEPTH);
       s_commit_offset = 5'(i);
       s_commit_br_valid = 1'b1;
       s_commit_type = `BR_BRT_COND;
@@ -633,6 +757,7 @@ module tb_ftq;
       step();
     end
     idle_inputs();
+    if (n > 0) step();
   endtask
 
   task automatic drain();
@@ -791,27 +916,124 @@ module tb_ftq;
       pd_end_rel = 6'(n + 5);
       pd_target = 48'h0000_0000_7000 + 48'(n);
       step();
+      idle_inputs();
+      step();
       check(int'(count) == n + 1, "predecode squash keeps the block");
       enqueue(1);
       check(fetch_fault == `BR_FAULT_PAGE, "predecode squash keeps the target fault");
       drain();
     end
-    // A back-end redirect wins over predecode in the same cycle
-    enqueue(8);
-    idle_inputs();
-    pd_valid = 1'b1;
-    pd_ptr = ptr_of(model_head + 2);
-    pd_rel = 6'd1;
-    pd_end_rel = 6'd3;
-    s_redirect_valid = 1'b1;
-    s_redirect_ftq = IDX_W'((model_head + 5) % DEPTH);
-    s_redirect_target = 64'h0000_0000_0000_2000;
-    s_redirect_keep = 1'b1;
+    // A redirect and the held correction in one cycle. The redirect takes
+    // the bus, and a correction older than it, which the back end never
+    // causes, squashes in the next cycle.
+    for (int k = 0; k < 4; k++) begin
+      enqueue(8);
+      idle_inputs();
+      pd_valid = 1'b1;
+      pd_ptr = ptr_of(model_head + ((k == 1) ? 5 : 2));
+      pd_rel = 6'd6;
+      pd_end_rel = 6'd8;
+      step();
+      idle_inputs();
+      s_redirect_valid = 1'b1;
+      s_redirect_ftq = IDX_W'((model_head + ((k == 0) ? 5 : 2)) % DEPTH);
+      s_redirect_offset = {model_entry[(model_head+2)%DEPTH].start[5], 4'b0} +
+          ((k == 2) ? 5'd4 : ((k == 3) ? 5'd6 : 5'd9));
+      s_redirect_target = 64'h0000_0000_0000_2000;
+      s_redirect_keep = 1'b1;
+      dut.u_br_ftq_checker.allow_young_redirect = (k == 0);
+      #1;
+      check(sq_valid && sq_backend, $sformatf("the redirect takes the bus, case %0d", k));
+      step();
+      idle_inputs();
+      dut.u_br_ftq_checker.allow_young_redirect = 1'b0;
+      #1;
+      check(sq_valid == (k == 0), $sformatf("an older correction squashes next, case %0d", k));
+      step();
+      check(int'(count) == 3, "the older squash stands");
+      drain();
+    end
+  endtask
 
-    step();
-    idle_inputs();
-    check(int'(count) == 6, "back-end redirect beats predecode");
-    drain();
+  // Return address of a call found by the back end. A fused auipc and jalr
+  // that the back end has taken returns 8 bytes after the auipc, a plain
+  // jalr 4 bytes after it, whatever the lanes around them carry.
+  task automatic test_fused_call();
+    logic [VA_W-1:0] call_pc;
+    logic [`BR_UOP_W-1:0] uop;
+    int seq;
+    $display("return address of fused and plain calls");
+    do_reset(2);
+    for (int k = 0; k < 8; k++) begin
+      enqueue(4);
+      advance_fetch(4);
+      repeat (3) step();
+      // A plain call goes in a block with no predicted branch, whose end
+      // would otherwise stand for the second half of a pair
+      seq = model_head + 1 + k % 3;
+      if (!k[0] && model_entry[seq%DEPTH].br_valid) seq = (seq == model_head + 3) ? seq - 1 : seq + 1;
+      call_pc = model_entry[seq%DEPTH].start + 48'(2 * (k + 1));
+      idle_inputs();
+      uop = '0;
+      uop[`BR_UOP_KIND] = k[0] ? `BR_KIND_FUSED : `BR_KIND_SINGLE;
+      uop[`BR_UOP_FKIND] = k[0] ? `BR_FKIND_AUIPC_JALR : `BR_FKIND_NONE;
+      uop_ready = 1'b1;
+      for (int lane = 0; lane < `BR_LANES; lane++) begin
+        uop_valid[lane] = lane <= k % 4 + 1;
+        uop_ftq[lane*IDX_W+:IDX_W] = IDX_W'((model_head + (lane == k % 4 ? seq - model_head : 0)) % DEPTH);
+        uop_pc[lane*VA_W+:VA_W] = (lane == k % 4) ? call_pc : 48'h1000 + 48'(lane * 4);
+        uop_data[lane*`BR_UOP_W+:`BR_UOP_W] = (lane == k % 4) ? uop : '0;
+      end
+      step();
+      idle_inputs();
+      step();
+      redirect(seq, call_pc[5:1], 1'b1, `BR_RD_TARGET, `BR_BRT_ICALL, 1'b0, 1'b1,
+               64'h0000_0000_0000_3000);
+      check(sq_ret_pc == call_pc + (k[0] ? 48'd8 : 48'd4),
+            $sformatf("%s call at %h returns to %h", k[0] ? "fused" : "plain", call_pc, sq_ret_pc));
+      drain();
+    end
+  endtask
+
+  // Overrides meeting predecode corrections. An override of a block whose
+  // correction is held, or whose end was corrected, is dropped. An override
+  // in the cycle a correction arrives is applied and the correction undoes
+  // it a cycle later. Across blocks the older squash wins.
+  task automatic test_override();
+    int seq;
+    $display("overrides and predecode corrections");
+    do_reset(2);
+    for (int k = 0; k < 4; k++) begin
+      enqueue(3);
+      seq = model_tail - 1;
+      idle_inputs();
+      pd_valid = 1'b1;
+      pd_ptr = ptr_of((k == 2) ? seq - 1 : seq);
+      pd_rel = 6'd3;
+      pd_end_rel = 6'd5;
+      pd_target = 48'h0000_0000_6000;
+      if (k == 1 || k == 3) begin
+        ov_valid = 1'b1;
+        ov_ptr = ptr_of(seq);
+        ov_taken = 1'b1;
+        ov_target = 48'h0000_0000_7000;
+      end
+      #1;
+      if (k == 1) check(sq_valid && sq_src == `BR_SQSRC_OVERRIDE, "override beside a new correction");
+      step();
+      idle_inputs();
+      ov_valid = (k != 3);
+      ov_ptr = ptr_of((k == 2) ? seq : seq);
+      ov_taken = 1'b1;
+      ov_target = 48'h0000_0000_7000;
+      #1;
+      check(sq_valid && sq_src == `BR_SQSRC_PREDECODE,
+            $sformatf("held correction wins over the override, case %0d", k));
+      step();
+      idle_inputs();
+      check(!fetch_valid || fetch_ptr != ptr_of(seq) || !fetch_brk, "corrected block has no break");
+      drain();
+    end
   endtask
 
   task automatic test_same_index();
@@ -840,6 +1062,7 @@ module tb_ftq;
     s_commit_target = 48'h4000;
     step();
     idle_inputs();
+    step();
     dut.u_br_ftq_checker.allow_same_index = 1'b0;
     check(int'(count) == 0, "redirect then commit empties the queue");
     check(dut.u_br_ftq_checker.same_index_count == flags + 1, "checker counts the back-end fault");
@@ -918,6 +1141,7 @@ module tb_ftq;
     s_commit_ftq   = IDX_W'((model_head + 2) % DEPTH);
     step();
     idle_inputs();
+    step();
     check(int'(count) == 2, "commit past an empty block releases it");
     drain();
   endtask
@@ -925,8 +1149,11 @@ module tb_ftq;
   // Random traffic, always legal for the back end and the consumers
   task automatic test_random(input int seed, input int length);
     int seq;
+    int low;
+    int high;
     int limit;
     int keep_end;
+    int pd_keep;
     bit squash;
     bit enq_ok;
     void'($urandom(seed));
@@ -940,9 +1167,21 @@ module tb_ftq;
       squash = 1'b0;
       keep_end = model_tail;
 
-      // Back-end redirect or predecode correction
-      if (model_tail > model_head && $urandom % 100 < 4) begin
-        seq = model_head + $urandom % (model_tail - model_head);
+      // Back-end redirect, never older than a commit still held, and a new
+      // predecode correction. The held correction squashes in this cycle
+      // unless the redirect is older.
+      low = model_head;
+      if (held_commit_valid && seq_of_idx(int'(held_commit_ftq)) > low)
+        low = seq_of_idx(int'(held_commit_ftq));
+      if (held_pd_valid && held_pd_seq >= model_head && held_pd_seq < model_tail) begin
+        keep_end = held_pd_seq + 1;
+        squash = 1'b1;
+      end
+      high = model_tail;
+      if (held_pd_valid && held_pd_seq >= model_head && held_pd_seq < model_tail)
+        high = held_pd_seq + 1;
+      if (high > low && $urandom % 100 < 4) begin
+        seq = low + $urandom % (high - low);
         s_redirect_valid = 1'b1;
         s_redirect_ftq = IDX_W'(seq % DEPTH);
         s_redirect_offset = 5'($urandom);
@@ -952,8 +1191,9 @@ module tb_ftq;
         s_redirect_taken = 1'($urandom % 2);
         s_redirect_target = ($urandom % 4 == 0) ? {$urandom, $urandom} : 64'($urandom);
         squash = 1'b1;
-        keep_end = seq + 1;
+        if (seq + 1 < keep_end) keep_end = seq + 1;
       end
+      pd_keep = model_tail;
       if (model_tail > model_head && $urandom % 100 < 4) begin
         seq = model_head + $urandom % (model_tail - model_head);
         pd_valid = 1'b1;
@@ -961,8 +1201,18 @@ module tb_ftq;
         pd_rel = 6'($urandom % 32);
         pd_end_rel = 6'($urandom % 35);
         pd_target = 48'($urandom);
-        if (!squash) keep_end = seq + 1;
+        pd_keep = seq + 1;
+      end
+
+      // Override of a block before P3, in a cycle without a redirect
+      if (!s_redirect_valid && model_tail > model_final && $urandom % 100 < 4) begin
+        seq = model_final + $urandom % (model_tail - model_final);
+        ov_valid = 1'b1;
+        ov_ptr = ptr_of(seq);
+        ov_taken = 1'($urandom % 2);
+        ov_target = 48'($urandom);
         squash = 1'b1;
+        if (seq + 1 < keep_end) keep_end = seq + 1;
       end
 
       // Enqueue
@@ -988,8 +1238,10 @@ module tb_ftq;
       limit = model_fetch < model_final ? model_fetch : model_final;
       if (limit > keep_end) limit = keep_end;
       if (s_redirect_valid && limit > keep_end - 1) limit = keep_end - 1;
-      if (limit > model_head && $urandom % 100 < 35) begin
-        seq = model_head + (($urandom % 4 == 0) ? $urandom % (limit - model_head) : 0);
+      if (limit > pd_keep) limit = pd_keep;
+      low = held_commit_valid ? seq_of_idx(int'(held_commit_ftq)) + 1 : model_head;
+      if (limit > low && $urandom % 100 < 35) begin
+        seq = low + (($urandom % 4 == 0) ? $urandom % (limit - low) : 0);
         s_commit_valid = 1'b1;
         s_commit_ftq = IDX_W'(seq % DEPTH);
         s_commit_offset = 5'($urandom);
@@ -1030,6 +1282,8 @@ module tb_ftq;
     test_mid_block_causes();
     test_predecode();
     test_same_index();
+    test_fused_call();
+    test_override();
     test_probe_results();
     test_commit_skip();
     test_stale_requests();
