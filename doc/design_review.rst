@@ -206,3 +206,68 @@ Second review
        micro-op cache side the unit test checks that a split pair is never
        written, and the cache path test covers stale ends inside and after a
        pair. Pass.
+
+Third review
+------------
+
+The third review covered the timing changes made after the first synthesis
+of the complete design: the registered predecode correction, the register
+after U3, the pipelined fill builder, MSHR sharing and the enable bit at any
+time. One reviewer had the requirements and the changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - A pipelined fill builder picks way w, which holds line C, in cycle t.
+       In t+1 U1 matches C in way w while the new line is written, and U2 in
+       t+2 reads the new line's micro-ops under C's tag and VB. Likewise a
+       probe drops builder and buffer lines but not the builder's input
+       register, whose micro-ops from the probed window then start a line
+       written after the acknowledgement.
+     - critical
+     - The victim is invalidated in the cycle it is chosen, so a U1 lookup
+       in the next cycle misses and takes the late-miss path. Every register
+       of the fill path counts as the builder for probes and flushes, and a
+       probe clears the whole fill buffer.
+     - Micro-op cache unit test (make unit-uoc, seeds 1, 3 and 5): a U1
+       lookup one cycle after the victim choice must miss, a hit in the
+       choice cycle returns the old line, and the bound assertion
+       a_u2_reads_matched_line checks that U2 never reads a way written
+       after its U1 match. Program probe_fill stores into code just run
+       while the decoder fills it; it cannot force the exact cycle in which
+       the input register holds the probed window.
+   * - R3-2
+     - Block N has a stale BTB end on an add at 0x2010. D1 finds it, the
+       registered correction squashes at 0x2010 with the add kept and
+       rewrites N as sequential, and at P3 ITTAGE gives another target,
+       overrides, and makes the add's end taken again.
+     - critical
+     - The entry records that its end is not a branch, and a P3 override of
+       such an entry, or of one whose correction is still held, is dropped.
+       An older squash clears the held correction in the cycle it loads or
+       fires. A back-end redirect is always older than a held correction,
+       which the FTQ checker asserts (a_redirect_oldest).
+     - FTQ unit test (make unit-ftq: overrides against held corrections,
+       directed and random), decoder cases dec_pd_race_load and
+       dec_pd_race_fire, and program stale_btb, where a trained branch and a
+       trained indirect jump are rewritten into adds.
+   * - R3-3
+     - Block N from 0x1000 to 0x1040 is served by lines at 0x1000 and
+       0x1020. The enable bit is cleared while the first line is written
+       into the micro-op queue and the second is in U3. A refetch from N
+       repeats 0x1000 to 0x101C, and one from N+1 drops the second line.
+     - major
+     - The bit applies to blocks that the probe plans after the write.
+       Lines already planned are still read, because the lookup no longer
+       depends on the bit, and fills stop at once. The selector follows the
+       plan recorded for each block.
+     - Selector unit test (make unit-sel: an enable-toggle phase with flips
+       in squash cycles) and program uoc_toggle, which flips the bit every
+       30 to 250 cycles under traffic, 40% of the flips in a redirect cycle.
