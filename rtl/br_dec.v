@@ -4,7 +4,9 @@
 // finds instruction starts, D2 expands RVC and decodes, D3 fuses and cracks
 // and D4 holds the micro-ops until the queue takes them. The stages run on a
 // gated clock that stops when nothing is in flight and restarts in the cycle
-// a descriptor, a response or a squash arrives.
+// a descriptor, a response or a squash arrives. The fetch buffer and D1 take
+// each squash one cycle late from a register and stand still until it has
+// been applied, while D3 and D4 apply it at once.
 `include "br_defs.vh"
 
 module br_dec (
@@ -81,8 +83,9 @@ module br_dec (
   wire fuse_busy;
   wire [LANES-1:0] d2_valid;
   wire [FB_CNT_W-1:0] fb_count;
+  wire late_sq_valid;
   wire stage_busy = (fb_count != {FB_CNT_W{1'b0}}) || (|d2_valid) || fuse_busy || (|d4_valid) || align_busy;
-  wire clock_en = stage_busy || rst || fb_push || dm_resp_valid || sq_valid || nocache_all;
+  wire clock_en = stage_busy || rst || fb_push || dm_resp_valid || sq_valid || late_sq_valid || nocache_all;
 
   assign idle = !stage_busy;
 
@@ -92,6 +95,32 @@ module br_dec (
       .test_en(1'b0),
       .gclk   (gclk)
   );
+
+  // Squash for the fetch buffer and D1. The squash bus arrives late in the
+  // cycle, so these take it from this register one cycle later. D1 does not
+  // run in either cycle and D2 hides its squashed lanes in the second, so
+  // nothing younger than the squash leaves D2.
+  reg          late_sq_valid_reg;
+  reg [PW-1:0] late_sq_ptr_reg;
+  reg [RW-1:0] late_sq_rel_reg;
+  reg          late_sq_keep_reg;
+  reg          late_sq_backend_reg;
+
+  always @(posedge gclk) begin
+    if (rst) late_sq_valid_reg <= 1'b0;
+    else late_sq_valid_reg <= sq_valid;
+  end
+
+  always @(posedge gclk) begin
+    if (sq_valid) begin
+      late_sq_ptr_reg     <= sq_ptr;
+      late_sq_rel_reg     <= sq_rel;
+      late_sq_keep_reg    <= sq_keep;
+      late_sq_backend_reg <= sq_backend;
+    end
+  end
+
+  assign late_sq_valid = late_sq_valid_reg;
 
   // Fetch buffer
   wire                   h0_new;
@@ -168,11 +197,11 @@ module br_dec (
   ) u_fetchbuf (
       .clk          (gclk),
       .rst          (rst),
-      .sq_valid     (sq_valid),
-      .sq_ptr       (sq_ptr),
-      .sq_rel       (sq_rel),
-      .sq_keep      (sq_keep),
-      .sq_backend   (sq_backend),
+      .sq_valid     (late_sq_valid_reg),
+      .sq_ptr       (late_sq_ptr_reg),
+      .sq_rel       (late_sq_rel_reg),
+      .sq_keep      (late_sq_keep_reg),
+      .sq_backend   (late_sq_backend_reg),
       .fb_push      (fb_push),
       .fb_space     (fb_space),
       .fb_ptr       (fb_ptr),
@@ -276,11 +305,12 @@ module br_dec (
   br_dec_align u_align (
       .clk         (gclk),
       .rst         (rst),
-      .sq_valid    (sq_valid),
-      .sq_ptr      (sq_ptr),
-      .sq_rel      (sq_rel),
-      .sq_keep     (sq_keep),
-      .sq_backend  (sq_backend),
+      .sq_arrive   (sq_valid),
+      .sq_valid    (late_sq_valid_reg),
+      .sq_ptr      (late_sq_ptr_reg),
+      .sq_rel      (late_sq_rel_reg),
+      .sq_keep     (late_sq_keep_reg),
+      .sq_backend  (late_sq_backend_reg),
       .h0_new      (h0_new),
       .h1_new      (h1_new),
       .h2_new      (h2_new),

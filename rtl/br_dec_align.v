@@ -13,7 +13,8 @@ module br_dec_align (
     input wire clk,
     input wire rst,
 
-    // Squash bus
+    // Squash bus: valid as it arrives, and the whole bus one cycle later
+    input wire                     sq_arrive,
     input wire                     sq_valid,
     input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
     input wire [    `BR_REL_W-1:0] sq_rel,
@@ -226,7 +227,7 @@ module br_dec_align (
   reg             carry_head_next;
   reg             carry_load_reg;
   reg             carry_load_next;
-  reg [      2:0] carry_at_reg;
+  reg [LANES-1:0] carry_at_reg;
   reg [LANES-1:0] d2_full_reg;
   reg [LANES-1:0] d2_head_reg;
 
@@ -408,12 +409,13 @@ module br_dec_align (
   endgenerate
 
 
-  // Stage enable: nothing moves in a squash cycle or while the D2
-  // register is blocked, and nothing moves until a requested correction
-  // has come back as a squash. A cycle that fixes up new lanes only loads
-  // the fixed state, so that the fixup stays off the D1 paths.
+  // Stage enable: nothing moves in a squash cycle, in the cycle after it
+  // when the squash is applied, or while the D2 register is blocked, and
+  // nothing moves until a requested correction has come back as a squash.
+  // A cycle that fixes up new lanes only loads the fixed state, so that the
+  // fixup stays off the D1 paths.
   wire                d2_free = !(|d2_valid) || d2_take;
-  wire                run = !sq_valid && !pd_wait_reg && d2_free && !fix_any;
+  wire                run = !sq_arrive && !sq_valid && !pd_wait_reg && d2_free && !fix_any;
 
   // Fixup of the lanes that came from a new entry, now that its end, break,
   // drop and size are known. A lane past the end, a lane that reaches into a
@@ -541,7 +543,7 @@ module br_dec_align (
         f_nocache[k] = carry_nocache_reg;
         f_new[k]     = 1'b0;
       end else begin
-        src          = carry_valid_reg ? k[2:0] - 3'd1 : k[2:0];
+        src          = (carry_valid_reg && (k != 0)) ? k[2:0] - 3'd1 : k[2:0];
         f_ready[k]   = c_ready[src];
         f_exc[k]     = c_exc[src];
         f_hihalf[k]  = c_hihalf[src];
@@ -574,7 +576,7 @@ module br_dec_align (
   reg             ev_pd;
   reg             ev_hold;
   reg             ev_exc_new;
-  reg [      2:0] pd_at;
+  reg [LANES-1:0] pd_at;
   reg             pd_found;
   always @(*) begin
     go[0]      = 1'b1;
@@ -582,7 +584,7 @@ module br_dec_align (
     ev_exc     = 1'b0;
     ev_exc_new = 1'b0;
     ev_hold    = 1'b0;
-    pd_at      = 3'd0;
+    pd_at      = {LANES{1'b0}};
     pd_found   = 1'b0;
     for (k = 0; k < LANES; k = k + 1) begin
       clean[k]   = f_ready[k] && !f_cut[k] && !f_exc[k] && !f_pd[k];
@@ -597,7 +599,7 @@ module br_dec_align (
       ev_hold    = ev_hold || (pd_lane[k] && (!f_full[k] || f_head[k]));
       // The lane that raises the correction is the first with a mismatch,
       // so its select does not wait for the lanes in front of it
-      if (f_pd[k] && !pd_found) pd_at = k[2:0];
+      pd_at[k] = f_pd[k] && !pd_found;
       pd_found = pd_found || f_pd[k];
     end
     ev_pd = |pd_lane;
@@ -715,22 +717,67 @@ module br_dec_align (
   // A held instruction is copied from its D2 lane in the cycle after the
   // hold, when D1 waits for the correction and the lane data still stands.
   // That keeps the correcting lane's select off the holding registers.
-  wire [2:0] carry_at = carry_at_reg;
-  wire carry_full_cur = carry_load_reg ? d2_full_reg[carry_at] : carry_full_reg;
-  wire [HW-1:0] carry_lo_cur = carry_load_reg ? d2_bits[32*carry_at+:HW] : carry_lo_reg;
-  wire [HW-1:0] carry_hi_cur = carry_load_reg ? d2_bits[32*carry_at+HW+:HW] : carry_hi_reg;
-  wire [VW-1:0] carry_pc_cur = carry_load_reg ? d2_pc[VW*carry_at+:VW] : carry_pc_reg;
-  wire [PW-1:0] carry_ptr_cur = carry_load_reg ? d2_ptr[PW*carry_at+:PW] : carry_ptr_reg;
-  wire [RW-1:0] carry_rel_cur = carry_load_reg ? d2_rel[RW*carry_at+:RW] : carry_rel_reg;
-  wire carry_nocache_cur = carry_load_reg ? d2_nocache[carry_at] : carry_nocache_reg;
-  wire carry_entry_cur = carry_load_reg ? d2_entry[carry_at] : carry_entry_reg;
-  wire carry_head_cur = carry_load_reg ? d2_head_reg[carry_at] : carry_head_reg;
+  reg          carry_full_lane;
+  reg [HW-1:0] carry_lo_lane;
+  reg [HW-1:0] carry_hi_lane;
+  reg [VW-1:0] carry_pc_lane;
+  reg [PW-1:0] carry_ptr_lane;
+  reg [RW-1:0] carry_rel_lane;
+  reg          carry_nocache_lane;
+  reg          carry_entry_lane;
+  reg          carry_head_lane;
+  always @(*) begin
+    carry_full_lane    = |(carry_at_reg & d2_full_reg);
+    carry_nocache_lane = |(carry_at_reg & d2_nocache);
+    carry_entry_lane   = |(carry_at_reg & d2_entry);
+    carry_head_lane    = |(carry_at_reg & d2_head_reg);
+    carry_lo_lane      = {HW{1'b0}};
+    carry_hi_lane      = {HW{1'b0}};
+    carry_pc_lane      = {VW{1'b0}};
+    carry_ptr_lane     = {PW{1'b0}};
+    carry_rel_lane     = {RW{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      carry_lo_lane  = carry_lo_lane | ({HW{carry_at_reg[k]}} & d2_bits[32*k+:HW]);
+      carry_hi_lane  = carry_hi_lane | ({HW{carry_at_reg[k]}} & d2_bits[32*k+HW+:HW]);
+      carry_pc_lane  = carry_pc_lane | ({VW{carry_at_reg[k]}} & d2_pc[VW*k+:VW]);
+      carry_ptr_lane = carry_ptr_lane | ({PW{carry_at_reg[k]}} & d2_ptr[PW*k+:PW]);
+      carry_rel_lane = carry_rel_lane | ({RW{carry_at_reg[k]}} & d2_rel[RW*k+:RW]);
+    end
+  end
+
+  wire carry_full_cur = carry_load_reg ? carry_full_lane : carry_full_reg;
+  wire [HW-1:0] carry_lo_cur = carry_load_reg ? carry_lo_lane : carry_lo_reg;
+  wire [HW-1:0] carry_hi_cur = carry_load_reg ? carry_hi_lane : carry_hi_reg;
+  wire [VW-1:0] carry_pc_cur = carry_load_reg ? carry_pc_lane : carry_pc_reg;
+  wire [PW-1:0] carry_ptr_cur = carry_load_reg ? carry_ptr_lane : carry_ptr_reg;
+  wire [RW-1:0] carry_rel_cur = carry_load_reg ? carry_rel_lane : carry_rel_reg;
+  wire carry_nocache_cur = carry_load_reg ? carry_nocache_lane : carry_nocache_reg;
+  wire carry_entry_cur = carry_load_reg ? carry_entry_lane : carry_entry_reg;
+  wire carry_head_cur = carry_load_reg ? carry_head_lane : carry_head_reg;
 
   // End of each lane, formed before the correcting lane is known
   reg [RW-1:0] f_end_rel[0:LANES-1];
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
       f_end_rel[k] = f_rel[k] + ((f_bits[k][1:0] == 2'b11) ? 6'd2 : 6'd1);
+    end
+  end
+
+  // Correcting lane, one-hot
+  reg [PW-1:0] pd_lane_ptr;
+  reg [RW-1:0] pd_lane_rel;
+  reg [RW-1:0] pd_lane_end_rel;
+  reg [VW-1:0] pd_lane_target;
+  always @(*) begin
+    pd_lane_ptr     = {PW{1'b0}};
+    pd_lane_rel     = {RW{1'b0}};
+    pd_lane_end_rel = {RW{1'b0}};
+    pd_lane_target  = {VW{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      pd_lane_ptr     = pd_lane_ptr | ({PW{pd_at[k]}} & f_ptr[k]);
+      pd_lane_rel     = pd_lane_rel | ({RW{pd_at[k]}} & f_rel[k]);
+      pd_lane_end_rel = pd_lane_end_rel | ({RW{pd_at[k]}} & f_end_rel[k]);
+      pd_lane_target  = pd_lane_target | ({VW{pd_at[k]}} & f_end_pc[k]);
     end
   end
 
@@ -777,10 +824,10 @@ module br_dec_align (
       pd_end_rel_next = pos_rel;
       pd_target_next  = pos_eff;
     end else if (run) begin
-      pd_ptr_next     = f_ptr[pd_at];
-      pd_rel_next     = f_rel[pd_at];
-      pd_end_rel_next = f_end_rel[pd_at];
-      pd_target_next  = f_end_pc[pd_at];
+      pd_ptr_next     = pd_lane_ptr;
+      pd_rel_next     = pd_lane_rel;
+      pd_end_rel_next = pd_lane_end_rel;
+      pd_target_next  = pd_lane_target;
     end
 
     if (run && h0_skip) begin
@@ -832,13 +879,6 @@ module br_dec_align (
       end
     end
 
-    // An illegal encoding found in D2 stops the stream from D3
-    if (stop_valid) begin
-      halt_next     = 1'b1;
-      halt_ptr_next = stop_ptr;
-      halt_rel_next = stop_rel;
-    end
-
     // Squash
     if (sq_valid) begin
       pd_wait_next = 1'b0;
@@ -864,6 +904,14 @@ module br_dec_align (
         if (carry_valid_reg && br_squashed(carry_ptr_cur, carry_rel_cur, sq_ptr, sq_rel, sq_keep))
           carry_valid_next = 1'b0;
       end
+    end
+
+    // An illegal encoding found in D2 stops the stream from D3. D3 reports
+    // it after the squash that reaches D1 in this cycle, so the stop stands.
+    if (stop_valid) begin
+      halt_next     = 1'b1;
+      halt_ptr_next = stop_ptr;
+      halt_rel_next = stop_rel;
     end
   end
 
@@ -933,19 +981,22 @@ module br_dec_align (
     pd_target         <= pd_target_next;
   end
 
-  // D2 register
-  assign d2_valid = d2_valid_reg & ~fix_kill;
+  // D2 register. Lanes that D3 did not take in the squash cycle are hidden
+  // in the next one, when the squash reaches this stage.
+  reg [LANES-1:0] sq_kill;
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1)
+    sq_kill[k] = sq_valid &&
+        (sq_backend || br_squashed(d2_ptr[PW*k+:PW], d2_rel[RW*k+:RW], sq_ptr, sq_rel, sq_keep));
+  end
+
+  assign d2_valid = d2_valid_reg & ~fix_kill & ~sq_kill;
   assign d2_taken = d2_taken_reg | fix_taken;
 
   reg [LANES-1:0] d2_valid_next;
   always @(*) begin
     d2_valid_next = d2_take ? {LANES{1'b0}} : d2_valid;
     if (grp_any) d2_valid_next = grp_valid;
-    if (sq_valid) begin
-      for (k = 0; k < LANES; k = k + 1)
-      if (sq_backend || br_squashed(d2_ptr[PW*k+:PW], d2_rel[RW*k+:RW], sq_ptr, sq_rel, sq_keep))
-        d2_valid_next[k] = 1'b0;
-    end
   end
 
   always @(posedge clk) begin

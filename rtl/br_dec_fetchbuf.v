@@ -8,7 +8,9 @@
 // bypass read reaches D1 in the cycle it arrives. The entry being pushed is
 // marked new: D1 leaves its late fields (size, end, break, drop) to the next
 // cycle. The stored fields that D1's position arithmetic needs are also given
-// without the pushed entry, so that those paths start at registers.
+// without the pushed entry, so that those paths start at registers. The
+// squash bus comes in one cycle late from br_dec's register, so it applies to
+// what was stored up to its own cycle and never to this cycle's push.
 `include "br_defs.vh"
 
 module br_dec_fetchbuf #(
@@ -19,7 +21,7 @@ module br_dec_fetchbuf #(
     input wire clk,
     input wire rst,
 
-    // Squash bus
+    // Squash bus, one cycle late
     input wire                     sq_valid,
     input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
     input wire [    `BR_REL_W-1:0] sq_rel,
@@ -169,29 +171,32 @@ module br_dec_fetchbuf #(
 
   wire [        IDX_W-1:0] rd_ptr_plus1 = rd_ptr_reg + 1'b1;
   wire [        IDX_W-1:0] rd_ptr_plus2 = rd_ptr_reg + {{(IDX_W - 2) {1'b0}}, 2'd2};
-  wire [        IDX_W-1:0] resp_idx = rd_ptr_reg + data_count_reg[IDX_W-1:0];
+  wire [        IDX_W-1:0] resp_idx_stored = rd_ptr_reg + data_count_reg[IDX_W-1:0];
 
+  wire flush = sq_valid && sq_backend;
+
+  // A back-end squash empties the buffer at the next edge, so the space
+  // already counts as free
   assign count    = count_reg;
-  assign fb_space = DEPTH[3:0] - count_reg;
+  assign fb_space = flush ? DEPTH[3:0] : DEPTH[3:0] - count_reg;
 
-  // Squash of the descriptor being pushed
-  wire push_live = fb_push && !(sq_valid && sq_backend);
-  wire push_older_dead = sq_valid && br_ptr_older(sq_ptr, fb_ptr);
-  wire push_cut = sq_valid && (sq_ptr == fb_ptr);
-  wire push_dead = fb_drop || push_older_dead;
+  // A descriptor pushed now was sent after the squash that is applied now
+  wire push_live = fb_push;
+  wire push_dead = fb_drop;
 
-  // Response lands in the oldest entry without data, possibly the new one
-  wire resp_live = dm_resp_valid && !(sq_valid && sq_backend);
+  // Response lands in the oldest entry without data, possibly the new one.
+  // Behind a back-end squash it can only be the answer to this cycle's push.
+  wire resp_live = dm_resp_valid;
+  wire [IDX_W-1:0] resp_idx = flush ? wr_ptr_reg : resp_idx_stored;
 
   // A dead second entry leaves at once: the head moves one slot up into its
   // place, or leaves with it when D1 pops the head. This is decided from
   // registered state only, so that the window writes below never wait for D1.
-  wire second_gone = (count_reg > 1) && (data_count_reg > 1) && dead_reg[rd_ptr_plus1] &&
-      !(sq_valid && sq_backend);
+  wire second_gone = (count_reg > 1) && (data_count_reg > 1) && dead_reg[rd_ptr_plus1] && !flush;
 
   // Descriptor fields are written into the free slot at the tail in every
   // cycle, so that the late push only moves the pointer.
-  wire tail_free = (count_reg != DEPTH[CNT_W-1:0]);
+  wire tail_free = (count_reg != DEPTH[CNT_W-1:0]) || flush;
 
   // Pointers and counts before D1's pops
   wire [IDX_W-1:0] rd_ptr_base = rd_ptr_reg + {{(IDX_W - 1) {1'b0}}, second_gone};
@@ -228,9 +233,7 @@ module br_dec_fetchbuf #(
     // New entry
     if (push_live) begin
       dead_next[wr_ptr_reg]      = push_dead;
-      cut_valid_next[wr_ptr_reg] = push_cut;
-      cut_rel_next[wr_ptr_reg]   = sq_rel;
-      cut_keep_next[wr_ptr_reg]  = sq_keep;
+      cut_valid_next[wr_ptr_reg] = 1'b0;
       nocache_next[wr_ptr_reg]   = nocache_all;
     end
 
@@ -266,11 +269,11 @@ module br_dec_fetchbuf #(
         data_count_next = data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd3};
       end
     endcase
-    if (sq_valid && sq_backend) begin
-      rd_ptr_next     = {IDX_W{1'b0}};
-      wr_ptr_next     = {IDX_W{1'b0}};
-      count_next      = {CNT_W{1'b0}};
-      data_count_next = {CNT_W{1'b0}};
+    // Everything stored is dropped, and this cycle's push and answer stay
+    if (flush) begin
+      rd_ptr_next     = wr_ptr_reg;
+      count_next      = {{(CNT_W - 1) {1'b0}}, push_live};
+      data_count_next = {{(CNT_W - 1) {1'b0}}, resp_live};
     end
   end
 
@@ -335,8 +338,8 @@ module br_dec_fetchbuf #(
 
   wire h0_data_stored = (data_count_reg != {CNT_W{1'b0}});
   wire h1_data_stored = (data_count_reg > 1);
-  // D1 does not run in a squash cycle, so the entries it is shown leave out
-  // this cycle's squash, which arrives late.
+  // D1 does not run while a squash is on its way in, so the entries it is
+  // shown leave the squash out.
   wire h0_data_resp = dm_resp_valid && (data_count_reg == {CNT_W{1'b0}});
   wire h1_data_resp = dm_resp_valid && (data_count_reg == 1);
 

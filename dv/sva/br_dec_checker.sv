@@ -12,6 +12,9 @@ module br_dec_checker #(
     input logic                     sq_valid,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
     input logic                     sq_backend,
+    input logic                     late_sq_valid,
+    input logic                     late_sq_backend,
+    input logic                     d1_run,
 
     input logic       fb_push,
     input logic [3:0] fb_space,
@@ -76,8 +79,25 @@ module br_dec_checker #(
 
   // Every response finds its descriptor, which is never pushed later
   a_resp_has_desc :
-  assert property (dm_resp_valid && !(sq_valid && sq_backend) |-> (fb_data_count < fb_count) || fb_push)
+  assert property (dm_resp_valid && !(sq_valid && sq_backend) && !(late_sq_valid && late_sq_backend) |->
+                   (fb_data_count < fb_count) || fb_push)
   else $error("demand response with no descriptor waiting");
+
+  // Behind a back-end squash only the new path's own read is answered
+  a_resp_after_flush :
+  assert property (dm_resp_valid && late_sq_valid && late_sq_backend |-> fb_push)
+  else $error("demand response in the cycle after a back-end squash with no push");
+
+  // D1 stands still while a squash is on its way in
+  a_d1_squash_hold :
+  assert property (sq_valid || late_sq_valid |-> !d1_run)
+  else $error("D1 ran in a squash cycle or the one after");
+
+  // A correction is never loaded in a squash cycle or the one after, so an
+  // older squash always cancels it before it reaches the FTQ
+  a_pd_not_in_squash :
+  assert property (sq_valid || late_sq_valid |=> !pd_valid)
+  else $error("predecode correction loaded while a squash was applied");
 
   // Predecode correction: a one-cycle request, at most once per block
   logic                     pd_seen;
@@ -118,6 +138,9 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .sq_valid     (sq_valid),
     .sq_ptr       (sq_ptr),
     .sq_backend   (sq_backend),
+    .late_sq_valid  (late_sq_valid_reg),
+    .late_sq_backend(late_sq_backend_reg),
+    .d1_run       (u_align.run),
     .fb_push      (fb_push),
     .fb_space     (fb_space),
     .dm_resp_valid(dm_resp_valid),
