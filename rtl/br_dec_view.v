@@ -433,10 +433,12 @@ module br_dec_view (
       if (k < VS) st_nx2[k] = slot_is32[k] ? st_nx1[k+2] : st_nx1[k+1];
       else st_nx2[k] = k[4:0];
     end
+    // A start moves by at most two slots per lane, so no lane's start
+    // passes slot 12 and four index bits always reach the right slot
     st[0] = 5'd0;
     for (k = 1; k <= LANES; k = k + 1) begin
-      if (k[0]) st[k] = st_nx1[st[k-1]];
-      else st[k] = st_nx2[st[k-2]];
+      if (k[0]) st[k] = st_nx1[{1'b0, st[k-1][3:0]}];
+      else st[k] = st_nx2[{1'b0, st[k-2][3:0]}];
     end
   end
 
@@ -553,8 +555,8 @@ module br_dec_view (
       c_cut[k] = slot_cut[s[3:0]];
       c_head[k] = is_fuse_head(lo);
       c_branch[k] = is_branch(lo);
-      c_pc[k] = slot_pc[s];
-      c_end_pc[k] = slot_pc0[e];
+      c_pc[k] = slot_pc[{1'b0, s[3:0]}];
+      c_end_pc[k] = slot_pc0[{1'b0, e[3:0]}];
       c_win_end[k] = (c_pc[k][4:1] == 4'hf) || (c_is32[k] && (c_pc[k][4:1] == 4'he));
       c_ptr[k] = slot_ptr[s[3:0]];
       c_rel[k] = slot_rel[s[3:0]];
@@ -583,8 +585,8 @@ module br_dec_view (
       assign lane_rel[RW*g+:RW]   = c_rel[g];
     end
     for (g = 0; g <= LANES; g = g + 1) begin : g_start_pc
-      assign st_code[4*g+:4] = slot_code[st[g]];
-      assign st_lo[4*g+:4]   = slot_lo[st[g]];
+      assign st_code[4*g+:4] = slot_code[{1'b0, st[g][3:0]}];
+      assign st_lo[4*g+:4]   = slot_lo[{1'b0, st[g][3:0]}];
     end
   endgenerate
 
