@@ -415,7 +415,8 @@ module br_dec_align (
   // A cycle that fixes up new lanes only loads the fixed state, so that the
   // fixup stays off the D1 paths.
   wire                d2_free = !(|d2_valid) || d2_take;
-  wire                run = !sq_arrive && !sq_valid && !pd_wait_reg && d2_free && !fix_any;
+  wire                run_base = !sq_valid && !pd_wait_reg && d2_free && !fix_any;
+  wire                run = !sq_arrive && run_base;
 
   // Fixup of the lanes that came from a new entry, now that its end, break,
   // drop and size are known. A lane past the end, a lane that reaches into a
@@ -780,6 +781,9 @@ module br_dec_align (
       pd_lane_target  = pd_lane_target | ({VW{pd_at[k]}} & f_end_pc[k]);
     end
   end
+
+  // A correction is raised at the entry or from the group
+  wire pd_load = h0_active && ((!n0_pos && !carry_valid_reg) ? skip_pd : ev_pd);
 
   // State update
   always @(*) begin

@@ -316,6 +316,8 @@ module tb_dec;
   int first_out = -1;
   int last_out = 0;
   int min_rate = 0;
+  string pd_race = "";
+  int race_count = 0;
 
   // Latest squash of this cycle, for the transfer filter
   bit cyc_sq;
@@ -388,6 +390,11 @@ module tb_dec;
       if (!exp_uop[i][`BR_UOP_LAST]) return;
     end
     if (exp_uop[i][`BR_UOP_KIND] == `BR_KIND_EXC) return;
+    squash_at(i, backend);
+  endtask
+
+  // Squash after expected micro-op i, which stays
+  task automatic squash_at(input int i, input bit backend);
     tb_sq_valid = 1'b1;
     tb_sq_ptr   = exp_ptr[i];
     tb_sq_rel   = exp_rel[i];
@@ -741,6 +748,22 @@ module tb_dec;
     reset_count++;
   endtask
 
+  // An older squash against a registered correction, in the cycle D1 would
+  // load it or in the cycle it is on the bus. The oldest micro-op not yet
+  // delivered names the squash point: a back-end redirect at the last one
+  // delivered, or before any is delivered a front-end squash that keeps the
+  // first instruction.
+  task automatic race_squash();
+    int i;
+    if (rcv > 0) squash_at(rcv - 1, 1'b1);
+    else begin
+      i = inst_last(0);
+      if (exp_ptr[i] < 0) return;
+      squash_at(i, 1'b0);
+    end
+    race_count++;
+  endtask
+
   task automatic step();
     drive_idle();
     d4_ready = ($urandom_range(99) < ready_pct);
@@ -748,9 +771,16 @@ module tb_dec;
     cyc_sq = 1'b0;
     if (!pd_valid) pick_squash();
     take_lanes();
+    if (pd_race == "fire" && race_count == 0 && pd_valid) race_squash();
     handle_pd();
     drive_fetch();
     drive_nocache();
+    // D1 decides to load a correction late in the cycle, so the bench looks
+    // once the inputs have settled
+    if (pd_race == "load" && race_count == 0 && !tb_sq_valid) begin
+      #1;
+      if (dut.u_align.run_base && dut.u_align.pd_load) race_squash();
+    end
   endtask
 
   initial begin
@@ -769,6 +799,7 @@ module tb_dec;
     void'($value$plusargs("squash_rate=%d", squash_rate));
     if ($test$plusargs("mid_reset")) reset_at = $urandom_range(150, 30);
     wake_squash = $test$plusargs("wake_squash");
+    void'($value$plusargs("pd_race=%s", pd_race));
 
     // Checks beyond the micro-op stream
     stage_check = $test$plusargs("stage_check");
@@ -837,6 +868,7 @@ module tb_dec;
     $display("dropped reads %0d, block fault tags %0d, resets %0d", drop_count, block_fault_count,
              reset_count);
     if (reset_at > 0) check(reset_count == 1, "reset in mid-traffic did not happen");
+    if (pd_race != "") check(race_count == 1, $sformatf("no older squash met a %s correction", pd_race));
     $display("squashes removing work from the fetch buffer %0d, D2 %0d, D3 %0d, D4 %0d",
              stage_hits[0], stage_hits[1], stage_hits[2], stage_hits[3]);
     if (stage_check)
