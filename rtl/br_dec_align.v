@@ -1,7 +1,8 @@
 // D1: instruction starts across windows, blocks and one taken end.
 //
 // Up to six instructions leave per cycle from the chain that br_dec_view lays
-// out, into the D2 register. The stage also checks predicted-taken ends
+// out and br_dec_group cuts into a group, into the D2 register. We keep the
+// decode position and the stage state here. The stage also checks predicted-taken ends
 // (predecode correction), turns faulting bytes into exception slots and stops
 // the stream behind an exception. An entry pushed in this cycle (a bypass read)
 // that starts a stream is decoded from its start and windows alone. Its size,
@@ -99,7 +100,7 @@ module br_dec_align (
     // Windows read before a probe or flush
     input wire nocache_all,
 
-    output reg [1:0] pop_count,
+    output wire [1:0] pop_count,
 
     // D2 register
     input  wire                                   d2_take,
@@ -390,23 +391,6 @@ module br_dec_align (
       .win_cands   (win_cands)
   );
 
-  wire [FW-1:0] c_cause[0:LANES-1];
-  wire [31:0] c_bits[0:LANES-1];
-  wire [VW-1:0] c_pc[0:LANES-1];
-  wire [VW-1:0] c_end_pc[0:LANES-1];
-  wire [PW-1:0] c_ptr[0:LANES-1];
-  wire [RW-1:0] c_rel[0:LANES-1];
-  genvar g;
-  generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_lane
-      assign c_cause[g]  = lane_cause[FW*g+:FW];
-      assign c_bits[g]   = lane_bits[32*g+:32];
-      assign c_pc[g]     = lane_pc[VW*g+:VW];
-      assign c_end_pc[g] = lane_end_pc[VW*g+:VW];
-      assign c_ptr[g]    = lane_ptr[PW*g+:PW];
-      assign c_rel[g]    = lane_rel[RW*g+:RW];
-    end
-  endgenerate
 
 
   // Stage enable: nothing moves in a squash cycle, in the cycle after it
@@ -492,228 +476,138 @@ module br_dec_align (
     end
   end
 
-  // Held instruction in front of the new stream
-  wire k_hi_ok = carry_full_reg || (use_start_q && pre_ok);
-  wire [HW-1:0] k_hi = carry_full_reg ? carry_hi_reg : pre_hw;
-  wire k_is32 = (carry_lo_reg[1:0] == 2'b11);
-  wire k_exc = !carry_full_reg && k_is32 && (pre_fault != `BR_FAULT_NONE);
-  wire k_win_end = (carry_pc_reg[4:1] == 4'hf) || (k_is32 && (carry_pc_reg[4:1] == 4'he));
+  wire                grp_any = |grp_valid;
 
-  // Final list: the held instruction, if any, goes first
-  reg [LANES-1:0] f_ready;
-  reg [LANES-1:0] f_exc;
-  reg [LANES-1:0] f_hihalf;
-  reg [FW-1:0] f_cause[0:LANES-1];
-  reg [LANES-1:0] f_cut;
-  reg [LANES-1:0] f_pd;
-  reg [LANES-1:0] f_full;
-  reg [LANES-1:0] f_taken;
-  reg [LANES-1:0] f_head;
-  reg [LANES-1:0] f_branch;
-  reg [LANES-1:0] f_win_end;
-  reg [31:0] f_bits[0:LANES-1];
-  reg [VW-1:0] f_pc[0:LANES-1];
-  reg [VW-1:0] f_end_pc[0:LANES-1];
-  reg [PW-1:0] f_ptr[0:LANES-1];
-  reg [RW-1:0] f_rel[0:LANES-1];
-  reg [LANES-1:0] f_entry;
-  reg [LANES-1:0] f_nocache;
-  reg [LANES-1:0] f_new;
-  reg [2:0] src;
+  // Group leaving D1
+  wire [LANES*32-1:0] list_bits;
+  wire [LANES*VW-1:0] list_pc;
+  wire [LANES*PW-1:0] list_ptr;
+  wire [LANES*RW-1:0] list_rel;
+  wire [LANES*FW-1:0] list_cause;
+  wire [   LANES-1:0] f_exc;
+  wire [   LANES-1:0] f_hihalf;
+  wire [   LANES-1:0] f_full;
+  wire [   LANES-1:0] f_taken;
+  wire [   LANES-1:0] f_head;
+  wire [   LANES-1:0] f_branch;
+  wire [   LANES-1:0] f_entry;
+  wire [   LANES-1:0] f_nocache;
+  wire [   LANES-1:0] f_new;
+  wire                ev_cut;
+  wire                ev_exc;
+  wire                ev_pd;
+  wire                ev_hold;
+  wire                ev_exc_new;
+  wire [   LANES-1:0] pd_at;
+  wire                pd_load;
+  wire                skip_pd;
+  wire                m_none;
+  wire                used_none;
+  wire [      VW-1:0] used_pc;
+  wire                ge0_last;
+  wire                ge1_last;
+  wire                pop0;
+  wire                pop1;
+  wire                pop2;
+  wire [      PW-1:0] end_ptr;
+  wire [      RW-1:0] end_rel;
+  wire [   LANES-1:0] grp_valid;
+  wire [      PW-1:0] pd_lane_ptr;
+  wire [      RW-1:0] pd_lane_rel;
+  wire [      RW-1:0] pd_lane_end_rel;
+  wire [      VW-1:0] pd_lane_target;
 
-  always @(*) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (carry_valid_reg && (k == 0)) begin
-        f_ready[k]   = use_start_q && (!k_is32 || k_hi_ok);
-        f_exc[k]     = k_exc;
-        f_hihalf[k]  = 1'b1;
-        f_cause[k]   = pre_fault;
-        f_cut[k]     = 1'b0;
-        f_pd[k]      = 1'b0;
-        f_full[k]    = 1'b1;
-        f_taken[k]   = 1'b0;
-        f_head[k]    = carry_head_reg;
-        f_branch[k]  = 1'b0;
-        f_win_end[k] = k_win_end;
-        f_bits[k]    = k_is32 ? {k_hi, carry_lo_reg} : {16'b0, carry_lo_reg};
-        f_pc[k]      = carry_pc_reg;
-        f_end_pc[k]  = carry_pc_reg;
-        f_ptr[k]     = carry_ptr_reg;
-        f_rel[k]     = carry_rel_reg;
-        f_entry[k]   = carry_entry_reg;
-        f_nocache[k] = carry_nocache_reg;
-        f_new[k]     = 1'b0;
-      end else begin
-        src          = (carry_valid_reg && (k != 0)) ? k[2:0] - 3'd1 : k[2:0];
-        f_ready[k]   = c_ready[src];
-        f_exc[k]     = c_exc[src];
-        f_hihalf[k]  = c_hihalf[src];
-        f_cause[k]   = c_cause[src];
-        f_cut[k]     = c_cut[src];
-        f_pd[k]      = c_pd[src];
-        f_full[k]    = !c_is32[src] || c_hi_ok[src];
-        f_taken[k]   = c_taken[src];
-        f_head[k]    = c_head[src];
-        f_branch[k]  = c_branch[src];
-        f_win_end[k] = c_win_end[src];
-        f_bits[k]    = c_bits[src];
-        f_pc[k]      = c_pc[src];
-        f_end_pc[k]  = c_end_pc[src];
-        f_ptr[k]     = c_ptr[src];
-        f_rel[k]     = c_rel[src];
-        f_entry[k]   = c_entry[src];
-        f_nocache[k] = c_nocache[src];
-        f_new[k]     = c_new[src];
-      end
-    end
-  end
-
-  // Group events: the first lane that cannot leave with the ones before it
-  reg [LANES-1:0] clean;
-  reg [  LANES:0] go;
-  reg [LANES-1:0] pd_lane;
-  reg             ev_cut;
-  reg             ev_exc;
-  reg             ev_pd;
-  reg             ev_hold;
-  reg             ev_exc_new;
-  reg [LANES-1:0] pd_at;
-  reg             pd_found;
-  always @(*) begin
-    go[0]      = 1'b1;
-    ev_cut     = 1'b0;
-    ev_exc     = 1'b0;
-    ev_exc_new = 1'b0;
-    ev_hold    = 1'b0;
-    pd_at      = {LANES{1'b0}};
-    pd_found   = 1'b0;
-    for (k = 0; k < LANES; k = k + 1) begin
-      clean[k]   = f_ready[k] && !f_cut[k] && !f_exc[k] && !f_pd[k];
-      go[k+1]    = go[k] && clean[k];
-      pd_lane[k] = go[k] && f_ready[k] && !f_cut[k] && !f_exc[k] && f_pd[k];
-      ev_cut     = ev_cut || (go[k] && f_ready[k] && f_cut[k]);
-      ev_exc     = ev_exc || (go[k] && f_ready[k] && !f_cut[k] && f_exc[k]);
-      ev_exc_new = ev_exc_new || (go[k] && f_ready[k] && !f_cut[k] && f_exc[k] && f_new[k]);
-      // The instruction at a false taken end is held when its upper half is
-      // missing or when it may head a fused pair, so that it meets its
-      // successor from the corrected stream.
-      ev_hold    = ev_hold || (pd_lane[k] && (!f_full[k] || f_head[k]));
-      // The lane that raises the correction is the first with a mismatch,
-      // so its select does not wait for the lanes in front of it
-      pd_at[k] = f_pd[k] && !pd_found;
-      pd_found = pd_found || f_pd[k];
-    end
-    ev_pd = |pd_lane;
-  end
-
-  // Chain consumption and entry pops. The lanes used from the chain are
-  // kept one-hot so that the late group size only steers AND-OR selects.
-  reg [LANES:0] adj;
-  reg [LANES:0] m_oh;
-  reg [LANES:0] used_oh;
-  reg [LANES:0] used_less;
-  reg           ge0_next;
-  reg           ge1_next;
-  reg           ge2_next;
-  reg           ge0_last;
-  reg           ge1_last;
-  reg           pop0;
-  reg           pop1;
-  reg           pop2;
-  reg           skip_pd;
-  reg [    3:0] used_code;
-  reg [    3:0] used_lo;
-  reg [ WW-1:0] used_win;
-  reg [ VW-1:0] used_pc;
-  always @(*) begin
-    // Group size as one-hot, fused-pair cut included
-    adj[0] = 1'b0;
-    for (k = 1; k <= LANES; k = k + 1) adj[k] = f_head[k-1] && !f_win_end[k-1];
-    m_oh = {LANES + 1{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (go[k] && !f_ready[k] && !adj[k]) m_oh[k] = 1'b1;
-      if (go[k] && f_ready[k] && f_cut[k]) m_oh[k] = 1'b1;
-      if (go[k] && f_ready[k] && !f_cut[k] && f_exc[k]) m_oh[k+1] = 1'b1;
-      if (go[k] && f_ready[k] && !f_cut[k] && !f_exc[k] && f_pd[k]) begin
-        if (f_full[k] && !f_head[k]) m_oh[k+1] = 1'b1;
-        else m_oh[k] = 1'b1;
-      end
-    end
-    for (k = 1; k < LANES; k = k + 1) if (go[k] && !f_ready[k] && adj[k]) m_oh[k-1] = 1'b1;
-    if (go[LANES] && adj[LANES]) m_oh[LANES-1] = 1'b1;
-    if (go[LANES] && !adj[LANES]) m_oh[LANES] = 1'b1;
-
-    // Less one for a held instruction that leaves, plus one for one held back
-    used_oh = m_oh;
-    if (carry_valid_reg) used_oh = {1'b0, m_oh[LANES:2], m_oh[1] | m_oh[0]};
-    if (ev_hold) used_oh = {used_oh[LANES-1:0], 1'b0};
-    used_less = {1'b0, used_oh[LANES:1]};
-
-    ge0_next  = 1'b0;
-    ge1_next  = 1'b0;
-    ge2_next  = 1'b0;
-    ge0_last  = 1'b0;
-    ge1_last  = 1'b0;
-    used_code = 4'd0;
-    used_lo   = 4'd0;
-    for (k = 0; k <= LANES; k = k + 1) begin
-      ge0_next  = ge0_next | (used_oh[k] & st_ge0[k]);
-      ge1_next  = ge1_next | (used_oh[k] & st_ge1[k]);
-      ge2_next  = ge2_next | (used_oh[k] & st_ge2[k]);
-      ge0_last  = ge0_last | (used_less[k] & st_ge0[k]);
-      ge1_last  = ge1_last | (used_less[k] & st_ge1[k]);
-      used_code = used_code | ({4{used_oh[k]}} & st_code[4*k+:4]);
-      used_lo   = used_lo | ({4{used_oh[k]}} & st_lo[4*k+:4]);
-    end
-
-    // The window of the next position is picked last, from a small code
-    used_win = {WW{1'b0}};
-    for (k = 0; k < 9; k = k + 1) if (used_code == k[3:0]) used_win = win_cands[WW*k+:WW];
-    used_pc = {used_win, used_lo, 1'b0};
-
-    skip_pd = h0_active && !n0_pos && brk_last0;
-    pop0 = 1'b0;
-    pop1 = 1'b0;
-    pop2 = 1'b0;
-    if (run) begin
-      if (h0_skip || (h0_active && !n0_pos)) pop0 = 1'b1;
-      else if (h0_active && !h0_new && (ge0_next || ev_pd || ev_cut)) pop0 = 1'b1;
-      if (h0_active && n0_pos && h1_ok && !h1_new && ge1_next && !used_oh[0]) pop1 = 1'b1;
-      // A cut inside the second entry ends it as well
-      if (h0_active && n0_pos && h1_ok && ev_cut && ge0_next) pop1 = 1'b1;
-      if (pop1 && h2_ok && !h2_new && ge2_next) pop2 = 1'b1;
-      if (pop1 && h2_ok && ev_cut && ge1_next) pop2 = 1'b1;
-    end
-    if (fix_end) pop_count = 2'd1;
-    else if (pop2) pop_count = 2'd3;
-    else if (pop1) pop_count = 2'd2;
-    else if (pop0) pop_count = 2'd1;
-    else pop_count = 2'd0;
-  end
-
-  // Last lane of the group
-  reg [PW-1:0] end_ptr;
-  reg [RW-1:0] end_rel;
-  always @(*) begin
-    end_ptr = {PW{1'b0}};
-    end_rel = {RW{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      end_ptr = end_ptr | ({PW{m_oh[k+1]}} & f_ptr[k]);
-      end_rel = end_rel | ({RW{m_oh[k+1]}} & f_rel[k]);
-    end
-  end
-
-  // Emitted group
-  reg [LANES-1:0] grp_valid;
-  reg             above;
-  always @(*) begin
-    above = 1'b0;
-    for (k = LANES - 1; k >= 0; k = k - 1) begin
-      above = above || m_oh[k+1];
-      grp_valid[k] = run && h0_active && (n0_pos || carry_valid_reg) && above;
-    end
-  end
-  wire grp_any = |grp_valid;
+  br_dec_group u_group (
+      .run            (run),
+      .fix_end        (fix_end),
+      .carry_valid    (carry_valid_reg),
+      .carry_full     (carry_full_reg),
+      .carry_lo       (carry_lo_reg),
+      .carry_hi       (carry_hi_reg),
+      .carry_pc       (carry_pc_reg),
+      .carry_ptr      (carry_ptr_reg),
+      .carry_rel      (carry_rel_reg),
+      .carry_nocache  (carry_nocache_reg),
+      .carry_entry    (carry_entry_reg),
+      .carry_head     (carry_head_reg),
+      .h0_new         (h0_new),
+      .h1_new         (h1_new),
+      .h2_new         (h2_new),
+      .h0_skip        (h0_skip),
+      .h0_active      (h0_active),
+      .n0_pos         (n0_pos),
+      .brk_last0      (brk_last0),
+      .h1_ok          (h1_ok),
+      .h2_ok          (h2_ok),
+      .use_start_q    (use_start_q),
+      .pre_ok         (pre_ok),
+      .pre_hw         (pre_hw),
+      .pre_fault      (pre_fault),
+      .c_ready        (c_ready),
+      .c_is32         (c_is32),
+      .c_hi_ok        (c_hi_ok),
+      .c_exc          (c_exc),
+      .c_hihalf       (c_hihalf),
+      .lane_cause     (lane_cause),
+      .c_cut          (c_cut),
+      .c_pd           (c_pd),
+      .c_taken        (c_taken),
+      .c_head         (c_head),
+      .c_branch       (c_branch),
+      .c_win_end      (c_win_end),
+      .lane_bits      (lane_bits),
+      .lane_pc        (lane_pc),
+      .lane_end_pc    (lane_end_pc),
+      .lane_ptr       (lane_ptr),
+      .lane_rel       (lane_rel),
+      .c_entry        (c_entry),
+      .c_nocache      (c_nocache),
+      .c_new          (c_new),
+      .st_ge0         (st_ge0),
+      .st_ge1         (st_ge1),
+      .st_ge2         (st_ge2),
+      .st_code        (st_code),
+      .st_lo          (st_lo),
+      .win_cands      (win_cands),
+      .list_bits      (list_bits),
+      .list_pc        (list_pc),
+      .list_ptr       (list_ptr),
+      .list_rel       (list_rel),
+      .list_cause     (list_cause),
+      .f_exc          (f_exc),
+      .f_hihalf       (f_hihalf),
+      .f_full         (f_full),
+      .f_taken        (f_taken),
+      .f_head         (f_head),
+      .f_branch       (f_branch),
+      .f_entry        (f_entry),
+      .f_nocache      (f_nocache),
+      .f_new          (f_new),
+      .ev_cut         (ev_cut),
+      .ev_exc         (ev_exc),
+      .ev_pd          (ev_pd),
+      .ev_hold        (ev_hold),
+      .ev_exc_new     (ev_exc_new),
+      .pd_at          (pd_at),
+      .pd_load        (pd_load),
+      .skip_pd        (skip_pd),
+      .m_none         (m_none),
+      .used_none      (used_none),
+      .used_pc        (used_pc),
+      .ge0_last       (ge0_last),
+      .ge1_last       (ge1_last),
+      .pop0           (pop0),
+      .pop1           (pop1),
+      .pop2           (pop2),
+      .pop_count      (pop_count),
+      .end_ptr        (end_ptr),
+      .end_rel        (end_rel),
+      .grp_valid      (grp_valid),
+      .pd_lane_ptr    (pd_lane_ptr),
+      .pd_lane_rel    (pd_lane_rel),
+      .pd_lane_end_rel(pd_lane_end_rel),
+      .pd_lane_target (pd_lane_target)
+  );
 
   // A held instruction is copied from its D2 lane in the cycle after the
   // hold, when D1 waits for the correction and the lane data still stands.
@@ -756,35 +650,6 @@ module br_dec_align (
   wire carry_entry_cur = carry_load_reg ? carry_entry_lane : carry_entry_reg;
   wire carry_head_cur = carry_load_reg ? carry_head_lane : carry_head_reg;
 
-  // End of each lane, formed before the correcting lane is known
-  reg [RW-1:0] f_end_rel[0:LANES-1];
-  always @(*) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      f_end_rel[k] = f_rel[k] + ((f_bits[k][1:0] == 2'b11) ? 6'd2 : 6'd1);
-    end
-  end
-
-  // Correcting lane, one-hot
-  reg [PW-1:0] pd_lane_ptr;
-  reg [RW-1:0] pd_lane_rel;
-  reg [RW-1:0] pd_lane_end_rel;
-  reg [VW-1:0] pd_lane_target;
-  always @(*) begin
-    pd_lane_ptr     = {PW{1'b0}};
-    pd_lane_rel     = {RW{1'b0}};
-    pd_lane_end_rel = {RW{1'b0}};
-    pd_lane_target  = {VW{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      pd_lane_ptr     = pd_lane_ptr | ({PW{pd_at[k]}} & f_ptr[k]);
-      pd_lane_rel     = pd_lane_rel | ({RW{pd_at[k]}} & f_rel[k]);
-      pd_lane_end_rel = pd_lane_end_rel | ({RW{pd_at[k]}} & f_end_rel[k]);
-      pd_lane_target  = pd_lane_target | ({VW{pd_at[k]}} & f_end_pc[k]);
-    end
-  end
-
-  // A correction is raised at the entry or from the group
-  wire pd_load = h0_active && ((!n0_pos && !carry_valid_reg) ? skip_pd : ev_pd);
-
   // State update
   always @(*) begin
     sync_next       = sync_cur;
@@ -800,7 +665,7 @@ module br_dec_align (
     // A stream start entered without an instruction leaving yet
     if (run && h0_skip) entry_wait_next = 1'b0;
     else if (run && h0_active)
-      entry_wait_next = (entry0 || entry_wait_reg) && used_oh[0] && !pop0 && !carry_valid_reg;
+      entry_wait_next = (entry0 || entry_wait_reg) && used_none && !pop0 && !carry_valid_reg;
     last_valid_next    = last_valid_cur;
     last_ptr_next      = last_ptr_cur;
     last_rel_next      = last_rel_cur;
@@ -815,7 +680,7 @@ module br_dec_align (
     carry_nocache_next = carry_nocache_cur || nocache_all;
     carry_entry_next   = carry_entry_cur;
     carry_head_next    = carry_head_cur;
-    pd_valid_next      = 1'b0;
+    pd_valid_next      = run && pd_load;
     // Correction fields count only with pd_valid, so they are loaded in
     // every cycle that D1 runs and the late group events never enable them
     pd_ptr_next        = pd_ptr;
@@ -842,10 +707,9 @@ module br_dec_align (
       pos_next   = pos_eff;
       sync_next  = 1'b1;
       if (skip_pd) begin
-        pd_valid_next = 1'b1;
-        pd_wait_next  = 1'b1;
-        resume_next   = 1'b1;
-        sync_next     = 1'b0;
+        pd_wait_next = 1'b1;
+        resume_next  = 1'b1;
+        sync_next    = 1'b0;
       end
     end else if (run && h0_active) begin
       sync_next = 1'b1;
@@ -855,9 +719,9 @@ module br_dec_align (
       else if (pop0) fresh_next = !ge0_last;
       else fresh_next = 1'b0;
 
-      if (carry_valid_reg && !m_oh[0]) carry_valid_next = 1'b0;
+      if (carry_valid_reg && !m_none) carry_valid_next = 1'b0;
 
-      if (!m_oh[0]) begin
+      if (!m_none) begin
         last_valid_next = 1'b1;
         last_ptr_next   = end_ptr;
         last_rel_next   = end_rel;
@@ -872,10 +736,9 @@ module br_dec_align (
       end
 
       if (ev_pd) begin
-        pd_valid_next = 1'b1;
-        pd_wait_next  = 1'b1;
-        resume_next   = 1'b1;
-        sync_next     = 1'b0;
+        pd_wait_next = 1'b1;
+        resume_next  = 1'b1;
+        sync_next    = 1'b0;
         if (ev_hold) begin
           carry_valid_next = 1'b1;
           carry_load_next  = 1'b1;
@@ -1018,11 +881,11 @@ module br_dec_align (
   always @(posedge clk) begin
     if (run) begin
       for (k = 0; k < LANES; k = k + 1) begin
-        d2_bits[32*k+:32]  <= f_bits[k];
-        d2_pc[VW*k+:VW]    <= f_pc[k];
-        d2_ptr[PW*k+:PW]   <= f_ptr[k];
-        d2_rel[RW*k+:RW]   <= f_rel[k];
-        d2_fault[FW*k+:FW] <= f_exc[k] ? f_cause[k] : `BR_FAULT_NONE;
+        d2_bits[32*k+:32]  <= list_bits[32*k+:32];
+        d2_pc[VW*k+:VW]    <= list_pc[VW*k+:VW];
+        d2_ptr[PW*k+:PW]   <= list_ptr[PW*k+:PW];
+        d2_rel[RW*k+:RW]   <= list_rel[RW*k+:RW];
+        d2_fault[FW*k+:FW] <= f_exc[k] ? list_cause[FW*k+:FW] : `BR_FAULT_NONE;
         d2_hihalf[k]       <= f_exc[k] && f_hihalf[k];
         d2_taken_reg[k]    <= f_taken[k];
         d2_branch_reg[k]   <= f_branch[k];

@@ -173,7 +173,7 @@ module br_dec_fetchbuf #(
   wire [        IDX_W-1:0] rd_ptr_plus2 = rd_ptr_reg + {{(IDX_W - 2) {1'b0}}, 2'd2};
   wire [        IDX_W-1:0] resp_idx_stored = rd_ptr_reg + data_count_reg[IDX_W-1:0];
 
-  wire flush = sq_valid && sq_backend;
+  wire                     flush = sq_valid && sq_backend;
 
   // A back-end squash empties the buffer at the next edge, so the space
   // already counts as free

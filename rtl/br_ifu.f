@@ -17,6 +17,7 @@ rtl/br_ind.v
 rtl/br_ftq.v
 rtl/br_dec_fetchbuf.v
 rtl/br_dec_view.v
+rtl/br_dec_group.v
 rtl/br_dec_align.v
 rtl/br_dec_rvc.v
 rtl/br_dec_decode.v

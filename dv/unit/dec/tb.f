@@ -2,6 +2,7 @@
 rtl/br_clock_gate.v
 rtl/br_dec_fetchbuf.v
 rtl/br_dec_view.v
+rtl/br_dec_group.v
 rtl/br_dec_align.v
 rtl/br_dec_rvc.v
 rtl/br_dec_decode.v

@@ -645,14 +645,14 @@ module tb_dec;
         $display(
             "[%0d]   f ready %b head %b winend %b cut %b exc %b pd %b run %0d go %b",
             cycle,
-            dut.u_align.f_ready,
+            dut.u_align.u_group.f_ready,
             dut.u_align.f_head,
-            dut.u_align.f_win_end,
-            dut.u_align.f_cut,
+            dut.u_align.u_group.f_win_end,
+            dut.u_align.u_group.f_cut,
             dut.u_align.f_exc,
-            dut.u_align.f_pd,
+            dut.u_align.u_group.f_pd,
             dut.u_align.run,
-            dut.u_align.go
+            dut.u_align.u_group.go
         );
       if (trace)
         $display(
@@ -697,8 +697,8 @@ module tb_dec;
             ),
             dut.u_align.h1_ptr,
             dut.u_align.h1_ok,
-            dut.u_align.m_oh,
-            dut.u_align.used_oh,
+            dut.u_align.u_group.m_oh,
+            dut.u_align.u_group.used_oh,
             dut.u_align.used_pc[6:1],
             $signed(
                 dut.u_align.u_view.n1_end

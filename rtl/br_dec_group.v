@@ -1,0 +1,380 @@
+// D1 group: the instructions that leave D1 together in this cycle.
+//
+// The held instruction of a predecode correction, if any, goes in front of
+// the chain's six lanes. We find the first lane that cannot leave with the
+// ones before it, the group size as a one-hot mask, the next decode position
+// and how many fetch-buffer entries the group finishes.
+`include "br_defs.vh"
+
+module br_dec_group (
+    input wire run,
+    input wire fix_end,
+
+    // Instruction held across a predecode correction
+    input wire                     carry_valid,
+    input wire                     carry_full,
+    input wire [             15:0] carry_lo,
+    input wire [             15:0] carry_hi,
+    input wire [     `BR_VA_W-1:0] carry_pc,
+    input wire [`BR_FTQ_PTR_W-1:0] carry_ptr,
+    input wire [    `BR_REL_W-1:0] carry_rel,
+    input wire                     carry_nocache,
+    input wire                     carry_entry,
+    input wire                     carry_head,
+
+    // Head entry
+    input wire                   h0_new,
+    input wire                   h1_new,
+    input wire                   h2_new,
+    input wire                   h0_skip,
+    input wire                   h0_active,
+    input wire                   n0_pos,
+    input wire                   brk_last0,
+    input wire                   h1_ok,
+    input wire                   h2_ok,
+    input wire                   use_start_q,
+    input wire                   pre_ok,
+    input wire [           15:0] pre_hw,
+    input wire [`BR_FAULT_W-1:0] pre_fault,
+
+    // First six instructions on the chain
+    input wire [              `BR_DEC_WIDTH-1:0] c_ready,
+    input wire [              `BR_DEC_WIDTH-1:0] c_is32,
+    input wire [              `BR_DEC_WIDTH-1:0] c_hi_ok,
+    input wire [              `BR_DEC_WIDTH-1:0] c_exc,
+    input wire [              `BR_DEC_WIDTH-1:0] c_hihalf,
+    input wire [  `BR_DEC_WIDTH*`BR_FAULT_W-1:0] lane_cause,
+    input wire [              `BR_DEC_WIDTH-1:0] c_cut,
+    input wire [              `BR_DEC_WIDTH-1:0] c_pd,
+    input wire [              `BR_DEC_WIDTH-1:0] c_taken,
+    input wire [              `BR_DEC_WIDTH-1:0] c_head,
+    input wire [              `BR_DEC_WIDTH-1:0] c_branch,
+    input wire [              `BR_DEC_WIDTH-1:0] c_win_end,
+    input wire [           `BR_DEC_WIDTH*32-1:0] lane_bits,
+    input wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] lane_pc,
+    input wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] lane_end_pc,
+    input wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] lane_ptr,
+    input wire [    `BR_DEC_WIDTH*`BR_REL_W-1:0] lane_rel,
+    input wire [              `BR_DEC_WIDTH-1:0] c_entry,
+    input wire [              `BR_DEC_WIDTH-1:0] c_nocache,
+    input wire [              `BR_DEC_WIDTH-1:0] c_new,
+
+    // Lane starts against each entry end, and their PCs
+    input wire [        `BR_DEC_WIDTH:0] st_ge0,
+    input wire [        `BR_DEC_WIDTH:0] st_ge1,
+    input wire [        `BR_DEC_WIDTH:0] st_ge2,
+    input wire [(`BR_DEC_WIDTH+1)*4-1:0] st_code,
+    input wire [(`BR_DEC_WIDTH+1)*4-1:0] st_lo,
+    input wire [      9*`BR_WADDR_W-1:0] win_cands,
+
+    // Final list, held instruction first
+    output wire [           `BR_DEC_WIDTH*32-1:0] list_bits,
+    output wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] list_pc,
+    output wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] list_ptr,
+    output wire [    `BR_DEC_WIDTH*`BR_REL_W-1:0] list_rel,
+    output wire [  `BR_DEC_WIDTH*`BR_FAULT_W-1:0] list_cause,
+    output reg  [              `BR_DEC_WIDTH-1:0] f_exc,
+    output reg  [              `BR_DEC_WIDTH-1:0] f_hihalf,
+    output reg  [              `BR_DEC_WIDTH-1:0] f_full,
+    output reg  [              `BR_DEC_WIDTH-1:0] f_taken,
+    output reg  [              `BR_DEC_WIDTH-1:0] f_head,
+    output reg  [              `BR_DEC_WIDTH-1:0] f_branch,
+    output reg  [              `BR_DEC_WIDTH-1:0] f_entry,
+    output reg  [              `BR_DEC_WIDTH-1:0] f_nocache,
+    output reg  [              `BR_DEC_WIDTH-1:0] f_new,
+
+    // Group events
+    output reg                      ev_cut,
+    output reg                      ev_exc,
+    output reg                      ev_pd,
+    output reg                      ev_hold,
+    output reg                      ev_exc_new,
+    output reg  [`BR_DEC_WIDTH-1:0] pd_at,
+    output wire                     pd_load,
+    output reg                      skip_pd,
+
+    // Group size, next position and entry pops
+    output wire                     m_none,
+    output wire                     used_none,
+    output reg  [     `BR_VA_W-1:0] used_pc,
+    output reg                      ge0_last,
+    output reg                      ge1_last,
+    output reg                      pop0,
+    output reg                      pop1,
+    output reg                      pop2,
+    output reg  [              1:0] pop_count,
+    output reg  [`BR_FTQ_PTR_W-1:0] end_ptr,
+    output reg  [    `BR_REL_W-1:0] end_rel,
+    output reg  [`BR_DEC_WIDTH-1:0] grp_valid,
+
+    // Correcting lane
+    output reg [`BR_FTQ_PTR_W-1:0] pd_lane_ptr,
+    output reg [    `BR_REL_W-1:0] pd_lane_rel,
+    output reg [    `BR_REL_W-1:0] pd_lane_end_rel,
+    output reg [     `BR_VA_W-1:0] pd_lane_target
+);
+
+  localparam LANES = `BR_DEC_WIDTH;
+  localparam HW = 16;
+  localparam PW = `BR_FTQ_PTR_W;
+  localparam RW = `BR_REL_W;
+  localparam FW = `BR_FAULT_W;
+  localparam VW = `BR_VA_W;
+  localparam WW = `BR_WADDR_W;
+
+  integer k;
+
+  reg [LANES:0] m_oh;
+  reg [LANES:0] used_oh;
+
+  wire [FW-1:0] c_cause[0:LANES-1];
+  wire [31:0] c_bits[0:LANES-1];
+  wire [VW-1:0] c_pc[0:LANES-1];
+  wire [VW-1:0] c_end_pc[0:LANES-1];
+  wire [PW-1:0] c_ptr[0:LANES-1];
+  wire [RW-1:0] c_rel[0:LANES-1];
+  genvar g;
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_lane
+      assign c_cause[g]  = lane_cause[FW*g+:FW];
+      assign c_bits[g]   = lane_bits[32*g+:32];
+      assign c_pc[g]     = lane_pc[VW*g+:VW];
+      assign c_end_pc[g] = lane_end_pc[VW*g+:VW];
+      assign c_ptr[g]    = lane_ptr[PW*g+:PW];
+      assign c_rel[g]    = lane_rel[RW*g+:RW];
+    end
+  endgenerate
+
+  // Held instruction in front of the new stream
+  wire k_hi_ok = carry_full || (use_start_q && pre_ok);
+  wire [HW-1:0] k_hi = carry_full ? carry_hi : pre_hw;
+  wire k_is32 = (carry_lo[1:0] == 2'b11);
+  wire k_exc = !carry_full && k_is32 && (pre_fault != `BR_FAULT_NONE);
+  wire k_win_end = (carry_pc[4:1] == 4'hf) || (k_is32 && (carry_pc[4:1] == 4'he));
+
+  // Final list: the held instruction, if any, goes first
+  reg [LANES-1:0] f_ready;
+  reg [FW-1:0] f_cause[0:LANES-1];
+  reg [LANES-1:0] f_cut;
+  reg [LANES-1:0] f_pd;
+  reg [LANES-1:0] f_win_end;
+  reg [31:0] f_bits[0:LANES-1];
+  reg [VW-1:0] f_pc[0:LANES-1];
+  reg [VW-1:0] f_end_pc[0:LANES-1];
+  reg [PW-1:0] f_ptr[0:LANES-1];
+  reg [RW-1:0] f_rel[0:LANES-1];
+  reg [2:0] src;
+
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (carry_valid && (k == 0)) begin
+        f_ready[k]   = use_start_q && (!k_is32 || k_hi_ok);
+        f_exc[k]     = k_exc;
+        f_hihalf[k]  = 1'b1;
+        f_cause[k]   = pre_fault;
+        f_cut[k]     = 1'b0;
+        f_pd[k]      = 1'b0;
+        f_full[k]    = 1'b1;
+        f_taken[k]   = 1'b0;
+        f_head[k]    = carry_head;
+        f_branch[k]  = 1'b0;
+        f_win_end[k] = k_win_end;
+        f_bits[k]    = k_is32 ? {k_hi, carry_lo} : {16'b0, carry_lo};
+        f_pc[k]      = carry_pc;
+        f_end_pc[k]  = carry_pc;
+        f_ptr[k]     = carry_ptr;
+        f_rel[k]     = carry_rel;
+        f_entry[k]   = carry_entry;
+        f_nocache[k] = carry_nocache;
+        f_new[k]     = 1'b0;
+      end else begin
+        src          = (carry_valid && (k != 0)) ? k[2:0] - 3'd1 : k[2:0];
+        f_ready[k]   = c_ready[src];
+        f_exc[k]     = c_exc[src];
+        f_hihalf[k]  = c_hihalf[src];
+        f_cause[k]   = c_cause[src];
+        f_cut[k]     = c_cut[src];
+        f_pd[k]      = c_pd[src];
+        f_full[k]    = !c_is32[src] || c_hi_ok[src];
+        f_taken[k]   = c_taken[src];
+        f_head[k]    = c_head[src];
+        f_branch[k]  = c_branch[src];
+        f_win_end[k] = c_win_end[src];
+        f_bits[k]    = c_bits[src];
+        f_pc[k]      = c_pc[src];
+        f_end_pc[k]  = c_end_pc[src];
+        f_ptr[k]     = c_ptr[src];
+        f_rel[k]     = c_rel[src];
+        f_entry[k]   = c_entry[src];
+        f_nocache[k] = c_nocache[src];
+        f_new[k]     = c_new[src];
+      end
+    end
+  end
+
+  // Group events: the first lane that cannot leave with the ones before it
+  reg [LANES-1:0] clean;
+  reg [  LANES:0] go;
+  reg [LANES-1:0] pd_lane;
+  reg             pd_found;
+  always @(*) begin
+    go[0]      = 1'b1;
+    ev_cut     = 1'b0;
+    ev_exc     = 1'b0;
+    ev_exc_new = 1'b0;
+    ev_hold    = 1'b0;
+    pd_at      = {LANES{1'b0}};
+    pd_found   = 1'b0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      clean[k]   = f_ready[k] && !f_cut[k] && !f_exc[k] && !f_pd[k];
+      go[k+1]    = go[k] && clean[k];
+      pd_lane[k] = go[k] && f_ready[k] && !f_cut[k] && !f_exc[k] && f_pd[k];
+      ev_cut     = ev_cut || (go[k] && f_ready[k] && f_cut[k]);
+      ev_exc     = ev_exc || (go[k] && f_ready[k] && !f_cut[k] && f_exc[k]);
+      ev_exc_new = ev_exc_new || (go[k] && f_ready[k] && !f_cut[k] && f_exc[k] && f_new[k]);
+      // The instruction at a false taken end is held when its upper half is
+      // missing or when it may head a fused pair, so that it meets its
+      // successor from the corrected stream.
+      ev_hold    = ev_hold || (pd_lane[k] && (!f_full[k] || f_head[k]));
+      // The lane that raises the correction is the first with a mismatch,
+      // so its select does not wait for the lanes in front of it
+      pd_at[k]   = f_pd[k] && !pd_found;
+      pd_found   = pd_found || f_pd[k];
+    end
+    ev_pd = |pd_lane;
+  end
+
+  // Chain consumption and entry pops. The lanes used from the chain are
+  // kept one-hot so that the late group size only steers AND-OR selects.
+  reg [LANES:0] adj;
+  reg [LANES:0] used_less;
+  reg           ge0_next;
+  reg           ge1_next;
+  reg           ge2_next;
+  reg [    3:0] used_code;
+  reg [    3:0] used_lo;
+  reg [ WW-1:0] used_win;
+  always @(*) begin
+    // Group size as one-hot, fused-pair cut included
+    adj[0] = 1'b0;
+    for (k = 1; k <= LANES; k = k + 1) adj[k] = f_head[k-1] && !f_win_end[k-1];
+    m_oh = {LANES + 1{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (go[k] && !f_ready[k] && !adj[k]) m_oh[k] = 1'b1;
+      if (go[k] && f_ready[k] && f_cut[k]) m_oh[k] = 1'b1;
+      if (go[k] && f_ready[k] && !f_cut[k] && f_exc[k]) m_oh[k+1] = 1'b1;
+      if (go[k] && f_ready[k] && !f_cut[k] && !f_exc[k] && f_pd[k]) begin
+        if (f_full[k] && !f_head[k]) m_oh[k+1] = 1'b1;
+        else m_oh[k] = 1'b1;
+      end
+    end
+    for (k = 1; k < LANES; k = k + 1) if (go[k] && !f_ready[k] && adj[k]) m_oh[k-1] = 1'b1;
+    if (go[LANES] && adj[LANES]) m_oh[LANES-1] = 1'b1;
+    if (go[LANES] && !adj[LANES]) m_oh[LANES] = 1'b1;
+
+    // Less one for a held instruction that leaves, plus one for one held back
+    used_oh = m_oh;
+    if (carry_valid) used_oh = {1'b0, m_oh[LANES:2], m_oh[1] | m_oh[0]};
+    if (ev_hold) used_oh = {used_oh[LANES-1:0], 1'b0};
+    used_less = {1'b0, used_oh[LANES:1]};
+
+    ge0_next  = 1'b0;
+    ge1_next  = 1'b0;
+    ge2_next  = 1'b0;
+    ge0_last  = 1'b0;
+    ge1_last  = 1'b0;
+    used_code = 4'd0;
+    used_lo   = 4'd0;
+    for (k = 0; k <= LANES; k = k + 1) begin
+      ge0_next  = ge0_next | (used_oh[k] & st_ge0[k]);
+      ge1_next  = ge1_next | (used_oh[k] & st_ge1[k]);
+      ge2_next  = ge2_next | (used_oh[k] & st_ge2[k]);
+      ge0_last  = ge0_last | (used_less[k] & st_ge0[k]);
+      ge1_last  = ge1_last | (used_less[k] & st_ge1[k]);
+      used_code = used_code | ({4{used_oh[k]}} & st_code[4*k+:4]);
+      used_lo   = used_lo | ({4{used_oh[k]}} & st_lo[4*k+:4]);
+    end
+
+    // The window of the next position is picked last, from a small code
+    used_win = {WW{1'b0}};
+    for (k = 0; k < 9; k = k + 1) if (used_code == k[3:0]) used_win = win_cands[WW*k+:WW];
+    used_pc = {used_win, used_lo, 1'b0};
+
+    skip_pd = h0_active && !n0_pos && brk_last0;
+    pop0 = 1'b0;
+    pop1 = 1'b0;
+    pop2 = 1'b0;
+    if (run) begin
+      if (h0_skip || (h0_active && !n0_pos)) pop0 = 1'b1;
+      else if (h0_active && !h0_new && (ge0_next || ev_pd || ev_cut)) pop0 = 1'b1;
+      if (h0_active && n0_pos && h1_ok && !h1_new && ge1_next && !used_oh[0]) pop1 = 1'b1;
+      // A cut inside the second entry ends it as well
+      if (h0_active && n0_pos && h1_ok && ev_cut && ge0_next) pop1 = 1'b1;
+      if (pop1 && h2_ok && !h2_new && ge2_next) pop2 = 1'b1;
+      if (pop1 && h2_ok && ev_cut && ge1_next) pop2 = 1'b1;
+    end
+    if (fix_end) pop_count = 2'd1;
+    else if (pop2) pop_count = 2'd3;
+    else if (pop1) pop_count = 2'd2;
+    else if (pop0) pop_count = 2'd1;
+    else pop_count = 2'd0;
+  end
+
+  assign m_none    = m_oh[0];
+  assign used_none = used_oh[0];
+
+  // Last lane of the group
+  always @(*) begin
+    end_ptr = {PW{1'b0}};
+    end_rel = {RW{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      end_ptr = end_ptr | ({PW{m_oh[k+1]}} & f_ptr[k]);
+      end_rel = end_rel | ({RW{m_oh[k+1]}} & f_rel[k]);
+    end
+  end
+
+  // Emitted group
+  reg above;
+  always @(*) begin
+    above = 1'b0;
+    for (k = LANES - 1; k >= 0; k = k - 1) begin
+      above = above || m_oh[k+1];
+      grp_valid[k] = run && h0_active && (n0_pos || carry_valid) && above;
+    end
+  end
+  // End of each lane, formed before the correcting lane is known
+  reg [RW-1:0] f_end_rel[0:LANES-1];
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      f_end_rel[k] = f_rel[k] + ((f_bits[k][1:0] == 2'b11) ? 6'd2 : 6'd1);
+    end
+  end
+
+  // Correcting lane, one-hot
+  always @(*) begin
+    pd_lane_ptr     = {PW{1'b0}};
+    pd_lane_rel     = {RW{1'b0}};
+    pd_lane_end_rel = {RW{1'b0}};
+    pd_lane_target  = {VW{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      pd_lane_ptr     = pd_lane_ptr | ({PW{pd_at[k]}} & f_ptr[k]);
+      pd_lane_rel     = pd_lane_rel | ({RW{pd_at[k]}} & f_rel[k]);
+      pd_lane_end_rel = pd_lane_end_rel | ({RW{pd_at[k]}} & f_end_rel[k]);
+      pd_lane_target  = pd_lane_target | ({VW{pd_at[k]}} & f_end_pc[k]);
+    end
+  end
+
+  // A correction is raised at the entry or from the group
+  assign pd_load = h0_active && ((!n0_pos && !carry_valid) ? skip_pd : ev_pd);
+
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_list
+      assign list_bits[32*g+:32]  = f_bits[g];
+      assign list_pc[VW*g+:VW]    = f_pc[g];
+      assign list_ptr[PW*g+:PW]   = f_ptr[g];
+      assign list_rel[RW*g+:RW]   = f_rel[g];
+      assign list_cause[FW*g+:FW] = f_cause[g];
+    end
+  endgenerate
+
+endmodule
