@@ -476,8 +476,6 @@ module br_dec_align (
     end
   end
 
-  wire                grp_any = |grp_valid;
-
   // Group leaving D1
   wire [LANES*32-1:0] list_bits;
   wire [LANES*VW-1:0] list_pc;
@@ -609,18 +607,20 @@ module br_dec_align (
       .pd_lane_target (pd_lane_target)
   );
 
+  wire          grp_any = |grp_valid;
+
   // A held instruction is copied from its D2 lane in the cycle after the
   // hold, when D1 waits for the correction and the lane data still stands.
   // That keeps the correcting lane's select off the holding registers.
-  reg          carry_full_lane;
-  reg [HW-1:0] carry_lo_lane;
-  reg [HW-1:0] carry_hi_lane;
-  reg [VW-1:0] carry_pc_lane;
-  reg [PW-1:0] carry_ptr_lane;
-  reg [RW-1:0] carry_rel_lane;
-  reg          carry_nocache_lane;
-  reg          carry_entry_lane;
-  reg          carry_head_lane;
+  reg           carry_full_lane;
+  reg  [HW-1:0] carry_lo_lane;
+  reg  [HW-1:0] carry_hi_lane;
+  reg  [VW-1:0] carry_pc_lane;
+  reg  [PW-1:0] carry_ptr_lane;
+  reg  [RW-1:0] carry_rel_lane;
+  reg           carry_nocache_lane;
+  reg           carry_entry_lane;
+  reg           carry_head_lane;
   always @(*) begin
     carry_full_lane    = |(carry_at_reg & d2_full_reg);
     carry_nocache_lane = |(carry_at_reg & d2_nocache);
