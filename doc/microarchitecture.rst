@@ -1086,10 +1086,12 @@ The fetch buffer holds 8 descriptors with their windows; response data is
 written at the read pointer plus the data count and descriptors go into the
 free tail slot every cycle, so neither write waits on the push. D1 sees
 three entries, so a group runs through a short block that ends taken and on
-into the target stream. D1 is two modules. br_dec_view lays the halfwords of
-those entries out along the instruction chain from the decode position and
-gives the first six instructions on it, and br_dec_align picks the group,
-pops entries and loads the D2 register. The group size is kept one-hot, so
+into the target stream. D1 is three modules. br_dec_view lays the halfwords
+of those entries out along the instruction chain from the decode position and
+gives the first six instructions on it, br_dec_group puts a held instruction
+in front of them, finds the group and the entries it finishes, and
+br_dec_align keeps the decode position and the stage state, applies the late
+fields of a bypass entry and loads the D2 register. The group size is kept one-hot, so
 it only steers the selects of the pop count and the next position, which are
 compared for every lane in parallel. The next position is kept as its low
 bits and a small code that names its window, and the window address is
@@ -1118,6 +1120,36 @@ inside the decoder, so a front-end squash on a fused pair names the second
 instruction. D2 checks that each pair of neighbours lies in one window, the
 second right after the first, and D3 pairs them from that flag and the
 decoded kinds.
+
+The squash bus settles late in the cycle, after the FTQ has chosen among the
+redirect, the override and the correction, so the fetch buffer and D1 take
+it one cycle late from a register in br_dec. D3 and D4 still apply it in its
+own cycle. D1 does not run in the squash cycle nor in the next one, in which
+the registered squash marks the fetch-buffer entries dead or cut, resets the
+stage state and, for a back-end squash, drops every stored entry. D2 hides
+its lanes that D3 did not take in the squash cycle and that the squash
+removes, so nothing younger than the squash point reaches D3. A descriptor
+or a response in the cycle after a back-end squash belongs to the new path
+and is kept. The new path of a back-end redirect loses no cycle, because its
+bypass data reaches D1 two cycles after the redirect.
+
+====== ====================================== ==================================
+Cycle  Squash on the bus in cycle c           False taken end found by D1 in c
+====== ====================================== ==================================
+c      D3 and D4 drop younger work. D1 waits. The correction register is loaded.
+c+1    The fetch buffer, D1 and D2 apply the  The correction is on the squash
+       registered squash. D1 waits.           bus. D1 waits.
+c+2    D1 runs.                               The registered squash is applied.
+c+3                                           D1 decodes the corrected stream.
+====== ====================================== ==================================
+
+A predecode correction therefore costs one cycle more than a correction
+taken straight from D1, which the timing of the squash bus does not allow.
+The correction register is loaded only in a cycle in which D1 runs, so a
+squash in the cycle it would be loaded cancels it, and D1 finds the false end
+again behind a younger squash. In the cycle the correction is on the bus the
+FTQ resolves it against a back-end redirect or an override by age, and the
+register holds it for that cycle only, so an older squash always wins over it.
 
 br_sel
 ~~~~~~
