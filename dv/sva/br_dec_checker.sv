@@ -11,10 +11,12 @@ module br_dec_checker #(
 
     input logic                     sq_valid,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic [    `BR_REL_W-1:0] sq_rel,
     input logic                     sq_backend,
     input logic                     late_sq_valid,
     input logic                     late_sq_backend,
     input logic                     d1_run,
+    input logic                     d1_pd_load,
 
     input logic       fb_push,
     input logic [3:0] fb_space,
@@ -28,6 +30,7 @@ module br_dec_checker #(
 
     input logic                     pd_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    input logic [    `BR_REL_W-1:0] pd_rel,
 
     input logic [CNT_W-1:0] fb_count,
     input logic [CNT_W-1:0] fb_data_count,
@@ -129,6 +132,10 @@ module br_dec_checker #(
   cover property (pop_count == 2'd2);
   c_pop_three :
   cover property (pop_count == 2'd3);
+  c_pd_load_squashed :
+  cover property (sq_valid && d1_pd_load);
+  c_pd_fire_squashed :
+  cover property (pd_valid && sq_valid && (sq_backend || (sq_ptr != pd_ptr) || (sq_rel != pd_rel)));
 
 endmodule
 
@@ -137,10 +144,12 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .rst          (rst),
     .sq_valid     (sq_valid),
     .sq_ptr       (sq_ptr),
+    .sq_rel       (sq_rel),
     .sq_backend   (sq_backend),
     .late_sq_valid  (late_sq_valid_reg),
     .late_sq_backend(late_sq_backend_reg),
     .d1_run       (u_align.run),
+    .d1_pd_load   (u_align.pd_load),
     .fb_push      (fb_push),
     .fb_space     (fb_space),
     .dm_resp_valid(dm_resp_valid),
@@ -151,6 +160,7 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .d4_ready     (d4_ready),
     .pd_valid     (pd_valid),
     .pd_ptr       (pd_ptr),
+    .pd_rel       (pd_rel),
     .fb_count     (fb_count),
     .fb_data_count(u_fetchbuf.data_count_reg),
     .pop_count    (pop_count)
