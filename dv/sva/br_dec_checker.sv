@@ -17,6 +17,10 @@ module br_dec_checker #(
     input logic                     late_sq_backend,
     input logic                     d1_run,
     input logic                     d1_pd_load,
+    input logic                     d1_active,
+    input logic [        LANES-1:0] d1_ready,
+    input logic [        LANES-1:0] d1_is32,
+    input logic [    (LANES+1)*5-1:0] d1_start,
 
     input logic       fb_push,
     input logic [3:0] fb_space,
@@ -117,6 +121,24 @@ module br_dec_checker #(
   assert property (pd_valid |=> !pd_valid)
   else $error("predecode request held for two cycles");
 
+  // Up to the first lane that cannot leave, each lane of the chain begins
+  // where the instruction in front of it ends
+  function automatic logic starts_follow(input logic [LANES-1:0] ready,
+                                         input logic [LANES-1:0] is32,
+                                         input logic [(LANES+1)*5-1:0] start);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < LANES; k++) begin
+      if (!ready[k]) break;
+      if (start[5*(k+1)+:5] != start[5*k+:5] + (is32[k] ? 5'd2 : 5'd1)) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  a_lane_starts :
+  assert property (d1_run && d1_active |-> starts_follow(d1_ready, d1_is32, d1_start))
+  else $error("D1 lane start does not follow the instruction in front");
+
   a_pd_once :
   assert property (pd_valid |-> !(pd_seen && (pd_seen_ptr == pd_ptr)))
   else $error("second predecode correction for block %0d", pd_ptr);
@@ -150,6 +172,18 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .late_sq_backend(late_sq_backend_reg),
     .d1_run       (u_align.run),
     .d1_pd_load   (u_align.pd_load),
+    .d1_active    (u_align.h0_active),
+    .d1_ready     (u_align.c_ready),
+    .d1_is32      (u_align.c_is32),
+    .d1_start     ({
+      u_align.u_view.st[6],
+      u_align.u_view.st[5],
+      u_align.u_view.st[4],
+      u_align.u_view.st[3],
+      u_align.u_view.st[2],
+      u_align.u_view.st[1],
+      u_align.u_view.st[0]
+    }),
     .fb_push      (fb_push),
     .fb_space     (fb_space),
     .dm_resp_valid(dm_resp_valid),
