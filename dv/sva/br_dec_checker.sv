@@ -11,7 +11,16 @@ module br_dec_checker #(
 
     input logic                     sq_valid,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic [    `BR_REL_W-1:0] sq_rel,
     input logic                     sq_backend,
+    input logic                     late_sq_valid,
+    input logic                     late_sq_backend,
+    input logic                     d1_run,
+    input logic                     d1_pd_load,
+    input logic                     d1_active,
+    input logic [        LANES-1:0] d1_ready,
+    input logic [        LANES-1:0] d1_is32,
+    input logic [    (LANES+1)*5-1:0] d1_start,
 
     input logic       fb_push,
     input logic [3:0] fb_space,
@@ -25,6 +34,7 @@ module br_dec_checker #(
 
     input logic                     pd_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    input logic [    `BR_REL_W-1:0] pd_rel,
 
     input logic [CNT_W-1:0] fb_count,
     input logic [CNT_W-1:0] fb_data_count,
@@ -76,8 +86,25 @@ module br_dec_checker #(
 
   // Every response finds its descriptor, which is never pushed later
   a_resp_has_desc :
-  assert property (dm_resp_valid && !(sq_valid && sq_backend) |-> (fb_data_count < fb_count) || fb_push)
+  assert property (dm_resp_valid && !(sq_valid && sq_backend) && !(late_sq_valid && late_sq_backend) |->
+                   (fb_data_count < fb_count) || fb_push)
   else $error("demand response with no descriptor waiting");
+
+  // Behind a back-end squash only the new path's own read is answered
+  a_resp_after_flush :
+  assert property (dm_resp_valid && late_sq_valid && late_sq_backend |-> fb_push)
+  else $error("demand response in the cycle after a back-end squash with no push");
+
+  // D1 stands still while a squash is on its way in
+  a_d1_squash_hold :
+  assert property (sq_valid || late_sq_valid |-> !d1_run)
+  else $error("D1 ran in a squash cycle or the one after");
+
+  // A correction is never loaded in a squash cycle or the one after, so an
+  // older squash always cancels it before it reaches the FTQ
+  a_pd_not_in_squash :
+  assert property (sq_valid || late_sq_valid |=> !pd_valid)
+  else $error("predecode correction loaded while a squash was applied");
 
   // Predecode correction: a one-cycle request, at most once per block
   logic                     pd_seen;
@@ -94,6 +121,24 @@ module br_dec_checker #(
   assert property (pd_valid |=> !pd_valid)
   else $error("predecode request held for two cycles");
 
+  // Up to the first lane that cannot leave, each lane of the chain begins
+  // where the instruction in front of it ends
+  function automatic logic starts_follow(input logic [LANES-1:0] ready,
+                                         input logic [LANES-1:0] is32,
+                                         input logic [(LANES+1)*5-1:0] start);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < LANES; k++) begin
+      if (!ready[k]) break;
+      if (start[5*(k+1)+:5] != start[5*k+:5] + (is32[k] ? 5'd2 : 5'd1)) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  a_lane_starts :
+  assert property (d1_run && d1_active |-> starts_follow(d1_ready, d1_is32, d1_start))
+  else $error("D1 lane start does not follow the instruction in front");
+
   a_pd_once :
   assert property (pd_valid |-> !(pd_seen && (pd_seen_ptr == pd_ptr)))
   else $error("second predecode correction for block %0d", pd_ptr);
@@ -109,6 +154,10 @@ module br_dec_checker #(
   cover property (pop_count == 2'd2);
   c_pop_three :
   cover property (pop_count == 2'd3);
+  c_pd_load_squashed :
+  cover property (sq_valid && d1_pd_load);
+  c_pd_fire_squashed :
+  cover property (pd_valid && sq_valid && (sq_backend || (sq_ptr != pd_ptr) || (sq_rel != pd_rel)));
 
 endmodule
 
@@ -117,7 +166,24 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .rst          (rst),
     .sq_valid     (sq_valid),
     .sq_ptr       (sq_ptr),
+    .sq_rel       (sq_rel),
     .sq_backend   (sq_backend),
+    .late_sq_valid  (late_sq_valid_reg),
+    .late_sq_backend(late_sq_backend_reg),
+    .d1_run       (u_align.run),
+    .d1_pd_load   (u_align.pd_load),
+    .d1_active    (u_align.h0_active),
+    .d1_ready     (u_align.c_ready),
+    .d1_is32      (u_align.c_is32),
+    .d1_start     ({
+      u_align.u_view.st[6],
+      u_align.u_view.st[5],
+      u_align.u_view.st[4],
+      u_align.u_view.st[3],
+      u_align.u_view.st[2],
+      u_align.u_view.st[1],
+      u_align.u_view.st[0]
+    }),
     .fb_push      (fb_push),
     .fb_space     (fb_space),
     .dm_resp_valid(dm_resp_valid),
@@ -128,6 +194,7 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .d4_ready     (d4_ready),
     .pd_valid     (pd_valid),
     .pd_ptr       (pd_ptr),
+    .pd_rel       (pd_rel),
     .fb_count     (fb_count),
     .fb_data_count(u_fetchbuf.data_count_reg),
     .pop_count    (pop_count)
