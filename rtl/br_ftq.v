@@ -201,6 +201,30 @@ module br_ftq #(
   wire [DEPTH*`BR_VA_W-1:0] uncovered_flat;
   wire [DEPTH-1:0] not_branch_flat;
 
+  // Entry fields read by a queue index. Synthesis bounds a queue_sel() index
+  // into an array but not through the multiply on a flat vector, so every such
+  // read goes through these. The override's not-a-branch bit is picked one-hot
+  // instead, which keeps the clamp off its path to the squash select. An
+  // override past the queue then picks no entry, but ov_in_queue drops it.
+  wire [`BR_VA_W-1:0] entry_start[0:DEPTH-1];
+  wire [`BR_REL_W-1:0] entry_end_rel[0:DEPTH-1];
+  wire entry_br_valid[0:DEPTH-1];
+  wire [`BR_BRT_W-1:0] entry_br_type[0:DEPTH-1];
+  wire entry_br_rvc[0:DEPTH-1];
+  wire [DEPTH-1:0] ov_hit;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_field
+      assign entry_start[entry] = start_flat[entry*`BR_VA_W+:`BR_VA_W];
+      assign entry_end_rel[entry] = end_rel_flat[entry*`BR_REL_W+:`BR_REL_W];
+      assign entry_br_valid[entry] = br_valid_flat[entry];
+      assign entry_br_type[entry] = br_type_flat[entry*`BR_BRT_W+:`BR_BRT_W];
+      assign entry_br_rvc[entry] = br_rvc_flat[entry];
+      assign ov_hit[entry] = ov_ptr[SEL_W-1:0] == entry;
+    end
+  endgenerate
+
   // Registered commit request
   wire commit_req_valid;
   wire [IDX_W-1:0] commit_req_ftq;
@@ -234,7 +258,7 @@ module br_ftq #(
   wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && idx_live[s_redirect_ftq[SEL_W-1:0]];
   wire [SEL_W-1:0] redirect_sel = s_redirect_ftq[SEL_W-1:0];
   wire redirect_window_hi = ({1'b0, redirect_sel} < DEPTH_SEL) &&
-      start_flat[queue_sel(redirect_sel)*`BR_VA_W+`BR_OFF_W];
+      entry_start[queue_sel(redirect_sel)][`BR_OFF_W];
   wire [`BR_OFF_W-1:0] redirect_window_base = {redirect_window_hi, {(`BR_OFF_W - 1) {1'b0}}};
   wire [`BR_REL_W-1:0] redirect_rel;
 
@@ -253,11 +277,10 @@ module br_ftq #(
   wire [PTR_W-1:0] ov_pos = ptr_pos(ov_ptr, commit_reg);
   wire [SEL_W-1:0] ov_sel = ov_ptr[SEL_W-1:0];
   wire ov_in_queue = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && (ov_pos < count_pos);
-  wire [SEL_W-1:0] ov_at = queue_sel(ov_sel);
-  wire ov_not_branch = not_branch_flat[ov_at] || (pd_live && (ov_ptr == pd_ptr_reg));
+  wire ov_not_branch = |(not_branch_flat & ov_hit) || (pd_live && (ov_ptr == pd_ptr_reg));
   wire ov_live = ov_in_queue && !ov_not_branch;
-  wire [`BR_REL_W-1:0] ov_end_rel = end_rel_flat[ov_at*`BR_REL_W+:`BR_REL_W];
-  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (br_rvc_flat[ov_at] ? 6'd1 : 6'd2);
+  wire [`BR_REL_W-1:0] ov_end_rel = entry_end_rel[queue_sel(ov_sel)];
+  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (entry_br_rvc[queue_sel(ov_sel)] ? 6'd1 : 6'd2);
 
   // Squash select by age. A back-end redirect is the oldest request: it
   // names a block that has passed P3, so it is older than any override, and
@@ -347,11 +370,12 @@ module br_ftq #(
   end
 
   // An override keeps the block's branch and changes only its direction
-  wire rewrite_br_valid = front_ov ? br_valid_flat[ov_at] :
+  wire rewrite_br_valid = front_ov ? entry_br_valid[queue_sel(ov_sel)] :
       (resolved_keep && (s_redirect_type != `BR_BRT_NONE));
-  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? br_type_flat[ov_at*`BR_BRT_W+:`BR_BRT_W] :
+  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? entry_br_type[queue_sel(ov_sel)] :
       (resolved_keep ? s_redirect_type : `BR_BRT_NONE);
-  wire rewrite_br_rvc = front_ov ? br_rvc_flat[ov_at] : (resolved_keep && s_redirect_rvc);
+  wire rewrite_br_rvc = front_ov ? entry_br_rvc[queue_sel(ov_sel)] :
+      (resolved_keep && s_redirect_rvc);
   wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
   wire rewrite_brk = redirect_wins || (front_ov && ov_taken);
 
@@ -373,19 +397,18 @@ module br_ftq #(
   reg ret_old_rvc_reg;
   reg [`BR_REL_W-1:0] ret_old_end_reg;
 
-  wire [SEL_W-1:0] squash_at = queue_sel(squash_ptr[SEL_W-1:0]);
+  wire [SEL_W-1:0] squash_sel = squash_ptr[SEL_W-1:0];
 
   always @(posedge clk) begin
-    ret_sel_reg <= squash_ptr[SEL_W-1:0];
+    ret_sel_reg <= squash_sel;
     ret_pair_reg <= resolved_keep && !s_redirect_rvc;
     ret_marked_reg <= resolved_keep && !s_redirect_rvc && redirect_pair;
-    ret_old_br_reg <= br_valid_flat[squash_at];
-    ret_old_rvc_reg <= br_rvc_flat[squash_at];
-    ret_old_end_reg <= end_rel_flat[squash_at*`BR_REL_W+:`BR_REL_W];
+    ret_old_br_reg <= entry_br_valid[queue_sel(squash_sel)];
+    ret_old_rvc_reg <= entry_br_rvc[queue_sel(squash_sel)];
+    ret_old_end_reg <= entry_end_rel[queue_sel(squash_sel)];
   end
 
-  wire [SEL_W-1:0] ret_at = queue_sel(ret_sel_reg);
-  wire [`BR_REL_W-1:0] ret_new_end = end_rel_flat[ret_at*`BR_REL_W+:`BR_REL_W];
+  wire [`BR_REL_W-1:0] ret_new_end = entry_end_rel[queue_sel(ret_sel_reg)];
   wire [`BR_REL_W-1:0] ret_old_start = ret_old_end_reg - (ret_old_rvc_reg ? 6'd1 : 6'd2);
   wire ret_fused = ret_pair_reg && ret_old_br_reg && (ret_old_start == ret_new_end);
   reg [`BR_REL_W-1:0] ret_end;
@@ -396,7 +419,7 @@ module br_ftq #(
     else ret_end = ret_new_end;
   end
 
-  wire [`BR_WADDR_W-1:0] ret_start_win = start_flat[ret_at*`BR_VA_W+5+:`BR_WADDR_W];
+  wire [`BR_WADDR_W-1:0] ret_start_win = entry_start[queue_sel(ret_sel_reg)][5+:`BR_WADDR_W];
   wire [`BR_WADDR_W-1:0] ret_end_win = ret_start_win + {{(`BR_WADDR_W - 2) {1'b0}}, ret_end[5:4]};
 
   assign sq_ret_pc = {ret_end_win, ret_end[3:0], 1'b0};
@@ -794,7 +817,6 @@ module br_ftq #(
   // Bit 5 of every entry start, for the fused call marks
   wire [DEPTH-1:0] start_half;
 
-  genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_half
       assign start_half[entry] = start_flat[entry*`BR_VA_W+`BR_OFF_W];

@@ -49,6 +49,25 @@ module br_ftq_commit #(
   localparam [31:0] DEPTH_WORD = DEPTH;
   localparam [SEL_W:0] DEPTH_SEL = DEPTH_WORD[SEL_W:0];
 
+  function [SEL_W-1:0] queue_sel;
+    input [SEL_W-1:0] sel;
+    begin
+      queue_sel = ({1'b0, sel} < DEPTH_SEL) ? sel : {SEL_W{1'b0}};
+    end
+  endfunction
+
+  // Stored fields by entry
+  wire [`BR_VA_W-1:0] entry_start[0:DEPTH-1];
+  wire [`BR_NPC_META_W-1:0] entry_meta[0:DEPTH-1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_field
+      assign entry_start[entry] = start_flat[entry*`BR_VA_W+:`BR_VA_W];
+      assign entry_meta[entry] = meta_flat[entry*`BR_NPC_META_W+:`BR_NPC_META_W];
+    end
+  endgenerate
+
   // Port register. Commit is off every latency path, so the request waits
   // here and the pointer and fetch word logic start from flops.
   reg commit_valid_reg;
@@ -97,7 +116,6 @@ module br_ftq_commit #(
   reg [`BR_FTQ_PTR_W-1:0] tr_ptr_reg;
 
   wire [SEL_W-1:0] commit_sel = commit_ftq_reg[SEL_W-1:0];
-  wire [SEL_W-1:0] read_sel = ({1'b0, commit_sel} < DEPTH_SEL) ? commit_sel : {SEL_W{1'b0}};
 
   always @(posedge clk) begin
     if (rst) tr_valid_reg <= 1'b0;
@@ -106,8 +124,8 @@ module br_ftq_commit #(
 
   always @(posedge clk) begin
     if (commit_valid_reg) begin
-      tr_start_reg <= start_flat[read_sel*`BR_VA_W+:`BR_VA_W];
-      tr_meta_reg <= meta_flat[read_sel*`BR_NPC_META_W+:`BR_NPC_META_W];
+      tr_start_reg <= entry_start[queue_sel(commit_sel)];
+      tr_meta_reg <= entry_meta[queue_sel(commit_sel)];
       tr_ptr_reg <= commit_named_ptr;
       tr_br_valid_reg <= commit_br_valid_reg;
       tr_br_off_reg <= commit_offset_reg;

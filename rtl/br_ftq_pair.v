@@ -38,6 +38,17 @@ module br_ftq_pair #(
   localparam LANES = `BR_LANES;
   localparam IDX_W = `BR_FTQ_IDX_W;
   localparam OFF_W = `BR_OFF_W;
+  localparam SEL_W = $clog2(DEPTH);
+  localparam [31:0] DEPTH_WORD = DEPTH;
+  localparam [SEL_W:0] DEPTH_SEL = DEPTH_WORD[SEL_W:0];
+  localparam [IDX_W-1:0] DEPTH_IDX = DEPTH_WORD[IDX_W-1:0];
+
+  function [SEL_W-1:0] queue_sel;
+    input [SEL_W-1:0] sel;
+    begin
+      queue_sel = ({1'b0, sel} < DEPTH_SEL) ? sel : {SEL_W{1'b0}};
+    end
+  endfunction
 
   reg [DEPTH-1:0] mark_valid_reg;
   reg [OFF_W-1:0] mark_rel_reg[0:DEPTH-1];
@@ -97,9 +108,18 @@ module br_ftq_pair #(
     end
   endgenerate
 
-  wire [IDX_W-1:0] lookup = (redirect_idx < DEPTH) ? redirect_idx : {IDX_W{1'b0}};
+  // Mark bits by entry
+  wire mark_valid[0:DEPTH-1];
 
-  assign redirect_pair = mark_valid_reg[lookup] &&
-      ({1'b0, mark_rel_reg[lookup]} == redirect_rel);
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_mark
+      assign mark_valid[entry] = mark_valid_reg[entry];
+    end
+  endgenerate
+
+  wire [SEL_W-1:0] lookup = (redirect_idx < DEPTH_IDX) ? redirect_idx[SEL_W-1:0] : {SEL_W{1'b0}};
+
+  assign redirect_pair = mark_valid[queue_sel(lookup)] &&
+      ({1'b0, mark_rel_reg[queue_sel(lookup)]} == redirect_rel);
 
 endmodule
