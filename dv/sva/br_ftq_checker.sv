@@ -433,8 +433,11 @@ module br_ftq_checker #(
   a_redirect_live :
   assert property (@(posedge clk) disable iff (rst)
       (s_redirect_valid && count != 0) |-> redirect_live);
+  // disable iff reads the reset after the edge, so at the end of a reset it
+  // would check the reset cycle itself. The reset is sampled with the other
+  // terms instead.
   a_commit_live :
-  assert property (@(posedge clk) disable iff (rst) commit_held |-> commit_now);
+  assert property (@(posedge clk) (!rst && commit_held) |-> commit_now);
   a_commit_fetched :
   assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (port_commit_seq < fetch_seq));
   a_commit_final :
