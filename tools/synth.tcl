@@ -1,10 +1,10 @@
 # gatesyn script for make synth
 
-if {[llength $argv] != 9} {
-  puts stderr "synth.tcl: expected 9 words, got [llength $argv]"
+if {[llength $argv] < 9 || [llength $argv] > 10} {
+  puts stderr "synth.tcl: expected 9 or 10 words, got [llength $argv]"
   exit 2
 }
-lassign $argv top reset file_list sdc_file out_dir threads dont_use lef_files lib_files
+lassign $argv top reset file_list sdc_file out_dir threads dont_use lef_files lib_files stages_dir
 
 # Libraries, macros last
 foreach lib $lib_files {
@@ -42,7 +42,13 @@ set_reset_inputs $reset
 read_rtl -top $top {*}$include_options {*}$rtl_files
 read_sdc $sdc_file
 
-synthesize -effort medium
+# Inner stages guide the equivalence check and leave the netlist as it is
+set synth_options {-effort medium}
+if {$stages_dir ne ""} {
+  file mkdir $stages_dir
+  lappend synth_options -stages $stages_dir
+}
+synthesize {*}$synth_options
 
 # Reports
 report_results > $out_dir/results.rpt

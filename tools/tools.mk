@@ -13,3 +13,12 @@ ELAB_FLAGS ?= --rules chip --no-latches --empty-blackboxes --blackbox br_clock_g
 
 # Synthesis and storage count
 SYNTH ?= gatesyn
+
+# Layout program run by the flow as its OPENROAD_EXE
+PNR_EXE ?= $(shell command -v laypnr)
+
+# Equivalence of a routed netlist with its RTL
+EQUIV ?= bash tools/eqcheck.sh
+
+# Gate-level runs: cell models without their timing paths and checks
+SIM_GATE_FLAGS ?= -nospecify
