@@ -15,7 +15,7 @@ RTL_FILES := $(shell grep -v '^+' $(RTL_F))
 MODEL_FILES := $(shell cat $(MODELS_F))
 LINT_WAIVERS := lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang test programs coverage elab formal model synth ci mutants clean
+.PHONY: all lint lint-verilator lint-slang test programs coverage elab formal model synth ci mutants clean pnr pnr-report equiv gls gls-reset
 
 all: lint test elab
 
@@ -118,6 +118,81 @@ model:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --jobs $(JOBS)
+
+# Layout, unit by unit, outside CI: make pnr UNIT=br_ftq, or make pnr for all.
+# PNR_VARIANT keeps a second attempt beside the first, with its own PNR_SEED.
+PNR_UNITS ?= br_regs br_crit br_itlb br_ind br_pfe br_npc br_tage br_ftq br_icache br_sel br_uoc br_dec
+UNIT ?=
+PNR_CORES ?= 4
+PNR_VARIANT ?= base
+PNR_SEED ?=
+PNR_ROOT = $(abspath $(BUILD))/pnr
+PNR_DIR = $(PNR_ROOT)/$(UNIT)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(UNIT)/$(PNR_VARIANT)
+PNR_NETLIST = $(PNR_DIR)/synth/$(UNIT).v
+
+ifeq ($(UNIT),)
+pnr:
+	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr UNIT=$$unit; done
+	$(MAKE) --no-print-directory pnr-report
+else
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	@test -x "$(PNR_EXE)" || { echo "pnr: no layout program" >&2; exit 1; }
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(UNIT) SYNTH_SDC=flow/constraint.sdc \
+	  SYNTH_DIR=$(PNR_DIR)/synth SYNTH_STAGES=$(PNR_DIR)/synth/stages
+	rm -rf $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$(UNIT)/$(PNR_VARIANT))
+	mkdir -p $(PNR_RESULTS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp flow/constraint.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+	  WORK_HOME=$(PNR_DIR) FLOW_VARIANT=$(PNR_VARIANT) UNIT=$(UNIT) PNR_NETLIST=$(PNR_NETLIST) \
+	  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) $(if $(PNR_SEED),OR_SEED=$(PNR_SEED) PNR_SEED=$(PNR_SEED)) \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
+	$(PYTHON) flow/pnr_report.py --root $(PNR_ROOT) --variant $(PNR_VARIANT) $(UNIT)
+endif
+
+# Table of every unit's layout; a missing or unreadable report fails it
+pnr-report:
+	$(PYTHON) flow/pnr_report.py --root $(PNR_ROOT) --variant $(PNR_VARIANT) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
+# Each routed unit against its RTL, after make pnr (UNIT=name, or every unit)
+EQUIV_BUDGET ?= 1800
+EQUIV_DIR = $(PNR_DIR)/equiv/$(PNR_VARIANT)
+
+ifeq ($(UNIT),)
+equiv:
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory equiv UNIT=$$unit || failed="$$failed $$unit"; done; \
+	test -z "$$failed" || { echo "equiv: not proved:$$failed" >&2; exit 1; }
+else
+equiv:
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist of $(UNIT), run make pnr first" >&2; exit 1; }
+	$(EQUIV) $(UNIT) $(RTL_F) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(EQUIV_DIR) $(EQUIV_BUDGET) \
+	  $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+endif
+
+# Gate-level runs of the netlist of make synth, four-state from X: reset
+# alone, then one program (make gls PROG=straight_rvc).
+GLS_NETLIST ?= $(SYNTH_DIR)/br_ifu.v
+GLS_DIR = $(BUILD)/gls
+GLS_PROG = $(or $(PROG),straight_rvc)
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+
+$(GLS_DIR)/br_ifu_gates.v: $(GLS_NETLIST)
+	@mkdir -p $(GLS_DIR)
+	sed 's/^module br_ifu(/module br_ifu_gates(/' $< > $@
+	@grep -q '^module br_ifu_gates(' $@ || { echo "gls: no module br_ifu in $<" >&2; exit 1; }
+
+gls-reset:
+	@test -s $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST), run make synth first" >&2; exit 1; }
+	$(SIM) $(SIM_FLAGS) $(SIM_GATE_FLAGS) +incdir+rtl -f $(MODELS_F) $(GLS_CELLS) $(GLS_NETLIST) \
+	  dv/gls/tb_reset_x.sv --top tb_reset_x --seed $(SEED)
+
+gls: gls-reset $(GLS_DIR)/br_ifu_gates.v $(BUILD)/tests/$(GLS_PROG)/exp.txt
+	$(SIM) $(SIM_FLAGS) $(SIM_GATE_FLAGS) -f $(MODELS_F) $(GLS_CELLS) $(GLS_DIR)/br_ifu_gates.v -f dv/gls/tb.f \
+	  --top tb_top --seed $(SEED) +testdir=$(BUILD)/tests/$(GLS_PROG) +seed=$(SEED) $(PLUSARGS)
 
 ci: lint test elab formal coverage mutants
 
