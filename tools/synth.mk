@@ -10,6 +10,9 @@ SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_THREADS ?= $(shell nproc)
 # Folder for the inner stages that the equivalence check reads (empty: none)
 SYNTH_STAGES ?=
+# Draw of the mapping order (empty: the default draw); the same text and draw
+# give the same netlist at any thread count
+SYNTH_SEED ?=
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
@@ -36,7 +39,7 @@ synth:
 	rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/cell_counts.txt $(SYNTH_NETLIST)
 	set -o pipefail; $(SYNTH) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl \
 	  $(SYNTH_TOP) $(SYNTH_RESET) $(SYNTH_FILE_LIST) $(SYNTH_SDC) $(SYNTH_DIR) $(SYNTH_THREADS) \
-	  '$(SYNTH_DONT_USE)' '$(SYNTH_LEFS)' '$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' '$(SYNTH_STAGES)' 2>&1 | tee $(SYNTH_DIR)/synth.log
+	  '$(SYNTH_DONT_USE)' '$(SYNTH_LEFS)' '$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' '$(SYNTH_STAGES)' '$(SYNTH_SEED)' 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@for report in results worst_slack tns timing estimate cells area memories; do \
 	  test -s $(SYNTH_DIR)/$$report.rpt || { echo "synth: $$report.rpt is missing or empty" >&2; exit 1; }; done
 	@cat $(SYNTH_DIR)/worst_slack.rpt

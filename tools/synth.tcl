@@ -1,10 +1,10 @@
 # gatesyn script for make synth
 
-if {[llength $argv] < 9 || [llength $argv] > 10} {
-  puts stderr "synth.tcl: expected 9 or 10 words, got [llength $argv]"
+if {[llength $argv] < 9 || [llength $argv] > 11} {
+  puts stderr "synth.tcl: expected 9 to 11 words, got [llength $argv]"
   exit 2
 }
-lassign $argv top reset file_list sdc_file out_dir threads dont_use lef_files lib_files stages_dir
+lassign $argv top reset file_list sdc_file out_dir threads dont_use lef_files lib_files stages_dir seed
 
 # Libraries, macros last
 foreach lib $lib_files {
@@ -44,6 +44,9 @@ read_sdc $sdc_file
 
 # Inner stages guide the equivalence check and leave the netlist as it is
 set synth_options {-effort medium}
+if {$seed ne ""} {
+  lappend synth_options -seed $seed
+}
 if {$stages_dir ne ""} {
   file mkdir $stages_dir
   lappend synth_options -stages $stages_dir
