@@ -10,6 +10,8 @@ SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module $(1)
 # Elaboration check: no latch, loop, undriven or multiply driven net
 ELAB ?= gatesyn lint
 ELAB_FLAGS ?= --rules chip --no-latches --empty-blackboxes --blackbox br_clock_gate
+# Its warnings that fail the check: a read that can pass the end of an array
+ELAB_DENY ?= SV-276
 
 # Synthesis and storage count
 SYNTH ?= gatesyn
