@@ -98,7 +98,11 @@ coverage: programs
 
 # Synthesis reads the whole design
 elab:
-	$(ELAB) --top br_ifu $(ELAB_FLAGS) --ours lint/pdk_cells.v $(foreach f,$(MODEL_FILES),--ours $(f)) -I rtl $(RTL_FILES)
+	@mkdir -p $(BUILD)
+	set -o pipefail; $(ELAB) --top br_ifu $(ELAB_FLAGS) --ours lint/pdk_cells.v $(foreach f,$(MODEL_FILES),--ours $(f)) \
+	  -I rtl $(RTL_FILES) 2>&1 | tee $(BUILD)/elab.log
+	@if grep -q -e '$(ELAB_DENY)' $(BUILD)/elab.log; then \
+	  echo "elab: a read can pass the end of an array (see $(BUILD)/elab.log)" >&2; exit 1; fi
 
 # Every proof must end in PASS; sby exits non-zero otherwise
 formal: $(addprefix formal-,$(notdir $(wildcard formal/*)))
