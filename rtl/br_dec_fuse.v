@@ -67,7 +67,6 @@ module br_dec_fuse (
   localparam VW = `BR_VA_W;
   localparam UW = `BR_UOP_W;
   localparam CW = `BR_CAUSE_W;
-  localparam CNT_W = 4;
 
   localparam [1:0] HEAD_LUI = 2'd1;
   localparam [1:0] HEAD_AUIPC = 2'd2;
@@ -91,15 +90,15 @@ module br_dec_fuse (
   reg [LANES-1:0] g_crack;
   reg [      1:0] g_head_kind  [0:LANES-1];
   reg [      2:0] g_tail_kind  [0:LANES-1];
-  reg [      4:0] g_rd         [0:LANES-1];
-  reg [      4:0] g_rs1        [0:LANES-1];
+  reg [LANES-1:0] g_rd_match;
+  reg [LANES-1:0] g_link;
+  reg [LANES-1:0] g_rd_zero;
   reg [LANES-1:0] g_taken;
   reg [LANES-1:0] g_entry;
   reg [LANES-1:0] g_nocache;
   reg [LANES-1:0] g_adjacent;
 
   // Rel of each output lane, kept for the squash compare
-  reg [   RW-1:0] lane_rel     [0:LANES-1];
   reg [   RW-1:0] d4_rel       [0:LANES-1];
 
   // Stream stopped behind a delivered exception
@@ -137,7 +136,7 @@ module br_dec_fuse (
       pair_kind[k] = `BR_FKIND_NONE;
       same_reg     = 1'b0;
       if (k < LANES - 1) begin
-        same_reg = (g_rd[k+1] == g_rd[k]) && (g_rs1[k+1] == g_rd[k]);
+        same_reg = g_rd_match[k] && g_link[k];
         case (g_head_kind[k])
           HEAD_LUI: begin
             if ((g_tail_kind[k+1] == TAIL_ADDI) && same_reg) pair_kind[k] = `BR_FKIND_LUI_ADDI;
@@ -148,7 +147,7 @@ module br_dec_fuse (
             if ((g_tail_kind[k+1] == TAIL_ADDI) && same_reg) pair_kind[k] = `BR_FKIND_AUIPC_ADDI;
             else if ((g_tail_kind[k+1] == TAIL_JALR) && same_reg)
               pair_kind[k] = `BR_FKIND_AUIPC_JALR;
-            else if ((g_tail_kind[k+1] == TAIL_JALR) && (g_rd[k+1] == 5'd0) && (g_rs1[k+1] == g_rd[k]))
+            else if ((g_tail_kind[k+1] == TAIL_JALR) && g_rd_zero[k+1] && g_link[k])
               pair_kind[k] = `BR_FKIND_AUIPC_JR;
           end
           HEAD_SLLI32: begin
@@ -163,75 +162,113 @@ module br_dec_fuse (
     end
   end
 
-  // Micro-op counts and the prefix that fits
+  // Micro-op counts and the prefix that fits. Each lane's first slot is
+  // kept one-hot and saturates at LANES + 1, so the prefix is a chain of
+  // small shifts rather than adders.
+  localparam SLOTS = LANES + 2;
   reg [LANES-1:0] is_tail;
   reg [      1:0] cnt     [0:LANES-1];
-  reg [CNT_W-1:0] base    [  0:LANES];
+  reg [SLOTS-1:0] slot    [  0:LANES];
   reg [LANES-1:0] take;
   always @(*) begin
-    base[0] = {CNT_W{1'b0}};
+    slot[0] = {{(SLOTS - 1) {1'b0}}, 1'b1};
     for (k = 0; k < LANES; k = k + 1) begin
       is_tail[k] = (k > 0) ? pair[(k+LANES-1)%LANES] : 1'b0;
       if (!live[k] || is_tail[k]) cnt[k] = 2'd0;
       else if (pair[k] || g_exc[k] || !g_crack[k]) cnt[k] = 2'd1;
       else cnt[k] = 2'd2;
-      base[k+1] = base[k] + {2'b0, cnt[k]};
-      take[k]   = live[k] && (base[k+1] <= LANES);
+      case (cnt[k])
+        2'd1: slot[k+1] = {slot[k][SLOTS-1] | slot[k][SLOTS-2], slot[k][SLOTS-3:0], 1'b0};
+        2'd2: slot[k+1] = {|slot[k][SLOTS-1:SLOTS-3], slot[k][SLOTS-4:0], 2'b0};
+        default: slot[k+1] = slot[k];
+      endcase
+      take[k] = live[k] && !slot[k+1][SLOTS-1];
     end
   end
 
-  // Lane assembly
-  reg     [LANES-1:0] lane_valid;
-  reg     [   UW-1:0] lane_uop     [0:LANES-1];
-  reg     [   VW-1:0] lane_pc      [0:LANES-1];
-  reg     [   PW-1:0] lane_ptr     [0:LANES-1];
-  reg     [LANES-1:0] lane_taken;
-  reg     [LANES-1:0] lane_entry;
-  reg     [LANES-1:0] lane_nocache;
-  reg     [   UW-1:0] uop;
-  reg                 part;
-  integer             l;
+  // Micro-ops of each instruction, first and second part
+  reg [UW-1:0] src_uop[0:2*LANES-1];
+  reg [LANES-1:0] src_taken;
+  reg [LANES-1:0] src_nocache;
   always @(*) begin
-    part = 1'b0;
-    uop  = {UW{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      src_uop[2*k] = {UW{1'b0}};
+      src_uop[2*k][`BR_UOP_INSN] = g_insn[k];
+      src_uop[2*k][`BR_UOP_RVC] = g_rvc[k];
+      src_uop[2*k][`BR_UOP_LAST] = 1'b1;
+      if (g_exc[k]) begin
+        src_uop[2*k][`BR_UOP_KIND]   = `BR_KIND_EXC;
+        src_uop[2*k][`BR_UOP_CAUSE]  = g_cause[k];
+        src_uop[2*k][`BR_UOP_HIHALF] = g_hihalf[k];
+      end else if (pair[k]) begin
+        src_uop[2*k][`BR_UOP_KIND]  = `BR_KIND_FUSED;
+        src_uop[2*k][`BR_UOP_FKIND] = pair_kind[k];
+        src_uop[2*k][`BR_UOP_FIMM]  = g_insn[(k+1)%LANES][31:20];
+      end else if (g_crack[k]) begin
+        src_uop[2*k][`BR_UOP_KIND] = `BR_KIND_CRACK;
+        src_uop[2*k][`BR_UOP_LAST] = 1'b0;
+      end else begin
+        src_uop[2*k][`BR_UOP_KIND] = `BR_KIND_SINGLE;
+      end
+
+      src_uop[2*k+1] = src_uop[2*k];
+      src_uop[2*k+1][`BR_UOP_PART] = 2'd1;
+      src_uop[2*k+1][`BR_UOP_LAST] = 1'b1;
+
+      // The taken end of a fused pair sits on its second instruction
+      src_taken[k] = g_taken[k] || (pair[k] && g_taken[(k+1)%LANES]);
+      src_nocache[k] = g_nocache[k] || (pair[k] && g_nocache[(k+1)%LANES]);
+    end
+  end
+
+  integer l;
+
+  // Lane assembly: output lane l takes the instruction whose first slot is
+  // l, or the second part of a cracked one whose first slot is l - 1
+  reg [LANES-1:0] pick_first[0:LANES-1];
+  reg [LANES-1:0] pick_second[0:LANES-1];
+  always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
-      lane_valid[l]   = 1'b0;
+      for (k = 0; k < LANES; k = k + 1) begin
+        pick_first[l][k]  = take[k] && (cnt[k] != 2'd0) && slot[k][l];
+        pick_second[l][k] = take[k] && (cnt[k] == 2'd2) && (l > 0) && slot[k][(l+SLOTS-1)%SLOTS];
+      end
+    end
+  end
+
+  reg [LANES-1:0] lane_valid;
+  reg [   UW-1:0] lane_uop     [0:LANES-1];
+  reg [   VW-1:0] lane_pc      [0:LANES-1];
+  reg [   PW-1:0] lane_ptr     [0:LANES-1];
+  reg [   RW-1:0] lane_rel     [0:LANES-1];
+  reg [LANES-1:0] lane_taken;
+  reg [LANES-1:0] lane_entry;
+  reg [LANES-1:0] lane_nocache;
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      lane_valid[l]   = |(pick_first[l] | pick_second[l]);
       lane_uop[l]     = {UW{1'b0}};
       lane_pc[l]      = {VW{1'b0}};
       lane_ptr[l]     = {PW{1'b0}};
+      lane_rel[l]     = {RW{1'b0}};
       lane_taken[l]   = 1'b0;
       lane_entry[l]   = 1'b0;
       lane_nocache[l] = 1'b0;
       for (k = 0; k < LANES; k = k + 1) begin
-        if (take[k] && (cnt[k] != 2'd0) && (base[k] <= l[CNT_W-1:0]) && (l[CNT_W-1:0] < base[k+1])) begin
-          part = (l[CNT_W-1:0] != base[k]);
-          uop = {UW{1'b0}};
-          uop[`BR_UOP_INSN] = g_insn[k];
-          uop[`BR_UOP_RVC] = g_rvc[k];
-          uop[`BR_UOP_LAST] = 1'b1;
-          if (g_exc[k]) begin
-            uop[`BR_UOP_KIND]   = `BR_KIND_EXC;
-            uop[`BR_UOP_CAUSE]  = g_cause[k];
-            uop[`BR_UOP_HIHALF] = g_hihalf[k];
-          end else if (pair[k]) begin
-            uop[`BR_UOP_KIND]  = `BR_KIND_FUSED;
-            uop[`BR_UOP_FKIND] = pair_kind[k];
-            uop[`BR_UOP_FIMM]  = g_insn[(k+1)%LANES][31:20];
-          end else if (g_crack[k]) begin
-            uop[`BR_UOP_KIND] = `BR_KIND_CRACK;
-            uop[`BR_UOP_PART] = {1'b0, part};
-            uop[`BR_UOP_LAST] = part;
-          end else begin
-            uop[`BR_UOP_KIND] = `BR_KIND_SINGLE;
-          end
-          lane_valid[l] = 1'b1;
-          lane_uop[l] = uop;
-          lane_pc[l] = g_pc[k];
-          lane_ptr[l] = g_ptr[k];
-          // The taken end of a fused pair sits on its second instruction
-          lane_taken[l] = (g_taken[k] || (pair[k] && g_taken[(k+1)%LANES])) && (!g_crack[k] || part || pair[k]);
-          lane_entry[l] = g_entry[k] && !part;
-          lane_nocache[l] = g_nocache[k] || (pair[k] && g_nocache[(k+1)%LANES]);
+        if (pick_first[l][k] || pick_second[l][k]) begin
+          lane_pc[l]      = lane_pc[l] | g_pc[k];
+          lane_ptr[l]     = lane_ptr[l] | g_ptr[k];
+          lane_rel[l]     = lane_rel[l] | g_rel[k];
+          lane_nocache[l] = lane_nocache[l] | src_nocache[k];
+        end
+        if (pick_first[l][k]) begin
+          lane_uop[l]   = lane_uop[l] | src_uop[2*k];
+          lane_taken[l] = lane_taken[l] | (src_taken[k] && (!g_crack[k] || pair[k]));
+          lane_entry[l] = lane_entry[l] | g_entry[k];
+        end
+        if (pick_second[l][k]) begin
+          lane_uop[l]   = lane_uop[l] | src_uop[2*k+1];
+          lane_taken[l] = lane_taken[l] | src_taken[k];
         end
       end
     end
@@ -265,6 +302,18 @@ module br_dec_fuse (
       in_adjacent[k] = (in_pc[VW*k+5+:VW-5] == in_pc[VW*(k+1)+5+:VW-5]) &&
           (a_end == {1'b0, in_pc[VW*(k+1)+1+:4]}) &&
           !(!in_rvc[k+1] && (in_pc[VW*(k+1)+1+:4] == 4'hf));
+    end
+  end
+
+  // Register compares of neighbours, also done in D2 to keep them off D3
+  reg [LANES-1:0] in_rd_match;
+  reg [LANES-1:0] in_link;
+  always @(*) begin
+    in_rd_match = {LANES{1'b0}};
+    in_link = {LANES{1'b0}};
+    for (k = 0; k < LANES - 1; k = k + 1) begin
+      in_rd_match[k] = (in_rd[5*(k+1)+:5] == in_rd[5*k+:5]);
+      in_link[k] = (in_rs1[5*(k+1)+:5] == in_rd[5*k+:5]);
     end
   end
 
@@ -329,8 +378,9 @@ module br_dec_fuse (
         g_crack[k]     <= in_crack[k];
         g_head_kind[k] <= in_head_kind[2*k+:2];
         g_tail_kind[k] <= in_tail_kind[3*k+:3];
-        g_rd[k]        <= in_rd[5*k+:5];
-        g_rs1[k]       <= in_rs1[5*k+:5];
+        g_rd_match[k]  <= in_rd_match[k];
+        g_link[k]      <= in_link[k];
+        g_rd_zero[k]   <= (in_rd[5*k+:5] == 5'd0);
         g_taken[k]     <= in_taken[k];
         g_entry[k]     <= in_entry[k];
         g_nocache[k]   <= in_nocache[k] || nocache_all;
@@ -370,16 +420,6 @@ module br_dec_fuse (
       end
     end else if (nocache_all) begin
       d4_nocache <= {LANES{1'b1}};
-    end
-  end
-
-  // Rel of each lane, for squashes while D4 holds
-  always @(*) begin
-    for (l = 0; l < LANES; l = l + 1) begin
-      lane_rel[l] = {RW{1'b0}};
-      for (k = 0; k < LANES; k = k + 1)
-      if (take[k] && (cnt[k] != 2'd0) && (base[k] <= l[CNT_W-1:0]) && (l[CNT_W-1:0] < base[k+1]))
-        lane_rel[l] = g_rel[k];
     end
   end
 
