@@ -74,6 +74,7 @@ module br_pfe_queue_checker #(
     input logic [   `BR_VA_W-7:0] q_line_reg      [DEPTH],
     input logic                   iss_valid_reg,
     input logic [   `BR_VA_W-7:0] iss_line_reg,
+    input logic                   tr_valid_reg,
     input logic                   pl_valid,
     input logic                   pl_hit,
     input logic [  `BR_VPN_W-1:0] pl_vpn,
@@ -101,6 +102,10 @@ module br_pfe_queue_checker #(
       end
     end
   endgenerate
+
+  // The registered translation always belongs to a queued head
+  a_translation_head :
+  assert property (@(posedge clk) disable iff (rst) tr_valid_reg |-> q_valid_reg[0]);
 
   // A present block never reaches the queue
   a_present_skipped :

@@ -1,4 +1,11 @@
-// Straight-line code run once from a cold cache, for the streaming rate
+// Straight-line code run once from a cold cache, for the streaming rate.
+// The stream is 128 lines. With prefetch, 12 MSHRs hold reads of at most 60
+// cycles plus two beats in the L2 model, so the lines arrive within
+// 11 * 62 = 682 cycles, and 2,048 instructions at the decoder's 5.5 per cycle
+// take 373 more at worst. Fetch on demand alone waits a full L2 return for
+// most lines and takes several times as long.
+// #tb: count_from @stream_start
+// #tb: count_max CYCLES 1055
 #include "harness.h"
 
   .text

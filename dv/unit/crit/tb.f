@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/br_crit.v
+dv/sva/br_crit_checker.sv
+dv/unit/crit/tb_crit.sv
