@@ -1116,8 +1116,13 @@ correcting lane stays off the holding registers. A squash that names the
 first instruction of a fused pair with keep set would drop the second one
 inside the decoder, so a front-end squash on a fused pair names the second
 instruction. D2 checks that each pair of neighbours lies in one window, the
-second right after the first, and D3 pairs them from that flag and the
-decoded kinds.
+second right after the first, and also compares their destination and
+source registers, so D3 pairs them from these flags and the decoded kinds
+without a register compare. D3 then places each instruction's micro-ops with
+a one-hot slot vector, which moves by zero, one or two places per lane and
+saturates past the sixth lane, instead of a running sum. An output lane
+takes the instruction whose first slot it is, or the second part of a
+cracked one that starts one lane lower.
 
 br_sel
 ~~~~~~
