@@ -82,19 +82,21 @@ prog-%: $(BUILD)/tests/%/exp.txt
 	$(SIM) $(SIM_FLAGS) -f $(MODELS_F) -f $(RTL_F) -f dv/tb/tb.f --top tb_top --seed $(SEED) \
 	  $(call SIM_RANDOM_INIT,br_ifu) +testdir=$(BUILD)/tests/$* +seed=$(SEED) $(PLUSARGS)
 
-# Line and branch coverage of the RTL over the programs, in Verilator
+# Line and branch coverage of the RTL and the checkers' cover points over the
+# programs, in Verilator
 COV_DIR := $(BUILD)/coverage
 COV_PROGS ?= $(basename $(notdir $(filter-out dv/tests/cases/crt.S,$(wildcard dv/tests/cases/*.S))))
 coverage: programs
 	@mkdir -p $(COV_DIR)/obj
-	verilator --binary --timing --assert -Wno-fatal --x-initial unique --coverage-line \
+	verilator --binary --timing --assert -Wno-fatal --x-initial unique --coverage-line --coverage-user \
 	  --top-module tb_top -Mdir $(COV_DIR)/obj -o tb_cov -j $(JOBS) \
 	  -f $(RTL_F) -f $(MODELS_F) -f dv/tb/tb.f >/dev/null
 	@set -e; rm -f $(COV_DIR)/*.dat; for p in $(COV_PROGS); do \
 	  $(COV_DIR)/obj/tb_cov +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(COV_DIR)/$$p.dat \
 	    +testdir=$(BUILD)/tests/$$p +seed=1 > $(COV_DIR)/$$p.log 2>&1 || echo "run failed: $$p"; done
-	verilator_coverage --write-info $(COV_DIR)/rtl.info $(COV_DIR)/*.dat
-	$(PYTHON) dv/coverage_report.py $(COV_DIR)/rtl.info
+	verilator_coverage --write $(COV_DIR)/merged.cov $(COV_DIR)/*.dat
+	verilator_coverage --write-info $(COV_DIR)/rtl.info $(COV_DIR)/merged.cov
+	$(PYTHON) dv/coverage_report.py --info $(COV_DIR)/rtl.info --points $(COV_DIR)/merged.cov --plan doc/test_plan.rst
 
 # Synthesis reads the whole design
 elab:

@@ -8,8 +8,9 @@ checks the invariants listed there. A program is built with
 ``python3 dv/ref/build_prog.py NAME`` and run under several seeds, so
 predictor state, L2 latency and backpressure vary while the expected stream
 stays fixed. The decoder, instruction cache, FTQ, selector, ITLB, register
-block and next-block predictor also have unit testbenches in dv/unit, and
-the decoder's is driven by ``dv/ref/gen_dec_vectors.py``.
+block, next-block predictor and criticality records also have unit
+testbenches in dv/unit, and the decoder's is driven by
+``dv/ref/gen_dec_vectors.py``.
 
 Status "written" means the program or test exists. It does not say that the
 test passes; the known-issues list says that.
@@ -152,6 +153,17 @@ Features
        (CRIT_TOTAL_THRESH 255 with a stall of 127)
      - Register read back; the critical target now comes from the decoder
      - written
+   * - Criticality records: all four taken, a fifth replacing the
+       youngest, a return target, both thresholds, saturated counts
+     - Criticality unit test (``make unit-crit``), which keeps the squash
+       pointer and cause random between resteers
+     - Requests at the port, with window and cost, as the specification
+       gives them
+     - written
+   * - Prefetch of both lines of a block that spans two
+     - pfe_split
+     - Cycles of the third pass, as bounded below
+     - written
    * - Loop predictor, tagged tables, ITTAGE, return stack
      - pred_loop, pred_corr, pred_switch, pred_calls (``count_from``,
        ``count_max``)
@@ -271,9 +283,9 @@ Design review findings
      - ``min_rate 7.5``
      - written
    * - DR-9
-     - loop128_dec; cold_stream; instruction cache unit test
-     - ``min_rate 5.5``; bytes per cycle
-     - written, cold-stream check not written
+     - loop128_dec; cold_stream; pfe_split; instruction cache unit test
+     - ``min_rate 5.5``; stream cycles as bounded below
+     - written
    * - DR-10
      - footprint_wake, loop128 programs
      - As DR-7 and DR-8
@@ -329,6 +341,18 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        255 and the stall at 127, whose sum cannot exceed 254.
      - All 7 later resteers to the critical target start with a decoder
        write.
+   * - cold_stream
+     - 8 KiB of straight code run once from reset, 128 lines. The window
+       opens at the stream's first instruction.
+     - CYCLES at most 1,055: 11 rounds of 12 reads of at most 62 cycles
+       (682), plus 2,048 instructions at 5.5 per cycle (373).
+   * - pfe_split
+     - 64 blocks that each start in the upper window of a line and end with
+       a taken jump in the next line, run three times, with fence.i before
+       the third pass. The window opens at the third pass.
+     - CYCLES at most 1,500, between the 776 cycles of 128 prefetched lines
+       (682 plus 94 of decoding) and the 2,300 of 64 second lines fetched on
+       demand at the L2 model's mean latency.
    * - pred_loop
      - 20 outer iterations of an inner loop of 300. The window opens at the
        ninth outer iteration, so the loop predictor has seen eight exits.
@@ -360,3 +384,253 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        window.
      - SQ_OVERRIDE at least 64, and at least one override within two cycles
        of a back-end redirect.
+
+Cover points
+------------
+
+The cover properties of the bound checkers in dv/sva are the test plan's
+cover points. ``make coverage`` runs every program in Verilator with user
+coverage on, sums each point over its instances, and fails when a point is
+neither hit nor given a reason in the last column, or when the checkers and
+this table disagree on the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 38 16
+
+   * - Checker
+     - Cover point
+     - Event
+     - Reason when not hit
+   * - br_crit_checker
+     - c_critical
+     - A resteer found critical at its block's commit
+     -
+   * - br_crit_checker
+     - c_saturated
+     - The oldest record's idle count at its 127 limit
+     -
+   * - br_dec_checker
+     - c_d4_full
+     - Six decoder lanes taken in one cycle
+     -
+   * - br_dec_checker
+     - c_d4_stall
+     - D4 holding valid lanes the queue does not take
+     -
+   * - br_dec_checker
+     - c_pd
+     - A registered predecode correction
+     -
+   * - br_dec_checker
+     - c_pop_two
+     - Two fetch-buffer entries popped in one cycle
+     -
+   * - br_dec_checker
+     - c_pop_three
+     - Three fetch-buffer entries popped in one cycle
+     -
+   * - br_ftq_checker
+     - c_full
+     - All 24 FTQ entries in use
+     -
+   * - br_ftq_checker
+     - c_commit_skip
+     - A commit that releases older blocks without a commit of their own
+     -
+   * - br_ftq_checker
+     - c_bypass_fetch
+     - The fetch pointer taking the block being enqueued
+     -
+   * - br_icache_checker
+     - c_probe_and_fill
+     - A probe accepted in a fill cycle
+     -
+   * - br_icache_checker
+     - c_replay
+     - A demand lookup replayed
+     -
+   * - br_ifu_checker
+     - c_full_beat
+     - Eight micro-ops taken by rename in one cycle
+     -
+   * - br_ifu_checker
+     - c_stalled_beat
+     - Micro-ops offered while rename is not ready
+     -
+   * - br_ifu_checker
+     - c_redirect_dir
+     - Back-end redirect, cause DIR
+     -
+   * - br_ifu_checker
+     - c_redirect_target
+     - Back-end redirect, cause TARGET
+     -
+   * - br_ifu_checker
+     - c_redirect_ret
+     - Back-end redirect, cause RET
+     -
+   * - br_ifu_checker
+     - c_redirect_misfetch
+     - Back-end redirect, cause MISFETCH
+     -
+   * - br_ifu_checker
+     - c_redirect_exc
+     - Back-end redirect, cause EXC
+     -
+   * - br_ifu_checker
+     - c_redirect_xret
+     - Back-end redirect, cause XRET
+     -
+   * - br_ifu_checker
+     - c_redirect_replay
+     - Back-end redirect, cause REPLAY
+     -
+   * - br_ifu_checker
+     - c_redirect_on_stall
+     - A redirect while rename stalls an offered beat
+     -
+   * - br_ifu_checker
+     - c_flush_fence_i
+     - fence.i flush accepted
+     -
+   * - br_ifu_checker
+     - c_flush_sfence
+     - sfence.vma flush accepted
+     -
+   * - br_ifu_checker
+     - c_flush_satp
+     - satp write flush accepted
+     -
+   * - br_ifu_checker
+     - c_probe_while_reading
+     - A probe accepted while read data arrives
+     -
+   * - br_ifu_checker
+     - c_probe_while_delivering
+     - A probe accepted while micro-ops are offered
+     -
+   * - br_ifu_checker
+     - c_read_error
+     - An AXI read beat with an error response
+     -
+   * - br_ifu_checker
+     - c_beats_interleaved
+     - Beats of two reads interleaved on the R channel
+     -
+   * - br_ifu_checker
+     - c_walk_fault
+     - A faulting page walk
+     -
+   * - br_ifu_checker
+     - c_walks_both
+     - Demand and prefetch walks outstanding together
+     -
+   * - br_ifu_checker
+     - c_exception_uop
+     - An exception micro-op delivered
+     -
+   * - br_ifu_checker
+     - c_fused_uop
+     - A fused micro-op delivered
+     -
+   * - br_ind_checker
+     - c_override
+     - An ITTAGE or return-stack override
+     -
+   * - br_ind_checker
+     - c_reapply_call
+     - A call re-applied to the repaired return stack
+     -
+   * - br_ind_checker
+     - c_empty_return
+     - A predicted return with the return stack empty
+     -
+   * - br_npc_checker
+     - c_resteer
+     - A P1 resteer of the fast prediction
+     -
+   * - br_npc_checker
+     - c_steal
+     - A P0 cycle taken by training
+     -
+   * - br_npc_checker
+     - c_stall
+     - A block held because the FTQ is full
+     -
+   * - br_pfe_checker
+     - c_present
+     - A block reported present
+     -
+   * - br_pfe_checker
+     - c_partial
+     - A block uncovered from past its start
+     -
+   * - br_pfe_checker
+     - c_disabled
+     - A block reported with the micro-op cache disabled
+     -
+   * - br_pfe_checker
+     - c_squash_report
+     - A report in a squash cycle
+     -
+   * - br_pfe_queue_checker
+     - c_full
+     - All 16 prefetch queue slots in use
+     -
+   * - br_pfe_queue_checker
+     - c_issue_waits
+     - A prefetch held by the instruction cache
+     -
+   * - br_pfe_queue_checker
+     - c_translation_miss
+     - A prefetch translation that misses the ITLB
+     -
+   * - br_sel_checker
+     - c_bypass
+     - A fetch-buffer write bypassing an unpaired window
+     -
+   * - br_sel_checker
+     - c_drop
+     - A window dropped at the fetch buffer
+     -
+   * - br_sel_checker
+     - c_skip
+     - The fetch pointer passing a block with no window read
+     -
+   * - br_tage_checker
+     - c_override_taken
+     - A TAGE override to taken
+     -
+   * - br_tage_checker
+     - c_override_not_taken
+     - A TAGE override to not taken
+     -
+   * - br_tage_checker
+     - c_steal
+     - A P0 cycle taken by TAGE training
+     -
+   * - br_tage_checker
+     - c_train_cond
+     - Training of a conditional branch
+     -
+   * - br_tage_hist_checker
+     - c_restore_with_branch
+     - A history restore that appends the redirecting branch
+     -
+   * - br_uoc_checker
+     - c_fill_beside_hit
+     - A fill written in the cycle of a hit
+     -
+   * - br_uoc_checker
+     - c_u3_backpressure
+     - U3 holding two lines behind the queue
+     -
+   * - br_uopq_checker
+     - c_full_beat
+     - Eight micro-ops leaving the queue in one cycle
+     -
+   * - br_uopq_checker
+     - c_cut
+     - An override cutting queued micro-ops
+     -

@@ -1,17 +1,24 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from an lcov info file."""
+"""Line and branch coverage of the RTL, and the test plan's cover points."""
 
+import argparse
+import glob
+import os
+import re
 import sys
 
 # Required line and branch coverage of the RTL, in percent
 TARGET_PCT = 90.0
 
+COVER = re.compile(r"(\w+)\s*:\s*cover\s+property\b")
+MODULE = re.compile(r"^\s*module\s+(\w+)", re.M)
 
-def main():
-    lines_hit = lines_all = branches_hit = branches_all = 0
+
+def line_branch(info):
+    """Per-file line and branch counts from an lcov info file."""
     per_file = {}
     current = None
-    with open(sys.argv[1]) as handle:
+    with open(info) as handle:
         for line in handle:
             line = line.strip()
             if line.startswith("SF:"):
@@ -26,9 +33,88 @@ def main():
                 stats = per_file.setdefault(current, [0, 0, 0, 0])
                 stats[3] += 1
                 stats[2] += taken not in ("-", "0")
+    return per_file
+
+
+def checker_points(sva_dir):
+    """Every labelled cover property: (file, line) -> (checker module, label)."""
+    points = {}
+    for path in sorted(glob.glob(os.path.join(sva_dir, "*.sv"))):
+        with open(path) as handle:
+            text = handle.read()
+        modules = [(m.start(), m.group(1)) for m in MODULE.finditer(text)]
+        for match in COVER.finditer(text):
+            module = [name for start, name in modules if start < match.start()][-1]
+            line = text.count("\n", 0, match.end()) + 1
+            points[(os.path.basename(path), line)] = (module, match.group(1))
+    return points
+
+
+def plan_points(plan):
+    """Rows of the test plan's cover point table: (checker, label) -> reason."""
+    with open(plan) as handle:
+        lines = handle.read().split("\n")
+    heading = [i for i in range(len(lines) - 1) if lines[i].strip() == "Cover points"
+               and re.fullmatch(r"-{3,}", lines[i + 1].strip())]
+    if not heading:
+        return None
+    start = heading[0] + 2
+    end = next((i for i in range(start, len(lines) - 1)
+                if lines[i].strip() and re.fullmatch(r"[-=~]{3,}", lines[i + 1].strip())), len(lines))
+    rows = []
+    for line in lines[start:end]:
+        if line.startswith("   * - "):
+            rows.append([line[7:]])
+        elif line.rstrip() == "     -" and rows:
+            rows[-1].append("")
+        elif line.startswith("     - ") and rows:
+            rows[-1].append(line[7:])
+        elif line.startswith("       ") and rows:
+            rows[-1][-1] += " " + line.strip()
+    points = {}
+    for cells in rows[1:]:
+        cells = [" ".join(cell.split()) for cell in cells]
+        points[(cells[0], cells[1])] = cells[3] if len(cells) > 3 else ""
+    return points
+
+
+def user_counts(points_file, known):
+    """Hits of each cover point, summed over its instances."""
+    counts = {}
+    with open(points_file) as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            key, _, count = line.rstrip("\n").rpartition("' ")
+            fields = dict(part.split("\x02", 1) for part in key[3:].split("\x01") if "\x02" in part)
+            if not fields.get("page", "").startswith("v_user"):
+                continue
+            where = (os.path.basename(fields.get("f", "")), int(fields.get("l", "0")))
+            # The simulator may place a point on its label's line or on a
+            # later line of a property that spans several
+            point = next((known[(where[0], where[1] + d)] for d in (0, 1, -1, -2, -3)
+                          if (where[0], where[1] + d) in known), None)
+            if point is None:
+                point = ("?", f"{where[0]}:{where[1]}")
+            counts[point] = counts.get(point, 0) + int(count)
+    return counts
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--info", required=True)
+    parser.add_argument("--points", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--sva", default="dv/sva")
+    opts = parser.parse_args()
+    status = 0
+
+    # Lines and branches
+    per_file = line_branch(opts.info)
     if not per_file:
         print("no RTL coverage found")
         return 1
+    lines_hit = lines_all = branches_hit = branches_all = 0
     for name, (lh, la, bh, ba) in sorted(per_file.items()):
         lines_hit += lh
         lines_all += la
@@ -41,8 +127,41 @@ def main():
           f"({branches_hit}/{branches_all})")
     if line_pct < TARGET_PCT or branch_pct < TARGET_PCT:
         print(f"coverage below the {TARGET_PCT:.0f}% target")
+        status = 1
+
+    # Cover points
+    planned = plan_points(opts.plan)
+    if not planned:
+        print(f"no cover point table in {opts.plan}")
         return 1
-    return 0
+    known = checker_points(opts.sva)
+    counts = user_counts(opts.points, known)
+    in_checkers = set(known.values())
+    hit = waived = 0
+    print()
+    for point in sorted(set(planned) | in_checkers | set(counts)):
+        checker, label = point
+        count = counts.get(point, 0)
+        if point not in in_checkers:
+            print(f"FAIL {checker:22s} {label:26s} in the test plan but in no checker")
+            status = 1
+        elif point not in planned:
+            print(f"FAIL {checker:22s} {label:26s} {count:9d}  not in the test plan")
+            status = 1
+        elif point not in counts:
+            print(f"FAIL {checker:22s} {label:26s} not in the coverage data")
+            status = 1
+        elif count > 0:
+            hit += 1
+            print(f"hit  {checker:22s} {label:26s} {count:9d}")
+        elif planned[point]:
+            waived += 1
+            print(f"miss {checker:22s} {label:26s} {count:9d}  {planned[point]}")
+        else:
+            print(f"FAIL {checker:22s} {label:26s} {count:9d}  not hit and no reason given")
+            status = 1
+    print(f"cover points: {hit} hit, {waived} not hit with a reason, of {len(in_checkers)}")
+    return status
 
 
 if __name__ == "__main__":
