@@ -21,4 +21,5 @@ dv/sva/br_uopq_checker.sv
 dv/sva/br_pfe_checker.sv
 dv/sva/br_crit_checker.sv
 dv/sva/br_sel_uoc_checker.sv
+dv/sva/br_uoc_checker.sv
 dv/tb/tb_top.sv
