@@ -33,7 +33,7 @@ def main():
         sys.exit(f"{opts.mutant}: no such mutant")
     row = rows[0]
     name = row["id"].lower()
-    script = next((os.path.join(HERE, name + ext) for ext in (".eqy", ".ys")
+    script = next((os.path.join(HERE, name + ext) for ext in (".eqy", ".ys", ".sby")
                    if os.path.exists(os.path.join(HERE, name + ext))), None)
     if script is None:
         sys.exit(f"{row['id']}: no proof script")
@@ -51,9 +51,23 @@ def main():
         handle.writelines(lines)
     print(f"{row['id']}: {row['path']}:{number} '{row['old']}' -> '{row['new']}'", flush=True)
 
+    # A miter harness instantiates both copies under their own module names
+    module = os.path.splitext(os.path.basename(row["path"]))[0]
+    for copy in ("gold", "gate"):
+        with open(os.path.join(work, copy + ".v")) as handle:
+            text = handle.read()
+        with open(os.path.join(work, copy + "_named.v"), "w") as handle:
+            handle.write(text.replace(f"module {module} ", f"module {module}_{copy} ", 1))
+    for extra in os.listdir(HERE):
+        if extra.startswith(name + "_") and extra.endswith(".sv"):
+            shutil.copy(os.path.join(HERE, extra), work)
+
     # Proof
     if script.endswith(".eqy"):
         command = ["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d", "proof", script]
+    elif script.endswith(".sby"):
+        shutil.copy(script, work)
+        command = ["sby", "-f", os.path.basename(script)]
     else:
         command = ["yosys", "-ql", "proof.log", script]
     status = subprocess.run(command, cwd=work).returncode
