@@ -81,7 +81,7 @@ def run_row(row, root, timeout):
         if lint.returncode != 0:
             return row, "no-build"
         try:
-            proc = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work, stdout=out,
+            proc = subprocess.run(["make", "--no-print-directory"] + row["test"].split(), cwd=work, stdout=out,
                                   stderr=subprocess.STDOUT, timeout=timeout)
             status = "killed" if proc.returncode != 0 else "survived"
         except subprocess.TimeoutExpired:
