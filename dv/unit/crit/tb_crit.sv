@@ -123,7 +123,8 @@ module tb_crit;
     iq_empty <= 1'b0;
   endtask
 
-  // Commit of block ptr with its stall figure, its start one cycle later
+  // Commit of block ptr with its stall figure. The FTQ registers the commit
+  // port, so the block's start reaches tr_start two cycles later.
   task automatic commit(logic [`BR_FTQ_PTR_W-1:0] ptr, int stall, logic [`BR_VA_W-1:0] start);
     @(posedge clk);
     idle_bus();
@@ -134,9 +135,11 @@ module tb_crit;
     @(posedge clk);
     idle_bus();
     s_commit_valid <= 1'b0;
-    tr_start <= start;
+    tr_start <= 'x;
     commit_ptr <= ptr + 1'b1;
-    cycles(4);
+    @(posedge clk);
+    tr_start <= start;
+    cycles(3);
   endtask
 
   // The requests seen since the last check: none, or one at start with cost
