@@ -1324,7 +1324,13 @@ The bypass read is offered only while dm_req_ready is high and br_dec has
 two free descriptor slots, and reads two windows whenever the page allows. No
 request or descriptor is issued in a back-end squash cycle. The merge adds
 the length of each source's youngest instruction before it chooses the
-source, so the expected-PC register does not wait on the head compare. The
+source, so the expected-PC register does not wait on the head compare. A
+fused micro-op does not give the length of its second instruction, so after
+a pair the merge writes the older of the two heads. When the pair ends short
+of its block's end at either length, the next micro-op lies in the pair's
+block, and a head of a younger block waits even when the other source is
+empty. For example, a cache line can end with the pair at the block's first
+uncovered PC while the decoder is still fetching the rest of the block. The
 micro-op queue is a circular buffer of 8 banks by 8 rows. A lane whose pointer equals final_ptr
 with the other wrap bit is offered too: that is a full queue in which every
 block has passed P3.

@@ -190,6 +190,8 @@ module br_sel_merge (
   reg [PTR_W-1:0] expect_ptr_next;
   reg [VA_W-1:0] expect_pc_reg;
   reg [VA_W-1:0] expect_pc_next;
+  reg pair_inside_reg;
+  reg pair_inside_next;
   // Pointer after expect_ptr, kept in flops to select the following block
   reg [PTR_W-1:0] following_ptr_reg;
   wire [PTR_W-1:0] following_ptr_next = br_ptr_inc(expect_ptr_next);
@@ -223,12 +225,19 @@ module br_sel_merge (
   wire d4_next = expect_known_reg && d4_at_ptr && d4_at_pc;
   wire u4_next = expect_known_reg && u4_at_ptr && u4_at_pc;
 
-  // Without an expectation (after a fused pair) the older head goes first
+  // Without an expectation (after a fused pair) the older head goes first.
+  // A pair that ends short of its block's end at either second length is
+  // followed by a micro-op of its own block. A head of a younger block then
+  // waits even when the other source is empty, because the rest of the block
+  // may still be on its way through the other path.
   wire u4_head_older = br_ptr_older(
       u4_head_ptr, d4_head_ptr
   ) || ((u4_head_ptr == d4_head_ptr) && (u4_head_pc < d4_head_pc));
-  wire dec_select = d4_valid[0] && (expect_known_reg ? d4_next : !(u4_valid[0] && u4_head_older));
-  wire uoc_select = u4_valid[0] && !dec_select && (!expect_known_reg || u4_next);
+  wire d4_may_follow = !pair_inside_reg || d4_at_ptr;
+  wire u4_may_follow = !pair_inside_reg || u4_at_ptr;
+  wire dec_select = d4_valid[0] && (expect_known_reg ? d4_next :
+      (d4_may_follow && !(u4_valid[0] && u4_head_older)));
+  wire uoc_select = u4_valid[0] && !dec_select && (expect_known_reg ? u4_next : u4_may_follow);
 
   // Room and handshakes
   wire write_open = !rst && !cut_valid_reg;
@@ -314,11 +323,13 @@ module br_sel_merge (
   wire [OVER_W-1:0] d4_over = d4_rel_end[OVER_W-1:0] - d4_block_end[OVER_W-1:0];
   wire d4_reaches_end = d4_rel_end >= {1'b0, d4_block_end};
   wire d4_past_end = d4_rel_end > {1'b0, d4_block_end};
+  wire d4_inside = d4_rel_end + 7'd2 < {1'b0, d4_block_end};
 
   // U4 does the same for every lane, then picks the last one
   reg [LANES-1:0] u4_brk_lanes;
   reg [LANES-1:0] u4_reaches_lanes;
   reg [LANES-1:0] u4_past_lanes;
+  reg [LANES-1:0] u4_inside_lanes;
   reg [LANES*OVER_W-1:0] u4_over_lanes;
   reg [BASE_W-1:0] lane_base;
   reg [REL_W-1:0] lane_end;
@@ -335,6 +346,7 @@ module br_sel_merge (
       u4_over_lanes[i*OVER_W+:OVER_W] = lane_rel_end[OVER_W-1:0] - lane_end[OVER_W-1:0];
       u4_reaches_lanes[i] = lane_rel_end >= {1'b0, lane_end};
       u4_past_lanes[i] = lane_rel_end > {1'b0, lane_end};
+      u4_inside_lanes[i] = lane_rel_end + 7'd2 < {1'b0, lane_end};
     end
   end
 
@@ -342,10 +354,12 @@ module br_sel_merge (
   wire [OVER_W-1:0] u4_over = u4_over_lanes[u4_last_lane*OVER_W+:OVER_W];
   wire u4_reaches_end = u4_reaches_lanes[u4_last_lane];
   wire u4_past_end = u4_past_lanes[u4_last_lane];
+  wire u4_inside = u4_inside_lanes[u4_last_lane];
 
   wire last_block_brk = dec_write ? d4_block_brk : u4_block_brk;
   wire last_reaches_end = dec_write ? d4_reaches_end : u4_reaches_end;
   wire last_past_end = dec_write ? d4_past_end : u4_past_end;
+  wire last_inside = dec_write ? d4_inside : u4_inside;
   wire [OVER_W-1:0] last_over = dec_write ? d4_over : u4_over;
 
   // The squash point as seen by the expectation, one cycle after the squash
@@ -362,6 +376,7 @@ module br_sel_merge (
 
   // A fused pair's second length is not in the micro-op, so the expectation
   // is dropped after one and the older head is taken until the next write.
+  // Whether the pair can reach its block's end is kept for the select.
   always @* begin
     expect_known_next = expect_known_reg;
     expect_done_next  = expect_done_reg;
@@ -369,10 +384,12 @@ module br_sel_merge (
     expect_over_next  = expect_over_reg;
     expect_ptr_next   = expect_ptr_reg;
     expect_pc_next    = expect_pc_reg;
+    pair_inside_next  = pair_inside_reg;
 
     if (wr_count != {WR_COUNT_W{1'b0}}) begin
-      expect_ptr_next = last_ptr;
-      expect_brk_next = last_block_brk;
+      expect_ptr_next  = last_ptr;
+      expect_brk_next  = last_block_brk;
+      pair_inside_next = last_end && last_fused && last_inside;
       if (!last_end) begin
         expect_known_next = 1'b1;
         expect_done_next  = 1'b0;
@@ -387,7 +404,10 @@ module br_sel_merge (
     end
 
     // After a front-end squash the next micro-op is either still the one
-    // expected, or the first of the block after N
+    // expected, or the first of the block after N. The squash may have moved
+    // the end of the pair's block, so the pair's hold ends.
+    if (cut_valid_reg) pair_inside_next = 1'b0;
+
     if (cut_valid_reg && expect_past_cut) begin
       expect_done_next = 1'b1;
       expect_brk_next  = 1'b1;
@@ -402,6 +422,7 @@ module br_sel_merge (
       expect_over_next  = {OVER_W{1'b0}};
       expect_ptr_next   = br_ptr_inc(sq_ptr);
       expect_pc_next    = sq_target;
+      pair_inside_next  = 1'b0;
     end
   end
 
@@ -414,6 +435,7 @@ module br_sel_merge (
       expect_over_reg   <= {OVER_W{1'b0}};
       expect_ptr_reg    <= {1'b1, LAST_IDX};
       following_ptr_reg <= {PTR_W{1'b0}};
+      pair_inside_reg   <= 1'b0;
     end else begin
       expect_known_reg  <= expect_known_next;
       expect_done_reg   <= expect_done_next;
@@ -421,6 +443,7 @@ module br_sel_merge (
       expect_over_reg   <= expect_over_next;
       expect_ptr_reg    <= expect_ptr_next;
       following_ptr_reg <= following_ptr_next;
+      pair_inside_reg   <= pair_inside_next;
     end
   end
 
