@@ -364,6 +364,19 @@ module tb_top;
     if (end_state == END_REPORT) finish_test();
   end
 
+  // Finished micro-op cache lines and why they were not written, from the
+  // fill path's own per-cycle counts (white-box statistics only)
+  longint fill_finished = 0;
+  longint fill_dropped_full = 0;
+  longint fill_dropped_flush = 0;
+  always @(posedge clk) begin
+    if (!rst) begin
+      fill_finished += u_dut.u_uoc.u_fill.u_gather.lines_finished;
+      fill_dropped_full += u_dut.u_uoc.u_fill.u_gather.lines_full;
+      fill_dropped_flush += u_dut.u_uoc.u_fill.u_gather.lines_flushed;
+    end
+  end
+
   task automatic finish_test();
     check_counters();
     check_window();
@@ -383,6 +396,8 @@ module tb_top;
         "  L2 reads %0d (%0d with errors), probes acknowledged %0d, walks %0d (%0d faulting), stale checks %0d",
         u_l2.reads_done, u_l2.error_replies, u_l2.probes_acked, u_tlb.walks_done, u_tlb.walk_faults,
         board.stale_checked);
+    $display("  micro-op cache lines finished %0d, dropped with the fill buffer full %0d, dropped by a flush %0d",
+             fill_finished, fill_dropped_full, fill_dropped_flush);
     if (board.failed + u_dut.u_checker.failures == 0 && u_backend.pos < exp_pc.size())
       board.fail("test ended before the end of exp.txt", $sformatf("%0d micro-ops", exp_pc.size()), $sformatf(
                  "%0d", u_backend.pos));
