@@ -86,6 +86,13 @@ module br_sel_merge (
   localparam HIGH_W = VA_W - LOW_W;
   localparam [LOW_W:0] INSN_BYTES_RVC = 2;
   localparam [LOW_W:0] INSN_BYTES_FULL = 4;
+  // PC[8:1] places a micro-op within its block and the next two blocks
+  localparam HW_W = 8;
+  // Halfwords from a fused pair's start to its end, by the length of each of
+  // its two instructions
+  localparam [HW_W-1:0] PAIR_HW_RVC_RVC = 8'd2;
+  localparam [HW_W-1:0] PAIR_HW_MIXED = 8'd3;
+  localparam [HW_W-1:0] PAIR_HW_FULL_FULL = 8'd4;
   // Halfwords a 32-bit instruction can reach past its block's end
   localparam OVER_W = 2;
 
@@ -220,15 +227,33 @@ module br_sel_merge (
   wire u4_at_ptr = !expect_done_reg ? (u4_head_ptr == expect_ptr_reg) :
       (following_empty ? (u4_head_ptr == skip_ptr) : (u4_head_ptr == following_ptr));
 
-  wire d4_next = expect_known_reg && d4_at_ptr && d4_at_pc;
-  wire u4_next = expect_known_reg && u4_at_ptr && u4_at_pc;
+  // After a fused pair the next micro-op follows the pair's second
+  // instruction, whose length is unknown, so both ends are candidates: in
+  // the pair's block, in the following block without a break (or the one
+  // after it, when a 32-bit second covers a one-halfword block), or at the
+  // following block's start after a break. A head anywhere else waits, also
+  // when the other source is empty, because that source may still owe the
+  // code in between. Those blocks span far less than 512 bytes, so PC[8:1]
+  // tells the ends apart.
+  reg [HW_W-1:0] pair_short_hw_reg;
+  reg [HW_W-1:0] pair_long_hw_reg;
 
-  // Without an expectation (after a fused pair) the older head goes first
-  wire u4_head_older = br_ptr_older(
-      u4_head_ptr, d4_head_ptr
-  ) || ((u4_head_ptr == d4_head_ptr) && (u4_head_pc < d4_head_pc));
-  wire dec_select = d4_valid[0] && (expect_known_reg ? d4_next : !(u4_valid[0] && u4_head_older));
-  wire uoc_select = u4_valid[0] && !dec_select && (!expect_known_reg || u4_next);
+  wire [HW_W-1:0] d4_head_hw = d4_head_pc[1+:HW_W];
+  wire d4_at_pair = (d4_head_hw == pair_short_hw_reg) || (d4_head_hw == pair_long_hw_reg);
+  wire d4_pair_next = ((d4_head_ptr == expect_ptr_reg) && d4_at_pair) ||
+      ((d4_head_ptr == following_ptr) && (expect_brk_reg ? d4_at_start : d4_at_pair)) ||
+      ((d4_head_ptr == skip_ptr) && !expect_brk_reg && (d4_head_hw == pair_long_hw_reg));
+  wire [HW_W-1:0] u4_head_hw = u4_head_pc[1+:HW_W];
+  wire u4_at_pair = (u4_head_hw == pair_short_hw_reg) || (u4_head_hw == pair_long_hw_reg);
+  wire u4_pair_next = ((u4_head_ptr == expect_ptr_reg) && u4_at_pair) ||
+      ((u4_head_ptr == following_ptr) && (expect_brk_reg ? u4_at_start : u4_at_pair)) ||
+      ((u4_head_ptr == skip_ptr) && !expect_brk_reg && (u4_head_hw == pair_long_hw_reg));
+
+  wire d4_next = expect_known_reg ? (d4_at_ptr && d4_at_pc) : d4_pair_next;
+  wire u4_next = expect_known_reg ? (u4_at_ptr && u4_at_pc) : u4_pair_next;
+
+  wire dec_select = d4_valid[0] && d4_next;
+  wire uoc_select = u4_valid[0] && !dec_select && u4_next;
 
   // Room and handshakes
   wire write_open = !rst && !cut_valid_reg;
@@ -296,6 +321,30 @@ module br_sel_merge (
     end
   end
 
+  // Both possible ends of a fused pair in each lane, in PC[8:1]
+  reg [LANES*HW_W-1:0] d4_short_lanes;
+  reg [LANES*HW_W-1:0] d4_long_lanes;
+  reg [LANES*HW_W-1:0] u4_short_lanes;
+  reg [LANES*HW_W-1:0] u4_long_lanes;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      d4_short_lanes[i*HW_W+:HW_W] = d4_pc_lanes[i*VA_W+1+:HW_W] +
+          (d4_uop_lanes[i*UOP_W+`BR_UOP_RVC] ? PAIR_HW_RVC_RVC : PAIR_HW_MIXED);
+      d4_long_lanes[i*HW_W+:HW_W] = d4_pc_lanes[i*VA_W+1+:HW_W] +
+          (d4_uop_lanes[i*UOP_W+`BR_UOP_RVC] ? PAIR_HW_MIXED : PAIR_HW_FULL_FULL);
+      u4_short_lanes[i*HW_W+:HW_W] = u4_pc[i*VA_W+1+:HW_W] +
+          (u4_uop[i*UOP_W+`BR_UOP_RVC] ? PAIR_HW_RVC_RVC : PAIR_HW_MIXED);
+      u4_long_lanes[i*HW_W+:HW_W] = u4_pc[i*VA_W+1+:HW_W] +
+          (u4_uop[i*UOP_W+`BR_UOP_RVC] ? PAIR_HW_MIXED : PAIR_HW_FULL_FULL);
+    end
+  end
+
+  wire [HW_W-1:0] pair_short_hw = dec_write ? d4_short_lanes[d4_last_lane*HW_W+:HW_W] :
+      u4_short_lanes[u4_last_lane*HW_W+:HW_W];
+  wire [HW_W-1:0] pair_long_hw = dec_write ? d4_long_lanes[d4_last_lane*HW_W+:HW_W] :
+      u4_long_lanes[u4_last_lane*HW_W+:HW_W];
+
   wire [VA_W-1:0] d4_resume_pc = d4_resume_lanes[d4_last_lane*VA_W+:VA_W];
   wire [VA_W-1:0] u4_resume_pc = u4_resume_lanes[u4_last_lane*VA_W+:VA_W];
   wire [VA_W-1:0] resume_pc = dec_write ? d4_resume_pc : u4_resume_pc;
@@ -361,7 +410,8 @@ module br_sel_merge (
   );
 
   // A fused pair's second length is not in the micro-op, so the expectation
-  // is dropped after one and the older head is taken until the next write.
+  // is dropped after one and the pair's two possible ends are taken until
+  // the next write.
   always @* begin
     expect_known_next = expect_known_reg;
     expect_done_next  = expect_done_reg;
@@ -389,6 +439,7 @@ module br_sel_merge (
     // After a front-end squash the next micro-op is either still the one
     // expected, or the first of the block after N
     if (cut_valid_reg && expect_past_cut) begin
+      expect_known_next = 1'b1;
       expect_done_next = 1'b1;
       expect_brk_next  = 1'b1;
       expect_over_next = {OVER_W{1'b0}};
@@ -426,6 +477,10 @@ module br_sel_merge (
 
   always @(posedge clk) begin
     expect_pc_reg <= expect_pc_next;
+    if (wr_count != {WR_COUNT_W{1'b0}}) begin
+      pair_short_hw_reg <= pair_short_hw;
+      pair_long_hw_reg  <= pair_long_hw;
+    end
   end
 
   assign cnt_uops_dec = dec_write ? d4_count : {WR_COUNT_W{1'b0}};
