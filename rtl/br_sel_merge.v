@@ -97,8 +97,6 @@ module br_sel_merge (
   localparam OVER_W = 2;
 
   integer i;
-  integer level;
-  integer bit_index;
 
   // PC of the instruction after the one at pc. The upper bits take a
   // log-depth increment, because synthesis made a ripple chain of a plain
@@ -108,6 +106,8 @@ module br_sel_merge (
     input rvc;
     reg [LOW_W:0] low;
     reg [HIGH_W-1:0] ones;
+    integer level;
+    integer bit_index;
     begin
       low  = {1'b0, pc[LOW_W-1:0]} + (rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
       ones = pc[VA_W-1:LOW_W];
