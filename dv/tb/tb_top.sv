@@ -371,9 +371,9 @@ module tb_top;
   longint fill_dropped_flush = 0;
   always @(posedge clk) begin
     if (!rst) begin
-      fill_finished += u_dut.u_uoc.u_fill.u_gather.lines_finished;
-      fill_dropped_full += u_dut.u_uoc.u_fill.u_gather.lines_full;
-      fill_dropped_flush += u_dut.u_uoc.u_fill.u_gather.lines_flushed;
+      fill_finished += longint'(u_dut.u_uoc.u_fill.u_gather.lines_finished);
+      fill_dropped_full += longint'(u_dut.u_uoc.u_fill.u_gather.lines_full);
+      fill_dropped_flush += longint'(u_dut.u_uoc.u_fill.u_gather.lines_flushed);
     end
   end
 
