@@ -711,4 +711,42 @@ this table disagree on the list.
    * - br_uopq_checker
      - c_cut
      - An override cutting queued micro-ops
+     - Not reached by the programs since the register stage after U3, which
+       makes a block's first queue write come after its P3. The selector unit
+       test cuts queued entries and checks that it did (make unit-sel).
+   * - br_dec_checker
+     - c_pd_load_squashed
+     - A squash in the cycle a predecode correction is loaded
+     -
+   * - br_dec_checker
+     - c_pd_fire_squashed
+     - An older squash on the bus while a correction is held
+     -
+   * - br_icache_checker
+     - c_victim_masked
+     - A fill victim chosen away from ways other lines in flight hold
+     -
+   * - br_icache_checker
+     - c_pf_refused
+     - A prefetch refused at allocation because its line is already held
+     -
+   * - br_icache_checker
+     - c_dm_owed
+     - A prefetch held off while a demand miss is owed the next free MSHR
+     -
+   * - br_pfe_queue_checker
+     - c_page_wrap
+     - A block's second line that starts a new 4 KiB page
+     -
+   * - br_sel_checker
+     - c_u4_full
+     - U4 holding two lines while U3 offers a third
+     -
+   * - br_uoc_checker
+     - c_fills_back_to_back
+     - Fill writes in two cycles in a row
+     -
+   * - br_uoc_checker
+     - c_lookup_after_kill
+     - A U1 lookup of the set whose fill was just dropped
      -
