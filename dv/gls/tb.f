@@ -1,4 +1,5 @@
 +incdir+rtl
++define+BR_GATE_LEVEL
 dv/gls/br_ifu_netlist.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_scoreboard.sv

@@ -365,10 +365,12 @@ module tb_top;
   end
 
   // Finished micro-op cache lines and why they were not written, from the
-  // fill path's own per-cycle counts (white-box statistics only)
+  // fill path's own per-cycle counts (white-box statistics only, so a
+  // gate-level run leaves them at zero)
   longint fill_finished = 0;
   longint fill_dropped_full = 0;
   longint fill_dropped_flush = 0;
+`ifndef BR_GATE_LEVEL
   always @(posedge clk) begin
     if (!rst) begin
       fill_finished += longint'(u_dut.u_uoc.u_fill.u_gather.lines_finished);
@@ -376,6 +378,7 @@ module tb_top;
       fill_dropped_flush += longint'(u_dut.u_uoc.u_fill.u_gather.lines_flushed);
     end
   end
+`endif
 
   task automatic finish_test();
     check_counters();
