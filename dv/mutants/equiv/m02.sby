@@ -1,18 +1,15 @@
-[tasks]
-unique
-miter
-
 [options]
 mode prove
 depth 1
 
 [engines]
-smtbmc --nomem yices
+smtbmc bitwuzla
 
 [script]
-unique: read_slang gold_named.v gate_named.v m02_miter.sv --top m02_miter
-miter: read_slang -D UNIQUE_PROVED gold_named.v gate_named.v m02_miter.sv --top m02_miter
+read_slang gold_named.v gate_named.v m02_miter.sv --top m02_miter
 prep -top m02_miter
+memory_map
+opt -keepdc
 
 [files]
 br_defs.vh ../../../rtl/br_defs.vh
