@@ -1,5 +1,8 @@
 // Brora-IFU top: decoupled predictor, fetch target queue, instruction
-// cache with ITLB, decoder and micro-op queue. Units are joined by name.
+// cache with ITLB, decoder and micro-op queue, joined by name. The back end's
+// redirect, commit, privilege and satp inputs pass one register stage before
+// any unit sees them. Only the micro-op output looks at the redirect port
+// itself, so that nothing is offered in the redirect cycle or the one after.
 `include "br_defs.vh"
 
 module br_ifu (
@@ -334,13 +337,96 @@ module br_ifu (
   wire [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_windows;
   wire [   `BR_UOC_COST_W-1:0]  prio_cost;
 
-  // Flush routing: fetch from the redirect target waits for the flush
-  assign flush_fencei = s_flush_valid && (s_flush_kind == `BR_FLUSH_FENCEI);
-  assign flush_sfence = s_flush_valid && (s_flush_kind == `BR_FLUSH_SFENCE);
-  assign flush_satp = s_flush_valid && (s_flush_kind == `BR_FLUSH_SATP);
+  // Registered back-end requests
+  reg                           redirect_valid_reg;
+  reg  [   `BR_FTQ_IDX_W-1:0]   redirect_ftq_reg;
+  reg  [       `BR_OFF_W-1:0]   redirect_offset_reg;
+  reg                           redirect_keep_reg;
+  reg  [        `BR_XLEN-1:0]   redirect_target_reg;
+  reg  [  `BR_CAUSE_RD_W-1:0]   redirect_cause_reg;
+  reg                           redirect_taken_reg;
+  reg  [       `BR_BRT_W-1:0]   redirect_type_reg;
+  reg                           redirect_rvc_reg;
+  reg                           commit_valid_reg;
+  reg  [   `BR_FTQ_IDX_W-1:0]   commit_ftq_reg;
+  reg  [       `BR_OFF_W-1:0]   commit_offset_reg;
+  reg                           commit_br_valid_reg;
+  reg  [       `BR_BRT_W-1:0]   commit_type_reg;
+  reg                           commit_rvc_reg;
+  reg                           commit_taken_reg;
+  reg  [        `BR_VA_W-1:0]   commit_target_reg;
+  reg                           commit_mispred_reg;
+  reg  [                 6:0]   commit_stall_reg;
+  reg  [      `BR_PRIV_W-1:0]   priv_reg;
+  reg  [        `BR_XLEN-1:0]   satp_reg;
+  reg                           flush_seen_reg;
+
+  // Micro-op output mask
+  wire                          uop_hold;
+  wire [       `BR_LANES-1:0]   sel_uop_valid;
+  wire                          sel_uop_ready;
+  wire                          flush_valid;
+
+  // Redirect and commit ports
+  always @(posedge clk) begin
+    if (rst) begin
+      redirect_valid_reg <= 1'b0;
+      commit_valid_reg   <= 1'b0;
+    end else begin
+      redirect_valid_reg <= s_redirect_valid;
+      commit_valid_reg   <= s_commit_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    redirect_ftq_reg    <= s_redirect_ftq;
+    redirect_offset_reg <= s_redirect_offset;
+    redirect_keep_reg   <= s_redirect_keep;
+    redirect_target_reg <= s_redirect_target;
+    redirect_cause_reg  <= s_redirect_cause;
+    redirect_taken_reg  <= s_redirect_taken;
+    redirect_type_reg   <= s_redirect_type;
+    redirect_rvc_reg    <= s_redirect_rvc;
+    commit_ftq_reg      <= s_commit_ftq;
+    commit_offset_reg   <= s_commit_offset;
+    commit_br_valid_reg <= s_commit_br_valid;
+    commit_type_reg     <= s_commit_type;
+    commit_rvc_reg      <= s_commit_rvc;
+    commit_taken_reg    <= s_commit_taken;
+    commit_target_reg   <= s_commit_target;
+    commit_mispred_reg  <= s_commit_mispred;
+    commit_stall_reg    <= s_commit_stall;
+  end
+
+  // Privilege and satp change together with a redirect, so they are delayed
+  // with it. Otherwise the wrong path would run a cycle under the new mode.
+  always @(posedge clk) begin
+    priv_reg <= priv;
+    satp_reg <= satp;
+  end
+
+  // Micro-op output. The queue still holds the squashed path until the
+  // registered redirect empties it, so lanes are masked in both cycles, and
+  // the queue is not popped then.
+  assign uop_hold = s_redirect_valid || redirect_valid_reg;
+  assign m_uop_valid = sel_uop_valid & {`BR_LANES{!uop_hold}};
+  assign sel_uop_ready = m_uop_ready && !uop_hold;
+
+  // Flush routing. The units see a flush from the cycle after it is raised,
+  // so it never completes before the redirect that came with it is applied.
+  // Fetch is held from the first cycle.
+  always @(posedge clk) begin
+    if (rst) flush_seen_reg <= 1'b0;
+    else flush_seen_reg <= s_flush_valid && !s_flush_ready;
+  end
+
+  assign flush_valid = s_flush_valid && flush_seen_reg;
+  assign flush_fencei = flush_valid && (s_flush_kind == `BR_FLUSH_FENCEI);
+  assign flush_sfence = flush_valid && (s_flush_kind == `BR_FLUSH_SFENCE);
+  assign flush_satp = flush_valid && (s_flush_kind == `BR_FLUSH_SATP);
   assign s_flush_ready = (flush_fencei && fencei_ready) || (flush_sfence && sfence_ready) ||
       (flush_satp && satp_flush_ready);
-  assign flush_all = s_flush_valid && s_flush_ready;
+  assign flush_all = s_flush_ready;
 
   br_npc u_npc (
       .clk        (clk),
@@ -478,14 +564,14 @@ module br_ifu (
       .enq_target       (enq_target),
       .enq_meta         (enq_meta),
       .tail_ptr         (tail_ptr),
-      .s_redirect_valid (s_redirect_valid),
-      .s_redirect_ftq   (s_redirect_ftq),
-      .s_redirect_offset(s_redirect_offset),
-      .s_redirect_keep  (s_redirect_keep),
-      .s_redirect_target(s_redirect_target),
-      .s_redirect_taken (s_redirect_taken),
-      .s_redirect_type  (s_redirect_type),
-      .s_redirect_rvc   (s_redirect_rvc),
+      .s_redirect_valid (redirect_valid_reg),
+      .s_redirect_ftq   (redirect_ftq_reg),
+      .s_redirect_offset(redirect_offset_reg),
+      .s_redirect_keep  (redirect_keep_reg),
+      .s_redirect_target(redirect_target_reg),
+      .s_redirect_taken (redirect_taken_reg),
+      .s_redirect_type  (redirect_type_reg),
+      .s_redirect_rvc   (redirect_rvc_reg),
       .pd_valid         (pd_valid),
       .pd_ptr           (pd_ptr),
       .pd_rel           (pd_rel),
@@ -521,15 +607,15 @@ module br_ifu (
       .fetch_uncovered  (fetch_uncovered),
       .fetch_adv        (fetch_adv),
       .final_ptr        (final_ptr),
-      .s_commit_valid   (s_commit_valid),
-      .s_commit_ftq     (s_commit_ftq),
-      .s_commit_offset  (s_commit_offset),
-      .s_commit_br_valid(s_commit_br_valid),
-      .s_commit_type    (s_commit_type),
-      .s_commit_rvc     (s_commit_rvc),
-      .s_commit_taken   (s_commit_taken),
-      .s_commit_target  (s_commit_target),
-      .s_commit_mispred (s_commit_mispred),
+      .s_commit_valid   (commit_valid_reg),
+      .s_commit_ftq     (commit_ftq_reg),
+      .s_commit_offset  (commit_offset_reg),
+      .s_commit_br_valid(commit_br_valid_reg),
+      .s_commit_type    (commit_type_reg),
+      .s_commit_rvc     (commit_rvc_reg),
+      .s_commit_taken   (commit_taken_reg),
+      .s_commit_target  (commit_target_reg),
+      .s_commit_mispred (commit_mispred_reg),
       .tr_valid         (tr_valid),
       .tr_start         (tr_start),
       .tr_br_valid      (tr_br_valid),
@@ -565,12 +651,12 @@ module br_ifu (
       .lm_ptr           (lm_ptr),
       .lm_pc            (lm_pc),
       .uop_valid        (m_uop_valid),
-      .uop_ready        (m_uop_ready),
+      .uop_ready        (sel_uop_ready),
       .uop_data         (m_uop_data),
       .uop_ftq          (m_uop_ftq),
       .uop_pc           (m_uop_pc),
-      .priv             (priv),
-      .satp_mode        (satp[`BR_SATP_MODE])
+      .priv             (priv_reg),
+      .satp_mode        (satp_reg[`BR_SATP_MODE])
   );
 
   br_sel u_sel (
@@ -659,11 +745,11 @@ module br_ifu (
       .ud_uop         (ud_uop),
       .ud_ready       (ud_ready),
       .ud_flush       (ud_flush),
-      .m_uop_valid    (m_uop_valid),
+      .m_uop_valid    (sel_uop_valid),
       .m_uop_data     (m_uop_data),
       .m_uop_ftq      (m_uop_ftq),
       .m_uop_pc       (m_uop_pc),
-      .m_uop_ready    (m_uop_ready),
+      .m_uop_ready    (sel_uop_ready),
       .iq_empty       (iq_empty),
       .cnt_uops_dec   (cnt_uops_dec),
       .cnt_uops_uoc   (cnt_uops_uoc),
@@ -760,8 +846,8 @@ module br_ifu (
   br_itlb u_itlb (
       .clk              (clk),
       .rst              (rst),
-      .priv             (priv),
-      .satp             (satp),
+      .priv             (priv_reg),
+      .satp             (satp_reg),
       .dl_valid         (dl_valid),
       .dl_vpn           (dl_vpn),
       .dl_hit           (dl_hit),
@@ -800,7 +886,7 @@ module br_ifu (
   br_uoc u_uoc (
       .clk          (clk),
       .rst          (rst),
-      .priv         (priv),
+      .priv         (priv_reg),
       .enable       (ctrl_uoc_enable),
       .ul_valid     (ul_valid),
       .ul_pc        (ul_pc),
@@ -903,13 +989,13 @@ module br_ifu (
       .sq_valid         (sq_valid),
       .sq_ptr           (sq_ptr),
       .sq_backend       (sq_backend),
-      .s_redirect_cause (s_redirect_cause),
-      .s_redirect_type  (s_redirect_type),
+      .s_redirect_cause (redirect_cause_reg),
+      .s_redirect_type  (redirect_type_reg),
       .uop_valid        (m_uop_valid[0]),
       .iq_empty         (iq_empty),
-      .s_commit_valid   (s_commit_valid),
-      .s_commit_ftq     (s_commit_ftq),
-      .s_commit_stall   (s_commit_stall),
+      .s_commit_valid   (commit_valid_reg),
+      .s_commit_ftq     (commit_ftq_reg),
+      .s_commit_stall   (commit_stall_reg),
       .commit_ptr       (commit_ptr),
       .tr_start         (tr_start),
       .crit_fe_thresh   (crit_fe_thresh),
@@ -928,14 +1014,14 @@ module br_ifu (
   assign cnt_add[`BR_CNT_UOC_LOOKUPS*4+:4] = {3'd0, cnt_uoc_lookups};
   assign cnt_add[`BR_CNT_UOC_HITS*4+:4] = {3'd0, cnt_uoc_hits};
   assign cnt_add[`BR_CNT_EARLY_WAKES*4+:4] = {3'd0, cnt_early_wake};
-  assign cnt_add[`BR_CNT_EMPTY_CYCLES*4+:4] = {3'd0, cnt_empty};
-  assign cnt_add[`BR_CNT_SQ_DIR*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_DIR)};
-  assign cnt_add[`BR_CNT_SQ_TARGET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_TARGET)};
-  assign cnt_add[`BR_CNT_SQ_RET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_RET)};
-  assign cnt_add[`BR_CNT_SQ_MISFETCH*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_MISFETCH)};
-  assign cnt_add[`BR_CNT_SQ_EXC*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_EXC)};
-  assign cnt_add[`BR_CNT_SQ_XRET*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_XRET)};
-  assign cnt_add[`BR_CNT_SQ_REPLAY*4+:4] = {3'd0, s_redirect_valid && (s_redirect_cause == `BR_RD_REPLAY)};
+  assign cnt_add[`BR_CNT_EMPTY_CYCLES*4+:4] = {3'd0, cnt_empty || (uop_hold && iq_empty)};
+  assign cnt_add[`BR_CNT_SQ_DIR*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_DIR)};
+  assign cnt_add[`BR_CNT_SQ_TARGET*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_TARGET)};
+  assign cnt_add[`BR_CNT_SQ_RET*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_RET)};
+  assign cnt_add[`BR_CNT_SQ_MISFETCH*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_MISFETCH)};
+  assign cnt_add[`BR_CNT_SQ_EXC*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_EXC)};
+  assign cnt_add[`BR_CNT_SQ_XRET*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_XRET)};
+  assign cnt_add[`BR_CNT_SQ_REPLAY*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_REPLAY)};
   assign cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)};
   assign cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_PREDECODE)};
   assign cnt_add[`BR_CNT_CYCLES*4+:4] = 4'd0;

@@ -367,8 +367,10 @@ module br_ftq_checker #(
   a_squash_source :
   assert property (@(posedge clk) disable iff (rst)
       sq_valid |-> (s_redirect_valid || pd_held_live || (ov_valid && ov_live)));
+  // The redirect register can still hold a redirect from before a reset in
+  // the reset cycle, where the queue ignores it
   a_squash_redirect :
-  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> sq_valid);
+  assert property (@(posedge clk) disable iff (rst) !rst && s_redirect_valid |-> sq_valid);
 
   // A held correction is applied in the next cycle unless an older squash
   // or a redirect takes the bus, and an override never wins over it in the
@@ -383,10 +385,10 @@ module br_ftq_checker #(
   // A redirect takes the bus, and it is never younger than a held
   // correction, because the decoder and U3 hold back the younger work
   a_redirect_first :
-  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> sq_backend);
+  assert property (@(posedge clk) disable iff (rst) !rst && s_redirect_valid |-> sq_backend);
   a_redirect_oldest :
   assert property (@(posedge clk) disable iff (rst || allow_young_redirect)
-      (s_redirect_valid && pd_held_live) |-> redirect_before_pd);
+      (!rst && s_redirect_valid && pd_held_live) |-> redirect_before_pd);
   // An override of a block whose end is not a branch is never applied
   a_override_not_branch :
   assert property (@(posedge clk) disable iff (rst)
@@ -432,16 +434,16 @@ module br_ftq_checker #(
   // block that was fetched and passed P3
   a_redirect_live :
   assert property (@(posedge clk) disable iff (rst)
-      (s_redirect_valid && count != 0) |-> redirect_live);
+      (!rst && s_redirect_valid && count != 0) |-> redirect_live);
   // disable iff reads the reset after the edge, so at the end of a reset it
   // would check the reset cycle itself. The reset is sampled with the other
   // terms instead.
   a_commit_live :
   assert property (@(posedge clk) (!rst && commit_held) |-> commit_now);
   a_commit_fetched :
-  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (port_commit_seq < fetch_seq));
+  assert property (@(posedge clk) disable iff (rst) !rst && s_commit_valid |-> (port_commit_seq < fetch_seq));
   a_commit_final :
-  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (port_commit_seq < final_seq));
+  assert property (@(posedge clk) disable iff (rst) !rst && s_commit_valid |-> (port_commit_seq < final_seq));
   a_training :
   assert property (@(posedge clk) disable iff (rst) tr_valid == $past(commit_now));
   a_same_index :

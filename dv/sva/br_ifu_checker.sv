@@ -83,6 +83,10 @@ module br_ifu_checker (
     input wire [`BR_REG_DATA_W-1:0] s_reg_wdata,
     input wire                      s_reg_rvalid,
     input wire [`BR_REG_DATA_W-1:0] s_reg_rdata
+`ifndef BR_GATE_LEVEL
+    ,
+    input wire sel_uop_ready
+`endif
 );
 
   localparam [15:0] PROBE_ACK_BOUND = 16'd256;
@@ -104,6 +108,7 @@ module br_ifu_checker (
   reg  [                        1:0] walks_open                                       [0:1];
   reg                                reg_read_taken;
   reg                                uop_stalled;
+  reg                                redirect_seen;
   reg  [              `BR_LANES-1:0] stalled_valid;
   reg  [    `BR_LANES*`BR_UOP_W-1:0] stalled_data;
   reg  [`BR_LANES*`BR_FTQ_IDX_W-1:0] stalled_ftq;
@@ -162,6 +167,7 @@ module br_ifu_checker (
       walks_open[1] <= 0;
       reg_read_taken <= 0;
       uop_stalled <= 0;
+      redirect_seen <= 0;
     end else begin
       // A flush raised with its redirect keeps the new path out until ready
       if (s_flush_ready) flush_hold <= 0;
@@ -179,7 +185,8 @@ module br_ifu_checker (
 
       reg_read_taken <= s_reg_valid && s_reg_ready && !s_reg_write;
 
-      uop_stalled <= m_uop_valid[0] && !m_uop_ready && !s_redirect_valid;
+      uop_stalled <= m_uop_valid[0] && !m_uop_ready;
+      redirect_seen <= s_redirect_valid;
       stalled_valid <= m_uop_valid;
       stalled_data <= m_uop_data;
       stalled_ftq <= m_uop_ftq;
@@ -233,13 +240,29 @@ module br_ifu_checker (
   assert property (@(posedge clk) disable iff (rst) ftq_in_range(m_uop_valid, m_uop_ftq))
   else report("a_uop_ftq_range");
 
-  // A reset drops the stalled lanes. The edge where a one-cycle reset falls
-  // samples rst high while disable iff already sees it low.
+  // A reset or a redirect drops the stalled lanes. The edge where a one-cycle
+  // reset falls samples rst high while disable iff already sees it low.
   a_uop_stable :
-  assert property (@(posedge clk) disable iff (rst) !rst && uop_stalled |-> lanes_kept(
+  assert property (@(posedge clk) disable iff (rst) !rst && uop_stalled && !s_redirect_valid |-> lanes_kept(
       stalled_valid, m_uop_valid, stalled_data, m_uop_data, stalled_ftq, m_uop_ftq, stalled_pc, m_uop_pc
   ))
   else report("a_uop_stable");
+
+  // Redirect mask
+  a_uop_quiet_in_redirect :
+  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> m_uop_valid == 0)
+  else report("a_uop_quiet_in_redirect");
+
+  a_uop_quiet_after_redirect :
+  assert property (@(posedge clk) disable iff (rst) redirect_seen |-> m_uop_valid == 0)
+  else report("a_uop_quiet_after_redirect");
+
+`ifndef BR_GATE_LEVEL
+  // Nothing is popped from the micro-op queue while the lanes are masked
+  a_queue_held_in_redirect :
+  assert property (@(posedge clk) disable iff (rst) s_redirect_valid || redirect_seen |-> !sel_uop_ready)
+  else report("a_queue_held_in_redirect");
+`endif
 
   a_uop_held_by_flush :
   assert property (@(posedge clk) disable iff (rst) flush_hold |-> m_uop_valid == 0)
@@ -373,7 +396,7 @@ module br_ifu_checker (
   c_redirect_replay :
   cover property (@(posedge clk) disable iff (rst) s_redirect_valid && s_redirect_cause == 6);
   c_redirect_on_stall :
-  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && m_uop_valid[0] && !m_uop_ready);
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && uop_stalled);
   c_flush_fence_i :
   cover property (@(posedge clk) disable iff (rst) s_flush_valid && s_flush_ready && s_flush_kind == 0);
   c_flush_sfence :

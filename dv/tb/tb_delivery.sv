@@ -187,8 +187,9 @@ module tb_delivery (
           delivered_pc.push_back({{16{m_uop_pc[lane*`BR_VA_W+47]}}, m_uop_pc[lane*`BR_VA_W+:`BR_VA_W]});
       end
 
-      // Writes in the cycle after the redirect may still come from the squashed path
-      if (ep_state != EP_IDLE && cycle > ep_start + 1) begin
+      // The front end applies the redirect a cycle after the port, so writes
+      // counted in the two cycles after it may still come from the squashed path
+      if (ep_state != EP_IDLE && cycle > ep_start + 2) begin
         case (ep_state)
           EP_FIRST:
           if (from_uoc != 0 || from_dec != 0) begin
