@@ -58,7 +58,7 @@ iq_empty               in    1       The back end's issue queue is empty.
 
 A beat transfers when ``m_uop_ready`` is high and ``m_uop_valid[0]`` is high.
 While ready is low the valid lanes and their contents stay unchanged, except
-that a back-end redirect withdraws them in the cycle after it is received.
+that a redirect withdraws them in the cycle it is received.
 Lanes never shrink while stalled, but more lanes may become valid.
 
 A micro-op is offered only after its block and every older block have passed
@@ -107,9 +107,11 @@ Code     Cause     keep    Use
 A redirect removes every micro-op that is younger than the resolving
 instruction (and the instruction itself when keep is 0), wherever it is inside
 the front end, and the micro-ops offered on ``m_uop`` in the same cycle. The
-back end sends a redirect only for an instruction it has received. The first
-micro-op of the new path is offered no earlier than the cycle after the
-redirect.
+back end sends a redirect only for an instruction it has received. No
+micro-op is offered in the cycle of a redirect or in the cycle after it. When
+the target hits either cache, the first micro-op of the new path is written
+into the micro-op queue six cycles after the redirect and offered from the
+seventh.
 
 Commit
 ~~~~~~
@@ -137,8 +139,9 @@ s_commit_stall        in    7      Back-end stall cycles of the resteer whose
 A block whose every micro-op was squashed never commits (for example a
 block that holds only the tail of an instruction from the block before), so
 the commit of block N also retires every older block still in the queue. A
-block that was redirected commits once, with the resolved outcome. The
-commit is registered on arrival and takes effect in the next cycle. The commit of block N and
+block that was redirected commits once, with the resolved outcome. A commit
+takes effect two cycles after it arrives, and always after a redirect
+received in the same or the previous cycle. The commit of block N and
 a redirect naming N can arrive in the same cycle only if the redirect's
 instruction is in N and N is the commit block, which the back end never does:
 it redirects before it commits the resolving instruction. The front end still
@@ -163,7 +166,7 @@ s_flush_asid          in    16     That ASID.
 The back end raises a flush in the same cycle as the REPLAY redirect (keep 1)
 past the fencing instruction. No block from the redirect target is fetched
 before the flush completes, so every byte after the fence is read under the
-new state.
+new state. ``s_flush_ready`` is never high in the first cycle of a request.
 
 =========== ==================== ================ =============== =====================================
 Flush       Instruction cache    Micro-op cache   ITLB            In flight
@@ -271,7 +274,8 @@ satp         in    64     MODE (0 Bare, 8 Sv39, 9 Sv48), ASID, PPN.
 ============ ===== ====== =====================================================
 
 Both may change only together with a redirect (a trap, a trap return or a
-satp write with its flush). In M-mode and in Bare mode fetch is not
+satp write with its flush), and the front end applies the change with that
+redirect. In M-mode and in Bare mode fetch is not
 translated, and a VA with any of bits 47:44 set raises an instruction access
 fault. Under Sv39, VA[47:39] must all equal VA[38], otherwise the fetch
 raises an instruction page fault. The 64-bit redirect target must be the sign

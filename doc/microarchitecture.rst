@@ -8,7 +8,7 @@ fetch pointer and sends the blocks to the decoder path: the instruction cache
 turns them into micro-ops, and br_sel writes those into the 64-entry micro-op
 queue that drives ``m_uop``. When the decoder path is idle, the block in the
 predictor's P0 stage is read from the instruction cache in the same cycle
-(the bypass read), so a redirect reaches the micro-op queue in five cycles.
+(the bypass read), so a redirect reaches the micro-op queue in six cycles.
 The probe (br_pfe) looks each new block up in the micro-op cache (br_uoc),
 which then serves present code eight micro-ops per cycle while the decoder
 is woken for the first code it does not hold. br_pfe also prefetches that
@@ -46,8 +46,9 @@ D4       Micro-op formatting. Holds its output while the queue does not
          take it, and stalls D1 to D3 behind it.
 ======== ==================================================================
 
-A redirect received in cycle 0 loads the P0 PC, so P0 runs in cycle 1, the
-bypass data reaches D1 in cycle 2 and D4 writes the micro-op queue in cycle 5.
+A redirect received in cycle 0 is registered and squashes in cycle 1, which
+loads the P0 PC, so P0 runs in cycle 2, the bypass data reaches D1 in cycle 3
+and D4 writes the micro-op queue in cycle 6.
 
 FTQ pointers and ages
 ---------------------
@@ -62,11 +63,91 @@ the block's start window base, ``rel = (VA[5:1] - {start[5], 4'b0}) mod 32``,
 extended to six bits for the halfwords of a crossing instruction past the
 second window (32 to 34).
 
+Redirect port
+-------------
+
+The redirect reaches the units through one register stage in br_ifu. The
+commit port, ``priv`` and ``satp`` pass the same stage, and a flush is shown
+to the units one cycle after it is raised. The units therefore see the back
+end's requests in the order and spacing in which they were sent, one cycle
+later, and the squash bus starts from flops. Before this stage the redirect
+port reached the decoder's D1 position and the FTQ read words through the
+squash select, about 1.2 ns over the clock.
+
+==================== ================ ===========================================
+Register             Port             Used by
+==================== ================ ===========================================
+redirect_*_reg       s_redirect_*     br_ftq, br_crit (cause and type), the SQ_*
+                                      event counters
+commit_*_reg         s_commit_*       br_ftq, br_crit
+priv_reg, satp_reg   priv, satp       br_ftq, br_itlb, br_uoc
+flush_seen_reg       s_flush_valid    Flush routing to br_icache, br_itlb,
+                                      br_uoc and br_pfe
+==================== ================ ===========================================
+
+The micro-op output is the only logic that still looks at the port. Say the
+redirect arrives in cycle 0. The back end drops whatever is offered in cycle
+0, and in cycle 1 the micro-op queue still holds the squashed path, because
+the registered squash empties it only at the end of cycle 1. br_ifu masks
+``m_uop_valid`` in both cycles and holds the queue's ready low, so nothing
+is popped, nothing reaches br_ftq_pair or br_crit as delivered, and
+EMPTY_CYCLES counts both cycles as empty while ``iq_empty`` is high. Between
+the port and the squash the front end runs one more cycle on the wrong path.
+All of that work is younger than the resolving instruction, so the squash in
+cycle 1 removes it like any other.
+
+The cases where the extra cycle meets other events:
+
+* Latency. A target that hits either cache is written into the micro-op
+  queue in cycle 6 instead of 5 and can be offered in cycle 7.
+* Commit in the cycle after the redirect. The back end may commit block N in
+  cycle 1 after a redirect into N in cycle 0. The commit is delayed with the
+  redirect, so br_ftq applies the squash in cycle 1 and the commit, which
+  br_ftq_commit registers again, in cycle 3. A commit of N in the redirect
+  cycle itself stays a back-end fault, flagged at the ports by the br_ifu
+  checker and inside by the br_ftq checker. Freeing an entry now takes two
+  cycles, which the 24 entries absorb.
+* A second redirect in cycle 1 squashes in cycle 2 and keeps the output
+  masked through cycle 2. An older one cuts further back and rewrites its own
+  block. A younger one names an instruction that the first one removed, so
+  its block is no longer live, and br_ftq cuts the whole queue and restarts
+  at its target. Both behave as two redirects in consecutive cycles did
+  before the register.
+* Predecode correction or P3 override near the redirect. Either may still
+  fire in cycle 0 on the wrong path and rewrite a younger block or load the
+  correction register. The squash in cycle 1 is older than both, so it wins
+  the bus, clears a correction that it removes and rewrites N last. An
+  override cannot name N, because N has passed P3.
+* Wake cycle. A wake in cycle 0 or 1 starts the decoder on wrong-path code,
+  which the squash in cycle 1 removes. The woken decoder then starts on the
+  target only, as for a redirect in the wake cycle before the register.
+* FTQ filling in the gap. P1 may write a wrong-path block in cycle 0 or 1,
+  and the queue may even fill. Block N stays live because it is not
+  committed before the redirect, and its pointer is unchanged, so the
+  registered index names the same entry in cycle 1.
+* Flushes. A fence.i, sfence.vma or satp write arrives with its REPLAY
+  redirect in cycle 0 and reaches the units in cycle 1, so it completes no
+  earlier than the squash. Otherwise a flush that completed in cycle 0 would
+  be followed by a cycle of wrong-path decode whose bytes were read before
+  it, and D4 could hand them to the fill builder after it was cleared.
+  ``s_flush_ready`` therefore rises at least one cycle after
+  ``s_flush_valid``. Fetch is held from cycle 0 as before.
+* Privilege and satp. They change with the redirect, so they are registered
+  with it. The wrong-path cycle runs under the old mode and the new path
+  under the new one, as before.
+* Criticality. br_crit opens its record at the squash in cycle 1 and counts
+  from cycle 2, so the cycle spent in the port register is not counted. The
+  count is one lower than the idle cycles that the back end sees.
+* Reset. Both valid registers and ``flush_seen_reg`` are reset, and every
+  unit ignores requests while ``rst`` is high. A redirect in the last reset
+  cycle is dropped as before. One in the first cycle after reset is applied
+  a cycle later, during the predictor's sweep, and is held by br_npc.
+
 The squash bus
 --------------
 
-br_ftq drives one squash broadcast per cycle, combinationally from
-``s_redirect``, from the P3 override (flops in br_tage and br_ind) and from
+br_ftq drives one squash broadcast per cycle, combinationally from the
+registered redirect, from the P3 override (flops in br_tage and br_ind) and from
 the predecode correction, which br_ftq takes into a register first, so no
 decoder or micro-op cache state reaches the bus in the cycle it is found.
 Every unit removes each
@@ -161,7 +242,7 @@ enq_*                   in           From br_npc.
 enq_ready               out   1      Not full. Nothing is taken in a squash
                                      cycle.
 tail_ptr                out   6      Pointer the next enqueue gets.
-s_redirect_*            in           Top-level redirect port.
+s_redirect_*            in           Redirect port, registered in br_ifu.
 pd_valid                in    1      Predecode correction from br_dec or
                                      br_sel. It is registered and squashes
                                      one cycle later.
@@ -197,7 +278,7 @@ fetch_adv               in    1      Advance the fetch pointer. Also allowed
                                      when fetch_ptr equals tail and an enqueue
                                      happens in the same cycle (bypass).
 final_ptr               out   6      Blocks older than this passed P3.
-s_commit_*              in           Top-level commit port.
+s_commit_*              in           Commit port, registered in br_ifu.
 tr_*                    out          Training to br_npc, br_tage and
                                      br_ind.
 tr_ptr                  out   6      Pointer of the committed block.
@@ -231,9 +312,9 @@ uop_*                   in           Micro-ops taken by the back end
 priv, satp_mode         in           For the redirect target check.
 ======================= ===== ====== ==========================================
 
-The commit port is registered before it moves the commit pointer, so a
-commit takes effect one cycle after it is received and the training record
-reaches the predictors two cycles after it.
+br_ftq_commit registers the commit port again before it moves the commit
+pointer, so a commit takes effect two cycles after the back end sends it and
+the training record reaches the predictors three cycles after it.
 
 The queue depth is a parameter (DEPTH, 24 in the design) so the proofs can
 run at 4 to 6 entries.
@@ -369,7 +450,8 @@ lookup in the next cycle.
 
 The stream follows the plan. At a stream start U1 looks the block's start up
 in the cycle the block is enqueued, before its probe result is in, which is
-what lets a redirect whose target hits write the queue in cycle 5. Once the
+what lets a back-end squash whose target hits write the queue five cycles
+later. Once the
 result is in, U1 stops at the block's first uncovered PC and skips blocks up
 to the next stream start, and a stream start whose start is uncovered is
 skipped too. A miss before the result is in waits for it and is looked up
@@ -676,7 +758,7 @@ that missed before the loop's taken end starts again, because the missing
 line may have been filled since. The walker pauses while its distance is 256
 halfwords or more.
 
-Two cases save a cycle at a stream start. After a redirect received in cycle
+Two cases save a cycle at a stream start. After a back-end squash in cycle
 0, the walker looks up the first two lines in cycle 1, which is the new
 block's P0, so the first block is reported in its enqueue cycle whenever
 those lines cover it. And when the block at the probe pointer is already

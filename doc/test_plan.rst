@@ -138,6 +138,14 @@ Features
        an outstanding MSHR
      - Committed stream; nothing of the block past the offset is delivered
      - written
+   * - Redirect applied a cycle after the port: no lanes offered in the
+       redirect cycle or the next, and the queue not popped then; a commit,
+       a second redirect or a flush in the following cycle
+     - branchy, wake_redirect, mid_block and smc_fence, with the br_ifu
+       checker bound in every program
+     - a_uop_quiet_in_redirect, a_uop_quiet_after_redirect,
+       a_queue_held_in_redirect; committed stream
+     - written
    * - Taken 32-bit branch past its block's second window
      - branchy (cross_head); decoder vectors
      - Committed stream; the extra window is fetched
@@ -566,7 +574,7 @@ this table disagree on the list.
      -
    * - br_ifu_checker
      - c_redirect_on_stall
-     - A redirect while rename stalls an offered beat
+     - A redirect in the cycle after rename stalled an offered beat
      -
    * - br_ifu_checker
      - c_flush_fence_i

@@ -330,9 +330,10 @@ decoder. This is the only design signal that the testbench reads inside
 br_ifu.
 
 Each back-end redirect starts an episode that lasts until the next one. We
-ignore writes in the cycle right after the redirect, because they may still
-come from the squashed path, and call the first write after that the
-episode's first write. A write with any UOPS_UOC micro-op counts as coming
+ignore writes counted in the two cycles after the redirect, because the front
+end applies it a cycle after the port and they may still come from the
+squashed path, and call the first write after that the episode's first
+write. A write with any UOPS_UOC micro-op counts as coming
 from the micro-op cache.
 
 An episode qualifies for the early-wake share when:
