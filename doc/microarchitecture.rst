@@ -70,9 +70,9 @@ The redirect reaches the units through one register stage in br_ifu. The
 commit port, ``priv`` and ``satp`` pass the same stage, and a flush is shown
 to the units one cycle after it is raised. The units therefore see the back
 end's requests in the order and spacing in which they were sent, one cycle
-later, and the squash bus starts from flops. Before this stage the redirect
-port reached the decoder's D1 position and the FTQ read words through the
-squash select, about 1.2 ns over the clock.
+later, and the squash bus starts from flops. The stage is there for timing:
+straight from the port, the squash select into the decoder's D1 position and
+the FTQ read words missed the clock by about 1.2 ns.
 
 ==================== ================ ===========================================
 Register             Port             Used by
