@@ -160,6 +160,8 @@ module br_icache #(
   wire                         pf_present;
   wire                         pf_room;
   wire                         pf_room_next;
+  wire                         pf_set_busy;
+  wire                         pf_set_busy_soon;
 
   wire                         probe_fire;
   wire                         fencei_fire;
@@ -196,6 +198,10 @@ module br_icache #(
   wire [            MSHRS-1:0] mshr_poisoned;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            MSHRS-1:0] mshr_way_valid;
+  wire [MSHRS*`BR_IC_WAY_W-1:0] mshr_ways;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function [`BR_IC_WAY_W-1:0] way_encode;
     input [`BR_IC_WAYS-1:0] onehot;
@@ -423,10 +429,11 @@ module br_icache #(
   // Prefetch, in two stages. The first checks the line against the tags and
   // the MSHRs. A line that is filled in that cycle is not in the tags yet but
   // is still held by its MSHR, so it is dropped. The second allocates, and
-  // the MSHR file refuses a line that an entry took in the meantime. The
-  // port's ready is a register of its own, loaded from the next state of the
-  // stages, the room and the owed miss, so the prefetch queue's pop sees a
-  // flop.
+  // the MSHR file refuses a line that an entry took in the meantime. A line
+  // whose set has no way left waits in the second stage. The port's ready is
+  // a register of its own, loaded from the next state of the stages, the
+  // room, the owed miss and a cautious guess at the set limit, so the
+  // prefetch queue's pop sees a flop.
   reg                   pf_check_valid_reg;
   reg [`BR_LADDR_W-1:0] pf_check_pa_reg;
   reg                   pf_alloc_valid_reg;
@@ -436,7 +443,7 @@ module br_icache #(
   reg                   pf_check_valid_next;
   reg                   pf_alloc_valid_next;
   wire                  pf_alloc_go = pf_alloc_valid_reg && !dm_owed_reg;
-  wire                  pf_alloc_free = !pf_alloc_valid_reg || (pf_room && !dm_owed_reg);
+  wire                  pf_alloc_free = !pf_alloc_valid_reg || (pf_room && !dm_owed_reg && !pf_set_busy);
   wire                  pf_check_done = pf_check_valid_reg && pf_alloc_free;
   wire                  pf_check_keep = pf_check_done && !pf_present && !pf_held;
   integer               entry;
@@ -469,7 +476,7 @@ module br_icache #(
     pf_check_valid_reg <= pf_check_valid_next;
     pf_alloc_valid_reg <= pf_alloc_valid_next;
     pf_ready_reg <= !pf_check_valid_next || !pf_alloc_valid_next ||
-        (pf_room_next && !dm_owed_next);
+        (pf_room_next && !dm_owed_next && !pf_set_busy_soon);
   end
 
   always @(posedge clk) begin
@@ -593,6 +600,11 @@ module br_icache #(
       .pf_line        (pf_alloc_pa_reg),
       .pf_room        (pf_room),
       .pf_room_next   (pf_room_next),
+      .dm_next_set    (f1_set0),
+      .pf_advance     (pf_check_keep),
+      .pf_next_set    (pf_check_pa_reg[`BR_IC_SET_W-1:0]),
+      .pf_set_busy    (pf_set_busy),
+      .pf_set_busy_soon(pf_set_busy_soon),
       .probe_valid    (probe_fire),
       .probe_line     (probe_pa),
       .fence_valid    (fencei_fire),
@@ -623,7 +635,9 @@ module br_icache #(
       .axi_rlast      (axi_rlast),
       .mshr_valid     (mshr_valid),
       .mshr_poisoned  (mshr_poisoned),
-      .mshr_lines     (mshr_lines)
+      .mshr_lines     (mshr_lines),
+      .mshr_way_valid (mshr_way_valid),
+      .mshr_ways      (mshr_ways)
   );
 
 endmodule

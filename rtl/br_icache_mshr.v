@@ -6,10 +6,12 @@
 // then either offers the line for a fill or, when poisoned or failed, retires
 // on its own. The fill's victim way is chosen in the cycle after the first
 // beat, away from the ways that other lines in flight to that set have
-// taken. A line enters the fill stage as its last beat arrives, or later
-// when the stage is busy, and the entry frees with the fill write. Up to two
-// demand misses and one prefetch allocate per cycle, demand first, and each
-// of them first checks that no entry already holds its line.
+// taken. At most as many lines as a set has ways are in flight to one set,
+// so a way is always left. A line enters the fill stage as its last beat
+// arrives, or later when the stage is busy, and the entry frees with the fill
+// write. Up to two demand misses and one prefetch allocate per cycle, demand
+// first, and each of them first checks that no entry already holds its line
+// and that its set has room.
 module br_icache_mshr #(
     parameter MSHRS = `BR_IC_MSHRS,
     parameter RESET_QUIET = 128,
@@ -32,6 +34,13 @@ module br_icache_mshr #(
     input  wire [`BR_LADDR_W-1:0] pf_line,
     output wire                   pf_room,
     output wire                   pf_room_next,
+
+    // Set occupancy for the next cycle's misses
+    input  wire [`BR_IC_SET_W-1:0] dm_next_set,
+    input  wire                    pf_advance,
+    input  wire [`BR_IC_SET_W-1:0] pf_next_set,
+    output wire                    pf_set_busy,
+    output wire                    pf_set_busy_soon,
 
     // Probe and fence.i
     input wire                   probe_valid,
@@ -74,10 +83,14 @@ module br_icache_mshr #(
     // State for checkers
     output wire [            MSHRS-1:0] mshr_valid,
     output wire [            MSHRS-1:0] mshr_poisoned,
-    output wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines
+    output wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines,
+    output wire [MSHRS-1:0] mshr_way_valid,
+    output wire [MSHRS*`BR_IC_WAY_W-1:0] mshr_ways
 );
 
   localparam OFFSET_W = 5;
+  localparam COUNT_W = 5;
+  localparam [COUNT_W-1:0] SET_LIMIT = `BR_IC_WAYS;
 
   wire [MSHRS-1:0] valid;
   wire [MSHRS-1:0] sent;
@@ -113,6 +126,25 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] dm1_match;
   wire [MSHRS-1:0] pf_match;
   wire [MSHRS-1:0] probe_match;
+  wire [MSHRS-1:0] stay;
+  wire [MSHRS-1:0] dm0_next_match;
+  wire [MSHRS-1:0] dm1_next_match;
+  wire [MSHRS-1:0] pf_hold_match;
+  wire [MSHRS-1:0] pf_next_match;
+  wire [`BR_IC_SET_W-1:0] dm0_set;
+  wire [`BR_IC_SET_W-1:0] dm1_set;
+  wire [`BR_IC_SET_W-1:0] pf_set;
+  wire [`BR_IC_SET_W-1:0] dm1_next_set;
+  wire [COUNT_W-1:0] dm0_next_count;
+  wire [COUNT_W-1:0] dm1_next_count;
+  wire [COUNT_W-1:0] pf_hold_count;
+  wire [COUNT_W-1:0] pf_next_count;
+  wire [COUNT_W-1:0] pf_count_next;
+  reg [COUNT_W-1:0] dm0_count_reg;
+  reg [COUNT_W-1:0] dm1_count_reg;
+  reg [COUNT_W-1:0] pf_count_reg;
+  wire dm0_set_full;
+  wire dm1_set_full;
   wire dm0_take;
   wire dm1_take;
   wire pf_take;
@@ -160,6 +192,16 @@ module br_icache_mshr #(
     end
   endfunction
 
+  // Entries and the three misses of a cycle
+  function [COUNT_W-1:0] count_ones;
+    input [MSHRS+2:0] bits;
+    integer i;
+    begin
+      count_ones = {COUNT_W{1'b0}};
+      for (i = 0; i < MSHRS + 3; i = i + 1) count_ones = count_ones + {{(COUNT_W - 1) {1'b0}}, bits[i]};
+    end
+  endfunction
+
   function [`BR_AXI_ID_W-1:0] encode;
     input [MSHRS-1:0] onehot;
     integer i;
@@ -182,6 +224,72 @@ module br_icache_mshr #(
     end
   endgenerate
 
+  // Set occupancy. Each count is taken a cycle ahead, over the entries that
+  // stay and every miss that may allocate in this cycle, so it is never
+  // low, and the take decisions read it from a register. The demand counts
+  // are for the lookup now in F1 and the line after it, the prefetch count
+  // for the line that the allocation stage holds next. A demand miss counts
+  // against a prefetch of the same cycle whether or not it allocates.
+  assign stay = valid & ~retire;
+  assign dm0_set = dm0_line[`BR_IC_SET_W-1:0];
+  assign dm1_set = dm1_line[`BR_IC_SET_W-1:0];
+  assign pf_set = pf_line[`BR_IC_SET_W-1:0];
+  assign dm1_next_set = dm_next_set + 1'b1;
+
+  generate
+    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_set_match
+      wire [`BR_IC_SET_W-1:0] entry_set = lines[idx*`BR_LADDR_W+:`BR_IC_SET_W];
+      assign dm0_next_match[idx] = stay[idx] && (entry_set == dm_next_set);
+      assign dm1_next_match[idx] = stay[idx] && (entry_set == dm1_next_set);
+      assign pf_hold_match[idx] = stay[idx] && (entry_set == pf_set);
+      assign pf_next_match[idx] = stay[idx] && (entry_set == pf_next_set);
+    end
+  endgenerate
+
+  assign dm0_next_count = count_ones({
+    dm0_next_match,
+    dm0_valid && (dm0_set == dm_next_set),
+    dm1_valid && (dm1_set == dm_next_set),
+    pf_valid && (pf_set == dm_next_set)
+  });
+  assign dm1_next_count = count_ones({
+    dm1_next_match,
+    dm0_valid && (dm0_set == dm1_next_set),
+    dm1_valid && (dm1_set == dm1_next_set),
+    pf_valid && (pf_set == dm1_next_set)
+  });
+  assign pf_hold_count = count_ones({
+    pf_hold_match, dm0_valid && (dm0_set == pf_set), dm1_valid && (dm1_set == pf_set), pf_valid
+  });
+  assign pf_next_count = count_ones({
+    pf_next_match,
+    dm0_valid && (dm0_set == pf_next_set),
+    dm1_valid && (dm1_set == pf_next_set),
+    pf_valid && (pf_set == pf_next_set)
+  });
+  assign pf_count_next = pf_advance ? pf_next_count : pf_hold_count;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dm0_count_reg <= {COUNT_W{1'b0}};
+      dm1_count_reg <= {COUNT_W{1'b0}};
+      pf_count_reg  <= {COUNT_W{1'b0}};
+    end else begin
+      dm0_count_reg <= dm0_next_count;
+      dm1_count_reg <= dm1_next_count;
+      pf_count_reg  <= pf_count_next;
+    end
+  end
+
+  assign dm0_set_full = (dm0_count_reg >= SET_LIMIT);
+  assign dm1_set_full = (dm1_count_reg >= SET_LIMIT);
+  assign pf_set_busy = ((pf_count_reg + {{(COUNT_W - 1) {1'b0}}, dm0_valid && (dm0_set == pf_set)} +
+      {{(COUNT_W - 1) {1'b0}}, dm1_valid && (dm1_set == pf_set)}) >= SET_LIMIT);
+
+  // For the port's registered ready: the prefetch held next may find its
+  // set full if one more demand miss goes there
+  assign pf_set_busy_soon = (pf_count_next >= SET_LIMIT - 1'b1);
+
   // Allocation: demand window 0, demand window 1, then the prefetch, each
   // into the lowest entry left free. A prefetch may take the last entry.
   assign free = ~valid;
@@ -200,17 +308,17 @@ module br_icache_mshr #(
     end
   end
 
-  assign dm0_take = dm0_valid && !(|dm0_match) && free_any;
+  assign dm0_take = dm0_valid && !(|dm0_match) && free_any && !dm0_set_full;
   assign dm0_slot = free_first;
   assign dm1_take = dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) &&
-      (dm0_take ? free_two : free_any);
+      !dm1_set_full && (dm0_take ? free_two : free_any);
   assign dm1_slot = dm0_take ? free_second : free_first;
   assign dm_no_room = (dm0_valid && !(|dm0_match) && !dm0_take) ||
       (dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) && !dm1_take);
   assign pf_slot = (dm0_take && dm1_take) ? free_third :
       (dm0_take || dm1_take) ? free_second : free_first;
   assign pf_take = pf_valid && !(|pf_match) && !(dm0_valid && (pf_line == dm0_line)) &&
-      !(dm1_valid && (pf_line == dm1_line)) &&
+      !(dm1_valid && (pf_line == dm1_line)) && !pf_set_busy &&
       ((dm0_take && dm1_take) ? (|free_third) : (dm0_take || dm1_take) ? free_two : free_any);
 
   generate
@@ -472,5 +580,7 @@ module br_icache_mshr #(
   assign mshr_valid = valid;
   assign mshr_poisoned = poisoned;
   assign mshr_lines = lines;
+  assign mshr_way_valid = way_valid;
+  assign mshr_ways = ways;
 
 endmodule

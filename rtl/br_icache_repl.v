@@ -3,7 +3,8 @@
 // Way prediction and tree-PLRU state of the instruction cache, one entry per
 // set in flops. Both tables learn from every demand hit and every fill. The
 // fill's victim is the lowest invalid way, else the PLRU way, leaving out the
-// ways that other lines in flight to the set have taken while one is left.
+// ways that other lines in flight to the set have taken. The MSHR file keeps
+// one way free of them whenever it asks for a victim.
 // Hits reach the PLRU state a cycle late, through registers of their own.
 module br_icache_repl (
     input wire clk,

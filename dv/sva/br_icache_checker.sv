@@ -46,6 +46,7 @@ module br_icache_checker #(
     input logic                         pf_alloc_go,
     input logic [      `BR_LADDR_W-1:0] pf_alloc_pa_reg,
     input logic                         pf_room,
+    input logic                         pf_set_busy,
     input logic [      `BR_IC_WAYS-1:0] victim_mask,
     input logic [     `BR_IC_WAY_W-1:0] victim_way,
     input logic                         rd_valid,
@@ -55,7 +56,9 @@ module br_icache_checker #(
     input logic [      `BR_LADDR_W-1:0] fill_line,
     input logic [            MSHRS-1:0] mshr_valid,
     input logic [            MSHRS-1:0] mshr_poisoned,
-    input logic [MSHRS*`BR_LADDR_W-1:0] mshr_lines
+    input logic [MSHRS*`BR_LADDR_W-1:0] mshr_lines,
+    input logic [            MSHRS-1:0] mshr_way_valid,
+    input logic [MSHRS*`BR_IC_WAY_W-1:0] mshr_ways
 );
 
   localparam int IDS = 1 << `BR_AXI_ID_W;
@@ -69,6 +72,9 @@ module br_icache_checker #(
   logic ar_fire;
   logic r_fire;
   logic pf_alloc_held;
+  logic way_shared;
+  logic set_over;
+  int set_most;
 
   assign ar_fire = axi_arvalid && axi_arready;
   assign r_fire  = axi_rvalid && axi_rready;
@@ -89,6 +95,28 @@ module br_icache_checker #(
         fill_poisoned = 1'b1;
       if (mshr_valid[i] && !mshr_poisoned[i] && (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == fill_line))
         fill_held = 1'b1;
+    end
+  end
+
+  // Ways and sets of the lines in flight
+  always_comb begin
+    way_shared = 1'b0;
+    set_over = 1'b0;
+    set_most = 0;
+    for (int i = 0; i < MSHRS; i++) begin
+      int same_set;
+      same_set = 0;
+      for (int j = 0; j < MSHRS; j++) begin
+        if (mshr_valid[i] && mshr_valid[j] &&
+            (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] == mshr_lines[j*`BR_LADDR_W+:`BR_IC_SET_W])) begin
+          same_set++;
+          if (j > i && mshr_way_valid[i] && mshr_way_valid[j] &&
+              (mshr_ways[i*`BR_IC_WAY_W+:`BR_IC_WAY_W] == mshr_ways[j*`BR_IC_WAY_W+:`BR_IC_WAY_W]))
+            way_shared = 1'b1;
+        end
+      end
+      if (same_set > `BR_IC_WAYS) set_over = 1'b1;
+      if (same_set > set_most) set_most = same_set;
     end
   end
 
@@ -167,17 +195,22 @@ module br_icache_checker #(
   assert property (@(posedge clk) disable iff (rst) ar_fire |=> mshr_valid[$past(axi_arid)]);
 
   // Prefetch: the port's ready and the room flag come from registers, the
-  // room flag is exact, and a prefetch waits while a demand miss is owed
+  // room flag is exact, and a prefetch waits while a demand miss is owed or
+  // its set has no way left. Ready is high whenever a stage is free, and with
+  // both stages full only when the second can allocate.
   a_pf_room_exact :
   assert property (@(posedge clk) disable iff (rst) pf_room == !(&mshr_valid));
   a_pf_waits_for_demand :
   assert property (@(posedge clk) disable iff (rst) dm_owed_reg |-> !pf_alloc_go);
-  a_pf_ready_stages :
+  a_pf_ready_free_stage :
   assert property (@(posedge clk) disable iff (rst)
-      !rst |-> pf_req_ready == (!pf_check_valid_reg || !pf_alloc_valid_reg || (pf_room && !dm_owed_reg)));
+      !rst && (!pf_check_valid_reg || !pf_alloc_valid_reg) |-> pf_req_ready);
+  a_pf_ready_full_stages :
+  assert property (@(posedge clk) disable iff (rst)
+      pf_req_ready && pf_check_valid_reg && pf_alloc_valid_reg |-> pf_room && !dm_owed_reg && !pf_set_busy);
   a_pf_alloc_kept :
   assert property (@(posedge clk) disable iff (rst)
-      pf_alloc_valid_reg && !(pf_room && !dm_owed_reg) |=> pf_alloc_valid_reg && $stable(
+      pf_alloc_valid_reg && !(pf_room && !dm_owed_reg && !pf_set_busy) |=> pf_alloc_valid_reg && $stable(
       pf_alloc_pa_reg
   ));
 
@@ -190,6 +223,10 @@ module br_icache_checker #(
   // MSHRs and fills
   a_mshr_unique :
   assert property (@(posedge clk) disable iff (rst) !duplicate);
+  a_set_ways_unique :
+  assert property (@(posedge clk) disable iff (rst) !way_shared);
+  a_set_not_over :
+  assert property (@(posedge clk) disable iff (rst) !set_over);
   a_fill_not_poisoned :
   assert property (@(posedge clk) disable iff (rst) fill_go |-> !fill_poisoned);
   a_fill_held :
@@ -213,6 +250,8 @@ module br_icache_checker #(
   cover property (@(posedge clk) disable iff (rst) pf_alloc_go && pf_room && pf_alloc_held);
   c_dm_owed :
   cover property (@(posedge clk) disable iff (rst) dm_owed_reg && pf_alloc_valid_reg);
+  c_pf_set_busy :
+  cover property (@(posedge clk) disable iff (rst) pf_alloc_valid_reg && pf_room && pf_set_busy);
   c_probe_and_fill :
   cover property (@(posedge clk) disable iff (rst) probe_valid && probe_ready && fill_go);
   c_replay :
@@ -260,7 +299,27 @@ module br_icache_checker #(
     end
   end
 
+  // Lines in flight to one set, and the misses that waited for a full set
+  int set_peak = 0;
+  longint pf_set_wait = 0;
+  int dm_set_waits = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (set_most > set_peak) set_peak <= set_most;
+      if (pf_alloc_valid_reg && pf_set_busy) pf_set_wait <= pf_set_wait + 1;
+      if (f2_miss && dm_no_room && !(&mshr_valid)) dm_set_waits <= dm_set_waits + 1;
+    end
+  end
+
   final begin
+    if (set_peak >= `BR_IC_WAYS)
+      $display(
+          "instruction cache set limit: %0d lines in flight to one set, prefetches held %0d cycles, %0d demand lookups refused with an MSHR free",
+          set_peak,
+          pf_set_wait,
+          dm_set_waits
+      );
     if (resteer_misses > 0)
       $display(
           "demand misses after a resteer: %0d, %0d waited for an MSHR, %0d cycles in all, at most %0d",

@@ -12,6 +12,9 @@ module br_icache_mshr_formal (
     input logic [   `BR_LADDR_W-1:0] dm1_line,
     input logic                      pf_valid,
     input logic [   `BR_LADDR_W-1:0] pf_line,
+    input logic [  `BR_IC_SET_W-1:0] dm_next_set,
+    input logic                      pf_advance,
+    input logic [  `BR_IC_SET_W-1:0] pf_next_set,
     input logic                      probe_valid,
     input logic [   `BR_LADDR_W-1:0] probe_line,
     input logic                      fence_valid,
@@ -67,6 +70,11 @@ module br_icache_mshr_formal (
       .pf_line        (pf_line),
       .pf_room        (pf_room),
       .pf_room_next   (),
+      .dm_next_set    (dm_next_set),
+      .pf_advance     (pf_advance),
+      .pf_next_set    (pf_next_set),
+      .pf_set_busy    (),
+      .pf_set_busy_soon(),
       .probe_valid    (probe_valid),
       .probe_line     (probe_line),
       .fence_valid    (fence_valid),
@@ -97,7 +105,9 @@ module br_icache_mshr_formal (
       .axi_rlast      (axi_rlast),
       .mshr_valid     (mshr_valid),
       .mshr_poisoned  (mshr_poisoned),
-      .mshr_lines     (mshr_lines)
+      .mshr_lines     (mshr_lines),
+      .mshr_way_valid (),
+      .mshr_ways      ()
   );
 
   always_comb begin
