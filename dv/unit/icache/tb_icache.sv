@@ -186,10 +186,12 @@ module tb_icache;
   txn_t txn[IDS];
   int lat_min = 13;
   int lat_max = 60;
+  int beat_gap_max = 0;
   int arready_pct = 75;
   bit r_taken = 1'b0;
   int reads = 0;
   int stale_beats = 0;
+  logic [37:0] read_order[$];
 
   always @(negedge clk) axi_arready <= ($urandom_range(0, 99) < arready_pct);
 
@@ -342,6 +344,7 @@ module tb_icache;
         id   = axi_arid;
         line = axi_araddr[43:6];
         reads++;
+        read_order.push_back(line);
         check(
             axi_arlen == 8'd1 && axi_arsize == 3'd5 && axi_arburst == `BR_AXI_BURST_WRAP &&
                   axi_araddr[4:0] == 5'd0,
@@ -372,6 +375,7 @@ module tb_icache;
       r_taken = 1'b1;
       if (txn[id].stale) stale_beats++;
       txn[id].beats++;
+      if (beat_gap_max > 0) txn[id].ready = cycle + $urandom_range(1, beat_gap_max);
       if (txn[id].beats == 2) begin
         txn[id].active = 1'b0;
         txn[id].stale  = 1'b0;
@@ -719,6 +723,89 @@ module tb_icache;
     fetch(win_at(ERROR_VPN, 6'd7, 1'b0), 1'b1);
   endtask
 
+  // Tags, valid bits and data of one set, read from the arrays
+  localparam logic [5:0] VIEW_SET = 6'd33;
+  logic [31:0] view_tag[8];
+  logic view_valid[8];
+  logic [255:0] view_data[4][4];
+
+  for (genvar w = 0; w < 8; w++) begin : g_view_way
+    assign view_tag[w] = dut.u_tags.g_way[w].tag_mem[VIEW_SET];
+    assign view_valid[w] = dut.u_tags.g_way[w].valid_reg[VIEW_SET];
+  end
+
+  for (genvar m = 0; m < 4; m++) begin : g_view_macro
+    for (genvar k = 0; k < 4; k++) begin : g_view_row
+      assign view_data[m][k] = dut.u_data.g_macro[m].u_ram.g_256x256.u_macro.u_model.mem[{VIEW_SET, 2'(k)}];
+    end
+  end
+
+  // Every valid way of the set holds its own line's data, and no line sits
+  // in two ways
+  task automatic check_view_set(input int want_valid);
+    logic [37:0] line;
+    logic [37:0] seen[$];
+    int valid_ways;
+    valid_ways = 0;
+    for (int w = 0; w < 8; w++) begin
+      if (!view_valid[w]) continue;
+      valid_ways++;
+      line = {view_tag[w], VIEW_SET};
+      foreach (seen[i]) check(seen[i] != line, $sformatf("line %h in two ways", line));
+      seen.push_back(line);
+      for (int half = 0; half < 2; half++) begin
+        check(view_data[{w[2], half[0]}][w[1:0]] == window_data(line, half[0], ver_of(line)),
+              $sformatf("way %0d half %0d holds the data of line %h", w, half, line));
+      end
+    end
+    check(valid_ways == want_valid, $sformatf("%0d valid ways, not %0d", valid_ways, want_valid));
+  endtask
+
+  // Twelve prefetches and then a demand miss to one set, with slow replies
+  // in random order. Eight lines take the set's ways, the ninth prefetch
+  // waits, and the demand miss goes ahead of it when the first line fills.
+  task automatic test_set_overflow(input logic [35:0] vpn_base, input bit cold);
+    logic [37:0] lines[13];
+    logic [42:0] demand_win;
+    int first_read;
+    int demand_pos;
+    int pf_pos[12];
+    for (int i = 0; i < 13; i++) lines[i] = line_of_win(win_at(vpn_base + i, VIEW_SET, 1'b0));
+    demand_win = win_at(vpn_base + 12, VIEW_SET, 1'b1);
+    lat_min = 40;
+    lat_max = 60;
+    beat_gap_max = 40;
+    if (cold) fence_all();
+    first_read = read_order.size();
+    fork
+      for (int i = 0; i < 12; i++) prefetch(lines[i]);
+      begin
+        wait (read_order.size() >= first_read + 8);
+        repeat (4) @(posedge clk);
+        dm_issue(demand_win, 1'b0);
+        dm_stop();
+      end
+    join
+    wait_quiet();
+    lat_min = 13;
+    lat_max = 60;
+    beat_gap_max = 0;
+
+    // Read order: eight prefetches, the demand miss, then the rest
+    demand_pos = -1;
+    foreach (pf_pos[i]) pf_pos[i] = -1;
+    for (int k = first_read; k < read_order.size(); k++) begin
+      if (read_order[k] == lines[12]) demand_pos = k - first_read;
+      for (int i = 0; i < 12; i++) if (read_order[k] == lines[i]) pf_pos[i] = k - first_read;
+    end
+    check(demand_pos == 8, $sformatf("demand miss read %0d of the set, not 8", demand_pos));
+    for (int i = 8; i < 12; i++) check(pf_pos[i] > demand_pos, "waiting prefetch after the demand");
+
+    check_view_set(8);
+    for (int i = 0; i < 13; i++) fetch(win_at(vpn_base + i, VIEW_SET, 1'b0), 1'b1);
+    check_view_set(8);
+  endtask
+
   // Random traffic with everything enabled
   task automatic run_random(input int cycles);
     mode = MODE_RANDOM;
@@ -883,6 +970,8 @@ module tb_icache;
       test_fence_kills_read();
       test_probe_streaming_line();
       test_faults();
+      test_set_overflow(36'h40, 1'b1);
+      test_set_overflow(36'h50, 1'b0);
       run_random(12000);
       // Calmer traffic keeps more lines resident between probes
       probe_per_mille = 3;
