@@ -202,7 +202,8 @@ m_axi_rlast      in    1
 
 The first beat carries the demanded half and the second the other half.
 Replies to different IDs may come in any order and interleave beat by beat.
-At most 12 reads are outstanding and no two of them are for one line. A
+At most 12 reads are outstanding and no two of them are for one line. At
+most 8 of them are for lines of one instruction cache set (PA[11:6]). A
 read can be offered in the cycle its miss is found, so m_axi_arvalid and the
 address are not driven from flops. Once offered, a read is held unchanged
 until m_axi_arready.
@@ -504,6 +505,10 @@ demand and prefetch for the last   the demand gets it and the prefetch is
 free MSHR in one cycle             dropped
 demand miss with all 12 MSHRs      the miss takes the first MSHR to free; no
 busy                               prefetch allocates before it
+miss to a set with 8 lines in      the miss waits until one of them retires
+flight                             (fill written, or last beat of a poisoned
+                                   or failed line). A demand miss takes the
+                                   freed way before any prefetch of the set.
 two prefetches for one line        the second is dropped
 ================================== ============================================
 

@@ -1240,10 +1240,27 @@ the next cycle unless a demand read holds the macros, so at a 20-cycle L2 an
 MSHR is held for 22 cycles plus any wait for the macros or the R channel
 (23.5 on average in the unit testbench's cold stream). The victim way is
 chosen in the cycle after the line's first beat, from registers, and it
-leaves out the ways that other lines in flight to the same set have taken,
-as long as one is left. A miss found in the cycle of ``dm_kill`` still
-allocates its MSHR and fills its line, as a prefetch would, so the kill does
-not reach the read address channel.
+leaves out the ways that other lines in flight to the same set have taken.
+A miss found in the cycle of ``dm_kill`` still allocates its MSHR and fills
+its line, as a prefetch would, so the kill does not reach the read address
+channel.
+
+At most eight lines, one per way, are in flight to one set, so a way is
+always left for the victim and no two fills of a set share one. The MSHR
+file keeps three counts of lines in flight, taken one cycle ahead: for the
+set of the lookup in F1, for the set after it (window 1 in the next line)
+and for the line that the prefetch allocation stage will hold. Each count
+covers the entries that do not retire in that cycle plus every miss that
+may allocate in it, so it is never low, and the miss in F2 compares a
+register with 8 instead of counting the twelve entries itself. A demand
+miss to a full set parks as if every MSHR were busy, so it looks up again
+after the next retirement and keeps prefetches off the MSHRs until then.
+A prefetch to a full set stays in the allocation stage. For example, with
+eight prefetches to set 33 in flight, a demand miss to a ninth line of set
+33 takes the first entry of that set to retire, and a ninth prefetch to the
+set allocates only after it. A set that only looks full (a miss counted
+that did not allocate) costs a lookup, not a deadlock, because a count of
+8 needs at least five lines of the set still in flight.
 
 A prefetch passes two registers. In the first it is checked against the
 tags and the MSHRs, and a line that either holds is dropped (a line being
@@ -1251,9 +1268,12 @@ filled in that cycle is still held by its MSHR). In the second it is offered
 to the MSHR file, after the demand misses of the cycle, and it may take the
 last free MSHR. The file drops it if an entry took the line in the meantime
 or a demand miss took the last free entry. It waits in the second register
-while all MSHRs are busy, and while a demand miss that found them all busy
-waits for one, so that miss gets the first MSHR to free. ``pf_req_ready``
-comes from these registers alone.
+while all MSHRs are busy, while its set has no way left, and while a demand
+miss that found no MSHR waits for one, so that miss gets the first MSHR to
+free. ``pf_req_ready`` comes from these registers and from a guess, made a
+cycle ahead, that the line in the second register may find its set full. The
+guess allows for one more demand miss to the set, so it only ever drops the
+ready early.
 
 br_dec
 ~~~~~~
