@@ -68,6 +68,7 @@ module br_icache #(
   // then holds them off for one cycle to take the data macros.
   localparam WAIT_W = 2;
   localparam [WAIT_W-1:0] FILL_WAIT_LIMIT = FILL_WAIT;
+  localparam MSHR_WAYS_W = MSHRS * `BR_IC_WAY_W;
 
   // Request registers
   reg                          req_two_reg;
@@ -198,9 +199,10 @@ module br_icache #(
   wire [            MSHRS-1:0] mshr_poisoned;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines;
+  // The victim ways are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            MSHRS-1:0] mshr_way_valid;
-  wire [MSHRS*`BR_IC_WAY_W-1:0] mshr_ways;
+  wire [      MSHR_WAYS_W-1:0] mshr_ways;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function [`BR_IC_WAY_W-1:0] way_encode;
@@ -443,7 +445,8 @@ module br_icache #(
   reg                   pf_check_valid_next;
   reg                   pf_alloc_valid_next;
   wire                  pf_alloc_go = pf_alloc_valid_reg && !dm_owed_reg;
-  wire                  pf_alloc_free = !pf_alloc_valid_reg || (pf_room && !dm_owed_reg && !pf_set_busy);
+  wire                  pf_alloc_ok = pf_room && !dm_owed_reg && !pf_set_busy;
+  wire                  pf_alloc_free = !pf_alloc_valid_reg || pf_alloc_ok;
   wire                  pf_check_done = pf_check_valid_reg && pf_alloc_free;
   wire                  pf_check_keep = pf_check_done && !pf_present && !pf_held;
   integer               entry;
@@ -587,57 +590,57 @@ module br_icache #(
       .MSHRS      (MSHRS),
       .RESET_QUIET(RESET_QUIET)
   ) u_mshr (
-      .clk            (clk),
-      .rst            (rst),
-      .dm0_valid      (dm0_valid),
-      .dm0_line       (req_line0),
-      .dm0_half       (req_half0),
-      .dm1_valid      (dm1_valid),
-      .dm1_line       (req_line1),
-      .dm1_half       (1'b0),
-      .dm_no_room     (dm_no_room),
-      .pf_valid       (pf_alloc_go),
-      .pf_line        (pf_alloc_pa_reg),
-      .pf_room        (pf_room),
-      .pf_room_next   (pf_room_next),
-      .dm_next_set    (f1_set0),
-      .pf_advance     (pf_check_keep),
-      .pf_next_set    (pf_check_pa_reg[`BR_IC_SET_W-1:0]),
-      .pf_set_busy    (pf_set_busy),
+      .clk             (clk),
+      .rst             (rst),
+      .dm0_valid       (dm0_valid),
+      .dm0_line        (req_line0),
+      .dm0_half        (req_half0),
+      .dm1_valid       (dm1_valid),
+      .dm1_line        (req_line1),
+      .dm1_half        (1'b0),
+      .dm_no_room      (dm_no_room),
+      .pf_valid        (pf_alloc_go),
+      .pf_line         (pf_alloc_pa_reg),
+      .pf_room         (pf_room),
+      .pf_room_next    (pf_room_next),
+      .dm_next_set     (f1_set0),
+      .pf_advance      (pf_check_keep),
+      .pf_next_set     (pf_check_pa_reg[`BR_IC_SET_W-1:0]),
+      .pf_set_busy     (pf_set_busy),
       .pf_set_busy_soon(pf_set_busy_soon),
-      .probe_valid    (probe_fire),
-      .probe_line     (probe_pa),
-      .fence_valid    (fencei_fire),
-      .victim_set     (victim_set),
-      .victim_mask    (victim_mask),
-      .victim_way     (victim_way),
-      .fill_pending   (fill_pending),
-      .fill_req       (fill_req),
-      .fill_way       (fill_way),
-      .fill_line      (fill_line),
-      .fill_data      (fill_data),
-      .fill_ack       (fill_go),
-      .drop_valid     (drop_valid),
-      .drop_line      (drop_line),
-      .drop_err       (drop_err),
-      .axi_arvalid    (axi_arvalid),
-      .axi_arready    (axi_arready),
-      .axi_arid       (axi_arid),
-      .axi_araddr     (axi_araddr),
-      .axi_arlen      (axi_arlen),
-      .axi_arsize     (axi_arsize),
-      .axi_arburst    (axi_arburst),
-      .axi_rvalid     (axi_rvalid),
-      .axi_rready     (axi_rready),
-      .axi_rid        (axi_rid),
-      .axi_rdata      (axi_rdata),
-      .axi_rresp      (axi_rresp),
-      .axi_rlast      (axi_rlast),
-      .mshr_valid     (mshr_valid),
-      .mshr_poisoned  (mshr_poisoned),
-      .mshr_lines     (mshr_lines),
-      .mshr_way_valid (mshr_way_valid),
-      .mshr_ways      (mshr_ways)
+      .probe_valid     (probe_fire),
+      .probe_line      (probe_pa),
+      .fence_valid     (fencei_fire),
+      .victim_set      (victim_set),
+      .victim_mask     (victim_mask),
+      .victim_way      (victim_way),
+      .fill_pending    (fill_pending),
+      .fill_req        (fill_req),
+      .fill_way        (fill_way),
+      .fill_line       (fill_line),
+      .fill_data       (fill_data),
+      .fill_ack        (fill_go),
+      .drop_valid      (drop_valid),
+      .drop_line       (drop_line),
+      .drop_err        (drop_err),
+      .axi_arvalid     (axi_arvalid),
+      .axi_arready     (axi_arready),
+      .axi_arid        (axi_arid),
+      .axi_araddr      (axi_araddr),
+      .axi_arlen       (axi_arlen),
+      .axi_arsize      (axi_arsize),
+      .axi_arburst     (axi_arburst),
+      .axi_rvalid      (axi_rvalid),
+      .axi_rready      (axi_rready),
+      .axi_rid         (axi_rid),
+      .axi_rdata       (axi_rdata),
+      .axi_rresp       (axi_rresp),
+      .axi_rlast       (axi_rlast),
+      .mshr_valid      (mshr_valid),
+      .mshr_poisoned   (mshr_poisoned),
+      .mshr_lines      (mshr_lines),
+      .mshr_way_valid  (mshr_way_valid),
+      .mshr_ways       (mshr_ways)
   );
 
 endmodule

@@ -81,10 +81,10 @@ module br_icache_mshr #(
     input  wire                      axi_rlast,
 
     // State for checkers
-    output wire [            MSHRS-1:0] mshr_valid,
-    output wire [            MSHRS-1:0] mshr_poisoned,
-    output wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines,
-    output wire [MSHRS-1:0] mshr_way_valid,
+    output wire [             MSHRS-1:0] mshr_valid,
+    output wire [             MSHRS-1:0] mshr_poisoned,
+    output wire [ MSHRS*`BR_LADDR_W-1:0] mshr_lines,
+    output wire [             MSHRS-1:0] mshr_way_valid,
     output wire [MSHRS*`BR_IC_WAY_W-1:0] mshr_ways
 );
 
@@ -135,6 +135,10 @@ module br_icache_mshr #(
   wire [`BR_IC_SET_W-1:0] dm1_set;
   wire [`BR_IC_SET_W-1:0] pf_set;
   wire [`BR_IC_SET_W-1:0] dm1_next_set;
+  wire [2:0] dm0_arrive;
+  wire [2:0] dm1_arrive;
+  wire [2:0] pf_hold_arrive;
+  wire [2:0] pf_next_arrive;
   wire [COUNT_W-1:0] dm0_next_count;
   wire [COUNT_W-1:0] dm1_next_count;
   wire [COUNT_W-1:0] pf_hold_count;
@@ -198,7 +202,9 @@ module br_icache_mshr #(
     integer i;
     begin
       count_ones = {COUNT_W{1'b0}};
-      for (i = 0; i < MSHRS + 3; i = i + 1) count_ones = count_ones + {{(COUNT_W - 1) {1'b0}}, bits[i]};
+      for (i = 0; i < MSHRS + 3; i = i + 1) begin
+        count_ones = count_ones + {{(COUNT_W - 1) {1'b0}}, bits[i]};
+      end
     end
   endfunction
 
@@ -241,32 +247,34 @@ module br_icache_mshr #(
       wire [`BR_IC_SET_W-1:0] entry_set = lines[idx*`BR_LADDR_W+:`BR_IC_SET_W];
       assign dm0_next_match[idx] = stay[idx] && (entry_set == dm_next_set);
       assign dm1_next_match[idx] = stay[idx] && (entry_set == dm1_next_set);
-      assign pf_hold_match[idx] = stay[idx] && (entry_set == pf_set);
-      assign pf_next_match[idx] = stay[idx] && (entry_set == pf_next_set);
+      assign pf_hold_match[idx]  = stay[idx] && (entry_set == pf_set);
+      assign pf_next_match[idx]  = stay[idx] && (entry_set == pf_next_set);
     end
   endgenerate
 
-  assign dm0_next_count = count_ones({
-    dm0_next_match,
+  assign dm0_arrive = {
     dm0_valid && (dm0_set == dm_next_set),
     dm1_valid && (dm1_set == dm_next_set),
     pf_valid && (pf_set == dm_next_set)
-  });
-  assign dm1_next_count = count_ones({
-    dm1_next_match,
+  };
+  assign dm1_arrive = {
     dm0_valid && (dm0_set == dm1_next_set),
     dm1_valid && (dm1_set == dm1_next_set),
     pf_valid && (pf_set == dm1_next_set)
-  });
-  assign pf_hold_count = count_ones({
-    pf_hold_match, dm0_valid && (dm0_set == pf_set), dm1_valid && (dm1_set == pf_set), pf_valid
-  });
-  assign pf_next_count = count_ones({
-    pf_next_match,
+  };
+  assign pf_hold_arrive = {
+    dm0_valid && (dm0_set == pf_set), dm1_valid && (dm1_set == pf_set), pf_valid
+  };
+  assign pf_next_arrive = {
     dm0_valid && (dm0_set == pf_next_set),
     dm1_valid && (dm1_set == pf_next_set),
     pf_valid && (pf_set == pf_next_set)
-  });
+  };
+
+  assign dm0_next_count = count_ones({dm0_next_match, dm0_arrive});
+  assign dm1_next_count = count_ones({dm1_next_match, dm1_arrive});
+  assign pf_hold_count = count_ones({pf_hold_match, pf_hold_arrive});
+  assign pf_next_count = count_ones({pf_next_match, pf_next_arrive});
   assign pf_count_next = pf_advance ? pf_next_count : pf_hold_count;
 
   always @(posedge clk) begin
@@ -374,7 +382,7 @@ module br_icache_mshr #(
   // alone, so the allocation decision reaches only their valid bit
   always @(posedge clk) begin
     if (!ar_hold_reg || axi_arready) begin
-      ar_id_reg   <= ar_waiting ? encode(ar_pick) : encode(free_first);
+      ar_id_reg <= ar_waiting ? encode(ar_pick) : encode(free_first);
       ar_addr_reg <= ar_waiting ? {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}} :
           {new_line, new_half, {OFFSET_W{1'b0}}};
     end
@@ -401,18 +409,18 @@ module br_icache_mshr #(
 
   // Completion. The staged entry is offered until it fills, or leaves the
   // stage when a probe or fence.i poisons it and then retires as a drop.
-  assign fill_cand  = valid & done & ~poisoned & ~err;
-  assign fill_sel   = lowest(fill_cand);
+  assign fill_cand = valid & done & ~poisoned & ~err;
+  assign fill_sel = lowest(fill_cand);
   assign arrive_cand = beat_hit & ~poisoned & ~err & {MSHRS{axi_rlast}};
   assign stage_pick = (|fill_cand) ? fill_sel : arrive_cand;
   assign stage_live = |(stage_reg & valid & ~poisoned & ~err);
   assign fill_pending = |fill_cand;
   assign stage_load = !stage_live && (|stage_pick);
-  assign fill_req   = stage_live;
-  assign drop_cand  = valid & done & (poisoned | err);
-  assign drop_sel   = lowest(drop_cand);
+  assign fill_req = stage_live;
+  assign drop_cand = valid & done & (poisoned | err);
+  assign drop_sel = lowest(drop_cand);
   assign drop_valid = |drop_cand;
-  assign drop_err   = |(drop_sel & err & ~poisoned);
+  assign drop_err = |(drop_sel & err & ~poisoned);
 
   // The arriving line is selected by the beat's ID alone, so the victim
   // search does not wait for the rest of the beat checks
@@ -433,7 +441,7 @@ module br_icache_mshr #(
   end
 
   assign fill_line = stage_line_reg;
-  assign fill_way = fill_way_reg;
+  assign fill_way  = fill_way_reg;
   assign drop_line = drop_line_mux;
 
   // Fill stage, loaded only while empty
@@ -465,10 +473,9 @@ module br_icache_mshr #(
 
   always @* begin
     victim_mask = {`BR_IC_WAYS{1'b0}};
-    stage_way = {`BR_IC_WAY_W{1'b0}};
+    stage_way   = {`BR_IC_WAY_W{1'b0}};
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
-      if (way_valid[entry] &&
-          (lines[entry*`BR_LADDR_W+:`BR_IC_SET_W] == victim_set_reg))
+      if (way_valid[entry] && (lines[entry*`BR_LADDR_W+:`BR_IC_SET_W] == victim_set_reg))
         victim_mask = victim_mask |
             ({{(`BR_IC_WAYS - 1) {1'b0}}, 1'b1} << ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W]);
       if (stage_pick[entry]) stage_way = stage_way | ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W];

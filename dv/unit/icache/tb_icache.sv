@@ -730,13 +730,14 @@ module tb_icache;
   logic [255:0] view_data[4][4];
 
   for (genvar w = 0; w < 8; w++) begin : g_view_way
-    assign view_tag[w] = dut.u_tags.g_way[w].tag_mem[VIEW_SET];
+    assign view_tag[w]   = dut.u_tags.g_way[w].tag_mem[VIEW_SET];
     assign view_valid[w] = dut.u_tags.g_way[w].valid_reg[VIEW_SET];
   end
 
   for (genvar m = 0; m < 4; m++) begin : g_view_macro
     for (genvar k = 0; k < 4; k++) begin : g_view_row
-      assign view_data[m][k] = dut.u_data.g_macro[m].u_ram.g_256x256.u_macro.u_model.mem[{VIEW_SET, 2'(k)}];
+      localparam logic [7:0] ROW = {VIEW_SET, 2'(k)};
+      assign view_data[m][k] = dut.u_data.g_macro[m].u_ram.g_256x256.u_macro.u_model.mem[ROW];
     end
   end
 
