@@ -127,6 +127,8 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] pf_match;
   wire [MSHRS-1:0] probe_match;
   wire [MSHRS-1:0] stay;
+  wire [MSHRS-1:0] entry_full;
+  wire [MSHRS-1:0] entry_near;
   wire [MSHRS-1:0] dm0_next_match;
   wire [MSHRS-1:0] dm1_next_match;
   wire [MSHRS-1:0] pf_hold_match;
@@ -134,19 +136,12 @@ module br_icache_mshr #(
   wire [`BR_IC_SET_W-1:0] dm0_set;
   wire [`BR_IC_SET_W-1:0] dm1_set;
   wire [`BR_IC_SET_W-1:0] pf_set;
-  wire [`BR_IC_SET_W-1:0] dm1_next_set;
-  wire [2:0] dm0_arrive;
-  wire [2:0] dm1_arrive;
-  wire [2:0] pf_hold_arrive;
-  wire [2:0] pf_next_arrive;
-  wire [COUNT_W-1:0] dm0_next_count;
-  wire [COUNT_W-1:0] dm1_next_count;
-  wire [COUNT_W-1:0] pf_hold_count;
-  wire [COUNT_W-1:0] pf_next_count;
-  wire [COUNT_W-1:0] pf_count_next;
-  reg [COUNT_W-1:0] dm0_count_reg;
-  reg [COUNT_W-1:0] dm1_count_reg;
-  reg [COUNT_W-1:0] pf_count_reg;
+  wire pf_full_next;
+  wire pf_near_next;
+  reg dm0_full_reg;
+  reg dm1_full_reg;
+  reg pf_full_reg;
+  reg pf_near_reg;
   wire dm0_set_full;
   wire dm1_set_full;
   wire dm0_take;
@@ -230,73 +225,76 @@ module br_icache_mshr #(
     end
   endgenerate
 
-  // Set occupancy. Each count is taken a cycle ahead, over the entries that
-  // stay and every miss that may allocate in this cycle, so it is never
-  // low, and the take decisions read it from a register. The demand counts
-  // are for the lookup now in F1 and the line after it, the prefetch count
-  // for the line that the allocation stage holds next. A demand miss counts
-  // against a prefetch of the same cycle whether or not it allocates.
-  assign stay = valid & ~retire;
+  // Set occupancy, judged a cycle ahead. For the set of every entry we count
+  // the entries that stay and every miss that may allocate in this cycle,
+  // which is never less than the lines in flight to that set in the next
+  // cycle. An entry that retires with its fill write counts as staying,
+  // because the fill's cycle depends on the demand port, which arrives late.
+  // A set with fewer than five entries never counts 8, so the late set of
+  // the lookup in F1 is only compared with the entries' own sets, and the
+  // demand misses in F2 read a register. The prefetch flags are for the line
+  // that the allocation stage holds next. A demand miss counts against a
+  // prefetch of the same cycle whether or not it allocates.
+  assign stay = valid & ~drop_sel;
   assign dm0_set = dm0_line[`BR_IC_SET_W-1:0];
   assign dm1_set = dm1_line[`BR_IC_SET_W-1:0];
   assign pf_set = pf_line[`BR_IC_SET_W-1:0];
-  assign dm1_next_set = dm_next_set + 1'b1;
 
   generate
-    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_set_match
+    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_set_count
       wire [`BR_IC_SET_W-1:0] entry_set = lines[idx*`BR_LADDR_W+:`BR_IC_SET_W];
-      assign dm0_next_match[idx] = stay[idx] && (entry_set == dm_next_set);
-      assign dm1_next_match[idx] = stay[idx] && (entry_set == dm1_next_set);
-      assign pf_hold_match[idx]  = stay[idx] && (entry_set == pf_set);
-      assign pf_next_match[idx]  = stay[idx] && (entry_set == pf_next_set);
+      wire [`BR_IC_SET_W-1:0] entry_prev_set = entry_set - 1'b1;
+      wire [MSHRS-1:0] same_set;
+      wire [2:0] arrive;
+      wire [COUNT_W-1:0] count;
+      genvar other;
+
+      for (other = 0; other < MSHRS; other = other + 1) begin : g_other
+        assign same_set[other] = stay[other] &&
+            (lines[other*`BR_LADDR_W+:`BR_IC_SET_W] == entry_set);
+      end
+
+      assign arrive = {
+        dm0_valid && (dm0_set == entry_set),
+        dm1_valid && (dm1_set == entry_set),
+        pf_valid && (pf_set == entry_set)
+      };
+      assign count = count_ones({same_set, arrive});
+      assign entry_full[idx] = stay[idx] && (count >= SET_LIMIT);
+      assign entry_near[idx] = stay[idx] && (count >= SET_LIMIT - 1'b1);
+
+      assign dm0_next_match[idx] = (entry_set == dm_next_set);
+      assign dm1_next_match[idx] = (entry_prev_set == dm_next_set);
+      assign pf_hold_match[idx] = (entry_set == pf_set);
+      assign pf_next_match[idx] = (entry_set == pf_next_set);
     end
   endgenerate
 
-  assign dm0_arrive = {
-    dm0_valid && (dm0_set == dm_next_set),
-    dm1_valid && (dm1_set == dm_next_set),
-    pf_valid && (pf_set == dm_next_set)
-  };
-  assign dm1_arrive = {
-    dm0_valid && (dm0_set == dm1_next_set),
-    dm1_valid && (dm1_set == dm1_next_set),
-    pf_valid && (pf_set == dm1_next_set)
-  };
-  assign pf_hold_arrive = {
-    dm0_valid && (dm0_set == pf_set), dm1_valid && (dm1_set == pf_set), pf_valid
-  };
-  assign pf_next_arrive = {
-    dm0_valid && (dm0_set == pf_next_set),
-    dm1_valid && (dm1_set == pf_next_set),
-    pf_valid && (pf_set == pf_next_set)
-  };
-
-  assign dm0_next_count = count_ones({dm0_next_match, dm0_arrive});
-  assign dm1_next_count = count_ones({dm1_next_match, dm1_arrive});
-  assign pf_hold_count = count_ones({pf_hold_match, pf_hold_arrive});
-  assign pf_next_count = count_ones({pf_next_match, pf_next_arrive});
-  assign pf_count_next = pf_advance ? pf_next_count : pf_hold_count;
+  assign pf_full_next = pf_advance ? |(entry_full & pf_next_match) : |(entry_full & pf_hold_match);
+  assign pf_near_next = pf_advance ? |(entry_near & pf_next_match) : |(entry_near & pf_hold_match);
 
   always @(posedge clk) begin
     if (rst) begin
-      dm0_count_reg <= {COUNT_W{1'b0}};
-      dm1_count_reg <= {COUNT_W{1'b0}};
-      pf_count_reg  <= {COUNT_W{1'b0}};
+      dm0_full_reg <= 1'b0;
+      dm1_full_reg <= 1'b0;
+      pf_full_reg  <= 1'b0;
+      pf_near_reg  <= 1'b0;
     end else begin
-      dm0_count_reg <= dm0_next_count;
-      dm1_count_reg <= dm1_next_count;
-      pf_count_reg  <= pf_count_next;
+      dm0_full_reg <= |(entry_full & dm0_next_match);
+      dm1_full_reg <= |(entry_full & dm1_next_match);
+      pf_full_reg  <= pf_full_next;
+      pf_near_reg  <= pf_near_next;
     end
   end
 
-  assign dm0_set_full = (dm0_count_reg >= SET_LIMIT);
-  assign dm1_set_full = (dm1_count_reg >= SET_LIMIT);
-  assign pf_set_busy = ((pf_count_reg + {{(COUNT_W - 1) {1'b0}}, dm0_valid && (dm0_set == pf_set)} +
-      {{(COUNT_W - 1) {1'b0}}, dm1_valid && (dm1_set == pf_set)}) >= SET_LIMIT);
+  assign dm0_set_full = dm0_full_reg;
+  assign dm1_set_full = dm1_full_reg;
+  assign pf_set_busy = pf_full_reg ||
+      (pf_near_reg && ((dm0_valid && (dm0_set == pf_set)) || (dm1_valid && (dm1_set == pf_set))));
 
   // For the port's registered ready: the prefetch held next may find its
   // set full if one more demand miss goes there
-  assign pf_set_busy_soon = (pf_count_next >= SET_LIMIT - 1'b1);
+  assign pf_set_busy_soon = pf_near_next;
 
   // Allocation: demand window 0, demand window 1, then the prefetch, each
   // into the lowest entry left free. A prefetch may take the last entry.
