@@ -1247,20 +1247,26 @@ channel.
 
 At most eight lines, one per way, are in flight to one set, so a way is
 always left for the victim and no two fills of a set share one. The MSHR
-file keeps three counts of lines in flight, taken one cycle ahead: for the
-set of the lookup in F1, for the set after it (window 1 in the next line)
-and for the line that the prefetch allocation stage will hold. Each count
-covers the entries that do not retire in that cycle plus every miss that
-may allocate in it, so it is never low, and the miss in F2 compares a
-register with 8 instead of counting the twelve entries itself. A demand
-miss to a full set parks as if every MSHR were busy, so it looks up again
-after the next retirement and keeps prefetches off the MSHRs until then.
-A prefetch to a full set stays in the allocation stage. For example, with
-eight prefetches to set 33 in flight, a demand miss to a ninth line of set
-33 takes the first entry of that set to retire, and a ninth prefetch to the
-set allocates only after it. A set that only looks full (a miss counted
-that did not allocate) costs a lookup, not a deadlock, because a count of
-8 needs at least five lines of the set still in flight.
+file judges the sets one cycle ahead. For the set of each entry it counts
+the entries that stay and every miss that may allocate in the cycle, and
+flags the set as full at 8 and as nearly full at 7. Only a drop counts as
+leaving, because the cycle of a fill write depends on the demand port,
+which arrives late. The count is therefore never below the lines in flight
+to that set in the next cycle. The set of the lookup in F1, the set after
+it (window 1 in the next line) and the set of the line that the prefetch
+allocation stage will hold only select among these flags, and the misses
+in F2 read registers. A full set always has an entry of its own, because
+at most three of its count are misses of the cycle.
+
+A demand miss to a full set parks as if every MSHR were busy, so it looks
+up again after the next retirement and keeps prefetches off the MSHRs until
+then. A prefetch to a full set stays in the allocation stage. For example,
+with eight prefetches to set 33 in flight, a demand miss to a ninth line of
+set 33 takes the first entry of that set to retire, and a ninth prefetch to
+the set allocates only after it. A set that only looks full (a miss counted
+that did not allocate, or a line filled in the cycle) costs a lookup, not a
+deadlock, because a count of 8 leaves at least four lines of the set in
+flight, and the parked miss looks up again when one of them retires.
 
 A prefetch passes two registers. In the first it is checked against the
 tags and the MSHRs, and a line that either holds is dropped (a line being
