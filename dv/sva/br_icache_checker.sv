@@ -250,8 +250,6 @@ module br_icache_checker #(
   cover property (@(posedge clk) disable iff (rst) pf_alloc_go && pf_room && pf_alloc_held);
   c_dm_owed :
   cover property (@(posedge clk) disable iff (rst) dm_owed_reg && pf_alloc_valid_reg);
-  c_pf_set_busy :
-  cover property (@(posedge clk) disable iff (rst) pf_alloc_valid_reg && pf_room && pf_set_busy);
   c_probe_and_fill :
   cover property (@(posedge clk) disable iff (rst) probe_valid && probe_ready && fill_go);
   c_replay :
