@@ -107,8 +107,8 @@ module br_icache_checker #(
       int same_set;
       same_set = 0;
       for (int j = 0; j < MSHRS; j++) begin
-        if (mshr_valid[i] && mshr_valid[j] &&
-            (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] == mshr_lines[j*`BR_LADDR_W+:`BR_IC_SET_W])) begin
+        if (mshr_valid[i] && mshr_valid[j] && (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] ==
+                                               mshr_lines[j*`BR_LADDR_W+:`BR_IC_SET_W])) begin
           same_set++;
           if (j > i && mshr_way_valid[i] && mshr_way_valid[j] &&
               (mshr_ways[i*`BR_IC_WAY_W+:`BR_IC_WAY_W] == mshr_ways[j*`BR_IC_WAY_W+:`BR_IC_WAY_W]))
@@ -207,12 +207,12 @@ module br_icache_checker #(
       !rst && (!pf_check_valid_reg || !pf_alloc_valid_reg) |-> pf_req_ready);
   a_pf_ready_full_stages :
   assert property (@(posedge clk) disable iff (rst)
-      pf_req_ready && pf_check_valid_reg && pf_alloc_valid_reg |-> pf_room && !dm_owed_reg && !pf_set_busy);
+      pf_req_ready && pf_check_valid_reg && pf_alloc_valid_reg |->
+          pf_room && !dm_owed_reg && !pf_set_busy);
   a_pf_alloc_kept :
   assert property (@(posedge clk) disable iff (rst)
-      pf_alloc_valid_reg && !(pf_room && !dm_owed_reg && !pf_set_busy) |=> pf_alloc_valid_reg && $stable(
-      pf_alloc_pa_reg
-  ));
+      pf_alloc_valid_reg && !(pf_room && !dm_owed_reg && !pf_set_busy) |=>
+          pf_alloc_valid_reg && $stable(pf_alloc_pa_reg));
 
   // A victim is never a way that another line in flight to the set has
   // taken, while a way is left
@@ -313,10 +313,12 @@ module br_icache_checker #(
   final begin
     if (set_peak >= `BR_IC_WAYS)
       $display(
-          "instruction cache set limit: %0d lines in flight to one set, prefetches held %0d cycles, %0d demand lookups refused with an MSHR free",
+          "%s: %0d lines in flight to one set, prefetches held %0d cycles, %0d %s",
+          "instruction cache set limit",
           set_peak,
           pf_set_wait,
-          dm_set_waits
+          dm_set_waits,
+          "demand lookups refused with an MSHR free"
       );
     if (resteer_misses > 0)
       $display(
