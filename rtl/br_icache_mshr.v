@@ -6,10 +6,12 @@
 // then either offers the line for a fill or, when poisoned or failed, retires
 // on its own. The fill's victim way is chosen in the cycle after the first
 // beat, away from the ways that other lines in flight to that set have
-// taken. A line enters the fill stage as its last beat arrives, or later
-// when the stage is busy, and the entry frees with the fill write. Up to two
-// demand misses and one prefetch allocate per cycle, demand first, and each
-// of them first checks that no entry already holds its line.
+// taken. At most as many lines as a set has ways are in flight to one set,
+// so a way is always left. A line enters the fill stage as its last beat
+// arrives, or later when the stage is busy, and the entry frees with the fill
+// write. Up to two demand misses and one prefetch allocate per cycle, demand
+// first, and each of them first checks that no entry already holds its line
+// and that its set has room.
 module br_icache_mshr #(
     parameter MSHRS = `BR_IC_MSHRS,
     parameter RESET_QUIET = 128,
@@ -32,6 +34,13 @@ module br_icache_mshr #(
     input  wire [`BR_LADDR_W-1:0] pf_line,
     output wire                   pf_room,
     output wire                   pf_room_next,
+
+    // Set occupancy for the next cycle's misses
+    input  wire [`BR_IC_SET_W-1:0] dm_next_set,
+    input  wire                    pf_advance,
+    input  wire [`BR_IC_SET_W-1:0] pf_next_set,
+    output wire                    pf_set_busy,
+    output wire                    pf_set_busy_soon,
 
     // Probe and fence.i
     input wire                   probe_valid,
@@ -72,12 +81,16 @@ module br_icache_mshr #(
     input  wire                      axi_rlast,
 
     // State for checkers
-    output wire [            MSHRS-1:0] mshr_valid,
-    output wire [            MSHRS-1:0] mshr_poisoned,
-    output wire [MSHRS*`BR_LADDR_W-1:0] mshr_lines
+    output wire [             MSHRS-1:0] mshr_valid,
+    output wire [             MSHRS-1:0] mshr_poisoned,
+    output wire [ MSHRS*`BR_LADDR_W-1:0] mshr_lines,
+    output wire [             MSHRS-1:0] mshr_way_valid,
+    output wire [MSHRS*`BR_IC_WAY_W-1:0] mshr_ways
 );
 
   localparam OFFSET_W = 5;
+  localparam COUNT_W = 5;
+  localparam [COUNT_W-1:0] SET_LIMIT = `BR_IC_WAYS;
 
   wire [MSHRS-1:0] valid;
   wire [MSHRS-1:0] sent;
@@ -113,6 +126,24 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] dm1_match;
   wire [MSHRS-1:0] pf_match;
   wire [MSHRS-1:0] probe_match;
+  wire [MSHRS-1:0] stay;
+  wire [MSHRS-1:0] entry_full;
+  wire [MSHRS-1:0] entry_near;
+  wire [MSHRS-1:0] dm0_next_match;
+  wire [MSHRS-1:0] dm1_next_match;
+  wire [MSHRS-1:0] pf_hold_match;
+  wire [MSHRS-1:0] pf_next_match;
+  wire [`BR_IC_SET_W-1:0] dm0_set;
+  wire [`BR_IC_SET_W-1:0] dm1_set;
+  wire [`BR_IC_SET_W-1:0] pf_set;
+  wire pf_full_next;
+  wire pf_near_next;
+  reg dm0_full_reg;
+  reg dm1_full_reg;
+  reg pf_full_reg;
+  reg pf_near_reg;
+  wire dm0_set_full;
+  wire dm1_set_full;
   wire dm0_take;
   wire dm1_take;
   wire pf_take;
@@ -160,6 +191,18 @@ module br_icache_mshr #(
     end
   endfunction
 
+  // Entries and the three misses of a cycle
+  function [COUNT_W-1:0] count_ones;
+    input [MSHRS+2:0] bits;
+    integer i;
+    begin
+      count_ones = {COUNT_W{1'b0}};
+      for (i = 0; i < MSHRS + 3; i = i + 1) begin
+        count_ones = count_ones + {{(COUNT_W - 1) {1'b0}}, bits[i]};
+      end
+    end
+  endfunction
+
   function [`BR_AXI_ID_W-1:0] encode;
     input [MSHRS-1:0] onehot;
     integer i;
@@ -182,6 +225,77 @@ module br_icache_mshr #(
     end
   endgenerate
 
+  // Set occupancy, judged a cycle ahead. For the set of every entry we count
+  // the entries that stay and every miss that may allocate in this cycle,
+  // which is never less than the lines in flight to that set in the next
+  // cycle. An entry that retires with its fill write counts as staying,
+  // because the fill's cycle depends on the demand port, which arrives late.
+  // A set with fewer than five entries never counts 8, so the late set of
+  // the lookup in F1 is only compared with the entries' own sets, and the
+  // demand misses in F2 read a register. The prefetch flags are for the line
+  // that the allocation stage holds next. A demand miss counts against a
+  // prefetch of the same cycle whether or not it allocates.
+  assign stay = valid & ~drop_sel;
+  assign dm0_set = dm0_line[`BR_IC_SET_W-1:0];
+  assign dm1_set = dm1_line[`BR_IC_SET_W-1:0];
+  assign pf_set = pf_line[`BR_IC_SET_W-1:0];
+
+  generate
+    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_set_count
+      wire [`BR_IC_SET_W-1:0] entry_set = lines[idx*`BR_LADDR_W+:`BR_IC_SET_W];
+      wire [`BR_IC_SET_W-1:0] entry_prev_set = entry_set - 1'b1;
+      wire [MSHRS-1:0] same_set;
+      wire [2:0] arrive;
+      wire [COUNT_W-1:0] count;
+      genvar other;
+
+      for (other = 0; other < MSHRS; other = other + 1) begin : g_other
+        assign same_set[other] = stay[other] &&
+            (lines[other*`BR_LADDR_W+:`BR_IC_SET_W] == entry_set);
+      end
+
+      assign arrive = {
+        dm0_valid && (dm0_set == entry_set),
+        dm1_valid && (dm1_set == entry_set),
+        pf_valid && (pf_set == entry_set)
+      };
+      assign count = count_ones({same_set, arrive});
+      assign entry_full[idx] = stay[idx] && (count >= SET_LIMIT);
+      assign entry_near[idx] = stay[idx] && (count >= SET_LIMIT - 1'b1);
+
+      assign dm0_next_match[idx] = (entry_set == dm_next_set);
+      assign dm1_next_match[idx] = (entry_prev_set == dm_next_set);
+      assign pf_hold_match[idx] = (entry_set == pf_set);
+      assign pf_next_match[idx] = (entry_set == pf_next_set);
+    end
+  endgenerate
+
+  assign pf_full_next = pf_advance ? |(entry_full & pf_next_match) : |(entry_full & pf_hold_match);
+  assign pf_near_next = pf_advance ? |(entry_near & pf_next_match) : |(entry_near & pf_hold_match);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dm0_full_reg <= 1'b0;
+      dm1_full_reg <= 1'b0;
+      pf_full_reg  <= 1'b0;
+      pf_near_reg  <= 1'b0;
+    end else begin
+      dm0_full_reg <= |(entry_full & dm0_next_match);
+      dm1_full_reg <= |(entry_full & dm1_next_match);
+      pf_full_reg  <= pf_full_next;
+      pf_near_reg  <= pf_near_next;
+    end
+  end
+
+  assign dm0_set_full = dm0_full_reg;
+  assign dm1_set_full = dm1_full_reg;
+  assign pf_set_busy = pf_full_reg ||
+      (pf_near_reg && ((dm0_valid && (dm0_set == pf_set)) || (dm1_valid && (dm1_set == pf_set))));
+
+  // For the port's registered ready: the prefetch held next may find its
+  // set full if one more demand miss goes there
+  assign pf_set_busy_soon = pf_near_next;
+
   // Allocation: demand window 0, demand window 1, then the prefetch, each
   // into the lowest entry left free. A prefetch may take the last entry.
   assign free = ~valid;
@@ -200,17 +314,17 @@ module br_icache_mshr #(
     end
   end
 
-  assign dm0_take = dm0_valid && !(|dm0_match) && free_any;
+  assign dm0_take = dm0_valid && !(|dm0_match) && free_any && !dm0_set_full;
   assign dm0_slot = free_first;
   assign dm1_take = dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) &&
-      (dm0_take ? free_two : free_any);
+      !dm1_set_full && (dm0_take ? free_two : free_any);
   assign dm1_slot = dm0_take ? free_second : free_first;
   assign dm_no_room = (dm0_valid && !(|dm0_match) && !dm0_take) ||
       (dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) && !dm1_take);
   assign pf_slot = (dm0_take && dm1_take) ? free_third :
       (dm0_take || dm1_take) ? free_second : free_first;
   assign pf_take = pf_valid && !(|pf_match) && !(dm0_valid && (pf_line == dm0_line)) &&
-      !(dm1_valid && (pf_line == dm1_line)) &&
+      !(dm1_valid && (pf_line == dm1_line)) && !pf_set_busy &&
       ((dm0_take && dm1_take) ? (|free_third) : (dm0_take || dm1_take) ? free_two : free_any);
 
   generate
@@ -266,7 +380,7 @@ module br_icache_mshr #(
   // alone, so the allocation decision reaches only their valid bit
   always @(posedge clk) begin
     if (!ar_hold_reg || axi_arready) begin
-      ar_id_reg   <= ar_waiting ? encode(ar_pick) : encode(free_first);
+      ar_id_reg <= ar_waiting ? encode(ar_pick) : encode(free_first);
       ar_addr_reg <= ar_waiting ? {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}} :
           {new_line, new_half, {OFFSET_W{1'b0}}};
     end
@@ -293,18 +407,18 @@ module br_icache_mshr #(
 
   // Completion. The staged entry is offered until it fills, or leaves the
   // stage when a probe or fence.i poisons it and then retires as a drop.
-  assign fill_cand  = valid & done & ~poisoned & ~err;
-  assign fill_sel   = lowest(fill_cand);
+  assign fill_cand = valid & done & ~poisoned & ~err;
+  assign fill_sel = lowest(fill_cand);
   assign arrive_cand = beat_hit & ~poisoned & ~err & {MSHRS{axi_rlast}};
   assign stage_pick = (|fill_cand) ? fill_sel : arrive_cand;
   assign stage_live = |(stage_reg & valid & ~poisoned & ~err);
   assign fill_pending = |fill_cand;
   assign stage_load = !stage_live && (|stage_pick);
-  assign fill_req   = stage_live;
-  assign drop_cand  = valid & done & (poisoned | err);
-  assign drop_sel   = lowest(drop_cand);
+  assign fill_req = stage_live;
+  assign drop_cand = valid & done & (poisoned | err);
+  assign drop_sel = lowest(drop_cand);
   assign drop_valid = |drop_cand;
-  assign drop_err   = |(drop_sel & err & ~poisoned);
+  assign drop_err = |(drop_sel & err & ~poisoned);
 
   // The arriving line is selected by the beat's ID alone, so the victim
   // search does not wait for the rest of the beat checks
@@ -325,7 +439,7 @@ module br_icache_mshr #(
   end
 
   assign fill_line = stage_line_reg;
-  assign fill_way = fill_way_reg;
+  assign fill_way  = fill_way_reg;
   assign drop_line = drop_line_mux;
 
   // Fill stage, loaded only while empty
@@ -357,10 +471,9 @@ module br_icache_mshr #(
 
   always @* begin
     victim_mask = {`BR_IC_WAYS{1'b0}};
-    stage_way = {`BR_IC_WAY_W{1'b0}};
+    stage_way   = {`BR_IC_WAY_W{1'b0}};
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
-      if (way_valid[entry] &&
-          (lines[entry*`BR_LADDR_W+:`BR_IC_SET_W] == victim_set_reg))
+      if (way_valid[entry] && (lines[entry*`BR_LADDR_W+:`BR_IC_SET_W] == victim_set_reg))
         victim_mask = victim_mask |
             ({{(`BR_IC_WAYS - 1) {1'b0}}, 1'b1} << ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W]);
       if (stage_pick[entry]) stage_way = stage_way | ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W];
@@ -472,5 +585,7 @@ module br_icache_mshr #(
   assign mshr_valid = valid;
   assign mshr_poisoned = poisoned;
   assign mshr_lines = lines;
+  assign mshr_way_valid = way_valid;
+  assign mshr_ways = ways;
 
 endmodule
