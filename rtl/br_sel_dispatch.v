@@ -93,6 +93,8 @@ module br_sel_dispatch (
   localparam [FB_SPACE_W-1:0] BYPASS_SPACE = 4'd2;
   // Every descriptor slot free: the fetch buffer is empty
   localparam [FB_SPACE_W-1:0] FB_EMPTY_SPACE = 4'd8;
+  // One flag per index value, so no read passes the end
+  localparam COPIES = 1 << `BR_FTQ_IDX_W;
 
   // Index of the window holding the block's last halfword
   localparam [`BR_REL_W-1:0] REL_ONE_WINDOW = 6'd16;
@@ -127,7 +129,20 @@ module br_sel_dispatch (
   reg done_full_reg;
   reg done_full_next;
 
+  // Blocks whose end a squash has rewritten, and whether the squash starts
+  // a new stream behind them. The FTQ keeps the break bit only for a
+  // back-end redirect and a taken override, but every squash restarts the
+  // probe and the cache path at the next block, so the decoder's stretch
+  // must end there too.
+  reg [COPIES-1:0] cut_reg;
+  reg [COPIES-1:0] cut_stream_reg;
+
   wire backend_squash = sq_valid && sq_backend;
+
+  // Break and stream bit of the block at the fetch pointer
+  wire fetch_cut = cut_reg[fetch_ptr[`BR_FTQ_IDX_W-1:0]];
+  wire fetch_break = fetch_brk || fetch_cut;
+  wire fetch_stream = fetch_cut ? cut_stream_reg[fetch_ptr[`BR_FTQ_IDX_W-1:0]] : fetch_brk;
 
   // Plan of the block at the fetch pointer. Inside a stretch the decoder
   // already serves, the block is read whole from its start. Otherwise the
@@ -201,9 +216,11 @@ module br_sel_dispatch (
   wire p1_push = bypass_pending_reg && !backend_squash;
   wire p1_enq = enq_valid && enq_ready && !sq_valid && !lm_valid && (!fetch_valid || follow_skip) &&
       (enq_start[`BR_VA_W-1:WIN_LSB] == bypass_win_reg);
-  wire p1_owned = owned_reg && !follow_skip;
-  wire p1_stream = follow_skip ? fetch_brk : stream_reg;
-  wire p1_adjacent = adjacent_reg && !follow_skip;
+  // The block stepped over may also be one that an earlier bypass read
+  // whole, and then the P1 block continues the decoder's stretch
+  wire p1_owned = follow_skip ? (done_full_reg && !fetch_break) : owned_reg;
+  wire p1_stream = follow_skip ? fetch_stream : stream_reg;
+  wire p1_adjacent = follow_skip ? done_full_reg : adjacent_reg;
   wire p1_plan_off = p1_owned;
   wire p1_known = p1_plan_off || (pr_valid && (pr_ptr == tail_ptr));
   wire p1_present = !p1_plan_off && pr_present;
@@ -272,8 +289,8 @@ module br_sel_dispatch (
     if (normal_fire) begin
       if (cur_final) begin
         widx_next = WIDX_FIRST;
-        stream_next = fetch_brk;
-        owned_next = !fetch_brk;
+        stream_next = fetch_stream;
+        owned_next = !fetch_break;
         adjacent_next = 1'b1;
       end else begin
         widx_next = cur_widx + (cur_two ? 2'd2 : 2'd1);
@@ -282,8 +299,8 @@ module br_sel_dispatch (
 
     if (skip_adv) begin
       widx_next = WIDX_FIRST;
-      stream_next = fetch_brk;
-      owned_next = done_full_reg && !fetch_brk;
+      stream_next = fetch_stream;
+      owned_next = done_full_reg && !fetch_break;
       adjacent_next = done_full_reg;
       done_full_next = 1'b0;
     end
@@ -356,6 +373,19 @@ module br_sel_dispatch (
       clear_reg <= backend_squash || (clear_reg && !(fb_push && !fb_drop));
       bypass_pending_reg <= bypass_fire;
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cut_reg <= {COPIES{1'b0}};
+    end else begin
+      if (enq_valid && enq_ready && !sq_valid) cut_reg[tail_ptr[`BR_FTQ_IDX_W-1:0]] <= 1'b0;
+      if (sq_valid) cut_reg[sq_ptr[`BR_FTQ_IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sq_valid) cut_stream_reg[sq_ptr[`BR_FTQ_IDX_W-1:0]] <= sq_src != `BR_SQSRC_PREDECODE;
   end
 
   always @(posedge clk) begin

@@ -6,12 +6,27 @@ module br_sel_checker (
     input logic                     rst,
     input logic                     lm_valid,
     input logic [`BR_FTQ_PTR_W-1:0] lm_ptr,
+    input logic [     `BR_VA_W-1:0] lm_pc,
     input logic                     sq_valid,
     input logic                     sq_backend,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input logic                     pr_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] pr_ptr,
+    input logic                     pr_present,
+    input logic [     `BR_VA_W-1:0] pr_uncovered_pc,
+    input logic                     enq_valid,
+    input logic                     enq_ready,
+    input logic [     `BR_VA_W-1:0] enq_start,
+    input logic [    `BR_REL_W-1:0] enq_end_rel,
+    input logic                     enq_taken,
+    input logic [`BR_FTQ_PTR_W-1:0] tail_ptr,
     input logic                     fetch_valid,
     input logic [`BR_FTQ_PTR_W-1:0] fetch_ptr,
+    input logic [     `BR_VA_W-1:0] fetch_start,
     input logic [    `BR_REL_W-1:0] fetch_end_rel,
+    input logic                     fetch_present,
+    input logic [     `BR_VA_W-1:0] fetch_uncovered,
     input logic                     fetch_adv,
     input logic                     dm_req_valid,
     input logic                     dm_req_ready,
@@ -21,6 +36,7 @@ module br_sel_checker (
     input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
     input logic [  `BR_WADDR_W-1:0] fb_win,
     input logic                     fb_two,
+    input logic                     fb_stream,
     input logic [     `BR_VA_W-1:0] fb_start,
     input logic [    `BR_REL_W-1:0] fb_end_rel,
     input logic                     fb_last,
@@ -201,6 +217,152 @@ module br_sel_checker (
       fetch_end_rel
   )));
 
+  // Source plan. A block continues the decoder's stretch when it does not
+  // start a stream (the block before it had a break or a squash) and the
+  // block before it had decoder work. Otherwise the decoder reads it from
+  // its first uncovered PC, unless it is present or that PC lies past its
+  // end. The reads of a block come in window order, each once, and a late
+  // miss drops the reads of its block and every younger one.
+  localparam int ENTRIES = 1 << IDX_W;
+
+  function automatic logic [PTR_W-1:0] ptr_dec(input logic [PTR_W-1:0] a);
+    if (a[IDX_W-1:0] == '0) return {~a[PTR_W-1], IDX_W'(`BR_FTQ_DEPTH - 1)};
+    return a - 1'b1;
+  endfunction
+
+  // rel of a PC in the block's first two windows
+  function automatic logic [`BR_REL_W-1:0] pc_rel(input logic [`BR_VA_W-1:0] start,
+                                                  input logic [`BR_VA_W-1:0] pc);
+    return {1'b0, pc[5:1] - {start[5], 4'b0000}};
+  endfunction
+
+  logic fresh_reg[ENTRIES];
+  logic passed_decoded_reg[ENTRIES];
+  logic read_any_reg[ENTRIES];
+  logic [1:0] read_next_reg[ENTRIES];
+  logic tail_break_reg;
+  logic restart_reg;
+  logic [PTR_W-1:0] restart_ptr_reg;
+  logic [`BR_VA_W-1:0] restart_pc_reg;
+
+  wire enq_fire = enq_valid && enq_ready && !sq_valid;
+  wire [IDX_W-1:0] fetch_idx = fetch_ptr[IDX_W-1:0];
+  wire miss_rewind = lm_valid && !older(fetch_ptr, lm_ptr);
+
+  // Plan of the fetch block, with a probe result of this cycle
+  wire fetch_probed = pr_valid && pr_ptr == fetch_ptr;
+  wire fetch_known = older(
+      fetch_ptr, probe_ptr
+  ) || fetch_probed ||
+      (fetch_idx == probe_ptr[IDX_W-1:0] && fetch_ptr[PTR_W-1] != probe_ptr[PTR_W-1]);
+  wire fetch_is_present = fetch_probed ? pr_present : fetch_present;
+  wire [`BR_VA_W-1:0] fetch_from_pc = fetch_probed ? pr_uncovered_pc : fetch_uncovered;
+  wire [PTR_W-1:0] fetch_before = ptr_dec(fetch_ptr);
+  wire [PTR_W-1:0] tail_before = ptr_dec(tail_ptr);
+  wire fetch_cont = !fresh_reg[fetch_idx] && passed_decoded_reg[fetch_before[IDX_W-1:0]];
+  wire fetch_decoded = fetch_cont || (!fetch_is_present && pc_rel(
+      fetch_start, fetch_from_pc
+  ) < fetch_end_rel);
+
+  // Plan of the P1 block behind a bypass read
+  wire tail_probed = pr_valid && pr_ptr == tail_ptr;
+  wire tail_cont = !tail_break_reg && (fetch_valid ? fetch_decoded :
+      passed_decoded_reg[tail_before[IDX_W-1:0]]);
+  wire tail_decoded = tail_cont || (tail_probed && !pr_present && pc_rel(
+      enq_start, pr_uncovered_pc
+  ) < enq_end_rel);
+
+  // The block a read names
+  wire plan_bypass = unpaired_reg;
+  wire [IDX_W-1:0] plan_idx = fb_ptr[IDX_W-1:0];
+  wire plan_cont = plan_bypass ? tail_cont : fetch_cont;
+  wire plan_known = plan_cont || (plan_bypass ? tail_probed : fetch_known);
+  wire plan_decoded = plan_bypass ? tail_decoded : fetch_decoded;
+  wire [`BR_VA_W-1:0] plan_start = plan_bypass ? enq_start : fetch_start;
+  wire [`BR_VA_W-1:0] plan_from = plan_cont ? plan_start :
+      (plan_bypass ? pr_uncovered_pc : fetch_from_pc);
+  wire [1:0] plan_first = plan_cont ? 2'd0 : 2'(pc_rel(plan_start, plan_from) >> 4);
+  wire plan_any = !plan_bypass && read_any_reg[plan_idx];
+  wire [1:0] plan_window = 2'(fb_win - plan_start[`BR_VA_W-1:5]);
+  wire [2:0] plan_end = {1'b0, plan_window} + (fb_two ? 3'd2 : 3'd1);
+  wire [1:0] plan_last = 2'(last_window(plan_bypass ? enq_end_rel : fetch_end_rel));
+
+  // The fetch block is finished once its last decoder window is read
+  wire fetch_done = !fetch_decoded || (read_any_reg[fetch_idx] &&
+      read_next_reg[fetch_idx] > 2'(last_window(
+      fetch_end_rel
+  ))) || (real_push && !plan_bypass && plan_end > {1'b0, plan_last});
+  wire fetch_moves = fetch_adv && fetch_valid && !miss_rewind && !(sq_valid && older(
+      sq_ptr, fetch_ptr
+  ));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tail_break_reg <= 1'b1;
+      restart_reg <= 1'b0;
+    end else begin
+      if (enq_fire) begin
+        fresh_reg[tail_ptr[IDX_W-1:0]] <= tail_break_reg;
+        read_any_reg[tail_ptr[IDX_W-1:0]] <= 1'b0;
+        tail_break_reg <= enq_taken;
+      end
+      if (sq_valid) tail_break_reg <= 1'b1;
+
+      if (real_push) begin
+        read_any_reg[plan_idx]  <= 1'b1;
+        read_next_reg[plan_idx] <= plan_end[2] ? 2'd3 : plan_end[1:0];
+      end
+      if (lm_valid) begin
+        for (int e = 0; e < ENTRIES; e++) begin
+          logic [PTR_W-1:0] p;
+          p = {(e < int'(lm_ptr[IDX_W-1:0])) ? ~lm_ptr[PTR_W-1] : lm_ptr[PTR_W-1], IDX_W'(e)};
+          if (e < `BR_FTQ_DEPTH && !older(p, lm_ptr) && older(p, tail_ptr)) read_any_reg[e] <= 1'b0;
+        end
+      end
+
+      if (fetch_moves) passed_decoded_reg[fetch_idx] <= fetch_decoded;
+      if (fetch_adv && !fetch_valid) passed_decoded_reg[tail_ptr[IDX_W-1:0]] <= tail_decoded;
+
+      if (miss_rewind) begin
+        restart_reg <= 1'b1;
+        restart_ptr_reg <= lm_ptr;
+        restart_pc_reg <= lm_pc;
+      end else if (sq_valid || real_push) begin
+        restart_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Only what the plan leaves to the decoder, from its first decoder
+  // window, in order and once
+  a_plan_decoder_only :
+  assert property (@(posedge clk) disable iff (rst) real_push |-> plan_known && plan_decoded);
+
+  a_plan_window :
+  assert property (@(posedge clk) disable iff (rst)
+      real_push |-> plan_window == (plan_any ? read_next_reg[plan_idx] : plan_first) &&
+      plan_window <= plan_last);
+
+  a_plan_first_read :
+  assert property (@(posedge clk) disable iff (rst)
+      real_push && !plan_any |-> fb_start == plan_from && fb_stream == !plan_cont);
+
+  a_plan_advance :
+  assert property (@(posedge clk) disable iff (rst) fetch_moves |-> fetch_done);
+
+  // After a late miss the decoder starts again at the missing PC
+  a_miss_restart :
+  assert property (@(posedge clk) disable iff (rst)
+      restart_reg && real_push |-> fb_ptr == restart_ptr_reg && fb_start == restart_pc_reg &&
+      fb_stream);
+
+  c_plan_partial :
+  cover property (@(posedge clk) disable iff (rst)
+      real_push && !plan_any && !plan_cont && plan_first == 2'd1);
+
+  c_plan_restart :
+  cover property (@(posedge clk) disable iff (rst) restart_reg && real_push);
+
   // Merge
   a_one_source :
   assert property (@(posedge clk) disable iff (rst) !(dec_write && uoc_write));
@@ -256,7 +418,9 @@ module br_sel_checker (
       (u4_valid & ~(u4_valid << 1) & ~`BR_LANES'(1)) == '0);
 
   a_u4_empty_after_backend :
-  assert property (@(posedge clk) disable iff (rst) $past(sq_valid && sq_backend) |-> u4_count == '0);
+  assert property (@(posedge clk) disable iff (rst) $past(
+      sq_valid && sq_backend
+  ) |-> u4_count == '0);
 
   a_u4_no_write_from_empty :
   assert property (@(posedge clk) disable iff (rst) uoc_write |-> u4_valid[0] && u4_count != '0);
@@ -359,48 +523,64 @@ module br_sel_checker (
 endmodule
 
 bind br_sel br_sel_checker u_br_sel_checker (
-    .clk           (clk),
-    .rst           (rst),
-    .lm_valid      (lm_valid),
-    .lm_ptr        (lm_ptr),
-    .sq_valid      (sq_valid),
-    .sq_backend    (sq_backend),
-    .sq_ptr        (sq_ptr),
-    .fetch_valid   (fetch_valid),
-    .fetch_ptr     (fetch_ptr),
-    .fetch_end_rel (fetch_end_rel),
-    .fetch_adv     (fetch_adv),
-    .dm_req_valid  (dm_req_valid),
-    .dm_req_ready  (dm_req_ready),
-    .dm_kill       (dm_kill),
-    .fb_push       (fb_push),
-    .fb_space      (fb_space),
-    .fb_ptr        (fb_ptr),
-    .fb_win        (fb_win),
-    .fb_two        (fb_two),
-    .fb_start      (fb_start),
-    .fb_end_rel    (fb_end_rel),
-    .fb_last       (fb_last),
-    .fb_drop       (fb_drop),
-    .bypass_pending(u_dispatch.bypass_pending_reg),
-    .d4_ready      (d4_ready),
-    .u4_ready      (u4_ready),
-    .u3_head_valid (u3_valid[0]),
-    .u3_ready      (u3_ready),
-    .u4_valid      (u4_valid),
-    .u4_count      (u_u4.count_reg),
-    .u4_head_ptr   (u4_ptr[`BR_FTQ_PTR_W-1:0]),
-    .u4_head_pc    (u4_pc[`BR_VA_W-1:0]),
-    .dec_write     (u_merge.dec_write),
-    .uoc_write     (u_merge.uoc_write),
-    .wr_head_ptr   (wr_ptr[`BR_FTQ_PTR_W-1:0]),
-    .wr_head_pc    (wr_pc[`BR_VA_W-1:0]),
-    .expect_known  (u_merge.expect_known_reg),
-    .expect_done   (u_merge.expect_done_reg),
-    .d4_head_valid (d4_valid[0]),
-    .u4_head_valid (u4_valid[0]),
-    .write_open    (u_merge.write_open),
-    .dec_select    (u_merge.dec_select),
-    .expect_ptr    (u_merge.expect_ptr_reg),
-    .expect_pc     (u_merge.expect_pc_reg)
+    .clk            (clk),
+    .rst            (rst),
+    .lm_valid       (lm_valid),
+    .lm_ptr         (lm_ptr),
+    .lm_pc          (lm_pc),
+    .sq_valid       (sq_valid),
+    .sq_backend     (sq_backend),
+    .sq_ptr         (sq_ptr),
+    .probe_ptr      (probe_ptr),
+    .pr_valid       (pr_valid),
+    .pr_ptr         (pr_ptr),
+    .pr_present     (pr_present),
+    .pr_uncovered_pc(pr_uncovered_pc),
+    .enq_valid      (enq_valid),
+    .enq_ready      (enq_ready),
+    .enq_start      (enq_start),
+    .enq_end_rel    (enq_end_rel),
+    .enq_taken      (enq_taken),
+    .tail_ptr       (tail_ptr),
+    .fetch_valid    (fetch_valid),
+    .fetch_ptr      (fetch_ptr),
+    .fetch_start    (fetch_start),
+    .fetch_end_rel  (fetch_end_rel),
+    .fetch_present  (fetch_present),
+    .fetch_uncovered(fetch_uncovered),
+    .fetch_adv      (fetch_adv),
+    .dm_req_valid   (dm_req_valid),
+    .dm_req_ready   (dm_req_ready),
+    .dm_kill        (dm_kill),
+    .fb_push        (fb_push),
+    .fb_space       (fb_space),
+    .fb_ptr         (fb_ptr),
+    .fb_win         (fb_win),
+    .fb_two         (fb_two),
+    .fb_stream      (fb_stream),
+    .fb_start       (fb_start),
+    .fb_end_rel     (fb_end_rel),
+    .fb_last        (fb_last),
+    .fb_drop        (fb_drop),
+    .bypass_pending (u_dispatch.bypass_pending_reg),
+    .d4_ready       (d4_ready),
+    .u4_ready       (u4_ready),
+    .u3_head_valid  (u3_valid[0]),
+    .u3_ready       (u3_ready),
+    .u4_valid       (u4_valid),
+    .u4_count       (u_u4.count_reg),
+    .u4_head_ptr    (u4_ptr[`BR_FTQ_PTR_W-1:0]),
+    .u4_head_pc     (u4_pc[`BR_VA_W-1:0]),
+    .dec_write      (u_merge.dec_write),
+    .uoc_write      (u_merge.uoc_write),
+    .wr_head_ptr    (wr_ptr[`BR_FTQ_PTR_W-1:0]),
+    .wr_head_pc     (wr_pc[`BR_VA_W-1:0]),
+    .expect_known   (u_merge.expect_known_reg),
+    .expect_done    (u_merge.expect_done_reg),
+    .d4_head_valid  (d4_valid[0]),
+    .u4_head_valid  (u4_valid[0]),
+    .write_open     (u_merge.write_open),
+    .dec_select     (u_merge.dec_select),
+    .expect_ptr     (u_merge.expect_ptr_reg),
+    .expect_pc      (u_merge.expect_pc_reg)
 );
