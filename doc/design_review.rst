@@ -55,7 +55,8 @@ First review
        evicted or probed between probe and fetch while the decoder holds
        younger work); selector unit test (unit_sel_s1, s2: late misses and
        rewinds against a probe and cache model); micro-op cache path test
-       (unit_seluoc_s1 to stress). Pass.
+       (unit_seluoc_s1 to stress); dispatch proof sel_dispatch_cache (the
+       decoder restarts at the missing PC and reads no window twice). Pass.
    * - DR-4
      - A 32-bit instruction crossing a window or a size-limited block end
        was split: the next window or block started at its nominal start
@@ -66,7 +67,9 @@ First review
        it starts.
      - Decoder unit test with generated vectors (dec_vec_s1 to dec_vec_s9:
        window, block and page crossings); programs straight_rvc, page_cross,
-       straddle_itlb and straddle_fault. Pass.
+       straddle_itlb and straddle_fault; dispatch proof sel_dispatch_cache
+       (a block behind a decoder stretch continues it and is not restarted
+       at its start). Pass.
    * - DR-5
      - An instruction whose line starts in the window before a probed line
        reached into it; the probe flushed only the line's two sets, so the
@@ -157,7 +160,9 @@ Second review
      - A late miss flushes only decoder work younger than the missing PC.
        Older decoder work finishes, and the restart PC is queued behind it.
      - Programs late_miss_wake and uoc_evict, and the selector unit test,
-       where late misses meet older undelivered decoder work. Pass.
+       where late misses meet older undelivered decoder work. Dispatch
+       proof sel_dispatch_cache: older reads are kept and the restart
+       comes after them. Pass.
    * - R2-2
      - A store to code line L stalls rename behind it, the micro-op queue
        fills and U3 holds. A probe of L must wait for a matched but unread
@@ -271,3 +276,5 @@ time. One reviewer had the requirements and the changed plan.
      - Selector unit test (make unit-sel: an enable-toggle phase with flips
        in squash cycles) and program uoc_toggle, which flips the bit every
        30 to 250 cycles under traffic, 40% of the flips in a redirect cycle.
+       Dispatch proof sel_dispatch_cache, where the solver plans every block
+       freely: the decoder reads only what the recorded plan leaves it.

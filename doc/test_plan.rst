@@ -463,6 +463,76 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - SQ_OVERRIDE at least 64, and at least one override within two cycles
        of a back-end redirect.
 
+Proofs
+------
+
+``make formal`` runs every SymbiYosys task in formal/ at small sizes. Each
+property is also a concurrent assertion in the unit's bound checker, so every
+simulation checks it as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 20 12
+
+   * - Task
+     - Property
+     - Size and depth
+     - Checker
+   * - ftq/br_ftq
+     - A squash removes exactly the younger entries, and each block goes to
+       the fetch side once and in order
+     - 4, 5 and 6 entries, k-induction
+     - br_ftq_checker
+   * - icache/mshr_unique
+     - No two MSHRs hold one line
+     - 3 MSHRs, k-induction
+     - br_icache_checker
+   * - sel/sel_dispatch
+     - Dispatch reads each block's windows once and in order when every
+       block is planned for the decoder from its start
+     - 4 live blocks, k-induction
+     - br_sel_checker
+   * - sel/sel_dispatch_cache
+     - Dispatch reads only the windows the plan leaves to the decoder, each
+       once and in order, restarts at the missing PC after a late miss, and
+       keeps the older reads across a squash
+     - 4 live blocks, k-induction
+     - br_sel_checker
+   * - sel/sel_merge
+     - The merge keeps program order with both sources live
+     - bounded, depth 14
+     - br_sel_checker
+   * - sel/sel_progress
+     - A back-end redirect to decoder code writes the queue within 11 cycles
+     - bounded, depth 18
+     - br_sel_checker
+   * - sel/sel_cache_progress
+     - A redirect to a micro-op cache hit writes the queue within 8 cycles
+     - bounded, depth 12
+     - br_sel_checker
+
+In sel_dispatch_cache the solver plans each block as the probe may: present,
+or uncovered from any halfword of its first two windows at or after its start.
+We assume only what the probe, U1 and the FTQ guarantee. A block reported not
+present is uncovered before its end. A late miss names a live block that the
+probe has passed and that starts its own cache stretch, at a PC from the block
+start up to its first uncovered PC, or up to its end when the block is
+present. A back-end squash comes only after the decoder has read every window
+up to the squash point. Code lies in the first two pages to keep the solver
+fast.
+
+The reference follows each stream. A block continues the decoder's stretch
+when it does not start a stream and the block before it had decoder work.
+Otherwise the decoder reads it from its first uncovered PC, unless the block
+is present or that PC lies past its end. A block starts a stream after a
+taken end and after every squash, whatever the FTQ break bit, because the
+probe restarts its walk there. For example, when block N has a line up to
+0x1010 and decoder work from there to its end, and block N+1 follows without
+a break, the decoder reads N from 0x1010 and then N+1 whole from its start.
+The covers reach a block read whole by the decoder, a block served wholly
+from the cache, a partial hit read from the second window, and a restart at
+a late-miss PC.
+
 Cover points
 ------------
 
@@ -675,6 +745,14 @@ this table disagree on the list.
    * - br_sel_checker
      - c_skip
      - The fetch pointer passing a block with no window read
+     -
+   * - br_sel_checker
+     - c_plan_partial
+     - A block's first read at its second window, after a partial hit
+     -
+   * - br_sel_checker
+     - c_plan_restart
+     - The first read after a late miss, at the missing PC
      -
    * - br_tage_checker
      - c_override_taken
