@@ -67,6 +67,10 @@ module br_crit (
   wire to_return = (s_redirect_cause == `BR_RD_RET) || (s_redirect_type == `BR_BRT_RET);
   wire [PTR_W-1:0] first_ptr = br_ptr_inc(sq_ptr);
 
+  // The squash comes a cycle after the redirect because of the port
+  // register, so a new record counts its squash cycle as well.
+  wire push_idle = iq_empty && !uop_valid;
+
   // Commit of the head record's block, or its release without a commit
   wire head_commits = s_commit_valid && rec_valid_reg[0] &&
       (s_commit_ftq == rec_ptr_reg[0][IDX_W-1:0]);
@@ -106,7 +110,7 @@ module br_crit (
     if (eval_reg) eval_late_cost_reg <= eval_cost_reg;
   end
 
-  // Record update: pop, count, drop the squashed ones, push
+  // Record update: pop, drop or count, push
   integer slot;
   reg [RECORDS-1:0] kept;
   reg [RECORDS-1:0] push_here;
@@ -125,15 +129,15 @@ module br_crit (
         rec_idle_next[slot]  = rec_idle_reg[slot];
       end
 
-      if (rec_count_next[slot]) begin
-        if (uop_valid) rec_count_next[slot] = 1'b0;
-        else if (iq_empty && (rec_idle_next[slot] != CNT_MAX))
-          rec_idle_next[slot] = rec_idle_next[slot] + 1'b1;
-      end
-
+      // A squash stops the older record before it counts this cycle, which
+      // belongs to the new record.
       if (redirect) begin
         rec_count_next[slot] = 1'b0;
         if (br_ptr_older(sq_ptr, rec_ptr_next[slot])) rec_valid_next[slot] = 1'b0;
+      end else if (rec_count_next[slot]) begin
+        if (uop_valid) rec_count_next[slot] = 1'b0;
+        else if (iq_empty && (rec_idle_next[slot] != CNT_MAX))
+          rec_idle_next[slot] = rec_idle_next[slot] + 1'b1;
       end
     end
 
@@ -146,9 +150,9 @@ module br_crit (
     for (slot = 0; slot < RECORDS; slot = slot + 1) begin
       if (push_here[slot]) begin
         rec_valid_next[slot] = 1'b1;
-        rec_count_next[slot] = 1'b1;
+        rec_count_next[slot] = !uop_valid;
         rec_ptr_next[slot]   = first_ptr;
-        rec_idle_next[slot]  = {CNT_W{1'b0}};
+        rec_idle_next[slot]  = {{(CNT_W - 1) {1'b0}}, push_idle};
       end
     end
 

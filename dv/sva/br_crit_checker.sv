@@ -9,6 +9,8 @@ module br_crit_checker #(
 
     input logic                      redirect,
     input logic                      pop,
+    input logic [       RECORDS-1:0] push_here,
+    input logic                      push_idle,
     input logic [       RECORDS-1:0] rec_valid_reg,
     input logic [       RECORDS-1:0] rec_count_reg,
     input logic [`BR_CRIT_CNT_W-1:0] rec_idle_reg [RECORDS],
@@ -26,7 +28,8 @@ module br_crit_checker #(
     input logic [        `BR_UOC_COST_W-1:0] prio_cost
 );
 
-  localparam logic [`BR_CRIT_CNT_W-1:0] CNT_MAX = '1;
+  localparam int CNT_W = `BR_CRIT_CNT_W;
+  localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   a_prefix :
   assert property (@(posedge clk) disable iff (rst) (rec_valid_reg & (rec_valid_reg + 1'b1)) == '0);
@@ -49,6 +52,28 @@ module br_crit_checker #(
         idle_prev  <= rec_idle_reg[i];
         grow_check <= !rst && rec_valid_reg[i] && !pop && !redirect;
       end
+
+      // A new record starts with its squash cycle counted, and a squash
+      // stops an older record without counting its cycle
+      logic pushed;
+      logic pushed_idle;
+      logic pushed_count;
+      logic stop_check;
+
+      always @(posedge clk) begin
+        pushed       <= !rst && push_here[i];
+        pushed_idle  <= push_idle;
+        pushed_count <= !uop_valid;
+        stop_check   <= !rst && rec_valid_reg[i] && !pop && redirect && !push_here[i];
+      end
+
+      a_push_start :
+      assert property (@(posedge clk) disable iff (rst)
+          pushed |-> rec_valid_reg[i] && rec_idle_reg[i] == CNT_W'(pushed_idle) &&
+          rec_count_reg[i] == pushed_count);
+      a_squash_stops :
+      assert property (@(posedge clk) disable iff (rst)
+          stop_check && rec_valid_reg[i] |-> !rec_count_reg[i] && rec_idle_reg[i] == idle_prev);
 
       a_idle_grows :
       assert property (@(posedge clk) disable iff (rst) grow_check |-> rec_idle_reg[i] >= idle_prev);

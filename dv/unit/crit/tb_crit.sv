@@ -65,6 +65,7 @@ module tb_crit;
   int passed = 0;
   int failed = 0;
   int seed = 1;
+  logic [`BR_FTQ_PTR_W-1:0] sweep_ptr;
 
   task automatic check(bit ok, string what);
     if (ok) passed++;
@@ -104,9 +105,15 @@ module tb_crit;
     end
   endtask
 
-  // Back-end redirect at block ptr, then the given idle cycles with the
-  // issue queue empty, then the first delivered micro-op
-  task automatic redirect(logic [`BR_FTQ_PTR_W-1:0] ptr, logic [2:0] cause, int idle);
+  // Back-end squash at block ptr. The squash cycle is the first cycle after
+  // the back end's redirect, and idle gives the front-end idle cycles from
+  // there to the first delivered micro-op. With busy_first the issue queue
+  // is not empty in the squash cycle, which then does not count. Without
+  // deliver the task returns in the last idle cycle.
+  task automatic redirect(logic [`BR_FTQ_PTR_W-1:0] ptr, logic [2:0] cause, int idle,
+                          bit busy_first = 1'b0, bit deliver = 1'b1);
+    int rest;
+    rest = busy_first ? idle : idle - 1;
     @(posedge clk);
     sq_valid <= 1'b1;
     sq_backend <= 1'b1;
@@ -115,13 +122,38 @@ module tb_crit;
     s_redirect_type <= `BR_BRT_NONE;
     s_commit_valid <= 1'b0;
     uop_valid <= 1'b0;
+    iq_empty <= !busy_first;
+    cycles(1);
     iq_empty <= 1'b1;
-    // The squash cycle itself is not counted
-    cycles(idle + 1);
+    if (!deliver) begin
+      cycles(rest - 1);
+      return;
+    end
+    cycles(rest);
     uop_valid <= 1'b1;
     cycles(1);
     iq_empty <= 1'b0;
   endtask
+
+  function automatic logic [`BR_FTQ_PTR_W-1:0] next_ptr(logic [`BR_FTQ_PTR_W-1:0] ptr);
+    if (ptr[`BR_FTQ_IDX_W-1:0] == `BR_FTQ_DEPTH - 1)
+      return {~ptr[`BR_FTQ_PTR_W-1], {`BR_FTQ_IDX_W{1'b0}}};
+    return ptr + 1'b1;
+  endfunction
+
+  // Expected request of one resteer: the front-end count must reach its
+  // threshold and the sum must exceed the total threshold
+  function automatic bit critical(int idle, int stall);
+    int count;
+    count = idle > 127 ? 127 : idle;
+    return count >= FeThresh && count + stall > TotalThresh;
+  endfunction
+
+  function automatic int cost(int idle, int stall);
+    int count;
+    count = idle > 127 ? 127 : idle;
+    return count + stall > 127 ? 127 : count + stall;
+  endfunction
 
   // Commit of block ptr with its stall figure. The FTQ registers the commit
   // port, so the block's start reaches tr_start two cycles later.
@@ -136,10 +168,22 @@ module tb_crit;
     idle_bus();
     s_commit_valid <= 1'b0;
     tr_start <= 'x;
-    commit_ptr <= ptr + 1'b1;
+    commit_ptr <= next_ptr(ptr);
     @(posedge clk);
     tr_start <= start;
     cycles(3);
+  endtask
+
+  // Resteer at sweep_ptr and commit of its new path's first block, checked
+  // against the expected request
+  task automatic resteer(string name, int idle, int stall, bit busy_first);
+    logic [`BR_VA_W-1:0] start;
+    start = `BR_VA_W'(idle * 256 + stall) << 5;
+    redirect(sweep_ptr, `BR_RD_DIR, idle, busy_first);
+    sweep_ptr = next_ptr(sweep_ptr);
+    commit(sweep_ptr, stall, start);
+    sweep_ptr = next_ptr(sweep_ptr);
+    expect_request(name, critical(idle, stall), start, cost(idle, stall));
   endtask
 
   // The requests seen since the last check: none, or one at start with cost
@@ -225,9 +269,38 @@ module tb_crit;
     commit(6'd21, 40, 48'h7000);
     expect_request("replaced youngest", 1, 48'h7000, 54);
 
+    // Front-end threshold boundary, with the squash cycle idle or not
+    sweep_ptr = 6'd22;
+    resteer("10 idle, stall 11", 10, 11, 1'b0);
+    resteer("9 idle, stall 60", 9, 60, 1'b0);
+    resteer("10 idle, busy squash cycle", 10, 11, 1'b1);
+    resteer("9 idle, busy squash cycle", 9, 60, 1'b1);
+    resteer("10 idle, stall 10", 10, 10, 1'b0);
+
+    // A second squash before any delivery ends the first count, and its
+    // squash cycle counts only for the new record
+    redirect(sweep_ptr, `BR_RD_DIR, 9, 1'b0, 1'b0);
+    sweep_ptr = next_ptr(sweep_ptr);
+    redirect(sweep_ptr, `BR_RD_DIR, 4);
+    commit(sweep_ptr, 60, 48'ha000);
+    sweep_ptr = next_ptr(sweep_ptr);
+    commit(sweep_ptr, 60, 48'ha040);
+    sweep_ptr = next_ptr(sweep_ptr);
+    expect_request("stopped by a second squash", 0);
+
+    // Both thresholds around their boundary
+    for (int idle = 8; idle <= 12; idle++) begin
+      for (int stall = 18 - idle; stall <= 22 - idle; stall++) begin
+        for (int busy = 0; busy < 2; busy++) begin
+          resteer($sformatf("%0d idle, stall %0d, busy %0d", idle, stall, busy), idle, stall,
+                  1'(busy));
+        end
+      end
+    end
+
     // Saturation of the idle count and of the cost
-    redirect(6'd21, `BR_RD_DIR, 140);
-    commit(6'd22, 100, 48'h8000);
+    redirect(sweep_ptr, `BR_RD_DIR, 140);
+    commit(next_ptr(sweep_ptr), 100, 48'h8000);
     expect_request("saturated", 1, 48'h8000, 127);
 
     $display("%0d passed, %0d failed", passed, failed);
