@@ -470,6 +470,37 @@ Delivery rules
 * A predicted-taken 32-bit branch whose last halfword lies past the block's
   second window is still fetched whole: the front end reads the extra window.
 
+Criticality
+-----------
+
+The front end measures how long each back-end redirect starves the core and
+keeps the micro-op cache lines at the target of a costly one. A redirect
+received in cycle r is measured unless its cause is RET or its branch type is
+RET. Its front-end idle count is the number of cycles from r+1 on in which
+``m_uop_valid[0]`` is low while ``iq_empty`` is high. Counting ends before
+the first cycle after r in which ``m_uop_valid[0]`` is high, or after cycle
+r' if the back end sends another redirect in cycle r' first, and the count
+saturates at 127. Cycle r+1 counts whenever ``iq_empty`` is high in it,
+because no micro-op is offered then.
+
+The count belongs to the first block of the new path (the block after N).
+When that block commits, its ``s_commit_stall`` is added. The redirect is
+critical when the count is at least CRIT_FE_THRESH and the sum is greater
+than CRIT_TOTAL_THRESH, with both registers as they are in the cycle after
+the commit arrives. The micro-op cache lines whose entry lies in the
+CRIT_WINDOWS windows from the window of the block's start then become
+priority lines, which replacement passes over, with the sum (saturated at
+127) as their cost and at most UOC_PRIO_CAP of them in a set. The front end
+tracks four redirects whose blocks have not committed. A fifth replaces the youngest of them, and a block that
+leaves the FTQ without a commit of its own is not measured.
+
+For example, with the default thresholds, take a redirect in cycle 100 with
+``iq_empty`` high throughout and the first micro-op offered in cycle 111.
+Cycles 101 to 110 count, so the count is 10. A commit that reports 11 stall
+cycles makes the redirect critical with a cost of 21. A report of 10 stall
+cycles does not, and neither does a first micro-op in cycle 110 (count 9)
+with any stall.
+
 Meeting requests
 ----------------
 

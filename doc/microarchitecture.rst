@@ -136,8 +136,9 @@ The cases where the extra cycle meets other events:
   with it. The wrong-path cycle runs under the old mode and the new path
   under the new one, as before.
 * Criticality. br_crit opens its record at the squash in cycle 1 and counts
-  from cycle 2, so the cycle spent in the port register is not counted. The
-  count is one lower than the idle cycles that the back end sees.
+  that cycle too, so the count still starts in the cycle after the redirect.
+  A later squash stops the older record before its own cycle, which the new
+  record counts instead.
 * Reset. Both valid registers and ``flush_seen_reg`` are reset, and every
   unit ignores requests while ``rst`` is high. A redirect in the last reset
   cycle is dropped as before. One in the first cycle after reset is applied
@@ -898,18 +899,21 @@ takes 1,004 cycles. Before br_pfe was connected it took 6,303.
 br_crit (criticality)
 ---------------------
 
-br_crit measures how long each back-end resteer starved the core. On a
-back-end squash at N it opens a record for block N+1, the first block of the
-new path, unless the redirect was to a return target (cause RET or branch
-type RET). From the next cycle the record counts the cycles in which lane 0
-of ``m_uop`` is not valid while ``iq_empty`` is high, saturating at 127, and
-stops at the first valid lane. When block N+1 commits, br_crit adds
-``s_commit_stall``. If the count reached CRIT_FE_THRESH and the sum exceeds
-CRIT_TOTAL_THRESH (both read at commit), it sends br_uoc a prioritization
-request one cycle later: the block's window (from ``tr_start``),
-CRIT_WINDOWS windows and the sum as the cost, saturated at 127. For example,
-with the defaults a resteer that left 12 idle cycles and reports 9 stall
-cycles gives a request of cost 21, while 12 and 8 give none.
+br_crit implements the criticality rule of the interface specification
+(section Criticality). On a back-end squash at N it opens a record for block
+N+1, the first block of the new path, unless the redirect was to a return
+target (cause RET or branch type RET). The squash comes a cycle after the
+redirect reached the port, so the squash cycle is the first one to count.
+The new record starts at 1 when ``iq_empty`` is high and lane 0 of ``m_uop``
+is not valid (br_ifu masks the lanes in that cycle), and at 0 otherwise. It
+goes on counting in its 7-bit saturating counter until the first valid lane
+or the next back-end squash, whose own cycle it leaves to the new record.
+
+When block N+1 commits, br_crit sees it on the registered commit port, adds
+``s_commit_stall`` and compares both figures with the thresholds. A critical
+resteer sends br_uoc a prioritization request three cycles later, once
+``tr_start`` holds the block's start: the block's window, CRIT_WINDOWS
+windows and the saturated sum as the cost.
 
 Records wait in a four-entry queue in age order. A back-end squash drops the
 records of blocks younger than its own block. A record whose block leaves

@@ -177,7 +177,10 @@ Features
      - Register read back; the critical target now comes from the decoder
      - written
    * - Criticality records: all four taken, a fifth replacing the
-       youngest, a return target, both thresholds, saturated counts
+       youngest, a return target, a second squash before delivery,
+       saturated counts, and both thresholds at their boundary (exactly 10
+       and 9 front-end idle cycles, totals of 20 and 21, with the
+       squash cycle idle or not)
      - Criticality unit test (``make unit-crit``), which keeps the squash
        pointer and cause random between resteers
      - Requests at the port, with window and cost, as the specification
