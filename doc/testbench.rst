@@ -30,6 +30,7 @@ dv/tb/tb_regs.sv         Register port agent.
 dv/tb/tb_delivery.sv     Queue-write sources after each resteer and reset:
                          early-wake share, criticality and reset checks.
 dv/sva/br_ifu_checker.sv Port checker, bound to br_ifu by port names.
+dv/sva/br_sva_pkg.sv     Failure count shared by every bound checker.
 dv/tb/tb.f               File list of the above.
 ======================== =====================================================
 
@@ -396,3 +397,12 @@ redirects by cause, the L2 and walk statistics and, last, ``N passed, M
 failed``, where N and M count checks. A failed check or a failed assertion
 makes the simulator exit with a non-zero status. A run that reaches the end
 of exp.txt with no failure passes.
+
+Every assertion in dv/sva, in the unit checkers bound inside br_ifu as well
+as in the port checker, reports its failure through ``br_sva_pkg::fail``. It
+prints the assertion's full name, for example
+``tb_top.u_dut.u_pfe.u_queue.u_br_pfe_queue_checker.a_translation_head
+failed``, and counts it. The testbench reads the count every cycle, so the
+run ends one cycle after the failure with the summary above and the name of
+the first failed assertion. Verilator already stops at the failed assertion
+itself, because it ends the run at the first error.

@@ -1,5 +1,6 @@
 +incdir+rtl
 +define+BR_GATE_LEVEL
+dv/sva/br_sva_pkg.sv
 dv/gls/br_ifu_netlist.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_scoreboard.sv

@@ -29,11 +29,14 @@ module br_crit_checker #(
   localparam logic [`BR_CRIT_CNT_W-1:0] CNT_MAX = '1;
 
   a_prefix :
-  assert property (@(posedge clk) disable iff (rst) (rec_valid_reg & (rec_valid_reg + 1'b1)) == '0);
+  assert property (@(posedge clk) disable iff (rst) (rec_valid_reg & (rec_valid_reg + 1'b1)) == '0)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_one_counting :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(rec_count_reg));
+  assert property (@(posedge clk) disable iff (rst) $onehot0(rec_count_reg))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_counting_valid :
-  assert property (@(posedge clk) disable iff (rst) (rec_count_reg & ~rec_valid_reg) == '0);
+  assert property (@(posedge clk) disable iff (rst) (rec_count_reg & ~rec_valid_reg) == '0)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // The idle count of a record that stays in its slot only grows, and
   // stops at its maximum
@@ -51,11 +54,13 @@ module br_crit_checker #(
       end
 
       a_idle_grows :
-      assert property (@(posedge clk) disable iff (rst) grow_check |-> rec_idle_reg[i] >= idle_prev);
+      assert property (@(posedge clk) disable iff (rst) grow_check |-> rec_idle_reg[i] >= idle_prev)
+      else br_sva_pkg::fail($sformatf("%m"));
       a_idle_saturates :
       assert property (@(posedge clk) disable iff (rst)
           rec_count_reg[i] && rec_idle_reg[i] == CNT_MAX && !pop && !redirect && iq_empty && !uop_valid
-          |=> rec_idle_reg[i] == CNT_MAX);
+          |=> rec_idle_reg[i] == CNT_MAX)
+      else br_sva_pkg::fail($sformatf("%m"));
     end
   endgenerate
 
@@ -65,7 +70,8 @@ module br_crit_checker #(
       total
   ) > CNT_MAX ? CNT_MAX : $past(
       total[`BR_CRIT_CNT_W-1:0]
-  )));
+  )))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Request handshake
   a_prio_hold :
@@ -76,9 +82,11 @@ module br_crit_checker #(
       prio_windows
   ) && $stable(
       prio_cost
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_idle_in_reset :
-  assert property (@(posedge clk) rst |-> !prio_valid);
+  assert property (@(posedge clk) rst |-> !prio_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   c_critical :
   cover property (@(posedge clk) disable iff (rst) eval_reg);

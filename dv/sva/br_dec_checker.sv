@@ -60,51 +60,54 @@ module br_dec_checker #(
   endproperty
   a_d4_hold :
   assert property (p_d4_hold)
-  else $error("D4 changed while stalled");
+  else br_sva_pkg::fail($sformatf("%m"), "D4 changed while stalled");
 
   // Lanes fill from lane 0 with no hole
   a_d4_contiguous :
   assert property (((d4_valid + 1'b1) & d4_valid) == '0)
-  else $error("D4 lanes not contiguous: %b", d4_valid);
+  else br_sva_pkg::fail($sformatf("%m"), $sformatf("D4 lanes not contiguous: %b", d4_valid));
 
   // Descriptor FIFO bounds
   a_fb_overflow :
   assert property (fb_push |-> fb_space != 4'd0)
-  else $error("descriptor pushed into a full fetch buffer");
+  else br_sva_pkg::fail($sformatf("%m"), "descriptor pushed into a full fetch buffer");
 
   a_fb_space :
   assert property (fb_space <= FB_DEPTH)
-  else $error("fetch buffer space out of range: %0d", fb_space);
+  else
+    br_sva_pkg::fail($sformatf("%m"), $sformatf("fetch buffer space out of range: %0d", fb_space));
 
   a_fb_underflow :
   assert property (pop_count <= fb_count + fb_push)
-  else $error("fetch buffer popped past its last entry");
+  else br_sva_pkg::fail($sformatf("%m"), "fetch buffer popped past its last entry");
 
   a_fb_pop_data :
   assert property (pop_count <= fb_data_count + dm_resp_valid)
-  else $error("fetch buffer entry popped before its data arrived");
+  else br_sva_pkg::fail($sformatf("%m"), "fetch buffer entry popped before its data arrived");
 
   // Every response finds its descriptor, which is never pushed later
   a_resp_has_desc :
   assert property (dm_resp_valid && !(sq_valid && sq_backend) && !(late_sq_valid && late_sq_backend) |->
                    (fb_data_count < fb_count) || fb_push)
-  else $error("demand response with no descriptor waiting");
+  else br_sva_pkg::fail($sformatf("%m"), "demand response with no descriptor waiting");
 
   // Behind a back-end squash only the new path's own read is answered
   a_resp_after_flush :
   assert property (dm_resp_valid && late_sq_valid && late_sq_backend |-> fb_push)
-  else $error("demand response in the cycle after a back-end squash with no push");
+  else
+    br_sva_pkg::fail($sformatf("%m"),
+                     "demand response in the cycle after a back-end squash with no push");
 
   // D1 stands still while a squash is on its way in
   a_d1_squash_hold :
   assert property (sq_valid || late_sq_valid |-> !d1_run)
-  else $error("D1 ran in a squash cycle or the one after");
+  else br_sva_pkg::fail($sformatf("%m"), "D1 ran in a squash cycle or the one after");
 
   // A correction is never loaded in a squash cycle or the one after, so an
   // older squash always cancels it before it reaches the FTQ
   a_pd_not_in_squash :
   assert property (sq_valid || late_sq_valid |=> !pd_valid)
-  else $error("predecode correction loaded while a squash was applied");
+  else br_sva_pkg::fail($sformatf("%m"), "predecode correction loaded while a squash was applied");
 
   // Predecode correction: a one-cycle request, at most once per block
   logic                     pd_seen;
@@ -119,7 +122,7 @@ module br_dec_checker #(
 
   a_pd_pulse :
   assert property (pd_valid |=> !pd_valid)
-  else $error("predecode request held for two cycles");
+  else br_sva_pkg::fail($sformatf("%m"), "predecode request held for two cycles");
 
   // Up to the first lane that cannot leave, each lane of the chain begins
   // where the instruction in front of it ends
@@ -137,11 +140,13 @@ module br_dec_checker #(
 
   a_lane_starts :
   assert property (d1_run && d1_active |-> starts_follow(d1_ready, d1_is32, d1_start))
-  else $error("D1 lane start does not follow the instruction in front");
+  else br_sva_pkg::fail($sformatf("%m"), "D1 lane start does not follow the instruction in front");
 
   a_pd_once :
   assert property (pd_valid |-> !(pd_seen && (pd_seen_ptr == pd_ptr)))
-  else $error("second predecode correction for block %0d", pd_ptr);
+  else
+    br_sva_pkg::fail($sformatf("%m"), $sformatf("second predecode correction for block %0d", pd_ptr
+                     ));
 
   // Covers
   c_d4_full :

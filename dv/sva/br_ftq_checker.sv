@@ -314,138 +314,180 @@ module br_ftq_checker #(
 
   // Occupancy and pointer order
   a_count_bound :
-  assert property (@(posedge clk) disable iff (rst) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (rst) count <= DEPTH)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_count_tail :
-  assert property (@(posedge clk) disable iff (rst) pos_tail == int'(count));
+  assert property (@(posedge clk) disable iff (rst) pos_tail == int'(count))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_fetch_order :
-  assert property (@(posedge clk) disable iff (rst) pos_fetch >= 0 && pos_fetch <= int'(count));
+  assert property (@(posedge clk) disable iff (rst) pos_fetch >= 0 && pos_fetch <= int'(count))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_probe_order :
-  assert property (@(posedge clk) disable iff (rst) pos_probe >= 0 && pos_probe <= int'(count));
+  assert property (@(posedge clk) disable iff (rst) pos_probe >= 0 && pos_probe <= int'(count))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_prefetch_order :
   assert property (@(posedge clk) disable iff (rst)
-      pos_prefetch >= 0 && pos_prefetch <= int'(count));
+      pos_prefetch >= 0 && pos_prefetch <= int'(count))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_final_order :
-  assert property (@(posedge clk) disable iff (rst) pos_final >= 0 && pos_final <= int'(count));
+  assert property (@(posedge clk) disable iff (rst) pos_final >= 0 && pos_final <= int'(count))
+  else br_sva_pkg::fail($sformatf("%m"));
   // fetch_valid is gated by rst, so an edge where rst falls samples it low
   // while the pointers still hold their values from before the reset
   a_fetch_valid :
-  assert property (@(posedge clk) disable iff (rst) !rst |-> fetch_valid == (fetch_ptr != tail_ptr));
+  assert property (@(posedge clk) disable iff (rst) !rst |-> fetch_valid == (fetch_ptr != tail_ptr))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Every pointer matches the shadow queue
   a_tail_shadow :
-  assert property (@(posedge clk) disable iff (rst) tail_ptr == ptr_of(tail_seq));
+  assert property (@(posedge clk) disable iff (rst) tail_ptr == ptr_of(tail_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_commit_shadow :
-  assert property (@(posedge clk) disable iff (rst) commit_ptr == ptr_of(head_seq));
+  assert property (@(posedge clk) disable iff (rst) commit_ptr == ptr_of(head_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_fetch_shadow :
-  assert property (@(posedge clk) disable iff (rst) fetch_ptr == ptr_of(fetch_seq));
+  assert property (@(posedge clk) disable iff (rst) fetch_ptr == ptr_of(fetch_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_probe_shadow :
-  assert property (@(posedge clk) disable iff (rst) probe_ptr == ptr_of(probe_seq));
+  assert property (@(posedge clk) disable iff (rst) probe_ptr == ptr_of(probe_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_prefetch_shadow :
-  assert property (@(posedge clk) disable iff (rst) prefetch_ptr == ptr_of(prefetch_seq));
+  assert property (@(posedge clk) disable iff (rst) prefetch_ptr == ptr_of(prefetch_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_final_shadow :
-  assert property (@(posedge clk) disable iff (rst) final_ptr == ptr_of(final_seq));
+  assert property (@(posedge clk) disable iff (rst) final_ptr == ptr_of(final_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_count_shadow :
-  assert property (@(posedge clk) disable iff (rst) int'(count) == tail_seq - head_seq);
+  assert property (@(posedge clk) disable iff (rst) int'(count) == tail_seq - head_seq)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Enqueue handshake
   a_no_enq_full :
-  assert property (@(posedge clk) disable iff (rst) (count == DEPTH) |-> !enq_ready);
+  assert property (@(posedge clk) disable iff (rst) (count == DEPTH) |-> !enq_ready)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_ready_free :
-  assert property (@(posedge clk) disable iff (rst) (!rst && count < DEPTH) |-> enq_ready);
+  assert property (@(posedge clk) disable iff (rst) (!rst && count < DEPTH) |-> enq_ready)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // A squash keeps exactly the blocks up to and including N
   a_squash_exact :
   assert property (@(posedge clk) disable iff (rst) (sq_valid && sq_live) |=> (tail_ptr == ptr_of(
       $past(sq_seq) + 1
-  )));
+  )))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_squash_all :
   assert property (@(posedge clk) disable iff (rst) (sq_valid && !sq_live) |=> (tail_ptr == $past(
       commit_ptr
-  )));
+  )))
+  else br_sva_pkg::fail($sformatf("%m"));
   // The back end may hold a redirect through a reset, and the queue ignores
   // it while rst is high. The edge where rst falls samples rst high.
   a_squash_source :
   assert property (@(posedge clk) disable iff (rst)
-      sq_valid |-> (s_redirect_valid || pd_held_live || (ov_valid && ov_live)));
+      sq_valid |-> (s_redirect_valid || pd_held_live || (ov_valid && ov_live)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_squash_redirect :
-  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> sq_valid);
+  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> sq_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // A held correction is applied in the next cycle unless an older squash
   // or a redirect takes the bus, and an override never wins over it in the
   // same block
   a_predecode_applied :
   assert property (@(posedge clk) disable iff (rst)
-      pd_held_live |-> (sq_valid && (sq_at_or_before_pd || sq_backend)));
+      pd_held_live |-> (sq_valid && (sq_at_or_before_pd || sq_backend)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_predecode_source :
   assert property (@(posedge clk) disable iff (rst)
       (sq_valid && (sq_src == `BR_SQSRC_PREDECODE)) |->
-      (pd_held_live && (sq_seq == pd_held_seq) && (sq_rel == pd_held_rel)));
+      (pd_held_live && (sq_seq == pd_held_seq) && (sq_rel == pd_held_rel)))
+  else br_sva_pkg::fail($sformatf("%m"));
   // A redirect takes the bus, and it is never younger than a held
   // correction, because the decoder and U3 hold back the younger work
   a_redirect_first :
-  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> sq_backend);
+  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> sq_backend)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_redirect_oldest :
   assert property (@(posedge clk) disable iff (rst || allow_young_redirect)
-      (s_redirect_valid && pd_held_live) |-> redirect_before_pd);
+      (s_redirect_valid && pd_held_live) |-> redirect_before_pd)
+  else br_sva_pkg::fail($sformatf("%m"));
   // An override of a block whose end is not a branch is never applied
   a_override_not_branch :
   assert property (@(posedge clk) disable iff (rst)
-      (sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)) |-> !sq_not_branch);
+      (sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)) |-> !sq_not_branch)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // An override names a block that has not passed P3
   a_override_before_final :
-  assert property (@(posedge clk) disable iff (rst) (ov_valid && ov_live) |-> (ov_seq >= final_seq));
+  assert property (@(posedge clk) disable iff (rst) (ov_valid && ov_live) |-> (ov_seq >= final_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_override_source :
   assert property (@(posedge clk) disable iff (rst)
-      (sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)) |-> (ov_valid && !s_redirect_valid && (sq_ptr == ov_ptr)));
+      (sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)) |-> (ov_valid && !s_redirect_valid && (sq_ptr == ov_ptr)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_squash_backend :
-  assert property (@(posedge clk) disable iff (rst) sq_backend |-> (sq_valid && s_redirect_valid));
+  assert property (@(posedge clk) disable iff (rst) sq_backend |-> (sq_valid && s_redirect_valid))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Delivery: each block once and in order. The blocks between the commit
   // and fetch pointers have been handed out, the rest have not.
   a_delivery_split :
-  assert property (@(posedge clk) disable iff (rst) split_ok);
+  assert property (@(posedge clk) disable iff (rst) split_ok)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_deliver_once :
   assert property (@(posedge clk) disable iff (rst)
-      (fetch_adv && fetch_valid) |-> !fetch_delivered);
+      (fetch_adv && fetch_valid) |-> !fetch_delivered)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_deliver_in_order :
   assert property (@(posedge clk) disable iff (rst)
-      (fetch_adv && fetch_valid && (fetch_ptr != commit_ptr)) |-> previous_delivered);
+      (fetch_adv && fetch_valid && (fetch_ptr != commit_ptr)) |-> previous_delivered)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Consumers step only over a block that is there
   a_fetch_adv_legal :
   assert property (@(posedge clk) disable iff (rst || sq_valid)
-      fetch_adv |-> (fetch_valid || (enq_valid && enq_ready)));
+      fetch_adv |-> (fetch_valid || (enq_valid && enq_ready)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_probe_adv_legal :
   assert property (@(posedge clk) disable iff (rst || sq_valid)
-      probe_adv |-> ((probe_ptr != tail_ptr) || (enq_valid && enq_ready)));
+      probe_adv |-> ((probe_ptr != tail_ptr) || (enq_valid && enq_ready)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_prefetch_adv_legal :
   assert property (@(posedge clk) disable iff (rst || sq_valid)
-      prefetch_adv |-> ((prefetch_ptr != tail_ptr) || (enq_valid && enq_ready)));
+      prefetch_adv |-> ((prefetch_ptr != tail_ptr) || (enq_valid && enq_ready)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_probe_result_live :
   assert property (@(posedge clk) disable iff (rst || sq_valid || allow_stale_requests)
-      pr_valid |-> pr_live);
+      pr_valid |-> pr_live)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_predecode_live :
-  assert property (@(posedge clk) disable iff (rst || allow_stale_requests) pd_valid |-> pd_live);
+  assert property (@(posedge clk) disable iff (rst || allow_stale_requests) pd_valid |-> pd_live)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Back-end order: a redirect names a live block, a commit names a live
   // block that was fetched and passed P3
   a_redirect_live :
   assert property (@(posedge clk) disable iff (rst)
-      (s_redirect_valid && count != 0) |-> redirect_live);
+      (s_redirect_valid && count != 0) |-> redirect_live)
+  else br_sva_pkg::fail($sformatf("%m"));
   // disable iff reads the reset after the edge, so at the end of a reset it
   // would check the reset cycle itself. The reset is sampled with the other
   // terms instead.
   a_commit_live :
-  assert property (@(posedge clk) (!rst && commit_held) |-> commit_now);
+  assert property (@(posedge clk) (!rst && commit_held) |-> commit_now)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_commit_fetched :
-  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (port_commit_seq < fetch_seq));
+  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (port_commit_seq < fetch_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_commit_final :
-  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (port_commit_seq < final_seq));
+  assert property (@(posedge clk) disable iff (rst) s_commit_valid |-> (port_commit_seq < final_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_training :
-  assert property (@(posedge clk) disable iff (rst) tr_valid == $past(commit_now));
+  assert property (@(posedge clk) disable iff (rst) tr_valid == $past(commit_now))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_same_index :
-  assert property (@(posedge clk) disable iff (rst || allow_same_index) !same_index);
+  assert property (@(posedge clk) disable iff (rst || allow_same_index) !same_index)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Every read port word is the stored entry at its pointer, for a queued
   // block
@@ -463,19 +505,22 @@ module br_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst)
       (pos_fetch < int'(count)) |->
       (fetch_start == start_at(fetch_ptr, start_flat)) &&
-      (fetch_end_rel == end_at(fetch_ptr, end_rel_flat)));
+      (fetch_end_rel == end_at(fetch_ptr, end_rel_flat)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_probe_word :
   assert property (@(posedge clk) disable iff (rst)
       (pos_probe < int'(count)) |->
       (probe_start == start_at(probe_ptr, start_flat)) &&
-      (probe_end_rel == end_at(probe_ptr, end_rel_flat)));
+      (probe_end_rel == end_at(probe_ptr, end_rel_flat)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_prefetch_word :
   assert property (@(posedge clk) disable iff (rst)
       (pos_prefetch < int'(count)) |->
       (prefetch_start == start_at(prefetch_ptr, start_flat)) &&
       (prefetch_end_rel == end_at(prefetch_ptr, end_rel_flat)) &&
       (prefetch_present == present_flat[int'(prefetch_ptr[IDX_W-1:0])%DEPTH]) &&
-      (prefetch_uncovered == start_at(prefetch_ptr, uncovered_flat)));
+      (prefetch_uncovered == start_at(prefetch_ptr, uncovered_flat)))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   c_full :
   cover property (@(posedge clk) disable iff (rst) count == DEPTH);

@@ -129,18 +129,23 @@ module br_icache_checker #(
   a_reset_quiet :
   assert property (@(posedge clk)
       rst |-> !dm_req_ready && !dm_resp_valid && !pf_req_ready && !probe_ready && !probe_ack &&
-          !fencei_ready && !axi_arvalid && !axi_rready);
+          !fencei_ready && !axi_arvalid && !axi_rready)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Demand port
   a_resp_has_request :
-  assert property (@(posedge clk) disable iff (rst) dm_resp_valid |-> pending_reg != 0);
+  assert property (@(posedge clk) disable iff (rst) dm_resp_valid |-> pending_reg != 0)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_one_in_flight :
-  assert property (@(posedge clk) disable iff (rst) pending_reg <= 2'd1);
+  assert property (@(posedge clk) disable iff (rst) pending_reg <= 2'd1)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_parked_not_ready :
-  assert property (@(posedge clk) disable iff (rst) hold_valid_reg |-> !dm_req_ready);
+  assert property (@(posedge clk) disable iff (rst) hold_valid_reg |-> !dm_req_ready)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_two_same_page :
   assert property (@(posedge clk) disable iff (rst)
-      dm_req_valid && dm_req_two |-> dm_req_win[6:0] != 7'h7f);
+      dm_req_valid && dm_req_two |-> dm_req_win[6:0] != 7'h7f)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // AXI read address
   a_ar_stable :
@@ -149,63 +154,82 @@ module br_icache_checker #(
       axi_arid
   ) && $stable(
       axi_araddr
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_ar_fields :
   assert property (@(posedge clk) disable iff (rst)
       axi_arvalid |-> axi_arlen == 8'd1 && axi_arsize == `BR_AXI_SIZE_32B &&
-          axi_arburst == `BR_AXI_BURST_WRAP && axi_araddr[4:0] == 5'd0 && axi_arid < MSHRS);
+          axi_arburst == `BR_AXI_BURST_WRAP && axi_araddr[4:0] == 5'd0 && axi_arid < MSHRS)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_ar_id_unique :
-  assert property (@(posedge clk) disable iff (rst) ar_fire |-> !outstanding_reg[axi_arid]);
+  assert property (@(posedge clk) disable iff (rst) ar_fire |-> !outstanding_reg[axi_arid])
+  else br_sva_pkg::fail($sformatf("%m"));
   a_rready_high :
-  assert property (@(posedge clk) !rst |-> axi_rready);
+  assert property (@(posedge clk) !rst |-> axi_rready)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_rlast_second :
   assert property (@(posedge clk) disable iff (rst)
-      r_fire && outstanding_reg[axi_rid] |-> axi_rlast == second_beat_reg[axi_rid]);
+      r_fire && outstanding_reg[axi_rid] |-> axi_rlast == second_beat_reg[axi_rid])
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Every read names an entry that holds its line
   a_ar_names_entry :
-  assert property (@(posedge clk) disable iff (rst) ar_fire |=> mshr_valid[$past(axi_arid)]);
+  assert property (@(posedge clk) disable iff (rst) ar_fire |=> mshr_valid[$past(axi_arid)])
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Prefetch: the port's ready and the room flag come from registers, the
   // room flag is exact, and a prefetch waits while a demand miss is owed
   a_pf_room_exact :
-  assert property (@(posedge clk) disable iff (rst) pf_room == !(&mshr_valid));
+  assert property (@(posedge clk) disable iff (rst) pf_room == !(&mshr_valid))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_pf_waits_for_demand :
-  assert property (@(posedge clk) disable iff (rst) dm_owed_reg |-> !pf_alloc_go);
+  assert property (@(posedge clk) disable iff (rst) dm_owed_reg |-> !pf_alloc_go)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_pf_ready_stages :
   assert property (@(posedge clk) disable iff (rst)
-      !rst |-> pf_req_ready == (!pf_check_valid_reg || !pf_alloc_valid_reg || (pf_room && !dm_owed_reg)));
+      !rst |-> pf_req_ready == (!pf_check_valid_reg || !pf_alloc_valid_reg || (pf_room && !dm_owed_reg)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_pf_alloc_kept :
   assert property (@(posedge clk) disable iff (rst)
       pf_alloc_valid_reg && !(pf_room && !dm_owed_reg) |=> pf_alloc_valid_reg && $stable(
       pf_alloc_pa_reg
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // A victim is never a way that another line in flight to the set has
   // taken, while a way is left
   a_victim_unmasked :
-  assert property (@(posedge clk) disable iff (rst)
-      !rst && !$isunknown({victim_mask, victim_way}) && !(&victim_mask) |-> !victim_mask[victim_way]);
+  assert property (@(posedge clk) disable iff (rst) !rst && !$isunknown(
+      {victim_mask, victim_way}
+  ) && !(&victim_mask) |-> !victim_mask[victim_way])
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // MSHRs and fills
   a_mshr_unique :
-  assert property (@(posedge clk) disable iff (rst) !duplicate);
+  assert property (@(posedge clk) disable iff (rst) !duplicate)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_fill_not_poisoned :
-  assert property (@(posedge clk) disable iff (rst) fill_go |-> !fill_poisoned);
+  assert property (@(posedge clk) disable iff (rst) fill_go |-> !fill_poisoned)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_fill_held :
-  assert property (@(posedge clk) disable iff (rst) fill_go |-> fill_held);
+  assert property (@(posedge clk) disable iff (rst) fill_go |-> fill_held)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_fill_owns_macros :
-  assert property (@(posedge clk) disable iff (rst) fill_go |-> !rd_valid);
+  assert property (@(posedge clk) disable iff (rst) fill_go |-> !rd_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_fill_bounded :
-  assert property (@(posedge clk) disable iff (rst) fill_force && !replay |-> fill_go);
+  assert property (@(posedge clk) disable iff (rst) fill_force && !replay |-> fill_go)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Probes
   a_probe_ack_two :
-  assert property (@(posedge clk) disable iff (rst) probe_valid && probe_ready |-> ##2 probe_ack);
+  assert property (@(posedge clk) disable iff (rst) probe_valid && probe_ready |-> ##2 probe_ack)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_probe_ack_caused :
   assert property (@(posedge clk) disable iff (rst) probe_ack |-> $past(
       probe_valid && probe_ready, 2
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   c_victim_masked :
   cover property (@(posedge clk) disable iff (rst) victim_mask != '0);

@@ -87,14 +87,6 @@ module br_ifu_checker (
 
   localparam [15:0] PROBE_ACK_BOUND = 16'd256;
 
-  // Failed assertions, read by the testbench for its summary
-  int failures = 0;
-
-  function automatic void report(string name);
-    failures++;
-    $error("%s failed at time %0t", name, $time);
-  endfunction
-
   // Bookkeeping
   reg                                flush_hold;
   reg                                probe_taken_1;
@@ -192,7 +184,7 @@ module br_ifu_checker (
   assert property (@(posedge clk)
       rst |-> (m_uop_valid == 0 && !s_flush_ready && !m_axi_arvalid && !m_axi_rready && !s_probe_ready &&
                !m_probe_ack && !m_walk_req_valid && !s_reg_ready && !s_reg_rvalid))
-  else report("a_reset_quiet");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(
@@ -208,7 +200,7 @@ module br_ifu_checker (
         s_reg_rvalid
       }
   ))
-  else report("a_outputs_known");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_payload_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(
@@ -222,16 +214,16 @@ module br_ifu_checker (
   )) && (!s_reg_rvalid || !$isunknown(
       s_reg_rdata
   )))
-  else report("a_payload_known");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Micro-op output
   a_uop_lanes_packed :
   assert property (@(posedge clk) disable iff (rst) lanes_packed(m_uop_valid))
-  else report("a_uop_lanes_packed");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_uop_ftq_range :
   assert property (@(posedge clk) disable iff (rst) ftq_in_range(m_uop_valid, m_uop_ftq))
-  else report("a_uop_ftq_range");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // A reset drops the stalled lanes. The edge where a one-cycle reset falls
   // samples rst high while disable iff already sees it low.
@@ -239,17 +231,17 @@ module br_ifu_checker (
   assert property (@(posedge clk) disable iff (rst) !rst && uop_stalled |-> lanes_kept(
       stalled_valid, m_uop_valid, stalled_data, m_uop_data, stalled_ftq, m_uop_ftq, stalled_pc, m_uop_pc
   ))
-  else report("a_uop_stable");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_uop_held_by_flush :
   assert property (@(posedge clk) disable iff (rst) flush_hold |-> m_uop_valid == 0)
-  else report("a_uop_held_by_flush");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Redirect and commit never name one block in one cycle
   a_commit_redirect_apart :
   assert property (@(posedge clk) disable iff (rst)
       !(s_commit_valid && s_redirect_valid && s_commit_ftq == s_redirect_ftq))
-  else report("a_commit_redirect_apart");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Flush
   a_flush_held :
@@ -261,7 +253,7 @@ module br_ifu_checker (
   ) && $stable(
       s_flush_asid_valid
   ))
-  else report("a_flush_held");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // AXI read address
   a_ar_held :
@@ -271,18 +263,18 @@ module br_ifu_checker (
   ) && $stable(
       m_axi_araddr
   ))
-  else report("a_ar_held");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_ar_shape :
   assert property (@(posedge clk) disable iff (rst)
       m_axi_arvalid |-> m_axi_arlen == 8'd1 && m_axi_arsize == `BR_AXI_SIZE_32B &&
                         m_axi_arburst == `BR_AXI_BURST_WRAP && m_axi_araddr[4:0] == 0 &&
                         m_axi_arid < `BR_IC_MSHRS)
-  else report("a_ar_shape");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_r_ready :
   assert property (@(posedge clk) !rst |-> m_axi_rready)
-  else report("a_r_ready");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_r_held :
   assert property (@(posedge clk) disable iff (rst) m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
@@ -292,7 +284,7 @@ module br_ifu_checker (
   ) && $stable(
       m_axi_rlast
   ))
-  else report("a_r_held");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Probes: one acknowledgement per accepted probe, within a bound
   a_probe_held :
@@ -300,23 +292,23 @@ module br_ifu_checker (
       s_probe_valid && !s_probe_ready |=> s_probe_valid && $stable(
       s_probe_pa
   ))
-  else report("a_probe_held");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_probe_ack_owed :
   assert property (@(posedge clk) disable iff (rst) m_probe_ack |-> probes_open != 0)
-  else report("a_probe_ack_owed");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_probe_ack_bound :
   assert property (@(posedge clk) disable iff (rst) probe_age < PROBE_ACK_BOUND)
-  else report("a_probe_ack_bound");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_probe_ack_time :
   assert property (@(posedge clk) disable iff (rst) probe_take |-> ##2 m_probe_ack)
-  else report("a_probe_ack_time");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_probe_ack_taken :
   assert property (@(posedge clk) disable iff (rst) m_probe_ack |-> probe_taken_2)
-  else report("a_probe_ack_taken");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Walks
   a_walk_held :
@@ -328,17 +320,17 @@ module br_ifu_checker (
   ) && $stable(
       m_walk_req_src
   ))
-  else report("a_walk_held");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_walk_one_each :
   assert property (@(posedge clk) disable iff (rst)
       walk_take |-> walks_open[m_walk_req_src] ==
                     ((s_walk_resp_valid && s_walk_resp_src == m_walk_req_src) ? 2'd1 : 2'd0))
-  else report("a_walk_one_each");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_walk_resp_owed :
   assert property (@(posedge clk) disable iff (rst) s_walk_resp_valid |-> walks_open[s_walk_resp_src] != 0)
-  else report("a_walk_resp_owed");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Register port
   a_reg_held :
@@ -347,11 +339,11 @@ module br_ifu_checker (
   ) && $stable(
       s_reg_addr
   ))
-  else report("a_reg_held");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_reg_rvalid :
   assert property (@(posedge clk) disable iff (rst) s_reg_rvalid == reg_read_taken)
-  else report("a_reg_rvalid");
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Cover points
   c_full_beat :

@@ -52,17 +52,17 @@ module br_ind_checker (
   // Reset
   a_reset_quiet :
   assert property (@(posedge clk) rst |-> !ov_valid)
-  else $error("override during reset");
+  else br_sva_pkg::fail($sformatf("%m"), "override during reset");
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown({ov_valid, ras_top_valid}))
-  else $error("unknown override or return stack valid");
+  else br_sva_pkg::fail($sformatf("%m"), "unknown override or return stack valid");
 
   // Override timing: a block enqueued two cycles earlier that no squash has
   // reached since
   a_override_taken :
   assert property (@(posedge clk) disable iff (rst) ov_valid |-> ov_taken)
-  else $error("override not taken");
+  else br_sva_pkg::fail($sformatf("%m"), "override not taken");
 
   a_override_p3 :
   assert property (@(posedge clk) disable iff (rst) ov_valid |-> $past(
@@ -70,7 +70,9 @@ module br_ind_checker (
   ) && (ov_ptr == $past(
       p1_ptr, 2
   )))
-  else $error("override does not name the block enqueued two cycles earlier");
+  else
+    br_sva_pkg::fail($sformatf("%m"),
+                     "override does not name the block enqueued two cycles earlier");
 
   a_override_indirect :
   assert property (@(posedge clk) disable iff (rst) ov_valid |-> $past(
@@ -78,36 +80,38 @@ module br_ind_checker (
   ) && (ov_target != $past(
       p1_target, 2
   )))
-  else $error("override of a block without a taken indirect jump, or to its own target");
+  else
+    br_sva_pkg::fail($sformatf("%m"),
+                     "override of a block without a taken indirect jump, or to its own target");
 
   a_override_live :
   assert property (@(posedge clk) disable iff (rst) ov_valid |-> !$past(
       sq_valid && !br_ptr_older(ov_ptr, sq_ptr)
   ))
-  else $error("override for a block that a squash reached");
+  else br_sva_pkg::fail($sformatf("%m"), "override for a block that a squash reached");
 
   // The return stack restores one cycle after a squash, so P1 must not
   // enqueue in that cycle.
   a_no_enq_after_squash :
   assert property (@(posedge clk) disable iff (rst) $past(sq_valid) |-> !p1_fire)
-  else $error("block enqueued in the cycle after a squash");
+  else br_sva_pkg::fail($sformatf("%m"), "block enqueued in the cycle after a squash");
 
   // ITTAGE holds the rows of the P1 block in one register, so no block may
   // leave P0 while another waits in P1.
   a_p0_waits_for_p1 :
   assert property (@(posedge clk) disable iff (rst) p0_fire && !sq_valid |-> !p1_held || p1_fire)
-  else $error("block left P0 while P1 held another");
+  else br_sva_pkg::fail($sformatf("%m"), "block left P0 while P1 held another");
 
   a_p1_from_p0 :
   assert property (@(posedge clk) disable iff (rst) p1_fire && !sq_valid |-> p1_held)
-  else $error("block enqueued that never left P0");
+  else br_sva_pkg::fail($sformatf("%m"), "block enqueued that never left P0");
 
   // Return stack updates
   a_push_top :
   assert property (@(posedge clk) disable iff (rst) call_enq |=> ras_top_valid && (ras_top == $past(
       p1_ret_pc
   )))
-  else $error("call did not put its return address on top");
+  else br_sva_pkg::fail($sformatf("%m"), "call did not put its return address on top");
 
   // A reset edge inside the window is left out: some simulators let the
   // attempt run when the reset is high only in its first cycle.
@@ -116,7 +120,9 @@ module br_ind_checker (
       ras_top_valid && (ras_top == $past(
       sq_ret_pc, 1
   )))
-  else $error("kept call at a squash did not put its return address on top");
+  else
+    br_sva_pkg::fail($sformatf("%m"),
+                     "kept call at a squash did not put its return address on top");
 
   a_top_stable :
   assert property (@(posedge clk) disable iff (rst) !rst && !p1_fire && !sq_valid && !$past(
@@ -126,7 +132,7 @@ module br_ind_checker (
   ) && $stable(
       ras_top
   ))
-  else $error("return stack top changed without a block or a squash");
+  else br_sva_pkg::fail($sformatf("%m"), "return stack top changed without a block or a squash");
 
   // Covers
   c_override :

@@ -79,28 +79,28 @@ module br_itlb_checker #(
   ))
   else begin
     failures++;
-    $error("a_req_stable");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_one_walk_each :
   assert property (@(posedge clk) disable iff (rst) m_walk_req_valid |-> !outstanding[m_walk_req_src])
   else begin
     failures++;
-    $error("a_one_walk_each");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_resp_expected :
   assert property (@(posedge clk) disable iff (rst) s_walk_resp_valid |-> outstanding[s_walk_resp_src])
   else begin
     failures++;
-    $error("a_resp_expected");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_reset_quiet :
   assert property (@(posedge clk) rst |-> !m_walk_req_valid && !sfence_ready && !satp_flush_ready)
   else begin
     failures++;
-    $error("a_reset_quiet");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   // A miss with no walk of its own starts one
@@ -109,7 +109,7 @@ module br_itlb_checker #(
     lookup_walk[0] && !pend_reg[0] && !out_reg[0] |=> pend_reg[0])
   else begin
     failures++;
-    $error("a_miss_walks_demand");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_miss_walks_prefetch :
@@ -117,7 +117,7 @@ module br_itlb_checker #(
     lookup_walk[1] && !pend_reg[1] && !out_reg[1] |=> pend_reg[1])
   else begin
     failures++;
-    $error("a_miss_walks_prefetch");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   // Once a walk is answered the same lookup hits in the next cycle
@@ -131,7 +131,7 @@ module br_itlb_checker #(
   ) |-> dl_hit)
   else begin
     failures++;
-    $error("a_answer_hits_demand");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_answer_hits_prefetch :
@@ -144,7 +144,7 @@ module br_itlb_checker #(
   ) |-> pl_hit)
   else begin
     failures++;
-    $error("a_answer_hits_prefetch");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   // Internal walk state
@@ -154,21 +154,21 @@ module br_itlb_checker #(
       ((pend_reg & out_reg) == 2'b00))
   else begin
     failures++;
-    $error("a_fault_idle");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_no_fill_on_flush :
   assert property (@(posedge clk) disable iff (rst) flush |-> !fill && !fault_set)
   else begin
     failures++;
-    $error("a_no_fill_on_flush");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_pmp_update_clears :
   assert property (@(posedge clk) disable iff (rst) pmp_update |-> !fill ##1 entry_valid_reg == '0)
   else begin
     failures++;
-    $error("a_pmp_update_clears");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   // No multi-hit on either port
@@ -176,14 +176,14 @@ module br_itlb_checker #(
   assert property (@(posedge clk) disable iff (rst) $onehot0(dl_match))
   else begin
     failures++;
-    $error("a_onehot_demand");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_onehot_prefetch :
   assert property (@(posedge clk) disable iff (rst) $onehot0(pl_match))
   else begin
     failures++;
-    $error("a_onehot_prefetch");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   // No two valid entries overlap under one ASID
@@ -216,7 +216,7 @@ module br_itlb_checker #(
   assert property (@(posedge clk) disable iff (rst) !overlap_found)
   else begin
     failures++;
-    $error("a_no_overlap");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
 endmodule

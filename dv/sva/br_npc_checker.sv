@@ -50,39 +50,39 @@ module br_npc_checker (
   // Reset and sweep
   a_reset_quiet :
   assert property (@(posedge clk) rst |-> !enq_valid && !p0_valid && sweep_busy)
-  else $error("valid output during reset");
+  else br_sva_pkg::fail($sformatf("%m"), "valid output during reset");
 
   a_sweep_quiet :
   assert property (@(posedge clk) sweep_busy |-> !enq_valid && !p0_valid)
-  else $error("prediction during the sweep");
+  else br_sva_pkg::fail($sformatf("%m"), "prediction during the sweep");
 
   a_sweep_length :
   assert property (@(posedge clk) disable iff (rst) $fell(
       rst
   ) |-> sweep_busy [* SweepCycles] ##1 !sweep_busy)
-  else $error("sweep is not %0d cycles", SweepCycles);
+  else br_sva_pkg::fail($sformatf("%m"), $sformatf("sweep is not %0d cycles", SweepCycles));
 
   a_sweep_once :
   assert property (@(posedge clk) disable iff (rst) !sweep_busy |=> !sweep_busy)
-  else $error("sweep restarted without reset");
+  else br_sva_pkg::fail($sformatf("%m"), "sweep restarted without reset");
 
   // Squash and hold
   a_squash_no_enq :
   assert property (@(posedge clk) sq_valid |-> !enq_valid)
-  else $error("block offered in a squash cycle");
+  else br_sva_pkg::fail($sformatf("%m"), "block offered in a squash cycle");
 
   // P0 may be offered in a squash or re-steer cycle, and then dies there
   a_killed_p0 :
   assert property (@(posedge clk) disable iff (rst) p0_valid && (sq_valid || p1_resteer) |=> !enq_valid)
-  else $error("killed P0 block reached P1");
+  else br_sva_pkg::fail($sformatf("%m"), "killed P0 block reached P1");
 
   a_squash_restart :
   assert property (@(posedge clk) disable iff (rst) sq_valid |=> p0_pc == $past(sq_target))
-  else $error("P0 did not restart at the squash target");
+  else br_sva_pkg::fail($sformatf("%m"), "P0 did not restart at the squash target");
 
   a_hold :
   assert property (@(posedge clk) fetch_hold |-> !p0_valid && !enq_valid)
-  else $error("block offered during fetch_hold");
+  else br_sva_pkg::fail($sformatf("%m"), "block offered during fetch_hold");
 
   // A block leaving P0 is offered next cycle unless squashed or held. TAGE
   // may hold it in P1 for training, and it is offered later.
@@ -91,17 +91,17 @@ module br_npc_checker (
       ((enq_valid || tage_steal) && enq_start == $past(
       p0_pc
   )) || sq_valid || fetch_hold)
-  else $error("P0 block lost");
+  else br_sva_pkg::fail($sformatf("%m"), "P0 block lost");
 
   // The micro-BTB read mux relies on at most one matching entry
   a_ubtb_unique :
   assert property (@(posedge clk) disable iff (rst) $onehot0(ubtb_match))
-  else $error("two micro-BTB entries match one PC");
+  else br_sva_pkg::fail($sformatf("%m"), "two micro-BTB entries match one PC");
 
   // A re-steer happens once per block
   a_resteer_once :
   assert property (@(posedge clk) disable iff (rst) p1_resteer |=> !p1_resteer)
-  else $error("repeated re-steer");
+  else br_sva_pkg::fail($sformatf("%m"), "repeated re-steer");
 
   // Enqueue handshake
   a_enq_stable :
@@ -118,7 +118,7 @@ module br_npc_checker (
         enq_meta
       }
   )))
-  else $error("enqueue changed while stalled");
+  else br_sva_pkg::fail($sformatf("%m"), "enqueue changed while stalled");
 
   a_enq_known :
   assert property (@(posedge clk) enq_valid |-> !$isunknown(
@@ -133,50 +133,50 @@ module br_npc_checker (
         enq_meta
       }
   ))
-  else $error("unknown enqueue field");
+  else br_sva_pkg::fail($sformatf("%m"), "unknown enqueue field");
 
   a_control_known :
   assert property (@(posedge clk) !rst |-> !$isunknown({enq_valid, p0_valid, sweep_busy}))
-  else $error("unknown control output");
+  else br_sva_pkg::fail($sformatf("%m"), "unknown control output");
 
   // Block fields
   a_size_block :
   assert property (@(posedge clk) enq_valid && !enq_br_valid |->
       enq_end_rel == `BR_REL_SIZE_END && enq_br_type == `BR_BRT_NONE && !enq_br_rvc && !enq_taken)
-  else $error("size-limited block with branch fields");
+  else br_sva_pkg::fail($sformatf("%m"), "size-limited block with branch fields");
 
   a_branch_block :
   assert property (@(posedge clk) enq_valid && enq_br_valid |->
       enq_br_type != `BR_BRT_NONE && enq_end_rel <= 6'd33 && enq_end_rel > start_rel &&
       branch_rel >= start_rel && branch_rel < 6'd32)
-  else $error("branch block end out of range");
+  else br_sva_pkg::fail($sformatf("%m"), "branch block end out of range");
 
   a_uncond_taken :
   assert property (@(posedge clk) enq_valid && enq_br_valid && enq_br_type != `BR_BRT_COND |->
       enq_taken)
-  else $error("unconditional branch predicted not taken");
+  else br_sva_pkg::fail($sformatf("%m"), "unconditional branch predicted not taken");
 
   // Macro port and training queue
   a_port_split :
   assert property (@(posedge clk) disable iff (rst) btb_rd_en && btb_wr_en |->
       p0_set[BankBits-1:0] != trq_head_set[BankBits-1:0])
-  else $error("read and write on one bank");
+  else br_sva_pkg::fail($sformatf("%m"), "read and write on one bank");
 
   a_steal_stalls :
   assert property (@(posedge clk) disable iff (rst) p0_steal |-> !p0_valid && !btb_rd_en)
-  else $error("P0 moved without its read");
+  else br_sva_pkg::fail($sformatf("%m"), "P0 moved without its read");
 
   a_trq_bound :
   assert property (@(posedge clk) disable iff (rst) trq_count_reg <= TrqDepth)
-  else $error("training queue over depth");
+  else br_sva_pkg::fail($sformatf("%m"), "training queue over depth");
 
   a_trq_pop_nonempty :
   assert property (@(posedge clk) disable iff (rst) trq_pop |-> trq_count_reg != 0)
-  else $error("training queue popped while empty");
+  else br_sva_pkg::fail($sformatf("%m"), "training queue popped while empty");
 
   a_no_drop_after_sweep :
   assert property (@(posedge clk) !sweep_busy |-> !tr_drop)
-  else $error("training dropped outside the sweep");
+  else br_sva_pkg::fail($sformatf("%m"), "training dropped outside the sweep");
 
   c_resteer :
   cover property (@(posedge clk) p1_resteer);

@@ -29,28 +29,36 @@ module br_pfe_checker (
 
   // The local tail follows the FTQ's
   a_tail_copy :
-  assert property (@(posedge clk) disable iff (rst) !rst |-> tail_copy_reg == tail_ptr);
+  assert property (@(posedge clk) disable iff (rst) !rst |-> tail_copy_reg == tail_ptr)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Probe results
   a_report_at_pointer :
-  assert property (@(posedge clk) disable iff (rst) pr_valid |-> pr_ptr == probe_ptr && probe_adv);
+  assert property (@(posedge clk) disable iff (rst) pr_valid |-> pr_ptr == probe_ptr && probe_adv)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_present_ends_at_end :
-  assert property (@(posedge clk) disable iff (rst) pr_valid && pr_present |-> pr_uncovered_pc == block_end);
+  assert property (@(posedge clk) disable iff (rst) pr_valid && pr_present |-> pr_uncovered_pc == block_end)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_uncovered_in_block :
   assert property (@(posedge clk) disable iff (rst)
-      pr_valid && !pr_present |-> pr_uncovered_pc >= block_start && pr_uncovered_pc < block_end);
+      pr_valid && !pr_present |-> pr_uncovered_pc >= block_start && pr_uncovered_pc < block_end)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Lookups
   a_chain :
-  assert property (@(posedge clk) disable iff (rst) pp1_valid && !early |-> pp0_valid && pp0_hit);
+  assert property (@(posedge clk) disable iff (rst) pp1_valid && !early |-> pp0_valid && pp0_hit)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_no_lookup_after_miss :
-  assert property (@(posedge clk) disable iff (rst) pp0_valid |-> walk_valid && !walk_miss);
+  assert property (@(posedge clk) disable iff (rst) pp0_valid |-> walk_valid && !walk_miss)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_idle_in_reset :
-  assert property (@(posedge clk) rst |-> !pr_valid && !pp0_valid && !pp1_valid);
+  assert property (@(posedge clk) rst |-> !pr_valid && !pp0_valid && !pp1_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // The prefetch pointer stays behind the probe pointer
   a_prefetch_behind :
-  assert property (@(posedge clk) disable iff (rst) prefetch_adv |-> prefetch_ptr != probe_ptr);
+  assert property (@(posedge clk) disable iff (rst) prefetch_adv |-> prefetch_ptr != probe_ptr)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   c_present :
   cover property (@(posedge clk) disable iff (rst) pr_valid && pr_present);
@@ -96,7 +104,8 @@ module br_pfe_queue_checker #(
 
   // Valid slots form a prefix from the head
   a_prefix :
-  assert property (@(posedge clk) disable iff (rst) (q_valid_reg & (q_valid_reg + 1'b1)) == '0);
+  assert property (@(posedge clk) disable iff (rst) (q_valid_reg & (q_valid_reg + 1'b1)) == '0)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // No line is held twice, in the queue or between the queue and the issue
   // register
@@ -105,27 +114,32 @@ module br_pfe_queue_checker #(
     for (i = 0; i < DEPTH; i++) begin : g_slot
       a_not_issued :
       assert property (@(posedge clk) disable iff (rst)
-          q_valid_reg[i] && iss_valid_reg |-> q_line_reg[i] != iss_line_reg);
+          q_valid_reg[i] && iss_valid_reg |-> q_line_reg[i] != iss_line_reg)
+      else br_sva_pkg::fail($sformatf("%m"));
       for (j = i + 1; j < DEPTH; j++) begin : g_other
         a_unique :
         assert property (@(posedge clk) disable iff (rst)
-            q_valid_reg[i] && q_valid_reg[j] |-> q_line_reg[i] != q_line_reg[j]);
+            q_valid_reg[i] && q_valid_reg[j] |-> q_line_reg[i] != q_line_reg[j])
+        else br_sva_pkg::fail($sformatf("%m"));
       end
     end
   endgenerate
 
   // The registered translation always belongs to a queued head
   a_translation_head :
-  assert property (@(posedge clk) disable iff (rst) tr_valid_reg |-> q_valid_reg[0]);
+  assert property (@(posedge clk) disable iff (rst) tr_valid_reg |-> q_valid_reg[0])
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // A present block never reaches the queue
   a_present_skipped :
-  assert property (@(posedge clk) disable iff (rst) a_take && b_valid_next |-> !prefetch_present);
+  assert property (@(posedge clk) disable iff (rst) a_take && b_valid_next |-> !prefetch_present)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // A second line is complete before stage B drains
   a_second_line :
   assert property (@(posedge clk) disable iff (rst)
-      b_drains && b_two_reg |-> !b_wrap_reg && b_line1_reg == b_line0_reg + 1'b1);
+      b_drains && b_two_reg |-> !b_wrap_reg && b_line1_reg == b_line0_reg + 1'b1)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Handshakes hold until taken, unless the work is dropped
   a_pf_hold :
@@ -133,17 +147,21 @@ module br_pfe_queue_checker #(
       pf_req_valid && !pf_req_ready && !kill_valid_reg && !flush && !rewind
       |=> pf_req_valid && $stable(
       pf_req_pa
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_pl_repeat :
   assert property (@(posedge clk) disable iff (rst)
       pl_valid && !pl_hit && !kill_valid_reg && !flush && !rewind
       |=> pl_valid && $stable(
       pl_vpn
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_idle_in_reset :
-  assert property (@(posedge clk) rst |-> !pf_req_valid && !pl_valid);
+  assert property (@(posedge clk) rst |-> !pf_req_valid && !pl_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_empty_after_reset :
-  assert property (@(posedge clk) rst |=> q_valid_reg == '0 && !iss_valid_reg);
+  assert property (@(posedge clk) rst |=> q_valid_reg == '0 && !iss_valid_reg)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   c_full :
   cover property (@(posedge clk) disable iff (rst) &q_valid_reg);

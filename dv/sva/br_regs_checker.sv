@@ -27,14 +27,14 @@ module br_regs_checker #(
   assert property (@(posedge clk) rst |-> !s_reg_ready && !s_reg_rvalid)
   else begin
     failures++;
-    $error("a_reset_not_ready");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_ready_after_reset :
   assert property (@(posedge clk) !rst |-> s_reg_ready)
   else begin
     failures++;
-    $error("a_ready_after_reset");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_read_returns :
@@ -42,7 +42,7 @@ module br_regs_checker #(
     s_reg_valid && s_reg_ready && !s_reg_write |=> s_reg_rvalid)
   else begin
     failures++;
-    $error("a_read_returns");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_rvalid_only_after_read :
@@ -51,7 +51,7 @@ module br_regs_checker #(
   ))
   else begin
     failures++;
-    $error("a_rvalid_only_after_read");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   // Locked PMP entries hold their settings until reset
@@ -62,7 +62,7 @@ module br_regs_checker #(
     ))
     else begin
       failures++;
-      $error("a_cfg_locked");
+      br_sva_pkg::fail($sformatf("%m"));
     end
 
     a_addr_locked :
@@ -71,7 +71,7 @@ module br_regs_checker #(
     ))
     else begin
       failures++;
-      $error("a_addr_locked");
+      br_sva_pkg::fail($sformatf("%m"));
     end
   end
 

@@ -74,47 +74,60 @@ module br_sel_checker (
   end
 
   a_push_has_request :
-  assert property (@(posedge clk) disable iff (rst) fb_push |-> req_fire || unpaired_reg);
+  assert property (@(posedge clk) disable iff (rst) fb_push |-> req_fire || unpaired_reg)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_bypass_pushed :
-  assert property (@(posedge clk) disable iff (rst) unpaired_reg && !dm_kill |-> fb_push);
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg && !dm_kill |-> fb_push)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_one_unpaired :
-  assert property (@(posedge clk) disable iff (rst) unpaired_reg && req_fire |-> fb_push);
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg && req_fire |-> fb_push)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_unpaired_is_bypass :
-  assert property (@(posedge clk) disable iff (rst) unpaired_reg == bypass_pending || dm_kill);
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg == bypass_pending || dm_kill)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_space :
-  assert property (@(posedge clk) disable iff (rst) fb_push && !unpaired_reg |-> fb_space != 4'd0);
+  assert property (@(posedge clk) disable iff (rst) fb_push && !unpaired_reg |-> fb_space != 4'd0)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_kill_quiet :
-  assert property (@(posedge clk) disable iff (rst) dm_kill |-> !dm_req_valid && !fb_push);
+  assert property (@(posedge clk) disable iff (rst) dm_kill |-> !dm_req_valid && !fb_push)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // A bypass read issued in a front-end squash cycle is for a killed P0 block,
   // unless a back-end squash right behind it kills the read itself
   a_squashed_bypass_drops :
-  assert property (@(posedge clk) disable iff (rst)
-      unpaired_reg && $past(sq_valid) && !dm_kill |-> fb_push && fb_drop);
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg && $past(
+      sq_valid
+  ) && !dm_kill |-> fb_push && fb_drop)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_drop_is_bypass :
-  assert property (@(posedge clk) disable iff (rst) fb_push && fb_drop |-> unpaired_reg && fb_last);
+  assert property (@(posedge clk) disable iff (rst) fb_push && fb_drop |-> unpaired_reg && fb_last)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_last_advances :
-  assert property (@(posedge clk) disable iff (rst) fb_push && !unpaired_reg && fb_last |-> fetch_adv);
+  assert property (@(posedge clk) disable iff (rst) fb_push && !unpaired_reg && fb_last |-> fetch_adv)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_advance_names_block :
-  assert property (@(posedge clk) disable iff (rst) fetch_adv |-> fetch_valid || (fb_push && unpaired_reg));
+  assert property (@(posedge clk) disable iff (rst) fetch_adv |-> fetch_valid || (fb_push && unpaired_reg))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_end_in_range :
   assert property (@(posedge clk) disable iff (rst)
-      fetch_valid |-> fetch_end_rel != '0 && fetch_end_rel <= 6'd34);
+      fetch_valid |-> fetch_end_rel != '0 && fetch_end_rel <= 6'd34)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_backend_not_behind :
   assert property (@(posedge clk) disable iff (rst)
       sq_valid && sq_backend && fetch_valid |-> !older(
       fetch_ptr, sq_ptr
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Each block's windows once and in order, between squashes
   logic track_valid_reg;
@@ -177,49 +190,58 @@ module br_sel_checker (
 
   a_first_read_at_start :
   assert property (@(posedge clk) disable iff (rst)
-      real_push && !same_block |-> fb_win == fb_start[`BR_VA_W-1:5]);
+      real_push && !same_block |-> fb_win == fb_start[`BR_VA_W-1:5])
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_windows_in_order :
   assert property (@(posedge clk) disable iff (rst)
-      real_push && same_block && !unpaired_reg |-> fb_win == track_next_win_reg);
+      real_push && same_block && !unpaired_reg |-> fb_win == track_next_win_reg)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_window_in_block :
   assert property (@(posedge clk) disable iff (rst)
       real_push |-> fb_win - fb_start[`BR_VA_W-1:5] <= 43'(last_window(
       fb_end_rel
-  )));
+  )))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_block_once :
   assert property (@(posedge clk) disable iff (rst) real_push && advanced_valid_reg |-> older(
       advanced_ptr_reg, fb_ptr
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_advance_covers :
   assert property (@(posedge clk) disable iff (rst)
       fetch_adv && !unpaired_reg && track_valid_reg && track_ptr_reg == fetch_ptr && !(real_push && fb_last) |->
       track_next_win_reg - track_start_win_reg > 43'(last_window(
       fetch_end_rel
-  )));
+  )))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Merge
   a_one_source :
-  assert property (@(posedge clk) disable iff (rst) !(dec_write && uoc_write));
+  assert property (@(posedge clk) disable iff (rst) !(dec_write && uoc_write))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) rst |-> !d4_ready && !u4_ready);
+  assert property (@(posedge clk) rst |-> !d4_ready && !u4_ready)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Program order at the queue write: the next micro-op of the block, or a
   // younger block once the block is done
   a_expected_next :
   assert property (@(posedge clk) disable iff (rst)
       (dec_write || uoc_write) && expect_known && !expect_done |->
-      wr_head_ptr == expect_ptr && wr_head_pc == expect_pc);
+      wr_head_ptr == expect_ptr && wr_head_pc == expect_pc)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_block_finished :
   assert property (@(posedge clk) disable iff (rst)
       (dec_write || uoc_write) && expect_known && expect_done |-> older(
       expect_ptr, wr_head_ptr
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // While the cache path has served nothing since reset (the cache is off or
   // cold), the decoder head is always the next micro-op, so a mismatch here
@@ -235,31 +257,40 @@ module br_sel_checker (
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
       !cache_used_reg && !u3_head_valid && d4_head_valid && !u4_head_valid && expect_known &&
-      write_open |-> dec_select);
+      write_open |-> dec_select)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_write_order :
   assert property (@(posedge clk) disable iff (rst)
       (dec_write || uoc_write) && expect_known |-> !older(
       wr_head_ptr, expect_ptr
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // U4 line registers. Their ready to U3 is a flop and their lanes fill
   // from lane 0, also after a cut.
   a_u4_count :
-  assert property (@(posedge clk) disable iff (rst) u4_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (rst) u4_count <= 2'd2)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_u4_ready_from_count :
-  assert property (@(posedge clk) u3_ready == (!rst && u4_count != 2'd2));
+  assert property (@(posedge clk) u3_ready == (!rst && u4_count != 2'd2))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_u4_lanes_from_zero :
   assert property (@(posedge clk) disable iff (rst)
-      (u4_valid & ~(u4_valid << 1) & ~`BR_LANES'(1)) == '0);
+      (u4_valid & ~(u4_valid << 1) & ~`BR_LANES'(1)) == '0)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_u4_empty_after_backend :
-  assert property (@(posedge clk) disable iff (rst) $past(sq_valid && sq_backend) |-> u4_count == '0);
+  assert property (@(posedge clk) disable iff (rst) $past(
+      sq_valid && sq_backend
+  ) |-> u4_count == '0)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_u4_no_write_from_empty :
-  assert property (@(posedge clk) disable iff (rst) uoc_write |-> u4_valid[0] && u4_count != '0);
+  assert property (@(posedge clk) disable iff (rst) uoc_write |-> u4_valid[0] && u4_count != '0)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   c_u4_full :
   cover property (@(posedge clk) disable iff (rst) u4_count == 2'd2 && u3_head_valid);
@@ -299,7 +330,8 @@ module br_sel_checker (
   // PROGRESS_LIMIT cycles unless another redirect comes first. The limit
   // covers an L2 miss, a walk and the decoder, and assumes memory answers.
   a_redirect_progress :
-  assert property (@(posedge clk) disable iff (rst) since_squash < PROGRESS_LIMIT);
+  assert property (@(posedge clk) disable iff (rst) since_squash < PROGRESS_LIMIT)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Twin of the cache-path delivery proof: after a back-end redirect, a line
   // that U3 hands to an empty U4 before anything is written, and whose head
@@ -309,7 +341,8 @@ module br_sel_checker (
   assert property (@(posedge clk) disable iff (rst)
       since_squash >= 0 && u3_head_valid && u3_ready && u4_count == '0 && !sq_valid ##1
       !sq_valid && expect_known && !expect_done && u4_head_ptr == expect_ptr &&
-      u4_head_pc == expect_pc |-> uoc_write);
+      u4_head_pc == expect_pc |-> uoc_write)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Switch gap: after a redirect whose first micro-ops came from the cache
   // path for at least six cycles, the empty write cycles before the first

@@ -67,14 +67,15 @@ module br_sel_uoc_checker (
 
       a_packed :
       assert property (@(posedge clk) disable iff (rst) u3_valid[k] |-> u3_valid[k-1])
-      else $error("br_sel_uoc: lane %0d valid without lane %0d", k, k - 1);
+      else
+        br_sva_pkg::fail($sformatf("%m"), $sformatf("lane %0d valid without lane %0d", k, k - 1));
 
       // In order: same block and not behind, or the next block further on
       a_order :
       assert property (@(posedge clk) disable iff (rst) u3_valid[k] |->
           (pc >= pc_before) && ((ptr == ptr_before) ||
           (ptr[IDX_W-1:0] == ((ptr_before[IDX_W-1:0] == DEPTH - 1) ? '0 : ptr_before[IDX_W-1:0] + 1'b1))))
-      else $error("br_sel_uoc: lane %0d out of order", k);
+      else br_sva_pkg::fail($sformatf("%m"), $sformatf("lane %0d out of order", k));
     end
 
     // Every lane lies inside its block, so nothing past a taken end
@@ -84,38 +85,44 @@ module br_sel_uoc_checker (
 
       a_below_end :
       assert property (@(posedge clk) disable iff (rst) u3_valid[k] && !sq_valid |-> pc < bound_end[idx])
-      else $error("br_sel_uoc: lane %0d at %h past its block end %h", k, pc, bound_end[idx]);
+      else
+        br_sva_pkg::fail($sformatf("%m"), $sformatf(
+                         "lane %0d at %h past its block end %h", k, pc, bound_end[idx]));
 
       a_after_start :
       assert property (@(posedge clk) disable iff (rst) u3_valid[k] && !sq_valid |-> pc >= bound_start[idx])
-      else $error("br_sel_uoc: lane %0d at %h before its block start", k, pc);
+      else
+        br_sva_pkg::fail($sformatf("%m"), $sformatf("lane %0d at %h before its block start", k, pc
+                         ));
     end
   endgenerate
 
   // Handshakes
   a_reset_quiet :
   assert property (@(posedge clk) rst |-> !ul_valid && (u3_valid == '0) && !lm_valid && !pd_valid)
-  else $error("br_sel_uoc: valid driven in reset");
+  else br_sva_pkg::fail($sformatf("%m"), "valid driven in reset");
 
   a_ready_needs_valid :
   assert property (@(posedge clk) disable iff (rst) ud_ready |-> ud_valid)
-  else $error("br_sel_uoc: ud_ready without a line");
+  else br_sva_pkg::fail($sformatf("%m"), "ud_ready without a line");
 
   a_squash_no_lookup :
   assert property (@(posedge clk) disable iff (rst) sq_valid |-> !ul_valid)
-  else $error("br_sel_uoc: lookup in a squash cycle");
+  else br_sva_pkg::fail($sformatf("%m"), "lookup in a squash cycle");
 
   a_shadow_room :
   assert property (@(posedge clk) disable iff (rst) sh_push |-> !sh_full)
-  else $error("br_sel_uoc: shadow queue overflow");
+  else br_sva_pkg::fail($sformatf("%m"), "shadow queue overflow");
 
   a_shadow_line :
   assert property (@(posedge clk) disable iff (rst) ud_valid |-> head_valid && (ud_pc[8:1] == head_hw))
-  else $error("br_sel_uoc: U3 line %h does not match the shadow head", ud_pc);
+  else
+    br_sva_pkg::fail($sformatf("%m"), $sformatf("U3 line %h does not match the shadow head", ud_pc
+                     ));
 
   a_lanes_from_line :
   assert property (@(posedge clk) disable iff (rst) (u3_valid != '0) |-> ud_valid)
-  else $error("br_sel_uoc: lanes offered without a line");
+  else br_sva_pkg::fail($sformatf("%m"), "lanes offered without a line");
 
   // The predecode request stays until a squash answers it
   a_pd_held :
@@ -124,7 +131,7 @@ module br_sel_uoc_checker (
   ) && $stable(
       pd_rel
   ))
-  else $error("br_sel_uoc: predecode request dropped");
+  else br_sva_pkg::fail($sformatf("%m"), "predecode request dropped");
 
 endmodule
 

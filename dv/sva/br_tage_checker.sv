@@ -77,56 +77,58 @@ module br_tage_checker (
   // Reset
   a_reset_quiet :
   assert property (@(posedge clk) rst |=> !ov_valid)
-  else $error("override right after reset");
+  else br_sva_pkg::fail($sformatf("%m"), "override right after reset");
 
   a_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown({ov_valid, steal, tr_grant}))
-  else $error("unknown override, steal or grant");
+  else br_sva_pkg::fail($sformatf("%m"), "unknown override, steal or grant");
 
   // An override names the conditional block enqueued two cycles earlier,
   // flips its direction and restarts at the matching target
   a_override_block :
   assert property (@(posedge clk) disable iff (rst)
       ov_valid |-> s3_valid && s3_cond && (ov_ptr == s3_ptr))
-  else $error("override for a block that is not in P3");
+  else br_sva_pkg::fail($sformatf("%m"), "override for a block that is not in P3");
 
   a_override_flips :
   assert property (@(posedge clk) disable iff (rst) ov_valid |-> ov_taken != s3_taken)
-  else $error("override keeps the fast direction");
+  else br_sva_pkg::fail($sformatf("%m"), "override keeps the fast direction");
 
   a_override_target :
   assert property (@(posedge clk) disable iff (rst)
       ov_valid |-> ov_target == (ov_taken ? s3_target : s3_fall))
-  else $error("override target is neither the branch target nor the fall-through");
+  else
+    br_sva_pkg::fail($sformatf("%m"),
+                     "override target is neither the branch target nor the fall-through");
 
   a_p2_shadow :
   assert property (@(posedge clk) disable iff (rst)
       (p2_valid_reg == s2_valid) && (!s2_valid || (p2_ptr_reg == s2_ptr)))
-  else $error("P2 does not hold the block enqueued last cycle");
+  else br_sva_pkg::fail($sformatf("%m"), "P2 does not hold the block enqueued last cycle");
 
   // Array port: nothing during the reset sweep, never the base bank P0
   // reads nor the tagged read of a block leaving P1, and P0 stays off while
   // we steal
   a_no_grant_in_sweep :
   assert property (@(posedge clk) disable iff (rst) sweep_busy |-> !tr_grant)
-  else $error("training access during the sweep");
+  else br_sva_pkg::fail($sformatf("%m"), "training access during the sweep");
 
   a_bank_free :
   assert property (@(posedge clk) disable iff (rst)
       (tr_grant && tr_bim_access && p0_valid) |-> (tr_bim_row[0] != p0_bim_row[0]))
-  else $error("training takes the base bank that P0 reads");
+  else br_sva_pkg::fail($sformatf("%m"), "training takes the base bank that P0 reads");
 
   a_steal_holds_p0 :
   assert property (@(posedge clk) disable iff (rst) steal |-> !p0_valid)
-  else $error("P0 reads while the arrays are taken");
+  else br_sva_pkg::fail($sformatf("%m"), "P0 reads while the arrays are taken");
 
   a_p1_keeps_read :
   assert property (@(posedge clk) disable iff (rst) tr_grant |-> !p1_fire)
-  else $error("training takes the tagged port from a block leaving P1");
+  else br_sva_pkg::fail($sformatf("%m"), "training takes the tagged port from a block leaving P1");
 
   a_write_granted :
   assert property (@(posedge clk) disable iff (rst) tr_write |-> tr_grant)
-  else $error("array write without the port");
+  else br_sva_pkg::fail($sformatf("%m"), "array write without the port");
 
   // Covers
   c_override_taken :

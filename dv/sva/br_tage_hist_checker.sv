@@ -129,23 +129,23 @@ module br_tage_hist_checker (
 
   a_restore_quiet :
   assert property (@(posedge clk) disable iff (rst) rs_valid_reg |-> !enq_fire)
-  else $error("enqueue in the history restore cycle");
+  else br_sva_pkg::fail($sformatf("%m"), "enqueue in the history restore cycle");
 
   a_pointer :
   assert property (@(posedge clk) disable iff (rst) ptr_ok)
-  else $error("history pointer differs from the shadow");
+  else br_sva_pkg::fail($sformatf("%m"), "history pointer differs from the shadow");
 
   a_buffer :
   assert property (@(posedge clk) disable iff (rst) buf_ok)
-  else $error("history buffer differs from the shadow");
+  else br_sva_pkg::fail($sformatf("%m"), "history buffer differs from the shadow");
 
   a_path :
   assert property (@(posedge clk) disable iff (rst) path_ok)
-  else $error("path history differs from the shadow");
+  else br_sva_pkg::fail($sformatf("%m"), "path history differs from the shadow");
 
   a_folds :
   assert property (@(posedge clk) disable iff (rst) folds_ok)
-  else $error("a folded history is not the fold of the buffer");
+  else br_sva_pkg::fail($sformatf("%m"), "a folded history is not the fold of the buffer");
 
   c_restore_with_branch :
   cover property (@(posedge clk) disable iff (rst) rs_valid_reg && rs_br);

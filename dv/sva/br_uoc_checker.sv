@@ -47,11 +47,13 @@ module br_uoc_checker (
 
   // Reset
   a_reset_quiet :
-  assert property (@(posedge clk) rst |-> !ul_ready && !ud_valid && !prio_ready && !nocache_all);
+  assert property (@(posedge clk) rst |-> !ul_ready && !ud_valid && !prio_ready && !nocache_all)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // U1 to U3
   a_hit_reaches_u3 :
-  assert property (@(posedge clk) disable iff (rst) hit_take ##1 !ud_flush |-> ##1 ud_valid);
+  assert property (@(posedge clk) disable iff (rst) hit_take ##1 !ud_flush |-> ##1 ud_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_u3_held :
   assert property (@(posedge clk) disable iff (rst)
       ud_valid && !ud_ready && !ud_flush |=> ud_valid && $stable(
@@ -60,44 +62,59 @@ module br_uoc_checker (
       ud_count
   ) && $stable(
       ud_uop
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_u3_count :
-  assert property (@(posedge clk) disable iff (rst) ud_valid |-> ud_count != 0 && ud_count <= `BR_UOC_UOPS);
+  assert property (@(posedge clk) disable iff (rst) ud_valid |-> ud_count != 0 && ud_count <= `BR_UOC_UOPS)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_read_has_room :
-  assert property (@(posedge clk) disable iff (rst) u2_valid_reg |-> !out_stay);
+  assert property (@(posedge clk) disable iff (rst) u2_valid_reg |-> !out_stay)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_hold_bound :
-  assert property (@(posedge clk) disable iff (rst) hold_count_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (rst) hold_count_reg <= 2'd2)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_hold_any :
-  assert property (@(posedge clk) disable iff (rst) hold_any_reg == (hold_count_reg != 2'd0));
+  assert property (@(posedge clk) disable iff (rst) hold_any_reg == (hold_count_reg != 2'd0))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Fills: the macro port, the matched way, the flushed sets
   a_fill_port_free :
-  assert property (@(posedge clk) disable iff (rst) fill_we |-> !u2_valid_reg);
+  assert property (@(posedge clk) disable iff (rst) fill_we |-> !u2_valid_reg)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_victim_not_matched :
   assert property (@(posedge clk) disable iff (rst)
-      fill_we && hit_take && (ul_set == fh_set) |-> !ul_match[victim]);
+      fill_we && hit_take && (ul_set == fh_set) |-> !ul_match[victim])
+  else br_sva_pkg::fail($sformatf("%m"));
   a_u2_reads_matched_line :
   assert property (@(posedge clk) disable iff (rst)
-      hit_take |-> !(fill_we && (fh_set == ul_set) && (victim == ul_way)));
+      hit_take |-> !(fill_we && (fh_set == ul_set) && (victim == ul_way)))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_victim_invalid :
-  assert property (@(posedge clk) disable iff (rst) fill_we |-> !valid_reg[{fh_set, victim}]);
+  assert property (@(posedge clk) disable iff (rst) fill_we |-> !valid_reg[{fh_set, victim}])
+  else br_sva_pkg::fail($sformatf("%m"));
   a_next_victim_apart :
   assert property (@(posedge clk) disable iff (rst)
-      next_kill && victim_ok && (fn_set == fh_set) |-> !next_pick[victim]);
+      next_kill && victim_ok && (fn_set == fh_set) |-> !next_pick[victim])
+  else br_sva_pkg::fail($sformatf("%m"));
   a_one_choice :
-  assert property (@(posedge clk) disable iff (rst) !(head_kill && next_kill));
+  assert property (@(posedge clk) disable iff (rst) !(head_kill && next_kill))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_buffer_in_order :
-  assert property (@(posedge clk) disable iff (rst) fn_valid |-> fh_valid);
+  assert property (@(posedge clk) disable iff (rst) fn_valid |-> fh_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
   a_fill_not_flushed :
-  assert property (@(posedge clk) disable iff (rst) fill_we |-> !flush_every && !flush_sets[fh_set]);
+  assert property (@(posedge clk) disable iff (rst) fill_we |-> !flush_every && !flush_sets[fh_set])
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Open probes fit the count that poisons the fill builder's beats
   a_probe_count_room :
-  assert property (@(posedge clk) disable iff (rst) inv_valid && !inv_done |-> probe_count_reg != 2'd3);
+  assert property (@(posedge clk) disable iff (rst) inv_valid && !inv_done |-> probe_count_reg != 2'd3)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Prioritization handshake
   a_prio_one_at_a_time :
-  assert property (@(posedge clk) disable iff (rst) prio_valid && prio_ready && (prio_windows != 0) |=> !prio_ready);
+  assert property (@(posedge clk) disable iff (rst) prio_valid && prio_ready && (prio_windows != 0) |=> !prio_ready)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   c_fill_beside_hit :
   cover property (@(posedge clk) disable iff (rst) fill_we && hit_take);

@@ -30,25 +30,32 @@ module br_uopq_checker (
 
   // Occupancy
   a_count_max :
-  assert property (@(posedge clk) disable iff (rst) count_reg <= `BR_UOPQ_DEPTH);
+  assert property (@(posedge clk) disable iff (rst) count_reg <= `BR_UOPQ_DEPTH)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_free :
-  assert property (@(posedge clk) disable iff (rst) free_count == `BR_UOPQ_DEPTH - count_reg);
+  assert property (@(posedge clk) disable iff (rst) free_count == `BR_UOPQ_DEPTH - count_reg)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) !flush |-> {3'b000, wr_count} <= free_count);
+  assert property (@(posedge clk) disable iff (rst) !flush |-> {3'b000, wr_count} <= free_count)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_no_write_in_cut :
-  assert property (@(posedge clk) disable iff (rst) cut_valid |-> wr_count == 4'd0);
+  assert property (@(posedge clk) disable iff (rst) cut_valid |-> wr_count == 4'd0)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_cut_shrinks :
-  assert property (@(posedge clk) disable iff (rst) cut_valid |-> kept_count <= count_reg);
+  assert property (@(posedge clk) disable iff (rst) cut_valid |-> kept_count <= count_reg)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_idle_in_reset :
-  assert property (@(posedge clk) rst |=> out_valid == '0);
+  assert property (@(posedge clk) rst |=> out_valid == '0)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   a_withdraw :
-  assert property (@(posedge clk) disable iff (rst) flush |=> out_valid == '0);
+  assert property (@(posedge clk) disable iff (rst) flush |=> out_valid == '0)
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Lanes
   genvar k;
@@ -56,12 +63,14 @@ module br_uopq_checker (
     for (k = 0; k < LANES; k++) begin : g_lane
       if (k > 0) begin : g_fill
         a_contiguous :
-        assert property (@(posedge clk) disable iff (rst) out_valid[k] |-> out_valid[k-1]);
+        assert property (@(posedge clk) disable iff (rst) out_valid[k] |-> out_valid[k-1])
+        else br_sva_pkg::fail($sformatf("%m"));
 
         a_lane_order :
         assert property (@(posedge clk) disable iff (rst) out_valid[k] |-> !older(
             lane_ptr[k*PTR_W+:PTR_W], lane_ptr[(k-1)*PTR_W+:PTR_W]
-        ));
+        ))
+        else br_sva_pkg::fail($sformatf("%m"));
       end
 
       a_stable :
@@ -73,7 +82,8 @@ module br_uopq_checker (
           out_pc[k*VA_W+:VA_W]
       ) && $stable(
           lane_ptr[k*PTR_W+:PTR_W]
-      ));
+      ))
+      else br_sva_pkg::fail($sformatf("%m"));
     end
   endgenerate
 
@@ -99,7 +109,8 @@ module br_uopq_checker (
   assert property (@(posedge clk) disable iff (rst)
       out_valid[0] && out_ready && delivered_valid_reg |-> !older(
       lane_ptr[PTR_W-1:0], delivered_ptr_reg
-  ));
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   c_full_beat :
   cover property (@(posedge clk) disable iff (rst) out_valid == '1 && out_ready);

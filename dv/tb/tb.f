@@ -1,4 +1,5 @@
 +incdir+rtl
+dv/sva/br_sva_pkg.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_scoreboard.sv
 dv/tb/tb_backend.sv

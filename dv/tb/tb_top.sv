@@ -360,7 +360,7 @@ module tb_top;
         default: ;
       endcase
     end
-    if (board != null && board.failed + u_dut.u_checker.failures > 0) finish_test();
+    if (board != null && board.failed + br_sva_pkg::failures > 0) finish_test();
     if (end_state == END_REPORT) finish_test();
   end
 
@@ -401,11 +401,13 @@ module tb_top;
         board.stale_checked);
     $display("  micro-op cache lines finished %0d, dropped with the fill buffer full %0d, dropped by a flush %0d",
              fill_finished, fill_dropped_full, fill_dropped_flush);
-    if (board.failed + u_dut.u_checker.failures == 0 && u_backend.pos < exp_pc.size())
+    if (br_sva_pkg::failures > 0)
+      $display("  checker assertions failed %0d, the first %s", br_sva_pkg::failures, br_sva_pkg::first_failure);
+    if (board.failed + br_sva_pkg::failures == 0 && u_backend.pos < exp_pc.size())
       board.fail("test ended before the end of exp.txt", $sformatf("%0d micro-ops", exp_pc.size()), $sformatf(
                  "%0d", u_backend.pos));
-    $display("%0d passed, %0d failed", board.passed, board.failed + u_dut.u_checker.failures);
-    if (board.failed + u_dut.u_checker.failures != 0) $fatal(1, "program %s seed %0d failed", prog, seed);
+    $display("%0d passed, %0d failed", board.passed, board.failed + br_sva_pkg::failures);
+    if (board.failed + br_sva_pkg::failures != 0) $fatal(1, "program %s seed %0d failed", prog, seed);
     $finish;
   endtask
 

@@ -8,5 +8,6 @@ rtl/br_dec_rvc.v
 rtl/br_dec_decode.v
 rtl/br_dec_fuse.v
 rtl/br_dec.v
+dv/sva/br_sva_pkg.sv
 dv/sva/br_dec_checker.sv
 dv/unit/dec/tb_dec.sv

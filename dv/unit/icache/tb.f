@@ -7,5 +7,6 @@ rtl/br_icache_repl.v
 rtl/br_icache_data.v
 rtl/br_icache_mshr.v
 rtl/br_icache.v
+dv/sva/br_sva_pkg.sv
 dv/sva/br_icache_checker.sv
 dv/unit/icache/tb_icache.sv

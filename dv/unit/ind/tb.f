@@ -6,5 +6,6 @@ rtl/br_ind_ras.v
 rtl/br_ind_path.v
 rtl/br_ind_ittage.v
 rtl/br_ind.v
+dv/sva/br_sva_pkg.sv
 dv/sva/br_ind_checker.sv
 dv/unit/ind/tb_ind.sv

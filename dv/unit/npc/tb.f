@@ -11,5 +11,6 @@ rtl/br_ram_1p.v
 rtl/br_ubtb.v
 rtl/br_btb.v
 rtl/br_npc.v
+dv/sva/br_sva_pkg.sv
 dv/sva/br_npc_checker.sv
 dv/unit/npc/tb_npc.sv

@@ -8,5 +8,6 @@ rtl/br_uoc_fill_lanes.v
 rtl/br_uoc_gather.v
 rtl/br_uoc_fill.v
 rtl/br_uoc.v
+dv/sva/br_sva_pkg.sv
 dv/sva/br_uoc_checker.sv
 dv/unit/uoc/tb_uoc.sv
