@@ -83,7 +83,8 @@ prog-%: $(BUILD)/tests/%/exp.txt
 	  $(call SIM_RANDOM_INIT,br_ifu) +testdir=$(BUILD)/tests/$* +seed=$(SEED) $(PLUSARGS)
 
 # Line and branch coverage of the RTL and the checkers' cover points over the
-# programs, in Verilator
+# programs, in Verilator. A failed run leaves its data out and fails the
+# target after the report, unless dv/known_issues.txt lists it as cov_NAME.
 COV_DIR := $(BUILD)/coverage
 COV_PROGS ?= $(basename $(notdir $(filter-out dv/tests/cases/crt.S,$(wildcard dv/tests/cases/*.S))))
 coverage: programs
@@ -91,12 +92,14 @@ coverage: programs
 	verilator --binary --timing --assert -Wno-fatal --x-initial unique --coverage-line --coverage-user \
 	  --top-module tb_top -Mdir $(COV_DIR)/obj -o tb_cov -j $(JOBS) \
 	  -f $(RTL_F) -f $(MODELS_F) -f dv/tb/tb.f >/dev/null
-	@set -e; rm -f $(COV_DIR)/*.dat; for p in $(COV_PROGS); do \
-	  $(COV_DIR)/obj/tb_cov +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(COV_DIR)/$$p.dat \
-	    +testdir=$(BUILD)/tests/$$p +seed=1 > $(COV_DIR)/$$p.log 2>&1 || echo "run failed: $$p"; done
+	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/runs.txt; for p in $(COV_PROGS); do \
+	  if $(COV_DIR)/obj/tb_cov +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(COV_DIR)/$$p.dat \
+	    +testdir=$(BUILD)/tests/$$p +seed=1 > $(COV_DIR)/$$p.log 2>&1; then echo "cov_$$p pass" >> $(COV_DIR)/runs.txt; \
+	  else echo "run failed: $$p ($(COV_DIR)/$$p.log)"; echo "cov_$$p fail" >> $(COV_DIR)/runs.txt; rm -f $(COV_DIR)/$$p.dat; fi; done
 	verilator_coverage --write $(COV_DIR)/merged.cov $(COV_DIR)/*.dat
 	verilator_coverage --write-info $(COV_DIR)/rtl.info $(COV_DIR)/merged.cov
-	$(PYTHON) dv/coverage_report.py --info $(COV_DIR)/rtl.info --points $(COV_DIR)/merged.cov --plan doc/test_plan.rst
+	$(PYTHON) dv/coverage_report.py --info $(COV_DIR)/rtl.info --points $(COV_DIR)/merged.cov --plan doc/test_plan.rst \
+	  --runs $(COV_DIR)/runs.txt --known dv/known_issues.txt
 
 # Synthesis reads the whole design
 elab:

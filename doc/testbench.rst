@@ -406,3 +406,9 @@ failed``, and counts it. The testbench reads the count every cycle, so the
 run ends one cycle after the failure with the summary above and the name of
 the first failed assertion. Verilator already stops at the failed assertion
 itself, because it ends the run at the first error.
+
+``make coverage`` runs every program once in Verilator (seed 1). A run that
+fails is named in the output, and its coverage data is left out of the
+report. The target fails after the report unless dv/known_issues.txt lists
+the run as ``cov_NAME`` (for example ``cov_footprint``) with its reason. A
+listed run is reported with that reason.

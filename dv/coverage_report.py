@@ -7,6 +7,8 @@ import os
 import re
 import sys
 
+from run_suite import read_known
+
 # Required line and branch coverage of the RTL, in percent
 TARGET_PCT = 90.0
 
@@ -100,12 +102,39 @@ def user_counts(points_file, known):
     return counts
 
 
+def run_results(runs, known):
+    """Print each failed run; 1 if one fails that the known issues do not list."""
+    status = 0
+    with open(runs) as handle:
+        results = [line.split() for line in handle if line.strip()]
+    if not results:
+        print("no program was run")
+        return 1
+    passed = [name for name, result in results if result == "pass"]
+    failed = [name for name, result in results if result != "pass"]
+    print()
+    for name in failed:
+        if name in known:
+            print(f"known issue, failing as listed: {name}: {known[name]}")
+        else:
+            print(f"FAIL run {name}")
+            status = 1
+    for name in passed:
+        if name in known:
+            print(f"known issue now passing, take it off the list: {name}")
+    print(f"runs: {len(passed)} passed, {len(failed)} failed, of {len(results)}; "
+          "coverage counts the passed runs only")
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--info", required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--sva", default="dv/sva")
+    parser.add_argument("--runs", required=True, help="one line per run: name, then pass or fail")
+    parser.add_argument("--known", default="dv/known_issues.txt")
     opts = parser.parse_args()
     status = 0
 
@@ -161,6 +190,10 @@ def main():
             print(f"FAIL {checker:22s} {label:26s} {count:9d}  not hit and no reason given")
             status = 1
     print(f"cover points: {hit} hit, {waived} not hit with a reason, of {len(in_checkers)}")
+
+    # Program runs
+    if run_results(opts.runs, read_known(opts.known)):
+        status = 1
     return status
 
 
