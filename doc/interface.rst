@@ -336,7 +336,8 @@ Bits     Field     Meaning
                    32-bit instruction whose first half lies in the page or
                    line before. The faulting address is PC + 2.
 47:36    FIMM      Fused micro-op: bits 31:20 of the second instruction.
-35:32    zero
+35       BRVC      Fused micro-op: the second instruction is 16 bits.
+34:32    zero
 31:0     INSN      Expanded 32-bit encoding. For an illegal instruction, its
                    bits as fetched (a 16-bit one zero-extended). Zero for a
                    fetch fault.

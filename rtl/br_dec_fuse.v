@@ -204,6 +204,7 @@ module br_dec_fuse (
         src_uop[2*k][`BR_UOP_KIND]  = `BR_KIND_FUSED;
         src_uop[2*k][`BR_UOP_FKIND] = pair_kind[k];
         src_uop[2*k][`BR_UOP_FIMM]  = g_insn[(k+1)%LANES][31:20];
+        src_uop[2*k][`BR_UOP_BRVC]  = g_rvc[(k+1)%LANES];
       end else if (g_crack[k]) begin
         src_uop[2*k][`BR_UOP_KIND] = `BR_KIND_CRACK;
         src_uop[2*k][`BR_UOP_LAST] = 1'b0;

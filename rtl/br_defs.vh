@@ -51,7 +51,8 @@
 `define BR_UOP_CAUSE 53:49
 `define BR_UOP_HIHALF 48
 `define BR_UOP_FIMM 47:36
-`define BR_UOP_RSVD 35:32
+`define BR_UOP_BRVC 35
+`define BR_UOP_RSVD 34:32
 `define BR_UOP_INSN 31:0
 // Bits the delivered stream is compared on: everything but LOFF
 `define BR_UOP_CMP_MASK 64'h0fff_ffff_ffff_ffff

@@ -67,6 +67,36 @@ module br_dec_checker #(
   assert property (((d4_valid + 1'b1) & d4_valid) == '0)
   else $error("D4 lanes not contiguous: %b", d4_valid);
 
+  // Micro-op fields outside their kind. A compressed second instruction of
+  // a pair can only be c.addi, c.addiw, c.srli, c.jr or c.jalr, so its FIMM
+  // is a 6-bit immediate, a shift by 32 or zero.
+  function automatic logic uop_fields_ok(input logic [`BR_UOP_W-1:0] uop);
+    logic fused;
+    logic [11:0] imm;
+    fused = (uop[`BR_UOP_KIND] == `BR_KIND_FUSED);
+    imm = uop[`BR_UOP_FIMM];
+    if (uop[`BR_UOP_RSVD] != '0) return 1'b0;
+    if (!fused) return !uop[`BR_UOP_BRVC];
+    if (!uop[`BR_UOP_BRVC]) return 1'b1;
+    case (uop[`BR_UOP_FKIND])
+      `BR_FKIND_AUIPC_JR: return imm == 12'd0;
+      `BR_FKIND_AUIPC_JALR: return (imm == 12'd0) && (uop[11:7] == 5'd1);
+      `BR_FKIND_ZEXT_W: return (imm == 12'h020) && (uop[11:10] == 2'b01);
+      default: return (imm[11:5] == '0) || (imm[11:5] == '1);
+    endcase
+  endfunction
+
+  function automatic logic lanes_fields_ok(input logic [LANES-1:0] valid,
+                                           input logic [LANES*`BR_UOP_W-1:0] uops);
+    for (int k = 0; k < LANES; k++)
+      if (valid[k] && !uop_fields_ok(uops[`BR_UOP_W*k+:`BR_UOP_W])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  a_d4_fields :
+  assert property (lanes_fields_ok(d4_valid, d4_uop))
+  else $error("D4 micro-op with a reserved bit or a BRVC its pair cannot have");
+
   // Descriptor FIFO bounds
   a_fb_overflow :
   assert property (fb_push |-> fb_space != 4'd0)
@@ -146,6 +176,8 @@ module br_dec_checker #(
   // Covers
   c_d4_full :
   cover property (d4_valid == {LANES{1'b1}} && d4_ready);
+  c_d4_short_tail :
+  cover property (d4_valid[0] && (d4_uop[`BR_UOP_KIND] == `BR_KIND_FUSED) && d4_uop[`BR_UOP_BRVC]);
   c_d4_stall :
   cover property ((|d4_valid) && !d4_ready);
   c_pd :
