@@ -1,8 +1,8 @@
 // Lane facts of a D4 beat for the micro-op cache fill builder: whether each
 // lane follows the one before, splits a fusion pair or starts an
 // instruction, and its halfword offsets from every lane and from the entry
-// of the open line. They need no walk state beyond the open line's entry and
-// count, so they are worked out before the beat register.
+// of the open line. They need no walk state beyond the open line and the
+// last instruction walked, so they are worked out before the beat register.
 `include "br_defs.vh"
 
 module br_uoc_fill_lanes (
@@ -144,35 +144,22 @@ module br_uoc_fill_lanes (
     end
   endfunction
 
-  // A fused jump whose second instruction must be 32 bits: c.jr and c.jalr
-  // have a zero immediate, and c.jalr links x1. Such a pair's end is known,
-  // so a line may end on it at a taken branch.
-  function jump_tail_wide;
-    input [`BR_FKIND_W-1:0] fkind;
-    input [11:0] fimm;
-    input [4:0] rd;
-    begin
-      jump_tail_wide = ((fkind == `BR_FKIND_AUIPC_JR) && (fimm != 12'd0)) ||
-          ((fkind == `BR_FKIND_AUIPC_JALR) && ((fimm != 12'd0) || (rd != 5'd1)));
-    end
-  endfunction
-
-  // Lane b follows lane a. A fused pair's second length is not in the
-  // micro-op, so either length is accepted.
+  // Lane b follows lane a, whose length counts both halves of a fused pair
   function follows;
     input [VW-1:1] a_pc;
     input a_rvc;
     input a_fused;
+    input a_brvc;
     input [VW-1:1] b_pc;
     reg [4:0] step;
+    reg [4:0] length;
     reg upper;
     begin
       step = b_pc[5:1] - a_pc[5:1];
       upper = (b_pc[5:1] < a_pc[5:1]) ?
           one_higher(b_pc[VW-1:6], a_pc[VW-1:6]) : (b_pc[VW-1:6] == a_pc[VW-1:6]);
-      if (!a_fused) follows = upper && (step == (a_rvc ? 5'd1 : 5'd2));
-      else if (a_rvc) follows = upper && ((step == 5'd2) || (step == 5'd3));
-      else follows = upper && ((step == 5'd3) || (step == 5'd4));
+      length = (a_rvc ? 5'd1 : 5'd2) + (!a_fused ? 5'd0 : a_brvc ? 5'd1 : 5'd2);
+      follows = upper && (step == length);
     end
   endfunction
 
@@ -224,9 +211,9 @@ module br_uoc_fill_lanes (
       cap_first[i] = !((fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_CRACK) && (fbo_lane_uop[i][`BR_UOP_PART] != 2'd0));
       cap_two[i] = !fbo_lane_uop[i][`BR_UOP_LAST] && (i < LANES - 1) && fbo_lane_uop[(i+1)%LANES][`BR_UOP_LAST];
       cap_fused[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_FUSED);
-      cap_fknown[i] = cap_fused[i] && jump_tail_wide(
-          fbo_lane_uop[i][`BR_UOP_FKIND], fbo_lane_uop[i][`BR_UOP_FIMM], fbo_lane_uop[i][11:7]);
-      cap_len[i] = (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2) + (cap_fknown[i] ? 6'd2 : 6'd0);
+      cap_fknown[i] = cap_fused[i];
+      cap_len[i] = (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2) +
+          (!cap_fused[i] ? 6'd0 : fbo_lane_uop[i][`BR_UOP_BRVC] ? 6'd1 : 6'd2);
       cap_taken[i] = cap_two[i] ? fbo_taken[(i+1)%LANES] : fbo_taken[i];
       cap_ok[i] = fbo_cacheable[i] && (!cap_two[i] || fbo_cacheable[(i+1)%LANES]);
       cap_head[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_SINGLE) ?
@@ -243,6 +230,7 @@ module br_uoc_fill_lanes (
           fbo_lane_pc[(i+LANES-1)%LANES][VW-1:1],
           fbo_lane_uop[(i+LANES-1)%LANES][`BR_UOP_RVC],
           cap_fused[(i+LANES-1)%LANES],
+          fbo_lane_uop[(i+LANES-1)%LANES][`BR_UOP_BRVC],
           fbo_lane_pc[i][VW-1:1]
         );
         cap_split1[i] = splits(
@@ -261,6 +249,7 @@ module br_uoc_fill_lanes (
           fbo_lane_pc[(i+LANES-2)%LANES][VW-1:1],
           fbo_lane_uop[(i+LANES-2)%LANES][`BR_UOP_RVC],
           cap_fused[(i+LANES-2)%LANES],
+          fbo_lane_uop[(i+LANES-2)%LANES][`BR_UOP_BRVC],
           fbo_lane_pc[i][VW-1:1]
         );
         cap_split2[i] = splits(
@@ -363,9 +352,22 @@ module br_uoc_fill_lanes (
     end
   end
 
+  // BRVC of the walk's last instruction, picked from the same lanes as the
+  // rest of the beat_ inputs
+  reg beat_brvc;
+  reg last_brvc_reg;
+  integer lane;
+  always @(*) begin
+    beat_brvc = last_brvc_reg;
+    for (lane = 0; lane < LANES; lane = lane + 1)
+    if (in_valid_reg[lane] && in_first_reg[lane]) beat_brvc = in_uop_reg[UW*lane+`BR_UOP_BRVC];
+  end
+
+  always @(posedge clk) last_brvc_reg <= beat_brvc;
+
   // Lane 0 of the next beat against this beat's last instruction
   wire cap_cont0 = beat_known && follows(
-      beat_pc[VW-1:1], beat_rvc, beat_fused, fbo_lane_pc[0][VW-1:1]
+      beat_pc[VW-1:1], beat_rvc, beat_fused, beat_brvc, fbo_lane_pc[0][VW-1:1]
   );
   wire cap_split0 = cap_cont0 && splits(
       beat_pc[VW-1:5],

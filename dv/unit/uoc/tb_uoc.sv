@@ -205,13 +205,13 @@ module tb_uoc;
   int b_count;
   logic [63:0] b_uop[UOPS];
   bit b_bad;
-  bit b_end_known;
   int b_end;
   bit b_chain = 0;
   bit p_known = 0;
   logic [47:0] p_pc;
   bit p_rvc;
   bit p_fused;
+  bit p_brvc;
   logic [31:0] p_insn;
   bit p_single;
   int m_probe_count = 0;
@@ -270,7 +270,7 @@ module tb_uoc;
       bit contiguous;
       bit split;
       bit fused;
-      bit wide_tail;
+      int length;
       bit taken;
       bit ok;
       int off;
@@ -289,15 +289,14 @@ module tb_uoc;
       else if (lane + 1 < LANES && beat.valid[lane+1] && beat.uop[lane+1][58]) parts = 2;
       else parts = 0;
       fused = (u[57:56] == `BR_KIND_FUSED);
-      wide_tail = fused && wide_jump_tail(u);
+      length = (u[59] ? 1 : 2) + (!fused ? 0 : u[35] ? 1 : 2);
       taken = (parts == 2) ? beat.taken[lane+1] : beat.taken[lane];
       ok = beat.cacheable[lane] && (parts != 2 || beat.cacheable[lane+1]);
 
       // Continuity with the instruction before
       pc_step = int'(beat.pc[lane] - p_pc);
       if (!p_known) contiguous = 0;
-      else if (!p_fused) contiguous = (pc_step == (p_rvc ? 2 : 4));
-      else contiguous = (pc_step == (p_rvc ? 4 : 6)) || (pc_step == (p_rvc ? 6 : 8));
+      else contiguous = (pc_step == 2 * ((p_rvc ? 1 : 2) + (!p_fused ? 0 : p_brvc ? 1 : 2)));
       split = contiguous && !p_fused && p_single && (beat.pc[lane][47:5] == p_pc[47:5]) &&
           !(!u[59] && beat.pc[lane][4:1] == 4'hf) && (u[57:56] == `BR_KIND_SINGLE || u[57:56] == `BR_KIND_CRACK) &&
           fuses(p_insn, u[31:0]);
@@ -305,7 +304,7 @@ module tb_uoc;
 
       off = int'(beat.pc[lane][6:1] - b_entry[6:1]) & 63;
       if (b_open && (beat.entry[lane] || !contiguous || parts == 0))
-        finish(!b_bad && b_end_known && !split, b_end);
+        finish(!b_bad && !split, b_end);
       else if (b_open && (off >= 16 || b_count + parts > 8)) finish(!b_bad && !split, off);
 
       if (!b_open && parts != 0 && (beat.entry[lane] || b_chain)) begin
@@ -323,11 +322,10 @@ module tb_uoc;
           b_count++;
         end
         b_bad = b_bad || !ok || beat.poison || (split && !beat.entry[lane]);
-        b_end = off + (u[59] ? 1 : 2) + (wide_tail ? 2 : 0);
-        b_end_known = !fused || wide_tail;
+        b_end = off + length;
         b_chain = 1;
         if (taken) begin
-          finish(!b_bad && b_end_known, b_end);
+          finish(!b_bad, b_end);
           b_chain = 0;
         end else if (!fused && !is_head_single(u) && (b_count == 8 || b_end >= 16)) begin
           finish(!b_bad, b_end);
@@ -340,18 +338,11 @@ module tb_uoc;
       p_pc = beat.pc[lane];
       p_rvc = u[59];
       p_fused = fused;
+      p_brvc = u[35];
       p_insn = u[31:0];
       p_single = (u[57:56] == `BR_KIND_SINGLE);
       lane += (parts == 0) ? 1 : parts;
     end
-  endfunction
-
-  // A fused jump whose second instruction cannot be c.jr or c.jalr, which
-  // have a zero immediate and, for c.jalr, link x1
-  function automatic bit wide_jump_tail(input logic [63:0] u);
-    if (u[53:51] == `BR_FKIND_AUIPC_JR) return u[47:36] != 0;
-    if (u[53:51] == `BR_FKIND_AUIPC_JALR) return (u[47:36] != 0) || (u[11:7] != 5'd1);
-    return 0;
   endfunction
 
   function automatic bit is_head_single(input logic [63:0] u);
@@ -785,6 +776,7 @@ module tb_uoc;
     int parts;
     bit rvc;
     bit fused;
+    bit brvc;
     bit taken;
     bit entry;
     bit cacheable;
@@ -809,6 +801,7 @@ module tb_uoc;
     i.parts = parts;
     i.rvc = rvc;
     i.fused = 0;
+    i.brvc = 0;
     i.taken = taken;
     i.entry = entry;
     i.cacheable = 1;
@@ -835,6 +828,7 @@ module tb_uoc;
         u[p][58] = 1;
         u[p][53:51] = i.fkind;
         u[p][47:36] = i.fimm;
+        u[p][35] = i.brvc;
       end else if (i.parts == 2) begin
         u[p][57:56] = `BR_KIND_CRACK;
         u[p][55:54] = 2'(p);
@@ -991,20 +985,24 @@ module tb_uoc;
     idle(6);
     check(!present(48'h5100), "line with bytes read before a probe");
 
-    // A fused pair at a taken end gives no VB
+    // A fused pair at a taken end closes the line after its second
+    // instruction, 16 or 32 bits long
     stream(48'h5200, 2, 0, 0);
     i = prog[1];
     i.pc = 48'h5208;
     i.fused = 1;
+    i.brvc = 1;
     i.taken = 1;
     i.entry = 0;
     prog.push_back(i);
     drive_prog(6);
     idle(6);
-    check(!present(48'h5200), "fused pair at a taken end");
+    check(present(48'h5200), "fused pair with a 16-bit addi at a taken end");
+    if (present(48'h5200))
+      check(m_vb[set_of(48'h5200)][m_find(48'h5200, priv)] == 7,
+            "VB of a fused pair with a 16-bit addi at a taken end");
+    lookup(48'h5200);
 
-    // A fused jump at a taken end whose jalr must be 32 bits is cached, with
-    // its end after the jalr; one that may end in c.jr is not
     stream(48'h5600, 2, 0, 0);
     i = prog[1];
     i.pc = 48'h5608;
@@ -1021,18 +1019,47 @@ module tb_uoc;
       check(m_vb[set_of(48'h5600)][m_find(48'h5600, priv)] == 8,
             "VB of a fused jump at a taken end");
     lookup(48'h5600);
+
+    // auipc and c.jr, then a line that starts right after the pair
     stream(48'h5700, 2, 0, 0);
     i = prog[1];
     i.pc = 48'h5708;
     i.fused = 1;
+    i.brvc = 1;
     i.fkind = `BR_FKIND_AUIPC_JR;
     i.fimm = 12'h000;
     i.taken = 1;
     i.entry = 0;
     prog.push_back(i);
+    add_inst(48'h570e, 1, 1, 0, 1);
+    add_inst(48'h5710, 1, 0, 1, 0);
     drive_prog(6);
     idle(6);
-    check(!present(48'h5700), "fused jump that may end in c.jr at a taken end");
+    check(present(48'h5700), "auipc and c.jr at a taken end");
+    if (present(48'h5700))
+      check(m_vb[set_of(48'h5700)][m_find(48'h5700, priv)] == 7,
+            "VB of auipc and c.jr at a taken end");
+    lookup(48'h5700);
+
+    // lui and c.addi inside a line: the next instruction follows at six bytes
+    stream(48'h5800, 2, 0, 0);
+    i = prog[1];
+    i.pc = 48'h5808;
+    i.fused = 1;
+    i.brvc = 1;
+    i.fimm = 12'hfff;
+    i.taken = 0;
+    i.entry = 0;
+    prog.push_back(i);
+    add_inst(48'h580e, 1, 1, 0, 0);
+    add_inst(48'h5810, 1, 0, 1, 0);
+    drive_prog(6);
+    idle(6);
+    check(present(48'h5800), "line holding lui and c.addi");
+    if (present(48'h5800))
+      check(m_vb[set_of(48'h5800)][m_find(48'h5800, priv)] == 10,
+            "VB of a line holding lui and c.addi");
+    lookup(48'h5800);
 
     // A fused pair inside a line is kept; the next instruction gives its end
     stream(48'h5300, 2, 0, 0);
@@ -1282,6 +1309,7 @@ module tb_uoc;
         x.rvc = rvc;
         x.parts = (kind == 0) ? 2 : 1;
         x.fused = (kind == 1) && !rvc;
+        x.brvc = x.fused && ($urandom % 2);
         x.taken = (i == n - 1) && ($urandom % 2);
         x.entry = (i == 0);
         x.cacheable = ($urandom % 40 != 0);
@@ -1290,7 +1318,7 @@ module tb_uoc;
         x.fimm = ($urandom % 2) ? 12'($urandom) : 12'd0;
         x.insn = plain_insn($urandom);
         prog.push_back(x);
-        at += x.fused ? (rvc ? 6 : 8) : (rvc ? 2 : 4);
+        at += x.fused ? (x.brvc ? 6 : 8) : (rvc ? 2 : 4);
       end
       entries.push_back(prog[0].pc);
       if (entries.size() > 64) void'(entries.pop_front());
