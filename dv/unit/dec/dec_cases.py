@@ -20,6 +20,10 @@ LUI_X5 = 0x123452B7         # lui x5, 0x12345
 ADDI_X5 = 0x67828293        # addi x5, x5, 0x678
 ADDIW_X5 = 0x6782829B       # addiw x5, x5, 0x678
 C_NOP = 0x0001              # c.nop
+AUIPC_X1_UP = 0x00001097    # auipc x1, 1
+C_JALR_X1 = 0x9082          # c.jalr x1
+AUIPC_X5_DOWN = 0xFFFFF297  # auipc x5, -1
+C_JR_X5 = 0x8282            # c.jr x5
 
 
 def jal_x0(offset):
@@ -217,6 +221,35 @@ def squash_taken(path, iterations=200):
                % iterations)
 
 
+def fused_short_jumps(path, iterations=40):
+    """A loop whose taken ends are auipc with c.jalr and auipc with c.jr.
+
+    The pair at 0x6008 calls 4 KiB up, and the pair there returns 4 KiB down
+    to 0x6010, past the c.nop behind the first pair, so both pairs end their
+    blocks on a 16-bit second instruction.
+    """
+    prog = Program()
+    head = BASE + 0x5000
+    call = prog.straight(head, [ADDI_X1, ADD_X2])
+    prog.straight(call, [AUIPC_X1_UP, C_JALR_X1, C_NOP])
+    back = call + 8
+    far = call + 0x1000
+    pc = prog.straight(far, [ADDI_X1, ADD_X2, AUIPC_X5_DOWN, C_JR_X5])
+    assert pc - 6 - 0x1000 == back
+    jump = prog.straight(back, [ADDI_X1])
+    prog.put(jump, jal_x0(head - jump), 4)
+    order = [head, head + 4, call, call + 4, far, far + 4, far + 8, far + 12, back, jump]
+    blocks = []
+    path_pcs = []
+    for _ in range(iterations):
+        blocks.append((head, call + 6, 1, far))
+        blocks.append((far, pc, 1, back))
+        blocks.append((back, jump + 4, 1, head))
+        path_pcs.extend(order)
+    prog.write(path, blocks, path_pcs, "fused jumps with c.jalr and c.jr at taken ends, %d iterations"
+               % iterations)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="folder for the vector files")
@@ -231,6 +264,7 @@ def main():
     loop_a4(os.path.join(args.out, "loop_a4.txt"))
     short_taken(os.path.join(args.out, "short_taken.txt"))
     squash_taken(os.path.join(args.out, "squash_taken.txt"))
+    fused_short_jumps(os.path.join(args.out, "fused_short_jumps.txt"))
     with open(os.path.join(args.out, "targets.txt"), "w") as handle:
         for name, target in targets.items():
             handle.write("%s %x\n" % (name, target))
