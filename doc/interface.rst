@@ -425,10 +425,12 @@ FKIND Name           A                              B
 6     ZEXT_W         slli rd, rs1, 32 (rd != x0)    srli rd, rd, 32
 ===== ============== ============================== ==============================
 
-The fused micro-op has KIND 2, LAST 1, INSN and RVC of A, FKIND, and FIMM
-equal to bits 31:20 of B's expanded encoding. Its PC is A's PC and its FTQ
-index A's. A fused jalr is not cracked. The back end resolves a fused pair as
-one micro-op: a redirect for it names A's offset.
+The fused micro-op has KIND 2, LAST 1, INSN and RVC of A, FKIND, FIMM
+equal to bits 31:20 of B's expanded encoding, and BRVC set when B is 16 bits.
+Its PC is A's PC and its FTQ index A's, and the pair ends at A's PC plus both
+lengths (auipc and c.jr at 0x1008 end at 0x100E). A fused jalr is not
+cracked. The back end resolves a fused pair as one micro-op: a redirect for
+it names A's offset.
 
 The rule depends only on the committed sequence. The decoder must therefore
 never split a pair that it can see, whatever the decode groups, block

@@ -956,14 +956,11 @@ give a line at 0x1000 with 8 micro-ops and VB 16, and a line at 0x1020 with
 0x2004 and 0x2014, each of 8 micro-ops and VB 8.
 
 A line never ends by size after a fused pair or after an instruction that
-can head a fused pair. The micro-op of a fused pair does not give the length
-of its second instruction, so the next instruction's PC gives the line's
-end. It also shows whether a pair was split. Such a line is therefore cut in
-front of the next instruction instead. A fused jump (auipc with jalr) at a
-taken end has no next instruction, but its jalr is 32 bits whenever its
-immediate is nonzero, or, for AUIPC_JALR, when it does not link x1, because
-c.jr and c.jalr have a zero immediate and c.jalr links x1. Such a line is
-kept with the jalr's end as its VB.
+can head a fused pair. It is cut in front of the next instruction instead,
+which also shows whether a pair was split. At a taken end a fused pair has
+no next instruction, and the line ends at A's PC plus both lengths, taken
+from RVC and BRVC. For example, auipc at 0x1008 and c.jr at 0x100C at a
+taken end close the line entered at 0x1000 with VB 7.
 
 These lines are dropped and never written:
 
@@ -975,8 +972,6 @@ These lines are dropped and never written:
 * a line in a set that a probe flushes while the line is built, every line
   in the fill buffer or gathered in a probe's cycle, and every line at
   ``flush_all``,
-* a line ending at a taken end with a fused jump whose jalr may be c.jr or
-  c.jalr, whose VB is unknown,
 * a line holding an unfused pair that the fusion table fuses (a split pair),
   and the line that starts with the second instruction of such a pair,
 * a line whose entry is present when it reaches the head of the fill
