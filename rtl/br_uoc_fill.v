@@ -75,7 +75,6 @@ module br_uoc_fill (
   wire [          LANES-1:0] in_first_reg;
   wire [          LANES-1:0] in_two_reg;
   wire [          LANES-1:0] in_fused_reg;
-  wire [          LANES-1:0] in_fknown_reg;
   wire [          LANES-1:0] in_taken_reg;
   wire [          LANES-1:0] in_ok_reg;
   wire [        LANES*2-1:0] in_head_flat;
@@ -130,7 +129,6 @@ module br_uoc_fill (
       .in_first     (in_first_reg),
       .in_two       (in_two_reg),
       .in_fused     (in_fused_reg),
-      .in_fknown    (in_fknown_reg),
       .in_taken     (in_taken_reg),
       .in_ok        (in_ok_reg),
       .in_head      (in_head_flat),
@@ -178,7 +176,6 @@ module br_uoc_fill (
   reg                 open_reg;
   reg     [  PRW-1:0] open_priv_reg;
   reg                 open_bad_reg;
-  reg                 open_end_known_reg;
   reg     [      5:0] open_end_reg;
   reg                 chain_reg;
   reg                 last_known_reg;
@@ -292,7 +289,6 @@ module br_uoc_fill (
   // a stream entry whatever the chain (at_entry).
   reg [LANES-1:0] open_at;
   reg [LANES-1:0] at_entry;
-  reg [LANES-1:0] end_known_at;
   reg [LANES-1:0] next_entry[0:LANES];
   reg [LANES-1:0] next_first[0:LANES];
   reg [LANES-1:0] prev_first[0:LANES-1];
@@ -304,7 +300,6 @@ module br_uoc_fill (
     for (i = 0; i < LANES; i = i + 1) begin
       open_at[i] = first[i] && !too_long[i] && (in_entry_reg[i] || contig[i]);
       at_entry[i] = first[i] && !too_long[i] && in_entry_reg[i];
-      end_known_at[i] = !in_fused_reg[i] || in_fknown_reg[i];
     end
     next_entry[LANES] = {LANES{1'b0}};
     next_first[LANES] = {LANES{1'b0}};
@@ -419,7 +414,6 @@ module br_uoc_fill (
   reg open;
   reg chain;
   reg bad;
-  reg end_known;
   reg [5:0] end_off;
   reg [LANES:0] source;
   reg cut_bad;
@@ -469,18 +463,16 @@ module br_uoc_fill (
         end
       end
       if (k % 2 == 0) begin
+        event_good[k] = !cut_bad && !split[k/2];
         if (breaks[k/2]) begin
-          event_good[k] = !cut_bad && !split[k/2] &&
-              ((prev_first[k/2] != {LANES{1'b0}}) ? |(prev_first[k/2] & end_known_at) : open_end_known_reg);
           event_from[k] = {(prev_first[k/2] != {LANES{1'b0}}) ? FROM_END : FROM_HELD, 3'd0};
           for (t = 0; t < LANES; t = t + 1)
           if (prev_first[k/2][t]) event_from[k] = {FROM_END, t[2:0]};
         end else begin
-          event_good[k] = !cut_bad && !split[k/2];
           event_from[k] = {FROM_OFF, k[3:1]};
         end
       end else begin
-        event_good[k] = !cut_bad && (!in_taken_reg[k/2] || end_known_at[k/2]);
+        event_good[k] = !cut_bad;
         event_from[k] = {FROM_END, k[3:1]};
       end
     end
@@ -500,11 +492,9 @@ module br_uoc_fill (
     for (k = 0; k < LANES; k = k + 1) begin
       if (event_cut[2*k+1] && !in_taken_reg[k] && (next_first[k+1] == {LANES{1'b0}})) chain = 1'b1;
     end
-    end_known = open_end_known_reg;
     end_off   = open_end_reg;
     for (k = 0; k < LANES; k = k + 1) begin
       if (first[k] && (next_first[k+1] == {LANES{1'b0}})) begin
-        end_known = end_known_at[k];
         end_off   = 6'd0;
         for (y = 0; y <= LANES; y = y + 1) if (line_open[y]) end_off = end_off | src_end[y][k];
       end
@@ -621,7 +611,6 @@ module br_uoc_fill (
       open_low_reg       <= open_low;
       open_count_reg     <= count;
       open_bad_reg       <= bad || open_flushed;
-      open_end_known_reg <= end_known;
       open_end_reg       <= end_off;
       if (!source[0]) open_priv_reg <= priv;
       last_pc_reg    <= beat_pc;

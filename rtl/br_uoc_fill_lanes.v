@@ -40,7 +40,6 @@ module br_uoc_fill_lanes (
     output wire [                    `BR_DEC_WIDTH-1:0] in_first,
     output wire [                    `BR_DEC_WIDTH-1:0] in_two,
     output wire [                    `BR_DEC_WIDTH-1:0] in_fused,
-    output wire [                    `BR_DEC_WIDTH-1:0] in_fknown,
     output wire [                    `BR_DEC_WIDTH-1:0] in_taken,
     output wire [                    `BR_DEC_WIDTH-1:0] in_ok,
     output wire [                  `BR_DEC_WIDTH*2-1:0] in_head,
@@ -186,7 +185,6 @@ module br_uoc_fill_lanes (
   reg     [   LANES-1:0] cap_first;
   reg     [   LANES-1:0] cap_two;
   reg     [   LANES-1:0] cap_fused;
-  reg     [   LANES-1:0] cap_fknown;
   reg     [         5:0] cap_len      [0:LANES-1];
   reg     [   LANES-1:0] cap_taken;
   reg     [   LANES-1:0] cap_ok;
@@ -211,7 +209,6 @@ module br_uoc_fill_lanes (
       cap_first[i] = !((fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_CRACK) && (fbo_lane_uop[i][`BR_UOP_PART] != 2'd0));
       cap_two[i] = !fbo_lane_uop[i][`BR_UOP_LAST] && (i < LANES - 1) && fbo_lane_uop[(i+1)%LANES][`BR_UOP_LAST];
       cap_fused[i] = (fbo_lane_uop[i][`BR_UOP_KIND] == `BR_KIND_FUSED);
-      cap_fknown[i] = cap_fused[i];
       cap_len[i] = (fbo_lane_uop[i][`BR_UOP_RVC] ? 6'd1 : 6'd2) +
           (!cap_fused[i] ? 6'd0 : fbo_lane_uop[i][`BR_UOP_BRVC] ? 6'd1 : 6'd2);
       cap_taken[i] = cap_two[i] ? fbo_taken[(i+1)%LANES] : fbo_taken[i];
@@ -301,7 +298,6 @@ module br_uoc_fill_lanes (
   reg     [   LANES-1:0] in_first_reg;
   reg     [   LANES-1:0] in_two_reg;
   reg     [   LANES-1:0] in_fused_reg;
-  reg     [   LANES-1:0] in_fknown_reg;
   reg     [   LANES-1:0] in_taken_reg;
   reg     [   LANES-1:0] in_ok_reg;
   reg     [         1:0] in_head_reg    [0:LANES-1];
@@ -330,7 +326,6 @@ module br_uoc_fill_lanes (
     in_first_reg  <= cap_first;
     in_two_reg    <= cap_two;
     in_fused_reg  <= cap_fused;
-    in_fknown_reg <= cap_fknown;
     in_taken_reg  <= cap_taken;
     in_ok_reg     <= cap_ok;
     in_cont1_reg  <= cap_cont1;
@@ -394,7 +389,6 @@ module br_uoc_fill_lanes (
   assign in_first  = in_first_reg;
   assign in_two    = in_two_reg;
   assign in_fused  = in_fused_reg;
-  assign in_fknown = in_fknown_reg;
   assign in_taken  = in_taken_reg;
   assign in_ok     = in_ok_reg;
   assign in_cont0  = in_cont0_reg;
