@@ -84,32 +84,35 @@ module br_sel_merge (
   // PC[5:0] take the instruction length, PC[47:6] only an increment
   localparam LOW_W = 6;
   localparam HIGH_W = VA_W - LOW_W;
-  localparam [LOW_W:0] INSN_BYTES_RVC = 2;
-  localparam [LOW_W:0] INSN_BYTES_FULL = 4;
-  // PC[8:1] places a micro-op within its block and the next two blocks
-  localparam HW_W = 8;
-  // Halfwords from a fused pair's start to its end, by the length of each of
-  // its two instructions
-  localparam [HW_W-1:0] PAIR_HW_RVC_RVC = 8'd2;
-  localparam [HW_W-1:0] PAIR_HW_MIXED = 8'd3;
-  localparam [HW_W-1:0] PAIR_HW_FULL_FULL = 8'd4;
-  // Halfwords a 32-bit instruction can reach past its block's end
+  // Halfwords of an instruction or fused pair, 1 to 4
+  localparam SPAN_W = 3;
+  // Halfwords an instruction or fused pair can reach past its block's end
   localparam OVER_W = 2;
 
   integer i;
+
+  // Length of a micro-op's instruction, both halves for a fused pair
+  function [SPAN_W-1:0] span_of;
+    input [`BR_KIND_W-1:0] kind;
+    input rvc;
+    input brvc;
+    begin
+      span_of = (rvc ? 3'd1 : 3'd2) + ((kind != `BR_KIND_FUSED) ? 3'd0 : brvc ? 3'd1 : 3'd2);
+    end
+  endfunction
 
   // PC of the instruction after the one at pc. The upper bits take a
   // log-depth increment, because synthesis made a ripple chain of a plain
   // 48-bit add here, which missed the clock behind the D4 lanes.
   function [VA_W-1:0] next_pc;
     input [VA_W-1:0] pc;
-    input rvc;
+    input [SPAN_W-1:0] span;
     reg [LOW_W:0] low;
     reg [HIGH_W-1:0] ones;
     integer level;
     integer bit_index;
     begin
-      low  = {1'b0, pc[LOW_W-1:0]} + (rvc ? INSN_BYTES_RVC : INSN_BYTES_FULL);
+      low  = {1'b0, pc[LOW_W-1:0]} + {{(LOW_W - SPAN_W) {1'b0}}, span, 1'b0};
       ones = pc[VA_W-1:LOW_W];
       for (level = 1; level < HIGH_W; level = level * 2)
       for (bit_index = HIGH_W - 1; bit_index >= level; bit_index = bit_index - 1)
@@ -183,10 +186,9 @@ module br_sel_merge (
   // Expectation. Inside a block it is (ptr, pc) of the next micro-op. Once
   // the block's last instruction is written (done), the next micro-op is the
   // first of the following block: at that block's start after a break, else
-  // at the chain PC. A 32-bit instruction that crosses the block end can
-  // cover the whole of a one-halfword block, which then has no micro-op.
-  reg expect_known_reg;
-  reg expect_known_next;
+  // at the chain PC. An instruction or fused pair that crosses the block end
+  // can cover the whole of a short following block, which then has no
+  // micro-op.
   reg expect_done_reg;
   reg expect_done_next;
   reg expect_brk_reg;
@@ -227,30 +229,8 @@ module br_sel_merge (
   wire u4_at_ptr = !expect_done_reg ? (u4_head_ptr == expect_ptr_reg) :
       (following_empty ? (u4_head_ptr == skip_ptr) : (u4_head_ptr == following_ptr));
 
-  // After a fused pair the next micro-op follows the pair's second
-  // instruction, whose length is unknown, so both ends are candidates: in
-  // the pair's block, in the following block without a break (or the one
-  // after it, when a 32-bit second covers a one-halfword block), or at the
-  // following block's start after a break. A head anywhere else waits, also
-  // when the other source is empty, because that source may still owe the
-  // code in between. Those blocks span far less than 512 bytes, so PC[8:1]
-  // tells the ends apart.
-  reg [HW_W-1:0] pair_short_hw_reg;
-  reg [HW_W-1:0] pair_long_hw_reg;
-
-  wire [HW_W-1:0] d4_head_hw = d4_head_pc[1+:HW_W];
-  wire d4_at_pair = (d4_head_hw == pair_short_hw_reg) || (d4_head_hw == pair_long_hw_reg);
-  wire d4_pair_next = ((d4_head_ptr == expect_ptr_reg) && d4_at_pair) ||
-      ((d4_head_ptr == following_ptr) && (expect_brk_reg ? d4_at_start : d4_at_pair)) ||
-      ((d4_head_ptr == skip_ptr) && !expect_brk_reg && (d4_head_hw == pair_long_hw_reg));
-  wire [HW_W-1:0] u4_head_hw = u4_head_pc[1+:HW_W];
-  wire u4_at_pair = (u4_head_hw == pair_short_hw_reg) || (u4_head_hw == pair_long_hw_reg);
-  wire u4_pair_next = ((u4_head_ptr == expect_ptr_reg) && u4_at_pair) ||
-      ((u4_head_ptr == following_ptr) && (expect_brk_reg ? u4_at_start : u4_at_pair)) ||
-      ((u4_head_ptr == skip_ptr) && !expect_brk_reg && (u4_head_hw == pair_long_hw_reg));
-
-  wire d4_next = expect_known_reg ? (d4_at_ptr && d4_at_pc) : d4_pair_next;
-  wire u4_next = expect_known_reg ? (u4_at_ptr && u4_at_pc) : u4_pair_next;
+  wire d4_next = d4_at_ptr && d4_at_pc;
+  wire u4_next = u4_at_ptr && u4_at_pc;
 
   wire dec_select = d4_valid[0] && d4_next;
   wire uoc_select = u4_valid[0] && !dec_select && u4_next;
@@ -293,73 +273,59 @@ module br_sel_merge (
   wire [`BR_LANE_IDX_W-1:0] d4_last_lane = d4_count[`BR_LANE_IDX_W-1:0] - 1'b1;
   wire [REL_W-1:0] d4_last_hw = d4_pc_lanes[d4_last_lane*VA_W+REL_PC_LSB+:REL_W];
   wire [PTR_W-1:0] d4_last_ptr = d4_ptr_lanes[d4_last_lane*PTR_W+:PTR_W];
-  wire [`BR_KIND_W-1:0] d4_last_kind = d4_uop_lanes[d4_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
   wire d4_last_end = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_LAST];
-  wire d4_last_rvc = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_RVC];
 
   wire [`BR_LANE_IDX_W-1:0] u4_last_lane = u4_count[`BR_LANE_IDX_W-1:0] - 1'b1;
   wire [PTR_W-1:0] u4_last_ptr = u4_ptr[u4_last_lane*PTR_W+:PTR_W];
-  wire [`BR_KIND_W-1:0] u4_last_kind = u4_uop[u4_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W];
   wire u4_last_end = u4_uop[u4_last_lane*UOP_W+`BR_UOP_LAST];
 
   // PC the stream resumes at after each lane, added for every lane before
   // the lane count and the source are known, which keeps the adders off the
   // source choice
+  reg [LANES*SPAN_W-1:0] d4_span_lanes;
+  reg [LANES*SPAN_W-1:0] u4_span_lanes;
   reg [LANES*VA_W-1:0] d4_resume_lanes;
   reg [LANES*VA_W-1:0] u4_resume_lanes;
 
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
+      d4_span_lanes[i*SPAN_W+:SPAN_W] = span_of(
+          d4_uop_lanes[i*UOP_W+UOP_KIND_LSB+:`BR_KIND_W],
+          d4_uop_lanes[i*UOP_W+`BR_UOP_RVC],
+          d4_uop_lanes[i*UOP_W+`BR_UOP_BRVC]
+      );
+      u4_span_lanes[i*SPAN_W+:SPAN_W] = span_of(
+          u4_uop[i*UOP_W+UOP_KIND_LSB+:`BR_KIND_W],
+          u4_uop[i*UOP_W+`BR_UOP_RVC],
+          u4_uop[i*UOP_W+`BR_UOP_BRVC]
+      );
       if (d4_uop_lanes[i*UOP_W+`BR_UOP_LAST])
         d4_resume_lanes[i*VA_W+:VA_W] = next_pc(
-            d4_pc_lanes[i*VA_W+:VA_W], d4_uop_lanes[i*UOP_W+`BR_UOP_RVC]
+            d4_pc_lanes[i*VA_W+:VA_W], d4_span_lanes[i*SPAN_W+:SPAN_W]
         );
       else d4_resume_lanes[i*VA_W+:VA_W] = d4_pc_lanes[i*VA_W+:VA_W];
       if (u4_uop[i*UOP_W+`BR_UOP_LAST])
-        u4_resume_lanes[i*VA_W+:VA_W] = next_pc(u4_pc[i*VA_W+:VA_W], u4_uop[i*UOP_W+`BR_UOP_RVC]);
+        u4_resume_lanes[i*VA_W+:VA_W] = next_pc(
+            u4_pc[i*VA_W+:VA_W], u4_span_lanes[i*SPAN_W+:SPAN_W]
+        );
       else u4_resume_lanes[i*VA_W+:VA_W] = u4_pc[i*VA_W+:VA_W];
     end
   end
-
-  // Both possible ends of a fused pair in each lane, in PC[8:1]
-  reg [LANES*HW_W-1:0] d4_short_lanes;
-  reg [LANES*HW_W-1:0] d4_long_lanes;
-  reg [LANES*HW_W-1:0] u4_short_lanes;
-  reg [LANES*HW_W-1:0] u4_long_lanes;
-
-  always @* begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      d4_short_lanes[i*HW_W+:HW_W] = d4_pc_lanes[i*VA_W+1+:HW_W] +
-          (d4_uop_lanes[i*UOP_W+`BR_UOP_RVC] ? PAIR_HW_RVC_RVC : PAIR_HW_MIXED);
-      d4_long_lanes[i*HW_W+:HW_W] = d4_pc_lanes[i*VA_W+1+:HW_W] +
-          (d4_uop_lanes[i*UOP_W+`BR_UOP_RVC] ? PAIR_HW_MIXED : PAIR_HW_FULL_FULL);
-      u4_short_lanes[i*HW_W+:HW_W] = u4_pc[i*VA_W+1+:HW_W] +
-          (u4_uop[i*UOP_W+`BR_UOP_RVC] ? PAIR_HW_RVC_RVC : PAIR_HW_MIXED);
-      u4_long_lanes[i*HW_W+:HW_W] = u4_pc[i*VA_W+1+:HW_W] +
-          (u4_uop[i*UOP_W+`BR_UOP_RVC] ? PAIR_HW_MIXED : PAIR_HW_FULL_FULL);
-    end
-  end
-
-  wire [HW_W-1:0] pair_short_hw = dec_write ? d4_short_lanes[d4_last_lane*HW_W+:HW_W] :
-      u4_short_lanes[u4_last_lane*HW_W+:HW_W];
-  wire [HW_W-1:0] pair_long_hw = dec_write ? d4_long_lanes[d4_last_lane*HW_W+:HW_W] :
-      u4_long_lanes[u4_last_lane*HW_W+:HW_W];
 
   wire [VA_W-1:0] d4_resume_pc = d4_resume_lanes[d4_last_lane*VA_W+:VA_W];
   wire [VA_W-1:0] u4_resume_pc = u4_resume_lanes[u4_last_lane*VA_W+:VA_W];
   wire [VA_W-1:0] resume_pc = dec_write ? d4_resume_pc : u4_resume_pc;
 
   wire [PTR_W-1:0] last_ptr = dec_write ? d4_last_ptr : u4_last_ptr;
-  wire [`BR_KIND_W-1:0] last_kind = dec_write ? d4_last_kind : u4_last_kind;
   wire last_end = dec_write ? d4_last_end : u4_last_end;
-  wire last_fused = last_kind == `BR_KIND_FUSED;
 
   // Position of each source's youngest micro-op against its block end
   wire [BASE_W-1:0] d4_block_base = block_start_reg[d4_last_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
   wire [REL_W-1:0] d4_block_end = block_end_reg[d4_last_ptr[IDX_W-1:0]*REL_W+:REL_W];
   wire d4_block_brk = block_brk_reg[d4_last_ptr[IDX_W-1:0]];
   wire [REL_W-1:0] d4_rel = d4_last_hw - {d4_block_base, 4'b0000};
-  wire [REL_W:0] d4_rel_end = {1'b0, d4_rel} + (d4_last_rvc ? 7'd1 : 7'd2);
+  wire [SPAN_W-1:0] d4_last_span = d4_span_lanes[d4_last_lane*SPAN_W+:SPAN_W];
+  wire [REL_W:0] d4_rel_end = {1'b0, d4_rel} + {{(REL_W + 1 - SPAN_W) {1'b0}}, d4_last_span};
   wire [OVER_W-1:0] d4_over = d4_rel_end[OVER_W-1:0] - d4_block_end[OVER_W-1:0];
   wire d4_reaches_end = d4_rel_end >= {1'b0, d4_block_end};
   wire d4_past_end = d4_rel_end > {1'b0, d4_block_end};
@@ -380,7 +346,8 @@ module br_sel_merge (
       lane_end = block_end_reg[u4_ptr[i*PTR_W+:IDX_W]*REL_W+:REL_W];
       u4_brk_lanes[i] = block_brk_reg[u4_ptr[i*PTR_W+:IDX_W]];
       lane_rel = u4_pc[i*VA_W+REL_PC_LSB+:REL_W] - {lane_base, 4'b0000};
-      lane_rel_end = {1'b0, lane_rel} + (u4_uop[i*UOP_W+`BR_UOP_RVC] ? 7'd1 : 7'd2);
+      lane_rel_end = {1'b0, lane_rel} +
+          {{(REL_W + 1 - SPAN_W) {1'b0}}, u4_span_lanes[i*SPAN_W+:SPAN_W]};
       u4_over_lanes[i*OVER_W+:OVER_W] = lane_rel_end[OVER_W-1:0] - lane_end[OVER_W-1:0];
       u4_reaches_lanes[i] = lane_rel_end >= {1'b0, lane_end};
       u4_past_lanes[i] = lane_rel_end > {1'b0, lane_end};
@@ -409,11 +376,7 @@ module br_sel_merge (
       expect_ptr_reg, expect_rel, cut_ptr_reg, cut_rel_reg, cut_keep_reg
   );
 
-  // A fused pair's second length is not in the micro-op, so the expectation
-  // is dropped after one and the pair's two possible ends are taken until
-  // the next write.
   always @* begin
-    expect_known_next = expect_known_reg;
     expect_done_next  = expect_done_reg;
     expect_brk_next   = expect_brk_reg;
     expect_over_next  = expect_over_reg;
@@ -424,12 +387,10 @@ module br_sel_merge (
       expect_ptr_next = last_ptr;
       expect_brk_next = last_block_brk;
       if (!last_end) begin
-        expect_known_next = 1'b1;
-        expect_done_next  = 1'b0;
-        expect_over_next  = {OVER_W{1'b0}};
-        expect_pc_next    = resume_pc;
+        expect_done_next = 1'b0;
+        expect_over_next = {OVER_W{1'b0}};
+        expect_pc_next   = resume_pc;
       end else begin
-        expect_known_next = !last_fused;
         expect_done_next = last_reaches_end;
         expect_over_next = last_past_end ? last_over : {OVER_W{1'b0}};
         expect_pc_next = resume_pc;
@@ -439,7 +400,6 @@ module br_sel_merge (
     // After a front-end squash the next micro-op is either still the one
     // expected, or the first of the block after N
     if (cut_valid_reg && expect_past_cut) begin
-      expect_known_next = 1'b1;
       expect_done_next = 1'b1;
       expect_brk_next  = 1'b1;
       expect_over_next = {OVER_W{1'b0}};
@@ -447,7 +407,6 @@ module br_sel_merge (
     end
 
     if (sq_valid && sq_backend) begin
-      expect_known_next = 1'b1;
       expect_done_next  = 1'b0;
       expect_brk_next   = 1'b0;
       expect_over_next  = {OVER_W{1'b0}};
@@ -459,14 +418,12 @@ module br_sel_merge (
   // Out of reset the first block is FTQ entry 0, expected at its start
   always @(posedge clk) begin
     if (rst) begin
-      expect_known_reg  <= 1'b1;
       expect_done_reg   <= 1'b1;
       expect_brk_reg    <= 1'b1;
       expect_over_reg   <= {OVER_W{1'b0}};
       expect_ptr_reg    <= {1'b1, LAST_IDX};
       following_ptr_reg <= {PTR_W{1'b0}};
     end else begin
-      expect_known_reg  <= expect_known_next;
       expect_done_reg   <= expect_done_next;
       expect_brk_reg    <= expect_brk_next;
       expect_over_reg   <= expect_over_next;
@@ -475,13 +432,7 @@ module br_sel_merge (
     end
   end
 
-  always @(posedge clk) begin
-    expect_pc_reg <= expect_pc_next;
-    if (wr_count != {WR_COUNT_W{1'b0}}) begin
-      pair_short_hw_reg <= pair_short_hw;
-      pair_long_hw_reg  <= pair_long_hw;
-    end
-  end
+  always @(posedge clk) expect_pc_reg <= expect_pc_next;
 
   assign cnt_uops_dec = dec_write ? d4_count : {WR_COUNT_W{1'b0}};
   assign cnt_uops_uoc = uoc_write ? u4_count : {WR_COUNT_W{1'b0}};

@@ -38,7 +38,6 @@ module br_sel_checker (
     input logic                     uoc_write,
     input logic [`BR_FTQ_PTR_W-1:0] wr_head_ptr,
     input logic [     `BR_VA_W-1:0] wr_head_pc,
-    input logic                     expect_known,
     input logic                     expect_done,
     input logic                     d4_head_valid,
     input logic                     u4_head_valid,
@@ -212,12 +211,12 @@ module br_sel_checker (
   // younger block once the block is done
   a_expected_next :
   assert property (@(posedge clk) disable iff (rst)
-      (dec_write || uoc_write) && expect_known && !expect_done |->
+      (dec_write || uoc_write) && !expect_done |->
       wr_head_ptr == expect_ptr && wr_head_pc == expect_pc);
 
   a_block_finished :
   assert property (@(posedge clk) disable iff (rst)
-      (dec_write || uoc_write) && expect_known && expect_done |-> older(
+      (dec_write || uoc_write) && expect_done |-> older(
       expect_ptr, wr_head_ptr
   ));
 
@@ -234,12 +233,12 @@ module br_sel_checker (
 
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
-      !cache_used_reg && !u3_head_valid && d4_head_valid && !u4_head_valid && expect_known &&
-      write_open |-> dec_select);
+      !cache_used_reg && !u3_head_valid && d4_head_valid && !u4_head_valid && write_open |->
+      dec_select);
 
   a_write_order :
   assert property (@(posedge clk) disable iff (rst)
-      (dec_write || uoc_write) && expect_known |-> !older(
+      (dec_write || uoc_write) |-> !older(
       wr_head_ptr, expect_ptr
   ));
 
@@ -308,7 +307,7 @@ module br_sel_checker (
   a_u4_first_line_next :
   assert property (@(posedge clk) disable iff (rst)
       since_squash >= 0 && u3_head_valid && u3_ready && u4_count == '0 && !sq_valid ##1
-      !sq_valid && expect_known && !expect_done && u4_head_ptr == expect_ptr &&
+      !sq_valid && !expect_done && u4_head_ptr == expect_ptr &&
       u4_head_pc == expect_pc |-> uoc_write);
 
   // Switch gap: after a redirect whose first micro-ops came from the cache
@@ -395,7 +394,6 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .uoc_write     (u_merge.uoc_write),
     .wr_head_ptr   (wr_ptr[`BR_FTQ_PTR_W-1:0]),
     .wr_head_pc    (wr_pc[`BR_VA_W-1:0]),
-    .expect_known  (u_merge.expect_known_reg),
     .expect_done   (u_merge.expect_done_reg),
     .d4_head_valid (d4_valid[0]),
     .u4_head_valid (u4_valid[0]),

@@ -1217,7 +1217,7 @@ module tb_sel;
       );
     if (tracing)
       $display(
-          "   lane0 ptr=%h pc=%h exp0=%h/%h count=%0d head=%0d tail=%0d wr=%0d cut=%b known=%b",
+          "   lane0 ptr=%h pc=%h exp0=%h/%h count=%0d head=%0d tail=%0d wr=%0d cut=%b",
           dut.u_uopq.lane_ptr[5:0],
           m_uop_pc[47:0],
           (expect_q.size() != 0) ? expect_q[0].ptr : 6'd0,
@@ -1226,8 +1226,7 @@ module tb_sel;
           dut.u_uopq.head_reg,
           dut.u_uopq.tail_reg,
           dut.wr_count,
-          dut.u_merge.cut_valid_reg,
-          dut.u_merge.expect_known_reg
+          dut.u_merge.cut_valid_reg
       );
     if (tracing)
       $display(

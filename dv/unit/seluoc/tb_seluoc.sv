@@ -205,6 +205,7 @@ module tb_seluoc;
       u[`BR_UOP_KIND]  = `BR_KIND_FUSED;
       u[`BR_UOP_FKIND] = prog[k].fkind;
       u[`BR_UOP_FIMM]  = prog[k+1].insn[31:20];
+      u[`BR_UOP_BRVC]  = prog[k+1].len == 2;
     end
     return u;
   endfunction
