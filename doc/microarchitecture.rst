@@ -427,14 +427,12 @@ a line left without lanes leaves U4 without a write. A back-end squash
 empties U4.
 
 The merge writes only the micro-op it expects next, from whichever source
-holds it. After a fused pair the expectation is not exact, because the
-micro-op does not give the length of the pair's second instruction. The
-merge then takes a head at either possible end of the pair (in the pair's
-block, or in the following block when there is no break) or at the start of
-the following block after a break, and nothing else. An empty source may
-still owe older code. For example, the decoder delivers a fused call that
-ends block N and has not yet delivered N+1 and N+2, while U4 already holds
-the line of N+3, which must wait.
+holds it. A fused pair counts as one instruction as long as both its halves
+(from RVC and BRVC), so the expectation after a pair is exact, and like a
+32-bit instruction a pair can cover the whole of a short following block.
+An empty source may still owe older code. For example, the decoder delivers
+a fused call that ends block N and has not yet delivered N+1 and N+2, while
+U4 already holds the line of N+3, which must wait.
 
 A squash that removes U1's position restarts U1 at the start of block
 ``sq_ptr`` + 1 under the plan. Lines in br_uoc whose entry is removed are
