@@ -493,6 +493,10 @@ this table disagree on the list.
      - Six decoder lanes taken in one cycle
      -
    * - br_dec_checker
+     - c_d4_short_tail
+     - A fused micro-op in D4 whose second instruction is 16 bits
+     -
+   * - br_dec_checker
      - c_d4_stall
      - D4 holding valid lanes the queue does not take
      -

@@ -97,6 +97,16 @@ module br_dec_checker #(
   assert property (lanes_fields_ok(d4_valid, d4_uop))
   else $error("D4 micro-op with a reserved bit or a BRVC its pair cannot have");
 
+  function automatic logic any_short_tail(input logic [LANES-1:0] valid,
+                                          input logic [LANES*`BR_UOP_W-1:0] uops);
+    logic [`BR_UOP_W-1:0] uop;
+    for (int k = 0; k < LANES; k++) begin
+      uop = uops[`BR_UOP_W*k+:`BR_UOP_W];
+      if (valid[k] && (uop[`BR_UOP_KIND] == `BR_KIND_FUSED) && uop[`BR_UOP_BRVC]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Descriptor FIFO bounds
   a_fb_overflow :
   assert property (fb_push |-> fb_space != 4'd0)
@@ -177,7 +187,7 @@ module br_dec_checker #(
   c_d4_full :
   cover property (d4_valid == {LANES{1'b1}} && d4_ready);
   c_d4_short_tail :
-  cover property (d4_valid[0] && (d4_uop[`BR_UOP_KIND] == `BR_KIND_FUSED) && d4_uop[`BR_UOP_BRVC]);
+  cover property (any_short_tail(d4_valid, d4_uop));
   c_d4_stall :
   cover property ((|d4_valid) && !d4_ready);
   c_pd :
