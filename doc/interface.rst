@@ -341,7 +341,8 @@ Bits     Field     Meaning
                    32-bit instruction whose first half lies in the page or
                    line before. The faulting address is PC + 2.
 47:36    FIMM      Fused micro-op: bits 31:20 of the second instruction.
-35:32    zero
+35       BRVC      Fused micro-op: the second instruction is 16 bits.
+34:32    zero
 31:0     INSN      Expanded 32-bit encoding. For an illegal instruction, its
                    bits as fetched (a 16-bit one zero-extended). Zero for a
                    fetch fault.
@@ -429,10 +430,12 @@ FKIND Name           A                              B
 6     ZEXT_W         slli rd, rs1, 32 (rd != x0)    srli rd, rd, 32
 ===== ============== ============================== ==============================
 
-The fused micro-op has KIND 2, LAST 1, INSN and RVC of A, FKIND, and FIMM
-equal to bits 31:20 of B's expanded encoding. Its PC is A's PC and its FTQ
-index A's. A fused jalr is not cracked. The back end resolves a fused pair as
-one micro-op: a redirect for it names A's offset.
+The fused micro-op has KIND 2, LAST 1, INSN and RVC of A, FKIND, FIMM
+equal to bits 31:20 of B's expanded encoding, and BRVC set when B is 16 bits.
+Its PC is A's PC and its FTQ index A's, and the pair ends at A's PC plus both
+lengths (auipc and c.jr at 0x1008 end at 0x100E). A fused jalr is not
+cracked. The back end resolves a fused pair as one micro-op: a redirect for
+it names A's offset.
 
 The rule depends only on the committed sequence. The decoder must therefore
 never split a pair that it can see, whatever the decode groups, block

@@ -510,14 +510,12 @@ a line left without lanes leaves U4 without a write. A back-end squash
 empties U4.
 
 The merge writes only the micro-op it expects next, from whichever source
-holds it. After a fused pair the expectation is not exact, because the
-micro-op does not give the length of the pair's second instruction. The
-merge then takes a head at either possible end of the pair (in the pair's
-block, or in the following block when there is no break) or at the start of
-the following block after a break, and nothing else. An empty source may
-still owe older code. For example, the decoder delivers a fused call that
-ends block N and has not yet delivered N+1 and N+2, while U4 already holds
-the line of N+3, which must wait.
+holds it. A fused pair counts as one instruction as long as both its halves
+(from RVC and BRVC), so the expectation after a pair is exact, and like a
+32-bit instruction a pair can cover the whole of a short following block.
+An empty source may still owe older code. For example, the decoder delivers
+a fused call that ends block N and has not yet delivered N+1 and N+2, while
+U4 already holds the line of N+3, which must wait.
 
 A squash that removes U1's position restarts U1 at the start of block
 ``sq_ptr`` + 1 under the plan. Lines in br_uoc whose entry is removed are
@@ -1042,14 +1040,11 @@ give a line at 0x1000 with 8 micro-ops and VB 16, and a line at 0x1020 with
 0x2004 and 0x2014, each of 8 micro-ops and VB 8.
 
 A line never ends by size after a fused pair or after an instruction that
-can head a fused pair. The micro-op of a fused pair does not give the length
-of its second instruction, so the next instruction's PC gives the line's
-end. It also shows whether a pair was split. Such a line is therefore cut in
-front of the next instruction instead. A fused jump (auipc with jalr) at a
-taken end has no next instruction, but its jalr is 32 bits whenever its
-immediate is nonzero, or, for AUIPC_JALR, when it does not link x1, because
-c.jr and c.jalr have a zero immediate and c.jalr links x1. Such a line is
-kept with the jalr's end as its VB.
+can head a fused pair. It is cut in front of the next instruction instead,
+which also shows whether a pair was split. At a taken end a fused pair has
+no next instruction, and the line ends at A's PC plus both lengths, taken
+from RVC and BRVC. For example, auipc at 0x1008 and c.jr at 0x100C at a
+taken end close the line entered at 0x1000 with VB 7.
 
 These lines are dropped and never written:
 
@@ -1061,8 +1056,6 @@ These lines are dropped and never written:
 * a line in a set that a probe flushes while the line is built, every line
   in the fill buffer or gathered in a probe's cycle, and every line at
   ``flush_all``,
-* a line ending at a taken end with a fused jump whose jalr may be c.jr or
-  c.jalr, whose VB is unknown,
 * a line holding an unfused pair that the fusion table fuses (a split pair),
   and the line that starts with the second instruction of such a pair,
 * a line whose entry is present when it reaches the head of the fill
