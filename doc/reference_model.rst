@@ -39,13 +39,13 @@ LOFF zero. It works in one pass from the oldest instruction:
 3. If the next record starts at this PC plus this length, lies in the same
    aligned 32-byte window, is legal and not faulting, and the two match a
    row of the fusion table, both become one fused micro-op and the scan skips
-   the second.
+   the second. BRVC is set when the second instruction is 16 bits.
 4. Anything else is cracked (jal or jalr with a link, stores, AMOs other than
    lr and sc) into two parts, or stays a single micro-op.
 
 For example, ``c.lui a0, 1`` at 0x80000000 followed by ``c.addi a0, -1`` at
-0x80000002 gives one micro-op ``0e08fff000001537``: RVC set, LAST set, KIND
-2, FKIND 1, FIMM 0xfff and INSN ``lui a0, 1``. The same pair at 0x8000001e
+0x80000002 gives one micro-op ``0e08fff800001537``: RVC set, LAST set, KIND
+2, FKIND 1, FIMM 0xfff, BRVC set and INSN ``lui a0, 1``. The same pair at 0x8000001e
 and 0x80000020 lies in two windows and gives two single micro-ops.
 
 ``python3 dv/ref/expand.py --selftest`` runs the hand-worked cases (every RVC
@@ -174,8 +174,10 @@ Decoder vectors
 about 400 instructions. Code is placed in segments in a 256 KiB region at
 0x80000000. Each segment is a run of random legal instructions (every RVC
 form including the hints, every crack kind, every fusion kind, near misses,
-not-taken branches) and ends in a taken jump or branch of one of twelve kinds
-to the next segment. Some segments sit at the end of a page so that code
+not-taken branches) and ends in a taken jump or branch of one of fourteen kinds
+to the next segment. The two ``auipc`` pairs with ``c.jr`` or ``c.jalr`` as
+their second half jump a whole number of pages, because the 16-bit jump has
+no offset. Some segments sit at the end of a page so that code
 crosses it. Fusable pairs are also placed across a window boundary, where
 they must not fuse.
 

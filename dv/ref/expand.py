@@ -43,7 +43,8 @@ WINDOW_BYTES = 32
 Fetch = namedtuple("Fetch", "pc bits length fault hihalf", defaults=(FAULT_NONE, False))
 
 
-def uop_word(kind, insn=0, rvc=0, last=1, part=0, fkind=0, cause=0, hihalf=0, fimm=0):
+def uop_word(kind, insn=0, rvc=0, last=1, part=0, fkind=0, cause=0, hihalf=0, fimm=0,
+             brvc=0):
     word = (rvc & 1) << 59
     word |= (last & 1) << 58
     word |= (kind & 3) << 56
@@ -52,6 +53,7 @@ def uop_word(kind, insn=0, rvc=0, last=1, part=0, fkind=0, cause=0, hihalf=0, fi
     word |= (cause & 31) << 49
     word |= (hihalf & 1) << 48
     word |= (fimm & 0xFFF) << 36
+    word |= (brvc & 1) << 35
     word |= insn & 0xFFFFFFFF
     return word
 
@@ -481,14 +483,15 @@ def expand(sequence):
 
         # Fusion with the next committed instruction
         if index + 1 < len(decoded):
-            next_record, next_legal, next_word, _ = decoded[index + 1]
+            next_record, next_legal, next_word, next_rvc = decoded[index + 1]
             if (not next_record.fault and next_legal
                     and next_record.pc == pc + record.length
                     and same_window(pc, next_record.pc + next_record.length)):
                 fkind = fusion_kind(word, next_word)
                 if fkind:
                     result.append((pc, uop_word(KIND_FUSED, insn=word, rvc=rvc, fkind=fkind,
-                                                fimm=field(next_word, 31, 20))))
+                                                fimm=field(next_word, 31, 20),
+                                                brvc=next_rvc)))
                     index += 2
                     continue
 
@@ -683,7 +686,32 @@ def _selftest():
     # RVC pair: c.lui a0,1 then c.addi a0,-1
     check("fuse c.lui c.addi", run([(base, 0x6505, 2), (base + 2, 0x157D, 2)]),
           [(base, uop_word(KIND_FUSED, insn=0x00001537, rvc=1, fkind=FKIND_LUI_ADDI,
-                           fimm=0xFFF))])
+                           fimm=0xFFF, brvc=1))])
+
+    # 32-bit A with a 16-bit B of every kind that can fuse
+    mixed_cases = [
+        ("lui c.addi", 0x00001537, 0x157D, FKIND_LUI_ADDI, 0xFFF),
+        ("lui c.addiw", 0x00001537, 0x2505, FKIND_LUI_ADDIW, 0x001),
+        ("auipc c.addi", 0x00000517, 0x0541, FKIND_AUIPC_ADDI, 0x010),
+        ("auipc c.jr", 0x00001297, 0x8282, FKIND_AUIPC_JR, 0x000),
+        ("auipc c.jalr", 0x00001097, 0x9082, FKIND_AUIPC_JALR, 0x000),
+        ("slli c.srli", 0x02051513, 0x9101, FKIND_ZEXT_W, 0x020),
+    ]
+    for name, first, second, fkind, fimm in mixed_cases:
+        check("fuse " + name, run([(base, first, 4), (base + 4, second, 2)]),
+              [(base, uop_word(KIND_FUSED, insn=first, fkind=fkind, fimm=fimm, brvc=1))])
+    check("fuse c.slli c.srli", run([(base, 0x1502, 2), (base + 2, 0x9101, 2)]),
+          [(base, uop_word(KIND_FUSED, insn=0x02051513, rvc=1, fkind=FKIND_ZEXT_W,
+                           fimm=0x020, brvc=1))])
+    check("fuse c.slli srli", run([(base, 0x1502, 2), (base + 2, 0x02055513, 4)]),
+          [(base, uop_word(KIND_FUSED, insn=0x02051513, rvc=1, fkind=FKIND_ZEXT_W,
+                           fimm=0x020))])
+    # c.jr and c.jalr of a register other than A's rd do not fuse
+    check("auipc c.jr other reg",
+          [uop for _, uop in run([(base, 0x00001297, 4), (base + 4, 0x8302, 2)])],
+          [uop_word(KIND_SINGLE, insn=0x00001297), uop_word(KIND_SINGLE, insn=0x00030067, rvc=1)])
+    check("brvc word", uop_word(KIND_FUSED, insn=0x00001297, fkind=FKIND_AUIPC_JR, brvc=1),
+          0x0628000800001297)
 
     # Split across a window: lui at +28, addi at +32
     split = base + 28

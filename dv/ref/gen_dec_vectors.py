@@ -18,10 +18,10 @@ TERMINALS = ["jump", "illegal16", "illegal32", "page_target", "access_target",
              "page_seq", "access_seq", "page_hihalf", "access_hihalf"]
 
 ENDERS = ["branch", "c_branch", "jal", "jal_link", "c_j", "jalr", "jalr_link", "c_jr",
-          "c_jalr", "auipc_jalr", "auipc_jr", "auipc_jalr_split"]
+          "c_jalr", "auipc_jalr", "auipc_jr", "auipc_jalr_split", "auipc_c_jr", "auipc_c_jalr"]
 
 FUSIONS = ["lui_addi", "lui_addiw", "auipc_addi", "zext_w", "c_lui_addi", "c_lui_addiw",
-           "c_zext_w"]
+           "c_zext_w", "lui_c_addi", "lui_c_addiw", "auipc_c_addi", "zext_c_srli"]
 
 NEAR_MISSES = ["rd_mismatch", "rs1_mismatch", "shift_31", "lui_x0", "gap"]
 
@@ -112,7 +112,7 @@ def check_target(instrs, kind, target):
     elif opcode == 0x63:
         offset = ref.sext((field(last, 31, 31) << 12) | (field(last, 7, 7) << 11)
                           | (field(last, 30, 25) << 5) | (field(last, 11, 8) << 1), 13)
-    elif kind in ("auipc_jalr", "auipc_jr", "auipc_jalr_split"):
+    elif kind in ("auipc_jalr", "auipc_jr", "auipc_jalr_split", "auipc_c_jr", "auipc_c_jalr"):
         offset = ref.sext(words[0] >> 12 << 12, 32) + ref.sext(last >> 20, 12)
         if instrs[0].pc + offset != target:
             raise RuntimeError("bad auipc pair target")
@@ -298,7 +298,18 @@ class Generator:
             return [Instr(c_lui, 2), Instr(c_addi, 2)]
         if kind == "c_lui_addiw":
             return [Instr(c_lui, 2), Instr(c_addiw, 2)]
+        lui_c = enc_u(0x37, rdc, self.rng.getrandbits(20))
+        auipc_c = enc_u(0x17, rdc, self.rng.getrandbits(20))
+        if kind == "lui_c_addi":
+            return [Instr(lui_c, 4), Instr(c_addi, 2)]
+        if kind == "lui_c_addiw":
+            return [Instr(lui_c, 4), Instr(c_addiw, 2)]
+        if kind == "auipc_c_addi":
+            return [Instr(auipc_c, 4), Instr(c_addi, 2)]
         rdp = self.rng.randrange(8, 16)
+        if kind == "zext_c_srli":
+            return [Instr(enc_i(0x13, rdp, 1, self.reg(True), 32), 4),
+                    Instr(0x9001 | ((rdp - 8) << 7), 2)]
         c_slli = 0x1002 | (rdp << 7)
         c_srli = 0x9001 | ((rdp - 8) << 7)
         return [Instr(c_slli, 2), Instr(c_srli, 2)]
@@ -400,6 +411,12 @@ class Generator:
             return [Instr(0x8002 | (self.reg() << 7), 2)]
         if kind == "c_jalr":
             return [Instr(0x9002 | (self.reg() << 7), 2)]
+        if kind in ("auipc_c_jr", "auipc_c_jalr"):
+            # The 16-bit jump has no offset, so the target is a whole number of pages away
+            rd = 1 if kind == "auipc_c_jalr" else self.rng.choice([5, 6, 7, 10])
+            pages = (target - pc) >> 12
+            jump = 0x9002 if kind == "auipc_c_jalr" else 0x8002
+            return [Instr(enc_u(0x17, rd, pages), 4), Instr(jump | (rd << 7), 2)]
         rd = self.reg() if kind == "auipc_jalr_split" else self.rng.choice([1, 5, 6, 7, 10])
         offset = target - pc
         low = ((offset + 0x800) & 0xFFF) - 0x800
@@ -460,6 +477,8 @@ class Generator:
                 pc = self.pad_to(pc, (26, 28), body)
             elif kind in ("auipc_jalr", "auipc_jr"):
                 pc = self.pad_to(pc, range(0, 25, 2), body)
+            elif kind in ("auipc_c_jr", "auipc_c_jalr"):
+                pc = self.pad_to(pc, range(0, 27, 2), body)
             self.release(start, pc + 8)
 
             reach = self.reach(kind)
@@ -472,6 +491,10 @@ class Generator:
                                         3 * WINDOW + 80, True)
             elif last_segment and self.terminal == "jump":
                 target = REGION_BASE + REGION_SIZE + 0x1000
+            elif kind in ("auipc_c_jr", "auipc_c_jalr"):
+                target = self.page_multiple(pc, segment_size)
+                if target is None:
+                    kind = "jalr"
             elif reach is not None:
                 target = self.find_spot(pc - reach + 8, pc + reach - 8, segment_size, near_end)
                 if target is None:
@@ -506,6 +529,14 @@ class Generator:
                 break
             start = target
         self.add_untouched_faults()
+
+    def page_multiple(self, pc, size):
+        for _ in range(200):
+            pages = self.rng.choice([value for value in range(-16, 17) if value])
+            start = pc + pages * PAGE
+            if self.free(start, size):
+                return start
+        return None
 
     def release(self, start, end):
         self.used = [(low, high) for low, high in self.used if low != start]
