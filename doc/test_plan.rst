@@ -49,8 +49,11 @@ Features
      - Parts, PART and LAST as expanded
      - written
    * - Fusion, all six kinds and the RVC forms
-     - fusion; every program through ``la``, ``call``, ``tail``
-     - One fused micro-op with FIMM
+     - fusion; fused_tail (a 32-bit first instruction with each 16-bit
+       second one the table allows); every program through ``la``,
+       ``call``, ``tail``
+     - One fused micro-op with FIMM, and BRVC when the second instruction is
+       16 bits
      - written
    * - Pairs split across a window, not fused
      - fusion (A at the window end, B crossing); decoder vectors
@@ -146,6 +149,18 @@ Features
      - loop128_a0, loop128_a4, loop128_a8, loop128_a28 (``measure_loop``,
        ``min_rate 7.5``)
      - Measured rate at or above the target
+     - written
+   * - Fused jumps with a 16-bit jalr at a predicted-taken end, served from
+       the micro-op cache
+     - fused_tail (``measure_loop``, ``min_rate 7.5``): a loop of four
+       128-byte blocks of 32-bit ALU instructions. The second block ends in
+       ``auipc ra`` with ``c.jalr ra`` to a function one page ahead, and the
+       fourth in ``auipc t0`` with ``c.jr t0`` back to the head one page
+       behind. Two more loops jump and call two pages back from odd
+       halfwords, and a third runs the pairs in straight code.
+     - Committed stream; measured rate at or above the target. The ideal
+       rate is 126 micro-ops in 16 lines (7.88), and a loop whose two pair
+       lines come from the decoder stays below 7.5.
      - written
    * - Decoder-only delivery, 5.5 micro-ops per cycle
      - loop128_dec (``uoc_enable 0``, ``min_rate 5.5``)
