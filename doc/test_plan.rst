@@ -302,6 +302,23 @@ Third review
        instruction); committed stream; predecode corrections as bounded
        below
      - written
+   * - A predecode correction at block N while N+1 is in the micro-op
+       cache, whole or half, and next to a back-end redirect
+     - pd_stretch (``probe_on_store``): three sites, each a block N whose
+       conditional branch ends the last word of a 64-byte line and an N+1
+       in the next line that is also entered directly, so its lines are
+       built. Each of 12 rounds trains the taken branches, rewrites them
+       into adds, and runs every site once. The store that rewrites N
+       probes only N's line, so N is decoded again and finds the stale end
+       while N+1 still hits. At site B a second store probes the line after
+       N+1, which flushes the set of N+1's second window. At site C random
+       branches sit ahead of the stale end and at the head of N+1.
+       pd_stretch_near adds a random branch in front of every call and
+       narrows ``axi_delay`` to 13 to 20 cycles, so the DIR redirect tends
+       to arrive when N's line returns from the L2.
+     - Committed stream and instruction chain (every micro-op once and in
+       order); predecode corrections as bounded below
+     - written
    * - The enable bit written while lines of a block are in U3 and U4
        (R3-3)
      - uoc_toggle
@@ -444,6 +461,11 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - The window opens after the rewrite, so every stale end in it is on an
        add.
      - SQ_PREDECODE at least 1.
+   * - pd_stretch, pd_stretch_near
+     - The window opens at the first run after the first rewrite. Each
+       round then has three runs whose block N still ends at a trained
+       taken branch that is now an add.
+     - SQ_PREDECODE at least 36 (3 sites in 12 rounds).
    * - uoc_toggle
      - 360 rounds of four bodies of two to four lines each, entered at odd
        halfwords, with random branches and calls. CTRL bit 0 is inverted
