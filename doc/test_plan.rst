@@ -55,6 +55,27 @@ Features
      - One fused micro-op with FIMM, and BRVC when the second instruction is
        16 bits
      - written
+   * - Fusion pairs at random offsets against windows, block starts and
+       page ends
+     - fusion_stress_1, fusion_stress_2, fusion_stress_3: 240 segments of
+       random 16-bit and 32-bit filler, each closed by a pair drawn from 18
+       kinds (every table row with each length of A and B where the
+       encodings allow it, a fused call, a fused tail jump, a near miss, a
+       taken jump over 0 to 7 halfwords, and a jump to 2 to 16 bytes before
+       a page end). The assembler draws the layout from a seed of its own,
+       so the three programs differ. The body runs three times, first from
+       the decoder and then largely from the micro-op cache.
+     - Committed stream and instruction chain
+     - written
+   * - A cached line of 8 micro-ops that ends in a fused pair, followed by
+       the jump that ends the block
+     - fused_line_end: the pair is a fused ``la t0`` at LOFF 15 and the jump
+       is ``jr t0``. Twelve functions 4 KiB apart share the jr's micro-op
+       cache set and instruction cache set, so between passes the jr leaves
+       both caches while the line at its target stays.
+     - Committed stream and instruction chain: the jr is delivered before
+       its target
+     - written
    * - Pairs split across a window, not fused
      - fusion (A at the window end, B crossing); decoder vectors
      - Two separate micro-ops
