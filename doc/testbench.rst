@@ -55,9 +55,8 @@ it takes, on any path, from one redirect to the next. Two instructions in a
 row with the same FTQ index must be consecutive (the second starts where the
 first ends), and an instruction may be followed by one that does not start
 at its end only if it is a jump or branch (for a fused pair, AUIPC_JALR or
-AUIPC_JR). A fused pair may be followed at either length of its second
-instruction, because the micro-op does not carry it, and nothing is checked
-after an exception micro-op. This catches a block start delivered twice and
+AUIPC_JR). A fused pair ends after its second instruction, whose length
+BRVC gives, and nothing is checked after an exception micro-op. This catches a block start delivered twice and
 a line dropped between two blocks, which the back end would otherwise take
 for a mispredict and repair.
 

@@ -126,7 +126,6 @@ module tb_backend (
   bit [4:0] chain_ftq;
   bit [47:0] chain_pc;
   bit [47:0] chain_next;
-  bit [47:0] chain_next_alt;
 
   function automatic bit [63:0] sign_pc(bit [47:0] pc48);
     return {{16{pc48[47]}}, pc48};
@@ -246,8 +245,8 @@ module tb_backend (
 
   // Every taken micro-op, on any path: instructions of one block are
   // consecutive, and only a jump or branch may be followed by anything but
-  // the next instruction. A fused pair's second length is not in the
-  // micro-op, so both are allowed.
+  // the next instruction. A fused pair ends after its second instruction,
+  // whose length BRVC gives.
   function automatic void check_chain(bit [47:0] pc, bit [63:0] uop, bit [4:0] ftq);
     bit [31:0] insn;
     bit [47:0] length;
@@ -256,7 +255,7 @@ module tb_backend (
       chain_in_insn = !uop[58];
       return;
     end
-    sequential = chain_valid && (pc == chain_next || pc == chain_next_alt);
+    sequential = chain_valid && pc == chain_next;
     if (chain_valid && !sequential) begin
       if (ftq == chain_ftq)
         board.fail("instruction is not the next one in its block", $sformatf(
@@ -281,11 +280,9 @@ module tb_backend (
     chain_ftq = ftq;
     chain_pc = pc;
     chain_next = pc + length;
-    chain_next_alt = chain_next;
     chain_jump = insn[6:0] == 7'h6f || insn[6:0] == 7'h67 || insn[6:0] == 7'h63;
     if (uop[57:56] == 2'd2) begin
-      chain_next = pc + length + 48'd2;
-      chain_next_alt = pc + length + 48'd4;
+      chain_next = pc + length + (uop[35] ? 48'd2 : 48'd4);
       chain_jump = uop[53:51] == 3'd4 || uop[53:51] == 3'd5;
     end
   endfunction
