@@ -94,7 +94,9 @@ Features
      - written
    * - Return after a fused auipc and jalr call that the predictors never
        saw, pushed by the back-end redirect
-     - ras_cold_call (``redirect_range``, ``range_max``)
+     - ras_cold_call (``redirect_range``, ``range_max``); ras_cold_ccall,
+       where the jalr is ``c.jalr ra`` and the return address is the
+       auipc's plus 6
      - Return redirects of the callee, as bounded below
      - written
    * - Indirect jumps and calls with changing targets
@@ -478,6 +480,12 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        push the return address after the pair. The window opens at the
        first cold site.
      - RET redirects of the callee's return at most 0.
+   * - ras_cold_ccall
+     - 24 callees one page after 24 cold sites, each site an ``auipc ra``
+       and ``c.jalr ra`` at the start of its own window. Each callee is
+       first called four times from a warm site, so its return is known.
+       The window opens at the first cold site.
+     - RET redirects of the callees' returns at most 0.
    * - stale_btb
      - The window opens after the rewrite, so every stale end in it is on an
        add.
