@@ -49,8 +49,32 @@ Features
      - Parts, PART and LAST as expanded
      - written
    * - Fusion, all six kinds and the RVC forms
-     - fusion; every program through ``la``, ``call``, ``tail``
-     - One fused micro-op with FIMM
+     - fusion; fused_tail (a 32-bit first instruction with each 16-bit
+       second one the table allows); every program through ``la``,
+       ``call``, ``tail``
+     - One fused micro-op with FIMM, and BRVC when the second instruction is
+       16 bits
+     - written
+   * - Fusion pairs at random offsets against windows, block starts and
+       page ends
+     - fusion_stress_1, fusion_stress_2, fusion_stress_3: 240 segments of
+       random 16-bit and 32-bit filler, each closed by a pair drawn from 18
+       kinds (every table row with each length of A and B where the
+       encodings allow it, a fused call, a fused tail jump, a near miss, a
+       taken jump over 0 to 7 halfwords, and a jump to 2 to 16 bytes before
+       a page end). The assembler draws the layout from a seed of its own,
+       so the three programs differ. The body runs three times, first from
+       the decoder and then largely from the micro-op cache.
+     - Committed stream and instruction chain
+     - written
+   * - A cached line of 8 micro-ops that ends in a fused pair, followed by
+       the jump that ends the block
+     - fused_line_end: the pair is a fused ``la t0`` at LOFF 15 and the jump
+       is ``jr t0``. Twelve functions 4 KiB apart share the jr's micro-op
+       cache set and instruction cache set, so between passes the jr leaves
+       both caches while the line at its target stays.
+     - Committed stream and instruction chain: the jr is delivered before
+       its target
      - written
    * - Pairs split across a window, not fused
      - fusion (A at the window end, B crossing); decoder vectors
@@ -70,7 +94,9 @@ Features
      - written
    * - Return after a fused auipc and jalr call that the predictors never
        saw, pushed by the back-end redirect
-     - ras_cold_call (``redirect_range``, ``range_max``)
+     - ras_cold_call (``redirect_range``, ``range_max``); ras_cold_ccall,
+       where the jalr is ``c.jalr ra`` and the return address is the
+       auipc's plus 6
      - Return redirects of the callee, as bounded below
      - written
    * - Indirect jumps and calls with changing targets
@@ -154,6 +180,18 @@ Features
      - loop128_a0, loop128_a4, loop128_a8, loop128_a28 (``measure_loop``,
        ``min_rate 7.5``)
      - Measured rate at or above the target
+     - written
+   * - Fused jumps with a 16-bit jalr at a predicted-taken end, served from
+       the micro-op cache
+     - fused_tail (``measure_loop``, ``min_rate 7.5``): a loop of four
+       128-byte blocks of 32-bit ALU instructions. The second block ends in
+       ``auipc ra`` with ``c.jalr ra`` to a function one page ahead, and the
+       fourth in ``auipc t0`` with ``c.jr t0`` back to the head one page
+       behind. Two more loops jump and call two pages back from odd
+       halfwords, and a third runs the pairs in straight code.
+     - Committed stream; measured rate at or above the target. The ideal
+       rate is 126 micro-ops in 16 lines (7.88), and a loop whose two pair
+       lines come from the decoder stays below 7.5.
      - written
    * - Decoder-only delivery, 5.5 micro-ops per cycle
      - loop128_dec (``uoc_enable 0``, ``min_rate 5.5``)
@@ -298,6 +336,23 @@ Third review
        instruction); committed stream; predecode corrections as bounded
        below
      - written
+   * - A predecode correction at block N while N+1 is in the micro-op
+       cache, whole or half, and next to a back-end redirect
+     - pd_stretch (``probe_on_store``): three sites, each a block N whose
+       conditional branch ends the last word of a 64-byte line and an N+1
+       in the next line that is also entered directly, so its lines are
+       built. Each of 12 rounds trains the taken branches, rewrites them
+       into adds, and runs every site once. The store that rewrites N
+       probes only N's line, so N is decoded again and finds the stale end
+       while N+1 still hits. At site B a second store probes the line after
+       N+1, which flushes the set of N+1's second window. At site C random
+       branches sit ahead of the stale end and at the head of N+1.
+       pd_stretch_near adds a random branch in front of every call and
+       narrows ``axi_delay`` to 13 to 20 cycles, so the DIR redirect tends
+       to arrive when N's line returns from the L2.
+     - Committed stream and instruction chain (every micro-op once and in
+       order); predecode corrections as bounded below
+     - written
    * - The enable bit written while lines of a block are in U3 and U4
        (R3-3)
      - uoc_toggle
@@ -436,10 +491,21 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        push the return address after the pair. The window opens at the
        first cold site.
      - RET redirects of the callee's return at most 0.
+   * - ras_cold_ccall
+     - 24 callees one page after 24 cold sites, each site an ``auipc ra``
+       and ``c.jalr ra`` at the start of its own window. Each callee is
+       first called four times from a warm site, so its return is known.
+       The window opens at the first cold site.
+     - RET redirects of the callees' returns at most 0.
    * - stale_btb
      - The window opens after the rewrite, so every stale end in it is on an
        add.
      - SQ_PREDECODE at least 1.
+   * - pd_stretch, pd_stretch_near
+     - The window opens at the first run after the first rewrite. Each
+       round then has three runs whose block N still ends at a trained
+       taken branch that is now an add.
+     - SQ_PREDECODE at least 36 (3 sites in 12 rounds).
    * - uoc_toggle
      - 360 rounds of four bodies of two to four lines each, entered at odd
        halfwords, with random branches and calls. CTRL bit 0 is inverted
