@@ -106,6 +106,22 @@ module br_ifu_checker (
   reg  [`BR_LANES*`BR_FTQ_IDX_W-1:0] stalled_ftq;
   reg  [     `BR_LANES*`BR_VA_W-1:0] stalled_pc;
 
+  // Instructions the back end holds, by FTQ index and offset
+  localparam INDICES = 1 << `BR_FTQ_IDX_W;
+  localparam OFFSETS = 1 << `BR_OFF_W;
+  localparam [1:0] INSN_NONE = 2'd0;
+  localparam [1:0] INSN_HELD = 2'd1;
+  localparam [1:0] INSN_REMOVED = 2'd2;
+
+  reg     [              1:0] insn_state    [0:INDICES-1][0:OFFSETS-1];
+  longint                     insn_order    [0:INDICES-1][0:OFFSETS-1];
+  longint                     uop_count;
+  reg                         uop_received;
+  reg                         block_seen;
+  reg     [`BR_FTQ_IDX_W-1:0] block_ftq;
+
+  wire [1:0] redirect_state = insn_state[s_redirect_ftq][s_redirect_offset];
+
   wire                               probe_take = s_probe_valid && s_probe_ready;
   wire                               walk_take = m_walk_req_valid && m_walk_req_ready;
   wire [              `BR_LANES-1:0] kept_lanes = m_uop_valid & stalled_valid;
@@ -183,6 +199,50 @@ module br_ifu_checker (
       stalled_data <= m_uop_data;
       stalled_ftq <= m_uop_ftq;
       stalled_pc <= m_uop_pc;
+    end
+  end
+
+  // Taken micro-ops and the instructions each redirect removes. Age is the
+  // count of micro-ops taken, which needs no compare across the index wrap.
+  // An index comes back only after its old block has left the queue, and
+  // the first micro-op of the new block clears what the index held.
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < INDICES; i++) for (int j = 0; j < OFFSETS; j++) insn_state[i][j] = INSN_NONE;
+      uop_count = 0;
+      uop_received = 0;
+      block_seen = 0;
+    end else if (s_redirect_valid) begin
+      if (redirect_state == INSN_HELD) begin
+        longint resolved;
+        resolved = insn_order[s_redirect_ftq][s_redirect_offset];
+        for (int i = 0; i < INDICES; i++) begin
+          for (int j = 0; j < OFFSETS; j++) begin
+            if (insn_state[i][j] == INSN_HELD &&
+                (insn_order[i][j] > resolved || (!s_redirect_keep && insn_order[i][j] == resolved)))
+              insn_state[i][j] = INSN_REMOVED;
+          end
+        end
+      end
+      block_seen = 0;
+    end else if (m_uop_ready) begin
+      for (int lane = 0; lane < `BR_LANES; lane++) begin
+        if (m_uop_valid[lane]) begin
+          bit [`BR_FTQ_IDX_W-1:0] ftq;
+          bit [    `BR_OFF_W-1:0] offset;
+          ftq = m_uop_ftq[lane*`BR_FTQ_IDX_W+:`BR_FTQ_IDX_W];
+          offset = m_uop_pc[lane*`BR_VA_W+1+:`BR_OFF_W];
+          if (!block_seen || ftq != block_ftq) begin
+            for (int j = 0; j < OFFSETS; j++) insn_state[ftq][j] = INSN_NONE;
+          end
+          block_seen = 1;
+          block_ftq = ftq;
+          uop_count++;
+          insn_state[ftq][offset] = INSN_HELD;
+          insn_order[ftq][offset] = uop_count;
+          uop_received = 1;
+        end
+      end
     end
   end
 
@@ -264,6 +324,16 @@ module br_ifu_checker (
   a_commit_redirect_apart :
   assert property (@(posedge clk) disable iff (rst)
       !(s_commit_valid && s_redirect_valid && s_commit_ftq == s_redirect_ftq))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  // A redirect names an instruction the back end holds. The redirect after
+  // reset names nothing and is exempt.
+  a_redirect_not_removed :
+  assert property (@(posedge clk) disable iff (rst) s_redirect_valid |-> redirect_state != INSN_REMOVED)
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  a_redirect_received :
+  assert property (@(posedge clk) disable iff (rst) s_redirect_valid && uop_received |-> redirect_state != INSN_NONE)
   else br_sva_pkg::fail($sformatf("%m"));
 
   // Flush
