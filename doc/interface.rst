@@ -47,6 +47,9 @@ Signal                 Dir   Width   Meaning
 ====================== ===== ======= ==========================================
 m_uop_valid            out   8       Lane valid. Lanes fill from lane 0 with
                                      no hole; lane i is older than lane i+1.
+                                     Forced low while s_redirect_valid is
+                                     high, through a combinational path from
+                                     input to output.
 m_uop_data             out   8x64    Micro-op, lane i in bits [64i+63:64i].
 m_uop_ftq              out   8x5     FTQ index of the block holding the
                                      instruction's start.
@@ -60,6 +63,11 @@ A beat transfers when ``m_uop_ready`` is high and ``m_uop_valid[0]`` is high.
 While ready is low the valid lanes and their contents stay unchanged, except
 that a redirect withdraws them in the cycle it is received.
 Lanes never shrink while stalled, but more lanes may become valid.
+
+Because a redirect withdraws the lanes in its own cycle, the integrator must
+time the path from the back end's redirect flop through ``m_uop_valid`` to
+the flops that take the beat. The block's constraints give it the same input
+and output delays as every other port.
 
 A micro-op is offered only after its block and every older block have passed
 the predictor's final stage (P3), so no later override can remove a micro-op
@@ -106,12 +114,39 @@ Code     Cause     keep    Use
 
 A redirect removes every micro-op that is younger than the resolving
 instruction (and the instruction itself when keep is 0), wherever it is inside
-the front end, and the micro-ops offered on ``m_uop`` in the same cycle. The
-back end sends a redirect only for an instruction it has received. No
-micro-op is offered in the cycle of a redirect or in the cycle after it. When
-the target hits either cache, the first micro-op of the new path is written
-into the micro-op queue six cycles after the redirect and offered from the
-seventh.
+the front end, and the micro-ops offered on ``m_uop`` in the same cycle.
+
+The back end sends a redirect only for an instruction that it has received
+and that no earlier redirect has removed. A later redirect may name any older
+instruction, or the same instruction again when the earlier one had keep 1.
+The front end cannot filter a redirect that breaks this rule, because the
+block it names may still be in the queue or its index may already belong to
+a new block. For example, take a redirect for the branch at 0x1008 (offset 4)
+in block N, followed in the next cycle by one for the instruction at 0x1014
+(offset 10), which the first redirect removed. N is still in the queue, so
+the front end would end N a second time, after 0x1014, and fetch from a
+target on a path that the back end has already dropped. The port checker
+flags a redirect for a removed instruction or for one never received. A
+redirect sent before any micro-op has been received since reset names no
+instruction and is exempt.
+
+No micro-op is offered in the cycle of a redirect or in the cycle after it.
+Call the redirect cycle 0. The first micro-op of the new path is written into
+the micro-op queue in cycle 6 at the earliest and offered from cycle 7. That
+takes a target whose first line hits the micro-op cache, or one that hits the
+ITLB and the predicted way of the instruction cache while the decoder path is
+idle and no fill write holds the data macros. A hit in another way is read
+again and adds a cycle, and so does each cycle of a fill write. Nothing is
+fetched while a flush raised with the redirect is in progress.
+
+Verification checks two bounds on the first write into the micro-op queue.
+It comes by cycle 12 when the block goes to the decoder, given an instruction
+cache that accepts a demand read at least every other cycle and returns it
+within four cycles, and by cycle 9 when the target hits the micro-op cache
+and the cache returns its line by cycle 8. These are the bounds of the
+progress proofs, which count from the squash in cycle 1. Simulation has no
+bound on memory latency, so there the checker only requires a write within
+512 cycles of the squash unless another redirect comes first.
 
 Commit
 ~~~~~~
@@ -155,7 +190,10 @@ Flush
 Signal                Dir   Width  Meaning
 ===================== ===== ====== ===========================================
 s_flush_valid         in    1      A flush request. Held until ready.
-s_flush_ready         out   1      The flush completes at this edge.
+s_flush_ready         out   1      The flush completes at this edge. Also
+                                   depends on s_flush_valid and
+                                   s_flush_kind (combinational, input to
+                                   output).
 s_flush_kind          in    2      0 fence.i, 1 sfence.vma, 2 satp write.
 s_flush_va_valid      in    1      sfence.vma names a VA (rs1 != x0).
 s_flush_va            in    48     That VA.
@@ -310,6 +348,11 @@ read is issued for 128 cycles after reset so that such replies drain before
 an ID is used again. The L2 TLB must not answer, after reset, a walk
 requested before it; such a response is ignored. The L2 keeps its own state.
 
+Redirects and commits that are valid while ``rst`` is high are ignored, also
+in the last reset cycle. A flush is not accepted while ``rst`` is high. If
+the back end still holds it valid when reset ends, it is taken as a request
+raised in the first cycle after reset.
+
 After ``rst`` falls the predictor sweeps its arrays to zero for 256 cycles.
 The register port and ``s_probe`` are ready from the first cycle after reset,
 ``s_flush`` from the first cycle with no flush in progress. A redirect received
@@ -431,8 +474,22 @@ FKIND Name           A                              B
 
 The fused micro-op has KIND 2, LAST 1, INSN and RVC of A, FKIND, and FIMM
 equal to bits 31:20 of B's expanded encoding. Its PC is A's PC and its FTQ
-index A's. A fused jalr is not cracked. The back end resolves a fused pair as
-one micro-op: a redirect for it names A's offset.
+index A's. A fused jalr is not cracked.
+
+The back end resolves a fused pair as one instruction, but the redirect and
+the commit describe it differently:
+
+* A redirect names A. ``s_redirect_offset`` and ``s_redirect_rvc`` are A's,
+  while ``s_redirect_type`` and ``s_redirect_taken`` are B's (none and not
+  taken when B is not a jump).
+* The commit describes B. ``s_commit_offset`` and ``s_commit_rvc`` are B's,
+  with B's type, direction and target, because the predictor learns the
+  block end from them. An end recorded on A would never be predicted, since
+  the decoder ignores a taken end inside a pair.
+
+For example, for ``auipc ra`` at 0x1010 and ``jalr ra`` at 0x1014, a
+redirect carries offset 8, RVC 0 and type call, and the commit carries
+offset 10, RVC 0 and type call.
 
 The rule depends only on the committed sequence. The decoder must therefore
 never split a pair that it can see, whatever the decode groups, block
@@ -544,6 +601,10 @@ miss to a set with 8 lines in      the miss waits until one of them retires
 flight                             (fill written, or last beat of a poisoned
                                    or failed line). A demand miss takes the
                                    freed way before any prefetch of the set.
+                                   From the cycle after a demand miss finds
+                                   no room until its next lookup, no prefetch
+                                   of any set takes an MSHR, so an MSHR that
+                                   retires in that time stays free for it.
 two prefetches for one line        the second is dropped
 ================================== ============================================
 
@@ -601,7 +662,10 @@ i   Counter             Counts
 3   UOC_HITS            fetch-time micro-op cache hits
 4   EARLY_WAKES         decoder wakes ahead of a micro-op cache miss
 5   EMPTY_CYCLES        cycles with no valid lane while iq_empty is high
-6   SQ_DIR              back-end redirects, cause DIR
+6   SQ_DIR              back-end redirects, cause DIR. SQ_DIR to
+                        SQ_REPLAY see a redirect two cycles after it
+                        arrives, one cycle later than other events,
+                        because the port is registered first.
 7   SQ_TARGET           cause TARGET
 8   SQ_RET              cause RET
 9   SQ_MISFETCH         cause MISFETCH
