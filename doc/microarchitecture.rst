@@ -99,7 +99,9 @@ cycle 1 removes it like any other.
 The cases where the extra cycle meets other events:
 
 * Latency. A target that hits either cache is written into the micro-op
-  queue in cycle 6 instead of 5 and can be offered in cycle 7.
+  queue in cycle 6 at the earliest, one cycle later than without the
+  register, and can be offered in cycle 7. Every proof bound counted from the
+  squash gains the same cycle at the port.
 * Commit in the cycle after the redirect. The back end may commit block N in
   cycle 1 after a redirect into N in cycle 0. The commit is delayed with the
   redirect, so br_ftq applies the squash in cycle 1 and the commit, which
@@ -109,10 +111,15 @@ The cases where the extra cycle meets other events:
   cycles, which the 24 entries absorb.
 * A second redirect in cycle 1 squashes in cycle 2 and keeps the output
   masked through cycle 2. An older one cuts further back and rewrites its own
-  block. A younger one names an instruction that the first one removed, so
-  its block is no longer live, and br_ftq cuts the whole queue and restarts
-  at its target. Both behave as two redirects in consecutive cycles did
-  before the register.
+  block, as two redirects in consecutive cycles did before the register. A
+  younger one would name an instruction that the first one removed, which
+  the interface rules out and the br_ifu checker flags. We cannot drop it
+  here, because nothing at the port tells it from a live one. In block N it
+  would find N still live and rewrite it again. In a younger block it would
+  find no live entry, and br_ftq would then empty the queue, N and the older
+  blocks waiting for their commits included, and restart at its target. From
+  cycle 3 the indices after N are reused, so a later stale redirect would
+  squash a block of the new path.
 * Predecode correction or P3 override near the redirect. Either may still
   fire in cycle 0 on the wrong path and rewrite a younger block or load the
   correction register. The squash in cycle 1 is older than both, so it wins
@@ -224,10 +231,10 @@ br_ftq (fetch target queue)
 
 Holds the blocks from P1 until commit. Entry fields: start, end_rel, branch
 valid, type, RVC, taken, target, break (the next block starts a new stream:
-a predicted-taken end or a squash), meta, the present bit, first
-uncovered PC, fault tag and not-a-branch (a predecode correction found the
-end). Pointers: tail, fetch, commit, probe, prefetch and final (every block
-older than it has passed P3).
+a predicted-taken end, a back-end redirect or a taken override), meta, the
+present bit, first uncovered PC, fault tag and not-a-branch (a predecode
+correction found the end). Pointers: tail, fetch, commit, probe, prefetch
+and final (every block older than it has passed P3).
 
 The queue is built from five modules. br_ftq holds the pointers, resolves
 the squash sources and registers the predecode correction. br_ftq_store
@@ -335,9 +342,11 @@ end of that branch.
 
 A squash at N sets tail to N+1 and rewrites N: a back-end squash with keep
 ends N after the resolving instruction with that branch's outcome, without
-keep ends N just before it; break is set in both cases. If the fetch pointer
-is past N it moves back to N+1. A late miss wins over a probe result for the
-same block in the same cycle.
+keep ends N just before it. Break is set in both cases, and by an override
+only when it makes the branch taken. A predecode correction clears it,
+because the block after N continues on the sequential path. If the fetch
+pointer is past N it moves back to N+1. A late miss wins over a probe result
+for the same block in the same cycle.
 
 br_sel (dispatch, merge and micro-op queue)
 -------------------------------------------
@@ -364,19 +373,32 @@ Source plan and early wake
 
 The probe result of each block splits its stream between the two paths.
 br_sel_uoc serves a block from where the line chain enters it up to its
-first uncovered PC, and the decoder serves from there to the next break.
-The dispatch follows this plan with the fetch pointer, which is the decoder
-position:
+first uncovered PC, and the decoder serves from there to the next break or
+squash point. The dispatch follows this plan with the fetch pointer, which
+is the decoder position:
 
 * A block is not read before its probe result is in: the probe pointer has
   passed it, or the probe reports it in this cycle. Inside a stretch the
-  decoder already serves (the block before ended without a break and was
-  decoded to its end) the result is not needed, and the block is read whole
-  as before.
+  decoder already serves (the block before ended without a break, no squash
+  has named it since it was enqueued, and it was decoded to its end) the
+  result is not needed, and the block is read whole as before.
 * A present block is skipped without a read, one block per cycle. So is a
   block whose end a squash has moved to or before its first uncovered PC.
 * Any other block is decoded as a new stream from its first uncovered PC X:
   ``fb_stream`` is high, ``fb_start`` is X and the first read is X's window.
+
+The FTQ sets the break bit only for a back-end redirect and a taken
+override, but every squash restarts the probe and the cache path at the
+block after the squash point, so the decoder's stretch must end there too.
+The dispatch keeps a cut flag per FTQ index for this. A squash sets the flag
+of the block it names, the enqueue of that index clears it, and a block with
+its flag set is treated like one with its break bit set. The flag also
+records whether the next block starts a new stream. After a predecode
+correction it does not, because the correction continues on the sequential
+path, so a decoder start in the next block still counts as an early wake.
+For example, when an override that keeps N not taken arrives while the
+decoder is inside N, the decoder stops at N's end and takes its plan for
+the new N+1 from the probe, which restarts its walk there.
 
 The fetch pointer may run ahead of the cache path up to the probe pointer,
 which is the wake: the decoder starts on uncovered code while U3 and U4
@@ -624,7 +646,7 @@ follows the plan of each block.
 The bound checker asserts program order at every queue write with both
 sources live (the expected micro-op, or a younger block once the block is
 done) and progress after a redirect: the queue is written within 512 cycles
-of a back-end redirect unless another redirect comes first. It also counts
+of a back-end squash unless another redirect comes first. It also counts
 cache-to-decoder switches after a redirect and their empty cycles. For U4 it
 asserts at most two lines, a ready to U3 that follows the line count alone,
 lanes that fill from lane 0 also after a cut, an empty stage after a
@@ -634,13 +656,18 @@ The proofs in formal/sel run at small sizes. The merge keeps program order
 with D4 and U4 heads chosen freely by the solver within their in-order rules
 (bounded, depth 14). The dispatch reads every block's windows once and in
 order when the probe plans every block uncovered from its start, as it does
-with the cache off (k-induction). After a back-end redirect, the
+with the cache off (``sel_dispatch``, k-induction). With the cache on
+(``sel_dispatch_cache``) the solver plans each block as the probe may, and
+the dispatch reads only the windows the plan leaves to the decoder, once and
+in order, restarts at the missing PC after a late miss and keeps the older
+reads across a squash. That proof runs with four live blocks and code in the
+first two pages (k-induction, depth 4). After a back-end squash, the
 target's first micro-op is written into the queue within 11 cycles when the
 plan gives the block to the decoder, the instruction cache takes a request
 at least every other cycle and answers within four, and the probe reports
 the block at most one cycle late (``sel_progress``, bounded, depth 18;
 covers show that 11 cycles are reached). When the plan gives the block to
-the cache and a U3 model offers its line 4 to 7 cycles after the redirect,
+the cache and a U3 model offers its line 4 to 7 cycles after the squash,
 U4 and the merge write the first micro-op within 8 cycles, also with a
 wrong-path line and a front-end squash just before the redirect
 (``sel_cache_progress``, bounded, depth 12; covers reach the fastest write
