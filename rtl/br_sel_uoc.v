@@ -15,7 +15,10 @@ module br_sel_uoc (
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
+    // Every squash source ends the stream alike, so the source is not used
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `BR_SQSRC_W-1:0] sq_src,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // FTQ enqueue
     input wire                     enq_valid,
@@ -102,7 +105,6 @@ module br_sel_uoc (
   reg [COPIES*REL_W-1:0] end_rel_reg;
   reg [COPIES-1:0] brk_reg;
   reg [COPIES-1:0] taken_reg;
-  reg [COPIES-1:0] stream_reg;
   reg [COPIES-1:0] present_reg;
   reg [COPIES*HW_W-1:0] uncovered_reg;
 
@@ -126,20 +128,21 @@ module br_sel_uoc (
 
   // A squash rewrites the end of N to just past its kept instruction and
   // marks the break, so lanes past the squash point fall behind a taken end
-  // and no line cut needs to be kept per shadow entry.
+  // and no line cut needs to be kept per shadow entry. The break also makes
+  // N+1 a stream start after a predecode correction, because the probe and
+  // the dispatch restart there after every squash and would leave a present
+  // N+1 to U1.
   always @(posedge clk) begin
     if (enq_fire) begin
       start_reg[tail_idx*VA_W+:VA_W] <= enq_start;
       end_rel_reg[tail_idx*REL_W+:REL_W] <= enq_end_rel;
       brk_reg[tail_idx] <= enq_taken;
       taken_reg[tail_idx] <= enq_taken;
-      stream_reg[tail_idx] <= enq_taken;
     end
     if (sq_valid) begin
       end_rel_reg[sq_idx*REL_W+:REL_W] <= sq_end_rel;
       brk_reg[sq_idx] <= 1'b1;
       taken_reg[sq_idx] <= 1'b0;
-      stream_reg[sq_idx] <= sq_src != `BR_SQSRC_PREDECODE;
     end
   end
 
@@ -203,7 +206,6 @@ module br_sel_uoc (
   );
   wire u1_brk0 = u1_byp0 ? enq_taken : brk_reg[u1_idx0];
   wire u1_brk1 = u1_byp1 ? enq_taken : brk_reg[u1_idx1];
-  wire u1_stream0 = u1_byp0 ? enq_taken : stream_reg[u1_idx0];
   wire u1_known0 = ahead_of(u1_ptr_reg, probe_ptr);
   wire u1_present0 = present_reg[u1_idx0];
   wire [HW_W-1:0] u1_uncovered0 = uncovered_reg[u1_idx0*HW_W+:HW_W];
@@ -270,7 +272,7 @@ module br_sel_uoc (
       // Leave N: the next block is looked at only if it starts a stream
       lm_set        = u1_miss;
       u1_ptr_next   = u1_ptr1;
-      u1_seek_next  = !u1_stream0;
+      u1_seek_next  = !u1_brk0;
       u1_tried_next = 1'b0;
       u1_pc_next    = u1_start1;
       u1_start_next = !u1_ready1;

@@ -12,6 +12,7 @@ module br_sel_uoc_checker (
     input logic                               enq_ready,
     input logic [               `BR_VA_W-1:0] enq_start,
     input logic [              `BR_REL_W-1:0] enq_end_rel,
+    input logic                               enq_taken,
     input logic [          `BR_FTQ_PTR_W-1:0] tail_ptr,
     input logic                               ul_valid,
     input logic                               ud_valid,
@@ -28,7 +29,10 @@ module br_sel_uoc_checker (
     input logic                               sh_push,
     input logic                               sh_full,
     input logic                               head_valid,
-    input logic [                        7:0] head_hw
+    input logic [                        7:0] head_hw,
+    input logic [          `BR_FTQ_PTR_W-1:0] u1_ptr,
+    input logic                               u1_seek,
+    input logic                               stop_pending
 );
 
   localparam int LANES = `BR_LANES;
@@ -55,6 +59,36 @@ module br_sel_uoc_checker (
           {sq_rel, 1'b0} + {sq_keep, 1'b0};
     end
   end
+
+  // Stream starts. The probe and the dispatch start a new stream behind
+  // every taken end and every squash, whatever its source, and the dispatch
+  // then plans that block from the probe result. U1 may seek past a block
+  // only when the block before it has neither, because only then does the
+  // decoder's stretch carry on into it.
+  logic [DEPTH-1:0] break_copy;
+
+  always_ff @(posedge clk) begin
+    if (enq_fire) break_copy[tail_ptr[IDX_W-1:0]] <= enq_taken;
+    if (sq_valid) break_copy[sq_ptr[IDX_W-1:0]] <= 1'b1;
+  end
+
+  function automatic logic [PTR_W-1:0] ptr_inc(logic [PTR_W-1:0] ptr);
+    if (ptr[IDX_W-1:0] == DEPTH - 1) return {~ptr[PTR_W-1], {IDX_W{1'b0}}};
+    return ptr + 1'b1;
+  endfunction
+
+  // A stop moves U1 back to the stopping block, which is not a step
+  a_seek_inside_stretch :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && !$past(
+      stop_pending
+  ) && u1_seek && (u1_ptr == ptr_inc(
+      $past(u1_ptr)
+  )) |-> !break_copy[$past(
+      u1_ptr[IDX_W-1:0]
+  )])
+  else $error("br_sel_uoc: U1 seeks past %h, which starts a stream", $sampled(u1_ptr));
 
   // Lanes fill from 0
   genvar k;
@@ -129,31 +163,35 @@ module br_sel_uoc_checker (
 endmodule
 
 bind br_sel_uoc br_sel_uoc_checker u_br_sel_uoc_checker (
-    .clk        (clk),
-    .rst        (rst),
-    .sq_valid   (sq_valid),
-    .sq_ptr     (sq_ptr),
-    .sq_rel     (sq_rel),
-    .sq_keep    (sq_keep),
-    .enq_valid  (enq_valid),
-    .enq_ready  (enq_ready),
-    .enq_start  (enq_start),
-    .enq_end_rel(enq_end_rel),
-    .tail_ptr   (tail_ptr),
-    .ul_valid   (ul_valid),
-    .ud_valid   (ud_valid),
-    .ud_pc      (ud_pc),
-    .ud_ready   (ud_ready),
-    .ud_flush   (ud_flush),
-    .lm_valid   (lm_valid),
-    .pd_valid   (pd_valid),
-    .pd_ptr     (pd_ptr),
-    .pd_rel     (pd_rel),
-    .u3_valid   (u3_valid),
-    .u3_pc      (u3_pc),
-    .u3_ptr     (u3_ptr),
-    .sh_push    (u_cut.sh_push),
-    .sh_full    (u_cut.sh_valid_reg[$high(u_cut.sh_valid_reg)]),
-    .head_valid (u_cut.head_valid),
-    .head_hw    (u_cut.head_hw)
+    .clk         (clk),
+    .rst         (rst),
+    .sq_valid    (sq_valid),
+    .sq_ptr      (sq_ptr),
+    .sq_rel      (sq_rel),
+    .sq_keep     (sq_keep),
+    .enq_valid   (enq_valid),
+    .enq_ready   (enq_ready),
+    .enq_start   (enq_start),
+    .enq_end_rel (enq_end_rel),
+    .enq_taken   (enq_taken),
+    .tail_ptr    (tail_ptr),
+    .ul_valid    (ul_valid),
+    .ud_valid    (ud_valid),
+    .ud_pc       (ud_pc),
+    .ud_ready    (ud_ready),
+    .ud_flush    (ud_flush),
+    .lm_valid    (lm_valid),
+    .pd_valid    (pd_valid),
+    .pd_ptr      (pd_ptr),
+    .pd_rel      (pd_rel),
+    .u3_valid    (u3_valid),
+    .u3_pc       (u3_pc),
+    .u3_ptr      (u3_ptr),
+    .sh_push     (u_cut.sh_push),
+    .sh_full     (u_cut.sh_valid_reg[$high(u_cut.sh_valid_reg)]),
+    .head_valid  (u_cut.head_valid),
+    .head_hw     (u_cut.head_hw),
+    .u1_ptr      (u1_ptr_reg),
+    .u1_seek     (u1_seek_reg),
+    .stop_pending(stop_pending_reg)
 );
