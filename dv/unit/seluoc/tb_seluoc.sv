@@ -28,6 +28,7 @@ module tb_seluoc;
   int ready_pct = 70;
   int line_pct = 88;
   int squash_rate = 4;  // per thousand cycles, front end
+  int decoder_pd_pct = 40;  // front-end squashes that are decoder corrections
   int backend_rate = 2;  // per thousand cycles
   int evict_rate = 6;  // per thousand cycles
   int jump_pct = 12;
@@ -577,6 +578,8 @@ module tb_seluoc;
   int latency_max;
   int latency_count;
   int squash_wait;
+  longint squash_target;
+  int decoder_corrections;
 
   // The block being enqueued goes into the FTQ model, once
   task automatic record_offer();
@@ -625,17 +628,28 @@ module tb_seluoc;
         // Front-end squash at an instruction of a queued block
         logic [PTR_W-1:0] p = commit;
         int k;
+        int i;
+        bit decoder_pd;
         int steps = $urandom_range(0, live_count() - 1);
         for (int n = 0; n < steps; n++) p = inc(p);
-        k = first_at_or_after(b_start[p[IDX_W-1:0]]);
-        if (k >= 0 && prog[k].pc < b_end[p[IDX_W-1:0]] && !(last_valid && pos(
-                last_ptr
-            ) >= pos(
-                p
-            ))) begin
+        i = p[IDX_W-1:0];
+
+        // The decoder corrects a stale end in the part of a probed block
+        // that it serves, and the stream goes on right after the kept
+        // instruction. U1 may still be short of that part.
+        decoder_pd = pos(p) < pos(probe) && !b_present[i] && $urandom_range(0, 99) < decoder_pd_pct;
+        k = first_at_or_after(decoder_pd ? b_uncovered[i] : b_start[i]);
+        if (decoder_pd && k >= 0 && prog[k].pair == 1) k++;
+
+        if (k >= 0 && prog[k].pc < b_end[i] && !(last_valid && pos(last_ptr) >= pos(p))) begin
           sq_valid = 1'b1;
           sq_ptr   = p;
-          sq_rel   = rel_of(prog[k].pc, b_start[p[IDX_W-1:0]]);
+          sq_rel   = rel_of(prog[k].pc, b_start[i]);
+          if (decoder_pd) begin
+            sq_src = `BR_SQSRC_PREDECODE;
+            squash_target = prog[k].pc + prog[k].len;
+            decoder_corrections++;
+          end
         end
       end
     end
@@ -923,7 +937,8 @@ module tb_seluoc;
     // FTQ
     if (sq_valid) begin
       apply_squash(sq_ptr, sq_rel, sq_keep, sq_backend,
-                   (sq_src == `BR_SQSRC_PREDECODE) ? longint'(pd_target) : random_target(),
+                   (sq_src != `BR_SQSRC_PREDECODE) ?
+                   random_target() : pd_valid ? longint'(pd_target) : squash_target,
                    sq_src == `BR_SQSRC_PREDECODE);
       if (sq_backend) begin
         expected.delete();
@@ -1021,6 +1036,7 @@ module tb_seluoc;
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("line_pct=%d", line_pct));
     void'($value$plusargs("squash_rate=%d", squash_rate));
+    void'($value$plusargs("decoder_pd_pct=%d", decoder_pd_pct));
     void'($value$plusargs("backend_rate=%d", backend_rate));
     void'($value$plusargs("evict_rate=%d", evict_rate));
     void'($value$plusargs("jump_pct=%d", jump_pct));
@@ -1125,8 +1141,9 @@ module tb_seluoc;
     $display(
         "  %0d late misses after %0d evictions, %0d lines replaced after their fetch, %0d filled after their probe,",
         late_misses, evictions, steals, fills);
-    $display("  %0d predecode corrections, %0d resets in traffic, %0d lookups with %0d hits",
-             corrections, resets, lookups, hits);
+    $display(
+        "  %0d predecode corrections from U3 and %0d from the decoder, %0d resets in traffic, %0d lookups with %0d hits",
+        corrections, decoder_corrections, resets, lookups, hits);
     $display("  %0d blocks probed in their enqueue cycle", same_cycle_probes);
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
              latency_max, latency_count);
