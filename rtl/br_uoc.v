@@ -1,7 +1,7 @@
 // Micro-op cache: 32 sets of 8 lines of 8 micro-ops, virtually indexed and
 // tagged, with tags in flops and micro-ops in two data macros. A fetch
 // lookup matches in U1, reads both macros in U2 and offers the line in U3,
-// where two hold registers wait for br_sel. Lines from the fill builder are
+// where three hold registers wait for br_sel. Lines from the fill builder are
 // written when U2 does not read, over the RRIP victim among ordinary lines.
 `include "br_defs.vh"
 
@@ -84,6 +84,7 @@ module br_uoc (
   localparam CNTW = `BR_UOC_COUNT_W;
   localparam LINE_W = `BR_UOC_LINE_W;
   localparam HALF_W = LINE_W / 2;
+  localparam HOLDS = 3;
 
   // Tags
   reg     [    LINES-1:0] valid_reg;
@@ -148,6 +149,7 @@ module br_uoc (
   wire              fn_valid;
   wire [    VW-1:0] fn_pc;
   wire [   PRW-1:0] fn_priv;
+  wire              fill_first;
   wire [  WAYS-1:0] next_match;
   wire [   VBW-1:0] next_match_vb;
 
@@ -235,25 +237,29 @@ module br_uoc (
   assign pp1_vb = pp1_match_vb;
 
   // U1 to U3
-  reg               u2_valid_reg;
-  reg  [    SW-1:0] u2_set_reg;
-  reg  [    WW-1:0] u2_way_reg;
-  reg  [    VW-1:0] u2_pc_reg;
-  reg               out_valid_reg;
-  reg  [    VW-1:0] out_pc_reg;
-  reg  [       1:0] hold_count_reg;
+  reg u2_valid_reg;
+  reg [SW-1:0] u2_set_reg;
+  reg [WW-1:0] u2_way_reg;
+  reg [VW-1:0] u2_pc_reg;
+  reg out_valid_reg;
+  reg [VW-1:0] out_pc_reg;
+  reg [1:0] hold_count_reg;
   // A copy of hold_count_reg != 0. It selects every bit of the U3 line, so
   // it comes straight from a flop to keep the compare off the U3 path.
-  reg               hold_any_reg;
-  reg  [    VW-1:0] hold_pc_reg                                                               [0:1];
-  reg  [  CNTW-1:0] hold_count_uops_reg                                                       [0:1];
-  reg  [LINE_W-1:0] hold_uop_reg                                                              [0:1];
+  reg hold_any_reg;
+  reg [VW-1:0] hold_pc_reg[0:HOLDS-1];
+  reg [CNTW-1:0] hold_count_uops_reg[0:HOLDS-1];
+  reg [LINE_W-1:0] hold_uop_reg[0:HOLDS-1];
   wire [LINE_W-1:0] ram_rdata;
 
-  // Lines in U2 and U3. With at most two of them when U1 takes a line, the
-  // lines ahead of it fit in the hold registers by the time it is read.
-  wire [       1:0] occupancy = {1'b0, u2_valid_reg} + {1'b0, out_valid_reg} + hold_count_reg;
-  assign ul_ready = !rst && (occupancy != 2'd3) && !(hold_count_reg == 2'd2 && (u2_valid_reg || out_valid_reg));
+  // Lines in U2 and U3. With at most two of them when U1 takes a line, every
+  // line fits in the hold registers, so none waits at the macro output.
+  wire [1:0] occupancy = {1'b0, u2_valid_reg} + {1'b0, out_valid_reg} + hold_count_reg;
+  wire lines_room = occupancy != 2'd3;
+
+  // A fill buffer about to overflow takes the macro port first: U1 waits a
+  // cycle, so U2 is idle in the next one.
+  assign ul_ready = !rst && lines_room && !fill_first;
 
   wire ul_take = ul_valid && ul_ready;
   wire hit_take = ul_take && ul_hit;
@@ -285,12 +291,12 @@ module br_uoc (
   wire          ud_take = ud_valid && ud_ready;
 
   // The line at the macro output moves into a hold register unless it
-  // leaves now. It may stay at the output only while the macro is idle.
+  // leaves now. It never stays there, so the macro port is free for a fill
+  // whenever U2 does not read.
   wire          hold_pop = ud_take && hold_any;
   wire          out_direct = ud_take && !hold_any;
   wire    [1:0] hold_left = hold_count_reg - {1'b0, hold_pop};
-  wire          out_move = out_valid_reg && !out_direct && (hold_left != 2'd2);
-  wire          out_stay = out_valid_reg && !out_direct && (hold_left == 2'd2);
+  wire          out_move = out_valid_reg && !out_direct;
   wire    [1:0] hold_count_next = hold_left + {1'b0, out_move};
 
   integer       h;
@@ -302,7 +308,7 @@ module br_uoc (
       hold_any_reg   <= 1'b0;
     end else begin
       u2_valid_reg   <= 1'b0;
-      out_valid_reg  <= u2_valid_reg || out_stay;
+      out_valid_reg  <= u2_valid_reg;
       hold_count_reg <= hold_count_next;
       hold_any_reg   <= hold_count_next != 2'd0;
     end
@@ -316,12 +322,14 @@ module br_uoc (
 
     // Hold registers shift up on a take
     if (hold_pop) begin
-      hold_pc_reg[0]         <= hold_pc_reg[1];
-      hold_count_uops_reg[0] <= hold_count_uops_reg[1];
-      hold_uop_reg[0]        <= hold_uop_reg[1];
+      for (h = 0; h < HOLDS - 1; h = h + 1) begin
+        hold_pc_reg[h]         <= hold_pc_reg[h+1];
+        hold_count_uops_reg[h] <= hold_count_uops_reg[h+1];
+        hold_uop_reg[h]        <= hold_uop_reg[h+1];
+      end
     end
     if (out_move) begin
-      for (h = 0; h < 2; h = h + 1) begin
+      for (h = 0; h < HOLDS; h = h + 1) begin
         if (hold_left == h[1:0]) begin
           hold_pc_reg[h]         <= out_pc_reg;
           hold_count_uops_reg[h] <= out_count;
@@ -355,7 +363,8 @@ module br_uoc (
       .fh_pop       (fh_pop),
       .fn_valid     (fn_valid),
       .fn_pc        (fn_pc),
-      .fn_priv      (fn_priv)
+      .fn_priv      (fn_priv),
+      .fill_first   (fill_first)
   );
 
   // Victim for a fill: an invalid way first, else the ordinary line with the
@@ -450,7 +459,7 @@ module br_uoc (
   wire [RRW-1:0] age_step = victim_score[2] ? {RRW{1'b0}} : (`BR_UOC_RRIP_FAR - victim_score[RRW-1:0]);
 
   // The write needs the macro port, which a U2 read holds
-  wire macro_free = !u2_valid_reg && !(out_valid_reg && (hold_count_reg == 2'd2));
+  wire macro_free = !u2_valid_reg;
   // A probe clears the whole fill buffer, so no line is written in its cycle
   wire fill_we = !rst && prep_ok_reg && fh_valid && enable && !fill_drop && !flush_every && !probe_now &&
       macro_free && victim_ok;

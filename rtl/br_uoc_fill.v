@@ -36,10 +36,11 @@ module br_uoc_fill (
     output wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] fh_uop,
     input  wire                              fh_pop,
 
-    // Entry behind the head
+    // Entry behind the head, and a fill that needs the macro port next
     output wire                  fn_valid,
     output wire [  `BR_VA_W-1:0] fn_pc,
-    output wire [`BR_PRIV_W-1:0] fn_priv
+    output wire [`BR_PRIV_W-1:0] fn_priv,
+    output wire                  fill_first
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -677,6 +678,7 @@ module br_uoc_fill (
       .walk_held_priv   (open_priv_reg),
       .walk_flushed     (lane_flushed),
       .walk_held_flushed(probed(open_low_reg[8:4], probe_valid, probe_line, probe_before)),
+      .walk_busy        (|in_valid_reg),
       .fh_valid         (fh_valid),
       .fh_pc            (fh_pc),
       .fh_priv          (fh_priv),
@@ -685,7 +687,8 @@ module br_uoc_fill (
       .fh_pop           (fh_pop),
       .fn_valid         (fn_valid),
       .fn_pc            (fn_pc),
-      .fn_priv          (fn_priv)
+      .fn_priv          (fn_priv),
+      .fill_first       (fill_first)
   );
 
 endmodule

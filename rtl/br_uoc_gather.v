@@ -34,6 +34,7 @@ module br_uoc_gather (
     input wire [                   `BR_PRIV_W-1:0] walk_held_priv,
     input wire [                `BR_DEC_WIDTH-1:0] walk_flushed,
     input wire                                     walk_held_flushed,
+    input wire                                     walk_busy,
 
     // Fill buffer head and the entry behind it
     output wire                              fh_valid,
@@ -44,7 +45,8 @@ module br_uoc_gather (
     input  wire                              fh_pop,
     output wire                              fn_valid,
     output wire [              `BR_VA_W-1:0] fn_pc,
-    output wire [            `BR_PRIV_W-1:0] fn_priv
+    output wire [            `BR_PRIV_W-1:0] fn_priv,
+    output wire                              fill_first
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -348,13 +350,18 @@ module br_uoc_gather (
   end
 
   assign fh_valid = buf_valid_reg[0];
-  assign fh_pc    = buf_pc_reg[0];
-  assign fh_priv  = buf_priv_reg[0];
-  assign fh_vb    = buf_vb_reg[0];
-  assign fh_uop   = buf_uop_reg[0];
+  assign fh_pc = buf_pc_reg[0];
+  assign fh_priv = buf_priv_reg[0];
+  assign fh_vb = buf_vb_reg[0];
+  assign fh_uop = buf_uop_reg[0];
   assign fn_valid = buf_valid_reg[1];
-  assign fn_pc    = buf_pc_reg[1];
-  assign fn_priv  = buf_priv_reg[1];
+  assign fn_pc = buf_pc_reg[1];
+  assign fn_priv = buf_priv_reg[1];
+
+  // The buffer may overflow in the next cycle: it is full, or it holds two
+  // lines while a beat is walked or gathered. br_uoc then holds U1 for a
+  // cycle so that the head can take the macro port. Registers only.
+  assign fill_first = buf_valid_reg[DEPTH-1] || (buf_valid_reg[DEPTH-2] && (gather_valid_reg || walk_busy));
 
   // Finished lines that never reach the buffer, by reason. Nothing in the
   // design reads these; the testbench counts them.

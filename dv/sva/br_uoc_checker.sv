@@ -35,7 +35,7 @@ module br_uoc_checker (
     input logic [            `BR_UOC_SET_W-1:0] fn_set,
     input logic [`BR_UOC_SETS*`BR_UOC_WAYS-1:0] valid_reg,
     input logic                                 u2_valid_reg,
-    input logic                                 out_stay,
+    input logic                                 out_valid_reg,
     input logic [                          1:0] hold_count_reg,
     input logic                                 hold_any_reg,
     input logic [             `BR_UOC_SETS-1:0] flush_sets,
@@ -63,10 +63,12 @@ module br_uoc_checker (
   ));
   a_u3_count :
   assert property (@(posedge clk) disable iff (rst) ud_valid |-> ud_count != 0 && ud_count <= `BR_UOC_UOPS);
-  a_read_has_room :
-  assert property (@(posedge clk) disable iff (rst) u2_valid_reg |-> !out_stay);
-  a_hold_bound :
-  assert property (@(posedge clk) disable iff (rst) hold_count_reg <= 2'd2);
+  a_line_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      {2'd0, u2_valid_reg} + {2'd0, out_valid_reg} + {1'b0, hold_count_reg} <= 3'd3);
+  a_out_has_room :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid_reg && !(ud_valid && ud_ready) |-> hold_count_reg != 2'd3);
   a_hold_any :
   assert property (@(posedge clk) disable iff (rst) hold_any_reg == (hold_count_reg != 2'd0));
 
@@ -108,7 +110,9 @@ module br_uoc_checker (
       fh_set
   ))));
   c_u3_backpressure :
-  cover property (@(posedge clk) disable iff (rst) hold_count_reg == 2'd2);
+  cover property (@(posedge clk) disable iff (rst) hold_count_reg == 2'd3);
+  c_fill_behind_held_lines :
+  cover property (@(posedge clk) disable iff (rst) fill_we && (hold_count_reg == 2'd3));
 
 endmodule
 

@@ -540,7 +540,7 @@ module tb_uoc;
       fill_set = (m_buffer.size() != 0) ? set_of(m_buffer[0].entry) : 0;
       if (m_buffer.size() != 0 && m_prep_ok) begin
         fill_drop = m_prep_drop || (m_buffer[0].priv != priv);
-        if (!fill_drop && enable && !probe_any && !m_read_now && !(arrived >= 3) && m_prep_first >= 0) begin
+        if (!fill_drop && enable && !probe_any && !m_read_now && m_prep_first >= 0) begin
           fill_way = m_prep_first;
           fill_score = m_prep_first_score;
           do_fill = 1;
@@ -1232,6 +1232,45 @@ module tb_uoc;
     idle(10);
   endtask
 
+  // Full lines keep coming from the builder while U1 asks for a hit in every
+  // cycle. The fill buffer must take the macro port before it overflows.
+  task automatic test_fill_under_reads();
+    logic [47:0] base = 48'h3_0000;
+    logic [47:0] read_pc = 48'h3_1000;
+    int lines = 24;
+    int full_before;
+    int fills_before;
+    int hits_before;
+    stream(read_pc, 4, 0, 1);
+    drive_prog(6);
+    idle(6);
+    check(present(read_pc), "line read during the fills");
+    full_before  = fills_full;
+    fills_before = fills;
+    hits_before  = hits;
+
+    // One stream of 32-bit instructions gives a line of 8 every 32 bytes
+    stream(base, 8 * lines, 0, 1);
+    fork
+      drive_prog(6);
+      begin
+        @(negedge clk);
+        ud_ready = 1;
+        ul_valid = 1;
+        ul_pc = read_pc;
+        repeat (8 * lines / 6 + 12) @(negedge clk);
+        ul_valid = 0;
+      end
+    join
+    idle(8);
+    check(fills_full == full_before, "no line dropped with the fill buffer full under U2 reads");
+    check(fills - fills_before == lines, $sformatf(
+          "%0d of %0d lines written under U2 reads", fills - fills_before, lines));
+    for (int k = 0; k < lines; k++)
+      check(present(base + 48'(k) * 48'h20), $sformatf("line %0d written under U2 reads", k));
+    check(hits > hits_before + lines / 4, "U1 still reads while the fills go in");
+  endtask
+
   // Prioritization, doubling and aging
   task automatic test_prioritize();
     logic [47:0] base = 48'h2_0000;
@@ -1411,6 +1450,8 @@ module tb_uoc;
     $display("%0d: test_fill_meets_lookup done, %0d passed, %0d failed", cycle, passed, failed);
     test_prioritize();
     $display("%0d: test_prioritize done, %0d passed, %0d failed", cycle, passed, failed);
+    test_fill_under_reads();
+    $display("%0d: test_fill_under_reads done, %0d passed, %0d failed", cycle, passed, failed);
     run_random(150);
     ready_pct = 30;
     run_random(100);
