@@ -149,7 +149,8 @@ module br_uoc (
   wire              fn_valid;
   wire [    VW-1:0] fn_pc;
   wire [   PRW-1:0] fn_priv;
-  wire              fill_first;
+  wire              fill_full;
+  wire              fill_near;
   wire [  WAYS-1:0] next_match;
   wire [   VBW-1:0] next_match_vb;
 
@@ -258,8 +259,10 @@ module br_uoc (
   wire lines_room = occupancy != 2'd3;
 
   // A fill buffer about to overflow takes the macro port first: U1 waits a
-  // cycle, so U2 is idle in the next one.
-  assign ul_ready = !rst && lines_room && !fill_first;
+  // cycle, so U2 is idle in the next one. Unless the buffer is full, the
+  // first lookup after U2 and U3 have drained goes ahead, so a redirect to a
+  // hit is not held up.
+  assign ul_ready = !rst && lines_room && !fill_full && !(fill_near && (occupancy != 2'd0));
 
   wire ul_take = ul_valid && ul_ready;
   wire hit_take = ul_take && ul_hit;
@@ -364,7 +367,8 @@ module br_uoc (
       .fn_valid     (fn_valid),
       .fn_pc        (fn_pc),
       .fn_priv      (fn_priv),
-      .fill_first   (fill_first)
+      .fill_full    (fill_full),
+      .fill_near    (fill_near)
   );
 
   // Victim for a fill: an invalid way first, else the ordinary line with the

@@ -36,11 +36,12 @@ module br_uoc_fill (
     output wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] fh_uop,
     input  wire                              fh_pop,
 
-    // Entry behind the head, and a fill that needs the macro port next
+    // Entry behind the head, and how close the buffer is to overflowing
     output wire                  fn_valid,
     output wire [  `BR_VA_W-1:0] fn_pc,
     output wire [`BR_PRIV_W-1:0] fn_priv,
-    output wire                  fill_first
+    output wire                  fill_full,
+    output wire                  fill_near
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -688,7 +689,8 @@ module br_uoc_fill (
       .fn_valid         (fn_valid),
       .fn_pc            (fn_pc),
       .fn_priv          (fn_priv),
-      .fill_first       (fill_first)
+      .fill_full        (fill_full),
+      .fill_near        (fill_near)
   );
 
 endmodule

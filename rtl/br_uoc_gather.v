@@ -46,7 +46,8 @@ module br_uoc_gather (
     output wire                              fn_valid,
     output wire [              `BR_VA_W-1:0] fn_pc,
     output wire [            `BR_PRIV_W-1:0] fn_priv,
-    output wire                              fill_first
+    output wire                              fill_full,
+    output wire                              fill_near
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -361,7 +362,8 @@ module br_uoc_gather (
   // The buffer may overflow in the next cycle: it is full, or it holds two
   // lines while a beat is walked or gathered. br_uoc then holds U1 for a
   // cycle so that the head can take the macro port. Registers only.
-  assign fill_first = buf_valid_reg[DEPTH-1] || (buf_valid_reg[DEPTH-2] && (gather_valid_reg || walk_busy));
+  assign fill_full = buf_valid_reg[DEPTH-1];
+  assign fill_near = buf_valid_reg[DEPTH-2] && (gather_valid_reg || walk_busy);
 
   // Finished lines that never reach the buffer, by reason. Nothing in the
   // design reads these; the testbench counts them.
