@@ -1269,6 +1269,8 @@ module tb_uoc;
     for (int k = 0; k < lines; k++)
       check(present(base + 48'(k) * 48'h20), $sformatf("line %0d written under U2 reads", k));
     check(hits > hits_before + lines / 4, "U1 still reads while the fills go in");
+    $display("fills under reads: %0d lines written, %0d hits taken", fills - fills_before,
+             hits - hits_before);
   endtask
 
   // Prioritization, doubling and aging
