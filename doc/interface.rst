@@ -489,6 +489,11 @@ to the decoder                     are delivered (they are older than the
                                    probe) but never cached; bytes read after
                                    are fetched again
 probe and a fill-builder line      the line is dropped
+micro-op cache fill and a fetch    the lookup is ordered before the fill, so
+lookup of its set in one cycle     a line being replaced is either read whole
+                                   before the write or missed and decoded
+                                   again. A fill buffer about to overflow
+                                   holds fetch lookups for a cycle.
 probe in the same cycle as a       the lookup is ordered before the probe; the
 demand lookup hitting the line     acknowledgement waits until its data read
                                    has finished, which takes one cycle and

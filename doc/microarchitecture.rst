@@ -900,17 +900,19 @@ Fetch lookups
 U1 compares ``ul_pc`` with the eight ways of set ``ul_pc[9:5]`` (valid, tag,
 entry offset and privilege) and drives ``ul_hit`` and ``ul_vb`` straight from
 the tag flops, with a one-hot mux for VB. A hit taken in cycle t reads both
-macros in t+1 (U2) and is offered on ``ud_*`` from t+2 (U3). Two hold
+macros in t+1 (U2) and is offered on ``ud_*`` from t+2 (U3). Three hold
 registers behind the macro output keep lines that br_sel has not taken yet,
 and ``hold_any_reg`` (a flop copy of a nonzero ``hold_count_reg``) picks
-between them and the macro output.
-``ul_ready`` comes from registers only: it is high while U2, the macro
-output and the hold registers together hold at most two lines and the hold
-registers are not both full behind another line. A taken hit therefore
-always finds room by the time it is read, and a lookup never waits between
-match and read. With ``ud_ready`` high the pipeline takes one lookup per
-cycle. ``ud_flush`` drops U2 and U3, while a lookup taken in the same cycle
-is kept.
+between them and the macro output. A line at the macro output that br_sel
+does not take in that cycle always moves into a hold register, so it never
+keeps the macros from a fill.
+``ul_ready`` comes from registers only. It is high while U2, the macro
+output and the hold registers together hold at most two lines, and the fill
+buffer does not claim the macros (see the fill buffer below). A taken hit
+therefore always finds room by the time it is read, and a lookup never
+waits between match and read. With ``ud_ready`` high and no fill waiting,
+the pipeline takes one lookup per cycle. ``ud_flush`` drops U2 and U3, while
+a lookup taken in the same cycle is kept.
 
 The probe ports ``pp0`` and ``pp1`` make the same compare without a data
 read. A probe hit and a taken fetch hit set the line's RRIP to 0 one cycle
@@ -982,19 +984,35 @@ These lines are dropped and never written:
 * a line whose entry is present when it reaches the head of the fill
   buffer, or whose privilege differs from the current one then,
 * a third line finished in one beat, or a line that finds the fill buffer
-  full.
+  full. The buffer only fills up when the builder finishes more than one
+  line per cycle for several cycles, or two lines in one beat just as a new
+  stream starts reading the micro-op cache.
 
 The fill buffer holds three lines, kept in age order. Lines leave from the
 head and the survivors and new lines are packed behind it by one-hot
 selects. A line gets its duplicate check and its victim once, either as the
 head or, in the cycle the head is written or dropped, as the entry behind
-it, and is written in a later cycle in which the macros are idle (no U2
-read and no line parked at the macro output). Fills can therefore go back to
-back. The entry behind the head never takes the head's way, and a line equal
-to the head is dropped as a duplicate. A probe clears the whole buffer and
-the lines gathered in its cycle, whatever their sets, and no line is written
-in that cycle: the probe's set compare then stays off the buffer's wide
-selects, and probes are rare.
+it, and is written in a later cycle in which U2 does not read. Fills can
+therefore go back to back. The entry behind the head never takes the head's
+way, and a line equal to the head is dropped as a duplicate. A probe clears
+the whole buffer and the lines gathered in its cycle, whatever their sets,
+and no line is written in that cycle: the probe's set compare then stays off
+the buffer's wide selects, and probes are rare.
+
+U2 reads come before fills, except when the buffer is about to overflow.
+The gather stage raises ``fill_full`` when the buffer holds three lines and
+``fill_near`` when it holds two while a beat is in the walk or the gather
+stage, both from registers. br_uoc holds ``ul_ready`` low on ``fill_full``,
+and on ``fill_near`` while U2 or U3 hold a line, so U2 is idle in the next
+cycle and the head is written. The first lookup after U2 and U3 have
+drained, such as the target of a redirect, therefore waits only for a full
+buffer, and otherwise a held lookup always has a line ahead of it. A held
+lookup is taken one cycle later and reads the set as it is then, so the
+order of reads and writes in one set does not change. For example, in the
+unit test 24 full lines arrive in 32 beats while br_sel asks for a hit in
+each of 44 cycles: all 24 lines are written and U1 takes 21 lookups. U1
+can wait for several cycles in a row while the decoder keeps finishing
+about a line per cycle.
 
 The gather stage names, for the testbench, the finished lines that never
 reach the buffer: ``lines_finished`` counts the finished lines of a beat,
@@ -1111,42 +1129,42 @@ written, probes of W-1, W and W+1, a probe in the cycle of a lookup,
 waits in the fill buffer, prioritization with doubling and aging, a U1
 lookup of a victim chosen one cycle earlier, which must miss (R3-1), and a U1
 hit on a victim in the cycle of its choice, whose U3 line must be the old
-one. Random traffic with
+one, and full lines arriving while br_sel asks for a hit in every cycle,
+none of which may be dropped for want of room. Random traffic with
 ``ud_ready`` backpressure, ``ud_flush``, probes, full flushes,
 prioritization, privilege changes and ``enable`` low follows, then reset in
 mid-traffic and a lookup and a fill in the first cycles after reset.
-dv/sva/br_uoc_checker.sv holds the U3 handshake, the macro port rule, the
-reset rules, and the victim rules: U2 never reads a way written after its
-U1 match, a written way was invalid since its choice, and the entry behind
-the head never takes the head's way.
+dv/sva/br_uoc_checker.sv holds the U3 handshake, the bound of three lines
+in U2 and U3, room in the hold registers for the line at the macro output,
+the macro port rule, the reset rules, and the victim rules: U2 never reads a
+way written after its U1 match, a written way was invalid since its choice,
+and the entry behind the head never takes the head's way.
 
 ========================================== =================================
 Run                                        Result
 ========================================== =================================
-``make unit-uoc SEED=1``                   143,329 checks passed, 0 failed
-                                           (11,816 lookups, 4,116 hits,
-                                           1,849 fills of which 331 right
-                                           after another, 9 lines that found
-                                           the fill buffer full, 9 lookups
-                                           of a victim chosen one cycle
-                                           earlier)
+``make unit-uoc SEED=1``                   144,060 checks passed, 0 failed
+                                           (11,355 lookups, 4,083 hits,
+                                           1,954 fills of which 452 right
+                                           after another, 1 line that found
+                                           the fill buffer full in random
+                                           traffic, 12 lookups of a victim
+                                           chosen one cycle earlier)
 ``make unit-uoc`` with seeds 3, 5, 7 and 9 0 failed
 ========================================== =================================
 
-``make synth SYNTH_TOP=br_uoc SYNTH_FILE_LIST=rtl/br_uoc.f`` synthesizes the
-unit alone with the project's constraints at the slow corner.
+``make synth SYNTH_TOP=br_uoc`` synthesizes the unit alone with the
+project's constraints at the slow corner.
 
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack at 400 MHz    +191 ps (U1 input to ``cnt_hits``); fill,
-                                victim, gather and cost paths +267 ps or
-                                more
-Cells                           133,046
-Area                            24,152 um2
-Flip-flops                      21,734
+Worst setup slack at 400 MHz    +188 ps (probe input to ``pp1_vb``)
+Cells                           134,276
+Area                            24,423 um2
+Flip-flops                      22,326
 Data macros                     2 fakeram7_256x256 (131,072 bits)
-Storage                         152,806 bits
+Storage                         153,398 bits
 Added tag bits per line         12 of 12
 =============================== ==============================================
 

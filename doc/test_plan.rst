@@ -702,7 +702,11 @@ this table disagree on the list.
      -
    * - br_uoc_checker
      - c_u3_backpressure
-     - U3 holding two lines behind the queue
+     - U3 holding three lines behind the queue
+     -
+   * - br_uoc_checker
+     - c_fill_behind_held_lines
+     - A fill written while three lines wait in U3
      -
    * - br_uopq_checker
      - c_full_beat
