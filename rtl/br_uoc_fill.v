@@ -636,6 +636,15 @@ module br_uoc_fill (
     end
   end
 
+  // A beat in the walk. This copy of any in_valid_reg bit keeps the fill
+  // buffer's look-ahead off the walk's own start signals, which are the
+  // builder's tightest paths.
+  reg walk_busy_reg;
+  always @(posedge clk) begin
+    if (rst || flush_all || !enable) walk_busy_reg <= 1'b0;
+    else walk_busy_reg <= |fbo_valid;
+  end
+
   // Gather stage and fill buffer
   reg [LANES*SRC_W-1:0] walk_src;
   reg [LANES*3-1:0] walk_slot;
@@ -679,7 +688,7 @@ module br_uoc_fill (
       .walk_held_priv   (open_priv_reg),
       .walk_flushed     (lane_flushed),
       .walk_held_flushed(probed(open_low_reg[8:4], probe_valid, probe_line, probe_before)),
-      .walk_busy        (|in_valid_reg),
+      .walk_busy        (walk_busy_reg),
       .fh_valid         (fh_valid),
       .fh_pc            (fh_pc),
       .fh_priv          (fh_priv),
