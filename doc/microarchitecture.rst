@@ -1159,14 +1159,22 @@ project's constraints at the slow corner.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack at 400 MHz    +188 ps (probe input to ``pp1_vb``)
-Cells                           134,276
-Area                            24,423 um2
-Flip-flops                      22,326
+Worst setup slack at 400 MHz    +40 ps (the fill builder's walk, from the
+                                beat register to ``open_end_reg``)
+Cells                           134,075
+Area                            24,398 um2
+Flip-flops                      22,327
 Data macros                     2 fakeram7_256x256 (131,072 bits)
-Storage                         153,398 bits
+Storage                         153,399 bits
 Added tag bits per line         12 of 12
 =============================== ==============================================
+
+The walk from the beat register to the open line's state (``open_end_reg``,
+``open_low_reg`` and ``open_priv_reg``) is the unit's tightest path, and its
+slack moves with the synthesis draw. It has +40 ps in the table above, +49 ps
+with ``SYNTH_SEED=1`` and over +200 ps with ``SYNTH_SEED=2``. In the second
+draw of the whole design (``make synth SYNTH_SEED=1``) 12 of its endpoints
+miss by up to 90 ps.
 
 The unit has not been through the router.
 
