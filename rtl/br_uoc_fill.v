@@ -36,10 +36,12 @@ module br_uoc_fill (
     output wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] fh_uop,
     input  wire                              fh_pop,
 
-    // Entry behind the head
+    // Entry behind the head, and how close the buffer is to overflowing
     output wire                  fn_valid,
     output wire [  `BR_VA_W-1:0] fn_pc,
-    output wire [`BR_PRIV_W-1:0] fn_priv
+    output wire [`BR_PRIV_W-1:0] fn_priv,
+    output wire                  fill_full,
+    output wire                  fill_near
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -623,6 +625,15 @@ module br_uoc_fill (
     end
   end
 
+  // A beat in the walk. This copy of any in_valid_reg bit keeps the fill
+  // buffer's look-ahead off the walk's own start signals, which are the
+  // builder's tightest paths.
+  reg walk_busy_reg;
+  always @(posedge clk) begin
+    if (rst || flush_all || !enable) walk_busy_reg <= 1'b0;
+    else walk_busy_reg <= |fbo_valid;
+  end
+
   // Gather stage and fill buffer
   reg [LANES*SRC_W-1:0] walk_src;
   reg [LANES*3-1:0] walk_slot;
@@ -666,6 +677,7 @@ module br_uoc_fill (
       .walk_held_priv   (open_priv_reg),
       .walk_flushed     (lane_flushed),
       .walk_held_flushed(probed(open_low_reg[8:4], probe_valid, probe_line, probe_before)),
+      .walk_busy        (walk_busy_reg),
       .fh_valid         (fh_valid),
       .fh_pc            (fh_pc),
       .fh_priv          (fh_priv),
@@ -674,7 +686,9 @@ module br_uoc_fill (
       .fh_pop           (fh_pop),
       .fn_valid         (fn_valid),
       .fn_pc            (fn_pc),
-      .fn_priv          (fn_priv)
+      .fn_priv          (fn_priv),
+      .fill_full        (fill_full),
+      .fill_near        (fill_near)
   );
 
 endmodule
