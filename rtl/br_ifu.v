@@ -878,6 +878,7 @@ module br_ifu (
       .sfence_asid      (s_flush_asid),
       .satp_flush_valid (flush_satp),
       .satp_flush_ready (satp_flush_ready),
+      .flush_raised     (s_flush_valid && (s_flush_kind != `BR_FLUSH_FENCEI)),
       .pmp_cfg          (pmp_cfg),
       .pmp_addr         (pmp_addr),
       .pmp_update       (pmp_update)

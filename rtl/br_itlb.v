@@ -63,6 +63,9 @@ module br_itlb #(
     input  wire satp_flush_valid,
     output wire satp_flush_ready,
 
+    // sfence.vma or satp write raised on s_flush and not yet complete
+    input wire flush_raised,
+
     // PMP registers
     input wire [ `BR_PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg,
     input wire [`BR_PMP_ENTRIES*PMP_ADDR_W-1:0] pmp_addr,
@@ -157,6 +160,7 @@ module br_itlb #(
   wire                              sfence_fire = sfence_valid && !rst;
   wire                              satp_fire = satp_flush_valid && !rst;
   wire                              flush = sfence_fire || satp_fire;
+  wire                              flush_window = flush || (flush_raised && !rst);
 
   assign sfence_ready = !rst;
   assign satp_flush_ready = !rst;
@@ -288,7 +292,7 @@ module br_itlb #(
   // Staged walk response
   wire resp_src = resp_src_reg;
   wire resp_owned = resp_valid_reg && out_reg[resp_src];
-  wire resp_live = resp_owned && !drop_reg[resp_src] && !flush;
+  wire resp_live = resp_owned && !drop_reg[resp_src] && !flush_window;
   wire perm_read = resp_perm_reg[`BR_PERM_R];
   wire perm_write = resp_perm_reg[`BR_PERM_W_BIT];
   wire perm_exec = resp_perm_reg[`BR_PERM_X];
@@ -443,7 +447,7 @@ module br_itlb #(
   wire                  req_src = hold_reg ? hold_src_reg : !pend_reg[`BR_WALK_DEMAND];
   wire                  req_accept = m_walk_req_valid && m_walk_req_ready;
   wire [REQUESTERS-1:0] busy = pend_reg | out_reg;
-  wire [REQUESTERS-1:0] walk_start = lookup_walk & ~busy & {REQUESTERS{!rst}};
+  wire [REQUESTERS-1:0] walk_start = lookup_walk & ~busy & {REQUESTERS{!rst && !flush_window}};
   // An idle requester records every lookup, so the CAM result does not reach
   // the payload enables. A held fault is compared before that edge, and the
   // lookup that overwrites its VPN clears it anyway.
@@ -473,9 +477,10 @@ module br_itlb #(
         out_next[r] = 1'b0;
       end
 
-      // A flush drops every walk that exists after this edge, even one that
-      // starts in the flush cycle with the old ASID
-      if (flush) begin
+      // Our satp lags the port by a cycle, and the L2 TLB walks with the port's
+      // from the raise on. So we start no walk until the flush completes, and
+      // drop every walk in flight at the raise, even one answered in that cycle.
+      if (flush_window) begin
         drop_next[r] = pend_next[r] || out_next[r];
       end else if (resp_owned && (resp_src == r[0])) begin
         drop_next[r] = 1'b0;
@@ -484,7 +489,7 @@ module br_itlb #(
       // The fault answers only the requester's next lookup
       if (fault_set && (resp_src == r[0])) begin
         fault_valid_next[r] = 1'b1;
-      end else if (flush || lookup_valid[r]) begin
+      end else if (flush_window || lookup_valid[r]) begin
         fault_valid_next[r] = 1'b0;
       end else begin
         fault_valid_next[r] = fault_valid_reg[r];

@@ -29,6 +29,8 @@ module br_itlb_checker #(
     input logic pmp_update,
     input logic satp_flush_ready,
     input logic flush,
+    input logic flush_raised,
+    input logic flush_window,
 
     input logic [           ENTRIES-1:0] dl_match,
     input logic [           ENTRIES-1:0] pl_match,
@@ -106,7 +108,7 @@ module br_itlb_checker #(
   // A miss with no walk of its own starts one
   a_miss_walks_demand :
   assert property (@(posedge clk) disable iff (rst)
-    lookup_walk[0] && !pend_reg[0] && !out_reg[0] |=> pend_reg[0])
+    lookup_walk[0] && !pend_reg[0] && !out_reg[0] && !flush_window |=> pend_reg[0])
   else begin
     failures++;
     $error("a_miss_walks_demand");
@@ -114,7 +116,7 @@ module br_itlb_checker #(
 
   a_miss_walks_prefetch :
   assert property (@(posedge clk) disable iff (rst)
-    lookup_walk[1] && !pend_reg[1] && !out_reg[1] |=> pend_reg[1])
+    lookup_walk[1] && !pend_reg[1] && !out_reg[1] && !flush_window |=> pend_reg[1])
   else begin
     failures++;
     $error("a_miss_walks_prefetch");
@@ -158,10 +160,46 @@ module br_itlb_checker #(
   end
 
   a_no_fill_on_flush :
-  assert property (@(posedge clk) disable iff (rst) flush |-> !fill && !fault_set)
+  assert property (@(posedge clk) disable iff (rst) flush_window |-> !fill && !fault_set)
   else begin
     failures++;
     $error("a_no_fill_on_flush");
+  end
+
+  // No walk starts from the raise of a flush until it completes
+  a_no_walk_in_flush :
+  assert property (@(posedge clk) disable iff (rst) flush_window |=> (pend_reg & ~$past(pend_reg)) == 2'b00)
+  else begin
+    failures++;
+    $error("a_no_walk_in_flush");
+  end
+
+  // Walks in flight at a raise, followed from the ports and pend_reg. Their
+  // responses must fill nothing and set no fault, two cycles after arrival.
+  logic [1:0] stale;
+  logic [1:0] stale_now;
+  logic       stale_arrive;
+  logic       stale_resp;
+  assign stale_now = stale | ({2{flush_raised || flush}} & (pend_reg | outstanding));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stale        <= 2'b00;
+      stale_arrive <= 1'b0;
+      stale_resp   <= 1'b0;
+    end else begin
+      stale <= stale_now;
+      if (s_walk_resp_valid) stale[s_walk_resp_src] <= 1'b0;
+      stale_arrive <= s_walk_resp_valid && stale_now[s_walk_resp_src];
+      stale_resp   <= stale_arrive;
+    end
+  end
+
+  a_drop_in_flight :
+  assert property (@(posedge clk) disable iff (rst) stale_resp |-> !fill && !fault_set)
+  else begin
+    failures++;
+    $error("a_drop_in_flight");
   end
 
   a_pmp_update_clears :

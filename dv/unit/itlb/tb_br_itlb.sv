@@ -69,6 +69,7 @@ module tb_br_itlb;
   logic [             15:0] sfence_asid = '0;
   logic                     satp_flush_valid = 1'b0;
   logic                     satp_flush_ready;
+  logic                     flush_raised = 1'b0;
   logic [ 16*PMP_CFG_W-1:0] pmp_cfg = '0;
   logic [16*PMP_ADDR_W-1:0] pmp_addr = '0;
   logic                     pmp_update = 1'b0;
@@ -108,6 +109,7 @@ module tb_br_itlb;
       .sfence_asid      (sfence_asid),
       .satp_flush_valid (satp_flush_valid),
       .satp_flush_ready (satp_flush_ready),
+      .flush_raised     (flush_raised),
       .pmp_cfg          (pmp_cfg),
       .pmp_addr         (pmp_addr),
       .pmp_update       (pmp_update)
@@ -433,16 +435,19 @@ module tb_br_itlb;
     @(negedge clk);
     satp = {mode, asid, 44'h123};
     satp_flush_valid = 1'b1;
+    flush_raised = 1'b1;
     @(posedge clk);
     while (!satp_flush_ready) @(posedge clk);
     #0.5;
     satp_flush_valid = 1'b0;
+    flush_raised = 1'b0;
   endtask
 
   task automatic sfence(input bit va_valid, input logic [47:0] va, input bit asid_valid,
                         input logic [15:0] asid);
     @(negedge clk);
     sfence_valid = 1'b1;
+    flush_raised = 1'b1;
     sfence_va_valid = va_valid;
     sfence_va = va;
     sfence_asid_valid = asid_valid;
@@ -451,6 +456,7 @@ module tb_br_itlb;
     while (!sfence_ready) @(posedge clk);
     #0.5;
     sfence_valid = 1'b0;
+    flush_raised = 1'b0;
   endtask
 
   // PMP registers change at an edge with pmp_update high in the cycle before
@@ -830,6 +836,99 @@ module tb_br_itlb;
           !timed_out && got_fault == F_NONE && got_ppn == 32'h2_5555 && walk_count[0] == walks_before[0] + 2,
           $sformatf(
           "walk answer with sfence: ppn %h after %0d walks",
+          got_ppn,
+          walk_count[0] - walks_before[0]
+          ));
+    end
+
+    // The flush is raised at the port a cycle before it and the new satp
+    // reach the ITLB, as in br_ifu, and here it is accepted six cycles late
+    $display("test: raised flush");
+    begin
+      bit early_walk;
+      sfence(0, 0, 0, 0);
+      write_satp(SV48, 16'd22);
+      map(16'd22, 1, 36'h0_0003_0000, 2'd0, 32'h3_2222, P_RX);
+      map(16'd23, 1, 36'h0_0003_0000, 2'd0, 32'h3_3333, P_RX);
+      ready_pct = 100;
+      walker_hold = 1'b1;
+
+      // Raise cycle, with a prefetch miss
+      @(negedge clk);
+      flush_raised = 1'b1;
+      pl_valid = 1'b1;
+      pl_vpn = 36'h0_0003_0000;
+
+      // satp reaches the ITLB
+      @(negedge clk);
+      pl_valid = 1'b0;
+      satp = {SV48, 16'd23, 44'h123};
+      early_walk = m_walk_req_valid;
+
+      // An L2 TLB walking with the new satp answers
+      @(negedge clk);
+      if (walks[1].busy) begin
+        s_walk_resp_valid = 1'b1;
+        s_walk_resp_src = 1'b1;
+        s_walk_resp_ppn = 32'h3_3333;
+        s_walk_resp_level = 2'd0;
+        s_walk_resp_perm = P_RX;
+        s_walk_resp_pf = 1'b0;
+        s_walk_resp_af = 1'b0;
+      end
+
+      // Late acceptance
+      repeat (4) @(negedge clk);
+      satp_flush_valid = 1'b1;
+      @(negedge clk);
+      satp_flush_valid = 1'b0;
+      flush_raised = 1'b0;
+      walker_hold = 1'b0;
+      ready_pct = 70;
+      check(!early_walk, "raised satp flush: a walk started in the raise cycle");
+      probe(PREFETCH, 36'h0_0003_0000, "raised satp flush, new ASID");
+      write_satp(SV48, 16'd22);
+      probe(PREFETCH, 36'h0_0003_0000, "raised satp flush, old ASID again");
+    end
+
+    // A walk answered in the raise cycle of an sfence.vma fills nothing, and
+    // the lookup walks again once the flush is done
+    begin
+      logic [31:0] got_ppn;
+      logic [ 1:0] got_fault;
+      bit          timed_out;
+      sfence(0, 0, 0, 0);
+      map(16'd22, 1, 36'h0_0003_1000, 2'd0, 32'h3_5555, P_RX);
+      walker_hold  = 1'b1;
+      walks_before = walk_count;
+      fork
+        lookup(DEMAND, 36'h0_0003_1000, got_ppn, got_fault, timed_out);
+        begin
+          while (!walks[0].busy) @(posedge clk);
+          map(16'd22, 1, 36'h0_0003_1000, 2'd0, 32'h3_6666, P_RX);
+          @(negedge clk);
+          flush_raised = 1'b1;
+          s_walk_resp_valid = 1'b1;
+          s_walk_resp_src = 1'b0;
+          s_walk_resp_ppn = 32'h3_5555;
+          s_walk_resp_level = 2'd0;
+          s_walk_resp_perm = P_RX;
+          s_walk_resp_pf = 1'b0;
+          s_walk_resp_af = 1'b0;
+          repeat (5) @(negedge clk);
+          sfence_valid = 1'b1;
+          sfence_va_valid = 1'b0;
+          sfence_asid_valid = 1'b0;
+          @(negedge clk);
+          sfence_valid = 1'b0;
+          flush_raised = 1'b0;
+          walker_hold  = 1'b0;
+        end
+      join
+      check(
+          !timed_out && got_fault == F_NONE && got_ppn == 32'h3_6666 && walk_count[0] == walks_before[0] + 2,
+          $sformatf(
+          "walk answered in the sfence raise cycle: ppn %h after %0d walks",
           got_ppn,
           walk_count[0] - walks_before[0]
           ));
