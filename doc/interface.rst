@@ -239,7 +239,7 @@ Signal               Dir   Width  Meaning
 m_walk_req_valid     out   1      A walk request. Held until ready.
 m_walk_req_ready     in    1
 m_walk_req_vpn       out   36     VA[47:12].
-m_walk_req_asid      out   16     satp.ASID at the time of the request.
+m_walk_req_asid      out   16     ASID of the translation (see below).
 m_walk_req_src       out   1      0 demand, 1 prefetch. At most one
                                   outstanding walk per requester.
 s_walk_resp_valid    in    1      A walk response, in any order.
@@ -255,14 +255,38 @@ The L2 TLB returns the leaf as it found it. The ITLB applies the checks of
 the privileged specification for an instruction fetch: X must be set, U must
 be set in U-mode and clear in S-mode, and A must be set (the front end never
 sets A). A failed check or a response with ``pf`` gives an instruction page
-fault, ``af`` an instruction access fault. A response that arrives after an
-sfence.vma or a satp write that was accepted while the walk was outstanding is
-dropped, and the lookup is retried; the next walk for that requester waits
-for the dropped one's response. Faulting translations are not kept in the
-ITLB: the fault is handed to the lookup that asked for it, and a later fetch
-of the page walks again. A leaf with W set and R clear, a misaligned
+fault, ``af`` an instruction access fault. Faulting translations are not kept
+in the ITLB: the fault is handed to the lookup that asked for it, and a later
+fetch of the page walks again. A leaf with W set and R clear, a misaligned
 superpage, or a 512G leaf under Sv39 gives a page fault, and when both ``af``
 and ``pf`` are set the access fault wins.
+
+The ITLB translates with ``satp`` as it was in the cycle before, because the
+port passes a register stage, and a walk request carries the ASID of that
+registered value in the cycle of the lookup that started it. The L2 TLB walks
+with the ``satp`` that is current at the port in the cycle in which it
+accepts the request.
+
+A satp write or an sfence.vma is seen on ``s_flush_valid`` from the cycle in
+which it is raised. From that cycle through the cycle in which the flush
+completes, the ITLB starts no walk, installs no translation and records no
+fault. The response of every walk requested before the raise is dropped,
+whenever it arrives, and also when it arrives in the raise cycle itself. A
+response that arrived in the two cycles before the raise is dropped too,
+because it has not been installed yet. A dropped response answers no lookup,
+the lookup walks again once the flush has completed, and the next walk of that
+requester waits for the dropped one's response.
+
+Hence every request first offered after the cycle in which ``satp`` changes
+carries the ASID of the new value, and the L2 TLB walks it with that value. A
+request first offered in or before that cycle stays offered until ready, as
+the handshake requires, and may be accepted and walked under the new
+``satp``. It was requested before the raise, so its response is dropped.
+
+For example, a satp write from ASID 1 to ASID 2 is raised in cycle 0 and
+completes at the end of cycle 3. A prefetch lookup that misses in cycle 0
+starts no walk. A demand walk requested in cycle -5 with ASID 1 and answered
+in cycle 2 is dropped. Both lookups walk again from cycle 4, with ASID 2.
 
 Privilege and satp
 ~~~~~~~~~~~~~~~~~~
