@@ -38,8 +38,11 @@ module tb_l2_tlb (
   bit busy[2];
   longint walks_done;
   longint walk_faults;
-  bit [63:0] request_satp;
   bit request_waiting;
+  longint request_first;
+  bit [63:0] satp_seen;
+  longint satp_changed;
+  longint walks_stale;
 
   function automatic void accept_walk();
     walk_t w;
@@ -48,14 +51,27 @@ module tb_l2_tlb (
     seen = $sformatf("src %0d vpn %h asid %h", m_walk_req_src, m_walk_req_vpn, m_walk_req_asid);
     board.check(!busy[m_walk_req_src], "second walk from one requester", "one outstanding per requester",
                 seen);
-    board.check(m_walk_req_asid == request_satp[59:44], "walk ASID is not satp.ASID", $sformatf(
-                "asid %h", request_satp[59:44]), seen);
-    board.check(request_satp[63:60] == 4'd8 || request_satp[63:60] == 4'd9, "walk with translation off",
-                "satp mode Sv39 or Sv48", $sformatf("satp %h", request_satp));
     busy[m_walk_req_src] = 1;
     w = '0;
     w.src = m_walk_req_src;
-    page_walk(request_satp, m_walk_req_vpn, ppn, w.level, w.perm, w.pf, w.af);
+
+    // We walk with the satp of the accepting cycle. A request already offered
+    // when satp changed belongs to the old space, and the front end must drop
+    // its answer, so it is walked with the new satp all the same and only
+    // counted. Any later request must carry the ASID it is walked with.
+    if (request_first > satp_changed) begin
+      board.check(m_walk_req_asid == satp[59:44], "walk ASID is not satp.ASID", $sformatf(
+                  "asid %h", satp[59:44]), seen);
+      board.check(satp[63:60] == 4'd8 || satp[63:60] == 4'd9, "walk with translation off",
+                  "satp mode Sv39 or Sv48", $sformatf("satp %h", satp));
+    end else begin
+      walks_stale++;
+    end
+    if (satp[63:60] == 4'd8 || satp[63:60] == 4'd9) begin
+      page_walk(satp, m_walk_req_vpn, ppn, w.level, w.perm, w.pf, w.af);
+    end else begin
+      w.pf = 1;
+    end
     w.ppn = ppn[31:0];
     if (w.pf || w.af) begin
       w.ppn   = 0;
@@ -75,6 +91,8 @@ module tb_l2_tlb (
       busy[0] = 0;
       busy[1] = 0;
       request_waiting = 0;
+      satp_seen = satp;
+      satp_changed = cycle;
       m_walk_req_ready <= 0;
       s_walk_resp_valid <= 0;
       s_walk_resp_src <= 0;
@@ -84,8 +102,11 @@ module tb_l2_tlb (
       s_walk_resp_pf <= 0;
       s_walk_resp_af <= 0;
     end else begin
-      // satp as the requester saw it when the request was raised
-      if (m_walk_req_valid && !request_waiting) request_satp = satp;
+      if (satp != satp_seen) begin
+        satp_seen = satp;
+        satp_changed = cycle;
+      end
+      if (m_walk_req_valid && !request_waiting) request_first = cycle;
       request_waiting = m_walk_req_valid && !m_walk_req_ready;
       if (m_walk_req_valid && m_walk_req_ready) accept_walk();
       m_walk_req_ready  <= rng.percent(knob_walk_ready);
@@ -115,5 +136,7 @@ module tb_l2_tlb (
       end
     end
   end
+
+  final $display("  walks offered before a satp change and walked after it %0d", walks_stale);
 
 endmodule
