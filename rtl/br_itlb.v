@@ -480,8 +480,10 @@ module br_itlb #(
       // Our satp lags the port by a cycle, and the L2 TLB walks with the port's
       // from the raise on. So we start no walk until the flush completes, and
       // drop every walk in flight at the raise, even one answered in that cycle.
+      // No walk starts in the window, so pend_reg stands in for pend_next and
+      // keeps the lookup CAM off this path.
       if (flush_window) begin
-        drop_next[r] = pend_next[r] || out_next[r];
+        drop_next[r] = pend_reg[r] || out_next[r];
       end else if (resp_owned && (resp_src == r[0])) begin
         drop_next[r] = 1'b0;
       end
