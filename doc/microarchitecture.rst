@@ -85,9 +85,9 @@ flush_seen_reg       s_flush_valid    Flush routing to br_icache, br_itlb,
                                       br_uoc and br_pfe
 ==================== ================ ===========================================
 
-The micro-op output is the only logic that still looks at the port. Say the
-redirect arrives in cycle 0. The back end drops whatever is offered in cycle
-0, and in cycle 1 the micro-op queue still holds the squashed path, because
+Only the micro-op output and the ITLB's ``flush_raised`` still look at the
+ports. Say the redirect arrives in cycle 0. The back end drops whatever is
+offered in cycle 0, and in cycle 1 the micro-op queue still holds the squashed path, because
 the registered squash empties it only at the end of cycle 1. br_ifu masks
 ``m_uop_valid`` in both cycles and holds the queue's ready low, so nothing
 is popped, nothing reaches br_ftq_pair or br_crit as delivered, and
@@ -721,8 +721,12 @@ dl_fault / pl_fault     out   2      BR_FAULT_* (valid with hit).
 ======================= ===== ====== ==========================================
 
 A lookup that misses starts a walk for its requester (one outstanding each)
-and is repeated by the cache until it hits. PMP entries come from the register
-block as ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``, as written. br_pmp applies
+and is repeated by the cache until it hits. br_ifu also drives ``flush_raised``
+straight from ``s_flush_valid`` for an sfence.vma or a satp write. The ITLB
+starts no walk and installs nothing while it is high, because a walk started
+in the raise cycle would carry the ASID of the registered satp, which is
+already stale at the port. PMP entries come from the register block as
+``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``, as written. br_pmp applies
 the 4 KiB grain itself: TOR compares pmpaddr bits 41:10, NAPOT takes bits 8:0
 as ones, and A = NA4 (which the register block never stores) is taken as
 NAPOT, so a region is always whole pages and the per-page check is exact.
