@@ -881,6 +881,12 @@ this table disagree on the list.
      - c_pd_fire_squashed
      - An older squash on the bus while a correction is held
      -
+   * - br_dec_checker
+     - c_pd_again
+     - A block corrected after its earlier correction was dropped on the port
+     - Needs a back-end redirect in the cycle a correction reaches the port,
+       which pd_stretch meets at seed 4 and the coverage run at seed 1 may
+       not.
    * - br_icache_checker
      - c_victim_masked
      - A fill victim chosen away from ways other lines in flight hold

@@ -12,6 +12,7 @@ module br_dec_checker #(
     input logic                     sq_valid,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
     input logic [    `BR_REL_W-1:0] sq_rel,
+    input logic                     sq_keep,
     input logic                     sq_backend,
     input logic                     late_sq_valid,
     input logic                     late_sq_backend,
@@ -22,9 +23,11 @@ module br_dec_checker #(
     input logic [        LANES-1:0] d1_is32,
     input logic [    (LANES+1)*5-1:0] d1_start,
 
-    input logic       fb_push,
-    input logic [3:0] fb_space,
-    input logic       dm_resp_valid,
+    input logic                     fb_push,
+    input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
+    input logic                     fb_drop,
+    input logic [              3:0] fb_space,
+    input logic                     dm_resp_valid,
 
     input logic [              LANES-1:0] d4_valid,
     input logic [    LANES*`BR_UOP_W-1:0] d4_uop,
@@ -44,6 +47,8 @@ module br_dec_checker #(
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  `include "br_func.vh"
 
   // D4 holds its lanes until they are taken or squashed
   property p_d4_hold;
@@ -149,15 +154,43 @@ module br_dec_checker #(
   assert property (sq_valid || late_sq_valid |=> !pd_valid)
   else br_sva_pkg::fail($sformatf("%m"), "predecode correction loaded while a squash was applied");
 
-  // Predecode correction: a one-cycle request, at most once per block
-  logic                     pd_seen;
+  // Predecode correction: a one-cycle request, at most once per block.
+  // The FTQ drops a correction whose instruction the squash of the same
+  // cycle removes, and a back-end redirect at the corrected instruction
+  // drops it too. We count only the corrections it takes, because D1 finds
+  // the same false end again on the block enqueued after such a squash.
+  logic pd_seen;
   logic [`BR_FTQ_PTR_W-1:0] pd_seen_ptr;
+  logic [`BR_REL_W-1:0] pd_seen_rel;
+  wire pd_dropped = sq_valid && br_squashed(pd_ptr, pd_rel, sq_ptr, sq_rel, sq_keep && !sq_backend);
+  wire pd_taken = pd_valid && !pd_dropped;
+
+  // The corrected block leaves with any squash that removes its
+  // instruction. A push of an older block also ends it, because the
+  // pointer only looks older once the queue has wrapped past the block.
+  wire seen_squashed = sq_valid && br_squashed(
+      pd_seen_ptr, pd_seen_rel, sq_ptr, sq_rel, sq_keep && !sq_backend
+  );
+  wire seen_passed = fb_push && !fb_drop && br_ptr_older(fb_ptr, pd_seen_ptr);
+
   always_ff @(posedge clk) begin
     if (rst) pd_seen <= 1'b0;
-    else if (pd_valid) begin
+    else if (pd_taken) begin
       pd_seen     <= 1'b1;
       pd_seen_ptr <= pd_ptr;
-    end else if (sq_valid && (sq_backend || (sq_ptr != pd_seen_ptr))) pd_seen <= 1'b0;
+      pd_seen_rel <= pd_rel;
+    end else if (seen_squashed || seen_passed) pd_seen <= 1'b0;
+  end
+
+  // Last correction dropped on the port, for the cover of its repeat
+  logic pd_lost;
+  logic [`BR_FTQ_PTR_W-1:0] pd_lost_ptr;
+  always_ff @(posedge clk) begin
+    if (rst) pd_lost <= 1'b0;
+    else if (pd_valid && pd_dropped) begin
+      pd_lost     <= 1'b1;
+      pd_lost_ptr <= pd_ptr;
+    end else if (pd_taken) pd_lost <= 1'b0;
   end
 
   a_pd_pulse :
@@ -205,6 +238,8 @@ module br_dec_checker #(
   cover property (sq_valid && d1_pd_load);
   c_pd_fire_squashed :
   cover property (pd_valid && sq_valid && (sq_backend || (sq_ptr != pd_ptr) || (sq_rel != pd_rel)));
+  c_pd_again :
+  cover property (pd_taken && pd_lost && (pd_lost_ptr == pd_ptr));
 
 endmodule
 
@@ -214,6 +249,7 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .sq_valid     (sq_valid),
     .sq_ptr       (sq_ptr),
     .sq_rel       (sq_rel),
+    .sq_keep      (sq_keep),
     .sq_backend   (sq_backend),
     .late_sq_valid  (late_sq_valid_reg),
     .late_sq_backend(late_sq_backend_reg),
@@ -232,6 +268,8 @@ bind br_dec br_dec_checker u_br_dec_checker (
       u_align.u_view.st[0]
     }),
     .fb_push      (fb_push),
+    .fb_ptr       (fb_ptr),
+    .fb_drop      (fb_drop),
     .fb_space     (fb_space),
     .dm_resp_valid(dm_resp_valid),
     .d4_valid     (d4_valid),
