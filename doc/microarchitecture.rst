@@ -1437,6 +1437,19 @@ again behind a younger squash. In the cycle the correction is on the bus the
 FTQ resolves it against a back-end redirect or an override by age, and the
 register holds it for that cycle only, so an older squash always wins over it.
 
+A correction that reaches the FTQ's port in the cycle of an older squash is
+dropped there (see br_ftq), and D1 raises it again when it reaches the same
+false end on the path behind the squash, often in a block enqueued again at
+the same index. In pd_stretch, for example, a back-end redirect at block 34
+to 0x1410 meets the correction of block 35 (the add at 0x143C) on the port,
+and the block 35 enqueued after it is corrected four cycles later. The
+decoder checker therefore counts a correction only when the squash of its
+cycle neither removes its instruction nor is a back-end redirect at that
+instruction. It forgets the correction when a squash removes the corrected
+instruction or a descriptor of an older block is pushed, which happens once
+the index has wrapped. A second correction of that index in between is an
+error.
+
 br_sel
 ~~~~~~
 
