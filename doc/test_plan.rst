@@ -884,9 +884,9 @@ this table disagree on the list.
    * - br_dec_checker
      - c_pd_again
      - A block corrected after its earlier correction was dropped on the port
-     - Needs a back-end redirect in the cycle a correction reaches the port,
-       which pd_stretch meets at seed 4 and the coverage run at seed 1 may
-       not.
+     - Needs a back-end redirect in the cycle a correction reaches the port.
+       pd_stretch meets it at seed 4 (prog_pd_stretch_s4), but not at seed 1
+       in the simulator, which is the seed of the coverage run.
    * - br_icache_checker
      - c_victim_masked
      - A fill victim chosen away from ways other lines in flight hold
