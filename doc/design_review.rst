@@ -278,3 +278,104 @@ time. One reviewer had the requirements and the changed plan.
        30 to 250 cycles under traffic, 40% of the flips in a redirect cycle.
        Dispatch proof sel_dispatch_cache, where the solver plans every block
        freely: the decoder reads only what the recorded plan leaves it.
+
+Fourth review
+-------------
+
+The fourth review took the requirements, the plan and the specification
+after four changes: the register stage on the back end's redirect, commit,
+privilege and satp ports, the limit of one line in flight per way of an
+instruction cache set, the BRVC bit of fused micro-ops, and the fill buffer's
+priority over fetch lookups. Rows RV-5 to RV-10 were errors in the documents
+only, so they are fixed in the text and have no test of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-1
+     - Two redirects in consecutive cycles, the younger one second, such as
+       (N, rel 4) and then (N, rel 10). The second names an instruction the
+       first removed, and with the port register both reach the FTQ, which
+       rewrites N a second time or empties the whole queue.
+     - major
+     - The interface states that the back end never sends a redirect for an
+       instruction that an earlier redirect removed. The port checker flags
+       one from the ports alone (a_redirect_not_removed,
+       a_redirect_received).
+     - Every program runs the port checker, and none has fired it. A
+       standalone run of the checker with ten legal and illegal sequences
+       was made once and is not kept.
+   * - RV-2
+     - A satp write from ASID A to B arrives with its redirect. A walk
+       raised in that cycle still carries A, the L2 TLB walks B's table, and
+       the response lands before the flush is accepted. The ITLB keeps
+       {A, X to B's page}, and a later switch back to A fetches B's code.
+       sfence.vma has the same gap.
+     - critical
+     - From the cycle a satp or sfence.vma flush is raised until it is
+       accepted, the ITLB starts no walk and drops the response of every
+       walk in flight at the raise. The interface states which ASID a
+       request carries and which satp the L2 TLB walks with, and the L2 TLB
+       model checks it.
+     - Program satp_walks (60 satp writes with walks of 20 to 110 cycles in
+       flight), which fails on the earlier RTL, and the ITLB unit test's
+       raised-flush case with a late acceptance (make unit-itlb).
+   * - RV-3
+     - A redirect in cycle 100 with the first micro-op offered in cycle 111
+       leaves 10 idle cycles, but br_crit opens its record at the
+       registered squash in cycle 101 and counts 9, so every threshold is
+       one higher than stated.
+     - minor
+     - A record counts its own squash cycle when the issue queue is empty,
+       since nothing can be delivered then.
+     - Criticality unit test (make unit-crit) with exactly 9 and 10
+       front-end idle cycles and totals of 20 and 21.
+   * - RV-4
+     - A cold fused call auipc ra at 0x1010 with c.jalr ra at 0x1014
+       returns to 0x1016, but the FTQ gives the return stack auipc + 8.
+     - minor
+     - The fused-call mark carries BRVC, and the return address is
+       auipc + 6 or auipc + 8.
+     - Program ras_cold_ccall.
+   * - RV-5
+     - The interface stated six cycles from redirect to the first queue
+       write as exact. A wrong-way hit or a fill write holding the data
+       macros adds a cycle.
+     - minor
+     - Six cycles is the earliest, and the bound that verification checks is
+       given.
+     - Document only.
+   * - RV-6
+     - m_uop_valid is masked from s_redirect_valid in the same cycle, a path
+       from input to output that the interface did not name.
+     - minor
+     - The m_uop_valid row names the input and the path.
+     - Document only.
+   * - RV-7
+     - The redirect event counters run two cycles behind the port, not one.
+     - minor
+     - The counter table states it.
+     - Document only.
+   * - RV-8
+     - The README still listed two fills of one set choosing one way.
+     - minor
+     - The item is gone, and the limit is a feature.
+     - Document only.
+   * - RV-9
+     - The fill priority was said to hold lookups for a cycle, while the
+       design holds them until the fill buffer's head is written.
+     - minor
+     - The interface gives the rule.
+     - Document only.
+   * - RV-10
+     - The testbench description said a fused pair's second length is
+       unknown, while BRVC now gives it.
+     - minor
+     - The back-end model's chain check and its text use RVC and BRVC.
+     - Document only.

@@ -612,8 +612,10 @@ probe and a fill-builder line      the line is dropped
 micro-op cache fill and a fetch    the lookup is ordered before the fill, so
 lookup of its set in one cycle     a line being replaced is either read whole
                                    before the write or missed and decoded
-                                   again. A fill buffer about to overflow
-                                   holds fetch lookups for a cycle.
+                                   again. While the fill buffer holds three
+                                   lines, or two with a third being built
+                                   and a line read, fetch lookups wait until
+                                   the buffer's head line is written.
 probe in the same cycle as a       the lookup is ordered before the probe; the
 demand lookup hitting the line     acknowledgement waits until its data read
                                    has finished, which takes one cycle and
