@@ -477,8 +477,10 @@ what lets a back-end squash whose target hits write the queue five cycles
 later. Once the
 result is in, U1 stops at the block's first uncovered PC and skips blocks up
 to the next stream start, and a stream start whose start is uncovered is
-skipped too. A miss before the result is in waits for it and is looked up
-again. A miss at a PC that the plan gives to the cache is a late miss
+skipped too. U1 takes a block as a stream start when the block before it has
+its break bit set or was cut by any squash, a predecode correction
+included, which is the rule the dispatch and the probe follow. A miss
+before the result is in waits for it and is looked up again. A miss at a PC that the plan gives to the cache is a late miss
 (below).
 
 U3 cuts each line that br_uoc returns on ``ud_*``. A lane's PC is

@@ -258,6 +258,26 @@ Features
      - Committed stream and instruction chain: no micro-op dropped or
        repeated; toggles in redirect cycles as bounded below
      - written
+   * - More lines in flight to one instruction cache set than it has ways
+     - set_stride (16 blocks 4 KiB apart, cold and then 8 passes);
+       instruction cache unit test (twelve prefetches and a demand miss to
+       one set with slow out-of-order replies)
+     - Committed stream; every line's data against the unit test's model;
+       a_set_ways_unique and a_set_not_over; proofs set_ways and victim_way
+     - written
+   * - satp writes with walks in flight
+     - satp_walks (60 satp writes between two address spaces, walks of 20
+       to 110 cycles); ITLB unit test raised-flush case
+     - Committed stream; the L2 TLB model checks that a request's ASID is
+       that of the satp it walks with; a_drop_in_flight
+     - written
+   * - A decoder predecode correction while U1 lags behind the squashed
+       block
+     - pd_cache_lag (a flushed line whose taken end was turned into an
+       add, rename backpressure 90%); selector cache path unit test
+       (unit_seluoc_decoder_pd)
+     - Committed stream and no-progress watchdog; a_seek_inside_stretch
+     - written
    * - Predictor override never removes a taken micro-op
      - pred_override (``backpressure 40``, ``override_redirects 1``)
      - Committed stream, bound checker and FTQ index rules; overrides and
