@@ -386,13 +386,15 @@ module br_ftq #(
   // stack. It is read from the rewritten entry in the cycle after the squash,
   // which keeps the redirect inputs off the window add. A back-end redirect
   // of a fused auipc and jalr names the auipc. When the pair was delivered
-  // its mark gives the 8-byte length. Otherwise, when the entry predicted a
+  // its mark gives the jalr's length. Otherwise, when the entry predicted a
   // branch that starts right where the resolved instruction ends, we take
   // the end of that branch.
   wire redirect_pair;
+  wire redirect_brvc;
   reg [SEL_W-1:0] ret_sel_reg;
   reg ret_pair_reg;
   reg ret_marked_reg;
+  reg ret_marked_rvc_reg;
   reg ret_old_br_reg;
   reg ret_old_rvc_reg;
   reg [`BR_REL_W-1:0] ret_old_end_reg;
@@ -403,6 +405,7 @@ module br_ftq #(
     ret_sel_reg <= squash_sel;
     ret_pair_reg <= resolved_keep && !s_redirect_rvc;
     ret_marked_reg <= resolved_keep && !s_redirect_rvc && redirect_pair;
+    ret_marked_rvc_reg <= redirect_brvc;
     ret_old_br_reg <= entry_br_valid[queue_sel(squash_sel)];
     ret_old_rvc_reg <= entry_br_rvc[queue_sel(squash_sel)];
     ret_old_end_reg <= entry_end_rel[queue_sel(squash_sel)];
@@ -414,7 +417,7 @@ module br_ftq #(
   reg [`BR_REL_W-1:0] ret_end;
 
   always @(*) begin
-    if (ret_marked_reg) ret_end = ret_new_end + 6'd2;
+    if (ret_marked_reg) ret_end = ret_new_end + (ret_marked_rvc_reg ? 6'd1 : 6'd2);
     else if (ret_fused) ret_end = ret_old_end_reg;
     else ret_end = ret_new_end;
   end
@@ -842,7 +845,8 @@ module br_ftq #(
       .sq_keep      (sq_keep),
       .redirect_idx (s_redirect_ftq),
       .redirect_rel (redirect_rel),
-      .redirect_pair(redirect_pair)
+      .redirect_pair(redirect_pair),
+      .redirect_brvc(redirect_brvc)
   );
 
   // Outputs

@@ -1,8 +1,9 @@
 // Fused call marks of the fetch target queue. We watch the micro-ops that
 // the back end takes and note, per entry, the offset of the first fused
-// auipc and jalr call. A back-end redirect names the auipc of such a pair,
-// and the mark tells the return address logic that the call ends 8 bytes
-// after it, even when the predictor never saw the call.
+// auipc and jalr call and whether its jalr is 16 bits. A back-end redirect
+// names the auipc of such a pair, and the mark tells the return address
+// logic that the call ends 6 or 8 bytes after it, even when the predictor
+// never saw the call.
 `include "br_defs.vh"
 
 module br_ftq_pair #(
@@ -12,11 +13,11 @@ module br_ftq_pair #(
     input wire rst,
 
     // Micro-ops taken by the back end
-    input wire [          `BR_LANES-1:0] uop_valid,
-    input wire                           uop_ready,
-    input wire [`BR_LANES*`BR_UOP_W-1:0] uop_data,
+    input wire [              `BR_LANES-1:0] uop_valid,
+    input wire                               uop_ready,
+    input wire [    `BR_LANES*`BR_UOP_W-1:0] uop_data,
     input wire [`BR_LANES*`BR_FTQ_IDX_W-1:0] uop_ftq,
-    input wire [  `BR_LANES*`BR_VA_W-1:0] uop_pc,
+    input wire [     `BR_LANES*`BR_VA_W-1:0] uop_pc,
 
     // Entry start windows, bit 5 of each start address
     input wire [DEPTH-1:0] start_half,
@@ -32,7 +33,8 @@ module br_ftq_pair #(
     // Lookup for a back-end redirect
     input  wire [`BR_FTQ_IDX_W-1:0] redirect_idx,
     input  wire [    `BR_REL_W-1:0] redirect_rel,
-    output wire                     redirect_pair
+    output wire                     redirect_pair,
+    output wire                     redirect_brvc
 );
 
   localparam LANES = `BR_LANES;
@@ -52,10 +54,12 @@ module br_ftq_pair #(
 
   reg [DEPTH-1:0] mark_valid_reg;
   reg [OFF_W-1:0] mark_rel_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] mark_rvc_reg;
 
-  // Lanes that carry a fused call. Only the kind fields of a micro-op are
-  // looked at.
+  // Lanes that carry a fused call. Only the kind fields and the length of
+  // the second instruction are looked at.
   reg [LANES-1:0] lane_call;
+  reg [LANES-1:0] lane_rvc;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [`BR_UOP_W-1:0] lane_uop;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -68,6 +72,7 @@ module br_ftq_pair #(
       lane_call[lane] = uop_valid[lane] && uop_ready &&
           (lane_uop[`BR_UOP_KIND] == `BR_KIND_FUSED) &&
           (lane_uop[`BR_UOP_FKIND] == `BR_FKIND_AUIPC_JALR);
+      lane_rvc[lane] = lane_uop[`BR_UOP_BRVC];
     end
   end
 
@@ -76,17 +81,21 @@ module br_ftq_pair #(
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
       reg hit;
+      reg hit_rvc;
       reg [OFF_W-1:0] hit_offset;
       integer k;
 
       always @(*) begin
         hit = 1'b0;
+        hit_rvc = 1'b0;
         hit_offset = {OFF_W{1'b0}};
-        for (k = LANES - 1; k >= 0; k = k - 1)
+        for (k = LANES - 1; k >= 0; k = k - 1) begin
           if (lane_call[k] && (uop_ftq[k*IDX_W+:IDX_W] == entry)) begin
             hit = 1'b1;
+            hit_rvc = lane_rvc[k];
             hit_offset = uop_pc[k*`BR_VA_W+1+:OFF_W];
           end
+        end
       end
 
       // Offset from the start window, as the squash counts it
@@ -103,7 +112,10 @@ module br_ftq_pair #(
       end
 
       always @(posedge clk) begin
-        if (!mark_valid_reg[entry] && hit) mark_rel_reg[entry] <= hit_rel;
+        if (!mark_valid_reg[entry] && hit) begin
+          mark_rel_reg[entry] <= hit_rel;
+          mark_rvc_reg[entry] <= hit_rvc;
+        end
       end
     end
   endgenerate
@@ -121,5 +133,6 @@ module br_ftq_pair #(
 
   assign redirect_pair = mark_valid[queue_sel(lookup)] &&
       ({1'b0, mark_rel_reg[queue_sel(lookup)]} == redirect_rel);
+  assign redirect_brvc = mark_rvc_reg[queue_sel(lookup)];
 
 endmodule
