@@ -59,7 +59,17 @@ module br_ftq_checker #(
     input logic [   DEPTH*`BR_VA_W-1:0] start_flat,
     input logic [  DEPTH*`BR_REL_W-1:0] end_rel_flat,
     input logic [            DEPTH-1:0] present_flat,
-    input logic [   DEPTH*`BR_VA_W-1:0] uncovered_flat
+    input logic [   DEPTH*`BR_VA_W-1:0] uncovered_flat,
+
+    // Micro-ops taken by the back end and the return address they give
+    input logic [              `BR_LANES-1:0] uop_valid,
+    input logic                               uop_ready,
+    input logic [    `BR_LANES*`BR_UOP_W-1:0] uop_data,
+    input logic [`BR_LANES*`BR_FTQ_IDX_W-1:0] uop_ftq,
+    input logic [     `BR_LANES*`BR_VA_W-1:0] uop_pc,
+    input logic                               ret_marked_reg,
+    input logic [          $clog2(DEPTH)-1:0] ret_sel_reg,
+    input logic [               `BR_VA_W-1:0] sq_ret_pc
 );
 
   localparam int PTR_W = `BR_FTQ_PTR_W;
@@ -522,6 +532,67 @@ module br_ftq_checker #(
       (prefetch_end_rel == end_at(prefetch_ptr, end_rel_flat)) &&
       (prefetch_present == present_flat[int'(prefetch_ptr[IDX_W-1:0])%DEPTH]) &&
       (prefetch_uncovered == start_at(prefetch_ptr, uncovered_flat)))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  // Fused calls the back end took, by entry and by halfword from the
+  // entry's start window, with the length of each jalr. A marked return
+  // address must end such a call, 6 bytes after a 16-bit jalr's auipc and
+  // 8 bytes after a 32-bit one's.
+  localparam int CALL_SPAN = 64;
+  logic [CALL_SPAN-1:0] call_at[DEPTH];
+  logic [CALL_SPAN-1:0] call_rvc[DEPTH];
+
+  function automatic int half_from_window(input logic [`BR_VA_W-1:0] pc,
+                                          input logic [`BR_VA_W-1:0] start);
+    logic [`BR_VA_W-1:0] distance;
+    distance = pc - {start[`BR_VA_W-1:5], 5'b0};
+    half_from_window = (distance < 2 * CALL_SPAN) ? int'(distance[7:1]) : CALL_SPAN + 8;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        call_at[entry]  <= '0;
+        call_rvc[entry] <= '0;
+      end
+    end else begin
+      if (enq_now) call_at[int'(tail_ptr[IDX_W-1:0])%DEPTH] <= '0;
+      for (int lane = 0; lane < `BR_LANES; lane++) begin
+        logic [`BR_UOP_W-1:0] uop;
+        logic [`BR_VA_W-1:0] start;
+        int entry;
+        int half;
+        uop   = uop_data[lane*`BR_UOP_W+:`BR_UOP_W];
+        entry = int'(uop_ftq[lane*IDX_W+:IDX_W]) % DEPTH;
+        start = start_at(PTR_W'(entry), start_flat);
+        half  = half_from_window(uop_pc[lane*`BR_VA_W+:`BR_VA_W], start);
+        if (uop_valid[lane] && uop_ready && (uop[`BR_UOP_KIND] == `BR_KIND_FUSED) &&
+            (uop[`BR_UOP_FKIND] == `BR_FKIND_AUIPC_JALR) && (half < CALL_SPAN)) begin
+          call_at[entry][half]  <= 1'b1;
+          call_rvc[entry][half] <= uop[`BR_UOP_BRVC];
+        end
+      end
+    end
+  end
+
+  function automatic bit ends_call(input int half, input logic [CALL_SPAN-1:0] at,
+                                   input logic [CALL_SPAN-1:0] rvc);
+    ends_call = ((half >= 3) && (half - 3 < CALL_SPAN) && at[half-3] && rvc[half-3]) ||
+        ((half >= 4) && (half - 4 < CALL_SPAN) && at[half-4] && !rvc[half-4]);
+  endfunction
+
+  bit pair_return_ok;
+
+  always_comb begin
+    int entry;
+    int half;
+    entry = int'(ret_sel_reg) % DEPTH;
+    half = half_from_window(sq_ret_pc, start_at(PTR_W'(entry), start_flat));
+    pair_return_ok = ends_call(half, call_at[entry], call_rvc[entry]);
+  end
+
+  a_pair_return :
+  assert property (@(posedge clk) disable iff (rst) ret_marked_reg |-> pair_return_ok)
   else br_sva_pkg::fail($sformatf("%m"));
 
   c_full :

@@ -956,27 +956,33 @@ module tb_ftq;
   endtask
 
   // Return address of a call found by the back end. A fused auipc and jalr
-  // that the back end has taken returns 8 bytes after the auipc, a plain
-  // jalr 4 bytes after it, whatever the lanes around them carry.
+  // that the back end has taken returns 8 bytes after the auipc, or 6 when
+  // the jalr is 16 bits, and a plain jalr 4 bytes after it, whatever the
+  // lanes around them carry.
   task automatic test_fused_call();
     logic [VA_W-1:0] call_pc;
     logic [`BR_UOP_W-1:0] uop;
+    logic [VA_W-1:0] length;
     int seq;
+    int kind;
     $display("return address of fused and plain calls");
     do_reset(2);
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 12; k++) begin
+      kind = k % 3;
       enqueue(4);
       advance_fetch(4);
       repeat (3) step();
       // A plain call goes in a block with no predicted branch, whose end
       // would otherwise stand for the second half of a pair
       seq = model_head + 1 + k % 3;
-      if (!k[0] && model_entry[seq%DEPTH].br_valid) seq = (seq == model_head + 3) ? seq - 1 : seq + 1;
+      if ((kind == 0) && model_entry[seq%DEPTH].br_valid)
+        seq = (seq == model_head + 3) ? seq - 1 : seq + 1;
       call_pc = model_entry[seq%DEPTH].start + 48'(2 * (k + 1));
       idle_inputs();
       uop = '0;
-      uop[`BR_UOP_KIND] = k[0] ? `BR_KIND_FUSED : `BR_KIND_SINGLE;
-      uop[`BR_UOP_FKIND] = k[0] ? `BR_FKIND_AUIPC_JALR : `BR_FKIND_NONE;
+      uop[`BR_UOP_KIND] = (kind != 0) ? `BR_KIND_FUSED : `BR_KIND_SINGLE;
+      uop[`BR_UOP_FKIND] = (kind != 0) ? `BR_FKIND_AUIPC_JALR : `BR_FKIND_NONE;
+      uop[`BR_UOP_BRVC] = (kind == 2);
       uop_ready = 1'b1;
       for (int lane = 0; lane < `BR_LANES; lane++) begin
         uop_valid[lane] = lane <= k % 4 + 1;
@@ -989,8 +995,55 @@ module tb_ftq;
       step();
       redirect(seq, call_pc[5:1], 1'b1, `BR_RD_TARGET, `BR_BRT_ICALL, 1'b0, 1'b1,
                64'h0000_0000_0000_3000);
-      check(sq_ret_pc == call_pc + (k[0] ? 48'd8 : 48'd4),
-            $sformatf("%s call at %h returns to %h", k[0] ? "fused" : "plain", call_pc, sq_ret_pc));
+      length = (kind == 0) ? 48'd4 : (kind == 1) ? 48'd8 : 48'd6;
+      check(sq_ret_pc == call_pc + length,
+            $sformatf("call of kind %0d at %h returns to %h", kind, call_pc, sq_ret_pc));
+      drain();
+    end
+  endtask
+
+  // Two fused calls of one block taken in one cycle, one with a 16-bit jalr
+  // and one with a 32-bit jalr. The older call sets the mark, so its own
+  // length must come back.
+  task automatic test_fused_call_pair();
+    logic [VA_W-1:0] first_pc;
+    logic [`BR_UOP_W-1:0] uop;
+    int seq;
+    bit first_rvc;
+    $display("return address of the first of two fused calls");
+    do_reset(2);
+    for (int k = 0; k < 4; k++) begin
+      first_rvc = k[0];
+      enqueue(4);
+      advance_fetch(4);
+      repeat (3) step();
+      seq = model_head + 1 + k % 3;
+      first_pc = model_entry[seq%DEPTH].start + 48'(2 * k);
+      idle_inputs();
+      uop = '0;
+      uop[`BR_UOP_KIND] = `BR_KIND_FUSED;
+      uop[`BR_UOP_FKIND] = `BR_FKIND_AUIPC_JALR;
+      uop_ready = 1'b1;
+      for (int lane = 0; lane < `BR_LANES; lane++) begin
+        uop_valid[lane] = 1'b1;
+        uop_ftq[lane*IDX_W+:IDX_W] = IDX_W'(seq % DEPTH);
+        uop_pc[lane*VA_W+:VA_W] = first_pc + 48'(lane * 4);
+        uop_data[lane*`BR_UOP_W+:`BR_UOP_W] = '0;
+      end
+      uop[`BR_UOP_BRVC] = first_rvc;
+      uop_data[(k/2)*`BR_UOP_W+:`BR_UOP_W] = uop;
+      uop_pc[(k/2)*VA_W+:VA_W] = first_pc;
+      uop[`BR_UOP_BRVC] = !first_rvc;
+      uop_data[(k/2+2)*`BR_UOP_W+:`BR_UOP_W] = uop;
+      uop_pc[(k/2+2)*VA_W+:VA_W] = first_pc + (first_rvc ? 48'd6 : 48'd8);
+      step();
+      idle_inputs();
+      step();
+      redirect(seq, first_pc[5:1], 1'b1, `BR_RD_TARGET, `BR_BRT_ICALL, 1'b0, 1'b1,
+               64'h0000_0000_0000_3000);
+      check(sq_ret_pc == first_pc + (first_rvc ? 48'd6 : 48'd8),
+            $sformatf("first call at %h (16-bit jalr %0d) returns to %h", first_pc, first_rvc,
+                      sq_ret_pc));
       drain();
     end
   endtask
@@ -1283,6 +1336,7 @@ module tb_ftq;
     test_predecode();
     test_same_index();
     test_fused_call();
+    test_fused_call_pair();
     test_override();
     test_probe_results();
     test_commit_skip();
