@@ -325,9 +325,11 @@ because the window add behind it is too slow after the redirect inputs and
 the entry select. A back-end redirect of a fused auipc and jalr names the
 auipc, so the rewritten entry ends after the auipc. br_ftq_pair therefore
 watches the micro-ops that the back end takes and marks, per entry, the rel
-of the first fused auipc and jalr call. When a redirect names that rel,
-``sq_ret_pc`` is the auipc's address plus 8. For example, a cold call pair at
-0x1010 that the BTB never saw returns to 0x1018. A mark is cleared when its
+of the first fused auipc and jalr call together with the micro-op's BRVC bit.
+When a redirect names that rel, ``sq_ret_pc`` is the auipc's address plus 8,
+or plus 6 when BRVC says the jalr is a c.jalr. For example, a cold call pair
+at 0x1010 that the BTB never saw returns to 0x1018, and the same auipc
+followed by c.jalr ra at 0x1014 returns to 0x1016. A mark is cleared when its
 entry is enqueued again or squashed at or before the pair. Without a mark,
 when the entry had predicted a branch that starts right where the resolved
 instruction ends (the jalr of a pair the BTB knows), ``sq_ret_pc`` takes the
