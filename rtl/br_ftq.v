@@ -388,7 +388,8 @@ module br_ftq #(
   // of a fused auipc and jalr names the auipc. When the pair was delivered
   // its mark gives the jalr's length. Otherwise, when the entry predicted a
   // branch that starts right where the resolved instruction ends, we take
-  // the end of that branch.
+  // the end of that branch. The start window is captured in the squash cycle
+  // (a squash never rewrites it) to keep the entry select off the carry.
   wire redirect_pair;
   wire redirect_brvc;
   reg [SEL_W-1:0] ret_sel_reg;
@@ -398,6 +399,7 @@ module br_ftq #(
   reg ret_old_br_reg;
   reg ret_old_rvc_reg;
   reg [`BR_REL_W-1:0] ret_old_end_reg;
+  reg [`BR_WADDR_W-1:0] ret_start_win_reg;
 
   wire [SEL_W-1:0] squash_sel = squash_ptr[SEL_W-1:0];
 
@@ -409,6 +411,7 @@ module br_ftq #(
     ret_old_br_reg <= entry_br_valid[queue_sel(squash_sel)];
     ret_old_rvc_reg <= entry_br_rvc[queue_sel(squash_sel)];
     ret_old_end_reg <= entry_end_rel[queue_sel(squash_sel)];
+    ret_start_win_reg <= entry_start[queue_sel(squash_sel)][5+:`BR_WADDR_W];
   end
 
   wire [`BR_REL_W-1:0] ret_new_end = entry_end_rel[queue_sel(ret_sel_reg)];
@@ -422,8 +425,12 @@ module br_ftq #(
     else ret_end = ret_new_end;
   end
 
-  wire [`BR_WADDR_W-1:0] ret_start_win = entry_start[queue_sel(ret_sel_reg)][5+:`BR_WADDR_W];
-  wire [`BR_WADDR_W-1:0] ret_end_win = ret_start_win + {{(`BR_WADDR_W - 2) {1'b0}}, ret_end[5:4]};
+  // Window add split at bit 2, so only the select waits for ret_end
+  wire [2:0] ret_low_sum = {1'b0, ret_start_win_reg[1:0]} + {1'b0, ret_end[5:4]};
+  wire [`BR_WADDR_W-3:0] ret_high = ret_start_win_reg[`BR_WADDR_W-1:2];
+  wire [`BR_WADDR_W-3:0] ret_high_next = ret_high + 1'b1;
+  wire [`BR_WADDR_W-3:0] ret_high_end = ret_low_sum[2] ? ret_high_next : ret_high;
+  wire [`BR_WADDR_W-1:0] ret_end_win = {ret_high_end, ret_low_sum[1:0]};
 
   assign sq_ret_pc = {ret_end_win, ret_end[3:0], 1'b0};
 
