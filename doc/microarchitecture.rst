@@ -517,6 +517,13 @@ An empty source may still owe older code. For example, the decoder delivers
 a fused call that ends block N and has not yet delivered N+1 and N+2, while
 U4 already holds the line of N+3, which must wait.
 
+A block is left only once the micro-ops written reach its end. Take a
+cached line of 8 micro-ops that ends in a fused ``la t0`` at LOFF 15, in a
+block that ends with ``jr t0`` behind it. The jr comes from the decoder and
+the line at the jr's target is already in U4, so U4 must wait until D4 has
+delivered the jr. The bound checker keeps its own copy of every block's end
+and checks this at each write that moves to a younger block.
+
 A squash that removes U1's position restarts U1 at the start of block
 ``sq_ptr`` + 1 under the plan. Lines in br_uoc whose entry is removed are
 dropped when they reach U3, or at once with ``ud_flush`` when no older line

@@ -73,8 +73,8 @@ Features
        is ``jr t0``. Twelve functions 4 KiB apart share the jr's micro-op
        cache set and instruction cache set, so between passes the jr leaves
        both caches while the line at its target stays.
-     - Committed stream and instruction chain: the jr is delivered before
-       its target
+     - Committed stream, instruction chain and the merge's block-end
+       assertion: the jr is delivered before its target
      - written
    * - Pairs split across a window, not fused
      - fusion (A at the window end, B crossing); decoder vectors
@@ -834,6 +834,11 @@ this table disagree on the list.
    * - br_sel_checker
      - c_plan_restart
      - The first read after a late miss, at the missing PC
+     -
+   * - br_sel_checker
+     - c_block_end_after_pair
+     - A queue write that moves to a younger block right after a fused
+       pair
      -
    * - br_tage_checker
      - c_override_taken

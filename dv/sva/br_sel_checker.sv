@@ -2,65 +2,71 @@
 `include "br_defs.vh"
 
 module br_sel_checker (
-    input logic                     clk,
-    input logic                     rst,
-    input logic                     lm_valid,
-    input logic [`BR_FTQ_PTR_W-1:0] lm_ptr,
-    input logic [     `BR_VA_W-1:0] lm_pc,
-    input logic                     sq_valid,
-    input logic                     sq_backend,
-    input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
-    input logic [`BR_FTQ_PTR_W-1:0] probe_ptr,
-    input logic                     pr_valid,
-    input logic [`BR_FTQ_PTR_W-1:0] pr_ptr,
-    input logic                     pr_present,
-    input logic [     `BR_VA_W-1:0] pr_uncovered_pc,
-    input logic                     enq_valid,
-    input logic                     enq_ready,
-    input logic [     `BR_VA_W-1:0] enq_start,
-    input logic [    `BR_REL_W-1:0] enq_end_rel,
-    input logic                     enq_taken,
-    input logic [`BR_FTQ_PTR_W-1:0] tail_ptr,
-    input logic                     fetch_valid,
-    input logic [`BR_FTQ_PTR_W-1:0] fetch_ptr,
-    input logic [     `BR_VA_W-1:0] fetch_start,
-    input logic [    `BR_REL_W-1:0] fetch_end_rel,
-    input logic                     fetch_present,
-    input logic [     `BR_VA_W-1:0] fetch_uncovered,
-    input logic                     fetch_adv,
-    input logic                     dm_req_valid,
-    input logic                     dm_req_ready,
-    input logic                     dm_kill,
-    input logic                     fb_push,
-    input logic [              3:0] fb_space,
-    input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
-    input logic [  `BR_WADDR_W-1:0] fb_win,
-    input logic                     fb_two,
-    input logic                     fb_stream,
-    input logic [     `BR_VA_W-1:0] fb_start,
-    input logic [    `BR_REL_W-1:0] fb_end_rel,
-    input logic                     fb_last,
-    input logic                     fb_drop,
-    input logic                     bypass_pending,
-    input logic                     d4_ready,
-    input logic                     u4_ready,
-    input logic                     u3_head_valid,
-    input logic                     u3_ready,
-    input logic [    `BR_LANES-1:0] u4_valid,
-    input logic [              1:0] u4_count,
-    input logic [`BR_FTQ_PTR_W-1:0] u4_head_ptr,
-    input logic [     `BR_VA_W-1:0] u4_head_pc,
-    input logic                     dec_write,
-    input logic                     uoc_write,
-    input logic [`BR_FTQ_PTR_W-1:0] wr_head_ptr,
-    input logic [     `BR_VA_W-1:0] wr_head_pc,
-    input logic                     expect_done,
-    input logic                     d4_head_valid,
-    input logic                     u4_head_valid,
-    input logic                     write_open,
-    input logic                     dec_select,
-    input logic [`BR_FTQ_PTR_W-1:0] expect_ptr,
-    input logic [     `BR_VA_W-1:0] expect_pc
+    input logic                               clk,
+    input logic                               rst,
+    input logic                               lm_valid,
+    input logic [          `BR_FTQ_PTR_W-1:0] lm_ptr,
+    input logic [               `BR_VA_W-1:0] lm_pc,
+    input logic                               sq_valid,
+    input logic                               sq_backend,
+    input logic [          `BR_FTQ_PTR_W-1:0] sq_ptr,
+    input logic [              `BR_REL_W-1:0] sq_rel,
+    input logic                               sq_keep,
+    input logic [          `BR_FTQ_PTR_W-1:0] probe_ptr,
+    input logic                               pr_valid,
+    input logic [          `BR_FTQ_PTR_W-1:0] pr_ptr,
+    input logic                               pr_present,
+    input logic [               `BR_VA_W-1:0] pr_uncovered_pc,
+    input logic                               enq_valid,
+    input logic                               enq_ready,
+    input logic [               `BR_VA_W-1:0] enq_start,
+    input logic [              `BR_REL_W-1:0] enq_end_rel,
+    input logic                               enq_taken,
+    input logic [          `BR_FTQ_PTR_W-1:0] tail_ptr,
+    input logic                               fetch_valid,
+    input logic [          `BR_FTQ_PTR_W-1:0] fetch_ptr,
+    input logic [               `BR_VA_W-1:0] fetch_start,
+    input logic [              `BR_REL_W-1:0] fetch_end_rel,
+    input logic                               fetch_present,
+    input logic [               `BR_VA_W-1:0] fetch_uncovered,
+    input logic                               fetch_adv,
+    input logic                               dm_req_valid,
+    input logic                               dm_req_ready,
+    input logic                               dm_kill,
+    input logic                               fb_push,
+    input logic [                        3:0] fb_space,
+    input logic [          `BR_FTQ_PTR_W-1:0] fb_ptr,
+    input logic [            `BR_WADDR_W-1:0] fb_win,
+    input logic                               fb_two,
+    input logic                               fb_stream,
+    input logic [               `BR_VA_W-1:0] fb_start,
+    input logic [              `BR_REL_W-1:0] fb_end_rel,
+    input logic                               fb_last,
+    input logic                               fb_drop,
+    input logic                               bypass_pending,
+    input logic                               d4_ready,
+    input logic                               u4_ready,
+    input logic                               u3_head_valid,
+    input logic                               u3_ready,
+    input logic [              `BR_LANES-1:0] u4_valid,
+    input logic [                        1:0] u4_count,
+    input logic [          `BR_FTQ_PTR_W-1:0] u4_head_ptr,
+    input logic [               `BR_VA_W-1:0] u4_head_pc,
+    input logic                               dec_write,
+    input logic                               uoc_write,
+    input logic [          `BR_FTQ_PTR_W-1:0] wr_head_ptr,
+    input logic [               `BR_VA_W-1:0] wr_head_pc,
+    input logic [                        3:0] wr_count,
+    input logic [    `BR_LANES*`BR_UOP_W-1:0] wr_uop,
+    input logic [     `BR_LANES*`BR_VA_W-1:0] wr_pc,
+    input logic [`BR_LANES*`BR_FTQ_PTR_W-1:0] wr_ptr,
+    input logic                               expect_done,
+    input logic                               d4_head_valid,
+    input logic                               u4_head_valid,
+    input logic                               write_open,
+    input logic                               dec_select,
+    input logic [          `BR_FTQ_PTR_W-1:0] expect_ptr,
+    input logic [               `BR_VA_W-1:0] expect_pc
 );
 
   localparam int PTR_W = `BR_FTQ_PTR_W;
@@ -409,6 +415,72 @@ module br_sel_checker (
   ))
   else br_sva_pkg::fail($sformatf("%m"));
 
+  // A write may move to a younger block only once the older one is written
+  // up to its end, from our own copy of the block ends. The end is taken at
+  // the write because the entry can commit and be reused before the next
+  // write, and a squash skips one check because its cut moves the end.
+  logic [`BR_VA_W-1:0] end_pc_reg[1 << IDX_W];
+  logic [`BR_VA_W-1:0] start_base_reg[1 << IDX_W];
+  logic written_valid_reg;
+  logic [PTR_W-1:0] written_ptr_reg;
+  logic [`BR_VA_W-1:0] written_end_reg;
+  logic [`BR_VA_W-1:0] written_block_end_reg;
+  logic written_whole_reg;
+  logic written_fused_reg;
+
+  function automatic logic [`BR_VA_W-1:0] window_base(input logic [`BR_VA_W-1:0] pc);
+    return {pc[`BR_VA_W-1:5], 5'b00000};
+  endfunction
+
+  function automatic logic [`BR_VA_W-1:0] insn_end(input logic [`BR_VA_W-1:0] pc,
+                                                   input logic [`BR_UOP_W-1:0] uop);
+    logic [`BR_VA_W-1:0] bytes;
+    bytes = uop[`BR_UOP_RVC] ? 2 : 4;
+    if (uop[`BR_UOP_KIND] == `BR_KIND_FUSED) bytes = bytes + (uop[`BR_UOP_BRVC] ? 2 : 4);
+    return pc + bytes;
+  endfunction
+
+  wire [3:0] last_lane = wr_count - 4'd1;
+  wire [`BR_UOP_W-1:0] last_uop = wr_uop[last_lane*`BR_UOP_W+:`BR_UOP_W];
+  wire [`BR_VA_W-1:0] last_pc = wr_pc[last_lane*`BR_VA_W+:`BR_VA_W];
+  wire [PTR_W-1:0] last_ptr = wr_ptr[last_lane*PTR_W+:PTR_W];
+  wire any_write = dec_write || uoc_write;
+
+  wire [`BR_REL_W:0] sq_end_rel = {1'b0, sq_rel} + {{`BR_REL_W{1'b0}}, sq_keep};
+
+  always_ff @(posedge clk) begin
+    if (enq_valid && enq_ready) begin
+      start_base_reg[tail_ptr[IDX_W-1:0]] <= window_base(enq_start);
+      end_pc_reg[tail_ptr[IDX_W-1:0]] <= window_base(enq_start) + (`BR_VA_W'(enq_end_rel) << 1);
+    end
+    if (sq_valid && !sq_backend)
+      end_pc_reg[sq_ptr[IDX_W-1:0]] <= start_base_reg[sq_ptr[IDX_W-1:0]] +
+          (`BR_VA_W'(sq_end_rel) << 1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || sq_valid) begin
+      written_valid_reg <= 1'b0;
+    end else if (any_write) begin
+      written_valid_reg <= 1'b1;
+      written_ptr_reg <= last_ptr;
+      written_end_reg <= insn_end(last_pc, last_uop);
+      written_block_end_reg <= end_pc_reg[last_ptr[IDX_W-1:0]];
+      written_whole_reg <= last_uop[`BR_UOP_LAST] || last_uop[`BR_UOP_KIND] == `BR_KIND_EXC;
+      written_fused_reg <= last_uop[`BR_UOP_KIND] == `BR_KIND_FUSED;
+    end
+  end
+
+  wire moves_on = any_write && written_valid_reg && older(written_ptr_reg, wr_head_ptr);
+
+  a_block_end_reached :
+  assert property (@(posedge clk) disable iff (rst)
+      moves_on |-> written_whole_reg && written_end_reg >= written_block_end_reg)
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  c_block_end_after_pair :
+  cover property (@(posedge clk) disable iff (rst) moves_on && written_fused_reg);
+
   // While the cache path has served nothing since reset (the cache is off or
   // cold), the decoder head is always the next micro-op, so a mismatch here
   // is a stall that never clears. Otherwise the woken decoder may wait for
@@ -427,8 +499,7 @@ module br_sel_checker (
   else br_sva_pkg::fail($sformatf("%m"));
 
   a_write_order :
-  assert property (@(posedge clk) disable iff (rst)
-      (dec_write || uoc_write) |-> !older(
+  assert property (@(posedge clk) disable iff (rst) (dec_write || uoc_write) |-> !older(
       wr_head_ptr, expect_ptr
   ))
   else br_sva_pkg::fail($sformatf("%m"));
@@ -566,6 +637,8 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .sq_valid       (sq_valid),
     .sq_backend     (sq_backend),
     .sq_ptr         (sq_ptr),
+    .sq_rel         (sq_rel),
+    .sq_keep        (sq_keep),
     .probe_ptr      (probe_ptr),
     .pr_valid       (pr_valid),
     .pr_ptr         (pr_ptr),
@@ -610,6 +683,10 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .uoc_write      (u_merge.uoc_write),
     .wr_head_ptr    (wr_ptr[`BR_FTQ_PTR_W-1:0]),
     .wr_head_pc     (wr_pc[`BR_VA_W-1:0]),
+    .wr_count       (wr_count),
+    .wr_uop         (wr_uop),
+    .wr_pc          (wr_pc),
+    .wr_ptr         (wr_ptr),
     .expect_done    (u_merge.expect_done_reg),
     .d4_head_valid  (d4_valid[0]),
     .u4_head_valid  (u4_valid[0]),
