@@ -636,10 +636,11 @@ lanes that fill from lane 0 also after a cut, an empty stage after a
 back-end squash, and no cache write from an empty stage.
 
 The proofs in formal/sel run at small sizes. The merge keeps program order
-with D4 and U4 heads chosen freely by the solver within their in-order rules
-(bounded, depth 14). The dispatch reads every block's windows once and in
-order when the probe plans every block uncovered from its start, as it does
-with the cache off (k-induction). After a back-end redirect, the
+with D4 and U4 heads chosen freely by the solver within their in-order rules,
+in blocks whose first micro-op may be a fused pair with a 16-bit or 32-bit
+second half (bounded, depth 14). The dispatch reads every block's windows
+once and in order when the probe plans every block uncovered from its start,
+as it does with the cache off (k-induction). After a back-end redirect, the
 target's first micro-op is written into the queue within 11 cycles when the
 plan gives the block to the decoder, the instruction cache takes a request
 at least every other cycle and answers within four, and the probe reports

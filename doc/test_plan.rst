@@ -576,7 +576,8 @@ simulation checks it as well.
      - 4 live blocks, k-induction
      - br_sel_checker
    * - sel/sel_merge
-     - The merge keeps program order with both sources live
+     - The merge keeps program order with both sources live, also when a
+       block's first micro-op is a fused pair
      - bounded, depth 14
      - br_sel_checker
    * - sel/sel_progress

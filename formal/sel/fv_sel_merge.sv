@@ -1,9 +1,9 @@
 // Proof harness: br_sel_merge keeps program order across source switches.
-// A free program of three blocks of two instructions is split instruction by
-// instruction between the decoder path and the micro-op cache path. Each
-// source offers its own micro-ops in order, one or two lanes at a time,
-// whenever it likes. Block starts vary in VA[11:2] only, to keep the
-// solver fast.
+// A free program of three blocks of two micro-ops, the first of which may be
+// a fused pair, is split micro-op by micro-op between the decoder path and
+// the micro-op cache path. Each source offers its own micro-ops in order,
+// one or two lanes at a time, whenever it likes. Block starts vary in
+// VA[11:1] only, to keep the solver fast.
 `include "br_defs.vh"
 
 module fv_sel_merge (
@@ -12,6 +12,8 @@ module fv_sel_merge (
     // Free choices
     input logic [`BR_VA_W-1:0] block_start_any[3],
     input logic                block_brk_any  [3],
+    input logic                block_fused_any[3],
+    input logic                block_brvc_any [3],
     input logic                insn_owner_any [6],
     input logic                d4_offer,
     input logic                d4_two,
@@ -38,26 +40,37 @@ module fv_sel_merge (
   // The program is fixed for the whole run
   logic [VA_W-1:0] block_start_c[BLOCKS];
   logic block_brk_c[BLOCKS];
+  logic block_fused_c[BLOCKS];
+  logic block_brvc_c[BLOCKS];
   logic insn_owner_c[BLOCKS*INSNS];
 
   always_ff @(posedge clk) begin
     if (rst) begin
       block_start_c <= block_start_any;
       block_brk_c   <= block_brk_any;
+      block_fused_c <= block_fused_any;
+      block_brvc_c  <= block_brvc_any;
       insn_owner_c  <= insn_owner_any;
     end
   end
 
-  // Blocks of two 32-bit instructions on the 4-byte grid, inside the first
-  // window, sequential unless the block before ends with a break
+  // Blocks inside the first window, sequential unless the block before ends
+  // with a break. The first micro-op is a 32-bit instruction or a fused pair
+  // whose second half may be 16 bits, and the second is a 32-bit
+  // instruction, such as the jr after a fused la.
+  function automatic logic [`BR_REL_W-1:0] first_span(input int b);
+    if (!block_fused_c[b]) return 6'd2;
+    return block_brvc_c[b] ? 6'd3 : 6'd4;
+  endfunction
+
   function automatic logic [`BR_REL_W-1:0] end_rel(input int b);
-    return 6'(block_start_c[b][4:1]) + 6'd4;
+    return 6'(block_start_c[b][4:1]) + first_span(b) + 6'd2;
   endfunction
 
   always_comb begin
     if (!rst) begin
       for (int b = 0; b < BLOCKS; b++) begin
-        assume (block_start_c[b][1:0] == 2'b00);
+        assume (block_start_c[b][0] == 1'b0);
         assume (block_start_c[b][VA_W-1:12] == 36'h0000_8000_0);
         assume (end_rel(b) <= 6'd16);
         if (b > 0 && !block_brk_c[b-1])
@@ -79,9 +92,13 @@ module fv_sel_merge (
     for (int b = 0; b < BLOCKS; b++) begin
       for (int i = 0; i < INSNS; i++) begin
         uop_ptr[b*INSNS+i] = PTR_W'(b);
-        uop_pc[b*INSNS+i] = block_start_c[b] + 48'(4 * i);
+        uop_pc[b*INSNS+i] = block_start_c[b] + ((i == 0) ? 48'd0 : 48'(2 * first_span(b)));
         uop_word[b*INSNS+i] = '0;
         uop_word[b*INSNS+i][`BR_UOP_LAST] = 1'b1;
+        if (i == 0 && block_fused_c[b]) begin
+          uop_word[b*INSNS+i][`BR_UOP_KIND] = `BR_KIND_FUSED;
+          uop_word[b*INSNS+i][`BR_UOP_BRVC] = block_brvc_c[b];
+        end
         uop_owner[b*INSNS+i] = insn_owner_c[b*INSNS+i];
       end
     end
@@ -250,6 +267,8 @@ module fv_sel_merge (
       cover (written_reg == uop_count);
       cover (u4_write && written_reg != 5'd0 && !uop_owner[written_reg-1'b1]);
       cover (d4_write && written_reg != 5'd0 && uop_owner[written_reg-1'b1] && block_brk_c[0]);
+      cover (u4_write && written_reg == 5'd2 && block_fused_c[0] && block_brk_c[0] &&
+             !uop_owner[1]);
     end
   end
 
