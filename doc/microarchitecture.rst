@@ -543,6 +543,13 @@ An empty source may still owe older code. For example, the decoder delivers
 a fused call that ends block N and has not yet delivered N+1 and N+2, while
 U4 already holds the line of N+3, which must wait.
 
+A block is left only once the micro-ops written reach its end. Take a
+cached line of 8 micro-ops that ends in a fused ``la t0`` at LOFF 15, in a
+block that ends with ``jr t0`` behind it. The jr comes from the decoder and
+the line at the jr's target is already in U4, so U4 must wait until D4 has
+delivered the jr. The bound checker keeps its own copy of every block's end
+and checks this at each write that moves to a younger block.
+
 A squash that removes U1's position restarts U1 at the start of block
 ``sq_ptr`` + 1 under the plan. Lines in br_uoc whose entry is removed are
 dropped when they reach U3, or at once with ``ud_flush`` when no older line
@@ -655,11 +662,12 @@ lanes that fill from lane 0 also after a cut, an empty stage after a
 back-end squash, and no cache write from an empty stage.
 
 The proofs in formal/sel run at small sizes. The merge keeps program order
-with D4 and U4 heads chosen freely by the solver within their in-order rules
-(bounded, depth 14). The dispatch reads every block's windows once and in
-order when the probe plans every block uncovered from its start, as it does
-with the cache off (``sel_dispatch``, k-induction). With the cache on
-(``sel_dispatch_cache``) the solver plans each block as the probe may, and
+with D4 and U4 heads chosen freely by the solver within their in-order rules,
+in blocks whose first micro-op may be a fused pair with a 16-bit or 32-bit
+second half (bounded, depth 14). The dispatch reads every block's windows
+once and in order when the probe plans every block uncovered from its start,
+as it does with the cache off (``sel_dispatch``, k-induction). With the cache
+on (``sel_dispatch_cache``) the solver plans each block as the probe may, and
 the dispatch reads only the windows the plan leaves to the decoder, once and
 in order, restarts at the missing PC after a late miss and keeps the older
 reads across a squash. That proof runs with four live blocks and code in the
