@@ -174,7 +174,6 @@ module br_sel (
       .sq_rel         (sq_rel),
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
-      .sq_src         (sq_src),
       .enq_valid      (enq_valid),
       .enq_ready      (enq_ready),
       .enq_start      (enq_start),

@@ -15,10 +15,6 @@ module br_sel_uoc (
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
-    // Every squash source ends the stream alike, so the source is not used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [  `BR_SQSRC_W-1:0] sq_src,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // FTQ enqueue
     input wire                     enq_valid,

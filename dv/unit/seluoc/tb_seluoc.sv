@@ -109,7 +109,6 @@ module tb_seluoc;
       .sq_rel         (sq_rel),
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
-      .sq_src         (sq_src),
       .enq_valid      (enq_valid),
       .enq_ready      (enq_ready),
       .enq_start      (enq_start),
