@@ -92,14 +92,19 @@ coverage: programs
 	verilator --binary --timing --assert -Wno-fatal --x-initial unique --coverage-line --coverage-user \
 	  --top-module tb_top -Mdir $(COV_DIR)/obj -o tb_cov -j $(JOBS) \
 	  -f $(RTL_F) -f $(MODELS_F) -f dv/tb/tb.f >/dev/null
-	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/runs.txt; for p in $(COV_PROGS); do \
-	  if $(COV_DIR)/obj/tb_cov +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(COV_DIR)/$$p.dat \
-	    +testdir=$(BUILD)/tests/$$p +seed=1 > $(COV_DIR)/$$p.log 2>&1; then echo "cov_$$p pass" >> $(COV_DIR)/runs.txt; \
-	  else echo "run failed: $$p ($(COV_DIR)/$$p.log)"; echo "cov_$$p fail" >> $(COV_DIR)/runs.txt; rm -f $(COV_DIR)/$$p.dat; fi; done
+	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/runs.txt
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(COV_DIR)/run-,$(COV_PROGS))
 	verilator_coverage --write $(COV_DIR)/merged.cov $(COV_DIR)/*.dat
 	verilator_coverage --write-info $(COV_DIR)/rtl.info $(COV_DIR)/merged.cov
 	$(PYTHON) dv/coverage_report.py --info $(COV_DIR)/rtl.info --points $(COV_DIR)/merged.cov --plan doc/test_plan.rst \
 	  --runs $(COV_DIR)/runs.txt --known dv/known_issues.txt
+
+# One program's coverage run. A failed run is recorded and its data left
+# out; the report then fails the target.
+$(COV_DIR)/run-%: FORCE
+	@if $(COV_DIR)/obj/tb_cov +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(COV_DIR)/$*.dat \
+	    +testdir=$(BUILD)/tests/$* +seed=1 > $(COV_DIR)/$*.log 2>&1; then echo "cov_$* pass" >> $(COV_DIR)/runs.txt; \
+	  else echo "run failed: $* ($(COV_DIR)/$*.log)"; echo "cov_$* fail" >> $(COV_DIR)/runs.txt; rm -f $(COV_DIR)/$*.dat; fi
 
 # Synthesis reads the whole design
 elab:
@@ -109,14 +114,19 @@ elab:
 	@if grep -q -e '$(ELAB_DENY)' $(BUILD)/elab.log; then \
 	  echo "elab: a read can pass the end of an array (see $(BUILD)/elab.log)" >&2; exit 1; fi
 
-# Every proof must end in PASS; sby exits non-zero otherwise
-formal: $(addprefix formal-,$(notdir $(wildcard formal/*)))
+# Every proof must end in PASS; sby exits non-zero otherwise. The proofs run
+# side by side, FORMAL_JOBS at a time.
+FORMAL_JOBS ?= 4
+formal:
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix proof/,$(wildcard formal/*/*.sby))
 
 # One unit's proofs, e.g. make formal-sel
 formal-%:
-	@set -e; for f in formal/$*/*.sby; do \
-	  n=$$(basename $$f .sby); echo "== $$f"; \
-	  (cd formal/$* && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$*_$$n $$n.sby); done
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix proof/,$(wildcard formal/$*/*.sby))
+
+proof/%.sby: FORCE
+	@unit=$(notdir $(patsubst %/,%,$(dir $*))); n=$(notdir $*); echo "== $*.sby"; \
+	  cd $(dir $*) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$${unit}_$$n $$n.sby
 
 # Murphi model of probe, MSHR, fill and fence.i
 model:
@@ -207,3 +217,5 @@ ci: lint test elab formal coverage mutants
 
 clean:
 	rm -rf $(BUILD)
+
+FORCE:
