@@ -900,9 +900,7 @@ this table disagree on the list.
    * - br_uopq_checker
      - c_cut
      - An override cutting queued micro-ops
-     - Not reached by the programs since the register stage after U3, which
-       makes a block's first queue write come after its P3. The selector unit
-       test cuts queued entries and checks that it did (make unit-sel).
+     -
    * - br_dec_checker
      - c_pd_load_squashed
      - A squash in the cycle a predecode correction is loaded
