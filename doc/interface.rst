@@ -685,7 +685,10 @@ a write of NA4 sets NAPOT. The rest of the PMP rules (TOR, NAPOT, lowest entry
 wins, M-mode checked only against locked entries, no match in S or U mode
 faults) follow the privileged specification. Every PMP write empties the
 ITLB. Counters see their events one cycle late, wrap at 48 bits,
-and a write replaces the events of its cycle.
+and a write replaces the events of its cycle. The micro-op cache counters
+(UOC_LOOKUPS, UOC_HITS and UOC_FILL_LINES to UOC_FILL_FLUSHED) see their
+events two cycles late, because br_uoc registers them before the counter
+block. Counters 19 to 31 of the counter block are unmapped.
 
 === =================== =====================================================
 i   Counter             Counts
@@ -709,6 +712,11 @@ i   Counter             Counts
 13  SQ_OVERRIDE         predictor overrides
 14  SQ_PREDECODE        predecode corrections
 15  CYCLES              cycles since reset
+16  UOC_FILL_LINES      micro-op cache lines finished by the fill builder
+17  UOC_FILL_FULL       finished lines dropped because the fill buffer
+                        was full
+18  UOC_FILL_FLUSHED    finished lines that a probe dropped on their way
+                        into the fill buffer
 === =================== =====================================================
 
 The C header sw/br_ifu_regs.h gives the same map.

@@ -1136,12 +1136,14 @@ each of 44 cycles: all 24 lines are written and U1 takes 21 lookups. U1
 can wait for several cycles in a row while the decoder keeps finishing
 about a line per cycle.
 
-The gather stage names, for the testbench, the finished lines that never
-reach the buffer: ``lines_finished`` counts the finished lines of a beat,
-``lines_extra`` those after the second, ``lines_flushed`` those dropped by a
-probe or a flush, and ``lines_full`` those that found the buffer full (all
-in ``u_uoc.u_fill.u_gather``). br_uoc's ``fill_drop`` marks a head dropped as
-a duplicate or for its privilege. Nothing in the design reads them.
+The gather stage reports its lines to the register block's counters
+UOC_FILL_LINES, UOC_FILL_FULL and UOC_FILL_FLUSHED (doc/interface.rst). In
+each cycle it counts the lines of the gathered beat (up to 12), those of the
+first two that a probe drops, and those that find the buffer full, and it
+sends the three counts from registers (``cnt_fill_lines``,
+``cnt_fill_full`` and ``cnt_fill_flushed`` on br_uoc). Lines after the second
+of a beat are counted as finished and nowhere else. A head dropped as a
+duplicate or for its privilege (``fill_drop``) is not counted.
 
 Replacement and priority
 ~~~~~~~~~~~~~~~~~~~~~~~~

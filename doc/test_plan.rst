@@ -214,6 +214,15 @@ Features
        (CRIT_TOTAL_THRESH 255 with a stall of 127)
      - Register read back; the critical target now comes from the decoder
      - written
+   * - Event counters of the fill path: lines finished, dropped with the
+       fill buffer full, dropped by a probe; the counter block past the
+       last counter
+     - Register unit test (``make unit-regs``); micro-op cache unit test
+       (``make unit-uoc``); every program
+     - Counters against the register model, unmapped slots read zero;
+       buffer-full events against the unit model; each program prints the
+       three counters read through the register port
+     - written
    * - Criticality records: all four taken, a fifth replacing the
        youngest, a return target, a second squash before delivery,
        saturated counts, and both thresholds at their boundary (exactly 10

@@ -20,17 +20,11 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'ftq_count'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'fetch_br_*'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'fetch_taken'*"
 
-// br_uoc: bit 0 of a PC is always zero, a probe names a line but only its
-// set bits pick what is flushed, lines carry no FTQ pointer, and the fill
-// lookup needs the match alone
+// br_dec still drives D4's FTQ pointers beside the fill port, but micro-op
+// cache lines carry none
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'fbo_ptr'*"
+
+// br_uoc: bit 0 of a PC is always zero
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'pp0_pc'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'pp1_pc'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'fh_pc'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'inv_pa'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'fbo_ptr'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'fill_match_vb'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'next_match_vb'*"
 
-// Finished fill lines dropped before the fill buffer, by reason: only the
-// testbench reads these counts
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc_gather.v" -match "*'lines_*'*"

@@ -196,24 +196,27 @@
 `define BR_UOC_HALF_LIFE_RST 16'd256
 
 // Event counters, index into the counter block
-`define BR_CNT_NUM 16
-`define BR_CNT_IDX_W 4
-`define BR_CNT_UOPS_UOC 4'd0
-`define BR_CNT_UOPS_DEC 4'd1
-`define BR_CNT_UOC_LOOKUPS 4'd2
-`define BR_CNT_UOC_HITS 4'd3
-`define BR_CNT_EARLY_WAKES 4'd4
-`define BR_CNT_EMPTY_CYCLES 4'd5
-`define BR_CNT_SQ_DIR 4'd6
-`define BR_CNT_SQ_TARGET 4'd7
-`define BR_CNT_SQ_RET 4'd8
-`define BR_CNT_SQ_MISFETCH 4'd9
-`define BR_CNT_SQ_EXC 4'd10
-`define BR_CNT_SQ_XRET 4'd11
-`define BR_CNT_SQ_REPLAY 4'd12
-`define BR_CNT_SQ_OVERRIDE 4'd13
-`define BR_CNT_SQ_PREDECODE 4'd14
-`define BR_CNT_CYCLES 4'd15
+`define BR_CNT_NUM 19
+`define BR_CNT_IDX_W 5
+`define BR_CNT_UOPS_UOC 5'd0
+`define BR_CNT_UOPS_DEC 5'd1
+`define BR_CNT_UOC_LOOKUPS 5'd2
+`define BR_CNT_UOC_HITS 5'd3
+`define BR_CNT_EARLY_WAKES 5'd4
+`define BR_CNT_EMPTY_CYCLES 5'd5
+`define BR_CNT_SQ_DIR 5'd6
+`define BR_CNT_SQ_TARGET 5'd7
+`define BR_CNT_SQ_RET 5'd8
+`define BR_CNT_SQ_MISFETCH 5'd9
+`define BR_CNT_SQ_EXC 5'd10
+`define BR_CNT_SQ_XRET 5'd11
+`define BR_CNT_SQ_REPLAY 5'd12
+`define BR_CNT_SQ_OVERRIDE 5'd13
+`define BR_CNT_SQ_PREDECODE 5'd14
+`define BR_CNT_CYCLES 5'd15
+`define BR_CNT_UOC_FILL_LINES 5'd16
+`define BR_CNT_UOC_FILL_FULL 5'd17
+`define BR_CNT_UOC_FILL_FLUSHED 5'd18
 `define BR_CNT_W 48
 
 // PMP check result from br_regs to the ITLB

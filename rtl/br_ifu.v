@@ -258,6 +258,9 @@ module br_ifu (
   wire                          cnt_early_wake;
   wire                          cnt_uoc_lookups;
   wire                          cnt_uoc_hits;
+  wire [                   3:0] cnt_uoc_fill_lines;
+  wire [                   1:0] cnt_uoc_fill_full;
+  wire [                   1:0] cnt_uoc_fill_flushed;
 
   // ITLB lookups
   wire                          dl_valid;
@@ -911,13 +914,12 @@ module br_ifu (
       .fbo_valid    (fbo_valid),
       .fbo_uop      (fbo_uop),
       .fbo_pc       (fbo_pc),
-      .fbo_ptr      (fbo_ptr),
       .fbo_taken    (fbo_taken),
       .fbo_entry    (fbo_entry),
       .fbo_cacheable(fbo_cacheable),
       .nocache_all  (nocache_all),
       .inv_valid    (s_probe_valid && s_probe_ready),
-      .inv_pa       (s_probe_pa),
+      .inv_line     (s_probe_pa[`BR_UOC_SET_W-2:0]),
       .inv_done     (probe_seen_valid),
       .flush_all    (flush_all),
       .prio_valid   (prio_valid),
@@ -927,8 +929,11 @@ module br_ifu (
       .prio_cost    (prio_cost),
       .prio_cap     (uoc_prio_cap),
       .half_life    (uoc_half_life),
-      .cnt_lookups  (cnt_uoc_lookups),
-      .cnt_hits     (cnt_uoc_hits)
+      .cnt_lookups     (cnt_uoc_lookups),
+      .cnt_hits        (cnt_uoc_hits),
+      .cnt_fill_lines  (cnt_uoc_fill_lines),
+      .cnt_fill_full   (cnt_uoc_fill_full),
+      .cnt_fill_flushed(cnt_uoc_fill_flushed)
   );
 
   br_pfe u_pfe (
@@ -1026,6 +1031,9 @@ module br_ifu (
   assign cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)};
   assign cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_PREDECODE)};
   assign cnt_add[`BR_CNT_CYCLES*4+:4] = 4'd0;
+  assign cnt_add[`BR_CNT_UOC_FILL_LINES*4+:4] = cnt_uoc_fill_lines;
+  assign cnt_add[`BR_CNT_UOC_FILL_FULL*4+:4] = {2'd0, cnt_uoc_fill_full};
+  assign cnt_add[`BR_CNT_UOC_FILL_FLUSHED*4+:4] = {2'd0, cnt_uoc_fill_flushed};
 
   br_regs u_regs (
       .clk              (clk),

@@ -1,5 +1,5 @@
 // Register block behind the register port: control and tuning registers,
-// the PMP copy used by the ITLB, and 16 event counters of 48 bits that wrap.
+// the PMP copy used by the ITLB, and 19 event counters of 48 bits that wrap.
 // Accesses are taken every cycle outside reset and read data returns one
 // cycle later.
 `include "br_defs.vh"
@@ -46,6 +46,8 @@ module br_regs #(
   localparam PMP_PER_REG = DATA_W / PMP_CFG_W;
   localparam INDEX_W = 4;
   localparam BLOCK_LO = INDEX_W + 3;
+  localparam COUNTER_INDEX_W = `BR_CNT_IDX_W;
+  localparam COUNTER_BLOCK_LO = COUNTER_INDEX_W + 3;
 
   // Word addresses
   localparam [`BR_REG_ADDR_W-1:0] ADDR_CTRL = `BR_REG_CTRL;
@@ -83,6 +85,7 @@ module br_regs #(
   wire aligned = s_reg_addr[2:0] == 3'd0;
   wire [WORD_W-1:0] word = s_reg_addr[`BR_REG_ADDR_W-1:3];
   wire [INDEX_W-1:0] index = s_reg_addr[BLOCK_LO-1:3];
+  wire [COUNTER_INDEX_W-1:0] counter_index = s_reg_addr[COUNTER_BLOCK_LO-1:3];
   wire sel_ctrl = aligned && (word == ADDR_CTRL[`BR_REG_ADDR_W-1:3]);
   wire sel_fe = aligned && (word == ADDR_FE[`BR_REG_ADDR_W-1:3]);
   wire sel_total = aligned && (word == ADDR_TOTAL[`BR_REG_ADDR_W-1:3]);
@@ -94,7 +97,8 @@ module br_regs #(
   wire                 sel_pmpaddr = aligned &&
                                      (s_reg_addr[`BR_REG_ADDR_W-1:BLOCK_LO] == ADDR_PMPADDR[`BR_REG_ADDR_W-1:BLOCK_LO]);
   wire                 sel_counter = aligned &&
-                                     (s_reg_addr[`BR_REG_ADDR_W-1:BLOCK_LO] == ADDR_COUNTER[`BR_REG_ADDR_W-1:BLOCK_LO]);
+                                     (s_reg_addr[`BR_REG_ADDR_W-1:COUNTER_BLOCK_LO] ==
+                                      ADDR_COUNTER[`BR_REG_ADDR_W-1:COUNTER_BLOCK_LO]);
 
   assign s_reg_ready = !rst;
 
@@ -228,7 +232,7 @@ module br_regs #(
       end
       low_sum = {1'b0, count_reg[c*`BR_CNT_W+:CNT_LOW_W]} + {{(CNT_LOW_W + 1 - CNT_ADD_W) {1'b0}}, amount};
       high_plus = count_reg[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W] + 1'b1;
-      if (write && sel_counter && (index == c[INDEX_W-1:0])) begin
+      if (write && sel_counter && (counter_index == c[COUNTER_INDEX_W-1:0])) begin
         count_next[c*`BR_CNT_W+:`BR_CNT_W] = s_reg_wdata[`BR_CNT_W-1:0];
       end else begin
         count_next[c*`BR_CNT_W+:CNT_LOW_W] = low_sum[CNT_LOW_W-1:0];
@@ -249,9 +253,10 @@ module br_regs #(
   end
 
   // Read data
-  reg [DATA_W-1:0] rdata_reg;
-  reg [DATA_W-1:0] rdata_next;
-  reg              rvalid_reg;
+  reg     [DATA_W-1:0] rdata_reg;
+  reg     [DATA_W-1:0] rdata_next;
+  reg                  rvalid_reg;
+  integer              r;
 
   always @(*) begin
     rdata_next = {DATA_W{1'b0}};
@@ -287,8 +292,10 @@ module br_regs #(
         rdata_next[PMP_GRAIN-1:0] = {PMP_GRAIN{1'b0}};
       end
     end
-    if (sel_counter) begin
-      rdata_next[`BR_CNT_W-1:0] = count_reg[index*`BR_CNT_W+:`BR_CNT_W];
+    for (r = 0; r < `BR_CNT_NUM; r = r + 1) begin
+      if (sel_counter && (counter_index == r[COUNTER_INDEX_W-1:0])) begin
+        rdata_next[`BR_CNT_W-1:0] = count_reg[r*`BR_CNT_W+:`BR_CNT_W];
+      end
     end
   end
 

@@ -38,20 +38,19 @@ module br_uoc (
     output wire [`BR_UOC_VB_W-1:0] pp1_vb,
 
     // Fill builder input from D4
-    input  wire [              `BR_DEC_WIDTH-1:0] fbo_valid,
-    input  wire [    `BR_DEC_WIDTH*`BR_UOP_W-1:0] fbo_uop,
-    input  wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] fbo_pc,
-    input  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] fbo_ptr,
-    input  wire [              `BR_DEC_WIDTH-1:0] fbo_taken,
-    input  wire [              `BR_DEC_WIDTH-1:0] fbo_entry,
-    input  wire [              `BR_DEC_WIDTH-1:0] fbo_cacheable,
-    output wire                                   nocache_all,
+    input  wire [          `BR_DEC_WIDTH-1:0] fbo_valid,
+    input  wire [`BR_DEC_WIDTH*`BR_UOP_W-1:0] fbo_uop,
+    input  wire [ `BR_DEC_WIDTH*`BR_VA_W-1:0] fbo_pc,
+    input  wire [          `BR_DEC_WIDTH-1:0] fbo_taken,
+    input  wire [          `BR_DEC_WIDTH-1:0] fbo_entry,
+    input  wire [          `BR_DEC_WIDTH-1:0] fbo_cacheable,
+    output wire                               nocache_all,
 
     // Invalidation and flushes
-    input wire                   inv_valid,
-    input wire [`BR_LADDR_W-1:0] inv_pa,
-    input wire                   inv_done,
-    input wire                   flush_all,
+    input wire                     inv_valid,
+    input wire [`BR_UOC_SET_W-2:0] inv_line,
+    input wire                     inv_done,
+    input wire                     flush_all,
 
     // Prioritization
     input  wire                              prio_valid,
@@ -63,8 +62,11 @@ module br_uoc (
     input  wire [   `BR_UOC_HALF_LIFE_W-1:0] half_life,
 
     // Event counters
-    output wire cnt_lookups,
-    output wire cnt_hits
+    output wire       cnt_lookups,
+    output wire       cnt_hits,
+    output wire [3:0] cnt_fill_lines,
+    output wire [1:0] cnt_fill_full,
+    output wire [1:0] cnt_fill_flushed
 );
 
 
@@ -97,8 +99,7 @@ module br_uoc (
 
   // Sets cleared this cycle. A probe of line L clears the sets of its two
   // windows and of the window before, whose lines can run into L.
-  wire    [          3:0] inv_line = inv_pa[3:0];
-  wire    [          3:0] inv_before = inv_line - 4'd1;
+  wire    [       SW-2:0] inv_before = inv_line - 1'b1;
   reg     [     SETS-1:0] flush_sets;
   integer                 f;
   always @(*) begin
@@ -133,13 +134,9 @@ module br_uoc (
 
   // Lookups
   wire [  WAYS-1:0] ul_match;
-  wire [   VBW-1:0] ul_match_vb;
   wire [  WAYS-1:0] pp0_match;
-  wire [   VBW-1:0] pp0_match_vb;
   wire [  WAYS-1:0] pp1_match;
-  wire [   VBW-1:0] pp1_match_vb;
   wire [  WAYS-1:0] fill_match;
-  wire [   VBW-1:0] fill_match_vb;
   wire              fh_valid;
   wire [    VW-1:0] fh_pc;
   wire [   PRW-1:0] fh_priv;
@@ -152,18 +149,15 @@ module br_uoc (
   wire              fill_full;
   wire              fill_near;
   wire [  WAYS-1:0] next_match;
-  wire [   VBW-1:0] next_match_vb;
 
   br_uoc_match u_match_ul (
       .valid_all(valid_reg),
       .tag_all  (tag_reg),
       .eoff_all (eoff_reg),
       .priv_all (priv_reg),
-      .vb_all   (vb_reg),
       .pc       (ul_pc[VW-1:1]),
       .priv     (priv),
-      .match    (ul_match),
-      .vb       (ul_match_vb)
+      .match    (ul_match)
   );
 
   br_uoc_match u_match_pp0 (
@@ -171,11 +165,9 @@ module br_uoc (
       .tag_all  (tag_reg),
       .eoff_all (eoff_reg),
       .priv_all (priv_reg),
-      .vb_all   (vb_reg),
       .pc       (pp0_pc[VW-1:1]),
       .priv     (priv),
-      .match    (pp0_match),
-      .vb       (pp0_match_vb)
+      .match    (pp0_match)
   );
 
   br_uoc_match u_match_pp1 (
@@ -183,11 +175,9 @@ module br_uoc (
       .tag_all  (tag_reg),
       .eoff_all (eoff_reg),
       .priv_all (priv_reg),
-      .vb_all   (vb_reg),
       .pc       (pp1_pc[VW-1:1]),
       .priv     (priv),
-      .match    (pp1_match),
-      .vb       (pp1_match_vb)
+      .match    (pp1_match)
   );
 
   br_uoc_match u_match_fill (
@@ -195,11 +185,9 @@ module br_uoc (
       .tag_all  (tag_reg),
       .eoff_all (eoff_reg),
       .priv_all (priv_reg),
-      .vb_all   (vb_reg),
       .pc       (fh_pc[VW-1:1]),
       .priv     (fh_priv),
-      .match    (fill_match),
-      .vb       (fill_match_vb)
+      .match    (fill_match)
   );
 
   br_uoc_match u_match_next (
@@ -207,11 +195,9 @@ module br_uoc (
       .tag_all  (tag_reg),
       .eoff_all (eoff_reg),
       .priv_all (priv_reg),
-      .vb_all   (vb_reg),
       .pc       (fn_pc[VW-1:1]),
       .priv     (fn_priv),
-      .match    (next_match),
-      .vb       (next_match_vb)
+      .match    (next_match)
   );
 
   wire [SW-1:0] ul_set = ul_pc[9:5];
@@ -220,6 +206,20 @@ module br_uoc (
   wire [SW-1:0] fh_set = fh_pc[9:5];
   wire [SW-1:0] fn_set = fn_pc[9:5];
 
+  // VB of the matching way
+  function [VBW-1:0] match_vb;
+    input [LINES*VBW-1:0] vb_all;
+    input [SW-1:0] set;
+    input [WAYS-1:0] match;
+    integer w;
+    begin
+      match_vb = {VBW{1'b0}};
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (match[w]) match_vb = match_vb | vb_all[VBW*(set*WAYS+w)+:VBW];
+      end
+    end
+  endfunction
+
   // A set cleared this cycle already misses, so no lookup matches a line
   // that is gone before U2 reads it. The enable bit does not gate lookups,
   // because lines planned before it was cleared must still be read.
@@ -227,15 +227,15 @@ module br_uoc (
   assign ul_hit = lookup_on && (|ul_match) && !flush_every && !probed(
       ul_set, probe_now, inv_line, inv_before
   );
-  assign ul_vb = ul_match_vb;
+  assign ul_vb = match_vb(vb_reg, ul_set, ul_match);
   assign pp0_hit = lookup_on && (|pp0_match) && !flush_every && !probed(
       pp0_set, probe_now, inv_line, inv_before
   );
-  assign pp0_vb = pp0_match_vb;
+  assign pp0_vb = match_vb(vb_reg, pp0_set, pp0_match);
   assign pp1_hit = lookup_on && (|pp1_match) && !flush_every && !probed(
       pp1_set, probe_now, inv_line, inv_before
   );
-  assign pp1_vb = pp1_match_vb;
+  assign pp1_vb = match_vb(vb_reg, pp1_set, pp1_match);
 
   // U1 to U3
   reg u2_valid_reg;
@@ -368,7 +368,10 @@ module br_uoc (
       .fn_pc        (fn_pc),
       .fn_priv      (fn_priv),
       .fill_full    (fill_full),
-      .fill_near    (fill_near)
+      .fill_near    (fill_near),
+      .cnt_lines    (cnt_fill_lines),
+      .cnt_full     (cnt_fill_full),
+      .cnt_flushed  (cnt_fill_flushed)
   );
 
   // Victim for a fill: an invalid way first, else the ordinary line with the
@@ -705,8 +708,21 @@ module br_uoc (
     end
   endgenerate
 
-  // Counters
-  assign cnt_lookups = ul_take;
-  assign cnt_hits    = hit_take;
+  // Counter events, registered because the register block counts them in
+  // the next cycle
+  reg lookup_event_reg;
+  reg hit_event_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      lookup_event_reg <= 1'b0;
+      hit_event_reg    <= 1'b0;
+    end else begin
+      lookup_event_reg <= ul_take;
+      hit_event_reg    <= hit_take;
+    end
+  end
+
+  assign cnt_lookups = lookup_event_reg;
+  assign cnt_hits    = hit_event_reg;
 
 endmodule

@@ -41,7 +41,12 @@ module br_uoc_fill (
     output wire [  `BR_VA_W-1:0] fn_pc,
     output wire [`BR_PRIV_W-1:0] fn_priv,
     output wire                  fill_full,
-    output wire                  fill_near
+    output wire                  fill_near,
+
+    // Fill line events
+    output wire [3:0] cnt_lines,
+    output wire [1:0] cnt_full,
+    output wire [1:0] cnt_flushed
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -688,7 +693,10 @@ module br_uoc_fill (
       .fn_pc            (fn_pc),
       .fn_priv          (fn_priv),
       .fill_full        (fill_full),
-      .fill_near        (fill_near)
+      .fill_near        (fill_near),
+      .cnt_lines        (cnt_lines),
+      .cnt_full         (cnt_full),
+      .cnt_flushed      (cnt_flushed)
   );
 
 endmodule

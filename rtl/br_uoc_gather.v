@@ -47,7 +47,12 @@ module br_uoc_gather (
     output wire [              `BR_VA_W-1:0] fn_pc,
     output wire [            `BR_PRIV_W-1:0] fn_priv,
     output wire                              fill_full,
-    output wire                              fill_near
+    output wire                              fill_near,
+
+    // Fill line events
+    output wire [3:0] cnt_lines,
+    output wire [1:0] cnt_full,
+    output wire [1:0] cnt_flushed
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -365,19 +370,37 @@ module br_uoc_gather (
   assign fill_full = buf_valid_reg[DEPTH-1];
   assign fill_near = buf_valid_reg[DEPTH-2] && (gather_valid_reg || walk_busy);
 
-  // Finished lines that never reach the buffer, by reason. Nothing in the
-  // design reads these; the testbench counts them.
+  // Fill line events: lines finished in a beat, and those of the first two
+  // that a probe drops or that find the buffer full. They leave from
+  // registers, because the register block counts them a cycle later.
   reg [3:0] lines_finished;
-  reg [3:0] lines_extra;
   always @(*) begin
     lines_finished = 4'd0;
     for (e = 0; e < EVENTS; e = e + 1)
     lines_finished = lines_finished + {3'd0, gather_valid_reg && gather_cut_reg[e] && gather_cut_good_reg[e]};
-    lines_extra = lines_finished - {3'd0, close_good0} - {3'd0, close_good1};
   end
   wire [1:0] lines_flushed = {1'b0, close_good0 && (!push0 || probe_valid)} +
       {1'b0, close_good1 && (!push1 || probe_valid)};
   wire [1:0] lines_full = {1'b0, push0 && !probe_valid && (rank[DEPTH] >= DEPTH)} +
       {1'b0, push1 && !probe_valid && (rank[DEPTH+1] >= DEPTH)};
+
+  reg [3:0] cnt_lines_reg;
+  reg [1:0] cnt_full_reg;
+  reg [1:0] cnt_flushed_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      cnt_lines_reg   <= 4'd0;
+      cnt_full_reg    <= 2'd0;
+      cnt_flushed_reg <= 2'd0;
+    end else begin
+      cnt_lines_reg   <= lines_finished;
+      cnt_full_reg    <= lines_full;
+      cnt_flushed_reg <= lines_flushed;
+    end
+  end
+
+  assign cnt_lines   = cnt_lines_reg;
+  assign cnt_full    = cnt_full_reg;
+  assign cnt_flushed = cnt_flushed_reg;
 
 endmodule

@@ -7,18 +7,15 @@ module br_uoc_match (
     input  wire [ `BR_UOC_SETS*`BR_UOC_WAYS*`BR_UOC_TAG_W-1:0] tag_all,
     input  wire [`BR_UOC_SETS*`BR_UOC_WAYS*`BR_UOC_EOFF_W-1:0] eoff_all,
     input  wire [    `BR_UOC_SETS*`BR_UOC_WAYS*`BR_PRIV_W-1:0] priv_all,
-    input  wire [  `BR_UOC_SETS*`BR_UOC_WAYS*`BR_UOC_VB_W-1:0] vb_all,
     input  wire [                                `BR_VA_W-1:1] pc,
     input  wire [                              `BR_PRIV_W-1:0] priv,
-    output reg  [                            `BR_UOC_WAYS-1:0] match,
-    output reg  [                            `BR_UOC_VB_W-1:0] vb
+    output reg  [                            `BR_UOC_WAYS-1:0] match
 );
 
   localparam WAYS = `BR_UOC_WAYS;
   localparam TW = `BR_UOC_TAG_W;
   localparam EW = `BR_UOC_EOFF_W;
   localparam PRW = `BR_PRIV_W;
-  localparam VBW = `BR_UOC_VB_W;
 
   wire [`BR_UOC_SET_W-1:0] set = pc[9:5];
 
@@ -26,12 +23,10 @@ module br_uoc_match (
   integer line;
   always @(*) begin
     match = {WAYS{1'b0}};
-    vb    = {VBW{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
       line = set * WAYS + w;
       match[w] = valid_all[line] && (tag_all[TW*line+:TW] == pc[47:10]) &&
           (eoff_all[EW*line+:EW] == pc[4:1]) && (priv_all[PRW*line+:PRW] == priv);
-      if (match[w]) vb = vb | vb_all[VBW*line+:VBW];
     end
   end
 

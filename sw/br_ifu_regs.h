@@ -66,7 +66,7 @@
 /* Event counters, 48 bits, wrapping */
 #define BR_IFU_COUNTER_BITS      48u
 #define BR_IFU_COUNTER_MASK      UINT64_C(0xffffffffffff)
-#define BR_IFU_COUNTERS          16u
+#define BR_IFU_COUNTERS          19u
 
 #define BR_IFU_CNT_UOPS_UOC      0u
 #define BR_IFU_CNT_UOPS_DEC      1u
@@ -84,5 +84,8 @@
 #define BR_IFU_CNT_SQ_OVERRIDE   13u
 #define BR_IFU_CNT_SQ_PREDECODE  14u
 #define BR_IFU_CNT_CYCLES        15u
+#define BR_IFU_CNT_UOC_FILL_LINES   16u
+#define BR_IFU_CNT_UOC_FILL_FULL    17u
+#define BR_IFU_CNT_UOC_FILL_FLUSHED 18u
 
 #endif /* BR_IFU_REGS_H */

@@ -139,7 +139,7 @@ package tb_pkg;
   count_rule_t knob_count_rules[$];
   bit count_marker_hit = 0;
 
-  string counter_names[16] = '{
+  string counter_names[19] = '{
       "UOPS_UOC",
       "UOPS_DEC",
       "UOC_LOOKUPS",
@@ -155,7 +155,10 @@ package tb_pkg;
       "SQ_REPLAY",
       "SQ_OVERRIDE",
       "SQ_PREDECODE",
-      "CYCLES"
+      "CYCLES",
+      "UOC_FILL_LINES",
+      "UOC_FILL_FULL",
+      "UOC_FILL_FLUSHED"
   };
 
   function automatic int counter_index(string name);

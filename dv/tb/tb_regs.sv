@@ -32,11 +32,11 @@ module tb_regs (
 
   access_t accesses[$];
   access_t reads_waiting[$];
-  bit [63:0] counters[16];
-  longint counter_read_at[16];
+  bit [63:0] counters[`BR_CNT_NUM];
+  longint counter_read_at[`BR_CNT_NUM];
 
   // Counters read when the counter window opens; -2 tags those reads
-  bit [63:0] window_start[16];
+  bit [63:0] window_start[`BR_CNT_NUM];
   bit window_asked;
   int window_left;
   bit window_done;
@@ -217,16 +217,16 @@ module tb_regs (
 
       if (count_marker_hit && !window_asked) begin
         window_asked = 1;
-        window_left  = 16;
-        for (int i = 0; i < 16; i++) accesses.push_back(make(0, `BR_REG_CNT_BASE + 12'(8 * i), 0, 0, -2 - i));
+        window_left  = `BR_CNT_NUM;
+        for (int i = 0; i < `BR_CNT_NUM; i++) accesses.push_back(make(0, `BR_REG_CNT_BASE + 12'(8 * i), 0, 0, -2 - i));
       end
 
       toggle_step();
 
       if (read_counters && !counters_asked) begin
         counters_asked = 1;
-        counters_left  = 16;
-        for (int i = 0; i < 16; i++) accesses.push_back(make(0, `BR_REG_CNT_BASE + 12'(8 * i), 0, 0, i));
+        counters_left  = `BR_CNT_NUM;
+        for (int i = 0; i < `BR_CNT_NUM; i++) accesses.push_back(make(0, `BR_REG_CNT_BASE + 12'(8 * i), 0, 0, i));
       end
       drive_head();
     end

@@ -364,22 +364,6 @@ module tb_top;
     if (end_state == END_REPORT) finish_test();
   end
 
-  // Finished micro-op cache lines and why they were not written, from the
-  // fill path's own per-cycle counts (white-box statistics only, so a
-  // gate-level run leaves them at zero)
-  longint fill_finished = 0;
-  longint fill_dropped_full = 0;
-  longint fill_dropped_flush = 0;
-`ifndef BR_GATE_LEVEL
-  always @(posedge clk) begin
-    if (!rst) begin
-      fill_finished += longint'(u_dut.u_uoc.u_fill.u_gather.lines_finished);
-      fill_dropped_full += longint'(u_dut.u_uoc.u_fill.u_gather.lines_full);
-      fill_dropped_flush += longint'(u_dut.u_uoc.u_fill.u_gather.lines_flushed);
-    end
-  end
-`endif
-
   task automatic finish_test();
     check_counters();
     check_window();
@@ -399,8 +383,10 @@ module tb_top;
         "  L2 reads %0d (%0d with errors), probes acknowledged %0d, walks %0d (%0d faulting), stale checks %0d",
         u_l2.reads_done, u_l2.error_replies, u_l2.probes_acked, u_tlb.walks_done, u_tlb.walk_faults,
         board.stale_checked);
-    $display("  micro-op cache lines finished %0d, dropped with the fill buffer full %0d, dropped by a flush %0d",
-             fill_finished, fill_dropped_full, fill_dropped_flush);
+    if (end_state == END_REPORT)
+      $display("  micro-op cache lines finished %0d, dropped with the fill buffer full %0d, dropped by a flush %0d",
+               u_regs.counters[`BR_CNT_UOC_FILL_LINES], u_regs.counters[`BR_CNT_UOC_FILL_FULL],
+               u_regs.counters[`BR_CNT_UOC_FILL_FLUSHED]);
     if (br_sva_pkg::failures > 0)
       $display("  checker assertions failed %0d, the first %s", br_sva_pkg::failures, br_sva_pkg::first_failure);
     if (board.failed + br_sva_pkg::failures == 0 && u_backend.pos < exp_pc.size())
@@ -413,10 +399,10 @@ module tb_top;
 
   // Counters read at the end, checked where the back end knows the answer
   task automatic check_counters();
-    string names[16];
+    string names[`BR_CNT_NUM];
     if (end_state != END_REPORT) return;
     names = counter_names;
-    for (int i = 0; i < 16; i++) $display("  counter %s %0d", names[i], u_regs.counters[i]);
+    for (int i = 0; i < `BR_CNT_NUM; i++) $display("  counter %s %0d", names[i], u_regs.counters[i]);
     for (int i = 0; i < 7; i++)
       board.check(u_regs.counters[6+i] == 64'(u_backend.redirects_by_cause[i]), $sformatf(
                   "counter %s differs from the redirects sent", names[6+i]), $sformatf(
@@ -442,7 +428,7 @@ module tb_top;
                  ), $sformatf("%0d visits", u_backend.marker_visits));
       return;
     end
-    for (int i = 0; i < 16; i++)
+    for (int i = 0; i < `BR_CNT_NUM; i++)
       $display("  window %s %0d", counter_names[i], u_regs.counters[i] - u_regs.window_start[i]);
     foreach (knob_count_rules[i]) begin
       longint events;

@@ -9,6 +9,8 @@ module tb_br_regs;
   localparam PMP_ADDR_W = 42;
   localparam WATCHDOG_CYCLES = 200000;
   localparam logic [63:0] CNT_MASK = (64'd1 << `BR_CNT_W) - 1;
+  localparam int COUNTERS = 19;
+  localparam logic [11:0] COUNTER_END = 12'h400 + 12'(8 * COUNTERS);
   localparam logic [63:0] ADDR_MASK = (64'd1 << PMP_ADDR_W) - 1;
 
   logic clk = 1'b0;
@@ -71,7 +73,7 @@ module tb_br_regs;
   logic [63:0] m_ctrl, m_fe, m_total, m_windows, m_prio_cap, m_half_life;
   logic [ 7:0] m_cfg  [16];
   logic [63:0] m_addr [16];
-  logic [63:0] m_count[16];
+  logic [63:0] m_count[COUNTERS];
 
   function automatic void model_reset();
     m_ctrl = 64'd1;
@@ -81,10 +83,10 @@ module tb_br_regs;
     m_prio_cap = 64'd2;
     m_half_life = 64'd256;
     for (int i = 0; i < 16; i++) begin
-      m_cfg[i]   = 8'h00;
-      m_addr[i]  = 64'd0;
-      m_count[i] = 64'd0;
+      m_cfg[i]  = 8'h00;
+      m_addr[i] = 64'd0;
     end
+    for (int i = 0; i < COUNTERS; i++) m_count[i] = 64'd0;
   endfunction
 
   function automatic logic [63:0] model_read(input logic [11:0] addr);
@@ -108,7 +110,7 @@ module tb_br_regs;
           if (m_cfg[e][4]) v[8:0] = 9'h1ff;
           else v[9:0] = 10'h000;
         end
-        else if (addr >= 12'h400 && addr < 12'h480) v = m_count[(addr-12'h400)>>3];
+        else if (addr >= 12'h400 && addr < COUNTER_END) v = m_count[(addr-12'h400)>>3];
       end
     endcase
     return v;
@@ -145,7 +147,7 @@ module tb_br_regs;
           bit locked = m_cfg[e][7];
           if (e < 15 && m_cfg[e+1][7] && m_cfg[e+1][4:3] == 2'd1) locked = 1'b1;
           if (!locked) m_addr[e] = d & ADDR_MASK;
-        end else if (addr >= 12'h400 && addr < 12'h480) begin
+        end else if (addr >= 12'h400 && addr < COUNTER_END) begin
           return (addr - 12'h400) >> 3;
         end
       end
@@ -156,7 +158,7 @@ module tb_br_regs;
   // Model follows the port at every edge
   logic [63:0] expected_q  [$];
   // Events are counted a cycle after they happen
-  logic [63:0] events_seen;
+  logic [COUNTERS*CNT_ADD_W-1:0] events_seen;
   always @(posedge clk) begin
     int written;
     written = -1;
@@ -182,7 +184,7 @@ module tb_br_regs;
         if (s_reg_write) written = model_write(s_reg_addr, s_reg_wdata);
         else expected_q.push_back(model_read(s_reg_addr));
       end
-      for (int c = 0; c < 16; c++) begin
+      for (int c = 0; c < COUNTERS; c++) begin
         if (c == written) m_count[c] = s_reg_wdata & CNT_MASK;
         else if (c == 15) m_count[c] = (m_count[c] + 1) & CNT_MASK;
         else m_count[c] = (m_count[c] + events_seen[4*c+:4]) & CNT_MASK;
@@ -275,7 +277,7 @@ module tb_br_regs;
     mapped.push_back(12'h100);
     mapped.push_back(12'h108);
     for (int i = 0; i < 16; i++) mapped.push_back(12'h180 + 12'(8 * i));
-    for (int i = 0; i < 16; i++) mapped.push_back(12'h400 + 12'(8 * i));
+    for (int i = 0; i < COUNTERS; i++) mapped.push_back(12'h400 + 12'(8 * i));
 
     // Access in the first cycle after reset
     do_reset(4);
@@ -316,6 +318,13 @@ module tb_br_regs;
     drain();
     read_all();
 
+    // Counter block past the last counter
+    for (logic [11:0] a = COUNTER_END; a < 12'h508; a += 12'd8) begin
+      write_reg(a, {$urandom, $urandom});
+      read_reg(a);
+    end
+    drain();
+
     // PMP legal values: bits 6:5 zero, W only with R
     do_reset(2);
     write_reg(12'h100, 64'hff_e2_62_02_01_03_60_1f);
@@ -348,11 +357,11 @@ module tb_br_regs;
     do_reset(2);
     for (int n = 0; n < 2000; n++) begin
       @(negedge clk);
-      for (int c = 0; c < 16; c++) cnt_add[4*c+:4] = 4'($urandom_range(8));
+      for (int c = 0; c < COUNTERS; c++) cnt_add[4*c+:4] = 4'($urandom_range(8));
       if ($urandom_range(3) == 0) begin
         s_reg_valid = 1'b1;
         s_reg_write = ($urandom_range(3) == 0);
-        s_reg_addr = 12'h400 + 12'(8 * $urandom_range(15));
+        s_reg_addr = 12'h400 + 12'(8 * $urandom_range(COUNTERS - 1));
         s_reg_wdata = ($urandom_range(1) == 0) ?
             {$urandom, $urandom} : (CNT_MASK - $urandom_range(20));
       end else begin
@@ -361,7 +370,7 @@ module tb_br_regs;
     end
     @(negedge clk);
     idle();
-    for (int c = 0; c < 16; c++) write_reg(12'h400 + 12'(8 * c), CNT_MASK - 3);
+    for (int c = 0; c < COUNTERS; c++) write_reg(12'h400 + 12'(8 * c), CNT_MASK - 3);
     repeat (5) @(posedge clk);
     read_all();
     check(m_count[15] < 64'd1000, "cycle counter did not wrap in the model");
@@ -376,7 +385,7 @@ module tb_br_regs;
           s_reg_write = $urandom_range(1);
           s_reg_addr  = mapped[$urandom_range(mapped.size()-1)];
           s_reg_wdata = {$urandom, $urandom};
-          for (int c = 0; c < 16; c++) cnt_add[4*c+:4] = 4'($urandom_range(8));
+          for (int c = 0; c < COUNTERS; c++) cnt_add[4*c+:4] = 4'($urandom_range(8));
         end
       end
       begin

@@ -38,7 +38,6 @@ module tb_uoc;
   logic [LANES-1:0] fbo_valid = '0;
   logic [LANES*64-1:0] fbo_uop = '0;
   logic [LANES*48-1:0] fbo_pc = '0;
-  logic [LANES*`BR_FTQ_PTR_W-1:0] fbo_ptr = '0;
   logic [LANES-1:0] fbo_taken = '0;
   logic [LANES-1:0] fbo_entry = '0;
   logic [LANES-1:0] fbo_cacheable = '0;
@@ -56,6 +55,9 @@ module tb_uoc;
   logic [15:0] half_life = `BR_UOC_HALF_LIFE_RST;
   logic cnt_lookups;
   logic cnt_hits;
+  logic [3:0] cnt_fill_lines;
+  logic [1:0] cnt_fill_full;
+  logic [1:0] cnt_fill_flushed;
 
   br_uoc dut (
       .clk          (clk),
@@ -84,13 +86,12 @@ module tb_uoc;
       .fbo_valid    (fbo_valid),
       .fbo_uop      (fbo_uop),
       .fbo_pc       (fbo_pc),
-      .fbo_ptr      (fbo_ptr),
       .fbo_taken    (fbo_taken),
       .fbo_entry    (fbo_entry),
       .fbo_cacheable(fbo_cacheable),
       .nocache_all  (nocache_all),
       .inv_valid    (inv_valid),
-      .inv_pa       (inv_pa),
+      .inv_line     (inv_pa[`BR_UOC_SET_W-2:0]),
       .inv_done     (inv_done),
       .flush_all    (flush_all),
       .prio_valid   (prio_valid),
@@ -100,8 +101,11 @@ module tb_uoc;
       .prio_cost    (prio_cost),
       .prio_cap     (prio_cap),
       .half_life    (half_life),
-      .cnt_lookups  (cnt_lookups),
-      .cnt_hits     (cnt_hits)
+      .cnt_lookups     (cnt_lookups),
+      .cnt_hits        (cnt_hits),
+      .cnt_fill_lines  (cnt_fill_lines),
+      .cnt_fill_full   (cnt_fill_full),
+      .cnt_fill_flushed(cnt_fill_flushed)
   );
 
   // Results
@@ -402,6 +406,8 @@ module tb_uoc;
   bit m_prio_valid[WAYS];
   int m_prio_costs[WAYS];
   fill_t gathered[$];
+  bit m_lookup_event;
+  bit m_hit_event;
 
   always @(posedge clk) begin
     int ul_way;
@@ -460,6 +466,8 @@ module tb_uoc;
       m_pq1_valid = 0;
       m_hq_valid = 0;
       m_aq_valid = 0;
+      m_lookup_event = 0;
+      m_hit_event = 0;
     end else begin
       // Tag state left by the last edge
       for (int s = 0; s < SETS; s++) begin
@@ -502,8 +510,11 @@ module tb_uoc;
         if (p1_way >= 0) check(pp1_vb == m_vb[set_of(pp1_pc)][p1_way], "pp1_vb");
       end
       hit_take = ul_valid && ul_ready && (ul_way >= 0);
-      check(cnt_lookups == (ul_valid && ul_ready), "lookup counter");
-      check(cnt_hits == hit_take, "hit counter");
+      // Counter events come from registers, a cycle after the lookup
+      check(cnt_lookups == m_lookup_event, "lookup counter");
+      check(cnt_hits == m_hit_event, "hit counter");
+      m_lookup_event = ul_valid && ul_ready;
+      m_hit_event = hit_take;
       check(nocache_all == (inv_done || flush_all), "nocache_all");
 
       // U3 in order, each line from two cycles after its hit
@@ -1459,6 +1470,13 @@ module tb_uoc;
     lookup(48'h1000);
   endtask
 
+  // Lines dropped with the fill buffer full, from the counter port. The port
+  // is registered, so it trails the model by a cycle.
+  int full_events = 0;
+  always @(posedge clk) begin
+    if (!rst) full_events += int'(cnt_fill_full);
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > CYCLE_LIMIT) begin
@@ -1493,6 +1511,8 @@ module tb_uoc;
     $display("%0d: test_reset_in_traffic done, %0d passed, %0d failed", cycle, passed, failed);
     run_random(20);
 
+    check(full_events == fills_full, $sformatf("fill buffer full events %0d against %0d in the model", full_events,
+                                               fills_full));
     $display("lookups %0d, hits %0d, lines out %0d, fills %0d (%0d right after another)", lookups,
              hits, lines_out, fills, fills_back_to_back);
     $display("lines dropped: %0d flushed, duplicate or privilege, %0d with the fill buffer full",
