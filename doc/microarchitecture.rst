@@ -50,6 +50,84 @@ A redirect received in cycle 0 is registered and squashes in cycle 1, which
 loads the P0 PC, so P0 runs in cycle 2, the bypass data reaches D1 in cycle 3
 and D4 writes the micro-op queue in cycle 6.
 
+Unit boundaries
+---------------
+
+Each unit is laid out on its own (``make pnr``), so the cycle has to be
+shared out between units before either is built. A signal that one unit uses
+in the same cycle as another unit produces it comes from a flop in the
+producer. Such a registered crossing gives the producer 300 ps from its clock
+to the port and the consumer 1,950 ps from the port to its flop. The
+crossings in the tables below are the only exceptions. Each has a producer
+share (from the producer's clock to its port) and a consumer share (from the
+consumer's port to its flop), and the two add up to at most 2,250 ps. Every
+crossing therefore leaves at least 250 ps of the 2,500 ps cycle for the route
+between two separately laid-out units and their clock skew, and no
+same-cycle chain runs through more than two units.
+
+A lookup port is one crossing with both legs in its budget. The requester
+launches an address from a flop, the responder turns it into a result, and
+the requester captures the result in the same cycle, so the three shares
+(launch, responder, capture) add up to at most 2,250 ps. For example, U1's
+tag lookup gives br_sel 450 ps to put ``ul_pc`` on its port, br_uoc
+1,000 ps from ``ul_pc`` to ``ul_hit`` and ``ul_vb``, and br_sel 800 ps from
+there to its flops, which leaves 250 ps for the two routes.
+
+``pmp_update`` is listed because the ITLB must drop its entries at the edge
+where new PMP values land. It starts at the register port, so its producer
+share holds the port's own 500 ps.
+
+The layout constraints (flow/constraint.sdc) take every port's budget from
+these tables. The ports of a row are port names of both units, which br_ifu
+connects name to name, and patterns may use ``*``. A row selects the
+producer's outputs and the
+consumer's inputs. In a lookup the requester's outputs are its addresses and
+its inputs the results, so a ready that comes back on a crossing (for
+example ``enq_ready``) keeps the registered budget. A row must fit on one
+line, because flow/crossings.py copies the tables into the constraints:
+run ``python3 flow/crossings.py`` after an edit, and ``--check`` fails while
+the constraints are out of date. The constraints stop synthesis and layout
+with an error when a row names no port of its unit in the right direction,
+when two rows claim one port, or when a row is malformed or over budget.
+
+.. crossing table: crossings
+
+========== ========== ====================== ======== ========
+Producer   Consumer   Ports                  Producer Consumer
+                                             share    share
+========== ========== ====================== ======== ========
+br_npc     br_ftq     enq_*                     1,100    1,150
+br_sel     br_icache  dm_req_*                  1,350      900
+br_regs    br_itlb    pmp_update                  900    1,350
+========== ========== ====================== ======== ========
+
+.. crossing table: lookups
+
+========== ========== ====================== ======== ========= ========
+Requester  Responder  Ports                  Launch   Responder Capture
+========== ========== ====================== ======== ========= ========
+br_sel     br_uoc     ul_*                        450     1,000      800
+br_pfe     br_uoc     pp0_* pp1_*                 500     1,000      750
+br_icache  br_itlb    dl_*                        650     1,000      600
+br_pfe     br_itlb    pl_*                        800     1,000      450
+========== ========== ====================== ======== ========= ========
+
+The constraints turn the budgets into port delays as follows. The route of a
+lookup is what its three shares leave of the cycle, and the responder gets
+half of it on each side. Ports of the block keep the block's own 500 ps
+budget, and every data port has a minimum delay of 50 ps (inputs) or -20 ps
+(outputs).
+
+=========================== ============================= ===========================
+Port                        Input delay (ps)              Output delay (ps)
+=========================== ============================= ===========================
+Registered crossing         550                           2,200
+Listed crossing             2,500 - consumer share        2,500 - producer share
+Lookup, requester           2,500 - capture               2,500 - launch
+Lookup, responder           launch + half the route       capture + half the route
+Port of the block           500                           500
+=========================== ============================= ===========================
+
 FTQ pointers and ages
 ---------------------
 

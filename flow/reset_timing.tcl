@@ -1,6 +1,6 @@
 # Reset timing from the clock tree on
-# Placement has buffered the reset by now, so it gets the port delays of the
-# data inputs. The saved constraints of a stage keep no Tcl variables, so the
+# Placement has buffered the reset by now, so it gets the delays of a port of
+# the block. The saved constraints of a stage keep no Tcl variables, so the
 # figures are read again from the set lines of the unit constraints.
 set constraint_channel [open [file join [file dirname [info script]] constraint.sdc] r]
 foreach line [split [read $constraint_channel] "\n"] {
@@ -11,6 +11,6 @@ foreach line [split [read $constraint_channel] "\n"] {
 close $constraint_channel
 
 set reset_port [get_ports rst]
-set_input_delay -clock clk -max $port_delay_max $reset_port
+set_input_delay -clock clk -max $block_port_delay $reset_port
 set_input_delay -clock clk -min $input_delay_min $reset_port
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
