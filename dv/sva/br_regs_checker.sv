@@ -8,10 +8,12 @@ module br_regs_checker #(
     input logic clk,
     input logic rst,
 
-    input logic s_reg_valid,
-    input logic s_reg_ready,
-    input logic s_reg_write,
-    input logic s_reg_rvalid,
+    input logic                      s_reg_valid,
+    input logic                      s_reg_ready,
+    input logic                      s_reg_write,
+    input logic [`BR_REG_ADDR_W-1:0] s_reg_addr,
+    input logic                      s_reg_rvalid,
+    input logic [`BR_REG_DATA_W-1:0] s_reg_rdata,
 
     input logic [ `BR_PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg,
     input logic [`BR_PMP_ENTRIES*PMP_ADDR_W-1:0] pmp_addr
@@ -49,6 +51,20 @@ module br_regs_checker #(
   assert property (@(posedge clk) disable iff (rst) s_reg_rvalid |-> $past(
       s_reg_valid && s_reg_ready && !s_reg_write
   ))
+  else begin
+    failures++;
+    br_sva_pkg::fail($sformatf("%m"));
+  end
+
+  // Counter slots past the last counter are unmapped and read as zero
+  localparam COUNTER_BLOCK_LO = `BR_CNT_IDX_W + 3;
+  wire counter_block = s_reg_addr[`BR_REG_ADDR_W-1:COUNTER_BLOCK_LO] ==
+      `BR_REG_CNT_BASE >> COUNTER_BLOCK_LO;
+  wire unmapped_counter = counter_block && (s_reg_addr[COUNTER_BLOCK_LO-1:3] >= `BR_CNT_NUM);
+
+  a_unmapped_counter_zero :
+  assert property (@(posedge clk) disable iff (rst)
+    s_reg_valid && s_reg_ready && !s_reg_write && unmapped_counter |=> s_reg_rdata == '0)
   else begin
     failures++;
     br_sva_pkg::fail($sformatf("%m"));
