@@ -359,13 +359,25 @@ module br_ifu (
   reg  [                 6:0]   commit_stall_reg;
   reg  [      `BR_PRIV_W-1:0]   priv_reg;
   reg  [        `BR_XLEN-1:0]   satp_reg;
-  reg                           flush_seen_reg;
+
+  // Registered flush request
+  reg                           flush_req_reg;
+  reg                           flush_req_next;
+  reg                           flush_done_reg;
+  reg                           flush_hold_reg;
+  reg  [     `BR_FLUSH_W-1:0]   flush_kind_reg;
+  reg                           flush_va_valid_reg;
+  reg  [        `BR_VA_W-1:0]   flush_va_reg;
+  reg                           flush_asid_valid_reg;
+  reg  [      `BR_ASID_W-1:0]   flush_asid_reg;
+  wire                          flush_unit_done;
+  wire                          flush_translation;
+  wire                          flush_raise;
 
   // Micro-op output mask
   wire                          uop_hold;
   wire [       `BR_LANES-1:0]   sel_uop_valid;
   wire                          sel_uop_ready;
-  wire                          flush_valid;
 
   // Redirect and commit ports
   always @(posedge clk) begin
@@ -405,28 +417,55 @@ module br_ifu (
     satp_reg <= satp;
   end
 
-  // Micro-op output. The queue still holds the squashed path until the
-  // registered redirect empties it, so lanes are masked in both cycles, and
-  // the queue is not popped then.
+  // Micro-op output. The queue's output register still holds the squashed
+  // path until the registered redirect empties it, so lanes are masked in
+  // both cycles, and the beat is not taken then. The mask and the reset are
+  // the only logic between the output register and m_uop_valid.
   assign uop_hold = s_redirect_valid || redirect_valid_reg;
-  assign m_uop_valid = sel_uop_valid & {`BR_LANES{!uop_hold}};
+  assign m_uop_valid = sel_uop_valid & {`BR_LANES{!(uop_hold || rst)}};
   assign sel_uop_ready = m_uop_ready && !uop_hold;
 
-  // Flush routing. The units see a flush from the cycle after it is raised,
-  // so it never completes before the redirect that came with it is applied.
-  // Fetch is held from the first cycle.
-  always @(posedge clk) begin
-    if (rst) flush_seen_reg <= 1'b0;
-    else flush_seen_reg <= s_flush_valid && !s_flush_ready;
+  // Flush port. The request reaches the units from registers in the cycle
+  // after it is raised, so it never completes before the redirect that came
+  // with it is applied. The units' done is registered too, and ready rises
+  // in the cycle after it, at the earliest two cycles after the raise.
+  always @(*) begin
+    flush_req_next = s_flush_valid && !s_flush_ready && !flush_unit_done;
   end
 
-  assign flush_valid = s_flush_valid && flush_seen_reg;
-  assign flush_fencei = flush_valid && (s_flush_kind == `BR_FLUSH_FENCEI);
-  assign flush_sfence = flush_valid && (s_flush_kind == `BR_FLUSH_SFENCE);
-  assign flush_satp = flush_valid && (s_flush_kind == `BR_FLUSH_SATP);
-  assign s_flush_ready = (flush_fencei && fencei_ready) || (flush_sfence && sfence_ready) ||
+  always @(posedge clk) begin
+    if (rst) begin
+      flush_req_reg  <= 1'b0;
+      flush_done_reg <= 1'b0;
+      flush_hold_reg <= 1'b0;
+    end else begin
+      flush_req_reg  <= flush_req_next;
+      flush_done_reg <= flush_unit_done;
+      flush_hold_reg <= s_flush_valid && !s_flush_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    flush_kind_reg       <= s_flush_kind;
+    flush_va_valid_reg   <= s_flush_va_valid;
+    flush_va_reg         <= s_flush_va;
+    flush_asid_valid_reg <= s_flush_asid_valid;
+    flush_asid_reg       <= s_flush_asid;
+  end
+
+  assign flush_fencei = flush_req_reg && (flush_kind_reg == `BR_FLUSH_FENCEI);
+  assign flush_sfence = flush_req_reg && (flush_kind_reg == `BR_FLUSH_SFENCE);
+  assign flush_satp = flush_req_reg && (flush_kind_reg == `BR_FLUSH_SATP);
+  assign flush_unit_done = (flush_fencei && fencei_ready) || (flush_sfence && sfence_ready) ||
       (flush_satp && satp_flush_ready);
-  assign flush_all = s_flush_ready;
+  assign s_flush_ready = flush_done_reg && s_flush_valid && !rst;
+  assign flush_all = flush_done_reg;
+
+  // The ITLB stops walks from the raise itself, because the L2 TLB walks
+  // with the port's satp from that cycle on. This is the only use of the
+  // flush port in its own cycle, and it reaches the walk start flops alone.
+  assign flush_raise = s_flush_valid && (s_flush_kind != `BR_FLUSH_FENCEI);
+  assign flush_translation = (flush_req_reg || flush_done_reg) && (flush_kind_reg != `BR_FLUSH_FENCEI);
 
   br_npc u_npc (
       .clk        (clk),
@@ -438,7 +477,7 @@ module br_ifu (
       .sq_backend (sq_backend),
       .sq_src     (sq_src),
       .sq_target  (sq_target),
-      .fetch_hold (s_flush_valid),
+      .fetch_hold (flush_hold_reg),
       .sweep_busy (sweep_busy),
       .p0_valid   (p0_valid),
       .p0_pc      (p0_pc),
@@ -872,13 +911,14 @@ module br_ifu (
       .s_walk_resp_af   (s_walk_resp_af),
       .sfence_valid     (flush_sfence),
       .sfence_ready     (sfence_ready),
-      .sfence_va_valid  (s_flush_va_valid),
-      .sfence_va        (s_flush_va),
-      .sfence_asid_valid(s_flush_asid_valid),
-      .sfence_asid      (s_flush_asid),
+      .sfence_va_valid  (flush_va_valid_reg),
+      .sfence_va        (flush_va_reg),
+      .sfence_asid_valid(flush_asid_valid_reg),
+      .sfence_asid      (flush_asid_reg),
       .satp_flush_valid (flush_satp),
       .satp_flush_ready (satp_flush_ready),
-      .flush_raised     (s_flush_valid && (s_flush_kind != `BR_FLUSH_FENCEI)),
+      .flush_raise      (flush_raise),
+      .flush_open       (flush_translation),
       .pmp_cfg          (pmp_cfg),
       .pmp_addr         (pmp_addr),
       .pmp_update       (pmp_update)

@@ -63,8 +63,10 @@ module br_itlb #(
     input  wire satp_flush_valid,
     output wire satp_flush_ready,
 
-    // sfence.vma or satp write raised on s_flush and not yet complete
-    input wire flush_raised,
+    // sfence.vma or satp write: raised at the port in this cycle, and in
+    // progress from the cycle after the raise through its completion
+    input wire flush_raise,
+    input wire flush_open,
 
     // PMP registers
     input wire [ `BR_PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg,
@@ -113,8 +115,14 @@ module br_itlb #(
   reg  [  REQUESTERS*`BR_VPN_W-1:0] walk_vpn_reg;
   reg  [ REQUESTERS*`BR_ASID_W-1:0] walk_asid_reg;
   reg  [            REQUESTERS-1:0] walk_sv48_reg;
-  reg                               hold_reg;
-  reg                               hold_src_reg;
+  reg                               req_valid_reg;
+  reg                               req_valid_next;
+  reg                               req_src_reg;
+  reg                               req_src_next;
+  reg  [             `BR_VPN_W-1:0] req_vpn_reg;
+  reg  [             `BR_VPN_W-1:0] req_vpn_next;
+  reg  [            `BR_ASID_W-1:0] req_asid_reg;
+  reg  [            `BR_ASID_W-1:0] req_asid_next;
 
   // Fault registers, one per requester
   reg  [            REQUESTERS-1:0] fault_valid_reg;
@@ -142,6 +150,7 @@ module br_itlb #(
   reg  [             `BR_PPN_W-1:0] resp_ppn_reg;
   reg  [             `BR_PPN_W-1:0] resp_page_ppn_reg;
   reg                               resp_split_reg;
+  reg  [                LEVELS-1:0] resp_fill_ignore_reg;
   reg                               resp_region_fault_reg;
   reg                               resp_page_fault_reg;
   reg                               resp_pmp_fresh_reg;
@@ -160,7 +169,7 @@ module br_itlb #(
   wire                              sfence_fire = sfence_valid && !rst;
   wire                              satp_fire = satp_flush_valid && !rst;
   wire                              flush = sfence_fire || satp_fire;
-  wire                              flush_window = flush || (flush_raised && !rst);
+  wire                              flush_window = flush || (flush_open && !rst);
 
   assign sfence_ready = !rst;
   assign satp_flush_ready = !rst;
@@ -256,6 +265,7 @@ module br_itlb #(
   // The superpage mask is registered whole, because three level bits
   // fanning out to every PMP comparator made the region check miss the clock
   wire [`BR_PPN_W-1:0] arrive_mask = {{(`BR_PPN_W - TOP_LO) {1'b0}}, arrive_mask_reg};
+  wire [LEVELS-1:0] arrive_ignore = {arrive_mask_reg[2*PART_W], arrive_mask_reg[PART_W], arrive_mask_reg[0]};
   wire arrive_region_fault;
   wire arrive_region_partial;
   wire arrive_page_fault;
@@ -300,7 +310,6 @@ module br_itlb #(
   wire level_1 = resp_level_reg != `BR_LVL_4K;
   wire level_2 = (resp_level_reg == `BR_LVL_1G) || (resp_level_reg == `BR_LVL_512G);
   wire level_3 = resp_level_reg == `BR_LVL_512G;
-  wire [LEVELS-1:0] resp_ignore = {level_3, level_2, level_1};
   wire resp_sv48 = resp_sv48_reg;
 
   // A superpage leaf must be aligned to its size
@@ -321,7 +330,7 @@ module br_itlb #(
 
   // A superpage that PMP does not treat alike throughout is entered as the
   // 4 KiB page that was asked for, so every entry has one PMP result.
-  wire [LEVELS-1:0] fill_ignore = resp_split_reg ? {LEVELS{1'b0}} : resp_ignore;
+  wire [LEVELS-1:0] fill_ignore = resp_fill_ignore_reg;
   wire [`BR_PPN_W-1:0] fill_ppn = resp_split_reg ? resp_page_ppn_reg : resp_ppn_reg;
   wire fill_pmp_fault = resp_split_reg ? resp_page_fault_reg : resp_region_fault_reg;
 
@@ -443,20 +452,67 @@ module br_itlb #(
     end
   endgenerate
 
-  // Walk request port. A presented request keeps its requester until taken.
-  wire                  req_src = hold_reg ? hold_src_reg : !pend_reg[`BR_WALK_DEMAND];
-  wire                  req_accept = m_walk_req_valid && m_walk_req_ready;
+  // Walk request port, driven from its own registers. An offered request is
+  // held until taken. Otherwise a pending request goes first, demand ahead of
+  // prefetch, then a walk started in this cycle. A new prefetch walk waits a
+  // cycle when a demand lookup could also have started one, so the lookup
+  // CAM only reaches the valid bit, never the payload select.
+  wire                  req_accept = req_valid_reg && m_walk_req_ready;
   wire [REQUESTERS-1:0] busy = pend_reg | out_reg;
-  wire [REQUESTERS-1:0] walk_start = lookup_walk & ~busy & {REQUESTERS{!rst && !flush_window}};
+  wire [REQUESTERS-1:0] walk_start = lookup_walk & ~busy & {REQUESTERS{!rst && !flush_window && !flush_raise}};
   // An idle requester records every lookup, so the CAM result does not reach
   // the payload enables. A held fault is compared before that edge, and the
   // lookup that overwrites its VPN clears it anyway.
   wire [REQUESTERS-1:0] walk_load = lookup_valid & ~busy;
+  wire [REQUESTERS-1:0] req_taken = {req_accept && req_src_reg, req_accept && !req_src_reg};
+  wire [REQUESTERS-1:0] pend_stay = pend_reg & ~req_taken;
+  wire                  demand_may_start = dl_valid && !busy[`BR_WALK_DEMAND] && !rst && !flush_window && !flush_raise;
 
-  assign m_walk_req_valid = pend_reg[req_src] && !rst;
-  assign m_walk_req_vpn   = walk_vpn_reg[req_src*`BR_VPN_W+:`BR_VPN_W];
-  assign m_walk_req_asid  = walk_asid_reg[req_src*`BR_ASID_W+:`BR_ASID_W];
-  assign m_walk_req_src   = req_src;
+  always @(*) begin
+    req_valid_next = req_valid_reg;
+    req_src_next   = req_src_reg;
+    req_vpn_next   = req_vpn_reg;
+    req_asid_next  = req_asid_reg;
+    if (!req_valid_reg || m_walk_req_ready) begin
+      if (pend_stay[`BR_WALK_DEMAND]) begin
+        req_valid_next = 1'b1;
+        req_src_next   = `BR_WALK_DEMAND;
+        req_vpn_next   = walk_vpn_reg[`BR_WALK_DEMAND*`BR_VPN_W+:`BR_VPN_W];
+        req_asid_next  = walk_asid_reg[`BR_WALK_DEMAND*`BR_ASID_W+:`BR_ASID_W];
+      end else if (pend_stay[`BR_WALK_PREFETCH]) begin
+        req_valid_next = 1'b1;
+        req_src_next   = `BR_WALK_PREFETCH;
+        req_vpn_next   = walk_vpn_reg[`BR_WALK_PREFETCH*`BR_VPN_W+:`BR_VPN_W];
+        req_asid_next  = walk_asid_reg[`BR_WALK_PREFETCH*`BR_ASID_W+:`BR_ASID_W];
+      end else if (demand_may_start) begin
+        req_valid_next = walk_start[`BR_WALK_DEMAND];
+        req_src_next   = `BR_WALK_DEMAND;
+        req_vpn_next   = dl_vpn;
+        req_asid_next  = satp_asid;
+      end else begin
+        req_valid_next = walk_start[`BR_WALK_PREFETCH];
+        req_src_next   = `BR_WALK_PREFETCH;
+        req_vpn_next   = pl_vpn;
+        req_asid_next  = satp_asid;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) req_valid_reg <= 1'b0;
+    else req_valid_reg <= req_valid_next;
+  end
+
+  always @(posedge clk) begin
+    req_src_reg  <= req_src_next;
+    req_vpn_reg  <= req_vpn_next;
+    req_asid_reg <= req_asid_next;
+  end
+
+  assign m_walk_req_valid = req_valid_reg && !rst;
+  assign m_walk_req_vpn   = req_vpn_reg;
+  assign m_walk_req_asid  = req_asid_reg;
+  assign m_walk_req_src   = req_src_reg;
 
   integer r;
   always @(*) begin
@@ -467,21 +523,22 @@ module br_itlb #(
 
       if (walk_start[r]) begin
         pend_next[r] = 1'b1;
-      end else if (req_accept && (req_src == r[0])) begin
+      end else if (req_taken[r]) begin
         pend_next[r] = 1'b0;
       end
 
-      if (req_accept && (req_src == r[0])) begin
+      if (req_taken[r]) begin
         out_next[r] = 1'b1;
       end else if (resp_owned && (resp_src == r[0])) begin
         out_next[r] = 1'b0;
       end
 
       // Our satp lags the port by a cycle, and the L2 TLB walks with the port's
-      // from the raise on. So we start no walk until the flush completes, and
-      // drop every walk in flight at the raise, even one answered in that cycle.
-      // No walk starts in the window, so pend_reg stands in for pend_next and
-      // keeps the lookup CAM off this path.
+      // from the raise on. So we start no walk from the raise until the flush
+      // completes, and drop every walk in flight when the window opens in the
+      // next cycle, even one answered in the raise cycle. No walk starts in
+      // the window, so pend_reg stands in for pend_next and keeps the lookup
+      // CAM off this path.
       if (flush_window) begin
         drop_next[r] = pend_reg[r] || out_next[r];
       end else if (resp_owned && (resp_src == r[0])) begin
@@ -505,8 +562,6 @@ module br_itlb #(
       out_reg          <= {REQUESTERS{1'b0}};
       drop_reg         <= {REQUESTERS{1'b0}};
       fault_valid_reg  <= {REQUESTERS{1'b0}};
-      hold_reg         <= 1'b0;
-      hold_src_reg     <= 1'b0;
       arrive_valid_reg <= 1'b0;
       resp_valid_reg   <= 1'b0;
     end else begin
@@ -514,8 +569,6 @@ module br_itlb #(
       out_reg          <= out_next;
       drop_reg         <= drop_next;
       fault_valid_reg  <= fault_valid_next;
-      hold_reg         <= m_walk_req_valid && !m_walk_req_ready;
-      hold_src_reg     <= req_src;
       arrive_valid_reg <= s_walk_resp_valid;
       resp_valid_reg   <= arrive_valid_reg;
     end
@@ -555,6 +608,7 @@ module br_itlb #(
       resp_ppn_reg          <= arrive_ppn_reg;
       resp_page_ppn_reg     <= arrive_page_ppn_reg;
       resp_split_reg        <= arrive_region_partial;
+      resp_fill_ignore_reg  <= arrive_ignore & {LEVELS{!arrive_region_partial}};
       resp_region_fault_reg <= arrive_region_fault;
       resp_page_fault_reg   <= arrive_page_fault;
       resp_pmp_fresh_reg    <= arrive_pmp_fresh_reg && !pmp_update;

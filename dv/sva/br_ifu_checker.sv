@@ -93,6 +93,7 @@ module br_ifu_checker (
 
   // Bookkeeping
   reg                                flush_hold;
+  reg  [                        1:0] flush_age;
   reg                                probe_taken_1;
   reg                                probe_taken_2;
   reg  [                        7:0] probes_open;
@@ -167,6 +168,7 @@ module br_ifu_checker (
   always @(posedge clk) begin
     if (rst) begin
       flush_hold <= 0;
+      flush_age <= 0;
       probe_taken_1 <= 0;
       probe_taken_2 <= 0;
       probes_open <= 0;
@@ -180,6 +182,10 @@ module br_ifu_checker (
       // A flush raised with its redirect keeps the new path out until ready
       if (s_flush_ready) flush_hold <= 0;
       else if (s_flush_valid && s_redirect_valid) flush_hold <= 1;
+
+      // Cycles since the request was raised, saturating
+      if (!s_flush_valid || s_flush_ready) flush_age <= 0;
+      else if (flush_age != 2'd3) flush_age <= flush_age + 1'b1;
 
       probe_taken_1 <= probe_take;
       probe_taken_2 <= probe_taken_1;
@@ -316,6 +322,13 @@ module br_ifu_checker (
   else br_sva_pkg::fail($sformatf("%m"));
 `endif
 
+  // The beat comes from the queue's output register, which loads only when
+  // empty or taken, so a stalled beat is held whole and never grows
+  a_uop_beat_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && uop_stalled && !s_redirect_valid |-> m_uop_valid == stalled_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
+
   a_uop_held_by_flush :
   assert property (@(posedge clk) disable iff (rst) flush_hold |-> m_uop_valid == 0)
   else br_sva_pkg::fail($sformatf("%m"));
@@ -346,6 +359,16 @@ module br_ifu_checker (
   ) && $stable(
       s_flush_asid_valid
   ))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  // Ready comes from a register of the units' done, so it rises two cycles
+  // after the raise at the earliest, and only while the request is valid
+  a_flush_ready_valid :
+  assert property (@(posedge clk) disable iff (rst) s_flush_ready |-> s_flush_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  a_flush_ready_late :
+  assert property (@(posedge clk) disable iff (rst) s_flush_ready |-> flush_age >= 2'd2)
   else br_sva_pkg::fail($sformatf("%m"));
 
   // AXI read address

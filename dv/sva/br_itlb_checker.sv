@@ -29,7 +29,7 @@ module br_itlb_checker #(
     input logic pmp_update,
     input logic satp_flush_ready,
     input logic flush,
-    input logic flush_raised,
+    input logic flush_raise,
     input logic flush_window,
 
     input logic [           ENTRIES-1:0] dl_match,
@@ -108,7 +108,7 @@ module br_itlb_checker #(
   // A miss with no walk of its own starts one
   a_miss_walks_demand :
   assert property (@(posedge clk) disable iff (rst)
-    lookup_walk[0] && !pend_reg[0] && !out_reg[0] && !flush_window |=> pend_reg[0])
+    lookup_walk[0] && !pend_reg[0] && !out_reg[0] && !flush_window && !flush_raise |=> pend_reg[0])
   else begin
     failures++;
     br_sva_pkg::fail($sformatf("%m"));
@@ -116,7 +116,7 @@ module br_itlb_checker #(
 
   a_miss_walks_prefetch :
   assert property (@(posedge clk) disable iff (rst)
-    lookup_walk[1] && !pend_reg[1] && !out_reg[1] && !flush_window |=> pend_reg[1])
+    lookup_walk[1] && !pend_reg[1] && !out_reg[1] && !flush_window && !flush_raise |=> pend_reg[1])
   else begin
     failures++;
     br_sva_pkg::fail($sformatf("%m"));
@@ -168,7 +168,8 @@ module br_itlb_checker #(
 
   // No walk starts from the raise of a flush until it completes
   a_no_walk_in_flush :
-  assert property (@(posedge clk) disable iff (rst) flush_window |=> (pend_reg & ~$past(pend_reg)) == 2'b00)
+  assert property (@(posedge clk) disable iff (rst)
+    flush_window || flush_raise |=> (pend_reg & ~$past(pend_reg)) == 2'b00)
   else begin
     failures++;
     $error("a_no_walk_in_flush");
@@ -180,7 +181,7 @@ module br_itlb_checker #(
   logic [1:0] stale_now;
   logic       stale_arrive;
   logic       stale_resp;
-  assign stale_now = stale | ({2{flush_raised || flush}} & (pend_reg | outstanding));
+  assign stale_now = stale | ({2{flush_raise || flush}} & (pend_reg | outstanding));
 
   always_ff @(posedge clk) begin
     if (rst) begin

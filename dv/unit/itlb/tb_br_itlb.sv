@@ -69,7 +69,8 @@ module tb_br_itlb;
   logic [             15:0] sfence_asid = '0;
   logic                     satp_flush_valid = 1'b0;
   logic                     satp_flush_ready;
-  logic                     flush_raised = 1'b0;
+  logic                     flush_raise = 1'b0;
+  logic                     flush_open = 1'b0;
   logic [ 16*PMP_CFG_W-1:0] pmp_cfg = '0;
   logic [16*PMP_ADDR_W-1:0] pmp_addr = '0;
   logic                     pmp_update = 1'b0;
@@ -109,11 +110,15 @@ module tb_br_itlb;
       .sfence_asid      (sfence_asid),
       .satp_flush_valid (satp_flush_valid),
       .satp_flush_ready (satp_flush_ready),
-      .flush_raised     (flush_raised),
+      .flush_raise      (flush_raise),
+      .flush_open       (flush_open),
       .pmp_cfg          (pmp_cfg),
       .pmp_addr         (pmp_addr),
       .pmp_update       (pmp_update)
   );
+
+  // br_ifu shows a raised flush to the ITLB as open from the next cycle
+  always @(posedge clk) flush_open <= flush_raise && !rst;
 
   int passed = 0;
   int failed = 0;
@@ -435,19 +440,19 @@ module tb_br_itlb;
     @(negedge clk);
     satp = {mode, asid, 44'h123};
     satp_flush_valid = 1'b1;
-    flush_raised = 1'b1;
+    flush_raise = 1'b1;
     @(posedge clk);
     while (!satp_flush_ready) @(posedge clk);
     #0.5;
     satp_flush_valid = 1'b0;
-    flush_raised = 1'b0;
+    flush_raise = 1'b0;
   endtask
 
   task automatic sfence(input bit va_valid, input logic [47:0] va, input bit asid_valid,
                         input logic [15:0] asid);
     @(negedge clk);
     sfence_valid = 1'b1;
-    flush_raised = 1'b1;
+    flush_raise = 1'b1;
     sfence_va_valid = va_valid;
     sfence_va = va;
     sfence_asid_valid = asid_valid;
@@ -456,7 +461,7 @@ module tb_br_itlb;
     while (!sfence_ready) @(posedge clk);
     #0.5;
     sfence_valid = 1'b0;
-    flush_raised = 1'b0;
+    flush_raise = 1'b0;
   endtask
 
   // PMP registers change at an edge with pmp_update high in the cycle before
@@ -855,7 +860,7 @@ module tb_br_itlb;
 
       // Raise cycle, with a prefetch miss
       @(negedge clk);
-      flush_raised = 1'b1;
+      flush_raise = 1'b1;
       pl_valid = 1'b1;
       pl_vpn = 36'h0_0003_0000;
 
@@ -882,7 +887,7 @@ module tb_br_itlb;
       satp_flush_valid = 1'b1;
       @(negedge clk);
       satp_flush_valid = 1'b0;
-      flush_raised = 1'b0;
+      flush_raise = 1'b0;
       walker_hold = 1'b0;
       ready_pct = 70;
       check(!early_walk, "raised satp flush: a walk started in the raise cycle");
@@ -907,7 +912,7 @@ module tb_br_itlb;
           while (!walks[0].busy) @(posedge clk);
           map(16'd22, 1, 36'h0_0003_1000, 2'd0, 32'h3_6666, P_RX);
           @(negedge clk);
-          flush_raised = 1'b1;
+          flush_raise = 1'b1;
           s_walk_resp_valid = 1'b1;
           s_walk_resp_src = 1'b0;
           s_walk_resp_ppn = 32'h3_5555;
@@ -921,7 +926,7 @@ module tb_br_itlb;
           sfence_asid_valid = 1'b0;
           @(negedge clk);
           sfence_valid = 1'b0;
-          flush_raised = 1'b0;
+          flush_raise = 1'b0;
           walker_hold  = 1'b0;
         end
       join
@@ -932,6 +937,54 @@ module tb_br_itlb;
           got_ppn,
           walk_count[0] - walks_before[0]
           ));
+    end
+
+    // br_ifu shows the raise to the install a cycle late. A response that
+    // arrived two cycles before the raise is installed in the raise cycle and
+    // kept by an sfence.vma of another page. One that arrived a cycle before
+    // is dropped, and the lookup walks again after the flush.
+    for (int lead = 2; lead >= 1; lead--) begin
+      logic [31:0] got_ppn;
+      logic [ 1:0] got_fault;
+      bit          timed_out;
+      logic [35:0] vpn;
+      logic [31:0] ppn;
+      vpn = 36'h0_0003_2000 + lead;
+      ppn = 32'h3_7000 + lead;
+      sfence(0, 0, 0, 0);
+      map(16'd22, 1, vpn, 2'd0, ppn, P_RX);
+      walker_hold  = 1'b1;
+      walks_before = walk_count;
+      fork
+        lookup(DEMAND, vpn, got_ppn, got_fault, timed_out);
+        begin
+          while (!walks[0].busy) @(posedge clk);
+          @(negedge clk);
+          s_walk_resp_valid = 1'b1;
+          s_walk_resp_src = 1'b0;
+          s_walk_resp_ppn = ppn;
+          s_walk_resp_level = 2'd0;
+          s_walk_resp_perm = P_RX;
+          s_walk_resp_pf = 1'b0;
+          s_walk_resp_af = 1'b0;
+          repeat (lead) @(negedge clk);
+          flush_raise = 1'b1;
+          repeat (3) @(negedge clk);
+          sfence_valid = 1'b1;
+          sfence_va_valid = 1'b1;
+          sfence_va = {12'h0, 36'h0_0009_0000} << 12;
+          sfence_asid_valid = 1'b0;
+          @(negedge clk);
+          sfence_valid = 1'b0;
+          sfence_va_valid = 1'b0;
+          flush_raise = 1'b0;
+          walker_hold = 1'b0;
+        end
+      join
+      check(!timed_out && got_fault == F_NONE && got_ppn == ppn &&
+                walk_count[0] == walks_before[0] + ((lead == 2) ? 1 : 2),
+            $sformatf("walk answered %0d cycles before the raise: ppn %h after %0d walks", lead, got_ppn,
+                      walk_count[0] - walks_before[0]));
     end
 
     // PMP modes on translated and bypassed pages. Page p maps to PA
