@@ -140,13 +140,17 @@ module br_pfe_queue (
   reg [`BR_PPN_W-1:0] tr_ppn_reg;
   reg [`BR_FAULT_W-1:0] tr_fault_reg;
 
+  // Once the head is translated we look up the line behind it, whether or
+  // not the head leaves in this cycle. The registered answer is kept until
+  // the head leaves, so the issue handshake stays off the lookup address.
   wire iss_leaves = iss_valid_reg && pf_req_ready;
   wire head_ok = tr_fault_reg == `BR_FAULT_NONE;
   wire head_known = tr_valid_reg && tr_hit_reg && q_valid_reg[0];
   wire pop = head_known && (!head_ok || !iss_valid_reg || iss_leaves);
-  wire look_valid = pop ? q_valid_reg[1] : q_valid_reg[0];
+  wire tr_load = !head_known || pop;
+  wire look_valid = head_known ? q_valid_reg[1] : q_valid_reg[0];
   assign pl_valid = look_valid && !rst;
-  assign pl_vpn = pop ? q_line_reg[1][LINE_W-1:6] : q_line_reg[0][LINE_W-1:6];
+  assign pl_vpn = head_known ? q_line_reg[1][LINE_W-1:6] : q_line_reg[0][LINE_W-1:6];
 
   assign pf_req_valid = iss_valid_reg && !rst;
   assign pf_req_pa = iss_pa_reg;
@@ -167,13 +171,18 @@ module br_pfe_queue (
     else b_valid_next = b_valid_reg;
   end
 
+  // The page of the second line is incremented from its own copy of the
+  // first line's page, away from the filter's fan-out
+  reg [LINE_W-7:0] b_page_reg;
+
   always @(posedge clk) begin
     if (a_take) begin
       b_two_reg   <= a_two;
       b_line0_reg <= a_first_line;
       b_line1_reg <= {a_first_line[LINE_W-1:6], a_first_line[5:0] + 6'd1};
+      b_page_reg  <= a_first_line[LINE_W-1:6];
       b_ptr_reg   <= prefetch_ptr;
-    end else if (b_wrap_reg) b_line1_reg <= b_line0_reg + 1'b1;
+    end else if (b_wrap_reg) b_line1_reg[LINE_W-1:6] <= b_page_reg + 1'b1;
   end
 
   // Queue update: pop shifts toward the head, then B writes the first free
@@ -189,6 +198,15 @@ module br_pfe_queue (
   reg [PTR_W-1:0] q_ptr_next[0:DEPTH-1];
   reg [DEPTH-1:0] q_write;
 
+  // Free slots take B's lines whether or not B pushes them, because only
+  // the valid bits need the duplicate filter. A written line is never
+  // squashed here (B is not written when killed), so the squash compare
+  // looks at the queued entries alone and the filter stays off it.
+  wire [LINE_W-1:0] b_first_line = b_push0 ? b_line0_reg : b_line1_reg;
+  wire b_write = b_drains && !b_killed;
+  wire b_write_first = b_write && (b_push0 || b_push1);
+  wire b_write_second = b_write && b_push0 && b_push1;
+
   always @(*) begin
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       if (pop && (slot < DEPTH - 1)) begin
@@ -198,19 +216,16 @@ module br_pfe_queue (
         q_line_next[slot] = q_line_reg[slot];
         q_ptr_next[slot]  = q_ptr_reg[slot];
       end
-      q_write[slot] = 1'b0;
-      if (b_drains && !b_killed) begin
-        if (b_push0 && free_first[slot]) begin
-          q_line_next[slot] = b_line0_reg;
-          q_write[slot] = 1'b1;
-        end
-        if (b_push1 && (b_push0 ? free_second[slot] : free_first[slot])) begin
-          q_line_next[slot] = b_line1_reg;
-          q_write[slot] = 1'b1;
-        end
-        if (q_write[slot]) q_ptr_next[slot] = b_ptr_reg;
+      kill_here[slot] = after_pop_valid[slot] && kill_valid_reg && br_ptr_older(kill_ptr_reg, q_ptr_next[slot]);
+      if (free_first[slot]) begin
+        q_line_next[slot] = b_first_line;
+        q_ptr_next[slot]  = b_ptr_reg;
       end
-      kill_here[slot] = kill_valid_reg && br_ptr_older(kill_ptr_reg, q_ptr_next[slot]);
+      if (free_second[slot]) begin
+        q_line_next[slot] = b_line1_reg;
+        q_ptr_next[slot]  = b_ptr_reg;
+      end
+      q_write[slot] = (b_write_first && free_first[slot]) || (b_write_second && free_second[slot]);
     end
 
     // Each slot looks at every slot up to its own, as a tree rather than a
@@ -230,9 +245,10 @@ module br_pfe_queue (
   end
 
   // The line looked up now is the head in the next cycle unless the queue
-  // loses it
+  // loses it. A held answer stays with its head.
   always @(*) begin
-    tr_valid_next = look_valid && q_valid_next[0];
+    if (tr_load) tr_valid_next = look_valid && q_valid_next[0];
+    else tr_valid_next = tr_valid_reg && q_valid_next[0];
   end
 
   always @(posedge clk) begin
@@ -241,9 +257,11 @@ module br_pfe_queue (
   end
 
   always @(posedge clk) begin
-    tr_hit_reg   <= pl_hit;
-    tr_ppn_reg   <= pl_ppn;
-    tr_fault_reg <= pl_fault;
+    if (tr_load) begin
+      tr_hit_reg   <= pl_hit;
+      tr_ppn_reg   <= pl_ppn;
+      tr_fault_reg <= pl_fault;
+    end
   end
 
   // Issue register. Faulting translations are dropped.
