@@ -26,12 +26,12 @@ module br_uopq (
     input  wire [`BR_LANES*`BR_FTQ_PTR_W-1:0] wr_ptr,
     output wire [         `BR_UOPQ_PTR_W-1:0] free_count,
 
-    // Read lanes
+    // Read lanes, from the output register
     input  wire [          `BR_FTQ_PTR_W-1:0] final_ptr,
-    output reg  [              `BR_LANES-1:0] out_valid,
-    output reg  [    `BR_LANES*`BR_UOP_W-1:0] out_uop,
-    output reg  [     `BR_LANES*`BR_VA_W-1:0] out_pc,
-    output reg  [`BR_LANES*`BR_FTQ_IDX_W-1:0] out_ftq,
+    output wire [              `BR_LANES-1:0] out_valid,
+    output wire [    `BR_LANES*`BR_UOP_W-1:0] out_uop,
+    output wire [     `BR_LANES*`BR_VA_W-1:0] out_pc,
+    output wire [`BR_LANES*`BR_FTQ_IDX_W-1:0] out_ftq,
     input  wire                               out_ready
 );
 
@@ -142,6 +142,20 @@ module br_uopq (
   reg [LANES:0] valid_end;
   reg [COUNT_W-1:0] read_count;
 
+  // Head lanes, as the queue could offer them in this cycle
+  reg [LANES-1:0] head_valid;
+  reg [LANES*UOP_W-1:0] head_uop;
+  reg [LANES*VA_W-1:0] head_pc;
+  reg [LANES*IDX_W-1:0] head_ftq;
+
+  // Output register. It takes the head lanes whenever it is empty or its
+  // beat is taken, so the block's micro-op output comes from flops.
+  reg [LANES-1:0] offer_valid_reg;
+  reg [LANES*UOP_W-1:0] offer_uop_reg;
+  reg [LANES*VA_W-1:0] offer_pc_reg;
+  reg [LANES*IDX_W-1:0] offer_ftq_reg;
+  wire offer_load = !offer_valid_reg[0] || out_ready;
+
   always @* begin
     for (b = 0; b < LANES; b = b + 1) begin
       rd_bank_row[b] = head_reg[INDEX_W-1:LANE_W] + {{(ROW_W - 1) {1'b0}}, (b[LANE_W-1:0] < head_reg[LANE_W-1:0])};
@@ -158,25 +172,45 @@ module br_uopq (
     // lanes being cut are held back here.
     for (k = 0; k < LANES; k = k + 1) begin
       rd_lane_bank = head_reg[LANE_W-1:0] + k[LANE_W-1:0];
-      out_uop[k*UOP_W+:UOP_W] = rd_bank_uop[rd_lane_bank];
-      out_pc[k*VA_W+:VA_W] = rd_bank_pc[rd_lane_bank];
+      head_uop[k*UOP_W+:UOP_W] = rd_bank_uop[rd_lane_bank];
+      head_pc[k*VA_W+:VA_W] = rd_bank_pc[rd_lane_bank];
       lane_ptr[k*PTR_W+:PTR_W] = rd_bank_ptr[rd_lane_bank];
-      out_ftq[k*IDX_W+:IDX_W] = lane_ptr[k*PTR_W+:IDX_W];
+      head_ftq[k*IDX_W+:IDX_W] = lane_ptr[k*PTR_W+:IDX_W];
       lane_present[k] = count_reg > k[COUNT_W-1:0];
       lane_cut = cut_valid && rd_bank_squashed[rd_lane_bank];
-      // Nothing is offered in a reset cycle, also in the first one
-      out_valid[k] = lane_present[k] && !lane_cut && !rst && rd_bank_passed[rd_lane_bank];
-      if (k > 0) out_valid[k] = out_valid[k] && out_valid[k-1];
+      head_valid[k] = lane_present[k] && !lane_cut && !rst && rd_bank_passed[rd_lane_bank];
+      if (k > 0) head_valid[k] = head_valid[k] && head_valid[k-1];
     end
 
     // The valid lanes fill from lane 0, so the count is where they end
     read_count = {COUNT_W{1'b0}};
-    valid_end = {1'b0, out_valid};
-    if (out_ready) begin
+    valid_end  = {1'b0, head_valid};
+    if (offer_load) begin
       for (k = 0; k < LANES; k = k + 1)
       if (valid_end[k] && !valid_end[k+1]) read_count = read_count | (k[COUNT_W-1:0] + 1'b1);
     end
   end
+
+  // A back-end squash empties the output register with the queue. A
+  // front-end cut never reaches it, because its lanes have passed P3 and
+  // were not being cut when they were loaded.
+  always @(posedge clk) begin
+    if (rst || flush) offer_valid_reg <= {LANES{1'b0}};
+    else if (offer_load) offer_valid_reg <= head_valid;
+  end
+
+  always @(posedge clk) begin
+    if (offer_load) begin
+      offer_uop_reg <= head_uop;
+      offer_pc_reg  <= head_pc;
+      offer_ftq_reg <= head_ftq;
+    end
+  end
+
+  assign out_valid = offer_valid_reg;
+  assign out_uop   = offer_uop_reg;
+  assign out_pc    = offer_pc_reg;
+  assign out_ftq   = offer_ftq_reg;
 
   // Front-end cut. Removed entries form a suffix of the queue because it is
   // in program order, so the kept entries are counted instead of searched.

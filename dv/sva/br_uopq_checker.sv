@@ -14,6 +14,8 @@ module br_uopq_checker (
     input logic [    `BR_LANES*`BR_UOP_W-1:0] out_uop,
     input logic [     `BR_LANES*`BR_VA_W-1:0] out_pc,
     input logic [`BR_LANES*`BR_FTQ_PTR_W-1:0] lane_ptr,
+    input logic [              `BR_LANES-1:0] head_valid,
+    input logic                               offer_load,
     input logic                               out_ready
 );
 
@@ -27,6 +29,30 @@ module br_uopq_checker (
     if (a[PTR_W-1] == b[PTR_W-1]) return a[IDX_W-1:0] < b[IDX_W-1:0];
     return a[IDX_W-1:0] > b[IDX_W-1:0];
   endfunction
+
+  // FTQ pointers of the offered lanes, kept here as the output register
+  // holds only their indices
+  logic [LANES*PTR_W-1:0] offer_ptr;
+
+  always_ff @(posedge clk) begin
+    if (offer_load) offer_ptr <= lane_ptr;
+  end
+
+  // Output register: it loads the head lanes when empty or taken, and holds
+  // a stalled beat whole. The edge where a one-cycle reset falls samples rst
+  // high while disable iff already sees it low, hence the !rst terms.
+  a_offer_load :
+  assert property (@(posedge clk) disable iff (rst) offer_load == (!out_valid[0] || out_ready))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  a_offer_takes_head :
+  assert property (@(posedge clk) disable iff (rst) !rst && offer_load && !flush |=> out_valid == $past(head_valid))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && out_valid[0] && !out_ready && !flush |=> $stable(out_valid))
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Occupancy
   a_count_max :
@@ -68,20 +94,20 @@ module br_uopq_checker (
 
         a_lane_order :
         assert property (@(posedge clk) disable iff (rst) out_valid[k] |-> !older(
-            lane_ptr[k*PTR_W+:PTR_W], lane_ptr[(k-1)*PTR_W+:PTR_W]
+            offer_ptr[k*PTR_W+:PTR_W], offer_ptr[(k-1)*PTR_W+:PTR_W]
         ))
         else br_sva_pkg::fail($sformatf("%m"));
       end
 
       a_stable :
       assert property (@(posedge clk) disable iff (rst)
-          out_valid[k] && !out_ready && !flush |=>
+          !rst && out_valid[k] && !out_ready && !flush |=>
           out_valid[k] && $stable(
           out_uop[k*UOP_W+:UOP_W]
       ) && $stable(
           out_pc[k*VA_W+:VA_W]
       ) && $stable(
-          lane_ptr[k*PTR_W+:PTR_W]
+          offer_ptr[k*PTR_W+:PTR_W]
       ))
       else br_sva_pkg::fail($sformatf("%m"));
     end
@@ -93,8 +119,8 @@ module br_uopq_checker (
   logic [PTR_W-1:0] beat_last_ptr;
 
   always_comb begin
-    beat_last_ptr = lane_ptr[PTR_W-1:0];
-    for (int i = 1; i < LANES; i++) if (out_valid[i]) beat_last_ptr = lane_ptr[i*PTR_W+:PTR_W];
+    beat_last_ptr = offer_ptr[PTR_W-1:0];
+    for (int i = 1; i < LANES; i++) if (out_valid[i]) beat_last_ptr = offer_ptr[i*PTR_W+:PTR_W];
   end
 
   always_ff @(posedge clk) begin
@@ -108,7 +134,7 @@ module br_uopq_checker (
   a_beat_order :
   assert property (@(posedge clk) disable iff (rst)
       out_valid[0] && out_ready && delivered_valid_reg |-> !older(
-      lane_ptr[PTR_W-1:0], delivered_ptr_reg
+      offer_ptr[PTR_W-1:0], delivered_ptr_reg
   ))
   else br_sva_pkg::fail($sformatf("%m"));
 
@@ -133,5 +159,7 @@ bind br_uopq br_uopq_checker u_br_uopq_checker (
     .out_uop   (out_uop),
     .out_pc    (out_pc),
     .lane_ptr  (lane_ptr),
+    .head_valid(head_valid),
+    .offer_load(offer_load),
     .out_ready (out_ready)
 );
