@@ -133,14 +133,12 @@ module br_uopq (
   reg [UOP_W-1:0] rd_bank_uop[0:LANES-1];
   reg [VA_W-1:0] rd_bank_pc[0:LANES-1];
   reg [PTR_W-1:0] rd_bank_ptr[0:LANES-1];
-  reg [LANES-1:0] rd_bank_squashed;
   reg [LANES-1:0] rd_bank_passed;
   reg [LANE_W-1:0] rd_lane_bank;
   reg [LANES-1:0] lane_present;
   reg [LANES*PTR_W-1:0] lane_ptr;
-  reg lane_cut;
   reg [LANES:0] valid_end;
-  reg [COUNT_W-1:0] read_count;
+  reg [LANES:0] read_sel;
 
   // Head lanes, as the queue could offer them in this cycle
   reg [LANES-1:0] head_valid;
@@ -149,12 +147,15 @@ module br_uopq (
   reg [LANES*IDX_W-1:0] head_ftq;
 
   // Output register. It takes the head lanes whenever it is empty or its
-  // beat is taken, so the block's micro-op output comes from flops.
+  // beat is taken, so the block's micro-op output comes from flops. It
+  // takes nothing in a cut cycle, which keeps the cut off the head lanes and
+  // the read count off the kept count.
   reg [LANES-1:0] offer_valid_reg;
   reg [LANES*UOP_W-1:0] offer_uop_reg;
   reg [LANES*VA_W-1:0] offer_pc_reg;
   reg [LANES*IDX_W-1:0] offer_ftq_reg;
-  wire offer_load = !offer_valid_reg[0] || out_ready;
+  wire offer_taken = offer_valid_reg[0] && out_ready;
+  wire offer_load = (!offer_valid_reg[0] || out_ready) && !cut_valid;
 
   always @* begin
     for (b = 0; b < LANES; b = b + 1) begin
@@ -163,13 +164,12 @@ module br_uopq (
       rd_bank_uop[b] = uop_reg[rd_entry*UOP_W+:UOP_W];
       rd_bank_pc[b] = pc_reg[rd_entry*VA_W+:VA_W];
       rd_bank_ptr[b] = ptr_reg[rd_entry*PTR_W+:PTR_W];
-      rd_bank_squashed[b] = entry_squashed[rd_entry];
       rd_bank_passed[b] = entry_passed[rd_entry];
     end
 
     // Lanes in order, offered while their block is older than final_ptr. In
-    // a cut cycle final_ptr may already be past the squashed block, so the
-    // lanes being cut are held back here.
+    // a cut cycle final_ptr may already be past the squashed block, but the
+    // output register takes nothing then.
     for (k = 0; k < LANES; k = k + 1) begin
       rd_lane_bank = head_reg[LANE_W-1:0] + k[LANE_W-1:0];
       head_uop[k*UOP_W+:UOP_W] = rd_bank_uop[rd_lane_bank];
@@ -177,18 +177,15 @@ module br_uopq (
       lane_ptr[k*PTR_W+:PTR_W] = rd_bank_ptr[rd_lane_bank];
       head_ftq[k*IDX_W+:IDX_W] = lane_ptr[k*PTR_W+:IDX_W];
       lane_present[k] = count_reg > k[COUNT_W-1:0];
-      lane_cut = cut_valid && rd_bank_squashed[rd_lane_bank];
-      head_valid[k] = lane_present[k] && !lane_cut && !rst && rd_bank_passed[rd_lane_bank];
+      head_valid[k] = lane_present[k] && !rst && rd_bank_passed[rd_lane_bank];
       if (k > 0) head_valid[k] = head_valid[k] && head_valid[k-1];
     end
 
-    // The valid lanes fill from lane 0, so the count is where they end
-    read_count = {COUNT_W{1'b0}};
-    valid_end  = {1'b0, head_valid};
-    if (offer_load) begin
-      for (k = 0; k < LANES; k = k + 1)
-      if (valid_end[k] && !valid_end[k+1]) read_count = read_count | (k[COUNT_W-1:0] + 1'b1);
-    end
+    // Lanes read, one-hot by count. The valid lanes fill from lane 0, so
+    // the count is where they end.
+    valid_end   = {1'b0, head_valid};
+    read_sel[0] = !offer_load || !valid_end[0];
+    for (k = 1; k <= LANES; k = k + 1) read_sel[k] = offer_load && valid_end[k-1] && !valid_end[k];
   end
 
   // A back-end squash empties the output register with the queue. A
@@ -197,6 +194,7 @@ module br_uopq (
   always @(posedge clk) begin
     if (rst || flush) offer_valid_reg <= {LANES{1'b0}};
     else if (offer_load) offer_valid_reg <= head_valid;
+    else if (offer_taken) offer_valid_reg <= {LANES{1'b0}};
   end
 
   always @(posedge clk) begin
@@ -231,14 +229,23 @@ module br_uopq (
     kept_count = count_reg - removed_count;
   end
 
-  // Pointers
+  // Pointers. Every possible read count is applied beforehand and the
+  // one-hot read select picks one, because the select arrives late, after
+  // the head lanes' valid chain. Nothing is read in a cut cycle.
+  reg [COUNT_W-1:0] count_base;
+
   always @* begin
-    head_next  = head_reg + read_count[INDEX_W-1:0];
     tail_next  = tail_reg + {{(INDEX_W - WR_COUNT_W) {1'b0}}, wr_count};
-    count_next = count_reg - read_count + {{(COUNT_W - WR_COUNT_W) {1'b0}}, wr_count};
+    count_base = count_reg + {{(COUNT_W - WR_COUNT_W) {1'b0}}, wr_count};
+    head_next  = {INDEX_W{1'b0}};
+    count_next = {COUNT_W{1'b0}};
+    for (k = 0; k <= LANES; k = k + 1) begin
+      head_next  = head_next | ({INDEX_W{read_sel[k]}} & (head_reg + k[INDEX_W-1:0]));
+      count_next = count_next | ({COUNT_W{read_sel[k]}} & (count_base - k[COUNT_W-1:0]));
+    end
     if (cut_valid) begin
       tail_next  = head_reg + kept_count[INDEX_W-1:0];
-      count_next = kept_count - read_count;
+      count_next = kept_count;
     end
     if (flush) begin
       head_next  = {INDEX_W{1'b0}};

@@ -38,15 +38,20 @@ module br_uopq_checker (
     if (offer_load) offer_ptr <= lane_ptr;
   end
 
-  // Output register: it loads the head lanes when empty or taken, and holds
-  // a stalled beat whole. The edge where a one-cycle reset falls samples rst
+  // Output register: it loads the head lanes when empty or taken, except in
+  // a cut cycle, and holds a stalled beat whole. The edge where a one-cycle reset falls samples rst
   // high while disable iff already sees it low, hence the !rst terms.
   a_offer_load :
-  assert property (@(posedge clk) disable iff (rst) offer_load == (!out_valid[0] || out_ready))
+  assert property (@(posedge clk) disable iff (rst) offer_load == ((!out_valid[0] || out_ready) && !cut_valid))
   else br_sva_pkg::fail($sformatf("%m"));
 
   a_offer_takes_head :
   assert property (@(posedge clk) disable iff (rst) !rst && offer_load && !flush |=> out_valid == $past(head_valid))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  a_offer_taken_in_cut :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && cut_valid && out_valid[0] && out_ready && !flush |=> out_valid == '0)
   else br_sva_pkg::fail($sformatf("%m"));
 
   a_offer_held :
