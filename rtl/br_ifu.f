@@ -27,6 +27,7 @@ rtl/br_dec_rvc.v
 rtl/br_dec_decode.v
 rtl/br_dec_fuse.v
 rtl/br_dec.v
+rtl/br_pmp_napot.v
 rtl/br_pmp.v
 rtl/br_itlb_lookup.v
 rtl/br_itlb.v

@@ -174,6 +174,25 @@ module br_itlb #(
   assign sfence_ready = !rst;
   assign satp_flush_ready = !rst;
 
+  // PMP NAPOT masks. The fill check of a staged walk response takes them a
+  // cycle late from a register, to shorten its path. They only lag pmpaddr
+  // in the cycle after a PMP write, and a response checked in that cycle is
+  // stale anyway and fills nothing.
+  localparam NAPOT_W = `BR_PMP_ENTRIES * (PMP_ADDR_W - 10);
+  wire [NAPOT_W-1:0] napot_mask;
+  reg  [NAPOT_W-1:0] napot_mask_reg;
+
+  br_pmp_napot #(
+      .PMP_ADDR_W(PMP_ADDR_W)
+  ) u_napot (
+      .pmp_addr  (pmp_addr),
+      .napot_mask(napot_mask)
+  );
+
+  always @(posedge clk) begin
+    napot_mask_reg <= napot_mask;
+  end
+
   // Lookup ports
   wire [REQUESTERS-1:0] lookup_valid = {pl_valid, dl_valid};
   wire [REQUESTERS-1:0] lookup_walk;
@@ -208,6 +227,7 @@ module br_itlb #(
       .fault_code     (fault_code_reg[`BR_WALK_DEMAND*`BR_FAULT_W+:`BR_FAULT_W]),
       .pmp_cfg        (pmp_cfg),
       .pmp_addr       (pmp_addr),
+      .napot_mask     (napot_mask),
       .hit            (dl_hit),
       .ppn            (dl_ppn),
       .fault          (dl_fault),
@@ -240,6 +260,7 @@ module br_itlb #(
       .fault_code     (fault_code_reg[`BR_WALK_PREFETCH*`BR_FAULT_W+:`BR_FAULT_W]),
       .pmp_cfg        (pmp_cfg),
       .pmp_addr       (pmp_addr),
+      .napot_mask     (napot_mask),
       .hit            (pl_hit),
       .ppn            (pl_ppn),
       .fault          (pl_fault),
@@ -277,26 +298,28 @@ module br_itlb #(
       .PMP_CFG_W (PMP_CFG_W),
       .PMP_ADDR_W(PMP_ADDR_W)
   ) u_pmp_region (
-      .priv    (`BR_PRIV_S),
-      .ppn     (arrive_ppn_reg),
-      .ppn_mask(arrive_mask),
-      .pmp_cfg (pmp_cfg),
-      .pmp_addr(pmp_addr),
-      .fault   (arrive_region_fault),
-      .partial (arrive_region_partial)
+      .priv      (`BR_PRIV_S),
+      .ppn       (arrive_ppn_reg),
+      .ppn_mask  (arrive_mask),
+      .pmp_cfg   (pmp_cfg),
+      .pmp_addr  (pmp_addr),
+      .napot_mask(napot_mask_reg),
+      .fault     (arrive_region_fault),
+      .partial   (arrive_region_partial)
   );
 
   br_pmp #(
       .PMP_CFG_W (PMP_CFG_W),
       .PMP_ADDR_W(PMP_ADDR_W)
   ) u_pmp_page (
-      .priv    (`BR_PRIV_S),
-      .ppn     (arrive_page_ppn_reg),
-      .ppn_mask({`BR_PPN_W{1'b0}}),
-      .pmp_cfg (pmp_cfg),
-      .pmp_addr(pmp_addr),
-      .fault   (arrive_page_fault),
-      .partial (arrive_page_partial)
+      .priv      (`BR_PRIV_S),
+      .ppn       (arrive_page_ppn_reg),
+      .ppn_mask  ({`BR_PPN_W{1'b0}}),
+      .pmp_cfg   (pmp_cfg),
+      .pmp_addr  (pmp_addr),
+      .napot_mask(napot_mask_reg),
+      .fault     (arrive_page_fault),
+      .partial   (arrive_page_partial)
   );
 
   // Staged walk response
@@ -465,7 +488,13 @@ module br_itlb #(
   // lookup that overwrites its VPN clears it anyway.
   wire [REQUESTERS-1:0] walk_load = lookup_valid & ~busy;
   wire [REQUESTERS-1:0] req_taken = {req_accept && req_src_reg, req_accept && !req_src_reg};
-  wire [REQUESTERS-1:0] pend_stay = pend_reg & ~req_taken;
+  wire [REQUESTERS-1:0] req_offered = {req_valid_reg && req_src_reg, req_valid_reg && !req_src_reg};
+
+  // A pending walk not yet offered at a raise is cancelled, because offered
+  // later it would carry the old ASID into a walk under the new satp. Its
+  // lookup walks again after the flush.
+  wire [REQUESTERS-1:0] req_cancel = pend_reg & ~req_offered & {REQUESTERS{flush_raise}};
+  wire [REQUESTERS-1:0] pend_stay = pend_reg & ~req_taken & ~req_cancel;
   wire                  demand_may_start = dl_valid && !busy[`BR_WALK_DEMAND] && !rst && !flush_window && !flush_raise;
 
   always @(*) begin
@@ -523,7 +552,7 @@ module br_itlb #(
 
       if (walk_start[r]) begin
         pend_next[r] = 1'b1;
-      end else if (req_taken[r]) begin
+      end else if (req_taken[r] || req_cancel[r]) begin
         pend_next[r] = 1'b0;
       end
 

@@ -36,8 +36,9 @@ module br_itlb_lookup #(
     input wire [`BR_FAULT_W-1:0] fault_code,
 
     // PMP
-    input wire [ `BR_PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg,
+    input wire [`BR_PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg,
     input wire [`BR_PMP_ENTRIES*PMP_ADDR_W-1:0] pmp_addr,
+    input wire [`BR_PMP_ENTRIES*(PMP_ADDR_W-10)-1:0] napot_mask,
 
     // Result
     output wire                   hit,
@@ -115,13 +116,14 @@ module br_itlb_lookup #(
       .PMP_CFG_W (PMP_CFG_W),
       .PMP_ADDR_W(PMP_ADDR_W)
   ) u_pmp (
-      .priv    (priv),
-      .ppn     (vpn[`BR_PPN_W-1:0]),
-      .ppn_mask({`BR_PPN_W{1'b0}}),
-      .pmp_cfg (pmp_cfg),
-      .pmp_addr(pmp_addr),
-      .fault   (bypass_pmp_fault),
-      .partial (bypass_pmp_partial)
+      .priv      (priv),
+      .ppn       (vpn[`BR_PPN_W-1:0]),
+      .ppn_mask  ({`BR_PPN_W{1'b0}}),
+      .pmp_cfg   (pmp_cfg),
+      .pmp_addr  (pmp_addr),
+      .napot_mask(napot_mask),
+      .fault     (bypass_pmp_fault),
+      .partial   (bypass_pmp_partial)
   );
 
   // Page faults rank above access faults

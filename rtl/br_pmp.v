@@ -9,13 +9,18 @@ module br_pmp #(
     parameter PMP_CFG_W  = 8,
     parameter PMP_ADDR_W = 42
 ) (
-    input  wire [                `BR_PRIV_W-1:0] priv,
-    input  wire [                 `BR_PPN_W-1:0] ppn,
-    input  wire [                 `BR_PPN_W-1:0] ppn_mask,
-    input  wire [ `BR_PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg,
-    input  wire [`BR_PMP_ENTRIES*PMP_ADDR_W-1:0] pmp_addr,
-    output wire                                  fault,
-    output wire                                  partial
+    input  wire [                     `BR_PRIV_W-1:0] priv,
+    input  wire [                      `BR_PPN_W-1:0] ppn,
+    input  wire [                      `BR_PPN_W-1:0] ppn_mask,
+    input  wire [      `BR_PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg,
+    // Bits below the 4 KiB grain only shape the NAPOT masks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `BR_PMP_ENTRIES*PMP_ADDR_W-1:0] pmp_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // From br_pmp_napot, possibly registered
+    input  wire [`BR_PMP_ENTRIES*(PMP_ADDR_W-10)-1:0] napot_mask,
+    output wire                                       fault,
+    output wire                                       partial
 );
 
   // pmpcfg fields
@@ -29,21 +34,6 @@ module br_pmp #(
   // pmpaddr counts 4-byte words, so a page is 2^10 of them
   localparam PAGE_WORD_W = 10;
   localparam PAGE_NUM_W = PMP_ADDR_W - PAGE_WORD_W;
-
-  // Bit k is set when bits k down to 0 are all set. Built as a prefix tree,
-  // because an incrementer here was the longest path.
-  function [PAGE_NUM_W-1:0] prefix_and;
-    input [PAGE_NUM_W-1:0] value;
-    reg [PAGE_NUM_W-1:0] prefix;
-    integer step;
-    begin
-      prefix = value;
-      for (step = 1; step < PAGE_NUM_W; step = step * 2) begin
-        prefix = prefix & ((prefix << step) | ~({PAGE_NUM_W{1'b1}} << step));
-      end
-      prefix_and = prefix;
-    end
-  endfunction
 
   // First and last page of the region
   wire [`BR_PPN_W-1:0] first_page = ppn & ~ppn_mask;
@@ -62,7 +52,7 @@ module br_pmp #(
       wire [PAGE_NUM_W-1:0] addr_page;
       wire [   CFG_A_W-1:0] mode;
       wire                  napot;
-      wire [PAGE_NUM_W-1:0] napot_mask;
+      wire [PAGE_NUM_W-1:0] entry_mask;
       wire                  napot_any;
       wire                  napot_all;
       wire                  tor_any;
@@ -78,14 +68,11 @@ module br_pmp #(
       assign first_below[i] = first_page < addr_page;
       assign last_below[i] = last_page < addr_page;
 
-      // NAPOT: bit 9 of pmpaddr keeps its value and the eight below read as
-      // ones, so the smallest region is one page. Two aligned power-of-two
-      // blocks overlap when they agree above both masks.
-      assign napot_mask = prefix_and(
-          {addr_page[PAGE_NUM_W-2:0], pmp_addr[i*PMP_ADDR_W+PAGE_WORD_W-1]}
-      );
-      assign napot_any = ((ppn ^ addr_page) & ~(napot_mask | ppn_mask)) == {PAGE_NUM_W{1'b0}};
-      assign napot_all = napot_any && ((ppn_mask & ~napot_mask) == {PAGE_NUM_W{1'b0}});
+      // NAPOT: two aligned power-of-two blocks overlap when they agree above
+      // both masks
+      assign entry_mask = napot_mask[i*PAGE_NUM_W+:PAGE_NUM_W];
+      assign napot_any = ((ppn ^ addr_page) & ~(entry_mask | ppn_mask)) == {PAGE_NUM_W{1'b0}};
+      assign napot_all = napot_any && ((ppn_mask & ~entry_mask) == {PAGE_NUM_W{1'b0}});
 
       // TOR: [pmpaddr(i-1), pmpaddr(i)) in whole pages
       if (i == 0) begin : g_tor_first

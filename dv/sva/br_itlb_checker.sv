@@ -166,6 +166,23 @@ module br_itlb_checker #(
     br_sva_pkg::fail($sformatf("%m"));
   end
 
+  // A walk pending but not offered at the raise is never offered
+  a_cancel_at_raise :
+  assert property (@(posedge clk) disable iff (rst)
+    flush_raise && pend_reg[0] && !(m_walk_req_valid && !m_walk_req_src) |=> !pend_reg[0])
+  else begin
+    failures++;
+    br_sva_pkg::fail($sformatf("%m"));
+  end
+
+  a_cancel_at_raise_prefetch :
+  assert property (@(posedge clk) disable iff (rst)
+    flush_raise && pend_reg[1] && !(m_walk_req_valid && m_walk_req_src) |=> !pend_reg[1])
+  else begin
+    failures++;
+    br_sva_pkg::fail($sformatf("%m"));
+  end
+
   // No walk starts from the raise of a flush until it completes
   a_no_walk_in_flush :
   assert property (@(posedge clk) disable iff (rst)
@@ -175,13 +192,16 @@ module br_itlb_checker #(
     $error("a_no_walk_in_flush");
   end
 
-  // Walks in flight at a raise, followed from the ports and pend_reg. Their
-  // responses must fill nothing and set no fault, two cycles after arrival.
+  // Walks in flight at a raise, followed from the ports. Their responses
+  // must fill nothing and set no fault, two cycles after arrival. A pending
+  // walk that was never offered is cancelled and has no response.
   logic [1:0] stale;
   logic [1:0] stale_now;
+  logic [1:0] offered;
   logic       stale_arrive;
   logic       stale_resp;
-  assign stale_now = stale | ({2{flush_raise || flush}} & (pend_reg | outstanding));
+  assign offered   = {m_walk_req_valid && m_walk_req_src, m_walk_req_valid && !m_walk_req_src};
+  assign stale_now = stale | ({2{flush_raise || flush}} & (offered | outstanding));
 
   always_ff @(posedge clk) begin
     if (rst) begin

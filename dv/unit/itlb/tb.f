@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/br_pmp_napot.v
 rtl/br_pmp.v
 rtl/br_itlb_lookup.v
 rtl/br_itlb.v
