@@ -10,9 +10,12 @@ master, translation through a walk port to the L2 TLB, and the L2 keeps the
 instruction cache coherent with line-invalidate probes.
 
 Everything runs on one clock, ``clk``, rising edge. ``rst`` is synchronous and
-active high. All inputs are sampled at the rising edge and all outputs come
-from flops or from logic that depends only on flops and on the inputs named in
-the same table row.
+active high. All inputs are sampled at the rising edge. Every output is driven
+by a flop, except that the valid and ready outputs are also forced low while
+``rst`` is high, and that two outputs have one gate of their own handshake
+after the flop: ``m_uop_valid`` is forced low by ``s_redirect_valid`` and
+``s_flush_ready`` is ANDed with ``s_flush_valid``. A table row says where an
+output depends on an input in the same cycle.
 
 Terms
 -----
@@ -49,7 +52,8 @@ m_uop_valid            out   8       Lane valid. Lanes fill from lane 0 with
                                      no hole; lane i is older than lane i+1.
                                      Forced low while s_redirect_valid is
                                      high, through a combinational path from
-                                     input to output.
+                                     input to output. Otherwise from a
+                                     flop.
 m_uop_data             out   8x64    Micro-op, lane i in bits [64i+63:64i].
 m_uop_ftq              out   8x5     FTQ index of the block holding the
                                      instruction's start.
@@ -61,8 +65,8 @@ iq_empty               in    1       The back end's issue queue is empty.
 
 A beat transfers when ``m_uop_ready`` is high and ``m_uop_valid[0]`` is high.
 While ready is low the valid lanes and their contents stay unchanged, except
-that a redirect withdraws them in the cycle it is received.
-Lanes never shrink while stalled, but more lanes may become valid.
+that a redirect withdraws them in the cycle it is received. A stalled beat
+is held whole: its lanes neither shrink nor grow until it is taken.
 
 Because a redirect withdraws the lanes in its own cycle, the integrator must
 time the path from the back end's redirect flop through ``m_uop_valid`` to
@@ -132,7 +136,7 @@ instruction and is exempt.
 
 No micro-op is offered in the cycle of a redirect or in the cycle after it.
 Call the redirect cycle 0. The first micro-op of the new path is written into
-the micro-op queue in cycle 6 at the earliest and offered from cycle 7. That
+the micro-op queue in cycle 6 at the earliest and offered from cycle 8. That
 takes a target whose first line hits the micro-op cache, or one that hits the
 ITLB and the predicted way of the instruction cache while the decoder path is
 idle and no fill write holds the data macros. A hit in another way is read
@@ -190,10 +194,9 @@ Flush
 Signal                Dir   Width  Meaning
 ===================== ===== ====== ===========================================
 s_flush_valid         in    1      A flush request. Held until ready.
-s_flush_ready         out   1      The flush completes at this edge. Also
-                                   depends on s_flush_valid and
-                                   s_flush_kind (combinational, input to
-                                   output).
+s_flush_ready         out   1      The flush completes at this edge. A
+                                   flop ANDed with s_flush_valid
+                                   (combinational, input to output).
 s_flush_kind          in    2      0 fence.i, 1 sfence.vma, 2 satp write.
 s_flush_va_valid      in    1      sfence.vma names a VA (rs1 != x0).
 s_flush_va            in    48     That VA.
@@ -204,7 +207,9 @@ s_flush_asid          in    16     That ASID.
 The back end raises a flush in the same cycle as the REPLAY redirect (keep 1)
 past the fencing instruction. No block from the redirect target is fetched
 before the flush completes, so every byte after the fence is read under the
-new state. ``s_flush_ready`` is never high in the first cycle of a request.
+new state. ``s_flush_ready`` rises two cycles after the request at the
+earliest: a flush raised in cycle 0 is applied from cycle 1 and completes in
+cycle 2, and fetch from the target starts in cycle 3.
 
 =========== ==================== ================ =============== =====================================
 Flush       Instruction cache    Micro-op cache   ITLB            In flight
@@ -301,19 +306,26 @@ and ``pf`` are set the access fault wins.
 
 The ITLB translates with ``satp`` as it was in the cycle before, because the
 port passes a register stage, and a walk request carries the ASID of that
-registered value in the cycle of the lookup that started it. The L2 TLB walks
-with the ``satp`` that is current at the port in the cycle in which it
-accepts the request.
+registered value in the cycle of the lookup that started it. The request
+leaves from registers and is offered from the cycle after that lookup, a
+prefetch walk one cycle later when a demand lookup could have started a walk
+in the same cycle. The L2 TLB walks with the ``satp`` that is current at the
+port in the cycle in which it accepts the request.
 
 A satp write or an sfence.vma is seen on ``s_flush_valid`` from the cycle in
 which it is raised. From that cycle through the cycle in which the flush
-completes, the ITLB starts no walk, installs no translation and records no
-fault. The response of every walk requested before the raise is dropped,
-whenever it arrives, and also when it arrives in the raise cycle itself. A
-response that arrived in the two cycles before the raise is dropped too,
-because it has not been installed yet. A dropped response answers no lookup,
-the lookup walks again once the flush has completed, and the next walk of that
-requester waits for the dropped one's response.
+completes, the ITLB starts no walk. From the cycle after the raise through
+the completion it installs no translation and records no fault. The response
+of every walk requested before the raise is dropped, whenever it arrives,
+and also when it arrives in the raise cycle itself. A response that arrived
+in the cycle before the raise is dropped too, because it has not been
+installed yet. One that arrived two cycles before the raise is installed in
+the raise cycle, under the ASID of the satp it was walked with, and an
+sfence.vma removes it again if it covers it. A walk that is pending but not
+yet offered on ``m_walk_req`` in the raise cycle is never offered. A dropped
+response answers no lookup, the lookup walks again once the flush has
+completed, and the next walk of that requester waits for the dropped one's
+response. The lookup of a walk that was never offered walks again too.
 
 Hence every request first offered after the cycle in which ``satp`` changes
 carries the ASID of the new value, and the L2 TLB walks it with that value. A
@@ -322,9 +334,9 @@ the handshake requires, and may be accepted and walked under the new
 ``satp``. It was requested before the raise, so its response is dropped.
 
 For example, a satp write from ASID 1 to ASID 2 is raised in cycle 0 and
-completes at the end of cycle 3. A prefetch lookup that misses in cycle 0
+completes at the end of cycle 2. A prefetch lookup that misses in cycle 0
 starts no walk. A demand walk requested in cycle -5 with ASID 1 and answered
-in cycle 2 is dropped. Both lookups walk again from cycle 4, with ASID 2.
+in cycle 1 is dropped. Both lookups walk again from cycle 3, with ASID 2.
 
 Privilege and satp
 ~~~~~~~~~~~~~~~~~~

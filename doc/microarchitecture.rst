@@ -47,8 +47,9 @@ D4       Micro-op formatting. Holds its output while the queue does not
 ======== ==================================================================
 
 A redirect received in cycle 0 is registered and squashes in cycle 1, which
-loads the P0 PC, so P0 runs in cycle 2, the bypass data reaches D1 in cycle 3
-and D4 writes the micro-op queue in cycle 6.
+loads the P0 PC, so P0 runs in cycle 2, the bypass data reaches D1 in cycle 3,
+D4 writes the micro-op queue in cycle 6 and the queue's output register
+offers the micro-ops from cycle 8.
 
 FTQ pointers and ages
 ---------------------
@@ -66,42 +67,74 @@ second window (32 to 34).
 Redirect port
 -------------
 
-The redirect reaches the units through one register stage in br_ifu. The
-commit port, ``priv`` and ``satp`` pass the same stage, and a flush is shown
-to the units one cycle after it is raised. The units therefore see the back
-end's requests in the order and spacing in which they were sent, one cycle
-later, and the squash bus starts from flops. The stage is there for timing:
-straight from the port, the squash select into the decoder's D1 position and
-the FTQ read words missed the clock by about 1.2 ns.
+The back end's requests reach the units through one register stage in
+br_ifu. The redirect, the commit port, ``priv``, ``satp`` and the flush
+request all pass it, so the units see the back end's requests in the order
+and spacing in which they were sent, one cycle later, and the squash bus
+starts from flops. The stage is there for timing: straight from the port,
+the squash select into the decoder's D1 position and the FTQ read words
+missed the clock by about 1.2 ns, and the flush port reached U1's PC through
+the predictor's P0 hold and missed by 193 ps.
 
-==================== ================ ===========================================
-Register             Port             Used by
-==================== ================ ===========================================
-redirect_*_reg       s_redirect_*     br_ftq, br_crit (cause and type), the SQ_*
-                                      event counters
-commit_*_reg         s_commit_*       br_ftq, br_crit
-priv_reg, satp_reg   priv, satp       br_ftq, br_itlb, br_uoc
-flush_seen_reg       s_flush_valid    Flush routing to br_icache, br_itlb,
-                                      br_uoc and br_pfe
-==================== ================ ===========================================
+====================== ================ =========================================
+Register               Port             Used by
+====================== ================ =========================================
+redirect_*_reg         s_redirect_*     br_ftq, br_crit (cause and type), the SQ_*
+                                        event counters
+commit_*_reg           s_commit_*       br_ftq, br_crit
+priv_reg, satp_reg     priv, satp       br_ftq, br_itlb, br_uoc
+flush_req_reg,         s_flush_*        Flush request to br_icache (fence.i) and
+flush_kind_reg,                         br_itlb (sfence.vma with its operands,
+flush_va*_reg,                          satp write)
+flush_asid*_reg
+flush_done_reg         (units' ready)   ``s_flush_ready``, the flush of br_uoc and
+                                        br_pfe (``flush_all``)
+flush_hold_reg         s_flush_valid    br_npc's fetch hold
+====================== ================ =========================================
 
-Only the micro-op output and the ITLB's ``flush_raised`` still look at the
-ports. Say the redirect arrives in cycle 0. The back end drops whatever is
-offered in cycle 0, and in cycle 1 the micro-op queue still holds the squashed path, because
-the registered squash empties it only at the end of cycle 1. br_ifu masks
-``m_uop_valid`` in both cycles and holds the queue's ready low, so nothing
-is popped, nothing reaches br_ftq_pair or br_crit as delivered, and
-EMPTY_CYCLES counts both cycles as empty while ``iq_empty`` is high. Between
-the port and the squash the front end runs one more cycle on the wrong path.
-All of that work is younger than the resolving instruction, so the squash in
-cycle 1 removes it like any other.
+The outputs come from flops as well. The micro-op lanes come from the output
+register of the micro-op queue (br_uopq), which takes the head lanes whenever
+it is empty or its beat is taken, so a stalled beat is held whole. It takes
+nothing in a cycle in which a front-end squash cuts the queue, which keeps
+the cut and the queue's kept count off the read count. The walk
+request comes from its own registers in br_itlb. The valid and ready outputs
+are also forced low while ``rst`` is high, because a synchronous reset
+clears the flops only at the end of the first reset cycle. Beyond that, only
+two outputs have logic after their flop: ``m_uop_valid`` is masked by the
+redirect (below), and ``s_flush_ready`` is ``flush_done_reg`` ANDed with
+``s_flush_valid``.
 
-The cases where the extra cycle meets other events:
+Say the redirect arrives in cycle 0. The back end drops whatever is offered
+in cycle 0, and in cycle 1 the output register and the queue still hold the
+squashed path, because the registered squash empties them only at the end of
+cycle 1. br_ifu masks ``m_uop_valid`` in both cycles and holds the queue's
+ready low, so no beat is taken, nothing reaches br_ftq_pair or br_crit as
+delivered, and EMPTY_CYCLES counts both cycles as empty while ``iq_empty``
+is high. Between the port and the squash the front end runs one more cycle
+on the wrong path. All of that work is younger than the resolving
+instruction, so the squash in cycle 1 removes it like any other.
+
+A flush follows the same pattern. Take a satp write raised in cycle 0 with
+its REPLAY redirect:
+
+* cycle 0: the ITLB starts no walk (``flush_raise``). Everything else runs on.
+* cycle 1: ``flush_req_reg`` shows the flush to br_itlb, which drops the walks
+  in flight and completes at once. Fetch is held (``flush_hold_reg``), and
+  the squash loads the target into P0.
+* cycle 2: ``flush_done_reg`` raises ``s_flush_ready`` and flushes br_uoc and
+  br_pfe.
+* cycle 3: P0 runs on the target.
+
+A fence.i completes in br_icache the same way, as soon as it is shown. A unit
+that takes longer keeps ``flush_req_reg`` up, and everything moves by as many
+cycles.
+
+The cases where the register stage meets other events:
 
 * Latency. A target that hits either cache is written into the micro-op
-  queue in cycle 6 at the earliest, one cycle later than without the
-  register, and can be offered in cycle 7. Every proof bound counted from the
-  squash gains the same cycle at the port.
+  queue in cycle 6 at the earliest and offered from cycle 8, because the
+  output register adds a cycle after the queue. Every proof bound counted
+  from the squash gains the cycle at the port.
 * Commit in the cycle after the redirect. The back end may commit block N in
   cycle 1 after a redirect into N in cycle 0. The commit is delayed with the
   redirect, so br_ftq applies the squash in cycle 1 and the commit, which
@@ -132,24 +165,38 @@ The cases where the extra cycle meets other events:
   and the queue may even fill. Block N stays live because it is not
   committed before the redirect, and its pointer is unchanged, so the
   registered index names the same entry in cycle 1.
-* Flushes. A fence.i, sfence.vma or satp write arrives with its REPLAY
-  redirect in cycle 0 and reaches the units in cycle 1, so it completes no
-  earlier than the squash. Otherwise a flush that completed in cycle 0 would
+* Flushes. The units see a flush no earlier than the squash of its redirect,
+  so it completes after it. Otherwise a flush that completed in cycle 0 would
   be followed by a cycle of wrong-path decode whose bytes were read before
-  it, and D4 could hand them to the fill builder after it was cleared.
-  ``s_flush_ready`` therefore rises at least one cycle after
-  ``s_flush_valid``. Fetch is held from cycle 0 as before.
+  it, and D4 could hand them to the fill builder after it was cleared. P0
+  and the enqueue are not held in cycle 0, which is harmless because the
+  squash in cycle 1 removes that work. br_uoc and br_pfe flush a cycle after
+  the ITLB and the instruction cache did. Fetch is still held then, and the
+  old path was squashed in cycle 1, so nothing reads either cache between.
+* ITLB. The L2 TLB walks with the port's ``satp`` from the raise on, so a
+  walk started in cycle 0 would carry the old ASID and be walked under the
+  new one. ``flush_raise`` is the one use of the flush port in its own cycle
+  and reaches only the walk start flops. The rest of the ITLB's flush window
+  (no install, no fault, walks in flight dropped) opens from
+  ``flush_translation`` in cycle 1. A walk response staged for install in
+  cycle 0 is therefore installed, with the ASID of the old satp it was
+  walked under, and an sfence.vma that covers it removes it again in cycle
+  1. Keeping the raise off the install is what lets the fill enables of the
+  48 entries meet the clock.
 * Privilege and satp. They change with the redirect, so they are registered
   with it. The wrong-path cycle runs under the old mode and the new path
   under the new one, as before.
 * Criticality. br_crit opens its record at the squash in cycle 1 and counts
   that cycle too, so the count still starts in the cycle after the redirect.
-  A later squash stops the older record before its own cycle, which the new
-  record counts instead.
-* Reset. Both valid registers and ``flush_seen_reg`` are reset, and every
-  unit ignores requests while ``rst`` is high. A redirect in the last reset
-  cycle is dropped as before. One in the first cycle after reset is applied
-  a cycle later, during the predictor's sweep, and is held by br_npc.
+  The output register makes every resteer one cycle longer as br_crit sees
+  it. A later squash stops the older record before its own cycle, which the
+  new record counts instead.
+* Reset. The valid registers, ``flush_req_reg``, ``flush_done_reg``,
+  ``flush_hold_reg`` and the output register are reset, and every unit
+  ignores requests while ``rst`` is high. A redirect in the last reset cycle
+  is dropped as before. One in the first cycle after reset is applied a cycle
+  later, during the predictor's sweep, and is held by br_npc. A flush still
+  valid when reset ends is taken as raised in the first cycle after reset.
 
 The squash bus
 --------------
@@ -368,7 +415,8 @@ windows to read, or the queue is full or held). Only a back-end squash, with
 issued and br_dec marks its descriptor dead or cut.
 
 br_sel writes the output of D4 and U4 into the micro-op queue and drives
-``m_uop``. A lane is offered only when its block is older than final_ptr.
+``m_uop`` from the queue's output register. A lane enters that register only
+when its block is older than final_ptr.
 
 Source plan and early wake
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -758,11 +806,22 @@ dl_fault / pl_fault     out   2      BR_FAULT_* (valid with hit).
 ======================= ===== ====== ==========================================
 
 A lookup that misses starts a walk for its requester (one outstanding each)
-and is repeated by the cache until it hits. br_ifu also drives ``flush_raised``
-straight from ``s_flush_valid`` for an sfence.vma or a satp write. The ITLB
-starts no walk and installs nothing while it is high, because a walk started
-in the raise cycle would carry the ASID of the registered satp, which is
-already stale at the port. PMP entries come from the register block as
+and is repeated by the cache until it hits. For an sfence.vma or a satp
+write br_ifu drives ``flush_raise`` straight from ``s_flush_valid``, and
+``flush_open`` from its flush registers, from the cycle after the raise
+through the completion. The ITLB starts no walk while either is high,
+because a walk started in the raise cycle would carry the ASID of the
+registered satp, which is already stale at the port. It installs nothing,
+records no fault and drops the walks in flight while ``flush_open`` is high.
+The install's fill enables see only registered state: the fill's page-size
+mask is registered with the PMP split, so the overlap compare starts from
+flops. The walk request leaves from registers, loaded with the request that
+is offered next: one held until taken, else a pending one (demand first),
+else a walk started in this cycle. A new prefetch walk is offered a cycle
+later when a demand lookup could have started one in the same cycle, which
+keeps the lookup CAM off the payload select. A walk still pending and not
+offered when a flush is raised is cancelled, because offered later it would
+carry the old ASID. PMP entries come from the register block as
 ``pmp_cfg[16x8]`` and ``pmp_addr[16x42]``, as written. br_pmp applies
 the 4 KiB grain itself: TOR compares pmpaddr bits 41:10, NAPOT takes bits 8:0
 as ones, and A = NA4 (which the register block never stores) is taken as
@@ -839,13 +898,20 @@ in the next 4 KiB page, its upper bits are added in the stage register one
 cycle later, and the lines wait there for that cycle. The queue head is translated on
 the ITLB prefetch port, repeated until it hits (a miss starts a prefetch
 walk). The ITLB answer is registered before the queue acts on it, and the
-next line is looked up in the meantime, so a line can leave every cycle. A
-fault drops the line. The physical line then waits in an issue register
+next line is looked up in the meantime, so a line can leave every cycle.
+Once the head's answer is registered, the lookup moves to the line behind
+it whether or not the head leaves in that cycle, and the head's answer is
+held until it does. The lookup address thus waits only on registers, not on
+the issue handshake. A fault drops the line. The physical line then waits in an issue register
 until ``pf_req_ready``, and the instruction cache drops it there if its tags
 or an MSHR hold it. The queue keeps its lines in block order, so a squash
 removes everything from the first entry of a block younger than ``sq_ptr``
 to the tail. It does so one cycle after the squash, from registers, so a
-line of a squashed block can still be issued in that cycle. A late miss (``lm_valid``) at a block that the prefetch pointer has
+line of a squashed block can still be issued in that cycle. The squash
+compare looks at the queued entries only, because the lines written in that
+cycle are never squashed (a killed stage B writes nothing), and the
+duplicate filter decides only the valid bits of the free slots. This keeps
+the filter's compares and the squash compare in separate paths. A late miss (``lm_valid``) at a block that the prefetch pointer has
 reached or passed flushes the queue, the issue register and the staged
 lines, and moves the pointer back to that block, whose uncovered PC br_ftq
 has updated. fence.i, sfence.vma and a satp write flush them too.

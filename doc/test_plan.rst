@@ -283,6 +283,28 @@ Features
      - Committed stream, bound checker and FTQ index rules; overrides and
        their meeting with redirects as bounded below
      - written
+   * - Registered flush port: ready two cycles after the raise at the
+       earliest, fetch of the target held until then
+     - smc_fence, satp_walks, satp_fills, smode_sv39, smode_sv48,
+       asid_alias; reset_mid, reset_smc and reset_uoc for a flush across
+       reset
+     - Committed stream; a_flush_ready_late, a_flush_ready_valid,
+       a_uop_held_by_flush and a_flush_held in the port checker
+     - written
+   * - Micro-op output from the queue's output register: a stalled beat held
+       whole, emptied by a redirect and by reset
+     - Every program with rename backpressure; reset_mid for a reset under
+       traffic
+     - a_uop_beat_held and a_uop_stable in the port checker; a_offer_load,
+       a_offer_takes_head and a_offer_held in the queue checker
+     - written
+   * - A walk response staged for install in the cycle a satp write or an
+       sfence.vma is raised, and one arriving a cycle before it
+     - ITLB unit test (responses two and one cycles ahead of the raise,
+       with an sfence.vma of another page)
+     - The first is installed and hit without another walk, the second is
+       dropped and walked again; a_no_fill_on_flush, a_no_walk_in_flush
+     - written
 
 Second review
 -------------
