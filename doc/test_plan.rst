@@ -305,6 +305,13 @@ Features
      - The first is installed and hit without another walk, the second is
        dropped and walked again; a_no_fill_on_flush, a_no_walk_in_flush
      - written
+   * - A prefetch walk pending behind a held demand request when a satp
+       write is raised
+     - ITLB unit test (walk port never ready until the flush completes)
+     - The prefetch walk is never offered, and its lookup walks again under
+       the new ASID; a_cancel_at_raise_prefetch, and the L2 TLB model's ASID
+       check at the top level
+     - written
 
 Second review
 -------------

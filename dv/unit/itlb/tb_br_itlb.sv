@@ -987,6 +987,51 @@ module tb_br_itlb;
                       walk_count[0] - walks_before[0]));
     end
 
+    // A prefetch walk that waits behind a held demand request when a satp
+    // write is raised is never offered, since it carries the old ASID. Its
+    // lookup walks again after the flush, under the new ASID.
+    begin
+      bit prefetch_offered;
+      bit pending_at_raise;
+      write_satp(SV48, 16'd40);
+      map(16'd40, 1, 36'h0_0004_0000, 2'd0, 32'h4_0000, P_RX);
+      map(16'd40, 1, 36'h0_0004_1000, 2'd0, 32'h4_1000, P_RX);
+      map(16'd41, 1, 36'h0_0004_1000, 2'd0, 32'h4_2000, P_RX);
+      ready_pct = 0;
+      repeat (3) @(negedge clk);
+      dl_valid = 1'b1;
+      dl_vpn   = 36'h0_0004_0000;
+      pl_valid = 1'b1;
+      pl_vpn   = 36'h0_0004_1000;
+      @(negedge clk);
+      dl_valid = 1'b0;
+      pl_valid = 1'b0;
+      repeat (2) @(negedge clk);
+      pending_at_raise = m_walk_req_valid && !m_walk_req_src && dut.pend_reg[1];
+      if (!pending_at_raise)
+        $display("setup: req %b src %b pend %b out %b", m_walk_req_valid, m_walk_req_src, dut.pend_reg, dut.out_reg);
+      satp = {SV48, 16'd41, 44'h123};
+      flush_raise = 1'b1;
+      prefetch_offered = 1'b0;
+      repeat (3) begin
+        @(negedge clk);
+        if (m_walk_req_valid && m_walk_req_src) prefetch_offered = 1'b1;
+      end
+      satp_flush_valid = 1'b1;
+      @(negedge clk);
+      if (m_walk_req_valid && m_walk_req_src) prefetch_offered = 1'b1;
+      satp_flush_valid = 1'b0;
+      flush_raise = 1'b0;
+      ready_pct = 70;
+      repeat (4) begin
+        @(negedge clk);
+        if (m_walk_req_valid && m_walk_req_src) prefetch_offered = 1'b1;
+      end
+      check(pending_at_raise, "held demand walk with a prefetch walk pending behind it");
+      check(!prefetch_offered, "prefetch walk pending at a satp raise was offered");
+      probe(PREFETCH, 36'h0_0004_1000, "prefetch walk cancelled at a raise, new ASID");
+    end
+
     // PMP modes on translated and bypassed pages. Page p maps to PA
     // 0x8000_0000 + p * 4 KiB.
     $display("test: pmp");
