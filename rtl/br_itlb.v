@@ -63,8 +63,10 @@ module br_itlb #(
     input  wire satp_flush_valid,
     output wire satp_flush_ready,
 
-    // sfence.vma or satp write raised on s_flush and not yet complete
-    input wire flush_raised,
+    // sfence.vma or satp write: raised at the port in this cycle, and in
+    // progress from the cycle after the raise through its completion
+    input wire flush_raise,
+    input wire flush_open,
 
     // PMP registers
     input wire [ `BR_PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg,
@@ -113,8 +115,14 @@ module br_itlb #(
   reg  [  REQUESTERS*`BR_VPN_W-1:0] walk_vpn_reg;
   reg  [ REQUESTERS*`BR_ASID_W-1:0] walk_asid_reg;
   reg  [            REQUESTERS-1:0] walk_sv48_reg;
-  reg                               hold_reg;
-  reg                               hold_src_reg;
+  reg                               req_valid_reg;
+  reg                               req_valid_next;
+  reg                               req_src_reg;
+  reg                               req_src_next;
+  reg  [             `BR_VPN_W-1:0] req_vpn_reg;
+  reg  [             `BR_VPN_W-1:0] req_vpn_next;
+  reg  [            `BR_ASID_W-1:0] req_asid_reg;
+  reg  [            `BR_ASID_W-1:0] req_asid_next;
 
   // Fault registers, one per requester
   reg  [            REQUESTERS-1:0] fault_valid_reg;
@@ -142,6 +150,7 @@ module br_itlb #(
   reg  [             `BR_PPN_W-1:0] resp_ppn_reg;
   reg  [             `BR_PPN_W-1:0] resp_page_ppn_reg;
   reg                               resp_split_reg;
+  reg  [                LEVELS-1:0] resp_fill_ignore_reg;
   reg                               resp_region_fault_reg;
   reg                               resp_page_fault_reg;
   reg                               resp_pmp_fresh_reg;
@@ -160,10 +169,29 @@ module br_itlb #(
   wire                              sfence_fire = sfence_valid && !rst;
   wire                              satp_fire = satp_flush_valid && !rst;
   wire                              flush = sfence_fire || satp_fire;
-  wire                              flush_window = flush || (flush_raised && !rst);
+  wire                              flush_window = flush || (flush_open && !rst);
 
   assign sfence_ready = !rst;
   assign satp_flush_ready = !rst;
+
+  // PMP NAPOT masks. The fill check of a staged walk response takes them a
+  // cycle late from a register, to shorten its path. They only lag pmpaddr
+  // in the cycle after a PMP write, and a response checked in that cycle is
+  // stale anyway and fills nothing.
+  localparam NAPOT_W = `BR_PMP_ENTRIES * (PMP_ADDR_W - 10);
+  wire [NAPOT_W-1:0] napot_mask;
+  reg  [NAPOT_W-1:0] napot_mask_reg;
+
+  br_pmp_napot #(
+      .PMP_ADDR_W(PMP_ADDR_W)
+  ) u_napot (
+      .pmp_addr  (pmp_addr),
+      .napot_mask(napot_mask)
+  );
+
+  always @(posedge clk) begin
+    napot_mask_reg <= napot_mask;
+  end
 
   // Lookup ports
   wire [REQUESTERS-1:0] lookup_valid = {pl_valid, dl_valid};
@@ -199,6 +227,7 @@ module br_itlb #(
       .fault_code     (fault_code_reg[`BR_WALK_DEMAND*`BR_FAULT_W+:`BR_FAULT_W]),
       .pmp_cfg        (pmp_cfg),
       .pmp_addr       (pmp_addr),
+      .napot_mask     (napot_mask),
       .hit            (dl_hit),
       .ppn            (dl_ppn),
       .fault          (dl_fault),
@@ -231,6 +260,7 @@ module br_itlb #(
       .fault_code     (fault_code_reg[`BR_WALK_PREFETCH*`BR_FAULT_W+:`BR_FAULT_W]),
       .pmp_cfg        (pmp_cfg),
       .pmp_addr       (pmp_addr),
+      .napot_mask     (napot_mask),
       .hit            (pl_hit),
       .ppn            (pl_ppn),
       .fault          (pl_fault),
@@ -256,6 +286,7 @@ module br_itlb #(
   // The superpage mask is registered whole, because three level bits
   // fanning out to every PMP comparator made the region check miss the clock
   wire [`BR_PPN_W-1:0] arrive_mask = {{(`BR_PPN_W - TOP_LO) {1'b0}}, arrive_mask_reg};
+  wire [LEVELS-1:0] arrive_ignore = {arrive_mask_reg[2*PART_W], arrive_mask_reg[PART_W], arrive_mask_reg[0]};
   wire arrive_region_fault;
   wire arrive_region_partial;
   wire arrive_page_fault;
@@ -267,26 +298,28 @@ module br_itlb #(
       .PMP_CFG_W (PMP_CFG_W),
       .PMP_ADDR_W(PMP_ADDR_W)
   ) u_pmp_region (
-      .priv    (`BR_PRIV_S),
-      .ppn     (arrive_ppn_reg),
-      .ppn_mask(arrive_mask),
-      .pmp_cfg (pmp_cfg),
-      .pmp_addr(pmp_addr),
-      .fault   (arrive_region_fault),
-      .partial (arrive_region_partial)
+      .priv      (`BR_PRIV_S),
+      .ppn       (arrive_ppn_reg),
+      .ppn_mask  (arrive_mask),
+      .pmp_cfg   (pmp_cfg),
+      .pmp_addr  (pmp_addr),
+      .napot_mask(napot_mask_reg),
+      .fault     (arrive_region_fault),
+      .partial   (arrive_region_partial)
   );
 
   br_pmp #(
       .PMP_CFG_W (PMP_CFG_W),
       .PMP_ADDR_W(PMP_ADDR_W)
   ) u_pmp_page (
-      .priv    (`BR_PRIV_S),
-      .ppn     (arrive_page_ppn_reg),
-      .ppn_mask({`BR_PPN_W{1'b0}}),
-      .pmp_cfg (pmp_cfg),
-      .pmp_addr(pmp_addr),
-      .fault   (arrive_page_fault),
-      .partial (arrive_page_partial)
+      .priv      (`BR_PRIV_S),
+      .ppn       (arrive_page_ppn_reg),
+      .ppn_mask  ({`BR_PPN_W{1'b0}}),
+      .pmp_cfg   (pmp_cfg),
+      .pmp_addr  (pmp_addr),
+      .napot_mask(napot_mask_reg),
+      .fault     (arrive_page_fault),
+      .partial   (arrive_page_partial)
   );
 
   // Staged walk response
@@ -300,7 +333,6 @@ module br_itlb #(
   wire level_1 = resp_level_reg != `BR_LVL_4K;
   wire level_2 = (resp_level_reg == `BR_LVL_1G) || (resp_level_reg == `BR_LVL_512G);
   wire level_3 = resp_level_reg == `BR_LVL_512G;
-  wire [LEVELS-1:0] resp_ignore = {level_3, level_2, level_1};
   wire resp_sv48 = resp_sv48_reg;
 
   // A superpage leaf must be aligned to its size
@@ -321,7 +353,7 @@ module br_itlb #(
 
   // A superpage that PMP does not treat alike throughout is entered as the
   // 4 KiB page that was asked for, so every entry has one PMP result.
-  wire [LEVELS-1:0] fill_ignore = resp_split_reg ? {LEVELS{1'b0}} : resp_ignore;
+  wire [LEVELS-1:0] fill_ignore = resp_fill_ignore_reg;
   wire [`BR_PPN_W-1:0] fill_ppn = resp_split_reg ? resp_page_ppn_reg : resp_ppn_reg;
   wire fill_pmp_fault = resp_split_reg ? resp_page_fault_reg : resp_region_fault_reg;
 
@@ -443,20 +475,73 @@ module br_itlb #(
     end
   endgenerate
 
-  // Walk request port. A presented request keeps its requester until taken.
-  wire                  req_src = hold_reg ? hold_src_reg : !pend_reg[`BR_WALK_DEMAND];
-  wire                  req_accept = m_walk_req_valid && m_walk_req_ready;
+  // Walk request port, driven from its own registers. An offered request is
+  // held until taken. Otherwise a pending request goes first, demand ahead of
+  // prefetch, then a walk started in this cycle. A new prefetch walk waits a
+  // cycle when a demand lookup could also have started one, so the lookup
+  // CAM only reaches the valid bit, never the payload select.
+  wire                  req_accept = req_valid_reg && m_walk_req_ready;
   wire [REQUESTERS-1:0] busy = pend_reg | out_reg;
-  wire [REQUESTERS-1:0] walk_start = lookup_walk & ~busy & {REQUESTERS{!rst && !flush_window}};
+  wire [REQUESTERS-1:0] walk_start = lookup_walk & ~busy & {REQUESTERS{!rst && !flush_window && !flush_raise}};
   // An idle requester records every lookup, so the CAM result does not reach
   // the payload enables. A held fault is compared before that edge, and the
   // lookup that overwrites its VPN clears it anyway.
   wire [REQUESTERS-1:0] walk_load = lookup_valid & ~busy;
+  wire [REQUESTERS-1:0] req_taken = {req_accept && req_src_reg, req_accept && !req_src_reg};
+  wire [REQUESTERS-1:0] req_offered = {req_valid_reg && req_src_reg, req_valid_reg && !req_src_reg};
 
-  assign m_walk_req_valid = pend_reg[req_src] && !rst;
-  assign m_walk_req_vpn   = walk_vpn_reg[req_src*`BR_VPN_W+:`BR_VPN_W];
-  assign m_walk_req_asid  = walk_asid_reg[req_src*`BR_ASID_W+:`BR_ASID_W];
-  assign m_walk_req_src   = req_src;
+  // A pending walk not yet offered at a raise is cancelled, because offered
+  // later it would carry the old ASID into a walk under the new satp. Its
+  // lookup walks again after the flush.
+  wire [REQUESTERS-1:0] req_cancel = pend_reg & ~req_offered & {REQUESTERS{flush_raise}};
+  wire [REQUESTERS-1:0] pend_stay = pend_reg & ~req_taken & ~req_cancel;
+  wire                  demand_may_start = dl_valid && !busy[`BR_WALK_DEMAND] && !rst && !flush_window && !flush_raise;
+
+  always @(*) begin
+    req_valid_next = req_valid_reg;
+    req_src_next   = req_src_reg;
+    req_vpn_next   = req_vpn_reg;
+    req_asid_next  = req_asid_reg;
+    if (!req_valid_reg || m_walk_req_ready) begin
+      if (pend_stay[`BR_WALK_DEMAND]) begin
+        req_valid_next = 1'b1;
+        req_src_next   = `BR_WALK_DEMAND;
+        req_vpn_next   = walk_vpn_reg[`BR_WALK_DEMAND*`BR_VPN_W+:`BR_VPN_W];
+        req_asid_next  = walk_asid_reg[`BR_WALK_DEMAND*`BR_ASID_W+:`BR_ASID_W];
+      end else if (pend_stay[`BR_WALK_PREFETCH]) begin
+        req_valid_next = 1'b1;
+        req_src_next   = `BR_WALK_PREFETCH;
+        req_vpn_next   = walk_vpn_reg[`BR_WALK_PREFETCH*`BR_VPN_W+:`BR_VPN_W];
+        req_asid_next  = walk_asid_reg[`BR_WALK_PREFETCH*`BR_ASID_W+:`BR_ASID_W];
+      end else if (demand_may_start) begin
+        req_valid_next = walk_start[`BR_WALK_DEMAND];
+        req_src_next   = `BR_WALK_DEMAND;
+        req_vpn_next   = dl_vpn;
+        req_asid_next  = satp_asid;
+      end else begin
+        req_valid_next = walk_start[`BR_WALK_PREFETCH];
+        req_src_next   = `BR_WALK_PREFETCH;
+        req_vpn_next   = pl_vpn;
+        req_asid_next  = satp_asid;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) req_valid_reg <= 1'b0;
+    else req_valid_reg <= req_valid_next;
+  end
+
+  always @(posedge clk) begin
+    req_src_reg  <= req_src_next;
+    req_vpn_reg  <= req_vpn_next;
+    req_asid_reg <= req_asid_next;
+  end
+
+  assign m_walk_req_valid = req_valid_reg && !rst;
+  assign m_walk_req_vpn   = req_vpn_reg;
+  assign m_walk_req_asid  = req_asid_reg;
+  assign m_walk_req_src   = req_src_reg;
 
   integer r;
   always @(*) begin
@@ -467,21 +552,22 @@ module br_itlb #(
 
       if (walk_start[r]) begin
         pend_next[r] = 1'b1;
-      end else if (req_accept && (req_src == r[0])) begin
+      end else if (req_taken[r] || req_cancel[r]) begin
         pend_next[r] = 1'b0;
       end
 
-      if (req_accept && (req_src == r[0])) begin
+      if (req_taken[r]) begin
         out_next[r] = 1'b1;
       end else if (resp_owned && (resp_src == r[0])) begin
         out_next[r] = 1'b0;
       end
 
       // Our satp lags the port by a cycle, and the L2 TLB walks with the port's
-      // from the raise on. So we start no walk until the flush completes, and
-      // drop every walk in flight at the raise, even one answered in that cycle.
-      // No walk starts in the window, so pend_reg stands in for pend_next and
-      // keeps the lookup CAM off this path.
+      // from the raise on. So we start no walk from the raise until the flush
+      // completes, and drop every walk in flight when the window opens in the
+      // next cycle, even one answered in the raise cycle. No walk starts in
+      // the window, so pend_reg stands in for pend_next and keeps the lookup
+      // CAM off this path.
       if (flush_window) begin
         drop_next[r] = pend_reg[r] || out_next[r];
       end else if (resp_owned && (resp_src == r[0])) begin
@@ -505,8 +591,6 @@ module br_itlb #(
       out_reg          <= {REQUESTERS{1'b0}};
       drop_reg         <= {REQUESTERS{1'b0}};
       fault_valid_reg  <= {REQUESTERS{1'b0}};
-      hold_reg         <= 1'b0;
-      hold_src_reg     <= 1'b0;
       arrive_valid_reg <= 1'b0;
       resp_valid_reg   <= 1'b0;
     end else begin
@@ -514,8 +598,6 @@ module br_itlb #(
       out_reg          <= out_next;
       drop_reg         <= drop_next;
       fault_valid_reg  <= fault_valid_next;
-      hold_reg         <= m_walk_req_valid && !m_walk_req_ready;
-      hold_src_reg     <= req_src;
       arrive_valid_reg <= s_walk_resp_valid;
       resp_valid_reg   <= arrive_valid_reg;
     end
@@ -555,6 +637,7 @@ module br_itlb #(
       resp_ppn_reg          <= arrive_ppn_reg;
       resp_page_ppn_reg     <= arrive_page_ppn_reg;
       resp_split_reg        <= arrive_region_partial;
+      resp_fill_ignore_reg  <= arrive_ignore & {LEVELS{!arrive_region_partial}};
       resp_region_fault_reg <= arrive_region_fault;
       resp_page_fault_reg   <= arrive_page_fault;
       resp_pmp_fresh_reg    <= arrive_pmp_fresh_reg && !pmp_update;

@@ -29,7 +29,7 @@ module br_itlb_checker #(
     input logic pmp_update,
     input logic satp_flush_ready,
     input logic flush,
-    input logic flush_raised,
+    input logic flush_raise,
     input logic flush_window,
 
     input logic [           ENTRIES-1:0] dl_match,
@@ -108,7 +108,7 @@ module br_itlb_checker #(
   // A miss with no walk of its own starts one
   a_miss_walks_demand :
   assert property (@(posedge clk) disable iff (rst)
-    lookup_walk[0] && !pend_reg[0] && !out_reg[0] && !flush_window |=> pend_reg[0])
+    lookup_walk[0] && !pend_reg[0] && !out_reg[0] && !flush_window && !flush_raise |=> pend_reg[0])
   else begin
     failures++;
     br_sva_pkg::fail($sformatf("%m"));
@@ -116,7 +116,7 @@ module br_itlb_checker #(
 
   a_miss_walks_prefetch :
   assert property (@(posedge clk) disable iff (rst)
-    lookup_walk[1] && !pend_reg[1] && !out_reg[1] && !flush_window |=> pend_reg[1])
+    lookup_walk[1] && !pend_reg[1] && !out_reg[1] && !flush_window && !flush_raise |=> pend_reg[1])
   else begin
     failures++;
     br_sva_pkg::fail($sformatf("%m"));
@@ -166,21 +166,42 @@ module br_itlb_checker #(
     br_sva_pkg::fail($sformatf("%m"));
   end
 
+  // A walk pending but not offered at the raise is never offered
+  a_cancel_at_raise :
+  assert property (@(posedge clk) disable iff (rst)
+    flush_raise && pend_reg[0] && !(m_walk_req_valid && !m_walk_req_src) |=> !pend_reg[0])
+  else begin
+    failures++;
+    br_sva_pkg::fail($sformatf("%m"));
+  end
+
+  a_cancel_at_raise_prefetch :
+  assert property (@(posedge clk) disable iff (rst)
+    flush_raise && pend_reg[1] && !(m_walk_req_valid && m_walk_req_src) |=> !pend_reg[1])
+  else begin
+    failures++;
+    br_sva_pkg::fail($sformatf("%m"));
+  end
+
   // No walk starts from the raise of a flush until it completes
   a_no_walk_in_flush :
-  assert property (@(posedge clk) disable iff (rst) flush_window |=> (pend_reg & ~$past(pend_reg)) == 2'b00)
+  assert property (@(posedge clk) disable iff (rst)
+    flush_window || flush_raise |=> (pend_reg & ~$past(pend_reg)) == 2'b00)
   else begin
     failures++;
     $error("a_no_walk_in_flush");
   end
 
-  // Walks in flight at a raise, followed from the ports and pend_reg. Their
-  // responses must fill nothing and set no fault, two cycles after arrival.
+  // Walks in flight at a raise, followed from the ports. Their responses
+  // must fill nothing and set no fault, two cycles after arrival. A pending
+  // walk that was never offered is cancelled and has no response.
   logic [1:0] stale;
   logic [1:0] stale_now;
+  logic [1:0] offered;
   logic       stale_arrive;
   logic       stale_resp;
-  assign stale_now = stale | ({2{flush_raised || flush}} & (pend_reg | outstanding));
+  assign offered   = {m_walk_req_valid && m_walk_req_src, m_walk_req_valid && !m_walk_req_src};
+  assign stale_now = stale | ({2{flush_raise || flush}} & (offered | outstanding));
 
   always_ff @(posedge clk) begin
     if (rst) begin
