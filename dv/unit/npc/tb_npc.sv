@@ -137,20 +137,40 @@ module tb_npc;
 
   branch_t btb_model[logic [`BR_VA_W-1:0]];
   logic [`BR_VA_W-1:0] btb_owner[int];
-  counter_t ubtb_model[logic [`BR_VA_W-1:0]];
-  logic [`BR_VA_W-1:0] ubtb_owner[UbtbSlots];
+  logic [15:0] ubtb_tag_of_slot[UbtbSlots];
+  counter_t ubtb_slot[UbtbSlots];
   bit ubtb_used[UbtbSlots];
   int ubtb_next_slot = 0;
+  bit ubtb_slot_predicted[UbtbSlots];
+  bit ubtb_slot_trained[UbtbSlots];
+  int ubtb_counter_checks = 0;
   logic [`BR_NPC_META_W-1:0] meta_seen[logic [`BR_VA_W-1:0]];
 
   function automatic int set_of(input logic [`BR_VA_W-1:0] start);
     return int'(start[14:5] ^ start[24:15] ^ {6'b0, start[4:1]});
   endfunction
 
+  function automatic logic [15:0] ubtb_tag(input logic [`BR_VA_W-1:0] pc);
+    return pc[16:1] ^ pc[32:17] ^ {1'b0, pc[47:33]};
+  endfunction
+
+  // Slot holding the tag of a block start, or -1
+  function automatic int ubtb_find(input logic [`BR_VA_W-1:0] start);
+    for (int i = 0; i < UbtbSlots; i++) begin
+      if (ubtb_used[i] && ubtb_tag_of_slot[i] == ubtb_tag(start)) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int slots_set(input bit marks[UbtbSlots]);
+    int n = 0;
+    foreach (marks[i]) n += marks[i];
+    return n;
+  endfunction
+
   function automatic void model_clear();
     btb_model.delete();
     btb_owner.delete();
-    ubtb_model.delete();
     meta_seen.delete();
     foreach (ubtb_used[i]) ubtb_used[i] = 1'b0;
     ubtb_next_slot = 0;
@@ -174,8 +194,10 @@ module tb_npc;
       b.rvc = btb_model[start].rvc;
       b.target = btb_model[start].target;
       if (b.kind != `BR_BRT_COND) b.taken = 1'b1;
-      else if (ubtb_model.exists(start) && ubtb_model[start].end_rel == b.end_rel) begin
-        b.taken = ubtb_model[start].ctr >= 2;
+      else if (ubtb_find(start) >= 0 && ubtb_slot[ubtb_find(start)].end_rel == b.end_rel) begin
+        b.taken = ubtb_slot[ubtb_find(start)].ctr >= 2;
+        ubtb_slot_predicted[ubtb_find(start)] = 1'b1;
+        ubtb_counter_checks++;
       end else b.taken = bim_taken;
     end else begin
       b.end_rel = 32;
@@ -404,7 +426,7 @@ module tb_npc;
       input logic [`BR_VA_W-1:0] target, input bit mispred, input logic [`BR_NPC_META_W-1:0] meta);
     bit alloc;
     bit stale;
-    bit entry_ok;
+    bit predicted;
     int unsigned end_rel;
     int idx;
     int slot;
@@ -412,23 +434,23 @@ module tb_npc;
     stale = !br_valid && !mispred;
     end_rel = rel + (rvc ? 1 : 2);
 
-    // Micro-BTB
-    idx = meta[6:1];
-    entry_ok = meta[7] && ubtb_used[idx] && ubtb_owner[idx] == start;
-    if (entry_ok && br_valid && ubtb_model[start].end_rel == end_rel) begin
-      if (taken && ubtb_model[start].ctr < 3) ubtb_model[start].ctr++;
-      if (!taken && ubtb_model[start].ctr > 0) ubtb_model[start].ctr--;
-    end else if (entry_ok && alloc) begin
-      ubtb_model[start] = '{end_rel: end_rel, ctr: 2};
-    end else if (entry_ok && stale) begin
-      ubtb_model.delete(start);
+    // Micro-BTB: the entry is found by its tag, and meta[7] says whether it
+    // predicted the block. Only then does its counter keep its history.
+    idx = ubtb_find(start);
+    predicted = meta[7] && idx >= 0;
+    if (predicted && br_valid && ubtb_slot[idx].end_rel == end_rel) begin
+      if (taken && ubtb_slot[idx].ctr < 3) ubtb_slot[idx].ctr++;
+      if (!taken && ubtb_slot[idx].ctr > 0) ubtb_slot[idx].ctr--;
+      ubtb_slot_trained[idx] = 1'b1;
+    end else if (idx >= 0 && alloc) begin
+      ubtb_slot[idx] = '{end_rel: end_rel, ctr: 2};
+    end else if (predicted && stale) begin
       ubtb_used[idx] = 1'b0;
-    end else if (!entry_ok && alloc) begin
-      if (ubtb_used[ubtb_next_slot]) ubtb_model.delete(ubtb_owner[ubtb_next_slot]);
-      ubtb_owner[ubtb_next_slot] = start;
+    end else if (idx < 0 && alloc) begin
+      ubtb_tag_of_slot[ubtb_next_slot] = ubtb_tag(start);
       ubtb_used[ubtb_next_slot] = 1'b1;
+      ubtb_slot[ubtb_next_slot] = '{end_rel: end_rel, ctr: 2};
       ubtb_next_slot = (ubtb_next_slot + 1) % UbtbSlots;
-      ubtb_model[start] = '{end_rel: end_rel, ctr: 2};
     end
 
     // BTB: written unless it already holds this branch and nothing was wrong
@@ -859,6 +881,35 @@ module tb_npc;
           "block after reset enqueued");
   endtask
 
+  // Conditional loops spread over the micro-BTB, each trained down and up
+  // from commits that carry the meta of its last prediction
+  task automatic test_counter_slots();
+    logic [`BR_VA_W-1:0] block;
+    int trained_before;
+    $display("test: micro-BTB counters in many slots");
+    trained_before = slots_set(ubtb_slot_trained);
+    freeze();
+    for (int k = 0; k < 12; k++) begin
+      block = 48'h0000_8000_4000 + 48'(k * 'h140);
+      train(block, 6 + 2 * (k % 4), `BR_BRT_COND, 1'b0, 1'b1, block, 1'b1);
+    end
+    step(4);
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < 12; k++) begin
+        block = 48'h0000_8000_4000 + 48'(k * 'h140);
+        restart(block);
+        step(5);
+        freeze();
+        train(block, 6 + 2 * (k % 4), `BR_BRT_COND, 1'b0, (round + k) % 3 == 0, block, 1'b1);
+        step(2);
+      end
+    end
+    $display("  slots with trained counters: %0d before, %0d after", trained_before,
+             slots_set(ubtb_slot_trained));
+    check(slots_set(ubtb_slot_trained) >= trained_before + 8,
+          "counters trained in the slots of the twelve loops");
+  endtask
+
   // Random training, squashes, hold and backpressure. Only the block chain
   // and the checker are checked here, not the exact prediction.
   task automatic test_random();
@@ -937,10 +988,17 @@ module tb_npc;
     test_squash();
     test_training_pressure();
     test_reset_in_traffic();
+    test_counter_slots();
     test_random();
 
     $display("training drops outside the sweep test: %0d, re-steers: %0d", drop_count - 2,
              resteer_count);
+
+    // The counter model must follow entries beyond the first slot
+    $display("micro-BTB counters: %0d directions checked from %0d slots, counters trained in %0d slots",
+             ubtb_counter_checks, slots_set(ubtb_slot_predicted), slots_set(ubtb_slot_trained));
+    check(slots_set(ubtb_slot_predicted) >= 4 && slots_set(ubtb_slot_trained) >= 4,
+          "micro-BTB counter model follows several slots");
     finish();
   end
 
