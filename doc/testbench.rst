@@ -407,6 +407,12 @@ run ends one cycle after the failure with the summary above and the name of
 the first failed assertion. Verilator already stops at the failed assertion
 itself, because it ends the run at the first error.
 
+A unit testbench needs nothing of its own for this. ``br_sva_pkg::fail``
+ends the run with ``$fatal`` at the failed assertion unless the testbench
+clears ``br_sva_pkg::stop_at_failure``, which only tb_top does, at time zero.
+A unit run therefore stops at its first failed assertion with the
+assertion's name, and a new unit testbench gets the same behaviour.
+
 ``make coverage`` runs every program once in Verilator (seed 1). A run that
 fails is named in the output, and its coverage data is left out of the
 report. The target fails after the report unless dv/known_issues.txt lists

@@ -100,7 +100,7 @@ module br_dec_checker #(
 
   a_d4_fields :
   assert property (lanes_fields_ok(d4_valid, d4_uop))
-  else $error("D4 micro-op with a reserved bit or a BRVC its pair cannot have");
+  else br_sva_pkg::fail($sformatf("%m"), "D4 micro-op with a reserved bit or a BRVC its pair cannot have");
 
   function automatic logic any_short_tail(input logic [LANES-1:0] valid,
                                           input logic [LANES*`BR_UOP_W-1:0] uops);

@@ -171,7 +171,7 @@ module br_itlb_checker #(
   assert property (@(posedge clk) disable iff (rst) flush_window |=> (pend_reg & ~$past(pend_reg)) == 2'b00)
   else begin
     failures++;
-    $error("a_no_walk_in_flush");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   // Walks in flight at a raise, followed from the ports and pend_reg. Their
@@ -199,7 +199,7 @@ module br_itlb_checker #(
   assert property (@(posedge clk) disable iff (rst) stale_resp |-> !fill && !fault_set)
   else begin
     failures++;
-    $error("a_drop_in_flight");
+    br_sva_pkg::fail($sformatf("%m"));
   end
 
   a_pmp_update_clears :

@@ -88,7 +88,7 @@ module br_sel_uoc_checker (
   )) |-> !break_copy[$past(
       u1_ptr[IDX_W-1:0]
   )])
-  else $error("br_sel_uoc: U1 seeks past %h, which starts a stream", $sampled(u1_ptr));
+  else br_sva_pkg::fail($sformatf("%m"), $sformatf("U1 seeks past %h, which starts a stream", $sampled(u1_ptr)));
 
   // Lanes fill from 0
   genvar k;

@@ -291,6 +291,7 @@ module tb_top;
   // Program
   tb_random rng;
   initial begin
+    br_sva_pkg::stop_at_failure = 1'b0;
     load_program();
     board = new;
     rng   = new(seed, 32'h0000_7070);
