@@ -463,6 +463,8 @@ module tb_seluoc;
   int lanes_seen;
   int late_misses;
   int corrections;
+  int stale_in_squash;
+  int min_stale_in_squash = 0;
   bit pd_due;
   logic [PTR_W-1:0] pd_due_ptr;
   int pd_due_cycle;
@@ -772,8 +774,9 @@ module tb_seluoc;
           last_pc = pc;
           last_valid = 1'b1;
           // The last micro-op of an instruction that reaches a stale end
-          // must be followed by a correction for it
-          if (b_stale[p[IDX_W-1:0]] && u[`BR_UOP_LAST] && !sq_valid && index_of.exists(pc)) begin
+          // must be followed by a correction for it. In a squash cycle that
+          // leaves it in place the request is dropped, which we count.
+          if (b_stale[p[IDX_W-1:0]] && u[`BR_UOP_LAST] && index_of.exists(pc)) begin
             int k = index_of[pc];
             int last = (prog[k].pair == 1) ? k + 1 : k;
             if (pc < b_end[p[IDX_W-1:0]] && span_end(
@@ -781,9 +784,13 @@ module tb_seluoc;
                 ) >= b_end[p[IDX_W-1:0]] && !(prog[last].jump && span_end(
                     k
                 ) == b_end[p[IDX_W-1:0]])) begin
-              pd_due = 1'b1;
-              pd_due_ptr = p;
-              pd_due_cycle = cycle + 4;
+              if (sq_valid) begin
+                stale_in_squash++;
+              end else begin
+                pd_due = 1'b1;
+                pd_due_ptr = p;
+                pd_due_cycle = cycle + 4;
+              end
             end
           end
         end
@@ -1055,6 +1062,7 @@ module tb_seluoc;
     void'($value$plusargs("taken_pct=%d", taken_pct));
     void'($value$plusargs("mid_reset=%d", mid_reset));
     void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("min_stale_in_squash=%d", min_stale_in_squash));
     if (latency_mode) begin
       line_pct   = 100;
       stale_pct  = 0;
@@ -1145,6 +1153,9 @@ module tb_seluoc;
         "  %0d predecode corrections from U3 and %0d from the decoder, %0d resets in traffic, %0d lookups with %0d hits",
         corrections, decoder_corrections, resets, lookups, hits);
     $display("  %0d blocks probed in their enqueue cycle", same_cycle_probes);
+    $display("  %0d stale ends handed over in a squash cycle that kept them", stale_in_squash);
+    if (stale_in_squash < min_stale_in_squash)
+      fail($sformatf("only %0d stale ends handed over in a squash cycle", stale_in_squash));
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
              latency_max, latency_count);
     if (min_uops < 0) min_uops = cycles / 4;
