@@ -67,7 +67,11 @@ instruction's next PC. Otherwise the previous instruction was mispredicted,
 and from there on everything is discarded until the back end redirects. Every
 committed-path micro-op must equal its exp.txt entry on bits 59:0 and on the
 PC. Micro-ops of one instruction must share an FTQ index, and the index of the
-next instruction must be the same or the next one (modulo 24).
+next instruction must be the same or the next one (modulo 24). Every halfword
+of an instruction past its first may hold a whole block that then carries no
+micro-op, so after a 32-bit instruction the index may also move by two, and
+after a fused pair by up to one plus its halfwords past the first. The
+testbench prints how often the index moved past such blocks.
 
 The redirect names the resolving instruction's FTQ index and offset
 (``pc[5:1]``), has ``keep`` set and the trace's next PC as target. Its cause
@@ -307,6 +311,9 @@ redirect_range      start end            none    count back-end redirects of
 range_max           cause limit          none    fail if redirects of that cause
                     (repeatable)                 in the range exceed the limit
 uoc_toggle          min max share count  none    toggle CTRL bit 0 under traffic
+covered_min         count                none    fail with fewer fused pairs whose
+                                                 next instruction lies two or more
+                                                 blocks further on
 =================== ==================== ======= ================================
 
 A line listed by ``rresp_error`` must not be fetched on the committed path

@@ -74,6 +74,10 @@ module tb_backend (
   bit [4:0] step_ftq;
   bit [4:0] last_ftq;
   bit have_last_ftq;
+  int last_halfwords;
+  bit last_fused;
+  int covered_single = 0;
+  int covered_pair[1:3] = '{0, 0, 0};
   bit [4:0] step_ftqs[$];
   longint step_done_at;
   int resolved_step;
@@ -334,7 +338,8 @@ module tb_backend (
     last_progress = cycle;
     uops_committed_path++;
 
-    // FTQ order
+    // FTQ order. Each halfword of the previous instruction past its first
+    // may hold a whole block of its own, which then has no micro-op.
     if (in_step) begin
       board.check(ftq == step_ftq, "micro-ops of one instruction carry different FTQ indices", $sformatf(
                   "ftq %0d", step_ftq), $sformatf("ftq %0d at pc %h", ftq, pc));
@@ -342,13 +347,20 @@ module tb_backend (
       if (have_last_ftq) begin
         int step;
         step = (int'(ftq) + FTQ_DEPTH - int'(last_ftq)) % FTQ_DEPTH;
-        board.check(step <= 1, "FTQ index does not follow block order", $sformatf(
-                    "ftq %0d or %0d", last_ftq, (int'(last_ftq) + 1) % FTQ_DEPTH), $sformatf(
-                    "ftq %0d at pc %h", ftq, pc));
+        board.check(step <= last_halfwords, "FTQ index does not follow block order", $sformatf(
+                    "ftq %0d to %0d", last_ftq, (int'(last_ftq) + last_halfwords) % FTQ_DEPTH),
+                    $sformatf("ftq %0d at pc %h", ftq, pc));
+        if (step >= 2 && step <= last_halfwords) begin
+          if (last_fused) covered_pair[step-1]++;
+          else covered_single++;
+        end
       end
       step_ftq = ftq;
       last_ftq = ftq;
       have_last_ftq = 1;
+      last_halfwords = uop[59] ? 1 : 2;
+      last_fused = uop[57:56] == 2'd2;
+      if (last_fused) last_halfwords += uop[35] ? 1 : 2;
       if (knob_count_from && pc == knob_count_pc && !count_marker_hit) begin
         marker_visits++;
         if (marker_visits == knob_count_visits) begin

@@ -93,6 +93,7 @@ package tb_pkg;
   source_rule_t knob_first_source[$];
   int knob_reset_source = -1;
   int knob_wake_redirects = 0;
+  int knob_covered_min = 0;
   int knob_override_redirects = 0;
 
   // Back-end redirects resolved inside one PC range, from the counter window on
@@ -402,6 +403,7 @@ package tb_pkg;
           knob_reset_source = int'(source == "uoc");
         end
         "wake_redirects": void'($sscanf(line, "%s %d", name, knob_wake_redirects));
+        "covered_min": void'($sscanf(line, "%s %d", name, knob_covered_min));
         "override_redirects": void'($sscanf(line, "%s %d", name, knob_override_redirects));
         "reg_write": begin
           reg_write_t write;

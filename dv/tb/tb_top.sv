@@ -402,6 +402,14 @@ module tb_top;
         board.stale_checked);
     $display("  micro-op cache lines finished %0d, dropped with the fill buffer full %0d, dropped by a flush %0d",
              fill_finished, fill_dropped_full, fill_dropped_flush);
+    $display("  blocks covered wholly by the instruction before: one after a single %0d, after a pair one %0d, two %0d, three %0d",
+             u_backend.covered_single, u_backend.covered_pair[1], u_backend.covered_pair[2],
+             u_backend.covered_pair[3]);
+    if (knob_covered_min > 0)
+      board.check(u_backend.covered_pair[2] + u_backend.covered_pair[3] >= knob_covered_min,
+                  "too few fused pairs that cover two or more blocks wholly", $sformatf(
+                  "at least %0d", knob_covered_min), $sformatf(
+                  "%0d", u_backend.covered_pair[2] + u_backend.covered_pair[3]));
     if (br_sva_pkg::failures > 0)
       $display("  checker assertions failed %0d, the first %s", br_sva_pkg::failures, br_sva_pkg::first_failure);
     if (board.failed + br_sva_pkg::failures == 0 && u_backend.pos < exp_pc.size())
