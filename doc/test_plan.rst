@@ -379,6 +379,63 @@ Third review
      - As in the features table
      - written
 
+Stale ends, fused pairs and unit runs
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 34 14
+
+   * - Case
+     - Program or test
+     - Check
+     - Status
+   * - Micro-BTB counters of entries in every slot, each found by its tag
+       at training and trained only when the meta says it predicted the
+       block
+     - Next-block predictor unit test (twelve conditional loops spread over
+       the micro-BTB, trained down and up from their own predictions)
+     - Direction of every enqueued block against the model; the run prints
+       the slots whose counters were checked and fails with fewer than four
+     - written
+   * - A stale taken end on a plain instruction whose line leaves U3 in a
+       squash cycle of a younger block, so its correction request is
+       dropped
+     - stale_squash: six sites whose S-mode copy ends in a taken branch and
+       whose M-mode copy has an add there, at different distances from the
+       line entry, and stale targets that end in indirect jumps. Selector
+       cache path unit test (unit_seluoc_stale_squash,
+       ``+min_stale_in_squash=10``)
+     - Instruction chain and committed stream; cover point
+       c_stale_end_in_squash; the unit test counts the cases
+     - written
+   * - A predecode correction at block N with the corrected stream running
+       into N+1, from the micro-op cache and from the decoder
+     - pd_priv_alias (``probe_on_store``): S-mode trains taken ends at three
+       sites whose M-mode copy at the same VA has an add there. The M-mode
+       lines stay in the micro-op cache between rounds, because privilege
+       changes flush nothing. Site A has N+1 inside the line of the add,
+       site C starts N+1 with a line of its own, and site B is probed
+       before each M-mode run so the decoder meets it.
+     - Instruction chain (no micro-op delivered twice) and committed stream;
+       predecode corrections as bounded below
+     - written
+   * - A fused pair whose second instruction, or both, wholly cover two or
+       three blocks
+     - fused_cover_ab, fused_cover_inside, fused_cover_call,
+       fused_cover_rvc: S-mode trains 16-bit branches at the pair's
+       halfwords, so M-mode meets short blocks predicted not taken inside
+       a lui and addi pair, a c.lui and addi pair and a fused auipc and
+       jalr call. Four sites of each program run from the micro-op cache,
+       four are probed first.
+     - Committed stream (the pair fused) and progress; pairs that cover
+       two or more blocks as bounded below
+     - written
+   * - A failed bound checker assertion in a unit testbench
+     - Every unit test
+     - The run ends at the assertion with its name
+     - written
+
 Design review findings
 ----------------------
 
@@ -553,6 +610,15 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        return. The window opens at round 3.
      - SQ_RET at most 48: the 8 outer returns of the deep recursion in each
        of the 6 rounds.
+   * - pd_priv_alias
+     - 12 rounds, each with three sites run once right after S-mode trained
+       their taken ends. The window opens at the first such run.
+     - SQ_PREDECODE at least 24.
+   * - fused_cover_ab, fused_cover_inside, fused_cover_call, fused_cover_rvc
+     - 8 rounds of eight sites, each run once right after S-mode trained
+       its short blocks.
+     - At least 16 fused pairs followed by an instruction two or more
+       blocks further on (``covered_min``).
    * - pred_override
      - pred_corr with rename stalled 40% of cycles. The fast prediction is
        wrong on about half of the 1,024 history-predicted branches in the
@@ -943,3 +1009,10 @@ this table disagree on the list.
      - c_lookup_after_kill
      - A U1 lookup of the set whose fill was just dropped
      -
+   * - br_sel_uoc_checker
+     - c_stale_end_in_squash
+     - A plain instruction at a predicted-taken end handed over by U3 in a
+       squash cycle of a younger block
+     - Reached by stale_squash, whose run ends at the instruction-chain
+       check that follows (a known issue), so the coverage run leaves its
+       data out. unit_seluoc_stale_squash counts the same case.

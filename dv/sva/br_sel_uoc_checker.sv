@@ -26,6 +26,8 @@ module br_sel_uoc_checker (
     input logic [              `BR_LANES-1:0] u3_valid,
     input logic [     `BR_LANES*`BR_VA_W-1:0] u3_pc,
     input logic [`BR_LANES*`BR_FTQ_PTR_W-1:0] u3_ptr,
+    input logic [    `BR_LANES*`BR_UOP_W-1:0] u3_uop,
+    input logic                               u3_ready,
     input logic                               sh_push,
     input logic                               sh_full,
     input logic                               head_valid,
@@ -167,6 +169,46 @@ module br_sel_uoc_checker (
   ))
   else br_sva_pkg::fail($sformatf("%m"), "predecode request dropped");
 
+  // A plain instruction that reaches a predicted-taken end, handed over in a
+  // squash cycle of a younger block. Its predecode request is dropped and
+  // the back end must resolve the end. A squash that names the block clears
+  // our taken copy, so the cover never counts a rewritten end.
+  logic [DEPTH-1:0] taken_copy;
+
+  always_ff @(posedge clk) begin
+    if (enq_fire) taken_copy[tail_ptr[IDX_W-1:0]] <= enq_taken;
+    if (sq_valid) taken_copy[sq_ptr[IDX_W-1:0]] <= 1'b0;
+  end
+
+  function automatic logic ptr_older(logic [PTR_W-1:0] a, logic [PTR_W-1:0] b);
+    if (a[PTR_W-1] == b[PTR_W-1]) return a[IDX_W-1:0] < b[IDX_W-1:0];
+    return a[IDX_W-1:0] > b[IDX_W-1:0];
+  endfunction
+
+  function automatic logic plain_at_taken_end(input int lane);
+    logic [`BR_UOP_W-1:0] uop;
+    logic [VA_W-1:0] pc;
+    logic [PTR_W-1:0] ptr;
+    logic [6:0] opcode;
+    uop = u3_uop[lane*`BR_UOP_W+:`BR_UOP_W];
+    pc = u3_pc[lane*VA_W+:VA_W];
+    ptr = u3_ptr[lane*PTR_W+:PTR_W];
+    opcode = uop[6:0];
+    if (!u3_valid[lane] || !uop[`BR_UOP_LAST] || uop[`BR_UOP_KIND] != 2'd0) return 1'b0;
+    if (opcode == 7'b1100011 || opcode == 7'b1101111 || opcode == 7'b1100111) return 1'b0;
+    return taken_copy[ptr[IDX_W-1:0]] && ptr_older(ptr, sq_ptr) &&
+        (pc + (uop[`BR_UOP_RVC] ? 2 : 4) == bound_end[ptr[IDX_W-1:0]]);
+  endfunction
+
+  function automatic logic stale_in_squash();
+    for (int lane = 0; lane < LANES; lane++) if (plain_at_taken_end(lane)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  c_stale_end_in_squash :
+  cover property (@(posedge clk) disable iff (rst) sq_valid && u3_ready &&
+                  stale_in_squash());
+
 endmodule
 
 bind br_sel_uoc br_sel_uoc_checker u_br_sel_uoc_checker (
@@ -194,6 +236,8 @@ bind br_sel_uoc br_sel_uoc_checker u_br_sel_uoc_checker (
     .u3_valid    (u3_valid),
     .u3_pc       (u3_pc),
     .u3_ptr      (u3_ptr),
+    .u3_uop      (u3_uop),
+    .u3_ready    (u3_ready),
     .sh_push     (u_cut.sh_push),
     .sh_full     (u_cut.sh_valid_reg[$high(u_cut.sh_valid_reg)]),
     .head_valid  (u_cut.head_valid),

@@ -1,0 +1,6 @@
+// A lui and addi pair whose addi wholly covers two blocks
+// #tb: probe_on_store 1
+// #tb: covered_min 16
+#define KIND 1
+#include "harness.h"
+#include "fused_cover.h"
