@@ -91,7 +91,8 @@ fence.i, sfence.vma, satp write             REPLAY     15
 =========================================== ========== ======
 
 The delay counts from the cycle in which the instruction's last micro-op
-arrived. If the wrong micro-op arrives later than that, the redirect goes out
+arrived. ``replay_delay`` draws the REPLAY delay of fences and satp writes
+from a range instead. If the wrong micro-op arrives later than that, the redirect goes out
 in the next cycle. When a taken branch or jump has arrived and nothing follows
 it within the delay, the back end redirects anyway, because a front end that
 stalls on its own prediction would otherwise wait forever. The correct
@@ -208,6 +209,12 @@ are returned a few cycles after reset ends, the first beat sometimes in the
 first cycle after it, and ``m_axi_arready`` stays low until they are all
 returned, so that no old reply can meet a new read on the same ID.
 
+With ``reset_on_flush`` the ``reset_at`` reset waits instead for a flush that
+is valid and not taken in that cycle. The back end keeps ``s_flush_valid`` and
+its payload through the reset, so the front end takes the flush as raised in
+the first cycle after it, and it sends no redirect then. The run fails if no
+reset met a pending flush.
+
 For a random initial state the simulator is asked to start br_ifu's
 variables at random values. We pass it the same number as ``+seed``, so the
 seed in a report names both the stimulus and the initial state. The testbench
@@ -314,6 +321,10 @@ uoc_toggle          min max share count  none    toggle CTRL bit 0 under traffic
 covered_min         count                none    fail with fewer fused pairs whose
                                                  next instruction lies two or more
                                                  blocks further on
+replay_delay        min max              15 15   cycles from a fence or satp write
+                                                 to its REPLAY redirect (min >= 1)
+reset_on_flush      0 or 1               0       the ``reset_at`` reset waits for a
+                                                 pending flush and holds it
 =================== ==================== ======= ================================
 
 A line listed by ``rresp_error`` must not be fetched on the committed path

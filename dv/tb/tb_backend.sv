@@ -93,6 +93,9 @@ module tb_backend (
   longint last_redirect_cycle;
   bit flush_busy;
   longint flush_since;
+  bit in_reset = 0;
+  bit flush_held;
+  int flushes_held = 0;
   bit fired;
   bit [4:0] fired_ftq;
 
@@ -236,9 +239,12 @@ module tb_backend (
     step_done_at = cycle;
     step_ftqs.push_back(ftq);
     if (u.kind != STEP_PLAIN) begin
+      longint delay = 15;
+      if (u.kind != STEP_TRAP && u.kind != STEP_XRET && (knob_replay_min != 15 || knob_replay_max != 15))
+        delay = longint'(rng.range(knob_replay_min, knob_replay_max));
       schedule(cur_step,
                (u.kind == STEP_TRAP) ? `BR_RD_EXC : (u.kind == STEP_XRET) ? `BR_RD_XRET : `BR_RD_REPLAY, 0,
-               cycle + 15);
+               cycle + delay);
       discard = 1;
     end else if (u.next_pc != u.pc + 64'(u.len)) begin
       schedule(cur_step, cause_for(cur_step, 0, 0), 1, cycle + delay_for(cause_for(cur_step, 0, 0)));
@@ -455,6 +461,16 @@ module tb_backend (
   always @(posedge clk) begin
     if (rng == null) rng = new(seed, 32'h0000_0bac);
     if (rst) begin
+      // With reset_on_flush a flush pending when reset rises stays valid
+      // through it and is taken as raised in the first cycle after it
+      if (!in_reset) begin
+        flush_held = knob_reset_on_flush && s_flush_valid;
+        if (flush_held) begin
+          flushes_held++;
+          $display("cycle %0d: flush of kind %0d held valid through reset", cycle, s_flush_kind);
+        end
+      end
+      in_reset = 1;
       reset_state();
       m_uop_ready <= 1;
       iq_empty <= 1;
@@ -477,18 +493,23 @@ module tb_backend (
       s_commit_target <= 0;
       s_commit_mispred <= 0;
       s_commit_stall <= 0;
-      s_flush_valid <= 0;
-      s_flush_kind <= 0;
-      s_flush_va_valid <= 0;
-      s_flush_va <= 0;
-      s_flush_asid_valid <= 0;
-      s_flush_asid <= 0;
+      if (!flush_held) begin
+        s_flush_valid <= 0;
+        s_flush_kind <= 0;
+        s_flush_va_valid <= 0;
+        s_flush_va <= 0;
+        s_flush_asid_valid <= 0;
+        s_flush_asid <= 0;
+      end
       done <= 0;
       if (steps.size() > 0) begin
         priv <= steps[0].priv;
         satp <= steps[0].satp;
       end
-      if (rst_last && knob_reset_redirect != 0) begin
+      if (rst_last && flush_held) begin
+        flush_busy  = 1;
+        flush_since = cycle;
+      end else if (rst_last && knob_reset_redirect != 0) begin
         // Redirect and fence.i in the first cycle after reset
         s_redirect_valid <= 1;
         s_redirect_ftq <= 0;
@@ -512,6 +533,7 @@ module tb_backend (
       end
     end else begin
       bit redirect_now;
+      in_reset = 0;
       redirect_now = s_redirect_valid;
       fired = 0;
       s_redirect_valid <= 0;

@@ -94,6 +94,9 @@ package tb_pkg;
   int knob_reset_source = -1;
   int knob_wake_redirects = 0;
   int knob_covered_min = 0;
+  int knob_replay_min = 15;
+  int knob_replay_max = 15;
+  bit knob_reset_on_flush = 0;
   int knob_override_redirects = 0;
 
   // Back-end redirects resolved inside one PC range, from the counter window on
@@ -404,6 +407,12 @@ package tb_pkg;
         end
         "wake_redirects": void'($sscanf(line, "%s %d", name, knob_wake_redirects));
         "covered_min": void'($sscanf(line, "%s %d", name, knob_covered_min));
+        "replay_delay": begin
+          if ($sscanf(line, "%s %d %d", name, knob_replay_min, knob_replay_max) != 3 || knob_replay_min < 1 ||
+              knob_replay_max < knob_replay_min)
+            $fatal(1, "replay_delay needs a minimum of at least 1 and a maximum");
+        end
+        "reset_on_flush": void'($sscanf(line, "%s %d", name, knob_reset_on_flush));
         "override_redirects": void'($sscanf(line, "%s %d", name, knob_override_redirects));
         "reg_write": begin
           reg_write_t write;

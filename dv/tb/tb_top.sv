@@ -311,8 +311,10 @@ module tb_top;
       reset_end = cycle + 1;
     end
     // Wait for a read in flight, so that the reset meets AXI traffic
+    // or, with reset_on_flush, for a flush that is not taken in this cycle
     if (!mid_reset_done && knob_reset_at != 0 && cycle >= knob_reset_at &&
-        (u_l2.count_live() > 0 || cycle >= knob_reset_at + 2000)) begin
+        ((knob_reset_on_flush ? u_backend.s_flush_valid && !s_flush_ready : u_l2.count_live() > 0) ||
+         cycle >= knob_reset_at + 2000)) begin
       mid_reset_done = 1;
       reset_left = rng.range(1, 8);
       $display("cycle %0d: reset in mid-traffic for %0d cycles, program restarts", cycle, reset_left);
@@ -405,6 +407,8 @@ module tb_top;
     $display("  blocks covered wholly by the instruction before: one after a single %0d, after a pair one %0d, two %0d, three %0d",
              u_backend.covered_single, u_backend.covered_pair[1], u_backend.covered_pair[2],
              u_backend.covered_pair[3]);
+    if (knob_reset_on_flush)
+      board.check(u_backend.flushes_held > 0, "no reset met a pending flush", "at least 1", "0");
     if (knob_covered_min > 0)
       board.check(u_backend.covered_pair[2] + u_backend.covered_pair[3] >= knob_covered_min,
                   "too few fused pairs that cover two or more blocks wholly", $sformatf(
