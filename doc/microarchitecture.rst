@@ -1275,10 +1275,11 @@ Flushes, enable and reset
 ============== ===============================================================
 Event          Effect
 ============== ===============================================================
-inv_valid      With L = ``inv_pa[3:0]``, sets ``{L, 0}``, ``{L, 1}`` and
-               ``{L-1, 1}`` (windows W, W+1 and W-1) lose every line at the
-               end of the cycle and miss in it. Builder lines of those sets
-               and every fill-buffer line are dropped.
+inv_valid      With L = ``inv_line`` (PA[9:6] of the probed line), sets
+               ``{L, 0}``, ``{L, 1}`` and ``{L-1, 1}`` (windows W, W+1 and
+               W-1) lose every line at the end of the cycle and miss in it.
+               Builder lines of those sets and every fill-buffer line are
+               dropped.
 inv_done       ``nocache_all`` to br_dec in the same cycle. It ends the
                probe's window for beats.
 flush_all      Every valid bit, the builder and the fill buffer are cleared,
@@ -1305,17 +1306,20 @@ ud_valid, ud_pc              out    1, 48  U3 line, held until taken.
 ud_count, ud_uop             out    4, 512 Micro-op count and micro-ops.
 ud_ready, ud_flush           in     1, 1
 pp0_*, pp1_*                 in/out        Probe lookups, as U1.
-fbo_*                        in            br_dec's D4 output. ``fbo_ptr``
-                                           is not used.
+fbo_*                        in            br_dec's D4 output.
 nocache_all                  out    1
-inv_valid, inv_pa            in     1, 38
+inv_valid, inv_line          in     1, 4   Probe and PA[9:6] of its line.
 inv_done, flush_all          in     1, 1
 prio_valid, prio_win         in     1, 43  Prioritization request.
 prio_windows, prio_cost      in     4, 7
 prio_cap, half_life          in     3, 16  UOC_PRIO_CAP and UOC_HALF_LIFE.
 prio_ready                   out    1
 cnt_lookups, cnt_hits        out    1, 1   Taken fetch lookups and taken
-                                           hits.
+                                           hits, a cycle late.
+cnt_fill_lines               out    4      Lines finished by the builder.
+cnt_fill_full                out    2      Lines dropped with the fill
+                                           buffer full.
+cnt_fill_flushed             out    2      Lines dropped by a probe.
 ============================ ====== ====== =====================================
 
 Verification and synthesis
