@@ -815,7 +815,10 @@ registered satp, which is already stale at the port. It installs nothing,
 records no fault and drops the walks in flight while ``flush_open`` is high.
 The install's fill enables see only registered state: the fill's page-size
 mask is registered with the PMP split, so the overlap compare starts from
-flops. The walk request leaves from registers, loaded with the request that
+flops. The PMP check of a staged walk response takes the NAPOT masks from a
+register (br_pmp_napot computes them from pmpaddr). They lag pmpaddr only in
+the cycle after a PMP write, and a response checked then is already marked
+stale and fills nothing. The walk request leaves from registers, loaded with the request that
 is offered next: one held until taken, else a pending one (demand first),
 else a walk started in this cycle. A new prefetch walk is offered a cycle
 later when a demand lookup could have started one in the same cycle, which
