@@ -15,18 +15,22 @@ RTL_FILES := $(shell grep -v '^+' $(RTL_F))
 MODEL_FILES := $(shell cat $(MODELS_F))
 LINT_WAIVERS := lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang test programs coverage elab formal model synth ci mutants clean pnr pnr-report equiv gls gls-reset
+.PHONY: all lint lint-verilator lint-slang lint-crossings test programs coverage elab formal model synth ci mutants clean pnr pnr-report equiv gls gls-reset
 
 all: lint test elab
 
 # Lint every shipped file list
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-crossings
 
 lint-verilator:
 	verilator --lint-only -Wall -Irtl $(LINT_WAIVERS) -f $(MODELS_F) -f $(RTL_F) --top-module br_ifu
 
 lint-slang:
 	slang -q -Irtl --top br_ifu $(MODEL_FILES) $(RTL_FILES)
+
+# The layout constraints hold the crossing table of the microarchitecture document
+lint-crossings:
+	$(PYTHON) flow/crossings.py --check
 
 # Regression: the whole list, or one program with PROG=name
 ifeq ($(PROG),)
