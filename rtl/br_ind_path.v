@@ -76,9 +76,20 @@ module br_ind_path #(
     end
   end
 
-  wire [HIST_W-1:0] hist_now = rebuild_reg ? hist_rebuilt : hist_reg;
+  // Pending symbol. The late P0 PC goes only through the symbol hash into a
+  // flop, and the symbol joins the history and the buffer in the next cycle.
+  // A squash never meets a pending symbol that the rebuild needs: a push in
+  // the squash cycle is dropped, and the previous push lands before the
+  // rebuild reads the buffer.
+  reg pend_valid_reg;
+  reg [SYM_W-1:0] pend_sym_reg;
+  reg [PTR_W-1:0] pend_pos_reg;
 
-  reg  [ PTR_W-1:0] ptr_next;
+  wire [HIST_W-1:0] hist_base = rebuild_reg ? hist_rebuilt : hist_reg;
+  wire [HIST_W-1:0] hist_now = pend_valid_reg ?
+      {hist_base[HIST_W-SYM_W-1:0], pend_sym_reg} : hist_base;
+
+  reg [PTR_W-1:0] ptr_next;
 
   always @(*) begin
     if (sq_valid)
@@ -94,17 +105,22 @@ module br_ind_path #(
       ptr_reg              <= {PTR_W{1'b0}};
       hist_reg             <= {HIST_W{1'b0}};
       rebuild_reg          <= 1'b0;
+      pend_valid_reg       <= 1'b0;
       checkpoint_valid_reg <= {FTQ_DEPTH{1'b0}};
     end else begin
       ptr_reg <= ptr_next;
       rebuild_reg <= sq_valid;
-      if (push) begin
-        buf_reg[ptr_reg*SYM_W+:SYM_W] <= push_sym;
-        hist_reg <= {hist_now[HIST_W-SYM_W-1:0], push_sym};
-      end else begin
-        hist_reg <= hist_now;
-      end
+      pend_valid_reg <= push;
+      hist_reg <= hist_now;
+      if (pend_valid_reg) buf_reg[pend_pos_reg*SYM_W+:SYM_W] <= pend_sym_reg;
       if (p1_fire && !sq_valid) checkpoint_valid_reg[p1_idx] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      pend_sym_reg <= push_sym;
+      pend_pos_reg <= ptr_reg;
     end
   end
 
