@@ -175,8 +175,9 @@ A block whose every micro-op was squashed never commits (for example a
 block that holds only the tail of an instruction from the block before), so
 the commit of block N also retires every older block still in the queue. A
 block that was redirected commits once, with the resolved outcome. A commit
-takes effect two cycles after it arrives, and always after a redirect
-received in the same or the previous cycle. The commit of block N and
+takes effect in the cycle after it arrives. A redirect received in the same
+cycle takes effect with it and is applied first, and one received in the
+previous cycle takes effect a cycle earlier. The commit of block N and
 a redirect naming N can arrive in the same cycle only if the redirect's
 instruction is in N and N is the commit block, which the back end never does:
 it redirects before it commits the resolving instruction. The front end still

@@ -104,11 +104,11 @@ The cases where the extra cycle meets other events:
   squash gains the same cycle at the port.
 * Commit in the cycle after the redirect. The back end may commit block N in
   cycle 1 after a redirect into N in cycle 0. The commit is delayed with the
-  redirect, so br_ftq applies the squash in cycle 1 and the commit, which
-  br_ftq_commit registers again, in cycle 3. A commit of N in the redirect
-  cycle itself stays a back-end fault, flagged at the ports by the br_ifu
-  checker and inside by the br_ftq checker. Freeing an entry now takes two
-  cycles, which the 24 entries absorb.
+  redirect, so br_ftq applies the squash in cycle 1 and the commit in cycle
+  2. A commit of N in the redirect cycle itself stays a back-end fault,
+  flagged at the ports by the br_ifu checker and inside by the br_ftq
+  checker. br_ftq then applies the squash and the commit in the same cycle,
+  the squash first.
 * A second redirect in cycle 1 squashes in cycle 2 and keeps the output
   masked through cycle 2. An older one cuts further back and rewrites its own
   block, as two redirects in consecutive cycles did before the register. A
@@ -239,7 +239,7 @@ and final (every block older than it has passed P3).
 The queue is built from five modules. br_ftq holds the pointers, resolves
 the squash sources and registers the predecode correction. br_ftq_store
 holds the entries and writes them, br_ftq_read serves the fetch, probe and
-prefetch ports from registers, br_ftq_commit registers the commit port and
+prefetch ports from registers, br_ftq_commit takes the commit request and
 builds the training record, and br_ftq_pair keeps the fused call marks used
 for return addresses. rtl/br_ftq_ptr.vh holds their pointer arithmetic.
 
@@ -320,9 +320,9 @@ uop_*                   in           Micro-ops taken by the back end
 priv, satp_mode         in           For the redirect target check.
 ======================= ===== ====== ==========================================
 
-br_ftq_commit registers the commit port again before it moves the commit
-pointer, so a commit takes effect two cycles after the back end sends it and
-the training record reaches the predictors three cycles after it.
+The commit port is registered once, in br_ifu. A commit moves the commit
+pointer in the cycle after the back end sends it, and the training record
+reaches the predictors a cycle later.
 
 The queue depth is a parameter (DEPTH, 24 in the design) so the proofs can
 run at 4 to 6 entries.
@@ -952,7 +952,7 @@ or the next back-end squash, whose own cycle it leaves to the new record.
 
 When block N+1 commits, br_crit sees it on the registered commit port, adds
 ``s_commit_stall`` and compares both figures with the thresholds. A critical
-resteer sends br_uoc a prioritization request three cycles later, once
+resteer sends br_uoc a prioritization request two cycles later, once
 ``tr_start`` holds the block's start: the block's window, CRIT_WINDOWS
 windows and the saturated sum as the cost.
 
@@ -1802,6 +1802,13 @@ position after its own symbol. A squash at N moves the position back to N's
 value and the history register is rebuilt from the buffer in the next cycle.
 The buffer is deep enough because at most 26 blocks are in flight behind a
 checkpoint.
+
+``p0_pc`` arrives late from the next-PC loop, so the new symbol is only
+hashed into a register in its P0 cycle. In the next cycle it is shifted into
+the history that the lookup sees and written into the buffer, which gives
+the lookup the same history as before. A squash never needs a symbol that is
+still pending, because a push in the squash cycle is dropped and the one
+before it lands ahead of the rebuild.
 
 The pipeline:
 

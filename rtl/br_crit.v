@@ -95,21 +95,6 @@ module br_crit (
     if (critical) eval_cost_reg <= cost;
   end
 
-  // The FTQ registers the commit port, so the committed block's start
-  // reaches tr_start two cycles after the commit. The request waits one
-  // more cycle for it.
-  reg eval_late_reg;
-  reg [CNT_W-1:0] eval_late_cost_reg;
-
-  always @(posedge clk) begin
-    if (rst) eval_late_reg <= 1'b0;
-    else eval_late_reg <= eval_reg;
-  end
-
-  always @(posedge clk) begin
-    if (eval_reg) eval_late_cost_reg <= eval_cost_reg;
-  end
-
   // Record update: pop, drop or count, push
   integer slot;
   reg [RECORDS-1:0] kept;
@@ -177,7 +162,7 @@ module br_crit (
   reg [`BR_WADDR_W-1:0] prio_win_reg;
   reg [`BR_UOC_PRIO_WINDOWS_W-1:0] prio_windows_reg;
   reg [`BR_UOC_COST_W-1:0] prio_cost_reg;
-  wire prio_load = eval_late_reg && (!prio_valid_reg || prio_ready);
+  wire prio_load = eval_reg && (!prio_valid_reg || prio_ready);
 
   always @(posedge clk) begin
     if (rst) prio_valid_reg <= 1'b0;
@@ -189,7 +174,7 @@ module br_crit (
     if (prio_load) begin
       prio_win_reg <= tr_start[`BR_VA_W-1:5];
       prio_windows_reg <= crit_windows;
-      prio_cost_reg <= eval_late_cost_reg;
+      prio_cost_reg <= eval_cost_reg;
     end
   end
 

@@ -225,7 +225,7 @@ module br_ftq #(
     end
   endgenerate
 
-  // Registered commit request
+  // Commit request
   wire commit_req_valid;
   wire [IDX_W-1:0] commit_req_ftq;
 

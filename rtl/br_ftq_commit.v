@@ -1,7 +1,7 @@
-// Commit port register and training record of the fetch target queue. A
-// commit request waits one cycle in the port register before it moves the
-// queue, and the cycle after that the training record hands the block's
-// start, predictor metadata and committed branch to the predictors.
+// Training record of the fetch target queue. A commit request moves the
+// queue in the cycle it arrives, and the cycle after that the training
+// record hands the block's start, predictor metadata and committed branch to
+// the predictors.
 `include "br_defs.vh"
 
 module br_ftq_commit #(
@@ -21,7 +21,7 @@ module br_ftq_commit #(
     input wire [     `BR_VA_W-1:0] s_commit_target,
     input wire                     s_commit_mispred,
 
-    // Registered request, and whether the queue took it
+    // Request, and whether the queue took it
     output wire                     commit_valid,
     output wire [`BR_FTQ_IDX_W-1:0] commit_ftq,
     input  wire                     commit_fire,
@@ -68,40 +68,12 @@ module br_ftq_commit #(
     end
   endgenerate
 
-  // Port register. Commit is off every latency path, so the request waits
-  // here and the pointer and fetch word logic start from flops.
-  reg commit_valid_reg;
-  reg [`BR_FTQ_IDX_W-1:0] commit_ftq_reg;
-  reg [`BR_OFF_W-1:0] commit_offset_reg;
-  reg commit_br_valid_reg;
-  reg [`BR_BRT_W-1:0] commit_type_reg;
-  reg commit_rvc_reg;
-  reg commit_taken_reg;
-  reg [`BR_VA_W-1:0] commit_target_reg;
-  reg commit_mispred_reg;
+  // The port is registered in br_ifu, so the request moves the queue in the
+  // cycle it arrives here
+  assign commit_valid = s_commit_valid;
+  assign commit_ftq = s_commit_ftq;
 
-  always @(posedge clk) begin
-    if (rst) commit_valid_reg <= 1'b0;
-    else commit_valid_reg <= s_commit_valid;
-  end
-
-  always @(posedge clk) begin
-    if (s_commit_valid) begin
-      commit_ftq_reg <= s_commit_ftq;
-      commit_offset_reg <= s_commit_offset;
-      commit_br_valid_reg <= s_commit_br_valid;
-      commit_type_reg <= s_commit_type;
-      commit_rvc_reg <= s_commit_rvc;
-      commit_taken_reg <= s_commit_taken;
-      commit_target_reg <= s_commit_target;
-      commit_mispred_reg <= s_commit_mispred;
-    end
-  end
-
-  assign commit_valid = commit_valid_reg;
-  assign commit_ftq = commit_ftq_reg;
-
-  // Training record. It loads on every registered request and tr_valid
+  // Training record. It loads on every request and tr_valid
   // qualifies it, which keeps the squash and the reset off the enables.
   reg tr_valid_reg;
   reg [`BR_VA_W-1:0] tr_start_reg;
@@ -115,7 +87,7 @@ module br_ftq_commit #(
   reg [`BR_NPC_META_W-1:0] tr_meta_reg;
   reg [`BR_FTQ_PTR_W-1:0] tr_ptr_reg;
 
-  wire [SEL_W-1:0] commit_sel = commit_ftq_reg[SEL_W-1:0];
+  wire [SEL_W-1:0] commit_sel = s_commit_ftq[SEL_W-1:0];
 
   always @(posedge clk) begin
     if (rst) tr_valid_reg <= 1'b0;
@@ -123,17 +95,17 @@ module br_ftq_commit #(
   end
 
   always @(posedge clk) begin
-    if (commit_valid_reg) begin
+    if (s_commit_valid) begin
       tr_start_reg <= entry_start[queue_sel(commit_sel)];
       tr_meta_reg <= entry_meta[queue_sel(commit_sel)];
       tr_ptr_reg <= commit_named_ptr;
-      tr_br_valid_reg <= commit_br_valid_reg;
-      tr_br_off_reg <= commit_offset_reg;
-      tr_br_type_reg <= commit_type_reg;
-      tr_br_rvc_reg <= commit_rvc_reg;
-      tr_taken_reg <= commit_taken_reg;
-      tr_target_reg <= commit_target_reg;
-      tr_mispred_reg <= commit_mispred_reg;
+      tr_br_valid_reg <= s_commit_br_valid;
+      tr_br_off_reg <= s_commit_offset;
+      tr_br_type_reg <= s_commit_type;
+      tr_br_rvc_reg <= s_commit_rvc;
+      tr_taken_reg <= s_commit_taken;
+      tr_target_reg <= s_commit_target;
+      tr_mispred_reg <= s_commit_mispred;
     end
   end
 

@@ -106,9 +106,7 @@ module br_ftq_checker #(
   bit delivered[DEPTH];
   bit not_branch[DEPTH];
 
-  // Registered requests, as the queue holds them
-  bit commit_held;
-  logic [IDX_W-1:0] commit_held_ftq;
+  // Registered correction, as the queue holds it
   bit pd_held;
   int pd_held_seq;
   logic [`BR_REL_W-1:0] pd_held_rel;
@@ -154,8 +152,8 @@ module br_ftq_checker #(
     squash_now = sq_valid && !rst;
     keep_end = tail_seq;
     if (squash_now) keep_end = sq_live_now ? sq_seq_now + 1 : head_seq;
-    commit_seq_now = seq_of_idx(int'(commit_held_ftq), head_seq);
-    commit_now = commit_held && !rst && (commit_held_ftq < DEPTH) &&
+    commit_seq_now = seq_of_idx(int'(s_commit_ftq), head_seq);
+    commit_now = s_commit_valid && !rst && (s_commit_ftq < DEPTH) &&
         (commit_seq_now < (squash_now ? keep_end : tail_seq));
     fetch_step_now = fetch_adv && ((fetch_seq < tail_seq) || enq_now);
 
@@ -206,12 +204,9 @@ module br_ftq_checker #(
       p3_valid <= 1'b0;
       same_index_count <= 0;
       commit_skip_count <= 0;
-      commit_held <= 1'b0;
       pd_held <= 1'b0;
       for (int i = 0; i < DEPTH; i++) delivered[i] <= 1'b0;
     end else begin
-      commit_held <= s_commit_valid;
-      commit_held_ftq <= s_commit_ftq;
       // A held correction older than a redirect is kept for the next cycle
       pd_held <= pd_retain || (pd_port_live && !pd_cut && pd_port_first);
       if (pd_port_live && !pd_cut && pd_port_first) begin
@@ -486,7 +481,7 @@ module br_ftq_checker #(
   // would check the reset cycle itself. The reset is sampled with the other
   // terms instead.
   a_commit_live :
-  assert property (@(posedge clk) (!rst && commit_held) |-> commit_now)
+  assert property (@(posedge clk) (!rst && s_commit_valid) |-> commit_now)
   else br_sva_pkg::fail($sformatf("%m"));
   a_commit_fetched :
   assert property (@(posedge clk) disable iff (rst) !rst && s_commit_valid |-> (port_commit_seq < fetch_seq))

@@ -4,8 +4,6 @@
 // Registers inside the queue that the reference follows
 `define FTQ_PD_VALID dut.pd_valid_reg
 `define FTQ_PD_PTR dut.pd_ptr_reg
-`define FTQ_COMMIT_VALID dut.commit_req_valid
-`define FTQ_COMMIT_FTQ dut.commit_req_ftq
 
 module br_ftq_formal #(
     parameter DEPTH = 4
@@ -288,9 +286,8 @@ module br_ftq_formal #(
     if (fetch_adv && ((fetched_reg < occupancy_reg) || enqueue)) fetched_step = fetched_reg + 1'b1;
     occupancy_cut = squash ? keep : occupancy_reg + PTR_W'(enqueue);
     fetched_cut = (squash && (fetched_step > keep)) ? keep : fetched_step;
-    // The commit request is taken from the queue's port register
-    commit_position = position_of(`FTQ_COMMIT_FTQ, head_reg);
-    commit_live = `FTQ_COMMIT_VALID && (`FTQ_COMMIT_FTQ < IDX_W'(DEPTH)) &&
+    commit_position = position_of(s_commit_ftq, head_reg);
+    commit_live = s_commit_valid && (s_commit_ftq < IDX_W'(DEPTH)) &&
         (commit_position < (squash ? keep : occupancy_reg));
     port_commit_position = position_of(s_commit_ftq, head_reg);
     released = commit_live ? commit_position + 1'b1 : '0;

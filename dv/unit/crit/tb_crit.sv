@@ -155,8 +155,8 @@ module tb_crit;
     return count + stall > 127 ? 127 : count + stall;
   endfunction
 
-  // Commit of block ptr with its stall figure. The FTQ registers the commit
-  // port, so the block's start reaches tr_start two cycles later.
+  // Commit of block ptr with its stall figure. The FTQ moves its commit
+  // pointer and loads the block's start into tr_start in the commit cycle.
   task automatic commit(logic [`BR_FTQ_PTR_W-1:0] ptr, int stall, logic [`BR_VA_W-1:0] start);
     @(posedge clk);
     idle_bus();
@@ -167,11 +167,9 @@ module tb_crit;
     @(posedge clk);
     idle_bus();
     s_commit_valid <= 1'b0;
-    tr_start <= 'x;
-    commit_ptr <= next_ptr(ptr);
-    @(posedge clk);
     tr_start <= start;
-    cycles(3);
+    commit_ptr <= next_ptr(ptr);
+    cycles(4);
   endtask
 
   // Resteer at sweep_ptr and commit of its new path's first block, checked

@@ -253,23 +253,13 @@ module tb_ftq;
   logic   [       VA_W-1:0] model_tr_target;
   logic                     model_tr_mispred;
 
-  // Predecode correction and commit request held for a cycle, as the queue
-  // registers them
+  // Predecode correction held for a cycle, as the queue registers it
   bit                       held_pd_valid;
   int                       held_pd_seq;
   logic   [      PTR_W-1:0] held_pd_ptr;
   logic   [  `BR_REL_W-1:0] held_pd_rel;
   logic   [  `BR_REL_W-1:0] held_pd_end_rel;
   logic   [       VA_W-1:0] held_pd_target;
-  bit                       held_commit_valid;
-  logic   [      IDX_W-1:0] held_commit_ftq;
-  logic   [  `BR_OFF_W-1:0] held_commit_offset;
-  logic                     held_commit_br_valid;
-  logic   [  `BR_BRT_W-1:0] held_commit_type;
-  logic                     held_commit_rvc;
-  logic                     held_commit_taken;
-  logic   [       VA_W-1:0] held_commit_target;
-  logic                     held_commit_mispred;
 
   int                       passed = 0;
   int                       failed = 0;
@@ -373,7 +363,6 @@ module tb_ftq;
     model_fault = `BR_FAULT_NONE;
     model_tr_valid = 0;
     held_pd_valid = 0;
-    held_commit_valid = 0;
   endtask
 
   function automatic int walk(input int seq, input bit adv, input bit enq, input bit squash,
@@ -551,21 +540,21 @@ module tb_ftq;
       end
 
       // Commit, releasing any older block that never commits
-      commit_seq = seq_of_idx(int'(held_commit_ftq));
-      commit = held_commit_valid && (int'(held_commit_ftq) < DEPTH) &&
+      commit_seq = seq_of_idx(int'(s_commit_ftq));
+      commit = s_commit_valid && (int'(s_commit_ftq) < DEPTH) &&
           commit_seq < (squash ? keep_end : model_tail);
-      if (held_commit_valid) check(commit, "commit names a live block");
+      if (s_commit_valid) check(commit, "commit names a live block");
       model_tr_valid = commit;
       if (commit) begin
         if (commit_seq != model_head) skip_count++;
         model_tr_entry = model_entry[commit_seq%DEPTH];
-        model_tr_off = held_commit_offset;
-        model_tr_br_valid = held_commit_br_valid;
-        model_tr_type = held_commit_type;
-        model_tr_rvc = held_commit_rvc;
-        model_tr_taken = held_commit_taken;
-        model_tr_target = held_commit_target;
-        model_tr_mispred = held_commit_mispred;
+        model_tr_off = s_commit_offset;
+        model_tr_br_valid = s_commit_br_valid;
+        model_tr_type = s_commit_type;
+        model_tr_rvc = s_commit_rvc;
+        model_tr_taken = s_commit_taken;
+        model_tr_target = s_commit_target;
+        model_tr_mispred = s_commit_mispred;
       end
 
       // The correction on the port is held unless this squash removes its
@@ -586,15 +575,6 @@ module tb_ftq;
         held_pd_end_rel = pd_end_rel;
         held_pd_target = pd_target;
       end
-      held_commit_valid = s_commit_valid;
-      held_commit_ftq = s_commit_ftq;
-      held_commit_offset = s_commit_offset;
-      held_commit_br_valid = s_commit_br_valid;
-      held_commit_type = s_commit_type;
-      held_commit_rvc = s_commit_rvc;
-      held_commit_taken = s_commit_taken;
-      held_commit_target = s_commit_target;
-      held_commit_mispred = s_commit_mispred;
       head_next = commit ? commit_seq + 1 : model_head;
 
       // Probe result for a live block
@@ -740,8 +720,7 @@ module tb_ftq;
     idle_inputs();
   endtask
 
-  // The queue takes a commit a cycle after the port, so the task counts the
-  // blocks itself and waits for the last one
+  // Commit of the n oldest blocks, one a cycle
   task automatic commit_oldest(input int n);
     int first;
     first = model_head;
@@ -1224,8 +1203,8 @@ module tb_ftq;
       // predecode correction. The held correction squashes in this cycle
       // unless the redirect is older.
       low = model_head;
-      if (held_commit_valid && seq_of_idx(int'(held_commit_ftq)) > low)
-        low = seq_of_idx(int'(held_commit_ftq));
+      if (s_commit_valid && seq_of_idx(int'(s_commit_ftq)) > low)
+        low = seq_of_idx(int'(s_commit_ftq));
       if (held_pd_valid && held_pd_seq >= model_head && held_pd_seq < model_tail) begin
         keep_end = held_pd_seq + 1;
         squash = 1'b1;
@@ -1292,7 +1271,7 @@ module tb_ftq;
       if (limit > keep_end) limit = keep_end;
       if (s_redirect_valid && limit > keep_end - 1) limit = keep_end - 1;
       if (limit > pd_keep) limit = pd_keep;
-      low = held_commit_valid ? seq_of_idx(int'(held_commit_ftq)) + 1 : model_head;
+      low = s_commit_valid ? seq_of_idx(int'(s_commit_ftq)) + 1 : model_head;
       if (limit > low && $urandom % 100 < 35) begin
         seq = low + (($urandom % 4 == 0) ? $urandom % (limit - low) : 0);
         s_commit_valid = 1'b1;
