@@ -1803,12 +1803,13 @@ value and the history register is rebuilt from the buffer in the next cycle.
 The buffer is deep enough because at most 26 blocks are in flight behind a
 checkpoint.
 
-``p0_pc`` arrives late from the next-PC loop, so the new symbol is only
-hashed into a register in its P0 cycle. In the next cycle it is shifted into
-the history that the lookup sees and written into the buffer, which gives
-the lookup the same history as before. A squash never needs a symbol that is
-still pending, because a push in the squash cycle is dropped and the one
-before it lands ahead of the rebuild.
+``p0_pc`` and ``p0_fire`` arrive late from the next-PC loop, so in its P0
+cycle the new symbol is only hashed into a pending register. In the next
+cycle it is shifted into the history that the lookup sees, written into the
+buffer, and the write position steps, so every lookup and checkpoint sees
+the same history and position as if the push had been applied at once. A
+squash never needs a symbol that is still pending, because a push in the
+squash cycle is dropped and the one before it lands ahead of the rebuild.
 
 The pipeline:
 

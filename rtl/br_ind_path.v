@@ -91,12 +91,15 @@ module br_ind_path #(
 
   reg [PTR_W-1:0] ptr_next;
 
+  // The write position moves on a cycle late too. ptr_now counts the
+  // pending symbol and is the position that P0 and P1 see.
+  wire [PTR_W-1:0] ptr_now = ptr_reg + {{(PTR_W - 1) {1'b0}}, pend_valid_reg};
+
   always @(*) begin
     if (sq_valid)
       ptr_next = checkpoint_valid_reg[(sq_idx < FTQ_SLOTS) ? sq_idx : {IDX_W{1'b0}}] ?
         checkpoint_reg[(sq_idx < FTQ_SLOTS) ? sq_idx : {IDX_W{1'b0}}] : {PTR_W{1'b0}};
-    else if (push) ptr_next = ptr_reg + 1'b1;
-    else ptr_next = ptr_reg;
+    else ptr_next = ptr_now;
   end
 
   always @(posedge clk) begin
@@ -120,14 +123,14 @@ module br_ind_path #(
   always @(posedge clk) begin
     if (push) begin
       pend_sym_reg <= push_sym;
-      pend_pos_reg <= ptr_reg;
+      pend_pos_reg <= ptr_now;
     end
   end
 
   // The block leaving P1 left P0 earlier, and nothing behind it has been
   // pushed yet, so the current position is the one after its own symbol.
   always @(posedge clk) begin
-    if (p1_fire && !sq_valid) checkpoint_reg[p1_idx] <= ptr_reg;
+    if (p1_fire && !sq_valid) checkpoint_reg[p1_idx] <= ptr_now;
   end
 
   assign hist = hist_now;
