@@ -48,7 +48,7 @@ module br_ind_path #(
     end
   endfunction
 
-  wire unused_ptr_bits = &{1'b0, sq_ptr[`BR_FTQ_PTR_W-1], p1_ptr[`BR_FTQ_PTR_W-1]};
+  wire unused_bits = &{1'b0, sq_ptr[`BR_FTQ_PTR_W-1], p1_ptr[`BR_FTQ_PTR_W-1], p0_pc};
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [BUF_W-1:0] buf_reg;
@@ -61,8 +61,6 @@ module br_ind_path #(
 
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
   wire [IDX_W-1:0] p1_idx = p1_ptr[IDX_W-1:0];
-  wire push = p0_fire && !sq_valid;
-  wire [SYM_W-1:0] push_sym = symbol(p0_pc);
 
   // History rebuilt from the buffer after a squash
   reg [HIST_W-1:0] hist_rebuilt;
@@ -76,24 +74,26 @@ module br_ind_path #(
     end
   end
 
-  // Pending symbol. The late P0 PC goes only through the symbol hash into a
-  // flop, and the symbol joins the history and the buffer in the next cycle.
-  // A squash never meets a pending symbol that the rebuild needs: a push in
-  // the squash cycle is dropped, and the previous push lands before the
-  // rebuild reads the buffer.
-  reg pend_valid_reg;
-  reg [SYM_W-1:0] pend_sym_reg;
-  reg [PTR_W-1:0] pend_pos_reg;
+  // Pending symbol. The P0 PC and p0_fire come late, so they are only
+  // registered in their P0 cycle, and the symbol joins the history and the
+  // buffer in the next cycle. A squash never meets a pending symbol that the
+  // rebuild needs: a push in the squash cycle is dropped, and the previous
+  // push lands before the rebuild reads the buffer.
+  localparam PC_BITS = 4 * SYM_W;
 
+  reg fire_reg;
+  reg [PC_BITS-1:0] pend_pc_reg;
+
+  wire pend_valid = fire_reg && !rebuild_reg;
+  wire [SYM_W-1:0] pend_sym = symbol({{(`BR_VA_W - PC_BITS - 1) {1'b0}}, pend_pc_reg, 1'b0});
   wire [HIST_W-1:0] hist_base = rebuild_reg ? hist_rebuilt : hist_reg;
-  wire [HIST_W-1:0] hist_now = pend_valid_reg ?
-      {hist_base[HIST_W-SYM_W-1:0], pend_sym_reg} : hist_base;
+  wire [HIST_W-1:0] hist_now = pend_valid ? {hist_base[HIST_W-SYM_W-1:0], pend_sym} : hist_base;
 
   reg [PTR_W-1:0] ptr_next;
 
   // The write position moves on a cycle late too. ptr_now counts the
   // pending symbol and is the position that P0 and P1 see.
-  wire [PTR_W-1:0] ptr_now = ptr_reg + {{(PTR_W - 1) {1'b0}}, pend_valid_reg};
+  wire [PTR_W-1:0] ptr_now = ptr_reg + {{(PTR_W - 1) {1'b0}}, pend_valid};
 
   always @(*) begin
     if (sq_valid)
@@ -108,23 +108,20 @@ module br_ind_path #(
       ptr_reg              <= {PTR_W{1'b0}};
       hist_reg             <= {HIST_W{1'b0}};
       rebuild_reg          <= 1'b0;
-      pend_valid_reg       <= 1'b0;
+      fire_reg             <= 1'b0;
       checkpoint_valid_reg <= {FTQ_DEPTH{1'b0}};
     end else begin
       ptr_reg <= ptr_next;
       rebuild_reg <= sq_valid;
-      pend_valid_reg <= push;
+      fire_reg <= p0_fire;
       hist_reg <= hist_now;
-      if (pend_valid_reg) buf_reg[pend_pos_reg*SYM_W+:SYM_W] <= pend_sym_reg;
+      if (pend_valid) buf_reg[ptr_reg*SYM_W+:SYM_W] <= pend_sym;
       if (p1_fire && !sq_valid) checkpoint_valid_reg[p1_idx] <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (push) begin
-      pend_sym_reg <= push_sym;
-      pend_pos_reg <= ptr_now;
-    end
+    pend_pc_reg <= p0_pc[PC_BITS:1];
   end
 
   // The block leaving P1 left P0 earlier, and nothing behind it has been
