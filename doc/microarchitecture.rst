@@ -336,8 +336,12 @@ of the first fused auipc and jalr call together with the micro-op's BRVC bit.
 When a redirect names that rel, ``sq_ret_pc`` is the auipc's address plus 8,
 or plus 6 when BRVC says the jalr is a c.jalr. For example, a cold call pair
 at 0x1010 that the BTB never saw returns to 0x1018, and the same auipc
-followed by c.jalr ra at 0x1014 returns to 0x1016. A mark is cleared when its
-entry is enqueued again or squashed at or before the pair. Without a mark,
+followed by c.jalr ra at 0x1014 returns to 0x1016. The taken lanes are
+registered before they mark an entry, so a mark is set in the cycle after
+its micro-op is taken, which is long before the back end can redirect on
+the pair. A mark is cleared when its entry is enqueued again or squashed at
+or before the pair, and a squash in the marking cycle that cuts the pair
+keeps the mark from being set. Without a mark,
 when the entry had predicted a branch that starts right where the resolved
 instruction ends (the jalr of a pair the BTB knows), ``sq_ret_pc`` takes the
 end of that branch.
@@ -349,6 +353,68 @@ only when it makes the branch taken. A predecode correction clears it,
 because the block after N continues on the sequential path. If the fetch
 pointer is past N it moves back to N+1. A late miss wins over a probe result
 for the same block in the same cycle.
+
+A squash removes only what the queue holds at the start of its cycle. The
+P1 block of the squash cycle is on the old path and is never enqueued, and
+the new path's first block is enqueued in the next cycle at N+1, which is
+what ``sq_ptr`` + 1 names in the squash cycle. For example, when P3
+overrides block N while N+1 is queued, the override is on the bus in the
+same cycle as the new path's first P0. ``tail_ptr`` is N+2 in that cycle and
+N+1 in the next, when the new block is written together with the probe
+result of its P0 lookup. Fetch and probe pointers that waited at the tail
+move back to N+1 and take the new block from there.
+
+Timing at the unit boundary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The enqueue from br_npc arrives late in the cycle, so it only drives the
+last select of everything it touches. The tail entry is written with the P1
+block in every cycle in which the queue is not full, whether br_npc
+enqueues it or not, because an entry at or past the tail is never read as a
+queued block. The read words likewise take the P1 block whenever their
+pointer lands on the tail entry, and such a word is used only once the
+block there is enqueued. The handshake then moves only the tail, the three
+walkers and the liveness bits, each through a final two-way select between
+results worked out for both outcomes. A squash gives a walker at the tail
+the same place whether it steps or not, so the walker steps leave the squash
+out. A probe or late-miss write to an entry that a squash of the same cycle
+removes lands in a dead entry, which the next enqueue there overwrites, so
+those writes ignore the squash too.
+
+The full flag and a liveness and wrap bit per entry are kept in flops
+(``full_reg``, ``live_reg``, ``wrap_reg``). ``enq_ready`` comes from the full
+flag, and each squash source finds its entry with one select, without the
+commit pointer arithmetic. The registered correction is kept only while its
+block stays live, so ``pd_valid_reg`` needs no check on the bus. The age
+compare between an override and the correction uses the wrap bits directly,
+which is exact for any two live entries. The walkers compare their
+positions with the cut point of every source at once, and the winning
+source picks the result. The fetch pointer is never pulled up to the
+commit pointer, because a commit always names a block that fetch has passed
+(the checker's a_commit_fetched).
+
+The squash bus is one level of age selection among the registered
+requests: the redirect register in br_ifu, the override registers of
+br_tage and br_ind, and the correction register here. The enqueue and the
+bus are crossings of br_ftq in the crossing table, and so is ``sq_ret_pc``,
+which br_ind takes in the cycle after the squash through the entry select
+and the window add described above. Every other output that another unit
+uses in the same cycle comes from a flop. ``fetch_valid`` is registered as
+well, from the next fetch and tail pointers, and only the reset is gated in
+after the flop.
+
+===================================  ========  ========  ===============  ========
+Crossing                             Producer  Share ps  Consumer         Share ps
+===================================  ========  ========  ===============  ========
+``enq_*`` into the tail entry, the   br_npc    1,650     br_ftq           600
+read words and the pointers
+``sq_*`` squash bus                  br_ftq    1,250     every unit on    1,000
+                                                         the bus
+``sq_ret_pc``                        br_ftq    1,250     br_ind           1,000
+===================================  ========  ========  ===============  ========
+
+The squash bus share counts from the clock edge at the request registers,
+so it holds their 550 ps to the br_ftq port and 700 ps of selection.
 
 br_sel (dispatch, merge and micro-op queue)
 -------------------------------------------
@@ -1803,13 +1869,14 @@ value and the history register is rebuilt from the buffer in the next cycle.
 The buffer is deep enough because at most 26 blocks are in flight behind a
 checkpoint.
 
-``p0_pc`` and ``p0_fire`` arrive late from the next-PC loop, so in its P0
-cycle the new symbol is only hashed into a pending register. In the next
-cycle it is shifted into the history that the lookup sees, written into the
-buffer, and the write position steps, so every lookup and checkpoint sees
-the same history and position as if the push had been applied at once. A
-squash never needs a symbol that is still pending, because a push in the
-squash cycle is dropped and the one before it lands ahead of the rebuild.
+``p0_pc`` and ``p0_fire`` arrive late from the next-PC loop, so in the P0
+cycle they are only registered (PC bits 16:1 and the fire bit). In the next
+cycle the symbol is hashed from those flops, shifted into the history that
+the lookup sees and written into the buffer, and the write position steps,
+so every lookup and checkpoint sees the same history and position as if the
+push had been applied at once. A squash never needs a symbol that is still
+pending, because a push in the squash cycle is dropped and the one before it
+lands ahead of the rebuild.
 
 The pipeline:
 

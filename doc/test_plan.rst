@@ -283,6 +283,15 @@ Features
      - Committed stream, bound checker and FTQ index rules; overrides and
        their meeting with redirects as bounded below
      - written
+   * - An override on the squash bus in the same cycle as its new path's
+       first P0 (R5-3), with the fetch and probe pointers waiting at the
+       tail or not
+     - FTQ unit test (``make unit-ftq``), case "override with the new
+       path's P0 in the squash cycle"; pred_override and pred_corr
+     - The P1 block of the squash cycle is dropped, the new path's first
+       block is enqueued at N+1 with the probe result of its P0 lookup, and
+       fetch and probe take it from there
+     - written
 
 Second review
 -------------
@@ -691,6 +700,11 @@ this table disagree on the list.
    * - br_ftq_checker
      - c_bypass_fetch
      - The fetch pointer taking the block being enqueued
+     -
+   * - br_ftq_checker
+     - c_override_new_block
+     - An override squash followed in the next cycle by the enqueue of its
+       new path's first block at N+1
      -
    * - br_icache_checker
      - c_probe_and_fill

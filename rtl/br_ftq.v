@@ -229,34 +229,37 @@ module br_ftq #(
   wire commit_req_valid;
   wire [IDX_W-1:0] commit_req_ftq;
 
-  // Occupancy
+  // Occupancy. The full flag and the liveness and wrap bit of every entry
+  // are kept in flops, so the enqueue handshake and every squash source find
+  // their answer with one select and stay off the commit pointer arithmetic.
   wire [PTR_W-1:0] count_pos = ptr_pos(tail_reg, commit_reg);
-  wire full = count_pos == DEPTH_POS;
   wire [PTR_W-1:0] pd_pos = ptr_pos(pd_ptr_reg, commit_reg);
+  reg full_reg;
+  reg full_next;
+  reg [DEPTH-1:0] live_reg;
+  wire [DEPTH-1:0] live_next;
+  reg [DEPTH-1:0] wrap_reg;
+  wire full = full_reg;
+  wire tail_open = !full_reg;
 
-  // Liveness of every index, from registers only, so that the redirect
-  // finds its entry with one lookup
-  localparam SEL_N = 1 << SEL_W;
-  wire [SEL_N-1:0] idx_live;
-
-  genvar slot;
-  generate
-    for (slot = 0; slot < SEL_N; slot = slot + 1) begin : g_live
-      if (slot < DEPTH) begin : g_entry
-        localparam [IDX_W-1:0] SLOT_IDX = slot;
-        assign idx_live[slot] = ptr_pos(idx_to_ptr(SLOT_IDX, commit_reg), commit_reg) < count_pos;
-      end else begin : g_none
-        assign idx_live[slot] = 1'b0;
-      end
+  function entry_live;
+    input [PTR_W-1:0] p;
+    input [DEPTH-1:0] live;
+    input [DEPTH-1:0] wrap;
+    reg [SEL_W-1:0] sel;
+    begin
+      sel = p[SEL_W-1:0];
+      entry_live = (p[IDX_W-1:0] < DEPTH_IDX) && live[queue_sel(sel)] &&
+          (wrap[queue_sel(sel)] == p[WRAP]);
     end
-  endgenerate
+  endfunction
 
   // Back-end redirect: find the live entry with the named index
   wire redirect_valid = s_redirect_valid && !rst;
-  wire [PTR_W-1:0] redirect_ptr = idx_to_ptr(s_redirect_ftq, commit_reg);
-  wire [PTR_W-1:0] redirect_pos = ptr_pos(redirect_ptr, commit_reg);
-  wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && idx_live[s_redirect_ftq[SEL_W-1:0]];
   wire [SEL_W-1:0] redirect_sel = s_redirect_ftq[SEL_W-1:0];
+  wire [PTR_W-1:0] redirect_ptr = {wrap_reg[queue_sel(redirect_sel)], s_redirect_ftq};
+  wire [PTR_W-1:0] redirect_pos = ptr_pos(redirect_ptr, commit_reg);
+  wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && live_reg[queue_sel(redirect_sel)];
   wire redirect_window_hi = ({1'b0, redirect_sel} < DEPTH_SEL) &&
       entry_start[queue_sel(redirect_sel)][`BR_OFF_W];
   wire [`BR_OFF_W-1:0] redirect_window_base = {redirect_window_hi, {(`BR_OFF_W - 1) {1'b0}}};
@@ -267,18 +270,19 @@ module br_ftq #(
   assign redirect_rel = redirect_live ? {1'b0, s_redirect_offset - redirect_window_base} :
       {1'b0, s_redirect_offset};
 
-  // Registered predecode correction
-  wire pd_live = pd_valid_reg && !rst && (pd_ptr_reg[IDX_W-1:0] < DEPTH_IDX) &&
-      (pd_pos < count_pos);
+  // Registered predecode correction. pd_valid_reg is set only when its
+  // block stays live (a squash or a commit in the load cycle would remove
+  // it), so the squash select takes it straight from the flop.
+  wire pd_live = pd_valid_reg && !rst;
 
   // Override from P3. It is dropped for a block whose end was found not to
   // be a branch, or whose correction waits in the register, so that P3 never
   // makes that end taken again.
   wire [PTR_W-1:0] ov_pos = ptr_pos(ov_ptr, commit_reg);
   wire [SEL_W-1:0] ov_sel = ov_ptr[SEL_W-1:0];
-  wire ov_in_queue = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && (ov_pos < count_pos);
-  wire ov_not_branch = |(not_branch_flat & ov_hit) || (pd_live && (ov_ptr == pd_ptr_reg));
-  wire ov_live = ov_in_queue && !ov_not_branch;
+  wire ov_hit_live = |(live_reg & ~(wrap_reg ^ {DEPTH{ov_ptr[WRAP]}}) & ~not_branch_flat & ov_hit);
+  wire ov_in_queue = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && ov_hit_live;
+  wire ov_live = ov_in_queue && !(pd_live && (ov_ptr == pd_ptr_reg));
   wire [`BR_REL_W-1:0] ov_end_rel = entry_end_rel[queue_sel(ov_sel)];
   wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (entry_br_rvc[queue_sel(ov_sel)] ? 6'd1 : 6'd2);
 
@@ -289,7 +293,7 @@ module br_ftq #(
   // the bus without a compare, which keeps the port off a deeper select. The
   // override and the correction are compared by block.
   wire redirect_wins = redirect_valid;
-  wire ov_wins = !redirect_wins && ov_live && (!pd_live || (ov_pos < pd_pos));
+  wire ov_wins = !redirect_wins && ov_live && (!pd_live || ptr_before(ov_ptr, pd_ptr_reg));
   wire pd_wins = !redirect_wins && !ov_wins && pd_live;
 
   wire squash_live = redirect_wins ? redirect_live : (ov_live || pd_live);
@@ -304,7 +308,30 @@ module br_ftq #(
   assign squash_ptr = !redirect_wins ? front_ptr : redirect_live ? redirect_ptr : ptr_dec(
       commit_reg
   );
-  assign squash_tail = ptr_inc(squash_ptr);
+  // Cut point of each source, so that the walkers compare against all three
+  // while the select is still settling
+  wire [PTR_W-1:0] redirect_keep = redirect_live ? redirect_pos + 1'b1 : {PTR_W{1'b0}};
+  wire [PTR_W-1:0] ov_keep = ov_pos + 1'b1;
+  wire [PTR_W-1:0] pd_keep = pd_pos + 1'b1;
+  wire [PTR_W-1:0] redirect_tail = redirect_live ? ptr_inc(redirect_ptr) : commit_reg;
+
+  assign squash_tail = redirect_wins ? redirect_tail : (ov_wins ? ptr_inc(ov_ptr) :
+      ptr_inc(pd_ptr_reg));
+
+  // A pointer at position at lies past the squash point
+  function past_squash;
+    input [PTR_W-1:0] at;
+    input by_redirect;
+    input [PTR_W-1:0] redirect_at;
+    input by_ov;
+    input [PTR_W-1:0] ov_at;
+    input by_pd;
+    input [PTR_W-1:0] pd_at;
+    begin
+      past_squash = (by_redirect && (at > redirect_at)) || (by_ov && (at > ov_at)) ||
+          (by_pd && (at > pd_at));
+    end
+  endfunction
 
   reg [`BR_SQSRC_W-1:0] squash_src;
 
@@ -329,7 +356,7 @@ module br_ftq #(
   // correction held on the port is taken once. An override of the same block
   // does not drop it, because the branch it is about is not there.
   wire [PTR_W-1:0] pd_in_pos = ptr_pos(pd_ptr, commit_reg);
-  wire pd_in_live = pd_valid && !rst && (pd_ptr[IDX_W-1:0] < DEPTH_IDX) && (pd_in_pos < count_pos);
+  wire pd_in_live = pd_valid && !rst && entry_live(pd_ptr, live_reg, wrap_reg);
   wire pd_in_cut = sq_valid && ((pd_in_pos >= keep_count) ||
       ((pd_in_pos == squash_pos) && !ov_wins && (sq_rel <= pd_rel)));
 
@@ -341,10 +368,6 @@ module br_ftq #(
   wire pd_in_first = !pd_before_redirect || (pd_in_pos < pd_pos) ||
       ((pd_in_pos == pd_pos) && (pd_rel < pd_rel_reg));
   wire pd_load = pd_in_live && !pd_in_cut && pd_in_first;
-
-  always @(*) begin
-    pd_valid_next = pd_load || pd_before_redirect;
-  end
 
   always @(posedge clk) begin
     if (pd_load) begin
@@ -482,82 +505,158 @@ module br_ftq #(
     else tail_next = tail_reg;
   end
 
+  // Next full flag and liveness, worked out for both enqueue outcomes
+  wire [PTR_W-1:0] tail_if_hold = sq_valid ? squash_tail : tail_reg;
+  wire [PTR_W-1:0] tail_if_enq = ptr_inc(tail_reg);
+  wire full_if_hold = (tail_if_hold[IDX_W-1:0] == commit_next[IDX_W-1:0]) &&
+      (tail_if_hold[WRAP] != commit_next[WRAP]);
+  wire full_if_enq = (tail_if_enq[IDX_W-1:0] == commit_next[IDX_W-1:0]) &&
+      (tail_if_enq[WRAP] != commit_next[WRAP]);
+
+  always @(*) begin
+    full_next = enq_fire ? full_if_enq : full_if_hold;
+  end
+
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_live
+      localparam [IDX_W-1:0] ENTRY_IDX = entry;
+      wire [PTR_W-1:0] entry_ptr = {wrap_reg[entry], ENTRY_IDX};
+      wire cut = sq_valid && (!squash_live || ptr_before(squash_ptr, entry_ptr));
+      wire freed = commit_fire && !ptr_before(commit_named_ptr, entry_ptr);
+      wire written = enq_fire && (tail_idx == ENTRY_IDX);
+      assign live_next[entry] = written || (live_reg[entry] && !cut && !freed);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      full_reg <= 1'b0;
+      live_reg <= {DEPTH{1'b0}};
+    end else begin
+      full_reg <= full_next;
+      live_reg <= live_next;
+    end
+  end
+
+  // The wrap bit goes in with the tail entry, in every cycle it is free
+  integer wrap_index;
+
+  always @(posedge clk) begin
+    for (wrap_index = 0; wrap_index < DEPTH; wrap_index = wrap_index + 1) begin
+      if (tail_open && (tail_idx == wrap_index[IDX_W-1:0])) wrap_reg[wrap_index] <= tail_reg[WRAP];
+    end
+  end
+
   // Consumer pointers. Each steps over a stored block, or over the block
   // written in this cycle when it sits at the tail, then is cut back to
-  // the squash point and pulled up to the commit pointer.
+  // the squash point and pulled up to the commit pointer. The enqueue and
+  // the advance requests come late, so every pointer is worked out for a
+  // step and for a hold, and they drive only the last select.
   wire [PTR_W-1:0] fetch_pos = ptr_pos(fetch_reg, commit_reg);
   wire [PTR_W-1:0] probe_pos = ptr_pos(probe_reg, commit_reg);
   wire [PTR_W-1:0] prefetch_pos = ptr_pos(prefetch_reg, commit_reg);
-  wire fetch_can_step = (fetch_reg != tail_reg) || enq_fire;
-  wire probe_step = probe_adv && ((probe_reg != tail_reg) || enq_fire);
-  wire prefetch_step = prefetch_adv && ((prefetch_reg != tail_reg) || enq_fire);
+  wire fetch_at_tail = fetch_reg == tail_reg;
+  wire probe_at_tail = probe_reg == tail_reg;
+  wire prefetch_at_tail = prefetch_reg == tail_reg;
+  // A squash gives a pointer at the tail the same place whether it steps or
+  // not, so the steps leave the squash out of the enqueue
+  wire enq_offered = enq_valid && tail_open;
+  wire probe_step = probe_adv && (!probe_at_tail || enq_offered);
+  wire prefetch_step = prefetch_adv && (!prefetch_at_tail || enq_offered);
   wire [PTR_W-1:0] lm_pos = ptr_pos(lm_ptr, commit_reg);
-  wire lm_live = lm_valid && !rst && (lm_ptr[IDX_W-1:0] < DEPTH_IDX) && (lm_pos < live_count);
+  wire lm_live = lm_valid && !rst && entry_live(lm_ptr, live_reg, wrap_reg);
   wire fetch_rewind = lm_live && (lm_pos <= fetch_pos);
-  wire [PTR_W-1:0] probe_stepped = probe_step ? ptr_inc(probe_reg) : probe_reg;
-  wire [PTR_W-1:0] prefetch_stepped = prefetch_step ? ptr_inc(prefetch_reg) : prefetch_reg;
-  wire [PTR_W-1:0] probe_stepped_pos = probe_pos + {{(PTR_W - 1) {1'b0}}, probe_step};
-  wire [PTR_W-1:0] prefetch_stepped_pos = prefetch_pos + {{(PTR_W - 1) {1'b0}}, prefetch_step};
 
-  // fetch_adv comes late from the selector, through the P1 block it may
-  // take, so the fetch pointer is worked out for both values and it only
-  // drives the last select
-  function [PTR_W-1:0] fetch_moved;
-    input step;
-    input rewind;
-    input [PTR_W-1:0] rewind_ptr;
-    input [PTR_W-1:0] rewind_at;
-    input [PTR_W-1:0] fetch_now;
-    input [PTR_W-1:0] fetch_at;
-    input squash;
-    input [PTR_W-1:0] keep;
-    input [PTR_W-1:0] squash_to;
-    input [PTR_W-1:0] commit_at;
-    input [PTR_W-1:0] commit_to;
-    reg [PTR_W-1:0] moved;
-    reg [PTR_W-1:0] moved_pos;
+  // A pointer at position at lies past the squash point after a step
+  function past_squash_stepped;
+    input [PTR_W-1:0] at;
+    input by_redirect;
+    input [PTR_W-1:0] redirect_at;
+    input by_ov;
+    input [PTR_W-1:0] ov_at;
+    input by_pd;
+    input [PTR_W-1:0] pd_at;
     begin
-      moved = rewind ? rewind_ptr : (step ? ptr_inc(fetch_now) : fetch_now);
-      moved_pos = rewind ? rewind_at : fetch_at + {{(PTR_W - 1) {1'b0}}, step};
-      if (squash && (moved_pos > keep)) fetch_moved = squash_to;
-      else if (moved_pos < commit_at) fetch_moved = commit_to;
-      else fetch_moved = moved;
+      past_squash_stepped = (by_redirect && (at >= redirect_at)) || (by_ov && (at >= ov_at)) ||
+          (by_pd && (at >= pd_at));
     end
   endfunction
 
-  wire [PTR_W-1:0] fetch_next_if_adv = fetch_moved(
-      fetch_can_step,
-      fetch_rewind,
-      lm_ptr,
-      lm_pos,
-      fetch_reg,
-      fetch_pos,
-      sq_valid,
-      keep_count,
-      squash_tail,
-      commit_next_pos,
-      commit_next
+  // Cut and pull-up of each walker for a hold and for a step, written out
+  // apart so that the step stays the last select
+  wire fetch_cut_if_hold = past_squash(
+      fetch_pos, redirect_wins, redirect_keep, ov_wins, ov_keep, pd_wins, pd_keep
   );
-  wire [PTR_W-1:0] fetch_next_if_idle = fetch_moved(
-      1'b0,
-      fetch_rewind,
-      lm_ptr,
-      lm_pos,
-      fetch_reg,
-      fetch_pos,
-      sq_valid,
-      keep_count,
-      squash_tail,
-      commit_next_pos,
-      commit_next
+  wire fetch_cut_if_step = past_squash_stepped(
+      fetch_pos, redirect_wins, redirect_keep, ov_wins, ov_keep, pd_wins, pd_keep
   );
+  wire lm_cut = past_squash(lm_pos, redirect_wins, redirect_keep, ov_wins, ov_keep, pd_wins, pd_keep);
+  wire probe_cut_if_hold = past_squash(
+      probe_pos, redirect_wins, redirect_keep, ov_wins, ov_keep, pd_wins, pd_keep
+  );
+  wire probe_cut_if_step = past_squash_stepped(
+      probe_pos, redirect_wins, redirect_keep, ov_wins, ov_keep, pd_wins, pd_keep
+  );
+  wire probe_up_if_hold = commit_fire && (probe_pos <= commit_named_pos);
+  wire probe_up_if_step = commit_fire && (probe_pos < commit_named_pos);
 
-  // br_pfe moves the prefetch pointer back to a late-miss block
+  // Fetch pointer. A commit names a block that fetch has passed, so the
+  // fetch pointer is never pulled up.
+  wire [PTR_W-1:0] fetch_rewound = lm_cut ? squash_tail : lm_ptr;
+  wire [PTR_W-1:0] fetch_next_if_step = fetch_rewind ? fetch_rewound :
+      (fetch_cut_if_step ? squash_tail : ptr_inc(fetch_reg));
+  wire [PTR_W-1:0] fetch_next_if_hold = fetch_rewind ? fetch_rewound :
+      (fetch_cut_if_hold ? squash_tail : fetch_reg);
+
+  // Probe pointer
+  reg [PTR_W-1:0] probe_next_if_step;
+  reg [PTR_W-1:0] probe_next_if_hold;
+
+  always @(*) begin
+    if (probe_cut_if_step) probe_next_if_step = squash_tail;
+    else if (probe_up_if_step) probe_next_if_step = commit_next;
+    else probe_next_if_step = ptr_inc(probe_reg);
+    if (probe_cut_if_hold) probe_next_if_hold = squash_tail;
+    else if (probe_up_if_hold) probe_next_if_hold = commit_next;
+    else probe_next_if_hold = probe_reg;
+  end
+
+  // br_pfe moves the prefetch pointer back to a late-miss block it has
+  // passed
   wire [PTR_W-1:0] rewind_pos = ptr_pos(prefetch_rewind_ptr, commit_reg);
-  wire rewind_live = prefetch_rewind && !rst && (prefetch_rewind_ptr[IDX_W-1:0] < DEPTH_IDX) &&
-      (rewind_pos < count_pos) && (rewind_pos < prefetch_stepped_pos);
-  wire [PTR_W-1:0] prefetch_moved = rewind_live ? prefetch_rewind_ptr : prefetch_stepped;
-  wire [PTR_W-1:0] prefetch_moved_pos = rewind_live ? rewind_pos : prefetch_stepped_pos;
+  wire rewind_ok = prefetch_rewind && !rst && (prefetch_rewind_ptr[IDX_W-1:0] < DEPTH_IDX) &&
+      (rewind_pos < count_pos);
+  wire rewind_if_hold = rewind_ok && (rewind_pos < prefetch_pos);
+  wire rewind_if_step = rewind_ok && (rewind_pos <= prefetch_pos);
+  wire rewind_cut = past_squash(
+      rewind_pos, redirect_wins, redirect_keep, ov_wins, ov_keep, pd_wins, pd_keep
+  );
+  wire rewind_up = commit_fire && (rewind_pos <= commit_named_pos);
+  wire prefetch_cut_if_hold = past_squash(
+      prefetch_pos, redirect_wins, redirect_keep, ov_wins, ov_keep, pd_wins, pd_keep
+  );
+  wire prefetch_cut_if_step = past_squash_stepped(
+      prefetch_pos, redirect_wins, redirect_keep, ov_wins, ov_keep, pd_wins, pd_keep
+  );
+  wire prefetch_up_if_hold = commit_fire && (prefetch_pos <= commit_named_pos);
+  wire prefetch_up_if_step = commit_fire && (prefetch_pos < commit_named_pos);
+  reg [PTR_W-1:0] prefetch_rewound;
+  reg [PTR_W-1:0] prefetch_next_if_step;
+  reg [PTR_W-1:0] prefetch_next_if_hold;
+
+  always @(*) begin
+    if (rewind_cut) prefetch_rewound = squash_tail;
+    else if (rewind_up) prefetch_rewound = commit_next;
+    else prefetch_rewound = prefetch_rewind_ptr;
+    if (rewind_if_step) prefetch_next_if_step = prefetch_rewound;
+    else if (prefetch_cut_if_step) prefetch_next_if_step = squash_tail;
+    else if (prefetch_up_if_step) prefetch_next_if_step = commit_next;
+    else prefetch_next_if_step = ptr_inc(prefetch_reg);
+    if (rewind_if_hold) prefetch_next_if_hold = prefetch_rewound;
+    else if (prefetch_cut_if_hold) prefetch_next_if_hold = squash_tail;
+    else if (prefetch_up_if_hold) prefetch_next_if_hold = commit_next;
+    else prefetch_next_if_hold = prefetch_reg;
+  end
 
   // P3 stand-in: a block passes P3 two cycles after its enqueue
   wire [PTR_W-1:0] final_pos = ptr_pos(final_reg, commit_reg);
@@ -575,18 +674,32 @@ module br_ftq #(
     p3_valid_next = p2_survives;
   end
 
+  // fetch_valid is a flop too, so both fetch outcomes are compared with
+  // every tail outcome ahead of the late selects
+  wire fetch_go = fetch_adv && (!fetch_at_tail || enq_offered);
+  wire [PTR_W-1:0] tail_stepped = ptr_inc(tail_reg);
+  wire [PTR_W-1:0] tail_cut = sq_valid ? squash_tail : tail_reg;
+  wire step_apart_if_enq = fetch_next_if_step != tail_stepped;
+  wire step_apart_if_hold = fetch_next_if_step != tail_cut;
+  wire hold_apart_if_enq = fetch_next_if_hold != tail_stepped;
+  wire hold_apart_if_hold = fetch_next_if_hold != tail_cut;
+  reg fetch_valid_reg;
+  reg fetch_valid_next;
+
   always @(*) begin
-    fetch_next = fetch_adv ? fetch_next_if_adv : fetch_next_if_idle;
+    if (fetch_go) fetch_valid_next = enq_fire ? step_apart_if_enq : step_apart_if_hold;
+    else fetch_valid_next = enq_fire ? hold_apart_if_enq : hold_apart_if_hold;
+  end
 
-    if (sq_valid && (probe_stepped_pos > keep_count)) probe_next = squash_tail;
-    else if (probe_stepped_pos < commit_next_pos) probe_next = commit_next;
-    else probe_next = probe_stepped;
+  always @(*) begin
+    fetch_next = fetch_go ? fetch_next_if_step : fetch_next_if_hold;
+    probe_next = probe_step ? probe_next_if_step : probe_next_if_hold;
+    prefetch_next = prefetch_step ? prefetch_next_if_step : prefetch_next_if_hold;
 
-    if (sq_valid && (prefetch_moved_pos > keep_count)) prefetch_next = squash_tail;
-    else if (prefetch_moved_pos < commit_next_pos) prefetch_next = commit_next;
-    else prefetch_next = prefetch_moved;
-
-    if (sq_valid && (final_stepped_pos > keep_count)) final_next = squash_tail;
+    if (past_squash(
+            final_stepped_pos, redirect_wins, redirect_keep, ov_wins, ov_keep, pd_wins, pd_keep
+        ))
+      final_next = squash_tail;
     else if (final_stepped_pos < commit_next_pos) final_next = commit_next;
     else final_next = final_stepped;
   end
@@ -603,6 +716,7 @@ module br_ftq #(
       p3_valid_reg <= 1'b0;
       fault_reg <= `BR_FAULT_NONE;
       pd_valid_reg <= 1'b0;
+      fetch_valid_reg <= 1'b0;
     end else begin
       tail_reg <= tail_next;
       commit_reg <= commit_next;
@@ -614,6 +728,7 @@ module br_ftq #(
       p3_valid_reg <= p3_valid_next;
       fault_reg <= fault_next;
       pd_valid_reg <= pd_valid_next;
+      fetch_valid_reg <= fetch_valid_next;
     end
   end
 
@@ -627,41 +742,51 @@ module br_ftq #(
   // A probe result for the block being enqueued goes in with it, and a late
   // miss wins over a probe result for the same block.
   wire [PTR_W-1:0] pr_pos = ptr_pos(pr_ptr, commit_reg);
-  wire pr_live = pr_valid && !rst && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < live_count);
+  wire pr_live = pr_valid && !rst && entry_live(pr_ptr, live_reg, wrap_reg);
 
-  // The probe may report a block in its enqueue cycle
-  wire pr_at_tail = pr_valid && enq_fire && (pr_ptr == tail_reg);
+  // The tail entry is written with the P1 block in every cycle in which it
+  // is free, whether or not the block is taken, so the enqueue handshake
+  // stays off the entry enables. An entry past the tail is never read as a
+  // queued block. The probe may report a block in its enqueue cycle.
+  wire pr_at_tail = pr_valid && (pr_ptr == tail_reg);
   wire enq_present = pr_at_tail && pr_present;
   wire [`BR_VA_W-1:0] enq_uncovered = pr_at_tail ? pr_uncovered_pc : enq_start;
 
-  // Read port moves. The word logic leaves the squash and the reset out
-  // wherever they make the word dead: after a reset the pointers sit at the
-  // tail, and a squash leaves a pointer past the squash point at the new
-  // tail, where its word is not used.
-  wire word_enq = enq_valid && enq_ready;
-  wire word_can_step = (fetch_reg != tail_reg) || word_enq;
+  // Read port moves. The word logic leaves the squash, the reset and the
+  // enqueue handshake out wherever they make the word dead: after a reset
+  // the pointers sit at the tail, a squash leaves a pointer past the squash
+  // point at the new tail, and a pointer at the tail reads a word that is
+  // used only once the block there is enqueued.
   wire word_pr = pr_valid && (pr_ptr[IDX_W-1:0] < DEPTH_IDX) && (pr_pos < count_pos);
   wire word_lm = lm_valid && (lm_ptr[IDX_W-1:0] < DEPTH_IDX) && (lm_pos < count_pos);
   wire word_rewind = word_lm && (lm_pos <= fetch_pos);
   wire [IDX_W-1:0] pull_idx = (commit_req_ftq == LAST_IDX) ? {IDX_W{1'b0}} : commit_req_ftq + 1'b1;
 
-  // The pull-up ignores a squash in the same cycle: a commit names a fetched
-  // block, so a squash that cuts it also pulls the fetch pointer back.
+  // The pull-up ignores a squash in the same cycle: a commit names a block
+  // that has passed P3, so a squash that cuts it also pulls every walker
+  // past it back.
   wire commit_raw = commit_req_valid && (commit_req_ftq < DEPTH_IDX) &&
       (commit_named_pos < count_pos);
-  wire pull_if_hold = commit_raw && (fetch_pos <= commit_named_pos);
-  wire pull_if_step = commit_raw && (fetch_pos < commit_named_pos);
+  wire probe_pull_if_hold = commit_raw && (probe_pos <= commit_named_pos);
+  wire probe_pull_if_step = commit_raw && (probe_pos < commit_named_pos);
+  // The correction stays only while its block does
+  wire pd_in_stays = !(commit_raw && !ptr_before(commit_named_ptr, pd_ptr));
+  wire pd_held_stays = !(commit_raw && !ptr_before(commit_named_ptr, pd_ptr_reg));
 
-  wire probe_pulled_back = sq_valid && (probe_stepped_pos > keep_count);
-  wire probe_pulled_up = !probe_pulled_back && (probe_stepped_pos < commit_next_pos);
-  wire prefetch_pulled_back = sq_valid && (prefetch_moved_pos > keep_count);
-  wire prefetch_pulled_up = !prefetch_pulled_back && (prefetch_moved_pos < commit_next_pos);
+  always @(*) begin
+    pd_valid_next = pd_load ? pd_in_stays : (pd_before_redirect && pd_held_stays);
+  end
+
+  wire [PTR_W-1:0] prefetch_at_if_hold = rewind_if_hold ? rewind_pos : prefetch_pos;
+  wire [PTR_W-1:0] prefetch_at_if_step = rewind_if_step ? rewind_pos : prefetch_pos + 1'b1;
+  wire prefetch_pull_if_hold = commit_raw && (prefetch_at_if_hold <= commit_named_pos);
+  wire prefetch_pull_if_step = commit_raw && (prefetch_at_if_step <= commit_named_pos);
 
   br_ftq_store #(
       .DEPTH(DEPTH)
   ) u_store (
       .clk               (clk),
-      .enq_write         (enq_fire),
+      .enq_write         (tail_open),
       .enq_idx           (tail_idx),
       .enq_start         (enq_start),
       .enq_end_rel       (enq_end_rel),
@@ -721,8 +846,7 @@ module br_ftq #(
       .fault_flat         (fault_flat),
       .present_flat       (present_flat),
       .uncovered_flat     (uncovered_flat),
-      .enq_handshake      (word_enq),
-      .enq_fire           (enq_fire),
+      .tail_open          (tail_open),
       .tail_idx           (tail_idx),
       .enq_start          (enq_start),
       .enq_end_rel        (enq_end_rel),
@@ -757,19 +881,22 @@ module br_ftq #(
       .lm_pc              (lm_pc),
       .pull_idx           (pull_idx),
       .fetch_idx          (fetch_reg[IDX_W-1:0]),
-      .fetch_can_step     (word_can_step),
+      .fetch_can_step     (!fetch_at_tail),
       .fetch_adv          (fetch_adv),
       .fetch_rewind       (word_rewind),
-      .fetch_pull_if_hold (pull_if_hold),
-      .fetch_pull_if_step (pull_if_step),
       .probe_idx          (probe_reg[IDX_W-1:0]),
-      .probe_step         (probe_step),
-      .probe_pulled_up    (probe_pulled_up),
+      .probe_can_step     (!probe_at_tail),
+      .probe_adv          (probe_adv),
+      .probe_pull_if_hold (probe_pull_if_hold),
+      .probe_pull_if_step (probe_pull_if_step),
       .prefetch_idx       (prefetch_reg[IDX_W-1:0]),
-      .prefetch_step      (prefetch_step),
-      .prefetch_rewind    (rewind_live),
+      .prefetch_can_step  (!prefetch_at_tail),
+      .prefetch_adv       (prefetch_adv),
+      .prefetch_rewind_if_hold(rewind_if_hold),
+      .prefetch_rewind_if_step(rewind_if_step),
       .prefetch_rewind_idx(prefetch_rewind_ptr[IDX_W-1:0]),
-      .prefetch_pulled_up (prefetch_pulled_up),
+      .prefetch_pull_if_hold(prefetch_pull_if_hold),
+      .prefetch_pull_if_step(prefetch_pull_if_step),
       .fetch_start        (fetch_start),
       .fetch_end_rel      (fetch_end_rel),
       .fetch_brk          (fetch_brk),
@@ -844,7 +971,7 @@ module br_ftq #(
       .uop_ftq      (uop_ftq),
       .uop_pc       (uop_pc),
       .start_half   (start_half),
-      .enq_write    (enq_fire),
+      .enq_write    (tail_open),
       .enq_idx      (tail_idx),
       .sq_write     (squash_live),
       .sq_idx       (squash_idx),
@@ -864,7 +991,7 @@ module br_ftq #(
   assign final_ptr = final_reg;
   assign count = count_pos[IDX_W-1:0];
 
-  assign fetch_valid = !rst && (fetch_reg != tail_reg);
+  assign fetch_valid = fetch_valid_reg && !rst;
   assign fetch_ptr = fetch_reg;
   assign enq_fault = fault_reg;
 

@@ -57,7 +57,9 @@ module br_ftq_pair #(
   reg [DEPTH-1:0] mark_rvc_reg;
 
   // Lanes that carry a fused call. Only the kind fields and the length of
-  // the second instruction are looked at.
+  // the second instruction are looked at. The lanes are registered before
+  // they mark an entry, because the handshake comes late from the selector
+  // and the back end, and a redirect of the call is many cycles away.
   reg [LANES-1:0] lane_call;
   reg [LANES-1:0] lane_rvc;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -76,6 +78,23 @@ module br_ftq_pair #(
     end
   end
 
+  reg [LANES-1:0] call_reg;
+  reg [LANES-1:0] call_rvc_reg;
+  reg [LANES*IDX_W-1:0] call_ftq_reg;
+  reg [LANES*OFF_W-1:0] call_offset_reg;
+
+  always @(posedge clk) begin
+    if (rst) call_reg <= {LANES{1'b0}};
+    else call_reg <= lane_call;
+  end
+
+  always @(posedge clk) begin
+    call_rvc_reg <= lane_rvc;
+    call_ftq_reg <= uop_ftq;
+    for (lane = 0; lane < LANES; lane = lane + 1)
+    call_offset_reg[lane*OFF_W+:OFF_W] <= uop_pc[lane*`BR_VA_W+1+:OFF_W];
+  end
+
   // Per entry, the first lane in program order that marks it
   genvar entry;
   generate
@@ -90,10 +109,10 @@ module br_ftq_pair #(
         hit_rvc = 1'b0;
         hit_offset = {OFF_W{1'b0}};
         for (k = LANES - 1; k >= 0; k = k - 1) begin
-          if (lane_call[k] && (uop_ftq[k*IDX_W+:IDX_W] == entry)) begin
+          if (call_reg[k] && (call_ftq_reg[k*IDX_W+:IDX_W] == entry)) begin
             hit = 1'b1;
-            hit_rvc = lane_rvc[k];
-            hit_offset = uop_pc[k*`BR_VA_W+1+:OFF_W];
+            hit_rvc = call_rvc_reg[k];
+            hit_offset = call_offset_reg[k*OFF_W+:OFF_W];
           end
         end
       end
@@ -103,12 +122,14 @@ module br_ftq_pair #(
       wire cut = sq_write && (sq_idx == entry) &&
           (({1'b0, mark_rel_reg[entry]} > sq_rel) ||
            (({1'b0, mark_rel_reg[entry]} == sq_rel) && !sq_keep));
+      wire hit_cut = sq_write && (sq_idx == entry) &&
+          (({1'b0, hit_rel} > sq_rel) || (({1'b0, hit_rel} == sq_rel) && !sq_keep));
 
       always @(posedge clk) begin
         if (rst) mark_valid_reg[entry] <= 1'b0;
         else if (enq_write && (enq_idx == entry)) mark_valid_reg[entry] <= 1'b0;
         else if (mark_valid_reg[entry] && cut) mark_valid_reg[entry] <= 1'b0;
-        else if (!mark_valid_reg[entry] && hit) mark_valid_reg[entry] <= 1'b1;
+        else if (!mark_valid_reg[entry] && hit && !hit_cut) mark_valid_reg[entry] <= 1'b1;
       end
 
       always @(posedge clk) begin

@@ -47,3 +47,14 @@ function [PTR_W-1:0] idx_to_ptr;
     else idx_to_ptr = {~base[WRAP], idx};
   end
 endfunction
+
+// a is older than b. Both must lie between the commit pointer and the tail
+// and less than a queue apart, which holds for any two live entries.
+function ptr_before;
+  input [PTR_W-1:0] a;
+  input [PTR_W-1:0] b;
+  begin
+    if (a[WRAP] == b[WRAP]) ptr_before = a[IDX_W-1:0] < b[IDX_W-1:0];
+    else ptr_before = a[IDX_W-1:0] > b[IDX_W-1:0];
+  end
+endfunction

@@ -23,10 +23,8 @@ module br_ftq_read #(
     input wire [            DEPTH-1:0] present_flat,
     input wire [   DEPTH*`BR_VA_W-1:0] uncovered_flat,
 
-    // Enqueue. The fetch word takes the handshake without the squash, which
-    // is safe because a squash makes that word dead.
-    input wire                     enq_handshake,
-    input wire                     enq_fire,
+    // Block at the tail, written in every cycle the tail entry is free
+    input wire                     tail_open,
     input wire [`BR_FTQ_IDX_W-1:0] tail_idx,
     input wire [     `BR_VA_W-1:0] enq_start,
     input wire [    `BR_REL_W-1:0] enq_end_rel,
@@ -70,16 +68,19 @@ module br_ftq_read #(
     input wire                     fetch_can_step,
     input wire                     fetch_adv,
     input wire                     fetch_rewind,
-    input wire                     fetch_pull_if_hold,
-    input wire                     fetch_pull_if_step,
     input wire [`BR_FTQ_IDX_W-1:0] probe_idx,
-    input wire                     probe_step,
-    input wire                     probe_pulled_up,
+    input wire                     probe_can_step,
+    input wire                     probe_adv,
+    input wire                     probe_pull_if_hold,
+    input wire                     probe_pull_if_step,
     input wire [`BR_FTQ_IDX_W-1:0] prefetch_idx,
-    input wire                     prefetch_step,
-    input wire                     prefetch_rewind,
+    input wire                     prefetch_can_step,
+    input wire                     prefetch_adv,
+    input wire                     prefetch_rewind_if_hold,
+    input wire                     prefetch_rewind_if_step,
     input wire [`BR_FTQ_IDX_W-1:0] prefetch_rewind_idx,
-    input wire                     prefetch_pulled_up,
+    input wire                     prefetch_pull_if_hold,
+    input wire                     prefetch_pull_if_step,
 
     // Fetch word
     output wire [   `BR_VA_W-1:0] fetch_start,
@@ -234,16 +235,13 @@ module br_ftq_read #(
 
   function [RD_W-1:0] forward;
     input [RD_W-1:0] stored;
-    input enq_hit;
     input write_hit;
     input probe_hit;
-    input [RD_W-1:0] enq_word;
     input [RD_W-1:0] write_word;
     reg [RD_W-1:0] mask;
     begin
       mask = (write_hit ? REWRITE_MASK : {RD_W{1'b0}}) | (probe_hit ? PROBE_MASK : {RD_W{1'b0}});
-      if (enq_hit) forward = enq_word;
-      else forward = (stored & ~mask) | (write_word & mask);
+      forward = (stored & ~mask) | (write_word & mask);
     end
   endfunction
 
@@ -286,47 +284,36 @@ module br_ftq_read #(
 
   wire [RD_W-1:0] hold_word = forward(
       fetch_word_reg,
-      enq_handshake && (tail_sel == hold_sel),
       hold_rw,
       (pr_write && (pr_sel == hold_sel)) || hold_lm,
-      enq_word,
       hold_lm ? lm_word : write_word
   );
   wire [RD_W-1:0] step_word = forward(
       entry_word[queue_sel(step_sel)],
-      enq_handshake && (tail_sel == step_sel),
       step_rw,
       (pr_write && (pr_sel == step_sel)) || step_lm,
-      enq_word,
       step_lm ? lm_word : write_word
   );
-  wire [RD_W-1:0] pull_word = forward(
-      entry_word[queue_sel(pull_sel)],
-      enq_handshake && (tail_sel == pull_sel),
-      pull_rw,
-      (pr_write && (pr_sel == pull_sel)) || pull_lm,
-      enq_word,
-      pull_lm ? lm_word : write_word
-  );
   wire [RD_W-1:0] rewind_word = forward(
-      entry_word[queue_sel(lm_sel)], 1'b0, lm_rw, 1'b1, enq_word, lm_word
+      entry_word[queue_sel(lm_sel)], lm_rw, 1'b1, lm_word
   );
-  // A pull-back leaves the fetch pointer at the new tail, so only the
-  // pull-up and the step pick the word. The pull-up ignores a squash in the
-  // same cycle: a commit names a fetched block, so a squash that cuts it
-  // also pulls the fetch pointer back. fetch_adv comes late from the
-  // selector, so both outcomes are built and it only drives the last select.
-  reg [RD_W-1:0] word_if_adv;
-  reg [RD_W-1:0] word_if_idle;
+  // A pull-back leaves the fetch pointer at the new tail, where its word is
+  // not used, and a commit never passes the fetch pointer, so only the step
+  // picks the word. fetch_adv comes late from the selector, so both outcomes
+  // are built and it only drives the last select.
+  wire [RD_W-1:0] word_if_adv = fetch_can_step ? step_word : hold_word;
+
+  // The P1 block goes in last, when the pointer lands on the tail entry
+  wire hold_enq = tail_open && (tail_sel == hold_sel);
+  wire step_enq = tail_open && (tail_sel == step_sel);
+  wire enq_if_adv = fetch_can_step ? step_enq : hold_enq;
+  wire fetch_take_enq = !fetch_rewind && (fetch_adv ? enq_if_adv : hold_enq);
+  reg [RD_W-1:0] fetch_word_stored;
 
   always @(*) begin
-    if (!fetch_can_step) word_if_adv = fetch_pull_if_hold ? pull_word : hold_word;
-    else word_if_adv = fetch_pull_if_step ? pull_word : step_word;
-    word_if_idle = fetch_pull_if_hold ? pull_word : hold_word;
-    // A rewind never meets a pull-up: commit names a delivered block, and
-    // the late-miss block is not delivered yet
-    if (fetch_rewind) fetch_word_next = rewind_word;
-    else fetch_word_next = fetch_adv ? word_if_adv : word_if_idle;
+    if (fetch_rewind) fetch_word_stored = rewind_word;
+    else fetch_word_stored = fetch_adv ? word_if_adv : hold_word;
+    fetch_word_next = fetch_take_enq ? enq_word : fetch_word_stored;
   end
 
   always @(posedge clk) begin
@@ -351,13 +338,10 @@ module br_ftq_read #(
 
   function [PW_W-1:0] probe_forward;
     input [PW_W-1:0] stored;
-    input enq_hit;
     input write_hit;
-    input [PW_W-1:0] enq_fields;
     input [PW_W-VA_W-1:0] write_fields;
     begin
-      if (enq_hit) probe_forward = enq_fields;
-      else if (write_hit) probe_forward = {stored[PW_W-1:PW_W-VA_W], write_fields};
+      if (write_hit) probe_forward = {stored[PW_W-1:PW_W-VA_W], write_fields};
       else probe_forward = stored;
     end
   endfunction
@@ -370,30 +354,34 @@ module br_ftq_read #(
 
   wire [PW_W-1:0] probe_hold_word = probe_forward(
       probe_word_reg,
-      enq_fire && (tail_sel == probe_sel),
       probe_rw,
-      probe_enq_fields,
       probe_write_fields
   );
   wire [PW_W-1:0] probe_step_word = probe_forward(
       entry_probe[queue_sel(probe_step_sel)],
-      enq_fire && (tail_sel == probe_step_sel),
       probe_step_rw,
-      probe_enq_fields,
       probe_write_fields
   );
   wire [PW_W-1:0] probe_pull_word = probe_forward(
       entry_probe[queue_sel(pull_sel)],
-      enq_fire && (tail_sel == pull_sel),
       pull_rw,
-      probe_enq_fields,
       probe_write_fields
   );
 
+  wire [PW_W-1:0] probe_word_if_step = probe_pull_if_step ? probe_pull_word : probe_step_word;
+  wire [PW_W-1:0] probe_word_if_hold = probe_pull_if_hold ? probe_pull_word : probe_hold_word;
+
+  wire pull_enq = tail_open && (tail_sel == pull_sel);
+  wire probe_enq_if_step = probe_pull_if_step ? pull_enq :
+      (tail_open && (tail_sel == probe_step_sel));
+  wire probe_enq_if_hold = probe_pull_if_hold ? pull_enq : (tail_open && (tail_sel == probe_sel));
+  wire probe_stepping = probe_adv && probe_can_step;
+  wire probe_take_enq = probe_stepping ? probe_enq_if_step : probe_enq_if_hold;
+
   always @(*) begin
-    if (probe_pulled_up) probe_word_next = probe_pull_word;
-    else if (probe_step) probe_word_next = probe_step_word;
-    else probe_word_next = probe_hold_word;
+    if (probe_take_enq) probe_word_next = probe_enq_fields;
+    else if (probe_stepping) probe_word_next = probe_word_if_step;
+    else probe_word_next = probe_word_if_hold;
   end
 
   always @(posedge clk) begin
@@ -406,11 +394,9 @@ module br_ftq_read #(
 
   function [FW_W-1:0] prefetch_forward;
     input [FW_W-1:0] stored;
-    input enq_hit;
     input write_hit;
     input miss_hit;
     input probe_hit;
-    input [FW_W-1:0] enq_fields;
     input [REL_W-1:0] write_end_rel;
     input [PR_W-1:0] miss_fields;
     input [PR_W-1:0] probe_result;
@@ -420,7 +406,7 @@ module br_ftq_read #(
       if (write_hit) word[FW_W-VA_W-1:PR_W] = write_end_rel;
       if (miss_hit) word[PR_W-1:0] = miss_fields;
       else if (probe_hit) word[PR_W-1:0] = probe_result;
-      prefetch_forward = enq_hit ? enq_fields : word;
+      prefetch_forward = word;
     end
   endfunction
 
@@ -433,54 +419,69 @@ module br_ftq_read #(
 
   wire [FW_W-1:0] prefetch_hold_word = prefetch_forward(
       prefetch_word_reg,
-      enq_fire && (tail_sel == prefetch_sel),
       prefetch_rw,
       lm_write && (lm_sel == prefetch_sel),
       pr_write && (pr_sel == prefetch_sel),
-      prefetch_enq_fields,
       rewrite_end_rel,
       miss_fields,
       probe_result
   );
   wire [FW_W-1:0] prefetch_step_word = prefetch_forward(
       entry_prefetch[queue_sel(prefetch_step_sel)],
-      enq_fire && (tail_sel == prefetch_step_sel),
       prefetch_step_rw,
       lm_write && (lm_sel == prefetch_step_sel),
       pr_write && (pr_sel == prefetch_step_sel),
-      prefetch_enq_fields,
       rewrite_end_rel,
       miss_fields,
       probe_result
   );
   wire [FW_W-1:0] prefetch_pull_word = prefetch_forward(
       entry_prefetch[queue_sel(pull_sel)],
-      enq_fire && (tail_sel == pull_sel),
       pull_rw,
       pull_lm,
       pr_write && (pr_sel == pull_sel),
-      prefetch_enq_fields,
       rewrite_end_rel,
       miss_fields,
       probe_result
   );
   wire [FW_W-1:0] prefetch_rewind_word = prefetch_forward(
       entry_prefetch[queue_sel(rewind_sel)],
-      enq_fire && (tail_sel == rewind_sel),
       rewind_rw,
       lm_write && (lm_sel == rewind_sel),
       pr_write && (pr_sel == rewind_sel),
-      prefetch_enq_fields,
       rewrite_end_rel,
       miss_fields,
       probe_result
   );
 
+  wire rewind_enq = tail_open && (tail_sel == rewind_sel);
+  reg prefetch_enq_if_step;
+  reg prefetch_enq_if_hold;
+
   always @(*) begin
-    if (prefetch_pulled_up) prefetch_word_next = prefetch_pull_word;
-    else if (prefetch_rewind) prefetch_word_next = prefetch_rewind_word;
-    else if (prefetch_step) prefetch_word_next = prefetch_step_word;
-    else prefetch_word_next = prefetch_hold_word;
+    if (prefetch_pull_if_step) prefetch_enq_if_step = pull_enq;
+    else if (prefetch_rewind_if_step) prefetch_enq_if_step = rewind_enq;
+    else prefetch_enq_if_step = tail_open && (tail_sel == prefetch_step_sel);
+    if (prefetch_pull_if_hold) prefetch_enq_if_hold = pull_enq;
+    else if (prefetch_rewind_if_hold) prefetch_enq_if_hold = rewind_enq;
+    else prefetch_enq_if_hold = tail_open && (tail_sel == prefetch_sel);
+  end
+
+  wire prefetch_stepping = prefetch_adv && prefetch_can_step;
+  wire prefetch_take_enq = prefetch_stepping ? prefetch_enq_if_step : prefetch_enq_if_hold;
+  reg [FW_W-1:0] prefetch_word_if_step;
+  reg [FW_W-1:0] prefetch_word_if_hold;
+
+  always @(*) begin
+    if (prefetch_pull_if_step) prefetch_word_if_step = prefetch_pull_word;
+    else if (prefetch_rewind_if_step) prefetch_word_if_step = prefetch_rewind_word;
+    else prefetch_word_if_step = prefetch_step_word;
+    if (prefetch_pull_if_hold) prefetch_word_if_hold = prefetch_pull_word;
+    else if (prefetch_rewind_if_hold) prefetch_word_if_hold = prefetch_rewind_word;
+    else prefetch_word_if_hold = prefetch_hold_word;
+    if (prefetch_take_enq) prefetch_word_next = prefetch_enq_fields;
+    else if (prefetch_stepping) prefetch_word_next = prefetch_word_if_step;
+    else prefetch_word_next = prefetch_word_if_hold;
   end
 
   always @(posedge clk) begin

@@ -69,7 +69,12 @@ module br_ftq_checker #(
     input logic [     `BR_LANES*`BR_VA_W-1:0] uop_pc,
     input logic                               ret_marked_reg,
     input logic [          $clog2(DEPTH)-1:0] ret_sel_reg,
-    input logic [               `BR_VA_W-1:0] sq_ret_pc
+    input logic [               `BR_VA_W-1:0] sq_ret_pc,
+
+    // Occupancy flops that the squash select and the enqueue use
+    input logic             full_reg,
+    input logic [DEPTH-1:0] live_reg,
+    input logic [DEPTH-1:0] wrap_reg
 );
 
   localparam int PTR_W = `BR_FTQ_PTR_W;
@@ -347,6 +352,27 @@ module br_ftq_checker #(
   a_tail_shadow :
   assert property (@(posedge clk) disable iff (rst) tail_ptr == ptr_of(tail_seq))
   else br_sva_pkg::fail($sformatf("%m"));
+  // The full flag, and the liveness and wrap bit of every entry, follow
+  // the shadow queue
+  function automatic bit entries_follow(input logic [DEPTH-1:0] live, input logic [DEPTH-1:0] wrap,
+                                        input int head, input int tail);
+    int seq;
+    entries_follow = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      seq = seq_of_idx(i, head);
+      if (live[i] != (seq < tail)) entries_follow = 1'b0;
+      if ((seq < tail) && (ptr_of(seq) != {wrap[i], IDX_W'(i)})) entries_follow = 1'b0;
+    end
+  endfunction
+
+  a_full_shadow :
+  assert property (@(posedge clk) disable iff (rst) full_reg == (tail_seq - head_seq == DEPTH))
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_live_shadow :
+  assert property (@(posedge clk) disable iff (rst)
+      entries_follow(live_reg, wrap_reg, head_seq, tail_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
+
   a_commit_shadow :
   assert property (@(posedge clk) disable iff (rst) commit_ptr == ptr_of(head_seq))
   else br_sva_pkg::fail($sformatf("%m"));
@@ -596,6 +622,12 @@ module br_ftq_checker #(
   cover property (@(posedge clk) disable iff (rst) commit_now && (commit_seq_now != head_seq));
   c_bypass_fetch :
   cover property (@(posedge clk) disable iff (rst) fetch_adv && !fetch_valid && enq_valid && enq_ready);
+  // An override whose new path enqueues its first block in the next cycle,
+  // so that block's P0 ran in the squash cycle
+  c_override_new_block :
+  cover property (@(posedge clk) disable iff (rst)
+      sq_valid && (sq_src == `BR_SQSRC_OVERRIDE) ##1 enq_valid && enq_ready &&
+      (tail_ptr == ptr_of(seq_of_idx(int'($past(sq_ptr[IDX_W-1:0])), head_seq) + 1)));
 
 endmodule
 

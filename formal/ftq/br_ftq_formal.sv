@@ -348,6 +348,11 @@ module br_ftq_formal #(
       assert (tail_ptr == pointer_at(occupancy_reg, head_reg, head_wrap_reg));
       assert ({1'b0, count} == occupancy_reg);
       assert (occupancy_reg <= DEPTH_POS);
+      assert (dut.full_reg == (occupancy_reg == DEPTH_POS));
+      // A held correction names a live block
+      if (`FTQ_PD_VALID)
+        assert ((pd_position < occupancy_reg) &&
+                (pointer_at(pd_position, head_reg, head_wrap_reg) == `FTQ_PD_PTR));
       if (!rst && squash && (keep != '0))
         assert (sq_ptr == pointer_at(keep - 1'b1, head_reg, head_wrap_reg));
 
@@ -391,6 +396,11 @@ module br_ftq_formal #(
         slot_position = position_of(IDX_W'(slot), head_reg);
         if (!init_reg && (slot_position < occupancy_reg))
           assert (dut.u_store.start_reg[slot][TAG_W:1] == head_tag_reg + TAG_W'(slot_position));
+        // The queue's own liveness and wrap bits agree with the reference
+        if (!init_reg) assert (dut.live_reg[slot] == (slot_position < occupancy_reg));
+        if (!init_reg && (slot_position < occupancy_reg))
+          assert ({dut.wrap_reg[slot], IDX_W'(slot)} ==
+                  pointer_at(slot_position, head_reg, head_wrap_reg));
       end
     end
   endgenerate

@@ -594,8 +594,9 @@ module tb_ftq;
         e.target = enq_target;
         e.brk = enq_taken;
         e.meta = enq_meta;
-        e.present = 1'b0;
-        e.uncovered = enq_start;
+        // A probe result for the block being enqueued goes in with it
+        e.present = pr_valid && (pr_ptr == ptr_of(model_tail)) && pr_present;
+        e.uncovered = (pr_valid && (pr_ptr == ptr_of(model_tail))) ? pr_uncovered_pc : enq_start;
         e.fault = model_fault;
         e.not_branch = 1'b0;
         model_entry[model_tail%DEPTH] = e;
@@ -1068,6 +1069,76 @@ module tb_ftq;
     end
   endtask
 
+  // An override of block N is on the squash bus in the same cycle as the
+  // first P0 of its new path. The P1 block of that cycle is on the old path
+  // and is dropped. The new path's first block is enqueued in the next
+  // cycle at N+1, with the probe result of its P0 lookup, not at the old
+  // tail N+2. Case 1 also has fetch and probe waiting at the tail.
+  task automatic test_override_new_path();
+    int n;
+    logic [VA_W-1:0] new_start;
+    $display("override with the new path's P0 in the squash cycle");
+    do_reset(2);
+    for (int k = 0; k < 2; k++) begin
+      enqueue(2);
+      if (k == 1) advance_fetch(model_tail - model_fetch);
+      n = model_tail;
+      for (int i = 0; i < 2; i++) begin
+        idle_inputs();
+        enq_valid = 1'b1;
+        set_block(model_tail);
+        fetch_adv = (k == 1);
+        probe_adv = (k == 1) && (model_probe == model_tail);
+        step();
+      end
+
+      // Squash cycle: override of N, old-path block in P1
+      idle_inputs();
+      ov_valid = 1'b1;
+      ov_ptr = ptr_of(n);
+      ov_taken = 1'b1;
+      ov_target = 48'h0000_0000_9000 + 48'(k * 64);
+      enq_valid = 1'b1;
+      set_block(n + 2);
+      #1;
+      check(sq_valid && sq_src == `BR_SQSRC_OVERRIDE && sq_ptr == ptr_of(n),
+            "override on the bus in its P0 cycle");
+      check(tail_ptr == ptr_of(n + 2), "old tail before the squash");
+      step();
+
+      // Next cycle: P1 of the new path's first block, probed in its P0
+      idle_inputs();
+      check(tail_ptr == ptr_of(n + 1), "new path starts at N+1");
+      new_start = 48'h0000_0000_9000 + 48'(k * 64);
+      enq_valid = 1'b1;
+      set_block(n + 1);
+      enq_start = new_start;
+      pr_valid = 1'b1;
+      pr_ptr = ptr_of(n + 1);
+      pr_present = 1'b1;
+      pr_uncovered_pc = new_start + 48'h20;
+      if (k == 1) begin
+        fetch_adv = 1'b0;
+        probe_adv = 1'b1;
+        check(fetch_ptr == ptr_of(n + 1) && !fetch_valid, "fetch waits at N+1");
+        check(probe_ptr == ptr_of(n + 1), "probe waits at N+1");
+      end
+      step();
+      idle_inputs();
+      check(tail_ptr == ptr_of(n + 2), "new block enqueued at N+1");
+      if (k == 1) begin
+        check(fetch_valid && fetch_ptr == ptr_of(n + 1), "fetch sees the new block");
+        check(fetch_start == new_start && fetch_present && fetch_uncovered == new_start + 48'h20,
+              "new block with its P0 probe result");
+        check(probe_ptr == ptr_of(n + 2), "probe stepped over the new block");
+        fetch_adv = 1'b1;
+        step();
+        idle_inputs();
+      end
+      drain();
+    end
+  endtask
+
   task automatic test_same_index();
     int flags;
     $display("redirect and commit of one index");
@@ -1317,6 +1388,7 @@ module tb_ftq;
     test_fused_call();
     test_fused_call_pair();
     test_override();
+    test_override_new_path();
     test_probe_results();
     test_commit_skip();
     test_stale_requests();
