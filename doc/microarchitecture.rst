@@ -403,15 +403,30 @@ uses in the same cycle comes from a flop. ``fetch_valid`` is registered as
 well, from the next fetch and tail pointers, and only the reset is gated in
 after the flop.
 
-===================================  ========  ========  ===============  ========
-Crossing                             Producer  Share ps  Consumer         Share ps
-===================================  ========  ========  ===============  ========
-``enq_*`` into the tail entry, the   br_npc    1,650     br_ftq           600
-read words and the pointers
-``sq_*`` squash bus                  br_ftq    1,250     every unit on    1,000
-                                                         the bus
-``sq_ret_pc``                        br_ftq    1,250     br_ind           1,000
-===================================  ========  ========  ===============  ========
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 12 22 12
+
+   * - Crossing
+     - Producer
+     - Share (ps)
+     - Consumer
+     - Share (ps)
+   * - ``enq_*`` into the tail entry, the read words and the pointers
+     - br_npc
+     - 1,650
+     - br_ftq
+     - 600
+   * - ``sq_*``, the squash bus
+     - br_ftq
+     - 1,250
+     - every unit on the bus
+     - 1,000
+   * - ``sq_ret_pc``
+     - br_ftq
+     - 1,250
+     - br_ind
+     - 1,000
 
 The squash bus share counts from the clock edge at the request registers,
 so it holds their 550 ps to the br_ftq port and 700 ps of selection.
