@@ -369,8 +369,14 @@ module br_ftq #(
       ((pd_in_pos == pd_pos) && (pd_rel < pd_rel_reg));
   wire pd_load = pd_in_live && !pd_in_cut && pd_in_first;
 
+  // The fields load on the port's valid alone, so the decoder's late
+  // correction reaches them through one gate. A correction that is not
+  // taken leaves pd_valid_reg clear, except when the held one stays for a
+  // redirect, and then only pd_load may replace it.
+  wire pd_write = pd_before_redirect ? pd_load : pd_valid;
+
   always @(posedge clk) begin
-    if (pd_load) begin
+    if (pd_write) begin
       pd_ptr_reg <= pd_ptr;
       pd_rel_reg <= pd_rel;
       pd_end_rel_reg <= pd_end_rel;
