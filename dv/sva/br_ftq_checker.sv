@@ -69,7 +69,12 @@ module br_ftq_checker #(
     input logic [     `BR_LANES*`BR_VA_W-1:0] uop_pc,
     input logic                               ret_marked_reg,
     input logic [          $clog2(DEPTH)-1:0] ret_sel_reg,
-    input logic [               `BR_VA_W-1:0] sq_ret_pc
+    input logic [               `BR_VA_W-1:0] sq_ret_pc,
+
+    // Occupancy flops that the squash select and the enqueue use
+    input logic             full_reg,
+    input logic [DEPTH-1:0] live_reg,
+    input logic [DEPTH-1:0] wrap_reg
 );
 
   localparam int PTR_W = `BR_FTQ_PTR_W;
@@ -106,9 +111,7 @@ module br_ftq_checker #(
   bit delivered[DEPTH];
   bit not_branch[DEPTH];
 
-  // Registered requests, as the queue holds them
-  bit commit_held;
-  logic [IDX_W-1:0] commit_held_ftq;
+  // Registered correction, as the queue holds it
   bit pd_held;
   int pd_held_seq;
   logic [`BR_REL_W-1:0] pd_held_rel;
@@ -154,8 +157,8 @@ module br_ftq_checker #(
     squash_now = sq_valid && !rst;
     keep_end = tail_seq;
     if (squash_now) keep_end = sq_live_now ? sq_seq_now + 1 : head_seq;
-    commit_seq_now = seq_of_idx(int'(commit_held_ftq), head_seq);
-    commit_now = commit_held && !rst && (commit_held_ftq < DEPTH) &&
+    commit_seq_now = seq_of_idx(int'(s_commit_ftq), head_seq);
+    commit_now = s_commit_valid && !rst && (s_commit_ftq < DEPTH) &&
         (commit_seq_now < (squash_now ? keep_end : tail_seq));
     fetch_step_now = fetch_adv && ((fetch_seq < tail_seq) || enq_now);
 
@@ -206,12 +209,9 @@ module br_ftq_checker #(
       p3_valid <= 1'b0;
       same_index_count <= 0;
       commit_skip_count <= 0;
-      commit_held <= 1'b0;
       pd_held <= 1'b0;
       for (int i = 0; i < DEPTH; i++) delivered[i] <= 1'b0;
     end else begin
-      commit_held <= s_commit_valid;
-      commit_held_ftq <= s_commit_ftq;
       // A held correction older than a redirect is kept for the next cycle
       pd_held <= pd_retain || (pd_port_live && !pd_cut && pd_port_first);
       if (pd_port_live && !pd_cut && pd_port_first) begin
@@ -352,6 +352,27 @@ module br_ftq_checker #(
   a_tail_shadow :
   assert property (@(posedge clk) disable iff (rst) tail_ptr == ptr_of(tail_seq))
   else br_sva_pkg::fail($sformatf("%m"));
+  // The full flag, and the liveness and wrap bit of every entry, follow
+  // the shadow queue
+  function automatic bit entries_follow(input logic [DEPTH-1:0] live, input logic [DEPTH-1:0] wrap,
+                                        input int head, input int tail);
+    int seq;
+    entries_follow = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      seq = seq_of_idx(i, head);
+      if (live[i] != (seq < tail)) entries_follow = 1'b0;
+      if ((seq < tail) && (ptr_of(seq) != {wrap[i], IDX_W'(i)})) entries_follow = 1'b0;
+    end
+  endfunction
+
+  a_full_shadow :
+  assert property (@(posedge clk) disable iff (rst) full_reg == (tail_seq - head_seq == DEPTH))
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_live_shadow :
+  assert property (@(posedge clk) disable iff (rst)
+      entries_follow(live_reg, wrap_reg, head_seq, tail_seq))
+  else br_sva_pkg::fail($sformatf("%m"));
+
   a_commit_shadow :
   assert property (@(posedge clk) disable iff (rst) commit_ptr == ptr_of(head_seq))
   else br_sva_pkg::fail($sformatf("%m"));
@@ -486,7 +507,7 @@ module br_ftq_checker #(
   // would check the reset cycle itself. The reset is sampled with the other
   // terms instead.
   a_commit_live :
-  assert property (@(posedge clk) (!rst && commit_held) |-> commit_now)
+  assert property (@(posedge clk) (!rst && s_commit_valid) |-> commit_now)
   else br_sva_pkg::fail($sformatf("%m"));
   a_commit_fetched :
   assert property (@(posedge clk) disable iff (rst) !rst && s_commit_valid |-> (port_commit_seq < fetch_seq))
@@ -601,6 +622,12 @@ module br_ftq_checker #(
   cover property (@(posedge clk) disable iff (rst) commit_now && (commit_seq_now != head_seq));
   c_bypass_fetch :
   cover property (@(posedge clk) disable iff (rst) fetch_adv && !fetch_valid && enq_valid && enq_ready);
+  // An override whose new path enqueues its first block in the next cycle,
+  // so that block's P0 ran in the squash cycle
+  c_override_new_block :
+  cover property (@(posedge clk) disable iff (rst)
+      sq_valid && (sq_src == `BR_SQSRC_OVERRIDE) ##1 enq_valid && enq_ready &&
+      (tail_ptr == ptr_of(seq_of_idx(int'($past(sq_ptr[IDX_W-1:0])), head_seq) + 1)));
 
 endmodule
 

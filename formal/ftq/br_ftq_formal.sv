@@ -4,8 +4,6 @@
 // Registers inside the queue that the reference follows
 `define FTQ_PD_VALID dut.pd_valid_reg
 `define FTQ_PD_PTR dut.pd_ptr_reg
-`define FTQ_COMMIT_VALID dut.commit_req_valid
-`define FTQ_COMMIT_FTQ dut.commit_req_ftq
 
 module br_ftq_formal #(
     parameter DEPTH = 4
@@ -288,9 +286,8 @@ module br_ftq_formal #(
     if (fetch_adv && ((fetched_reg < occupancy_reg) || enqueue)) fetched_step = fetched_reg + 1'b1;
     occupancy_cut = squash ? keep : occupancy_reg + PTR_W'(enqueue);
     fetched_cut = (squash && (fetched_step > keep)) ? keep : fetched_step;
-    // The commit request is taken from the queue's port register
-    commit_position = position_of(`FTQ_COMMIT_FTQ, head_reg);
-    commit_live = `FTQ_COMMIT_VALID && (`FTQ_COMMIT_FTQ < IDX_W'(DEPTH)) &&
+    commit_position = position_of(s_commit_ftq, head_reg);
+    commit_live = s_commit_valid && (s_commit_ftq < IDX_W'(DEPTH)) &&
         (commit_position < (squash ? keep : occupancy_reg));
     port_commit_position = position_of(s_commit_ftq, head_reg);
     released = commit_live ? commit_position + 1'b1 : '0;
@@ -351,6 +348,11 @@ module br_ftq_formal #(
       assert (tail_ptr == pointer_at(occupancy_reg, head_reg, head_wrap_reg));
       assert ({1'b0, count} == occupancy_reg);
       assert (occupancy_reg <= DEPTH_POS);
+      assert (dut.full_reg == (occupancy_reg == DEPTH_POS));
+      // A held correction names a live block
+      if (`FTQ_PD_VALID)
+        assert ((pd_position < occupancy_reg) &&
+                (pointer_at(pd_position, head_reg, head_wrap_reg) == `FTQ_PD_PTR));
       if (!rst && squash && (keep != '0))
         assert (sq_ptr == pointer_at(keep - 1'b1, head_reg, head_wrap_reg));
 
@@ -394,6 +396,11 @@ module br_ftq_formal #(
         slot_position = position_of(IDX_W'(slot), head_reg);
         if (!init_reg && (slot_position < occupancy_reg))
           assert (dut.u_store.start_reg[slot][TAG_W:1] == head_tag_reg + TAG_W'(slot_position));
+        // The queue's own liveness and wrap bits agree with the reference
+        if (!init_reg) assert (dut.live_reg[slot] == (slot_position < occupancy_reg));
+        if (!init_reg && (slot_position < occupancy_reg))
+          assert ({dut.wrap_reg[slot], IDX_W'(slot)} ==
+                  pointer_at(slot_position, head_reg, head_wrap_reg));
       end
     end
   endgenerate

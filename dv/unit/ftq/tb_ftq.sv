@@ -253,23 +253,13 @@ module tb_ftq;
   logic   [       VA_W-1:0] model_tr_target;
   logic                     model_tr_mispred;
 
-  // Predecode correction and commit request held for a cycle, as the queue
-  // registers them
+  // Predecode correction held for a cycle, as the queue registers it
   bit                       held_pd_valid;
   int                       held_pd_seq;
   logic   [      PTR_W-1:0] held_pd_ptr;
   logic   [  `BR_REL_W-1:0] held_pd_rel;
   logic   [  `BR_REL_W-1:0] held_pd_end_rel;
   logic   [       VA_W-1:0] held_pd_target;
-  bit                       held_commit_valid;
-  logic   [      IDX_W-1:0] held_commit_ftq;
-  logic   [  `BR_OFF_W-1:0] held_commit_offset;
-  logic                     held_commit_br_valid;
-  logic   [  `BR_BRT_W-1:0] held_commit_type;
-  logic                     held_commit_rvc;
-  logic                     held_commit_taken;
-  logic   [       VA_W-1:0] held_commit_target;
-  logic                     held_commit_mispred;
 
   int                       passed = 0;
   int                       failed = 0;
@@ -373,7 +363,6 @@ module tb_ftq;
     model_fault = `BR_FAULT_NONE;
     model_tr_valid = 0;
     held_pd_valid = 0;
-    held_commit_valid = 0;
   endtask
 
   function automatic int walk(input int seq, input bit adv, input bit enq, input bit squash,
@@ -551,21 +540,21 @@ module tb_ftq;
       end
 
       // Commit, releasing any older block that never commits
-      commit_seq = seq_of_idx(int'(held_commit_ftq));
-      commit = held_commit_valid && (int'(held_commit_ftq) < DEPTH) &&
+      commit_seq = seq_of_idx(int'(s_commit_ftq));
+      commit = s_commit_valid && (int'(s_commit_ftq) < DEPTH) &&
           commit_seq < (squash ? keep_end : model_tail);
-      if (held_commit_valid) check(commit, "commit names a live block");
+      if (s_commit_valid) check(commit, "commit names a live block");
       model_tr_valid = commit;
       if (commit) begin
         if (commit_seq != model_head) skip_count++;
         model_tr_entry = model_entry[commit_seq%DEPTH];
-        model_tr_off = held_commit_offset;
-        model_tr_br_valid = held_commit_br_valid;
-        model_tr_type = held_commit_type;
-        model_tr_rvc = held_commit_rvc;
-        model_tr_taken = held_commit_taken;
-        model_tr_target = held_commit_target;
-        model_tr_mispred = held_commit_mispred;
+        model_tr_off = s_commit_offset;
+        model_tr_br_valid = s_commit_br_valid;
+        model_tr_type = s_commit_type;
+        model_tr_rvc = s_commit_rvc;
+        model_tr_taken = s_commit_taken;
+        model_tr_target = s_commit_target;
+        model_tr_mispred = s_commit_mispred;
       end
 
       // The correction on the port is held unless this squash removes its
@@ -586,15 +575,6 @@ module tb_ftq;
         held_pd_end_rel = pd_end_rel;
         held_pd_target = pd_target;
       end
-      held_commit_valid = s_commit_valid;
-      held_commit_ftq = s_commit_ftq;
-      held_commit_offset = s_commit_offset;
-      held_commit_br_valid = s_commit_br_valid;
-      held_commit_type = s_commit_type;
-      held_commit_rvc = s_commit_rvc;
-      held_commit_taken = s_commit_taken;
-      held_commit_target = s_commit_target;
-      held_commit_mispred = s_commit_mispred;
       head_next = commit ? commit_seq + 1 : model_head;
 
       // Probe result for a live block
@@ -614,8 +594,9 @@ module tb_ftq;
         e.target = enq_target;
         e.brk = enq_taken;
         e.meta = enq_meta;
-        e.present = 1'b0;
-        e.uncovered = enq_start;
+        // A probe result for the block being enqueued goes in with it
+        e.present = pr_valid && (pr_ptr == ptr_of(model_tail)) && pr_present;
+        e.uncovered = (pr_valid && (pr_ptr == ptr_of(model_tail))) ? pr_uncovered_pc : enq_start;
         e.fault = model_fault;
         e.not_branch = 1'b0;
         model_entry[model_tail%DEPTH] = e;
@@ -740,8 +721,7 @@ module tb_ftq;
     idle_inputs();
   endtask
 
-  // The queue takes a commit a cycle after the port, so the task counts the
-  // blocks itself and waits for the last one
+  // Commit of the n oldest blocks, one a cycle
   task automatic commit_oldest(input int n);
     int first;
     first = model_head;
@@ -1089,6 +1069,76 @@ module tb_ftq;
     end
   endtask
 
+  // An override of block N is on the squash bus in the same cycle as the
+  // first P0 of its new path. The P1 block of that cycle is on the old path
+  // and is dropped. The new path's first block is enqueued in the next
+  // cycle at N+1, with the probe result of its P0 lookup, not at the old
+  // tail N+2. Case 1 also has fetch and probe waiting at the tail.
+  task automatic test_override_new_path();
+    int n;
+    logic [VA_W-1:0] new_start;
+    $display("override with the new path's P0 in the squash cycle");
+    do_reset(2);
+    for (int k = 0; k < 2; k++) begin
+      enqueue(2);
+      if (k == 1) advance_fetch(model_tail - model_fetch);
+      n = model_tail;
+      for (int i = 0; i < 2; i++) begin
+        idle_inputs();
+        enq_valid = 1'b1;
+        set_block(model_tail);
+        fetch_adv = (k == 1);
+        probe_adv = (k == 1) && (model_probe == model_tail);
+        step();
+      end
+
+      // Squash cycle: override of N, old-path block in P1
+      idle_inputs();
+      ov_valid = 1'b1;
+      ov_ptr = ptr_of(n);
+      ov_taken = 1'b1;
+      ov_target = 48'h0000_0000_9000 + 48'(k * 64);
+      enq_valid = 1'b1;
+      set_block(n + 2);
+      #1;
+      check(sq_valid && sq_src == `BR_SQSRC_OVERRIDE && sq_ptr == ptr_of(n),
+            "override on the bus in its P0 cycle");
+      check(tail_ptr == ptr_of(n + 2), "old tail before the squash");
+      step();
+
+      // Next cycle: P1 of the new path's first block, probed in its P0
+      idle_inputs();
+      check(tail_ptr == ptr_of(n + 1), "new path starts at N+1");
+      new_start = 48'h0000_0000_9000 + 48'(k * 64);
+      enq_valid = 1'b1;
+      set_block(n + 1);
+      enq_start = new_start;
+      pr_valid = 1'b1;
+      pr_ptr = ptr_of(n + 1);
+      pr_present = 1'b1;
+      pr_uncovered_pc = new_start + 48'h20;
+      if (k == 1) begin
+        fetch_adv = 1'b0;
+        probe_adv = 1'b1;
+        check(fetch_ptr == ptr_of(n + 1) && !fetch_valid, "fetch waits at N+1");
+        check(probe_ptr == ptr_of(n + 1), "probe waits at N+1");
+      end
+      step();
+      idle_inputs();
+      check(tail_ptr == ptr_of(n + 2), "new block enqueued at N+1");
+      if (k == 1) begin
+        check(fetch_valid && fetch_ptr == ptr_of(n + 1), "fetch sees the new block");
+        check(fetch_start == new_start && fetch_present && fetch_uncovered == new_start + 48'h20,
+              "new block with its P0 probe result");
+        check(probe_ptr == ptr_of(n + 2), "probe stepped over the new block");
+        fetch_adv = 1'b1;
+        step();
+        idle_inputs();
+      end
+      drain();
+    end
+  endtask
+
   task automatic test_same_index();
     int flags;
     $display("redirect and commit of one index");
@@ -1224,8 +1274,8 @@ module tb_ftq;
       // predecode correction. The held correction squashes in this cycle
       // unless the redirect is older.
       low = model_head;
-      if (held_commit_valid && seq_of_idx(int'(held_commit_ftq)) > low)
-        low = seq_of_idx(int'(held_commit_ftq));
+      if (s_commit_valid && seq_of_idx(int'(s_commit_ftq)) > low)
+        low = seq_of_idx(int'(s_commit_ftq));
       if (held_pd_valid && held_pd_seq >= model_head && held_pd_seq < model_tail) begin
         keep_end = held_pd_seq + 1;
         squash = 1'b1;
@@ -1292,7 +1342,7 @@ module tb_ftq;
       if (limit > keep_end) limit = keep_end;
       if (s_redirect_valid && limit > keep_end - 1) limit = keep_end - 1;
       if (limit > pd_keep) limit = pd_keep;
-      low = held_commit_valid ? seq_of_idx(int'(held_commit_ftq)) + 1 : model_head;
+      low = s_commit_valid ? seq_of_idx(int'(s_commit_ftq)) + 1 : model_head;
       if (limit > low && $urandom % 100 < 35) begin
         seq = low + (($urandom % 4 == 0) ? $urandom % (limit - low) : 0);
         s_commit_valid = 1'b1;
@@ -1338,6 +1388,7 @@ module tb_ftq;
     test_fused_call();
     test_fused_call_pair();
     test_override();
+    test_override_new_path();
     test_probe_results();
     test_commit_skip();
     test_stale_requests();
