@@ -320,6 +320,7 @@ Features
      - The prefetch walk is never offered, and its lookup walks again under
        the new ASID; a_cancel_at_raise_prefetch, and the L2 TLB model's ASID
        check at the top level
+     - written
    * - An override on the squash bus in the same cycle as its new path's
        first P0 (R5-3), with the fetch and probe pointers waiting at the
        tail or not
