@@ -169,6 +169,7 @@ module br_icache #(
 
   wire                         fill_pending;
   wire                         fill_req;
+  wire                         fill_poisoned;
   wire [      `BR_LADDR_W-1:0] fill_line;
   wire [       `BR_LINE_W-1:0] fill_data;
   wire                         fill_force;
@@ -183,6 +184,7 @@ module br_icache #(
   wire                         drop_valid;
   wire [      `BR_LADDR_W-1:0] drop_line;
   wire                         drop_err;
+  wire                         release_valid;
   wire                         retire_any;
   wire                         retire_mine;
   wire                         fill_mine;
@@ -318,10 +320,10 @@ module br_icache #(
     else if (replay) f3_fault_reg <= f2_err_fault;
   end
 
-  // Parked request. A miss waits until an MSHR of one of its lines retires,
-  // or any MSHR when none was free for it, and then looks up again. A
-  // retirement in the cycle of the miss itself counts.
-  assign retire_any  = fill_go || drop_valid;
+  // Parked request. A miss waits until the fill or drop of one of its lines,
+  // or until any MSHR frees when none was free for it, and then looks up
+  // again. A retirement in the cycle of the miss itself counts.
+  assign retire_any  = fill_go || drop_valid || release_valid;
   assign fill_mine   = (fill_line == req_line0) || (req_two_reg && (fill_line == req_line1));
   assign drop_mine   = (drop_line == req_line0) || (req_two_reg && (drop_line == req_line1));
   assign retire_mine = (fill_go && fill_mine) || (drop_valid && drop_mine);
@@ -420,39 +422,42 @@ module br_icache #(
   assign fill_go = fill_req && !replay && (fill_force || !f1_valid);
   assign fill_set = fill_line[`BR_IC_SET_W-1:0];
 
-  // A probe or fence.i in the fill cycle is ordered after the fill
-  assign fill_set_valid = !fencei_fire && !(probe_fire && (probe_pa == fill_line));
+  // A probe or fence.i in the fill cycle is ordered after the fill, and a
+  // poisoned line is written invalid
+  assign fill_set_valid = !fill_poisoned && !fencei_fire && !(probe_fire && (probe_pa == fill_line));
 
   always @(posedge clk) begin
     if (rst || fill_go || !fill_pending) fill_wait_reg <= {WAIT_W{1'b0}};
     else if (fill_wait_reg != FILL_WAIT_LIMIT) fill_wait_reg <= fill_wait_reg + 1'b1;
   end
 
-  // Prefetch, in two stages. The first checks the line against the tags and
-  // the MSHRs. A line that is filled in that cycle is not in the tags yet but
-  // is still held by its MSHR, so it is dropped. The second allocates, and
-  // the MSHR file refuses a line that an entry took in the meantime. A line
-  // whose set has no way left waits in the second stage. The port's ready is
+  // Prefetch, in two stages. The first checks the line against the tags, the
+  // MSHRs and the fill register. A line that is filled in that cycle is not
+  // in the tags yet but is still in the fill register, so it is dropped. The
+  // second allocates, and the MSHR file refuses a line that an entry or the
+  // fill register took in the meantime. A line whose set has no way left
+  // waits in the second stage, and leaves it when its line is filled. The port's ready is
   // a register of its own, loaded from the next state of the stages, the
   // room, the owed miss and a cautious guess at the set limit, so the
   // prefetch queue's pop sees a flop.
-  reg                   pf_check_valid_reg;
-  reg [`BR_LADDR_W-1:0] pf_check_pa_reg;
-  reg                   pf_alloc_valid_reg;
-  reg [`BR_LADDR_W-1:0] pf_alloc_pa_reg;
-  reg                   pf_held;
-  reg                   pf_ready_reg;
-  reg                   pf_check_valid_next;
-  reg                   pf_alloc_valid_next;
-  wire                  pf_alloc_go = pf_alloc_valid_reg && !dm_owed_reg;
-  wire                  pf_alloc_ok = pf_room && !dm_owed_reg && !pf_set_busy;
-  wire                  pf_alloc_free = !pf_alloc_valid_reg || pf_alloc_ok;
-  wire                  pf_check_done = pf_check_valid_reg && pf_alloc_free;
-  wire                  pf_check_keep = pf_check_done && !pf_present && !pf_held;
-  integer               entry;
+  reg                       pf_check_valid_reg;
+  reg     [`BR_LADDR_W-1:0] pf_check_pa_reg;
+  reg                       pf_alloc_valid_reg;
+  reg     [`BR_LADDR_W-1:0] pf_alloc_pa_reg;
+  reg                       pf_held;
+  reg                       pf_ready_reg;
+  reg                       pf_check_valid_next;
+  reg                       pf_alloc_valid_next;
+  wire                      pf_alloc_go = pf_alloc_valid_reg && !dm_owed_reg;
+  wire                      pf_alloc_filled = fill_go && (fill_line == pf_alloc_pa_reg);
+  wire                      pf_alloc_ok = pf_room && !dm_owed_reg && !pf_set_busy;
+  wire                      pf_alloc_free = !pf_alloc_valid_reg || pf_alloc_ok;
+  wire                      pf_check_done = pf_check_valid_reg && pf_alloc_free;
+  wire                      pf_check_keep = pf_check_done && !pf_present && !pf_held;
+  integer                   entry;
 
   always @* begin
-    pf_held = 1'b0;
+    pf_held = fill_req && (fill_line == pf_check_pa_reg);
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
       if (mshr_valid[entry] && (mshr_lines[entry*`BR_LADDR_W+:`BR_LADDR_W] == pf_check_pa_reg))
         pf_held = 1'b1;
@@ -472,6 +477,7 @@ module br_icache #(
   always @* begin
     if (rst) pf_alloc_valid_next = 1'b0;
     else if (pf_alloc_free) pf_alloc_valid_next = pf_check_keep;
+    else if (pf_alloc_filled) pf_alloc_valid_next = 1'b0;
     else pf_alloc_valid_next = pf_alloc_valid_reg;
   end
 
@@ -492,10 +498,10 @@ module br_icache #(
   end
 
   // Probe and fence.i
-  assign probe_ready = !rst;
-  assign probe_fire = probe_valid && probe_ready;
+  assign probe_ready  = !rst;
+  assign probe_fire   = probe_valid && probe_ready;
   assign fencei_ready = !rst;
-  assign fencei_fire = fencei_valid && fencei_ready;
+  assign fencei_fire  = fencei_valid && fencei_ready;
 
   // A lookup in the probe cycle reads its data in the next cycle and a
   // replay one cycle after that, so the acknowledgement comes two cycles on.
@@ -603,7 +609,6 @@ module br_icache #(
       .pf_line         (pf_alloc_pa_reg),
       .pf_room         (pf_room),
       .pf_room_next    (pf_room_next),
-      .dm_next_set     (f1_set0),
       .pf_advance      (pf_check_keep),
       .pf_next_set     (pf_check_pa_reg[`BR_IC_SET_W-1:0]),
       .pf_set_busy     (pf_set_busy),
@@ -616,10 +621,12 @@ module br_icache #(
       .victim_way      (victim_way),
       .fill_pending    (fill_pending),
       .fill_req        (fill_req),
+      .fill_poisoned   (fill_poisoned),
       .fill_way        (fill_way),
       .fill_line       (fill_line),
       .fill_data       (fill_data),
       .fill_ack        (fill_go),
+      .release_valid   (release_valid),
       .drop_valid      (drop_valid),
       .drop_line       (drop_line),
       .drop_err        (drop_err),

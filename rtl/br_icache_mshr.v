@@ -1,17 +1,14 @@
 `include "br_defs.vh"
 
-// Miss status holding registers and the AXI read master of the instruction
-// cache. Entry i owns AXI ID i and sends its read in the cycle it allocates,
-// when no older read is waiting. It collects the two beats of its line and
-// then either offers the line for a fill or, when poisoned or failed, retires
-// on its own. The fill's victim way is chosen in the cycle after the first
-// beat, away from the ways that other lines in flight to that set have
-// taken. At most as many lines as a set has ways are in flight to one set,
-// so a way is always left. A line enters the fill stage as its last beat
-// arrives, or later when the stage is busy, and the entry frees with the fill
-// write. Up to two demand misses and one prefetch allocate per cycle, demand
-// first, and each of them first checks that no entry already holds its line
-// and that its set has room.
+// Miss status holding registers, the fill register and the AXI read master
+// of the instruction cache. Entry i owns AXI ID i. Its read goes into the
+// read address register in the cycle it allocates, when no older read is
+// waiting, and its line moves into the fill register with the second beat,
+// which frees the entry and its ID. A poisoned or failed line retires from
+// its entry instead. The fill register counts as a line in flight until its
+// write: misses match it, probes and fence.i poison it, and its set and way
+// stay taken. Up to two demand misses and one prefetch allocate per cycle,
+// demand first, each into a free entry, never into a line already held.
 module br_icache_mshr #(
     parameter MSHRS = `BR_IC_MSHRS,
     parameter RESET_QUIET = 128,
@@ -35,8 +32,7 @@ module br_icache_mshr #(
     output wire                   pf_room,
     output wire                   pf_room_next,
 
-    // Set occupancy for the next cycle's misses
-    input  wire [`BR_IC_SET_W-1:0] dm_next_set,
+    // Set occupancy for the next prefetch
     input  wire                    pf_advance,
     input  wire [`BR_IC_SET_W-1:0] pf_next_set,
     output wire                    pf_set_busy,
@@ -52,13 +48,17 @@ module br_icache_mshr #(
     output reg  [ `BR_IC_WAYS-1:0] victim_mask,
     input  wire [`BR_IC_WAY_W-1:0] victim_way,
 
-    // Completed line for the arrays
+    // Fill register
     output wire                    fill_pending,
     output wire                    fill_req,
+    output wire                    fill_poisoned,
     output wire [`BR_IC_WAY_W-1:0] fill_way,
     output wire [ `BR_LADDR_W-1:0] fill_line,
-    output reg  [  `BR_LINE_W-1:0] fill_data,
+    output wire [  `BR_LINE_W-1:0] fill_data,
     input  wire                    fill_ack,
+
+    // An entry freed into the fill register
+    output wire release_valid,
 
     // Retirement without a fill
     output wire                   drop_valid,
@@ -104,17 +104,20 @@ module br_icache_mshr #(
   wire [MSHRS*`BR_LADDR_W-1:0] lines;
   wire [MSHRS*`BR_LINE_W-1:0] datas;
 
-  reg [MSHRS-1:0] stage_reg;
-  reg [`BR_LADDR_W-1:0] stage_line_reg;
+  reg fill_valid_reg;
+  reg fill_poison_reg;
+  reg [`BR_LADDR_W-1:0] fill_line_reg;
   reg [`BR_IC_WAY_W-1:0] fill_way_reg;
+  reg [`BR_LINE_W-1:0] fill_data_reg;
   reg [MSHRS-1:0] victim_req_reg;
   reg [`BR_IC_SET_W-1:0] victim_set_reg;
   reg [`BR_IC_WAY_W-1:0] stage_way;
-  reg ar_hold_reg;
+  reg ar_valid_reg;
   reg [`BR_AXI_ID_W-1:0] ar_id_reg;
   reg [`BR_PA_W-1:0] ar_addr_reg;
   reg [QUIET_W-1:0] quiet_reg;
   reg room_reg;
+  reg [MSHRS-1:0] entry_full_reg;
 
   wire [MSHRS-1:0] free;
   wire [MSHRS-1:0] free_first;
@@ -126,20 +129,23 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] dm1_match;
   wire [MSHRS-1:0] pf_match;
   wire [MSHRS-1:0] probe_match;
+  wire dm0_held;
+  wire dm1_held;
+  wire pf_held;
+  wire fill_probed;
   wire [MSHRS-1:0] stay;
   wire [MSHRS-1:0] entry_full;
   wire [MSHRS-1:0] entry_near;
-  wire [MSHRS-1:0] dm0_next_match;
-  wire [MSHRS-1:0] dm1_next_match;
+  wire [MSHRS-1:0] dm0_set_match;
+  wire [MSHRS-1:0] dm1_set_match;
   wire [MSHRS-1:0] pf_hold_match;
   wire [MSHRS-1:0] pf_next_match;
   wire [`BR_IC_SET_W-1:0] dm0_set;
   wire [`BR_IC_SET_W-1:0] dm1_set;
   wire [`BR_IC_SET_W-1:0] pf_set;
+  wire [`BR_IC_SET_W-1:0] fill_set;
   wire pf_full_next;
   wire pf_near_next;
-  reg dm0_full_reg;
-  reg dm1_full_reg;
   reg pf_full_reg;
   reg pf_near_reg;
   wire dm0_set_full;
@@ -157,7 +163,8 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] ar_pick;
   wire [MSHRS-1:0] ar_sel;
   wire ar_waiting;
-  wire ar_direct;
+  wire ar_free;
+  wire ar_new;
   wire ar_load;
   wire [`BR_LADDR_W-1:0] new_line;
   wire new_half;
@@ -172,8 +179,9 @@ module br_icache_mshr #(
   wire [MSHRS-1:0] fill_sel;
   wire [MSHRS-1:0] arrive_cand;
   wire [MSHRS-1:0] stage_pick;
-  wire stage_live;
-  wire stage_load;
+  wire [MSHRS-1:0] source_sel;
+  wire fill_load;
+  wire fill_from_beat;
   wire [MSHRS-1:0] drop_cand;
   wire [MSHRS-1:0] drop_sel;
   reg [`BR_LADDR_W-1:0] fill_line_mux;
@@ -181,6 +189,9 @@ module br_icache_mshr #(
   reg [`BR_LADDR_W-1:0] arrive_line;
   reg [`BR_LADDR_W-1:0] drop_line_mux;
   reg [`BR_LADDR_W-1:0] ar_line;
+  reg [`BR_LINE_W-1:0] source_data;
+  reg source_half;
+  reg [`BR_LINE_W-1:0] fill_data_next;
 
   integer entry;
 
@@ -191,13 +202,13 @@ module br_icache_mshr #(
     end
   endfunction
 
-  // Entries and the three misses of a cycle
+  // Entries, the fill register and the three misses of a cycle
   function [COUNT_W-1:0] count_ones;
-    input [MSHRS+2:0] bits;
+    input [MSHRS+3:0] bits;
     integer i;
     begin
       count_ones = {COUNT_W{1'b0}};
-      for (i = 0; i < MSHRS + 3; i = i + 1) begin
+      for (i = 0; i < MSHRS + 4; i = i + 1) begin
         count_ones = count_ones + {{(COUNT_W - 1) {1'b0}}, bits[i]};
       end
     end
@@ -214,7 +225,7 @@ module br_icache_mshr #(
     end
   endfunction
 
-  // Line matches
+  // Line matches, the fill register included
   genvar idx;
   generate
     for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_match
@@ -225,27 +236,33 @@ module br_icache_mshr #(
     end
   endgenerate
 
+  assign dm0_held = (|dm0_match) || (fill_valid_reg && (fill_line_reg == dm0_line));
+  assign dm1_held = (|dm1_match) || (fill_valid_reg && (fill_line_reg == dm1_line));
+  assign pf_held = (|pf_match) || (fill_valid_reg && (fill_line_reg == pf_line));
+  assign fill_probed = probe_valid && (fill_line_reg == probe_line);
+
   // Set occupancy, judged a cycle ahead. For the set of every entry we count
-  // the entries that stay and every miss that may allocate in this cycle,
-  // which is never less than the lines in flight to that set in the next
-  // cycle. An entry that retires with its fill write counts as staying,
-  // because the fill's cycle depends on the demand port, which arrives late.
-  // A set with fewer than five entries never counts 8, so the late set of
-  // the lookup in F1 is only compared with the entries' own sets, and the
-  // demand misses in F2 read a register. The prefetch flags are for the line
-  // that the allocation stage holds next. A demand miss counts against a
-  // prefetch of the same cycle whether or not it allocates.
+  // the entries that stay, the fill register and every miss that may
+  // allocate in this cycle, which is never less than the lines in flight to
+  // that set in the next cycle. The fill register counts until it is gone,
+  // because its write depends on the demand port, which arrives late. A set
+  // with fewer than four entries never counts 8, so a full set always has an
+  // entry to carry its flag. The demand misses of the next cycle compare
+  // their sets with the flagged entries, whose lines cannot change in
+  // between. The prefetch flags are for the line that the allocation stage
+  // holds next. A demand miss counts against a prefetch of the same cycle
+  // whether or not it allocates.
   assign stay = valid & ~drop_sel;
   assign dm0_set = dm0_line[`BR_IC_SET_W-1:0];
   assign dm1_set = dm1_line[`BR_IC_SET_W-1:0];
   assign pf_set = pf_line[`BR_IC_SET_W-1:0];
+  assign fill_set = fill_line_reg[`BR_IC_SET_W-1:0];
 
   generate
     for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_set_count
       wire [`BR_IC_SET_W-1:0] entry_set = lines[idx*`BR_LADDR_W+:`BR_IC_SET_W];
-      wire [`BR_IC_SET_W-1:0] entry_prev_set = entry_set - 1'b1;
       wire [MSHRS-1:0] same_set;
-      wire [2:0] arrive;
+      wire [3:0] arrive;
       wire [COUNT_W-1:0] count;
       genvar other;
 
@@ -255,6 +272,7 @@ module br_icache_mshr #(
       end
 
       assign arrive = {
+        fill_valid_reg && (fill_set == entry_set),
         dm0_valid && (dm0_set == entry_set),
         dm1_valid && (dm1_set == entry_set),
         pf_valid && (pf_set == entry_set)
@@ -263,8 +281,8 @@ module br_icache_mshr #(
       assign entry_full[idx] = stay[idx] && (count >= SET_LIMIT);
       assign entry_near[idx] = stay[idx] && (count >= SET_LIMIT - 1'b1);
 
-      assign dm0_next_match[idx] = (entry_set == dm_next_set);
-      assign dm1_next_match[idx] = (entry_prev_set == dm_next_set);
+      assign dm0_set_match[idx] = (entry_set == dm0_set);
+      assign dm1_set_match[idx] = (entry_set == dm1_set);
       assign pf_hold_match[idx] = (entry_set == pf_set);
       assign pf_next_match[idx] = (entry_set == pf_next_set);
     end
@@ -275,20 +293,18 @@ module br_icache_mshr #(
 
   always @(posedge clk) begin
     if (rst) begin
-      dm0_full_reg <= 1'b0;
-      dm1_full_reg <= 1'b0;
-      pf_full_reg  <= 1'b0;
-      pf_near_reg  <= 1'b0;
+      entry_full_reg <= {MSHRS{1'b0}};
+      pf_full_reg <= 1'b0;
+      pf_near_reg <= 1'b0;
     end else begin
-      dm0_full_reg <= |(entry_full & dm0_next_match);
-      dm1_full_reg <= |(entry_full & dm1_next_match);
-      pf_full_reg  <= pf_full_next;
-      pf_near_reg  <= pf_near_next;
+      entry_full_reg <= entry_full;
+      pf_full_reg <= pf_full_next;
+      pf_near_reg <= pf_near_next;
     end
   end
 
-  assign dm0_set_full = dm0_full_reg;
-  assign dm1_set_full = dm1_full_reg;
+  assign dm0_set_full = |(entry_full_reg & dm0_set_match);
+  assign dm1_set_full = |(entry_full_reg & dm1_set_match);
   assign pf_set_busy = pf_full_reg ||
       (pf_near_reg && ((dm0_valid && (dm0_set == pf_set)) || (dm1_valid && (dm1_set == pf_set))));
 
@@ -314,16 +330,16 @@ module br_icache_mshr #(
     end
   end
 
-  assign dm0_take = dm0_valid && !(|dm0_match) && free_any && !dm0_set_full;
+  assign dm0_take = dm0_valid && !dm0_held && free_any && !dm0_set_full;
   assign dm0_slot = free_first;
-  assign dm1_take = dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) &&
+  assign dm1_take = dm1_valid && !dm1_held && !(dm0_valid && (dm1_line == dm0_line)) &&
       !dm1_set_full && (dm0_take ? free_two : free_any);
   assign dm1_slot = dm0_take ? free_second : free_first;
-  assign dm_no_room = (dm0_valid && !(|dm0_match) && !dm0_take) ||
-      (dm1_valid && !(|dm1_match) && !(dm0_valid && (dm1_line == dm0_line)) && !dm1_take);
+  assign dm_no_room = (dm0_valid && !dm0_held && !dm0_take) ||
+      (dm1_valid && !dm1_held && !(dm0_valid && (dm1_line == dm0_line)) && !dm1_take);
   assign pf_slot = (dm0_take && dm1_take) ? free_third :
       (dm0_take || dm1_take) ? free_second : free_first;
-  assign pf_take = pf_valid && !(|pf_match) && !(dm0_valid && (pf_line == dm0_line)) &&
+  assign pf_take = pf_valid && !pf_held && !(dm0_valid && (pf_line == dm0_line)) &&
       !(dm1_valid && (pf_line == dm1_line)) && !pf_set_busy &&
       ((dm0_take && dm1_take) ? (|free_third) : (dm0_take || dm1_take) ? free_two : free_any);
 
@@ -345,11 +361,10 @@ module br_icache_mshr #(
 
   assign pf_room = room_reg;
 
-  // Read address channel. With no older read waiting, the first requester
-  // of this cycle offers its read directly, which always allocates the
-  // lowest free entry. Every other read goes out from the hold registers: a
-  // direct read that was not taken, or the oldest entry still to send, loaded
-  // as the registers free up.
+  // Read address register. With no older read waiting, it takes the first
+  // requester of this cycle, which always allocates the lowest free entry.
+  // Otherwise it takes the lowest entry still to send. An entry counts as
+  // sent once its read is in the register.
   assign quiet_done = (quiet_reg == RESET_QUIET);
   assign new_line = dm0_valid ? dm0_line : dm1_valid ? dm1_line : pf_line;
   assign new_half = dm0_valid ? dm0_half : dm1_valid ? dm1_half : 1'b0;
@@ -357,9 +372,10 @@ module br_icache_mshr #(
   assign ar_pending = valid & ~sent;
   assign ar_waiting = |ar_pending;
   assign ar_pick = lowest(ar_pending);
-  assign ar_direct = quiet_done && !ar_hold_reg && !ar_waiting && new_take;
-  assign ar_load = quiet_done && ar_waiting && (!ar_hold_reg || axi_arready);
-  assign ar_sel = ar_direct ? free_first : ar_load ? ar_pick : {MSHRS{1'b0}};
+  assign ar_free = !ar_valid_reg || axi_arready;
+  assign ar_load = quiet_done && ar_free && ar_waiting;
+  assign ar_new = quiet_done && ar_free && !ar_waiting && new_take;
+  assign ar_sel = ar_load ? ar_pick : ar_new ? free_first : {MSHRS{1'b0}};
 
   // We issue no read for RESET_QUIET cycles after reset, so that replies to
   // reads from before the reset drain before their IDs are used again. The
@@ -370,25 +386,23 @@ module br_icache_mshr #(
   end
 
   always @(posedge clk) begin
-    if (rst) ar_hold_reg <= 1'b0;
-    else if (ar_direct) ar_hold_reg <= !axi_arready;
-    else if (ar_load) ar_hold_reg <= 1'b1;
-    else if (axi_arready) ar_hold_reg <= 1'b0;
+    if (rst) ar_valid_reg <= 1'b0;
+    else if (ar_free) ar_valid_reg <= ar_load || ar_new;
   end
 
-  // The hold registers load whenever they may change, picked by registers
-  // alone, so the allocation decision reaches only their valid bit
+  // ID and address load whenever the register may change, picked by
+  // registers alone, so the allocation decision reaches only the valid bit
   always @(posedge clk) begin
-    if (!ar_hold_reg || axi_arready) begin
+    if (ar_free) begin
       ar_id_reg <= ar_waiting ? encode(ar_pick) : encode(free_first);
       ar_addr_reg <= ar_waiting ? {ar_line, |(ar_pick & half), {OFFSET_W{1'b0}}} :
           {new_line, new_half, {OFFSET_W{1'b0}}};
     end
   end
 
-  assign axi_arvalid = (ar_hold_reg || ar_direct) && !rst;
-  assign axi_arid = ar_hold_reg ? ar_id_reg : encode(free_first);
-  assign axi_araddr = ar_hold_reg ? ar_addr_reg : {new_line, new_half, {OFFSET_W{1'b0}}};
+  assign axi_arvalid = ar_valid_reg && !rst;
+  assign axi_arid = ar_id_reg;
+  assign axi_araddr = ar_addr_reg;
   assign axi_arlen = 8'd1;
   assign axi_arsize = `BR_AXI_SIZE_32B;
   assign axi_arburst = `BR_AXI_BURST_WRAP;
@@ -405,16 +419,20 @@ module br_icache_mshr #(
     end
   endgenerate
 
-  // Completion. The staged entry is offered until it fills, or leaves the
-  // stage when a probe or fence.i poisons it and then retires as a drop.
+  // Completion. An empty fill register takes the oldest waiting line, else
+  // the line whose second beat arrives, and its entry frees in that cycle. A
+  // line that cannot enter waits in its entry. Poisoned and failed lines
+  // retire from their entries as drops.
   assign fill_cand = valid & done & ~poisoned & ~err;
   assign fill_sel = lowest(fill_cand);
-  assign arrive_cand = beat_hit & ~poisoned & ~err & {MSHRS{axi_rlast}};
+  assign arrive_cand = beat_hit & beat_seen & ~poisoned & ~err & {MSHRS{axi_rlast && !beat_error}};
   assign stage_pick = (|fill_cand) ? fill_sel : arrive_cand;
-  assign stage_live = |(stage_reg & valid & ~poisoned & ~err);
-  assign fill_pending = |fill_cand;
-  assign stage_load = !stage_live && (|stage_pick);
-  assign fill_req = stage_live;
+  assign fill_load = !fill_valid_reg && (|stage_pick);
+  assign fill_from_beat = !(|fill_cand);
+  assign fill_pending = fill_valid_reg || (|fill_cand);
+  assign fill_req = fill_valid_reg;
+  assign fill_poisoned = fill_poison_reg;
+  assign release_valid = fill_load;
   assign drop_cand = valid & done & (poisoned | err);
   assign drop_sel = lowest(drop_cand);
   assign drop_valid = |drop_cand;
@@ -422,41 +440,73 @@ module br_icache_mshr #(
 
   // The arriving line is selected by the beat's ID alone, so the victim
   // search does not wait for the rest of the beat checks
+  generate
+    for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_source
+      assign source_sel[idx] = fill_from_beat ? (axi_rid == idx) : fill_sel[idx];
+    end
+  endgenerate
+
   always @* begin
     pending_line = {`BR_LADDR_W{1'b0}};
     arrive_line = {`BR_LADDR_W{1'b0}};
-    fill_data = {`BR_LINE_W{1'b0}};
+    source_data = {`BR_LINE_W{1'b0}};
+    source_half = 1'b0;
     drop_line_mux = {`BR_LADDR_W{1'b0}};
     ar_line = {`BR_LADDR_W{1'b0}};
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
       if (fill_sel[entry]) pending_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
       if (axi_rid == entry[`BR_AXI_ID_W-1:0]) arrive_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
-      if (stage_reg[entry]) fill_data = datas[entry*`BR_LINE_W+:`BR_LINE_W];
+      if (source_sel[entry]) begin
+        source_data = datas[entry*`BR_LINE_W+:`BR_LINE_W];
+        source_half = half[entry];
+      end
       if (drop_sel[entry]) drop_line_mux = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
       if (ar_pick[entry]) ar_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
     end
-    fill_line_mux = (|fill_cand) ? pending_line : arrive_line;
+    fill_line_mux = fill_from_beat ? arrive_line : pending_line;
   end
 
-  assign fill_line = stage_line_reg;
+  // The second beat goes into the half that the first beat left
+  always @* begin
+    fill_data_next = source_data;
+    if (fill_from_beat) begin
+      if (source_half) fill_data_next[`BR_WIN_W-1:0] = axi_rdata;
+      else fill_data_next[`BR_LINE_W-1:`BR_WIN_W] = axi_rdata;
+    end
+  end
+
+  assign fill_line = fill_line_reg;
   assign fill_way  = fill_way_reg;
+  assign fill_data = fill_data_reg;
   assign drop_line = drop_line_mux;
 
-  // Fill stage, loaded only while empty
+  // Fill register, loaded only while empty. A probe of its line or fence.i
+  // poisons it, also in the cycle it loads, and a poisoned line is still
+  // written but left invalid.
   always @(posedge clk) begin
-    if (rst) stage_reg <= {MSHRS{1'b0}};
-    else if (!stage_live) stage_reg <= stage_pick;
-    else if (fill_ack) stage_reg <= {MSHRS{1'b0}};
+    if (rst) fill_valid_reg <= 1'b0;
+    else if (fill_load) fill_valid_reg <= 1'b1;
+    else if (fill_ack) fill_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
-    if (stage_load) stage_line_reg <= fill_line_mux;
+    if (rst) fill_poison_reg <= 1'b0;
+    else if (fill_load)
+      fill_poison_reg <= fence_valid || (probe_valid && |(stage_pick & probe_match));
+    else fill_poison_reg <= fill_poison_reg || fence_valid || fill_probed;
+  end
+
+  always @(posedge clk) begin
+    if (fill_load) begin
+      fill_line_reg <= fill_line_mux;
+      fill_data_reg <= fill_data_next;
+    end
   end
 
   // Victim choice from registers: the set of the line whose first beat came
-  // in the last cycle, masked by the ways that other entries have taken in
-  // it. A line whose last beat follows its first at once takes the way as it
-  // is chosen.
+  // in the last cycle, masked by the ways that other lines in flight to it
+  // have taken. A line whose last beat follows its first at once takes the
+  // way as it is chosen.
   always @(posedge clk) begin
     if (rst) victim_req_reg <= {MSHRS{1'b0}};
     else victim_req_reg <= beat_hit & ~beat_seen;
@@ -478,13 +528,16 @@ module br_icache_mshr #(
             ({{(`BR_IC_WAYS - 1) {1'b0}}, 1'b1} << ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W]);
       if (stage_pick[entry]) stage_way = stage_way | ways[entry*`BR_IC_WAY_W+:`BR_IC_WAY_W];
     end
+    if (fill_valid_reg && (fill_set == victim_set_reg))
+      victim_mask = victim_mask | ({{(`BR_IC_WAYS - 1) {1'b0}}, 1'b1} << fill_way_reg);
   end
 
   always @(posedge clk) begin
-    if (stage_load) fill_way_reg <= (|(stage_pick & victim_req_reg)) ? victim_way : stage_way;
+    if (fill_load) fill_way_reg <= (|(stage_pick & victim_req_reg)) ? victim_way : stage_way;
   end
 
-  // Entries
+  // Entries. A free entry keeps its flags clear, so of the entry state only
+  // the valid and sent bits and the line wait for the allocation decision.
   generate
     for (idx = 0; idx < MSHRS; idx = idx + 1) begin : g_entry
       reg valid_reg;
@@ -498,36 +551,32 @@ module br_icache_mshr #(
       reg [`BR_IC_WAY_W-1:0] way_reg;
       reg [`BR_LADDR_W-1:0] line_reg;
       reg [`BR_LINE_W-1:0] data_reg;
-      wire alloc_dm0;
-      wire alloc_dm1;
-      wire alloc_pf;
       wire poison;
       wire beat_half;
 
-      assign alloc_dm0 = dm0_take && dm0_slot[idx];
-      assign alloc_dm1 = dm1_take && dm1_slot[idx];
-      assign alloc_pf = pf_take && pf_slot[idx];
-      assign retire[idx] = (fill_ack && stage_reg[idx]) || drop_sel[idx];
+      assign retire[idx] = (fill_load && stage_pick[idx]) || drop_sel[idx];
       assign poison = (probe_valid && probe_match[idx]) || (fence_valid && valid_reg);
       assign beat_half = half_reg ^ beat_reg;
 
       always @(posedge clk) begin
-        if (rst || retire[idx]) begin
-          valid_reg  <= 1'b0;
-          sent_reg   <= 1'b0;
-          beat_reg   <= 1'b0;
-          done_reg   <= 1'b0;
-          poison_reg <= 1'b0;
-          err_reg    <= 1'b0;
-        end else if (alloc_dm0 || alloc_dm1 || alloc_pf) begin
-          valid_reg  <= 1'b1;
-          sent_reg   <= ar_sel[idx];
+        if (rst) valid_reg <= 1'b0;
+        else if (valid_reg) valid_reg <= !retire[idx];
+        else valid_reg <= alloc[idx];
+      end
+
+      always @(posedge clk) begin
+        if (rst) sent_reg <= 1'b0;
+        else if (!valid_reg) sent_reg <= ar_sel[idx];
+        else if (ar_sel[idx]) sent_reg <= 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (rst || !valid_reg) begin
           beat_reg   <= 1'b0;
           done_reg   <= 1'b0;
           poison_reg <= 1'b0;
           err_reg    <= 1'b0;
         end else begin
-          if (ar_sel[idx]) sent_reg <= 1'b1;
           if (beat_hit[idx]) begin
             beat_reg <= 1'b1;
             if (axi_rlast) done_reg <= 1'b1;
@@ -539,13 +588,13 @@ module br_icache_mshr #(
 
       // Line and data are not reset
       always @(posedge clk) begin
-        if (alloc_dm0) begin
+        if (dm0_take && dm0_slot[idx]) begin
           line_reg <= dm0_line;
           half_reg <= dm0_half;
-        end else if (alloc_dm1) begin
+        end else if (dm1_take && dm1_slot[idx]) begin
           line_reg <= dm1_line;
           half_reg <= dm1_half;
-        end else if (alloc_pf) begin
+        end else if (pf_take && pf_slot[idx]) begin
           line_reg <= pf_line;
           half_reg <= 1'b0;
         end
@@ -560,7 +609,7 @@ module br_icache_mshr #(
 
       // Victim way, held until the entry retires
       always @(posedge clk) begin
-        if (rst || retire[idx] || alloc[idx]) way_valid_reg <= 1'b0;
+        if (rst || retire[idx] || !valid_reg) way_valid_reg <= 1'b0;
         else if (victim_req_reg[idx]) way_valid_reg <= 1'b1;
       end
 

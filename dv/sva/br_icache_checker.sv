@@ -53,7 +53,11 @@ module br_icache_checker #(
     input logic                         replay,
     input logic                         fill_go,
     input logic                         fill_force,
+    input logic                         fill_req,
+    input logic                         fill_poisoned,
+    input logic                         fill_set_valid,
     input logic [      `BR_LADDR_W-1:0] fill_line,
+    input logic [     `BR_IC_WAY_W-1:0] fill_way,
     input logic [            MSHRS-1:0] mshr_valid,
     input logic [            MSHRS-1:0] mshr_poisoned,
     input logic [MSHRS*`BR_LADDR_W-1:0] mshr_lines,
@@ -67,8 +71,6 @@ module br_icache_checker #(
   logic [IDS-1:0] second_beat_reg;
   logic [1:0] pending_reg;
   logic duplicate;
-  logic fill_poisoned;
-  logic fill_held;
   logic ar_fire;
   logic r_fire;
   logic pf_alloc_held;
@@ -79,22 +81,17 @@ module br_icache_checker #(
   assign ar_fire = axi_arvalid && axi_arready;
   assign r_fire  = axi_rvalid && axi_rready;
 
-  // Line ownership
+  // Line ownership, the fill register counting as one more holder
   always_comb begin
     duplicate = 1'b0;
-    fill_poisoned = 1'b0;
-    fill_held = 1'b0;
     for (int i = 0; i < MSHRS; i++) begin
       for (int j = i + 1; j < MSHRS; j++) begin
         if (mshr_valid[i] && mshr_valid[j] &&
             (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == mshr_lines[j*`BR_LADDR_W+:`BR_LADDR_W]))
           duplicate = 1'b1;
       end
-      if (mshr_valid[i] && mshr_poisoned[i] &&
-          (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == fill_line))
-        fill_poisoned = 1'b1;
-      if (mshr_valid[i] && !mshr_poisoned[i] && (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == fill_line))
-        fill_held = 1'b1;
+      if (mshr_valid[i] && fill_req && (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == fill_line))
+        duplicate = 1'b1;
     end
   end
 
@@ -106,6 +103,12 @@ module br_icache_checker #(
     for (int i = 0; i < MSHRS; i++) begin
       int same_set;
       same_set = 0;
+      if (mshr_valid[i] && fill_req &&
+          (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] == fill_line[`BR_IC_SET_W-1:0])) begin
+        same_set++;
+        if (mshr_way_valid[i] && (mshr_ways[i*`BR_IC_WAY_W+:`BR_IC_WAY_W] == fill_way))
+          way_shared = 1'b1;
+      end
       for (int j = 0; j < MSHRS; j++) begin
         if (mshr_valid[i] && mshr_valid[j] && (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] ==
                                                mshr_lines[j*`BR_LADDR_W+:`BR_IC_SET_W])) begin
@@ -121,7 +124,7 @@ module br_icache_checker #(
   end
 
   always_comb begin
-    pf_alloc_held = 1'b0;
+    pf_alloc_held = fill_req && (fill_line == pf_alloc_pa_reg);
     for (int i = 0; i < MSHRS; i++) begin
       if (mshr_valid[i] && (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == pf_alloc_pa_reg))
         pf_alloc_held = 1'b1;
@@ -248,11 +251,15 @@ module br_icache_checker #(
   a_set_not_over :
   assert property (@(posedge clk) disable iff (rst) !set_over)
   else br_sva_pkg::fail($sformatf("%m"));
-  a_fill_not_poisoned :
-  assert property (@(posedge clk) disable iff (rst) fill_go |-> !fill_poisoned)
+  a_fill_poisoned_invalid :
+  assert property (@(posedge clk) disable iff (rst) fill_go && fill_poisoned |-> !fill_set_valid)
   else br_sva_pkg::fail($sformatf("%m"));
   a_fill_held :
-  assert property (@(posedge clk) disable iff (rst) fill_go |-> fill_held)
+  assert property (@(posedge clk) disable iff (rst) fill_go |-> fill_req)
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_fill_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      fill_req && !fill_go |=> fill_req && $stable(fill_line) && $stable(fill_way))
   else br_sva_pkg::fail($sformatf("%m"));
   a_fill_owns_macros :
   assert property (@(posedge clk) disable iff (rst) fill_go |-> !rd_valid)
@@ -277,6 +284,8 @@ module br_icache_checker #(
   cover property (@(posedge clk) disable iff (rst) pf_alloc_go && pf_room && pf_alloc_held);
   c_dm_owed :
   cover property (@(posedge clk) disable iff (rst) dm_owed_reg && pf_alloc_valid_reg);
+  c_fill_poisoned :
+  cover property (@(posedge clk) disable iff (rst) fill_go && fill_poisoned);
   c_probe_and_fill :
   cover property (@(posedge clk) disable iff (rst) probe_valid && probe_ready && fill_go);
   c_replay :

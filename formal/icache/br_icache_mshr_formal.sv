@@ -1,4 +1,4 @@
-// Proof harness for the MSHR file: no two MSHRs hold one line
+// Proof harness for the MSHR file: no two MSHRs, nor an MSHR and the fill register, hold one line
 `include "br_defs.vh"
 
 module br_icache_mshr_formal (
@@ -12,7 +12,6 @@ module br_icache_mshr_formal (
     input logic [   `BR_LADDR_W-1:0] dm1_line,
     input logic                      pf_valid,
     input logic [   `BR_LADDR_W-1:0] pf_line,
-    input logic [  `BR_IC_SET_W-1:0] dm_next_set,
     input logic                      pf_advance,
     input logic [  `BR_IC_SET_W-1:0] pf_next_set,
     input logic                      probe_valid,
@@ -70,7 +69,6 @@ module br_icache_mshr_formal (
       .pf_line        (pf_line),
       .pf_room        (pf_room),
       .pf_room_next   (),
-      .dm_next_set    (dm_next_set),
       .pf_advance     (pf_advance),
       .pf_next_set    (pf_next_set),
       .pf_set_busy    (),
@@ -83,10 +81,12 @@ module br_icache_mshr_formal (
       .victim_way     (victim_way),
       .fill_pending   (fill_pending),
       .fill_req       (fill_req),
+      .fill_poisoned   (),
       .fill_way       (),
       .fill_line      (fill_line),
       .fill_data      (fill_data),
       .fill_ack       (fill_ack && fill_req),
+      .release_valid   (),
       .drop_valid     (drop_valid),
       .drop_line      (drop_line),
       .drop_err       (drop_err),
@@ -110,6 +110,7 @@ module br_icache_mshr_formal (
       .mshr_ways      ()
   );
 
+  // The fill register holds a line in flight like an entry
   always_comb begin
     duplicate = 1'b0;
     for (int i = 0; i < MSHRS; i++) begin
@@ -118,6 +119,8 @@ module br_icache_mshr_formal (
             (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == mshr_lines[j*`BR_LADDR_W+:`BR_LADDR_W]))
           duplicate = 1'b1;
       end
+      if (mshr_valid[i] && fill_req && (mshr_lines[i*`BR_LADDR_W+:`BR_LADDR_W] == fill_line))
+        duplicate = 1'b1;
     end
   end
 

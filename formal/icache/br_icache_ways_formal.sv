@@ -1,4 +1,5 @@
-// Proof harness for the victim ways: no two in-flight fills of one set hold one way
+// Proof harness for the victim ways: no two lines in flight to one set, in the MSHRs or the
+// fill register, hold one way
 `include "br_defs.vh"
 
 module br_icache_ways_formal (
@@ -12,7 +13,6 @@ module br_icache_ways_formal (
     input logic [   `BR_LADDR_W-1:0] dm1_line,
     input logic                      pf_valid,
     input logic [   `BR_LADDR_W-1:0] pf_line,
-    input logic [  `BR_IC_SET_W-1:0] dm_next_set,
     input logic                      pf_advance,
     input logic [  `BR_IC_SET_W-1:0] pf_next_set,
     input logic                      probe_valid,
@@ -59,12 +59,10 @@ module br_icache_ways_formal (
   logic [MSHRS*`BR_IC_WAY_W-1:0] mshr_ways;
   logic                          way_shared;
   logic                          set_over;
-  logic [                   4:0] dm0_set_lines;
-  logic [                   4:0] dm1_set_lines;
   logic [                   4:0] pf_set_lines;
+  logic                          full_unflagged;
   logic                          victim_elsewhere;
   logic                          started = 1'b0;
-  logic [      `BR_IC_SET_W-1:0] dm_set_reg;
   logic [      `BR_IC_SET_W-1:0] pf_set_reg;
 
   br_icache_mshr #(
@@ -85,7 +83,6 @@ module br_icache_ways_formal (
       .pf_line         (pf_line),
       .pf_room         (pf_room),
       .pf_room_next    (),
-      .dm_next_set     (dm_next_set),
       .pf_advance      (pf_advance),
       .pf_next_set     (pf_next_set),
       .pf_set_busy     (),
@@ -98,10 +95,12 @@ module br_icache_ways_formal (
       .victim_way      (victim_way),
       .fill_pending    (fill_pending),
       .fill_req        (fill_req),
+      .fill_poisoned   (),
       .fill_way        (fill_way),
       .fill_line       (fill_line),
       .fill_data       (fill_data),
       .fill_ack        (fill_ack && fill_req),
+      .release_valid   (),
       .drop_valid      (drop_valid),
       .drop_line       (drop_line),
       .drop_err        (drop_err),
@@ -130,13 +129,27 @@ module br_icache_ways_formal (
   a_victim_unmasked :
   assume property (@(posedge clk) (&victim_mask) || !victim_mask[victim_way]);
 
+  // Lines in flight per set, counted for the set of each entry, the fill
+  // register included. A set of 8 must have an entry flagged full.
   always_comb begin
     way_shared = 1'b0;
-    set_over   = 1'b0;
+    set_over = 1'b0;
+    full_unflagged = 1'b0;
     for (int i = 0; i < MSHRS; i++) begin
-      int same_set;
+      int   same_set;
+      logic flagged;
       same_set = 0;
+      flagged  = 1'b0;
+      if (mshr_valid[i] && fill_req &&
+          (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] == fill_line[`BR_IC_SET_W-1:0])) begin
+        same_set++;
+        if (mshr_way_valid[i] && (mshr_ways[i*`BR_IC_WAY_W+:`BR_IC_WAY_W] == fill_way))
+          way_shared = 1'b1;
+      end
       for (int j = 0; j < MSHRS; j++) begin
+        if (dut.entry_full_reg[j] &&
+            (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] == mshr_lines[j*`BR_LADDR_W+:`BR_IC_SET_W]))
+          flagged = 1'b1;
         if (mshr_valid[i] && mshr_valid[j] && (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] ==
                                                mshr_lines[j*`BR_LADDR_W+:`BR_IC_SET_W])) begin
           same_set++;
@@ -146,14 +159,14 @@ module br_icache_ways_formal (
         end
       end
       if (same_set > `BR_IC_WAYS) set_over = 1'b1;
+      if (mshr_valid[i] && (same_set >= `BR_IC_WAYS) && !flagged) full_unflagged = 1'b1;
     end
   end
 
-  // The misses of a cycle are in the sets announced the cycle before: the
-  // demand lookup's set and the next one, and the prefetch that the
-  // allocation stage holds or takes over
+  // The second demand window is in the set after the first. The prefetch of
+  // a cycle is in the set announced the cycle before, of the line that the
+  // allocation stage holds or takes over.
   always_ff @(posedge clk) begin
-    dm_set_reg <= dm_next_set;
     pf_set_reg <= pf_advance ? pf_next_set : pf_line[`BR_IC_SET_W-1:0];
   end
 
@@ -166,16 +179,10 @@ module br_icache_ways_formal (
     end
   end
 
-  // Lines in flight to each announced set
+  // Lines in flight to the announced prefetch set
   always_comb begin
-    dm0_set_lines = '0;
-    dm1_set_lines = '0;
-    pf_set_lines  = '0;
+    pf_set_lines = (fill_req && (fill_line[`BR_IC_SET_W-1:0] == pf_set_reg)) ? 5'd1 : 5'd0;
     for (int i = 0; i < MSHRS; i++) begin
-      if (mshr_valid[i] && (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] == dm_set_reg))
-        dm0_set_lines = dm0_set_lines + 1'b1;
-      if (mshr_valid[i] && (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] == dm_set_reg + 1'b1))
-        dm1_set_lines = dm1_set_lines + 1'b1;
       if (mshr_valid[i] && (mshr_lines[i*`BR_LADDR_W+:`BR_IC_SET_W] == pf_set_reg))
         pf_set_lines = pf_set_lines + 1'b1;
     end
@@ -186,12 +193,9 @@ module br_icache_ways_formal (
 
   a_start_in_reset :
   assume property (@(posedge clk) started || rst);
-  a_dm0_announced :
-  assume property (@(posedge clk)
-      !started || !dm0_valid || (dm0_line[`BR_IC_SET_W-1:0] == dm_set_reg));
-  a_dm1_announced :
-  assume property (@(posedge clk)
-      !started || !dm1_valid || (dm1_line[`BR_IC_SET_W-1:0] == dm_set_reg + 1'b1));
+  a_dm1_next_set :
+  assume property (@(posedge clk) !started || !dm1_valid ||
+      (dm1_line[`BR_IC_SET_W-1:0] == dm0_line[`BR_IC_SET_W-1:0] + 1'b1));
   a_pf_announced :
   assume property (@(posedge clk) !started || (pf_line[`BR_IC_SET_W-1:0] == pf_set_reg));
 
@@ -216,16 +220,13 @@ module br_icache_ways_formal (
       ((dut.victim_req_reg & (dut.victim_req_reg - 1'b1)) == '0));
   a_way_after_beat :
   assert property (@(posedge clk) !started || rst || !(|(mshr_way_valid & ~dut.beat_seen)));
-  a_stage_one :
+  a_full_flagged :
+  assert property (@(posedge clk) !started || rst || !full_unflagged);
+  a_done_after_beat :
+  assert property (@(posedge clk) !started || rst || !(|(mshr_valid & dut.done & ~dut.beat_seen)));
+  a_way_after_first_beat :
   assert property (@(posedge clk) !started || rst ||
-      ((dut.stage_reg & (dut.stage_reg - 1'b1)) == '0));
-  a_stage_done :
-  assert property (@(posedge clk) !started || rst ||
-      !(|(dut.stage_reg & mshr_valid & ~mshr_poisoned & ~dut.err & ~dut.done)));
-  a_dm0_full_known :
-  assert property (@(posedge clk) !started || rst || dut.dm0_full_reg || (dm0_set_lines < 8));
-  a_dm1_full_known :
-  assert property (@(posedge clk) !started || rst || dut.dm1_full_reg || (dm1_set_lines < 8));
+      !(|(mshr_valid & dut.beat_seen & ~dut.victim_req_reg & ~mshr_way_valid)));
   a_pf_full_known :
   assert property (@(posedge clk) !started || rst || dut.pf_full_reg || (pf_set_lines < 8));
   a_pf_near_known :

@@ -520,7 +520,7 @@ module tb_icache;
     int guard;
     guard = 0;
     dm_stop();
-    while ((expq.size() != 0 || dut.mshr_valid != '0 || probeq.size() != 0) &&
+    while ((expq.size() != 0 || dut.mshr_valid != '0 || dut.fill_req || probeq.size() != 0) &&
            guard < STALL_LIMIT) begin
       @(posedge clk);
       guard++;
@@ -759,7 +759,8 @@ module tb_icache;
               $sformatf("way %0d half %0d holds the data of line %h", w, half, line));
       end
     end
-    check(valid_ways == want_valid, $sformatf("%0d valid ways, not %0d", valid_ways, want_valid));
+    if (want_valid >= 0)
+      check(valid_ways == want_valid, $sformatf("%0d valid ways, not %0d", valid_ways, want_valid));
   endtask
 
   // Twelve prefetches and then a demand miss to one set, with slow replies
@@ -805,6 +806,140 @@ module tb_icache;
     check_view_set(8);
     for (int i = 0; i < 13; i++) fetch(win_at(vpn_base + i, VIEW_SET, 1'b0), 1'b1);
     check_view_set(8);
+  endtask
+
+  // A line between its second beat and its fill write sits in the fill
+  // register, not in an MSHR. A probe, a fence.i or a second demand miss to
+  // the line lands in each cycle of that window while demand hits to another
+  // line hold the fill back. Afterwards the set holds the line at most once
+  // and only with data no older than the probe or fence allows.
+  localparam int EVENT_PROBE = 0;
+  localparam int EVENT_FENCE = 1;
+  localparam int EVENT_MISS = 2;
+  localparam int WHEN_BEAT = 0;
+  localparam int WHEN_WAITING = 1;
+  localparam int WHEN_WRITE = 2;
+  int window_hits[3][3];
+
+  function automatic int when_in_window(logic [37:0] line);
+    if (axi_rvalid && axi_rlast && txn[axi_rid].active && txn[axi_rid].line == line)
+      return WHEN_BEAT;
+    if (dut.fill_req && dut.fill_line == line) return dut.fill_go ? WHEN_WRITE : WHEN_WAITING;
+    return -1;
+  endfunction
+
+  function automatic int reads_of(logic [37:0] line, int from);
+    int count;
+    count = 0;
+    for (int k = from; k < read_order.size(); k++) if (read_order[k] == line) count++;
+    return count;
+  endfunction
+
+  task automatic test_fill_window(input int kind, input int offset, input logic [35:0] vpn);
+    logic [42:0] win_x;
+    logic [42:0] win_y;
+    logic [37:0] line_x;
+    int first_read;
+    int when;
+    bit x_sent;
+    bit x_taken;
+    win_x  = win_at(vpn, VIEW_SET, 1'b0);
+    win_y  = win_at(36'h10, 6'd5, 1'b0);
+    line_x = line_of_win(win_x);
+    fetch(win_y, 1'b1);
+    lat_min = 20;
+    lat_max = 20;
+    arready_pct = 100;
+    first_read = read_order.size();
+
+    // A prefetch starts the line, so no demand miss is parked on it
+    prefetch(line_x);
+
+    // The code changes once the read is out, so the L2 returns the old bytes
+    wait (reads_of(line_x, first_read) == 1);
+    if (kind == EVENT_FENCE) silent_store(line_x);
+
+    // The cycle of the first beat
+    x_sent = 1'b0;
+    while (!x_sent) begin
+      @(negedge clk);
+      #0.2;
+      x_sent = axi_rvalid && !axi_rlast && txn[axi_rid].active && txn[axi_rid].line == line_x;
+    end
+
+    // From the first beat's cycle on, one demand hit per cycle keeps the
+    // fill waiting, and the event comes offset cycles after the second
+    // beat. The second demand miss is a lookup whose F2 falls in that cycle.
+    x_taken = 1'b0;
+    for (int t = -1; t < 8; t++) begin
+      if (t >= 0) begin
+        @(negedge clk);
+        #0.2;
+      end
+      probe_valid = 1'b0;
+      fencei_valid = 1'b0;
+      dm_kill = 1'b0;
+      when = when_in_window(line_x);
+      dm_req_two = 1'b1;
+      if (kind == EVENT_MISS) begin
+        if (dut.f2_valid_reg && dut.f2_miss && dut.req_win_reg == win_x && when >= 0)
+          window_hits[kind][when]++;
+        dm_req_valid = 1'b1;
+        dm_req_win   = (t + 1 >= offset && !x_taken) ? win_x : win_y;
+        if (dm_req_win == win_x && dm_req_ready) x_taken = 1'b1;
+      end else begin
+        if (t == offset) begin
+          if (when >= 0) window_hits[kind][when]++;
+          if (kind == EVENT_PROBE) begin
+            probe_now(line_x);
+          end else begin
+            fence_snapshot = mem_ver;
+            fencei_valid = 1'b1;
+            dm_kill = 1'b1;
+          end
+        end
+        dm_req_valid = (kind == EVENT_PROBE || t != offset);
+        dm_req_win   = win_y;
+      end
+    end
+    @(negedge clk);
+    probe_valid = 1'b0;
+    fencei_valid = 1'b0;
+    dm_kill = 1'b0;
+    wait_quiet();
+
+    // One read of the line, one way at most, and no stale bytes
+    check(reads_of(line_x, first_read) == 1, $sformatf(
+          "line %h read %0d times in the window", line_x, reads_of(line_x, first_read)));
+    check_view_set(-1);
+    fetch(win_x, 1'b1);
+    check_view_set(-1);
+    lat_min = 13;
+    lat_max = 60;
+    arready_pct = 75;
+  endtask
+
+  task automatic test_fill_windows();
+    int run;
+    run = 0;
+    foreach (window_hits[kind, when]) window_hits[kind][when] = 0;
+    for (int kind = EVENT_PROBE; kind <= EVENT_MISS; kind++) begin
+      for (int offset = 0; offset < 5; offset++) begin
+        test_fill_window(kind, offset, 36'h70 + run);
+        run++;
+      end
+    end
+    for (int kind = EVENT_PROBE; kind <= EVENT_MISS; kind++) begin
+      $display("fill window, event %0d: %0d in the beat cycle, %0d waiting, %0d in the write cycle",
+               kind, window_hits[kind][WHEN_BEAT], window_hits[kind][WHEN_WAITING],
+               window_hits[kind][WHEN_WRITE]);
+      // A miss in F2 holds the port, so the fill is never kept waiting in that
+      // cycle and a second miss can only meet the beat or the write
+      for (int when = WHEN_BEAT; when <= WHEN_WRITE; when++)
+      if (kind != EVENT_MISS || when != WHEN_WAITING)
+        check(window_hits[kind][when] > 0, $sformatf(
+              "event %0d reached window cycle %0d", kind, when));
+    end
   endtask
 
   // Random traffic with everything enabled
@@ -973,6 +1108,7 @@ module tb_icache;
       test_faults();
       test_set_overflow(36'h40, 1'b1);
       test_set_overflow(36'h50, 1'b0);
+      test_fill_windows();
       run_random(12000);
       // Calmer traffic keeps more lines resident between probes
       probe_per_mille = 3;
