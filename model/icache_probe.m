@@ -11,6 +11,9 @@ const
   ALLOC_BESIDE_POISON: false;
   -- Set to true to let a data read in flight survive fence.i.
   FENCE_KEEPS_READ: false;
+  -- Set to true to hide the fill register from the miss filters, probes
+  -- and fence.i once its MSHR has freed.
+  FILL_UNSEEN: false;
 
 type
   line_t: 0..LINES-1;
@@ -40,6 +43,14 @@ type
     cacheable: boolean;
   end;
 
+  -- A completed line waits here for its write; its MSHR is already free
+  fill_rec_t: record
+    valid: boolean;
+    line: line_t;
+    ver: ver_t;
+    poisoned: boolean;
+  end;
+
   probe_state_t: enum { P_NONE, P_SENT, P_ACCEPTED };
   probe_rec_t: record
     state: probe_state_t;
@@ -54,6 +65,7 @@ var
   ic_valid: array [line_t] of boolean;
   ic_ver: array [line_t] of ver_t;
   mshr: array [mshr_t] of mshr_rec_t;
+  fill: fill_rec_t;
   req: req_rec_t;
   -- A demand miss that found every MSHR busy is owed the next free one
   owed: boolean;
@@ -68,17 +80,24 @@ begin
   if a > b then return a; else return b; endif;
 end;
 
+function fill_holds(l: line_t): boolean;
+begin
+  return !FILL_UNSEEN & fill.valid & fill.line = l;
+end;
+
 function mshr_holds(l: line_t): boolean;
 begin
   for i: mshr_t do
     if mshr[i].state != M_FREE & mshr[i].line = l then return true; endif;
   endfor;
-  return false;
+  return fill_holds(l);
 end;
 
--- A demand miss waits on any MSHR of its line, poisoned or not.
+-- A demand miss waits on any MSHR of its line, poisoned or not, and on the
+-- fill register.
 function mshr_blocks(l: line_t): boolean;
 begin
+  if fill_holds(l) then return true; endif;
   for i: mshr_t do
     if mshr[i].state != M_FREE & mshr[i].line = l &
        !(ALLOC_BESIDE_POISON & mshr[i].poisoned) then
@@ -113,6 +132,29 @@ begin
     endif;
   endfor;
   assert done "allocation without a free MSHR";
+end;
+
+procedure free_mshr(i: mshr_t);
+begin
+  mshr[i].state := M_FREE;
+  undefine mshr[i].line;
+  mshr[i].poisoned := false;
+  undefine mshr[i].ver;
+  mshr[i].err := false;
+end;
+
+procedure clear_fill();
+begin
+  fill.valid := false;
+  undefine fill.line;
+  undefine fill.ver;
+  fill.poisoned := false;
+end;
+
+-- A retirement sends the waiting demand back to its lookup
+procedure wake();
+begin
+  if req.state = R_WAIT then req.state := R_LOOKUP; endif;
 end;
 
 procedure clear_bytes(var b: bytes_rec_t);
@@ -164,6 +206,7 @@ begin
     undefine mshr[i].ver;
     mshr[i].err := false;
   endfor;
+  clear_fill();
   req.state := R_IDLE;
   undefine req.line;
   undefine req.min_ver;
@@ -207,6 +250,7 @@ ruleset l: line_t do
     for i: mshr_t do
       if mshr[i].state != M_FREE then mshr[i].poisoned := true; endif;
     endfor;
+    if fill.valid & !FILL_UNSEEN then fill.poisoned := true; endif;
     -- The redirect that comes with the flush kills the demand path.
     if !(FENCE_KEEPS_READ & req.state = R_READ) then
       req.state := R_IDLE;
@@ -232,6 +276,7 @@ begin
       mshr[i].poisoned := true;
     endif;
   endfor;
+  if fill_holds(probe.line) then fill.poisoned := true; endif;
   if EARLY_ACK then
     mark_probed(probe.line);
     finish_probe();
@@ -339,41 +384,62 @@ ruleset i: mshr_t do
     mshr[i].err := true;
   end;
 
+  -- The second beat moves a good line into an empty fill register and
+  -- frees the MSHR and its ID at once. Otherwise the line waits in its
+  -- MSHR.
   rule "beats arrive"
     mshr[i].state = M_RESP
   ==>
   begin
-    mshr[i].state := M_DONE;
+    if !mshr[i].poisoned & !mshr[i].err & !fill.valid then
+      fill.valid := true;
+      fill.line := mshr[i].line;
+      fill.ver := mshr[i].ver;
+      fill.poisoned := false;
+      free_mshr(i);
+      wake();
+    else
+      mshr[i].state := M_DONE;
+    endif;
   end;
 
-  -- Fill write or drop, then retire and wake the waiting demand
-  rule "fill"
-    mshr[i].state = M_DONE
+  -- A waiting line enters the fill register when it empties, and a
+  -- poisoned or failed one retires without a fill
+  rule "retire"
+    mshr[i].state = M_DONE & (mshr[i].poisoned | mshr[i].err | !fill.valid)
   ==>
   var l: line_t;
   begin
     l := mshr[i].line;
     if !mshr[i].poisoned & !mshr[i].err then
-      assert !ic_valid[l] "fill of a line that is already present";
-      ic_valid[l] := true;
-      ic_ver[l] := mshr[i].ver;
+      fill.valid := true;
+      fill.line := l;
+      fill.ver := mshr[i].ver;
+      fill.poisoned := false;
+    elsif req.state = R_WAIT & req.line = l & mshr[i].err & !mshr[i].poisoned then
+      -- The failed line answers its demand with a fault
+      req.state := R_IDLE;
+      undefine req.line;
+      undefine req.min_ver;
     endif;
-    if req.state = R_WAIT then
-      if req.line = l & mshr[i].err & !mshr[i].poisoned then
-        req.state := R_IDLE;
-        undefine req.line;
-        undefine req.min_ver;
-      else
-        req.state := R_LOOKUP;
-      endif;
-    endif;
-    mshr[i].state := M_FREE;
-    undefine mshr[i].line;
-    mshr[i].poisoned := false;
-    undefine mshr[i].ver;
-    mshr[i].err := false;
+    free_mshr(i);
+    wake();
   end;
 endruleset;
+
+-- Fill write, after any number of demand reads
+rule "fill write"
+  fill.valid
+==>
+begin
+  if !fill.poisoned then
+    assert !ic_valid[fill.line] "fill of a line that is already present";
+    ic_valid[fill.line] := true;
+    ic_ver[fill.line] := fill.ver;
+  endif;
+  clear_fill();
+  wake();
+end;
 
 -- Decoder hands its bytes to the fill builder
 rule "decode"
@@ -406,6 +472,11 @@ invariant "cached lines are at least as new as the acknowledgement"
   forall l: line_t do
     (ic_valid[l] -> ic_ver[l] >= acked[l]) &
     (uoc_valid[l] -> uoc_ver[l] >= acked[l])
+  endforall;
+
+invariant "no MSHR holds the line in the fill register"
+  forall i: mshr_t do
+    (fill.valid & mshr[i].state != M_FREE) -> mshr[i].line != fill.line
   endforall;
 
 invariant "a free MSHR holds nothing"

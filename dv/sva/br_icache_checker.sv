@@ -45,6 +45,7 @@ module br_icache_checker #(
     input logic                         pf_alloc_valid_reg,
     input logic                         pf_alloc_go,
     input logic [      `BR_LADDR_W-1:0] pf_alloc_pa_reg,
+    input logic                         pf_alloc_filled,
     input logic                         pf_room,
     input logic                         pf_set_busy,
     input logic [      `BR_IC_WAYS-1:0] victim_mask,
@@ -229,7 +230,7 @@ module br_icache_checker #(
   else br_sva_pkg::fail($sformatf("%m"));
   a_pf_alloc_kept :
   assert property (@(posedge clk) disable iff (rst)
-      pf_alloc_valid_reg && !(pf_room && !dm_owed_reg && !pf_set_busy) |=>
+      pf_alloc_valid_reg && !(pf_room && !dm_owed_reg && !pf_set_busy) && !pf_alloc_filled |=>
           pf_alloc_valid_reg && $stable(pf_alloc_pa_reg))
   else br_sva_pkg::fail($sformatf("%m"));
 

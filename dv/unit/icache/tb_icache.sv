@@ -816,10 +816,11 @@ module tb_icache;
   localparam int EVENT_PROBE = 0;
   localparam int EVENT_FENCE = 1;
   localparam int EVENT_MISS = 2;
+  localparam int EVENT_PREFETCH = 3;
   localparam int WHEN_BEAT = 0;
   localparam int WHEN_WAITING = 1;
   localparam int WHEN_WRITE = 2;
-  int window_hits[3][3];
+  int window_hits[4][3];
 
   function automatic int when_in_window(logic [37:0] line);
     if (axi_rvalid && axi_rlast && txn[axi_rid].active && txn[axi_rid].line == line)
@@ -881,7 +882,18 @@ module tb_icache;
       dm_kill = 1'b0;
       when = when_in_window(line_x);
       dm_req_two = 1'b1;
-      if (kind == EVENT_MISS) begin
+      if (kind == EVENT_PREFETCH) begin
+        if (dut.pf_check_valid_reg && dut.pf_check_pa_reg == line_x && when >= 0)
+          window_hits[kind][when]++;
+        if (pf_taken) pf_req_valid = 1'b0;
+        pf_taken = 1'b0;
+        if (t + 1 == offset) begin
+          pf_req_valid = 1'b1;
+          pf_req_pa = line_x;
+        end
+        dm_req_valid = 1'b1;
+        dm_req_win   = win_y;
+      end else if (kind == EVENT_MISS) begin
         if (dut.f2_valid_reg && dut.f2_miss && dut.req_win_reg == win_x && when >= 0)
           window_hits[kind][when]++;
         dm_req_valid = 1'b1;
@@ -906,6 +918,7 @@ module tb_icache;
     probe_valid = 1'b0;
     fencei_valid = 1'b0;
     dm_kill = 1'b0;
+    pf_req_valid = 1'b0;
     wait_quiet();
 
     // One read of the line, one way at most, and no stale bytes
@@ -923,13 +936,13 @@ module tb_icache;
     int run;
     run = 0;
     foreach (window_hits[kind, when]) window_hits[kind][when] = 0;
-    for (int kind = EVENT_PROBE; kind <= EVENT_MISS; kind++) begin
+    for (int kind = EVENT_PROBE; kind <= EVENT_PREFETCH; kind++) begin
       for (int offset = 0; offset < 5; offset++) begin
         test_fill_window(kind, offset, 36'h70 + run);
         run++;
       end
     end
-    for (int kind = EVENT_PROBE; kind <= EVENT_MISS; kind++) begin
+    for (int kind = EVENT_PROBE; kind <= EVENT_PREFETCH; kind++) begin
       $display("fill window, event %0d: %0d in the beat cycle, %0d waiting, %0d in the write cycle",
                kind, window_hits[kind][WHEN_BEAT], window_hits[kind][WHEN_WAITING],
                window_hits[kind][WHEN_WRITE]);
