@@ -171,6 +171,7 @@ module br_icache #(
   wire                         fill_req;
   wire                         fill_poisoned;
   wire [      `BR_LADDR_W-1:0] fill_line;
+  wire [      `BR_LADDR_W-1:0] fill_array_line;
   wire [       `BR_LINE_W-1:0] fill_data;
   wire                         fill_force;
   wire                         fill_go;
@@ -420,7 +421,7 @@ module br_icache #(
   // cycle before it leaves the stage, so staging adds no wait under demand.
   assign fill_force = fill_req && (fill_wait_reg == FILL_WAIT_LIMIT);
   assign fill_go = fill_req && !replay && (fill_force || !f1_valid);
-  assign fill_set = fill_line[`BR_IC_SET_W-1:0];
+  assign fill_set = fill_array_line[`BR_IC_SET_W-1:0];
 
   // A probe or fence.i in the fill cycle is ordered after the fill, and a
   // poisoned line is written invalid
@@ -547,7 +548,7 @@ module br_icache #(
       .fill_set_valid(fill_set_valid),
       .fill_set      (fill_set),
       .fill_way      (fill_way),
-      .fill_tag      (fill_line[`BR_LADDR_W-1:`BR_IC_SET_W])
+      .fill_tag      (fill_array_line[`BR_LADDR_W-1:`BR_IC_SET_W])
   );
 
   // Both tables learn a fill while it is staged, from registers, so a lookup
@@ -624,6 +625,7 @@ module br_icache #(
       .fill_poisoned   (fill_poisoned),
       .fill_way        (fill_way),
       .fill_line       (fill_line),
+      .fill_array_line (fill_array_line),
       .fill_data       (fill_data),
       .fill_ack        (fill_go),
       .release_valid   (release_valid),

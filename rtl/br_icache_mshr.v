@@ -54,6 +54,7 @@ module br_icache_mshr #(
     output wire                    fill_poisoned,
     output wire [`BR_IC_WAY_W-1:0] fill_way,
     output wire [ `BR_LADDR_W-1:0] fill_line,
+    output wire [ `BR_LADDR_W-1:0] fill_array_line,
     output wire [  `BR_LINE_W-1:0] fill_data,
     input  wire                    fill_ack,
 
@@ -107,8 +108,10 @@ module br_icache_mshr #(
   reg fill_valid_reg;
   reg fill_poison_reg;
   reg [`BR_LADDR_W-1:0] fill_line_reg;
+  reg [`BR_LADDR_W-1:0] fill_array_line_reg;
   reg [`BR_IC_WAY_W-1:0] fill_way_reg;
   reg [`BR_LINE_W-1:0] fill_data_reg;
+  reg fill_half_reg;
   reg [MSHRS-1:0] victim_req_reg;
   reg [`BR_IC_SET_W-1:0] victim_set_reg;
   reg [`BR_IC_WAY_W-1:0] stage_way;
@@ -189,9 +192,9 @@ module br_icache_mshr #(
   reg [`BR_LADDR_W-1:0] arrive_line;
   reg [`BR_LADDR_W-1:0] drop_line_mux;
   reg [`BR_LADDR_W-1:0] ar_line;
-  reg [`BR_LINE_W-1:0] source_data;
+  reg [`BR_WIN_W-1:0] source_first;
   reg source_half;
-  reg [`BR_LINE_W-1:0] fill_data_next;
+  reg [`BR_WIN_W-1:0] pending_second;
 
   integer entry;
 
@@ -449,16 +452,20 @@ module br_icache_mshr #(
   always @* begin
     pending_line = {`BR_LADDR_W{1'b0}};
     arrive_line = {`BR_LADDR_W{1'b0}};
-    source_data = {`BR_LINE_W{1'b0}};
+    source_first = {`BR_WIN_W{1'b0}};
     source_half = 1'b0;
+    pending_second = {`BR_WIN_W{1'b0}};
     drop_line_mux = {`BR_LADDR_W{1'b0}};
     ar_line = {`BR_LADDR_W{1'b0}};
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
-      if (fill_sel[entry]) pending_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
+      if (fill_sel[entry]) begin
+        pending_line   = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
+        pending_second = datas[entry*`BR_LINE_W+`BR_WIN_W+:`BR_WIN_W];
+      end
       if (axi_rid == entry[`BR_AXI_ID_W-1:0]) arrive_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
       if (source_sel[entry]) begin
-        source_data = datas[entry*`BR_LINE_W+:`BR_LINE_W];
-        source_half = half[entry];
+        source_first = datas[entry*`BR_LINE_W+:`BR_WIN_W];
+        source_half  = half[entry];
       end
       if (drop_sel[entry]) drop_line_mux = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
       if (ar_pick[entry]) ar_line = lines[entry*`BR_LADDR_W+:`BR_LADDR_W];
@@ -466,18 +473,14 @@ module br_icache_mshr #(
     fill_line_mux = fill_from_beat ? arrive_line : pending_line;
   end
 
-  // The second beat goes into the half that the first beat left
-  always @* begin
-    fill_data_next = source_data;
-    if (fill_from_beat) begin
-      if (source_half) fill_data_next[`BR_WIN_W-1:0] = axi_rdata;
-      else fill_data_next[`BR_LINE_W-1:`BR_WIN_W] = axi_rdata;
-    end
-  end
-
   assign fill_line = fill_line_reg;
-  assign fill_way  = fill_way_reg;
-  assign fill_data = fill_data_reg;
+  assign fill_array_line = fill_array_line_reg;
+  assign fill_way = fill_way_reg;
+
+  // Entries and the fill register keep their beats in arrival order, and the
+  // line is put in address order behind the fill register
+  assign fill_data = fill_half_reg ?
+      {fill_data_reg[`BR_WIN_W-1:0], fill_data_reg[`BR_LINE_W-1:`BR_WIN_W]} : fill_data_reg;
   assign drop_line = drop_line_mux;
 
   // Fill register, loaded only while empty. A probe of its line or fence.i
@@ -496,11 +499,20 @@ module br_icache_mshr #(
     else fill_poison_reg <= fill_poison_reg || fence_valid || fill_probed;
   end
 
+  // An empty fill register loads every cycle, so the beat checks reach only
+  // its valid bit. The arrays take the line from a copy that loads with the
+  // line alone, which keeps the tag write's large load off the miss
+  // compares.
   always @(posedge clk) begin
-    if (fill_load) begin
+    if (!fill_valid_reg) begin
       fill_line_reg <= fill_line_mux;
-      fill_data_reg <= fill_data_next;
+      fill_half_reg <= source_half;
+      fill_data_reg <= {fill_from_beat ? axi_rdata : pending_second, source_first};
     end
+  end
+
+  always @(posedge clk) begin
+    if (fill_load) fill_array_line_reg <= fill_line_mux;
   end
 
   // Victim choice from registers: the set of the line whose first beat came
@@ -552,11 +564,9 @@ module br_icache_mshr #(
       reg [`BR_LADDR_W-1:0] line_reg;
       reg [`BR_LINE_W-1:0] data_reg;
       wire poison;
-      wire beat_half;
 
       assign retire[idx] = (fill_load && stage_pick[idx]) || drop_sel[idx];
       assign poison = (probe_valid && probe_match[idx]) || (fence_valid && valid_reg);
-      assign beat_half = half_reg ^ beat_reg;
 
       always @(posedge clk) begin
         if (rst) valid_reg <= 1'b0;
@@ -602,7 +612,7 @@ module br_icache_mshr #(
 
       always @(posedge clk) begin
         if (beat_hit[idx]) begin
-          if (beat_half) data_reg[`BR_LINE_W-1:`BR_WIN_W] <= axi_rdata;
+          if (beat_reg) data_reg[`BR_LINE_W-1:`BR_WIN_W] <= axi_rdata;
           else data_reg[`BR_WIN_W-1:0] <= axi_rdata;
         end
       end

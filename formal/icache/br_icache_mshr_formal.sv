@@ -84,6 +84,7 @@ module br_icache_mshr_formal (
       .fill_poisoned   (),
       .fill_way       (),
       .fill_line      (fill_line),
+      .fill_array_line (),
       .fill_data      (fill_data),
       .fill_ack       (fill_ack && fill_req),
       .release_valid   (),
