@@ -209,8 +209,9 @@ new state. ``s_flush_ready`` is never high in the first cycle of a request.
 =========== ==================== ================ =============== =====================================
 Flush       Instruction cache    Micro-op cache   ITLB            In flight
 =========== ==================== ================ =============== =====================================
-fence.i     every line invalid   all lines        none            every MSHR poisoned, prefetch queue
-                                                                  flushed, fill builder cleared
+fence.i     every line invalid   all lines        none            every MSHR and the fill register
+                                                                  poisoned, prefetch queue flushed,
+                                                                  fill builder cleared
 sfence.vma  none                 all lines        by VA and ASID  walks dropped, fill builder cleared
 satp write  none                 all lines        none            walks dropped, fill builder cleared
 =========== ==================== ================ =============== =====================================
@@ -244,10 +245,11 @@ m_axi_rlast      in    1
 The first beat carries the demanded half and the second the other half.
 Replies to different IDs may come in any order and interleave beat by beat.
 At most 12 reads are outstanding and no two of them are for one line. At
-most 8 of them are for lines of one instruction cache set (PA[11:6]). A
-read can be offered in the cycle its miss is found, so m_axi_arvalid and the
-address are not driven from flops. Once offered, a read is held unchanged
-until m_axi_arready.
+most 8 of them are for lines of one instruction cache set (PA[11:6]). The
+read address channel is driven from flops, so a read is offered one cycle
+after its miss is found at the earliest. Once offered, a read is held
+unchanged until m_axi_arready. An ID is offered again only after both beats
+of its last read have been taken.
 
 Line-invalidate probe
 ~~~~~~~~~~~~~~~~~~~~~
@@ -602,6 +604,10 @@ two squash sources in one cycle    the oldest squash point wins, by block and
 probe and an MSHR of the line      the MSHR is poisoned: its data is written
                                    nowhere and served to nobody, and a new miss
                                    to the line waits until it retires
+probe, fence.i, a miss or a        the line still counts as in flight: a probe
+prefetch and a line between its    or fence.i leaves it invalid when it is
+last beat and its fill write       written, a demand miss waits for the write,
+                                   and a prefetch is dropped
 probe and a fill writing the line  the probe is ordered after the fill: the
 in the same cycle                  line is written and then invalidated
 probe and a line being streamed    the stream's bytes read before the probe

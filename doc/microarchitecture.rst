@@ -1378,33 +1378,51 @@ fence.i comes with dm_kill, and no demand request is issued in its cycle. A
 completed fill waits for at most two demand reads. Windows delivered up to
 the cycle of a probe acknowledgement count as read before the probe.
 
-An MSHR sends its read in the cycle it is allocated when it is the cycle's
-first requester and no older read is waiting. Any other read goes out from
-a hold register, which takes the oldest waiting entry whenever it is empty
-or its read is taken, and which also keeps a direct read that
-``m_axi_arready`` did not take. An MSHR is freed by the fill write of its
-line. The line enters the fill stage with its last beat and is written in
-the next cycle unless a demand read holds the macros, so at a 20-cycle L2 an
-MSHR is held for 22 cycles plus any wait for the macros or the R channel
-(23.5 on average in the unit testbench's cold stream). The victim way is
-chosen in the cycle after the line's first beat, from registers, and it
-leaves out the ways that other lines in flight to the same set have taken.
+The read address channel is driven from a register. In the cycle an MSHR is
+allocated, the register takes its read when no older read is waiting and
+the register is free or its read is taken; otherwise the register takes the
+lowest entry still to send as soon as it can. A read therefore leaves one
+cycle after its allocation at the earliest. The line's second beat moves it
+into the fill register, and its MSHR and AXI ID free in that cycle. The fill
+register writes the line in the next cycle unless a demand read holds the
+macros. At a 20-cycle L2 an MSHR is thus held for the register cycle, the
+latency and the two beats, 23.5 cycles on average in the unit testbench's
+cold stream (``make unit-icache PLUSARGS=+perf``, seeds 1 to 3), the same
+as when reads left in the allocation cycle and the MSHR waited for the fill
+write. When the fill register is still busy, a
+completed line waits in its MSHR and enters the register when it empties,
+the lowest-numbered waiting MSHR first. The victim way is chosen in the cycle after the
+line's first beat, from registers, and it leaves out the ways that other
+lines in flight to the same set have taken, the fill register's included.
 A miss found in the cycle of ``dm_kill`` still allocates its MSHR and fills
 its line, as a prefetch would, so the kill does not reach the read address
 channel.
 
+Until its write, a line in the fill register counts as in flight exactly
+like one in an MSHR. The demand-miss filter and both prefetch stages match
+it, so a lookup that finds neither a valid way nor an MSHR for the line
+waits for the fill write instead of taking a second MSHR. A probe of its
+line or a fence.i poisons it, also in the cycle it is loaded, and a
+poisoned line is still written, with its valid bit left clear, so a miss
+waiting on it wakes as usual. It counts against its set's limit of eight
+lines and keeps its way. A prefetch that waits in the allocation stage
+leaves it when its line is written. For example, a probe of line X that
+arrives one cycle after X's second beat finds no valid way and no MSHR, but
+poisons the fill register, and the later fill write leaves X invalid.
+
 At most eight lines, one per way, are in flight to one set, so a way is
 always left for the victim and no two fills of a set share one. The MSHR
 file judges the sets one cycle ahead. For the set of each entry it counts
-the entries that stay and every miss that may allocate in the cycle, and
-flags the set as full at 8 and as nearly full at 7. Only a drop counts as
-leaving, because the cycle of a fill write depends on the demand port,
-which arrives late. The count is therefore never below the lines in flight
-to that set in the next cycle. The set of the lookup in F1, the set after
-it (window 1 in the next line) and the set of the line that the prefetch
-allocation stage will hold only select among these flags, and the misses
-in F2 read registers. A full set always has an entry of its own, because
-at most three of its count are misses of the cycle.
+the entries that stay, the fill register and every miss that may allocate
+in the cycle, and flags the entry when its set reaches 8 (full) or 7
+(nearly full). Only a drop counts as leaving, because the cycle of a fill
+write depends on the demand port, which arrives late. The count is
+therefore never below the lines in flight to that set in the next cycle.
+The misses in F2 compare their sets with the entries flagged full, whose
+lines cannot change in between, and the prefetch allocation stage reads a
+flag picked for its next line. A full set always has an entry of its own,
+because at most three of its count are misses of the cycle and one the fill
+register.
 
 A demand miss to a full set parks as if every MSHR were busy, so it looks
 up again after the next retirement and keeps prefetches off the MSHRs until
@@ -1414,20 +1432,36 @@ set 33 takes the first entry of that set to retire, and a ninth prefetch to
 the set allocates only after it. A set that only looks full (a miss counted
 that did not allocate, or a line filled in the cycle) costs a lookup, not a
 deadlock, because a count of 8 leaves at least four lines of the set in
-flight, and the parked miss looks up again when one of them retires.
+MSHRs, and the parked miss looks up again when one of them retires.
 
 A prefetch passes two registers. In the first it is checked against the
-tags and the MSHRs, and a line that either holds is dropped (a line being
-filled in that cycle is still held by its MSHR). In the second it is offered
-to the MSHR file, after the demand misses of the cycle, and it may take the
-last free MSHR. The file drops it if an entry took the line in the meantime
-or a demand miss took the last free entry. It waits in the second register
-while all MSHRs are busy, while its set has no way left, and while a demand
-miss that found no MSHR waits for one, so that miss gets the first MSHR to
-free. ``pf_req_ready`` comes from these registers and from a guess, made a
-cycle ahead, that the line in the second register may find its set full. The
-guess allows for one more demand miss to the set, so it only ever drops the
-ready early.
+tags, the MSHRs and the fill register, and a line that any of them holds is
+dropped (a line being filled in that cycle is still in the fill register).
+In the second it is offered to the MSHR file, after the demand misses of the
+cycle, and it may take the last free MSHR. The file drops it if an entry or
+the fill register took the line in the meantime or a demand miss took the
+last free entry. It waits in the second register while all MSHRs are busy,
+while its set has no way left, and while a demand miss that found no MSHR
+waits for one, so that miss gets the first MSHR to free. ``pf_req_ready``
+comes from these registers and from a guess, made a cycle ahead, that the
+line in the second register may find its set full. The guess allows for one
+more demand miss to the set, so it only ever drops the ready early.
+
+Timing. A free MSHR keeps its flags clear, so the F2 line compare reaches
+only the valid, sent and line registers of the entries. The entries and the
+fill register hold the two beats in arrival order, and the line is put in
+address order behind the fill register, so the beat's ID selects a single
+256-bit half. An empty fill register loads every cycle and only its valid
+bit waits for the beat checks. The arrays take the filled line from a
+register copy that loads with a line alone (so synthesis cannot merge it
+with the compare copy), which keeps the 512-flop tag write off the miss
+compares. The demand port into F1 (the ITLB lookup,
+the tag compare and the predicted way's data read) is a lookup-style
+crossing. In the unit synthesis with the port delays moved to these inputs
+(``make synth SYNTH_TOP=br_icache`` with a scratch constraint file), the
+cache's share from ``dm_req_win`` to the F2 registers is 970 ps, 805 ps to
+the data macros' address, and 490 ps from the ITLB's ``dl_ppn`` to the F2
+registers.
 
 br_dec
 ~~~~~~

@@ -379,6 +379,33 @@ Third review
      - As in the features table
      - written
 
+Fifth review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 34 14
+
+   * - Case
+     - Program or test
+     - Check
+     - Status
+   * - A probe, a fence.i, a demand miss or a prefetch of a line between
+       its second beat and its fill write, while its MSHR is already free
+       (R5-1)
+     - Instruction cache unit test (``unit_icache_s1`` to ``s3``): each
+       event in each cycle from the second beat to the fill write, with a
+       demand hit to another set in every cycle holding the fill back.
+       A miss in F2 holds the port, so the fill never waits in that cycle
+       and a second miss meets only the beat and the write cycle. Proofs
+       mshr_unique and set_ways with the fill register; cold streaming
+       (``icache_bandwidth``)
+     - One read of the line; the set holds it in one way at most, with
+       data no older than the probe or fence (the testbench's version
+       model); each window cycle reached; a_mshr_unique, a_set_ways_unique;
+       32 bytes per cycle
+     - written
+
 Design review findings
 ----------------------
 
@@ -581,7 +608,8 @@ simulation checks it as well.
      - 4, 5 and 6 entries, k-induction
      - br_ftq_checker
    * - icache/mshr_unique
-     - No two MSHRs hold one line
+     - No two MSHRs hold one line, and no MSHR holds the line in the fill
+       register
      - 3 MSHRs, k-induction
      - br_icache_checker
    * - sel/sel_dispatch
@@ -927,6 +955,13 @@ this table disagree on the list.
      - c_dm_owed
      - A prefetch held off while a demand miss is owed the next free MSHR
      -
+   * - br_icache_checker
+     - c_fill_poisoned
+     - A poisoned line written invalid from the fill register
+     - Needs a probe or fence.i of a line between its second beat and its
+       fill write, a window of one to three cycles that no program can
+       time. The instruction cache unit test forces it in every cycle of
+       the window.
    * - br_pfe_queue_checker
      - c_page_wrap
      - A block's second line that starts a new 4 KiB page
