@@ -160,7 +160,7 @@ module br_icache #(
   wire                         pf_fire;
   wire                         pf_present;
   wire                         pf_room;
-  wire                         pf_room_next;
+  wire                         pf_room_soon;
   wire                         pf_set_busy;
   wire                         pf_set_busy_soon;
 
@@ -192,6 +192,7 @@ module br_icache #(
   wire                         drop_mine;
   wire                         wake;
   wire                         dm_no_room;
+  wire                         dm_no_room_soon;
 
   wire                         dm0_valid;
   wire                         dm1_valid;
@@ -373,8 +374,10 @@ module br_icache #(
   end
 
   // A miss that found every MSHR busy is owed the first one to free, so
-  // prefetches wait until its lookup comes round again
+  // prefetches wait until its lookup comes round again. The prefetch port's
+  // ready takes a guess that leaves the line compares out.
   reg dm_owed_next;
+  reg dm_owed_soon;
 
   always @* begin
     if (rst || dm_kill) dm_owed_next = 1'b0;
@@ -384,6 +387,12 @@ module br_icache #(
 
   always @(posedge clk) begin
     dm_owed_reg <= dm_owed_next;
+  end
+
+  always @* begin
+    if (rst || dm_kill) dm_owed_soon = 1'b0;
+    else if (f2_valid_reg) dm_owed_soon = f2_miss && dm_no_room_soon;
+    else dm_owed_soon = dm_owed_reg;
   end
 
   // A failed line answers the waiting window with an access fault
@@ -449,8 +458,9 @@ module br_icache #(
   reg                       pf_ready_reg;
   reg                       pf_check_valid_next;
   reg                       pf_alloc_valid_next;
+  reg                       pf_alloc_valid_guess;
   wire                      pf_alloc_go = pf_alloc_valid_reg && !dm_owed_reg;
-  wire                      pf_alloc_filled = fill_go && (fill_line == pf_alloc_pa_reg);
+  wire                      pf_alloc_filled = fill_req && (fill_line == pf_alloc_pa_reg);
   wire                      pf_alloc_ok = pf_room && !dm_owed_reg && !pf_set_busy;
   wire                      pf_alloc_free = !pf_alloc_valid_reg || pf_alloc_ok;
   wire                      pf_check_done = pf_check_valid_reg && pf_alloc_free;
@@ -482,11 +492,18 @@ module br_icache #(
     else pf_alloc_valid_next = pf_alloc_valid_reg;
   end
 
+  // The ready's view of the second stage leaves the fill out
+  always @* begin
+    if (rst) pf_alloc_valid_guess = 1'b0;
+    else if (pf_alloc_free) pf_alloc_valid_guess = pf_check_keep;
+    else pf_alloc_valid_guess = pf_alloc_valid_reg;
+  end
+
   always @(posedge clk) begin
     pf_check_valid_reg <= pf_check_valid_next;
     pf_alloc_valid_reg <= pf_alloc_valid_next;
-    pf_ready_reg <= !pf_check_valid_next || !pf_alloc_valid_next ||
-        (pf_room_next && !dm_owed_next && !pf_set_busy_soon);
+    pf_ready_reg <= !pf_check_valid_next || !pf_alloc_valid_guess ||
+        (pf_room_soon && !dm_owed_soon && !pf_set_busy_soon);
   end
 
   always @(posedge clk) begin
@@ -606,10 +623,11 @@ module br_icache #(
       .dm1_line        (req_line1),
       .dm1_half        (1'b0),
       .dm_no_room      (dm_no_room),
+      .dm_no_room_soon (dm_no_room_soon),
       .pf_valid        (pf_alloc_go),
       .pf_line         (pf_alloc_pa_reg),
       .pf_room         (pf_room),
-      .pf_room_next    (pf_room_next),
+      .pf_room_soon    (pf_room_soon),
       .pf_advance      (pf_check_keep),
       .pf_next_set     (pf_check_pa_reg[`BR_IC_SET_W-1:0]),
       .pf_set_busy     (pf_set_busy),

@@ -25,12 +25,13 @@ module br_icache_mshr #(
     input  wire [`BR_LADDR_W-1:0] dm1_line,
     input  wire                   dm1_half,
     output wire                   dm_no_room,
+    output wire                   dm_no_room_soon,
 
     // Prefetch
     input  wire                   pf_valid,
     input  wire [`BR_LADDR_W-1:0] pf_line,
     output wire                   pf_room,
-    output wire                   pf_room_next,
+    output wire                   pf_room_soon,
 
     // Set occupancy for the next prefetch
     input  wire                    pf_advance,
@@ -120,6 +121,7 @@ module br_icache_mshr #(
   reg [`BR_PA_W-1:0] ar_addr_reg;
   reg [QUIET_W-1:0] quiet_reg;
   reg room_reg;
+  wire pf_room_next;
   reg [MSHRS-1:0] entry_full_reg;
 
   wire [MSHRS-1:0] free;
@@ -357,6 +359,19 @@ module br_icache_mshr #(
   // keeps the entry state off its queue. A prefetch that loses the last
   // entry to a demand miss in the same cycle is dropped.
   assign pf_room_next = rst || !(&((valid & ~retire) | alloc));
+
+  // For the port's registered ready, guesses that leave the line compares
+  // out: every miss of the cycle is taken to allocate, only a drop frees an
+  // MSHR, and a demand miss misses its room whenever it might. Each guess
+  // only ever errs towards a full file.
+  wire free_many = |lowest(free & ~free_first & ~free_second & ~free_third);
+  wire [1:0] asks = {1'b0, dm0_valid} + {1'b0, dm1_valid} + {1'b0, pf_valid};
+
+  assign pf_room_soon = rst || (|drop_sel) ||
+      ((asks == 2'd0) ? free_any : (asks == 2'd1) ? free_two :
+       (asks == 2'd2) ? (|free_third) : free_many);
+  assign dm_no_room_soon = (dm0_valid && (dm0_set_full || !free_any)) ||
+      (dm1_valid && (dm1_set_full || !(dm0_valid ? free_two : free_any)));
 
   always @(posedge clk) begin
     room_reg <= pf_room_next;
