@@ -1406,7 +1406,7 @@ line or a fence.i poisons it, also in the cycle it is loaded, and a
 poisoned line is still written, with its valid bit left clear, so a miss
 waiting on it wakes as usual. It counts against its set's limit of eight
 lines and keeps its way. A prefetch that waits in the allocation stage
-leaves it when its line is written. For example, a probe of line X that
+leaves it as soon as the fill register holds its line. For example, a probe of line X that
 arrives one cycle after X's second beat finds no valid way and no MSHR, but
 poisons the fill register, and the later fill write leaves X invalid.
 
@@ -1443,9 +1443,12 @@ the fill register took the line in the meantime or a demand miss took the
 last free entry. It waits in the second register while all MSHRs are busy,
 while its set has no way left, and while a demand miss that found no MSHR
 waits for one, so that miss gets the first MSHR to free. ``pf_req_ready``
-comes from these registers and from a guess, made a cycle ahead, that the
-line in the second register may find its set full. The guess allows for one
-more demand miss to the set, so it only ever drops the ready early.
+comes from these registers and from guesses made a cycle ahead: that the
+line in the second register may find its set full (allowing for one more
+demand miss to the set), that no MSHR may be left (counting every miss of
+the cycle as allocating and only a drop as freeing), and that a demand miss
+may be owed the next MSHR. The guesses leave the F2 line compares out and
+only ever drop the ready early.
 
 Timing. A free MSHR keeps its flags clear, so the F2 line compare reaches
 only the valid, sent and line registers of the entries. The entries and the
