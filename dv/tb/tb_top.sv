@@ -309,9 +309,12 @@ module tb_top;
       board.reset();
       reset_end = cycle + 1;
     end
-    // Wait for a read in flight, so that the reset meets AXI traffic
+    // Wait for a read in flight, so that the reset meets AXI traffic, but
+    // not past the last 50 micro-ops of the run, because a reset after the
+    // end would not restart the program
     if (!mid_reset_done && knob_reset_at != 0 && cycle >= knob_reset_at &&
-        (u_l2.count_live() > 0 || cycle >= knob_reset_at + 2000)) begin
+        (u_l2.count_live() > 0 || cycle >= knob_reset_at + 2000 ||
+         u_backend.pos + 50 >= exp_pc.size())) begin
       mid_reset_done = 1;
       reset_left = rng.range(1, 8);
       $display("cycle %0d: reset in mid-traffic for %0d cycles, program restarts", cycle, reset_left);
