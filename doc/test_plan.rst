@@ -958,10 +958,7 @@ this table disagree on the list.
    * - br_icache_checker
      - c_fill_poisoned
      - A poisoned line written invalid from the fill register
-     - Needs a probe or fence.i of a line between its second beat and its
-       fill write, a window of one to three cycles that no program can
-       time. The instruction cache unit test forces it in every cycle of
-       the window.
+     -
    * - br_pfe_queue_checker
      - c_page_wrap
      - A block's second line that starts a new 4 KiB page
