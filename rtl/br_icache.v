@@ -160,7 +160,7 @@ module br_icache #(
   wire                         pf_fire;
   wire                         pf_present;
   wire                         pf_room;
-  wire                         pf_room_next;
+  wire                         pf_room_soon;
   wire                         pf_set_busy;
   wire                         pf_set_busy_soon;
 
@@ -169,7 +169,9 @@ module br_icache #(
 
   wire                         fill_pending;
   wire                         fill_req;
+  wire                         fill_poisoned;
   wire [      `BR_LADDR_W-1:0] fill_line;
+  wire [      `BR_LADDR_W-1:0] fill_array_line;
   wire [       `BR_LINE_W-1:0] fill_data;
   wire                         fill_force;
   wire                         fill_go;
@@ -183,12 +185,14 @@ module br_icache #(
   wire                         drop_valid;
   wire [      `BR_LADDR_W-1:0] drop_line;
   wire                         drop_err;
+  wire                         release_valid;
   wire                         retire_any;
   wire                         retire_mine;
   wire                         fill_mine;
   wire                         drop_mine;
   wire                         wake;
   wire                         dm_no_room;
+  wire                         dm_no_room_soon;
 
   wire                         dm0_valid;
   wire                         dm1_valid;
@@ -318,10 +322,10 @@ module br_icache #(
     else if (replay) f3_fault_reg <= f2_err_fault;
   end
 
-  // Parked request. A miss waits until an MSHR of one of its lines retires,
-  // or any MSHR when none was free for it, and then looks up again. A
-  // retirement in the cycle of the miss itself counts.
-  assign retire_any  = fill_go || drop_valid;
+  // Parked request. A miss waits until the fill or drop of one of its lines,
+  // or until any MSHR frees when none was free for it, and then looks up
+  // again. A retirement in the cycle of the miss itself counts.
+  assign retire_any  = fill_go || drop_valid || release_valid;
   assign fill_mine   = (fill_line == req_line0) || (req_two_reg && (fill_line == req_line1));
   assign drop_mine   = (drop_line == req_line0) || (req_two_reg && (drop_line == req_line1));
   assign retire_mine = (fill_go && fill_mine) || (drop_valid && drop_mine);
@@ -370,8 +374,10 @@ module br_icache #(
   end
 
   // A miss that found every MSHR busy is owed the first one to free, so
-  // prefetches wait until its lookup comes round again
+  // prefetches wait until its lookup comes round again. The prefetch port's
+  // ready takes a guess that leaves the line compares out.
   reg dm_owed_next;
+  reg dm_owed_soon;
 
   always @* begin
     if (rst || dm_kill) dm_owed_next = 1'b0;
@@ -381,6 +387,12 @@ module br_icache #(
 
   always @(posedge clk) begin
     dm_owed_reg <= dm_owed_next;
+  end
+
+  always @* begin
+    if (rst || dm_kill) dm_owed_soon = 1'b0;
+    else if (f2_valid_reg) dm_owed_soon = f2_miss && dm_no_room_soon;
+    else dm_owed_soon = dm_owed_reg;
   end
 
   // A failed line answers the waiting window with an access fault
@@ -418,41 +430,45 @@ module br_icache #(
   // cycle before it leaves the stage, so staging adds no wait under demand.
   assign fill_force = fill_req && (fill_wait_reg == FILL_WAIT_LIMIT);
   assign fill_go = fill_req && !replay && (fill_force || !f1_valid);
-  assign fill_set = fill_line[`BR_IC_SET_W-1:0];
+  assign fill_set = fill_array_line[`BR_IC_SET_W-1:0];
 
-  // A probe or fence.i in the fill cycle is ordered after the fill
-  assign fill_set_valid = !fencei_fire && !(probe_fire && (probe_pa == fill_line));
+  // A probe or fence.i in the fill cycle is ordered after the fill, and a
+  // poisoned line is written invalid
+  assign fill_set_valid = !fill_poisoned && !fencei_fire && !(probe_fire && (probe_pa == fill_line));
 
   always @(posedge clk) begin
     if (rst || fill_go || !fill_pending) fill_wait_reg <= {WAIT_W{1'b0}};
     else if (fill_wait_reg != FILL_WAIT_LIMIT) fill_wait_reg <= fill_wait_reg + 1'b1;
   end
 
-  // Prefetch, in two stages. The first checks the line against the tags and
-  // the MSHRs. A line that is filled in that cycle is not in the tags yet but
-  // is still held by its MSHR, so it is dropped. The second allocates, and
-  // the MSHR file refuses a line that an entry took in the meantime. A line
-  // whose set has no way left waits in the second stage. The port's ready is
+  // Prefetch, in two stages. The first checks the line against the tags, the
+  // MSHRs and the fill register. A line that is filled in that cycle is not
+  // in the tags yet but is still in the fill register, so it is dropped. The
+  // second allocates, and the MSHR file refuses a line that an entry or the
+  // fill register took in the meantime. A line whose set has no way left
+  // waits in the second stage, and leaves it when its line is filled. The port's ready is
   // a register of its own, loaded from the next state of the stages, the
   // room, the owed miss and a cautious guess at the set limit, so the
   // prefetch queue's pop sees a flop.
-  reg                   pf_check_valid_reg;
-  reg [`BR_LADDR_W-1:0] pf_check_pa_reg;
-  reg                   pf_alloc_valid_reg;
-  reg [`BR_LADDR_W-1:0] pf_alloc_pa_reg;
-  reg                   pf_held;
-  reg                   pf_ready_reg;
-  reg                   pf_check_valid_next;
-  reg                   pf_alloc_valid_next;
-  wire                  pf_alloc_go = pf_alloc_valid_reg && !dm_owed_reg;
-  wire                  pf_alloc_ok = pf_room && !dm_owed_reg && !pf_set_busy;
-  wire                  pf_alloc_free = !pf_alloc_valid_reg || pf_alloc_ok;
-  wire                  pf_check_done = pf_check_valid_reg && pf_alloc_free;
-  wire                  pf_check_keep = pf_check_done && !pf_present && !pf_held;
-  integer               entry;
+  reg                       pf_check_valid_reg;
+  reg     [`BR_LADDR_W-1:0] pf_check_pa_reg;
+  reg                       pf_alloc_valid_reg;
+  reg     [`BR_LADDR_W-1:0] pf_alloc_pa_reg;
+  reg                       pf_held;
+  reg                       pf_ready_reg;
+  reg                       pf_check_valid_next;
+  reg                       pf_alloc_valid_next;
+  reg                       pf_alloc_valid_guess;
+  wire                      pf_alloc_go = pf_alloc_valid_reg && !dm_owed_reg;
+  wire                      pf_alloc_filled = fill_req && (fill_line == pf_alloc_pa_reg);
+  wire                      pf_alloc_ok = pf_room && !dm_owed_reg && !pf_set_busy;
+  wire                      pf_alloc_free = !pf_alloc_valid_reg || pf_alloc_ok;
+  wire                      pf_check_done = pf_check_valid_reg && pf_alloc_free;
+  wire                      pf_check_keep = pf_check_done && !pf_present && !pf_held;
+  integer                   entry;
 
   always @* begin
-    pf_held = 1'b0;
+    pf_held = fill_req && (fill_line == pf_check_pa_reg);
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
       if (mshr_valid[entry] && (mshr_lines[entry*`BR_LADDR_W+:`BR_LADDR_W] == pf_check_pa_reg))
         pf_held = 1'b1;
@@ -472,14 +488,22 @@ module br_icache #(
   always @* begin
     if (rst) pf_alloc_valid_next = 1'b0;
     else if (pf_alloc_free) pf_alloc_valid_next = pf_check_keep;
+    else if (pf_alloc_filled) pf_alloc_valid_next = 1'b0;
     else pf_alloc_valid_next = pf_alloc_valid_reg;
+  end
+
+  // The ready's view of the second stage leaves the fill out
+  always @* begin
+    if (rst) pf_alloc_valid_guess = 1'b0;
+    else if (pf_alloc_free) pf_alloc_valid_guess = pf_check_keep;
+    else pf_alloc_valid_guess = pf_alloc_valid_reg;
   end
 
   always @(posedge clk) begin
     pf_check_valid_reg <= pf_check_valid_next;
     pf_alloc_valid_reg <= pf_alloc_valid_next;
-    pf_ready_reg <= !pf_check_valid_next || !pf_alloc_valid_next ||
-        (pf_room_next && !dm_owed_next && !pf_set_busy_soon);
+    pf_ready_reg <= !pf_check_valid_next || !pf_alloc_valid_guess ||
+        (pf_room_soon && !dm_owed_soon && !pf_set_busy_soon);
   end
 
   always @(posedge clk) begin
@@ -492,10 +516,10 @@ module br_icache #(
   end
 
   // Probe and fence.i
-  assign probe_ready = !rst;
-  assign probe_fire = probe_valid && probe_ready;
+  assign probe_ready  = !rst;
+  assign probe_fire   = probe_valid && probe_ready;
   assign fencei_ready = !rst;
-  assign fencei_fire = fencei_valid && fencei_ready;
+  assign fencei_fire  = fencei_valid && fencei_ready;
 
   // A lookup in the probe cycle reads its data in the next cycle and a
   // replay one cycle after that, so the acknowledgement comes two cycles on.
@@ -541,7 +565,7 @@ module br_icache #(
       .fill_set_valid(fill_set_valid),
       .fill_set      (fill_set),
       .fill_way      (fill_way),
-      .fill_tag      (fill_line[`BR_LADDR_W-1:`BR_IC_SET_W])
+      .fill_tag      (fill_array_line[`BR_LADDR_W-1:`BR_IC_SET_W])
   );
 
   // Both tables learn a fill while it is staged, from registers, so a lookup
@@ -599,11 +623,11 @@ module br_icache #(
       .dm1_line        (req_line1),
       .dm1_half        (1'b0),
       .dm_no_room      (dm_no_room),
+      .dm_no_room_soon (dm_no_room_soon),
       .pf_valid        (pf_alloc_go),
       .pf_line         (pf_alloc_pa_reg),
       .pf_room         (pf_room),
-      .pf_room_next    (pf_room_next),
-      .dm_next_set     (f1_set0),
+      .pf_room_soon    (pf_room_soon),
       .pf_advance      (pf_check_keep),
       .pf_next_set     (pf_check_pa_reg[`BR_IC_SET_W-1:0]),
       .pf_set_busy     (pf_set_busy),
@@ -616,10 +640,13 @@ module br_icache #(
       .victim_way      (victim_way),
       .fill_pending    (fill_pending),
       .fill_req        (fill_req),
+      .fill_poisoned   (fill_poisoned),
       .fill_way        (fill_way),
       .fill_line       (fill_line),
+      .fill_array_line (fill_array_line),
       .fill_data       (fill_data),
       .fill_ack        (fill_go),
+      .release_valid   (release_valid),
       .drop_valid      (drop_valid),
       .drop_line       (drop_line),
       .drop_err        (drop_err),
