@@ -517,9 +517,20 @@ jump or branch (a fused auipc and jalr counts). Otherwise the end is stale:
 U3 offers that instruction, drops the lanes behind it and holds a request on
 ``pd_*`` until its squash arrives, with U1 stopped. The request ends the
 block after that instruction, or after the second instruction of a fused
-pair, so the pair stays whole. A request whose line leaves U3 in a squash
-cycle is dropped to keep it off the long U3 path, and the back end then
-resolves the stale end as a misfetch.
+pair, so the pair stays whole. The same holds for the end of a short block
+that the instruction covers wholly, such as a taken end at 0x2010 of the
+block [0x200E, 0x2010) inside an addi at 0x200C. The request still names the
+instruction in its own block.
+
+A line with a stale end can leave U3 in the cycle of a squash of a younger
+block, and the request must not be lost then, or the instruction is followed
+by the stale target's code. We do not compare the request with the squash in
+that cycle, because both arrive late on the U3 path. Instead the request and
+the squash point are registered, and the request is held off ``pd_valid``
+for one cycle while the registered copies are compared. A squash at or
+before the stale end drops it, and a younger one lets it go out a cycle
+later than usual. The lines behind are marked dead either way, and U1 stays
+stopped.
 
 U4 holds two cut lines, each with its lane PCs and FTQ pointers, so the
 merge compares and writes from flops. U3 hands a line over whenever a
@@ -570,7 +581,9 @@ probe_ptr, pr_*         in            Probe results. A block's plan is known
 lm_valid                out    1      Late miss, from a register.
 lm_ptr, lm_pc           out    6, 48  Block and PC of the miss.
 pd_valid                out    1      Stale taken end, held until a squash at
-                                      or before the requested point.
+                                      or before the requested point. Raised
+                                      in a squash cycle, it goes out one
+                                      cycle later.
 pd_ptr, pd_rel,         out           As br_dec's ``pd_*``.
 pd_end_rel, pd_target
 u3_valid                out    8      Lanes for the merge, from lane 0.

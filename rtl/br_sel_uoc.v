@@ -329,6 +329,17 @@ module br_sel_uoc (
       sq_ptr, pd_ptr
   ) || ((sq_ptr == pd_ptr) && (sq_rel <= pd_rel)));
 
+  // A request raised in a squash cycle is held back for one cycle and
+  // checked against that squash, kept in registers. A younger squash leaves
+  // it to go out, and one at or before its point drops it.
+  reg pd_vet_reg;
+  reg [PTR_W-1:0] vet_ptr_reg;
+  reg [REL_W-1:0] vet_rel_reg;
+  reg vet_backend_reg;
+  wire pd_vet_settled = pd_vet_reg && (vet_backend_reg || br_ptr_older(
+      vet_ptr_reg, pd_ptr
+  ) || ((vet_ptr_reg == pd_ptr) && (vet_rel_reg <= pd_rel)));
+
   // U3
   wire pop_stop;
   wire pop_pd;
@@ -392,7 +403,7 @@ module br_sel_uoc (
   );
 
   assign lm_valid = lm_valid_reg && !rst;
-  assign pd_valid = pd_pending_reg && !rst;
+  assign pd_valid = pd_pending_reg && !pd_vet_reg && !rst;
 
   // State
   reg [PTR_W-1:0] u1_ptr_final;
@@ -448,6 +459,7 @@ module br_sel_uoc (
       lm_valid_reg <= 1'b0;
       stop_pending_reg <= 1'b0;
       pd_pending_reg <= 1'b0;
+      pd_vet_reg <= 1'b0;
     end else begin
       u1_ptr_reg <= u1_ptr_final;
       u1_start_reg <= u1_start_final;
@@ -456,7 +468,8 @@ module br_sel_uoc (
       lm_valid_reg <= lm_set && !sq_valid && !head_halt;
       stop_pending_reg <= pop_stop;
       if (pop_pd) pd_pending_reg <= 1'b1;
-      else if (pd_settled) pd_pending_reg <= 1'b0;
+      else if (pd_settled || pd_vet_settled) pd_pending_reg <= 1'b0;
+      pd_vet_reg <= pop_pd && sq_valid;
     end
   end
 
@@ -465,6 +478,9 @@ module br_sel_uoc (
     stop_ptr_reg <= act_ptr;
     lm_ptr <= lm_set_ptr;
     lm_pc <= lm_set_pc;
+    vet_ptr_reg <= sq_ptr;
+    vet_rel_reg <= sq_rel;
+    vet_backend_reg <= sq_backend;
     if (!pd_pending_reg) begin
       pd_ptr     <= pd_blk_ptr;
       pd_rel     <= pd_start_rel;

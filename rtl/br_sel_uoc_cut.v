@@ -253,6 +253,8 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] ends_at_end;
   reg [SPAN-1:0] passed;
   reg [SPAN-1:0] in_block;
+  reg [SPAN-1:0] runs_into;
+  reg [SPAN-1:0] stale_end;
 
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
@@ -268,6 +270,18 @@ module br_sel_uoc_cut (
       for (j = 1; j < SPAN; j = j + 1) passed[j] = passed[j-1] && at_end[j-1] && !blk_brk[j-1];
       for (j = 0; j < SPAN; j = j + 1) in_block[j] = passed[j] && blk_live[j] && !at_end[j];
 
+      // An instruction that reaches a predicted-taken end must end there
+      // and be a jump or branch, else the end is stale. That also holds for
+      // the end of a short block that the instruction covers wholly.
+      for (j = 0; j < SPAN; j = j + 1) begin
+        if (j == 0) runs_into[j] = in_block[j];
+        else
+          runs_into[j] = in_block[j] ||
+              (runs_into[j-1] && reaches_end[j-1] && !blk_brk[j-1] && blk_live[j]);
+        stale_end[j] = runs_into[j] && blk_brk[j] && blk_taken[j] && reaches_end[j] &&
+            !(ends_at_end[j] && lane_jump[i]);
+      end
+
       lane_over[i] = passed[SPAN-1] && blk_live[SPAN-1] && at_end[SPAN-1] && !blk_brk[SPAN-1];
       lane_wait[i] = 1'b0;
       lane_stop[i] = 1'b0;
@@ -281,10 +295,8 @@ module br_sel_uoc_cut (
           if (!blk_known[j]) lane_wait[i] = 1'b1;
           else if (!blk_present[j] && at_uncovered[j]) lane_stop[i] = 1'b1;
           else lane_offer[i] = 1'b1;
-          // An instruction that reaches a predicted-taken end must end
-          // there and be a jump or branch, else the end is stale
           lane_pd[i] = blk_known[j] && (blk_present[j] || !at_uncovered[j]) && lane_last[i] &&
-              blk_brk[j] && blk_taken[j] && reaches_end[j] && !(ends_at_end[j] && lane_jump[i]);
+              (stale_end != {SPAN{1'b0}});
         end
       end
     end
@@ -411,15 +423,15 @@ module br_sel_uoc_cut (
   ));
 
   assign pop_stop = head_pop && !head_dead && line_stop && !act_squashed;
-  // A correction whose line leaves in a squash cycle is dropped rather than
-  // checked against the squash, which keeps the request off the long U3
-  // path. The stale end then resolves as a misfetch at the back end.
-  assign pop_pd = head_pop && !head_dead && line_pd && !sq_valid;
+  // A correction is raised whenever its line leaves, also in a squash
+  // cycle. br_sel_uoc checks it against that squash one cycle later, from
+  // registers, which keeps the compare off the long U3 path.
+  assign pop_pd   = head_pop && !head_dead && line_pd;
   // The lines behind a stop or a correction are marked dead and drain
   // through U3 rather than being flushed, which keeps this decision off
-  // ud_flush and its fan-out. Behind a stop they are dead even when a squash
-  // removes the stop lane, since they are younger still.
-  wire pop_drop = head_pop && !head_dead && (line_stop || (line_pd && !sq_valid));
+  // ud_flush and its fan-out. They are dead even when a squash removes the
+  // stop or the corrected lane, since they are younger still.
+  wire pop_drop = head_pop && !head_dead && (line_stop || line_pd);
 
 
   assign ud_flush = !rst && ((sq_valid && sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})) ||

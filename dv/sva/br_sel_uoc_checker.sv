@@ -79,6 +79,21 @@ module br_sel_uoc_checker (
     return ptr + 1'b1;
   endfunction
 
+  // The next block, or a later one when a pair crossing its block's end
+  // covers every block between wholly (at most three)
+  function automatic logic steps_over(logic [PTR_W-1:0] from_ptr, logic [VA_W-1:0] from_pc,
+                                      logic [PTR_W-1:0] to_ptr, logic [VA_W-1:0] to_pc);
+    logic [PTR_W-1:0] ptr;
+    ptr = ptr_inc(from_ptr);
+    for (int step = 0; step < 4; step++) begin
+      if (ptr == to_ptr) return 1'b1;
+      if (!(bound_start[ptr[IDX_W-1:0]] > from_pc && bound_end[ptr[IDX_W-1:0]] <= to_pc))
+        return 1'b0;
+      ptr = ptr_inc(ptr);
+    end
+    return 1'b0;
+  endfunction
+
   // A stop moves U1 back to the stopping block, which is not a step
   a_seek_inside_stretch :
   assert property (@(posedge clk) disable iff (rst) $past(
@@ -106,11 +121,11 @@ module br_sel_uoc_checker (
       else
         br_sva_pkg::fail($sformatf("%m"), $sformatf("lane %0d valid without lane %0d", k, k - 1));
 
-      // In order: same block and not behind, or the next block further on
+      // In order: same block and not behind, or a block further on with
+      // every block between them covered wholly by the lane before
       a_order :
       assert property (@(posedge clk) disable iff (rst) u3_valid[k] |->
-          (pc >= pc_before) && ((ptr == ptr_before) ||
-          (ptr[IDX_W-1:0] == ((ptr_before[IDX_W-1:0] == DEPTH - 1) ? '0 : ptr_before[IDX_W-1:0] + 1'b1))))
+          (pc >= pc_before) && ((ptr == ptr_before) || steps_over(ptr_before, pc_before, ptr, pc)))
       else br_sva_pkg::fail($sformatf("%m"), $sformatf("lane %0d out of order", k));
     end
 
@@ -170,9 +185,10 @@ module br_sel_uoc_checker (
   else br_sva_pkg::fail($sformatf("%m"), "predecode request dropped");
 
   // A plain instruction that reaches a predicted-taken end, handed over in a
-  // squash cycle of a younger block. Its predecode request is dropped and
-  // the back end must resolve the end. A squash that names the block clears
-  // our taken copy, so the cover never counts a rewritten end.
+  // squash cycle of a younger block. Its predecode request goes out one
+  // cycle late, which the unit test and the programs check. A squash that
+  // names the block clears our taken copy, so the cover never counts a
+  // rewritten end.
   logic [DEPTH-1:0] taken_copy;
 
   always_ff @(posedge clk) begin

@@ -467,6 +467,7 @@ module tb_seluoc;
   int min_stale_in_squash = 0;
   bit pd_due;
   logic [PTR_W-1:0] pd_due_ptr;
+  int pd_due_rel;
   int pd_due_cycle;
   int squashes;
   int failed;
@@ -774,8 +775,8 @@ module tb_seluoc;
           last_pc = pc;
           last_valid = 1'b1;
           // The last micro-op of an instruction that reaches a stale end
-          // must be followed by a correction for it. In a squash cycle that
-          // leaves it in place the request is dropped, which we count.
+          // must be followed by a correction for it, also when a younger
+          // squash comes in the same cycle, which we count
           if (b_stale[p[IDX_W-1:0]] && u[`BR_UOP_LAST] && index_of.exists(pc)) begin
             int k = index_of[pc];
             int last = (prog[k].pair == 1) ? k + 1 : k;
@@ -784,13 +785,11 @@ module tb_seluoc;
                 ) >= b_end[p[IDX_W-1:0]] && !(prog[last].jump && span_end(
                     k
                 ) == b_end[p[IDX_W-1:0]])) begin
-              if (sq_valid) begin
-                stale_in_squash++;
-              end else begin
-                pd_due = 1'b1;
-                pd_due_ptr = p;
-                pd_due_cycle = cycle + 4;
-              end
+              if (sq_valid) stale_in_squash++;
+              pd_due = 1'b1;
+              pd_due_ptr = p;
+              pd_due_rel = rel_of(prog[last].pc, b_start[p[IDX_W-1:0]]);
+              pd_due_cycle = cycle + (sq_valid ? 5 : 4);
             end
           end
         end
@@ -827,7 +826,10 @@ module tb_seluoc;
     longint base;
     longint e;
     int k;
-    if (pd_due && sq_valid && !(sq_src == `BR_SQSRC_PREDECODE && pd_valid && pd_ptr == pd_due_ptr))
+    // Only a squash at or before the stale end answers it
+    if (pd_due && sq_valid && !(sq_src == `BR_SQSRC_PREDECODE && pd_valid && pd_ptr == pd_due_ptr) &&
+        (sq_backend || pos(sq_ptr) < pos(pd_due_ptr) ||
+         (sq_ptr == pd_due_ptr && int'(sq_rel) <= pd_due_rel)))
       pd_due = 1'b0;
     if (pd_due && cycle > pd_due_cycle) begin
       fail($sformatf("no predecode correction for the stale end of block %h", pd_due_ptr));
