@@ -548,8 +548,22 @@ empties U4.
 
 The merge writes only the micro-op it expects next, from whichever source
 holds it. A fused pair counts as one instruction as long as both its halves
-(from RVC and BRVC), so the expectation after a pair is exact, and like a
-32-bit instruction a pair can cover the whole of a short following block.
+(from RVC and BRVC), so the expectation after a pair is exact. Like a 32-bit
+instruction, a pair can cover short following blocks wholly, and those
+blocks then have no micro-op. A block holds at least one halfword and a
+pair reaches at most three halfwords past its own block, so at most three
+blocks are covered (a 32-bit instruction covers at most one). The first
+covered block is found in the cycle it is needed, from the length of the
+block after the expected one. The second and third are counted from
+registers and used a cycle later, which keeps three block copy reads and
+their adds off the ready into D4 and U4. When a write leaves two or more
+halfwords past the block end and the next block is covered, the merge
+therefore waits one cycle. Counting stops behind a covered block with its
+break set. For example, a lui at 0x2008 in a block that ends at 0x200A,
+followed by blocks [0x200A, 0x200C), [0x200C, 0x200E) and [0x200E, 0x2010),
+and an addi at 0x200C, covers all three blocks, so the next micro-op at
+0x2010 belongs to the fourth block after the lui's.
+
 An empty source may still owe older code. For example, the decoder delivers
 a fused call that ends block N and has not yet delivered N+1 and N+2, while
 U4 already holds the line of N+3, which must wait.

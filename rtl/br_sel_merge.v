@@ -88,6 +88,9 @@ module br_sel_merge (
   localparam SPAN_W = 3;
   // Halfwords an instruction or fused pair can reach past its block's end
   localparam OVER_W = 2;
+  // Blocks it can then cover wholly: a block holds at least one halfword,
+  // and a pair reaches at most 3 halfwords past its own block
+  localparam COVER_MAX = 3;
 
   integer i;
 
@@ -187,8 +190,10 @@ module br_sel_merge (
   // the block's last instruction is written (done), the next micro-op is the
   // first of the following block: at that block's start after a break, else
   // at the chain PC. An instruction or fused pair that crosses the block end
-  // can cover the whole of a short following block, which then has no
-  // micro-op.
+  // can cover up to COVER_MAX short following blocks wholly, which then have
+  // no micro-op. For example, a lui and addi pair at 0x1008 in a block that
+  // ends at 0x100C, followed by blocks [0x100C, 0x100E) and [0x100E, 0x1010),
+  // leaves the next micro-op at 0x1010 in the third block after its own.
   reg expect_done_reg;
   reg expect_done_next;
   reg expect_brk_reg;
@@ -199,6 +204,7 @@ module br_sel_merge (
   reg [PTR_W-1:0] expect_ptr_next;
   reg [VA_W-1:0] expect_pc_reg;
   reg [VA_W-1:0] expect_pc_next;
+
   // Pointer after expect_ptr, kept in flops to select the following block
   reg [PTR_W-1:0] following_ptr_reg;
   wire [PTR_W-1:0] following_ptr_next = br_ptr_inc(expect_ptr_next);
@@ -210,24 +216,74 @@ module br_sel_merge (
       following_start[REL_PC_LSB+START_REL_W-1:REL_PC_LSB]};
   wire following_empty = !expect_brk_reg && (expect_over_reg != {OVER_W{1'b0}}) &&
       ({{(REL_W - OVER_W) {1'b0}}, expect_over_reg} >= following_length);
+  wire [PTR_W-1:0] skip_ptr = br_ptr_inc(following_ptr);
+
+  // Second and third covered blocks. They are counted from registers and
+  // used in the next cycle, which keeps the copy reads off the ready path.
+  // After a write that can reach them the merge therefore waits a cycle.
+  // A count from a block copy written in the same cycle can only make the
+  // merge wait, since a block is enqueued before any micro-op names a later
+  // one.
+  wire [PTR_W-1:0] cover3_ptr = br_ptr_inc(skip_ptr);
+  wire [PTR_W-1:0] cover4_ptr = br_ptr_inc(cover3_ptr);
+  reg [COVER_MAX-1:0] covered;
+  reg [OVER_W:0] covered_length;
+  reg [IDX_W-1:0] cover_idx;
+  reg [START_REL_W-1:0] cover_start_rel;
+  reg [REL_W-1:0] cover_length;
+  reg cover_go;
+
+  always @* begin
+    covered_length = {(OVER_W + 1) {1'b0}};
+    cover_go = !expect_brk_reg && (expect_over_reg != {OVER_W{1'b0}});
+    for (i = 0; i < COVER_MAX; i = i + 1) begin
+      cover_idx = (i == 0) ? following_ptr[IDX_W-1:0] :
+          (i == 1) ? skip_ptr[IDX_W-1:0] : cover3_ptr[IDX_W-1:0];
+      cover_start_rel = block_start_reg[cover_idx*VA_W+REL_PC_LSB+:START_REL_W];
+      cover_length = block_end_reg[cover_idx*REL_W+:REL_W] -
+          {{(REL_W - START_REL_W) {1'b0}}, cover_start_rel};
+      // Lengths past the reach of a pair saturate
+      if (cover_length > {{(REL_W - OVER_W) {1'b0}}, {OVER_W{1'b1}}})
+        covered_length = covered_length + {1'b0, {OVER_W{1'b1}}};
+      else covered_length = covered_length + {1'b0, cover_length[OVER_W-1:0]};
+      covered[i] = cover_go && ({1'b0, expect_over_reg} >= covered_length);
+      cover_go   = covered[i] && !block_brk_reg[cover_idx];
+    end
+  end
+
+  reg far_valid_reg;
+  reg far_cover_reg;
+  reg [PTR_W-1:0] far_ptr_reg;
+
+  always @(posedge clk) begin
+    far_cover_reg <= covered[1];
+    far_ptr_reg   <= covered[2] ? cover4_ptr : cover3_ptr;
+  end
 
   // The head is compared with every candidate at once, and the block
   // boundary only picks a result: the expected micro-op itself, the first of
-  // the following block, or the one after an empty following block.
-  wire [PTR_W-1:0] skip_ptr = br_ptr_inc(following_ptr);
+  // the following block, or the one after the covered blocks.
   wire target_at_start = !following_empty && expect_brk_reg;
+  wire far_possible = expect_over_reg[OVER_W-1];
+  wire covered_known = !far_possible || far_valid_reg;
+  wire far_pick = far_possible && far_cover_reg;
+
+  wire d4_at_following = following_empty ? (covered_known &&
+      (far_pick ? (d4_head_ptr == far_ptr_reg) : (d4_head_ptr == skip_ptr))) :
+      (d4_head_ptr == following_ptr);
+  wire u4_at_following = following_empty ? (covered_known &&
+      (far_pick ? (u4_head_ptr == far_ptr_reg) : (u4_head_ptr == skip_ptr))) :
+      (u4_head_ptr == following_ptr);
 
   wire d4_at_expect = d4_head_pc == expect_pc_reg;
   wire d4_at_start = d4_head_pc == following_start;
   wire d4_at_pc = (expect_done_reg && target_at_start) ? d4_at_start : d4_at_expect;
-  wire d4_at_ptr = !expect_done_reg ? (d4_head_ptr == expect_ptr_reg) :
-      (following_empty ? (d4_head_ptr == skip_ptr) : (d4_head_ptr == following_ptr));
+  wire d4_at_ptr = !expect_done_reg ? (d4_head_ptr == expect_ptr_reg) : d4_at_following;
 
   wire u4_at_expect = u4_head_pc == expect_pc_reg;
   wire u4_at_start = u4_head_pc == following_start;
   wire u4_at_pc = (expect_done_reg && target_at_start) ? u4_at_start : u4_at_expect;
-  wire u4_at_ptr = !expect_done_reg ? (u4_head_ptr == expect_ptr_reg) :
-      (following_empty ? (u4_head_ptr == skip_ptr) : (u4_head_ptr == following_ptr));
+  wire u4_at_ptr = !expect_done_reg ? (u4_head_ptr == expect_ptr_reg) : u4_at_following;
 
   wire d4_next = d4_at_ptr && d4_at_pc;
   wire u4_next = u4_at_ptr && u4_at_pc;
@@ -423,12 +479,14 @@ module br_sel_merge (
       expect_over_reg   <= {OVER_W{1'b0}};
       expect_ptr_reg    <= {1'b1, LAST_IDX};
       following_ptr_reg <= {PTR_W{1'b0}};
+      far_valid_reg     <= 1'b0;
     end else begin
       expect_done_reg   <= expect_done_next;
       expect_brk_reg    <= expect_brk_next;
       expect_over_reg   <= expect_over_next;
       expect_ptr_reg    <= expect_ptr_next;
       following_ptr_reg <= following_ptr_next;
+      far_valid_reg     <= (wr_count == {WR_COUNT_W{1'b0}}) && !cut_valid_reg && !sq_valid;
     end
   end
 
