@@ -399,15 +399,16 @@ Stale ends, fused pairs and unit runs
        the slots whose counters were checked and fails with fewer than four
      - written
    * - A stale taken end on a plain instruction whose line leaves U3 in a
-       squash cycle of a younger block, so its correction request is
-       dropped
+       squash cycle of a younger block, whose correction request must still
+       go out
      - stale_squash: six sites whose S-mode copy ends in a taken branch and
        whose M-mode copy has an add there, at different distances from the
        line entry, and stale targets that end in indirect jumps. Selector
        cache path unit test (unit_seluoc_stale_squash,
        ``+min_stale_in_squash=10``)
      - Instruction chain and committed stream; cover point
-       c_stale_end_in_squash; the unit test counts the cases
+       c_stale_end_in_squash; the unit test counts the cases and fails when
+       a correction does not follow within five cycles
      - written
    * - A predecode correction at block N with the corrected stream running
        into N+1, from the micro-op cache and from the decoder
@@ -1013,6 +1014,5 @@ this table disagree on the list.
      - c_stale_end_in_squash
      - A plain instruction at a predicted-taken end handed over by U3 in a
        squash cycle of a younger block
-     - Reached by stale_squash, whose run ends at the instruction-chain
-       check that follows (a known issue), so the coverage run leaves its
-       data out. unit_seluoc_stale_squash counts the same case.
+     - Reached by stale_squash; unit_seluoc_stale_squash counts the same
+       case.
