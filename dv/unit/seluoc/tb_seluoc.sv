@@ -989,7 +989,8 @@ module tb_seluoc;
     end
 
     // Commit the oldest block once the DUT has left it and its micro-ops
-    // are delivered. A skipped micro-op shows as a lane mismatch instead.
+    // are delivered. A skipped micro-op shows as a lane mismatch instead. A
+    // correction held back for a cycle behind a squash still holds the block.
     begin
       bit pending = 1'b0;
       logic [PTR_W-1:0] head = dut.u_cut.sh_ptr_reg[PTR_W-1:0];
@@ -999,7 +1000,7 @@ module tb_seluoc;
           dut.u1_ptr_reg
       ) > 0 && !dut.stop_pending_reg && (dut.u_cut.sh_valid_reg == '0 || pos(
           head
-      ) > 0) && !(pd_valid && pos(
+      ) > 0) && !(dut.pd_pending_reg && pos(
           pd_ptr
       ) == 0);
       foreach (expected[n]) if (expected[n].ptr == commit) pending = 1'b1;
