@@ -667,6 +667,12 @@ simulation checks it as well.
        block's first micro-op is a fused pair
      - bounded, depth 14
      - br_sel_checker
+   * - sel/sel_merge_cover
+     - The merge keeps program order after a fused pair that covers up to
+       three short blocks wholly, and refuses the source holding the next
+       micro-op at most once in a row
+     - bounded, depth 12
+     - br_sel_checker (order only)
    * - sel/sel_progress
      - A back-end redirect to decoder code writes the queue within 11 cycles
      - bounded, depth 18
