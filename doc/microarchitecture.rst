@@ -724,9 +724,20 @@ jump or branch (a fused auipc and jalr counts). Otherwise the end is stale:
 U3 offers that instruction, drops the lanes behind it and holds a request on
 ``pd_*`` until its squash arrives, with U1 stopped. The request ends the
 block after that instruction, or after the second instruction of a fused
-pair, so the pair stays whole. A request whose line leaves U3 in a squash
-cycle is dropped to keep it off the long U3 path, and the back end then
-resolves the stale end as a misfetch.
+pair, so the pair stays whole. The same holds for the end of a short block
+that the instruction covers wholly, such as a taken end at 0x2010 of the
+block [0x200E, 0x2010) inside an addi at 0x200C. The request still names the
+instruction in its own block.
+
+A line with a stale end can leave U3 in the cycle of a squash of a younger
+block, and the request must not be lost then, or the instruction is followed
+by the stale target's code. We do not compare the request with the squash in
+that cycle, because both arrive late on the U3 path. Instead the request and
+the squash point are registered, and the request is held off ``pd_valid``
+for one cycle while the registered copies are compared. A squash at or
+before the stale end drops it, and a younger one lets it go out a cycle
+later than usual. The lines behind are marked dead either way, and U1 stays
+stopped.
 
 U4 holds two cut lines, each with its lane PCs and FTQ pointers, so the
 merge compares and writes from flops. U3 hands a line over whenever a
@@ -744,8 +755,22 @@ empties U4.
 
 The merge writes only the micro-op it expects next, from whichever source
 holds it. A fused pair counts as one instruction as long as both its halves
-(from RVC and BRVC), so the expectation after a pair is exact, and like a
-32-bit instruction a pair can cover the whole of a short following block.
+(from RVC and BRVC), so the expectation after a pair is exact. Like a 32-bit
+instruction, a pair can cover short following blocks wholly, and those
+blocks then have no micro-op. A block holds at least one halfword and a
+pair reaches at most three halfwords past its own block, so at most three
+blocks are covered (a 32-bit instruction covers at most one). The first
+covered block is found in the cycle it is needed, from the length of the
+block after the expected one. The second and third are counted from
+registers and used a cycle later, which keeps three block copy reads and
+their adds off the ready into D4 and U4. When a write leaves two or more
+halfwords past the block end and the next block is covered, the merge
+therefore waits one cycle. Counting stops behind a covered block with its
+break set. For example, a lui at 0x2008 in a block that ends at 0x200A,
+followed by blocks [0x200A, 0x200C), [0x200C, 0x200E) and [0x200E, 0x2010),
+and an addi at 0x200C, covers all three blocks, so the next micro-op at
+0x2010 belongs to the fourth block after the lui's.
+
 An empty source may still owe older code. For example, the decoder delivers
 a fused call that ends block N and has not yet delivered N+1 and N+2, while
 U4 already holds the line of N+3, which must wait.
@@ -777,7 +802,9 @@ probe_ptr, pr_*         in            Probe results. A block's plan is known
 lm_valid                out    1      Late miss, from a register.
 lm_ptr, lm_pc           out    6, 48  Block and PC of the miss.
 pd_valid                out    1      Stale taken end, held until a squash at
-                                      or before the requested point.
+                                      or before the requested point. Raised
+                                      in a squash cycle, it goes out one
+                                      cycle later.
 pd_ptr, pd_rel,         out           As br_dec's ``pd_*``.
 pd_end_rel, pd_target
 u3_valid                out    8      Lanes for the merge, from lane 0.
