@@ -379,6 +379,75 @@ Third review
      - As in the features table
      - written
 
+Unit boundaries
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 34 14
+
+   * - Case
+     - Program or test
+     - Check
+     - Status
+   * - A micro-BTB end and a BTB end that disagree on a block read by the
+       bypass read, with the micro-BTB end on a non-branch and on a branch
+       (R5-2)
+     - ubtb_alias_dec (``uoc_enable 0``): three sites S, each with a
+       partner at S + 0x200020. The partner flips VA[21] and VA[5], so the
+       two share a micro-BTB tag but not a BTB set, and whichever ran last
+       leaves its end in the shared entry. A site ends at a beq at S+4 that
+       is taken once in eight calls, so the BTB holds that end, while the
+       partner's taken jump puts the micro-BTB end at S+12. There the site
+       holds an add, a bne that is never taken, or a jump to another
+       target. Each of 150 rounds calls every partner twice and then its
+       site, and a random indirect call also enters a site from a back-end
+       redirect, with the decoder empty.
+     - Committed stream and instruction chain: S+8 and S+12 are delivered
+       once and in order after the P1 result restarts D1. The testbench
+       cannot see which blocks were bypass-read, so the number of
+       disagreements is not checked.
+     - written
+   * - An override whose new path starts its first P0 in the squash cycle,
+       with the decoder path idle, with it busy, and on the micro-op cache
+       path (R5-3)
+     - override_dec (``uoc_enable 0``): the correlated branches of pred_corr
+       in short blocks, 200 rounds, where the decoder keeps up and the new
+       path is read by the bypass read, then 200 rounds with 24 straight
+       instructions ahead of each branch, where the decoder lags the
+       predictor and the new path waits for dispatch. override_dec_stall
+       adds ``backpressure 40`` and ``override_redirects 1``. override_uoc
+       runs both loops with the micro-op cache on. pred_override and
+       pred_corr run on seeds 1 to 4.
+     - Committed stream, instruction chain and FTQ index rules; overrides
+       as bounded below
+     - written
+   * - Flushes of every kind back to back and right after back-end
+       redirects, for a flush port registered like the redirect port
+     - flush_burst: S-mode under Sv39 with two address spaces. Each of 40
+       rounds runs nine flushes in a row (fence.i, sfence.vma of all four
+       operand forms, satp writes to both tables), random branches right
+       behind and ahead of a flush, a random indirect jump to targets that
+       start with a flush, and a function rewritten by a store and fetched
+       right after its fence.i. The back end raises a flush only with the
+       REPLAY redirect of its instruction and resolves one instruction at
+       a time, so consecutive flushes are at least about 20 cycles apart
+       and never follow another redirect in the next cycle.
+     - Committed stream; stale-byte check; every flush completes; bound
+       checker on the flush handshake and the walk port
+     - written
+   * - Reset in the middle of flush traffic and an access in the first
+       cycle after it
+     - flush_reset: flush_burst with ``reset_at 20000`` and
+       ``reset_redirect 1``, so the REPLAY redirect and its fence.i flush,
+       the held probe and the held register read all come in the first
+       cycle after the reset on every seed. Whether a flush is pending
+       when the reset comes depends on the cycle drawn.
+     - Committed stream restarts; outputs quiet during reset; the first
+       queue write after the reset comes from the decoder
+       (``reset_source dec``)
+     - written
+
 Design review findings
 ----------------------
 
@@ -559,6 +628,11 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        window.
      - SQ_OVERRIDE at least 64, and at least one override within two cycles
        of a back-end redirect.
+   * - override_dec, override_dec_stall, override_uoc
+     - The window opens at visit 33 of the busy loop, so it holds 168
+       rounds of four history-predicted branches (672), and the fast
+       prediction is wrong on about half of them, as in pred_override.
+     - SQ_OVERRIDE at least 42, one in sixteen of the 672.
 
 Proofs
 ------
