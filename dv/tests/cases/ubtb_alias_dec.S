@@ -44,7 +44,7 @@ round:
   call partner_jump
   call site_jump
 
-  // The random pick misses the target predictor about half the time, so
+  // The random pick of four targets mostly misses the target predictor, so
   // the site is also entered from a back-end redirect with the decoder empty
   andi t0, s0, 6
   la t2, entry_table
