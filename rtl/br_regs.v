@@ -215,14 +215,17 @@ module br_regs #(
   reg [`BR_CNT_NUM*`BR_CNT_W-1:0] count_next;
   reg [            CNT_ADD_W-1:0] amount;
 
-  // Carry select: the upper part is incremented beside the lower add, which
-  // keeps the 48-bit carry chain off the counter path
-  localparam CNT_LOW_W = 12;
-  localparam CNT_HIGH_W = `BR_CNT_W - CNT_LOW_W;
-  reg     [   CNT_LOW_W:0] low_sum;
-  reg     [CNT_HIGH_W-1:0] high_plus;
+  // The counter adds in 12-bit chunks. A chunk above the lowest takes the
+  // low add's carry only when every chunk between is all ones, so no carry
+  // ripples through the whole 48 bits.
+  localparam CHUNK_W = 12;
+  localparam CHUNKS = `BR_CNT_W / CHUNK_W;
+  reg     [  CHUNK_W:0] low_sum;
+  reg                   carry_in;
+  reg     [CHUNK_W-1:0] chunk;
 
-  integer                  c;
+  integer               c;
+  integer               k;
   always @(*) begin
     for (c = 0; c < `BR_CNT_NUM; c = c + 1) begin
       if (c[`BR_CNT_IDX_W-1:0] == `BR_CNT_CYCLES) begin
@@ -230,14 +233,18 @@ module br_regs #(
       end else begin
         amount = event_reg[c*CNT_ADD_W+:CNT_ADD_W];
       end
-      low_sum = {1'b0, count_reg[c*`BR_CNT_W+:CNT_LOW_W]} + {{(CNT_LOW_W + 1 - CNT_ADD_W) {1'b0}}, amount};
-      high_plus = count_reg[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W] + 1'b1;
+      low_sum = {1'b0, count_reg[c*`BR_CNT_W+:CHUNK_W]} + {{(CHUNK_W + 1 - CNT_ADD_W) {1'b0}}, amount};
+      carry_in = low_sum[CHUNK_W];
+      chunk = {CHUNK_W{1'b0}};
       if (write && sel_counter && (counter_index == c[COUNTER_INDEX_W-1:0])) begin
         count_next[c*`BR_CNT_W+:`BR_CNT_W] = s_reg_wdata[`BR_CNT_W-1:0];
       end else begin
-        count_next[c*`BR_CNT_W+:CNT_LOW_W] = low_sum[CNT_LOW_W-1:0];
-        count_next[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W] = low_sum[CNT_LOW_W] ? high_plus :
-            count_reg[c*`BR_CNT_W+CNT_LOW_W+:CNT_HIGH_W];
+        count_next[c*`BR_CNT_W+:CHUNK_W] = low_sum[CHUNK_W-1:0];
+        for (k = 1; k < CHUNKS; k = k + 1) begin
+          chunk = count_reg[c*`BR_CNT_W+k*CHUNK_W+:CHUNK_W];
+          count_next[c*`BR_CNT_W+k*CHUNK_W+:CHUNK_W] = chunk + {{(CHUNK_W - 1) {1'b0}}, carry_in};
+          carry_in = carry_in && (&chunk);
+        end
       end
     end
   end
