@@ -1452,13 +1452,14 @@ any other entry, and so does a bypass entry behind a stored head, so the
 pushed fields only reach D1's position arithmetic through the head's start.
 The pushed stream bit only gates the head. The decode position is chosen by
 the stored head's stream bit, because a pushed head is only taken when it
-starts a stream. D1 takes a bypass entry to hold two windows. Its size, end,
-break and drop bits are registered and applied one stage later, when lanes
-past the end, lanes that reach into a window the read did not fetch (a
-one-window read at a page end) or lanes of a dropped read leave D2 and D1
-rewinds to the first removed lane. For example, a 4-byte instruction at
-halfword 15 of a one-window read is removed in D2 and decoded again from the
-stored entry, where it waits for the next read. D1 cuts a group in front of
+starts a stream. D1 takes a bypass entry to hold two windows and to have no end. Its size is
+registered from the push, and its end and break come one cycle later with
+the verdict (below), as the BTB found them in P1. Both are applied one stage
+later, when lanes past the end, lanes that reach into a window the read did
+not fetch (a one-window read at a page end) or lanes of a dead read leave D2
+and D1 rewinds to the first removed lane. For example, a 4-byte instruction
+at halfword 15 of a one-window read is removed in D2 and decoded again from
+the stored entry, where it waits for the next read. D1 cuts a group in front of
 a possible fused-pair head whose successor it cannot see yet. At a predecode
 correction the instruction at the false end is held back when its upper half
 was never fetched or when it may head a fused pair, and is delivered with
@@ -1475,6 +1476,51 @@ a one-hot slot vector, which moves by zero, one or two places per lane and
 saturates past the sixth lane, instead of a running sum. An output lane
 takes the instruction whose first slot it is, or the second part of a
 cracked one that starts one lane lower.
+
+The bypass descriptor is pushed in P1 with the fields known at the end of
+P0, every one of them from a flop in br_sel. Its end and break are the
+micro-BTB's (the size end on a micro-BTB miss), its drop bit is low, and its
+fault tag is final. A bypass read is always its block's first read. The
+verdict follows in P2, from flops in br_sel and in br_npc's P2 register:
+
+=========== ===== ====== ==================================================
+Signal      Dir   Width  Meaning
+=========== ===== ====== ==================================================
+fb_bypass   in    1      The push is a bypass read, answered in this cycle.
+bv_valid    in    1      Verdict on the bypass read pushed in the cycle
+                         before, high exactly one cycle after each one.
+bv_drop     in    1      The selector's plan for the read did not hold.
+bv_enq      in    1      The block was enqueued in P1, at the pushed index.
+bv_end_rel  in    6      The block's end (the BTB's).
+bv_brk      in    1      The block ends taken, so a new stream follows.
+=========== ===== ====== ==================================================
+
+The read is dead when ``bv_drop`` is high or ``bv_enq`` is low. Otherwise it
+takes ``bv_end_rel`` and ``bv_brk``, and it is the block's last read when
+``bv_end_rel`` is at most 16 halfwords for a one-window read or 32 for a
+two-window read. The verdict is written into the stored entry at the end of
+its cycle. When
+it differs from the pushed fields in any way, D1 stands still for that cycle,
+because the stored entry still holds the pushed fields. A block on which P0
+and P1 agree therefore loses no cycle, and one on which they disagree loses
+one. The verdict reaches only the D2 fixup, the stage enable and the entry
+write, never D1's position arithmetic.
+
+D1 never checks a predicted-taken end on the lanes of a bypass read in its
+push cycle, because the end is not known yet, and in the verdict cycle it
+either decodes on fields equal to the verdict or stands still. A predecode
+correction on a bypass block is thus only ever raised on the BTB's end, and
+no correction raised on the micro-BTB's end is left for the verdict to clear
+(design review R5-2). Say the micro-BTB ends block k taken after an add at
+S+12 and the BTB ends it at a not-taken beq at S+4. The lanes from S+8 on
+are removed in D2, D1 restarts at S+8 from the stored entry, which now ends
+there with no break, and no correction is raised. If the BTB's end is an add
+too, the restarted decode raises the correction at that add. The checker
+asserts that a correction on the bus in the cycle after a bypass push never
+names the pushed block, and that D1 does not run in a cycle whose verdict
+changes the entry. Until the selector drives the verdict, br_ifu ties
+``fb_bypass`` and ``bv_valid`` low, and a new entry then takes its late
+fields from its own push.
 
 The squash bus settles late in the cycle, after the FTQ has chosen among the
 redirect, the override and the correction, so the fetch buffer and D1 take

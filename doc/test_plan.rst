@@ -379,6 +379,39 @@ Third review
      - As in the features table
      - written
 
+Fifth review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 34 14
+
+   * - Case
+     - Program or test
+     - Check
+     - Status
+   * - The verdict on a bypass read in the cycle after its push: agreeing,
+       moving the end earlier or later, changing the break, replacing the
+       size end of a micro-BTB miss, or killing the read (plan dropped or
+       block not enqueued)
+     - Decoder unit tests dec_verdict_agree, dec_verdict_early,
+       dec_verdict_late, dec_verdict_brk, dec_verdict_miss,
+       dec_verdict_drop, dec_verdict_mix_s3 and dec_verdict_mix_s4
+       (``idle_pct`` holds blocks back until the decoder is idle so they
+       come as bypass reads, ``guess_pct`` and ``guess_kind`` pick the
+       pushed end and break that the verdict changes)
+     - Micro-op stream, FTQ indexes and taken-end flags against the
+       reference; a_bv_follows_push, a_d1_verdict_hold
+     - written
+   * - A correction raised on the micro-BTB's end of a bypass-read block
+       whose end the BTB's verdict moves (R5-2)
+     - Decoder unit tests dec_pd_verdict_plain (micro-BTB end after an add
+       at S+12, BTB end after an add at S+4) and dec_verdict_branch (BTB
+       end at a not-taken beq at S+4), each with the decoder idle
+     - Exactly one correction, to S+8, in the first, and none in the
+       second; micro-op stream; a_pd_not_before_verdict
+     - written
+
 Design review findings
 ----------------------
 
@@ -915,6 +948,16 @@ this table disagree on the list.
      - Needs a back-end redirect in the cycle a correction reaches the port.
        pd_stretch meets it at seed 4 (prog_pd_stretch_s4), but not at seed 1
        in the simulator, which is the seed of the coverage run.
+   * - br_dec_checker
+     - c_verdict_trim
+     - A verdict that changes the end or break of a bypass read whose lanes
+       are in D2
+     - Reached by the decoder unit tests (dec_verdict_*). The programs reach
+       it only once the selector drives the verdict.
+   * - br_dec_checker
+     - c_verdict_drop
+     - A verdict that kills a bypass read whose lanes are in D2
+     - As c_verdict_trim
    * - br_icache_checker
      - c_victim_masked
      - A fill victim chosen away from ways other lines in flight hold

@@ -33,6 +33,14 @@ module br_dec (
     input  wire                     fb_last,
     input  wire                     fb_drop,
     input  wire [  `BR_FAULT_W-1:0] fb_fault,
+    input  wire                     fb_bypass,
+
+    // Verdict on the bypass read pushed in the last cycle
+    input wire                 bv_valid,
+    input wire                 bv_drop,
+    input wire                 bv_enq,
+    input wire [`BR_REL_W-1:0] bv_end_rel,
+    input wire                 bv_brk,
 
     // Demand response
     input wire                     dm_resp_valid,
@@ -85,7 +93,8 @@ module br_dec (
   wire [FB_CNT_W-1:0] fb_count;
   wire late_sq_valid;
   wire stage_busy = (fb_count != {FB_CNT_W{1'b0}}) || (|d2_valid) || fuse_busy || (|d4_valid) || align_busy;
-  wire clock_en = stage_busy || rst || fb_push || dm_resp_valid || sq_valid || late_sq_valid || nocache_all;
+  wire clock_en = stage_busy || rst || fb_push || bv_valid || dm_resp_valid || sq_valid || late_sq_valid ||
+      nocache_all;
 
   assign idle = !stage_busy;
 
@@ -189,6 +198,9 @@ module br_dec (
   wire [ `BR_LINE_W-1:0] h2_data;
   wire                   h2_nocache;
   wire [            1:0] pop_count;
+  wire                   bv_last;
+  wire                   bv_moved;
+  wire                   bv_redo;
 
   br_dec_fetchbuf #(
       .DEPTH(FB_DEPTH),
@@ -214,6 +226,15 @@ module br_dec (
       .fb_last      (fb_last),
       .fb_drop      (fb_drop),
       .fb_fault     (fb_fault),
+      .fb_bypass    (fb_bypass),
+      .bv_valid     (bv_valid),
+      .bv_drop      (bv_drop),
+      .bv_enq       (bv_enq),
+      .bv_end_rel   (bv_end_rel),
+      .bv_brk       (bv_brk),
+      .bv_last      (bv_last),
+      .bv_moved     (bv_moved),
+      .bv_redo      (bv_redo),
       .dm_resp_valid(dm_resp_valid),
       .dm_resp_data (dm_resp_data),
       .dm_resp_fault(dm_resp_fault),
@@ -376,6 +397,12 @@ module br_dec (
       .h2_fault    (h2_fault),
       .h2_data     (h2_data),
       .h2_nocache  (h2_nocache),
+      .bv_valid    (bv_valid),
+      .bv_end_rel  (bv_end_rel),
+      .bv_brk      (bv_brk),
+      .bv_last     (bv_last),
+      .bv_moved    (bv_moved),
+      .bv_redo     (bv_redo),
       .nocache_all (nocache_all),
       .pop_count   (pop_count),
       .d2_take     (d2_take),

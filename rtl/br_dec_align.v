@@ -5,9 +5,9 @@
 // decode position and the stage state here. The stage also checks predicted-taken ends
 // (predecode correction), turns faulting bytes into exception slots and stops
 // the stream behind an exception. An entry pushed in this cycle (a bypass read)
-// that starts a stream is decoded from its start and windows alone. Its size,
-// end, break and drop arrive late, so they are applied to the D2 register in
-// the next cycle, which trims the group and rewinds the stage if needed.
+// that starts a stream is decoded from its start and windows alone. Its end
+// and break come with the verdict in the next cycle and are applied to the D2
+// register then, which trims the group and rewinds the stage if needed.
 `include "br_defs.vh"
 
 module br_dec_align (
@@ -96,6 +96,14 @@ module br_dec_align (
     input wire [2*`BR_FAULT_W-1:0] h2_fault,
     input wire [   `BR_LINE_W-1:0] h2_data,
     input wire                     h2_nocache,
+
+    // Verdict on the bypass read pushed in the last cycle
+    input wire                 bv_valid,
+    input wire [`BR_REL_W-1:0] bv_end_rel,
+    input wire                 bv_brk,
+    input wire                 bv_last,
+    input wire                 bv_moved,
+    input wire                 bv_redo,
 
     // Windows read before a probe or flush
     input wire nocache_all,
@@ -396,10 +404,14 @@ module br_dec_align (
   // Stage enable: nothing moves in a squash cycle, in the cycle after it
   // when the squash is applied, or while the D2 register is blocked, and
   // nothing moves until a requested correction has come back as a squash.
+  // A verdict that changes a bypass entry also stops the stage for its
+  // cycle, because the stored entry still holds the pushed fields until the
+  // verdict is written. That way no correction is raised on an end that
+  // the verdict has moved.
   // A cycle that fixes up new lanes only loads the fixed state, so that the
   // fixup stays off the D1 paths.
   wire                d2_free = !(|d2_valid) || d2_take;
-  wire                run_base = !sq_valid && !pd_wait_reg && d2_free && !fix_any;
+  wire                run_base = !sq_valid && !pd_wait_reg && d2_free && !fix_any && !bv_moved;
   wire                run = !sq_arrive && run_base;
 
   // Fixup of the lanes that came from a new entry, now that its end, break,
@@ -408,7 +420,13 @@ module br_dec_align (
   // that fails the predecode check are removed with all lanes
   // behind them, and the stage goes back to the first removed lane. A
   // branch at the taken end gets its taken flag, and the entry is popped.
-  // The stage does not decode in a fixup cycle.
+  // The stage does not decode in a fixup cycle. A bypass read takes its
+  // late fields from the verdict, any other new entry from its push.
+  wire    [   RW-1:0] late_end_rel = bv_valid ? bv_end_rel : late_end_rel_reg;
+  wire                late_brk = bv_valid ? bv_brk : late_brk_reg;
+  wire                late_last = bv_valid ? bv_last : late_last_reg;
+  wire                late_dead = late_dead_reg || bv_redo;
+
   reg     [LANES-1:0] fix_bad;
   reg     [LANES-1:0] fix_kill;
   reg     [LANES-1:0] fix_taken;
@@ -424,12 +442,12 @@ module br_dec_align (
       fix_start = {1'b0, d2_rel[RW*x+:RW]};
       fix_stop = fix_start + ((d2_bits[32*x+:2] == 2'b11) ? 7'd2 : 7'd1);
       fix_exc = (d2_fault[FW*x+:FW] != `BR_FAULT_NONE);
-      fix_at_end = late_last_reg && late_brk_reg && (fix_stop == {1'b0, late_end_rel_reg});
+      fix_at_end = late_last && late_brk && (fix_stop == {1'b0, late_end_rel});
       fix_taken[x] = d2_new_reg[x] && d2_valid_reg[x] && fix_at_end && d2_branch_reg[x];
       fix_bad[x] = d2_new_reg[x] && d2_valid_reg[x] &&
-          (late_dead_reg || (late_last_reg && (fix_start >= {1'b0, late_end_rel_reg})) ||
+          (late_dead || (late_last && (fix_start >= {1'b0, late_end_rel})) ||
            (!late_two_reg && (fix_stop > 7'd16)) ||
-           (late_last_reg && late_brk_reg && !fix_exc && (fix_stop > {1'b0, late_end_rel_reg})) ||
+           (late_last && late_brk && !fix_exc && (fix_stop > {1'b0, late_end_rel})) ||
            (fix_at_end && !fix_exc && !d2_branch_reg[x]));
     end
     fix_kill[0] = fix_bad[0];

@@ -7,7 +7,8 @@
 // being pushed or a response arriving in this cycle is shown at once, so a
 // bypass read reaches D1 in the cycle it arrives. The entry being pushed is
 // marked new: D1 leaves its late fields (size, end, break, drop) to the next
-// cycle. The stored fields that D1's position arithmetic needs are also given
+// cycle, when the verdict on a bypass push replaces the pushed ones here.
+// The stored fields that D1's position arithmetic needs are also given
 // without the pushed entry, so that those paths start at registers. The
 // squash bus comes in one cycle late from br_dec's register, so it applies to
 // what was stored up to its own cycle and never to this cycle's push.
@@ -41,6 +42,17 @@ module br_dec_fetchbuf #(
     input  wire                     fb_last,
     input  wire                     fb_drop,
     input  wire [  `BR_FAULT_W-1:0] fb_fault,
+    input  wire                     fb_bypass,
+
+    // Verdict on the bypass read pushed in the last cycle
+    input  wire                 bv_valid,
+    input  wire                 bv_drop,
+    input  wire                 bv_enq,
+    input  wire [`BR_REL_W-1:0] bv_end_rel,
+    input  wire                 bv_brk,
+    output wire                 bv_last,
+    output wire                 bv_moved,
+    output wire                 bv_redo,
 
     // Demand response
     input wire                     dm_resp_valid,
@@ -169,6 +181,13 @@ module br_dec_fetchbuf #(
   reg  [        CNT_W-1:0] data_count_reg;
   reg  [        CNT_W-1:0] data_count_next;
 
+  // Fields of the last bypass push, for its verdict
+  reg  [        IDX_W-1:0] bypass_idx_reg;
+  reg  [    `BR_REL_W-1:0] bypass_end_rel_reg;
+  reg                      bypass_brk_reg;
+  reg                      bypass_last_reg;
+  reg                      bypass_two_reg;
+
   wire [        IDX_W-1:0] rd_ptr_plus1 = rd_ptr_reg + 1'b1;
   wire [        IDX_W-1:0] rd_ptr_plus2 = rd_ptr_reg + {{(IDX_W - 2) {1'b0}}, 2'd2};
   wire [        IDX_W-1:0] resp_idx_stored = rd_ptr_reg + data_count_reg[IDX_W-1:0];
@@ -184,6 +203,16 @@ module br_dec_fetchbuf #(
   wire push_live = fb_push;
   wire push_dead = fb_drop;
 
+  // The verdict replaces the late fields of the bypass entry, and the read
+  // is the block's last when the end lies in its windows. A read whose
+  // block was not enqueued behind the blocks read is dead, and any change
+  // at all keeps D1 off the entry for this cycle.
+  wire [6:0] bypass_span = bypass_two_reg ? 7'd32 : 7'd16;
+  assign bv_last = ({1'b0, bv_end_rel} <= bypass_span);
+  assign bv_redo = bv_valid && (bv_drop || !bv_enq);
+  assign bv_moved = bv_redo || (bv_valid && ((bv_end_rel != bypass_end_rel_reg) ||
+      (bv_brk != bypass_brk_reg) || (bv_last != bypass_last_reg)));
+
   // Response lands in the oldest entry without data, possibly the new one.
   // Behind a back-end squash it can only be the answer to this cycle's push.
   wire resp_live = dm_resp_valid;
@@ -193,6 +222,10 @@ module br_dec_fetchbuf #(
   // place, or leaves with it when D1 pops the head. This is decided from
   // registered state only, so that the window writes below never wait for D1.
   wire second_gone = (count_reg > 1) && (data_count_reg > 1) && dead_reg[rd_ptr_plus1] && !flush;
+
+  // A bypass entry that was dead at its push may be overwritten by the head
+  // in the verdict cycle, and then the verdict has nothing left to change.
+  wire verdict_write = bv_valid && !(second_gone && (bypass_idx_reg == rd_ptr_plus1));
 
   // Descriptor fields are written into the free slot at the tail in every
   // cycle, so that the late push only moves the pointer.
@@ -229,6 +262,8 @@ module br_dec_fetchbuf #(
         end
       end
     end
+
+    if (verdict_write && bv_redo) dead_next[bypass_idx_reg] = 1'b1;
 
     // New entry
     if (push_live) begin
@@ -329,6 +364,18 @@ module br_dec_fetchbuf #(
     if (resp_live) begin
       data_mem[resp_idx]   <= dm_resp_data;
       wfault_mem[resp_idx] <= dm_resp_fault;
+    end
+    if (verdict_write) begin
+      end_rel_mem[bypass_idx_reg] <= bv_end_rel;
+      brk_mem[bypass_idx_reg]     <= bv_brk;
+      last_mem[bypass_idx_reg]    <= bv_last;
+    end
+    if (fb_push && fb_bypass) begin
+      bypass_idx_reg     <= wr_ptr_reg;
+      bypass_end_rel_reg <= fb_end_rel;
+      bypass_brk_reg     <= fb_brk;
+      bypass_last_reg    <= fb_last;
+      bypass_two_reg     <= fb_two;
     end
   end
 

@@ -26,7 +26,12 @@ module br_dec_checker #(
     input logic                     fb_push,
     input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
     input logic                     fb_drop,
+    input logic                     fb_bypass,
     input logic [              3:0] fb_space,
+    input logic                     bv_valid,
+    input logic                     bv_dead,
+    input logic                     bv_moved,
+    input logic [        LANES-1:0] d2_new,
     input logic                     dm_resp_valid,
 
     input logic [              LANES-1:0] d4_valid,
@@ -221,7 +226,26 @@ module br_dec_checker #(
     br_sva_pkg::fail($sformatf("%m"), $sformatf("second predecode correction for block %0d", pd_ptr
                      ));
 
+  // The verdict comes exactly one cycle after each bypass push
+  a_bv_follows_push :
+  assert property (bv_valid == $past(fb_push && fb_bypass))
+  else br_sva_pkg::fail($sformatf("%m"), "bypass verdict without a bypass push in the cycle before");
+
+  // D1 never raises a correction on a bypass entry before its verdict is
+  // in, and stands still in a cycle whose verdict changes the entry
+  a_pd_not_before_verdict :
+  assert property (pd_valid && $past(fb_push && fb_bypass) |-> pd_ptr != $past(fb_ptr))
+  else br_sva_pkg::fail($sformatf("%m"), "correction on a bypass entry raised before its verdict");
+
+  a_d1_verdict_hold :
+  assert property (bv_moved |-> !d1_run)
+  else br_sva_pkg::fail($sformatf("%m"), "D1 ran on a bypass entry that its verdict changed");
+
   // Covers
+  c_verdict_trim :
+  cover property (bv_moved && !bv_dead && (|d2_new));
+  c_verdict_drop :
+  cover property (bv_dead && (|d2_new));
   c_d4_full :
   cover property (d4_valid == {LANES{1'b1}} && d4_ready);
   c_d4_short_tail :
@@ -270,7 +294,12 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .fb_push      (fb_push),
     .fb_ptr       (fb_ptr),
     .fb_drop      (fb_drop),
+    .fb_bypass    (fb_bypass),
     .fb_space     (fb_space),
+    .bv_valid     (bv_valid),
+    .bv_dead      (u_fetchbuf.bv_redo),
+    .bv_moved     (bv_moved),
+    .d2_new       (u_align.d2_new_reg & u_align.d2_valid_reg),
     .dm_resp_valid(dm_resp_valid),
     .d4_valid     (d4_valid),
     .d4_uop       (d4_uop),

@@ -48,8 +48,12 @@ class Program:
             pc += length
         return pc
 
-    def write(self, path, blocks, path_pcs, note):
-        """path_pcs: committed instruction addresses in order."""
+    def write(self, path, blocks, path_pcs, note, guesses=()):
+        """path_pcs: committed instruction addresses in order.
+
+        guesses: (start, end, taken) of the micro-BTB for blocks whose
+        bypass read is pushed with an end that the BTB's verdict changes.
+        """
         table = {pc: (bits, length) for pc, bits, length in self.instrs}
         records = [Fetch(pc, table[pc][0], table[pc][1]) for pc in path_pcs]
         windows = sorted({address - address % WINDOW for address in self.memory})
@@ -60,6 +64,8 @@ class Program:
                 handle.write("M %x %s\n" % (window, data.hex()))
             for start, end, taken, target in blocks:
                 handle.write("B %x %x %d %x\n" % (start, end, taken, target))
+            for start, end, taken in guesses:
+                handle.write("P %x %x %d\n" % (start, end, taken))
             for pc, uop in ref.expand(records):
                 handle.write("U %x %016x\n" % (pc, uop))
 
@@ -142,6 +148,44 @@ def pd_fused_start(path):
                "false taken end after a lui that starts its block; correction to %x"
                % (BASE + 0x4))
     return BASE + 0x4
+
+
+def pd_verdict_plain(path):
+    """Micro-BTB and BTB both end the block taken on an add, at different adds.
+
+    The bypass read is pushed with the micro-BTB's end after the add at
+    S+12. The verdict moves it to the BTB's end after the add at S+4, so the
+    one correction goes to S+8, and none is ever raised at S+16.
+    """
+    prog = Program()
+    stop = prog.straight(BASE, [ADDI_X1, ADD_X2, ADDI_X1, ADD_X2, ADDI_X1, ADDI_X1])
+    prog.put(stop, jal_x0(0), 4)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, BASE + 0x8, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (BASE + 0x8, stop + 4, 1, stop)]
+    path_pcs = [pc for pc, _, _ in prog.instrs if pc < bogus]
+    prog.write(path, blocks, path_pcs,
+               "micro-BTB end after the add at S+12, BTB end after the add at S+4; "
+               "correction to %x" % (BASE + 0x8), guesses=[(BASE, BASE + 0x10, 1)])
+    return BASE + 0x8
+
+
+def verdict_branch(path):
+    """Micro-BTB ends the block taken on an add; the BTB ends it at a not-taken beq.
+
+    The verdict moves the end to S+8, behind the beq, with no break, so the
+    stream goes on sequentially and no correction is raised.
+    """
+    prog = Program()
+    beq = ref.enc_b(0x63, 0, 1, 0, 0x40)
+    stop = prog.straight(BASE, [ADDI_X1, beq, ADDI_X1, ADD_X2, ADDI_X1])
+    prog.put(stop, jal_x0(0), 4)
+    blocks = [(BASE, BASE + 0x8, 0, BASE + 0x8), (BASE + 0x8, stop + 4, 1, stop)]
+    path_pcs = [pc for pc, _, _ in prog.instrs]
+    prog.write(path, blocks, path_pcs,
+               "micro-BTB end after the add at S+12, BTB end after a not-taken beq at S+4",
+               guesses=[(BASE, BASE + 0x10, 1)])
 
 
 def loop(path, iterations=60):
@@ -258,13 +302,15 @@ def main():
     targets = {}
     for name, case in (("pd_plain", pd_plain), ("pd_inside", pd_inside),
                        ("pd_window", pd_window), ("pd_fused", pd_fused),
-                       ("pd_fused_start", pd_fused_start)):
+                       ("pd_fused_start", pd_fused_start),
+                       ("pd_verdict_plain", pd_verdict_plain)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))
     short_taken(os.path.join(args.out, "short_taken.txt"))
     squash_taken(os.path.join(args.out, "squash_taken.txt"))
     fused_short_jumps(os.path.join(args.out, "fused_short_jumps.txt"))
+    verdict_branch(os.path.join(args.out, "verdict_branch.txt"))
     with open(os.path.join(args.out, "targets.txt"), "w") as handle:
         for name, target in targets.items():
             handle.write("%s %x\n" % (name, target))

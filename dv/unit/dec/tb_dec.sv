@@ -34,6 +34,9 @@ module tb_dec;
   logic [VW-1:0] fb_start;
   logic [RW-1:0] fb_end_rel;
   logic [`BR_FAULT_W-1:0] fb_fault;
+  logic fb_bypass;
+  logic bv_valid, bv_drop, bv_enq, bv_brk;
+  logic [RW-1:0] bv_end_rel;
   logic dm_resp_valid;
   logic [`BR_LINE_W-1:0] dm_resp_data;
   logic [2*`BR_FAULT_W-1:0] dm_resp_fault;
@@ -91,6 +94,12 @@ module tb_dec;
       .fb_last      (fb_last),
       .fb_drop      (fb_drop),
       .fb_fault     (fb_fault),
+      .fb_bypass    (fb_bypass),
+      .bv_valid     (bv_valid),
+      .bv_drop      (bv_drop),
+      .bv_enq       (bv_enq),
+      .bv_end_rel   (bv_end_rel),
+      .bv_brk       (bv_brk),
       .dm_resp_valid(dm_resp_valid),
       .dm_resp_data (dm_resp_data),
       .dm_resp_fault(dm_resp_fault),
@@ -122,6 +131,9 @@ module tb_dec;
   longint unsigned blk_end[$];
   longint unsigned blk_target[$];
   bit blk_brk[$];
+  // Micro-BTB end of a block, by its start, where it differs from the BTB's
+  longint unsigned guess_end[longint unsigned];
+  bit guess_brk[longint unsigned];
   longint unsigned exp_pc[$];
   bit [63:0] exp_uop[$];
   int exp_blk[$];
@@ -170,6 +182,10 @@ module tb_dec;
         blk_end.push_back(b);
         blk_brk.push_back(brk != 0);
         blk_target.push_back(c);
+      end else if (tag == "P") begin
+        n = $sscanf(line, "P %h %h %d", a, b, brk);
+        guess_end[a] = b;
+        guess_brk[a] = (brk != 0);
       end else if (tag == "F") begin
         n = $sscanf(line, "F %h %d", a, brk);
         win_fault[a>>5] = brk;
@@ -216,6 +232,9 @@ module tb_dec;
   } read_t;
 
   read_t reads[$];
+  int idle_pct = 0;
+  bit block_waits = 1'b0;
+  int block_wait_cycles = 0;
   read_t resp_q[$];
   int resp_due[$];
   int next_blk = 0;
@@ -263,6 +282,10 @@ module tb_dec;
         j++;
       end
     end
+    // Some blocks wait for an idle decoder and come as a bypass read, as
+    // after a redirect
+    block_waits = (idle_pct != 0) && ($urandom_range(99) < idle_pct);
+    block_wait_cycles = 0;
     cur_blk  = next_blk;
     cur_done = 1'b0;
     restart  = 1'b0;
@@ -318,6 +341,16 @@ module tb_dec;
   int min_rate = 0;
   string pd_race = "";
   int race_count = 0;
+  int bypass_pct = -1;
+  int guess_pct = 0;
+  int guess_kind = -1;
+  int bypass_count = 0;
+  int moved_count = 0;
+
+  // Verdict due in the next cycle, on the bypass read pushed in this one
+  bit verdict_due = 1'b0;
+  bit verdict_due_next = 1'b0;
+  read_t verdict_read;
 
   // Latest squash of this cycle, for the transfer filter
   bit cyc_sq;
@@ -336,6 +369,12 @@ module tb_dec;
     fb_last       = 1'b0;
     fb_drop       = 1'b0;
     fb_fault      = '0;
+    fb_bypass     = 1'b0;
+    bv_valid      = 1'b0;
+    bv_drop       = 1'b0;
+    bv_enq        = 1'b0;
+    bv_end_rel    = '0;
+    bv_brk        = 1'b0;
     dm_resp_valid = 1'b0;
     dm_resp_data  = '0;
     dm_resp_fault = '0;
@@ -552,12 +591,22 @@ module tb_dec;
     bit push_now;
     bit bypass;
     bit [3:0] wf;
+    bit [`BR_FAULT_W-1:0] tag;
     if (reads.size() == 0 && next_blk < blk_start.size() && !cyc_sq_backend_now()) open_block();
     push_now = (reads.size() != 0) && (fb_space != 0) && ($urandom_range(99) < push_pct);
     if (check_latency && latency_t0 < 0 && !idle) push_now = 1'b0;
     // The new path is pushed from the cycle after its squash
     if (tb_sq_valid || pd_valid) push_now = 1'b0;
+    // The decoder may itself wait for this block's bytes, so the wait for
+    // idle is given up after a few cycles
+    if (block_waits && !idle && push_now) begin
+      if (block_wait_cycles < 12) begin
+        push_now = 1'b0;
+        block_wait_cycles++;
+      end else block_waits = 1'b0;
+    end
     bypass = 1'b0;
+    tag = '0;
     if (push_now) begin
       if (!check_latency && ($urandom_range(99) < drop_pct)) begin
         // A bypass read that the predictor did not enqueue
@@ -572,7 +621,7 @@ module tb_dec;
         wf = window_fault(r);
         if (wf[1:0] != 2'b0 && (!r.two || wf[3:2] == wf[1:0]) && $urandom_range(1) == 0) begin
           r.block_fault = 1'b1;
-          fb_fault      = wf[1:0];
+          tag           = wf[1:0];
           block_fault_count++;
         end
         if (r.win == (r.start >> 5)) begin
@@ -580,6 +629,15 @@ module tb_dec;
           else if (stream_start.exists(int'(r.ptr))) stream_start.delete(int'(r.ptr));
         end
       end
+      // The read is answered in its push cycle when nothing else is in flight.
+      // Only a block's first read can be a bypass read.
+      if (resp_q.size() == 0 && r.win == (r.start >> 5)) begin
+        if (bypass_pct < 0) bypass = ($urandom_range(2) == 0);
+        else bypass = ($urandom_range(99) < bypass_pct);
+        if (check_latency && latency_t0 < 0) bypass = 1'b1;
+        if (block_waits) bypass = 1'b1;
+      end
+      block_waits = 1'b0;
       fb_push    = 1'b1;
       fb_drop    = r.drop;
       fb_ptr     = r.ptr;
@@ -590,13 +648,21 @@ module tb_dec;
       fb_end_rel = r.end_rel[RW-1:0];
       fb_brk     = r.brk;
       fb_last    = r.last;
+      fb_fault   = tag;
+      if (bypass) begin
+        fb_bypass        = 1'b1;
+        verdict_due_next = 1'b1;
+        verdict_read     = r;
+        bypass_count++;
+        guess_fields(r);
+        if (r.drop || fb_end_rel != r.end_rel[RW-1:0] || fb_brk != r.brk || fb_last != r.last)
+          moved_count++;
+      end
       if (!r.drop) begin
         if (r.win == (r.start >> 5)) read_cycle[int'(r.ptr)] = cycle;
         else if (read_cycle.exists(int'(r.ptr))) read_cycle[int'(r.ptr)] = cycle;
       end
       resp_q.push_back(r);
-      bypass = (resp_q.size() == 1) &&
-          ($urandom_range(2) == 0 || (check_latency && latency_t0 < 0));
       resp_due.push_back(bypass ? cycle : cycle + $urandom_range(1, 4));
       if (check_latency && latency_t0 < 0) latency_t0 = cycle;
     end
@@ -607,6 +673,66 @@ module tb_dec;
       dm_resp_data  = window_data(r);
       dm_resp_fault = r.block_fault ? 4'b0 : window_fault(r);
     end
+  endtask
+
+  // What P0 knew of a bypass read: the micro-BTB's end, never a drop. The
+  // block's end from the case file wins, then a random guess. The read is
+  // the block's last when that end lies in its windows. The verdict in the
+  // next cycle gives the BTB's end, and the fault tag pushed is final.
+  task automatic guess_fields(input read_t r);
+    int start_rel;
+    int span;
+    int pick;
+    start_rel = int'((r.start >> 1) - ((r.start >> 5) << 4));
+    span = r.two ? 32 : 16;
+    fb_drop = 1'b0;
+    if (int'(r.end_rel) <= span) check(r.last, "block end inside a read that is not its last");
+    if (r.win == (r.start >> 5) && guess_end.exists(r.start)) begin
+      fb_end_rel = RW'((guess_end[r.start] >> 1) - ((r.start >> 5) << 4));
+      fb_brk     = guess_brk[r.start];
+    end else if (r.win == (r.start >> 5) && guess_pct != 0 && $urandom_range(99) < guess_pct) begin
+      pick = (guess_kind >= 0) ? guess_kind : $urandom_range(3);
+      case (pick)
+        // An earlier taken end
+        0: begin
+          if (int'(r.end_rel) > start_rel + 1) begin
+            fb_end_rel = RW'($urandom_range(int'(r.end_rel) - 1, start_rel + 1));
+            fb_brk     = 1'b1;
+          end else fb_brk = !r.brk;
+        end
+        // A later end, in this read or past it
+        1: begin
+          fb_end_rel = RW'($urandom_range(int'(r.end_rel) + 8, int'(r.end_rel) + 1));
+          fb_brk     = $urandom_range(1);
+        end
+        2: fb_brk = !r.brk;
+        // A micro-BTB miss: the size end after the start window
+        default: begin
+          fb_end_rel = RW'(32);
+          fb_brk     = 1'b0;
+        end
+      endcase
+    end
+    fb_last = (int'(fb_end_rel) <= span);
+  endtask
+
+  // Verdict on the bypass read of the last cycle
+  task automatic drive_verdict();
+    if (!verdict_due) return;
+    bv_valid = 1'b1;
+    // A dead read comes as a broken plan or as a block never enqueued
+    if (verdict_read.drop) begin
+      case ($urandom_range(2))
+        0: bv_drop = 1'b1;
+        1: begin
+          bv_drop = 1'b1;
+          bv_enq  = 1'b1;
+        end
+        default: bv_enq = 1'b0;
+      endcase
+    end else bv_enq = 1'b1;
+    bv_end_rel = verdict_read.end_rel[RW-1:0];
+    bv_brk     = verdict_read.brk;
   endtask
 
   function automatic bit cyc_sq_backend_now();
@@ -724,6 +850,7 @@ module tb_dec;
   task automatic mid_reset();
     drive_idle();
     rst = 1'b1;
+    verdict_due_next = 1'b0;
     @(negedge clk);
     for (int i = 0; i < 3; i++) begin
       check(d4_valid == '0 && !pd_valid && fb_space == 4'd8, "outputs not cleared in reset");
@@ -766,6 +893,9 @@ module tb_dec;
 
   task automatic step();
     drive_idle();
+    verdict_due      = verdict_due_next;
+    verdict_due_next = 1'b0;
+    drive_verdict();
     d4_ready = ($urandom_range(99) < ready_pct);
     if (check_latency && !latency_seen) d4_ready = 1'b1;
     cyc_sq = 1'b0;
@@ -800,6 +930,14 @@ module tb_dec;
     if ($test$plusargs("mid_reset")) reset_at = $urandom_range(150, 30);
     wake_squash = $test$plusargs("wake_squash");
     void'($value$plusargs("pd_race=%s", pd_race));
+    // Share of reads answered in their push cycle, and of those whose
+    // pushed end or fault the verdict changes
+    void'($value$plusargs("bypass_pct=%d", bypass_pct));
+    void'($value$plusargs("guess_pct=%d", guess_pct));
+    void'($value$plusargs("idle_pct=%d", idle_pct));
+    // Force one kind of change: 0 an earlier taken end, 1 a later end, 2
+    // the break bit, 3 a micro-BTB miss
+    void'($value$plusargs("guess_kind=%d", guess_kind));
 
     // Checks beyond the micro-op stream
     stage_check = $test$plusargs("stage_check");
@@ -833,12 +971,16 @@ module tb_dec;
         mem.exists(blk_start[0] >> 5) ? mem[blk_start[0]>>5] : 256'b0
       };
       fb_two = 1'b1;
+      fb_bypass = 1'b1;
       tb_sq_valid = 1'b1;
       tb_sq_backend = 1'b1;
       tb_sq_ptr = 6'd3;
       @(negedge clk);
       drive_idle();
+      bv_valid = 1'b1;
+      bv_end_rel = 6'd32;
       @(negedge clk);
+      drive_idle();
       check(idle, "work left after a squash in the wake cycle");
       next_ptr = 6'd4;
     end
@@ -867,6 +1009,9 @@ module tb_dec;
     $display("squashes %0d, predecode corrections %0d, cycles %0d", squash_count, pd_count, cycle);
     $display("dropped reads %0d, block fault tags %0d, resets %0d", drop_count, block_fault_count,
              reset_count);
+    $display("bypass reads %0d, %0d of them changed by the verdict", bypass_count, moved_count);
+    if (guess_pct != 0 || guess_end.size() != 0)
+      check(moved_count > 0, "no verdict changed a bypass read");
     if (reset_at > 0) check(reset_count == 1, "reset in mid-traffic did not happen");
     if (pd_race != "") check(race_count == 1, $sformatf("no older squash met a %s correction", pd_race));
     $display("squashes removing work from the fetch buffer %0d, D2 %0d, D3 %0d, D4 %0d",
