@@ -134,6 +134,13 @@ module br_ifu (
   wire [  `BR_NPC_META_W-1:0]   enq_meta;
   wire [     `BR_FAULT_W-1:0]   enq_fault;
   wire [   `BR_FTQ_PTR_W-1:0]   tail_ptr;
+  wire [       `BR_REL_W-1:0]   p0_guess_end_rel;
+  wire                          p0_guess_taken;
+  wire                          p2_valid;
+  wire [   `BR_FTQ_PTR_W-1:0]   p2_ptr;
+  wire [        `BR_VA_W-1:0]   p2_start;
+  wire [       `BR_REL_W-1:0]   p2_end_rel;
+  wire                          p2_taken;
 
   // Training
   wire                          tr_valid;
@@ -218,6 +225,9 @@ module br_ifu (
   wire                          fb_last;
   wire                          fb_drop;
   wire [     `BR_FAULT_W-1:0]   fb_fault;
+  wire                          fb_bypass;
+  wire                          bv_valid;
+  wire                          bv_drop;
 
   // Decoder output
   wire [   `BR_DEC_WIDTH-1:0]   d4_valid;
@@ -305,6 +315,7 @@ module br_ifu (
   wire [   `BR_FTQ_PTR_W-1:0]   pr_ptr;
   wire                          pr_present;
   wire [        `BR_VA_W-1:0]   pr_uncovered_pc;
+  wire                          start_miss;
   wire [        `BR_VA_W-1:0]   prefetch_start;
   wire [       `BR_REL_W-1:0]   prefetch_end_rel;
   wire                          prefetch_present;
@@ -455,6 +466,14 @@ module br_ifu (
       .enq_target (enq_target),
       .enq_meta   (enq_meta),
       .p1_ret_pc  (p1_ret_pc),
+      .tail_ptr   (tail_ptr),
+      .p0_guess_end_rel(p0_guess_end_rel),
+      .p0_guess_taken(p0_guess_taken),
+      .p2_valid   (p2_valid),
+      .p2_ptr     (p2_ptr),
+      .p2_start   (p2_start),
+      .p2_end_rel (p2_end_rel),
+      .p2_taken   (p2_taken),
       .bim_taken  (bim_taken),
       .tage_steal (tage_steal),
       .ras_top_valid(ras_top_valid),
@@ -674,6 +693,7 @@ module br_ifu (
       .pr_ptr         (pr_ptr),
       .pr_present     (pr_present),
       .pr_uncovered_pc(pr_uncovered_pc),
+      .start_miss     (start_miss),
       .dsq_valid      (dsq_valid),
       .dsq_ptr        (dsq_ptr),
       .dsq_rel        (dsq_rel),
@@ -695,6 +715,9 @@ module br_ifu (
       .fetch_uncovered(fetch_uncovered),
       .p0_valid       (p0_valid),
       .p0_pc          (p0_pc),
+      .p0_guess_end_rel(p0_guess_end_rel),
+      .p0_guess_taken (p0_guess_taken),
+      .p1_valid       (p1_valid),
       .enq_valid      (enq_valid),
       .enq_ready      (enq_ready),
       .enq_start      (enq_start),
@@ -702,6 +725,11 @@ module br_ifu (
       .enq_taken      (enq_taken),
       .enq_fault      (enq_fault),
       .tail_ptr       (tail_ptr),
+      .p2_valid       (p2_valid),
+      .p2_ptr         (p2_ptr),
+      .p2_start       (p2_start),
+      .p2_end_rel     (p2_end_rel),
+      .p2_taken       (p2_taken),
       .dm_req_valid   (dm_req_valid),
       .dm_req_ready   (dm_req_ready),
       .dm_req_win     (dm_req_win),
@@ -719,6 +747,9 @@ module br_ifu (
       .fb_last        (fb_last),
       .fb_drop        (fb_drop),
       .fb_fault       (fb_fault),
+      .fb_bypass      (fb_bypass),
+      .bv_valid       (bv_valid),
+      .bv_drop        (bv_drop),
       .d4_valid       (d4_valid),
       .d4_uop         (d4_uop),
       .d4_pc          (d4_pc),
@@ -777,12 +808,12 @@ module br_ifu (
       .fb_last      (fb_last),
       .fb_drop      (fb_drop),
       .fb_fault     (fb_fault),
-      .fb_bypass    (1'b0),
-      .bv_valid     (1'b0),
-      .bv_drop      (1'b0),
-      .bv_enq       (1'b0),
-      .bv_end_rel   ({`BR_REL_W{1'b0}}),
-      .bv_brk       (1'b0),
+      .fb_bypass    (fb_bypass),
+      .bv_valid     (bv_valid),
+      .bv_drop      (bv_drop),
+      .bv_enq       (p2_valid),
+      .bv_end_rel   (p2_end_rel),
+      .bv_brk       (p2_taken),
       .dm_resp_valid(dm_resp_valid),
       .dm_resp_data (dm_resp_data),
       .dm_resp_fault(dm_resp_fault),
@@ -945,12 +976,8 @@ module br_ifu (
       .sq_target          (sq_target),
       .enable             (ctrl_uoc_enable),
       .flush              (flush_all),
-      .enq_valid          (enq_valid),
-      .enq_ready          (enq_ready),
-      .enq_start          (enq_start),
-      .enq_end_rel        (enq_end_rel),
-      .enq_taken          (enq_taken),
-      .enq_target         (enq_target),
+      .p2_valid           (p2_valid),
+      .p2_ptr             (p2_ptr),
       .tail_ptr           (tail_ptr),
       .probe_ptr          (probe_ptr),
       .probe_start        (probe_start),
@@ -962,6 +989,7 @@ module br_ifu (
       .pr_ptr             (pr_ptr),
       .pr_present         (pr_present),
       .pr_uncovered_pc    (pr_uncovered_pc),
+      .start_miss         (start_miss),
       .pp0_valid          (pp0_valid),
       .pp0_pc             (pp0_pc),
       .pp0_hit            (pp0_hit),

@@ -40,6 +40,18 @@ module br_npc (
     output wire [      `BR_VA_W-1:0] enq_target,
     output wire [`BR_NPC_META_W-1:0] enq_meta,
     output wire [      `BR_VA_W-1:0] p1_ret_pc,
+    input  wire [ `BR_FTQ_PTR_W-1:0] tail_ptr,
+
+    // Micro-BTB guess for the P0 block
+    output wire [`BR_REL_W-1:0] p0_guess_end_rel,
+    output wire                 p0_guess_taken,
+
+    // The block enqueued in the previous cycle, for the fetch side
+    output wire                     p2_valid,
+    output wire [`BR_FTQ_PTR_W-1:0] p2_ptr,
+    output wire [     `BR_VA_W-1:0] p2_start,
+    output wire [    `BR_REL_W-1:0] p2_end_rel,
+    output wire                     p2_taken,
 
     input wire bim_taken,
     input wire tage_steal,
@@ -410,9 +422,14 @@ module br_npc (
     end
   end
 
+  // A second copy of the P1 start feeds only the P2 register, so that
+  // register adds no load to the start on the BTB check's paths
+  reg [`BR_VA_W-1:0] p1_start_reg;
+
   always @(posedge clk) begin
     if (p0_valid) begin
       p1_pc_reg             <= pc_reg;
+      p1_start_reg          <= pc_reg;
       p1_tag_reg            <= btb_tag(pc_reg);
       p1_ubtb_hit_reg       <= ubtb_hit;
       p1_ubtb_end_rel_reg   <= ubtb_end_rel;
@@ -441,6 +458,37 @@ module br_npc (
 
   assign enq_meta  = meta;
   assign p1_ret_pc = p1_fall;
+
+  assign p0_guess_end_rel = ubtb_hit ? ubtb_end_rel : `BR_REL_SIZE_END;
+  assign p0_guess_taken = ubtb_hit && ubtb_taken;
+
+  // P2: the enqueued block again from flops. The fetch side takes the P1
+  // result only from here, never from the BTB output in its own cycle.
+  reg p2_valid_reg;
+  reg [`BR_FTQ_PTR_W-1:0] p2_ptr_reg;
+  reg [`BR_VA_W-1:0] p2_start_reg;
+  reg [`BR_REL_W-1:0] p2_end_rel_reg;
+  reg p2_taken_reg;
+
+  always @(posedge clk) begin
+    if (rst) p2_valid_reg <= 1'b0;
+    else p2_valid_reg <= enq_fire;
+  end
+
+  always @(posedge clk) begin
+    if (enq_fire) begin
+      p2_ptr_reg     <= tail_ptr;
+      p2_start_reg   <= p1_start_reg;
+      p2_end_rel_reg <= enq_end_rel;
+      p2_taken_reg   <= enq_taken;
+    end
+  end
+
+  assign p2_valid   = p2_valid_reg;
+  assign p2_ptr     = p2_ptr_reg;
+  assign p2_start   = p2_start_reg;
+  assign p2_end_rel = p2_end_rel_reg;
+  assign p2_taken   = p2_taken_reg;
 
   // Training
 

@@ -17,13 +17,9 @@ module br_pfe (
     input wire enable,
     input wire flush,
 
-    // Predictor P1 stage
-    input wire                     enq_valid,
-    input wire                     enq_ready,
-    input wire [     `BR_VA_W-1:0] enq_start,
-    input wire [    `BR_REL_W-1:0] enq_end_rel,
-    input wire                     enq_taken,
-    input wire [     `BR_VA_W-1:0] enq_target,
+    // Block enqueued in the previous cycle
+    input wire                     p2_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] p2_ptr,
     // Read only by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
@@ -42,6 +38,9 @@ module br_pfe (
     output wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
     output wire                     pr_present,
     output wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+
+    // The lookup at a squash target missed in the previous cycle
+    output wire start_miss,
 
     // Micro-op cache probe lookups
     output wire                    pp0_valid,
@@ -136,40 +135,32 @@ module br_pfe (
   wire [POS_W-1:0] walk_dist = pend ? {{(POS_W - 4) {1'b0}}, squash_pc_reg[4:1]} : walk_dist_reg;
 
   // The FTQ tail, kept here by the FTQ's own rule so that the stored check
-  // starts from a local register rather than the FTQ's widely loaded one
+  // starts from a local register rather than the FTQ's widely loaded one.
+  // The predictor's P2 register says what the FTQ took in the cycle before.
   reg [`BR_FTQ_PTR_W-1:0] tail_copy_reg;
-  wire enq_fire = enq_valid && enq_ready && !sq_valid;
+  wire [`BR_FTQ_PTR_W-1:0] tail_view = p2_valid ? br_ptr_inc(p2_ptr) : tail_copy_reg;
 
   always @(posedge clk) begin
     if (rst) tail_copy_reg <= {`BR_FTQ_PTR_W{1'b0}};
     else if (sq_valid) tail_copy_reg <= br_ptr_inc(sq_ptr);
-    else if (enq_fire) tail_copy_reg <= br_ptr_inc(tail_copy_reg);
+    else tail_copy_reg <= tail_view;
   end
 
-  // Block at the probe pointer, stored or being enqueued
-  wire stored = probe_ptr != tail_copy_reg;
-  wire block_valid = stored || enq_fire;
-  wire [VA_W-1:0] block_start = stored ? probe_start : enq_start;
-  wire [`BR_REL_W-1:0] block_end_rel = stored ? probe_end_rel : enq_end_rel;
-  wire block_brk = stored ? probe_brk : enq_taken;
-  wire [VA_W-1:0] block_target = stored ? probe_target : enq_target;
+  // Block at the probe pointer. Only stored blocks are probed: the FTQ
+  // forwards a block enqueued in the cycle before onto the probe port.
+  wire block_valid = probe_ptr != tail_view;
+  wire [VA_W-1:0] block_start = probe_start;
+  wire [`BR_REL_W-1:0] block_end_rel = probe_end_rel;
+  wire block_brk = probe_brk;
+  wire [VA_W-1:0] block_target = probe_target;
   wire [VA_W-1:0] block_base = {block_start[VA_W-1:5], 5'd0};
   wire [VA_W-1:0] block_end = block_base + {{(VA_W - 7) {1'b0}}, block_end_rel, 1'b0};
 
   // Report
   wire walk_negative = walk_pos[POS_W-1];
-  wire behind_stored = walk_pos < {{(POS_W - 4) {1'b0}}, probe_start[4:1]};
-  wire behind_enq = walk_pos < {{(POS_W - 4) {1'b0}}, enq_start[4:1]};
-  wire walk_behind = walk_negative || (stored ? behind_stored : behind_enq);
-
-  // The compares run on both block sources and the stored flag picks one
-  // after them, which keeps the source mux off the report's path
-  wire covers_stored = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, probe_end_rel};
-  wire covers_enq = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, enq_end_rel};
-  wire walk_covers = !walk_negative && (stored ? covers_stored : covers_enq);
-  wire start_stored = walk_start == probe_start;
-  wire start_enq = walk_start == enq_start;
-  wire walk_matches = walk_valid && (!stream_reg || (stored ? start_stored : start_enq));
+  wire walk_behind = walk_negative || (walk_pos < {{(POS_W - 4) {1'b0}}, probe_start[4:1]});
+  wire walk_covers = !walk_negative && (walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, probe_end_rel});
+  wire walk_matches = walk_valid && (!stream_reg || (walk_start == probe_start));
   wire block_done = block_valid && !pend && walk_matches && (walk_covers || walk_miss);
 
   // The reset is left out of the walker's logic, whose state resets anyway,
@@ -179,6 +170,7 @@ module br_pfe (
   assign pr_ptr = probe_ptr;
   assign pr_present = walk_covers;
   assign pr_uncovered_pc = walk_covers ? block_end : walk_behind ? block_start : walk_pc;
+
 
   // Lookups from the cursor. pp1 looks up the line after the cursor's line
   // on a guess of its VB (the last VB walked, a full line after a restart),
@@ -216,9 +208,8 @@ module br_pfe (
 
   // A stored block that ends its stream has its target looked up on pp1 in
   // the same cycle, so the next stream's first block can be reported one
-  // cycle later. The current walk gets only pp0 then. The enqueuing block
-  // is left out, because its taken bit and target come late from P1.
-  wire early = stored && probe_brk;
+  // cycle later. The current walk gets only pp0 then.
+  wire early = block_valid && probe_brk;
   wire [HI_W-1:0] target_hi = probe_target[VA_W-1:10];
   wire [9:0] target_sum = {1'b0, probe_target[9:1]} + {5'd0, pp1_vb};
   wire [VA_W-1:0] target_next_pc = {target_hi, target_sum[8:0], 1'b0};
@@ -244,9 +235,7 @@ module br_pfe (
   wire cut_stepped = sq_valid && !br_ptr_older(br_ptr_inc(probe_ptr), squash_tail);
   wire cut = block_done ? cut_stepped : cut_held;
   wire restart_mismatch = block_valid && !pend && stream_reg && !walk_matches;
-  wire target_stored = probe_target == walk_start;
-  wire target_enq = enq_target == walk_start;
-  wire target_walked = walk_valid && (stored ? target_stored : target_enq) &&
+  wire target_walked = walk_valid && (probe_target == walk_start) &&
       !walk_dist[POS_W-1] && (!walk_miss || walk_covers);
   reg restart;
   reg [VA_W-1:0] restart_pc;
@@ -347,6 +336,17 @@ module br_pfe (
     if (rst) squash_pending_reg <= 1'b0;
     else squash_pending_reg <= cut;
   end
+
+  // The first lookup of a new stream, at the squash target, is made in the
+  // P0 of that block. The selector plans a bypass read on its outcome.
+  reg start_miss_reg;
+
+  always @(posedge clk) begin
+    if (rst) start_miss_reg <= 1'b0;
+    else start_miss_reg <= pend && !hit0;
+  end
+
+  assign start_miss = start_miss_reg;
 
   always @(posedge clk) begin
     if (sq_valid) squash_pc_reg <= sq_target;

@@ -20,12 +20,14 @@ module br_sel (
     input wire [  `BR_SQSRC_W-1:0] sq_src,
     input wire [     `BR_VA_W-1:0] sq_target,
 
-    // Source plan
+    // Source plan. The cache path keeps its copy of the probe results from
+    // the report itself, the dispatch reads them from the FTQ.
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input wire                     pr_valid,
     input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
     input wire                     pr_present,
     input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+    input wire                     start_miss,
 
     // Decoder squash: the squash bus, or the cut of a late miss
     output wire                     dsq_valid,
@@ -56,12 +58,12 @@ module br_sel (
     input wire                fetch_present,
     input wire [`BR_VA_W-1:0] fetch_uncovered,
 
-    // Predictor P0 and P1
+    // Predictor P0, P1 and the registered P2 copy of the enqueue
     input wire                     p0_valid,
-    // Only the window of the P0 start is read
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [     `BR_VA_W-1:0] p0_pc,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [    `BR_REL_W-1:0] p0_guess_end_rel,
+    input wire                     p0_guess_taken,
+    input wire                     p1_valid,
     input wire                     enq_valid,
     input wire                     enq_ready,
     input wire [     `BR_VA_W-1:0] enq_start,
@@ -69,6 +71,11 @@ module br_sel (
     input wire                     enq_taken,
     input wire [  `BR_FAULT_W-1:0] enq_fault,
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
+    input wire                     p2_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] p2_ptr,
+    input wire [     `BR_VA_W-1:0] p2_start,
+    input wire [    `BR_REL_W-1:0] p2_end_rel,
+    input wire                     p2_taken,
 
     // Demand port
     output wire                   dm_req_valid,
@@ -90,6 +97,11 @@ module br_sel (
     output wire                     fb_last,
     output wire                     fb_drop,
     output wire [  `BR_FAULT_W-1:0] fb_fault,
+    output wire                     fb_bypass,
+
+    // Verdict on a bypass read, one cycle after its push
+    output wire bv_valid,
+    output wire bv_drop,
 
     // D4
     input  wire [              `BR_DEC_WIDTH-1:0] d4_valid,
@@ -215,7 +227,7 @@ module br_sel (
   reg [COPIES-1:0] block_base_reg;
 
   always @(posedge clk) begin
-    if (enq_valid && enq_ready) block_base_reg[tail_ptr[IDX_W-1:0]] <= enq_start[5];
+    if (p2_valid) block_base_reg[p2_ptr[IDX_W-1:0]] <= p2_start[5];
   end
 
   wire [REL_W-1:0] miss_rel = {
@@ -276,57 +288,59 @@ module br_sel (
   wire wake;
 
   br_sel_dispatch u_dispatch (
-      .clk            (clk),
-      .rst            (rst),
-      .sq_valid       (sq_valid),
-      .sq_ptr         (sq_ptr),
-      .sq_backend     (sq_backend),
-      .sq_src         (sq_src),
-      .probe_ptr      (probe_ptr),
-      .fetch_present  (fetch_present),
-      .fetch_uncovered(fetch_uncovered),
-      .pr_valid       (pr_valid),
-      .pr_ptr         (pr_ptr),
-      .pr_present     (pr_present),
-      .pr_uncovered_pc(pr_uncovered_pc),
-      .lm_valid       (miss_take),
-      .lm_ptr         (uoc_lm_ptr),
-      .fetch_valid    (fetch_valid),
-      .fetch_ptr      (fetch_ptr),
-      .fetch_start    (fetch_start),
-      .fetch_end_rel  (fetch_end_rel),
-      .fetch_brk      (fetch_brk),
-      .fetch_fault    (fetch_fault),
-      .fetch_adv      (fetch_adv),
-      .p0_valid       (p0_valid),
-      .p0_win         (p0_pc[`BR_VA_W-1:5]),
-      .enq_valid      (enq_valid),
-      .enq_ready      (enq_ready),
-      .enq_start      (enq_start),
-      .enq_end_rel    (enq_end_rel),
-      .enq_taken      (enq_taken),
-      .enq_fault      (enq_fault),
-      .tail_ptr       (tail_ptr),
-      .dm_req_valid   (dm_req_valid),
-      .dm_req_ready   (dm_req_ready),
-      .dm_req_win     (dm_req_win),
-      .dm_req_two     (dm_req_two),
-      .dm_kill        (dm_kill),
-      .fb_push        (fb_push),
-      .fb_space       (fb_space),
-      .fb_ptr         (fb_ptr),
-      .fb_win         (fb_win),
-      .fb_two         (fb_two),
-      .fb_stream      (fb_stream),
-      .fb_start       (fb_start),
-      .fb_end_rel     (fb_end_rel),
-      .fb_brk         (fb_brk),
-      .fb_last        (fb_last),
-      .fb_drop        (fb_drop),
-      .fb_fault       (fb_fault),
-      .fb_shift       (fb_shift),
-      .wake           (wake)
+      .clk             (clk),
+      .rst             (rst),
+      .sq_valid        (sq_valid),
+      .sq_ptr          (sq_ptr),
+      .sq_backend      (sq_backend),
+      .sq_src          (sq_src),
+      .sq_target       (sq_target),
+      .probe_ptr       (probe_ptr),
+      .fetch_present   (fetch_present),
+      .fetch_uncovered (fetch_uncovered),
+      .start_miss      (start_miss),
+      .lm_valid        (miss_take),
+      .lm_ptr          (uoc_lm_ptr),
+      .fetch_valid     (fetch_valid),
+      .fetch_ptr       (fetch_ptr),
+      .fetch_start     (fetch_start),
+      .fetch_end_rel   (fetch_end_rel),
+      .fetch_brk       (fetch_brk),
+      .fetch_fault     (fetch_fault),
+      .fetch_adv       (fetch_adv),
+      .p0_valid        (p0_valid),
+      .p0_pc           (p0_pc),
+      .p0_guess_end_rel(p0_guess_end_rel),
+      .p0_guess_taken  (p0_guess_taken),
+      .p1_valid        (p1_valid),
+      .p2_valid        (p2_valid),
+      .p2_ptr          (p2_ptr),
+      .stream_fault    (enq_fault),
+      .tail_ptr        (tail_ptr),
+      .dm_req_valid    (dm_req_valid),
+      .dm_req_ready    (dm_req_ready),
+      .dm_req_win      (dm_req_win),
+      .dm_req_two      (dm_req_two),
+      .dm_kill         (dm_kill),
+      .fb_push         (fb_push),
+      .fb_space        (fb_space),
+      .fb_ptr          (fb_ptr),
+      .fb_win          (fb_win),
+      .fb_two          (fb_two),
+      .fb_stream       (fb_stream),
+      .fb_start        (fb_start),
+      .fb_end_rel      (fb_end_rel),
+      .fb_brk          (fb_brk),
+      .fb_last         (fb_last),
+      .fb_drop         (fb_drop),
+      .fb_fault        (fb_fault),
+      .fb_bypass       (fb_bypass),
+      .fb_shift        (fb_shift),
+      .bv_valid        (bv_valid),
+      .bv_drop         (bv_drop),
+      .wake            (wake)
   );
+
 
   // U4: the cut line in registers before the merge
   wire [LANES-1:0] u4_valid;
@@ -378,12 +392,12 @@ module br_sel (
       .sq_keep      (sq_keep),
       .sq_backend   (sq_backend),
       .sq_target    (sq_target),
-      .enq_valid    (enq_valid),
-      .enq_ready    (enq_ready),
-      .enq_start    (enq_start),
-      .enq_end_rel  (enq_end_rel),
-      .enq_taken    (enq_taken),
-      .tail_idx     (tail_ptr[`BR_FTQ_IDX_W-1:0]),
+      .enq_valid    (p2_valid),
+      .enq_ready    (1'b1),
+      .enq_start    (p2_start),
+      .enq_end_rel  (p2_end_rel),
+      .enq_taken    (p2_taken),
+      .tail_idx     (p2_ptr[`BR_FTQ_IDX_W-1:0]),
       .d4_valid     (d4_valid),
       .d4_uop       (d4_uop),
       .d4_pc        (d4_pc),

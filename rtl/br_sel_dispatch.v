@@ -4,8 +4,9 @@
 // decoder wakes while the cache path still streams older code. Each cycle
 // issues one demand read (one window, or two in one page) with its
 // descriptor. When the decoder path is idle the P0 block is read at once
-// (bypass read) and P1 decides from the probe result whether its bytes are
-// used.
+// (bypass read): its descriptor is pushed in P1 from registers, and the
+// verdict follows in P2 from registers, once the predictor's P1 result and
+// the probe's first lookup are in flops.
 `include "br_defs.vh"
 
 module br_sel_dispatch (
@@ -17,15 +18,14 @@ module br_sel_dispatch (
     input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
     input wire                     sq_backend,
     input wire [  `BR_SQSRC_W-1:0] sq_src,
+    input wire [     `BR_VA_W-1:0] sq_target,
 
-    // Source plan: probe results
+    // Source plan: probe results through the FTQ, and the probe's lookup at
+    // a squash target
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input wire                     fetch_present,
     input wire [     `BR_VA_W-1:0] fetch_uncovered,
-    input wire                     pr_valid,
-    input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
-    input wire                     pr_present,
-    input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+    input wire                     start_miss,
 
     // Late miss, already checked against the squash of the same cycle
     input wire                     lm_valid,
@@ -40,15 +40,16 @@ module br_sel_dispatch (
     input  wire [  `BR_FAULT_W-1:0] fetch_fault,
     output wire                     fetch_adv,
 
-    // Predictor P0 and P1
+    // Predictor: the P0 block with its micro-BTB guess, P1 occupancy from
+    // its register, and the block enqueued in the cycle before
     input wire                     p0_valid,
-    input wire [  `BR_WADDR_W-1:0] p0_win,
-    input wire                     enq_valid,
-    input wire                     enq_ready,
-    input wire [     `BR_VA_W-1:0] enq_start,
-    input wire [    `BR_REL_W-1:0] enq_end_rel,
-    input wire                     enq_taken,
-    input wire [  `BR_FAULT_W-1:0] enq_fault,
+    input wire [     `BR_VA_W-1:0] p0_pc,
+    input wire [    `BR_REL_W-1:0] p0_guess_end_rel,
+    input wire                     p0_guess_taken,
+    input wire                     p1_valid,
+    input wire                     p2_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] p2_ptr,
+    input wire [  `BR_FAULT_W-1:0] stream_fault,
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
 
     // Demand port
@@ -71,8 +72,14 @@ module br_sel_dispatch (
     output wire                     fb_last,
     output wire                     fb_drop,
     output wire [  `BR_FAULT_W-1:0] fb_fault,
+    output wire                     fb_bypass,
     output wire                     fb_shift,
-    output wire                     wake
+
+    // Verdict on the bypass read pushed in the cycle before
+    output wire bv_valid,
+    output wire bv_drop,
+
+    output wire wake
 );
 
   `include "br_func.vh"
@@ -113,9 +120,6 @@ module br_sel_dispatch (
   reg [WIDX_W-1:0] widx_next;
   reg stream_reg;
   reg stream_next;
-  reg bypass_pending_reg;
-  reg [`BR_WADDR_W-1:0] bypass_win_reg;
-  reg bypass_two_reg;
   // The decoder serves the stream up to its next break
   reg owned_reg;
   reg owned_next;
@@ -124,10 +128,36 @@ module br_sel_dispatch (
   reg adjacent_next;
   // br_dec holds no live work: nothing was pushed since a back-end squash
   reg clear_reg;
-  // The block at the fetch pointer was read whole by a bypass read while
-  // the pointer still stepped over the block before it
-  reg done_full_reg;
-  reg done_full_next;
+  // The block at the fetch pointer was started by a bypass read, so the
+  // decoder owns it from its start
+  reg bypassed_reg;
+  reg bypassed_next;
+
+  // Bypass read: the descriptor registered in P0 and pushed in P1
+  reg bypass_pending_reg;
+  reg [`BR_FTQ_PTR_W-1:0] bypass_ptr_reg;
+  reg [`BR_WADDR_W-1:0] bypass_win_reg;
+  reg bypass_two_reg;
+  reg [`BR_VA_W-1:0] bypass_start_reg;
+  reg bypass_stream_reg;
+  reg bypass_new_reg;
+  reg [`BR_REL_W-1:0] bypass_end_rel_reg;
+  reg bypass_brk_reg;
+  reg bypass_last_reg;
+  reg [`BR_FAULT_W-1:0] bypass_fault_reg;
+
+  // Verdict in P2, and whether the position at the fetch pointer is still
+  // the one the bypass read set up
+  reg verdict_valid_reg;
+  reg verdict_drop_reg;
+  reg verdict_here_reg;
+
+  // A squash in the cycle before, whose target the probe looks up in this
+  // cycle
+  reg squash_seen_reg;
+  reg [`BR_VA_W-1:0] squash_target_reg;
+  // A late miss in the cycle before
+  reg miss_seen_reg;
 
   // Blocks whose end a squash has rewritten, and whether the squash starts
   // a new stream behind them. The FTQ keeps the break bit only for a
@@ -139,8 +169,17 @@ module br_sel_dispatch (
 
   wire backend_squash = sq_valid && sq_backend;
 
-  // Break and stream bit of the block at the fetch pointer
-  wire fetch_cut = cut_reg[fetch_ptr[`BR_FTQ_IDX_W-1:0]];
+  // A bypass read that the verdict dropped leaves the block at the fetch
+  // pointer unread
+  wire bypass_dead = verdict_here_reg && verdict_drop_reg;
+  wire [WIDX_W-1:0] widx_now = bypass_dead ? WIDX_FIRST : widx_reg;
+  wire bypassed_now = bypassed_reg && !bypass_dead;
+
+  // Break and stream bit of the block at the fetch pointer. A block
+  // enqueued in the cycle before may still find the flag of an older
+  // block at its index, which is cleared at the end of this cycle.
+  wire fetch_fresh = p2_valid && (p2_ptr == fetch_ptr);
+  wire fetch_cut = cut_reg[fetch_ptr[`BR_FTQ_IDX_W-1:0]] && !fetch_fresh;
   wire fetch_break = fetch_brk || fetch_cut;
   wire fetch_stream = fetch_cut ? cut_stream_reg[fetch_ptr[`BR_FTQ_IDX_W-1:0]] : fetch_brk;
 
@@ -151,25 +190,24 @@ module br_sel_dispatch (
   // first or second window. The cache enable bit never enters here: the
   // probe applies it when it plans a block, so a block keeps the plan it
   // got whenever the bit changes.
-  wire plan_off = owned_reg;
+  wire plan_off = owned_reg || bypassed_now;
   // A probe pointer one whole queue ahead (same index, other wrap) has
   // passed every block of a full FTQ
   wire probe_lapped = (fetch_ptr[`BR_FTQ_IDX_W-1:0] == probe_ptr[`BR_FTQ_IDX_W-1:0]) &&
       (fetch_ptr[`BR_FTQ_PTR_W-1] != probe_ptr[`BR_FTQ_PTR_W-1]);
-  // A result for the fetch block in this cycle is used at once rather than
-  // one cycle later from the FTQ, so the pointer keeps pace with the probe
-  wire pr_here = pr_valid && (pr_ptr == fetch_ptr);
-  wire plan_known = plan_off || br_ptr_older(fetch_ptr, probe_ptr) || probe_lapped || pr_here;
-  wire [`BR_VA_W-1:0] plan_uncovered = pr_here ? pr_uncovered_pc : fetch_uncovered;
-  wire [`BR_VA_W-1:0] cur_from = plan_off ? fetch_start : plan_uncovered;
+  // A block left with only its pointer advance needs no plan: a bypass read
+  // may have started it before the probe reported it
+  wire plan_known = plan_off || br_ptr_older(fetch_ptr, probe_ptr) || probe_lapped ||
+      (widx_reg == WIDX_DONE);
+  wire [`BR_VA_W-1:0] cur_from = plan_off ? fetch_start : fetch_uncovered;
 
   // A squash can end the block before the PC the probe left, and then the
   // cache serves all that is left of it
   wire [`BR_OFF_W-1:0] cur_from_off = cur_from[WIN_LSB:1] - {fetch_start[WIN_LSB], {(`BR_OFF_W - 1) {1'b0}}};
   wire cur_past = {1'b0, cur_from_off} >= fetch_end_rel;
-  wire cur_present = !plan_off && ((pr_here ? pr_present : fetch_present) || cur_past);
+  wire cur_present = !plan_off && (fetch_present || cur_past);
   wire cur_shift = cur_from[WIN_LSB] ^ fetch_start[WIN_LSB];
-  wire cur_first = widx_reg == WIDX_FIRST;
+  wire cur_first = widx_now == WIDX_FIRST;
 
   // D1 joins a taken end with the stream start behind it in one group, and
   // the merge takes a group whole. A decoder stream that does not follow
@@ -179,7 +217,7 @@ module br_sel_dispatch (
   // past the cache path's part between them.
   wire start_free = (fb_space == FB_EMPTY_SPACE) || clear_reg;
   wire cur_wait = cur_first && !plan_off && !start_free && !(adjacent_reg && (cur_from == fetch_start));
-  wire [WIDX_W-1:0] cur_widx = cur_first ? {1'b0, cur_shift} : widx_reg;
+  wire [WIDX_W-1:0] cur_widx = cur_first ? {1'b0, cur_shift} : widx_now;
 
   // Normal dispatch at the fetch pointer
   wire [WIDX_W-1:0] cur_last = last_window(fetch_end_rel);
@@ -197,82 +235,64 @@ module br_sel_dispatch (
   wire normal_valid = dispatch_open && !cur_skip && !cur_wait && (fb_space != {FB_SPACE_W{1'b0}});
   wire normal_fire = normal_valid && dm_req_ready;
 
-  // A skip needs neither the demand port nor the descriptor, so it also
-  // runs beside the P1 half of a bypass read
+  // A skip needs neither the demand port nor the descriptor
   wire skip_open = fetch_valid && !backend_squash && plan_known;
   wire skip_adv = skip_open && cur_skip;
 
-  // The fetch pointer steps over a cache-served block onto the tail, so the
-  // block P1 enqueues now is the next one the decoder reads. This lets the
-  // bypass read serve a stream whose first blocks the cache delivers.
-  wire follow_skip = skip_adv && (br_ptr_inc(fetch_ptr) == tail_ptr);
+  // P0 bypass read. The decoder path must hold nothing of the stream: the
+  // fetch pointer is at the tail with no window read, and no block waits in
+  // P1, so the P0 block is enqueued at the tail. Two plans are taken: the
+  // decoder continues the stream it owns with the whole block, or the block
+  // is the squash target and starts a new decoder stream, which holds only
+  // if the probe's lookup at it in this cycle misses. The read is offered
+  // only with dm_req_ready high, because the P0 block moves on at this edge.
+  wire p0_page_end = &p0_pc[WIN_LSB+PAGE_WIN_W-1:WIN_LSB];
+  wire bypass_idle = !fetch_valid && (widx_reg == WIDX_FIRST) && !bypassed_reg && !p1_valid &&
+      !bypass_pending_reg && !verdict_valid_reg;
+  wire bypass_new = !owned_reg && squash_seen_reg && (p0_pc == squash_target_reg) && start_free;
+  wire bypass_fire = p0_valid && dm_req_ready && !sq_valid && bypass_idle &&
+      (owned_reg || bypass_new) && (fb_space >= BYPASS_SPACE);
+  wire [`BR_REL_W-1:0] bypass_read_end = p0_page_end ? REL_ONE_WINDOW : REL_TWO_WINDOWS;
 
-  // P1 half of a bypass read. The probe reports the P1 block in this cycle
-  // or the read is dropped and the normal dispatch takes the block once its
-  // result is in the FTQ. A first uncovered PC in the second window is read
-  // again from there, because the decoder starts a stream only in the first
-  // window of its read.
-  wire [WIDX_W-1:0] p1_last = last_window(enq_end_rel);
-  wire p1_push = bypass_pending_reg && !backend_squash;
-  wire p1_enq = enq_valid && enq_ready && !sq_valid && !lm_valid && (!fetch_valid || follow_skip) &&
-      (enq_start[`BR_VA_W-1:WIN_LSB] == bypass_win_reg);
-  // The block stepped over may also be one that an earlier bypass read
-  // whole, and then the P1 block continues the decoder's stretch
-  wire p1_owned = follow_skip ? (done_full_reg && !fetch_break) : owned_reg;
-  wire p1_stream = follow_skip ? fetch_stream : stream_reg;
-  wire p1_adjacent = follow_skip ? done_full_reg : adjacent_reg;
-  wire p1_plan_off = p1_owned;
-  wire p1_known = p1_plan_off || (pr_valid && (pr_ptr == tail_ptr));
-  wire p1_present = !p1_plan_off && pr_present;
-  wire [`BR_VA_W-1:0] p1_from = p1_plan_off ? enq_start : pr_uncovered_pc;
-  wire p1_shift = p1_from[WIN_LSB] ^ enq_start[WIN_LSB];
-  wire p1_open = start_free || (p1_adjacent && (pr_uncovered_pc == enq_start));
-  wire p1_match = p1_enq && p1_known && !p1_present && !p1_shift && (p1_plan_off || p1_open);
-  wire p1_covered = bypass_two_reg ? (p1_last <= WIDX_SECOND) : (p1_last == WIDX_FIRST);
-  wire p1_keep = p1_push && p1_match;
-  wire p1_done = p1_keep && p1_covered;
-  wire p1_skip = p1_push && p1_enq && p1_known && p1_present;
-
-  // P0 bypass read. It is offered only with dm_req_ready high, because the
-  // P0 block moves on at this edge and cannot wait for the cache. It does not
-  // wait for the P1 check of the previous bypass block nor for the
-  // re-steer: a P0 block that is killed, or that does not directly follow a
-  // finished bypass block, fails p1_match next cycle and is dropped.
-  wire p0_page_end = &p0_win[PAGE_WIN_W-1:0];
-  wire enq_skips = pr_valid && (pr_ptr == tail_ptr) && pr_present;
-  wire p0_lands = (!fetch_valid && (widx_reg == WIDX_FIRST)) || follow_skip;
-  wire bypass_fire = p0_valid && dm_req_ready && !backend_squash && !normal_valid && p0_lands &&
-      (fb_space >= BYPASS_SPACE) && (bypass_pending_reg || !enq_valid || enq_skips);
+  // P1: push from the registers. The verdict is registered here from what
+  // is known in flops: a new stream whose first lookup hit belongs to the
+  // cache path, and a late miss in the fire or push cycle cuts the decoder
+  // behind this descriptor's back. br_dec adds the predictor's own P2
+  // register.
+  wire bypass_push = bypass_pending_reg && !backend_squash;
+  wire bypass_drop = (bypass_new_reg && !start_miss) || lm_valid || miss_seen_reg;
 
   // Demand request
   assign dm_req_valid = normal_valid || bypass_fire;
-  assign dm_req_win = normal_valid ? cur_win : p0_win;
+  assign dm_req_win = normal_valid ? cur_win : p0_pc[`BR_VA_W-1:WIN_LSB];
   assign dm_req_two = normal_valid ? cur_two : !p0_page_end;
   assign dm_kill = backend_squash;
 
   // Descriptor
-  assign fb_push = normal_fire || p1_push;
-  assign fb_ptr = bypass_pending_reg ? tail_ptr : fetch_ptr;
+  assign fb_push = normal_fire || bypass_push;
+  assign fb_bypass = bypass_pending_reg;
+  assign fb_ptr = bypass_pending_reg ? bypass_ptr_reg : fetch_ptr;
   assign fb_win = bypass_pending_reg ? bypass_win_reg : cur_win;
   assign fb_two = bypass_pending_reg ? bypass_two_reg : cur_two;
-  assign fb_stream = bypass_pending_reg ? (p1_stream || !p1_plan_off) : (cur_first && (stream_reg || !plan_off));
-  assign fb_start = bypass_pending_reg ? p1_from : cur_from;
+  assign fb_stream = bypass_pending_reg ? bypass_stream_reg : (cur_first && (stream_reg || !plan_off));
+  assign fb_start = bypass_pending_reg ? bypass_start_reg : cur_from;
 
   // A stream that starts in the block's second window is decoded with that
   // window as its base, so the block end moves down by one window
   assign fb_shift = !bypass_pending_reg && cur_shift;
-  assign fb_end_rel = bypass_pending_reg ? enq_end_rel : fetch_end_rel - {fb_shift, 4'b0000};
-  assign fb_brk = bypass_pending_reg ? enq_taken : fetch_brk;
-  assign fb_last = bypass_pending_reg ? (!p1_match || p1_covered) : cur_final;
-  assign fb_drop = bypass_pending_reg && !p1_match;
-  assign fb_fault = bypass_pending_reg ? enq_fault : fetch_fault;
+  assign fb_end_rel = bypass_pending_reg ? bypass_end_rel_reg : fetch_end_rel - {fb_shift, 4'b0000};
+  assign fb_brk = bypass_pending_reg ? bypass_brk_reg : fetch_brk;
+  assign fb_last = bypass_pending_reg ? bypass_last_reg : cur_final;
+  assign fb_drop = 1'b0;
+  assign fb_fault = bypass_pending_reg ? bypass_fault_reg : fetch_fault;
 
-  assign fetch_adv = (normal_fire && cur_final) || skip_adv || ((p1_done || p1_skip) && !fetch_valid);
+  assign bv_valid = verdict_valid_reg;
+  assign bv_drop = verdict_drop_reg;
+
+  assign fetch_adv = (normal_fire && cur_final) || skip_adv;
 
   // A decoder stream that starts where the cache path leaves the stream
-  assign wake = (normal_fire && cur_first && !plan_off && (!stream_reg ||
-      (cur_from != fetch_start))) ||
-      (p1_keep && !p1_plan_off && (!p1_stream || (pr_uncovered_pc != enq_start)));
+  assign wake = normal_fire && cur_first && !plan_off && (!stream_reg || (cur_from != fetch_start));
 
   // The decoder position goes back to the block of a late miss unless it
   // has not reached it yet
@@ -280,11 +300,11 @@ module br_sel_dispatch (
 
   // Window position and stream tracking
   always @* begin
-    widx_next = widx_reg;
+    widx_next = widx_now;
     stream_next = stream_reg;
     owned_next = owned_reg;
     adjacent_next = adjacent_reg;
-    done_full_next = done_full_reg;
+    bypassed_next = bypassed_now;
 
     if (normal_fire) begin
       if (cur_final) begin
@@ -292,6 +312,7 @@ module br_sel_dispatch (
         stream_next = fetch_stream;
         owned_next = !fetch_break;
         adjacent_next = 1'b1;
+        bypassed_next = 1'b0;
       end else begin
         widx_next = cur_widx + (cur_two ? 2'd2 : 2'd1);
       end
@@ -300,29 +321,22 @@ module br_sel_dispatch (
     if (skip_adv) begin
       widx_next = WIDX_FIRST;
       stream_next = fetch_stream;
-      owned_next = done_full_reg && !fetch_break;
-      adjacent_next = done_full_reg;
-      done_full_next = 1'b0;
+      owned_next = bypassed_now && !fetch_break;
+      adjacent_next = bypassed_now;
+      bypassed_next = 1'b0;
     end
 
-    if (p1_keep) begin
-      if (p1_covered) begin
-        stream_next = enq_taken;
-        owned_next = !enq_taken;
-        adjacent_next = 1'b1;
-        if (follow_skip) begin
-          widx_next = WIDX_DONE;
-          done_full_next = 1'b1;
-        end
-      end else begin
-        widx_next = bypass_two_reg ? WIDX_THIRD : WIDX_SECOND;
-      end
+    // The bypass read covers the block's first windows. What the block
+    // holds beyond them is read at the fetch pointer once it is stored.
+    if (bypass_push && !miss_seen_reg) begin
+      widx_next = bypass_two_reg ? WIDX_THIRD : WIDX_SECOND;
+      bypassed_next = 1'b1;
     end
 
-    if (p1_skip && !fetch_valid) begin
-      stream_next = enq_taken;
-      owned_next = 1'b0;
-      adjacent_next = 1'b0;
+    // A bypass block that was not enqueued is read from the FTQ if it comes
+    if (verdict_here_reg && !p2_valid) begin
+      widx_next = WIDX_FIRST;
+      bypassed_next = 1'b0;
     end
 
     // A back-end squash at the block being read means its remaining windows
@@ -332,13 +346,13 @@ module br_sel_dispatch (
       stream_next = 1'b1;
       owned_next = 1'b0;
       adjacent_next = 1'b0;
-      done_full_next = 1'b0;
+      bypassed_next = 1'b0;
     end else if (sq_valid && br_ptr_older(sq_ptr, fetch_ptr)) begin
       widx_next = WIDX_FIRST;
       stream_next = (sq_src != `BR_SQSRC_PREDECODE);
       owned_next = 1'b0;
       adjacent_next = 1'b0;
-      done_full_next = 1'b0;
+      bypassed_next = 1'b0;
     end else if (sq_valid && (sq_ptr == fetch_ptr) && ((normal_fire && cur_final) || skip_adv)) begin
       // The block read to its end in the squash cycle takes its new break bit
       stream_next = (sq_src != `BR_SQSRC_PREDECODE);
@@ -351,7 +365,7 @@ module br_sel_dispatch (
       stream_next = 1'b1;
       owned_next = 1'b0;
       adjacent_next = 1'b0;
-      done_full_next = 1'b0;
+      bypassed_next = 1'b0;
     end
   end
 
@@ -362,24 +376,40 @@ module br_sel_dispatch (
       owned_reg <= 1'b0;
       adjacent_reg <= 1'b0;
       clear_reg <= 1'b1;
-      done_full_reg <= 1'b0;
+      bypassed_reg <= 1'b0;
       bypass_pending_reg <= 1'b0;
+      verdict_valid_reg <= 1'b0;
+      verdict_here_reg <= 1'b0;
+      squash_seen_reg <= 1'b0;
+      miss_seen_reg <= 1'b0;
     end else begin
       widx_reg <= widx_next;
       stream_reg <= stream_next;
       owned_reg <= owned_next;
       adjacent_reg <= adjacent_next;
-      done_full_reg <= done_full_next;
+      bypassed_reg <= bypassed_next;
       clear_reg <= backend_squash || (clear_reg && !(fb_push && !fb_drop));
       bypass_pending_reg <= bypass_fire;
+      verdict_valid_reg <= bypass_push;
+      verdict_here_reg <= bypass_push && !miss_seen_reg && !lm_valid && !sq_valid;
+      squash_seen_reg <= sq_valid;
+      miss_seen_reg <= lm_valid;
     end
+  end
+
+  always @(posedge clk) begin
+    if (bypass_push) verdict_drop_reg <= bypass_drop;
+  end
+
+  always @(posedge clk) begin
+    if (sq_valid) squash_target_reg <= sq_target;
   end
 
   always @(posedge clk) begin
     if (rst) begin
       cut_reg <= {COPIES{1'b0}};
     end else begin
-      if (enq_valid && enq_ready && !sq_valid) cut_reg[tail_ptr[`BR_FTQ_IDX_W-1:0]] <= 1'b0;
+      if (p2_valid) cut_reg[p2_ptr[`BR_FTQ_IDX_W-1:0]] <= 1'b0;
       if (sq_valid) cut_reg[sq_ptr[`BR_FTQ_IDX_W-1:0]] <= 1'b1;
     end
   end
@@ -388,10 +418,20 @@ module br_sel_dispatch (
     if (sq_valid) cut_stream_reg[sq_ptr[`BR_FTQ_IDX_W-1:0]] <= sq_src != `BR_SQSRC_PREDECODE;
   end
 
+  // The P0 block takes the tail, which no P1 block or squash moves in this
+  // cycle when the read fires
   always @(posedge clk) begin
     if (bypass_fire) begin
-      bypass_win_reg <= p0_win;
+      bypass_ptr_reg <= tail_ptr;
+      bypass_win_reg <= p0_pc[`BR_VA_W-1:WIN_LSB];
       bypass_two_reg <= !p0_page_end;
+      bypass_start_reg <= p0_pc;
+      bypass_stream_reg <= !owned_reg || stream_reg;
+      bypass_new_reg <= !owned_reg;
+      bypass_end_rel_reg <= p0_guess_end_rel;
+      bypass_brk_reg <= p0_guess_taken;
+      bypass_last_reg <= (p0_guess_end_rel <= bypass_read_end);
+      bypass_fault_reg <= stream_fault;
     end
   end
 

@@ -22,6 +22,12 @@ module br_npc_checker (
     input logic                      enq_taken,
     input logic [      `BR_VA_W-1:0] enq_target,
     input logic [`BR_NPC_META_W-1:0] enq_meta,
+    input logic [ `BR_FTQ_PTR_W-1:0] tail_ptr,
+    input logic                      p2_valid,
+    input logic [ `BR_FTQ_PTR_W-1:0] p2_ptr,
+    input logic [      `BR_VA_W-1:0] p2_start,
+    input logic [     `BR_REL_W-1:0] p2_end_rel,
+    input logic                      p2_taken,
 
     // Internals
     input logic        p1_resteer,
@@ -178,6 +184,24 @@ module br_npc_checker (
   assert property (@(posedge clk) !sweep_busy |-> !tr_drop)
   else br_sva_pkg::fail($sformatf("%m"), "training dropped outside the sweep");
 
+  // The P2 register is the enqueue of the cycle before, at the tail it took
+  a_p2_is_enqueue :
+  assert property (@(posedge clk) disable iff (rst) p2_valid == $past(
+      enq_valid && enq_ready && !rst
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_p2_fields :
+  assert property (@(posedge clk) disable iff (rst) p2_valid |-> p2_ptr == $past(
+      tail_ptr
+  ) && p2_start == $past(
+      enq_start
+  ) && p2_end_rel == $past(
+      enq_end_rel
+  ) && p2_taken == $past(
+      enq_taken
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
+
   c_resteer :
   cover property (@(posedge clk) p1_resteer);
   c_steal :
@@ -207,6 +231,12 @@ bind br_npc br_npc_checker u_br_npc_checker (
     .enq_taken    (enq_taken),
     .enq_target   (enq_target),
     .enq_meta     (enq_meta),
+    .tail_ptr     (tail_ptr),
+    .p2_valid     (p2_valid),
+    .p2_ptr       (p2_ptr),
+    .p2_start     (p2_start),
+    .p2_end_rel   (p2_end_rel),
+    .p2_taken     (p2_taken),
     .p1_resteer   (p1_resteer),
     .p0_steal     (p0_steal),
     .btb_rd_en    (btb_rd_en),

@@ -9,7 +9,7 @@ module br_pfe_checker (
     input logic                     enable,
     input logic [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input logic [`BR_FTQ_PTR_W-1:0] tail_ptr,
-    input logic [`BR_FTQ_PTR_W-1:0] tail_copy_reg,
+    input logic [`BR_FTQ_PTR_W-1:0] tail_view,
     input logic [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
     input logic                     probe_adv,
     input logic                     prefetch_adv,
@@ -17,6 +17,8 @@ module br_pfe_checker (
     input logic [`BR_FTQ_PTR_W-1:0] pr_ptr,
     input logic                     pr_present,
     input logic [     `BR_VA_W-1:0] pr_uncovered_pc,
+    input logic                     pend,
+    input logic                     start_miss,
     input logic [     `BR_VA_W-1:0] block_start,
     input logic [     `BR_VA_W-1:0] block_end,
     input logic                     pp0_valid,
@@ -27,9 +29,14 @@ module br_pfe_checker (
     input logic                     walk_miss
 );
 
-  // The local tail follows the FTQ's
-  a_tail_copy :
-  assert property (@(posedge clk) disable iff (rst) !rst |-> tail_copy_reg == tail_ptr)
+  // The tail rebuilt from the predictor's P2 register is the FTQ's
+  a_tail_view :
+  assert property (@(posedge clk) disable iff (rst) !rst |-> tail_view == tail_ptr)
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  // A start miss follows a lookup at a squash target
+  a_start_miss_after_restart :
+  assert property (@(posedge clk) disable iff (rst) start_miss |-> $past(pend && pp0_valid && !(pp0_hit && enable)))
   else br_sva_pkg::fail($sformatf("%m"));
 
   // Probe results

@@ -44,6 +44,12 @@ module br_sel_checker (
     input logic                               fb_last,
     input logic                               fb_drop,
     input logic                               bypass_pending,
+    input logic                               bypass_drop,
+    input logic                               fb_bypass,
+    input logic                               bv_valid,
+    input logic                               bv_drop,
+    input logic                               p2_valid,
+    input logic [          `BR_FTQ_PTR_W-1:0] p2_ptr,
     input logic                               d4_ready,
     input logic                               u4_ready,
     input logic                               u3_head_valid,
@@ -118,24 +124,36 @@ module br_sel_checker (
   assert property (@(posedge clk) disable iff (rst) dm_kill |-> !dm_req_valid && !fb_push)
   else br_sva_pkg::fail($sformatf("%m"));
 
-  // A bypass read issued in a front-end squash cycle is for a killed P0 block,
-  // unless a back-end squash right behind it kills the read itself
-  a_squashed_bypass_drops :
-  assert property (@(posedge clk) disable iff (rst) unpaired_reg && $past(
-      sq_valid
-  ) && !dm_kill |-> fb_push && fb_drop)
+  // A bypass read is never issued in a squash cycle, its descriptor comes
+  // marked, and its verdict follows exactly one cycle later
+  a_bypass_not_in_squash :
+  assert property (@(posedge clk) disable iff (rst) unpaired_reg |-> !$past(sq_valid))
   else br_sva_pkg::fail($sformatf("%m"));
 
-  a_drop_is_bypass :
-  assert property (@(posedge clk) disable iff (rst) fb_push && fb_drop |-> unpaired_reg && fb_last)
+  a_bypass_marked :
+  assert property (@(posedge clk) disable iff (rst) fb_push |-> fb_bypass == unpaired_reg)
   else br_sva_pkg::fail($sformatf("%m"));
+
+  a_no_push_drop :
+  assert property (@(posedge clk) disable iff (rst) fb_push |-> !fb_drop)
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  a_verdict_follows :
+  assert property (@(posedge clk) disable iff (rst) bv_valid == $past(fb_push && fb_bypass && !rst))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  // The block of a bypass read is enqueued at its pointer or not at all
+  a_verdict_index :
+  assert property (@(posedge clk) disable iff (rst) bv_valid && p2_valid |-> p2_ptr == $past(fb_ptr))
+  else br_sva_pkg::fail($sformatf("%m"));
+
 
   a_last_advances :
   assert property (@(posedge clk) disable iff (rst) fb_push && !unpaired_reg && fb_last |-> fetch_adv)
   else br_sva_pkg::fail($sformatf("%m"));
 
   a_advance_names_block :
-  assert property (@(posedge clk) disable iff (rst) fetch_adv |-> fetch_valid || (fb_push && unpaired_reg))
+  assert property (@(posedge clk) disable iff (rst) fetch_adv |-> fetch_valid)
   else br_sva_pkg::fail($sformatf("%m"));
 
   a_end_in_range :
@@ -158,8 +176,13 @@ module br_sel_checker (
   logic advanced_valid_reg;
   logic [PTR_W-1:0] advanced_ptr_reg;
 
-  wire real_push = fb_push && !fb_drop;
-  wire [PTR_W-1:0] advance_ptr = (unpaired_reg && !fetch_valid) ? fb_ptr : fetch_ptr;
+  // A bypass read counts in its push cycle if the verdict will keep it: the
+  // selector's own drop is known then, and the block must be enqueued in
+  // that cycle
+  wire enq_now = enq_valid && enq_ready && !sq_valid;
+  wire bypass_kept = unpaired_reg && !bypass_drop && enq_now;
+  wire real_push = fb_push && !fb_drop && (!unpaired_reg || bypass_kept);
+  wire [PTR_W-1:0] advance_ptr = fetch_ptr;
   wire same_block = track_valid_reg && fb_ptr == track_ptr_reg;
   wire track_push;
 
@@ -291,19 +314,17 @@ module br_sel_checker (
   wire tail_probed = pr_valid && pr_ptr == tail_ptr;
   wire tail_cont = !tail_break_reg && (fetch_valid ? fetch_decoded :
       passed_decoded_reg[tail_before[IDX_W-1:0]]);
-  wire tail_decoded = tail_cont || (tail_probed && !pr_present && pc_rel(
-      enq_start, pr_uncovered_pc
-  ) < enq_end_rel);
+  wire tail_decoded = 1'b1;
 
   // The block a read names
   wire plan_bypass = unpaired_reg;
   wire [IDX_W-1:0] plan_idx = fb_ptr[IDX_W-1:0];
   wire plan_cont = plan_bypass ? tail_cont : fetch_cont;
-  wire plan_known = plan_cont || (plan_bypass ? tail_probed : fetch_known);
+  // A later read of a block that a bypass read started needs no report
+  wire plan_known = plan_cont || plan_bypass || fetch_known || read_any_reg[plan_idx];
   wire plan_decoded = plan_bypass ? tail_decoded : fetch_decoded;
   wire [`BR_VA_W-1:0] plan_start = plan_bypass ? enq_start : fetch_start;
-  wire [`BR_VA_W-1:0] plan_from = plan_cont ? plan_start :
-      (plan_bypass ? pr_uncovered_pc : fetch_from_pc);
+  wire [`BR_VA_W-1:0] plan_from = (plan_cont || plan_bypass) ? plan_start : fetch_from_pc;
   wire [1:0] plan_first = plan_cont ? 2'd0 : 2'(pc_rel(plan_start, plan_from) >> 4);
   wire plan_any = !plan_bypass && read_any_reg[plan_idx];
   wire [1:0] plan_window = 2'(fb_win - plan_start[`BR_VA_W-1:5]);
@@ -344,7 +365,6 @@ module br_sel_checker (
       end
 
       if (fetch_moves) passed_decoded_reg[fetch_idx] <= fetch_decoded;
-      if (fetch_adv && !fetch_valid) passed_decoded_reg[tail_ptr[IDX_W-1:0]] <= tail_decoded;
 
       if (miss_rewind) begin
         restart_reg <= 1'b1;
@@ -355,6 +375,32 @@ module br_sel_checker (
       end
     end
   end
+
+  // A new stream read by bypass is decoded from its start, so the probe
+  // must report the block uncovered from there
+  logic expect_valid_reg[ENTRIES];
+  logic [`BR_VA_W-1:0] expect_from_reg[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int e = 0; e < ENTRIES; e++) expect_valid_reg[e] <= 1'b0;
+    end else begin
+      if (pr_valid) expect_valid_reg[pr_ptr[IDX_W-1:0]] <= 1'b0;
+      if (real_push && plan_bypass && !plan_cont) begin
+        expect_valid_reg[plan_idx] <= 1'b1;
+        expect_from_reg[plan_idx]  <= enq_start;
+      end
+      if (sq_valid || lm_valid) begin
+        for (int e = 0; e < ENTRIES; e++) expect_valid_reg[e] <= 1'b0;
+      end
+    end
+  end
+
+  a_probe_agrees :
+  assert property (@(posedge clk) disable iff (rst)
+      pr_valid && expect_valid_reg[pr_ptr[IDX_W-1:0]] && !sq_valid && !lm_valid |->
+      !pr_present && pr_uncovered_pc == expect_from_reg[pr_ptr[IDX_W-1:0]])
+  else br_sva_pkg::fail($sformatf("%m"));
 
   // Only what the plan leaves to the decoder, from its first decoder
   // window, in order and once
@@ -533,10 +579,10 @@ module br_sel_checker (
   cover property (@(posedge clk) disable iff (rst) u4_count == 2'd2 && u3_head_valid);
 
   c_bypass :
-  cover property (@(posedge clk) disable iff (rst) fb_push && unpaired_reg && !fb_drop);
+  cover property (@(posedge clk) disable iff (rst) bv_valid && !bv_drop && p2_valid);
 
   c_drop :
-  cover property (@(posedge clk) disable iff (rst) fb_push && fb_drop);
+  cover property (@(posedge clk) disable iff (rst) bv_valid && (bv_drop || !p2_valid));
 
   c_skip :
   cover property (@(posedge clk) disable iff (rst) fetch_adv && !fb_push);
@@ -671,6 +717,12 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .fb_last        (fb_last),
     .fb_drop        (fb_drop),
     .bypass_pending (u_dispatch.bypass_pending_reg),
+    .bypass_drop    (u_dispatch.bypass_drop),
+    .fb_bypass      (fb_bypass),
+    .bv_valid       (bv_valid),
+    .bv_drop        (bv_drop),
+    .p2_valid       (p2_valid),
+    .p2_ptr         (p2_ptr),
     .d4_ready       (d4_ready),
     .u4_ready       (u4_ready),
     .u3_head_valid  (u3_valid[0]),

@@ -1,8 +1,9 @@
 // Proof harness: br_sel_dispatch against an abstract FTQ of at most four live
 // blocks. Every FTQ field is free, held stable while its block is at the fetch
-// pointer, and changed only by the squash rules. The probe reports every
-// block in its enqueue cycle with nothing present and its start uncovered,
-// as it does with the micro-op cache off, so every block is read whole.
+// pointer, and changed only by the squash rules. The probe has reported every
+// stored block with nothing present and its start uncovered, as it does with
+// the micro-op cache off, so every block is read whole. A bypass read counts
+// from its verdict, when the block it names is at the fetch pointer.
 `include "br_defs.vh"
 
 module fv_sel_dispatch (
@@ -18,14 +19,16 @@ module fv_sel_dispatch (
     input logic [  `BR_REL_W-1:0] fetch_end_rel,
     input logic                   fetch_brk,
     input logic [`BR_FAULT_W-1:0] fetch_fault,
+    input logic [   `BR_VA_W-1:0] sq_target,
     input logic                   p0_valid,
     input logic [   `BR_VA_W-1:0] p0_pc,
+    input logic [  `BR_REL_W-1:0] p0_guess_end_rel,
+    input logic                   p0_guess_taken,
+    input logic                   p1_valid,
     input logic                   enq_valid,
     input logic                   enq_ready,
-    input logic [   `BR_VA_W-1:0] enq_start,
-    input logic [  `BR_REL_W-1:0] enq_end_rel,
-    input logic                   enq_taken,
-    input logic [`BR_FAULT_W-1:0] enq_fault,
+    input logic [`BR_FAULT_W-1:0] stream_fault,
+    input logic                   start_miss,
     input logic                   dm_req_ready,
     input logic [            3:0] fb_space
 );
@@ -95,61 +98,70 @@ module fv_sel_dispatch (
   wire fb_last;
   wire fb_drop;
   wire [`BR_FAULT_W-1:0] fb_fault;
+  wire fb_bypass;
   wire fb_shift;
+  wire bv_valid;
+  wire bv_drop;
   wire wake;
 
+  // The predictor's P2 register
+  logic p2_valid_reg;
+  logic [PTR_W-1:0] p2_ptr_reg;
+
   br_sel_dispatch dut (
-      .clk          (clk),
-      .rst          (rst),
-      .sq_valid     (sq_valid),
-      .sq_ptr       (sq_ptr),
-      .sq_backend   (sq_backend),
-      .sq_src       (sq_src),
-      .probe_ptr    (tail_reg),
-      .fetch_present(1'b0),
-      .fetch_uncovered(fetch_start),
-      .pr_valid     (enq_valid && enq_ready && !sq_valid),
-      .pr_ptr       (tail_reg),
-      .pr_present   (1'b0),
-      .pr_uncovered_pc(enq_start),
-      .lm_valid     (1'b0),
-      .lm_ptr       ({PTR_W{1'b0}}),
-      .fetch_valid  (fetch_valid),
-      .fetch_ptr    (fetch_reg),
-      .fetch_start  (fetch_start),
-      .fetch_end_rel(fetch_end_rel),
-      .fetch_brk    (fetch_brk),
-      .fetch_fault  (fetch_fault),
-      .fetch_adv    (fetch_adv),
-      .p0_valid     (p0_valid),
-      .p0_win       (p0_pc[`BR_VA_W-1:5]),
-      .enq_valid    (enq_valid),
-      .enq_ready    (enq_ready),
-      .enq_start    (enq_start),
-      .enq_end_rel  (enq_end_rel),
-      .enq_taken    (enq_taken),
-      .enq_fault    (enq_fault),
-      .tail_ptr     (tail_reg),
-      .dm_req_valid (dm_req_valid),
-      .dm_req_ready (dm_req_ready),
-      .dm_req_win   (dm_req_win),
-      .dm_req_two   (dm_req_two),
-      .dm_kill      (dm_kill),
-      .fb_push      (fb_push),
-      .fb_space     (fb_space),
-      .fb_ptr       (fb_ptr),
-      .fb_win       (fb_win),
-      .fb_two       (fb_two),
-      .fb_stream    (fb_stream),
-      .fb_start     (fb_start),
-      .fb_end_rel   (fb_end_rel),
-      .fb_brk       (fb_brk),
-      .fb_last      (fb_last),
-      .fb_drop      (fb_drop),
-      .fb_fault     (fb_fault),
-      .fb_shift     (fb_shift),
-      .wake         (wake)
+      .clk             (clk),
+      .rst             (rst),
+      .sq_valid        (sq_valid),
+      .sq_ptr          (sq_ptr),
+      .sq_backend      (sq_backend),
+      .sq_src          (sq_src),
+      .sq_target       (sq_target),
+      .probe_ptr       (tail_reg),
+      .fetch_present   (1'b0),
+      .fetch_uncovered (fetch_start),
+      .start_miss      (start_miss),
+      .lm_valid        (1'b0),
+      .lm_ptr          ({PTR_W{1'b0}}),
+      .fetch_valid     (fetch_valid),
+      .fetch_ptr       (fetch_reg),
+      .fetch_start     (fetch_start),
+      .fetch_end_rel   (fetch_end_rel),
+      .fetch_brk       (fetch_brk),
+      .fetch_fault     (fetch_fault),
+      .fetch_adv       (fetch_adv),
+      .p0_valid        (p0_valid),
+      .p0_pc           (p0_pc),
+      .p0_guess_end_rel(p0_guess_end_rel),
+      .p0_guess_taken  (p0_guess_taken),
+      .p1_valid        (p1_valid),
+      .p2_valid        (p2_valid_reg),
+      .p2_ptr          (p2_ptr_reg),
+      .stream_fault    (stream_fault),
+      .tail_ptr        (tail_reg),
+      .dm_req_valid    (dm_req_valid),
+      .dm_req_ready    (dm_req_ready),
+      .dm_req_win      (dm_req_win),
+      .dm_req_two      (dm_req_two),
+      .dm_kill         (dm_kill),
+      .fb_push         (fb_push),
+      .fb_space        (fb_space),
+      .fb_ptr          (fb_ptr),
+      .fb_win          (fb_win),
+      .fb_two          (fb_two),
+      .fb_stream       (fb_stream),
+      .fb_start        (fb_start),
+      .fb_end_rel      (fb_end_rel),
+      .fb_brk          (fb_brk),
+      .fb_last         (fb_last),
+      .fb_drop         (fb_drop),
+      .fb_fault        (fb_fault),
+      .fb_bypass       (fb_bypass),
+      .fb_shift        (fb_shift),
+      .bv_valid        (bv_valid),
+      .bv_drop         (bv_drop),
+      .wake            (wake)
   );
+
 
   wire enq_fire = enq_valid && enq_ready && !sq_valid;
   wire req_fire = dm_req_valid && dm_req_ready;
@@ -163,21 +175,25 @@ module fv_sel_dispatch (
   logic moved_reg;
   logic [`BR_VA_W-1:0] start_hold_reg;
   logic [`BR_REL_W-1:0] end_hold_reg;
-  logic bypass_enq_reg;
-  logic [`BR_VA_W-1:0] enq_start_reg;
-  logic [`BR_REL_W-1:0] enq_end_reg;
+  // Bypass read in flight: fired, pushed, waiting for its verdict
+  logic [`BR_VA_W-1:0] fire_pc_reg;
+  logic verdict_reg;
+  logic [PTR_W-1:0] bypass_ptr_reg;
+  logic [2:0] bypass_windows_reg;
+  logic [`BR_VA_W-1:0] bypass_start_reg;
 
   wire bypass_push = fb_push && unpaired_reg;
   wire normal_push = fb_push && !unpaired_reg;
   wire [2:0] push_windows = fb_two ? 3'd2 : 3'd1;
-  wire [2:0] covered = (fb_push && !fb_drop) ? ((bypass_push ? 3'd0 : done_reg) + push_windows) : done_reg;
+  wire kept = verdict_reg && !bv_drop && p2_valid_reg;
+  wire [2:0] done_now = kept ? bypass_windows_reg : done_reg;
+  wire [2:0] covered = normal_push ? done_now + push_windows : done_now;
 
   always_comb begin
-    done_next = done_reg;
-    if (fb_push && !fb_drop) done_next = (bypass_push ? 3'd0 : done_reg) + push_windows;
+    done_next = covered;
     if (fetch_adv) done_next = 3'd0;
     if (sq_valid && older(sq_ptr, fetch_reg)) done_next = 3'd0;
-    if (sq_valid && sq_backend && sq_ptr == fetch_reg) done_next = done_reg;
+    if (sq_valid && sq_backend && sq_ptr == fetch_reg) done_next = done_now;
   end
 
   always_ff @(posedge clk) begin
@@ -190,16 +206,16 @@ module fv_sel_dispatch (
       squash_at_fetch_reg <= 1'b0;
       backend_at_fetch_reg <= 1'b0;
       moved_reg <= 1'b1;
-      bypass_enq_reg <= 1'b0;
+      verdict_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
     end else begin
       unpaired_reg <= !dm_kill && req_fire && !normal_push;
+      verdict_reg <= bypass_push;
+      p2_valid_reg <= enq_fire;
       done_reg <= done_next;
       squash_at_fetch_reg <= sq_valid && sq_ptr == fetch_reg;
       backend_at_fetch_reg <= sq_valid && sq_backend && sq_ptr == fetch_reg;
       moved_reg <= fetch_adv || (sq_valid && older(sq_ptr, fetch_reg)) || !fetch_valid;
-      bypass_enq_reg <= enq_fire && !fetch_valid;
-      enq_start_reg <= enq_start;
-      enq_end_reg <= enq_end_rel;
       start_hold_reg <= fetch_start;
       end_hold_reg <= fetch_end_rel;
       if (sq_valid) begin
@@ -211,6 +227,16 @@ module fv_sel_dispatch (
       end
       // Commit is abstract: the oldest live block follows the fetch pointer
       if (distance(oldest_reg, fetch_reg) != '0 && !sq_valid) oldest_reg <= inc(oldest_reg);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p2_ptr_reg <= tail_reg;
+    if (req_fire && !normal_push) fire_pc_reg <= p0_pc;
+    if (bypass_push) begin
+      bypass_ptr_reg <= fb_ptr;
+      bypass_windows_reg <= push_windows;
+      bypass_start_reg <= fb_start;
     end
   end
 
@@ -226,13 +252,17 @@ module fv_sel_dispatch (
     if (sq_valid && sq_backend && sq_ptr == fetch_reg) assume (done_reg != 3'd0);
     // Block fields
     if (fetch_valid) assume (fetch_end_rel > {2'b0, fetch_start[4:1]} && fetch_end_rel <= 6'd34);
-    if (enq_valid) assume (enq_end_rel > {2'b0, enq_start[4:1]} && enq_end_rel <= 6'd34);
+    // Blocks are enqueued from P1, and a bypass read's P0 block is in P1
+    // in its push cycle
+    if (enq_valid) assume (p1_valid);
+    if (unpaired_reg) assume (p1_valid);
     if (fetch_valid && !moved_reg) assume (fetch_start == start_hold_reg);
     if (fetch_valid && !moved_reg && !squash_at_fetch_reg) assume (fetch_end_rel == end_hold_reg);
     if (fetch_valid && squash_at_fetch_reg) assume (fetch_end_rel <= end_hold_reg);
     if (fetch_valid && backend_at_fetch_reg) assume ({1'b0, last_window(fetch_end_rel)} < done_reg);
-    if (fetch_valid && bypass_enq_reg)
-      assume (fetch_start == enq_start_reg && fetch_end_rel == enq_end_reg);
+    // The block a bypass read named starts at the P0 PC
+    if (verdict_reg && p2_valid_reg && fetch_valid && fetch_reg == bypass_ptr_reg)
+      assume (fetch_start == bypass_start_reg);
   end
 
   // Properties
@@ -244,21 +274,23 @@ module fv_sel_dispatch (
       if (dm_kill) assert (!req_fire && !fb_push);
 
       // Reads of the fetch block: at the block, in window order, each once
-      if (normal_push) assert (fetch_valid && fb_ptr == fetch_reg && !fb_drop);
-      if (normal_push) assert (fb_win == fetch_start[`BR_VA_W-1:5] + 43'(done_reg));
-      if (normal_push) assert ({1'b0, last_window(fetch_end_rel)} >= done_reg);
+      if (fb_push) assert (!fb_drop && fb_bypass == unpaired_reg);
+      if (normal_push) assert (fetch_valid && fb_ptr == fetch_reg);
+      if (normal_push) assert (fb_win == fetch_start[`BR_VA_W-1:5] + 43'(done_now));
+      if (normal_push) assert ({1'b0, last_window(fetch_end_rel)} >= done_now);
       if (normal_push)
-        assert (fb_last == ({1'b0, last_window(fetch_end_rel)} < done_reg + push_windows));
+        assert (fb_last == ({1'b0, last_window(fetch_end_rel)} < done_now + push_windows));
 
-      // A bypass read is the first read of the block enqueued with it
-      if (bypass_push && !fb_drop) assert (enq_fire && !fetch_valid && fb_ptr == tail_reg);
-      if (bypass_push && !fb_drop) assert (fb_win == enq_start[`BR_VA_W-1:5]);
+      // A bypass read names the tail and reads its P0 block from its start
+      if (bypass_push) assert (!fetch_valid && fb_ptr == tail_reg && fb_start == fire_pc_reg);
+      if (bypass_push) assert (fb_win == fb_start[`BR_VA_W-1:5]);
+      // Its verdict follows, and a kept read is the first read of the block
+      // enqueued behind it, which is then at the fetch pointer
+      assert (bv_valid == verdict_reg);
+      if (kept) assert (p2_ptr_reg == bypass_ptr_reg && fetch_valid && fetch_reg == bypass_ptr_reg);
 
       // The pointer passes a block only once all its windows were read
-      if (fetch_adv && !bypass_push)
-        assert (fetch_valid && {1'b0, last_window(fetch_end_rel)} < covered);
-      if (fetch_adv && bypass_push)
-        assert (enq_fire && !fb_drop && {1'b0, last_window(enq_end_rel)} < covered);
+      if (fetch_adv) assert (fetch_valid && {1'b0, last_window(fetch_end_rel)} < covered);
     end
   end
 
@@ -266,24 +298,41 @@ module fv_sel_dispatch (
   always_comb begin
     if (!rst) begin
       assert (unpaired_reg == dut.bypass_pending_reg);
+      assert (verdict_reg == dut.verdict_valid_reg);
       assert (tail_reg[IDX_W-1:0] < `BR_FTQ_DEPTH && fetch_reg[IDX_W-1:0] < `BR_FTQ_DEPTH);
       assert (oldest_reg[IDX_W-1:0] < `BR_FTQ_DEPTH);
       assert (distance(oldest_reg, fetch_reg) <= distance(oldest_reg, tail_reg));
       assert (distance(oldest_reg, tail_reg) <= DEPTH);
-      if (dut.widx_reg == 2'd3) assert (done_reg != 3'd0 && fetch_valid);
-      if (dut.widx_reg == 2'd3) assert ({1'b0, last_window(fetch_end_rel)} < done_reg);
-      if (dut.widx_reg != 2'd3) assert (done_reg == {1'b0, dut.widx_reg});
-      if (dut.widx_reg != 2'd0) assert (fetch_valid);
-      // A bypass read issued behind an unfinished block is dropped
-      if (unpaired_reg && dut.widx_reg != 2'd0) assert (fetch_valid && !dut.p1_match);
+      // A bypass read in its push cycle: nothing at the fetch pointer
+      if (unpaired_reg)
+        assert (!p2_valid_reg && !fetch_valid && dut.widx_reg == 2'd0 && !dut.bypassed_reg && done_reg == 3'd0 &&
+                dut.bypass_ptr_reg == tail_reg && !verdict_reg &&
+                dut.bypass_win_reg == dut.bypass_start_reg[`BR_VA_W-1:5] &&
+                dut.bypass_start_reg == fire_pc_reg &&
+                dut.bypass_two_reg == !(&dut.bypass_win_reg[6:0]));
+      // In its verdict cycle the block is at the fetch pointer if enqueued
+      if (verdict_reg) assert (done_reg == 3'd0);
+      if (verdict_reg && p2_valid_reg)
+        assert (fetch_valid && p2_ptr_reg == fetch_reg && bypass_ptr_reg == fetch_reg && dut.bypassed_reg &&
+                {1'b0, dut.widx_reg} == bypass_windows_reg);
+      if (verdict_reg && !p2_valid_reg) assert (!fetch_valid);
+      if (verdict_reg && dut.bypassed_reg) assert ({1'b0, dut.widx_reg} == bypass_windows_reg);
+      if (verdict_reg && !dut.bypassed_reg) assert (dut.widx_reg == 2'd0);
+      if (!verdict_reg && dut.bypassed_reg) assert (fetch_valid);
+      if (!verdict_reg && dut.widx_reg == 2'd3) assert (done_reg != 3'd0 && fetch_valid);
+      if (!verdict_reg && dut.widx_reg == 2'd3)
+        assert ({1'b0, last_window(fetch_end_rel)} < done_reg);
+      if (!verdict_reg && dut.widx_reg != 2'd3) assert (done_reg == {1'b0, dut.widx_reg});
+      if (!verdict_reg && dut.widx_reg != 2'd0) assert (fetch_valid);
     end
   end
 
   // Reachability of the interesting cases
   always_comb begin
     if (!rst) begin
-      cover (bypass_push && !fb_drop && !fetch_adv);
-      cover (bypass_push && fb_drop);
+      cover (kept && !fetch_adv);
+      cover (kept && fetch_adv);
+      cover (verdict_reg && !kept);
       cover (normal_push && done_reg == 3'd2);
       cover (fetch_adv && !fb_push);
       cover (normal_push && fb_stream);

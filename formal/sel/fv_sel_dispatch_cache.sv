@@ -1,4 +1,7 @@
-// Proof harness: br_sel_dispatch with the micro-op cache on
+// Proof harness: br_sel_dispatch with the micro-op cache on. The probe
+// reports stored blocks only. A bypass read counts in its push cycle when its
+// verdict will keep it, and the probe must then report its block uncovered
+// from the start, as br_pfe does after a missed lookup at a squash target.
 `include "br_defs.vh"
 
 module fv_sel_dispatch_cache (
@@ -14,12 +17,16 @@ module fv_sel_dispatch_cache (
     input logic                   sq_taken,
     input logic                   p0_valid,
     input logic [           12:0] p0_pc,
+    input logic [  `BR_REL_W-1:0] p0_guess_end_rel,
+    input logic                   p0_guess_taken,
+    input logic                   p1_valid,
+    input logic                   start_miss,
     input logic                   enq_valid,
     input logic                   enq_ready,
     input logic [           12:0] enq_pc,
     input logic [  `BR_REL_W-1:0] enq_end_rel,
     input logic                   enq_taken,
-    input logic [`BR_FAULT_W-1:0] enq_fault,
+    input logic [`BR_FAULT_W-1:0] stream_fault,
     input logic                   probe_valid,
     input logic                   probe_present,
     input logic [            4:0] probe_rel,
@@ -95,6 +102,8 @@ module fv_sel_dispatch_cache (
   logic brk_reg[DEPTH];
   logic present_reg[DEPTH];
   logic [4:0] uncovered_reg[DEPTH];
+  // A kept bypass read decoded the block from its start before the report
+  logic pinned_reg[DEPTH];
 
   // Plan state: the block starts a stream of its own, and what the decoder
   // has read of it (a read at all, next window)
@@ -132,13 +141,11 @@ module fv_sel_dispatch_cache (
     for (int i = 0; i < 3; i++) if (i < int'(miss_dist)) miss_ptr = inc(miss_ptr);
   end
 
-  // Probe: the block at the probe pointer, stored or being enqueued
+  // Probe: the block at the probe pointer once stored
   wire probe_stored = probe_reg != tail_reg;
-  wire pr_valid = probe_valid && (probe_stored || enq_fire);
-  wire [`BR_VA_W-1:0] probe_start = probe_stored ? start_reg[slot(probe_reg)] : enq_start;
-  wire [`BR_REL_W-1:0] probe_end = probe_stored ? end_reg[slot(probe_reg)] : enq_end_rel;
-  wire [`BR_VA_W-1:0] pr_uncovered_pc = rel_pc(probe_start, probe_rel);
-  wire pr_at_tail = pr_valid && !probe_stored;
+  wire pr_valid = probe_valid && probe_stored;
+  wire [`BR_VA_W-1:0] probe_start = start_reg[slot(probe_reg)];
+  wire [`BR_REL_W-1:0] probe_end = end_reg[slot(probe_reg)];
 
   // Reference plan, walked from the oldest live block. A block continues
   // the decoder's stretch when it does not start a stream and the block
@@ -200,71 +207,84 @@ module fv_sel_dispatch_cache (
   wire fb_last;
   wire fb_drop;
   wire [`BR_FAULT_W-1:0] fb_fault;
+  wire fb_bypass;
   wire fb_shift;
+  wire bv_valid;
+  wire bv_drop;
   wire wake;
 
   wire [1:0] fetch_slot = slot(fetch_reg);
 
+  // The predictor's P2 register
+  logic p2_valid_reg;
+  logic [PTR_W-1:0] p2_ptr_reg;
+
   br_sel_dispatch dut (
-      .clk            (clk),
-      .rst            (rst),
-      .sq_valid       (sq_valid),
-      .sq_ptr         (squash_ptr),
-      .sq_backend     (sq_backend),
-      .sq_src         (sq_src),
-      .probe_ptr      (probe_reg),
-      .fetch_present  (present_reg[fetch_slot]),
-      .fetch_uncovered(rel_pc(start_reg[fetch_slot], uncovered_reg[fetch_slot])),
-      .pr_valid       (pr_valid),
-      .pr_ptr         (probe_reg),
-      .pr_present     (probe_present),
-      .pr_uncovered_pc(pr_uncovered_pc),
-      .lm_valid       (miss_valid),
-      .lm_ptr         (miss_ptr),
-      .fetch_valid    (fetch_valid),
-      .fetch_ptr      (fetch_reg),
-      .fetch_start    (start_reg[fetch_slot]),
-      .fetch_end_rel  (end_reg[fetch_slot]),
-      .fetch_brk      (brk_reg[fetch_slot]),
-      .fetch_fault    (fetch_fault),
-      .fetch_adv      (fetch_adv),
-      .p0_valid       (p0_valid),
-      .p0_win         (`BR_WADDR_W'(p0_pc[PC_W-1:5])),
-      .enq_valid      (enq_valid),
-      .enq_ready      (enq_ready),
-      .enq_start      (enq_start),
-      .enq_end_rel    (enq_end_rel),
-      .enq_taken      (enq_taken),
-      .enq_fault      (enq_fault),
-      .tail_ptr       (tail_reg),
-      .dm_req_valid   (dm_req_valid),
-      .dm_req_ready   (dm_req_ready),
-      .dm_req_win     (dm_req_win),
-      .dm_req_two     (dm_req_two),
-      .dm_kill        (dm_kill),
-      .fb_push        (fb_push),
-      .fb_space       (fb_space),
-      .fb_ptr         (fb_ptr),
-      .fb_win         (fb_win),
-      .fb_two         (fb_two),
-      .fb_stream      (fb_stream),
-      .fb_start       (fb_start),
-      .fb_end_rel     (fb_end_rel),
-      .fb_brk         (fb_brk),
-      .fb_last        (fb_last),
-      .fb_drop        (fb_drop),
-      .fb_fault       (fb_fault),
-      .fb_shift       (fb_shift),
-      .wake           (wake)
+      .clk             (clk),
+      .rst             (rst),
+      .sq_valid        (sq_valid),
+      .sq_ptr          (squash_ptr),
+      .sq_backend      (sq_backend),
+      .sq_src          (sq_src),
+      .sq_target       (`BR_VA_W'(p0_pc)),
+      .probe_ptr       (probe_reg),
+      .fetch_present   (present_reg[fetch_slot]),
+      .fetch_uncovered (rel_pc(start_reg[fetch_slot], uncovered_reg[fetch_slot])),
+      .start_miss      (start_miss),
+      .lm_valid        (miss_valid),
+      .lm_ptr          (miss_ptr),
+      .fetch_valid     (fetch_valid),
+      .fetch_ptr       (fetch_reg),
+      .fetch_start     (start_reg[fetch_slot]),
+      .fetch_end_rel   (end_reg[fetch_slot]),
+      .fetch_brk       (brk_reg[fetch_slot]),
+      .fetch_fault     (fetch_fault),
+      .fetch_adv       (fetch_adv),
+      .p0_valid        (p0_valid),
+      .p0_pc           (`BR_VA_W'(p0_pc)),
+      .p0_guess_end_rel(p0_guess_end_rel),
+      .p0_guess_taken  (p0_guess_taken),
+      .p1_valid        (p1_valid),
+      .p2_valid        (p2_valid_reg),
+      .p2_ptr          (p2_ptr_reg),
+      .stream_fault    (stream_fault),
+      .tail_ptr        (tail_reg),
+      .dm_req_valid    (dm_req_valid),
+      .dm_req_ready    (dm_req_ready),
+      .dm_req_win      (dm_req_win),
+      .dm_req_two      (dm_req_two),
+      .dm_kill         (dm_kill),
+      .fb_push         (fb_push),
+      .fb_space        (fb_space),
+      .fb_ptr          (fb_ptr),
+      .fb_win          (fb_win),
+      .fb_two          (fb_two),
+      .fb_stream       (fb_stream),
+      .fb_start        (fb_start),
+      .fb_end_rel      (fb_end_rel),
+      .fb_brk          (fb_brk),
+      .fb_last         (fb_last),
+      .fb_drop         (fb_drop),
+      .fb_fault        (fb_fault),
+      .fb_bypass       (fb_bypass),
+      .fb_shift        (fb_shift),
+      .bv_valid        (bv_valid),
+      .bv_drop         (bv_drop),
+      .wake            (wake)
   );
+
 
   wire req_fire = dm_req_valid && dm_req_ready;
 
-  // A bypass descriptor follows its request by one cycle
+  // A bypass descriptor follows its request by one cycle. It counts when
+  // the verdict will keep it: the selector's own drop is known in the push
+  // cycle, and the block must be enqueued then.
   logic unpaired_reg;
+  logic [PC_W-1:0] fire_pc_reg;
   wire bypass_push = fb_push && unpaired_reg;
   wire normal_push = fb_push && !unpaired_reg;
-  wire real_push = fb_push && !fb_drop;
+  wire bypass_kept = bypass_push && !dut.bypass_drop && enq_fire;
+  wire real_push = normal_push || bypass_kept;
 
   // The block a read names: the fetch block, or the one being enqueued
   wire [1:0] push_slot = slot(fb_ptr);
@@ -284,14 +304,14 @@ module fv_sel_dispatch_cache (
   always_comb begin
     push_live = 1'b0;
     push_cont = cont_tail;
-    push_known = cont_tail || pr_at_tail;
+    push_known = 1'b1;
     push_any = 1'b0;
     push_next = 2'd0;
     push_block_start = enq_start;
     push_last = last_window(enq_end_rel);
-    push_first = push_cont ? 2'd0 : {1'b0, probe_rel[4]};
-    push_decoded = push_cont || (push_known && !probe_present && ({1'b0, probe_rel} < enq_end_rel));
-    push_from = push_cont ? enq_start : pr_uncovered_pc;
+    push_first = 2'd0;
+    push_decoded = 1'b1;
+    push_from = enq_start;
     push_older_done = 1'b1;
     for (int k = 0; k < DEPTH; k++)
     if (live_at[k] && k < int'(push_age)) push_older_done = push_older_done && done_at[k];
@@ -300,7 +320,9 @@ module fv_sel_dispatch_cache (
         if (live_at[k] && k == int'(push_age)) begin
           push_live = 1'b1;
           push_cont = cont_at[k];
-          push_known = cont_at[k] || older(fb_ptr, probe_reg) || (pr_valid && fb_ptr == probe_reg);
+          // A later read of a block that a bypass read started needs no report
+          push_known = cont_at[k] || older(fb_ptr, probe_reg) || (pr_valid && fb_ptr == probe_reg) ||
+              read_any_reg[push_slot];
           push_decoded = decoded_at[k];
           push_first = first_at[k];
           push_last = last_at[k];
@@ -371,17 +393,21 @@ module fv_sel_dispatch_cache (
       carry_reg <= 1'b0;
       unpaired_reg <= 1'b0;
       restart_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
     end else begin
-      unpaired_reg <= !dm_kill && req_fire && !normal_push;
 
-      // Enqueue, with a probe result in the same cycle
+      unpaired_reg <= !dm_kill && req_fire && !normal_push;
+      p2_valid_reg <= enq_fire;
+
+      // Enqueue, uncovered from the start until the probe reports
       if (enq_fire) begin
         start_low_reg[slot(tail_reg)] <= enq_pc;
         end_reg[slot(tail_reg)] <= enq_end_rel;
         brk_reg[slot(tail_reg)] <= enq_taken;
         fresh_reg[slot(tail_reg)] <= tail_break_reg;
-        present_reg[slot(tail_reg)] <= pr_at_tail && probe_present;
-        uncovered_reg[slot(tail_reg)] <= pr_at_tail ? probe_rel : {1'b0, enq_start[4:1]};
+        present_reg[slot(tail_reg)] <= 1'b0;
+        uncovered_reg[slot(tail_reg)] <= {1'b0, enq_start[4:1]};
+        pinned_reg[slot(tail_reg)] <= bypass_kept && !cont_tail;
         read_any_reg[slot(tail_reg)] <= 1'b0;
         read_next_reg[slot(tail_reg)] <= 2'd0;
         tail_reg <= inc(tail_reg);
@@ -391,6 +417,7 @@ module fv_sel_dispatch_cache (
       if (pr_valid && probe_stored && !(sq_valid && older(squash_ptr, probe_reg))) begin
         present_reg[slot(probe_reg)]   <= probe_present;
         uncovered_reg[slot(probe_reg)] <= probe_rel;
+        pinned_reg[slot(probe_reg)]    <= 1'b0;
       end
 
       // Reads
@@ -408,6 +435,7 @@ module fv_sel_dispatch_cache (
           if (live_at[k] && k >= int'(distance(oldest_reg, miss_ptr))) begin
             read_any_reg[slot_at[k]]  <= 1'b0;
             read_next_reg[slot_at[k]] <= 2'd0;
+            pinned_reg[slot_at[k]]    <= 1'b0;
           end
         end
       end
@@ -441,8 +469,22 @@ module fv_sel_dispatch_cache (
     end
   end
 
+  always_ff @(posedge clk) begin
+    p2_ptr_reg <= tail_reg;
+    if (req_fire && !normal_push) fire_pc_reg <= p0_pc;
+  end
+
   // Environment
   always_comb begin
+    // Blocks are enqueued from P1. A bypass read's P0 block is in P1 in
+    // the push cycle, and it starts at the P0 PC.
+    if (enq_valid) assume (p1_valid);
+    if (unpaired_reg) assume (p1_valid);
+    if (unpaired_reg && enq_valid) assume (enq_pc == fire_pc_reg);
+    // A block that a kept bypass read decoded from its start is reported
+    // uncovered from there
+    if (pr_valid && pinned_reg[slot(probe_reg)])
+      assume (!probe_present && probe_rel == {1'b0, probe_start[4:1]});
     // At most four live blocks, and a squash names a live block
     assume (count <= DEPTH);
     if (count == DEPTH) assume (!enq_ready);
@@ -504,8 +546,11 @@ module fv_sel_dispatch_cache (
       if (dm_kill) assert (!req_fire && !fb_push);
 
       // A read names the fetch block, or the P1 block behind a bypass read
+      if (fb_push) assert (!fb_drop && fb_bypass == unpaired_reg);
       if (real_push && normal_push) assert (fetch_valid && fb_ptr == fetch_reg && push_live);
-      if (real_push && bypass_push) assert (enq_fire && fb_ptr == tail_reg);
+      if (bypass_push) assert (fb_ptr == tail_reg && fb_start == `BR_VA_W'(fire_pc_reg));
+      if (bypass_kept) assert (!fetch_valid);
+      assert (bv_valid == dut.verdict_valid_reg);
 
       // Only windows the plan leaves to the decoder, once each and in order:
       // every older block is finished, and the read is the block's next
@@ -517,7 +562,7 @@ module fv_sel_dispatch_cache (
         assert (push_window <= push_last);
         // The bypass read takes both windows of P0 whatever the block's end
         if (normal_push) assert (push_end <= {1'b0, push_last} + 3'd1);
-        assert (fb_last == (push_end > {1'b0, push_last}));
+        if (normal_push) assert (fb_last == (push_end > {1'b0, push_last}));
       end
 
       // A block's first read starts at its first decoder PC
@@ -527,9 +572,7 @@ module fv_sel_dispatch_cache (
       // The pointer passes a block only once its decoder windows are read
       if (fetch_adv && fetch_valid && !miss_rewind && !(sq_valid && older(squash_ptr, fetch_reg)))
         assert (fetch_done);
-      if (fetch_adv && !fetch_valid) assert (bypass_push && enq_fire);
-      if (fetch_adv && !fetch_valid && !fb_drop) assert (push_end > {1'b0, push_last});
-      if (fetch_adv && !fetch_valid && fb_drop) assert (pr_at_tail && probe_present);
+      if (fetch_adv) assert (fetch_valid);
 
       // After a late miss the decoder starts again at the missing PC
       if (restart_reg && real_push) begin
@@ -540,8 +583,14 @@ module fv_sel_dispatch_cache (
     end
   end
 
-  // Invariants that close the induction
+  // Invariants that close the induction. The selector clears a block's cut
+  // flag in the cycle after its enqueue.
   wire [PTR_W-1:0] tail_before = dec(tail_reg);
+
+  function automatic logic cut_now(input logic [PTR_W-1:0] p);
+    return dut.cut_reg[p[IDX_W-1:0]] && !(p2_valid_reg && p2_ptr_reg == p);
+  endfunction
+
   always_comb begin
     if (!rst) begin
       assert (unpaired_reg == dut.bypass_pending_reg);
@@ -550,17 +599,30 @@ module fv_sel_dispatch_cache (
       assert (count <= DEPTH);
       assert (fetch_age <= count);
       assert (distance(oldest_reg, probe_reg) <= count);
-      if (dut.widx_reg != 2'd0) assert (fetch_valid);
-      if (dut.done_full_reg) assert (dut.widx_reg == 2'd3);
-      // Without a whole bypass read, only a back-end squash leaves a block done
-      if (dut.widx_reg == 2'd3 && !dut.done_full_reg) assert (dut.fetch_break);
+      if (unpaired_reg)
+        assert (!p2_valid_reg && !dut.verdict_valid_reg && dut.bypass_ptr_reg == tail_reg &&
+                dut.bypass_start_reg == `BR_VA_W'(fire_pc_reg) &&
+                dut.bypass_win_reg == dut.bypass_start_reg[`BR_VA_W-1:5] &&
+                dut.bypass_stream_reg == dut.bypass_new_reg);
+      if (unpaired_reg && !dut.miss_seen_reg)
+        assert (!fetch_valid && dut.widx_reg == 2'd0 && !dut.bypassed_reg &&
+                dut.bypass_new_reg == !dut.owned_reg);
+      if (dut.verdict_here_reg) assert (dut.verdict_valid_reg);
+      if (dut.verdict_here_reg && !p2_valid_reg && !dut.verdict_drop_reg) assert (!fetch_valid);
+      if (dut.verdict_valid_reg && p2_valid_reg && !dut.verdict_drop_reg)
+        assert (fetch_valid && fetch_reg == p2_ptr_reg);
+      if (dut.verdict_valid_reg && p2_valid_reg && !dut.verdict_drop_reg)
+        assert (dut.bypassed_reg && read_any_reg[fetch_slot]);
+      if ((dut.widx_now != 2'd0 || dut.bypassed_now) && !(dut.verdict_here_reg && !p2_valid_reg))
+        assert (fetch_valid);
+      if (dut.bypassed_now) assert (dut.widx_now == 2'd1 || dut.widx_now == 2'd2);
+      // Only a back-end squash leaves a block done
+      if (dut.widx_now == 2'd3) assert (dut.fetch_break);
       if (dut.owned_reg) assert (!dut.stream_reg);
       if (!fetch_valid) assert (dut.owned_reg == cont_tail);
       if (unpaired_reg) assert (dut.bypass_two_reg == !(&dut.bypass_win_reg[6:0]));
       if (count != 0)
-        assert (tail_break_reg == (brk_reg[slot(
-            dec(tail_reg)
-        )] || dut.cut_reg[tail_before[IDX_W-1:0]]));
+        assert (tail_break_reg == (brk_reg[slot(dec(tail_reg))] || cut_now(tail_before)));
       for (int k = 0; k < DEPTH; k++) begin
         if (live_at[k]) begin
           logic [1:0] s;
@@ -570,19 +632,30 @@ module fv_sel_dispatch_cache (
           if (read_any_reg[s]) assert (read_next_reg[s] != 2'd0);
           if (!older(ptr_at[k], probe_reg))
             assert (!present_reg[s] && uncovered_reg[s] == {1'b0, start_reg[s][4:1]});
+          if (older(ptr_at[k], probe_reg)) assert (!pinned_reg[s]);
+          if (pinned_reg[s]) assert (!cont_at[k] && read_any_reg[s]);
           if (k < int'(fetch_age)) assert (done_at[k]);
-          if (k < int'(fetch_age)) assert (cont_at[k] || older(ptr_at[k], probe_reg));
+          if (k < int'(fetch_age)) assert (cont_at[k] || older(ptr_at[k], probe_reg) || pinned_reg[s]);
           if (k > int'(fetch_age)) assert (!read_any_reg[s]);
           if (k == int'(fetch_age)) begin
-            if (dut.widx_reg == 2'd0) assert (!read_any_reg[s]);
-            if (dut.widx_reg == 2'd1 || dut.widx_reg == 2'd2)
-              assert (read_any_reg[s] && read_next_reg[s] == dut.widx_reg);
-            if (dut.widx_reg == 2'd3) assert (done_at[k]);
-            if (dut.widx_reg != 2'd0) assert (cont_at[k] || older(ptr_at[k], probe_reg));
-            if (dut.widx_reg != 2'd3) assert (dut.owned_reg == cont_at[k]);
+            if (dut.widx_now == 2'd0) assert (!read_any_reg[s]);
+            if (dut.widx_now == 2'd1 || dut.widx_now == 2'd2)
+              assert (read_any_reg[s] && read_next_reg[s] == dut.widx_now);
+            if (dut.widx_now == 2'd3) assert (done_at[k]);
+            // Normal reads stop short of a block's end only when more is left,
+            // unless a squash cut the block since
+            if (!dut.bypassed_now && dut.widx_now != 2'd0 && dut.widx_now != 2'd3)
+              assert (last_at[k] >= dut.widx_now || dut.fetch_break);
+            if (dut.widx_now != 2'd0)
+              assert (cont_at[k] || older(ptr_at[k], probe_reg) ||
+                      (pinned_reg[s] && (dut.bypassed_now || dut.widx_now == 2'd3)));
+            if (dut.bypassed_now && !cont_at[k])
+              assert (pinned_reg[s] || (older(ptr_at[k], probe_reg) && !present_reg[s] &&
+                                        uncovered_reg[s] == {1'b0, start_reg[s][4:1]}));
+            if (dut.widx_now != 2'd3) assert (dut.owned_reg == cont_at[k]);
           end
           if (k + 1 < int'(count))
-            assert (fresh_reg[slot_at[k+1]] == (brk_reg[s] || dut.cut_reg[ptr_at[k][IDX_W-1:0]]));
+            assert (fresh_reg[slot_at[k+1]] == (brk_reg[s] || cut_now(ptr_at[k])));
         end
       end
       if (restart_reg) begin
@@ -603,7 +676,7 @@ module fv_sel_dispatch_cache (
       cover (real_push && fb_last && !push_cont && push_first == 2'd0 && push_last != 2'd0 &&
              fb_start[4:1] == push_block_start[4:1] && push_any);
       // A block served wholly from the cache: skipped, never read
-      cover (fetch_adv && fetch_valid && !fb_push && present_reg[fetch_slot] && !dut.done_full_reg);
+      cover (fetch_adv && fetch_valid && !fb_push && present_reg[fetch_slot] && !dut.bypassed_now);
       // A partial hit: the decoder reads only the tail
       cover (real_push && !push_any && !push_cont && push_first == 2'd1);
       cover (real_push && !push_any && !push_cont && push_first == 2'd0 &&
@@ -611,8 +684,11 @@ module fv_sel_dispatch_cache (
       // A late miss and the restart at its PC
       cover (restart_reg && real_push && restart_rel_reg[4]);
       cover (restart_reg && real_push && !restart_rel_reg[4] && dut.widx_reg == 2'd0);
-      // A bypass read behind a skipped block
-      cover (real_push && bypass_push && fetch_adv && fetch_valid);
+      // A kept bypass read, on a new stream and in the decoder's stretch,
+      // and one the probe's lookup drops
+      cover (bypass_kept && !cont_tail);
+      cover (bypass_kept && cont_tail);
+      cover (bv_valid && bv_drop);
     end
   end
 

@@ -16,6 +16,7 @@ module fv_sel_progress (
     input logic                 dm_ready_any,
     input logic [          1:0] resp_delay_any,
     input logic                 probe_go_any,
+    input logic                 start_miss_any,
     input logic                 uop_ready_any
 );
 
@@ -25,7 +26,7 @@ module fv_sel_progress (
   localparam int REL_W = `BR_REL_W;
   localparam int STEP_W = 5;
   // Cycles from the redirect to the first write into the micro-op queue
-  localparam int PROGRESS_BOUND = 11;
+  localparam int PROGRESS_BOUND = 13;
   localparam int D4_LATENCY = 3;
 
   // Reset in cycle 0, the redirect in cycle 1, P0 in 2 and P1 in 3
@@ -35,6 +36,8 @@ module fv_sel_progress (
   wire redirect = step_reg == 5'd1;
   wire p0_valid = step_reg == 5'd2;
   wire enq_valid = step_reg == 5'd3;
+  wire p1_valid = step_reg == 5'd3;
+  wire p2_valid = step_reg == 5'd4;
 
   logic [VA_W-1:0] target_c;
   logic [REL_W-1:0] end_c;
@@ -105,9 +108,9 @@ module fv_sel_progress (
   wire fetch_brk = taken_c;
   wire [`BR_FAULT_W-1:0] fetch_fault = `BR_FAULT_NONE;
 
-  // Probe: reports the one block, with its start uncovered, in its enqueue
-  // cycle or at most one cycle after it is available
-  wire probe_has = !probed_reg && (enqueued_reg || enq_valid);
+  // Probe: looks the target up in P0, which may miss, and reports the one
+  // block, with its start uncovered, at most one cycle after it is stored
+  wire probe_has = !probed_reg && enqueued_reg;
   logic probe_waited_reg;
   assign pr_valid = !rst && probe_has && (probe_go_any || probe_waited_reg);
 
@@ -171,6 +174,11 @@ module fv_sel_progress (
   logic [VA_W-1:0] d4_pc_reg;
   logic d4_done_reg;
   wire d4_ready;
+  wire bv_valid;
+  wire bv_drop;
+  // The verdict on a bypass read removes it when the plan did not hold
+  wire verdict_dead = bv_valid && (bv_drop || !p2_valid);
+  wire [1:0] last_slot = desc_count_reg[1:0] - 2'd1;
   wire d4_show = d4_busy_reg && d4_due_reg <= step_reg;
   wire d4_take = d4_show && d4_ready;
 
@@ -186,13 +194,15 @@ module fv_sel_progress (
           desc_ptr_reg[i]   <= desc_ptr_reg[i+1];
           desc_start_reg[i] <= desc_start_reg[i+1];
         end
-        if (desc_live_reg[0] && !d4_busy_reg && !d4_done_reg) begin
+        if (desc_live_reg[0] && !(verdict_dead && desc_count_reg == 3'd1) && !d4_busy_reg &&
+            !d4_done_reg) begin
           d4_busy_reg <= 1'b1;
           d4_due_reg  <= step_reg + 5'(D4_LATENCY);
           d4_ptr_reg  <= desc_ptr_reg[0];
           d4_pc_reg   <= desc_start_reg[0];
         end
       end
+      if (verdict_dead && !pop && desc_count_reg != 3'd0) desc_live_reg[last_slot] <= 1'b0;
       if (fb_push) begin
         desc_live_reg[pop?desc_count_reg[1:0]-1'b1 : desc_count_reg[1:0]]  <= !fb_drop && fb_stream;
         desc_ptr_reg[pop?desc_count_reg[1:0]-1'b1 : desc_count_reg[1:0]]   <= fb_ptr;
@@ -229,57 +239,59 @@ module fv_sel_progress (
 
   // Selector parts
   br_sel_dispatch u_dispatch (
-      .clk            (clk),
-      .rst            (rst),
-      .sq_valid       (sq_valid),
-      .sq_ptr         (sq_ptr),
-      .sq_backend     (sq_backend),
-      .sq_src         (sq_src),
-      .probe_ptr      (probe_ptr),
-      .fetch_present  (fetch_present),
-      .fetch_uncovered(fetch_uncovered),
-      .pr_valid       (pr_valid),
-      .pr_ptr         (probe_ptr),
-      .pr_present     (1'b0),
-      .pr_uncovered_pc(target_c),
-      .lm_valid       (1'b0),
-      .lm_ptr         ({PTR_W{1'b0}}),
-      .fetch_valid    (fetch_valid),
-      .fetch_ptr      (fetch_ptr),
-      .fetch_start    (fetch_start),
-      .fetch_end_rel  (fetch_end_rel),
-      .fetch_brk      (fetch_brk),
-      .fetch_fault    (fetch_fault),
-      .fetch_adv      (fetch_adv),
-      .p0_valid       (p0_valid),
-      .p0_win         (target_c[VA_W-1:5]),
-      .enq_valid      (enq_valid),
-      .enq_ready      (enq_ready),
-      .enq_start      (target_c),
-      .enq_end_rel    (end_c),
-      .enq_taken      (taken_c),
-      .enq_fault      (enq_fault),
-      .tail_ptr       (tail_ptr),
-      .dm_req_valid   (dm_req_valid),
-      .dm_req_ready   (dm_req_ready),
-      .dm_req_win     (dm_req_win),
-      .dm_req_two     (dm_req_two),
-      .dm_kill        (dm_kill),
-      .fb_push        (fb_push),
-      .fb_space       (4'd8 - {1'b0, desc_count_reg}),
-      .fb_ptr         (fb_ptr),
-      .fb_win         (),
-      .fb_two         (),
-      .fb_stream      (fb_stream),
-      .fb_start       (fb_start),
-      .fb_end_rel     (),
-      .fb_brk         (),
-      .fb_last        (),
-      .fb_drop        (fb_drop),
-      .fb_fault       (),
-      .fb_shift       (),
-      .wake           ()
+      .clk             (clk),
+      .rst             (rst),
+      .sq_valid        (sq_valid),
+      .sq_ptr          (sq_ptr),
+      .sq_backend      (sq_backend),
+      .sq_src          (sq_src),
+      .sq_target       (sq_target),
+      .probe_ptr       (probe_ptr),
+      .fetch_present   (fetch_present),
+      .fetch_uncovered (fetch_uncovered),
+      .start_miss      (start_miss_any),
+      .lm_valid        (1'b0),
+      .lm_ptr          ({PTR_W{1'b0}}),
+      .fetch_valid     (fetch_valid),
+      .fetch_ptr       (fetch_ptr),
+      .fetch_start     (fetch_start),
+      .fetch_end_rel   (fetch_end_rel),
+      .fetch_brk       (fetch_brk),
+      .fetch_fault     (fetch_fault),
+      .fetch_adv       (fetch_adv),
+      .p0_valid        (p0_valid),
+      .p0_pc           (target_c),
+      .p0_guess_end_rel(end_c),
+      .p0_guess_taken  (taken_c),
+      .p1_valid        (p1_valid),
+      .p2_valid        (p2_valid),
+      .p2_ptr          (BLOCK_PTR),
+      .stream_fault    (enq_fault),
+      .tail_ptr        (tail_ptr),
+      .dm_req_valid    (dm_req_valid),
+      .dm_req_ready    (dm_req_ready),
+      .dm_req_win      (dm_req_win),
+      .dm_req_two      (dm_req_two),
+      .dm_kill         (dm_kill),
+      .fb_push         (fb_push),
+      .fb_space        (4'd8 - {1'b0, desc_count_reg}),
+      .fb_ptr          (fb_ptr),
+      .fb_win          (),
+      .fb_two          (),
+      .fb_stream       (fb_stream),
+      .fb_start        (fb_start),
+      .fb_end_rel      (),
+      .fb_brk          (),
+      .fb_last         (),
+      .fb_drop         (fb_drop),
+      .fb_fault        (),
+      .fb_bypass       (),
+      .fb_shift        (),
+      .bv_valid        (bv_valid),
+      .bv_drop         (bv_drop),
+      .wake            ()
   );
+
 
   wire [3:0] wr_count;
   wire [`BR_LANES*UOP_W-1:0] wr_uop;
@@ -300,12 +312,12 @@ module fv_sel_progress (
       .sq_keep      (sq_keep),
       .sq_backend   (sq_backend),
       .sq_target    (sq_target),
-      .enq_valid    (enq_valid),
-      .enq_ready    (enq_ready),
+      .enq_valid    (p2_valid),
+      .enq_ready    (1'b1),
       .enq_start    (target_c),
       .enq_end_rel  (end_c),
       .enq_taken    (taken_c),
-      .tail_idx     (tail_ptr[`BR_FTQ_IDX_W-1:0]),
+      .tail_idx     (BLOCK_PTR[`BR_FTQ_IDX_W-1:0]),
       .d4_valid     (d4_valid),
       .d4_uop       (d4_uop),
       .d4_pc        (d4_pc),

@@ -26,6 +26,7 @@ module tb_npc;
   logic [      `BR_VA_W-1:0] p0_pc;
   logic                      enq_valid;
   logic                      enq_ready;
+  logic [ `BR_FTQ_PTR_W-1:0] tail_ptr;
   logic [      `BR_VA_W-1:0] enq_start;
   logic [     `BR_REL_W-1:0] enq_end_rel;
   logic                      enq_br_valid;
@@ -73,6 +74,14 @@ module tb_npc;
       .enq_target   (enq_target),
       .enq_meta     (enq_meta),
       .p1_ret_pc    (),
+      .tail_ptr     (tail_ptr),
+      .p0_guess_end_rel(),
+      .p0_guess_taken(),
+      .p2_valid     (),
+      .p2_ptr       (),
+      .p2_start     (),
+      .p2_end_rel   (),
+      .p2_taken     (),
       .bim_taken    (bim_taken),
       .tage_steal   (1'b0),
       .ras_top_valid(1'b0),
@@ -224,6 +233,7 @@ module tb_npc;
       sweep_len <= 0;
       first_p0_cycle <= -1;
       squash_last <= 1'b0;
+      tail_ptr <= '0;
     end else begin
       since_reset <= since_reset + 1;
       if (sweep_busy) begin
@@ -246,6 +256,7 @@ module tb_npc;
       end
       squash_last <= sq_valid;
       squash_last_target <= sq_target;
+      if (enq_valid && enq_ready) tail_ptr <= tail_ptr + 1'b1;
 
       if (sq_valid) begin
         if (enq_valid) check(1'b0, "enqueue in a squash cycle");

@@ -43,6 +43,15 @@ module tb_sel;
   logic enq_taken;
   logic [`BR_FAULT_W-1:0] enq_fault;
   logic [PTR_W-1:0] tail_ptr;
+  logic [`BR_REL_W-1:0] p0_guess_end_rel;
+  logic p0_guess_taken;
+  logic p1_valid;
+  logic p2_valid;
+  logic [PTR_W-1:0] p2_ptr;
+  logic [VA_W-1:0] p2_start;
+  logic [`BR_REL_W-1:0] p2_end_rel;
+  logic p2_taken;
+  logic start_miss;
   logic dm_req_ready;
   logic [3:0] fb_space;
   logic [DEC_LANES-1:0] d4_valid;
@@ -83,6 +92,9 @@ module tb_sel;
   wire fb_last;
   wire fb_drop;
   wire [`BR_FAULT_W-1:0] fb_fault;
+  wire fb_bypass;
+  wire bv_valid;
+  wire bv_drop;
   wire d4_ready;
   wire dsq_valid;
   wire [PTR_W-1:0] dsq_ptr;
@@ -125,6 +137,7 @@ module tb_sel;
       .pr_ptr         (pr_ptr),
       .pr_present     (pr_present),
       .pr_uncovered_pc(pr_uncovered_pc),
+      .start_miss     (start_miss),
       .dsq_valid      (dsq_valid),
       .dsq_ptr        (dsq_ptr),
       .dsq_rel        (dsq_rel),
@@ -146,6 +159,9 @@ module tb_sel;
       .fetch_uncovered(fetch_uncovered),
       .p0_valid       (p0_valid),
       .p0_pc          (p0_pc),
+      .p0_guess_end_rel(p0_guess_end_rel),
+      .p0_guess_taken (p0_guess_taken),
+      .p1_valid       (p1_valid),
       .enq_valid      (enq_valid),
       .enq_ready      (enq_ready),
       .enq_start      (enq_start),
@@ -153,6 +169,11 @@ module tb_sel;
       .enq_taken      (enq_taken),
       .enq_fault      (enq_fault),
       .tail_ptr       (tail_ptr),
+      .p2_valid       (p2_valid),
+      .p2_ptr         (p2_ptr),
+      .p2_start       (p2_start),
+      .p2_end_rel     (p2_end_rel),
+      .p2_taken       (p2_taken),
       .dm_req_valid   (dm_req_valid),
       .dm_req_ready   (dm_req_ready),
       .dm_req_win     (dm_req_win),
@@ -170,6 +191,9 @@ module tb_sel;
       .fb_last        (fb_last),
       .fb_drop        (fb_drop),
       .fb_fault       (fb_fault),
+      .fb_bypass      (fb_bypass),
+      .bv_valid       (bv_valid),
+      .bv_drop        (bv_drop),
       .d4_valid       (d4_valid),
       .d4_uop         (d4_uop),
       .d4_pc          (d4_pc),
@@ -289,6 +313,12 @@ module tb_sel;
     logic [VA_W-1:0] uncovered;
     logic [VA_W-1:0] dec_from;
     logic [VA_W-1:0] read_start;
+    // The probe's lookup at this squash target missed in its P0
+    bit start_missed;
+    // A bypass read decoded the block from this PC before the probe
+    // reported it
+    bit bypass_check;
+    logic [VA_W-1:0] bypass_from;
   } block_t;
 
   typedef struct {
@@ -363,6 +393,31 @@ module tb_sel;
   bit p0_phase_m;
   bit p1_has;
   block_t p1_blk;
+  // Fault tag of the current stream, set at each squash target as in the FTQ
+  logic [1:0] stream_fault_m;
+  // P2 register of the enqueue
+  bit p2_has;
+  logic [PTR_W-1:0] p2_ptr_m;
+  block_t p2_blk;
+  // Squash of the cycle before, and whether it restarted the probe
+  bit squash_prev;
+  bit squash_cut;
+  bit cut_pending;
+  bit start_miss_next;
+
+
+  // Bypass descriptor waiting for its verdict
+  typedef struct {
+    bit valid;
+    bit enq_ok;
+    logic [PTR_W-1:0] ptr;
+    logic [`BR_WADDR_W-1:0] win;
+    bit two;
+    bit stream;
+    logic [VA_W-1:0] start;
+    logic [1:0] fault;
+  } bypass_t;
+  bypass_t bypass_wait;
 
   // Pairing of requests and descriptors
   bit req_unpaired;
@@ -448,7 +503,7 @@ module tb_sel;
       b.end_rel = f + 2 + 2 * $urandom_range(0, (32 - f - 2) / 2);
       b.brk = ($urandom_range(0, 99) < 35);
     end
-    b.fault = ($urandom_range(0, 49) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
+    b.fault = stream_fault_m;
     b.stream = 1'b0;
     b.widx = 0;
     b.reported = 1'b0;
@@ -457,6 +512,9 @@ module tb_sel;
     b.uncovered = start;
     b.dec_from = start;
     b.read_start = start;
+    b.start_missed = 1'b0;
+    b.bypass_check = 1'b0;
+    b.bypass_from = start;
     return b;
   endfunction
 
@@ -509,7 +567,7 @@ module tb_sel;
     logic [VA_W-1:0] end_pc = block_end_pc(b);
     if (stream || chain_restart) begin
       chain_pc = b.start;
-      chain_missed = !cache_on;
+      chain_missed = !cache_on || b.start_missed;
       chain_restart = 1'b0;
     end
     b.reported = 1'b1;
@@ -601,6 +659,13 @@ module tb_sel;
     p0_pc_m = RESET_VECTOR;
     p0_phase_m = 1'b0;
     p1_has = 1'b0;
+    p2_has = 1'b0;
+    stream_fault_m = 2'd0;
+    squash_prev = 1'b0;
+    squash_cut = 1'b0;
+    cut_pending = 1'b0;
+    start_miss_next = 1'b0;
+    bypass_wait.valid = 1'b0;
     req_unpaired = 1'b0;
     prev_valid = '0;
     prev_stalled = 1'b0;
@@ -645,10 +710,20 @@ module tb_sel;
     enq_start <= p1_blk.start;
     enq_end_rel <= 6'(p1_blk.end_rel);
     enq_taken <= p1_blk.brk;
-    enq_fault <= p1_blk.fault;
+    enq_fault <= stream_fault_m;
     // P0 is offered in a squash cycle too, and the squash then kills it
     p0_valid <= !rst_next && p0_has && !(p1_has && ftq_full());
     p0_pc <= p0_pc_m;
+    // The micro-BTB guess only fills the provisional fields of a bypass read
+    p0_guess_end_rel <= 6'($urandom_range(1, 34));
+    p0_guess_taken <= 1'($urandom_range(0, 1));
+    p1_valid <= !rst_next && p1_has;
+    p2_valid <= !rst_next && p2_has;
+    p2_ptr <= p2_ptr_m;
+    p2_start <= p2_blk.start;
+    p2_end_rel <= 6'(p2_blk.end_rel);
+    p2_taken <= p2_blk.brk;
+    start_miss <= !rst_next && start_miss_next;
     dm_req_ready <= ($urandom_range(0, 99) < dm_ready_rate);
     fb_space <= 4'(FB_SLOTS - desc_q.size());
     sq_valid <= !rst_next && sq_next;
@@ -667,18 +742,12 @@ module tb_sel;
       if (sq_next) n_toggles_squash++;
     end
 
-    // Probe: the block at the probe pointer, or the one being enqueued
+    // Probe: the block at the probe pointer once it is stored
     pr_valid <= 1'b0;
-    if (!rst_next && !sq_next && $urandom_range(0, 99) < probe_rate) begin
-      if (m_probe != m_tail) begin
-        probed_blk = ftq[m_probe[IDX_W-1:0]];
-        probe_block(probed_blk, probed_blk.stream);
-        pr_valid <= 1'b1;
-      end else if (enq_next && !ftq_full() && $urandom_range(0, 1) == 0) begin
-        probed_blk = p1_blk;
-        probe_block(probed_blk, stream_pending);
-        pr_valid <= 1'b1;
-      end
+    if (!rst_next && !sq_next && $urandom_range(0, 99) < probe_rate && m_probe != m_tail) begin
+      probed_blk = ftq[m_probe[IDX_W-1:0]];
+      probe_block(probed_blk, probed_blk.stream);
+      pr_valid <= 1'b1;
     end
     pr_ptr <= m_probe;
     pr_present <= probed_blk.present;
@@ -731,6 +800,67 @@ module tb_sel;
     while (evict_next.size() > 0) evicted[evict_next.pop_front()] = cycle;
     uoc_epoch++;
   end
+
+  // Checks of one read against the block it names, and the read as the
+  // decoder sees it. A bypass read carries provisional end fields, which
+  // are not checked, and its plan may be reported by the probe later.
+  task automatic check_read(input logic [PTR_W-1:0] ptr, input logic [`BR_WADDR_W-1:0] win,
+                            input bit two_in, input bit stream, input logic [VA_W-1:0] start,
+                            input logic [`BR_REL_W-1:0] end_rel, input bit brk, input bit last_in,
+                            input logic [1:0] fault, input bit bypass, output desc_t d,
+                            output bit ok);
+    block_t b = ftq[ptr[IDX_W-1:0]];
+    int last = last_win(b.end_rel);
+    int shift;
+    bit page_end;
+    bit two;
+    ok = 1'b1;
+    // A stream starts at the block's first uncovered PC once the probe
+    // has reported the block. A block probed with the cache off is
+    // uncovered from its start, or from where the chain of a block
+    // planned before the bit was cleared ends. A bypass read starts a
+    // stream at the block's start before the report, which must agree.
+    if (stream) begin
+      check(b.widx == 0, "stream only on a block's first read");
+      if (bypass && !b.reported) begin
+        check(start == b.start, "bypass stream from the block's start");
+        b.bypass_check = 1'b1;
+        b.bypass_from  = start;
+      end else begin
+        check(b.reported && !b.present && start == b.uncovered, $sformatf(
+              "stream starts at the first uncovered PC %h, not %h", b.uncovered, start));
+      end
+      if (b.planned && (start != b.start || !b.stream)) n_wakes++;
+      b.dec_from = start;
+      b.read_start = start;
+      b.widx = int'(start[VA_W-1:5] - b.start[VA_W-1:5]);
+      if (b.widx == 1) n_second_window++;
+    end else if (b.widx == 0) begin
+      check(start == b.start, "a continued block is read from its start");
+      b.read_start = start;
+      b.dec_from   = win_base(b.start) + 48'(2 * first_rel(b.start, b.phase));
+    end else begin
+      check(start == b.read_start, "later reads keep the first read's start");
+    end
+    shift = int'(start[VA_W-1:5] - b.start[VA_W-1:5]);
+    page_end = &(b.start[11:5] + 7'(b.widx));
+    // The bypass read always takes the second window when the page allows
+    two = bypass ? !page_end : (b.widx < last) && !page_end;
+    if (bypass) check(fault == b.fault, "bypass descriptor carries the stream fault");
+    else
+      check(int'(end_rel) == b.end_rel - 16 * shift && brk == b.brk && fault == b.fault,
+            "descriptor carries the block fields");
+    check(b.widx <= last, "no window read twice");
+    check(win == b.start[VA_W-1:5] + 43'(b.widx), $sformatf("read in order: window %h", win));
+    check(two_in == two, "two windows when needed and in one page");
+    if (!bypass) check(last_in == (b.widx + 1 + int'(two) > last), "last read flagged");
+    if (b.widx < last && page_end) n_page_split++;
+    if (last == 2 && b.widx == 0) n_three++;
+    d = '{ptr: ptr, from : b.dec_from, base: win_base(start), block_base: win_base(b.start),
+          end_rel: b.end_rel, win: win, nwin: 1 + int'(two), limit: 64, drop: 1'b0, batch: 0};
+    b.widx += 1 + int'(two);
+    ftq[ptr[IDX_W-1:0]] = b;
+  endtask
 
   // One clock edge of every model
   task automatic step();
@@ -842,7 +972,8 @@ module tb_sel;
       uoc_pipe.push_back(l);
     end
 
-    // Enqueue from P1
+    // Enqueue from P1, and the predictor's P2 register of it
+    p2_has = enq_fire;
     if (enq_fire) begin
       block_t b = p1_blk;
       b.stream = stream_pending;
@@ -850,6 +981,8 @@ module tb_sel;
       ftq[m_tail[IDX_W-1:0]] = b;
       stream_pending = b.brk;
       block_uops(m_tail, b.start, b.phase, b.end_rel, 0, expect_q);
+      p2_ptr_m = m_tail;
+      p2_blk = b;
       m_tail = p_inc(m_tail);
     end
 
@@ -861,9 +994,42 @@ module tb_sel;
       b.planned = pr_planned;
       b.present = pr_present;
       b.uncovered = pr_uncovered_pc;
+      if (b.bypass_check)
+        check(!b.present && b.uncovered == b.bypass_from, $sformatf(
+              "probe agrees with the bypass read from %h, reports %h", b.bypass_from, b.uncovered));
+      b.bypass_check = 1'b0;
       ftq[pr_ptr[IDX_W-1:0]] = b;
       m_probe = p_inc(m_probe);
     end
+
+    // Verdict on the bypass read pushed in the cycle before. It keeps the
+    // read when the block was enqueued behind it and the plan held, and the
+    // read is then checked like any other.
+    check(bv_valid == bypass_wait.valid, "verdict one cycle after a bypass push");
+    if (bv_valid && bypass_wait.valid) begin
+      bypass_t w = bypass_wait;
+      bit kept = !bv_drop && p2_valid;
+      if (kept) begin
+        check(w.enq_ok && p2_ptr == w.ptr, "bypass read kept only for the block enqueued with it");
+        check(desc_q.size() > 0 && desc_q[$].ptr == w.ptr, "bypass descriptor still held");
+        if (desc_q.size() > 0) begin
+          desc_t d = desc_q[$];
+          bit ok;
+          check_read(w.ptr, w.win, w.two, w.stream, w.start, 6'd0, 1'b0, 1'b0, w.fault, 1'b1, d, ok);
+          if (ok) begin
+            d.drop = desc_q[$].drop;
+            d.limit = desc_q[$].limit;
+            d.batch = desc_q[$].batch;
+            desc_q[$] = d;
+          end
+        end
+        n_bypass++;
+      end else begin
+        n_drop++;
+        if (desc_q.size() > 0 && desc_q[$].ptr == w.ptr) desc_q[$].drop = 1'b1;
+      end
+    end
+    bypass_wait.valid = 1'b0;
 
     // Requests and descriptors
     req_unpaired_before = req_unpaired;
@@ -875,59 +1041,23 @@ module tb_sel;
       if (desc_q.size() == 0) fb_batch++;
       check(bypass || req_fire, "descriptor has its own request");
       check(fb_win == rwin && fb_two == rtwo, "descriptor window matches its request");
-      if (bypass) n_bypass++;
-      if (fb_drop) begin
-        n_drop++;
-        check(bypass, "only a bypass descriptor is dropped");
+      check(fb_bypass == bypass, "bypass descriptor marked");
+      check(!fb_drop, "no descriptor dropped at its push");
+      if (bypass) begin
+        // Held until the verdict, dead unless it keeps the read
+        bypass_wait = '{valid: 1'b1, enq_ok: enq_fire && fb_ptr == enq_ptr, ptr: fb_ptr,
+                        win: fb_win, two: fb_two, stream: fb_stream, start: fb_start,
+                        fault: fb_fault};
         desc_q.push_back('{ptr: fb_ptr, from : fb_start, base: fb_start, block_base: fb_start,
-                         end_rel: 0, win: fb_win, nwin: 0, limit: 0, drop: 1'b1, batch: fb_batch});
+                         end_rel: 0, win: fb_win, nwin: 0, limit: 64, drop: 1'b0, batch: fb_batch});
       end else begin
-        block_t b = ftq[fb_ptr[IDX_W-1:0]];
-        int last = last_win(b.end_rel);
-        int shift;
-        bit page_end;
-        bit two;
-        if (bypass)
-          check(enq_fire && fb_ptr == enq_ptr, "bypass descriptor names the enqueued block");
-        else check(fb_ptr == m_fetch && m_fetch != m_tail, "descriptor names the fetch block");
-        // A stream starts at the block's first uncovered PC once the probe
-        // has reported the block. A block probed with the cache off is
-        // uncovered from its start, or from where the chain of a block
-        // planned before the bit was cleared ends.
-        if (fb_stream) begin
-          check(b.widx == 0, "stream only on a block's first read");
-          check(b.reported && !b.present && fb_start == b.uncovered, $sformatf(
-                "stream starts at the first uncovered PC %h, not %h", b.uncovered, fb_start));
-          if (b.planned && (fb_start != b.start || !b.stream)) n_wakes++;
-          b.dec_from = fb_start;
-          b.read_start = fb_start;
-          b.widx = int'(fb_start[VA_W-1:5] - b.start[VA_W-1:5]);
-          if (b.widx == 1) n_second_window++;
-        end else if (b.widx == 0) begin
-          check(fb_start == b.start, "a continued block is read from its start");
-          b.read_start = fb_start;
-          b.dec_from   = win_base(b.start) + 48'(2 * first_rel(b.start, b.phase));
-        end else begin
-          check(fb_start == b.read_start, "later reads keep the first read's start");
-        end
-        shift = int'(fb_start[VA_W-1:5] - b.start[VA_W-1:5]);
-        page_end = &(b.start[11:5] + 7'(b.widx));
-        // The bypass read always takes the second window when the page allows
-        two = bypass ? !page_end : (b.widx < last) && !page_end;
-        check(int'(fb_end_rel) == b.end_rel - 16 * shift && fb_brk == b.brk && fb_fault == b.fault,
-              "descriptor carries the block fields");
-        check(b.widx <= last, "no window read twice");
-        check(fb_win == b.start[VA_W-1:5] + 43'(b.widx), $sformatf(
-              "read in order: window %h", fb_win));
-        check(fb_two == two, "two windows when needed and in one page");
-        check(fb_last == (b.widx + 1 + int'(two) > last), "last read flagged");
-        if (b.widx < last && page_end) n_page_split++;
-        if (last == 2 && b.widx == 0) n_three++;
-        desc_q.push_back('{ptr: fb_ptr, from : b.dec_from, base: win_base(fb_start),
-                         block_base: win_base(b.start), end_rel: b.end_rel, win: fb_win,
-                         nwin: 1 + int'(two), limit: 64, drop: 1'b0, batch: fb_batch});
-        b.widx += 1 + int'(two);
-        ftq[fb_ptr[IDX_W-1:0]] = b;
+        desc_t d;
+        bit ok;
+        check(fb_ptr == m_fetch && m_fetch != m_tail, "descriptor names the fetch block");
+        check_read(fb_ptr, fb_win, fb_two, fb_stream, fb_start, fb_end_rel, fb_brk, fb_last, fb_fault,
+                   1'b0, d, ok);
+        d.batch = fb_batch;
+        desc_q.push_back(d);
       end
     end else begin
       check(!req_unpaired || dm_kill, "bypass read gets its descriptor in P1");
@@ -944,7 +1074,7 @@ module tb_sel;
     if (fetch_adv) begin
       block_t b = ftq[m_fetch[IDX_W-1:0]];
       bit covered = b.reported && (b.present || b.uncovered >= block_end_pc(b));
-      check(m_fetch != m_tail || enq_fire, "advance names a queued block");
+      check(m_fetch != m_tail, "advance names a queued block");
       check(b.widx > last_win(b.end_rel) || covered,
             "advance only after every window was read or the cache serves the rest");
       if (!fb_push) n_skip++;
@@ -975,7 +1105,9 @@ module tb_sel;
     end
 
     // D4 takes one descriptor with its data per cycle
-    if (responses_ready > 0 && desc_q.size() > 0 && d4_pending.size() < 16 && $urandom_range(
+    // A bypass read waits for its verdict
+    if (responses_ready > 0 && desc_q.size() > 0 && !(bypass_wait.valid && desc_q.size() == 1) &&
+        d4_pending.size() < 16 && $urandom_range(
             0, 99
         ) < d4_rate) begin
       desc_t d = desc_q.pop_front();
@@ -1004,11 +1136,16 @@ module tb_sel;
     if (m_final != m_tail && $urandom_range(0, 99) < final_rate) m_final = p_inc(m_final);
     if (draining) m_final = m_tail;
 
+    // The probe looks up a squash target in the P0 after the squash that
+    // restarted it, and the selector sees the outcome a cycle later
+    start_miss_next = squash_prev && squash_cut && p0_valid && !sq_valid && !line_resident(p0_pc);
+
     // Predictor
     if (!sq_valid) begin
       if (enq_fire || !p1_has) p1_has = 1'b0;
       if (p0_valid) begin
         p1_blk = make_block(p0_pc_m, p0_phase_m);
+        p1_blk.start_missed = start_miss_next;
         // Now and then P1 kills its block and P0 starts it again
         p1_has = ($urandom_range(0, 99) >= 3);
         if (p1_has) begin
@@ -1027,6 +1164,10 @@ module tb_sel;
       check(1'b0, "delivery stalled");
       last_delivery = cycle;
     end
+
+    squash_prev = sq_valid;
+    squash_cut = cut_pending;
+    cut_pending = 1'b0;
 
     choose_squash();
   endtask
@@ -1078,6 +1219,7 @@ module tb_sel;
     stream_pending = b.brk;
     m_tail = p_inc(n);
     if (p_older(n, m_fetch)) m_fetch = m_tail;
+    cut_pending = !p_older(m_probe, m_tail);
     if (p_older(n, m_probe)) begin
       m_probe = m_tail;
       chain_restart = 1'b1;
@@ -1087,6 +1229,7 @@ module tb_sel;
     p0_has = npc_on;
     p0_pc_m = sq_target;
     p0_phase_m = sq_target[1];
+    stream_fault_m = ($urandom_range(0, 9) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
   endtask
   task automatic choose_squash();
     sq_next = 1'b0;
