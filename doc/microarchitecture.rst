@@ -32,8 +32,10 @@ P0       PC register, micro-BTB lookup and next PC (one-cycle loop). BTB,
 P1       BTB result with the bimodal direction and the return stack top;
          re-steer P0 with one bubble on disagreement. Block written into
          the FTQ, and the TAGE tagged tables are read. D1 of a bypass-read
-         block.
-P2       TAGE tag match, corrector sum and loop lookup.
+         block on the values registered in P0.
+P2       TAGE tag match, corrector sum and loop lookup. br_npc's P2
+         register holds the enqueued block for the fetch side, and the
+         verdict on a bypass read reaches br_dec.
 P3       Override request from TAGE or ITTAGE. A block that has passed P3
          may be delivered.
 F1       Demand read dispatched from the FTQ: ITLB lookup, tag compare and
@@ -212,7 +214,15 @@ tage_steal              in    1      Keep P0 off and hold the P1 block for
 ras_top_valid, ras_top  in    1, 48  Return stack top (br_ind). A return in
                                      the P1 block takes it as its target.
 p0_fire                 out   1      The P0 block moves to P1.
-p1_valid                out   1      P1 holds a block.
+p1_valid                out   1      P1 holds a block (a register).
+tail_ptr                in    6      FTQ tail, recorded with the enqueue.
+p0_guess_end_rel,       out   6, 1   Micro-BTB end and taken bit of the P0
+p0_guess_taken                       block (size end, not taken on a miss).
+p2_valid                out   1      The block enqueued in the previous
+                                     cycle, from flops. The fetch side takes
+                                     the P1 result only from here.
+p2_ptr, p2_start,       out          Its FTQ index, start, end and taken bit.
+p2_end_rel, p2_taken
 p1_ret_pc               out   48     PC after the P1 block's ending branch.
 tr_valid                in    1      Training from commit.
 tr_start                in    48     Block start.
@@ -356,16 +366,11 @@ br_sel (dispatch, merge and micro-op queue)
 Walks the FTQ at the fetch pointer and issues demand reads. Each read covers
 one or two windows of one block, never crossing a 4 KiB page; a block needs
 one to three reads. For each read it pushes a descriptor into br_dec's fetch
-buffer in the same cycle. When the decoder path is idle (fetch pointer at the tail, nothing
-outstanding, no back-end squash) and br_npc offers a P0 block, it issues the
-bypass read for the block's first two windows (one if the second lies on the
-next page), without waiting for the previous block's P1 check, and pushes
-the descriptor in the next cycle from the P1 enqueue. The descriptor has
-``drop`` set when P1 does not enqueue that block right behind the blocks
-already read (a re-steer or squash killed it, the previous block still has
-windows to read, or the queue is full or held). Only a back-end squash, with
-``dm_kill``, holds requests back; a request in a front-end squash cycle is
-issued and br_dec marks its descriptor dead or cut.
+buffer in the same cycle. When the decoder path is idle and br_npc offers a
+P0 block, it issues the bypass read for the block's first two windows (one
+if the second lies on the next page), described below. Only a back-end
+squash, with ``dm_kill``, holds requests back; a request in a front-end
+squash cycle is issued and br_dec marks its descriptor dead or cut.
 
 br_sel writes the output of D4 and U4 into the micro-op queue and drives
 ``m_uop``. A lane is offered only when its block is older than final_ptr.
@@ -379,8 +384,8 @@ first uncovered PC, and the decoder serves from there to the next break or
 squash point. The dispatch follows this plan with the fetch pointer, which
 is the decoder position:
 
-* A block is not read before its probe result is in: the probe pointer has
-  passed it, or the probe reports it in this cycle. Inside a stretch the
+* A block is not read before its probe result is in the FTQ: the probe
+  pointer has passed it. Inside a stretch the
   decoder already serves (the block before ended without a break, no squash
   has named it since it was enqueued, and it was decoded to its end) the
   result is not needed, and the block is read whole as before.
@@ -417,9 +422,8 @@ also in a redirect cycle. A block already planned for the cache keeps its
 plan, and its lines are looked up and delivered as before. With the bit
 clear from reset every block is decoded from its start, as in a front end
 without the cache. The dispatch then still waits for each block's probe
-result, which the probe gives in the enqueue cycle of a stream start, and a
-stream start that does not follow the decoder's last block waits for the
-fetch buffer to drain (after a front-end squash, for example).
+result, and a stream start that does not follow the decoder's last block
+waits for the fetch buffer to drain (after a front-end squash, for example).
 
 For example, take a taken branch to 0x1000 with lines at 0x1000 (VB 16) and
 0x1020 (VB 16) and no line at 0x1040, and a size-limited block N from 0x1000
@@ -435,16 +439,47 @@ written at each push). A squash point in front of X becomes rel 0 with
 keep low for the decoder. Predecode corrections of both paths go to the FTQ
 through br_sel, the older of the two in a cycle.
 
-The P0 bypass read stays, and with the cache on it is also issued while the
-fetch pointer steps over a cache-served block onto the tail, so the first
-uncovered block behind a run of present blocks still gets its windows in P0.
-In P1 the descriptor is pushed as a new stream at X when the probe reports
-the block in its enqueue cycle and X lies in the first window, so a miss
-found in the block's second line still uses the bypass bytes when that line
-starts in the first window. The descriptor is dropped when the block is
-present (the fetch pointer then steps over it), when its result is not in
-yet, and when X lies in the second window, which the normal dispatch reads
-one cycle later.
+Bypass read
+~~~~~~~~~~~
+
+The bypass read is launched in P0 from the P0 PC, and nothing that br_npc
+works out in P1 reaches br_sel or br_dec in the same cycle. The dispatch
+fires it when the fetch pointer is at the tail with no window read, no block
+waits in P1 (``p1_valid``, a register) and br_dec has two free slots. Then
+the P0 block is enqueued at the tail in the next cycle or not at all. Two
+plans are taken:
+
+* The decoder owns the stream (the last block it read ended without a
+  break), and the block continues it. It is read whole from its start.
+* The block is the target of a squash in the cycle before, the decoder path
+  holds nothing older (``start_free``), and the probe looks the target up in
+  this cycle. It starts a new decoder stream at its start.
+
+Everything the push needs is registered at the end of P0: the index (the
+tail), the windows, the start, the stream bit, the FTQ's stream fault tag
+and the micro-BTB guess of the end and the taken bit, which are pushed as
+provisional fields. The push in P1 comes from these registers alone, with
+``fb_bypass`` high. In P2 the verdict follows from flops. br_sel registers
+``bv_drop`` in P1 from what it knows in flops (the probe's lookup at the
+squash target hit, or a late miss in the fire or push cycle cut the decoder
+behind the read), and br_ifu wires br_npc's P2 register to br_dec as
+``bv_enq``, ``bv_end_rel`` and ``bv_brk``. br_dec drops the read unless the
+block was enqueued and br_sel keeps it, and takes the block's end and break
+from the verdict.
+
+The dispatch treats a kept read as the first read of the block: once the
+block is stored, the fetch pointer finds it with its first windows read and
+reads a third window normally or steps over it. A dropped read leaves the
+block to the normal dispatch. A block whose read started in P0 does not wait
+for the probe at the fetch pointer, because the probe will report it
+uncovered from its start: the walker missed there in P0, and it keeps the
+miss. br_sel_checker asserts that report.
+
+For example, after a back-end squash in cycle 1 the target block is in P0 in
+cycle 2, where the probe looks it up and the bypass read is issued. If the
+lookup misses, the descriptor is pushed in cycle 3, D1 starts on it, and in
+cycle 4 the verdict gives its end from the BTB. If the lookup hit, the
+verdict drops the read and the cache path serves the block.
 
 D1 joins a taken end with the stream start behind it into one group, and
 the merge takes a D4 group whole. A decoder stream whose code does not follow
@@ -564,9 +599,8 @@ Signal (br_sel_uoc)     Dir    Width  Meaning
 ul_*, ud_*              out/in        br_uoc's fetch lookup and U3 line.
 enq_*, tail_ptr         in            FTQ enqueue, for the block copy.
 probe_ptr, pr_*         in            Probe results. A block's plan is known
-                                      once the probe pointer has passed it,
-                                      and a result for the block being
-                                      enqueued is written with it.
+                                      once the probe pointer has passed it.
+                                      The probe reports stored blocks only.
 lm_valid                out    1      Late miss, from a register.
 lm_ptr, lm_pc           out    6, 48  Block and PC of the miss.
 pd_valid                out    1      Stale taken end, held until a squash at
@@ -671,13 +705,18 @@ on (``sel_dispatch_cache``) the solver plans each block as the probe may, and
 the dispatch reads only the windows the plan leaves to the decoder, once and
 in order, restarts at the missing PC after a late miss and keeps the older
 reads across a squash. That proof runs with four live blocks and code in the
-first two pages (k-induction, depth 4). After a back-end squash, the
-target's first micro-op is written into the queue within 11 cycles when the
+first two pages (k-induction, depth 4). There a bypass read counts in its
+push cycle when its verdict will keep it, and the solver's probe must report
+such a block uncovered from its start. After a back-end squash, the
+target's first micro-op is written into the queue within 13 cycles when the
 plan gives the block to the decoder, the instruction cache takes a request
 at least every other cycle and answers within four, and the probe reports
-the block at most one cycle late (``sel_progress``, bounded, depth 18;
-covers show that 11 cycles are reached). When the plan gives the block to
-the cache and a U3 model offers its line 4 to 7 cycles after the squash,
+the block at most one cycle after it is stored (``sel_progress``, bounded,
+depth 18; covers show that 13 cycles are reached and that a kept bypass
+read writes in cycle 7). The bound was 11 while the probe could report the
+block in its enqueue cycle and the dispatch took that report at once.
+When the plan gives the block to the cache and a U3 model offers its line 4
+to 7 cycles after the squash,
 U4 and the merge write the first micro-op within 8 cycles, also with a
 wrong-path line and a front-end squash just before the redirect
 (``sel_cache_progress``, bounded, depth 12; covers reach the fastest write
@@ -686,10 +725,14 @@ queue write within 512 cycles of a redirect, because the testbench's memory
 has no bounded latency, and that a first line handed to an empty U4 after
 a redirect, with the expected head, is written in the next cycle.
 
-Other ports added to br_sel: ``probe_ptr``, the snooped
-``pr_*``, ``lm_valid``/``lm_ptr``/``lm_pc`` (out), ``ul_*`` and ``ud_*`` to
-br_uoc, ``dec_pd_*`` from br_dec and ``pd_*`` to the FTQ, and the counters
-``cnt_uops_uoc`` and ``cnt_early_wake``.
+Other ports added to br_sel: ``probe_ptr``, the snooped ``pr_*`` (for
+br_sel_uoc only) and ``start_miss`` from br_pfe, ``p0_guess_*``,
+``p1_valid`` and ``p2_*`` from br_npc, ``lm_valid``/``lm_ptr``/``lm_pc``
+(out), ``ul_*`` and ``ud_*`` to br_uoc, ``dec_pd_*`` from br_dec and
+``pd_*`` to the FTQ, and the counters ``cnt_uops_uoc`` and
+``cnt_early_wake``. br_sel_uoc still takes the P1 enqueue (``enq_*``) for
+U1, and br_sel_merge, the late-miss block bases and the dispatch's cut flags
+take it from ``p2_*``.
 
 Demand port (br_sel to br_icache):
 
@@ -723,9 +766,17 @@ fb_start                out   48     Block start.
 fb_end_rel              out   6      Block end.
 fb_brk                  out   1      A new stream follows the block.
 fb_last                 out   1      Last read of the block.
-fb_drop                 out   1      Bypass read whose block P1 did not
-                                     enqueue right behind the blocks read.
+fb_drop                 out   1      Always low. A bypass read is dropped by
+                                     its verdict.
 fb_fault                out   2      Fault tag of the whole block.
+fb_bypass               out   1      Bypass read. Its fb_end_rel, fb_brk and
+                                     fb_last are the micro-BTB guess.
+bv_valid                out   1      Verdict on the bypass read pushed in the
+                                     previous cycle, from a flop.
+bv_drop                 out   1      The plan did not hold, from a flop.
+bv_enq, bv_end_rel,     in    1, 6,  At br_dec, from br_npc's P2 register:
+bv_brk                        1      the block was enqueued, its end and
+                                     taken bit.
 ======================= ===== ====== ==========================================
 
 br_dec output (D4 to br_sel):
@@ -800,22 +851,22 @@ that missed before the loop's taken end starts again, because the missing
 line may have been filled since. The walker pauses while its distance is 256
 halfwords or more.
 
-Two cases save a cycle at a stream start. After a back-end squash in cycle
-0, the walker looks up the first two lines in cycle 1, which is the new
-block's P0, so the first block is reported in its enqueue cycle whenever
-those lines cover it. And when the block at the probe pointer is already
-stored in the FTQ and ends its stream, ``pp1`` looks up that block's target
-instead of chaining, so the next stream's first block can be reported in
-the following cycle. The block being enqueued is left out of the second
-case, because its taken bit and target come late from P1. A probe that falls
-behind by a cycle at a taken branch therefore stays one cycle behind rather
-than losing a cycle at every stream.
+Two cases save a cycle at a stream start. After a squash that cuts the
+probe pointer in cycle 0, the walker looks up the first two lines in cycle 1,
+which is the new block's P0. The outcome of the first lookup is registered
+as ``start_miss`` for the selector's bypass read, and the block is reported
+one cycle after its enqueue whenever those lines cover it. And when the
+block at the probe pointer ends its stream, ``pp1`` looks up that block's
+target instead of chaining, so the next stream's first block can be
+reported in the following cycle.
 
-The reporter looks at the block at the probe pointer, or at the block being
-enqueued when the pointer is at the tail. br_pfe keeps its own copy of the
-tail, moved by the FTQ's rule (to ``sq_ptr`` + 1 on a squash, else one on
-an enqueue), so this choice starts from a local register rather than from
-the FTQ's widely loaded one. The bound checker compares the copy with
+The reporter looks at the block at the probe pointer once the FTQ holds it.
+It never takes the block being enqueued, because nothing of P1 reaches the
+fetch side in its own cycle. The FTQ forwards an enqueued block to its probe
+read word in the next cycle. br_pfe rebuilds the FTQ tail from a local
+register and br_npc's P2 register (``sq_ptr`` + 1 after a squash, the P2
+index + 1 after an enqueue), so this choice starts from registers rather
+than from the FTQ's widely loaded one. The bound checker compares it with
 ``tail_ptr`` every cycle. For a stream start it needs the
 walker on that stream. It reports the block when the walker's distance
 reaches the block's end_rel (present, uncovered PC at the end) or when the
@@ -858,17 +909,17 @@ sq_target
 enable                    in    1      CTRL bit 0.
 flush                     in    1      A fence.i, sfence.vma or satp write is
                                        accepted.
-enq_valid, enq_ready,     in           The P1 block and the FTQ tail, so a
-enq_start, enq_end_rel,                block is reported in its enqueue cycle.
-enq_taken, enq_target,
-tail_ptr
+p2_valid, p2_ptr          in    1, 6   br_npc's P2 register, for the tail.
+tail_ptr                  in    6      Read by the bound checker only.
 probe_ptr, probe_*        in           Block at the probe pointer.
 probe_adv                 out   1      Equals pr_valid.
 pr_valid, pr_ptr,         out          Probe result, combinational from the
-pr_present,                            walker registers and the block fields.
-pr_uncovered_pc                        A consumer that cannot take it late
-                                       reads fetch_present and
+pr_present,                            walker registers and the FTQ's probe
+pr_uncovered_pc                        word. The FTQ and br_sel_uoc take it;
+                                       the dispatch reads fetch_present and
                                        fetch_uncovered from the FTQ.
+start_miss                out   1      The lookup at a squash target in the
+                                       previous cycle missed (a flop).
 pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register.
 pp0_hit, pp0_vb           in    1, 5
 pp1_valid, pp1_pc         out   1, 48  Second lookup, at pp0_pc + 2*G and
