@@ -50,6 +50,10 @@ module br_sel_checker (
     input logic                               bv_drop,
     input logic                               p2_valid,
     input logic [          `BR_FTQ_PTR_W-1:0] p2_ptr,
+    input logic [              `BR_REL_W-1:0] p2_end_rel,
+    input logic                               p2_taken,
+    input logic                               fb_brk,
+    input logic [            `BR_SQSRC_W-1:0] sq_src,
     input logic                               d4_ready,
     input logic                               u4_ready,
     input logic                               u3_head_valid,
@@ -584,6 +588,20 @@ module br_sel_checker (
   c_drop :
   cover property (@(posedge clk) disable iff (rst) bv_valid && (bv_drop || !p2_valid));
 
+  // The verdict changes the micro-BTB's end or break of a kept read
+  c_bypass_end_changed :
+  cover property (@(posedge clk) disable iff (rst) bv_valid && !bv_drop && p2_valid && (p2_end_rel != $past(
+      fb_end_rel
+  ) || p2_taken != $past(
+      fb_brk
+  )));
+
+  // A bypass read of the first block behind an override
+  c_bypass_after_override :
+  cover property (@(posedge clk) disable iff (rst) $past(
+      sq_valid && sq_src == `BR_SQSRC_OVERRIDE
+  ) && dm_req_valid && dm_req_ready && !fetch_valid);
+
   c_skip :
   cover property (@(posedge clk) disable iff (rst) fetch_adv && !fb_push);
 
@@ -723,6 +741,10 @@ bind br_sel br_sel_checker u_br_sel_checker (
     .bv_drop        (bv_drop),
     .p2_valid       (p2_valid),
     .p2_ptr         (p2_ptr),
+    .p2_end_rel     (p2_end_rel),
+    .p2_taken       (p2_taken),
+    .fb_brk         (fb_brk),
+    .sq_src         (sq_src),
     .d4_ready       (d4_ready),
     .u4_ready       (u4_ready),
     .u3_head_valid  (u3_valid[0]),
