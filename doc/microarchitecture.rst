@@ -949,9 +949,11 @@ late_miss and fell from 100% to 89% on loop128_a0 (``make prog-NAME
 SEED=1``), where the probe only leads the micro-op cache path. A copy of
 the cursor's set bits drives ``pp0_pc`` alone, so the set decode in br_uoc
 does not share the cursor's other loads. A squash that cuts the probe
-pointer only sets a pending flag and keeps its target, and the walker starts
-from them in the next cycle, so the late squash decision does not drive the
-walker's wide muxes.
+pointer loads the cursor registers with its target through a last 2:1 mux,
+and a pending flag only holds the report back in the next cycle, so the
+walker's lookups and adds start from plain registers. With the flag
+selecting the target at the walker's inputs, that path missed the clock by
+up to 194 ps (``make synth``, both draws).
 
 ========================================== ========= ======= ============ =====
 Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst

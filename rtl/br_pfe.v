@@ -117,22 +117,21 @@ module br_pfe (
   reg stream_reg;
   reg stream_next;
 
-  // A squash that cuts the probe pointer only sets a flag and the target,
-  // and the walker starts from them in the next cycle, which is the P0 of
-  // the new stream's first block. This keeps the late squash decision off
-  // the walker's wide muxes. Everything below reads the walker through
-  // these views.
+  // A squash that cuts the probe pointer loads the walker with its target,
+  // and the walker starts from there in the next cycle, which is the P0 of
+  // the new stream's first block. The cut only picks the registers' inputs
+  // at the end, and the flag only holds the report back in that cycle, so
+  // the walker's muxes start from plain registers.
   reg squash_pending_reg;
-  reg [VA_W-1:0] squash_pc_reg;
   wire pend = squash_pending_reg;
-  wire walk_valid = pend || walk_valid_reg;
-  wire [VA_W-1:0] walk_start = pend ? squash_pc_reg : walk_start_reg;
-  wire [VA_W-1:0] walk_pc = pend ? squash_pc_reg : walk_pc_reg;
-  wire [4:0] walk_set = pend ? squash_pc_reg[9:5] : walk_set_reg;
-  wire walk_miss = !pend && walk_miss_reg;
-  wire [`BR_UOC_VB_W-1:0] guess_vb = pend ? FULL_LINE_VB : guess_vb_reg;
-  wire [POS_W-1:0] walk_pos = pend ? {{(POS_W - 4) {1'b0}}, squash_pc_reg[4:1]} : walk_pos_reg;
-  wire [POS_W-1:0] walk_dist = pend ? {{(POS_W - 4) {1'b0}}, squash_pc_reg[4:1]} : walk_dist_reg;
+  wire walk_valid = walk_valid_reg;
+  wire [VA_W-1:0] walk_start = walk_start_reg;
+  wire [VA_W-1:0] walk_pc = walk_pc_reg;
+  wire [4:0] walk_set = walk_set_reg;
+  wire walk_miss = walk_miss_reg;
+  wire [`BR_UOC_VB_W-1:0] guess_vb = guess_vb_reg;
+  wire [POS_W-1:0] walk_pos = walk_pos_reg;
+  wire [POS_W-1:0] walk_dist = walk_dist_reg;
 
   // The FTQ tail, kept here by the FTQ's own rule so that the stored check
   // starts from a local register rather than the FTQ's widely loaded one.
@@ -348,9 +347,7 @@ module br_pfe (
 
   assign start_miss = start_miss_reg;
 
-  always @(posedge clk) begin
-    if (sq_valid) squash_pc_reg <= sq_target;
-  end
+  wire [POS_W-1:0] squash_pos = {{(POS_W - 4) {1'b0}}, sq_target[4:1]};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -358,19 +355,19 @@ module br_pfe (
       walk_miss_reg <= 1'b0;
       stream_reg <= 1'b1;
     end else begin
-      walk_valid_reg <= walk_valid_next;
-      walk_miss_reg <= walk_miss_next;
+      walk_valid_reg <= cut || walk_valid_next;
+      walk_miss_reg <= !cut && walk_miss_next;
       stream_reg <= stream_next;
     end
   end
 
   always @(posedge clk) begin
-    walk_start_reg <= walk_start_next;
-    walk_pc_reg <= walk_pc_next;
-    walk_set_reg <= walk_pc_next[9:5];
-    guess_vb_reg <= guess_vb_next;
-    walk_pos_reg <= walk_pos_next;
-    walk_dist_reg <= walk_dist_next;
+    walk_start_reg <= cut ? sq_target : walk_start_next;
+    walk_pc_reg <= cut ? sq_target : walk_pc_next;
+    walk_set_reg <= cut ? sq_target[9:5] : walk_pc_next[9:5];
+    guess_vb_reg <= cut ? FULL_LINE_VB : guess_vb_next;
+    walk_pos_reg <= cut ? squash_pos : walk_pos_next;
+    walk_dist_reg <= cut ? squash_pos : walk_dist_next;
   end
 
   br_pfe_queue u_queue (

@@ -169,11 +169,10 @@ module br_sel_dispatch (
 
   wire backend_squash = sq_valid && sq_backend;
 
-  // A bypass read that the verdict dropped leaves the block at the fetch
-  // pointer unread
-  wire bypass_dead = verdict_here_reg && verdict_drop_reg;
-  wire [WIDX_W-1:0] widx_now = bypass_dead ? WIDX_FIRST : widx_reg;
-  wire bypassed_now = bypassed_reg && !bypass_dead;
+  // The position at the fetch pointer. A bypass read that br_sel drops in
+  // P1 never sets it, so the verdict stays off the demand request.
+  wire [WIDX_W-1:0] widx_now = widx_reg;
+  wire bypassed_now = bypassed_reg;
 
   // Break and stream bit of the block at the fetch pointer. A block
   // enqueued in the cycle before may still find the flag of an older
@@ -328,7 +327,7 @@ module br_sel_dispatch (
 
     // The bypass read covers the block's first windows. What the block
     // holds beyond them is read at the fetch pointer once it is stored.
-    if (bypass_push && !miss_seen_reg) begin
+    if (bypass_push && !bypass_drop) begin
       widx_next = bypass_two_reg ? WIDX_THIRD : WIDX_SECOND;
       bypassed_next = 1'b1;
     end
@@ -391,7 +390,7 @@ module br_sel_dispatch (
       clear_reg <= backend_squash || (clear_reg && !(fb_push && !fb_drop));
       bypass_pending_reg <= bypass_fire;
       verdict_valid_reg <= bypass_push;
-      verdict_here_reg <= bypass_push && !miss_seen_reg && !lm_valid && !sq_valid;
+      verdict_here_reg <= bypass_push && !bypass_drop && !sq_valid;
       squash_seen_reg <= sq_valid;
       miss_seen_reg <= lm_valid;
     end

@@ -313,8 +313,9 @@ module fv_sel_dispatch (
       // In its verdict cycle the block is at the fetch pointer if enqueued
       if (verdict_reg) assert (done_reg == 3'd0);
       if (verdict_reg && p2_valid_reg)
-        assert (fetch_valid && p2_ptr_reg == fetch_reg && bypass_ptr_reg == fetch_reg && dut.bypassed_reg &&
-                {1'b0, dut.widx_reg} == bypass_windows_reg);
+        assert (fetch_valid && p2_ptr_reg == fetch_reg && bypass_ptr_reg == fetch_reg);
+      if (verdict_reg && p2_valid_reg && !dut.verdict_drop_reg)
+        assert (dut.bypassed_reg && {1'b0, dut.widx_reg} == bypass_windows_reg);
       if (verdict_reg && !p2_valid_reg) assert (!fetch_valid);
       if (verdict_reg && dut.bypassed_reg) assert ({1'b0, dut.widx_reg} == bypass_windows_reg);
       if (verdict_reg && !dut.bypassed_reg) assert (dut.widx_reg == 2'd0);
