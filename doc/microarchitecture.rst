@@ -708,11 +708,11 @@ reads across a squash. That proof runs with four live blocks and code in the
 first two pages (k-induction, depth 4). There a bypass read counts in its
 push cycle when its verdict will keep it, and the solver's probe must report
 such a block uncovered from its start. After a back-end squash, the
-target's first micro-op is written into the queue within 13 cycles when the
+target's first micro-op is written into the queue within 14 cycles when the
 plan gives the block to the decoder, the instruction cache takes a request
 at least every other cycle and answers within four, and the probe reports
 the block at most one cycle after it is stored (``sel_progress``, bounded,
-depth 18; covers show that 13 cycles are reached and that a kept bypass
+depth 18; covers show that 14 cycles are reached and that a kept bypass
 read writes in cycle 7). The bound was 11 while the probe could report the
 block in its enqueue cycle and the dispatch took that report at once.
 When the plan gives the block to the cache and a U3 model offers its line 4

@@ -634,7 +634,7 @@ simulation checks it as well.
      - bounded, depth 14
      - br_sel_checker
    * - sel/sel_progress
-     - A back-end redirect to decoder code writes the queue within 13 cycles
+     - A back-end redirect to decoder code writes the queue within 14 cycles
      - bounded, depth 18
      - br_sel_checker
    * - sel/sel_cache_progress

@@ -132,6 +132,8 @@ module br_sel_dispatch (
   // decoder owns it from its start
   reg bypassed_reg;
   reg bypassed_next;
+  // Either of the two, kept in one register for the demand request's path
+  reg plan_off_reg;
 
   // Bypass read: the descriptor registered in P0 and pushed in P1
   reg bypass_pending_reg;
@@ -189,7 +191,7 @@ module br_sel_dispatch (
   // first or second window. The cache enable bit never enters here: the
   // probe applies it when it plans a block, so a block keeps the plan it
   // got whenever the bit changes.
-  wire plan_off = owned_reg || bypassed_now;
+  wire plan_off = plan_off_reg;
   // A probe pointer one whole queue ahead (same index, other wrap) has
   // passed every block of a full FTQ
   wire probe_lapped = (fetch_ptr[`BR_FTQ_IDX_W-1:0] == probe_ptr[`BR_FTQ_IDX_W-1:0]) &&
@@ -376,6 +378,7 @@ module br_sel_dispatch (
       adjacent_reg <= 1'b0;
       clear_reg <= 1'b1;
       bypassed_reg <= 1'b0;
+      plan_off_reg <= 1'b0;
       bypass_pending_reg <= 1'b0;
       verdict_valid_reg <= 1'b0;
       verdict_here_reg <= 1'b0;
@@ -387,6 +390,7 @@ module br_sel_dispatch (
       owned_reg <= owned_next;
       adjacent_reg <= adjacent_next;
       bypassed_reg <= bypassed_next;
+      plan_off_reg <= owned_next || bypassed_next;
       clear_reg <= backend_squash || (clear_reg && !(fb_push && !fb_drop));
       bypass_pending_reg <= bypass_fire;
       verdict_valid_reg <= bypass_push;

@@ -299,6 +299,7 @@ module fv_sel_dispatch (
     if (!rst) begin
       assert (unpaired_reg == dut.bypass_pending_reg);
       assert (verdict_reg == dut.verdict_valid_reg);
+      assert (dut.plan_off_reg == (dut.owned_reg || dut.bypassed_reg));
       assert (tail_reg[IDX_W-1:0] < `BR_FTQ_DEPTH && fetch_reg[IDX_W-1:0] < `BR_FTQ_DEPTH);
       assert (oldest_reg[IDX_W-1:0] < `BR_FTQ_DEPTH);
       assert (distance(oldest_reg, fetch_reg) <= distance(oldest_reg, tail_reg));

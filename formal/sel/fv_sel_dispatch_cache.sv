@@ -594,6 +594,7 @@ module fv_sel_dispatch_cache (
   always_comb begin
     if (!rst) begin
       assert (unpaired_reg == dut.bypass_pending_reg);
+      assert (dut.plan_off_reg == (dut.owned_reg || dut.bypassed_reg));
       assert (tail_reg[IDX_W-1:0] < `BR_FTQ_DEPTH && fetch_reg[IDX_W-1:0] < `BR_FTQ_DEPTH);
       assert (oldest_reg[IDX_W-1:0] < `BR_FTQ_DEPTH && probe_reg[IDX_W-1:0] < `BR_FTQ_DEPTH);
       assert (count <= DEPTH);

@@ -26,7 +26,7 @@ module fv_sel_progress (
   localparam int REL_W = `BR_REL_W;
   localparam int STEP_W = 5;
   // Cycles from the redirect to the first write into the micro-op queue
-  localparam int PROGRESS_BOUND = 13;
+  localparam int PROGRESS_BOUND = 14;
   localparam int D4_LATENCY = 3;
 
   // Reset in cycle 0, the redirect in cycle 1, P0 in 2 and P1 in 3
