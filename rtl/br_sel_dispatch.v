@@ -95,8 +95,8 @@ module br_sel_dispatch (
   localparam PAGE_WIN_W = 7;
   localparam WIN_LSB = 5;
   localparam FB_SPACE_W = 4;
-  // The bypass read reserves a slot for its own descriptor and for the one
-  // the previous bypass block pushes in the same cycle
+  // The bypass read is fired with two free descriptor slots, so the read of
+  // a third window of its block finds room behind it
   localparam [FB_SPACE_W-1:0] BYPASS_SPACE = 4'd2;
   // Every descriptor slot free: the fetch buffer is empty
   localparam [FB_SPACE_W-1:0] FB_EMPTY_SPACE = 4'd8;
@@ -255,8 +255,8 @@ module br_sel_dispatch (
       (owned_reg || bypass_new) && (fb_space >= BYPASS_SPACE);
   wire [`BR_REL_W-1:0] bypass_read_end = p0_page_end ? REL_ONE_WINDOW : REL_TWO_WINDOWS;
 
-  // P1: push from the registers. The verdict is registered here from what
-  // is known in flops: a new stream whose first lookup hit belongs to the
+  // P1: push from the registers. br_sel's part of the verdict is decided
+  // here and registered: a new stream whose first lookup hit belongs to the
   // cache path, and a late miss in the fire or push cycle cuts the decoder
   // behind this descriptor's back. br_dec adds the predictor's own P2
   // register.
