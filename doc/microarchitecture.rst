@@ -1436,7 +1436,12 @@ The fetch buffer holds 8 descriptors with their windows; response data is
 written at the read pointer plus the data count and descriptors go into the
 free tail slot every cycle, so neither write waits on the push. D1 sees
 three entries, so a group runs through a short block that ends taken and on
-into the target stream. D1 is three modules. br_dec_view lays the halfwords
+into the target stream. The small fields of those three entries that D1's
+position arithmetic starts from (start offset and window bits, size, stream,
+end, break, last, dead and cut marks, FTQ index) are read through one-hot
+copies of the three read positions, kept in flops beside the read pointer,
+so those paths do not wait for a decoded pointer. The wide fields (window
+address, data, faults) still use the binary pointer. D1 is three modules. br_dec_view lays the halfwords
 of those entries out along the instruction chain from the decode position and
 gives the first six instructions on it, br_dec_group puts a held instruction
 in front of them, finds the group and the entries it finishes, and

@@ -188,6 +188,14 @@ module br_dec_fetchbuf #(
   reg                      bypass_last_reg;
   reg                      bypass_two_reg;
 
+  // One-hot copies of the first three read positions. They select the small
+  // fields that D1's position arithmetic starts from, so that those paths do
+  // not wait for a decoded read pointer.
+  reg  [        DEPTH-1:0] head_sel_reg;
+  reg  [        DEPTH-1:0] head_sel_next;
+  reg  [        DEPTH-1:0] second_sel_reg;
+  reg  [        DEPTH-1:0] third_sel_reg;
+
   wire [        IDX_W-1:0] rd_ptr_plus1 = rd_ptr_reg + 1'b1;
   wire [        IDX_W-1:0] rd_ptr_plus2 = rd_ptr_reg + {{(IDX_W - 2) {1'b0}}, 2'd2};
   wire [        IDX_W-1:0] resp_idx_stored = rd_ptr_reg + data_count_reg[IDX_W-1:0];
@@ -237,6 +245,23 @@ module br_dec_fetchbuf #(
       {{(CNT_W - 1) {1'b0}}, second_gone};
   wire [CNT_W-1:0] data_count_base = data_count_reg + {{(CNT_W - 1) {1'b0}}, resp_live} -
       {{(CNT_W - 1) {1'b0}}, second_gone};
+
+  // One-hot positions
+  function [DEPTH-1:0] rotate_sel;
+    input [DEPTH-1:0] sel;
+    input [1:0] amount;
+    begin
+      case (amount)
+        2'd0: rotate_sel = sel;
+        2'd1: rotate_sel = {sel[DEPTH-2:0], sel[DEPTH-1]};
+        2'd2: rotate_sel = {sel[DEPTH-3:0], sel[DEPTH-1:DEPTH-2]};
+        default: rotate_sel = {sel[DEPTH-4:0], sel[DEPTH-1:DEPTH-3]};
+      endcase
+    end
+  endfunction
+
+  wire [DEPTH-1:0] base_sel = second_gone ? rotate_sel(head_sel_reg, 2'd1) : head_sel_reg;
+  wire [DEPTH-1:0] tail_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << wr_ptr_reg;
 
   // Control update
   integer i;
@@ -304,17 +329,27 @@ module br_dec_fetchbuf #(
         data_count_next = data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd3};
       end
     endcase
+    case (pop_count)
+      2'd0: head_sel_next = base_sel;
+      2'd1: head_sel_next = rotate_sel(base_sel, 2'd1);
+      2'd2: head_sel_next = rotate_sel(base_sel, 2'd2);
+      default: head_sel_next = rotate_sel(base_sel, 2'd3);
+    endcase
     // Everything stored is dropped, and this cycle's push and answer stay
     if (flush) begin
       rd_ptr_next     = wr_ptr_reg;
       count_next      = {{(CNT_W - 1) {1'b0}}, push_live};
       data_count_next = {{(CNT_W - 1) {1'b0}}, resp_live};
+      head_sel_next   = tail_sel;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       rd_ptr_reg     <= {IDX_W{1'b0}};
+      head_sel_reg   <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      second_sel_reg <= {{(DEPTH - 2) {1'b0}}, 2'b10};
+      third_sel_reg  <= {{(DEPTH - 3) {1'b0}}, 3'b100};
       wr_ptr_reg     <= {IDX_W{1'b0}};
       count_reg      <= {CNT_W{1'b0}};
       data_count_reg <= {CNT_W{1'b0}};
@@ -324,6 +359,9 @@ module br_dec_fetchbuf #(
       nocache_reg    <= {DEPTH{1'b0}};
     end else begin
       rd_ptr_reg     <= rd_ptr_next;
+      head_sel_reg   <= head_sel_next;
+      second_sel_reg <= rotate_sel(head_sel_next, 2'd1);
+      third_sel_reg  <= rotate_sel(head_sel_next, 2'd2);
       wr_ptr_reg     <= wr_ptr_next;
       count_reg      <= count_next;
       data_count_reg <= data_count_next;
@@ -404,49 +442,98 @@ module br_dec_fetchbuf #(
   assign h1_new = (count_reg == 1);
   assign h2_new = (count_reg == 2);
 
-  // Stored fields for the D1 paths that must not wait for the push
-  wire [1:0] h0_q_start_lo = start_mem[rd_ptr_reg][6:5];
-  wire [1:0] h1_q_start_lo = start_mem[rd_ptr_plus1][6:5];
-  wire [1:0] h2_q_start_lo = start_mem[rd_ptr_plus2][6:5];
-  wire [1:0] h1_q_win_lo = win_mem[rd_ptr_plus1][1:0];
-  wire [1:0] h2_q_win_lo = win_mem[rd_ptr_plus2][1:0];
+  // Small fields of each entry, read through the one-hot positions
+  localparam SW = 33;
+  reg [SW-1:0] small_word[0:DEPTH-1];
+  integer e;
+  reg [SW-1:0] h0_word;
+  reg [SW-1:0] h1_word;
+  reg [SW-1:0] h2_word;
+  always @(*) begin
+    h0_word = {SW{1'b0}};
+    h1_word = {SW{1'b0}};
+    h2_word = {SW{1'b0}};
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      small_word[e] = {
+        ptr_mem[e],
+        cut_keep_reg[e],
+        cut_rel_reg[e],
+        cut_valid_reg[e],
+        dead_reg[e],
+        brk_mem[e],
+        last_mem[e],
+        end_rel_mem[e],
+        stream_mem[e],
+        two_mem[e],
+        win_mem[e][1:0],
+        start_mem[e][6:1]
+      };
+      h0_word = h0_word | ({SW{head_sel_reg[e]}} & small_word[e]);
+      h1_word = h1_word | ({SW{second_sel_reg[e]}} & small_word[e]);
+      h2_word = h2_word | ({SW{third_sel_reg[e]}} & small_word[e]);
+    end
+  end
 
-  assign h0_q_win_lo = win_mem[rd_ptr_reg][1:0];
-  assign h0_q_two = two_mem[rd_ptr_reg];
-  assign h0_q_stream = stream_mem[rd_ptr_reg];
-  assign h0_q_offset = start_mem[rd_ptr_reg][4:1];
+  wire [              5:0] h0_w_start = h0_word[5:0];
+  wire [              1:0] h0_w_win_lo = h0_word[7:6];
+  wire                     h0_w_two = h0_word[8];
+  wire                     h0_w_stream = h0_word[9];
+  wire [    `BR_REL_W-1:0] h0_w_end_rel = h0_word[15:10];
+  wire                     h0_w_last = h0_word[16];
+  wire                     h0_w_brk = h0_word[17];
+  wire                     h0_w_dead = h0_word[18];
+  wire                     h0_w_cut_valid = h0_word[19];
+  wire [    `BR_REL_W-1:0] h0_w_cut_rel = h0_word[25:20];
+  wire                     h0_w_cut_keep = h0_word[26];
+  wire [`BR_FTQ_PTR_W-1:0] h0_w_ptr = h0_word[32:27];
+  wire [              5:0] h1_w_start = h1_word[5:0];
+  wire [              1:0] h1_w_win_lo = h1_word[7:6];
+  wire [              5:0] h2_w_start = h2_word[5:0];
+  wire [              1:0] h2_w_win_lo = h2_word[7:6];
+
+  // Stored fields for the D1 paths that must not wait for the push
+  wire [              1:0] h0_q_start_lo = h0_w_start[5:4];
+  wire [              1:0] h1_q_start_lo = h1_w_start[5:4];
+  wire [              1:0] h2_q_start_lo = h2_w_start[5:4];
+  wire [              1:0] h1_q_win_lo = h1_w_win_lo;
+  wire [              1:0] h2_q_win_lo = h2_w_win_lo;
+
+  assign h0_q_win_lo = h0_w_win_lo;
+  assign h0_q_two = h0_w_two;
+  assign h0_q_stream = h0_w_stream;
+  assign h0_q_offset = h0_w_start[3:0];
   assign h0_q_first = (h0_q_start_lo == h0_q_win_lo);
   assign h0_q_roff = h0_q_win_lo - h0_q_start_lo;
-  assign h0_q_end_rel = end_rel_mem[rd_ptr_reg];
-  assign h0_q_last = last_mem[rd_ptr_reg];
-  assign h0_q_brk = brk_mem[rd_ptr_reg];
-  assign h0_q_dead = dead_reg[rd_ptr_reg];
+  assign h0_q_end_rel = h0_w_end_rel;
+  assign h0_q_last = h0_w_last;
+  assign h0_q_brk = h0_w_brk;
+  assign h0_q_dead = h0_w_dead;
   assign h1_q_first = (h1_q_start_lo == h1_q_win_lo);
   assign h1_q_roff = h1_q_win_lo - h1_q_start_lo;
-  assign h1_q_end_rel = end_rel_mem[rd_ptr_plus1];
-  assign h1_q_last = last_mem[rd_ptr_plus1];
-  assign h1_q_brk = brk_mem[rd_ptr_plus1];
-  assign h1_q_dead = dead_reg[rd_ptr_plus1];
+  assign h1_q_end_rel = h1_word[15:10];
+  assign h1_q_last = h1_word[16];
+  assign h1_q_brk = h1_word[17];
+  assign h1_q_dead = h1_word[18];
   assign h2_q_first = (h2_q_start_lo == h2_q_win_lo);
   assign h2_q_roff = h2_q_win_lo - h2_q_start_lo;
-  assign h2_q_end_rel = end_rel_mem[rd_ptr_plus2];
-  assign h2_q_last = last_mem[rd_ptr_plus2];
-  assign h2_q_brk = brk_mem[rd_ptr_plus2];
-  assign h2_q_dead = dead_reg[rd_ptr_plus2];
+  assign h2_q_end_rel = h2_word[15:10];
+  assign h2_q_last = h2_word[16];
+  assign h2_q_brk = h2_word[17];
+  assign h2_q_dead = h2_word[18];
 
   assign h0_has_data = h0_data_stored || h0_data_resp;
-  assign h0_dead = h0_stored ? dead_reg[rd_ptr_reg] : push_dead;
-  assign h0_cut_valid = h0_stored && cut_valid_reg[rd_ptr_reg];
-  assign h0_cut_rel = cut_rel_reg[rd_ptr_reg];
-  assign h0_cut_keep = cut_keep_reg[rd_ptr_reg];
-  assign h0_ptr = h0_stored ? ptr_mem[rd_ptr_reg] : fb_ptr;
+  assign h0_dead = h0_stored ? h0_w_dead : push_dead;
+  assign h0_cut_valid = h0_stored && h0_w_cut_valid;
+  assign h0_cut_rel = h0_w_cut_rel;
+  assign h0_cut_keep = h0_w_cut_keep;
+  assign h0_ptr = h0_stored ? h0_w_ptr : fb_ptr;
   assign h0_win = h0_stored ? win_mem[rd_ptr_reg] : fb_win;
-  assign h0_two = h0_stored ? two_mem[rd_ptr_reg] : fb_two;
-  assign h0_stream = h0_stored ? stream_mem[rd_ptr_reg] : fb_stream;
-  assign h0_start = h0_stored ? start_mem[rd_ptr_reg] : fb_start;
-  assign h0_end_rel = h0_stored ? end_rel_mem[rd_ptr_reg] : fb_end_rel;
-  assign h0_brk = h0_stored ? brk_mem[rd_ptr_reg] : fb_brk;
-  assign h0_last = h0_stored ? last_mem[rd_ptr_reg] : fb_last;
+  assign h0_two = h0_stored ? h0_w_two : fb_two;
+  assign h0_stream = h0_stored ? h0_w_stream : fb_stream;
+  assign h0_start = h0_stored ? {start_mem[rd_ptr_reg][`BR_VA_W-1:7], h0_w_start, 1'b0} : fb_start;
+  assign h0_end_rel = h0_stored ? h0_w_end_rel : fb_end_rel;
+  assign h0_brk = h0_stored ? h0_w_brk : fb_brk;
+  assign h0_last = h0_stored ? h0_w_last : fb_last;
   assign h0_nocache = h0_stored ? nocache_reg[rd_ptr_reg] : nocache_all;
   assign h0_data = h0_data_stored ? data_mem[rd_ptr_reg] : dm_resp_data;
   assign h0_fault = merge_fault(
@@ -455,14 +542,14 @@ module br_dec_fetchbuf #(
   );
 
   assign h1_has_data = h1_data_stored || h1_data_resp;
-  assign h1_cut_valid = h1_stored && cut_valid_reg[rd_ptr_plus1];
-  assign h1_cut_rel = cut_rel_reg[rd_ptr_plus1];
-  assign h1_cut_keep = cut_keep_reg[rd_ptr_plus1];
-  assign h1_ptr = ptr_mem[rd_ptr_plus1];
+  assign h1_cut_valid = h1_stored && h1_word[19];
+  assign h1_cut_rel = h1_word[25:20];
+  assign h1_cut_keep = h1_word[26];
+  assign h1_ptr = h1_word[32:27];
   assign h1_win = win_mem[rd_ptr_plus1];
-  assign h1_two = two_mem[rd_ptr_plus1];
-  assign h1_stream = stream_mem[rd_ptr_plus1];
-  assign h1_start_hw = start_mem[rd_ptr_plus1][4:1];
+  assign h1_two = h1_word[8];
+  assign h1_stream = h1_word[9];
+  assign h1_start_hw = h1_w_start[3:0];
   assign h1_nocache = nocache_reg[rd_ptr_plus1];
   assign h1_data = h1_data_stored ? data_mem[rd_ptr_plus1] : dm_resp_data;
   assign h1_fault = merge_fault(
@@ -474,14 +561,14 @@ module br_dec_fetchbuf #(
   wire h2_data_resp = dm_resp_valid && (data_count_reg == 2);
 
   assign h2_has_data = h2_data_stored || h2_data_resp;
-  assign h2_cut_valid = h2_stored && cut_valid_reg[rd_ptr_plus2];
-  assign h2_cut_rel = cut_rel_reg[rd_ptr_plus2];
-  assign h2_cut_keep = cut_keep_reg[rd_ptr_plus2];
-  assign h2_ptr = ptr_mem[rd_ptr_plus2];
+  assign h2_cut_valid = h2_stored && h2_word[19];
+  assign h2_cut_rel = h2_word[25:20];
+  assign h2_cut_keep = h2_word[26];
+  assign h2_ptr = h2_word[32:27];
   assign h2_win = win_mem[rd_ptr_plus2];
-  assign h2_two = two_mem[rd_ptr_plus2];
-  assign h2_stream = stream_mem[rd_ptr_plus2];
-  assign h2_start_hw = start_mem[rd_ptr_plus2][4:1];
+  assign h2_two = h2_word[8];
+  assign h2_stream = h2_word[9];
+  assign h2_start_hw = h2_w_start[3:0];
   assign h2_nocache = nocache_reg[rd_ptr_plus2];
   assign h2_data = h2_data_stored ? data_mem[rd_ptr_plus2] : dm_resp_data;
   assign h2_fault = merge_fault(

@@ -46,6 +46,10 @@ module br_dec_checker #(
 
     input logic [CNT_W-1:0] fb_count,
     input logic [CNT_W-1:0] fb_data_count,
+    input logic [$clog2(FB_DEPTH)-1:0] fb_rd_ptr,
+    input logic [FB_DEPTH-1:0] fb_head_sel,
+    input logic [FB_DEPTH-1:0] fb_second_sel,
+    input logic [FB_DEPTH-1:0] fb_third_sel,
     input logic [      1:0] pop_count
 );
 
@@ -130,6 +134,20 @@ module br_dec_checker #(
   a_fb_underflow :
   assert property (pop_count <= fb_count + fb_push)
   else br_sva_pkg::fail($sformatf("%m"), "fetch buffer popped past its last entry");
+
+  // The one-hot read positions follow the read pointer
+  function automatic logic [FB_DEPTH-1:0] position(input logic [$clog2(FB_DEPTH)-1:0] rd_ptr,
+                                                    input int step);
+    logic [FB_DEPTH-1:0] one_hot;
+    one_hot = '0;
+    one_hot[(int'(rd_ptr)+step)%FB_DEPTH] = 1'b1;
+    return one_hot;
+  endfunction
+
+  a_fb_head_sel :
+  assert property (fb_head_sel == position(fb_rd_ptr, 0) && fb_second_sel == position(fb_rd_ptr, 1) &&
+                   fb_third_sel == position(fb_rd_ptr, 2))
+  else br_sva_pkg::fail($sformatf("%m"), "one-hot read positions differ from the read pointer");
 
   a_fb_pop_data :
   assert property (pop_count <= fb_data_count + dm_resp_valid)
@@ -311,5 +329,9 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .pd_rel       (pd_rel),
     .fb_count     (fb_count),
     .fb_data_count(u_fetchbuf.data_count_reg),
+    .fb_rd_ptr    (u_fetchbuf.rd_ptr_reg),
+    .fb_head_sel  (u_fetchbuf.head_sel_reg),
+    .fb_second_sel(u_fetchbuf.second_sel_reg),
+    .fb_third_sel (u_fetchbuf.third_sel_reg),
     .pop_count    (pop_count)
 );
