@@ -1434,53 +1434,53 @@ br_dec
 
 The fetch buffer holds 8 descriptors with their windows; response data is
 written at the read pointer plus the data count and descriptors go into the
-free tail slot every cycle, so neither write waits on the push. D1 sees
-three entries, so a group runs through a short block that ends taken and on
-into the target stream. The small fields of those three entries that D1's
-position arithmetic starts from (start offset and window bits, size, stream,
-end, break, last, dead and cut marks, FTQ index) are read through one-hot
-copies of the three read positions, kept in flops beside the read pointer,
-so those paths do not wait for a decoded pointer. The wide fields (window
-address, data, faults) still use the binary pointer. D1 is three modules. br_dec_view lays the halfwords
-of those entries out along the instruction chain from the decode position and
-gives the first six instructions on it, br_dec_group puts a held instruction
-in front of them, finds the group and the entries it finishes, and
-br_dec_align keeps the decode position and the stage state, applies the late
-fields of a bypass entry and loads the D2 register. The group size is kept one-hot, so
-it only steers the selects of the pop count and the next position, which are
-compared for every lane in parallel. The next position is kept as its low
-bits and a small code that names its window, and the window address is
-picked last. A bypass entry (pushed in the cycle its response arrives) is
-decoded in that cycle only when it starts a stream, from its start and
-windows alone. One that continues a stream waits a cycle in the buffer like
-any other entry, and so does a bypass entry behind a stored head, so the
-pushed fields only reach D1's position arithmetic through the head's start.
-The pushed stream bit only gates the head. The decode position is chosen by
-the stored head's stream bit, because a pushed head is only taken when it
-starts a stream. D1 takes a bypass entry to hold two windows and to have no end. Its size is
-registered from the push, and its end and break come one cycle later with
-the verdict (below), as the BTB found them in P1. Both are applied one stage
-later, when lanes past the end, lanes that reach into a window the read did
-not fetch (a one-window read at a page end) or lanes of a dead read leave D2
-and D1 rewinds to the first removed lane. For example, a 4-byte instruction
-at halfword 15 of a one-window read is removed in D2 and decoded again from
-the stored entry, where it waits for the next read. D1 cuts a group in front of
-a possible fused-pair head whose successor it cannot see yet. At a predecode
-correction the instruction at the false end is held back when its upper half
-was never fetched or when it may head a fused pair, and is delivered with
-the corrected stream. It is copied from its D2 lane in the cycle after the
-correction is raised, while D1 waits for the squash, so the select of the
-correcting lane stays off the holding registers. A squash that names the
-first instruction of a fused pair with keep set would drop the second one
-inside the decoder, so a front-end squash on a fused pair names the second
-instruction. D2 checks that each pair of neighbours lies in one window, the
-second right after the first, and also compares their destination and
-source registers, so D3 pairs them from these flags and the decoded kinds
-without a register compare. D3 then places each instruction's micro-ops with
-a one-hot slot vector, which moves by zero, one or two places per lane and
-saturates past the sixth lane, instead of a running sum. An output lane
-takes the instruction whose first slot it is, or the second part of a
-cracked one that starts one lane lower.
+free tail slot every cycle, so neither write waits on the push. D1 sees three
+entries, so a group runs through a short block that ends taken and on into
+the target stream. The small fields of those three entries that D1's position
+arithmetic starts from (start offset and window bits, size, stream, end,
+break, last, dead and cut marks, FTQ index) are read through one-hot copies
+of the three read positions, kept in flops beside the read pointer, so those
+paths do not wait for a decoded pointer. The wide fields (window address,
+data, faults) still use the binary pointer. D1 is three modules. br_dec_view
+lays the halfwords of those entries out along the instruction chain from the
+decode position and gives the first six instructions on it, br_dec_group puts
+a held instruction in front of them, finds the group and the entries it
+finishes, and br_dec_align keeps the decode position and the stage state,
+applies the late fields of a bypass entry and loads the D2 register. The
+group size is kept one-hot, so it only steers the selects of the pop count
+and the next position, which are compared for every lane in parallel. The
+next position is kept as its low bits and a small code that names its window,
+and the window address is picked last. A bypass entry (pushed in the cycle
+its response arrives) is decoded in that cycle only when it starts a stream,
+from its start and windows alone. One that continues a stream waits a cycle
+in the buffer like any other entry, and so does a bypass entry behind a
+stored head, so the pushed fields only reach D1's position arithmetic through
+the head's start. The pushed stream bit only gates the head. The decode
+position is chosen by the stored head's stream bit, because a pushed head is
+only taken when it starts a stream. D1 takes a bypass entry to hold two
+windows and to have no end. Its size is registered from the push, and its end
+and break come one cycle later with the verdict (below), as the BTB found
+them in P1. Both are applied one stage later, when lanes past the end, lanes
+that reach into a window the read did not fetch (a one-window read at a page
+end) or lanes of a dead read leave D2 and D1 rewinds to the first removed
+lane. For example, a 4-byte instruction at halfword 15 of a one-window read
+is removed in D2 and decoded again from the stored entry, where it waits for
+the next read. D1 cuts a group in front of a possible fused-pair head whose
+successor it cannot see yet. At a predecode correction the instruction at the
+false end is held back when its upper half was never fetched or when it may
+head a fused pair, and is delivered with the corrected stream. It is copied
+from its D2 lane in the cycle after the correction is raised, while D1 waits
+for the squash, so the select of the correcting lane stays off the holding
+registers. A squash that names the first instruction of a fused pair with
+keep set would drop the second one inside the decoder, so a front-end squash
+on a fused pair names the second instruction. D2 checks that each pair of
+neighbours lies in one window, the second right after the first, and also
+compares their destination and source registers, so D3 pairs them from these
+flags and the decoded kinds without a register compare. D3 then places each
+instruction's micro-ops with a one-hot slot vector, which moves by zero, one
+or two places per lane and saturates past the sixth lane, instead of a
+running sum. An output lane takes the instruction whose first slot it is, or
+the second part of a cracked one that starts one lane lower.
 
 The bypass descriptor is pushed in P1 with the fields known at the end of
 P0, every one of them from a flop in br_sel. Its end and break are the
@@ -1502,14 +1502,13 @@ bv_brk      in    1      The block ends taken, so a new stream follows.
 
 The read is dead when ``bv_drop`` is high or ``bv_enq`` is low. Otherwise it
 takes ``bv_end_rel`` and ``bv_brk``, and it is the block's last read when
-``bv_end_rel`` is at most 16 halfwords for a one-window read or 32 for a
-two-window read. The verdict is written into the stored entry at the end of
-its cycle. When
-it differs from the pushed fields in any way, D1 stands still for that cycle,
-because the stored entry still holds the pushed fields. A block on which P0
-and P1 agree therefore loses no cycle, and one on which they disagree loses
-one. The verdict reaches only the D2 fixup, the stage enable and the entry
-write, never D1's position arithmetic.
+``bv_end_rel`` is at most 16 halfwords for a one-window read or 32 for a two-
+window read. The verdict is written into the stored entry at the end of its
+cycle. When it differs from the pushed fields in any way, D1 stands still for
+that cycle, because the stored entry still holds the pushed fields. A block
+on which P0 and P1 agree therefore loses no cycle, and one on which they
+disagree loses one. The verdict reaches only the D2 fixup, the stage enable
+and the entry write, never D1's position arithmetic.
 
 D1 never checks a predicted-taken end on the lanes of a bypass read in its
 push cycle, because the end is not known yet, and in the verdict cycle it
