@@ -1573,9 +1573,8 @@ there with no break, and no correction is raised. If the BTB's end is an add
 too, the restarted decode raises the correction at that add. The checker
 asserts that a correction on the bus in the cycle after a bypass push never
 names the pushed block, and that D1 does not run in a cycle whose verdict
-changes the entry. Until the selector drives the verdict, br_ifu ties
-``fb_bypass`` and ``bv_valid`` low, and a new entry then takes its late
-fields from its own push.
+changes the entry, and that only a bypass read is answered in its push
+cycle, so every lane that D1 takes from a new entry has a verdict behind it.
 
 The squash bus settles late in the cycle, after the FTQ has chosen among the
 redirect, the override and the correction, so the fetch buffer and D1 take

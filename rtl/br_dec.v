@@ -158,7 +158,6 @@ module br_dec (
   wire                   h2_q_brk;
   wire                   h2_q_dead;
   wire                   h0_has_data;
-  wire                   h0_dead;
   wire                   h0_cut_valid;
   wire [         RW-1:0] h0_cut_rel;
   wire                   h0_cut_keep;
@@ -167,9 +166,6 @@ module br_dec (
   wire                   h0_two;
   wire                   h0_stream;
   wire [         VW-1:0] h0_start;
-  wire [         RW-1:0] h0_end_rel;
-  wire                   h0_brk;
-  wire                   h0_last;
   wire [       2*FW-1:0] h0_fault;
   wire [ `BR_LINE_W-1:0] h0_data;
   wire                   h0_nocache;
@@ -267,7 +263,6 @@ module br_dec (
       .h2_q_brk     (h2_q_brk),
       .h2_q_dead    (h2_q_dead),
       .h0_has_data  (h0_has_data),
-      .h0_dead      (h0_dead),
       .h0_cut_valid (h0_cut_valid),
       .h0_cut_rel   (h0_cut_rel),
       .h0_cut_keep  (h0_cut_keep),
@@ -276,9 +271,6 @@ module br_dec (
       .h0_two       (h0_two),
       .h0_stream    (h0_stream),
       .h0_start     (h0_start),
-      .h0_end_rel   (h0_end_rel),
-      .h0_brk       (h0_brk),
-      .h0_last      (h0_last),
       .h0_fault     (h0_fault),
       .h0_data      (h0_data),
       .h0_nocache   (h0_nocache),
@@ -358,7 +350,6 @@ module br_dec (
       .h2_q_brk    (h2_q_brk),
       .h2_q_dead   (h2_q_dead),
       .h0_has_data (h0_has_data),
-      .h0_dead     (h0_dead),
       .h0_cut_valid(h0_cut_valid),
       .h0_cut_rel  (h0_cut_rel),
       .h0_cut_keep (h0_cut_keep),
@@ -367,9 +358,6 @@ module br_dec (
       .h0_two      (h0_two),
       .h0_stream   (h0_stream),
       .h0_start    (h0_start),
-      .h0_end_rel  (h0_end_rel),
-      .h0_brk      (h0_brk),
-      .h0_last     (h0_last),
       .h0_fault    (h0_fault),
       .h0_data     (h0_data),
       .h0_nocache  (h0_nocache),
@@ -397,7 +385,6 @@ module br_dec (
       .h2_fault    (h2_fault),
       .h2_data     (h2_data),
       .h2_nocache  (h2_nocache),
-      .bv_valid    (bv_valid),
       .bv_end_rel  (bv_end_rel),
       .bv_brk      (bv_brk),
       .bv_last     (bv_last),

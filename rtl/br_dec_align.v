@@ -53,7 +53,6 @@ module br_dec_align (
 
     // Oldest fetch-buffer entry
     input wire                     h0_has_data,
-    input wire                     h0_dead,
     input wire                     h0_cut_valid,
     input wire [    `BR_REL_W-1:0] h0_cut_rel,
     input wire                     h0_cut_keep,
@@ -62,9 +61,6 @@ module br_dec_align (
     input wire                     h0_two,
     input wire                     h0_stream,
     input wire [     `BR_VA_W-1:0] h0_start,
-    input wire [    `BR_REL_W-1:0] h0_end_rel,
-    input wire                     h0_brk,
-    input wire                     h0_last,
     input wire [2*`BR_FAULT_W-1:0] h0_fault,
     input wire [   `BR_LINE_W-1:0] h0_data,
     input wire                     h0_nocache,
@@ -98,7 +94,6 @@ module br_dec_align (
     input wire                     h2_nocache,
 
     // Verdict on the bypass read pushed in the last cycle
-    input wire                 bv_valid,
     input wire [`BR_REL_W-1:0] bv_end_rel,
     input wire                 bv_brk,
     input wire                 bv_last,
@@ -183,10 +178,6 @@ module br_dec_align (
   reg [LANES-1:0] d2_branch_reg;
 
   // Late fields of the entry that was new in the last cycle
-  reg [   RW-1:0] late_end_rel_reg;
-  reg             late_brk_reg;
-  reg             late_last_reg;
-  reg             late_dead_reg;
   reg             late_two_reg;
   reg             late_halt_reg;
 
@@ -420,12 +411,8 @@ module br_dec_align (
   // that fails the predecode check are removed with all lanes
   // behind them, and the stage goes back to the first removed lane. A
   // branch at the taken end gets its taken flag, and the entry is popped.
-  // The stage does not decode in a fixup cycle. A bypass read takes its
-  // late fields from the verdict, any other new entry from its push.
-  wire    [   RW-1:0] late_end_rel = bv_valid ? bv_end_rel : late_end_rel_reg;
-  wire                late_brk = bv_valid ? bv_brk : late_brk_reg;
-  wire                late_last = bv_valid ? bv_last : late_last_reg;
-  wire                late_dead = late_dead_reg || bv_redo;
+  // The stage does not decode in a fixup cycle. Only a bypass read is new
+  // in D1, so its late fields all come with the verdict.
 
   reg     [LANES-1:0] fix_bad;
   reg     [LANES-1:0] fix_kill;
@@ -442,12 +429,12 @@ module br_dec_align (
       fix_start = {1'b0, d2_rel[RW*x+:RW]};
       fix_stop = fix_start + ((d2_bits[32*x+:2] == 2'b11) ? 7'd2 : 7'd1);
       fix_exc = (d2_fault[FW*x+:FW] != `BR_FAULT_NONE);
-      fix_at_end = late_last && late_brk && (fix_stop == {1'b0, late_end_rel});
+      fix_at_end = bv_last && bv_brk && (fix_stop == {1'b0, bv_end_rel});
       fix_taken[x] = d2_new_reg[x] && d2_valid_reg[x] && fix_at_end && d2_branch_reg[x];
       fix_bad[x] = d2_new_reg[x] && d2_valid_reg[x] &&
-          (late_dead || (late_last && (fix_start >= {1'b0, late_end_rel})) ||
+          (bv_redo || (bv_last && (fix_start >= {1'b0, bv_end_rel})) ||
            (!late_two_reg && (fix_stop > 7'd16)) ||
-           (late_last && late_brk && !fix_exc && (fix_stop > {1'b0, late_end_rel})) ||
+           (bv_last && bv_brk && !fix_exc && (fix_stop > {1'b0, bv_end_rel})) ||
            (fix_at_end && !fix_exc && !d2_branch_reg[x]));
     end
     fix_kill[0] = fix_bad[0];
@@ -829,10 +816,6 @@ module br_dec_align (
   end
 
   always @(posedge clk) begin
-    late_end_rel_reg      <= h0_end_rel;
-    late_brk_reg          <= h0_brk;
-    late_last_reg         <= h0_last;
-    late_dead_reg         <= h0_dead;
     late_two_reg          <= h0_two;
     late_halt_reg         <= ev_exc_new;
     before_sync_reg       <= sync_reg;

@@ -98,7 +98,6 @@ module br_dec_fetchbuf #(
 
     // Oldest entry
     output wire                     h0_has_data,
-    output wire                     h0_dead,
     output wire                     h0_cut_valid,
     output wire [    `BR_REL_W-1:0] h0_cut_rel,
     output wire                     h0_cut_keep,
@@ -107,9 +106,6 @@ module br_dec_fetchbuf #(
     output wire                     h0_two,
     output wire                     h0_stream,
     output wire [     `BR_VA_W-1:0] h0_start,
-    output wire [    `BR_REL_W-1:0] h0_end_rel,
-    output wire                     h0_brk,
-    output wire                     h0_last,
     output wire [2*`BR_FAULT_W-1:0] h0_fault,
     output wire [   `BR_LINE_W-1:0] h0_data,
     output wire                     h0_nocache,
@@ -522,7 +518,6 @@ module br_dec_fetchbuf #(
   assign h2_q_dead = h2_word[18];
 
   assign h0_has_data = h0_data_stored || h0_data_resp;
-  assign h0_dead = h0_stored ? h0_w_dead : push_dead;
   assign h0_cut_valid = h0_stored && h0_w_cut_valid;
   assign h0_cut_rel = h0_w_cut_rel;
   assign h0_cut_keep = h0_w_cut_keep;
@@ -531,9 +526,6 @@ module br_dec_fetchbuf #(
   assign h0_two = h0_stored ? h0_w_two : fb_two;
   assign h0_stream = h0_stored ? h0_w_stream : fb_stream;
   assign h0_start = h0_stored ? {start_mem[rd_ptr_reg][`BR_VA_W-1:7], h0_w_start, 1'b0} : fb_start;
-  assign h0_end_rel = h0_stored ? h0_w_end_rel : fb_end_rel;
-  assign h0_brk = h0_stored ? h0_w_brk : fb_brk;
-  assign h0_last = h0_stored ? h0_w_last : fb_last;
   assign h0_nocache = h0_stored ? nocache_reg[rd_ptr_reg] : nocache_all;
   assign h0_data = h0_data_stored ? data_mem[rd_ptr_reg] : dm_resp_data;
   assign h0_fault = merge_fault(

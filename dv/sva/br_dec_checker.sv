@@ -249,6 +249,17 @@ module br_dec_checker #(
   assert property (bv_valid == $past(fb_push && fb_bypass))
   else br_sva_pkg::fail($sformatf("%m"), "bypass verdict without a bypass push in the cycle before");
 
+  // Only a bypass read is answered in its push cycle, and it is never
+  // pushed dead
+  a_bypass_answer :
+  assert property (fb_push && dm_resp_valid && ((fb_data_count == fb_count) ||
+                   (late_sq_valid && late_sq_backend)) |-> fb_bypass)
+  else br_sva_pkg::fail($sformatf("%m"), "a read answered in its push cycle is not a bypass read");
+
+  a_bypass_live :
+  assert property (fb_push && fb_bypass |-> !fb_drop)
+  else br_sva_pkg::fail($sformatf("%m"), "bypass read pushed dead");
+
   // D1 never raises a correction on a bypass entry before its verdict is
   // in, and stands still in a cycle whose verdict changes the entry
   a_pd_not_before_verdict :
