@@ -952,8 +952,9 @@ this table disagree on the list.
      - c_verdict_trim
      - A verdict that changes the end or break of a bypass read whose lanes
        are in D2
-     - Reached by the decoder unit tests (dec_verdict_*). The programs reach
-       it only once the selector drives the verdict.
+     - The decoder unit tests (dec_verdict_*) reach it in every run. The
+       coverage run takes programs only, and a program reaches it only when
+       the micro-BTB and the BTB disagree on a bypass-read block.
    * - br_dec_checker
      - c_verdict_drop
      - A verdict that kills a bypass read whose lanes are in D2
