@@ -263,10 +263,12 @@ module br_sel_dispatch (
   wire bypass_push = bypass_pending_reg && !backend_squash;
   wire bypass_drop = (bypass_new_reg && !start_miss) || lm_valid || miss_seen_reg;
 
-  // Demand request
+  // Demand request. A bypass read fires only with nothing at the fetch
+  // pointer, so the fetch valid bit picks the window and the plan stays off
+  // the address.
   assign dm_req_valid = normal_valid || bypass_fire;
-  assign dm_req_win = normal_valid ? cur_win : p0_pc[`BR_VA_W-1:WIN_LSB];
-  assign dm_req_two = normal_valid ? cur_two : !p0_page_end;
+  assign dm_req_win = fetch_valid ? cur_win : p0_pc[`BR_VA_W-1:WIN_LSB];
+  assign dm_req_two = fetch_valid ? cur_two : !p0_page_end;
   assign dm_kill = backend_squash;
 
   // Descriptor
