@@ -33,6 +33,14 @@ module br_dec (
     input  wire                     fb_last,
     input  wire                     fb_drop,
     input  wire [  `BR_FAULT_W-1:0] fb_fault,
+    input  wire                     fb_bypass,
+
+    // Verdict on the bypass read pushed in the last cycle
+    input wire                 bv_valid,
+    input wire                 bv_drop,
+    input wire                 bv_enq,
+    input wire [`BR_REL_W-1:0] bv_end_rel,
+    input wire                 bv_brk,
 
     // Demand response
     input wire                     dm_resp_valid,
@@ -85,7 +93,8 @@ module br_dec (
   wire [FB_CNT_W-1:0] fb_count;
   wire late_sq_valid;
   wire stage_busy = (fb_count != {FB_CNT_W{1'b0}}) || (|d2_valid) || fuse_busy || (|d4_valid) || align_busy;
-  wire clock_en = stage_busy || rst || fb_push || dm_resp_valid || sq_valid || late_sq_valid || nocache_all;
+  wire clock_en = stage_busy || rst || fb_push || bv_valid || dm_resp_valid || sq_valid || late_sq_valid ||
+      nocache_all;
 
   assign idle = !stage_busy;
 
@@ -149,7 +158,6 @@ module br_dec (
   wire                   h2_q_brk;
   wire                   h2_q_dead;
   wire                   h0_has_data;
-  wire                   h0_dead;
   wire                   h0_cut_valid;
   wire [         RW-1:0] h0_cut_rel;
   wire                   h0_cut_keep;
@@ -158,9 +166,6 @@ module br_dec (
   wire                   h0_two;
   wire                   h0_stream;
   wire [         VW-1:0] h0_start;
-  wire [         RW-1:0] h0_end_rel;
-  wire                   h0_brk;
-  wire                   h0_last;
   wire [       2*FW-1:0] h0_fault;
   wire [ `BR_LINE_W-1:0] h0_data;
   wire                   h0_nocache;
@@ -189,6 +194,9 @@ module br_dec (
   wire [ `BR_LINE_W-1:0] h2_data;
   wire                   h2_nocache;
   wire [            1:0] pop_count;
+  wire                   bv_last;
+  wire                   bv_moved;
+  wire                   bv_redo;
 
   br_dec_fetchbuf #(
       .DEPTH(FB_DEPTH),
@@ -214,6 +222,15 @@ module br_dec (
       .fb_last      (fb_last),
       .fb_drop      (fb_drop),
       .fb_fault     (fb_fault),
+      .fb_bypass    (fb_bypass),
+      .bv_valid     (bv_valid),
+      .bv_drop      (bv_drop),
+      .bv_enq       (bv_enq),
+      .bv_end_rel   (bv_end_rel),
+      .bv_brk       (bv_brk),
+      .bv_last      (bv_last),
+      .bv_moved     (bv_moved),
+      .bv_redo      (bv_redo),
       .dm_resp_valid(dm_resp_valid),
       .dm_resp_data (dm_resp_data),
       .dm_resp_fault(dm_resp_fault),
@@ -246,7 +263,6 @@ module br_dec (
       .h2_q_brk     (h2_q_brk),
       .h2_q_dead    (h2_q_dead),
       .h0_has_data  (h0_has_data),
-      .h0_dead      (h0_dead),
       .h0_cut_valid (h0_cut_valid),
       .h0_cut_rel   (h0_cut_rel),
       .h0_cut_keep  (h0_cut_keep),
@@ -255,9 +271,6 @@ module br_dec (
       .h0_two       (h0_two),
       .h0_stream    (h0_stream),
       .h0_start     (h0_start),
-      .h0_end_rel   (h0_end_rel),
-      .h0_brk       (h0_brk),
-      .h0_last      (h0_last),
       .h0_fault     (h0_fault),
       .h0_data      (h0_data),
       .h0_nocache   (h0_nocache),
@@ -337,7 +350,6 @@ module br_dec (
       .h2_q_brk    (h2_q_brk),
       .h2_q_dead   (h2_q_dead),
       .h0_has_data (h0_has_data),
-      .h0_dead     (h0_dead),
       .h0_cut_valid(h0_cut_valid),
       .h0_cut_rel  (h0_cut_rel),
       .h0_cut_keep (h0_cut_keep),
@@ -346,9 +358,6 @@ module br_dec (
       .h0_two      (h0_two),
       .h0_stream   (h0_stream),
       .h0_start    (h0_start),
-      .h0_end_rel  (h0_end_rel),
-      .h0_brk      (h0_brk),
-      .h0_last     (h0_last),
       .h0_fault    (h0_fault),
       .h0_data     (h0_data),
       .h0_nocache  (h0_nocache),
@@ -376,6 +385,11 @@ module br_dec (
       .h2_fault    (h2_fault),
       .h2_data     (h2_data),
       .h2_nocache  (h2_nocache),
+      .bv_end_rel  (bv_end_rel),
+      .bv_brk      (bv_brk),
+      .bv_last     (bv_last),
+      .bv_moved    (bv_moved),
+      .bv_redo     (bv_redo),
       .nocache_all (nocache_all),
       .pop_count   (pop_count),
       .d2_take     (d2_take),

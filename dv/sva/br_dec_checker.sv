@@ -26,7 +26,12 @@ module br_dec_checker #(
     input logic                     fb_push,
     input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
     input logic                     fb_drop,
+    input logic                     fb_bypass,
     input logic [              3:0] fb_space,
+    input logic                     bv_valid,
+    input logic                     bv_dead,
+    input logic                     bv_moved,
+    input logic [        LANES-1:0] d2_new,
     input logic                     dm_resp_valid,
 
     input logic [              LANES-1:0] d4_valid,
@@ -41,6 +46,10 @@ module br_dec_checker #(
 
     input logic [CNT_W-1:0] fb_count,
     input logic [CNT_W-1:0] fb_data_count,
+    input logic [$clog2(FB_DEPTH)-1:0] fb_rd_ptr,
+    input logic [FB_DEPTH-1:0] fb_head_sel,
+    input logic [FB_DEPTH-1:0] fb_second_sel,
+    input logic [FB_DEPTH-1:0] fb_third_sel,
     input logic [      1:0] pop_count
 );
 
@@ -125,6 +134,20 @@ module br_dec_checker #(
   a_fb_underflow :
   assert property (pop_count <= fb_count + fb_push)
   else br_sva_pkg::fail($sformatf("%m"), "fetch buffer popped past its last entry");
+
+  // The one-hot read positions follow the read pointer
+  function automatic logic [FB_DEPTH-1:0] position(input logic [$clog2(FB_DEPTH)-1:0] rd_ptr,
+                                                    input int step);
+    logic [FB_DEPTH-1:0] one_hot;
+    one_hot = '0;
+    one_hot[(int'(rd_ptr)+step)%FB_DEPTH] = 1'b1;
+    return one_hot;
+  endfunction
+
+  a_fb_head_sel :
+  assert property (fb_head_sel == position(fb_rd_ptr, 0) && fb_second_sel == position(fb_rd_ptr, 1) &&
+                   fb_third_sel == position(fb_rd_ptr, 2))
+  else br_sva_pkg::fail($sformatf("%m"), "one-hot read positions differ from the read pointer");
 
   a_fb_pop_data :
   assert property (pop_count <= fb_data_count + dm_resp_valid)
@@ -221,7 +244,37 @@ module br_dec_checker #(
     br_sva_pkg::fail($sformatf("%m"), $sformatf("second predecode correction for block %0d", pd_ptr
                      ));
 
+  // The verdict comes exactly one cycle after each bypass push
+  a_bv_follows_push :
+  assert property (bv_valid == $past(fb_push && fb_bypass))
+  else br_sva_pkg::fail($sformatf("%m"), "bypass verdict without a bypass push in the cycle before");
+
+  // Only a bypass read is answered in its push cycle, and it is never
+  // pushed dead
+  a_bypass_answer :
+  assert property (fb_push && dm_resp_valid && ((fb_data_count == fb_count) ||
+                   (late_sq_valid && late_sq_backend)) |-> fb_bypass)
+  else br_sva_pkg::fail($sformatf("%m"), "a read answered in its push cycle is not a bypass read");
+
+  a_bypass_live :
+  assert property (fb_push && fb_bypass |-> !fb_drop)
+  else br_sva_pkg::fail($sformatf("%m"), "bypass read pushed dead");
+
+  // D1 never raises a correction on a bypass entry before its verdict is
+  // in, and stands still in a cycle whose verdict changes the entry
+  a_pd_not_before_verdict :
+  assert property (pd_valid && $past(fb_push && fb_bypass) |-> pd_ptr != $past(fb_ptr))
+  else br_sva_pkg::fail($sformatf("%m"), "correction on a bypass entry raised before its verdict");
+
+  a_d1_verdict_hold :
+  assert property (bv_moved |-> !d1_run)
+  else br_sva_pkg::fail($sformatf("%m"), "D1 ran on a bypass entry that its verdict changed");
+
   // Covers
+  c_verdict_trim :
+  cover property (bv_moved && !bv_dead && (|d2_new));
+  c_verdict_drop :
+  cover property (bv_dead && (|d2_new));
   c_d4_full :
   cover property (d4_valid == {LANES{1'b1}} && d4_ready);
   c_d4_short_tail :
@@ -270,7 +323,12 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .fb_push      (fb_push),
     .fb_ptr       (fb_ptr),
     .fb_drop      (fb_drop),
+    .fb_bypass    (fb_bypass),
     .fb_space     (fb_space),
+    .bv_valid     (bv_valid),
+    .bv_dead      (u_fetchbuf.bv_redo),
+    .bv_moved     (bv_moved),
+    .d2_new       (u_align.d2_new_reg & u_align.d2_valid_reg),
     .dm_resp_valid(dm_resp_valid),
     .d4_valid     (d4_valid),
     .d4_uop       (d4_uop),
@@ -282,5 +340,9 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .pd_rel       (pd_rel),
     .fb_count     (fb_count),
     .fb_data_count(u_fetchbuf.data_count_reg),
+    .fb_rd_ptr    (u_fetchbuf.rd_ptr_reg),
+    .fb_head_sel  (u_fetchbuf.head_sel_reg),
+    .fb_second_sel(u_fetchbuf.second_sel_reg),
+    .fb_third_sel (u_fetchbuf.third_sel_reg),
     .pop_count    (pop_count)
 );
