@@ -2,7 +2,9 @@
 // br_uoc, one lookup per cycle, and U3 (br_sel_uoc_cut) cuts each returned
 // line to its blocks and to the plan the probe left (first uncovered PC per
 // block) before it offers the micro-ops to U4. We keep our own copy of the
-// FTQ fields and of the plan, which both stages read.
+// FTQ fields and of the plan, which both stages read. The copy is written
+// from the predictor's P2 register, so a stream's first lookup goes out in
+// P1 on the P0 PC alone and U1 learns the block's end a cycle later.
 `include "br_defs.vh"
 
 module br_sel_uoc (
@@ -16,12 +18,15 @@ module br_sel_uoc (
     input wire                     sq_keep,
     input wire                     sq_backend,
 
-    // FTQ enqueue
-    input wire                     enq_valid,
-    input wire                     enq_ready,
-    input wire [     `BR_VA_W-1:0] enq_start,
-    input wire [    `BR_REL_W-1:0] enq_end_rel,
-    input wire                     enq_taken,
+    // Predictor P0 and P1 state, and the P2 register of the enqueue
+    input wire                     p0_valid,
+    input wire [     `BR_VA_W-1:0] p0_pc,
+    input wire                     p1_valid,
+    input wire                     p2_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] p2_ptr,
+    input wire [     `BR_VA_W-1:0] p2_start,
+    input wire [    `BR_REL_W-1:0] p2_end_rel,
+    input wire                     p2_taken,
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
 
     // Probe results
@@ -104,15 +109,14 @@ module br_sel_uoc (
   reg [COPIES-1:0] present_reg;
   reg [COPIES*HW_W-1:0] uncovered_reg;
 
-  wire enq_fire = enq_valid && enq_ready && !sq_valid;
-  wire [IDX_W-1:0] tail_idx = tail_ptr[IDX_W-1:0];
-  wire [HW_W-1:0] enq_end_hw = {enq_start[BASE_LSB+3:BASE_LSB], 4'b0000} + {2'b00, enq_end_rel};
+  wire [IDX_W-1:0] p2_idx = p2_ptr[IDX_W-1:0];
+  wire [HW_W-1:0] p2_end_hw = end_hw(p2_start[BASE_LSB+:4], p2_end_rel);
 
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
   wire [REL_W-1:0] sq_end_rel = sq_rel + {{(REL_W - 1) {1'b0}}, sq_keep};
 
-  // The probe may report the block being enqueued in its enqueue cycle
-  wire pr_live = pr_valid && (ahead_of(pr_ptr, tail_ptr) || (enq_fire && (pr_ptr == tail_ptr)));
+  // The probe reports stored blocks only
+  wire pr_live = pr_valid && ahead_of(pr_ptr, tail_ptr);
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
 
   // Late miss from U1
@@ -129,11 +133,11 @@ module br_sel_uoc (
   // the dispatch restart there after every squash and would leave a present
   // N+1 to U1.
   always @(posedge clk) begin
-    if (enq_fire) begin
-      start_reg[tail_idx*VA_W+:VA_W] <= enq_start;
-      end_rel_reg[tail_idx*REL_W+:REL_W] <= enq_end_rel;
-      brk_reg[tail_idx] <= enq_taken;
-      taken_reg[tail_idx] <= enq_taken;
+    if (p2_valid) begin
+      start_reg[p2_idx*VA_W+:VA_W] <= p2_start;
+      end_rel_reg[p2_idx*REL_W+:REL_W] <= p2_end_rel;
+      brk_reg[p2_idx] <= p2_taken;
+      taken_reg[p2_idx] <= p2_taken;
     end
     if (sq_valid) begin
       end_rel_reg[sq_idx*REL_W+:REL_W] <= sq_end_rel;
@@ -147,9 +151,9 @@ module br_sel_uoc (
   // cycle later, from the lm outputs, which keeps the U3 decision off the
   // write enables; U1 and U3 have left that block by then.
   always @(posedge clk) begin
-    if (enq_fire) begin
-      present_reg[tail_idx] <= 1'b0;
-      uncovered_reg[tail_idx*HW_W+:HW_W] <= enq_start[HW_LSB+:HW_W];
+    if (p2_valid) begin
+      present_reg[p2_idx] <= 1'b0;
+      uncovered_reg[p2_idx*HW_W+:HW_W] <= p2_start[HW_LSB+:HW_W];
     end
     if (pr_live) begin
       present_reg[pr_idx] <= pr_present;
@@ -162,7 +166,7 @@ module br_sel_uoc (
   end
 
   // U1 position: PC X in block N. With start set, X is N's start and has not
-  // been loaded yet because N was not enqueued. With seek set, N is not
+  // been loaded yet because N was not stored. With seek set, N is not
   // served at all and we look for the next stream start after it.
   reg [PTR_W-1:0] u1_ptr_reg;
   reg [PTR_W-1:0] u1_ptr_next;
@@ -181,39 +185,50 @@ module br_sel_uoc (
   wire [IDX_W-1:0] u1_idx1 = u1_ptr1[IDX_W-1:0];
   wire [IDX_W-1:0] u1_idx2 = u1_ptr2[IDX_W-1:0];
 
-  // Candidate blocks N, N+1 and N+2, the block being enqueued bypassed.
-  // The bypass leaves out the squash, which only holds the final state.
-  wire enq_offer = enq_valid && enq_ready;
-  wire u1_byp0 = enq_offer && (u1_ptr_reg == tail_ptr);
-  wire u1_byp1 = enq_offer && (u1_ptr1 == tail_ptr);
-  wire u1_byp2 = enq_offer && (u1_ptr2 == tail_ptr);
-  wire u1_live0 = ahead_of(u1_ptr_reg, tail_ptr);
-  wire u1_ready1 = ahead_of(u1_ptr1, tail_ptr) || u1_byp1;
-  wire u1_ready2 = ahead_of(u1_ptr2, tail_ptr) || u1_byp2;
+  // Start of the block in P1, taken from the P0 PC. The predictor's P1
+  // register is set only for a P0 block that moved on, so with it set this
+  // is the start of the block the FTQ stores next, at the tail.
+  reg [VA_W-1:0] p1_start_reg;
 
-  wire [VA_W-1:0] u1_start0 = u1_byp0 ? enq_start : start_reg[u1_idx0*VA_W+:VA_W];
-  wire [VA_W-1:0] u1_start1 = u1_byp1 ? enq_start : start_reg[u1_idx1*VA_W+:VA_W];
-  wire [VA_W-1:0] u1_start2 = u1_byp2 ? enq_start : start_reg[u1_idx2*VA_W+:VA_W];
-  wire [HW_W-1:0] u1_end0 = u1_byp0 ? enq_end_hw : end_hw(
+  always @(posedge clk) begin
+    if (p0_valid) p1_start_reg <= p0_pc;
+  end
+
+  // Candidate blocks N, N+1 and N+2, stored ones with the P2 register
+  // bypassed. The bypass leaves out the squash, which only holds the final
+  // state.
+  wire u1_p2_0 = p2_valid && (p2_ptr == u1_ptr_reg);
+  wire u1_p2_1 = p2_valid && (p2_ptr == u1_ptr1);
+  wire u1_p2_2 = p2_valid && (p2_ptr == u1_ptr2);
+  wire u1_spec0 = p1_valid && (u1_ptr_reg == tail_ptr);
+  wire u1_live0 = ahead_of(u1_ptr_reg, tail_ptr);
+  wire u1_ready1 = ahead_of(u1_ptr1, tail_ptr);
+  wire u1_ready2 = ahead_of(u1_ptr2, tail_ptr);
+
+  wire [VA_W-1:0] u1_start0 = u1_p2_0 ? p2_start : start_reg[u1_idx0*VA_W+:VA_W];
+  wire [VA_W-1:0] u1_start1 = u1_p2_1 ? p2_start : start_reg[u1_idx1*VA_W+:VA_W];
+  wire [VA_W-1:0] u1_start2 = u1_p2_2 ? p2_start : start_reg[u1_idx2*VA_W+:VA_W];
+  wire [HW_W-1:0] u1_end0 = u1_p2_0 ? p2_end_hw : end_hw(
       start_reg[u1_idx0*VA_W+BASE_LSB+:4], end_rel_reg[u1_idx0*REL_W+:REL_W]
   );
-  wire [HW_W-1:0] u1_end1 = u1_byp1 ? enq_end_hw : end_hw(
+  wire [HW_W-1:0] u1_end1 = u1_p2_1 ? p2_end_hw : end_hw(
       start_reg[u1_idx1*VA_W+BASE_LSB+:4], end_rel_reg[u1_idx1*REL_W+:REL_W]
   );
-  wire u1_brk0 = u1_byp0 ? enq_taken : brk_reg[u1_idx0];
-  wire u1_brk1 = u1_byp1 ? enq_taken : brk_reg[u1_idx1];
+  wire u1_brk0 = u1_p2_0 ? p2_taken : brk_reg[u1_idx0];
+  wire u1_brk1 = u1_p2_1 ? p2_taken : brk_reg[u1_idx1];
   wire u1_known0 = ahead_of(u1_ptr_reg, probe_ptr);
   wire u1_present0 = present_reg[u1_idx0];
   wire [HW_W-1:0] u1_uncovered0 = uncovered_reg[u1_idx0*HW_W+:HW_W];
 
-  // The lookup PC is a register, or the start of the block being enqueued
-  wire [VA_W-1:0] u1_cur_pc = u1_start_reg ? enq_start : u1_pc_reg;
+  // The lookup PC is a register, or the start of the block in P1
+  wire [VA_W-1:0] u1_cur_pc = u1_start_reg ? p1_start_reg : u1_pc_reg;
   wire [HW_W-1:0] u1_cur_hw = u1_cur_pc[HW_LSB+:HW_W];
   wire [HW_W-1:0] u1_to_end0 = u1_end0 - u1_cur_hw;
   wire [HW_W-1:0] u1_to_end1 = u1_end1 - u1_cur_hw;
   wire [HW_W-1:0] u1_to_uncovered0 = u1_uncovered0 - u1_cur_hw;
 
-  wire u1_in0 = hw_positive(u1_to_end0);
+  // A block's start lies inside it whatever its end
+  wire u1_in0 = u1_start_reg || hw_positive(u1_to_end0);
   wire u1_plan_stop = u1_known0 && !u1_present0 && !hw_positive(u1_to_uncovered0);
 
   // U1 waits while U3 offers a line that stops the stream or ends at a
@@ -225,8 +240,8 @@ module br_sel_uoc (
   reg [PTR_W-1:0] stop_ptr_reg;
   wire u1_halt = rst || pd_pending_reg || stop_pending_reg;
 
-  wire u1_at_pos = !u1_seek_reg && (u1_start_reg ? u1_byp0 : (u1_live0 || u1_byp0));
-  wire u1_step_seek = !u1_halt && u1_seek_reg && (u1_live0 || u1_byp0);
+  wire u1_at_pos = !u1_seek_reg && (u1_start_reg ? u1_spec0 : u1_live0);
+  wire u1_step_seek = !u1_halt && u1_seek_reg && u1_live0;
   wire u1_step_load = !u1_halt && !u1_seek_reg && u1_start_reg && u1_live0;
   wire u1_step_norm = !u1_halt && u1_at_pos && !u1_in0;
   wire u1_step_stop = !u1_halt && u1_at_pos && u1_in0 && u1_plan_stop;
@@ -246,12 +261,15 @@ module br_sel_uoc (
 
   // Next line: entry + 2*VB, or the start of the block after a taken end
   // that the line reaches. The end compares use distances that are ready
-  // before the tag match, so only a 5-bit compare follows ul_vb.
+  // before the tag match, so only a 5-bit compare follows ul_vb. A stream's
+  // first line is looked up before its block's end is known, so U1 stays in
+  // that block at the line's end and steps on a cycle later, from the copy
+  // or the P2 register.
   wire [LOW_W:0] u1_low_end = {1'b0, u1_cur_pc[LOW_W-1:0]} + {1'b0, ul_vb, 1'b0};
   wire [HIGH_W-1:0] u1_high = u1_cur_pc[VA_W-1:LOW_W];
   wire [HIGH_W-1:0] u1_high_inc = increment(u1_high);
   wire [VA_W-1:0] u1_line_end = {u1_low_end[LOW_W] ? u1_high_inc : u1_high, u1_low_end[LOW_W-1:0]};
-  wire u1_reach0 = at_or_past(ul_vb, u1_to_end0);
+  wire u1_reach0 = !u1_start_reg && at_or_past(ul_vb, u1_to_end0);
   wire u1_reach1 = u1_ready1 && at_or_past(ul_vb, u1_to_end1);
 
   always @* begin
@@ -302,8 +320,8 @@ module br_sel_uoc (
       u1_tried_next = 1'b1;
       u1_pc_next    = u1_cur_pc;
       u1_start_next = 1'b0;
-    end else if (!u1_halt && u1_start_reg && u1_byp0) begin
-      u1_pc_next    = enq_start;
+    end else if (!u1_halt && u1_start_reg && u1_spec0) begin
+      u1_pc_next    = p1_start_reg;
       u1_start_next = 1'b0;
     end
   end
@@ -312,6 +330,7 @@ module br_sel_uoc (
   wire [REL_W-1:0] u1_pos_low = (u1_start_reg || u1_seek_reg) ? u1_start0[HW_LSB+:REL_W] :
       u1_pc_reg[HW_LSB+:REL_W];
   wire [BASE_W-1:0] u1_base0 = u1_start0[BASE_LSB+:BASE_W];
+  wire [BASE_W-1:0] u1_push_base = u1_start_reg ? p1_start_reg[BASE_LSB+:BASE_W] : u1_base0;
   wire [REL_W-1:0] u1_pos_rel = u1_pos_low - {u1_base0, 4'b0000};
   wire u1_pos_in0 = u1_start_reg || u1_seek_reg || u1_in0;
   // A stop taken in the cycle before moves U1 back to the stop's block, and
@@ -357,11 +376,12 @@ module br_sel_uoc (
       .sq_rel         (sq_rel),
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
-      .enq_fire       (enq_fire),
+      .p2_valid       (p2_valid),
+      .p2_idx         (p2_idx),
+      .p2_start_hw    (p2_start[HW_LSB+:HW_W]),
+      .p2_end_rel     (p2_end_rel),
+      .p2_taken       (p2_taken),
       .tail_ptr       (tail_ptr),
-      .enq_start_hw   (enq_start[HW_LSB+:HW_W]),
-      .enq_end_rel    (enq_end_rel),
-      .enq_taken      (enq_taken),
       .probe_ptr      (probe_ptr),
       .pr_live        (pr_live),
       .pr_ptr         (pr_ptr),
@@ -379,7 +399,7 @@ module br_sel_uoc (
       .u1_hit         (u1_hit),
       .u1_ptr         (u1_ptr_reg),
       .u1_hw          (u1_cur_hw),
-      .u1_base        (u1_base0),
+      .u1_base        (u1_push_base),
       .ul_vb          (ul_vb),
       .ud_valid       (ud_valid),
       .ud_pc          (ud_pc),

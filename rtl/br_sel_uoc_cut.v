@@ -17,11 +17,12 @@ module br_sel_uoc_cut (
     input wire                     sq_backend,
 
     // Block copy writes of this cycle
-    input wire                     enq_fire,
+    input wire                     p2_valid,
+    input wire [`BR_FTQ_IDX_W-1:0] p2_idx,
+    input wire [              7:0] p2_start_hw,
+    input wire [    `BR_REL_W-1:0] p2_end_rel,
+    input wire                     p2_taken,
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
-    input wire [              7:0] enq_start_hw,
-    input wire [    `BR_REL_W-1:0] enq_end_rel,
-    input wire                     enq_taken,
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input wire                     pr_live,
     input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
@@ -34,9 +35,9 @@ module br_sel_uoc_cut (
     // Block copies, an entry for every index value
     input wire [(1<<`BR_FTQ_IDX_W)*`BR_VA_W-1:0] copy_start,
     input wire [(1<<`BR_FTQ_IDX_W)*`BR_REL_W-1:0] copy_end_rel,
-    input wire [ (1<<`BR_FTQ_IDX_W)-1:0] copy_brk,
-    input wire [ (1<<`BR_FTQ_IDX_W)-1:0] copy_taken,
-    input wire [ (1<<`BR_FTQ_IDX_W)-1:0] copy_present,
+    input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_brk,
+    input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_taken,
+    input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_present,
     input wire [(1<<`BR_FTQ_IDX_W)*8-1:0] copy_uncovered,
 
     // U1 hit, pushed into the shadow
@@ -110,8 +111,7 @@ module br_sel_uoc_cut (
 
   `include "br_sel_uoc_func.vh"
 
-  wire [IDX_W-1:0] tail_idx = tail_ptr[IDX_W-1:0];
-  wire [HW_W-1:0] enq_end_hw = {enq_start_hw[7:4], 4'b0000} + {2'b00, enq_end_rel};
+  wire [HW_W-1:0] p2_end_hw = {p2_start_hw[7:4], 4'b0000} + {2'b00, p2_end_rel};
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
   wire [REL_W-1:0] sq_end_rel = sq_rel + {{(REL_W - 1) {1'b0}}, sq_keep};
   wire [BASE_W-1:0] sq_base = copy_start[sq_idx*VA_W+BASE_LSB+:BASE_W];
@@ -463,28 +463,28 @@ module br_sel_uoc_cut (
     for (c = 0; c < 2; c = c + 1) begin
       for (j = 0; j < SPAN; j = j + 1) begin
         cand_idx = cand_ptr[c][j*PTR_W+:IDX_W];
-        // Enqueued after this cycle: a squash keeps the blocks up to its own
+        // Stored after this cycle: a squash keeps the blocks up to its own
         cand_live[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], tail_ptr);
         if (sq_valid)
           cand_live[c][j] = cand_live[c][j] && !ahead_of(sq_ptr, cand_ptr[c][j*PTR_W+:PTR_W]);
-        else if (enq_fire && (cand_ptr[c][j*PTR_W+:PTR_W] == tail_ptr)) cand_live[c][j] = 1'b1;
         // Probed after this cycle: passed by the probe pointer, or reported now
         cand_known[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], probe_ptr) ||
             (pr_live && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
-        cand_end = end_hw(copy_start[cand_idx*VA_W+BASE_LSB+:4], copy_end_rel[cand_idx*REL_W+:REL_W]);
+        cand_end =
+            end_hw(copy_start[cand_idx*VA_W+BASE_LSB+:4], copy_end_rel[cand_idx*REL_W+:REL_W]);
         cand_uncovered = copy_uncovered[cand_idx*HW_W+:HW_W];
         cand_brk[c][j] = copy_brk[cand_idx];
         cand_taken[c][j] = copy_taken[cand_idx];
         cand_present[c][j] = copy_present[cand_idx];
         cand_base[c][j*BASE_W+:BASE_W] = copy_start[cand_idx*VA_W+BASE_LSB+:BASE_W];
         // Copy writes of this cycle, in the order the copies take them
-        if (enq_fire && (cand_idx == tail_idx)) begin
-          cand_end = enq_end_hw;
-          cand_uncovered = enq_start_hw;
-          cand_brk[c][j] = enq_taken;
-          cand_taken[c][j] = enq_taken;
+        if (p2_valid && (cand_idx == p2_idx)) begin
+          cand_end = p2_end_hw;
+          cand_uncovered = p2_start_hw;
+          cand_brk[c][j] = p2_taken;
+          cand_taken[c][j] = p2_taken;
           cand_present[c][j] = 1'b0;
-          cand_base[c][j*BASE_W+:BASE_W] = enq_start_hw[5:4];
+          cand_base[c][j*BASE_W+:BASE_W] = p2_start_hw[5:4];
         end
         if (sq_valid && (cand_idx == sq_idx)) begin
           cand_end = end_hw(copy_start[cand_idx*VA_W+BASE_LSB+:4], sq_end_rel);

@@ -8,12 +8,15 @@ module br_sel_uoc_checker (
     input logic [          `BR_FTQ_PTR_W-1:0] sq_ptr,
     input logic [              `BR_REL_W-1:0] sq_rel,
     input logic                               sq_keep,
-    input logic                               enq_valid,
-    input logic                               enq_ready,
-    input logic [               `BR_VA_W-1:0] enq_start,
-    input logic [              `BR_REL_W-1:0] enq_end_rel,
-    input logic                               enq_taken,
+    input logic                               p1_valid,
+    input logic                               p2_valid,
+    input logic [          `BR_FTQ_PTR_W-1:0] p2_ptr,
+    input logic [               `BR_VA_W-1:0] p2_start,
+    input logic [              `BR_REL_W-1:0] p2_end_rel,
+    input logic                               p2_taken,
     input logic [          `BR_FTQ_PTR_W-1:0] tail_ptr,
+    input logic                               spec_look,
+    input logic [               `BR_VA_W-1:0] ul_pc,
     input logic                               ul_valid,
     input logic                               ud_valid,
     input logic [               `BR_VA_W-1:0] ud_pc,
@@ -49,12 +52,10 @@ module br_sel_uoc_checker (
   logic [VA_W-1:0] bound_start[DEPTH];
   logic [VA_W-1:0] bound_end[DEPTH];
 
-  wire enq_fire = enq_valid && enq_ready && !sq_valid;
-
   always_ff @(posedge clk) begin
-    if (enq_fire) begin
-      bound_start[tail_ptr[IDX_W-1:0]] <= enq_start;
-      bound_end[tail_ptr[IDX_W-1:0]]   <= {enq_start[VA_W-1:5], 5'b0} + {enq_end_rel, 1'b0};
+    if (p2_valid) begin
+      bound_start[p2_ptr[IDX_W-1:0]] <= p2_start;
+      bound_end[p2_ptr[IDX_W-1:0]]   <= {p2_start[VA_W-1:5], 5'b0} + {p2_end_rel, 1'b0};
     end
     if (sq_valid) begin
       bound_end[sq_ptr[IDX_W-1:0]] <= {bound_start[sq_ptr[IDX_W-1:0]][VA_W-1:5], 5'b0} +
@@ -70,7 +71,7 @@ module br_sel_uoc_checker (
   logic [DEPTH-1:0] break_copy;
 
   always_ff @(posedge clk) begin
-    if (enq_fire) break_copy[tail_ptr[IDX_W-1:0]] <= enq_taken;
+    if (p2_valid) break_copy[p2_ptr[IDX_W-1:0]] <= p2_taken;
     if (sq_valid) break_copy[sq_ptr[IDX_W-1:0]] <= 1'b1;
   end
 
@@ -157,6 +158,37 @@ module br_sel_uoc_checker (
   assert property (@(posedge clk) disable iff (rst) ud_ready |-> ud_valid)
   else br_sva_pkg::fail($sformatf("%m"), "ud_ready without a line");
 
+  // The copies take a squash's base from the block's own start, written
+  // from the P2 register, so no squash may name that block in its P2 cycle
+  a_p2_no_squash :
+  assert property (@(posedge clk) disable iff (rst) p2_valid && sq_valid |-> sq_ptr != p2_ptr)
+  else br_sva_pkg::fail($sformatf("%m"), $sformatf("squash names block %h in its P2 cycle", p2_ptr));
+
+  // A stream's first lookup goes out in P1 at the start of the block that
+  // is stored next, and that block is the next P2 at the same pointer
+  logic [DEPTH-1:0] spec_pending;
+  logic [VA_W-1:0] spec_pc[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (rst || sq_valid) spec_pending <= '0;
+    else begin
+      if (p2_valid) spec_pending[p2_ptr[IDX_W-1:0]] <= 1'b0;
+      if (spec_look) spec_pending[tail_ptr[IDX_W-1:0]] <= 1'b1;
+    end
+    if (spec_look) spec_pc[tail_ptr[IDX_W-1:0]] <= ul_pc;
+  end
+
+  a_spec_start :
+  assert property (@(posedge clk) disable iff (rst) p2_valid && spec_pending[p2_ptr[IDX_W-1:0]]
+      |-> p2_start == spec_pc[p2_ptr[IDX_W-1:0]])
+  else
+    br_sva_pkg::fail($sformatf("%m"), $sformatf("P1 lookup at %h, block %h stored at %h",
+                     spec_pc[p2_ptr[IDX_W-1:0]], p2_ptr, p2_start));
+
+  a_spec_in_p1 :
+  assert property (@(posedge clk) disable iff (rst) spec_look |-> p1_valid)
+  else br_sva_pkg::fail($sformatf("%m"), "P1 lookup without a block in P1");
+
   a_squash_no_lookup :
   assert property (@(posedge clk) disable iff (rst) sq_valid |-> !ul_valid)
   else br_sva_pkg::fail($sformatf("%m"), "lookup in a squash cycle");
@@ -192,7 +224,7 @@ module br_sel_uoc_checker (
   logic [DEPTH-1:0] taken_copy;
 
   always_ff @(posedge clk) begin
-    if (enq_fire) taken_copy[tail_ptr[IDX_W-1:0]] <= enq_taken;
+    if (p2_valid) taken_copy[p2_ptr[IDX_W-1:0]] <= p2_taken;
     if (sq_valid) taken_copy[sq_ptr[IDX_W-1:0]] <= 1'b0;
   end
 
@@ -234,12 +266,15 @@ bind br_sel_uoc br_sel_uoc_checker u_br_sel_uoc_checker (
     .sq_ptr      (sq_ptr),
     .sq_rel      (sq_rel),
     .sq_keep     (sq_keep),
-    .enq_valid   (enq_valid),
-    .enq_ready   (enq_ready),
-    .enq_start   (enq_start),
-    .enq_end_rel (enq_end_rel),
-    .enq_taken   (enq_taken),
+    .p1_valid    (p1_valid),
+    .p2_valid    (p2_valid),
+    .p2_ptr      (p2_ptr),
+    .p2_start    (p2_start),
+    .p2_end_rel  (p2_end_rel),
+    .p2_taken    (p2_taken),
     .tail_ptr    (tail_ptr),
+    .spec_look   (ul_valid && ul_ready && u1_start_reg),
+    .ul_pc       (ul_pc),
     .ul_valid    (ul_valid),
     .ud_valid    (ud_valid),
     .ud_pc       (ud_pc),

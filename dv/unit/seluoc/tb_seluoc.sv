@@ -42,9 +42,9 @@ module tb_seluoc;
   int fuse_pct = 8;
   int min_uops = -1;
   int lookups;
-  int same_cycle_pct = 30;
-  int same_cycle_probes;
-  bit offer_recorded;
+  int junk_p0_pct = 30;  // P0 reads that never reach P1
+  int junk_p0s;
+  int p1_lookups;
   int hits;
   int loop_align = 0;
   int min_rate = 0;  // micro-ops per 100 cycles in loop mode
@@ -66,9 +66,14 @@ module tb_seluoc;
   logic [`BR_SQSRC_W-1:0] sq_src;
   logic enq_valid;
   logic enq_ready;
-  logic [VA_W-1:0] enq_start;
-  logic [REL_W-1:0] enq_end_rel;
-  logic enq_taken;
+  logic p0_valid;
+  logic [VA_W-1:0] p0_pc;
+  logic p1_valid;
+  logic p2_valid;
+  logic [PTR_W-1:0] p2_ptr;
+  logic [VA_W-1:0] p2_start;
+  logic [REL_W-1:0] p2_end_rel;
+  logic p2_taken;
   logic [PTR_W-1:0] tail_ptr;
   logic [PTR_W-1:0] probe_ptr;
   logic pr_valid;
@@ -109,11 +114,14 @@ module tb_seluoc;
       .sq_rel         (sq_rel),
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
-      .enq_valid      (enq_valid),
-      .enq_ready      (enq_ready),
-      .enq_start      (enq_start),
-      .enq_end_rel    (enq_end_rel),
-      .enq_taken      (enq_taken),
+      .p0_valid       (p0_valid),
+      .p0_pc          (p0_pc),
+      .p1_valid       (p1_valid),
+      .p2_valid       (p2_valid),
+      .p2_ptr         (p2_ptr),
+      .p2_start       (p2_start),
+      .p2_end_rel     (p2_end_rel),
+      .p2_taken       (p2_taken),
       .tail_ptr       (tail_ptr),
       .probe_ptr      (probe_ptr),
       .pr_valid       (pr_valid),
@@ -379,8 +387,13 @@ module tb_seluoc;
     longint next_pc;
   } block_t;
 
+  // The block in P1 and the one P0 sends there in this cycle
   block_t offer;
   bit offer_valid;
+  bit p0_real;
+  block_t p2_next;
+  bit p2_next_valid;
+  logic [PTR_W-1:0] p2_next_ptr;
 
   function automatic block_t make_block(longint pc);
     block_t b;
@@ -598,6 +611,13 @@ module tb_seluoc;
 
   task automatic drive_inputs();
     int roll;
+    // P2 register of the block enqueued in the cycle before
+    p2_valid = !rst && p2_next_valid;
+    p2_ptr = p2_next_ptr;
+    p2_start = p2_next.start[VA_W-1:0];
+    p2_end_rel = p2_next.end_rel[REL_W-1:0];
+    p2_taken = p2_next.taken;
+
     // Squash: the correction the DUT asks for, or a random one
     sq_valid = 1'b0;
     sq_backend = 1'b0;
@@ -644,7 +664,10 @@ module tb_seluoc;
         k = first_at_or_after(decoder_pd ? b_uncovered[i] : b_start[i]);
         if (decoder_pd && k >= 0 && prog[k].pair == 1) k++;
 
-        if (k >= 0 && prog[k].pc < b_end[i] && !(last_valid && pos(last_ptr) >= pos(p))) begin
+        // No source in the front end names a block in the cycle after its
+        // enqueue, which the block copies rely on
+        if (k >= 0 && prog[k].pc < b_end[i] && !(last_valid && pos(last_ptr) >= pos(p)) &&
+            !(p2_valid && p == p2_ptr)) begin
           sq_valid = 1'b1;
           sq_ptr   = p;
           sq_rel   = rel_of(prog[k].pc, b_start[i]);
@@ -657,40 +680,31 @@ module tb_seluoc;
       end
     end
 
-    // Predictor offer
-    enq_valid = 1'b0;
-    if (!rst && pred_delay == 0) begin
-      if (!offer_valid) begin
-        offer = make_block(pred_pc);
-        offer_valid = 1'b1;
-      end
-      enq_valid = latency_mode ? 1'b1 : ($urandom_range(0, 99) < enq_pct);
-    end
-    enq_start = offer.start;
-    enq_end_rel = offer.end_rel[REL_W-1:0];
-    enq_taken = offer.taken;
+    // Predictor: the block in P1 is enqueued or held, and P0 sends the
+    // next one into P1 once it is free. Some P0 reads die on the way, like
+    // those a P1 re-steer kills.
+    p1_valid = !rst && offer_valid;
+    enq_valid = p1_valid && !sq_valid && (latency_mode || ($urandom_range(0, 99) < enq_pct));
     enq_ready = !rst && live_count() < DEPTH;
-    tail_ptr = tail;
+    p0_real = !rst && !sq_valid && pred_delay <= 1 && (!offer_valid || (enq_valid && enq_ready));
+    p0_valid = p0_real;
+    p0_pc = (offer_valid && enq_valid && enq_ready) ? offer.next_pc[VA_W-1:0] : pred_pc[VA_W-1:0];
+    if (!rst && !p0_real && (sq_valid || !offer_valid || (enq_valid && enq_ready)) && !latency_mode && !loop_mode &&
+        $urandom_range(0, 99) < junk_p0_pct) begin
+      p0_valid = 1'b1;
+      p0_pc = random_target()[VA_W-1:0];
+      junk_p0s++;
+    end
+    tail_ptr  = tail;
     probe_ptr = probe;
 
-    // Probe result for the block at the probe pointer, which may be the
-    // block being enqueued in this cycle
+    // Probe result for the stored block at the probe pointer
     pr_valid = 1'b0;
     pr_ptr = probe;
     pr_present = 1'b0;
     pr_uncovered_pc = '0;
-    offer_recorded = 1'b0;
     if (!rst && !sq_valid && (latency_mode || $urandom_range(0, 99) < probe_pct)) begin
-      if (pos(probe) < live_count()) begin
-        pr_valid = 1'b1;
-      end else if (probe == tail && enq_valid && enq_ready && $urandom_range(
-              0, 99
-          ) < same_cycle_pct) begin
-        record_offer();
-        offer_recorded = 1'b1;
-        pr_valid = 1'b1;
-        same_cycle_probes++;
-      end
+      if (pos(probe) < live_count()) pr_valid = 1'b1;
     end
     if (pr_valid) begin
       probe_block(probe);
@@ -885,11 +899,12 @@ module tb_seluoc;
           "%0d enq %h start %h end_rel %0d taken %0d stale %0d",
           cycle,
           tail,
-          enq_start,
-          enq_end_rel,
-          enq_taken,
+          offer.start,
+          offer.end_rel,
+          offer.taken,
           offer.stale
       );
+    if (p0_valid) $display("%0d p0 %h real %0d", cycle, p0_pc, p0_real);
     if (pr_valid && !sq_valid)
       $display("%0d pr %h present %0d unc %h", cycle, pr_ptr, pr_present, pr_uncovered_pc);
     if (ul_valid && ul_ready)
@@ -924,6 +939,7 @@ module tb_seluoc;
     if (ul_valid && ul_ready) begin
       lookups++;
       if (ul_hit) hits++;
+      if (dut.u1_start_reg) p1_lookups++;
     end
     // A flush drops the lines in flight but not a lookup of the same cycle
     begin
@@ -957,15 +973,25 @@ module tb_seluoc;
       end
     end else begin
       if (enq_valid && enq_ready) begin
-        if (!offer_recorded) record_offer();
-        offer_recorded = 1'b0;
+        record_offer();
+        p2_next.start = offer.start;
+        p2_next.end_rel = offer.end_rel;
+        p2_next.taken = offer.taken;
+        p2_next_ptr = tail;
         pred_first = offer.taken;
         pred_pc = offer.next_pc;
         offer_valid = 1'b0;
         tail = inc(tail);
       end
       if (pr_valid) probe = inc(probe);
+      if (p0_real) begin
+        offer = make_block(pred_pc);
+        offer_valid = 1'b1;
+      end
     end
+
+    // P2 register of the enqueue, seen from the next cycle
+    p2_next_valid = !rst && enq_valid && enq_ready && !sq_valid;
     if (pred_delay > 0) pred_delay--;
     if (squash_wait > 0) squash_wait--;
     since_squash++;
@@ -999,7 +1025,7 @@ module tb_seluoc;
           dut.u1_ptr_reg
       ) > 0 && !dut.stop_pending_reg && (dut.u_cut.sh_valid_reg == '0 || pos(
           head
-      ) > 0) && !(pd_valid && pos(
+      ) > 0) && !(dut.pd_pending_reg && pos(
           pd_ptr
       ) == 0);
       foreach (expected[n]) if (expected[n].ptr == commit) pending = 1'b1;
@@ -1028,6 +1054,7 @@ module tb_seluoc;
     pred_first = 1'b1;
     pred_delay = 0;
     offer_valid = 1'b0;
+    p2_next_valid = 1'b0;
     last_valid = 1'b0;
     measuring = 1'b0;
     fill_pc.delete();
@@ -1059,7 +1086,7 @@ module tb_seluoc;
     void'($value$plusargs("min_rate=%d", min_rate));
     void'($value$plusargs("fuse_pct=%d", fuse_pct));
     void'($value$plusargs("min_uops=%d", min_uops));
-    void'($value$plusargs("same_cycle_pct=%d", same_cycle_pct));
+    void'($value$plusargs("junk_p0_pct=%d", junk_p0_pct));
     void'($value$plusargs("debug=%d", debug));
     void'($value$plusargs("taken_pct=%d", taken_pct));
     void'($value$plusargs("mid_reset=%d", mid_reset));
@@ -1094,6 +1121,7 @@ module tb_seluoc;
     pred_first = 1'b1;
     pred_delay = 0;
     offer_valid = 1'b0;
+    p2_next_valid = 1'b0;
     inflight.delete();
     latency_min = 1000;
     latency_max = 0;
@@ -1154,7 +1182,8 @@ module tb_seluoc;
     $display(
         "  %0d predecode corrections from U3 and %0d from the decoder, %0d resets in traffic, %0d lookups with %0d hits",
         corrections, decoder_corrections, resets, lookups, hits);
-    $display("  %0d blocks probed in their enqueue cycle", same_cycle_probes);
+    $display("  %0d lookups in P1 at a stream start, %0d P0 reads that died before P1", p1_lookups,
+             junk_p0s);
     $display("  %0d stale ends handed over in a squash cycle that kept them", stale_in_squash);
     if (stale_in_squash < min_stale_in_squash)
       fail($sformatf("only %0d stale ends handed over in a squash cycle", stale_in_squash));
