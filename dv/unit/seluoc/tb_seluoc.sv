@@ -1015,7 +1015,8 @@ module tb_seluoc;
     end
 
     // Commit the oldest block once the DUT has left it and its micro-ops
-    // are delivered. A skipped micro-op shows as a lane mismatch instead.
+    // are delivered. A skipped micro-op shows as a lane mismatch instead. A
+    // correction held back for a cycle behind a squash still holds the block.
     begin
       bit pending = 1'b0;
       logic [PTR_W-1:0] head = dut.u_cut.sh_ptr_reg[PTR_W-1:0];
