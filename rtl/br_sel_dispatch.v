@@ -95,8 +95,8 @@ module br_sel_dispatch (
   localparam PAGE_WIN_W = 7;
   localparam WIN_LSB = 5;
   localparam FB_SPACE_W = 4;
-  // The bypass read reserves a slot for its own descriptor and for the one
-  // the previous bypass block pushes in the same cycle
+  // The bypass read is fired with two free descriptor slots, so the read of
+  // a third window of its block finds room behind it
   localparam [FB_SPACE_W-1:0] BYPASS_SPACE = 4'd2;
   // Every descriptor slot free: the fetch buffer is empty
   localparam [FB_SPACE_W-1:0] FB_EMPTY_SPACE = 4'd8;
@@ -132,6 +132,8 @@ module br_sel_dispatch (
   // decoder owns it from its start
   reg bypassed_reg;
   reg bypassed_next;
+  // Either of the two, kept in one register for the demand request's path
+  reg plan_off_reg;
 
   // Bypass read: the descriptor registered in P0 and pushed in P1
   reg bypass_pending_reg;
@@ -189,7 +191,7 @@ module br_sel_dispatch (
   // first or second window. The cache enable bit never enters here: the
   // probe applies it when it plans a block, so a block keeps the plan it
   // got whenever the bit changes.
-  wire plan_off = owned_reg || bypassed_now;
+  wire plan_off = plan_off_reg;
   // A probe pointer one whole queue ahead (same index, other wrap) has
   // passed every block of a full FTQ
   wire probe_lapped = (fetch_ptr[`BR_FTQ_IDX_W-1:0] == probe_ptr[`BR_FTQ_IDX_W-1:0]) &&
@@ -253,8 +255,8 @@ module br_sel_dispatch (
       (owned_reg || bypass_new) && (fb_space >= BYPASS_SPACE);
   wire [`BR_REL_W-1:0] bypass_read_end = p0_page_end ? REL_ONE_WINDOW : REL_TWO_WINDOWS;
 
-  // P1: push from the registers. The verdict is registered here from what
-  // is known in flops: a new stream whose first lookup hit belongs to the
+  // P1: push from the registers. br_sel's part of the verdict is decided
+  // here and registered: a new stream whose first lookup hit belongs to the
   // cache path, and a late miss in the fire or push cycle cuts the decoder
   // behind this descriptor's back. br_dec adds the predictor's own P2
   // register.
@@ -376,6 +378,7 @@ module br_sel_dispatch (
       adjacent_reg <= 1'b0;
       clear_reg <= 1'b1;
       bypassed_reg <= 1'b0;
+      plan_off_reg <= 1'b0;
       bypass_pending_reg <= 1'b0;
       verdict_valid_reg <= 1'b0;
       verdict_here_reg <= 1'b0;
@@ -387,6 +390,7 @@ module br_sel_dispatch (
       owned_reg <= owned_next;
       adjacent_reg <= adjacent_next;
       bypassed_reg <= bypassed_next;
+      plan_off_reg <= owned_next || bypassed_next;
       clear_reg <= backend_squash || (clear_reg && !(fb_push && !fb_drop));
       bypass_pending_reg <= bypass_fire;
       verdict_valid_reg <= bypass_push;
