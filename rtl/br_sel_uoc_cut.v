@@ -113,7 +113,6 @@ module br_sel_uoc_cut (
 
   wire [HW_W-1:0] p2_end_hw = {p2_start_hw[7:4], 4'b0000} + {2'b00, p2_end_rel};
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
-  wire [REL_W-1:0] sq_end_rel = sq_rel + {{(REL_W - 1) {1'b0}}, sq_keep};
   wire [BASE_W-1:0] sq_base = copy_start[sq_idx*VA_W+BASE_LSB+:BASE_W];
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
 
@@ -451,6 +450,8 @@ module br_sel_uoc_cut (
   reg [SPAN*BASE_W-1:0] cand_base[0:1];
   reg [IDX_W-1:0] cand_idx;
   reg [HW_W-1:0] cand_end;
+  reg [HW_W-1:0] cand_base_to_hw;
+  reg cand_squashed;
   reg [HW_W-1:0] cand_uncovered;
   integer c;
 
@@ -486,9 +487,9 @@ module br_sel_uoc_cut (
           cand_present[c][j] = 1'b0;
           cand_base[c][j*BASE_W+:BASE_W] = p2_start_hw[5:4];
         end
-        if (sq_valid && (cand_idx == sq_idx)) begin
-          cand_end = end_hw(copy_start[cand_idx*VA_W+BASE_LSB+:4], sq_end_rel);
-          cand_brk[c][j] = 1'b1;
+        cand_squashed = sq_valid && (cand_idx == sq_idx);
+        if (cand_squashed) begin
+          cand_brk[c][j]   = 1'b1;
           cand_taken[c][j] = 1'b0;
         end
         if (pr_live && (cand_idx == pr_idx)) begin
@@ -499,7 +500,13 @@ module br_sel_uoc_cut (
           cand_present[c][j] = 1'b0;
           cand_uncovered = lm_hw;
         end
-        cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
+        // The squash's end goes in last, as a single add onto a distance
+        // from registers, to keep the squash bus short here
+        cand_base_to_hw = {copy_start[cand_idx*VA_W+BASE_LSB+:4], 4'b0000} - cand_hw[c];
+        if (cand_squashed)
+          cand_to_end[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_rel} +
+              {{(HW_W - 1) {1'b0}}, sq_keep};
+        else cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
         cand_to_uncovered[c][j*HW_W+:HW_W] = cand_uncovered - cand_hw[c];
       end
     end
@@ -575,8 +582,6 @@ module br_sel_uoc_cut (
       sh_vb_next = {{VB_W{1'b0}}, sh_vb_reg[SHADOW*VB_W-1:VB_W]};
       sh_base_next = {{BASE_W{1'b0}}, sh_base_reg[SHADOW*BASE_W-1:BASE_W]};
     end
-    // br_uoc keeps a line looked up in its flush cycle
-    if (ud_flush) sh_valid_next = {SHADOW{1'b0}};
     for (i = SHADOW - 1; i >= 0; i = i - 1) begin
       if (sh_push && !sh_valid_next[i] && ((i == 0) || sh_valid_next[(i>0)?i-1 : 0])) begin
         sh_valid_next[i] = 1'b1;
@@ -587,6 +592,9 @@ module br_sel_uoc_cut (
         sh_base_next[i*BASE_W+:BASE_W] = u1_base;
       end
     end
+    // A flush needs a squash, and a squash cycle has no lookup, so the flush
+    // only clears the valid bits and stays off the push position
+    if (ud_flush) sh_valid_next = {SHADOW{1'b0}};
   end
 
   always @(posedge clk) begin
