@@ -509,10 +509,27 @@ past the end of N+1 leaves U1 one block short, and U1 steps N without a
 lookup in the next cycle.
 
 The stream follows the plan. At a stream start U1 looks the block's start up
-in the cycle the block is enqueued, before its probe result is in, which is
-what lets a back-end squash whose target hits write the queue five cycles
-later. Once the
-result is in, U1 stops at the block's first uncovered PC and skips blocks up
+while the block is still in the predictor's P1, before its end and its probe
+result are known, which is what lets a back-end squash whose target hits
+write the queue five cycles later. The start comes from our own register of
+the P0 PC (``p0_valid``, ``p0_pc``), and the lookup goes out only while the
+predictor's P1 register is set (``p1_valid``) and U1 waits at the FTQ tail,
+because only then is that register the next block to be stored, at the
+tail. A P0 block that a P1 re-steer or a squash kills never sets
+``p1_valid``, and a P1 block is always stored at the tail unless a squash
+removes it. After such a lookup U1 moves to the line's end and stays in the
+block, and in the next cycle it takes the block's end and break bit from
+the predictor's P2 register (``p2_*``) and steps on as usual. So U1 never
+uses what the BTB works out in P1, and the cost is a cycle without a lookup
+when the first line already reaches the block's end.
+
+For example, a redirect to 0x4010 puts the block [0x4010, 0x4016) in P1 in
+cycle t, and U1 looks up 0x4010 and hits a line with VB 11 (up to 0x4026).
+In t+1 the P2 register says the block ends taken at 0x4016, so U1 steps to
+the next block's start and looks it up in t+2, while U3 cuts the first line
+at 0x4016 from the copy.
+
+Once the probe result is in, U1 stops at the block's first uncovered PC and skips blocks up
 to the next stream start, and a stream start whose start is uncovered is
 skipped too. U1 takes a block as a stream start when the block before it has
 its break bit set or was cut by any squash, a predecode correction
@@ -532,10 +549,17 @@ or past the uncovered PC ends the stream: the younger lines in br_uoc are
 marked dead and dropped as they reach U3, and U1 skips to the next stream
 start.
 
+The block copies and the plan copy are written from the predictor's P2
+register, a cycle after the enqueue, and U1 reads the block in that cycle
+from the register itself. A squash rewrites a block's end from its start in
+the copy, so no squash may name a block in its P2 cycle. No source can,
+because a block's first correction, override or redirect comes at least two
+cycles after its enqueue, and the bound checker asserts it.
+
 U3 takes its block fields from registers rather than from the block copy.
 They are read one cycle ahead for the line that will be at the head, with
 that cycle's copy writes forwarded, so the copy reads stay off the path into
-the merge. Only a line that starts a new pass waits one cycle for them.
+the merge. A block counts for this view once the FTQ tail has passed it. Only a line that starts a new pass waits one cycle for them.
 While U3 offers a line that stops the stream or ends at a stale end, U1
 keeps its position, and a lookup it makes in that time comes back as a dead
 line that U3 drops.
@@ -616,13 +640,24 @@ dropped when they reach U3, or at once with ``ud_flush`` when no older line
 is left, and no lookup is issued in a squash cycle. A line that is only
 partly removed needs no cut of its own, because the squash rewrites the end
 and break bit of its block in our block copy and the removed lanes fall
-behind that end.
+behind that end. The squash bus is a crossing with a 1,000 ps share on our
+side, so U3 adds the squash's end to a distance computed from registers in
+one add, and ``ud_flush`` only clears the shadow's valid bits without moving
+the next line's place in it (a squash cycle has no lookup).
 
 ======================= ====== ====== ==========================================
 Signal (br_sel_uoc)     Dir    Width  Meaning
 ======================= ====== ====== ==========================================
 ul_*, ud_*              out/in        br_uoc's fetch lookup and U3 line.
-enq_*, tail_ptr         in            FTQ enqueue, for the block copy.
+p0_valid, p0_pc         in     1, 48  The predictor's P0 read and PC, from
+                                      its registers. The PC is registered
+                                      here and looked up in P1.
+p1_valid                in     1      The predictor's P1 register holds a
+                                      block.
+p2_valid, p2_ptr,       in            The predictor's P2 register: the block
+p2_start, p2_end_rel,                 enqueued in the cycle before, for U1
+p2_taken                              and the copies.
+tail_ptr                in     6      FTQ tail. Blocks before it are stored.
 probe_ptr, pr_*         in            Probe results. A block's plan is known
                                       once the probe pointer has passed it.
                                       The probe reports stored blocks only.
