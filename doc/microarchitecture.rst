@@ -550,11 +550,10 @@ marked dead and dropped as they reach U3, and U1 skips to the next stream
 start.
 
 The block copies and the plan copy are written from the predictor's P2
-register, a cycle after the enqueue, and U1 reads the block in that cycle
-from the register itself. A squash rewrites a block's end from its start in
-the copy, so no squash may name a block in its P2 cycle. No source can,
-because a block's first correction, override or redirect comes at least two
-cycles after its enqueue, and the bound checker asserts it.
+register, a cycle after the enqueue, and U1 and U3 read the block in that
+cycle from the register itself. A squash that names the block in that cycle
+takes the block's start from the register too, because the squash rewrites
+the end in the copy from the start.
 
 U3 takes its block fields from registers rather than from the block copy.
 They are read one cycle ahead for the line that will be at the head, with

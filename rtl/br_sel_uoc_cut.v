@@ -113,7 +113,9 @@ module br_sel_uoc_cut (
 
   wire [HW_W-1:0] p2_end_hw = {p2_start_hw[7:4], 4'b0000} + {2'b00, p2_end_rel};
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
-  wire [BASE_W-1:0] sq_base = copy_start[sq_idx*VA_W+BASE_LSB+:BASE_W];
+  // A squash may name the block that the P2 register writes in this cycle
+  wire sq_on_p2 = p2_valid && (p2_idx == sq_idx);
+  wire [BASE_W-1:0] sq_base = sq_on_p2 ? p2_start_hw[5:4] : copy_start[sq_idx*VA_W+BASE_LSB+:BASE_W];
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
 
   // Shadow of the lines inside br_uoc, oldest in entry 0. The entries move
@@ -451,6 +453,7 @@ module br_sel_uoc_cut (
   reg [IDX_W-1:0] cand_idx;
   reg [HW_W-1:0] cand_end;
   reg [HW_W-1:0] cand_base_to_hw;
+  reg [3:0] cand_start_bits;
   reg cand_squashed;
   reg [HW_W-1:0] cand_uncovered;
   integer c;
@@ -471,8 +474,8 @@ module br_sel_uoc_cut (
         // Probed after this cycle: passed by the probe pointer, or reported now
         cand_known[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], probe_ptr) ||
             (pr_live && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
-        cand_end =
-            end_hw(copy_start[cand_idx*VA_W+BASE_LSB+:4], copy_end_rel[cand_idx*REL_W+:REL_W]);
+        cand_start_bits = copy_start[cand_idx*VA_W+BASE_LSB+:4];
+        cand_end = end_hw(cand_start_bits, copy_end_rel[cand_idx*REL_W+:REL_W]);
         cand_uncovered = copy_uncovered[cand_idx*HW_W+:HW_W];
         cand_brk[c][j] = copy_brk[cand_idx];
         cand_taken[c][j] = copy_taken[cand_idx];
@@ -480,6 +483,7 @@ module br_sel_uoc_cut (
         cand_base[c][j*BASE_W+:BASE_W] = copy_start[cand_idx*VA_W+BASE_LSB+:BASE_W];
         // Copy writes of this cycle, in the order the copies take them
         if (p2_valid && (cand_idx == p2_idx)) begin
+          cand_start_bits = p2_start_hw[7:4];
           cand_end = p2_end_hw;
           cand_uncovered = p2_start_hw;
           cand_brk[c][j] = p2_taken;
@@ -502,7 +506,7 @@ module br_sel_uoc_cut (
         end
         // The squash's end goes in last, as a single add onto a distance
         // from registers, to keep the squash bus short here
-        cand_base_to_hw = {copy_start[cand_idx*VA_W+BASE_LSB+:4], 4'b0000} - cand_hw[c];
+        cand_base_to_hw = {cand_start_bits, 4'b0000} - cand_hw[c];
         if (cand_squashed)
           cand_to_end[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_rel} +
               {{(HW_W - 1) {1'b0}}, sq_keep};

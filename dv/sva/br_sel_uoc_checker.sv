@@ -52,13 +52,17 @@ module br_sel_uoc_checker (
   logic [VA_W-1:0] bound_start[DEPTH];
   logic [VA_W-1:0] bound_end[DEPTH];
 
+  // A squash may name the block stored from the P2 register in its cycle
+  wire [VA_W-1:0] sq_start = (p2_valid && (p2_ptr == sq_ptr)) ? p2_start :
+      bound_start[sq_ptr[IDX_W-1:0]];
+
   always_ff @(posedge clk) begin
     if (p2_valid) begin
       bound_start[p2_ptr[IDX_W-1:0]] <= p2_start;
       bound_end[p2_ptr[IDX_W-1:0]]   <= {p2_start[VA_W-1:5], 5'b0} + {p2_end_rel, 1'b0};
     end
     if (sq_valid) begin
-      bound_end[sq_ptr[IDX_W-1:0]] <= {bound_start[sq_ptr[IDX_W-1:0]][VA_W-1:5], 5'b0} +
+      bound_end[sq_ptr[IDX_W-1:0]] <= {sq_start[VA_W-1:5], 5'b0} +
           {sq_rel, 1'b0} + {sq_keep, 1'b0};
     end
   end
@@ -157,12 +161,6 @@ module br_sel_uoc_checker (
   a_ready_needs_valid :
   assert property (@(posedge clk) disable iff (rst) ud_ready |-> ud_valid)
   else br_sva_pkg::fail($sformatf("%m"), "ud_ready without a line");
-
-  // The copies take a squash's base from the block's own start, written
-  // from the P2 register, so no squash may name that block in its P2 cycle
-  a_p2_no_squash :
-  assert property (@(posedge clk) disable iff (rst) p2_valid && sq_valid |-> sq_ptr != p2_ptr)
-  else br_sva_pkg::fail($sformatf("%m"), $sformatf("squash names block %h in its P2 cycle", p2_ptr));
 
   // A stream's first lookup goes out in P1 at the start of the block that
   // is stored next, and that block is the next P2 at the same pointer

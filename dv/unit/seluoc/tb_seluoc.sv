@@ -664,10 +664,7 @@ module tb_seluoc;
         k = first_at_or_after(decoder_pd ? b_uncovered[i] : b_start[i]);
         if (decoder_pd && k >= 0 && prog[k].pair == 1) k++;
 
-        // No source in the front end names a block in the cycle after its
-        // enqueue, which the block copies rely on
-        if (k >= 0 && prog[k].pc < b_end[i] && !(last_valid && pos(last_ptr) >= pos(p)) &&
-            !(p2_valid && p == p2_ptr)) begin
+        if (k >= 0 && prog[k].pc < b_end[i] && !(last_valid && pos(last_ptr) >= pos(p))) begin
           sq_valid = 1'b1;
           sq_ptr   = p;
           sq_rel   = rel_of(prog[k].pc, b_start[i]);
