@@ -517,7 +517,9 @@ predictor's P1 register is set (``p1_valid``) and U1 waits at the FTQ tail,
 because only then is that register the next block to be stored, at the
 tail. A P0 block that a P1 re-steer or a squash kills never sets
 ``p1_valid``, and a P1 block is always stored at the tail unless a squash
-removes it. After such a lookup U1 moves to the line's end and stays in the
+removes it. The P0 PC is registered in a squash cycle too, so a new path
+whose first P0 meets its squash keeps its start, and U1 takes the pointer
+N+1 from the squash and meets that block at the tail. After such a lookup U1 moves to the line's end and stays in the
 block, and in the next cycle it takes the block's end and break bit from
 the predictor's P2 register (``p2_*``) and steps on as usual. So U1 never
 uses what the BTB works out in P1, and the cost is a cycle without a lookup
