@@ -455,7 +455,6 @@ module br_sel_uoc_cut (
   reg [HW_W-1:0] cand_base_to_hw;
   reg [3:0] cand_start_bits;
   reg cand_squashed;
-  reg [HW_W-1:0] cand_uncovered;
   integer c;
 
   always @* begin
@@ -476,7 +475,9 @@ module br_sel_uoc_cut (
             (pr_live && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
         cand_start_bits = copy_start[cand_idx*VA_W+BASE_LSB+:4];
         cand_end = end_hw(cand_start_bits, copy_end_rel[cand_idx*REL_W+:REL_W]);
-        cand_uncovered = copy_uncovered[cand_idx*HW_W+:HW_W];
+        // Distances are taken before the select, because the probe's report
+        // arrives late
+        cand_to_uncovered[c][j*HW_W+:HW_W] = copy_uncovered[cand_idx*HW_W+:HW_W] - cand_hw[c];
         cand_brk[c][j] = copy_brk[cand_idx];
         cand_taken[c][j] = copy_taken[cand_idx];
         cand_present[c][j] = copy_present[cand_idx];
@@ -485,7 +486,7 @@ module br_sel_uoc_cut (
         if (p2_valid && (cand_idx == p2_idx)) begin
           cand_start_bits = p2_start_hw[7:4];
           cand_end = p2_end_hw;
-          cand_uncovered = p2_start_hw;
+          cand_to_uncovered[c][j*HW_W+:HW_W] = p2_start_hw - cand_hw[c];
           cand_brk[c][j] = p2_taken;
           cand_taken[c][j] = p2_taken;
           cand_present[c][j] = 1'b0;
@@ -498,11 +499,11 @@ module br_sel_uoc_cut (
         end
         if (pr_live && (cand_idx == pr_idx)) begin
           cand_present[c][j] = pr_present;
-          cand_uncovered = pr_uncovered_hw;
+          cand_to_uncovered[c][j*HW_W+:HW_W] = pr_uncovered_hw - cand_hw[c];
         end
         if (lm_write && (cand_idx == lm_idx)) begin
           cand_present[c][j] = 1'b0;
-          cand_uncovered = lm_hw;
+          cand_to_uncovered[c][j*HW_W+:HW_W] = lm_hw - cand_hw[c];
         end
         // The squash's end goes in last, as a single add onto a distance
         // from registers, to keep the squash bus short here
@@ -511,7 +512,6 @@ module br_sel_uoc_cut (
           cand_to_end[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_rel} +
               {{(HW_W - 1) {1'b0}}, sq_keep};
         else cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
-        cand_to_uncovered[c][j*HW_W+:HW_W] = cand_uncovered - cand_hw[c];
       end
     end
   end
