@@ -688,11 +688,13 @@ paths missed the clock by up to 109 ps into D4, 74 ps into the merge's
 expectation and 61 ps into the queue. With U4 the worst endpoints of the
 merge and of the queue have +59 ps and +82 ps, every U4 register has more
 than +400 ps, and no path into D4 within 400 ps of failing starts in
-br_uoc. The worst selector endpoints are U3's block view and U1's PC,
-reached from the squash bus: -230 ps from the redirect port through the FTQ
-into the view, and -140 ps from D1's registered correction into U1's PC.
-These figures move by up to about 200 ps between runs with unrelated
-changes, so they are a guide rather than a bound.
+br_uoc. With U1 off the P1 enqueue, no path from the BTB's P1 result, the
+FTQ's commit pointer or the squash bus fails in the cache path in either
+draw. The one failing group left is U1's PC reached from br_uoc's data
+macro through U3's halt, at -158 ps in the default draw (none fail in the
+draw with ``SYNTH_SEED=1``). These figures move by up to about 200 ps
+between runs with unrelated changes, so they are a guide rather than a
+bound.
 
 =========================================== ========================== ===================================
 Result                                      Measured                   Measured by
