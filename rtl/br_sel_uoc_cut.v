@@ -17,11 +17,12 @@ module br_sel_uoc_cut (
     input wire                     sq_backend,
 
     // Block copy writes of this cycle
-    input wire                     enq_fire,
+    input wire                     p2_valid,
+    input wire [`BR_FTQ_IDX_W-1:0] p2_idx,
+    input wire [              7:0] p2_start_hw,
+    input wire [    `BR_REL_W-1:0] p2_end_rel,
+    input wire                     p2_taken,
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
-    input wire [              7:0] enq_start_hw,
-    input wire [    `BR_REL_W-1:0] enq_end_rel,
-    input wire                     enq_taken,
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input wire                     pr_live,
     input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
@@ -34,9 +35,9 @@ module br_sel_uoc_cut (
     // Block copies, an entry for every index value
     input wire [(1<<`BR_FTQ_IDX_W)*`BR_VA_W-1:0] copy_start,
     input wire [(1<<`BR_FTQ_IDX_W)*`BR_REL_W-1:0] copy_end_rel,
-    input wire [ (1<<`BR_FTQ_IDX_W)-1:0] copy_brk,
-    input wire [ (1<<`BR_FTQ_IDX_W)-1:0] copy_taken,
-    input wire [ (1<<`BR_FTQ_IDX_W)-1:0] copy_present,
+    input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_brk,
+    input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_taken,
+    input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_present,
     input wire [(1<<`BR_FTQ_IDX_W)*8-1:0] copy_uncovered,
 
     // U1 hit, pushed into the shadow
@@ -110,11 +111,11 @@ module br_sel_uoc_cut (
 
   `include "br_sel_uoc_func.vh"
 
-  wire [IDX_W-1:0] tail_idx = tail_ptr[IDX_W-1:0];
-  wire [HW_W-1:0] enq_end_hw = {enq_start_hw[7:4], 4'b0000} + {2'b00, enq_end_rel};
+  wire [HW_W-1:0] p2_end_hw = {p2_start_hw[7:4], 4'b0000} + {2'b00, p2_end_rel};
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
-  wire [REL_W-1:0] sq_end_rel = sq_rel + {{(REL_W - 1) {1'b0}}, sq_keep};
-  wire [BASE_W-1:0] sq_base = copy_start[sq_idx*VA_W+BASE_LSB+:BASE_W];
+  // A squash may name the block that the P2 register writes in this cycle
+  wire sq_on_p2 = p2_valid && (p2_idx == sq_idx);
+  wire [BASE_W-1:0] sq_base = sq_on_p2 ? p2_start_hw[5:4] : copy_start[sq_idx*VA_W+BASE_LSB+:BASE_W];
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
 
   // Shadow of the lines inside br_uoc, oldest in entry 0. The entries move
@@ -451,7 +452,9 @@ module br_sel_uoc_cut (
   reg [SPAN*BASE_W-1:0] cand_base[0:1];
   reg [IDX_W-1:0] cand_idx;
   reg [HW_W-1:0] cand_end;
-  reg [HW_W-1:0] cand_uncovered;
+  reg [HW_W-1:0] cand_base_to_hw;
+  reg [3:0] cand_start_bits;
+  reg cand_squashed;
   integer c;
 
   always @* begin
@@ -463,44 +466,52 @@ module br_sel_uoc_cut (
     for (c = 0; c < 2; c = c + 1) begin
       for (j = 0; j < SPAN; j = j + 1) begin
         cand_idx = cand_ptr[c][j*PTR_W+:IDX_W];
-        // Enqueued after this cycle: a squash keeps the blocks up to its own
+        // Stored after this cycle: a squash keeps the blocks up to its own
         cand_live[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], tail_ptr);
         if (sq_valid)
           cand_live[c][j] = cand_live[c][j] && !ahead_of(sq_ptr, cand_ptr[c][j*PTR_W+:PTR_W]);
-        else if (enq_fire && (cand_ptr[c][j*PTR_W+:PTR_W] == tail_ptr)) cand_live[c][j] = 1'b1;
         // Probed after this cycle: passed by the probe pointer, or reported now
         cand_known[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], probe_ptr) ||
             (pr_live && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
-        cand_end = end_hw(copy_start[cand_idx*VA_W+BASE_LSB+:4], copy_end_rel[cand_idx*REL_W+:REL_W]);
-        cand_uncovered = copy_uncovered[cand_idx*HW_W+:HW_W];
+        cand_start_bits = copy_start[cand_idx*VA_W+BASE_LSB+:4];
+        cand_end = end_hw(cand_start_bits, copy_end_rel[cand_idx*REL_W+:REL_W]);
+        // Distances are taken before the select, because the probe's report
+        // arrives late
+        cand_to_uncovered[c][j*HW_W+:HW_W] = copy_uncovered[cand_idx*HW_W+:HW_W] - cand_hw[c];
         cand_brk[c][j] = copy_brk[cand_idx];
         cand_taken[c][j] = copy_taken[cand_idx];
         cand_present[c][j] = copy_present[cand_idx];
         cand_base[c][j*BASE_W+:BASE_W] = copy_start[cand_idx*VA_W+BASE_LSB+:BASE_W];
         // Copy writes of this cycle, in the order the copies take them
-        if (enq_fire && (cand_idx == tail_idx)) begin
-          cand_end = enq_end_hw;
-          cand_uncovered = enq_start_hw;
-          cand_brk[c][j] = enq_taken;
-          cand_taken[c][j] = enq_taken;
+        if (p2_valid && (cand_idx == p2_idx)) begin
+          cand_start_bits = p2_start_hw[7:4];
+          cand_end = p2_end_hw;
+          cand_to_uncovered[c][j*HW_W+:HW_W] = p2_start_hw - cand_hw[c];
+          cand_brk[c][j] = p2_taken;
+          cand_taken[c][j] = p2_taken;
           cand_present[c][j] = 1'b0;
-          cand_base[c][j*BASE_W+:BASE_W] = enq_start_hw[5:4];
+          cand_base[c][j*BASE_W+:BASE_W] = p2_start_hw[5:4];
         end
-        if (sq_valid && (cand_idx == sq_idx)) begin
-          cand_end = end_hw(copy_start[cand_idx*VA_W+BASE_LSB+:4], sq_end_rel);
-          cand_brk[c][j] = 1'b1;
+        cand_squashed = sq_valid && (cand_idx == sq_idx);
+        if (cand_squashed) begin
+          cand_brk[c][j]   = 1'b1;
           cand_taken[c][j] = 1'b0;
         end
         if (pr_live && (cand_idx == pr_idx)) begin
           cand_present[c][j] = pr_present;
-          cand_uncovered = pr_uncovered_hw;
+          cand_to_uncovered[c][j*HW_W+:HW_W] = pr_uncovered_hw - cand_hw[c];
         end
         if (lm_write && (cand_idx == lm_idx)) begin
           cand_present[c][j] = 1'b0;
-          cand_uncovered = lm_hw;
+          cand_to_uncovered[c][j*HW_W+:HW_W] = lm_hw - cand_hw[c];
         end
-        cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
-        cand_to_uncovered[c][j*HW_W+:HW_W] = cand_uncovered - cand_hw[c];
+        // The squash's end goes in last, as a single add onto a distance
+        // from registers, to keep the squash bus short here
+        cand_base_to_hw = {cand_start_bits, 4'b0000} - cand_hw[c];
+        if (cand_squashed)
+          cand_to_end[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_rel} +
+              {{(HW_W - 1) {1'b0}}, sq_keep};
+        else cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
       end
     end
   end
@@ -575,8 +586,6 @@ module br_sel_uoc_cut (
       sh_vb_next = {{VB_W{1'b0}}, sh_vb_reg[SHADOW*VB_W-1:VB_W]};
       sh_base_next = {{BASE_W{1'b0}}, sh_base_reg[SHADOW*BASE_W-1:BASE_W]};
     end
-    // br_uoc keeps a line looked up in its flush cycle
-    if (ud_flush) sh_valid_next = {SHADOW{1'b0}};
     for (i = SHADOW - 1; i >= 0; i = i - 1) begin
       if (sh_push && !sh_valid_next[i] && ((i == 0) || sh_valid_next[(i>0)?i-1 : 0])) begin
         sh_valid_next[i] = 1'b1;
@@ -587,6 +596,9 @@ module br_sel_uoc_cut (
         sh_base_next[i*BASE_W+:BASE_W] = u1_base;
       end
     end
+    // A flush needs a squash, and a squash cycle has no lookup, so the flush
+    // only clears the valid bits and stays off the push position
+    if (ud_flush) sh_valid_next = {SHADOW{1'b0}};
   end
 
   always @(posedge clk) begin
