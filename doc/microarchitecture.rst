@@ -73,6 +73,14 @@ tag lookup gives br_sel 450 ps to put ``ul_pc`` on its port, br_uoc
 1,000 ps from ``ul_pc`` to ``ul_hit`` and ``ul_vb``, and br_sel 800 ps from
 there to its flops, which leaves 250 ps for the two routes.
 
+The U3 handshake has the same shape with br_uoc as the requester. br_uoc
+offers a line from the data macro or a hold slot (``ud_pc``, ``ud_count``
+and ``ud_uop``, which the patterns ``ud_*o*`` and ``ud_p*`` name), br_sel
+works out ``ud_ready`` from the line's contents, and br_uoc's hold ring
+takes the answer at the end of the cycle. The launch share holds the
+macro's clock-to-output of about 220 ps and the source select behind it. ``ud_valid`` comes from flops and ``ud_flush``
+must too, so both keep the registered budget.
+
 ``pmp_update`` is listed because the ITLB must drop its entries at the edge
 where new PMP values land. It starts at the register port, so its producer
 share holds the port's own 500 ps.
@@ -108,6 +116,7 @@ Requester  Responder  Ports                  Launch   Responder Capture
 ========== ========== ====================== ======== ========= ========
 br_sel     br_uoc     ul_*                        450     1,000      800
 br_pfe     br_uoc     pp0_* pp1_*                 500     1,000      750
+br_uoc     br_sel     ud_*o* ud_p* ud_r*          500     1,300      450
 br_icache  br_itlb    dl_*                        650     1,000      600
 br_pfe     br_itlb    pl_*                        800     1,000      450
 ========== ========== ====================== ======== ========= ========
@@ -1095,24 +1104,44 @@ cost            7     Priority cost, zero for an ordinary line.
 VB and cost are the only tag bits added for this design. Their widths are
 ``BR_UOC_VB_W`` and ``BR_UOC_COST_W`` in rtl/br_defs.vh, and the storage
 report of ``make synth`` sums these two defines (12 bits per line). The
-micro-op count of a line is not stored: unused slots are written as zero,
-and a cached micro-op always has INSN[1:0] = 11 because exception micro-ops
-are never cached, so U3 counts bit 0 of the eight slots.
+micro-op count of a line is not stored. A line fills its slots from slot 0,
+unused slots are written as zero, and a cached micro-op always has
+INSN[1:0] = 11 because exception micro-ops are never cached. Bit 0 of the
+eight slots is therefore a thermometer code, and U3 takes the count from
+the position of its last one, two gate levels behind the macro output. For
+example, a line of five micro-ops reads 00011111 and gives a count of 5.
 
 Fetch lookups
 ~~~~~~~~~~~~~
 
-U1 compares ``ul_pc`` with the eight ways of set ``ul_pc[9:5]`` (valid, tag,
+U1 looks for a line entered at ``ul_pc`` in set ``ul_pc[9:5]`` (valid, tag,
 entry offset and privilege) and drives ``ul_hit`` and ``ul_vb`` straight from
-the tag flops, with a one-hot mux for VB. A hit taken in cycle t reads both
-macros in t+1 (U2) and is offered on ``ud_*`` from t+2 (U3). Three hold
-registers behind the macro output keep lines that br_sel has not taken yet,
-and ``hold_any_reg`` (a flop copy of a nonzero ``hold_count_reg``) picks
-between them and the macro output. A line at the macro output that br_sel
-does not take in that cycle always moves into a hold register, so it never
-keeps the macros from a fill.
+the tag flops. Each of the three port lookups (br_uoc_lookup) compares the
+PC with the tag and entry offset of all 256 lines at once, and the PC's set
+then picks its eight results and their VB. The set decode thus runs beside
+the compares instead of in front of them, and the PC's tag bits drive 256
+comparators each instead of the set bits driving a 32-way mux of every tag.
+Valid and the privilege compare do not depend on the PC, so they are worked
+out once for all three ports.
+
+A hit taken in cycle t reads both macros in t+1 (U2) and is offered on
+``ud_*`` from t+2 (U3). Three hold slots behind the macro output keep lines
+that br_sel has not taken yet. They form a ring with one-hot head and tail
+pointers. The line at the macro output is written into the tail slot in
+every cycle it is there, whether br_sel takes it or not, and the tail moves
+on only when it stays. ``ud_ready`` therefore moves only the pointers and
+never reaches the 1,692 hold flops. ``front_reg``, one-hot from flops,
+selects the head slot or the macro output for ``ud_count`` and ``ud_uop``.
+``ud_pc`` has its own select, ``pc_slot_reg``, in binary, because synthesis
+merges an identical copy of ``front_reg`` with the original and its 516
+loads would then slow the PC as well. A line at the macro output that br_sel does not take in that
+cycle is always held, so it never keeps the macros from a fill. With three
+lines held, a line can only be at the macro output if the head leaves in
+the same cycle, so the tail slot it is written into is free or being
+emptied.
+
 ``ul_ready`` comes from registers only. It is high while U2, the macro
-output and the hold registers together hold at most two lines, and the fill
+output and the hold slots together hold at most two lines, and the fill
 buffer does not claim the macros (see the fill buffer below). A taken hit
 therefore always finds room by the time it is read, and a lookup never
 waits between match and read. With ``ud_ready`` high and no fill waiting,
@@ -1146,7 +1175,9 @@ entry.
 
 Offsets, ends, micro-op counts and size cuts are worked out at the beat
 register (br_uoc_fill_lanes) for every source a line can have: the line held
-from earlier beats, or a line opened at one of the six lanes. The walk
+from earlier beats, or a line opened at one of the six lanes. The size cuts
+of a line opened in the beat are registered together with the start bit of
+the lane they belong to. The walk
 (br_uoc_fill) does no arithmetic and no lane-by-lane search. For each source
 it finds the first cut event in parallel, where a cut event sits in front of
 or after a lane, and from the cut it knows where the next line opens. A line
@@ -1173,9 +1204,10 @@ These lines are dropped and never written:
 
 * a line holding an exception micro-op or a micro-op with ``fbo_cacheable``
   low (bytes read before a probe),
-* a line touched by a beat that left D4 between ``inv_valid`` and the
-  matching ``inv_done``, or in a ``flush_all`` cycle, because br_dec marks
-  the windows it holds only at those points,
+* a line touched by a beat that left D4 between ``inv_valid`` and the cycle
+  after the matching ``inv_done``, or in a ``flush_all`` cycle or the cycle
+  after it, because br_dec marks the windows it holds only when
+  ``nocache_all`` arrives (see below),
 * a line in a set that a probe flushes while the line is built, every line
   in the fill buffer or gathered in a probe's cycle, and every line at
   ``flush_all``,
@@ -1222,6 +1254,17 @@ sends the three counts from registers (``cnt_fill_lines``,
 ``cnt_fill_full`` and ``cnt_fill_flushed`` on br_uoc). Lines after the second
 of a beat are counted as finished and nowhere else. A head dropped as a
 duplicate or for its privilege (``fill_drop``) is not counted.
+
+``nocache_all`` comes from a flop, one cycle after ``inv_done`` or
+``flush_all``. Windows that br_icache delivers up to the acknowledgement
+cycle count as read before the probe, and at the end of that cycle they are
+in br_dec's fetch buffer or decode stages. br_dec marks everything it holds
+at the end of the next cycle, when ``nocache_all`` is high. Between the two
+edges the only way out of br_dec is D4's output, so br_uoc keeps the probe
+open for that cycle and the builder drops every line it touches. For
+example, a window delivered in the acknowledgement cycle t whose beat leaves
+D4 in t+1 is poisoned at the beat register, and one still in D3 at the end
+of t+1 is marked by br_dec.
 
 Replacement and priority
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1280,16 +1323,17 @@ inv_valid      With L = ``inv_line`` (PA[9:6] of the probed line), sets
                W-1) lose every line at the end of the cycle and miss in it.
                Builder lines of those sets and every fill-buffer line are
                dropped.
-inv_done       ``nocache_all`` to br_dec in the same cycle. It ends the
+inv_done       ``nocache_all`` to br_dec in the next cycle, which ends the
                probe's window for beats.
 flush_all      Every valid bit, the builder and the fill buffer are cleared,
-               and ``nocache_all`` is raised in the same cycle.
+               and ``nocache_all`` is raised in the next cycle.
 enable low     Lookups go on, so lines planned before the bit was cleared are
                still read. The builder and fill buffer are cleared at once
                and nothing is written.
 rst            Valid bits, U2 and U3, builder, fill buffer, walk and aging
-               counts are cleared. ``ul_ready``, ``ud_valid``,
-               ``prio_ready`` and ``nocache_all`` stay low.
+               counts are cleared. ``ul_ready``, ``ud_valid`` and
+               ``prio_ready`` stay low, and ``nocache_all`` is low from the
+               second cycle of reset to the first cycle after it.
 ============== ===============================================================
 
 Ports
@@ -1303,11 +1347,12 @@ ul_valid, ul_pc              in     1, 48  U1 fetch lookup.
 ul_ready                     out    1      From registers only.
 ul_hit, ul_vb                out    1, 5   Combinational from the tag flops.
 ud_valid, ud_pc              out    1, 48  U3 line, held until taken.
-ud_count, ud_uop             out    4, 512 Micro-op count and micro-ops.
+ud_count, ud_uop             out    4, 512 Micro-op count and micro-ops,
+                                           from the macro or a hold slot.
 ud_ready, ud_flush           in     1, 1
 pp0_*, pp1_*                 in/out        Probe lookups, as U1.
 fbo_*                        in            br_dec's D4 output.
-nocache_all                  out    1
+nocache_all                  out    1      From a flop.
 inv_valid, inv_line          in     1, 4   Probe and PA[9:6] of its line.
 inv_done, flush_all          in     1, 1
 prio_valid, prio_win         in     1, 43  Prioritization request.
@@ -1341,46 +1386,53 @@ none of which may be dropped for want of room. Random traffic with
 prioritization, privilege changes and ``enable`` low follows, then reset in
 mid-traffic and a lookup and a fill in the first cycles after reset.
 dv/sva/br_uoc_checker.sv holds the U3 handshake, the bound of three lines
-in U2 and U3, room in the hold registers for the line at the macro output,
-the macro port rule, the reset rules, and the victim rules: U2 never reads a
-way written after its U1 match, a written way was invalid since its choice,
-and the entry behind the head never takes the head's way.
+in U2 and U3, room in the hold slots for the line at the macro output, the
+hold ring and the source of the U3 line, the packed slots behind the count,
+the macro port rule, the reset rules, ``nocache_all`` one cycle after
+``inv_done`` or ``flush_all``, and the victim rules: U2 never reads a way
+written after its U1 match, a written way was invalid since its choice, and
+the entry behind the head never takes the head's way.
 
 ========================================== =================================
 Run                                        Result
 ========================================== =================================
-``make unit-uoc SEED=1``                   144,060 checks passed, 0 failed
-                                           (11,355 lookups, 4,083 hits,
-                                           1,954 fills of which 452 right
-                                           after another, 1 line that found
-                                           the fill buffer full in random
-                                           traffic, 12 lookups of a victim
-                                           chosen one cycle earlier)
-``make unit-uoc`` with seeds 3, 5, 7 and 9 0 failed
+``make unit-uoc SEED=1``                   144,667 checks passed, 0 failed
+                                           (11,251 lookups, 4,235 hits,
+                                           1,951 fills of which 414 right
+                                           after another, 12 lookups of a
+                                           victim chosen one cycle earlier)
+``make unit-uoc`` seeds 2, 3, 5, 7 and 9   0 failed
 ========================================== =================================
 
-``make synth SYNTH_TOP=br_uoc`` synthesizes the unit alone with the
-project's constraints at the slow corner.
+``make synth SYNTH_TOP=br_uoc SYNTH_SDC=flow/constraint.sdc`` synthesizes
+the unit alone at the slow corner, with every port timed against its share
+from the unit-boundary tables.
 
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack at 400 MHz    +40 ps (the fill builder's walk, from the
-                                beat register to ``open_end_reg``)
-Cells                           134,075
-Area                            24,398 um2
-Flip-flops                      22,327
+Worst setup slack at 400 MHz    -7.2 ps (``ul_vb`` from ``ul_pc``), and
+                                -30.5 ps with ``SYNTH_SEED=1`` (``pp0_vb``
+                                from ``pp0_pc``), one endpoint each
+Cells                           159,293
+Area                            27,087 um2
+Flip-flops                      22,344
 Data macros                     2 fakeram7_256x256 (131,072 bits)
-Storage                         153,399 bits
+Storage                         153,416 bits
 Added tag bits per line         12 of 12
 =============================== ==============================================
 
-The walk from the beat register to the open line's state (``open_end_reg``,
-``open_low_reg`` and ``open_priv_reg``) is the unit's tightest path, and its
-slack moves with the synthesis draw. It has +40 ps in the table above, +49 ps
-with ``SYNTH_SEED=1`` and over +200 ps with ``SYNTH_SEED=2``. In the second
-draw of the whole design (``make synth SYNTH_SEED=1``) 12 of its endpoints
-miss by up to 90 ps.
+The three port lookups take 960 to 1,030 ps of their 1,000 ps share,
+depending on the draw, and about 400 ps of that is the buffer tree that
+spreads each PC bit to 256 comparators. The U3 launch takes about 420 ps of
+its 500 and the capture of ``ud_ready`` about 330 ps of its 450. Comparing
+every line at once costs about 2,600 um2 over the set mux it replaced. The
+fill builder's walk from the beat register to the open line's state
+(``open_end_reg``, ``open_low_reg`` and ``open_priv_reg``) meets the clock
+in both draws. Its slack used to move by more than 100 ps with the draw,
+mostly in the fan-out of the lane start flops, and the size cuts are now
+registered with their lane's start so that the cut terms start from one flop
+each.
 
 The unit has not been through the router.
 

@@ -38,6 +38,7 @@ set crossing_rows {
 set lookup_rows {
   {br_sel br_uoc {ul_*} 450 1000 800}
   {br_pfe br_uoc {pp0_* pp1_*} 500 1000 750}
+  {br_uoc br_sel {ud_*o* ud_p* ud_r*} 500 1300 450}
   {br_icache br_itlb {dl_*} 650 1000 600}
   {br_pfe br_itlb {pl_*} 800 1000 450}
 }

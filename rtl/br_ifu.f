@@ -47,6 +47,7 @@ rtl/br_pfe_queue.v
 rtl/br_pfe.v
 rtl/br_crit.v
 rtl/br_uoc_match.v
+rtl/br_uoc_lookup.v
 rtl/br_uoc_victim.v
 rtl/br_uoc_fill_lanes.v
 rtl/br_uoc_gather.v

@@ -69,7 +69,6 @@ module br_uoc (
     output wire [1:0] cnt_fill_flushed
 );
 
-
   localparam SETS = `BR_UOC_SETS;
   localparam WAYS = `BR_UOC_WAYS;
   localparam LINES = SETS * WAYS;
@@ -121,16 +120,24 @@ module br_uoc (
     end
   endfunction
 
-  // Probes still waiting for their acknowledgement
+  // br_dec marks every window it holds one cycle after an acknowledgement
+  // or a flush, because the mark comes from a flop. Beats that leave D4 in
+  // that cycle are not marked yet, so the probe stays open for one more
+  // cycle and the builder drops what they touch.
+  reg        nocache_reg;
   reg  [1:0] probe_count_reg;
-  wire       probe_open = inv_valid || inv_done || (probe_count_reg != 2'd0);
+  wire       probe_open = inv_valid || inv_done || (probe_count_reg != 2'd0) || nocache_reg;
   always @(posedge clk) begin
-    if (rst) probe_count_reg <= 2'd0;
-    else
+    if (rst) begin
+      nocache_reg     <= 1'b0;
+      probe_count_reg <= 2'd0;
+    end else begin
+      nocache_reg <= inv_done || flush_all;
       probe_count_reg <= probe_count_reg + {1'b0, inv_valid} - {1'b0, inv_done && (probe_count_reg != 2'd0)};
+    end
   end
 
-  assign nocache_all = !rst && (inv_done || flush_all);
+  assign nocache_all = nocache_reg;
 
   // Lookups
   wire [  WAYS-1:0] ul_match;
@@ -149,35 +156,47 @@ module br_uoc (
   wire              fill_full;
   wire              fill_near;
   wire [  WAYS-1:0] next_match;
+  wire [   VBW-1:0] ul_line_vb;
+  wire [   VBW-1:0] pp0_line_vb;
+  wire [   VBW-1:0] pp1_line_vb;
 
-  br_uoc_match u_match_ul (
-      .valid_all(valid_reg),
-      .tag_all  (tag_reg),
-      .eoff_all (eoff_reg),
-      .priv_all (priv_reg),
-      .pc       (ul_pc[VW-1:1]),
-      .priv     (priv),
-      .match    (ul_match)
+  // Lines valid at the current privilege, shared by the three port lookups
+  wire [ LINES-1:0] live;
+  genvar lv;
+  generate
+    for (lv = 0; lv < LINES; lv = lv + 1) begin : g_live
+      assign live[lv] = valid_reg[lv] && (priv_reg[PRW*lv+:PRW] == priv);
+    end
+  endgenerate
+
+  br_uoc_lookup u_lookup_ul (
+      .live_all(live),
+      .tag_all (tag_reg),
+      .eoff_all(eoff_reg),
+      .vb_all  (vb_reg),
+      .pc      (ul_pc[VW-1:1]),
+      .match   (ul_match),
+      .vb      (ul_line_vb)
   );
 
-  br_uoc_match u_match_pp0 (
-      .valid_all(valid_reg),
-      .tag_all  (tag_reg),
-      .eoff_all (eoff_reg),
-      .priv_all (priv_reg),
-      .pc       (pp0_pc[VW-1:1]),
-      .priv     (priv),
-      .match    (pp0_match)
+  br_uoc_lookup u_lookup_pp0 (
+      .live_all(live),
+      .tag_all (tag_reg),
+      .eoff_all(eoff_reg),
+      .vb_all  (vb_reg),
+      .pc      (pp0_pc[VW-1:1]),
+      .match   (pp0_match),
+      .vb      (pp0_line_vb)
   );
 
-  br_uoc_match u_match_pp1 (
-      .valid_all(valid_reg),
-      .tag_all  (tag_reg),
-      .eoff_all (eoff_reg),
-      .priv_all (priv_reg),
-      .pc       (pp1_pc[VW-1:1]),
-      .priv     (priv),
-      .match    (pp1_match)
+  br_uoc_lookup u_lookup_pp1 (
+      .live_all(live),
+      .tag_all (tag_reg),
+      .eoff_all(eoff_reg),
+      .vb_all  (vb_reg),
+      .pc      (pp1_pc[VW-1:1]),
+      .match   (pp1_match),
+      .vb      (pp1_line_vb)
   );
 
   br_uoc_match u_match_fill (
@@ -206,20 +225,6 @@ module br_uoc (
   wire [SW-1:0] fh_set = fh_pc[9:5];
   wire [SW-1:0] fn_set = fn_pc[9:5];
 
-  // VB of the matching way
-  function [VBW-1:0] match_vb;
-    input [LINES*VBW-1:0] vb_all;
-    input [SW-1:0] set;
-    input [WAYS-1:0] match;
-    integer w;
-    begin
-      match_vb = {VBW{1'b0}};
-      for (w = 0; w < WAYS; w = w + 1) begin
-        if (match[w]) match_vb = match_vb | vb_all[VBW*(set*WAYS+w)+:VBW];
-      end
-    end
-  endfunction
-
   // A set cleared this cycle already misses, so no lookup matches a line
   // that is gone before U2 reads it. The enable bit does not gate lookups,
   // because lines planned before it was cleared must still be read.
@@ -227,15 +232,15 @@ module br_uoc (
   assign ul_hit = lookup_on && (|ul_match) && !flush_every && !probed(
       ul_set, probe_now, inv_line, inv_before
   );
-  assign ul_vb = match_vb(vb_reg, ul_set, ul_match);
+  assign ul_vb = ul_line_vb;
   assign pp0_hit = lookup_on && (|pp0_match) && !flush_every && !probed(
       pp0_set, probe_now, inv_line, inv_before
   );
-  assign pp0_vb = match_vb(vb_reg, pp0_set, pp0_match);
+  assign pp0_vb = pp0_line_vb;
   assign pp1_hit = lookup_on && (|pp1_match) && !flush_every && !probed(
       pp1_set, probe_now, inv_line, inv_before
   );
-  assign pp1_vb = match_vb(vb_reg, pp1_set, pp1_match);
+  assign pp1_vb = pp1_line_vb;
 
   // U1 to U3
   reg u2_valid_reg;
@@ -245,12 +250,21 @@ module br_uoc (
   reg out_valid_reg;
   reg [VW-1:0] out_pc_reg;
   reg [1:0] hold_count_reg;
-  // A copy of hold_count_reg != 0. It selects every bit of the U3 line, so
-  // it comes straight from a flop to keep the compare off the U3 path.
   reg hold_any_reg;
+
+  // Held lines sit in a ring of three slots with one-hot head and tail. The
+  // line at the macro output is written into the tail slot in every cycle
+  // it is there, taken or not, so ud_ready moves only the pointers and
+  // never reaches the hold flops.
+  reg [HOLDS-1:0] hold_head_reg;
+  reg [HOLDS-1:0] hold_tail_reg;
   reg [VW-1:0] hold_pc_reg[0:HOLDS-1];
   reg [CNTW-1:0] hold_count_uops_reg[0:HOLDS-1];
   reg [LINE_W-1:0] hold_uop_reg[0:HOLDS-1];
+
+  // Source of the U3 line, one-hot from flops: a hold slot, or the macro
+  // output in the top bit
+  reg [HOLDS:0] front_reg;
   wire [LINE_W-1:0] ram_rdata;
 
   // Lines in U2 and U3. With at most two of them when U1 takes a line, every
@@ -276,44 +290,94 @@ module br_uoc (
     end
   end
 
-  // Unused slots are written as zero and a cached micro-op always has
-  // INSN[1:0] = 2'b11, so bit 0 of each slot counts the line.
+  // A line fills its slots from 0, unused slots are zero, and a cached
+  // micro-op always has INSN[1:0] = 2'b11. Bit 0 of the slots is therefore a
+  // thermometer code, and the count is the position of its last one, which
+  // keeps an adder off the macro output.
+  wire [`BR_UOC_UOPS:0] slot_used;
+  genvar su;
+  generate
+    for (su = 0; su < `BR_UOC_UOPS; su = su + 1) begin : g_slot
+      assign slot_used[su] = ram_rdata[UW*su];
+    end
+  endgenerate
+  assign slot_used[`BR_UOC_UOPS] = 1'b0;
+
   reg [CNTW-1:0] out_count;
   integer o;
   always @(*) begin
     out_count = {CNTW{1'b0}};
-    for (o = 0; o < `BR_UOC_UOPS; o = o + 1)
-    out_count = out_count + {{(CNTW - 1) {1'b0}}, ram_rdata[UW*o]};
+    for (o = 0; o < `BR_UOC_UOPS; o = o + 1) begin
+      if (slot_used[o] && !slot_used[o+1]) out_count = out_count | (o[CNTW-1:0] + 1'b1);
+    end
   end
 
-  wire hold_any = hold_any_reg;
-  assign ud_valid = !rst && (hold_any || out_valid_reg);
-  assign ud_pc    = hold_any ? hold_pc_reg[0] : out_pc_reg;
-  assign ud_count = hold_any ? hold_count_uops_reg[0] : out_count;
-  assign ud_uop   = hold_any ? hold_uop_reg[0] : ram_rdata;
-  wire          ud_take = ud_valid && ud_ready;
+  // The U3 line, from the head slot or the macro output. The PC has its own
+  // select, binary coded so that synthesis keeps it apart from front_reg and
+  // its 516 loads.
+  localparam [1:0] SLOT_OUT = 2'd3;
+  reg [1:0] pc_slot_reg;
+  reg [VW-1:0] front_pc;
+  reg [CNTW-1:0] front_count;
+  reg [LINE_W-1:0] front_uop;
+  integer h;
+  always @(*) begin
+    front_pc    = {VW{pc_slot_reg == SLOT_OUT}} & out_pc_reg;
+    front_count = {CNTW{front_reg[HOLDS]}} & out_count;
+    front_uop   = {LINE_W{front_reg[HOLDS]}} & ram_rdata;
+    for (h = 0; h < HOLDS; h = h + 1) begin
+      front_pc    = front_pc | ({VW{pc_slot_reg == h[1:0]}} & hold_pc_reg[h]);
+      front_count = front_count | ({CNTW{front_reg[h]}} & hold_count_uops_reg[h]);
+      front_uop   = front_uop | ({LINE_W{front_reg[h]}} & hold_uop_reg[h]);
+    end
+  end
 
-  // The line at the macro output moves into a hold register unless it
-  // leaves now. It never stays there, so the macro port is free for a fill
-  // whenever U2 does not read.
-  wire          hold_pop = ud_take && hold_any;
-  wire          out_direct = ud_take && !hold_any;
-  wire    [1:0] hold_left = hold_count_reg - {1'b0, hold_pop};
-  wire          out_move = out_valid_reg && !out_direct;
-  wire    [1:0] hold_count_next = hold_left + {1'b0, out_move};
+  assign ud_valid = !rst && (hold_any_reg || out_valid_reg);
+  assign ud_pc    = front_pc;
+  assign ud_count = front_count;
+  assign ud_uop   = front_uop;
+  wire ud_take = ud_valid && ud_ready;
 
-  integer       h;
+  // The line at the macro output is held unless it leaves now. It never
+  // stays there, so the macro port is free for a fill whenever U2 does not
+  // read.
+  wire hold_pop = ud_take && hold_any_reg;
+  wire out_direct = ud_take && !hold_any_reg;
+  wire [1:0] hold_left = hold_count_reg - {1'b0, hold_pop};
+  wire out_move = out_valid_reg && !out_direct;
+  wire [1:0] hold_count_next = hold_left + {1'b0, out_move};
+  wire hold_stays = hold_count_reg[1] || (hold_count_reg[0] && !hold_pop);
+  wire hold_any_next = hold_stays || out_move;
+
+  wire [HOLDS-1:0] head_step = {hold_head_reg[HOLDS-2:0], hold_head_reg[HOLDS-1]};
+  wire [HOLDS-1:0] tail_step = {hold_tail_reg[HOLDS-2:0], hold_tail_reg[HOLDS-1]};
+  wire [HOLDS-1:0] head_next = hold_pop ? head_step : hold_head_reg;
+
+  reg [1:0] head_next_slot;
+  always @(*) begin
+    head_next_slot = 2'd0;
+    for (h = 0; h < HOLDS; h = h + 1) if (head_next[h]) head_next_slot = head_next_slot | h[1:0];
+  end
+
   always @(posedge clk) begin
     if (rst || ud_flush) begin
       u2_valid_reg   <= 1'b0;
       out_valid_reg  <= 1'b0;
       hold_count_reg <= 2'd0;
       hold_any_reg   <= 1'b0;
+      hold_head_reg  <= {{(HOLDS - 1) {1'b0}}, 1'b1};
+      hold_tail_reg  <= {{(HOLDS - 1) {1'b0}}, 1'b1};
+      front_reg      <= {1'b1, {HOLDS{1'b0}}};
+      pc_slot_reg    <= SLOT_OUT;
     end else begin
       u2_valid_reg   <= 1'b0;
       out_valid_reg  <= u2_valid_reg;
       hold_count_reg <= hold_count_next;
-      hold_any_reg   <= hold_count_next != 2'd0;
+      hold_any_reg   <= hold_any_next;
+      hold_head_reg  <= head_next;
+      if (out_move) hold_tail_reg <= tail_step;
+      front_reg   <= hold_any_next ? {1'b0, head_next} : {1'b1, {HOLDS{1'b0}}};
+      pc_slot_reg <= hold_any_next ? head_next_slot : SLOT_OUT;
     end
     if (!rst && hit_take) u2_valid_reg <= 1'b1;
     if (hit_take) begin
@@ -323,21 +387,13 @@ module br_uoc (
     end
     if (u2_valid_reg) out_pc_reg <= u2_pc_reg;
 
-    // Hold registers shift up on a take
-    if (hold_pop) begin
-      for (h = 0; h < HOLDS - 1; h = h + 1) begin
-        hold_pc_reg[h]         <= hold_pc_reg[h+1];
-        hold_count_uops_reg[h] <= hold_count_uops_reg[h+1];
-        hold_uop_reg[h]        <= hold_uop_reg[h+1];
-      end
-    end
-    if (out_move) begin
-      for (h = 0; h < HOLDS; h = h + 1) begin
-        if (hold_left == h[1:0]) begin
-          hold_pc_reg[h]         <= out_pc_reg;
-          hold_count_uops_reg[h] <= out_count;
-          hold_uop_reg[h]        <= ram_rdata;
-        end
+    // With three lines held the line at the macro output is only there if
+    // the head leaves now, so the tail slot is always free or being taken.
+    for (h = 0; h < HOLDS; h = h + 1) begin
+      if (out_valid_reg && hold_tail_reg[h]) begin
+        hold_pc_reg[h]         <= out_pc_reg;
+        hold_count_uops_reg[h] <= out_count;
+        hold_uop_reg[h]        <= ram_rdata;
       end
     end
   end

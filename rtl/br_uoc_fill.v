@@ -97,6 +97,8 @@ module br_uoc_fill (
   wire [SOURCES*LANES*6-1:0] in_hend_flat;
   wire [  SOURCES*LANES-1:0] in_hfar_flat;
   wire [  SOURCES*LANES-1:0] in_hend_far_flat;
+  wire [    LANES*LANES-1:0] in_far_before;
+  wire [    LANES*LANES-1:0] in_far_after;
   reg  [                8:0] open_low_reg;
   reg  [            LANES:0] open_source_reg;
   reg  [                3:0] open_count_reg;
@@ -150,7 +152,9 @@ module br_uoc_fill (
       .in_hoff      (in_hoff_flat),
       .in_hend      (in_hend_flat),
       .in_hfar      (in_hfar_flat),
-      .in_hend_far  (in_hend_far_flat)
+      .in_hend_far  (in_hend_far_flat),
+      .in_far_before(in_far_before),
+      .in_far_after (in_far_after)
   );
 
   wire [      1:0] in_head_reg    [0:LANES-1];
@@ -210,7 +214,7 @@ module br_uoc_fill (
       lane_pc[l]  = in_pc_reg[VW*l+:VW];
     end
     for (l = 0; l < LANES; l = l + 1) begin
-      first[l] = in_valid_reg[l] && in_first_reg[l];
+      first[l] = in_first_reg[l];
       two_part[l] = in_two_reg[l] && in_valid_reg[(l+1)%LANES];
       too_long[l] = first[l] && !lane_uop[l][`BR_UOP_LAST] && !two_part[l];
       held_off[l] = 6'd0;
@@ -269,15 +273,17 @@ module br_uoc_fill (
     end
 
     // Cuts by size for each source of the line, before and after a lane
+    // that starts an instruction. A line opened in this beat has them from
+    // the beat register.
     for (x = 0; x < LANES; x = x + 1) begin
       breaks[x] = in_entry_reg[x] || !contig[x] || too_long[x];
       for (y = 0; y <= LANES; y = y + 1) begin
         if (y == 0) begin
-          size_before[x][y] = held_far[x];
-          size_after[x][y]  = !in_fused_reg[x] && (in_head_reg[x] == HEAD_NONE) && held_end_far[x];
+          size_before[x][y] = first[x] && held_far[x];
+          size_after[x][y]  = first[x] && !in_fused_reg[x] && (in_head_reg[x] == HEAD_NONE) && held_end_far[x];
         end else begin
-          size_before[x][y] = src_off[y][x][5] || src_off[y][x][4];
-          size_after[x][y] = !in_fused_reg[x] && (in_head_reg[x] == HEAD_NONE) && (src_end[y][x][5] || src_end[y][x][4]);
+          size_before[x][y] = in_far_before[LANES*(y-1)+x];
+          size_after[x][y]  = in_far_after[LANES*(y-1)+x];
         end
       end
     end
@@ -346,8 +352,8 @@ module br_uoc_fill (
   always @(*) begin
     for (z = 0; z <= LANES; z = z + 1) begin
       for (t = 0; t < LANES; t = t + 1) begin
-        cuts[2*t] = first[t] && (breaks[t] || size_before[t][z]) && ((z == 0) || (t >= z));
-        cuts[2*t+1] = first[t] && (in_taken_reg[t] || size_after[t][z]) && ((z == 0) || (t >= z - 1));
+        cuts[2*t] = ((first[t] && breaks[t]) || size_before[t][z]) && ((z == 0) || (t >= z));
+        cuts[2*t+1] = ((first[t] && in_taken_reg[t]) || size_after[t][z]) && ((z == 0) || (t >= z - 1));
       end
       cut_of[z]   = cuts & ~(cuts - 1'b1);
       lanes_of[z] = (z == 0) ? {LANES{1'b1}} : ({LANES{1'b1}} << (z - 1));

@@ -54,7 +54,9 @@ module br_uoc_fill_lanes (
     output wire [(`BR_DEC_WIDTH+1)*`BR_DEC_WIDTH*6-1:0] in_hoff,
     output wire [(`BR_DEC_WIDTH+1)*`BR_DEC_WIDTH*6-1:0] in_hend,
     output wire [  (`BR_DEC_WIDTH+1)*`BR_DEC_WIDTH-1:0] in_hfar,
-    output wire [  (`BR_DEC_WIDTH+1)*`BR_DEC_WIDTH-1:0] in_hend_far
+    output wire [  (`BR_DEC_WIDTH+1)*`BR_DEC_WIDTH-1:0] in_hend_far,
+    output wire [      `BR_DEC_WIDTH*`BR_DEC_WIDTH-1:0] in_far_before,
+    output wire [      `BR_DEC_WIDTH*`BR_DEC_WIDTH-1:0] in_far_after
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -300,30 +302,52 @@ module br_uoc_fill_lanes (
   reg     [   LANES-1:0] in_fused_reg;
   reg     [   LANES-1:0] in_taken_reg;
   reg     [   LANES-1:0] in_ok_reg;
-  reg     [         1:0] in_head_reg    [0:LANES-1];
+  reg     [         1:0] in_head_reg      [0:LANES-1];
   reg     [   LANES-1:0] in_cont1_reg;
   reg     [   LANES-1:0] in_cont2_reg;
   reg     [   LANES-1:0] in_split1_reg;
   reg     [   LANES-1:0] in_split2_reg;
-  reg     [         5:0] in_off_reg     [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] in_end_reg     [0:LANES-1] [0:LANES-1];
-  reg     [         5:0] in_hoff_reg    [  0:LANES] [0:LANES-1];
-  reg     [         5:0] in_hend_reg    [  0:LANES] [0:LANES-1];
-  reg     [   LANES-1:0] in_hfar_reg    [  0:LANES];
-  reg     [   LANES-1:0] in_hend_far_reg[  0:LANES];
+  reg     [         5:0] in_off_reg       [0:LANES-1] [0:LANES-1];
+  reg     [   LANES-1:0] in_far_before_reg[0:LANES-1];
+  reg     [   LANES-1:0] in_far_after_reg [0:LANES-1];
+  reg     [         5:0] in_end_reg       [0:LANES-1] [0:LANES-1];
+  reg     [         5:0] in_hoff_reg      [  0:LANES] [0:LANES-1];
+  reg     [         5:0] in_hend_reg      [  0:LANES] [0:LANES-1];
+  reg     [   LANES-1:0] in_hfar_reg      [  0:LANES];
+  reg     [   LANES-1:0] in_hend_far_reg  [  0:LANES];
 
-  // A beat that leaves D4 while a probe is open, or in a flush cycle, may
-  // hold bytes read before the probe that br_dec has not marked yet, so
-  // every line it touches is dropped.
+  // A beat that leaves D4 while a probe is open, in a flush cycle or in the
+  // cycle after either may hold bytes read before them that br_dec has not
+  // marked yet, so every line it touches is dropped. br_uoc keeps
+  // probe_open high for that last cycle.
   integer                r;
   always @(posedge clk) begin
-    if (rst || flush_all || !enable) in_valid_reg <= {LANES{1'b0}};
-    else in_valid_reg <= fbo_valid;
+    // Lane starts and the size cuts of a line opened at each lane are
+    // registered with the valid bits applied, so most of the walk's cut
+    // terms start from a single flop.
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (rst || flush_all || !enable) begin
+        in_far_before_reg[j] <= {LANES{1'b0}};
+        in_far_after_reg[j]  <= {LANES{1'b0}};
+      end else begin
+        for (r = 0; r < LANES; r = r + 1) begin
+          in_far_before_reg[j][r] <= fbo_valid[r] && cap_first[r] && (cap_off[j][r][5] || cap_off[j][r][4]);
+          in_far_after_reg[j][r] <= fbo_valid[r] && cap_first[r] && !cap_fused[r] &&
+              (cap_head[r] == HEAD_NONE) && (cap_end[j][r][5] || cap_end[j][r][4]);
+        end
+      end
+    end
+    if (rst || flush_all || !enable) begin
+      in_valid_reg <= {LANES{1'b0}};
+      in_first_reg <= {LANES{1'b0}};
+    end else begin
+      in_valid_reg <= fbo_valid;
+      in_first_reg <= fbo_valid & cap_first;
+    end
     in_uop_reg    <= fbo_uop;
     in_pc_reg     <= fbo_pc;
     in_entry_reg  <= fbo_entry;
     in_poison_reg <= probe_open || flush_all;
-    in_first_reg  <= cap_first;
     in_two_reg    <= cap_two;
     in_fused_reg  <= cap_fused;
     in_taken_reg  <= cap_taken;
@@ -355,7 +379,7 @@ module br_uoc_fill_lanes (
   always @(*) begin
     beat_brvc = last_brvc_reg;
     for (lane = 0; lane < LANES; lane = lane + 1)
-    if (in_valid_reg[lane] && in_first_reg[lane]) beat_brvc = in_uop_reg[UW*lane+`BR_UOP_BRVC];
+    if (in_first_reg[lane]) beat_brvc = in_uop_reg[UW*lane+`BR_UOP_BRVC];
   end
 
   always @(posedge clk) last_brvc_reg <= beat_brvc;
@@ -405,6 +429,8 @@ module br_uoc_fill_lanes (
       assign in_head[2*b+:2] = in_head_reg[b];
       for (a = 0; a < LANES; a = a + 1) begin : g_from_lane
         assign in_off[6*(LANES*a+b)+:6] = in_off_reg[a][b];
+        assign in_far_before[LANES*a+b] = in_far_before_reg[a][b];
+        assign in_far_after[LANES*a+b]  = in_far_after_reg[a][b];
         assign in_end[6*(LANES*a+b)+:6] = in_end_reg[a][b];
       end
       for (a = 0; a <= LANES; a = a + 1) begin : g_from_source

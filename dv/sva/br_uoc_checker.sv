@@ -38,6 +38,13 @@ module br_uoc_checker (
     input logic                                 out_valid_reg,
     input logic [                          1:0] hold_count_reg,
     input logic                                 hold_any_reg,
+    input logic [                 `BR_VA_W-1:0] out_pc_reg,
+    input logic [                 `BR_VA_W-1:0] hold_pc_head,
+    input logic [                          2:0] hold_head_reg,
+    input logic [                          2:0] hold_tail_reg,
+    input logic [                          3:0] front_reg,
+    input logic [                          1:0] pc_slot_reg,
+    input logic [               `BR_UOC_UOPS:0] slot_used,
     input logic [             `BR_UOC_SETS-1:0] flush_sets,
     input logic                                 inv_valid,
     input logic                                 inv_done,
@@ -47,7 +54,17 @@ module br_uoc_checker (
 
   // Reset
   a_reset_quiet :
-  assert property (@(posedge clk) rst |-> !ul_ready && !ud_valid && !prio_ready && !nocache_all)
+  assert property (@(posedge clk) rst |-> !ul_ready && !ud_valid && !prio_ready)
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_reset_nocache :
+  assert property (@(posedge clk) $past(rst) |-> !nocache_all)
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_nocache_late :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) |-> nocache_all == $past(
+      inv_done || flush_every
+  ))
   else br_sva_pkg::fail($sformatf("%m"));
 
   // U1 to U3
@@ -74,6 +91,25 @@ module br_uoc_checker (
   a_out_has_room :
   assert property (@(posedge clk) disable iff (rst)
       out_valid_reg && !(ud_valid && ud_ready) |-> hold_count_reg != 2'd3)
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_slots_packed :
+  assert property (@(posedge clk) disable iff (rst) out_valid_reg |-> ((slot_used + 1'b1) & slot_used) == 0)
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_ud_pc :
+  assert property (@(posedge clk) disable iff (rst) ud_valid |-> ud_pc == (hold_any_reg ? hold_pc_head : out_pc_reg))
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_front_source :
+  assert property (@(posedge clk) disable iff (rst) front_reg == (hold_any_reg ? {1'b0, hold_head_reg} : 4'b1000))
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_pc_slot :
+  assert property (@(posedge clk) disable iff (rst) front_reg[pc_slot_reg])
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_hold_ring :
+  assert property (@(posedge clk) disable iff (rst) $onehot(
+      hold_head_reg
+  ) && (hold_tail_reg ==
+        ((hold_count_reg == 2'd1) ? {hold_head_reg[1:0], hold_head_reg[2]} :
+         (hold_count_reg == 2'd2) ? {hold_head_reg[0], hold_head_reg[2:1]} : hold_head_reg)))
   else br_sva_pkg::fail($sformatf("%m"));
   a_hold_any :
   assert property (@(posedge clk) disable iff (rst) hold_any_reg == (hold_count_reg != 2'd0))
@@ -133,4 +169,8 @@ module br_uoc_checker (
 
 endmodule
 
-bind br_uoc br_uoc_checker u_br_uoc_checker (.*);
+bind br_uoc br_uoc_checker u_br_uoc_checker (
+    .*,
+    .hold_pc_head(hold_pc_reg[0] & {`BR_VA_W{hold_head_reg[0]}} | hold_pc_reg[1] & {`BR_VA_W{hold_head_reg[1]}} |
+        hold_pc_reg[2] & {`BR_VA_W{hold_head_reg[2]}})
+);

@@ -407,6 +407,7 @@ module tb_uoc;
   int m_prio_costs[WAYS];
   fill_t gathered[$];
   bit m_lookup_event;
+  bit m_nocache;
   bit m_hit_event;
 
   always @(posedge clk) begin
@@ -468,6 +469,7 @@ module tb_uoc;
       m_aq_valid = 0;
       m_lookup_event = 0;
       m_hit_event = 0;
+      m_nocache = 0;
     end else begin
       // Tag state left by the last edge
       for (int s = 0; s < SETS; s++) begin
@@ -515,7 +517,8 @@ module tb_uoc;
       check(cnt_hits == m_hit_event, "hit counter");
       m_lookup_event = ul_valid && ul_ready;
       m_hit_event = hit_take;
-      check(nocache_all == (inv_done || flush_all), "nocache_all");
+      // br_dec is told from a flop, a cycle after the acknowledgement or flush
+      check(nocache_all == m_nocache, "nocache_all");
 
       // U3 in order, each line from two cycles after its hit
       arrived = 0;
@@ -774,8 +777,9 @@ module tb_uoc;
         pending_beat.cacheable[l] = fbo_cacheable[l];
         if (pending_beat.valid[l]) pending_any = 1;
       end
-      pending_beat.poison = inv_valid || inv_done || (m_probe_count != 0) || flush_all;
+      pending_beat.poison = inv_valid || inv_done || (m_probe_count != 0) || flush_all || m_nocache;
       m_probe_count = m_probe_count + int'(inv_valid) - int'(inv_done && m_probe_count != 0);
+      m_nocache = inv_done || flush_all;
     end
   end
 
