@@ -1411,23 +1411,29 @@ from the unit-boundary tables.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack at 400 MHz    -7.2 ps (``ul_vb`` from ``ul_pc``), and
-                                -30.5 ps with ``SYNTH_SEED=1`` (``pp0_vb``
-                                from ``pp0_pc``), one endpoint each
-Cells                           159,293
-Area                            27,087 um2
+Worst setup slack at 400 MHz    +18.6 ps (``ul_vb``), and -12.7 ps with
+                                ``SYNTH_SEED=1`` (``ul_vb`` and
+                                ``cnt_hits``, two endpoints)
+Cells                           160,223
+Area                            27,070 um2
 Flip-flops                      22,344
 Data macros                     2 fakeram7_256x256 (131,072 bits)
 Storage                         153,416 bits
 Added tag bits per line         12 of 12
 =============================== ==============================================
 
-The three port lookups take 960 to 1,030 ps of their 1,000 ps share,
+The three port lookups take 950 to 1,013 ps of their 1,000 ps share,
 depending on the draw, and about 400 ps of that is the buffer tree that
-spreads each PC bit to 256 comparators. The U3 launch takes about 420 ps of
-its 500 and the capture of ``ud_ready`` about 330 ps of its 450. Comparing
-every line at once costs about 2,600 um2 over the set mux it replaced. The
-fill builder's walk from the beat register to the open line's state
+spreads each PC bit to 256 comparators. The VB of each way of the set is
+selected beside the compares, so only an eight-way select follows the match.
+``cnt_hits`` can miss because synthesis merges its flop with
+``u2_valid_reg`` and ``hq_valid_reg``, which hold the same value, and the
+merged flop also drives the fill write enable. The U3 launch takes about 420
+ps of its 500 and the capture of ``ud_ready`` about 330 ps of its 450.
+Comparing every line at once costs about 2,600 um2 over the set mux it
+replaced.
+
+The fill builder's walk from the beat register to the open line's state
 (``open_end_reg``, ``open_low_reg`` and ``open_priv_reg``) meets the clock
 in both draws. Its slack used to move by more than 100 ps with the draw,
 mostly in the fan-out of the lane start flops, and the size cuts are now

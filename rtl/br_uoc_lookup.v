@@ -24,6 +24,7 @@ module br_uoc_lookup (
 
   reg     [        LINES-1:0] line_match;
   reg     [         SETS-1:0] set_hot;
+  reg     [          VBW-1:0] set_vb        [0:WAYS-1];
   integer                     l;
   integer                     s;
   integer                     w;
@@ -33,14 +34,18 @@ module br_uoc_lookup (
     end
     for (s = 0; s < SETS; s = s + 1) set_hot[s] = set == s[`BR_UOC_SET_W-1:0];
 
+    // VB of each way of the set is read beside the compares, so only the
+    // way select follows the match
     match = {WAYS{1'b0}};
-    vb    = {VBW{1'b0}};
-    for (s = 0; s < SETS; s = s + 1) begin
-      for (w = 0; w < WAYS; w = w + 1) begin
-        match[w] = match[w] | (set_hot[s] && line_match[s*WAYS+w]);
-        vb = vb | ({VBW{set_hot[s] && line_match[s*WAYS+w]}} & vb_all[VBW*(s*WAYS+w)+:VBW]);
+    for (w = 0; w < WAYS; w = w + 1) begin
+      set_vb[w] = {VBW{1'b0}};
+      for (s = 0; s < SETS; s = s + 1) begin
+        match[w]  = match[w] | (set_hot[s] && line_match[s*WAYS+w]);
+        set_vb[w] = set_vb[w] | ({VBW{set_hot[s]}} & vb_all[VBW*(s*WAYS+w)+:VBW]);
       end
     end
+    vb = {VBW{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) vb = vb | ({VBW{match[w]}} & set_vb[w]);
   end
 
 endmodule
