@@ -317,20 +317,23 @@ module br_uoc (
   // its 516 loads.
   localparam [1:0] SLOT_OUT = 2'd3;
   reg [1:0] pc_slot_reg;
+  reg [VW-1:0] front_pc;
   reg [CNTW-1:0] front_count;
   reg [LINE_W-1:0] front_uop;
   integer h;
   always @(*) begin
+    front_pc    = {VW{pc_slot_reg == SLOT_OUT}} & out_pc_reg;
     front_count = {CNTW{front_reg[HOLDS]}} & out_count;
     front_uop   = {LINE_W{front_reg[HOLDS]}} & ram_rdata;
     for (h = 0; h < HOLDS; h = h + 1) begin
+      front_pc    = front_pc | ({VW{pc_slot_reg == h[1:0]}} & hold_pc_reg[h]);
       front_count = front_count | ({CNTW{front_reg[h]}} & hold_count_uops_reg[h]);
       front_uop   = front_uop | ({LINE_W{front_reg[h]}} & hold_uop_reg[h]);
     end
   end
 
   assign ud_valid = !rst && (hold_any_reg || out_valid_reg);
-  assign ud_pc    = (pc_slot_reg == SLOT_OUT) ? out_pc_reg : hold_pc_reg[pc_slot_reg];
+  assign ud_pc    = front_pc;
   assign ud_count = front_count;
   assign ud_uop   = front_uop;
   wire ud_take = ud_valid && ud_ready;
