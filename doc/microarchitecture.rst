@@ -107,8 +107,18 @@ when two rows claim one port, or when a row is malformed or over budget.
 Producer   Consumer   Ports                  Producer Consumer
                                              share    share
 ========== ========== ====================== ======== ========
-br_npc     br_ftq     enq_*                     1,100    1,150
-br_sel     br_icache  dm_req_*                  1,350      900
+br_npc     br_ftq     enq_*                     1,650      600
+br_npc     br_sel     p0_guess_*                1,700      300
+br_ftq     br_npc     sq_*                      1,250    1,000
+br_ftq     br_tage    sq_*                      1,250    1,000
+br_ftq     br_ind     sq_*                      1,250    1,000
+br_ftq     br_sel     sq_*                      1,250    1,000
+br_ftq     br_pfe     sq_*                      1,250    1,000
+br_ftq     br_crit    sq_*                      1,250    1,000
+br_pfe     br_ftq     pr_*                      1,100    1,150
+br_pfe     br_sel     pr_*                      1,100    1,150
+br_sel     br_dec     fb_*                      1,200    1,050
+br_sel     br_icache  dm_req_*                  1,250    1,000
 br_regs    br_itlb    pmp_update                  900    1,350
 ========== ========== ====================== ======== ========
 

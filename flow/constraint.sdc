@@ -31,8 +31,18 @@ set block_ports {
 # doc/microarchitecture.rst ("Unit boundaries"). Edit the table there and run
 # the script again.
 set crossing_rows {
-  {br_npc br_ftq {enq_*} 1100 1150}
-  {br_sel br_icache {dm_req_*} 1350 900}
+  {br_npc br_ftq {enq_*} 1650 600}
+  {br_npc br_sel {p0_guess_*} 1700 300}
+  {br_ftq br_npc {sq_*} 1250 1000}
+  {br_ftq br_tage {sq_*} 1250 1000}
+  {br_ftq br_ind {sq_*} 1250 1000}
+  {br_ftq br_sel {sq_*} 1250 1000}
+  {br_ftq br_pfe {sq_*} 1250 1000}
+  {br_ftq br_crit {sq_*} 1250 1000}
+  {br_pfe br_ftq {pr_*} 1100 1150}
+  {br_pfe br_sel {pr_*} 1100 1150}
+  {br_sel br_dec {fb_*} 1200 1050}
+  {br_sel br_icache {dm_req_*} 1250 1000}
   {br_regs br_itlb {pmp_update} 900 1350}
 }
 set lookup_rows {
@@ -86,7 +96,9 @@ proc check_unit {row name} {
 
 # Gives each port of this unit that matches patterns in direction its
 # maximum delay. A row that matches nothing is out of date with the RTL, and
-# a port that two rows claim has no single budget.
+# a port that two rows claim with different delays has no single budget. An
+# output that feeds several units (the squash bus) is claimed once a consumer
+# with the same delay.
 proc claim {row patterns direction delay} {
   set found 0
   foreach name $::port_names {
@@ -95,7 +107,7 @@ proc claim {row patterns direction delay} {
     }
     foreach pattern $patterns {
       if {[string match $pattern $name]} {
-        if {[info exists ::port_delay($name)]} {
+        if {[info exists ::port_delay($name)] && $::port_delay($name) != $delay} {
           error "constraint.sdc: $::unit port $name is claimed by {$::port_row($name)} and {$row}"
         }
         set ::port_delay($name) $delay
