@@ -67,7 +67,11 @@ instruction's next PC. Otherwise the previous instruction was mispredicted,
 and from there on everything is discarded until the back end redirects. Every
 committed-path micro-op must equal its exp.txt entry on bits 59:0 and on the
 PC. Micro-ops of one instruction must share an FTQ index, and the index of the
-next instruction must be the same or the next one (modulo 24).
+next instruction must be the same or the next one (modulo 24). Every halfword
+of an instruction past its first may hold a whole block that then carries no
+micro-op, so after a 32-bit instruction the index may also move by two, and
+after a fused pair by up to one plus its halfwords past the first. The
+testbench prints how often the index moved past such blocks.
 
 The redirect names the resolving instruction's FTQ index and offset
 (``pc[5:1]``), has ``keep`` set and the trace's next PC as target. Its cause
@@ -87,7 +91,8 @@ fence.i, sfence.vma, satp write             REPLAY     15
 =========================================== ========== ======
 
 The delay counts from the cycle in which the instruction's last micro-op
-arrived. If the wrong micro-op arrives later than that, the redirect goes out
+arrived. ``replay_delay`` draws the REPLAY delay of fences and satp writes
+from a range instead. If the wrong micro-op arrives later than that, the redirect goes out
 in the next cycle. When a taken branch or jump has arrived and nothing follows
 it within the delay, the back end redirects anyway, because a front end that
 stalls on its own prediction would otherwise wait forever. The correct
@@ -204,6 +209,12 @@ are returned a few cycles after reset ends, the first beat sometimes in the
 first cycle after it, and ``m_axi_arready`` stays low until they are all
 returned, so that no old reply can meet a new read on the same ID.
 
+With ``reset_on_flush`` the ``reset_at`` reset waits instead for a flush that
+is valid and not taken in that cycle. The back end keeps ``s_flush_valid`` and
+its payload through the reset, so the front end takes the flush as raised in
+the first cycle after it, and it sends no redirect then. The run fails if no
+reset met a pending flush.
+
 For a random initial state the simulator is asked to start br_ifu's
 variables at random values. We pass it the same number as ``+seed``, so the
 seed in a report names both the stimulus and the initial state. The testbench
@@ -307,6 +318,13 @@ redirect_range      start end            none    count back-end redirects of
 range_max           cause limit          none    fail if redirects of that cause
                     (repeatable)                 in the range exceed the limit
 uoc_toggle          min max share count  none    toggle CTRL bit 0 under traffic
+covered_min         count                none    fail with fewer fused pairs whose
+                                                 next instruction lies two or more
+                                                 blocks further on
+replay_delay        min max              15 15   cycles from a fence or satp write
+                                                 to its REPLAY redirect (min >= 1)
+reset_on_flush      0 or 1               0       the ``reset_at`` reset waits for a
+                                                 pending flush and holds it
 =================== ==================== ======= ================================
 
 A line listed by ``rresp_error`` must not be fetched on the committed path
@@ -406,6 +424,12 @@ failed``, and counts it. The testbench reads the count every cycle, so the
 run ends one cycle after the failure with the summary above and the name of
 the first failed assertion. Verilator already stops at the failed assertion
 itself, because it ends the run at the first error.
+
+A unit testbench needs nothing of its own for this. ``br_sva_pkg::fail``
+ends the run with ``$fatal`` at the failed assertion unless the testbench
+clears ``br_sva_pkg::stop_at_failure``, which only tb_top does, at time zero.
+A unit run therefore stops at its first failed assertion with the
+assertion's name, and a new unit testbench gets the same behaviour.
 
 ``make coverage`` runs every program once in Verilator (seed 1). A run that
 fails is named in the output, and its coverage data is left out of the

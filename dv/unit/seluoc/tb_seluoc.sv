@@ -463,8 +463,11 @@ module tb_seluoc;
   int lanes_seen;
   int late_misses;
   int corrections;
+  int stale_in_squash;
+  int min_stale_in_squash = 0;
   bit pd_due;
   logic [PTR_W-1:0] pd_due_ptr;
+  int pd_due_rel;
   int pd_due_cycle;
   int squashes;
   int failed;
@@ -772,8 +775,9 @@ module tb_seluoc;
           last_pc = pc;
           last_valid = 1'b1;
           // The last micro-op of an instruction that reaches a stale end
-          // must be followed by a correction for it
-          if (b_stale[p[IDX_W-1:0]] && u[`BR_UOP_LAST] && !sq_valid && index_of.exists(pc)) begin
+          // must be followed by a correction for it, also when a younger
+          // squash comes in the same cycle, which we count
+          if (b_stale[p[IDX_W-1:0]] && u[`BR_UOP_LAST] && index_of.exists(pc)) begin
             int k = index_of[pc];
             int last = (prog[k].pair == 1) ? k + 1 : k;
             if (pc < b_end[p[IDX_W-1:0]] && span_end(
@@ -781,9 +785,11 @@ module tb_seluoc;
                 ) >= b_end[p[IDX_W-1:0]] && !(prog[last].jump && span_end(
                     k
                 ) == b_end[p[IDX_W-1:0]])) begin
+              if (sq_valid) stale_in_squash++;
               pd_due = 1'b1;
               pd_due_ptr = p;
-              pd_due_cycle = cycle + 4;
+              pd_due_rel = rel_of(prog[last].pc, b_start[p[IDX_W-1:0]]);
+              pd_due_cycle = cycle + (sq_valid ? 5 : 4);
             end
           end
         end
@@ -820,7 +826,10 @@ module tb_seluoc;
     longint base;
     longint e;
     int k;
-    if (pd_due && sq_valid && !(sq_src == `BR_SQSRC_PREDECODE && pd_valid && pd_ptr == pd_due_ptr))
+    // Only a squash at or before the stale end answers it
+    if (pd_due && sq_valid && !(sq_src == `BR_SQSRC_PREDECODE && pd_valid && pd_ptr == pd_due_ptr) &&
+        (sq_backend || pos(sq_ptr) < pos(pd_due_ptr) ||
+         (sq_ptr == pd_due_ptr && int'(sq_rel) <= pd_due_rel)))
       pd_due = 1'b0;
     if (pd_due && cycle > pd_due_cycle) begin
       fail($sformatf("no predecode correction for the stale end of block %h", pd_due_ptr));
@@ -980,7 +989,8 @@ module tb_seluoc;
     end
 
     // Commit the oldest block once the DUT has left it and its micro-ops
-    // are delivered. A skipped micro-op shows as a lane mismatch instead.
+    // are delivered. A skipped micro-op shows as a lane mismatch instead. A
+    // correction held back for a cycle behind a squash still holds the block.
     begin
       bit pending = 1'b0;
       logic [PTR_W-1:0] head = dut.u_cut.sh_ptr_reg[PTR_W-1:0];
@@ -990,7 +1000,7 @@ module tb_seluoc;
           dut.u1_ptr_reg
       ) > 0 && !dut.stop_pending_reg && (dut.u_cut.sh_valid_reg == '0 || pos(
           head
-      ) > 0) && !(pd_valid && pos(
+      ) > 0) && !(dut.pd_pending_reg && pos(
           pd_ptr
       ) == 0);
       foreach (expected[n]) if (expected[n].ptr == commit) pending = 1'b1;
@@ -1055,6 +1065,7 @@ module tb_seluoc;
     void'($value$plusargs("taken_pct=%d", taken_pct));
     void'($value$plusargs("mid_reset=%d", mid_reset));
     void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("min_stale_in_squash=%d", min_stale_in_squash));
     if (latency_mode) begin
       line_pct   = 100;
       stale_pct  = 0;
@@ -1145,6 +1156,9 @@ module tb_seluoc;
         "  %0d predecode corrections from U3 and %0d from the decoder, %0d resets in traffic, %0d lookups with %0d hits",
         corrections, decoder_corrections, resets, lookups, hits);
     $display("  %0d blocks probed in their enqueue cycle", same_cycle_probes);
+    $display("  %0d stale ends handed over in a squash cycle that kept them", stale_in_squash);
+    if (stale_in_squash < min_stale_in_squash)
+      fail($sformatf("only %0d stale ends handed over in a squash cycle", stale_in_squash));
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
              latency_max, latency_count);
     if (min_uops < 0) min_uops = cycles / 4;
