@@ -1492,46 +1492,50 @@ arithmetic starts from (start offset and window bits, size, stream, end,
 break, last, dead and cut marks, FTQ index) are read through one-hot copies
 of the three read positions, kept in flops beside the read pointer, so those
 paths do not wait for a decoded pointer. The wide fields (window address,
-data, faults) still use the binary pointer. D1 is three modules. br_dec_view
-lays the halfwords of those entries out along the instruction chain from the
-decode position and gives the first six instructions on it, br_dec_group puts
-a held instruction in front of them, finds the group and the entries it
-finishes, and br_dec_align keeps the decode position and the stage state,
-applies the late fields of a bypass entry and loads the D2 register. The
-group size is kept one-hot, so it only steers the selects of the pop count
-and the next position, which are compared for every lane in parallel. The
-next position is kept as its low bits and a small code that names its window,
-and the window address is picked last. A bypass entry (pushed in the cycle
-its response arrives) is decoded in that cycle only when it starts a stream,
-from its start and windows alone. One that continues a stream waits a cycle
-in the buffer like any other entry, and so does a bypass entry behind a
-stored head, so the pushed fields only reach D1's position arithmetic through
-the head's start. The pushed stream bit only gates the head. The decode
-position is chosen by the stored head's stream bit, because a pushed head is
-only taken when it starts a stream. D1 takes a bypass entry to hold two
-windows and to have no end. Its size is registered from the push, and its end
-and break come one cycle later with the verdict (below), as the BTB found
-them in P1. Both are applied one stage later, when lanes past the end, lanes
-that reach into a window the read did not fetch (a one-window read at a page
-end) or lanes of a dead read leave D2 and D1 rewinds to the first removed
-lane. For example, a 4-byte instruction at halfword 15 of a one-window read
-is removed in D2 and decoded again from the stored entry, where it waits for
-the next read. D1 cuts a group in front of a possible fused-pair head whose
-successor it cannot see yet. At a predecode correction the instruction at the
-false end is held back when its upper half was never fetched or when it may
-head a fused pair, and is delivered with the corrected stream. It is copied
-from its D2 lane in the cycle after the correction is raised, while D1 waits
-for the squash, so the select of the correcting lane stays off the holding
-registers. A squash that names the first instruction of a fused pair with
-keep set would drop the second one inside the decoder, so a front-end squash
-on a fused pair names the second instruction. D2 checks that each pair of
-neighbours lies in one window, the second right after the first, and also
-compares their destination and source registers, so D3 pairs them from these
-flags and the decoded kinds without a register compare. D3 then places each
-instruction's micro-ops with a one-hot slot vector, which moves by zero, one
-or two places per lane and saturates past the sixth lane, instead of a
-running sum. An output lane takes the instruction whose first slot it is, or
-the second part of a cracked one that starts one lane lower.
+data, faults) still use the binary pointer. The fetch buffer also works out,
+for every entry as a possible head, the decode index from D1's position and
+stream state, the entry's end, the ends of the two entries behind it and the
+halfwords from the index to each end, so the one-hot select hands D1 finished
+sums. D1 is three modules. br_dec_view lays the halfwords of those entries
+out along the instruction chain from the decode position and gives the first
+six instructions on it, br_dec_group puts a held instruction in front of
+them, finds the group and the entries it finishes, and br_dec_align keeps the
+decode position and the stage state, applies the late fields of a bypass
+entry and loads the D2 register. The group size is kept one-hot, so it only
+steers the selects of the pop count and the next position, which are compared
+for every lane in parallel. The next position is kept as its low bits and a
+small code that names its window, and the window address is picked last. A
+bypass entry (pushed in the cycle its response arrives) is decoded in that
+cycle only when it starts a stream, from its start and windows alone. One
+that continues a stream waits a cycle in the buffer like any other entry, and
+so does a bypass entry behind a stored head, so the pushed fields only reach
+D1's position arithmetic through the head's start. The pushed stream bit only
+gates the head. The decode position is chosen by the stored head's stream
+bit, because a pushed head is only taken when it starts a stream. D1 takes a
+bypass entry to hold two windows and to have no end. Its size is registered
+from the push, and its end and break come one cycle later with the verdict
+(below), as the BTB found them in P1. Both are applied one stage later, when
+lanes past the end, lanes that reach into a window the read did not fetch (a
+one-window read at a page end) or lanes of a dead read leave D2 and D1
+rewinds to the first removed lane. For example, a 4-byte instruction at
+halfword 15 of a one-window read is removed in D2 and decoded again from the
+stored entry, where it waits for the next read. D1 cuts a group in front of a
+possible fused-pair head whose successor it cannot see yet. At a predecode
+correction the instruction at the false end is held back when its upper half
+was never fetched or when it may head a fused pair, and is delivered with the
+corrected stream. It is copied from its D2 lane in the cycle after the
+correction is raised, while D1 waits for the squash, so the select of the
+correcting lane stays off the holding registers. A squash that names the
+first instruction of a fused pair with keep set would drop the second one
+inside the decoder, so a front-end squash on a fused pair names the second
+instruction. D2 checks that each pair of neighbours lies in one window, the
+second right after the first, and also compares their destination and source
+registers, so D3 pairs them from these flags and the decoded kinds without a
+register compare. D3 then places each instruction's micro-ops with a one-hot
+slot vector, which moves by zero, one or two places per lane and saturates
+past the sixth lane, instead of a running sum. An output lane takes the
+instruction whose first slot it is, or the second part of a cracked one that
+starts one lane lower.
 
 The bypass descriptor is pushed in P1 with the fields known at the end of
 P0, every one of them from a flop in br_sel. Its end and break are the

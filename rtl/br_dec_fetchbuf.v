@@ -65,6 +65,11 @@ module br_dec_fetchbuf #(
     // Entries taken by D1
     input wire [1:0] pop_count,
 
+    // D1 position, for the head's index arithmetic
+    input wire [6:1] pos_lo,
+    input wire       start_ok,
+    input wire       resume,
+
     output wire [CNT_W-1:0] count,
 
     // Entry i is the one being pushed
@@ -74,13 +79,14 @@ module br_dec_fetchbuf #(
 
     // Stored fields of entry i, without the entry being pushed
     output wire                 h0_q_first,
-    output wire [          1:0] h0_q_win_lo,
     output wire                 h0_q_two,
     output wire                 h0_q_stream,
-    output wire [          4:1] h0_q_offset,
     output wire [          1:0] h0_q_roff,
-    output wire [`BR_REL_W-1:0] h0_q_end_rel,
     output wire                 h0_q_last,
+    output wire                 h0_q_use_start,
+    output wire [          6:0] h0_q_idx,
+    output wire [          6:0] h0_q_own_end,
+    output wire [          6:0] h0_q_n0,
     output wire                 h0_q_brk,
     output wire                 h0_q_dead,
     output wire                 h1_q_first,
@@ -474,7 +480,6 @@ module br_dec_fetchbuf #(
   wire [              1:0] h0_w_win_lo = h0_word[7:6];
   wire                     h0_w_two = h0_word[8];
   wire                     h0_w_stream = h0_word[9];
-  wire [    `BR_REL_W-1:0] h0_w_end_rel = h0_word[15:10];
   wire                     h0_w_last = h0_word[16];
   wire                     h0_w_brk = h0_word[17];
   wire                     h0_w_dead = h0_word[18];
@@ -482,25 +487,53 @@ module br_dec_fetchbuf #(
   wire [    `BR_REL_W-1:0] h0_w_cut_rel = h0_word[25:20];
   wire                     h0_w_cut_keep = h0_word[26];
   wire [`BR_FTQ_PTR_W-1:0] h0_w_ptr = h0_word[32:27];
-  wire [              5:0] h1_w_start = h1_word[5:0];
-  wire [              1:0] h1_w_win_lo = h1_word[7:6];
-  wire [              5:0] h2_w_start = h2_word[5:0];
-  wire [              1:0] h2_w_win_lo = h2_word[7:6];
+  // Index arithmetic of each entry as the head, done before the select:
+  // the decode position's offset in the entry, the entry's end and the
+  // halfwords between them
+  localparam AW = 22;
+  reg [AW-1:0] head_math    [0:DEPTH-1];
+  reg [AW-1:0] h0_math;
+  reg [   1:0] math_roff;
+  reg          math_use;
+  reg [   6:0] math_idx;
+  reg [   6:0] math_end_idx;
+  reg [   6:0] math_own_end;
+  always @(*) begin
+    h0_math = {AW{1'b0}};
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      math_roff = win_mem[e][1:0] - start_mem[e][6:5];
+      math_use = (stream_mem[e] || resume) && (start_mem[e][6:5] == win_mem[e][1:0]) && start_ok;
+      math_idx = math_use ? {3'b000, start_mem[e][4:1]} :
+          {1'b0, pos_lo[6:5] - win_mem[e][1:0], pos_lo[4:1]};
+      math_end_idx = {1'b0, end_rel_mem[e]} - {1'b0, math_roff, 4'b0000};
+      if (!last_mem[e]) math_own_end = two_mem[e] ? 7'd32 : 7'd16;
+      else math_own_end = math_end_idx[6] ? 7'd0 : math_end_idx;
+      head_math[e] = {math_own_end - math_idx, math_own_end, math_idx, math_use};
+      h0_math = h0_math | ({AW{head_sel_reg[e]}} & head_math[e]);
+    end
+  end
+
+  assign h0_q_use_start = h0_math[0];
+  assign h0_q_idx = h0_math[7:1];
+  assign h0_q_own_end = h0_math[14:8];
+  assign h0_q_n0 = h0_math[21:15];
+
+  wire [5:0] h1_w_start = h1_word[5:0];
+  wire [1:0] h1_w_win_lo = h1_word[7:6];
+  wire [5:0] h2_w_start = h2_word[5:0];
+  wire [1:0] h2_w_win_lo = h2_word[7:6];
 
   // Stored fields for the D1 paths that must not wait for the push
-  wire [              1:0] h0_q_start_lo = h0_w_start[5:4];
-  wire [              1:0] h1_q_start_lo = h1_w_start[5:4];
-  wire [              1:0] h2_q_start_lo = h2_w_start[5:4];
-  wire [              1:0] h1_q_win_lo = h1_w_win_lo;
-  wire [              1:0] h2_q_win_lo = h2_w_win_lo;
+  wire [1:0] h0_q_start_lo = h0_w_start[5:4];
+  wire [1:0] h1_q_start_lo = h1_w_start[5:4];
+  wire [1:0] h2_q_start_lo = h2_w_start[5:4];
+  wire [1:0] h1_q_win_lo = h1_w_win_lo;
+  wire [1:0] h2_q_win_lo = h2_w_win_lo;
 
-  assign h0_q_win_lo = h0_w_win_lo;
   assign h0_q_two = h0_w_two;
   assign h0_q_stream = h0_w_stream;
-  assign h0_q_offset = h0_w_start[3:0];
-  assign h0_q_first = (h0_q_start_lo == h0_q_win_lo);
-  assign h0_q_roff = h0_q_win_lo - h0_q_start_lo;
-  assign h0_q_end_rel = h0_w_end_rel;
+  assign h0_q_first = (h0_q_start_lo == h0_w_win_lo);
+  assign h0_q_roff = h0_w_win_lo - h0_q_start_lo;
   assign h0_q_last = h0_w_last;
   assign h0_q_brk = h0_w_brk;
   assign h0_q_dead = h0_w_dead;

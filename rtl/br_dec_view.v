@@ -15,13 +15,14 @@ module br_dec_view (
 
     // Stored fields of entry i, for the paths that do not wait for the push
     input wire                 h0_q_first,
-    input wire [          1:0] h0_q_win_lo,
     input wire                 h0_q_two,
     input wire                 h0_q_stream,
-    input wire [          4:1] h0_q_offset,
     input wire [          1:0] h0_q_roff,
-    input wire [`BR_REL_W-1:0] h0_q_end_rel,
     input wire                 h0_q_last,
+    input wire                 h0_q_use_start,
+    input wire [          6:0] h0_q_idx,
+    input wire [          6:0] h0_q_own_end,
+    input wire [          6:0] h0_q_n0,
     input wire                 h0_q_brk,
     input wire                 h0_q_dead,
     input wire                 h1_q_first,
@@ -211,7 +212,9 @@ module br_dec_view (
 
   // Head entry and decode position
   wire use_start0 = h0_stream_start && (!sync || fresh);
-  assign use_start_q = h0_stream_start_q && (!sync || fresh);
+  // The fetch buffer works out the stored head's start test, index and end
+  // from the same stage state
+  assign use_start_q = h0_q_use_start;
   assign entry0 = use_start0 && h0_stream;
 
   // An entry pushed in this cycle is decoded at once only when it starts a
@@ -221,19 +224,17 @@ module br_dec_view (
   wire from_start = h0_new || use_start_q;
   assign pos_eff = from_start ? h0_start : pos;
 
-  // The pushed start passes one select on its way to the index
-  wire [3:0] stored_offset = use_start_q ? h0_q_offset : pos[4:1];
-  wire [3:0] head_offset = h0_new ? h0_start[4:1] : stored_offset;
-  wire [1:0] pos_wdiff = from_start ? 2'd0 : pos[6:5] - h0_q_win_lo;
-  wire [SI_W-1:0] idx0 = {1'b0, pos_wdiff, head_offset};
-  wire [RW-1:0] roff0 = {h0_new ? 2'd0 : h0_q_roff, 4'b0};
+  // The pushed start passes one select on its way to the index. A pushed
+  // entry is taken to hold two windows and to have no end, because its size
+  // arrives too late for the chain. D2 removes the lanes it had past one
+  // window.
+  wire [SI_W-1:0] new_idx0 = {3'b000, h0_start[4:1]};
+  wire [SI_W-1:0] idx0 = h0_new ? new_idx0 : h0_q_idx;
+  wire [  RW-1:0] roff0 = {h0_new ? 2'd0 : h0_q_roff, 4'b0};
   assign pos_rel = idx0[RW-1:0] + roff0;
-  // A pushed entry is taken to hold two windows, because its size arrives
-  // too late for the chain. D2 removes the lanes it had past one window.
   wire [SI_W-1:0] data_end0 = (h0_new || h0_q_two) ? 7'd32 : 7'd16;
-  wire [SI_W-1:0] end_idx0 = {1'b0, h0_q_end_rel} - {1'b0, roff0};
-  wire [SI_W-1:0] own_end0 = !h0_last_known ? data_end0 : (end_idx0[SI_W-1] ? {SI_W{1'b0}} : end_idx0);
-  wire [SI_W-1:0] n0 = own_end0 - idx0;
+  wire [SI_W-1:0] own_end0 = h0_new ? 7'd32 : h0_q_own_end;
+  wire [SI_W-1:0] n0 = h0_new ? 7'd32 - new_idx0 : h0_q_n0;
   assign n0_pos = !n0[SI_W-1] && (n0 != {SI_W{1'b0}});
 
   // A new head is taken only as a block's first read, with no held
