@@ -144,6 +144,12 @@ module br_dec (
   wire [            6:0] h0_q_idx;
   wire [            6:0] h0_q_own_end;
   wire [            6:0] h0_q_n0;
+  wire [            6:0] h0_q_own_end1;
+  wire [            6:0] h0_q_n1;
+  wire [            6:0] h0_q_base1;
+  wire [            6:0] h0_q_own_end2;
+  wire [            6:0] h0_q_n2;
+  wire [            6:0] h0_q_base2;
   wire [            6:1] d1_pos_lo;
   wire                   d1_start_ok;
   wire                   d1_resume;
@@ -151,13 +157,11 @@ module br_dec (
   wire                   h0_q_dead;
   wire                   h1_q_first;
   wire [            1:0] h1_q_roff;
-  wire [         RW-1:0] h1_q_end_rel;
   wire                   h1_q_last;
   wire                   h1_q_brk;
   wire                   h1_q_dead;
   wire                   h2_q_first;
   wire [            1:0] h2_q_roff;
-  wire [         RW-1:0] h2_q_end_rel;
   wire                   h2_q_last;
   wire                   h2_q_brk;
   wire                   h2_q_dead;
@@ -255,18 +259,22 @@ module br_dec (
       .h0_q_idx      (h0_q_idx),
       .h0_q_own_end  (h0_q_own_end),
       .h0_q_n0       (h0_q_n0),
+      .h0_q_own_end1 (h0_q_own_end1),
+      .h0_q_n1       (h0_q_n1),
+      .h0_q_base1    (h0_q_base1),
+      .h0_q_own_end2 (h0_q_own_end2),
+      .h0_q_n2       (h0_q_n2),
+      .h0_q_base2    (h0_q_base2),
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
       .h0_q_dead     (h0_q_dead),
       .h1_q_first    (h1_q_first),
       .h1_q_roff     (h1_q_roff),
-      .h1_q_end_rel  (h1_q_end_rel),
       .h1_q_last     (h1_q_last),
       .h1_q_brk      (h1_q_brk),
       .h1_q_dead     (h1_q_dead),
       .h2_q_first    (h2_q_first),
       .h2_q_roff     (h2_q_roff),
-      .h2_q_end_rel  (h2_q_end_rel),
       .h2_q_last     (h2_q_last),
       .h2_q_brk      (h2_q_brk),
       .h2_q_dead     (h2_q_dead),
@@ -343,18 +351,22 @@ module br_dec (
       .h0_q_idx      (h0_q_idx),
       .h0_q_own_end  (h0_q_own_end),
       .h0_q_n0       (h0_q_n0),
+      .h0_q_own_end1 (h0_q_own_end1),
+      .h0_q_n1       (h0_q_n1),
+      .h0_q_base1    (h0_q_base1),
+      .h0_q_own_end2 (h0_q_own_end2),
+      .h0_q_n2       (h0_q_n2),
+      .h0_q_base2    (h0_q_base2),
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
       .h0_q_dead     (h0_q_dead),
       .h1_q_first    (h1_q_first),
       .h1_q_roff     (h1_q_roff),
-      .h1_q_end_rel  (h1_q_end_rel),
       .h1_q_last     (h1_q_last),
       .h1_q_brk      (h1_q_brk),
       .h1_q_dead     (h1_q_dead),
       .h2_q_first    (h2_q_first),
       .h2_q_roff     (h2_q_roff),
-      .h2_q_end_rel  (h2_q_end_rel),
       .h2_q_last     (h2_q_last),
       .h2_q_brk      (h2_q_brk),
       .h2_q_dead     (h2_q_dead),

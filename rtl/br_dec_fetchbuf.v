@@ -78,29 +78,33 @@ module br_dec_fetchbuf #(
     output wire h2_new,
 
     // Stored fields of entry i, without the entry being pushed
-    output wire                 h0_q_first,
-    output wire                 h0_q_two,
-    output wire                 h0_q_stream,
-    output wire [          1:0] h0_q_roff,
-    output wire                 h0_q_last,
-    output wire                 h0_q_use_start,
-    output wire [          6:0] h0_q_idx,
-    output wire [          6:0] h0_q_own_end,
-    output wire [          6:0] h0_q_n0,
-    output wire                 h0_q_brk,
-    output wire                 h0_q_dead,
-    output wire                 h1_q_first,
-    output wire [          1:0] h1_q_roff,
-    output wire [`BR_REL_W-1:0] h1_q_end_rel,
-    output wire                 h1_q_last,
-    output wire                 h1_q_brk,
-    output wire                 h1_q_dead,
-    output wire                 h2_q_first,
-    output wire [          1:0] h2_q_roff,
-    output wire [`BR_REL_W-1:0] h2_q_end_rel,
-    output wire                 h2_q_last,
-    output wire                 h2_q_brk,
-    output wire                 h2_q_dead,
+    output wire       h0_q_first,
+    output wire       h0_q_two,
+    output wire       h0_q_stream,
+    output wire [1:0] h0_q_roff,
+    output wire       h0_q_last,
+    output wire       h0_q_use_start,
+    output wire [6:0] h0_q_idx,
+    output wire [6:0] h0_q_own_end,
+    output wire [6:0] h0_q_n0,
+    output wire [6:0] h0_q_own_end1,
+    output wire [6:0] h0_q_n1,
+    output wire [6:0] h0_q_base1,
+    output wire [6:0] h0_q_own_end2,
+    output wire [6:0] h0_q_n2,
+    output wire [6:0] h0_q_base2,
+    output wire       h0_q_brk,
+    output wire       h0_q_dead,
+    output wire       h1_q_first,
+    output wire [1:0] h1_q_roff,
+    output wire       h1_q_last,
+    output wire       h1_q_brk,
+    output wire       h1_q_dead,
+    output wire       h2_q_first,
+    output wire [1:0] h2_q_roff,
+    output wire       h2_q_last,
+    output wire       h2_q_brk,
+    output wire       h2_q_dead,
 
     // Oldest entry
     output wire                     h0_has_data,
@@ -490,25 +494,48 @@ module br_dec_fetchbuf #(
   // Index arithmetic of each entry as the head, done before the select:
   // the decode position's offset in the entry, the entry's end and the
   // halfwords between them
-  localparam AW = 22;
-  reg [AW-1:0] head_math    [0:DEPTH-1];
-  reg [AW-1:0] h0_math;
-  reg [   1:0] math_roff;
-  reg          math_use;
-  reg [   6:0] math_idx;
-  reg [   6:0] math_end_idx;
-  reg [   6:0] math_own_end;
+  // The two entries behind each one add their ends and start slots, and the
+  // head's index is taken off those sums as well. When the head itself is
+  // new these sums are wrong, but then neither entry behind it can be used.
+  localparam AW = 64;
+  reg [   AW-1:0] head_math    [0:DEPTH-1];
+  reg [   AW-1:0] h0_math;
+  reg [      1:0] math_roff;
+  reg             math_use;
+  reg [      6:0] math_idx     [0:DEPTH-1];
+  reg [      6:0] math_end_idx;
+  reg [      6:0] math_own_end [0:DEPTH-1];
+  reg [      6:0] math_slot    [0:DEPTH-1];
+  reg [      6:0] math_end1;
+  reg [      6:0] math_end2;
+  reg [IDX_W-1:0] math_next1;
+  reg [IDX_W-1:0] math_next2;
   always @(*) begin
     h0_math = {AW{1'b0}};
     for (e = 0; e < DEPTH; e = e + 1) begin
       math_roff = win_mem[e][1:0] - start_mem[e][6:5];
       math_use = (stream_mem[e] || resume) && (start_mem[e][6:5] == win_mem[e][1:0]) && start_ok;
-      math_idx = math_use ? {3'b000, start_mem[e][4:1]} :
+      math_idx[e] = math_use ? {3'b000, start_mem[e][4:1]} :
           {1'b0, pos_lo[6:5] - win_mem[e][1:0], pos_lo[4:1]};
       math_end_idx = {1'b0, end_rel_mem[e]} - {1'b0, math_roff, 4'b0000};
-      if (!last_mem[e]) math_own_end = two_mem[e] ? 7'd32 : 7'd16;
-      else math_own_end = math_end_idx[6] ? 7'd0 : math_end_idx;
-      head_math[e] = {math_own_end - math_idx, math_own_end, math_idx, math_use};
+      if (!last_mem[e]) math_own_end[e] = two_mem[e] ? 7'd32 : 7'd16;
+      else math_own_end[e] = math_end_idx[6] ? 7'd0 : math_end_idx;
+      math_slot[e] = (start_mem[e][6:5] == win_mem[e][1:0]) ? {3'b000, start_mem[e][4:1]} : 7'd0;
+      head_math[e][21:0] = {math_own_end[e] - math_idx[e], math_own_end[e], math_idx[e], math_use};
+    end
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      math_next1 = e[IDX_W-1:0] + 1'b1;
+      math_next2 = e[IDX_W-1:0] + 2'd2;
+      math_end1 = math_own_end[e] + math_own_end[math_next1] - math_slot[math_next1];
+      math_end2 = math_end1 + math_own_end[math_next2] - math_slot[math_next2];
+      head_math[e][AW-1:22] = {
+        math_slot[math_next2] - math_end1,
+        math_end2 - math_idx[e],
+        math_own_end[math_next2],
+        math_slot[math_next1] - math_own_end[e],
+        math_end1 - math_idx[e],
+        math_own_end[math_next1]
+      };
       h0_math = h0_math | ({AW{head_sel_reg[e]}} & head_math[e]);
     end
   end
@@ -517,6 +544,12 @@ module br_dec_fetchbuf #(
   assign h0_q_idx = h0_math[7:1];
   assign h0_q_own_end = h0_math[14:8];
   assign h0_q_n0 = h0_math[21:15];
+  assign h0_q_own_end1 = h0_math[28:22];
+  assign h0_q_n1 = h0_math[35:29];
+  assign h0_q_base1 = h0_math[42:36];
+  assign h0_q_own_end2 = h0_math[49:43];
+  assign h0_q_n2 = h0_math[56:50];
+  assign h0_q_base2 = h0_math[63:57];
 
   wire [5:0] h1_w_start = h1_word[5:0];
   wire [1:0] h1_w_win_lo = h1_word[7:6];
@@ -539,13 +572,11 @@ module br_dec_fetchbuf #(
   assign h0_q_dead = h0_w_dead;
   assign h1_q_first = (h1_q_start_lo == h1_q_win_lo);
   assign h1_q_roff = h1_q_win_lo - h1_q_start_lo;
-  assign h1_q_end_rel = h1_word[15:10];
   assign h1_q_last = h1_word[16];
   assign h1_q_brk = h1_word[17];
   assign h1_q_dead = h1_word[18];
   assign h2_q_first = (h2_q_start_lo == h2_q_win_lo);
   assign h2_q_roff = h2_q_win_lo - h2_q_start_lo;
-  assign h2_q_end_rel = h2_word[15:10];
   assign h2_q_last = h2_word[16];
   assign h2_q_brk = h2_word[17];
   assign h2_q_dead = h2_word[18];

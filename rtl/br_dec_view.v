@@ -14,29 +14,33 @@ module br_dec_view (
     input wire h2_new,
 
     // Stored fields of entry i, for the paths that do not wait for the push
-    input wire                 h0_q_first,
-    input wire                 h0_q_two,
-    input wire                 h0_q_stream,
-    input wire [          1:0] h0_q_roff,
-    input wire                 h0_q_last,
-    input wire                 h0_q_use_start,
-    input wire [          6:0] h0_q_idx,
-    input wire [          6:0] h0_q_own_end,
-    input wire [          6:0] h0_q_n0,
-    input wire                 h0_q_brk,
-    input wire                 h0_q_dead,
-    input wire                 h1_q_first,
-    input wire [          1:0] h1_q_roff,
-    input wire [`BR_REL_W-1:0] h1_q_end_rel,
-    input wire                 h1_q_last,
-    input wire                 h1_q_brk,
-    input wire                 h1_q_dead,
-    input wire                 h2_q_first,
-    input wire [          1:0] h2_q_roff,
-    input wire [`BR_REL_W-1:0] h2_q_end_rel,
-    input wire                 h2_q_last,
-    input wire                 h2_q_brk,
-    input wire                 h2_q_dead,
+    input wire       h0_q_first,
+    input wire       h0_q_two,
+    input wire       h0_q_stream,
+    input wire [1:0] h0_q_roff,
+    input wire       h0_q_last,
+    input wire       h0_q_use_start,
+    input wire [6:0] h0_q_idx,
+    input wire [6:0] h0_q_own_end,
+    input wire [6:0] h0_q_n0,
+    input wire [6:0] h0_q_own_end1,
+    input wire [6:0] h0_q_n1,
+    input wire [6:0] h0_q_base1,
+    input wire [6:0] h0_q_own_end2,
+    input wire [6:0] h0_q_n2,
+    input wire [6:0] h0_q_base2,
+    input wire       h0_q_brk,
+    input wire       h0_q_dead,
+    input wire       h1_q_first,
+    input wire [1:0] h1_q_roff,
+    input wire       h1_q_last,
+    input wire       h1_q_brk,
+    input wire       h1_q_dead,
+    input wire       h2_q_first,
+    input wire [1:0] h2_q_roff,
+    input wire       h2_q_last,
+    input wire       h2_q_brk,
+    input wire       h2_q_dead,
 
     // Oldest fetch-buffer entry
     input wire                     h0_has_data,
@@ -249,14 +253,12 @@ module br_dec_view (
   wire [SI_W-1:0] s1 = h1_first_a ? {3'b0, h1_start_hw[4:1]} : {SI_W{1'b0}};
   wire [RW-1:0] roff1 = {h1_q_roff, 4'b0};
   wire [SI_W-1:0] data_end1 = h1_two ? 7'd32 : 7'd16;
-  wire [SI_W-1:0] end_idx1 = {1'b0, h1_q_end_rel} - {1'b0, roff1};
-  wire [SI_W-1:0] own_end1 = !h1_last_known ? data_end1 : (end_idx1[SI_W-1] ? {SI_W{1'b0}} : end_idx1);
+  wire [SI_W-1:0] own_end1 = h0_q_own_end1;
   wire brk_last1 = h1_brk_known && h1_last_known;
   // Entry ends and slot offsets are taken from the stored fields first and
   // the position is applied last, so that each needs one adder after it
-  wire [SI_W-1:0] end1 = own_end0 + own_end1 - s1;
-  wire [SI_W-1:0] n1_end = end1 - idx0;
-  wire [SI_W-1:0] base1 = s1 - own_end0;
+  wire [SI_W-1:0] n1_end = h0_q_n1;
+  wire [SI_W-1:0] base1 = h0_q_base1;
 
   // The head's block goes on in the second entry and ends there taken
   wire cont_brk1 = !h0_last_known && h1_ok && brk_last1;
@@ -266,12 +268,10 @@ module br_dec_view (
   wire [SI_W-1:0] s2 = h2_first_a ? {3'b0, h2_start_hw[4:1]} : {SI_W{1'b0}};
   wire [RW-1:0] roff2 = {h2_q_roff, 4'b0};
   wire [SI_W-1:0] data_end2 = h2_two ? 7'd32 : 7'd16;
-  wire [SI_W-1:0] end_idx2 = {1'b0, h2_q_end_rel} - {1'b0, roff2};
-  wire [SI_W-1:0] own_end2 = !h2_last_known ? data_end2 : (end_idx2[SI_W-1] ? {SI_W{1'b0}} : end_idx2);
+  wire [SI_W-1:0] own_end2 = h0_q_own_end2;
   wire brk_last2 = h2_brk_known && h2_last_known;
-  wire [SI_W-1:0] end2 = end1 + own_end2 - s2;
-  wire [SI_W-1:0] n2_end = end2 - idx0;
-  wire [SI_W-1:0] base2 = s2 - end1;
+  wire [SI_W-1:0] n2_end = h0_q_n2;
+  wire [SI_W-1:0] base2 = h0_q_base2;
   wire cont_brk2 = !h1_last_known && h2_ok && brk_last2;
 
   // Halfword after a taken end, for an instruction that crosses it
