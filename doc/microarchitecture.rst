@@ -698,6 +698,10 @@ dsq_keep                out   1      Low for a late-miss cut.
 dsq_backend             out   1      Back-end squash, never with a cut.
 ======================= ===== ====== ==========================================
 
+br_dec's own ``sq_taken`` input comes from the squash bus, not through
+br_sel. br_ifu gates the bus's ``sq_taken`` with the override source, so the
+input is high only when a P3 override makes the end of ``sq_ptr`` taken.
+
 Verification of the selector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1549,7 +1553,12 @@ one-window read at a page end) or lanes of a dead read leave D2 and D1
 rewinds to the first removed lane. For example, a 4-byte instruction at
 halfword 15 of a one-window read is removed in D2 and decoded again from the
 stored entry, where it waits for the next read. D1 cuts a group in front of a
-possible fused-pair head whose successor it cannot see yet. At a predecode
+possible fused-pair head whose successor it cannot see yet. A bypass entry is
+decoded before its end is known, so D2 also removes a possible head that
+reaches the verdict's end, and D1 then holds it on the stored entry. For
+example, take N = [0x2404, 0x240C) ending right after a lui at 0x2408 and an
+addi at 0x240C. The lui waits until the entry of the next block is in the
+buffer and then leaves with the addi, fused and with N's index. At a predecode
 correction the instruction at the false end is held back when its upper half
 was never fetched or when it may head a fused pair, and is delivered with the
 corrected stream. It is copied from its D2 lane in the cycle after the
@@ -1557,7 +1566,19 @@ correction is raised, while D1 waits for the squash, so the select of the
 correcting lane stays off the holding registers. A squash that names the
 first instruction of a fused pair with keep set would drop the second one
 inside the decoder, so a front-end squash on a fused pair names the second
-instruction. D2 checks that each pair of neighbours lies in one window, the
+instruction.
+
+An override that makes a block's end taken reaches the decoder only as a
+squash that keeps that end. With ``sq_taken`` the fetch buffer also sets the
+break of the block's last read, so D1 checks the end like any other
+predicted-taken end. When a lui ends there, for example, D1 raises the
+correction and holds the lui for its addi. A taken end can also lie in an
+entry that the last instruction covered wholly, such as [0x200E, 0x2010)
+behind an addi at 0x200C. D1 finds it when the entry becomes the head with
+the decode position already past it. The correction then names that entry,
+with the halfword in front of the decode position as rel and the decode
+position as its end, so the squash keeps the whole entry and the merge still
+counts it as covered. D2 checks that each pair of neighbours lies in one window, the
 second right after the first, and also compares their destination and source
 registers, so D3 pairs them from these flags and the decoded kinds without a
 register compare. D3 then places each instruction's micro-ops with a one-hot

@@ -19,6 +19,7 @@ module br_dec (
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
+    input wire                     sq_taken,
 
     // Descriptor push
     input  wire                     fb_push,
@@ -114,6 +115,7 @@ module br_dec (
   reg [RW-1:0] late_sq_rel_reg;
   reg          late_sq_keep_reg;
   reg          late_sq_backend_reg;
+  reg          late_sq_taken_reg;
 
   always @(posedge gclk) begin
     if (rst) late_sq_valid_reg <= 1'b0;
@@ -126,6 +128,7 @@ module br_dec (
       late_sq_rel_reg     <= sq_rel;
       late_sq_keep_reg    <= sq_keep;
       late_sq_backend_reg <= sq_backend;
+      late_sq_taken_reg   <= sq_taken;
     end
   end
 
@@ -218,6 +221,7 @@ module br_dec (
       .sq_rel        (late_sq_rel_reg),
       .sq_keep       (late_sq_keep_reg),
       .sq_backend    (late_sq_backend_reg),
+      .sq_taken      (late_sq_taken_reg),
       .fb_push       (fb_push),
       .fb_space      (fb_space),
       .fb_ptr        (fb_ptr),

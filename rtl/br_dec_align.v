@@ -129,11 +129,11 @@ module br_dec_align (
     output reg  [              `BR_DEC_WIDTH-1:0] d2_nocache,
 
     // Predecode correction
-    output reg                     pd_valid,
-    output reg [`BR_FTQ_PTR_W-1:0] pd_ptr,
-    output reg [    `BR_REL_W-1:0] pd_rel,
-    output reg [    `BR_REL_W-1:0] pd_end_rel,
-    output reg [     `BR_VA_W-1:0] pd_target,
+    output reg                      pd_valid,
+    output reg  [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    output wire [    `BR_REL_W-1:0] pd_rel,
+    output reg  [    `BR_REL_W-1:0] pd_end_rel,
+    output reg  [     `BR_VA_W-1:0] pd_target,
 
     // Exception delivered by D3
     input wire                     stop_valid,
@@ -243,7 +243,10 @@ module br_dec_align (
 
   reg             pd_valid_next;
   reg [   PW-1:0] pd_ptr_next;
+  reg [   RW-1:0] pd_rel_reg;
   reg [   RW-1:0] pd_rel_next;
+  reg             pd_cover_reg;
+  reg             pd_cover_next;
   reg [   RW-1:0] pd_end_rel_next;
   reg [   VW-1:0] pd_target_next;
 
@@ -428,7 +431,10 @@ module br_dec_align (
   // window the read did not fetch, every lane of a dropped read and a lane
   // that fails the predecode check are removed with all lanes
   // behind them, and the stage goes back to the first removed lane. A
-  // branch at the taken end gets its taken flag, and the entry is popped.
+  // possible pair head that reaches the end is removed as well, because its
+  // second instruction lies in the next block. D1 then holds it until that
+  // block's entry is in the buffer, as for a stored entry. A branch at the
+  // taken end gets its taken flag, and the entry is popped.
   // The stage does not decode in a fixup cycle. Only a bypass read is new
   // in D1, so its late fields all come with the verdict.
 
@@ -451,6 +457,7 @@ module br_dec_align (
       fix_taken[x] = d2_new_reg[x] && d2_valid_reg[x] && fix_at_end && d2_branch_reg[x];
       fix_bad[x] = d2_new_reg[x] && d2_valid_reg[x] &&
           (bv_redo || (bv_last && (fix_start >= {1'b0, bv_end_rel})) ||
+           (bv_last && d2_head_reg[x] && (fix_stop[3:0] != 4'd0) && (fix_stop >= {1'b0, bv_end_rel})) ||
            (!late_two_reg && (fix_stop > 7'd16)) ||
            (bv_last && bv_brk && !fix_exc && (fix_stop > {1'b0, bv_end_rel})) ||
            (fix_at_end && !fix_exc && !d2_branch_reg[x]));
@@ -673,6 +680,12 @@ module br_dec_align (
   wire carry_entry_cur = carry_load_reg ? carry_entry_lane : carry_entry_reg;
   wire carry_head_cur = carry_load_reg ? carry_head_lane : carry_head_reg;
 
+  // An entry that the last instruction covered wholly is named by the
+  // halfword before the decode position, so that the squash keeps all of it
+  // and the merge still counts it as covered. The decrement sits behind the
+  // register to keep it off the position arithmetic.
+  assign pd_rel = pd_rel_reg - {{(RW - 1) {1'b0}}, pd_cover_reg};
+
   // State update
   always @(*) begin
     sync_next       = sync_cur;
@@ -707,17 +720,20 @@ module br_dec_align (
     // Correction fields count only with pd_valid, so they are loaded in
     // every cycle that D1 runs and the late group events never enable them
     pd_ptr_next        = pd_ptr;
-    pd_rel_next        = pd_rel;
+    pd_rel_next        = pd_rel_reg;
+    pd_cover_next      = pd_cover_reg;
     pd_end_rel_next    = pd_end_rel;
     pd_target_next     = pd_target;
     if (run && h0_active && !n0_pos && !carry_valid_reg) begin
       pd_ptr_next     = h0_ptr;
       pd_rel_next     = pos_rel;
+      pd_cover_next   = 1'b1;
       pd_end_rel_next = pos_rel;
       pd_target_next  = pos_eff;
     end else if (run) begin
       pd_ptr_next     = pd_lane_ptr;
       pd_rel_next     = pd_lane_rel;
+      pd_cover_next   = 1'b0;
       pd_end_rel_next = pd_lane_end_rel;
       pd_target_next  = pd_lane_target;
     end
@@ -862,7 +878,8 @@ module br_dec_align (
     carry_entry_reg   <= carry_entry_next;
     carry_head_reg    <= carry_head_next;
     pd_ptr            <= pd_ptr_next;
-    pd_rel            <= pd_rel_next;
+    pd_rel_reg        <= pd_rel_next;
+    pd_cover_reg      <= pd_cover_next;
     pd_end_rel        <= pd_end_rel_next;
     pd_target         <= pd_target_next;
   end

@@ -28,6 +28,7 @@ module br_dec_fetchbuf #(
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
+    input wire                     sq_taken,
 
     // Descriptor push
     input  wire                     fb_push,
@@ -378,9 +379,22 @@ module br_dec_fetchbuf #(
     end
   end
 
+  // An override that makes a block's end taken only cuts its entries behind
+  // the end, so the last read also gets the break here. D1 then checks that
+  // end like any other predicted-taken end and corrects it when it is false.
+  reg [DEPTH-1:0] taken_end;
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1)
+    taken_end[i] = sq_valid && !sq_backend && sq_keep && sq_taken && (ptr_mem[i] == sq_ptr) &&
+        last_mem[i] && ({1'b0, end_rel_mem[i]} == {1'b0, sq_rel} + 7'd1);
+  end
+
   // Datapath storage, unreset
   always @(posedge clk) begin
-    for (i = 0; i < DEPTH; i = i + 1) cut_rel_reg[i] <= cut_rel_next[i];
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      cut_rel_reg[i] <= cut_rel_next[i];
+      if (taken_end[i]) brk_mem[i] <= 1'b1;
+    end
     if (tail_free) begin
       ptr_mem[wr_ptr_reg]     <= fb_ptr;
       win_mem[wr_ptr_reg]     <= fb_win;
@@ -399,7 +413,7 @@ module br_dec_fetchbuf #(
       stream_mem[rd_ptr_plus1]  <= stream_mem[rd_ptr_reg];
       start_mem[rd_ptr_plus1]   <= start_mem[rd_ptr_reg];
       end_rel_mem[rd_ptr_plus1] <= end_rel_mem[rd_ptr_reg];
-      brk_mem[rd_ptr_plus1]     <= brk_mem[rd_ptr_reg];
+      brk_mem[rd_ptr_plus1]     <= brk_mem[rd_ptr_reg] || taken_end[rd_ptr_reg];
       last_mem[rd_ptr_plus1]    <= last_mem[rd_ptr_reg];
       bfault_mem[rd_ptr_plus1]  <= bfault_mem[rd_ptr_reg];
       data_mem[rd_ptr_plus1]    <= data_mem[rd_ptr_reg];

@@ -243,6 +243,7 @@ module br_ifu (
   wire [       `BR_REL_W-1:0]   dsq_rel;
   wire                          dsq_keep;
   wire                          dsq_backend;
+  wire                          dec_sq_taken = sq_taken && (sq_src == `BR_SQSRC_OVERRIDE);
 
   // Micro-op cache fetch port, fill builder and counters
   wire                          ul_valid;
@@ -796,6 +797,7 @@ module br_ifu (
       .sq_rel       (dsq_rel),
       .sq_keep      (dsq_keep),
       .sq_backend   (dsq_backend),
+      .sq_taken     (dec_sq_taken),
       .fb_push      (fb_push),
       .fb_space     (fb_space),
       .fb_ptr       (fb_ptr),

@@ -43,6 +43,7 @@ module br_dec_checker #(
     input logic                     pd_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pd_ptr,
     input logic [    `BR_REL_W-1:0] pd_rel,
+    input logic [    `BR_REL_W-1:0] pd_end_rel,
 
     input logic [CNT_W-1:0] fb_count,
     input logic [CNT_W-1:0] fb_data_count,
@@ -220,6 +221,12 @@ module br_dec_checker #(
   assert property (pd_valid |=> !pd_valid)
   else br_sva_pkg::fail($sformatf("%m"), "predecode request held for two cycles");
 
+  // The squash keeps the named halfword, so it lies inside the new end
+  a_pd_rel_below_end :
+  assert property (pd_valid |-> pd_rel < pd_end_rel)
+  else
+    br_sva_pkg::fail($sformatf("%m"), $sformatf("predecode rel %0d not below its end %0d", pd_rel, pd_end_rel));
+
   // Up to the first lane that cannot leave, each lane of the chain begins
   // where the instruction in front of it ends
   function automatic logic starts_follow(input logic [LANES-1:0] ready,
@@ -338,6 +345,7 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .pd_valid     (pd_valid),
     .pd_ptr       (pd_ptr),
     .pd_rel       (pd_rel),
+    .pd_end_rel   (pd_end_rel),
     .fb_count     (fb_count),
     .fb_data_count(u_fetchbuf.data_count_reg),
     .fb_rd_ptr    (u_fetchbuf.rd_ptr_reg),

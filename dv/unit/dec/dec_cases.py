@@ -48,11 +48,13 @@ class Program:
             pc += length
         return pc
 
-    def write(self, path, blocks, path_pcs, note, guesses=()):
+    def write(self, path, blocks, path_pcs, note, guesses=(), overrides=()):
         """path_pcs: committed instruction addresses in order.
 
         guesses: (start, end, taken) of the micro-BTB for blocks whose
         bypass read is pushed with an end that the BTB's verdict changes.
+        overrides: starts of taken blocks that are pushed not taken and then
+        made taken by an override.
         """
         table = {pc: (bits, length) for pc, bits, length in self.instrs}
         records = [Fetch(pc, table[pc][0], table[pc][1]) for pc in path_pcs]
@@ -66,6 +68,8 @@ class Program:
                 handle.write("B %x %x %d %x\n" % (start, end, taken, target))
             for start, end, taken in guesses:
                 handle.write("P %x %x %d\n" % (start, end, taken))
+            for start in overrides:
+                handle.write("O %x\n" % start)
             for pc, uop in ref.expand(records):
                 handle.write("U %x %016x\n" % (pc, uop))
 
@@ -148,6 +152,82 @@ def pd_fused_start(path):
                "false taken end after a lui that starts its block; correction to %x"
                % (BASE + 0x4))
     return BASE + 0x4
+
+
+def pd_fused_cover(path, override=False):
+    """Stale taken end after an addi whose pair with a lui covers three blocks.
+
+    N ends inside the lui, the next two blocks lie inside the lui's upper
+    half and the addi, and the third ends taken right after the addi. With
+    override set, that block is pushed not taken and an override makes it
+    taken.
+    """
+    prog = Program()
+    window = BASE + 0x7000
+    pc = prog.straight(window + 4, [ADD_X2, LUI_X5, ADDI_X5, ADDI_X1])
+    prog.put(pc, jal_x0(0), 4)
+    bogus = window + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(window + 4, window + 0xA, 0, window + 0xA),
+              (window + 0xA, window + 0xC, 0, window + 0xC),
+              (window + 0xC, window + 0xE, 0, window + 0xE),
+              (window + 0xE, window + 0x10, 1, bogus),
+              (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (window + 0x10, pc + 4, 1, pc)]
+    path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
+    prog.write(path, blocks, path_pcs,
+               "stale taken end after a pair that covers three blocks; correction to %x"
+               % (window + 0x10), overrides=[window + 0xE] if override else [])
+    return window + 0x10
+
+
+def pd_override_cover(path):
+    """The end after the pair of pd_fused_cover is made taken by an override."""
+    return pd_fused_cover(path, override=True)
+
+
+def pd_override_fused(path):
+    """An override makes the end right after a lui taken, with the addi behind it.
+
+    The block is pushed not taken, so D1 holds the lui for its pair and
+    learns of the taken end only from the squash.
+    """
+    prog = Program()
+    window = BASE + 0x7800
+    pc = prog.straight(window + 4, [ADD_X2, LUI_X5, ADDI_X5, ADDI_X1])
+    prog.put(pc, jal_x0(0), 4)
+    bogus = window + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(window + 4, window + 0xC, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (window + 0xC, pc + 4, 1, pc)]
+    path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
+    prog.write(path, blocks, path_pcs,
+               "override makes the end after a lui taken; correction to %x" % (window + 0xC),
+               overrides=[window + 4])
+    return window + 0xC
+
+
+def fused_cover_split(path, iterations=40):
+    """A lui and addi pair split by a block end, with two blocks inside the addi.
+
+    N ends right after the lui and the next block starts at the addi, so the
+    lui must wait for that block's entry whichever read brings N.
+    """
+    prog = Program()
+    window = BASE + 0x7400
+    head = window + 4
+    pc = prog.straight(head, [ADD_X2, LUI_X5, ADDI_X5, ADDI_X1])
+    prog.put(pc, jal_x0(head - pc), 4)
+    blocks = []
+    path_pcs = []
+    for _ in range(iterations):
+        blocks.append((head, window + 0xC, 0, window + 0xC))
+        blocks.append((window + 0xC, window + 0xE, 0, window + 0xE))
+        blocks.append((window + 0xE, window + 0x10, 0, window + 0x10))
+        blocks.append((window + 0x10, pc + 4, 1, head))
+        path_pcs.extend(p for p, _, _ in prog.instrs)
+    prog.write(path, blocks, path_pcs, "pair split by a block end after the lui, %d iterations"
+               % iterations)
 
 
 def pd_verdict_plain(path):
@@ -303,6 +383,9 @@ def main():
     for name, case in (("pd_plain", pd_plain), ("pd_inside", pd_inside),
                        ("pd_window", pd_window), ("pd_fused", pd_fused),
                        ("pd_fused_start", pd_fused_start),
+                       ("pd_fused_cover", pd_fused_cover),
+                       ("pd_override_fused", pd_override_fused),
+                       ("pd_override_cover", pd_override_cover),
                        ("pd_verdict_plain", pd_verdict_plain)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
@@ -310,6 +393,7 @@ def main():
     short_taken(os.path.join(args.out, "short_taken.txt"))
     squash_taken(os.path.join(args.out, "squash_taken.txt"))
     fused_short_jumps(os.path.join(args.out, "fused_short_jumps.txt"))
+    fused_cover_split(os.path.join(args.out, "fused_cover_split.txt"))
     verdict_branch(os.path.join(args.out, "verdict_branch.txt"))
     with open(os.path.join(args.out, "targets.txt"), "w") as handle:
         for name, target in targets.items():

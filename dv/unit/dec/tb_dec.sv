@@ -17,12 +17,12 @@ module tb_dec;
   always #5 clk = ~clk;
 
   // Squash bus
-  logic sq_valid, sq_keep, sq_backend;
+  logic sq_valid, sq_keep, sq_backend, sq_taken;
   logic [PW-1:0] sq_ptr;
   logic [RW-1:0] sq_rel;
 
   // Squash chosen by the bench, merged with the one the FTQ makes from pd
-  logic tb_sq_valid, tb_sq_keep, tb_sq_backend;
+  logic tb_sq_valid, tb_sq_keep, tb_sq_backend, tb_sq_taken;
   logic [PW-1:0] tb_sq_ptr;
   logic [RW-1:0] tb_sq_rel;
 
@@ -65,12 +65,14 @@ module tb_dec;
       sq_rel     = pd_rel;
       sq_keep    = 1'b1;
       sq_backend = 1'b0;
+      sq_taken   = 1'b0;
     end else begin
       sq_valid   = tb_sq_valid;
       sq_ptr     = tb_sq_ptr;
       sq_rel     = tb_sq_rel;
       sq_keep    = tb_sq_keep;
       sq_backend = tb_sq_backend;
+      sq_taken   = tb_sq_taken;
     end
   end
 
@@ -82,6 +84,7 @@ module tb_dec;
       .sq_rel       (sq_rel),
       .sq_keep      (sq_keep),
       .sq_backend   (sq_backend),
+      .sq_taken     (sq_taken),
       .fb_push      (fb_push),
       .fb_space     (fb_space),
       .fb_ptr       (fb_ptr),
@@ -134,6 +137,12 @@ module tb_dec;
   // Micro-BTB end of a block, by its start, where it differs from the BTB's
   longint unsigned guess_end[longint unsigned];
   bit guess_brk[longint unsigned];
+  // Blocks pushed not taken and then made taken by an override
+  bit override_block[longint unsigned];
+  bit override_armed = 1'b0;
+  int override_ptr;
+  int override_rel;
+  int override_count = 0;
   longint unsigned exp_pc[$];
   bit [63:0] exp_uop[$];
   int exp_blk[$];
@@ -186,6 +195,9 @@ module tb_dec;
         n = $sscanf(line, "P %h %h %d", a, b, brk);
         guess_end[a] = b;
         guess_brk[a] = (brk != 0);
+      end else if (tag == "O") begin
+        n = $sscanf(line, "O %h", a);
+        override_block[a] = 1'b1;
       end else if (tag == "F") begin
         n = $sscanf(line, "F %h %d", a, brk);
         win_fault[a>>5] = brk;
@@ -250,7 +262,9 @@ module tb_dec;
     longint unsigned start, first_win, last_win, w;
     read_t r;
     int j;
+    bit overridden;
     start = restart ? restart_pc : blk_start[next_blk];
+    overridden = !restart && override_block.exists(start) && blk_brk[next_blk];
     first_win = start >> 5;
     last_win = (blk_end[next_blk] - 1) >> 5;
     w = first_win;
@@ -263,12 +277,18 @@ module tb_dec;
       if (w != first_win && $urandom_range(1) == 0) r.stream = 1'b0;
       r.start = start;
       r.end_rel = int'((blk_end[next_blk] >> 1) - (first_win << 4));
-      r.brk = blk_brk[next_blk];
+      r.brk = blk_brk[next_blk] && !overridden;
       w = w + (r.two ? 2 : 1);
       r.last = (w > last_win);
       r.drop = 1'b0;
       r.block_fault = 1'b0;
       reads.push_back(r);
+    end
+
+    if (overridden) begin
+      override_armed = 1'b1;
+      override_ptr   = next_ptr;
+      override_rel   = int'((blk_end[next_blk] >> 1) - (first_win << 4)) - 1;
     end
 
     // Expected pointers and rels of the block's micro-ops
@@ -383,6 +403,7 @@ module tb_dec;
     tb_sq_rel     = '0;
     tb_sq_keep    = 1'b0;
     tb_sq_backend = 1'b0;
+    tb_sq_taken   = 1'b0;
     nocache_all   = 1'b0;
   endtask
 
@@ -564,6 +585,20 @@ module tb_dec;
     if (hit) stage_hits[3]++;
   endtask
 
+  // Override of a block once all its reads are pushed: its end becomes
+  // taken, and the next block is not pushed before the squash
+  task automatic fire_override();
+    if (!override_armed || !cur_done || tb_sq_valid || pd_valid) return;
+    tb_sq_valid    = 1'b1;
+    tb_sq_ptr      = override_ptr[PW-1:0];
+    tb_sq_rel      = override_rel[RW-1:0];
+    tb_sq_keep     = 1'b1;
+    tb_sq_backend  = 1'b0;
+    tb_sq_taken    = 1'b1;
+    override_armed = 1'b0;
+    override_count++;
+  endtask
+
   // Predecode correction seen by the FTQ
   task automatic handle_pd();
     int b;
@@ -573,6 +608,8 @@ module tb_dec;
     if (pd_expected)
       check(pd_target == pd_expect[VW-1:0], $sformatf(
             "predecode target %h, expected %h", pd_target, pd_expect));
+    // The squash keeps the named halfword, so it must lie in the block
+    check(pd_rel < pd_end_rel, $sformatf("predecode rel %0d not below its end %0d", pd_rel, pd_end_rel));
     // Continue the stream at the block that starts there. The corrected
     // block ends with no break, so the selector sends the next one without
     // the stream flag.
@@ -592,7 +629,8 @@ module tb_dec;
     bit bypass;
     bit [3:0] wf;
     bit [`BR_FAULT_W-1:0] tag;
-    if (reads.size() == 0 && next_blk < blk_start.size() && !cyc_sq_backend_now()) open_block();
+    if (reads.size() == 0 && next_blk < blk_start.size() && !cyc_sq_backend_now() && !override_armed)
+      open_block();
     push_now = (reads.size() != 0) && (fb_space != 0) && ($urandom_range(99) < push_pct);
     if (check_latency && latency_t0 < 0 && !idle) push_now = 1'b0;
     // The new path is pushed from the cycle after its squash
@@ -903,6 +941,7 @@ module tb_dec;
     take_lanes();
     if (pd_race == "fire" && race_count == 0 && pd_valid) race_squash();
     handle_pd();
+    fire_override();
     drive_fetch();
     drive_nocache();
     // D1 decides to load a correction late in the cycle, so the bench looks
@@ -1006,6 +1045,7 @@ module tb_dec;
     check(idle, "decoder not idle at the end");
     if (pd_expected)
       check(pd_count == 1, $sformatf("%0d predecode corrections, expected 1", pd_count));
+    if (override_block.size() != 0) check(override_count != 0, "no override was issued");
     $display("squashes %0d, predecode corrections %0d, cycles %0d", squash_count, pd_count, cycle);
     $display("dropped reads %0d, block fault tags %0d, resets %0d", drop_count, block_fault_count,
              reset_count);
