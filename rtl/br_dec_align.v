@@ -28,28 +28,33 @@ module br_dec_align (
     input wire h2_new,
 
     // Stored fields of entry i, for the paths that do not wait for the push
-    input wire                 h0_q_first,
-    input wire [          1:0] h0_q_win_lo,
-    input wire                 h0_q_two,
-    input wire                 h0_q_stream,
-    input wire [          4:1] h0_q_offset,
-    input wire [          1:0] h0_q_roff,
-    input wire [`BR_REL_W-1:0] h0_q_end_rel,
-    input wire                 h0_q_last,
-    input wire                 h0_q_brk,
-    input wire                 h0_q_dead,
-    input wire                 h1_q_first,
-    input wire [          1:0] h1_q_roff,
-    input wire [`BR_REL_W-1:0] h1_q_end_rel,
-    input wire                 h1_q_last,
-    input wire                 h1_q_brk,
-    input wire                 h1_q_dead,
-    input wire                 h2_q_first,
-    input wire [          1:0] h2_q_roff,
-    input wire [`BR_REL_W-1:0] h2_q_end_rel,
-    input wire                 h2_q_last,
-    input wire                 h2_q_brk,
-    input wire                 h2_q_dead,
+    input wire       h0_q_first,
+    input wire       h0_q_two,
+    input wire       h0_q_stream,
+    input wire [1:0] h0_q_roff,
+    input wire       h0_q_last,
+    input wire       h0_q_use_start,
+    input wire [6:0] h0_q_idx,
+    input wire [6:0] h0_q_own_end,
+    input wire [6:0] h0_q_n0,
+    input wire [6:0] h0_q_own_end1,
+    input wire [6:0] h0_q_n1,
+    input wire [6:0] h0_q_base1,
+    input wire [6:0] h0_q_own_end2,
+    input wire [6:0] h0_q_n2,
+    input wire [6:0] h0_q_base2,
+    input wire       h0_q_brk,
+    input wire       h0_q_dead,
+    input wire       h1_q_first,
+    input wire [1:0] h1_q_roff,
+    input wire       h1_q_last,
+    input wire       h1_q_brk,
+    input wire       h1_q_dead,
+    input wire       h2_q_first,
+    input wire [1:0] h2_q_roff,
+    input wire       h2_q_last,
+    input wire       h2_q_brk,
+    input wire       h2_q_dead,
 
     // Oldest fetch-buffer entry
     input wire                     h0_has_data,
@@ -105,6 +110,11 @@ module br_dec_align (
 
     output wire [1:0] pop_count,
 
+    // Stage state for the head's index arithmetic
+    output wire [6:1] pos_lo,
+    output wire       start_ok,
+    output wire       resume,
+
     // D2 register
     input  wire                                   d2_take,
     output wire [              `BR_DEC_WIDTH-1:0] d2_valid,
@@ -119,11 +129,11 @@ module br_dec_align (
     output reg  [              `BR_DEC_WIDTH-1:0] d2_nocache,
 
     // Predecode correction
-    output reg                     pd_valid,
-    output reg [`BR_FTQ_PTR_W-1:0] pd_ptr,
-    output reg [    `BR_REL_W-1:0] pd_rel,
-    output reg [    `BR_REL_W-1:0] pd_end_rel,
-    output reg [     `BR_VA_W-1:0] pd_target,
+    output reg                      pd_valid,
+    output reg  [`BR_FTQ_PTR_W-1:0] pd_ptr,
+    output wire [    `BR_REL_W-1:0] pd_rel,
+    output reg  [    `BR_REL_W-1:0] pd_end_rel,
+    output reg  [     `BR_VA_W-1:0] pd_target,
 
     // Exception delivered by D3
     input wire                     stop_valid,
@@ -233,11 +243,17 @@ module br_dec_align (
 
   reg             pd_valid_next;
   reg [   PW-1:0] pd_ptr_next;
+  reg [   RW-1:0] pd_rel_reg;
   reg [   RW-1:0] pd_rel_next;
+  reg             pd_cover_reg;
+  reg             pd_cover_next;
   reg [   RW-1:0] pd_end_rel_next;
   reg [   VW-1:0] pd_target_next;
 
   assign busy = pd_valid;
+  assign pos_lo = pos_reg[6:1];
+  assign start_ok = !sync_reg || fresh_reg;
+  assign resume = resume_reg;
 
   // Chain view
   wire                   use_start_q;
@@ -281,113 +297,118 @@ module br_dec_align (
   wire [       9*WW-1:0] win_cands;
 
   br_dec_view u_view (
-      .h0_new      (h0_new),
-      .h1_new      (h1_new),
-      .h2_new      (h2_new),
-      .h0_q_first  (h0_q_first),
-      .h0_q_win_lo (h0_q_win_lo),
-      .h0_q_two    (h0_q_two),
-      .h0_q_stream (h0_q_stream),
-      .h0_q_offset (h0_q_offset),
-      .h0_q_roff   (h0_q_roff),
-      .h0_q_end_rel(h0_q_end_rel),
-      .h0_q_last   (h0_q_last),
-      .h0_q_brk    (h0_q_brk),
-      .h0_q_dead   (h0_q_dead),
-      .h1_q_first  (h1_q_first),
-      .h1_q_roff   (h1_q_roff),
-      .h1_q_end_rel(h1_q_end_rel),
-      .h1_q_last   (h1_q_last),
-      .h1_q_brk    (h1_q_brk),
-      .h1_q_dead   (h1_q_dead),
-      .h2_q_first  (h2_q_first),
-      .h2_q_roff   (h2_q_roff),
-      .h2_q_end_rel(h2_q_end_rel),
-      .h2_q_last   (h2_q_last),
-      .h2_q_brk    (h2_q_brk),
-      .h2_q_dead   (h2_q_dead),
-      .h0_has_data (h0_has_data),
-      .h0_cut_valid(h0_cut_valid),
-      .h0_cut_rel  (h0_cut_rel),
-      .h0_cut_keep (h0_cut_keep),
-      .h0_ptr      (h0_ptr),
-      .h0_win      (h0_win),
-      .h0_stream   (h0_stream),
-      .h0_start    (h0_start),
-      .h0_fault    (h0_fault),
-      .h0_data     (h0_data),
-      .h0_nocache  (h0_nocache),
-      .h1_has_data (h1_has_data),
-      .h1_cut_valid(h1_cut_valid),
-      .h1_cut_rel  (h1_cut_rel),
-      .h1_cut_keep (h1_cut_keep),
-      .h1_ptr      (h1_ptr),
-      .h1_win      (h1_win),
-      .h1_two      (h1_two),
-      .h1_stream   (h1_stream),
-      .h1_start_hw (h1_start_hw),
-      .h1_fault    (h1_fault),
-      .h1_data     (h1_data),
-      .h1_nocache  (h1_nocache),
-      .h2_has_data (h2_has_data),
-      .h2_cut_valid(h2_cut_valid),
-      .h2_cut_rel  (h2_cut_rel),
-      .h2_cut_keep (h2_cut_keep),
-      .h2_ptr      (h2_ptr),
-      .h2_win      (h2_win),
-      .h2_two      (h2_two),
-      .h2_stream   (h2_stream),
-      .h2_start_hw (h2_start_hw),
-      .h2_fault    (h2_fault),
-      .h2_data     (h2_data),
-      .h2_nocache  (h2_nocache),
-      .sync        (sync_reg),
-      .fresh       (fresh_reg),
-      .pos         (pos_reg),
-      .resume      (resume_reg),
-      .halt        (halt_reg),
-      .drop_head   (drop_head_reg),
-      .entry_wait  (entry_wait_reg),
-      .carry_valid (carry_valid_reg),
-      .use_start_q (use_start_q),
-      .entry0      (entry0),
-      .pos_eff     (pos_eff),
-      .pos_rel     (pos_rel),
-      .n0_pos      (n0_pos),
-      .h0_skip     (h0_skip),
-      .h0_active   (h0_active),
-      .brk_last0   (brk_last0),
-      .h1_ok       (h1_ok),
-      .h2_ok       (h2_ok),
-      .pre_ok      (pre_ok),
-      .pre_hw      (pre_hw),
-      .pre_fault   (pre_fault),
-      .c_ready     (c_ready),
-      .c_is32      (c_is32),
-      .c_hi_ok     (c_hi_ok),
-      .c_exc       (c_exc),
-      .c_hihalf    (c_hihalf),
-      .lane_cause  (lane_cause),
-      .c_cut       (c_cut),
-      .c_pd        (c_pd),
-      .c_taken     (c_taken),
-      .c_head      (c_head),
-      .c_branch    (c_branch),
-      .c_win_end   (c_win_end),
-      .lane_bits   (lane_bits),
-      .lane_pc     (lane_pc),
-      .lane_end_pc (lane_end_pc),
-      .lane_ptr    (lane_ptr),
-      .lane_rel    (lane_rel),
-      .c_entry     (c_entry),
-      .c_nocache   (c_nocache),
-      .c_new       (c_new),
-      .st_ge0      (st_ge0),
-      .st_ge1      (st_ge1),
-      .st_ge2      (st_ge2),
-      .st_code     (st_code),
-      .st_lo       (st_lo),
-      .win_cands   (win_cands)
+      .h0_new        (h0_new),
+      .h1_new        (h1_new),
+      .h2_new        (h2_new),
+      .h0_q_first    (h0_q_first),
+      .h0_q_two      (h0_q_two),
+      .h0_q_stream   (h0_q_stream),
+      .h0_q_roff     (h0_q_roff),
+      .h0_q_use_start(h0_q_use_start),
+      .h0_q_idx      (h0_q_idx),
+      .h0_q_own_end  (h0_q_own_end),
+      .h0_q_n0       (h0_q_n0),
+      .h0_q_own_end1 (h0_q_own_end1),
+      .h0_q_n1       (h0_q_n1),
+      .h0_q_base1    (h0_q_base1),
+      .h0_q_own_end2 (h0_q_own_end2),
+      .h0_q_n2       (h0_q_n2),
+      .h0_q_base2    (h0_q_base2),
+      .h0_q_last     (h0_q_last),
+      .h0_q_brk      (h0_q_brk),
+      .h0_q_dead     (h0_q_dead),
+      .h1_q_first    (h1_q_first),
+      .h1_q_roff     (h1_q_roff),
+      .h1_q_last     (h1_q_last),
+      .h1_q_brk      (h1_q_brk),
+      .h1_q_dead     (h1_q_dead),
+      .h2_q_first    (h2_q_first),
+      .h2_q_roff     (h2_q_roff),
+      .h2_q_last     (h2_q_last),
+      .h2_q_brk      (h2_q_brk),
+      .h2_q_dead     (h2_q_dead),
+      .h0_has_data   (h0_has_data),
+      .h0_cut_valid  (h0_cut_valid),
+      .h0_cut_rel    (h0_cut_rel),
+      .h0_cut_keep   (h0_cut_keep),
+      .h0_ptr        (h0_ptr),
+      .h0_win        (h0_win),
+      .h0_stream     (h0_stream),
+      .h0_start      (h0_start),
+      .h0_fault      (h0_fault),
+      .h0_data       (h0_data),
+      .h0_nocache    (h0_nocache),
+      .h1_has_data   (h1_has_data),
+      .h1_cut_valid  (h1_cut_valid),
+      .h1_cut_rel    (h1_cut_rel),
+      .h1_cut_keep   (h1_cut_keep),
+      .h1_ptr        (h1_ptr),
+      .h1_win        (h1_win),
+      .h1_two        (h1_two),
+      .h1_stream     (h1_stream),
+      .h1_start_hw   (h1_start_hw),
+      .h1_fault      (h1_fault),
+      .h1_data       (h1_data),
+      .h1_nocache    (h1_nocache),
+      .h2_has_data   (h2_has_data),
+      .h2_cut_valid  (h2_cut_valid),
+      .h2_cut_rel    (h2_cut_rel),
+      .h2_cut_keep   (h2_cut_keep),
+      .h2_ptr        (h2_ptr),
+      .h2_win        (h2_win),
+      .h2_two        (h2_two),
+      .h2_stream     (h2_stream),
+      .h2_start_hw   (h2_start_hw),
+      .h2_fault      (h2_fault),
+      .h2_data       (h2_data),
+      .h2_nocache    (h2_nocache),
+      .sync          (sync_reg),
+      .fresh         (fresh_reg),
+      .pos           (pos_reg),
+      .resume        (resume_reg),
+      .halt          (halt_reg),
+      .drop_head     (drop_head_reg),
+      .entry_wait    (entry_wait_reg),
+      .carry_valid   (carry_valid_reg),
+      .use_start_q   (use_start_q),
+      .entry0        (entry0),
+      .pos_eff       (pos_eff),
+      .pos_rel       (pos_rel),
+      .n0_pos        (n0_pos),
+      .h0_skip       (h0_skip),
+      .h0_active     (h0_active),
+      .brk_last0     (brk_last0),
+      .h1_ok         (h1_ok),
+      .h2_ok         (h2_ok),
+      .pre_ok        (pre_ok),
+      .pre_hw        (pre_hw),
+      .pre_fault     (pre_fault),
+      .c_ready       (c_ready),
+      .c_is32        (c_is32),
+      .c_hi_ok       (c_hi_ok),
+      .c_exc         (c_exc),
+      .c_hihalf      (c_hihalf),
+      .lane_cause    (lane_cause),
+      .c_cut         (c_cut),
+      .c_pd          (c_pd),
+      .c_taken       (c_taken),
+      .c_head        (c_head),
+      .c_branch      (c_branch),
+      .c_win_end     (c_win_end),
+      .lane_bits     (lane_bits),
+      .lane_pc       (lane_pc),
+      .lane_end_pc   (lane_end_pc),
+      .lane_ptr      (lane_ptr),
+      .lane_rel      (lane_rel),
+      .c_entry       (c_entry),
+      .c_nocache     (c_nocache),
+      .c_new         (c_new),
+      .st_ge0        (st_ge0),
+      .st_ge1        (st_ge1),
+      .st_ge2        (st_ge2),
+      .st_code       (st_code),
+      .st_lo         (st_lo),
+      .win_cands     (win_cands)
   );
 
 
@@ -410,7 +431,10 @@ module br_dec_align (
   // window the read did not fetch, every lane of a dropped read and a lane
   // that fails the predecode check are removed with all lanes
   // behind them, and the stage goes back to the first removed lane. A
-  // branch at the taken end gets its taken flag, and the entry is popped.
+  // possible pair head that reaches the end is removed as well, because its
+  // second instruction lies in the next block. D1 then holds it until that
+  // block's entry is in the buffer, as for a stored entry. A branch at the
+  // taken end gets its taken flag, and the entry is popped.
   // The stage does not decode in a fixup cycle. Only a bypass read is new
   // in D1, so its late fields all come with the verdict.
 
@@ -433,6 +457,7 @@ module br_dec_align (
       fix_taken[x] = d2_new_reg[x] && d2_valid_reg[x] && fix_at_end && d2_branch_reg[x];
       fix_bad[x] = d2_new_reg[x] && d2_valid_reg[x] &&
           (bv_redo || (bv_last && (fix_start >= {1'b0, bv_end_rel})) ||
+           (bv_last && d2_head_reg[x] && (fix_stop[3:0] != 4'd0) && (fix_stop >= {1'b0, bv_end_rel})) ||
            (!late_two_reg && (fix_stop > 7'd16)) ||
            (bv_last && bv_brk && !fix_exc && (fix_stop > {1'b0, bv_end_rel})) ||
            (fix_at_end && !fix_exc && !d2_branch_reg[x]));
@@ -655,6 +680,12 @@ module br_dec_align (
   wire carry_entry_cur = carry_load_reg ? carry_entry_lane : carry_entry_reg;
   wire carry_head_cur = carry_load_reg ? carry_head_lane : carry_head_reg;
 
+  // An entry that the last instruction covered wholly is named by the
+  // halfword before the decode position, so that the squash keeps all of it
+  // and the merge still counts it as covered. The decrement sits behind the
+  // register to keep it off the position arithmetic.
+  assign pd_rel = pd_rel_reg - {{(RW - 1) {1'b0}}, pd_cover_reg};
+
   // State update
   always @(*) begin
     sync_next       = sync_cur;
@@ -689,17 +720,20 @@ module br_dec_align (
     // Correction fields count only with pd_valid, so they are loaded in
     // every cycle that D1 runs and the late group events never enable them
     pd_ptr_next        = pd_ptr;
-    pd_rel_next        = pd_rel;
+    pd_rel_next        = pd_rel_reg;
+    pd_cover_next      = pd_cover_reg;
     pd_end_rel_next    = pd_end_rel;
     pd_target_next     = pd_target;
     if (run && h0_active && !n0_pos && !carry_valid_reg) begin
       pd_ptr_next     = h0_ptr;
       pd_rel_next     = pos_rel;
+      pd_cover_next   = 1'b1;
       pd_end_rel_next = pos_rel;
       pd_target_next  = pos_eff;
     end else if (run) begin
       pd_ptr_next     = pd_lane_ptr;
       pd_rel_next     = pd_lane_rel;
+      pd_cover_next   = 1'b0;
       pd_end_rel_next = pd_lane_end_rel;
       pd_target_next  = pd_lane_target;
     end
@@ -844,7 +878,8 @@ module br_dec_align (
     carry_entry_reg   <= carry_entry_next;
     carry_head_reg    <= carry_head_next;
     pd_ptr            <= pd_ptr_next;
-    pd_rel            <= pd_rel_next;
+    pd_rel_reg        <= pd_rel_next;
+    pd_cover_reg      <= pd_cover_next;
     pd_end_rel        <= pd_end_rel_next;
     pd_target         <= pd_target_next;
   end
