@@ -379,3 +379,170 @@ only, so they are fixed in the text and have no test of their own.
      - minor
      - The back-end model's chain check and its text use RVC and BRVC.
      - Document only.
+
+Fifth review
+------------
+
+The fifth review took the requirements and the plan after the unit-boundary
+rule was written: every signal that one unit uses in the same cycle as
+another comes from a flop unless the crossing table lists it, the fetch side
+sees nothing of P1 to P3 in the same cycle, the squash bus comes from one
+level of age selection among registered requests, and the AXI read address
+is registered. Rows R5-1 to R5-4 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - With AR registered, MSHR m for line X frees when the second beat
+       enters a fill register, and the fill write waits behind demand
+       reads. In that gap a probe or fence.i of X finds no valid way and no
+       MSHR to poison and is acknowledged, and the fill then makes the old
+       bytes valid. A demand miss that waited on m finds neither and takes
+       a second MSHR, so X fills two ways.
+     - critical
+     - Only the MSHR slot and its AXI ID free at the second beat. Until its
+       write, the fill register is matched by the demand-miss filter and
+       both prefetch stages, counts toward its set's limit and keeps its
+       way, and probes and fence.i poison it, also in its load cycle. A
+       prefetch waiting in the allocation stage is dropped once the fill
+       register holds its line.
+     - Instruction cache unit test (unit_icache_s1 to s3): a probe, a
+       fence.i, a demand miss and a prefetch of the line in each cycle from
+       the second beat to the fill write, with demand hits holding the fill
+       back. Proofs mshr_unique and set_ways with the fill register, make
+       model (its FILL_UNSEEN switch gives the counterexample), and
+       icache_bandwidth for 32 bytes per cycle. Passes.
+   * - R5-2
+     - A stale micro-BTB end says block k ends taken on an add at S+12,
+       the BTB says k ends at a not-taken beq at S+4. D1 decodes the bypass
+       read in P1 on the micro-BTB end and registers a correction at S+12.
+       The registered P1 result restarts D1 at S+8, but the correction
+       still fires, so S+8 and S+12 are never delivered.
+     - critical
+     - D1 never checks a predicted-taken end on the lanes of a bypass read
+       in its push cycle, and it stands still in the verdict cycle whenever
+       the verdict (the BTB's end and break from br_npc's P2 register, drop,
+       enqueue) differs from the pushed micro-BTB fields. A correction on a
+       bypass-read block is therefore raised only on the BTB's end.
+     - Decoder unit cases dec_pd_verdict_plain (one correction, at S+8) and
+       dec_verdict_branch (none), the dec_verdict_* rows, a_pd_not_before_verdict
+       and a_d1_verdict_hold in every run, and program ubtb_alias_dec, whose
+       partner code makes the two predictors disagree on bypass-read blocks.
+       Passes.
+   * - R5-3
+     - P3 overrides block N in cycle t. The registered override is on the
+       squash bus in t+1, the cycle of the new path's first P0. If the
+       squash drops what that P0 starts, the probe never walks the new
+       stream and the front end hangs, and if that work takes its index
+       from the old tail it is labelled N+3 while the block is enqueued at
+       N+1.
+     - critical
+     - A squash removes only work held at the start of its cycle. The FTQ
+       drops the squash cycle's P1 block, moves the tail to N+1 and
+       enqueues the new path's first block there with its P0 probe result,
+       and every unit gives work begun in the squash cycle the index N+1.
+     - FTQ unit case "override with the new path's P0 in the squash cycle"
+       (make unit-ftq), cover c_override_new_block, programs pred_override
+       and pred_corr on seeds 1 to 4, override_dec, override_dec_stall and
+       override_uoc, and the bounded-delivery proof. Passes.
+   * - R5-4
+     - A registered crossing had a 300 ps input delay on the consumer and a
+       2,200 ps output delay on the producer. That adds up to the whole
+       2,500 ps and leaves nothing for the route between two separately
+       laid-out units or their clock skew, so both unit layouts pass and
+       the joined path fails.
+     - major
+     - A port fed from another unit's flop gets a 550 ps input delay and a
+       registered output a 2,200 ps output delay. Each listed crossing gets
+       its two shares from the crossing table in doc/microarchitecture.rst,
+       at most 2,250 ps together. flow/crossings.py copies the table into
+       flow/constraint.sdc, make lint checks the copy, and a malformed,
+       stale or over-budget row stops synthesis and layout.
+     - make pnr of all twelve units with the budgeted constraints: not run
+       in full, because make synth still misses the clock. br_regs meets
+       and br_crit misses by 271.5 ps (make pnr UNIT=br_regs, UNIT=br_crit).
+
+Faults found by the new programs
+--------------------------------
+
+The programs written for this round found the faults below in logic that
+the fifth review did not change. Each row names its program.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V5-1
+     - A plain instruction with a stale predicted-taken end leaves U3 in
+       the squash cycle of a younger block. Its correction request was
+       dropped, and the stale target's code followed the instruction.
+     - critical
+     - U3 always raises the request. br_sel_uoc registers it with that
+       cycle's squash point and lets it out a cycle later unless a squash
+       at or before its point settled it.
+     - Program stale_squash (seeds 1 and 2) and unit_seluoc_stale_squash,
+       which requires the correction and fails on the earlier RTL. Passes.
+   * - V5-2
+     - A lui and addi pair (or c.lui and addi) wholly covers two or three
+       short blocks. The merge stepped over one covered block and then
+       waited forever for a micro-op of the second.
+     - critical
+     - The merge steps over up to three covered blocks, the bound for a
+       pair, the second and third a cycle later from registers. U3
+       corrects a false end inside a covered block.
+     - Programs fused_cover_ab, fused_cover_inside and fused_cover_rvc on
+       the micro-op cache path, and the proof sel_merge_cover.
+   * - V5-3
+     - A prefetch walk waits behind a demand walk that is offered and held
+       when a satp write is raised. The prefetch request was first offered
+       after the raise with the old ASID and walked under the new satp.
+     - major
+     - A walk that is pending but not yet offered in the raise cycle is
+       cancelled, and its lookup walks again after the flush.
+     - ITLB unit case with the walk port not ready across the raise,
+       a_cancel_at_raise_prefetch, and the L2 TLB model's ASID check in
+       satp_walks. Passes.
+   * - V5-4
+     - A lui, auipc or c.lui ends a block decoded from a bypass read, and
+       the next block's descriptor arrives a cycle later, as after a
+       back-end redirect. D2 removed only the pair's second instruction
+       when the verdict trimmed the read, so the first left alone and the
+       pair was split.
+     - critical
+     - D2 also removes a possible pair head that reaches the verdict's end
+       (unless it sits at a window end), and D1 holds it on the stored
+       entry until the next block's entry is there.
+     - Decoder unit cases dec_fused_cover_split and dec_fused_cover_stored,
+       programs fused_cover_ab and fused_cover_rvc (seeds 1 and 2). Passes.
+   * - V5-5
+     - A decoder correction on an entry that a fused pair covers wholly
+       named the halfword after the entry, so the squash kept it and the
+       merge stopped counting the block as covered, and waited forever.
+     - critical
+     - The correction names the halfword before the decode position, with
+       the end unchanged. The decrement sits behind the correction register.
+     - Decoder unit case dec_pd_fused_cover, a_pd_rel_below_end, program
+       fused_cover_inside (seeds 1 and 2). Passes.
+   * - V5-6
+     - A P3 override makes a non-branch end taken right after a pair's
+       first instruction. The decoder saw it only as a cut, held the pair
+       head and raised no correction, so delivery stopped.
+     - critical
+     - The override's taken bit (sq_taken, override squashes only) sets the
+       break of the block's last read in the fetch buffer, so D1 checks
+       that end like any predicted-taken end and raises the correction.
+     - Decoder unit cases dec_pd_override_fused, dec_pd_override_bypass and
+       dec_pd_override_cover. Program fused_cover_call reaches the site
+       but still fails its own count of covering pairs (a known issue).
