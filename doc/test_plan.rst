@@ -934,12 +934,17 @@ this table disagree on the list.
    * - br_ftq_checker
      - c_bypass_fetch
      - The fetch pointer taking the block being enqueued
-     -
+     - Not reached by the programs. The selector acts on an enqueue only
+       from br_npc's P2 register, so it never advances the fetch pointer
+       onto the block being enqueued. The FTQ still allows it.
    * - br_ftq_checker
      - c_override_new_block
      - An override squash followed in the next cycle by the enqueue of its
        new path's first block at N+1
-     -
+     - Not reached by the programs. An override's squash loads the P0 PC,
+       so the new path's first P0 runs in the next cycle and its block is
+       enqueued two cycles after the squash. The FTQ unit test's case with
+       the new P0 in the squash cycle drives it.
    * - br_icache_checker
      - c_probe_and_fill
      - A probe accepted in a fill cycle
@@ -1148,7 +1153,10 @@ this table disagree on the list.
    * - br_uopq_checker
      - c_cut
      - An override cutting queued micro-ops
-     -
+     - Not reached by this release's programs, though it was before. The
+       fetch side now works from the predictor's P2 register, so a block's
+       micro-ops reach the queue later against its P3. No run was made to
+       show that a cut can no longer happen.
    * - br_dec_checker
      - c_pd_load_squashed
      - A squash in the cycle a predecode correction is loaded
@@ -1163,6 +1171,15 @@ this table disagree on the list.
      - Needs a back-end redirect in the cycle a correction reaches the port.
        pd_stretch meets it at seed 4 (prog_pd_stretch_s4), but not at seed 1
        in the simulator, which is the seed of the coverage run.
+   * - br_sel_checker
+     - c_bypass_end_changed
+     - A verdict that changes the micro-BTB's end or break of a kept bypass
+       read (R5-2)
+     -
+   * - br_sel_checker
+     - c_bypass_after_override
+     - A bypass read of the first block behind an override (R5-3)
+     -
    * - br_dec_checker
      - c_verdict_trim
      - A verdict that changes the end or break of a bypass read whose lanes
