@@ -334,11 +334,13 @@ Signal                  Dir   Width  Meaning
 sq_*                    in           Squash bus; restart P0 at sq_target.
 fetch_hold              in    1      Hold P0 (a flush is in progress).
 sweep_busy              out   1      Macros are being swept after reset.
-p0_valid                out   1      P0 holds a block start. It comes from
-                                     registers only, so a re-steer or squash
-                                     in the same cycle can still kill the
-                                     block, which then does not enqueue.
-p0_pc                   out   48     Its start PC.
+p0_valid                out   1      P0 holds a block start and reads the
+                                     BTB. It is decoded in the cycle from our
+                                     registers, enq_ready, tage_steal and
+                                     fetch_hold. A re-steer or squash in the
+                                     same cycle can still kill the block,
+                                     which then does not enqueue.
+p0_pc                   out   48     Its start PC, straight from pc_reg.
 enq_valid               out   1      P1 block for the FTQ.
 enq_ready               in    1      The FTQ takes it (not full).
 enq_start               out   48
@@ -623,12 +625,14 @@ is the decoder position:
 The FTQ sets the break bit only for a back-end redirect and a taken
 override, but every squash restarts the probe and the cache path at the
 block after the squash point, so the decoder's stretch must end there too.
-The dispatch keeps a cut flag per FTQ index for this. A squash sets the flag
-of the block it names, the enqueue of that index clears it, and a block with
-its flag set is treated like one with its break bit set. The flag also
-records whether the next block starts a new stream. After a predecode
-correction it does not, because the correction continues on the sequential
-path, so a decoder start in the next block still counts as an early wake.
+The dispatch therefore reads a block's break from br_sel_uoc's block copy
+(``copy_brk``), which takes the predicted break from ``p2_*`` and is set by
+every squash that names the block. In the cycle right after the enqueue the
+copy is not written yet, and the FTQ's break bit alone decides. The dispatch
+keeps one bit per FTQ index of its own, set when the last squash of the
+block was a predecode correction. The next block then does not start a new
+stream, because the correction continues on the sequential path, so a
+decoder start in the next block still counts as an early wake.
 For example, when an override that keeps N not taken arrives while the
 decoder is inside N, the decoder stops at N's end and takes its plan for
 the new N+1 from the probe, which restarts its walk there.
@@ -1025,9 +1029,11 @@ br_sel_uoc only) and ``start_miss`` from br_pfe, ``p0_guess_*``,
 ``p1_valid`` and ``p2_*`` from br_npc, ``lm_valid``/``lm_ptr``/``lm_pc``
 (out), ``ul_*`` and ``ud_*`` to br_uoc, ``dec_pd_*`` from br_dec and
 ``pd_*`` to the FTQ, and the counters ``cnt_uops_uoc`` and
-``cnt_early_wake``. br_sel_uoc still takes the P1 enqueue (``enq_*``) for
-U1, and br_sel_merge, the late-miss block bases and the dispatch's cut flags
-take it from ``p2_*``.
+``cnt_early_wake``. br_sel sees the enqueue only through ``p2_*`` (the
+block copies, br_sel_merge and the late-miss block bases) and takes
+``enq_fault`` for the stream's fault tag. The bound checker models the
+source plan from the P1 enqueue itself, so it is bound to br_ifu, and the
+unit testbench places it next to the selector.
 
 Demand port (br_sel to br_icache):
 

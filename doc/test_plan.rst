@@ -860,7 +860,9 @@ probe has passed and that starts its own cache stretch, at a PC from the block
 start up to its first uncovered PC, or up to its end when the block is
 present. A back-end squash comes only after the decoder has read every window
 up to the squash point. Code lies in the first two pages to keep the solver
-fast.
+fast. The harness drives the dispatch's ``copy_brk`` as br_sel_uoc does, from
+the enqueued break one cycle late and set by every squash. In sel_dispatch
+it is free, like the FTQ break bit there.
 
 The reference follows each stream. A block continues the decoder's stretch
 when it does not start a stream and the block before it had decoder work.

@@ -376,9 +376,9 @@ module br_npc (
   wire p1_miss_taken = p1_return ? p1_miss_ras : p1_miss_btb;
   wire p1_resteer = p1_valid_reg && (p1_taken ? p1_miss_taken : p1_miss_fall);
 
-  // Stage control. p0_valid comes from registers only, because the bypass
-  // read and the cache lookup hang off it in the same cycle. A P0 block
-  // that the re-steer or a squash kills is offered and then not enqueued.
+  // Stage control. p0_valid is the BTB read enable, a few gates from our
+  // registers and from enq_ready, tage_steal and fetch_hold. A P0 block that
+  // the re-steer or a squash kills is offered and then not enqueued.
   wire p0_advance = p0_valid && !sq_valid && !p1_resteer;
 
   assign p0_valid = btb_rd_en;

@@ -64,14 +64,6 @@ module br_sel (
     input wire [    `BR_REL_W-1:0] p0_guess_end_rel,
     input wire                     p0_guess_taken,
     input wire                     p1_valid,
-    // The P1 enqueue is watched by the bound checker only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire                     enq_valid,
-    input wire                     enq_ready,
-    input wire [     `BR_VA_W-1:0] enq_start,
-    input wire [    `BR_REL_W-1:0] enq_end_rel,
-    input wire                     enq_taken,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [  `BR_FAULT_W-1:0] enq_fault,
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
     input wire                     p2_valid,
@@ -181,6 +173,8 @@ module br_sel (
   wire [REL_W-1:0] uoc_pd_end_rel;
   wire [`BR_VA_W-1:0] uoc_pd_target;
 
+  wire [COPIES-1:0] copy_brk;
+
   br_sel_uoc u_uoc (
       .clk            (clk),
       .rst            (rst),
@@ -198,6 +192,7 @@ module br_sel (
       .p2_end_rel     (p2_end_rel),
       .p2_taken       (p2_taken),
       .tail_ptr       (tail_ptr),
+      .copy_brk       (copy_brk),
       .probe_ptr      (probe_ptr),
       .pr_valid       (pr_valid),
       .pr_ptr         (pr_ptr),
@@ -322,6 +317,7 @@ module br_sel (
       .p2_valid        (p2_valid),
       .p2_ptr          (p2_ptr),
       .stream_fault    (enq_fault),
+      .copy_brk        (copy_brk),
       .tail_ptr        (tail_ptr),
       .dm_req_valid    (dm_req_valid),
       .dm_req_ready    (dm_req_ready),

@@ -52,6 +52,9 @@ module br_sel_dispatch (
     input wire [  `BR_FAULT_W-1:0] stream_fault,
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
 
+    // Break of every block, from the cache path
+    input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_brk,
+
     // Demand port
     output wire                   dm_req_valid,
     input  wire                   dm_req_ready,
@@ -161,13 +164,13 @@ module br_sel_dispatch (
   // A late miss in the cycle before
   reg miss_seen_reg;
 
-  // Blocks whose end a squash has rewritten, and whether the squash starts
-  // a new stream behind them. The FTQ keeps the break bit only for a
-  // back-end redirect and a taken override, but every squash restarts the
-  // probe and the cache path at the next block, so the decoder's stretch
-  // must end there too.
-  reg [COPIES-1:0] cut_reg;
-  reg [COPIES-1:0] cut_stream_reg;
+  // The break of every block comes from the cache path's copy (copy_brk),
+  // which is set by a taken end or by any squash of the block. The FTQ keeps
+  // its break bit only for a back-end redirect and a taken override, but
+  // every squash restarts the probe and the cache path at the next block, so
+  // the decoder's stretch must end there too. A predecode correction ends
+  // the stretch without starting a new stream, which is recorded here.
+  reg [COPIES-1:0] pd_cut_reg;
 
   wire backend_squash = sq_valid && sq_backend;
 
@@ -177,12 +180,13 @@ module br_sel_dispatch (
   wire bypassed_now = bypassed_reg;
 
   // Break and stream bit of the block at the fetch pointer. A block
-  // enqueued in the cycle before may still find the flag of an older
-  // block at its index, which is cleared at the end of this cycle.
+  // enqueued in the cycle before still finds the copies of an older block
+  // at its index, which are written at the end of this cycle.
   wire fetch_fresh = p2_valid && (p2_ptr == fetch_ptr);
-  wire fetch_cut = cut_reg[fetch_ptr[`BR_FTQ_IDX_W-1:0]] && !fetch_fresh;
-  wire fetch_break = fetch_brk || fetch_cut;
-  wire fetch_stream = fetch_cut ? cut_stream_reg[fetch_ptr[`BR_FTQ_IDX_W-1:0]] : fetch_brk;
+  wire fetch_copy_brk = copy_brk[fetch_ptr[`BR_FTQ_IDX_W-1:0]] && !fetch_fresh;
+  wire fetch_pd_cut = pd_cut_reg[fetch_ptr[`BR_FTQ_IDX_W-1:0]] && !fetch_fresh;
+  wire fetch_break = fetch_brk || fetch_copy_brk;
+  wire fetch_stream = fetch_fresh ? fetch_brk : fetch_copy_brk && !fetch_pd_cut;
 
   // Plan of the block at the fetch pointer. Inside a stretch the decoder
   // already serves, the block is read whole from its start. Otherwise the
@@ -412,15 +416,11 @@ module br_sel_dispatch (
 
   always @(posedge clk) begin
     if (rst) begin
-      cut_reg <= {COPIES{1'b0}};
+      pd_cut_reg <= {COPIES{1'b0}};
     end else begin
-      if (p2_valid) cut_reg[p2_ptr[`BR_FTQ_IDX_W-1:0]] <= 1'b0;
-      if (sq_valid) cut_reg[sq_ptr[`BR_FTQ_IDX_W-1:0]] <= 1'b1;
+      if (p2_valid) pd_cut_reg[p2_ptr[`BR_FTQ_IDX_W-1:0]] <= 1'b0;
+      if (sq_valid) pd_cut_reg[sq_ptr[`BR_FTQ_IDX_W-1:0]] <= sq_src == `BR_SQSRC_PREDECODE;
     end
-  end
-
-  always @(posedge clk) begin
-    if (sq_valid) cut_stream_reg[sq_ptr[`BR_FTQ_IDX_W-1:0]] <= sq_src != `BR_SQSRC_PREDECODE;
   end
 
   // The P0 block takes the tail, which no P1 block or squash moves in this

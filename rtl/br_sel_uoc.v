@@ -29,6 +29,9 @@ module br_sel_uoc (
     input wire                     p2_taken,
     input wire [`BR_FTQ_PTR_W-1:0] tail_ptr,
 
+    // Break of every block, also read by the dispatch
+    output wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_brk,
+
     // Probe results
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input wire                     pr_valid,
@@ -145,6 +148,8 @@ module br_sel_uoc (
       taken_reg[sq_idx] <= 1'b0;
     end
   end
+
+  assign copy_brk = brk_reg;
 
   // Plan copy. Until the probe result lands a block counts as uncovered
   // from its start, as in the FTQ. A late miss uncovers from its PC one

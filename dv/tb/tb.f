@@ -18,6 +18,7 @@ dv/sva/br_itlb_checker.sv
 dv/sva/br_regs_checker.sv
 dv/sva/br_dec_checker.sv
 dv/sva/br_sel_checker.sv
+dv/sva/br_sel_checker_bind.sv
 dv/sva/br_uopq_checker.sv
 dv/sva/br_pfe_checker.sv
 dv/sva/br_crit_checker.sv

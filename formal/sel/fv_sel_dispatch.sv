@@ -2,7 +2,8 @@
 // blocks. Every FTQ field is free, held stable while its block is at the fetch
 // pointer, and changed only by the squash rules. The probe has reported every
 // stored block with nothing present and its start uncovered, as it does with
-// the micro-op cache off, so every block is read whole. A bypass read counts
+// the micro-op cache off, so every block is read whole. The cache path's
+// break copy is free like the FTQ's break bit. A bypass read counts
 // from its verdict, when the block it names is at the fetch pointer.
 `include "br_defs.vh"
 
@@ -18,6 +19,7 @@ module fv_sel_dispatch (
     input logic [   `BR_VA_W-1:0] fetch_start,
     input logic [  `BR_REL_W-1:0] fetch_end_rel,
     input logic                   fetch_brk,
+    input logic [(1<<`BR_FTQ_IDX_W)-1:0] copy_brk,
     input logic [`BR_FAULT_W-1:0] fetch_fault,
     input logic [   `BR_VA_W-1:0] sq_target,
     input logic                   p0_valid,
@@ -137,6 +139,7 @@ module fv_sel_dispatch (
       .p2_valid        (p2_valid_reg),
       .p2_ptr          (p2_ptr_reg),
       .stream_fault    (stream_fault),
+      .copy_brk        (copy_brk),
       .tail_ptr        (tail_reg),
       .dm_req_valid    (dm_req_valid),
       .dm_req_ready    (dm_req_ready),

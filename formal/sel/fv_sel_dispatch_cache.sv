@@ -215,9 +215,12 @@ module fv_sel_dispatch_cache (
 
   wire [1:0] fetch_slot = slot(fetch_reg);
 
-  // The predictor's P2 register
+  // The predictor's P2 register and the cache path's break copy, which
+  // takes the enqueued break in P2 and is set by every squash
   logic p2_valid_reg;
   logic [PTR_W-1:0] p2_ptr_reg;
+  logic p2_taken_reg;
+  logic [(1<<IDX_W)-1:0] copy_brk_reg;
 
   br_sel_dispatch dut (
       .clk             (clk),
@@ -248,6 +251,7 @@ module fv_sel_dispatch_cache (
       .p2_valid        (p2_valid_reg),
       .p2_ptr          (p2_ptr_reg),
       .stream_fault    (stream_fault),
+      .copy_brk        (copy_brk_reg),
       .tail_ptr        (tail_reg),
       .dm_req_valid    (dm_req_valid),
       .dm_req_ready    (dm_req_ready),
@@ -471,7 +475,10 @@ module fv_sel_dispatch_cache (
 
   always_ff @(posedge clk) begin
     p2_ptr_reg <= tail_reg;
+    p2_taken_reg <= enq_taken;
     if (req_fire && !normal_push) fire_pc_reg <= p0_pc;
+    if (p2_valid_reg) copy_brk_reg[p2_ptr_reg[IDX_W-1:0]] <= p2_taken_reg;
+    if (sq_valid) copy_brk_reg[squash_ptr[IDX_W-1:0]] <= 1'b1;
   end
 
   // Environment
@@ -583,12 +590,12 @@ module fv_sel_dispatch_cache (
     end
   end
 
-  // Invariants that close the induction. The selector clears a block's cut
-  // flag in the cycle after its enqueue.
+  // Invariants that close the induction. The break copy of a block is
+  // written in the cycle after its enqueue.
   wire [PTR_W-1:0] tail_before = dec(tail_reg);
 
-  function automatic logic cut_now(input logic [PTR_W-1:0] p);
-    return dut.cut_reg[p[IDX_W-1:0]] && !(p2_valid_reg && p2_ptr_reg == p);
+  function automatic logic copy_now(input logic [PTR_W-1:0] p);
+    return copy_brk_reg[p[IDX_W-1:0]] && !(p2_valid_reg && p2_ptr_reg == p);
   endfunction
 
   always_comb begin
@@ -623,7 +630,7 @@ module fv_sel_dispatch_cache (
       if (!fetch_valid) assert (dut.owned_reg == cont_tail);
       if (unpaired_reg) assert (dut.bypass_two_reg == !(&dut.bypass_win_reg[6:0]));
       if (count != 0)
-        assert (tail_break_reg == (brk_reg[slot(dec(tail_reg))] || cut_now(tail_before)));
+        assert (tail_break_reg == (brk_reg[slot(dec(tail_reg))] || copy_now(tail_before)));
       for (int k = 0; k < DEPTH; k++) begin
         if (live_at[k]) begin
           logic [1:0] s;
@@ -656,7 +663,7 @@ module fv_sel_dispatch_cache (
             if (dut.widx_now != 2'd3) assert (dut.owned_reg == cont_at[k]);
           end
           if (k + 1 < int'(count))
-            assert (fresh_reg[slot_at[k+1]] == (brk_reg[s] || cut_now(ptr_at[k])));
+            assert (fresh_reg[slot_at[k+1]] == (brk_reg[s] || copy_now(ptr_at[k])));
         end
       end
       if (restart_reg) begin

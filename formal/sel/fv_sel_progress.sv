@@ -106,6 +106,14 @@ module fv_sel_progress (
   wire [VA_W-1:0] fetch_start = target_c;
   wire [REL_W-1:0] fetch_end_rel = end_c;
   wire fetch_brk = taken_c;
+
+  // The cache path's break copy
+  logic [(1<<`BR_FTQ_IDX_W)-1:0] copy_brk_reg;
+
+  always_ff @(posedge clk) begin
+    if (p2_valid) copy_brk_reg[BLOCK_PTR[`BR_FTQ_IDX_W-1:0]] <= taken_c;
+    if (sq_valid) copy_brk_reg[SQUASH_PTR[`BR_FTQ_IDX_W-1:0]] <= 1'b1;
+  end
   wire [`BR_FAULT_W-1:0] fetch_fault = `BR_FAULT_NONE;
 
   // Probe: looks the target up in P0, which may miss, and reports the one
@@ -267,6 +275,7 @@ module fv_sel_progress (
       .p2_valid        (p2_valid),
       .p2_ptr          (BLOCK_PTR),
       .stream_fault    (enq_fault),
+      .copy_brk        (copy_brk_reg),
       .tail_ptr        (tail_ptr),
       .dm_req_valid    (dm_req_valid),
       .dm_req_ready    (dm_req_ready),
