@@ -139,13 +139,21 @@ module br_sel_uoc (
     if (p2_valid) begin
       start_reg[p2_idx*VA_W+:VA_W] <= p2_start;
       end_rel_reg[p2_idx*REL_W+:REL_W] <= p2_end_rel;
-      brk_reg[p2_idx] <= p2_taken;
       taken_reg[p2_idx] <= p2_taken;
     end
     if (sq_valid) begin
       end_rel_reg[sq_idx*REL_W+:REL_W] <= sq_end_rel;
-      brk_reg[sq_idx] <= 1'b1;
       taken_reg[sq_idx] <= 1'b0;
+    end
+  end
+
+  // Break flags, also read by the dispatch
+  always @(posedge clk) begin
+    if (rst) begin
+      brk_reg <= {COPIES{1'b0}};
+    end else begin
+      if (p2_valid) brk_reg[p2_idx] <= p2_taken;
+      if (sq_valid) brk_reg[sq_idx] <= 1'b1;
     end
   end
 
