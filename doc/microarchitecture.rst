@@ -1149,8 +1149,14 @@ last VB it walked, 16 after a restart). When ``pp0`` hits with VB equal to G
 the two lookups form a chain of two lines, and the cursor moves to the end
 of the second. Otherwise it moves one line. A miss stops the walk at that
 PC. For example, a stream of 32-bit instructions has full lines of VB 16, so
-the walker covers 64 bytes a cycle. The cursor and G are registers, so
-neither lookup waits on the FTQ or on the other lookup. The walker moves to a new stream in three cases: a squash that cuts
+the walker covers 64 bytes a cycle. ``pp1`` is sent in every cycle that
+``pp0`` is, and its answer is simply not used when ``pp0`` misses or returns
+another VB. The cursor and G are registers, so both lookups launch their
+valid and address from flops and neither waits on the FTQ or on the other
+lookup. ``pp1_pc`` carries no increment above bit 9, so a guess that
+crosses a 1 KiB boundary looks up the wrong line. Its answer is dropped, as
+is a second line that ends past such a boundary, and the walk moves one
+line in that cycle. The walker moves to a new stream in three cases: a squash that cuts
 the probe pointer restarts it at ``sq_target``, a reported block with its
 break bit set restarts it at that block's target, and a stream-start block
 whose start is not the walker's stream start restarts it at that start. A
@@ -1164,10 +1170,16 @@ Two cases save a cycle at a stream start. After a squash that cuts the
 probe pointer in cycle 0, the walker looks up the first two lines in cycle 1,
 which is the new block's P0. The outcome of the first lookup is registered
 as ``start_miss`` for the selector's bypass read, and the block is reported
-one cycle after its enqueue whenever those lines cover it. And when the
-block at the probe pointer ends its stream, ``pp1`` looks up that block's
-target instead of chaining, so the next stream's first block can be
-reported in the following cycle.
+one cycle after its enqueue whenever those lines cover it. And when a block
+that ends its stream waits at the probe pointer, ``pp1`` looks up its target
+instead of chaining from the block's second cycle there on, so the next
+stream's first block can be reported in the cycle after the block's own
+report. The target is taken from a copy that br_pfe registers from the
+probe word, because the FTQ's word itself arrives too late to launch a
+lookup. The copy is dropped when the block is reported and on any squash,
+which may rewrite the entry. A stream end that is reported in its first
+cycle at the probe pointer restarts the walk at its target in the next
+cycle instead.
 
 The reporter looks at the block at the probe pointer once the FTQ holds it.
 It never takes the block being enqueued, because nothing of P1 reaches the
@@ -1212,10 +1224,14 @@ line of a squashed block can still be issued in that cycle. The squash
 compare looks at the queued entries only, because the lines written in that
 cycle are never squashed (a killed stage B writes nothing), and the
 duplicate filter decides only the valid bits of the free slots. This keeps
-the filter's compares and the squash compare in separate paths. A late miss (``lm_valid``) at a block that the prefetch pointer has
-reached or passed flushes the queue, the issue register and the staged
-lines, and moves the pointer back to that block, whose uncovered PC br_ftq
-has updated. fence.i, sfence.vma and a satp write flush them too.
+the filter's compares and the squash compare in separate paths. A late miss
+(``lm_valid``) at a block that the prefetch pointer has reached or passed is
+registered, and in the next cycle it flushes the queue, the issue register
+and the staged lines and moves the pointer back to that block, whose
+uncovered PC br_ftq has updated. The register keeps the rewind off the path
+from br_sel to br_ftq. A squash in the miss cycle that removes the block
+drops the rewind, and lines taken from the FTQ in the miss cycle are
+flushed with the rest. fence.i, sfence.vma and a satp write flush them too.
 
 ========================= ===== ====== ========================================
 Signal                    Dir   Width  Meaning
@@ -1238,16 +1254,17 @@ start_miss                out   1      The lookup at a squash target in the
                                        previous cycle missed (a flop).
 pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register.
 pp0_hit, pp0_vb           in    1, 5
-pp1_valid, pp1_pc         out   1, 48  Second lookup, at pp0_pc + 2*G and
-                                       valid when pp0 hits with VB equal to
-                                       G, or at the target of a stored block
-                                       that ends its stream.
+pp1_valid, pp1_pc         out   1, 48  Second lookup, with pp0 at pp0_pc +
+                                       2*G (no carry past bit 9), or at the
+                                       registered target of a stream end
+                                       waiting at the probe pointer. From
+                                       flops.
 pp1_hit, pp1_vb           in    1, 5
 prefetch_ptr,             in           Block at the prefetch pointer.
 prefetch_*
 prefetch_adv              out   1
-prefetch_rewind,          out   1, 6   Late-miss rewind.
-prefetch_rewind_ptr
+prefetch_rewind,          out   1, 6   Late-miss rewind, from flops one
+prefetch_rewind_ptr                    cycle after lm_valid.
 lm_valid, lm_ptr          in    1, 6   Late miss from br_sel.
 pl_valid, pl_vpn          out   1, 36  ITLB prefetch lookup of the queue head.
 pl_hit, pl_ppn, pl_fault  in
@@ -1271,19 +1288,37 @@ walker's lookups and adds start from plain registers. With the flag
 selecting the target at the walker's inputs, that path missed the clock by
 up to 194 ps (``make synth``, both draws).
 
-========================================== ========= ======= ============ =====
-Synthesis alone at 400 MHz, slow corner    Cells     Flops   Area (um2)   Worst
-                                                                          slack
-========================================== ========= ======= ============ =====
-br_pfe (``make synth SYNTH_TOP=br_pfe``)   7,720     1,184   1,053        +30 ps
-br_crit (``make synth SYNTH_TOP=br_crit``) 604       123     80           +849 ps
-========================================== ========= ======= ============ =====
+``pp1_valid`` used to be raised only when ``pp0`` had hit with VB equal to
+G. That made the second lookup's request depend on the first lookup's
+answer in the same cycle, a chain through br_uoc twice, and br_pfe alone
+missed its port budgets by 1,426 ps on it. The stream-end lookup launched
+``pp1_pc`` from the FTQ's probe word (422 ps over), and the late-miss rewind
+passed ``lm_ptr`` straight through to br_ftq (535 ps over). All three now
+start from br_pfe flops. The returned VBs go into the low five bits of each
+sum, and the bits above pick a ready increment by the carry, so that no
+adder ripples from a lookup port into the cursor's wide selects.
 
-Ports are timed with 500 ps of input and output delay, so the lookups count
-as ports here. The worst br_pfe path (+30 ps) runs from the probe pointer
-port through the report into the cursor. Its slack moves by a few hundred
-picoseconds between runs with small changes elsewhere in the unit, because
-the report and the cursor update form one deep cone. In br_ifu the probe pointer and the
+============================================ ========= ======= ============ =======
+Synthesis alone at 400 MHz, slow corner      Cells     Flops   Area (um2)   Worst
+                                                                            slack
+============================================ ========= ======= ============ =======
+br_pfe against its port budgets              7,593     1,193   1,023        -511 ps
+br_crit (``make synth SYNTH_TOP=br_crit``)   604       123     80           +849 ps
+============================================ ========= ======= ============ =======
+
+br_pfe is run with ``make synth SYNTH_TOP=br_pfe
+SYNTH_SDC=flow/constraint.sdc``, which gives each port its budget from the
+crossing tables. br_crit was run with 500 ps on every port. Two br_pfe
+outputs still miss. ``probe_adv`` (-511 ps) equals ``pr_valid`` but is
+budgeted as a registered output, and ``prefetch_adv`` (-374 ps) compares
+the FTQ's prefetch and probe pointers in the same cycle. Both feed br_ftq's
+pointer steps, so the cure lies in br_ftq. It can step the probe pointer on
+``pr_valid`` (a listed crossing) and guard the prefetch step with its own
+pointer compare, and br_pfe would then send only a registered readiness.
+The capture paths from ``pp0_vb`` and ``pp1_vb`` into the cursor are up to
+110 ps over in this timing, which repeats the netlist with long wires and
+little repair. In the synthesis's own layout estimate nothing but the two
+outputs misses by more than 12 ps. In br_ifu the probe pointer and the
 block fields come from FTQ flops. A static timing run on the synthesized
 br_ifu netlist (``make synth``, then OpenSTA without wire loads) gave these
 worst paths into br_pfe and br_crit:

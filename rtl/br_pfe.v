@@ -100,7 +100,6 @@ module br_pfe (
   reg [VA_W-1:0] walk_start_reg;
   reg [VA_W-1:0] walk_start_next;
   reg [VA_W-1:0] walk_pc_reg;
-  reg [VA_W-1:0] walk_pc_next;
   // The cursor's set bits again, driving pp0 alone so the set decode in
   // br_uoc does not share the cursor's other loads
   reg [4:0] walk_set_reg;
@@ -152,8 +151,12 @@ module br_pfe (
   wire [`BR_REL_W-1:0] block_end_rel = probe_end_rel;
   wire block_brk = probe_brk;
   wire [VA_W-1:0] block_target = probe_target;
-  wire [VA_W-1:0] block_base = {block_start[VA_W-1:5], 5'd0};
-  wire [VA_W-1:0] block_end = block_base + {{(VA_W - 7) {1'b0}}, block_end_rel, 1'b0};
+  // The block end as a short add and a carry into a ready increment
+  wire [8:0] block_end_low = {1'b0, block_start[7:5], 5'd0} + {2'b00, block_end_rel, 1'b0};
+  wire [VA_W-9:0] block_start_high_one = block_start[VA_W-1:8] + 1'b1;
+  wire [VA_W-1:0] block_end = {
+    block_end_low[8] ? block_start_high_one : block_start[VA_W-1:8], block_end_low[7:0]
+  };
 
   // Report
   wire walk_negative = walk_pos[POS_W-1];
@@ -183,45 +186,65 @@ module br_pfe (
 
   wire [HI_W-1:0] walk_hi = walk_pc[VA_W-1:10];
   wire [HI_W-1:0] walk_hi_one = walk_hi + 1'b1;
-  wire [HI_W-1:0] walk_hi_two = walk_hi + {{(HI_W - 2) {1'b0}}, 2'd2};
-  wire [9:0] first_sum = {1'b0, walk_pc[9:1]} + {5'd0, pp0_vb};
   wire [9:0] guess_sum = {1'b0, walk_pc[9:1]} + {5'd0, guess_vb};
-  wire [9:0] second_sum = {1'b0, guess_sum[8:0]} + {5'd0, pp1_vb};
-  wire [HI_W-1:0] first_hi = first_sum[9] ? walk_hi_one : walk_hi;
+  wire [HI_W-1:0] guess_hi = guess_sum[9] ? walk_hi_one : walk_hi;
+  // pp1 is launched without the increment, which does not fit the launch
+  // share. A guess past a 1 KiB boundary thus looks up the wrong line, and
+  // its answer is not used.
+  wire [VA_W-1:0] guess_lookup_pc = {walk_hi, guess_sum[8:0], 1'b0};
   wire guess_right = hit0 && (pp0_vb == guess_vb);
-  reg [HI_W-1:0] second_hi;
 
-  always @(*) begin
-    case ({
-      guess_sum[9], second_sum[9]
-    })
-      2'b00:   second_hi = walk_hi;
-      2'b11:   second_hi = walk_hi_two;
-      default: second_hi = walk_hi_one;
-    endcase
-  end
+  // Sums with a returned VB. Only the low five bits wait for the VB, and
+  // the bits above pick a precomputed increment by its carry, because a
+  // plain adder here was built as a ripple from the port into the wide
+  // selects.
+  wire [5:0] first_low = {1'b0, walk_pc[5:1]} + {1'b0, pp0_vb};
+  wire first_carry = first_low[5];
+  wire [3:0] walk_mid = walk_pc[9:6];
+  wire [3:0] walk_mid_one = walk_mid + 1'b1;
+  wire [VA_W-1:0] first_pc = {
+    (first_carry && (&walk_mid)) ? walk_hi_one : walk_hi,
+    first_carry ? walk_mid_one : walk_mid,
+    first_low[4:0],
+    1'b0
+  };
 
-  wire [VA_W-1:0] first_pc = {first_hi, first_sum[8:0], 1'b0};
-  wire [VA_W-1:0] guess_pc = {guess_sum[9] ? walk_hi_one : walk_hi, guess_sum[8:0], 1'b0};
-  wire [VA_W-1:0] second_pc = {second_hi, second_sum[8:0], 1'b0};
+  // A second line that ends past a 1 KiB boundary is left for the next
+  // cycle, so the upper bits after a right guess are always the guess's own
+  // and pp1 never selects them.
+  wire [5:0] second_low = {1'b0, guess_sum[4:0]} + {1'b0, pp1_vb};
+  wire second_carry = second_low[5];
+  wire [3:0] guess_mid = guess_sum[8:5];
+  wire [3:0] guess_mid_one = guess_mid + 1'b1;
+  wire second_fits = !guess_sum[9] && !(second_carry && (&guess_mid));
+  wire [9:0] second_low_pc = {second_carry ? guess_mid_one : guess_mid, second_low[4:0], 1'b0};
 
-  // A stored block that ends its stream has its target looked up on pp1 in
-  // the same cycle, so the next stream's first block can be reported one
-  // cycle later. The current walk gets only pp0 then.
-  wire early = block_valid && probe_brk;
-  wire [HI_W-1:0] target_hi = probe_target[VA_W-1:10];
-  wire [9:0] target_sum = {1'b0, probe_target[9:1]} + {5'd0, pp1_vb};
-  wire [VA_W-1:0] target_next_pc = {target_hi, target_sum[8:0], 1'b0};
+  // A stored block that ends its stream and waits at the probe pointer has
+  // its target looked up on pp1 from the second cycle on, so the next
+  // stream's first block can be reported one cycle after this one. The
+  // target comes from a register because the FTQ's probe word arrives too
+  // late to launch a lookup. The current walk gets only pp0 then.
+  reg early_reg;
+  reg [VA_W-1:0] early_target_reg;
+  wire early = early_reg;
+  wire [5:0] target_low = {1'b0, early_target_reg[5:1]} + {1'b0, pp1_vb};
+  wire [3:0] target_mid = early_target_reg[9:6];
+  wire [3:0] target_mid_one = target_mid + 1'b1;
+  wire target_wraps = target_low[5] && (&target_mid);
+  wire [9:0] target_next_low = {target_low[5] ? target_mid_one : target_mid, target_low[4:0], 1'b0};
 
   // The target's first line is taken from the early lookup unless it ends
   // past a 1 KiB boundary, which would need a wide increment of the target
   // in this cycle. The walk then starts again from the target.
-  wire early_hit = hit1 && !target_sum[9];
+  wire early_hit = hit1 && !target_wraps;
 
   assign pp0_valid = look && !rst;
   assign pp0_pc = {walk_pc[VA_W-1:10], walk_set, walk_pc[4:0]};
-  assign pp1_valid = (early || (look && guess_right)) && !rst;
-  assign pp1_pc = early ? probe_target : guess_pc;
+  // pp1 is sent whenever the walk or the stream end wants it, and its
+  // answer is ignored when pp0 shows that the guess was wrong. Its valid
+  // then comes from flops like its address.
+  assign pp1_valid = (early || look) && !rst;
+  assign pp1_pc = early ? early_target_reg : guess_lookup_pc;
 
   // A reported block that ends a stream restarts the walker at its target
   // for the next cycle. A stream start that still does not match restarts
@@ -229,10 +252,14 @@ module br_pfe (
   // keeps the walk, because the chain from one start is always the same. A
   // walk that missed inside the loop starts again, since the line may have
   // been filled since.
-  wire [`BR_FTQ_PTR_W-1:0] squash_tail = br_ptr_inc(sq_ptr);
-  wire cut_held = sq_valid && !br_ptr_older(probe_ptr, squash_tail);
-  wire cut_stepped = sq_valid && !br_ptr_older(br_ptr_inc(probe_ptr), squash_tail);
-  wire cut = block_done ? cut_stepped : cut_held;
+  // The squash cuts the probe pointer when the pointer, after its step,
+  // lies past sq_ptr. Comparing with sq_ptr itself keeps the increment off
+  // the late squash path. A probe pointer a full queue ahead of sq_ptr has
+  // the same index with the other wrap, which the age compare alone does
+  // not call younger.
+  wire cut_at = sq_valid && (sq_ptr == probe_ptr);
+  wire cut_held = sq_valid && !br_ptr_older(probe_ptr, sq_ptr) && (sq_ptr != probe_ptr);
+  wire cut = cut_held || (cut_at && block_done);
   wire restart_mismatch = block_valid && !pend && stream_reg && !walk_matches;
   wire target_walked = walk_valid && (probe_target == walk_start) &&
       !walk_dist[POS_W-1] && (!walk_miss || walk_covers);
@@ -268,33 +295,52 @@ module br_pfe (
   wire [POS_W-1:0] pos_after = {
     walk_pos[POS_W-1:4] - {{(POS_W - 6) {1'b0}}, block_end_rel[5:4]}, walk_pos[3:0]
   };
-  wire [POS_W-1:0] vb0_wide = {{(POS_W - 5) {1'b0}}, pp0_vb};
-  wire [POS_W-1:0] vb1_wide = {{(POS_W - 5) {1'b0}}, pp1_vb};
-  wire [POS_W-1:0] hold_one = walk_pos + vb0_wide;
-  wire [POS_W-1:0] hold_two = hold_one + vb1_wide;
-  wire [POS_W-1:0] after_one = pos_after + vb0_wide;
-  wire [POS_W-1:0] after_two = after_one + vb1_wide;
+  // Sums with a returned VB, split as in the PC sums
+  function [POS_W-1:0] pos_plus;
+    input [POS_W-1:0] base;
+    input [`BR_UOC_VB_W-1:0] vb;
+    reg [5:0] low;
+    reg [POS_W-6:0] high_one;
+    begin
+      low = {1'b0, base[4:0]} + {1'b0, vb};
+      high_one = base[POS_W-1:5] + 1'b1;
+      pos_plus = {low[5] ? high_one : base[POS_W-1:5], low[4:0]};
+    end
+  endfunction
+
+  // The base is picked before the VB arrives. Two lines are taken only when
+  // the first VB equals the guess, so the two-line sums add the guess rather
+  // than pp0_vb.
+  wire [POS_W-1:0] guess_wide = {{(POS_W - 5) {1'b0}}, guess_vb};
   wire dist_held = walk_dist[POS_W-1];
-  wire [POS_W-1:0] dist_one = dist_held ? walk_dist : walk_dist + vb0_wide;
-  wire [POS_W-1:0] dist_two = dist_held ? walk_dist : dist_one + vb1_wide;
+  wire [POS_W-1:0] dist_one = dist_held ? walk_dist : pos_plus(walk_dist, pp0_vb);
+  wire [POS_W-1:0] dist_two = dist_held ? walk_dist : pos_plus(walk_dist + guess_wide, pp1_vb);
   wire use_dist = block_done && block_brk;
   wire use_after = block_done && !block_brk && !far_behind;
+  wire pos_held = use_dist && dist_held;
   wire [POS_W-1:0] pos_zero = use_dist ? walk_dist : use_after ? pos_after : walk_pos;
-  wire [POS_W-1:0] pos_one = use_dist ? dist_one : use_after ? after_one : hold_one;
-  wire [POS_W-1:0] pos_two = use_dist ? dist_two : use_after ? after_two : hold_two;
+  wire [POS_W-1:0] pos_one = pos_held ? walk_dist : pos_plus(pos_zero, pp0_vb);
+  wire [POS_W-1:0] pos_two = pos_held ? walk_dist : pos_plus(pos_zero + guess_wide, pp1_vb);
 
-  // Cursor for the next cycle. Every case but the end of a second chained
-  // line settles before pp1 answers, so the last step is one 2:1 mux.
+  // Cursor for the next cycle. pp1 selects only the low ten bits, in one 2:1
+  // mux ahead of the squash select.
   reg [VA_W-1:0] other_pc;
   wire chain_two = !restart && look && guess_right && !early;
+  wire take_second = chain_two && hit1 && second_fits;
 
+  // The target's upper bits come from the restart PC, so that pp1 selects
+  // only the low ten bits there too
   always @(*) begin
-    if (restart && early && block_done && early_hit) other_pc = target_next_pc;
-    else if (restart) other_pc = restart_pc;
+    if (restart) other_pc = restart_pc;
     else if (look && hit0) other_pc = first_pc;
     else other_pc = walk_pc;
-    walk_pc_next = (chain_two && hit1) ? second_pc : other_pc;
+    if (restart && early && block_done && early_hit) other_pc[9:0] = target_next_low;
   end
+
+  wire [VA_W-1:0] walk_pc_next = {
+    chain_two ? guess_hi : other_pc[VA_W-1:10], take_second ? second_low_pc : other_pc[9:0]
+  };
+  wire [VA_W-1:0] walk_pc_load = cut ? sq_target : walk_pc_next;
 
   always @(*) begin
     walk_valid_next = walk_valid;
@@ -314,14 +360,14 @@ module br_pfe (
       if (early && block_done && !hit1) walk_miss_next = 1'b1;
       if (early && block_done && early_hit) begin
         guess_vb_next  = pp1_vb;
-        walk_pos_next  = {{(POS_W - 4) {1'b0}}, restart_pc[4:1]} + vb1_wide;
+        walk_pos_next  = pos_plus({{(POS_W - 4) {1'b0}}, restart_pc[4:1]}, pp1_vb);
         walk_dist_next = walk_pos_next;
       end
     end else if (look) begin
       if (!hit0 || (!early && guess_right && !hit1)) walk_miss_next = 1'b1;
-      if (guess_right && !early && hit1) guess_vb_next = pp1_vb;
+      if (guess_right && !early && hit1 && second_fits) guess_vb_next = pp1_vb;
       else if (hit0) guess_vb_next = pp0_vb;
-      if (guess_right && !early && hit1) begin
+      if (guess_right && !early && hit1 && second_fits) begin
         walk_pos_next  = pos_two;
         walk_dist_next = dist_two;
       end else if (hit0) begin
@@ -334,6 +380,14 @@ module br_pfe (
   always @(posedge clk) begin
     if (rst) squash_pending_reg <= 1'b0;
     else squash_pending_reg <= cut;
+  end
+
+  // The stream end stays at the probe pointer next cycle unless it is
+  // reported or any squash may rewrite its entry
+  always @(posedge clk) begin
+    if (rst) early_reg <= 1'b0;
+    else early_reg <= block_valid && probe_brk && !block_done && !sq_valid;
+    early_target_reg <= probe_target;
   end
 
   // The first lookup of a new stream, at the squash target, is made in the
@@ -363,8 +417,8 @@ module br_pfe (
 
   always @(posedge clk) begin
     walk_start_reg <= cut ? sq_target : walk_start_next;
-    walk_pc_reg <= cut ? sq_target : walk_pc_next;
-    walk_set_reg <= cut ? sq_target[9:5] : walk_pc_next[9:5];
+    walk_pc_reg <= walk_pc_load;
+    walk_set_reg <= walk_pc_load[9:5];
     guess_vb_reg <= cut ? FULL_LINE_VB : guess_vb_next;
     walk_pos_reg <= cut ? squash_pos : walk_pos_next;
     walk_dist_reg <= cut ? squash_pos : walk_dist_next;

@@ -52,12 +52,25 @@ module br_pfe_queue (
   localparam DEPTH = `BR_PFQ_DEPTH;
 
   // Late miss: when the prefetch pointer has reached the missing block, the
-  // queue is flushed and the pointer goes back to that block
-  wire rewind = lm_valid && !rst && !br_ptr_older(prefetch_ptr, lm_ptr);
+  // queue is flushed and the pointer goes back to that block. The decision
+  // is registered and acts a cycle later, so the rewind leaves this unit
+  // from flops. A squash in the miss cycle that removes the block drops it.
+  reg rewind_reg;
+  reg [PTR_W-1:0] rewind_ptr_reg;
+  wire lm_reached = lm_valid && !br_ptr_older(prefetch_ptr, lm_ptr);
+  wire lm_squashed = sq_valid && br_ptr_older(sq_ptr, lm_ptr);
+
+  always @(posedge clk) begin
+    if (rst) rewind_reg <= 1'b0;
+    else rewind_reg <= lm_reached && !lm_squashed;
+    rewind_ptr_reg <= lm_ptr;
+  end
+
+  wire rewind = rewind_reg;
   wire drop_all = rst || flush || rewind;
 
   assign prefetch_rewind = rewind;
-  assign prefetch_rewind_ptr = lm_ptr;
+  assign prefetch_rewind_ptr = rewind_ptr_reg;
 
   // Stage A: lines of the block at the prefetch pointer
   wire a_valid = (prefetch_ptr != probe_ptr) && !rst;

@@ -25,6 +25,10 @@ module br_pfe_checker (
     input logic                     pp0_hit,
     input logic                     pp1_valid,
     input logic                     early,
+    input logic [     `BR_VA_W-1:0] early_target_reg,
+    input logic                     block_valid,
+    input logic                     probe_brk,
+    input logic [     `BR_VA_W-1:0] probe_target,
     input logic                     walk_valid,
     input logic                     walk_miss
 );
@@ -53,7 +57,12 @@ module br_pfe_checker (
 
   // Lookups
   a_chain :
-  assert property (@(posedge clk) disable iff (rst) pp1_valid && !early |-> pp0_valid && pp0_hit)
+  assert property (@(posedge clk) disable iff (rst) pp1_valid && !early |-> pp0_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
+  // The registered stream end is still the block at the probe pointer
+  a_early_matches_block :
+  assert property (@(posedge clk) disable iff (rst)
+      early |-> block_valid && probe_brk && probe_target == early_target_reg)
   else br_sva_pkg::fail($sformatf("%m"));
   a_no_lookup_after_miss :
   assert property (@(posedge clk) disable iff (rst) pp0_valid |-> walk_valid && !walk_miss)
