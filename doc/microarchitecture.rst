@@ -1156,8 +1156,10 @@ valid and address from flops and neither waits on the FTQ or on the other
 lookup. ``pp1_pc`` carries no increment above bit 9, so a guess that
 crosses a 1 KiB boundary looks up the wrong line. Its answer is dropped, as
 is a second line that ends past such a boundary, and the walk moves one
-line in that cycle. The walker moves to a new stream in three cases: a squash that cuts
-the probe pointer restarts it at ``sq_target``, a reported block with its
+line in that cycle.
+
+The walker moves to a new stream in three cases: a squash that cuts the
+probe pointer restarts it at ``sq_target``, a reported block with its
 break bit set restarts it at that block's target, and a stream-start block
 whose start is not the walker's stream start restarts it at that start. A
 taken end back to the walker's own stream start (a loop) keeps the walk,
