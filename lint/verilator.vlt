@@ -20,10 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'ftq_count'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'fetch_br_*'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'fetch_taken'*"
 
-// br_dec still drives D4's FTQ pointers beside the fill port, but micro-op
-// cache lines carry none
-lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'fbo_ptr'*"
-
 // br_uoc: bit 0 of a PC is always zero
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'pp0_pc'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'pp1_pc'*"

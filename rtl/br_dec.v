@@ -67,7 +67,6 @@ module br_dec (
     output wire [              `BR_DEC_WIDTH-1:0] fbo_valid,
     output wire [    `BR_DEC_WIDTH*`BR_UOP_W-1:0] fbo_uop,
     output wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] fbo_pc,
-    output wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] fbo_ptr,
     output wire [              `BR_DEC_WIDTH-1:0] fbo_taken,
     output wire [              `BR_DEC_WIDTH-1:0] fbo_entry,
     output wire [              `BR_DEC_WIDTH-1:0] fbo_cacheable,
@@ -551,7 +550,6 @@ module br_dec (
 
   assign fbo_uop   = d4_uop;
   assign fbo_pc    = d4_pc;
-  assign fbo_ptr   = d4_ptr;
   assign fbo_taken = d4_taken;
   assign fbo_entry = d4_entry;
 

@@ -260,7 +260,6 @@ module br_ifu (
   wire [   `BR_DEC_WIDTH-1:0]   fbo_valid;
   wire [`BR_DEC_WIDTH*`BR_UOP_W-1:0] fbo_uop;
   wire [`BR_DEC_WIDTH*`BR_VA_W-1:0] fbo_pc;
-  wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] fbo_ptr;
   wire [   `BR_DEC_WIDTH-1:0]   fbo_taken;
   wire [   `BR_DEC_WIDTH-1:0]   fbo_entry;
   wire [   `BR_DEC_WIDTH-1:0]   fbo_cacheable;
@@ -875,7 +874,6 @@ module br_ifu (
       .fbo_valid    (fbo_valid),
       .fbo_uop      (fbo_uop),
       .fbo_pc       (fbo_pc),
-      .fbo_ptr      (fbo_ptr),
       .fbo_taken    (fbo_taken),
       .fbo_entry    (fbo_entry),
       .fbo_cacheable(fbo_cacheable),

@@ -55,7 +55,6 @@ module tb_dec;
   logic [LANES-1:0] fbo_valid, fbo_taken, fbo_entry, fbo_cacheable;
   logic [LANES*UW-1:0] fbo_uop;
   logic [LANES*VW-1:0] fbo_pc;
-  logic [LANES*PW-1:0] fbo_ptr;
   logic idle;
 
   always_comb begin
@@ -120,7 +119,6 @@ module tb_dec;
       .fbo_valid    (fbo_valid),
       .fbo_uop      (fbo_uop),
       .fbo_pc       (fbo_pc),
-      .fbo_ptr      (fbo_ptr),
       .fbo_taken    (fbo_taken),
       .fbo_entry    (fbo_entry),
       .fbo_cacheable(fbo_cacheable),
@@ -527,7 +525,7 @@ module tb_dec;
     bit exp_entry;
     bit [6:0] opcode;
     longint unsigned len;
-    check(fbo_uop[UW*l+:UW] == u && fbo_pc[VW*l+:VW] == pc && fbo_ptr[PW*l+:PW] == p, $sformatf(
+    check(fbo_uop[UW*l+:UW] == u && fbo_pc[VW*l+:VW] == pc && d4_ptr[PW*l+:PW] == p, $sformatf(
           "fill-builder lane %0d differs from D4", l));
     if (!nocache_seen)
       check(fbo_cacheable[l] == (u[`BR_UOP_KIND] != `BR_KIND_EXC), $sformatf(
