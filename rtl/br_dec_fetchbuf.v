@@ -167,6 +167,12 @@ module br_dec_fetchbuf #(
   reg  [         2*FW-1:0] wfault_mem                                               [0:DEPTH-1];
   reg  [   `BR_LINE_W-1:0] data_mem                                                 [0:DEPTH-1];
 
+  // Entry end and start slot in halfwords from the entry's first window,
+  // kept beside the fields they come from
+  reg  [              6:0] own_end_mem                                              [0:DEPTH-1];
+  reg  [              3:0] slot_mem                                                 [0:DEPTH-1];
+  reg  [              6:0] net_mem                                                  [0:DEPTH-1];
+
   // Per-entry control
   reg  [        DEPTH-1:0] dead_reg;
   reg  [        DEPTH-1:0] dead_next;
@@ -188,12 +194,21 @@ module br_dec_fetchbuf #(
   reg  [        CNT_W-1:0] data_count_reg;
   reg  [        CNT_W-1:0] data_count_next;
 
+  // Bit k is set when entry k is stored or holds its data, which is what
+  // the counts above would give. The wide selects take these flags from
+  // flops instead of compares on the counts.
+  reg  [              2:0] stored_reg;
+  reg  [              2:0] stored_next;
+  reg  [              2:0] held_reg;
+  reg  [              2:0] held_next;
+
   // Fields of the last bypass push, for its verdict
   reg  [        IDX_W-1:0] bypass_idx_reg;
   reg  [    `BR_REL_W-1:0] bypass_end_rel_reg;
   reg                      bypass_brk_reg;
   reg                      bypass_last_reg;
   reg                      bypass_two_reg;
+  reg  [              1:0] bypass_roff_reg;
 
   // One-hot copies of the first three read positions. They select the small
   // fields that D1's position arithmetic starts from, so that those paths do
@@ -236,7 +251,7 @@ module br_dec_fetchbuf #(
   // A dead second entry leaves at once: the head moves one slot up into its
   // place, or leaves with it when D1 pops the head. This is decided from
   // registered state only, so that the window writes below never wait for D1.
-  wire second_gone = (count_reg > 1) && (data_count_reg > 1) && dead_reg[rd_ptr_plus1] && !flush;
+  wire second_gone = stored_reg[1] && held_reg[1] && dead_reg[rd_ptr_plus1] && !flush;
 
   // A bypass entry that was dead at its push may be overwritten by the head
   // in the verdict cycle, and then the verdict has nothing left to change.
@@ -269,6 +284,42 @@ module br_dec_fetchbuf #(
 
   wire [DEPTH-1:0] base_sel = second_gone ? rotate_sel(head_sel_reg, 2'd1) : head_sel_reg;
   wire [DEPTH-1:0] tail_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << wr_ptr_reg;
+
+  // Entry end in halfwords from the entry's first window: the window size
+  // unless the block ends here, and then the end less the windows in front
+  function [6:0] entry_end;
+    input last;
+    input two;
+    input [`BR_REL_W-1:0] end_rel;
+    input [1:0] roff;
+    reg [6:0] end_idx;
+    begin
+      end_idx = {1'b0, end_rel} - {1'b0, roff, 4'b0000};
+      if (!last) entry_end = two ? 7'd32 : 7'd16;
+      else entry_end = end_idx[6] ? 7'd0 : end_idx;
+    end
+  endfunction
+
+  // Start slot, for a block's first read only
+  function [3:0] entry_slot;
+    input [6:1] start;
+    input [1:0] win_lo;
+    begin
+      entry_slot = (start[6:5] == win_lo) ? start[4:1] : 4'd0;
+    end
+  endfunction
+
+  wire [1:0] push_roff = fb_win[1:0] - fb_start[6:5];
+  wire [6:0] push_end = entry_end(fb_last, fb_two, fb_end_rel, push_roff);
+  wire [3:0] push_slot = entry_slot(fb_start[6:1], fb_win[1:0]);
+  wire [6:0] verdict_end = entry_end(bv_last, bypass_two_reg, bv_end_rel, bypass_roff_reg);
+
+  function [2:0] above;
+    input [CNT_W-1:0] value;
+    begin
+      above = {value > 2, value > 1, value != {CNT_W{1'b0}}};
+    end
+  endfunction
 
   // Control update
   integer i;
@@ -319,21 +370,29 @@ module br_dec_fetchbuf #(
         rd_ptr_next     = rd_ptr_base;
         count_next      = count_base;
         data_count_next = data_count_base;
+        stored_next     = above(count_base);
+        held_next       = above(data_count_base);
       end
       2'd1: begin
         rd_ptr_next     = rd_ptr_base + {{(IDX_W - 1) {1'b0}}, 1'b1};
         count_next      = count_base - {{(CNT_W - 1) {1'b0}}, 1'b1};
         data_count_next = data_count_base - {{(CNT_W - 1) {1'b0}}, 1'b1};
+        stored_next     = above(count_base - {{(CNT_W - 1) {1'b0}}, 1'b1});
+        held_next       = above(data_count_base - {{(CNT_W - 1) {1'b0}}, 1'b1});
       end
       2'd2: begin
         rd_ptr_next     = rd_ptr_base + {{(IDX_W - 2) {1'b0}}, 2'd2};
         count_next      = count_base - {{(CNT_W - 2) {1'b0}}, 2'd2};
         data_count_next = data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd2};
+        stored_next     = above(count_base - {{(CNT_W - 2) {1'b0}}, 2'd2});
+        held_next       = above(data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd2});
       end
       default: begin
         rd_ptr_next     = rd_ptr_base + {{(IDX_W - 2) {1'b0}}, 2'd3};
         count_next      = count_base - {{(CNT_W - 2) {1'b0}}, 2'd3};
         data_count_next = data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd3};
+        stored_next     = above(count_base - {{(CNT_W - 2) {1'b0}}, 2'd3});
+        held_next       = above(data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd3});
       end
     endcase
     case (pop_count)
@@ -347,6 +406,8 @@ module br_dec_fetchbuf #(
       rd_ptr_next     = wr_ptr_reg;
       count_next      = {{(CNT_W - 1) {1'b0}}, push_live};
       data_count_next = {{(CNT_W - 1) {1'b0}}, resp_live};
+      stored_next     = {2'b00, push_live};
+      held_next       = {2'b00, resp_live};
       head_sel_next   = tail_sel;
     end
   end
@@ -360,6 +421,8 @@ module br_dec_fetchbuf #(
       wr_ptr_reg     <= {IDX_W{1'b0}};
       count_reg      <= {CNT_W{1'b0}};
       data_count_reg <= {CNT_W{1'b0}};
+      stored_reg     <= 3'b000;
+      held_reg       <= 3'b000;
       dead_reg       <= {DEPTH{1'b0}};
       cut_valid_reg  <= {DEPTH{1'b0}};
       cut_keep_reg   <= {DEPTH{1'b0}};
@@ -372,6 +435,8 @@ module br_dec_fetchbuf #(
       wr_ptr_reg     <= wr_ptr_next;
       count_reg      <= count_next;
       data_count_reg <= data_count_next;
+      stored_reg     <= stored_next;
+      held_reg       <= held_next;
       dead_reg       <= dead_next;
       cut_valid_reg  <= cut_valid_next;
       cut_keep_reg   <= cut_keep_next;
@@ -405,6 +470,9 @@ module br_dec_fetchbuf #(
       brk_mem[wr_ptr_reg]     <= fb_brk;
       last_mem[wr_ptr_reg]    <= fb_last;
       bfault_mem[wr_ptr_reg]  <= fb_fault;
+      own_end_mem[wr_ptr_reg] <= push_end;
+      slot_mem[wr_ptr_reg]    <= push_slot;
+      net_mem[wr_ptr_reg]     <= push_end - {3'b000, push_slot};
     end
     if (second_gone) begin
       ptr_mem[rd_ptr_plus1]     <= ptr_mem[rd_ptr_reg];
@@ -418,6 +486,9 @@ module br_dec_fetchbuf #(
       bfault_mem[rd_ptr_plus1]  <= bfault_mem[rd_ptr_reg];
       data_mem[rd_ptr_plus1]    <= data_mem[rd_ptr_reg];
       wfault_mem[rd_ptr_plus1]  <= wfault_mem[rd_ptr_reg];
+      own_end_mem[rd_ptr_plus1] <= own_end_mem[rd_ptr_reg];
+      slot_mem[rd_ptr_plus1]    <= slot_mem[rd_ptr_reg];
+      net_mem[rd_ptr_plus1]     <= net_mem[rd_ptr_reg];
     end
     if (resp_live) begin
       data_mem[resp_idx]   <= dm_resp_data;
@@ -427,6 +498,8 @@ module br_dec_fetchbuf #(
       end_rel_mem[bypass_idx_reg] <= bv_end_rel;
       brk_mem[bypass_idx_reg]     <= bv_brk;
       last_mem[bypass_idx_reg]    <= bv_last;
+      own_end_mem[bypass_idx_reg] <= verdict_end;
+      net_mem[bypass_idx_reg]     <= verdict_end - {3'b000, slot_mem[bypass_idx_reg]};
     end
     if (fb_push && fb_bypass) begin
       bypass_idx_reg     <= wr_ptr_reg;
@@ -434,19 +507,26 @@ module br_dec_fetchbuf #(
       bypass_brk_reg     <= fb_brk;
       bypass_last_reg    <= fb_last;
       bypass_two_reg     <= fb_two;
+      bypass_roff_reg    <= push_roff;
     end
   end
 
   // Visible entries: stored ones first, then the one being pushed
-  wire h0_stored = (count_reg != {CNT_W{1'b0}});
-  wire h1_stored = (count_reg > 1);
+  wire h0_stored = stored_reg[0];
+  wire h1_stored = stored_reg[1];
 
-  wire h0_data_stored = (data_count_reg != {CNT_W{1'b0}});
-  wire h1_data_stored = (data_count_reg > 1);
+  wire h0_data_stored = held_reg[0];
+  wire h1_data_stored = held_reg[1];
+
   // D1 does not run while a squash is on its way in, so the entries it is
-  // shown leave the squash out.
-  wire h0_data_resp = dm_resp_valid && (data_count_reg == {CNT_W{1'b0}});
-  wire h1_data_resp = dm_resp_valid && (data_count_reg == 1);
+  // shown leave the squash out. A response or a push with a fault tag waits
+  // a cycle here, so that the tags reach D1's lanes from flops only. Faults
+  // are rare, and the cycle lost on them is cheaper than the tags' fan-out
+  // into every lane's checks.
+  wire resp_clean = (dm_resp_fault == {2{`BR_FAULT_NONE}});
+  wire push_clean = (fb_fault == `BR_FAULT_NONE);
+  wire h0_data_resp = dm_resp_valid && resp_clean && (h0_stored || push_clean) && !held_reg[0];
+  wire h1_data_resp = dm_resp_valid && resp_clean && held_reg[0] && !held_reg[1];
 
   // Block fault tag takes priority over the window tags
   function [2*FW-1:0] merge_fault;
@@ -459,8 +539,8 @@ module br_dec_fetchbuf #(
   endfunction
 
   assign h0_new = !h0_stored;
-  assign h1_new = (count_reg == 1);
-  assign h2_new = (count_reg == 2);
+  assign h1_new = stored_reg[0] && !stored_reg[1];
+  assign h2_new = stored_reg[1] && !stored_reg[2];
 
   // Small fields of each entry, read through the one-hot positions
   localparam SW = 33;
@@ -505,21 +585,18 @@ module br_dec_fetchbuf #(
   wire [    `BR_REL_W-1:0] h0_w_cut_rel = h0_word[25:20];
   wire                     h0_w_cut_keep = h0_word[26];
   wire [`BR_FTQ_PTR_W-1:0] h0_w_ptr = h0_word[32:27];
-  // Index arithmetic of each entry as the head, done before the select:
-  // the decode position's offset in the entry, the entry's end and the
-  // halfwords between them
+  // Index arithmetic of each entry as the head: the decode position's
+  // offset in the entry, the entry's end and the halfwords between them.
   // The two entries behind each one add their ends and start slots, and the
-  // head's index is taken off those sums as well. When the head itself is
-  // new these sums are wrong, but then neither entry behind it can be used.
+  // head's index is taken off those sums as well. Ends and slots are stored
+  // with the entries, so only the index waits for the stage state. When the
+  // head itself is new these sums are wrong, but then neither entry behind
+  // it can be used.
   localparam AW = 64;
-  reg [   AW-1:0] head_math    [0:DEPTH-1];
+  reg [   AW-1:0] head_math  [0:DEPTH-1];
   reg [   AW-1:0] h0_math;
-  reg [      1:0] math_roff;
   reg             math_use;
-  reg [      6:0] math_idx     [0:DEPTH-1];
-  reg [      6:0] math_end_idx;
-  reg [      6:0] math_own_end [0:DEPTH-1];
-  reg [      6:0] math_slot    [0:DEPTH-1];
+  reg [      6:0] math_idx   [0:DEPTH-1];
   reg [      6:0] math_end1;
   reg [      6:0] math_end2;
   reg [IDX_W-1:0] math_next1;
@@ -527,28 +604,23 @@ module br_dec_fetchbuf #(
   always @(*) begin
     h0_math = {AW{1'b0}};
     for (e = 0; e < DEPTH; e = e + 1) begin
-      math_roff = win_mem[e][1:0] - start_mem[e][6:5];
       math_use = (stream_mem[e] || resume) && (start_mem[e][6:5] == win_mem[e][1:0]) && start_ok;
       math_idx[e] = math_use ? {3'b000, start_mem[e][4:1]} :
           {1'b0, pos_lo[6:5] - win_mem[e][1:0], pos_lo[4:1]};
-      math_end_idx = {1'b0, end_rel_mem[e]} - {1'b0, math_roff, 4'b0000};
-      if (!last_mem[e]) math_own_end[e] = two_mem[e] ? 7'd32 : 7'd16;
-      else math_own_end[e] = math_end_idx[6] ? 7'd0 : math_end_idx;
-      math_slot[e] = (start_mem[e][6:5] == win_mem[e][1:0]) ? {3'b000, start_mem[e][4:1]} : 7'd0;
-      head_math[e][21:0] = {math_own_end[e] - math_idx[e], math_own_end[e], math_idx[e], math_use};
+      head_math[e][21:0] = {own_end_mem[e] - math_idx[e], own_end_mem[e], math_idx[e], math_use};
     end
     for (e = 0; e < DEPTH; e = e + 1) begin
       math_next1 = e[IDX_W-1:0] + 1'b1;
       math_next2 = e[IDX_W-1:0] + 2'd2;
-      math_end1 = math_own_end[e] + math_own_end[math_next1] - math_slot[math_next1];
-      math_end2 = math_end1 + math_own_end[math_next2] - math_slot[math_next2];
+      math_end1 = own_end_mem[e] + net_mem[math_next1];
+      math_end2 = math_end1 + net_mem[math_next2];
       head_math[e][AW-1:22] = {
-        math_slot[math_next2] - math_end1,
+        {3'b000, slot_mem[math_next2]} - math_end1,
         math_end2 - math_idx[e],
-        math_own_end[math_next2],
-        math_slot[math_next1] - math_own_end[e],
+        own_end_mem[math_next2],
+        {3'b000, slot_mem[math_next1]} - own_end_mem[e],
         math_end1 - math_idx[e],
-        math_own_end[math_next1]
+        own_end_mem[math_next1]
       };
       h0_math = h0_math | ({AW{head_sel_reg[e]}} & head_math[e]);
     end
@@ -607,8 +679,8 @@ module br_dec_fetchbuf #(
   assign h0_nocache = h0_stored ? nocache_reg[rd_ptr_reg] : nocache_all;
   assign h0_data = h0_data_stored ? data_mem[rd_ptr_reg] : dm_resp_data;
   assign h0_fault = merge_fault(
-      h0_stored ? bfault_mem[rd_ptr_reg] : fb_fault,
-      h0_data_stored ? wfault_mem[rd_ptr_reg] : dm_resp_fault
+      h0_stored ? bfault_mem[rd_ptr_reg] : `BR_FAULT_NONE,
+      h0_data_stored ? wfault_mem[rd_ptr_reg] : {2{`BR_FAULT_NONE}}
   );
 
   assign h1_has_data = h1_data_stored || h1_data_resp;
@@ -623,12 +695,12 @@ module br_dec_fetchbuf #(
   assign h1_nocache = nocache_reg[rd_ptr_plus1];
   assign h1_data = h1_data_stored ? data_mem[rd_ptr_plus1] : dm_resp_data;
   assign h1_fault = merge_fault(
-      bfault_mem[rd_ptr_plus1], h1_data_stored ? wfault_mem[rd_ptr_plus1] : dm_resp_fault
+      bfault_mem[rd_ptr_plus1], h1_data_stored ? wfault_mem[rd_ptr_plus1] : {2{`BR_FAULT_NONE}}
   );
 
-  wire h2_stored = (count_reg > 2);
-  wire h2_data_stored = (data_count_reg > 2);
-  wire h2_data_resp = dm_resp_valid && (data_count_reg == 2);
+  wire h2_stored = stored_reg[2];
+  wire h2_data_stored = held_reg[2];
+  wire h2_data_resp = dm_resp_valid && resp_clean && held_reg[1] && !held_reg[2];
 
   assign h2_has_data = h2_data_stored || h2_data_resp;
   assign h2_cut_valid = h2_stored && h2_word[19];
@@ -642,7 +714,7 @@ module br_dec_fetchbuf #(
   assign h2_nocache = nocache_reg[rd_ptr_plus2];
   assign h2_data = h2_data_stored ? data_mem[rd_ptr_plus2] : dm_resp_data;
   assign h2_fault = merge_fault(
-      bfault_mem[rd_ptr_plus2], h2_data_stored ? wfault_mem[rd_ptr_plus2] : dm_resp_fault
+      bfault_mem[rd_ptr_plus2], h2_data_stored ? wfault_mem[rd_ptr_plus2] : {2{`BR_FAULT_NONE}}
   );
 
 endmodule
