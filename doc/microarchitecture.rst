@@ -1896,54 +1896,61 @@ br_dec
 The fetch buffer holds 8 descriptors with their windows; response data is
 written at the read pointer plus the data count and descriptors go into the
 free tail slot every cycle, so neither write waits on the push. D1 sees three
-entries, so a group runs through a short block that ends taken and on into
-the target stream. The small fields of those three entries that D1's position
+entries, so a group runs through a short block that ends taken and on into the
+target stream. The small fields of those three entries that D1's position
 arithmetic starts from (start offset and window bits, size, stream, end,
-break, last, dead and cut marks, FTQ index) are read through one-hot copies
-of the three read positions, kept in flops beside the read pointer, so those
+break, last, dead and cut marks, FTQ index) are read through one-hot copies of
+the three read positions, kept in flops beside the read pointer, so those
 paths do not wait for a decoded pointer. The wide fields (window address,
-data, faults) still use the binary pointer. The fetch buffer also works out,
-for every entry as a possible head, the decode index from D1's position and
-stream state, the entry's end, the ends of the two entries behind it and the
-halfwords from the index to each end, so the one-hot select hands D1 finished
-sums. D1 is three modules. br_dec_view lays the halfwords of those entries
-out along the instruction chain from the decode position and gives the first
-six instructions on it, br_dec_group puts a held instruction in front of
+data, faults) still use the binary pointer. Which of the first three entries
+are stored and which hold their data is also kept in flops beside the two
+counts, and the options for every pop count are formed before the pop count
+picks one. Each entry's end and start slot, in halfwords from its first
+window, are worked out when the entry is written or its verdict lands and are
+stored with it. From these the fetch buffer works out, for every entry as a
+possible head, the decode index from D1's position and stream state, the ends
+of the two entries behind it and the halfwords from the index to each end, so
+the one-hot select hands D1 finished sums and only the index waits for the
+stage state. D1 is three modules. br_dec_view lays the halfwords of those
+entries out along the instruction chain from the decode position and gives the
+first six instructions on it, br_dec_group puts a held instruction in front of
 them, finds the group and the entries it finishes, and br_dec_align keeps the
-decode position and the stage state, applies the late fields of a bypass
-entry and loads the D2 register. The group size is kept one-hot, so it only
-steers the selects of the pop count and the next position, which are compared
-for every lane in parallel. The next position is kept as its low bits and a
-small code that names its window, and the window address is picked last. A
-bypass entry (pushed in the cycle its response arrives) is decoded in that
-cycle only when it starts a stream, from its start and windows alone. One
-that continues a stream waits a cycle in the buffer like any other entry, and
-so does a bypass entry behind a stored head, so the pushed fields only reach
-D1's position arithmetic through the head's start. The pushed stream bit only
-gates the head. The decode position is chosen by the stored head's stream
-bit, because a pushed head is only taken when it starts a stream. D1 takes a
-bypass entry to hold two windows and to have no end. Its size is registered
-from the push, and its end and break come one cycle later with the verdict
-(below), as the BTB found them in P1. Both are applied one stage later, when
-lanes past the end, lanes that reach into a window the read did not fetch (a
-one-window read at a page end) or lanes of a dead read leave D2 and D1
-rewinds to the first removed lane. For example, a 4-byte instruction at
-halfword 15 of a one-window read is removed in D2 and decoded again from the
-stored entry, where it waits for the next read. D1 cuts a group in front of a
-possible fused-pair head whose successor it cannot see yet. A bypass entry is
-decoded before its end is known, so D2 also removes a possible head that
-reaches the verdict's end, and D1 then holds it on the stored entry. For
-example, take N = [0x2404, 0x240C) ending right after a lui at 0x2408 and an
-addi at 0x240C. The lui waits until the entry of the next block is in the
-buffer and then leaves with the addi, fused and with N's index. At a predecode
-correction the instruction at the false end is held back when its upper half
-was never fetched or when it may head a fused pair, and is delivered with the
-corrected stream. It is copied from its D2 lane in the cycle after the
-correction is raised, while D1 waits for the squash, so the select of the
-correcting lane stays off the holding registers. A squash that names the
-first instruction of a fused pair with keep set would drop the second one
-inside the decoder, so a front-end squash on a fused pair names the second
-instruction.
+decode position and the stage state, applies the late fields of a bypass entry
+and loads the D2 register. The group size is kept one-hot, so it only steers
+the selects of the pop count and the next position, which are compared for
+every lane in parallel. The next position is kept as its low bits and a small
+code that names its window, and the window address is picked last. A bypass
+entry (pushed in the cycle its response arrives) is decoded in that cycle only
+when it starts a stream, from its start and windows alone. One that continues
+a stream waits a cycle in the buffer like any other entry, and so does a
+bypass entry behind a stored head, so the pushed fields only reach D1's
+position arithmetic through the head's start. The pushed stream bit only gates
+the head. The decode position is chosen by the stored head's stream bit,
+because a pushed head is only taken when it starts a stream. A response or a
+bypass push that carries a fault tag is not decoded in the cycle it arrives.
+It waits a cycle in the buffer, so the tags reach D1's lanes from flops only,
+and only a faulting read loses that cycle. D1 takes a bypass entry to hold two
+windows and to have no end. Its size is registered from the push, and its end
+and break come one cycle later with the verdict (below), as the BTB found them
+in P1. Both are applied one stage later, when lanes past the end, lanes that
+reach into a window the read did not fetch (a one-window read at a page end)
+or lanes of a dead read leave D2 and D1 rewinds to the first removed lane. For
+example, a 4-byte instruction at halfword 15 of a one-window read is removed
+in D2 and decoded again from the stored entry, where it waits for the next
+read. D1 cuts a group in front of a possible fused-pair head whose successor
+it cannot see yet. A bypass entry is decoded before its end is known, so D2
+also removes a possible head that reaches the verdict's end, and D1 then holds
+it on the stored entry. For example, take N = [0x2404, 0x240C) ending right
+after a lui at 0x2408 and an addi at 0x240C. The lui waits until the entry of
+the next block is in the buffer and then leaves with the addi, fused and with
+N's index. At a predecode correction the instruction at the false end is held
+back when its upper half was never fetched or when it may head a fused pair,
+and is delivered with the corrected stream. It is copied from its D2 lane in
+the cycle after the correction is raised, while D1 waits for the squash, so
+the select of the correcting lane stays off the holding registers. A squash
+that names the first instruction of a fused pair with keep set would drop the
+second one inside the decoder, so a front-end squash on a fused pair names the
+second instruction.
 
 An override that makes a block's end taken reaches the decoder only as a
 squash that keeps that end. With ``sq_taken`` the fetch buffer also sets the
