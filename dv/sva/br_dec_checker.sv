@@ -51,6 +51,8 @@ module br_dec_checker #(
     input logic [FB_DEPTH-1:0] fb_head_sel,
     input logic [FB_DEPTH-1:0] fb_second_sel,
     input logic [FB_DEPTH-1:0] fb_third_sel,
+    input logic [2:0] fb_stored,
+    input logic [2:0] fb_held,
     input logic [      1:0] pop_count
 );
 
@@ -149,6 +151,11 @@ module br_dec_checker #(
   assert property (fb_head_sel == position(fb_rd_ptr, 0) && fb_second_sel == position(fb_rd_ptr, 1) &&
                    fb_third_sel == position(fb_rd_ptr, 2))
   else br_sva_pkg::fail($sformatf("%m"), "one-hot read positions differ from the read pointer");
+
+  a_fb_fill_flags :
+  assert property (fb_stored == {fb_count > 2, fb_count > 1, fb_count != 0} &&
+                   fb_held == {fb_data_count > 2, fb_data_count > 1, fb_data_count != 0})
+  else br_sva_pkg::fail($sformatf("%m"), "stored or data flags differ from the counts");
 
   a_fb_pop_data :
   assert property (pop_count <= fb_data_count + dm_resp_valid)
@@ -352,5 +359,7 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .fb_head_sel  (u_fetchbuf.head_sel_reg),
     .fb_second_sel(u_fetchbuf.second_sel_reg),
     .fb_third_sel (u_fetchbuf.third_sel_reg),
+    .fb_stored    (u_fetchbuf.stored_reg),
+    .fb_held      (u_fetchbuf.held_reg),
     .pop_count    (pop_count)
 );
