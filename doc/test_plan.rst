@@ -454,8 +454,9 @@ Stale ends, fused pairs and unit runs
        cache path unit test (unit_seluoc_stale_squash,
        ``+min_stale_in_squash=10``)
      - Instruction chain and committed stream; cover point
-       c_stale_end_in_squash; the unit test counts the cases and fails when
-       a correction does not follow within five cycles
+       c_stale_end_in_squash, which only the unit test now reaches; it
+       counts the cases and fails when a correction does not follow within
+       five cycles
      - written
    * - A predecode correction at block N with the corrected stream running
        into N+1, from the micro-op cache and from the decoder
@@ -478,6 +479,21 @@ Stale ends, fused pairs and unit runs
        four are probed first.
      - Committed stream (the pair fused) and progress; pairs that cover
        two or more blocks as bounded below
+     - written
+   * - A pair head at the end of a block read before the next block's
+       read arrives, from a bypass read and from a stored entry
+     - Decoder unit tests dec_fused_cover_split and dec_fused_cover_stored
+     - The pair leaves fused with the first block's FTQ index; micro-op
+       stream against the reference
+     - written
+   * - A false taken end in a block that a fused pair covers wholly, and a
+       P3 override that makes the end after a pair head taken (decoder
+       path, stored and bypass reads)
+     - Decoder unit tests dec_pd_fused_cover, dec_pd_override_fused,
+       dec_pd_override_bypass and dec_pd_override_cover (the ``O``
+       directive of the case files drives the override)
+     - The correction names a halfword below its end (a_pd_rel_below_end);
+       micro-op stream and progress
      - written
    * - A failed bound checker assertion in a unit testbench
      - Every unit test
@@ -1229,5 +1245,6 @@ this table disagree on the list.
      - c_stale_end_in_squash
      - A plain instruction at a predicted-taken end handed over by U3 in a
        squash cycle of a younger block
-     - Reached by stale_squash; unit_seluoc_stale_squash counts the same
-       case.
+     - Not reached by the programs since this release's cache path timing,
+       stale_squash included. unit_seluoc_stale_squash reaches the case 26
+       times a run and fails with fewer than 10.
