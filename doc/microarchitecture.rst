@@ -134,6 +134,16 @@ br_icache  br_itlb    dl_*                        650     1,000      600
 br_pfe     br_itlb    pl_*                        800     1,000      450
 ========== ========== ====================== ======== ========= ========
 
+Five same-cycle paths do not follow the rule yet, and no row lists them:
+br_npc's ``p0_valid``, which is decoded from ``enq_ready``, ``tage_steal``
+and ``fetch_hold`` in its own cycle; the decoder's squash (``dsq_*``), which
+br_sel forms from the squash bus; ``ud_flush``, which br_sel builds from the
+squash bus for br_uoc; the demand response, which D1 decodes in the cycle
+it arrives; and the probe result, which passes the FTQ's probe read
+register on its way to br_sel. The shares in the rows are budgets from each
+owner's estimate. Only br_regs, br_crit, br_uoc and br_pfe have been
+synthesized alone against them.
+
 The constraints turn the budgets into port delays as follows. The route of a
 lookup is what its three shares leave of the cycle, and the responder gets
 half of it on each side. Ports of the block keep the block's own 500 ps
