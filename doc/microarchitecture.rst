@@ -134,13 +134,14 @@ br_icache  br_itlb    dl_*                        650     1,000      600
 br_pfe     br_itlb    pl_*                        800     1,000      450
 ========== ========== ====================== ======== ========= ========
 
-Five same-cycle paths do not follow the rule yet, and no row lists them:
+Five same-cycle paths do not follow the rule yet:
 br_npc's ``p0_valid``, which is decoded from ``enq_ready``, ``tage_steal``
 and ``fetch_hold`` in its own cycle; the decoder's squash (``dsq_*``), which
 br_sel forms from the squash bus; ``ud_flush``, which br_sel builds from the
 squash bus for br_uoc; the demand response, which D1 decodes in the cycle
-it arrives; and the probe result, which passes the FTQ's probe read
-register on its way to br_sel. The shares in the rows are budgets from each
+it arrives; and the probe result (``pr_*``, listed below), which starts at
+the FTQ's probe read register, so its chain runs through three units. No
+row lists the first four. The shares in the rows are budgets from each
 owner's estimate. Only br_regs, br_crit, br_uoc and br_pfe have been
 synthesized alone against them.
 
