@@ -5,6 +5,9 @@
 //   1  lui and addi, a block end after the lui, two blocks inside the addi
 //   2  lui and addi, a block end inside the lui, three blocks covered
 //   3  auipc and jalr (a call through t1), ends as in kind 1
+//      The S-mode branch on the jalr's last halfword goes to the call's
+//      target and is trained taken, so that the predicted path leaves the
+//      covered blocks where the call goes.
 //   4  c.lui and addi, a block end after the c.lui, two blocks in the addi
 #define ROUNDS 8
 #define QUIET 8
@@ -16,8 +19,10 @@
 #endif
 #if KIND == 3
 #define CALLS 1
+#define TAKEN_PASSES (4 + QUIET)
 #else
 #define CALLS 0
+#define TAKEN_PASSES BRANCHES
 #endif
 
 // Pair bytes: M-mode has the pair, S-mode the branches that cut it into
@@ -25,11 +30,16 @@
   .macro body kind, smode
   .if \smode
   .option rvc
-  .if \kind == 1 || \kind == 3
+  .if \kind == 1
   c.nop
   c.bnez a2, 9f
   c.bnez a3, 9f
   c.bnez a4, 9f
+  .elseif \kind == 3
+  c.nop
+  c.bnez a2, 9f
+  c.bnez a3, 9f
+  c.bnez a4, 8f
   .elseif \kind == 2
   c.bnez a2, 9f
   c.bnez a3, 9f
@@ -68,8 +78,13 @@
   addi s7, s7, 1
   ret
 8:
+  .if \smode && \kind == 3
+  addi s7, s7, 1
+  ret
+  .else
   addi s5, s5, 1
   jr t1
+  .endif
   .endm
 
   .macro sites smode
@@ -154,10 +169,11 @@ m_return:
   bnez s1, round
 
   // Each S-mode round takes every branch once and falls through in the
-  // other passes, and M-mode runs every site 1 + 2 * ROUNDS times
-  li t0, 8 * BRANCHES * ROUNDS
+  // other passes (kind 3 takes its last branch from then on), and M-mode
+  // runs every site 1 + 2 * ROUNDS times
+  li t0, 8 * TAKEN_PASSES * ROUNDS
   bne s7, t0, 2f
-  li t0, 8 * (QUIET + 4 - BRANCHES) * ROUNDS + 8 * (1 + 2 * ROUNDS)
+  li t0, 8 * (QUIET + 4 - TAKEN_PASSES) * ROUNDS + 8 * (1 + 2 * ROUNDS)
   bne s6, t0, 2f
   li t0, CALLS * 8 * (1 + 2 * ROUNDS)
   bne s5, t0, 2f
@@ -206,6 +222,12 @@ s_train:
   bne s8, t0, 4f
   li a5, 1
 4:
+#if KIND == 3
+  li t0, 2
+  blt s8, t0, 4f
+  li a4, 1
+4:
+#endif
   call run_sites
   addi s8, s8, 1
   li t0, 4 + QUIET
