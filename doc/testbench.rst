@@ -281,6 +281,8 @@ walk_delay          min max              3 40    cycles from walk request to res
 rresp_error         line PA (repeatable) none    that line replies SLVERR
 probe_on_store      0 or 1               0       probe every stored line
 probe_rate          per mille            0       probe a random program line
+probe_ahead         per mille bytes      none    probe the line that many bytes
+                                                 past the last committed-path PC
 reset_at            cycle                none    reset in mid-traffic once, near
                                                  that cycle
 reset_redirect      0 or 1               seed    redirect and fence.i in the
@@ -326,6 +328,11 @@ replay_delay        min max              15 15   cycles from a fence or satp wri
 reset_on_flush      0 or 1               0       the ``reset_at`` reset waits for a
                                                  pending flush and holds it
 =================== ==================== ======= ================================
+
+``probe_ahead`` takes the PC as the physical address, so it suits
+programs that run untranslated. It aims at lines that the probe has
+usually just found in the micro-op cache, and the testbench prints how
+many such probes it sent.
 
 A line listed by ``rresp_error`` must not be fetched on the committed path
 unless exp.txt expects the access fault there, because the commit log knows

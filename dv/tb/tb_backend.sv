@@ -342,6 +342,7 @@ module tb_backend (
     if (verbose) $display("cycle %0d: take pc %h uop %h ftq %0d", cycle, pc, uop, ftq);
     if (!board.compare_uop(pos, pc, uop, ftq)) return;
     last_progress = cycle;
+    committed_pc = pc;
     uops_committed_path++;
 
     // FTQ order. Each halfword of the previous instruction past its first

@@ -54,6 +54,7 @@ module tb_l2_axi (
   longint reads_done;
   longint beats_sent;
   longint probes_acked;
+  longint probes_ahead;
   longint error_replies;
   bit first_cycle;
 
@@ -218,6 +219,18 @@ module tb_l2_axi (
         p.from_store = 0;
         p.stored_at = cycle;
         probe_queue.push_back(p);
+      end
+
+      // Probes of the line a little ahead of the committed path, which the
+      // front end has usually just looked up. Untranslated programs only.
+      if (knob_probe_ahead_rate > 0 && !test_ending && committed_pc != 0 && rng.range(0, 999) <
+          knob_probe_ahead_rate) begin
+        probe_t p;
+        p.line_pa = 38'((committed_pc + 64'(knob_probe_ahead_bytes)) >> 6);
+        p.from_store = 0;
+        p.stored_at = cycle;
+        probe_queue.push_back(p);
+        probes_ahead++;
       end
       s_probe_valid <= probe_queue.size() > 0;
       if (probe_queue.size() > 0) s_probe_pa <= probe_queue[0].line_pa;

@@ -72,6 +72,10 @@ package tb_pkg;
   bit [7:0] knob_pmp_cfg[16];
   bit knob_pmp = 0;
   int knob_probe_rate = 0;
+  int knob_probe_ahead_rate = 0;
+  int knob_probe_ahead_bytes = 0;
+  // Latest committed-path PC, which the probe_ahead knob probes beyond
+  bit [63:0] committed_pc = 0;
   int knob_reset_redirect = -1;
   int knob_axi_min = 13;
   int knob_axi_max = 60;
@@ -363,6 +367,8 @@ package tb_pkg;
         "watchdog": void'($sscanf(line, "%s %d", name, knob_watchdog));
         "probe_on_store": void'($sscanf(line, "%s %d", name, knob_probe_on_store));
         "probe_rate": void'($sscanf(line, "%s %d", name, knob_probe_rate));
+        "probe_ahead":
+        void'($sscanf(line, "%s %d %d", name, knob_probe_ahead_rate, knob_probe_ahead_bytes));
         "reset_at": void'($sscanf(line, "%s %d", name, knob_reset_at));
         "reset_redirect": void'($sscanf(line, "%s %d", name, knob_reset_redirect));
         "uoc_enable": void'($sscanf(line, "%s %d", name, knob_uoc_enable));

@@ -388,6 +388,7 @@ module tb_top;
         "  L2 reads %0d (%0d with errors), probes acknowledged %0d, walks %0d (%0d faulting), stale checks %0d",
         u_l2.reads_done, u_l2.error_replies, u_l2.probes_acked, u_tlb.walks_done, u_tlb.walk_faults,
         board.stale_checked);
+    if (knob_probe_ahead_rate > 0) $display("  probes ahead of the committed path %0d", u_l2.probes_ahead);
     if (end_state == END_REPORT)
       $display("  micro-op cache lines finished %0d, dropped with the fill buffer full %0d, dropped by a flush %0d",
                u_regs.counters[`BR_CNT_UOC_FILL_LINES], u_regs.counters[`BR_CNT_UOC_FILL_FULL],
