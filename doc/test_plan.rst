@@ -475,8 +475,10 @@ Stale ends, fused pairs and unit runs
        fused_cover_rvc: S-mode trains 16-bit branches at the pair's
        halfwords, so M-mode meets short blocks predicted not taken inside
        a lui and addi pair, a c.lui and addi pair and a fused auipc and
-       jalr call. Four sites of each program run from the micro-op cache,
-       four are probed first.
+       jalr call. For the call, the branch on the jalr's last halfword goes
+       to the call's target and is trained taken, so the predicted path
+       leaves the covered blocks where the call goes. Four sites of each
+       program run from the micro-op cache, four are probed first.
      - Committed stream (the pair fused) and progress; pairs that cover
        two or more blocks as bounded below
      - written
@@ -604,6 +606,49 @@ Unit boundaries
        and never follow another redirect in the next cycle.
      - Committed stream; stale-byte check; every flush completes; bound
        checker on the flush handshake and the walk port
+     - written
+   * - Overrides and back-end redirects while a fused pair sits at the
+       decoder's output or in a line that the micro-op cache offers
+     - squash_fused: the correlated branches of override_dec with a lui
+       and addi pair and an auipc and addi pair right in front of every
+       branch and at every target, and a fused call in the middle, 160
+       rounds in short blocks and 160 with 12 straight instructions ahead
+       of each branch. squash_fused_stall adds ``backpressure 45``, so
+       pairs wait in D4 and lines in U3 and U4. squash_fused_dec runs with
+       the micro-op cache off.
+     - Committed stream (every pair fused), instruction chain and FTQ
+       index rules; overrides as bounded below
+     - written
+   * - Bursts of back-end redirects to alternating targets, also with the
+       micro-op queue full and rename stalled
+     - redirect_burst: 400 indirect calls to one of two targets picked by
+       a random bit without a branch, each target opening with a random
+       branch, so TARGET and DIR redirects follow each other a few cycles
+       apart. redirect_full_queue adds ``backpressure 80``, which keeps the
+       micro-op queue full when the redirects arrive.
+     - Committed stream and instruction chain after every redirect;
+       redirects as bounded below
+     - written
+   * - P0 held while the FTQ is full and commit training takes TAGE's
+       table port, with a flush in the middle
+     - ftq_full_train: 300 rounds of six random branches in short blocks
+       with ``backpressure 70``, so the FTQ fills while nearly every round
+       commits mispredicted blocks. A fence.i and an sfence.vma come when
+       150 rounds are left, and again in the other order when 142 are
+       left.
+     - Committed stream and FTQ index rules (no block lost or delivered
+       twice); redirects as bounded below
+     - written
+   * - Probe and prefetch right behind the enqueue in a large footprint,
+       and L2 probes of lines the probe has just found present
+     - probe_chase: 2,048 one-window blocks that each end in a jump,
+       scattered over 64 KiB and visited twice in a scrambled order, so
+       every block is a new line for the probe and the prefetch queue.
+       Then 400 rounds of a ring of 16 blocks over 1 KiB that stays in
+       the micro-op cache, while ``probe_ahead 15 128`` probes the line
+       128 bytes past the committed path in 1.5% of cycles.
+     - Committed stream, stale-byte check, every probe acknowledged in
+       order
      - written
    * - Reset in the middle of flush traffic and an access in the first
        cycle after it
@@ -811,6 +856,22 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        rounds of four history-predicted branches (672), and the fast
        prediction is wrong on about half of them, as in pred_override.
      - SQ_OVERRIDE at least 42, one in sixteen of the 672.
+
+   * - squash_fused, squash_fused_stall, squash_fused_dec
+     - The window opens at visit 17 of the busy loop, so it holds 144
+       rounds of three history-predicted branches (432), and the fast
+       prediction is wrong on about half of them.
+     - SQ_OVERRIDE at least 20, and at least one override within two
+       cycles of a back-end redirect.
+   * - redirect_burst, redirect_full_queue
+     - The window opens at visit 9 of the loop and holds 392 calls. The
+       target follows a random bit, which TAGE and ITTAGE see only through
+       older history, and each target's branch is random.
+     - SQ_TARGET at least 60 and SQ_DIR at least 100.
+   * - ftq_full_train
+     - The window opens at visit 9 of the loop and holds 292 rounds of six
+       random branches (1,752) and both flush pairs.
+     - SQ_DIR at least 200 and SQ_REPLAY at least 4.
 
 Proofs
 ------
@@ -1171,10 +1232,14 @@ this table disagree on the list.
    * - br_uopq_checker
      - c_cut
      - An override cutting queued micro-ops
-     - Not reached by this release's programs, though it was before. The
-       fetch side now works from the predictor's P2 register, so a block's
-       micro-ops reach the queue later against its P3. No run was made to
-       show that a cut can no longer happen.
+     - Not reachable at the top level. A block's micro-ops are written
+       into the queue in its P4 at the earliest (the bypass read's D4, or
+       U4 after a lookup in P1), while an override names a block in its
+       P3, so everything the override removes is still in D4, U4 or
+       earlier. A predecode correction holds back every younger lane until
+       its squash. squash_fused_stall, redirect_full_queue and
+       ftq_full_train see hundreds of cut cycles and none with queued
+       micro-ops behind the cut.
    * - br_dec_checker
      - c_pd_load_squashed
      - A squash in the cycle a predecode correction is loaded
