@@ -479,6 +479,11 @@ Stale ends, fused pairs and unit runs
        to the call's target and is trained taken, so the predicted path
        leaves the covered blocks where the call goes. Four sites of each
        program run from the micro-op cache, four are probed first.
+       fused_cover_seq keeps those branches but its jalr goes to the next
+       instruction, so the predicted target is wrong while the sequential
+       path is right, and no back-end redirect can hide a front end that
+       delivers nothing after the pair. fused_cover_seq_dec runs it with
+       the micro-op cache off.
      - Committed stream (the pair fused) and progress; pairs that cover
        two or more blocks as bounded below
      - written
@@ -840,7 +845,8 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - 12 rounds, each with three sites run once right after S-mode trained
        their taken ends. The window opens at the first such run.
      - SQ_PREDECODE at least 24.
-   * - fused_cover_ab, fused_cover_inside, fused_cover_call, fused_cover_rvc
+   * - fused_cover_ab, fused_cover_inside, fused_cover_call,
+       fused_cover_rvc, fused_cover_seq, fused_cover_seq_dec
      - 8 rounds of eight sites, each run once right after S-mode trained
        its short blocks.
      - At least 16 fused pairs followed by an instruction two or more

@@ -8,6 +8,9 @@
 //      The S-mode branch on the jalr's last halfword goes to the call's
 //      target and is trained taken, so that the predicted path leaves the
 //      covered blocks where the call goes.
+//   5  auipc and jalr to the next instruction, with the S-mode branches
+//      of kind 3, so that the decoder must correct the taken end and go on
+//      at the next instruction, which is on the committed path
 //   4  c.lui and addi, a block end after the c.lui, two blocks in the addi
 #define ROUNDS 8
 #define QUIET 8
@@ -19,6 +22,9 @@
 #endif
 #if KIND == 3
 #define CALLS 1
+#define TAKEN_PASSES (4 + QUIET)
+#elif KIND == 5
+#define CALLS 0
 #define TAKEN_PASSES (4 + QUIET)
 #else
 #define CALLS 0
@@ -36,6 +42,11 @@
   c.bnez a3, 9f
   c.bnez a4, 9f
   .elseif \kind == 3
+  c.nop
+  c.bnez a2, 9f
+  c.bnez a3, 9f
+  c.bnez a4, 8f
+  .elseif \kind == 5
   c.nop
   c.bnez a2, 9f
   c.bnez a3, 9f
@@ -59,6 +70,10 @@
 7:
   auipc t1, %pcrel_hi(8f)
   jalr t1, %pcrel_lo(7b)(t1)
+  .elseif \kind == 5
+7:
+  auipc t1, %pcrel_hi(6f)
+  jalr t1, %pcrel_lo(7b)(t1)
   .else
   .option rvc
   c.lui t0, 1
@@ -72,13 +87,14 @@
   .macro site kind, smode
   add s2, s2, s3
   body \kind, \smode
+6:
   addi s6, s6, 1
   ret
 9:
   addi s7, s7, 1
   ret
 8:
-  .if \smode && \kind == 3
+  .if \smode && (\kind == 3 || \kind == 5)
   addi s7, s7, 1
   ret
   .else
@@ -169,7 +185,8 @@ m_return:
   bnez s1, round
 
   // Each S-mode round takes every branch once and falls through in the
-  // other passes (kind 3 takes its last branch from then on), and M-mode
+  // other passes (kinds 3 and 5 take their last branch from then on), and
+  // M-mode
   // runs every site 1 + 2 * ROUNDS times
   li t0, 8 * TAKEN_PASSES * ROUNDS
   bne s7, t0, 2f
@@ -222,7 +239,7 @@ s_train:
   bne s8, t0, 4f
   li a5, 1
 4:
-#if KIND == 3
+#if KIND == 3 || KIND == 5
   li t0, 2
   blt s8, t0, 4f
   li a4, 1
