@@ -255,9 +255,13 @@ module br_sel_merge (
   reg far_cover_reg;
   reg [PTR_W-1:0] far_ptr_reg;
 
+  reg far_brk_reg;
+
   always @(posedge clk) begin
     far_cover_reg <= covered[1];
     far_ptr_reg   <= covered[2] ? cover4_ptr : cover3_ptr;
+    far_brk_reg   <= covered[2] ? block_brk_reg[cover3_ptr[IDX_W-1:0]] :
+        block_brk_reg[skip_ptr[IDX_W-1:0]];
   end
 
   // The head is compared with every candidate at once, and the block
@@ -275,14 +279,27 @@ module br_sel_merge (
       (far_pick ? (u4_head_ptr == far_ptr_reg) : (u4_head_ptr == skip_ptr))) :
       (u4_head_ptr == following_ptr);
 
+  // A covered block can end taken, for example on the last halfword of a
+  // jalr fused with its auipc. The next micro-op then starts the block after
+  // the covered ones, at the predicted target and not at the chain PC.
+  wire following_brk = block_brk_reg[following_ptr[IDX_W-1:0]];
+  wire cover_brk = far_pick ? far_brk_reg : following_brk;
+  wire cover_at_start = following_empty && cover_brk;
+  wire [VA_W-1:0] skip_start = block_start_reg[skip_ptr[IDX_W-1:0]*VA_W+:VA_W];
+  wire [VA_W-1:0] far_start = block_start_reg[far_ptr_reg[IDX_W-1:0]*VA_W+:VA_W];
+
   wire d4_at_expect = d4_head_pc == expect_pc_reg;
   wire d4_at_start = d4_head_pc == following_start;
-  wire d4_at_pc = (expect_done_reg && target_at_start) ? d4_at_start : d4_at_expect;
+  wire d4_at_cover = far_pick ? (d4_head_pc == far_start) : (d4_head_pc == skip_start);
+  wire d4_at_pc = !expect_done_reg ? d4_at_expect : target_at_start ? d4_at_start :
+      cover_at_start ? d4_at_cover : d4_at_expect;
   wire d4_at_ptr = !expect_done_reg ? (d4_head_ptr == expect_ptr_reg) : d4_at_following;
 
   wire u4_at_expect = u4_head_pc == expect_pc_reg;
   wire u4_at_start = u4_head_pc == following_start;
-  wire u4_at_pc = (expect_done_reg && target_at_start) ? u4_at_start : u4_at_expect;
+  wire u4_at_cover = far_pick ? (u4_head_pc == far_start) : (u4_head_pc == skip_start);
+  wire u4_at_pc = !expect_done_reg ? u4_at_expect : target_at_start ? u4_at_start :
+      cover_at_start ? u4_at_cover : u4_at_expect;
   wire u4_at_ptr = !expect_done_reg ? (u4_head_ptr == expect_ptr_reg) : u4_at_following;
 
   wire d4_next = d4_at_ptr && d4_at_pc;

@@ -534,7 +534,9 @@ module br_sel_checker (
   // While the cache path has served nothing since reset (the cache is off or
   // cold), the decoder head is always the next micro-op, so a mismatch here
   // is a stall that never clears. Otherwise the woken decoder may wait for
-  // lines that U4 has not offered yet.
+  // lines that U4 has not offered yet. After a write that may cover two or
+  // three blocks the merge counts them for a cycle, so the take may come one
+  // cycle late.
   logic cache_used_reg;
 
   always_ff @(posedge clk) begin
@@ -545,7 +547,7 @@ module br_sel_checker (
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
       !cache_used_reg && !u3_head_valid && d4_head_valid && !u4_head_valid && write_open |->
-      dec_select)
+      ##[0:1] dec_select)
   else br_sva_pkg::fail($sformatf("%m"));
 
   a_write_order :

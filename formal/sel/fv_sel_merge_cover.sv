@@ -2,8 +2,11 @@
 // wholly. Block 0 holds a 32-bit instruction and a lui and addi pair that
 // runs past its end, blocks 1 to 3 are one to three halfwords long and
 // block 4 is longer, and one 32-bit instruction follows the pair in
-// whichever block holds its start. The solver picks the split of the pair,
-// the block lengths, the start and which source holds each micro-op.
+// whichever block holds its start. A covered block that ends on the pair's
+// last halfword may end taken, and the instruction after the pair then
+// starts the next block at the target. The solver picks the split of the
+// pair, the block lengths, the taken block, the start and which source holds
+// each micro-op.
 `include "br_defs.vh"
 
 module fv_sel_merge_cover (
@@ -14,6 +17,7 @@ module fv_sel_merge_cover (
     input logic [         1:0] inside_any,
     input logic [         1:0] length_any[3],
     input logic                owner_any [3],
+    input logic [         1:0] taken_any,
     input logic                d4_offer,
     input logic                u4_offer,
     input logic [         6:0] free_count
@@ -39,6 +43,7 @@ module fv_sel_merge_cover (
   logic [1:0] inside_c;
   logic [1:0] length_c[3];
   logic owner_c[3];
+  logic [1:0] taken_c;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -46,37 +51,50 @@ module fv_sel_merge_cover (
       inside_c <= inside_any;
       length_c <= length_any;
       owner_c  <= owner_any;
+      taken_c  <= taken_any;
     end
   end
 
   // Halfword positions from the window of block 0. The pair starts two
-  // halfwords in and has inside_c halfwords in block 0.
+  // halfwords in and has inside_c halfwords in block 0. Blocks behind a
+  // taken one count from the target's window.
   logic [5:0] block_begin[BLOCKS];
   logic [5:0] block_end[BLOCKS];
   logic [VA_W-1:0] block_pc[BLOCKS];
   logic [`BR_REL_W-1:0] block_end_rel[BLOCKS];
+  logic [BLOCKS-1:0] block_base;
+  wire taken = taken_c != 2'd0;
+  wire [VA_W-1:0] target_pc = {start_c[VA_W-1:12], 12'h800};
 
   always_comb begin
     block_begin[0] = 6'(start_c[4:1]);
     block_end[0]   = 6'(start_c[4:1]) + 6'd2 + 6'(inside_c);
+    block_base[0]  = 1'b0;
     for (int b = 1; b < BLOCKS; b++) begin
-      block_begin[b] = block_end[b-1];
-      block_end[b]   = block_end[b-1] + ((b <= 3) ? 6'(length_c[b-1]) : 6'(LAST_LENGTH));
+      block_base[b]  = block_base[b-1] || (taken && b == int'(taken_c) + 1);
+      block_begin[b] = (taken && b == int'(taken_c) + 1) ? 6'd0 : block_end[b-1];
+      block_end[b]   = block_begin[b] + ((b <= 3) ? 6'(length_c[b-1]) : 6'(LAST_LENGTH));
     end
     // The end rel counts from the window of the block's own start
     for (int b = 0; b < BLOCKS; b++) begin
-      block_pc[b] = {start_c[VA_W-1:5], 5'b0} + VA_W'({block_begin[b], 1'b0});
+      block_pc[b] = (block_base[b] ? target_pc : {start_c[VA_W-1:5], 5'b0}) +
+          VA_W'({block_begin[b], 1'b0});
       block_end_rel[b] = block_end[b] - ((block_begin[b] >= 6'd16) ? 6'd16 : 6'd0);
     end
   end
 
-  wire [VA_W-1:0] after_pc = start_c + VA_W'(12);
+  logic [VA_W-1:0] after_pc;
   logic [2:0] after_block;
 
   always_comb begin
     after_block = 3'(BLOCKS - 1);
     for (int b = BLOCKS - 2; b >= 1; b--)
     if (block_end[b] > 6'(start_c[4:1]) + 6'd6) after_block = 3'(b);
+    after_pc = start_c + VA_W'(12);
+    if (taken) begin
+      after_block = 3'(taken_c) + 3'd1;
+      after_pc = target_pc;
+    end
   end
 
   always_comb begin
@@ -86,6 +104,8 @@ module fv_sel_merge_cover (
       assume (start_c[4:1] <= 4'd2);
       assume (inside_c != 2'd0);
       for (int k = 0; k < 3; k++) assume (length_c[k] != 2'd0);
+      // A taken block ends on the pair's last halfword
+      if (taken) assume (block_end[taken_c] == 6'(start_c[4:1]) + 6'd6);
     end
   end
 
@@ -176,7 +196,7 @@ module fv_sel_merge_cover (
       .enq_ready    (1'b1),
       .enq_start    (block_pc[enq_block]),
       .enq_end_rel  (block_end_rel[enq_block]),
-      .enq_taken    (1'b0),
+      .enq_taken    (taken && enq_block == 3'(taken_c)),
       .tail_idx     (5'(enq_block)),
       .d4_valid     (d4_valid),
       .d4_uop       (d4_uop),
@@ -248,6 +268,9 @@ module fv_sel_merge_cover (
       cover (written_reg == G_W'(UOPS) && after_block == 3'd3);
       cover (written_reg == G_W'(UOPS) && after_block == 3'd4);
       cover (written_reg == G_W'(UOPS) && after_block == 3'd4 && owner_c[1] && !owner_c[2]);
+      cover (written_reg == G_W'(UOPS) && taken_c == 2'd1);
+      cover (written_reg == G_W'(UOPS) && taken_c == 2'd2);
+      cover (written_reg == G_W'(UOPS) && taken_c == 2'd3);
     end
   end
 
