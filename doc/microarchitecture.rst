@@ -1386,6 +1386,11 @@ is dropped when the commit pointer passes it. When all four are taken a new
 record replaces the youngest. A request that finds the previous one still
 waiting for ``prio_ready`` is dropped.
 
+``prio_valid`` comes straight from its register, with no reset gate after
+it, so the reset port has no path to br_uoc. In the first reset cycle it can
+still show a request from before the reset, which br_uoc ignores because it
+is in reset too. It is low from the second reset cycle on.
+
 ========================= ===== ====== ========================================
 Signal                    Dir   Width  Meaning
 ========================= ===== ====== ========================================

@@ -178,7 +178,10 @@ module br_crit (
     end
   end
 
-  assign prio_valid = prio_valid_reg && !rst;
+  // No reset gate after the flop, which would put the reset port on a path
+  // to br_uoc. The flop can still be high in the first reset cycle, when
+  // br_uoc is in reset as well and ignores it.
+  assign prio_valid = prio_valid_reg;
   assign prio_win = prio_win_reg;
   assign prio_windows = prio_windows_reg;
   assign prio_cost = prio_cost_reg;

@@ -111,8 +111,8 @@ module br_crit_checker #(
       prio_cost
   ))
   else br_sva_pkg::fail($sformatf("%m"));
-  a_idle_in_reset :
-  assert property (@(posedge clk) rst |-> !prio_valid)
+  a_idle_after_reset :
+  assert property (@(posedge clk) rst |=> !prio_valid)
   else br_sva_pkg::fail($sformatf("%m"));
 
   c_critical :
