@@ -32,11 +32,25 @@ gatesyn ref --top "$top" "${lib_options[@]}" -f "$file_list" \
   -o "$work/in/ref.v" --findings "$work/in/ref.findings"
 
 # Values the RTL leaves open (x, undriven nets, full_case, parallel_case) may
-# take any value in the netlist; anything else is held to the RTL.
+# take any value in the netlist, but only where each is listed with its
+# reason in equiv_open_values.txt. Anything else is held to the RTL.
+open_list="$(dirname "$0")/equiv_open_values.txt"
+grep -E '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.findings" > "$work/open_values.txt" || true
 golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.findings"; then
+if [ -s "$work/open_values.txt" ]; then
+  unlisted=0
+  while IFS= read -r finding; do
+    if ! awk -F' [|] ' -v unit="$top" -v finding="$finding" \
+        '$1 == unit && $2 == finding && $3 != "" { found = 1 } END { exit !found }' "$open_list"; then
+      echo "eqcheck.sh: $top leaves '$finding' open, and equiv_open_values.txt gives no reason" >&2
+      unlisted=1
+    fi
+  done < "$work/open_values.txt"
+  if [ "$unlisted" -ne 0 ]; then
+    exit 1
+  fi
   golden_x=dont_care
-  echo "eqcheck.sh: the reference leaves values open, golden_x: dont_care" >&2
+  echo "eqcheck.sh: $top leaves $(wc -l < "$work/open_values.txt") listed values open, golden_x: dont_care" >&2
 fi
 
 cat > "$work/job.yaml" <<JOB
