@@ -163,14 +163,14 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@test -x "$(PNR_EXE)" || { echo "pnr: no layout program" >&2; exit 1; }
 	$(MAKE) --no-print-directory synth SYNTH_TOP=$(UNIT) SYNTH_SDC=flow/constraint.sdc \
-	  SYNTH_DIR=$(PNR_DIR)/synth SYNTH_STAGES=$(PNR_DIR)/synth/stages
+	  SYNTH_DIR=$(PNR_DIR)/synth SYNTH_STAGES=$(PNR_DIR)/synth/stages SYNTH_THREADS=$(PNR_CORES)
 	rm -rf $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$(UNIT)/$(PNR_VARIANT))
 	mkdir -p $(PNR_RESULTS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp flow/constraint.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
 	  WORK_HOME=$(PNR_DIR) FLOW_VARIANT=$(PNR_VARIANT) UNIT=$(UNIT) PNR_NETLIST=$(PNR_NETLIST) \
-	  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) $(if $(PNR_SEED),OR_SEED=$(PNR_SEED) PNR_SEED=$(PNR_SEED)) \
+	  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) $(PNR_FLOW_VARS) $(if $(PNR_SEED),OR_SEED=$(PNR_SEED) PNR_SEED=$(PNR_SEED)) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
 	$(PYTHON) flow/pnr_report.py --root $(PNR_ROOT) --variant $(PNR_VARIANT) $(UNIT)
 endif

@@ -12,6 +12,7 @@ CORNERS = ("WC", "BC")
 COUNT_RE = re.compile(r"^(cells|unrouted_nets|wiring_faults) (\d+)$")
 AREA_RE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 SECTION_RE = re.compile(r"^== (setup|hold) (\w+)$")
+LATENCY_RE = re.compile(r"^port_clock_latency (\w+) (-?[\d.]+) (-?[\d.]+)$")
 ENDPOINT_RE = re.compile(r"\s(-?[\d.]+) \((MET|VIOLATED)\)$")
 ROUTER_RE = re.compile(r"Number of violations = (\d+)\.")
 
@@ -29,6 +30,7 @@ def read_lines(path):
 
 def read_signoff(path):
     figures = {}
+    seen = set()
     section = None
     for line in read_lines(path):
         line = line.rstrip()
@@ -38,6 +40,10 @@ def read_signoff(path):
         if match:
             figures[match.group(1)] = int(match.group(2))
             continue
+        match = LATENCY_RE.match(line)
+        if match:
+            figures[f"latency_{match.group(1)}"] = (float(match.group(2)), float(match.group(3)))
+            continue
         match = AREA_RE.match(line)
         if match:
             figures["area"] = float(match.group(1))
@@ -46,12 +52,18 @@ def read_signoff(path):
         match = SECTION_RE.match(line)
         if match:
             section = f"{match.group(1)}_{match.group(2)}"
+            if section in seen:
+                raise ReportError(f"{path}: section '{line}' appears twice")
+            seen.add(section)
             continue
         if section is None:
             raise ReportError(f"{path}: cannot parse '{line}'")
+
+        # One worst endpoint for each path group (registers, ports)
         match = ENDPOINT_RE.search(line)
         if match:
-            figures[section] = float(match.group(1))
+            slack = float(match.group(1))
+            figures[section] = min(slack, figures.get(section, slack))
             continue
 
         # Path report headings
@@ -60,7 +72,7 @@ def read_signoff(path):
         raise ReportError(f"{path}: cannot parse '{line}'")
 
     needed = ["cells", "unrouted_nets", "wiring_faults", "area", "utilization"]
-    needed += [f"{kind}_{corner}" for corner in CORNERS for kind in ("setup", "hold")]
+    needed += [f"{kind}_{corner}" for corner in CORNERS for kind in ("latency", "setup", "hold")]
     missing = [name for name in needed if name not in figures]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")

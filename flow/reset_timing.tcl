@@ -11,6 +11,6 @@ foreach line [split [read $constraint_channel] "\n"] {
 close $constraint_channel
 
 set reset_port [get_ports rst]
-set_input_delay -clock clk -max $block_port_delay $reset_port
-set_input_delay -clock clk -min $input_delay_min $reset_port
+set_input_delay -clock clk_io -max $block_port_delay $reset_port
+set_input_delay -clock clk_io -min $input_delay_min $reset_port
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
