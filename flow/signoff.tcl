@@ -52,6 +52,11 @@ foreach corner $::env(CORNERS) {
   set arrival($corner) [tree_arrival $corner]
 }
 
+proc time_ports_from {early late} {
+  set_clock_latency -source -early $early [get_clocks clk_io]
+  set_clock_latency -source -late $late [get_clocks clk_io]
+}
+
 sta::redirect_file_begin $::env(REPORTS_DIR)/6_signoff.rpt
 puts "cells $logic_cells"
 puts "unrouted_nets $unrouted_nets"
@@ -59,12 +64,22 @@ puts "wiring_faults [check_wiring]"
 report_design_area
 foreach corner $::env(CORNERS) {
   lassign $arrival($corner) early late
-  set_clock_latency -source -early $early [get_clocks clk_io]
-  set_clock_latency -source -late $late [get_clocks clk_io]
+  time_ports_from $early $late
   puts "port_clock_latency $corner [format %.1f $early] [format %.1f $late]"
   puts "== setup $corner"
   report_checks -path_delay max -corner $corner -format end -group_path_count 1 -digits 1
   puts "== hold $corner"
   report_checks -path_delay min -corner $corner -format end -group_path_count 1 -digits 1
+}
+sta::redirect_file_end
+
+# Every failing endpoint, for the paths left to mend
+sta::redirect_file_begin $::env(REPORTS_DIR)/6_signoff_violators.rpt
+foreach corner $::env(CORNERS) {
+  time_ports_from {*}$arrival($corner)
+  puts "== setup $corner"
+  report_checks -path_delay max -corner $corner -format end -group_path_count 100000 -slack_max 0 -digits 1
+  puts "== hold $corner"
+  report_checks -path_delay min -corner $corner -format end -group_path_count 100000 -slack_max 0 -digits 1
 }
 sta::redirect_file_end
