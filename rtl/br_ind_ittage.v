@@ -378,7 +378,9 @@ module br_ind_ittage #(
     p3_target_reg <= provider_target;
   end
 
-  assign ov_valid  = p3_valid_reg && !rst;
+  // No reset gate behind the flop, which would put the reset port on a path
+  // into the FTQ. The FTQ ignores the request while it is in reset itself.
+  assign ov_valid  = p3_valid_reg;
   assign ov_ptr    = p3_ptr_reg;
   assign ov_taken  = 1'b1;
   assign ov_target = {p3_target_reg, 1'b0};

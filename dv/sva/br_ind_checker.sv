@@ -51,7 +51,7 @@ module br_ind_checker (
 
   // Reset
   a_reset_quiet :
-  assert property (@(posedge clk) rst |-> !ov_valid)
+  assert property (@(posedge clk) rst |=> !ov_valid)
   else br_sva_pkg::fail($sformatf("%m"), "override during reset");
 
   a_outputs_known :
