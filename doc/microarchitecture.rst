@@ -2309,7 +2309,9 @@ br_ind predicts the targets of indirect jumps with an ITTAGE and the targets
 of returns with a 32-entry return stack. Both follow the blocks as they leave
 P0 and P1, keep a small checkpoint per FTQ entry and are repaired from it on
 every squash. br_ftq takes the ITTAGE override on the same port as the TAGE
-override.
+override. Like br_crit's request, ``ov_valid`` comes straight from its
+register, so it may show an override from before a reset in the first reset
+cycle. br_ftq ignores it while it is in reset.
 
 ======================= ===== ====== ==========================================
 Signal                  Dir   Width  Meaning
