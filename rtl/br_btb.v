@@ -17,6 +17,7 @@ module br_btb #(
     input wire rst,
 
     output wire sweep_busy,
+    output wire sweep_ends,
 
     // Lookup
     input  wire                    rd_en,
@@ -65,6 +66,7 @@ module br_btb #(
   end
 
   assign sweep_busy = sweep_busy_reg;
+  assign sweep_ends = sweep_busy_reg && !sweep_busy_next;
 
   // Bank of the last lookup selects the read data. It is kept one-hot, a
   // copy per way, because the select fans out to every read data bit and

@@ -16,6 +16,7 @@ module br_ftq #(
     // Enqueue from the predictor
     input  wire                      enq_valid,
     output wire                      enq_ready,
+    output wire                      enq_room,
     input  wire [      `BR_VA_W-1:0] enq_start,
     input  wire [     `BR_REL_W-1:0] enq_end_rel,
     input  wire                      enq_br_valid,
@@ -523,6 +524,21 @@ module br_ftq #(
     full_next = enq_fire ? full_if_enq : full_if_hold;
   end
 
+  // Room for the predictor one cycle ahead. enq_room is high while the
+  // queue holds at most DEPTH-2 blocks, so a block that P0 reads now finds
+  // the queue open in P1 even if one is enqueued in between. We compare the
+  // next tail with the pointer just behind the next commit pointer, which
+  // keeps the add off the late enqueue and squash selects.
+  reg room_reg;
+  wire [PTR_W-1:0] commit_last_next = commit_fire ? commit_named_ptr : ptr_dec(commit_reg);
+  wire last_if_hold = (tail_if_hold[IDX_W-1:0] == commit_last_next[IDX_W-1:0]) &&
+      (tail_if_hold[WRAP] != commit_last_next[WRAP]);
+  wire last_if_enq = (tail_if_enq[IDX_W-1:0] == commit_last_next[IDX_W-1:0]) &&
+      (tail_if_enq[WRAP] != commit_last_next[WRAP]);
+  wire room_next = enq_fire ? !(full_if_enq || last_if_enq) : !(full_if_hold || last_if_hold);
+
+  assign enq_room = room_reg;
+
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_live
       localparam [IDX_W-1:0] ENTRY_IDX = entry;
@@ -537,9 +553,11 @@ module br_ftq #(
   always @(posedge clk) begin
     if (rst) begin
       full_reg <= 1'b0;
+      room_reg <= 1'b1;
       live_reg <= {DEPTH{1'b0}};
     end else begin
       full_reg <= full_next;
+      room_reg <= room_next;
       live_reg <= live_next;
     end
   end

@@ -124,6 +124,7 @@ module br_ifu (
   wire [        `BR_VA_W-1:0]   ras_top;
   wire                          enq_valid;
   wire                          enq_ready;
+  wire                          enq_room;
   wire [        `BR_VA_W-1:0]   enq_start;
   wire [       `BR_REL_W-1:0]   enq_end_rel;
   wire                          enq_br_valid;
@@ -378,7 +379,6 @@ module br_ifu (
   reg                           flush_req_reg;
   reg                           flush_req_next;
   reg                           flush_done_reg;
-  reg                           flush_hold_reg;
   reg  [     `BR_FLUSH_W-1:0]   flush_kind_reg;
   reg                           flush_va_valid_reg;
   reg  [        `BR_VA_W-1:0]   flush_va_reg;
@@ -443,6 +443,10 @@ module br_ifu (
   // after it is raised, so it never completes before the redirect that came
   // with it is applied. The units' done is registered too, and ready rises
   // in the cycle after it, at the earliest two cycles after the raise.
+  // flush_req_reg also holds the predictor, a cycle ahead: it is high
+  // exactly when the flush will still be waiting in the next cycle. The
+  // first cycle of a flush needs no hold, because the redirect that comes
+  // with it squashes P0 then.
   always @(*) begin
     flush_req_next = s_flush_valid && !s_flush_ready && !flush_unit_done;
   end
@@ -451,11 +455,9 @@ module br_ifu (
     if (rst) begin
       flush_req_reg  <= 1'b0;
       flush_done_reg <= 1'b0;
-      flush_hold_reg <= 1'b0;
     end else begin
       flush_req_reg  <= flush_req_next;
       flush_done_reg <= flush_unit_done;
-      flush_hold_reg <= s_flush_valid && !s_flush_ready;
     end
   end
 
@@ -491,7 +493,7 @@ module br_ifu (
       .sq_backend (sq_backend),
       .sq_src     (sq_src),
       .sq_target  (sq_target),
-      .fetch_hold (flush_hold_reg),
+      .fetch_hold (flush_req_reg),
       .sweep_busy (sweep_busy),
       .p0_valid   (p0_valid),
       .p0_pc      (p0_pc),
@@ -499,6 +501,7 @@ module br_ifu (
       .p1_valid   (p1_valid),
       .enq_valid  (enq_valid),
       .enq_ready  (enq_ready),
+      .enq_room   (enq_room),
       .enq_start  (enq_start),
       .enq_end_rel(enq_end_rel),
       .enq_br_valid(enq_br_valid),
@@ -616,6 +619,7 @@ module br_ifu (
       .rst              (rst),
       .enq_valid        (enq_valid),
       .enq_ready        (enq_ready),
+      .enq_room         (enq_room),
       .enq_start        (enq_start),
       .enq_end_rel      (enq_end_rel),
       .enq_br_valid     (enq_br_valid),

@@ -31,6 +31,7 @@ module br_npc (
     // Block to the FTQ
     output wire                      enq_valid,
     input  wire                      enq_ready,
+    input  wire                      enq_room,
     output wire [      `BR_VA_W-1:0] enq_start,
     output wire [     `BR_REL_W-1:0] enq_end_rel,
     output wire                      enq_br_valid,
@@ -201,6 +202,7 @@ module br_npc (
   // Macro port: P0 read or a queued training write
 
   reg p1_valid_reg;
+  reg p0_valid_reg;
   wire btb_sweep;
 
   wire trq_nonempty;
@@ -209,20 +211,27 @@ module br_npc (
   wire [BTB_SET_W-1:0] trq_head_set;
   wire [BTB_ENTRY_W-1:0] trq_head_data;
   reg [TRQ_WAIT_W-1:0] trq_wait_reg;
+  reg [TRQ_CNT_W-1:0] trq_count_next;
+  reg trq_steal_reg;
+  wire btb_sweep_ends;
 
   wire [BTB_SET_W-1:0] p0_set = btb_set(pc_reg);
 
-  // P0 wants the macros whenever its block could move on. A squash is left
-  // out to keep the redirect path off the macro enables.
   wire predict_on = !rst && !btb_sweep;
-  wire p1_blocked = p1_valid_reg && (!enq_ready || tage_steal);
-  wire p0_read_want = predict_on && !fetch_hold && !p1_blocked && !tage_steal;
+  wire predict_on_next = !rst && (!btb_sweep || btb_sweep_ends);
+  wire p0_read = p0_valid_reg && !rst;
 
-  wire bank_conflict = p0_read_want && (trq_head_set[BTB_BANK_W-1:0] == p0_set[BTB_BANK_W-1:0]);
-  wire trq_urgent = trq_full || (trq_wait_reg == TRQ_MAX_WAIT);
-  wire btb_wr_en = predict_on && trq_nonempty && (!bank_conflict || trq_urgent);
-  wire p0_steal = btb_wr_en && bank_conflict;
-  wire btb_rd_en = p0_read_want && !p0_steal;
+  // A training write shares a cycle with the P0 read when the banks differ.
+  // Because p0_valid is decided a cycle ahead, a write that must go takes
+  // the whole port in the next cycle instead: one that has waited too long,
+  // or any write while the queue will be full, so that no training is lost.
+  // The late write gives way to the first read after a squash.
+  wire bank_conflict = p0_read && (trq_head_set[BTB_BANK_W-1:0] == p0_set[BTB_BANK_W-1:0]);
+  wire btb_wr_en = predict_on && trq_nonempty && (trq_steal_reg || !bank_conflict);
+  wire trq_late = trq_nonempty && (trq_wait_reg == TRQ_MAX_WAIT) && !btb_wr_en;
+  wire trq_steal_next = predict_on_next &&
+      ((trq_late && !sq_valid) || (trq_count_next == TRQ_DEPTH[TRQ_CNT_W-1:0]));
+  wire btb_rd_en = p0_read;
 
   // P1: BTB check
 
@@ -376,24 +385,40 @@ module br_npc (
   wire p1_miss_taken = p1_return ? p1_miss_ras : p1_miss_btb;
   wire p1_resteer = p1_valid_reg && (p1_taken ? p1_miss_taken : p1_miss_fall);
 
-  // Stage control. p0_valid is the BTB read enable, a few gates from our
-  // registers and from enq_ready, tage_steal and fetch_hold. A P0 block that
-  // the re-steer or a squash kills is offered and then not enqueued.
-  wire p0_advance = p0_valid && !sq_valid && !p1_resteer;
+  // Stage control. p0_valid, the BTB read enable, comes straight from a
+  // flop. We decide it a cycle ahead from inputs that are flops in their own
+  // units: fetch_hold and tage_steal announce the next cycle, and enq_room
+  // says the FTQ can take a block in the next cycle. A P0 block that the
+  // re-steer or a squash kills is offered and then not enqueued.
+  reg hold_reg;
+  reg steal_reg;
 
-  assign p0_valid = btb_rd_en;
+  wire p0_advance = p0_read && !sq_valid && !p1_resteer;
+
+  assign p0_valid = p0_read;
   assign p0_pc = pc_reg;
   assign p0_fire = p0_advance;
   assign p1_valid = p1_valid_reg;
 
-  assign enq_valid = p1_valid_reg && !rst && !sq_valid && !fetch_hold && !tage_steal;
+  assign enq_valid = p1_valid_reg && !rst && !sq_valid && !hold_reg && !steal_reg;
   wire enq_fire = enq_valid && enq_ready;
+
+  // P1 counts as busy in the next cycle whenever P0 reads now, even if the
+  // re-steer then kills the block, which keeps the BTB compare off this flop.
+  wire p1_busy_next = !sq_valid && (p0_read || (p1_valid_reg && !enq_fire));
+
+  // A squash cancels the TAGE steal and a late training write, so that the
+  // new path reads in the next cycle. br_tage drops its steal on the same
+  // squash, and its reset sweep ends together with ours.
+  wire steal_next = tage_steal && !sq_valid;
+  wire p0_valid_next = predict_on_next && !fetch_hold && !steal_next && !trq_steal_next &&
+      (!p1_busy_next || enq_room);
 
   always @(*) begin
     pc_next = pc_reg;
     if (sq_valid) pc_next = sq_target;
     else if (p1_resteer) pc_next = p1_next;
-    else if (p0_valid) pc_next = ubtb_next;
+    else if (p0_read) pc_next = ubtb_next;
   end
 
   reg p1_valid_next;
@@ -408,13 +433,21 @@ module br_npc (
   always @(posedge clk) begin
     if (rst) begin
       pc_reg          <= RESET_VECTOR;
+      p0_valid_reg    <= 1'b0;
       p1_valid_reg    <= 1'b0;
       p1_fresh_reg    <= 1'b0;
+      hold_reg        <= 1'b0;
+      steal_reg       <= 1'b0;
+      trq_steal_reg   <= 1'b0;
       victim_lfsr_reg <= {{(VICTIM_LFSR_W - 1) {1'b0}}, 1'b1};
     end else begin
       pc_reg <= pc_next;
+      p0_valid_reg <= p0_valid_next;
       p1_valid_reg <= p1_valid_next;
-      p1_fresh_reg <= p0_valid;
+      p1_fresh_reg <= p0_read;
+      hold_reg <= fetch_hold;
+      steal_reg <= steal_next;
+      trq_steal_reg <= trq_steal_next;
       victim_lfsr_reg <= {
         victim_lfsr_reg[VICTIM_LFSR_W-2:0],
         victim_lfsr_reg[VICTIM_LFSR_W-1] ^ victim_lfsr_reg[VICTIM_LFSR_W-2]
@@ -427,7 +460,7 @@ module br_npc (
   reg [`BR_VA_W-1:0] p1_start_reg;
 
   always @(posedge clk) begin
-    if (p0_valid) begin
+    if (p0_read) begin
       p1_pc_reg             <= pc_reg;
       p1_start_reg          <= pc_reg;
       p1_tag_reg            <= btb_tag(pc_reg);
@@ -456,7 +489,7 @@ module br_npc (
     meta[META_UBTB_HIT] = p1_ubtb_hit_reg;
   end
 
-  assign enq_meta  = meta;
+  assign enq_meta = meta;
   assign p1_ret_pc = p1_fall;
 
   assign p0_guess_end_rel = ubtb_hit ? ubtb_end_rel : `BR_REL_SIZE_END;
@@ -528,11 +561,10 @@ module br_npc (
   end
 
   // Training queue
-  reg [TRQ_ENTRY_W-1:0] trq_entry_reg  [0:TRQ_DEPTH-1];
+  reg [TRQ_ENTRY_W-1:0] trq_entry_reg [0:TRQ_DEPTH-1];
   reg [  TRQ_PTR_W-1:0] trq_head_reg;
   reg [  TRQ_PTR_W-1:0] trq_tail_reg;
   reg [  TRQ_CNT_W-1:0] trq_count_reg;
-  reg [  TRQ_CNT_W-1:0] trq_count_next;
   reg [ TRQ_WAIT_W-1:0] trq_wait_next;
 
   assign trq_nonempty = trq_count_reg != {TRQ_CNT_W{1'b0}};
@@ -654,6 +686,7 @@ module br_npc (
       .clk       (clk),
       .rst       (rst),
       .sweep_busy(btb_sweep),
+      .sweep_ends(btb_sweep_ends),
       .rd_en     (btb_rd_en),
       .rd_set    (p0_set),
       .rd_data   (btb_rd_data),

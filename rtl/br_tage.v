@@ -120,6 +120,7 @@ module br_tage (
 
   // Arrays
   wire sweep_busy;
+  wire sweep_ahead;
   wire [RAM_W-1:0] bim_rdata;
   wire [TABLES*RAM_W-1:0] tag_rdata;
   wire [TABLES*ROW_W-1:0] p1_rows;
@@ -147,6 +148,7 @@ module br_tage (
       .clk          (clk),
       .rst          (rst),
       .sweep_busy   (sweep_busy),
+      .sweep_ahead  (sweep_ahead),
       .p0_read      (p0_valid),
       .p0_row       (p0_bim_row),
       .bim_rdata    (bim_rdata),
@@ -164,8 +166,9 @@ module br_tage (
       .tr_wdata     (tr_wdata)
   );
 
-  // P0 stays off the arrays while they are swept or training must go ahead
-  assign steal = sweep_busy || train_steal;
+  // P0 stays off the arrays in the cycle after steal, while they are swept
+  // or training must go ahead
+  assign steal = train_steal;
 
   // P1: bimodal direction. The macro output is only good in the first P1
   // cycle, so it is held for a block that waits there.
@@ -428,6 +431,8 @@ module br_tage (
       .p1_valid    (p1_valid),
       .p0_bank     (p0_bim_row[0]),
       .sweep_busy  (sweep_busy),
+      .sweep_ahead (sweep_ahead),
+      .squash      (sq_valid),
       .steal       (train_steal),
       .grant       (tr_grant),
       .write       (tr_write),

@@ -10,6 +10,7 @@ module br_tage_tables (
     input wire rst,
 
     output wire sweep_busy,
+    output wire sweep_ahead,
 
     // Bimodal read for the P0 block
     input  wire                          p0_read,
@@ -56,7 +57,10 @@ module br_tage_tables (
     end
   end
 
-  assign sweep_busy = sweep_busy_reg;
+  assign sweep_busy  = sweep_busy_reg;
+
+  // The sweep still runs two cycles from now
+  assign sweep_ahead = sweep_busy_reg && (sweep_row_reg < LAST_ROW - 1'b1);
 
   // Bimodal base, banked on row bit 0. Training never takes the bank that
   // P0 reads in the same cycle, so each bank output stays with its reader

@@ -2,8 +2,8 @@
 // addresses and tags. One at a time, we read the rows of every table, work
 // out the provider, the alternate, the new counters and any allocation, and
 // write back the rows that changed, whole. Both accesses wait for a cycle in
-// which P0 leaves their bimodal bank alone, or take one from P0 when the
-// queue is full or has waited too long.
+// which P0 leaves their bimodal bank alone, or reserve one two cycles ahead
+// when the queue is nearly full or has waited too long.
 `include "br_defs.vh"
 
 module br_tage_train (
@@ -25,6 +25,8 @@ module br_tage_train (
     input  wire                                      p1_valid,
     input  wire                                      p0_bank,
     input  wire                                      sweep_busy,
+    input  wire                                      sweep_ahead,
+    input  wire                                      squash,
     output wire                                      steal,
     output wire                                      grant,
     output wire                                      write,
@@ -104,6 +106,8 @@ module br_tage_train (
   reg [ROW_W-1:0] u_row_reg;
   reg [U_EPOCH_W-1:0] epoch_reg;
   reg [3:0] use_alt_reg;
+  reg steal_ahead_reg;
+  reg steal_now_reg;
 
   // Port requests
   wire start_want = (phase_reg == PH_IDLE) && (q_nonempty || u_sweep_reg);
@@ -112,14 +116,24 @@ module br_tage_train (
   wire urgent = q_high || (wait_reg == MAX_WAIT);
 
   // The tagged port is free when P1 holds no block, since a block that loses
-  // its read there would go without tagged hits. An urgent access holds the
-  // P1 block and keeps P0 off for a cycle instead, and the block reads again
-  // in the next one. Otherwise only the base bank that P0 reads is in the way.
+  // its read there would go without tagged hits. Otherwise only the base
+  // bank that P0 reads is in the way.
   wire bim_use = start_want ? q_nonempty : (!op_sweep_reg && dirty_reg);
   wire bank_busy = p0_valid && bim_use && (p0_bank == bim_row[0]);
+  wire free_grant = want && !bank_busy && !p1_valid && !steal_ahead_reg;
 
-  assign steal = want && urgent && p1_valid;
-  assign grant = want && !bank_busy && (!p1_valid || steal);
+  // An urgent access that finds no free cycle reserves the port for the
+  // cycle after next. steal tells the predictor a cycle early, so that it
+  // holds P0 off and keeps its P1 block from flops, and the block reads
+  // again after the steal. No other grant is taken while the reservation
+  // waits, which keeps the access wanted when its cycle comes. A squash
+  // cancels the reservation and makes none, so that the first block of the
+  // new path is not held. The access then takes a free cycle or reserves
+  // again. The sweep holds P0 off the same way.
+  wire reserve = want && urgent && !free_grant && !steal_ahead_reg && !steal_now_reg && !squash;
+
+  assign steal = steal_ahead_reg;
+  assign grant = free_grant || (steal_now_reg && want);
   assign write = grant && write_want;
   assign bim_access = grant && bim_use;
   assign bim_write = write && bim_use;
@@ -393,6 +407,8 @@ module br_tage_train (
   always @(posedge clk) begin
     if (rst) begin
       phase_reg <= PH_IDLE;
+      steal_ahead_reg <= 1'b1;
+      steal_now_reg <= 1'b0;
       op_sweep_reg <= 1'b0;
       q_head_reg <= {Q_PTR_W{1'b0}};
       q_tail_reg <= {Q_PTR_W{1'b0}};
@@ -404,6 +420,8 @@ module br_tage_train (
       use_alt_reg <= 4'd8;
     end else begin
       phase_reg <= phase_next;
+      steal_ahead_reg <= reserve || sweep_ahead;
+      steal_now_reg <= steal_ahead_reg && !squash;
       if (start) op_sweep_reg <= !q_nonempty;
       if (pop) q_head_reg <= q_head_reg + 1'b1;
       if (push_fire) q_tail_reg <= q_tail_reg + 1'b1;

@@ -9,6 +9,7 @@ module br_ftq_checker #(
 
     input logic                     enq_valid,
     input logic                     enq_ready,
+    input logic                     enq_room,
     input logic [`BR_FTQ_PTR_W-1:0] tail_ptr,
 
     input logic                     s_redirect_valid,
@@ -326,6 +327,13 @@ module br_ftq_checker #(
   a_count_bound :
   assert property (@(posedge clk) disable iff (rst) count <= DEPTH)
   else br_sva_pkg::fail($sformatf("%m"));
+  // The predictor reads P0 on enq_room, so a block it makes must find room
+  a_room_exact :
+  assert property (@(posedge clk) disable iff (rst) enq_room == (int'(count) <= DEPTH - 2))
+  else br_sva_pkg::fail($sformatf("%m"), "enq_room does not match the count");
+  a_room_ahead :
+  assert property (@(posedge clk) disable iff (rst) enq_room |=> enq_ready)
+  else br_sva_pkg::fail($sformatf("%m"), "queue full after enq_room");
   a_count_tail :
   assert property (@(posedge clk) disable iff (rst) pos_tail == int'(count))
   else br_sva_pkg::fail($sformatf("%m"));

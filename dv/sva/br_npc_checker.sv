@@ -14,6 +14,8 @@ module br_npc_checker (
     input logic [      `BR_VA_W-1:0] p0_pc,
     input logic                      enq_valid,
     input logic                      enq_ready,
+    input logic                      enq_room,
+    input logic                      p1_valid,
     input logic [      `BR_VA_W-1:0] enq_start,
     input logic [     `BR_REL_W-1:0] enq_end_rel,
     input logic                      enq_br_valid,
@@ -31,7 +33,7 @@ module br_npc_checker (
 
     // Internals
     input logic        p1_resteer,
-    input logic        p0_steal,
+    input logic        trq_steal,
     input logic        btb_rd_en,
     input logic        btb_wr_en,
     input logic [ 9:0] p0_set,
@@ -86,17 +88,34 @@ module br_npc_checker (
   assert property (@(posedge clk) disable iff (rst) sq_valid |=> p0_pc == $past(sq_target))
   else br_sva_pkg::fail($sformatf("%m"), "P0 did not restart at the squash target");
 
+  // fetch_hold and tage_steal act in the cycle after they are raised, and a
+  // squash cancels the steal
   a_hold :
-  assert property (@(posedge clk) fetch_hold |-> !p0_valid && !enq_valid)
-  else br_sva_pkg::fail($sformatf("%m"), "block offered during fetch_hold");
+  assert property (@(posedge clk) fetch_hold |=> !p0_valid && !enq_valid)
+  else br_sva_pkg::fail($sformatf("%m"), "block offered after fetch_hold");
+
+  a_steal_holds :
+  assert property (@(posedge clk) tage_steal && !sq_valid |=> !p0_valid && !enq_valid)
+  else br_sva_pkg::fail($sformatf("%m"), "block offered while TAGE takes the arrays");
+
+  // P0 reads only when P1 will be free, so the P1 block is never
+  // overwritten and the FTQ is never asked for a block it cannot take
+  a_p1_free :
+  assert property (@(posedge clk) disable iff (rst) p0_valid && p1_valid |->
+      (enq_valid && enq_ready) || sq_valid)
+  else br_sva_pkg::fail($sformatf("%m"), "P0 read while the P1 block stays");
 
   // A block leaving P0 is offered next cycle unless squashed or held. TAGE
   // may hold it in P1 for training, and it is offered later.
   a_p0_progress :
   assert property (@(posedge clk) disable iff (rst) p0_valid && !sq_valid && !p1_resteer |=>
-      ((enq_valid || tage_steal) && enq_start == $past(
+      ((enq_valid || $past(
+      tage_steal
+  )) && enq_start == $past(
       p0_pc
-  )) || sq_valid || fetch_hold)
+  )) || sq_valid || $past(
+      fetch_hold
+  ))
   else br_sva_pkg::fail($sformatf("%m"), "P0 block lost");
 
   // The micro-BTB read mux relies on at most one matching entry
@@ -111,8 +130,11 @@ module br_npc_checker (
 
   // Enqueue handshake
   a_enq_stable :
-  assert property (@(posedge clk) disable iff (rst) enq_valid && !enq_ready |=>
-      sq_valid || fetch_hold || ((enq_valid || tage_steal) && $stable(
+  assert property (@(posedge clk) disable iff (rst) enq_valid && !enq_ready |=> sq_valid || $past(
+      fetch_hold
+  ) || ((enq_valid || $past(
+      tage_steal
+  )) && $stable(
       {
         enq_start,
         enq_end_rel,
@@ -169,8 +191,8 @@ module br_npc_checker (
   else br_sva_pkg::fail($sformatf("%m"), "read and write on one bank");
 
   a_steal_stalls :
-  assert property (@(posedge clk) disable iff (rst) p0_steal |-> !p0_valid && !btb_rd_en)
-  else br_sva_pkg::fail($sformatf("%m"), "P0 moved without its read");
+  assert property (@(posedge clk) disable iff (rst) trq_steal |-> !p0_valid && btb_wr_en)
+  else br_sva_pkg::fail($sformatf("%m"), "reserved cycle not given to the training write");
 
   a_trq_bound :
   assert property (@(posedge clk) disable iff (rst) trq_count_reg <= TrqDepth)
@@ -205,7 +227,9 @@ module br_npc_checker (
   c_resteer :
   cover property (@(posedge clk) p1_resteer);
   c_steal :
-  cover property (@(posedge clk) p0_steal);
+  cover property (@(posedge clk) trq_steal);
+  c_room_short :
+  cover property (@(posedge clk) p1_valid && !enq_room && enq_ready);
   c_stall :
   cover property (@(posedge clk) enq_valid && !enq_ready);
 
@@ -223,6 +247,8 @@ bind br_npc br_npc_checker u_br_npc_checker (
     .p0_pc        (p0_pc),
     .enq_valid    (enq_valid),
     .enq_ready    (enq_ready),
+    .enq_room     (enq_room),
+    .p1_valid     (p1_valid),
     .enq_start    (enq_start),
     .enq_end_rel  (enq_end_rel),
     .enq_br_valid (enq_br_valid),
@@ -238,7 +264,7 @@ bind br_npc br_npc_checker u_br_npc_checker (
     .p2_end_rel   (p2_end_rel),
     .p2_taken     (p2_taken),
     .p1_resteer   (p1_resteer),
-    .p0_steal     (p0_steal),
+    .trq_steal    (trq_steal_reg),
     .btb_rd_en    (btb_rd_en),
     .btb_wr_en    (btb_wr_en),
     .p0_set       (p0_set),

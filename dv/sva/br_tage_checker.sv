@@ -107,8 +107,8 @@ module br_tage_checker (
   else br_sva_pkg::fail($sformatf("%m"), "P2 does not hold the block enqueued last cycle");
 
   // Array port: nothing during the reset sweep, never the base bank P0
-  // reads nor the tagged read of a block leaving P1, and P0 stays off while
-  // we steal
+  // reads nor the tagged read of a block leaving P1, and P0 stays off in
+  // the cycle after we raise steal unless a squash cancels it
   a_no_grant_in_sweep :
   assert property (@(posedge clk) disable iff (rst) sweep_busy |-> !tr_grant)
   else br_sva_pkg::fail($sformatf("%m"), "training access during the sweep");
@@ -119,8 +119,12 @@ module br_tage_checker (
   else br_sva_pkg::fail($sformatf("%m"), "training takes the base bank that P0 reads");
 
   a_steal_holds_p0 :
-  assert property (@(posedge clk) disable iff (rst) steal |-> !p0_valid)
+  assert property (@(posedge clk) disable iff (rst) steal && !sq_valid |=> !p0_valid)
   else br_sva_pkg::fail($sformatf("%m"), "P0 reads while the arrays are taken");
+
+  a_sweep_holds_p0 :
+  assert property (@(posedge clk) disable iff (rst) sweep_busy |-> !p0_valid)
+  else br_sva_pkg::fail($sformatf("%m"), "P0 reads while the arrays are swept");
 
   a_p1_keeps_read :
   assert property (@(posedge clk) disable iff (rst) tr_grant |-> !p1_fire)

@@ -61,6 +61,7 @@ module br_ftq_formal #(
   localparam [PTR_W-1:0] DEPTH_POS = PTR_W'(DEPTH);
 
   logic                      enq_ready;
+  logic                      enq_room;
   logic [ `BR_FTQ_PTR_W-1:0] tail_ptr;
   logic                      sq_valid;
   logic [ `BR_FTQ_PTR_W-1:0] sq_ptr;
@@ -105,6 +106,7 @@ module br_ftq_formal #(
       .rst              (rst),
       .enq_valid        (enq_valid),
       .enq_ready        (enq_ready),
+      .enq_room         (enq_room),
       .enq_start        (enq_start),
       .enq_end_rel      (enq_end_rel),
       .enq_br_valid     (enq_br_valid),
@@ -358,6 +360,7 @@ module br_ftq_formal #(
 
       // Enqueue handshake
       if (!rst) assert (enq_ready == (occupancy_reg < DEPTH_POS));
+      assert (enq_room == (occupancy_reg < DEPTH_POS - 1'b1));
 
       // Fetch hands out every block once, in order
       assert (fetched_reg <= occupancy_reg);

@@ -19,6 +19,7 @@ module tb_ftq;
   // Queue ports
   logic                      enq_valid;
   logic                      enq_ready;
+  logic                      enq_room;
   logic [          VA_W-1:0] enq_start;
   logic [     `BR_REL_W-1:0] enq_end_rel;
   logic                      enq_br_valid;
@@ -112,6 +113,7 @@ module tb_ftq;
       .rst              (rst),
       .enq_valid        (enq_valid),
       .enq_ready        (enq_ready),
+      .enq_room         (enq_room),
       .enq_start        (enq_start),
       .enq_end_rel      (enq_end_rel),
       .enq_br_valid     (enq_br_valid),
@@ -480,6 +482,7 @@ module tb_ftq;
 
       // Enqueue handshake
       check(enq_ready == (model_tail - model_head < DEPTH), "enq_ready");
+      check(enq_room == (model_tail - model_head < DEPTH - 1), "enq_room");
       if (model_tail - model_head == DEPTH) full_count++;
 
       // Fetch read port

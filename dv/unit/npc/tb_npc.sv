@@ -26,6 +26,8 @@ module tb_npc;
   logic [      `BR_VA_W-1:0] p0_pc;
   logic                      enq_valid;
   logic                      enq_ready;
+  logic                      enq_room;
+  logic                      tage_steal;
   logic [ `BR_FTQ_PTR_W-1:0] tail_ptr;
   logic [      `BR_VA_W-1:0] enq_start;
   logic [     `BR_REL_W-1:0] enq_end_rel;
@@ -65,6 +67,7 @@ module tb_npc;
       .p1_valid     (),
       .enq_valid    (enq_valid),
       .enq_ready    (enq_ready),
+      .enq_room     (enq_room),
       .enq_start    (enq_start),
       .enq_end_rel  (enq_end_rel),
       .enq_br_valid (enq_br_valid),
@@ -83,7 +86,7 @@ module tb_npc;
       .p2_end_rel   (),
       .p2_taken     (),
       .bim_taken    (bim_taken),
-      .tage_steal   (1'b0),
+      .tage_steal   (tage_steal),
       .ras_top_valid(1'b0),
       .ras_top      ({`BR_VA_W{1'b0}}),
       .tr_valid     (tr_valid),
@@ -97,6 +100,21 @@ module tb_npc;
       .tr_mispred   (tr_mispred),
       .tr_meta      (tr_meta)
   );
+
+  // FTQ side. The queue may refuse a block at will, except in a cycle after
+  // it offered room.
+  logic ready_wish;
+  logic room_last;
+  logic hold_last;
+  logic steal_last;
+
+  assign enq_ready = ready_wish || room_last;
+
+  always @(posedge clk) begin
+    room_last  <= !rst && enq_room;
+    hold_last  <= fetch_hold;
+    steal_last <= tage_steal && !sq_valid;
+  end
 
   // Results
   int passed = 0;
@@ -271,7 +289,8 @@ module tb_npc;
       if (u_dut.p1_resteer) resteer_count <= resteer_count + 1;
 
       // First P0 cycle after a squash starts at its target
-      if (squash_last && check_p0_after_squash && !sq_valid && !fetch_hold && !sweep_busy) begin
+      if (squash_last && check_p0_after_squash && !sq_valid && !hold_last && !steal_last &&
+          !u_dut.trq_steal_reg && !sweep_busy) begin
         check(p0_valid && p0_pc == squash_last_target, $sformatf(
               "P0 after squash: valid %0b pc %h, expected %h", p0_valid, p0_pc, squash_last_target
               ));
@@ -495,7 +514,9 @@ module tb_npc;
   task automatic test_reset_vector();
     int start_count;
     $display("test: reset sweep and reset vector");
-    enq_ready  = 1'b1;
+    ready_wish = 1'b1;
+    enq_room = 1'b1;
+    tage_steal = 1'b0;
     fetch_hold = 1'b0;
     bim_taken  = 1'b0;
     do_reset(4);
@@ -758,18 +779,24 @@ module tb_npc;
     restart(48'h0000_8000_1100);
     blocks_before = enq_count;
     for (int i = 0; i < 400; i++) begin
-      enq_ready = ($urandom_range(0, 99) < 45);
+      ready_wish = ($urandom_range(0, 99) < 45);
+      enq_room = ($urandom_range(0, 99) < 45);
       step(1);
     end
-    enq_ready = 1'b1;
+    ready_wish = 1'b1;
+    enq_room = 1'b1;
+    tage_steal = 1'b0;
     check(enq_count - blocks_before > 100, $sformatf(
           "blocks under backpressure: %0d", enq_count - blocks_before));
     restart(48'h0000_8000_9002);
     for (int i = 0; i < 200; i++) begin
-      enq_ready = ($urandom_range(0, 99) < 30);
+      ready_wish = ($urandom_range(0, 99) < 30);
+      enq_room = ($urandom_range(0, 99) < 30);
       step(1);
     end
-    enq_ready = 1'b1;
+    ready_wish = 1'b1;
+    enq_room = 1'b1;
+    tage_steal = 1'b0;
     step(4);
   endtask
 
@@ -787,7 +814,9 @@ module tb_npc;
         48'h0000_8000_8040
     };
     for (int i = 0; i < 300; i++) begin
-      enq_ready = ($urandom_range(0, 99) < 80);
+      ready_wish = ($urandom_range(0, 99) < 80);
+      enq_room = ($urandom_range(0, 99) < 60);
+      tage_steal = ($urandom_range(0, 99) < 5);
       if ($urandom_range(0, 99) < 15) begin
         if ($urandom_range(0, 1) == 0) target = targets[$urandom_range(0, targets.size()-1)];
         else target = {16'h0000, 16'h8000, 4'h0, 11'($urandom), 1'b0};
@@ -796,7 +825,9 @@ module tb_npc;
         step(1);
       end
     end
-    enq_ready  = 1'b1;
+    ready_wish = 1'b1;
+    enq_room = 1'b1;
+    tage_steal = 1'b0;
 
     // Held while a flush runs
     fetch_hold = 1'b1;
@@ -805,17 +836,18 @@ module tb_npc;
     step(12);
     check(enq_count == hold_base, "no block while fetch_hold is high");
     fetch_hold = 1'b0;
-    #1;
-    check(p0_valid && p0_pc == 48'h0000_8000_1100, "P0 resumes at the target after the hold");
     step(1);
+    check(p0_valid && p0_pc == 48'h0000_8000_1100, "P0 resumes at the target after the hold");
     step(4);
 
     // Hold raised with a block waiting in P1
-    enq_ready = 1'b0;
+    ready_wish = 1'b0;
+    enq_room = 1'b0;
     step(3);
     fetch_hold = 1'b1;
     step(1);
-    enq_ready = 1'b1;
+    ready_wish = 1'b1;
+    enq_room = 1'b1;
     step(5);
     fetch_hold = 1'b0;
     step(8);
@@ -943,7 +975,9 @@ module tb_npc;
     end
     blocks_before = enq_count;
     for (int i = 0; i < 3000; i++) begin
-      enq_ready = ($urandom_range(0, 99) < 85);
+      ready_wish = ($urandom_range(0, 99) < 85);
+      enq_room = ($urandom_range(0, 99) < 70);
+      tage_steal = ($urandom_range(0, 99) < 4);
       bim_taken = 1'($urandom);
       fetch_hold = ($urandom_range(0, 99) < 3);
       pick = $urandom_range(0, 15);
@@ -975,7 +1009,9 @@ module tb_npc;
       sq_valid = 1'b0;
     end
     fetch_hold = 1'b0;
-    enq_ready  = 1'b1;
+    ready_wish = 1'b1;
+    enq_room = 1'b1;
+    tage_steal = 1'b0;
     step(20);
     check(enq_count - blocks_before > 1000, $sformatf(
           "random traffic blocks: %0d", enq_count - blocks_before));
@@ -985,7 +1021,9 @@ module tb_npc;
 
   initial begin
     idle_inputs();
-    enq_ready  = 1'b1;
+    ready_wish = 1'b1;
+    enq_room = 1'b1;
+    tage_steal = 1'b0;
     fetch_hold = 1'b0;
     bim_taken  = 1'b0;
 
