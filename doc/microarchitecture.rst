@@ -134,16 +134,16 @@ br_icache  br_itlb    dl_*                        650     1,000      600
 br_pfe     br_itlb    pl_*                        800     1,000      450
 ========== ========== ====================== ======== ========= ========
 
-Five same-cycle paths do not follow the rule yet:
-br_npc's ``p0_valid``, which is decoded from ``enq_ready``, ``tage_steal``
-and ``fetch_hold`` in its own cycle; the decoder's squash (``dsq_*``), which
-br_sel forms from the squash bus; ``ud_flush``, which br_sel builds from the
-squash bus for br_uoc; the demand response, which D1 decodes in the cycle
-it arrives; and the probe result (``pr_*``, listed below), which starts at
-the FTQ's probe read register, so its chain runs through three units. No
-row lists the first four. The shares in the rows are budgets from each
-owner's estimate. Only br_regs, br_crit, br_uoc and br_pfe have been
-synthesized alone against them.
+Five same-cycle paths do not follow the rule yet: the decoder's squash
+(``dsq_*``), which br_sel forms from the squash bus; ``ud_flush``, which
+br_sel builds from the squash bus for br_uoc; the demand response, which D1
+decodes in the cycle it arrives; br_npc's ``p0_fire``, which the squash and
+the P1 re-steer kill in their own cycle before br_ind registers it; and the
+probe result (``pr_*``, listed below), which starts at the FTQ's probe read
+register, so its chain runs through three units. No row lists the first
+four. The shares in the rows are budgets from each owner's estimate. Only
+br_regs, br_crit, br_uoc and br_pfe have been synthesized alone against
+them.
 
 The constraints turn the budgets into port delays as follows. The route of a
 lookup is what its three shares leave of the cycle, and the responder gets
@@ -195,11 +195,10 @@ commit_*_reg           s_commit_*       br_ftq, br_crit
 priv_reg, satp_reg     priv, satp       br_ftq, br_itlb, br_uoc
 flush_req_reg,         s_flush_*        Flush request to br_icache (fence.i) and
 flush_kind_reg,                         br_itlb (sfence.vma with its operands,
-flush_va*_reg,                          satp write)
-flush_asid*_reg
+flush_va*_reg,                          satp write). ``flush_req_reg`` is also
+flush_asid*_reg                         br_npc's fetch hold for the next cycle.
 flush_done_reg         (units' ready)   ``s_flush_ready``, the flush of br_uoc and
                                         br_pfe (``flush_all``)
-flush_hold_reg         s_flush_valid    br_npc's fetch hold
 ====================== ================ =========================================
 
 The outputs come from flops as well. The micro-op lanes come from the output
@@ -229,8 +228,8 @@ its REPLAY redirect:
 
 * cycle 0: the ITLB starts no walk (``flush_raise``). Everything else runs on.
 * cycle 1: ``flush_req_reg`` shows the flush to br_itlb, which drops the walks
-  in flight and completes at once. Fetch is held (``flush_hold_reg``), and
-  the squash loads the target into P0.
+  in flight and completes at once. It also tells br_npc to hold P0 in
+  cycle 2, and the squash loads the target into P0.
 * cycle 2: ``flush_done_reg`` raises ``s_flush_ready`` and flushes br_uoc and
   br_pfe.
 * cycle 3: P0 runs on the target.
@@ -301,8 +300,8 @@ The cases where the register stage meets other events:
   The output register makes every resteer one cycle longer as br_crit sees
   it. A later squash stops the older record before its own cycle, which the
   new record counts instead.
-* Reset. The valid registers, ``flush_req_reg``, ``flush_done_reg``,
-  ``flush_hold_reg`` and the output register are reset, and every unit
+* Reset. The valid registers, ``flush_req_reg``, ``flush_done_reg`` and
+  the output register are reset, and every unit
   ignores requests while ``rst`` is high. A redirect in the last reset cycle
   is dropped as before. One in the first cycle after reset is applied a cycle
   later, during the predictor's sweep, and is held by br_npc. A flush still
@@ -343,17 +342,19 @@ br_npc (predictor front)
 Signal                  Dir   Width  Meaning
 ======================= ===== ====== ==========================================
 sq_*                    in           Squash bus; restart P0 at sq_target.
-fetch_hold              in    1      Hold P0 (a flush is in progress).
+fetch_hold              in    1      Hold P0 and the enqueue in the next
+                                     cycle (a flush is still waiting then).
 sweep_busy              out   1      Macros are being swept after reset.
 p0_valid                out   1      P0 holds a block start and reads the
-                                     BTB. It is decoded in the cycle from our
-                                     registers, enq_ready, tage_steal and
-                                     fetch_hold. A re-steer or squash in the
+                                     BTB. From a flop, with only the reset
+                                     after it. A re-steer or squash in the
                                      same cycle can still kill the block,
                                      which then does not enqueue.
 p0_pc                   out   48     Its start PC, straight from pc_reg.
 enq_valid               out   1      P1 block for the FTQ.
 enq_ready               in    1      The FTQ takes it (not full).
+enq_room                in    1      The FTQ can take a block in the next
+                                     cycle (from a flop).
 enq_start               out   48
 enq_end_rel             out   6      Exclusive end, rel of the first halfword
                                      after the block (32 when size-limited).
@@ -365,9 +366,9 @@ enq_target              out   48     Predicted target when taken.
 enq_meta                out   16     Predictor state for training.
 bim_taken               in    1      Bimodal base direction for the P1 block
                                      (from br_tage).
-tage_steal              in    1      Keep P0 off and hold the P1 block for
-                                     this cycle (br_tage sweeps or must
-                                     train).
+tage_steal              in    1      Keep P0 off and hold the P1 block in
+                                     the next cycle (br_tage sweeps or must
+                                     train). A squash cancels it.
 ras_top_valid, ras_top  in    1, 48  Return stack top (br_ind). A return in
                                      the P1 block takes it as its target.
 p0_fire                 out   1      The P0 block moves to P1.
@@ -416,6 +417,9 @@ Signal                  Dir   Width  Meaning
 enq_*                   in           From br_npc.
 enq_ready               out   1      Not full. Nothing is taken in a squash
                                      cycle.
+enq_room                out   1      At most DEPTH-2 blocks are held, so a
+                                     block can be taken in the next cycle
+                                     (``room_reg``).
 tail_ptr                out   6      Pointer the next enqueue gets.
 s_redirect_*            in           Redirect port, registered in br_ifu.
 pd_valid                in    1      Predecode correction from br_dec or
@@ -550,8 +554,9 @@ those writes ignore the squash too.
 
 The full flag and a liveness and wrap bit per entry are kept in flops
 (``full_reg``, ``live_reg``, ``wrap_reg``). ``enq_ready`` comes from the full
-flag, and each squash source finds its entry with one select, without the
-commit pointer arithmetic. The registered correction is kept only while its
+flag, ``enq_room`` from its own flop (``room_reg``), and each squash source
+finds its entry with one select, without the commit pointer arithmetic.
+The registered correction is kept only while its
 block stays live, so ``pd_valid_reg`` needs no check on the bus. The age
 compare between an override and the correction uses the wrap bits directly,
 which is exact for any two live entries. The walkers compare their
@@ -1799,8 +1804,27 @@ target's upper bits come from the block start, and a branch whose target
 lies outside that 2 GiB region is not allocated. enq_meta carries the BTB
 hit, way and branch rel, so commit trains the BTB without a lookup, and
 the micro-BTB hit. A micro-BTB counter keeps its history only when its
-entry predicted the block. Training waits in a four-entry queue and writes when P0 reads
-another bank or is stalled, or takes a P0 cycle when the queue is full.
+entry predicted the block. Training waits in a four-entry queue and writes
+when P0 reads another bank or does not read. A write that must go takes the
+whole port in the next cycle (``trq_steal_reg``), which keeps P0 off then:
+any write while the queue will be full, so that no training is dropped, and
+one whose head has waited 7 cycles, unless a squash comes in the same
+cycle.
+
+The P0 read enable ``p0_valid`` comes from ``p0_valid_reg``, so br_tage,
+br_ind, br_sel and br_ftq see it from a flop. We decide it a cycle ahead: P0
+reads in the next cycle unless the BTB sweep still runs then, br_ifu raises
+``fetch_hold``, br_tage raises ``tage_steal`` (a squash in the same cycle
+cancels it), the training queue takes the port, or P1 will still hold a
+block that the FTQ cannot take. For the last check P1 counts as busy
+whenever P0 reads now, even if the re-steer then kills the block, and the
+FTQ's answer is ``enq_room``, which is conservative by one entry. For
+example, while 23 blocks are queued and P1 is busy, P0 does not read in the
+next cycle, although the FTQ could still take one more block. A squash never
+waits for room, because it empties P1. The flush hold and the steal act on
+the enqueue in the same cycle as on P0, from registered copies
+(``hold_reg``, ``steal_reg``), so a block in P1 is never overwritten (the
+checker's a_p1_free).
 
 br_ftq
 ~~~~~~
@@ -2154,8 +2178,9 @@ p1_taken                in    1      The fast direction.
 p1_target               in    48
 p1_ret_pc               in    48     PC after the ending branch.
 bim_taken               out   1      Bimodal direction of the P1 block.
-steal                   out   1      Keep P0 off and hold the P1 block
-                                     (sweep or urgent training).
+steal                   out   1      Keep P0 off and hold the P1 block in
+                                     the next cycle (sweep or urgent
+                                     training). A squash cancels it.
 ov_valid                out   1      Override of block ov_ptr (register).
 ov_ptr                  out   6
 ov_taken                out   1      Final direction.
@@ -2264,15 +2289,21 @@ A training access takes all six tagged ports and one bimodal bank. It goes
 ahead in a cycle in which P1 holds no block and P0 does not read that bank,
 which leaves the tagged read of every enqueued block alone. Such cycles
 come after every squash and re-steer. When six branches are queued, or an
-access has waited 15 cycles, br_tage raises ``steal`` in a cycle in which P1
-holds a block. br_npc then keeps P0 off and holds the P1 block, the access
-takes the port, and the block reads its rows again in the next cycle, so
-prediction loses one cycle per access. A commit that finds all eight entries
+access has waited 15 cycles, and no such cycle is free, br_tage reserves
+the port for the cycle after next and raises ``steal`` for one cycle.
+br_npc keeps P0 off and holds the P1 block in the reserved cycle, the
+access takes the port, and the block reads its rows again in the next
+cycle, so prediction loses one cycle per access. No other grant is taken
+while the reservation waits, so the access is still wanted when its cycle
+comes. A squash cancels a reservation and makes none in its own cycle,
+because the first block of the new path should not wait. The access then
+takes a free cycle or reserves again. A commit that finds all eight entries
 taken is not trained, which happens only in tight loops that leave no free
 cycle.
 
-After reset the macros are swept to zero for 256 cycles with ``steal``
-raised.
+After reset the macros are swept to zero for 256 cycles. ``steal`` stays
+raised until two cycles before the sweep ends, so P0 reads in the first
+cycle after it, together with the BTB, whose sweep ends in the same cycle.
 
 Storage
 ~~~~~~~

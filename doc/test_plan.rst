@@ -330,6 +330,19 @@ Features
        block is enqueued at N+1 with the probe result of its P0 lookup, and
        fetch and probe take it from there
      - written
+   * - P0 read enable decided a cycle ahead from the FTQ's room, the TAGE
+       steal, the training queue and the flush hold, with a squash in the
+       cycle of the decision
+     - Next-block predictor unit test (FTQ that refuses at random except
+       in a cycle after ``enq_room``, random ``tage_steal`` and
+       ``fetch_hold``); FTQ unit test and proof; loop128 with the FTQ full,
+       branchy, pred_override, pred_corr, smc_fence
+     - No block lost or repeated in P1 (a_p1_free, a_p0_progress); P0 and
+       the enqueue held in the cycle after a hold or steal (a_hold,
+       a_steal_holds, a_steal_holds_p0, a_sweep_holds_p0); ``enq_room``
+       against the count and followed by ``enq_ready`` (a_room_exact,
+       a_room_ahead, the FTQ proof)
+     - written
 
 Second review
 -------------
@@ -1073,7 +1086,11 @@ this table disagree on the list.
      -
    * - br_npc_checker
      - c_steal
-     - A P0 cycle taken by training
+     - A P0 cycle reserved for a BTB training write
+     -
+   * - br_npc_checker
+     - c_room_short
+     - P1 busy while the FTQ has room for its block but not for the next
      -
    * - br_npc_checker
      - c_stall
@@ -1142,7 +1159,7 @@ this table disagree on the list.
      -
    * - br_tage_checker
      - c_steal
-     - A P0 cycle taken by TAGE training
+     - A P0 cycle reserved for TAGE training
      -
    * - br_tage_checker
      - c_train_cond
