@@ -2,7 +2,7 @@
 // probe runs right behind the enqueue and the prefetch queue fills, then a
 // resident loop of short blocks whose lines the L2 probes just ahead of the
 // committed path
-// #tb: probe_ahead 15 128
+// #tb: probe_ahead 30 128
 // #tb: count_from @chase_head 2
 #include "harness.h"
 
