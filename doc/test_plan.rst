@@ -651,9 +651,10 @@ Unit boundaries
        every block is a new line for the probe and the prefetch queue.
        Then 400 rounds of a ring of 16 blocks over 1 KiB that stays in
        the micro-op cache, while ``probe_ahead 30 128`` probes the line
-       128 bytes past the committed path in 3% of cycles. About 40 of
-       these probes per run remove a line that the probe had already
-       reported present, which U1 then meets as a late miss.
+       128 bytes past the committed path in 3% of cycles. Some of these
+       probes remove a line that the probe has already reported present,
+       which U1 then meets as a late miss. The testbench cannot see late
+       misses, so their number is not checked.
      - Committed stream, stale-byte check, every probe acknowledged in
        order
      - written
