@@ -202,7 +202,9 @@ Features
      - Share and count of qualifying resteers, as bounded below
      - written
    * - Redirect in the decoder's wake cycle
-     - wake_redirect (``wake_redirects 1``)
+     - wake_redirect (``wake_redirects 1``); wake_redirect_stall adds
+       ``backpressure 40``, so the woken decoder often holds its output
+       in D4 when the redirect comes
      - Committed stream; at least one redirect in a wake cycle
      - written
    * - Critical resteer target kept, return target not prioritized
@@ -755,7 +757,7 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        random choice, and only the first call of each function is cold.
      - At least 100 qualifying resteers, and at least 95% of them with at
        most one empty cycle at the switch.
-   * - wake_redirect
+   * - wake_redirect, wake_redirect_stall
      - 240 random calls into six functions whose heads are 24 to 34 windows
        long, so the wake falls between about 12 and 17 cycles after the
        resteer, where the mispredicted call's redirect arrives.
