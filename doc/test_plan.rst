@@ -648,9 +648,10 @@ Unit boundaries
      - written
    * - Probe and prefetch right behind the enqueue in a large footprint,
        and L2 probes of lines the probe has just found present
-     - probe_chase: 2,048 one-window blocks that each end in a jump,
-       scattered over 64 KiB and visited twice in a scrambled order, so
-       every block is a new line for the probe and the prefetch queue.
+     - probe_chase: 1,024 blocks of three instructions that each start
+       56 bytes into a line and end with a jump in the next line, scattered
+       over 128 KiB and visited twice in a scrambled order, so every block
+       brings two new lines to the probe and the prefetch queue.
        Then 400 rounds of a ring of 16 blocks over 1 KiB that stays in
        the micro-op cache, while ``probe_ahead 30 128`` probes the line
        128 bytes past the committed path in 3% of cycles. Some of these

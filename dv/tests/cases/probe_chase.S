@@ -1,12 +1,12 @@
-// Short blocks that jump through 64 KiB of code in a scrambled order, so the
-// probe runs right behind the enqueue and the prefetch queue fills, then a
-// resident loop of short blocks whose lines the L2 probes just ahead of the
-// committed path
+// Short blocks that each run across a line boundary and jump through 128 KiB
+// of code in a scrambled order, so the probe runs right behind the enqueue
+// and the prefetch queue fills, then a resident loop of short blocks whose
+// lines the L2 probes just ahead of the committed path
 // #tb: probe_ahead 30 128
 // #tb: count_from @chase_head 2
 #include "harness.h"
 
-#define CELLS 2048
+#define CELLS 1024
 #define CHASE_ROUNDS 3
 #define LOOP_ROUNDS 400
 
@@ -17,14 +17,19 @@ test_main:
   li s2, 0
   j chase_head
 
-  // Cell i jumps to cell (37 i + 11) mod CELLS, which visits every cell
-  // before it comes back to cell 0
+  // Cell i sits 56 bytes into its 128 bytes, so its jump lies in the next
+  // line. It jumps to cell (37 i + 11) mod CELLS, which visits every cell
+  // before it comes back to cell 0.
   .option push
   .option norvc
   .balign 4096
 cells:
   .set cell, 0
   .rept CELLS
+  .balign 128
+  .rept 14
+  nop
+  .endr
   .if cell == 0
 chase_head:
   addi s1, s1, -1
@@ -33,8 +38,7 @@ chase_head:
   addi s2, s2, 1
   xor a2, a2, s2
   .endif
-  j cells + ((cell * 37 + 11) % CELLS) * 32
-  .balign 32
+  j cells + ((cell * 37 + 11) % CELLS) * 128 + 56
   .set cell, cell + 1
   .endr
   .option pop
