@@ -640,9 +640,8 @@ Unit boundaries
        table port, with a flush in the middle
      - ftq_full_train: 300 rounds of six random branches in short blocks
        with ``backpressure 70``, so the FTQ fills while nearly every round
-       commits mispredicted blocks. A fence.i and an sfence.vma come when
-       150 rounds are left, and again in the other order when 142 are
-       left.
+       commits mispredicted blocks. A fence.i and an sfence.vma come in
+       every eighth round, in alternating order.
      - Committed stream and FTQ index rules (no block lost or delivered
        twice); redirects as bounded below
      - written
@@ -882,8 +881,8 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - SQ_TARGET at least 60 and SQ_DIR at least 100.
    * - ftq_full_train
      - The window opens at visit 9 of the loop and holds 292 rounds of six
-       random branches (1,752) and both flush pairs.
-     - SQ_DIR at least 200 and SQ_REPLAY at least 4.
+       random branches (1,752), 36 of them with two flushes each.
+     - SQ_DIR at least 200 and SQ_REPLAY at least 72.
 
 Proofs
 ------

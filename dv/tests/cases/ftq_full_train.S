@@ -1,10 +1,10 @@
 // Short blocks of random branches with rename mostly stalled, so that the
 // FTQ stays full while commits of mispredicted blocks train TAGE, and a
-// fence.i and sfence.vma land in the middle of the loop
+// fence.i and sfence.vma come every eighth round
 // #tb: backpressure 70
 // #tb: count_from @train_loop 9
 // #tb: count_min SQ_DIR 200
-// #tb: count_min SQ_REPLAY 4
+// #tb: count_min SQ_REPLAY 72
 #include "harness.h"
 
 #define ROUNDS 300
@@ -43,14 +43,14 @@ train_loop:
   xor s0, s0, t2
   .endr
 
-  // Flushes in two rounds of the middle of the run
-  li t0, ROUNDS / 2
-  bne s1, t0, 7f
+  // Flushes in every eighth round, in both orders
+  andi t0, s1, 15
+  bnez t0, 7f
   fence.i
   sfence.vma
 7:
-  li t0, ROUNDS / 2 - 8
-  bne s1, t0, 8f
+  li t3, 8
+  bne t0, t3, 8f
   sfence.vma zero, zero
   fence.i
 8:
