@@ -1248,9 +1248,9 @@ this table disagree on the list.
        U4 after a lookup in P1), while an override names a block in its
        P3, so everything the override removes is still in D4, U4 or
        earlier. A predecode correction holds back every younger lane until
-       its squash. squash_fused_stall, redirect_full_queue and
-       ftq_full_train see hundreds of cut cycles and none with queued
-       micro-ops behind the cut.
+       its squash. It stays at 0 in the coverage runs of
+       squash_fused_stall, redirect_full_queue and ftq_full_train, which
+       meet hundreds of overrides with rename stalled (``make coverage``).
    * - br_dec_checker
      - c_pd_load_squashed
      - A squash in the cycle a predecode correction is loaded
