@@ -482,10 +482,11 @@ Stale ends, fused pairs and unit runs
        leaves the covered blocks where the call goes. Four sites of each
        program run from the micro-op cache, four are probed first.
        fused_cover_seq keeps those branches but its jalr goes to the next
-       instruction, so the predicted target is wrong while the sequential
-       path is right, and no back-end redirect can hide a front end that
-       delivers nothing after the pair. fused_cover_seq_dec runs it with
-       the micro-op cache off.
+       instruction, so the predicted target is wrong and the committed
+       path goes on sequentially. The back end then sends no redirect when
+       nothing follows the pair, as it does after a taken jump, so a front
+       end that stalls there hangs. fused_cover_seq_dec runs it with the
+       micro-op cache off.
      - Committed stream (the pair fused) and progress; pairs that cover
        two or more blocks as bounded below
      - written

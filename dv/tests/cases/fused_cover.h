@@ -8,10 +8,10 @@
 //      The S-mode branch on the jalr's last halfword goes to the call's
 //      target and is trained taken, so that the predicted path leaves the
 //      covered blocks where the call goes.
-//   5  auipc and jalr to the next instruction, with the S-mode branches
-//      of kind 3, so that the decoder must correct the taken end and go on
-//      at the next instruction, which is on the committed path
 //   4  c.lui and addi, a block end after the c.lui, two blocks in the addi
+//   5  auipc and jalr to the next instruction, with the S-mode branches
+//      of kind 3, so the predicted target is wrong and the committed path
+//      goes on sequentially
 #define ROUNDS 8
 #define QUIET 8
 
@@ -41,12 +41,7 @@
   c.bnez a2, 9f
   c.bnez a3, 9f
   c.bnez a4, 9f
-  .elseif \kind == 3
-  c.nop
-  c.bnez a2, 9f
-  c.bnez a3, 9f
-  c.bnez a4, 8f
-  .elseif \kind == 5
+  .elseif \kind == 3 || \kind == 5
   c.nop
   c.bnez a2, 9f
   c.bnez a3, 9f
