@@ -202,7 +202,9 @@ Features
      - Share and count of qualifying resteers, as bounded below
      - written
    * - Redirect in the decoder's wake cycle
-     - wake_redirect (``wake_redirects 1``)
+     - wake_redirect (``wake_redirects 1``); wake_redirect_stall adds
+       ``backpressure 40``, so the woken decoder often holds its output
+       in D4 when the redirect comes
      - Committed stream; at least one redirect in a wake cycle
      - written
    * - Critical resteer target kept, return target not prioritized
@@ -493,10 +495,11 @@ Stale ends, fused pairs and unit runs
        leaves the covered blocks where the call goes. Four sites of each
        program run from the micro-op cache, four are probed first.
        fused_cover_seq keeps those branches but its jalr goes to the next
-       instruction, so the predicted target is wrong while the sequential
-       path is right, and no back-end redirect can hide a front end that
-       delivers nothing after the pair. fused_cover_seq_dec runs it with
-       the micro-op cache off.
+       instruction, so the predicted target is wrong and the committed
+       path goes on sequentially. The back end then sends no redirect when
+       nothing follows the pair, as it does after a taken jump, so a front
+       end that stalls there hangs. fused_cover_seq_dec runs it with the
+       micro-op cache off.
      - Committed stream (the pair fused) and progress; pairs that cover
        two or more blocks as bounded below
      - written
@@ -651,20 +654,23 @@ Unit boundaries
        table port, with a flush in the middle
      - ftq_full_train: 300 rounds of six random branches in short blocks
        with ``backpressure 70``, so the FTQ fills while nearly every round
-       commits mispredicted blocks. A fence.i and an sfence.vma come when
-       150 rounds are left, and again in the other order when 142 are
-       left.
+       commits mispredicted blocks. A fence.i and an sfence.vma come in
+       every eighth round, in alternating order.
      - Committed stream and FTQ index rules (no block lost or delivered
        twice); redirects as bounded below
      - written
    * - Probe and prefetch right behind the enqueue in a large footprint,
        and L2 probes of lines the probe has just found present
-     - probe_chase: 2,048 one-window blocks that each end in a jump,
-       scattered over 64 KiB and visited twice in a scrambled order, so
-       every block is a new line for the probe and the prefetch queue.
+     - probe_chase: 1,024 blocks of three instructions that each start
+       56 bytes into a line and end with a jump in the next line, scattered
+       over 128 KiB and visited twice in a scrambled order, so every block
+       brings two new lines to the probe and the prefetch queue.
        Then 400 rounds of a ring of 16 blocks over 1 KiB that stays in
-       the micro-op cache, while ``probe_ahead 15 128`` probes the line
-       128 bytes past the committed path in 1.5% of cycles.
+       the micro-op cache, while ``probe_ahead 30 128`` probes the line
+       128 bytes past the committed path in 3% of cycles. Some of these
+       probes remove a line that the probe has already reported present,
+       which U1 then meets as a late miss. The testbench cannot see late
+       misses, so their number is not checked.
      - Committed stream, stale-byte check, every probe acknowledged in
        order
      - written
@@ -765,7 +771,7 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        random choice, and only the first call of each function is cold.
      - At least 100 qualifying resteers, and at least 95% of them with at
        most one empty cycle at the switch.
-   * - wake_redirect
+   * - wake_redirect, wake_redirect_stall
      - 240 random calls into six functions whose heads are 24 to 34 windows
        long, so the wake falls between about 12 and 17 cycles after the
        resteer, where the mispredicted call's redirect arrives.
@@ -889,8 +895,8 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - SQ_TARGET at least 60 and SQ_DIR at least 100.
    * - ftq_full_train
      - The window opens at visit 9 of the loop and holds 292 rounds of six
-       random branches (1,752) and both flush pairs.
-     - SQ_DIR at least 200 and SQ_REPLAY at least 4.
+       random branches (1,752), 36 of them with two flushes each.
+     - SQ_DIR at least 200 and SQ_REPLAY at least 72.
 
 Proofs
 ------
@@ -1260,9 +1266,9 @@ this table disagree on the list.
        U4 after a lookup in P1), while an override names a block in its
        P3, so everything the override removes is still in D4, U4 or
        earlier. A predecode correction holds back every younger lane until
-       its squash. squash_fused_stall, redirect_full_queue and
-       ftq_full_train see hundreds of cut cycles and none with queued
-       micro-ops behind the cut.
+       its squash. It stays at 0 in the coverage runs of
+       squash_fused_stall, redirect_full_queue and ftq_full_train, which
+       meet hundreds of overrides with rename stalled (``make coverage``).
    * - br_dec_checker
      - c_pd_load_squashed
      - A squash in the cycle a predecode correction is loaded
