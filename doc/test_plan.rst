@@ -1095,6 +1095,11 @@ this table disagree on the list.
      - c_squash_report
      - A report in a squash cycle
      -
+   * - br_pfe_checker
+     - c_back_to_back
+     - A report while the one before it is on ``pr_*``, so the block comes
+       from the FTQ's second probe word
+     -
    * - br_pfe_queue_checker
      - c_full
      - All 16 prefetch queue slots in use

@@ -105,11 +105,12 @@ module br_ftq #(
     output wire [ `BR_FTQ_PTR_W-1:0] commit_ptr,
     output wire [ `BR_FTQ_IDX_W-1:0] count,
 
-    // Probe and prefetch walkers
+    // Probe and prefetch walkers. The probe pointer steps on a probe result
+    // for its block and the prefetch pointer on the prefetch side's
+    // readiness while it is behind the probe pointer.
     output wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     output wire [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
-    input  wire                     probe_adv,
-    input  wire                     prefetch_adv,
+    input  wire                     prefetch_ready,
     input  wire                     pr_valid,
     input  wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
     input  wire                     pr_present,
@@ -118,6 +119,10 @@ module br_ftq #(
     output wire [    `BR_REL_W-1:0] probe_end_rel,
     output wire                     probe_brk,
     output wire [     `BR_VA_W-1:0] probe_target,
+    output wire [     `BR_VA_W-1:0] probe_ahead_start,
+    output wire [    `BR_REL_W-1:0] probe_ahead_end_rel,
+    output wire                     probe_ahead_brk,
+    output wire [     `BR_VA_W-1:0] probe_ahead_target,
     output wire [     `BR_VA_W-1:0] prefetch_start,
     output wire [    `BR_REL_W-1:0] prefetch_end_rel,
     output wire                     prefetch_present,
@@ -567,6 +572,8 @@ module br_ftq #(
   // A squash gives a pointer at the tail the same place whether it steps or
   // not, so the steps leave the squash out of the enqueue
   wire enq_offered = enq_valid && tail_open;
+  wire probe_adv = pr_valid && (pr_ptr == probe_reg);
+  wire prefetch_adv = prefetch_ready && (prefetch_reg != probe_reg);
   wire probe_step = probe_adv && (!probe_at_tail || enq_offered);
   wire prefetch_step = prefetch_adv && (!prefetch_at_tail || enq_offered);
   wire [PTR_W-1:0] lm_pos = ptr_pos(lm_ptr, commit_reg);
@@ -918,6 +925,10 @@ module br_ftq #(
       .probe_end_rel      (probe_end_rel),
       .probe_brk          (probe_brk),
       .probe_target       (probe_target),
+      .probe_ahead_start  (probe_ahead_start),
+      .probe_ahead_end_rel(probe_ahead_end_rel),
+      .probe_ahead_brk    (probe_ahead_brk),
+      .probe_ahead_target (probe_ahead_target),
       .prefetch_start     (prefetch_start),
       .prefetch_end_rel   (prefetch_end_rel),
       .prefetch_present   (prefetch_present),

@@ -1,8 +1,9 @@
 // Read ports of the fetch target queue. Fetch, probe and prefetch each see
-// the entry at their pointer from a register, loaded with the entry the
-// pointer moves to and with any write to that entry in the same cycle
-// forwarded. A pointer pulled back by a squash lands on the new tail, where
-// nothing is queued, so its word is never used and is not built.
+// the entry at their pointer from a register (the probe the entry after it
+// too), loaded with the entry the pointer moves to and with any write to
+// that entry in the same cycle forwarded. A pointer pulled back by a squash
+// lands on the new tail, where nothing is queued, so its word is never used
+// and is not built.
 `include "br_defs.vh"
 
 module br_ftq_read #(
@@ -101,6 +102,12 @@ module br_ftq_read #(
     output wire                 probe_brk,
     output wire [ `BR_VA_W-1:0] probe_target,
 
+    // The block after it
+    output wire [ `BR_VA_W-1:0] probe_ahead_start,
+    output wire [`BR_REL_W-1:0] probe_ahead_end_rel,
+    output wire                 probe_ahead_brk,
+    output wire [ `BR_VA_W-1:0] probe_ahead_target,
+
     // Prefetch word
     output wire [ `BR_VA_W-1:0] prefetch_start,
     output wire [`BR_REL_W-1:0] prefetch_end_rel,
@@ -133,6 +140,9 @@ module br_ftq_read #(
   wire [SEL_W-1:0] step_sel = (fetch_idx == DEPTH - 1) ? {SEL_W{1'b0}} : hold_sel + 1'b1;
   wire [SEL_W-1:0] probe_sel = probe_idx[SEL_W-1:0];
   wire [SEL_W-1:0] probe_step_sel = (probe_idx == DEPTH - 1) ? {SEL_W{1'b0}} : probe_sel + 1'b1;
+  wire [SEL_W-1:0] ahead_step_sel =
+      (probe_step_sel == DEPTH - 1) ? {SEL_W{1'b0}} : probe_step_sel + 1'b1;
+  wire [SEL_W-1:0] pull_ahead_sel = (pull_sel == DEPTH - 1) ? {SEL_W{1'b0}} : pull_sel + 1'b1;
   wire [SEL_W-1:0] prefetch_sel = prefetch_idx[SEL_W-1:0];
   wire [SEL_W-1:0] prefetch_step_sel =
       (prefetch_idx == DEPTH - 1) ? {SEL_W{1'b0}} : prefetch_sel + 1'b1;
@@ -173,6 +183,12 @@ module br_ftq_read #(
   );
   wire probe_step_rw = rewrite_at(
       probe_step_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire ahead_step_rw = rewrite_at(
+      ahead_step_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
+  );
+  wire pull_ahead_rw = rewrite_at(
+      pull_ahead_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
   );
   wire prefetch_rw = rewrite_at(
       prefetch_sel, redirect_wins, redirect_live, redirect_sel, ov_wins, ov_sel, pd_live, pd_sel
@@ -389,6 +405,51 @@ module br_ftq_read #(
   end
 
   assign {probe_start, probe_end_rel, probe_brk, probe_target} = probe_word_reg;
+
+  // The block one past the probe pointer, loaded by the same pointer moves.
+  // br_pfe reports from a register, so the probe pointer steps a cycle after
+  // the report, and in that cycle br_pfe already looks at this word.
+  reg [PW_W-1:0] ahead_word_reg;
+  reg [PW_W-1:0] ahead_word_next;
+
+  wire [PW_W-1:0] ahead_hold_word = probe_forward(
+      ahead_word_reg,
+      probe_step_rw,
+      probe_write_fields
+  );
+  wire [PW_W-1:0] ahead_step_word = probe_forward(
+      entry_probe[queue_sel(ahead_step_sel)],
+      ahead_step_rw,
+      probe_write_fields
+  );
+  wire [PW_W-1:0] ahead_pull_word = probe_forward(
+      entry_probe[queue_sel(pull_ahead_sel)],
+      pull_ahead_rw,
+      probe_write_fields
+  );
+
+  wire [PW_W-1:0] ahead_word_if_step = probe_pull_if_step ? ahead_pull_word : ahead_step_word;
+  wire [PW_W-1:0] ahead_word_if_hold = probe_pull_if_hold ? ahead_pull_word : ahead_hold_word;
+
+  wire pull_ahead_enq = tail_open && (tail_sel == pull_ahead_sel);
+  wire ahead_enq_if_step = probe_pull_if_step ? pull_ahead_enq :
+      (tail_open && (tail_sel == ahead_step_sel));
+  wire ahead_enq_if_hold = probe_pull_if_hold ? pull_ahead_enq :
+      (tail_open && (tail_sel == probe_step_sel));
+  wire ahead_take_enq = probe_stepping ? ahead_enq_if_step : ahead_enq_if_hold;
+
+  always @(*) begin
+    if (ahead_take_enq) ahead_word_next = probe_enq_fields;
+    else if (probe_stepping) ahead_word_next = ahead_word_if_step;
+    else ahead_word_next = ahead_word_if_hold;
+  end
+
+  always @(posedge clk) begin
+    ahead_word_reg <= ahead_word_next;
+  end
+
+  assign {probe_ahead_start, probe_ahead_end_rel, probe_ahead_brk, probe_ahead_target} =
+      ahead_word_reg;
 
   // Prefetch word: start, end, present bit and first uncovered PC
 

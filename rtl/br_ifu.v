@@ -313,7 +313,10 @@ module br_ifu (
   wire [       `BR_REL_W-1:0]   probe_end_rel;
   wire                          probe_brk;
   wire [        `BR_VA_W-1:0]   probe_target;
-  wire                          probe_adv;
+  wire [        `BR_VA_W-1:0]   probe_ahead_start;
+  wire [       `BR_REL_W-1:0]   probe_ahead_end_rel;
+  wire                          probe_ahead_brk;
+  wire [        `BR_VA_W-1:0]   probe_ahead_target;
   wire                          pr_valid;
   wire [   `BR_FTQ_PTR_W-1:0]   pr_ptr;
   wire                          pr_present;
@@ -323,7 +326,7 @@ module br_ifu (
   wire [       `BR_REL_W-1:0]   prefetch_end_rel;
   wire                          prefetch_present;
   wire [        `BR_VA_W-1:0]   prefetch_uncovered;
-  wire                          prefetch_adv;
+  wire                          prefetch_ready;
   wire                          prefetch_rewind;
   wire [   `BR_FTQ_PTR_W-1:0]   prefetch_rewind_ptr;
   wire                          pp0_valid;
@@ -692,8 +695,7 @@ module br_ifu (
       .count            (ftq_count),
       .probe_ptr        (probe_ptr),
       .prefetch_ptr     (prefetch_ptr),
-      .probe_adv        (probe_adv),
-      .prefetch_adv     (prefetch_adv),
+      .prefetch_ready   (prefetch_ready),
       .pr_valid         (pr_valid),
       .pr_ptr           (pr_ptr),
       .pr_present       (pr_present),
@@ -702,6 +704,10 @@ module br_ifu (
       .probe_end_rel    (probe_end_rel),
       .probe_brk        (probe_brk),
       .probe_target     (probe_target),
+      .probe_ahead_start(probe_ahead_start),
+      .probe_ahead_end_rel(probe_ahead_end_rel),
+      .probe_ahead_brk  (probe_ahead_brk),
+      .probe_ahead_target(probe_ahead_target),
       .prefetch_start   (prefetch_start),
       .prefetch_end_rel (prefetch_end_rel),
       .prefetch_present (prefetch_present),
@@ -1024,7 +1030,10 @@ module br_ifu (
       .probe_end_rel      (probe_end_rel),
       .probe_brk          (probe_brk),
       .probe_target       (probe_target),
-      .probe_adv          (probe_adv),
+      .probe_ahead_start  (probe_ahead_start),
+      .probe_ahead_end_rel(probe_ahead_end_rel),
+      .probe_ahead_brk    (probe_ahead_brk),
+      .probe_ahead_target (probe_ahead_target),
       .pr_valid           (pr_valid),
       .pr_ptr             (pr_ptr),
       .pr_present         (pr_present),
@@ -1043,7 +1052,7 @@ module br_ifu (
       .prefetch_end_rel   (prefetch_end_rel),
       .prefetch_present   (prefetch_present),
       .prefetch_uncovered (prefetch_uncovered),
-      .prefetch_adv       (prefetch_adv),
+      .prefetch_ready     (prefetch_ready),
       .prefetch_rewind    (prefetch_rewind),
       .prefetch_rewind_ptr(prefetch_rewind_ptr),
       .lm_valid           (lm_valid),

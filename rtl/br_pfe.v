@@ -1,8 +1,8 @@
 // Probe and prefetch engine. A walker follows the micro-op cache line chain
 // of the current stream from a registered cursor, up to two lines a cycle,
-// and runs ahead of the blocks where it can. The probe pointer
-// reports each FTQ block as covered or uncovered from what the walker has
-// found so far, and br_pfe_queue turns the uncovered part into prefetches.
+// and runs ahead of the blocks where it can. Each FTQ block is reported as
+// covered or uncovered from what the walker has found so far, from a
+// register, and br_pfe_queue turns the uncovered part into prefetches.
 `include "br_defs.vh"
 
 module br_pfe (
@@ -26,12 +26,17 @@ module br_pfe (
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Block at the probe pointer
-    input  wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
-    input  wire [     `BR_VA_W-1:0] probe_start,
-    input  wire [    `BR_REL_W-1:0] probe_end_rel,
-    input  wire                     probe_brk,
-    input  wire [     `BR_VA_W-1:0] probe_target,
-    output wire                     probe_adv,
+    input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input wire [     `BR_VA_W-1:0] probe_start,
+    input wire [    `BR_REL_W-1:0] probe_end_rel,
+    input wire                     probe_brk,
+    input wire [     `BR_VA_W-1:0] probe_target,
+
+    // The block after it
+    input wire [ `BR_VA_W-1:0] probe_ahead_start,
+    input wire [`BR_REL_W-1:0] probe_ahead_end_rel,
+    input wire                 probe_ahead_brk,
+    input wire [ `BR_VA_W-1:0] probe_ahead_target,
 
     // Probe result
     output wire                     pr_valid,
@@ -58,7 +63,7 @@ module br_pfe (
     input  wire [    `BR_REL_W-1:0] prefetch_end_rel,
     input  wire                     prefetch_present,
     input  wire [     `BR_VA_W-1:0] prefetch_uncovered,
-    output wire                     prefetch_adv,
+    output wire                     prefetch_ready,
     output wire                     prefetch_rewind,
     output wire [`BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
 
@@ -144,35 +149,56 @@ module br_pfe (
     else tail_copy_reg <= tail_view;
   end
 
-  // Block at the probe pointer. Only stored blocks are probed: the FTQ
-  // forwards a block enqueued in the cycle before onto the probe port.
-  wire block_valid = probe_ptr != tail_view;
-  wire [VA_W-1:0] block_start = probe_start;
-  wire [`BR_REL_W-1:0] block_end_rel = probe_end_rel;
-  wire block_brk = probe_brk;
-  wire [VA_W-1:0] block_target = probe_target;
+  // Block to report. The FTQ steps its probe pointer on our registered
+  // report, a cycle after we made it, so in that cycle the block is the one
+  // after the probe pointer. A commit that pulled the pointer past the
+  // reported block leaves the report without a step. Only stored blocks are
+  // probed: the FTQ forwards a block enqueued in the cycle before onto its
+  // probe words.
+  reg pr_valid_reg;
+  reg [`BR_FTQ_PTR_W-1:0] pr_ptr_reg;
+  reg pr_present_reg;
+  reg [VA_W-1:0] pr_uncovered_reg;
+
+  wire stepped = pr_valid_reg && (pr_ptr_reg == probe_ptr);
+  wire [`BR_FTQ_PTR_W-1:0] ahead_ptr = br_ptr_inc(probe_ptr);
+  wire [`BR_FTQ_PTR_W-1:0] block_ptr = stepped ? ahead_ptr : probe_ptr;
+  wire [VA_W-1:0] block_start = stepped ? probe_ahead_start : probe_start;
+  wire [1:0] block_end_windows = stepped ? probe_ahead_end_rel[5:4] : probe_end_rel[5:4];
+  wire block_brk = stepped ? probe_ahead_brk : probe_brk;
+  wire [VA_W-1:0] block_target = stepped ? probe_ahead_target : probe_target;
+
   // The block end as a short add and a carry into a ready increment
-  wire [8:0] block_end_low = {1'b0, block_start[7:5], 5'd0} + {2'b00, block_end_rel, 1'b0};
-  wire [VA_W-9:0] block_start_high_one = block_start[VA_W-1:8] + 1'b1;
-  wire [VA_W-1:0] block_end = {
-    block_end_low[8] ? block_start_high_one : block_start[VA_W-1:8], block_end_low[7:0]
-  };
+  function [VA_W-1:0] end_of;
+    input [VA_W-6:0] start_window;
+    input [`BR_REL_W-1:0] end_rel;
+    reg [8:0] low;
+    begin
+      low = {1'b0, start_window[2:0], 5'd0} + {2'b00, end_rel, 1'b0};
+      end_of = {low[8] ? start_window[VA_W-6:3] + 1'b1 : start_window[VA_W-6:3], low[7:0]};
+    end
+  endfunction
 
-  // Report
+  // Report. Every compare with a block runs for both words, and the step
+  // picks the results, because it waits on the FTQ's probe pointer.
   wire walk_negative = walk_pos[POS_W-1];
-  wire walk_behind = walk_negative || (walk_pos < {{(POS_W - 4) {1'b0}}, probe_start[4:1]});
-  wire walk_covers = !walk_negative && (walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, probe_end_rel});
-  wire walk_matches = walk_valid && (!stream_reg || (walk_start == probe_start));
+  wire [VA_W-1:0] end_here = end_of(probe_start[VA_W-1:5], probe_end_rel);
+  wire [VA_W-1:0] end_ahead = end_of(probe_ahead_start[VA_W-1:5], probe_ahead_end_rel);
+  wire valid_here = probe_ptr != tail_view;
+  wire valid_ahead = ahead_ptr != tail_view;
+  wire behind_here = walk_pos < {{(POS_W - 4) {1'b0}}, probe_start[4:1]};
+  wire behind_ahead = walk_pos < {{(POS_W - 4) {1'b0}}, probe_ahead_start[4:1]};
+  wire covers_here = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, probe_end_rel};
+  wire covers_ahead = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, probe_ahead_end_rel};
+  wire matches_here = walk_start == probe_start;
+  wire matches_ahead = walk_start == probe_ahead_start;
+
+  wire [VA_W-1:0] block_end = stepped ? end_ahead : end_here;
+  wire block_valid = stepped ? valid_ahead : valid_here;
+  wire walk_behind = walk_negative || (stepped ? behind_ahead : behind_here);
+  wire walk_covers = !walk_negative && (stepped ? covers_ahead : covers_here);
+  wire walk_matches = walk_valid && (!stream_reg || (stepped ? matches_ahead : matches_here));
   wire block_done = block_valid && !pend && walk_matches && (walk_covers || walk_miss);
-
-  // The reset is left out of the walker's logic, whose state resets anyway,
-  // and only quiets its outputs
-  assign probe_adv = block_done && !rst;
-  assign pr_valid = block_done && !rst;
-  assign pr_ptr = probe_ptr;
-  assign pr_present = walk_covers;
-  assign pr_uncovered_pc = walk_covers ? block_end : walk_behind ? block_start : walk_pc;
-
 
   // Lookups from the cursor. pp1 looks up the line after the cursor's line
   // on a guess of its VB (the last VB walked, a full line after a restart),
@@ -197,9 +223,10 @@ module br_pfe (
   // Sums with a returned VB. Only the low five bits wait for the VB, and
   // the bits above pick a precomputed increment by its carry, because a
   // plain adder here was built as a ripple from the port into the wide
-  // selects.
-  wire [5:0] first_low = {1'b0, walk_pc[5:1]} + {1'b0, pp0_vb};
-  wire first_carry = first_low[5];
+  // selects. The carry is a compare with the other operand's complement,
+  // which is shallower than the adder's own carry chain.
+  wire [4:0] first_low = walk_pc[5:1] + pp0_vb;
+  wire first_carry = pp0_vb > ~walk_pc[5:1];
   wire [3:0] walk_mid = walk_pc[9:6];
   wire [3:0] walk_mid_one = walk_mid + 1'b1;
   wire [VA_W-1:0] first_pc = {
@@ -212,8 +239,8 @@ module br_pfe (
   // A second line that ends past a 1 KiB boundary is left for the next
   // cycle, so the upper bits after a right guess are always the guess's own
   // and pp1 never selects them.
-  wire [5:0] second_low = {1'b0, guess_sum[4:0]} + {1'b0, pp1_vb};
-  wire second_carry = second_low[5];
+  wire [4:0] second_low = guess_sum[4:0] + pp1_vb;
+  wire second_carry = pp1_vb > ~guess_sum[4:0];
   wire [3:0] guess_mid = guess_sum[8:5];
   wire [3:0] guess_mid_one = guess_mid + 1'b1;
   wire second_fits = !guess_sum[9] && !(second_carry && (&guess_mid));
@@ -227,11 +254,12 @@ module br_pfe (
   reg early_reg;
   reg [VA_W-1:0] early_target_reg;
   wire early = early_reg;
-  wire [5:0] target_low = {1'b0, early_target_reg[5:1]} + {1'b0, pp1_vb};
+  wire [4:0] target_low = early_target_reg[5:1] + pp1_vb;
   wire [3:0] target_mid = early_target_reg[9:6];
   wire [3:0] target_mid_one = target_mid + 1'b1;
-  wire target_wraps = target_low[5] && (&target_mid);
-  wire [9:0] target_next_low = {target_low[5] ? target_mid_one : target_mid, target_low[4:0], 1'b0};
+  wire target_carry = pp1_vb > ~early_target_reg[5:1];
+  wire target_wraps = target_carry && (&target_mid);
+  wire [9:0] target_next_low = {target_carry ? target_mid_one : target_mid, target_low[4:0], 1'b0};
 
   // The target's first line is taken from the early lookup unless it ends
   // past a 1 KiB boundary, which would need a wide increment of the target
@@ -257,11 +285,18 @@ module br_pfe (
   // the late squash path. A probe pointer a full queue ahead of sq_ptr has
   // the same index with the other wrap, which the age compare alone does
   // not call younger.
-  wire cut_at = sq_valid && (sq_ptr == probe_ptr);
-  wire cut_held = sq_valid && !br_ptr_older(probe_ptr, sq_ptr) && (sq_ptr != probe_ptr);
+  // The block after the probe pointer is cut by any squash at or before
+  // the pointer, so one age compare serves both blocks
+  wire cut_at_here = sq_ptr == probe_ptr;
+  wire cut_at_ahead = sq_ptr == ahead_ptr;
+  wire probe_before_squash = br_ptr_older(probe_ptr, sq_ptr);
+  wire cut_at = sq_valid && (stepped ? cut_at_ahead : cut_at_here);
+  wire cut_held = sq_valid && !probe_before_squash && (stepped || !cut_at_here);
   wire cut = cut_held || (cut_at && block_done);
   wire restart_mismatch = block_valid && !pend && stream_reg && !walk_matches;
-  wire target_walked = walk_valid && (probe_target == walk_start) &&
+  wire target_here = probe_target == walk_start;
+  wire target_ahead = probe_ahead_target == walk_start;
+  wire target_walked = walk_valid && (stepped ? target_ahead : target_here) &&
       !walk_dist[POS_W-1] && (!walk_miss || walk_covers);
   reg restart;
   reg [VA_W-1:0] restart_pc;
@@ -293,18 +328,18 @@ module br_pfe (
   // report picks one at the end, because it settles late.
   wire far_behind = walk_pos[POS_W-1:POS_W-2] == 2'b10;
   wire [POS_W-1:0] pos_after = {
-    walk_pos[POS_W-1:4] - {{(POS_W - 6) {1'b0}}, block_end_rel[5:4]}, walk_pos[3:0]
+    walk_pos[POS_W-1:4] - {{(POS_W - 6) {1'b0}}, block_end_windows}, walk_pos[3:0]
   };
   // Sums with a returned VB, split as in the PC sums
   function [POS_W-1:0] pos_plus;
     input [POS_W-1:0] base;
     input [`BR_UOC_VB_W-1:0] vb;
-    reg [5:0] low;
+    reg [4:0] low;
     reg [POS_W-6:0] high_one;
     begin
-      low = {1'b0, base[4:0]} + {1'b0, vb};
+      low = base[4:0] + vb;
       high_one = base[POS_W-1:5] + 1'b1;
-      pos_plus = {low[5] ? high_one : base[POS_W-1:5], low[4:0]};
+      pos_plus = {(vb > ~base[4:0]) ? high_one : base[POS_W-1:5], low[4:0]};
     end
   endfunction
 
@@ -365,15 +400,18 @@ module br_pfe (
       end
     end else if (look) begin
       if (!hit0 || (!early && guess_right && !hit1)) walk_miss_next = 1'b1;
-      if (guess_right && !early && hit1 && second_fits) guess_vb_next = pp1_vb;
-      else if (hit0) guess_vb_next = pp0_vb;
-      if (guess_right && !early && hit1 && second_fits) begin
-        walk_pos_next  = pos_two;
-        walk_dist_next = dist_two;
-      end else if (hit0) begin
+      if (hit0) begin
+        guess_vb_next  = pp0_vb;
         walk_pos_next  = pos_one;
         walk_dist_next = dist_one;
       end
+    end
+
+    // The second line settles last, so it picks last
+    if (take_second) begin
+      guess_vb_next  = pp1_vb;
+      walk_pos_next  = pos_two;
+      walk_dist_next = dist_two;
     end
   end
 
@@ -386,9 +424,28 @@ module br_pfe (
   // reported or any squash may rewrite its entry
   always @(posedge clk) begin
     if (rst) early_reg <= 1'b0;
-    else early_reg <= block_valid && probe_brk && !block_done && !sq_valid;
-    early_target_reg <= probe_target;
+    else early_reg <= block_valid && block_brk && !block_done && !sq_valid;
+    early_target_reg <= block_target;
   end
+
+  // Report. A squash that removes the block drops it. One that names the
+  // block keeps it, as the rewrite of the block's end and the result land
+  // in different fields.
+  always @(posedge clk) begin
+    if (rst) pr_valid_reg <= 1'b0;
+    else pr_valid_reg <= block_done && !cut_held;
+  end
+
+  always @(posedge clk) begin
+    pr_ptr_reg <= block_ptr;
+    pr_present_reg <= walk_covers;
+    pr_uncovered_reg <= walk_covers ? block_end : walk_behind ? block_start : walk_pc;
+  end
+
+  assign pr_valid = pr_valid_reg && !rst;
+  assign pr_ptr = pr_ptr_reg;
+  assign pr_present = pr_present_reg;
+  assign pr_uncovered_pc = pr_uncovered_reg;
 
   // The first lookup of a new stream, at the squash target, is made in the
   // P0 of that block. The selector plans a bypass read on its outcome.
@@ -436,7 +493,7 @@ module br_pfe (
       .prefetch_end_rel   (prefetch_end_rel),
       .prefetch_present   (prefetch_present),
       .prefetch_uncovered (prefetch_uncovered),
-      .prefetch_adv       (prefetch_adv),
+      .prefetch_ready     (prefetch_ready),
       .prefetch_rewind    (prefetch_rewind),
       .prefetch_rewind_ptr(prefetch_rewind_ptr),
       .lm_valid           (lm_valid),

@@ -24,7 +24,7 @@ module br_pfe_queue (
     input  wire [    `BR_REL_W-1:0] prefetch_end_rel,
     input  wire                     prefetch_present,
     input  wire [     `BR_VA_W-1:0] prefetch_uncovered,
-    output wire                     prefetch_adv,
+    output wire                     prefetch_ready,
     output wire                     prefetch_rewind,
     output wire [`BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
 
@@ -59,10 +59,11 @@ module br_pfe_queue (
   reg [PTR_W-1:0] rewind_ptr_reg;
   wire lm_reached = lm_valid && !br_ptr_older(prefetch_ptr, lm_ptr);
   wire lm_squashed = sq_valid && br_ptr_older(sq_ptr, lm_ptr);
+  wire rewind_next = lm_reached && !lm_squashed;
 
   always @(posedge clk) begin
     if (rst) rewind_reg <= 1'b0;
-    else rewind_reg <= lm_reached && !lm_squashed;
+    else rewind_reg <= rewind_next;
     rewind_ptr_reg <= lm_ptr;
   end
 
@@ -72,7 +73,9 @@ module br_pfe_queue (
   assign prefetch_rewind = rewind;
   assign prefetch_rewind_ptr = rewind_ptr_reg;
 
-  // Stage A: lines of the block at the prefetch pointer
+  // Stage A: lines of the block at the prefetch pointer. The FTQ steps the
+  // pointer on the same terms from its own flops and our readiness flop.
+  reg ready_reg;
   wire a_valid = (prefetch_ptr != probe_ptr) && !rst;
   // Offsets in bytes from the block's first window. The uncovered PC lies
   // in the block, so 8 bits of it are enough.
@@ -172,10 +175,9 @@ module br_pfe_queue (
   // keeps the cache's ready off the room check
   wire [DEPTH-1:0] after_pop_valid = pop ? {1'b0, q_valid_reg[DEPTH-1:1]} : q_valid_reg;
   wire b_drains = b_valid_reg && !b_wrap_reg && !q_valid_reg[DEPTH-2];
-  wire b_free = !b_valid_reg || b_drains;
-  wire a_take = a_valid && b_free && !rewind;
+  wire a_take = a_valid && ready_reg;
 
-  assign prefetch_adv = a_take;
+  assign prefetch_ready = ready_reg;
 
   always @(*) begin
     if (drop_all) b_valid_next = 1'b0;
@@ -229,7 +231,8 @@ module br_pfe_queue (
         q_line_next[slot] = q_line_reg[slot];
         q_ptr_next[slot]  = q_ptr_reg[slot];
       end
-      kill_here[slot] = after_pop_valid[slot] && kill_valid_reg && br_ptr_older(kill_ptr_reg, q_ptr_next[slot]);
+      kill_here[slot] = after_pop_valid[slot] && kill_valid_reg &&
+          br_ptr_older(kill_ptr_reg, q_ptr_next[slot]);
       if (free_first[slot]) begin
         q_line_next[slot] = b_first_line;
         q_ptr_next[slot]  = b_ptr_reg;
@@ -309,10 +312,24 @@ module br_pfe_queue (
   // Stage B takes only the line offset's add from the FTQ read. A second
   // line in the next page gets its upper bits a cycle later, and B waits
   // for them.
+  wire b_wrap_next = a_take && a_two && (&a_first_line[5:0]);
+
   always @(posedge clk) begin
     if (rst) b_wrap_reg <= 1'b0;
-    else if (a_take) b_wrap_reg <= a_two && (&a_first_line[5:0]);
-    else b_wrap_reg <= 1'b0;
+    else b_wrap_reg <= b_wrap_next;
+  end
+
+  // Readiness for the next cycle: B will be free or drain. The queue slot
+  // that decides the drain is counted as taken whenever B may write it,
+  // whatever the duplicate filter and the squash say, which keeps the
+  // filter off this flop at the cost of a rare cycle's wait.
+  wire slot_busy_next = !drop_all && (after_pop_valid[DEPTH-2] ||
+      (b_valid_reg && (free_first[DEPTH-2] || free_second[DEPTH-2])));
+  wire ready_next = !rewind_next && (!b_valid_next || (!b_wrap_next && !slot_busy_next));
+
+  always @(posedge clk) begin
+    if (rst) ready_reg <= 1'b0;
+    else ready_reg <= ready_next;
   end
 
 endmodule

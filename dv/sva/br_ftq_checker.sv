@@ -52,6 +52,8 @@ module br_ftq_checker #(
     input logic [    `BR_REL_W-1:0] fetch_end_rel,
     input logic [     `BR_VA_W-1:0] probe_start,
     input logic [    `BR_REL_W-1:0] probe_end_rel,
+    input logic [     `BR_VA_W-1:0] probe_ahead_start,
+    input logic [    `BR_REL_W-1:0] probe_ahead_end_rel,
     input logic [     `BR_VA_W-1:0] prefetch_start,
     input logic [    `BR_REL_W-1:0] prefetch_end_rel,
     input logic                     prefetch_present,
@@ -545,6 +547,17 @@ module br_ftq_checker #(
       (pos_probe < int'(count)) |->
       (probe_start == start_at(probe_ptr, start_flat)) &&
       (probe_end_rel == end_at(probe_ptr, end_rel_flat)))
+  else br_sva_pkg::fail($sformatf("%m"));
+  // The word one past the probe pointer, which br_pfe reads in the cycle the
+  // pointer steps on its report
+  logic [PTR_W-1:0] probe_ahead_ptr;
+  assign probe_ahead_ptr = {1'b0, probe_ptr[IDX_W-1:0] + 1'b1};
+
+  a_probe_ahead_word :
+  assert property (@(posedge clk) disable iff (rst)
+      (pos_probe + 1 < int'(count)) |->
+      (probe_ahead_start == start_at(probe_ahead_ptr, start_flat)) &&
+      (probe_ahead_end_rel == end_at(probe_ahead_ptr, end_rel_flat)))
   else br_sva_pkg::fail($sformatf("%m"));
   a_prefetch_word :
   assert property (@(posedge clk) disable iff (rst)

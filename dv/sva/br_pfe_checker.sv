@@ -10,15 +10,15 @@ module br_pfe_checker (
     input logic [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input logic [`BR_FTQ_PTR_W-1:0] tail_ptr,
     input logic [`BR_FTQ_PTR_W-1:0] tail_view,
-    input logic [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
-    input logic                     probe_adv,
-    input logic                     prefetch_adv,
     input logic                     pr_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pr_ptr,
     input logic                     pr_present,
     input logic [     `BR_VA_W-1:0] pr_uncovered_pc,
     input logic                     pend,
     input logic                     start_miss,
+    input logic [`BR_FTQ_PTR_W-1:0] block_ptr,
+    input logic                     block_done,
+    input logic                     cut_held,
     input logic [     `BR_VA_W-1:0] block_start,
     input logic [     `BR_VA_W-1:0] block_end,
     input logic                     pp0_valid,
@@ -27,11 +27,13 @@ module br_pfe_checker (
     input logic                     early,
     input logic [     `BR_VA_W-1:0] early_target_reg,
     input logic                     block_valid,
-    input logic                     probe_brk,
-    input logic [     `BR_VA_W-1:0] probe_target,
+    input logic                     block_brk,
+    input logic [     `BR_VA_W-1:0] block_target,
     input logic                     walk_valid,
     input logic                     walk_miss
 );
+
+  `include "br_func.vh"
 
   // The tail rebuilt from the predictor's P2 register is the FTQ's
   a_tail_view :
@@ -43,16 +45,27 @@ module br_pfe_checker (
   assert property (@(posedge clk) disable iff (rst) start_miss |-> $past(pend && pp0_valid && !(pp0_hit && enable)))
   else br_sva_pkg::fail($sformatf("%m"));
 
-  // Probe results
+  // Probe results, registered a cycle after the block was done. The FTQ
+  // pointer is then at the block, or past it after a commit pulled it up.
+  a_report_registered :
+  assert property (@(posedge clk) disable iff (rst)
+      pr_valid |-> $past(block_done && !cut_held) && pr_ptr == $past(block_ptr))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_report_at_pointer :
-  assert property (@(posedge clk) disable iff (rst) pr_valid |-> pr_ptr == probe_ptr && probe_adv)
+  assert property (@(posedge clk) disable iff (rst)
+      pr_valid |-> pr_ptr == probe_ptr || br_ptr_older(pr_ptr, probe_ptr))
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_no_report_lost :
+  assert property (@(posedge clk) disable iff (rst) block_done && !cut_held |=> pr_valid)
   else br_sva_pkg::fail($sformatf("%m"));
   a_present_ends_at_end :
-  assert property (@(posedge clk) disable iff (rst) pr_valid && pr_present |-> pr_uncovered_pc == block_end)
+  assert property (@(posedge clk) disable iff (rst)
+      pr_valid && pr_present |-> pr_uncovered_pc == $past(block_end))
   else br_sva_pkg::fail($sformatf("%m"));
   a_uncovered_in_block :
   assert property (@(posedge clk) disable iff (rst)
-      pr_valid && !pr_present |-> pr_uncovered_pc >= block_start && pr_uncovered_pc < block_end)
+      pr_valid && !pr_present |->
+      pr_uncovered_pc >= $past(block_start) && pr_uncovered_pc < $past(block_end))
   else br_sva_pkg::fail($sformatf("%m"));
 
   // Lookups
@@ -62,7 +75,7 @@ module br_pfe_checker (
   // The registered stream end is still the block at the probe pointer
   a_early_matches_block :
   assert property (@(posedge clk) disable iff (rst)
-      early |-> block_valid && probe_brk && probe_target == early_target_reg)
+      early |-> block_valid && block_brk && block_target == early_target_reg)
   else br_sva_pkg::fail($sformatf("%m"));
   a_no_lookup_after_miss :
   assert property (@(posedge clk) disable iff (rst) pp0_valid |-> walk_valid && !walk_miss)
@@ -71,20 +84,17 @@ module br_pfe_checker (
   assert property (@(posedge clk) rst |-> !pr_valid && !pp0_valid && !pp1_valid)
   else br_sva_pkg::fail($sformatf("%m"));
 
-  // The prefetch pointer stays behind the probe pointer
-  a_prefetch_behind :
-  assert property (@(posedge clk) disable iff (rst) prefetch_adv |-> prefetch_ptr != probe_ptr)
-  else br_sva_pkg::fail($sformatf("%m"));
-
   c_present :
   cover property (@(posedge clk) disable iff (rst) pr_valid && pr_present);
   c_partial :
   cover property (@(posedge clk) disable iff (rst)
-      pr_valid && !pr_present && pr_uncovered_pc != block_start);
+      pr_valid && !pr_present && pr_uncovered_pc != $past(block_start));
   c_disabled :
   cover property (@(posedge clk) disable iff (rst) pr_valid && !enable);
   c_squash_report :
   cover property (@(posedge clk) disable iff (rst) pr_valid && sq_valid);
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (rst) pr_valid && block_done);
 
 endmodule
 
@@ -99,6 +109,8 @@ module br_pfe_queue_checker #(
     input logic                   rewind,
     input logic                   prefetch_present,
     input logic                   a_take,
+    input logic                   ready_reg,
+    input logic                   b_valid_reg,
     input logic                   b_valid_next,
     input logic                   b_drains,
     input logic                   b_two_reg,
@@ -144,6 +156,11 @@ module br_pfe_queue_checker #(
   // The registered translation always belongs to a queued head
   a_translation_head :
   assert property (@(posedge clk) disable iff (rst) tr_valid_reg |-> q_valid_reg[0])
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  // Stage A takes a block only when B is free
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (rst) ready_reg |-> (!b_valid_reg || b_drains) && !rewind)
   else br_sva_pkg::fail($sformatf("%m"));
 
   // A present block never reaches the queue

@@ -90,8 +90,7 @@ module tb_ftq;
   logic [         IDX_W-1:0] count;
   logic [         PTR_W-1:0] probe_ptr;
   logic [         PTR_W-1:0] prefetch_ptr;
-  logic                      probe_adv;
-  logic                      prefetch_adv;
+  logic                      prefetch_ready;
   logic                      pr_valid;
   logic [         PTR_W-1:0] pr_ptr;
   logic                      pr_present;
@@ -186,8 +185,7 @@ module tb_ftq;
       .count            (count),
       .probe_ptr        (probe_ptr),
       .prefetch_ptr     (prefetch_ptr),
-      .probe_adv        (probe_adv),
-      .prefetch_adv     (prefetch_adv),
+      .prefetch_ready   (prefetch_ready),
       .pr_valid         (pr_valid),
       .pr_ptr           (pr_ptr),
       .pr_present       (pr_present),
@@ -196,6 +194,10 @@ module tb_ftq;
       .probe_end_rel      (),
       .probe_brk          (),
       .probe_target       (),
+      .probe_ahead_start  (),
+      .probe_ahead_end_rel(),
+      .probe_ahead_brk    (),
+      .probe_ahead_target (),
       .prefetch_start     (),
       .prefetch_end_rel   (),
       .prefetch_present   (),
@@ -338,8 +340,7 @@ module tb_ftq;
     s_commit_taken = 1'b0;
     s_commit_target = '0;
     s_commit_mispred = 1'b0;
-    probe_adv = 1'b0;
-    prefetch_adv = 1'b0;
+    prefetch_ready = 1'b0;
     pr_valid = 1'b0;
     pr_ptr = '0;
     pr_present = 1'b0;
@@ -603,9 +604,13 @@ module tb_ftq;
       end
 
       // Pointers
+      // The probe pointer steps on a result for its own block, the prefetch
+      // pointer on readiness while it is behind the probe pointer
       model_fetch = walk(model_fetch, fetch_adv, enq, squash, keep_end, head_next);
-      model_probe = walk(model_probe, probe_adv, enq, squash, keep_end, head_next);
-      model_prefetch = walk(model_prefetch, prefetch_adv, enq, squash, keep_end, head_next);
+      model_prefetch = walk(model_prefetch, prefetch_ready && (model_prefetch != model_probe), enq,
+                            squash, keep_end, head_next);
+      model_probe = walk(model_probe, pr_valid && (pr_ptr == ptr_of(model_probe)), enq, squash,
+                         keep_end, head_next);
       final_next = model_final;
       if (model_p3_valid && !(squash && model_p3_seq >= keep_end)) final_next = model_p3_seq + 1;
       if (squash && final_next > keep_end) final_next = keep_end;
@@ -710,12 +715,29 @@ module tb_ftq;
     idle_inputs();
   endtask
 
+  // A probe result for the block at the probe pointer that repeats what the
+  // entry holds, so only the pointer moves. A block being enqueued gets the
+  // unprobed values.
+  task automatic probe_step();
+    if (model_probe < model_tail) begin
+      pr_valid = 1'b1;
+      pr_ptr = ptr_of(model_probe);
+      pr_present = model_entry[model_probe%DEPTH].present;
+      pr_uncovered_pc = model_entry[model_probe%DEPTH].uncovered;
+    end else if (enq_valid) begin
+      pr_valid = 1'b1;
+      pr_ptr = ptr_of(model_probe);
+      pr_present = 1'b0;
+      pr_uncovered_pc = enq_start;
+    end
+  endtask
+
   task automatic advance_fetch(input int n);
     for (int i = 0; i < n; i++) begin
       idle_inputs();
       fetch_adv = 1'b1;
-      probe_adv = 1'b1;
-      prefetch_adv = 1'b1;
+      prefetch_ready = 1'b1;
+      probe_step();
       step();
     end
     idle_inputs();
@@ -1088,7 +1110,7 @@ module tb_ftq;
         enq_valid = 1'b1;
         set_block(model_tail);
         fetch_adv = (k == 1);
-        probe_adv = (k == 1) && (model_probe == model_tail);
+        if (k == 1 && model_probe == model_tail) probe_step();
         step();
       end
 
@@ -1119,7 +1141,6 @@ module tb_ftq;
       pr_uncovered_pc = new_start + 48'h20;
       if (k == 1) begin
         fetch_adv = 1'b0;
-        probe_adv = 1'b1;
         check(fetch_ptr == ptr_of(n + 1) && !fetch_valid, "fetch waits at N+1");
         check(probe_ptr == ptr_of(n + 1), "probe waits at N+1");
       end
@@ -1325,8 +1346,7 @@ module tb_ftq;
 
       // Consumers
       fetch_adv = (model_fetch < model_tail || enq_ok) && ($urandom % 100 < 60);
-      probe_adv = (model_probe < model_tail || enq_ok) && ($urandom % 100 < 70);
-      prefetch_adv = (model_prefetch < model_tail || enq_ok) && ($urandom % 100 < 50);
+      prefetch_ready = $urandom % 100 < 50;
       if (model_tail > model_head && $urandom % 100 < 20) begin
         seq = model_head + $urandom % (model_tail - model_head);
         if (seq < keep_end) begin
@@ -1335,6 +1355,11 @@ module tb_ftq;
           pr_present = 1'($urandom % 2);
           pr_uncovered_pc = 48'($urandom);
         end
+      end else if ((model_probe < model_tail || enq_ok) && ($urandom % 100 < 70)) begin
+        pr_valid = 1'b1;
+        pr_ptr = ptr_of(model_probe);
+        pr_present = 1'($urandom % 2);
+        pr_uncovered_pc = 48'($urandom);
       end
 
       // Commit of a fetched block that passed P3, sometimes past empty ones
