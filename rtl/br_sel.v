@@ -288,6 +288,13 @@ module br_sel (
   // Dispatch
   wire wake;
 
+  // A probe result for the block at the fetch pointer reaches the FTQ's
+  // fetch word a cycle late, so the dispatch takes it from br_pfe's flops
+  wire fetch_probed = pr_valid && (pr_ptr == fetch_ptr);
+  wire [PTR_W-1:0] plan_probe_ptr = fetch_probed ? br_ptr_inc(pr_ptr) : probe_ptr;
+  wire plan_present = fetch_probed ? pr_present : fetch_present;
+  wire [`BR_VA_W-1:0] plan_uncovered = fetch_probed ? pr_uncovered_pc : fetch_uncovered;
+
   br_sel_dispatch u_dispatch (
       .clk             (clk),
       .rst             (rst),
@@ -296,9 +303,9 @@ module br_sel (
       .sq_backend      (sq_backend),
       .sq_src          (sq_src),
       .sq_target       (sq_target),
-      .probe_ptr       (probe_ptr),
-      .fetch_present   (fetch_present),
-      .fetch_uncovered (fetch_uncovered),
+      .probe_ptr       (plan_probe_ptr),
+      .fetch_present   (plan_present),
+      .fetch_uncovered (plan_uncovered),
       .start_miss      (start_miss),
       .lm_valid        (miss_take),
       .lm_ptr          (uoc_lm_ptr),

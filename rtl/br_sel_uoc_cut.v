@@ -184,16 +184,25 @@ module br_sel_uoc_cut (
   reg [HW_W-1:0] blk_to_uncovered[0:SPAN-1];
   reg [BASE_W-1:0] blk_base[0:SPAN-1];
 
+  // The probe result of this cycle comes from br_pfe's flops, so it is
+  // taken into the view here as well. The view alone would see it a cycle
+  // later, which costs the first line after a redirect a cycle. Which view
+  // block it names is worked out with the view, a cycle ahead.
+  reg [SPAN-1:0] view_reported_reg;
+  wire [HW_W-1:0] pr_to_uncovered = pr_uncovered_hw - head_hw;
+  reg blk_probed;
+
   always @* begin
     for (j = 0; j <= SPAN; j = j + 1) blk_ptr[j] = view_ptr_reg[j*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) begin
+      blk_probed = pr_live && view_reported_reg[j];
       blk_live[j] = view_valid_reg && view_live_reg[j];
-      blk_known[j] = view_known_reg[j];
+      blk_known[j] = view_known_reg[j] || blk_probed;
       blk_brk[j] = view_brk_reg[j];
       blk_taken[j] = view_taken_reg[j];
-      blk_present[j] = view_present_reg[j];
+      blk_present[j] = blk_probed ? pr_present : view_present_reg[j];
       blk_to_end[j] = view_to_end_reg[j*HW_W+:HW_W];
-      blk_to_uncovered[j] = view_to_uncovered_reg[j*HW_W+:HW_W];
+      blk_to_uncovered[j] = blk_probed ? pr_to_uncovered : view_to_uncovered_reg[j*HW_W+:HW_W];
       blk_base[j] = view_base_reg[j*BASE_W+:BASE_W];
     end
   end
@@ -449,6 +458,7 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] cand_brk[0:1];
   reg [SPAN-1:0] cand_taken[0:1];
   reg [SPAN-1:0] cand_present[0:1];
+  reg [SPAN-1:0] cand_reported[0:1];
   reg [SPAN*BASE_W-1:0] cand_base[0:1];
   reg [IDX_W-1:0] cand_idx;
   reg [HW_W-1:0] cand_end;
@@ -456,6 +466,12 @@ module br_sel_uoc_cut (
   reg [3:0] cand_start_bits;
   reg cand_squashed;
   integer c;
+
+  // The block br_pfe reports on in this cycle, which is pr_ptr in the next:
+  // the one at the probe pointer, or the one after it while the FTQ steps
+  // on the current report
+  wire pr_stepping = pr_live && (pr_ptr == probe_ptr);
+  wire [PTR_W-1:0] report_ptr = pr_stepping ? br_ptr_inc(probe_ptr) : probe_ptr;
 
   always @* begin
     cand_ptr[0] = view_ptr_reg;
@@ -473,6 +489,7 @@ module br_sel_uoc_cut (
         // Probed after this cycle: passed by the probe pointer, or reported now
         cand_known[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], probe_ptr) ||
             (pr_live && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
+        cand_reported[c][j] = cand_ptr[c][j*PTR_W+:PTR_W] == report_ptr;
         cand_start_bits = copy_start[cand_idx*VA_W+BASE_LSB+:4];
         cand_end = end_hw(cand_start_bits, copy_end_rel[cand_idx*REL_W+:REL_W]);
         // Distances are taken before the select, because the probe's report
@@ -555,6 +572,7 @@ module br_sel_uoc_cut (
     view_brk_reg <= cand_brk[view_pick];
     view_taken_reg <= cand_taken[view_pick];
     view_present_reg <= cand_present[view_pick];
+    view_reported_reg <= cand_reported[view_pick];
     view_base_reg <= cand_base[view_pick];
   end
 
