@@ -118,8 +118,9 @@ module br_sel_uoc (
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
   wire [REL_W-1:0] sq_end_rel = sq_rel + {{(REL_W - 1) {1'b0}}, sq_keep};
 
-  // The probe reports stored blocks only
-  wire pr_live = pr_valid && ahead_of(pr_ptr, tail_ptr);
+  // br_pfe reports stored blocks only, from a register, so a result never
+  // names the block at the tail
+  wire pr_live = pr_valid;
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
 
   // Late miss from U1

@@ -55,6 +55,9 @@ module br_pfe_checker (
   assert property (@(posedge clk) disable iff (rst)
       pr_valid |-> pr_ptr == probe_ptr || br_ptr_older(pr_ptr, probe_ptr))
   else br_sva_pkg::fail($sformatf("%m"));
+  a_report_stored :
+  assert property (@(posedge clk) disable iff (rst) pr_valid |-> br_ptr_older(pr_ptr, tail_ptr))
+  else br_sva_pkg::fail($sformatf("%m"));
   a_no_report_lost :
   assert property (@(posedge clk) disable iff (rst) block_done && !cut_held |=> pr_valid)
   else br_sva_pkg::fail($sformatf("%m"));
