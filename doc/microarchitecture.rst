@@ -115,8 +115,6 @@ br_ftq     br_ind     sq_*                      1,250    1,000
 br_ftq     br_sel     sq_*                      1,250    1,000
 br_ftq     br_pfe     sq_*                      1,250    1,000
 br_ftq     br_crit    sq_*                      1,250    1,000
-br_pfe     br_ftq     pr_*                      1,100    1,150
-br_pfe     br_sel     pr_*                      1,100    1,150
 br_sel     br_dec     fb_*                      1,200    1,050
 br_sel     br_icache  dm_req_*                  1,250    1,000
 br_regs    br_itlb    pmp_update                  900    1,350
@@ -134,14 +132,12 @@ br_icache  br_itlb    dl_*                        650     1,000      600
 br_pfe     br_itlb    pl_*                        800     1,000      450
 ========== ========== ====================== ======== ========= ========
 
-Five same-cycle paths do not follow the rule yet:
+Four same-cycle paths do not follow the rule yet, and no row lists them:
 br_npc's ``p0_valid``, which is decoded from ``enq_ready``, ``tage_steal``
 and ``fetch_hold`` in its own cycle; the decoder's squash (``dsq_*``), which
 br_sel forms from the squash bus; ``ud_flush``, which br_sel builds from the
-squash bus for br_uoc; the demand response, which D1 decodes in the cycle
-it arrives; and the probe result (``pr_*``, listed below), which starts at
-the FTQ's probe read register, so its chain runs through three units. No
-row lists the first four. The shares in the rows are budgets from each
+squash bus for br_uoc; and the demand response, which D1 decodes in the
+cycle it arrives. The shares in the rows are budgets from each
 owner's estimate. Only br_regs, br_crit, br_uoc and br_pfe have been
 synthesized alone against them.
 
@@ -460,16 +456,22 @@ tr_ptr                  out   6      Pointer of the committed block.
 commit_ptr              out   6
 count                   out   5      Occupancy, for checkers.
 probe_ptr, prefetch_ptr out   6      Pointers walked by br_pfe.
-probe_adv, prefetch_adv in    1
 pr_valid                in    1      Probe result for block pr_ptr: present
 pr_ptr                  in    6      bit and first uncovered PC. Until it is
 pr_present              in    1      written a block is uncovered from its
 pr_uncovered_pc         in    48     start. A result for the block being
-                                     enqueued is written with it.
+                                     enqueued is written with it. The probe
+                                     pointer steps when pr_ptr names its
+                                     block.
+prefetch_ready          in    1      The prefetch pointer steps while it is
+                                     behind the probe pointer.
 probe_start,            out          Start, end, break and target of the
 probe_end_rel,                       block at probe_ptr, from flops like the
 probe_brk, probe_target              fetch port, with an enqueue or rewrite
                                      of that block forwarded.
+probe_ahead_*           out          The same for the block one past
+                                     probe_ptr, which br_pfe reports in the
+                                     cycle the pointer steps.
 prefetch_start,         out          Start, end, present bit and first
 prefetch_end_rel,                    uncovered PC of the block at
 prefetch_present,                    prefetch_ptr, from flops like the probe
@@ -623,8 +625,10 @@ first uncovered PC, and the decoder serves from there to the next break or
 squash point. The dispatch follows this plan with the fetch pointer, which
 is the decoder position:
 
-* A block is not read before its probe result is in the FTQ: the probe
-  pointer has passed it. Inside a stretch the
+* A block is not read before its probe result is in: the probe pointer
+  has passed it, or ``pr_*`` reports it in this cycle, which the dispatch
+  takes from br_pfe's flops because the FTQ's fetch word gets it a cycle
+  later. Inside a stretch the
   decoder already serves (the block before ended without a break, no squash
   has named it since it was enqueued, and it was decoded to its end) the
   result is not needed, and the block is read whole as before.
@@ -802,6 +806,9 @@ U3 takes its block fields from registers rather than from the block copy.
 They are read one cycle ahead for the line that will be at the head, with
 that cycle's copy writes forwarded, so the copy reads stay off the path into
 the merge. A block counts for this view once the FTQ tail has passed it. Only a line that starts a new pass waits one cycle for them.
+A probe result of the current cycle comes from br_pfe's flops, so U3 takes
+it from ``pr_*`` beside the view, and the first line after a redirect does
+not wait for the view to catch up.
 While U3 offers a line that stops the stream or ends at a stale end, U1
 keeps its position, and a lookup it makes in that time comes back as a dead
 line that U3 drops.
@@ -1024,7 +1031,11 @@ at least every other cycle and answers within four, and the probe reports
 the block at most one cycle after it is stored (``sel_progress``, bounded,
 depth 18; covers show that 14 cycles are reached and that a kept bypass
 read writes in cycle 7). The bound was 11 while the probe could report the
-block in its enqueue cycle and the dispatch took that report at once.
+block in its enqueue cycle and the dispatch took that report at once. The
+harness drives the dispatch's plan inputs directly. br_pfe's registered
+report reaches br_sel a cycle later than the harness's ``pr_valid``, and
+br_sel passes it to the dispatch in that cycle, so the dispatch sees each
+plan in the same cycle as in the proof.
 When the plan gives the block to the cache and a U3 model offers its line 4
 to 7 cycles after the squash,
 U4 and the merge write the first micro-op within 8 cycles, also with a
@@ -1185,25 +1196,24 @@ that missed before the loop's taken end starts again, because the missing
 line may have been filled since. The walker pauses while its distance is 256
 halfwords or more.
 
-Two cases save a cycle at a stream start. After a squash that cuts the
-probe pointer in cycle 0, the walker looks up the first two lines in cycle 1,
+Two cases save a cycle at a stream start. After a squash that cuts the probe
+pointer in cycle 0, the walker looks up the first two lines in cycle 1,
 which is the new block's P0. The outcome of the first lookup is registered
-as ``start_miss`` for the selector's bypass read, and the block is reported
-one cycle after its enqueue whenever those lines cover it. And when a block
-that ends its stream waits at the probe pointer, ``pp1`` looks up its target
-instead of chaining from the block's second cycle there on, so the next
-stream's first block can be reported in the cycle after the block's own
-report. The target is taken from a copy that br_pfe registers from the
-probe word, because the FTQ's word itself arrives too late to launch a
-lookup. The copy is dropped when the block is reported and on any squash,
-which may rewrite the entry. A stream end that is reported in its first
-cycle at the probe pointer restarts the walk at its target in the next
-cycle instead.
+as ``start_miss`` for the selector's bypass read, and the block's report is
+made one cycle after its enqueue whenever those lines cover it. And when a
+block that ends its stream waits at the probe pointer, ``pp1`` looks up its
+target instead of chaining from the block's second cycle there on, so the
+next stream's first block can be reported in the cycle after the block's own
+report. The target is taken from a copy that br_pfe registers from the probe
+word, because the FTQ's word itself arrives too late to launch a lookup. The
+copy is dropped when the block is reported and on any squash, which may
+rewrite the entry. A stream end that is reported in its first cycle at the
+probe pointer restarts the walk at its target in the next cycle instead.
 
 The reporter looks at the block at the probe pointer once the FTQ holds it.
 It never takes the block being enqueued, because nothing of P1 reaches the
 fetch side in its own cycle. The FTQ forwards an enqueued block to its probe
-read word in the next cycle. br_pfe rebuilds the FTQ tail from a local
+read words in the next cycle. br_pfe rebuilds the FTQ tail from a local
 register and br_npc's P2 register (``sq_ptr`` + 1 after a squash, the P2
 index + 1 after an enqueue), so this choice starts from registers rather
 than from the FTQ's widely loaded one. The bound checker compares it with
@@ -1221,36 +1231,65 @@ present and B uncovered from 0x1020, and every later block of that stream is
 uncovered from its start. With the CTRL enable bit low every lookup counts
 as a miss, so every block is reported uncovered from its start.
 
-The prefetch side follows the probe pointer. For a block that is not present
-it takes the 64-byte lines from the first uncovered PC to the block end (one
-or two) and, one cycle later, writes those that the queue and the issue
-register do not hold into the 16-line queue. Only the line offset of the
-second line is added in the cycle of the FTQ read. When the second line lies
-in the next 4 KiB page, its upper bits are added in the stage register one
-cycle later, and the lines wait there for that cycle. The queue head is translated on
-the ITLB prefetch port, repeated until it hits (a miss starts a prefetch
-walk). The ITLB answer is registered before the queue acts on it, and the
-next line is looked up in the meantime, so a line can leave every cycle.
-Once the head's answer is registered, the lookup moves to the line behind
-it whether or not the head leaves in that cycle, and the head's answer is
-held until it does. The lookup address thus waits only on registers, not on
-the issue handshake. A fault drops the line. The physical line then waits in an issue register
-until ``pf_req_ready``, and the instruction cache drops it there if its tags
-or an MSHR hold it. The queue keeps its lines in block order, so a squash
-removes everything from the first entry of a block younger than ``sq_ptr``
-to the tail. It does so one cycle after the squash, from registers, so a
-line of a squashed block can still be issued in that cycle. The squash
-compare looks at the queued entries only, because the lines written in that
-cycle are never squashed (a killed stage B writes nothing), and the
-duplicate filter decides only the valid bits of the free slots. This keeps
-the filter's compares and the squash compare in separate paths. A late miss
-(``lm_valid``) at a block that the prefetch pointer has reached or passed is
-registered, and in the next cycle it flushes the queue, the issue register
-and the staged lines and moves the pointer back to that block, whose
-uncovered PC br_ftq has updated. The register keeps the rewind off the path
-from br_sel to br_ftq. A squash in the miss cycle that removes the block
-drops the rewind, and lines taken from the FTQ in the miss cycle are
-flushed with the rest. fence.i, sfence.vma and a satp write flush them too.
+The report leaves br_pfe from a register (``pr_*``), so the probe result
+never passes more than two units in a cycle. The FTQ steps its probe
+pointer on ``pr_valid`` when ``pr_ptr`` names the block at the pointer,
+one cycle after the report was made. In that cycle br_pfe already looks
+at the next block, which the FTQ keeps in a second read word
+(``probe_ahead_*``, the block one past the probe pointer), so one block a
+cycle is still reported. br_pfe picks the word with its own report
+register, and every compare with the block runs for both words before
+that pick. A squash that removes the reported block drops the report, and
+one that names it keeps it, because the rewrite and the result land in
+different fields. A commit that pulls the probe pointer past the block in
+the report cycle leaves the report without a step.
+
+For example, after a back-end squash in cycle 1 the walker looks up the
+target's first lines in cycle 2 (P0), the block is enqueued in cycle 3 (P1),
+and br_pfe reports it in cycle 4. The FTQ and br_sel see the result in cycle
+5, and the FTQ writes the present bit and steps the probe pointer at the end
+of cycle 5. br_sel takes the result from ``pr_*`` in cycle 5 where it used
+to read its plan copy and the FTQ's fetch word, in U3's block view and in
+the dispatch, so a target that hits is still written into the micro-op queue
+in cycle 6 and the decoder is still woken in the same cycle as before.
+
+The prefetch side follows the probe pointer. Stage A takes the block at the
+prefetch pointer when the pointer is behind the probe pointer and
+``prefetch_ready``, a flop, says that stage B will be free. The FTQ steps
+the pointer on the same two terms, each unit with its own copy of the
+pointer compare. The readiness counts the queue slot that decides B's drain
+as taken whenever B may write it, which keeps the duplicate filter off the
+flop and costs a cycle only when the queue is nearly full. For a block that
+is not present it takes the 64-byte lines from the first uncovered PC to the
+block end (one or two) and, one cycle later, writes those that the queue and
+the issue register do not hold into the 16-line queue. Only the line offset
+of the second line is added in the cycle of the FTQ read. When the second
+line lies in the next 4 KiB page, its upper bits are added in the stage
+register one cycle later, and the lines wait there for that cycle. The queue
+head is translated on the ITLB prefetch port, repeated until it hits (a miss
+starts a prefetch walk). The ITLB answer is registered before the queue acts
+on it, and the next line is looked up in the meantime, so a line can leave
+every cycle. Once the head's answer is registered, the lookup moves to the
+line behind it whether or not the head leaves in that cycle, and the head's
+answer is held until it does. The lookup address thus waits only on
+registers, not on the issue handshake. A fault drops the line. The physical
+line then waits in an issue register until ``pf_req_ready``, and the
+instruction cache drops it there if its tags or an MSHR hold it. The queue
+keeps its lines in block order, so a squash removes everything from the
+first entry of a block younger than ``sq_ptr`` to the tail. It does so one
+cycle after the squash, from registers, so a line of a squashed block can
+still be issued in that cycle. The squash compare looks at the queued
+entries only, because the lines written in that cycle are never squashed (a
+killed stage B writes nothing), and the duplicate filter decides only the
+valid bits of the free slots. This keeps the filter's compares and the
+squash compare in separate paths. A late miss (``lm_valid``) at a block that
+the prefetch pointer has reached or passed is registered, and in the next
+cycle it flushes the queue, the issue register and the staged lines and
+moves the pointer back to that block, whose uncovered PC br_ftq has updated.
+The register keeps the rewind off the path from br_sel to br_ftq. A squash
+in the miss cycle that removes the block drops the rewind, and lines taken
+from the FTQ in the miss cycle are flushed with the rest. fence.i,
+sfence.vma and a satp write flush them too.
 
 ========================= ===== ====== ========================================
 Signal                    Dir   Width  Meaning
@@ -1263,12 +1302,11 @@ flush                     in    1      A fence.i, sfence.vma or satp write is
 p2_valid, p2_ptr          in    1, 6   br_npc's P2 register, for the tail.
 tail_ptr                  in    6      Read by the bound checker only.
 probe_ptr, probe_*        in           Block at the probe pointer.
-probe_adv                 out   1      Equals pr_valid.
-pr_valid, pr_ptr,         out          Probe result, combinational from the
-pr_present,                            walker registers and the FTQ's probe
-pr_uncovered_pc                        word. The FTQ and br_sel_uoc take it;
-                                       the dispatch reads fetch_present and
-                                       fetch_uncovered from the FTQ.
+probe_ahead_*             in           Block after it.
+pr_valid, pr_ptr,         out          Probe result, from flops. The FTQ
+pr_present,                            steps its probe pointer on it and
+pr_uncovered_pc                        writes it, and br_sel takes it in the
+                                       same cycle.
 start_miss                out   1      The lookup at a squash target in the
                                        previous cycle missed (a flop).
 pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register.
@@ -1281,7 +1319,7 @@ pp1_valid, pp1_pc         out   1, 48  Second lookup, with pp0 at pp0_pc +
 pp1_hit, pp1_vb           in    1, 5
 prefetch_ptr,             in           Block at the prefetch pointer.
 prefetch_*
-prefetch_adv              out   1
+prefetch_ready            out   1      Stage A can take a block (a flop).
 prefetch_rewind,          out   1, 6   Late-miss rewind, from flops one
 prefetch_rewind_ptr                    cycle after lm_valid.
 lm_valid, lm_ptr          in    1, 6   Late miss from br_sel.
@@ -1315,32 +1353,34 @@ missed its port budgets by 1,426 ps on it. The stream-end lookup launched
 passed ``lm_ptr`` straight through to br_ftq (535 ps over). All three now
 start from br_pfe flops. The returned VBs go into the low five bits of each
 sum, and the bits above pick a ready increment by the carry, so that no
-adder ripples from a lookup port into the cursor's wide selects.
+adder ripples from a lookup port into the cursor's wide selects. The carry
+itself is a compare of the VB with the complement of the other five bits,
+and the choice of the second line is the last select of the cursor and
+distance registers.
 
 ============================================ ========= ======= ============ =======
 Synthesis alone at 400 MHz, slow corner      Cells     Flops   Area (um2)   Worst
                                                                             slack
 ============================================ ========= ======= ============ =======
-br_pfe against its port budgets              7,593     1,193   1,023        -511 ps
+br_pfe against its port budgets              8,052     1,250   1,079        -81.6 ps
 br_crit (``make synth SYNTH_TOP=br_crit``)   604       123     80           +849 ps
 ============================================ ========= ======= ============ =======
 
 br_pfe is run with ``make synth SYNTH_TOP=br_pfe
 SYNTH_SDC=flow/constraint.sdc``, which gives each port its budget from the
-crossing tables. br_crit was run with 500 ps on every port. Two br_pfe
-outputs still miss. ``probe_adv`` (-511 ps) equals ``pr_valid`` but is
-budgeted as a registered output, and ``prefetch_adv`` (-374 ps) compares
-the FTQ's prefetch and probe pointers in the same cycle. Both feed br_ftq's
-pointer steps, so the cure lies in br_ftq. It can step the probe pointer on
-``pr_valid`` (a listed crossing) and guard the prefetch step with its own
-pointer compare, and br_pfe would then send only a registered readiness.
-The capture paths from ``pp0_vb`` and ``pp1_vb`` into the cursor are up to
-110 ps over in this timing, which repeats the netlist with long wires and
-little repair. In the synthesis's own layout estimate nothing but the two
-outputs misses by more than 12 ps. In br_ifu the probe pointer and the
-block fields come from FTQ flops. A static timing run on the synthesized
-br_ifu netlist (``make synth``, then OpenSTA without wire loads) gave these
-worst paths into br_pfe and br_crit:
+crossing tables. br_crit was run with 500 ps on every port. The two outputs
+that missed before, ``probe_adv`` (-511 ps), which equalled the
+combinational probe result, and ``prefetch_adv`` (-374 ps), which compared
+the FTQ's prefetch and probe pointers, are gone: the FTQ steps on
+``pr_valid`` and ``prefetch_ready``, which both leave br_pfe from flops.
+Three endpoints still miss in this timing, which repeats the netlist with
+long wires and little repair: the squash bus through the cut into the cursor
+(-81.6 ps and -15.2 ps) and ``pp1_vb`` into the walk position (-23.3 ps). In
+the synthesis's own layout estimate these pass by 55 ps and more, and only
+four paths from a register to an output port miss, by 5 to 13 ps. In br_ifu
+the probe pointer and the block fields come from FTQ flops. A static timing
+run on the synthesized br_ifu netlist (``make synth``, then OpenSTA without
+wire loads) gave these worst paths into br_pfe and br_crit:
 
 ====================================================================== ========
 Path                                                                   Slack
@@ -1353,9 +1393,10 @@ Into br_crit                                                           +849 ps
 ====================================================================== ========
 
 Paths that start in br_pfe and run through ``pr_*`` into br_sel's dispatch
-and the decoder's fetch buffer were 728 ps over in an earlier run. The whole
-design misses the clock elsewhere, so the synthesis slack of br_ifu says
-little about these paths.
+and the decoder's fetch buffer were 728 ps over in an earlier run, when the
+probe result was combinational. They now start at br_pfe's report register.
+The whole design misses the clock elsewhere, so the synthesis slack of
+br_ifu says little about these paths.
 
 With prefetch the cold_stream program (``make prog-cold_stream SEED=1``)
 takes 1,004 cycles. Before br_pfe was connected it took 6,303.

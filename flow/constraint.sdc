@@ -39,8 +39,6 @@ set crossing_rows {
   {br_ftq br_sel {sq_*} 1250 1000}
   {br_ftq br_pfe {sq_*} 1250 1000}
   {br_ftq br_crit {sq_*} 1250 1000}
-  {br_pfe br_ftq {pr_*} 1100 1150}
-  {br_pfe br_sel {pr_*} 1100 1150}
   {br_sel br_dec {fb_*} 1200 1050}
   {br_sel br_icache {dm_req_*} 1250 1000}
   {br_regs br_itlb {pmp_update} 900 1350}
