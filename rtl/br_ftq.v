@@ -573,7 +573,7 @@ module br_ftq #(
   // not, so the steps leave the squash out of the enqueue
   wire enq_offered = enq_valid && tail_open;
   wire probe_adv = pr_valid && (pr_ptr == probe_reg);
-  wire prefetch_adv = prefetch_ready && (prefetch_reg != probe_reg);
+  wire prefetch_adv = prefetch_ready && ((prefetch_reg != probe_reg) || probe_adv);
   wire probe_step = probe_adv && (!probe_at_tail || enq_offered);
   wire prefetch_step = prefetch_adv && (!prefetch_at_tail || enq_offered);
   wire [PTR_W-1:0] lm_pos = ptr_pos(lm_ptr, commit_reg);

@@ -31,6 +31,12 @@ module br_pfe_queue (
     input wire                     lm_valid,
     input wire [`BR_FTQ_PTR_W-1:0] lm_ptr,
 
+    // Probe result register
+    input wire                     pr_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
+    input wire                     pr_present,
+    input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
+
     // ITLB prefetch lookup
     output wire                   pl_valid,
     output wire [  `BR_VPN_W-1:0] pl_vpn,
@@ -74,17 +80,22 @@ module br_pfe_queue (
   assign prefetch_rewind_ptr = rewind_ptr_reg;
 
   // Stage A: lines of the block at the prefetch pointer. The FTQ steps the
-  // pointer on the same terms from its own flops and our readiness flop.
+  // pointer on the same terms from its own flops and our readiness flop. A
+  // block reported in this cycle is taken with its result from our report
+  // register, since the FTQ writes the result at the end of the cycle.
   reg ready_reg;
-  wire a_valid = (prefetch_ptr != probe_ptr) && !rst;
+  wire a_reported = pr_valid && (pr_ptr == prefetch_ptr);
+  wire a_valid = ((prefetch_ptr != probe_ptr) || a_reported) && !rst;
+  wire a_present = a_reported ? pr_present : prefetch_present;
+  wire [VA_W-1:0] a_uncovered = a_reported ? pr_uncovered_pc : prefetch_uncovered;
   // Offsets in bytes from the block's first window. The uncovered PC lies
   // in the block, so 8 bits of it are enough.
-  wire [7:0] a_first_off = prefetch_uncovered[7:0] - {prefetch_start[7:5], 5'd0};
+  wire [7:0] a_first_off = a_uncovered[7:0] - {prefetch_start[7:5], 5'd0};
   wire [7:0] a_last_off = {1'b0, prefetch_end_rel, 1'b0} - 1'b1;
   wire [7:0] a_first_pos = {2'b00, prefetch_start[5], 5'd0} + a_first_off;
   wire [7:0] a_last_pos = {2'b00, prefetch_start[5], 5'd0} + a_last_off;
-  wire [LINE_W-1:0] a_first_line = prefetch_uncovered[VA_W-1:6];
-  wire a_any = !prefetch_present && (a_first_off <= a_last_off);
+  wire [LINE_W-1:0] a_first_line = a_uncovered[VA_W-1:6];
+  wire a_any = !a_present && (a_first_off <= a_last_off);
   wire a_two = (a_first_pos < 8'd64) && (a_last_pos >= 8'd64);
 
   // Stage B register: lines waiting to enter the queue

@@ -59,7 +59,7 @@ module br_pfe_checker (
   assert property (@(posedge clk) disable iff (rst) pr_valid |-> br_ptr_older(pr_ptr, tail_ptr))
   else br_sva_pkg::fail($sformatf("%m"));
   a_no_report_lost :
-  assert property (@(posedge clk) disable iff (rst) block_done && !cut_held |=> pr_valid)
+  assert property (@(posedge clk) disable iff (rst) !rst && block_done && !cut_held |=> pr_valid)
   else br_sva_pkg::fail($sformatf("%m"));
   a_present_ends_at_end :
   assert property (@(posedge clk) disable iff (rst)
@@ -110,7 +110,7 @@ module br_pfe_queue_checker #(
     input logic                   kill_valid_reg,
     input logic                   flush,
     input logic                   rewind,
-    input logic                   prefetch_present,
+    input logic                   a_present,
     input logic                   a_take,
     input logic                   ready_reg,
     input logic                   b_valid_reg,
@@ -168,7 +168,7 @@ module br_pfe_queue_checker #(
 
   // A present block never reaches the queue
   a_present_skipped :
-  assert property (@(posedge clk) disable iff (rst) a_take && b_valid_next |-> !prefetch_present)
+  assert property (@(posedge clk) disable iff (rst) a_take && b_valid_next |-> !a_present)
   else br_sva_pkg::fail($sformatf("%m"));
 
   // A second line is complete before stage B drains

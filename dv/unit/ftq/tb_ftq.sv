@@ -605,10 +605,12 @@ module tb_ftq;
 
       // Pointers
       // The probe pointer steps on a result for its own block, the prefetch
-      // pointer on readiness while it is behind the probe pointer
+      // pointer on readiness while it is behind the probe pointer or steps
+      // with it
       model_fetch = walk(model_fetch, fetch_adv, enq, squash, keep_end, head_next);
-      model_prefetch = walk(model_prefetch, prefetch_ready && (model_prefetch != model_probe), enq,
-                            squash, keep_end, head_next);
+      model_prefetch = walk(model_prefetch, prefetch_ready && ((model_prefetch != model_probe) ||
+                            (pr_valid && (pr_ptr == ptr_of(model_probe)))), enq, squash, keep_end,
+                            head_next);
       model_probe = walk(model_probe, pr_valid && (pr_ptr == ptr_of(model_probe)), enq, squash,
                          keep_end, head_next);
       final_next = model_final;
