@@ -464,7 +464,7 @@ pr_uncovered_pc         in    48     start. A result for the block being
                                      pointer steps when pr_ptr names its
                                      block.
 prefetch_ready          in    1      The prefetch pointer steps while it is
-                                     behind the probe pointer.
+                                     behind the probe pointer, or with it.
 probe_start,            out          Start, end, break and target of the
 probe_end_rel,                       block at probe_ptr, from flops like the
 probe_brk, probe_target              fetch port, with an enqueue or rewrite
@@ -1254,42 +1254,45 @@ the dispatch, so a target that hits is still written into the micro-op queue
 in cycle 6 and the decoder is still woken in the same cycle as before.
 
 The prefetch side follows the probe pointer. Stage A takes the block at the
-prefetch pointer when the pointer is behind the probe pointer and
-``prefetch_ready``, a flop, says that stage B will be free. The FTQ steps
-the pointer on the same two terms, each unit with its own copy of the
-pointer compare. The readiness counts the queue slot that decides B's drain
-as taken whenever B may write it, which keeps the duplicate filter off the
-flop and costs a cycle only when the queue is nearly full. For a block that
-is not present it takes the 64-byte lines from the first uncovered PC to the
-block end (one or two) and, one cycle later, writes those that the queue and
-the issue register do not hold into the 16-line queue. Only the line offset
-of the second line is added in the cycle of the FTQ read. When the second
-line lies in the next 4 KiB page, its upper bits are added in the stage
-register one cycle later, and the lines wait there for that cycle. The queue
-head is translated on the ITLB prefetch port, repeated until it hits (a miss
-starts a prefetch walk). The ITLB answer is registered before the queue acts
-on it, and the next line is looked up in the meantime, so a line can leave
-every cycle. Once the head's answer is registered, the lookup moves to the
-line behind it whether or not the head leaves in that cycle, and the head's
-answer is held until it does. The lookup address thus waits only on
-registers, not on the issue handshake. A fault drops the line. The physical
-line then waits in an issue register until ``pf_req_ready``, and the
-instruction cache drops it there if its tags or an MSHR hold it. The queue
-keeps its lines in block order, so a squash removes everything from the
-first entry of a block younger than ``sq_ptr`` to the tail. It does so one
-cycle after the squash, from registers, so a line of a squashed block can
-still be issued in that cycle. The squash compare looks at the queued
-entries only, because the lines written in that cycle are never squashed (a
-killed stage B writes nothing), and the duplicate filter decides only the
-valid bits of the free slots. This keeps the filter's compares and the
-squash compare in separate paths. A late miss (``lm_valid``) at a block that
-the prefetch pointer has reached or passed is registered, and in the next
-cycle it flushes the queue, the issue register and the staged lines and
-moves the pointer back to that block, whose uncovered PC br_ftq has updated.
-The register keeps the rewind off the path from br_sel to br_ftq. A squash
-in the miss cycle that removes the block drops the rewind, and lines taken
-from the FTQ in the miss cycle are flushed with the rest. fence.i,
-sfence.vma and a satp write flush them too.
+prefetch pointer when ``prefetch_ready``, a flop, says that stage B will be
+free, and the pointer is behind the probe pointer or br_pfe reports the
+block in this cycle. The result of such a block comes from br_pfe's report
+register, because the FTQ writes it at the end of the cycle, so the prefetch
+side starts on each block in the same cycle as it did while the report was
+combinational. The FTQ steps the pointer on the same terms, each unit with
+its own copy of the pointer compare. The readiness counts the queue slot
+that decides B's drain as taken whenever B may write it, which keeps the
+duplicate filter off the flop and costs a cycle only when the queue is
+nearly full. For a block that is not present it takes the 64-byte lines from
+the first uncovered PC to the block end (one or two) and, one cycle later,
+writes those that the queue and the issue register do not hold into the
+16-line queue. Only the line offset of the second line is added in the cycle
+of the FTQ read. When the second line lies in the next 4 KiB page, its upper
+bits are added in the stage register one cycle later, and the lines wait
+there for that cycle. The queue head is translated on the ITLB prefetch
+port, repeated until it hits (a miss starts a prefetch walk). The ITLB
+answer is registered before the queue acts on it, and the next line is
+looked up in the meantime, so a line can leave every cycle. Once the head's
+answer is registered, the lookup moves to the line behind it whether or not
+the head leaves in that cycle, and the head's answer is held until it does.
+The lookup address thus waits only on registers, not on the issue handshake.
+A fault drops the line. The physical line then waits in an issue register
+until ``pf_req_ready``, and the instruction cache drops it there if its tags
+or an MSHR hold it. The queue keeps its lines in block order, so a squash
+removes everything from the first entry of a block younger than ``sq_ptr``
+to the tail. It does so one cycle after the squash, from registers, so a
+line of a squashed block can still be issued in that cycle. The squash
+compare looks at the queued entries only, because the lines written in that
+cycle are never squashed (a killed stage B writes nothing), and the
+duplicate filter decides only the valid bits of the free slots. This keeps
+the filter's compares and the squash compare in separate paths. A late miss
+(``lm_valid``) at a block that the prefetch pointer has reached or passed is
+registered, and in the next cycle it flushes the queue, the issue register
+and the staged lines and moves the pointer back to that block, whose
+uncovered PC br_ftq has updated. The register keeps the rewind off the path
+from br_sel to br_ftq. A squash in the miss cycle that removes the block
+drops the rewind, and lines taken from the FTQ in the miss cycle are flushed
+with the rest. fence.i, sfence.vma and a satp write flush them too.
 
 ========================= ===== ====== ========================================
 Signal                    Dir   Width  Meaning
@@ -1362,7 +1365,7 @@ distance registers.
 Synthesis alone at 400 MHz, slow corner      Cells     Flops   Area (um2)   Worst
                                                                             slack
 ============================================ ========= ======= ============ =======
-br_pfe against its port budgets              8,052     1,250   1,079        -81.6 ps
+br_pfe against its port budgets              8,094     1,250   1,083        -38.8 ps
 br_crit (``make synth SYNTH_TOP=br_crit``)   604       123     80           +849 ps
 ============================================ ========= ======= ============ =======
 
@@ -1374,13 +1377,14 @@ combinational probe result, and ``prefetch_adv`` (-374 ps), which compared
 the FTQ's prefetch and probe pointers, are gone: the FTQ steps on
 ``pr_valid`` and ``prefetch_ready``, which both leave br_pfe from flops.
 Three endpoints still miss in this timing, which repeats the netlist with
-long wires and little repair: the squash bus through the cut into the cursor
-(-81.6 ps and -15.2 ps) and ``pp1_vb`` into the walk position (-23.3 ps). In
-the synthesis's own layout estimate these pass by 55 ps and more, and only
-four paths from a register to an output port miss, by 5 to 13 ps. In br_ifu
-the probe pointer and the block fields come from FTQ flops. A static timing
-run on the synthesized br_ifu netlist (``make synth``, then OpenSTA without
-wire loads) gave these worst paths into br_pfe and br_crit:
+long wires and little repair: the FTQ's probe pointer into the walk position
+(-38.8 ps), the squash bus through the cut into the cursor (-23.9 ps) and
+``pp1_vb`` into the cursor (-4.6 ps). In the synthesis's own layout estimate
+these pass by 120 ps and more, and only four paths from a register to an
+output port miss, by 5 to 16 ps. In br_ifu the probe pointer and the block
+fields come from FTQ flops. A static timing run on the synthesized br_ifu
+netlist (``make synth``, then OpenSTA without wire loads) gave these worst
+paths into br_pfe and br_crit:
 
 ====================================================================== ========
 Path                                                                   Slack
