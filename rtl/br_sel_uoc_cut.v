@@ -125,6 +125,7 @@ module br_sel_uoc_cut (
   reg [SHADOW*PTR_W-1:0] sh_ptr_reg;
   reg [SHADOW*HW_W-1:0] sh_hw_reg;
   reg [SHADOW*VB_W-1:0] sh_vb_reg;
+  reg [SHADOW*HW_W-1:0] sh_end_reg;
   reg [SHADOW*BASE_W-1:0] sh_base_reg;
 
   wire [HW_W-1:0] head_hw = sh_hw_reg[HW_W-1:0];
@@ -186,23 +187,29 @@ module br_sel_uoc_cut (
 
   // The probe result of this cycle comes from br_pfe's flops, so it is
   // taken into the view here as well. The view alone would see it a cycle
-  // later, which costs the first line after a redirect a cycle. Which view
-  // block it names is worked out with the view, a cycle ahead.
+  // later, which costs the first line after a redirect a cycle. A partly
+  // covered block is taken only when the head line ends at or before its
+  // uncovered PC, and then counts as covered for this line, so no lane
+  // compare waits on the report. Otherwise it waits for the view. The line
+  // end is kept with the shadow, so only one subtract follows the report.
+  // Which view block the report names is worked out with the view, a cycle
+  // ahead.
   reg [SPAN-1:0] view_reported_reg;
-  wire [HW_W-1:0] pr_to_uncovered = pr_uncovered_hw - head_hw;
+  wire [HW_W-1:0] pr_past_end = pr_uncovered_hw - sh_end_reg[HW_W-1:0];
+  wire pr_line_covered = pr_present || !pr_past_end[HW_W-1];
   reg blk_probed;
 
   always @* begin
     for (j = 0; j <= SPAN; j = j + 1) blk_ptr[j] = view_ptr_reg[j*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) begin
-      blk_probed = pr_live && view_reported_reg[j];
+      blk_probed = pr_live && pr_line_covered && view_reported_reg[j];
       blk_live[j] = view_valid_reg && view_live_reg[j];
       blk_known[j] = view_known_reg[j] || blk_probed;
       blk_brk[j] = view_brk_reg[j];
       blk_taken[j] = view_taken_reg[j];
-      blk_present[j] = blk_probed ? pr_present : view_present_reg[j];
+      blk_present[j] = blk_probed || view_present_reg[j];
       blk_to_end[j] = view_to_end_reg[j*HW_W+:HW_W];
-      blk_to_uncovered[j] = blk_probed ? pr_to_uncovered : view_to_uncovered_reg[j*HW_W+:HW_W];
+      blk_to_uncovered[j] = view_to_uncovered_reg[j*HW_W+:HW_W];
       blk_base[j] = view_base_reg[j*BASE_W+:BASE_W];
     end
   end
@@ -586,7 +593,9 @@ module br_sel_uoc_cut (
   reg [SHADOW*PTR_W-1:0] sh_ptr_next;
   reg [SHADOW*HW_W-1:0] sh_hw_next;
   reg [SHADOW*VB_W-1:0] sh_vb_next;
+  reg [SHADOW*HW_W-1:0] sh_end_next;
   reg [SHADOW*BASE_W-1:0] sh_base_next;
+  wire [HW_W-1:0] u1_end = u1_hw + {{(HW_W - VB_W) {1'b0}}, ul_vb};
 
   always @* begin
     sh_marked = sh_dead_reg | sh_removed | {{(SHADOW - 1) {1'b0}}, rest_removed} | {SHADOW{pop_drop}};
@@ -595,6 +604,7 @@ module br_sel_uoc_cut (
     sh_ptr_next = sh_ptr_reg;
     sh_hw_next = sh_hw_reg;
     sh_vb_next = sh_vb_reg;
+    sh_end_next = sh_end_reg;
     sh_base_next = sh_base_reg;
     if (head_pop) begin
       sh_valid_next = {1'b0, sh_valid_reg[SHADOW-1:1]};
@@ -602,6 +612,7 @@ module br_sel_uoc_cut (
       sh_ptr_next = {{PTR_W{1'b0}}, sh_ptr_reg[SHADOW*PTR_W-1:PTR_W]};
       sh_hw_next = {{HW_W{1'b0}}, sh_hw_reg[SHADOW*HW_W-1:HW_W]};
       sh_vb_next = {{VB_W{1'b0}}, sh_vb_reg[SHADOW*VB_W-1:VB_W]};
+      sh_end_next = {{HW_W{1'b0}}, sh_end_reg[SHADOW*HW_W-1:HW_W]};
       sh_base_next = {{BASE_W{1'b0}}, sh_base_reg[SHADOW*BASE_W-1:BASE_W]};
     end
     for (i = SHADOW - 1; i >= 0; i = i - 1) begin
@@ -611,6 +622,7 @@ module br_sel_uoc_cut (
         sh_ptr_next[i*PTR_W+:PTR_W] = u1_ptr;
         sh_hw_next[i*HW_W+:HW_W] = u1_hw;
         sh_vb_next[i*VB_W+:VB_W] = ul_vb;
+        sh_end_next[i*HW_W+:HW_W] = u1_end;
         sh_base_next[i*BASE_W+:BASE_W] = u1_base;
       end
     end
@@ -629,6 +641,7 @@ module br_sel_uoc_cut (
     sh_ptr_reg  <= sh_ptr_next;
     sh_hw_reg   <= sh_hw_next;
     sh_vb_reg   <= sh_vb_next;
+    sh_end_reg  <= sh_end_next;
     sh_base_reg <= sh_base_next;
   end
 
