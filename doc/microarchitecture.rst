@@ -808,7 +808,11 @@ that cycle's copy writes forwarded, so the copy reads stay off the path into
 the merge. A block counts for this view once the FTQ tail has passed it. Only a line that starts a new pass waits one cycle for them.
 A probe result of the current cycle comes from br_pfe's flops, so U3 takes
 it from ``pr_*`` beside the view, and the first line after a redirect does
-not wait for the view to catch up.
+not wait for the view to catch up. It takes a reported block that is not
+present only when the head line ends at or before the block's uncovered PC,
+against a line end kept with each shadow entry, so the lane compares never
+wait on the report. Such a block then counts as covered for this line. A
+line that runs past the uncovered PC waits a cycle for the view.
 While U3 offers a line that stops the stream or ends at a stale end, U1
 keeps its position, and a lookup it makes in that time comes back as a dead
 line that U3 drops.
