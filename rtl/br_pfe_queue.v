@@ -24,12 +24,18 @@ module br_pfe_queue (
     input  wire [    `BR_REL_W-1:0] prefetch_end_rel,
     input  wire                     prefetch_present,
     input  wire [     `BR_VA_W-1:0] prefetch_uncovered,
-    output wire                     prefetch_adv,
+    output wire                     prefetch_ready,
     output wire                     prefetch_rewind,
     output wire [`BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
 
     input wire                     lm_valid,
     input wire [`BR_FTQ_PTR_W-1:0] lm_ptr,
+
+    // Probe result register
+    input wire                     pr_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
+    input wire                     pr_present,
+    input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
 
     // ITLB prefetch lookup
     output wire                   pl_valid,
@@ -59,10 +65,11 @@ module br_pfe_queue (
   reg [PTR_W-1:0] rewind_ptr_reg;
   wire lm_reached = lm_valid && !br_ptr_older(prefetch_ptr, lm_ptr);
   wire lm_squashed = sq_valid && br_ptr_older(sq_ptr, lm_ptr);
+  wire rewind_next = lm_reached && !lm_squashed;
 
   always @(posedge clk) begin
     if (rst) rewind_reg <= 1'b0;
-    else rewind_reg <= lm_reached && !lm_squashed;
+    else rewind_reg <= rewind_next;
     rewind_ptr_reg <= lm_ptr;
   end
 
@@ -72,16 +79,23 @@ module br_pfe_queue (
   assign prefetch_rewind = rewind;
   assign prefetch_rewind_ptr = rewind_ptr_reg;
 
-  // Stage A: lines of the block at the prefetch pointer
-  wire a_valid = (prefetch_ptr != probe_ptr) && !rst;
+  // Stage A: lines of the block at the prefetch pointer. The FTQ steps the
+  // pointer on the same terms from its own flops and our readiness flop. A
+  // block reported in this cycle is taken with its result from our report
+  // register, since the FTQ writes the result at the end of the cycle.
+  reg ready_reg;
+  wire a_reported = pr_valid && (pr_ptr == prefetch_ptr);
+  wire a_valid = ((prefetch_ptr != probe_ptr) || a_reported) && !rst;
+  wire a_present = a_reported ? pr_present : prefetch_present;
+  wire [VA_W-1:0] a_uncovered = a_reported ? pr_uncovered_pc : prefetch_uncovered;
   // Offsets in bytes from the block's first window. The uncovered PC lies
   // in the block, so 8 bits of it are enough.
-  wire [7:0] a_first_off = prefetch_uncovered[7:0] - {prefetch_start[7:5], 5'd0};
+  wire [7:0] a_first_off = a_uncovered[7:0] - {prefetch_start[7:5], 5'd0};
   wire [7:0] a_last_off = {1'b0, prefetch_end_rel, 1'b0} - 1'b1;
   wire [7:0] a_first_pos = {2'b00, prefetch_start[5], 5'd0} + a_first_off;
   wire [7:0] a_last_pos = {2'b00, prefetch_start[5], 5'd0} + a_last_off;
-  wire [LINE_W-1:0] a_first_line = prefetch_uncovered[VA_W-1:6];
-  wire a_any = !prefetch_present && (a_first_off <= a_last_off);
+  wire [LINE_W-1:0] a_first_line = a_uncovered[VA_W-1:6];
+  wire a_any = !a_present && (a_first_off <= a_last_off);
   wire a_two = (a_first_pos < 8'd64) && (a_last_pos >= 8'd64);
 
   // Stage B register: lines waiting to enter the queue
@@ -172,10 +186,9 @@ module br_pfe_queue (
   // keeps the cache's ready off the room check
   wire [DEPTH-1:0] after_pop_valid = pop ? {1'b0, q_valid_reg[DEPTH-1:1]} : q_valid_reg;
   wire b_drains = b_valid_reg && !b_wrap_reg && !q_valid_reg[DEPTH-2];
-  wire b_free = !b_valid_reg || b_drains;
-  wire a_take = a_valid && b_free && !rewind;
+  wire a_take = a_valid && ready_reg;
 
-  assign prefetch_adv = a_take;
+  assign prefetch_ready = ready_reg;
 
   always @(*) begin
     if (drop_all) b_valid_next = 1'b0;
@@ -229,7 +242,8 @@ module br_pfe_queue (
         q_line_next[slot] = q_line_reg[slot];
         q_ptr_next[slot]  = q_ptr_reg[slot];
       end
-      kill_here[slot] = after_pop_valid[slot] && kill_valid_reg && br_ptr_older(kill_ptr_reg, q_ptr_next[slot]);
+      kill_here[slot] = after_pop_valid[slot] && kill_valid_reg &&
+          br_ptr_older(kill_ptr_reg, q_ptr_next[slot]);
       if (free_first[slot]) begin
         q_line_next[slot] = b_first_line;
         q_ptr_next[slot]  = b_ptr_reg;
@@ -309,10 +323,24 @@ module br_pfe_queue (
   // Stage B takes only the line offset's add from the FTQ read. A second
   // line in the next page gets its upper bits a cycle later, and B waits
   // for them.
+  wire b_wrap_next = a_take && a_two && (&a_first_line[5:0]);
+
   always @(posedge clk) begin
     if (rst) b_wrap_reg <= 1'b0;
-    else if (a_take) b_wrap_reg <= a_two && (&a_first_line[5:0]);
-    else b_wrap_reg <= 1'b0;
+    else b_wrap_reg <= b_wrap_next;
+  end
+
+  // Readiness for the next cycle: B will be free or drain. The queue slot
+  // that decides the drain is counted as taken whenever B may write it,
+  // whatever the duplicate filter and the squash say, which keeps the
+  // filter off this flop at the cost of a rare cycle's wait.
+  wire slot_busy_next = !drop_all && (after_pop_valid[DEPTH-2] ||
+      (b_valid_reg && (free_first[DEPTH-2] || free_second[DEPTH-2])));
+  wire ready_next = !rewind_next && (!b_valid_next || (!b_wrap_next && !slot_busy_next));
+
+  always @(posedge clk) begin
+    if (rst) ready_reg <= 1'b0;
+    else ready_reg <= ready_next;
   end
 
 endmodule

@@ -125,6 +125,7 @@ module br_sel_uoc_cut (
   reg [SHADOW*PTR_W-1:0] sh_ptr_reg;
   reg [SHADOW*HW_W-1:0] sh_hw_reg;
   reg [SHADOW*VB_W-1:0] sh_vb_reg;
+  reg [SHADOW*HW_W-1:0] sh_end_reg;
   reg [SHADOW*BASE_W-1:0] sh_base_reg;
 
   wire [HW_W-1:0] head_hw = sh_hw_reg[HW_W-1:0];
@@ -184,14 +185,29 @@ module br_sel_uoc_cut (
   reg [HW_W-1:0] blk_to_uncovered[0:SPAN-1];
   reg [BASE_W-1:0] blk_base[0:SPAN-1];
 
+  // The probe result of this cycle comes from br_pfe's flops, so it is
+  // taken into the view here as well. The view alone would see it a cycle
+  // later, which costs the first line after a redirect a cycle. A partly
+  // covered block is taken only when the head line ends at or before its
+  // uncovered PC, and then counts as covered for this line, so no lane
+  // compare waits on the report. Otherwise it waits for the view. The line
+  // end is kept with the shadow, so only one subtract follows the report.
+  // Which view block the report names is worked out with the view, a cycle
+  // ahead.
+  reg [SPAN-1:0] view_reported_reg;
+  wire [HW_W-1:0] pr_past_end = pr_uncovered_hw - sh_end_reg[HW_W-1:0];
+  wire pr_line_covered = pr_present || !pr_past_end[HW_W-1];
+  reg blk_probed;
+
   always @* begin
     for (j = 0; j <= SPAN; j = j + 1) blk_ptr[j] = view_ptr_reg[j*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) begin
+      blk_probed = pr_live && pr_line_covered && view_reported_reg[j];
       blk_live[j] = view_valid_reg && view_live_reg[j];
-      blk_known[j] = view_known_reg[j];
+      blk_known[j] = view_known_reg[j] || blk_probed;
       blk_brk[j] = view_brk_reg[j];
       blk_taken[j] = view_taken_reg[j];
-      blk_present[j] = view_present_reg[j];
+      blk_present[j] = blk_probed || view_present_reg[j];
       blk_to_end[j] = view_to_end_reg[j*HW_W+:HW_W];
       blk_to_uncovered[j] = view_to_uncovered_reg[j*HW_W+:HW_W];
       blk_base[j] = view_base_reg[j*BASE_W+:BASE_W];
@@ -449,6 +465,7 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] cand_brk[0:1];
   reg [SPAN-1:0] cand_taken[0:1];
   reg [SPAN-1:0] cand_present[0:1];
+  reg [SPAN-1:0] cand_reported[0:1];
   reg [SPAN*BASE_W-1:0] cand_base[0:1];
   reg [IDX_W-1:0] cand_idx;
   reg [HW_W-1:0] cand_end;
@@ -456,6 +473,12 @@ module br_sel_uoc_cut (
   reg [3:0] cand_start_bits;
   reg cand_squashed;
   integer c;
+
+  // The block br_pfe reports on in this cycle, which is pr_ptr in the next:
+  // the one at the probe pointer, or the one after it while the FTQ steps
+  // on the current report
+  wire pr_stepping = pr_live && (pr_ptr == probe_ptr);
+  wire [PTR_W-1:0] report_ptr = pr_stepping ? br_ptr_inc(probe_ptr) : probe_ptr;
 
   always @* begin
     cand_ptr[0] = view_ptr_reg;
@@ -473,6 +496,7 @@ module br_sel_uoc_cut (
         // Probed after this cycle: passed by the probe pointer, or reported now
         cand_known[c][j] = ahead_of(cand_ptr[c][j*PTR_W+:PTR_W], probe_ptr) ||
             (pr_live && (cand_ptr[c][j*PTR_W+:PTR_W] == pr_ptr));
+        cand_reported[c][j] = cand_ptr[c][j*PTR_W+:PTR_W] == report_ptr;
         cand_start_bits = copy_start[cand_idx*VA_W+BASE_LSB+:4];
         cand_end = end_hw(cand_start_bits, copy_end_rel[cand_idx*REL_W+:REL_W]);
         // Distances are taken before the select, because the probe's report
@@ -555,6 +579,7 @@ module br_sel_uoc_cut (
     view_brk_reg <= cand_brk[view_pick];
     view_taken_reg <= cand_taken[view_pick];
     view_present_reg <= cand_present[view_pick];
+    view_reported_reg <= cand_reported[view_pick];
     view_base_reg <= cand_base[view_pick];
   end
 
@@ -568,7 +593,9 @@ module br_sel_uoc_cut (
   reg [SHADOW*PTR_W-1:0] sh_ptr_next;
   reg [SHADOW*HW_W-1:0] sh_hw_next;
   reg [SHADOW*VB_W-1:0] sh_vb_next;
+  reg [SHADOW*HW_W-1:0] sh_end_next;
   reg [SHADOW*BASE_W-1:0] sh_base_next;
+  wire [HW_W-1:0] u1_end = u1_hw + {{(HW_W - VB_W) {1'b0}}, ul_vb};
 
   always @* begin
     sh_marked = sh_dead_reg | sh_removed | {{(SHADOW - 1) {1'b0}}, rest_removed} | {SHADOW{pop_drop}};
@@ -577,6 +604,7 @@ module br_sel_uoc_cut (
     sh_ptr_next = sh_ptr_reg;
     sh_hw_next = sh_hw_reg;
     sh_vb_next = sh_vb_reg;
+    sh_end_next = sh_end_reg;
     sh_base_next = sh_base_reg;
     if (head_pop) begin
       sh_valid_next = {1'b0, sh_valid_reg[SHADOW-1:1]};
@@ -584,6 +612,7 @@ module br_sel_uoc_cut (
       sh_ptr_next = {{PTR_W{1'b0}}, sh_ptr_reg[SHADOW*PTR_W-1:PTR_W]};
       sh_hw_next = {{HW_W{1'b0}}, sh_hw_reg[SHADOW*HW_W-1:HW_W]};
       sh_vb_next = {{VB_W{1'b0}}, sh_vb_reg[SHADOW*VB_W-1:VB_W]};
+      sh_end_next = {{HW_W{1'b0}}, sh_end_reg[SHADOW*HW_W-1:HW_W]};
       sh_base_next = {{BASE_W{1'b0}}, sh_base_reg[SHADOW*BASE_W-1:BASE_W]};
     end
     for (i = SHADOW - 1; i >= 0; i = i - 1) begin
@@ -593,6 +622,7 @@ module br_sel_uoc_cut (
         sh_ptr_next[i*PTR_W+:PTR_W] = u1_ptr;
         sh_hw_next[i*HW_W+:HW_W] = u1_hw;
         sh_vb_next[i*VB_W+:VB_W] = ul_vb;
+        sh_end_next[i*HW_W+:HW_W] = u1_end;
         sh_base_next[i*BASE_W+:BASE_W] = u1_base;
       end
     end
@@ -611,6 +641,7 @@ module br_sel_uoc_cut (
     sh_ptr_reg  <= sh_ptr_next;
     sh_hw_reg   <= sh_hw_next;
     sh_vb_reg   <= sh_vb_next;
+    sh_end_reg  <= sh_end_next;
     sh_base_reg <= sh_base_next;
   end
 
