@@ -114,9 +114,10 @@ module br_ifu (
   wire                          sweep_busy;
   wire                          p0_valid;
   wire [        `BR_VA_W-1:0]   p0_pc;
-  wire                          p0_fire;
+  wire                          p0_dropped;
   wire [        `BR_VA_W-1:0]   p1_ret_pc;
-  wire                          p1_fire;
+  wire                          p1_offer;
+  wire [        `BR_VA_W-1:0]   p1_start;
   wire                          p1_valid;
   wire                          bim_taken;
   wire                          tage_steal;
@@ -497,8 +498,10 @@ module br_ifu (
       .sweep_busy (sweep_busy),
       .p0_valid   (p0_valid),
       .p0_pc      (p0_pc),
-      .p0_fire    (p0_fire),
+      .p0_dropped (p0_dropped),
       .p1_valid   (p1_valid),
+      .p1_offer   (p1_offer),
+      .p1_start   (p1_start),
       .enq_valid  (enq_valid),
       .enq_ready  (enq_ready),
       .enq_room   (enq_room),
@@ -535,8 +538,6 @@ module br_ifu (
       .tr_meta    (tr_meta)
   );
 
-  assign p1_fire = enq_valid && enq_ready;
-
   // A block ends with either a conditional branch or an indirect jump, so
   // the two predictors never override one block in one cycle. TAGE wins if
   // they ever do.
@@ -554,14 +555,15 @@ module br_ifu (
       .sq_ret_pc    (sq_ret_pc),
       .p0_valid     (p0_valid),
       .p0_pc        (p0_pc),
-      .p0_fire      (p0_fire),
-      .p1_fire      (p1_fire),
+      .p0_dropped   (p0_dropped),
+      .p1_offer     (p1_offer),
+      .enq_ready    (enq_ready),
       .p1_ptr       (tail_ptr),
-      .p1_br_valid  (enq_br_valid),
-      .p1_br_type   (enq_br_type),
-      .p1_taken     (enq_taken),
+      .enq_br_valid (enq_br_valid),
+      .enq_br_type  (enq_br_type),
+      .enq_taken    (enq_taken),
       .p1_ret_pc    (p1_ret_pc),
-      .p1_target    (enq_target),
+      .enq_target   (enq_target),
       .ras_top_valid(ras_top_valid),
       .ras_top      (ras_top),
       .ov_valid     (ind_ov_valid),
@@ -591,13 +593,14 @@ module br_ifu (
       .p0_valid   (p0_valid),
       .p0_pc      (p0_pc),
       .p1_valid   (p1_valid),
-      .p1_fire    (p1_fire),
+      .p1_offer   (p1_offer),
+      .enq_ready  (enq_ready),
       .p1_ptr     (tail_ptr),
-      .p1_start   (enq_start),
-      .p1_br_valid(enq_br_valid),
-      .p1_br_type (enq_br_type),
-      .p1_taken   (enq_taken),
-      .p1_target  (enq_target),
+      .p1_start   (p1_start),
+      .enq_br_valid(enq_br_valid),
+      .enq_br_type(enq_br_type),
+      .enq_taken  (enq_taken),
+      .enq_target (enq_target),
       .p1_ret_pc  (p1_ret_pc),
       .bim_taken  (bim_taken),
       .steal      (tage_steal),

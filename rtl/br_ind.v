@@ -21,16 +21,17 @@ module br_ind (
     // P0 block
     input wire                p0_valid,
     input wire [`BR_VA_W-1:0] p0_pc,
-    input wire                p0_fire,
+    input wire                p0_dropped,
 
     // P1 block as enqueued
-    input wire                     p1_fire,
+    input wire                     p1_offer,
+    input wire                     enq_ready,
     input wire [`BR_FTQ_PTR_W-1:0] p1_ptr,
-    input wire                     p1_br_valid,
-    input wire [    `BR_BRT_W-1:0] p1_br_type,
-    input wire                     p1_taken,
+    input wire                     enq_br_valid,
+    input wire [    `BR_BRT_W-1:0] enq_br_type,
+    input wire                     enq_taken,
     input wire [     `BR_VA_W-1:0] p1_ret_pc,
-    input wire [     `BR_VA_W-1:0] p1_target,
+    input wire [     `BR_VA_W-1:0] enq_target,
 
     // Return stack top
     output wire                ras_top_valid,
@@ -61,6 +62,10 @@ module br_ind (
 
   wire [HIST*SYM_W-1:0] hist;
 
+  // The FTQ takes the P1 block
+  wire p1_go = p1_offer && enq_ready;
+  wire p1_fire = p1_go && !sq_valid;
+
   br_ind_ras #(
       .DEPTH(32),
       .PTR_W(5)
@@ -72,10 +77,10 @@ module br_ind (
       .sq_keep    (sq_keep),
       .sq_brtype  (sq_brtype),
       .sq_ret_pc  (sq_ret_pc),
-      .p1_fire    (p1_fire),
+      .p1_go      (p1_go),
       .p1_ptr     (p1_ptr),
-      .p1_br_valid(p1_br_valid),
-      .p1_br_type (p1_br_type),
+      .p1_br_valid(enq_br_valid),
+      .p1_br_type (enq_br_type),
       .p1_ret_pc  (p1_ret_pc),
       .top_valid  (ras_top_valid),
       .top        (ras_top)
@@ -87,15 +92,16 @@ module br_ind (
       .PTR_W(6),
       .HIST (HIST)
   ) u_path (
-      .clk     (clk),
-      .rst     (rst),
-      .sq_valid(sq_valid),
-      .sq_ptr  (sq_ptr),
-      .p0_fire (p0_fire),
-      .p0_pc   (p0_pc),
-      .p1_fire (p1_fire),
-      .p1_ptr  (p1_ptr),
-      .hist    (hist)
+      .clk       (clk),
+      .rst       (rst),
+      .sq_valid  (sq_valid),
+      .sq_ptr    (sq_ptr),
+      .p0_valid  (p0_valid),
+      .p0_dropped(p0_dropped),
+      .p0_pc     (p0_pc),
+      .p1_fire   (p1_fire),
+      .p1_ptr    (p1_ptr),
+      .hist      (hist)
   );
 
   br_ind_ittage #(
@@ -108,14 +114,13 @@ module br_ind (
       .sq_ptr     (sq_ptr),
       .p0_valid   (p0_valid),
       .p0_pc      (p0_pc),
-      .p0_fire    (p0_fire),
       .hist       (hist),
       .p1_fire    (p1_fire),
       .p1_ptr     (p1_ptr),
-      .p1_br_valid(p1_br_valid),
-      .p1_br_type (p1_br_type),
-      .p1_taken   (p1_taken),
-      .p1_target  (p1_target),
+      .p1_br_valid(enq_br_valid),
+      .p1_br_type (enq_br_type),
+      .p1_taken   (enq_taken),
+      .p1_target  (enq_target),
       .ov_valid   (ov_valid),
       .ov_ptr     (ov_ptr),
       .ov_taken   (ov_taken),

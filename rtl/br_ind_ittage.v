@@ -20,7 +20,6 @@ module br_ind_ittage #(
     // P0 lookup
     input wire                p0_valid,
     input wire [`BR_VA_W-1:0] p0_pc,
-    input wire                p0_fire,
     input wire [  HIST_W-1:0] hist,
 
     // Block leaving P1
@@ -244,14 +243,16 @@ module br_ind_ittage #(
 
   // P1: the rows arrive in the block's first P1 cycle and are held there
   // until its P2 cycle, because no other block can leave P0 before it
-  // leaves P1.
+  // leaves P1. Every P0 read loads the P1 registers, even one that the
+  // re-steer or a squash kills. Nothing reads them then, because P1 stays
+  // empty until the next read loads them again.
   reg p1_fresh_reg;
   reg [TABLES-1:0] p1_read_reg;
   reg [TABLES*ROW_IDX_W-1:0] p1_row_reg;
   reg [TABLES*TAG_W-1:0] p1_tag_reg;
   reg [TABLES*ROW_W-1:0] held_data_reg;
 
-  wire p0_take = p0_fire && !sq_valid;
+  wire p0_take = p0_valid;
 
   always @(posedge clk) begin
     if (rst) p1_fresh_reg <= 1'b0;

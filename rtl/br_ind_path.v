@@ -20,7 +20,8 @@ module br_ind_path #(
     input wire                     sq_valid,
     input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
 
-    input wire                p0_fire,
+    input wire                p0_valid,
+    input wire                p0_dropped,
     input wire [`BR_VA_W-1:0] p0_pc,
 
     input wire                     p1_fire,
@@ -74,17 +75,17 @@ module br_ind_path #(
     end
   end
 
-  // Pending symbol. The P0 PC and p0_fire come late, so they are only
-  // registered in their P0 cycle, and the symbol joins the history and the
-  // buffer in the next cycle. A squash never meets a pending symbol that the
-  // rebuild needs: a push in the squash cycle is dropped, and the previous
-  // push lands before the rebuild reads the buffer.
+  // Pending symbol. The P0 PC is only registered in its P0 cycle, and the
+  // symbol joins the history and the buffer in the next cycle unless
+  // p0_dropped says that the re-steer killed the block. A squash never meets
+  // a pending symbol that the rebuild needs: a push in the squash cycle is
+  // dropped, and the previous push lands before the rebuild reads the buffer.
   localparam PC_BITS = 4 * SYM_W;
 
   reg fire_reg;
   reg [PC_BITS-1:0] pend_pc_reg;
 
-  wire pend_valid = fire_reg && !rebuild_reg;
+  wire pend_valid = fire_reg && !p0_dropped && !rebuild_reg;
   wire [SYM_W-1:0] pend_sym = symbol({{(`BR_VA_W - PC_BITS - 1) {1'b0}}, pend_pc_reg, 1'b0});
   wire [HIST_W-1:0] hist_base = rebuild_reg ? hist_rebuilt : hist_reg;
   wire [HIST_W-1:0] hist_now = pend_valid ? {hist_base[HIST_W-SYM_W-1:0], pend_sym} : hist_base;
@@ -113,7 +114,7 @@ module br_ind_path #(
     end else begin
       ptr_reg <= ptr_next;
       rebuild_reg <= sq_valid;
-      fire_reg <= p0_fire;
+      fire_reg <= p0_valid && !sq_valid;
       hist_reg <= hist_now;
       if (pend_valid) buf_reg[ptr_reg*SYM_W+:SYM_W] <= pend_sym;
       if (p1_fire && !sq_valid) checkpoint_valid_reg[p1_idx] <= 1'b1;

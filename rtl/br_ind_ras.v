@@ -21,8 +21,9 @@ module br_ind_ras #(
     input wire [    `BR_BRT_W-1:0] sq_brtype,
     input wire [     `BR_VA_W-1:0] sq_ret_pc,
 
-    // Block leaving P1
-    input wire                     p1_fire,
+    // Block offered by P1 to a queue with room. A squash in the same cycle
+    // still cancels it.
+    input wire                     p1_go,
     input wire [`BR_FTQ_PTR_W-1:0] p1_ptr,
     input wire                     p1_br_valid,
     input wire [    `BR_BRT_W-1:0] p1_br_type,
@@ -67,7 +68,7 @@ module br_ind_ras #(
   reg restore_pop_reg;
 
   wire [IDX_W-1:0] p1_idx = p1_ptr[IDX_W-1:0];
-  wire p1_take = p1_fire && !sq_valid && !restore_reg;
+  wire p1_write = p1_go && !restore_reg;
 
   // State the cycle's push or pop starts from. A squash that names an entry
   // never written since reset restarts from an empty stack.
@@ -100,47 +101,65 @@ module br_ind_ras #(
     end
   end
 
-  // Push or pop
-  reg do_push;
-  reg do_pop;
-  reg [`BR_VA_W-1:0] push_pc;
+  // The restore's own call or return, from flops. A return kept at the
+  // squash point pops the saved entry, since the stack copy is only written
+  // back at the end of this cycle.
+  wire [PTR_W-1:0] ptr_up = base_ptr + 1'b1;
+  wire [PTR_W-1:0] ptr_down = base_ptr - 1'b1;
+  wire base_empty = base_count == {CNT_W{1'b0}};
+  wire base_full = base_count == FULL_COUNT;
+
+  reg [PTR_W-1:0] quiet_ptr;
+  reg [CNT_W-1:0] quiet_count;
+  reg [`BR_VA_W-1:0] quiet_top;
 
   always @(*) begin
-    if (restore_reg) begin
-      do_push = restore_push_reg;
-      do_pop  = restore_pop_reg;
-      push_pc = sq_ret_pc;
-    end else begin
-      do_push = p1_take && p1_br_valid && is_push(p1_br_type);
-      do_pop  = p1_take && p1_br_valid && (p1_br_type == `BR_BRT_RET);
-      push_pc = p1_ret_pc;
+    quiet_ptr   = base_ptr;
+    quiet_count = base_count;
+    quiet_top   = base_top;
+    if (restore_reg && restore_push_reg) begin
+      quiet_ptr = ptr_up;
+      quiet_top = sq_ret_pc;
+      if (!base_full) quiet_count = base_count + 1'b1;
+    end else if (restore_reg && restore_pop_reg && !base_empty) begin
+      quiet_ptr   = ptr_down;
+      quiet_count = base_count - 1'b1;
+      quiet_top   = base_below;
     end
   end
 
-  // A pop from an empty stack changes nothing, and the return falls back to
-  // the BTB target.
-  wire pop_live = do_pop && (base_count != {CNT_W{1'b0}});
-  wire [PTR_W-1:0] ptr_up = base_ptr + 1'b1;
-  wire [PTR_W-1:0] ptr_down = base_ptr - 1'b1;
+  // The P1 block's call or return selects last, because its branch type
+  // arrives late. A pop from an empty stack changes nothing, and the return
+  // falls back to the BTB target. The squash stays off this select: in the
+  // next cycle the restore replaces the pointer, depth and top, and only the
+  // late entry write must be cancelled.
+  wire count_empty = count_reg == {CNT_W{1'b0}};
+  wire count_full = count_reg == FULL_COUNT;
+  wire [PTR_W-1:0] p1_ptr_up = ptr_reg + 1'b1;
+  wire [PTR_W-1:0] p1_ptr_down = ptr_reg - 1'b1;
+  wire [CNT_W-1:0] count_up = count_full ? count_reg : count_reg + 1'b1;
+  wire [CNT_W-1:0] count_down = count_reg - 1'b1;
+
+  wire p1_push = p1_write && p1_br_valid && is_push(p1_br_type);
+  wire p1_pop = p1_write && p1_br_valid && (p1_br_type == `BR_BRT_RET) && !count_empty;
 
   reg [PTR_W-1:0] ptr_next;
   reg [CNT_W-1:0] count_next;
   reg [`BR_VA_W-1:0] top_next;
 
   always @(*) begin
-    ptr_next   = base_ptr;
-    count_next = base_count;
-    top_next   = base_top;
-    if (do_push) begin
-      ptr_next = ptr_up;
-      top_next = push_pc;
-      if (base_count != FULL_COUNT) count_next = base_count + 1'b1;
-    end else if (pop_live) begin
-      ptr_next   = ptr_down;
-      count_next = base_count - 1'b1;
-      // A return kept at the squash point pops the saved entry, since the
-      // stack copy is only written back at the end of this cycle
-      top_next   = restore_reg ? base_below : stack_reg[ptr_down];
+    if (p1_push) begin
+      ptr_next   = p1_ptr_up;
+      count_next = count_up;
+      top_next   = p1_ret_pc;
+    end else if (p1_pop) begin
+      ptr_next   = p1_ptr_down;
+      count_next = count_down;
+      top_next   = stack_reg[p1_ptr_down];
+    end else begin
+      ptr_next   = quiet_ptr;
+      count_next = quiet_count;
+      top_next   = quiet_top;
     end
   end
 
@@ -160,7 +179,7 @@ module br_ind_ras #(
       restore_reg      <= sq_valid;
       restore_push_reg <= sq_valid && sq_keep && is_push(sq_brtype);
       restore_pop_reg  <= sq_valid && sq_keep && (sq_brtype == `BR_BRT_RET);
-      if (p1_take) checkpoint_valid_reg[p1_idx] <= 1'b1;
+      if (p1_write) checkpoint_valid_reg[p1_idx] <= 1'b1;
     end
   end
 
@@ -168,6 +187,25 @@ module br_ind_ras #(
   // late squash valid off its enables.
   always @(posedge clk) begin
     restore_idx_reg <= sq_ptr[IDX_W-1:0];
+  end
+
+  // A P1 push writes its entry one cycle late, so that the late branch type
+  // does not fan out to every entry's enable. The entry is then the top,
+  // which top_reg holds, and nothing reads it from the stack in that cycle: a
+  // pop reads the entry below, a checkpoint the two neighbours, and no restore
+  // can follow a push directly, since a squash cancels the push.
+  reg late_push_reg;
+  reg [PTR_W-1:0] late_ptr_reg;
+  reg [`BR_VA_W-1:0] late_pc_reg;
+
+  always @(posedge clk) begin
+    if (rst) late_push_reg <= 1'b0;
+    else late_push_reg <= p1_push && !sq_valid;
+  end
+
+  always @(posedge clk) begin
+    late_ptr_reg <= p1_ptr_up;
+    late_pc_reg  <= p1_ret_pc;
   end
 
   // Entries. A restore also writes back the saved top and its neighbours,
@@ -179,7 +217,9 @@ module br_ind_ras #(
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
       always @(posedge clk) begin
-        if (do_push && (ptr_up == entry)) stack_reg[entry] <= push_pc;
+        if (late_push_reg && (late_ptr_reg == entry)) stack_reg[entry] <= late_pc_reg;
+        else if (restore_reg && restore_push_reg && (ptr_up == entry))
+          stack_reg[entry] <= sq_ret_pc;
         else if (restore_reg && (base_ptr == entry)) stack_reg[entry] <= base_top;
         else if (restore_reg && (ptr_up == entry)) stack_reg[entry] <= base_above;
         else if (restore_reg && (ptr_down == entry)) stack_reg[entry] <= base_below;
@@ -190,8 +230,10 @@ module br_ind_ras #(
   wire [PTR_W-1:0] above_ptr = ptr_reg + 1'b1;
   wire [PTR_W-1:0] below_ptr = ptr_reg - 1'b1;
 
+  // The checkpoint is written in a squash cycle too, to keep the squash off
+  // its enables. Its entry is then the tail, which the squash cannot name.
   always @(posedge clk) begin
-    if (p1_take)
+    if (p1_write)
       checkpoint_reg[p1_idx] <= {
         ptr_reg, count_reg, top_reg, stack_reg[above_ptr], stack_reg[below_ptr]
       };

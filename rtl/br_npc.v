@@ -25,8 +25,10 @@ module br_npc (
     // Block in P0
     output wire                p0_valid,
     output wire [`BR_VA_W-1:0] p0_pc,
-    output wire                p0_fire,
+    output wire                p0_dropped,
     output wire                p1_valid,
+    output wire                p1_offer,
+    output wire [`BR_VA_W-1:0] p1_start,
 
     // Block to the FTQ
     output wire                      enq_valid,
@@ -390,17 +392,23 @@ module br_npc (
   // units: fetch_hold and tage_steal announce the next cycle, and enq_room
   // says the FTQ can take a block in the next cycle. A P0 block that the
   // re-steer or a squash kills is offered and then not enqueued.
-  reg hold_reg;
-  reg steal_reg;
-
   wire p0_advance = p0_read && !sq_valid && !p1_resteer;
+
+  // br_ind and br_tage must not wait for the BTB check, so they see P0 and
+  // P1 from flops. p0_dropped says in the next cycle that the re-steer killed
+  // the P0 block. p1_offer is enq_valid before the squash, which they apply
+  // themselves. The flush hold and the steal act on the offer in the same
+  // cycle as on P0, so a block in P1 is never overwritten.
+  reg p0_dropped_reg;
+  reg p1_offer_reg;
 
   assign p0_valid = p0_read;
   assign p0_pc = pc_reg;
-  assign p0_fire = p0_advance;
+  assign p0_dropped = p0_dropped_reg;
   assign p1_valid = p1_valid_reg;
+  assign p1_offer = p1_offer_reg;
 
-  assign enq_valid = p1_valid_reg && !rst && !sq_valid && !hold_reg && !steal_reg;
+  assign enq_valid = p1_offer_reg && !rst && !sq_valid;
   wire enq_fire = enq_valid && enq_ready;
 
   // P1 counts as busy in the next cycle whenever P0 reads now, even if the
@@ -436,17 +444,17 @@ module br_npc (
       p0_valid_reg    <= 1'b0;
       p1_valid_reg    <= 1'b0;
       p1_fresh_reg    <= 1'b0;
-      hold_reg        <= 1'b0;
-      steal_reg       <= 1'b0;
       trq_steal_reg   <= 1'b0;
+      p0_dropped_reg  <= 1'b0;
+      p1_offer_reg    <= 1'b0;
       victim_lfsr_reg <= {{(VICTIM_LFSR_W - 1) {1'b0}}, 1'b1};
     end else begin
       pc_reg <= pc_next;
       p0_valid_reg <= p0_valid_next;
       p1_valid_reg <= p1_valid_next;
+      p0_dropped_reg <= p0_read && p1_resteer;
+      p1_offer_reg <= p1_valid_next && !fetch_hold && !steal_next;
       p1_fresh_reg <= p0_read;
-      hold_reg <= fetch_hold;
-      steal_reg <= steal_next;
       trq_steal_reg <= trq_steal_next;
       victim_lfsr_reg <= {
         victim_lfsr_reg[VICTIM_LFSR_W-2:0],
@@ -455,8 +463,8 @@ module br_npc (
     end
   end
 
-  // A second copy of the P1 start feeds only the P2 register, so that
-  // register adds no load to the start on the BTB check's paths
+  // A second copy of the P1 start feeds the P2 register and br_tage, which
+  // keeps their load off the start on the BTB check's paths
   reg [`BR_VA_W-1:0] p1_start_reg;
 
   always @(posedge clk) begin
@@ -490,6 +498,7 @@ module br_npc (
   end
 
   assign enq_meta = meta;
+  assign p1_start = p1_start_reg;
   assign p1_ret_pc = p1_fall;
 
   assign p0_guess_end_rel = ubtb_hit ? ubtb_end_rel : `BR_REL_SIZE_END;

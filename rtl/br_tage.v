@@ -20,13 +20,14 @@ module br_tage (
     input  wire                     p0_valid,
     input  wire [     `BR_VA_W-1:0] p0_pc,
     input  wire                     p1_valid,
-    input  wire                     p1_fire,
+    input  wire                     p1_offer,
+    input  wire                     enq_ready,
     input  wire [`BR_FTQ_PTR_W-1:0] p1_ptr,
     input  wire [     `BR_VA_W-1:0] p1_start,
-    input  wire                     p1_br_valid,
-    input  wire [    `BR_BRT_W-1:0] p1_br_type,
-    input  wire                     p1_taken,
-    input  wire [     `BR_VA_W-1:0] p1_target,
+    input  wire                     enq_br_valid,
+    input  wire [    `BR_BRT_W-1:0] enq_br_type,
+    input  wire                     enq_taken,
+    input  wire [     `BR_VA_W-1:0] enq_target,
     input  wire [     `BR_VA_W-1:0] p1_ret_pc,
     output wire                     bim_taken,
     output wire                     steal,
@@ -88,6 +89,9 @@ module br_tage (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The FTQ takes the P1 block
+  wire p1_fire = p1_offer && enq_ready && !sq_valid;
+
   // History and the P1 hashes
   wire [TABLES*IDX_W-1:0] p1_idx;
   wire [TABLES*TAG_W-1:0] p1_tag;
@@ -102,8 +106,8 @@ module br_tage (
       .enq_fire    (p1_fire),
       .enq_slot    (p1_ptr[`BR_FTQ_IDX_W-1:0]),
       .enq_start   (p1_start),
-      .enq_br_valid(p1_br_valid),
-      .enq_taken   (p1_taken),
+      .enq_br_valid(enq_br_valid),
+      .enq_taken   (enq_taken),
       .sq_valid    (sq_valid),
       .sq_slot     (sq_ptr[`BR_FTQ_IDX_W-1:0]),
       .sq_brtype   (sq_brtype),
@@ -171,12 +175,18 @@ module br_tage (
   assign steal = train_steal;
 
   // P1: bimodal direction. The macro output is only good in the first P1
-  // cycle, so it is held for a block that waits there.
+  // cycle, so it is held for a block that waits there. The column comes from
+  // our own copy of the P0 PC, which keeps br_npc's start register off the
+  // path back into br_npc.
   reg p1_fresh_reg;
   reg [1:0] bim_held_reg;
+  reg [BCOL_W-1:0] p1_bim_col_reg;
 
-  wire [BCOL_W-1:0] p1_bim_col = p1_start[BCOL_W:1];
-  wire [1:0] bim_now = bim_rdata[p1_bim_col*2+:2] ^ BIM_FLIP;
+  always @(posedge clk) begin
+    if (p0_valid) p1_bim_col_reg <= p0_pc[BCOL_W:1];
+  end
+
+  wire [1:0] bim_now = bim_rdata[p1_bim_col_reg*2+:2] ^ BIM_FLIP;
   wire [1:0] p1_bim = p1_fresh_reg ? bim_now : bim_held_reg;
 
   always @(posedge clk) begin
@@ -242,9 +252,9 @@ module br_tage (
   always @(posedge clk) begin
     if (p1_fire) begin
       p2_ptr_reg <= p1_ptr;
-      p2_cond_reg <= p1_br_valid && (p1_br_type == `BR_BRT_COND);
-      p2_fast_reg <= p1_taken;
-      p2_target_reg <= p1_target;
+      p2_cond_reg <= enq_br_valid && (enq_br_type == `BR_BRT_COND);
+      p2_fast_reg <= enq_taken;
+      p2_target_reg <= enq_target;
       p2_fall_reg <= p1_ret_pc;
       p2_idx_reg <= p1_idx;
       p2_tag_reg <= p1_tag;

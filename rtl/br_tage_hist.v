@@ -200,17 +200,23 @@ module br_tage_hist (
   wire [HPTR_W-1:0] stepped_hptr = base_hptr + 1'b1;
   wire [PATH_W-1:0] stepped_path = {base_path[PATH_W-2:0], step_pbit};
 
+  // The free slot at the pointer is written in every cycle, which keeps the
+  // late enqueue off the buffer's enables. No window reads that slot, and a
+  // step writes it again before it joins the history.
+  always @(posedge clk) begin
+    if (rst) hbuf_reg <= {HIST_LEN{1'b0}};
+    else hbuf_reg[base_hptr] <= step_bit;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
-      hbuf_reg  <= {HIST_LEN{1'b0}};
       hptr_reg  <= {HPTR_W{1'b0}};
       path_reg  <= {PATH_W{1'b0}};
       folds_reg <= {FOLDS_W{1'b0}};
     end else if (rs_valid_reg || enq_fire) begin
       if (step) begin
-        hbuf_reg[base_hptr] <= step_bit;
-        hptr_reg <= stepped_hptr;
-        path_reg <= stepped_path;
+        hptr_reg  <= stepped_hptr;
+        path_reg  <= stepped_path;
         folds_reg <= stepped_folds;
       end else begin
         hptr_reg  <= base_hptr;

@@ -11,13 +11,14 @@ module br_ind_checker (
     input logic [    `BR_BRT_W-1:0] sq_brtype,
     input logic [     `BR_VA_W-1:0] sq_ret_pc,
 
-    input logic                     p0_fire,
+    input logic                     p0_valid,
+    input logic                     p0_dropped,
     input logic                     p1_fire,
     input logic [`BR_FTQ_PTR_W-1:0] p1_ptr,
-    input logic                     p1_br_valid,
-    input logic                     p1_taken,
-    input logic [     `BR_VA_W-1:0] p1_target,
-    input logic [    `BR_BRT_W-1:0] p1_br_type,
+    input logic                     enq_br_valid,
+    input logic                     enq_taken,
+    input logic [     `BR_VA_W-1:0] enq_target,
+    input logic [    `BR_BRT_W-1:0] enq_br_type,
     input logic [     `BR_VA_W-1:0] p1_ret_pc,
 
     input logic                ras_top_valid,
@@ -38,15 +39,20 @@ module br_ind_checker (
   logic call_enq;
   logic call_reapply;
   logic p1_held;
+  logic p1_held_reg;
 
-  // P1 occupancy as the P0 and P1 handshakes show it
+  // P1 occupancy as the P0 and P1 handshakes show it. A block that the
+  // re-steer kills is known only from p0_dropped in its first P1 cycle.
+  assign p1_held = p1_held_reg && !p0_dropped;
+
   always_ff @(posedge clk) begin
-    if (rst || sq_valid) p1_held <= 1'b0;
-    else if (p0_fire) p1_held <= 1'b1;
-    else if (p1_fire) p1_held <= 1'b0;
+    if (rst || sq_valid) p1_held_reg <= 1'b0;
+    else if (p0_valid) p1_held_reg <= 1'b1;
+    else if (p1_fire) p1_held_reg <= 1'b0;
+    else p1_held_reg <= p1_held;
   end
 
-  assign call_enq = p1_fire && !sq_valid && p1_br_valid && is_call(p1_br_type);
+  assign call_enq = p1_fire && !sq_valid && enq_br_valid && is_call(enq_br_type);
   assign call_reapply = sq_valid && sq_keep && is_call(sq_brtype);
 
   // Reset
@@ -76,9 +82,9 @@ module br_ind_checker (
 
   a_override_indirect :
   assert property (@(posedge clk) disable iff (rst) ov_valid |-> $past(
-      p1_br_valid && p1_taken && ((p1_br_type == `BR_BRT_JALR) || (p1_br_type == `BR_BRT_ICALL)), 2
+      enq_br_valid && enq_taken && ((enq_br_type == `BR_BRT_JALR) || (enq_br_type == `BR_BRT_ICALL)), 2
   ) && (ov_target != $past(
-      p1_target, 2
+      enq_target, 2
   )))
   else
     br_sva_pkg::fail($sformatf("%m"),
@@ -99,8 +105,12 @@ module br_ind_checker (
   // ITTAGE holds the rows of the P1 block in one register, so no block may
   // leave P0 while another waits in P1.
   a_p0_waits_for_p1 :
-  assert property (@(posedge clk) disable iff (rst) p0_fire && !sq_valid |-> !p1_held || p1_fire)
+  assert property (@(posedge clk) disable iff (rst) p0_valid && !sq_valid |-> !p1_held || p1_fire)
   else br_sva_pkg::fail($sformatf("%m"), "block left P0 while P1 held another");
+
+  a_dropped_after_read :
+  assert property (@(posedge clk) disable iff (rst) p0_dropped |-> $past(p0_valid))
+  else br_sva_pkg::fail($sformatf("%m"), "P0 block dropped that was never read");
 
   a_p1_from_p0 :
   assert property (@(posedge clk) disable iff (rst) p1_fire && !sq_valid |-> p1_held)
@@ -141,8 +151,32 @@ module br_ind_checker (
   cover property (@(posedge clk) disable iff (rst) call_reapply);
   c_empty_return :
   cover property (@(posedge clk) disable iff (rst)
-      p1_fire && p1_br_valid && (p1_br_type == `BR_BRT_RET) && !ras_top_valid);
+      p1_fire && enq_br_valid && (enq_br_type == `BR_BRT_RET) && !ras_top_valid);
 
 endmodule
 
 bind br_ind br_ind_checker u_br_ind_checker (.*);
+
+module br_ind_ras_checker #(
+    parameter PTR_W = 5
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             late_push_reg,
+    input logic [PTR_W-1:0] late_ptr_reg,
+    input logic [PTR_W-1:0] ptr_reg,
+    input logic             restore_reg
+);
+
+  // The late push write relies on nothing else writing or reading its entry
+  a_late_push_alone :
+  assert property (@(posedge clk) disable iff (rst) late_push_reg |-> !restore_reg)
+  else br_sva_pkg::fail($sformatf("%m"), "late push write in a restore cycle");
+
+  a_late_push_top :
+  assert property (@(posedge clk) disable iff (rst) late_push_reg |-> late_ptr_reg == ptr_reg)
+  else br_sva_pkg::fail($sformatf("%m"), "late push write below or above the top");
+
+endmodule
+
+bind br_ind_ras br_ind_ras_checker #(.PTR_W(PTR_W)) u_br_ind_ras_checker (.*);

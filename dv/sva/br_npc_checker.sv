@@ -16,6 +16,9 @@ module br_npc_checker (
     input logic                      enq_ready,
     input logic                      enq_room,
     input logic                      p1_valid,
+    input logic                      p0_dropped,
+    input logic                      p1_offer,
+    input logic [      `BR_VA_W-1:0] p1_start,
     input logic [      `BR_VA_W-1:0] enq_start,
     input logic [     `BR_REL_W-1:0] enq_end_rel,
     input logic                      enq_br_valid,
@@ -117,6 +120,20 @@ module br_npc_checker (
       fetch_hold
   ))
   else br_sva_pkg::fail($sformatf("%m"), "P0 block lost");
+
+  // br_ind and br_tage rebuild the P0 and P1 handshakes from these flops
+  a_dropped_by_resteer :
+  assert property (@(posedge clk) disable iff (rst) !sq_valid |=>
+      p0_dropped == $past(p0_valid && p1_resteer))
+  else br_sva_pkg::fail($sformatf("%m"), "p0_dropped does not follow the re-steer of a P0 read");
+
+  a_offer_is_enqueue :
+  assert property (@(posedge clk) disable iff (rst) !sq_valid |-> p1_offer == enq_valid)
+  else br_sva_pkg::fail($sformatf("%m"), "p1_offer differs from enq_valid outside a squash");
+
+  a_offer_start :
+  assert property (@(posedge clk) disable iff (rst) p1_offer |-> p1_start == enq_start)
+  else br_sva_pkg::fail($sformatf("%m"), "p1_start differs from enq_start");
 
   // The micro-BTB read mux relies on at most one matching entry
   a_ubtb_unique :
@@ -249,6 +266,9 @@ bind br_npc br_npc_checker u_br_npc_checker (
     .enq_ready    (enq_ready),
     .enq_room     (enq_room),
     .p1_valid     (p1_valid),
+    .p0_dropped   (p0_dropped),
+    .p1_offer     (p1_offer),
+    .p1_start     (p1_start),
     .enq_start    (enq_start),
     .enq_end_rel  (enq_end_rel),
     .enq_br_valid (enq_br_valid),

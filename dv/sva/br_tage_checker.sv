@@ -11,10 +11,10 @@ module br_tage_checker (
     input logic                     p0_valid,
     input logic                     p1_fire,
     input logic [`BR_FTQ_PTR_W-1:0] p1_ptr,
-    input logic                     p1_br_valid,
-    input logic [    `BR_BRT_W-1:0] p1_br_type,
-    input logic                     p1_taken,
-    input logic [     `BR_VA_W-1:0] p1_target,
+    input logic                     enq_br_valid,
+    input logic [    `BR_BRT_W-1:0] enq_br_type,
+    input logic                     enq_taken,
+    input logic [     `BR_VA_W-1:0] enq_target,
     input logic [     `BR_VA_W-1:0] p1_ret_pc,
     input logic                     steal,
 
@@ -63,9 +63,9 @@ module br_tage_checker (
       s3_valid <= s2_valid && !(sq_valid && !br_ptr_older(s2_ptr, sq_ptr));
     end
     s2_ptr <= p1_ptr;
-    s2_cond <= p1_br_valid && (p1_br_type == `BR_BRT_COND);
-    s2_taken <= p1_taken;
-    s2_target <= p1_target;
+    s2_cond <= enq_br_valid && (enq_br_type == `BR_BRT_COND);
+    s2_taken <= enq_taken;
+    s2_target <= enq_target;
     s2_fall <= p1_ret_pc;
     s3_ptr <= s2_ptr;
     s3_cond <= s2_cond;

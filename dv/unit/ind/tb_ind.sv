@@ -30,8 +30,10 @@ module tb_ind;
   logic [     `BR_VA_W-1:0] late_ret_pc = '0;
   logic                     p0_valid;
   logic [     `BR_VA_W-1:0] p0_pc;
-  logic                     p0_fire;
-  logic                     p1_fire;
+  logic                     p0_dropped = 1'b0;
+  logic                     drop_next = 1'b0;
+  logic                     p1_offer;
+  logic                     enq_ready;
   logic [`BR_FTQ_PTR_W-1:0] p1_ptr;
   logic                     p1_br_valid;
   logic [    `BR_BRT_W-1:0] p1_br_type;
@@ -65,14 +67,15 @@ module tb_ind;
       .sq_ret_pc    (sq_ret_pc),
       .p0_valid     (p0_valid),
       .p0_pc        (p0_pc),
-      .p0_fire      (p0_fire),
-      .p1_fire      (p1_fire),
+      .p0_dropped   (p0_dropped),
+      .p1_offer     (p1_offer),
+      .enq_ready    (enq_ready),
       .p1_ptr       (p1_ptr),
-      .p1_br_valid  (p1_br_valid),
-      .p1_br_type   (p1_br_type),
-      .p1_taken     (p1_taken),
+      .enq_br_valid (p1_br_valid),
+      .enq_br_type  (p1_br_type),
+      .enq_taken    (p1_taken),
       .p1_ret_pc    (p1_ret_pc),
-      .p1_target    (p1_target),
+      .enq_target   (p1_target),
       .ras_top_valid(ras_top_valid),
       .ras_top      (ras_top),
       .ov_valid     (ov_valid),
@@ -93,6 +96,11 @@ module tb_ind;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // The predictor reports a re-steer kill from a flop in the cycle after the
+  // read. The history depends on it at once, so it must settle before the
+  // checks that run after each edge.
+  always @(posedge clk) p0_dropped <= drop_next;
 
   function automatic void check(input bit ok, input string what);
     if (ok) passed++;
@@ -391,8 +399,9 @@ module tb_ind;
     late_ret_pc = '0;
     p0_valid = 1'b0;
     p0_pc = '0;
-    p0_fire = 1'b0;
-    p1_fire = 1'b0;
+    drop_next = 1'b0;
+    p1_offer = 1'b0;
+    enq_ready = 1'b1;
     p1_ptr = '0;
     p1_br_valid = 1'b0;
     p1_br_type = `BR_BRT_NONE;
@@ -512,10 +521,13 @@ module tb_ind;
       squashed = 1'b1;
     end
 
-    // The killed P0 block is still offered in a squash cycle
+    // The killed P0 and P1 blocks are still offered in a squash cycle
     if (squashed) begin
       p0_valid = $urandom_range(1);
       p0_pc = {$urandom(), $urandom_range(65535), 1'b0};
+      p1_offer = $urandom_range(1);
+      enq_ready = $urandom_range(1);
+      p1_ptr = tail;
     end else begin
       // P1 enqueues unless the queue is full or a random hold applies
       stall = (ftq.size() >= FtqDepth) || ($urandom_range(99) < 8);
@@ -528,7 +540,7 @@ module tb_ind;
         if (ras_count != 0)
           check(ras_top == ras_top_model, $sformatf(
                 "return stack top %h, model %h", ras_top, ras_top_model));
-        p1_fire = 1'b1;
+        p1_offer = 1'b1;
         p1_ptr = tail;
         p1_br_valid = b.br_valid;
         p1_br_type = b.kind;
@@ -549,6 +561,11 @@ module tb_ind;
         end
         p1_has = 1'b0;
       end else if (p1_has) begin
+        // A full queue refuses the offer, a flush hold or a steal withdraws it
+        if (ftq.size() >= FtqDepth || $urandom_range(1)) begin
+          p1_offer  = 1'b1;
+          enq_ready = 1'b0;
+        end
         check(ras_top_valid == (ras_count != 0), "return stack valid changed in a P1 hold");
         if (ras_count != 0)
           check(ras_top == ras_top_model, "return stack top changed in a P1 hold");
@@ -558,9 +575,10 @@ module tb_ind;
       if (!p1_has && $urandom_range(99) < 90) begin
         p0_valid = 1'b1;
         p0_pc = next_pc;
+        drop_next = 1'b1;
         if ($urandom_range(99) < 95) begin
           block_t b;
-          p0_fire = 1'b1;
+          drop_next = 1'b0;
           b = make_block(next_pc, next_on_path);
           path_pcs.push_back(next_pc);
           b.path_len = path_pcs.size();
