@@ -84,6 +84,16 @@ takes the answer at the end of the cycle. The launch share holds the
 macro's clock-to-output of about 220 ps and the source select behind it. ``ud_valid`` comes from flops and ``ud_flush``
 must too, so both keep the registered budget.
 
+The P1 block reaches br_tage and br_ind in the cycle that br_npc enqueues it,
+because the history, the return stack and their checkpoints must take it
+before the next block leaves P1. They get the enqueue's branch fields and
+``p1_ret_pc`` at the enqueue's own 1,650 ps, and they form the enqueue
+themselves from ``p1_offer`` and ``enq_ready`` (both registers) and the
+squash bus, so no chain runs from br_ftq through br_npc into them. The
+bimodal direction goes the other way. br_tage selects it from the macro
+output with its own copy of the P0 PC, and br_npc needs most of the cycle
+after it for the BTB check and the next PC.
+
 ``pmp_update`` is listed because the ITLB must drop its entries at the edge
 where new PMP values land. It starts at the register port, so its producer
 share holds the port's own 500 ps.
@@ -103,24 +113,27 @@ when two rows claim one port, or when a row is malformed or over budget.
 
 .. crossing table: crossings
 
-========== ========== ====================== ======== ========
-Producer   Consumer   Ports                  Producer Consumer
-                                             share    share
-========== ========== ====================== ======== ========
-br_npc     br_ftq     enq_*                     1,650      600
-br_npc     br_sel     p0_guess_*                1,700      300
-br_ftq     br_npc     sq_*                      1,250    1,000
-br_ftq     br_tage    sq_*                      1,250    1,000
-br_ftq     br_ind     sq_*                      1,250    1,000
-br_ftq     br_sel     sq_*                      1,250    1,000
-br_ftq     br_pfe     sq_*                      1,250    1,000
-br_ftq     br_crit    sq_*                      1,250    1,000
-br_pfe     br_ftq     pr_*                      1,100    1,150
-br_pfe     br_sel     pr_*                      1,100    1,150
-br_sel     br_dec     fb_*                      1,200    1,050
-br_sel     br_icache  dm_req_*                  1,250    1,000
-br_regs    br_itlb    pmp_update                  900    1,350
-========== ========== ====================== ======== ========
+========== ========== ======================================== ======== ========
+Producer   Consumer   Ports                                    Producer Consumer
+                                                               share    share
+========== ========== ======================================== ======== ========
+br_npc     br_ftq     enq_*                                       1,650      600
+br_npc     br_sel     p0_guess_*                                  1,700      300
+br_npc     br_tage    enq_br_* enq_taken enq_target p1_ret_pc     1,650      600
+br_npc     br_ind     enq_br_* enq_taken enq_target p1_ret_pc     1,650      600
+br_tage    br_npc     bim_taken                                     600    1,650
+br_ftq     br_npc     sq_*                                        1,250    1,000
+br_ftq     br_tage    sq_*                                        1,250    1,000
+br_ftq     br_ind     sq_*                                        1,250    1,000
+br_ftq     br_sel     sq_*                                        1,250    1,000
+br_ftq     br_pfe     sq_*                                        1,250    1,000
+br_ftq     br_crit    sq_*                                        1,250    1,000
+br_pfe     br_ftq     pr_*                                        1,100    1,150
+br_pfe     br_sel     pr_*                                        1,100    1,150
+br_sel     br_dec     fb_*                                        1,200    1,050
+br_sel     br_icache  dm_req_*                                    1,250    1,000
+br_regs    br_itlb    pmp_update                                    900    1,350
+========== ========== ======================================== ======== ========
 
 .. crossing table: lookups
 
@@ -134,15 +147,14 @@ br_icache  br_itlb    dl_*                        650     1,000      600
 br_pfe     br_itlb    pl_*                        800     1,000      450
 ========== ========== ====================== ======== ========= ========
 
-Five same-cycle paths do not follow the rule yet: the decoder's squash
+Four same-cycle paths do not follow the rule yet: the decoder's squash
 (``dsq_*``), which br_sel forms from the squash bus; ``ud_flush``, which
 br_sel builds from the squash bus for br_uoc; the demand response, which D1
-decodes in the cycle it arrives; br_npc's ``p0_fire``, which the squash and
-the P1 re-steer kill in their own cycle before br_ind registers it; and the
-probe result (``pr_*``, listed below), which starts at the FTQ's probe read
-register, so its chain runs through three units. No row lists the first
-four. The shares in the rows are budgets from each owner's estimate. Only
-br_regs, br_crit, br_uoc and br_pfe have been synthesized alone against
+decodes in the cycle it arrives; and the probe result (``pr_*``, listed
+below), which starts at the FTQ's probe read register, so its chain runs
+through three units. No row lists the first three. The shares in the rows
+are budgets from each owner's estimate. Only br_regs, br_crit, br_uoc,
+br_pfe, br_npc, br_tage and br_ind have been synthesized alone against
 them.
 
 The constraints turn the budgets into port delays as follows. The route of a
@@ -350,6 +362,9 @@ p0_valid                out   1      P0 holds a block start and reads the
                                      after it. A re-steer or squash in the
                                      same cycle can still kill the block,
                                      which then does not enqueue.
+p0_dropped              out   1      The block read in P0 in the previous
+                                     cycle was killed by the P1 re-steer
+                                     (register).
 p0_pc                   out   48     Its start PC, straight from pc_reg.
 enq_valid               out   1      P1 block for the FTQ.
 enq_ready               in    1      The FTQ takes it (not full).
@@ -371,8 +386,13 @@ tage_steal              in    1      Keep P0 off and hold the P1 block in
                                      train). A squash cancels it.
 ras_top_valid, ras_top  in    1, 48  Return stack top (br_ind). A return in
                                      the P1 block takes it as its target.
-p0_fire                 out   1      The P0 block moves to P1.
 p1_valid                out   1      P1 holds a block (a register).
+p1_offer                out   1      The P1 block is offered, unless a
+                                     squash comes in the same cycle
+                                     (register). enq_valid is p1_offer
+                                     without the squash.
+p1_start                out   48     Start of the P1 block, a register copy
+                                     of enq_start for br_tage.
 tail_ptr                in    6      FTQ tail, recorded with the enqueue.
 p0_guess_end_rel,       out   6, 1   Micro-BTB end and taken bit of the P0
 p0_guess_taken                       block (size end, not taken on a miss).
@@ -1822,9 +1842,30 @@ FTQ's answer is ``enq_room``, which is conservative by one entry. For
 example, while 23 blocks are queued and P1 is busy, P0 does not read in the
 next cycle, although the FTQ could still take one more block. A squash never
 waits for room, because it empties P1. The flush hold and the steal act on
-the enqueue in the same cycle as on P0, from registered copies
-(``hold_reg``, ``steal_reg``), so a block in P1 is never overwritten (the
+the enqueue in the same cycle as on P0, because ``p1_offer_reg`` is loaded
+with them a cycle ahead, so a block in P1 is never overwritten (the
 checker's a_p1_free).
+
+br_tage and br_ind never see the re-steer or the squash through br_npc.
+Each forms the P0 to P1 step and the enqueue from registers and the squash
+bus:
+
+================ ======================================================
+Step             Formed in br_tage and br_ind as
+================ ======================================================
+P0 to P1         ``p0_valid`` and no ``sq_valid`` in the P0 cycle, and
+                 no ``p0_dropped`` in the cycle after
+Enqueue          ``p1_offer`` and ``enq_ready`` and no ``sq_valid``
+================ ======================================================
+
+``p0_dropped_reg`` is set when P0 reads and the re-steer kills the block. For
+example, when the block at 0x80001000 in P1 re-steers to 0x80002000 in cycle
+t, the block read at 0x80001040 in cycle t is dropped. br_ind has already
+registered its path symbol then and cancels the push in t+1, before the new
+block at 0x80002000 looks up ITTAGE with that history. A squash kills the P0
+block of its own cycle, which still holds the old path, and the new path's
+first P0 follows in the next cycle, so work begun in the squash cycle is
+never dropped.
 
 br_ftq
 ~~~~~~
@@ -2169,13 +2210,14 @@ sq_brtype, sq_taken     in    3, 1   Rewritten ending branch of sq_ptr (from
 p0_valid, p0_pc         in    1, 48  P0 read: the bimodal row is read.
 p1_valid                in    1      P1 holds a block: the tagged rows are
                                      read.
-p1_fire                 in    1      The P1 block is enqueued at p1_ptr.
-p1_ptr                  in    6
+p1_offer, enq_ready     in    1, 1   The P1 block is enqueued at p1_ptr
+                                     when both are high and sq_valid is low.
+p1_ptr                  in    6      The FTQ tail.
 p1_start                in    48
-p1_br_valid             in    1      Its ending branch, as enqueued.
-p1_br_type              in    3
-p1_taken                in    1      The fast direction.
-p1_target               in    48
+enq_br_valid            in    1      Its ending branch, as enqueued.
+enq_br_type             in    3
+enq_taken               in    1      The fast direction.
+enq_target              in    48
 p1_ret_pc               in    48     PC after the ending branch.
 bim_taken               out   1      Bimodal direction of the P1 block.
 steal                   out   1      Keep P0 off and hold the P1 block in
@@ -2259,7 +2301,7 @@ Pipeline
   corrector and the loop prediction. The loop predictor's own step of the
   block is written at the end of P3 and forwarded to the block then in P2.
 * P3 raises ``ov_valid`` from a register when the block ends with a
-  conditional branch, the final direction differs from ``p1_taken``, and it
+  conditional branch, the final direction differs from ``enq_taken``, and it
   is confident: the loop predictor or the corrector decided, the provider's
   counter is not weak, or, with no provider, the bimodal counter is
   saturated. A squash of the block while it is in P2 cancels its override.
@@ -2346,14 +2388,16 @@ sq_brtype               in    3      Branch type at the squash point when keep
 sq_ret_pc               in    48     PC after that instruction, in the
                                      cycle after the squash.
 p0_valid, p0_pc         in    1, 48  P0 block start; the ITTAGE read starts.
-p0_fire                 in    1      The P0 block moves to P1.
-p1_fire                 in    1      The P1 block is enqueued at p1_ptr.
-p1_ptr                  in    6      Its FTQ pointer.
-p1_br_valid             in    1      Its ending branch, as enqueued.
-p1_br_type              in    3
-p1_taken                in    1
+p0_dropped              in    1      The block read in P0 in the previous
+                                     cycle did not move to P1.
+p1_offer, enq_ready     in    1, 1   The P1 block is enqueued at p1_ptr
+                                     when both are high and sq_valid is low.
+p1_ptr                  in    6      Its FTQ pointer (the FTQ tail).
+enq_br_valid            in    1      Its ending branch, as enqueued.
+enq_br_type             in    3
+enq_taken               in    1
 p1_ret_pc               in    48     PC after the ending branch.
-p1_target               in    48     Target the block was enqueued with.
+enq_target              in    48     Target the block was enqueued with.
 ras_top_valid           out   1      The return stack is not empty (register).
 ras_top                 out   48     Return target for a return in the P1
                                      block (register).
@@ -2426,14 +2470,20 @@ value and the history register is rebuilt from the buffer in the next cycle.
 The buffer is deep enough because at most 26 blocks are in flight behind a
 checkpoint.
 
-``p0_pc`` and ``p0_fire`` arrive late from the next-PC loop, so in the P0
-cycle they are only registered (PC bits 16:1 and the fire bit). In the next
-cycle the symbol is hashed from those flops, shifted into the history that
-the lookup sees and written into the buffer, and the write position steps,
-so every lookup and checkpoint sees the same history and position as if the
-push had been applied at once. A squash never needs a symbol that is still
-pending, because a push in the squash cycle is dropped and the one before it
-lands ahead of the rebuild.
+In the P0 cycle ``p0_pc`` is only registered (PC bits 16:1), together with
+``p0_valid`` and no squash. In the next cycle the symbol is hashed from
+those flops, shifted into the history that the lookup sees and written into
+the buffer, and the write position steps, so every lookup and checkpoint
+sees the same history and position as if the push had been applied at once.
+br_npc's ``p0_dropped`` arrives in that cycle from a flop and cancels the
+push of a block that the P1 re-steer killed. We never wait for the re-steer
+itself, because it comes from the BTB compare late in the P0 cycle. A squash
+never needs a symbol that is still pending, because a push in the squash
+cycle is dropped and the one before it lands ahead of the rebuild.
+
+ITTAGE loads its P1 registers on every P0 read, also for a block that is
+killed. P1 is empty after such a read, so nothing uses the values before the
+next read replaces them.
 
 The pipeline:
 
@@ -2444,12 +2494,12 @@ The pipeline:
   longer table whose entry is not useful is marked for an allocation.
 * P3 raises ``ov_valid`` when the block was enqueued with a taken JALR or
   ICALL, the provider's confidence is not zero and its target differs from
-  ``p1_target``.
+  ``enq_target``.
 
 A squash at or before the block in P2 cancels its override. P2 also writes
 the block's training record (100 bits per FTQ entry: the provider's table,
 row, tag, confidence, useful bit and target, whether it matched
-``p1_target``, and the allocation candidate), so commit never reads a table.
+``enq_target``, and the allocation candidate), so commit never reads a table.
 
 Training takes commits of JALR and ICALL blocks that have a record, taken or
 not. A jump to its own fall-through PC commits as not taken, with that PC as

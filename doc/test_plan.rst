@@ -629,6 +629,23 @@ Unit boundaries
        queue write after the reset comes from the decoder
        (``reset_source dec``)
      - written
+   * - br_ind forms the P0 step and the enqueue from registers and the
+       squash bus: a P0 read cancelled one cycle later by ``p0_dropped``,
+       a P1 block offered while the queue refuses it, and an offer with
+       the queue ready in a squash cycle
+     - unit_ind: 5% of P0 reads are dropped, a held P1 block is offered
+       with ``enq_ready`` low half of the time, and squash cycles offer
+       P1 with a random ``enq_ready`` and the tail as ``p1_ptr``
+     - Path history, return stack top and overrides against the
+       testbench's model; bound checkers a_dropped_after_read,
+       a_p0_waits_for_p1, a_late_push_alone and a_late_push_top
+     - written
+   * - br_npc's registered handshakes for br_tage and br_ind
+     - unit_npc and every program
+     - a_dropped_by_resteer (``p0_dropped`` follows a re-steer of a P0
+       read), a_offer_is_enqueue (``p1_offer`` equals ``enq_valid``
+       outside a squash), a_offer_start
+     - written
 
 Design review findings
 ----------------------

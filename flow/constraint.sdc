@@ -33,6 +33,9 @@ set block_ports {
 set crossing_rows {
   {br_npc br_ftq {enq_*} 1650 600}
   {br_npc br_sel {p0_guess_*} 1700 300}
+  {br_npc br_tage {enq_br_* enq_taken enq_target p1_ret_pc} 1650 600}
+  {br_npc br_ind {enq_br_* enq_taken enq_target p1_ret_pc} 1650 600}
+  {br_tage br_npc {bim_taken} 600 1650}
   {br_ftq br_npc {sq_*} 1250 1000}
   {br_ftq br_tage {sq_*} 1250 1000}
   {br_ftq br_ind {sq_*} 1250 1000}
