@@ -127,8 +127,9 @@ module br_npc_checker (
       p0_dropped == $past(p0_valid && p1_resteer))
   else br_sva_pkg::fail($sformatf("%m"), "p0_dropped does not follow the re-steer of a P0 read");
 
+  // enq_valid also drops in the reset cycle, where p1_offer still holds
   a_offer_is_enqueue :
-  assert property (@(posedge clk) disable iff (rst) !sq_valid |-> p1_offer == enq_valid)
+  assert property (@(posedge clk) disable iff (rst) !sq_valid && !rst |-> p1_offer == enq_valid)
   else br_sva_pkg::fail($sformatf("%m"), "p1_offer differs from enq_valid outside a squash");
 
   a_offer_start :
