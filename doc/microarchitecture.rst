@@ -387,10 +387,10 @@ tage_steal              in    1      Keep P0 off and hold the P1 block in
 ras_top_valid, ras_top  in    1, 48  Return stack top (br_ind). A return in
                                      the P1 block takes it as its target.
 p1_valid                out   1      P1 holds a block (a register).
-p1_offer                out   1      The P1 block is offered, unless a
-                                     squash comes in the same cycle
+p1_offer                out   1      P1 offers its block to the FTQ in
+                                     this cycle unless a squash comes
                                      (register). enq_valid is p1_offer
-                                     without the squash.
+                                     with sq_valid low.
 p1_start                out   48     Start of the P1 block, a register copy
                                      of enq_start for br_tage.
 tail_ptr                in    6      FTQ tail, recorded with the enqueue.
@@ -2226,7 +2226,7 @@ steal                   out   1      Keep P0 off and hold the P1 block in
 ov_valid                out   1      Override of block ov_ptr (register).
 ov_ptr                  out   6
 ov_taken                out   1      Final direction.
-ov_target               out   48     p1_target when taken, else p1_ret_pc.
+ov_target               out   48     enq_target when taken, else p1_ret_pc.
 tr_valid, tr_ptr        in    1, 6   Commit of block tr_ptr.
 tr_start                in    48
 tr_br_valid, tr_br_type in    1, 3
