@@ -546,3 +546,43 @@ the fifth review did not change. Each row names its program.
      - Decoder unit cases dec_pd_override_fused, dec_pd_override_bypass and
        dec_pd_override_cover. Program fused_cover_call reaches the site
        but still fails its own count of covering pairs (a known issue).
+
+Faults found by the programs of the second unit-boundary round
+--------------------------------------------------------------
+
+The programs written from the specification for the second round at the
+unit-boundary rule found the faults below in logic that the round did not
+change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V6-1
+     - A fused auipc and jalr wholly covers two short blocks, and the
+       predictor ends the second taken on the jalr's last halfword. The
+       merge expected the instruction after the pair at its chain PC, but
+       the block after the covered ones starts at the predicted target, so
+       nothing more was written and the front end hung with the FTQ full.
+     - critical
+     - When the last covered block ends taken, the merge expects the start
+       of the block after it, read by a registered pointer like the other
+       covered-block counts.
+     - Programs fused_cover_seq and fused_cover_seq_dec (seeds 1 and 2),
+       and the proof sel_merge_cover, which now lets a covered block end
+       taken and fails on the earlier RTL. Passes.
+   * - V6-2
+     - The same pair with the jalr going to the call's target. The decoder
+       raises a predecode correction on the taken end in the covered block,
+       although it is the last halfword of a jump, and goes on at the
+       sequential PC until the back end redirects.
+     - minor
+     - None yet. The committed path is delivered correctly, one redirect
+       later than the interface's delivery rules allow.
+     - Program fused_cover_call (seeds 1 and 2) fails its own count of
+       covering pairs and is listed in dv/known_issues.txt.
