@@ -2581,7 +2581,10 @@ kept calls and returns at the squash point, overflow, underflow and a reset in
 mid-traffic. It then runs a switch whose case follows from the path through a
 two-level decision and three common blocks. After 1,200 dispatches the last
 300 must all be predicted right, and the fast target alone, the last target
-seen, would be wrong for about three quarters of them.
+seen, would be wrong for about three quarters of them. Last, after another
+reset, it fills every table with useful entries and commits eight mispredicted
+jumps that no table provides, and only the fourth and the eighth may write a
+table (table 0).
 
 Rules across units
 ------------------

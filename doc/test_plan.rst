@@ -696,6 +696,16 @@ Unit boundaries
        testbench's model; bound checkers a_dropped_after_read,
        a_p0_waits_for_p1, a_late_push_alone and a_late_push_top
      - written
+   * - ITTAGE allocation when every candidate table holds a useful entry
+     - unit_ind: after a reset and the table clear, every row of all four
+       tables is loaded with a valid, useful entry whose tag the lookups
+       miss. Eight indirect jumps are looked up and then committed
+       mispredicted, each to a target that no table holds.
+     - ITTAGE's table write port: the first three commits write no table,
+       the fourth writes a new entry (confidence 0, not useful, the
+       committed target) into table 0, and the next four repeat that. No
+       override is raised.
+     - written
    * - br_npc's registered handshakes for br_tage and br_ind
      - unit_npc and every program
      - a_dropped_by_resteer (``p0_dropped`` follows a re-steer of a P0

@@ -1,4 +1,5 @@
 // Unit testbench for br_ind: return stack against a model, ITTAGE on a switch
+// and on allocations that find no free table
 `include "br_defs.vh"
 
 module tb_ind;
@@ -696,6 +697,122 @@ module tb_ind;
           "%0d of the last %0d dispatches mispredicted", window_wrong, LearnWindow));
   endtask
 
+  // Failed allocations. Every row of every table is loaded with a valid,
+  // useful entry, so a mispredicted jump without a provider finds no free
+  // table. Counting from reset, the first three such allocations must write
+  // nothing and the fourth must take table 0, and so on.
+  localparam int AllocBlocks = 8;
+  localparam int AllocEvery = 4;
+  localparam int BankRows = 128;
+  localparam logic [`BR_VA_W-1:0] PcAlloc = 48'h0000_2000_0040;
+  localparam logic [`BR_VA_W-1:0] FastAlloc = 48'h0000_2000_4000;
+  localparam logic [`BR_VA_W-1:0] FillTarget = 48'h0000_2000_8000;
+  localparam logic [`BR_VA_W-1:0] ActualAlloc = 48'h0000_2001_0000;
+  localparam logic [12:0] FillTag = 13'h1555;
+
+  typedef struct packed {
+    logic valid;
+    logic [12:0] tag;
+    logic [1:0] conf;
+    logic useful;
+    logic [`BR_VA_W-2:0] target;
+  } ittage_entry_t;
+
+  int alloc_writes;
+  int alloc_checks;
+
+  // The fill has the highest confidence and names neither target, so a fill
+  // entry that hit would show as an override.
+  task automatic fill_useful();
+    ittage_entry_t entry;
+    entry = '{
+        valid: 1'b1,
+        tag: FillTag,
+        conf: 2'd3,
+        useful: 1'b1,
+        target: FillTarget[`BR_VA_W-1:1]
+    };
+    for (int row = 0; row < BankRows; row++) begin
+      u_dut.u_ittage.g_table[0].g_bank[0].u_ram.g_128x64.u_macro.u_model.mem[row] = entry;
+      u_dut.u_ittage.g_table[0].g_bank[1].u_ram.g_128x64.u_macro.u_model.mem[row] = entry;
+      u_dut.u_ittage.g_table[1].g_bank[0].u_ram.g_128x64.u_macro.u_model.mem[row] = entry;
+      u_dut.u_ittage.g_table[1].g_bank[1].u_ram.g_128x64.u_macro.u_model.mem[row] = entry;
+      u_dut.u_ittage.g_table[2].g_bank[0].u_ram.g_128x64.u_macro.u_model.mem[row] = entry;
+      u_dut.u_ittage.g_table[2].g_bank[1].u_ram.g_128x64.u_macro.u_model.mem[row] = entry;
+      u_dut.u_ittage.g_table[3].g_bank[0].u_ram.g_128x64.u_macro.u_model.mem[row] = entry;
+      u_dut.u_ittage.g_table[3].g_bank[1].u_ram.g_128x64.u_macro.u_model.mem[row] = entry;
+    end
+  endtask
+
+  task automatic alloc_cycle();
+    @(posedge clk);
+    #1;
+    idle_inputs();
+    check(!ov_valid, "a fill entry hit and overrode");
+  endtask
+
+  function automatic logic [`BR_VA_W-1:0] alloc_actual(input int index);
+    return ActualAlloc + 48'(index * 'h100);
+  endfunction
+
+  task automatic run_alloc_fail();
+    logic [`BR_FTQ_PTR_W-1:0] ptr;
+    ittage_entry_t entry;
+    bit expect_write;
+
+    apply_reset(3);
+    repeat (SweepCycles + 2) alloc_cycle();
+    fill_useful();
+
+    // Look up and enqueue every block before the first commit
+    ptr = '0;
+    for (int i = 0; i < AllocBlocks; i++) begin
+      alloc_cycle();
+      p0_valid = 1'b1;
+      p0_pc = PcAlloc + 48'(i * 'h40);
+
+      alloc_cycle();
+      p1_offer = 1'b1;
+      p1_ptr = ptr;
+      p1_br_valid = 1'b1;
+      p1_br_type = `BR_BRT_JALR;
+      p1_taken = 1'b1;
+      p1_ret_pc = PcAlloc + 48'(i * 'h40 + 4);
+      p1_target = FastAlloc;
+      ptr = ptr_inc(ptr);
+    end
+    repeat (4) alloc_cycle();
+
+    // Commit each one mispredicted to a target no table holds
+    ptr = '0;
+    for (int i = 0; i < AllocBlocks; i++) begin
+      alloc_cycle();
+      tr_valid = 1'b1;
+      tr_ptr = ptr;
+      tr_br_type = `BR_BRT_JALR;
+      tr_taken = 1'b1;
+      tr_target = alloc_actual(i);
+      tr_mispred = 1'b1;
+      ptr = ptr_inc(ptr);
+
+      alloc_cycle();
+      expect_write = ((i + 1) % AllocEvery) == 0;
+      alloc_checks++;
+      check(u_dut.u_ittage.train_valid == (expect_write ? 4'b0001 : 4'b0000), $sformatf(
+            "failed allocation %0d writes tables %b", i + 1, u_dut.u_ittage.train_valid));
+      if (expect_write && u_dut.u_ittage.train_valid[0]) begin
+        alloc_writes++;
+        entry = u_dut.u_ittage.train_data[63:0];
+        check(entry.valid && entry.conf == 2'd0 && !entry.useful, $sformatf(
+              "allocation %0d writes entry %h, not a new one", i + 1, entry));
+        check({entry.target, 1'b0} == alloc_actual(i), $sformatf(
+              "allocation %0d writes target %h", i + 1, {entry.target, 1'b0}));
+      end
+      repeat (2) alloc_cycle();
+    end
+    $display("failed allocations: %0d committed, %0d took table 0", alloc_checks, alloc_writes);
+  endtask
+
   initial begin
     idle_inputs();
     pipeline_reset();
@@ -710,12 +827,15 @@ module tb_ind;
     window_wrong = 0;
     overrides_seen = 0;
     iterations_done = 0;
+    alloc_writes = 0;
+    alloc_checks = 0;
     rst = 1'b1;
     repeat (4) @(posedge clk);
     #1;
     rst = 1'b0;
     run_ras();
     run_switch();
+    run_alloc_fail();
     finish();
   end
 
