@@ -195,6 +195,7 @@ module br_itlb #(
 
   // Lookup ports
   wire [REQUESTERS-1:0] lookup_valid = {pl_valid, dl_valid};
+  wire                  pl_found;
   wire [REQUESTERS-1:0] lookup_walk;
   // Match vectors feed the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -261,12 +262,14 @@ module br_itlb #(
       .pmp_cfg        (pmp_cfg),
       .pmp_addr       (pmp_addr),
       .napot_mask     (napot_mask),
-      .hit            (pl_hit),
+      .hit            (pl_found),
       .ppn            (pl_ppn),
       .fault          (pl_fault),
       .match          (pl_match),
       .walk           (lookup_walk[`BR_WALK_PREFETCH])
   );
+
+  assign pl_hit = pl_valid && pl_found;
 
   // PMP checks of a registered walk response, over the whole leaf and over
   // the page that was asked for. A PMP write in the arrival cycle or in the
@@ -286,7 +289,9 @@ module br_itlb #(
   // The superpage mask is registered whole, because three level bits
   // fanning out to every PMP comparator made the region check miss the clock
   wire [`BR_PPN_W-1:0] arrive_mask = {{(`BR_PPN_W - TOP_LO) {1'b0}}, arrive_mask_reg};
-  wire [LEVELS-1:0] arrive_ignore = {arrive_mask_reg[2*PART_W], arrive_mask_reg[PART_W], arrive_mask_reg[0]};
+  wire [LEVELS-1:0] arrive_ignore = {
+    arrive_mask_reg[2*PART_W], arrive_mask_reg[PART_W], arrive_mask_reg[0]
+  };
   wire arrive_region_fault;
   wire arrive_region_partial;
   wire arrive_page_fault;
@@ -480,7 +485,7 @@ module br_itlb #(
   // prefetch, then a walk started in this cycle. A new prefetch walk waits a
   // cycle when a demand lookup could also have started one, so the lookup
   // CAM only reaches the valid bit, never the payload select.
-  wire                  req_accept = req_valid_reg && m_walk_req_ready;
+  wire req_accept = req_valid_reg && m_walk_req_ready;
   wire [REQUESTERS-1:0] busy = pend_reg | out_reg;
   wire [REQUESTERS-1:0] walk_start = lookup_walk & ~busy & {REQUESTERS{!rst && !flush_window && !flush_raise}};
   // An idle requester records every lookup, so the CAM result does not reach

@@ -142,8 +142,11 @@ module br_itlb_lookup #(
     end
   end
 
+  // The entries answer whatever the valid bit says, so a requester may look
+  // up ahead of its request. Only a valid lookup takes the held fault or
+  // starts a walk.
   assign fault = fault_sel;
-  assign hit   = valid && (!translate || !canonical || entry_hit || fault_hit);
+  assign hit   = !translate || !canonical || entry_hit || (valid && fault_hit);
   assign walk  = valid && translate && canonical && !entry_hit && !fault_hit;
 
 endmodule

@@ -517,6 +517,51 @@ module tb_br_itlb;
     set_pmp(15, CFG_NAPOT_X, {42{1'b1}});
   endtask
 
+  // The demand port looked up ahead of its request (dl_valid low) answers from
+  // the entries alone. It starts no walk, and a held fault waits for the next
+  // lookup with dl_valid.
+  task automatic demand_ahead();
+    logic [31:0] ppn_expected;
+    logic [ 1:0] fault_expected;
+    int walks_before;
+    int n;
+    walks_before = walk_count[0];
+    @(negedge clk);
+    dl_valid = 1'b0;
+    dl_vpn   = 36'h8_0000_0123;
+    @(posedge clk);
+    expect_lookup(36'h8_0000_0123, ppn_expected, fault_expected);
+    check(dl_hit === 1'b1 && dl_ppn === ppn_expected && dl_fault === fault_expected,
+          "a cached page answers without dl_valid");
+    @(negedge clk);
+    dl_vpn = 36'h7_7777_7000;
+    repeat (40) @(posedge clk);
+    check(dl_hit === 1'b0 && walk_count[0] == walks_before, "a page looked up ahead walked");
+
+    // One counted lookup starts the walk of a faulting page
+    @(negedge clk);
+    dl_vpn   = 36'h0_0000_1002;
+    dl_valid = 1'b1;
+    @(negedge clk);
+    dl_valid = 1'b0;
+    n = 0;
+    while (!dut.fault_valid_reg[0] && n < LOOKUP_BOUND) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (3) @(posedge clk);
+    check(dut.fault_valid_reg[0] && dl_hit === 1'b0, "a held fault answered a lookup ahead");
+    @(negedge clk);
+    dl_valid = 1'b1;
+    @(posedge clk);
+    expect_lookup(36'h0_0000_1002, ppn_expected, fault_expected);
+    check(dl_hit === 1'b1 && dl_fault === fault_expected && fault_expected != F_NONE,
+          "the held fault answers the next counted lookup");
+    #0.5;
+    dl_valid = 1'b0;
+    check(walk_count[0] == walks_before + 1, "one walk for the faulting page");
+  endtask
+
   task automatic do_reset(input int cycles);
     @(negedge clk);
     rst = 1'b1;
@@ -634,6 +679,7 @@ module tb_br_itlb;
     walks_before = walk_count;
     probe(DEMAND, 36'h0_0000_1001, "fault again");
     check(walk_count[0] == walks_before[0] + 1, "fault was cached");
+    demand_ahead();
     // U pages in S-mode and S pages in U-mode fault from a cached entry
     probe(PREFETCH, 36'h0_0000_1006, "U page in S");
     set_priv(PRIV_U);
