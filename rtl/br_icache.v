@@ -1,11 +1,13 @@
 `include "br_defs.vh"
 
-// The 32 KiB 8-way instruction cache. We look up the ITLB, both tag sets and
-// the predicted ways' data in F1 and answer in F2. A wrong way is read again
-// and answers in F3, and a TLB or cache miss parks the request until it can
-// look up again. Probes clear valid bits and poison MSHRs at once, and the
-// acknowledgement follows two cycles later, when no read that hit before the
-// probe remains.
+// The 32 KiB 8-way instruction cache. We compare both tag sets and read the
+// predicted ways' data in F1 and answer in F2. The ITLB is looked up in the
+// same cycle from a page register that guesses the request's page a cycle
+// ahead, and the page that the last request used is kept beside it. A
+// request in neither page parks for a cycle while the register takes it. A wrong way is read again and answers in F3, and a TLB or cache
+// miss parks the request until it can look up again. Probes clear valid
+// bits and poison MSHRs at once, and the acknowledgement follows two cycles
+// later, when no read that hit before the probe remains.
 module br_icache #(
     parameter MSHRS = `BR_IC_MSHRS,
     parameter RESET_QUIET = 128,
@@ -22,7 +24,16 @@ module br_icache #(
     input  wire                   dm_kill,
     output wire                   dm_resp_valid,
     output wire [ `BR_LINE_W-1:0] dm_resp_data,
-    output reg  [            3:0] dm_resp_fault,
+    output wire [            3:0] dm_resp_fault,
+
+    // Squash bus, for the page of its target
+    input wire                sq_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`BR_VA_W-1:0] sq_target,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // A PMP write, which ends every kept translation
+    input wire pmp_update,
 
     // ITLB demand lookup
     output wire                   dl_valid,
@@ -69,6 +80,12 @@ module br_icache #(
   localparam WAIT_W = 2;
   localparam [WAIT_W-1:0] FILL_WAIT_LIMIT = FILL_WAIT;
   localparam MSHR_WAYS_W = MSHRS * `BR_IC_WAY_W;
+  localparam PAGE_LSB = `BR_IC_SET_W + 1;
+  localparam VA_PAGE_LSB = `BR_VA_W - `BR_VPN_W;
+  // The next-page guess only counts up in the low VPN bits, which keeps the
+  // carry chain short on the request's path. A stream that carries past
+  // them loses a cycle every 256 KiB.
+  localparam GUESS_W = 6;
 
   // Request registers
   reg                          req_two_reg;
@@ -90,9 +107,23 @@ module br_icache #(
   reg                          f2_pred_ok_reg;
   reg  [                  1:0] f2_err_reg;
 
-  // F3 replay and the parked request
-  reg                          f3_valid_reg;
-  reg  [                  3:0] f3_fault_reg;
+  // Response, one cycle after its lookup or replay
+  reg                          resp_valid_reg;
+  reg  [                  3:0] resp_fault_reg;
+
+  // ITLB lookup, launched from the page register
+  reg  [        `BR_VPN_W-1:0] look_vpn_reg;
+  reg  [        `BR_VPN_W-1:0] look_vpn_next;
+  reg                          look_count_reg;
+  reg                          look_count_next;
+
+  // Translation of the page that the last request used
+  reg                          kept_valid_reg;
+  reg  [        `BR_VPN_W-1:0] kept_vpn_reg;
+  reg  [        `BR_PPN_W-1:0] kept_ppn_reg;
+  reg                          kept_new_reg;
+
+  // The parked request
   reg                          hold_valid_reg;
   reg                          hold_valid_next;
   reg                          hold_wait_reg;
@@ -115,9 +146,37 @@ module br_icache #(
   wire                         f1_port;
   wire                         f1_retry;
   wire                         f1_valid;
+  wire                         f2_load;
   wire [      `BR_WADDR_W-1:0] f1_win;
   wire                         f1_two;
   wire [                  1:0] f1_err;
+  wire [        `BR_VPN_W-1:0] f1_vpn;
+  wire                         f1_look_ok;
+  wire                         f1_kept_ok;
+  wire                         f1_page_ok;
+  wire                         f1_tlb_hit;
+  wire [        `BR_PPN_W-1:0] f1_ppn;
+  wire [      `BR_FAULT_W-1:0] f1_tlb_fault;
+  wire                         kept_load;
+  wire                         kept_valid;
+  wire [        `BR_VPN_W-1:0] kept_vpn;
+  wire [        `BR_PPN_W-1:0] kept_ppn;
+  wire [      `BR_IC_WAYS-1:0] look_hitv0;
+  wire [      `BR_IC_WAYS-1:0] look_hitv1;
+  wire [      `BR_IC_WAYS-1:0] kept_hitv0;
+  wire [      `BR_IC_WAYS-1:0] kept_hitv1;
+  wire                         f1_lookup;
+  wire                         f1_repage;
+  wire                         kept_next;
+  wire                         f1_faulted;
+  wire                         f1_respond;
+  wire [                  3:0] f1_fault;
+  wire [                  3:0] f1_err_fault;
+  wire                         f1_keep0;
+  wire                         f1_keep1;
+  wire [        `BR_VPN_W-1:0] park_vpn;
+  wire [          GUESS_W-1:0] guess_low;
+  wire                         guess_next;
   wire [     `BR_IC_SET_W-1:0] f1_set0;
   wire [     `BR_IC_SET_W-1:0] f1_set1;
   wire [      `BR_IC_WAYS-1:0] f1_hitv0;
@@ -144,8 +203,8 @@ module br_icache #(
   wire                         f2_miss;
   wire                         replay;
   wire [                  3:0] f2_err_fault;
-  wire                         resp_keep0;
-  wire                         resp_keep1;
+  wire                         rd_keep0;
+  wire                         rd_keep1;
 
   wire                         rd_valid;
   wire [     `BR_IC_SET_W-1:0] rd_set0;
@@ -235,10 +294,27 @@ module br_icache #(
   assign f1_set0 = f1_win[`BR_IC_SET_W:1];
   assign f1_set1 = f1_set0 + {{(`BR_IC_SET_W - 1) {1'b0}}, f1_win[0]};
 
-  // F1 translation and tag compare
-  assign dl_valid = f1_valid;
-  assign dl_vpn = f1_win[`BR_WADDR_W-1:`BR_IC_SET_W+1];
+  // F1 translation. The lookup's page comes from a register, so the request
+  // only compares its page with it and with the kept page.
+  assign dl_valid = look_count_reg;
+  assign dl_vpn = look_vpn_reg;
 
+  assign f1_vpn = f1_win[`BR_WADDR_W-1:PAGE_LSB];
+  assign f1_look_ok = f1_vpn == look_vpn_reg;
+  assign f1_kept_ok = kept_valid && (f1_vpn == kept_vpn);
+  assign f1_page_ok = f1_look_ok || f1_kept_ok;
+
+  // A kept translation never holds a fault, and the tags are compared with
+  // both pages, so the page compare only picks the hit vectors
+  assign f1_tlb_hit = f1_look_ok ? dl_hit : 1'b1;
+  assign f1_ppn = f1_look_ok ? dl_ppn : kept_ppn;
+  assign f1_tlb_fault = f1_look_ok ? dl_fault : `BR_FAULT_NONE;
+  assign f1_hitv0 = f1_look_ok ? look_hitv0 : kept_hitv0;
+  assign f1_hitv1 = f1_look_ok ? look_hitv1 : kept_hitv1;
+  assign f1_lookup = f1_valid && f1_page_ok;
+  assign f1_repage = f1_valid && !f1_page_ok;
+
+  // F1 tag compare
   assign f1_hit0 = |f1_hitv0;
   assign f1_hit1 = |f1_hitv1;
   assign f1_ok0 = f1_err[0] || f1_hit0;
@@ -246,16 +322,33 @@ module br_icache #(
   assign f1_pred_ok = (f1_err[0] || f1_hitv0[pred_way0]) &&
       (!f1_two || f1_err[1] || f1_hitv1[pred_way1]);
 
-  always @(posedge clk) begin
-    if (rst) f2_valid_reg <= 1'b0;
-    else f2_valid_reg <= f1_valid;
-  end
+  // F2's answer is worked out here, so the response leaves from registers
+  assign f1_faulted = f1_tlb_hit && (f1_tlb_fault != `BR_FAULT_NONE);
+  // A hit in the predicted ways implies a hit in the sets
+  assign f1_respond = f1_lookup && (f1_faulted || (f1_tlb_hit && f1_pred_ok));
+  assign f1_err_fault = {
+    (f1_two && f1_err[1]) ? `BR_FAULT_ACCESS : `BR_FAULT_NONE,
+    f1_err[0] ? `BR_FAULT_ACCESS : `BR_FAULT_NONE
+  };
+  assign f1_fault = f1_faulted ? {f1_two ? f1_tlb_fault : `BR_FAULT_NONE, f1_tlb_fault} : f1_err_fault;
+  assign f1_keep0 = !f1_faulted && !f1_err[0];
+  assign f1_keep1 = f1_two && !f1_faulted && !f1_err[1];
 
   always @(posedge clk) begin
-    if (f1_valid) begin
-      f2_tlb_hit_reg <= dl_hit;
-      f2_fault_reg   <= dl_fault;
-      f2_ppn_reg     <= dl_ppn;
+    if (rst) f2_valid_reg <= 1'b0;
+    else f2_valid_reg <= f1_lookup;
+  end
+
+  // The F2 and request registers load whenever the port is ready, with or
+  // without a request, to keep dm_req_valid off their enables. F2 reads them
+  // only behind f2_valid_reg, and a parked request stops the loads.
+  assign f2_load = dm_req_ready || f1_retry;
+
+  always @(posedge clk) begin
+    if (f2_load) begin
+      f2_tlb_hit_reg <= f1_tlb_hit;
+      f2_fault_reg   <= f1_tlb_fault;
+      f2_ppn_reg     <= f1_ppn;
       f2_way0_reg    <= way_encode(f1_hitv0);
       f2_way1_reg    <= way_encode(f1_hitv1);
       f2_ok0_reg     <= f1_ok0;
@@ -270,7 +363,7 @@ module br_icache #(
   assign port_set0 = dm_req_win[`BR_IC_SET_W:1];
 
   always @(posedge clk) begin
-    if (f1_port) begin
+    if (dm_req_ready) begin
       req_win_reg  <= dm_req_win;
       req_two_reg  <= dm_req_two;
       req_set0_reg <= port_set0;
@@ -297,37 +390,28 @@ module br_icache #(
     f2_err_reg[0] ? `BR_FAULT_ACCESS : `BR_FAULT_NONE
   };
 
-  // Responses
-  always @* begin
-    dm_resp_fault = f3_fault_reg;
-    if (f2_respond) begin
-      if (f2_faulted) dm_resp_fault = {req_two_reg ? f2_fault_reg : `BR_FAULT_NONE, f2_fault_reg};
-      else dm_resp_fault = f2_err_fault;
-    end
-  end
-
-  assign dm_resp_valid = (f2_respond || f3_valid_reg) && !rst;
-  assign resp_keep0 = (dm_resp_fault[1:0] == `BR_FAULT_NONE);
-  assign resp_keep1 = req_two_reg && (dm_resp_fault[3:2] == `BR_FAULT_NONE);
-  assign dm_resp_data[`BR_WIN_W-1:0] = resp_keep0 ? rd_data0 : {`BR_WIN_W{1'b0}};
-  assign dm_resp_data[`BR_LINE_W-1:`BR_WIN_W] = resp_keep1 ? rd_data1 : {`BR_WIN_W{1'b0}};
-
+  // Responses. A lookup and a replay never meet, because the port is not
+  // ready while F2 replays. The data macros zero the windows that fault.
   always @(posedge clk) begin
-    if (rst) f3_valid_reg <= 1'b0;
-    else f3_valid_reg <= replay;
+    if (rst) resp_valid_reg <= 1'b0;
+    else resp_valid_reg <= f1_respond || replay;
   end
 
   always @(posedge clk) begin
-    if (rst) f3_fault_reg <= 4'd0;
-    else if (replay) f3_fault_reg <= f2_err_fault;
+    if (rst) resp_fault_reg <= 4'd0;
+    else resp_fault_reg <= replay ? f2_err_fault : f1_fault;
   end
+
+  assign dm_resp_valid = resp_valid_reg && !rst;
+  assign dm_resp_fault = resp_fault_reg;
+  assign dm_resp_data = {rd_data1, rd_data0};
 
   // Parked request. A miss waits until the fill or drop of one of its lines,
   // or until any MSHR frees when none was free for it, and then looks up
   // again. A retirement in the cycle of the miss itself counts.
-  assign retire_any  = fill_go || drop_valid || release_valid;
-  assign fill_mine   = (fill_line == req_line0) || (req_two_reg && (fill_line == req_line1));
-  assign drop_mine   = (drop_line == req_line0) || (req_two_reg && (drop_line == req_line1));
+  assign retire_any = fill_go || drop_valid || release_valid;
+  assign fill_mine = (fill_line == req_line0) || (req_two_reg && (fill_line == req_line1));
+  assign drop_mine = (drop_line == req_line0) || (req_two_reg && (drop_line == req_line1));
   assign retire_mine = (fill_go && fill_mine) || (drop_valid && drop_mine);
 
   always @* begin
@@ -336,7 +420,12 @@ module br_icache #(
     hold_miss_next  = hold_miss_reg;
     hold_any_next   = hold_any_reg;
     if (dm_kill) begin
-      hold_valid_next = 1'b0;
+      hold_valid_next = f1_repage;
+      hold_wait_next  = 1'b0;
+      hold_miss_next  = 1'b0;
+      hold_any_next   = 1'b0;
+    end else if (f1_repage) begin
+      hold_valid_next = 1'b1;
       hold_wait_next  = 1'b0;
       hold_miss_next  = 1'b0;
       hold_any_next   = 1'b0;
@@ -358,6 +447,77 @@ module br_icache #(
   end
 
   assign wake = retire_mine || (hold_any_reg && retire_any);
+
+  // Page register. A parked request keeps its page there, so its retry
+  // always finds it. Otherwise the squash target's page is taken, because the
+  // predictor starts there in the next cycle. Else a request's page goes to
+  // the register, or the next page once the kept translation holds its own.
+  // Only the retry and the squash target count as lookups for the ITLB's
+  // walks and held faults. While a request is in F1 nothing else can park,
+  // so the page compare only picks between the request's own page and the
+  // choice made without it.
+  assign kept_next = (f1_kept_ok || (f1_look_ok && dl_hit && (dl_fault == `BR_FAULT_NONE))) &&
+      !pmp_update;
+  assign guess_low = f1_vpn[GUESS_W-1:0] + 1'b1;
+  assign guess_next = kept_next && (guess_low != {GUESS_W{1'b0}});
+  assign park_vpn = req_win_reg[`BR_WADDR_W-1:PAGE_LSB];
+
+  always @* begin
+    look_vpn_next   = look_vpn_reg;
+    look_count_next = sq_valid;
+    if (f1_valid) begin
+      if (sq_valid) look_vpn_next = sq_target[`BR_VA_W-1:VA_PAGE_LSB];
+      else if (guess_next) look_vpn_next = {f1_vpn[`BR_VPN_W-1:GUESS_W], guess_low};
+      else look_vpn_next = f1_vpn;
+      if (!f1_page_ok) begin
+        look_vpn_next   = f1_vpn;
+        look_count_next = 1'b1;
+      end
+    end else if (hold_valid_next) begin
+      look_vpn_next   = park_vpn;
+      look_count_next = !hold_wait_next;
+    end else if (sq_valid) begin
+      look_vpn_next = sq_target[`BR_VA_W-1:VA_PAGE_LSB];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      look_vpn_reg   <= {`BR_VPN_W{1'b0}};
+      look_count_reg <= 1'b0;
+    end else begin
+      look_vpn_reg   <= look_vpn_next;
+      look_count_reg <= look_count_next;
+    end
+  end
+
+  // Kept translation. A request that used the ITLB's answer without a fault
+  // leaves its page here. A squash ends it, because every change of
+  // privilege, satp or mapping comes with one, and so does a PMP write,
+  // which empties the ITLB without one. The page and PPN are taken from the
+  // request's F2 registers, so the port's page compare only reaches one
+  // flop. In that cycle the F2 copy stands in for the registers.
+  assign kept_load  = f1_lookup && f1_look_ok && dl_hit && (dl_fault == `BR_FAULT_NONE);
+  assign kept_valid = kept_new_reg || kept_valid_reg;
+  assign kept_vpn   = kept_new_reg ? req_win_reg[`BR_WADDR_W-1:PAGE_LSB] : kept_vpn_reg;
+  assign kept_ppn   = kept_new_reg ? f2_ppn_reg : kept_ppn_reg;
+
+  always @(posedge clk) begin
+    if (rst || sq_valid || pmp_update) begin
+      kept_new_reg   <= 1'b0;
+      kept_valid_reg <= 1'b0;
+    end else begin
+      kept_new_reg <= kept_load;
+      if (kept_new_reg) kept_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (kept_new_reg) begin
+      kept_vpn_reg <= kept_vpn;
+      kept_ppn_reg <= kept_ppn;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -398,7 +558,7 @@ module br_icache #(
   // A failed line answers the waiting window with an access fault
   always @* begin
     req_err_next = req_err_reg;
-    if (f1_port) begin
+    if (dm_req_ready) begin
       req_err_next = 2'b00;
     end else if ((f2_miss || (hold_valid_reg && hold_miss_reg)) && drop_valid && drop_err) begin
       if (drop_line == req_line0) req_err_next[0] = 1'b1;
@@ -419,6 +579,8 @@ module br_icache #(
 
   // Data read: the replay uses the ways found in F1
   assign rd_valid = replay || f1_valid;
+  assign rd_keep0 = replay ? !f2_err_reg[0] : f1_keep0;
+  assign rd_keep1 = replay ? (req_two_reg && !f2_err_reg[1]) : f1_keep1;
   assign rd_two = replay ? req_two_reg : f1_two;
   assign rd_half0 = replay ? req_half0 : f1_win[0];
   assign rd_set0 = replay ? req_set0 : f1_set0;
@@ -549,8 +711,11 @@ module br_icache #(
       .dm_set0       (f1_set0),
       .dm_set1       (f1_set1),
       .dm_tag        (dl_ppn),
-      .dm_hit0       (f1_hitv0),
-      .dm_hit1       (f1_hitv1),
+      .dm_hit0       (look_hitv0),
+      .dm_hit1       (look_hitv1),
+      .dm_alt_tag    (kept_ppn),
+      .dm_alt_hit0   (kept_hitv0),
+      .dm_alt_hit1   (kept_hitv1),
       .pf_set        (pf_check_pa_reg[`BR_IC_SET_W-1:0]),
       .pf_tag        (pf_check_pa_reg[`BR_LADDR_W-1:`BR_IC_SET_W]),
       .pf_present    (pf_present),
@@ -602,6 +767,8 @@ module br_icache #(
       .rd_way0   (rd_way0),
       .rd_set1   (rd_set1),
       .rd_way1   (rd_way1),
+      .rd_keep0  (rd_keep0),
+      .rd_keep1  (rd_keep1),
       .rd_data0  (rd_data0),
       .rd_data1  (rd_data1),
       .fill_valid(fill_go),

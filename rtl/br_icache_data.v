@@ -15,9 +15,11 @@ module br_icache_data (
     input wire [`BR_IC_WAY_W-1:0] rd_way0,
     input wire [`BR_IC_SET_W-1:0] rd_set1,
     input wire [`BR_IC_WAY_W-1:0] rd_way1,
+    input wire                    rd_keep0,
+    input wire                    rd_keep1,
 
-    output wire [`BR_WIN_W-1:0] rd_data0,
-    output wire [`BR_WIN_W-1:0] rd_data1,
+    output reg [`BR_WIN_W-1:0] rd_data0,
+    output reg [`BR_WIN_W-1:0] rd_data1,
 
     // Line write
     input wire                    fill_valid,
@@ -33,8 +35,8 @@ module br_icache_data (
 
   wire [MACRO_W-1:0] read_macro0;
   wire [MACRO_W-1:0] read_macro1;
-  reg [MACRO_W-1:0] out_macro0_reg;
-  reg [MACRO_W-1:0] out_macro1_reg;
+  reg [MACROS-1:0] out_sel0_reg;
+  reg [MACROS-1:0] out_sel1_reg;
   wire [`BR_WIN_W-1:0] macro_rdata[0:MACROS-1];
 
   assign read_macro0 = {rd_way0[2], rd_half0};
@@ -52,21 +54,20 @@ module br_icache_data (
 
       assign wdata = HALF ? fill_data[`BR_LINE_W-1:`BR_WIN_W] : fill_data[`BR_WIN_W-1:0];
 
-      // Port select, the fill first
+      // Port select, the fill first. The read address does not wait for the
+      // read's valid bit, which comes late from the demand port.
       always @* begin
         ce   = 1'b0;
         we   = 1'b0;
-        addr = {ROW_W{1'b0}};
+        addr = (read_macro0 == macro) ? {rd_set0, rd_way0[1:0]} : {rd_set1, rd_way1[1:0]};
         if (fill_valid && (fill_way[2] == WAY_HIGH)) begin
           ce   = 1'b1;
           we   = 1'b1;
           addr = {fill_set, fill_way[1:0]};
         end else if (rd_valid && (read_macro0 == macro)) begin
-          ce   = 1'b1;
-          addr = {rd_set0, rd_way0[1:0]};
+          ce = 1'b1;
         end else if (rd_valid && rd_two && (read_macro1 == macro)) begin
-          ce   = 1'b1;
-          addr = {rd_set1, rd_way1[1:0]};
+          ce = 1'b1;
         end
       end
 
@@ -85,15 +86,25 @@ module br_icache_data (
     end
   endgenerate
 
-  // Output steering follows the read
+  // Output steering follows the read. The selects are one-hot and already
+  // hold the keep bits, so a window leaves the macros through one AND-OR.
+  // They load in every cycle, because only the cycle after a read is used.
+  integer m;
+  integer n;
   always @(posedge clk) begin
-    if (rd_valid) begin
-      out_macro0_reg <= read_macro0;
-      out_macro1_reg <= read_macro1;
+    for (m = 0; m < MACROS; m = m + 1) begin
+      out_sel0_reg[m] <= rd_keep0 && (read_macro0 == m[MACRO_W-1:0]);
+      out_sel1_reg[m] <= rd_keep1 && (read_macro1 == m[MACRO_W-1:0]);
     end
   end
 
-  assign rd_data0 = macro_rdata[out_macro0_reg];
-  assign rd_data1 = macro_rdata[out_macro1_reg];
+  always @* begin
+    rd_data0 = {`BR_WIN_W{1'b0}};
+    rd_data1 = {`BR_WIN_W{1'b0}};
+    for (n = 0; n < MACROS; n = n + 1) begin
+      rd_data0 = rd_data0 | ({`BR_WIN_W{out_sel0_reg[n]}} & macro_rdata[n]);
+      rd_data1 = rd_data1 | ({`BR_WIN_W{out_sel1_reg[n]}} & macro_rdata[n]);
+    end
+  end
 
 endmodule

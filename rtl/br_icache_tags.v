@@ -17,6 +17,11 @@ module br_icache_tags (
     output wire [ `BR_IC_WAYS-1:0] dm_hit0,
     output wire [ `BR_IC_WAYS-1:0] dm_hit1,
 
+    // The same two sets against a second tag
+    input  wire [`BR_IC_TAG_W-1:0] dm_alt_tag,
+    output wire [ `BR_IC_WAYS-1:0] dm_alt_hit0,
+    output wire [ `BR_IC_WAYS-1:0] dm_alt_hit1,
+
     // Prefetch filter
     input  wire [`BR_IC_SET_W-1:0] pf_set,
     input  wire [`BR_IC_TAG_W-1:0] pf_tag,
@@ -56,7 +61,7 @@ module br_icache_tags (
       wire fill_here;
 
       assign stage_here = stage_valid && (fill_way == way);
-      assign fill_here = fill_valid && (fill_way == way);
+      assign fill_here  = fill_valid && (fill_way == way);
 
       // Tag write from the stage registers alone
       always @(posedge clk) begin
@@ -66,6 +71,8 @@ module br_icache_tags (
       // Compares
       assign dm_hit0[way] = valid_reg[dm_set0] && (tag_mem[dm_set0] == dm_tag);
       assign dm_hit1[way] = valid_reg[dm_set1] && (tag_mem[dm_set1] == dm_tag);
+      assign dm_alt_hit0[way] = valid_reg[dm_set0] && (tag_mem[dm_set0] == dm_alt_tag);
+      assign dm_alt_hit1[way] = valid_reg[dm_set1] && (tag_mem[dm_set1] == dm_alt_tag);
       assign pf_hit[way] = valid_reg[pf_set] && (tag_mem[pf_set] == pf_tag);
       assign probe_hit[way] = valid_reg[probe_set] && (tag_mem[probe_set] == probe_tag);
       assign victim_valid[way] = valid_reg[victim_set];

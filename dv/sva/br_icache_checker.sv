@@ -35,6 +35,24 @@ module br_icache_checker #(
     input logic                     axi_rlast,
 
     input logic                         hold_valid_reg,
+    input logic                         hold_valid_next,
+    input logic                         hold_wait_reg,
+    input logic [      `BR_WADDR_W-1:0] req_win_reg,
+    input logic                         req_two_reg,
+    input logic                         sq_valid,
+    input logic [         `BR_VA_W-1:0] sq_target,
+    input logic [        `BR_VPN_W-1:0] look_vpn_reg,
+    input logic                         pmp_update,
+    input logic                         kept_valid_reg,
+    input logic                         kept_new_reg,
+    input logic                         f1_port,
+    input logic                         f1_repage,
+    input logic                         f2_respond,
+    input logic                         f2_faulted,
+    input logic [      `BR_FAULT_W-1:0] f2_fault_reg,
+    input logic [                  3:0] f2_err_fault,
+    input logic                         resp_valid_reg,
+    input logic [                  3:0] resp_fault_reg,
     input logic                         f2_valid_reg,
     input logic                         f2_miss,
     input logic                         dm0_valid,
@@ -179,6 +197,41 @@ module br_icache_checker #(
       dm_req_valid && dm_req_two |-> dm_req_win[6:0] != 7'h7f)
   else br_sva_pkg::fail($sformatf("%m"));
 
+  // Response registers against F2's own decode
+  a_resp_valid_f2 :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> resp_valid_reg == (f2_respond || $past(
+      replay
+  )))
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_resp_fault_f2 :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && f2_respond |-> resp_fault_reg ==
+      (f2_faulted ? {req_two_reg ? f2_fault_reg : `BR_FAULT_NONE, f2_fault_reg} : f2_err_fault))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  // Page register
+  a_retry_finds_page :
+  assert property (@(posedge clk) disable iff (rst)
+      hold_valid_reg && !hold_wait_reg |-> look_vpn_reg == req_win_reg[`BR_WADDR_W-1:7])
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_squash_page :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && $past(
+      sq_valid && !hold_valid_next
+  ) |-> look_vpn_reg == $past(
+      sq_target[`BR_VA_W-1:12]
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  a_kept_ends :
+  assert property (@(posedge clk) disable iff (rst)
+      $past(sq_valid || pmp_update) |-> !kept_valid_reg && !kept_new_reg)
+  else br_sva_pkg::fail($sformatf("%m"));
+
   // AXI read address
   a_ar_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -228,9 +281,12 @@ module br_icache_checker #(
       pf_req_ready && pf_check_valid_reg && pf_alloc_valid_reg |->
           pf_room && !dm_owed_reg && !pf_set_busy)
   else br_sva_pkg::fail($sformatf("%m"));
+  // The antecedent samples rst too. disable iff reads its current value, which
+  // has already fallen at the last edge of a one-cycle reset.
   a_pf_alloc_kept :
   assert property (@(posedge clk) disable iff (rst)
-      pf_alloc_valid_reg && !(pf_room && !dm_owed_reg && !pf_set_busy) && !pf_alloc_filled |=>
+      !rst && pf_alloc_valid_reg && !(pf_room && !dm_owed_reg && !pf_set_busy) &&
+          !pf_alloc_filled |=>
           pf_alloc_valid_reg && $stable(pf_alloc_pa_reg))
   else br_sva_pkg::fail($sformatf("%m"));
 
@@ -347,7 +403,19 @@ module br_icache_checker #(
     end
   end
 
+  // Demand requests held a cycle for their page
+  int requests = 0;
+  int repages = 0;
+  always_ff @(posedge clk) begin
+    if (!rst && f1_port) begin
+      requests <= requests + 1;
+      if (f1_repage) repages <= repages + 1;
+    end
+  end
+
   final begin
+    if (requests > 0)
+      $display("demand requests: %0d, %0d held a cycle for their page", requests, repages);
     if (set_peak >= `BR_IC_WAYS)
       $display(
           "%s: %0d lines in flight to one set, prefetches held %0d cycles, %0d %s",

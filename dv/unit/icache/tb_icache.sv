@@ -28,6 +28,9 @@ module tb_icache;
   logic                      dm_resp_valid;
   logic [    `BR_LINE_W-1:0] dm_resp_data;
   logic [               3:0] dm_resp_fault;
+  logic                      sq_valid = 1'b0;
+  logic [      `BR_VA_W-1:0] sq_target = '0;
+  logic                      pmp_update = 1'b0;
   logic                      dl_valid;
   logic [     `BR_VPN_W-1:0] dl_vpn;
   logic                      dl_hit;
@@ -69,6 +72,9 @@ module tb_icache;
       .dm_resp_valid   (dm_resp_valid),
       .dm_resp_data    (dm_resp_data),
       .dm_resp_fault   (dm_resp_fault),
+      .sq_valid        (sq_valid),
+      .sq_target       (sq_target),
+      .pmp_update      (pmp_update),
       .dl_valid        (dl_valid),
       .dl_vpn          (dl_vpn),
       .dl_hit          (dl_hit),
@@ -488,6 +494,7 @@ module tb_icache;
       // fence.i comes with the redirect, which kills the demand path
       fencei_valid = 1'b0;
       dm_kill = 1'b0;
+      sq_valid = 1'b0;
       if ($urandom_range(0, 999) < fence_per_mille) begin
         silent_store(line_of_win(random_win()));
         fence_snapshot = mem_ver;
@@ -495,6 +502,15 @@ module tb_icache;
         dm_kill = 1'b1;
       end else if ($urandom_range(0, 999) < kill_per_mille) begin
         dm_kill = 1'b1;
+      end
+
+      pmp_update = ($urandom_range(0, 999) < kill_per_mille);
+
+      // A squash names the page of the next request, or a page of its own
+      // when it comes from the front end
+      if (dm_kill || ($urandom_range(0, 999) < kill_per_mille)) begin
+        sq_valid  = 1'b1;
+        sq_target = {random_win(), 5'd0};
       end
     end
   end
@@ -612,7 +628,13 @@ module tb_icache;
     if (with_replay) make_mispredict(win_a, win_b);
     else fetch(win_a, 1'b1);
     responses_before = responses;
+
+    // A squash names win_a's page, so the lookup is not held for it
     @(negedge clk);
+    sq_valid  = 1'b1;
+    sq_target = {win_a, 5'd0};
+    @(negedge clk);
+    sq_valid     = 1'b0;
     dm_req_valid = 1'b1;
     dm_req_win   = win_a;
     dm_req_two   = 1'b1;
@@ -708,6 +730,65 @@ module tb_icache;
     end
     dm_stop();
     probe_valid = 1'b0;
+    wait_quiet();
+  endtask
+
+  // Page register: a hit answers in the next cycle when the register or the
+  // kept translation holds its page, and one cycle later otherwise. A squash
+  // names the page of its target and ends the kept one, a read whose page is
+  // kept names the next page, and a PMP write ends the kept page. The
+  // windows sit in sets of their own, so way prediction never replays.
+  task automatic timed_issue(input logic [42:0] win, input bit two, output longint latency);
+    longint accepted;
+    int responses_before;
+    responses_before = responses;
+    dm_issue(win, two);
+    accepted = cycle;
+    dm_stop();
+    while (responses == responses_before) @(posedge clk);
+    latency = last_resp_cycle - accepted;
+  endtask
+
+  task automatic test_page_register();
+    logic [42:0] win_a;
+    logic [42:0] win_b;
+    logic [42:0] win_end;
+    longint latency;
+    win_a   = win_at(36'h95, 6'd1, 1'b0);
+    win_b   = win_at(36'h96, 6'd2, 1'b0);
+    win_end = win_at(36'h95, 6'd63, 1'b0);
+    fetch(win_a, 1'b1);
+    fetch(win_end, 1'b1);
+    fetch(win_b, 1'b1);
+
+    timed_issue(win_b, 1'b1, latency);
+    check(latency == 1, $sformatf("hit in the register's page answered after %0d cycles", latency));
+    timed_issue(win_a, 1'b1, latency);
+    check(latency == 2, $sformatf("hit in another page answered after %0d cycles", latency));
+
+    @(negedge clk);
+    sq_valid  = 1'b1;
+    sq_target = {win_b, 5'd0};
+    @(negedge clk);
+    sq_valid = 1'b0;
+    timed_issue(win_b, 1'b1, latency);
+    check(latency == 1, $sformatf("hit at the squash page answered after %0d cycles", latency));
+
+    timed_issue(win_end, 1'b1, latency);
+    timed_issue(win_b, 1'b1, latency);
+    check(latency == 1, $sformatf("hit in the next page answered after %0d cycles", latency));
+
+    // Back into the kept page, once as it is and once after a PMP write
+    timed_issue(win_end, 1'b1, latency);
+    timed_issue(win_a, 1'b1, latency);
+    check(latency == 1, $sformatf("hit in the kept page answered after %0d cycles", latency));
+    timed_issue(win_end, 1'b1, latency);
+    @(negedge clk);
+    pmp_update = 1'b1;
+    @(negedge clk);
+    pmp_update = 1'b0;
+    timed_issue(win_a, 1'b1, latency);
+    check(latency == 2, $sformatf("hit after a PMP write answered after %0d cycles", latency));
     wait_quiet();
   endtask
 
@@ -844,8 +925,9 @@ module tb_icache;
     int when;
     bit x_sent;
     bit x_taken;
+    // Both windows share a page, so the miss never waits for the page register
     win_x  = win_at(vpn, VIEW_SET, 1'b0);
-    win_y  = win_at(36'h10, 6'd5, 1'b0);
+    win_y  = win_at(vpn, 6'd5, 1'b0);
     line_x = line_of_win(win_x);
     fetch(win_y, 1'b1);
     lat_min = 20;
@@ -1119,6 +1201,7 @@ module tb_icache;
       test_fence_kills_read();
       test_probe_streaming_line();
       test_faults();
+      test_page_register();
       test_set_overflow(36'h40, 1'b1);
       test_set_overflow(36'h50, 1'b0);
       test_fill_windows();
