@@ -85,8 +85,9 @@ macro's clock-to-output of about 220 ps and the source select behind it. ``ud_va
 must too, so both keep the registered budget.
 
 ``pmp_update`` is listed because the ITLB must drop its entries at the edge
-where new PMP values land. It starts at the register port, so its producer
-share holds the port's own 500 ps.
+where new PMP values land, and the instruction cache its kept translation.
+It starts at the register port, so its producer share holds the port's own
+500 ps.
 
 The layout constraints (flow/constraint.sdc) take every port's budget from
 these tables. The ports of a row are port names of both units, which br_ifu
@@ -115,11 +116,14 @@ br_ftq     br_ind     sq_*                      1,250    1,000
 br_ftq     br_sel     sq_*                      1,250    1,000
 br_ftq     br_pfe     sq_*                      1,250    1,000
 br_ftq     br_crit    sq_*                      1,250    1,000
+br_ftq     br_icache  sq_*                      1,250    1,000
 br_pfe     br_ftq     pr_*                      1,100    1,150
 br_pfe     br_sel     pr_*                      1,100    1,150
 br_sel     br_dec     fb_*                      1,200    1,050
 br_sel     br_icache  dm_req_*                  1,250    1,000
+br_icache  br_dec     dm_resp_*                   400    1,800
 br_regs    br_itlb    pmp_update                  900    1,350
+br_regs    br_icache  pmp_update                  900    1,350
 ========== ========== ====================== ======== ========
 
 .. crossing table: lookups
@@ -130,20 +134,19 @@ Requester  Responder  Ports                  Launch   Responder Capture
 br_sel     br_uoc     ul_*                        450     1,000      800
 br_pfe     br_uoc     pp0_* pp1_*                 500     1,000      750
 br_uoc     br_sel     ud_*o* ud_p* ud_r*          500     1,300      450
-br_icache  br_itlb    dl_*                        650     1,000      600
+br_icache  br_itlb    dl_*                        200     1,250      600
 br_pfe     br_itlb    pl_*                        800     1,000      450
 ========== ========== ====================== ======== ========= ========
 
-Five same-cycle paths do not follow the rule yet:
+Four same-cycle paths do not follow the rule yet:
 br_npc's ``p0_valid``, which is decoded from ``enq_ready``, ``tage_steal``
 and ``fetch_hold`` in its own cycle; the decoder's squash (``dsq_*``), which
 br_sel forms from the squash bus; ``ud_flush``, which br_sel builds from the
-squash bus for br_uoc; the demand response, which D1 decodes in the cycle
-it arrives; and the probe result (``pr_*``, listed below), which starts at
-the FTQ's probe read register, so its chain runs through three units. No
-row lists the first four. The shares in the rows are budgets from each
-owner's estimate. Only br_regs, br_crit, br_uoc and br_pfe have been
-synthesized alone against them.
+squash bus for br_uoc; and the probe result (``pr_*``, listed below), which
+starts at the FTQ's probe read register, so its chain runs through three
+units. No row lists the first three. The shares in the rows are budgets from
+each owner's estimate. Only br_regs, br_crit, br_uoc, br_pfe, br_icache and
+br_itlb have been synthesized alone against them.
 
 The constraints turn the budgets into port delays as follows. The route of a
 lookup is what its three shares leave of the cycle, and the responder gets
@@ -1108,20 +1111,26 @@ br_dec also drives ``pd_*`` to br_ftq and the fill-builder port for br_uoc.
 br_icache and br_itlb
 ---------------------
 
-The demand port is above. The ITLB lookup is combinational inside F1:
+The demand port is above. Both ITLB lookups are combinational and answer in
+their own cycle. The cache launches its lookup from its page register
+(below), so ``dl_vpn`` and ``dl_valid`` come from flops:
 
 ======================= ===== ====== ==========================================
 Signal                  Dir   Width  Meaning
 ======================= ===== ====== ==========================================
-dl_valid / pl_valid     in    1      Demand / prefetch lookup.
+dl_valid / pl_valid     in    1      Demand / prefetch lookup that counts: it
+                                     may start a walk and takes the held fault.
 dl_vpn / pl_vpn         in    36     VA[47:12].
 dl_hit / pl_hit         out   1      A translation or a fault is known.
+                                     ``dl_hit`` answers from the entries
+                                     whatever ``dl_valid`` says, and from the
+                                     held fault only with it.
 dl_ppn / pl_ppn         out   32
 dl_fault / pl_fault     out   2      BR_FAULT_* (valid with hit).
 ======================= ===== ====== ==========================================
 
-A lookup that misses starts a walk for its requester (one outstanding each)
-and is repeated by the cache until it hits. For an sfence.vma or a satp
+A valid lookup that misses starts a walk for its requester (one outstanding
+each) and is repeated by the cache until it hits. For an sfence.vma or a satp
 write br_ifu drives ``flush_raise`` straight from ``s_flush_valid``, and
 ``flush_open`` from its flush registers, from the cycle after the raise
 through the completion. The ITLB starts no walk while either is high,
@@ -1856,6 +1865,46 @@ fence.i comes with dm_kill, and no demand request is issued in its cycle. A
 completed fill waits for at most two demand reads. Windows delivered up to
 the cycle of a probe acknowledgement count as read before the probe.
 
+The ITLB is looked up in F1 from a page register of the cache, not from the
+request, so the request's path runs through two units only (br_sel into the
+tag compare and the F2 registers), and the lookup is a crossing of its own
+that starts at a flop. The register guesses the page of the next request
+and is loaded at the end of every cycle with, in this order:
+
+* the page of a parked request, so that its retry always finds it;
+* the page of the squash target while ``sq_valid`` is high, because P0 reads
+  that address in the next cycle (br_icache takes ``sq_valid`` and
+  ``sq_target`` from the squash bus for this alone);
+* the page of the request in F1, or the next page once the kept translation
+  (below) holds the request's page and the low six VPN bits do not wrap.
+
+Beside the register we keep the translation that the last request took
+from the ITLB without a fault (``kept_vpn_reg``, ``kept_ppn_reg``). The
+tags are compared with both PPNs, and the request's page compare only picks
+one of the two hit vectors. Any squash ends the kept translation, because
+every change of privilege, satp or page tables reaches fetch with one, and
+so does ``pmp_update``, because a PMP write empties the ITLB without one.
+
+A request in neither page parks for one cycle. The register takes its page,
+the port is not ready in that cycle, and the request looks up again in the
+next, so it answers one cycle later than a hit. For example, a read in page
+0x95 that takes the ITLB's answer keeps 0x95 and loads 0x96, so a read of
+either page in the next cycle answers at once, whether the stream runs on
+past the page end or jumps to the next page. A decoder stream that reaches
+any other page through a taken branch pays the cycle, and after a redirect
+the bypass read finds the target's page ready. Only the retry of a parked
+request and the squash target's lookup drive ``dl_valid``, so a guessed page
+never starts a walk or takes a held fault. A request that misses the ITLB on
+a guessed page therefore parks and starts its walk on the retry, two cycles
+later than the lookup.
+
+The response leaves from registers. F1 works out whether F2 will answer,
+with the fault tags of both windows, and the replay does the same for F3,
+so ``dm_resp_valid`` and ``dm_resp_fault`` are flops (``dm_resp_valid`` is
+held low in reset). The data macros' output select is kept one-hot per
+window with the keep bit folded in, so a faulting or unread window is zero
+and ``dm_resp_data`` is one AND-OR behind the macro outputs.
+
 The read address channel is driven from a register. In the cycle an MSHR is
 allocated, the register takes its read when no older read is waiting and
 the register is free or its read is taken; otherwise the register takes the
@@ -1936,13 +1985,30 @@ address order behind the fill register, so the beat's ID selects a single
 bit waits for the beat checks. The arrays take the filled line from a
 register copy that loads with a line alone (so synthesis cannot merge it
 with the compare copy), which keeps the 512-flop tag write off the miss
-compares. The demand port into F1 (the ITLB lookup,
-the tag compare and the predicted way's data read) is a lookup-style
-crossing. In the unit synthesis with the port delays moved to these inputs
-(``make synth SYNTH_TOP=br_icache`` with a scratch constraint file), the
-cache's share from ``dm_req_win`` to the F2 registers is 970 ps, 805 ps to
-the data macros' address, and 490 ps from the ITLB's ``dl_ppn`` to the F2
-registers.
+compares. The F2 and request registers load whenever the port is ready,
+and the data macros' read address does not wait for the read's valid bit,
+so ``dm_req_valid`` reaches few flops.
+
+The unit synthesis against the layout constraints (``make synth
+SYNTH_TOP=br_icache SYNTH_SDC=flow/constraint.sdc
+SYNTH_DIR=build/synth_icache``) meets the budgets of ``dm_resp_*``,
+``dl_*``, ``sq_*`` and ``pmp_update``. It misses the 1,000 ps consumer share
+of ``dm_req_*`` by 343 ps, on 19 endpoints from ``dm_req_win`` through the
+set select and the tag compare to ``resp_valid_reg``, the F2 way and hit
+registers, the page register and the data macros' enables. The buffering
+that synthesis picks for the set select moves that figure by about 250 ps
+between runs of equivalent logic, and the runs made for this change missed
+by 104 to 371 ps. We
+measured the cache's own shares with scratch constraints that shrink the
+rows of its outputs (``dm_resp_*`` to 100 ps, the ``dl_*`` launch to 100 ps
+and capture to 300 ps): 353 to 370 ps from the clock to ``dm_resp_data``
+(the macros' clock-to-output and one AND-OR), 121 to 133 ps to ``dl_vpn``
+and 486 to 535 ps from ``dl_ppn`` to ``resp_valid_reg``. The rows give 400,
+200 and 600 ps, and the ITLB's share of the lookup grows to 1,250 ps with
+the time the launch and capture leave. br_itlb alone (``make synth
+SYNTH_TOP=br_itlb SYNTH_SDC=flow/constraint.sdc
+SYNTH_DIR=build/synth_itlb``) misses by 3 ps on ``dl_fault`` and 5 ps on
+``pl_fault``.
 
 br_dec
 ~~~~~~

@@ -616,6 +616,27 @@ Unit boundaries
        queue write after the reset comes from the decoder
        (``reset_source dec``)
      - written
+   * - The instruction cache's page register and kept translation: a hit
+       in the register's page, a hit in another page, a hit at the page of
+       a squash target, a hit in the page after a read of a page's last
+       window, a hit back in the page of that read, and the same after a
+       PMP write
+     - Instruction cache unit test (``unit_icache_s1`` to ``s3``), resident
+       lines in sets of their own so way prediction never replays; the
+       random runs squash with random targets, write PMP now and then and
+       mix 14 pages
+     - A hit answers 1 cycle after it is taken, 2 in another page, 1 after
+       the squash, the page end and back in the kept page, 2 after the PMP
+       write; a_retry_finds_page, a_squash_page, a_kept_ends, and
+       a_resp_valid_f2 and a_resp_fault_f2 for the response registers
+     - written
+   * - A demand ITLB lookup without ``dl_valid``, on a cached page, an
+       unmapped page and a page whose walk faulted
+     - ITLB unit test (``unit_itlb_s1``, ``s2``)
+     - The cached page answers, the unmapped one starts no walk, and the
+       held fault is hidden until the next lookup with ``dl_valid``, which
+       it answers (model's fault) with one walk in all
+     - written
 
 Design review findings
 ----------------------

@@ -39,17 +39,20 @@ set crossing_rows {
   {br_ftq br_sel {sq_*} 1250 1000}
   {br_ftq br_pfe {sq_*} 1250 1000}
   {br_ftq br_crit {sq_*} 1250 1000}
+  {br_ftq br_icache {sq_*} 1250 1000}
   {br_pfe br_ftq {pr_*} 1100 1150}
   {br_pfe br_sel {pr_*} 1100 1150}
   {br_sel br_dec {fb_*} 1200 1050}
   {br_sel br_icache {dm_req_*} 1250 1000}
+  {br_icache br_dec {dm_resp_*} 400 1800}
   {br_regs br_itlb {pmp_update} 900 1350}
+  {br_regs br_icache {pmp_update} 900 1350}
 }
 set lookup_rows {
   {br_sel br_uoc {ul_*} 450 1000 800}
   {br_pfe br_uoc {pp0_* pp1_*} 500 1000 750}
   {br_uoc br_sel {ud_*o* ud_p* ud_r*} 500 1300 450}
-  {br_icache br_itlb {dl_*} 650 1000 600}
+  {br_icache br_itlb {dl_*} 200 1250 600}
   {br_pfe br_itlb {pl_*} 800 1000 450}
 }
 # END crossing table
