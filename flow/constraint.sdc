@@ -11,13 +11,6 @@ set output_delay_min -20
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition 20 [get_clocks clk]
 
-# Port delays are taken from clk_io, a virtual copy of clk. The budgets are
-# shares of the cycle between the flops of two units, whose trees the block
-# balances, so from the clock tree on clk_io takes the arrival of this unit's
-# own tree. Against the ideal clk, every registered output would lose its
-# whole insertion delay and every input would gain it.
-create_clock -name clk_io -period $clock_period
-
 set layout_units {
   br_npc br_tage br_ind br_ftq br_pfe br_icache br_itlb br_dec br_uoc br_sel br_crit br_regs
 }
@@ -49,15 +42,18 @@ set crossing_rows {
   {br_ftq br_sel {sq_*} 1250 1000}
   {br_ftq br_pfe {sq_*} 1250 1000}
   {br_ftq br_crit {sq_*} 1250 1000}
+  {br_ftq br_icache {sq_*} 1250 1000}
   {br_sel br_dec {fb_*} 1200 1050}
   {br_sel br_icache {dm_req_*} 1250 1000}
+  {br_icache br_dec {dm_resp_*} 400 1800}
   {br_regs br_itlb {pmp_update} 900 1350}
+  {br_regs br_icache {pmp_update} 900 1350}
 }
 set lookup_rows {
   {br_sel br_uoc {ul_*} 450 1000 800}
   {br_pfe br_uoc {pp0_* pp1_*} 500 1000 750}
   {br_uoc br_sel {ud_*o* ud_p* ud_r*} 500 1300 450}
-  {br_icache br_itlb {dl_*} 650 1000 600}
+  {br_icache br_itlb {dl_*} 200 1250 600}
   {br_pfe br_itlb {pl_*} 800 1000 450}
 }
 # END crossing table
@@ -239,13 +235,13 @@ foreach name $port_names {
 foreach key [lsort [array names delay_ports]] {
   lassign [split $key ,] direction delay
   if {$direction eq "input"} {
-    set_input_delay -clock clk_io -max $delay $delay_ports($key)
+    set_input_delay -clock clk -max $delay $delay_ports($key)
   } else {
-    set_output_delay -clock clk_io -max $delay $delay_ports($key)
+    set_output_delay -clock clk -max $delay $delay_ports($key)
   }
 }
-set_input_delay -clock clk_io -min $input_delay_min $data_inputs
-set_output_delay -clock clk_io -min $output_delay_min $data_outputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -min $output_delay_min $data_outputs
 
 # Port loads
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
