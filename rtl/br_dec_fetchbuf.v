@@ -219,7 +219,6 @@ module br_dec_fetchbuf #(
   reg  [        DEPTH-1:0] third_sel_reg;
 
   wire [        IDX_W-1:0] rd_ptr_plus1 = rd_ptr_reg + 1'b1;
-  wire [        IDX_W-1:0] rd_ptr_plus2 = rd_ptr_reg + {{(IDX_W - 2) {1'b0}}, 2'd2};
   wire [        IDX_W-1:0] resp_idx_stored = rd_ptr_reg + data_count_reg[IDX_W-1:0];
 
   wire                     flush = sq_valid && sq_backend;
@@ -667,20 +666,55 @@ module br_dec_fetchbuf #(
   assign h2_q_brk = h2_word[17];
   assign h2_q_dead = h2_word[18];
 
+  // Window data and wide fields of the first three entries, read through
+  // the one-hot positions like the small fields
+  localparam SIDE_W = 1 + FW + 2 * FW + (`BR_VA_W - 7) + `BR_WADDR_W;
+  reg [    SIDE_W-1:0] side_word [0:DEPTH-1];
+  reg [`BR_LINE_W-1:0] h0_data_q;
+  reg [`BR_LINE_W-1:0] h1_data_q;
+  reg [`BR_LINE_W-1:0] h2_data_q;
+  reg [    SIDE_W-1:0] h0_side;
+  reg [    SIDE_W-1:0] h1_side;
+  reg [    SIDE_W-1:0] h2_side;
+  always @(*) begin
+    h0_data_q = {`BR_LINE_W{1'b0}};
+    h1_data_q = {`BR_LINE_W{1'b0}};
+    h2_data_q = {`BR_LINE_W{1'b0}};
+    h0_side   = {SIDE_W{1'b0}};
+    h1_side   = {SIDE_W{1'b0}};
+    h2_side   = {SIDE_W{1'b0}};
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      h0_data_q = h0_data_q | ({`BR_LINE_W{head_sel_reg[e]}} & data_mem[e]);
+      h1_data_q = h1_data_q | ({`BR_LINE_W{second_sel_reg[e]}} & data_mem[e]);
+      h2_data_q = h2_data_q | ({`BR_LINE_W{third_sel_reg[e]}} & data_mem[e]);
+      side_word[e] = {
+        nocache_reg[e], bfault_mem[e], wfault_mem[e], start_mem[e][`BR_VA_W-1:7], win_mem[e]
+      };
+      h0_side = h0_side | ({SIDE_W{head_sel_reg[e]}} & side_word[e]);
+      h1_side = h1_side | ({SIDE_W{second_sel_reg[e]}} & side_word[e]);
+      h2_side = h2_side | ({SIDE_W{third_sel_reg[e]}} & side_word[e]);
+    end
+  end
+
+  localparam SIDE_START = `BR_WADDR_W;
+  localparam SIDE_WFAULT = SIDE_START + `BR_VA_W - 7;
+  localparam SIDE_BFAULT = SIDE_WFAULT + 2 * FW;
+  localparam SIDE_NOCACHE = SIDE_BFAULT + FW;
+
   assign h0_has_data = h0_data_stored || h0_data_resp;
   assign h0_cut_valid = h0_stored && h0_w_cut_valid;
   assign h0_cut_rel = h0_w_cut_rel;
   assign h0_cut_keep = h0_w_cut_keep;
   assign h0_ptr = h0_stored ? h0_w_ptr : fb_ptr;
-  assign h0_win = h0_stored ? win_mem[rd_ptr_reg] : fb_win;
+  assign h0_win = h0_stored ? h0_side[`BR_WADDR_W-1:0] : fb_win;
   assign h0_two = h0_stored ? h0_w_two : fb_two;
   assign h0_stream = h0_stored ? h0_w_stream : fb_stream;
-  assign h0_start = h0_stored ? {start_mem[rd_ptr_reg][`BR_VA_W-1:7], h0_w_start, 1'b0} : fb_start;
-  assign h0_nocache = h0_stored ? nocache_reg[rd_ptr_reg] : nocache_all;
-  assign h0_data = h0_data_stored ? data_mem[rd_ptr_reg] : dm_resp_data;
+  assign h0_start = h0_stored ? {h0_side[SIDE_WFAULT-1:SIDE_START], h0_w_start, 1'b0} : fb_start;
+  assign h0_nocache = h0_stored ? h0_side[SIDE_NOCACHE] : nocache_all;
+  assign h0_data = h0_data_stored ? h0_data_q : dm_resp_data;
   assign h0_fault = merge_fault(
-      h0_stored ? bfault_mem[rd_ptr_reg] : `BR_FAULT_NONE,
-      h0_data_stored ? wfault_mem[rd_ptr_reg] : {2{`BR_FAULT_NONE}}
+      h0_stored ? h0_side[SIDE_NOCACHE-1:SIDE_BFAULT] : `BR_FAULT_NONE,
+      h0_data_stored ? h0_side[SIDE_BFAULT-1:SIDE_WFAULT] : {2{`BR_FAULT_NONE}}
   );
 
   assign h1_has_data = h1_data_stored || h1_data_resp;
@@ -688,14 +722,15 @@ module br_dec_fetchbuf #(
   assign h1_cut_rel = h1_word[25:20];
   assign h1_cut_keep = h1_word[26];
   assign h1_ptr = h1_word[32:27];
-  assign h1_win = win_mem[rd_ptr_plus1];
+  assign h1_win = h1_side[`BR_WADDR_W-1:0];
   assign h1_two = h1_word[8];
   assign h1_stream = h1_word[9];
   assign h1_start_hw = h1_w_start[3:0];
-  assign h1_nocache = nocache_reg[rd_ptr_plus1];
-  assign h1_data = h1_data_stored ? data_mem[rd_ptr_plus1] : dm_resp_data;
+  assign h1_nocache = h1_side[SIDE_NOCACHE];
+  assign h1_data = h1_data_stored ? h1_data_q : dm_resp_data;
   assign h1_fault = merge_fault(
-      bfault_mem[rd_ptr_plus1], h1_data_stored ? wfault_mem[rd_ptr_plus1] : {2{`BR_FAULT_NONE}}
+      h1_side[SIDE_NOCACHE-1:SIDE_BFAULT],
+      h1_data_stored ? h1_side[SIDE_BFAULT-1:SIDE_WFAULT] : {2{`BR_FAULT_NONE}}
   );
 
   wire h2_stored = stored_reg[2];
@@ -707,14 +742,15 @@ module br_dec_fetchbuf #(
   assign h2_cut_rel = h2_word[25:20];
   assign h2_cut_keep = h2_word[26];
   assign h2_ptr = h2_word[32:27];
-  assign h2_win = win_mem[rd_ptr_plus2];
+  assign h2_win = h2_side[`BR_WADDR_W-1:0];
   assign h2_two = h2_word[8];
   assign h2_stream = h2_word[9];
   assign h2_start_hw = h2_w_start[3:0];
-  assign h2_nocache = nocache_reg[rd_ptr_plus2];
-  assign h2_data = h2_data_stored ? data_mem[rd_ptr_plus2] : dm_resp_data;
+  assign h2_nocache = h2_side[SIDE_NOCACHE];
+  assign h2_data = h2_data_stored ? h2_data_q : dm_resp_data;
   assign h2_fault = merge_fault(
-      bfault_mem[rd_ptr_plus2], h2_data_stored ? wfault_mem[rd_ptr_plus2] : {2{`BR_FAULT_NONE}}
+      h2_side[SIDE_NOCACHE-1:SIDE_BFAULT],
+      h2_data_stored ? h2_side[SIDE_BFAULT-1:SIDE_WFAULT] : {2{`BR_FAULT_NONE}}
   );
 
 endmodule
