@@ -151,7 +151,6 @@ module br_dec_align (
   localparam RW = `BR_REL_W;
   localparam FW = `BR_FAULT_W;
   localparam VW = `BR_VA_W;
-  localparam WW = `BR_WADDR_W;
 
   // Stage state
   reg             sync_reg;
@@ -256,45 +255,43 @@ module br_dec_align (
   assign resume = resume_reg;
 
   // Chain view
-  wire                   use_start_q;
-  wire                   entry0;
-  wire [         VW-1:0] pos_eff;
-  wire [         RW-1:0] pos_rel;
-  wire                   n0_pos;
-  wire                   h0_skip;
-  wire                   h0_active;
-  wire                   brk_last0;
-  wire                   h1_ok;
-  wire                   h2_ok;
-  wire                   pre_ok;
-  wire [         HW-1:0] pre_hw;
-  wire [         FW-1:0] pre_fault;
-  wire [      LANES-1:0] c_ready;
-  wire [      LANES-1:0] c_is32;
-  wire [      LANES-1:0] c_hi_ok;
-  wire [      LANES-1:0] c_exc;
-  wire [      LANES-1:0] c_hihalf;
-  wire [   LANES*FW-1:0] lane_cause;
-  wire [      LANES-1:0] c_cut;
-  wire [      LANES-1:0] c_pd;
-  wire [      LANES-1:0] c_taken;
-  wire [      LANES-1:0] c_head;
-  wire [      LANES-1:0] c_branch;
-  wire [      LANES-1:0] c_win_end;
-  wire [   LANES*32-1:0] lane_bits;
-  wire [   LANES*VW-1:0] lane_pc;
-  wire [   LANES*VW-1:0] lane_end_pc;
-  wire [   LANES*PW-1:0] lane_ptr;
-  wire [   LANES*RW-1:0] lane_rel;
-  wire [      LANES-1:0] c_entry;
-  wire [      LANES-1:0] c_nocache;
-  wire [      LANES-1:0] c_new;
-  wire [        LANES:0] st_ge0;
-  wire [        LANES:0] st_ge1;
-  wire [        LANES:0] st_ge2;
-  wire [(LANES+1)*4-1:0] st_code;
-  wire [(LANES+1)*4-1:0] st_lo;
-  wire [       9*WW-1:0] win_cands;
+  wire                    use_start_q;
+  wire                    entry0;
+  wire [          VW-1:0] pos_eff;
+  wire [          RW-1:0] pos_rel;
+  wire                    n0_pos;
+  wire                    h0_skip;
+  wire                    h0_active;
+  wire                    brk_last0;
+  wire                    h1_ok;
+  wire                    h2_ok;
+  wire                    pre_ok;
+  wire [          HW-1:0] pre_hw;
+  wire [          FW-1:0] pre_fault;
+  wire [       LANES-1:0] c_ready;
+  wire [       LANES-1:0] c_is32;
+  wire [       LANES-1:0] c_hi_ok;
+  wire [       LANES-1:0] c_exc;
+  wire [       LANES-1:0] c_hihalf;
+  wire [    LANES*FW-1:0] lane_cause;
+  wire [       LANES-1:0] c_cut;
+  wire [       LANES-1:0] c_pd;
+  wire [       LANES-1:0] c_taken;
+  wire [       LANES-1:0] c_head;
+  wire [       LANES-1:0] c_branch;
+  wire [       LANES-1:0] c_win_end;
+  wire [    LANES*32-1:0] lane_bits;
+  wire [    LANES*VW-1:0] lane_pc;
+  wire [    LANES*VW-1:0] lane_end_pc;
+  wire [    LANES*PW-1:0] lane_ptr;
+  wire [    LANES*RW-1:0] lane_rel;
+  wire [       LANES-1:0] c_entry;
+  wire [       LANES-1:0] c_nocache;
+  wire [       LANES-1:0] c_new;
+  wire [         LANES:0] st_ge0;
+  wire [         LANES:0] st_ge1;
+  wire [         LANES:0] st_ge2;
+  wire [(LANES+1)*VW-1:0] st_pc;
 
   br_dec_view u_view (
       .h0_new        (h0_new),
@@ -406,9 +403,7 @@ module br_dec_align (
       .st_ge0        (st_ge0),
       .st_ge1        (st_ge1),
       .st_ge2        (st_ge2),
-      .st_code       (st_code),
-      .st_lo         (st_lo),
-      .win_cands     (win_cands)
+      .st_pc         (st_pc)
   );
 
 
@@ -594,9 +589,7 @@ module br_dec_align (
       .st_ge0         (st_ge0),
       .st_ge1         (st_ge1),
       .st_ge2         (st_ge2),
-      .st_code        (st_code),
-      .st_lo          (st_lo),
-      .win_cands      (win_cands),
+      .st_pc          (st_pc),
       .list_bits      (list_bits),
       .list_pc        (list_pc),
       .list_ptr       (list_ptr),

@@ -60,12 +60,10 @@ module br_dec_group (
     input wire [              `BR_DEC_WIDTH-1:0] c_new,
 
     // Lane starts against each entry end, and their PCs
-    input wire [        `BR_DEC_WIDTH:0] st_ge0,
-    input wire [        `BR_DEC_WIDTH:0] st_ge1,
-    input wire [        `BR_DEC_WIDTH:0] st_ge2,
-    input wire [(`BR_DEC_WIDTH+1)*4-1:0] st_code,
-    input wire [(`BR_DEC_WIDTH+1)*4-1:0] st_lo,
-    input wire [      9*`BR_WADDR_W-1:0] win_cands,
+    input wire [               `BR_DEC_WIDTH:0] st_ge0,
+    input wire [               `BR_DEC_WIDTH:0] st_ge1,
+    input wire [               `BR_DEC_WIDTH:0] st_ge2,
+    input wire [(`BR_DEC_WIDTH+1)*`BR_VA_W-1:0] st_pc,
 
     // Final list, held instruction first
     output wire [           `BR_DEC_WIDTH*32-1:0] list_bits,
@@ -120,7 +118,6 @@ module br_dec_group (
   localparam RW = `BR_REL_W;
   localparam FW = `BR_FAULT_W;
   localparam VW = `BR_VA_W;
-  localparam WW = `BR_WADDR_W;
 
   integer k;
 
@@ -212,136 +209,195 @@ module br_dec_group (
     end
   end
 
-  // Group events: the first lane that cannot leave with the ones before it
+  // Group events. The group stops at the first lane that cannot leave with
+  // the ones before it. What follows from the stop is worked out for every
+  // possible stop lane from that lane's own flags, and the stop lane picks
+  // among those outcomes last, so the prefix of clean lanes only steers
+  // AND-OR selects.
   reg [LANES-1:0] clean;
   reg [  LANES:0] go;
-  reg [LANES-1:0] pd_lane;
+  reg [  LANES:0] stop;
   reg             pd_found;
   always @(*) begin
-    go[0]      = 1'b1;
+    go[0]    = 1'b1;
+    pd_at    = {LANES{1'b0}};
+    pd_found = 1'b0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      clean[k] = f_ready[k] && !f_cut[k] && !f_exc[k] && !f_pd[k];
+      go[k+1]  = go[k] && clean[k];
+      stop[k]  = go[k] && !clean[k];
+      // The lane that raises the correction is the first with a mismatch,
+      // so its select does not wait for the lanes in front of it
+      pd_at[k] = f_pd[k] && !pd_found;
+      pd_found = pd_found || f_pd[k];
+    end
+    stop[LANES] = go[LANES];
+  end
+
+  // Outcome of each stop lane: the group size one-hot (fused-pair cut
+  // included), the chain lanes used, the entries finished and the next
+  // position
+  reg     [  LANES:0] adj;
+  reg     [  LANES:0] s_cut;
+  reg     [  LANES:0] s_exc;
+  reg     [  LANES:0] s_exc_new;
+  reg     [  LANES:0] s_pd;
+  reg     [  LANES:0] s_hold;
+  reg     [  LANES:0] s_m        [0:LANES];
+  reg     [  LANES:0] s_used     [0:LANES];
+  reg     [  LANES:0] s_less;
+  reg     [  LANES:0] s_ge0;
+  reg     [  LANES:0] s_ge1;
+  reg     [  LANES:0] s_ge2;
+  reg     [  LANES:0] s_ge0_last;
+  reg     [  LANES:0] s_ge1_last;
+  reg     [  LANES:0] s_pop0;
+  reg     [  LANES:0] s_pop1;
+  reg     [  LANES:0] s_pop2;
+  reg     [      1:0] s_pop_count[0:LANES];
+  reg     [   VW-1:0] s_pc       [0:LANES];
+  reg     [   PW-1:0] s_end_ptr  [0:LANES];
+  reg     [   RW-1:0] s_end_rel  [0:LANES];
+  reg     [LANES-1:0] s_grp      [0:LANES];
+  reg                 s_above;
+  integer             j;
+  always @(*) begin
+    adj[0] = 1'b0;
+    for (k = 1; k <= LANES; k = k + 1) adj[k] = f_head[k-1] && !f_win_end[k-1];
+
+    for (j = 0; j <= LANES; j = j + 1) begin
+      s_m[j]       = {LANES + 1{1'b0}};
+      s_cut[j]     = 1'b0;
+      s_exc[j]     = 1'b0;
+      s_exc_new[j] = 1'b0;
+      s_pd[j]      = 1'b0;
+      s_hold[j]    = 1'b0;
+      if (j == LANES) begin
+        if (adj[LANES]) s_m[j][LANES-1] = 1'b1;
+        else s_m[j][LANES] = 1'b1;
+      end else if (!f_ready[j]) begin
+        if (adj[j] && (j > 0)) s_m[j][j-1] = 1'b1;
+        else s_m[j][j] = 1'b1;
+      end else if (f_cut[j]) begin
+        s_cut[j]  = 1'b1;
+        s_m[j][j] = 1'b1;
+      end else if (f_exc[j]) begin
+        s_exc[j]     = 1'b1;
+        s_exc_new[j] = f_new[j];
+        s_m[j][j+1]  = 1'b1;
+      end else if (f_pd[j]) begin
+        // The instruction at a false taken end is held when its upper half
+        // is missing or when it may head a fused pair, so that it meets its
+        // successor from the corrected stream.
+        s_pd[j]   = 1'b1;
+        s_hold[j] = !f_full[j] || f_head[j];
+        if (f_full[j] && !f_head[j]) s_m[j][j+1] = 1'b1;
+        else s_m[j][j] = 1'b1;
+      end
+
+      // Less one for a held instruction that leaves, plus one for one held back
+      s_used[j] = s_m[j];
+      if (carry_valid) s_used[j] = {1'b0, s_m[j][LANES:2], s_m[j][1] | s_m[j][0]};
+      if (s_hold[j]) s_used[j] = {s_used[j][LANES-1:0], 1'b0};
+      s_less        = {1'b0, s_used[j][LANES:1]};
+
+      s_ge0[j]      = 1'b0;
+      s_ge1[j]      = 1'b0;
+      s_ge2[j]      = 1'b0;
+      s_ge0_last[j] = 1'b0;
+      s_ge1_last[j] = 1'b0;
+      s_pc[j]       = {VW{1'b0}};
+      for (k = 0; k <= LANES; k = k + 1) begin
+        s_ge0[j]      = s_ge0[j] | (s_used[j][k] & st_ge0[k]);
+        s_ge1[j]      = s_ge1[j] | (s_used[j][k] & st_ge1[k]);
+        s_ge2[j]      = s_ge2[j] | (s_used[j][k] & st_ge2[k]);
+        s_ge0_last[j] = s_ge0_last[j] | (s_less[k] & st_ge0[k]);
+        s_ge1_last[j] = s_ge1_last[j] | (s_less[k] & st_ge1[k]);
+        s_pc[j]       = s_pc[j] | ({VW{s_used[j][k]}} & st_pc[VW*k+:VW]);
+      end
+
+      s_pop0[j] = 1'b0;
+      s_pop1[j] = 1'b0;
+      s_pop2[j] = 1'b0;
+      if (run) begin
+        if (h0_skip || (h0_active && !n0_pos)) s_pop0[j] = 1'b1;
+        else if (h0_active && !h0_new && (s_ge0[j] || s_pd[j] || s_cut[j])) s_pop0[j] = 1'b1;
+        if (h0_active && n0_pos && h1_ok && !h1_new && s_ge1[j] && !s_used[j][0]) s_pop1[j] = 1'b1;
+        // A cut inside the second entry ends it as well
+        if (h0_active && n0_pos && h1_ok && s_cut[j] && s_ge0[j]) s_pop1[j] = 1'b1;
+        if (s_pop1[j] && h2_ok && !h2_new && s_ge2[j]) s_pop2[j] = 1'b1;
+        if (s_pop1[j] && h2_ok && s_cut[j] && s_ge1[j]) s_pop2[j] = 1'b1;
+      end
+      if (fix_end) s_pop_count[j] = 2'd1;
+      else if (s_pop2[j]) s_pop_count[j] = 2'd3;
+      else if (s_pop1[j]) s_pop_count[j] = 2'd2;
+      else if (s_pop0[j]) s_pop_count[j] = 2'd1;
+      else s_pop_count[j] = 2'd0;
+
+      // Last lane of the group, and the lanes in it
+      s_end_ptr[j] = {PW{1'b0}};
+      s_end_rel[j] = {RW{1'b0}};
+      s_above      = 1'b0;
+      for (k = LANES - 1; k >= 0; k = k - 1) begin
+        s_end_ptr[j] = s_end_ptr[j] | ({PW{s_m[j][k+1]}} & f_ptr[k]);
+        s_end_rel[j] = s_end_rel[j] | ({RW{s_m[j][k+1]}} & f_rel[k]);
+        s_above      = s_above || s_m[j][k+1];
+        s_grp[j][k]  = s_above;
+      end
+    end
+  end
+
+  // Outcome of the stop lane
+  reg [LANES-1:0] grp_above;
+  always @(*) begin
+    m_oh       = {LANES + 1{1'b0}};
+    used_oh    = {LANES + 1{1'b0}};
     ev_cut     = 1'b0;
     ev_exc     = 1'b0;
     ev_exc_new = 1'b0;
+    ev_pd      = 1'b0;
     ev_hold    = 1'b0;
-    pd_at      = {LANES{1'b0}};
-    pd_found   = 1'b0;
-    for (k = 0; k < LANES; k = k + 1) begin
-      clean[k]   = f_ready[k] && !f_cut[k] && !f_exc[k] && !f_pd[k];
-      go[k+1]    = go[k] && clean[k];
-      pd_lane[k] = go[k] && f_ready[k] && !f_cut[k] && !f_exc[k] && f_pd[k];
-      ev_cut     = ev_cut || (go[k] && f_ready[k] && f_cut[k]);
-      ev_exc     = ev_exc || (go[k] && f_ready[k] && !f_cut[k] && f_exc[k]);
-      ev_exc_new = ev_exc_new || (go[k] && f_ready[k] && !f_cut[k] && f_exc[k] && f_new[k]);
-      // The instruction at a false taken end is held when its upper half is
-      // missing or when it may head a fused pair, so that it meets its
-      // successor from the corrected stream.
-      ev_hold    = ev_hold || (pd_lane[k] && (!f_full[k] || f_head[k]));
-      // The lane that raises the correction is the first with a mismatch,
-      // so its select does not wait for the lanes in front of it
-      pd_at[k]   = f_pd[k] && !pd_found;
-      pd_found   = pd_found || f_pd[k];
+    ge0_last   = 1'b0;
+    ge1_last   = 1'b0;
+    pop0       = 1'b0;
+    pop1       = 1'b0;
+    pop2       = 1'b0;
+    pop_count  = 2'd0;
+    used_pc    = {VW{1'b0}};
+    end_ptr    = {PW{1'b0}};
+    end_rel    = {RW{1'b0}};
+    grp_above  = {LANES{1'b0}};
+    for (j = 0; j <= LANES; j = j + 1) begin
+      m_oh       = m_oh | ({LANES + 1{stop[j]}} & s_m[j]);
+      used_oh    = used_oh | ({LANES + 1{stop[j]}} & s_used[j]);
+      ev_cut     = ev_cut | (stop[j] & s_cut[j]);
+      ev_exc     = ev_exc | (stop[j] & s_exc[j]);
+      ev_exc_new = ev_exc_new | (stop[j] & s_exc_new[j]);
+      ev_pd      = ev_pd | (stop[j] & s_pd[j]);
+      ev_hold    = ev_hold | (stop[j] & s_hold[j]);
+      ge0_last   = ge0_last | (stop[j] & s_ge0_last[j]);
+      ge1_last   = ge1_last | (stop[j] & s_ge1_last[j]);
+      pop0       = pop0 | (stop[j] & s_pop0[j]);
+      pop1       = pop1 | (stop[j] & s_pop1[j]);
+      pop2       = pop2 | (stop[j] & s_pop2[j]);
+      pop_count  = pop_count | ({2{stop[j]}} & s_pop_count[j]);
+      used_pc    = used_pc | ({VW{stop[j]}} & s_pc[j]);
+      end_ptr    = end_ptr | ({PW{stop[j]}} & s_end_ptr[j]);
+      end_rel    = end_rel | ({RW{stop[j]}} & s_end_rel[j]);
+      grp_above  = grp_above | ({LANES{stop[j]}} & s_grp[j]);
     end
-    ev_pd = |pd_lane;
-  end
-
-  // Chain consumption and entry pops. The lanes used from the chain are
-  // kept one-hot so that the late group size only steers AND-OR selects.
-  reg [LANES:0] adj;
-  reg [LANES:0] used_less;
-  reg           ge0_next;
-  reg           ge1_next;
-  reg           ge2_next;
-  reg [    3:0] used_code;
-  reg [    3:0] used_lo;
-  reg [ WW-1:0] used_win;
-  always @(*) begin
-    // Group size as one-hot, fused-pair cut included
-    adj[0] = 1'b0;
-    for (k = 1; k <= LANES; k = k + 1) adj[k] = f_head[k-1] && !f_win_end[k-1];
-    m_oh = {LANES + 1{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (go[k] && !f_ready[k] && !adj[k]) m_oh[k] = 1'b1;
-      if (go[k] && f_ready[k] && f_cut[k]) m_oh[k] = 1'b1;
-      if (go[k] && f_ready[k] && !f_cut[k] && f_exc[k]) m_oh[k+1] = 1'b1;
-      if (go[k] && f_ready[k] && !f_cut[k] && !f_exc[k] && f_pd[k]) begin
-        if (f_full[k] && !f_head[k]) m_oh[k+1] = 1'b1;
-        else m_oh[k] = 1'b1;
-      end
-    end
-    for (k = 1; k < LANES; k = k + 1) if (go[k] && !f_ready[k] && adj[k]) m_oh[k-1] = 1'b1;
-    if (go[LANES] && adj[LANES]) m_oh[LANES-1] = 1'b1;
-    if (go[LANES] && !adj[LANES]) m_oh[LANES] = 1'b1;
-
-    // Less one for a held instruction that leaves, plus one for one held back
-    used_oh = m_oh;
-    if (carry_valid) used_oh = {1'b0, m_oh[LANES:2], m_oh[1] | m_oh[0]};
-    if (ev_hold) used_oh = {used_oh[LANES-1:0], 1'b0};
-    used_less = {1'b0, used_oh[LANES:1]};
-
-    ge0_next  = 1'b0;
-    ge1_next  = 1'b0;
-    ge2_next  = 1'b0;
-    ge0_last  = 1'b0;
-    ge1_last  = 1'b0;
-    used_code = 4'd0;
-    used_lo   = 4'd0;
-    for (k = 0; k <= LANES; k = k + 1) begin
-      ge0_next  = ge0_next | (used_oh[k] & st_ge0[k]);
-      ge1_next  = ge1_next | (used_oh[k] & st_ge1[k]);
-      ge2_next  = ge2_next | (used_oh[k] & st_ge2[k]);
-      ge0_last  = ge0_last | (used_less[k] & st_ge0[k]);
-      ge1_last  = ge1_last | (used_less[k] & st_ge1[k]);
-      used_code = used_code | ({4{used_oh[k]}} & st_code[4*k+:4]);
-      used_lo   = used_lo | ({4{used_oh[k]}} & st_lo[4*k+:4]);
-    end
-
-    // The window of the next position is picked last, from a small code
-    used_win = {WW{1'b0}};
-    for (k = 0; k < 9; k = k + 1) if (used_code == k[3:0]) used_win = win_cands[WW*k+:WW];
-    used_pc = {used_win, used_lo, 1'b0};
-
     skip_pd = h0_active && !n0_pos && brk_last0;
-    pop0 = 1'b0;
-    pop1 = 1'b0;
-    pop2 = 1'b0;
-    if (run) begin
-      if (h0_skip || (h0_active && !n0_pos)) pop0 = 1'b1;
-      else if (h0_active && !h0_new && (ge0_next || ev_pd || ev_cut)) pop0 = 1'b1;
-      if (h0_active && n0_pos && h1_ok && !h1_new && ge1_next && !used_oh[0]) pop1 = 1'b1;
-      // A cut inside the second entry ends it as well
-      if (h0_active && n0_pos && h1_ok && ev_cut && ge0_next) pop1 = 1'b1;
-      if (pop1 && h2_ok && !h2_new && ge2_next) pop2 = 1'b1;
-      if (pop1 && h2_ok && ev_cut && ge1_next) pop2 = 1'b1;
-    end
-    if (fix_end) pop_count = 2'd1;
-    else if (pop2) pop_count = 2'd3;
-    else if (pop1) pop_count = 2'd2;
-    else if (pop0) pop_count = 2'd1;
-    else pop_count = 2'd0;
   end
 
   assign m_none    = m_oh[0];
   assign used_none = used_oh[0];
 
-  // Last lane of the group
+  // Emitted group
   always @(*) begin
-    end_ptr = {PW{1'b0}};
-    end_rel = {RW{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      end_ptr = end_ptr | ({PW{m_oh[k+1]}} & f_ptr[k]);
-      end_rel = end_rel | ({RW{m_oh[k+1]}} & f_rel[k]);
-    end
+    for (k = 0; k < LANES; k = k + 1)
+    grp_valid[k] = run && h0_active && (n0_pos || carry_valid) && grp_above[k];
   end
 
-  // Emitted group
-  reg above;
-  always @(*) begin
-    above = 1'b0;
-    for (k = LANES - 1; k >= 0; k = k - 1) begin
-      above = above || m_oh[k+1];
-      grp_valid[k] = run && h0_active && (n0_pos || carry_valid) && above;
-    end
-  end
   // End of each lane, formed before the correcting lane is known
   reg [RW-1:0] f_end_rel[0:LANES-1];
   always @(*) begin

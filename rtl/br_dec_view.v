@@ -133,12 +133,10 @@ module br_dec_view (
     output reg  [              `BR_DEC_WIDTH-1:0] c_new,
 
     // Lane starts against each entry end, and their PCs
-    output reg  [        `BR_DEC_WIDTH:0] st_ge0,
-    output reg  [        `BR_DEC_WIDTH:0] st_ge1,
-    output reg  [        `BR_DEC_WIDTH:0] st_ge2,
-    output wire [(`BR_DEC_WIDTH+1)*4-1:0] st_code,
-    output wire [(`BR_DEC_WIDTH+1)*4-1:0] st_lo,
-    output wire [      9*`BR_WADDR_W-1:0] win_cands
+    output reg  [               `BR_DEC_WIDTH:0] st_ge0,
+    output reg  [               `BR_DEC_WIDTH:0] st_ge1,
+    output reg  [               `BR_DEC_WIDTH:0] st_ge2,
+    output wire [(`BR_DEC_WIDTH+1)*`BR_VA_W-1:0] st_pc
 );
 
   `include "br_func.vh"
@@ -285,19 +283,6 @@ module br_dec_view (
   assign pre_hw = h0_hw[idx0_m1[4:0]];
   assign pre_fault = idx0_m1[4] ? h0_wfault1 : h0_wfault0;
 
-  // Window of a slot, as an index into win_cands with three per entry
-  function [3:0] window_code;
-    input [1:0] entry;
-    input [1:0] step;
-    begin
-      window_code = {2'b00, entry} * 4'd3 + ((step == 2'd0) ? 4'd0 : (step == 2'd1) ? 4'd1 : 4'd2);
-    end
-  endfunction
-
-  assign win_cands = {
-    h2_win_p2, h2_win_p1, h2_win, h1_win_p2, h1_win_p1, h1_win, h0_win_p2, h0_win_p1, h0_win
-  };
-
   // View slots
   reg [VS-1:0] slot_dv;
   reg [HW-1:0] slot_hw[0:VS-1];
@@ -311,8 +296,6 @@ module br_dec_view (
   reg [VS-1:0] slot_new;
   reg [VW-1:0] slot_pc[0:NPC-1];
   reg [VW-1:0] slot_pc0[0:NPC-1];
-  reg [3:0] slot_code[0:NPC-1];
-  reg [3:0] slot_lo[0:NPC-1];
 
   reg [SI_W-1:0] idx_a;
   reg [SI_W-1:0] idx_b;
@@ -354,17 +337,11 @@ module br_dec_view (
       endcase
       slot_pc0[j] = {win_a, idx_a[3:0], 1'b0};
       if (in0 || !h1_ok) begin
-        slot_pc[j]   = slot_pc0[j];
-        slot_code[j] = window_code(2'd0, idx_a[5:4]);
-        slot_lo[j]   = idx_a[3:0];
+        slot_pc[j] = slot_pc0[j];
       end else if (in1 || !h2_ok) begin
-        slot_pc[j]   = {win_b, idx_b[3:0], 1'b0};
-        slot_code[j] = window_code(2'd1, idx_b[5:4]);
-        slot_lo[j]   = idx_b[3:0];
+        slot_pc[j] = {win_b, idx_b[3:0], 1'b0};
       end else begin
-        slot_pc[j]   = {win_c, idx_c[3:0], 1'b0};
-        slot_code[j] = window_code(2'd2, idx_c[5:4]);
-        slot_lo[j]   = idx_c[3:0];
+        slot_pc[j] = {win_c, idx_c[3:0], 1'b0};
       end
 
       if (j < VS) begin
@@ -416,30 +393,40 @@ module br_dec_view (
     end
   end
 
-  // Instruction chain through the view. Every slot's start one and two
-  // instructions on is known at once, so lane k's start takes k/2 lookups
-  // instead of k.
-  reg     [   4:0] st        [0:LANES];
-  reg     [   4:0] st_nx1    [0:NPC-1];
-  reg     [   4:0] st_nx2    [0:NPC-1];
-  reg     [VS-1:0] slot_is32;
-  integer          k;
+  // Instruction chain through the view, kept one-hot. Each lane's start is
+  // one or two slots past the one before, so a lane costs one AND-OR level
+  // and no start passes slot 12.
+  reg     [ VS-1:0] slot_is32;
+  reg     [NPC-1:0] st_oh     [0:LANES];
+  integer           k;
+  integer           m;
   always @(*) begin
     for (k = 0; k < VS; k = k + 1) slot_is32[k] = (slot_hw[k][1:0] == 2'b11);
-    for (k = 0; k < NPC; k = k + 1) begin
-      if (k < VS) st_nx1[k] = k[4:0] + (slot_is32[k] ? 5'd2 : 5'd1);
-      else st_nx1[k] = k[4:0];
-    end
-    for (k = 0; k < NPC; k = k + 1) begin
-      if (k < VS) st_nx2[k] = slot_is32[k] ? st_nx1[k+2] : st_nx1[k+1];
-      else st_nx2[k] = k[4:0];
-    end
-    // A start moves by at most two slots per lane, so no lane's start
-    // passes slot 12 and four index bits always reach the right slot
-    st[0] = 5'd0;
+    st_oh[0] = {{(NPC - 1) {1'b0}}, 1'b1};
     for (k = 1; k <= LANES; k = k + 1) begin
-      if (k[0]) st[k] = st_nx1[{1'b0, st[k-1][3:0]}];
-      else st[k] = st_nx2[{1'b0, st[k-2][3:0]}];
+      st_oh[k] = {NPC{1'b0}};
+      for (m = 0; m < VS; m = m + 1) begin
+        if (slot_is32[m]) st_oh[k][m+2] = st_oh[k][m+2] | st_oh[k-1][m];
+        else st_oh[k][m+1] = st_oh[k][m+1] | st_oh[k-1][m];
+      end
+    end
+  end
+
+  // Slots at and past each entry end
+  reg [NPC-1:0] at_end0;
+  reg [NPC-1:0] at_end1;
+  reg [NPC-1:0] at_end2;
+  reg [NPC-1:0] past_end0;
+  reg [NPC-1:0] past_end1;
+  reg [NPC-1:0] past_end2;
+  always @(*) begin
+    for (m = 0; m < NPC; m = m + 1) begin
+      at_end0[m]   = (m[SI_W-1:0] == n0);
+      at_end1[m]   = (m[SI_W-1:0] == n1_end);
+      at_end2[m]   = (m[SI_W-1:0] == n2_end);
+      past_end0[m] = (m[SI_W-1:0] > n0);
+      past_end1[m] = (m[SI_W-1:0] > n1_end);
+      past_end2[m] = (m[SI_W-1:0] > n2_end);
     end
   end
 
@@ -477,102 +464,151 @@ module br_dec_view (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Chain instructions
-  reg [FW-1:0] c_cause   [0:LANES-1];
-  reg [  31:0] c_bits    [0:LANES-1];
-  reg [VW-1:0] c_pc      [0:LANES-1];
-  reg [VW-1:0] c_end_pc  [0:LANES-1];
-  reg [PW-1:0] c_ptr     [0:LANES-1];
-  reg [RW-1:0] c_rel     [0:LANES-1];
+  reg [ FW-1:0] c_cause   [0:LANES-1];
+  reg [   31:0] c_bits    [0:LANES-1];
+  reg [ VW-1:0] c_pc      [0:LANES-1];
+  reg [ VW-1:0] c_end_pc  [0:LANES-1];
+  reg [ PW-1:0] c_ptr     [0:LANES-1];
+  reg [ RW-1:0] c_rel     [0:LANES-1];
 
-  reg [   4:0] s;
-  reg [   3:0] s_p1;
-  reg [   4:0] e;
-  reg [HW-1:0] lo;
-  reg [HW-1:0] hi;
-  reg [FW-1:0] hi_fault;
-  reg          cross_brk;
-  reg          own0;
-  reg          own1;
-  reg          own2;
-  reg          ends_at0;
-  reg          ends_at1;
-  reg          ends_at2;
+  reg [NPC-1:0] s_oh;
+  reg [NPC-1:0] e_oh;
+  reg [ HW-1:0] lo;
+  reg [ HW-1:0] hi;
+  reg [ FW-1:0] lo_fault;
+  reg [ FW-1:0] hi_fault;
+  reg           lo_dv;
+  reg           hi_dv;
+  reg           cross_brk;
+  reg           own0;
+  reg           own1;
+  reg           own2;
+  reg           ends_at0;
+  reg           ends_at1;
+  reg           ends_at2;
+  reg           past0;
+  reg           past1;
+  reg           past2;
 
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
-      s = st[k];
-      s_p1 = s[3:0] + 1'b1;
-      lo = slot_hw[s[3:0]];
-      c_is32[k] = (s < VS) && slot_is32[s[3:0]];
-      e = s + (c_is32[k] ? 5'd2 : 5'd1);
-      own0 = (s < VS) && (slot_own[s[3:0]] == OWN_H0);
-      own1 = (s < VS) && (slot_own[s[3:0]] == OWN_H1);
-      own2 = (s < VS) && (slot_own[s[3:0]] == OWN_H2);
-      ends_at0 = ({2'b0, e} == n0);
-      ends_at1 = ({2'b0, e} == n1_end);
-      ends_at2 = ({2'b0, e} == n2_end);
+      s_oh         = st_oh[k];
+      e_oh         = st_oh[k+1];
 
-      cross_brk = own0 && brk_last0 && c_is32[k] && ({2'b0, s} + 1'b1 == n0);
+      // Slot fields at the start, the next slot and the end
+      lo           = {HW{1'b0}};
+      hi           = {HW{1'b0}};
+      lo_fault     = {FW{1'b0}};
+      hi_fault     = {FW{1'b0}};
+      lo_dv        = 1'b0;
+      hi_dv        = 1'b0;
+      c_is32[k]    = 1'b0;
+      own0         = 1'b0;
+      own1         = 1'b0;
+      own2         = 1'b0;
+      c_cut[k]     = 1'b0;
+      c_entry[k]   = 1'b0;
+      c_nocache[k] = 1'b0;
+      c_new[k]     = 1'b0;
+      c_ptr[k]     = {PW{1'b0}};
+      c_rel[k]     = {RW{1'b0}};
+      cross_brk    = 1'b0;
+      for (m = 0; m < VS; m = m + 1) begin
+        lo           = lo | ({HW{s_oh[m]}} & slot_hw[m]);
+        lo_fault     = lo_fault | ({FW{s_oh[m]}} & slot_fault[m]);
+        lo_dv        = lo_dv | (s_oh[m] & slot_dv[m]);
+        c_is32[k]    = c_is32[k] | (s_oh[m] & slot_is32[m]);
+        own0         = own0 | (s_oh[m] & (slot_own[m] == OWN_H0));
+        own1         = own1 | (s_oh[m] & (slot_own[m] == OWN_H1));
+        own2         = own2 | (s_oh[m] & (slot_own[m] == OWN_H2));
+        c_cut[k]     = c_cut[k] | (s_oh[m] & slot_cut[m]);
+        c_entry[k]   = c_entry[k] | (s_oh[m] & slot_entry[m]);
+        c_nocache[k] = c_nocache[k] | (s_oh[m] & slot_nocache[m]);
+        c_new[k]     = c_new[k] | (s_oh[m] & slot_new[m]);
+        c_ptr[k]     = c_ptr[k] | ({PW{s_oh[m]}} & slot_ptr[m]);
+        c_rel[k]     = c_rel[k] | ({RW{s_oh[m]}} & slot_rel[m]);
+        cross_brk    = cross_brk | (s_oh[m] & at_end0[m+1]);
+        if (m + 1 < VS) begin
+          hi       = hi | ({HW{s_oh[m]}} & slot_hw[m+1]);
+          hi_fault = hi_fault | ({FW{s_oh[m]}} & slot_fault[m+1]);
+          hi_dv    = hi_dv | (s_oh[m] & slot_dv[m+1]);
+        end
+      end
+      c_pc[k]     = {VW{1'b0}};
+      c_end_pc[k] = {VW{1'b0}};
+      ends_at0    = 1'b0;
+      ends_at1    = 1'b0;
+      ends_at2    = 1'b0;
+      past0       = 1'b0;
+      past1       = 1'b0;
+      past2       = 1'b0;
+      for (m = 0; m < NPC; m = m + 1) begin
+        c_pc[k]     = c_pc[k] | ({VW{s_oh[m]}} & slot_pc[m]);
+        c_end_pc[k] = c_end_pc[k] | ({VW{e_oh[m]}} & slot_pc0[m]);
+        ends_at0    = ends_at0 | (e_oh[m] & at_end0[m]);
+        ends_at1    = ends_at1 | (e_oh[m] & at_end1[m]);
+        ends_at2    = ends_at2 | (e_oh[m] & at_end2[m]);
+        past0       = past0 | (e_oh[m] & past_end0[m]);
+        past1       = past1 | (e_oh[m] & past_end1[m]);
+        past2       = past2 | (e_oh[m] & past_end2[m]);
+      end
+
+      cross_brk = cross_brk && own0 && brk_last0 && c_is32[k];
       if (cross_brk) begin
         c_hi_ok[k] = alt_ok;
         hi         = alt_hw;
         hi_fault   = alt_fault;
       end else begin
-        c_hi_ok[k] = (s + 1 < VS) && slot_dv[s_p1];
-        hi         = slot_hw[s_p1];
-        hi_fault   = slot_fault[s_p1];
+        c_hi_ok[k] = hi_dv;
       end
 
       c_bits[k] = c_is32[k] ? {hi, lo} : {16'b0, lo};
-      c_exc[k] = (slot_fault[s[3:0]] != `BR_FAULT_NONE) || (c_is32[k] && c_hi_ok[k] && (hi_fault != `BR_FAULT_NONE));
-      c_hihalf[k] = (slot_fault[s[3:0]] == `BR_FAULT_NONE);
-      c_cause[k] = (slot_fault[s[3:0]] != `BR_FAULT_NONE) ? slot_fault[s[3:0]] : hi_fault;
+      c_exc[k] = (lo_fault != `BR_FAULT_NONE) || (c_is32[k] && c_hi_ok[k] && (hi_fault != `BR_FAULT_NONE));
+      c_hihalf[k] = (lo_fault == `BR_FAULT_NONE);
+      c_cause[k] = (lo_fault != `BR_FAULT_NONE) ? lo_fault : hi_fault;
 
-      c_ready[k] = (s < VS) && slot_dv[s[3:0]] && (own0 || own1 || own2) &&
-          ((slot_fault[s[3:0]] != `BR_FAULT_NONE) || !c_is32[k] || c_hi_ok[k] || cross_brk);
+      c_ready[k] = lo_dv && (own0 || own1 || own2) &&
+          ((lo_fault != `BR_FAULT_NONE) || !c_is32[k] || c_hi_ok[k] || cross_brk);
 
       // An instruction at a later entry's taken end waits until that entry
       // is the head, where the predecode check runs. One that crosses the
       // second entry's taken end also waits when the third entry follows,
       // since its upper half would come from the new stream.
-      if (own1 && brk_last1 && !c_exc[k] && ({2'b0, e} > n1_end || (ends_at1 && !is_branch(
-              c_bits[k][15:0]
-          ))))
+      if (own1 && brk_last1 && !c_exc[k] && (past1 || (ends_at1 && !is_branch(c_bits[k][15:0]))))
         c_ready[k] = 1'b0;
-      if (own1 && brk_last1 && h2_ok && ({2'b0, e} > n1_end)) c_ready[k] = 1'b0;
+      if (own1 && brk_last1 && h2_ok && past1) c_ready[k] = 1'b0;
       if ((own2 || (own1 && cont_brk2)) && brk_last2 && !c_exc[k] &&
-          ({2'b0, e} > n2_end || (ends_at2 && !is_branch(
+          (past2 || (ends_at2 && !is_branch(
               c_bits[k][15:0]
           ))))
         c_ready[k] = 1'b0;
 
       c_pd[k] = !c_exc[k] &&
-          ((own0 && brk_last0 && (({2'b0, e} > n0) || (ends_at0 && !is_branch(c_bits[k][15:0])))) ||
-           (own0 && cont_brk1 &&
-            (({2'b0, e} > n1_end) || (ends_at1 && !is_branch(c_bits[k][15:0])))));
+          ((own0 && brk_last0 && (past0 || (ends_at0 && !is_branch(c_bits[k][15:0])))) ||
+           (own0 && cont_brk1 && (past1 || (ends_at1 && !is_branch(c_bits[k][15:0])))));
       c_taken[k] = (own0 && brk_last0 && ends_at0 && is_branch(c_bits[k][15:0])) ||
           ((own1 || (own0 && cont_brk1)) && brk_last1 && ends_at1 && is_branch(c_bits[k][15:0])) ||
           ((own2 || (own1 && cont_brk2)) && brk_last2 && ends_at2 && is_branch(c_bits[k][15:0]));
-      c_cut[k] = slot_cut[s[3:0]];
       c_head[k] = is_fuse_head(lo);
       c_branch[k] = is_branch(lo);
-      c_pc[k] = slot_pc[{1'b0, s[3:0]}];
-      c_end_pc[k] = slot_pc0[{1'b0, e[3:0]}];
       c_win_end[k] = (c_pc[k][4:1] == 4'hf) || (c_is32[k] && (c_pc[k][4:1] == 4'he));
-      c_ptr[k] = slot_ptr[s[3:0]];
-      c_rel[k] = slot_rel[s[3:0]];
-      c_entry[k] = slot_entry[s[3:0]];
-      c_nocache[k] = slot_nocache[s[3:0]];
-      c_new[k] = slot_new[s[3:0]];
     end
   end
 
-  // Lane starts against the entry ends, with the window code and offset of each
+  // Lane starts against the entry ends, and the PC of each start
+  reg [VW-1:0] st_pc_oh[0:LANES];
   always @(*) begin
     for (k = 0; k <= LANES; k = k + 1) begin
-      st_ge0[k] = ({2'b0, st[k]} >= n0);
-      st_ge1[k] = ({2'b0, st[k]} >= n1_end);
-      st_ge2[k] = ({2'b0, st[k]} >= n2_end);
+      st_ge0[k]   = 1'b0;
+      st_ge1[k]   = 1'b0;
+      st_ge2[k]   = 1'b0;
+      st_pc_oh[k] = {VW{1'b0}};
+      for (m = 0; m < NPC; m = m + 1) begin
+        st_ge0[k]   = st_ge0[k] | (st_oh[k][m] & (at_end0[m] | past_end0[m]));
+        st_ge1[k]   = st_ge1[k] | (st_oh[k][m] & (at_end1[m] | past_end1[m]));
+        st_ge2[k]   = st_ge2[k] | (st_oh[k][m] & (at_end2[m] | past_end2[m]));
+        st_pc_oh[k] = st_pc_oh[k] | ({VW{st_oh[k][m]}} & slot_pc[m]);
+      end
     end
   end
 
@@ -586,8 +622,7 @@ module br_dec_view (
       assign lane_rel[RW*g+:RW]   = c_rel[g];
     end
     for (g = 0; g <= LANES; g = g + 1) begin : g_start_pc
-      assign st_code[4*g+:4] = slot_code[{1'b0, st[g][3:0]}];
-      assign st_lo[4*g+:4]   = slot_lo[{1'b0, st[g][3:0]}];
+      assign st_pc[VW*g+:VW] = st_pc_oh[g];
     end
   endgenerate
 

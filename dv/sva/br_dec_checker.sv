@@ -4,7 +4,8 @@
 module br_dec_checker #(
     parameter int LANES = `BR_DEC_WIDTH,
     parameter int FB_DEPTH = 8,
-    parameter int CNT_W = 4
+    parameter int CNT_W = 4,
+    parameter int SLOTS = 18
 ) (
     input logic clk,
     input logic rst,
@@ -21,7 +22,7 @@ module br_dec_checker #(
     input logic                     d1_active,
     input logic [        LANES-1:0] d1_ready,
     input logic [        LANES-1:0] d1_is32,
-    input logic [    (LANES+1)*5-1:0] d1_start,
+    input logic [(LANES+1)*SLOTS-1:0] d1_start,
 
     input logic                     fb_push,
     input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
@@ -234,16 +235,17 @@ module br_dec_checker #(
   else
     br_sva_pkg::fail($sformatf("%m"), $sformatf("predecode rel %0d not below its end %0d", pd_rel, pd_end_rel));
 
-  // Up to the first lane that cannot leave, each lane of the chain begins
-  // where the instruction in front of it ends
+  // Lane starts are one-hot slot vectors. Up to the first lane that cannot
+  // leave, each one lies one or two slots past the one in front of it.
   function automatic logic starts_follow(input logic [LANES-1:0] ready,
                                          input logic [LANES-1:0] is32,
-                                         input logic [(LANES+1)*5-1:0] start);
+                                         input logic [(LANES+1)*SLOTS-1:0] start);
     logic ok;
-    ok = 1'b1;
+    ok = $onehot(start[0+:SLOTS]);
     for (int k = 0; k < LANES; k++) begin
       if (!ready[k]) break;
-      if (start[5*(k+1)+:5] != start[5*k+:5] + (is32[k] ? 5'd2 : 5'd1)) ok = 1'b0;
+      if (start[SLOTS*(k+1)+:SLOTS] != start[SLOTS*k+:SLOTS] << (is32[k] ? 2 : 1)) ok = 1'b0;
+      if (!$onehot(start[SLOTS*(k+1)+:SLOTS])) ok = 1'b0;
     end
     return ok;
   endfunction
@@ -326,13 +328,13 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .d1_ready     (u_align.c_ready),
     .d1_is32      (u_align.c_is32),
     .d1_start     ({
-      u_align.u_view.st[6],
-      u_align.u_view.st[5],
-      u_align.u_view.st[4],
-      u_align.u_view.st[3],
-      u_align.u_view.st[2],
-      u_align.u_view.st[1],
-      u_align.u_view.st[0]
+      u_align.u_view.st_oh[6],
+      u_align.u_view.st_oh[5],
+      u_align.u_view.st_oh[4],
+      u_align.u_view.st_oh[3],
+      u_align.u_view.st_oh[2],
+      u_align.u_view.st_oh[1],
+      u_align.u_view.st_oh[0]
     }),
     .fb_push      (fb_push),
     .fb_ptr       (fb_ptr),
