@@ -63,13 +63,13 @@ module br_dec (
     output wire [     `BR_VA_W-1:0] pd_target,
 
     // Fill builder
-    input  wire                                   nocache_all,
-    output wire [              `BR_DEC_WIDTH-1:0] fbo_valid,
-    output wire [    `BR_DEC_WIDTH*`BR_UOP_W-1:0] fbo_uop,
-    output wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] fbo_pc,
-    output wire [              `BR_DEC_WIDTH-1:0] fbo_taken,
-    output wire [              `BR_DEC_WIDTH-1:0] fbo_entry,
-    output wire [              `BR_DEC_WIDTH-1:0] fbo_cacheable,
+    input  wire                               nocache_all,
+    output wire [          `BR_DEC_WIDTH-1:0] fbo_valid,
+    output wire [`BR_DEC_WIDTH*`BR_UOP_W-1:0] fbo_uop,
+    output wire [ `BR_DEC_WIDTH*`BR_VA_W-1:0] fbo_pc,
+    output wire [          `BR_DEC_WIDTH-1:0] fbo_taken,
+    output wire [          `BR_DEC_WIDTH-1:0] fbo_entry,
+    output wire [          `BR_DEC_WIDTH-1:0] fbo_cacheable,
 
     output wire idle
 );
@@ -145,12 +145,18 @@ module br_dec (
   wire                   h0_q_use_start;
   wire [            6:0] h0_q_idx;
   wire [            6:0] h0_q_own_end;
-  wire [            6:0] h0_q_n0;
+  wire                   h0_q_n0_pos;
+  wire [           17:0] h0_q_below0;
+  wire [           17:0] h0_q_at0;
+  wire [           17:0] h0_q_below1;
+  wire [           17:0] h0_q_at1;
+  wire [           17:0] h0_q_below2;
+  wire [           17:0] h0_q_at2;
+  wire [            6:0] h0_q_idx1;
+  wire [            6:0] h0_q_idx2;
   wire [            6:0] h0_q_own_end1;
-  wire [            6:0] h0_q_n1;
   wire [            6:0] h0_q_base1;
   wire [            6:0] h0_q_own_end2;
-  wire [            6:0] h0_q_n2;
   wire [            6:0] h0_q_base2;
   wire [            6:1] d1_pos_lo;
   wire                   d1_start_ok;
@@ -261,12 +267,18 @@ module br_dec (
       .h0_q_use_start(h0_q_use_start),
       .h0_q_idx      (h0_q_idx),
       .h0_q_own_end  (h0_q_own_end),
-      .h0_q_n0       (h0_q_n0),
+      .h0_q_n0_pos   (h0_q_n0_pos),
+      .h0_q_below0   (h0_q_below0),
+      .h0_q_at0      (h0_q_at0),
+      .h0_q_below1   (h0_q_below1),
+      .h0_q_at1      (h0_q_at1),
+      .h0_q_below2   (h0_q_below2),
+      .h0_q_at2      (h0_q_at2),
+      .h0_q_idx1     (h0_q_idx1),
+      .h0_q_idx2     (h0_q_idx2),
       .h0_q_own_end1 (h0_q_own_end1),
-      .h0_q_n1       (h0_q_n1),
       .h0_q_base1    (h0_q_base1),
       .h0_q_own_end2 (h0_q_own_end2),
-      .h0_q_n2       (h0_q_n2),
       .h0_q_base2    (h0_q_base2),
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
@@ -353,12 +365,18 @@ module br_dec (
       .h0_q_use_start(h0_q_use_start),
       .h0_q_idx      (h0_q_idx),
       .h0_q_own_end  (h0_q_own_end),
-      .h0_q_n0       (h0_q_n0),
+      .h0_q_n0_pos   (h0_q_n0_pos),
+      .h0_q_below0   (h0_q_below0),
+      .h0_q_at0      (h0_q_at0),
+      .h0_q_below1   (h0_q_below1),
+      .h0_q_at1      (h0_q_at1),
+      .h0_q_below2   (h0_q_below2),
+      .h0_q_at2      (h0_q_at2),
+      .h0_q_idx1     (h0_q_idx1),
+      .h0_q_idx2     (h0_q_idx2),
       .h0_q_own_end1 (h0_q_own_end1),
-      .h0_q_n1       (h0_q_n1),
       .h0_q_base1    (h0_q_base1),
       .h0_q_own_end2 (h0_q_own_end2),
-      .h0_q_n2       (h0_q_n2),
       .h0_q_base2    (h0_q_base2),
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),

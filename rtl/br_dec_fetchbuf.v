@@ -79,33 +79,39 @@ module br_dec_fetchbuf #(
     output wire h2_new,
 
     // Stored fields of entry i, without the entry being pushed
-    output wire       h0_q_first,
-    output wire       h0_q_two,
-    output wire       h0_q_stream,
-    output wire [1:0] h0_q_roff,
-    output wire       h0_q_last,
-    output wire       h0_q_use_start,
-    output wire [6:0] h0_q_idx,
-    output wire [6:0] h0_q_own_end,
-    output wire [6:0] h0_q_n0,
-    output wire [6:0] h0_q_own_end1,
-    output wire [6:0] h0_q_n1,
-    output wire [6:0] h0_q_base1,
-    output wire [6:0] h0_q_own_end2,
-    output wire [6:0] h0_q_n2,
-    output wire [6:0] h0_q_base2,
-    output wire       h0_q_brk,
-    output wire       h0_q_dead,
-    output wire       h1_q_first,
-    output wire [1:0] h1_q_roff,
-    output wire       h1_q_last,
-    output wire       h1_q_brk,
-    output wire       h1_q_dead,
-    output wire       h2_q_first,
-    output wire [1:0] h2_q_roff,
-    output wire       h2_q_last,
-    output wire       h2_q_brk,
-    output wire       h2_q_dead,
+    output wire        h0_q_first,
+    output wire        h0_q_two,
+    output wire        h0_q_stream,
+    output wire [ 1:0] h0_q_roff,
+    output wire        h0_q_last,
+    output reg         h0_q_use_start,
+    output reg  [ 6:0] h0_q_idx,
+    output reg  [ 6:0] h0_q_own_end,
+    output reg         h0_q_n0_pos,
+    output reg  [17:0] h0_q_below0,
+    output reg  [17:0] h0_q_at0,
+    output reg  [17:0] h0_q_below1,
+    output reg  [17:0] h0_q_at1,
+    output reg  [17:0] h0_q_below2,
+    output reg  [17:0] h0_q_at2,
+    output reg  [ 6:0] h0_q_idx1,
+    output reg  [ 6:0] h0_q_idx2,
+    output reg  [ 6:0] h0_q_own_end1,
+    output reg  [ 6:0] h0_q_base1,
+    output reg  [ 6:0] h0_q_own_end2,
+    output reg  [ 6:0] h0_q_base2,
+    output wire        h0_q_brk,
+    output wire        h0_q_dead,
+    output wire        h1_q_first,
+    output wire [ 1:0] h1_q_roff,
+    output wire        h1_q_last,
+    output wire        h1_q_brk,
+    output wire        h1_q_dead,
+    output wire        h2_q_first,
+    output wire [ 1:0] h2_q_roff,
+    output wire        h2_q_last,
+    output wire        h2_q_brk,
+    output wire        h2_q_dead,
 
     // Oldest entry
     output wire                     h0_has_data,
@@ -587,54 +593,88 @@ module br_dec_fetchbuf #(
   // Index arithmetic of each entry as the head: the decode position's
   // offset in the entry, the entry's end and the halfwords between them.
   // The two entries behind each one add their ends and start slots, and the
-  // head's index is taken off those sums as well. Ends and slots are stored
-  // with the entries, so only the index waits for the stage state. When the
-  // head itself is new these sums are wrong, but then neither entry behind
-  // it can be used.
-  localparam AW = 64;
-  reg [   AW-1:0] head_math  [0:DEPTH-1];
-  reg [   AW-1:0] h0_math;
-  reg             math_use;
-  reg [      6:0] math_idx   [0:DEPTH-1];
-  reg [      6:0] math_end1;
-  reg [      6:0] math_end2;
-  reg [IDX_W-1:0] math_next1;
-  reg [IDX_W-1:0] math_next2;
+  // head's index is taken off those sums as well. The halfword counts to
+  // the three ends are then turned into masks of the view slots below and
+  // at each end, so the one-hot select hands D1 finished compares. Ends and
+  // slots are stored with the entries, so only the index waits for the
+  // stage state. When the head itself is new these are wrong, but then
+  // neither entry behind it can be used.
+  localparam SLOTS = 18;
+  reg     [      6:0] math_idx;
+  reg                 math_use;
+  reg     [      6:0] math_end1;
+  reg     [      6:0] math_end2;
+  reg     [      6:0] math_n0;
+  reg     [      6:0] math_n1;
+  reg     [      6:0] math_n2;
+  reg     [      6:0] math_base1;
+  reg     [      6:0] math_base2;
+  reg     [IDX_W-1:0] math_next1;
+  reg     [IDX_W-1:0] math_next2;
+  reg     [SLOTS-1:0] math_below0;
+  reg     [SLOTS-1:0] math_below1;
+  reg     [SLOTS-1:0] math_below2;
+  reg     [SLOTS-1:0] math_at0;
+  reg     [SLOTS-1:0] math_at1;
+  reg     [SLOTS-1:0] math_at2;
+  integer             slot;
   always @(*) begin
-    h0_math = {AW{1'b0}};
+    h0_q_use_start = 1'b0;
+    h0_q_idx       = 7'd0;
+    h0_q_own_end   = 7'd0;
+    h0_q_n0_pos    = 1'b0;
+    h0_q_below0    = {SLOTS{1'b0}};
+    h0_q_at0       = {SLOTS{1'b0}};
+    h0_q_own_end1  = 7'd0;
+    h0_q_below1    = {SLOTS{1'b0}};
+    h0_q_at1       = {SLOTS{1'b0}};
+    h0_q_base1     = 7'd0;
+    h0_q_idx1      = 7'd0;
+    h0_q_own_end2  = 7'd0;
+    h0_q_below2    = {SLOTS{1'b0}};
+    h0_q_at2       = {SLOTS{1'b0}};
+    h0_q_base2     = 7'd0;
+    h0_q_idx2      = 7'd0;
     for (e = 0; e < DEPTH; e = e + 1) begin
       math_use = (stream_mem[e] || resume) && (start_mem[e][6:5] == win_mem[e][1:0]) && start_ok;
-      math_idx[e] = math_use ? {3'b000, start_mem[e][4:1]} :
+      math_idx = math_use ? {3'b000, start_mem[e][4:1]} :
           {1'b0, pos_lo[6:5] - win_mem[e][1:0], pos_lo[4:1]};
-      head_math[e][21:0] = {own_end_mem[e] - math_idx[e], own_end_mem[e], math_idx[e], math_use};
-    end
-    for (e = 0; e < DEPTH; e = e + 1) begin
       math_next1 = e[IDX_W-1:0] + 1'b1;
       math_next2 = e[IDX_W-1:0] + 2'd2;
       math_end1 = own_end_mem[e] + net_mem[math_next1];
       math_end2 = math_end1 + net_mem[math_next2];
-      head_math[e][AW-1:22] = {
-        {3'b000, slot_mem[math_next2]} - math_end1,
-        math_end2 - math_idx[e],
-        own_end_mem[math_next2],
-        {3'b000, slot_mem[math_next1]} - own_end_mem[e],
-        math_end1 - math_idx[e],
-        own_end_mem[math_next1]
-      };
-      h0_math = h0_math | ({AW{head_sel_reg[e]}} & head_math[e]);
+      math_n0 = own_end_mem[e] - math_idx;
+      math_n1 = math_end1 - math_idx;
+      math_n2 = math_end2 - math_idx;
+      math_base1 = {3'b000, slot_mem[math_next1]} - own_end_mem[e];
+      math_base2 = {3'b000, slot_mem[math_next2]} - math_end1;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        math_below0[slot] = (slot[6:0] < math_n0);
+        math_below1[slot] = (slot[6:0] < math_n1);
+        math_below2[slot] = (slot[6:0] < math_n2);
+        math_at0[slot]    = (slot[6:0] == math_n0);
+        math_at1[slot]    = (slot[6:0] == math_n1);
+        math_at2[slot]    = (slot[6:0] == math_n2);
+      end
+
+      h0_q_use_start = h0_q_use_start | (head_sel_reg[e] & math_use);
+      h0_q_idx       = h0_q_idx | ({7{head_sel_reg[e]}} & math_idx);
+      h0_q_own_end   = h0_q_own_end | ({7{head_sel_reg[e]}} & own_end_mem[e]);
+      h0_q_n0_pos    = h0_q_n0_pos | (head_sel_reg[e] & !math_n0[6] & (math_n0 != 7'd0));
+      h0_q_below0    = h0_q_below0 | ({SLOTS{head_sel_reg[e]}} & math_below0);
+      h0_q_at0       = h0_q_at0 | ({SLOTS{head_sel_reg[e]}} & math_at0);
+      h0_q_own_end1  = h0_q_own_end1 | ({7{head_sel_reg[e]}} & own_end_mem[math_next1]);
+      h0_q_below1    = h0_q_below1 | ({SLOTS{head_sel_reg[e]}} & math_below1);
+      h0_q_at1       = h0_q_at1 | ({SLOTS{head_sel_reg[e]}} & math_at1);
+      h0_q_base1     = h0_q_base1 | ({7{head_sel_reg[e]}} & math_base1);
+      h0_q_idx1      = h0_q_idx1 | ({7{head_sel_reg[e]}} & (math_idx + math_base1));
+      h0_q_own_end2  = h0_q_own_end2 | ({7{head_sel_reg[e]}} & own_end_mem[math_next2]);
+      h0_q_below2    = h0_q_below2 | ({SLOTS{head_sel_reg[e]}} & math_below2);
+      h0_q_at2       = h0_q_at2 | ({SLOTS{head_sel_reg[e]}} & math_at2);
+      h0_q_base2     = h0_q_base2 | ({7{head_sel_reg[e]}} & math_base2);
+      h0_q_idx2      = h0_q_idx2 | ({7{head_sel_reg[e]}} & (math_idx + math_base2));
     end
   end
-
-  assign h0_q_use_start = h0_math[0];
-  assign h0_q_idx = h0_math[7:1];
-  assign h0_q_own_end = h0_math[14:8];
-  assign h0_q_n0 = h0_math[21:15];
-  assign h0_q_own_end1 = h0_math[28:22];
-  assign h0_q_n1 = h0_math[35:29];
-  assign h0_q_base1 = h0_math[42:36];
-  assign h0_q_own_end2 = h0_math[49:43];
-  assign h0_q_n2 = h0_math[56:50];
-  assign h0_q_base2 = h0_math[63:57];
 
   wire [5:0] h1_w_start = h1_word[5:0];
   wire [1:0] h1_w_win_lo = h1_word[7:6];

@@ -14,33 +14,39 @@ module br_dec_view (
     input wire h2_new,
 
     // Stored fields of entry i, for the paths that do not wait for the push
-    input wire       h0_q_first,
-    input wire       h0_q_two,
-    input wire       h0_q_stream,
-    input wire [1:0] h0_q_roff,
-    input wire       h0_q_last,
-    input wire       h0_q_use_start,
-    input wire [6:0] h0_q_idx,
-    input wire [6:0] h0_q_own_end,
-    input wire [6:0] h0_q_n0,
-    input wire [6:0] h0_q_own_end1,
-    input wire [6:0] h0_q_n1,
-    input wire [6:0] h0_q_base1,
-    input wire [6:0] h0_q_own_end2,
-    input wire [6:0] h0_q_n2,
-    input wire [6:0] h0_q_base2,
-    input wire       h0_q_brk,
-    input wire       h0_q_dead,
-    input wire       h1_q_first,
-    input wire [1:0] h1_q_roff,
-    input wire       h1_q_last,
-    input wire       h1_q_brk,
-    input wire       h1_q_dead,
-    input wire       h2_q_first,
-    input wire [1:0] h2_q_roff,
-    input wire       h2_q_last,
-    input wire       h2_q_brk,
-    input wire       h2_q_dead,
+    input wire        h0_q_first,
+    input wire        h0_q_two,
+    input wire        h0_q_stream,
+    input wire [ 1:0] h0_q_roff,
+    input wire        h0_q_last,
+    input wire        h0_q_use_start,
+    input wire [ 6:0] h0_q_idx,
+    input wire [ 6:0] h0_q_own_end,
+    input wire        h0_q_n0_pos,
+    input wire [17:0] h0_q_below0,
+    input wire [17:0] h0_q_at0,
+    input wire [17:0] h0_q_below1,
+    input wire [17:0] h0_q_at1,
+    input wire [17:0] h0_q_below2,
+    input wire [17:0] h0_q_at2,
+    input wire [ 6:0] h0_q_idx1,
+    input wire [ 6:0] h0_q_idx2,
+    input wire [ 6:0] h0_q_own_end1,
+    input wire [ 6:0] h0_q_base1,
+    input wire [ 6:0] h0_q_own_end2,
+    input wire [ 6:0] h0_q_base2,
+    input wire        h0_q_brk,
+    input wire        h0_q_dead,
+    input wire        h1_q_first,
+    input wire [ 1:0] h1_q_roff,
+    input wire        h1_q_last,
+    input wire        h1_q_brk,
+    input wire        h1_q_dead,
+    input wire        h2_q_first,
+    input wire [ 1:0] h2_q_roff,
+    input wire        h2_q_last,
+    input wire        h2_q_brk,
+    input wire        h2_q_dead,
 
     // Oldest fetch-buffer entry
     input wire                     h0_has_data,
@@ -236,8 +242,24 @@ module br_dec_view (
   assign pos_rel = idx0[RW-1:0] + roff0;
   wire [SI_W-1:0] data_end0 = (h0_new || h0_q_two) ? 7'd32 : 7'd16;
   wire [SI_W-1:0] own_end0 = h0_new ? 7'd32 : h0_q_own_end;
-  wire [SI_W-1:0] n0 = h0_new ? 7'd32 - new_idx0 : h0_q_n0;
-  assign n0_pos = !n0[SI_W-1] && (n0 != {SI_W{1'b0}});
+  wire [SI_W-1:0] new_n0 = 7'd32 - new_idx0;
+  assign n0_pos = h0_new ? !new_n0[SI_W-1] && (new_n0 != {SI_W{1'b0}}) : h0_q_n0_pos;
+
+  // View slots below and at each entry end, from the fetch buffer's masks
+  wire [NPC-1:0] new_below0;
+  wire [NPC-1:0] new_at0;
+  generate
+    for (g = 0; g < NPC; g = g + 1) begin : g_new_end
+      assign new_below0[g] = (g < new_n0);
+      assign new_at0[g]    = (g == new_n0);
+    end
+  endgenerate
+  wire [NPC-1:0] below0 = h0_new ? new_below0 : h0_q_below0;
+  wire [NPC-1:0] at_end0 = h0_new ? new_at0 : h0_q_at0;
+  wire [NPC-1:0] below1 = h0_q_below1;
+  wire [NPC-1:0] at_end1 = h0_q_at1;
+  wire [NPC-1:0] below2 = h0_q_below2;
+  wire [NPC-1:0] at_end2 = h0_q_at2;
 
   // A new head is taken only as a block's first read, with no held
   // instruction in front of it and with its start ahead of the position
@@ -253,9 +275,6 @@ module br_dec_view (
   wire [SI_W-1:0] data_end1 = h1_two ? 7'd32 : 7'd16;
   wire [SI_W-1:0] own_end1 = h0_q_own_end1;
   wire brk_last1 = h1_brk_known && h1_last_known;
-  // Entry ends and slot offsets are taken from the stored fields first and
-  // the position is applied last, so that each needs one adder after it
-  wire [SI_W-1:0] n1_end = h0_q_n1;
   wire [SI_W-1:0] base1 = h0_q_base1;
 
   // The head's block goes on in the second entry and ends there taken
@@ -268,7 +287,6 @@ module br_dec_view (
   wire [SI_W-1:0] data_end2 = h2_two ? 7'd32 : 7'd16;
   wire [SI_W-1:0] own_end2 = h0_q_own_end2;
   wire brk_last2 = h2_brk_known && h2_last_known;
-  wire [SI_W-1:0] n2_end = h0_q_n2;
   wire [SI_W-1:0] base2 = h0_q_base2;
   wire cont_brk2 = !h1_last_known && h2_ok && brk_last2;
 
@@ -316,10 +334,10 @@ module br_dec_view (
     for (j = 0; j < NPC; j = j + 1) begin
       jj    = j[SI_W-1:0];
       idx_a = idx0 + jj;
-      idx_b = idx0 + (base1 + jj);
-      idx_c = idx0 + (base2 + jj);
-      in0   = n0_pos && (jj < n0);
-      in1   = (jj < n1_end);
+      idx_b = h0_new ? new_idx0 + (base1 + jj) : h0_q_idx1 + jj;
+      idx_c = h0_new ? new_idx0 + (base2 + jj) : h0_q_idx2 + jj;
+      in0   = n0_pos && below0[j];
+      in1   = below1[j];
       case (idx_a[5:4])
         2'd0: win_a = h0_win;
         2'd1: win_a = h0_win_p1;
@@ -412,21 +430,15 @@ module br_dec_view (
     end
   end
 
-  // Slots at and past each entry end
-  reg [NPC-1:0] at_end0;
-  reg [NPC-1:0] at_end1;
-  reg [NPC-1:0] at_end2;
+  // Slots past each entry end
   reg [NPC-1:0] past_end0;
   reg [NPC-1:0] past_end1;
   reg [NPC-1:0] past_end2;
   always @(*) begin
     for (m = 0; m < NPC; m = m + 1) begin
-      at_end0[m]   = (m[SI_W-1:0] == n0);
-      at_end1[m]   = (m[SI_W-1:0] == n1_end);
-      at_end2[m]   = (m[SI_W-1:0] == n2_end);
-      past_end0[m] = (m[SI_W-1:0] > n0);
-      past_end1[m] = (m[SI_W-1:0] > n1_end);
-      past_end2[m] = (m[SI_W-1:0] > n2_end);
+      past_end0[m] = !below0[m] && !at_end0[m];
+      past_end1[m] = !below1[m] && !at_end1[m];
+      past_end2[m] = !below2[m] && !at_end2[m];
     end
   end
 

@@ -848,23 +848,19 @@ module tb_dec;
         );
       if (dut.u_align.h0_has_data)
         $display(
-            "[%0d]   d1 h0 ptr %0d data %0d skip %0d act %0d n0 %0d h1 ptr %0d ok %0d m %b used %b stnext %0d n1end %0d pop %0d sync %0d fresh %0d pos %h",
+            "[%0d]   d1 h0 ptr %0d data %0d skip %0d act %0d below0 %h h1 ptr %0d ok %0d m %b used %b stnext %0d below1 %h pop %0d sync %0d fresh %0d pos %h",
             cycle,
             dut.u_align.h0_ptr,
             dut.u_align.h0_has_data,
             dut.u_align.h0_skip,
             dut.u_align.h0_active,
-            $signed(
-                dut.u_align.u_view.n0
-            ),
+            dut.u_align.u_view.below0,
             dut.u_align.h1_ptr,
             dut.u_align.h1_ok,
             dut.u_align.u_group.m_oh,
             dut.u_align.u_group.used_oh,
             dut.u_align.used_pc[6:1],
-            $signed(
-                dut.u_align.u_view.n1_end
-            ),
+            dut.u_align.u_view.below1,
             dut.u_align.pop_count,
             dut.u_align.sync_reg,
             dut.u_align.fresh_reg,
