@@ -475,135 +475,167 @@ module br_dec_view (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Chain instructions
-  reg [ FW-1:0] c_cause   [0:LANES-1];
-  reg [   31:0] c_bits    [0:LANES-1];
-  reg [ VW-1:0] c_pc      [0:LANES-1];
-  reg [ VW-1:0] c_end_pc  [0:LANES-1];
-  reg [ PW-1:0] c_ptr     [0:LANES-1];
-  reg [ RW-1:0] c_rel     [0:LANES-1];
+  // Instruction at each slot, worked out as if the chain started there. A
+  // lane then takes its slot's outcome with one AND-OR, so the chain only
+  // steers selects and none of the checks below wait for it.
+  reg [FW-1:0] p_cause   [0:VS-1];
+  reg [  31:0] p_bits    [0:VS-1];
+  reg [VW-1:0] p_end_pc  [0:VS-1];
+  reg [VS-1:0] p_ready;
+  reg [VS-1:0] p_hi_ok;
+  reg [VS-1:0] p_exc;
+  reg [VS-1:0] p_hihalf;
+  reg [VS-1:0] p_pd;
+  reg [VS-1:0] p_taken;
+  reg [VS-1:0] p_head;
+  reg [VS-1:0] p_branch;
+  reg [VS-1:0] p_win_end;
 
-  reg [NPC-1:0] s_oh;
-  reg [NPC-1:0] e_oh;
-  reg [ HW-1:0] lo;
-  reg [ HW-1:0] hi;
-  reg [ FW-1:0] lo_fault;
-  reg [ FW-1:0] hi_fault;
-  reg           lo_dv;
-  reg           hi_dv;
-  reg           cross_brk;
-  reg           own0;
-  reg           own1;
-  reg           own2;
-  reg           ends_at0;
-  reg           ends_at1;
-  reg           ends_at2;
-  reg           past0;
-  reg           past1;
-  reg           past2;
+  reg [HW-1:0] lo;
+  reg [HW-1:0] hi;
+  reg [FW-1:0] lo_fault;
+  reg [FW-1:0] hi_fault;
+  reg          hi_dv;
+  reg          cross_brk;
+  reg          own0;
+  reg          own1;
+  reg          own2;
+  reg          ends_at0;
+  reg          ends_at1;
+  reg          ends_at2;
+  reg          past0;
+  reg          past1;
+  reg          past2;
+  reg          lo_branch;
 
   always @(*) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      s_oh         = st_oh[k];
-      e_oh         = st_oh[k+1];
-
-      // Slot fields at the start, the next slot and the end
-      lo           = {HW{1'b0}};
-      hi           = {HW{1'b0}};
-      lo_fault     = {FW{1'b0}};
-      hi_fault     = {FW{1'b0}};
-      lo_dv        = 1'b0;
-      hi_dv        = 1'b0;
-      c_is32[k]    = 1'b0;
-      own0         = 1'b0;
-      own1         = 1'b0;
-      own2         = 1'b0;
-      c_cut[k]     = 1'b0;
-      c_entry[k]   = 1'b0;
-      c_nocache[k] = 1'b0;
-      c_new[k]     = 1'b0;
-      c_ptr[k]     = {PW{1'b0}};
-      c_rel[k]     = {RW{1'b0}};
-      cross_brk    = 1'b0;
-      for (m = 0; m < VS; m = m + 1) begin
-        lo           = lo | ({HW{s_oh[m]}} & slot_hw[m]);
-        lo_fault     = lo_fault | ({FW{s_oh[m]}} & slot_fault[m]);
-        lo_dv        = lo_dv | (s_oh[m] & slot_dv[m]);
-        c_is32[k]    = c_is32[k] | (s_oh[m] & slot_is32[m]);
-        own0         = own0 | (s_oh[m] & (slot_own[m] == OWN_H0));
-        own1         = own1 | (s_oh[m] & (slot_own[m] == OWN_H1));
-        own2         = own2 | (s_oh[m] & (slot_own[m] == OWN_H2));
-        c_cut[k]     = c_cut[k] | (s_oh[m] & slot_cut[m]);
-        c_entry[k]   = c_entry[k] | (s_oh[m] & slot_entry[m]);
-        c_nocache[k] = c_nocache[k] | (s_oh[m] & slot_nocache[m]);
-        c_new[k]     = c_new[k] | (s_oh[m] & slot_new[m]);
-        c_ptr[k]     = c_ptr[k] | ({PW{s_oh[m]}} & slot_ptr[m]);
-        c_rel[k]     = c_rel[k] | ({RW{s_oh[m]}} & slot_rel[m]);
-        cross_brk    = cross_brk | (s_oh[m] & at_end0[m+1]);
-        if (m + 1 < VS) begin
-          hi       = hi | ({HW{s_oh[m]}} & slot_hw[m+1]);
-          hi_fault = hi_fault | ({FW{s_oh[m]}} & slot_fault[m+1]);
-          hi_dv    = hi_dv | (s_oh[m] & slot_dv[m+1]);
-        end
-      end
-      c_pc[k]     = {VW{1'b0}};
-      c_end_pc[k] = {VW{1'b0}};
-      ends_at0    = 1'b0;
-      ends_at1    = 1'b0;
-      ends_at2    = 1'b0;
-      past0       = 1'b0;
-      past1       = 1'b0;
-      past2       = 1'b0;
-      for (m = 0; m < NPC; m = m + 1) begin
-        c_pc[k]     = c_pc[k] | ({VW{s_oh[m]}} & slot_pc[m]);
-        c_end_pc[k] = c_end_pc[k] | ({VW{e_oh[m]}} & slot_pc0[m]);
-        ends_at0    = ends_at0 | (e_oh[m] & at_end0[m]);
-        ends_at1    = ends_at1 | (e_oh[m] & at_end1[m]);
-        ends_at2    = ends_at2 | (e_oh[m] & at_end2[m]);
-        past0       = past0 | (e_oh[m] & past_end0[m]);
-        past1       = past1 | (e_oh[m] & past_end1[m]);
-        past2       = past2 | (e_oh[m] & past_end2[m]);
+    for (m = 0; m < VS; m = m + 1) begin
+      lo       = slot_hw[m];
+      lo_fault = slot_fault[m];
+      own0     = (slot_own[m] == OWN_H0);
+      own1     = (slot_own[m] == OWN_H1);
+      own2     = (slot_own[m] == OWN_H2);
+      if (m + 1 < VS) begin
+        hi       = slot_hw[m+1];
+        hi_fault = slot_fault[m+1];
+        hi_dv    = slot_dv[m+1];
+      end else begin
+        hi       = {HW{1'b0}};
+        hi_fault = {FW{1'b0}};
+        hi_dv    = 1'b0;
       end
 
-      cross_brk = cross_brk && own0 && brk_last0 && c_is32[k];
+      // The instruction ends one or two slots on
+      if (slot_is32[m]) begin
+        ends_at0    = at_end0[m+2];
+        ends_at1    = at_end1[m+2];
+        ends_at2    = at_end2[m+2];
+        past0       = past_end0[m+2];
+        past1       = past_end1[m+2];
+        past2       = past_end2[m+2];
+        p_end_pc[m] = slot_pc0[m+2];
+      end else begin
+        ends_at0    = at_end0[m+1];
+        ends_at1    = at_end1[m+1];
+        ends_at2    = at_end2[m+1];
+        past0       = past_end0[m+1];
+        past1       = past_end1[m+1];
+        past2       = past_end2[m+1];
+        p_end_pc[m] = slot_pc0[m+1];
+      end
+
+      cross_brk = own0 && brk_last0 && slot_is32[m] && at_end0[m+1];
       if (cross_brk) begin
-        c_hi_ok[k] = alt_ok;
+        p_hi_ok[m] = alt_ok;
         hi         = alt_hw;
         hi_fault   = alt_fault;
       end else begin
-        c_hi_ok[k] = hi_dv;
+        p_hi_ok[m] = hi_dv;
       end
 
-      c_bits[k] = c_is32[k] ? {hi, lo} : {16'b0, lo};
-      c_exc[k] = (lo_fault != `BR_FAULT_NONE) || (c_is32[k] && c_hi_ok[k] && (hi_fault != `BR_FAULT_NONE));
-      c_hihalf[k] = (lo_fault == `BR_FAULT_NONE);
-      c_cause[k] = (lo_fault != `BR_FAULT_NONE) ? lo_fault : hi_fault;
+      p_bits[m] = slot_is32[m] ? {hi, lo} : {16'b0, lo};
+      p_exc[m] = (lo_fault != `BR_FAULT_NONE) || (slot_is32[m] && p_hi_ok[m] && (hi_fault != `BR_FAULT_NONE));
+      p_hihalf[m] = (lo_fault == `BR_FAULT_NONE);
+      p_cause[m] = (lo_fault != `BR_FAULT_NONE) ? lo_fault : hi_fault;
+      lo_branch = is_branch(lo);
 
-      c_ready[k] = lo_dv && (own0 || own1 || own2) &&
-          ((lo_fault != `BR_FAULT_NONE) || !c_is32[k] || c_hi_ok[k] || cross_brk);
+      p_ready[m] = slot_dv[m] && (own0 || own1 || own2) &&
+          ((lo_fault != `BR_FAULT_NONE) || !slot_is32[m] || p_hi_ok[m] || cross_brk);
 
       // An instruction at a later entry's taken end waits until that entry
       // is the head, where the predecode check runs. One that crosses the
       // second entry's taken end also waits when the third entry follows,
       // since its upper half would come from the new stream.
-      if (own1 && brk_last1 && !c_exc[k] && (past1 || (ends_at1 && !is_branch(c_bits[k][15:0]))))
-        c_ready[k] = 1'b0;
-      if (own1 && brk_last1 && h2_ok && past1) c_ready[k] = 1'b0;
-      if ((own2 || (own1 && cont_brk2)) && brk_last2 && !c_exc[k] &&
-          (past2 || (ends_at2 && !is_branch(
-              c_bits[k][15:0]
-          ))))
-        c_ready[k] = 1'b0;
+      if (own1 && brk_last1 && !p_exc[m] && (past1 || (ends_at1 && !lo_branch))) p_ready[m] = 1'b0;
+      if (own1 && brk_last1 && h2_ok && past1) p_ready[m] = 1'b0;
+      if ((own2 || (own1 && cont_brk2)) && brk_last2 && !p_exc[m] && (past2 || (ends_at2 && !lo_branch)))
+        p_ready[m] = 1'b0;
 
-      c_pd[k] = !c_exc[k] &&
-          ((own0 && brk_last0 && (past0 || (ends_at0 && !is_branch(c_bits[k][15:0])))) ||
-           (own0 && cont_brk1 && (past1 || (ends_at1 && !is_branch(c_bits[k][15:0])))));
-      c_taken[k] = (own0 && brk_last0 && ends_at0 && is_branch(c_bits[k][15:0])) ||
-          ((own1 || (own0 && cont_brk1)) && brk_last1 && ends_at1 && is_branch(c_bits[k][15:0])) ||
-          ((own2 || (own1 && cont_brk2)) && brk_last2 && ends_at2 && is_branch(c_bits[k][15:0]));
-      c_head[k] = is_fuse_head(lo);
-      c_branch[k] = is_branch(lo);
-      c_win_end[k] = (c_pc[k][4:1] == 4'hf) || (c_is32[k] && (c_pc[k][4:1] == 4'he));
+      p_pd[m] = !p_exc[m] && ((own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch))) ||
+                              (own0 && cont_brk1 && (past1 || (ends_at1 && !lo_branch))));
+      p_taken[m] = (own0 && brk_last0 && ends_at0 && lo_branch) ||
+          ((own1 || (own0 && cont_brk1)) && brk_last1 && ends_at1 && lo_branch) ||
+          ((own2 || (own1 && cont_brk2)) && brk_last2 && ends_at2 && lo_branch);
+      p_head[m] = is_fuse_head(lo);
+      p_branch[m] = lo_branch;
+      p_win_end[m] = (slot_pc[m][4:1] == 4'hf) || (slot_is32[m] && (slot_pc[m][4:1] == 4'he));
+    end
+  end
+
+  // Chain instructions
+  reg [ FW-1:0] c_cause [0:LANES-1];
+  reg [   31:0] c_bits  [0:LANES-1];
+  reg [ VW-1:0] c_pc    [0:LANES-1];
+  reg [ VW-1:0] c_end_pc[0:LANES-1];
+  reg [ PW-1:0] c_ptr   [0:LANES-1];
+  reg [ RW-1:0] c_rel   [0:LANES-1];
+  reg [NPC-1:0] s_oh;
+
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      s_oh         = st_oh[k];
+      c_is32[k]    = 1'b0;
+      c_ready[k]   = 1'b0;
+      c_hi_ok[k]   = 1'b0;
+      c_exc[k]     = 1'b0;
+      c_hihalf[k]  = 1'b0;
+      c_pd[k]      = 1'b0;
+      c_taken[k]   = 1'b0;
+      c_head[k]    = 1'b0;
+      c_branch[k]  = 1'b0;
+      c_win_end[k] = 1'b0;
+      c_cut[k]     = 1'b0;
+      c_entry[k]   = 1'b0;
+      c_nocache[k] = 1'b0;
+      c_new[k]     = 1'b0;
+      c_cause[k]   = {FW{1'b0}};
+      c_bits[k]    = 32'd0;
+      c_pc[k]      = {VW{1'b0}};
+      c_end_pc[k]  = {VW{1'b0}};
+      c_ptr[k]     = {PW{1'b0}};
+      c_rel[k]     = {RW{1'b0}};
+      for (m = 0; m < VS; m = m + 1) begin
+        c_is32[k]    = c_is32[k] | (s_oh[m] & slot_is32[m]);
+        c_ready[k]   = c_ready[k] | (s_oh[m] & p_ready[m]);
+        c_hi_ok[k]   = c_hi_ok[k] | (s_oh[m] & p_hi_ok[m]);
+        c_exc[k]     = c_exc[k] | (s_oh[m] & p_exc[m]);
+        c_hihalf[k]  = c_hihalf[k] | (s_oh[m] & p_hihalf[m]);
+        c_pd[k]      = c_pd[k] | (s_oh[m] & p_pd[m]);
+        c_taken[k]   = c_taken[k] | (s_oh[m] & p_taken[m]);
+        c_head[k]    = c_head[k] | (s_oh[m] & p_head[m]);
+        c_branch[k]  = c_branch[k] | (s_oh[m] & p_branch[m]);
+        c_win_end[k] = c_win_end[k] | (s_oh[m] & p_win_end[m]);
+        c_cut[k]     = c_cut[k] | (s_oh[m] & slot_cut[m]);
+        c_entry[k]   = c_entry[k] | (s_oh[m] & slot_entry[m]);
+        c_nocache[k] = c_nocache[k] | (s_oh[m] & slot_nocache[m]);
+        c_new[k]     = c_new[k] | (s_oh[m] & slot_new[m]);
+        c_cause[k]   = c_cause[k] | ({FW{s_oh[m]}} & p_cause[m]);
+        c_bits[k]    = c_bits[k] | ({32{s_oh[m]}} & p_bits[m]);
+        c_pc[k]      = c_pc[k] | ({VW{s_oh[m]}} & slot_pc[m]);
+        c_end_pc[k]  = c_end_pc[k] | ({VW{s_oh[m]}} & p_end_pc[m]);
+        c_ptr[k]     = c_ptr[k] | ({PW{s_oh[m]}} & slot_ptr[m]);
+        c_rel[k]     = c_rel[k] | ({RW{s_oh[m]}} & slot_rel[m]);
+      end
     end
   end
 
