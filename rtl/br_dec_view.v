@@ -301,6 +301,40 @@ module br_dec_view (
   assign pre_hw = h0_hw[idx0_m1[4:0]];
   assign pre_fault = idx0_m1[4] ? h0_wfault1 : h0_wfault0;
 
+  // Halfwords of each entry, with their window's fault tag, rotated so
+  // that slot j holds the halfword at the slot's index. The rotation is
+  // steered by the index bits directly, so no slot waits for an adder.
+  localparam TW = HW + FW;
+  function [32*TW-1:0] rotate_down;
+    input [32*TW-1:0] value;
+    input [4:0] amount;
+    reg [64*TW-1:0] both;
+    integer b;
+    begin
+      rotate_down = value;
+      for (b = 0; b < 5; b = b + 1) begin
+        both = {rotate_down, rotate_down};
+        if (amount[b]) rotate_down = both[TW*(1<<b)+:32*TW];
+      end
+    end
+  endfunction
+
+  wire [32*TW-1:0] h0_tagged;
+  wire [32*TW-1:0] h1_tagged;
+  wire [32*TW-1:0] h2_tagged;
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_tag
+      assign h0_tagged[TW*g+:TW] = {(g < 16) ? h0_wfault0 : h0_wfault1, h0_hw[g]};
+      assign h1_tagged[TW*g+:TW] = {(g < 16) ? h1_wfault0 : h1_wfault1, h1_hw[g]};
+      assign h2_tagged[TW*g+:TW] = {(g < 16) ? h2_wfault0 : h2_wfault1, h2_hw[g]};
+    end
+  endgenerate
+  wire [4:0] rot1 = h0_new ? new_idx0[4:0] + base1[4:0] : h0_q_idx1[4:0];
+  wire [4:0] rot2 = h0_new ? new_idx0[4:0] + base2[4:0] : h0_q_idx2[4:0];
+  wire [32*TW-1:0] h0_rot = rotate_down(h0_tagged, idx0[4:0]);
+  wire [32*TW-1:0] h1_rot = rotate_down(h1_tagged, rot1);
+  wire [32*TW-1:0] h2_rot = rotate_down(h2_tagged, rot2);
+
   // View slots
   reg [VS-1:0] slot_dv;
   reg [HW-1:0] slot_hw[0:VS-1];
@@ -370,12 +404,9 @@ module br_dec_view (
         from1 = b_ok && (in1 || !brk_last1 || !h2_ok);
         c_ok = h2_ok && !in0 && !in1 && !idx_c[SI_W-1] && (idx_c < data_end2);
         slot_dv[j] = h0_active && (from0 || from1 || c_ok);
-        if (from0) slot_hw[j] = h0_hw[idx_a[4:0]];
-        else if (from1) slot_hw[j] = h1_hw[idx_b[4:0]];
-        else slot_hw[j] = h2_hw[idx_c[4:0]];
-        if (from0) slot_fault[j] = idx_a[4] ? h0_wfault1 : h0_wfault0;
-        else if (from1) slot_fault[j] = idx_b[4] ? h1_wfault1 : h1_wfault0;
-        else slot_fault[j] = idx_c[4] ? h2_wfault1 : h2_wfault0;
+        if (from0) {slot_fault[j], slot_hw[j]} = h0_rot[TW*j+:TW];
+        else if (from1) {slot_fault[j], slot_hw[j]} = h1_rot[TW*j+:TW];
+        else {slot_fault[j], slot_hw[j]} = h2_rot[TW*j+:TW];
         if (from0) slot_nocache[j] = h0_nocache;
         else if (from1) slot_nocache[j] = h1_nocache;
         else slot_nocache[j] = h2_nocache;
