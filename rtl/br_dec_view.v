@@ -621,10 +621,16 @@ module br_dec_view (
   reg [ PW-1:0] c_ptr   [0:LANES-1];
   reg [ RW-1:0] c_rel   [0:LANES-1];
   reg [NPC-1:0] s_oh;
+  reg [    3:0] s_bin;
 
+  // The lane flags are picked by the one-hot start. The wide fields only
+  // load D2 and the group's late selects, so they are picked through a
+  // binary copy of the start to keep their load off the chain.
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
-      s_oh         = st_oh[k];
+      s_oh  = st_oh[k];
+      s_bin = 4'd0;
+      for (m = 0; m < VS; m = m + 1) s_bin = s_bin | ({4{s_oh[m]}} & m[3:0]);
       c_is32[k]    = 1'b0;
       c_ready[k]   = 1'b0;
       c_hi_ok[k]   = 1'b0;
@@ -639,12 +645,7 @@ module br_dec_view (
       c_entry[k]   = 1'b0;
       c_nocache[k] = 1'b0;
       c_new[k]     = 1'b0;
-      c_cause[k]   = {FW{1'b0}};
-      c_bits[k]    = 32'd0;
-      c_pc[k]      = {VW{1'b0}};
       c_end_pc[k]  = {VW{1'b0}};
-      c_ptr[k]     = {PW{1'b0}};
-      c_rel[k]     = {RW{1'b0}};
       for (m = 0; m < VS; m = m + 1) begin
         c_is32[k]    = c_is32[k] | (s_oh[m] & slot_is32[m]);
         c_ready[k]   = c_ready[k] | (s_oh[m] & p_ready[m]);
@@ -660,13 +661,13 @@ module br_dec_view (
         c_entry[k]   = c_entry[k] | (s_oh[m] & slot_entry[m]);
         c_nocache[k] = c_nocache[k] | (s_oh[m] & slot_nocache[m]);
         c_new[k]     = c_new[k] | (s_oh[m] & slot_new[m]);
-        c_cause[k]   = c_cause[k] | ({FW{s_oh[m]}} & p_cause[m]);
-        c_bits[k]    = c_bits[k] | ({32{s_oh[m]}} & p_bits[m]);
-        c_pc[k]      = c_pc[k] | ({VW{s_oh[m]}} & slot_pc[m]);
         c_end_pc[k]  = c_end_pc[k] | ({VW{s_oh[m]}} & p_end_pc[m]);
-        c_ptr[k]     = c_ptr[k] | ({PW{s_oh[m]}} & slot_ptr[m]);
-        c_rel[k]     = c_rel[k] | ({RW{s_oh[m]}} & slot_rel[m]);
       end
+      c_cause[k] = p_cause[s_bin];
+      c_bits[k]  = p_bits[s_bin];
+      c_pc[k]    = slot_pc[{1'b0, s_bin}];
+      c_ptr[k]   = slot_ptr[s_bin];
+      c_rel[k]   = slot_rel[s_bin];
     end
   end
 
