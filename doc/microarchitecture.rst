@@ -119,6 +119,7 @@ br_pfe     br_ftq     pr_*                      1,100    1,150
 br_pfe     br_sel     pr_*                      1,100    1,150
 br_sel     br_dec     fb_*                      1,200    1,050
 br_sel     br_icache  dm_req_*                  1,250    1,000
+br_icache  br_dec     dm_resp_*                   450    1,800
 br_regs    br_itlb    pmp_update                  900    1,350
 ========== ========== ====================== ======== ========
 
@@ -134,14 +135,16 @@ br_icache  br_itlb    dl_*                        650     1,000      600
 br_pfe     br_itlb    pl_*                        800     1,000      450
 ========== ========== ====================== ======== ========= ========
 
-Five same-cycle paths do not follow the rule yet:
+Four same-cycle paths do not follow the rule yet:
 br_npc's ``p0_valid``, which is decoded from ``enq_ready``, ``tage_steal``
 and ``fetch_hold`` in its own cycle; the decoder's squash (``dsq_*``), which
 br_sel forms from the squash bus; ``ud_flush``, which br_sel builds from the
-squash bus for br_uoc; the demand response, which D1 decodes in the cycle
-it arrives; and the probe result (``pr_*``, listed below), which starts at
-the FTQ's probe read register, so its chain runs through three units. No
-row lists the first four. The shares in the rows are budgets from each
+squash bus for br_uoc; and the probe result (``pr_*``, listed below), which
+starts at the FTQ's probe read register, so its chain runs through three
+units. No row lists the first three. The demand response (``dm_resp_*``) is
+listed because D1 decodes a response in the cycle it arrives. Its producer
+share holds the data macro's clock-to-output of about 220 ps and the way
+select behind it. The shares in the rows are budgets from each
 owner's estimate. Only br_regs, br_crit, br_uoc and br_pfe have been
 synthesized alone against them.
 
@@ -1951,34 +1954,68 @@ The fetch buffer holds 8 descriptors with their windows; response data is
 written at the read pointer plus the data count and descriptors go into the
 free tail slot every cycle, so neither write waits on the push. D1 sees three
 entries, so a group runs through a short block that ends taken and on into the
-target stream. The small fields of those three entries that D1's position
-arithmetic starts from (start offset and window bits, size, stream, end,
-break, last, dead and cut marks, FTQ index) are read through one-hot copies of
-the three read positions, kept in flops beside the read pointer, so those
-paths do not wait for a decoded pointer. The wide fields (window address,
-data, faults) still use the binary pointer. Which of the first three entries
-are stored and which hold their data is also kept in flops beside the two
-counts, and the options for every pop count are formed before the pop count
-picks one. Each entry's end and start slot, in halfwords from its first
-window, are worked out when the entry is written or its verdict lands and are
-stored with it. From these the fetch buffer works out, for every entry as a
-possible head, the decode index from D1's position and stream state, the ends
-of the two entries behind it and the halfwords from the index to each end, so
-the one-hot select hands D1 finished sums and only the index waits for the
-stage state. D1 is three modules. br_dec_view lays the halfwords of those
-entries out along the instruction chain from the decode position and gives the
-first six instructions on it, br_dec_group puts a held instruction in front of
-them, finds the group and the entries it finishes, and br_dec_align keeps the
-decode position and the stage state, applies the late fields of a bypass entry
-and loads the D2 register. The group size is kept one-hot, so it only steers
-the selects of the pop count and the next position, which are compared for
-every lane in parallel. The next position is kept as its low bits and a small
-code that names its window, and the window address is picked last. A bypass
-entry (pushed in the cycle its response arrives) is decoded in that cycle only
-when it starts a stream, from its start and windows alone. One that continues
-a stream waits a cycle in the buffer like any other entry, and so does a
-bypass entry behind a stored head, so the pushed fields only reach D1's
-position arithmetic through the head's start. The pushed stream bit only gates
+target stream. Every field of those three entries, the window data included,
+is read through one-hot copies of the three read positions, kept in flops
+beside the read pointer, so no D1 path waits for a decoded pointer. Which of
+the first three entries are stored and which hold their data is also kept in
+flops beside the two counts, and the options for every pop count are formed
+before the pop count picks one. Each entry's end and start slot, in halfwords
+from its first window, are worked out when the entry is written or its
+verdict lands and are stored with it. From these the fetch buffer works out,
+for every entry as a possible head, the decode index from D1's position and
+stream state, the ends of the two entries behind it and the halfwords from
+the index to each end. It then compares those three counts with the 18 view
+slots, so the one-hot select hands D1 masks of the slots below and at each
+end (``h0_q_below*``, ``h0_q_at*``) instead of sums, and only the index waits
+for the stage state.
+
+D1 is three modules. br_dec_view lays the halfwords of those entries out
+along the instruction chain from the decode position and gives the first six
+instructions on it. br_dec_group puts a held instruction in front of them,
+finds the group and the entries it finishes, and br_dec_align keeps the
+decode position and the stage state, applies the late fields of a bypass
+entry and loads the D2 register. We work out as much as possible before the
+chain is known, and let the chain and the group only steer one-hot selects:
+
+* Each entry's halfwords are rotated by the index bits, so view slot j holds
+  the halfword at the index plus j and no slot waits for an adder.
+* The lane starts are one-hot slot vectors. Each lane's start is its
+  predecessor's shifted by one slot, or by two for a 32-bit instruction, so a
+  lane costs one AND-OR level.
+* Every view slot gets the checks of an instruction starting there (ready,
+  predecode mismatch at a taken end, taken branch, fault, fused-pair head,
+  window end, bits and end PC), and a lane takes its slot's results. The
+  flags are picked by the one-hot start and the wide fields (bits, PC, FTQ
+  index and offset) by a binary copy of it, so their load stays off the
+  chain.
+* The group stops at the first lane that cannot leave. For every possible
+  stop lane we work out the group size, the chain lanes used, the pop count,
+  the entries finished and the next position, and the stop lane picks among
+  them last.
+* The next position is the start PC of the first unused lane, so the window
+  address needs no decode after the group size is known.
+
+These steps change where the logic sits, not what it computes: every
+register of the decoder loads the same value as before.
+
+The decoder's worst paths in ``make synth`` still run from the head entry's
+stored fields and D1's ``resume`` flop through the chain and the stop lane
+into the fetch buffer's pop (``stored_reg``, ``rd_ptr_reg``,
+``head_sel_reg``). They miss the clock by 224.7 ps in the default draw and by
+265.5 ps with ``SYNTH_SEED=1``. From the demand response ports (the
+``dm_resp_*`` row) D1 needs about 2,110 ps to its flops, so it misses its
+1,800 ps share by 309.1 ps. That figure comes from
+``make synth SYNTH_TOP=br_dec`` with every other input and every register
+start cut by false paths, because the bypass push (``fb_*``) fails first at
+the same endpoints and hides it. On the producer side,
+``make synth SYNTH_TOP=br_icache SYNTH_SDC=flow/constraint.sdc`` puts
+``dm_resp_data`` on the port after 518 ps, 68.1 ps over its 450 ps share.
+
+A bypass entry (pushed in the cycle its response arrives) is decoded in that
+cycle only when it starts a stream, from its start and windows alone. One
+that continues a stream waits a cycle in the buffer like any other entry, and
+so does a bypass entry behind a stored head, so the pushed fields only reach
+D1's position arithmetic through the head's start. The pushed stream bit only gates
 the head. The decode position is chosen by the stored head's stream bit,
 because a pushed head is only taken when it starts a stream. A response or a
 bypass push that carries a fault tag is not decoded in the cycle it arrives.

@@ -43,6 +43,7 @@ set crossing_rows {
   {br_pfe br_sel {pr_*} 1100 1150}
   {br_sel br_dec {fb_*} 1200 1050}
   {br_sel br_icache {dm_req_*} 1250 1000}
+  {br_icache br_dec {dm_resp_*} 450 1800}
   {br_regs br_itlb {pmp_update} 900 1350}
 }
 set lookup_rows {
