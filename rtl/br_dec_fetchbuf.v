@@ -79,33 +79,39 @@ module br_dec_fetchbuf #(
     output wire h2_new,
 
     // Stored fields of entry i, without the entry being pushed
-    output wire       h0_q_first,
-    output wire       h0_q_two,
-    output wire       h0_q_stream,
-    output wire [1:0] h0_q_roff,
-    output wire       h0_q_last,
-    output wire       h0_q_use_start,
-    output wire [6:0] h0_q_idx,
-    output wire [6:0] h0_q_own_end,
-    output wire [6:0] h0_q_n0,
-    output wire [6:0] h0_q_own_end1,
-    output wire [6:0] h0_q_n1,
-    output wire [6:0] h0_q_base1,
-    output wire [6:0] h0_q_own_end2,
-    output wire [6:0] h0_q_n2,
-    output wire [6:0] h0_q_base2,
-    output wire       h0_q_brk,
-    output wire       h0_q_dead,
-    output wire       h1_q_first,
-    output wire [1:0] h1_q_roff,
-    output wire       h1_q_last,
-    output wire       h1_q_brk,
-    output wire       h1_q_dead,
-    output wire       h2_q_first,
-    output wire [1:0] h2_q_roff,
-    output wire       h2_q_last,
-    output wire       h2_q_brk,
-    output wire       h2_q_dead,
+    output wire        h0_q_first,
+    output wire        h0_q_two,
+    output wire        h0_q_stream,
+    output wire [ 1:0] h0_q_roff,
+    output wire        h0_q_last,
+    output reg         h0_q_use_start,
+    output reg  [ 6:0] h0_q_idx,
+    output reg  [ 6:0] h0_q_own_end,
+    output reg         h0_q_n0_pos,
+    output reg  [17:0] h0_q_below0,
+    output reg  [17:0] h0_q_at0,
+    output reg  [17:0] h0_q_below1,
+    output reg  [17:0] h0_q_at1,
+    output reg  [17:0] h0_q_below2,
+    output reg  [17:0] h0_q_at2,
+    output reg  [ 6:0] h0_q_idx1,
+    output reg  [ 6:0] h0_q_idx2,
+    output reg  [ 6:0] h0_q_own_end1,
+    output reg  [ 6:0] h0_q_base1,
+    output reg  [ 6:0] h0_q_own_end2,
+    output reg  [ 6:0] h0_q_base2,
+    output wire        h0_q_brk,
+    output wire        h0_q_dead,
+    output wire        h1_q_first,
+    output wire [ 1:0] h1_q_roff,
+    output wire        h1_q_last,
+    output wire        h1_q_brk,
+    output wire        h1_q_dead,
+    output wire        h2_q_first,
+    output wire [ 1:0] h2_q_roff,
+    output wire        h2_q_last,
+    output wire        h2_q_brk,
+    output wire        h2_q_dead,
 
     // Oldest entry
     output wire                     h0_has_data,
@@ -219,7 +225,6 @@ module br_dec_fetchbuf #(
   reg  [        DEPTH-1:0] third_sel_reg;
 
   wire [        IDX_W-1:0] rd_ptr_plus1 = rd_ptr_reg + 1'b1;
-  wire [        IDX_W-1:0] rd_ptr_plus2 = rd_ptr_reg + {{(IDX_W - 2) {1'b0}}, 2'd2};
   wire [        IDX_W-1:0] resp_idx_stored = rd_ptr_reg + data_count_reg[IDX_W-1:0];
 
   wire                     flush = sq_valid && sq_backend;
@@ -588,54 +593,88 @@ module br_dec_fetchbuf #(
   // Index arithmetic of each entry as the head: the decode position's
   // offset in the entry, the entry's end and the halfwords between them.
   // The two entries behind each one add their ends and start slots, and the
-  // head's index is taken off those sums as well. Ends and slots are stored
-  // with the entries, so only the index waits for the stage state. When the
-  // head itself is new these sums are wrong, but then neither entry behind
-  // it can be used.
-  localparam AW = 64;
-  reg [   AW-1:0] head_math  [0:DEPTH-1];
-  reg [   AW-1:0] h0_math;
-  reg             math_use;
-  reg [      6:0] math_idx   [0:DEPTH-1];
-  reg [      6:0] math_end1;
-  reg [      6:0] math_end2;
-  reg [IDX_W-1:0] math_next1;
-  reg [IDX_W-1:0] math_next2;
+  // head's index is taken off those sums as well. The halfword counts to
+  // the three ends are then turned into masks of the view slots below and
+  // at each end, so the one-hot select hands D1 finished compares. Ends and
+  // slots are stored with the entries, so only the index waits for the
+  // stage state. When the head itself is new these are wrong, but then
+  // neither entry behind it can be used.
+  localparam SLOTS = 18;
+  reg     [      6:0] math_idx;
+  reg                 math_use;
+  reg     [      6:0] math_end1;
+  reg     [      6:0] math_end2;
+  reg     [      6:0] math_n0;
+  reg     [      6:0] math_n1;
+  reg     [      6:0] math_n2;
+  reg     [      6:0] math_base1;
+  reg     [      6:0] math_base2;
+  reg     [IDX_W-1:0] math_next1;
+  reg     [IDX_W-1:0] math_next2;
+  reg     [SLOTS-1:0] math_below0;
+  reg     [SLOTS-1:0] math_below1;
+  reg     [SLOTS-1:0] math_below2;
+  reg     [SLOTS-1:0] math_at0;
+  reg     [SLOTS-1:0] math_at1;
+  reg     [SLOTS-1:0] math_at2;
+  integer             slot;
   always @(*) begin
-    h0_math = {AW{1'b0}};
+    h0_q_use_start = 1'b0;
+    h0_q_idx       = 7'd0;
+    h0_q_own_end   = 7'd0;
+    h0_q_n0_pos    = 1'b0;
+    h0_q_below0    = {SLOTS{1'b0}};
+    h0_q_at0       = {SLOTS{1'b0}};
+    h0_q_own_end1  = 7'd0;
+    h0_q_below1    = {SLOTS{1'b0}};
+    h0_q_at1       = {SLOTS{1'b0}};
+    h0_q_base1     = 7'd0;
+    h0_q_idx1      = 7'd0;
+    h0_q_own_end2  = 7'd0;
+    h0_q_below2    = {SLOTS{1'b0}};
+    h0_q_at2       = {SLOTS{1'b0}};
+    h0_q_base2     = 7'd0;
+    h0_q_idx2      = 7'd0;
     for (e = 0; e < DEPTH; e = e + 1) begin
       math_use = (stream_mem[e] || resume) && (start_mem[e][6:5] == win_mem[e][1:0]) && start_ok;
-      math_idx[e] = math_use ? {3'b000, start_mem[e][4:1]} :
+      math_idx = math_use ? {3'b000, start_mem[e][4:1]} :
           {1'b0, pos_lo[6:5] - win_mem[e][1:0], pos_lo[4:1]};
-      head_math[e][21:0] = {own_end_mem[e] - math_idx[e], own_end_mem[e], math_idx[e], math_use};
-    end
-    for (e = 0; e < DEPTH; e = e + 1) begin
       math_next1 = e[IDX_W-1:0] + 1'b1;
       math_next2 = e[IDX_W-1:0] + 2'd2;
       math_end1 = own_end_mem[e] + net_mem[math_next1];
       math_end2 = math_end1 + net_mem[math_next2];
-      head_math[e][AW-1:22] = {
-        {3'b000, slot_mem[math_next2]} - math_end1,
-        math_end2 - math_idx[e],
-        own_end_mem[math_next2],
-        {3'b000, slot_mem[math_next1]} - own_end_mem[e],
-        math_end1 - math_idx[e],
-        own_end_mem[math_next1]
-      };
-      h0_math = h0_math | ({AW{head_sel_reg[e]}} & head_math[e]);
+      math_n0 = own_end_mem[e] - math_idx;
+      math_n1 = math_end1 - math_idx;
+      math_n2 = math_end2 - math_idx;
+      math_base1 = {3'b000, slot_mem[math_next1]} - own_end_mem[e];
+      math_base2 = {3'b000, slot_mem[math_next2]} - math_end1;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        math_below0[slot] = (slot[6:0] < math_n0);
+        math_below1[slot] = (slot[6:0] < math_n1);
+        math_below2[slot] = (slot[6:0] < math_n2);
+        math_at0[slot]    = (slot[6:0] == math_n0);
+        math_at1[slot]    = (slot[6:0] == math_n1);
+        math_at2[slot]    = (slot[6:0] == math_n2);
+      end
+
+      h0_q_use_start = h0_q_use_start | (head_sel_reg[e] & math_use);
+      h0_q_idx       = h0_q_idx | ({7{head_sel_reg[e]}} & math_idx);
+      h0_q_own_end   = h0_q_own_end | ({7{head_sel_reg[e]}} & own_end_mem[e]);
+      h0_q_n0_pos    = h0_q_n0_pos | (head_sel_reg[e] & !math_n0[6] & (math_n0 != 7'd0));
+      h0_q_below0    = h0_q_below0 | ({SLOTS{head_sel_reg[e]}} & math_below0);
+      h0_q_at0       = h0_q_at0 | ({SLOTS{head_sel_reg[e]}} & math_at0);
+      h0_q_own_end1  = h0_q_own_end1 | ({7{head_sel_reg[e]}} & own_end_mem[math_next1]);
+      h0_q_below1    = h0_q_below1 | ({SLOTS{head_sel_reg[e]}} & math_below1);
+      h0_q_at1       = h0_q_at1 | ({SLOTS{head_sel_reg[e]}} & math_at1);
+      h0_q_base1     = h0_q_base1 | ({7{head_sel_reg[e]}} & math_base1);
+      h0_q_idx1      = h0_q_idx1 | ({7{head_sel_reg[e]}} & (math_idx + math_base1));
+      h0_q_own_end2  = h0_q_own_end2 | ({7{head_sel_reg[e]}} & own_end_mem[math_next2]);
+      h0_q_below2    = h0_q_below2 | ({SLOTS{head_sel_reg[e]}} & math_below2);
+      h0_q_at2       = h0_q_at2 | ({SLOTS{head_sel_reg[e]}} & math_at2);
+      h0_q_base2     = h0_q_base2 | ({7{head_sel_reg[e]}} & math_base2);
+      h0_q_idx2      = h0_q_idx2 | ({7{head_sel_reg[e]}} & (math_idx + math_base2));
     end
   end
-
-  assign h0_q_use_start = h0_math[0];
-  assign h0_q_idx = h0_math[7:1];
-  assign h0_q_own_end = h0_math[14:8];
-  assign h0_q_n0 = h0_math[21:15];
-  assign h0_q_own_end1 = h0_math[28:22];
-  assign h0_q_n1 = h0_math[35:29];
-  assign h0_q_base1 = h0_math[42:36];
-  assign h0_q_own_end2 = h0_math[49:43];
-  assign h0_q_n2 = h0_math[56:50];
-  assign h0_q_base2 = h0_math[63:57];
 
   wire [5:0] h1_w_start = h1_word[5:0];
   wire [1:0] h1_w_win_lo = h1_word[7:6];
@@ -667,20 +706,55 @@ module br_dec_fetchbuf #(
   assign h2_q_brk = h2_word[17];
   assign h2_q_dead = h2_word[18];
 
+  // Window data and wide fields of the first three entries, read through
+  // the one-hot positions like the small fields
+  localparam SIDE_W = 1 + FW + 2 * FW + (`BR_VA_W - 7) + `BR_WADDR_W;
+  reg [    SIDE_W-1:0] side_word [0:DEPTH-1];
+  reg [`BR_LINE_W-1:0] h0_data_q;
+  reg [`BR_LINE_W-1:0] h1_data_q;
+  reg [`BR_LINE_W-1:0] h2_data_q;
+  reg [    SIDE_W-1:0] h0_side;
+  reg [    SIDE_W-1:0] h1_side;
+  reg [    SIDE_W-1:0] h2_side;
+  always @(*) begin
+    h0_data_q = {`BR_LINE_W{1'b0}};
+    h1_data_q = {`BR_LINE_W{1'b0}};
+    h2_data_q = {`BR_LINE_W{1'b0}};
+    h0_side   = {SIDE_W{1'b0}};
+    h1_side   = {SIDE_W{1'b0}};
+    h2_side   = {SIDE_W{1'b0}};
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      h0_data_q = h0_data_q | ({`BR_LINE_W{head_sel_reg[e]}} & data_mem[e]);
+      h1_data_q = h1_data_q | ({`BR_LINE_W{second_sel_reg[e]}} & data_mem[e]);
+      h2_data_q = h2_data_q | ({`BR_LINE_W{third_sel_reg[e]}} & data_mem[e]);
+      side_word[e] = {
+        nocache_reg[e], bfault_mem[e], wfault_mem[e], start_mem[e][`BR_VA_W-1:7], win_mem[e]
+      };
+      h0_side = h0_side | ({SIDE_W{head_sel_reg[e]}} & side_word[e]);
+      h1_side = h1_side | ({SIDE_W{second_sel_reg[e]}} & side_word[e]);
+      h2_side = h2_side | ({SIDE_W{third_sel_reg[e]}} & side_word[e]);
+    end
+  end
+
+  localparam SIDE_START = `BR_WADDR_W;
+  localparam SIDE_WFAULT = SIDE_START + `BR_VA_W - 7;
+  localparam SIDE_BFAULT = SIDE_WFAULT + 2 * FW;
+  localparam SIDE_NOCACHE = SIDE_BFAULT + FW;
+
   assign h0_has_data = h0_data_stored || h0_data_resp;
   assign h0_cut_valid = h0_stored && h0_w_cut_valid;
   assign h0_cut_rel = h0_w_cut_rel;
   assign h0_cut_keep = h0_w_cut_keep;
   assign h0_ptr = h0_stored ? h0_w_ptr : fb_ptr;
-  assign h0_win = h0_stored ? win_mem[rd_ptr_reg] : fb_win;
+  assign h0_win = h0_stored ? h0_side[`BR_WADDR_W-1:0] : fb_win;
   assign h0_two = h0_stored ? h0_w_two : fb_two;
   assign h0_stream = h0_stored ? h0_w_stream : fb_stream;
-  assign h0_start = h0_stored ? {start_mem[rd_ptr_reg][`BR_VA_W-1:7], h0_w_start, 1'b0} : fb_start;
-  assign h0_nocache = h0_stored ? nocache_reg[rd_ptr_reg] : nocache_all;
-  assign h0_data = h0_data_stored ? data_mem[rd_ptr_reg] : dm_resp_data;
+  assign h0_start = h0_stored ? {h0_side[SIDE_WFAULT-1:SIDE_START], h0_w_start, 1'b0} : fb_start;
+  assign h0_nocache = h0_stored ? h0_side[SIDE_NOCACHE] : nocache_all;
+  assign h0_data = h0_data_stored ? h0_data_q : dm_resp_data;
   assign h0_fault = merge_fault(
-      h0_stored ? bfault_mem[rd_ptr_reg] : `BR_FAULT_NONE,
-      h0_data_stored ? wfault_mem[rd_ptr_reg] : {2{`BR_FAULT_NONE}}
+      h0_stored ? h0_side[SIDE_NOCACHE-1:SIDE_BFAULT] : `BR_FAULT_NONE,
+      h0_data_stored ? h0_side[SIDE_BFAULT-1:SIDE_WFAULT] : {2{`BR_FAULT_NONE}}
   );
 
   assign h1_has_data = h1_data_stored || h1_data_resp;
@@ -688,14 +762,15 @@ module br_dec_fetchbuf #(
   assign h1_cut_rel = h1_word[25:20];
   assign h1_cut_keep = h1_word[26];
   assign h1_ptr = h1_word[32:27];
-  assign h1_win = win_mem[rd_ptr_plus1];
+  assign h1_win = h1_side[`BR_WADDR_W-1:0];
   assign h1_two = h1_word[8];
   assign h1_stream = h1_word[9];
   assign h1_start_hw = h1_w_start[3:0];
-  assign h1_nocache = nocache_reg[rd_ptr_plus1];
-  assign h1_data = h1_data_stored ? data_mem[rd_ptr_plus1] : dm_resp_data;
+  assign h1_nocache = h1_side[SIDE_NOCACHE];
+  assign h1_data = h1_data_stored ? h1_data_q : dm_resp_data;
   assign h1_fault = merge_fault(
-      bfault_mem[rd_ptr_plus1], h1_data_stored ? wfault_mem[rd_ptr_plus1] : {2{`BR_FAULT_NONE}}
+      h1_side[SIDE_NOCACHE-1:SIDE_BFAULT],
+      h1_data_stored ? h1_side[SIDE_BFAULT-1:SIDE_WFAULT] : {2{`BR_FAULT_NONE}}
   );
 
   wire h2_stored = stored_reg[2];
@@ -707,14 +782,15 @@ module br_dec_fetchbuf #(
   assign h2_cut_rel = h2_word[25:20];
   assign h2_cut_keep = h2_word[26];
   assign h2_ptr = h2_word[32:27];
-  assign h2_win = win_mem[rd_ptr_plus2];
+  assign h2_win = h2_side[`BR_WADDR_W-1:0];
   assign h2_two = h2_word[8];
   assign h2_stream = h2_word[9];
   assign h2_start_hw = h2_w_start[3:0];
-  assign h2_nocache = nocache_reg[rd_ptr_plus2];
-  assign h2_data = h2_data_stored ? data_mem[rd_ptr_plus2] : dm_resp_data;
+  assign h2_nocache = h2_side[SIDE_NOCACHE];
+  assign h2_data = h2_data_stored ? h2_data_q : dm_resp_data;
   assign h2_fault = merge_fault(
-      bfault_mem[rd_ptr_plus2], h2_data_stored ? wfault_mem[rd_ptr_plus2] : {2{`BR_FAULT_NONE}}
+      h2_side[SIDE_NOCACHE-1:SIDE_BFAULT],
+      h2_data_stored ? h2_side[SIDE_BFAULT-1:SIDE_WFAULT] : {2{`BR_FAULT_NONE}}
   );
 
 endmodule

@@ -14,33 +14,39 @@ module br_dec_view (
     input wire h2_new,
 
     // Stored fields of entry i, for the paths that do not wait for the push
-    input wire       h0_q_first,
-    input wire       h0_q_two,
-    input wire       h0_q_stream,
-    input wire [1:0] h0_q_roff,
-    input wire       h0_q_last,
-    input wire       h0_q_use_start,
-    input wire [6:0] h0_q_idx,
-    input wire [6:0] h0_q_own_end,
-    input wire [6:0] h0_q_n0,
-    input wire [6:0] h0_q_own_end1,
-    input wire [6:0] h0_q_n1,
-    input wire [6:0] h0_q_base1,
-    input wire [6:0] h0_q_own_end2,
-    input wire [6:0] h0_q_n2,
-    input wire [6:0] h0_q_base2,
-    input wire       h0_q_brk,
-    input wire       h0_q_dead,
-    input wire       h1_q_first,
-    input wire [1:0] h1_q_roff,
-    input wire       h1_q_last,
-    input wire       h1_q_brk,
-    input wire       h1_q_dead,
-    input wire       h2_q_first,
-    input wire [1:0] h2_q_roff,
-    input wire       h2_q_last,
-    input wire       h2_q_brk,
-    input wire       h2_q_dead,
+    input wire        h0_q_first,
+    input wire        h0_q_two,
+    input wire        h0_q_stream,
+    input wire [ 1:0] h0_q_roff,
+    input wire        h0_q_last,
+    input wire        h0_q_use_start,
+    input wire [ 6:0] h0_q_idx,
+    input wire [ 6:0] h0_q_own_end,
+    input wire        h0_q_n0_pos,
+    input wire [17:0] h0_q_below0,
+    input wire [17:0] h0_q_at0,
+    input wire [17:0] h0_q_below1,
+    input wire [17:0] h0_q_at1,
+    input wire [17:0] h0_q_below2,
+    input wire [17:0] h0_q_at2,
+    input wire [ 6:0] h0_q_idx1,
+    input wire [ 6:0] h0_q_idx2,
+    input wire [ 6:0] h0_q_own_end1,
+    input wire [ 6:0] h0_q_base1,
+    input wire [ 6:0] h0_q_own_end2,
+    input wire [ 6:0] h0_q_base2,
+    input wire        h0_q_brk,
+    input wire        h0_q_dead,
+    input wire        h1_q_first,
+    input wire [ 1:0] h1_q_roff,
+    input wire        h1_q_last,
+    input wire        h1_q_brk,
+    input wire        h1_q_dead,
+    input wire        h2_q_first,
+    input wire [ 1:0] h2_q_roff,
+    input wire        h2_q_last,
+    input wire        h2_q_brk,
+    input wire        h2_q_dead,
 
     // Oldest fetch-buffer entry
     input wire                     h0_has_data,
@@ -133,12 +139,10 @@ module br_dec_view (
     output reg  [              `BR_DEC_WIDTH-1:0] c_new,
 
     // Lane starts against each entry end, and their PCs
-    output reg  [        `BR_DEC_WIDTH:0] st_ge0,
-    output reg  [        `BR_DEC_WIDTH:0] st_ge1,
-    output reg  [        `BR_DEC_WIDTH:0] st_ge2,
-    output wire [(`BR_DEC_WIDTH+1)*4-1:0] st_code,
-    output wire [(`BR_DEC_WIDTH+1)*4-1:0] st_lo,
-    output wire [      9*`BR_WADDR_W-1:0] win_cands
+    output reg  [               `BR_DEC_WIDTH:0] st_ge0,
+    output reg  [               `BR_DEC_WIDTH:0] st_ge1,
+    output reg  [               `BR_DEC_WIDTH:0] st_ge2,
+    output wire [(`BR_DEC_WIDTH+1)*`BR_VA_W-1:0] st_pc
 );
 
   `include "br_func.vh"
@@ -238,8 +242,24 @@ module br_dec_view (
   assign pos_rel = idx0[RW-1:0] + roff0;
   wire [SI_W-1:0] data_end0 = (h0_new || h0_q_two) ? 7'd32 : 7'd16;
   wire [SI_W-1:0] own_end0 = h0_new ? 7'd32 : h0_q_own_end;
-  wire [SI_W-1:0] n0 = h0_new ? 7'd32 - new_idx0 : h0_q_n0;
-  assign n0_pos = !n0[SI_W-1] && (n0 != {SI_W{1'b0}});
+  wire [SI_W-1:0] new_n0 = 7'd32 - new_idx0;
+  assign n0_pos = h0_new ? !new_n0[SI_W-1] && (new_n0 != {SI_W{1'b0}}) : h0_q_n0_pos;
+
+  // View slots below and at each entry end, from the fetch buffer's masks
+  wire [NPC-1:0] new_below0;
+  wire [NPC-1:0] new_at0;
+  generate
+    for (g = 0; g < NPC; g = g + 1) begin : g_new_end
+      assign new_below0[g] = (g < new_n0);
+      assign new_at0[g]    = (g == new_n0);
+    end
+  endgenerate
+  wire [NPC-1:0] below0 = h0_new ? new_below0 : h0_q_below0;
+  wire [NPC-1:0] at_end0 = h0_new ? new_at0 : h0_q_at0;
+  wire [NPC-1:0] below1 = h0_q_below1;
+  wire [NPC-1:0] at_end1 = h0_q_at1;
+  wire [NPC-1:0] below2 = h0_q_below2;
+  wire [NPC-1:0] at_end2 = h0_q_at2;
 
   // A new head is taken only as a block's first read, with no held
   // instruction in front of it and with its start ahead of the position
@@ -255,9 +275,6 @@ module br_dec_view (
   wire [SI_W-1:0] data_end1 = h1_two ? 7'd32 : 7'd16;
   wire [SI_W-1:0] own_end1 = h0_q_own_end1;
   wire brk_last1 = h1_brk_known && h1_last_known;
-  // Entry ends and slot offsets are taken from the stored fields first and
-  // the position is applied last, so that each needs one adder after it
-  wire [SI_W-1:0] n1_end = h0_q_n1;
   wire [SI_W-1:0] base1 = h0_q_base1;
 
   // The head's block goes on in the second entry and ends there taken
@@ -270,7 +287,6 @@ module br_dec_view (
   wire [SI_W-1:0] data_end2 = h2_two ? 7'd32 : 7'd16;
   wire [SI_W-1:0] own_end2 = h0_q_own_end2;
   wire brk_last2 = h2_brk_known && h2_last_known;
-  wire [SI_W-1:0] n2_end = h0_q_n2;
   wire [SI_W-1:0] base2 = h0_q_base2;
   wire cont_brk2 = !h1_last_known && h2_ok && brk_last2;
 
@@ -285,18 +301,39 @@ module br_dec_view (
   assign pre_hw = h0_hw[idx0_m1[4:0]];
   assign pre_fault = idx0_m1[4] ? h0_wfault1 : h0_wfault0;
 
-  // Window of a slot, as an index into win_cands with three per entry
-  function [3:0] window_code;
-    input [1:0] entry;
-    input [1:0] step;
+  // Halfwords of each entry, with their window's fault tag, rotated so
+  // that slot j holds the halfword at the slot's index. The rotation is
+  // steered by the index bits directly, so no slot waits for an adder.
+  localparam TW = HW + FW;
+  function [32*TW-1:0] rotate_down;
+    input [32*TW-1:0] value;
+    input [4:0] amount;
+    reg [64*TW-1:0] both;
+    integer b;
     begin
-      window_code = {2'b00, entry} * 4'd3 + ((step == 2'd0) ? 4'd0 : (step == 2'd1) ? 4'd1 : 4'd2);
+      rotate_down = value;
+      for (b = 0; b < 5; b = b + 1) begin
+        both = {rotate_down, rotate_down};
+        if (amount[b]) rotate_down = both[TW*(1<<b)+:32*TW];
+      end
     end
   endfunction
 
-  assign win_cands = {
-    h2_win_p2, h2_win_p1, h2_win, h1_win_p2, h1_win_p1, h1_win, h0_win_p2, h0_win_p1, h0_win
-  };
+  wire [32*TW-1:0] h0_tagged;
+  wire [32*TW-1:0] h1_tagged;
+  wire [32*TW-1:0] h2_tagged;
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_tag
+      assign h0_tagged[TW*g+:TW] = {(g < 16) ? h0_wfault0 : h0_wfault1, h0_hw[g]};
+      assign h1_tagged[TW*g+:TW] = {(g < 16) ? h1_wfault0 : h1_wfault1, h1_hw[g]};
+      assign h2_tagged[TW*g+:TW] = {(g < 16) ? h2_wfault0 : h2_wfault1, h2_hw[g]};
+    end
+  endgenerate
+  wire [4:0] rot1 = h0_new ? new_idx0[4:0] + base1[4:0] : h0_q_idx1[4:0];
+  wire [4:0] rot2 = h0_new ? new_idx0[4:0] + base2[4:0] : h0_q_idx2[4:0];
+  wire [32*TW-1:0] h0_rot = rotate_down(h0_tagged, idx0[4:0]);
+  wire [32*TW-1:0] h1_rot = rotate_down(h1_tagged, rot1);
+  wire [32*TW-1:0] h2_rot = rotate_down(h2_tagged, rot2);
 
   // View slots
   reg [VS-1:0] slot_dv;
@@ -311,8 +348,6 @@ module br_dec_view (
   reg [VS-1:0] slot_new;
   reg [VW-1:0] slot_pc[0:NPC-1];
   reg [VW-1:0] slot_pc0[0:NPC-1];
-  reg [3:0] slot_code[0:NPC-1];
-  reg [3:0] slot_lo[0:NPC-1];
 
   reg [SI_W-1:0] idx_a;
   reg [SI_W-1:0] idx_b;
@@ -333,10 +368,10 @@ module br_dec_view (
     for (j = 0; j < NPC; j = j + 1) begin
       jj    = j[SI_W-1:0];
       idx_a = idx0 + jj;
-      idx_b = idx0 + (base1 + jj);
-      idx_c = idx0 + (base2 + jj);
-      in0   = n0_pos && (jj < n0);
-      in1   = (jj < n1_end);
+      idx_b = h0_new ? new_idx0 + (base1 + jj) : h0_q_idx1 + jj;
+      idx_c = h0_new ? new_idx0 + (base2 + jj) : h0_q_idx2 + jj;
+      in0   = n0_pos && below0[j];
+      in1   = below1[j];
       case (idx_a[5:4])
         2'd0: win_a = h0_win;
         2'd1: win_a = h0_win_p1;
@@ -354,17 +389,11 @@ module br_dec_view (
       endcase
       slot_pc0[j] = {win_a, idx_a[3:0], 1'b0};
       if (in0 || !h1_ok) begin
-        slot_pc[j]   = slot_pc0[j];
-        slot_code[j] = window_code(2'd0, idx_a[5:4]);
-        slot_lo[j]   = idx_a[3:0];
+        slot_pc[j] = slot_pc0[j];
       end else if (in1 || !h2_ok) begin
-        slot_pc[j]   = {win_b, idx_b[3:0], 1'b0};
-        slot_code[j] = window_code(2'd1, idx_b[5:4]);
-        slot_lo[j]   = idx_b[3:0];
+        slot_pc[j] = {win_b, idx_b[3:0], 1'b0};
       end else begin
-        slot_pc[j]   = {win_c, idx_c[3:0], 1'b0};
-        slot_code[j] = window_code(2'd2, idx_c[5:4]);
-        slot_lo[j]   = idx_c[3:0];
+        slot_pc[j] = {win_c, idx_c[3:0], 1'b0};
       end
 
       if (j < VS) begin
@@ -375,12 +404,9 @@ module br_dec_view (
         from1 = b_ok && (in1 || !brk_last1 || !h2_ok);
         c_ok = h2_ok && !in0 && !in1 && !idx_c[SI_W-1] && (idx_c < data_end2);
         slot_dv[j] = h0_active && (from0 || from1 || c_ok);
-        if (from0) slot_hw[j] = h0_hw[idx_a[4:0]];
-        else if (from1) slot_hw[j] = h1_hw[idx_b[4:0]];
-        else slot_hw[j] = h2_hw[idx_c[4:0]];
-        if (from0) slot_fault[j] = idx_a[4] ? h0_wfault1 : h0_wfault0;
-        else if (from1) slot_fault[j] = idx_b[4] ? h1_wfault1 : h1_wfault0;
-        else slot_fault[j] = idx_c[4] ? h2_wfault1 : h2_wfault0;
+        if (from0) {slot_fault[j], slot_hw[j]} = h0_rot[TW*j+:TW];
+        else if (from1) {slot_fault[j], slot_hw[j]} = h1_rot[TW*j+:TW];
+        else {slot_fault[j], slot_hw[j]} = h2_rot[TW*j+:TW];
         if (from0) slot_nocache[j] = h0_nocache;
         else if (from1) slot_nocache[j] = h1_nocache;
         else slot_nocache[j] = h2_nocache;
@@ -416,30 +442,34 @@ module br_dec_view (
     end
   end
 
-  // Instruction chain through the view. Every slot's start one and two
-  // instructions on is known at once, so lane k's start takes k/2 lookups
-  // instead of k.
-  reg     [   4:0] st        [0:LANES];
-  reg     [   4:0] st_nx1    [0:NPC-1];
-  reg     [   4:0] st_nx2    [0:NPC-1];
-  reg     [VS-1:0] slot_is32;
-  integer          k;
+  // Instruction chain through the view, kept one-hot. Each lane's start is
+  // one or two slots past the one before, so a lane costs one AND-OR level
+  // and no start passes slot 12.
+  reg     [ VS-1:0] slot_is32;
+  reg     [NPC-1:0] st_oh     [0:LANES];
+  integer           k;
+  integer           m;
   always @(*) begin
     for (k = 0; k < VS; k = k + 1) slot_is32[k] = (slot_hw[k][1:0] == 2'b11);
-    for (k = 0; k < NPC; k = k + 1) begin
-      if (k < VS) st_nx1[k] = k[4:0] + (slot_is32[k] ? 5'd2 : 5'd1);
-      else st_nx1[k] = k[4:0];
-    end
-    for (k = 0; k < NPC; k = k + 1) begin
-      if (k < VS) st_nx2[k] = slot_is32[k] ? st_nx1[k+2] : st_nx1[k+1];
-      else st_nx2[k] = k[4:0];
-    end
-    // A start moves by at most two slots per lane, so no lane's start
-    // passes slot 12 and four index bits always reach the right slot
-    st[0] = 5'd0;
+    st_oh[0] = {{(NPC - 1) {1'b0}}, 1'b1};
     for (k = 1; k <= LANES; k = k + 1) begin
-      if (k[0]) st[k] = st_nx1[{1'b0, st[k-1][3:0]}];
-      else st[k] = st_nx2[{1'b0, st[k-2][3:0]}];
+      st_oh[k] = {NPC{1'b0}};
+      for (m = 0; m < VS; m = m + 1) begin
+        if (slot_is32[m]) st_oh[k][m+2] = st_oh[k][m+2] | st_oh[k-1][m];
+        else st_oh[k][m+1] = st_oh[k][m+1] | st_oh[k-1][m];
+      end
+    end
+  end
+
+  // Slots past each entry end
+  reg [NPC-1:0] past_end0;
+  reg [NPC-1:0] past_end1;
+  reg [NPC-1:0] past_end2;
+  always @(*) begin
+    for (m = 0; m < NPC; m = m + 1) begin
+      past_end0[m] = !below0[m] && !at_end0[m];
+      past_end1[m] = !below1[m] && !at_end1[m];
+      past_end2[m] = !below2[m] && !at_end2[m];
     end
   end
 
@@ -476,20 +506,27 @@ module br_dec_view (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Chain instructions
-  reg [FW-1:0] c_cause   [0:LANES-1];
-  reg [  31:0] c_bits    [0:LANES-1];
-  reg [VW-1:0] c_pc      [0:LANES-1];
-  reg [VW-1:0] c_end_pc  [0:LANES-1];
-  reg [PW-1:0] c_ptr     [0:LANES-1];
-  reg [RW-1:0] c_rel     [0:LANES-1];
+  // Instruction at each slot, worked out as if the chain started there. A
+  // lane then takes its slot's outcome with one AND-OR, so the chain only
+  // steers selects and none of the checks below wait for it.
+  reg [FW-1:0] p_cause   [0:VS-1];
+  reg [  31:0] p_bits    [0:VS-1];
+  reg [VW-1:0] p_end_pc  [0:VS-1];
+  reg [VS-1:0] p_ready;
+  reg [VS-1:0] p_hi_ok;
+  reg [VS-1:0] p_exc;
+  reg [VS-1:0] p_hihalf;
+  reg [VS-1:0] p_pd;
+  reg [VS-1:0] p_taken;
+  reg [VS-1:0] p_head;
+  reg [VS-1:0] p_branch;
+  reg [VS-1:0] p_win_end;
 
-  reg [   4:0] s;
-  reg [   3:0] s_p1;
-  reg [   4:0] e;
   reg [HW-1:0] lo;
   reg [HW-1:0] hi;
+  reg [FW-1:0] lo_fault;
   reg [FW-1:0] hi_fault;
+  reg          hi_dv;
   reg          cross_brk;
   reg          own0;
   reg          own1;
@@ -497,82 +534,157 @@ module br_dec_view (
   reg          ends_at0;
   reg          ends_at1;
   reg          ends_at2;
+  reg          past0;
+  reg          past1;
+  reg          past2;
+  reg          lo_branch;
 
   always @(*) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      s = st[k];
-      s_p1 = s[3:0] + 1'b1;
-      lo = slot_hw[s[3:0]];
-      c_is32[k] = (s < VS) && slot_is32[s[3:0]];
-      e = s + (c_is32[k] ? 5'd2 : 5'd1);
-      own0 = (s < VS) && (slot_own[s[3:0]] == OWN_H0);
-      own1 = (s < VS) && (slot_own[s[3:0]] == OWN_H1);
-      own2 = (s < VS) && (slot_own[s[3:0]] == OWN_H2);
-      ends_at0 = ({2'b0, e} == n0);
-      ends_at1 = ({2'b0, e} == n1_end);
-      ends_at2 = ({2'b0, e} == n2_end);
+    for (m = 0; m < VS; m = m + 1) begin
+      lo       = slot_hw[m];
+      lo_fault = slot_fault[m];
+      own0     = (slot_own[m] == OWN_H0);
+      own1     = (slot_own[m] == OWN_H1);
+      own2     = (slot_own[m] == OWN_H2);
+      if (m + 1 < VS) begin
+        hi       = slot_hw[m+1];
+        hi_fault = slot_fault[m+1];
+        hi_dv    = slot_dv[m+1];
+      end else begin
+        hi       = {HW{1'b0}};
+        hi_fault = {FW{1'b0}};
+        hi_dv    = 1'b0;
+      end
 
-      cross_brk = own0 && brk_last0 && c_is32[k] && ({2'b0, s} + 1'b1 == n0);
+      // The instruction ends one or two slots on
+      if (slot_is32[m]) begin
+        ends_at0    = at_end0[m+2];
+        ends_at1    = at_end1[m+2];
+        ends_at2    = at_end2[m+2];
+        past0       = past_end0[m+2];
+        past1       = past_end1[m+2];
+        past2       = past_end2[m+2];
+        p_end_pc[m] = slot_pc0[m+2];
+      end else begin
+        ends_at0    = at_end0[m+1];
+        ends_at1    = at_end1[m+1];
+        ends_at2    = at_end2[m+1];
+        past0       = past_end0[m+1];
+        past1       = past_end1[m+1];
+        past2       = past_end2[m+1];
+        p_end_pc[m] = slot_pc0[m+1];
+      end
+
+      cross_brk = own0 && brk_last0 && slot_is32[m] && at_end0[m+1];
       if (cross_brk) begin
-        c_hi_ok[k] = alt_ok;
+        p_hi_ok[m] = alt_ok;
         hi         = alt_hw;
         hi_fault   = alt_fault;
       end else begin
-        c_hi_ok[k] = (s + 1 < VS) && slot_dv[s_p1];
-        hi         = slot_hw[s_p1];
-        hi_fault   = slot_fault[s_p1];
+        p_hi_ok[m] = hi_dv;
       end
 
-      c_bits[k] = c_is32[k] ? {hi, lo} : {16'b0, lo};
-      c_exc[k] = (slot_fault[s[3:0]] != `BR_FAULT_NONE) || (c_is32[k] && c_hi_ok[k] && (hi_fault != `BR_FAULT_NONE));
-      c_hihalf[k] = (slot_fault[s[3:0]] == `BR_FAULT_NONE);
-      c_cause[k] = (slot_fault[s[3:0]] != `BR_FAULT_NONE) ? slot_fault[s[3:0]] : hi_fault;
+      p_bits[m] = slot_is32[m] ? {hi, lo} : {16'b0, lo};
+      p_exc[m] = (lo_fault != `BR_FAULT_NONE) || (slot_is32[m] && p_hi_ok[m] && (hi_fault != `BR_FAULT_NONE));
+      p_hihalf[m] = (lo_fault == `BR_FAULT_NONE);
+      p_cause[m] = (lo_fault != `BR_FAULT_NONE) ? lo_fault : hi_fault;
+      lo_branch = is_branch(lo);
 
-      c_ready[k] = (s < VS) && slot_dv[s[3:0]] && (own0 || own1 || own2) &&
-          ((slot_fault[s[3:0]] != `BR_FAULT_NONE) || !c_is32[k] || c_hi_ok[k] || cross_brk);
+      p_ready[m] = slot_dv[m] && (own0 || own1 || own2) &&
+          ((lo_fault != `BR_FAULT_NONE) || !slot_is32[m] || p_hi_ok[m] || cross_brk);
 
       // An instruction at a later entry's taken end waits until that entry
       // is the head, where the predecode check runs. One that crosses the
       // second entry's taken end also waits when the third entry follows,
       // since its upper half would come from the new stream.
-      if (own1 && brk_last1 && !c_exc[k] && ({2'b0, e} > n1_end || (ends_at1 && !is_branch(
-              c_bits[k][15:0]
-          ))))
-        c_ready[k] = 1'b0;
-      if (own1 && brk_last1 && h2_ok && ({2'b0, e} > n1_end)) c_ready[k] = 1'b0;
-      if ((own2 || (own1 && cont_brk2)) && brk_last2 && !c_exc[k] &&
-          ({2'b0, e} > n2_end || (ends_at2 && !is_branch(
-              c_bits[k][15:0]
-          ))))
-        c_ready[k] = 1'b0;
+      if (own1 && brk_last1 && !p_exc[m] && (past1 || (ends_at1 && !lo_branch))) p_ready[m] = 1'b0;
+      if (own1 && brk_last1 && h2_ok && past1) p_ready[m] = 1'b0;
+      if ((own2 || (own1 && cont_brk2)) && brk_last2 && !p_exc[m] && (past2 || (ends_at2 && !lo_branch)))
+        p_ready[m] = 1'b0;
 
-      c_pd[k] = !c_exc[k] &&
-          ((own0 && brk_last0 && (({2'b0, e} > n0) || (ends_at0 && !is_branch(c_bits[k][15:0])))) ||
-           (own0 && cont_brk1 &&
-            (({2'b0, e} > n1_end) || (ends_at1 && !is_branch(c_bits[k][15:0])))));
-      c_taken[k] = (own0 && brk_last0 && ends_at0 && is_branch(c_bits[k][15:0])) ||
-          ((own1 || (own0 && cont_brk1)) && brk_last1 && ends_at1 && is_branch(c_bits[k][15:0])) ||
-          ((own2 || (own1 && cont_brk2)) && brk_last2 && ends_at2 && is_branch(c_bits[k][15:0]));
-      c_cut[k] = slot_cut[s[3:0]];
-      c_head[k] = is_fuse_head(lo);
-      c_branch[k] = is_branch(lo);
-      c_pc[k] = slot_pc[{1'b0, s[3:0]}];
-      c_end_pc[k] = slot_pc0[{1'b0, e[3:0]}];
-      c_win_end[k] = (c_pc[k][4:1] == 4'hf) || (c_is32[k] && (c_pc[k][4:1] == 4'he));
-      c_ptr[k] = slot_ptr[s[3:0]];
-      c_rel[k] = slot_rel[s[3:0]];
-      c_entry[k] = slot_entry[s[3:0]];
-      c_nocache[k] = slot_nocache[s[3:0]];
-      c_new[k] = slot_new[s[3:0]];
+      p_pd[m] = !p_exc[m] && ((own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch))) ||
+                              (own0 && cont_brk1 && (past1 || (ends_at1 && !lo_branch))));
+      p_taken[m] = (own0 && brk_last0 && ends_at0 && lo_branch) ||
+          ((own1 || (own0 && cont_brk1)) && brk_last1 && ends_at1 && lo_branch) ||
+          ((own2 || (own1 && cont_brk2)) && brk_last2 && ends_at2 && lo_branch);
+      p_head[m] = is_fuse_head(lo);
+      p_branch[m] = lo_branch;
+      p_win_end[m] = (slot_pc[m][4:1] == 4'hf) || (slot_is32[m] && (slot_pc[m][4:1] == 4'he));
     end
   end
 
-  // Lane starts against the entry ends, with the window code and offset of each
+  // Chain instructions
+  reg [ FW-1:0] c_cause [0:LANES-1];
+  reg [   31:0] c_bits  [0:LANES-1];
+  reg [ VW-1:0] c_pc    [0:LANES-1];
+  reg [ VW-1:0] c_end_pc[0:LANES-1];
+  reg [ PW-1:0] c_ptr   [0:LANES-1];
+  reg [ RW-1:0] c_rel   [0:LANES-1];
+  reg [NPC-1:0] s_oh;
+  reg [    3:0] s_bin;
+
+  // The lane flags are picked by the one-hot start. The wide fields only
+  // load D2 and the group's late selects, so they are picked through a
+  // binary copy of the start to keep their load off the chain.
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      s_oh  = st_oh[k];
+      s_bin = 4'd0;
+      for (m = 0; m < VS; m = m + 1) s_bin = s_bin | ({4{s_oh[m]}} & m[3:0]);
+      c_is32[k]    = 1'b0;
+      c_ready[k]   = 1'b0;
+      c_hi_ok[k]   = 1'b0;
+      c_exc[k]     = 1'b0;
+      c_hihalf[k]  = 1'b0;
+      c_pd[k]      = 1'b0;
+      c_taken[k]   = 1'b0;
+      c_head[k]    = 1'b0;
+      c_branch[k]  = 1'b0;
+      c_win_end[k] = 1'b0;
+      c_cut[k]     = 1'b0;
+      c_entry[k]   = 1'b0;
+      c_nocache[k] = 1'b0;
+      c_new[k]     = 1'b0;
+      c_end_pc[k]  = {VW{1'b0}};
+      for (m = 0; m < VS; m = m + 1) begin
+        c_is32[k]    = c_is32[k] | (s_oh[m] & slot_is32[m]);
+        c_ready[k]   = c_ready[k] | (s_oh[m] & p_ready[m]);
+        c_hi_ok[k]   = c_hi_ok[k] | (s_oh[m] & p_hi_ok[m]);
+        c_exc[k]     = c_exc[k] | (s_oh[m] & p_exc[m]);
+        c_hihalf[k]  = c_hihalf[k] | (s_oh[m] & p_hihalf[m]);
+        c_pd[k]      = c_pd[k] | (s_oh[m] & p_pd[m]);
+        c_taken[k]   = c_taken[k] | (s_oh[m] & p_taken[m]);
+        c_head[k]    = c_head[k] | (s_oh[m] & p_head[m]);
+        c_branch[k]  = c_branch[k] | (s_oh[m] & p_branch[m]);
+        c_win_end[k] = c_win_end[k] | (s_oh[m] & p_win_end[m]);
+        c_cut[k]     = c_cut[k] | (s_oh[m] & slot_cut[m]);
+        c_entry[k]   = c_entry[k] | (s_oh[m] & slot_entry[m]);
+        c_nocache[k] = c_nocache[k] | (s_oh[m] & slot_nocache[m]);
+        c_new[k]     = c_new[k] | (s_oh[m] & slot_new[m]);
+        c_end_pc[k]  = c_end_pc[k] | ({VW{s_oh[m]}} & p_end_pc[m]);
+      end
+      c_cause[k] = p_cause[s_bin];
+      c_bits[k]  = p_bits[s_bin];
+      c_pc[k]    = slot_pc[{1'b0, s_bin}];
+      c_ptr[k]   = slot_ptr[s_bin];
+      c_rel[k]   = slot_rel[s_bin];
+    end
+  end
+
+  // Lane starts against the entry ends, and the PC of each start
+  reg [VW-1:0] st_pc_oh[0:LANES];
   always @(*) begin
     for (k = 0; k <= LANES; k = k + 1) begin
-      st_ge0[k] = ({2'b0, st[k]} >= n0);
-      st_ge1[k] = ({2'b0, st[k]} >= n1_end);
-      st_ge2[k] = ({2'b0, st[k]} >= n2_end);
+      st_ge0[k]   = 1'b0;
+      st_ge1[k]   = 1'b0;
+      st_ge2[k]   = 1'b0;
+      st_pc_oh[k] = {VW{1'b0}};
+      for (m = 0; m < NPC; m = m + 1) begin
+        st_ge0[k]   = st_ge0[k] | (st_oh[k][m] & (at_end0[m] | past_end0[m]));
+        st_ge1[k]   = st_ge1[k] | (st_oh[k][m] & (at_end1[m] | past_end1[m]));
+        st_ge2[k]   = st_ge2[k] | (st_oh[k][m] & (at_end2[m] | past_end2[m]));
+        st_pc_oh[k] = st_pc_oh[k] | ({VW{st_oh[k][m]}} & slot_pc[m]);
+      end
     end
   end
 
@@ -586,8 +698,7 @@ module br_dec_view (
       assign lane_rel[RW*g+:RW]   = c_rel[g];
     end
     for (g = 0; g <= LANES; g = g + 1) begin : g_start_pc
-      assign st_code[4*g+:4] = slot_code[{1'b0, st[g][3:0]}];
-      assign st_lo[4*g+:4]   = slot_lo[{1'b0, st[g][3:0]}];
+      assign st_pc[VW*g+:VW] = st_pc_oh[g];
     end
   endgenerate
 
