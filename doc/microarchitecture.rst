@@ -81,8 +81,13 @@ offers a line from the data macro or a hold slot (``ud_pc``, ``ud_count``
 and ``ud_uop``, which the patterns ``ud_*o*`` and ``ud_p*`` name), br_sel
 works out ``ud_ready`` from the line's contents, and br_uoc's hold ring
 takes the answer at the end of the cycle. The launch share holds the
-macro's clock-to-output of about 220 ps and the source select behind it. ``ud_valid`` comes from flops and ``ud_flush``
-must too, so both keep the registered budget.
+macro's clock-to-output of about 220 ps and the source select behind it.
+``ud_valid`` and ``ud_flush`` come from flops, so both keep the registered
+budget.
+
+br_dec takes ``sq_valid`` straight from the bus, only to stop D1 in the
+squash cycle. The squash itself reaches br_dec from br_sel's registers
+(``dsq_*``) one cycle later.
 
 ``pmp_update`` is listed because the ITLB must drop its entries at the edge
 where new PMP values land. It starts at the register port, so its producer
@@ -113,6 +118,7 @@ br_ftq     br_npc     sq_*                      1,250    1,000
 br_ftq     br_tage    sq_*                      1,250    1,000
 br_ftq     br_ind     sq_*                      1,250    1,000
 br_ftq     br_sel     sq_*                      1,250    1,000
+br_ftq     br_dec     sq_valid                  1,250    1,000
 br_ftq     br_pfe     sq_*                      1,250    1,000
 br_ftq     br_crit    sq_*                      1,250    1,000
 br_pfe     br_ftq     pr_*                      1,100    1,150
@@ -134,14 +140,12 @@ br_icache  br_itlb    dl_*                        650     1,000      600
 br_pfe     br_itlb    pl_*                        800     1,000      450
 ========== ========== ====================== ======== ========= ========
 
-Five same-cycle paths do not follow the rule yet:
+Three same-cycle paths do not follow the rule yet:
 br_npc's ``p0_valid``, which is decoded from ``enq_ready``, ``tage_steal``
-and ``fetch_hold`` in its own cycle; the decoder's squash (``dsq_*``), which
-br_sel forms from the squash bus; ``ud_flush``, which br_sel builds from the
-squash bus for br_uoc; the demand response, which D1 decodes in the cycle
-it arrives; and the probe result (``pr_*``, listed below), which starts at
-the FTQ's probe read register, so its chain runs through three units. No
-row lists the first four. The shares in the rows are budgets from each
+and ``fetch_hold`` in its own cycle; the demand response, which D1 decodes
+in the cycle it arrives; and the probe result (``pr_*``, listed below),
+which starts at the FTQ's probe read register, so its chain runs through
+three units. No row lists the first two. The shares in the rows are budgets from each
 owner's estimate. Only br_regs, br_crit, br_uoc and br_pfe have been
 synthesized alone against them.
 
@@ -877,15 +881,43 @@ delivered the jr. The bound checker keeps its own copy of every block's end
 and checks this at each write that moves to a younger block.
 
 A squash that removes U1's position restarts U1 at the start of block
-``sq_ptr`` + 1 under the plan. Lines in br_uoc whose entry is removed are
-dropped when they reach U3, or at once with ``ud_flush`` when no older line
-is left, and no lookup is issued in a squash cycle. A line that is only
-partly removed needs no cut of its own, because the squash rewrites the end
-and break bit of its block in our block copy and the removed lanes fall
-behind that end. The squash bus is a crossing with a 1,000 ps share on our
-side, so U3 adds the squash's end to a distance computed from registers in
-one add, and ``ud_flush`` only clears the shadow's valid bits without moving
-the next line's place in it (a squash cycle has no lookup).
+``sq_ptr`` + 1 under the plan. No lookup is issued in a squash cycle. Lines
+in br_uoc whose entry is removed are marked dead in our shadow of them at
+the end of the squash cycle and dropped when they reach U3. When no older
+line is left, br_uoc drops them all at once with ``ud_flush``, which comes
+from our register one cycle after the squash, as does the flush of a
+back-end squash. A lookup in that cycle is kept by br_uoc and becomes the
+first line of the shadow. A line that is only partly removed needs no cut
+of its own, because the squash rewrites the end and break bit of its block
+in our block copy and the removed lanes fall behind that end. The squash
+bus is a crossing with a 1,000 ps share on our side, so U3 adds the
+squash's end to a distance computed from registers in one add.
+
+A line at the head of U3 in the squash cycle is still offered in that
+cycle, and U4 removes its lanes behind the squash point later:
+
+====== ================================================================
+Cycle  Squash on the bus in cycle c
+====== ================================================================
+c      U1 makes no lookup and takes its new position. The shadow marks
+       the removed lines dead. U3 may hand U4 lanes of a removed line,
+       and the merge may write lanes of U4 or D4 that the squash removes.
+       A back-end squash empties U4 and the micro-op queue.
+c+1    br_uoc applies ``ud_flush`` if it was raised, and U3 drops every
+       dead line. The merge applies its registered cut to the queue and
+       to U4 after a front-end squash and writes nothing. D3 and D4 apply
+       the squash from ``dsq_*``, and the merge takes nothing from D4,
+       whose lanes are removed only at the end of this cycle. U1 may look
+       up the new position.
+c+2    Both paths deliver the new stream.
+====== ================================================================
+
+The merge cannot rely on its expectation alone in c+1, because a back-end
+redirect's target can match a lane that D4 still holds. For example, a
+branch at 0x1100 that ends block N is predicted taken to 0x10F0 and resolves
+not taken. The wrong path's block N+1 runs from 0x10F0 through 0x1104, and a
+D4 group of it that starts at 0x1104 is exactly what the merge expects
+after the redirect (N+1 at 0x1104).
 
 ======================= ====== ====== ==========================================
 Signal (br_sel_uoc)     Dir    Width  Meaning
@@ -955,9 +987,9 @@ to the cache (the line was evicted since the probe), br_sel_uoc raises
 ``lm_*`` for one cycle and stops its stream at X. br_sel then:
 
 #. cuts the decoder behind X: ``dsq_*`` carries a squash at (N, rel of X)
-   with keep low in place of the squash bus. A squash of the same cycle that
-   removes X itself wins and the miss is forgotten; a younger one still goes
-   to every other unit.
+   with keep low in place of the squash bus, one cycle later. A squash of
+   the same cycle that removes X itself wins and the miss is forgotten; a
+   younger one still goes to every other unit.
 #. records X in the FTQ (present cleared, first uncovered PC X) and rewinds
    the fetch pointer to N, unless the dispatch has not reached N yet. br_pfe
    flushes its prefetch queue and rewinds its own pointer.
@@ -965,21 +997,24 @@ to the cache (the line was evicted since the probe), br_sel_uoc raises
    behind the older decoder work, which is delivered first. The decoder then
    serves the rest of the stream up to its next break.
 
-Decoder squash (br_sel to br_dec's ``sq_*`` inputs):
+Decoder squash (br_sel to br_dec). Every field but ``dsq_miss`` is a
+register loaded in the cycle of the squash or late miss and valid in the
+next one:
 
 ======================= ===== ====== ==========================================
 Signal                  Dir   Width  Meaning
 ======================= ===== ====== ==========================================
-dsq_valid               out   1      Squash bus or late-miss cut.
+dsq_miss                out   1      A late miss is raised (``lm_valid`` of
+                                     br_sel_uoc, a register), so D1 waits.
+dsq_valid               out   1      Squash bus or late-miss cut, one cycle
+                                     later.
 dsq_ptr                 out   6
 dsq_rel                 out   6      In br_dec's own rel, see above.
 dsq_keep                out   1      Low for a late-miss cut.
 dsq_backend             out   1      Back-end squash, never with a cut.
+dsq_taken               out   1      A P3 override made the end of
+                                     ``dsq_ptr`` taken.
 ======================= ===== ====== ==========================================
-
-br_dec's own ``sq_taken`` input comes from the squash bus, not through
-br_sel. br_ifu gates the bus's ``sq_taken`` with the override source, so the
-input is high only when a P3 override makes the end of ``sq_ptr`` taken.
 
 Verification of the selector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1482,7 +1517,10 @@ buffer does not claim the macros (see the fill buffer below). A taken hit
 therefore always finds room by the time it is read, and a lookup never
 waits between match and read. With ``ud_ready`` high and no fill waiting,
 the pipeline takes one lookup per cycle. ``ud_flush`` drops U2 and U3, while
-a lookup taken in the same cycle is kept.
+a lookup taken in the same cycle is kept. br_sel raises it from a register
+in the cycle after the squash that removes those lines, so a lookup that
+br_sel makes in that cycle for the new path is not lost. The old lines still
+count against ``ul_ready`` in that cycle.
 
 The probe ports ``pp0`` and ``pp1`` make the same compare without a data
 read. A probe hit and a taken fetch hit set the line's RRIP to 0 one cycle
@@ -2069,26 +2107,39 @@ changes the entry, and that only a bypass read is answered in its push
 cycle, so every lane that D1 takes from a new entry has a verdict behind it.
 
 The squash bus settles late in the cycle, after the FTQ has chosen among the
-redirect, the override and the correction, so the fetch buffer and D1 take
-it one cycle late from a register in br_dec. D3 and D4 still apply it in its
-own cycle. D1 does not run in the squash cycle nor in the next one, in which
-the registered squash marks the fetch-buffer entries dead or cut, resets the
-stage state and, for a back-end squash, drops every stored entry. D2 hides
-its lanes that D3 did not take in the squash cycle and that the squash
-removes, so nothing younger than the squash point reaches D3. A descriptor
-or a response in the cycle after a back-end squash belongs to the new path
-and is kept. The new path of a back-end redirect loses no cycle, because its
-bypass data reaches D1 two cycles after the redirect.
+redirect, the override and the correction, so br_dec never applies it in its
+own cycle. br_sel registers it, or the cut of a late miss, and hands it over
+on ``dsq_*`` one cycle later, when every stage applies it: the fetch buffer
+marks its entries dead or cut (and drops every stored entry for a back-end
+squash), D1 resets its stage state, D2 hides the lanes that the squash
+removes, and D3 and D4 drop theirs. Only ``sq_valid`` from the bus and
+``dsq_miss`` from br_sel arrive in the squash cycle itself, and both only
+stop D1. D2 to D4 run on in that cycle, so D3 may pass lanes behind the
+squash point into D4, where they stay until the end of the next cycle. The
+merge takes nothing from D4 in that cycle, and what it took in the squash
+cycle is removed from the micro-op queue by its own cut (see br_sel). A
+descriptor or a response in the cycle after a back-end squash belongs to the
+new path and is kept. The new path of a back-end redirect loses no cycle,
+because its bypass data reaches D1 two cycles after the redirect.
 
 ====== ====================================== ==================================
 Cycle  Squash on the bus in cycle c           False taken end found by D1 in c
 ====== ====================================== ==================================
-c      D3 and D4 drop younger work. D1 waits. The correction register is loaded.
-c+1    The fetch buffer, D1 and D2 apply the  The correction is on the squash
-       registered squash. D1 waits.           bus. D1 waits.
-c+2    D1 runs.                               The registered squash is applied.
+c      D1 waits. D2 to D4 run on.             The correction register is loaded.
+c+1    Every stage applies ``dsq_*``. D1      The correction is on the squash
+       waits, and the merge takes nothing     bus. D1 waits.
+       from D4.
+c+2    D1 runs.                               The decoder applies the squash.
 c+3                                           D1 decodes the corrected stream.
 ====== ====================================== ==================================
+
+For example, take an override of block N on the bus in cycle c while D3
+holds a group of N+1 and D4 one of N. In c the merge may write N's group and
+D3 passes N+1's group into D4. In c+1 D4 still offers N+1's lanes, the merge
+leaves them, and D4 drops them at the end of the cycle. A fused pair is one
+lane with the rel of its first instruction, so a squash that names its
+second instruction with keep set keeps the pair whole on either side of
+the gap.
 
 A predecode correction therefore costs one cycle more than a correction
 taken straight from D1, which the timing of the squash bus does not allow.

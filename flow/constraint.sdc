@@ -37,6 +37,7 @@ set crossing_rows {
   {br_ftq br_tage {sq_*} 1250 1000}
   {br_ftq br_ind {sq_*} 1250 1000}
   {br_ftq br_sel {sq_*} 1250 1000}
+  {br_ftq br_dec {sq_valid} 1250 1000}
   {br_ftq br_pfe {sq_*} 1250 1000}
   {br_ftq br_crit {sq_*} 1250 1000}
   {br_pfe br_ftq {pr_*} 1100 1150}

@@ -4,22 +4,26 @@
 // finds instruction starts, D2 expands RVC and decodes, D3 fuses and cracks
 // and D4 holds the micro-ops until the queue takes them. The stages run on a
 // gated clock that stops when nothing is in flight and restarts in the cycle
-// a descriptor, a response or a squash arrives. The fetch buffer and D1 take
-// each squash one cycle late from a register and stand still until it has
-// been applied, while D3 and D4 apply it at once.
+// a descriptor, a response or a squash arrives. br_sel hands us each squash
+// one cycle after the bus, from its registers, and every stage applies it
+// then. D1 also stands still in the bus cycle itself.
 `include "br_defs.vh"
 
 module br_dec (
     input wire clk,
     input wire rst,
 
-    // Squash bus
-    input wire                     sq_valid,
-    input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
-    input wire [    `BR_REL_W-1:0] sq_rel,
-    input wire                     sq_keep,
-    input wire                     sq_backend,
-    input wire                     sq_taken,
+    // Squash on the bus, and a late miss raised in br_sel: D1 waits
+    input wire sq_valid,
+    input wire dsq_miss,
+
+    // Decoder squash, the cycle after the bus
+    input wire                     dsq_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] dsq_ptr,
+    input wire [    `BR_REL_W-1:0] dsq_rel,
+    input wire                     dsq_keep,
+    input wire                     dsq_backend,
+    input wire                     dsq_taken,
 
     // Descriptor push
     input  wire                     fb_push,
@@ -91,9 +95,8 @@ module br_dec (
   wire fuse_busy;
   wire [LANES-1:0] d2_valid;
   wire [FB_CNT_W-1:0] fb_count;
-  wire late_sq_valid;
   wire stage_busy = (fb_count != {FB_CNT_W{1'b0}}) || (|d2_valid) || fuse_busy || (|d4_valid) || align_busy;
-  wire clock_en = stage_busy || rst || fb_push || bv_valid || dm_resp_valid || sq_valid || late_sq_valid ||
+  wire clock_en = stage_busy || rst || fb_push || bv_valid || dm_resp_valid || dsq_valid ||
       nocache_all;
 
   assign idle = !stage_busy;
@@ -104,34 +107,6 @@ module br_dec (
       .test_en(1'b0),
       .gclk   (gclk)
   );
-
-  // Squash for the fetch buffer and D1. The squash bus arrives late in the
-  // cycle, so these take it from this register one cycle later. D1 does not
-  // run in either cycle and D2 hides its squashed lanes in the second, so
-  // nothing younger than the squash leaves D2.
-  reg          late_sq_valid_reg;
-  reg [PW-1:0] late_sq_ptr_reg;
-  reg [RW-1:0] late_sq_rel_reg;
-  reg          late_sq_keep_reg;
-  reg          late_sq_backend_reg;
-  reg          late_sq_taken_reg;
-
-  always @(posedge gclk) begin
-    if (rst) late_sq_valid_reg <= 1'b0;
-    else late_sq_valid_reg <= sq_valid;
-  end
-
-  always @(posedge gclk) begin
-    if (sq_valid) begin
-      late_sq_ptr_reg     <= sq_ptr;
-      late_sq_rel_reg     <= sq_rel;
-      late_sq_keep_reg    <= sq_keep;
-      late_sq_backend_reg <= sq_backend;
-      late_sq_taken_reg   <= sq_taken;
-    end
-  end
-
-  assign late_sq_valid = late_sq_valid_reg;
 
   // Fetch buffer
   wire                   h0_new;
@@ -215,12 +190,12 @@ module br_dec (
   ) u_fetchbuf (
       .clk           (gclk),
       .rst           (rst),
-      .sq_valid      (late_sq_valid_reg),
-      .sq_ptr        (late_sq_ptr_reg),
-      .sq_rel        (late_sq_rel_reg),
-      .sq_keep       (late_sq_keep_reg),
-      .sq_backend    (late_sq_backend_reg),
-      .sq_taken      (late_sq_taken_reg),
+      .sq_valid      (dsq_valid),
+      .sq_ptr        (dsq_ptr),
+      .sq_rel        (dsq_rel),
+      .sq_keep       (dsq_keep),
+      .sq_backend    (dsq_backend),
+      .sq_taken      (dsq_taken),
       .fb_push       (fb_push),
       .fb_space      (fb_space),
       .fb_ptr        (fb_ptr),
@@ -337,12 +312,12 @@ module br_dec (
   br_dec_align u_align (
       .clk           (gclk),
       .rst           (rst),
-      .sq_arrive     (sq_valid),
-      .sq_valid      (late_sq_valid_reg),
-      .sq_ptr        (late_sq_ptr_reg),
-      .sq_rel        (late_sq_rel_reg),
-      .sq_keep       (late_sq_keep_reg),
-      .sq_backend    (late_sq_backend_reg),
+      .sq_arrive     (sq_valid || dsq_miss),
+      .sq_valid      (dsq_valid),
+      .sq_ptr        (dsq_ptr),
+      .sq_rel        (dsq_rel),
+      .sq_keep       (dsq_keep),
+      .sq_backend    (dsq_backend),
       .h0_new        (h0_new),
       .h1_new        (h1_new),
       .h2_new        (h2_new),
@@ -500,11 +475,11 @@ module br_dec (
   br_dec_fuse u_fuse (
       .clk         (gclk),
       .rst         (rst),
-      .sq_valid    (sq_valid),
-      .sq_ptr      (sq_ptr),
-      .sq_rel      (sq_rel),
-      .sq_keep     (sq_keep),
-      .sq_backend  (sq_backend),
+      .sq_valid    (dsq_valid),
+      .sq_ptr      (dsq_ptr),
+      .sq_rel      (dsq_rel),
+      .sq_keep     (dsq_keep),
+      .sq_backend  (dsq_backend),
       .in_valid    (d2_valid),
       .in_take     (d2_take),
       .in_insn     (d3_insn),

@@ -237,13 +237,14 @@ module br_ifu (
   wire                          d4_ready;
   wire                          dec_idle;
 
-  // Decoder squash: the squash bus, or the cut of a late miss
+  // Decoder squash from br_sel's registers, a cycle after the bus
   wire                          dsq_valid;
   wire [   `BR_FTQ_PTR_W-1:0]   dsq_ptr;
   wire [       `BR_REL_W-1:0]   dsq_rel;
   wire                          dsq_keep;
   wire                          dsq_backend;
-  wire                          dec_sq_taken = sq_taken && (sq_src == `BR_SQSRC_OVERRIDE);
+  wire                          dsq_taken;
+  wire                          dsq_miss;
 
   // Micro-op cache fetch port, fill builder and counters
   wire                          ul_valid;
@@ -729,6 +730,7 @@ module br_ifu (
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
+      .sq_taken       (sq_taken),
       .sq_target      (sq_target),
       .probe_ptr      (probe_ptr),
       .pr_valid       (pr_valid),
@@ -736,11 +738,13 @@ module br_ifu (
       .pr_present     (pr_present),
       .pr_uncovered_pc(pr_uncovered_pc),
       .start_miss     (start_miss),
+      .dsq_miss       (dsq_miss),
       .dsq_valid      (dsq_valid),
       .dsq_ptr        (dsq_ptr),
       .dsq_rel        (dsq_rel),
       .dsq_keep       (dsq_keep),
       .dsq_backend    (dsq_backend),
+      .dsq_taken      (dsq_taken),
       .lm_valid       (lm_valid),
       .lm_ptr         (lm_ptr),
       .lm_pc          (lm_pc),
@@ -828,12 +832,14 @@ module br_ifu (
   br_dec u_dec (
       .clk          (clk),
       .rst          (rst),
-      .sq_valid     (dsq_valid),
-      .sq_ptr       (dsq_ptr),
-      .sq_rel       (dsq_rel),
-      .sq_keep      (dsq_keep),
-      .sq_backend   (dsq_backend),
-      .sq_taken     (dec_sq_taken),
+      .sq_valid     (sq_valid),
+      .dsq_miss     (dsq_miss),
+      .dsq_valid    (dsq_valid),
+      .dsq_ptr      (dsq_ptr),
+      .dsq_rel      (dsq_rel),
+      .dsq_keep     (dsq_keep),
+      .dsq_backend  (dsq_backend),
+      .dsq_taken    (dsq_taken),
       .fb_push      (fb_push),
       .fb_space     (fb_space),
       .fb_ptr       (fb_ptr),

@@ -18,6 +18,7 @@ module br_sel (
     input wire                     sq_keep,
     input wire                     sq_backend,
     input wire [  `BR_SQSRC_W-1:0] sq_src,
+    input wire                     sq_taken,
     input wire [     `BR_VA_W-1:0] sq_target,
 
     // Source plan. The cache path keeps its copy of the probe results from
@@ -29,12 +30,15 @@ module br_sel (
     input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
     input wire                     start_miss,
 
-    // Decoder squash: the squash bus, or the cut of a late miss
-    output wire                     dsq_valid,
-    output wire [`BR_FTQ_PTR_W-1:0] dsq_ptr,
-    output wire [    `BR_REL_W-1:0] dsq_rel,
-    output wire                     dsq_keep,
-    output wire                     dsq_backend,
+    // Decoder squash: the squash bus or the cut of a late miss, one cycle
+    // late from our registers
+    output wire                     dsq_miss,
+    output reg                      dsq_valid,
+    output reg  [`BR_FTQ_PTR_W-1:0] dsq_ptr,
+    output reg  [    `BR_REL_W-1:0] dsq_rel,
+    output reg                      dsq_keep,
+    output reg                      dsq_backend,
+    output reg                      dsq_taken,
 
     // Late miss to the FTQ and the prefetcher
     output wire                     lm_valid,
@@ -265,11 +269,28 @@ module br_sel (
   wire cut_shifted = cut_pushed ? fb_shift : shifted_reg[cut_src_ptr[IDX_W-1:0]];
   wire cut_before = cut_shifted && (cut_src_rel < REL_WINDOW);
 
-  assign dsq_valid = sq_valid || miss_take;
-  assign dsq_ptr = cut_src_ptr;
-  assign dsq_rel = cut_before ? {REL_W{1'b0}} : cut_src_rel - {1'b0, cut_shifted, 4'b0000};
-  assign dsq_keep = cut_src_keep && !cut_before;
-  assign dsq_backend = sq_backend && !miss_take;
+  wire [REL_W-1:0] cut_dec_rel = cut_before ? {REL_W{1'b0}} :
+      cut_src_rel - {1'b0, cut_shifted, 4'b0000};
+
+  // The decoder applies the squash one cycle after the bus, and only its
+  // own D1 waits on the bus itself. A raised late miss makes D1 wait too,
+  // since either its cut or a squash that wins over it follows.
+  assign dsq_miss = uoc_lm_valid;
+
+  always @(posedge clk) begin
+    if (rst) dsq_valid <= 1'b0;
+    else dsq_valid <= sq_valid || miss_take;
+  end
+
+  always @(posedge clk) begin
+    if (sq_valid || miss_take) begin
+      dsq_ptr     <= cut_src_ptr;
+      dsq_rel     <= cut_dec_rel;
+      dsq_keep    <= cut_src_keep && !cut_before;
+      dsq_backend <= sq_backend && !miss_take;
+      dsq_taken   <= sq_taken && (sq_src == `BR_SQSRC_OVERRIDE) && !miss_take;
+    end
+  end
 
   // Predecode corrections of both paths, the older one goes to the FTQ
   wire pd_shifted = shifted_reg[dec_pd_ptr[IDX_W-1:0]];
@@ -400,6 +421,7 @@ module br_sel (
       .enq_end_rel  (p2_end_rel),
       .enq_taken    (p2_taken),
       .tail_idx     (p2_ptr[`BR_FTQ_IDX_W-1:0]),
+      .d4_squash    (dsq_valid),
       .d4_valid     (d4_valid),
       .d4_uop       (d4_uop),
       .d4_pc        (d4_pc),

@@ -26,7 +26,8 @@ module br_sel_merge (
     input wire                     enq_taken,
     input wire [`BR_FTQ_IDX_W-1:0] tail_idx,
 
-    // D4
+    // D4, and the decoder squash that D3 and D4 apply in this cycle
+    input  wire                                   d4_squash,
     input  wire [              `BR_DEC_WIDTH-1:0] d4_valid,
     input  wire [    `BR_DEC_WIDTH*`BR_UOP_W-1:0] d4_uop,
     input  wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] d4_pc,
@@ -298,7 +299,12 @@ module br_sel_merge (
   wire uoc_room = (free_count >= LANES[COUNT_W-1:0]) ||
       (free_count >= {{(COUNT_W - WR_COUNT_W) {1'b0}}, u4_count});
 
-  assign d4_ready = write_open && dec_room && dec_select;
+  // D4 applies each squash a cycle after the bus, so in that cycle its lanes
+  // may still lie behind the squash point. A back-end redirect's target can
+  // match such a lane when the wrong path ran through it, so D4 waits.
+  wire dec_open = write_open && !d4_squash;
+
+  assign d4_ready = dec_open && dec_room && dec_select;
   assign u4_ready = write_open && uoc_room && uoc_select;
 
   wire dec_write = d4_valid[0] && d4_ready;

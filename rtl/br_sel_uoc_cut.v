@@ -53,7 +53,7 @@ module br_sel_uoc_cut (
     input  wire [       `BR_UOC_COUNT_W-1:0] ud_count,
     input  wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] ud_uop,
     output wire                              ud_ready,
-    output wire                              ud_flush,
+    output reg                               ud_flush,
 
     // Line actions for U1
     output wire                     head_halt,
@@ -435,8 +435,15 @@ module br_sel_uoc_cut (
   wire pop_drop = head_pop && !head_dead && (line_stop || line_pd);
 
 
-  assign ud_flush = !rst && ((sq_valid && sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})) ||
-      (sq_valid && sq_backend));
+  // The flush goes out one cycle after its squash, from this register, and
+  // the lines it drops are marked dead in that cycle, so U3 passes none of
+  // them on. No line was pushed in the squash cycle, so exactly the lines
+  // held at the flush are dropped, while a lookup of the flush cycle stays.
+  always @(posedge clk) begin
+    if (rst) ud_flush <= 1'b0;
+    else
+      ud_flush <= sq_valid && (sq_backend || (sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})));
+  end
 
   // View of the next cycle. Candidate 0 is the head's own blocks and
   // candidate 1 the blocks of the line behind it.
@@ -578,7 +585,8 @@ module br_sel_uoc_cut (
     sh_hw_next = sh_hw_reg;
     sh_vb_next = sh_vb_reg;
     sh_base_next = sh_base_reg;
-    if (head_pop) begin
+    if (ud_flush) sh_valid_next = {SHADOW{1'b0}};
+    else if (head_pop) begin
       sh_valid_next = {1'b0, sh_valid_reg[SHADOW-1:1]};
       sh_dead_next = {1'b0, sh_marked[SHADOW-1:1]};
       sh_ptr_next = {{PTR_W{1'b0}}, sh_ptr_reg[SHADOW*PTR_W-1:PTR_W]};
@@ -596,9 +604,6 @@ module br_sel_uoc_cut (
         sh_base_next[i*BASE_W+:BASE_W] = u1_base;
       end
     end
-    // A flush needs a squash, and a squash cycle has no lookup, so the flush
-    // only clears the valid bits and stays off the push position
-    if (ud_flush) sh_valid_next = {SHADOW{1'b0}};
   end
 
   always @(posedge clk) begin

@@ -9,13 +9,14 @@ module br_dec_checker #(
     input logic clk,
     input logic rst,
 
+    // Squash or late miss on its way in, then the squash that the decoder
+    // applies one cycle later
+    input logic                     sq_arrive,
     input logic                     sq_valid,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
     input logic [    `BR_REL_W-1:0] sq_rel,
     input logic                     sq_keep,
     input logic                     sq_backend,
-    input logic                     late_sq_valid,
-    input logic                     late_sq_backend,
     input logic                     d1_run,
     input logic                     d1_pd_load,
     input logic                     d1_active,
@@ -161,28 +162,39 @@ module br_dec_checker #(
   assert property (pop_count <= fb_data_count + dm_resp_valid)
   else br_sva_pkg::fail($sformatf("%m"), "fetch buffer entry popped before its data arrived");
 
-  // Every response finds its descriptor, which is never pushed later
+  // Every response finds its descriptor, which is never pushed later. A
+  // back-end squash on the bus is seen here one cycle later, so the check
+  // looks at the cycle before.
+  logic resp_last;
+  logic resp_found_last;
+  logic backend_last;
+
+  always_ff @(posedge clk) begin
+    resp_last       <= !rst && dm_resp_valid;
+    resp_found_last <= (fb_data_count < fb_count) || fb_push;
+    backend_last    <= sq_valid && sq_backend;
+  end
+
   a_resp_has_desc :
-  assert property (dm_resp_valid && !(sq_valid && sq_backend) && !(late_sq_valid && late_sq_backend) |->
-                   (fb_data_count < fb_count) || fb_push)
+  assert property (resp_last && !(sq_valid && sq_backend) && !backend_last |-> resp_found_last)
   else br_sva_pkg::fail($sformatf("%m"), "demand response with no descriptor waiting");
 
   // Behind a back-end squash only the new path's own read is answered
   a_resp_after_flush :
-  assert property (dm_resp_valid && late_sq_valid && late_sq_backend |-> fb_push)
+  assert property (dm_resp_valid && sq_valid && sq_backend |-> fb_push)
   else
     br_sva_pkg::fail($sformatf("%m"),
                      "demand response in the cycle after a back-end squash with no push");
 
   // D1 stands still while a squash is on its way in
   a_d1_squash_hold :
-  assert property (sq_valid || late_sq_valid |-> !d1_run)
+  assert property (sq_arrive || sq_valid |-> !d1_run)
   else br_sva_pkg::fail($sformatf("%m"), "D1 ran in a squash cycle or the one after");
 
   // A correction is never loaded in a squash cycle or the one after, so an
   // older squash always cancels it before it reaches the FTQ
   a_pd_not_in_squash :
-  assert property (sq_valid || late_sq_valid |=> !pd_valid)
+  assert property (sq_arrive || sq_valid |=> !pd_valid)
   else br_sva_pkg::fail($sformatf("%m"), "predecode correction loaded while a squash was applied");
 
   // Predecode correction: a one-cycle request, at most once per block.
@@ -190,11 +202,29 @@ module br_dec_checker #(
   // cycle removes, and a back-end redirect at the corrected instruction
   // drops it too. We count only the corrections it takes, because D1 finds
   // the same false end again on the block enqueued after such a squash.
+  // The squash of a correction's cycle reaches us one cycle later, so the
+  // bookkeeping runs one cycle behind the port.
+  logic pd_last_valid;
+  logic [`BR_FTQ_PTR_W-1:0] pd_last_ptr;
+  logic [`BR_REL_W-1:0] pd_last_rel;
+  logic push_last;
+  logic [`BR_FTQ_PTR_W-1:0] push_last_ptr;
+
+  always_ff @(posedge clk) begin
+    pd_last_valid <= !rst && pd_valid;
+    pd_last_ptr   <= pd_ptr;
+    pd_last_rel   <= pd_rel;
+    push_last     <= !rst && fb_push && !fb_drop;
+    push_last_ptr <= fb_ptr;
+  end
+
   logic pd_seen;
   logic [`BR_FTQ_PTR_W-1:0] pd_seen_ptr;
   logic [`BR_REL_W-1:0] pd_seen_rel;
-  wire pd_dropped = sq_valid && br_squashed(pd_ptr, pd_rel, sq_ptr, sq_rel, sq_keep && !sq_backend);
-  wire pd_taken = pd_valid && !pd_dropped;
+  wire pd_dropped = sq_valid && br_squashed(
+      pd_last_ptr, pd_last_rel, sq_ptr, sq_rel, sq_keep && !sq_backend
+  );
+  wire pd_taken = pd_last_valid && !pd_dropped;
 
   // The corrected block leaves with any squash that removes its
   // instruction. A push of an older block also ends it, because the
@@ -202,14 +232,14 @@ module br_dec_checker #(
   wire seen_squashed = sq_valid && br_squashed(
       pd_seen_ptr, pd_seen_rel, sq_ptr, sq_rel, sq_keep && !sq_backend
   );
-  wire seen_passed = fb_push && !fb_drop && br_ptr_older(fb_ptr, pd_seen_ptr);
+  wire seen_passed = push_last && br_ptr_older(push_last_ptr, pd_seen_ptr);
 
   always_ff @(posedge clk) begin
     if (rst) pd_seen <= 1'b0;
     else if (pd_taken) begin
       pd_seen     <= 1'b1;
-      pd_seen_ptr <= pd_ptr;
-      pd_seen_rel <= pd_rel;
+      pd_seen_ptr <= pd_last_ptr;
+      pd_seen_rel <= pd_last_rel;
     end else if (seen_squashed || seen_passed) pd_seen <= 1'b0;
   end
 
@@ -218,9 +248,9 @@ module br_dec_checker #(
   logic [`BR_FTQ_PTR_W-1:0] pd_lost_ptr;
   always_ff @(posedge clk) begin
     if (rst) pd_lost <= 1'b0;
-    else if (pd_valid && pd_dropped) begin
+    else if (pd_last_valid && pd_dropped) begin
       pd_lost     <= 1'b1;
-      pd_lost_ptr <= pd_ptr;
+      pd_lost_ptr <= pd_last_ptr;
     end else if (pd_taken) pd_lost <= 1'b0;
   end
 
@@ -253,10 +283,10 @@ module br_dec_checker #(
   else br_sva_pkg::fail($sformatf("%m"), "D1 lane start does not follow the instruction in front");
 
   a_pd_once :
-  assert property (pd_valid |-> !(pd_seen && (pd_seen_ptr == pd_ptr)))
+  assert property (pd_last_valid |-> !(pd_seen && (pd_seen_ptr == pd_last_ptr)))
   else
-    br_sva_pkg::fail($sformatf("%m"), $sformatf("second predecode correction for block %0d", pd_ptr
-                     ));
+    br_sva_pkg::fail($sformatf("%m"), $sformatf(
+                     "second predecode correction for block %0d", pd_last_ptr));
 
   // The verdict comes exactly one cycle after each bypass push
   a_bv_follows_push :
@@ -267,7 +297,7 @@ module br_dec_checker #(
   // pushed dead
   a_bypass_answer :
   assert property (fb_push && dm_resp_valid && ((fb_data_count == fb_count) ||
-                   (late_sq_valid && late_sq_backend)) |-> fb_bypass)
+                   (sq_valid && sq_backend)) |-> fb_bypass)
   else br_sva_pkg::fail($sformatf("%m"), "a read answered in its push cycle is not a bypass read");
 
   a_bypass_live :
@@ -302,24 +332,24 @@ module br_dec_checker #(
   c_pop_three :
   cover property (pop_count == 2'd3);
   c_pd_load_squashed :
-  cover property (sq_valid && d1_pd_load);
+  cover property (sq_arrive && d1_pd_load);
   c_pd_fire_squashed :
-  cover property (pd_valid && sq_valid && (sq_backend || (sq_ptr != pd_ptr) || (sq_rel != pd_rel)));
+  cover property (pd_last_valid && sq_valid &&
+                  (sq_backend || (sq_ptr != pd_last_ptr) || (sq_rel != pd_last_rel)));
   c_pd_again :
-  cover property (pd_taken && pd_lost && (pd_lost_ptr == pd_ptr));
+  cover property (pd_taken && pd_lost && (pd_lost_ptr == pd_last_ptr));
 
 endmodule
 
 bind br_dec br_dec_checker u_br_dec_checker (
     .clk          (clk),
     .rst          (rst),
-    .sq_valid     (sq_valid),
-    .sq_ptr       (sq_ptr),
-    .sq_rel       (sq_rel),
-    .sq_keep      (sq_keep),
-    .sq_backend   (sq_backend),
-    .late_sq_valid  (late_sq_valid_reg),
-    .late_sq_backend(late_sq_backend_reg),
+    .sq_arrive    (sq_valid || dsq_miss),
+    .sq_valid     (dsq_valid),
+    .sq_ptr       (dsq_ptr),
+    .sq_rel       (dsq_rel),
+    .sq_keep      (dsq_keep),
+    .sq_backend   (dsq_backend),
     .d1_run       (u_align.run),
     .d1_pd_load   (u_align.pd_load),
     .d1_active    (u_align.h0_active),

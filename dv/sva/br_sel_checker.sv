@@ -73,7 +73,7 @@ module br_sel_checker (
     input logic                               expect_done,
     input logic                               d4_head_valid,
     input logic                               u4_head_valid,
-    input logic                               write_open,
+    input logic                               dec_open,
     input logic                               dec_select,
     input logic [          `BR_FTQ_PTR_W-1:0] expect_ptr,
     input logic [               `BR_VA_W-1:0] expect_pc
@@ -544,8 +544,15 @@ module br_sel_checker (
 
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
-      !cache_used_reg && !u3_head_valid && d4_head_valid && !u4_head_valid && write_open |->
+      !cache_used_reg && !u3_head_valid && d4_head_valid && !u4_head_valid && dec_open |->
       dec_select)
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  // D3 and D4 apply a squash one cycle after the bus, so in that cycle
+  // neither source may reach the queue: U4 is empty after a back-end squash
+  // and cut after a front-end one, and D4 is held
+  a_no_write_after_squash :
+  assert property (@(posedge clk) disable iff (rst) $past(sq_valid) |-> !dec_write && !uoc_write)
   else br_sva_pkg::fail($sformatf("%m"));
 
   a_write_order :

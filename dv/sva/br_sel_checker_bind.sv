@@ -71,7 +71,7 @@ bind br_ifu br_sel_checker u_br_sel_checker (
     .expect_done    (u_sel.u_merge.expect_done_reg),
     .d4_head_valid  (u_sel.d4_valid[0]),
     .u4_head_valid  (u_sel.u4_valid[0]),
-    .write_open     (u_sel.u_merge.write_open),
+    .dec_open       (u_sel.u_merge.dec_open),
     .dec_select     (u_sel.u_merge.dec_select),
     .expect_ptr     (u_sel.u_merge.expect_ptr_reg),
     .expect_pc      (u_sel.u_merge.expect_pc_reg)

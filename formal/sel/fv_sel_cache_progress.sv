@@ -143,6 +143,11 @@ module fv_sel_cache_progress (
   wire [LANES*VA_W-1:0] wr_pc;
   wire [LANES*PTR_W-1:0] wr_ptr;
 
+  // The decoder takes each squash one cycle after the bus
+  logic squash_last_reg;
+
+  always_ff @(posedge clk) squash_last_reg <= !rst && sq_valid;
+
   br_sel_merge u_merge (
       .clk          (clk),
       .rst          (rst),
@@ -158,6 +163,7 @@ module fv_sel_cache_progress (
       .enq_end_rel  (6'd32),
       .enq_taken    (1'b0),
       .tail_idx     (tail_ptr[`BR_FTQ_IDX_W-1:0]),
+      .d4_squash    (squash_last_reg),
       .d4_valid     ({`BR_DEC_WIDTH{1'b0}}),
       .d4_uop       ({`BR_DEC_WIDTH * UOP_W{1'b0}}),
       .d4_pc        ({`BR_DEC_WIDTH * VA_W{1'b0}}),

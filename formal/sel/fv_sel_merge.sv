@@ -201,6 +201,7 @@ module fv_sel_merge (
       .enq_end_rel  (end_rel(int'(enq_block))),
       .enq_taken    (block_brk_c[enq_block]),
       .tail_idx     (5'(enq_block)),
+      .d4_squash    (1'b0),
       .d4_valid     (d4_valid),
       .d4_uop       (d4_uop),
       .d4_pc        (d4_pc),

@@ -178,6 +178,7 @@ module fv_sel_merge_cover (
       .enq_end_rel  (block_end_rel[enq_block]),
       .enq_taken    (1'b0),
       .tail_idx     (5'(enq_block)),
+      .d4_squash    (1'b0),
       .d4_valid     (d4_valid),
       .d4_uop       (d4_uop),
       .d4_pc        (d4_pc),

@@ -312,6 +312,11 @@ module fv_sel_progress (
   wire cut_keep;
   wire [1:0] cut_base;
 
+  // The decoder takes each squash one cycle after the bus
+  logic squash_last_reg;
+
+  always_ff @(posedge clk) squash_last_reg <= !rst && sq_valid;
+
   br_sel_merge u_merge (
       .clk          (clk),
       .rst          (rst),
@@ -327,6 +332,7 @@ module fv_sel_progress (
       .enq_end_rel  (end_c),
       .enq_taken    (taken_c),
       .tail_idx     (BLOCK_PTR[`BR_FTQ_IDX_W-1:0]),
+      .d4_squash    (squash_last_reg),
       .d4_valid     (d4_valid),
       .d4_uop       (d4_uop),
       .d4_pc        (d4_pc),

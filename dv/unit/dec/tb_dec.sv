@@ -75,15 +75,34 @@ module tb_dec;
     end
   end
 
+  // The selector hands the decoder each squash from its registers, one
+  // cycle after the bus
+  logic dsq_valid, dsq_keep, dsq_backend, dsq_taken;
+  logic [PW-1:0] dsq_ptr;
+  logic [RW-1:0] dsq_rel;
+
+  always_ff @(posedge clk) begin
+    dsq_valid <= !rst && sq_valid;
+    if (sq_valid) begin
+      dsq_ptr     <= sq_ptr;
+      dsq_rel     <= sq_rel;
+      dsq_keep    <= sq_keep;
+      dsq_backend <= sq_backend;
+      dsq_taken   <= sq_taken;
+    end
+  end
+
   br_dec dut (
       .clk          (clk),
       .rst          (rst),
       .sq_valid     (sq_valid),
-      .sq_ptr       (sq_ptr),
-      .sq_rel       (sq_rel),
-      .sq_keep      (sq_keep),
-      .sq_backend   (sq_backend),
-      .sq_taken     (sq_taken),
+      .dsq_miss     (1'b0),
+      .dsq_valid    (dsq_valid),
+      .dsq_ptr      (dsq_ptr),
+      .dsq_rel      (dsq_rel),
+      .dsq_keep     (dsq_keep),
+      .dsq_backend  (dsq_backend),
+      .dsq_taken    (dsq_taken),
       .fb_push      (fb_push),
       .fb_space     (fb_space),
       .fb_ptr       (fb_ptr),
@@ -934,6 +953,8 @@ module tb_dec;
     drive_verdict();
     d4_ready = ($urandom_range(99) < ready_pct);
     if (check_latency && !latency_seen) d4_ready = 1'b1;
+    // The selector takes nothing from D4 while D4 applies a squash
+    if (dsq_valid) d4_ready = 1'b0;
     cyc_sq = 1'b0;
     if (!pd_valid) pick_squash();
     take_lanes();

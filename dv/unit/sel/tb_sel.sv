@@ -300,7 +300,7 @@ module tb_sel;
       .expect_done    (dut.u_merge.expect_done_reg),
       .d4_head_valid  (dut.d4_valid[0]),
       .u4_head_valid  (dut.u4_valid[0]),
-      .write_open     (dut.u_merge.write_open),
+      .dec_open       (dut.u_merge.dec_open),
       .dec_select     (dut.u_merge.dec_select),
       .expect_ptr     (dut.u_merge.expect_ptr_reg),
       .expect_pc      (dut.u_merge.expect_pc_reg)
@@ -1105,6 +1105,10 @@ module tb_sel;
     end
     bypass_wait.valid = 1'b0;
 
+    // The decoder's squash, in the decoder's own rel. It comes a cycle after
+    // the bus and removes only what the decoder held before this cycle's push.
+    if (dsq_valid) apply_decoder_squash();
+
     // Requests and descriptors
     req_unpaired_before = req_unpaired;
     if (dm_kill) check(!req_fire && !fb_push, "nothing issued with dm_kill");
@@ -1188,9 +1192,6 @@ module tb_sel;
       responses_ready--;
       if (!d.drop) desc_uops(d, cycle + 2, d4_pending);
     end
-
-    // The decoder's squash, in the decoder's own rel
-    if (dsq_valid) apply_decoder_squash();
 
     // Squash of this cycle
     if (sq_valid) apply_squash();
