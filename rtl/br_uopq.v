@@ -44,7 +44,7 @@ module br_uopq (
   localparam LANE_W = `BR_LANE_IDX_W;
   localparam ROWS = DEPTH / LANES;
   localparam ROW_W = INDEX_W - LANE_W;
-  localparam WR_COUNT_W = 4;
+  localparam WR_CHOICES = 16;
   localparam UOP_W = `BR_UOP_W;
   localparam VA_W = `BR_VA_W;
   localparam PTR_W = `BR_FTQ_PTR_W;
@@ -80,6 +80,7 @@ module br_uopq (
 
   integer b;
   integer k;
+  integer n;
   integer e;
 
   assign free_count = DEPTH[COUNT_W-1:0] - count_reg;
@@ -231,18 +232,33 @@ module br_uopq (
 
   // Pointers. Every possible read count is applied beforehand and the
   // one-hot read select picks one, because the select arrives late, after
-  // the head lanes' valid chain. Nothing is read in a cut cycle.
-  reg [COUNT_W-1:0] count_base;
+  // the head lanes' valid chain. The write count comes later still, from
+  // the merge's source choice, so the count is worked out for every write
+  // count too and the write count only picks one. Nothing is read in a cut
+  // cycle.
+  reg [COUNT_W-1:0] count_step[0:2*LANES];
+  reg [COUNT_W-1:0] count_written[0:WR_CHOICES-1];
+  reg [INDEX_W-1:0] tail_written[0:WR_CHOICES-1];
 
   always @* begin
-    tail_next  = tail_reg + {{(INDEX_W - WR_COUNT_W) {1'b0}}, wr_count};
-    count_base = count_reg + {{(COUNT_W - WR_COUNT_W) {1'b0}}, wr_count};
-    head_next  = {INDEX_W{1'b0}};
-    count_next = {COUNT_W{1'b0}};
-    for (k = 0; k <= LANES; k = k + 1) begin
-      head_next  = head_next | ({INDEX_W{read_sel[k]}} & (head_reg + k[INDEX_W-1:0]));
-      count_next = count_next | ({COUNT_W{read_sel[k]}} & (count_base - k[COUNT_W-1:0]));
+    for (k = 0; k <= 2 * LANES; k = k + 1)
+    count_step[k] = count_reg + k[COUNT_W-1:0] - LANES[COUNT_W-1:0];
+    // Write counts above LANES never occur
+    for (n = 0; n < WR_CHOICES; n = n + 1) begin
+      tail_written[n]  = {INDEX_W{1'b0}};
+      count_written[n] = {COUNT_W{1'b0}};
+      if (n <= LANES) begin
+        tail_written[n] = tail_reg + n[INDEX_W-1:0];
+        for (k = 0; k <= LANES; k = k + 1)
+        count_written[n] = count_written[n] | ({COUNT_W{read_sel[k]}} & count_step[n-k+LANES]);
+      end
     end
+
+    tail_next  = tail_written[wr_count];
+    count_next = count_written[wr_count];
+    head_next  = {INDEX_W{1'b0}};
+    for (k = 0; k <= LANES; k = k + 1)
+    head_next = head_next | ({INDEX_W{read_sel[k]}} & (head_reg + k[INDEX_W-1:0]));
     if (cut_valid) begin
       tail_next  = head_reg + kept_count[INDEX_W-1:0];
       count_next = kept_count;
