@@ -1023,8 +1023,9 @@ The unit testbench (``make unit-sel``) drives br_sel with models of the FTQ,
 the predictor, the probe, br_uoc, the instruction cache and D4. The probe
 model walks a line chain over a set of resident lines, and the testbench
 evicts lines it has just found, so U1 misses them later. The D4 model works
-in the decoder's own rel and applies ``dsq_*``, and it never joins reads into
-one group that D1 would not hold together. Expected micro-ops come from the
+in the decoder's own rel and applies ``dsq_*`` when it arrives, to what it
+held before that cycle's push, and it never joins reads into one group that
+D1 would not hold together. Expected micro-ops come from the
 block list alone, whichever path delivers them. In its last phase the
 testbench flips the enable bit every few hundred cycles and in about a
 quarter of the squash cycles. Its probe model sees lines only with the bit
@@ -1034,7 +1035,8 @@ follows the plan of each block.
 The bound checker asserts program order at every queue write with both
 sources live (the expected micro-op, or a younger block once the block is
 done) and progress after a redirect: the queue is written within 512 cycles
-of a back-end squash unless another redirect comes first. It also counts
+of a back-end squash unless another redirect comes first, and that nothing
+is written in the cycle after a squash, while D4 applies it. It also counts
 cache-to-decoder switches after a redirect and their empty cycles. For U4 it
 asserts at most two lines, a ready to U3 that follows the line count alone,
 lanes that fill from lane 0 also after a cut, an empty stage after a

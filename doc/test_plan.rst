@@ -330,6 +330,17 @@ Features
        block is enqueued at N+1 with the probe result of its P0 lookup, and
        fetch and probe take it from there
      - written
+   * - A squash that the decoder and the micro-op cache path apply a cycle
+       after the bus: a back-end redirect or an override while D4 or U3
+       offers removed work, a fused pair in D4 in the squash cycle or the
+       next, a late miss in the cycle of a bus squash
+     - override_dec, override_uoc, pred_override, branchy, fused_cover_ab,
+       late_miss_wake; selector unit tests (unit_sel_s1, unit_sel_s2) and
+       decoder vectors with squashes (dec_vec_s3, dec_vec_s4)
+     - a_no_write_after_squash (nothing reaches the queue in the cycle
+       after a squash), a_d1_squash_hold, a_d4_hold; committed stream. A
+       lookup in the cycle of ``ud_flush`` is not reached by any test.
+     - written
 
 Second review
 -------------

@@ -11,7 +11,7 @@ module br_dec_fuse (
     input wire clk,
     input wire rst,
 
-    // Squash bus
+    // Squash, one cycle after the bus
     input wire                     sq_valid,
     input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
     input wire [    `BR_REL_W-1:0] sq_rel,

@@ -260,17 +260,20 @@ module br_sel (
     if (fb_push && !fb_drop) shifted_reg[fb_ptr[IDX_W-1:0]] <= fb_shift;
   end
 
-  wire [PTR_W-1:0] cut_src_ptr = miss_take ? uoc_lm_ptr : sq_ptr;
-  wire [REL_W-1:0] cut_src_rel = miss_take ? miss_rel : sq_rel;
-  wire cut_src_keep = miss_take ? 1'b0 : sq_keep;
-  // A read of the cut block pushed in the same cycle is cut by br_dec too,
-  // in the rel of its own push
-  wire cut_pushed = fb_push && !fb_drop && (fb_ptr == cut_src_ptr);
-  wire cut_shifted = cut_pushed ? fb_shift : shifted_reg[cut_src_ptr[IDX_W-1:0]];
-  wire cut_before = cut_shifted && (cut_src_rel < REL_WINDOW);
+  // The decoder's rel of a cut point. A read of the cut block pushed in the
+  // same cycle is cut by br_dec too, in the rel of its own push. The bus and
+  // the late miss are worked out side by side, and the miss's own check
+  // against the bus only picks one, because that check settles last.
+  wire bus_pushed = fb_push && !fb_drop && (fb_ptr == sq_ptr);
+  wire bus_shifted = bus_pushed ? fb_shift : shifted_reg[sq_ptr[IDX_W-1:0]];
+  wire bus_before = bus_shifted && (sq_rel < REL_WINDOW);
+  wire [REL_W-1:0] bus_dec_rel = bus_before ? {REL_W{1'b0}} : sq_rel - {1'b0, bus_shifted, 4'b0000};
 
-  wire [REL_W-1:0] cut_dec_rel = cut_before ? {REL_W{1'b0}} :
-      cut_src_rel - {1'b0, cut_shifted, 4'b0000};
+  wire miss_pushed = fb_push && !fb_drop && (fb_ptr == uoc_lm_ptr);
+  wire miss_shifted = miss_pushed ? fb_shift : shifted_reg[uoc_lm_ptr[IDX_W-1:0]];
+  wire miss_before = miss_shifted && (miss_rel < REL_WINDOW);
+  wire [REL_W-1:0] miss_dec_rel = miss_before ? {REL_W{1'b0}} :
+      miss_rel - {1'b0, miss_shifted, 4'b0000};
 
   // The decoder applies the squash one cycle after the bus, and only its
   // own D1 waits on the bus itself. A raised late miss makes D1 wait too,
@@ -284,9 +287,9 @@ module br_sel (
 
   always @(posedge clk) begin
     if (sq_valid || miss_take) begin
-      dsq_ptr     <= cut_src_ptr;
-      dsq_rel     <= cut_dec_rel;
-      dsq_keep    <= cut_src_keep && !cut_before;
+      dsq_ptr     <= miss_take ? uoc_lm_ptr : sq_ptr;
+      dsq_rel     <= miss_take ? miss_dec_rel : bus_dec_rel;
+      dsq_keep    <= !miss_take && sq_keep && !bus_before;
       dsq_backend <= sq_backend && !miss_take;
       dsq_taken   <= sq_taken && (sq_src == `BR_SQSRC_OVERRIDE) && !miss_take;
     end
