@@ -805,7 +805,11 @@ the end in the copy from the start.
 U3 takes its block fields from registers rather than from the block copy.
 They are read one cycle ahead for the line that will be at the head, with
 that cycle's copy writes forwarded, so the copy reads stay off the path into
-the merge. A block counts for this view once the FTQ tail has passed it. Only a line that starts a new pass waits one cycle for them.
+the merge. Both candidates (the head line's blocks and those of the line
+behind it) are registered, and whether U3 took the head picks one of them in
+the next cycle, so the take, which settles last, drives one flop rather than
+every field of the view. A block counts for this view once the FTQ tail has
+passed it. Only a line that starts a new pass waits one cycle for them.
 While U3 offers a line that stops the stream or ends at a stale end, U1
 keeps its position, and a lookup it makes in that time comes back as a dead
 line that U3 drops.

@@ -163,16 +163,19 @@ module br_sel_uoc_cut (
   // head of the next cycle: the same line, or the next one when U3 takes
   // the head. A line that becomes head otherwise, or starts a new pass,
   // waits one cycle for its view. This keeps the copy reads off U3's path
-  // into the merge.
+  // into the merge. Both candidate views are registered and the take picks
+  // one a cycle later, because the take settles at the end of U3's path and
+  // the view fields have a wide fan-out.
   reg view_valid_reg;
-  reg [SPAN*HW_W-1:0] view_to_end_reg;
-  reg [SPAN*HW_W-1:0] view_to_uncovered_reg;
-  reg [SPAN-1:0] view_live_reg;
-  reg [SPAN-1:0] view_known_reg;
-  reg [SPAN-1:0] view_brk_reg;
-  reg [SPAN-1:0] view_taken_reg;
-  reg [SPAN-1:0] view_present_reg;
-  reg [SPAN*BASE_W-1:0] view_base_reg;
+  reg view_pick_reg;
+  reg [SPAN*HW_W-1:0] view_to_end_reg[0:1];
+  reg [SPAN*HW_W-1:0] view_to_uncovered_reg[0:1];
+  reg [SPAN-1:0] view_live_reg[0:1];
+  reg [SPAN-1:0] view_known_reg[0:1];
+  reg [SPAN-1:0] view_brk_reg[0:1];
+  reg [SPAN-1:0] view_taken_reg[0:1];
+  reg [SPAN-1:0] view_present_reg[0:1];
+  reg [SPAN*BASE_W-1:0] view_base_reg[0:1];
 
   reg [PTR_W-1:0] blk_ptr[0:SPAN];
   reg [SPAN-1:0] blk_live;
@@ -187,14 +190,14 @@ module br_sel_uoc_cut (
   always @* begin
     for (j = 0; j <= SPAN; j = j + 1) blk_ptr[j] = view_ptr_reg[j*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) begin
-      blk_live[j] = view_valid_reg && view_live_reg[j];
-      blk_known[j] = view_known_reg[j];
-      blk_brk[j] = view_brk_reg[j];
-      blk_taken[j] = view_taken_reg[j];
-      blk_present[j] = view_present_reg[j];
-      blk_to_end[j] = view_to_end_reg[j*HW_W+:HW_W];
-      blk_to_uncovered[j] = view_to_uncovered_reg[j*HW_W+:HW_W];
-      blk_base[j] = view_base_reg[j*BASE_W+:BASE_W];
+      blk_live[j] = view_valid_reg && view_live_reg[view_pick_reg][j];
+      blk_known[j] = view_known_reg[view_pick_reg][j];
+      blk_brk[j] = view_brk_reg[view_pick_reg][j];
+      blk_taken[j] = view_taken_reg[view_pick_reg][j];
+      blk_present[j] = view_present_reg[view_pick_reg][j];
+      blk_to_end[j] = view_to_end_reg[view_pick_reg][j*HW_W+:HW_W];
+      blk_to_uncovered[j] = view_to_uncovered_reg[view_pick_reg][j*HW_W+:HW_W];
+      blk_base[j] = view_base_reg[view_pick_reg][j*BASE_W+:BASE_W];
     end
   end
 
@@ -549,20 +552,27 @@ module br_sel_uoc_cut (
   end
 
   always @(posedge clk) begin
-    if (rst) view_valid_reg <= 1'b0;
-    else view_valid_reg <= view_valid_next;
+    if (rst) begin
+      view_valid_reg <= 1'b0;
+      view_pick_reg  <= 1'b0;
+    end else begin
+      view_valid_reg <= view_valid_next;
+      view_pick_reg  <= view_pick;
+    end
   end
 
   always @(posedge clk) begin
     view_ptr_reg <= view_ptr_next;
-    view_to_end_reg <= cand_to_end[view_pick];
-    view_to_uncovered_reg <= cand_to_uncovered[view_pick];
-    view_live_reg <= cand_live[view_pick];
-    view_known_reg <= cand_known[view_pick];
-    view_brk_reg <= cand_brk[view_pick];
-    view_taken_reg <= cand_taken[view_pick];
-    view_present_reg <= cand_present[view_pick];
-    view_base_reg <= cand_base[view_pick];
+    for (c = 0; c < 2; c = c + 1) begin
+      view_to_end_reg[c]       <= cand_to_end[c];
+      view_to_uncovered_reg[c] <= cand_to_uncovered[c];
+      view_live_reg[c]         <= cand_live[c];
+      view_known_reg[c]        <= cand_known[c];
+      view_brk_reg[c]          <= cand_brk[c];
+      view_taken_reg[c]        <= cand_taken[c];
+      view_present_reg[c]      <= cand_present[c];
+      view_base_reg[c]         <= cand_base[c];
+    end
   end
 
   // Shadow entries: squash marks, the move on a take, then the push into
