@@ -807,8 +807,9 @@ They are read one cycle ahead for the line that will be at the head, with
 that cycle's copy writes forwarded, so the copy reads stay off the path into
 the merge. Both candidates (the head line's blocks and those of the line
 behind it) are registered, and whether U3 took the head picks one of them in
-the next cycle, so the take, which settles last, drives one flop rather than
-every field of the view. A block counts for this view once the FTQ tail has
+the next cycle, so the take, which settles last, drives two flops (a
+one-hot pick that splits the select's fan-out) rather than every field of
+the view. A block counts for this view once the FTQ tail has
 passed it. Only a line that starts a new pass waits one cycle for them.
 While U3 offers a line that stops the stream or ends at a stale end, U1
 keeps its position, and a lookup it makes in that time comes back as a dead
@@ -2051,7 +2052,7 @@ second one inside the decoder, so a front-end squash on a fused pair names the
 second instruction.
 
 An override that makes a block's end taken reaches the decoder only as a
-squash that keeps that end. With ``sq_taken`` the fetch buffer also sets the
+squash that keeps that end. With ``dsq_taken`` the fetch buffer also sets the
 break of the block's last read, so D1 checks the end like any other
 predicted-taken end. When a lui ends there, for example, D1 raises the
 correction and holds the lui for its addi. A taken end can also lie in an

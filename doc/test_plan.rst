@@ -338,8 +338,10 @@ Features
        late_miss_wake; selector unit tests (unit_sel_s1, unit_sel_s2) and
        decoder vectors with squashes (dec_vec_s3, dec_vec_s4)
      - a_no_write_after_squash (nothing reaches the queue in the cycle
-       after a squash), a_d1_squash_hold, a_d4_hold; committed stream. A
-       lookup in the cycle of ``ud_flush`` is not reached by any test.
+       after a squash), a_flush_after_squash and a_flush_no_offer (U3
+       offers nothing in the cycle of ``ud_flush``), a_d1_squash_hold,
+       a_d4_hold; committed stream. A lookup in the cycle of ``ud_flush``
+       is not reached by any test.
      - written
 
 Second review

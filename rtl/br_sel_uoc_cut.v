@@ -165,9 +165,11 @@ module br_sel_uoc_cut (
   // waits one cycle for its view. This keeps the copy reads off U3's path
   // into the merge. Both candidate views are registered and the take picks
   // one a cycle later, because the take settles at the end of U3's path and
-  // the view fields have a wide fan-out.
+  // the view fields have a wide fan-out. The pick is kept one-hot in two
+  // flops, which share that fan-out.
   reg view_valid_reg;
-  reg view_pick_reg;
+  reg view_own_reg;
+  reg view_behind_reg;
   reg [SPAN*HW_W-1:0] view_to_end_reg[0:1];
   reg [SPAN*HW_W-1:0] view_to_uncovered_reg[0:1];
   reg [SPAN-1:0] view_live_reg[0:1];
@@ -190,14 +192,21 @@ module br_sel_uoc_cut (
   always @* begin
     for (j = 0; j <= SPAN; j = j + 1) blk_ptr[j] = view_ptr_reg[j*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) begin
-      blk_live[j] = view_valid_reg && view_live_reg[view_pick_reg][j];
-      blk_known[j] = view_known_reg[view_pick_reg][j];
-      blk_brk[j] = view_brk_reg[view_pick_reg][j];
-      blk_taken[j] = view_taken_reg[view_pick_reg][j];
-      blk_present[j] = view_present_reg[view_pick_reg][j];
-      blk_to_end[j] = view_to_end_reg[view_pick_reg][j*HW_W+:HW_W];
-      blk_to_uncovered[j] = view_to_uncovered_reg[view_pick_reg][j*HW_W+:HW_W];
-      blk_base[j] = view_base_reg[view_pick_reg][j*BASE_W+:BASE_W];
+      blk_live[j] = view_valid_reg && ((view_own_reg && view_live_reg[0][j]) ||
+                                       (view_behind_reg && view_live_reg[1][j]));
+      blk_known[j] = (view_own_reg && view_known_reg[0][j]) ||
+          (view_behind_reg && view_known_reg[1][j]);
+      blk_brk[j] = (view_own_reg && view_brk_reg[0][j]) || (view_behind_reg && view_brk_reg[1][j]);
+      blk_taken[j] = (view_own_reg && view_taken_reg[0][j]) ||
+          (view_behind_reg && view_taken_reg[1][j]);
+      blk_present[j] = (view_own_reg && view_present_reg[0][j]) ||
+          (view_behind_reg && view_present_reg[1][j]);
+      blk_to_end[j] = ({HW_W{view_own_reg}} & view_to_end_reg[0][j*HW_W+:HW_W]) |
+          ({HW_W{view_behind_reg}} & view_to_end_reg[1][j*HW_W+:HW_W]);
+      blk_to_uncovered[j] = ({HW_W{view_own_reg}} & view_to_uncovered_reg[0][j*HW_W+:HW_W]) |
+          ({HW_W{view_behind_reg}} & view_to_uncovered_reg[1][j*HW_W+:HW_W]);
+      blk_base[j] = ({BASE_W{view_own_reg}} & view_base_reg[0][j*BASE_W+:BASE_W]) |
+          ({BASE_W{view_behind_reg}} & view_base_reg[1][j*BASE_W+:BASE_W]);
     end
   end
 
@@ -553,11 +562,13 @@ module br_sel_uoc_cut (
 
   always @(posedge clk) begin
     if (rst) begin
-      view_valid_reg <= 1'b0;
-      view_pick_reg  <= 1'b0;
+      view_valid_reg  <= 1'b0;
+      view_own_reg    <= 1'b1;
+      view_behind_reg <= 1'b0;
     end else begin
-      view_valid_reg <= view_valid_next;
-      view_pick_reg  <= view_pick;
+      view_valid_reg  <= view_valid_next;
+      view_own_reg    <= !view_pick;
+      view_behind_reg <= view_pick;
     end
   end
 

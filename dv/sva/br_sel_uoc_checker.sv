@@ -34,6 +34,8 @@ module br_sel_uoc_checker (
     input logic                               sh_push,
     input logic                               sh_full,
     input logic                               head_valid,
+    input logic                               view_own,
+    input logic                               view_behind,
     input logic [                        7:0] head_hw,
     input logic [          `BR_FTQ_PTR_W-1:0] u1_ptr,
     input logic                               u1_seek,
@@ -191,6 +193,20 @@ module br_sel_uoc_checker (
   assert property (@(posedge clk) disable iff (rst) sq_valid |-> !ul_valid)
   else br_sva_pkg::fail($sformatf("%m"), "lookup in a squash cycle");
 
+  // The flush leaves our register one cycle after its squash, when every
+  // line it drops is already dead in the shadow
+  a_flush_after_squash :
+  assert property (@(posedge clk) disable iff (rst) ud_flush |-> $past(sq_valid))
+  else br_sva_pkg::fail($sformatf("%m"), "micro-op cache flush without a squash in the cycle before");
+
+  a_flush_no_offer :
+  assert property (@(posedge clk) disable iff (rst) ud_flush |-> u3_valid == '0)
+  else br_sva_pkg::fail($sformatf("%m"), "U3 offered a line in a flush cycle");
+
+  a_view_pick_one_hot :
+  assert property (@(posedge clk) disable iff (rst) view_own != view_behind)
+  else br_sva_pkg::fail($sformatf("%m"), "U3 view pick is not one-hot");
+
   a_shadow_room :
   assert property (@(posedge clk) disable iff (rst) sh_push |-> !sh_full)
   else br_sva_pkg::fail($sformatf("%m"), "shadow queue overflow");
@@ -290,6 +306,8 @@ bind br_sel_uoc br_sel_uoc_checker u_br_sel_uoc_checker (
     .sh_push     (u_cut.sh_push),
     .sh_full     (u_cut.sh_valid_reg[$high(u_cut.sh_valid_reg)]),
     .head_valid  (u_cut.head_valid),
+    .view_own    (u_cut.view_own_reg),
+    .view_behind (u_cut.view_behind_reg),
     .head_hw     (u_cut.head_hw),
     .u1_ptr      (u1_ptr_reg),
     .u1_seek     (u1_seek_reg),
