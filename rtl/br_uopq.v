@@ -123,7 +123,8 @@ module br_uopq (
   always @* begin
     for (e = 0; e < DEPTH; e = e + 1) begin
       entry_rel = pc_reg[e*VA_W+REL_PC_LSB+:REL_W] - {cut_base, 4'b0000};
-      entry_squashed[e] = br_squashed(ptr_reg[e*PTR_W+:PTR_W], entry_rel, cut_ptr, cut_rel, cut_keep);
+      entry_squashed[e] =
+          br_squashed(ptr_reg[e*PTR_W+:PTR_W], entry_rel, cut_ptr, cut_rel, cut_keep);
       entry_passed[e] = passed_final(ptr_reg[e*PTR_W+:PTR_W], final_ptr);
     end
   end
@@ -232,12 +233,14 @@ module br_uopq (
 
   // Pointers. Every possible read count is applied beforehand and the
   // one-hot read select picks one, because the select arrives late, after
-  // the head lanes' valid chain. The write count comes later still, from
-  // the merge's source choice, so the count is worked out for every write
-  // count too and the write count only picks one. Nothing is read in a cut
+  // the head lanes' valid chain. The write count comes from the merge's
+  // source choice, about as late, so the count is worked out for every pair
+  // of counts from a table of count_reg - LANES to count_reg + LANES. The
+  // write count picks one entry per read count first, and the read select
+  // picks last, as it would from a plain add. Nothing is read in a cut
   // cycle.
   reg [COUNT_W-1:0] count_step[0:2*LANES];
-  reg [COUNT_W-1:0] count_written[0:WR_CHOICES-1];
+  reg [COUNT_W-1:0] count_read[0:LANES];
   reg [INDEX_W-1:0] tail_written[0:WR_CHOICES-1];
 
   always @* begin
@@ -245,18 +248,20 @@ module br_uopq (
     count_step[k] = count_reg + k[COUNT_W-1:0] - LANES[COUNT_W-1:0];
     // Write counts above LANES never occur
     for (n = 0; n < WR_CHOICES; n = n + 1) begin
-      tail_written[n]  = {INDEX_W{1'b0}};
-      count_written[n] = {COUNT_W{1'b0}};
-      if (n <= LANES) begin
-        tail_written[n] = tail_reg + n[INDEX_W-1:0];
-        for (k = 0; k <= LANES; k = k + 1)
-        count_written[n] = count_written[n] | ({COUNT_W{read_sel[k]}} & count_step[n-k+LANES]);
-      end
+      if (n <= LANES) tail_written[n] = tail_reg + n[INDEX_W-1:0];
+      else tail_written[n] = {INDEX_W{1'b0}};
+    end
+    for (k = 0; k <= LANES; k = k + 1) begin
+      count_read[k] = {COUNT_W{1'b0}};
+      for (n = 0; n <= LANES; n = n + 1)
+      count_read[k] = count_read[k] | ({COUNT_W{wr_count == n[3:0]}} & count_step[n-k+LANES]);
     end
 
     tail_next  = tail_written[wr_count];
-    count_next = count_written[wr_count];
-    head_next  = {INDEX_W{1'b0}};
+    count_next = {COUNT_W{1'b0}};
+    for (k = 0; k <= LANES; k = k + 1)
+    count_next = count_next | ({COUNT_W{read_sel[k]}} & count_read[k]);
+    head_next = {INDEX_W{1'b0}};
     for (k = 0; k <= LANES; k = k + 1)
     head_next = head_next | ({INDEX_W{read_sel[k]}} & (head_reg + k[INDEX_W-1:0]));
     if (cut_valid) begin
