@@ -974,6 +974,13 @@ draw with ``SYNTH_SEED=1``). These figures move by up to about 200 ps
 between runs with unrelated changes, so they are a guide rather than a
 bound.
 
+Since the decoder squash and ``ud_flush`` come from our registers, no path
+from the squash bus fails in br_sel, in br_dec's D3 and D4 or in br_uoc in
+either draw (``make synth`` and ``make synth SYNTH_SEED=1``). Two paths of
+ours still miss by a little, each in one draw: br_uoc's hold-slot select
+through U3's take into ``view_ptr_reg`` (-59.7 ps in the default draw) and
+U1's next PC from ``u1_ptr_reg`` (-21.5 ps with ``SYNTH_SEED=1``).
+
 =========================================== ========================== ===================================
 Result                                      Measured                   Measured by
 =========================================== ========================== ===================================
