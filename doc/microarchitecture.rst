@@ -1116,7 +1116,10 @@ Descriptor push (br_sel to br_dec):
 Signal                  Dir   Width  Meaning
 ======================= ===== ====== ==========================================
 fb_push                 out   1
-fb_space                in    4      Free descriptor slots in br_dec.
+fb_space                in    4      Free descriptor slots in br_dec, from
+                                     its count register. br_sel counts all
+                                     eight as free while br_dec applies a
+                                     back-end squash.
 fb_ptr                  out   6      Block of this read.
 fb_win                  out   43     First window.
 fb_two                  out   1      Two windows.

@@ -224,10 +224,11 @@ module br_dec_fetchbuf #(
 
   wire                     flush = sq_valid && sq_backend;
 
-  // A back-end squash empties the buffer at the next edge, so the space
-  // already counts as free
+  // The space comes from the count register alone. A back-end squash
+  // empties the buffer at the next edge, and br_sel, which registered that
+  // squash itself, counts the space as free in that cycle.
   assign count    = count_reg;
-  assign fb_space = flush ? DEPTH[3:0] : DEPTH[3:0] - count_reg;
+  assign fb_space = DEPTH[3:0] - count_reg;
 
   // A descriptor pushed now was sent after the squash that is applied now
   wire push_live = fb_push;

@@ -161,6 +161,7 @@ module br_sel (
   // One copy entry for every index value, so no read passes the end
   localparam COPIES = 1 << IDX_W;
   localparam [REL_W-1:0] REL_WINDOW = 6'd16;
+  localparam [3:0] FB_EMPTY_SPACE = 4'd8;
 
   // Micro-op cache path
   wire [LANES-1:0] u3_valid;
@@ -309,8 +310,10 @@ module br_sel (
   assign pd_end_rel = pd_from_uoc ? uoc_pd_end_rel : dec_pd_ftq_end;
   assign pd_target = pd_from_uoc ? uoc_pd_target : dec_pd_target;
 
-  // Dispatch
+  // Dispatch. br_dec drops every stored descriptor at the end of the cycle
+  // in which it applies a back-end squash, so its whole space is free then.
   wire wake;
+  wire [3:0] dec_space = (dsq_valid && dsq_backend) ? FB_EMPTY_SPACE : fb_space;
 
   br_sel_dispatch u_dispatch (
       .clk             (clk),
@@ -349,7 +352,7 @@ module br_sel (
       .dm_req_two      (dm_req_two),
       .dm_kill         (dm_kill),
       .fb_push         (fb_push),
-      .fb_space        (fb_space),
+      .fb_space        (dec_space),
       .fb_ptr          (fb_ptr),
       .fb_win          (fb_win),
       .fb_two          (fb_two),

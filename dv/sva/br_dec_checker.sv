@@ -127,7 +127,7 @@ module br_dec_checker #(
 
   // Descriptor FIFO bounds
   a_fb_overflow :
-  assert property (fb_push |-> fb_space != 4'd0)
+  assert property (fb_push |-> fb_space != 4'd0 || (sq_valid && sq_backend))
   else br_sva_pkg::fail($sformatf("%m"), "descriptor pushed into a full fetch buffer");
 
   a_fb_space :

@@ -32,7 +32,7 @@ bind br_ifu br_sel_checker u_br_sel_checker (
     .dm_req_ready   (u_sel.dm_req_ready),
     .dm_kill        (u_sel.dm_kill),
     .fb_push        (u_sel.fb_push),
-    .fb_space       (u_sel.fb_space),
+    .fb_space       (u_sel.dec_space),
     .fb_ptr         (u_sel.fb_ptr),
     .fb_win         (u_sel.fb_win),
     .fb_two         (u_sel.fb_two),

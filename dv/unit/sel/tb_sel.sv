@@ -261,7 +261,7 @@ module tb_sel;
       .dm_req_ready   (dut.dm_req_ready),
       .dm_kill        (dut.dm_kill),
       .fb_push        (dut.fb_push),
-      .fb_space       (dut.fb_space),
+      .fb_space       (dut.dec_space),
       .fb_ptr         (dut.fb_ptr),
       .fb_win         (dut.fb_win),
       .fb_two         (dut.fb_two),
