@@ -18,6 +18,7 @@ module br_sel (
     input wire                     sq_keep,
     input wire                     sq_backend,
     input wire [  `BR_SQSRC_W-1:0] sq_src,
+    input wire                     sq_taken,
     input wire [     `BR_VA_W-1:0] sq_target,
 
     // Source plan. The cache path keeps its copy of the probe results from
@@ -29,12 +30,15 @@ module br_sel (
     input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
     input wire                     start_miss,
 
-    // Decoder squash: the squash bus, or the cut of a late miss
-    output wire                     dsq_valid,
-    output wire [`BR_FTQ_PTR_W-1:0] dsq_ptr,
-    output wire [    `BR_REL_W-1:0] dsq_rel,
-    output wire                     dsq_keep,
-    output wire                     dsq_backend,
+    // Decoder squash: the squash bus or the cut of a late miss, one cycle
+    // late from our registers
+    output wire                     dsq_miss,
+    output reg                      dsq_valid,
+    output reg  [`BR_FTQ_PTR_W-1:0] dsq_ptr,
+    output reg  [    `BR_REL_W-1:0] dsq_rel,
+    output reg                      dsq_keep,
+    output reg                      dsq_backend,
+    output reg                      dsq_taken,
 
     // Late miss to the FTQ and the prefetcher
     output wire                     lm_valid,
@@ -157,6 +161,7 @@ module br_sel (
   // One copy entry for every index value, so no read passes the end
   localparam COPIES = 1 << IDX_W;
   localparam [REL_W-1:0] REL_WINDOW = 6'd16;
+  localparam [3:0] FB_EMPTY_SPACE = 4'd8;
 
   // Micro-op cache path
   wire [LANES-1:0] u3_valid;
@@ -256,20 +261,40 @@ module br_sel (
     if (fb_push && !fb_drop) shifted_reg[fb_ptr[IDX_W-1:0]] <= fb_shift;
   end
 
-  wire [PTR_W-1:0] cut_src_ptr = miss_take ? uoc_lm_ptr : sq_ptr;
-  wire [REL_W-1:0] cut_src_rel = miss_take ? miss_rel : sq_rel;
-  wire cut_src_keep = miss_take ? 1'b0 : sq_keep;
-  // A read of the cut block pushed in the same cycle is cut by br_dec too,
-  // in the rel of its own push
-  wire cut_pushed = fb_push && !fb_drop && (fb_ptr == cut_src_ptr);
-  wire cut_shifted = cut_pushed ? fb_shift : shifted_reg[cut_src_ptr[IDX_W-1:0]];
-  wire cut_before = cut_shifted && (cut_src_rel < REL_WINDOW);
+  // The decoder's rel of a cut point. A read of the cut block pushed in the
+  // same cycle is cut by br_dec too, in the rel of its own push. The bus and
+  // the late miss are worked out side by side, and the miss's own check
+  // against the bus only picks one, because that check settles last.
+  wire bus_pushed = fb_push && !fb_drop && (fb_ptr == sq_ptr);
+  wire bus_shifted = bus_pushed ? fb_shift : shifted_reg[sq_ptr[IDX_W-1:0]];
+  wire bus_before = bus_shifted && (sq_rel < REL_WINDOW);
+  wire [REL_W-1:0] bus_dec_rel = bus_before ? {REL_W{1'b0}} : sq_rel - {1'b0, bus_shifted, 4'b0000};
 
-  assign dsq_valid = sq_valid || miss_take;
-  assign dsq_ptr = cut_src_ptr;
-  assign dsq_rel = cut_before ? {REL_W{1'b0}} : cut_src_rel - {1'b0, cut_shifted, 4'b0000};
-  assign dsq_keep = cut_src_keep && !cut_before;
-  assign dsq_backend = sq_backend && !miss_take;
+  wire miss_pushed = fb_push && !fb_drop && (fb_ptr == uoc_lm_ptr);
+  wire miss_shifted = miss_pushed ? fb_shift : shifted_reg[uoc_lm_ptr[IDX_W-1:0]];
+  wire miss_before = miss_shifted && (miss_rel < REL_WINDOW);
+  wire [REL_W-1:0] miss_dec_rel = miss_before ? {REL_W{1'b0}} :
+      miss_rel - {1'b0, miss_shifted, 4'b0000};
+
+  // The decoder applies the squash one cycle after the bus, and only its
+  // own D1 waits on the bus itself. A raised late miss makes D1 wait too,
+  // since either its cut or a squash that wins over it follows.
+  assign dsq_miss = uoc_lm_valid;
+
+  always @(posedge clk) begin
+    if (rst) dsq_valid <= 1'b0;
+    else dsq_valid <= sq_valid || miss_take;
+  end
+
+  always @(posedge clk) begin
+    if (sq_valid || miss_take) begin
+      dsq_ptr     <= miss_take ? uoc_lm_ptr : sq_ptr;
+      dsq_rel     <= miss_take ? miss_dec_rel : bus_dec_rel;
+      dsq_keep    <= !miss_take && sq_keep && !bus_before;
+      dsq_backend <= sq_backend && !miss_take;
+      dsq_taken   <= sq_taken && (sq_src == `BR_SQSRC_OVERRIDE) && !miss_take;
+    end
+  end
 
   // Predecode corrections of both paths, the older one goes to the FTQ
   wire pd_shifted = shifted_reg[dec_pd_ptr[IDX_W-1:0]];
@@ -285,8 +310,10 @@ module br_sel (
   assign pd_end_rel = pd_from_uoc ? uoc_pd_end_rel : dec_pd_ftq_end;
   assign pd_target = pd_from_uoc ? uoc_pd_target : dec_pd_target;
 
-  // Dispatch
+  // Dispatch. br_dec drops every stored descriptor at the end of the cycle
+  // in which it applies a back-end squash, so its whole space is free then.
   wire wake;
+  wire [3:0] dec_space = (dsq_valid && dsq_backend) ? FB_EMPTY_SPACE : fb_space;
 
   // A probe result for the block at the fetch pointer reaches the FTQ's
   // fetch word a cycle late, so the dispatch takes it from br_pfe's flops
@@ -332,7 +359,7 @@ module br_sel (
       .dm_req_two      (dm_req_two),
       .dm_kill         (dm_kill),
       .fb_push         (fb_push),
-      .fb_space        (fb_space),
+      .fb_space        (dec_space),
       .fb_ptr          (fb_ptr),
       .fb_win          (fb_win),
       .fb_two          (fb_two),
@@ -407,6 +434,7 @@ module br_sel (
       .enq_end_rel  (p2_end_rel),
       .enq_taken    (p2_taken),
       .tail_idx     (p2_ptr[`BR_FTQ_IDX_W-1:0]),
+      .d4_squash    (dsq_valid),
       .d4_valid     (d4_valid),
       .d4_uop       (d4_uop),
       .d4_pc        (d4_pc),

@@ -53,7 +53,7 @@ module br_sel_uoc_cut (
     input  wire [       `BR_UOC_COUNT_W-1:0] ud_count,
     input  wire [`BR_UOC_UOPS*`BR_UOP_W-1:0] ud_uop,
     output wire                              ud_ready,
-    output wire                              ud_flush,
+    output reg                               ud_flush,
 
     // Line actions for U1
     output wire                     head_halt,
@@ -164,16 +164,21 @@ module br_sel_uoc_cut (
   // head of the next cycle: the same line, or the next one when U3 takes
   // the head. A line that becomes head otherwise, or starts a new pass,
   // waits one cycle for its view. This keeps the copy reads off U3's path
-  // into the merge.
+  // into the merge. Both candidate views are registered and the take picks
+  // one a cycle later, because the take settles at the end of U3's path and
+  // the view fields have a wide fan-out. The pick is kept one-hot in two
+  // flops, which share that fan-out.
   reg view_valid_reg;
-  reg [SPAN*HW_W-1:0] view_to_end_reg;
-  reg [SPAN*HW_W-1:0] view_to_uncovered_reg;
-  reg [SPAN-1:0] view_live_reg;
-  reg [SPAN-1:0] view_known_reg;
-  reg [SPAN-1:0] view_brk_reg;
-  reg [SPAN-1:0] view_taken_reg;
-  reg [SPAN-1:0] view_present_reg;
-  reg [SPAN*BASE_W-1:0] view_base_reg;
+  reg view_own_reg;
+  reg view_behind_reg;
+  reg [SPAN*HW_W-1:0] view_to_end_reg[0:1];
+  reg [SPAN*HW_W-1:0] view_to_uncovered_reg[0:1];
+  reg [SPAN-1:0] view_live_reg[0:1];
+  reg [SPAN-1:0] view_known_reg[0:1];
+  reg [SPAN-1:0] view_brk_reg[0:1];
+  reg [SPAN-1:0] view_taken_reg[0:1];
+  reg [SPAN-1:0] view_present_reg[0:1];
+  reg [SPAN*BASE_W-1:0] view_base_reg[0:1];
 
   reg [PTR_W-1:0] blk_ptr[0:SPAN];
   reg [SPAN-1:0] blk_live;
@@ -194,7 +199,7 @@ module br_sel_uoc_cut (
   // end is kept with the shadow, so only one subtract follows the report.
   // Which view block the report names is worked out with the view, a cycle
   // ahead.
-  reg [SPAN-1:0] view_reported_reg;
+  reg [SPAN-1:0] view_reported_reg[0:1];
   wire [HW_W-1:0] pr_past_end = pr_uncovered_hw - sh_end_reg[HW_W-1:0];
   wire pr_line_covered = pr_present || !pr_past_end[HW_W-1];
   reg blk_probed;
@@ -202,15 +207,23 @@ module br_sel_uoc_cut (
   always @* begin
     for (j = 0; j <= SPAN; j = j + 1) blk_ptr[j] = view_ptr_reg[j*PTR_W+:PTR_W];
     for (j = 0; j < SPAN; j = j + 1) begin
-      blk_probed = pr_live && pr_line_covered && view_reported_reg[j];
-      blk_live[j] = view_valid_reg && view_live_reg[j];
-      blk_known[j] = view_known_reg[j] || blk_probed;
-      blk_brk[j] = view_brk_reg[j];
-      blk_taken[j] = view_taken_reg[j];
-      blk_present[j] = blk_probed || view_present_reg[j];
-      blk_to_end[j] = view_to_end_reg[j*HW_W+:HW_W];
-      blk_to_uncovered[j] = view_to_uncovered_reg[j*HW_W+:HW_W];
-      blk_base[j] = view_base_reg[j*BASE_W+:BASE_W];
+      blk_probed = pr_live && pr_line_covered &&
+          ((view_own_reg && view_reported_reg[0][j]) || (view_behind_reg && view_reported_reg[1][j]));
+      blk_live[j] = view_valid_reg && ((view_own_reg && view_live_reg[0][j]) ||
+                                       (view_behind_reg && view_live_reg[1][j]));
+      blk_known[j] = (view_own_reg && view_known_reg[0][j]) ||
+          (view_behind_reg && view_known_reg[1][j]) || blk_probed;
+      blk_brk[j] = (view_own_reg && view_brk_reg[0][j]) || (view_behind_reg && view_brk_reg[1][j]);
+      blk_taken[j] = (view_own_reg && view_taken_reg[0][j]) ||
+          (view_behind_reg && view_taken_reg[1][j]);
+      blk_present[j] = blk_probed || (view_own_reg && view_present_reg[0][j]) ||
+          (view_behind_reg && view_present_reg[1][j]);
+      blk_to_end[j] = ({HW_W{view_own_reg}} & view_to_end_reg[0][j*HW_W+:HW_W]) |
+          ({HW_W{view_behind_reg}} & view_to_end_reg[1][j*HW_W+:HW_W]);
+      blk_to_uncovered[j] = ({HW_W{view_own_reg}} & view_to_uncovered_reg[0][j*HW_W+:HW_W]) |
+          ({HW_W{view_behind_reg}} & view_to_uncovered_reg[1][j*HW_W+:HW_W]);
+      blk_base[j] = ({BASE_W{view_own_reg}} & view_base_reg[0][j*BASE_W+:BASE_W]) |
+          ({BASE_W{view_behind_reg}} & view_base_reg[1][j*BASE_W+:BASE_W]);
     end
   end
 
@@ -451,8 +464,15 @@ module br_sel_uoc_cut (
   wire pop_drop = head_pop && !head_dead && (line_stop || line_pd);
 
 
-  assign ud_flush = !rst && ((sq_valid && sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})) ||
-      (sq_valid && sq_backend));
+  // The flush goes out one cycle after its squash, from this register, and
+  // the lines it drops are marked dead in that cycle, so U3 passes none of
+  // them on. No line was pushed in the squash cycle, so exactly the lines
+  // held at the flush are dropped, while a lookup of the flush cycle stays.
+  always @(posedge clk) begin
+    if (rst) ud_flush <= 1'b0;
+    else
+      ud_flush <= sq_valid && (sq_backend || (sh_all_removed && (sh_valid_reg != {SHADOW{1'b0}})));
+  end
 
   // View of the next cycle. Candidate 0 is the head's own blocks and
   // candidate 1 the blocks of the line behind it.
@@ -566,21 +586,30 @@ module br_sel_uoc_cut (
   end
 
   always @(posedge clk) begin
-    if (rst) view_valid_reg <= 1'b0;
-    else view_valid_reg <= view_valid_next;
+    if (rst) begin
+      view_valid_reg  <= 1'b0;
+      view_own_reg    <= 1'b1;
+      view_behind_reg <= 1'b0;
+    end else begin
+      view_valid_reg  <= view_valid_next;
+      view_own_reg    <= !view_pick;
+      view_behind_reg <= view_pick;
+    end
   end
 
   always @(posedge clk) begin
     view_ptr_reg <= view_ptr_next;
-    view_to_end_reg <= cand_to_end[view_pick];
-    view_to_uncovered_reg <= cand_to_uncovered[view_pick];
-    view_live_reg <= cand_live[view_pick];
-    view_known_reg <= cand_known[view_pick];
-    view_brk_reg <= cand_brk[view_pick];
-    view_taken_reg <= cand_taken[view_pick];
-    view_present_reg <= cand_present[view_pick];
-    view_reported_reg <= cand_reported[view_pick];
-    view_base_reg <= cand_base[view_pick];
+    for (c = 0; c < 2; c = c + 1) begin
+      view_to_end_reg[c]       <= cand_to_end[c];
+      view_to_uncovered_reg[c] <= cand_to_uncovered[c];
+      view_live_reg[c]         <= cand_live[c];
+      view_known_reg[c]        <= cand_known[c];
+      view_brk_reg[c]          <= cand_brk[c];
+      view_taken_reg[c]        <= cand_taken[c];
+      view_present_reg[c]      <= cand_present[c];
+      view_reported_reg[c]     <= cand_reported[c];
+      view_base_reg[c]         <= cand_base[c];
+    end
   end
 
   // Shadow entries: squash marks, the move on a take, then the push into
@@ -606,7 +635,8 @@ module br_sel_uoc_cut (
     sh_vb_next = sh_vb_reg;
     sh_end_next = sh_end_reg;
     sh_base_next = sh_base_reg;
-    if (head_pop) begin
+    if (ud_flush) sh_valid_next = {SHADOW{1'b0}};
+    else if (head_pop) begin
       sh_valid_next = {1'b0, sh_valid_reg[SHADOW-1:1]};
       sh_dead_next = {1'b0, sh_marked[SHADOW-1:1]};
       sh_ptr_next = {{PTR_W{1'b0}}, sh_ptr_reg[SHADOW*PTR_W-1:PTR_W]};
@@ -626,9 +656,6 @@ module br_sel_uoc_cut (
         sh_base_next[i*BASE_W+:BASE_W] = u1_base;
       end
     end
-    // A flush needs a squash, and a squash cycle has no lookup, so the flush
-    // only clears the valid bits and stays off the push position
-    if (ud_flush) sh_valid_next = {SHADOW{1'b0}};
   end
 
   always @(posedge clk) begin

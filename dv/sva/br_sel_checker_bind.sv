@@ -32,7 +32,7 @@ bind br_ifu br_sel_checker u_br_sel_checker (
     .dm_req_ready   (u_sel.dm_req_ready),
     .dm_kill        (u_sel.dm_kill),
     .fb_push        (u_sel.fb_push),
-    .fb_space       (u_sel.fb_space),
+    .fb_space       (u_sel.dec_space),
     .fb_ptr         (u_sel.fb_ptr),
     .fb_win         (u_sel.fb_win),
     .fb_two         (u_sel.fb_two),
@@ -71,7 +71,7 @@ bind br_ifu br_sel_checker u_br_sel_checker (
     .expect_done    (u_sel.u_merge.expect_done_reg),
     .d4_head_valid  (u_sel.d4_valid[0]),
     .u4_head_valid  (u_sel.u4_valid[0]),
-    .write_open     (u_sel.u_merge.write_open),
+    .dec_open       (u_sel.u_merge.dec_open),
     .dec_select     (u_sel.u_merge.dec_select),
     .expect_ptr     (u_sel.u_merge.expect_ptr_reg),
     .expect_pc      (u_sel.u_merge.expect_pc_reg)
