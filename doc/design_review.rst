@@ -582,7 +582,13 @@ change.
        although it is the last halfword of a jump, and goes on at the
        sequential PC until the back end redirects.
      - minor
-     - None yet. The committed path is delivered correctly, one redirect
-       later than the interface's delivery rules allow.
-     - Program fused_cover_call (seeds 1 and 2) fails its own count of
-       covering pairs and is listed in dv/known_issues.txt.
+     - D1 keeps with its last instruction whether it is a jump or branch
+       (the jalr of a pair). When the head entry was passed wholly and its
+       taken end lies exactly at the decode position behind such an
+       instruction, the entry is finished without a correction and the next
+       entry starts the stream at the target.
+     - Decoder unit cases dec_fused_cover_call and
+       dec_fused_cover_call_stored, which fail on the earlier RTL, and
+       program fused_cover_call (seeds 1 and 2, 64 covering pairs). Passes.
+       Program fused_cover_seq counted its pairs through the old correction
+       and now fails that count (dv/known_issues.txt).

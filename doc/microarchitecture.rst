@@ -2239,7 +2239,26 @@ behind an addi at 0x200C. D1 finds it when the entry becomes the head with
 the decode position already past it. The correction then names that entry,
 with the halfword in front of the decode position as rel and the decode
 position as its end, so the squash keeps the whole entry and the merge still
-counts it as covered. D2 checks that each pair of neighbours lies in one window, the
+counts it as covered.
+
+Such an end is often real, though. When the last instruction is a jump or
+branch and ends exactly on the entry's end, the entry is finished like any
+predicted-taken end and the next entry starts the stream at the predicted
+target, with no correction. Take the call ``auipc t1; jalr t1`` at 0x2008,
+where the jalr covers [0x200C, 0x200E) and [0x200E, 0x2010), the second
+predicted taken to the call's target: the pair leaves fused with the first
+block's index, and the next micro-op comes from the target's entry. D1 keeps
+two flags for this with its last instruction. ``last_jump_reg`` is set when
+the last lane of a group is a jump or branch after RVC expansion (for a
+fused pair, the jalr), and it is restored with the other last-instruction
+state when D2 removes lanes. The entry end at the decode position comes from
+the fetch buffer's slot mask (``h0_q_at0[0]``), so both join the correction
+decision with one gate, behind the position arithmetic. A taken end on a
+non-branch, or on a jump that ends a halfword past the entry's end, is still
+corrected. A held instruction counts as a non-branch here, which at worst
+costs a correction.
+
+D2 checks that each pair of neighbours lies in one window, the
 second right after the first, and also compares their destination and source
 registers, so D3 pairs them from these flags and the decoded kinds without a
 register compare. D3 then places each instruction's micro-ops with a one-hot

@@ -518,6 +518,13 @@ Stale ends, fused pairs and unit runs
      - The correction names a halfword below its end (a_pd_rel_below_end);
        micro-op stream and progress
      - written
+   * - A call (auipc and jalr) whose jalr wholly covers two blocks, the
+       second ending taken on the jalr's last halfword to the call's target,
+       from a bypass read and from a stored entry
+     - Decoder unit tests dec_fused_cover_call and dec_fused_cover_call_stored
+     - No predecode correction (a_jump_end_no_pd); the micro-op after the
+       pair is the target's, and the stream matches the reference
+     - written
    * - A failed bound checker assertion in a unit testbench
      - Every unit test
      - The run ends at the assertion with its name
@@ -1065,6 +1072,10 @@ this table disagree on the list.
    * - br_dec_checker
      - c_pd
      - A registered predecode correction
+     -
+   * - br_dec_checker
+     - c_covered_jump_end
+     - A head entry passed wholly by a jump or branch that ends on its taken end
      -
    * - br_dec_checker
      - c_pop_two

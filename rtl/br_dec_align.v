@@ -185,6 +185,8 @@ module br_dec_align (
   reg [   PW-1:0] last_ptr_next;
   reg [   RW-1:0] last_rel_reg;
   reg [   RW-1:0] last_rel_next;
+  reg             last_jump_reg;
+  reg             last_jump_next;
 
   // D2 register control
   reg [LANES-1:0] d2_valid_reg;
@@ -205,6 +207,7 @@ module br_dec_align (
   reg             before_last_valid_reg;
   reg [   PW-1:0] before_last_ptr_reg;
   reg [   RW-1:0] before_last_rel_reg;
+  reg             before_last_jump_reg;
 
   // Stage state after the fixup of the D2 register
   reg             sync_cur;
@@ -216,6 +219,7 @@ module br_dec_align (
   reg             last_valid_cur;
   reg [   PW-1:0] last_ptr_cur;
   reg [   RW-1:0] last_rel_cur;
+  reg             last_jump_cur;
   reg             fix_end;
   reg             fix_any;
 
@@ -482,6 +486,7 @@ module br_dec_align (
     last_valid_cur = last_valid_reg;
     last_ptr_cur   = last_ptr_reg;
     last_rel_cur   = last_rel_reg;
+    last_jump_cur  = last_jump_reg;
     halt_cur       = halt_reg && !((|fix_bad) && late_halt_reg);
     fix_found      = fix_bad[0];
     if (fix_bad[0]) begin
@@ -493,6 +498,7 @@ module br_dec_align (
       last_valid_cur = before_last_valid_reg;
       last_ptr_cur   = before_last_ptr_reg;
       last_rel_cur   = before_last_rel_reg;
+      last_jump_cur  = before_last_jump_reg;
     end
     for (x = 1; x < LANES; x = x + 1) begin
       if (!fix_found && fix_bad[x]) begin
@@ -504,6 +510,7 @@ module br_dec_align (
         last_valid_cur = 1'b1;
         last_ptr_cur   = d2_ptr[PW*(x-1)+:PW];
         last_rel_cur   = d2_rel[RW*(x-1)+:RW];
+        last_jump_cur  = d2_branch_reg[x-1];
       end
     end
     if (fix_end) begin
@@ -546,6 +553,7 @@ module br_dec_align (
   wire                pop2;
   wire [      PW-1:0] end_ptr;
   wire [      RW-1:0] end_rel;
+  wire                end_jump;
   wire [   LANES-1:0] grp_valid;
   wire [      PW-1:0] pd_lane_ptr;
   wire [      RW-1:0] pd_lane_rel;
@@ -572,6 +580,8 @@ module br_dec_align (
       .h0_active      (h0_active),
       .n0_pos         (n0_pos),
       .brk_last0      (brk_last0),
+      .last_jump      (last_jump_reg),
+      .pos_at_end     (h0_q_at0[0]),
       .h1_ok          (h1_ok),
       .h2_ok          (h2_ok),
       .use_start_q    (use_start_q),
@@ -635,6 +645,7 @@ module br_dec_align (
       .pop_count      (pop_count),
       .end_ptr        (end_ptr),
       .end_rel        (end_rel),
+      .end_jump       (end_jump),
       .grp_valid      (grp_valid),
       .pd_lane_ptr    (pd_lane_ptr),
       .pd_lane_rel    (pd_lane_rel),
@@ -710,6 +721,7 @@ module br_dec_align (
     last_valid_next    = last_valid_cur;
     last_ptr_next      = last_ptr_cur;
     last_rel_next      = last_rel_cur;
+    last_jump_next     = last_jump_cur;
     carry_valid_next   = carry_valid_reg;
     carry_load_next    = 1'b0;
     carry_full_next    = carry_full_cur;
@@ -769,6 +781,7 @@ module br_dec_align (
         last_valid_next = 1'b1;
         last_ptr_next   = end_ptr;
         last_rel_next   = end_rel;
+        last_jump_next  = end_jump;
       end
 
       if (ev_cut) sync_next = 1'b0;
@@ -802,11 +815,13 @@ module br_dec_align (
         halt_next        = 1'b0;
         carry_valid_next = 1'b0;
         last_valid_next  = 1'b0;
+        last_jump_next   = 1'b0;
       end else begin
         // The rest of an entry already entered lies past the squash point
         if (last_valid_cur && br_squashed(last_ptr_cur, last_rel_cur, sq_ptr, sq_rel, 1'b0)) begin
           sync_next       = 1'b0;
           last_valid_next = 1'b0;
+          last_jump_next  = 1'b0;
           entry_wait_next = 1'b0;
           if (sync_cur && !fresh_cur) drop_head_next = 1'b1;
         end
@@ -836,6 +851,7 @@ module br_dec_align (
       entry_wait_reg  <= 1'b0;
       resume_reg      <= 1'b0;
       last_valid_reg  <= 1'b0;
+      last_jump_reg   <= 1'b0;
       carry_valid_reg <= 1'b0;
       carry_load_reg  <= 1'b0;
       pd_valid        <= 1'b0;
@@ -848,6 +864,7 @@ module br_dec_align (
       entry_wait_reg  <= entry_wait_next;
       resume_reg      <= resume_next;
       last_valid_reg  <= last_valid_next;
+      last_jump_reg   <= last_jump_next;
       carry_valid_reg <= carry_valid_next;
       carry_load_reg  <= carry_load_next;
       pd_valid        <= pd_valid_next;
@@ -865,6 +882,7 @@ module br_dec_align (
     before_last_valid_reg <= last_valid_reg;
     before_last_ptr_reg   <= last_ptr_reg;
     before_last_rel_reg   <= last_rel_reg;
+    before_last_jump_reg  <= last_jump_reg;
   end
 
   always @(posedge clk) begin

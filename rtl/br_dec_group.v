@@ -30,6 +30,8 @@ module br_dec_group (
     input wire                   h0_active,
     input wire                   n0_pos,
     input wire                   brk_last0,
+    input wire                   last_jump,
+    input wire                   pos_at_end,
     input wire                   h1_ok,
     input wire                   h2_ok,
     input wire                   use_start_q,
@@ -103,6 +105,7 @@ module br_dec_group (
     output reg  [              1:0] pop_count,
     output reg  [`BR_FTQ_PTR_W-1:0] end_ptr,
     output reg  [    `BR_REL_W-1:0] end_rel,
+    output reg                      end_jump,
     output reg  [`BR_DEC_WIDTH-1:0] grp_valid,
 
     // Correcting lane
@@ -258,6 +261,7 @@ module br_dec_group (
   reg     [   VW-1:0] s_pc       [0:LANES];
   reg     [   PW-1:0] s_end_ptr  [0:LANES];
   reg     [   RW-1:0] s_end_rel  [0:LANES];
+  reg     [  LANES:0] s_end_jump;
   reg     [LANES-1:0] s_grp      [0:LANES];
   reg                 s_above;
   integer             j;
@@ -335,14 +339,16 @@ module br_dec_group (
       else s_pop_count[j] = 2'd0;
 
       // Last lane of the group, and the lanes in it
-      s_end_ptr[j] = {PW{1'b0}};
-      s_end_rel[j] = {RW{1'b0}};
-      s_above      = 1'b0;
+      s_end_ptr[j]  = {PW{1'b0}};
+      s_end_rel[j]  = {RW{1'b0}};
+      s_end_jump[j] = 1'b0;
+      s_above       = 1'b0;
       for (k = LANES - 1; k >= 0; k = k - 1) begin
-        s_end_ptr[j] = s_end_ptr[j] | ({PW{s_m[j][k+1]}} & f_ptr[k]);
-        s_end_rel[j] = s_end_rel[j] | ({RW{s_m[j][k+1]}} & f_rel[k]);
-        s_above      = s_above || s_m[j][k+1];
-        s_grp[j][k]  = s_above;
+        s_end_ptr[j]  = s_end_ptr[j] | ({PW{s_m[j][k+1]}} & f_ptr[k]);
+        s_end_rel[j]  = s_end_rel[j] | ({RW{s_m[j][k+1]}} & f_rel[k]);
+        s_end_jump[j] = s_end_jump[j] | (s_m[j][k+1] & f_branch[k]);
+        s_above       = s_above || s_m[j][k+1];
+        s_grp[j][k]   = s_above;
       end
     end
   end
@@ -366,6 +372,7 @@ module br_dec_group (
     used_pc    = {VW{1'b0}};
     end_ptr    = {PW{1'b0}};
     end_rel    = {RW{1'b0}};
+    end_jump   = 1'b0;
     grp_above  = {LANES{1'b0}};
     for (j = 0; j <= LANES; j = j + 1) begin
       m_oh       = m_oh | ({LANES + 1{stop[j]}} & s_m[j]);
@@ -384,9 +391,12 @@ module br_dec_group (
       used_pc    = used_pc | ({VW{stop[j]}} & s_pc[j]);
       end_ptr    = end_ptr | ({PW{stop[j]}} & s_end_ptr[j]);
       end_rel    = end_rel | ({RW{stop[j]}} & s_end_rel[j]);
+      end_jump   = end_jump | (stop[j] & s_end_jump[j]);
       grp_above  = grp_above | ({LANES{stop[j]}} & s_grp[j]);
     end
-    skip_pd = h0_active && !n0_pos && brk_last0;
+    // A taken end that the last instruction reaches exactly is a real one
+    // when that instruction is a jump or branch, and needs no correction
+    skip_pd = h0_active && !n0_pos && brk_last0 && !(last_jump && pos_at_end);
   end
 
   assign m_none    = m_oh[0];

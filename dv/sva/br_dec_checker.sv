@@ -20,6 +20,8 @@ module br_dec_checker #(
     input logic                     d1_run,
     input logic                     d1_pd_load,
     input logic                     d1_active,
+    input logic                     d1_passed_brk,
+    input logic                     d1_jump_end,
     input logic [        LANES-1:0] d1_ready,
     input logic [        LANES-1:0] d1_is32,
     input logic [(LANES+1)*SLOTS-1:0] d1_start,
@@ -286,6 +288,12 @@ module br_dec_checker #(
   assert property (bv_moved |-> !d1_run)
   else br_sva_pkg::fail($sformatf("%m"), "D1 ran on a bypass entry that its verdict changed");
 
+  // A head entry that the last instruction passed wholly and that ends taken
+  // exactly where that jump or branch ends is a real taken end
+  a_jump_end_no_pd :
+  assert property (d1_run && d1_passed_brk && d1_jump_end |-> !d1_pd_load)
+  else br_sva_pkg::fail($sformatf("%m"), "correction raised on a taken end at the end of a jump");
+
   // Covers
   c_verdict_trim :
   cover property (bv_moved && !bv_dead && (|d2_new));
@@ -309,6 +317,8 @@ module br_dec_checker #(
   cover property (pd_valid && sq_valid && (sq_backend || (sq_ptr != pd_ptr) || (sq_rel != pd_rel)));
   c_pd_again :
   cover property (pd_taken && pd_lost && (pd_lost_ptr == pd_ptr));
+  c_covered_jump_end :
+  cover property (d1_run && d1_passed_brk && d1_jump_end);
 
 endmodule
 
@@ -325,6 +335,8 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .d1_run       (u_align.run),
     .d1_pd_load   (u_align.pd_load),
     .d1_active    (u_align.h0_active),
+    .d1_passed_brk(u_align.h0_active && !u_align.n0_pos && !u_align.carry_valid_reg && u_align.brk_last0),
+    .d1_jump_end  (u_align.last_jump_reg && u_align.h0_q_at0[0]),
     .d1_ready     (u_align.c_ready),
     .d1_is32      (u_align.c_is32),
     .d1_start     ({

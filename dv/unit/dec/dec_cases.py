@@ -24,6 +24,8 @@ AUIPC_X1_UP = 0x00001097    # auipc x1, 1
 C_JALR_X1 = 0x9082          # c.jalr x1
 AUIPC_X5_DOWN = 0xFFFFF297  # auipc x5, -1
 C_JR_X5 = 0x8282            # c.jr x5
+AUIPC_X6 = 0x00000317       # auipc x6, 0
+JALR_X6_24 = 0x01830367     # jalr x6, 24(x6)
 
 
 def jal_x0(offset):
@@ -230,6 +232,34 @@ def fused_cover_split(path, iterations=40):
                % iterations)
 
 
+def fused_cover_call(path, iterations=40):
+    """An auipc and jalr call whose jalr covers two blocks, the second ending taken.
+
+    The second block ends on the jalr's last halfword and is predicted taken
+    to the call's target, so that end is real: no correction is raised and
+    the next micro-op is the target's.
+    """
+    prog = Program()
+    window = BASE + 0x7C00
+    head = window + 4
+    call = prog.straight(head, [ADD_X2])
+    prog.straight(call, [AUIPC_X6, JALR_X6_24])
+    target = call + 24
+    jump = prog.straight(target, [ADDI_X1])
+    prog.put(jump, jal_x0(head - jump), 4)
+    order = [head, call, call + 4, target, jump]
+    blocks = []
+    path_pcs = []
+    for _ in range(iterations):
+        blocks.append((head, call + 4, 0, call + 4))
+        blocks.append((call + 4, call + 6, 0, call + 6))
+        blocks.append((call + 6, call + 8, 1, target))
+        blocks.append((target, jump + 4, 1, head))
+        path_pcs.extend(order)
+    prog.write(path, blocks, path_pcs, "call whose jalr covers two blocks and ends the second "
+               "taken, %d iterations" % iterations)
+
+
 def pd_verdict_plain(path):
     """Micro-BTB and BTB both end the block taken on an add, at different adds.
 
@@ -394,6 +424,7 @@ def main():
     squash_taken(os.path.join(args.out, "squash_taken.txt"))
     fused_short_jumps(os.path.join(args.out, "fused_short_jumps.txt"))
     fused_cover_split(os.path.join(args.out, "fused_cover_split.txt"))
+    fused_cover_call(os.path.join(args.out, "fused_cover_call.txt"))
     verdict_branch(os.path.join(args.out, "verdict_branch.txt"))
     with open(os.path.join(args.out, "targets.txt"), "w") as handle:
         for name, target in targets.items():
