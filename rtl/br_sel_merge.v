@@ -206,8 +206,10 @@ module br_sel_merge (
   reg [VA_W-1:0] expect_pc_reg;
   reg [VA_W-1:0] expect_pc_next;
 
-  // Pointer after expect_ptr, kept in flops to select the following block
+  // Pointers after expect_ptr, kept in flops to select the following block
+  // and the one after it
   reg [PTR_W-1:0] following_ptr_reg;
+  reg [PTR_W-1:0] skip_ptr_reg;
   wire [PTR_W-1:0] following_ptr_next = br_ptr_inc(expect_ptr_next);
 
   wire [PTR_W-1:0] following_ptr = following_ptr_reg;
@@ -217,7 +219,7 @@ module br_sel_merge (
       following_start[REL_PC_LSB+START_REL_W-1:REL_PC_LSB]};
   wire following_empty = !expect_brk_reg && (expect_over_reg != {OVER_W{1'b0}}) &&
       ({{(REL_W - OVER_W) {1'b0}}, expect_over_reg} >= following_length);
-  wire [PTR_W-1:0] skip_ptr = br_ptr_inc(following_ptr);
+  wire [PTR_W-1:0] skip_ptr = skip_ptr_reg;
 
   // Second and third covered blocks. They are counted from registers and
   // used in the next cycle, which keeps the copy reads off the ready path.
@@ -502,6 +504,7 @@ module br_sel_merge (
       expect_over_reg   <= {OVER_W{1'b0}};
       expect_ptr_reg    <= {1'b1, LAST_IDX};
       following_ptr_reg <= {PTR_W{1'b0}};
+      skip_ptr_reg      <= {{(PTR_W - 1) {1'b0}}, 1'b1};
       far_valid_reg     <= 1'b0;
     end else begin
       expect_done_reg   <= expect_done_next;
@@ -509,6 +512,7 @@ module br_sel_merge (
       expect_over_reg   <= expect_over_next;
       expect_ptr_reg    <= expect_ptr_next;
       following_ptr_reg <= following_ptr_next;
+      skip_ptr_reg      <= br_ptr_inc(following_ptr_next);
       far_valid_reg     <= (wr_count == {WR_COUNT_W{1'b0}}) && !cut_valid_reg && !sq_valid;
     end
   end
