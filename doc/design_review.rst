@@ -544,8 +544,8 @@ the fifth review did not change. Each row names its program.
        break of the block's last read in the fetch buffer, so D1 checks
        that end like any predicted-taken end and raises the correction.
      - Decoder unit cases dec_pd_override_fused, dec_pd_override_bypass and
-       dec_pd_override_cover. Program fused_cover_call reaches the site
-       but still fails its own count of covering pairs (a known issue).
+       dec_pd_override_cover. Program fused_cover_call reaches the site and,
+       since the fix of V6-2, passes its own count of covering pairs.
 
 Faults found by the programs of the second unit-boundary round
 --------------------------------------------------------------
@@ -574,8 +574,10 @@ change.
        of the block after it, read by a registered pointer like the other
        covered-block counts.
      - Programs fused_cover_seq and fused_cover_seq_dec (seeds 1 and 2),
-       and the proof sel_merge_cover, which now lets a covered block end
-       taken and fails on the earlier RTL. Passes.
+       which hung on the earlier RTL and now run to their end, program
+       fused_cover_call (seeds 1 and 2), and the proof sel_merge_cover,
+       which now lets a covered block end taken and fails on the earlier
+       RTL. Passes, except the pair count of fused_cover_seq (V6-2).
    * - V6-2
      - The same pair with the jalr going to the call's target. The decoder
        raises a predecode correction on the taken end in the covered block,
