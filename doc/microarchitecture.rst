@@ -160,7 +160,10 @@ br_sel builds ``dm_kill`` (for br_icache), ``fetch_adv`` (br_ftq),
 ``fb_push`` (br_dec), ``dm_req_valid`` (br_icache), ``lm_valid`` and
 ``ul_valid`` (br_uoc) and ``cnt_early_wake`` (br_regs) from the squash bus in
 its own cycle, and passes the decoder's correction (``pd_*``) from br_dec
-straight on to br_ftq. The shares in the rows are budgets from each owner's
+straight on to br_ftq. Its dispatch also forms ``fb_*`` and ``dm_req_*``
+from the probe result (``pr_*``, from br_pfe's flops) and the FTQ's fetch
+word in the cycle they arrive, so those chains run from a flop of br_pfe or
+br_ftq through br_sel into br_dec or br_icache. The shares in the rows are budgets from each owner's
 estimate. Only br_regs, br_crit, br_uoc, br_pfe, br_npc, br_tage, br_ind,
 br_icache, br_itlb, br_sel and br_dec have been synthesized alone against
 them. The demand response (``dm_resp_*``) is listed because D1 decodes a
