@@ -11,6 +11,13 @@ set output_delay_min -20
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition 20 [get_clocks clk]
 
+# Port delays are taken from clk_io, a virtual copy of clk. The budgets are
+# shares of the cycle between the flops of two units, whose trees the block
+# balances, so from the clock tree on clk_io takes the arrival of this unit's
+# own tree. Against the ideal clk, every registered output would lose its
+# whole insertion delay and every input would gain it.
+create_clock -name clk_io -period $clock_period
+
 set layout_units {
   br_npc br_tage br_ind br_ftq br_pfe br_icache br_itlb br_dec br_uoc br_sel br_crit br_regs
 }
@@ -236,13 +243,13 @@ foreach name $port_names {
 foreach key [lsort [array names delay_ports]] {
   lassign [split $key ,] direction delay
   if {$direction eq "input"} {
-    set_input_delay -clock clk -max $delay $delay_ports($key)
+    set_input_delay -clock clk_io -max $delay $delay_ports($key)
   } else {
-    set_output_delay -clock clk -max $delay $delay_ports($key)
+    set_output_delay -clock clk_io -max $delay $delay_ports($key)
   }
 }
-set_input_delay -clock clk -min $input_delay_min $data_inputs
-set_output_delay -clock clk -min $output_delay_min $data_outputs
+set_input_delay -clock clk_io -min $input_delay_min $data_inputs
+set_output_delay -clock clk_io -min $output_delay_min $data_outputs
 
 # Port loads
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
