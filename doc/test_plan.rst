@@ -344,6 +344,7 @@ Features
        a_steal_holds, a_steal_holds_p0, a_sweep_holds_p0); ``enq_room``
        against the count and followed by ``enq_ready`` (a_room_exact,
        a_room_ahead, the FTQ proof)
+     - written
    * - A squash that the decoder and the micro-op cache path apply a cycle
        after the bus: a back-end redirect or an override while D4 or U3
        offers removed work, a fused pair in D4 in the squash cycle or the
@@ -730,6 +731,7 @@ Unit boundaries
      - a_dropped_by_resteer (``p0_dropped`` follows a re-steer of a P0
        read), a_offer_is_enqueue (``p1_offer`` equals ``enq_valid``
        outside a squash), a_offer_start
+     - written
    * - The instruction cache's page register and kept translation: a hit
        in the register's page, a hit in another page, a hit at the page of
        a squash target, a hit in the page after a read of a page's last
