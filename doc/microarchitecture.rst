@@ -1337,9 +1337,11 @@ pointer on ``pr_valid`` when ``pr_ptr`` names the block at the pointer,
 one cycle after the report was made. In that cycle br_pfe already looks
 at the next block, which the FTQ keeps in a second read word
 (``probe_ahead_*``, the block one past the probe pointer), so one block a
-cycle is still reported. br_pfe picks the word with its own report
-register, and every compare with the block runs for both words before
-that pick. A squash that removes the reported block drops the report, and
+cycle is still reported. br_pfe picks the second word with the FTQ's own
+step term, a report in its register whose pointer equals the probe
+pointer, and every compare with the block runs for both words before that
+pick. So a commit that pulls the probe pointer in the report cycle leaves
+br_pfe on the pulled block, like the FTQ. A squash that removes the reported block drops the report, and
 one that names it keeps it, because the rewrite and the result land in
 different fields. A commit that pulls the probe pointer past the block in
 the report cycle leaves the report without a step.
@@ -2068,6 +2070,8 @@ tags are compared with both PPNs, and the request's page compare only picks
 one of the two hit vectors. Any squash ends the kept translation, because
 every change of privilege, satp or page tables reaches fetch with one, and
 so does ``pmp_update``, because a PMP write empties the ITLB without one.
+The end wins over a load in the same cycle, so a request that takes the
+ITLB's answer in the cycle of a PMP write keeps nothing.
 
 A request in neither page parks for one cycle. The register takes its page,
 the port is not ready in that cycle, and the request looks up again in the
