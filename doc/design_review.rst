@@ -572,7 +572,8 @@ change.
      - critical
      - When the last covered block ends taken, the merge expects the start
        of the block after it, read by a registered pointer like the other
-       covered-block counts.
+       covered-block counts, if a jump or branch ends exactly there (see
+       R6-1 for why only then).
      - Programs fused_cover_seq and fused_cover_seq_dec (seeds 1 and 2),
        which hung on the earlier RTL and now run to their end, program
        fused_cover_call (seeds 1 and 2), and the proof sel_merge_cover,
@@ -594,3 +595,88 @@ change.
        program fused_cover_call (seeds 1 and 2, 64 covering pairs). Passes.
        Program fused_cover_seq counted its pairs through the old correction
        and now fails that count (dv/known_issues.txt).
+
+Review of the second unit-boundary round
+----------------------------------------
+
+Two reviewers who had no part in the round worked cases through the
+documented design of its changes (squash timing, P0 read enable, covered
+blocks, the instruction cache's page register, the registered probe
+result). They read the documents, not the RTL. Rows R6-2 to R6-4 were then
+checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - An addi covers block K+1 wholly, and K+1 holds a stale taken end to
+       a target whose line waits in U4. The merge, since V6-1, expects the
+       target after a covered taken end, so it wrote the target's lanes.
+       D1 checks K+1's end only when K+1 becomes its head, which a slow
+       read of K+1 delays past the write, and its correction keeps the
+       wrong-path micro-ops that rename has taken.
+     - critical
+     - The merge resumes at the block after a covered taken end only behind
+       a jump or branch (or fused call) that ends exactly there, the one
+       case in which the decoder and U3 keep the end. Behind anything else
+       it waits at the chain PC for the correction.
+     - Proof sel_merge_cover, where the pair now ends with a jump or not:
+       with a plain pair nothing at the stale target is written, which
+       fails on the earlier RTL. No program delays K+1's read on purpose.
+   * - R6-2
+     - The document said that br_pfe picks the FTQ's second probe word with
+       its own report register. A commit that pulls the probe pointer in
+       the report cycle would then make it skip the pulled block for good.
+     - critical
+     - None needed in the RTL, which picks the word with the FTQ's own step
+       term (the report's pointer equals the probe pointer). The document
+       now says so.
+     - No test pulls the probe pointer in a report cycle on purpose.
+   * - R6-3
+     - The squash target's lookup starts a walk with no request behind it.
+       Its page fault would be held and given to a later lookup of the
+       page, after a satp write or sfence.vma that maps it.
+     - major
+     - None needed in the RTL: the ITLB drops a held fault in the flush
+       window of every satp write and sfence.vma, and at the next demand
+       lookup that drives ``dl_valid``, whatever its page.
+     - ITLB unit test and the satp and sfence programs (satp_walks,
+       smode_sv39, smode_sv48); the exact case is not forced.
+   * - R6-4
+     - A PMP write in the cycle a request takes the ITLB's answer. If the
+       kept translation loaded then, later requests in that page would
+       skip the PMP check until the next squash.
+     - major
+     - None needed in the RTL, where the end wins over the load. The
+       document now says so.
+     - Instruction cache unit test with PMP writes among the requests; the
+       same-cycle case is not forced.
+   * - R6-5
+     - A request killed by a front-end squash can park and start a walk
+       for its squashed page, and an override ends the kept translation,
+       so the next read of the decoder's own page parks a cycle.
+     - minor
+     - None yet. Ending the kept translation and loading the squash
+       target only on a back-end squash would avoid both.
+     - Counted by the cache's checker (parks per program).
+   * - R6-6
+     - After sfence.vma or a satp write the squash target's lookup falls
+       inside the flush window, so the target's walk starts a cycle later
+       than a request's would.
+     - minor
+     - None yet.
+     - Not measured.
+   * - R6-7
+     - The return stack writes a P1 push a cycle late, and the document
+       does not say how the pending entry is forwarded to the next block's
+       top and checkpoint or ordered against a restore.
+     - minor (document)
+     - Not written yet. The unit checker asserts a_late_push_alone and
+       a_late_push_top.
+     - Return stack unit test (``make unit-ind``) and the ras programs.

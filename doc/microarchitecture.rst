@@ -923,6 +923,20 @@ followed by blocks [0x200A, 0x200C), [0x200C, 0x200E) and [0x200E, 0x2010),
 and an addi at 0x200C, covers all three blocks, so the next micro-op at
 0x2010 belongs to the fourth block after the lui's.
 
+When the last covered block ends taken, the next micro-op starts the block
+after it, at the predicted target, but only if the instruction that covers
+it is a jump or branch (or a fused call) that ends exactly on that block's
+end. Only then is the end real, and neither the decoder nor U3 corrects it.
+Behind any other instruction the end is stale and a correction will come,
+so the merge keeps expecting the chain PC. It must not take the stale
+target's lanes from U4 in the meantime, because the decoder finds a stale
+end in a wholly covered entry only when that entry becomes D1's head, which
+a slow read can delay well past the write of the covering instruction
+(design review R6-1). For example, a fused auipc and jalr at 0x2008 whose
+jalr wholly covers [0x200E, 0x2010), which ends taken to 0x2020, continues
+at 0x2020, while an addi in its place waits for the correction and then
+continues at 0x2010.
+
 An empty source may still owe older code. For example, the decoder delivers
 a fused call that ends block N and has not yet delivered N+1 and N+2, while
 U4 already holds the line of N+3, which must wait.
@@ -1025,10 +1039,11 @@ bound.
 
 Since the decoder squash and ``ud_flush`` come from our registers, no path
 from the squash bus fails in br_sel, in br_dec's D3 and D4 or in br_uoc in
-either draw (``make synth`` and ``make synth SYNTH_SEED=1``). Two paths of
-ours still miss by a little, each in one draw: br_uoc's hold-slot select
-through U3's take into ``view_ptr_reg`` (-59.7 ps in the default draw) and
-U1's next PC from ``u1_ptr_reg`` (-21.5 ps with ``SYNTH_SEED=1``).
+either draw (``make synth`` and ``make synth SYNTH_SEED=1``). On the RTL
+of this release a few paths of ours still miss: U3's pick of its two view
+candidates into the view registers (-132.0 ps in the default draw, -63.5 ps
+with ``SYNTH_SEED=1``) and U1's next PC from ``u1_ptr_reg`` (-53.9 ps in the
+default draw).
 
 =========================================== ========================== ===================================
 Result                                      Measured                   Measured by
@@ -2250,17 +2265,21 @@ These steps change where the logic sits, not what it computes: every
 register of the decoder loads the same value as before.
 
 The decoder's worst paths in ``make synth`` still run from the head entry's
-stored fields and D1's ``resume`` flop through the chain and the stop lane
-into the fetch buffer's pop (``stored_reg``, ``rd_ptr_reg``,
-``head_sel_reg``). They miss the clock by 224.7 ps in the default draw and by
-265.5 ps with ``SYNTH_SEED=1``. From the demand response ports (the
+stored fields, D1's ``resume`` flop and the FTQ's fetch word (through the
+selector's dispatch) through the chain and the stop lane into the fetch
+buffer's pop (``stored_reg``, ``rd_ptr_reg``, ``head_sel_reg``). With the
+decoder alone changed they missed the clock by 224.7 ps in the default draw
+and by 265.5 ps with ``SYNTH_SEED=1``. On the RTL of this release they miss
+by 508.7 ps and 355.1 ps, a spread that synthesis shows for equivalent
+logic as the rest of the design changes. From the demand response ports (the
 ``dm_resp_*`` row) D1 needs about 2,110 ps to its flops, so it misses its
 1,800 ps share by 309.1 ps. That figure comes from
 ``make synth SYNTH_TOP=br_dec`` with every other input and every register
 start cut by false paths, because the bypass push (``fb_*``) fails first at
 the same endpoints and hides it. On the producer side,
-``make synth SYNTH_TOP=br_icache SYNTH_SDC=flow/constraint.sdc`` puts
-``dm_resp_data`` on the port after 518 ps, 68.1 ps over its 450 ps share.
+``make synth SYNTH_TOP=br_icache SYNTH_SDC=flow/constraint.sdc`` put
+``dm_resp_data`` on the port after 518 ps before the cache registered its
+response tags, and after 353 to 370 ps since, against its 400 ps share.
 
 A bypass entry (pushed in the cycle its response arrives) is decoded in that
 cycle only when it starts a stream, from its start and windows alone. One

@@ -1010,7 +1010,10 @@ simulation checks it as well.
    * - sel/sel_merge_cover
      - The merge keeps program order after a fused pair that covers up to
        three short blocks wholly, and refuses the source holding the next
-       micro-op at most once in a row
+       micro-op at most once in a row. When the last covered block ends
+       taken on the pair's last halfword, a pair ending with a jump is
+       followed by the target's block, and any other pair by nothing at the
+       stale target (R6-1)
      - bounded, depth 12
      - br_sel_checker (order only)
    * - sel/sel_progress

@@ -82,6 +82,8 @@ module br_sel_merge (
   localparam START_REL_W = 4;
   // Low bit of the micro-op KIND field
   localparam UOP_KIND_LSB = 56;
+  // Low bit of its FKIND field
+  localparam UOP_FKIND_LSB = 51;
   // PC[5:0] take the instruction length, PC[47:6] only an increment
   localparam LOW_W = 6;
   localparam HIGH_W = VA_W - LOW_W;
@@ -102,6 +104,21 @@ module br_sel_merge (
     input brvc;
     begin
       span_of = (rvc ? 3'd1 : 3'd2) + ((kind != `BR_KIND_FUSED) ? 3'd0 : brvc ? 3'd1 : 3'd2);
+    end
+  endfunction
+
+  // The micro-op ends with a jump or branch: its expanded encoding, or the
+  // jalr or jr of a fused call
+  function ends_cti;
+    input [`BR_KIND_W-1:0] kind;
+    input [`BR_FKIND_W-1:0] fkind;
+    input [6:0] opcode;
+    begin
+      if (kind == `BR_KIND_FUSED)
+        ends_cti = (fkind == `BR_FKIND_AUIPC_JALR) || (fkind == `BR_FKIND_AUIPC_JR);
+      else
+        ends_cti = (kind != `BR_KIND_EXC) &&
+            ((opcode == 7'b1101111) || (opcode == 7'b1100111) || (opcode == 7'b1100011));
     end
   endfunction
 
@@ -199,6 +216,8 @@ module br_sel_merge (
   reg expect_done_next;
   reg expect_brk_reg;
   reg expect_brk_next;
+  reg expect_cti_reg;
+  reg expect_cti_next;
   reg [OVER_W-1:0] expect_over_reg;
   reg [OVER_W-1:0] expect_over_next;
   reg [PTR_W-1:0] expect_ptr_reg;
@@ -230,6 +249,7 @@ module br_sel_merge (
   wire [PTR_W-1:0] cover3_ptr = br_ptr_inc(skip_ptr);
   wire [PTR_W-1:0] cover4_ptr = br_ptr_inc(cover3_ptr);
   reg [COVER_MAX-1:0] covered;
+  reg [COVER_MAX-1:0] covered_exact;
   reg [OVER_W:0] covered_length;
   reg [IDX_W-1:0] cover_idx;
   reg [START_REL_W-1:0] cover_start_rel;
@@ -250,6 +270,7 @@ module br_sel_merge (
         covered_length = covered_length + {1'b0, {OVER_W{1'b1}}};
       else covered_length = covered_length + {1'b0, cover_length[OVER_W-1:0]};
       covered[i] = cover_go && ({1'b0, expect_over_reg} >= covered_length);
+      covered_exact[i] = {1'b0, expect_over_reg} == covered_length;
       cover_go   = covered[i] && !block_brk_reg[cover_idx];
     end
   end
@@ -259,12 +280,14 @@ module br_sel_merge (
   reg [PTR_W-1:0] far_ptr_reg;
 
   reg far_brk_reg;
+  reg far_exact_reg;
 
   always @(posedge clk) begin
     far_cover_reg <= covered[1];
     far_ptr_reg   <= covered[2] ? cover4_ptr : cover3_ptr;
     far_brk_reg   <= covered[2] ? block_brk_reg[cover3_ptr[IDX_W-1:0]] :
         block_brk_reg[skip_ptr[IDX_W-1:0]];
+    far_exact_reg <= covered[2] ? covered_exact[2] : covered_exact[1];
   end
 
   // The head is compared with every candidate at once, and the block
@@ -284,10 +307,16 @@ module br_sel_merge (
 
   // A covered block can end taken, for example on the last halfword of a
   // jalr fused with its auipc. The next micro-op then starts the block after
-  // the covered ones, at the predicted target and not at the chain PC.
+  // the covered ones, at the predicted target and not at the chain PC. Only
+  // a jump or branch that ends exactly there makes that end real. Any other
+  // taken end there is stale, and the decoder or U3 corrects it, but the
+  // decoder may find it only several cycles later, so until then we keep
+  // waiting at the chain PC rather than take the stale target's lanes.
   wire following_brk = block_brk_reg[following_ptr[IDX_W-1:0]];
+  wire following_exact = covered_exact[0];
   wire cover_brk = far_pick ? far_brk_reg : following_brk;
-  wire cover_at_start = following_empty && cover_brk;
+  wire cover_exact = far_pick ? far_exact_reg : following_exact;
+  wire cover_at_start = following_empty && cover_brk && cover_exact && expect_cti_reg;
   wire [VA_W-1:0] skip_start = block_start_reg[skip_ptr[IDX_W-1:0]*VA_W+:VA_W];
   wire [VA_W-1:0] far_start = block_start_reg[far_ptr_reg[IDX_W-1:0]*VA_W+:VA_W];
 
@@ -355,10 +384,20 @@ module br_sel_merge (
   wire [REL_W-1:0] d4_last_hw = d4_pc_lanes[d4_last_lane*VA_W+REL_PC_LSB+:REL_W];
   wire [PTR_W-1:0] d4_last_ptr = d4_ptr_lanes[d4_last_lane*PTR_W+:PTR_W];
   wire d4_last_end = d4_uop_lanes[d4_last_lane*UOP_W+`BR_UOP_LAST];
+  wire d4_last_cti = ends_cti(
+      d4_uop_lanes[d4_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W],
+      d4_uop_lanes[d4_last_lane*UOP_W+UOP_FKIND_LSB+:`BR_FKIND_W],
+      d4_uop_lanes[d4_last_lane*UOP_W+:7]
+  );
 
   wire [`BR_LANE_IDX_W-1:0] u4_last_lane = u4_count[`BR_LANE_IDX_W-1:0] - 1'b1;
   wire [PTR_W-1:0] u4_last_ptr = u4_ptr[u4_last_lane*PTR_W+:PTR_W];
   wire u4_last_end = u4_uop[u4_last_lane*UOP_W+`BR_UOP_LAST];
+  wire u4_last_cti = ends_cti(
+      u4_uop[u4_last_lane*UOP_W+UOP_KIND_LSB+:`BR_KIND_W],
+      u4_uop[u4_last_lane*UOP_W+UOP_FKIND_LSB+:`BR_FKIND_W],
+      u4_uop[u4_last_lane*UOP_W+:7]
+  );
 
   // PC the stream resumes at after each lane, added for every lane before
   // the lane count and the source are known, which keeps the adders off the
@@ -399,6 +438,7 @@ module br_sel_merge (
 
   wire [PTR_W-1:0] last_ptr = dec_write ? d4_last_ptr : u4_last_ptr;
   wire last_end = dec_write ? d4_last_end : u4_last_end;
+  wire last_cti = dec_write ? d4_last_cti : u4_last_cti;
 
   // Position of each source's youngest micro-op against its block end
   wire [BASE_W-1:0] d4_block_base = block_start_reg[d4_last_ptr[IDX_W-1:0]*VA_W+BASE_LSB+:BASE_W];
@@ -460,6 +500,7 @@ module br_sel_merge (
   always @* begin
     expect_done_next  = expect_done_reg;
     expect_brk_next   = expect_brk_reg;
+    expect_cti_next   = expect_cti_reg;
     expect_over_next  = expect_over_reg;
     expect_ptr_next   = expect_ptr_reg;
     expect_pc_next    = expect_pc_reg;
@@ -467,6 +508,7 @@ module br_sel_merge (
     if (wr_count != {WR_COUNT_W{1'b0}}) begin
       expect_ptr_next = last_ptr;
       expect_brk_next = last_block_brk;
+      expect_cti_next = last_cti;
       if (!last_end) begin
         expect_done_next = 1'b0;
         expect_over_next = {OVER_W{1'b0}};
@@ -501,6 +543,7 @@ module br_sel_merge (
     if (rst) begin
       expect_done_reg   <= 1'b1;
       expect_brk_reg    <= 1'b1;
+      expect_cti_reg    <= 1'b0;
       expect_over_reg   <= {OVER_W{1'b0}};
       expect_ptr_reg    <= {1'b1, LAST_IDX};
       following_ptr_reg <= {PTR_W{1'b0}};
@@ -509,6 +552,7 @@ module br_sel_merge (
     end else begin
       expect_done_reg   <= expect_done_next;
       expect_brk_reg    <= expect_brk_next;
+      expect_cti_reg    <= expect_cti_next;
       expect_over_reg   <= expect_over_next;
       expect_ptr_reg    <= expect_ptr_next;
       following_ptr_reg <= following_ptr_next;

@@ -3,10 +3,12 @@
 // runs past its end, blocks 1 to 3 are one to three halfwords long and
 // block 4 is longer, and one 32-bit instruction follows the pair in
 // whichever block holds its start. A covered block that ends on the pair's
-// last halfword may end taken, and the instruction after the pair then
-// starts the next block at the target. The solver picks the split of the
-// pair, the block lengths, the taken block, the start and which source holds
-// each micro-op.
+// last halfword may end taken. When the pair ends with a jump, the
+// instruction after it then starts the next block at the target. When it
+// does not, the end is stale and the merge must wait for its correction,
+// which never comes here. The solver picks the split of the pair, the block
+// lengths, the taken block, the pair's kind, the start and which source
+// holds each micro-op.
 `include "br_defs.vh"
 
 module fv_sel_merge_cover (
@@ -18,6 +20,7 @@ module fv_sel_merge_cover (
     input logic [         1:0] length_any[3],
     input logic                owner_any [3],
     input logic [         1:0] taken_any,
+    input logic                jump_any,
     input logic                d4_offer,
     input logic                u4_offer,
     input logic [         6:0] free_count
@@ -44,6 +47,7 @@ module fv_sel_merge_cover (
   logic [1:0] length_c[3];
   logic owner_c[3];
   logic [1:0] taken_c;
+  logic jump_c;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -52,6 +56,7 @@ module fv_sel_merge_cover (
       length_c <= length_any;
       owner_c  <= owner_any;
       taken_c  <= taken_any;
+      jump_c   <= jump_any;
     end
   end
 
@@ -125,6 +130,7 @@ module fv_sel_merge_cover (
     uop_ptr[1] = '0;
     uop_pc[1] = start_c + VA_W'(4);
     uop_word[1][`BR_UOP_KIND] = `BR_KIND_FUSED;
+    uop_word[1][`BR_UOP_FKIND] = jump_c ? `BR_FKIND_AUIPC_JALR : `BR_FKIND_LUI_ADDI;
     uop_ptr[2] = PTR_W'(after_block);
     uop_pc[2] = after_pc;
   end
@@ -259,7 +265,9 @@ module fv_sel_merge_cover (
       assert (!(d4_write && u4_write));
       if (d4_write) assert (d4_cur == written_reg);
       if (u4_write) assert (u4_cur == written_reg);
-      assert (!(refused_reg && refused));
+      if (!(taken && !jump_c)) assert (!(refused_reg && refused));
+      // A stale taken end: nothing at the stale target before its correction
+      if (taken && !jump_c) assert (written_reg <= G_W'(2));
     end
   end
 
@@ -272,6 +280,7 @@ module fv_sel_merge_cover (
       cover (written_reg == G_W'(UOPS) && taken_c == 2'd1);
       cover (written_reg == G_W'(UOPS) && taken_c == 2'd2);
       cover (written_reg == G_W'(UOPS) && taken_c == 2'd3);
+      cover (taken && !jump_c && written_reg == G_W'(2) && next_offered);
     end
   end
 
