@@ -106,8 +106,7 @@ Code     Cause     keep    Use
 1        TARGET    1       Indirect jump target wrong.
 2        RET       1       Return target wrong.
 3        MISFETCH  1       Decode-time: a direct jump or branch the predictor
-                           missed, a wrong direct target, or a predicted end
-                           on an instruction that is not a branch.
+                           missed, or a wrong direct target.
 4        EXC       0       The instruction traps; target is the trap vector.
 5        XRET      1       Trap return; target is the return address.
 6        REPLAY    0/1     keep 0: the instruction is fetched again (target is
@@ -144,7 +143,7 @@ again and adds a cycle, and so does each cycle of a fill write. Nothing is
 fetched while a flush raised with the redirect is in progress.
 
 Verification checks two bounds on the first write into the micro-op queue.
-It comes by cycle 12 when the block goes to the decoder, given an instruction
+It comes by cycle 15 when the block goes to the decoder, given an instruction
 cache that accepts a demand read at least every other cycle and returns it
 within four cycles, and by cycle 9 when the target hits the micro-op cache
 and the cache returns its line by cycle 8. These are the bounds of the
