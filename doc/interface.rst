@@ -11,11 +11,11 @@ instruction cache coherent with line-invalidate probes.
 
 Everything runs on one clock, ``clk``, rising edge. ``rst`` is synchronous and
 active high. All inputs are sampled at the rising edge. Every output is driven
-by a flop, except that the valid and ready outputs are also forced low while
-``rst`` is high, and that two outputs have one gate of their own handshake
-after the flop: ``m_uop_valid`` is forced low by ``s_redirect_valid`` and
-``s_flush_ready`` is ANDed with ``s_flush_valid``. A table row says where an
-output depends on an input in the same cycle.
+by a flop, except that the valid and ready outputs and ``m_probe_ack`` are
+also forced low while ``rst`` is high, and that two outputs have one gate of
+their own handshake after the flop: ``m_uop_valid`` is forced low by
+``s_redirect_valid`` and ``s_flush_ready`` is ANDed with ``s_flush_valid``. A
+table row says where an output depends on an input in the same cycle.
 
 Terms
 -----
@@ -94,10 +94,27 @@ s_redirect_keep       in    1      The resolving instruction commits (branch
 s_redirect_target     in    64     Where fetch resumes.
 s_redirect_cause      in    3      See the cause table.
 s_redirect_taken      in    1      The resolving branch was taken.
-s_redirect_type       in    3      Branch type of the resolving instruction
-                                   (none if it is not a branch).
+s_redirect_type       in    3      Branch type of the resolving instruction,
+                                   coded as in the type table (0 if it is
+                                   not a jump or branch).
 s_redirect_rvc        in    1      The resolving instruction is 16 bits.
 ===================== ===== ====== ===========================================
+
+==== ============= ============================================================
+Code Type          Instructions
+==== ============= ============================================================
+0    none          not a jump or branch
+1    conditional   beq, bne, blt, bge, bltu, bgeu (c.beqz, c.bnez)
+2    direct jump   jal with rd other than x1 and x5 (j, c.j)
+3    indirect jump jalr that is neither a call nor a return (jr a0, c.jr a0)
+4    direct call   jal with rd x1 or x5
+5    indirect call jalr with rd x1 or x5, whatever rs1 is (c.jalr)
+6    return        jalr with rd x0 and rs1 x1 or x5 (ret, c.jr ra)
+==== ============= ============================================================
+
+A jalr that both pops and pushes (rd and rs1 are different link registers)
+is coded 5. The front end treats it as a call: the return address stack
+pushes its return address and pops nothing.
 
 ======== ========= ======= ====================================================
 Code     Cause     keep    Use
@@ -165,10 +182,12 @@ s_commit_ftq          in    5      Index of the committing block.
 s_commit_offset       in    5      Offset of the block's last committed
                                    branch, if any.
 s_commit_br_valid     in    1      The block contains a committed branch.
-s_commit_type         in    3      Its branch type.
+s_commit_type         in    3      Its branch type (type table).
 s_commit_rvc          in    1      It is 16 bits.
 s_commit_taken        in    1      It was taken.
-s_commit_target       in    48     Its target.
+s_commit_target       in    48     Its target. For a conditional branch
+                                   the taken target, also when it was not
+                                   taken.
 s_commit_mispred      in    1      The block was redirected by the back end.
 s_commit_stall        in    7      Back-end stall cycles of the resteer whose
                                    target this block is (saturating).
@@ -378,7 +397,8 @@ s_reg_rdata     out   64
 Reset
 -----
 
-While ``rst`` is high every valid and every ready output is low, and the
+While ``rst`` is high every valid and every ready output and ``m_probe_ack``
+are low, and the
 block's own state is cleared: the valid bits of both caches and of the ITLB,
 every queue, every pointer and every MSHR. A read that was outstanding on AXI
 when reset was asserted may still return after reset; its beats are taken and dropped, because no MSHR owns the ID, and no new
@@ -394,9 +414,9 @@ raised in the first cycle after reset.
 After ``rst`` falls the predictor sweeps its arrays to zero for 256 cycles.
 The register port and ``s_probe`` are ready from the first cycle after reset,
 ``s_flush`` from the first cycle with no flush in progress. A redirect received
-during the sweep or in the first cycle after reset is held and prediction
-starts from its target when the sweep ends. With no redirect, fetch starts at
-the reset vector 0x8000_0000.
+during the sweep or in the first cycle after reset is held (the last one, if
+several arrive) and prediction starts from its target when the sweep ends.
+With no redirect, fetch starts at the reset vector 0x8000_0000.
 
 Micro-op format
 ---------------
@@ -545,8 +565,9 @@ The first instruction that touches a faulting byte becomes a single exception
 micro-op with KIND 3, LAST 1 and the cause of the fault: 12 for a page fault,
 1 for an access fault (PMP, a walk's access fault, an address out of range or
 an RRESP error on the line). For a 32-bit instruction whose first half is
-good and second half faults, HIHALF is 1. An illegal instruction gives cause
-2 with the instruction bits and its RVC flag. Nothing is fetched after an
+good and second half faults, HIHALF is 1. RVC is 0 for every fetch fault,
+HIHALF included. An illegal instruction gives
+cause 2 with the instruction bits and its RVC flag. Nothing is fetched after an
 exception micro-op in its stream, so it is the last micro-op until the next
 redirect. The front end never raises anything; the back end traps only if the
 micro-op commits.
@@ -610,6 +631,9 @@ redirect and commit of index N in  redirect first, then commit (the checker
 one cycle                          flags it as a back-end fault)
 redirect and a flush in one cycle  the flush completes before the redirect
                                    target is fetched
+redirect while a flush is held     the flush completes as usual. Fetch from
+valid                              the later target may or may not wait for
+                                   it.
 two squash sources in one cycle    the oldest squash point wins, by block and
                                    then by offset; a back-end redirect is
                                    always the oldest
@@ -663,7 +687,8 @@ two prefetches for one line        the second is dropped
 Register map
 ------------
 
-All registers are 64 bits. Unlisted addresses read as zero and ignore writes.
+All registers are 64 bits. Unlisted addresses, and the bits above a
+register's field, read as zero and ignore writes.
 
 ======== ==================== ====== ======= ====================================
 Address  Name                 Access Reset   Meaning
@@ -681,7 +706,11 @@ Address  Name                 Access Reset   Meaning
 ======== ==================== ====== ======= ====================================
 
 Writes take effect in the cycle after they are accepted. Addresses that are
-not 8-byte aligned are unmapped.
+not 8-byte aligned are unmapped. A PMP write empties the ITLB but not the
+micro-op cache, so code already held there is delivered under the old PMP
+state until a flush empties the cache. Software must follow a PMP change
+with an sfence.vma with neither operand, as the privileged specification
+requires.
 
 The micro-op cache enable bit (CTRL bit 0) may be written at any time, also
 in the cycle of a redirect, and a change never drops or repeats a micro-op.
@@ -701,9 +730,9 @@ NAPOT mode pmpaddr bits 8:0 read as ones, in OFF and TOR mode bits 9:0 read
 as zeros, and those bits keep the value written. NA4 is not selectable, and
 a write of NA4 sets NAPOT. The rest of the PMP rules (TOR, NAPOT, lowest entry
 wins, M-mode checked only against locked entries, no match in S or U mode
-faults) follow the privileged specification. Every PMP write empties the
-ITLB. Counters see their events one cycle late, wrap at 48 bits,
-and a write replaces the events of its cycle. The micro-op cache counters
+faults) follow the privileged specification. Counters see their events one
+cycle late, wrap at 48 bits, and a write replaces the events of its cycle.
+The micro-op cache counters
 (UOC_LOOKUPS, UOC_HITS and UOC_FILL_LINES to UOC_FILL_FLUSHED) see their
 events two cycles late, because br_uoc registers them before the counter
 block. Counters 19 to 31 of the counter block are unmapped.
@@ -729,7 +758,9 @@ i   Counter             Counts
 12  SQ_REPLAY           cause REPLAY
 13  SQ_OVERRIDE         predictor overrides
 14  SQ_PREDECODE        predecode corrections
-15  CYCLES              cycles since reset
+15  CYCLES              cycles since reset. A read accepted in the
+                        first cycle after reset returns 0, and one
+                        accepted k cycles later returns k.
 16  UOC_FILL_LINES      micro-op cache lines finished by the fill builder
 17  UOC_FILL_FULL       finished lines dropped because the fill buffer
                         was full

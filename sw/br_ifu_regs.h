@@ -4,7 +4,8 @@
 
 #include <stdint.h>
 
-/* Byte offsets from the block's base; every register is 64 bits */
+/* Byte offsets from the block's base. Every register is 64 bits, and the
+   bits above a register's field read as zero and ignore writes. */
 #define BR_IFU_CTRL              0x000u
 #define BR_IFU_CRIT_FE_THRESH    0x008u
 #define BR_IFU_CRIT_TOTAL_THRESH 0x010u
@@ -40,7 +41,9 @@
 #define BR_IFU_PMPADDR_RESET           UINT64_C(0)
 #define BR_IFU_COUNTER_RESET           UINT64_C(0)
 
-/* PMP entries: pmpNcfg is byte N % 8 of PMPCFG0 (N < 8) or PMPCFG2 */
+/* PMP entries: pmpNcfg is byte N % 8 of PMPCFG0 (N < 8) or PMPCFG2.
+   A PMP write does not reach code already held in the micro-op cache, so
+   follow every PMP change with sfence.vma x0, x0. */
 #define BR_IFU_PMP_ENTRIES       16u
 #define BR_IFU_PMPCFG_REG(n)     ((n) < 8u ? BR_IFU_PMPCFG0 : BR_IFU_PMPCFG2)
 #define BR_IFU_PMPCFG_SHIFT(n)   (8u * ((uint32_t)(n) % 8u))
@@ -83,6 +86,8 @@
 #define BR_IFU_CNT_SQ_REPLAY     12u
 #define BR_IFU_CNT_SQ_OVERRIDE   13u
 #define BR_IFU_CNT_SQ_PREDECODE  14u
+/* A CYCLES read accepted in the first cycle after reset returns 0, and one
+   accepted k cycles later returns k */
 #define BR_IFU_CNT_CYCLES        15u
 #define BR_IFU_CNT_UOC_FILL_LINES   16u
 #define BR_IFU_CNT_UOC_FILL_FULL    17u
