@@ -54,4 +54,5 @@ rtl/br_uoc_fill_lanes.v
 rtl/br_uoc_gather.v
 rtl/br_uoc_fill.v
 rtl/br_uoc.v
+rtl/br_port.v
 rtl/br_ifu.v

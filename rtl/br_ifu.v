@@ -1,8 +1,6 @@
 // Brora-IFU top: decoupled predictor, fetch target queue, instruction
 // cache with ITLB, decoder and micro-op queue, joined by name. The back end's
-// redirect, commit, privilege and satp inputs pass one register stage before
-// any unit sees them. Only the micro-op output looks at the redirect port
-// itself, so that nothing is offered in the redirect cycle or the one after.
+// requests pass br_port's register stage before any unit sees them.
 `include "br_defs.vh"
 
 module br_ifu (
@@ -286,12 +284,20 @@ module br_ifu (
   wire [     `BR_FAULT_W-1:0]   pl_fault;
 
   // Flushes
-  wire                          flush_fencei;
-  wire                          flush_sfence;
-  wire                          flush_satp;
+  wire                          fetch_hold;
+  wire                          fencei_valid;
   wire                          fencei_ready;
+  wire                          sfence_valid;
   wire                          sfence_ready;
+  wire                          sfence_va_valid;
+  wire [        `BR_VA_W-1:0]   sfence_va;
+  wire                          sfence_asid_valid;
+  wire [      `BR_ASID_W-1:0]   sfence_asid;
+  wire                          satp_flush_valid;
   wire                          satp_flush_ready;
+  wire                          flush_raise;
+  wire                          flush_open;
+  wire                          inv_valid;
 
   // Registers
   wire                          ctrl_uoc_enable;
@@ -358,135 +364,133 @@ module br_ifu (
   wire [   `BR_UOC_COST_W-1:0]  prio_cost;
 
   // Registered back-end requests
-  reg                           redirect_valid_reg;
-  reg  [   `BR_FTQ_IDX_W-1:0]   redirect_ftq_reg;
-  reg  [       `BR_OFF_W-1:0]   redirect_offset_reg;
-  reg                           redirect_keep_reg;
-  reg  [        `BR_XLEN-1:0]   redirect_target_reg;
-  reg  [  `BR_CAUSE_RD_W-1:0]   redirect_cause_reg;
-  reg                           redirect_taken_reg;
-  reg  [       `BR_BRT_W-1:0]   redirect_type_reg;
-  reg                           redirect_rvc_reg;
-  reg                           commit_valid_reg;
-  reg  [   `BR_FTQ_IDX_W-1:0]   commit_ftq_reg;
-  reg  [       `BR_OFF_W-1:0]   commit_offset_reg;
-  reg                           commit_br_valid_reg;
-  reg  [       `BR_BRT_W-1:0]   commit_type_reg;
-  reg                           commit_rvc_reg;
-  reg                           commit_taken_reg;
-  reg  [        `BR_VA_W-1:0]   commit_target_reg;
-  reg                           commit_mispred_reg;
-  reg  [                 6:0]   commit_stall_reg;
-  reg  [      `BR_PRIV_W-1:0]   priv_reg;
-  reg  [        `BR_XLEN-1:0]   satp_reg;
+  wire                          redirect_valid;
+  wire [   `BR_FTQ_IDX_W-1:0]   redirect_ftq;
+  wire [       `BR_OFF_W-1:0]   redirect_offset;
+  wire                          redirect_keep;
+  wire [        `BR_XLEN-1:0]   redirect_target;
+  wire [  `BR_CAUSE_RD_W-1:0]   redirect_cause;
+  wire                          redirect_taken;
+  wire [       `BR_BRT_W-1:0]   redirect_type;
+  wire                          redirect_rvc;
+  wire                          commit_valid;
+  wire [   `BR_FTQ_IDX_W-1:0]   commit_ftq;
+  wire [       `BR_OFF_W-1:0]   commit_offset;
+  wire                          commit_br_valid;
+  wire [       `BR_BRT_W-1:0]   commit_type;
+  wire                          commit_rvc;
+  wire                          commit_taken;
+  wire [        `BR_VA_W-1:0]   commit_target;
+  wire                          commit_mispred;
+  wire [                 6:0]   commit_stall;
+  wire [      `BR_PRIV_W-1:0]   unit_priv;
+  wire [        `BR_XLEN-1:0]   unit_satp;
 
-  // Registered flush request
-  reg                           flush_req_reg;
-  reg                           flush_req_next;
-  reg                           flush_done_reg;
-  reg  [     `BR_FLUSH_W-1:0]   flush_kind_reg;
-  reg                           flush_va_valid_reg;
-  reg  [        `BR_VA_W-1:0]   flush_va_reg;
-  reg                           flush_asid_valid_reg;
-  reg  [      `BR_ASID_W-1:0]   flush_asid_reg;
-  wire                          flush_unit_done;
-  wire                          flush_translation;
-  wire                          flush_raise;
-
-  // Micro-op output mask
-  wire                          uop_hold;
+  // Micro-op handshake behind the redirect mask
   wire [       `BR_LANES-1:0]   sel_uop_valid;
+  wire [       `BR_LANES-1:0]   uop_valid;
   wire                          sel_uop_ready;
 
-  // Redirect and commit ports
-  always @(posedge clk) begin
-    if (rst) begin
-      redirect_valid_reg <= 1'b0;
-      commit_valid_reg   <= 1'b0;
-    end else begin
-      redirect_valid_reg <= s_redirect_valid;
-      commit_valid_reg   <= s_commit_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    redirect_ftq_reg    <= s_redirect_ftq;
-    redirect_offset_reg <= s_redirect_offset;
-    redirect_keep_reg   <= s_redirect_keep;
-    redirect_target_reg <= s_redirect_target;
-    redirect_cause_reg  <= s_redirect_cause;
-    redirect_taken_reg  <= s_redirect_taken;
-    redirect_type_reg   <= s_redirect_type;
-    redirect_rvc_reg    <= s_redirect_rvc;
-    commit_ftq_reg      <= s_commit_ftq;
-    commit_offset_reg   <= s_commit_offset;
-    commit_br_valid_reg <= s_commit_br_valid;
-    commit_type_reg     <= s_commit_type;
-    commit_rvc_reg      <= s_commit_rvc;
-    commit_taken_reg    <= s_commit_taken;
-    commit_target_reg   <= s_commit_target;
-    commit_mispred_reg  <= s_commit_mispred;
-    commit_stall_reg    <= s_commit_stall;
-  end
-
-  // Privilege and satp change together with a redirect, so they are delayed
-  // with it. Otherwise the wrong path would run a cycle under the new mode.
-  always @(posedge clk) begin
-    priv_reg <= priv;
-    satp_reg <= satp;
-  end
-
-  // Micro-op output. The queue's output register still holds the squashed
-  // path until the registered redirect empties it, so lanes are masked in
-  // both cycles, and the beat is not taken then. The mask and the reset are
-  // the only logic between the output register and m_uop_valid.
-  assign uop_hold = s_redirect_valid || redirect_valid_reg;
-  assign m_uop_valid = sel_uop_valid & {`BR_LANES{!(uop_hold || rst)}};
-  assign sel_uop_ready = m_uop_ready && !uop_hold;
-
-  // Flush port. The request reaches the units from registers in the cycle
-  // after it is raised, so it never completes before the redirect that came
-  // with it is applied. The units' done is registered too, and ready rises
-  // in the cycle after it, at the earliest two cycles after the raise.
-  // flush_req_reg also holds the predictor, a cycle ahead: it is high
-  // exactly when the flush will still be waiting in the next cycle. The
-  // first cycle of a flush needs no hold, because the redirect that comes
-  // with it squashes P0 then.
-  always @(*) begin
-    flush_req_next = s_flush_valid && !s_flush_ready && !flush_unit_done;
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      flush_req_reg  <= 1'b0;
-      flush_done_reg <= 1'b0;
-    end else begin
-      flush_req_reg  <= flush_req_next;
-      flush_done_reg <= flush_unit_done;
-    end
-  end
-
-  always @(posedge clk) begin
-    flush_kind_reg       <= s_flush_kind;
-    flush_va_valid_reg   <= s_flush_va_valid;
-    flush_va_reg         <= s_flush_va;
-    flush_asid_valid_reg <= s_flush_asid_valid;
-    flush_asid_reg       <= s_flush_asid;
-  end
-
-  assign flush_fencei = flush_req_reg && (flush_kind_reg == `BR_FLUSH_FENCEI);
-  assign flush_sfence = flush_req_reg && (flush_kind_reg == `BR_FLUSH_SFENCE);
-  assign flush_satp = flush_req_reg && (flush_kind_reg == `BR_FLUSH_SATP);
-  assign flush_unit_done = (flush_fencei && fencei_ready) || (flush_sfence && sfence_ready) ||
-      (flush_satp && satp_flush_ready);
-  assign s_flush_ready = flush_done_reg && s_flush_valid && !rst;
-  assign flush_all = flush_done_reg;
-
-  // The ITLB stops walks from the raise itself, because the L2 TLB walks
-  // with the port's satp from that cycle on. This is the only use of the
-  // flush port in its own cycle, and it reaches the walk start flops alone.
-  assign flush_raise = s_flush_valid && (s_flush_kind != `BR_FLUSH_FENCEI);
-  assign flush_translation = (flush_req_reg || flush_done_reg) && (flush_kind_reg != `BR_FLUSH_FENCEI);
+  br_port u_port (
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_redirect_valid    (s_redirect_valid),
+      .s_redirect_ftq      (s_redirect_ftq),
+      .s_redirect_offset   (s_redirect_offset),
+      .s_redirect_keep     (s_redirect_keep),
+      .s_redirect_target   (s_redirect_target),
+      .s_redirect_cause    (s_redirect_cause),
+      .s_redirect_taken    (s_redirect_taken),
+      .s_redirect_type     (s_redirect_type),
+      .s_redirect_rvc      (s_redirect_rvc),
+      .s_commit_valid      (s_commit_valid),
+      .s_commit_ftq        (s_commit_ftq),
+      .s_commit_offset     (s_commit_offset),
+      .s_commit_br_valid   (s_commit_br_valid),
+      .s_commit_type       (s_commit_type),
+      .s_commit_rvc        (s_commit_rvc),
+      .s_commit_taken      (s_commit_taken),
+      .s_commit_target     (s_commit_target),
+      .s_commit_mispred    (s_commit_mispred),
+      .s_commit_stall      (s_commit_stall),
+      .priv                (priv),
+      .satp                (satp),
+      .redirect_valid      (redirect_valid),
+      .redirect_ftq        (redirect_ftq),
+      .redirect_offset     (redirect_offset),
+      .redirect_keep       (redirect_keep),
+      .redirect_target     (redirect_target),
+      .redirect_cause      (redirect_cause),
+      .redirect_taken      (redirect_taken),
+      .redirect_type       (redirect_type),
+      .redirect_rvc        (redirect_rvc),
+      .commit_valid        (commit_valid),
+      .commit_ftq          (commit_ftq),
+      .commit_offset       (commit_offset),
+      .commit_br_valid     (commit_br_valid),
+      .commit_type         (commit_type),
+      .commit_rvc          (commit_rvc),
+      .commit_taken        (commit_taken),
+      .commit_target       (commit_target),
+      .commit_mispred      (commit_mispred),
+      .commit_stall        (commit_stall),
+      .unit_priv           (unit_priv),
+      .unit_satp           (unit_satp),
+      .sel_uop_valid       (sel_uop_valid),
+      .m_uop_valid         (m_uop_valid),
+      .m_uop_ready         (m_uop_ready),
+      .uop_valid           (uop_valid),
+      .uop_ready           (sel_uop_ready),
+      .iq_empty            (iq_empty),
+      .s_flush_valid       (s_flush_valid),
+      .s_flush_ready       (s_flush_ready),
+      .s_flush_kind        (s_flush_kind),
+      .s_flush_va_valid    (s_flush_va_valid),
+      .s_flush_va          (s_flush_va),
+      .s_flush_asid_valid  (s_flush_asid_valid),
+      .s_flush_asid        (s_flush_asid),
+      .fetch_hold          (fetch_hold),
+      .fencei_valid        (fencei_valid),
+      .fencei_ready        (fencei_ready),
+      .sfence_valid        (sfence_valid),
+      .sfence_ready        (sfence_ready),
+      .sfence_va_valid     (sfence_va_valid),
+      .sfence_va           (sfence_va),
+      .sfence_asid_valid   (sfence_asid_valid),
+      .sfence_asid         (sfence_asid),
+      .satp_flush_valid    (satp_flush_valid),
+      .satp_flush_ready    (satp_flush_ready),
+      .flush_raise         (flush_raise),
+      .flush_open          (flush_open),
+      .flush_all           (flush_all),
+      .s_probe_valid       (s_probe_valid),
+      .probe_ready         (s_probe_ready),
+      .inv_valid           (inv_valid),
+      .tage_ov_valid       (tage_ov_valid),
+      .tage_ov_ptr         (tage_ov_ptr),
+      .tage_ov_taken       (tage_ov_taken),
+      .tage_ov_target      (tage_ov_target),
+      .ind_ov_valid        (ind_ov_valid),
+      .ind_ov_ptr          (ind_ov_ptr),
+      .ind_ov_taken        (ind_ov_taken),
+      .ind_ov_target       (ind_ov_target),
+      .ov_valid            (ov_valid),
+      .ov_ptr              (ov_ptr),
+      .ov_taken            (ov_taken),
+      .ov_target           (ov_target),
+      .sq_valid            (sq_valid),
+      .sq_src              (sq_src),
+      .cnt_uops_uoc        (cnt_uops_uoc),
+      .cnt_uops_dec        (cnt_uops_dec),
+      .cnt_early_wake      (cnt_early_wake),
+      .cnt_empty           (cnt_empty),
+      .cnt_uoc_lookups     (cnt_uoc_lookups),
+      .cnt_uoc_hits        (cnt_uoc_hits),
+      .cnt_uoc_fill_lines  (cnt_uoc_fill_lines),
+      .cnt_uoc_fill_full   (cnt_uoc_fill_full),
+      .cnt_uoc_fill_flushed(cnt_uoc_fill_flushed),
+      .cnt_add             (cnt_add)
+  );
 
   br_npc u_npc (
       .clk        (clk),
@@ -498,7 +502,7 @@ module br_ifu (
       .sq_backend (sq_backend),
       .sq_src     (sq_src),
       .sq_target  (sq_target),
-      .fetch_hold (flush_req_reg),
+      .fetch_hold (fetch_hold),
       .sweep_busy (sweep_busy),
       .p0_valid   (p0_valid),
       .p0_pc      (p0_pc),
@@ -542,9 +546,6 @@ module br_ifu (
       .tr_meta    (tr_meta)
   );
 
-  // A block ends with either a conditional branch or an indirect jump, so
-  // the two predictors never override one block in one cycle. TAGE wins if
-  // they ever do.
   br_ind u_ind (
       .clk          (clk),
       .rst          (rst),
@@ -581,11 +582,6 @@ module br_ifu (
       .tr_target    (tr_target),
       .tr_mispred   (tr_mispred)
   );
-
-  assign ov_valid = tage_ov_valid || ind_ov_valid;
-  assign ov_ptr = tage_ov_valid ? tage_ov_ptr : ind_ov_ptr;
-  assign ov_taken = tage_ov_valid ? tage_ov_taken : ind_ov_taken;
-  assign ov_target = tage_ov_valid ? tage_ov_target : ind_ov_target;
 
   br_tage u_tage (
       .clk        (clk),
@@ -636,14 +632,14 @@ module br_ifu (
       .enq_target       (enq_target),
       .enq_meta         (enq_meta),
       .tail_ptr         (tail_ptr),
-      .s_redirect_valid (redirect_valid_reg),
-      .s_redirect_ftq   (redirect_ftq_reg),
-      .s_redirect_offset(redirect_offset_reg),
-      .s_redirect_keep  (redirect_keep_reg),
-      .s_redirect_target(redirect_target_reg),
-      .s_redirect_taken (redirect_taken_reg),
-      .s_redirect_type  (redirect_type_reg),
-      .s_redirect_rvc   (redirect_rvc_reg),
+      .s_redirect_valid (redirect_valid),
+      .s_redirect_ftq   (redirect_ftq),
+      .s_redirect_offset(redirect_offset),
+      .s_redirect_keep  (redirect_keep),
+      .s_redirect_target(redirect_target),
+      .s_redirect_taken (redirect_taken),
+      .s_redirect_type  (redirect_type),
+      .s_redirect_rvc   (redirect_rvc),
       .pd_valid         (pd_valid),
       .pd_ptr           (pd_ptr),
       .pd_rel           (pd_rel),
@@ -679,15 +675,15 @@ module br_ifu (
       .fetch_uncovered  (fetch_uncovered),
       .fetch_adv        (fetch_adv),
       .final_ptr        (final_ptr),
-      .s_commit_valid   (commit_valid_reg),
-      .s_commit_ftq     (commit_ftq_reg),
-      .s_commit_offset  (commit_offset_reg),
-      .s_commit_br_valid(commit_br_valid_reg),
-      .s_commit_type    (commit_type_reg),
-      .s_commit_rvc     (commit_rvc_reg),
-      .s_commit_taken   (commit_taken_reg),
-      .s_commit_target  (commit_target_reg),
-      .s_commit_mispred (commit_mispred_reg),
+      .s_commit_valid   (commit_valid),
+      .s_commit_ftq     (commit_ftq),
+      .s_commit_offset  (commit_offset),
+      .s_commit_br_valid(commit_br_valid),
+      .s_commit_type    (commit_type),
+      .s_commit_rvc     (commit_rvc),
+      .s_commit_taken   (commit_taken),
+      .s_commit_target  (commit_target),
+      .s_commit_mispred (commit_mispred),
       .tr_valid         (tr_valid),
       .tr_start         (tr_start),
       .tr_br_valid      (tr_br_valid),
@@ -725,13 +721,13 @@ module br_ifu (
       .lm_valid         (lm_valid),
       .lm_ptr           (lm_ptr),
       .lm_pc            (lm_pc),
-      .uop_valid        (m_uop_valid),
+      .uop_valid        (uop_valid),
       .uop_ready        (sel_uop_ready),
       .uop_data         (m_uop_data),
       .uop_ftq          (m_uop_ftq),
       .uop_pc           (m_uop_pc),
-      .priv             (priv_reg),
-      .satp_mode        (satp_reg[`BR_SATP_MODE])
+      .priv             (unit_priv),
+      .satp_mode        (unit_satp[`BR_SATP_MODE])
   );
 
   br_sel u_sel (
@@ -922,7 +918,7 @@ module br_ifu (
       .probe_ack       (m_probe_ack),
       .probe_seen_valid(probe_seen_valid),
       .probe_seen_pa   (probe_seen_pa),
-      .fencei_valid    (flush_fencei),
+      .fencei_valid    (fencei_valid),
       .fencei_ready    (fencei_ready),
       .axi_arvalid     (m_axi_arvalid),
       .axi_arready     (m_axi_arready),
@@ -942,8 +938,8 @@ module br_ifu (
   br_itlb u_itlb (
       .clk              (clk),
       .rst              (rst),
-      .priv             (priv_reg),
-      .satp             (satp_reg),
+      .priv             (unit_priv),
+      .satp             (unit_satp),
       .dl_valid         (dl_valid),
       .dl_vpn           (dl_vpn),
       .dl_hit           (dl_hit),
@@ -966,16 +962,16 @@ module br_ifu (
       .s_walk_resp_perm (s_walk_resp_perm),
       .s_walk_resp_pf   (s_walk_resp_pf),
       .s_walk_resp_af   (s_walk_resp_af),
-      .sfence_valid     (flush_sfence),
+      .sfence_valid     (sfence_valid),
       .sfence_ready     (sfence_ready),
-      .sfence_va_valid  (flush_va_valid_reg),
-      .sfence_va        (flush_va_reg),
-      .sfence_asid_valid(flush_asid_valid_reg),
-      .sfence_asid      (flush_asid_reg),
-      .satp_flush_valid (flush_satp),
+      .sfence_va_valid  (sfence_va_valid),
+      .sfence_va        (sfence_va),
+      .sfence_asid_valid(sfence_asid_valid),
+      .sfence_asid      (sfence_asid),
+      .satp_flush_valid (satp_flush_valid),
       .satp_flush_ready (satp_flush_ready),
       .flush_raise      (flush_raise),
-      .flush_open       (flush_translation),
+      .flush_open       (flush_open),
       .pmp_cfg          (pmp_cfg),
       .pmp_addr         (pmp_addr),
       .pmp_update       (pmp_update)
@@ -984,7 +980,7 @@ module br_ifu (
   br_uoc u_uoc (
       .clk          (clk),
       .rst          (rst),
-      .priv         (priv_reg),
+      .priv         (unit_priv),
       .enable       (ctrl_uoc_enable),
       .ul_valid     (ul_valid),
       .ul_pc        (ul_pc),
@@ -1012,7 +1008,7 @@ module br_ifu (
       .fbo_entry    (fbo_entry),
       .fbo_cacheable(fbo_cacheable),
       .nocache_all  (nocache_all),
-      .inv_valid    (s_probe_valid && s_probe_ready),
+      .inv_valid    (inv_valid),
       .inv_line     (s_probe_pa[`BR_UOC_SET_W-2:0]),
       .inv_done     (probe_seen_valid),
       .flush_all    (flush_all),
@@ -1089,13 +1085,13 @@ module br_ifu (
       .sq_valid         (sq_valid),
       .sq_ptr           (sq_ptr),
       .sq_backend       (sq_backend),
-      .s_redirect_cause (redirect_cause_reg),
-      .s_redirect_type  (redirect_type_reg),
-      .uop_valid        (m_uop_valid[0]),
+      .s_redirect_cause (redirect_cause),
+      .s_redirect_type  (redirect_type),
+      .uop_valid        (uop_valid[0]),
       .iq_empty         (iq_empty),
-      .s_commit_valid   (commit_valid_reg),
-      .s_commit_ftq     (commit_ftq_reg),
-      .s_commit_stall   (commit_stall_reg),
+      .s_commit_valid   (commit_valid),
+      .s_commit_ftq     (commit_ftq),
+      .s_commit_stall   (commit_stall),
       .commit_ptr       (commit_ptr),
       .tr_start         (tr_start),
       .crit_fe_thresh   (crit_fe_thresh),
@@ -1107,27 +1103,6 @@ module br_ifu (
       .prio_windows     (prio_windows),
       .prio_cost        (prio_cost)
   );
-
-  // Event counters
-  assign cnt_add[`BR_CNT_UOPS_UOC*4+:4] = cnt_uops_uoc;
-  assign cnt_add[`BR_CNT_UOPS_DEC*4+:4] = cnt_uops_dec;
-  assign cnt_add[`BR_CNT_UOC_LOOKUPS*4+:4] = {3'd0, cnt_uoc_lookups};
-  assign cnt_add[`BR_CNT_UOC_HITS*4+:4] = {3'd0, cnt_uoc_hits};
-  assign cnt_add[`BR_CNT_EARLY_WAKES*4+:4] = {3'd0, cnt_early_wake};
-  assign cnt_add[`BR_CNT_EMPTY_CYCLES*4+:4] = {3'd0, cnt_empty || (uop_hold && iq_empty)};
-  assign cnt_add[`BR_CNT_SQ_DIR*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_DIR)};
-  assign cnt_add[`BR_CNT_SQ_TARGET*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_TARGET)};
-  assign cnt_add[`BR_CNT_SQ_RET*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_RET)};
-  assign cnt_add[`BR_CNT_SQ_MISFETCH*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_MISFETCH)};
-  assign cnt_add[`BR_CNT_SQ_EXC*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_EXC)};
-  assign cnt_add[`BR_CNT_SQ_XRET*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_XRET)};
-  assign cnt_add[`BR_CNT_SQ_REPLAY*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_REPLAY)};
-  assign cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_OVERRIDE)};
-  assign cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] = {3'd0, sq_valid && (sq_src == `BR_SQSRC_PREDECODE)};
-  assign cnt_add[`BR_CNT_CYCLES*4+:4] = 4'd0;
-  assign cnt_add[`BR_CNT_UOC_FILL_LINES*4+:4] = cnt_uoc_fill_lines;
-  assign cnt_add[`BR_CNT_UOC_FILL_FULL*4+:4] = {2'd0, cnt_uoc_fill_full};
-  assign cnt_add[`BR_CNT_UOC_FILL_FLUSHED*4+:4] = {2'd0, cnt_uoc_fill_flushed};
 
   br_regs u_regs (
       .clk              (clk),
