@@ -144,7 +144,7 @@ mutants:
 
 # Layout, unit by unit, outside CI: make pnr UNIT=br_ftq, or make pnr for all.
 # PNR_VARIANT keeps a second attempt beside the first, with its own PNR_SEED.
-PNR_UNITS ?= br_regs br_crit br_itlb br_ind br_pfe br_npc br_tage br_ftq br_icache br_sel br_uoc br_dec
+PNR_UNITS ?= br_regs br_crit br_port br_itlb br_ind br_pfe br_npc br_tage br_ftq br_icache br_sel br_uoc br_dec
 UNIT ?=
 PNR_CORES ?= 4
 PNR_VARIANT ?= base

@@ -65,8 +65,9 @@ crossings in the tables below are the only exceptions. Each has a producer
 share (from the producer's clock to its port) and a consumer share (from the
 consumer's port to its flop), and the two add up to at most 2,250 ps. Every
 crossing therefore leaves at least 250 ps of the 2,500 ps cycle for the route
-between two separately laid-out units and their clock skew, and no
-same-cycle chain runs through more than two units.
+between two separately laid-out units and their clock skew. Apart from
+the chains through br_port (below), no same-cycle chain runs through more
+than two units.
 
 A lookup port is one crossing with both legs in its budget. The requester
 launches an address from a flop, the responder turns it into a result, and
@@ -104,18 +105,48 @@ where new PMP values land, and the instruction cache its kept translation.
 It starts at the register port, so its producer share holds the port's own
 500 ps.
 
+br_port holds the back end's register stage and the few gates that used to
+sit between the units at the top (section br_port below). Its flops feed
+registered crossings like any unit's, but several of its outputs are gates
+on a pin of the block or on another unit's port, and those are listed:
+
+* ``uop_ready`` (br_sel takes it as ``m_uop_ready``) and ``flush_raise``
+  start at pins of the block, so their 700 ps hold the pin's 500 ps and two
+  gates.
+* ``uop_valid`` is br_sel's output register masked by the redirect pin, and
+  ``ov_*`` selects between the override registers of br_tage and br_ind.
+  Both start at a registered crossing (550 ps at br_port's port), and the
+  override select needs about 150 ps for the fan-out of its select.
+* ``inv_valid`` waits for br_icache's ``probe_ready``, and ``cnt_add`` for
+  the squash bus (``sq_valid``, ``sq_src``), so each share holds the row
+  before it, the route and a gate.
+* The readys of the flush and the probe (``probe_ready``, ``fencei_ready``,
+  ``sfence_ready``, ``satp_flush_ready``) come from the reset pin through an
+  inverter in br_icache and br_itlb, so their producers get 700 ps.
+
+These chains pass three units, for example from the override registers in
+br_tage through br_port into the squash select of br_ftq, which now has
+its override inputs at 1,000 ps instead of 550 ps. Only a select inside
+br_ftq, with a port for each override, would avoid that chain.
+
 The layout constraints (flow/constraint.sdc) take every port's budget from
 these tables. The ports of a row are port names of both units, which br_ifu
-connects name to name, and patterns may use ``*``. A row selects the
-producer's outputs and the
-consumer's inputs. In a lookup the requester's outputs are its addresses and
+connects name to name, and patterns may use ``*``. The one exception is
+br_sel's ``m_uop_ready``, which takes br_port's ``uop_ready``, so that row
+names both. A row selects the producer's outputs and the consumer's
+inputs. In a lookup the requester's outputs are its addresses and
 its inputs the results, so a ready that comes back on a crossing (for
 example ``enq_ready``) keeps the registered budget. A row must fit on one
 line, because flow/crossings.py copies the tables into the constraints:
 run ``python3 flow/crossings.py`` after an edit, and ``--check`` fails while
-the constraints are out of date. The constraints stop synthesis and layout
-with an error when a row names no port of its unit in the right direction,
-when two rows claim one port, or when a row is malformed or over budget.
+the constraints are out of date. ``--check`` (``make lint-crossings``) also
+fails when br_ifu holds logic of its own (an always block, an assign, a
+register or an expression in a port connection), when it instantiates a
+module that is not a layout unit, and when the Makefile's ``PNR_UNITS``
+differs from the unit list of the constraints. The constraints stop
+synthesis and layout with an error when a row names no port of its unit in
+the right direction, when two rows claim one port, or when a row is
+malformed or over budget.
 
 .. crossing table: crossings
 
@@ -136,11 +167,21 @@ br_ftq     br_dec     sq_valid                                    1,250    1,000
 br_ftq     br_pfe     sq_*                                        1,250    1,000
 br_ftq     br_crit    sq_*                                        1,250    1,000
 br_ftq     br_icache  sq_*                                        1,250    1,000
+br_ftq     br_port    sq_*                                        1,250    1,000
 br_sel     br_dec     fb_*                                        1,200    1,050
 br_sel     br_icache  dm_req_*                                    1,250    1,000
 br_icache  br_dec     dm_resp_*                                     400    1,800
 br_regs    br_itlb    pmp_update                                    900    1,350
 br_regs    br_icache  pmp_update                                    900    1,350
+br_icache  br_port    probe_ready fencei_ready                      700    1,550
+br_itlb    br_port    sfence_ready satp_flush_ready                 700    1,550
+br_port    br_sel     uop_ready m_uop_ready                         700    1,550
+br_port    br_ftq     uop_valid uop_ready                           700    1,550
+br_port    br_crit    uop_valid                                     700    1,550
+br_port    br_ftq     ov_*                                          750    1,500
+br_port    br_itlb    flush_raise                                   700    1,550
+br_port    br_uoc     inv_valid                                   1,100    1,150
+br_port    br_regs    cnt_add                                     1,650      600
 ========== ========== ======================================== ======== ========
 
 .. crossing table: lookups
@@ -158,17 +199,21 @@ br_pfe     br_itlb    pl_*                        800     1,000      450
 Same-cycle paths that do not follow the rule yet, and that no row lists:
 br_sel builds ``dm_kill`` (for br_icache), ``fetch_adv`` (br_ftq),
 ``fb_push`` (br_dec), ``dm_req_valid`` (br_icache), ``lm_valid`` and
-``ul_valid`` (br_uoc) and ``cnt_early_wake`` (br_regs) from the squash bus in
-its own cycle, and passes the decoder's correction (``pd_*``) from br_dec
-straight on to br_ftq. Its dispatch also forms ``fb_*`` and ``dm_req_*``
-from the probe result (``pr_*``, from br_pfe's flops) and the FTQ's fetch
-word in the cycle they arrive, so those chains run from a flop of br_pfe or
-br_ftq through br_sel into br_dec or br_icache. The shares in the rows are budgets from each owner's
-estimate. Only br_regs, br_crit, br_uoc, br_pfe, br_npc, br_tage, br_ind,
-br_icache, br_itlb, br_sel and br_dec have been synthesized alone against
-them. The demand response (``dm_resp_*``) is listed because D1 decodes a
-response in the cycle it arrives. Its producer share holds the data macro's
-clock-to-output of about 220 ps and the way select behind it.
+``ul_valid`` (br_uoc) and ``cnt_early_wake`` (br_port, which passes it on
+in br_regs' ``cnt_add``) from the squash bus in its own cycle, and passes
+the decoder's correction (``pd_*``) from br_dec straight on to br_ftq. Its
+other counter events come from gates as well: ``cnt_uops_dec`` and
+``cnt_uops_uoc`` from the merge's write, and ``cnt_empty`` from the
+``iq_empty`` pin. Its dispatch also forms ``fb_*`` and ``dm_req_*`` from
+the probe result (``pr_*``, from br_pfe's flops) and the FTQ's fetch word in
+the cycle they arrive, so those chains run from a flop of br_pfe or br_ftq
+through br_sel into br_dec or br_icache. The shares in the rows are budgets
+from each owner's estimate. Only br_regs, br_crit, br_uoc, br_pfe, br_npc,
+br_tage, br_ind, br_icache, br_itlb, br_sel, br_dec and br_port have been
+synthesized alone against them, and every unit but br_port before br_port's
+rows were added. The demand response (``dm_resp_*``) is listed because D1
+decodes a response in the cycle it arrives. Its producer share holds the
+data macro's clock-to-output of about 220 ps and the way select behind it.
 
 The constraints turn the budgets into port delays as follows. The route of a
 lookup is what its three shares leave of the cycle, and the responder gets
@@ -203,7 +248,7 @@ Redirect port
 -------------
 
 The back end's requests reach the units through one register stage in
-br_ifu. The redirect, the commit port, ``priv``, ``satp`` and the flush
+br_port. The redirect, the commit port, ``priv``, ``satp`` and the flush
 request all pass it, so the units see the back end's requests in the order
 and spacing in which they were sent, one cycle later, and the squash bus
 starts from flops. The stage is there for timing: straight from the port,
@@ -241,7 +286,7 @@ redirect (below), and ``s_flush_ready`` is ``flush_done_reg`` ANDed with
 Say the redirect arrives in cycle 0. The back end drops whatever is offered
 in cycle 0, and in cycle 1 the output register and the queue still hold the
 squashed path, because the registered squash empties them only at the end of
-cycle 1. br_ifu masks ``m_uop_valid`` in both cycles and holds the queue's
+cycle 1. br_port masks ``m_uop_valid`` in both cycles and holds the queue's
 ready low, so no beat is taken, nothing reaches br_ftq_pair or br_crit as
 delivered, and EMPTY_CYCLES counts both cycles as empty while ``iq_empty``
 is high. Between the port and the squash the front end runs one more cycle
@@ -331,6 +376,42 @@ The cases where the register stage meets other events:
   is dropped as before. One in the first cycle after reset is applied a cycle
   later, during the predictor's sweep, and is held by br_npc. A flush still
   valid when reset ends is taken as raised in the first cycle after reset.
+
+br_port (port stage)
+--------------------
+
+br_port holds the register stage above and every gate that used to sit
+between the units at the top, so that br_ifu only instantiates and wires
+units and every piece of logic is placed in some unit's layout. Its outputs
+to the units are these:
+
+======================= =================================== ======================
+Output                  Logic                               Taken by
+======================= =================================== ======================
+redirect_*, commit_*,   The registers                       br_ftq, br_crit,
+unit_priv, unit_satp                                        br_itlb, br_uoc
+fetch_hold,             The flush registers and their kind  br_npc, br_icache,
+fencei_valid, sfence_*, decode                              br_itlb, br_uoc,
+satp_flush_valid,                                           br_pfe
+flush_open, flush_all
+uop_valid, uop_ready    br_sel's output register and        br_ftq, br_crit
+                        ``m_uop_ready``, masked as above    (lane 0), br_sel
+flush_raise             ``s_flush_valid`` of a kind other   br_itlb
+                        than fence.i
+inv_valid               ``s_probe_valid`` and br_icache's   br_uoc
+                        ``probe_ready``
+ov_*                    br_tage's override when valid,      br_ftq
+                        otherwise br_ind's
+cnt_add                 The event increments (the SQ_*      br_regs
+                        counts, EMPTY_CYCLES and the
+                        units' own events)
+======================= =================================== ======================
+
+``m_uop_valid`` and ``uop_valid`` are the same signal on two ports, because
+the pin and the units have different budgets. The testbench reads
+``cnt_add`` and the br_ifu checker reads ``sel_uop_ready``, and both stay
+wires of br_ifu with those names. The unit has about 290 flops and 900 port
+bits, so its die is sized for the pins (flow/config.mk).
 
 The squash bus
 --------------
@@ -454,7 +535,7 @@ enq_room                out   1      At most DEPTH-2 blocks are held, so a
                                      block can be taken in the next cycle
                                      (``room_reg``).
 tail_ptr                out   6      Pointer the next enqueue gets.
-s_redirect_*            in           Redirect port, registered in br_ifu.
+s_redirect_*            in           Redirect port, registered in br_port.
 pd_valid                in    1      Predecode correction from br_dec or
                                      br_sel. It is registered and squashes
                                      one cycle later.
@@ -490,7 +571,7 @@ fetch_adv               in    1      Advance the fetch pointer. Also allowed
                                      when fetch_ptr equals tail and an enqueue
                                      happens in the same cycle (bypass).
 final_ptr               out   6      Blocks older than this passed P3.
-s_commit_*              in           Commit port, registered in br_ifu.
+s_commit_*              in           Commit port, registered in br_port.
 tr_*                    out          Training to br_npc, br_tage and
                                      br_ind.
 tr_ptr                  out   6      Pointer of the committed block.
@@ -530,7 +611,7 @@ uop_*                   in           Micro-ops taken by the back end
 priv, satp_mode         in           For the redirect target check.
 ======================= ===== ====== ==========================================
 
-The commit port is registered once, in br_ifu. A commit moves the commit
+The commit port is registered once, in br_port. A commit moves the commit
 pointer in the cycle after the back end sends it, and the training record
 reaches the predictors a cycle later.
 
@@ -605,11 +686,11 @@ commit pointer, because a commit always names a block that fetch has passed
 (the checker's a_commit_fetched).
 
 The squash bus is one level of age selection among the registered
-requests: the redirect register in br_ifu, the override registers of
-br_tage and br_ind, and the correction register here. The enqueue and the
-bus are crossings of br_ftq in the crossing table, and so is ``sq_ret_pc``,
-which br_ind takes in the cycle after the squash through the entry select
-and the window add described above. Every other output that another unit
+requests: the redirect register in br_port, the override registers of
+br_tage and br_ind (selected in br_port), and the correction register here.
+The enqueue and the bus are crossings of br_ftq in the crossing table, and
+so is ``sq_ret_pc``, which br_ind takes in the cycle after the squash
+through the entry select and the window add described above. Every other output that another unit
 uses in the same cycle comes from a flop. ``fetch_valid`` is registered as
 well, from the next fetch and tail pointers, and only the reset is gated in
 after the flop.
@@ -640,7 +721,9 @@ after the flop.
      - 1,000
 
 The squash bus share counts from the clock edge at the request registers,
-so it holds their 550 ps to the br_ftq port and 700 ps of selection.
+so it holds their 550 ps to the br_ftq port and 700 ps of selection. The
+override reaches the port later, at 1,000 ps, because br_port selects it
+(Unit boundaries), which leaves it 250 ps.
 
 br_sel (dispatch, merge and micro-op queue)
 -------------------------------------------
@@ -1248,7 +1331,7 @@ dl_fault / pl_fault     out   2      BR_FAULT_* (valid with hit).
 
 A valid lookup that misses starts a walk for its requester (one outstanding
 each) and is repeated by the cache until it hits. For an sfence.vma or a satp
-write br_ifu drives ``flush_raise`` straight from ``s_flush_valid``, and
+write br_port drives ``flush_raise`` straight from ``s_flush_valid``, and
 ``flush_open`` from its flush registers, from the cycle after the raise
 through the completion. The ITLB starts no walk while either is high,
 because a walk started in the raise cycle would carry the ASID of the
@@ -1531,7 +1614,7 @@ N+1, the first block of the new path, unless the redirect was to a return
 target (cause RET or branch type RET). The squash comes a cycle after the
 redirect reached the port, so the squash cycle is the first one to count.
 The new record starts at 1 when ``iq_empty`` is high and lane 0 of ``m_uop``
-is not valid (br_ifu masks the lanes in that cycle), and at 0 otherwise. It
+is not valid (br_port masks the lanes in that cycle), and at 0 otherwise. It
 goes on counting in its 7-bit saturating counter until the first valid lane
 or the next back-end squash, whose own cycle it leaves to the new record.
 
@@ -1978,7 +2061,7 @@ cycle.
 
 The P0 read enable ``p0_valid`` comes from ``p0_valid_reg``, so br_tage,
 br_ind, br_sel and br_ftq see it from a flop. We decide it a cycle ahead: P0
-reads in the next cycle unless the BTB sweep still runs then, br_ifu raises
+reads in the next cycle unless the BTB sweep still runs then, br_port raises
 ``fetch_hold``, br_tage raises ``tage_steal`` (a squash in the same cycle
 cancels it), the training queue takes the port, or P1 will still hold a
 block that the FTQ cannot take. For the last check P1 counts as busy

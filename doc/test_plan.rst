@@ -753,6 +753,16 @@ Unit boundaries
        held fault is hidden until the next lookup with ``dl_valid``, which
        it answers (model's fault) with one walk in all
      - written
+   * - Logic of the top that no layout holds, and unit ports behind it
+       budgeted as pins of the block (V7-15)
+     - ``make lint-crossings``; ``make pnr UNIT=br_port`` and ``make equiv
+       UNIT=br_port``; straight_rvc, branchy, reset_mid, flush_burst and
+       loop128_a0 on seeds 1 and 2
+     - br_ifu instantiates only layout units and has no logic of its own,
+       and ``PNR_UNITS`` matches the constraints' unit list. br_port meets
+       its budgets at WC and BC and is equivalent to its RTL. The programs
+       print the same report as before the move, cycle counts included.
+     - written
 
 Design review findings
 ----------------------

@@ -19,16 +19,16 @@ set_clock_transition 20 [get_clocks clk]
 create_clock -name clk_io -period $clock_period
 
 set layout_units {
-  br_npc br_tage br_ind br_ftq br_pfe br_icache br_itlb br_dec br_uoc br_sel br_crit br_regs
+  br_npc br_tage br_ind br_ftq br_pfe br_icache br_itlb br_dec br_uoc br_sel br_crit br_regs br_port
 }
 
 # Ports of the block, by the unit port they reach
 set block_ports {
-  {br_npc fetch_hold}
-  {br_sel {m_uop_* iq_empty}}
-  {br_icache {probe_valid probe_ready probe_pa probe_ack axi_*}}
-  {br_itlb {m_walk_* s_walk_* sfence_* flush_raised}}
-  {br_uoc {inv_valid inv_line}}
+  {br_port {s_redirect_* s_commit_* s_flush_* priv satp m_uop_valid m_uop_ready iq_empty s_probe_valid}}
+  {br_sel {m_uop_data m_uop_ftq m_uop_pc iq_empty}}
+  {br_icache {probe_valid probe_pa probe_ack axi_*}}
+  {br_itlb {m_walk_* s_walk_*}}
+  {br_uoc inv_line}
   {br_crit iq_empty}
   {br_regs s_reg_*}
 }
@@ -51,11 +51,21 @@ set crossing_rows {
   {br_ftq br_pfe {sq_*} 1250 1000}
   {br_ftq br_crit {sq_*} 1250 1000}
   {br_ftq br_icache {sq_*} 1250 1000}
+  {br_ftq br_port {sq_*} 1250 1000}
   {br_sel br_dec {fb_*} 1200 1050}
   {br_sel br_icache {dm_req_*} 1250 1000}
   {br_icache br_dec {dm_resp_*} 400 1800}
   {br_regs br_itlb {pmp_update} 900 1350}
   {br_regs br_icache {pmp_update} 900 1350}
+  {br_icache br_port {probe_ready fencei_ready} 700 1550}
+  {br_itlb br_port {sfence_ready satp_flush_ready} 700 1550}
+  {br_port br_sel {uop_ready m_uop_ready} 700 1550}
+  {br_port br_ftq {uop_valid uop_ready} 700 1550}
+  {br_port br_crit {uop_valid} 700 1550}
+  {br_port br_ftq {ov_*} 750 1500}
+  {br_port br_itlb {flush_raise} 700 1550}
+  {br_port br_uoc {inv_valid} 1100 1150}
+  {br_port br_regs {cnt_add} 1650 600}
 }
 set lookup_rows {
   {br_sel br_uoc {ul_*} 450 1000 800}

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Copy the crossing tables of doc/microarchitecture.rst into flow/constraint.sdc."""
+"""Copy the crossing tables of doc/microarchitecture.rst into flow/constraint.sdc,
+and check that every unit of the top is laid out."""
 
 import argparse
 import re
@@ -7,6 +8,8 @@ import sys
 
 TABLE_DOC = "doc/microarchitecture.rst"
 CONSTRAINTS = "flow/constraint.sdc"
+TOP = "rtl/br_ifu.v"
+MAKEFILE = "Makefile"
 BEGIN = "# BEGIN crossing table"
 END = "# END crossing table"
 BUDGET = 2250
@@ -19,6 +22,10 @@ TABLES = {
 
 PORT_RE = re.compile(r"^[A-Za-z_][A-Za-z0-9_*?]*$")
 UNITS_RE = re.compile(r"^set layout_units \{\s*([^}]*)\}", re.M)
+PNR_UNITS_RE = re.compile(r"^PNR_UNITS \?= (.*)$", re.M)
+INSTANCE_RE = re.compile(r"^\s*(\w+)\s+(?:#\s*\(.*?\)\s*)?u_\w+\s*\(", re.M | re.S)
+CONNECTION_RE = re.compile(r"^\s*\.(\w+)\s*\((.*)\)\s*,?\s*$")
+LOGIC_RE = re.compile(r"^\s*(always|assign|reg|initial|function|generate)\b")
 
 
 class TableError(Exception):
@@ -30,6 +37,37 @@ def read_units(sdc_text):
     if not match:
         raise TableError(f"{CONSTRAINTS}: no layout_units list")
     return set(match.group(1).split())
+
+
+def check_top(units):
+    """The top only wires units, and each of them is laid out.
+
+    Logic written in the top itself would be placed and timed by no layout,
+    and the ports behind it would be budgeted as if they were pins.
+    """
+    with open(TOP) as handle:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", handle.read(), flags=re.S)
+    body = text[text.index(");") + 2:]
+    for number, line in enumerate(body.split("\n")):
+        match = LOGIC_RE.match(line)
+        if match:
+            raise TableError(f"{TOP}: '{match.group(1)}' in the top, whose logic no layout would hold")
+        match = CONNECTION_RE.match(line)
+        if match:
+            signal = re.sub(r"\[[^\]]*\]", "", match.group(2)).strip()
+            if not re.fullmatch(r"\w*", signal):
+                raise TableError(f"{TOP}: port {match.group(1)} is connected to logic ({match.group(2).strip()})")
+    instances = set(INSTANCE_RE.findall(body))
+    if instances - units:
+        raise TableError(f"{TOP}: {', '.join(sorted(instances - units))} not a unit of the layout")
+    if units - instances:
+        raise TableError(f"{CONSTRAINTS}: {', '.join(sorted(units - instances))} not instantiated in the top")
+    with open(MAKEFILE) as handle:
+        match = PNR_UNITS_RE.search(handle.read())
+    if not match:
+        raise TableError(f"{MAKEFILE}: no PNR_UNITS")
+    if set(match.group(1).split()) != units:
+        raise TableError(f"{MAKEFILE}: PNR_UNITS differs from the layout units of {CONSTRAINTS}")
 
 
 def columns_of(rule):
@@ -141,7 +179,9 @@ def main():
             doc_lines = handle.read().split("\n")
         with open(CONSTRAINTS) as handle:
             sdc_text = handle.read()
-        block = build_block(doc_lines, read_units(sdc_text))
+        units = read_units(sdc_text)
+        check_top(units)
+        block = build_block(doc_lines, units)
         sdc_lines = sdc_text.split("\n")
         if sdc_lines.count(BEGIN) != 1 or sdc_lines.count(END) != 1:
             raise TableError(f"{CONSTRAINTS}: needs one '{BEGIN}' and one '{END}' line")
