@@ -226,10 +226,11 @@ Features
        three counters read through the register port
      - written
    * - Criticality records: all four taken, a fifth replacing the
-       youngest, a return target, a second squash before delivery,
+       youngest, three commits while the youngest of four still counts
+       (V7-10), a return target, a second squash before delivery,
        saturated counts, and both thresholds at their boundary (exactly 10
-       and 9 front-end idle cycles, totals of 20 and 21, with the
-       squash cycle idle or not)
+       and 9 front-end idle cycles, totals of 20 and 21, with the squash
+       cycle idle or not)
      - Criticality unit test (``make unit-crit``), which keeps the squash
        pointer and cause random between resteers
      - Requests at the port, with window and cost, as the specification

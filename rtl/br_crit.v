@@ -109,7 +109,7 @@ module br_crit (
         rec_idle_next[slot]  = rec_idle_reg[slot+1];
       end else begin
         rec_valid_next[slot] = rec_valid_reg[slot] && !(pop && (slot == RECORDS - 1));
-        rec_count_next[slot] = rec_count_reg[slot];
+        rec_count_next[slot] = rec_count_reg[slot] && !(pop && (slot == RECORDS - 1));
         rec_ptr_next[slot]   = rec_ptr_reg[slot];
         rec_idle_next[slot]  = rec_idle_reg[slot];
       end

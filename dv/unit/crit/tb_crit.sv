@@ -66,6 +66,7 @@ module tb_crit;
   int failed = 0;
   int seed = 1;
   logic [`BR_FTQ_PTR_W-1:0] sweep_ptr;
+  logic [`BR_FTQ_PTR_W-1:0] first_block[4];
 
   task automatic check(bit ok, string what);
     if (ok) passed++;
@@ -300,6 +301,21 @@ module tb_crit;
     redirect(sweep_ptr, `BR_RD_DIR, 140);
     commit(next_ptr(sweep_ptr), 100, 48'h8000);
     expect_request("saturated", 1, 48'h8000, 127);
+
+    // Commits held back while four resteers open records, then released
+    // while the youngest is still counting, so each commit shifts it down
+    sweep_ptr = next_ptr(next_ptr(sweep_ptr));
+    for (int r = 0; r < 4; r++) begin
+      first_block[r] = next_ptr(sweep_ptr);
+      redirect(sweep_ptr, `BR_RD_DIR, r < 3 ? 1 : 130, 1'b0, r < 3);
+      sweep_ptr = next_ptr(sweep_ptr);
+    end
+    for (int r = 0; r < 3; r++) commit(first_block[r], 0, 48'h9000 + 48'(r * 64));
+    uop_valid <= 1'b1;
+    cycles(1);
+    iq_empty <= 1'b0;
+    commit(first_block[3], 10, 48'h9100);
+    expect_request("youngest counting through three pops", 1, 48'h9100, 127);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_crit failed");
