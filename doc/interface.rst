@@ -271,7 +271,7 @@ m_probe_ack      out   1      One pulse per accepted probe, in order.
 
 The acknowledgement comes two cycles after the probe is accepted: a lookup
 in the cycle of the probe, and its one way replay, have read their data by
-then. After ``m_probe_ack`` no byte of the line read before the probe is delivered
+then. Cycles with ``rst`` high are not counted (see Reset). After ``m_probe_ack`` no byte of the line read before the probe is delivered
 in any later micro-op of a stream fetched after the acknowledgement, from
 either cache or from a fill in flight. The acknowledgement never waits for
 ``m_uop_ready``, for the back end or for a flush.
@@ -372,7 +372,8 @@ s_reg_ready     out   1      Accepted at this edge. Low during reset.
 s_reg_write     in    1      Write (1) or read (0).
 s_reg_addr      in    12     Byte address, 8-byte aligned.
 s_reg_wdata     in    64
-s_reg_rvalid    out   1      Read data, one cycle after the accepted read.
+s_reg_rvalid    out   1      Read data, in the first cycle after the
+                             accepted read with ``rst`` low.
 s_reg_rdata     out   64
 =============== ===== ====== ==================================================
 
@@ -386,6 +387,18 @@ when reset was asserted may still return after reset; its beats are taken and dr
 read is issued for 128 cycles after reset so that such replies drain before
 an ID is used again. The L2 TLB must not answer, after reset, a walk
 requested before it; such a response is ignored. The L2 keeps its own state.
+
+An acknowledgement or read data that is owed when ``rst`` rises is given
+after the reset, because the L2 and the register master keep their state.
+Cycles with ``rst`` high are not counted in these delays. For example, a probe accepted in
+cycle T with ``rst`` high from T+1 to T+3 is acknowledged in T+5, the second
+cycle after reset, and with ``rst`` high from T+2 to T+4 in T+5, the first
+cycle after reset. A read accepted in cycle T with ``rst`` high from T+1
+returns its data, as read in cycle T, in the first cycle after reset. The
+acknowledgements keep their order, and one owed over a reset comes ahead of
+any for a probe accepted after it. A reset of more than 8 cycles drops
+whatever is owed. The owed state is known only after such a reset, so the
+reset at power-up must last at least 9 cycles.
 
 Redirects and commits that are valid while ``rst`` is high are ignored, also
 in the last reset cycle. A flush is not accepted while ``rst`` is high. If

@@ -2066,6 +2066,14 @@ fence.i comes with dm_kill, and no demand request is issued in its cycle. A
 completed fill waits for at most two demand reads. Windows delivered up to
 the cycle of a probe acknowledgement count as read before the probe.
 
+The two acknowledgement stages and the probed line beside them hold while
+``rst`` is high, so an acknowledgement owed when reset rises is given after
+it. br_uoc then sees an ``inv_done`` with no probe counted, which only raises
+``nocache_all`` for a cycle. br_regs holds ``rvalid_reg`` in the same way.
+Both units keep the last 8 values of ``rst`` in a shift register and clear
+what they hold in the ninth cycle of a longer reset, which is also how these
+flops leave their unknown power-up state.
+
 The ITLB is looked up in F1 from a page register of the cache, not from the
 request, so the request's path runs through two units only (br_sel into the
 tag compare and the F2 registers), and the lookup is a crossing of its own

@@ -264,6 +264,17 @@ Features
      - Committed stream restarts; the first queue write after every reset
        comes from the decoder (``reset_source dec``)
      - written
+   * - An acknowledgement or read data owed when reset rises (V7-9)
+     - reset_probe (``probe_at_reset 1``, ``reset_at 1500``), where two
+       acknowledgements are owed over the reset on every seed. Instruction
+       cache unit test: a probe, then reset from T+1 or T+2 for 1 to 4
+       cycles, and for 9 cycles. Register unit test: a read, then reset from
+       T+1 for 1 to 4 cycles, and for 9 cycles
+     - Each acknowledgement in the second cycle outside reset after its
+       probe, in order, counted by the L2 model across the reset; read data
+       in the first cycle after reset with the value from before it; nothing
+       after a reset of 9 cycles (bound checkers and unit models)
+     - written
    * - Micro-op cache enable written under traffic, also in the cycle of a
        redirect
      - uoc_toggle (``uoc_toggle``, ``backpressure 15``)

@@ -203,8 +203,14 @@ redirect to 0x8000_0000 with a fence.i flush in that first cycle. With
 ``reset_at`` the testbench asserts reset again for 1 to 8 cycles, at the
 first cycle from the given one on in which an AXI read is outstanding (at most
 2,000 cycles later). The memory is restored from mem.hex, queued stores and
-probes are dropped, the TLB model forgets its walks, and the comparison starts
-again at the first micro-op of exp.txt. Reads that were outstanding on AXI
+probes not yet taken are dropped, the TLB model forgets its walks, and the
+comparison starts again at the first micro-op of exp.txt. Probes taken before
+the reset stay in the L2 model's list and must still be acknowledged, and the
+register agent still expects, and ignores, the data of a read taken before
+it. Both forget them after a reset of more than 8 cycles, as the front end
+does. With ``probe_at_reset`` the L2 sends a probe of a program line in every
+cycle from three cycles before ``reset_at`` until that reset, so the reset
+always meets acknowledgements in flight. Reads that were outstanding on AXI
 are returned a few cycles after reset ends, the first beat sometimes in the
 first cycle after it, and ``m_axi_arready`` stays low until they are all
 returned, so that no old reply can meet a new read on the same ID.
@@ -248,12 +254,14 @@ The bound checker asserts, at the ports of br_ifu:
   valid, except in the cycle after a redirect;
 * nothing is offered while a flush raised with its redirect is pending;
 * ``s_flush``, ``s_probe``, ``m_walk_req``, ``s_reg`` and the AXI read address
-  hold their payload until ready, and the AXI reads have the fixed shape;
+  hold their payload until ready outside reset, and the AXI reads have the
+  fixed shape;
 * ``m_axi_rready`` is high whenever reset is low;
-* ``m_probe_ack`` comes exactly two cycles after each accepted probe, and at
-  no other time;
+* ``m_probe_ack`` comes exactly two cycles after each accepted probe, not
+  counting cycles in reset, and at no other time;
 * at most one walk per requester, and no response without a walk;
-* ``s_reg_rvalid`` follows exactly one cycle after an accepted read;
+* ``s_reg_rvalid`` follows exactly one cycle after an accepted read, not
+  counting cycles in reset;
 * a commit and a redirect never name one FTQ index in one cycle.
 
 Byte checks cover only 32-bit encodings, because the testbench does not
@@ -327,6 +335,8 @@ replay_delay        min max              15 15   cycles from a fence or satp wri
                                                  to its REPLAY redirect (min >= 1)
 reset_on_flush      0 or 1               0       the ``reset_at`` reset waits for a
                                                  pending flush and holds it
+probe_at_reset      0 or 1               0       a probe in every cycle up to the
+                                                 ``reset_at`` reset
 =================== ==================== ======= ================================
 
 ``probe_ahead`` takes the PC as the physical address, so it suits

@@ -685,19 +685,33 @@ module br_icache #(
 
   // A lookup in the probe cycle reads its data in the next cycle and a
   // replay one cycle after that, so the acknowledgement comes two cycles on.
+  // The stages hold while rst is high, so an acknowledgement owed when reset
+  // rises is given once it falls, because the L2 keeps its state over our
+  // reset. Only a reset longer than OWED_RESET cycles clears them, which is
+  // how the power-up reset gives them a known value.
+  localparam OWED_RESET = 8;
+  reg [OWED_RESET-1:0] reset_history_reg;
+  wire reset_long = &reset_history_reg;
+
   always @(posedge clk) begin
-    if (rst) begin
-      ack1_reg <= 1'b0;
-      ack2_reg <= 1'b0;
-    end else begin
+    reset_history_reg <= {reset_history_reg[OWED_RESET-2:0], rst};
+  end
+
+  always @(posedge clk) begin
+    if (!rst) begin
       ack1_reg <= probe_fire;
       ack2_reg <= ack1_reg;
+    end else if (reset_long) begin
+      ack1_reg <= 1'b0;
+      ack2_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    ack1_pa_reg <= probe_pa;
-    ack2_pa_reg <= ack1_pa_reg;
+    if (!rst) begin
+      ack1_pa_reg <= probe_pa;
+      ack2_pa_reg <= ack1_pa_reg;
+    end
   end
 
   assign probe_ack = ack2_reg && !rst;

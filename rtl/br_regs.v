@@ -1,7 +1,7 @@
 // Register block behind the register port: control and tuning registers,
 // the PMP copy used by the ITLB, and 19 event counters of 48 bits that wrap.
-// Accesses are taken every cycle outside reset and read data returns one
-// cycle later.
+// Accesses are taken every cycle outside reset and read data returns in the
+// next cycle outside reset.
 `include "br_defs.vh"
 
 module br_regs #(
@@ -306,11 +306,23 @@ module br_regs #(
     end
   end
 
+  // Read data owed when reset rises is held and given in the first cycle
+  // after it, because the register master is outside the block. A reset
+  // longer than OWED_RESET cycles drops it, which is how the power-up reset
+  // gives rvalid_reg a known value.
+  localparam OWED_RESET = 8;
+  reg [OWED_RESET-1:0] reset_history_reg;
+  wire reset_long = &reset_history_reg;
+
   always @(posedge clk) begin
-    if (rst) begin
-      rvalid_reg <= 1'b0;
-    end else begin
+    reset_history_reg <= {reset_history_reg[OWED_RESET-2:0], rst};
+  end
+
+  always @(posedge clk) begin
+    if (!rst) begin
       rvalid_reg <= read;
+    end else if (reset_long) begin
+      rvalid_reg <= 1'b0;
     end
     if (read) begin
       rdata_reg <= rdata_next;

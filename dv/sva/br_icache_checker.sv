@@ -329,10 +329,27 @@ module br_icache_checker #(
   a_probe_ack_two :
   assert property (@(posedge clk) disable iff (rst) probe_valid && probe_ready |-> ##2 probe_ack)
   else br_sva_pkg::fail($sformatf("%m"));
+
+  // An acknowledgement is owed in the second cycle outside reset after its
+  // probe, and a reset of more than OWED_RESET cycles drops it
+  localparam int OWED_RESET = 8;
+  int   reset_run = 0;
+  logic owed_1 = 1'b0;
+  logic owed_2 = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_run <= rst ? reset_run + 1 : 0;
+    if (!rst) begin
+      owed_1 <= probe_valid && probe_ready;
+      owed_2 <= owed_1;
+    end else if (reset_run >= OWED_RESET) begin
+      owed_1 <= 1'b0;
+      owed_2 <= 1'b0;
+    end
+  end
+
   a_probe_ack_caused :
-  assert property (@(posedge clk) disable iff (rst) probe_ack |-> $past(
-      probe_valid && probe_ready, 2
-  ))
+  assert property (@(posedge clk) !rst |-> probe_ack == owed_2)
   else br_sva_pkg::fail($sformatf("%m"));
 
   c_victim_masked :

@@ -169,13 +169,8 @@ module br_ifu_checker (
     if (rst) begin
       flush_hold <= 0;
       flush_age <= 0;
-      probe_taken_1 <= 0;
-      probe_taken_2 <= 0;
-      probes_open <= 0;
-      probe_age <= 0;
       walks_open[0] <= 0;
       walks_open[1] <= 0;
-      reg_read_taken <= 0;
       uop_stalled <= 0;
       redirect_seen <= 0;
     end else begin
@@ -187,17 +182,9 @@ module br_ifu_checker (
       if (!s_flush_valid || s_flush_ready) flush_age <= 0;
       else if (flush_age != 2'd3) flush_age <= flush_age + 1'b1;
 
-      probe_taken_1 <= probe_take;
-      probe_taken_2 <= probe_taken_1;
-      probes_open   <= probes_open + probe_take - m_probe_ack;
-      if (probes_open == 0 || m_probe_ack) probe_age <= 0;
-      else probe_age <= probe_age + 1'b1;
-
       for (int s = 0; s < 2; s++)
       walks_open[s] <= walks_open[s] + (walk_take && m_walk_req_src == 1'(s)) -
                          (s_walk_resp_valid && s_walk_resp_src == 1'(s));
-
-      reg_read_taken <= s_reg_valid && s_reg_ready && !s_reg_write;
 
       uop_stalled <= m_uop_valid[0] && !m_uop_ready;
       redirect_seen <= s_redirect_valid;
@@ -205,6 +192,30 @@ module br_ifu_checker (
       stalled_data <= m_uop_data;
       stalled_ftq <= m_uop_ftq;
       stalled_pc <= m_uop_pc;
+    end
+  end
+
+  // Probe acknowledgements and read data owed over a reset. They move on
+  // only in cycles outside reset, and a reset of more than OWED_RESET cycles
+  // drops them.
+  localparam int OWED_RESET = 8;
+  int reset_run = 0;
+
+  always @(posedge clk) begin
+    reset_run <= rst ? reset_run + 1 : 0;
+    if (!rst) begin
+      probe_taken_1 <= probe_take;
+      probe_taken_2 <= probe_taken_1;
+      probes_open   <= probes_open + probe_take - m_probe_ack;
+      if (probes_open == 0 || m_probe_ack) probe_age <= 0;
+      else probe_age <= probe_age + 1'b1;
+      reg_read_taken <= s_reg_valid && s_reg_ready && !s_reg_write;
+    end else if (reset_run >= OWED_RESET) begin
+      probe_taken_1 <= 0;
+      probe_taken_2 <= 0;
+      probes_open <= 0;
+      probe_age <= 0;
+      reg_read_taken <= 0;
     end
   end
 
@@ -402,10 +413,14 @@ module br_ifu_checker (
   ))
   else br_sva_pkg::fail($sformatf("%m"));
 
-  // Probes: one acknowledgement per accepted probe, within a bound
+  // Probes: one acknowledgement per accepted probe, within a bound. The
+  // held checks here and on the register port sample rst in their
+  // antecedents, because disable iff reads its current value, which has
+  // already fallen at the last edge of a one-cycle reset. A request that
+  // meets reset need not be held.
   a_probe_held :
   assert property (@(posedge clk) disable iff (rst)
-      s_probe_valid && !s_probe_ready |=> s_probe_valid && $stable(
+      !rst && s_probe_valid && !s_probe_ready |=> s_probe_valid && $stable(
       s_probe_pa
   ))
   else br_sva_pkg::fail($sformatf("%m"));
@@ -450,7 +465,7 @@ module br_ifu_checker (
 
   // Register port
   a_reg_held :
-  assert property (@(posedge clk) disable iff (rst) s_reg_valid && !s_reg_ready |=> s_reg_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst) !rst && s_reg_valid && !s_reg_ready |=> s_reg_valid && $stable(
       s_reg_write
   ) && $stable(
       s_reg_addr

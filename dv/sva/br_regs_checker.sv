@@ -47,10 +47,20 @@ module br_regs_checker #(
     br_sva_pkg::fail($sformatf("%m"));
   end
 
+  // Read data is owed in the first cycle outside reset after its read, and a
+  // reset of more than OWED_RESET cycles drops it
+  localparam int OWED_RESET = 8;
+  int   reset_run = 0;
+  logic read_owed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_run <= rst ? reset_run + 1 : 0;
+    if (!rst) read_owed <= s_reg_valid && s_reg_ready && !s_reg_write;
+    else if (reset_run >= OWED_RESET) read_owed <= 1'b0;
+  end
+
   a_rvalid_only_after_read :
-  assert property (@(posedge clk) disable iff (rst) s_reg_rvalid |-> $past(
-      s_reg_valid && s_reg_ready && !s_reg_write
-  ))
+  assert property (@(posedge clk) !rst |-> s_reg_rvalid == read_owed)
   else begin
     failures++;
     br_sva_pkg::fail($sformatf("%m"));

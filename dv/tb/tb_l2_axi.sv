@@ -50,6 +50,9 @@ module tb_l2_axi (
   int active;
   probe_t probe_queue[$];
   probe_t probe_waiting[$];
+  localparam int OWED_RESET = 8;
+  int reset_run = 0;
+  int resets_done = 0;
   longint probe_sent_at[$];
   longint reads_done;
   longint beats_sent;
@@ -152,8 +155,16 @@ module tb_l2_axi (
       end
       m_axi_arready <= 0;
       probe_queue.delete();
-      probe_waiting.delete();
-      probe_sent_at.delete();
+      // Probes taken before the reset are still acknowledged after a reset
+      // of up to OWED_RESET cycles. Their stores are gone with the reset.
+      reset_run++;
+      if (reset_run == 1 && probe_waiting.size() > 0)
+        $display("cycle %0d: %0d probes owed an acknowledgement over the reset", cycle, probe_waiting.size());
+      foreach (probe_waiting[i]) probe_waiting[i].from_store = 0;
+      if (reset_run > OWED_RESET) begin
+        probe_waiting.delete();
+        probe_sent_at.delete();
+      end
       store_queue.delete();
       stores_in_flight = 0;
       // A beat already offered stays offered
@@ -181,6 +192,9 @@ module tb_l2_axi (
       s_probe_pa <= RESET_PC[43:6];
       first_cycle = rst_last;
     end else begin
+      if (reset_run != 0) resets_done++;
+      reset_run = 0;
+
       // Probes: accept, acknowledge in order
       if (first_cycle)
         board.check(s_probe_ready, "probe not ready in the first cycle after reset", "s_probe_ready 1",
@@ -232,6 +246,12 @@ module tb_l2_axi (
         probe_queue.push_back(p);
         probes_ahead++;
       end
+      // From a few cycles before reset_at until that reset, a probe in every
+      // cycle, so the reset meets acknowledgements in flight
+      if (knob_probe_at_reset && resets_done == 1 && cycle + 3 >= knob_reset_at && code_lines.size() > 0)
+        probe_queue.push_back('{line_pa: code_lines[rng.range(0, code_lines.size()-1)], from_store: 1'b0,
+                                stored_at: cycle});
+
       s_probe_valid <= probe_queue.size() > 0;
       if (probe_queue.size() > 0) s_probe_pa <= probe_queue[0].line_pa;
 

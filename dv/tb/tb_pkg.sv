@@ -101,6 +101,7 @@ package tb_pkg;
   int knob_replay_min = 15;
   int knob_replay_max = 15;
   bit knob_reset_on_flush = 0;
+  bit knob_probe_at_reset = 0;
   int knob_override_redirects = 0;
 
   // Back-end redirects resolved inside one PC range, from the counter window on
@@ -422,6 +423,7 @@ package tb_pkg;
             $fatal(1, "replay_delay needs a minimum of at least 1 and a maximum");
         end
         "reset_on_flush": void'($sscanf(line, "%s %d", name, knob_reset_on_flush));
+        "probe_at_reset": void'($sscanf(line, "%s %d", name, knob_probe_at_reset));
         "override_redirects": void'($sscanf(line, "%s %d", name, knob_override_redirects));
         "reg_write": begin
           reg_write_t write;

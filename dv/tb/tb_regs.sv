@@ -32,6 +32,8 @@ module tb_regs (
 
   access_t accesses[$];
   access_t reads_waiting[$];
+  localparam int OWED_RESET = 8;
+  int reset_run = 0;
   bit [63:0] counters[`BR_CNT_NUM];
   longint counter_read_at[`BR_CNT_NUM];
 
@@ -65,7 +67,6 @@ module tb_regs (
   // PMP entry 0 is NAPOT over the whole space with RWX, so S and U fetch work
   function automatic void setup_after_reset();
     accesses.delete();
-    reads_waiting.delete();
     accesses.push_back(make(0, `BR_REG_CTRL, 64'h1, 1, -1));
     if (knob_pmp) begin
       bit [63:0] cfg0, cfg2;
@@ -162,6 +163,15 @@ module tb_regs (
   task automatic rising_edge();
     if (rng == null) rng = new(seed, 32'h0000_4e61);
     if (rst) begin
+      // Reads taken before the reset are still answered after a reset of up
+      // to OWED_RESET cycles, but their data is no longer wanted
+      reset_run++;
+      foreach (reads_waiting[i]) begin
+        reads_waiting[i].check = 0;
+        reads_waiting[i].counter = -1;
+      end
+      if (reset_run > OWED_RESET) reads_waiting.delete();
+
       // The first access waits through reset and must be taken right after it
       setup_after_reset();
       enable_value = knob_uoc_enable;
@@ -175,6 +185,7 @@ module tb_regs (
       first_cycle = rst_last;
       drive_head();
     end else begin
+      reset_run = 0;
       if (first_cycle)
         board.check(s_reg_ready, "register port not ready in the first cycle after reset", "s_reg_ready 1",
                     "s_reg_ready 0");

@@ -238,6 +238,8 @@ module tb_icache;
 
   req_t expq[$];
   probe_t probeq[$];
+  localparam int OWED_RESET = 8;
+  int reset_run = 0;
   int unsigned fence_snapshot[logic [37:0]];
   int unsigned probe_raise_ver;
   longint last_resp_cycle = 0;
@@ -285,14 +287,17 @@ module tb_icache;
     cycle <= cycle + 1;
 
     if (rst) begin
-      // Reset clears the cache, so outstanding probes count as done
+      // Reset clears the cache, so outstanding probes count as done for the
+      // data. Their acknowledgements are still owed unless the reset runs
+      // past OWED_RESET cycles.
+      reset_run++;
       expq.delete();
-      while (probeq.size() > 0) begin
-        raise_acked(probeq[0].line, probeq[0].ver);
-        void'(probeq.pop_front());
-      end
+      foreach (probeq[i]) raise_acked(probeq[i].line, probeq[i].ver);
+      if (reset_run > OWED_RESET) probeq.delete();
       for (int i = 0; i < IDS; i++) if (txn[i].active) txn[i].stale = 1'b1;
     end else begin
+      reset_run = 0;
+
       // Responses in request order
       if (dm_resp_valid) begin
         responses++;
@@ -599,8 +604,10 @@ module tb_icache;
   task automatic test_first_cycle_after_reset();
     logic [42:0] win;
     win = win_at(36'h10, 6'd1, 1'b0);
+    // Longer than the reset that owed acknowledgements survive, as power-up
+    // must be
     rst = 1'b1;
-    repeat (4) @(negedge clk);
+    repeat (OWED_RESET + 2) @(negedge clk);
     rst = 1'b0;
     dm_req_valid = 1'b1;
     dm_req_win = win;
@@ -1059,6 +1066,56 @@ module tb_icache;
     wait_quiet();
   endtask
 
+  // Probe accepted in cycle T, then reset from T+1 or T+2 for 1 to 4
+  // cycles. The acknowledgement is owed in the second cycle outside reset
+  // after T, so the first or the second cycle after reset.
+  task automatic test_probe_over_reset();
+    logic [37:0] line;
+    int ack_at[$];
+    for (int start = 1; start <= 2; start++) begin
+      for (int len = 1; len <= 4; len++) begin
+        line = line_of_win(win_at(36'h70, 6'(4 * start + len), 1'b0));
+        @(negedge clk);
+        probe_now(line);
+        @(posedge clk);
+        check(probe_ready, "probe taken before the reset");
+        @(negedge clk);
+        probe_valid = 1'b0;
+        if (start == 2) @(negedge clk);
+        rst = 1'b1;
+        repeat (len) @(negedge clk);
+        rst = 1'b0;
+        ack_at.delete();
+        for (int c = 0; c < 4; c++) begin
+          #1;
+          if (probe_ack) ack_at.push_back(c);
+          @(negedge clk);
+        end
+        check(ack_at.size() == 1 && ack_at[0] == 2 - start, $sformatf(
+              "probe with reset from T+%0d for %0d cycles: %0d acknowledgements after reset, expected one in cycle %0d",
+              start, len, ack_at.size(), 2 - start));
+      end
+    end
+
+    // A reset longer than OWED_RESET cycles drops the acknowledgement
+    @(negedge clk);
+    probe_now(line_of_win(win_at(36'h70, 6'd20, 1'b0)));
+    @(posedge clk);
+    @(negedge clk);
+    probe_valid = 1'b0;
+    rst = 1'b1;
+    repeat (OWED_RESET + 1) @(negedge clk);
+    rst = 1'b0;
+    ack_at.delete();
+    for (int c = 0; c < 4; c++) begin
+      #1;
+      if (probe_ack) ack_at.push_back(c);
+      @(negedge clk);
+    end
+    check(ack_at.size() == 0, "acknowledgement after a reset longer than the owed limit");
+    wait_quiet();
+  endtask
+
   task automatic test_reset_in_traffic();
     mode = MODE_RANDOM;
     tlb_miss_enable = 1'b1;
@@ -1205,6 +1262,7 @@ module tb_icache;
       test_set_overflow(36'h40, 1'b1);
       test_set_overflow(36'h50, 1'b0);
       test_fill_windows();
+      test_probe_over_reset();
       run_random(12000);
       // Calmer traffic keeps more lines resident between probes
       probe_per_mille = 3;

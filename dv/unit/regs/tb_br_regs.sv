@@ -156,6 +156,8 @@ module tb_br_regs;
   endfunction
 
   // Model follows the port at every edge
+  localparam int OWED_RESET = 8;
+  int reset_run = 0;
   logic [63:0] expected_q  [$];
   // Events are counted a cycle after they happen
   logic [COUNTERS*CNT_ADD_W-1:0] events_seen;
@@ -163,10 +165,14 @@ module tb_br_regs;
     int written;
     written = -1;
     if (rst) begin
+      // Read data owed when reset rises is still given after a reset of up
+      // to OWED_RESET cycles
+      reset_run++;
       model_reset();
       events_seen = '0;
-      expected_q.delete();
+      if (reset_run > OWED_RESET) expected_q.delete();
     end else begin
+      reset_run = 0;
       if (s_reg_rvalid) begin
         if (expected_q.size() == 0) begin
           check(0, "read data with no read outstanding");
@@ -279,8 +285,9 @@ module tb_br_regs;
     for (int i = 0; i < 16; i++) mapped.push_back(12'h180 + 12'(8 * i));
     for (int i = 0; i < COUNTERS; i++) mapped.push_back(12'h400 + 12'(8 * i));
 
-    // Access in the first cycle after reset
-    do_reset(4);
+    // Access in the first cycle after a power-up reset, which must be
+    // longer than the reset that owed read data survives
+    do_reset(OWED_RESET + 2);
     s_reg_valid = 1'b1;
     s_reg_write = 1'b0;
     s_reg_addr  = 12'h028;
@@ -375,6 +382,45 @@ module tb_br_regs;
     read_all();
     check(m_count[15] < 64'd1000, "cycle counter did not wrap in the model");
     cnt_add = '0;
+
+    // Read accepted in cycle T and reset from T+1 for 1 to 4 cycles: its
+    // data comes in the first cycle after reset, with the values from
+    // before it
+    for (int len = 1; len <= 4; len++) begin
+      write_reg(12'h010, 64'(8'h40 + len));
+      @(negedge clk);
+      s_reg_valid = 1'b1;
+      s_reg_write = 1'b0;
+      s_reg_addr  = 12'h010;
+      @(posedge clk);
+      check(s_reg_ready === 1'b1, "read taken before the reset");
+      @(negedge clk);
+      idle();
+      rst = 1'b1;
+      repeat (len) @(negedge clk);
+      rst = 1'b0;
+      #1;
+      check(s_reg_rvalid === 1'b1 && s_reg_rdata === 64'(8'h40 + len), $sformatf(
+            "read before a reset of %0d cycles: rvalid %b data %h in the first cycle after it, expected data %h",
+            len, s_reg_rvalid, s_reg_rdata, 64'(8'h40 + len)));
+      @(negedge clk);
+      #1;
+      check(s_reg_rvalid === 1'b0, "one read data beat per read");
+    end
+
+    // A reset longer than OWED_RESET cycles drops it
+    @(negedge clk);
+    s_reg_valid = 1'b1;
+    s_reg_write = 1'b0;
+    s_reg_addr  = 12'h010;
+    @(negedge clk);
+    idle();
+    rst = 1'b1;
+    repeat (OWED_RESET + 1) @(negedge clk);
+    rst = 1'b0;
+    #1;
+    check(s_reg_rvalid === 1'b0, "read data after a reset longer than the owed limit");
+    drain();
 
     // Reset in mid-traffic
     fork
