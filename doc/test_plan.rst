@@ -226,10 +226,11 @@ Features
        three counters read through the register port
      - written
    * - Criticality records: all four taken, a fifth replacing the
-       youngest, a return target, a second squash before delivery,
+       youngest, three commits while the youngest of four still counts
+       (V7-10), a return target, a second squash before delivery,
        saturated counts, and both thresholds at their boundary (exactly 10
-       and 9 front-end idle cycles, totals of 20 and 21, with the
-       squash cycle idle or not)
+       and 9 front-end idle cycles, totals of 20 and 21, with the squash
+       cycle idle or not)
      - Criticality unit test (``make unit-crit``), which keeps the squash
        pointer and cause random between resteers
      - Requests at the port, with window and cost, as the specification
@@ -262,6 +263,17 @@ Features
        read held through every reset must be taken in its first cycle
      - Committed stream restarts; the first queue write after every reset
        comes from the decoder (``reset_source dec``)
+     - written
+   * - An acknowledgement or read data owed when reset rises (V7-9)
+     - reset_probe (``probe_at_reset 1``, ``reset_at 1500``), where two
+       acknowledgements are owed over the reset on every seed. Instruction
+       cache unit test: a probe, then reset from T+1 or T+2 for 1 to 4
+       cycles, and for 9 cycles. Register unit test: a read, then reset from
+       T+1 for 1 to 4 cycles, and for 9 cycles
+     - Each acknowledgement in the second cycle outside reset after its
+       probe, in order, counted by the L2 model across the reset; read data
+       in the first cycle after reset with the value from before it; nothing
+       after a reset of 9 cycles (bound checkers and unit models)
      - written
    * - Micro-op cache enable written under traffic, also in the cycle of a
        redirect
