@@ -178,7 +178,17 @@ s_commit_stall        in    7      Back-end stall cycles of the resteer whose
 A block whose every micro-op was squashed never commits (for example a
 block that holds only the tail of an instruction from the block before), so
 the commit of block N also retires every older block still in the queue. A
-block that was redirected commits once, with the resolved outcome. A commit
+block that was redirected commits once, with the resolved outcome.
+
+A redirect with keep 0 on the instruction at the start PC of block N empties
+N. The new path starts at N+1, as after every redirect, and N is retired
+without a commit once every older block has retired, which takes a few
+cycles when N is the oldest. The back end must therefore not commit N. For
+example, with block 7 the oldest in the queue, an EXC redirect for the
+instruction at block 7's start makes the handler's first block index 8, and
+block 7 is retired without a commit. If that handler instruction traps too,
+its redirect empties block 8 and the next attempt takes index 9. The queue
+thus never fills with such blocks, even when nothing commits. A commit
 takes effect in the cycle after it arrives. A redirect received in the same
 cycle takes effect with it and is applied first, and one received in the
 previous cycle takes effect a cycle earlier. The commit of block N and

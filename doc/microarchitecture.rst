@@ -564,6 +564,21 @@ because the block after N continues on the sequential path. If the fetch
 pointer is past N it moves back to N+1. A late miss wins over a probe result
 for the same block in the same cycle.
 
+A back-end squash without keep whose offset equals N's start (``s_redirect_offset``
+equal to start[5:1]) leaves N with no micro-op, and sets N's bit in
+``empty_reg``. The bit is cleared whenever the entry is written as the tail
+or rewritten by another squash. The back end never commits such a block, so
+we retire it ourselves (``head_drop``): when the block at the commit pointer
+is live and empty, the fetch, probe and prefetch pointers have all passed it,
+and the cycle has no squash, late miss, prefetch rewind or commit, the commit
+pointer steps over it without a training record. Because every walker has
+already left the block, none of them is pulled up, and a correction that
+arrives for it in that cycle is dropped. Without this, a trap handler whose
+first instruction faults would leave one empty block behind per trap and
+fill the queue when nothing commits. For example, a trap loop at a vector
+that faults empties N, N+1, N+2 and so on, and each is retired a few cycles
+after its redirect, once br_sel has stepped over it.
+
 A squash removes only what the queue holds at the start of its cycle. The
 P1 block of the squash cycle is on the old path and is never enqueued, and
 the new path's first block is enqueued in the next cycle at N+1, which is
@@ -601,8 +616,12 @@ compare between an override and the correction uses the wrap bits directly,
 which is exact for any two live entries. The walkers compare their
 positions with the cut point of every source at once, and the winning
 source picks the result. The fetch pointer is never pulled up to the
-commit pointer, because a commit always names a block that fetch has passed
-(the checker's a_commit_fetched).
+commit pointer, because a commit names a block that fetch has passed or
+leaves in the same cycle (the checker's a_commit_fetched). The second case
+comes from a back-end redirect at the block under the fetch pointer. br_sel
+then steps over what is left of the block in the next cycle, and that is
+also the first cycle in which a commit sent right after the redirect
+reaches the queue, so both pointers move past the block together.
 
 The squash bus is one level of age selection among the registered
 requests: the redirect register in br_ifu, the override registers of

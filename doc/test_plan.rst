@@ -332,6 +332,23 @@ Features
        block is enqueued at N+1 with the probe result of its P0 lookup, and
        fetch and probe take it from there
      - written
+   * - A trap loop that commits nothing: every trap redirects without keep
+       to the handler's first instruction, which faults again, and the
+       block the first trap came from commits only after three traps
+     - FTQ unit test, case "trap loop with no commit" (``make unit-ftq
+       PLUSARGS=+case=trap_loop`` runs it alone), 72 traps in M-mode
+     - The queue has room for the handler's block after every trap, each
+       emptied block retires without a commit once it is the oldest, and
+       the queue is empty at the end
+     - written
+   * - Commit of a block in the cycle in which fetch steps past it, after a
+       REPLAY with keep on its first instruction while fetch still waited at
+       it
+     - FTQ unit test, case "commit in the cycle fetch leaves a redirected
+       block" (``PLUSARGS=+case=commit_at_fetch``)
+     - a_commit_fetched holds, and the commit and fetch pointers leave the
+       block together
+     - written
    * - P0 read enable decided a cycle ahead from the FTQ's room, the TAGE
        steal, the training queue and the flush hold, with a squash in the
        cycle of the decision
@@ -982,8 +999,9 @@ simulation checks it as well.
      - Size and depth
      - Checker
    * - ftq/br_ftq
-     - A squash removes exactly the younger entries, and each block goes to
-       the fetch side once and in order
+     - A squash removes exactly the younger entries, each block goes to
+       the fetch side once and in order, and an emptied oldest block
+       retires without a commit once every walker has passed it
      - 4, 5 and 6 entries, k-induction
      - br_ftq_checker
    * - icache/mshr_unique
@@ -1105,6 +1123,10 @@ this table disagree on the list.
    * - br_ftq_checker
      - c_full
      - All 24 FTQ entries in use
+     -
+   * - br_ftq_checker
+     - c_empty_drop
+     - An emptied block retired without a commit
      -
    * - br_ftq_checker
      - c_commit_skip

@@ -497,6 +497,25 @@ module br_ftq #(
 
   assign enq_ready = !rst && !full;
 
+  // Emptied blocks. A back-end redirect without keep on a block's first
+  // instruction leaves no micro-op in the block, so the back end never
+  // commits it. Once such a block is the oldest and every walker has passed
+  // it, we retire it here without a training record. Otherwise a trap
+  // handler whose first instruction faults would leave one such block per
+  // trap and fill the queue. The retirement waits for a quiet cycle (no
+  // squash, late miss or prefetch rewind), so no walker or correction can
+  // name the block as it goes.
+  reg [DEPTH-1:0] empty_reg;
+  wire [DEPTH-1:0] empty_next;
+  wire redirect_empties = redirect_wins && redirect_live && !s_redirect_keep &&
+      (s_redirect_offset == entry_start[queue_sel(redirect_sel)][`BR_OFF_W:1]);
+  wire [SEL_W-1:0] head_sel = commit_reg[SEL_W-1:0];
+  wire head_empty = live_reg[queue_sel(head_sel)] && empty_reg[queue_sel(head_sel)];
+  wire head_passed = (fetch_reg != commit_reg) && (probe_reg != commit_reg) &&
+      (prefetch_reg != commit_reg);
+  wire head_drop = head_empty && head_passed && !sq_valid && !lm_valid && !prefetch_rewind &&
+      !rst;
+
   // Commit of a live entry, which also releases the older entries that
   // never commit because all their micro-ops were squashed
   wire [PTR_W-1:0] commit_named_ptr = idx_to_ptr(commit_req_ftq, commit_reg);
@@ -504,11 +523,19 @@ module br_ftq #(
   wire [PTR_W-1:0] live_count = sq_valid ? keep_count : count_pos;
   wire commit_fire = commit_req_valid && !rst && (commit_req_ftq < DEPTH_IDX) &&
       (commit_named_pos < live_count);
-  wire [PTR_W-1:0] commit_next_pos = commit_fire ? commit_named_pos + 1'b1 : {PTR_W{1'b0}};
+  reg [PTR_W-1:0] commit_next_pos;
 
   always @(*) begin
-    if (commit_fire) commit_next = ptr_inc(commit_named_ptr);
-    else commit_next = commit_reg;
+    if (commit_fire) begin
+      commit_next = ptr_inc(commit_named_ptr);
+      commit_next_pos = commit_named_pos + 1'b1;
+    end else if (head_drop) begin
+      commit_next = ptr_inc(commit_reg);
+      commit_next_pos = {{(PTR_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      commit_next = commit_reg;
+      commit_next_pos = {PTR_W{1'b0}};
+    end
   end
 
   always @(*) begin
@@ -535,7 +562,8 @@ module br_ftq #(
   // next tail with the pointer just behind the next commit pointer, which
   // keeps the add off the late enqueue and squash selects.
   reg room_reg;
-  wire [PTR_W-1:0] commit_last_next = commit_fire ? commit_named_ptr : ptr_dec(commit_reg);
+  wire [PTR_W-1:0] commit_last_next = commit_fire ? commit_named_ptr :
+      (head_drop ? commit_reg : ptr_dec(commit_reg));
   wire last_if_hold = (tail_if_hold[IDX_W-1:0] == commit_last_next[IDX_W-1:0]) &&
       (tail_if_hold[WRAP] != commit_last_next[WRAP]);
   wire last_if_enq = (tail_if_enq[IDX_W-1:0] == commit_last_next[IDX_W-1:0]) &&
@@ -547,11 +575,18 @@ module br_ftq #(
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_live
       localparam [IDX_W-1:0] ENTRY_IDX = entry;
+      localparam [SEL_W-1:0] ENTRY_SEL = entry;
       wire [PTR_W-1:0] entry_ptr = {wrap_reg[entry], ENTRY_IDX};
       wire cut = sq_valid && (!squash_live || ptr_before(squash_ptr, entry_ptr));
-      wire freed = commit_fire && !ptr_before(commit_named_ptr, entry_ptr);
+      wire freed = (commit_fire && !ptr_before(commit_named_ptr, entry_ptr)) ||
+          (head_drop && (head_sel == ENTRY_SEL));
       wire written = enq_fire && (tail_idx == ENTRY_IDX);
       assign live_next[entry] = written || (live_reg[entry] && !cut && !freed);
+
+      // The tail entry is written in every cycle it is free, so its empty
+      // bit clears with it
+      assign empty_next[entry] = (squash_live && (squash_sel == ENTRY_SEL)) ? redirect_empties :
+          (!(tail_open && (tail_idx == ENTRY_IDX)) && empty_reg[entry]);
     end
   endgenerate
 
@@ -560,10 +595,12 @@ module br_ftq #(
       full_reg <= 1'b0;
       room_reg <= 1'b1;
       live_reg <= {DEPTH{1'b0}};
+      empty_reg <= {DEPTH{1'b0}};
     end else begin
       full_reg <= full_next;
       room_reg <= room_next;
       live_reg <= live_next;
+      empty_reg <= empty_next;
     end
   end
 
@@ -631,8 +668,11 @@ module br_ftq #(
   wire probe_up_if_hold = commit_fire && (probe_pos <= commit_named_pos);
   wire probe_up_if_step = commit_fire && (probe_pos < commit_named_pos);
 
-  // Fetch pointer. A commit names a block that fetch has passed, so the
-  // fetch pointer is never pulled up.
+  // Fetch pointer. It is never pulled up to the commit pointer, because a
+  // commit names a block that fetch has passed or leaves in the same cycle.
+  // The latter happens when a back-end redirect named the block at the
+  // fetch pointer: br_sel then steps over the rest of it in the next cycle,
+  // which is the earliest cycle in which the commit can reach us.
   wire [PTR_W-1:0] fetch_rewound = lm_cut ? squash_tail : lm_ptr;
   wire [PTR_W-1:0] fetch_next_if_step = fetch_rewind ? fetch_rewound :
       (fetch_cut_if_step ? squash_tail : ptr_inc(fetch_reg));
@@ -801,7 +841,8 @@ module br_ftq #(
   wire probe_pull_if_hold = commit_raw && (probe_pos <= commit_named_pos);
   wire probe_pull_if_step = commit_raw && (probe_pos < commit_named_pos);
   // The correction stays only while its block does
-  wire pd_in_stays = !(commit_raw && !ptr_before(commit_named_ptr, pd_ptr));
+  wire pd_in_stays = !(commit_raw && !ptr_before(commit_named_ptr, pd_ptr)) &&
+      !(head_drop && (pd_ptr == commit_reg));
   wire pd_held_stays = !(commit_raw && !ptr_before(commit_named_ptr, pd_ptr_reg));
 
   always @(*) begin

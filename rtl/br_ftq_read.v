@@ -314,9 +314,9 @@ module br_ftq_read #(
       entry_word[queue_sel(lm_sel)], lm_rw, 1'b1, lm_word
   );
   // A pull-back leaves the fetch pointer at the new tail, where its word is
-  // not used, and a commit never passes the fetch pointer, so only the step
-  // picks the word. fetch_adv comes late from the selector, so both outcomes
-  // are built and it only drives the last select.
+  // not used, and a commit never leaves the fetch pointer behind, so only
+  // the step picks the word. fetch_adv comes late from the selector, so both
+  // outcomes are built and it only drives the last select.
   wire [RD_W-1:0] word_if_adv = fetch_can_step ? step_word : hold_word;
 
   // The P1 block goes in last, when the pointer lands on the tail entry

@@ -14,6 +14,8 @@ module br_ftq_checker #(
 
     input logic                     s_redirect_valid,
     input logic [`BR_FTQ_IDX_W-1:0] s_redirect_ftq,
+    input logic [    `BR_OFF_W-1:0] s_redirect_offset,
+    input logic                     s_redirect_keep,
     input logic                     pd_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pd_ptr,
     input logic [    `BR_REL_W-1:0] pd_rel,
@@ -113,6 +115,8 @@ module br_ftq_checker #(
   int p3_seq;
   bit delivered[DEPTH];
   bit not_branch[DEPTH];
+  // Blocks emptied by a redirect without keep on their first instruction
+  bit emptied[DEPTH];
 
   // Registered correction, as the queue holds it
   bit pd_held;
@@ -149,6 +153,8 @@ module br_ftq_checker #(
 
   bit sq_live_now;
   int sq_seq_now;
+  bit drop_now;
+  logic [`BR_OFF_W-1:0] sq_start_off;
   bit pd_port_live;
   int pd_port_seq;
   bit pd_cut;
@@ -157,6 +163,7 @@ module br_ftq_checker #(
     enq_now = enq_valid && enq_ready && !sq_valid && !rst;
     sq_live_now = ptr_live(sq_ptr, head_seq, tail_seq);
     sq_seq_now = seq_of_idx(int'(sq_ptr[IDX_W-1:0]), head_seq);
+    sq_start_off = start_flat[int'(sq_ptr[IDX_W-1:0])%DEPTH*`BR_VA_W+1+:`BR_OFF_W];
     squash_now = sq_valid && !rst;
     keep_end = tail_seq;
     if (squash_now) keep_end = sq_live_now ? sq_seq_now + 1 : head_seq;
@@ -164,6 +171,12 @@ module br_ftq_checker #(
     commit_now = s_commit_valid && !rst && (s_commit_ftq < DEPTH) &&
         (commit_seq_now < (squash_now ? keep_end : tail_seq));
     fetch_step_now = fetch_adv && ((fetch_seq < tail_seq) || enq_now);
+
+    // An emptied oldest block retires on its own in a quiet cycle once
+    // every walker has passed it
+    drop_now = !rst && !squash_now && !commit_now && (head_seq < tail_seq) &&
+        emptied[head_seq%DEPTH] && (fetch_seq > head_seq) && (probe_seq > head_seq) &&
+        (prefetch_seq > head_seq) && !lm_valid && !prefetch_rewind;
 
     // A correction on the port is held for a cycle unless this cycle's
     // squash removes its instruction
@@ -230,7 +243,14 @@ module br_ftq_checker #(
         else if (sq_src == `BR_SQSRC_BACKEND) not_branch[sq_seq_now%DEPTH] <= 1'b0;
       end
 
-      head_next = commit_now ? commit_seq_now + 1 : head_seq;
+      if (enq_now) emptied[tail_seq%DEPTH] <= 1'b0;
+      if (squash_now && sq_live_now)
+        emptied[sq_seq_now%DEPTH] <= sq_backend && !s_redirect_keep &&
+            (s_redirect_offset == sq_start_off);
+
+      if (commit_now) head_next = commit_seq_now + 1;
+      else if (drop_now) head_next = head_seq + 1;
+      else head_next = head_seq;
       if (squash_now) tail_seq <= keep_end;
       else if (enq_now) tail_seq <= tail_seq + 1;
       head_seq <= head_next;
@@ -519,8 +539,12 @@ module br_ftq_checker #(
   a_commit_live :
   assert property (@(posedge clk) (!rst && s_commit_valid) |-> commit_now)
   else br_sva_pkg::fail($sformatf("%m"));
+  // A back-end redirect at the block under the fetch pointer leaves only
+  // br_sel's step over it, which comes in the next cycle. A commit of that
+  // block can arrive in the same cycle, so fetch may pass it as it commits.
   a_commit_fetched :
-  assert property (@(posedge clk) disable iff (rst) !rst && s_commit_valid |-> (port_commit_seq < fetch_seq))
+  assert property (@(posedge clk) disable iff (rst) !rst && s_commit_valid |->
+      ((port_commit_seq < fetch_seq) || ((port_commit_seq == fetch_seq) && fetch_step_now)))
   else br_sva_pkg::fail($sformatf("%m"));
   a_commit_final :
   assert property (@(posedge clk) disable iff (rst) !rst && s_commit_valid |-> (port_commit_seq < final_seq))
@@ -639,6 +663,8 @@ module br_ftq_checker #(
 
   c_full :
   cover property (@(posedge clk) disable iff (rst) count == DEPTH);
+  c_empty_drop :
+  cover property (@(posedge clk) disable iff (rst) drop_now);
   c_commit_skip :
   cover property (@(posedge clk) disable iff (rst) commit_now && (commit_seq_now != head_seq));
   c_bypass_fetch :

@@ -234,6 +234,8 @@ module br_ftq_formal #(
   logic [PTR_W-1:0] occupancy_reg;
   logic [PTR_W-1:0] fetched_reg;
   logic [TAG_W-1:0] head_tag_reg;
+  // Blocks emptied by a redirect without keep on their first instruction
+  logic [DEPTH-1:0] emptied_reg;
 
   function automatic logic [PTR_W-1:0] pointer_at(
       input logic [PTR_W-1:0] position, input logic [IDX_W-1:0] head, input logic head_wrap);
@@ -271,6 +273,11 @@ module br_ftq_formal #(
   logic [PTR_W-1:0] released;
   logic [PTR_W-1:0] head_sum;
   logic [PTR_W-1:0] port_commit_position;
+  logic             drop;
+  logic [PTR_W-1:0] tail_at;
+  logic [IDX_W-1:0] tail_index;
+  logic [PTR_W-1:0] walker_probe;
+  logic [PTR_W-1:0] walker_prefetch;
 
   always_comb begin
     redirect_position = position_of(s_redirect_ftq, head_reg);
@@ -294,7 +301,17 @@ module br_ftq_formal #(
     commit_live = s_commit_valid && (s_commit_ftq < IDX_W'(DEPTH)) &&
         (commit_position < (squash ? keep : occupancy_reg));
     port_commit_position = position_of(s_commit_ftq, head_reg);
-    released = commit_live ? commit_position + 1'b1 : '0;
+    // An emptied oldest block retires without a commit in a quiet cycle
+    // once fetch, probe and prefetch have passed it
+    walker_probe = position_of_ptr(probe_ptr, head_reg, head_wrap_reg);
+    walker_prefetch = position_of_ptr(prefetch_ptr, head_reg, head_wrap_reg);
+    drop = !rst && !squash && !commit_live && (occupancy_reg != '0) && emptied_reg[head_reg] &&
+        (fetched_reg != '0) && (walker_probe != '0) && (walker_prefetch != '0) && !prefetch_rewind;
+    tail_at = pointer_at(occupancy_reg, head_reg, head_wrap_reg);
+    tail_index = tail_at[IDX_W-1:0];
+    if (commit_live) released = commit_position + 1'b1;
+    else if (drop) released = {{(PTR_W - 1) {1'b0}}, 1'b1};
+    else released = '0;
     head_sum = {1'b0, head_reg} + released;
   end
 
@@ -305,7 +322,13 @@ module br_ftq_formal #(
       occupancy_reg <= '0;
       fetched_reg <= '0;
       head_tag_reg <= '0;
+      emptied_reg <= '0;
     end else begin
+      if (enqueue) emptied_reg[tail_index] <= 1'b0;
+      if (s_redirect_valid && redirect_live)
+        emptied_reg[s_redirect_ftq] <= !s_redirect_keep &&
+            (s_redirect_offset == dut.u_store.start_reg[s_redirect_ftq][`BR_OFF_W:1]);
+      else if (!s_redirect_valid && pd_live) emptied_reg[`FTQ_PD_PTR[IDX_W-1:0]] <= 1'b0;
       if (head_sum >= DEPTH_POS) begin
         head_reg <= IDX_W'(head_sum - DEPTH_POS);
         head_wrap_reg <= ~head_wrap_reg;
@@ -338,11 +361,13 @@ module br_ftq_formal #(
     p3_position = position_of_ptr(dut.p3_ptr_reg, head_reg, head_wrap_reg);
   end
 
-  // The back end commits only blocks that were fetched and passed P3, as the
-  // bound checker demands
+  // The back end commits only blocks that fetch has passed or leaves in the
+  // same cycle and that passed P3, as the bound checker demands
   always_comb
     if (s_commit_valid)
-      assume ((port_commit_position < fetched_reg) && (port_commit_position < final_position));
+      assume (((port_commit_position < fetched_reg) ||
+               ((port_commit_position == fetched_reg) && fetch_adv)) &&
+              (port_commit_position < final_position));
 
 
   always_comb begin
@@ -403,6 +428,8 @@ module br_ftq_formal #(
           assert (dut.u_store.start_reg[slot][TAG_W:1] == head_tag_reg + TAG_W'(slot_position));
         // The queue's own liveness and wrap bits agree with the reference
         if (!init_reg) assert (dut.live_reg[slot] == (slot_position < occupancy_reg));
+        if (!init_reg && (slot_position < occupancy_reg))
+          assert (dut.empty_reg[slot] == emptied_reg[slot]);
         if (!init_reg && (slot_position < occupancy_reg))
           assert ({dut.wrap_reg[slot], IDX_W'(slot)} ==
                   pointer_at(slot_position, head_reg, head_wrap_reg));

@@ -233,6 +233,7 @@ module tb_ftq;
     logic [VA_W-1:0]           uncovered;
     logic [`BR_FAULT_W-1:0]    fault;
     logic                      not_branch;
+    logic                      empty;
   } entry_t;
 
   entry_t                   model_entry       [DEPTH];
@@ -272,6 +273,7 @@ module tb_ftq;
   int                       skip_count = 0;
   int                       bypass_count = 0;
   int                       full_count = 0;
+  int                       drop_count = 0;
 
   function automatic logic [PTR_W-1:0] ptr_of(input int seq);
     int wrapped;
@@ -396,6 +398,7 @@ module tb_ftq;
     logic [`BR_REL_W-1:0] redirect_rel;
     bit enq;
     bit commit;
+    bit drop;
     int squash_seq;
     int keep_end;
     int commit_seq;
@@ -540,6 +543,8 @@ module tb_ftq;
         e.target = backend ? s_redirect_target[VA_W-1:0] : (override ? ov_target : held_pd_target);
         e.brk = backend || (override && ov_taken);
         e.not_branch = !backend && !override;
+        // A redirect without keep on the block's first instruction empties it
+        e.empty = backend && !s_redirect_keep && (s_redirect_offset == e.start[5:1]);
         model_entry[squash_seq%DEPTH] = e;
       end
 
@@ -579,7 +584,19 @@ module tb_ftq;
         held_pd_end_rel = pd_end_rel;
         held_pd_target = pd_target;
       end
-      head_next = commit ? commit_seq + 1 : model_head;
+      // An emptied oldest block retires without a commit in a quiet cycle,
+      // once fetch, probe and prefetch have all passed it
+      drop = !squash && !commit && (model_head < model_tail) &&
+          model_entry[model_head%DEPTH].empty && (model_fetch > model_head) &&
+          (model_probe > model_head) && (model_prefetch > model_head);
+      if (drop) begin
+        drop_count++;
+        if (pd_in_live && (pd_in_seq == model_head)) pd_in_live = 1'b0;
+        if (held_pd_valid && (held_pd_seq == model_head)) held_pd_valid = 1'b0;
+      end
+      if (commit) head_next = commit_seq + 1;
+      else if (drop) head_next = model_head + 1;
+      else head_next = model_head;
 
       // Probe result for a live block
       if (pr_valid && seq_live_ptr(pr_ptr, pr_seq) && pr_seq < keep_end) begin
@@ -603,6 +620,7 @@ module tb_ftq;
         e.uncovered = (pr_valid && (pr_ptr == ptr_of(model_tail))) ? pr_uncovered_pc : enq_start;
         e.fault = model_fault;
         e.not_branch = 1'b0;
+        e.empty = 1'b0;
         model_entry[model_tail%DEPTH] = e;
       end
 
@@ -1275,6 +1293,78 @@ module tb_ftq;
     drain();
   endtask
 
+  // A trap handler whose first instruction faults, in M-mode: every trap
+  // redirects without keep to the handler's first instruction, whose block
+  // then holds nothing and never commits. The block the first trap came
+  // from commits a few traps later. The queue must keep room for the next
+  // handler block after every trap.
+  task automatic test_trap_loop();
+    logic [63:0] vector;
+    int first;
+    int drops_before;
+    $display("trap loop with no commit");
+    do_reset(2);
+    priv = `BR_PRIV_M;
+    satp_mode = `BR_SATP_BARE;
+    vector = 64'h0000_1000_8000_010c;
+    drops_before = drop_count;
+
+    // The trapping instruction lies inside its block, which keeps the part
+    // before it
+    enqueue(1);
+    advance_fetch(1);
+    repeat (3) step();
+    first = model_head;
+    redirect(first, model_entry[first%DEPTH].start[5:1] + 5'd2, 1'b0, `BR_RD_EXC, `BR_BRT_NONE,
+             1'b0, 1'b0, vector);
+
+    for (int k = 0; k < 3 * DEPTH; k++) begin
+      check(enq_ready, $sformatf("trap loop: room for the handler block after trap %0d", k));
+      idle_inputs();
+      enq_valid = 1'b1;
+      set_block(model_tail);
+      enq_start = vector[VA_W-1:0];
+      enq_end_rel = 6'd20;
+      probe_step();
+      step();
+      advance_fetch(1);
+      repeat (4) step();
+      if (k == 3) commit_oldest(1);
+      redirect(model_tail - 1, vector[5:1], 1'b0, `BR_RD_EXC, `BR_BRT_NONE, 1'b0, 1'b0, vector);
+      step();
+    end
+    repeat (3) step();
+    check(int'(count) == 0, "trap loop: every emptied block retired");
+    check(drop_count - drops_before == 3 * DEPTH, "trap loop: emptied blocks retired without a commit");
+  endtask
+
+  // A REPLAY with keep on the first instruction of the block under the fetch
+  // pointer leaves only the fetch step over it, which comes in the next
+  // cycle together with the block's commit
+  task automatic test_commit_at_fetch();
+    int block;
+    $display("commit in the cycle fetch leaves a redirected block");
+    do_reset(2);
+    enqueue(3);
+    advance_fetch(1);
+    repeat (3) step();
+    commit_oldest(1);
+    block = model_head;
+    check(model_fetch == block, "fetch waits at the block");
+    redirect(block, model_entry[block%DEPTH].start[5:1], 1'b1, `BR_RD_REPLAY, `BR_BRT_NONE, 1'b1,
+             1'b0, 64'h0000_0000_8000_0100);
+    idle_inputs();
+    s_commit_valid = 1'b1;
+    s_commit_ftq = IDX_W'(block % DEPTH);
+    fetch_adv = 1'b1;
+    step();
+    idle_inputs();
+    step();
+    check(commit_ptr == ptr_of(block + 1) && fetch_ptr == ptr_of(block + 1),
+          "commit and fetch step leave the block together");
+    drain();
+  endtask
+
   // Random traffic, always legal for the back end and the consumers
   task automatic test_random(input int seed, input int length);
     int seq;
@@ -1405,10 +1495,24 @@ module tb_ftq;
   endtask
 
   initial begin : main
+    string only;
     priv = `BR_PRIV_M;
     satp_mode = `BR_SATP_BARE;
     idle_inputs();
     model_reset();
+
+    // One directed case alone, for example +case=trap_loop
+    if ($value$plusargs("case=%s", only)) begin
+      case (only)
+        "trap_loop": test_trap_loop();
+        "commit_at_fetch": test_commit_at_fetch();
+        default: $fatal(1, "unknown case %s", only);
+      endcase
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_ftq failed");
+      $finish;
+    end
+
     test_first_cycle_redirect();
     test_full();
     test_squash_everywhere();
@@ -1421,6 +1525,8 @@ module tb_ftq;
     test_override_new_path();
     test_probe_results();
     test_commit_skip();
+    test_trap_loop();
+    test_commit_at_fetch();
     test_stale_requests();
     test_random(1, 20000);
     test_random(7, 20000);
