@@ -506,18 +506,18 @@ pr_uncovered_pc         in    48     start. A result for the block being
                                      block.
 prefetch_ready          in    1      The prefetch pointer steps while it is
                                      behind the probe pointer, or with it.
-probe_start,            out          Start, end, break and target of the
-probe_end_rel,                       block at probe_ptr, from flops like the
-probe_brk, probe_target              fetch port, with an enqueue or rewrite
-                                     of that block forwarded.
+probe_fault,            out          Fault tag, start, end, break and target
+probe_start,                         of the block at probe_ptr, from flops
+probe_end_rel,                       like the fetch port, with an enqueue or
+probe_brk, probe_target              rewrite of that block forwarded.
 probe_ahead_*           out          The same for the block one past
                                      probe_ptr, which br_pfe reports in the
                                      cycle the pointer steps.
-prefetch_start,         out          Start, end, present bit and first
-prefetch_end_rel,                    uncovered PC of the block at
-prefetch_present,                    prefetch_ptr, from flops like the probe
-prefetch_uncovered                   port, with every write to that block
-                                     forwarded.
+prefetch_fault,         out          Fault tag, start, end, present bit and
+prefetch_start,                      first uncovered PC of the block at
+prefetch_end_rel,                    prefetch_ptr, from flops like the probe
+prefetch_present,                    port, with every write to that block
+prefetch_uncovered                   forwarded.
 prefetch_rewind         in    1      Move the prefetch pointer back to
 prefetch_rewind_ptr     in    6      this live block (a late miss) when the
                                      pointer has passed it.
@@ -1364,6 +1364,16 @@ start of the next block. For example, blocks A [0x1000, 0x1010) and B
 present and B uncovered from 0x1020, and every later block of that stream is
 uncovered from its start. With the CTRL enable bit low every lookup counts
 as a miss, so every block is reported uncovered from its start.
+
+A block whose fault tag is set (``probe_fault``, from a redirect target that
+failed its range or sign check) is reported not present and uncovered from
+its start, whatever the walker found. The walker looks up only the low 48
+bits of the target, so a hit there says nothing about the bytes the back end
+asked for. The block then goes to the decoder whole, where br_sel_dispatch
+tags every byte with the fault. For example, an mret to
+0x0001_0000_8000_1180 in M-mode, with the line at 0x8000_1180 cached, gives
+one exception micro-op with cause 1 at that PC. The prefetch side skips such
+a block too (``prefetch_fault``).
 
 The report leaves br_pfe from a register (``pr_*``), so the probe result
 never passes more than two units in a cycle. The FTQ steps its probe

@@ -117,6 +117,13 @@ Features
        only; also untranslated)
      - Committed stream
      - written
+   * - Trap return to a target that fails its range or sign check while
+       the code at its low 48 bits is in the micro-op cache
+     - range_target: mret in M-mode with bit 48, 63 or 56 set, and sret
+       under Sv48 with bit 48 set or bits 63:48 0x7fff
+     - One exception micro-op at the target, cause 1 in M-mode and 12 under
+       Sv48; a_fault_not_present, a_fault_uncovered and a_fault_skipped
+     - written
    * - Second half on a faulting page (HIHALF)
      - straddle_fault (unmapped, not executable, and an RRESP error past the
        end of memory in M-mode); decoder vectors (seeds 7 and 8 mod 9)

@@ -97,18 +97,21 @@ module br_ftq_read #(
     output wire [   `BR_VA_W-1:0] fetch_uncovered,
 
     // Probe word
+    output wire [`BR_FAULT_W-1:0] probe_fault,
     output wire [ `BR_VA_W-1:0] probe_start,
     output wire [`BR_REL_W-1:0] probe_end_rel,
     output wire                 probe_brk,
     output wire [ `BR_VA_W-1:0] probe_target,
 
     // The block after it
+    output wire [`BR_FAULT_W-1:0] probe_ahead_fault,
     output wire [ `BR_VA_W-1:0] probe_ahead_start,
     output wire [`BR_REL_W-1:0] probe_ahead_end_rel,
     output wire                 probe_ahead_brk,
     output wire [ `BR_VA_W-1:0] probe_ahead_target,
 
     // Prefetch word
+    output wire [`BR_FAULT_W-1:0] prefetch_fault,
     output wire [ `BR_VA_W-1:0] prefetch_start,
     output wire [`BR_REL_W-1:0] prefetch_end_rel,
     output wire                 prefetch_present,
@@ -205,8 +208,9 @@ module br_ftq_read #(
   localparam RW_W = REL_W + `BR_BRT_W + VA_W + 4;
   localparam PR_W = VA_W + 1;
 
-  localparam PW_W = 2 * VA_W + REL_W + 1;
-  localparam FW_W = 2 * VA_W + REL_W + 1;
+  localparam PW_W = `BR_FAULT_W + 2 * VA_W + REL_W + 1;
+  localparam FW_W = `BR_FAULT_W + 2 * VA_W + REL_W + 1;
+  localparam KEEP_W = `BR_FAULT_W + VA_W;
 
   wire [RD_W-1:0] entry_word[0:DEPTH-1];
   wire [PW_W-1:0] entry_probe[0:DEPTH-1];
@@ -229,12 +233,14 @@ module br_ftq_read #(
         uncovered_flat[entry*VA_W+:VA_W]
       };
       assign entry_probe[entry] = {
+        fault_flat[entry*`BR_FAULT_W+:`BR_FAULT_W],
         start_flat[entry*VA_W+:VA_W],
         end_rel_flat[entry*REL_W+:REL_W],
         brk_flat[entry],
         target_flat[entry*VA_W+:VA_W]
       };
       assign entry_prefetch[entry] = {
+        fault_flat[entry*`BR_FAULT_W+:`BR_FAULT_W],
         start_flat[entry*VA_W+:VA_W],
         end_rel_flat[entry*REL_W+:REL_W],
         present_flat[entry],
@@ -350,20 +356,21 @@ module br_ftq_read #(
     fetch_uncovered
   } = fetch_word_reg;
 
-  // Probe word: start, end, break and target
+  // Probe word: fault tag, start, end, break and target. A squash never
+  // rewrites the fault tag or the start.
 
   function [PW_W-1:0] probe_forward;
     input [PW_W-1:0] stored;
     input write_hit;
-    input [PW_W-VA_W-1:0] write_fields;
+    input [PW_W-KEEP_W-1:0] write_fields;
     begin
-      if (write_hit) probe_forward = {stored[PW_W-1:PW_W-VA_W], write_fields};
+      if (write_hit) probe_forward = {stored[PW_W-1:PW_W-KEEP_W], write_fields};
       else probe_forward = stored;
     end
   endfunction
 
-  wire [PW_W-1:0] probe_enq_fields = {enq_start, enq_end_rel, enq_taken, enq_target};
-  wire [PW_W-VA_W-1:0] probe_write_fields = {rewrite_end_rel, rewrite_brk, rewrite_target};
+  wire [PW_W-1:0] probe_enq_fields = {enq_fault, enq_start, enq_end_rel, enq_taken, enq_target};
+  wire [PW_W-KEEP_W-1:0] probe_write_fields = {rewrite_end_rel, rewrite_brk, rewrite_target};
 
   reg [PW_W-1:0] probe_word_reg;
   reg [PW_W-1:0] probe_word_next;
@@ -404,7 +411,7 @@ module br_ftq_read #(
     probe_word_reg <= probe_word_next;
   end
 
-  assign {probe_start, probe_end_rel, probe_brk, probe_target} = probe_word_reg;
+  assign {probe_fault, probe_start, probe_end_rel, probe_brk, probe_target} = probe_word_reg;
 
   // The block one past the probe pointer, loaded by the same pointer moves.
   // br_pfe reports from a register, so the probe pointer steps a cycle after
@@ -448,10 +455,11 @@ module br_ftq_read #(
     ahead_word_reg <= ahead_word_next;
   end
 
-  assign {probe_ahead_start, probe_ahead_end_rel, probe_ahead_brk, probe_ahead_target} =
-      ahead_word_reg;
+  assign {
+    probe_ahead_fault, probe_ahead_start, probe_ahead_end_rel, probe_ahead_brk, probe_ahead_target
+  } = ahead_word_reg;
 
-  // Prefetch word: start, end, present bit and first uncovered PC
+  // Prefetch word: fault tag, start, end, present bit and first uncovered PC
 
   function [FW_W-1:0] prefetch_forward;
     input [FW_W-1:0] stored;
@@ -464,14 +472,16 @@ module br_ftq_read #(
     reg [FW_W-1:0] word;
     begin
       word = stored;
-      if (write_hit) word[FW_W-VA_W-1:PR_W] = write_end_rel;
+      if (write_hit) word[PR_W+REL_W-1:PR_W] = write_end_rel;
       if (miss_hit) word[PR_W-1:0] = miss_fields;
       else if (probe_hit) word[PR_W-1:0] = probe_result;
       prefetch_forward = word;
     end
   endfunction
 
-  wire [FW_W-1:0] prefetch_enq_fields = {enq_start, enq_end_rel, enq_present, enq_uncovered};
+  wire [FW_W-1:0] prefetch_enq_fields = {
+    enq_fault, enq_start, enq_end_rel, enq_present, enq_uncovered
+  };
   wire [PR_W-1:0] miss_fields = {1'b0, lm_pc};
   wire [PR_W-1:0] probe_result = {pr_present, pr_uncovered_pc};
 
@@ -549,6 +559,8 @@ module br_ftq_read #(
     prefetch_word_reg <= prefetch_word_next;
   end
 
-  assign {prefetch_start, prefetch_end_rel, prefetch_present, prefetch_uncovered} = prefetch_word_reg;
+  assign {
+    prefetch_fault, prefetch_start, prefetch_end_rel, prefetch_present, prefetch_uncovered
+  } = prefetch_word_reg;
 
 endmodule

@@ -312,10 +312,12 @@ module br_ifu (
   wire [     `BR_LADDR_W-1:0]   probe_seen_pa;
 
   // Probe and prefetch engine
+  wire [     `BR_FAULT_W-1:0]   probe_fault;
   wire [        `BR_VA_W-1:0]   probe_start;
   wire [       `BR_REL_W-1:0]   probe_end_rel;
   wire                          probe_brk;
   wire [        `BR_VA_W-1:0]   probe_target;
+  wire [     `BR_FAULT_W-1:0]   probe_ahead_fault;
   wire [        `BR_VA_W-1:0]   probe_ahead_start;
   wire [       `BR_REL_W-1:0]   probe_ahead_end_rel;
   wire                          probe_ahead_brk;
@@ -325,6 +327,7 @@ module br_ifu (
   wire                          pr_present;
   wire [        `BR_VA_W-1:0]   pr_uncovered_pc;
   wire                          start_miss;
+  wire [     `BR_FAULT_W-1:0]   prefetch_fault;
   wire [        `BR_VA_W-1:0]   prefetch_start;
   wire [       `BR_REL_W-1:0]   prefetch_end_rel;
   wire                          prefetch_present;
@@ -708,14 +711,17 @@ module br_ifu (
       .pr_ptr           (pr_ptr),
       .pr_present       (pr_present),
       .pr_uncovered_pc  (pr_uncovered_pc),
+      .probe_fault      (probe_fault),
       .probe_start      (probe_start),
       .probe_end_rel    (probe_end_rel),
       .probe_brk        (probe_brk),
       .probe_target     (probe_target),
+      .probe_ahead_fault(probe_ahead_fault),
       .probe_ahead_start(probe_ahead_start),
       .probe_ahead_end_rel(probe_ahead_end_rel),
       .probe_ahead_brk  (probe_ahead_brk),
       .probe_ahead_target(probe_ahead_target),
+      .prefetch_fault   (prefetch_fault),
       .prefetch_start   (prefetch_start),
       .prefetch_end_rel (prefetch_end_rel),
       .prefetch_present (prefetch_present),
@@ -1042,10 +1048,12 @@ module br_ifu (
       .p2_ptr             (p2_ptr),
       .tail_ptr           (tail_ptr),
       .probe_ptr          (probe_ptr),
+      .probe_fault        (probe_fault),
       .probe_start        (probe_start),
       .probe_end_rel      (probe_end_rel),
       .probe_brk          (probe_brk),
       .probe_target       (probe_target),
+      .probe_ahead_fault  (probe_ahead_fault),
       .probe_ahead_start  (probe_ahead_start),
       .probe_ahead_end_rel(probe_ahead_end_rel),
       .probe_ahead_brk    (probe_ahead_brk),
@@ -1064,6 +1072,7 @@ module br_ifu (
       .pp1_hit            (pp1_hit),
       .pp1_vb             (pp1_vb),
       .prefetch_ptr       (prefetch_ptr),
+      .prefetch_fault     (prefetch_fault),
       .prefetch_start     (prefetch_start),
       .prefetch_end_rel   (prefetch_end_rel),
       .prefetch_present   (prefetch_present),

@@ -27,12 +27,14 @@ module br_pfe (
 
     // Block at the probe pointer
     input wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
+    input wire [  `BR_FAULT_W-1:0] probe_fault,
     input wire [     `BR_VA_W-1:0] probe_start,
     input wire [    `BR_REL_W-1:0] probe_end_rel,
     input wire                     probe_brk,
     input wire [     `BR_VA_W-1:0] probe_target,
 
     // The block after it
+    input wire [`BR_FAULT_W-1:0] probe_ahead_fault,
     input wire [ `BR_VA_W-1:0] probe_ahead_start,
     input wire [`BR_REL_W-1:0] probe_ahead_end_rel,
     input wire                 probe_ahead_brk,
@@ -59,6 +61,7 @@ module br_pfe (
 
     // Block at the prefetch pointer
     input  wire [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
+    input  wire [  `BR_FAULT_W-1:0] prefetch_fault,
     input  wire [     `BR_VA_W-1:0] prefetch_start,
     input  wire [    `BR_REL_W-1:0] prefetch_end_rel,
     input  wire                     prefetch_present,
@@ -158,6 +161,7 @@ module br_pfe (
   reg pr_valid_reg;
   reg [`BR_FTQ_PTR_W-1:0] pr_ptr_reg;
   reg pr_present_reg;
+  reg pr_faults_reg;
   reg [VA_W-1:0] pr_uncovered_reg;
 
   wire stepped = pr_valid_reg && (pr_ptr_reg == probe_ptr);
@@ -166,6 +170,10 @@ module br_pfe (
   wire [VA_W-1:0] block_start = stepped ? probe_ahead_start : probe_start;
   wire [1:0] block_end_windows = stepped ? probe_ahead_end_rel[5:4] : probe_end_rel[5:4];
   wire block_brk = stepped ? probe_ahead_brk : probe_brk;
+  // A block whose redirect target failed its range or sign check was
+  // walked at the target's low 48 bits. It must fault on every byte, so it
+  // is never reported covered and goes to the decoder whole.
+  wire block_faults = (stepped ? probe_ahead_fault : probe_fault) != `BR_FAULT_NONE;
   wire [VA_W-1:0] block_target = stepped ? probe_ahead_target : probe_target;
 
   // The block end as a short add and a carry into a ready increment
@@ -438,8 +446,12 @@ module br_pfe (
 
   always @(posedge clk) begin
     pr_ptr_reg <= block_ptr;
-    pr_present_reg <= walk_covers;
-    pr_uncovered_reg <= walk_covers ? block_end : walk_behind ? block_start : walk_pc;
+    pr_present_reg <= walk_covers && !block_faults;
+    pr_faults_reg <= block_faults;
+    if (block_faults) pr_uncovered_reg <= block_start;
+    else if (walk_covers) pr_uncovered_reg <= block_end;
+    else if (walk_behind) pr_uncovered_reg <= block_start;
+    else pr_uncovered_reg <= walk_pc;
   end
 
   assign pr_valid = pr_valid_reg && !rst;
@@ -489,6 +501,7 @@ module br_pfe (
       .flush              (flush),
       .probe_ptr          (probe_ptr),
       .prefetch_ptr       (prefetch_ptr),
+      .prefetch_fault     (prefetch_fault),
       .prefetch_start     (prefetch_start),
       .prefetch_end_rel   (prefetch_end_rel),
       .prefetch_present   (prefetch_present),
@@ -501,6 +514,7 @@ module br_pfe (
       .pr_valid           (pr_valid_reg),
       .pr_ptr             (pr_ptr_reg),
       .pr_present         (pr_present_reg),
+      .pr_faults          (pr_faults_reg),
       .pr_uncovered_pc    (pr_uncovered_reg),
       .pl_valid           (pl_valid),
       .pl_vpn             (pl_vpn),

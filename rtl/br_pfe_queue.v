@@ -17,6 +17,7 @@ module br_pfe_queue (
     // Block at the prefetch pointer
     input  wire [`BR_FTQ_PTR_W-1:0] probe_ptr,
     input  wire [`BR_FTQ_PTR_W-1:0] prefetch_ptr,
+    input  wire [  `BR_FAULT_W-1:0] prefetch_fault,
     // The block's window base is all we need of its start
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `BR_VA_W-1:0] prefetch_start,
@@ -35,6 +36,7 @@ module br_pfe_queue (
     input wire                     pr_valid,
     input wire [`BR_FTQ_PTR_W-1:0] pr_ptr,
     input wire                     pr_present,
+    input wire                     pr_faults,
     input wire [     `BR_VA_W-1:0] pr_uncovered_pc,
 
     // ITLB prefetch lookup
@@ -87,6 +89,9 @@ module br_pfe_queue (
   wire a_reported = pr_valid && (pr_ptr == prefetch_ptr);
   wire a_valid = ((prefetch_ptr != probe_ptr) || a_reported) && !rst;
   wire a_present = a_reported ? pr_present : prefetch_present;
+  // A faulting block is never prefetched, because its 48-bit start is not
+  // the address the back end asked for
+  wire a_faults = a_reported ? pr_faults : (prefetch_fault != `BR_FAULT_NONE);
   wire [VA_W-1:0] a_uncovered = a_reported ? pr_uncovered_pc : prefetch_uncovered;
   // Offsets in bytes from the block's first window. The uncovered PC lies
   // in the block, so 8 bits of it are enough.
@@ -95,7 +100,7 @@ module br_pfe_queue (
   wire [7:0] a_first_pos = {2'b00, prefetch_start[5], 5'd0} + a_first_off;
   wire [7:0] a_last_pos = {2'b00, prefetch_start[5], 5'd0} + a_last_off;
   wire [LINE_W-1:0] a_first_line = a_uncovered[VA_W-1:6];
-  wire a_any = !a_present && (a_first_off <= a_last_off);
+  wire a_any = !a_present && !a_faults && (a_first_off <= a_last_off);
   wire a_two = (a_first_pos < 8'd64) && (a_last_pos >= 8'd64);
 
   // Stage B register: lines waiting to enter the queue

@@ -64,6 +64,7 @@ module br_ftq_checker #(
     input logic [   DEPTH*`BR_VA_W-1:0] start_flat,
     input logic [  DEPTH*`BR_REL_W-1:0] end_rel_flat,
     input logic [            DEPTH-1:0] present_flat,
+    input logic [DEPTH*`BR_FAULT_W-1:0] fault_flat,
     input logic [   DEPTH*`BR_VA_W-1:0] uncovered_flat,
 
     // Micro-ops taken by the back end and the return address they give
@@ -590,6 +591,21 @@ module br_ftq_checker #(
       (pos_probe + 1 < int'(count)) |->
       (probe_ahead_start == start_at(probe_ahead_ptr, start_flat)) &&
       (probe_ahead_end_rel == end_at(probe_ahead_ptr, end_rel_flat)))
+  else br_sva_pkg::fail($sformatf("%m"));
+  // A block that faults on every byte is never planned for the micro-op
+  // cache
+  function automatic bit faulting_present(input logic [DEPTH-1:0] present,
+                                          input logic [DEPTH*`BR_FAULT_W-1:0] fault,
+                                          input int head, input int tail);
+    faulting_present = 1'b0;
+    for (int seq = head; seq < tail; seq++)
+    if (present[seq%DEPTH] && (fault[seq%DEPTH*`BR_FAULT_W+:`BR_FAULT_W] != `BR_FAULT_NONE))
+      faulting_present = 1'b1;
+  endfunction
+
+  a_fault_not_present :
+  assert property (@(posedge clk) disable iff (rst)
+      !faulting_present(present_flat, fault_flat, head_seq, tail_seq))
   else br_sva_pkg::fail($sformatf("%m"));
   a_prefetch_word :
   assert property (@(posedge clk) disable iff (rst)

@@ -21,6 +21,7 @@ module br_pfe_checker (
     input logic                     cut_held,
     input logic [     `BR_VA_W-1:0] block_start,
     input logic [     `BR_VA_W-1:0] block_end,
+    input logic                     block_faults,
     input logic                     pp0_valid,
     input logic                     pp0_hit,
     input logic                     pp1_valid,
@@ -65,10 +66,16 @@ module br_pfe_checker (
   assert property (@(posedge clk) disable iff (rst)
       pr_valid && pr_present |-> pr_uncovered_pc == $past(block_end))
   else br_sva_pkg::fail($sformatf("%m"));
+  // The start is always a legal answer, also for a block a squash emptied
   a_uncovered_in_block :
   assert property (@(posedge clk) disable iff (rst)
-      pr_valid && !pr_present |->
-      pr_uncovered_pc >= $past(block_start) && pr_uncovered_pc < $past(block_end))
+      pr_valid && !pr_present |-> pr_uncovered_pc == $past(block_start) ||
+      (pr_uncovered_pc > $past(block_start) && pr_uncovered_pc < $past(block_end)))
+  else br_sva_pkg::fail($sformatf("%m"));
+  // A block that faults on every byte goes to the decoder whole
+  a_fault_uncovered :
+  assert property (@(posedge clk) disable iff (rst)
+      pr_valid && $past(block_faults) |-> !pr_present && pr_uncovered_pc == $past(block_start))
   else br_sva_pkg::fail($sformatf("%m"));
 
   // Lookups
@@ -111,6 +118,7 @@ module br_pfe_queue_checker #(
     input logic                   flush,
     input logic                   rewind,
     input logic                   a_present,
+    input logic                   a_faults,
     input logic                   a_take,
     input logic                   ready_reg,
     input logic                   b_valid_reg,
@@ -169,6 +177,10 @@ module br_pfe_queue_checker #(
   // A present block never reaches the queue
   a_present_skipped :
   assert property (@(posedge clk) disable iff (rst) a_take && b_valid_next |-> !a_present)
+  else br_sva_pkg::fail($sformatf("%m"));
+  // Nor does a faulting one
+  a_fault_skipped :
+  assert property (@(posedge clk) disable iff (rst) a_take && b_valid_next |-> !a_faults)
   else br_sva_pkg::fail($sformatf("%m"));
 
   // A second line is complete before stage B drains

@@ -647,11 +647,13 @@ package tb_pkg;
 
       // Attach the exp.txt group
       if (position >= exp_pc.size()) $fatal(1, "exp.txt ends before the trace at %h", pc);
-      if (exp_pc[position] != pc)
+      // A trap at a target that failed its range or sign check keeps all 64
+      // bits in the trace, while exp.txt holds the delivered 48
+      if (exp_pc[position][47:0] != pc[47:0])
         $fatal(1, "exp.txt micro-op %0d at %h, trace expects %h", position, exp_pc[position], pc);
       step.uop_first = position;
       while (1) begin
-        if (position >= exp_pc.size() || exp_pc[position] != pc)
+        if (position >= exp_pc.size() || exp_pc[position][47:0] != pc[47:0])
           $fatal(1, "exp.txt group at %h has no last micro-op", pc);
         position++;
         step.uop_count++;

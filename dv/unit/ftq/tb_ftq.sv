@@ -1447,13 +1447,15 @@ module tb_ftq;
         if (seq < keep_end) begin
           pr_valid = 1'b1;
           pr_ptr = ptr_of(seq);
-          pr_present = 1'($urandom % 2);
+          pr_present = 1'($urandom % 2) && (model_entry[seq%DEPTH].fault == `BR_FAULT_NONE);
           pr_uncovered_pc = 48'($urandom);
         end
       end else if ((model_probe < model_tail || enq_ok) && ($urandom % 100 < 70)) begin
         pr_valid = 1'b1;
         pr_ptr = ptr_of(model_probe);
-        pr_present = 1'($urandom % 2);
+        // The probe never reports a faulting block present
+        pr_present = 1'($urandom % 2) && (((model_probe < model_tail) ?
+            model_entry[model_probe%DEPTH].fault : model_fault) == `BR_FAULT_NONE);
         pr_uncovered_pc = 48'($urandom);
       end
 
