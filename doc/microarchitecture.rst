@@ -587,18 +587,18 @@ pr_uncovered_pc         in    48     start. A result for the block being
                                      block.
 prefetch_ready          in    1      The prefetch pointer steps while it is
                                      behind the probe pointer, or with it.
-probe_start,            out          Start, end, break and target of the
-probe_end_rel,                       block at probe_ptr, from flops like the
-probe_brk, probe_target              fetch port, with an enqueue or rewrite
-                                     of that block forwarded.
+probe_fault,            out          Fault tag, start, end, break and target
+probe_start,                         of the block at probe_ptr, from flops
+probe_end_rel,                       like the fetch port, with an enqueue or
+probe_brk, probe_target              rewrite of that block forwarded.
 probe_ahead_*           out          The same for the block one past
                                      probe_ptr, which br_pfe reports in the
                                      cycle the pointer steps.
-prefetch_start,         out          Start, end, present bit and first
-prefetch_end_rel,                    uncovered PC of the block at
-prefetch_present,                    prefetch_ptr, from flops like the probe
-prefetch_uncovered                   port, with every write to that block
-                                     forwarded.
+prefetch_fault,         out          Fault tag, start, end, present bit and
+prefetch_start,                      first uncovered PC of the block at
+prefetch_end_rel,                    prefetch_ptr, from flops like the probe
+prefetch_present,                    port, with every write to that block
+prefetch_uncovered                   forwarded.
 prefetch_rewind         in    1      Move the prefetch pointer back to
 prefetch_rewind_ptr     in    6      this live block (a late miss) when the
                                      pointer has passed it.
@@ -645,6 +645,21 @@ because the block after N continues on the sequential path. If the fetch
 pointer is past N it moves back to N+1. A late miss wins over a probe result
 for the same block in the same cycle.
 
+A back-end squash without keep whose offset equals N's start (``s_redirect_offset``
+equal to start[5:1]) leaves N with no micro-op, and sets N's bit in
+``empty_reg``. The bit is cleared whenever the entry is written as the tail
+or rewritten by another squash. The back end never commits such a block, so
+we retire it ourselves (``head_drop``): when the block at the commit pointer
+is live and empty, the fetch, probe and prefetch pointers have all passed it,
+and the cycle has no squash, late miss, prefetch rewind or commit, the commit
+pointer steps over it without a training record. Because every walker has
+already left the block, none of them is pulled up, and a correction that
+arrives for it in that cycle is dropped. Without this, a trap handler whose
+first instruction faults would leave one empty block behind per trap and
+fill the queue when nothing commits. For example, a trap loop at a vector
+that faults empties N, N+1, N+2 and so on, and each is retired a few cycles
+after its redirect, once br_sel has stepped over it.
+
 A squash removes only what the queue holds at the start of its cycle. The
 P1 block of the squash cycle is on the old path and is never enqueued, and
 the new path's first block is enqueued in the next cycle at N+1, which is
@@ -682,8 +697,12 @@ compare between an override and the correction uses the wrap bits directly,
 which is exact for any two live entries. The walkers compare their
 positions with the cut point of every source at once, and the winning
 source picks the result. The fetch pointer is never pulled up to the
-commit pointer, because a commit always names a block that fetch has passed
-(the checker's a_commit_fetched).
+commit pointer, because a commit names a block that fetch has passed or
+leaves in the same cycle (the checker's a_commit_fetched). The second case
+comes from a back-end redirect at the block under the fetch pointer. br_sel
+then steps over what is left of the block in the next cycle, and that is
+also the first cycle in which a commit sent right after the redirect
+reaches the queue, so both pointers move past the block together.
 
 The squash bus is one level of age selection among the registered
 requests: the redirect register in br_port, the override registers of
@@ -1428,6 +1447,16 @@ start of the next block. For example, blocks A [0x1000, 0x1010) and B
 present and B uncovered from 0x1020, and every later block of that stream is
 uncovered from its start. With the CTRL enable bit low every lookup counts
 as a miss, so every block is reported uncovered from its start.
+
+A block whose fault tag is set (``probe_fault``, from a redirect target that
+failed its range or sign check) is reported not present and uncovered from
+its start, whatever the walker found. The walker looks up only the low 48
+bits of the target, so a hit there says nothing about the bytes the back end
+asked for. The block then goes to the decoder whole, where br_sel_dispatch
+tags every byte with the fault. For example, an mret to
+0x0001_0000_8000_1180 in M-mode, with the line at 0x8000_1180 cached, gives
+one exception micro-op with cause 1 at that PC. The prefetch side skips such
+a block too (``prefetch_fault``).
 
 The report leaves br_pfe from a register (``pr_*``), so the probe result
 never passes more than two units in a cycle. The FTQ steps its probe
