@@ -113,10 +113,8 @@ on a pin of the block or on another unit's port, and those are listed:
 * ``uop_ready`` (br_sel takes it as ``m_uop_ready``) and ``flush_raise``
   start at pins of the block, so their 700 ps hold the pin's 500 ps and two
   gates.
-* ``uop_valid`` is br_sel's output register masked by the redirect pin, and
-  ``ov_*`` selects between the override registers of br_tage and br_ind.
-  Both start at a registered crossing (550 ps at br_port's port), and the
-  override select needs about 150 ps for the fan-out of its select.
+* ``uop_valid`` is br_sel's output register masked by the redirect pin, so
+  it starts at a registered crossing (550 ps at br_port's port).
 * ``inv_valid`` waits for br_icache's ``probe_ready``, and ``cnt_add`` for
   the squash bus (``sq_valid``, ``sq_src``), so each share holds the row
   before it, the route and a gate.
@@ -124,10 +122,12 @@ on a pin of the block or on another unit's port, and those are listed:
   ``sfence_ready``, ``satp_flush_ready``) come from the reset pin through an
   inverter in br_icache and br_itlb, so their producers get 700 ps.
 
-These chains pass three units, for example from the override registers in
-br_tage through br_port into the squash select of br_ftq, which now has
-its override inputs at 1,000 ps instead of 550 ps. Only a select inside
-br_ftq, with a port for each override, would avoid that chain.
+These chains pass three units, for example from br_sel's output register
+through br_port's mask into br_ftq's fused call marks. The P3 override
+select is not one of them. br_ftq takes the override registers of br_tage
+and br_ind on two sets of ports (``tage_ov_*`` and ``ind_ov_*``) and selects
+inside, so both are registered crossings and reach br_ftq at 550 ps like
+the other squash sources.
 
 The layout constraints (flow/constraint.sdc) take every port's budget from
 these tables. The ports of a row are port names of both units, which br_ifu
@@ -178,7 +178,6 @@ br_itlb    br_port    sfence_ready satp_flush_ready                 700    1,550
 br_port    br_sel     uop_ready m_uop_ready                         700    1,550
 br_port    br_ftq     uop_valid uop_ready                           700    1,550
 br_port    br_crit    uop_valid                                     700    1,550
-br_port    br_ftq     ov_*                                          750    1,500
 br_port    br_itlb    flush_raise                                   700    1,550
 br_port    br_uoc     inv_valid                                   1,100    1,150
 br_port    br_regs    cnt_add                                     1,650      600
@@ -400,8 +399,6 @@ flush_raise             ``s_flush_valid`` of a kind other   br_itlb
                         than fence.i
 inv_valid               ``s_probe_valid`` and br_icache's   br_uoc
                         ``probe_ready``
-ov_*                    br_tage's override when valid,      br_ftq
-                        otherwise br_ind's
 cnt_add                 The event increments (the SQ_*      br_regs
                         counts, EMPTY_CYCLES and the
                         units' own events)
@@ -410,7 +407,7 @@ cnt_add                 The event increments (the SQ_*      br_regs
 ``m_uop_valid`` and ``uop_valid`` are the same signal on two ports, because
 the pin and the units have different budgets. The testbench reads
 ``cnt_add`` and the br_ifu checker reads ``sel_uop_ready``, and both stay
-wires of br_ifu with those names. The unit has about 290 flops and 900 port
+wires of br_ifu with those names. The unit has about 290 flops and 720 port
 bits, so its die is sized for the pins (flow/config.mk).
 
 The squash bus
@@ -544,10 +541,12 @@ pd_rel                  in    6      Start of the instruction at the false end.
 pd_end_rel              in    6      Its exclusive end. N is rewritten to end
                                      here with no branch and no break.
 pd_target               in    48     Its end address: prediction restarts here.
-ov_valid                in    1      P3 override of block ov_ptr (br_tage OR
-ov_ptr                  in    6      br_ind).
-ov_taken                in    1      New direction of its ending branch.
-ov_target               in    48     Where prediction restarts.
+tage_ov_valid           in    1      P3 override of block tage_ov_ptr from
+                                     br_tage.
+tage_ov_ptr             in    6
+tage_ov_taken           in    1      New direction of its ending branch.
+tage_ov_target          in    48     Where prediction restarts.
+ind_ov_*                in           The same from br_ind.
 enq_fault               out   2      Fault tag the enqueuing block gets.
 sq_*                    out          Squash bus.
 sq_brtype               out   3      Type of the rewritten ending branch of
@@ -706,7 +705,7 @@ reaches the queue, so both pointers move past the block together.
 
 The squash bus is one level of age selection among the registered
 requests: the redirect register in br_port, the override registers of
-br_tage and br_ind (selected in br_port), and the correction register here.
+br_tage and br_ind, and the correction register here.
 The enqueue and the bus are crossings of br_ftq in the crossing table, and
 so is ``sq_ret_pc``, which br_ind takes in the cycle after the squash
 through the entry select and the window add described above. Every other output that another unit
@@ -741,8 +740,12 @@ after the flop.
 
 The squash bus share counts from the clock edge at the request registers,
 so it holds their 550 ps to the br_ftq port and 700 ps of selection. The
-override reaches the port later, at 1,000 ps, because br_port selects it
-(Unit boundaries), which leaves it 250 ps.
+override registers of br_tage and br_ind arrive on ports of their own, and
+the first step of that selection picks br_tage's override when it is valid
+and br_ind's otherwise. A block ends with either a conditional branch or an
+indirect jump, so the two predictors never override one block in one
+cycle. If both ever override in one cycle, br_tage's wins whichever block is
+older, and br_ind's is dropped.
 
 br_sel (dispatch, merge and micro-op queue)
 -------------------------------------------
@@ -2770,10 +2773,11 @@ br_ind (indirect targets and return stack)
 br_ind predicts the targets of indirect jumps with an ITTAGE and the targets
 of returns with a 32-entry return stack. Both follow the blocks as they leave
 P0 and P1, keep a small checkpoint per FTQ entry and are repaired from it on
-every squash. br_ftq takes the ITTAGE override on the same port as the TAGE
-override. Like br_crit's request, ``ov_valid`` comes straight from its
-register, so it may show an override from before a reset in the first reset
-cycle. br_ftq ignores it while it is in reset.
+every squash. br_ftq takes the ITTAGE override on ports of its own
+(``ind_ov_*``) beside the TAGE override. Like br_crit's request,
+``ov_valid`` comes straight from its register, so it may show an override
+from before a reset in the first reset cycle. br_ftq ignores it while it is
+in reset.
 
 ======================= ===== ====== ==========================================
 Signal                  Dir   Width  Meaning

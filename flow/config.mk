@@ -38,7 +38,7 @@ PNR_UTILIZATION_br_tage = 35
 PNR_UTILIZATION_br_ind = 35
 PNR_UTILIZATION_br_icache = 35
 PNR_UTILIZATION_br_uoc = 35
-# br_port has about 900 port bits around 120 um2 of cells, so its die is
+# br_port has about 720 port bits around 110 um2 of cells, so its die is
 # sized for the pins, two tracks apart on every edge.
 PNR_UTILIZATION_br_port = 20
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(UNIT)),50)

@@ -62,7 +62,6 @@ set crossing_rows {
   {br_port br_sel {uop_ready m_uop_ready} 700 1550}
   {br_port br_ftq {uop_valid uop_ready} 700 1550}
   {br_port br_crit {uop_valid} 700 1550}
-  {br_port br_ftq {ov_*} 750 1500}
   {br_port br_itlb {flush_raise} 700 1550}
   {br_port br_uoc {inv_valid} 1100 1150}
   {br_port br_regs {cnt_add} 1650 600}

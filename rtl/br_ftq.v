@@ -44,11 +44,15 @@ module br_ftq #(
     input wire [    `BR_REL_W-1:0] pd_end_rel,
     input wire [     `BR_VA_W-1:0] pd_target,
 
-    // P3 override
-    input wire                     ov_valid,
-    input wire [`BR_FTQ_PTR_W-1:0] ov_ptr,
-    input wire                     ov_taken,
-    input wire [     `BR_VA_W-1:0] ov_target,
+    // P3 overrides of br_tage and br_ind
+    input wire                     tage_ov_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] tage_ov_ptr,
+    input wire                     tage_ov_taken,
+    input wire [     `BR_VA_W-1:0] tage_ov_target,
+    input wire                     ind_ov_valid,
+    input wire [`BR_FTQ_PTR_W-1:0] ind_ov_ptr,
+    input wire                     ind_ov_taken,
+    input wire [     `BR_VA_W-1:0] ind_ov_target,
 
     // Squash bus
     output wire                     sq_valid,
@@ -194,6 +198,16 @@ module br_ftq #(
   reg [`BR_REL_W-1:0] pd_rel_reg;
   reg [`BR_REL_W-1:0] pd_end_rel_reg;
   reg [`BR_VA_W-1:0] pd_target_reg;
+
+  // P3 override select. A block ends with either a conditional branch or an
+  // indirect jump, so the two predictors never override one block in one
+  // cycle, and TAGE wins if they ever do. The select is made here, next to
+  // the squash select, so that both override registers reach it through one
+  // registered crossing.
+  wire ov_valid = tage_ov_valid || ind_ov_valid;
+  wire [PTR_W-1:0] ov_ptr = tage_ov_valid ? tage_ov_ptr : ind_ov_ptr;
+  wire ov_taken = tage_ov_valid ? tage_ov_taken : ind_ov_taken;
+  wire [`BR_VA_W-1:0] ov_target = tage_ov_valid ? tage_ov_target : ind_ov_target;
 
   // Stored fields
   wire [DEPTH*`BR_VA_W-1:0] start_flat;

@@ -155,11 +155,7 @@ module br_ifu (
   wire [  `BR_NPC_META_W-1:0]   tr_meta;
   wire [   `BR_FTQ_PTR_W-1:0]   tr_ptr;
 
-  // P3 overrides, ORed into the queue's port
-  wire                          ov_valid;
-  wire [   `BR_FTQ_PTR_W-1:0]   ov_ptr;
-  wire                          ov_taken;
-  wire [        `BR_VA_W-1:0]   ov_target;
+  // P3 overrides, selected in the queue
   wire                          tage_ov_valid;
   wire [   `BR_FTQ_PTR_W-1:0]   tage_ov_ptr;
   wire                          tage_ov_taken;
@@ -469,18 +465,6 @@ module br_ifu (
       .s_probe_valid       (s_probe_valid),
       .probe_ready         (s_probe_ready),
       .inv_valid           (inv_valid),
-      .tage_ov_valid       (tage_ov_valid),
-      .tage_ov_ptr         (tage_ov_ptr),
-      .tage_ov_taken       (tage_ov_taken),
-      .tage_ov_target      (tage_ov_target),
-      .ind_ov_valid        (ind_ov_valid),
-      .ind_ov_ptr          (ind_ov_ptr),
-      .ind_ov_taken        (ind_ov_taken),
-      .ind_ov_target       (ind_ov_target),
-      .ov_valid            (ov_valid),
-      .ov_ptr              (ov_ptr),
-      .ov_taken            (ov_taken),
-      .ov_target           (ov_target),
       .sq_valid            (sq_valid),
       .sq_src              (sq_src),
       .cnt_uops_uoc        (cnt_uops_uoc),
@@ -648,10 +632,14 @@ module br_ifu (
       .pd_rel           (pd_rel),
       .pd_end_rel       (pd_end_rel),
       .pd_target        (pd_target),
-      .ov_valid         (ov_valid),
-      .ov_ptr           (ov_ptr),
-      .ov_taken         (ov_taken),
-      .ov_target        (ov_target),
+      .tage_ov_valid    (tage_ov_valid),
+      .tage_ov_ptr      (tage_ov_ptr),
+      .tage_ov_taken    (tage_ov_taken),
+      .tage_ov_target   (tage_ov_target),
+      .ind_ov_valid     (ind_ov_valid),
+      .ind_ov_ptr       (ind_ov_ptr),
+      .ind_ov_taken     (ind_ov_taken),
+      .ind_ov_target    (ind_ov_target),
       .sq_valid         (sq_valid),
       .sq_ptr           (sq_ptr),
       .sq_rel           (sq_rel),

@@ -2,8 +2,7 @@
 // one register here before any unit sees them, and the flush handshake with
 // the units runs from those registers. We also keep the few gates that join
 // units at the top: the micro-op valid mask and ready hold around a
-// redirect, the override select, the probe invalidate and the event counter
-// increments.
+// redirect, the probe invalidate and the event counter increments.
 `include "br_defs.vh"
 
 module br_port (
@@ -97,20 +96,6 @@ module br_port (
     input  wire s_probe_valid,
     input  wire probe_ready,
     output wire inv_valid,
-
-    // P3 overrides
-    input  wire                     tage_ov_valid,
-    input  wire [`BR_FTQ_PTR_W-1:0] tage_ov_ptr,
-    input  wire                     tage_ov_taken,
-    input  wire [     `BR_VA_W-1:0] tage_ov_target,
-    input  wire                     ind_ov_valid,
-    input  wire [`BR_FTQ_PTR_W-1:0] ind_ov_ptr,
-    input  wire                     ind_ov_taken,
-    input  wire [     `BR_VA_W-1:0] ind_ov_target,
-    output wire                     ov_valid,
-    output wire [`BR_FTQ_PTR_W-1:0] ov_ptr,
-    output wire                     ov_taken,
-    output wire [     `BR_VA_W-1:0] ov_target,
 
     // Event counter increments
     input  wire                   sq_valid,
@@ -282,14 +267,6 @@ module br_port (
   assign flush_open = (flush_req_reg || flush_done_reg) && (flush_kind_reg != `BR_FLUSH_FENCEI);
 
   assign inv_valid = s_probe_valid && probe_ready;
-
-  // A block ends with either a conditional branch or an indirect jump, so
-  // the two predictors never override one block in one cycle. TAGE wins if
-  // they ever do.
-  assign ov_valid  = tage_ov_valid || ind_ov_valid;
-  assign ov_ptr    = tage_ov_valid ? tage_ov_ptr : ind_ov_ptr;
-  assign ov_taken  = tage_ov_valid ? tage_ov_taken : ind_ov_taken;
-  assign ov_target = tage_ov_valid ? tage_ov_target : ind_ov_target;
 
   // Event counters
   assign cnt_add[`BR_CNT_UOPS_UOC*4+:4] = cnt_uops_uoc;

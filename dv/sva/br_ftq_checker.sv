@@ -19,8 +19,10 @@ module br_ftq_checker #(
     input logic                     pd_valid,
     input logic [`BR_FTQ_PTR_W-1:0] pd_ptr,
     input logic [    `BR_REL_W-1:0] pd_rel,
-    input logic                     ov_valid,
-    input logic [`BR_FTQ_PTR_W-1:0] ov_ptr,
+    input logic                     tage_ov_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] tage_ov_ptr,
+    input logic                     ind_ov_valid,
+    input logic [`BR_FTQ_PTR_W-1:0] ind_ov_ptr,
 
     input logic                     sq_valid,
     input logic [`BR_FTQ_PTR_W-1:0] sq_ptr,
@@ -287,6 +289,15 @@ module br_ftq_checker #(
     end
   end
 
+
+  // The override the queue must take: br_tage's when valid, otherwise
+  // br_ind's. It is formed here from the two ports, not read from the queue,
+  // so that a wrong select fails a_override_source.
+  logic ov_valid;
+  logic [PTR_W-1:0] ov_ptr;
+
+  assign ov_valid = tage_ov_valid || ind_ov_valid;
+  assign ov_ptr = tage_ov_valid ? tage_ov_ptr : ind_ov_ptr;
 
   // Derived values, sampled by the assertions below
   int pos_tail;

@@ -38,10 +38,14 @@ module tb_ftq;
   logic [     `BR_BRT_W-1:0] s_redirect_type;
   logic                      s_redirect_rvc;
   logic                      pd_valid;
-  logic                      ov_valid;
-  logic [         PTR_W-1:0] ov_ptr;
-  logic                      ov_taken;
-  logic [          VA_W-1:0] ov_target;
+  logic                      tage_ov_valid;
+  logic [         PTR_W-1:0] tage_ov_ptr;
+  logic                      tage_ov_taken;
+  logic [          VA_W-1:0] tage_ov_target;
+  logic                      ind_ov_valid;
+  logic [         PTR_W-1:0] ind_ov_ptr;
+  logic                      ind_ov_taken;
+  logic [          VA_W-1:0] ind_ov_target;
   logic [         PTR_W-1:0] pd_ptr;
   logic [     `BR_REL_W-1:0] pd_rel;
   logic [     `BR_REL_W-1:0] pd_end_rel;
@@ -135,10 +139,14 @@ module tb_ftq;
       .pd_rel           (pd_rel),
       .pd_end_rel       (pd_end_rel),
       .pd_target        (pd_target),
-      .ov_valid         (ov_valid),
-      .ov_ptr           (ov_ptr),
-      .ov_taken         (ov_taken),
-      .ov_target        (ov_target),
+      .tage_ov_valid    (tage_ov_valid),
+      .tage_ov_ptr      (tage_ov_ptr),
+      .tage_ov_taken    (tage_ov_taken),
+      .tage_ov_target   (tage_ov_target),
+      .ind_ov_valid     (ind_ov_valid),
+      .ind_ov_ptr       (ind_ov_ptr),
+      .ind_ov_taken     (ind_ov_taken),
+      .ind_ov_target    (ind_ov_target),
       .sq_valid         (sq_valid),
       .sq_ptr           (sq_ptr),
       .sq_rel           (sq_rel),
@@ -217,6 +225,17 @@ module tb_ftq;
       .priv             (priv),
       .satp_mode        (satp_mode)
   );
+
+  // The override the queue takes: br_tage's when valid, otherwise br_ind's
+  logic                      ov_valid;
+  logic [         PTR_W-1:0] ov_ptr;
+  logic                      ov_taken;
+  logic [          VA_W-1:0] ov_target;
+
+  assign ov_valid  = tage_ov_valid || ind_ov_valid;
+  assign ov_ptr    = tage_ov_valid ? tage_ov_ptr : ind_ov_ptr;
+  assign ov_taken  = tage_ov_valid ? tage_ov_taken : ind_ov_taken;
+  assign ov_target = tage_ov_valid ? tage_ov_target : ind_ov_target;
 
   // Reference queue, in sequence numbers that never wrap
   typedef struct {
@@ -330,10 +349,14 @@ module tb_ftq;
     pd_rel = '0;
     pd_end_rel = '0;
     pd_target = '0;
-    ov_valid = 1'b0;
-    ov_ptr = '0;
-    ov_taken = 1'b0;
-    ov_target = '0;
+    tage_ov_valid = 1'b0;
+    tage_ov_ptr = '0;
+    tage_ov_taken = 1'b0;
+    tage_ov_target = '0;
+    ind_ov_valid = 1'b0;
+    ind_ov_ptr = '0;
+    ind_ov_taken = 1'b0;
+    ind_ov_target = '0;
     fetch_adv = 1'b0;
     s_commit_valid = 1'b0;
     s_commit_ftq = '0;
@@ -738,6 +761,22 @@ module tb_ftq;
     idle_inputs();
   endtask
 
+  // P3 override of block seq from br_tage or br_ind
+  task automatic send_override(input bit from_tage, input int seq, input bit taken,
+                          input logic [VA_W-1:0] target);
+    if (from_tage) begin
+      tage_ov_valid = 1'b1;
+      tage_ov_ptr = ptr_of(seq);
+      tage_ov_taken = taken;
+      tage_ov_target = target;
+    end else begin
+      ind_ov_valid = 1'b1;
+      ind_ov_ptr = ptr_of(seq);
+      ind_ov_taken = taken;
+      ind_ov_target = target;
+    end
+  endtask
+
   // A probe result for the block at the probe pointer that repeats what the
   // entry holds, so only the pointer moves. A block being enqueued gets the
   // unprobed values.
@@ -1090,20 +1129,12 @@ module tb_ftq;
       pd_rel = 6'd3;
       pd_end_rel = 6'd5;
       pd_target = 48'h0000_0000_6000;
-      if (k == 1 || k == 3) begin
-        ov_valid = 1'b1;
-        ov_ptr = ptr_of(seq);
-        ov_taken = 1'b1;
-        ov_target = 48'h0000_0000_7000;
-      end
+      if (k == 1 || k == 3) send_override(k == 1, seq, 1'b1, 48'h0000_0000_7000);
       #1;
       if (k == 1) check(sq_valid && sq_src == `BR_SQSRC_OVERRIDE, "override beside a new correction");
       step();
       idle_inputs();
-      ov_valid = (k != 3);
-      ov_ptr = ptr_of((k == 2) ? seq : seq);
-      ov_taken = 1'b1;
-      ov_target = 48'h0000_0000_7000;
+      if (k != 3) send_override(k % 2 == 0, seq, 1'b1, 48'h0000_0000_7000);
       #1;
       check(sq_valid && sq_src == `BR_SQSRC_PREDECODE,
             $sformatf("held correction wins over the override, case %0d", k));
@@ -1139,10 +1170,7 @@ module tb_ftq;
 
       // Squash cycle: override of N, old-path block in P1
       idle_inputs();
-      ov_valid = 1'b1;
-      ov_ptr = ptr_of(n);
-      ov_taken = 1'b1;
-      ov_target = 48'h0000_0000_9000 + 48'(k * 64);
+      send_override(k == 0, n, 1'b1, 48'h0000_0000_9000 + 48'(k * 64));
       enq_valid = 1'b1;
       set_block(n + 2);
       #1;
@@ -1179,6 +1207,42 @@ module tb_ftq;
         step();
         idle_inputs();
       end
+      drain();
+    end
+  endtask
+
+  // Overrides of two blocks in one cycle, one from each predictor. br_tage's
+  // is taken whether its block is the younger (case 0) or the older (case 1),
+  // and br_ind's block keeps what it was enqueued with.
+  task automatic test_override_pair();
+    int tage_seq;
+    int ind_seq;
+    $display("overrides from both predictors in one cycle");
+    do_reset(2);
+    for (int k = 0; k < 2; k++) begin
+      enqueue(3);
+      tage_seq = (k == 0) ? model_tail - 1 : model_tail - 2;
+      ind_seq = (k == 0) ? model_tail - 2 : model_tail - 1;
+      idle_inputs();
+      send_override(1'b1, tage_seq, 1'b0, 48'h0000_0000_a000 + 48'(k * 64));
+      send_override(1'b0, ind_seq, 1'b1, 48'h0000_0000_b000 + 48'(k * 64));
+      #1;
+      check(sq_valid && sq_src == `BR_SQSRC_OVERRIDE && sq_ptr == ptr_of(tage_seq) &&
+                sq_target == 48'h0000_0000_a000 + 48'(k * 64),
+            $sformatf("TAGE's override wins, case %0d", k));
+      step();
+      idle_inputs();
+      check(tail_ptr == ptr_of(tage_seq + 1), $sformatf("queue cut behind TAGE's block, case %0d", k));
+      if (k == 0) begin
+        advance_fetch(ind_seq - model_fetch);
+        check(fetch_valid && fetch_ptr == ptr_of(ind_seq) && fetch_taken == 1'(ind_seq >> 2) &&
+                  fetch_target == {16'h0000, 32'(ind_seq * 1000)},
+              "br_ind's block as enqueued");
+      end
+      advance_fetch(tage_seq - model_fetch);
+      check(fetch_valid && fetch_ptr == ptr_of(tage_seq) && !fetch_taken && !fetch_brk &&
+                fetch_target == 48'h0000_0000_a000 + 48'(k * 64),
+            $sformatf("TAGE's block rewritten not taken, case %0d", k));
       drain();
     end
   endtask
@@ -1373,6 +1437,7 @@ module tb_ftq;
     int limit;
     int keep_end;
     int pd_keep;
+    int source;
     bit squash;
     bit enq_ok;
     void'($urandom(seed));
@@ -1423,13 +1488,18 @@ module tb_ftq;
         pd_keep = seq + 1;
       end
 
-      // Override of a block before P3, in a cycle without a redirect
+      // Override of a block before P3, in a cycle without a redirect, from
+      // either predictor and now and then from both. TAGE's then wins.
       if (!s_redirect_valid && model_tail > model_final && $urandom % 100 < 4) begin
-        seq = model_final + $urandom % (model_tail - model_final);
-        ov_valid = 1'b1;
-        ov_ptr = ptr_of(seq);
-        ov_taken = 1'($urandom % 2);
-        ov_target = 48'($urandom);
+        source = $urandom % 10;
+        if (source >= 5) begin
+          seq = model_final + $urandom % (model_tail - model_final);
+          send_override(1'b0, seq, 1'b1, 48'($urandom));
+        end
+        if (source < 5 || source == 9) begin
+          seq = model_final + $urandom % (model_tail - model_final);
+          send_override(1'b1, seq, 1'($urandom % 2), 48'($urandom));
+        end
         squash = 1'b1;
         if (seq + 1 < keep_end) keep_end = seq + 1;
       end
@@ -1508,6 +1578,7 @@ module tb_ftq;
       case (only)
         "trap_loop": test_trap_loop();
         "commit_at_fetch": test_commit_at_fetch();
+        "override_pair": test_override_pair();
         default: $fatal(1, "unknown case %s", only);
       endcase
       $display("%0d passed, %0d failed", passed, failed);
@@ -1525,6 +1596,7 @@ module tb_ftq;
     test_fused_call_pair();
     test_override();
     test_override_new_path();
+    test_override_pair();
     test_probe_results();
     test_commit_skip();
     test_trap_loop();
