@@ -207,10 +207,9 @@ other counter events come from gates as well: ``cnt_uops_dec`` and
 the probe result (``pr_*``, from br_pfe's flops) and the FTQ's fetch word in
 the cycle they arrive, so those chains run from a flop of br_pfe or br_ftq
 through br_sel into br_dec or br_icache. The shares in the rows are budgets
-from each owner's estimate. Only br_regs, br_crit, br_uoc, br_pfe, br_npc,
-br_tage, br_ind, br_icache, br_itlb, br_sel, br_dec and br_port have been
-synthesized alone against them, and every unit but br_port before br_port's
-rows were added. The demand response (``dm_resp_*``) is listed because D1
+from each owner's estimate. Every unit has been synthesized alone against
+them, br_ftq and br_port with the rows as they stand and the others before
+br_port's rows were added. The demand response (``dm_resp_*``) is listed because D1
 decodes a response in the cycle it arrives. Its producer share holds the
 data macro's clock-to-output of about 220 ps and the way select behind it.
 
