@@ -538,6 +538,12 @@ Stale ends, fused pairs and unit runs
      - No predecode correction (a_jump_end_no_pd); the micro-op after the
        pair is the target's, and the stream matches the reference
      - written
+   * - A one-cycle reset in whose cycle a bypass push is still driven
+     - Decoder unit test dec_reset_short (``mid_reset`` with
+       ``reset_short``)
+     - No verdict in the cycle after the reset (a_bv_follows_push); the
+       stream restarts and matches the reference
+     - written
    * - A failed bound checker assertion in a unit testbench
      - Every unit test
      - The run ends at the assertion with its name

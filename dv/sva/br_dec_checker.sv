@@ -292,9 +292,11 @@ module br_dec_checker #(
     br_sva_pkg::fail($sformatf("%m"), $sformatf(
                      "second predecode correction for block %0d", pd_last_ptr));
 
-  // The verdict comes exactly one cycle after each bypass push
+  // The verdict comes exactly one cycle after each bypass push. A push seen
+  // in a reset cycle comes from the selector's state before the reset, so
+  // the cycle after a reset has no verdict.
   a_bv_follows_push :
-  assert property (bv_valid == $past(fb_push && fb_bypass))
+  assert property (bv_valid == ($past(rst) ? 1'b0 : $past(fb_push && fb_bypass)))
   else br_sva_pkg::fail($sformatf("%m"), "bypass verdict without a bypass push in the cycle before");
 
   // Only a bypass read is answered in its push cycle, and it is never

@@ -372,6 +372,7 @@ module tb_dec;
   int nocache_cycle = -1;
   int read_cycle[int];
   int reset_at = -1;
+  bit reset_short = 1'b0;
   int reset_count = 0;
   int first_out = -1;
   int last_out = 0;
@@ -902,10 +903,23 @@ module tb_dec;
     drive_idle();
     rst = 1'b1;
     verdict_due_next = 1'b0;
-    @(negedge clk);
-    for (int i = 0; i < 3; i++) begin
-      check(d4_valid == '0 && !pd_valid && fb_space == 4'd8, "outputs not cleared in reset");
+    if (reset_short) begin
+      // One reset cycle, in which the selector's state from before the
+      // reset still drives a bypass push. No verdict follows it.
+      fb_push   = 1'b1;
+      fb_bypass = 1'b1;
+      fb_ptr    = next_ptr;
+      fb_win    = blk_start[0] >> 5;
+      fb_start  = blk_start[0];
+      fb_stream = 1'b1;
       @(negedge clk);
+      drive_idle();
+    end else begin
+      @(negedge clk);
+      for (int i = 0; i < 3; i++) begin
+        check(d4_valid == '0 && !pd_valid && fb_space == 4'd8, "outputs not cleared in reset");
+        @(negedge clk);
+      end
     end
     rst = 1'b0;
     reads.delete();
@@ -982,6 +996,7 @@ module tb_dec;
     // One squash in squash_rate cycles on average
     void'($value$plusargs("squash_rate=%d", squash_rate));
     if ($test$plusargs("mid_reset")) reset_at = $urandom_range(150, 30);
+    reset_short = $test$plusargs("reset_short");
     wake_squash = $test$plusargs("wake_squash");
     void'($value$plusargs("pd_race=%s", pd_race));
     // Share of reads answered in their push cycle, and of those whose
