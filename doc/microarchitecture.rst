@@ -2282,10 +2282,10 @@ the same endpoints and hides it. On the producer side,
 response tags, and after 353 to 370 ps since, against its 400 ps share.
 
 A bypass entry (pushed in the cycle its response arrives) is decoded in that
-cycle only when it starts a stream, from its start and windows alone. One
-that continues a stream waits a cycle in the buffer like any other entry, and
-so does a bypass entry behind a stored head, so the pushed fields only reach
-D1's position arithmetic through the head's start. The pushed stream bit only gates
+cycle only when it starts a stream, from its start and windows alone. One that
+continues a stream waits a cycle in the buffer like any other entry, and so
+does a bypass entry behind a stored head, so the pushed fields only reach D1's
+position arithmetic through the head's start. The pushed stream bit only gates
 the head. The decode position is chosen by the stored head's stream bit,
 because a pushed head is only taken when it starts a stream. A response or a
 bypass push that carries a fault tag is not decoded in the cycle it arrives.
@@ -2304,14 +2304,17 @@ also removes a possible head that reaches the verdict's end, and D1 then holds
 it on the stored entry. For example, take N = [0x2404, 0x240C) ending right
 after a lui at 0x2408 and an addi at 0x240C. The lui waits until the entry of
 the next block is in the buffer and then leaves with the addi, fused and with
-N's index. At a predecode correction the instruction at the false end is held
-back when its upper half was never fetched or when it may head a fused pair,
-and is delivered with the corrected stream. It is copied from its D2 lane in
-the cycle after the correction is raised, while D1 waits for the squash, so
-the select of the correcting lane stays off the holding registers. A squash
-that names the first instruction of a fused pair with keep set would drop the
-second one inside the decoder, so a front-end squash on a fused pair names the
-second instruction.
+N's index. D2 also removes a possible head whose successor it removes. With a
+taken end inside the addi of an auipc at 0x2404 and an addi at 0x2408, the
+stored entry then raises the correction at the addi, and both leave in one
+group and fuse. At a predecode correction the instruction at the false end is
+held back when its upper half was never fetched or when it may head a fused
+pair, and is delivered with the corrected stream. It is copied from its D2
+lane in the cycle after the correction is raised, while D1 waits for the
+squash, so the select of the correcting lane stays off the holding registers.
+A squash that names the first instruction of a fused pair with keep set would
+drop the second one inside the decoder, so a front-end squash on a fused pair
+names the second instruction.
 
 An override that makes a block's end taken reaches the decoder only as a
 squash that keeps that end. With ``dsq_taken`` the fetch buffer also sets the

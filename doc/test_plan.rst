@@ -497,6 +497,15 @@ Stale ends, fused pairs and unit runs
      - Instruction chain (no micro-op delivered twice) and committed stream;
        predecode corrections as bounded below
      - written
+   * - A stale taken end inside the addi of an auipc and addi pair, met by
+       a bypass read
+     - pd_pair_alias: page A under ASID 2 takes a c.bnez whose end lies
+       inside page B's addi at the same VA under ASID 1. Every visit starts
+       with an sret to the block's start, so the block is the bypass read
+       of the redirect's target.
+     - Committed stream (the pair fused, KIND 2 and FKIND 3); predecode
+       corrections as bounded below
+     - written
    * - A fused pair whose second instruction, or both, wholly cover two or
        three blocks
      - fused_cover_ab, fused_cover_inside, fused_cover_call,
@@ -537,6 +546,12 @@ Stale ends, fused pairs and unit runs
      - Decoder unit tests dec_fused_cover_call and dec_fused_cover_call_stored
      - No predecode correction (a_jump_end_no_pd); the micro-op after the
        pair is the target's, and the stream matches the reference
+     - written
+   * - A false taken end inside the second instruction of a fusible pair
+       (auipc and addi), from a bypass read and from a stored entry
+     - Decoder unit tests dec_pd_pair_inside and dec_pd_pair_stored
+     - The pair leaves fused (KIND 2, FKIND 3) and the one correction goes
+       to the end of the addi; micro-op stream against the reference
      - written
    * - A one-cycle reset in whose cycle a bypass push is still driven
      - Decoder unit test dec_reset_short (``mid_reset`` with
@@ -938,6 +953,10 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - 12 rounds, each with three sites run once right after S-mode trained
        their taken ends. The window opens at the first such run.
      - SQ_PREDECODE at least 24.
+   * - pd_pair_alias
+     - 8 rounds, each with one visit of page B right after page A trained
+       the taken end. The window opens at the first round.
+     - SQ_PREDECODE at least 8.
    * - fused_cover_ab, fused_cover_inside, fused_cover_call,
        fused_cover_rvc, fused_cover_seq, fused_cover_seq_dec
      - 8 rounds of eight sites, each run once right after S-mode trained

@@ -444,11 +444,16 @@ module br_dec_align (
   // behind them, and the stage goes back to the first removed lane. A
   // possible pair head that reaches the end is removed as well, because its
   // second instruction lies in the next block. D1 then holds it until that
-  // block's entry is in the buffer, as for a stored entry. A branch at the
-  // taken end gets its taken flag, and the entry is popped.
+  // block's entry is in the buffer, as for a stored entry. The same goes for
+  // a possible head whose successor is removed, for example one that the
+  // taken end cuts, so that the stored entry raises the correction on the
+  // pair and not behind a head already sent on. A branch at the taken end
+  // gets its taken flag, and the entry is popped.
   // The stage does not decode in a fixup cycle. Only a bypass read is new
   // in D1, so its late fields all come with the verdict.
 
+  reg     [LANES-1:0] fix_drop;
+  reg     [LANES-1:0] fix_pair;
   reg     [LANES-1:0] fix_bad;
   reg     [LANES-1:0] fix_kill;
   reg     [LANES-1:0] fix_taken;
@@ -466,17 +471,20 @@ module br_dec_align (
       fix_exc = (d2_fault[FW*x+:FW] != `BR_FAULT_NONE);
       fix_at_end = bv_last && bv_brk && (fix_stop == {1'b0, bv_end_rel});
       fix_taken[x] = d2_new_reg[x] && d2_valid_reg[x] && fix_at_end && d2_branch_reg[x];
-      fix_bad[x] = d2_new_reg[x] && d2_valid_reg[x] &&
+      fix_pair[x] = d2_new_reg[x] && d2_valid_reg[x] && d2_head_reg[x] && (fix_stop[3:0] != 4'd0);
+      fix_drop[x] = d2_new_reg[x] && d2_valid_reg[x] &&
           (bv_redo || (bv_last && (fix_start >= {1'b0, bv_end_rel})) ||
-           (bv_last && d2_head_reg[x] && (fix_stop[3:0] != 4'd0) && (fix_stop >= {1'b0, bv_end_rel})) ||
+           (bv_last && fix_pair[x] && (fix_stop >= {1'b0, bv_end_rel})) ||
            (!late_two_reg && (fix_stop > 7'd16)) ||
            (bv_last && bv_brk && !fix_exc && (fix_stop > {1'b0, bv_end_rel})) ||
            (fix_at_end && !fix_exc && !d2_branch_reg[x]));
     end
+    for (x = 0; x < LANES - 1; x = x + 1) fix_bad[x] = fix_drop[x] || (fix_pair[x] && fix_drop[x+1]);
+    fix_bad[LANES-1] = fix_drop[LANES-1];
     fix_kill[0] = fix_bad[0];
     for (x = 1; x < LANES; x = x + 1) fix_kill[x] = fix_kill[x-1] || fix_bad[x];
     fix_end        = |(fix_taken & ~fix_kill);
-    fix_any        = fix_end || fix_kill[LANES-1];
+    fix_any        = fix_end || (|fix_drop);
 
     sync_cur       = sync_reg;
     fresh_cur      = fresh_reg;

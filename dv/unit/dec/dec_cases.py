@@ -183,6 +183,25 @@ def pd_fused_cover(path, override=False):
     return window + 0x10
 
 
+def pd_pair_inside(path):
+    """False taken end inside the addi of an auipc and addi pair.
+
+    The correction goes to the end of the addi, and the pair leaves fused
+    whether the block comes as a bypass read or from the fetch buffer.
+    """
+    prog = Program()
+    end = prog.straight(BASE, [ADDI_X1, ADDI_X1, AUIPC_X5_DOWN, ADDI_X5, ADDI_X1])
+    prog.put(end, jal_x0(0), 4)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, BASE + 0xE, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (BASE + 0x10, end + 4, 1, end)]
+    path_pcs = [pc for pc, _, _ in prog.instrs if pc < bogus]
+    prog.write(path, blocks, path_pcs, "false taken end inside the second instruction of a pair; "
+               "correction to %x" % (BASE + 0x10))
+    return BASE + 0x10
+
+
 def pd_override_cover(path):
     """The end after the pair of pd_fused_cover is made taken by an override."""
     return pd_fused_cover(path, override=True)
@@ -416,7 +435,8 @@ def main():
                        ("pd_fused_cover", pd_fused_cover),
                        ("pd_override_fused", pd_override_fused),
                        ("pd_override_cover", pd_override_cover),
-                       ("pd_verdict_plain", pd_verdict_plain)):
+                       ("pd_verdict_plain", pd_verdict_plain),
+                       ("pd_pair_inside", pd_pair_inside)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))
