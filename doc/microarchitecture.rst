@@ -773,7 +773,9 @@ the merge takes a D4 group whole. A decoder stream whose code does not follow
 the decoder's last block directly (the cache path serves something between
 them) therefore waits until D1 has taken every older read: the fetch buffer
 is empty (``fb_space`` is 8), or it holds only dropped reads since a back-end
-redirect. Older micro-ops may still sit in D2 to D4, in groups of their own.
+redirect. Older micro-ops may still sit in D2 to D4, in groups of their own,
+and so may an instruction that D1 holds across a predecode correction
+(see br_dec).
 A stream that continues the decoder's last block at a break, with X at the
 block start, is pushed at once.
 
@@ -2312,9 +2314,15 @@ held back when its upper half was never fetched or when it may head a fused
 pair, and is delivered with the corrected stream. It is copied from its D2
 lane in the cycle after the correction is raised, while D1 waits for the
 squash, so the select of the correcting lane stays off the holding registers.
-A squash that names the first instruction of a fused pair with keep set would
-drop the second one inside the decoder, so a front-end squash on a fused pair
-names the second instruction.
+The held instruction joins the group of the next read only when that read is
+the first of the block after the held instruction's own and starts at that
+block's start (its FTQ index and PC bits 6:1 match values registered with the
+held instruction). Otherwise the cache path serves the code in between, and
+the held instruction leaves in a group of its own, because the merge takes a
+D4 group whole. br_dec_checker asserts this with a full PC compare
+(``a_carry_join``). A squash that names the first instruction of a fused pair
+with keep set would drop the second one inside the decoder, so a front-end
+squash on a fused pair names the second instruction.
 
 An override that makes a block's end taken reaches the decoder only as a
 squash that keeps that end. With ``dsq_taken`` the fetch buffer also sets the

@@ -506,6 +506,17 @@ Stale ends, fused pairs and unit runs
      - Committed stream (the pair fused, KIND 2 and FKIND 3); predecode
        corrections as bounded below
      - written
+   * - A lui held at a stale taken end while the micro-op cache serves the
+       block after it
+     - pd_held_cached (``probe_on_store``): S-mode trains a taken c.bnez
+       that ends where the M-mode lui ends, on a line end. The next line
+       enters the micro-op cache from its start, and the lines on either
+       side are probed before each M-mode run, so the decoder corrects the
+       end, the cache serves the next block and the decoder resumes after
+       it.
+     - Instruction chain and committed stream; predecode corrections as
+       bounded below
+     - written
    * - A fused pair whose second instruction, or both, wholly cover two or
        three blocks
      - fused_cover_ab, fused_cover_inside, fused_cover_call,
@@ -552,6 +563,15 @@ Stale ends, fused pairs and unit runs
      - Decoder unit tests dec_pd_pair_inside and dec_pd_pair_stored
      - The pair leaves fused (KIND 2, FKIND 3) and the one correction goes
        to the end of the addi; micro-op stream against the reference
+     - written
+   * - A pair head held at a false taken end while the micro-op cache
+       serves the block after it
+     - Decoder unit test dec_pd_fused_gap (the ``C`` directive of the case
+       file marks a block that is never read and whose micro-ops are left
+       to the cache path; the block after it starts a stream once the
+       fetch buffer is empty)
+     - The lui leaves in a D4 beat of its own (testbench check and
+       a_carry_join); micro-op stream and entry flags
      - written
    * - A one-cycle reset in whose cycle a bypass push is still driven
      - Decoder unit test dec_reset_short (``mid_reset`` with
@@ -956,6 +976,10 @@ of the program. Seeds 1 and 2 of every program are in the regression.
    * - pd_pair_alias
      - 8 rounds, each with one visit of page B right after page A trained
        the taken end. The window opens at the first round.
+     - SQ_PREDECODE at least 8.
+   * - pd_held_cached
+     - 8 rounds, each with one M-mode run right after S-mode trained the
+       taken end. The window opens at the first such run.
      - SQ_PREDECODE at least 8.
    * - fused_cover_ab, fused_cover_inside, fused_cover_call,
        fused_cover_rvc, fused_cover_seq, fused_cover_seq_dec

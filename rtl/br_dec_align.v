@@ -246,6 +246,8 @@ module br_dec_align (
   reg             carry_head_next;
   reg             carry_load_reg;
   reg             carry_load_next;
+  reg [   PW-1:0] carry_follow_ptr_reg;
+  reg [      5:0] carry_follow_hw_reg;
   reg [LANES-1:0] carry_at_reg;
   reg [LANES-1:0] d2_full_reg;
   reg [LANES-1:0] d2_head_reg;
@@ -568,6 +570,8 @@ module br_dec_align (
   wire [      RW-1:0] pd_lane_end_rel;
   wire [      VW-1:0] pd_lane_target;
 
+  wire                carry_join;
+
   br_dec_group u_group (
       .run            (run),
       .fix_end        (fix_end),
@@ -581,6 +585,7 @@ module br_dec_align (
       .carry_nocache  (carry_nocache_reg),
       .carry_entry    (carry_entry_reg),
       .carry_head     (carry_head_reg),
+      .carry_join     (carry_join),
       .h0_new         (h0_new),
       .h1_new         (h1_new),
       .h2_new         (h2_new),
@@ -704,6 +709,13 @@ module br_dec_align (
   wire carry_entry_cur = carry_load_reg ? carry_entry_lane : carry_entry_reg;
   wire carry_head_cur = carry_load_reg ? carry_head_lane : carry_head_reg;
 
+  // Block and start halfword that continue the held instruction. They are
+  // registered with it, so the head compare below waits only on the head's
+  // own fields. A block spans at most two windows, so PC bits 6:1 suffice.
+  wire [PW-1:0] carry_follow_ptr_next = br_ptr_inc(carry_ptr_cur);
+  wire [5:0] carry_follow_hw_next = carry_pc_cur[6:1] + ((carry_lo_cur[1:0] == 2'b11) ? 6'd2 : 6'd1);
+  assign carry_join = (h0_ptr == carry_follow_ptr_reg) && (h0_start[6:1] == carry_follow_hw_reg);
+
   // An entry that the last instruction covered wholly is named by the
   // halfword before the decode position, so that the squash keeps all of it
   // and the merge still counts it as covered. The decrement sits behind the
@@ -725,7 +737,7 @@ module br_dec_align (
     // A stream start entered without an instruction leaving yet
     if (run && h0_skip) entry_wait_next = 1'b0;
     else if (run && h0_active)
-      entry_wait_next = (entry0 || entry_wait_reg) && used_none && !pop0 && !carry_valid_reg;
+      entry_wait_next = (entry0 || entry_wait_reg) && used_none && !pop0 && !(carry_valid_reg && carry_join);
     last_valid_next    = last_valid_cur;
     last_ptr_next      = last_ptr_cur;
     last_rel_next      = last_rel_cur;
@@ -908,6 +920,8 @@ module br_dec_align (
     carry_nocache_reg <= carry_nocache_next;
     carry_entry_reg   <= carry_entry_next;
     carry_head_reg    <= carry_head_next;
+    carry_follow_ptr_reg <= carry_follow_ptr_next;
+    carry_follow_hw_reg  <= carry_follow_hw_next;
     pd_ptr            <= pd_ptr_next;
     pd_rel_reg        <= pd_rel_next;
     pd_cover_reg      <= pd_cover_next;

@@ -21,6 +21,7 @@ module br_dec_group (
     input wire                     carry_nocache,
     input wire                     carry_entry,
     input wire                     carry_head,
+    input wire                     carry_join,
 
     // Head entry
     input wire                   h0_new,
@@ -152,6 +153,11 @@ module br_dec_group (
   wire k_exc = !carry_full && k_is32 && (pre_fault != `BR_FAULT_NONE);
   wire k_win_end = (carry_pc[4:1] == 4'hf) || (k_is32 && (carry_pc[4:1] == 4'he));
 
+  // A held instruction leaves alone when the head does not continue its
+  // block, because the merge takes a decoder beat whole and the path between
+  // them comes from the cache
+  wire carry_alone = carry_valid && !carry_join;
+
   // Final list: the held instruction, if any, goes first
   reg [LANES-1:0] f_ready;
   reg [FW-1:0] f_cause[0:LANES-1];
@@ -189,7 +195,7 @@ module br_dec_group (
         f_new[k]     = 1'b0;
       end else begin
         src          = (carry_valid && (k != 0)) ? k[2:0] - 3'd1 : k[2:0];
-        f_ready[k]   = c_ready[src];
+        f_ready[k]   = c_ready[src] && !carry_alone;
         f_exc[k]     = c_exc[src];
         f_hihalf[k]  = c_hihalf[src];
         f_cause[k]   = c_cause[src];
@@ -267,7 +273,7 @@ module br_dec_group (
   integer             j;
   always @(*) begin
     adj[0] = 1'b0;
-    for (k = 1; k <= LANES; k = k + 1) adj[k] = f_head[k-1] && !f_win_end[k-1];
+    for (k = 1; k <= LANES; k = k + 1) adj[k] = f_head[k-1] && !f_win_end[k-1] && !carry_alone;
 
     for (j = 0; j <= LANES; j = j + 1) begin
       s_m[j]       = {LANES + 1{1'b0}};

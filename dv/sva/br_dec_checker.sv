@@ -26,6 +26,11 @@ module br_dec_checker #(
     input logic [        LANES-1:0] d1_ready,
     input logic [        LANES-1:0] d1_is32,
     input logic [(LANES+1)*SLOTS-1:0] d1_start,
+    input logic                     d1_carry_chain,
+    input logic [`BR_FTQ_PTR_W-1:0] d1_carry_ptr,
+    input logic [     `BR_VA_W-1:0] d1_carry_end,
+    input logic [`BR_FTQ_PTR_W-1:0] d1_head_ptr,
+    input logic [     `BR_VA_W-1:0] d1_head_start,
 
     input logic                     fb_push,
     input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
@@ -286,6 +291,15 @@ module br_dec_checker #(
   assert property (d1_run && d1_active |-> starts_follow(d1_ready, d1_is32, d1_start))
   else br_sva_pkg::fail($sformatf("%m"), "D1 lane start does not follow the instruction in front");
 
+  // An instruction held across a correction leaves in one group with the
+  // next read only when that read starts the block right after it, at its
+  // end. The merge takes a D4 group whole, so a group that jumped over the
+  // block after the held instruction would skip the cache path's code.
+  a_carry_join :
+  assert property (d1_carry_chain |-> d1_head_ptr == br_ptr_inc(d1_carry_ptr) &&
+                   d1_head_start == d1_carry_end)
+  else br_sva_pkg::fail($sformatf("%m"), "held instruction joined a read that does not follow it");
+
   a_pd_once :
   assert property (pd_last_valid |-> !(pd_seen && (pd_seen_ptr == pd_last_ptr)))
   else
@@ -352,6 +366,8 @@ module br_dec_checker #(
   cover property (pd_taken && pd_lost && (pd_lost_ptr == pd_last_ptr));
   c_covered_jump_end :
   cover property (d1_run && d1_passed_brk && d1_jump_end);
+  c_carry_join :
+  cover property (d1_carry_chain);
 
 endmodule
 
@@ -371,6 +387,11 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .d1_jump_end  (u_align.last_jump_reg && u_align.h0_q_at0[0]),
     .d1_ready     (u_align.c_ready),
     .d1_is32      (u_align.c_is32),
+    .d1_carry_chain(u_align.run && u_align.carry_valid_reg && u_align.grp_valid[1]),
+    .d1_carry_ptr (u_align.carry_ptr_reg),
+    .d1_carry_end (u_align.carry_pc_reg + ((u_align.carry_lo_reg[1:0] == 2'b11) ? 48'd4 : 48'd2)),
+    .d1_head_ptr  (u_align.h0_ptr),
+    .d1_head_start(u_align.h0_start),
     .d1_start     ({
       u_align.u_view.st_oh[6],
       u_align.u_view.st_oh[5],

@@ -50,13 +50,15 @@ class Program:
             pc += length
         return pc
 
-    def write(self, path, blocks, path_pcs, note, guesses=(), overrides=()):
+    def write(self, path, blocks, path_pcs, note, guesses=(), overrides=(), cached=()):
         """path_pcs: committed instruction addresses in order.
 
         guesses: (start, end, taken) of the micro-BTB for blocks whose
         bypass read is pushed with an end that the BTB's verdict changes.
         overrides: starts of taken blocks that are pushed not taken and then
         made taken by an override.
+        cached: starts of blocks that the micro-op cache serves. Their
+        instructions are left out of path_pcs.
         """
         table = {pc: (bits, length) for pc, bits, length in self.instrs}
         records = [Fetch(pc, table[pc][0], table[pc][1]) for pc in path_pcs]
@@ -72,6 +74,8 @@ class Program:
                 handle.write("P %x %x %d\n" % (start, end, taken))
             for start in overrides:
                 handle.write("O %x\n" % start)
+            for start in cached:
+                handle.write("C %x\n" % start)
             for pc, uop in ref.expand(records):
                 handle.write("U %x %016x\n" % (pc, uop))
 
@@ -200,6 +204,32 @@ def pd_pair_inside(path):
     prog.write(path, blocks, path_pcs, "false taken end inside the second instruction of a pair; "
                "correction to %x" % (BASE + 0x10))
     return BASE + 0x10
+
+
+def pd_fused_gap(path):
+    """False taken end after a lui, with the next block served by the micro-op cache.
+
+    D1 holds the lui for a pair, but the decoder's next read is the block
+    after the cached one, so the lui must leave in a beat of its own.
+    """
+    prog = Program()
+    window = BASE + 0x6000
+    pc = prog.straight(window, [ADDI_X1, ADDI_X1, LUI_X5])
+    cached = pc
+    pc = prog.straight(cached, [ADDI_X1] * 5)
+    assert pc == window + 0x20
+    stop = prog.straight(pc, [ADD_X2, ADDI_X1, ADD_X2])
+    prog.put(stop, jal_x0(0), 4)
+    bogus = window + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(window, cached, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (cached, window + 0x20, 0, window + 0x20),
+              (window + 0x20, stop + 4, 1, stop)]
+    path_pcs = [p for p, _, _ in prog.instrs
+                if p < bogus and not cached <= p < window + 0x20]
+    prog.write(path, blocks, path_pcs, "false taken end after a lui, next block cached; "
+               "correction to %x" % cached, cached=[cached])
+    return cached
 
 
 def pd_override_cover(path):
@@ -436,7 +466,8 @@ def main():
                        ("pd_override_fused", pd_override_fused),
                        ("pd_override_cover", pd_override_cover),
                        ("pd_verdict_plain", pd_verdict_plain),
-                       ("pd_pair_inside", pd_pair_inside)):
+                       ("pd_pair_inside", pd_pair_inside),
+                       ("pd_fused_gap", pd_fused_gap)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))

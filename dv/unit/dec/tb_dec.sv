@@ -154,6 +154,9 @@ module tb_dec;
   // Micro-BTB end of a block, by its start, where it differs from the BTB's
   longint unsigned guess_end[longint unsigned];
   bit guess_brk[longint unsigned];
+  // Blocks that the micro-op cache serves: never read, and their micro-ops
+  // are not in the decoder's stream
+  bit cached_block[longint unsigned];
   // Blocks pushed not taken and then made taken by an override
   bit override_block[longint unsigned];
   bit override_armed = 1'b0;
@@ -166,6 +169,8 @@ module tb_dec;
   int exp_ptr[$];
   int exp_rel[$];
   int blk_first[$];
+  // A cached block lies between this micro-op and the one before it
+  bit exp_gap[$];
 
   int passed = 0;
   int failed = 0;
@@ -212,6 +217,9 @@ module tb_dec;
         n = $sscanf(line, "P %h %h %d", a, b, brk);
         guess_end[a] = b;
         guess_brk[a] = (brk != 0);
+      end else if (tag == "C") begin
+        n = $sscanf(line, "C %h", a);
+        cached_block[a] = 1'b1;
       end else if (tag == "O") begin
         n = $sscanf(line, "O %h", a);
         override_block[a] = 1'b1;
@@ -237,6 +245,7 @@ module tb_dec;
       exp_blk.push_back(b);
       exp_ptr.push_back(-1);
       exp_rel.push_back(0);
+      exp_gap.push_back(1'b0);
       if (blk_first[b] < 0) blk_first[b] = j;
     end
   endtask
@@ -273,6 +282,10 @@ module tb_dec;
   bit [PW-1:0] next_ptr = '0;
   int cur_blk = -1;
   bit cur_done = 1'b1;
+  // The next block follows a cached one: it starts a stream and, as in the
+  // selector, waits for an empty fetch buffer
+  bit gap_next = 1'b0;
+  bit gap_wait = 1'b0;
 
   // Split the next block into reads of one or two windows inside a page
   task automatic open_block();
@@ -280,6 +293,14 @@ module tb_dec;
     read_t r;
     int j;
     bit overridden;
+    while (next_blk < blk_start.size() && cached_block.exists(blk_start[next_blk]) &&
+           (!restart || restart_pc == blk_start[next_blk])) begin
+      next_ptr = ptr_inc(next_ptr);
+      next_blk++;
+      restart  = 1'b0;
+      gap_next = 1'b1;
+    end
+    if (next_blk >= blk_start.size()) return;
     start = restart ? restart_pc : blk_start[next_blk];
     overridden = !restart && override_block.exists(start) && blk_brk[next_blk];
     first_win = start >> 5;
@@ -289,7 +310,7 @@ module tb_dec;
       r.ptr = next_ptr;
       r.win = w;
       r.two = (w + 1 <= last_win) && ((w + 1) / PAGE_WINDOWS == w / PAGE_WINDOWS);
-      r.stream = restart ? restart_stream : ((next_blk == 0) || blk_brk[next_blk-1]);
+      r.stream = restart ? restart_stream : ((next_blk == 0) || blk_brk[next_blk-1] || gap_next);
       // Later reads of a block sometimes carry the flag too; both forms are legal
       if (w != first_win && $urandom_range(1) == 0) r.stream = 1'b0;
       r.start = start;
@@ -319,6 +340,9 @@ module tb_dec;
         j++;
       end
     end
+    if (gap_next && blk_first[next_blk] >= 0) exp_gap[blk_first[next_blk]] = 1'b1;
+    gap_wait = gap_next;
+    gap_next = 1'b0;
     // Some blocks wait for an idle decoder and come as a bypass read, as
     // after a redirect
     block_waits = (idle_pct != 0) && ($urandom_range(99) < idle_pct);
@@ -530,6 +554,9 @@ module tb_dec;
           ));
       check(exp_ptr[rcv] == int'(p), $sformatf(
             "micro-op %0d at %h: ptr %0d, expected %0d", rcv, pc, p, exp_ptr[rcv]));
+      // The merge takes a beat whole, so no beat may reach past cached code
+      check(l == 0 || !exp_gap[rcv], $sformatf(
+            "micro-op %0d at %h shares a D4 beat with code before a cached block", rcv, pc));
       check_fill(l, rcv, u, pc, p);
       rcv++;
       last_progress = cycle;
@@ -653,6 +680,7 @@ module tb_dec;
     if (check_latency && latency_t0 < 0 && !idle) push_now = 1'b0;
     // The new path is pushed from the cycle after its squash
     if (tb_sq_valid || pd_valid) push_now = 1'b0;
+    if (gap_wait && fb_space != 4'd8) push_now = 1'b0;
     // The decoder may itself wait for this block's bytes, so the wait for
     // idle is given up after a few cycles
     if (block_waits && !idle && push_now) begin
@@ -673,6 +701,7 @@ module tb_dec;
       end else begin
         r = reads.pop_front();
         if (reads.size() == 0) cur_done = 1'b1;
+        gap_wait = 1'b0;
         // A fault over the whole read may come as the block's tag instead
         wf = window_fault(r);
         if (wf[1:0] != 2'b0 && (!r.two || wf[3:2] == wf[1:0]) && $urandom_range(1) == 0) begin
