@@ -88,7 +88,8 @@ prog-%: $(BUILD)/tests/%/exp.txt
 
 # Line and branch coverage of the RTL and the checkers' cover points over the
 # programs, in Verilator. A failed run leaves its data out and fails the
-# target after the report, unless dv/known_issues.txt lists it as cov_NAME.
+# target after the report, unless dv/known_issues.txt lists it as cov_NAME and
+# its only failures are the listed checks, which keeps its data.
 COV_DIR := $(BUILD)/coverage
 COV_PROGS ?= $(basename $(notdir $(filter-out dv/tests/cases/crt.S,$(wildcard dv/tests/cases/*.S))))
 coverage: programs
@@ -103,12 +104,15 @@ coverage: programs
 	$(PYTHON) dv/coverage_report.py --info $(COV_DIR)/rtl.info --points $(COV_DIR)/merged.cov --plan doc/test_plan.rst \
 	  --runs $(COV_DIR)/runs.txt --known dv/known_issues.txt
 
-# One program's coverage run. A failed run is recorded and its data left
-# out; the report then fails the target.
+# One program's coverage run. A failed run is recorded with its log, and its
+# data is left out unless the known issues excuse the failure. The report
+# judges the log again and fails the target for a run they do not excuse.
 $(COV_DIR)/run-%: FORCE
 	@if $(COV_DIR)/obj/tb_cov +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(COV_DIR)/$*.dat \
 	    +testdir=$(BUILD)/tests/$* +seed=1 > $(COV_DIR)/$*.log 2>&1; then echo "cov_$* pass" >> $(COV_DIR)/runs.txt; \
-	  else echo "run failed: $* ($(COV_DIR)/$*.log)"; echo "cov_$* fail" >> $(COV_DIR)/runs.txt; rm -f $(COV_DIR)/$*.dat; fi
+	  else echo "cov_$* fail $(COV_DIR)/$*.log" >> $(COV_DIR)/runs.txt; \
+	    if ! $(PYTHON) dv/run_suite.py --known dv/known_issues.txt --check-log cov_$* $(COV_DIR)/$*.log; then \
+	      echo "run failed: $* ($(COV_DIR)/$*.log)"; rm -f $(COV_DIR)/$*.dat; fi; fi
 
 # Synthesis reads the whole design
 elab:

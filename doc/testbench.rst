@@ -421,7 +421,10 @@ it got that far), the number of micro-ops taken, discarded and compared, the
 redirects by cause, the L2 and walk statistics and, last, ``N passed, M
 failed``, where N and M count checks. A failed check or a failed assertion
 makes the simulator exit with a non-zero status. A run that reaches the end
-of exp.txt with no failure passes.
+of exp.txt with no failure passes. A run that has drained and read its
+counters after the last micro-op prints ``program NAME seed N: reached the
+end of the test`` just before the summary, even when a check made at the end
+then fails.
 
 Every assertion in dv/sva, in the unit checkers bound inside br_ifu as well
 as in the port checker, reports its failure through ``br_sva_pkg::fail``. It
@@ -438,8 +441,33 @@ clears ``br_sva_pkg::stop_at_failure``, which only tb_top does, at time zero.
 A unit run therefore stops at its first failed assertion with the
 assertion's name, and a new unit testbench gets the same behaviour.
 
+Known issues
+~~~~~~~~~~~~
+
+dv/known_issues.txt lists the runs that may fail, each with the check that
+it may fail. Each line holds the run's name from dv/tests.list (``cov_NAME``
+for a coverage run), the check's text exactly as its FAIL line prints it, in
+double quotes, and the reason, for example::
+
+    prog_footprint_s1 "early-wake share below the target" Missed target. ...
+
+A run may have one line for each check it is allowed to fail. The runner
+excuses a failed run on the list only when its log shows all of these:
+
+* every FAIL line names a check listed for the run;
+* the summary counts no more failures than those lines, so no assertion
+  failed;
+* the run reached the end of the test;
+* the simulator stopped at the testbench's own verdict (``program NAME seed
+  N failed``), not at a crash.
+
+Any other failure of a listed run fails the suite and prints why, and so
+does a time-out. A listed run that passes outright is reported, so that its
+line can be taken off, and does not fail the suite.
+
 ``make coverage`` runs every program once in Verilator (seed 1). A run that
-fails is named in the output, and its coverage data is left out of the
-report. The target fails after the report unless dv/known_issues.txt lists
-the run as ``cov_NAME`` (for example ``cov_footprint``) with its reason. A
-listed run is reported with that reason.
+fails is named in the output, its coverage data is left out of the report,
+and the target fails after the report. A ``cov_NAME`` run that the list
+excuses by the rules above is reported with its reason and keeps its data.
+We count it because it ran to the end with every micro-op checked against
+the reference, so the only thing it lacks is the one listed figure.

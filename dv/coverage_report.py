@@ -7,7 +7,7 @@ import os
 import re
 import sys
 
-from run_suite import read_known
+from run_suite import quoted_checks, read_known, unexcused
 
 # Required line and branch coverage of the RTL, in percent
 TARGET_PCT = 90.0
@@ -103,27 +103,35 @@ def user_counts(points_file, known):
 
 
 def run_results(runs, known):
-    """Print each failed run; 1 if one fails that the known issues do not list."""
+    """Print each failed run; 1 if one fails other than as the known issues list."""
     status = 0
     with open(runs) as handle:
         results = [line.split() for line in handle if line.strip()]
     if not results:
         print("no program was run")
         return 1
-    passed = [name for name, result in results if result == "pass"]
-    failed = [name for name, result in results if result != "pass"]
+    passed = [fields[0] for fields in results if fields[1] == "pass"]
+    failed = [fields for fields in results if fields[1] != "pass"]
+    listed = 0
     print()
-    for name in failed:
-        if name in known:
-            print(f"known issue, failing as listed: {name}: {known[name]}")
-        else:
+    for name, _, *log in failed:
+        if name not in known:
             print(f"FAIL run {name}")
             status = 1
+            continue
+        why = unexcused(log[0], known[name]) if log else "no log recorded"
+        if why:
+            print(f"FAIL run {name}, listed for {quoted_checks(known[name])}, but {why}")
+            status = 1
+            continue
+        listed += 1
+        for check, reason in known[name].items():
+            print(f"known issue, failing as listed, coverage kept: {name}: {check}: {reason}")
     for name in passed:
         if name in known:
-            print(f"known issue now passing, take it off the list: {name}")
-    print(f"runs: {len(passed)} passed, {len(failed)} failed, of {len(results)}; "
-          "coverage counts the passed runs only")
+            print(f"known issue passing outright, take it off the list: {name}")
+    print(f"runs: {len(passed)} passed, {listed} failing as listed, {len(failed) - listed} failed, "
+          f"of {len(results)}; coverage counts the passed runs and those failing as listed")
     return status
 
 
@@ -133,7 +141,7 @@ def main():
     parser.add_argument("--points", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--sva", default="dv/sva")
-    parser.add_argument("--runs", required=True, help="one line per run: name, then pass or fail")
+    parser.add_argument("--runs", required=True, help="one line per run: name, pass or fail, and the log of a failed run")
     parser.add_argument("--known", default="dv/known_issues.txt")
     opts = parser.parse_args()
     status = 0
@@ -192,7 +200,12 @@ def main():
     print(f"cover points: {hit} hit, {waived} not hit with a reason, of {len(in_checkers)}")
 
     # Program runs
-    if run_results(opts.runs, read_known(opts.known)):
+    try:
+        known_runs = read_known(opts.known)
+    except ValueError as error:
+        print(error)
+        return 1
+    if run_results(opts.runs, known_runs):
         status = 1
     return status
 

@@ -408,6 +408,7 @@ module tb_top;
     if (board.failed + br_sva_pkg::failures == 0 && u_backend.pos < exp_pc.size())
       board.fail("test ended before the end of exp.txt", $sformatf("%0d micro-ops", exp_pc.size()), $sformatf(
                  "%0d", u_backend.pos));
+    if (end_state == END_REPORT) $display("program %s seed %0d: reached the end of the test", prog, seed);
     $display("%0d passed, %0d failed", board.passed, board.failed + br_sva_pkg::failures);
     if (board.failed + br_sva_pkg::failures != 0) $fatal(1, "program %s seed %0d failed", prog, seed);
     $finish;
