@@ -1,5 +1,9 @@
 // A code footprint larger than the micro-op cache and smaller than the
-// instruction cache, entered through frequent mispredicted calls
+// instruction cache, entered through frequent mispredicted calls. Most
+// resteers meet the next mispredict before they reach a line that the
+// micro-op cache lacks, so the early-wake share asks for one qualifying
+// resteer per ten of the 80 calls.
+// #tb: wake_share 95 8
 #include "harness.h"
 
   .text
