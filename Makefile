@@ -94,7 +94,7 @@ COV_DIR := $(BUILD)/coverage
 COV_PROGS ?= $(basename $(notdir $(filter-out dv/tests/cases/crt.S,$(wildcard dv/tests/cases/*.S))))
 coverage: programs
 	@mkdir -p $(COV_DIR)/obj
-	verilator --binary --timing --assert -Wno-fatal --x-initial unique --coverage-line --coverage-user \
+	verilator --binary --timing --assert -Wno-fatal --x-initial unique --coverage-line --coverage-user -DBR_COVERAGE \
 	  --top-module tb_top -Mdir $(COV_DIR)/obj -o tb_cov -j $(JOBS) \
 	  -f $(RTL_F) -f $(MODELS_F) -f dv/tb/tb.f >/dev/null
 	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/runs.txt

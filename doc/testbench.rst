@@ -470,4 +470,7 @@ fails is named in the output, its coverage data is left out of the report,
 and the target fails after the report. A ``cov_NAME`` run that the list
 excuses by the rules above is reported with its reason and keeps its data.
 We count it because it ran to the end with every micro-op checked against
-the reference, so the only thing it lacks is the one listed figure.
+the reference and lacks only the one listed figure. Verilator
+writes no coverage data when it stops at ``$fatal``, so the coverage build
+defines ``BR_COVERAGE`` and the testbench then writes the data itself just
+before its failed verdict.

@@ -410,7 +410,14 @@ module tb_top;
                  "%0d", u_backend.pos));
     if (end_state == END_REPORT) $display("program %s seed %0d: reached the end of the test", prog, seed);
     $display("%0d passed, %0d failed", board.passed, board.failed + br_sva_pkg::failures);
-    if (board.failed + br_sva_pkg::failures != 0) $fatal(1, "program %s seed %0d failed", prog, seed);
+    if (board.failed + br_sva_pkg::failures != 0) begin
+`ifdef BR_COVERAGE
+      // A $fatal in the coverage build exits without writing the coverage
+      // data, which a run failing only as the known issues list must keep
+      $c("Verilated::threadContextp()->coveragep()->write();");
+`endif
+      $fatal(1, "program %s seed %0d failed", prog, seed);
+    end
     $finish;
   endtask
 
