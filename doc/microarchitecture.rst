@@ -881,6 +881,25 @@ that the instruction covers wholly, such as a taken end at 0x2010 of the
 block [0x200E, 0x2010) inside an addi at 0x200C. The request still names the
 instruction in its own block.
 
+A taken end in the extra window (rel 33) is real only for a 32-bit branch
+on the second window's last halfword, and no instruction of the block
+starts past that window. Our block copy therefore keeps such an end as the
+second window's end (rel 32) with an extra bit. Lanes are placed against
+rel 32, so a lane in the extra window falls behind the taken end, and an
+instruction that reaches rel 32 must be that branch and end at rel 33.
+Take a block from 0x1000 whose bne at 0x103E has become two c.add: the
+c.add at 0x103E reaches 0x1040 and is corrected with end rel 32 and target
+0x1040, and the c.add at 0x1040 is dropped and comes back with the next
+block. U1 steps to the next block at rel 32 as well, so it never looks up a
+line in the extra window within the block.
+
+An override that makes a block's end taken keeps the taken bit in our copy,
+while the end moves to just past the kept instruction as for every squash.
+The extra bit then tells whether the overridden branch was 32-bit, so the
+stale-end check still sees the real taken end. For example, with an add at
+0x061E in the block [0x060A, 0x0622) overridden taken, U3 raises the
+correction at the add, and 0x0622 follows it.
+
 A line with a stale end can leave U3 in the cycle of a squash of a younger
 block, and the request must not be lost then, or the instruction is followed
 by the stale target's code. We do not compare the request with the squash in
@@ -957,7 +976,8 @@ from our register one cycle after the squash, as does the flush of a
 back-end squash. A lookup in that cycle is kept by br_uoc and becomes the
 first line of the shadow. A line that is only partly removed needs no cut
 of its own, because the squash rewrites the end and break bit of its block
-in our block copy and the removed lanes fall behind that end. The squash
+in our block copy and the removed lanes fall behind that end. The taken bit
+stays set only for a taken override. The squash
 bus is a crossing with a 1,000 ps share on our side, so U3 adds the
 squash's end to a distance computed from registers in one add.
 

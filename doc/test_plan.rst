@@ -486,6 +486,16 @@ Stale ends, fused pairs and unit runs
        counts the cases and fails when a correction does not follow within
        five cycles
      - written
+   * - An override at P3 that makes a block's end taken on an instruction
+       that is no longer a branch, with the block served from the micro-op
+       cache
+     - Selector cache path unit test (unit_seluoc_override_taken,
+       ``+override_taken_pct=60``): front-end overrides at the end
+       instruction of blocks predicted not taken. A program cannot make
+       TAGE overrule the fast prediction on a chosen block.
+     - A correction for every stale end that an override makes taken,
+       within five cycles
+     - written
    * - A predecode correction at block N with the corrected stream running
        into N+1, from the micro-op cache and from the decoder
      - pd_priv_alias (``probe_on_store``): S-mode trains taken ends at three

@@ -188,6 +188,8 @@ module br_sel (
       .sq_rel         (sq_rel),
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
+      .sq_src         (sq_src),
+      .sq_taken       (sq_taken),
       .p0_valid       (p0_valid),
       .p0_pc          (p0_pc),
       .p1_valid       (p1_valid),

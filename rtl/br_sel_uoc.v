@@ -17,6 +17,8 @@ module br_sel_uoc (
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
+    input wire [  `BR_SQSRC_W-1:0] sq_src,
+    input wire                     sq_taken,
 
     // Predictor P0 and P1 state, and the P2 register of the enqueue
     input wire                     p0_valid,
@@ -109,14 +111,17 @@ module br_sel_uoc (
   reg [COPIES*REL_W-1:0] end_rel_reg;
   reg [COPIES-1:0] brk_reg;
   reg [COPIES-1:0] taken_reg;
+  reg [COPIES-1:0] extra_reg;
   reg [COPIES-1:0] present_reg;
   reg [COPIES*HW_W-1:0] uncovered_reg;
 
   wire [IDX_W-1:0] p2_idx = p2_ptr[IDX_W-1:0];
-  wire [HW_W-1:0] p2_end_hw = end_hw(p2_start[BASE_LSB+:4], p2_end_rel);
+  wire [REL_W-1:0] p2_last_rel = last_rel(p2_end_rel);
+  wire [HW_W-1:0] p2_end_hw = end_hw(p2_start[BASE_LSB+:4], p2_last_rel);
 
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
   wire [REL_W-1:0] sq_end_rel = sq_rel + {{(REL_W - 1) {1'b0}}, sq_keep};
+  wire sq_end_taken = sq_taken && (sq_src == `BR_SQSRC_OVERRIDE);
 
   // br_pfe reports stored blocks only, from a register, so a result never
   // names the block at the tail
@@ -136,15 +141,29 @@ module br_sel_uoc (
   // N+1 a stream start after a predecode correction, because the probe and
   // the dispatch restart there after every squash and would leave a present
   // N+1 to U1.
+  //
+  // The end is where lanes stop, and the extra bit puts the taken end one
+  // halfword further, where only a jump or branch may end. A taken end in
+  // the extra window is kept as the second window's end plus the extra bit,
+  // so U1 never looks past that window within the block. An override that
+  // makes the end taken keeps the taken bit, so that U3 still checks the
+  // end for staleness, and the extra bit when its branch is 32-bit.
+  wire [REL_W:0] sq_taken_end = {1'b0, end_rel_reg[sq_idx*REL_W+:REL_W]} +
+      {{REL_W{1'b0}}, extra_reg[sq_idx]};
+  wire sq_long = sq_end_taken &&
+      (sq_taken_end == ({1'b0, sq_rel} + {{(REL_W - 1) {1'b0}}, 2'd2}));
+
   always @(posedge clk) begin
     if (p2_valid) begin
       start_reg[p2_idx*VA_W+:VA_W] <= p2_start;
-      end_rel_reg[p2_idx*REL_W+:REL_W] <= p2_end_rel;
+      end_rel_reg[p2_idx*REL_W+:REL_W] <= p2_last_rel;
       taken_reg[p2_idx] <= p2_taken;
+      extra_reg[p2_idx] <= extra_end(p2_end_rel);
     end
     if (sq_valid) begin
       end_rel_reg[sq_idx*REL_W+:REL_W] <= sq_end_rel;
-      taken_reg[sq_idx] <= 1'b0;
+      taken_reg[sq_idx] <= sq_end_taken;
+      extra_reg[sq_idx] <= sq_long;
     end
   end
 
@@ -390,6 +409,7 @@ module br_sel_uoc (
       .sq_rel         (sq_rel),
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
+      .sq_end_taken   (sq_end_taken),
       .p2_valid       (p2_valid),
       .p2_idx         (p2_idx),
       .p2_start_hw    (p2_start[HW_LSB+:HW_W]),
@@ -407,6 +427,7 @@ module br_sel_uoc (
       .copy_start     (start_reg),
       .copy_end_rel   (end_rel_reg),
       .copy_brk       (brk_reg),
+      .copy_extra     (extra_reg),
       .copy_taken     (taken_reg),
       .copy_present   (present_reg),
       .copy_uncovered (uncovered_reg),

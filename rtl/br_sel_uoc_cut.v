@@ -15,6 +15,7 @@ module br_sel_uoc_cut (
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
+    input wire                     sq_end_taken,
 
     // Block copy writes of this cycle
     input wire                     p2_valid,
@@ -36,6 +37,7 @@ module br_sel_uoc_cut (
     input wire [(1<<`BR_FTQ_IDX_W)*`BR_VA_W-1:0] copy_start,
     input wire [(1<<`BR_FTQ_IDX_W)*`BR_REL_W-1:0] copy_end_rel,
     input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_brk,
+    input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_extra,
     input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_taken,
     input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_present,
     input wire [(1<<`BR_FTQ_IDX_W)*8-1:0] copy_uncovered,
@@ -111,7 +113,7 @@ module br_sel_uoc_cut (
 
   `include "br_sel_uoc_func.vh"
 
-  wire [HW_W-1:0] p2_end_hw = {p2_start_hw[7:4], 4'b0000} + {2'b00, p2_end_rel};
+  wire [HW_W-1:0] p2_end_hw = {p2_start_hw[7:4], 4'b0000} + {2'b00, last_rel(p2_end_rel)};
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
   // A squash may name the block that the P2 register writes in this cycle
   wire sq_on_p2 = p2_valid && (p2_idx == sq_idx);
@@ -172,6 +174,7 @@ module br_sel_uoc_cut (
   reg view_own_reg;
   reg view_behind_reg;
   reg [SPAN*HW_W-1:0] view_to_end_reg[0:1];
+  reg [SPAN*HW_W-1:0] view_to_last_reg[0:1];
   reg [SPAN*HW_W-1:0] view_to_uncovered_reg[0:1];
   reg [SPAN-1:0] view_live_reg[0:1];
   reg [SPAN-1:0] view_known_reg[0:1];
@@ -187,6 +190,7 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] blk_known;
   reg [SPAN-1:0] blk_present;
   reg [HW_W-1:0] blk_to_end[0:SPAN-1];
+  reg [HW_W-1:0] blk_to_last[0:SPAN-1];
   reg [HW_W-1:0] blk_to_uncovered[0:SPAN-1];
   reg [BASE_W-1:0] blk_base[0:SPAN-1];
 
@@ -220,6 +224,8 @@ module br_sel_uoc_cut (
           (view_behind_reg && view_present_reg[1][j]);
       blk_to_end[j] = ({HW_W{view_own_reg}} & view_to_end_reg[0][j*HW_W+:HW_W]) |
           ({HW_W{view_behind_reg}} & view_to_end_reg[1][j*HW_W+:HW_W]);
+      blk_to_last[j] = ({HW_W{view_own_reg}} & view_to_last_reg[0][j*HW_W+:HW_W]) |
+          ({HW_W{view_behind_reg}} & view_to_last_reg[1][j*HW_W+:HW_W]);
       blk_to_uncovered[j] = ({HW_W{view_own_reg}} & view_to_uncovered_reg[0][j*HW_W+:HW_W]) |
           ({HW_W{view_behind_reg}} & view_to_uncovered_reg[1][j*HW_W+:HW_W]);
       blk_base[j] = ({BASE_W{view_own_reg}} & view_base_reg[0][j*BASE_W+:BASE_W]) |
@@ -289,9 +295,9 @@ module br_sel_uoc_cut (
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
       for (j = 0; j < SPAN; j = j + 1) begin
-        at_end[j] = at_or_past(lane_off[i], blk_to_end[j]);
+        at_end[j] = at_or_past(lane_off[i], blk_to_last[j]);
         at_uncovered[j] = at_or_past(lane_off[i], blk_to_uncovered[j]);
-        reaches_end[j] = at_or_past(lane_end[i], blk_to_end[j]);
+        reaches_end[j] = at_or_past(lane_end[i], blk_to_last[j]);
         ends_at_end[j] = {3'b000, lane_end[i]} == blk_to_end[j];
       end
 
@@ -479,6 +485,7 @@ module br_sel_uoc_cut (
   reg [(SPAN+1)*PTR_W-1:0] cand_ptr[0:1];
   reg [HW_W-1:0] cand_hw[0:1];
   reg [SPAN*HW_W-1:0] cand_to_end[0:1];
+  reg [SPAN*HW_W-1:0] cand_to_last[0:1];
   reg [SPAN*HW_W-1:0] cand_to_uncovered[0:1];
   reg [SPAN-1:0] cand_live[0:1];
   reg [SPAN-1:0] cand_known[0:1];
@@ -489,6 +496,7 @@ module br_sel_uoc_cut (
   reg [SPAN*BASE_W-1:0] cand_base[0:1];
   reg [IDX_W-1:0] cand_idx;
   reg [HW_W-1:0] cand_end;
+  reg cand_extra;
   reg [HW_W-1:0] cand_base_to_hw;
   reg [3:0] cand_start_bits;
   reg cand_squashed;
@@ -519,6 +527,7 @@ module br_sel_uoc_cut (
         cand_reported[c][j] = cand_ptr[c][j*PTR_W+:PTR_W] == report_ptr;
         cand_start_bits = copy_start[cand_idx*VA_W+BASE_LSB+:4];
         cand_end = end_hw(cand_start_bits, copy_end_rel[cand_idx*REL_W+:REL_W]);
+        cand_extra = copy_extra[cand_idx];
         // Distances are taken before the select, because the probe's report
         // arrives late
         cand_to_uncovered[c][j*HW_W+:HW_W] = copy_uncovered[cand_idx*HW_W+:HW_W] - cand_hw[c];
@@ -530,6 +539,7 @@ module br_sel_uoc_cut (
         if (p2_valid && (cand_idx == p2_idx)) begin
           cand_start_bits = p2_start_hw[7:4];
           cand_end = p2_end_hw;
+          cand_extra = extra_end(p2_end_rel);
           cand_to_uncovered[c][j*HW_W+:HW_W] = p2_start_hw - cand_hw[c];
           cand_brk[c][j] = p2_taken;
           cand_taken[c][j] = p2_taken;
@@ -539,7 +549,7 @@ module br_sel_uoc_cut (
         cand_squashed = sq_valid && (cand_idx == sq_idx);
         if (cand_squashed) begin
           cand_brk[c][j]   = 1'b1;
-          cand_taken[c][j] = 1'b0;
+          cand_taken[c][j] = sq_end_taken;
         end
         if (pr_live && (cand_idx == pr_idx)) begin
           cand_present[c][j] = pr_present;
@@ -549,13 +559,21 @@ module br_sel_uoc_cut (
           cand_present[c][j] = 1'b0;
           cand_to_uncovered[c][j*HW_W+:HW_W] = lm_hw - cand_hw[c];
         end
-        // The squash's end goes in last, as a single add onto a distance
-        // from registers, to keep the squash bus short here
+        // Lanes are placed against to_last. The taken end (to_end) lies one
+        // halfword further for a 32-bit branch there, which only that
+        // branch may reach, and a taken override keeps it. The squash's end
+        // goes in last, as a single add onto a distance from registers, to
+        // keep the squash bus short here.
         cand_base_to_hw = {cand_start_bits, 4'b0000} - cand_hw[c];
-        if (cand_squashed)
-          cand_to_end[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_rel} +
+        cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c] +
+            {{(HW_W - 1) {1'b0}}, cand_extra};
+        if (cand_squashed) begin
+          cand_to_last[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_rel} +
               {{(HW_W - 1) {1'b0}}, sq_keep};
-        else cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
+          if (!sq_end_taken) cand_to_end[c][j*HW_W+:HW_W] = cand_to_last[c][j*HW_W+:HW_W];
+        end else begin
+          cand_to_last[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
+        end
       end
     end
   end
@@ -601,6 +619,7 @@ module br_sel_uoc_cut (
     view_ptr_reg <= view_ptr_next;
     for (c = 0; c < 2; c = c + 1) begin
       view_to_end_reg[c]       <= cand_to_end[c];
+      view_to_last_reg[c]      <= cand_to_last[c];
       view_to_uncovered_reg[c] <= cand_to_uncovered[c];
       view_live_reg[c]         <= cand_live[c];
       view_known_reg[c]        <= cand_known[c];

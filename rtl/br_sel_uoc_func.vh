@@ -64,3 +64,20 @@ function [HW_W-1:0] end_hw;
     end_hw = {start_bits, 4'b0000} + {2'b00, end_rel};
   end
 endfunction
+
+// A taken end in the extra window (rel 33) belongs to a 32-bit branch on
+// the second window's last halfword. No instruction of the block starts
+// past that window, so the copies keep the window end (rel 32) and a flag.
+function extra_end;
+  input [REL_W-1:0] end_rel;
+  begin
+    extra_end = end_rel[REL_W-1] && (end_rel[REL_W-2:0] != {(REL_W - 1) {1'b0}});
+  end
+endfunction
+
+function [REL_W-1:0] last_rel;
+  input [REL_W-1:0] end_rel;
+  begin
+    last_rel = extra_end(end_rel) ? {1'b1, {(REL_W - 1) {1'b0}}} : end_rel;
+  end
+endfunction

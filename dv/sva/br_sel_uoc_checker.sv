@@ -152,6 +152,16 @@ module br_sel_uoc_checker (
       else
         br_sva_pkg::fail($sformatf("%m"), $sformatf("lane %0d at %h before its block start", k, pc
                          ));
+
+      // A block spans at most two windows, also behind a taken end in the
+      // extra window
+      a_in_two_windows :
+      assert property (@(posedge clk) disable iff (rst) u3_valid[k] && !sq_valid |->
+          (pc[VA_W-1:5] - bound_start[idx][VA_W-1:5]) <= (VA_W - 5)'(1))
+      else
+        br_sva_pkg::fail($sformatf("%m"), $sformatf(
+                         "lane %0d at %h past the second window of its block at %h", k, pc,
+                         bound_start[idx]));
     end
   endgenerate
 

@@ -131,6 +131,7 @@ module tb_sel;
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
+      .sq_taken       (1'b0),
       .sq_target      (sq_target),
       .probe_ptr      (probe_ptr),
       .pr_valid       (pr_valid),

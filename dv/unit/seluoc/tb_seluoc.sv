@@ -29,6 +29,10 @@ module tb_seluoc;
   int line_pct = 88;
   int squash_rate = 4;  // per thousand cycles, front end
   int decoder_pd_pct = 40;  // front-end squashes that are decoder corrections
+  int override_taken_pct = 0;  // other front-end squashes that make a block's end taken
+  int extra_stale_pct = 0;  // blocks with a stale taken end in the extra window
+  int extra_stale;
+  int taken_overrides;
   int backend_rate = 2;  // per thousand cycles
   int evict_rate = 6;  // per thousand cycles
   int jump_pct = 12;
@@ -64,6 +68,7 @@ module tb_seluoc;
   logic sq_keep;
   logic sq_backend;
   logic [`BR_SQSRC_W-1:0] sq_src;
+  logic sq_taken;
   logic enq_valid;
   logic enq_ready;
   logic p0_valid;
@@ -114,6 +119,8 @@ module tb_seluoc;
       .sq_rel         (sq_rel),
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
+      .sq_src         (sq_src),
+      .sq_taken       (sq_taken),
       .p0_valid       (p0_valid),
       .p0_pc          (p0_pc),
       .p1_valid       (p1_valid),
@@ -430,6 +437,20 @@ module tb_seluoc;
       b.next_pc = CODE_BASE;
       return b;
     end
+    if (extra_stale_pct > 0 && $urandom_range(0, 99) < extra_stale_pct) begin
+      // Stale taken end in the extra window, behind an instruction that
+      // ends with the second window
+      int last = k;
+      while (last + 1 < prog.size() && prog[last+1].pc < size_end) last++;
+      if (prog[last].pc + prog[last].len == size_end && prog[last].pair == 0) begin
+        b.taken   = 1'b1;
+        b.stale   = 1'b1;
+        b.end_rel = 33;
+        b.next_pc = random_target();
+        extra_stale++;
+        return b;
+      end
+    end
     if ($urandom_range(0, 99) < stale_pct) begin
       // Stale taken end on an instruction that is not a jump, or inside one
       int pick = k + $urandom_range(0, 3);
@@ -553,13 +574,29 @@ module tb_seluoc;
     expected = kept;
   endtask
 
+  // Instruction that ends exactly at the end of block i and is not part of
+  // a pair, or -1
+  function automatic int end_insn(int i);
+    int k = first_at_or_after(b_start[i]);
+    while (k >= 0 && k < prog.size() && prog[k].pc + prog[k].len < b_end[i]) k++;
+    if (k < 0 || k >= prog.size() || prog[k].pc + prog[k].len != b_end[i] || prog[k].pair != 0)
+      return -1;
+    return k;
+  endfunction
+
+  // A taken override keeps the block's end, which is stale unless a jump
+  // ends there
   task automatic apply_squash(logic [PTR_W-1:0] sp, int sr, logic keep, logic backend,
-                              longint target, bit continue_stream);
+                              longint target, bit continue_stream, bit taken_end);
     int i = sp[IDX_W-1:0];
     squash_expected(sp, sr, keep);
-    b_end[i] = ((b_start[i] >> 5) << 5) + 2 * (sr + keep);
+    if (taken_end) begin
+      b_stale[i] = !prog[end_insn(i)].jump;
+    end else begin
+      b_end[i]   = ((b_start[i] >> 5) << 5) + 2 * (sr + keep);
+      b_stale[i] = 1'b0;
+    end
     b_brk[i] = 1'b1;
-    b_stale[i] = 1'b0;
     tail = inc(sp);
     if (pos(probe) > pos(tail)) probe = tail;
     pred_pc = target;
@@ -602,6 +639,8 @@ module tb_seluoc;
     int i = tail[IDX_W-1:0];
     b_start[i] = offer.start;
     b_end[i]   = ((offer.start >> 5) << 5) + 2 * offer.end_rel;
+    // No instruction of a block starts past its second window
+    if (offer.stale && offer.end_rel > 32) b_end[i] = ((offer.start >> 5) << 5) + 64;
     b_brk[i]   = offer.taken;
     b_stale[i] = offer.stale;
     b_first[i] = pred_first;
@@ -623,6 +662,7 @@ module tb_seluoc;
     sq_backend = 1'b0;
     sq_keep = 1'b1;
     sq_src = `BR_SQSRC_OVERRIDE;
+    sq_taken = 1'b0;
     sq_ptr = '0;
     sq_rel = '0;
     if (!rst && pd_valid && pos(pd_ptr) < live_count()) begin
@@ -664,15 +704,26 @@ module tb_seluoc;
         k = first_at_or_after(decoder_pd ? b_uncovered[i] : b_start[i]);
         if (decoder_pd && k >= 0 && prog[k].pair == 1) k++;
 
+        // An override that makes a not-taken end taken names the
+        // instruction at that end
+        if (override_taken_pct > 0 && !decoder_pd && !b_brk[i] && end_insn(i) >= 0 &&
+            $urandom_range(0, 99) < override_taken_pct) begin
+          k = end_insn(i);
+          sq_taken = 1'b1;
+        end
+
         if (k >= 0 && prog[k].pc < b_end[i] && !(last_valid && pos(last_ptr) >= pos(p))) begin
           sq_valid = 1'b1;
           sq_ptr   = p;
           sq_rel   = rel_of(prog[k].pc, b_start[i]);
+          if (sq_taken) taken_overrides++;
           if (decoder_pd) begin
             sq_src = `BR_SQSRC_PREDECODE;
             squash_target = prog[k].pc + prog[k].len;
             decoder_corrections++;
           end
+        end else begin
+          sq_taken = 1'b0;
         end
       end
     end
@@ -961,7 +1012,7 @@ module tb_seluoc;
       apply_squash(sq_ptr, sq_rel, sq_keep, sq_backend,
                    (sq_src != `BR_SQSRC_PREDECODE) ?
                    random_target() : pd_valid ? longint'(pd_target) : squash_target,
-                   sq_src == `BR_SQSRC_PREDECODE);
+                   sq_src == `BR_SQSRC_PREDECODE, sq_taken);
       if (sq_backend) begin
         expected.delete();
         measuring = 1'b1;
@@ -1071,6 +1122,8 @@ module tb_seluoc;
     void'($value$plusargs("line_pct=%d", line_pct));
     void'($value$plusargs("squash_rate=%d", squash_rate));
     void'($value$plusargs("decoder_pd_pct=%d", decoder_pd_pct));
+    void'($value$plusargs("override_taken_pct=%d", override_taken_pct));
+    void'($value$plusargs("extra_stale_pct=%d", extra_stale_pct));
     void'($value$plusargs("backend_rate=%d", backend_rate));
     void'($value$plusargs("evict_rate=%d", evict_rate));
     void'($value$plusargs("jump_pct=%d", jump_pct));
@@ -1183,6 +1236,8 @@ module tb_seluoc;
     $display("  %0d lookups in P1 at a stream start, %0d P0 reads that died before P1", p1_lookups,
              junk_p0s);
     $display("  %0d stale ends handed over in a squash cycle that kept them", stale_in_squash);
+    $display("  %0d overrides that made a block's end taken, %0d stale ends in the extra window",
+             taken_overrides, extra_stale);
     if (stale_in_squash < min_stale_in_squash)
       fail($sformatf("only %0d stale ends handed over in a squash cycle", stale_in_squash));
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
