@@ -1321,6 +1321,11 @@ crosses a 1 KiB boundary looks up the wrong line. Its answer is dropped, as
 is a second line that ends past such a boundary, and the walk moves one
 line in that cycle.
 
+A block whose taken end lies in the extra window counts as covered once the
+chain reaches the end of its second window, because no instruction of the
+block starts past it. Either the chain holds the 32-bit branch, or the end
+is stale and U3 corrects it.
+
 The walker moves to a new stream in three cases: a squash that cuts the
 probe pointer restarts it at ``sq_target``, a reported block with its
 break bit set restarts it at that block's target, and a stream-start block
@@ -2076,6 +2081,14 @@ that br_sel holds on the port until it is answered is taken once. An override
 of the same block does not drop it, and the correction then undoes the
 override one cycle later.
 
+A correction that names an instruction in the extra window (rel 32 or more)
+is registered as one at rel 31 with end rel 32 and the extra window's first
+PC as target. The block then ends with its second window, the squash
+removes that instruction from the decoder, and it starts the next block.
+The decoder names rel 32 or more only for an instruction that starts there,
+since an instruction that covers the extra window's entry from rel 31 has
+been checked against the taken end already.
+
 br_icache
 ~~~~~~~~~
 
@@ -2332,6 +2345,14 @@ the select of the correcting lane stays off the holding registers. A squash
 that names the first instruction of a fused pair with keep set would drop the
 second one inside the decoder, so a front-end squash on a fused pair names the
 second instruction.
+
+An instruction that starts past the block's second window (rel 32 on in the
+decoder's count) never ends the block taken. It lies in the extra window,
+where only the upper half of a 32-bit branch on the second window's last
+halfword belongs to the block. A taken end it reaches is therefore corrected
+at that instruction, and the FTQ moves the correction to the second window's
+end. For a block that the decoder reads from its second window the extra
+window counts from rel 16, which this check does not see.
 
 An override that makes a block's end taken reaches the decoder only as a
 squash that keeps that end. With ``dsq_taken`` the fetch buffer also sets the

@@ -486,6 +486,22 @@ Stale ends, fused pairs and unit runs
        counts the cases and fails when a correction does not follow within
        five cycles
      - written
+   * - A stale taken end in the extra window (behind two RVC adds, inside a
+       fence.i, on an RVC jump) that must end the block with its second
+       window, so the instruction there starts the next block
+     - stale_extra (``probe_on_store``) and stale_extra_dec (``uoc_enable
+       0``): three sites, each a 32-bit bne on the last halfword of its
+       block's second window, trained taken and then rewritten in each of
+       6 rounds. The fence.i's REPLAY names its own block and offset.
+       Selector cache path unit test (unit_seluoc_extra_stale,
+       ``+extra_stale_pct=20``), with stale ends at rel 33 behind an
+       instruction that ends with the second window.
+     - a_offset_unique (one instruction per index and offset between
+       redirects), instruction chain and committed stream; a_in_two_windows
+       of the cache path checker; in the unit test a correction at the
+       instruction that ends with the second window; predecode corrections
+       as bounded below
+     - written
    * - An override at P3 that makes a block's end taken on an instruction
        that is no longer a branch, with the block served from the micro-op
        cache
@@ -906,6 +922,11 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - The window opens after the rewrite, so every stale end in it is on an
        add.
      - SQ_PREDECODE at least 1.
+   * - stale_extra, stale_extra_dec
+     - The window opens at the first run after the first rewrite. Each of
+       the 6 rounds then runs three sites whose block still ends at a
+       trained taken branch that has been rewritten.
+     - SQ_PREDECODE at least 18 (3 sites in 6 rounds).
    * - pd_stretch, pd_stretch_near
      - The window opens at the first run after the first rewrite. Each
        round then has three runs whose block N still ends at a trained

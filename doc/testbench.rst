@@ -244,6 +244,8 @@ The bound checker asserts, at the ports of br_ifu:
   are never unknown after reset;
 * ``m_uop`` lanes fill from lane 0 with no hole and carry an FTQ index below
   24;
+* no block delivers two instructions at one offset, so an FTQ index and an
+  offset name one instruction;
 * while ``m_uop_ready`` is low the valid lanes keep their contents and stay
   valid, except in the cycle after a redirect;
 * nothing is offered while a flush raised with its redirect is pending;

@@ -588,7 +588,10 @@ module br_dec_view (
       p_exc[m] = (lo_fault != `BR_FAULT_NONE) || (slot_is32[m] && p_hi_ok[m] && (hi_fault != `BR_FAULT_NONE));
       p_hihalf[m] = (lo_fault == `BR_FAULT_NONE);
       p_cause[m] = (lo_fault != `BR_FAULT_NONE) ? lo_fault : hi_fault;
-      lo_branch = is_branch(lo);
+      // No instruction of a block starts past its second window (rel 32
+      // on), so one there never ends the block taken, and the end is
+      // corrected like any stale one
+      lo_branch = is_branch(lo) && !slot_rel[m][RW-1];
 
       p_ready[m] = slot_dv[m] && (own0 || own1 || own2) &&
           ((lo_fault != `BR_FAULT_NONE) || !slot_is32[m] || p_hi_ok[m] || cross_brk);

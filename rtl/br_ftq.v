@@ -362,9 +362,19 @@ module br_ftq #(
   // correction held on the port is taken once. An override of the same block
   // does not drop it, because the branch it is about is not there.
   wire [PTR_W-1:0] pd_in_pos = ptr_pos(pd_ptr, commit_reg);
+
+  // No instruction of a block starts past its second window. A correction
+  // that names one in the extra window (behind a stale end there) ends the
+  // block at the second window's end instead, and that instruction starts
+  // the next block. The squash then removes it from the decoder too.
+  wire pd_in_extra = pd_rel[`BR_REL_W-1];
+  wire [`BR_REL_W-1:0] pd_rel_in = pd_in_extra ? 6'd31 : pd_rel;
+  wire [`BR_REL_W-1:0] pd_end_rel_in = pd_in_extra ? 6'd32 : pd_end_rel;
+  wire [`BR_VA_W-1:0] pd_target_in = pd_in_extra ? {pd_target[`BR_VA_W-1:5], 5'b00000} : pd_target;
+
   wire pd_in_live = pd_valid && !rst && entry_live(pd_ptr, live_reg, wrap_reg);
   wire pd_in_cut = sq_valid && ((pd_in_pos >= keep_count) ||
-      ((pd_in_pos == squash_pos) && !ov_wins && (sq_rel <= pd_rel)));
+      ((pd_in_pos == squash_pos) && !ov_wins && (sq_rel <= pd_rel_in)));
 
   // A registered correction older than a redirect of the same cycle would be
   // a back-end fault (the checker flags it). It is then kept and squashes in
@@ -372,7 +382,7 @@ module br_ftq #(
   wire pd_before_redirect = redirect_wins && redirect_live && pd_live &&
       ((pd_pos < redirect_pos) || ((pd_pos == redirect_pos) && (pd_rel_reg < redirect_rel)));
   wire pd_in_first = !pd_before_redirect || (pd_in_pos < pd_pos) ||
-      ((pd_in_pos == pd_pos) && (pd_rel < pd_rel_reg));
+      ((pd_in_pos == pd_pos) && (pd_rel_in < pd_rel_reg));
   wire pd_load = pd_in_live && !pd_in_cut && pd_in_first;
 
   // The fields load on the port's valid alone, so the decoder's late
@@ -384,9 +394,9 @@ module br_ftq #(
   always @(posedge clk) begin
     if (pd_write) begin
       pd_ptr_reg <= pd_ptr;
-      pd_rel_reg <= pd_rel;
-      pd_end_rel_reg <= pd_end_rel;
-      pd_target_reg <= pd_target;
+      pd_rel_reg <= pd_rel_in;
+      pd_end_rel_reg <= pd_end_rel_in;
+      pd_target_reg <= pd_target_in;
     end
   end
 

@@ -179,6 +179,17 @@ module br_pfe (
     end
   endfunction
 
+  // No instruction of a block starts past its second window, so a chain
+  // that reaches that window's end covers a block whose taken end lies in
+  // the extra window. Either the 32-bit branch there is in the chain, or the
+  // end is stale and U3 corrects it.
+  function [`BR_REL_W-1:0] cover_rel;
+    input [`BR_REL_W-1:0] end_rel;
+    begin
+      cover_rel = (end_rel[5] && (end_rel[4:0] != 5'd0)) ? 6'd32 : end_rel;
+    end
+  endfunction
+
   // Report. Every compare with a block runs for both words, and the step
   // picks the results, because it waits on the FTQ's probe pointer.
   wire walk_negative = walk_pos[POS_W-1];
@@ -188,8 +199,8 @@ module br_pfe (
   wire valid_ahead = ahead_ptr != tail_view;
   wire behind_here = walk_pos < {{(POS_W - 4) {1'b0}}, probe_start[4:1]};
   wire behind_ahead = walk_pos < {{(POS_W - 4) {1'b0}}, probe_ahead_start[4:1]};
-  wire covers_here = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, probe_end_rel};
-  wire covers_ahead = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, probe_ahead_end_rel};
+  wire covers_here = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, cover_rel(probe_end_rel)};
+  wire covers_ahead = walk_pos >= {{(POS_W - `BR_REL_W) {1'b0}}, cover_rel(probe_ahead_end_rel)};
   wire matches_here = walk_start == probe_start;
   wire matches_ahead = walk_start == probe_ahead_start;
 

@@ -153,6 +153,10 @@ module br_ftq_checker #(
   int pd_port_seq;
   bit pd_cut;
 
+  // A correction named in the extra window squashes at the second
+  // window's last halfword
+  wire [`BR_REL_W-1:0] pd_rel_eff = pd_rel[`BR_REL_W-1] ? `BR_REL_W'(31) : pd_rel;
+
   always_comb begin
     enq_now = enq_valid && enq_ready && !sq_valid && !rst;
     sq_live_now = ptr_live(sq_ptr, head_seq, tail_seq);
@@ -170,7 +174,7 @@ module br_ftq_checker #(
     pd_port_live = pd_valid && !rst && ptr_live(pd_ptr, head_seq, tail_seq);
     pd_port_seq = seq_of_idx(int'(pd_ptr[IDX_W-1:0]), head_seq);
     pd_cut = squash_now && ((pd_port_seq >= keep_end) ||
-        ((pd_port_seq == sq_seq_now) && (sq_src != `BR_SQSRC_OVERRIDE) && (sq_rel <= pd_rel)));
+        ((pd_port_seq == sq_seq_now) && (sq_src != `BR_SQSRC_OVERRIDE) && (sq_rel <= pd_rel_eff)));
   end
 
   function automatic int walk(input int seq, input bit adv, input bit enq, input bit squash,
@@ -219,7 +223,7 @@ module br_ftq_checker #(
       pd_held <= pd_retain || (pd_port_live && !pd_cut && pd_port_first);
       if (pd_port_live && !pd_cut && pd_port_first) begin
         pd_held_seq <= pd_port_seq;
-        pd_held_rel <= pd_rel;
+        pd_held_rel <= pd_rel_eff;
       end
 
       // Not-a-branch marks: set by a correction, cleared by a new block or a
@@ -316,7 +320,7 @@ module br_ftq_checker #(
     pd_retain = sq_valid && sq_backend && sq_live && pd_held_live &&
         ((pd_held_seq < sq_seq) || ((pd_held_seq == sq_seq) && (pd_held_rel < sq_rel)));
     pd_port_first = !pd_retain || (pd_port_seq < pd_held_seq) ||
-        ((pd_port_seq == pd_held_seq) && (pd_rel < pd_held_rel));
+        ((pd_port_seq == pd_held_seq) && (pd_rel_eff < pd_held_rel));
     sq_not_branch = not_branch[sq_ptr[IDX_W-1:0]%DEPTH];
     split_ok = 1'b1;
     for (int seq = head_seq; seq < tail_seq; seq++)

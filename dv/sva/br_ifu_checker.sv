@@ -116,6 +116,7 @@ module br_ifu_checker (
 
   reg     [              1:0] insn_state    [0:INDICES-1][0:OFFSETS-1];
   longint                     insn_order    [0:INDICES-1][0:OFFSETS-1];
+  reg     [    `BR_VA_W-1:0] insn_pc       [0:INDICES-1][0:OFFSETS-1];
   longint                     uop_count;
   reg                         uop_received;
   reg                         block_seen;
@@ -236,16 +237,24 @@ module br_ifu_checker (
         if (m_uop_valid[lane]) begin
           bit [`BR_FTQ_IDX_W-1:0] ftq;
           bit [    `BR_OFF_W-1:0] offset;
+          bit [     `BR_VA_W-1:0] pc;
           ftq = m_uop_ftq[lane*`BR_FTQ_IDX_W+:`BR_FTQ_IDX_W];
-          offset = m_uop_pc[lane*`BR_VA_W+1+:`BR_OFF_W];
+          pc = m_uop_pc[lane*`BR_VA_W+:`BR_VA_W];
+          offset = pc[1+:`BR_OFF_W];
           if (!block_seen || ftq != block_ftq) begin
             for (int j = 0; j < OFFSETS; j++) insn_state[ftq][j] = INSN_NONE;
           end
+          // A block spans at most two windows, so its index and an offset
+          // name one instruction
+          a_offset_unique :
+          assert (insn_state[ftq][offset] != INSN_HELD || insn_pc[ftq][offset] == pc)
+          else br_sva_pkg::fail($sformatf("%m"));
           block_seen = 1;
           block_ftq = ftq;
           uop_count++;
           insn_state[ftq][offset] = INSN_HELD;
           insn_order[ftq][offset] = uop_count;
+          insn_pc[ftq][offset] = pc;
           uop_received = 1;
         end
       end
