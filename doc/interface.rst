@@ -164,7 +164,12 @@ It comes by cycle 15 when the block goes to the decoder, given an instruction
 cache that accepts a demand read at least every other cycle and returns it
 within four cycles, and by cycle 9 when the target hits the micro-op cache
 and the cache returns its line by cycle 8. These are the bounds of the
-progress proofs, which count from the squash in cycle 1. Simulation has no
+progress proofs, which count from the squash in cycle 1. Both assume that
+the probe reports the target's block in time: at most one cycle after the
+block is stored for the first bound, and before the line is due for the
+second. A block whose walk follows a chain of many short micro-op cache
+lines is reported later, and its first write comes later by as many
+cycles. Simulation has no
 bound on memory latency, so there the checker only requires a write within
 512 cycles of the squash unless another redirect comes first.
 
@@ -294,7 +299,9 @@ Signal           Dir   Width  Meaning
 s_probe_valid    in    1      Invalidate the 64-byte line.
 s_probe_ready    out   1      The probe is accepted at this edge.
 s_probe_pa       in    38     PA[43:6] of the line.
-m_probe_ack      out   1      One pulse per accepted probe, in order.
+m_probe_ack      out   1      One pulse per accepted probe, in order,
+                              unless a reset of more than 8 cycles comes
+                              first (see Reset).
 ================ ===== ====== ==================================================
 
 The acknowledgement comes two cycles after the probe is accepted: a lookup
@@ -401,7 +408,8 @@ s_reg_write     in    1      Write (1) or read (0).
 s_reg_addr      in    12     Byte address, 8-byte aligned.
 s_reg_wdata     in    64
 s_reg_rvalid    out   1      Read data, in the first cycle after the
-                             accepted read with ``rst`` low.
+                             accepted read with ``rst`` low, unless a reset
+                             of more than 8 cycles comes first (see Reset).
 s_reg_rdata     out   64
 =============== ===== ====== ==================================================
 
