@@ -450,12 +450,12 @@ Signal                  Dir   Width  Meaning
 sq_*                    in           Squash bus; restart P0 at sq_target.
 fetch_hold              in    1      Hold P0 and the enqueue in the next
                                      cycle (a flush is still waiting then).
-sweep_busy              out   1      Macros are being swept after reset.
+sweep_busy              out   1      Macros are being swept after reset
+                                     (register).
 p0_valid                out   1      P0 holds a block start and reads the
-                                     BTB. From a flop, with only the reset
-                                     after it. A re-steer or squash in the
-                                     same cycle can still kill the block,
-                                     which then does not enqueue.
+                                     BTB (register). A re-steer or squash
+                                     in the same cycle can still kill the
+                                     block, which then does not enqueue.
 p0_dropped              out   1      The block read in P0 in the previous
                                      cycle was killed by the P1 re-steer
                                      (register).
@@ -507,6 +507,34 @@ tr_target               in    48
 tr_mispred              in    1
 tr_meta                 in    16
 ======================= ===== ====== ==========================================
+
+``p0_valid``, ``enq_valid`` and ``sweep_busy`` have no reset gate after
+their flops, so the reset port has no path through br_npc into another
+unit. The reset loads the flops at its first edge. In the first reset cycle
+the outputs can still show the state from before the reset, for example
+``p0_valid`` high for a block that P0 was reading when the reset rose. From
+the second reset cycle on ``p0_valid`` and ``enq_valid`` are low and
+``sweep_busy`` is high. Every consumer is in reset in the first cycle too
+and ignores them there:
+
+========== ================================================================
+Consumer   Why the first reset cycle does not matter
+========== ================================================================
+br_tage    The flops that ``p0_valid`` loads are cleared by the reset, or
+           hold data that is read only behind such a flop. A base read in
+           that cycle is never used, and a training write that it lets
+           through is overwritten by the reset sweep.
+br_ind     The same for the ITTAGE and the path history. A pending training
+           write in that cycle is overwritten by the ITTAGE's reset sweep.
+br_sel     The bypass read needs ``dm_req_ready``, which br_icache holds
+           low in reset. The copy of the P0 PC is read only while
+           ``p1_valid`` is high.
+br_ftq     ``enq_ready`` is low in reset, so nothing is enqueued, and the
+           walker steps that look at ``enq_valid`` lose to the reset.
+========== ================================================================
+
+Nothing in the block reads ``sweep_busy``. The unit testbench and the
+checker do.
 
 br_ftq (fetch target queue)
 ---------------------------
@@ -2089,7 +2117,7 @@ one whose head has waited 7 cycles, unless a squash comes in the same
 cycle.
 
 The P0 read enable ``p0_valid`` comes from ``p0_valid_reg``, so br_tage,
-br_ind, br_sel and br_ftq see it from a flop. We decide it a cycle ahead: P0
+br_ind and br_sel see it from a flop. We decide it a cycle ahead: P0
 reads in the next cycle unless the BTB sweep still runs then, br_port raises
 ``fetch_hold``, br_tage raises ``tage_steal`` (a squash in the same cycle
 cancels it), the training queue takes the port, or P1 will still hold a

@@ -799,6 +799,16 @@ Unit boundaries
        its budgets at WC and BC and is equivalent to its RTL. The programs
        print the same report as before the move, cycle counts included.
      - written
+   * - br_npc's ``p0_valid``, ``enq_valid`` and ``sweep_busy`` from their
+       flops alone, with no reset gate after them (V7-16)
+     - unit_npc_s1 to s3, which reset at rest and in traffic; ``make pnr
+       UNIT=br_npc`` and ``make equiv UNIT=br_npc``; branchy, pred_loop,
+       pred_calls, reset_mid, reset_uoc and straight_rvc on seeds 1 and 2
+     - None of the three changes in the cycle in which the reset rises, and
+       from the second reset cycle on they are quiet (a_reset_quiet).
+       br_npc meets its budgets at WC and BC and is equivalent to its RTL.
+       The programs print the same report as before, cycle counts included.
+     - written
 
 Design review findings
 ----------------------

@@ -402,14 +402,20 @@ module br_npc (
   reg p0_dropped_reg;
   reg p1_offer_reg;
 
-  assign p0_valid = p0_read;
+  // p0_valid, enq_valid and sweep_busy have no reset gate behind their flops,
+  // which would give the reset port a path into the next unit that can never
+  // meet its budget. The reset loads the flops at its first edge, so only the
+  // first reset cycle can show an old value, and the consumers are in reset
+  // then too.
+  assign p0_valid = p0_valid_reg;
   assign p0_pc = pc_reg;
   assign p0_dropped = p0_dropped_reg;
   assign p1_valid = p1_valid_reg;
   assign p1_offer = p1_offer_reg;
 
-  assign enq_valid = p1_offer_reg && !rst && !sq_valid;
-  wire enq_fire = enq_valid && enq_ready;
+  assign enq_valid = p1_offer_reg && !sq_valid;
+  // The P2 copy still ignores a block offered in the first reset cycle
+  wire enq_fire = enq_valid && enq_ready && !rst;
 
   // P1 counts as busy in the next cycle whenever P0 reads now, even if the
   // re-steer then kills the block, which keeps the BTB compare off this flop.
@@ -705,6 +711,6 @@ module br_npc (
       .wr_data   (trq_head_data)
   );
 
-  assign sweep_busy = btb_sweep || rst;
+  assign sweep_busy = btb_sweep;
 
 endmodule

@@ -103,9 +103,11 @@ module br_ind_checker (
   else br_sva_pkg::fail($sformatf("%m"), "block enqueued in the cycle after a squash");
 
   // ITTAGE holds the rows of the P1 block in one register, so no block may
-  // leave P0 while another waits in P1.
+  // leave P0 while another waits in P1. p0_valid comes from br_npc's flop
+  // without the reset, so a one-cycle reset is left out by hand.
   a_p0_waits_for_p1 :
-  assert property (@(posedge clk) disable iff (rst) p0_valid && !sq_valid |-> !p1_held || p1_fire)
+  assert property (@(posedge clk) disable iff (rst) !rst && p0_valid && !sq_valid |->
+      !p1_held || p1_fire)
   else br_sva_pkg::fail($sformatf("%m"), "block left P0 while P1 held another");
 
   a_dropped_after_read :

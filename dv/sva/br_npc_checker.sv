@@ -58,13 +58,24 @@ module br_npc_checker (
   assign start_rel  = {2'b00, enq_start[4:1]};
   assign branch_rel = enq_end_rel - (enq_br_rvc ? 6'd1 : 6'd2);
 
-  // Reset and sweep
+  // The valid outputs as the consumers take them. They come from flops
+  // without the reset, and disable iff does not cover a one-cycle reset in
+  // every simulator, so the properties of running traffic use these, and
+  // those on sweep_busy leave the reset out by hand.
+  logic p0_live;
+  logic enq_live;
+
+  assign p0_live  = p0_valid && !rst;
+  assign enq_live = enq_valid && !rst;
+
+  // Reset and sweep. The first reset cycle may still show the flops'
+  // values from before the reset.
   a_reset_quiet :
-  assert property (@(posedge clk) rst |-> !enq_valid && !p0_valid && sweep_busy)
-  else br_sva_pkg::fail($sformatf("%m"), "valid output during reset");
+  assert property (@(posedge clk) rst |=> !enq_valid && !p0_valid && sweep_busy)
+  else br_sva_pkg::fail($sformatf("%m"), "valid output after the first reset cycle");
 
   a_sweep_quiet :
-  assert property (@(posedge clk) sweep_busy |-> !enq_valid && !p0_valid)
+  assert property (@(posedge clk) disable iff (rst) sweep_busy |-> !enq_live && !p0_live)
   else br_sva_pkg::fail($sformatf("%m"), "prediction during the sweep");
 
   a_sweep_length :
@@ -74,7 +85,7 @@ module br_npc_checker (
   else br_sva_pkg::fail($sformatf("%m"), $sformatf("sweep is not %0d cycles", SweepCycles));
 
   a_sweep_once :
-  assert property (@(posedge clk) disable iff (rst) !sweep_busy |=> !sweep_busy)
+  assert property (@(posedge clk) disable iff (rst) !rst && !sweep_busy |=> !sweep_busy)
   else br_sva_pkg::fail($sformatf("%m"), "sweep restarted without reset");
 
   // Squash and hold
@@ -84,7 +95,7 @@ module br_npc_checker (
 
   // P0 may be offered in a squash or re-steer cycle, and then dies there
   a_killed_p0 :
-  assert property (@(posedge clk) disable iff (rst) p0_valid && (sq_valid || p1_resteer) |=> !enq_valid)
+  assert property (@(posedge clk) disable iff (rst) p0_live && (sq_valid || p1_resteer) |=> !enq_valid)
   else br_sva_pkg::fail($sformatf("%m"), "killed P0 block reached P1");
 
   a_squash_restart :
@@ -104,14 +115,14 @@ module br_npc_checker (
   // P0 reads only when P1 will be free, so the P1 block is never
   // overwritten and the FTQ is never asked for a block it cannot take
   a_p1_free :
-  assert property (@(posedge clk) disable iff (rst) p0_valid && p1_valid |->
+  assert property (@(posedge clk) disable iff (rst) p0_live && p1_valid |->
       (enq_valid && enq_ready) || sq_valid)
   else br_sva_pkg::fail($sformatf("%m"), "P0 read while the P1 block stays");
 
   // A block leaving P0 is offered next cycle unless squashed or held. TAGE
   // may hold it in P1 for training, and it is offered later.
   a_p0_progress :
-  assert property (@(posedge clk) disable iff (rst) p0_valid && !sq_valid && !p1_resteer |=>
+  assert property (@(posedge clk) disable iff (rst) p0_live && !sq_valid && !p1_resteer |=>
       ((enq_valid || $past(
       tage_steal
   )) && enq_start == $past(
@@ -124,12 +135,11 @@ module br_npc_checker (
   // br_ind and br_tage rebuild the P0 and P1 handshakes from these flops
   a_dropped_by_resteer :
   assert property (@(posedge clk) disable iff (rst) !sq_valid |=>
-      p0_dropped == $past(p0_valid && p1_resteer))
+      p0_dropped == $past(p0_live && p1_resteer))
   else br_sva_pkg::fail($sformatf("%m"), "p0_dropped does not follow the re-steer of a P0 read");
 
-  // enq_valid also drops in the reset cycle, where p1_offer still holds
   a_offer_is_enqueue :
-  assert property (@(posedge clk) disable iff (rst) !sq_valid && !rst |-> p1_offer == enq_valid)
+  assert property (@(posedge clk) disable iff (rst) !sq_valid |-> p1_offer == enq_valid)
   else br_sva_pkg::fail($sformatf("%m"), "p1_offer differs from enq_valid outside a squash");
 
   a_offer_start :
@@ -148,7 +158,7 @@ module br_npc_checker (
 
   // Enqueue handshake
   a_enq_stable :
-  assert property (@(posedge clk) disable iff (rst) enq_valid && !enq_ready |=> sq_valid || $past(
+  assert property (@(posedge clk) disable iff (rst) enq_live && !enq_ready |=> sq_valid || $past(
       fetch_hold
   ) || ((enq_valid || $past(
       tage_steal
@@ -167,7 +177,7 @@ module br_npc_checker (
   else br_sva_pkg::fail($sformatf("%m"), "enqueue changed while stalled");
 
   a_enq_known :
-  assert property (@(posedge clk) enq_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (rst) enq_live |-> !$isunknown(
       {
         enq_start,
         enq_end_rel,
@@ -187,18 +197,19 @@ module br_npc_checker (
 
   // Block fields
   a_size_block :
-  assert property (@(posedge clk) enq_valid && !enq_br_valid |->
+  assert property (@(posedge clk) disable iff (rst) enq_live && !enq_br_valid |->
       enq_end_rel == `BR_REL_SIZE_END && enq_br_type == `BR_BRT_NONE && !enq_br_rvc && !enq_taken)
   else br_sva_pkg::fail($sformatf("%m"), "size-limited block with branch fields");
 
   a_branch_block :
-  assert property (@(posedge clk) enq_valid && enq_br_valid |->
+  assert property (@(posedge clk) disable iff (rst) enq_live && enq_br_valid |->
       enq_br_type != `BR_BRT_NONE && enq_end_rel <= 6'd33 && enq_end_rel > start_rel &&
       branch_rel >= start_rel && branch_rel < 6'd32)
   else br_sva_pkg::fail($sformatf("%m"), "branch block end out of range");
 
   a_uncond_taken :
-  assert property (@(posedge clk) enq_valid && enq_br_valid && enq_br_type != `BR_BRT_COND |->
+  assert property (@(posedge clk) disable iff (rst)
+      enq_live && enq_br_valid && enq_br_type != `BR_BRT_COND |->
       enq_taken)
   else br_sva_pkg::fail($sformatf("%m"), "unconditional branch predicted not taken");
 
@@ -221,7 +232,7 @@ module br_npc_checker (
   else br_sva_pkg::fail($sformatf("%m"), "training queue popped while empty");
 
   a_no_drop_after_sweep :
-  assert property (@(posedge clk) !sweep_busy |-> !tr_drop)
+  assert property (@(posedge clk) disable iff (rst) !rst && !sweep_busy |-> !tr_drop)
   else br_sva_pkg::fail($sformatf("%m"), "training dropped outside the sweep");
 
   // The P2 register is the enqueue of the cycle before, at the tail it took
@@ -249,7 +260,7 @@ module br_npc_checker (
   c_room_short :
   cover property (@(posedge clk) p1_valid && !enq_room && enq_ready);
   c_stall :
-  cover property (@(posedge clk) enq_valid && !enq_ready);
+  cover property (@(posedge clk) disable iff (rst) enq_live && !enq_ready);
 
 endmodule
 

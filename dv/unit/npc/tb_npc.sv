@@ -264,13 +264,16 @@ module tb_npc;
   int since_reset = 0;
   int sweep_len = 0;
   int first_p0_cycle = -1;
+  logic rst_last = 1'b0;
   logic [`BR_VA_W-1:0] first_p0_pc;
   logic [`BR_VA_W-1:0] log_start[$];
   longint log_cycle[$];
 
   always @(posedge clk) begin
+    rst_last <= rst;
     if (rst) begin
-      if (enq_valid || p0_valid || !sweep_busy) check(1'b0, "outputs not quiet in reset");
+      if (rst_last && (enq_valid || p0_valid || !sweep_busy))
+        check(1'b0, "outputs not quiet after the first reset cycle");
       since_reset <= 0;
       sweep_len <= 0;
       first_p0_cycle <= -1;
@@ -376,9 +379,17 @@ module tb_npc;
     tr_meta = '0;
   endtask
 
+  // The valid outputs come from flops, so a reset shows on them only after
+  // the next edge. A reset gate behind a flop would make them change here.
   task automatic do_reset(input int cycles);
+    logic [2:0] outputs_before;
     @(negedge clk);
+    outputs_before = {p0_valid, enq_valid, sweep_busy};
     rst = 1'b1;
+    #1;
+    check({p0_valid, enq_valid, sweep_busy} == outputs_before, $sformatf(
+          "p0_valid, enq_valid, sweep_busy went from %b to %b as reset rose", outputs_before,
+          {p0_valid, enq_valid, sweep_busy}));
     idle_inputs();
     step(cycles);
     rst = 1'b0;
