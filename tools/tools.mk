@@ -19,8 +19,10 @@ SYNTH ?= gatesyn
 # Layout program run by the flow as its OPENROAD_EXE
 PNR_EXE ?= $(shell command -v laypnr)
 # Its hooks in the flow: the virtual clock of the port delays follows the
-# unit's clock tree until the final report
+# unit's clock tree until the final report, from global routing on in a mode
+# for each corner
 PNR_FLOW_VARS ?= PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_follow.tcl \
+  PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/tools/pnr_follow_corners.tcl \
   PRE_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_follow_stop.tcl
 
 # Equivalence of a routed netlist with its RTL
