@@ -762,10 +762,11 @@ a write of NA4 sets NAPOT. The rest of the PMP rules (TOR, NAPOT, lowest entry
 wins, M-mode checked only against locked entries, no match in S or U mode
 faults) follow the privileged specification. Counters see their events one
 cycle late, wrap at 48 bits, and a write replaces the events of its cycle.
-The micro-op cache counters
-(UOC_LOOKUPS, UOC_HITS and UOC_FILL_LINES to UOC_FILL_FLUSHED) see their
-events two cycles late, because br_uoc registers them before the counter
-block. Counters 19 to 31 of the counter block are unmapped.
+UOPS_UOC, UOPS_DEC, EARLY_WAKES, EMPTY_CYCLES and the micro-op cache
+counters (UOC_LOOKUPS, UOC_HITS and UOC_FILL_LINES to UOC_FILL_FLUSHED) see
+their events two cycles late, because the selector and the micro-op cache
+register them before the counter block. Counters 19 to 31 of the counter
+block are unmapped.
 
 === =================== =====================================================
 i   Counter             Counts

@@ -198,19 +198,17 @@ br_pfe     br_itlb    pl_*                        800     1,000      450
 Same-cycle paths that do not follow the rule yet, and that no row lists:
 br_sel builds ``dm_kill`` (for br_icache), ``fetch_adv`` (br_ftq),
 ``fb_push`` (br_dec), ``dm_req_valid`` (br_icache), ``lm_valid`` and
-``ul_valid`` (br_uoc) and ``cnt_early_wake`` (br_port, which passes it on
-in br_regs' ``cnt_add``) from the squash bus in its own cycle, and passes
+``ul_valid`` (br_uoc) from the squash bus in its own cycle, and passes
 the decoder's correction (``pd_*``) from br_dec straight on to br_ftq. Its
-other counter events come from gates as well: ``cnt_uops_dec`` and
-``cnt_uops_uoc`` from the merge's write, and ``cnt_empty`` from the
-``iq_empty`` pin. Its dispatch also forms ``fb_*`` and ``dm_req_*`` from
+dispatch also forms ``fb_*`` and ``dm_req_*`` from
 the probe result (``pr_*``, from br_pfe's flops) and the FTQ's fetch word in
 the cycle they arrive, so those chains run from a flop of br_pfe or br_ftq
 through br_sel into br_dec or br_icache. The shares in the rows are budgets
 from each owner's estimate. Every unit has been synthesized alone against
-them, br_ftq and br_port with the rows as they stand and the others before
-br_port's rows were added. The demand response (``dm_resp_*``) is listed because D1
-decodes a response in the cycle it arrives. Its producer share holds the
+them, br_ftq, br_sel, br_port and br_regs with the rows as they stand and
+the others before br_port's rows were added. The demand response
+(``dm_resp_*``) is listed because D1 decodes a response in the cycle it
+arrives. Its producer share holds the
 data macro's clock-to-output of about 220 ps and the way select behind it.
 
 The constraints turn the budgets into port delays as follows. The route of a
@@ -402,6 +400,31 @@ cnt_add                 The event increments (the SQ_*      br_regs
                         counts, EMPTY_CYCLES and the
                         units' own events)
 ======================= =================================== ======================
+
+Every event that br_port adds into ``cnt_add`` starts at a flop, except
+the squash bus (``sq_valid`` and ``sq_src``), so the ``cnt_add`` row only has
+to hold the squash bus row, a route and a gate. br_sel registers its
+queue-write, wake and empty-cycle events (``cnt_uops_dec``,
+``cnt_uops_uoc``, ``cnt_early_wake`` and ``cnt_empty``) for that reason.
+br_port registers its own half of EMPTY_CYCLES, the masked cycles of a
+redirect while ``iq_empty`` is high (``hold_empty_reg``), so that both
+halves of that count stay in the same cycle. UOPS_UOC, UOPS_DEC,
+EARLY_WAKES and EMPTY_CYCLES thus see their events two cycles late, like
+the micro-op cache counters.
+
+=================== ============================== ===========================
+Signal              Source                         Lane of cnt_add
+=================== ============================== ===========================
+sq_valid, sq_src    br_ftq squash bus (listed)     SQ_OVERRIDE, SQ_PREDECODE
+cnt_uops_uoc,       br_sel event registers         UOPS_UOC, UOPS_DEC
+cnt_uops_dec
+cnt_early_wake      br_sel event register          EARLY_WAKES
+cnt_empty           br_sel event register          EMPTY_CYCLES
+cnt_uoc_*           br_uoc event registers         UOC_LOOKUPS to
+                                                   UOC_FILL_FLUSHED
+redirect_*_reg      br_port's own registers        SQ_DIR to SQ_REPLAY
+hold_empty_reg      br_port's own register         EMPTY_CYCLES
+=================== ============================== ===========================
 
 ``m_uop_valid`` and ``uop_valid`` are the same signal on two ports, because
 the pin and the units have different budgets. The testbench reads
@@ -884,7 +907,9 @@ A stream that continues the decoder's last block at a break, with X at the
 block start, is pushed at once.
 
 EARLY_WAKES counts the decoder streams started at an uncovered PC inside a
-stream while the merge still waits for older code.
+stream while the merge still waits for older code. This event and the
+others of br_sel (the micro-ops written from each path and the empty
+cycles) leave br_sel from registers, one cycle after the cycle they count.
 
 Micro-op cache path
 ~~~~~~~~~~~~~~~~~~~

@@ -232,6 +232,14 @@ Features
        buffer-full events against the unit model; each program prints the
        three counters read through the register port
      - written
+   * - Selector counter events (micro-ops written from each path, early
+       wakes, empty cycles) leave br_sel from registers (V7-20)
+     - Selector unit test (``make unit-sel``); the wake and delivery
+       programs through the delivery monitor
+     - Each event equals the unit model's queue write, output and
+       ``iq_empty`` of the cycle before, and the delivery monitor aligns
+       the late lanes with the ports
+     - written
    * - Criticality records: all four taken, a fifth replacing the
        youngest, three commits while the youngest of four still counts
        (V7-10), a return target, a second squash before delivery,

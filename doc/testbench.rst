@@ -366,6 +366,14 @@ from the micro-op cache in the cycle and lane UOPS_DEC those from the
 decoder. This is the only design signal that the testbench reads inside
 br_ifu.
 
+br_sel registers lanes UOPS_UOC, UOPS_DEC and EARLY_WAKES, so each comes a
+cycle after the cycle whose writes or wake it counts. tb_delivery delays
+everything else that it reads (the other lanes, the redirect and micro-op
+ports, the AXI read address, ``priv`` and ``satp``) by one cycle and judges
+a cycle once all of its lanes are in. The rules below are therefore stated
+in the cycles of the ports, and a cycle number printed by the monitor is
+that of the ports.
+
 Each back-end redirect starts an episode that lasts until the next one. We
 ignore writes counted in the two cycles after the redirect, because the front
 end applies it a cycle after the port and they may still come from the

@@ -268,13 +268,26 @@ module br_port (
 
   assign inv_valid = s_probe_valid && probe_ready;
 
+  // br_sel registers its empty-cycle event, so the masked cycles of a
+  // redirect are registered here too and both halves of EMPTY_CYCLES count
+  // the same cycle.
+  reg hold_empty_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_empty_reg <= 1'b0;
+    end else begin
+      hold_empty_reg <= uop_hold && iq_empty;
+    end
+  end
+
   // Event counters
   assign cnt_add[`BR_CNT_UOPS_UOC*4+:4] = cnt_uops_uoc;
   assign cnt_add[`BR_CNT_UOPS_DEC*4+:4] = cnt_uops_dec;
   assign cnt_add[`BR_CNT_UOC_LOOKUPS*4+:4] = {3'd0, cnt_uoc_lookups};
   assign cnt_add[`BR_CNT_UOC_HITS*4+:4] = {3'd0, cnt_uoc_hits};
   assign cnt_add[`BR_CNT_EARLY_WAKES*4+:4] = {3'd0, cnt_early_wake};
-  assign cnt_add[`BR_CNT_EMPTY_CYCLES*4+:4] = {3'd0, cnt_empty || (uop_hold && iq_empty)};
+  assign cnt_add[`BR_CNT_EMPTY_CYCLES*4+:4] = {3'd0, cnt_empty || hold_empty_reg};
   assign cnt_add[`BR_CNT_SQ_DIR*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_DIR)};
   assign cnt_add[`BR_CNT_SQ_TARGET*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_TARGET)};
   assign cnt_add[`BR_CNT_SQ_RET*4+:4] = {3'd0, redirect_valid_reg && (redirect_cause_reg == `BR_RD_RET)};

@@ -420,6 +420,8 @@ module br_sel (
   wire [LANES*`BR_VA_W-1:0] wr_pc;
   wire [LANES*PTR_W-1:0] wr_ptr;
   wire [PTR_W-1:0] expect_ptr;
+  wire [WR_COUNT_W-1:0] uops_dec_written;
+  wire [WR_COUNT_W-1:0] uops_uoc_written;
 
   br_sel_merge u_merge (
       .clk          (clk),
@@ -458,8 +460,8 @@ module br_sel (
       .cut_keep_reg (cut_keep),
       .cut_base_reg (cut_base),
       .expect_ptr   (expect_ptr),
-      .cnt_uops_dec (cnt_uops_dec),
-      .cnt_uops_uoc (cnt_uops_uoc)
+      .cnt_uops_dec (uops_dec_written),
+      .cnt_uops_uoc (uops_uoc_written)
   );
 
   // Queue
@@ -486,8 +488,31 @@ module br_sel (
   );
 
   // Events. A wake is early while the merge still waits for code older than
-  // the woken block.
-  assign cnt_empty = !m_uop_valid[0] && iq_empty;
-  assign cnt_early_wake = wake && !br_ptr_older(fb_ptr, expect_ptr);
+  // the woken block. The events leave through registers, because br_port
+  // passes them on to br_regs in the same cycle and has no time left for a
+  // chain that starts at the squash bus.
+  reg [WR_COUNT_W-1:0] cnt_uops_dec_reg;
+  reg [WR_COUNT_W-1:0] cnt_uops_uoc_reg;
+  reg                  cnt_early_wake_reg;
+  reg                  cnt_empty_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cnt_uops_dec_reg   <= {WR_COUNT_W{1'b0}};
+      cnt_uops_uoc_reg   <= {WR_COUNT_W{1'b0}};
+      cnt_early_wake_reg <= 1'b0;
+      cnt_empty_reg      <= 1'b0;
+    end else begin
+      cnt_uops_dec_reg   <= uops_dec_written;
+      cnt_uops_uoc_reg   <= uops_uoc_written;
+      cnt_early_wake_reg <= wake && !br_ptr_older(fb_ptr, expect_ptr);
+      cnt_empty_reg      <= !m_uop_valid[0] && iq_empty;
+    end
+  end
+
+  assign cnt_uops_dec   = cnt_uops_dec_reg;
+  assign cnt_uops_uoc   = cnt_uops_uoc_reg;
+  assign cnt_early_wake = cnt_early_wake_reg;
+  assign cnt_empty      = cnt_empty_reg;
 
 endmodule

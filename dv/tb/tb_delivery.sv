@@ -69,6 +69,38 @@ module tb_delivery (
   int corrections_after_uoc = 0;
   int corrections_after_dec = 0;
 
+  // br_sel registers its queue-write and wake events, so lanes UOPS_UOC,
+  // UOPS_DEC and EARLY_WAKES of cnt_add come a cycle after the cycle they
+  // count. Every other input is delayed by a cycle here, and each cycle is
+  // judged once all of its lanes are in.
+  bit                          rst_prev = 1;
+  bit [     `BR_CNT_NUM*4-1:0] cnt_add_prev;
+  bit                          s_redirect_valid_prev;
+  bit [          `BR_XLEN-1:0] s_redirect_target_prev;
+  bit [         `BR_LANES-1:0] m_uop_valid_prev;
+  bit [`BR_LANES*`BR_VA_W-1:0] m_uop_pc_prev;
+  bit                          m_uop_ready_prev;
+  bit                          m_axi_arvalid_prev;
+  bit                          m_axi_arready_prev;
+  bit [          `BR_PA_W-1:0] m_axi_araddr_prev;
+  bit [        `BR_PRIV_W-1:0] priv_prev;
+  bit [          `BR_XLEN-1:0] satp_prev;
+
+  always @(posedge clk) begin
+    rst_prev               <= rst;
+    cnt_add_prev           <= cnt_add;
+    s_redirect_valid_prev  <= s_redirect_valid;
+    s_redirect_target_prev <= s_redirect_target;
+    m_uop_valid_prev       <= m_uop_valid;
+    m_uop_pc_prev          <= m_uop_pc;
+    m_uop_ready_prev       <= m_uop_ready;
+    m_axi_arvalid_prev     <= m_axi_arvalid;
+    m_axi_arready_prev     <= m_axi_arready;
+    m_axi_araddr_prev      <= m_axi_araddr;
+    priv_prev              <= priv;
+    satp_prev              <= satp;
+  end
+
   function automatic void new_episode(bit [63:0] target);
     ep_state = EP_FIRST;
     ep_start = cycle;
@@ -104,7 +136,7 @@ module tb_delivery (
   function automatic void resolve(bit [63:0] pc);
     bit [43:0] pa;
     ep_state = EP_IDLE;
-    if (!fetch_pa(pc, priv, satp, pa) || lines_read.exists(pa[43:6])) begin
+    if (!fetch_pa(pc, priv_prev, satp_prev, pa) || lines_read.exists(pa[43:6])) begin
       wake_line_missed++;
       return;
     end
@@ -113,7 +145,7 @@ module tb_delivery (
     if (verbose)
       $display(
           "cycle %0d: wake switch at %h after %0d cycles from the micro-op cache, %0d empty",
-          cycle,
+          cycle - 1,
           pc,
           uoc_cycles,
           switch_gap
@@ -130,8 +162,13 @@ module tb_delivery (
   endfunction
 
   always @(posedge clk) begin
+    bit [`BR_CNT_NUM*4-1:0] events;
     size_tallies();
-    if (rst) begin
+    events = cnt_add_prev;
+    events[`BR_CNT_UOPS_UOC*4+:4] = cnt_add[`BR_CNT_UOPS_UOC*4+:4];
+    events[`BR_CNT_UOPS_DEC*4+:4] = cnt_add[`BR_CNT_UOPS_DEC*4+:4];
+    events[`BR_CNT_EARLY_WAKES*4+:4] = cnt_add[`BR_CNT_EARLY_WAKES*4+:4];
+    if (rst_prev) begin
       ep_state = EP_IDLE;
       reset_pending = 1;
       have_last_write = 0;
@@ -142,11 +179,11 @@ module tb_delivery (
       bit [3:0] from_uoc;
       bit [3:0] from_dec;
       bit squash;
-      from_uoc = cnt_add[`BR_CNT_UOPS_UOC*4+:4];
-      from_dec = cnt_add[`BR_CNT_UOPS_DEC*4+:4];
-      squash   = cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] != 0 || cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] != 0;
+      from_uoc = events[`BR_CNT_UOPS_UOC*4+:4];
+      from_dec = events[`BR_CNT_UOPS_DEC*4+:4];
+      squash   = events[`BR_CNT_SQ_OVERRIDE*4+:4] != 0 || events[`BR_CNT_SQ_PREDECODE*4+:4] != 0;
 
-      if (cnt_add[`BR_CNT_SQ_PREDECODE*4+:4] != 0 && have_last_write) begin
+      if (events[`BR_CNT_SQ_PREDECODE*4+:4] != 0 && have_last_write) begin
         if (last_write_uoc) corrections_after_uoc++;
         else corrections_after_dec++;
       end
@@ -168,23 +205,23 @@ module tb_delivery (
 
       // Proximity of overrides, wakes and back-end redirects
       // The decoder takes a cycle to wake, so the cycle after a wake event counts too
-      if (cnt_add[`BR_CNT_EARLY_WAKES*4+:4] != 0) last_wake_at = cycle;
-      if (s_redirect_valid && cycle - last_wake_at <= 1) wake_in_redirect++;
-      if (cnt_add[`BR_CNT_SQ_OVERRIDE*4+:4] != 0) begin
+      if (events[`BR_CNT_EARLY_WAKES*4+:4] != 0) last_wake_at = cycle;
+      if (s_redirect_valid_prev && cycle - last_wake_at <= 1) wake_in_redirect++;
+      if (events[`BR_CNT_SQ_OVERRIDE*4+:4] != 0) begin
         if (cycle - last_redirect_at <= 2) override_near_redirect++;
         last_override_at = cycle;
       end
-      if (s_redirect_valid && cycle - last_override_at <= 2 && last_override_at != cycle)
+      if (s_redirect_valid_prev && cycle - last_override_at <= 2 && last_override_at != cycle)
         override_near_redirect++;
 
       // Lines read from L2 while the episode waits for its switch
-      if (m_axi_arvalid && m_axi_arready && reading_lines) lines_read[m_axi_araddr[43:6]] = 1;
+      if (m_axi_arvalid_prev && m_axi_arready_prev && reading_lines) lines_read[m_axi_araddr_prev[43:6]] = 1;
 
       // Micro-ops taken by the back end, in order
-      if (ep_state != EP_IDLE && !s_redirect_valid && m_uop_ready && m_uop_valid[0]) begin
+      if (ep_state != EP_IDLE && !s_redirect_valid_prev && m_uop_ready_prev && m_uop_valid_prev[0]) begin
         for (int lane = 0; lane < `BR_LANES; lane++)
-        if (m_uop_valid[lane])
-          delivered_pc.push_back({{16{m_uop_pc[lane*`BR_VA_W+47]}}, m_uop_pc[lane*`BR_VA_W+:`BR_VA_W]});
+        if (m_uop_valid_prev[lane])
+          delivered_pc.push_back({{16{m_uop_pc_prev[lane*`BR_VA_W+47]}}, m_uop_pc_prev[lane*`BR_VA_W+:`BR_VA_W]});
       end
 
       // The front end applies the redirect a cycle after the port, so writes
@@ -230,11 +267,11 @@ module tb_delivery (
       if (ep_state == EP_RESOLVE && delivered_pc.size() > switch_index) resolve(delivered_pc[switch_index]);
 
       // A new resteer ends the episode before it
-      if (s_redirect_valid) begin
+      if (s_redirect_valid_prev) begin
         if (ep_state == EP_UOC || ep_state == EP_RESOLVE) wake_interrupted++;
         resteers++;
         last_redirect_at = cycle;
-        new_episode(s_redirect_target);
+        new_episode(s_redirect_target_prev);
       end
     end
   end

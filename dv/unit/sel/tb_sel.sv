@@ -507,6 +507,8 @@ module tb_sel;
   logic [LANES*VA_W-1:0] prev_pc;
   bit prev_stalled;
   bit prev_backend;
+  bit prev_empty_event;
+  logic [3:0] prev_dec_written;
   int last_delivery;
   bit have_last;
   logic [PTR_W-1:0] last_ptr;
@@ -745,6 +747,8 @@ module tb_sel;
     prev_valid = '0;
     prev_stalled = 1'b0;
     prev_backend = 1'b0;
+    prev_empty_event = 1'b0;
+    prev_dec_written = 4'd0;
     have_last = 1'b0;
     last_delivery = cycle;
     chain_restart = 1'b1;
@@ -973,10 +977,10 @@ module tb_sel;
       if (m_uop_valid[k] && k < expect_q.size())
         check(p_dist(expect_q[k].ptr, final_ptr) >= 1, "offered lane older than final_ptr");
     end
-    check(cnt_empty == (!m_uop_valid[0] && iq_empty), "empty-cycle event");
-    check(cnt_uops_dec == ((d4_valid[0] && d4_ready) ? 4'($countones(d4_valid)) : 4'd0),
-          "decoder micro-op count");
-    check(!(d4_valid[0] && d4_ready && cnt_uops_uoc != 0), "one source written per cycle");
+    // Counter events leave from registers, a cycle after the cycle they count
+    check(cnt_empty == prev_empty_event, "empty-cycle event");
+    check(cnt_uops_dec == prev_dec_written, "decoder micro-op count");
+    check(!(prev_dec_written != 0 && cnt_uops_uoc != 0), "one source written per cycle");
     n_uoc_uops += int'(cnt_uops_uoc);
     if (cnt_early_wake) n_early++;
 
@@ -1015,6 +1019,8 @@ module tb_sel;
     prev_pc = m_uop_pc;
     prev_stalled = m_uop_valid[0] && !m_uop_ready;
     prev_backend = sq_valid && sq_backend;
+    prev_empty_event = !m_uop_valid[0] && iq_empty;
+    prev_dec_written = (d4_valid[0] && d4_ready) ? 4'($countones(d4_valid)) : 4'd0;
 
     // D4 hand-over
     if (d4_valid[0] && d4_ready) begin
