@@ -198,18 +198,34 @@ block that holds only the tail of an instruction from the block before), so
 the commit of block N also retires every older block still in the queue. A
 block that was redirected commits once, with the resolved outcome.
 
-A redirect with keep 0 on the instruction at the start PC of block N empties
-N. The new path starts at N+1, as after every redirect, and N is retired
-without a commit once every older block has retired, which takes a few
-cycles when N is the oldest. The back end must therefore not commit N. For
-example, with block 7 the oldest in the queue, an EXC redirect for the
-instruction at block 7's start makes the handler's first block index 8, and
-block 7 is retired without a commit. If that handler instruction traps too,
-its redirect empties block 8 and the next attempt takes index 9. The queue
-thus never fills with such blocks, even when nothing commits. A commit
-takes effect in the cycle after it arrives. A redirect received in the same
-cycle takes effect with it and is applied first, and one received in the
-previous cycle takes effect a cycle earlier. The commit of block N and
+The front end retires such a block itself, without a commit, once it knows
+that the back end holds none of the block's micro-ops and every older block
+has retired. A micro-op counts as taken in a beat with ``m_uop_valid`` and
+``m_uop_ready`` high. Block N is known to be empty in two cases:
+
+* A redirect with keep 0 names N's first taken micro-op. N ends before that
+  instruction and keeps nothing the back end has received.
+* A micro-op of a younger block is taken while none of N has been. Delivery
+  is in order, so N never gets one. This is the case for a block that holds
+  only the tail of an instruction from the block before, for a block that a
+  32-bit instruction or a fused pair covers wholly, and for a block that
+  begins with the second instruction of a pair delivered with the first
+  one's index.
+
+The back end must not commit an empty block. After a redirect at N the new
+path starts at N+1 whether N is empty or not, and an empty N that is the
+oldest block is retired a few cycles later. For example, block 7 = [0x1040,
+0x1080) begins with the last halfword of a 32-bit ld at 0x103E, which
+belongs to block 6, and its first own instruction is an ecall at 0x1042.
+Block 6 commits, and the EXC redirect for the ecall (keep 0, offset 1)
+empties block 7. The handler's first block takes index 8, and block 7 is
+retired without a commit. If the handler's first instruction traps too, its
+redirect empties block 8 and the next attempt takes index 9. The queue thus
+never fills with such blocks, even when nothing commits.
+
+A commit takes effect in the cycle after it arrives. A redirect received in
+the same cycle takes effect with it and is applied first, and one received
+in the previous cycle takes effect a cycle earlier. The commit of block N and
 a redirect naming N can arrive in the same cycle only if the redirect's
 instruction is in N and N is the commit block, which the back end never does:
 it redirects before it commits the resolving instruction. The front end still

@@ -518,8 +518,10 @@ The queue is built from five modules. br_ftq holds the pointers, resolves
 the squash sources and registers the predecode correction. br_ftq_store
 holds the entries and writes them, br_ftq_read serves the fetch, probe and
 prefetch ports from registers, br_ftq_commit takes the commit request and
-builds the training record, and br_ftq_pair keeps the fused call marks used
-for return addresses. rtl/br_ftq_ptr.vh holds their pointer arithmetic.
+builds the training record, and br_ftq_pair keeps the marks that come from
+the micro-ops the back end takes (the fused call marks used for return
+addresses, and the delivery marks described below). rtl/br_ftq_ptr.vh
+holds their pointer arithmetic.
 
 ======================= ===== ====== ==========================================
 Signal                  Dir   Width  Meaning
@@ -643,20 +645,52 @@ because the block after N continues on the sequential path. If the fetch
 pointer is past N it moves back to N+1. A late miss wins over a probe result
 for the same block in the same cycle.
 
-A back-end squash without keep whose offset equals N's start (``s_redirect_offset``
-equal to start[5:1]) leaves N with no micro-op, and sets N's bit in
-``empty_reg``. The bit is cleared whenever the entry is written as the tail
-or rewritten by another squash. The back end never commits such a block, so
-we retire it ourselves (``head_drop``): when the block at the commit pointer
-is live and empty, the fetch, probe and prefetch pointers have all passed it,
-and the cycle has no squash, late miss, prefetch rewind or commit, the commit
-pointer steps over it without a training record. Because every walker has
-already left the block, none of them is pulled up, and a correction that
-arrives for it in that cycle is dropped. Without this, a trap handler whose
-first instruction faults would leave one empty block behind per trap and
-fill the queue when nothing commits. For example, a trap loop at a vector
-that faults empties N, N+1, N+2 and so on, and each is retired a few cycles
-after its redirect, once br_sel has stepped over it.
+br_ftq_pair also keeps delivery marks for the blocks that never commit. Per
+entry it notes whether a micro-op of the block was taken (``seen_reg``) and
+the rel of the first one (``first_rel_reg``), both cleared when the entry is
+written as the tail. A lane is taken in a cycle with ``uop_valid`` and
+``uop_ready``, which br_port holds low in the cycle a redirect arrives and
+in the next, while it sits in br_port's register, so the lanes of a squashed
+path are never counted. The lanes are registered first like the call lanes,
+so a micro-op taken in cycle t is counted from cycle t+2, the first cycle in
+which a redirect naming it can reach us.
+
+A block that the back end holds no micro-op of gets its bit in
+``empty_reg``:
+
+* A back-end squash without keep at N sets N's bit when no micro-op of N
+  older than the named one was taken, which means the named one was N's
+  first. Otherwise it clears the bit.
+* A back-end squash with keep clears N's bit, because the named instruction
+  commits.
+* When the registered lanes are applied, every live entry older than the
+  youngest block of the beat (its last lane) that has no taken micro-op,
+  and none in the beat, gets its bit set. Delivery is in order, so such a
+  block never gets one. This covers a block that holds only the tail of a
+  32-bit instruction, a block that a fused pair covers, and the block that
+  begins with the second instruction of a pair delivered with the first
+  one's index. For example, the tail-only block [0x1040, 0x1042) is marked
+  from cycle t+2 when the first micro-op of the block after it is taken in
+  cycle t.
+
+A front-end squash leaves the bit and the marks as they are, because it
+never removes a taken micro-op. No squash changes the marks: what a
+back-end squash removes is younger than the first taken micro-op, or the
+squash empties the block, which the empty bit records.
+
+The back end never commits an empty block, so we retire it ourselves
+(``head_drop``): when the block at the commit pointer is live and empty, the
+fetch, probe and prefetch pointers have all passed it, and the cycle has no
+squash, late miss, prefetch rewind or commit, the commit pointer steps over
+it without a training record. Because every walker has already left the
+block, none of them is pulled up, and a correction that arrives for it in
+that cycle is dropped. Without this, a trap handler whose first instruction
+faults would leave one empty block behind per trap and fill the queue when
+nothing commits. For example, a trap loop at a vector that faults empties
+N, N+1, N+2 and so on, and each is retired a few cycles after its redirect,
+once br_sel has stepped over it. A block older than the first trap's block
+that never got a micro-op of its own is marked when the trapping micro-op is
+taken, and it is retired the same way.
 
 A squash removes only what the queue holds at the start of its cycle. The
 P1 block of the squash cycle is on the old path and is never enqueued, and

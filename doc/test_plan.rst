@@ -361,13 +361,22 @@ Features
        with the select formed in the checker from both ports
      - written
    * - A trap loop that commits nothing: every trap redirects without keep
-       to the handler's first instruction, which faults again, and the
-       block the first trap came from commits only after three traps
+       to the handler's first micro-op, which faults again. The loop first
+       starts with the oldest block one that gets no micro-op at its start:
+       a block that begins with the tail of a 32-bit instruction and whose
+       first own instruction traps, a block that a 32-bit instruction
+       covers, and a block that begins with the second half of a fused pair
+       delivered with the block before's index. Then the block the first
+       trap came from keeps its older micro-ops and commits after three
+       traps.
      - FTQ unit test, case "trap loop with no commit" (``make unit-ftq
-       PLUSARGS=+case=trap_loop`` runs it alone), 72 traps in M-mode
+       PLUSARGS=+case=trap_loop`` runs it alone, and ``trap_tail``,
+       ``trap_covered`` and ``trap_pair`` each start shape alone), 28
+       traps after each start shape and 72 after the last
      - The queue has room for the handler's block after every trap, each
-       emptied block retires without a commit once it is the oldest, and
-       the queue is empty at the end
+       emptied block retires without a commit once it is the oldest, the
+       number of such blocks is as expected, and the queue is empty at the
+       end
      - written
    * - Commit of a block in the cycle in which fetch steps past it, after a
        REPLAY with keep on its first instruction while fetch still waited at
@@ -1119,7 +1128,9 @@ simulation checks it as well.
    * - ftq/br_ftq
      - A squash removes exactly the younger entries, each block goes to
        the fetch side once and in order, and an emptied oldest block
-       retires without a commit once every walker has passed it
+       retires without a commit once every walker has passed it. The
+       delivery marks and empty bits follow a reference driven by two free
+       micro-op lanes.
      - 4, 5 and 6 entries, k-induction
      - br_ftq_checker
    * - icache/mshr_unique

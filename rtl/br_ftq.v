@@ -524,18 +524,27 @@ module br_ftq #(
 
   assign enq_ready = !rst && !full;
 
-  // Emptied blocks. A back-end redirect without keep on a block's first
-  // instruction leaves no micro-op in the block, so the back end never
-  // commits it. Once such a block is the oldest and every walker has passed
-  // it, we retire it here without a training record. Otherwise a trap
-  // handler whose first instruction faults would leave one such block per
-  // trap and fill the queue. The retirement waits for a quiet cycle (no
-  // squash, late miss or prefetch rewind), so no walker or correction can
-  // name the block as it goes.
+  // Emptied blocks. A block from which the back end holds no micro-op never
+  // commits: a redirect without keep removed its first taken micro-op, or a
+  // younger block had a micro-op taken while it had none, and delivery is in
+  // order. Once such a block is the oldest and every walker has passed it, we
+  // retire it here without a training record. Otherwise a trap handler whose
+  // first instruction faults would leave one such block per trap and fill
+  // the queue. The retirement waits for a quiet cycle (no squash, late miss
+  // or prefetch rewind), so no walker or correction can name the block as it
+  // goes.
   reg [DEPTH-1:0] empty_reg;
   wire [DEPTH-1:0] empty_next;
-  wire redirect_empties = redirect_wins && redirect_live && !s_redirect_keep &&
-      (s_redirect_offset == entry_start[queue_sel(redirect_sel)][`BR_OFF_W:1]);
+  wire redirect_older_taken;
+  wire [DEPTH-1:0] taken_seen;
+  wire [DEPTH-1:0] taken_hit;
+  wire taken_last_valid;
+  wire [IDX_W-1:0] taken_last_idx;
+  wire redirect_empties = !s_redirect_keep && !redirect_older_taken;
+  wire [SEL_W-1:0] taken_last_sel = taken_last_idx[SEL_W-1:0];
+  wire [PTR_W-1:0] taken_last_ptr = {wrap_reg[queue_sel(taken_last_sel)], taken_last_idx};
+  wire taken_last_live = taken_last_valid && (taken_last_idx < DEPTH_IDX) &&
+      live_reg[queue_sel(taken_last_sel)];
   wire [SEL_W-1:0] head_sel = commit_reg[SEL_W-1:0];
   wire head_empty = live_reg[queue_sel(head_sel)] && empty_reg[queue_sel(head_sel)];
   wire head_passed = (fetch_reg != commit_reg) && (probe_reg != commit_reg) &&
@@ -611,9 +620,14 @@ module br_ftq #(
       assign live_next[entry] = written || (live_reg[entry] && !cut && !freed);
 
       // The tail entry is written in every cycle it is free, so its empty
-      // bit clears with it
-      assign empty_next[entry] = (squash_live && (squash_sel == ENTRY_SEL)) ? redirect_empties :
-          (!(tail_open && (tail_idx == ENTRY_IDX)) && empty_reg[entry]);
+      // bit clears with it. A back-end squash decides the bit of its block,
+      // and a front-end squash leaves it, because it never removes a taken
+      // micro-op.
+      wire passed_over = taken_last_live && live_reg[entry] && !taken_seen[entry] &&
+          !taken_hit[entry] && ptr_before(entry_ptr, taken_last_ptr);
+      assign empty_next[entry] = (squash_live && redirect_wins && (squash_sel == ENTRY_SEL)) ?
+          redirect_empties : (!(tail_open && (tail_idx == ENTRY_IDX)) &&
+          (empty_reg[entry] || passed_over));
     end
   endgenerate
 
@@ -1069,24 +1083,29 @@ module br_ftq #(
   br_ftq_pair #(
       .DEPTH(DEPTH)
   ) u_pair (
-      .clk          (clk),
-      .rst          (rst),
-      .uop_valid    (uop_valid),
-      .uop_ready    (uop_ready),
-      .uop_data     (uop_data),
-      .uop_ftq      (uop_ftq),
-      .uop_pc       (uop_pc),
-      .start_half   (start_half),
-      .enq_write    (tail_open),
-      .enq_idx      (tail_idx),
-      .sq_write     (squash_live),
-      .sq_idx       (squash_idx),
-      .sq_rel       (sq_rel),
-      .sq_keep      (sq_keep),
-      .redirect_idx (s_redirect_ftq),
-      .redirect_rel (redirect_rel),
-      .redirect_pair(redirect_pair),
-      .redirect_brvc(redirect_brvc)
+      .clk                 (clk),
+      .rst                 (rst),
+      .uop_valid           (uop_valid),
+      .uop_ready           (uop_ready),
+      .uop_data            (uop_data),
+      .uop_ftq             (uop_ftq),
+      .uop_pc              (uop_pc),
+      .start_half          (start_half),
+      .enq_write           (tail_open),
+      .enq_idx             (tail_idx),
+      .sq_write            (squash_live),
+      .sq_idx              (squash_idx),
+      .sq_rel              (sq_rel),
+      .sq_keep             (sq_keep),
+      .redirect_idx        (s_redirect_ftq),
+      .redirect_rel        (redirect_rel),
+      .redirect_pair       (redirect_pair),
+      .redirect_brvc       (redirect_brvc),
+      .redirect_older_taken(redirect_older_taken),
+      .taken_seen          (taken_seen),
+      .taken_hit           (taken_hit),
+      .taken_last_valid    (taken_last_valid),
+      .taken_last_idx      (taken_last_idx)
   );
 
   // Outputs

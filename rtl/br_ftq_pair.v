@@ -1,9 +1,9 @@
-// Fused call marks of the fetch target queue. We watch the micro-ops that
-// the back end takes and note, per entry, the offset of the first fused
-// auipc and jalr call and whether its jalr is 16 bits. A back-end redirect
-// names the auipc of such a pair, and the mark tells the return address
-// logic that the call ends 6 or 8 bytes after it, even when the predictor
-// never saw the call.
+// Marks kept from the micro-ops that the back end takes. Per entry we note
+// the offset of the first fused auipc and jalr call and whether its jalr is
+// 16 bits, so a redirect of the auipc gets the return address 6 or 8 bytes on
+// even when the predictor never saw the call. We also note whether any
+// micro-op of the entry was taken and the rel of the first one, which tells
+// br_ftq which blocks will never commit.
 `include "br_defs.vh"
 
 module br_ftq_pair #(
@@ -34,7 +34,15 @@ module br_ftq_pair #(
     input  wire [`BR_FTQ_IDX_W-1:0] redirect_idx,
     input  wire [    `BR_REL_W-1:0] redirect_rel,
     output wire                     redirect_pair,
-    output wire                     redirect_brvc
+    output wire                     redirect_brvc,
+    output wire                     redirect_older_taken,
+
+    // Delivery marks: entries with a taken micro-op, the entries hit by the
+    // registered beat, and the youngest block of that beat
+    output wire [        DEPTH-1:0] taken_seen,
+    output wire [        DEPTH-1:0] taken_hit,
+    output wire                     taken_last_valid,
+    output wire [`BR_FTQ_IDX_W-1:0] taken_last_idx
 );
 
   localparam LANES = `BR_LANES;
@@ -79,20 +87,26 @@ module br_ftq_pair #(
   end
 
   reg [LANES-1:0] call_reg;
+  reg [LANES-1:0] lane_taken_reg;
   reg [LANES-1:0] call_rvc_reg;
-  reg [LANES*IDX_W-1:0] call_ftq_reg;
-  reg [LANES*OFF_W-1:0] call_offset_reg;
+  reg [LANES*IDX_W-1:0] lane_ftq_reg;
+  reg [LANES*OFF_W-1:0] lane_offset_reg;
 
   always @(posedge clk) begin
-    if (rst) call_reg <= {LANES{1'b0}};
-    else call_reg <= lane_call;
+    if (rst) begin
+      call_reg <= {LANES{1'b0}};
+      lane_taken_reg <= {LANES{1'b0}};
+    end else begin
+      call_reg <= lane_call;
+      lane_taken_reg <= uop_valid & {LANES{uop_ready}};
+    end
   end
 
   always @(posedge clk) begin
     call_rvc_reg <= lane_rvc;
-    call_ftq_reg <= uop_ftq;
+    lane_ftq_reg <= uop_ftq;
     for (lane = 0; lane < LANES; lane = lane + 1)
-    call_offset_reg[lane*OFF_W+:OFF_W] <= uop_pc[lane*`BR_VA_W+1+:OFF_W];
+    lane_offset_reg[lane*OFF_W+:OFF_W] <= uop_pc[lane*`BR_VA_W+1+:OFF_W];
   end
 
   // Per entry, the first lane in program order that marks it
@@ -109,10 +123,10 @@ module br_ftq_pair #(
         hit_rvc = 1'b0;
         hit_offset = {OFF_W{1'b0}};
         for (k = LANES - 1; k >= 0; k = k - 1) begin
-          if (call_reg[k] && (call_ftq_reg[k*IDX_W+:IDX_W] == entry)) begin
+          if (call_reg[k] && (lane_ftq_reg[k*IDX_W+:IDX_W] == entry)) begin
             hit = 1'b1;
             hit_rvc = call_rvc_reg[k];
-            hit_offset = call_offset_reg[k*OFF_W+:OFF_W];
+            hit_offset = lane_offset_reg[k*OFF_W+:OFF_W];
           end
         end
       end
@@ -141,6 +155,65 @@ module br_ftq_pair #(
     end
   endgenerate
 
+  // Delivery marks. Lanes fill from lane 0 in program order, so the last
+  // taken lane holds the youngest block of the beat.
+  reg [DEPTH-1:0] seen_reg;
+  reg [OFF_W-1:0] first_rel_reg[0:DEPTH-1];
+  reg last_valid;
+  reg [IDX_W-1:0] last_idx;
+  integer taken_lane;
+
+  always @(*) begin
+    last_valid = 1'b0;
+    last_idx   = {IDX_W{1'b0}};
+    for (taken_lane = 0; taken_lane < LANES; taken_lane = taken_lane + 1) begin
+      if (lane_taken_reg[taken_lane]) begin
+        last_valid = 1'b1;
+        last_idx   = lane_ftq_reg[taken_lane*IDX_W+:IDX_W];
+      end
+    end
+  end
+
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_taken
+      reg hit;
+      reg [OFF_W-1:0] hit_offset;
+      integer k;
+
+      always @(*) begin
+        hit = 1'b0;
+        hit_offset = {OFF_W{1'b0}};
+        for (k = LANES - 1; k >= 0; k = k - 1) begin
+          if (lane_taken_reg[k] && (lane_ftq_reg[k*IDX_W+:IDX_W] == entry)) begin
+            hit = 1'b1;
+            hit_offset = lane_offset_reg[k*OFF_W+:OFF_W];
+          end
+        end
+      end
+
+      wire [OFF_W-1:0] hit_rel = hit_offset - {start_half[entry], {(OFF_W - 1) {1'b0}}};
+
+      // A squash leaves the marks alone. Whatever it removes is younger than
+      // the first taken micro-op, or it empties the block, and br_ftq keeps
+      // that in its own bit.
+      always @(posedge clk) begin
+        if (rst) seen_reg[entry] <= 1'b0;
+        else if (enq_write && (enq_idx == entry)) seen_reg[entry] <= 1'b0;
+        else if (hit) seen_reg[entry] <= 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (!seen_reg[entry] && hit) first_rel_reg[entry] <= hit_rel;
+      end
+
+      assign taken_hit[entry] = hit;
+    end
+  endgenerate
+
+  assign taken_seen = seen_reg;
+  assign taken_last_valid = last_valid;
+  assign taken_last_idx = last_idx;
+
   // Mark bits by entry
   wire mark_valid[0:DEPTH-1];
 
@@ -155,5 +228,9 @@ module br_ftq_pair #(
   assign redirect_pair = mark_valid[queue_sel(lookup)] &&
       ({1'b0, mark_rel_reg[queue_sel(lookup)]} == redirect_rel);
   assign redirect_brvc = mark_rvc_reg[queue_sel(lookup)];
+
+  // The redirected block keeps a taken micro-op older than the named one
+  assign redirect_older_taken = seen_reg[queue_sel(lookup)] &&
+      ({1'b0, first_rel_reg[queue_sel(lookup)]} < redirect_rel);
 
 endmodule

@@ -118,8 +118,18 @@ module br_ftq_checker #(
   int p3_seq;
   bit delivered[DEPTH];
   bit not_branch[DEPTH];
-  // Blocks emptied by a redirect without keep on their first instruction
+  // Blocks that will never commit, because the back end holds none of
+  // their micro-ops
   bit emptied[DEPTH];
+
+  // Micro-ops taken by the back end: the beat of the last cycle, and per
+  // entry whether one was taken and the rel of the first
+  localparam int LANES = `BR_LANES;
+  logic [LANES-1:0] beat_taken;
+  logic [IDX_W-1:0] beat_idx[LANES];
+  logic [`BR_OFF_W-1:0] beat_offset[LANES];
+  bit seen[DEPTH];
+  logic [`BR_OFF_W-1:0] first_rel[DEPTH];
 
   // Registered correction, as the queue holds it
   bit pd_held;
@@ -157,7 +167,11 @@ module br_ftq_checker #(
   bit sq_live_now;
   int sq_seq_now;
   bit drop_now;
-  logic [`BR_OFF_W-1:0] sq_start_off;
+  bit sq_empties;
+  bit beat_hit[DEPTH];
+  logic [`BR_OFF_W-1:0] beat_rel[DEPTH];
+  bit beat_last_live;
+  int beat_last_seq;
   bit pd_port_live;
   int pd_port_seq;
   bit pd_cut;
@@ -170,7 +184,6 @@ module br_ftq_checker #(
     enq_now = enq_valid && enq_ready && !sq_valid && !rst;
     sq_live_now = ptr_live(sq_ptr, head_seq, tail_seq);
     sq_seq_now = seq_of_idx(int'(sq_ptr[IDX_W-1:0]), head_seq);
-    sq_start_off = start_flat[int'(sq_ptr[IDX_W-1:0])%DEPTH*`BR_VA_W+1+:`BR_OFF_W];
     squash_now = sq_valid && !rst;
     keep_end = tail_seq;
     if (squash_now) keep_end = sq_live_now ? sq_seq_now + 1 : head_seq;
@@ -178,6 +191,33 @@ module br_ftq_checker #(
     commit_now = s_commit_valid && !rst && (s_commit_ftq < DEPTH) &&
         (commit_seq_now < (squash_now ? keep_end : tail_seq));
     fetch_step_now = fetch_adv && ((fetch_seq < tail_seq) || enq_now);
+
+    // A redirect without keep empties its block unless a micro-op of the
+    // block older than the named one was taken
+    sq_empties = sq_backend && !s_redirect_keep &&
+        !(seen[sq_seq_now%DEPTH] && ({1'b0, first_rel[sq_seq_now%DEPTH]} < sq_rel));
+
+    // Entries hit by last cycle's beat, with the rel of the oldest lane
+    // for each, and the youngest block of the beat
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      beat_hit[entry] = 1'b0;
+      beat_rel[entry] = '0;
+    end
+    beat_last_live = 1'b0;
+    beat_last_seq = 0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (beat_taken[lane] && (beat_idx[lane] < DEPTH)) begin
+        beat_hit[beat_idx[lane]] = 1'b1;
+        beat_rel[beat_idx[lane]] = beat_offset[lane] -
+            {start_flat[int'(beat_idx[lane])*`BR_VA_W+5], 4'b0000};
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (beat_taken[lane]) begin
+        beat_last_seq = seq_of_idx(int'(beat_idx[lane]), head_seq);
+        beat_last_live = (beat_idx[lane] < DEPTH) && (beat_last_seq < tail_seq);
+      end
+    end
 
     // An emptied oldest block retires on its own in a quiet cycle once
     // every walker has passed it
@@ -233,8 +273,18 @@ module br_ftq_checker #(
       same_index_count <= 0;
       commit_skip_count <= 0;
       pd_held <= 1'b0;
-      for (int i = 0; i < DEPTH; i++) delivered[i] <= 1'b0;
+      beat_taken <= '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        delivered[i] <= 1'b0;
+        seen[i] <= 1'b0;
+      end
     end else begin
+      beat_taken <= uop_valid & {LANES{uop_ready}};
+      for (int lane = 0; lane < LANES; lane++) begin
+        beat_idx[lane] <= uop_ftq[lane*IDX_W+:IDX_W];
+        beat_offset[lane] <= uop_pc[lane*`BR_VA_W+1+:`BR_OFF_W];
+      end
+
       // A held correction older than a redirect is kept for the next cycle
       pd_held <= pd_retain || (pd_port_live && !pd_cut && pd_port_first);
       if (pd_port_live && !pd_cut && pd_port_first) begin
@@ -250,10 +300,20 @@ module br_ftq_checker #(
         else if (sq_src == `BR_SQSRC_BACKEND) not_branch[sq_seq_now%DEPTH] <= 1'b0;
       end
 
+      // Delivery is in order, so a block older than one with a taken
+      // micro-op that had none taken itself never gets one
+      for (int seq = head_seq; seq < tail_seq; seq++)
+        if (beat_last_live && (seq < beat_last_seq) && !seen[seq%DEPTH] && !beat_hit[seq%DEPTH])
+          emptied[seq%DEPTH] <= 1'b1;
       if (enq_now) emptied[tail_seq%DEPTH] <= 1'b0;
-      if (squash_now && sq_live_now)
-        emptied[sq_seq_now%DEPTH] <= sq_backend && !s_redirect_keep &&
-            (s_redirect_offset == sq_start_off);
+      if (squash_now && sq_live_now && sq_backend) emptied[sq_seq_now%DEPTH] <= sq_empties;
+
+      for (int entry = 0; entry < DEPTH; entry++)
+        if (beat_hit[entry] && !seen[entry]) begin
+          seen[entry] <= 1'b1;
+          first_rel[entry] <= beat_rel[entry];
+        end
+      if (enq_now) seen[tail_seq%DEPTH] <= 1'b0;
 
       if (commit_now) head_next = commit_seq_now + 1;
       else if (drop_now) head_next = head_seq + 1;
@@ -567,6 +627,13 @@ module br_ftq_checker #(
   else br_sva_pkg::fail($sformatf("%m"));
   a_training :
   assert property (@(posedge clk) disable iff (rst) tr_valid == $past(commit_now))
+  else br_sva_pkg::fail($sformatf("%m"));
+  // A beat is never taken in the cycle of a redirect or the cycle before,
+  // because br_port masks the lanes from the cycle the redirect reaches the
+  // port until it leaves br_port's register
+  a_beat_redirect :
+  assert property (@(posedge clk) disable iff (rst)
+      s_redirect_valid |-> !(|(uop_valid & {LANES{uop_ready}})) && !(|beat_taken))
   else br_sva_pkg::fail($sformatf("%m"));
   a_same_index :
   assert property (@(posedge clk) disable iff (rst || allow_same_index) !same_index)

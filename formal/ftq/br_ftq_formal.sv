@@ -50,6 +50,11 @@ module br_ftq_formal #(
     input logic [      `BR_VA_W-1:0] pr_uncovered_pc,
     input logic                      prefetch_rewind,
     input logic [ `BR_FTQ_PTR_W-1:0] prefetch_rewind_ptr,
+    // Two lanes of the micro-op output, enough for a beat that spans blocks
+    input logic [               1:0] beat_valid,
+    input logic                      beat_ready,
+    input logic [ `BR_FTQ_IDX_W-1:0] beat_ftq          [2],
+    input logic [     `BR_OFF_W-1:0] beat_offset       [2],
     input logic [    `BR_PRIV_W-1:0] priv,
     input logic [               3:0] satp_mode
 );
@@ -58,6 +63,8 @@ module br_ftq_formal #(
   localparam int IDX_W = `BR_FTQ_IDX_W;
   localparam int TAG_W = 4;
   localparam [PTR_W-1:0] DEPTH_POS = PTR_W'(DEPTH);
+  localparam int LANES = `BR_LANES;
+  localparam int OFF_W = `BR_OFF_W;
 
   logic                      enq_ready;
   logic                      enq_room;
@@ -97,6 +104,22 @@ module br_ftq_formal #(
   logic [ `BR_FTQ_IDX_W-1:0] count;
   logic [ `BR_FTQ_PTR_W-1:0] probe_ptr;
   logic [ `BR_FTQ_PTR_W-1:0] prefetch_ptr;
+
+  // The other lanes stay empty
+  logic [       LANES-1:0] uop_valid;
+  logic [ LANES*IDX_W-1:0] uop_ftq;
+  logic [LANES*`BR_VA_W-1:0] uop_pc;
+
+  always_comb begin
+    uop_valid = '0;
+    uop_ftq = '0;
+    uop_pc = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      uop_valid[lane] = beat_valid[lane];
+      uop_ftq[lane*IDX_W+:IDX_W] = beat_ftq[lane];
+      uop_pc[lane*`BR_VA_W+1+:OFF_W] = beat_offset[lane];
+    end
+  end
 
   br_ftq #(
       .DEPTH(DEPTH)
@@ -206,11 +229,11 @@ module br_ftq_formal #(
       .lm_valid         (1'b0),
       .lm_ptr           ('0),
       .lm_pc            ('0),
-      .uop_valid        ('0),
-      .uop_ready        (1'b0),
+      .uop_valid        (uop_valid),
+      .uop_ready        (beat_ready),
       .uop_data         ('0),
-      .uop_ftq          ('0),
-      .uop_pc           ('0),
+      .uop_ftq          (uop_ftq),
+      .uop_pc           (uop_pc),
       .priv             (priv),
       .satp_mode        (satp_mode)
   );
@@ -238,8 +261,15 @@ module br_ftq_formal #(
   logic [PTR_W-1:0] occupancy_reg;
   logic [PTR_W-1:0] fetched_reg;
   logic [TAG_W-1:0] head_tag_reg;
-  // Blocks emptied by a redirect without keep on their first instruction
+  // Blocks that will never commit, and per block whether a micro-op of it
+  // was taken and the rel of the first. The queue sees each beat a cycle
+  // late.
   logic [DEPTH-1:0] emptied_reg;
+  logic [DEPTH-1:0] seen_reg;
+  logic [OFF_W-1:0] first_rel_reg[DEPTH];
+  logic [      1:0] beat_taken_reg;
+  logic [IDX_W-1:0] beat_ftq_reg[2];
+  logic [OFF_W-1:0] beat_offset_reg[2];
 
   function automatic logic [PTR_W-1:0] pointer_at(
       input logic [PTR_W-1:0] position, input logic [IDX_W-1:0] head, input logic head_wrap);
@@ -282,6 +312,9 @@ module br_ftq_formal #(
   logic [IDX_W-1:0] tail_index;
   logic [PTR_W-1:0] walker_probe;
   logic [PTR_W-1:0] walker_prefetch;
+  logic [IDX_W-1:0] beat_last;
+  logic [PTR_W-1:0] beat_last_position;
+  logic             beat_last_live;
 
   always_comb begin
     redirect_position = position_of(s_redirect_ftq, head_reg);
@@ -317,6 +350,34 @@ module br_ftq_formal #(
     else if (drop) released = {{(PTR_W - 1) {1'b0}}, 1'b1};
     else released = '0;
     head_sum = {1'b0, head_reg} + released;
+    // Lanes fill in program order, so the last taken lane holds the
+    // youngest block of the beat
+    beat_last = beat_taken_reg[1] ? beat_ftq_reg[1] : beat_ftq_reg[0];
+    beat_last_position = position_of(beat_last, head_reg);
+    beat_last_live = (beat_taken_reg != '0) && (beat_last < IDX_W'(DEPTH)) &&
+        (beat_last_position < occupancy_reg);
+  end
+
+  // Per block: hit by last cycle's beat, the rel of its oldest lane there,
+  // and passed over by a younger block's micro-op without one of its own
+  logic [DEPTH-1:0] beat_hit;
+  logic [OFF_W-1:0] beat_rel[DEPTH];
+  logic [DEPTH-1:0] passed_over;
+  logic [OFF_W-1:0] slot_base[DEPTH];
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      slot_base[index] = {dut.u_store.start_reg[index][OFF_W], {(OFF_W - 1) {1'b0}}};
+      beat_hit[index] = 1'b0;
+      beat_rel[index] = '0;
+      for (int lane = 1; lane >= 0; lane--)
+        if (beat_taken_reg[lane] && (beat_ftq_reg[lane] == IDX_W'(index))) begin
+          beat_hit[index] = 1'b1;
+          beat_rel[index] = beat_offset_reg[lane] - slot_base[index];
+        end
+      passed_over[index] = beat_last_live && !seen_reg[index] && !beat_hit[index] &&
+          (position_of(IDX_W'(index), head_reg) < beat_last_position);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -327,12 +388,23 @@ module br_ftq_formal #(
       fetched_reg <= '0;
       head_tag_reg <= '0;
       emptied_reg <= '0;
+      seen_reg <= '0;
     end else begin
+      // A redirect without keep empties its block unless a micro-op of the
+      // block older than the named one was taken. One with keep names a
+      // micro-op that commits, and a predecode squash changes nothing.
+      emptied_reg <= emptied_reg | passed_over;
       if (enqueue) emptied_reg[tail_index] <= 1'b0;
       if (s_redirect_valid && redirect_live)
         emptied_reg[s_redirect_ftq] <= !s_redirect_keep &&
-            (s_redirect_offset == dut.u_store.start_reg[s_redirect_ftq][`BR_OFF_W:1]);
-      else if (!s_redirect_valid && pd_live) emptied_reg[`FTQ_PD_PTR[IDX_W-1:0]] <= 1'b0;
+            !(seen_reg[s_redirect_ftq] && (first_rel_reg[s_redirect_ftq] <
+                                           s_redirect_offset - slot_base[s_redirect_ftq]));
+      for (int index = 0; index < DEPTH; index++)
+        if (beat_hit[index] && !seen_reg[index]) begin
+          seen_reg[index] <= 1'b1;
+          first_rel_reg[index] <= beat_rel[index];
+        end
+      if (enqueue) seen_reg[tail_index] <= 1'b0;
       if (head_sum >= DEPTH_POS) begin
         head_reg <= IDX_W'(head_sum - DEPTH_POS);
         head_wrap_reg <= ~head_wrap_reg;
@@ -343,6 +415,13 @@ module br_ftq_formal #(
       fetched_reg   <= (fetched_cut > released) ? fetched_cut - released : '0;
       head_tag_reg  <= head_tag_reg + TAG_W'(released);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) beat_taken_reg <= '0;
+    else beat_taken_reg <= beat_valid & {2{beat_ready}};
+    beat_ftq_reg <= beat_ftq;
+    beat_offset_reg <= beat_offset;
   end
 
   // The back end never redirects a block younger than a held correction,
@@ -417,6 +496,13 @@ module br_ftq_formal #(
       if (dut.p3_valid_reg)
         assert (final_position <= p3_position);
         else if (dut.p2_valid_reg) assert (final_position <= p2_position);
+
+      // The queue holds the same beat
+      assert (dut.u_pair.lane_taken_reg == {{(LANES - 2) {1'b0}}, beat_taken_reg});
+      for (int lane = 0; lane < 2; lane++) begin
+        assert (dut.u_pair.lane_ftq_reg[lane*IDX_W+:IDX_W] == beat_ftq_reg[lane]);
+        assert (dut.u_pair.lane_offset_reg[lane*OFF_W+:OFF_W] == beat_offset_reg[lane]);
+      end
     end
   end
 
@@ -432,8 +518,11 @@ module br_ftq_formal #(
           assert (dut.u_store.start_reg[slot][TAG_W:1] == head_tag_reg + TAG_W'(slot_position));
         // The queue's own liveness and wrap bits agree with the reference
         if (!init_reg) assert (dut.live_reg[slot] == (slot_position < occupancy_reg));
-        if (!init_reg && (slot_position < occupancy_reg))
+        if (!init_reg && (slot_position < occupancy_reg)) begin
           assert (dut.empty_reg[slot] == emptied_reg[slot]);
+          assert (dut.u_pair.seen_reg[slot] == seen_reg[slot]);
+          if (seen_reg[slot]) assert (dut.u_pair.first_rel_reg[slot] == first_rel_reg[slot]);
+        end
         if (!init_reg && (slot_position < occupancy_reg))
           assert ({dut.wrap_reg[slot], IDX_W'(slot)} ==
                   pointer_at(slot_position, head_reg, head_wrap_reg));

@@ -253,7 +253,16 @@ module tb_ftq;
     logic [`BR_FAULT_W-1:0]    fault;
     logic                      not_branch;
     logic                      empty;
+    logic                      seen;
+    logic [`BR_OFF_W-1:0]      first_rel;
   } entry_t;
+
+  // The beat the back end took in the last cycle, which the queue sees a
+  // cycle late
+  localparam int LANES = `BR_LANES;
+  logic [LANES-1:0]          beat_taken;
+  logic [IDX_W-1:0]          beat_idx   [LANES];
+  logic [`BR_OFF_W-1:0]      beat_offset[LANES];
 
   entry_t                   model_entry       [DEPTH];
   int                       model_head;
@@ -293,6 +302,7 @@ module tb_ftq;
   int                       bypass_count = 0;
   int                       full_count = 0;
   int                       drop_count = 0;
+  int                       passed_count = 0;
 
   function automatic logic [PTR_W-1:0] ptr_of(input int seq);
     int wrapped;
@@ -391,6 +401,45 @@ module tb_ftq;
     model_fault = `BR_FAULT_NONE;
     model_tr_valid = 0;
     held_pd_valid = 0;
+    beat_taken = '0;
+  endtask
+
+  // Last cycle's beat: per entry the rel of its oldest lane, then the
+  // youngest block of the beat. A block older than that one with no
+  // micro-op taken never gets one, so it is empty. A back-end squash decides
+  // the bit of its own block.
+  task automatic apply_beat(input int squashed_seq);
+    bit hit[DEPTH];
+    logic [`BR_OFF_W-1:0] rel[DEPTH];
+    int last_seq;
+    bit last_live;
+    for (int entry = 0; entry < DEPTH; entry++) hit[entry] = 1'b0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (beat_taken[lane] && int'(beat_idx[lane]) < DEPTH) begin
+        hit[beat_idx[lane]] = 1'b1;
+        rel[beat_idx[lane]] = beat_offset[lane] - {model_entry[beat_idx[lane]].start[5], 4'b0};
+      end
+    end
+    last_live = 1'b0;
+    last_seq  = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (beat_taken[lane]) begin
+        last_seq  = seq_of_idx(int'(beat_idx[lane]));
+        last_live = (int'(beat_idx[lane]) < DEPTH) && (last_seq < model_tail);
+      end
+    end
+    if (last_live)
+      for (int seq = model_head; seq < last_seq; seq++)
+        if (!model_entry[seq%DEPTH].seen && !hit[seq%DEPTH] && (seq != squashed_seq) &&
+            !model_entry[seq%DEPTH].empty) begin
+          model_entry[seq%DEPTH].empty = 1'b1;
+          passed_count++;
+        end
+    for (int entry = 0; entry < DEPTH; entry++)
+      if (hit[entry] && !model_entry[entry].seen) begin
+        model_entry[entry].seen = 1'b1;
+        model_entry[entry].first_rel = rel[entry];
+      end
   endtask
 
   function automatic int walk(input int seq, input bit adv, input bit enq, input bit squash,
@@ -566,8 +615,10 @@ module tb_ftq;
         e.target = backend ? s_redirect_target[VA_W-1:0] : (override ? ov_target : held_pd_target);
         e.brk = backend || (override && ov_taken);
         e.not_branch = !backend && !override;
-        // A redirect without keep on the block's first instruction empties it
-        e.empty = backend && !s_redirect_keep && (s_redirect_offset == e.start[5:1]);
+        // A redirect without keep empties its block unless the block keeps
+        // a taken micro-op older than the named one. A redirect with keep
+        // names a micro-op that commits.
+        if (backend) e.empty = !s_redirect_keep && !(e.seen && ({1'b0, e.first_rel} < rel));
         model_entry[squash_seq%DEPTH] = e;
       end
 
@@ -621,6 +672,8 @@ module tb_ftq;
       else if (drop) head_next = model_head + 1;
       else head_next = model_head;
 
+      apply_beat((squash && live && backend) ? squash_seq : -1);
+
       // Probe result for a live block
       if (pr_valid && seq_live_ptr(pr_ptr, pr_seq) && pr_seq < keep_end) begin
         model_entry[pr_seq%DEPTH].present   = pr_present;
@@ -644,6 +697,7 @@ module tb_ftq;
         e.fault = model_fault;
         e.not_branch = 1'b0;
         e.empty = 1'b0;
+        e.seen = 1'b0;
         model_entry[model_tail%DEPTH] = e;
       end
 
@@ -670,6 +724,11 @@ module tb_ftq;
       else if (enq) model_tail = model_tail + 1;
       model_head = head_next;
       if (backend) model_fault = target_fault(s_redirect_target[63:`BR_PA_W], priv, satp_mode);
+      beat_taken = uop_valid & {LANES{uop_ready}};
+      for (int lane = 0; lane < LANES; lane++) begin
+        beat_idx[lane] = uop_ftq[lane*IDX_W+:IDX_W];
+        beat_offset[lane] = uop_pc[lane*VA_W+1+:`BR_OFF_W];
+      end
     end
 
   endtask
@@ -1357,11 +1416,131 @@ module tb_ftq;
     drain();
   endtask
 
+  // One beat taken by the back end, lane i carrying a micro-op of block
+  // blocks[i] at pcs[i]
+  task automatic take_beat(input int blocks[$], input logic [VA_W-1:0] pcs[$]);
+    idle_inputs();
+    uop_ready = 1'b1;
+    foreach (blocks[lane]) begin
+      uop_valid[lane] = 1'b1;
+      uop_ftq[lane*IDX_W+:IDX_W] = IDX_W'(blocks[lane] % DEPTH);
+      uop_pc[lane*VA_W+:VA_W] = pcs[lane];
+    end
+    step();
+    idle_inputs();
+  endtask
+
+  task automatic enqueue_block(input logic [VA_W-1:0] start, input logic [`BR_REL_W-1:0] end_rel);
+    idle_inputs();
+    enq_valid = 1'b1;
+    set_block(model_tail);
+    enq_start = start;
+    enq_end_rel = end_rel;
+    probe_step();
+    step();
+    idle_inputs();
+  endtask
+
+  // Traps on a handler whose first instruction faults. Each trap enqueues
+  // the handler's block, the back end takes its first micro-op and then
+  // redirects without keep to it. The oldest block commits after trap
+  // commit_at, or never when that is -1.
+  task automatic trap_handler_loop(input int traps, input logic [63:0] vector,
+                                   input int commit_at);
+    for (int k = 0; k < traps; k++) begin
+      check(enq_ready, $sformatf("trap loop: room for the handler block after trap %0d", k));
+      enqueue_block(vector[VA_W-1:0], 6'd20);
+      advance_fetch(1);
+      repeat (3) step();
+      take_beat('{model_tail - 1}, '{vector[VA_W-1:0]});
+      step();
+      if (k == commit_at) commit_oldest(1);
+      redirect(model_tail - 1, vector[5:1], 1'b0, `BR_RD_EXC, `BR_BRT_NONE, 1'b0, 1'b0, vector);
+      step();
+    end
+  endtask
+
+  // A trap loop that starts behind a block that holds no micro-op of its
+  // own start, after the block before it has committed:
+  //   0: the block begins with the tail of a 32-bit instruction, and its
+  //      first own instruction traps
+  //   1: a 32-bit instruction covers the whole block, and the first
+  //      instruction of the next block traps
+  //   2: the block begins with the second half of a fused pair that took
+  //      the index of the block before, and the instruction after the pair
+  //      traps
+  task automatic trap_loop_start(input int shape, input logic [63:0] vector);
+    int older;
+    int drops_before;
+    int traps;
+    int emptied;
+    older = model_tail;
+    drops_before = drop_count;
+    traps = DEPTH + 4;
+    case (shape)
+      0: begin
+        enqueue_block(48'h0000_0000_1000, 6'd32);
+        enqueue_block(48'h0000_0000_1040, 6'd20);
+        advance_fetch(2);
+        repeat (3) step();
+        take_beat('{older, older, older + 1},
+                  '{48'h0000_0000_1000, 48'h0000_0000_103e, 48'h0000_0000_1042});
+        step();
+        commit_oldest(1);
+        redirect(older + 1, 5'h01, 1'b0, `BR_RD_EXC, `BR_BRT_NONE, 1'b0, 1'b0, vector);
+        emptied = 1;
+      end
+      1: begin
+        enqueue_block(48'h0000_0000_2000, 6'd31);
+        enqueue_block(48'h0000_0000_203e, 6'd16);
+        enqueue_block(48'h0000_0000_2040, 6'd20);
+        advance_fetch(3);
+        repeat (3) step();
+        take_beat('{older, older, older + 2},
+                  '{48'h0000_0000_2000, 48'h0000_0000_203c, 48'h0000_0000_2040});
+        step();
+        commit_oldest(1);
+        redirect(older + 2, 5'h00, 1'b0, `BR_RD_EXC, `BR_BRT_NONE, 1'b0, 1'b0, vector);
+        emptied = 2;
+      end
+      default: begin
+        enqueue_block(48'h0000_0000_3000, 6'd28);
+        enqueue_block(48'h0000_0000_3038, 6'd24);
+        advance_fetch(2);
+        repeat (3) step();
+        take_beat('{older, older, older + 1},
+                  '{48'h0000_0000_3000, 48'h0000_0000_3034, 48'h0000_0000_303c});
+        step();
+        commit_oldest(1);
+        redirect(older + 1, 5'h1e, 1'b0, `BR_RD_EXC, `BR_BRT_NONE, 1'b0, 1'b0, vector);
+        emptied = 1;
+      end
+    endcase
+    step();
+    trap_handler_loop(traps, vector, -1);
+    repeat (4) step();
+    check(int'(count) == 0, $sformatf("trap loop start %0d: every emptied block retired", shape));
+    check(drop_count - drops_before == emptied + traps,
+          $sformatf("trap loop start %0d: %0d blocks retired without a commit, expected %0d", shape,
+                    drop_count - drops_before, emptied + traps));
+  endtask
+
+  // One start shape of the trap loop alone
+  task automatic test_trap_start(input int shape);
+    $display("trap loop start %0d", shape);
+    do_reset(2);
+    priv = `BR_PRIV_M;
+    satp_mode = `BR_SATP_BARE;
+    trap_loop_start(shape, 64'h0000_1000_8000_010c);
+  endtask
+
   // A trap handler whose first instruction faults, in M-mode: every trap
   // redirects without keep to the handler's first instruction, whose block
-  // then holds nothing and never commits. The block the first trap came
-  // from commits a few traps later. The queue must keep room for the next
-  // handler block after every trap.
+  // then holds nothing and never commits. The loop first starts behind each
+  // block shape that gets no micro-op of its own start. Then the block the
+  // first trap came from keeps the micro-ops before the trap and commits a
+  // few traps later. The queue must keep room for the next handler block
+  // after every trap.
   task automatic test_trap_loop();
     logic [63:0] vector;
     int first;
@@ -1371,32 +1550,20 @@ module tb_ftq;
     priv = `BR_PRIV_M;
     satp_mode = `BR_SATP_BARE;
     vector = 64'h0000_1000_8000_010c;
-    drops_before = drop_count;
 
-    // The trapping instruction lies inside its block, which keeps the part
-    // before it
+    for (int shape = 0; shape < 3; shape++) trap_loop_start(shape, vector);
+
+    drops_before = drop_count;
     enqueue(1);
     advance_fetch(1);
     repeat (3) step();
     first = model_head;
+    take_beat('{first, first}, '{model_entry[first%DEPTH].start,
+                                  model_entry[first%DEPTH].start + 48'd4});
+    step();
     redirect(first, model_entry[first%DEPTH].start[5:1] + 5'd2, 1'b0, `BR_RD_EXC, `BR_BRT_NONE,
              1'b0, 1'b0, vector);
-
-    for (int k = 0; k < 3 * DEPTH; k++) begin
-      check(enq_ready, $sformatf("trap loop: room for the handler block after trap %0d", k));
-      idle_inputs();
-      enq_valid = 1'b1;
-      set_block(model_tail);
-      enq_start = vector[VA_W-1:0];
-      enq_end_rel = 6'd20;
-      probe_step();
-      step();
-      advance_fetch(1);
-      repeat (4) step();
-      if (k == 3) commit_oldest(1);
-      redirect(model_tail - 1, vector[5:1], 1'b0, `BR_RD_EXC, `BR_BRT_NONE, 1'b0, 1'b0, vector);
-      step();
-    end
+    trap_handler_loop(3 * DEPTH, vector, 3);
     repeat (3) step();
     check(int'(count) == 0, "trap loop: every emptied block retired");
     check(drop_count - drops_before == 3 * DEPTH, "trap loop: emptied blocks retired without a commit");
@@ -1440,7 +1607,12 @@ module tb_ftq;
     int source;
     bit squash;
     bit enq_ok;
+    int deliver;
+    bit beat_last;
+    int lanes;
     void'($urandom(seed));
+    deliver = 0;
+    beat_last = 1'b0;
     $display("random traffic, seed %0d", seed);
     do_reset(2);
     for (int c = 0; c < length; c++) begin
@@ -1464,7 +1636,7 @@ module tb_ftq;
       high = model_tail;
       if (held_pd_valid && held_pd_seq >= model_head && held_pd_seq < model_tail)
         high = held_pd_seq + 1;
-      if (high > low && $urandom % 100 < 4) begin
+      if (high > low && !beat_last && $urandom % 100 < 4) begin
         seq = low + $urandom % (high - low);
         s_redirect_valid = 1'b1;
         s_redirect_ftq = IDX_W'(seq % DEPTH);
@@ -1537,6 +1709,12 @@ module tb_ftq;
       low = s_commit_valid ? seq_of_idx(int'(s_commit_ftq)) + 1 : model_head;
       if (limit > low && $urandom % 100 < 35) begin
         seq = low + (($urandom % 4 == 0) ? $urandom % (limit - low) : 0);
+        // The back end holds no micro-op of an empty block
+        if (model_entry[seq%DEPTH].empty) seq = -1;
+      end else begin
+        seq = -1;
+      end
+      if (seq >= 0) begin
         s_commit_valid = 1'b1;
         s_commit_ftq = IDX_W'(seq % DEPTH);
         s_commit_offset = 5'($urandom);
@@ -1547,6 +1725,28 @@ module tb_ftq;
         s_commit_target = 48'($urandom);
         s_commit_mispred = 1'($urandom % 2);
       end
+
+      // A beat the back end takes, in order from where the last one
+      // stopped, over blocks that fetch and P3 have passed. Now and then it
+      // skips a block, which then never gets a micro-op. No beat is taken in
+      // a redirect cycle or in the cycle before one.
+      if (deliver < model_head) deliver = model_head;
+      if (deliver > keep_end) deliver = keep_end;
+      high = model_fetch < model_final ? model_fetch : model_final;
+      if (high > keep_end) high = keep_end;
+      if (!s_redirect_valid && deliver < high && $urandom % 100 < 30) begin
+        uop_ready = 1'b1;
+        lanes = 1 + $urandom % 3;
+        for (int lane = 0; lane < lanes; lane++) begin
+          if (deliver < high) begin
+            uop_valid[lane] = 1'b1;
+            uop_ftq[lane*IDX_W+:IDX_W] = IDX_W'(deliver % DEPTH);
+            uop_pc[lane*VA_W+:VA_W] = model_entry[deliver%DEPTH].start + 48'(2 * ($urandom % 8));
+            if ($urandom % 2 != 0) deliver += ($urandom % 4 == 0) ? 2 : 1;
+          end
+        end
+      end
+      beat_last = (|uop_valid) && uop_ready;
       step();
     end
 
@@ -1577,6 +1777,9 @@ module tb_ftq;
     if ($value$plusargs("case=%s", only)) begin
       case (only)
         "trap_loop": test_trap_loop();
+        "trap_tail": test_trap_start(0);
+        "trap_covered": test_trap_start(1);
+        "trap_pair": test_trap_start(2);
         "commit_at_fetch": test_commit_at_fetch();
         "override_pair": test_override_pair();
         default: $fatal(1, "unknown case %s", only);
@@ -1608,8 +1811,11 @@ module tb_ftq;
     check(bypass_count > 0, "bypass fetch exercised");
     check(skip_count > 0, "commit skip exercised");
     check(full_count > 0, "full queue exercised");
+    check(passed_count > 0, "blocks passed over by delivery exercised");
     $display("cycles %0d, squashes %0d, bypass advances %0d, commit skips %0d, full cycles %0d",
              cycles, squash_count, bypass_count, skip_count, full_count);
+    $display("blocks retired without a commit %0d, blocks passed over by delivery %0d",
+             drop_count, passed_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ftq failed");
     $finish;
