@@ -775,10 +775,13 @@ The squash bus share counts from the clock edge at the request registers,
 so it holds their 550 ps to the br_ftq port and 700 ps of selection. The
 override registers of br_tage and br_ind arrive on ports of their own, and
 the first step of that selection picks br_tage's override when it is valid
-and br_ind's otherwise. A block ends with either a conditional branch or an
-indirect jump, so the two predictors never override one block in one
-cycle. If both ever override in one cycle, br_tage's wins whichever block is
-older, and br_ind's is dropped.
+and br_ind's otherwise, without an age compare. This does not break the
+rule that the oldest squash wins, because the two never meet at the top.
+Both predictors override only the block in P3, which was enqueued two
+cycles earlier, and a block ends with either a conditional branch or an
+indirect jump. The tie-break is still defined. br_tage's override wins
+whichever block is older and br_ind's is dropped, and the FTQ unit test
+drives both ports at once on different blocks to check it.
 
 br_sel (dispatch, merge and micro-op queue)
 -------------------------------------------

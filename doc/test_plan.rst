@@ -352,13 +352,15 @@ Features
        fetch and probe take it from there
      - written
    * - Overrides from br_tage and br_ind of two different blocks in one
-       cycle, with br_tage's block the younger or the older
+       cycle, with br_tage's block the younger or the older, which the top
+       never produces
      - FTQ unit test, case "overrides from both predictors in one cycle"
        (``make unit-ftq PLUSARGS=+case=override_pair``); the random traffic
        sends both now and then
-     - br_tage's override takes the bus and rewrites its block, br_ind's
-       block keeps what it was enqueued with, and a_override_source holds
-       with the select formed in the checker from both ports
+     - As the defined tie-break, br_tage's override takes the bus and
+       rewrites its block, br_ind's block keeps what it was enqueued with,
+       and a_override_source holds with the select formed in the checker
+       from both ports
      - written
    * - A trap loop that commits nothing: every trap redirects without keep
        to the handler's first micro-op, which faults again. The loop first
