@@ -2461,23 +2461,54 @@ also removes a possible head that reaches the verdict's end, and D1 then holds
 it on the stored entry. For example, take N = [0x2404, 0x240C) ending right
 after a lui at 0x2408 and an addi at 0x240C. The lui waits until the entry of
 the next block is in the buffer and then leaves with the addi, fused and with
-N's index. D2 also removes a possible head whose successor it removes. With a
-taken end inside the addi of an auipc at 0x2404 and an addi at 0x2408, the
+N's index. D2 also removes a possible head whose successor it removes. With
+a taken end inside the addi of an auipc at 0x2404 and an addi at 0x2408, the
 stored entry then raises the correction at the addi, and both leave in one
-group and fuse. At a predecode correction the instruction at the false end is
-held back when its upper half was never fetched or when it may head a fused
-pair, and is delivered with the corrected stream. It is copied from its D2
-lane in the cycle after the correction is raised, while D1 waits for the
-squash, so the select of the correcting lane stays off the holding registers.
-The held instruction joins the group of the next read only when that read is
-the first of the block after the held instruction's own and starts at that
-block's start (its FTQ index and PC bits 6:1 match values registered with the
-held instruction). Otherwise the cache path serves the code in between, and
-the held instruction leaves in a group of its own, because the merge takes a
-D4 group whole. br_dec_checker asserts this with a full PC compare
-(``a_carry_join``). A squash that names the first instruction of a fused pair
-with keep set would drop the second one inside the decoder, so a front-end
-squash on a fused pair names the second instruction.
+group and fuse.
+
+At a predecode correction D1 holds back the instruction at the false end (A)
+when it may head a fused pair or when its upper half was never fetched. A
+is copied from its D2 lane in the cycle after the correction is raised,
+while D1 waits for the squash, so the select of the correcting lane stays
+off the holding registers. The group that raises the correction is the same
+in every case. How A is held is decided on the correction's own registered
+path, so nothing is added to the pop or the decode position:
+
+* A may head a pair, and the instruction after it (B) lies wholly in A's
+  window and is not a possible pair head itself. D1 takes B's bits from the
+  head entry's own data past the end (``next_bits*`` of br_dec_view, read at
+  the stored end) and holds them with A. The correction names B and ends
+  after it, as U3 does. Fusion needs A and B in one window, so D1 has B's
+  bytes whenever they can fuse. B that does not fuse with A costs nothing,
+  because the correction continues on the sequential path anyway.
+* A is whole but cannot pair (it ends on its window's last halfword, or B is
+  a possible pair head or crosses the window end). The correction ends after
+  A, and B starts the next block.
+* A's upper half was never fetched and A does not start its block. The
+  correction ends in front of A, with the halfword before A as rel and A's
+  PC as target, so nothing is held and A starts the next block.
+* A's upper half was never fetched and A starts its block. The correction
+  ends after A, and A waits for the first read of the block after it, which
+  holds the upper half on the halfword in front of its start.
+
+For example, with a stale taken end after a lui at 0x2008 and an addi at
+0x200C, the correction goes to 0x2010 and the pair leaves fused with the
+lui's index, even when the micro-op cache holds a line entered at 0x200C.
+
+A whole held instruction (the first two cases) leaves with B, if any, in a
+D4 group of its own in the first cycle after the squash in which the D2
+register is free (``carry_out``). D1 keeps waiting until then
+(``carry_go_reg``), so it needs no read. An instruction without its upper
+half joins the group of the next read only when that read is the first of
+the block after it and starts at that block's start (its FTQ index and PC
+bits 6:1 match values registered with the held instruction). If no such read
+comes, it leaves only with a squash that removes it, such as a back-end
+redirect. br_dec_checker asserts both rules (``a_carry_whole_first``,
+``a_carry_upper`` and ``a_carry_join``, the last with a full PC compare). A
+squash that removes B but not A sends A alone. A squash that names the
+first instruction of a fused pair with keep set would drop the second one
+inside the decoder, so a front-end squash on a fused pair names the second
+instruction.
 
 An instruction that starts past the block's second window (rel 32 on in the
 decoder's count) never ends the block taken. It lies in the extra window,

@@ -588,6 +588,16 @@ Stale ends, fused pairs and unit runs
      - Instruction chain and committed stream; predecode corrections as
        bounded below
      - written
+   * - A lui at a stale taken end whose addi, in the same window, heads a
+       loop that the micro-op cache holds
+     - pd_pair_cached (``probe_on_store``): S-mode trains a taken c.bnez
+       that ends where the M-mode lui ends. In M-mode the site's line is
+       probed and the loop runs once from its head before each run from the
+       window's start, so the decoder corrects the end at the lui while a
+       line entered at the addi is cached.
+     - Committed stream (the pair fused, KIND 2 and FKIND 1) and progress;
+       predecode corrections as bounded below
+     - written
    * - A fused pair whose second instruction, or both, wholly cover two or
        three blocks
      - fused_cover_ab, fused_cover_inside, fused_cover_call,
@@ -636,13 +646,18 @@ Stale ends, fused pairs and unit runs
        to the end of the addi; micro-op stream against the reference
      - written
    * - A pair head held at a false taken end while the micro-op cache
-       serves the block after it
+       serves the block after the correction
      - Decoder unit test dec_pd_fused_gap (the ``C`` directive of the case
        file marks a block that is never read and whose micro-ops are left
        to the cache path; the block after it starts a stream once the
-       fetch buffer is empty)
-     - The lui leaves in a D4 beat of its own (testbench check and
-       a_carry_join); micro-op stream and entry flags
+       fetch buffer is empty). Decoder unit tests dec_pd_fused,
+       dec_pd_fused_start and dec_pd_override_fused hold pairs whose next
+       block is read, and dec_pd_window a 32-bit add without its upper
+       half behind an addi.
+     - The correction ends after the addi (after the add's predecessor for
+       dec_pd_window), and the pair leaves fused in a D4 beat of its own
+       (testbench check, a_carry_whole_first and a_carry_join); micro-op
+       stream and entry flags
      - written
    * - A one-cycle reset in whose cycle a bypass push is still driven
      - Decoder unit test dec_reset_short (``mid_reset`` with
@@ -1063,7 +1078,7 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - 8 rounds, each with one visit of page B right after page A trained
        the taken end. The window opens at the first round.
      - SQ_PREDECODE at least 8.
-   * - pd_held_cached
+   * - pd_held_cached, pd_pair_cached
      - 8 rounds, each with one M-mode run right after S-mode trained the
        taken end. The window opens at the first such run.
      - SQ_PREDECODE at least 8.

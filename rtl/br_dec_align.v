@@ -173,6 +173,8 @@ module br_dec_align (
   reg [   RW-1:0] halt_rel_next;
   reg             pd_wait_reg;
   reg             pd_wait_next;
+  reg             carry_go_reg;
+  reg             carry_go_next;
   reg             drop_head_reg;
   reg             drop_head_next;
   reg             entry_wait_reg;
@@ -260,8 +262,16 @@ module br_dec_align (
   reg             pd_cover_next;
   reg [   RW-1:0] pd_end_rel_next;
   reg [   VW-1:0] pd_target_next;
+  reg             pd_pair_reg;
+  reg             pd_pair_next;
+  reg [     31:0] pd_second_reg;
+  reg [     31:0] pd_second_next;
+  reg             pd_second_jump_reg;
+  reg             pd_second_jump_next;
 
-  assign busy = pd_valid;
+  // A held instruction that is whole leaves without a read, so it keeps
+  // the clock running until it has left
+  assign busy = pd_valid || (carry_valid_reg && carry_full_reg);
   assign pos_lo = pos_reg[6:1];
   assign start_ok = !sync_reg || fresh_reg;
   assign resume = resume_reg;
@@ -280,6 +290,13 @@ module br_dec_align (
   wire                    pre_ok;
   wire [          HW-1:0] pre_hw;
   wire [          FW-1:0] pre_fault;
+  wire [            31:0] next_bits0;
+  wire [            31:0] next_bits1;
+  wire                    next_pair0;
+  wire                    next_pair1;
+  wire                    next_jump0;
+  wire                    next_jump1;
+  wire                    next_odd;
   wire [       LANES-1:0] c_ready;
   wire [       LANES-1:0] c_is32;
   wire [       LANES-1:0] c_hi_ok;
@@ -398,6 +415,13 @@ module br_dec_align (
       .pre_ok        (pre_ok),
       .pre_hw        (pre_hw),
       .pre_fault     (pre_fault),
+      .next_bits0    (next_bits0),
+      .next_bits1    (next_bits1),
+      .next_pair0    (next_pair0),
+      .next_pair1    (next_pair1),
+      .next_jump0    (next_jump0),
+      .next_jump1    (next_jump1),
+      .next_odd      (next_odd),
       .c_ready       (c_ready),
       .c_is32        (c_is32),
       .c_hi_ok       (c_hi_ok),
@@ -428,7 +452,8 @@ module br_dec_align (
 
   // Stage enable: nothing moves in a squash cycle, in the cycle after it
   // when the squash is applied, or while the D2 register is blocked, and
-  // nothing moves until a requested correction has come back as a squash.
+  // nothing moves until a requested correction has come back as a squash
+  // and a whole held instruction has left.
   // A verdict that changes a bypass entry also stops the stage for its
   // cycle, because the stored entry still holds the pushed fields until the
   // verdict is written. That way no correction is raised on an end that
@@ -438,6 +463,11 @@ module br_dec_align (
   wire                d2_free = !(|d2_valid) || d2_take;
   wire                run_base = !sq_valid && !pd_wait_reg && d2_free && !fix_any && !bv_moved;
   wire                run = !sq_arrive && run_base;
+
+  // A whole held instruction, with the second one of its pair if any,
+  // leaves alone in the first cycle after the squash that D1 could run in.
+  // D1 keeps waiting until then, so the stage enable is unchanged.
+  wire                carry_out = carry_go_reg && !sq_arrive && !sq_valid && d2_free && !fix_any && !bv_moved;
 
   // Fixup of the lanes that came from a new entry, now that its end, break,
   // drop and size are known. A lane past the end, a lane that reaches into a
@@ -569,6 +599,10 @@ module br_dec_align (
   wire [      RW-1:0] pd_lane_rel;
   wire [      RW-1:0] pd_lane_end_rel;
   wire [      VW-1:0] pd_lane_target;
+  wire                pd_lane_before;
+  wire                pd_lane_pair;
+  wire [        31:0] pd_lane_second;
+  wire                pd_lane_second_jump;
 
   wire                carry_join;
 
@@ -601,6 +635,14 @@ module br_dec_align (
       .pre_ok         (pre_ok),
       .pre_hw         (pre_hw),
       .pre_fault      (pre_fault),
+      .start_hw       (h0_start[4:1]),
+      .next_bits0     (next_bits0),
+      .next_bits1     (next_bits1),
+      .next_pair0     (next_pair0),
+      .next_pair1     (next_pair1),
+      .next_jump0     (next_jump0),
+      .next_jump1     (next_jump1),
+      .next_odd       (next_odd),
       .c_ready        (c_ready),
       .c_is32         (c_is32),
       .c_hi_ok        (c_hi_ok),
@@ -663,7 +705,11 @@ module br_dec_align (
       .pd_lane_ptr    (pd_lane_ptr),
       .pd_lane_rel    (pd_lane_rel),
       .pd_lane_end_rel(pd_lane_end_rel),
-      .pd_lane_target (pd_lane_target)
+      .pd_lane_target (pd_lane_target),
+      .pd_lane_before (pd_lane_before),
+      .pd_lane_pair   (pd_lane_pair),
+      .pd_lane_second (pd_lane_second),
+      .pd_lane_second_jump(pd_lane_second_jump)
   );
 
   wire          grp_any = |grp_valid;
@@ -716,6 +762,12 @@ module br_dec_align (
   wire [5:0] carry_follow_hw_next = carry_pc_cur[6:1] + ((carry_lo_cur[1:0] == 2'b11) ? 6'd2 : 6'd1);
   assign carry_join = (h0_ptr == carry_follow_ptr_reg) && (h0_start[6:1] == carry_follow_hw_reg);
 
+  // Second instruction of a held pair, right after the held one
+  wire carry_is32 = (carry_lo_cur[1:0] == 2'b11);
+  wire [RW-1:0] carry_second_rel = carry_rel_cur + (carry_is32 ? 6'd2 : 6'd1);
+  wire [VW-1:0] carry_second_pc = carry_pc_reg + (carry_is32 ? {{(VW - 3) {1'b0}}, 3'd4} : {{(VW - 3) {1'b0}}, 3'd2});
+  wire second_is32 = (pd_second_reg[1:0] == 2'b11);
+
   // An entry that the last instruction covered wholly is named by the
   // halfword before the decode position, so that the squash keeps all of it
   // and the merge still counts it as covered. The decrement sits behind the
@@ -761,18 +813,40 @@ module br_dec_align (
     pd_cover_next      = pd_cover_reg;
     pd_end_rel_next    = pd_end_rel;
     pd_target_next     = pd_target;
+    pd_pair_next       = pd_pair_reg;
+    pd_second_next     = pd_second_reg;
+    pd_second_jump_next = pd_second_jump_reg;
     if (run && h0_active && !n0_pos && !carry_valid_reg) begin
       pd_ptr_next     = h0_ptr;
       pd_rel_next     = pos_rel;
       pd_cover_next   = 1'b1;
       pd_end_rel_next = pos_rel;
       pd_target_next  = pos_eff;
+      pd_pair_next    = 1'b0;
     end else if (run) begin
       pd_ptr_next     = pd_lane_ptr;
       pd_rel_next     = pd_lane_rel;
-      pd_cover_next   = 1'b0;
+      pd_cover_next   = pd_lane_before;
       pd_end_rel_next = pd_lane_end_rel;
       pd_target_next  = pd_lane_target;
+      pd_pair_next    = pd_lane_pair;
+      pd_second_next  = pd_lane_second;
+      pd_second_jump_next = pd_lane_second_jump;
+    end
+
+    // An instruction sent on to the next block by its correction is not
+    // held after all
+    if (carry_load_reg && pd_cover_reg) carry_valid_next = 1'b0;
+
+    carry_go_next = carry_go_reg;
+    if (carry_out) begin
+      pd_wait_next     = 1'b0;
+      carry_go_next    = 1'b0;
+      carry_valid_next = 1'b0;
+      last_valid_next  = 1'b1;
+      last_ptr_next    = carry_ptr_reg;
+      last_rel_next    = pd_pair_reg ? carry_second_rel : carry_rel_reg;
+      last_jump_next   = pd_pair_reg && pd_second_jump_reg;
     end
 
     if (run && h0_skip) begin
@@ -825,7 +899,6 @@ module br_dec_align (
 
     // Squash
     if (sq_valid) begin
-      pd_wait_next = 1'b0;
       if (sq_backend) begin
         entry_wait_next  = 1'b0;
         resume_next      = 1'b0;
@@ -849,7 +922,11 @@ module br_dec_align (
           halt_next = 1'b0;
         if (carry_valid_reg && br_squashed(carry_ptr_cur, carry_rel_cur, sq_ptr, sq_rel, sq_keep))
           carry_valid_next = 1'b0;
+        if (br_squashed(carry_ptr_cur, carry_second_rel, sq_ptr, sq_rel, sq_keep)) pd_pair_next = 1'b0;
       end
+      // A whole held instruction still waits to leave
+      pd_wait_next  = carry_valid_next && carry_full_cur;
+      carry_go_next = carry_valid_next && carry_full_cur;
     end
 
     // An illegal encoding found in D2 stops the stream from D3. D3 reports
@@ -867,6 +944,7 @@ module br_dec_align (
       fresh_reg       <= 1'b1;
       halt_reg        <= 1'b0;
       pd_wait_reg     <= 1'b0;
+      carry_go_reg    <= 1'b0;
       drop_head_reg   <= 1'b0;
       entry_wait_reg  <= 1'b0;
       resume_reg      <= 1'b0;
@@ -880,6 +958,7 @@ module br_dec_align (
       fresh_reg       <= fresh_next;
       halt_reg        <= halt_next;
       pd_wait_reg     <= pd_wait_next;
+      carry_go_reg    <= carry_go_next;
       drop_head_reg   <= drop_head_next;
       entry_wait_reg  <= entry_wait_next;
       resume_reg      <= resume_next;
@@ -927,6 +1006,9 @@ module br_dec_align (
     pd_cover_reg      <= pd_cover_next;
     pd_end_rel        <= pd_end_rel_next;
     pd_target         <= pd_target_next;
+    pd_pair_reg       <= pd_pair_next;
+    pd_second_reg     <= pd_second_next;
+    pd_second_jump_reg <= pd_second_jump_next;
   end
 
   // D2 register. Lanes that D3 did not take in the squash cycle are hidden
@@ -945,6 +1027,7 @@ module br_dec_align (
   always @(*) begin
     d2_valid_next = d2_take ? {LANES{1'b0}} : d2_valid;
     if (grp_any) d2_valid_next = grp_valid;
+    if (carry_out) d2_valid_next = {{(LANES - 2) {1'b0}}, pd_pair_reg, 1'b1};
   end
 
   always @(posedge clk) begin
@@ -976,6 +1059,31 @@ module br_dec_align (
         d2_head_reg[k]     <= f_head[k];
       end
       carry_at_reg <= pd_at;
+    end else if (carry_out) begin
+      d2_bits[31:0]      <= carry_is32 ? {carry_hi_reg, carry_lo_reg} : {16'b0, carry_lo_reg};
+      d2_pc[VW-1:0]      <= carry_pc_reg;
+      d2_ptr[PW-1:0]     <= carry_ptr_reg;
+      d2_rel[RW-1:0]     <= carry_rel_reg;
+      d2_fault[FW-1:0]   <= `BR_FAULT_NONE;
+      d2_hihalf[0]       <= 1'b0;
+      d2_taken_reg[0]    <= 1'b0;
+      d2_branch_reg[0]   <= 1'b0;
+      d2_entry[0]        <= carry_entry_reg;
+      d2_nocache[0]      <= carry_nocache_reg || nocache_all;
+      d2_full_reg[0]     <= 1'b1;
+      d2_head_reg[0]     <= carry_head_reg;
+      d2_bits[63:32]     <= second_is32 ? pd_second_reg : {16'b0, pd_second_reg[15:0]};
+      d2_pc[VW+:VW]      <= carry_second_pc;
+      d2_ptr[PW+:PW]     <= carry_ptr_reg;
+      d2_rel[RW+:RW]     <= carry_second_rel;
+      d2_fault[FW+:FW]   <= `BR_FAULT_NONE;
+      d2_hihalf[1]       <= 1'b0;
+      d2_taken_reg[1]    <= 1'b0;
+      d2_branch_reg[1]   <= pd_second_jump_reg;
+      d2_entry[1]        <= 1'b0;
+      d2_nocache[1]      <= carry_nocache_reg || nocache_all;
+      d2_full_reg[1]     <= 1'b1;
+      d2_head_reg[1]     <= 1'b0;
     end else begin
       d2_taken_reg <= d2_taken;
       if (nocache_all) d2_nocache <= {LANES{1'b1}};

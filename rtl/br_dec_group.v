@@ -39,6 +39,16 @@ module br_dec_group (
     input wire                   pre_ok,
     input wire [           15:0] pre_hw,
     input wire [`BR_FAULT_W-1:0] pre_fault,
+    input wire [            4:1] start_hw,
+
+    // Instruction after the head's taken end
+    input wire [31:0] next_bits0,
+    input wire [31:0] next_bits1,
+    input wire        next_pair0,
+    input wire        next_pair1,
+    input wire        next_jump0,
+    input wire        next_jump1,
+    input wire        next_odd,
 
     // First six instructions on the chain
     input wire [              `BR_DEC_WIDTH-1:0] c_ready,
@@ -110,10 +120,14 @@ module br_dec_group (
     output reg  [`BR_DEC_WIDTH-1:0] grp_valid,
 
     // Correcting lane
-    output reg [`BR_FTQ_PTR_W-1:0] pd_lane_ptr,
-    output reg [    `BR_REL_W-1:0] pd_lane_rel,
-    output reg [    `BR_REL_W-1:0] pd_lane_end_rel,
-    output reg [     `BR_VA_W-1:0] pd_lane_target
+    output reg  [`BR_FTQ_PTR_W-1:0] pd_lane_ptr,
+    output wire [    `BR_REL_W-1:0] pd_lane_rel,
+    output wire [    `BR_REL_W-1:0] pd_lane_end_rel,
+    output wire [     `BR_VA_W-1:0] pd_lane_target,
+    output wire                     pd_lane_before,
+    output wire                     pd_lane_pair,
+    output wire [             31:0] pd_lane_second,
+    output wire                     pd_lane_second_jump
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -422,19 +436,65 @@ module br_dec_group (
     end
   end
 
-  // Correcting lane, one-hot
+  // How the correcting lane's instruction is held. A possible pair head
+  // whose successor lies in the same window takes that successor along,
+  // and the correction ends after both, so that the pair never waits for a
+  // read. One whose upper half is missing goes to the next block, unless
+  // it starts its own block. The successor starts one halfword past the
+  // end when the head crosses it.
+  reg [LANES-1:0] f_cross;
+  reg [LANES-1:0] f_pair;
+  reg [LANES-1:0] f_before;
   always @(*) begin
-    pd_lane_ptr     = {PW{1'b0}};
-    pd_lane_rel     = {RW{1'b0}};
-    pd_lane_end_rel = {RW{1'b0}};
-    pd_lane_target  = {VW{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
-      pd_lane_ptr     = pd_lane_ptr | ({PW{pd_at[k]}} & f_ptr[k]);
-      pd_lane_rel     = pd_lane_rel | ({RW{pd_at[k]}} & f_rel[k]);
-      pd_lane_end_rel = pd_lane_end_rel | ({RW{pd_at[k]}} & f_end_rel[k]);
-      pd_lane_target  = pd_lane_target | ({VW{pd_at[k]}} & f_end_pc[k]);
+      f_cross[k]  = f_end_rel[k][0] ^ next_odd;
+      f_pair[k]   = f_head[k] && f_full[k] && !f_win_end[k] && (f_cross[k] ? next_pair1 : next_pair0);
+      f_before[k] = !f_full[k] && (f_rel[k] != {2'b00, start_hw});
     end
   end
+
+  // Correcting lane, one-hot
+  reg [RW-1:0] at_rel;
+  reg [RW-1:0] at_end_rel;
+  reg [VW-1:0] at_pc;
+  reg [VW-1:0] at_end_pc;
+  reg          at_cross;
+  reg          at_pair;
+  reg          at_before;
+  always @(*) begin
+    pd_lane_ptr = {PW{1'b0}};
+    at_rel      = {RW{1'b0}};
+    at_end_rel  = {RW{1'b0}};
+    at_pc       = {VW{1'b0}};
+    at_end_pc   = {VW{1'b0}};
+    at_cross    = 1'b0;
+    at_pair     = 1'b0;
+    at_before   = 1'b0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      pd_lane_ptr = pd_lane_ptr | ({PW{pd_at[k]}} & f_ptr[k]);
+      at_rel      = at_rel | ({RW{pd_at[k]}} & f_rel[k]);
+      at_end_rel  = at_end_rel | ({RW{pd_at[k]}} & f_end_rel[k]);
+      at_pc       = at_pc | ({VW{pd_at[k]}} & f_pc[k]);
+      at_end_pc   = at_end_pc | ({VW{pd_at[k]}} & f_end_pc[k]);
+      at_cross    = at_cross | (pd_at[k] & f_cross[k]);
+      at_pair     = at_pair | (pd_at[k] & f_pair[k]);
+      at_before   = at_before | (pd_at[k] & f_before[k]);
+    end
+  end
+
+  // The correction names the successor when it is taken along (the squash
+  // on a fused pair names its second instruction), and for an instruction
+  // sent to the next block it ends in front of it
+  wire second_is32 = at_cross ? (next_bits1[1:0] == 2'b11) : (next_bits0[1:0] == 2'b11);
+  wire [RW-1:0] second_end_rel = at_end_rel + (second_is32 ? 6'd2 : 6'd1);
+  wire [VW-1:0] second_end_pc = at_end_pc + (second_is32 ? {{(VW - 3) {1'b0}}, 3'd4} : {{(VW - 3) {1'b0}}, 3'd2});
+  assign pd_lane_pair = at_pair;
+  assign pd_lane_before = at_before;
+  assign pd_lane_second = at_cross ? next_bits1 : next_bits0;
+  assign pd_lane_second_jump = at_cross ? next_jump1 : next_jump0;
+  assign pd_lane_rel = at_pair ? at_end_rel : at_rel;
+  assign pd_lane_end_rel = at_pair ? second_end_rel : (at_before ? at_rel : at_end_rel);
+  assign pd_lane_target = at_pair ? second_end_pc : (at_before ? at_pc : at_end_pc);
 
   // A correction is raised at the entry or from the group
   assign pd_load = h0_active && ((!n0_pos && !carry_valid) ? skip_pd : ev_pd);

@@ -116,6 +116,16 @@ module br_dec_view (
     output wire [           15:0] pre_hw,
     output wire [`BR_FAULT_W-1:0] pre_fault,
 
+    // Instruction after the head's taken end, starting at the end (0) or
+    // one halfword on (1)
+    output wire [31:0] next_bits0,
+    output wire [31:0] next_bits1,
+    output wire        next_pair0,
+    output wire        next_pair1,
+    output wire        next_jump0,
+    output wire        next_jump1,
+    output wire        next_odd,
+
     // First six instructions on the chain
     output reg  [              `BR_DEC_WIDTH-1:0] c_ready,
     output reg  [              `BR_DEC_WIDTH-1:0] c_is32,
@@ -294,6 +304,21 @@ module br_dec_view (
   wire alt_ok = (own_end0 < data_end0);
   wire [HW-1:0] alt_hw = h0_hw[own_end0[4:0]];
   wire [FW-1:0] alt_fault = own_end0[4] ? h0_wfault1 : h0_wfault0;
+
+  // Instruction after a pair head at the taken end. It may pair only when
+  // it is no pair head itself and lies wholly in the window. Its checks use
+  // the stored end alone, so they stay off the chain.
+  wire [4:0] own_end0_p1 = own_end0[4:0] + 5'd1;
+  wire [4:0] own_end0_p2 = own_end0[4:0] + 5'd2;
+  assign next_bits0 = {h0_hw[own_end0_p1], alt_hw};
+  assign next_bits1 = {h0_hw[own_end0_p2], h0_hw[own_end0_p1]};
+  assign next_pair0 = !is_fuse_head(next_bits0[15:0]) &&
+      !((next_bits0[1:0] == 2'b11) && (own_end0[3:0] == 4'hf));
+  assign next_pair1 = !is_fuse_head(next_bits1[15:0]) &&
+      !((next_bits1[1:0] == 2'b11) && (own_end0[3:0] == 4'he));
+  assign next_jump0 = is_branch(next_bits0[15:0]);
+  assign next_jump1 = is_branch(next_bits1[15:0]);
+  assign next_odd = own_end0[0];
 
   // Halfword before the stream start, for a held crossing instruction
   wire [4:0] idx0_m1 = idx0[4:0] - 1'b1;

@@ -31,6 +31,10 @@ module br_dec_checker #(
     input logic [     `BR_VA_W-1:0] d1_carry_end,
     input logic [`BR_FTQ_PTR_W-1:0] d1_head_ptr,
     input logic [     `BR_VA_W-1:0] d1_head_start,
+    input logic                     d1_carry_leaves,
+    input logic                     d1_carry_whole,
+    input logic                     d1_carry_out,
+    input logic                     d1_carry_pair,
 
     input logic                     fb_push,
     input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
@@ -300,6 +304,18 @@ module br_dec_checker #(
                    d1_head_start == d1_carry_end)
   else br_sva_pkg::fail($sformatf("%m"), "held instruction joined a read that does not follow it");
 
+  // A held instruction without its upper half takes it from the read in
+  // front of which it leaves, so that read must be the one that follows it
+  a_carry_upper :
+  assert property (d1_carry_leaves && !d1_carry_whole |-> d1_head_ptr == br_ptr_inc(d1_carry_ptr) &&
+                   d1_head_start == d1_carry_end)
+  else br_sva_pkg::fail($sformatf("%m"), "held instruction left without the read that holds its upper half");
+
+  // A whole held instruction leaves on its own before D1 runs again
+  a_carry_whole_first :
+  assert property (d1_run |-> !d1_carry_whole)
+  else br_sva_pkg::fail($sformatf("%m"), "D1 ran while a whole held instruction waited");
+
   a_pd_once :
   assert property (pd_last_valid |-> !(pd_seen && (pd_seen_ptr == pd_last_ptr)))
   else
@@ -368,6 +384,10 @@ module br_dec_checker #(
   cover property (d1_run && d1_passed_brk && d1_jump_end);
   c_carry_join :
   cover property (d1_carry_chain);
+  c_carry_pair_out :
+  cover property (d1_carry_out && d1_carry_pair);
+  c_carry_alone_out :
+  cover property (d1_carry_out && !d1_carry_pair);
 
 endmodule
 
@@ -392,6 +412,10 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .d1_carry_end (u_align.carry_pc_reg + ((u_align.carry_lo_reg[1:0] == 2'b11) ? 48'd4 : 48'd2)),
     .d1_head_ptr  (u_align.h0_ptr),
     .d1_head_start(u_align.h0_start),
+    .d1_carry_leaves(u_align.run && u_align.carry_valid_reg && u_align.grp_valid[0]),
+    .d1_carry_whole(u_align.carry_valid_reg && u_align.carry_full_reg),
+    .d1_carry_out (u_align.carry_out),
+    .d1_carry_pair(u_align.pd_pair_reg),
     .d1_start     ({
       u_align.u_view.st_oh[6],
       u_align.u_view.st_oh[5],

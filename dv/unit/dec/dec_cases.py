@@ -121,12 +121,12 @@ def pd_window(path):
     bogus = BASE + 0x800
     prog.straight(bogus, [ADDI_X1] * 4)
     blocks = [(BASE, BASE + 0x20, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
-              (BASE + 0x22, pc + 4, 1, pc)]
+              (BASE + 0x1E, pc + 4, 1, pc)]
     path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
     prog.write(path, blocks, path_pcs,
                "false taken end at a window boundary inside a crossing add; correction to %x"
-               % (BASE + 0x22))
-    return BASE + 0x22
+               % (BASE + 0x1E))
+    return BASE + 0x1E
 
 
 def pd_fused(path):
@@ -137,11 +137,11 @@ def pd_fused(path):
     bogus = BASE + 0x800
     prog.straight(bogus, [ADDI_X1] * 4)
     blocks = [(BASE, BASE + 0x8, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
-              (BASE + 0x8, pc + 4, 1, pc)]
+              (BASE + 0xC, pc + 4, 1, pc)]
     path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
     prog.write(path, blocks, path_pcs, "false taken end between a fusible pair; correction to %x"
-               % (BASE + 0x8))
-    return BASE + 0x8
+               % (BASE + 0xC))
+    return BASE + 0xC
 
 
 def pd_fused_start(path):
@@ -152,12 +152,12 @@ def pd_fused_start(path):
     bogus = BASE + 0x800
     prog.straight(bogus, [ADDI_X1] * 4)
     blocks = [(BASE, BASE + 0x4, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
-              (BASE + 0x4, pc + 4, 1, pc)]
+              (BASE + 0x8, pc + 4, 1, pc)]
     path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
     prog.write(path, blocks, path_pcs,
                "false taken end after a lui that starts its block; correction to %x"
-               % (BASE + 0x4))
-    return BASE + 0x4
+               % (BASE + 0x8))
+    return BASE + 0x8
 
 
 def pd_fused_cover(path, override=False):
@@ -207,22 +207,23 @@ def pd_pair_inside(path):
 
 
 def pd_fused_gap(path):
-    """False taken end after a lui, with the next block served by the micro-op cache.
+    """False taken end after a lui, with the block after the correction served by the micro-op cache.
 
-    D1 holds the lui for a pair, but the decoder's next read is the block
-    after the cached one, so the lui must leave in a beat of its own.
+    D1 takes the addi after the lui along and ends the correction after it.
+    The decoder's next read is the block after the cached one, so the two
+    must leave in a beat of their own.
     """
     prog = Program()
     window = BASE + 0x6000
-    pc = prog.straight(window, [ADDI_X1, ADDI_X1, LUI_X5])
+    pc = prog.straight(window, [ADDI_X1, ADDI_X1, LUI_X5, ADDI_X5])
     cached = pc
-    pc = prog.straight(cached, [ADDI_X1] * 5)
+    pc = prog.straight(cached, [ADDI_X1] * 4)
     assert pc == window + 0x20
     stop = prog.straight(pc, [ADD_X2, ADDI_X1, ADD_X2])
     prog.put(stop, jal_x0(0), 4)
     bogus = window + 0x800
     prog.straight(bogus, [ADDI_X1] * 4)
-    blocks = [(window, cached, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+    blocks = [(window, cached - 4, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
               (cached, window + 0x20, 0, window + 0x20),
               (window + 0x20, stop + 4, 1, stop)]
     path_pcs = [p for p, _, _ in prog.instrs
@@ -250,12 +251,12 @@ def pd_override_fused(path):
     bogus = window + 0x800
     prog.straight(bogus, [ADDI_X1] * 4)
     blocks = [(window + 4, window + 0xC, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
-              (window + 0xC, pc + 4, 1, pc)]
+              (window + 0x10, pc + 4, 1, pc)]
     path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
     prog.write(path, blocks, path_pcs,
-               "override makes the end after a lui taken; correction to %x" % (window + 0xC),
+               "override makes the end after a lui taken; correction to %x" % (window + 0x10),
                overrides=[window + 4])
-    return window + 0xC
+    return window + 0x10
 
 
 def fused_cover_split(path, iterations=40):

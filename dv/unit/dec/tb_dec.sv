@@ -660,6 +660,16 @@ module tb_dec;
     // the stream flag.
     reads.delete();
     for (b = 0; b < blk_start.size(); b++) if (blk_start[b] == pd_target) break;
+    // An instruction at or past the target now starts in the block there, as
+    // when the correction ends in front of an instruction without its upper
+    // half
+    for (int j = rcv; j < exp_pc.size(); j++) begin
+      if (b < blk_start.size() && exp_blk[j] < b && exp_pc[j] >= pd_target &&
+          exp_pc[j] < blk_end[exp_blk[j]]) begin
+        exp_blk[j] = b;
+        if (blk_first[b] < 0 || blk_first[b] > j) blk_first[b] = j;
+      end
+    end
     next_ptr       = ptr_inc(pd_ptr);
     next_blk       = b;
     restart        = 1'b1;
