@@ -1487,6 +1487,21 @@ tags every byte with the fault. For example, an mret to
 one exception micro-op with cause 1 at that PC. The prefetch side skips such
 a block too (``prefetch_fault``).
 
+The block right after a predecode correction at a 32-bit instruction on a
+window's last halfword is also reported not present and uncovered from its
+start. br_pfe recognises such a correction on the squash bus (``sq_src``
+PREDECODE, ``sq_rel`` bits 3:0 equal to 15, ``sq_target`` at halfword 1 of
+its window) and registers ``sq_ptr``. The decoder may hold that instruction
+without its upper half, and only the first read of the block after it
+brings that half (see br_dec). For example, a lui at 0x2FFE whose block was
+predicted taken at 0x2FFE is corrected to end at 0x3002, and the block from
+0x3002 goes to the decoder even when a line entered there is cached. A
+later front-end squash of the corrected block or a younger one keeps the
+mark, because the held instruction stays. A back-end squash or a squash of
+an older block clears it. The prefetch side is not changed. A U3
+correction of the same shape marks the block too, which costs one decoder
+read.
+
 The report leaves br_pfe from a register (``pr_*``), so the probe result
 never passes more than two units in a cycle. The FTQ steps its probe
 pointer on ``pr_valid`` when ``pr_ptr`` names the block at the pointer,
@@ -1556,6 +1571,7 @@ with the rest. fence.i, sfence.vma and a satp write flush them too.
 Signal                    Dir   Width  Meaning
 ========================= ===== ====== ========================================
 sq_valid, sq_ptr,         in           Squash bus.
+sq_rel, sq_src,
 sq_target
 enable                    in    1      CTRL bit 0.
 flush                     in    1      A fence.i, sfence.vma or satp write is
@@ -2489,7 +2505,8 @@ path, so nothing is added to the pop or the decode position:
   PC as target, so nothing is held and A starts the next block.
 * A's upper half was never fetched and A starts its block. The correction
   ends after A, and A waits for the first read of the block after it, which
-  holds the upper half on the halfword in front of its start.
+  holds the upper half on the halfword in front of its start. br_pfe reports
+  that block uncovered from its start, so the read always comes.
 
 For example, with a stale taken end after a lui at 0x2008 and an addi at
 0x200C, the correction goes to 0x2010 and the pair leaves fused with the

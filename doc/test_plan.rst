@@ -598,6 +598,16 @@ Stale ends, fused pairs and unit runs
      - Committed stream (the pair fused, KIND 2 and FKIND 1) and progress;
        predecode corrections as bounded below
      - written
+   * - A lui that starts its block on a page's last halfword, at a stale
+       taken end on its first halfword, with a cached loop head right after
+       it
+     - pd_upper_cached (``probe_on_store``): as pd_pair_cached, with the
+       S-mode c.bnez on the lui's first halfword, so the lui is corrected
+       without its upper half and the block after it must still be read by
+       the decoder
+     - Committed stream (the lui's upper half) and a_carry_upper;
+       predecode corrections as bounded below
+     - written
    * - A fused pair whose second instruction, or both, wholly cover two or
        three blocks
      - fused_cover_ab, fused_cover_inside, fused_cover_call,
@@ -1078,7 +1088,7 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - 8 rounds, each with one visit of page B right after page A trained
        the taken end. The window opens at the first round.
      - SQ_PREDECODE at least 8.
-   * - pd_held_cached, pd_pair_cached
+   * - pd_held_cached, pd_pair_cached, pd_upper_cached
      - 8 rounds, each with one M-mode run right after S-mode trained the
        taken end. The window opens at the first such run.
      - SQ_PREDECODE at least 8.

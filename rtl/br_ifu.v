@@ -1025,6 +1025,8 @@ module br_ifu (
       .rst                (rst),
       .sq_valid           (sq_valid),
       .sq_ptr             (sq_ptr),
+      .sq_rel             (sq_rel),
+      .sq_src             (sq_src),
       .sq_target          (sq_target),
       .enable             (ctrl_uoc_enable),
       .flush              (flush_all),

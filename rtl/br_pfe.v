@@ -12,6 +12,11 @@ module br_pfe (
     // Squash bus
     input wire                     sq_valid,
     input wire [`BR_FTQ_PTR_W-1:0] sq_ptr,
+    // Only the halfword within its window is looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [    `BR_REL_W-1:0] sq_rel,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  `BR_SQSRC_W-1:0] sq_src,
     input wire [     `BR_VA_W-1:0] sq_target,
 
     input wire enable,
@@ -174,6 +179,15 @@ module br_pfe (
   // walked at the target's low 48 bits. It must fault on every byte, so it
   // is never reported covered and goes to the decoder whole.
   wire block_faults = (stepped ? probe_ahead_fault : probe_fault) != `BR_FAULT_NONE;
+
+  // A predecode correction at a 32-bit instruction on a window's last
+  // halfword may leave it in the decoder without its upper half, which only
+  // the first read of the block after it brings. That block is reported
+  // uncovered from its start, so the read always comes.
+  reg upper_valid_reg;
+  reg [`BR_FTQ_PTR_W-1:0] upper_ptr_reg;
+  wire upper_here = upper_valid_reg && (block_ptr == br_ptr_inc(upper_ptr_reg));
+  wire block_decodes = block_faults || upper_here;
   wire [VA_W-1:0] block_target = stepped ? probe_ahead_target : probe_target;
 
   // The block end as a short add and a carry into a ready increment
@@ -447,6 +461,18 @@ module br_pfe (
     early_target_reg <= block_target;
   end
 
+  // A later front-end squash at or past the corrected block keeps the mark,
+  // since the held instruction and the block's index stay
+  wire upper_new = (sq_src == `BR_SQSRC_PREDECODE) && (sq_rel[3:0] == 4'hf) && (sq_target[4:1] == 4'h1);
+  wire upper_lost = (sq_src == `BR_SQSRC_BACKEND) || br_ptr_older(sq_ptr, upper_ptr_reg);
+  always @(posedge clk) begin
+    if (rst) upper_valid_reg <= 1'b0;
+    else if (sq_valid && upper_new) upper_valid_reg <= 1'b1;
+    else if (sq_valid && upper_lost) upper_valid_reg <= 1'b0;
+    else if (!sq_valid && block_done && upper_here) upper_valid_reg <= 1'b0;
+    if (sq_valid && upper_new) upper_ptr_reg <= sq_ptr;
+  end
+
   // Report. A squash that removes the block drops it. One that names the
   // block keeps it, as the rewrite of the block's end and the result land
   // in different fields.
@@ -457,9 +483,9 @@ module br_pfe (
 
   always @(posedge clk) begin
     pr_ptr_reg <= block_ptr;
-    pr_present_reg <= walk_covers && !block_faults;
+    pr_present_reg <= walk_covers && !block_decodes;
     pr_faults_reg <= block_faults;
-    if (block_faults) pr_uncovered_reg <= block_start;
+    if (block_decodes) pr_uncovered_reg <= block_start;
     else if (walk_covers) pr_uncovered_reg <= block_end;
     else if (walk_behind) pr_uncovered_reg <= block_start;
     else pr_uncovered_reg <= walk_pc;
