@@ -1577,6 +1577,21 @@ tags every byte with the fault. For example, an mret to
 one exception micro-op with cause 1 at that PC. The prefetch side skips such
 a block too (``prefetch_fault``).
 
+The block right after a predecode correction at a 32-bit instruction on a
+window's last halfword is also reported not present and uncovered from its
+start. br_pfe recognises such a correction on the squash bus (``sq_src``
+PREDECODE, ``sq_rel`` bits 3:0 equal to 15, ``sq_target`` at halfword 1 of
+its window) and registers ``sq_ptr``. The decoder may hold that instruction
+without its upper half, and only the first read of the block after it
+brings that half (see br_dec). For example, a lui at 0x2FFE whose block was
+predicted taken at 0x2FFE is corrected to end at 0x3002, and the block from
+0x3002 goes to the decoder even when a line entered there is cached. A
+later front-end squash of the corrected block or a younger one keeps the
+mark, because the held instruction stays. A back-end squash or a squash of
+an older block clears it. The prefetch side is not changed. A U3
+correction of the same shape marks the block too, which costs one decoder
+read.
+
 The report leaves br_pfe from a register (``pr_*``), so the probe result
 never passes more than two units in a cycle. The FTQ steps its probe
 pointer on ``pr_valid`` when ``pr_ptr`` names the block at the pointer,
@@ -1646,6 +1661,7 @@ with the rest. fence.i, sfence.vma and a satp write flush them too.
 Signal                    Dir   Width  Meaning
 ========================= ===== ====== ========================================
 sq_valid, sq_ptr,         in           Squash bus.
+sq_rel, sq_src,
 sq_target
 enable                    in    1      CTRL bit 0.
 flush                     in    1      A fence.i, sfence.vma or satp write is
@@ -2551,23 +2567,55 @@ also removes a possible head that reaches the verdict's end, and D1 then holds
 it on the stored entry. For example, take N = [0x2404, 0x240C) ending right
 after a lui at 0x2408 and an addi at 0x240C. The lui waits until the entry of
 the next block is in the buffer and then leaves with the addi, fused and with
-N's index. D2 also removes a possible head whose successor it removes. With a
-taken end inside the addi of an auipc at 0x2404 and an addi at 0x2408, the
+N's index. D2 also removes a possible head whose successor it removes. With
+a taken end inside the addi of an auipc at 0x2404 and an addi at 0x2408, the
 stored entry then raises the correction at the addi, and both leave in one
-group and fuse. At a predecode correction the instruction at the false end is
-held back when its upper half was never fetched or when it may head a fused
-pair, and is delivered with the corrected stream. It is copied from its D2
-lane in the cycle after the correction is raised, while D1 waits for the
-squash, so the select of the correcting lane stays off the holding registers.
-The held instruction joins the group of the next read only when that read is
-the first of the block after the held instruction's own and starts at that
-block's start (its FTQ index and PC bits 6:1 match values registered with the
-held instruction). Otherwise the cache path serves the code in between, and
-the held instruction leaves in a group of its own, because the merge takes a
-D4 group whole. br_dec_checker asserts this with a full PC compare
-(``a_carry_join``). A squash that names the first instruction of a fused pair
-with keep set would drop the second one inside the decoder, so a front-end
-squash on a fused pair names the second instruction.
+group and fuse.
+
+At a predecode correction D1 holds back the instruction at the false end (A)
+when it may head a fused pair or when its upper half was never fetched. A
+is copied from its D2 lane in the cycle after the correction is raised,
+while D1 waits for the squash, so the select of the correcting lane stays
+off the holding registers. The group that raises the correction is the same
+in every case. How A is held is decided on the correction's own registered
+path, so nothing is added to the pop or the decode position:
+
+* A may head a pair, and the instruction after it (B) lies wholly in A's
+  window and is not a possible pair head itself. D1 takes B's bits from the
+  head entry's own data past the end (``next_bits*`` of br_dec_view, read at
+  the stored end) and holds them with A. The correction names B and ends
+  after it, as U3 does. Fusion needs A and B in one window, so D1 has B's
+  bytes whenever they can fuse. B that does not fuse with A costs nothing,
+  because the correction continues on the sequential path anyway.
+* A is whole but cannot pair (it ends on its window's last halfword, or B is
+  a possible pair head or crosses the window end). The correction ends after
+  A, and B starts the next block.
+* A's upper half was never fetched and A does not start its block. The
+  correction ends in front of A, with the halfword before A as rel and A's
+  PC as target, so nothing is held and A starts the next block.
+* A's upper half was never fetched and A starts its block. The correction
+  ends after A, and A waits for the first read of the block after it, which
+  holds the upper half on the halfword in front of its start. br_pfe reports
+  that block uncovered from its start, so the read always comes.
+
+For example, with a stale taken end after a lui at 0x2008 and an addi at
+0x200C, the correction goes to 0x2010 and the pair leaves fused with the
+lui's index, even when the micro-op cache holds a line entered at 0x200C.
+
+A whole held instruction (the first two cases) leaves with B, if any, in a
+D4 group of its own in the first cycle after the squash in which the D2
+register is free (``carry_out``). D1 keeps waiting until then
+(``carry_go_reg``), so it needs no read. An instruction without its upper
+half joins the group of the next read only when that read is the first of
+the block after it and starts at that block's start (its FTQ index and PC
+bits 6:1 match values registered with the held instruction). If no such read
+comes, it leaves only with a squash that removes it, such as a back-end
+redirect. br_dec_checker asserts both rules (``a_carry_whole_first``,
+``a_carry_upper`` and ``a_carry_join``, the last with a full PC compare). A
+squash that removes B but not A sends A alone. A squash that names the
+first instruction of a fused pair with keep set would drop the second one
+inside the decoder, so a front-end squash on a fused pair names the second
+instruction.
 
 An instruction that starts past the block's second window (rel 32 on in the
 decoder's count) never ends the block taken. It lies in the extra window,
