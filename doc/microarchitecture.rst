@@ -2429,6 +2429,17 @@ lane with the rel of its first instruction, so a squash that names its
 second instruction with keep set keeps the pair whole on either side of
 the gap.
 
+An entry dies when its block is younger than the squash point, and also
+when a cut without keep lies at or in front of its first halfword, because
+nothing of it is left. This happens when a late miss or a squash in a
+block's first window meets a decoder stream woken in its second window.
+Kept as a cut, such an entry would hold D1 at an instruction that runs into
+the next entry, which the same squash killed, and the fetch buffer would
+never drain for the stream that restarts at the squash point. For example,
+when the cache serves a block from 0x1a to 0x3e and the decoder is woken at
+a 32-bit load at 0x3e, a late miss at 0x1a reaches the read of window 0x20
+as a cut at rel 0 without keep, and that read dies.
+
 A predecode correction therefore costs one cycle more than a correction
 taken straight from D1, which the timing of the squash bus does not allow.
 The correction register is loaded only in a cycle in which D1 runs, so a

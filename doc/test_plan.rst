@@ -591,6 +591,26 @@ Fifth review
        second; micro-op stream; a_pd_not_before_verdict
      - written
 
+Repairs before release
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 34 14
+
+   * - Case
+     - Program or test
+     - Check
+     - Status
+   * - A late miss in front of a decoder stream woken on a 32-bit
+       instruction at the last halfword of a block's second window, in
+       M-mode and under Sv39 (V7-2)
+     - late_miss_straddle (seeds 1 and 2, ``probe_ahead 35 4048``), whose
+       loop head is cached up to that instruction and whose line the
+       L2 probes while the trap handler returns
+     - Watchdog; committed stream completes
+     - written
+
 Unit boundaries
 ---------------
 

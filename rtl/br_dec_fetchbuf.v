@@ -330,18 +330,25 @@ module br_dec_fetchbuf #(
   // Control update
   integer i;
   reg cut_older;
+  reg [`BR_REL_W-1:0] first_rel;
   always @(*) begin
     cut_older      = 1'b0;
+    first_rel      = {`BR_REL_W{1'b0}};
     dead_next      = dead_reg;
     cut_valid_next = cut_valid_reg;
     cut_keep_next  = cut_keep_reg;
     nocache_next   = nocache_reg | {DEPTH{nocache_all}};
     for (i = 0; i < DEPTH; i = i + 1) cut_rel_next[i] = cut_rel_reg[i];
 
-    // Mark squashed entries
+    // Mark squashed entries. A cut without keep at or in front of an
+    // entry's first halfword leaves nothing of it, and the entry dies like
+    // a younger one. Kept as a cut, it would hold D1 at an instruction that
+    // runs into the next entry, which is dead, and the buffer never drains.
     if (sq_valid && !sq_backend) begin
       for (i = 0; i < DEPTH; i = i + 1) begin
         if (br_ptr_older(sq_ptr, ptr_mem[i])) dead_next[i] = 1'b1;
+        first_rel = {win_mem[i][1:0] - start_mem[i][6:5], slot_mem[i]};
+        if ((sq_ptr == ptr_mem[i]) && !sq_keep && (sq_rel <= first_rel)) dead_next[i] = 1'b1;
         cut_older = !cut_valid_reg[i] || (sq_rel < cut_rel_reg[i]) ||
             ((sq_rel == cut_rel_reg[i]) && !sq_keep);
         if ((sq_ptr == ptr_mem[i]) && cut_older) begin
