@@ -1102,11 +1102,15 @@ evicts lines it has just found, so U1 misses them later. The D4 model works
 in the decoder's own rel and applies ``dsq_*`` when it arrives, to what it
 held before that cycle's push, and it never joins reads into one group that
 D1 would not hold together. Expected micro-ops come from the
-block list alone, whichever path delivers them. In its last phase the
-testbench flips the enable bit every few hundred cycles and in about a
-quarter of the squash cycles. Its probe model sees lines only with the bit
-set, while its br_uoc model finds every resident line, and every check
-follows the plan of each block.
+block list alone, whichever path delivers them. Its FTQ model ends a block
+just before the resolving instruction of a back-end redirect without keep,
+so one phase slows the demand reads and has the back end empty the block at
+the fetch pointer through its first instruction. Another resets the unit
+while the bound checker still follows a block at index 0 with a read to
+come. In its last phase the testbench flips the enable bit every few
+hundred cycles and in about a quarter of the squash cycles. Its probe model
+sees lines only with the bit set, while its br_uoc model finds every
+resident line, and every check follows the plan of each block.
 
 The bound checker asserts program order at every queue write with both
 sources live (the expected micro-op, or a younger block once the block is

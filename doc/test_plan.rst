@@ -610,6 +610,24 @@ Repairs before release
        L2 probes while the trap handler returns
      - Watchdog; committed stream completes
      - written
+   * - A back-end redirect without keep on the first instruction of a block
+       that starts on a window boundary, while the fetch pointer holds the
+       block (V7-13)
+     - Selector unit test (unit_sel_s1, unit_sel_s2), phase "emptied
+       blocks": demand reads ready in one cycle of ten, and the back end
+       empties the block at the fetch pointer once its first instruction
+       is delivered
+     - a_end_in_range (end between the start's rel and 34); at least one
+       such redirect per run
+     - written
+   * - A reset while the selector checker follows a block whose next read
+       is still due, and the first block after reset at the same index
+       (V7-14)
+     - Selector unit test, which waits until the checker follows block 0,
+       holds the demand reads and resets for two cycles
+     - a_windows_in_order, a_first_read_at_start on the first reads after
+       reset
+     - written
 
 Unit boundaries
 ---------------

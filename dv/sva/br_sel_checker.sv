@@ -160,9 +160,11 @@ module br_sel_checker (
   assert property (@(posedge clk) disable iff (rst) fetch_adv |-> fetch_valid)
   else br_sva_pkg::fail($sformatf("%m"));
 
+  // A squash without keep on a block's first instruction empties the block
+  // and leaves its end at its start, also at the fetch pointer
   a_end_in_range :
   assert property (@(posedge clk) disable iff (rst)
-      fetch_valid |-> fetch_end_rel != '0 && fetch_end_rel <= 6'd34)
+      fetch_valid |-> fetch_end_rel >= {2'b00, fetch_start[4:1]} && fetch_end_rel <= 6'd34)
   else br_sva_pkg::fail($sformatf("%m"));
 
   a_backend_not_behind :
@@ -202,7 +204,10 @@ module br_sel_checker (
 
   // A late miss sends the decoder back to its block, which is read again
   always_ff @(posedge clk) begin
-    if (rst || sq_valid || lm_valid) begin
+    if (rst) begin
+      track_valid_reg <= 1'b0;
+      advanced_valid_reg <= 1'b0;
+    end else if (sq_valid || lm_valid) begin
       // The tracked block survives a front-end squash at or after it
       track_valid_reg <= track_valid_reg && (!sq_valid || (!sq_backend && !older(
           sq_ptr, track_ptr_reg
@@ -210,7 +215,7 @@ module br_sel_checker (
           track_ptr_reg, lm_ptr
       ));
       advanced_valid_reg <= 1'b0;
-      if (!rst && real_push && push_survives) begin
+      if (real_push && push_survives) begin
         track_valid_reg <= 1'b1;
         track_ptr_reg <= fb_ptr;
         track_start_win_reg <= fb_start[`BR_VA_W-1:5];

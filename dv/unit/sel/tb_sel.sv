@@ -516,6 +516,8 @@ module tb_sel;
   int ready_rate;
   int dm_ready_rate;
   int be_rate;
+  // Share of the chances to empty the block at the fetch pointer
+  int empty_rate;
   int fe_rate;
   int final_rate;
   int d4_rate;
@@ -543,6 +545,7 @@ module tb_sel;
   int n_queue_cuts;
   int n_wakes, n_early, n_late, n_rewinds, n_second_window, n_uoc_uops, n_present;
   int n_toggles, n_toggles_squash;
+  int n_emptied;
 
   function automatic bit ftq_full();
     return p_dist(m_commit, m_tail) >= FTQ_DEPTH;
@@ -1276,9 +1279,9 @@ module tb_sel;
       responses_ready = 0;
       req_unpaired = 1'b0;
       b.brk = 1'b1;
-      // N now ends at the resolving instruction, whose first window was read
-      b.end_rel = sq_keep ? int'(sq_rel) +
-          1 : ((int'(sq_rel) > start_rel(b.start)) ? int'(sq_rel) : start_rel(b.start) + 1);
+      // N now ends after the resolving instruction, or in front of it
+      // without keep, which empties N when it is N's first instruction
+      b.end_rel = sq_keep ? int'(sq_rel) + 1 : int'(sq_rel);
     end else begin
       n_frontend++;
       while (expect_q.size() > 0 && squashed(
@@ -1315,7 +1318,26 @@ module tb_sel;
     sq_src_n = `BR_SQSRC_BACKEND;
     sq_target_n = '0;
     if (draining || rst_next) return;
-    if (have_last && $urandom_range(
+    // A back-end squash without keep on the first instruction of the block
+    // at the fetch pointer, once that instruction has been delivered. A
+    // block that starts on a window boundary is left with its end at rel 0.
+    if (have_last && last_ptr == m_fetch && m_fetch != m_tail && !p_older(
+            last_ptr, m_commit
+        ) && first_rel(
+            ftq[m_fetch[IDX_W-1:0]].start, ftq[m_fetch[IDX_W-1:0]].phase
+        ) == 0 && $urandom_range(
+            0, 99
+        ) < empty_rate) begin
+      sq_next = 1'b1;
+      sq_ptr_n = last_ptr;
+      sq_rel_n = 0;
+      sq_keep_n = 1'b0;
+      sq_backend_n = 1'b1;
+      sq_src_n = `BR_SQSRC_BACKEND;
+      sq_target_n = random_target();
+      have_last = 1'b0;
+      n_emptied++;
+    end else if (have_last && $urandom_range(
             0, 9999
         ) < be_rate && !p_older(
             last_ptr, m_commit
@@ -1557,6 +1579,30 @@ module tb_sel;
     repeat (cycles + 1) @(posedge clk);
   endtask
 
+  // Reset while the checker follows a block at FTQ index 0 that has a window
+  // left to read. The first block after reset takes index 0 again, and the
+  // checker must not hold its windows against the old block's. Demand reads
+  // are stopped first, and the block must still be followed two cycles
+  // later, so that its last read cannot slip in before the reset.
+  task automatic reset_while_tracking();
+    int waited = 0;
+    int rate = dm_ready_rate;
+    bit held = 1'b0;
+    while (!held && waited < 20 * STALL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+      if (u_br_sel_checker.track_valid_reg && u_br_sel_checker.track_ptr_reg == '0) begin
+        dm_ready_rate = 0;
+        repeat (2) @(posedge clk);
+        held = u_br_sel_checker.track_valid_reg && u_br_sel_checker.track_ptr_reg == '0;
+        if (!held) dm_ready_rate = rate;
+      end
+    end
+    check(held, "the checker follows block 0 before a reset");
+    $display("reset at cycle %0d while the checker follows block 0", cycle);
+    do_reset(2);
+  endtask
+
   initial begin
     n_bypass = 0;
     n_drop = 0;
@@ -1578,6 +1624,8 @@ module tb_sel;
     n_present = 0;
     n_toggles = 0;
     n_toggles_squash = 0;
+    n_emptied = 0;
+    empty_rate = 0;
     toggle_rate = 0;
     uoc_epoch = 0;
     cache_on = 1'b0;
@@ -1613,11 +1661,23 @@ module tb_sel;
     run_phase("front-end squashes", 6000, 80, 50, 80, 0, 200, 20, 80, 1'b0);
     drain("front-end squashes");
 
+    // Slow demand reads keep the fetch pointer at a block whose first
+    // window has already been delivered, where the back end empties it
+    empty_rate = 100;
+    run_phase("emptied blocks", 6000, 95, 100, 10, 0, 0, 80, 100, 1'b0);
+    drain("emptied blocks");
+    empty_rate = 0;
+
     run_phase("mixed", 4000, 60, 50, 70, 80, 120, 40, 60, 1'b0);
     // Reset in mid-traffic, then traffic from the first cycle after it
     do_reset(3);
     run_phase("after reset", 6000, 70, 60, 70, 80, 120, 40, 70, 1'b0);
     drain("after reset");
+
+    run_phase("before tracked reset", 500, 95, 100, 100, 0, 0, 80, 100, 1'b0);
+    reset_while_tracking();
+    run_phase("after tracked reset", 3000, 95, 100, 100, 0, 0, 80, 100, 1'b0);
+    drain("after tracked reset");
 
     // Micro-op cache on: the wake, then late misses from evictions
     cache_on = 1'b1;
@@ -1652,6 +1712,7 @@ module tb_sel;
         "present %0d wakes %0d early %0d second-window %0d late misses %0d rewinds %0d cache micro-ops %0d",
         n_present, n_wakes, n_early, n_second_window, n_late, n_rewinds, n_uoc_uops);
     $display("enable toggles %0d, %0d of them in squash cycles", n_toggles, n_toggles_squash);
+    $display("blocks emptied at the fetch pointer %0d", n_emptied);
     check(n_bypass > 0, "bypass reads seen");
     check(n_drop > 0, "dropped bypass descriptors seen");
     check(n_three > 0, "three-window blocks seen");
@@ -1666,6 +1727,7 @@ module tb_sel;
     check(n_late > 0 && n_rewinds > 0, "late misses with a rewind seen");
     check(n_uoc_uops > 0, "micro-ops from the cache path seen");
     check(n_toggles > 0 && n_toggles_squash > 0, "enable toggles, also in squash cycles, seen");
+    check(n_emptied > 0, "blocks emptied at the fetch pointer seen");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sel failed");
