@@ -610,6 +610,16 @@ Repairs before release
        L2 probes while the trap handler returns
      - Watchdog; committed stream completes
      - written
+   * - A fetch fault in the second half of a 32-bit instruction that starts
+       a woken decoder stream at the last halfword of a block's second
+       window, the next line answered with SLVERR (V7-3)
+     - wake_straddle_fault (seeds 1 and 2): in M-mode at the end of memory,
+       and under Sv39 with the next page remapped from code that jumps to a
+       cached function to the erroring line
+     - One exception micro-op at the instruction with cause 1 and HIHALF 1
+       in every pass; committed stream. The reported loss of that
+       micro-op is not reproduced by it.
+     - written
    * - A back-end redirect without keep on the first instruction of a block
        that starts on a window boundary, while the fetch pointer holds the
        block (V7-13)
