@@ -1318,11 +1318,15 @@ evicts lines it has just found, so U1 misses them later. The D4 model works
 in the decoder's own rel and applies ``dsq_*`` when it arrives, to what it
 held before that cycle's push, and it never joins reads into one group that
 D1 would not hold together. Expected micro-ops come from the
-block list alone, whichever path delivers them. In its last phase the
-testbench flips the enable bit every few hundred cycles and in about a
-quarter of the squash cycles. Its probe model sees lines only with the bit
-set, while its br_uoc model finds every resident line, and every check
-follows the plan of each block.
+block list alone, whichever path delivers them. Its FTQ model ends a block
+just before the resolving instruction of a back-end redirect without keep,
+so one phase slows the demand reads and has the back end empty the block at
+the fetch pointer through its first instruction. Another resets the unit
+while the bound checker still follows a block at index 0 with a read to
+come. In its last phase the testbench flips the enable bit every few
+hundred cycles and in about a quarter of the squash cycles. Its probe model
+sees lines only with the bit set, while its br_uoc model finds every
+resident line, and every check follows the plan of each block.
 
 The bound checker asserts program order at every queue write with both
 sources live (the expected micro-op, or a younger block once the block is
@@ -2740,6 +2744,17 @@ leaves them, and D4 drops them at the end of the cycle. A fused pair is one
 lane with the rel of its first instruction, so a squash that names its
 second instruction with keep set keeps the pair whole on either side of
 the gap.
+
+An entry dies when its block is younger than the squash point, and also
+when a cut without keep lies at or in front of its first halfword, because
+nothing of it is left. This happens when a late miss or a squash in a
+block's first window meets a decoder stream woken in its second window.
+Kept as a cut, such an entry would hold D1 at an instruction that runs into
+the next entry, which the same squash killed, and the fetch buffer would
+never drain for the stream that restarts at the squash point. For example,
+when the cache serves a block from 0x1a to 0x3e and the decoder is woken at
+a 32-bit load at 0x3e, a late miss at 0x1a reaches the read of window 0x20
+as a cut at rel 0 without keep, and that read dies.
 
 A predecode correction therefore costs one cycle more than a correction
 taken straight from D1, which the timing of the squash bus does not allow.

@@ -747,6 +747,54 @@ Fifth review
        second; micro-op stream; a_pd_not_before_verdict
      - written
 
+Repairs before release
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 34 14
+
+   * - Case
+     - Program or test
+     - Check
+     - Status
+   * - A late miss in front of a decoder stream woken on a 32-bit
+       instruction at the last halfword of a block's second window, in
+       M-mode and under Sv39 (V7-2)
+     - late_miss_straddle (seeds 1 and 2, ``probe_ahead 35 4048``), whose
+       loop head is cached up to that instruction and whose line the
+       L2 probes while the trap handler returns
+     - Watchdog; committed stream completes
+     - written
+   * - A fetch fault in the second half of a 32-bit instruction that starts
+       a woken decoder stream at the last halfword of a block's second
+       window, the next line answered with SLVERR (V7-3)
+     - wake_straddle_fault (seeds 1 and 2): in M-mode at the end of memory,
+       and under Sv39 with the next page remapped from code that jumps to a
+       cached function to the erroring line
+     - One exception micro-op at the instruction with cause 1 and HIHALF 1
+       in every pass; committed stream. The reported loss of that
+       micro-op is not reproduced by it.
+     - written
+   * - A back-end redirect without keep on the first instruction of a block
+       that starts on a window boundary, while the fetch pointer holds the
+       block (V7-13)
+     - Selector unit test (unit_sel_s1, unit_sel_s2), phase "emptied
+       blocks": demand reads ready in one cycle of ten, and the back end
+       empties the block at the fetch pointer once its first instruction
+       is delivered
+     - a_end_in_range (end between the start's rel and 34); at least one
+       such redirect per run
+     - written
+   * - A reset while the selector checker follows a block whose next read
+       is still due, and the first block after reset at the same index
+       (V7-14)
+     - Selector unit test, which waits until the checker follows block 0,
+       holds the demand reads and resets for two cycles
+     - a_windows_in_order, a_first_read_at_start on the first reads after
+       reset
+     - written
+
 Unit boundaries
 ---------------
 
