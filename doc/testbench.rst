@@ -144,8 +144,17 @@ an ID from 0 to 11 that is not outstanding, for a line that has no read
 outstanding, with at most 12 outstanding. The data is taken from memory when
 the address is accepted, and the reply starts 13 to 60 cycles later with the
 demanded half. Replies of different IDs come in random order and interleave
-beat by beat. ``m_axi_arready`` is random. Lines named by ``rresp_error``
-reply SLVERR on both beats.
+beat by beat. ``m_axi_arready`` is random.
+
+A line named by ``rresp_error`` replies with an error on one beat or both.
+The beats are picked by half of the line (``low`` is bytes 0 to 31, ``high``
+bytes 32 to 63, wherever the burst places them), by place in the burst
+(``first`` or ``second``), or ``both``, and the response is ``slverr`` or
+``decerr``. The other beat replies OKAY, and every beat carries the memory's
+data. Without these arguments both beats reply SLVERR. For example,
+``rresp_error 100000000 low decerr`` gives DECERR on the beat that holds
+bytes 0x1_0000_0000 to 0x1_0000_001F. When two lines of ``cfg.txt`` name one
+line, the first one counts.
 
 The stores of each instruction (``W`` lines) are queued when the instruction
 completes on the committed path and reach memory one per cycle. With
@@ -288,7 +297,8 @@ arready             percent              75      ``m_axi_arready`` high
 walk_ready          percent              75      ``m_walk_req_ready`` high
 axi_delay           min max              13 60   cycles from address to first beat
 walk_delay          min max              3 40    cycles from walk request to response
-rresp_error         line PA (repeatable) none    that line replies SLVERR
+rresp_error         line PA [beats       none    that line replies with an error
+                    [resp]] (repeatable)         (see L2 and stores)
 probe_on_store      0 or 1               0       probe every stored line
 probe_rate          per mille            0       probe a random program line
 probe_ahead         per mille bytes      none    probe the line that many bytes

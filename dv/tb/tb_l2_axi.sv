@@ -33,7 +33,8 @@ module tb_l2_axi (
     bit [43:0]  addr;
     bit [255:0] first;
     bit [255:0] second;
-    bit [1:0]   resp;
+    bit [1:0]   resp_first;
+    bit [1:0]   resp_second;
     longint     due;
     bit         beat;
     bit         stale;
@@ -61,9 +62,31 @@ module tb_l2_axi (
   longint error_replies;
   bit first_cycle;
 
-  function automatic bit line_errors(bit [37:0] line_pa);
-    foreach (knob_rresp_lines[i]) if (knob_rresp_lines[i] == line_pa) return 1;
-    return 0;
+  // RRESP of both beats of a read: first rule of the line wins
+  function automatic void line_errors(input bit [43:0] pa, output bit [1:0] resp_first,
+                                      output bit [1:0] resp_second);
+    resp_first  = `BR_AXI_RESP_OKAY;
+    resp_second = `BR_AXI_RESP_OKAY;
+    foreach (knob_rresp_rules[i]) begin
+      rresp_rule_t rule;
+      bit first_bad, second_bad;
+      rule = knob_rresp_rules[i];
+      if (rule.line_pa != pa[43:6]) continue;
+      if (rule.by_order) begin
+        first_bad  = rule.beats[0];
+        second_bad = rule.beats[1];
+      end else begin
+        first_bad  = rule.beats[pa[5]];
+        second_bad = rule.beats[!pa[5]];
+      end
+      if (first_bad) resp_first = rule.resp;
+      if (second_bad) resp_second = rule.resp;
+      return;
+    end
+  endfunction
+
+  function automatic bit [1:0] beat_resp(read_t r);
+    return r.beat ? r.resp_second : r.resp_first;
   endfunction
 
   function automatic int count_live();
@@ -107,7 +130,7 @@ module tb_l2_axi (
     r.addr = m_axi_araddr;
     r.first = mem_half(m_axi_araddr);
     r.second = mem_half(m_axi_araddr ^ 44'h20);
-    r.resp = line_errors(m_axi_araddr[43:6]) ? `BR_AXI_RESP_SLVERR : `BR_AXI_RESP_OKAY;
+    line_errors(m_axi_araddr, r.resp_first, r.resp_second);
     r.due = cycle + longint'(rng.range(knob_axi_min, knob_axi_max));
     reads.push_back(r);
   endfunction
@@ -182,7 +205,7 @@ module tb_l2_axi (
         m_axi_rvalid <= 1;
         m_axi_rid <= reads[0].id;
         m_axi_rdata <= reads[0].beat ? reads[0].second : reads[0].first;
-        m_axi_rresp <= reads[0].resp;
+        m_axi_rresp <= beat_resp(reads[0]);
         m_axi_rlast <= reads[0].beat;
       end
 
@@ -263,7 +286,7 @@ module tb_l2_axi (
       if (m_axi_rvalid && m_axi_rready) begin
         beats_sent++;
         if (reads[active].beat) begin
-          if (reads[active].resp != 0) error_replies++;
+          if (reads[active].resp_first != 0 || reads[active].resp_second != 0) error_replies++;
           reads.delete(active);
           reads_done++;
         end else begin
@@ -278,7 +301,7 @@ module tb_l2_axi (
           m_axi_rvalid <= 1;
           m_axi_rid <= reads[active].id;
           m_axi_rdata <= reads[active].beat ? reads[active].second : reads[active].first;
-          m_axi_rresp <= reads[active].resp;
+          m_axi_rresp <= beat_resp(reads[active]);
           m_axi_rlast <= reads[active].beat;
         end else begin
           m_axi_rvalid <= 0;

@@ -1,4 +1,5 @@
 // Shared state of the br_ifu testbench: program files, knobs, memory
+`include "br_defs.vh"
 package tb_pkg;
 
   // Committed-path steps
@@ -59,7 +60,16 @@ package tb_pkg;
   longint knob_max_cycles = 400000;
   longint knob_watchdog = 20000;
   bit knob_probe_on_store = 0;
-  bit [37:0] knob_rresp_lines[$];
+  // Erroring lines. Bit i of beats is half i of the line (bytes 32i to
+  // 32i+31), or with by_order set the i-th beat of the burst.
+  typedef struct packed {
+    bit [37:0] line_pa;
+    bit        by_order;
+    bit [1:0]  beats;
+    bit [1:0]  resp;
+  } rresp_rule_t;
+
+  rresp_rule_t knob_rresp_rules[$];
   bit knob_measure = 0;
   bit [63:0] knob_loop_start = 0;
   bit [63:0] knob_loop_end = 0;
@@ -480,8 +490,27 @@ package tb_pkg;
           knob_toggle = 1;
         end
         "rresp_error": begin
-          void'($sscanf(line, "%s %h", name, a));
-          knob_rresp_lines.push_back(a[43:6]);
+          rresp_rule_t rule;
+          string beats, resp;
+          int fields;
+          beats = "both";
+          resp = "slverr";
+          fields = $sscanf(line, "%s %h %s %s", name, a, beats, resp);
+          if (fields < 2) $fatal(1, "rresp_error needs a line PA");
+          rule.line_pa = a[43:6];
+          rule.by_order = (beats == "first" || beats == "second");
+          case (beats)
+            "both": rule.beats = 2'b11;
+            "low", "first": rule.beats = 2'b01;
+            "high", "second": rule.beats = 2'b10;
+            default: $fatal(1, "rresp_error beats must be both, low, high, first or second");
+          endcase
+          case (resp)
+            "slverr": rule.resp = `BR_AXI_RESP_SLVERR;
+            "decerr": rule.resp = `BR_AXI_RESP_DECERR;
+            default: $fatal(1, "rresp_error response must be slverr or decerr");
+          endcase
+          knob_rresp_rules.push_back(rule);
         end
         "measure_loop": begin
           if ($sscanf(line, "%s %h %h", name, a, b) != 3)
