@@ -2756,6 +2756,18 @@ when the cache serves a block from 0x1a to 0x3e and the decoder is woken at
 a 32-bit load at 0x3e, a late miss at 0x1a reaches the read of window 0x20
 as a cut at rel 0 without keep, and that read dies.
 
+D1 keeps the FTQ pointer of the last instruction it delivered and drops the
+rest of an entered entry when a front-end squash lies in front of that
+instruction. While D1 waits at a stream start it has entered
+(``entry_wait_reg``), it skips this compare. The micro-op cache may have
+served more than a queue length of blocks since that instruction, and its
+wrapped pointer would make a cut in a younger block look older. A squash
+that really lies in front of the waiting stream start kills the entry in the
+fetch buffer, and D1 skips it there. For example, when the decoder is woken
+on a 32-bit instruction at the last halfword of a block whose next line
+faults, an override further down the path must not drop the entry before
+the upper-half read arrives, or no exception micro-op is ever delivered.
+
 A predecode correction therefore costs one cycle more than a correction
 taken straight from D1, which the timing of the squash bus does not allow.
 The correction register is loaded only in a cycle in which D1 runs, so a

@@ -910,8 +910,10 @@ module br_dec_align (
         last_valid_next  = 1'b0;
         last_jump_next   = 1'b0;
       end else begin
-        // The rest of an entry already entered lies past the squash point
-        if (last_valid_cur && br_squashed(last_ptr_cur, last_rel_cur, sq_ptr, sq_rel, 1'b0)) begin
+        // The rest of an entry already entered lies past the squash point.
+        // At an entered stream start the last instruction can be more than a
+        // queue length of blocks old, so its wrapped pointer is not compared.
+        if (last_valid_cur && !entry_wait_cur && br_squashed(last_ptr_cur, last_rel_cur, sq_ptr, sq_rel, 1'b0)) begin
           sync_next       = 1'b0;
           last_valid_next = 1'b0;
           last_jump_next  = 1'b0;
