@@ -768,13 +768,17 @@ Repairs before release
      - written
    * - A fetch fault in the second half of a 32-bit instruction that starts
        a woken decoder stream at the last halfword of a block's second
-       window, the next line answered with SLVERR (V7-3)
+       window, the next line answered with an error (V7-3)
      - wake_straddle_fault (seeds 1 and 2): in M-mode at the end of memory,
        and under Sv39 with the next page remapped from code that jumps to a
-       cached function to the erroring line
+       cached function to the erroring line, SLVERR on both beats.
+       wake_straddle_evict (seeds 1 and 2): the same passes, each followed
+       by twelve cached blocks in the instruction cache set of the block's
+       first line, so that line often misses too and D1's last delivered
+       instruction lies more than a queue length back. DECERR on the beat
+       that holds the instruction's second half only.
      - One exception micro-op at the instruction with cause 1 and HIHALF 1
-       in every pass; committed stream. The reported loss of that
-       micro-op is not reproduced by it.
+       in every pass; committed stream.
      - written
    * - A back-end redirect without keep on the first instruction of a block
        that starts on a window boundary, while the fetch pointer holds the
