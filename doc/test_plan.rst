@@ -233,7 +233,7 @@ Features
        three counters read through the register port
      - written
    * - Selector counter events (micro-ops written from each path, early
-       wakes, empty cycles) leave br_sel from registers (V7-20)
+       wakes, empty cycles) leave br_sel from registers (R7-3)
      - Selector unit test (``make unit-sel``); the wake and delivery
        programs through the delivery monitor
      - Each event equals the unit model's queue write, output and
