@@ -2756,6 +2756,23 @@ when the cache serves a block from 0x1a to 0x3e and the decoder is woken at
 a 32-bit load at 0x3e, a late miss at 0x1a reaches the read of window 0x20
 as a cut at rel 0 without keep, and that read dies.
 
+D1 compares a front-end squash with the last instruction it delivered
+(``last_ptr_reg``, ``last_rel_reg``). When the squash removes that
+instruction, D1 leaves the stream, and if it is inside an entry it drops the
+rest of it (``drop_head_reg``). A pointer compare only holds within a queue
+length, and while the micro-op cache serves the stream the last instruction
+can lie much further back. D1 therefore skips the compare while it waits at
+a stream start it has entered without an instruction leaving
+(``entry_wait_reg``). A squash that removes the older instruction also lies
+in front of the entered entry, so the fetch buffer kills that entry and D1
+skips it. For example, take a resident loop of two blocks whose head block
+ends in the lower half of a load, and a decoder woken on the head block
+more than a queue length of blocks after it last delivered anything.
+Without the rule a cut in a younger block would look older than that
+instruction, and D1 would drop the head entry with the load that the merge
+waits for. br_dec_checker asserts that a dropped head entry is never older
+than the squash point (``a_drop_head_reach``).
+
 A predecode correction therefore costs one cycle more than a correction
 taken straight from D1, which the timing of the squash bus does not allow.
 The correction register is loaded only in a cycle in which D1 runs, so a

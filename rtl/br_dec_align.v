@@ -910,8 +910,13 @@ module br_dec_align (
         last_valid_next  = 1'b0;
         last_jump_next   = 1'b0;
       end else begin
-        // The rest of an entry already entered lies past the squash point
-        if (last_valid_cur && br_squashed(last_ptr_cur, last_rel_cur, sq_ptr, sq_rel, 1'b0)) begin
+        // The rest of an entry already entered lies past the squash point.
+        // While D1 waits at a stream start it entered, the last instruction
+        // belongs to an older stream and may lie more than a queue length
+        // back, where the pointer compare fails, so we skip it. A squash that
+        // removes that instruction also kills the entered entry.
+        if (last_valid_cur && !entry_wait_cur &&
+            br_squashed(last_ptr_cur, last_rel_cur, sq_ptr, sq_rel, 1'b0)) begin
           sync_next       = 1'b0;
           last_valid_next = 1'b0;
           last_jump_next  = 1'b0;
@@ -922,7 +927,8 @@ module br_dec_align (
           halt_next = 1'b0;
         if (carry_valid_reg && br_squashed(carry_ptr_cur, carry_rel_cur, sq_ptr, sq_rel, sq_keep))
           carry_valid_next = 1'b0;
-        if (br_squashed(carry_ptr_cur, carry_second_rel, sq_ptr, sq_rel, sq_keep)) pd_pair_next = 1'b0;
+        if (carry_valid_reg && br_squashed(carry_ptr_cur, carry_second_rel, sq_ptr, sq_rel, sq_keep))
+          pd_pair_next = 1'b0;
       end
       // A whole held instruction still waits to leave
       pd_wait_next  = carry_valid_next && carry_full_cur;

@@ -35,6 +35,7 @@ module br_dec_checker #(
     input logic                     d1_carry_whole,
     input logic                     d1_carry_out,
     input logic                     d1_carry_pair,
+    input logic                     d1_drop_raise,
 
     input logic                     fb_push,
     input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
@@ -356,6 +357,14 @@ module br_dec_checker #(
   assert property (d1_run && d1_passed_brk && d1_jump_end |-> !d1_pd_load)
   else br_sva_pkg::fail($sformatf("%m"), "correction raised on a taken end at the end of a jump");
 
+  // A front-end squash that drops the rest of the entered head entry lies
+  // in that entry or in front of it. A younger squash point means that D1
+  // judged its last instruction by a pointer that has wrapped.
+  a_drop_head_reach :
+  assert property (d1_drop_raise && fb_stored[0] |-> !br_ptr_older(d1_head_ptr, sq_ptr))
+  else br_sva_pkg::fail($sformatf("%m"), $sformatf(
+      "head entry %0d dropped by the younger squash at %0d", d1_head_ptr, sq_ptr));
+
   // Covers
   c_verdict_trim :
   cover property (bv_moved && !bv_dead && (|d2_new));
@@ -416,6 +425,7 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .d1_carry_whole(u_align.carry_valid_reg && u_align.carry_full_reg),
     .d1_carry_out (u_align.carry_out),
     .d1_carry_pair(u_align.pd_pair_reg),
+    .d1_drop_raise(u_align.drop_head_next && !u_align.drop_head_reg),
     .d1_start     ({
       u_align.u_view.st_oh[6],
       u_align.u_view.st_oh[5],
