@@ -794,6 +794,13 @@ Repairs before release
      - a_windows_in_order, a_first_read_at_start on the first reads after
        reset
      - written
+   * - A front-end squash while D1 waits at a stream start it entered, more
+       than a queue length of blocks after the last instruction it
+       delivered (V7-21)
+     - straddle_resident (seeds 1 and 2, ``probe_ahead 30 0``), a resident
+       loop of two blocks whose head block ends in the lower half of a load
+     - a_drop_head_reach; watchdog; committed stream completes
+     - written
 
 Unit boundaries
 ---------------
