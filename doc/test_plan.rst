@@ -798,8 +798,12 @@ Repairs before release
        than a queue length of blocks after the last instruction it
        delivered (V7-21)
      - straddle_resident (seeds 1 and 2, ``probe_ahead 30 0``), a resident
-       loop of two blocks whose head block ends in the lower half of a load
-     - a_drop_head_reach; watchdog; committed stream completes
+       loop of two blocks whose head block ends in the lower half of a load.
+       Decoder unit tests dec_stale_last_s1 and dec_stale_last_s2: a decoded
+       block, 30 cached blocks, then a stream start on an add across a page
+       end, with front-end squashes
+     - a_drop_head_reach; watchdog; committed stream completes; micro-op
+       stream
      - written
 
 Unit boundaries

@@ -363,7 +363,7 @@ module br_dec_checker #(
   a_drop_head_reach :
   assert property (d1_drop_raise && fb_stored[0] |-> !br_ptr_older(d1_head_ptr, sq_ptr))
   else br_sva_pkg::fail($sformatf("%m"), $sformatf(
-      "head entry %0d dropped by the younger squash at %0d", d1_head_ptr, sq_ptr));
+      "head entry %0d dropped by the younger squash at %0d", $sampled(d1_head_ptr), $sampled(sq_ptr)));
 
   // Covers
   c_verdict_trim :

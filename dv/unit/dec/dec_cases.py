@@ -454,6 +454,37 @@ def fused_short_jumps(path, iterations=40):
                % iterations)
 
 
+def stale_last(path, iterations=60, cached_blocks=30):
+    """A decoded block, then more cached blocks than the queue holds, then a
+    stream start whose first instruction runs over a page end.
+
+    D1 enters the stream start and waits for the read of the next page while
+    its last instruction lies 31 pointers back, so a front-end squash in the
+    new stream must not be judged by that wrapped pointer.
+    """
+    prog = Program()
+    page = BASE + 0x8000
+    start = page - 2 - 4 * cached_blocks - 8
+    pc = prog.straight(start, [ADDI_X1, ADD_X2])
+    chain = pc
+    pc = prog.straight(chain, [ADDI_X1] * cached_blocks)
+    assert pc == page - 2
+    stream = pc
+    pc = prog.straight(stream, [ADD_X2, ADDI_X1, ADD_X2])
+    prog.put(pc, jal_x0(start - pc), 4)
+    cached = [chain + 4 * index for index in range(cached_blocks)]
+    blocks = []
+    path_pcs = []
+    for _ in range(iterations):
+        blocks.append((start, chain, 0, chain))
+        blocks.extend((block, block + 4, 0, block + 4) for block in cached)
+        blocks.append((stream, pc + 4, 1, start))
+        path_pcs.extend(p for p, _, _ in prog.instrs if not chain <= p < stream)
+    prog.write(path, blocks, path_pcs, "%d cached blocks between a decoded block and a stream "
+               "start across a page end, %d iterations" % (cached_blocks, iterations),
+               cached=cached)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="folder for the vector files")
@@ -478,6 +509,7 @@ def main():
     fused_cover_split(os.path.join(args.out, "fused_cover_split.txt"))
     fused_cover_call(os.path.join(args.out, "fused_cover_call.txt"))
     verdict_branch(os.path.join(args.out, "verdict_branch.txt"))
+    stale_last(os.path.join(args.out, "stale_last.txt"))
     with open(os.path.join(args.out, "targets.txt"), "w") as handle:
         for name, target in targets.items():
             handle.write("%s %x\n" % (name, target))

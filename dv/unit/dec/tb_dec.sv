@@ -255,6 +255,13 @@ module tb_dec;
     return p + 1'b1;
   endfunction
 
+  // Pointers from a to b
+  function automatic int ptr_distance(input bit [PW-1:0] a, input bit [PW-1:0] b);
+    int from = int'(a[PW-1]) * `BR_FTQ_DEPTH + int'(a[PW-2:0]);
+    int to = int'(b[PW-1]) * `BR_FTQ_DEPTH + int'(b[PW-2:0]);
+    return (to - from + 2 * `BR_FTQ_DEPTH) % (2 * `BR_FTQ_DEPTH);
+  endfunction
+
   // Selector model
   typedef struct packed {
     bit [PW-1:0] ptr;
@@ -294,13 +301,13 @@ module tb_dec;
     int j;
     bit overridden;
     while (next_blk < blk_start.size() && cached_block.exists(blk_start[next_blk]) &&
-           (!restart || restart_pc == blk_start[next_blk])) begin
+           (!restart || restart_pc == blk_start[next_blk]) && !queue_full()) begin
       next_ptr = ptr_inc(next_ptr);
       next_blk++;
       restart  = 1'b0;
       gap_next = 1'b1;
     end
-    if (next_blk >= blk_start.size()) return;
+    if (next_blk >= blk_start.size() || queue_full()) return;
     start = restart ? restart_pc : blk_start[next_blk];
     overridden = !restart && override_block.exists(start) && blk_brk[next_blk];
     first_win = start >> 5;
@@ -409,6 +416,13 @@ module tb_dec;
   int bypass_count = 0;
   int moved_count = 0;
 
+  // The FTQ holds a queue length of blocks from the oldest one not yet
+  // delivered, cached blocks included
+  function automatic bit queue_full();
+    if (rcv >= exp_pc.size() || exp_ptr[rcv] < 0) return 1'b0;
+    return ptr_distance(PW'(exp_ptr[rcv]), next_ptr) >= `BR_FTQ_DEPTH;
+  endfunction
+
   // Verdict due in the next cycle, on the bypass read pushed in this one
   bit verdict_due = 1'b0;
   bit verdict_due_next = 1'b0;
@@ -460,6 +474,8 @@ module tb_dec;
     restart_pc     = exp_pc[j];
     restart        = 1'b1;
     restart_stream = 1'b1;
+    // Cached blocks taken before a full queue stopped the walk are behind us
+    gap_next       = 1'b0;
   endtask
 
   // Last micro-op of the instruction at expected index j
@@ -492,6 +508,11 @@ module tb_dec;
       if (!exp_uop[i][`BR_UOP_LAST]) return;
     end
     if (exp_uop[i][`BR_UOP_KIND] == `BR_KIND_EXC) return;
+    // A block a queue length behind the next one has left the FTQ, and no
+    // squash can name it. Cached blocks take pointers without a read, so
+    // the gap can be that long here. We count blocks, because the pointer
+    // may have wrapped.
+    if (exp_ptr[i] < 0 || next_blk - exp_blk[i] > `BR_FTQ_DEPTH) return;
     squash_at(i, backend);
   endtask
 
