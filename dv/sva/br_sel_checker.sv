@@ -46,6 +46,7 @@ module br_sel_checker (
     input logic                               bypass_pending,
     input logic                               bypass_drop,
     input logic                               fb_bypass,
+    input logic                               fb_shift,
     input logic                               bv_valid,
     input logic                               bv_drop,
     input logic                               p2_valid,
@@ -244,6 +245,14 @@ module br_sel_checker (
   a_first_read_at_start :
   assert property (@(posedge clk) disable iff (rst)
       real_push && !same_block |-> fb_win == fb_start[`BR_VA_W-1:5])
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  // The dispatch's frame shift covers one window only, so the decoder's
+  // stream never starts past the block's second window
+  a_stream_start_window :
+  assert property (@(posedge clk) disable iff (rst)
+      fb_push && !fb_bypass |-> (fb_start[`BR_VA_W-1:5] - fetch_start[`BR_VA_W-1:5] <= 43'd1) &&
+      (fb_shift == (fb_start[`BR_VA_W-1:5] != fetch_start[`BR_VA_W-1:5])))
   else br_sva_pkg::fail($sformatf("%m"));
 
   a_windows_in_order :

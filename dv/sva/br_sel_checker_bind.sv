@@ -44,6 +44,7 @@ bind br_ifu br_sel_checker u_br_sel_checker (
     .bypass_pending (u_sel.u_dispatch.bypass_pending_reg),
     .bypass_drop    (u_sel.u_dispatch.bypass_drop),
     .fb_bypass      (u_sel.fb_bypass),
+    .fb_shift       (u_sel.fb_shift),
     .bv_valid       (u_sel.bv_valid),
     .bv_drop        (u_sel.bv_drop),
     .p2_valid       (u_sel.p2_valid),
