@@ -912,9 +912,13 @@ N+1 uncovered from 0x1040. The dispatch skips N and sends the decoder to
 
 X lies in the block's first or second window. br_dec counts rel from the
 window of ``fb_start``, so a block decoded from its second window gets
-``fb_end_rel`` one window lower, and br_sel moves every rel that crosses
-between br_dec and the FTQ by one window for that block (a 24-bit table
-written at each push). A squash point in front of X becomes rel 0 with
+``fb_end_rel`` one window lower and ``fb_shift`` set, and br_sel moves every
+rel that crosses between br_dec and the FTQ by one window for that block (a
+24-bit table written at each push). The shift compares only PC bit 5 of X and
+the block start, so it cannot express an X in the extra window. br_pfe never
+plans one there, and br_sel_checker asserts that every pushed start lies in
+the first or second window with ``fb_shift`` to match
+(``a_stream_start_window``). A squash point in front of X becomes rel 0 with
 keep low for the decoder. Predecode corrections of both paths go to the FTQ
 through br_sel, the older of the two in a cycle.
 
@@ -1423,6 +1427,9 @@ fb_drop                 out   1      Always low. A bypass read is dropped by
 fb_fault                out   2      Fault tag of the whole block.
 fb_bypass               out   1      Bypass read. Its fb_end_rel, fb_brk and
                                      fb_last are the micro-BTB guess.
+fb_shift                out   1      The block is decoded from its second
+                                     window, and rel counts from there. Never
+                                     set on a bypass read.
 bv_valid                out   1      Verdict on the bypass read pushed in the
                                      previous cycle, from a flop.
 bv_drop                 out   1      The plan did not hold, from a flop.
@@ -2621,13 +2628,22 @@ first instruction of a fused pair with keep set would drop the second one
 inside the decoder, so a front-end squash on a fused pair names the second
 instruction.
 
-An instruction that starts past the block's second window (rel 32 on in the
-decoder's count) never ends the block taken. It lies in the extra window,
-where only the upper half of a 32-bit branch on the second window's last
-halfword belongs to the block. A taken end it reaches is therefore corrected
-at that instruction, and the FTQ moves the correction to the second window's
-end. For a block that the decoder reads from its second window the extra
-window counts from rel 16, which this check does not see.
+An instruction that starts in the block's extra window never ends the block
+taken and never raises a fetch fault in it. Only the upper half of a 32-bit
+branch on the second window's last halfword belongs to the block there. A
+taken end such an instruction reaches is therefore corrected at that
+instruction, and the FTQ moves the correction to the second window's end. A
+halfword there that faults is corrected the same way, and the next block,
+which starts at the extra window, raises the fault with its own index. The
+extra window starts at rel 32 in the decoder's count, or at rel 16 for a
+block that the decoder reads from its second window. Each fetch-buffer entry
+keeps ``fb_shift`` for this, and br_dec_view marks every view slot in the
+extra window from its owner's bit and its rel. The mark only gates the slot's
+branch and fault flags, so the pop and the decode position do not see it.
+For example, take a block from 0x1000 whose first window the micro-op cache
+holds, with a c.add at 0x103E and a c.j at 0x1040 that ends on a stale taken
+end at 0x1042. The decoder is woken at 0x1020 and the c.j lies at rel 16. D1
+raises the correction at the c.j, and the c.j starts the next block.
 
 An override that makes a block's end taken reaches the decoder only as a
 squash that keeps that end. With ``dsq_taken`` the fetch buffer also sets the

@@ -566,6 +566,22 @@ Stale ends, fused pairs and unit runs
        instruction that ends with the second window; predecode corrections
        as bounded below
      - written
+   * - A stale taken end in the extra window of a block that the decoder
+       reads from its second window (c.j on the extra window's first
+       halfword), and a fetch fault in the extra window behind a stale
+       taken end there, in either frame
+     - Decoder unit tests dec_pd_extra_wake and dec_pd_extra_wake_slow
+       (the ``W`` directive of the case file wakes the decoder at the
+       block's second window, with the first window left to the cache
+       path), dec_pd_extra_fault and dec_pd_extra_wake_fault (the ``F``
+       directive faults the extra window). The testbench moves a
+       correction in the extra window to the second window's end, as the
+       FTQ does.
+     - No micro-op starts in its block's extra window (testbench check),
+       one correction to the extra window's first PC, the c.j and the
+       exception micro-op with the next block's index; micro-op stream
+       against the reference
+     - written
    * - An override at P3 that makes a block's end taken on an instruction
        that is no longer a branch, with the block served from the micro-op
        cache

@@ -39,6 +39,7 @@ module br_dec (
     input  wire                     fb_drop,
     input  wire [  `BR_FAULT_W-1:0] fb_fault,
     input  wire                     fb_bypass,
+    input  wire                     fb_shift,
 
     // Verdict on the bypass read pushed in the last cycle
     input wire                 bv_valid,
@@ -160,6 +161,7 @@ module br_dec (
   wire [       2*FW-1:0] h0_fault;
   wire [ `BR_LINE_W-1:0] h0_data;
   wire                   h0_nocache;
+  wire                   h0_shift;
   wire                   h1_has_data;
   wire                   h1_cut_valid;
   wire [         RW-1:0] h1_cut_rel;
@@ -172,6 +174,7 @@ module br_dec (
   wire [       2*FW-1:0] h1_fault;
   wire [ `BR_LINE_W-1:0] h1_data;
   wire                   h1_nocache;
+  wire                   h1_shift;
   wire                   h2_has_data;
   wire                   h2_cut_valid;
   wire [         RW-1:0] h2_cut_rel;
@@ -184,6 +187,7 @@ module br_dec (
   wire [       2*FW-1:0] h2_fault;
   wire [ `BR_LINE_W-1:0] h2_data;
   wire                   h2_nocache;
+  wire                   h2_shift;
   wire [            1:0] pop_count;
   wire                   bv_last;
   wire                   bv_moved;
@@ -215,6 +219,7 @@ module br_dec (
       .fb_drop       (fb_drop),
       .fb_fault      (fb_fault),
       .fb_bypass     (fb_bypass),
+      .fb_shift      (fb_shift),
       .bv_valid      (bv_valid),
       .bv_drop       (bv_drop),
       .bv_enq        (bv_enq),
@@ -280,6 +285,7 @@ module br_dec (
       .h0_fault      (h0_fault),
       .h0_data       (h0_data),
       .h0_nocache    (h0_nocache),
+      .h0_shift      (h0_shift),
       .h1_has_data   (h1_has_data),
       .h1_cut_valid  (h1_cut_valid),
       .h1_cut_rel    (h1_cut_rel),
@@ -292,6 +298,7 @@ module br_dec (
       .h1_fault      (h1_fault),
       .h1_data       (h1_data),
       .h1_nocache    (h1_nocache),
+      .h1_shift      (h1_shift),
       .h2_has_data   (h2_has_data),
       .h2_cut_valid  (h2_cut_valid),
       .h2_cut_rel    (h2_cut_rel),
@@ -303,7 +310,8 @@ module br_dec (
       .h2_start_hw   (h2_start_hw),
       .h2_fault      (h2_fault),
       .h2_data       (h2_data),
-      .h2_nocache    (h2_nocache)
+      .h2_nocache    (h2_nocache),
+      .h2_shift      (h2_shift)
   );
 
   // D1
@@ -378,6 +386,7 @@ module br_dec (
       .h0_fault      (h0_fault),
       .h0_data       (h0_data),
       .h0_nocache    (h0_nocache),
+      .h0_shift      (h0_shift),
       .h1_has_data   (h1_has_data),
       .h1_cut_valid  (h1_cut_valid),
       .h1_cut_rel    (h1_cut_rel),
@@ -390,6 +399,7 @@ module br_dec (
       .h1_fault      (h1_fault),
       .h1_data       (h1_data),
       .h1_nocache    (h1_nocache),
+      .h1_shift      (h1_shift),
       .h2_has_data   (h2_has_data),
       .h2_cut_valid  (h2_cut_valid),
       .h2_cut_rel    (h2_cut_rel),
@@ -402,6 +412,7 @@ module br_dec (
       .h2_fault      (h2_fault),
       .h2_data       (h2_data),
       .h2_nocache    (h2_nocache),
+      .h2_shift      (h2_shift),
       .bv_end_rel    (bv_end_rel),
       .bv_brk        (bv_brk),
       .bv_last       (bv_last),

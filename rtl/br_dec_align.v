@@ -75,6 +75,7 @@ module br_dec_align (
     input wire [2*`BR_FAULT_W-1:0] h0_fault,
     input wire [   `BR_LINE_W-1:0] h0_data,
     input wire                     h0_nocache,
+    input wire                     h0_shift,
 
     // Second entry
     input wire                     h1_has_data,
@@ -89,6 +90,7 @@ module br_dec_align (
     input wire [2*`BR_FAULT_W-1:0] h1_fault,
     input wire [   `BR_LINE_W-1:0] h1_data,
     input wire                     h1_nocache,
+    input wire                     h1_shift,
 
     // Third entry
     input wire                     h2_has_data,
@@ -103,6 +105,7 @@ module br_dec_align (
     input wire [2*`BR_FAULT_W-1:0] h2_fault,
     input wire [   `BR_LINE_W-1:0] h2_data,
     input wire                     h2_nocache,
+    input wire                     h2_shift,
 
     // Verdict on the bypass read pushed in the last cycle
     input wire [`BR_REL_W-1:0] bv_end_rel,
@@ -370,6 +373,7 @@ module br_dec_align (
       .h0_fault      (h0_fault),
       .h0_data       (h0_data),
       .h0_nocache    (h0_nocache),
+      .h0_shift      (h0_shift),
       .h1_has_data   (h1_has_data),
       .h1_cut_valid  (h1_cut_valid),
       .h1_cut_rel    (h1_cut_rel),
@@ -382,6 +386,7 @@ module br_dec_align (
       .h1_fault      (h1_fault),
       .h1_data       (h1_data),
       .h1_nocache    (h1_nocache),
+      .h1_shift      (h1_shift),
       .h2_has_data   (h2_has_data),
       .h2_cut_valid  (h2_cut_valid),
       .h2_cut_rel    (h2_cut_rel),
@@ -394,6 +399,7 @@ module br_dec_align (
       .h2_fault      (h2_fault),
       .h2_data       (h2_data),
       .h2_nocache    (h2_nocache),
+      .h2_shift      (h2_shift),
       .sync          (sync_reg),
       .fresh         (fresh_reg),
       .pos           (pos_reg),

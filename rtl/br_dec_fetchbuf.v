@@ -44,6 +44,7 @@ module br_dec_fetchbuf #(
     input  wire                     fb_drop,
     input  wire [  `BR_FAULT_W-1:0] fb_fault,
     input  wire                     fb_bypass,
+    input  wire                     fb_shift,
 
     // Verdict on the bypass read pushed in the last cycle
     input  wire                 bv_valid,
@@ -126,6 +127,7 @@ module br_dec_fetchbuf #(
     output wire [2*`BR_FAULT_W-1:0] h0_fault,
     output wire [   `BR_LINE_W-1:0] h0_data,
     output wire                     h0_nocache,
+    output wire                     h0_shift,
 
     // Second entry
     output wire                     h1_has_data,
@@ -140,6 +142,7 @@ module br_dec_fetchbuf #(
     output wire [2*`BR_FAULT_W-1:0] h1_fault,
     output wire [   `BR_LINE_W-1:0] h1_data,
     output wire                     h1_nocache,
+    output wire                     h1_shift,
 
     // Third entry
     output wire                     h2_has_data,
@@ -153,7 +156,8 @@ module br_dec_fetchbuf #(
     output wire [              4:1] h2_start_hw,
     output wire [2*`BR_FAULT_W-1:0] h2_fault,
     output wire [   `BR_LINE_W-1:0] h2_data,
-    output wire                     h2_nocache
+    output wire                     h2_nocache,
+    output wire                     h2_shift
 );
 
   `include "br_func.vh"
@@ -172,6 +176,8 @@ module br_dec_fetchbuf #(
   reg  [  `BR_FAULT_W-1:0] bfault_mem                                               [0:DEPTH-1];
   reg  [         2*FW-1:0] wfault_mem                                               [0:DEPTH-1];
   reg  [   `BR_LINE_W-1:0] data_mem                                                 [0:DEPTH-1];
+  // The read counts rel from its block's second window
+  reg                      shift_mem                                                [0:DEPTH-1];
 
   // Entry end and start slot in halfwords from the entry's first window,
   // kept beside the fields they come from
@@ -483,6 +489,7 @@ module br_dec_fetchbuf #(
       brk_mem[wr_ptr_reg]     <= fb_brk;
       last_mem[wr_ptr_reg]    <= fb_last;
       bfault_mem[wr_ptr_reg]  <= fb_fault;
+      shift_mem[wr_ptr_reg]   <= fb_shift;
       own_end_mem[wr_ptr_reg] <= push_end;
       slot_mem[wr_ptr_reg]    <= push_slot;
       net_mem[wr_ptr_reg]     <= push_end - {3'b000, push_slot};
@@ -497,6 +504,7 @@ module br_dec_fetchbuf #(
       brk_mem[rd_ptr_plus1]     <= brk_mem[rd_ptr_reg] || taken_end[rd_ptr_reg];
       last_mem[rd_ptr_plus1]    <= last_mem[rd_ptr_reg];
       bfault_mem[rd_ptr_plus1]  <= bfault_mem[rd_ptr_reg];
+      shift_mem[rd_ptr_plus1]   <= shift_mem[rd_ptr_reg];
       data_mem[rd_ptr_plus1]    <= data_mem[rd_ptr_reg];
       wfault_mem[rd_ptr_plus1]  <= wfault_mem[rd_ptr_reg];
       own_end_mem[rd_ptr_plus1] <= own_end_mem[rd_ptr_reg];
@@ -556,7 +564,7 @@ module br_dec_fetchbuf #(
   assign h2_new = stored_reg[1] && !stored_reg[2];
 
   // Small fields of each entry, read through the one-hot positions
-  localparam SW = 33;
+  localparam SW = 34;
   reg [SW-1:0] small_word[0:DEPTH-1];
   integer e;
   reg [SW-1:0] h0_word;
@@ -568,6 +576,7 @@ module br_dec_fetchbuf #(
     h2_word = {SW{1'b0}};
     for (e = 0; e < DEPTH; e = e + 1) begin
       small_word[e] = {
+        shift_mem[e],
         ptr_mem[e],
         cut_keep_reg[e],
         cut_rel_reg[e],
@@ -759,6 +768,8 @@ module br_dec_fetchbuf #(
   assign h0_stream = h0_stored ? h0_w_stream : fb_stream;
   assign h0_start = h0_stored ? {h0_side[SIDE_WFAULT-1:SIDE_START], h0_w_start, 1'b0} : fb_start;
   assign h0_nocache = h0_stored ? h0_side[SIDE_NOCACHE] : nocache_all;
+  // A pushed head with data is a bypass read, which is never shifted
+  assign h0_shift = h0_stored && h0_word[33];
   assign h0_data = h0_data_stored ? h0_data_q : dm_resp_data;
   assign h0_fault = merge_fault(
       h0_stored ? h0_side[SIDE_NOCACHE-1:SIDE_BFAULT] : `BR_FAULT_NONE,
@@ -775,6 +786,7 @@ module br_dec_fetchbuf #(
   assign h1_stream = h1_word[9];
   assign h1_start_hw = h1_w_start[3:0];
   assign h1_nocache = h1_side[SIDE_NOCACHE];
+  assign h1_shift = h1_word[33];
   assign h1_data = h1_data_stored ? h1_data_q : dm_resp_data;
   assign h1_fault = merge_fault(
       h1_side[SIDE_NOCACHE-1:SIDE_BFAULT],
@@ -795,6 +807,7 @@ module br_dec_fetchbuf #(
   assign h2_stream = h2_word[9];
   assign h2_start_hw = h2_w_start[3:0];
   assign h2_nocache = h2_side[SIDE_NOCACHE];
+  assign h2_shift = h2_word[33];
   assign h2_data = h2_data_stored ? h2_data_q : dm_resp_data;
   assign h2_fault = merge_fault(
       h2_side[SIDE_NOCACHE-1:SIDE_BFAULT],

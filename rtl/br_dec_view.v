@@ -60,6 +60,7 @@ module br_dec_view (
     input wire [2*`BR_FAULT_W-1:0] h0_fault,
     input wire [   `BR_LINE_W-1:0] h0_data,
     input wire                     h0_nocache,
+    input wire                     h0_shift,
 
     // Second entry
     input wire                     h1_has_data,
@@ -74,6 +75,7 @@ module br_dec_view (
     input wire [2*`BR_FAULT_W-1:0] h1_fault,
     input wire [   `BR_LINE_W-1:0] h1_data,
     input wire                     h1_nocache,
+    input wire                     h1_shift,
 
     // Third entry
     input wire                     h2_has_data,
@@ -88,6 +90,7 @@ module br_dec_view (
     input wire [2*`BR_FAULT_W-1:0] h2_fault,
     input wire [   `BR_LINE_W-1:0] h2_data,
     input wire                     h2_nocache,
+    input wire                     h2_shift,
 
     // Stage state
     input wire                sync,
@@ -371,6 +374,7 @@ module br_dec_view (
   reg [VS-1:0] slot_entry;
   reg [VS-1:0] slot_nocache;
   reg [VS-1:0] slot_new;
+  reg [VS-1:0] slot_extra;
   reg [VW-1:0] slot_pc[0:NPC-1];
   reg [VW-1:0] slot_pc0[0:NPC-1];
 
@@ -459,6 +463,12 @@ module br_dec_view (
         end
 
         slot_new[j] = (slot_own[j] == OWN_H0) && h0_new;
+
+        // Extra window: rel 32 on, or rel 16 on for a read that counts from
+        // its block's second window
+        if (slot_own[j] == OWN_H0) slot_extra[j] = slot_rel[j][RW-1] || (h0_shift && slot_rel[j][RW-2]);
+        else if (slot_own[j] == OWN_H2) slot_extra[j] = slot_rel[j][RW-1] || (h2_shift && slot_rel[j][RW-2]);
+        else slot_extra[j] = slot_rel[j][RW-1] || (h1_shift && slot_rel[j][RW-2]);
 
         slot_entry[j] = ((j == 0) && (entry0 || entry_wait)) ||
             (!in0 && h1_ok && h1_stream_start && (idx_b == s1)) ||
@@ -610,13 +620,14 @@ module br_dec_view (
       end
 
       p_bits[m] = slot_is32[m] ? {hi, lo} : {16'b0, lo};
-      p_exc[m] = (lo_fault != `BR_FAULT_NONE) || (slot_is32[m] && p_hi_ok[m] && (hi_fault != `BR_FAULT_NONE));
+      // No instruction of a block starts in its extra window. One there
+      // neither ends the block taken nor faults in it, so the taken end is
+      // corrected like any stale one and a fault comes from the next block.
+      p_exc[m] = !slot_extra[m] && ((lo_fault != `BR_FAULT_NONE) ||
+          (slot_is32[m] && p_hi_ok[m] && (hi_fault != `BR_FAULT_NONE)));
       p_hihalf[m] = (lo_fault == `BR_FAULT_NONE);
       p_cause[m] = (lo_fault != `BR_FAULT_NONE) ? lo_fault : hi_fault;
-      // No instruction of a block starts past its second window (rel 32
-      // on), so one there never ends the block taken, and the end is
-      // corrected like any stale one
-      lo_branch = is_branch(lo) && !slot_rel[m][RW-1];
+      lo_branch = is_branch(lo) && !slot_extra[m];
 
       p_ready[m] = slot_dv[m] && (own0 || own1 || own2) &&
           ((lo_fault != `BR_FAULT_NONE) || !slot_is32[m] || p_hi_ok[m] || cross_brk);

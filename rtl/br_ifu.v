@@ -222,6 +222,7 @@ module br_ifu (
   wire                          fb_drop;
   wire [     `BR_FAULT_W-1:0]   fb_fault;
   wire                          fb_bypass;
+  wire                          fb_shift;
   wire                          bv_valid;
   wire                          bv_drop;
 
@@ -792,6 +793,7 @@ module br_ifu (
       .fb_drop        (fb_drop),
       .fb_fault       (fb_fault),
       .fb_bypass      (fb_bypass),
+      .fb_shift       (fb_shift),
       .bv_valid       (bv_valid),
       .bv_drop        (bv_drop),
       .d4_valid       (d4_valid),
@@ -856,6 +858,7 @@ module br_ifu (
       .fb_drop      (fb_drop),
       .fb_fault     (fb_fault),
       .fb_bypass    (fb_bypass),
+      .fb_shift     (fb_shift),
       .bv_valid     (bv_valid),
       .bv_drop      (bv_drop),
       .bv_enq       (p2_valid),

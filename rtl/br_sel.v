@@ -97,6 +97,7 @@ module br_sel (
     output wire                     fb_drop,
     output wire [  `BR_FAULT_W-1:0] fb_fault,
     output wire                     fb_bypass,
+    output wire                     fb_shift,
 
     // Verdict on a bypass read, one cycle after its push
     output wire bv_valid,
@@ -257,7 +258,6 @@ module br_sel (
   // stream starts there. The decoder counts rel from that window, so every
   // rel that crosses between br_dec and the FTQ is moved by one window.
   reg [COPIES-1:0] shifted_reg;
-  wire fb_shift;
 
   always @(posedge clk) begin
     if (fb_push && !fb_drop) shifted_reg[fb_ptr[IDX_W-1:0]] <= fb_shift;

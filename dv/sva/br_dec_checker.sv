@@ -40,6 +40,7 @@ module br_dec_checker #(
     input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
     input logic                     fb_drop,
     input logic                     fb_bypass,
+    input logic                     fb_shift,
     input logic [              3:0] fb_space,
     input logic                     bv_valid,
     input logic                     bv_dead,
@@ -340,6 +341,11 @@ module br_dec_checker #(
   assert property (fb_push && fb_bypass |-> !fb_drop)
   else br_sva_pkg::fail($sformatf("%m"), "bypass read pushed dead");
 
+  // The fetch buffer shows a pushed head without its frame shift
+  a_bypass_unshifted :
+  assert property (fb_push && fb_bypass |-> !fb_shift)
+  else br_sva_pkg::fail($sformatf("%m"), "bypass read pushed with a frame shift");
+
   // D1 never raises a correction on a bypass entry before its verdict is
   // in, and stands still in a cycle whose verdict changes the entry
   a_pd_not_before_verdict :
@@ -429,6 +435,7 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .fb_ptr       (fb_ptr),
     .fb_drop      (fb_drop),
     .fb_bypass    (fb_bypass),
+    .fb_shift     (fb_shift),
     .fb_space     (fb_space),
     .bv_valid     (bv_valid),
     .bv_dead      (u_fetchbuf.bv_redo),

@@ -26,6 +26,8 @@ AUIPC_X5_DOWN = 0xFFFFF297  # auipc x5, -1
 C_JR_X5 = 0x8282            # c.jr x5
 AUIPC_X6 = 0x00000317       # auipc x6, 0
 JALR_X6_24 = 0x01830367     # jalr x6, 24(x6)
+C_ADD_A4 = 0x973E           # c.add a4, a5
+C_J_4 = 0xA011              # c.j .+4
 
 
 def jal_x0(offset):
@@ -50,7 +52,8 @@ class Program:
             pc += length
         return pc
 
-    def write(self, path, blocks, path_pcs, note, guesses=(), overrides=(), cached=()):
+    def write(self, path, blocks, path_pcs, note, guesses=(), overrides=(), cached=(), wakes=(),
+              faults=None):
         """path_pcs: committed instruction addresses in order.
 
         guesses: (start, end, taken) of the micro-BTB for blocks whose
@@ -59,9 +62,21 @@ class Program:
         made taken by an override.
         cached: starts of blocks that the micro-op cache serves. Their
         instructions are left out of path_pcs.
+        wakes: (start, pc) of blocks that the micro-op cache serves up to pc,
+        where the decoder stream is woken. Instructions before pc are left
+        out of path_pcs.
+        faults: window address and fault kind of windows whose reads fault.
+        A path PC in such a window is an exception micro-op.
         """
+        faults = faults or {}
         table = {pc: (bits, length) for pc, bits, length in self.instrs}
-        records = [Fetch(pc, table[pc][0], table[pc][1]) for pc in path_pcs]
+        records = []
+        for pc in path_pcs:
+            kind = faults.get(pc - pc % WINDOW)
+            if kind:
+                records.append(Fetch(pc, 0, 2, kind, False))
+            else:
+                records.append(Fetch(pc, table[pc][0], table[pc][1]))
         windows = sorted({address - address % WINDOW for address in self.memory})
         with open(path, "w") as handle:
             handle.write("# %s\n" % note)
@@ -76,6 +91,10 @@ class Program:
                 handle.write("O %x\n" % start)
             for start in cached:
                 handle.write("C %x\n" % start)
+            for start, pc in wakes:
+                handle.write("W %x %x\n" % (start, pc))
+            for window, kind in faults.items():
+                handle.write("F %x %d\n" % (window, kind))
             for pc, uop in ref.expand(records):
                 handle.write("U %x %016x\n" % (pc, uop))
 
@@ -185,6 +204,71 @@ def pd_fused_cover(path, override=False):
                "stale taken end after a pair that covers three blocks; correction to %x"
                % (window + 0x10), overrides=[window + 0xE] if override else [])
     return window + 0x10
+
+
+def extra_site(prog, site):
+    """31 c.nop and a c.add up to the extra window of a block at site.
+
+    The block was trained taken at the end of a 32-bit branch on the second
+    window's last halfword, so its stale taken end is the extra window's
+    second halfword.
+    """
+    pc = prog.straight(site, [C_NOP] * 31 + [C_ADD_A4])
+    assert pc == site + 2 * WINDOW
+    return pc
+
+
+def pd_extra_wake(path):
+    """Stale taken end on a c.j in the extra window of a woken stream.
+
+    The micro-op cache holds the block's first window, so the decoder is
+    woken at its second window and counts rel from there. The c.j at rel 16
+    ends on the stale end, but it starts in the extra window, so the block
+    ends at the c.add and the c.j starts the next block.
+    """
+    prog = Program()
+    extra = extra_site(prog, BASE)
+    prog.straight(extra, [C_J_4, C_NOP])
+    stop = extra + 4
+    prog.put(stop, jal_x0(0), 4)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, extra + 2, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (extra, extra + 2, 1, stop), (stop, stop + 4, 1, stop)]
+    path_pcs = list(range(BASE + WINDOW, extra, 2)) + [extra, stop]
+    prog.write(path, blocks, path_pcs,
+               "stale taken end on a c.j in the extra window of a woken stream; correction to %x"
+               % extra, wakes=[(BASE, BASE + WINDOW)])
+    return extra
+
+
+def pd_extra_fault(path, woken=False):
+    """Stale taken end in a faulting extra window.
+
+    The extra window's read faults. The halfword there starts no instruction
+    of the block, so the block ends at the c.add and the fault comes from the
+    next block, which starts at the extra window. With woken set the
+    decoder is woken at the block's second window and reads the extra window
+    in the same read.
+    """
+    prog = Program()
+    extra = extra_site(prog, BASE)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, extra + 2, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
+              (extra, extra + WINDOW, 0, extra + WINDOW)]
+    first = BASE + WINDOW if woken else BASE
+    path_pcs = list(range(first, extra, 2)) + [extra]
+    prog.write(path, blocks, path_pcs,
+               "stale taken end in a faulting extra window; correction to %x" % extra,
+               wakes=[(BASE, BASE + WINDOW)] if woken else [],
+               faults={extra: ref.FAULT_ACCESS})
+    return extra
+
+
+def pd_extra_wake_fault(path):
+    """Stale taken end in a faulting extra window, read by a woken stream."""
+    return pd_extra_fault(path, woken=True)
 
 
 def pd_pair_inside(path):
@@ -468,7 +552,10 @@ def main():
                        ("pd_override_cover", pd_override_cover),
                        ("pd_verdict_plain", pd_verdict_plain),
                        ("pd_pair_inside", pd_pair_inside),
-                       ("pd_fused_gap", pd_fused_gap)):
+                       ("pd_fused_gap", pd_fused_gap),
+                       ("pd_extra_wake", pd_extra_wake),
+                       ("pd_extra_fault", pd_extra_fault),
+                       ("pd_extra_wake_fault", pd_extra_wake_fault)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))

@@ -35,6 +35,7 @@ module tb_dec;
   logic [RW-1:0] fb_end_rel;
   logic [`BR_FAULT_W-1:0] fb_fault;
   logic fb_bypass;
+  logic fb_shift;
   logic bv_valid, bv_drop, bv_enq, bv_brk;
   logic [RW-1:0] bv_end_rel;
   logic dm_resp_valid;
@@ -57,11 +58,23 @@ module tb_dec;
   logic [LANES*VW-1:0] fbo_pc;
   logic idle;
 
+  // Read frame of each FTQ index: the first window read, and whether that is
+  // the block's second window
+  bit frame_known[1<<PW];
+  bit frame_shift[1<<PW];
+  longint unsigned frame_win[1<<PW];
+
+  // The FTQ registers a correction in the extra window as one that keeps
+  // the second window's last halfword
+  logic [RW-1:0] pd_extra_rel;
+  logic pd_extra;
   always_comb begin
+    pd_extra_rel = frame_shift[pd_ptr] ? RW'(16) : RW'(32);
+    pd_extra = pd_valid && (pd_rel >= pd_extra_rel);
     if (pd_valid && !tb_sq_valid) begin
       sq_valid   = 1'b1;
       sq_ptr     = pd_ptr;
-      sq_rel     = pd_rel;
+      sq_rel     = pd_extra ? pd_extra_rel - 1'b1 : pd_rel;
       sq_keep    = 1'b1;
       sq_backend = 1'b0;
       sq_taken   = 1'b0;
@@ -116,6 +129,7 @@ module tb_dec;
       .fb_drop      (fb_drop),
       .fb_fault     (fb_fault),
       .fb_bypass    (fb_bypass),
+      .fb_shift     (fb_shift),
       .bv_valid     (bv_valid),
       .bv_drop      (bv_drop),
       .bv_enq       (bv_enq),
@@ -159,6 +173,9 @@ module tb_dec;
   bit cached_block[longint unsigned];
   // Blocks pushed not taken and then made taken by an override
   bit override_block[longint unsigned];
+  // Blocks whose decoder stream is woken at a PC in their second window,
+  // behind the micro-op cache's lines
+  longint unsigned wake_pc[longint unsigned];
   bit override_armed = 1'b0;
   int override_ptr;
   int override_rel;
@@ -223,6 +240,9 @@ module tb_dec;
       end else if (tag == "O") begin
         n = $sscanf(line, "O %h", a);
         override_block[a] = 1'b1;
+      end else if (tag == "W") begin
+        n = $sscanf(line, "W %h %h", a, b);
+        wake_pc[a] = b;
       end else if (tag == "F") begin
         n = $sscanf(line, "F %h %d", a, brk);
         win_fault[a>>5] = brk;
@@ -267,6 +287,7 @@ module tb_dec;
     bit last;
     bit drop;
     bit block_fault;
+    bit shift;
   } read_t;
 
   read_t reads[$];
@@ -293,6 +314,7 @@ module tb_dec;
     read_t r;
     int j;
     bit overridden;
+    bit woken;
     while (next_blk < blk_start.size() && cached_block.exists(blk_start[next_blk]) &&
            (!restart || restart_pc == blk_start[next_blk])) begin
       next_ptr = ptr_inc(next_ptr);
@@ -303,7 +325,16 @@ module tb_dec;
     if (next_blk >= blk_start.size()) return;
     start = restart ? restart_pc : blk_start[next_blk];
     overridden = !restart && override_block.exists(start) && blk_brk[next_blk];
+    // A woken stream follows cached code and counts rel from its own window
+    woken = !restart && wake_pc.exists(start);
+    if (woken) begin
+      start    = wake_pc[start];
+      gap_next = 1'b1;
+    end
     first_win = start >> 5;
+    frame_known[next_ptr] = 1'b1;
+    frame_shift[next_ptr] = woken && (first_win != (blk_start[next_blk] >> 5));
+    frame_win[next_ptr] = first_win;
     last_win = (blk_end[next_blk] - 1) >> 5;
     w = first_win;
     while (w <= last_win) begin
@@ -320,6 +351,7 @@ module tb_dec;
       r.last = (w > last_win);
       r.drop = 1'b0;
       r.block_fault = 1'b0;
+      r.shift = frame_shift[next_ptr];
       reads.push_back(r);
     end
 
@@ -432,6 +464,7 @@ module tb_dec;
     fb_drop       = 1'b0;
     fb_fault      = '0;
     fb_bypass     = 1'b0;
+    fb_shift      = 1'b0;
     bv_valid      = 1'b0;
     bv_drop       = 1'b0;
     bv_enq        = 1'b0;
@@ -554,6 +587,9 @@ module tb_dec;
           ));
       check(exp_ptr[rcv] == int'(p), $sformatf(
             "micro-op %0d at %h: ptr %0d, expected %0d", rcv, pc, p, exp_ptr[rcv]));
+      if (frame_known[p])
+        check((pc >> 5) < frame_win[p] + (frame_shift[p] ? 1 : 2), $sformatf(
+              "micro-op %0d at %h starts in the extra window of block %0d", rcv, pc, p));
       // The merge takes a beat whole, so no beat may reach past cached code
       check(l == 0 || !exp_gap[rcv], $sformatf(
             "micro-op %0d at %h shares a D4 beat with code before a cached block", rcv, pc));
@@ -647,24 +683,27 @@ module tb_dec;
   // Predecode correction seen by the FTQ
   task automatic handle_pd();
     int b;
+    bit [VW-1:0] target;
     if (!pd_valid || tb_sq_valid) return;
     pd_count++;
-    check(pd_expected, $sformatf("unexpected predecode correction to %h", pd_target));
+    target = pd_extra ? VW'((frame_win[pd_ptr] + (frame_shift[pd_ptr] ? 1 : 2)) << 5) :
+        pd_target;
+    check(pd_expected, $sformatf("unexpected predecode correction to %h", target));
     if (pd_expected)
-      check(pd_target == pd_expect[VW-1:0], $sformatf(
-            "predecode target %h, expected %h", pd_target, pd_expect));
+      check(target == pd_expect[VW-1:0], $sformatf(
+            "predecode target %h, expected %h", target, pd_expect));
     // The squash keeps the named halfword, so it must lie in the block
     check(pd_rel < pd_end_rel, $sformatf("predecode rel %0d not below its end %0d", pd_rel, pd_end_rel));
     // Continue the stream at the block that starts there. The corrected
     // block ends with no break, so the selector sends the next one without
     // the stream flag.
     reads.delete();
-    for (b = 0; b < blk_start.size(); b++) if (blk_start[b] == pd_target) break;
+    for (b = 0; b < blk_start.size(); b++) if (blk_start[b] == target) break;
     // An instruction at or past the target now starts in the block there, as
     // when the correction ends in front of an instruction without its upper
     // half
     for (int j = rcv; j < exp_pc.size(); j++) begin
-      if (b < blk_start.size() && exp_blk[j] < b && exp_pc[j] >= pd_target &&
+      if (b < blk_start.size() && exp_blk[j] < b && exp_pc[j] >= target &&
           exp_pc[j] < blk_end[exp_blk[j]]) begin
         exp_blk[j] = b;
         if (blk_first[b] < 0 || blk_first[b] > j) blk_first[b] = j;
@@ -674,7 +713,7 @@ module tb_dec;
     next_blk       = b;
     restart        = 1'b1;
     restart_stream = 1'b0;
-    restart_pc     = pd_target;
+    restart_pc     = target;
   endtask
 
   // Push and answer
@@ -726,7 +765,7 @@ module tb_dec;
       end
       // The read is answered in its push cycle when nothing else is in flight.
       // Only a block's first read can be a bypass read.
-      if (resp_q.size() == 0 && r.win == (r.start >> 5)) begin
+      if (resp_q.size() == 0 && r.win == (r.start >> 5) && !r.shift) begin
         if (bypass_pct < 0) bypass = ($urandom_range(2) == 0);
         else bypass = ($urandom_range(99) < bypass_pct);
         if (check_latency && latency_t0 < 0) bypass = 1'b1;
@@ -744,6 +783,7 @@ module tb_dec;
       fb_brk     = r.brk;
       fb_last    = r.last;
       fb_fault   = tag;
+      fb_shift   = r.shift;
       if (bypass) begin
         fb_bypass        = 1'b1;
         verdict_due_next = 1'b1;

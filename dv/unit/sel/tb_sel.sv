@@ -93,6 +93,7 @@ module tb_sel;
   wire fb_drop;
   wire [`BR_FAULT_W-1:0] fb_fault;
   wire fb_bypass;
+  wire fb_shift;
   wire bv_valid;
   wire bv_drop;
   wire d4_ready;
@@ -188,6 +189,7 @@ module tb_sel;
       .fb_drop        (fb_drop),
       .fb_fault       (fb_fault),
       .fb_bypass      (fb_bypass),
+      .fb_shift       (fb_shift),
       .bv_valid       (bv_valid),
       .bv_drop        (bv_drop),
       .d4_valid       (d4_valid),
@@ -274,6 +276,7 @@ module tb_sel;
       .bypass_pending (dut.u_dispatch.bypass_pending_reg),
       .bypass_drop    (dut.u_dispatch.bypass_drop),
       .fb_bypass      (dut.fb_bypass),
+      .fb_shift       (dut.fb_shift),
       .bv_valid       (dut.bv_valid),
       .bv_drop        (dut.bv_drop),
       .p2_valid       (dut.p2_valid),
