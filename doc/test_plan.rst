@@ -570,17 +570,26 @@ Stale ends, fused pairs and unit runs
        reads from its second window (c.j on the extra window's first
        halfword), and a fetch fault in the extra window behind a stale
        taken end there, in either frame
-     - Decoder unit tests dec_pd_extra_wake and dec_pd_extra_wake_slow
-       (the ``W`` directive of the case file wakes the decoder at the
-       block's second window, with the first window left to the cache
-       path), dec_pd_extra_fault and dec_pd_extra_wake_fault (the ``F``
-       directive faults the extra window). The testbench moves a
-       correction in the extra window to the second window's end, as the
-       FTQ does.
-     - No micro-op starts in its block's extra window (testbench check),
-       one correction to the extra window's first PC, the c.j and the
-       exception micro-op with the next block's index; micro-op stream
-       against the reference
+     - stale_extra_wake (``probe_on_store``): the site is warmed from the
+       window in front of it after each rewrite, and a store of a halfword
+       of the extra window's line with its own value drops the second
+       window's lines, so the decoder is woken at the second window.
+       stale_extra_fault (Sv39): the branch's upper half starts the next
+       page, which is moved past the end of memory after the rewrite, and
+       ``axi_delay 2 4`` lets the faulting line arrive before the c.jr
+       redirects. Decoder unit tests dec_pd_extra_wake and
+       dec_pd_extra_wake_slow (the ``W`` directive of the case file wakes
+       the decoder at the block's second window, with the first window
+       left to the cache path), dec_pd_extra_fault and
+       dec_pd_extra_wake_fault (the ``F`` directive faults the extra
+       window). The unit testbench moves a correction in the extra window
+       to the second window's end, as the FTQ does.
+     - a_offset_unique, instruction chain and committed stream; predecode
+       corrections as bounded below. In the unit tests no micro-op starts
+       in its block's extra window (testbench check), one correction goes
+       to the extra window's first PC, and the c.j and the exception
+       micro-op come with the next block's index; micro-op stream against
+       the reference
      - written
    * - An override at P3 that makes a block's end taken on an instruction
        that is no longer a branch, with the block served from the micro-op
@@ -1141,6 +1150,15 @@ of the program. Seeds 1 and 2 of every program are in the regression.
        the 6 rounds then runs three sites whose block still ends at a
        trained taken branch that has been rewritten.
      - SQ_PREDECODE at least 18 (3 sites in 6 rounds).
+   * - stale_extra_wake
+     - The window opens at the first warm run after the first rewrite. In
+       each of the 6 rounds the first patched run is woken at the second
+       window with the stale end still in the BTB.
+     - SQ_PREDECODE at least 6.
+   * - stale_extra_fault
+     - The window opens after the rewrite and the page move. The first
+       patched run reads the faulting extra window behind the stale end.
+     - SQ_PREDECODE at least 1.
    * - pd_stretch, pd_stretch_near
      - The window opens at the first run after the first rewrite. Each
        round then has three runs whose block N still ends at a trained
