@@ -2637,9 +2637,13 @@ halfword there that faults is corrected the same way, and the next block,
 which starts at the extra window, raises the fault with its own index. The
 extra window starts at rel 32 in the decoder's count, or at rel 16 for a
 block that the decoder reads from its second window. Each fetch-buffer entry
-keeps ``fb_shift`` for this, and br_dec_view marks every view slot in the
-extra window from its owner's bit and its rel. The mark only gates the slot's
-branch and fault flags, so the pop and the decode position do not see it.
+keeps ``fb_shift`` for this. The fetch buffer flags an entry that is its
+block's last read and ends on the extra window's second halfword (rel 33, or
+rel 17 when shifted), from stored fields only. An owned slot can lie in the
+extra window only one halfword in front of such an end, so br_dec_view finds
+it from the flag and the stored end masks, without the slot's rel or owner.
+A pushed head never has the flag. The mark only gates the slot's branch and
+fault flags, and nothing from the position or the push reaches it.
 For example, take a block from 0x1000 whose first window the micro-op cache
 holds, with a c.add at 0x103E and a c.j at 0x1040 that ends on a stale taken
 end at 0x1042. The decoder is woken at 0x1020 and the c.j lies at rel 16. D1

@@ -161,7 +161,7 @@ module br_dec (
   wire [       2*FW-1:0] h0_fault;
   wire [ `BR_LINE_W-1:0] h0_data;
   wire                   h0_nocache;
-  wire                   h0_shift;
+  wire                   h0_extra_end;
   wire                   h1_has_data;
   wire                   h1_cut_valid;
   wire [         RW-1:0] h1_cut_rel;
@@ -174,7 +174,7 @@ module br_dec (
   wire [       2*FW-1:0] h1_fault;
   wire [ `BR_LINE_W-1:0] h1_data;
   wire                   h1_nocache;
-  wire                   h1_shift;
+  wire                   h1_extra_end;
   wire                   h2_has_data;
   wire                   h2_cut_valid;
   wire [         RW-1:0] h2_cut_rel;
@@ -187,7 +187,7 @@ module br_dec (
   wire [       2*FW-1:0] h2_fault;
   wire [ `BR_LINE_W-1:0] h2_data;
   wire                   h2_nocache;
-  wire                   h2_shift;
+  wire                   h2_extra_end;
   wire [            1:0] pop_count;
   wire                   bv_last;
   wire                   bv_moved;
@@ -285,7 +285,7 @@ module br_dec (
       .h0_fault      (h0_fault),
       .h0_data       (h0_data),
       .h0_nocache    (h0_nocache),
-      .h0_shift      (h0_shift),
+      .h0_extra_end      (h0_extra_end),
       .h1_has_data   (h1_has_data),
       .h1_cut_valid  (h1_cut_valid),
       .h1_cut_rel    (h1_cut_rel),
@@ -298,7 +298,7 @@ module br_dec (
       .h1_fault      (h1_fault),
       .h1_data       (h1_data),
       .h1_nocache    (h1_nocache),
-      .h1_shift      (h1_shift),
+      .h1_extra_end      (h1_extra_end),
       .h2_has_data   (h2_has_data),
       .h2_cut_valid  (h2_cut_valid),
       .h2_cut_rel    (h2_cut_rel),
@@ -311,7 +311,7 @@ module br_dec (
       .h2_fault      (h2_fault),
       .h2_data       (h2_data),
       .h2_nocache    (h2_nocache),
-      .h2_shift      (h2_shift)
+      .h2_extra_end      (h2_extra_end)
   );
 
   // D1
@@ -386,7 +386,7 @@ module br_dec (
       .h0_fault      (h0_fault),
       .h0_data       (h0_data),
       .h0_nocache    (h0_nocache),
-      .h0_shift      (h0_shift),
+      .h0_extra_end      (h0_extra_end),
       .h1_has_data   (h1_has_data),
       .h1_cut_valid  (h1_cut_valid),
       .h1_cut_rel    (h1_cut_rel),
@@ -399,7 +399,7 @@ module br_dec (
       .h1_fault      (h1_fault),
       .h1_data       (h1_data),
       .h1_nocache    (h1_nocache),
-      .h1_shift      (h1_shift),
+      .h1_extra_end      (h1_extra_end),
       .h2_has_data   (h2_has_data),
       .h2_cut_valid  (h2_cut_valid),
       .h2_cut_rel    (h2_cut_rel),
@@ -412,7 +412,7 @@ module br_dec (
       .h2_fault      (h2_fault),
       .h2_data       (h2_data),
       .h2_nocache    (h2_nocache),
-      .h2_shift      (h2_shift),
+      .h2_extra_end      (h2_extra_end),
       .bv_end_rel    (bv_end_rel),
       .bv_brk        (bv_brk),
       .bv_last       (bv_last),

@@ -75,7 +75,7 @@ module br_dec_align (
     input wire [2*`BR_FAULT_W-1:0] h0_fault,
     input wire [   `BR_LINE_W-1:0] h0_data,
     input wire                     h0_nocache,
-    input wire                     h0_shift,
+    input wire                     h0_extra_end,
 
     // Second entry
     input wire                     h1_has_data,
@@ -90,7 +90,7 @@ module br_dec_align (
     input wire [2*`BR_FAULT_W-1:0] h1_fault,
     input wire [   `BR_LINE_W-1:0] h1_data,
     input wire                     h1_nocache,
-    input wire                     h1_shift,
+    input wire                     h1_extra_end,
 
     // Third entry
     input wire                     h2_has_data,
@@ -105,7 +105,7 @@ module br_dec_align (
     input wire [2*`BR_FAULT_W-1:0] h2_fault,
     input wire [   `BR_LINE_W-1:0] h2_data,
     input wire                     h2_nocache,
-    input wire                     h2_shift,
+    input wire                     h2_extra_end,
 
     // Verdict on the bypass read pushed in the last cycle
     input wire [`BR_REL_W-1:0] bv_end_rel,
@@ -373,7 +373,7 @@ module br_dec_align (
       .h0_fault      (h0_fault),
       .h0_data       (h0_data),
       .h0_nocache    (h0_nocache),
-      .h0_shift      (h0_shift),
+      .h0_extra_end      (h0_extra_end),
       .h1_has_data   (h1_has_data),
       .h1_cut_valid  (h1_cut_valid),
       .h1_cut_rel    (h1_cut_rel),
@@ -386,7 +386,7 @@ module br_dec_align (
       .h1_fault      (h1_fault),
       .h1_data       (h1_data),
       .h1_nocache    (h1_nocache),
-      .h1_shift      (h1_shift),
+      .h1_extra_end      (h1_extra_end),
       .h2_has_data   (h2_has_data),
       .h2_cut_valid  (h2_cut_valid),
       .h2_cut_rel    (h2_cut_rel),
@@ -399,7 +399,7 @@ module br_dec_align (
       .h2_fault      (h2_fault),
       .h2_data       (h2_data),
       .h2_nocache    (h2_nocache),
-      .h2_shift      (h2_shift),
+      .h2_extra_end      (h2_extra_end),
       .sync          (sync_reg),
       .fresh         (fresh_reg),
       .pos           (pos_reg),

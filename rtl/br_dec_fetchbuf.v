@@ -127,7 +127,7 @@ module br_dec_fetchbuf #(
     output wire [2*`BR_FAULT_W-1:0] h0_fault,
     output wire [   `BR_LINE_W-1:0] h0_data,
     output wire                     h0_nocache,
-    output wire                     h0_shift,
+    output wire                     h0_extra_end,
 
     // Second entry
     output wire                     h1_has_data,
@@ -142,7 +142,7 @@ module br_dec_fetchbuf #(
     output wire [2*`BR_FAULT_W-1:0] h1_fault,
     output wire [   `BR_LINE_W-1:0] h1_data,
     output wire                     h1_nocache,
-    output wire                     h1_shift,
+    output wire                     h1_extra_end,
 
     // Third entry
     output wire                     h2_has_data,
@@ -157,7 +157,7 @@ module br_dec_fetchbuf #(
     output wire [2*`BR_FAULT_W-1:0] h2_fault,
     output wire [   `BR_LINE_W-1:0] h2_data,
     output wire                     h2_nocache,
-    output wire                     h2_shift
+    output wire                     h2_extra_end
 );
 
   `include "br_func.vh"
@@ -596,6 +596,17 @@ module br_dec_fetchbuf #(
     end
   end
 
+  // The entry is its block's last read and the block ends on the extra
+  // window's second halfword: rel 33, or rel 17 in a shifted frame
+  function extra_end;
+    input last;
+    input [`BR_REL_W-1:0] end_rel;
+    input shift;
+    begin
+      extra_end = last && (end_rel == (shift ? 6'd17 : 6'd33));
+    end
+  endfunction
+
   wire [              5:0] h0_w_start = h0_word[5:0];
   wire [              1:0] h0_w_win_lo = h0_word[7:6];
   wire                     h0_w_two = h0_word[8];
@@ -768,8 +779,9 @@ module br_dec_fetchbuf #(
   assign h0_stream = h0_stored ? h0_w_stream : fb_stream;
   assign h0_start = h0_stored ? {h0_side[SIDE_WFAULT-1:SIDE_START], h0_w_start, 1'b0} : fb_start;
   assign h0_nocache = h0_stored ? h0_side[SIDE_NOCACHE] : nocache_all;
-  // A pushed head with data is a bypass read, which is never shifted
-  assign h0_shift = h0_stored && h0_word[33];
+  // A pushed head with data is a bypass read, which never ends past its
+  // two windows
+  assign h0_extra_end = h0_stored && extra_end(h0_word[16], h0_word[15:10], h0_word[33]);
   assign h0_data = h0_data_stored ? h0_data_q : dm_resp_data;
   assign h0_fault = merge_fault(
       h0_stored ? h0_side[SIDE_NOCACHE-1:SIDE_BFAULT] : `BR_FAULT_NONE,
@@ -786,7 +798,7 @@ module br_dec_fetchbuf #(
   assign h1_stream = h1_word[9];
   assign h1_start_hw = h1_w_start[3:0];
   assign h1_nocache = h1_side[SIDE_NOCACHE];
-  assign h1_shift = h1_word[33];
+  assign h1_extra_end = extra_end(h1_word[16], h1_word[15:10], h1_word[33]);
   assign h1_data = h1_data_stored ? h1_data_q : dm_resp_data;
   assign h1_fault = merge_fault(
       h1_side[SIDE_NOCACHE-1:SIDE_BFAULT],
@@ -807,7 +819,7 @@ module br_dec_fetchbuf #(
   assign h2_stream = h2_word[9];
   assign h2_start_hw = h2_w_start[3:0];
   assign h2_nocache = h2_side[SIDE_NOCACHE];
-  assign h2_shift = h2_word[33];
+  assign h2_extra_end = extra_end(h2_word[16], h2_word[15:10], h2_word[33]);
   assign h2_data = h2_data_stored ? h2_data_q : dm_resp_data;
   assign h2_fault = merge_fault(
       h2_side[SIDE_NOCACHE-1:SIDE_BFAULT],

@@ -60,7 +60,7 @@ module br_dec_view (
     input wire [2*`BR_FAULT_W-1:0] h0_fault,
     input wire [   `BR_LINE_W-1:0] h0_data,
     input wire                     h0_nocache,
-    input wire                     h0_shift,
+    input wire                     h0_extra_end,
 
     // Second entry
     input wire                     h1_has_data,
@@ -75,7 +75,7 @@ module br_dec_view (
     input wire [2*`BR_FAULT_W-1:0] h1_fault,
     input wire [   `BR_LINE_W-1:0] h1_data,
     input wire                     h1_nocache,
-    input wire                     h1_shift,
+    input wire                     h1_extra_end,
 
     // Third entry
     input wire                     h2_has_data,
@@ -90,7 +90,7 @@ module br_dec_view (
     input wire [2*`BR_FAULT_W-1:0] h2_fault,
     input wire [   `BR_LINE_W-1:0] h2_data,
     input wire                     h2_nocache,
-    input wire                     h2_shift,
+    input wire                     h2_extra_end,
 
     // Stage state
     input wire                sync,
@@ -374,7 +374,6 @@ module br_dec_view (
   reg [VS-1:0] slot_entry;
   reg [VS-1:0] slot_nocache;
   reg [VS-1:0] slot_new;
-  reg [VS-1:0] slot_extra;
   reg [VW-1:0] slot_pc[0:NPC-1];
   reg [VW-1:0] slot_pc0[0:NPC-1];
 
@@ -463,12 +462,6 @@ module br_dec_view (
         end
 
         slot_new[j] = (slot_own[j] == OWN_H0) && h0_new;
-
-        // Extra window: rel 32 on, or rel 16 on for a read that counts from
-        // its block's second window
-        if (slot_own[j] == OWN_H0) slot_extra[j] = slot_rel[j][RW-1] || (h0_shift && slot_rel[j][RW-2]);
-        else if (slot_own[j] == OWN_H2) slot_extra[j] = slot_rel[j][RW-1] || (h2_shift && slot_rel[j][RW-2]);
-        else slot_extra[j] = slot_rel[j][RW-1] || (h1_shift && slot_rel[j][RW-2]);
 
         slot_entry[j] = ((j == 0) && (entry0 || entry_wait)) ||
             (!in0 && h1_ok && h1_stream_start && (idx_b == s1)) ||
@@ -573,6 +566,7 @@ module br_dec_view (
   reg          past1;
   reg          past2;
   reg          lo_branch;
+  reg          extra;
 
   always @(*) begin
     for (m = 0; m < VS; m = m + 1) begin
@@ -620,14 +614,20 @@ module br_dec_view (
       end
 
       p_bits[m] = slot_is32[m] ? {hi, lo} : {16'b0, lo};
-      // No instruction of a block starts in its extra window. One there
-      // neither ends the block taken nor faults in it, so the taken end is
-      // corrected like any stale one and a fault comes from the next block.
-      p_exc[m] = !slot_extra[m] && ((lo_fault != `BR_FAULT_NONE) ||
+      // No instruction of a block starts in its extra window, so one there
+      // neither ends the block taken nor faults in it. The taken end is
+      // corrected like any stale one, and a fault comes from the next block.
+      // A slot lies in the extra window only when its entry ends one
+      // halfword past it there. The entry flag and the stored end masks find
+      // it without the slot's rel or owner, and a pushed head never has the
+      // flag, so nothing here waits for the position or the push.
+      extra = (h0_extra_end && h0_q_at0[m+1]) || (h1_extra_end && h1_ok && h0_q_at1[m+1]) ||
+          (h2_extra_end && h2_ok && h0_q_at2[m+1]);
+      p_exc[m] = !extra && ((lo_fault != `BR_FAULT_NONE) ||
           (slot_is32[m] && p_hi_ok[m] && (hi_fault != `BR_FAULT_NONE)));
       p_hihalf[m] = (lo_fault == `BR_FAULT_NONE);
       p_cause[m] = (lo_fault != `BR_FAULT_NONE) ? lo_fault : hi_fault;
-      lo_branch = is_branch(lo) && !slot_extra[m];
+      lo_branch = is_branch(lo) && !extra;
 
       p_ready[m] = slot_dv[m] && (own0 || own1 || own2) &&
           ((lo_fault != `BR_FAULT_NONE) || !slot_is32[m] || p_hi_ok[m] || cross_brk);
