@@ -60,6 +60,7 @@ module br_dec_view (
     input wire [2*`BR_FAULT_W-1:0] h0_fault,
     input wire [   `BR_LINE_W-1:0] h0_data,
     input wire                     h0_nocache,
+    input wire                     h0_extra_end,
 
     // Second entry
     input wire                     h1_has_data,
@@ -74,6 +75,7 @@ module br_dec_view (
     input wire [2*`BR_FAULT_W-1:0] h1_fault,
     input wire [   `BR_LINE_W-1:0] h1_data,
     input wire                     h1_nocache,
+    input wire                     h1_extra_end,
 
     // Third entry
     input wire                     h2_has_data,
@@ -88,6 +90,7 @@ module br_dec_view (
     input wire [2*`BR_FAULT_W-1:0] h2_fault,
     input wire [   `BR_LINE_W-1:0] h2_data,
     input wire                     h2_nocache,
+    input wire                     h2_extra_end,
 
     // Stage state
     input wire                sync,
@@ -563,6 +566,7 @@ module br_dec_view (
   reg          past1;
   reg          past2;
   reg          lo_branch;
+  reg          extra;
 
   always @(*) begin
     for (m = 0; m < VS; m = m + 1) begin
@@ -610,13 +614,20 @@ module br_dec_view (
       end
 
       p_bits[m] = slot_is32[m] ? {hi, lo} : {16'b0, lo};
-      p_exc[m] = (lo_fault != `BR_FAULT_NONE) || (slot_is32[m] && p_hi_ok[m] && (hi_fault != `BR_FAULT_NONE));
+      // No instruction of a block starts in its extra window, so one there
+      // neither ends the block taken nor faults in it. The taken end is
+      // corrected like any stale one, and a fault comes from the next block.
+      // A slot lies in the extra window only when its entry ends one
+      // halfword past it there. The entry flag and the stored end masks find
+      // it without the slot's rel or owner, and a pushed head never has the
+      // flag, so nothing here waits for the position or the push.
+      extra = (h0_extra_end && h0_q_at0[m+1]) || (h1_extra_end && h1_ok && h0_q_at1[m+1]) ||
+          (h2_extra_end && h2_ok && h0_q_at2[m+1]);
+      p_exc[m] = !extra && ((lo_fault != `BR_FAULT_NONE) ||
+          (slot_is32[m] && p_hi_ok[m] && (hi_fault != `BR_FAULT_NONE)));
       p_hihalf[m] = (lo_fault == `BR_FAULT_NONE);
       p_cause[m] = (lo_fault != `BR_FAULT_NONE) ? lo_fault : hi_fault;
-      // No instruction of a block starts past its second window (rel 32
-      // on), so one there never ends the block taken, and the end is
-      // corrected like any stale one
-      lo_branch = is_branch(lo) && !slot_rel[m][RW-1];
+      lo_branch = is_branch(lo) && !extra;
 
       p_ready[m] = slot_dv[m] && (own0 || own1 || own2) &&
           ((lo_fault != `BR_FAULT_NONE) || !slot_is32[m] || p_hi_ok[m] || cross_brk);
