@@ -1677,16 +1677,18 @@ probe_ahead_*             in           Block after it.
 pr_valid, pr_ptr,         out          Probe result, from flops. The FTQ
 pr_present,                            steps its probe pointer on it and
 pr_uncovered_pc                        writes it, and br_sel takes it in the
-                                       same cycle.
+                                       same cycle. ``pr_valid`` has no
+                                       reset gate.
 start_miss                out   1      The lookup at a squash target in the
                                        previous cycle missed (a flop).
-pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register.
+pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register
+                                       (no reset gate).
 pp0_hit, pp0_vb           in    1, 5
 pp1_valid, pp1_pc         out   1, 48  Second lookup, with pp0 at pp0_pc +
                                        2*G (no carry past bit 9), or at the
                                        registered target of a stream end
                                        waiting at the probe pointer. From
-                                       flops.
+                                       flops, with no reset gate.
 pp1_hit, pp1_vb           in    1, 5
 prefetch_ptr,             in           Block at the prefetch pointer.
 prefetch_*
@@ -1694,11 +1696,39 @@ prefetch_ready            out   1      Stage A can take a block (a flop).
 prefetch_rewind,          out   1, 6   Late-miss rewind, from flops one
 prefetch_rewind_ptr                    cycle after lm_valid.
 lm_valid, lm_ptr          in    1, 6   Late miss from br_sel.
-pl_valid, pl_vpn          out   1, 36  ITLB prefetch lookup of the queue head.
+pl_valid, pl_vpn          out   1, 36  ITLB prefetch lookup of the queue head
+                                       (from the queue flops alone).
 pl_hit, pl_ppn, pl_fault  in
-pf_req_valid, pf_req_pa   out   1, 38  Prefetch of PA[43:6].
+pf_req_valid, pf_req_pa   out   1, 38  Prefetch of PA[43:6] (issue register).
 pf_req_ready              in    1
 ========================= ===== ====== ========================================
+
+The five valid outputs above have no reset gate, so the reset port has no
+path through br_pfe into another unit. The walker, report, queue and issue
+flops are cleared at the first reset edge. In the first reset cycle the
+outputs can still show the state from before the reset, for example
+``pp0_valid`` high for a walk that was running. From the second reset cycle
+on all five are low. The consumers ignore them in the first cycle:
+
+========== ================================================================
+Consumer   Why the first reset cycle does not matter
+========== ================================================================
+br_uoc     ``pp0_hit`` and ``pp1_hit`` are low in reset, and a probe hit
+           sets RRIP state only through a reset-cleared flop a cycle later,
+           so a lookup in that cycle changes nothing.
+br_itlb    A prefetch lookup can load the prefetch requester's walk VPN,
+           which is read only behind the reset-cleared pending and fault
+           bits, and a walk never starts in reset. The ITLB has no
+           replacement state that a lookup updates.
+br_icache  ``pf_req_ready`` is low in reset, so no prefetch is taken.
+br_ftq     The probe write keeps the reset, and the probe pointer step
+           loses to it. A result for the tail entry goes into data that the
+           next enqueue there writes again.
+br_sel     The probe result writes the plan copy of an entry that is
+           written again when a block is enqueued there after the reset.
+           The view flags it feeds are loaded in every cycle and are read
+           only behind ``view_valid_reg``, which the reset clears.
+========== ================================================================
 
 Two tag lookups chained in one cycle, with a VB add between them, missed
 the clock by 100 to 270 ps when br_pfe and br_uoc were synthesized

@@ -992,6 +992,20 @@ Unit boundaries
        br_npc meets its budgets at WC and BC and is equivalent to its RTL.
        The programs print the same report as before, cycle counts included.
      - written
+   * - br_pfe's ``pr_valid``, ``pp0_valid``, ``pp1_valid``, ``pl_valid``
+       and ``pf_req_valid`` from their flops alone, with no reset gate
+       after them (V7-23)
+     - The br_pfe checkers in every program; ``make pnr UNIT=br_pfe`` and
+       ``make equiv UNIT=br_pfe``; reset_mid, reset_uoc, reset_smc,
+       reset_probe, flush_reset, branchy, footprint and straight_rvc on
+       seeds 1 and 2
+     - In every reset cycle the five equal what their flops give
+       (a_valids_ungated), from the second reset cycle on they are low
+       (a_idle_in_reset), and br_uoc and br_icache answer nothing in reset
+       (a_no_hit_in_reset, a_pf_refused_in_reset). br_pfe meets its budgets
+       at WC and BC and is equivalent to its RTL. The programs print the
+       same report as before, cycle counts included.
+     - written
 
 Design review findings
 ----------------------

@@ -299,12 +299,16 @@ module br_pfe (
   // in this cycle. The walk then starts again from the target.
   wire early_hit = hit1 && !target_wraps;
 
-  assign pp0_valid = look && !rst;
+  // The lookup and report valids carry no reset gate, which would give the
+  // reset port a path into br_uoc, br_ftq and br_sel that cannot meet its
+  // budget. Their flops clear at the first reset edge, and every consumer
+  // ignores them in that first cycle.
+  assign pp0_valid = look;
   assign pp0_pc = {walk_pc[VA_W-1:10], walk_set, walk_pc[4:0]};
   // pp1 is sent whenever the walk or the stream end wants it, and its
   // answer is ignored when pp0 shows that the guess was wrong. Its valid
   // then comes from flops like its address.
-  assign pp1_valid = (early || look) && !rst;
+  assign pp1_valid = early || look;
   assign pp1_pc = early ? early_target_reg : guess_lookup_pc;
 
   // A reported block that ends a stream restarts the walker at its target
@@ -491,7 +495,7 @@ module br_pfe (
     else pr_uncovered_reg <= walk_pc;
   end
 
-  assign pr_valid = pr_valid_reg && !rst;
+  assign pr_valid = pr_valid_reg;
   assign pr_ptr = pr_ptr_reg;
   assign pr_present = pr_present_reg;
   assign pr_uncovered_pc = pr_uncovered_reg;

@@ -181,10 +181,13 @@ module br_pfe_queue (
   wire pop = head_known && (!head_ok || !iss_valid_reg || iss_leaves);
   wire tr_load = !head_known || pop;
   wire look_valid = head_known ? q_valid_reg[1] : q_valid_reg[0];
-  assign pl_valid = look_valid && !rst;
+  // No reset gate on pl_valid and pf_req_valid. The queue and the issue
+  // register clear at the first reset edge, and neither br_itlb nor
+  // br_icache acts on them in reset.
+  assign pl_valid = look_valid;
   assign pl_vpn = head_known ? q_line_reg[1][LINE_W-1:6] : q_line_reg[0][LINE_W-1:6];
 
-  assign pf_req_valid = iss_valid_reg && !rst;
+  assign pf_req_valid = iss_valid_reg;
   assign pf_req_pa = iss_pa_reg;
 
   // Room: B drains when two slots are free before this cycle's pop, which

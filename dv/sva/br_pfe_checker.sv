@@ -24,6 +24,7 @@ module br_pfe_checker (
     input logic                     block_faults,
     input logic                     pp0_valid,
     input logic                     pp0_hit,
+    input logic                     pp1_hit,
     input logic                     pp1_valid,
     input logic                     early,
     input logic [     `BR_VA_W-1:0] early_target_reg,
@@ -31,10 +32,22 @@ module br_pfe_checker (
     input logic                     block_brk,
     input logic [     `BR_VA_W-1:0] block_target,
     input logic                     walk_valid,
-    input logic                     walk_miss
+    input logic                     walk_miss,
+    input logic                     pr_valid_reg,
+    input logic                     look
 );
 
   `include "br_func.vh"
+
+  // The valid outputs as the consumers take them. They have no reset gate,
+  // so the first reset cycle can still show the values from before it.
+  logic pr_live;
+  logic pp0_live;
+  logic pp1_live;
+
+  assign pr_live  = pr_valid && !rst;
+  assign pp0_live = pp0_valid && !rst;
+  assign pp1_live = pp1_valid && !rst;
 
   // The tail rebuilt from the predictor's P2 register is the FTQ's
   a_tail_view :
@@ -43,44 +56,44 @@ module br_pfe_checker (
 
   // A start miss follows a lookup at a squash target
   a_start_miss_after_restart :
-  assert property (@(posedge clk) disable iff (rst) start_miss |-> $past(pend && pp0_valid && !(pp0_hit && enable)))
+  assert property (@(posedge clk) disable iff (rst) start_miss |-> $past(pend && pp0_live && !(pp0_hit && enable)))
   else br_sva_pkg::fail($sformatf("%m"));
 
   // Probe results, registered a cycle after the block was done. The FTQ
   // pointer is then at the block, or past it after a commit pulled it up.
   a_report_registered :
   assert property (@(posedge clk) disable iff (rst)
-      pr_valid |-> $past(block_done && !cut_held) && pr_ptr == $past(block_ptr))
+      pr_live |-> $past(block_done && !cut_held) && pr_ptr == $past(block_ptr))
   else br_sva_pkg::fail($sformatf("%m"));
   a_report_at_pointer :
   assert property (@(posedge clk) disable iff (rst)
-      pr_valid |-> pr_ptr == probe_ptr || br_ptr_older(pr_ptr, probe_ptr))
+      pr_live |-> pr_ptr == probe_ptr || br_ptr_older(pr_ptr, probe_ptr))
   else br_sva_pkg::fail($sformatf("%m"));
   a_report_stored :
-  assert property (@(posedge clk) disable iff (rst) pr_valid |-> br_ptr_older(pr_ptr, tail_ptr))
+  assert property (@(posedge clk) disable iff (rst) pr_live |-> br_ptr_older(pr_ptr, tail_ptr))
   else br_sva_pkg::fail($sformatf("%m"));
   a_no_report_lost :
-  assert property (@(posedge clk) disable iff (rst) !rst && block_done && !cut_held |=> pr_valid)
+  assert property (@(posedge clk) disable iff (rst) !rst && block_done && !cut_held |=> pr_live)
   else br_sva_pkg::fail($sformatf("%m"));
   a_present_ends_at_end :
   assert property (@(posedge clk) disable iff (rst)
-      pr_valid && pr_present |-> pr_uncovered_pc == $past(block_end))
+      pr_live && pr_present |-> pr_uncovered_pc == $past(block_end))
   else br_sva_pkg::fail($sformatf("%m"));
   // The start is always a legal answer, also for a block a squash emptied
   a_uncovered_in_block :
   assert property (@(posedge clk) disable iff (rst)
-      pr_valid && !pr_present |-> pr_uncovered_pc == $past(block_start) ||
+      pr_live && !pr_present |-> pr_uncovered_pc == $past(block_start) ||
       (pr_uncovered_pc > $past(block_start) && pr_uncovered_pc < $past(block_end)))
   else br_sva_pkg::fail($sformatf("%m"));
   // A block that faults on every byte goes to the decoder whole
   a_fault_uncovered :
   assert property (@(posedge clk) disable iff (rst)
-      pr_valid && $past(block_faults) |-> !pr_present && pr_uncovered_pc == $past(block_start))
+      pr_live && $past(block_faults) |-> !pr_present && pr_uncovered_pc == $past(block_start))
   else br_sva_pkg::fail($sformatf("%m"));
 
   // Lookups
   a_chain :
-  assert property (@(posedge clk) disable iff (rst) pp1_valid && !early |-> pp0_valid)
+  assert property (@(posedge clk) disable iff (rst) pp1_live && !early |-> pp0_live)
   else br_sva_pkg::fail($sformatf("%m"));
   // The registered stream end is still the block at the probe pointer
   a_early_matches_block :
@@ -88,23 +101,34 @@ module br_pfe_checker (
       early |-> block_valid && block_brk && block_target == early_target_reg)
   else br_sva_pkg::fail($sformatf("%m"));
   a_no_lookup_after_miss :
-  assert property (@(posedge clk) disable iff (rst) pp0_valid |-> walk_valid && !walk_miss)
+  assert property (@(posedge clk) disable iff (rst) pp0_live |-> walk_valid && !walk_miss)
   else br_sva_pkg::fail($sformatf("%m"));
   a_idle_in_reset :
-  assert property (@(posedge clk) rst |-> !pr_valid && !pp0_valid && !pp1_valid)
+  assert property (@(posedge clk) rst |=> !pr_valid && !pp0_valid && !pp1_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
+  // No reset gate after the flops: the first reset cycle shows what they
+  // held, so the reset port has no path out of the unit
+  a_valids_ungated :
+  assert property (@(posedge clk) rst |->
+      pr_valid == pr_valid_reg && pp0_valid == look && pp1_valid == (early || look))
+  else br_sva_pkg::fail($sformatf("%m"), "reset gate on a valid output");
+  // br_uoc answers no lookup in reset, so a stale lookup in the first reset
+  // cycle changes nothing there
+  a_no_hit_in_reset :
+  assert property (@(posedge clk) rst |-> !pp0_hit && !pp1_hit)
   else br_sva_pkg::fail($sformatf("%m"));
 
   c_present :
-  cover property (@(posedge clk) disable iff (rst) pr_valid && pr_present);
+  cover property (@(posedge clk) disable iff (rst) pr_live && pr_present);
   c_partial :
   cover property (@(posedge clk) disable iff (rst)
-      pr_valid && !pr_present && pr_uncovered_pc != $past(block_start));
+      pr_live && !pr_present && pr_uncovered_pc != $past(block_start));
   c_disabled :
-  cover property (@(posedge clk) disable iff (rst) pr_valid && !enable);
+  cover property (@(posedge clk) disable iff (rst) pr_live && !enable);
   c_squash_report :
-  cover property (@(posedge clk) disable iff (rst) pr_valid && sq_valid);
+  cover property (@(posedge clk) disable iff (rst) pr_live && sq_valid);
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (rst) pr_valid && block_done);
+  cover property (@(posedge clk) disable iff (rst) pr_live && block_done);
 
 endmodule
 
@@ -133,6 +157,7 @@ module br_pfe_queue_checker #(
     input logic                   iss_valid_reg,
     input logic [   `BR_VA_W-7:0] iss_line_reg,
     input logic                   tr_valid_reg,
+    input logic                   look_valid,
     input logic                   pl_valid,
     input logic                   pl_hit,
     input logic [  `BR_VPN_W-1:0] pl_vpn,
@@ -140,6 +165,12 @@ module br_pfe_queue_checker #(
     input logic                   pf_req_ready,
     input logic [`BR_LADDR_W-1:0] pf_req_pa
 );
+
+  logic pl_live;
+  logic pf_req_live;
+
+  assign pl_live     = pl_valid && !rst;
+  assign pf_req_live = pf_req_valid && !rst;
 
   // Valid slots form a prefix from the head
   a_prefix :
@@ -192,20 +223,28 @@ module br_pfe_queue_checker #(
   // Handshakes hold until taken, unless the work is dropped
   a_pf_hold :
   assert property (@(posedge clk) disable iff (rst)
-      pf_req_valid && !pf_req_ready && !kill_valid_reg && !flush && !rewind
+      pf_req_live && !pf_req_ready && !kill_valid_reg && !flush && !rewind
       |=> pf_req_valid && $stable(
       pf_req_pa
   ))
   else br_sva_pkg::fail($sformatf("%m"));
   a_pl_repeat :
   assert property (@(posedge clk) disable iff (rst)
-      pl_valid && !pl_hit && !kill_valid_reg && !flush && !rewind
+      pl_live && !pl_hit && !kill_valid_reg && !flush && !rewind
       |=> pl_valid && $stable(
       pl_vpn
   ))
   else br_sva_pkg::fail($sformatf("%m"));
   a_idle_in_reset :
-  assert property (@(posedge clk) rst |-> !pf_req_valid && !pl_valid)
+  assert property (@(posedge clk) rst |=> !pf_req_valid && !pl_valid)
+  else br_sva_pkg::fail($sformatf("%m"));
+  a_valids_ungated :
+  assert property (@(posedge clk) rst |-> pl_valid == look_valid && pf_req_valid == iss_valid_reg)
+  else br_sva_pkg::fail($sformatf("%m"), "reset gate on a valid output");
+  // The cache takes no prefetch in reset, whatever the first reset cycle
+  // shows on pf_req_valid
+  a_pf_refused_in_reset :
+  assert property (@(posedge clk) rst |-> !pf_req_ready)
   else br_sva_pkg::fail($sformatf("%m"));
   a_empty_after_reset :
   assert property (@(posedge clk) rst |=> q_valid_reg == '0 && !iss_valid_reg)
@@ -214,11 +253,11 @@ module br_pfe_queue_checker #(
   c_full :
   cover property (@(posedge clk) disable iff (rst) &q_valid_reg);
   c_issue_waits :
-  cover property (@(posedge clk) disable iff (rst) pf_req_valid && !pf_req_ready);
+  cover property (@(posedge clk) disable iff (rst) pf_req_live && !pf_req_ready);
   c_page_wrap :
   cover property (@(posedge clk) disable iff (rst) b_wrap_reg && b_valid_next);
   c_translation_miss :
-  cover property (@(posedge clk) disable iff (rst) pl_valid && !pl_hit);
+  cover property (@(posedge clk) disable iff (rst) pl_live && !pl_hit);
 
 endmodule
 
