@@ -548,7 +548,7 @@ br_ind     The same for the ITTAGE and the path history. A pending training
 br_sel     The bypass read needs ``dm_req_ready``, which br_icache holds
            low in reset. The copy of the P0 PC is read only while
            ``p1_valid`` is high.
-br_ftq     ``enq_ready`` is low in reset, so nothing is enqueued, and the
+br_ftq     The enqueue keeps the reset, so nothing is enqueued, and the
            walker steps that look at ``enq_valid`` lose to the reset.
 ========== ================================================================
 
@@ -578,8 +578,9 @@ holds their pointer arithmetic.
 Signal                  Dir   Width  Meaning
 ======================= ===== ====== ==========================================
 enq_*                   in           From br_npc.
-enq_ready               out   1      Not full. Nothing is taken in a squash
-                                     cycle.
+enq_ready               out   1      Not full (the full flag alone, so it
+                                     is high in reset). Nothing is taken in
+                                     a squash or reset cycle.
 enq_room                out   1      At most DEPTH-2 blocks are held, so a
                                      block can be taken in the next cycle
                                      (``room_reg``).
@@ -607,7 +608,8 @@ sq_brtype               out   3      Type of the rewritten ending branch of
 sq_taken                out   1      Its rewritten direction.
 sq_ret_pc               out   48     PC after it (the return address of a
                                      call), in the cycle after the squash.
-fetch_valid             out   1      fetch_ptr names a queued block.
+fetch_valid             out   1      fetch_ptr names a queued block
+                                     (register).
 fetch_ptr               out   6
 fetch_start             out   48     Fields of that block.
 fetch_end_rel           out   6
@@ -661,6 +663,36 @@ uop_*                   in           Micro-ops taken by the back end
                                      (m_uop_valid, ready, data, ftq, pc).
 priv, satp_mode         in           For the redirect target check.
 ======================= ===== ====== ==========================================
+
+``enq_ready`` and ``fetch_valid`` have no reset gate after their flops, so
+the reset port has no path through br_ftq into another unit. The reset
+clears the full flag and the pointers at its first edge. In the first reset
+cycle both outputs can still show the queue from before the reset, and from
+the second cycle on ``fetch_valid`` is low and ``enq_ready`` is high,
+because the empty queue is not full. The enqueue inside br_ftq keeps the
+reset, so no block is taken in reset. The consumers ignore both outputs
+while the reset is high:
+
+========== ================================================================
+Consumer   Why the reset does not matter
+========== ================================================================
+br_npc     Its enqueue (``enq_fire``) keeps the reset, so the P2 copy does
+           not change.
+br_tage    The enqueue it forms from ``p1_offer`` and ``enq_ready`` is low
+           from the second reset cycle, because br_npc's ``p1_offer`` flop
+           is cleared then. In the first cycle it loads only flops that the
+           reset clears (the P2 valid, the history pointers and the
+           checkpoint valid bits) or data read only behind them.
+br_ind     The same for the return stack, the path history and the ITTAGE
+           record. Stack entries written in that cycle are never read,
+           because the stack is empty after the reset.
+br_sel     ``fetch_valid`` opens a demand read only with ``dm_req_ready``,
+           which br_icache holds low in reset. A skip that it allows steps
+           the dispatch state and the FTQ's fetch pointer, and the reset
+           wins over both. The fetch word it picks in br_ftq is loaded
+           again in every cycle, and the demand address it selects is not
+           used without a request.
+========== ================================================================
 
 The commit port is registered once, in br_port. A commit moves the commit
 pointer in the cycle after the back end sends it, and the training record
@@ -794,8 +826,7 @@ The enqueue and the bus are crossings of br_ftq in the crossing table, and
 so is ``sq_ret_pc``, which br_ind takes in the cycle after the squash
 through the entry select and the window add described above. Every other output that another unit
 uses in the same cycle comes from a flop. ``fetch_valid`` is registered as
-well, from the next fetch and tail pointers, and only the reset is gated in
-after the flop.
+well, from the next fetch and tail pointers.
 
 .. list-table::
    :header-rows: 1

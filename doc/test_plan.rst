@@ -1006,6 +1006,14 @@ Unit boundaries
        at WC and BC and is equivalent to its RTL. The programs print the
        same report as before, cycle counts included.
      - written
+   * - br_ftq's ``enq_ready`` and ``fetch_valid`` with no reset gate after
+       their flops (V7-23)
+     - unit_ftq_s1, which resets at rest and after traffic; ``make
+       formal-ftq``; the same programs as above
+     - Neither changes as the reset rises, and from the second reset cycle
+       on the queue shows empty: ``enq_ready`` high, ``fetch_valid`` low
+       (a_empty_after_reset). The programs print the same report as before.
+     - written
 
 Design review findings
 ----------------------

@@ -519,10 +519,14 @@ module br_ftq #(
   // Enqueue, never in a squash cycle because the P1 block is then younger
   // than the squash point. enq_ready leaves the squash out so that the
   // predictor's P0 stall comes from registers.
-  wire enq_fire = enq_valid && enq_ready && !sq_valid;
+  wire enq_fire = enq_valid && enq_ready && !rst && !sq_valid;
   wire [IDX_W-1:0] tail_idx = tail_reg[IDX_W-1:0];
 
-  assign enq_ready = !rst && !full;
+  // enq_ready and fetch_valid carry no reset gate, which would give the
+  // reset port a path into the predictor and the selector that cannot meet
+  // its budget. The enqueue above keeps the reset, so nothing is taken in
+  // reset, and the consumers ignore both outputs while the reset is high.
+  assign enq_ready = !full;
 
   // Emptied blocks. A block from which the back end holds no micro-op never
   // commits: a redirect without keep removed its first taken micro-op, or a
@@ -1116,7 +1120,7 @@ module br_ftq #(
   assign final_ptr = final_reg;
   assign count = count_pos[IDX_W-1:0];
 
-  assign fetch_valid = fetch_valid_reg && !rst;
+  assign fetch_valid = fetch_valid_reg;
   assign fetch_ptr = fetch_reg;
   assign enq_fault = fault_reg;
 

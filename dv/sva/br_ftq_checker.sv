@@ -448,11 +448,15 @@ module br_ftq_checker #(
   a_final_order :
   assert property (@(posedge clk) disable iff (rst) pos_final >= 0 && pos_final <= int'(count))
   else br_sva_pkg::fail($sformatf("%m"));
-  // fetch_valid is gated by rst, so an edge where rst falls samples it low
-  // while the pointers still hold their values from before the reset
   a_fetch_valid :
-  assert property (@(posedge clk) disable iff (rst) !rst |-> fetch_valid == (fetch_ptr != tail_ptr))
+  assert property (@(posedge clk) disable iff (rst) fetch_valid == (fetch_ptr != tail_ptr))
   else br_sva_pkg::fail($sformatf("%m"));
+  // enq_ready and fetch_valid have no reset gate. From the second reset
+  // cycle on the queue is empty, so enq_ready is high, and the enqueue
+  // itself keeps the reset.
+  a_empty_after_reset :
+  assert property (@(posedge clk) rst |=> enq_ready && !fetch_valid)
+  else br_sva_pkg::fail($sformatf("%m"), "queue not empty after the first reset cycle");
 
   // Every pointer matches the shadow queue
   a_tail_shadow :

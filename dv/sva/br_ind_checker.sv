@@ -36,6 +36,7 @@ module br_ind_checker (
     return (kind == `BR_BRT_CALL) || (kind == `BR_BRT_ICALL);
   endfunction
 
+  logic p1_live;
   logic call_enq;
   logic call_reapply;
   logic p1_held;
@@ -52,7 +53,11 @@ module br_ind_checker (
     else p1_held_reg <= p1_held;
   end
 
-  assign call_enq = p1_fire && !sq_valid && enq_br_valid && is_call(enq_br_type);
+  // br_ftq's enq_ready has no reset gate, so p1_fire can rise in the first
+  // reset cycle, where the return stack and the ITTAGE ignore it
+  assign p1_live = p1_fire && !rst;
+
+  assign call_enq = p1_live && !sq_valid && enq_br_valid && is_call(enq_br_type);
   assign call_reapply = sq_valid && sq_keep && is_call(sq_brtype);
 
   // Reset
@@ -72,7 +77,7 @@ module br_ind_checker (
 
   a_override_p3 :
   assert property (@(posedge clk) disable iff (rst) ov_valid |-> $past(
-      p1_fire && !sq_valid, 2
+      p1_live && !sq_valid, 2
   ) && (ov_ptr == $past(
       p1_ptr, 2
   )))
@@ -99,7 +104,7 @@ module br_ind_checker (
   // The return stack restores one cycle after a squash, so P1 must not
   // enqueue in that cycle.
   a_no_enq_after_squash :
-  assert property (@(posedge clk) disable iff (rst) $past(sq_valid) |-> !p1_fire)
+  assert property (@(posedge clk) disable iff (rst) $past(sq_valid) |-> !p1_live)
   else br_sva_pkg::fail($sformatf("%m"), "block enqueued in the cycle after a squash");
 
   // ITTAGE holds the rows of the P1 block in one register, so no block may
@@ -107,7 +112,7 @@ module br_ind_checker (
   // without the reset, so a one-cycle reset is left out by hand.
   a_p0_waits_for_p1 :
   assert property (@(posedge clk) disable iff (rst) !rst && p0_valid && !sq_valid |->
-      !p1_held || p1_fire)
+      !p1_held || p1_live)
   else br_sva_pkg::fail($sformatf("%m"), "block left P0 while P1 held another");
 
   a_dropped_after_read :
@@ -115,7 +120,7 @@ module br_ind_checker (
   else br_sva_pkg::fail($sformatf("%m"), "P0 block dropped that was never read");
 
   a_p1_from_p0 :
-  assert property (@(posedge clk) disable iff (rst) p1_fire && !sq_valid |-> p1_held)
+  assert property (@(posedge clk) disable iff (rst) p1_live && !sq_valid |-> p1_held)
   else br_sva_pkg::fail($sformatf("%m"), "block enqueued that never left P0");
 
   // Return stack updates
@@ -137,7 +142,7 @@ module br_ind_checker (
                      "kept call at a squash did not put its return address on top");
 
   a_top_stable :
-  assert property (@(posedge clk) disable iff (rst) !rst && !p1_fire && !sq_valid && !$past(
+  assert property (@(posedge clk) disable iff (rst) !rst && !p1_live && !sq_valid && !$past(
       sq_valid
   ) |=> $stable(
       ras_top_valid
@@ -153,7 +158,7 @@ module br_ind_checker (
   cover property (@(posedge clk) disable iff (rst) call_reapply);
   c_empty_return :
   cover property (@(posedge clk) disable iff (rst)
-      p1_fire && enq_br_valid && (enq_br_type == `BR_BRT_RET) && !ras_top_valid);
+      p1_live && enq_br_valid && (enq_br_type == `BR_BRT_RET) && !ras_top_valid);
 
 endmodule
 

@@ -13,6 +13,7 @@ module tb_ftq;
 
   initial clk = 1'b0;
   logic rst = 1'b1;
+  logic rst_last = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -489,7 +490,10 @@ module tb_ftq;
     squash_seq = 0;
     rel = '0;
     if (rst) begin
-      check(!enq_ready && !sq_valid && !fetch_valid, "outputs quiet in reset");
+      check(!sq_valid, "no squash in reset");
+      // The first reset cycle still shows the flops from before the reset
+      if (rst_last)
+        check(enq_ready && !fetch_valid, "empty queue after the first reset cycle");
     end else begin
       // Back-end redirect and the held correction, the older wins
       held_live = held_pd_valid && (held_pd_seq >= model_head) && (held_pd_seq < model_tail);
@@ -769,6 +773,7 @@ module tb_ftq;
     if (scoreboard_armed) score_registered();
     score_cycle();
     scoreboard_armed <= 1'b1;
+    rst_last <= rst;
   end
 
   // Stimulus is driven just after each rising edge
@@ -793,8 +798,16 @@ module tb_ftq;
 
   // Stimulus helpers
 
+  // enq_ready and fetch_valid come from flops with no reset gate after
+  // them, so they must not move at the moment the reset rises
   task automatic do_reset(input int cycles_in_reset);
+    logic [1:0] outputs_before;
+    outputs_before = {enq_ready, fetch_valid};
     rst = 1'b1;
+    #1;
+    check({enq_ready, fetch_valid} === outputs_before, $sformatf(
+          "enq_ready, fetch_valid went from %b to %b as reset rose", outputs_before,
+          {enq_ready, fetch_valid}));
     repeat (cycles_in_reset) step();
     rst = 1'b0;
   endtask
