@@ -2149,9 +2149,10 @@ enable low     Lookups go on, so lines planned before the bit was cleared are
                still read. The builder and fill buffer are cleared at once
                and nothing is written.
 rst            Valid bits, U2 and U3, builder, fill buffer, walk and aging
-               counts are cleared. ``ul_ready``, ``ud_valid`` and
-               ``prio_ready`` stay low, and ``nocache_all`` is low from the
-               second cycle of reset to the first cycle after it.
+               counts are cleared. ``ul_ready`` stays low. ``ud_valid`` is
+               low and ``prio_ready`` high from the second reset cycle on
+               (see below), and ``nocache_all`` is low from the second cycle
+               of reset to the first cycle after it.
 ============== ===============================================================
 
 Ports
@@ -2165,6 +2166,7 @@ ul_valid, ul_pc              in     1, 48  U1 fetch lookup.
 ul_ready                     out    1      From registers only.
 ul_hit, ul_vb                out    1, 5   Combinational from the tag flops.
 ud_valid, ud_pc              out    1, 48  U3 line, held until taken.
+                                           ``ud_valid`` has no reset gate.
 ud_count, ud_uop             out    4, 512 Micro-op count and micro-ops,
                                            from the macro or a hold slot.
 ud_ready, ud_flush           in     1, 1
@@ -2176,7 +2178,8 @@ inv_done, flush_all          in     1, 1
 prio_valid, prio_win         in     1, 43  Prioritization request.
 prio_windows, prio_cost      in     4, 7
 prio_cap, half_life          in     3, 16  UOC_PRIO_CAP and UOC_HALF_LIFE.
-prio_ready                   out    1
+prio_ready                   out    1      Not busy (register, no reset
+                                           gate).
 cnt_lookups, cnt_hits        out    1, 1   Taken fetch lookups and taken
                                            hits, a cycle late.
 cnt_fill_lines               out    4      Lines finished by the builder.
@@ -2184,6 +2187,32 @@ cnt_fill_full                out    2      Lines dropped with the fill
                                            buffer full.
 cnt_fill_flushed             out    2      Lines dropped by a probe.
 ============================ ====== ====== =====================================
+
+``ud_valid`` and ``prio_ready`` have no reset gate after their flops, so
+the reset port has no path through them into another unit. The reset clears
+U3, the hold slots and the prioritization busy flag at its first edge. In
+the first reset cycle the two outputs can still show the state from before
+the reset. From the second cycle on ``ud_valid`` is low and ``prio_ready``
+is high. The take of a prioritization request inside br_uoc keeps the
+reset, so no walk starts in reset. The consumers ignore both outputs while
+the reset is high:
+
+========== ================================================================
+Consumer   Why the reset does not matter
+========== ================================================================
+br_sel     It gates ``ud_valid`` with the reset itself (``head_here``), so
+           ``ud_ready`` is low and no line is taken in reset.
+br_crit    Its request flag ``prio_valid_reg`` is cleared by the reset
+           whatever ``prio_ready`` shows, and the request fields it loads
+           are read only behind that flag.
+========== ================================================================
+
+``ul_ready`` keeps its reset gate. Without it, it would be high from the
+second reset cycle on, not only in the first, and a U1 lookup that br_sel
+offers in reset would be taken as a miss (``ul_hit`` is low in reset). That
+loads U1's PC and late-miss registers, which the reset does not clear.
+Whether U1 always reloads them before use depends on br_sel's restart
+rules, so the gate stays until br_sel is changed with it.
 
 Verification and synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

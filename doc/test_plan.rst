@@ -1014,6 +1014,14 @@ Unit boundaries
        on the queue shows empty: ``enq_ready`` high, ``fetch_valid`` low
        (a_empty_after_reset). The programs print the same report as before.
      - written
+   * - br_uoc's ``ud_valid`` and ``prio_ready`` with no reset gate after
+       their flops (V7-23)
+     - unit_uoc_s1, which resets at rest and in traffic; the same programs
+       as above
+     - Neither changes as the reset rises, and from the second reset cycle
+       on ``ud_valid`` is low and ``prio_ready`` high (a_reset_empty). The
+       programs print the same report as before.
+     - written
 
 Design review findings
 ----------------------

@@ -332,7 +332,10 @@ module br_uoc (
     end
   end
 
-  assign ud_valid = !rst && (hold_any_reg || out_valid_reg);
+  // No reset gate on ud_valid, which would put the reset port on a path
+  // into br_sel. Its flops clear at the first reset edge, and br_sel takes
+  // no line in reset, so ud_ready is low then.
+  assign ud_valid = hold_any_reg || out_valid_reg;
   assign ud_pc    = front_pc;
   assign ud_count = front_count;
   assign ud_uop   = front_uop;
@@ -565,7 +568,11 @@ module br_uoc (
   reg [                  WAYS-1:0] prio_spare_reg;
   reg [             WAYS*WAYS-1:0] prio_beats_reg;
 
-  assign prio_ready = !rst && !prio_busy_reg;
+  // prio_ready is the busy flop alone, so it is high in reset. br_crit's
+  // request flag clears in reset whatever it shows, and the take here keeps
+  // the reset.
+  assign prio_ready = !prio_busy_reg;
+  wire prio_take = prio_valid && prio_ready && !rst;
 
   wire    [       SW-1:0] prio_set = prio_win_reg[SW-1:0];
   reg     [     WAYS-1:0] prio_hit;
@@ -628,7 +635,7 @@ module br_uoc (
   always @(posedge clk) begin
     if (rst) begin
       prio_busy_reg <= 1'b0;
-    end else if (prio_valid && prio_ready) begin
+    end else if (prio_take) begin
       prio_busy_reg <= (prio_windows != {`BR_UOC_PRIO_WINDOWS_W{1'b0}});
     end else if (prio_next && (prio_left_reg == 4'd1)) begin
       prio_busy_reg <= 1'b0;
@@ -642,7 +649,7 @@ module br_uoc (
     promote_any_reg <= promote_any;
     prio_spare_reg  <= prio_spare;
     prio_beats_reg  <= prio_beats;
-    if (prio_valid && prio_ready) begin
+    if (prio_take) begin
       prio_win_reg  <= prio_win;
       prio_left_reg <= prio_windows;
       prio_cost_reg <= prio_cost;

@@ -52,10 +52,22 @@ module br_uoc_checker (
     input logic                                 flush_every
 );
 
-  // Reset
+  // ud_valid and prio_ready come from flops with no reset gate, so the
+  // properties of running traffic take them with the reset
+  logic ud_live;
+  logic prio_live;
+
+  assign ud_live   = ud_valid && !rst;
+  assign prio_live = prio_valid && prio_ready && !rst;
+
+  // Reset. From the second reset cycle on no line waits in U3 and the
+  // prioritization port is free.
   a_reset_quiet :
-  assert property (@(posedge clk) rst |-> !ul_ready && !ud_valid && !prio_ready)
+  assert property (@(posedge clk) rst |-> !ul_ready)
   else br_sva_pkg::fail($sformatf("%m"));
+  a_reset_empty :
+  assert property (@(posedge clk) rst |=> !ud_valid && prio_ready)
+  else br_sva_pkg::fail($sformatf("%m"), "U3 or prioritization busy after the first reset cycle");
   a_reset_nocache :
   assert property (@(posedge clk) $past(rst) |-> !nocache_all)
   else br_sva_pkg::fail($sformatf("%m"));
@@ -73,7 +85,7 @@ module br_uoc_checker (
   else br_sva_pkg::fail($sformatf("%m"));
   a_u3_held :
   assert property (@(posedge clk) disable iff (rst)
-      ud_valid && !ud_ready && !ud_flush |=> ud_valid && $stable(
+      ud_live && !ud_ready && !ud_flush |=> ud_valid && $stable(
       ud_pc
   ) && $stable(
       ud_count
@@ -151,7 +163,7 @@ module br_uoc_checker (
 
   // Prioritization handshake
   a_prio_one_at_a_time :
-  assert property (@(posedge clk) disable iff (rst) prio_valid && prio_ready && (prio_windows != 0) |=> !prio_ready)
+  assert property (@(posedge clk) disable iff (rst) prio_live && (prio_windows != 0) |=> !prio_ready)
   else br_sva_pkg::fail($sformatf("%m"));
 
   c_fill_beside_hit :

@@ -402,6 +402,7 @@ module tb_uoc;
   bit m_aq_valid = 0;
   int m_aq_set;
   bit m_prio_decide = 0;
+  bit m_rst_last = 0;
   bit m_prio_match[WAYS];
   bit m_prio_valid[WAYS];
   int m_prio_costs[WAYS];
@@ -445,7 +446,11 @@ module tb_uoc;
     probe_any = !rst && (flush_all || inv_valid);
 
     if (rst) begin
-      check(!ul_ready && !ud_valid && !prio_ready, "no ready and no valid in reset");
+      check(!ul_ready, "no lookup taken in reset");
+      // ud_valid and prio_ready come from flops, which the reset loads at
+      // its first edge
+      if (m_rst_last)
+        check(!ud_valid && prio_ready, "U3 and prioritization idle after the first reset cycle");
       for (int s = 0; s < SETS; s++) begin
         for (int w = 0; w < WAYS; w++) m_valid[s][w] = 0;
         m_access[s] = 0;
@@ -909,6 +914,28 @@ module tb_uoc;
       at += rvc ? 2 : 4;
     end
   endtask
+
+  always @(posedge clk) m_rst_last <= rst;
+
+  // No reset gate after the flops of ud_valid and prio_ready, so they must
+  // not move when the reset rises at a falling edge. The outputs are taken
+  // in the middle of the high phase, where nothing else moves them.
+  logic [1:0] outputs_mid;
+  logic rst_mid = 1'b1;
+
+  always @(posedge clk) begin
+    #0.5;
+    outputs_mid = {ud_valid, prio_ready};
+    rst_mid = rst;
+  end
+
+  always @(negedge clk) begin
+    #0.1;
+    if (rst && !rst_mid)
+      check({ud_valid, prio_ready} === outputs_mid, $sformatf(
+            "ud_valid, prio_ready went from %b to %b as reset rose", outputs_mid,
+            {ud_valid, prio_ready}));
+  end
 
   task automatic reset_for(input int cycles);
     @(negedge clk);
