@@ -548,7 +548,7 @@ br_ind     The same for the ITTAGE and the path history. A pending training
 br_sel     The bypass read needs ``dm_req_ready``, which br_icache holds
            low in reset. The copy of the P0 PC is read only while
            ``p1_valid`` is high.
-br_ftq     ``enq_ready`` is low in reset, so nothing is enqueued, and the
+br_ftq     The enqueue keeps the reset, so nothing is enqueued, and the
            walker steps that look at ``enq_valid`` lose to the reset.
 ========== ================================================================
 
@@ -578,8 +578,9 @@ holds their pointer arithmetic.
 Signal                  Dir   Width  Meaning
 ======================= ===== ====== ==========================================
 enq_*                   in           From br_npc.
-enq_ready               out   1      Not full. Nothing is taken in a squash
-                                     cycle.
+enq_ready               out   1      Not full (the full flag alone, so it
+                                     is high in reset). Nothing is taken in
+                                     a squash or reset cycle.
 enq_room                out   1      At most DEPTH-2 blocks are held, so a
                                      block can be taken in the next cycle
                                      (``room_reg``).
@@ -607,7 +608,8 @@ sq_brtype               out   3      Type of the rewritten ending branch of
 sq_taken                out   1      Its rewritten direction.
 sq_ret_pc               out   48     PC after it (the return address of a
                                      call), in the cycle after the squash.
-fetch_valid             out   1      fetch_ptr names a queued block.
+fetch_valid             out   1      fetch_ptr names a queued block
+                                     (register).
 fetch_ptr               out   6
 fetch_start             out   48     Fields of that block.
 fetch_end_rel           out   6
@@ -661,6 +663,36 @@ uop_*                   in           Micro-ops taken by the back end
                                      (m_uop_valid, ready, data, ftq, pc).
 priv, satp_mode         in           For the redirect target check.
 ======================= ===== ====== ==========================================
+
+``enq_ready`` and ``fetch_valid`` have no reset gate after their flops, so
+the reset port has no path through br_ftq into another unit. The reset
+clears the full flag and the pointers at its first edge. In the first reset
+cycle both outputs can still show the queue from before the reset, and from
+the second cycle on ``fetch_valid`` is low and ``enq_ready`` is high,
+because the empty queue is not full. The enqueue inside br_ftq keeps the
+reset, so no block is taken in reset. The consumers ignore both outputs
+while the reset is high:
+
+========== ================================================================
+Consumer   Why the reset does not matter
+========== ================================================================
+br_npc     Its enqueue (``enq_fire``) keeps the reset, so the P2 copy does
+           not change.
+br_tage    The enqueue it forms from ``p1_offer`` and ``enq_ready`` is low
+           from the second reset cycle, because br_npc's ``p1_offer`` flop
+           is cleared then. In the first cycle it loads only flops that the
+           reset clears (the P2 valid, the history pointers and the
+           checkpoint valid bits) or data read only behind them.
+br_ind     The same for the return stack, the path history and the ITTAGE
+           record. Stack entries written in that cycle are never read,
+           because the stack is empty after the reset.
+br_sel     ``fetch_valid`` opens a demand read only with ``dm_req_ready``,
+           which br_icache holds low in reset. A skip that it allows steps
+           the dispatch state and the FTQ's fetch pointer, and the reset
+           wins over both. The fetch word it picks in br_ftq is loaded
+           again in every cycle, and the demand address it selects is not
+           used without a request.
+========== ================================================================
 
 The commit port is registered once, in br_port. A commit moves the commit
 pointer in the cycle after the back end sends it, and the training record
@@ -794,8 +826,7 @@ The enqueue and the bus are crossings of br_ftq in the crossing table, and
 so is ``sq_ret_pc``, which br_ind takes in the cycle after the squash
 through the entry select and the window add described above. Every other output that another unit
 uses in the same cycle comes from a flop. ``fetch_valid`` is registered as
-well, from the next fetch and tail pointers, and only the reset is gated in
-after the flop.
+well, from the next fetch and tail pointers.
 
 .. list-table::
    :header-rows: 1
@@ -1684,16 +1715,18 @@ probe_ahead_*             in           Block after it.
 pr_valid, pr_ptr,         out          Probe result, from flops. The FTQ
 pr_present,                            steps its probe pointer on it and
 pr_uncovered_pc                        writes it, and br_sel takes it in the
-                                       same cycle.
+                                       same cycle. ``pr_valid`` has no
+                                       reset gate.
 start_miss                out   1      The lookup at a squash target in the
                                        previous cycle missed (a flop).
-pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register.
+pp0_valid, pp0_pc         out   1, 48  First lookup, from the cursor register
+                                       (no reset gate).
 pp0_hit, pp0_vb           in    1, 5
 pp1_valid, pp1_pc         out   1, 48  Second lookup, with pp0 at pp0_pc +
                                        2*G (no carry past bit 9), or at the
                                        registered target of a stream end
                                        waiting at the probe pointer. From
-                                       flops.
+                                       flops, with no reset gate.
 pp1_hit, pp1_vb           in    1, 5
 prefetch_ptr,             in           Block at the prefetch pointer.
 prefetch_*
@@ -1701,11 +1734,39 @@ prefetch_ready            out   1      Stage A can take a block (a flop).
 prefetch_rewind,          out   1, 6   Late-miss rewind, from flops one
 prefetch_rewind_ptr                    cycle after lm_valid.
 lm_valid, lm_ptr          in    1, 6   Late miss from br_sel.
-pl_valid, pl_vpn          out   1, 36  ITLB prefetch lookup of the queue head.
+pl_valid, pl_vpn          out   1, 36  ITLB prefetch lookup of the queue head
+                                       (from the queue flops alone).
 pl_hit, pl_ppn, pl_fault  in
-pf_req_valid, pf_req_pa   out   1, 38  Prefetch of PA[43:6].
+pf_req_valid, pf_req_pa   out   1, 38  Prefetch of PA[43:6] (issue register).
 pf_req_ready              in    1
 ========================= ===== ====== ========================================
+
+The five valid outputs above have no reset gate, so the reset port has no
+path through br_pfe into another unit. The walker, report, queue and issue
+flops are cleared at the first reset edge. In the first reset cycle the
+outputs can still show the state from before the reset, for example
+``pp0_valid`` high for a walk that was running. From the second reset cycle
+on all five are low. The consumers ignore them in the first cycle:
+
+========== ================================================================
+Consumer   Why the first reset cycle does not matter
+========== ================================================================
+br_uoc     ``pp0_hit`` and ``pp1_hit`` are low in reset, and a probe hit
+           sets RRIP state only through a reset-cleared flop a cycle later,
+           so a lookup in that cycle changes nothing.
+br_itlb    A prefetch lookup can load the prefetch requester's walk VPN,
+           which is read only behind the reset-cleared pending and fault
+           bits, and a walk never starts in reset. The ITLB has no
+           replacement state that a lookup updates.
+br_icache  ``pf_req_ready`` is low in reset, so no prefetch is taken.
+br_ftq     The probe write keeps the reset, and the probe pointer step
+           loses to it. A result for the tail entry goes into data that the
+           next enqueue there writes again.
+br_sel     The probe result writes the plan copy of an entry that is
+           written again when a block is enqueued there after the reset.
+           The view flags it feeds are loaded in every cycle and are read
+           only behind ``view_valid_reg``, which the reset clears.
+========== ================================================================
 
 Two tag lookups chained in one cycle, with a VB add between them, missed
 the clock by 100 to 270 ps when br_pfe and br_uoc were synthesized
@@ -2095,9 +2156,10 @@ enable low     Lookups go on, so lines planned before the bit was cleared are
                still read. The builder and fill buffer are cleared at once
                and nothing is written.
 rst            Valid bits, U2 and U3, builder, fill buffer, walk and aging
-               counts are cleared. ``ul_ready``, ``ud_valid`` and
-               ``prio_ready`` stay low, and ``nocache_all`` is low from the
-               second cycle of reset to the first cycle after it.
+               counts are cleared. ``ul_ready`` stays low. ``ud_valid`` is
+               low and ``prio_ready`` high from the second reset cycle on
+               (see below), and ``nocache_all`` is low from the second cycle
+               of reset to the first cycle after it.
 ============== ===============================================================
 
 Ports
@@ -2111,6 +2173,7 @@ ul_valid, ul_pc              in     1, 48  U1 fetch lookup.
 ul_ready                     out    1      From registers only.
 ul_hit, ul_vb                out    1, 5   Combinational from the tag flops.
 ud_valid, ud_pc              out    1, 48  U3 line, held until taken.
+                                           ``ud_valid`` has no reset gate.
 ud_count, ud_uop             out    4, 512 Micro-op count and micro-ops,
                                            from the macro or a hold slot.
 ud_ready, ud_flush           in     1, 1
@@ -2122,7 +2185,8 @@ inv_done, flush_all          in     1, 1
 prio_valid, prio_win         in     1, 43  Prioritization request.
 prio_windows, prio_cost      in     4, 7
 prio_cap, half_life          in     3, 16  UOC_PRIO_CAP and UOC_HALF_LIFE.
-prio_ready                   out    1
+prio_ready                   out    1      Not busy (register, no reset
+                                           gate).
 cnt_lookups, cnt_hits        out    1, 1   Taken fetch lookups and taken
                                            hits, a cycle late.
 cnt_fill_lines               out    4      Lines finished by the builder.
@@ -2130,6 +2194,32 @@ cnt_fill_full                out    2      Lines dropped with the fill
                                            buffer full.
 cnt_fill_flushed             out    2      Lines dropped by a probe.
 ============================ ====== ====== =====================================
+
+``ud_valid`` and ``prio_ready`` have no reset gate after their flops, so
+the reset port has no path through them into another unit. The reset clears
+U3, the hold slots and the prioritization busy flag at its first edge. In
+the first reset cycle the two outputs can still show the state from before
+the reset. From the second cycle on ``ud_valid`` is low and ``prio_ready``
+is high. The take of a prioritization request inside br_uoc keeps the
+reset, so no walk starts in reset. The consumers ignore both outputs while
+the reset is high:
+
+========== ================================================================
+Consumer   Why the reset does not matter
+========== ================================================================
+br_sel     It gates ``ud_valid`` with the reset itself (``head_here``), so
+           ``ud_ready`` is low and no line is taken in reset.
+br_crit    Its request flag ``prio_valid_reg`` is cleared by the reset
+           whatever ``prio_ready`` shows, and the request fields it loads
+           are read only behind that flag.
+========== ================================================================
+
+``ul_ready`` keeps its reset gate. Without it, it would be high from the
+second reset cycle on, not only in the first, and a U1 lookup that br_sel
+offers in reset would be taken as a miss (``ul_hit`` is low in reset). That
+loads U1's PC and late-miss registers, which the reset does not clear.
+Whether U1 always reloads them before use depends on br_sel's restart
+rules, so the gate stays until br_sel is changed with it.
 
 Verification and synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

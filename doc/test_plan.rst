@@ -1017,6 +1017,36 @@ Unit boundaries
        br_npc meets its budgets at WC and BC and is equivalent to its RTL.
        The programs print the same report as before, cycle counts included.
      - written
+   * - br_pfe's ``pr_valid``, ``pp0_valid``, ``pp1_valid``, ``pl_valid``
+       and ``pf_req_valid`` from their flops alone, with no reset gate
+       after them (V7-23)
+     - The br_pfe checkers in every program; ``make pnr UNIT=br_pfe`` and
+       ``make equiv UNIT=br_pfe``; reset_mid, reset_uoc, reset_smc,
+       reset_probe, flush_reset, branchy, footprint and straight_rvc on
+       seeds 1 and 2
+     - In every reset cycle the five equal what their flops give
+       (a_valids_ungated), from the second reset cycle on they are low
+       (a_idle_in_reset), and br_uoc and br_icache answer nothing in reset
+       (a_no_hit_in_reset, a_pf_refused_in_reset). br_pfe meets its budgets
+       at WC and BC and is equivalent to its RTL. The programs print the
+       same report as before, cycle counts included.
+     - written
+   * - br_ftq's ``enq_ready`` and ``fetch_valid`` with no reset gate after
+       their flops (V7-23)
+     - unit_ftq_s1, which resets at rest and after traffic; ``make
+       formal-ftq``; the same programs as above
+     - Neither changes as the reset rises, and from the second reset cycle
+       on the queue shows empty: ``enq_ready`` high, ``fetch_valid`` low
+       (a_empty_after_reset). The programs print the same report as before.
+     - written
+   * - br_uoc's ``ud_valid`` and ``prio_ready`` with no reset gate after
+       their flops (V7-23)
+     - unit_uoc_s1, which resets at rest and in traffic; the same programs
+       as above
+     - Neither changes as the reset rises, and from the second reset cycle
+       on ``ud_valid`` is low and ``prio_ready`` high (a_reset_empty). The
+       programs print the same report as before.
+     - written
 
 Design review findings
 ----------------------
