@@ -680,3 +680,562 @@ checked against the RTL.
      - Not written yet. The unit checker asserts a_late_push_alone and
        a_late_push_top.
      - Return stack unit test (``make unit-ind``) and the ras programs.
+
+Faults found before release
+---------------------------
+
+Cases run against the release candidate with the bound checkers on, each
+with legal input only, found the faults below, and the runs of the new
+tests and layouts found the rest. Each test named here fails on the
+earlier RTL or checker unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V7-1
+     - A trap handler whose first instruction faults (vector with bits
+       47:44 set, a locked PMP entry without X, or an SLVERR line) in
+       M-mode. Every trap redirects with keep 0 to the handler's first
+       instruction, which empties its block, and the new path starts in the
+       next block. The emptied blocks were retired only by a later commit,
+       so with nothing committed the FTQ filled, P1 stopped and
+       a_redirect_progress fired 512 cycles after the last redirect.
+     - critical
+     - br_ftq marks a block emptied by a back-end redirect without keep
+       whose offset is the block's start (``empty_reg``). When such a block
+       is the oldest, fetch, probe and prefetch have all passed it and the
+       cycle has no squash, late miss, prefetch rewind or commit, the commit
+       pointer steps over it without a training record. The new path still
+       takes N+1, as the interface now states under Commit. br_ftq_checker,
+       the FTQ unit testbench's model and the ftq/br_ftq proof follow the
+       same rule.
+     - FTQ unit case trap_loop (72 traps in M-mode, the first trap's block
+       committed after three of them), which fails on the earlier RTL
+       (commit pointer and count disagree with the model) and passes now;
+       proof ftq/br_ftq at 4, 5 and 6 entries; cover c_empty_drop. Passes.
+   * - V7-2
+     - The micro-op cache serves a block up to a 32-bit instruction at the
+       last halfword of its second window, and the decoder is woken there
+       with a read of that window alone. U1 then misses in front of the
+       woken start (the block's first window, or its second). The cut
+       reached the read as rel 0, or the missing PC's rel, without keep.
+       The fetch buffer kept the read as a wholly cut entry and killed the
+       younger reads, so D1 held the straddling instruction waiting for the
+       next entry, and the dispatch waited for an empty fetch buffer before
+       restarting at the missing PC. Fetch stopped for good.
+     - critical
+     - A front-end cut without keep at or in front of an entry's first
+       halfword marks the entry dead, like an entry of a younger block.
+       D1 skips it and the buffer drains. A squash on the bus in front of a
+       woken stream takes the same path.
+     - Program late_miss_straddle (seeds 1 and 2, M-mode and Sv39), which
+       stopped on the earlier RTL at both seeds. Passes.
+   * - V7-3
+     - The micro-op cache serves a block up to a 32-bit instruction on the
+       last halfword of its second window, whose second half lies in a line
+       that the L2 answers with SLVERR or DECERR, and the decoder is woken
+       there. When the cache had served more than a queue length of blocks
+       since D1's last delivered instruction, a front-end cut in a younger
+       block (a TAGE override) looked older than that instruction's wrapped
+       pointer. D1 raised ``drop_head`` and popped the entered entry before
+       the upper-half read arrived, then popped the faulting read with no
+       instruction left to fault. No exception micro-op left D4, and the
+       merge waited for the instruction for good. The beat that carries the
+       error and the response do not matter, because any error beat marks
+       the whole line as faulting.
+     - critical
+     - Same cause as V7-17. D1 skips the last-instruction compare of a
+       front-end squash while it waits at an entered stream start
+       (``entry_wait``). A squash that really lies in front of the stream
+       start kills the entry in the fetch buffer.
+     - Program wake_straddle_evict (seeds 1 and 2), M-mode and Sv39 passes,
+       each followed by twelve cached one-line blocks in the instruction
+       cache set of the block's first line, DECERR on the beat that holds
+       the second half only. It stopped in its Sv39 part on the earlier RTL
+       at both seeds, with every ``rresp_error`` form. Passes.
+       wake_straddle_fault (seeds 1 and 2) stays as it was.
+   * - V7-4
+     - With the micro-op cache on, D1 holds a lui at a stale taken end for a
+       pair, and the cache serves the corrected block after it. The
+       decoder's next read starts a later block, D1 joined the lui with it
+       into one group, and the merge, which compares only a beat's first
+       lane, wrote the whole beat. The cached block was never delivered.
+     - critical
+     - D1 registers the FTQ index of the block after the held instruction
+       and PC bits 6:1 of its end. The held instruction joins the next read
+       only when that read is the first of that block and starts there.
+       Otherwise it leaves in a group of its own. The merge is unchanged:
+       D1 joins fetch-buffer entries only along the predicted path, a
+       stream that does not follow the decoder's last block waits for an
+       empty fetch buffer, and D3 never joins groups, so the held
+       instruction was the only way a D4 group could span cached code.
+       br_dec_checker asserts it (a_carry_join).
+     - Program pd_held_cached (seeds 1 and 2) and decoder unit test
+       dec_pd_fused_gap, which fail on the earlier RTL and pass.
+   * - V7-5
+     - A 32-bit branch at 0x8000061E, trained taken to 0x8000064E, is
+       patched into an add. The block [0x8000060A, 0x80000622) is predicted
+       not taken at P1 and overridden taken at P3, and its lines come from
+       the micro-op cache. br_sel_uoc cleared its copy of the block's taken
+       bit on every squash, so U3's stale-end check never saw the
+       override's taken end and the stale target's code followed the add.
+     - critical
+     - The copy keeps the taken bit of a taken override (``sq_taken`` with
+       an override source) while the end moves to just past the kept
+       instruction as for every squash. An extra bit records that the
+       overridden branch was 32-bit, so the check compares the lane with
+       the real taken end. The other consumers of a squash's taken bit
+       (the FTQ entry rewrite, br_sel's ``dsq_taken`` into the fetch
+       buffer, and TAGE's history and loop repair) already take the
+       squash's own bit.
+     - Selector cache path unit test unit_seluoc_override_taken
+       (``+override_taken_pct=60``, seed 9), which fails on the earlier
+       RTL (no correction for the stale end of a block). A program cannot
+       make TAGE overrule the fast prediction on a chosen block. Passes.
+   * - V7-6
+     - A block starts at 0x80001000 and its 32-bit bne at 0x8000103E,
+       whose last halfword is at 0x80001040, is trained taken. Its bytes
+       become two c.add. The decoder corrected the end at the c.add at
+       0x80001040, so that instruction stayed in the block with offset 0,
+       the offset of 0x80001000, and a redirect naming it was taken for
+       0x80001000. With the micro-op cache on, the probe planned the block
+       uncovered from 0x80001040, and the decoder was started there in the
+       block's frame (a_first_read_at_start). U3 likewise offered lanes in
+       the extra window with the block's index. A c.j or c.beqz at
+       0x80001040 that ends on the taken end was even accepted as the
+       block's taken end.
+     - critical
+     - No instruction of a block starts in the extra window. The FTQ
+       registers a correction at rel 32 or more as one at rel 31 with end
+       rel 32 and the extra window's first PC as target, so the squash
+       removes that instruction and it starts the next block. D1 never
+       takes a jump or branch that starts at rel 32 or more as a taken end.
+       br_sel_uoc keeps such an end as rel 32 with an extra bit, so U1 and
+       U3 place lanes against the second window's end and correct at the
+       instruction that ends there. br_pfe counts such a block covered once
+       its chain reaches the second window's end. The port checker now
+       asserts that an FTQ index and an offset name one instruction
+       (a_offset_unique), and the cache path checker that every lane lies
+       in its block's two windows.
+     - Programs stale_extra and stale_extra_dec (three sites: two c.add, a
+       c.add and a fence.i whose REPLAY names it, a c.add and a c.j; seeds
+       1 and 2), which fail on the earlier RTL (a_offset_unique, and
+       a_first_read_at_start with the cache on), and the unit test
+       unit_seluoc_extra_stale (seed 10), which fails there with a lane in
+       the extra window delivered with the block's index. Passes. The frame
+       of a block that the decoder reads from its second window is V7-18.
+   * - V7-7
+     - An out-of-range redirect target (bits 63:44 not clear in M-mode, or
+       not the sign extension of bit 47 under Sv48) whose low 48 bits are in
+       the micro-op cache. br_pfe walked and reported the block by its
+       48-bit start, so the cached micro-ops were delivered instead of one
+       exception micro-op. Only the decoder's descriptor carried the fault.
+     - critical
+     - br_ftq's probe, probe-ahead and prefetch words carry the block's
+       fault tag. br_pfe reports a faulting block not present and uncovered
+       from its start, so neither the dispatch nor the cache path plans it
+       for the micro-op cache and the decoder tags it, and br_pfe_queue
+       never prefetches it. a_fault_not_present (br_ftq_checker),
+       a_fault_uncovered and a_fault_skipped (br_pfe checkers) check it.
+     - Program range_target (seeds 1 and 2): mret in M-mode to the cached
+       routine with bit 48, 63 or 56 set (cause 1), and sret under Sv48
+       with bit 48 set or bits 63:48 0x7fff (cause 12). It fails on the
+       earlier RTL (committed-path micro-op 100 differs, a cached addi in
+       place of the exception micro-op), and the Sv48 part alone fails there
+       too (micro-op 698, cause 12 expected). Passes.
+   * - V7-8
+     - A stale taken end from another address space ends a block inside
+       the addi of an auipc and addi pair. The block came as a bypass read,
+       whose end D2 applies a cycle later. D2 removed the addi, which
+       crosses the end, but kept the auipc, so the auipc was delivered
+       alone (KIND 0) and the correction was raised at the addi.
+     - critical
+     - D2 also removes a possible pair head whose successor it removes, so
+       D1 decodes both again from the stored entry, where the pair leaves
+       in one group and fuses and the correction goes to the end of the
+       addi.
+     - Program pd_pair_alias (seeds 1 and 2) and decoder unit test
+       dec_pd_pair_inside, which fail on the earlier RTL and pass, and
+       dec_pd_pair_stored.
+   * - V7-9
+     - A probe is accepted in cycle T and ``rst`` rises in T+1 or T+2 for
+       one to four cycles, or a register read is accepted in T and ``rst``
+       rises in T+1. br_icache cleared its acknowledgement stages on reset
+       and br_regs cleared ``rvalid_reg``, so the L2 never got its
+       ``m_probe_ack`` and the register master never got its read data,
+       and both waited for good.
+     - critical
+     - The acknowledgement stages, the probed line and ``rvalid_reg`` hold
+       while ``rst`` is high and go on once it falls, so a probe is
+       acknowledged in the second cycle outside reset after it and read
+       data comes in the first, with the value read before the reset. A
+       shift register of the last 8 values of ``rst`` clears them in the
+       ninth cycle of a longer reset, which is how they leave the
+       power-up state, so the power-up reset must last at least 9 cycles.
+       The interface states the rule under Reset.
+     - Instruction cache unit test (probe, then reset from T+1 or T+2 for
+       1 to 4 cycles, and for 9), register unit test (read, then reset
+       from T+1 for 1 to 4 cycles, and for 9), program reset_probe (seeds
+       1 and 2, two acknowledgements owed over the reset, counted by the
+       L2 model). All fail on the earlier RTL. Passes.
+   * - V7-10
+     - Commits are held back while four back-end redirects open four
+       criticality records, then released while the fourth target is still
+       idle. The pop shifted the records down and cleared the last slot's
+       valid bit but kept its count bit, so two records counted and
+       a_one_counting and a_counting_valid fired.
+     - major
+     - The count bit of the last slot is cleared with its valid bit.
+     - Criticality unit test (four resteers, the fourth counting through
+       three commits, then its own commit asks for its target), which
+       stops at a_one_counting on the earlier RTL. Passes.
+   * - V7-11
+     - After a one-cycle reset, a_bv_follows_push compared the verdict with
+       a push sampled in the reset cycle, which the selector's state from
+       before the reset can still drive. The selector's verdict register
+       is cleared by the reset, so the assertion fired on a legal run.
+     - minor
+     - The assertion expects no verdict in the cycle after a reset cycle.
+     - Decoder unit test dec_reset_short (a one-cycle reset with a bypass
+       push in its cycle), which fails on the earlier checker and passes.
+   * - V7-12
+     - REPLAY with keep 1 on the first instruction of the block under the
+       fetch pointer, whose second line is still being read, and the
+       block's commit one cycle later. br_sel steps over the rest of the
+       block in the cycle after the squash, which is the commit's own cycle,
+       while a_commit_fetched required the step a cycle earlier.
+     - minor
+     - The step in the commit cycle is guaranteed: a back-end squash at the
+       fetch pointer leaves br_sel only the pointer advance, which it makes
+       in the next cycle unless another back-end squash comes, and the
+       commit reaches br_ftq in that cycle at the earliest. a_commit_fetched
+       now allows a commit of the block that fetch leaves in the same cycle,
+       the ftq/br_ftq proof assumes the same, and the br_ftq comments and
+       the microarchitecture say so. The fetch pointer is still never
+       pulled up.
+     - FTQ unit case commit_at_fetch, which fails a_commit_fetched with the
+       earlier checker and passes now. Passes.
+   * - V7-13
+     - A back-end redirect without keep on the first instruction of a block
+       that starts on a window boundary, while the fetch pointer still
+       holds the block, leaves its end at rel 0 there. The design handles
+       the emptied block, but br_sel_checker's a_end_in_range required a
+       nonzero end and stopped the run.
+     - minor
+     - a_end_in_range now requires the end to lie between the block's
+       start rel and 34 halfwords, which is what the FTQ writes for a
+       redirect without keep (the end just before the resolving
+       instruction).
+     - Selector unit test (unit_sel_s1, unit_sel_s2), whose FTQ model now
+       ends such a block at the resolving instruction as the FTQ does, and
+       whose "emptied blocks" phase redirects on the first instruction of
+       the block at the fetch pointer. Fails on the earlier checker.
+   * - V7-14
+     - br_sel_checker kept track_valid_reg through rst, so the first read
+       after a reset, of a block at the FTQ index of a block it still
+       followed, was checked against that old block's windows
+       (a_windows_in_order).
+     - minor
+     - The reset branch clears track_valid_reg and advanced_valid_reg.
+     - Selector unit test, which resets while the checker follows block 0
+       with a window left to read. Fails on the earlier checker.
+   * - V7-15
+     - The top's own logic, written in br_ifu itself, was in no layout: the
+       register stage on the redirect, commit, privilege, satp and flush
+       ports (293 flops), the micro-op valid mask and ready hold, the flush
+       decode and handshake, the probe invalidate, the override select and
+       the event counter increments. Unit ports behind it were budgeted as
+       pins or as registered crossings. ``s_redirect_valid`` reached br_sel's
+       ``m_uop_ready`` through two gates with the pin's 500 ps, br_crit's
+       ``uop_valid`` and br_regs' ``cnt_add`` had the registered 550 ps
+       behind the same gates, and br_npc's ``fetch_hold`` and br_itlb's
+       ``sfence_*`` came from flops of the top but kept the pin budget. The
+       block row for ``flush_raise`` was spelled ``flush_raised`` and matched
+       no port.
+     - major
+     - The logic moves unchanged into a unit of its own, br_port, which is
+       laid out like the others, and br_ifu only instantiates and wires
+       units. Its flops feed registered crossings, and every gate of it on a
+       pin or on another unit's port is a listed crossing with producer and
+       consumer shares (doc/microarchitecture.rst, Unit boundaries).
+       ``make lint-crossings`` fails when the top holds logic or
+       instantiates a module that is not a layout unit.
+     - ``make lint-crossings``, which fails on the earlier RTL ("'reg' in
+       the top"); ``make pnr UNIT=br_port`` meets at WC and BC (setup
+       29.8 ps and 91.4 ps, hold 44.8 ps and 33.6 ps, no DRC violation, no
+       unrouted net) and ``make equiv UNIT=br_port`` passes; straight_rvc,
+       branchy, reset_mid, flush_burst and loop128_a0 on seeds 1 and 2 give
+       the same report as before, cycle counts included. The other units
+       are not laid out against the new rows (br_ftq's override inputs lose
+       450 ps).
+   * - V7-16
+     - br_npc gated two outputs with the reset after their registers:
+       ``p0_valid`` (``p0_valid_reg && !rst``) and ``sweep_busy``
+       (``btb_sweep || rst``), and ``enq_valid`` the same way beside its
+       squash term. The reset port's 500 ps then met the 2,200 ps budget of
+       a registered output, so the layout against the port budgets missed
+       setup by 362.3 ps at WC and 287.0 ps at BC on ``p0_valid`` and by
+       344.9 ps on ``sweep_busy``. Synthesis alone cannot show it, because
+       the reset is untimed there.
+     - major
+     - The three outputs come from their flops alone, as ``prio_valid`` and
+       ``ov_valid`` do. The reset loads the flops at its first edge, so
+       only the first reset cycle can show an old value, and every
+       consumer is in reset then and ignores it (br_tage and br_ind through
+       reset-cleared flops and their reset sweeps, br_sel through
+       ``dm_req_ready`` and br_ftq through ``enq_ready``, both low in
+       reset). br_npc's own enqueue keeps the reset. The checkers take the
+       outputs with the reset in the properties of running traffic.
+     - unit_npc_s1 to s3, which check at every reset that none of the three
+       moves in the cycle in which the reset rises, and fail on the earlier
+       RTL ("p0_valid, enq_valid, sweep_busy went from 110 to 001 as reset
+       rose"); ``make pnr UNIT=br_npc`` meets at WC and BC (setup 22.1 ps
+       and 86.5 ps, hold 54.7 ps and 22.3 ps, no DRC violation, no unrouted
+       net) and ``make equiv UNIT=br_npc`` passes; branchy, pred_loop,
+       pred_calls, reset_mid, reset_uoc, straight_rvc, flush_reset,
+       reset_probe and reset_smc on seeds 1 and 2 and unit_ind give the
+       same report as before, cycle counts included.
+   * - V7-17
+     - D1 keeps the FTQ pointer of the last instruction it delivered while
+       the micro-op cache serves the stream, which can be more than a queue
+       length of blocks. When the decoder was woken on a stream start whose
+       first instruction runs into the next block, D1 waited there
+       (``entry_wait_reg``) and compared a front-end cut in a younger block
+       with that wrapped pointer. The cut looked older than the delivered
+       instruction, so D1 raised ``drop_head`` and dropped the entered head
+       entry. The merge then waited for the dropped instruction and fetch
+       stopped.
+     - critical
+     - D1 skips the last-instruction compare of the squash while
+       ``entry_wait_reg`` is set. A squash that removes that older
+       instruction also lies in front of the entered entry, so the fetch
+       buffer kills the entry and D1 skips it. The held pair flag is
+       cleared by a squash only while an instruction is held, so its
+       compare no longer meets an old pointer either. New assertion
+       a_drop_head_reach (a dropped head entry is never older than the
+       squash point).
+     - Program straddle_resident (seeds 1 and 2, ``probe_ahead 30 0``),
+       which stopped on the earlier RTL at both seeds with
+       a_drop_head_reach and then the watchdog, and decoder unit tests
+       dec_stale_last_s1 and dec_stale_last_s2 (30 cached blocks in front
+       of a stream start across a page end, random front-end squashes),
+       which failed on the earlier RTL with a_drop_head_reach and a missing
+       micro-op. All pass.
+   * - V7-18
+     - A block from 0x80001000 whose 32-bit bne at 0x8000103E was trained
+       taken is rewritten into a c.add at 0x8000103E and a c.j at
+       0x80001040, which ends on the stale taken end at 0x80001042. The
+       micro-op cache holds the first window, so the decoder is woken at
+       0x80001020 and counts rel from there. D1 checked for the extra
+       window only at rel 32, so the c.j at rel 16 was taken as the block's
+       end and delivered with the block's index and offset 0. Separately,
+       when the extra window's read faulted behind a stale taken end there
+       (0x80001040 after a c.add at 0x8000103E, in either frame), D1 turned
+       the halfword at 0x80001040 into an exception micro-op with the
+       block's index and offset 0, because the predecode check skipped
+       exception slots, and the EXC redirect named the block's first
+       instruction.
+     - critical
+     - br_sel sends the dispatch's frame shift with every descriptor
+       (``fb_shift``), and each fetch-buffer entry keeps it. The fetch
+       buffer flags an entry that is its block's last read and ends on the
+       extra window's second halfword (rel 33, or rel 17 when shifted), and
+       br_dec_view marks the slot one halfword in front of that end from
+       the flag and the stored end masks. Such a slot is neither a jump or
+       branch nor an exception. The stale end is then corrected there, the
+       FTQ moves the correction to the second window's end, and the
+       instruction or the fault comes from the next block with its own
+       index. Nothing from the position or the push reaches the mark, so
+       the pop and the decode position are unchanged. br_sel_checker asserts that the
+       dispatch never starts the decoder past a block's second window,
+       which its one-bit shift could not express
+       (``a_stream_start_window``), and br_dec_checker that a bypass read
+       is never shifted.
+     - Programs stale_extra_wake (the site is warmed from the window in
+       front after each rewrite and its second window's lines are probed
+       away, so the decoder is woken there) and stale_extra_fault (Sv39, the
+       branch's upper half on a page moved past the end of memory), seeds 1
+       and 2, which fail a_offset_unique on the earlier RTL. Decoder unit
+       tests dec_pd_extra_wake, dec_pd_extra_wake_slow, dec_pd_extra_fault
+       and dec_pd_extra_wake_fault, which fail there with "micro-op 16 at
+       000080001040 starts in the extra window of block 0" (micro-op 32 for
+       the unwoken fault). Mutants M43 and M44. Passes.
+   * - V7-19
+     - Three more units gated outputs with the reset after their registers,
+       as br_npc did (V7-16): br_pfe's ``pr_valid``, ``pp0_valid``,
+       ``pp1_valid``, ``pl_valid`` and ``pf_req_valid``, br_ftq's
+       ``enq_ready`` (``!rst && !full``) and ``fetch_valid``, and br_uoc's
+       ``ud_valid`` and ``prio_ready``. The reset port's 500 ps then met a
+       registered output's budget, so the layout against the port budgets
+       missed setup on br_pfe by 303.0 ps at WC and 250.5 ps at BC
+       (``pf_req_valid``) and on br_ftq by 349.4 ps and 275.3 ps
+       (``enq_ready``).
+     - major
+     - The nine outputs come from their flops alone. The reset loads the
+       flops at its first edge. br_pfe's valids and ``ud_valid`` can show an
+       old value only in the first reset cycle, while ``enq_ready`` and
+       ``prio_ready`` are high from the second reset cycle on because the
+       queue is empty and the port free. Every consumer ignores them in
+       reset: br_uoc answers no lookup, br_itlb starts no walk and loads
+       only data behind reset-cleared bits, br_icache holds
+       ``pf_req_ready`` low, br_ftq's probe write, enqueue and pointer
+       steps keep the reset, br_npc's enqueue keeps it, br_tage and br_ind
+       see ``p1_offer`` cleared from the second cycle and load only
+       reset-cleared flops or data behind them in the first, br_sel needs
+       ``dm_req_ready`` for a read and gates ``ud_valid`` with the reset
+       itself, and br_crit's request flag is cleared by the reset.
+       br_uoc's take of a prioritization request keeps the reset.
+       ``ul_ready`` keeps its gate, because without it br_sel's U1 could
+       take a miss in reset into registers that the reset does not clear.
+     - The br_pfe checkers (a_valids_ungated, which fails at the first edge
+       of every program on the earlier RTL); unit_ftq_s1 and unit_uoc_s1,
+       which check that the outputs do not move as the reset rises and fail
+       on the earlier RTL ("enq_ready, fetch_valid went from 10 to 00 as
+       reset rose", "ud_valid, prio_ready went from 11 to 00 as reset
+       rose"); ``make formal-ftq``; ``make pnr UNIT=br_pfe`` meets at WC
+       and BC (setup 71.5 ps and 192.3 ps, hold 68.3 ps and 35.7 ps) and
+       ``make equiv UNIT=br_pfe`` passes; ``make pnr UNIT=br_ftq`` meets at
+       WC and BC (setup 0.2 ps and 152.3 ps, hold 72.9 ps and 33.3 ps);
+       reset_mid, reset_uoc, reset_smc, reset_probe, flush_reset, branchy,
+       footprint and straight_rvc on seeds 1 and 2 give the same report as
+       before, cycle counts included.
+
+Review of the release repairs
+-----------------------------
+
+A reviewer who had no part in the repairs took the requirements and the
+changed specification and microarchitecture, and worked cases through
+them. The findings and their fixes follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R7-1
+     - A trap loop that starts behind a block that never gets a micro-op of its
+       own start, with nothing committing. The empty bit was set only by a
+       redirect without keep whose offset was the block's start, and head_drop
+       looks only at the oldest block. Three such blocks stop it: a block that
+       begins with the tail of a 32-bit instruction and whose first own
+       instruction traps (EXC at offset 1 of [0x1040, 0x1080) behind a ld at
+       0x103E), a block that a 32-bit instruction or a fused pair covers (no
+       micro-op has its index), and a block that begins with the second
+       instruction of a pair delivered with the first one's index. With that
+       block the oldest, every emptied handler block waited behind it until the
+       queue was full, and then nothing more was delivered.
+     - critical
+     - Emptiness now follows delivery. br_ftq_pair registers the taken lanes
+       (m_uop_valid and m_uop_ready, which br_port masks while either redirect
+       register is set) and keeps per entry whether a micro-op was taken and
+       the rel of the first. A redirect without keep empties N when no micro-op
+       of N older than the named one was taken, and a redirect with keep clears
+       N's bit. When a micro-op of a younger block is taken, every live block
+       older than it with none taken is marked empty, because delivery is in
+       order. A front-end squash leaves the empty bit, and no squash changes
+       the marks. head_drop's conditions are unchanged. The interface (Commit)
+       now lists both cases and the N+1 rule, and br_ftq_checker, the unit
+       model and the ftq/br_ftq proof follow the new rule (the proof drives two
+       free lanes).
+     - FTQ unit case trap_loop, now starting with the tail-only block, the
+       covered block and the pair's second half (trap_tail, trap_covered and
+       trap_pair alone), each of which fails on the earlier RTL (model retires
+       the block, the queue does not: "commit_ptr" and "count" at cycle 15, or
+       a_live_shadow with the new checker) and passes now; the random traffic
+       now takes beats that skip blocks; proof ftq/br_ftq at 4, 5 and 6
+       entries. Passes.
+   * - R7-2
+     - A stale taken end from another address space on a lui at 0x2048,
+       whose addi at 0x204C heads a loop that the micro-op cache holds. D1
+       corrected the end after the lui and held it for its pair, so the
+       block after it started at the addi, a stream start that the probe
+       found cached. The addi came from the cache alone and the lui was
+       delivered unfused (KIND 0). The held lui was released only by a
+       later decoder read, so with the following blocks all cached the
+       front end could hang. A held lui without its upper half (a block
+       that starts on a page's last halfword) took its upper half from
+       whatever read came next when the cache served the block after it.
+     - critical
+     - D1 decides how the instruction at a corrected end is held on the
+       correction's own registered path. A possible pair head takes the
+       instruction after it along when that one lies wholly in its window
+       and is no pair head, and the correction names it and ends after it,
+       as U3 does. A whole held instruction, with its pair if any, leaves
+       in a group of its own in the first free cycle after the squash, so
+       it never waits for a read. A 32-bit instruction without its upper
+       half is sent to the next block by a correction that ends in front of
+       it, unless it starts its block. Then it is held, and br_pfe reports
+       the block after it uncovered from its start, so that block's first
+       read, which holds the upper half, always comes. br_dec_checker
+       asserts a_carry_whole_first and a_carry_upper.
+     - Programs pd_pair_cached (split pair, "committed-path micro-op 717
+       differs", KIND 0 for KIND 2) and pd_upper_cached (wrong upper half
+       of the lui), seeds 1 and 2, which fail on the earlier RTL and pass.
+       Decoder unit tests dec_pd_fused_gap, dec_pd_fused,
+       dec_pd_fused_start, dec_pd_override_fused and dec_pd_window follow
+       the new correction ends.
+   * - R7-3
+     - br_sel built ``cnt_early_wake`` from the squash bus in its own
+       cycle, and br_port passed it on in ``cnt_add`` to br_regs. The
+       chain ran br_ftq, br_sel, br_port, br_regs and needed at least
+       2,600 ps with no logic (squash bus at br_sel 1,500 ps, two routes
+       of 250 ps, br_regs' 600 ps). No unit's run saw it, because br_port's
+       event inputs were budgeted as registered. ``cnt_uops_dec``,
+       ``cnt_uops_uoc`` and ``cnt_empty`` also came from gates.
+     - major
+     - br_sel registers the four events, and br_port registers its own
+       half of EMPTY_CYCLES so that both halves count the same cycle.
+       ``cnt_add`` now depends only on flops and the squash bus, as its
+       row assumes. UOPS_UOC, UOPS_DEC, EARLY_WAKES and EMPTY_CYCLES see
+       their events two cycles late, like the micro-op cache counters.
+       The delivery monitor delays its other inputs by a cycle to keep its
+       measurements.
+     - Selector unit test (seeds 1 and 2), which fails on the earlier RTL
+       at seed 1 with "empty-cycle event". br_sel synthesized alone against
+       the layout constraints: no counter output among the violators
+       (cnt_early_wake was -1,418.5 ps). The wake and delivery programs
+       print the same figures as before.
+   * - R7-4
+     - The interface gave the progress bounds (cycle 15 to the decoder,
+       cycle 9 from the micro-op cache) without the proofs' condition on
+       the probe report. A cached target whose block spans eight short
+       lines of alternating VB is walked one line a cycle, reported in
+       cycle 10 and written in cycle 12, so a checker written from the
+       interface fires on legal code.
+     - minor (document)
+     - The interface states that both bounds assume the probe reports the
+       target's block in time, and that a long chain of short lines
+       delays the first write by as many cycles.
+     - Document only. No test or proof runs such a chain against the
+       bound.
+   * - R7-5
+     - The probe and register port tables promised one acknowledgement per
+       accepted probe and read data after every accepted read, while the
+       Reset section says that a reset of more than 8 cycles drops what is
+       owed.
+     - minor (document)
+     - Both table rows name the exception and point to Reset.
+     - Instruction cache and register unit tests, whose 9-cycle resets
+       drop the owed acknowledgement and read data. Passes.
+   * - R7-6
+     - br_ftq's override select picks br_tage's override over br_ind's
+       whichever block is older, while the interface says the oldest squash
+       wins. The unit case override_pair checked the younger winning.
+     - minor (document)
+     - None needed in the RTL. Both predictors override only the block in P3,
+       enqueued two cycles earlier, and a block ends in either a conditional
+       branch or an indirect jump, so the two overrides never meet at the top.
+       The microarchitecture (squash bus share, br_ftq) now says so and calls
+       br_tage's win a defined tie-break.
+     - FTQ unit case override_pair, kept as the check of that tie-break.
+       Passes.

@@ -825,7 +825,7 @@ Repairs before release
      - written
    * - A front-end squash while D1 waits at a stream start it entered, more
        than a queue length of blocks after the last instruction it
-       delivered (V7-21)
+       delivered (V7-17)
      - straddle_resident (seeds 1 and 2, ``probe_ahead 30 0``), a resident
        loop of two blocks whose head block ends in the lower half of a load.
        Decoder unit tests dec_stale_last_s1 and dec_stale_last_s2: a decoded
@@ -1019,7 +1019,7 @@ Unit boundaries
      - written
    * - br_pfe's ``pr_valid``, ``pp0_valid``, ``pp1_valid``, ``pl_valid``
        and ``pf_req_valid`` from their flops alone, with no reset gate
-       after them (V7-23)
+       after them (V7-19)
      - The br_pfe checkers in every program; ``make pnr UNIT=br_pfe`` and
        ``make equiv UNIT=br_pfe``; reset_mid, reset_uoc, reset_smc,
        reset_probe, flush_reset, branchy, footprint and straight_rvc on
@@ -1032,7 +1032,7 @@ Unit boundaries
        same report as before, cycle counts included.
      - written
    * - br_ftq's ``enq_ready`` and ``fetch_valid`` with no reset gate after
-       their flops (V7-23)
+       their flops (V7-19)
      - unit_ftq_s1, which resets at rest and after traffic; ``make
        formal-ftq``; the same programs as above
      - Neither changes as the reset rises, and from the second reset cycle
@@ -1040,7 +1040,7 @@ Unit boundaries
        (a_empty_after_reset). The programs print the same report as before.
      - written
    * - br_uoc's ``ud_valid`` and ``prio_ready`` with no reset gate after
-       their flops (V7-23)
+       their flops (V7-19)
      - unit_uoc_s1, which resets at rest and in traffic; the same programs
        as above
      - Neither changes as the reset rises, and from the second reset cycle
