@@ -491,12 +491,18 @@ package tb_pkg;
         end
         "rresp_error": begin
           rresp_rule_t rule;
-          string beats, resp;
-          int fields;
+          string beats, resp, beats_field, resp_field;
           beats = "both";
           resp = "slverr";
-          fields = $sscanf(line, "%s %h %s %s", name, a, beats, resp);
-          if (fields < 2) $fatal(1, "rresp_error needs a line PA");
+          // Each form is read on its own, because a scan that runs out of
+          // input returns -1 in one simulator and the count so far in another
+          if ($sscanf(line, "%s %h", name, a) != 2) $fatal(1, "rresp_error needs a line PA");
+          if ($sscanf(line, "%s %h %s %s", name, a, beats_field, resp_field) == 4) begin
+            beats = beats_field;
+            resp  = resp_field;
+          end else if ($sscanf(line, "%s %h %s", name, a, beats_field) == 3) begin
+            beats = beats_field;
+          end
           rule.line_pa = a[43:6];
           rule.by_order = (beats == "first" || beats == "second");
           case (beats)
