@@ -2,7 +2,7 @@
 // load. The L2 probes the line of the committed path, so the decoder is woken
 // in the loop now and then, sometimes more than a queue length of blocks after it
 // last delivered an instruction. The loop runs in rounds behind a fence.i.
-// #tb: probe_ahead 30 0
+// #tb: probe_ahead 20 0
 #include "harness.h"
 
 #define PASSES 150
