@@ -1421,6 +1421,18 @@ this table disagree on the list.
      - c_pop_three
      - Three fetch-buffer entries popped in one cycle
      -
+   * - br_dec_checker
+     - c_carry_join
+     - A held instruction joining the first read of the block after it
+     -
+   * - br_dec_checker
+     - c_carry_pair_out
+     - A held pair head leaving with its second instruction, without a read
+     -
+   * - br_dec_checker
+     - c_carry_alone_out
+     - A whole held instruction leaving alone, without a read
+     -
    * - br_ftq_checker
      - c_full
      - All 24 FTQ entries in use
