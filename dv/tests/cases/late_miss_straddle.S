@@ -10,6 +10,7 @@
 
 #define VA_OFFSET 0x1f80000000
 #define PASSES 150
+#include "straddle_loop.h"
 
   .text
   .globl test_main
@@ -48,42 +49,7 @@ s_entry:
 // instruction after it, so it is never written.
   .balign 64
 straddle_loop:
-  .option push
-  .option norvc
-  addi s1, zero, PASSES
-  .option pop
-  .rept 11
-  c.nop
-  .endr
-head:
-  .option push
-  .option norvc
-  add a1, a1, a2
-  xor a2, a2, a3
-  .option pop
-  .rept 3
-  c.addi a3, 1
-  c.addi a4, 1
-  c.addi a5, 1
-  c.addi a6, 1
-  .endr
-  c.addi a3, 1
-  c.addi a4, 1
-  .option push
-  .option norvc
-  ld t1, 0(s4)
-  .word 0x0000007b
-  add s2, s2, t1
-  .rept 6
-  add a1, a1, a2
-  xor a2, a2, a3
-  or a3, a3, a4
-  sub a4, a4, a5
-  .endr
-  addi s1, s1, -1
-  bnez s1, head
-  .option pop
-  ret
+  straddle_loop_body 6, 1
 
   .data
   .balign 8

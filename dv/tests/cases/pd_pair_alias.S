@@ -4,6 +4,7 @@
 // #tb: count_from @round
 // #tb: count_min SQ_PREDECODE 8
 #include "harness.h"
+#include "site_alias.h"
 
 #define ALIAS_VA 0x10000000
 #define ENTRY (ALIAS_VA + 0x1e)
@@ -98,14 +99,6 @@ visit:
   csrw sepc, s3
   csrs sstatus, s4
   sret
-
-// 16-bit instructions in code that is otherwise never compressed
-  .macro rvc insn:vararg
-  .option push
-  .option rvc
-  \insn
-  .option pop
-  .endm
 
   .option push
   .option norvc

@@ -7,17 +7,10 @@
 // #tb: count_from @first_stale
 // #tb: count_min SQ_PREDECODE 8
 #include "harness.h"
+#include "site_alias.h"
 
 #define ROUNDS 8
 #define TRAIN 4
-
-// 16-bit instructions in code that is otherwise never compressed
-  .macro rvc insn:vararg
-  .option push
-  .option rvc
-  \insn
-  .option pop
-  .endm
 
 // The site: a window from 0x40 with the lui at 0x48 and the loop at 0x4c,
 // or the S-mode copy with a taken c.bnez at 0x4a
@@ -57,35 +50,13 @@ test_main:
   li a5, 1
   csrr s11, mtvec
 
-  // Identity map for S-mode, except that the site page shows its S copy
-  la a0, root_table
-  li a1, 0
-  li a2, 3
-  li a3, PTE_KERNEL
-  li a4, 7
-  call map_image
-  mv s10, a0
-  la a0, root_table
-  la a1, site_page
-  la a2, alt_page
-  li a3, PTE_KERNEL
-  li a4, 3
-  li a5, 0
-  call map_page
+  map_site_alias
   csrw satp, s10
   sfence.vma
 
   li s1, ROUNDS
 round:
-  // Train the taken end in S-mode; its ecall comes back to m_return
-  la t0, m_return
-  csrw mtvec, t0
-  la a0, s_train
-  j enter_smode
-
-  .balign 4
-m_return:
-  csrw mtvec, s11
+  train_in_smode
 
   // Probe the site's line, let the probe land, then run the loop from its
   // head so that the micro-op cache holds a line entered at 0x4c

@@ -4,6 +4,7 @@
 // #tb: count_from @first_stale
 // #tb: count_min SQ_PREDECODE 24
 #include "harness.h"
+#include "site_alias.h"
 
 #define ROUNDS 12
 #define TRAIN 4
@@ -104,21 +105,7 @@ test_main:
   li t3, 1
   csrr s11, mtvec
 
-  // Identity map for S-mode, except that the site page shows its S copy
-  la a0, root_table
-  li a1, 0
-  li a2, 3
-  li a3, PTE_KERNEL
-  li a4, 7
-  call map_image
-  mv s10, a0
-  la a0, root_table
-  la a1, site_page
-  la a2, alt_page
-  li a3, PTE_KERNEL
-  li a4, 3
-  li a5, 0
-  call map_page
+  map_site_alias
   csrw satp, s10
   sfence.vma
 
@@ -129,15 +116,7 @@ test_main:
 
   li s1, ROUNDS
 round:
-  // Train the taken ends in S-mode; its ecall comes back to m_return
-  la t0, m_return
-  csrw mtvec, t0
-  la a0, s_train
-  j enter_smode
-
-  .balign 4
-m_return:
-  csrw mtvec, s11
+  train_in_smode
 
   // Probe site B's line, and let the probe land before the calls
   la t0, SITE_B_END

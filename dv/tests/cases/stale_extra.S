@@ -8,14 +8,11 @@
 // #tb: count_from @patched
 // #tb: count_min SQ_PREDECODE 18
 #include "harness.h"
+#include "stale_extra.h"
 
 #define ROUNDS 6
 #define TRAIN 8
 #define PATCHED 6
-
-// c.add a4, a5, and c.j to the halfword after the next
-#define C_ADD 0x973e
-#define C_J4 0xa011
 
 // 31 RVC adds up to the last halfword of the second window
   .macro site_head
@@ -115,32 +112,15 @@ site_a_end:
 site_b:
   site_head
 site_b_end:
-  .option push
-  .option norvc
-  bne t3, zero, site_far
-  .option pop
-  c.nop
-  c.nop
-  .option push
-  .option norvc
-  addi s5, s5, 1
-  ret
-  .option pop
+  branch_over_nops
 
   .balign 64
 site_c:
   site_head
 site_c_end:
+  branch_over_nops
   .option push
   .option norvc
-  bne t3, zero, site_far
-  .option pop
-  c.nop
-  c.nop
-  .option push
-  .option norvc
-  addi s5, s5, 1
-  ret
 site_far:
   addi s2, s2, 1
   ret

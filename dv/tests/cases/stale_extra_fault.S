@@ -10,10 +10,8 @@
 // #tb: count_from @patched_va
 // #tb: count_min SQ_PREDECODE 1
 #include "harness.h"
+#include "page_move.h"
 
-#define MEM_END 0x100000000
-#define VA_OFFSET 0x1f80000000
-#define TABLE_VA 0x3000000000
 #define TRAIN 8
 #define PASSES 4
 
@@ -23,34 +21,7 @@
   .text
   .globl test_main
 test_main:
-  // Sv39, with the page table page that maps the page after the site also
-  // mapped at TABLE_VA, so S-mode can rewrite its entry
-  la a0, root_table
-  li a1, VA_OFFSET
-  li a2, 3
-  li a3, PTE_KERNEL
-  li a4, 1
-  call map_image
-  mv s10, a0
-
-  la t0, site_page_b
-  li t1, VA_OFFSET
-  add a0, t0, t1
-  call leaf_pte_pa
-  mv s7, a0
-  la a0, root_table
-  li a1, TABLE_VA
-  li t0, -4096
-  and a2, s7, t0
-  li a3, PTE_KERNEL
-  li a4, 3
-  li a5, 0
-  call map_page
-  li t0, 4095
-  and s7, s7, t0
-  li t0, TABLE_VA
-  add s7, s7, t0
-  li s8, ((MEM_END >> 12) << 10) | PTE_KERNEL
+  map_movable_page site_page_b
 
   csrw satp, s10
   sfence.vma
@@ -95,28 +66,7 @@ patched:
 fail:
   FAIL(1)
 
-// Physical address of the Sv39 leaf entry of the VA in a0
-leaf_pte_pa:
-  la t0, root_table
-  srli t1, a0, 30
-  andi t1, t1, 511
-  slli t1, t1, 3
-  add t1, t1, t0
-  ld t2, 0(t1)
-  srli t2, t2, 10
-  slli t2, t2, 12
-  srli t1, a0, 21
-  andi t1, t1, 511
-  slli t1, t1, 3
-  add t1, t1, t2
-  ld t2, 0(t1)
-  srli t2, t2, 10
-  slli t2, t2, 12
-  srli t1, a0, 12
-  andi t1, t1, 511
-  slli t1, t1, 3
-  add a0, t1, t2
-  ret
+  leaf_pte_pa_routine
 
   // The branch target at the start of the page, 31 RVC adds up to the
   // last halfword of the second window at its end, and the branch, whose

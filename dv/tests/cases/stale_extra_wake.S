@@ -8,15 +8,12 @@
 // #tb: count_from @patched
 // #tb: count_min SQ_PREDECODE 6
 #include "harness.h"
+#include "stale_extra.h"
 
 #define ROUNDS 6
 #define TRAIN 8
 #define PATCHED 4
 #define DELAY 60
-
-// c.add a4, a5, and c.j to the halfword after the next
-#define C_ADD 0x973e
-#define C_J4 0xa011
 
   .text
   .globl test_main
@@ -101,16 +98,9 @@ site:
   c.addi a6, 1
   .endr
 site_end:
+  branch_over_nops
   .option push
   .option norvc
-  bne t3, zero, site_far
-  .option pop
-  c.nop
-  c.nop
-  .option push
-  .option norvc
-  addi s5, s5, 1
-  ret
 site_far:
   addi s2, s2, 1
   ret

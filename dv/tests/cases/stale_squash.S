@@ -4,6 +4,7 @@
 // #tb: count_from @first_stale
 // #tb: backpressure 30
 #include "harness.h"
+#include "site_alias.h"
 
 #define ROUNDS 16
 #define TRAIN 4
@@ -98,20 +99,7 @@ test_main:
   li t3, 1
   csrr s11, mtvec
 
-  la a0, root_table
-  li a1, 0
-  li a2, 3
-  li a3, PTE_KERNEL
-  li a4, 7
-  call map_image
-  mv s10, a0
-  la a0, root_table
-  la a1, site_page
-  la a2, alt_page
-  li a3, PTE_KERNEL
-  li a4, 3
-  li a5, 0
-  call map_page
+  map_site_alias
   csrw satp, s10
   sfence.vma
 
@@ -119,14 +107,7 @@ test_main:
 
   li s1, ROUNDS
 round:
-  la t0, m_return
-  csrw mtvec, t0
-  la a0, s_train
-  j enter_smode
-
-  .balign 4
-m_return:
-  csrw mtvec, s11
+  train_in_smode
 first_stale:
   call run_sites
   addi s1, s1, -1

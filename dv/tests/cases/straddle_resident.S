@@ -7,6 +7,7 @@
 
 #define PASSES 150
 #define ROUNDS 16
+#include "straddle_loop.h"
 
   .text
   .globl test_main
@@ -26,46 +27,10 @@ test_main:
 1:
   FAIL(1)
 
-// The head sits 0x1a into its line, so its block ends at the line end, in
-// the middle of the load at 0x3e. The second block runs from there to the
-// loop branch.
+// The second block runs from the load to the loop branch
   .balign 64
 straddle_loop:
-  .option push
-  .option norvc
-  addi s1, zero, PASSES
-  .option pop
-  .rept 11
-  c.nop
-  .endr
-head:
-  .option push
-  .option norvc
-  add a1, a1, a2
-  xor a2, a2, a3
-  .option pop
-  .rept 3
-  c.addi a3, 1
-  c.addi a4, 1
-  c.addi a5, 1
-  c.addi a6, 1
-  .endr
-  c.addi a3, 1
-  c.addi a4, 1
-  .option push
-  .option norvc
-  ld t1, 0(s4)
-  add s2, s2, t1
-  .rept 4
-  add a1, a1, a2
-  xor a2, a2, a3
-  or a3, a3, a4
-  sub a4, a4, a5
-  .endr
-  addi s1, s1, -1
-  bnez s1, head
-  .option pop
-  ret
+  straddle_loop_body 4, 0
 
   .data
   .balign 8
