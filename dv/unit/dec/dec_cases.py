@@ -115,19 +115,27 @@ def pd_plain(path):
     return BASE + 0x10
 
 
-def pd_inside(path):
-    """False taken end inside a 32-bit add whose upper half is in the window."""
+def end_inside_fourth(path, instrs, what):
+    """False taken end at S+0xE, inside the 32-bit fourth instruction.
+
+    The correction goes to S+0x10, the end of that instruction.
+    """
     prog = Program()
-    end = prog.straight(BASE, [ADDI_X1, ADDI_X1, ADDI_X1, ADD_X2, ADDI_X1])
+    end = prog.straight(BASE, instrs)
     prog.put(end, jal_x0(0), 4)
     bogus = BASE + 0x800
     prog.straight(bogus, [ADDI_X1] * 4)
     blocks = [(BASE, BASE + 0xE, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
               (BASE + 0x10, end + 4, 1, end)]
     path_pcs = [pc for pc, _, _ in prog.instrs if pc < bogus]
-    prog.write(path, blocks, path_pcs, "false taken end inside an instruction; correction to %x"
-               % (BASE + 0x10))
+    prog.write(path, blocks, path_pcs, "false taken end inside %s; correction to %x"
+               % (what, BASE + 0x10))
     return BASE + 0x10
+
+
+def pd_inside(path):
+    """False taken end inside a 32-bit add whose upper half is in the window."""
+    return end_inside_fourth(path, [ADDI_X1, ADDI_X1, ADDI_X1, ADD_X2, ADDI_X1], "an instruction")
 
 
 def pd_window(path):
@@ -277,17 +285,8 @@ def pd_pair_inside(path):
     The correction goes to the end of the addi, and the pair leaves fused
     whether the block comes as a bypass read or from the fetch buffer.
     """
-    prog = Program()
-    end = prog.straight(BASE, [ADDI_X1, ADDI_X1, AUIPC_X5_DOWN, ADDI_X5, ADDI_X1])
-    prog.put(end, jal_x0(0), 4)
-    bogus = BASE + 0x800
-    prog.straight(bogus, [ADDI_X1] * 4)
-    blocks = [(BASE, BASE + 0xE, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10),
-              (BASE + 0x10, end + 4, 1, end)]
-    path_pcs = [pc for pc, _, _ in prog.instrs if pc < bogus]
-    prog.write(path, blocks, path_pcs, "false taken end inside the second instruction of a pair; "
-               "correction to %x" % (BASE + 0x10))
-    return BASE + 0x10
+    return end_inside_fourth(path, [ADDI_X1, ADDI_X1, AUIPC_X5_DOWN, ADDI_X5, ADDI_X1],
+                             "the second instruction of a pair")
 
 
 def pd_fused_gap(path):
