@@ -307,7 +307,13 @@ module br_ftq #(
   wire ov_in_queue = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && ov_hit_live;
   wire ov_live = ov_in_queue && !(pd_live && (ov_ptr == pd_ptr_reg));
   wire [`BR_REL_W-1:0] ov_end_rel = entry_end_rel[queue_sel(ov_sel)];
-  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - (entry_br_rvc[queue_sel(ov_sel)] ? 6'd1 : 6'd2);
+
+  // A taken override keeps the branch's first halfword. A not-taken one keeps
+  // the whole block, because the predicted branch may be stale and an
+  // instruction may start on its second halfword. Its end then stays a break
+  // that the decoder and U3 check like a taken end.
+  wire [`BR_REL_W-1:0] ov_length = (entry_br_rvc[queue_sel(ov_sel)] || !ov_taken) ? 6'd1 : 6'd2;
+  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - ov_length;
 
   // Squash select by age. A back-end redirect is the oldest request: it
   // names a block that has passed P3, so it is older than any override, and
@@ -439,7 +445,7 @@ module br_ftq #(
   wire rewrite_br_rvc = front_ov ? entry_br_rvc[queue_sel(ov_sel)] :
       (resolved_keep && s_redirect_rvc);
   wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
-  wire rewrite_brk = redirect_wins || (front_ov && ov_taken);
+  wire rewrite_brk = redirect_wins || front_ov;
 
   assign sq_brtype = (sq_keep && rewrite_br_valid) ? rewrite_br_type : `BR_BRT_NONE;
   assign sq_taken  = rewrite_taken;

@@ -534,7 +534,9 @@ module tb_ftq;
         override = 1'b1;
         live = 1'b1;
         squash_seq = ov_seq;
-        rel = model_entry[ov_seq%DEPTH].end_rel - (model_entry[ov_seq%DEPTH].br_rvc ? 6'd1 : 6'd2);
+        // A not-taken override keeps the whole block
+        rel = model_entry[ov_seq%DEPTH].end_rel -
+            ((model_entry[ov_seq%DEPTH].br_rvc || !ov_taken) ? 6'd1 : 6'd2);
         keep_end = squash_seq + 1;
         exp_sq_ptr = ov_ptr;
       end else if (!squash && held_live) begin
@@ -617,7 +619,7 @@ module tb_ftq;
           e.taken = 1'b0;
         end
         e.target = backend ? s_redirect_target[VA_W-1:0] : (override ? ov_target : held_pd_target);
-        e.brk = backend || (override && ov_taken);
+        e.brk = backend || override;
         e.not_branch = !backend && !override;
         // A redirect without keep empties its block unless the block keeps
         // a taken micro-op older than the named one. A redirect with keep
@@ -1312,7 +1314,7 @@ module tb_ftq;
               "br_ind's block as enqueued");
       end
       advance_fetch(tage_seq - model_fetch);
-      check(fetch_valid && fetch_ptr == ptr_of(tage_seq) && !fetch_taken && !fetch_brk &&
+      check(fetch_valid && fetch_ptr == ptr_of(tage_seq) && !fetch_taken && fetch_brk &&
                 fetch_target == 48'h0000_0000_a000 + 48'(k * 64),
             $sformatf("TAGE's block rewritten not taken, case %0d", k));
       drain();
