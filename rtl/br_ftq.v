@@ -160,6 +160,7 @@ module br_ftq #(
   localparam IDX_W = `BR_FTQ_IDX_W;
   localparam WRAP = PTR_W - 1;
   localparam SEL_W = $clog2(DEPTH);
+  localparam SEL_SIZE = 1 << SEL_W;
   localparam [31:0] DEPTH_WORD = DEPTH;
   localparam [31:0] LAST_WORD = DEPTH - 1;
   localparam [PTR_W-1:0] DEPTH_POS = DEPTH_WORD[PTR_W-1:0];
@@ -224,26 +225,29 @@ module br_ftq #(
   wire [DEPTH*`BR_VA_W-1:0] uncovered_flat;
   wire [DEPTH-1:0] not_branch_flat;
 
-  // Entry fields read by a queue index. Synthesis bounds a queue_sel() index
-  // into an array but not through the multiply on a flat vector, so every such
-  // read goes through these. The override's not-a-branch bit is picked one-hot
-  // instead, which keeps the clamp off its path to the squash select. An
-  // override past the queue then picks no entry, but ov_in_queue drops it.
-  wire [`BR_VA_W-1:0] entry_start[0:DEPTH-1];
-  wire [`BR_REL_W-1:0] entry_end_rel[0:DEPTH-1];
-  wire entry_br_valid[0:DEPTH-1];
-  wire [`BR_BRT_W-1:0] entry_br_type[0:DEPTH-1];
-  wire entry_br_rvc[0:DEPTH-1];
+  // Entry fields read by a queue index. The read arrays are padded to the
+  // index range with copies of entry 0, so that no read leaves a value open. The override's
+  // not-a-branch bit is picked one-hot instead, which keeps the read off its
+  // path to the squash select. An override past the queue then picks no
+  // entry, but ov_in_queue drops it.
+  wire [`BR_VA_W-1:0] entry_start[0:SEL_SIZE-1];
+  wire [`BR_REL_W-1:0] entry_end_rel[0:SEL_SIZE-1];
+  wire entry_br_valid[0:SEL_SIZE-1];
+  wire [`BR_BRT_W-1:0] entry_br_type[0:SEL_SIZE-1];
+  wire entry_br_rvc[0:SEL_SIZE-1];
   wire [DEPTH-1:0] ov_hit;
 
   genvar entry;
   generate
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_field
-      assign entry_start[entry] = start_flat[entry*`BR_VA_W+:`BR_VA_W];
-      assign entry_end_rel[entry] = end_rel_flat[entry*`BR_REL_W+:`BR_REL_W];
-      assign entry_br_valid[entry] = br_valid_flat[entry];
-      assign entry_br_type[entry] = br_type_flat[entry*`BR_BRT_W+:`BR_BRT_W];
-      assign entry_br_rvc[entry] = br_rvc_flat[entry];
+    for (entry = 0; entry < SEL_SIZE; entry = entry + 1) begin : g_field
+      localparam integer SOURCE = (entry < DEPTH) ? entry : 0;
+      assign entry_start[entry] = start_flat[SOURCE*`BR_VA_W+:`BR_VA_W];
+      assign entry_end_rel[entry] = end_rel_flat[SOURCE*`BR_REL_W+:`BR_REL_W];
+      assign entry_br_valid[entry] = br_valid_flat[SOURCE];
+      assign entry_br_type[entry] = br_type_flat[SOURCE*`BR_BRT_W+:`BR_BRT_W];
+      assign entry_br_rvc[entry] = br_rvc_flat[SOURCE];
+    end
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_ov_hit
       assign ov_hit[entry] = ov_ptr[SEL_W-1:0] == entry;
     end
   endgenerate
@@ -262,29 +266,30 @@ module br_ftq #(
   reg [DEPTH-1:0] live_reg;
   wire [DEPTH-1:0] live_next;
   reg [DEPTH-1:0] wrap_reg;
+  wire [SEL_SIZE-1:0] live_read = {{(SEL_SIZE - DEPTH) {live_reg[0]}}, live_reg};
+  wire [SEL_SIZE-1:0] wrap_read = {{(SEL_SIZE - DEPTH) {wrap_reg[0]}}, wrap_reg};
   wire full = full_reg;
   wire tail_open = !full_reg;
 
   function entry_live;
     input [PTR_W-1:0] p;
-    input [DEPTH-1:0] live;
-    input [DEPTH-1:0] wrap;
+    input [SEL_SIZE-1:0] live;
+    input [SEL_SIZE-1:0] wrap;
     reg [SEL_W-1:0] sel;
     begin
       sel = p[SEL_W-1:0];
-      entry_live = (p[IDX_W-1:0] < DEPTH_IDX) && live[queue_sel(sel)] &&
-          (wrap[queue_sel(sel)] == p[WRAP]);
+      entry_live = (p[IDX_W-1:0] < DEPTH_IDX) && live[sel] && (wrap[sel] == p[WRAP]);
     end
   endfunction
 
   // Back-end redirect: find the live entry with the named index
   wire redirect_valid = s_redirect_valid && !rst;
   wire [SEL_W-1:0] redirect_sel = s_redirect_ftq[SEL_W-1:0];
-  wire [PTR_W-1:0] redirect_ptr = {wrap_reg[queue_sel(redirect_sel)], s_redirect_ftq};
+  wire [PTR_W-1:0] redirect_ptr = {wrap_read[redirect_sel], s_redirect_ftq};
   wire [PTR_W-1:0] redirect_pos = ptr_pos(redirect_ptr, commit_reg);
-  wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && live_reg[queue_sel(redirect_sel)];
+  wire redirect_live = (s_redirect_ftq < DEPTH_IDX) && live_read[redirect_sel];
   wire redirect_window_hi = ({1'b0, redirect_sel} < DEPTH_SEL) &&
-      entry_start[queue_sel(redirect_sel)][`BR_OFF_W];
+      entry_start[redirect_sel][`BR_OFF_W];
   wire [`BR_OFF_W-1:0] redirect_window_base = {redirect_window_hi, {(`BR_OFF_W - 1) {1'b0}}};
   wire [`BR_REL_W-1:0] redirect_rel;
 
@@ -306,13 +311,13 @@ module br_ftq #(
   wire ov_hit_live = |(live_reg & ~(wrap_reg ^ {DEPTH{ov_ptr[WRAP]}}) & ~not_branch_flat & ov_hit);
   wire ov_in_queue = ov_valid && !rst && (ov_ptr[IDX_W-1:0] < DEPTH_IDX) && ov_hit_live;
   wire ov_live = ov_in_queue && !(pd_live && (ov_ptr == pd_ptr_reg));
-  wire [`BR_REL_W-1:0] ov_end_rel = entry_end_rel[queue_sel(ov_sel)];
+  wire [`BR_REL_W-1:0] ov_end_rel = entry_end_rel[ov_sel];
 
   // A taken override keeps the branch's first halfword. A not-taken one keeps
   // the whole block, because the predicted branch may be stale and an
   // instruction may start on its second halfword. Its end then stays a break
   // that the decoder and U3 check like a taken end.
-  wire [`BR_REL_W-1:0] ov_length = (entry_br_rvc[queue_sel(ov_sel)] || !ov_taken) ? 6'd1 : 6'd2;
+  wire [`BR_REL_W-1:0] ov_length = (entry_br_rvc[ov_sel] || !ov_taken) ? 6'd1 : 6'd2;
   wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - ov_length;
 
   // Squash select by age. A back-end redirect is the oldest request: it
@@ -395,7 +400,7 @@ module br_ftq #(
   wire [`BR_REL_W-1:0] pd_end_rel_in = pd_in_extra ? 6'd32 : pd_end_rel;
   wire [`BR_VA_W-1:0] pd_target_in = pd_in_extra ? {pd_target[`BR_VA_W-1:5], 5'b00000} : pd_target;
 
-  wire pd_in_live = pd_valid && !rst && entry_live(pd_ptr, live_reg, wrap_reg);
+  wire pd_in_live = pd_valid && !rst && entry_live(pd_ptr, live_read, wrap_read);
   wire pd_in_cut = sq_valid && ((pd_in_pos >= keep_count) ||
       ((pd_in_pos == squash_pos) && !ov_wins && (sq_rel <= pd_rel_in)));
 
@@ -438,11 +443,11 @@ module br_ftq #(
   end
 
   // An override keeps the block's branch and changes only its direction
-  wire rewrite_br_valid = front_ov ? entry_br_valid[queue_sel(ov_sel)] :
+  wire rewrite_br_valid = front_ov ? entry_br_valid[ov_sel] :
       (resolved_keep && (s_redirect_type != `BR_BRT_NONE));
-  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? entry_br_type[queue_sel(ov_sel)] :
+  wire [`BR_BRT_W-1:0] rewrite_br_type = front_ov ? entry_br_type[ov_sel] :
       (resolved_keep ? s_redirect_type : `BR_BRT_NONE);
-  wire rewrite_br_rvc = front_ov ? entry_br_rvc[queue_sel(ov_sel)] :
+  wire rewrite_br_rvc = front_ov ? entry_br_rvc[ov_sel] :
       (resolved_keep && s_redirect_rvc);
   wire rewrite_taken = front_ov ? ov_taken : (resolved_keep && s_redirect_taken);
   wire rewrite_brk = redirect_wins || front_ov;
@@ -476,13 +481,13 @@ module br_ftq #(
     ret_pair_reg <= resolved_keep && !s_redirect_rvc;
     ret_marked_reg <= resolved_keep && !s_redirect_rvc && redirect_pair;
     ret_marked_rvc_reg <= redirect_brvc;
-    ret_old_br_reg <= entry_br_valid[queue_sel(squash_sel)];
-    ret_old_rvc_reg <= entry_br_rvc[queue_sel(squash_sel)];
-    ret_old_end_reg <= entry_end_rel[queue_sel(squash_sel)];
-    ret_start_win_reg <= entry_start[queue_sel(squash_sel)][5+:`BR_WADDR_W];
+    ret_old_br_reg <= entry_br_valid[squash_sel];
+    ret_old_rvc_reg <= entry_br_rvc[squash_sel];
+    ret_old_end_reg <= entry_end_rel[squash_sel];
+    ret_start_win_reg <= entry_start[squash_sel][5+:`BR_WADDR_W];
   end
 
-  wire [`BR_REL_W-1:0] ret_new_end = entry_end_rel[queue_sel(ret_sel_reg)];
+  wire [`BR_REL_W-1:0] ret_new_end = entry_end_rel[ret_sel_reg];
   wire [`BR_REL_W-1:0] ret_old_start = ret_old_end_reg - (ret_old_rvc_reg ? 6'd1 : 6'd2);
   wire ret_fused = ret_pair_reg && ret_old_br_reg && (ret_old_start == ret_new_end);
   reg [`BR_REL_W-1:0] ret_end;
@@ -544,6 +549,7 @@ module br_ftq #(
   // or prefetch rewind), so no walker or correction can name the block as it
   // goes.
   reg [DEPTH-1:0] empty_reg;
+  wire [SEL_SIZE-1:0] empty_read = {{(SEL_SIZE - DEPTH) {empty_reg[0]}}, empty_reg};
   wire [DEPTH-1:0] empty_next;
   wire redirect_older_taken;
   wire [DEPTH-1:0] taken_seen;
@@ -552,11 +558,11 @@ module br_ftq #(
   wire [IDX_W-1:0] taken_last_idx;
   wire redirect_empties = !s_redirect_keep && !redirect_older_taken;
   wire [SEL_W-1:0] taken_last_sel = taken_last_idx[SEL_W-1:0];
-  wire [PTR_W-1:0] taken_last_ptr = {wrap_reg[queue_sel(taken_last_sel)], taken_last_idx};
+  wire [PTR_W-1:0] taken_last_ptr = {wrap_read[taken_last_sel], taken_last_idx};
   wire taken_last_live = taken_last_valid && (taken_last_idx < DEPTH_IDX) &&
-      live_reg[queue_sel(taken_last_sel)];
+      live_read[taken_last_sel];
   wire [SEL_W-1:0] head_sel = commit_reg[SEL_W-1:0];
-  wire head_empty = live_reg[queue_sel(head_sel)] && empty_reg[queue_sel(head_sel)];
+  wire head_empty = live_read[head_sel] && empty_read[head_sel];
   wire head_passed = (fetch_reg != commit_reg) && (probe_reg != commit_reg) &&
       (prefetch_reg != commit_reg);
   wire head_drop = head_empty && head_passed && !sq_valid && !lm_valid && !prefetch_rewind &&
@@ -602,6 +608,12 @@ module br_ftq #(
     full_next = enq_fire ? full_if_enq : full_if_hold;
   end
 
+  // Occupancy for the checkers, from a flop so that the port has no logic
+  // after its register
+  reg [IDX_W-1:0] count_reg;
+  wire [PTR_W-1:0] count_next = ptr_pos(tail_next, commit_next);
+  wire unused_count_wrap = count_next[WRAP];
+
   // Room for the predictor one cycle ahead. enq_room is high while the
   // queue holds at most DEPTH-2 blocks, so a block that P0 reads now finds
   // the queue open in P1 even if one is enqueued in between. We compare the
@@ -643,11 +655,13 @@ module br_ftq #(
 
   always @(posedge clk) begin
     if (rst) begin
+      count_reg <= {IDX_W{1'b0}};
       full_reg <= 1'b0;
       room_reg <= 1'b1;
       live_reg <= {DEPTH{1'b0}};
       empty_reg <= {DEPTH{1'b0}};
     end else begin
+      count_reg <= count_next[IDX_W-1:0];
       full_reg <= full_next;
       room_reg <= room_next;
       live_reg <= live_next;
@@ -683,7 +697,7 @@ module br_ftq #(
   wire probe_step = probe_adv && (!probe_at_tail || enq_offered);
   wire prefetch_step = prefetch_adv && (!prefetch_at_tail || enq_offered);
   wire [PTR_W-1:0] lm_pos = ptr_pos(lm_ptr, commit_reg);
-  wire lm_live = lm_valid && !rst && entry_live(lm_ptr, live_reg, wrap_reg);
+  wire lm_live = lm_valid && !rst && entry_live(lm_ptr, live_read, wrap_read);
   wire fetch_rewind = lm_live && (lm_pos <= fetch_pos);
 
   // A pointer at position at lies past the squash point after a step
@@ -864,7 +878,7 @@ module br_ftq #(
   // A probe result for the block being enqueued goes in with it, and a late
   // miss wins over a probe result for the same block.
   wire [PTR_W-1:0] pr_pos = ptr_pos(pr_ptr, commit_reg);
-  wire pr_live = pr_valid && !rst && entry_live(pr_ptr, live_reg, wrap_reg);
+  wire pr_live = pr_valid && !rst && entry_live(pr_ptr, live_read, wrap_read);
 
   // The tail entry is written with the P1 block in every cycle in which it
   // is free, whether or not the block is taken, so the enqueue handshake
@@ -1124,7 +1138,7 @@ module br_ftq #(
   assign probe_ptr = probe_reg;
   assign prefetch_ptr = prefetch_reg;
   assign final_ptr = final_reg;
-  assign count = count_pos[IDX_W-1:0];
+  assign count = count_reg;
 
   assign fetch_valid = fetch_valid_reg;
   assign fetch_ptr = fetch_reg;

@@ -46,25 +46,19 @@ module br_ftq_commit #(
 );
 
   localparam SEL_W = $clog2(DEPTH);
-  localparam [31:0] DEPTH_WORD = DEPTH;
-  localparam [SEL_W:0] DEPTH_SEL = DEPTH_WORD[SEL_W:0];
+  localparam SEL_SIZE = 1 << SEL_W;
 
-  function [SEL_W-1:0] queue_sel;
-    input [SEL_W-1:0] sel;
-    begin
-      queue_sel = ({1'b0, sel} < DEPTH_SEL) ? sel : {SEL_W{1'b0}};
-    end
-  endfunction
 
   // Stored fields by entry
-  wire [`BR_VA_W-1:0] entry_start[0:DEPTH-1];
-  wire [`BR_NPC_META_W-1:0] entry_meta[0:DEPTH-1];
+  wire [`BR_VA_W-1:0] entry_start[0:SEL_SIZE-1];
+  wire [`BR_NPC_META_W-1:0] entry_meta[0:SEL_SIZE-1];
 
   genvar entry;
   generate
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_field
-      assign entry_start[entry] = start_flat[entry*`BR_VA_W+:`BR_VA_W];
-      assign entry_meta[entry] = meta_flat[entry*`BR_NPC_META_W+:`BR_NPC_META_W];
+    for (entry = 0; entry < SEL_SIZE; entry = entry + 1) begin : g_field
+      localparam integer SOURCE = (entry < DEPTH) ? entry : 0;
+      assign entry_start[entry] = start_flat[SOURCE*`BR_VA_W+:`BR_VA_W];
+      assign entry_meta[entry] = meta_flat[SOURCE*`BR_NPC_META_W+:`BR_NPC_META_W];
     end
   endgenerate
 
@@ -96,8 +90,8 @@ module br_ftq_commit #(
 
   always @(posedge clk) begin
     if (s_commit_valid) begin
-      tr_start_reg <= entry_start[queue_sel(commit_sel)];
-      tr_meta_reg <= entry_meta[queue_sel(commit_sel)];
+      tr_start_reg <= entry_start[commit_sel];
+      tr_meta_reg <= entry_meta[commit_sel];
       tr_ptr_reg <= commit_named_ptr;
       tr_br_valid_reg <= s_commit_br_valid;
       tr_br_off_reg <= s_commit_offset;

@@ -49,16 +49,6 @@ module br_ftq_pair #(
   localparam IDX_W = `BR_FTQ_IDX_W;
   localparam OFF_W = `BR_OFF_W;
   localparam SEL_W = $clog2(DEPTH);
-  localparam [31:0] DEPTH_WORD = DEPTH;
-  localparam [SEL_W:0] DEPTH_SEL = DEPTH_WORD[SEL_W:0];
-  localparam [IDX_W-1:0] DEPTH_IDX = DEPTH_WORD[IDX_W-1:0];
-
-  function [SEL_W-1:0] queue_sel;
-    input [SEL_W-1:0] sel;
-    begin
-      queue_sel = ({1'b0, sel} < DEPTH_SEL) ? sel : {SEL_W{1'b0}};
-    end
-  endfunction
 
   reg [DEPTH-1:0] mark_valid_reg;
   reg [OFF_W-1:0] mark_rel_reg[0:DEPTH-1];
@@ -214,23 +204,32 @@ module br_ftq_pair #(
   assign taken_last_valid = last_valid;
   assign taken_last_idx = last_idx;
 
-  // Mark bits by entry
-  wire mark_valid[0:DEPTH-1];
+  // Mark fields by entry, padded to the index range with copies of entry 0,
+  // so that the redirect's lookup leaves no value open
+  localparam SEL_SIZE = 1 << SEL_W;
+  wire read_valid[0:SEL_SIZE-1];
+  wire [OFF_W-1:0] read_rel[0:SEL_SIZE-1];
+  wire read_rvc[0:SEL_SIZE-1];
+  wire read_seen[0:SEL_SIZE-1];
+  wire [OFF_W-1:0] read_first_rel[0:SEL_SIZE-1];
 
   generate
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_mark
-      assign mark_valid[entry] = mark_valid_reg[entry];
+    for (entry = 0; entry < SEL_SIZE; entry = entry + 1) begin : g_mark
+      localparam integer SOURCE = (entry < DEPTH) ? entry : 0;
+      assign read_valid[entry] = mark_valid_reg[SOURCE];
+      assign read_rel[entry] = mark_rel_reg[SOURCE];
+      assign read_rvc[entry] = mark_rvc_reg[SOURCE];
+      assign read_seen[entry] = seen_reg[SOURCE];
+      assign read_first_rel[entry] = first_rel_reg[SOURCE];
     end
   endgenerate
 
-  wire [SEL_W-1:0] lookup = (redirect_idx < DEPTH_IDX) ? redirect_idx[SEL_W-1:0] : {SEL_W{1'b0}};
+  wire [SEL_W-1:0] lookup = redirect_idx[SEL_W-1:0];
 
-  assign redirect_pair = mark_valid[queue_sel(lookup)] &&
-      ({1'b0, mark_rel_reg[queue_sel(lookup)]} == redirect_rel);
-  assign redirect_brvc = mark_rvc_reg[queue_sel(lookup)];
+  assign redirect_pair = read_valid[lookup] && ({1'b0, read_rel[lookup]} == redirect_rel);
+  assign redirect_brvc = read_rvc[lookup];
 
   // The redirected block keeps a taken micro-op older than the named one
-  assign redirect_older_taken = seen_reg[queue_sel(lookup)] &&
-      ({1'b0, first_rel_reg[queue_sel(lookup)]} < redirect_rel);
+  assign redirect_older_taken = read_seen[lookup] && ({1'b0, read_first_rel[lookup]} < redirect_rel);
 
 endmodule

@@ -1,14 +1,6 @@
 // FTQ pointer arithmetic for a queue of DEPTH entries, included inside the
-// br_ftq modules after their PTR_W, IDX_W, WRAP, SEL_W, LAST_IDX, DEPTH_POS
-// and DEPTH_SEL parameters
-
-// Entry index clamped to the queue, so that no read can pass its end
-function [SEL_W-1:0] queue_sel;
-  input [SEL_W-1:0] sel;
-  begin
-    queue_sel = ({1'b0, sel} < DEPTH_SEL) ? sel : {SEL_W{1'b0}};
-  end
-endfunction
+// br_ftq modules after their PTR_W, IDX_W, WRAP, LAST_IDX and DEPTH_POS
+// parameters
 
 function [PTR_W-1:0] ptr_inc;
   input [PTR_W-1:0] p;

@@ -119,17 +119,10 @@ module br_ftq_read #(
 );
 
   localparam SEL_W = $clog2(DEPTH);
-  localparam [31:0] DEPTH_WORD = DEPTH;
-  localparam [SEL_W:0] DEPTH_SEL = DEPTH_WORD[SEL_W:0];
+  localparam SEL_SIZE = 1 << SEL_W;
   localparam VA_W = `BR_VA_W;
   localparam REL_W = `BR_REL_W;
 
-  function [SEL_W-1:0] queue_sel;
-    input [SEL_W-1:0] sel;
-    begin
-      queue_sel = ({1'b0, sel} < DEPTH_SEL) ? sel : {SEL_W{1'b0}};
-    end
-  endfunction
 
   // Entry sels
   wire [SEL_W-1:0] tail_sel = tail_idx[SEL_W-1:0];
@@ -212,39 +205,40 @@ module br_ftq_read #(
   localparam FW_W = `BR_FAULT_W + 2 * VA_W + REL_W + 1;
   localparam KEEP_W = `BR_FAULT_W + VA_W;
 
-  wire [RD_W-1:0] entry_word[0:DEPTH-1];
-  wire [PW_W-1:0] entry_probe[0:DEPTH-1];
-  wire [FW_W-1:0] entry_prefetch[0:DEPTH-1];
+  wire [RD_W-1:0] entry_word[0:SEL_SIZE-1];
+  wire [PW_W-1:0] entry_probe[0:SEL_SIZE-1];
+  wire [FW_W-1:0] entry_prefetch[0:SEL_SIZE-1];
 
   genvar entry;
   generate
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_word
+    for (entry = 0; entry < SEL_SIZE; entry = entry + 1) begin : g_word
+      localparam integer SOURCE = (entry < DEPTH) ? entry : 0;
       assign entry_word[entry] = {
-        start_flat[entry*VA_W+:VA_W],
-        end_rel_flat[entry*REL_W+:REL_W],
-        brk_flat[entry],
-        br_valid_flat[entry],
-        br_type_flat[entry*`BR_BRT_W+:`BR_BRT_W],
-        br_rvc_flat[entry],
-        taken_flat[entry],
-        target_flat[entry*VA_W+:VA_W],
-        fault_flat[entry*`BR_FAULT_W+:`BR_FAULT_W],
-        present_flat[entry],
-        uncovered_flat[entry*VA_W+:VA_W]
+        start_flat[SOURCE*VA_W+:VA_W],
+        end_rel_flat[SOURCE*REL_W+:REL_W],
+        brk_flat[SOURCE],
+        br_valid_flat[SOURCE],
+        br_type_flat[SOURCE*`BR_BRT_W+:`BR_BRT_W],
+        br_rvc_flat[SOURCE],
+        taken_flat[SOURCE],
+        target_flat[SOURCE*VA_W+:VA_W],
+        fault_flat[SOURCE*`BR_FAULT_W+:`BR_FAULT_W],
+        present_flat[SOURCE],
+        uncovered_flat[SOURCE*VA_W+:VA_W]
       };
       assign entry_probe[entry] = {
-        fault_flat[entry*`BR_FAULT_W+:`BR_FAULT_W],
-        start_flat[entry*VA_W+:VA_W],
-        end_rel_flat[entry*REL_W+:REL_W],
-        brk_flat[entry],
-        target_flat[entry*VA_W+:VA_W]
+        fault_flat[SOURCE*`BR_FAULT_W+:`BR_FAULT_W],
+        start_flat[SOURCE*VA_W+:VA_W],
+        end_rel_flat[SOURCE*REL_W+:REL_W],
+        brk_flat[SOURCE],
+        target_flat[SOURCE*VA_W+:VA_W]
       };
       assign entry_prefetch[entry] = {
-        fault_flat[entry*`BR_FAULT_W+:`BR_FAULT_W],
-        start_flat[entry*VA_W+:VA_W],
-        end_rel_flat[entry*REL_W+:REL_W],
-        present_flat[entry],
-        uncovered_flat[entry*VA_W+:VA_W]
+        fault_flat[SOURCE*`BR_FAULT_W+:`BR_FAULT_W],
+        start_flat[SOURCE*VA_W+:VA_W],
+        end_rel_flat[SOURCE*REL_W+:REL_W],
+        present_flat[SOURCE],
+        uncovered_flat[SOURCE*VA_W+:VA_W]
       };
     end
   endgenerate
@@ -311,13 +305,13 @@ module br_ftq_read #(
       hold_lm ? lm_word : write_word
   );
   wire [RD_W-1:0] step_word = forward(
-      entry_word[queue_sel(step_sel)],
+      entry_word[step_sel],
       step_rw,
       (pr_write && (pr_sel == step_sel)) || step_lm,
       step_lm ? lm_word : write_word
   );
   wire [RD_W-1:0] rewind_word = forward(
-      entry_word[queue_sel(lm_sel)], lm_rw, 1'b1, lm_word
+      entry_word[lm_sel], lm_rw, 1'b1, lm_word
   );
   // A pull-back leaves the fetch pointer at the new tail, where its word is
   // not used, and a commit never leaves the fetch pointer behind, so only
@@ -381,12 +375,12 @@ module br_ftq_read #(
       probe_write_fields
   );
   wire [PW_W-1:0] probe_step_word = probe_forward(
-      entry_probe[queue_sel(probe_step_sel)],
+      entry_probe[probe_step_sel],
       probe_step_rw,
       probe_write_fields
   );
   wire [PW_W-1:0] probe_pull_word = probe_forward(
-      entry_probe[queue_sel(pull_sel)],
+      entry_probe[pull_sel],
       pull_rw,
       probe_write_fields
   );
@@ -425,12 +419,12 @@ module br_ftq_read #(
       probe_write_fields
   );
   wire [PW_W-1:0] ahead_step_word = probe_forward(
-      entry_probe[queue_sel(ahead_step_sel)],
+      entry_probe[ahead_step_sel],
       ahead_step_rw,
       probe_write_fields
   );
   wire [PW_W-1:0] ahead_pull_word = probe_forward(
-      entry_probe[queue_sel(pull_ahead_sel)],
+      entry_probe[pull_ahead_sel],
       pull_ahead_rw,
       probe_write_fields
   );
@@ -498,7 +492,7 @@ module br_ftq_read #(
       probe_result
   );
   wire [FW_W-1:0] prefetch_step_word = prefetch_forward(
-      entry_prefetch[queue_sel(prefetch_step_sel)],
+      entry_prefetch[prefetch_step_sel],
       prefetch_step_rw,
       lm_write && (lm_sel == prefetch_step_sel),
       pr_write && (pr_sel == prefetch_step_sel),
@@ -507,7 +501,7 @@ module br_ftq_read #(
       probe_result
   );
   wire [FW_W-1:0] prefetch_pull_word = prefetch_forward(
-      entry_prefetch[queue_sel(pull_sel)],
+      entry_prefetch[pull_sel],
       pull_rw,
       pull_lm,
       pr_write && (pr_sel == pull_sel),
@@ -516,7 +510,7 @@ module br_ftq_read #(
       probe_result
   );
   wire [FW_W-1:0] prefetch_rewind_word = prefetch_forward(
-      entry_prefetch[queue_sel(rewind_sel)],
+      entry_prefetch[rewind_sel],
       rewind_rw,
       lm_write && (lm_sel == rewind_sel),
       pr_write && (pr_sel == rewind_sel),
