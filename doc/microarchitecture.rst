@@ -722,8 +722,8 @@ end of that branch.
 
 A squash at N sets tail to N+1 and rewrites N: a back-end squash with keep
 ends N after the resolving instruction with that branch's outcome, without
-keep ends N just before it. Break is set in both cases, and by an override
-only when it makes the branch taken. A predecode correction clears it,
+keep ends N just before it. Break is set in both cases and by every
+override. A predecode correction clears it,
 because the block after N continues on the sequential path. If the fetch
 pointer is past N it moves back to N+1. A late miss wins over a probe result
 for the same block in the same cycle.
@@ -902,9 +902,9 @@ is the decoder position:
 * Any other block is decoded as a new stream from its first uncovered PC X:
   ``fb_stream`` is high, ``fb_start`` is X and the first read is X's window.
 
-The FTQ sets the break bit only for a back-end redirect and a taken
-override, but every squash restarts the probe and the cache path at the
-block after the squash point, so the decoder's stretch must end there too.
+The FTQ sets the break bit only for a back-end redirect and an override,
+but every squash restarts the probe and the cache path at the block after
+the squash point, so the decoder's stretch must end there too.
 The dispatch therefore reads a block's break from br_sel_uoc's block copy
 (``copy_brk``), which takes the predicted break from ``p2_*`` and is set by
 every squash that names the block. In the cycle right after the enqueue the
@@ -2370,9 +2370,13 @@ predecode correction, override or probe result that names a block no longer
 in the queue is ignored.
 
 An override at block N becomes a squash with ``sq_src`` OVERRIDE and keep
-set at N's ending branch (``sq_rel`` is N's end minus the branch length).
-N keeps its end, branch type and RVC bit, and takes ``ov_taken``, the new
-target and a break bit equal to ``ov_taken``.
+set. A taken override names N's ending branch (``sq_rel`` is N's end minus
+the branch length). A not-taken one names N's last halfword, so that
+nothing of N is cut: the predicted branch may be stale, and an instruction
+can start on its second halfword. N keeps its end, branch type and RVC bit,
+and takes ``ov_taken``, the new target and the break bit. The decoder and
+U3 check that end as they check a taken one, so an instruction that runs
+past it is corrected.
 
 A predecode correction is held in a register for one cycle and then
 squashes at N with keep set, rewrites N to end at ``pd_end_rel`` with no
