@@ -208,26 +208,30 @@ module br_dec_group (
         f_nocache[k] = carry_nocache;
         f_new[k]     = 1'b0;
       end else begin
-        src          = (carry_valid && (k != 0)) ? k[2:0] - 3'd1 : k[2:0];
-        f_ready[k]   = c_ready[src] && !carry_alone;
-        f_exc[k]     = c_exc[src];
-        f_hihalf[k]  = c_hihalf[src];
-        f_cause[k]   = c_cause[src];
-        f_cut[k]     = c_cut[src];
-        f_pd[k]      = c_pd[src];
-        f_full[k]    = !c_is32[src] || c_hi_ok[src];
-        f_taken[k]   = c_taken[src];
-        f_head[k]    = c_head[src];
-        f_branch[k]  = c_branch[src];
-        f_win_end[k] = c_win_end[src];
-        f_bits[k]    = c_bits[src];
-        f_pc[k]      = c_pc[src];
-        f_end_pc[k]  = c_end_pc[src];
-        f_ptr[k]     = c_ptr[src];
-        f_rel[k]     = c_rel[src];
-        f_entry[k]   = c_entry[src];
-        f_nocache[k] = c_nocache[src];
-        f_new[k]     = c_new[src];
+        // Behind a held instruction each lane takes the chain lane before it.
+        // Both candidates are read at constant indexes, because a 3-bit index
+        // into the six lanes leaves codes 6 and 7 open (x) to the equivalence
+        // check.
+        src          = (k == 0) ? 3'd0 : k[2:0] - 3'd1;
+        f_ready[k]   = (carry_valid ? c_ready[src] : c_ready[k]) && !carry_alone;
+        f_exc[k]     = carry_valid ? c_exc[src] : c_exc[k];
+        f_hihalf[k]  = carry_valid ? c_hihalf[src] : c_hihalf[k];
+        f_cause[k]   = carry_valid ? c_cause[src] : c_cause[k];
+        f_cut[k]     = carry_valid ? c_cut[src] : c_cut[k];
+        f_pd[k]      = carry_valid ? c_pd[src] : c_pd[k];
+        f_full[k]    = carry_valid ? (!c_is32[src] || c_hi_ok[src]) : (!c_is32[k] || c_hi_ok[k]);
+        f_taken[k]   = carry_valid ? c_taken[src] : c_taken[k];
+        f_head[k]    = carry_valid ? c_head[src] : c_head[k];
+        f_branch[k]  = carry_valid ? c_branch[src] : c_branch[k];
+        f_win_end[k] = carry_valid ? c_win_end[src] : c_win_end[k];
+        f_bits[k]    = carry_valid ? c_bits[src] : c_bits[k];
+        f_pc[k]      = carry_valid ? c_pc[src] : c_pc[k];
+        f_end_pc[k]  = carry_valid ? c_end_pc[src] : c_end_pc[k];
+        f_ptr[k]     = carry_valid ? c_ptr[src] : c_ptr[k];
+        f_rel[k]     = carry_valid ? c_rel[src] : c_rel[k];
+        f_entry[k]   = carry_valid ? c_entry[src] : c_entry[k];
+        f_nocache[k] = carry_valid ? c_nocache[src] : c_nocache[k];
+        f_new[k]     = carry_valid ? c_new[src] : c_new[k];
       end
     end
   end
