@@ -58,6 +58,8 @@ module tb_ftq;
   logic                      sq_backend;
   logic [   `BR_SQSRC_W-1:0] sq_src;
   logic [          VA_W-1:0] sq_target;
+  logic [     `BR_BRT_W-1:0] sq_brtype;
+  logic                      sq_taken;
   logic                      fetch_valid;
   logic [         PTR_W-1:0] fetch_ptr;
   logic [          VA_W-1:0] fetch_start;
@@ -103,6 +105,15 @@ module tb_ftq;
   logic [          VA_W-1:0] pr_uncovered_pc;
   logic [    `BR_PRIV_W-1:0] priv;
   logic [               3:0] satp_mode;
+  logic [   `BR_FAULT_W-1:0] probe_fault;
+  logic [          VA_W-1:0] probe_start;
+  logic [     `BR_REL_W-1:0] probe_end_rel;
+  logic                      probe_brk;
+  logic [          VA_W-1:0] probe_target;
+  logic [          VA_W-1:0] probe_ahead_start;
+  logic [     `BR_REL_W-1:0] probe_ahead_end_rel;
+  logic                      probe_ahead_brk;
+  logic [          VA_W-1:0] probe_ahead_target;
   logic [          VA_W-1:0] sq_ret_pc;
   logic [    `BR_LANES-1:0] uop_valid;
   logic                      uop_ready;
@@ -155,8 +166,8 @@ module tb_ftq;
       .sq_backend       (sq_backend),
       .sq_src           (sq_src),
       .sq_target        (sq_target),
-      .sq_brtype        (),
-      .sq_taken         (),
+      .sq_brtype        (sq_brtype),
+      .sq_taken         (sq_taken),
       .sq_ret_pc        (sq_ret_pc),
       .fetch_valid      (fetch_valid),
       .fetch_ptr        (fetch_ptr),
@@ -201,14 +212,15 @@ module tb_ftq;
       .pr_ptr           (pr_ptr),
       .pr_present       (pr_present),
       .pr_uncovered_pc  (pr_uncovered_pc),
-      .probe_start        (),
-      .probe_end_rel      (),
-      .probe_brk          (),
-      .probe_target       (),
-      .probe_ahead_start  (),
-      .probe_ahead_end_rel(),
-      .probe_ahead_brk    (),
-      .probe_ahead_target (),
+      .probe_fault        (probe_fault),
+      .probe_start        (probe_start),
+      .probe_end_rel      (probe_end_rel),
+      .probe_brk          (probe_brk),
+      .probe_target       (probe_target),
+      .probe_ahead_start  (probe_ahead_start),
+      .probe_ahead_end_rel(probe_ahead_end_rel),
+      .probe_ahead_brk    (probe_ahead_brk),
+      .probe_ahead_target (probe_ahead_target),
       .prefetch_start     (),
       .prefetch_end_rel   (),
       .prefetch_present   (),
@@ -304,6 +316,9 @@ module tb_ftq;
   int                       full_count = 0;
   int                       drop_count = 0;
   int                       passed_count = 0;
+  int                       ov_end_count = 0;
+  int                       ov_redirect_count = 0;
+  int                       pd_extra_count = 0;
 
   function automatic logic [PTR_W-1:0] ptr_of(input int seq);
     int wrapped;
@@ -548,6 +563,9 @@ module tb_ftq;
         exp_sq_ptr = held_pd_ptr;
       end
 
+      if (override && model_entry[squash_seq%DEPTH].end_rel >= 6'd32) ov_end_count++;
+      if (backend && ov_valid && seq_live_ptr(ov_ptr, ov_seq)) ov_redirect_count++;
+
       // Squash bus
       check(sq_valid == squash, "sq_valid");
       if (squash) begin
@@ -558,8 +576,26 @@ module tb_ftq;
                          (override ? `BR_SQSRC_OVERRIDE : `BR_SQSRC_PREDECODE)), "sq_src");
         check(sq_keep == (backend ? s_redirect_keep : 1'b1), "sq_keep");
         check(sq_target == (backend ? s_redirect_target[VA_W-1:0] :
-                            (override ? ov_target : held_pd_target)), "sq_target");
+                            (override ? ov_target : held_pd_target)), $sformatf(
+              "sq_target %h from source %0d at rel %0d, expected %h", sq_target, sq_src, sq_rel,
+              backend ? s_redirect_target[VA_W-1:0] : (override ? ov_target : held_pd_target)));
         if (live) check(sq_rel == rel, $sformatf("sq_rel %0d expected %0d", sq_rel, rel));
+
+        // Rewritten ending branch of the squashed block
+        if (live && backend)
+          check(sq_brtype == (s_redirect_keep ? s_redirect_type : `BR_BRT_NONE) &&
+                    (!s_redirect_keep || sq_taken == s_redirect_taken),
+                $sformatf("redirect sq_brtype %0d sq_taken %0d", sq_brtype, sq_taken));
+        else if (live && override) begin
+          check(sq_taken == ov_taken, $sformatf("override sq_taken %0d expected %0d", sq_taken,
+                                                ov_taken));
+          if (model_entry[squash_seq%DEPTH].br_valid)
+            check(sq_brtype == model_entry[squash_seq%DEPTH].br_type, $sformatf(
+                  "override sq_brtype %0d expected %0d", sq_brtype,
+                  model_entry[squash_seq%DEPTH].br_type));
+        end else if (live)
+          check(sq_brtype == `BR_BRT_NONE && !sq_taken, $sformatf(
+                "correction sq_brtype %0d sq_taken %0d", sq_brtype, sq_taken));
       end
 
       // Enqueue handshake
@@ -584,6 +620,23 @@ module tb_ftq;
               ));
         check(fetch_present == e.present, "fetch_present");
         check(fetch_uncovered == e.uncovered, "fetch_uncovered");
+      end
+
+      // Probe read port and the block one past it
+      if (model_probe < model_tail) begin
+        e = model_entry[model_probe%DEPTH];
+        check(probe_start == e.start && probe_end_rel == e.end_rel && probe_brk == e.brk &&
+                  probe_target == e.target && probe_fault == e.fault, $sformatf(
+              "probe word: end %0d brk %0d target %h, expected end %0d brk %0d target %h",
+              probe_end_rel, probe_brk, probe_target, e.end_rel, e.brk, e.target));
+      end
+      if (model_probe + 1 < model_tail) begin
+        e = model_entry[(model_probe+1)%DEPTH];
+        check(probe_ahead_start == e.start && probe_ahead_end_rel == e.end_rel &&
+                  probe_ahead_brk == e.brk && probe_ahead_target == e.target, $sformatf(
+              "probe ahead word: end %0d brk %0d target %h, expected end %0d brk %0d target %h",
+              probe_ahead_end_rel, probe_ahead_brk, probe_ahead_target, e.end_rel, e.brk,
+              e.target));
       end
     end
 
@@ -658,11 +711,19 @@ module tb_ftq;
         pd_in_live = 1'b0;
       held_pd_valid = pd_in_live || retained;
       if (pd_in_live) begin
+        if (pd_rel >= 6'd32) pd_extra_count++;
         held_pd_seq = pd_in_seq;
         held_pd_ptr = pd_ptr;
         held_pd_rel = pd_rel;
         held_pd_end_rel = pd_end_rel;
         held_pd_target = pd_target;
+        // A correction in the extra window ends the block with its second
+        // window, and the next block starts at the extra window
+        if (pd_rel >= 6'd32) begin
+          held_pd_rel = 6'd31;
+          held_pd_end_rel = 6'd32;
+          held_pd_target = {model_entry[pd_in_seq%DEPTH].start[VA_W-1:5], 5'b0} + 48'd64;
+        end
       end
       // An emptied oldest block retires without a commit in a quiet cycle,
       // once fetch, probe and prefetch have all passed it
@@ -1321,6 +1382,221 @@ module tb_ftq;
     end
   endtask
 
+  // Enqueue one block of a given shape. With bypass the fetch pointer steps
+  // over it in the same cycle.
+  task automatic enqueue_shape(input logic [VA_W-1:0] start, input logic [`BR_REL_W-1:0] end_rel,
+                               input logic [`BR_BRT_W-1:0] br_type, input bit rvc, input bit taken,
+                               input bit bypass);
+    idle_inputs();
+    enq_valid = 1'b1;
+    set_block(model_tail);
+    enq_start = start;
+    enq_end_rel = end_rel;
+    enq_br_valid = br_type != `BR_BRT_NONE;
+    enq_br_type = br_type;
+    enq_br_rvc = rvc;
+    enq_taken = taken;
+    enq_target = 48'h0000_0000_c000 + 48'(model_tail * 64);
+    fetch_adv = bypass && (model_fetch == model_tail);
+  endtask
+
+  task automatic send_correction(input int seq, input logic [`BR_REL_W-1:0] rel,
+                                 input logic [`BR_REL_W-1:0] end_rel);
+    pd_valid = 1'b1;
+    pd_ptr = ptr_of(seq);
+    pd_rel = rel;
+    pd_end_rel = end_rel;
+    pd_target = {model_entry[seq%DEPTH].start[VA_W-1:5], 5'b0} + 48'(2 * end_rel);
+  endtask
+
+  // Overrides on the edge shapes of a block, meeting the other squash
+  // sources. Block M is older and has passed P3, block N is overridden in
+  // its P3 cycle and N+1 follows it. Variants:
+  //   0: fetch and probe wait at N and read the rewrite
+  //   1: fetch has passed N and moves back to N+1, probe waits at M and
+  //      reads N one ahead
+  //   2: a correction of N arrives with the override and undoes it
+  //   3: a correction of N arrives a cycle after the override
+  //   4: a redirect at M in the override cycle wins
+  //   5: a correction of M arrives with the override and squashes next
+  //   6: a correction of N+1 arrives with the override and is dropped
+  //   7: a held correction of N wins over the override, which is dropped
+  //   8: fetch steps over N in the override cycle and stays at N+1
+  //   9: a held correction of M wins and the override is dropped
+  task automatic override_edge(input int shape, input int variant);
+    logic [VA_W-1:0] start;
+    logic [`BR_REL_W-1:0] end_rel;
+    logic [`BR_BRT_W-1:0] br_type;
+    logic [`BR_REL_W-1:0] exp_rel;
+    logic [`BR_REL_W-1:0] pd_rel_n;
+    logic [`BR_REL_W-1:0] pd_end_n;
+    logic [`BR_REL_W-1:0] exp_pd_rel;
+    logic [`BR_REL_W-1:0] exp_pd_end;
+    logic [VA_W-1:0] exp_pd_target;
+    logic [VA_W-1:0] ov_to;
+    bit rvc;
+    bit taken;
+    bit new_taken;
+    int m;
+    int n;
+    string name;
+
+    // start, end, ending branch, its length and both directions
+    case (shape)
+      0: {start, end_rel, br_type, rvc, taken, new_taken} =
+          {48'h0000_8000_1000, 6'd33, `BR_BRT_COND, 1'b0, 1'b1, 1'b0};
+      1: {start, end_rel, br_type, rvc, taken, new_taken} =
+          {48'h0000_8000_1000, 6'd33, `BR_BRT_COND, 1'b0, 1'b0, 1'b1};
+      2: {start, end_rel, br_type, rvc, taken, new_taken} =
+          {48'h0000_8000_1024, 6'd33, `BR_BRT_COND, 1'b0, 1'b1, 1'b0};
+      3: {start, end_rel, br_type, rvc, taken, new_taken} =
+          {48'h0000_8000_1000, 6'd32, `BR_BRT_COND, 1'b1, 1'b1, 1'b0};
+      4: {start, end_rel, br_type, rvc, taken, new_taken} =
+          {48'h0000_8000_1000, 6'd32, `BR_BRT_COND, 1'b1, 1'b0, 1'b1};
+      5: {start, end_rel, br_type, rvc, taken, new_taken} =
+          {48'h0000_8000_1032, 6'd32, `BR_BRT_COND, 1'b0, 1'b0, 1'b1};
+      6: {start, end_rel, br_type, rvc, taken, new_taken} =
+          {48'h0000_8000_1006, 6'd32, `BR_BRT_NONE, 1'b0, 1'b0, 1'b0};
+      default: {start, end_rel, br_type, rvc, taken, new_taken} =
+          {48'h0000_8000_1022, 6'd2, `BR_BRT_COND, 1'b1, 1'b1, 1'b0};
+    endcase
+    exp_rel = end_rel - ((new_taken && !rvc) ? 6'd2 : 6'd1);
+    ov_to = 48'h0000_0000_d000 + 48'(shape * 256 + variant * 2);
+    name = $sformatf("override edge %0d/%0d", shape, variant);
+    if ($test$plusargs("trace")) $display("%s from cycle %0d", name, cycles);
+
+    // Correction of N: an instruction that runs past the end, or in the
+    // extra window one that starts there
+    if (end_rel == 6'd33) begin
+      pd_rel_n = 6'd32;
+      pd_end_n = (variant == 3) ? 6'd34 : 6'd33;
+      exp_pd_rel = 6'd31;
+      exp_pd_end = 6'd32;
+      exp_pd_target = {start[VA_W-1:5], 5'b0} + 48'd64;
+    end else begin
+      pd_rel_n = end_rel - 6'd1;
+      pd_end_n = end_rel + 6'd1;
+      exp_pd_rel = pd_rel_n;
+      exp_pd_end = pd_end_n;
+      exp_pd_target = {start[VA_W-1:5], 5'b0} + 48'(2 * pd_end_n);
+    end
+
+    // M passes P3, and fetch and probe pass it unless the variant keeps
+    // probe there
+    m = model_tail;
+    enqueue_shape(48'h0000_8000_0f00, 6'd12, `BR_BRT_NONE, 1'b0, 1'b0, 1'b1);
+    step();
+    idle_inputs();
+    repeat (3) step();
+    if (variant != 1) begin
+      probe_step();
+      step();
+      idle_inputs();
+    end
+
+    // N, then N+1 with the held correction of variants 7 to 9
+    n = model_tail;
+    enqueue_shape(start, end_rel, br_type, rvc, taken, variant == 1);
+    step();
+    enqueue_shape(48'h0000_8000_2000, 6'd20, `BR_BRT_JAL, 1'b0, 1'b1, variant == 1);
+    case (variant)
+      7: send_correction(n, pd_rel_n, pd_end_n);
+      9: send_correction(m, 6'd2, 6'd4);
+      default: ;
+    endcase
+    step();
+
+    // Override cycle, N in P3
+    idle_inputs();
+    send_override(variant % 2 == 0, n, new_taken, ov_to);
+    case (variant)
+      2: send_correction(n, pd_rel_n, pd_end_n);
+      4: begin
+        s_redirect_valid = 1'b1;
+        s_redirect_ftq = IDX_W'(m % DEPTH);
+        s_redirect_offset = model_entry[m%DEPTH].start[5:1] + 5'd2;
+        s_redirect_keep = 1'b1;
+        s_redirect_type = `BR_BRT_COND;
+        s_redirect_taken = 1'b1;
+        s_redirect_target = 64'h0000_0000_0000_9000;
+      end
+      5: send_correction(m, 6'd2, 6'd4);
+      6: send_correction(n + 1, 6'd3, 6'd5);
+      8: fetch_adv = 1'b1;
+      default: ;
+    endcase
+    #1;
+    case (variant)
+      4: check(sq_valid && sq_backend && sq_ptr == ptr_of(m), {name, ": the redirect wins"});
+      7: check(sq_valid && sq_src == `BR_SQSRC_PREDECODE && sq_ptr == ptr_of(n) &&
+                   sq_rel == exp_pd_rel, {name, ": the held correction of N wins"});
+      9: check(sq_valid && sq_src == `BR_SQSRC_PREDECODE && sq_ptr == ptr_of(m),
+               {name, ": the held correction of M wins"});
+      default:
+      check(sq_valid && sq_src == `BR_SQSRC_OVERRIDE && sq_ptr == ptr_of(n) && sq_keep &&
+                sq_rel == exp_rel && sq_taken == new_taken && sq_target == ov_to, $sformatf(
+            "%s: override squash rel %0d taken %0d, expected rel %0d taken %0d", name, sq_rel,
+            sq_taken, exp_rel, new_taken));
+    endcase
+    step();
+
+    // Cycle after the override
+    idle_inputs();
+    if (variant == 3) send_correction(n, pd_rel_n, pd_end_n);
+    #1;
+    check(tail_ptr == ptr_of((variant == 4 || variant == 9) ? m + 1 : n + 1),
+          {name, ": queue cut behind the oldest squash"});
+    case (variant)
+      0:
+      check(fetch_valid && fetch_ptr == ptr_of(n) && fetch_end_rel == end_rel && fetch_brk &&
+                fetch_taken == new_taken && fetch_target == ov_to && probe_ptr == ptr_of(n) &&
+                probe_end_rel == end_rel && probe_brk && probe_target == ov_to, $sformatf(
+            "%s: fetch and probe read end %0d brk %0d taken %0d, %0d %0d", name, fetch_end_rel,
+            fetch_brk, fetch_taken, probe_end_rel, probe_brk));
+      1:
+      check(!fetch_valid && fetch_ptr == ptr_of(n + 1) && probe_ptr == ptr_of(m) &&
+                probe_ahead_end_rel == end_rel && probe_ahead_brk && probe_ahead_target == ov_to,
+            $sformatf("%s: fetch back at N+1 %0d, probe ahead end %0d brk %0d", name,
+                      fetch_ptr == ptr_of(n + 1), probe_ahead_end_rel, probe_ahead_brk));
+      2:
+      check(sq_valid && sq_src == `BR_SQSRC_PREDECODE && sq_ptr == ptr_of(n) &&
+                sq_rel == exp_pd_rel, {name, ": the correction undoes the override"});
+      5:
+      check(sq_valid && sq_src == `BR_SQSRC_PREDECODE && sq_ptr == ptr_of(m),
+            {name, ": the correction of M squashes next"});
+      8:
+      check(!sq_valid && !fetch_valid && fetch_ptr == ptr_of(n + 1) && probe_ptr == ptr_of(n) &&
+                probe_brk && probe_end_rel == end_rel, {name, ": fetch stays past N"});
+      default: check(!sq_valid, {name, ": nothing squashes after the winner"});
+    endcase
+    step();
+    idle_inputs();
+    #1;
+    if (variant == 3)
+      check(sq_valid && sq_src == `BR_SQSRC_PREDECODE && sq_ptr == ptr_of(n) &&
+                sq_rel == exp_pd_rel, {name, ": the later correction squashes"});
+    step();
+    idle_inputs();
+
+    // What fetch reads of N in the end
+    #1;
+    if (variant == 2 || variant == 3 || variant == 7)
+      check(fetch_valid && fetch_ptr == ptr_of(n) && fetch_end_rel == exp_pd_end && !fetch_brk &&
+                !fetch_taken && fetch_target == exp_pd_target && !probe_brk, $sformatf(
+            "%s: corrected end %0d brk %0d target %h, expected end %0d target %h", name,
+            fetch_end_rel, fetch_brk, fetch_target, exp_pd_end, exp_pd_target));
+    drain();
+  endtask
+
+  task automatic test_override_edges();
+    $display("overrides on edge shapes");
+    do_reset(2);
+    priv = `BR_PRIV_M;
+    satp_mode = `BR_SATP_BARE;
+    for (int shape = 0; shape < 8; shape++)
+      for (int variant = 0; variant < 10; variant++) override_edge(shape, variant);
+  endtask
+
   task automatic test_same_index();
     int flags;
     $display("redirect and commit of one index");
@@ -1611,8 +1887,46 @@ module tb_ftq;
     drain();
   endtask
 
-  // Random traffic, always legal for the back end and the consumers
-  task automatic test_random(input int seed, input int length);
+  // A block of the shapes that overrides and corrections meet at the end:
+  // the size end with no branch, a branch ending at rel 32 and a 32-bit
+  // branch ending in the extra window
+  task automatic set_edge_block();
+    int start_rel;
+    start_rel = $urandom % 16;
+    enq_start = 48'h0000_8000_0000 + 48'(($urandom % 8192) * 32) + 48'(2 * start_rel);
+    enq_br_rvc = 1'b0;
+    enq_taken = 1'($urandom % 2);
+    case ($urandom % 4)
+      0: begin
+        enq_end_rel = 6'd32;
+        enq_br_type = `BR_BRT_NONE;
+        enq_taken = 1'b0;
+      end
+      1: begin
+        enq_end_rel = 6'd33;
+        enq_br_type = `BR_BRT_COND;
+      end
+      2: begin
+        enq_end_rel = 6'd32;
+        enq_br_type = `BR_BRT_COND;
+        enq_br_rvc = 1'($urandom % 2);
+      end
+      default: begin
+        enq_end_rel = 6'(start_rel + 1 + $urandom % (32 - start_rel));
+        enq_br_type = ($urandom % 4 == 0) ? `BR_BRT_JALR : `BR_BRT_COND;
+        enq_br_rvc = (enq_end_rel == 6'(start_rel + 1)) || ($urandom % 2 != 0);
+      end
+    endcase
+    enq_br_valid = enq_br_type != `BR_BRT_NONE;
+  endtask
+
+  // Random traffic, always legal for the back end and the consumers. With
+  // edges the blocks take the edge shapes above, corrections name real
+  // positions in them (the extra window included), and an override may meet
+  // a redirect of a block that has passed P3.
+  task automatic test_random(input int seed, input int length, input bit edges = 1'b0);
+    int redirect_at;
+    int start_rel;
     int seq;
     int low;
     int high;
@@ -1651,8 +1965,11 @@ module tb_ftq;
       high = model_tail;
       if (held_pd_valid && held_pd_seq >= model_head && held_pd_seq < model_tail)
         high = held_pd_seq + 1;
+      redirect_at = -1;
+      if (edges && high > model_final && $urandom % 2 != 0) high = model_final;
       if (high > low && !beat_last && $urandom % 100 < 4) begin
         seq = low + $urandom % (high - low);
+        redirect_at = seq;
         s_redirect_valid = 1'b1;
         s_redirect_ftq = IDX_W'(seq % DEPTH);
         s_redirect_offset = 5'($urandom);
@@ -1667,17 +1984,34 @@ module tb_ftq;
       pd_keep = model_tail;
       if (model_tail > model_head && $urandom % 100 < 4) begin
         seq = model_head + $urandom % (model_tail - model_head);
+        // A redirect may have cut the block before its start, and then it
+        // holds no instruction to correct
+        if (edges && model_entry[seq%DEPTH].end_rel <= {2'b0, model_entry[seq%DEPTH].start[4:1]})
+          seq = -1;
+      end else begin
+        seq = -1;
+      end
+      if (seq >= 0) begin
         pd_valid = 1'b1;
         pd_ptr = ptr_of(seq);
         pd_rel = 6'($urandom % 32);
         pd_end_rel = 6'($urandom % 35);
         pd_target = 48'($urandom);
+        if (edges) begin
+          start_rel = int'(model_entry[seq%DEPTH].start[4:1]);
+          if (model_entry[seq%DEPTH].end_rel == 6'd33 && $urandom % 2 != 0) pd_rel = 6'd32;
+          else
+            pd_rel = 6'(start_rel + $urandom % (int'(model_entry[seq%DEPTH].end_rel) - start_rel));
+          pd_end_rel = pd_rel + 6'(1 + $urandom % 2);
+          pd_target = {model_entry[seq%DEPTH].start[VA_W-1:5], 5'b0} + 48'(2 * pd_end_rel);
+        end
         pd_keep = seq + 1;
       end
 
       // Override of a block before P3, in a cycle without a redirect, from
       // either predictor and now and then from both. TAGE's then wins.
-      if (!s_redirect_valid && model_tail > model_final && $urandom % 100 < 4) begin
+      if ((!s_redirect_valid || (edges && redirect_at < model_final)) &&
+          model_tail > model_final && $urandom % 100 < (edges ? 8 : 4)) begin
         source = $urandom % 10;
         if (source >= 5) begin
           seq = model_final + $urandom % (model_tail - model_final);
@@ -1694,6 +2028,7 @@ module tb_ftq;
       // Enqueue
       enq_valid = $urandom % 100 < 70;
       set_block(model_tail + c);
+      if (edges) set_edge_block();
       enq_ok = enq_valid && !squash && (model_tail - model_head < DEPTH);
 
       // Consumers
@@ -1783,6 +2118,10 @@ module tb_ftq;
 
   initial begin : main
     string only;
+    int edge_seed;
+    // Drawn first, so the simulator seed picks the edge traffic
+    edge_seed = int'($urandom % 100000);
+    void'($value$plusargs("edge_seed=%d", edge_seed));
     priv = `BR_PRIV_M;
     satp_mode = `BR_SATP_BARE;
     idle_inputs();
@@ -1797,6 +2136,14 @@ module tb_ftq;
         "trap_pair": test_trap_start(2);
         "commit_at_fetch": test_commit_at_fetch();
         "override_pair": test_override_pair();
+        "override_edges": test_override_edges();
+        "random_edges": begin
+          test_random(edge_seed, 20000, 1'b1);
+          check(ov_end_count > 0 && ov_redirect_count > 0 && pd_extra_count > 0,
+                "edge traffic exercised");
+          $display("overrides at rel 32 or 33 ends %0d, beside a redirect %0d, extra-window corrections %0d",
+                   ov_end_count, ov_redirect_count, pd_extra_count);
+        end
         default: $fatal(1, "unknown case %s", only);
       endcase
       $display("%0d passed, %0d failed", passed, failed);
@@ -1815,6 +2162,7 @@ module tb_ftq;
     test_override();
     test_override_new_path();
     test_override_pair();
+    test_override_edges();
     test_probe_results();
     test_commit_skip();
     test_trap_loop();
@@ -1823,12 +2171,18 @@ module tb_ftq;
     test_random(1, 20000);
     test_random(7, 20000);
     test_random(12345, 20000);
+    $display("edge traffic seed %0d", edge_seed);
+    test_random(edge_seed, 20000, 1'b1);
     check(bypass_count > 0, "bypass fetch exercised");
     check(skip_count > 0, "commit skip exercised");
     check(full_count > 0, "full queue exercised");
     check(passed_count > 0, "blocks passed over by delivery exercised");
+    check(ov_end_count > 0 && ov_redirect_count > 0 && pd_extra_count > 0,
+          "edge traffic exercised");
     $display("cycles %0d, squashes %0d, bypass advances %0d, commit skips %0d, full cycles %0d",
              cycles, squash_count, bypass_count, skip_count, full_count);
+    $display("overrides at rel 32 or 33 ends %0d, beside a redirect %0d, extra-window corrections %0d",
+             ov_end_count, ov_redirect_count, pd_extra_count);
     $display("blocks retired without a commit %0d, blocks passed over by delivery %0d",
              drop_count, passed_count);
     $display("%0d passed, %0d failed", passed, failed);
