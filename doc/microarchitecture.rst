@@ -614,6 +614,7 @@ fetch_ptr               out   6
 fetch_start             out   48     Fields of that block.
 fetch_end_rel           out   6
 fetch_brk               out   1
+fetch_taken             out   1      The block's end is predicted taken.
 fetch_target            out   48
 fetch_fault             out   2      BR_FAULT_* for every byte of the block
                                      (a redirect target that failed the
@@ -1339,8 +1340,10 @@ dsq_ptr                 out   6
 dsq_rel                 out   6      In br_dec's own rel, see above.
 dsq_keep                out   1      Low for a late-miss cut.
 dsq_backend             out   1      Back-end squash, never with a cut.
-dsq_taken               out   1      A P3 override made the end of
-                                     ``dsq_ptr`` taken.
+dsq_brk                 out   1      A P3 override of ``dsq_ptr``, which
+                                     keeps the block's end and makes it a
+                                     break.
+dsq_taken               out   1      The override made that end taken.
 ======================= ===== ====== ==========================================
 
 Verification of the selector
@@ -1452,6 +1455,11 @@ fb_stream               out   1      The block starts a new stream: decoding
 fb_start                out   48     Block start.
 fb_end_rel              out   6      Block end.
 fb_brk                  out   1      A new stream follows the block.
+fb_taken                out   1      The block's end is predicted taken
+                                     (the FTQ's ``fetch_taken``, the
+                                     micro-BTB guess on a bypass read). A
+                                     not-taken override leaves fb_brk
+                                     without it.
 fb_last                 out   1      Last read of the block.
 fb_drop                 out   1      Always low. A bypass read is dropped by
                                      its verdict.
@@ -2743,17 +2751,42 @@ holds, with a c.add at 0x103E and a c.j at 0x1040 that ends on a stale taken
 end at 0x1042. The decoder is woken at 0x1020 and the c.j lies at rel 16. D1
 raises the correction at the c.j, and the c.j starts the next block.
 
-An override that makes a block's end taken reaches the decoder only as a
-squash that keeps that end. With ``dsq_taken`` the fetch buffer also sets the
-break of the block's last read, so D1 checks the end like any other
-predicted-taken end. When a lui ends there, for example, D1 raises the
-correction and holds the lui for its addi. A taken end can also lie in an
-entry that the last instruction covered wholly, such as [0x200E, 0x2010)
-behind an addi at 0x200C. D1 finds it when the entry becomes the head with
-the decode position already past it. The correction then names that entry,
-with the halfword in front of the decode position as rel and the decode
-position as its end, so the squash keeps the whole entry and the merge still
-counts it as covered.
+An override keeps its block's end and reaches the decoder only as a squash
+(``dsq_brk``). The fetch buffer then sets the break of the block's last read
+and takes its taken bit from ``dsq_taken``, so D1 checks that end like any
+other. Only a taken break is a predicted-taken end: an instruction that ends
+there gets the taken mark when it is a jump or branch, and is corrected when
+it is not. An instruction that runs past a break is corrected whether the end
+is taken or not. For example, take a not-taken override on a block that a
+stale 32-bit branch at 0x1306 ends at 0x130A. A lui at 0x1304 leaves as
+usual, an add at 0x1308 runs past the end and is corrected to 0x130C, and a
+beq at 0x1306 leaves without a taken mark and without a correction. When the
+lui and the add pair, the correction comes after the add and the two leave
+fused.
+
+A taken override at a 32-bit branch cuts the block behind the branch's
+first halfword, one halfword in front of its end. The fetch buffer flags
+that entry short, and D1 then also corrects an instruction that ends one
+halfword in front of the end, because it holds the cut and is no branch
+ending at the end. A possible pair head there reads its successor from the
+entry's data at the halfword in front of the end. For example, with a
+stale branch at 0x2008 and the end at 0x200C, a c.add at 0x2008 is corrected
+to 0x200A, while a lui at 0x2006 and its addi at 0x200A leave fused with the
+correction after the addi. The verdict on a bypass read can land in the
+cycle of the override, and then the override's break and taken bit win.
+
+A taken end can also lie in an entry that the last instruction covered
+wholly, such as [0x200E, 0x2010) behind an addi at 0x200C. D1 finds it when
+the entry becomes the head with the decode position already past it. The
+correction then names that entry, with the halfword in front of the decode
+position as rel and the decode position as its end, so the squash keeps the
+whole entry and the merge still counts it as covered. When the covered entry
+is a later block in D1's view behind the head, as the tail-only block
+[0x1040, 0x1042) behind an add at rel 31 of [0x1000, 0x1040), the head's
+instruction is checked against its end like the end of a later read of its
+own block, and the correction names that instruction, ending after it. An
+instruction of the second entry that reaches the end of a covered third
+entry waits until its entry is the head.
 
 Such an end is often real, though. When the last instruction is a jump or
 branch and ends exactly on the entry's end, the entry is finished like any

@@ -23,6 +23,7 @@ module br_dec (
     input wire [    `BR_REL_W-1:0] dsq_rel,
     input wire                     dsq_keep,
     input wire                     dsq_backend,
+    input wire                     dsq_brk,
     input wire                     dsq_taken,
 
     // Descriptor push
@@ -35,6 +36,7 @@ module br_dec (
     input  wire [     `BR_VA_W-1:0] fb_start,
     input  wire [    `BR_REL_W-1:0] fb_end_rel,
     input  wire                     fb_brk,
+    input  wire                     fb_taken,
     input  wire                     fb_last,
     input  wire                     fb_drop,
     input  wire [  `BR_FAULT_W-1:0] fb_fault,
@@ -138,16 +140,22 @@ module br_dec (
   wire                   d1_start_ok;
   wire                   d1_resume;
   wire                   h0_q_brk;
+  wire                   h0_q_taken;
+  wire                   h0_q_short;
   wire                   h0_q_dead;
   wire                   h1_q_first;
   wire [            1:0] h1_q_roff;
   wire                   h1_q_last;
   wire                   h1_q_brk;
+  wire                   h1_q_taken;
+  wire                   h1_q_short;
   wire                   h1_q_dead;
   wire                   h2_q_first;
   wire [            1:0] h2_q_roff;
   wire                   h2_q_last;
   wire                   h2_q_brk;
+  wire                   h2_q_taken;
+  wire                   h2_q_short;
   wire                   h2_q_dead;
   wire                   h0_has_data;
   wire                   h0_cut_valid;
@@ -205,6 +213,7 @@ module br_dec (
       .sq_rel        (dsq_rel),
       .sq_keep       (dsq_keep),
       .sq_backend    (dsq_backend),
+      .sq_brk        (dsq_brk),
       .sq_taken      (dsq_taken),
       .fb_push       (fb_push),
       .fb_space      (fb_space),
@@ -215,6 +224,7 @@ module br_dec (
       .fb_start      (fb_start),
       .fb_end_rel    (fb_end_rel),
       .fb_brk        (fb_brk),
+      .fb_taken      (fb_taken),
       .fb_last       (fb_last),
       .fb_drop       (fb_drop),
       .fb_fault      (fb_fault),
@@ -262,16 +272,22 @@ module br_dec (
       .h0_q_base2    (h0_q_base2),
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
+      .h0_q_taken    (h0_q_taken),
+      .h0_q_short    (h0_q_short),
       .h0_q_dead     (h0_q_dead),
       .h1_q_first    (h1_q_first),
       .h1_q_roff     (h1_q_roff),
       .h1_q_last     (h1_q_last),
       .h1_q_brk      (h1_q_brk),
+      .h1_q_taken    (h1_q_taken),
+      .h1_q_short    (h1_q_short),
       .h1_q_dead     (h1_q_dead),
       .h2_q_first    (h2_q_first),
       .h2_q_roff     (h2_q_roff),
       .h2_q_last     (h2_q_last),
       .h2_q_brk      (h2_q_brk),
+      .h2_q_taken    (h2_q_taken),
+      .h2_q_short    (h2_q_short),
       .h2_q_dead     (h2_q_dead),
       .h0_has_data   (h0_has_data),
       .h0_cut_valid  (h0_cut_valid),
@@ -363,16 +379,22 @@ module br_dec (
       .h0_q_base2    (h0_q_base2),
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
+      .h0_q_taken    (h0_q_taken),
+      .h0_q_short    (h0_q_short),
       .h0_q_dead     (h0_q_dead),
       .h1_q_first    (h1_q_first),
       .h1_q_roff     (h1_q_roff),
       .h1_q_last     (h1_q_last),
       .h1_q_brk      (h1_q_brk),
+      .h1_q_taken    (h1_q_taken),
+      .h1_q_short    (h1_q_short),
       .h1_q_dead     (h1_q_dead),
       .h2_q_first    (h2_q_first),
       .h2_q_roff     (h2_q_roff),
       .h2_q_last     (h2_q_last),
       .h2_q_brk      (h2_q_brk),
+      .h2_q_taken    (h2_q_taken),
+      .h2_q_short    (h2_q_short),
       .h2_q_dead     (h2_q_dead),
       .h0_has_data   (h0_has_data),
       .h0_cut_valid  (h0_cut_valid),

@@ -28,6 +28,7 @@ module br_dec_fetchbuf #(
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
+    input wire                     sq_brk,
     input wire                     sq_taken,
 
     // Descriptor push
@@ -40,6 +41,7 @@ module br_dec_fetchbuf #(
     input  wire [     `BR_VA_W-1:0] fb_start,
     input  wire [    `BR_REL_W-1:0] fb_end_rel,
     input  wire                     fb_brk,
+    input  wire                     fb_taken,
     input  wire                     fb_last,
     input  wire                     fb_drop,
     input  wire [  `BR_FAULT_W-1:0] fb_fault,
@@ -102,16 +104,22 @@ module br_dec_fetchbuf #(
     output reg  [ 6:0] h0_q_own_end2,
     output reg  [ 6:0] h0_q_base2,
     output wire        h0_q_brk,
+    output wire        h0_q_taken,
+    output wire        h0_q_short,
     output wire        h0_q_dead,
     output wire        h1_q_first,
     output wire [ 1:0] h1_q_roff,
     output wire        h1_q_last,
     output wire        h1_q_brk,
+    output wire        h1_q_taken,
+    output wire        h1_q_short,
     output wire        h1_q_dead,
     output wire        h2_q_first,
     output wire [ 1:0] h2_q_roff,
     output wire        h2_q_last,
     output wire        h2_q_brk,
+    output wire        h2_q_taken,
+    output wire        h2_q_short,
     output wire        h2_q_dead,
 
     // Oldest entry
@@ -172,6 +180,11 @@ module br_dec_fetchbuf #(
   reg  [     `BR_VA_W-1:0] start_mem                                                [0:DEPTH-1];
   reg  [    `BR_REL_W-1:0] end_rel_mem                                              [0:DEPTH-1];
   reg                      brk_mem                                                  [0:DEPTH-1];
+  // The break is a predicted-taken end, and for short the override's branch
+  // was two halfwords long, so the instruction at its cut may end one
+  // halfword in front of the end
+  reg                      taken_mem                                                [0:DEPTH-1];
+  reg                      short_mem                                                [0:DEPTH-1];
   reg                      last_mem                                                 [0:DEPTH-1];
   reg  [  `BR_FAULT_W-1:0] bfault_mem                                               [0:DEPTH-1];
   reg  [         2*FW-1:0] wfault_mem                                               [0:DEPTH-1];
@@ -463,21 +476,43 @@ module br_dec_fetchbuf #(
     end
   end
 
-  // An override that makes a block's end taken only cuts its entries behind
-  // the end, so the last read also gets the break here. D1 then checks that
-  // end like any other predicted-taken end and corrects it when it is false.
-  reg [DEPTH-1:0] taken_end;
+  // Every override keeps its block's end and makes it a break, taken or not,
+  // so the block's last read gets the break here. A taken override at a
+  // two-halfword branch cuts behind the branch's first halfword. The
+  // verdict on a bypass entry may land in the same cycle, and then its end
+  // and last bit count and the override's mark wins.
+  reg [DEPTH-1:0] override_mark;
+  reg [DEPTH-1:0] override_short;
+  reg [DEPTH-1:0] verdict_here;
+  reg entry_last;
+  reg [`BR_REL_W-1:0] entry_end_rel;
   always @(*) begin
-    for (i = 0; i < DEPTH; i = i + 1)
-    taken_end[i] = sq_valid && !sq_backend && sq_keep && sq_taken && (ptr_mem[i] == sq_ptr) &&
-        last_mem[i] && ({1'b0, end_rel_mem[i]} == {1'b0, sq_rel} + 7'd1);
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      verdict_here[i] = verdict_write && (bypass_idx_reg == i[IDX_W-1:0]);
+      entry_last = verdict_here[i] ? bv_last : last_mem[i];
+      entry_end_rel = verdict_here[i] ? bv_end_rel : end_rel_mem[i];
+      override_mark[i] = sq_valid && !sq_backend && sq_brk && (ptr_mem[i] == sq_ptr) && entry_last;
+      override_short[i] = sq_taken && ({1'b0, entry_end_rel} == {1'b0, sq_rel} + 7'd2);
+    end
   end
+
+  // Mark of the head that moves up one slot, and of the verdict's entry
+  wire head_marked = override_mark[rd_ptr_reg];
+  wire head_taken = head_marked ? sq_taken : taken_mem[rd_ptr_reg];
+  wire head_short = head_marked ? override_short[rd_ptr_reg] : short_mem[rd_ptr_reg];
+  wire verdict_marked = override_mark[bypass_idx_reg];
+  wire verdict_taken = verdict_marked ? sq_taken : bv_brk;
+  wire verdict_short = verdict_marked && override_short[bypass_idx_reg];
 
   // Datapath storage, unreset
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       cut_rel_reg[i] <= cut_rel_next[i];
-      if (taken_end[i]) brk_mem[i] <= 1'b1;
+      if (override_mark[i]) begin
+        brk_mem[i]   <= 1'b1;
+        taken_mem[i] <= sq_taken;
+        short_mem[i] <= override_short[i];
+      end
     end
     if (tail_free) begin
       ptr_mem[wr_ptr_reg]     <= fb_ptr;
@@ -487,6 +522,8 @@ module br_dec_fetchbuf #(
       start_mem[wr_ptr_reg]   <= fb_start;
       end_rel_mem[wr_ptr_reg] <= fb_end_rel;
       brk_mem[wr_ptr_reg]     <= fb_brk;
+      taken_mem[wr_ptr_reg]   <= fb_taken;
+      short_mem[wr_ptr_reg]   <= 1'b0;
       last_mem[wr_ptr_reg]    <= fb_last;
       bfault_mem[wr_ptr_reg]  <= fb_fault;
       shift_mem[wr_ptr_reg]   <= fb_shift;
@@ -501,7 +538,9 @@ module br_dec_fetchbuf #(
       stream_mem[rd_ptr_plus1]  <= stream_mem[rd_ptr_reg];
       start_mem[rd_ptr_plus1]   <= start_mem[rd_ptr_reg];
       end_rel_mem[rd_ptr_plus1] <= end_rel_mem[rd_ptr_reg];
-      brk_mem[rd_ptr_plus1]     <= brk_mem[rd_ptr_reg] || taken_end[rd_ptr_reg];
+      brk_mem[rd_ptr_plus1]     <= brk_mem[rd_ptr_reg] || head_marked;
+      taken_mem[rd_ptr_plus1]   <= head_taken;
+      short_mem[rd_ptr_plus1]   <= head_short;
       last_mem[rd_ptr_plus1]    <= last_mem[rd_ptr_reg];
       bfault_mem[rd_ptr_plus1]  <= bfault_mem[rd_ptr_reg];
       shift_mem[rd_ptr_plus1]   <= shift_mem[rd_ptr_reg];
@@ -517,7 +556,9 @@ module br_dec_fetchbuf #(
     end
     if (verdict_write) begin
       end_rel_mem[bypass_idx_reg] <= bv_end_rel;
-      brk_mem[bypass_idx_reg]     <= bv_brk;
+      brk_mem[bypass_idx_reg]     <= bv_brk || verdict_marked;
+      taken_mem[bypass_idx_reg]   <= verdict_taken;
+      short_mem[bypass_idx_reg]   <= verdict_short;
       last_mem[bypass_idx_reg]    <= bv_last;
       own_end_mem[bypass_idx_reg] <= verdict_end;
       net_mem[bypass_idx_reg]     <= verdict_end - {3'b000, slot_mem[bypass_idx_reg]};
@@ -564,7 +605,7 @@ module br_dec_fetchbuf #(
   assign h2_new = stored_reg[1] && !stored_reg[2];
 
   // Small fields of each entry, read through the one-hot positions
-  localparam SW = 34;
+  localparam SW = 36;
   reg [SW-1:0] small_word[0:DEPTH-1];
   integer e;
   reg [SW-1:0] h0_word;
@@ -576,6 +617,8 @@ module br_dec_fetchbuf #(
     h2_word = {SW{1'b0}};
     for (e = 0; e < DEPTH; e = e + 1) begin
       small_word[e] = {
+        short_mem[e],
+        taken_mem[e],
         shift_mem[e],
         ptr_mem[e],
         cut_keep_reg[e],
@@ -722,16 +765,22 @@ module br_dec_fetchbuf #(
   assign h0_q_roff = h0_w_win_lo - h0_q_start_lo;
   assign h0_q_last = h0_w_last;
   assign h0_q_brk = h0_w_brk;
+  assign h0_q_taken = h0_word[34];
+  assign h0_q_short = h0_word[35];
   assign h0_q_dead = h0_w_dead;
   assign h1_q_first = (h1_q_start_lo == h1_q_win_lo);
   assign h1_q_roff = h1_q_win_lo - h1_q_start_lo;
   assign h1_q_last = h1_word[16];
   assign h1_q_brk = h1_word[17];
+  assign h1_q_taken = h1_word[34];
+  assign h1_q_short = h1_word[35];
   assign h1_q_dead = h1_word[18];
   assign h2_q_first = (h2_q_start_lo == h2_q_win_lo);
   assign h2_q_roff = h2_q_win_lo - h2_q_start_lo;
   assign h2_q_last = h2_word[16];
   assign h2_q_brk = h2_word[17];
+  assign h2_q_taken = h2_word[34];
+  assign h2_q_short = h2_word[35];
   assign h2_q_dead = h2_word[18];
 
   // Window data and wide fields of the first three entries, read through

@@ -36,16 +36,22 @@ module br_dec_view (
     input wire [ 6:0] h0_q_own_end2,
     input wire [ 6:0] h0_q_base2,
     input wire        h0_q_brk,
+    input wire        h0_q_taken,
+    input wire        h0_q_short,
     input wire        h0_q_dead,
     input wire        h1_q_first,
     input wire [ 1:0] h1_q_roff,
     input wire        h1_q_last,
     input wire        h1_q_brk,
+    input wire        h1_q_taken,
+    input wire        h1_q_short,
     input wire        h1_q_dead,
     input wire        h2_q_first,
     input wire [ 1:0] h2_q_roff,
     input wire        h2_q_last,
     input wire        h2_q_brk,
+    input wire        h2_q_taken,
+    input wire        h2_q_short,
     input wire        h2_q_dead,
 
     // Oldest fetch-buffer entry
@@ -303,6 +309,26 @@ module br_dec_view (
   wire [SI_W-1:0] base2 = h0_q_base2;
   wire cont_brk2 = !h1_last_known && h2_ok && brk_last2;
 
+  // A break end is checked as a taken one only when it is predicted taken.
+  // Behind a taken override at a two-halfword branch (short), the
+  // instruction that holds the cut can also end a halfword in front of the
+  // end, and it is corrected there.
+  wire taken0 = h0_q_taken;
+  wire taken1 = h1_q_taken;
+  wire taken2 = h2_q_taken;
+  wire short0 = brk_last0 && h0_q_short;
+  wire short1 = brk_last1 && h1_q_short;
+  wire short2 = brk_last2 && h2_q_short;
+
+  // The second entry starts a block that ends at a break, and the head's
+  // block does not, so an instruction of the head that reaches the second
+  // entry's end is checked against it: the head's block continues there, or
+  // the second entry holds only the tail of that instruction
+  wire end_in1 = h1_ok && brk_last1 && !brk_last0;
+  // The same for the second and third entries, where the instruction waits
+  // until its own entry is the head
+  wire end_in2 = h2_ok && brk_last2 && !brk_last1;
+
   // Halfword after a taken end, for an instruction that crosses it
   wire alt_ok = (own_end0 < data_end0);
   wire [HW-1:0] alt_hw = h0_hw[own_end0[4:0]];
@@ -314,11 +340,15 @@ module br_dec_view (
   wire [4:0] own_end0_p1 = own_end0[4:0] + 5'd1;
   wire [4:0] own_end0_p2 = own_end0[4:0] + 5'd2;
   assign next_bits0 = {h0_hw[own_end0_p1], alt_hw};
-  assign next_bits1 = {h0_hw[own_end0_p2], h0_hw[own_end0_p1]};
+  wire [4:0] own_end0_m1 = own_end0[4:0] - 5'd1;
+  // Behind a short end the head ends a halfword early, so its successor
+  // starts in front of the end
+  assign next_bits1 = h0_q_short ? {alt_hw, h0_hw[own_end0_m1]} :
+      {h0_hw[own_end0_p2], h0_hw[own_end0_p1]};
   assign next_pair0 = !is_fuse_head(next_bits0[15:0]) &&
       !((next_bits0[1:0] == 2'b11) && (own_end0[3:0] == 4'hf));
   assign next_pair1 = !is_fuse_head(next_bits1[15:0]) &&
-      !((next_bits1[1:0] == 2'b11) && (own_end0[3:0] == 4'he));
+      !((next_bits1[1:0] == 2'b11) && (own_end0[3:0] == (h0_q_short ? 4'h0 : 4'he)));
   assign next_jump0 = is_branch(next_bits0[15:0]);
   assign next_jump1 = is_branch(next_bits1[15:0]);
   assign next_odd = own_end0[0];
@@ -501,6 +531,11 @@ module br_dec_view (
     end
   end
 
+  // End masks with room for a lane that ends one slot in front of them
+  wire [NPC:0] at_end0_wide = {1'b0, at_end0};
+  wire [NPC:0] at_end1_wide = {1'b0, at_end1};
+  wire [NPC:0] at_end2_wide = {1'b0, at_end2};
+
   // Jump or branch predecode. Bit 12 is not needed because c.jr and c.jalr
   // are both jumps.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -565,6 +600,9 @@ module br_dec_view (
   reg          past0;
   reg          past1;
   reg          past2;
+  reg          early0;
+  reg          early1;
+  reg          early2;
   reg          lo_branch;
   reg          extra;
 
@@ -594,6 +632,9 @@ module br_dec_view (
         past1       = past_end1[m+2];
         past2       = past_end2[m+2];
         p_end_pc[m] = slot_pc0[m+2];
+        early0      = at_end0_wide[m+3];
+        early1      = at_end1_wide[m+3];
+        early2      = at_end2_wide[m+3];
       end else begin
         ends_at0    = at_end0[m+1];
         ends_at1    = at_end1[m+1];
@@ -602,6 +643,9 @@ module br_dec_view (
         past1       = past_end1[m+1];
         past2       = past_end2[m+1];
         p_end_pc[m] = slot_pc0[m+1];
+        early0      = at_end0_wide[m+2];
+        early1      = at_end1_wide[m+2];
+        early2      = at_end2_wide[m+2];
       end
 
       cross_brk = own0 && brk_last0 && slot_is32[m] && at_end0[m+1];
@@ -636,16 +680,19 @@ module br_dec_view (
       // is the head, where the predecode check runs. One that crosses the
       // second entry's taken end also waits when the third entry follows,
       // since its upper half would come from the new stream.
-      if (own1 && brk_last1 && !p_exc[m] && (past1 || (ends_at1 && !lo_branch))) p_ready[m] = 1'b0;
+      if (own1 && brk_last1 && !p_exc[m] && (past1 || (ends_at1 && !lo_branch) || (short1 && early1)))
+        p_ready[m] = 1'b0;
       if (own1 && brk_last1 && h2_ok && past1) p_ready[m] = 1'b0;
-      if ((own2 || (own1 && cont_brk2)) && brk_last2 && !p_exc[m] && (past2 || (ends_at2 && !lo_branch)))
+      if ((own2 || (own1 && end_in2)) && brk_last2 && !p_exc[m] &&
+          (past2 || (ends_at2 && !lo_branch) || (short2 && early2)))
         p_ready[m] = 1'b0;
 
-      p_pd[m] = !p_exc[m] && ((own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch))) ||
-                              (own0 && cont_brk1 && (past1 || (ends_at1 && !lo_branch))));
-      p_taken[m] = (own0 && brk_last0 && ends_at0 && lo_branch) ||
-          ((own1 || (own0 && cont_brk1)) && brk_last1 && ends_at1 && lo_branch) ||
-          ((own2 || (own1 && cont_brk2)) && brk_last2 && ends_at2 && lo_branch);
+      p_pd[m] = !p_exc[m] &&
+          ((own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch && taken0) || (short0 && early0))) ||
+           (own0 && end_in1 && (past1 || (ends_at1 && !lo_branch && taken1) || (short1 && early1))));
+      p_taken[m] = (own0 && brk_last0 && taken0 && ends_at0 && lo_branch) ||
+          ((own1 || (own0 && cont_brk1)) && brk_last1 && taken1 && ends_at1 && lo_branch) ||
+          ((own2 || (own1 && cont_brk2)) && brk_last2 && taken2 && ends_at2 && lo_branch);
       p_head[m] = is_fuse_head(lo);
       p_branch[m] = lo_branch;
       p_win_end[m] = (slot_pc[m][4:1] == 4'hf) || (slot_is32[m] && (slot_pc[m][4:1] == 4'he));

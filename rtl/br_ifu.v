@@ -218,6 +218,7 @@ module br_ifu (
   wire [        `BR_VA_W-1:0]   fb_start;
   wire [       `BR_REL_W-1:0]   fb_end_rel;
   wire                          fb_brk;
+  wire                          fb_taken;
   wire                          fb_last;
   wire                          fb_drop;
   wire [     `BR_FAULT_W-1:0]   fb_fault;
@@ -240,6 +241,7 @@ module br_ifu (
   wire [       `BR_REL_W-1:0]   dsq_rel;
   wire                          dsq_keep;
   wire                          dsq_backend;
+  wire                          dsq_brk;
   wire                          dsq_taken;
   wire                          dsq_miss;
 
@@ -748,6 +750,7 @@ module br_ifu (
       .dsq_rel        (dsq_rel),
       .dsq_keep       (dsq_keep),
       .dsq_backend    (dsq_backend),
+      .dsq_brk        (dsq_brk),
       .dsq_taken      (dsq_taken),
       .lm_valid       (lm_valid),
       .lm_ptr         (lm_ptr),
@@ -757,6 +760,7 @@ module br_ifu (
       .fetch_start    (fetch_start),
       .fetch_end_rel  (fetch_end_rel),
       .fetch_brk      (fetch_brk),
+      .fetch_taken    (fetch_taken),
       .fetch_fault    (fetch_fault),
       .fetch_adv      (fetch_adv),
       .final_ptr      (final_ptr),
@@ -789,6 +793,7 @@ module br_ifu (
       .fb_start       (fb_start),
       .fb_end_rel     (fb_end_rel),
       .fb_brk         (fb_brk),
+      .fb_taken       (fb_taken),
       .fb_last        (fb_last),
       .fb_drop        (fb_drop),
       .fb_fault       (fb_fault),
@@ -844,6 +849,7 @@ module br_ifu (
       .dsq_rel      (dsq_rel),
       .dsq_keep     (dsq_keep),
       .dsq_backend  (dsq_backend),
+      .dsq_brk      (dsq_brk),
       .dsq_taken    (dsq_taken),
       .fb_push      (fb_push),
       .fb_space     (fb_space),
@@ -854,6 +860,7 @@ module br_ifu (
       .fb_start     (fb_start),
       .fb_end_rel   (fb_end_rel),
       .fb_brk       (fb_brk),
+      .fb_taken     (fb_taken),
       .fb_last      (fb_last),
       .fb_drop      (fb_drop),
       .fb_fault     (fb_fault),

@@ -38,6 +38,7 @@ module br_sel (
     output reg  [    `BR_REL_W-1:0] dsq_rel,
     output reg                      dsq_keep,
     output reg                      dsq_backend,
+    output reg                      dsq_brk,
     output reg                      dsq_taken,
 
     // Late miss to the FTQ and the prefetcher
@@ -51,6 +52,7 @@ module br_sel (
     input  wire [     `BR_VA_W-1:0] fetch_start,
     input  wire [    `BR_REL_W-1:0] fetch_end_rel,
     input  wire                     fetch_brk,
+    input  wire                     fetch_taken,
     input  wire [  `BR_FAULT_W-1:0] fetch_fault,
     output wire                     fetch_adv,
     input  wire [`BR_FTQ_PTR_W-1:0] final_ptr,
@@ -93,6 +95,7 @@ module br_sel (
     output wire [     `BR_VA_W-1:0] fb_start,
     output wire [    `BR_REL_W-1:0] fb_end_rel,
     output wire                     fb_brk,
+    output wire                     fb_taken,
     output wire                     fb_last,
     output wire                     fb_drop,
     output wire [  `BR_FAULT_W-1:0] fb_fault,
@@ -294,6 +297,7 @@ module br_sel (
       dsq_rel     <= miss_take ? miss_dec_rel : bus_dec_rel;
       dsq_keep    <= !miss_take && sq_keep && !bus_before;
       dsq_backend <= sq_backend && !miss_take;
+      dsq_brk     <= (sq_src == `BR_SQSRC_OVERRIDE) && !miss_take;
       dsq_taken   <= sq_taken && (sq_src == `BR_SQSRC_OVERRIDE) && !miss_take;
     end
   end
@@ -343,6 +347,7 @@ module br_sel (
       .fetch_start     (fetch_start),
       .fetch_end_rel   (fetch_end_rel),
       .fetch_brk       (fetch_brk),
+      .fetch_taken     (fetch_taken),
       .fetch_fault     (fetch_fault),
       .fetch_adv       (fetch_adv),
       .p0_valid        (p0_valid),
@@ -369,6 +374,7 @@ module br_sel (
       .fb_start        (fb_start),
       .fb_end_rel      (fb_end_rel),
       .fb_brk          (fb_brk),
+      .fb_taken        (fb_taken),
       .fb_last         (fb_last),
       .fb_drop         (fb_drop),
       .fb_fault        (fb_fault),

@@ -37,6 +37,7 @@ module br_sel_dispatch (
     input  wire [     `BR_VA_W-1:0] fetch_start,
     input  wire [    `BR_REL_W-1:0] fetch_end_rel,
     input  wire                     fetch_brk,
+    input  wire                     fetch_taken,
     input  wire [  `BR_FAULT_W-1:0] fetch_fault,
     output wire                     fetch_adv,
 
@@ -72,6 +73,7 @@ module br_sel_dispatch (
     output wire [     `BR_VA_W-1:0] fb_start,
     output wire [    `BR_REL_W-1:0] fb_end_rel,
     output wire                     fb_brk,
+    output wire                     fb_taken,
     output wire                     fb_last,
     output wire                     fb_drop,
     output wire [  `BR_FAULT_W-1:0] fb_fault,
@@ -289,6 +291,8 @@ module br_sel_dispatch (
   assign fb_shift = !bypass_pending_reg && cur_shift;
   assign fb_end_rel = bypass_pending_reg ? bypass_end_rel_reg : fetch_end_rel - {fb_shift, 4'b0000};
   assign fb_brk = bypass_pending_reg ? bypass_brk_reg : fetch_brk;
+  // A bypass read's break is the micro-BTB's taken guess
+  assign fb_taken = bypass_pending_reg ? bypass_brk_reg : fetch_taken;
   assign fb_last = bypass_pending_reg ? bypass_last_reg : cur_final;
   assign fb_drop = 1'b0;
   assign fb_fault = bypass_pending_reg ? bypass_fault_reg : fetch_fault;
