@@ -59,7 +59,9 @@ class Program:
         guesses: (start, end, taken) of the micro-BTB for blocks whose
         bypass read is pushed with an end that the BTB's verdict changes.
         overrides: starts of taken blocks that are pushed not taken and then
-        made taken by an override.
+        made taken by an override, or (start, kind) with kind 1 or 2 for a
+        taken override at a branch of that many halfwords and 0 for a block
+        pushed taken that an override makes not taken.
         cached: starts of blocks that the micro-op cache serves. Their
         instructions are left out of path_pcs.
         wakes: (start, pc) of blocks that the micro-op cache serves up to pc,
@@ -87,8 +89,11 @@ class Program:
                 handle.write("B %x %x %d %x\n" % (start, end, taken, target))
             for start, end, taken in guesses:
                 handle.write("P %x %x %d\n" % (start, end, taken))
-            for start in overrides:
-                handle.write("O %x\n" % start)
+            for override in overrides:
+                if isinstance(override, tuple):
+                    handle.write("O %x %d\n" % override)
+                else:
+                    handle.write("O %x\n" % override)
             for start in cached:
                 handle.write("C %x\n" % start)
             for start, pc in wakes:
@@ -342,6 +347,127 @@ def pd_override_fused(path):
     return window + 0x10
 
 
+def override_site(path, code, end, target, kind, note):
+    """A block from W+4 whose end an override changes, then the corrected path.
+
+    code is laid out from W+4 and the block ends at W+end. A taken override
+    (kind 1 or 2) sends the block to a bogus target, and kind 0 takes a block
+    pushed taken back to not taken, with the next block starting at its end.
+    The corrected path continues at W+target, or at W+end when target is
+    None.
+    """
+    prog = Program()
+    window = BASE + 0x7C00
+    pc = prog.straight(window + 4, code)
+    stop = prog.straight(pc, [ADDI_X1, ADDI_X1])
+    prog.put(stop, jal_x0(0), 4)
+    bogus = window + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    if kind:
+        blocks = [(window + 4, window + end, 1, bogus), (bogus, bogus + 0x10, 0, bogus + 0x10)]
+    elif target is None:
+        blocks = [(window + 4, window + end, 1, window + end)]
+    else:
+        blocks = [(window + 4, window + end, 1, window + end),
+                  (window + end, window + end + 4, 0, window + end + 4)]
+    resume = window + (end if target is None else target)
+    blocks.append((resume, stop + 4, 1, stop))
+    path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
+    prog.write(path, blocks, path_pcs, note, overrides=[(window + 4, kind)])
+    return resume
+
+
+def pd_ov_short(path):
+    """A taken override at a 32-bit branch on a c.add and the c.add after it.
+
+    The c.add that holds the cut ends a halfword before the block's end, so
+    it takes the correction and the second c.add starts the next block.
+    """
+    return override_site(path, [ADD_X2, C_ADD_A4, C_ADD_A4], 0xC, 0xA, 2,
+                         "taken override ending inside a c.add pair; correction after the first")
+
+
+def pd_ov_32(path):
+    """A taken override at a 32-bit branch that is an add."""
+    return override_site(path, [ADD_X2, ADD_X2], 0xC, None, 2,
+                         "taken override on a 32-bit add; correction after it")
+
+
+def pd_ov_16(path):
+    """A taken override at a 16-bit branch that is a c.add."""
+    return override_site(path, [ADD_X2, C_ADD_A4], 0xA, None, 1,
+                         "taken override on a c.add; correction after it")
+
+
+def pd_ov_pair(path):
+    """A taken override at a 32-bit branch that is the addi of a lui pair."""
+    return override_site(path, [ADD_X2, LUI_X5, ADDI_X5], 0x10, None, 2,
+                         "taken override on the addi of a pair; correction after the pair")
+
+
+def pd_ov_pair_head(path):
+    """A taken override at a 32-bit branch that starts in the upper half of a lui.
+
+    The lui holds the cut and ends a halfword before the block's end. Its
+    addi lies past the cut, and the correction names the addi so that the
+    pair is not split.
+    """
+    return override_site(path, [ADD_X2, C_ADD_A4, LUI_X5, ADDI_X5], 0x10, 0x12, 2,
+                         "taken override inside a lui with its addi past the cut; "
+                         "correction after the pair")
+
+
+def pd_nt_cross(path):
+    """A not-taken override on a block whose last add runs past its end."""
+    return override_site(path, [ADD_X2, C_ADD_A4, ADD_X2], 0xC, 0xE, 0,
+                         "not-taken override with an add across the end; correction after it")
+
+
+def pd_nt_pair(path):
+    """A not-taken override on a block whose lui and addi pair runs past its end."""
+    return override_site(path, [ADD_X2, C_ADD_A4, LUI_X5, ADDI_X5], 0x10, 0x12, 0,
+                         "not-taken override with a pair across the end; correction after it")
+
+
+def nt_branch(path):
+    """A not-taken override on a block that ends with a real branch.
+
+    The branch gets no taken mark, no correction is raised and the next
+    block starts a stream at the block's end.
+    """
+    beq = ref.enc_b(0x63, 0, 1, 0, 0x40)
+    override_site(path, [ADD_X2, beq], 0xC, None, 0,
+                  "not-taken override on a real branch; no correction")
+
+
+def pd_tail_cover(path, pair=False):
+    """A stale taken end on a block that holds only the upper half of an add.
+
+    N = [S, S+0x40) reads two windows, and its add at rel 31 covers the
+    tail-only block [S+0x40, S+0x42), which the predictor still holds
+    taken. With pair set, a lui in front of the add heads a pair.
+    """
+    prog = Program()
+    head = [ADD_X2] * 14 + ([C_ADD_A4, LUI_X5, ADDI_X5] if pair else [ADD_X2, C_ADD_A4, ADD_X2])
+    pc = prog.straight(BASE, head)
+    assert pc == BASE + 0x42
+    stop = prog.straight(pc, [ADDI_X1] * 4)
+    prog.put(stop, jal_x0(0), 4)
+    bogus = BASE + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(BASE, BASE + 0x40, 0, BASE + 0x40), (BASE + 0x40, BASE + 0x42, 1, bogus),
+              (bogus, bogus + 0x10, 0, bogus + 0x10), (BASE + 0x42, stop + 4, 1, stop)]
+    path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
+    prog.write(path, blocks, path_pcs, "stale taken end on a tail-only block covered by the add "
+               "at rel 31; correction to %x" % (BASE + 0x42))
+    return BASE + 0x42
+
+
+def pd_tail_cover_pair(path):
+    """As pd_tail_cover, with the covering addi the second of a lui pair."""
+    return pd_tail_cover(path, pair=True)
+
+
 def fused_cover_split(path, iterations=40):
     """A lui and addi pair split by a block end, with two blocks inside the addi.
 
@@ -585,7 +711,12 @@ def main():
                        ("pd_fused_gap", pd_fused_gap),
                        ("pd_extra_wake", pd_extra_wake),
                        ("pd_extra_fault", pd_extra_fault),
-                       ("pd_extra_wake_fault", pd_extra_wake_fault)):
+                       ("pd_extra_wake_fault", pd_extra_wake_fault),
+                       ("pd_ov_short", pd_ov_short), ("pd_ov_32", pd_ov_32),
+                       ("pd_ov_16", pd_ov_16), ("pd_ov_pair", pd_ov_pair),
+                       ("pd_ov_pair_head", pd_ov_pair_head), ("pd_nt_cross", pd_nt_cross),
+                       ("pd_nt_pair", pd_nt_pair), ("pd_tail_cover", pd_tail_cover),
+                       ("pd_tail_cover_pair", pd_tail_cover_pair)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))
@@ -596,6 +727,7 @@ def main():
     fused_cover_call(os.path.join(args.out, "fused_cover_call.txt"))
     verdict_branch(os.path.join(args.out, "verdict_branch.txt"))
     stale_last(os.path.join(args.out, "stale_last.txt"))
+    nt_branch(os.path.join(args.out, "nt_branch.txt"))
     with open(os.path.join(args.out, "targets.txt"), "w") as handle:
         for name, target in targets.items():
             handle.write("%s %x\n" % (name, target))

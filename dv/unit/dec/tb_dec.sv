@@ -17,17 +17,17 @@ module tb_dec;
   always #5 clk = ~clk;
 
   // Squash bus
-  logic sq_valid, sq_keep, sq_backend, sq_taken;
+  logic sq_valid, sq_keep, sq_backend, sq_taken, sq_override;
   logic [PW-1:0] sq_ptr;
   logic [RW-1:0] sq_rel;
 
   // Squash chosen by the bench, merged with the one the FTQ makes from pd
-  logic tb_sq_valid, tb_sq_keep, tb_sq_backend, tb_sq_taken;
+  logic tb_sq_valid, tb_sq_keep, tb_sq_backend, tb_sq_taken, tb_sq_override;
   logic [PW-1:0] tb_sq_ptr;
   logic [RW-1:0] tb_sq_rel;
 
   // Descriptor push and demand response
-  logic fb_push, fb_two, fb_stream, fb_brk, fb_last, fb_drop;
+  logic fb_push, fb_two, fb_stream, fb_brk, fb_taken, fb_last, fb_drop;
   logic [3:0] fb_space;
   logic [PW-1:0] fb_ptr;
   logic [`BR_WADDR_W-1:0] fb_win;
@@ -78,6 +78,7 @@ module tb_dec;
       sq_keep    = 1'b1;
       sq_backend = 1'b0;
       sq_taken   = 1'b0;
+      sq_override = 1'b0;
     end else begin
       sq_valid   = tb_sq_valid;
       sq_ptr     = tb_sq_ptr;
@@ -85,12 +86,13 @@ module tb_dec;
       sq_keep    = tb_sq_keep;
       sq_backend = tb_sq_backend;
       sq_taken   = tb_sq_taken;
+      sq_override = tb_sq_override;
     end
   end
 
   // The selector hands the decoder each squash from its registers, one
   // cycle after the bus
-  logic dsq_valid, dsq_keep, dsq_backend, dsq_taken;
+  logic dsq_valid, dsq_keep, dsq_backend, dsq_taken, dsq_brk;
   logic [PW-1:0] dsq_ptr;
   logic [RW-1:0] dsq_rel;
 
@@ -101,7 +103,8 @@ module tb_dec;
       dsq_rel     <= sq_rel;
       dsq_keep    <= sq_keep;
       dsq_backend <= sq_backend;
-      dsq_taken   <= sq_taken;
+      dsq_taken   <= sq_taken && sq_override;
+      dsq_brk     <= sq_override;
     end
   end
 
@@ -115,6 +118,7 @@ module tb_dec;
       .dsq_rel      (dsq_rel),
       .dsq_keep     (dsq_keep),
       .dsq_backend  (dsq_backend),
+      .dsq_brk      (dsq_brk),
       .dsq_taken    (dsq_taken),
       .fb_push      (fb_push),
       .fb_space     (fb_space),
@@ -125,6 +129,7 @@ module tb_dec;
       .fb_start     (fb_start),
       .fb_end_rel   (fb_end_rel),
       .fb_brk       (fb_brk),
+      .fb_taken     (fb_taken),
       .fb_last      (fb_last),
       .fb_drop      (fb_drop),
       .fb_fault     (fb_fault),
@@ -171,15 +176,23 @@ module tb_dec;
   // Blocks that the micro-op cache serves: never read, and their micro-ops
   // are not in the decoder's stream
   bit cached_block[longint unsigned];
-  // Blocks pushed not taken and then made taken by an override
-  bit override_block[longint unsigned];
+  // Blocks whose end an override changes, by start: 1 makes it taken at a
+  // one-halfword branch, 2 at a two-halfword branch, and 0 makes a block
+  // pushed taken not taken. Every override keeps the block's end and marks
+  // it a break.
+  int override_kind[longint unsigned];
   // Blocks whose decoder stream is woken at a PC in their second window,
   // behind the micro-op cache's lines
   longint unsigned wake_pc[longint unsigned];
   bit override_armed = 1'b0;
   int override_ptr;
   int override_rel;
+  bit override_taken;
   int override_count = 0;
+  // When the override comes: with the block's last push (push), after that
+  // push with the block's data held back (wait), once the kept instruction
+  // is in D2 (late), or else after the last push
+  string ov_when = "";
   longint unsigned exp_pc[$];
   bit [63:0] exp_uop[$];
   int exp_blk[$];
@@ -238,8 +251,8 @@ module tb_dec;
         n = $sscanf(line, "C %h", a);
         cached_block[a] = 1'b1;
       end else if (tag == "O") begin
-        n = $sscanf(line, "O %h", a);
-        override_block[a] = 1'b1;
+        n = $sscanf(line, "O %h %d", a, brk);
+        override_kind[a] = (n >= 2) ? brk : 1;
       end else if (tag == "W") begin
         n = $sscanf(line, "W %h %h", a, b);
         wake_pc[a] = b;
@@ -291,6 +304,7 @@ module tb_dec;
     bit [63:0] start;
     bit [31:0] end_rel;
     bit brk;
+    bit taken;
     bit last;
     bit drop;
     bit block_fault;
@@ -331,7 +345,7 @@ module tb_dec;
     end
     if (next_blk >= blk_start.size() || queue_full()) return;
     start = restart ? restart_pc : blk_start[next_blk];
-    overridden = !restart && override_block.exists(start) && blk_brk[next_blk];
+    overridden = !restart && override_kind.exists(start) && blk_brk[next_blk];
     // A woken stream follows cached code and counts rel from its own window
     woken = !restart && wake_pc.exists(start);
     if (woken) begin
@@ -353,7 +367,10 @@ module tb_dec;
       if (w != first_win && $urandom_range(1) == 0) r.stream = 1'b0;
       r.start = start;
       r.end_rel = int'((blk_end[next_blk] >> 1) - (first_win << 4));
-      r.brk = blk_brk[next_blk] && !overridden;
+      r.brk = blk_brk[next_blk] && !(overridden && override_kind[start] != 0);
+      // A block that an override makes not taken keeps its break
+      r.taken = r.brk && (overridden || !override_kind.exists(blk_start[next_blk]) ||
+                          override_kind[blk_start[next_blk]] != 0);
       w = w + (r.two ? 2 : 1);
       r.last = (w > last_win);
       r.drop = 1'b0;
@@ -365,7 +382,9 @@ module tb_dec;
     if (overridden) begin
       override_armed = 1'b1;
       override_ptr   = next_ptr;
-      override_rel   = int'((blk_end[next_blk] >> 1) - (first_win << 4)) - 1;
+      override_rel   = int'((blk_end[next_blk] >> 1) - (first_win << 4)) -
+          ((override_kind[start] == 2) ? 2 : 1);
+      override_taken = (override_kind[start] != 0);
     end
 
     // Expected pointers and rels of the block's micro-ops
@@ -474,6 +493,7 @@ module tb_dec;
     fb_start      = '0;
     fb_end_rel    = '0;
     fb_brk        = 1'b0;
+    fb_taken      = 1'b0;
     fb_last       = 1'b0;
     fb_drop       = 1'b0;
     fb_fault      = '0;
@@ -493,6 +513,7 @@ module tb_dec;
     tb_sq_keep    = 1'b0;
     tb_sq_backend = 1'b0;
     tb_sq_taken   = 1'b0;
+    tb_sq_override = 1'b0;
     nocache_all   = 1'b0;
   endtask
 
@@ -642,6 +663,7 @@ module tb_dec;
     len = u[`BR_UOP_RVC] ? 2 : 4;
     exp_taken = u[`BR_UOP_LAST] && (u[`BR_UOP_KIND] != `BR_KIND_EXC) &&
         (u[`BR_UOP_KIND] != `BR_KIND_FUSED) && blk_brk[exp_blk[j]] &&
+        !(override_kind.exists(blk_start[exp_blk[j]]) && override_kind[blk_start[exp_blk[j]]] == 0) &&
         (exp_pc[j] + len == blk_end[exp_blk[j]]) &&
         (opcode == 7'b1100011 || opcode == 7'b1101111 || opcode == 7'b1100111);
     if (u[`BR_UOP_KIND] != `BR_KIND_FUSED)
@@ -687,16 +709,34 @@ module tb_dec;
     if (hit) stage_hits[3]++;
   endtask
 
-  // Override of a block once all its reads are pushed: its end becomes
-  // taken, and the next block is not pushed before the squash
-  task automatic fire_override();
+  // The kept instruction of the armed override has left D1
+  function automatic bit kept_in_d2();
+    int rel;
+    int len;
+    for (int k = 0; k < LANES; k++) begin
+      rel = int'(dut.d2_rel[RW*k+:RW]);
+      len = (dut.d2_bits[32*k+:2] == 2'b11) ? 2 : 1;
+      if (dut.u_align.d2_valid_reg[k] && dut.d2_ptr[PW*k+:PW] == PW'(override_ptr) &&
+          rel <= override_rel &&
+          rel + len > override_rel)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Override of a block once all its reads are pushed, and the next block
+  // is not pushed before the squash
+  task automatic fire_override(input bit at_push = 1'b0);
     if (!override_armed || !cur_done || tb_sq_valid || pd_valid) return;
+    if ((ov_when == "push") != at_push) return;
+    if (ov_when == "late" && !kept_in_d2()) return;
     tb_sq_valid    = 1'b1;
     tb_sq_ptr      = override_ptr[PW-1:0];
     tb_sq_rel      = override_rel[RW-1:0];
     tb_sq_keep     = 1'b1;
     tb_sq_backend  = 1'b0;
-    tb_sq_taken    = 1'b1;
+    tb_sq_taken    = override_taken;
+    tb_sq_override = 1'b1;
     override_armed = 1'b0;
     override_count++;
   endtask
@@ -792,6 +832,7 @@ module tb_dec;
         if (check_latency && latency_t0 < 0) bypass = 1'b1;
         if (block_waits) bypass = 1'b1;
       end
+      if (ov_when == "wait" && override_armed && r.ptr == PW'(override_ptr)) bypass = 1'b0;
       block_waits = 1'b0;
       fb_push    = 1'b1;
       fb_drop    = r.drop;
@@ -802,6 +843,7 @@ module tb_dec;
       fb_start   = r.start[VW-1:0];
       fb_end_rel = r.end_rel[RW-1:0];
       fb_brk     = r.brk;
+      fb_taken   = r.taken;
       fb_last    = r.last;
       fb_fault   = tag;
       fb_shift   = r.shift;
@@ -819,7 +861,9 @@ module tb_dec;
         else if (read_cycle.exists(int'(r.ptr))) read_cycle[int'(r.ptr)] = cycle;
       end
       resp_q.push_back(r);
-      resp_due.push_back(bypass ? cycle : cycle + $urandom_range(1, 4));
+      if (ov_when == "wait" && override_armed && r.ptr == PW'(override_ptr))
+        resp_due.push_back(cycle + 8);
+      else resp_due.push_back(bypass ? cycle : cycle + $urandom_range(1, 4));
       if (check_latency && latency_t0 < 0) latency_t0 = cycle;
     end
     if (resp_q.size() != 0 && resp_due[0] <= cycle && !(tb_sq_valid && tb_sq_backend)) begin
@@ -870,6 +914,7 @@ module tb_dec;
       endcase
     end
     fb_last = (int'(fb_end_rel) <= span);
+    fb_taken = fb_brk;
   endtask
 
   // Verdict on the bypass read of the last cycle
@@ -1072,6 +1117,7 @@ module tb_dec;
     handle_pd();
     fire_override();
     drive_fetch();
+    if (fb_push) fire_override(1'b1);
     drive_nocache();
     // D1 decides to load a correction late in the cycle, so the bench looks
     // once the inputs have settled
@@ -1116,6 +1162,7 @@ module tb_dec;
     check_latency = $test$plusargs("latency");
     if ($value$plusargs("pd_check=%h", pd_expect)) pd_expected = 1'b1;
     trace = $test$plusargs("trace");
+    void'($value$plusargs("ov_when=%s", ov_when));
     read_vectors(path);
     map_blocks();
     $display("vectors: %0d blocks, %0d micro-ops", blk_start.size(), exp_pc.size());
@@ -1175,7 +1222,7 @@ module tb_dec;
     check(idle, "decoder not idle at the end");
     if (pd_expected)
       check(pd_count == 1, $sformatf("%0d predecode corrections, expected 1", pd_count));
-    if (override_block.size() != 0) check(override_count != 0, "no override was issued");
+    if (override_kind.size() != 0) check(override_count != 0, "no override was issued");
     $display("squashes %0d, predecode corrections %0d, cycles %0d", squash_count, pd_count, cycle);
     $display("dropped reads %0d, block fault tags %0d, resets %0d", drop_count, block_fault_count,
              reset_count);
