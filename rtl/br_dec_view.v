@@ -531,8 +531,10 @@ module br_dec_view (
     end
   end
 
-  // End masks with room for a lane that ends one slot in front of them
-  wire [NPC:0] at_end0_wide = {1'b0, at_end0};
+  // End masks with room for a lane that ends one slot in front of them. A
+  // short end is never on a pushed head, so the head's mask comes from the
+  // stored entry and the push stays off it.
+  wire [NPC:0] at_end0_wide = {1'b0, h0_q_at0};
   wire [NPC:0] at_end1_wide = {1'b0, at_end1};
   wire [NPC:0] at_end2_wide = {1'b0, at_end2};
 
