@@ -200,6 +200,20 @@ module br_dec (
   wire                   bv_last;
   wire                   bv_moved;
   wire                   bv_redo;
+  wire                   sq_end_found;
+  wire [         RW-1:0] sq_end_rel;
+  wire [            6:1] sq_start_hw;
+
+  // Instruction in D3 or D4 at the squash point
+  wire                   late_hit;
+  wire [         RW-1:0] late_rel;
+  wire [         RW-1:0] late_start;
+  wire [            2:0] late_size;
+  wire [         VW-1:0] late_pc;
+  wire                   late_jump;
+  wire                   late_head;
+  wire                   late_drop;
+  wire [         RW-1:0] late_drop_rel;
 
   br_dec_fetchbuf #(
       .DEPTH(FB_DEPTH),
@@ -327,7 +341,10 @@ module br_dec (
       .h2_fault      (h2_fault),
       .h2_data       (h2_data),
       .h2_nocache    (h2_nocache),
-      .h2_extra_end      (h2_extra_end)
+      .h2_extra_end      (h2_extra_end),
+      .sq_end_found  (sq_end_found),
+      .sq_end_rel    (sq_end_rel),
+      .sq_start_hw   (sq_start_hw)
   );
 
   // D1
@@ -354,6 +371,8 @@ module br_dec (
       .sq_rel        (dsq_rel),
       .sq_keep       (dsq_keep),
       .sq_backend    (dsq_backend),
+      .sq_brk        (dsq_brk),
+      .sq_taken      (dsq_taken),
       .h0_new        (h0_new),
       .h1_new        (h1_new),
       .h2_new        (h2_new),
@@ -464,6 +483,18 @@ module br_dec (
       .stop_valid    (stop_valid),
       .stop_ptr      (stop_ptr),
       .stop_rel      (stop_rel),
+      .late_hit      (late_hit),
+      .late_rel      (late_rel),
+      .late_start    (late_start),
+      .late_size     (late_size),
+      .late_pc       (late_pc),
+      .late_jump     (late_jump),
+      .late_head     (late_head),
+      .sq_end_found  (sq_end_found),
+      .sq_end_rel    (sq_end_rel),
+      .sq_start_hw   (sq_start_hw),
+      .late_drop     (late_drop),
+      .late_drop_rel (late_drop_rel),
       .busy          (align_busy)
   );
 
@@ -531,6 +562,8 @@ module br_dec (
       .sq_rel      (dsq_rel),
       .sq_keep     (dsq_keep),
       .sq_backend  (dsq_backend),
+      .sq_drop     (late_drop),
+      .sq_drop_rel (late_drop_rel),
       .in_valid    (d2_valid),
       .in_take     (d2_take),
       .in_insn     (d3_insn),
@@ -561,6 +594,13 @@ module br_dec (
       .stop_valid  (stop_valid),
       .stop_ptr    (stop_ptr),
       .stop_rel    (stop_rel),
+      .late_hit    (late_hit),
+      .late_rel    (late_rel),
+      .late_start  (late_start),
+      .late_size   (late_size),
+      .late_pc     (late_pc),
+      .late_jump   (late_jump),
+      .late_head   (late_head),
       .busy        (fuse_busy)
   );
 

@@ -21,6 +21,8 @@ module br_dec_align (
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
+    input wire                     sq_brk,
+    input wire                     sq_taken,
 
     // Entry i is the one being pushed
     input wire h0_new,
@@ -155,6 +157,24 @@ module br_dec_align (
     input wire [`BR_FTQ_PTR_W-1:0] stop_ptr,
     input wire [    `BR_REL_W-1:0] stop_rel,
 
+    // Instruction in D3 or D4 that holds the squash point
+    input wire                  late_hit,
+    input wire [`BR_REL_W-1:0] late_rel,
+    input wire [`BR_REL_W-1:0] late_start,
+    input wire [          2:0] late_size,
+    input wire [ `BR_VA_W-1:0] late_pc,
+    input wire                  late_jump,
+    input wire                  late_head,
+
+    // End and start of the squashed block
+    input wire                  sq_end_found,
+    input wire [`BR_REL_W-1:0] sq_end_rel,
+    input wire [          6:1] sq_start_hw,
+
+    // A pair head sent on to the next block leaves D2 and D3 now
+    output wire                 late_drop,
+    output wire [`BR_REL_W-1:0] late_drop_rel,
+
     output wire busy
 );
 
@@ -277,10 +297,11 @@ module br_dec_align (
   reg [     31:0] pd_second_next;
   reg             pd_second_jump_reg;
   reg             pd_second_jump_next;
+  reg             late_wait_reg;
 
   // A held instruction that is whole leaves without a read, so it keeps
-  // the clock running until it has left
-  assign busy = pd_valid || (carry_valid_reg && carry_full_reg);
+  // the clock running until it has left, and so does a late correction
+  assign busy = pd_valid || (carry_valid_reg && carry_full_reg) || late_wait_reg;
   assign pos_lo = pos_reg[6:1];
   assign start_ok = !sync_reg || fresh_reg;
   assign resume = resume_reg;
@@ -792,6 +813,91 @@ module br_dec_align (
   // register to keep it off the position arithmetic.
   assign pd_rel = pd_rel_reg - {{(RW - 1) {1'b0}}, pd_cover_reg};
 
+  // Taken override behind D1. The instruction that holds the override's
+  // cut (I) has left D1, so its end was never checked as a taken one. We
+  // check it in the squash cycle, from the D2 to D4 registers and the
+  // block's stored end, and keep the correction that D1 would have raised
+  // in the late registers while D1 waits. The correction is loaded from
+  // them in the next cycle without a squash, like one of D1's own. A
+  // possible pair head whose successor the squash cuts is sent on to the
+  // next block, with the correction in front of it, so the two are decoded
+  // again together. When it starts its block the correction comes after
+  // it, and it leaves unfused.
+  reg          held_hit;
+  reg [RW-1:0] held_start;
+  reg [   2:0] held_size;
+  reg [VW-1:0] held_pc;
+  reg          held_jump;
+  reg          held_head;
+  reg [   2:0] lane_size;
+  always @(*) begin
+    held_hit   = late_hit;
+    held_start = late_start;
+    held_size  = late_size;
+    held_pc    = late_pc;
+    held_jump  = late_jump;
+    held_head  = late_head;
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_size = (d2_bits[32*k+:2] == 2'b11) ? 3'd2 : 3'd1;
+      if (d2_valid_reg[k] && !fix_kill[k] && (d2_fault[FW*k+:FW] == `BR_FAULT_NONE) &&
+          (d2_ptr[PW*k+:PW] == sq_ptr) && (d2_rel[RW*k+:RW] <= sq_rel) &&
+          (({1'b0, d2_rel[RW*k+:RW]} + {4'd0, lane_size}) > {1'b0, sq_rel})) begin
+        held_hit   = 1'b1;
+        held_start = held_start | d2_rel[RW*k+:RW];
+        held_size  = held_size | lane_size;
+        held_pc    = held_pc | d2_pc[VW*k+:VW];
+        held_jump  = held_jump | d2_branch_reg[k];
+        held_head  = held_head | d2_head_reg[k];
+      end
+    end
+  end
+
+  wire [RW-1:0] held_name = late_hit ? late_rel : held_start;
+  wire [RW:0] held_end = {1'b0, held_start} + {4'd0, held_size};
+  wire held_real = held_jump && sq_end_found && (held_end == {1'b0, sq_end_rel});
+  wire held_front = held_head && sq_end_found && (held_pc[6:1] != sq_start_hw);
+  wire held_fix = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep && held_hit && !held_real;
+  wire [VW-1:0] held_target = held_pc + {{(VW - 4) {1'b0}}, held_size, 1'b0};
+
+  // The head must not reach the queue before the correction's squash
+  // removes it, so D2 and D3 drop it in the squash cycle. A head never
+  // holds the cut in D4.
+  assign late_drop = held_fix && held_front;
+  assign late_drop_rel = held_start;
+
+  // Late correction registers
+  reg          late_wait_next;
+  reg [PW-1:0] late_ptr_reg;
+  reg [RW-1:0] late_start_reg;
+  reg [RW-1:0] late_rel_reg;
+  reg          late_cover_reg;
+  reg [RW-1:0] late_end_rel_reg;
+  reg [VW-1:0] late_target_reg;
+  wire late_go = late_wait_reg && !sq_arrive && !sq_valid;
+
+  always @(*) begin
+    late_wait_next = late_wait_reg && !late_go;
+    if (sq_valid && (sq_backend || br_squashed(late_ptr_reg, late_start_reg, sq_ptr, sq_rel, sq_keep)))
+      late_wait_next = 1'b0;
+    if (held_fix) late_wait_next = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst) late_wait_reg <= 1'b0;
+    else late_wait_reg <= late_wait_next;
+  end
+
+  always @(posedge clk) begin
+    if (held_fix) begin
+      late_ptr_reg     <= sq_ptr;
+      late_start_reg   <= held_start;
+      late_rel_reg     <= held_front ? held_start : held_name;
+      late_cover_reg   <= held_front;
+      late_end_rel_reg <= held_front ? held_start : held_end[RW-1:0];
+      late_target_reg  <= held_front ? held_pc : held_target;
+    end
+  end
+
   // State update
   always @(*) begin
     sync_next       = sync_cur;
@@ -953,6 +1059,26 @@ module br_dec_align (
       carry_go_next = carry_valid_next && carry_full_cur;
     end
 
+    // Correction on an instruction that D1 has passed. D1 waits from the
+    // squash cycle until the correction's own squash.
+    if (late_wait_next) begin
+      pd_wait_next     = 1'b1;
+      resume_next      = 1'b1;
+      sync_next        = 1'b0;
+      carry_valid_next = 1'b0;
+      carry_go_next    = 1'b0;
+      pd_pair_next     = 1'b0;
+    end
+    if (late_go) begin
+      pd_valid_next   = 1'b1;
+      pd_ptr_next     = late_ptr_reg;
+      pd_rel_next     = late_rel_reg;
+      pd_cover_next   = late_cover_reg;
+      pd_end_rel_next = late_end_rel_reg;
+      pd_target_next  = late_target_reg;
+      pd_pair_next    = 1'b0;
+    end
+
     // An illegal encoding found in D2 stops the stream from D3. D3 reports
     // it after the squash that reaches D1 in this cycle, so the stop stands.
     if (stop_valid) begin
@@ -1052,6 +1178,10 @@ module br_dec_align (
     d2_valid_next = d2_take ? {LANES{1'b0}} : d2_valid;
     if (grp_any) d2_valid_next = grp_valid;
     if (carry_out) d2_valid_next = {{(LANES - 2) {1'b0}}, pd_pair_reg, 1'b1};
+    // Kept off d2_valid, which steers the stage enable
+    for (k = 0; k < LANES; k = k + 1)
+    if (late_drop && (d2_ptr[PW*k+:PW] == sq_ptr) && (d2_rel[RW*k+:RW] >= late_drop_rel))
+      d2_valid_next[k] = 1'b0;
   end
 
   always @(posedge clk) begin

@@ -165,7 +165,12 @@ module br_dec_fetchbuf #(
     output wire [2*`BR_FAULT_W-1:0] h2_fault,
     output wire [   `BR_LINE_W-1:0] h2_data,
     output wire                     h2_nocache,
-    output wire                     h2_extra_end
+    output wire                     h2_extra_end,
+
+    // End and start of the squashed block, from its newest last read
+    output reg                      sq_end_found,
+    output reg  [    `BR_REL_W-1:0] sq_end_rel,
+    output reg  [              6:1] sq_start_hw
 );
 
   `include "br_func.vh"
@@ -493,6 +498,27 @@ module br_dec_fetchbuf #(
       entry_end_rel = verdict_here[i] ? bv_end_rel : end_rel_mem[i];
       override_mark[i] = sq_valid && !sq_backend && sq_brk && (ptr_mem[i] == sq_ptr) && entry_last;
       override_short[i] = sq_taken && ({1'b0, entry_end_rel} == {1'b0, sq_rel} + 7'd2);
+    end
+  end
+
+  // The override's taken end for instructions that D1 has already passed.
+  // Their reads are popped but still stored, and the block's last read is
+  // among the newest entries, so we take the newest match. An older entry
+  // with the same index may belong to a squashed path.
+  reg [IDX_W-1:0] age_idx;
+  integer j;
+  always @(*) begin
+    sq_end_found = 1'b0;
+    sq_end_rel   = {`BR_REL_W{1'b0}};
+    sq_start_hw  = 6'd0;
+    for (j = DEPTH; j > 0; j = j - 1) begin
+      age_idx = wr_ptr_reg - j[IDX_W-1:0];
+      if ((ptr_mem[age_idx] == sq_ptr) &&
+          (verdict_here[age_idx] ? bv_last : last_mem[age_idx])) begin
+        sq_end_found = 1'b1;
+        sq_end_rel   = verdict_here[age_idx] ? bv_end_rel : end_rel_mem[age_idx];
+        sq_start_hw  = start_mem[age_idx][6:1];
+      end
     end
   end
 

@@ -17,6 +17,8 @@ module br_dec_fuse (
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
+    input wire                     sq_drop,
+    input wire [    `BR_REL_W-1:0] sq_drop_rel,
 
     // Decoded group from D2
     input  wire [              `BR_DEC_WIDTH-1:0] in_valid,
@@ -55,6 +57,15 @@ module br_dec_fuse (
     output wire                     stop_valid,
     output reg  [`BR_FTQ_PTR_W-1:0] stop_ptr,
     output reg  [    `BR_REL_W-1:0] stop_rel,
+
+    // Instruction in D3 or D4 that holds the squash point
+    output reg                  late_hit,
+    output reg  [`BR_REL_W-1:0] late_rel,
+    output reg  [`BR_REL_W-1:0] late_start,
+    output reg  [          2:0] late_size,
+    output reg  [ `BR_VA_W-1:0] late_pc,
+    output reg                  late_jump,
+    output reg                  late_head,
 
     output wire busy
 );
@@ -291,6 +302,75 @@ module br_dec_fuse (
   end
   assign stop_valid = d4_load && exc_taken;
 
+  // Instruction that holds the halfword a squash keeps last. A fused pair
+  // in D4 is one lane, so the pair holds it and is named by its second
+  // instruction. An exception holds no instruction to check.
+  function is_jump;
+    input [6:0] opcode;
+    begin
+      is_jump = (opcode == 7'b1100011) || (opcode == 7'b1101111) || (opcode == 7'b1100111);
+    end
+  endfunction
+
+  reg [   2:0] hold_size;
+  reg [   2:0] first_size;
+  reg [RW-1:0] hold_name;
+  reg          hold_jump;
+  reg [   6:0] hold_end;
+  reg          hold_fused;
+  reg [   1:0] hold_kind;
+  reg [   2:0] hold_fkind;
+  reg [   6:0] hold_opcode;
+  reg          hold_rvc;
+  reg          hold_brvc;
+  always @(*) begin
+    late_hit   = 1'b0;
+    late_rel   = {RW{1'b0}};
+    late_start = {RW{1'b0}};
+    late_size  = 3'd0;
+    late_pc    = {VW{1'b0}};
+    late_jump  = 1'b0;
+    late_head  = 1'b0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      hold_size = g_rvc[k] ? 3'd1 : 3'd2;
+      hold_end  = {1'b0, g_rel[k]} + {4'd0, hold_size};
+      if (g_valid[k] && !g_exc[k] && (g_ptr[k] == sq_ptr) && (g_rel[k] <= sq_rel) &&
+          (hold_end > {1'b0, sq_rel})) begin
+        late_hit   = 1'b1;
+        late_rel   = late_rel | g_rel[k];
+        late_start = late_start | g_rel[k];
+        late_size  = late_size | hold_size;
+        late_pc    = late_pc | g_pc[k];
+        late_jump  = late_jump | is_jump(g_insn[k][6:0]);
+        late_head  = late_head | (g_head_kind[k] != 2'd0);
+      end
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      hold_kind   = d4_uop[UW*l+56+:2];
+      hold_fkind  = d4_uop[UW*l+51+:3];
+      hold_opcode = d4_uop[UW*l+:7];
+      hold_rvc    = d4_uop[UW*l+59];
+      hold_brvc   = d4_uop[UW*l+35];
+      hold_fused  = (hold_kind == `BR_KIND_FUSED);
+      first_size  = hold_rvc ? 3'd1 : 3'd2;
+      hold_size   = first_size + (hold_fused ? (hold_brvc ? 3'd1 : 3'd2) : 3'd0);
+      hold_name   = d4_rel[l] + (hold_fused ? {{(RW - 3) {1'b0}}, first_size} : {RW{1'b0}});
+      hold_jump   = hold_fused ?
+          ((hold_fkind == `BR_FKIND_AUIPC_JALR) || (hold_fkind == `BR_FKIND_AUIPC_JR)) :
+          is_jump(hold_opcode);
+      hold_end   = {1'b0, d4_rel[l]} + {4'd0, hold_size};
+      if (d4_valid[l] && (hold_kind != `BR_KIND_EXC) &&
+          (d4_ptr[PW*l+:PW] == sq_ptr) && (d4_rel[l] <= sq_rel) && (hold_end > {1'b0, sq_rel})) begin
+        late_hit   = 1'b1;
+        late_rel   = late_rel | hold_name;
+        late_start = late_start | d4_rel[l];
+        late_size  = late_size | hold_size;
+        late_pc    = late_pc | d4_pc[VW*l+:VW];
+        late_jump  = late_jump | hold_jump;
+      end
+    end
+  end
+
   // Neighbours both wholly inside one window, the second right after the
   // first. This is found in D2 so that the PC compare stays off D3.
   reg [LANES-1:0] in_adjacent;
@@ -350,10 +430,11 @@ module br_dec_fuse (
         if (g_done) begin
           if (sq_backend || br_squashed(
                   in_ptr[PW*k+:PW], in_rel[RW*k+:RW], sq_ptr, sq_rel, sq_keep
-              ))
+              ) || (sq_drop && (in_ptr[PW*k+:PW] == sq_ptr) && (in_rel[RW*k+:RW] >= sq_drop_rel)))
             g_valid_next[k] = 1'b0;
         end else begin
-          if (sq_backend || br_squashed(g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep))
+          if (sq_backend || br_squashed(g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep) ||
+              (sq_drop && (g_ptr[k] == sq_ptr) && (g_rel[k] >= sq_drop_rel)))
             g_valid_next[k] = 1'b0;
         end
       end
