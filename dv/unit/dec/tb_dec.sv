@@ -770,6 +770,9 @@ module tb_dec;
         if (blk_first[b] < 0 || blk_first[b] > j) blk_first[b] = j;
       end
     end
+    // Blocks from the target on are fetched again under new pointers, also
+    // when a late correction comes after they were pushed
+    for (int j = rcv; j < exp_pc.size(); j++) if (exp_blk[j] >= b) exp_ptr[j] = -1;
     next_ptr       = ptr_inc(pd_ptr);
     next_blk       = b;
     restart        = 1'b1;
