@@ -213,6 +213,7 @@ module br_dec (
   wire                   late_jump;
   wire                   late_head;
   wire                   late_drop;
+  wire [         PW-1:0] late_drop_ptr;
   wire [         RW-1:0] late_drop_rel;
 
   br_dec_fetchbuf #(
@@ -494,6 +495,7 @@ module br_dec (
       .sq_end_rel    (sq_end_rel),
       .sq_start_hw   (sq_start_hw),
       .late_drop     (late_drop),
+      .late_drop_ptr (late_drop_ptr),
       .late_drop_rel (late_drop_rel),
       .busy          (align_busy)
   );
@@ -563,6 +565,7 @@ module br_dec (
       .sq_keep     (dsq_keep),
       .sq_backend  (dsq_backend),
       .sq_drop     (late_drop),
+      .sq_drop_ptr (late_drop_ptr),
       .sq_drop_rel (late_drop_rel),
       .in_valid    (d2_valid),
       .in_take     (d2_take),

@@ -171,9 +171,10 @@ module br_dec_align (
     input wire [`BR_REL_W-1:0] sq_end_rel,
     input wire [          6:1] sq_start_hw,
 
-    // A pair head sent on to the next block leaves D2 and D3 now
-    output wire                 late_drop,
-    output wire [`BR_REL_W-1:0] late_drop_rel,
+    // A pair head sent on to the next block leaves D2 and D3
+    output wire                     late_drop,
+    output wire [`BR_FTQ_PTR_W-1:0] late_drop_ptr,
+    output wire [    `BR_REL_W-1:0] late_drop_rel,
 
     output wire busy
 );
@@ -857,22 +858,17 @@ module br_dec_align (
   wire held_real = held_jump && sq_end_found && (held_end == {1'b0, sq_end_rel});
   wire held_front = held_head && sq_end_found && (held_pc[6:1] != sq_start_hw);
   wire held_fix = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep && held_hit && !held_real;
-  wire [VW-1:0] held_target = held_pc + {{(VW - 4) {1'b0}}, held_size, 1'b0};
 
-  // The head must not reach the queue before the correction's squash
-  // removes it, so D2 and D3 drop it in the squash cycle. A head never
-  // holds the cut in D4.
-  assign late_drop = held_fix && held_front;
-  assign late_drop_rel = held_start;
-
-  // Late correction registers
+  // Late correction registers. The fields are loaded in every cycle
+  // without a late correction, so only the wait bit waits for the check.
   reg          late_wait_next;
   reg [PW-1:0] late_ptr_reg;
   reg [RW-1:0] late_start_reg;
-  reg [RW-1:0] late_rel_reg;
-  reg          late_cover_reg;
-  reg [RW-1:0] late_end_rel_reg;
-  reg [VW-1:0] late_target_reg;
+  reg [RW-1:0] late_name_reg;
+  reg [RW-1:0] late_end_reg;
+  reg [VW-1:0] late_pc_reg;
+  reg [   2:0] late_size_reg;
+  reg          late_front_reg;
   wire late_go = late_wait_reg && !sq_arrive && !sq_valid;
 
   always @(*) begin
@@ -882,21 +878,38 @@ module br_dec_align (
     if (held_fix) late_wait_next = 1'b1;
   end
 
+  // One flop, as it joins D4's load enable
+  reg late_drop_reg;
   always @(posedge clk) begin
-    if (rst) late_wait_reg <= 1'b0;
-    else late_wait_reg <= late_wait_next;
+    if (rst) begin
+      late_wait_reg <= 1'b0;
+      late_drop_reg <= 1'b0;
+    end else begin
+      late_wait_reg <= late_wait_next;
+      late_drop_reg <= late_wait_next && (late_wait_reg ? late_front_reg : held_front);
+    end
   end
 
   always @(posedge clk) begin
-    if (held_fix) begin
-      late_ptr_reg     <= sq_ptr;
-      late_start_reg   <= held_start;
-      late_rel_reg     <= held_front ? held_start : held_name;
-      late_cover_reg   <= held_front;
-      late_end_rel_reg <= held_front ? held_start : held_end[RW-1:0];
-      late_target_reg  <= held_front ? held_pc : held_target;
+    if (!late_wait_reg) begin
+      late_ptr_reg   <= sq_ptr;
+      late_start_reg <= held_start;
+      late_name_reg  <= held_name;
+      late_end_reg   <= held_end[RW-1:0];
+      late_pc_reg    <= held_pc;
+      late_size_reg  <= held_size;
+      late_front_reg <= held_front;
     end
   end
+
+  // A head sent on to the next block must not reach the queue before the
+  // correction's squash removes it. From the cycle after the check, D2 and
+  // D3 drop it and D4 loads nothing until the correction is raised.
+  assign late_drop = late_drop_reg;
+  assign late_drop_ptr = late_ptr_reg;
+  assign late_drop_rel = late_start_reg;
+
+  wire [VW-1:0] late_target = late_pc_reg + {{(VW - 4) {1'b0}}, late_size_reg, 1'b0};
 
   // State update
   always @(*) begin
@@ -1072,10 +1085,10 @@ module br_dec_align (
     if (late_go) begin
       pd_valid_next   = 1'b1;
       pd_ptr_next     = late_ptr_reg;
-      pd_rel_next     = late_rel_reg;
-      pd_cover_next   = late_cover_reg;
-      pd_end_rel_next = late_end_rel_reg;
-      pd_target_next  = late_target_reg;
+      pd_rel_next     = late_front_reg ? late_start_reg : late_name_reg;
+      pd_cover_next   = late_front_reg;
+      pd_end_rel_next = late_front_reg ? late_start_reg : late_end_reg;
+      pd_target_next  = late_front_reg ? late_pc_reg : late_target;
       pd_pair_next    = 1'b0;
     end
 
@@ -1180,7 +1193,7 @@ module br_dec_align (
     if (carry_out) d2_valid_next = {{(LANES - 2) {1'b0}}, pd_pair_reg, 1'b1};
     // Kept off d2_valid, which steers the stage enable
     for (k = 0; k < LANES; k = k + 1)
-    if (late_drop && (d2_ptr[PW*k+:PW] == sq_ptr) && (d2_rel[RW*k+:RW] >= late_drop_rel))
+    if (late_drop && (d2_ptr[PW*k+:PW] == late_drop_ptr) && (d2_rel[RW*k+:RW] >= late_drop_rel))
       d2_valid_next[k] = 1'b0;
   end
 

@@ -502,16 +502,16 @@ module br_dec_fetchbuf #(
   end
 
   // The override's taken end for instructions that D1 has already passed.
-  // Their reads are popped but still stored, and the block's last read is
-  // among the newest entries, so we take the newest match. An older entry
-  // with the same index may belong to a squashed path.
+  // Their reads are popped but still stored. The block was enqueued two
+  // cycles before the override, so its last read is among the three newest
+  // entries, and the newest match wins.
   reg [IDX_W-1:0] age_idx;
   integer j;
   always @(*) begin
     sq_end_found = 1'b0;
     sq_end_rel   = {`BR_REL_W{1'b0}};
     sq_start_hw  = 6'd0;
-    for (j = DEPTH; j > 0; j = j - 1) begin
+    for (j = 3; j > 0; j = j - 1) begin
       age_idx = wr_ptr_reg - j[IDX_W-1:0];
       if ((ptr_mem[age_idx] == sq_ptr) &&
           (verdict_here[age_idx] ? bv_last : last_mem[age_idx])) begin

@@ -18,6 +18,7 @@ module br_dec_fuse (
     input wire                     sq_keep,
     input wire                     sq_backend,
     input wire                     sq_drop,
+    input wire [`BR_FTQ_PTR_W-1:0] sq_drop_ptr,
     input wire [    `BR_REL_W-1:0] sq_drop_rel,
 
     // Decoded group from D2
@@ -122,7 +123,7 @@ module br_dec_fuse (
 
   // Output stage flow
   wire                d4_hold = (|d4_valid) && !d4_ready;
-  wire                d4_load = !d4_hold && !sq_valid;
+  wire                d4_load = !d4_hold && !sq_valid && !sq_drop;
 
   // Nothing after an exception in the group is delivered
   reg     [LANES-1:0] live;
@@ -430,12 +431,21 @@ module br_dec_fuse (
         if (g_done) begin
           if (sq_backend || br_squashed(
                   in_ptr[PW*k+:PW], in_rel[RW*k+:RW], sq_ptr, sq_rel, sq_keep
-              ) || (sq_drop && (in_ptr[PW*k+:PW] == sq_ptr) && (in_rel[RW*k+:RW] >= sq_drop_rel)))
+              ))
             g_valid_next[k] = 1'b0;
         end else begin
-          if (sq_backend || br_squashed(g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep) ||
-              (sq_drop && (g_ptr[k] == sq_ptr) && (g_rel[k] >= sq_drop_rel)))
+          if (sq_backend || br_squashed(g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep))
             g_valid_next[k] = 1'b0;
+        end
+      end
+    end
+    if (sq_drop) begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (g_done) begin
+          if ((in_ptr[PW*k+:PW] == sq_drop_ptr) && (in_rel[RW*k+:RW] >= sq_drop_rel))
+            g_valid_next[k] = 1'b0;
+        end else begin
+          if ((g_ptr[k] == sq_drop_ptr) && (g_rel[k] >= sq_drop_rel)) g_valid_next[k] = 1'b0;
         end
       end
     end
