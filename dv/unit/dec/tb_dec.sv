@@ -191,7 +191,7 @@ module tb_dec;
   int override_count = 0;
   // When the override comes: with the block's last push (push), after that
   // push with the block's data held back (wait), once the kept instruction
-  // is in D2 (late), or else after the last push
+  // is in D2 (late) or D3 (late3), or else after the last push
   string ov_when = "";
   longint unsigned exp_pc[$];
   bit [63:0] exp_uop[$];
@@ -724,12 +724,27 @@ module tb_dec;
     return 1'b0;
   endfunction
 
+  // The kept instruction of the armed override is in D3
+  function automatic bit kept_in_d3();
+    int rel;
+    int len;
+    for (int k = 0; k < LANES; k++) begin
+      rel = int'(dut.u_fuse.g_rel[k]);
+      len = dut.u_fuse.g_rvc[k] ? 1 : 2;
+      if (dut.u_fuse.g_valid[k] && dut.u_fuse.g_ptr[k] == PW'(override_ptr) &&
+          rel <= override_rel && rel + len > override_rel)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Override of a block once all its reads are pushed, and the next block
   // is not pushed before the squash
   task automatic fire_override(input bit at_push = 1'b0);
     if (!override_armed || !cur_done || tb_sq_valid || pd_valid) return;
     if ((ov_when == "push") != at_push) return;
     if (ov_when == "late" && !kept_in_d2()) return;
+    if (ov_when == "late3" && !kept_in_d3()) return;
     tb_sq_valid    = 1'b1;
     tb_sq_ptr      = override_ptr[PW-1:0];
     tb_sq_rel      = override_rel[RW-1:0];
