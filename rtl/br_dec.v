@@ -202,7 +202,6 @@ module br_dec (
   wire                   bv_redo;
   wire                   sq_end_found;
   wire [         RW-1:0] sq_end_rel;
-  wire [            6:1] sq_start_hw;
 
   // Instruction in D3 or D4 at the squash point
   wire                   late_hit;
@@ -211,10 +210,7 @@ module br_dec (
   wire [            2:0] late_size;
   wire [         VW-1:0] late_pc;
   wire                   late_jump;
-  wire                   late_head;
-  wire                   late_drop;
-  wire [         PW-1:0] late_drop_ptr;
-  wire [         RW-1:0] late_drop_rel;
+  wire [      LANES-1:0] d2_keep;
 
   br_dec_fetchbuf #(
       .DEPTH(FB_DEPTH),
@@ -344,8 +340,7 @@ module br_dec (
       .h2_nocache    (h2_nocache),
       .h2_extra_end      (h2_extra_end),
       .sq_end_found  (sq_end_found),
-      .sq_end_rel    (sq_end_rel),
-      .sq_start_hw   (sq_start_hw)
+      .sq_end_rel    (sq_end_rel)
   );
 
   // D1
@@ -490,13 +485,9 @@ module br_dec (
       .late_size     (late_size),
       .late_pc       (late_pc),
       .late_jump     (late_jump),
-      .late_head     (late_head),
       .sq_end_found  (sq_end_found),
       .sq_end_rel    (sq_end_rel),
-      .sq_start_hw   (sq_start_hw),
-      .late_drop     (late_drop),
-      .late_drop_ptr (late_drop_ptr),
-      .late_drop_rel (late_drop_rel),
+      .d2_keep       (d2_keep),
       .busy          (align_busy)
   );
 
@@ -564,9 +555,9 @@ module br_dec (
       .sq_rel      (dsq_rel),
       .sq_keep     (dsq_keep),
       .sq_backend  (dsq_backend),
-      .sq_drop     (late_drop),
-      .sq_drop_ptr (late_drop_ptr),
-      .sq_drop_rel (late_drop_rel),
+      .sq_brk      (dsq_brk),
+      .sq_taken    (dsq_taken),
+      .in_keep     (d2_keep),
       .in_valid    (d2_valid),
       .in_take     (d2_take),
       .in_insn     (d3_insn),
@@ -603,7 +594,6 @@ module br_dec (
       .late_size   (late_size),
       .late_pc     (late_pc),
       .late_jump   (late_jump),
-      .late_head   (late_head),
       .busy        (fuse_busy)
   );
 

@@ -164,17 +164,13 @@ module br_dec_align (
     input wire [          2:0] late_size,
     input wire [ `BR_VA_W-1:0] late_pc,
     input wire                  late_jump,
-    input wire                  late_head,
 
-    // End and start of the squashed block
+    // End of the squashed block
     input wire                  sq_end_found,
     input wire [`BR_REL_W-1:0] sq_end_rel,
-    input wire [          6:1] sq_start_hw,
 
-    // A pair head sent on to the next block leaves D2 and D3
-    output wire                     late_drop,
-    output wire [`BR_FTQ_PTR_W-1:0] late_drop_ptr,
-    output wire [    `BR_REL_W-1:0] late_drop_rel,
+    // Lanes that a taken override keeps behind a pair head
+    output reg  [`BR_DEC_WIDTH-1:0] d2_keep,
 
     output wire busy
 );
@@ -817,38 +813,51 @@ module br_dec_align (
   // Taken override behind D1. The instruction that holds the override's
   // cut (I) has left D1, so its end was never checked as a taken one. We
   // check it in the squash cycle, from the D2 to D4 registers and the
-  // block's stored end, and keep the correction that D1 would have raised
-  // in the late registers while D1 waits. The correction is loaded from
-  // them in the next cycle without a squash, like one of D1's own. A
-  // possible pair head whose successor the squash cuts is sent on to the
-  // next block, with the correction in front of it, so the two are decoded
-  // again together. When it starts its block the correction comes after
-  // it, and it leaves unfused.
+  // block's stored end. When it fails, the correction that D1 would have
+  // raised is kept in the late registers while D1 waits, and it is loaded
+  // from them in the next cycle without a squash. When I may head a fused
+  // pair, the squash keeps the instruction right behind it in D2 and D3, so
+  // the two still fuse, and the correction comes after that one, as D1
+  // would raise it.
+  wire ov_keep = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep;
+
+  reg [LANES-1:0] d2_cover;
+  reg [   RW-1:0] next_rel;
+  reg [      2:0] lane_size;
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_size = (d2_bits[32*k+:2] == 2'b11) ? 3'd2 : 3'd1;
+      d2_cover[k] = d2_valid_reg[k] && !fix_kill[k] && (d2_fault[FW*k+:FW] == `BR_FAULT_NONE) &&
+          (d2_ptr[PW*k+:PW] == sq_ptr) && (d2_rel[RW*k+:RW] <= sq_rel) &&
+          (({1'b0, d2_rel[RW*k+:RW]} + {4'd0, lane_size}) > {1'b0, sq_rel});
+    end
+    d2_keep[0] = 1'b0;
+    for (k = 1; k < LANES; k = k + 1) begin
+      next_rel = d2_rel[RW*(k-1)+:RW] + ((d2_bits[32*(k-1)+:2] == 2'b11) ? 6'd2 : 6'd1);
+      d2_keep[k] = ov_keep && d2_cover[k-1] && d2_head_reg[k-1] && d2_valid_reg[k] && !fix_kill[k] &&
+          (d2_fault[FW*k+:FW] == `BR_FAULT_NONE) && (d2_ptr[PW*k+:PW] == sq_ptr) &&
+          (d2_rel[RW*k+:RW] == next_rel);
+    end
+  end
+
   reg          held_hit;
   reg [RW-1:0] held_start;
   reg [   2:0] held_size;
   reg [VW-1:0] held_pc;
   reg          held_jump;
-  reg          held_head;
-  reg [   2:0] lane_size;
   always @(*) begin
     held_hit   = late_hit;
     held_start = late_start;
     held_size  = late_size;
     held_pc    = late_pc;
     held_jump  = late_jump;
-    held_head  = late_head;
     for (k = 0; k < LANES; k = k + 1) begin
-      lane_size = (d2_bits[32*k+:2] == 2'b11) ? 3'd2 : 3'd1;
-      if (d2_valid_reg[k] && !fix_kill[k] && (d2_fault[FW*k+:FW] == `BR_FAULT_NONE) &&
-          (d2_ptr[PW*k+:PW] == sq_ptr) && (d2_rel[RW*k+:RW] <= sq_rel) &&
-          (({1'b0, d2_rel[RW*k+:RW]} + {4'd0, lane_size}) > {1'b0, sq_rel})) begin
+      if ((d2_cover[k] && !((k < LANES - 1) && d2_keep[(k+1)%LANES])) || d2_keep[k]) begin
         held_hit   = 1'b1;
         held_start = held_start | d2_rel[RW*k+:RW];
-        held_size  = held_size | lane_size;
+        held_size  = held_size | ((d2_bits[32*k+:2] == 2'b11) ? 3'd2 : 3'd1);
         held_pc    = held_pc | d2_pc[VW*k+:VW];
         held_jump  = held_jump | d2_branch_reg[k];
-        held_head  = held_head | d2_head_reg[k];
       end
     end
   end
@@ -856,8 +865,7 @@ module br_dec_align (
   wire [RW-1:0] held_name = late_hit ? late_rel : held_start;
   wire [RW:0] held_end = {1'b0, held_start} + {4'd0, held_size};
   wire held_real = held_jump && sq_end_found && (held_end == {1'b0, sq_end_rel});
-  wire held_front = held_head && sq_end_found && (held_pc[6:1] != sq_start_hw);
-  wire held_fix = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep && held_hit && !held_real;
+  wire held_fix = ov_keep && held_hit && !held_real;
 
   // Late correction registers. The fields are loaded in every cycle
   // without a late correction, so only the wait bit waits for the check.
@@ -868,7 +876,6 @@ module br_dec_align (
   reg [RW-1:0] late_end_reg;
   reg [VW-1:0] late_pc_reg;
   reg [   2:0] late_size_reg;
-  reg          late_front_reg;
   wire late_go = late_wait_reg && !sq_arrive && !sq_valid;
 
   always @(*) begin
@@ -878,16 +885,9 @@ module br_dec_align (
     if (held_fix) late_wait_next = 1'b1;
   end
 
-  // One flop, as it joins D4's load enable
-  reg late_drop_reg;
   always @(posedge clk) begin
-    if (rst) begin
-      late_wait_reg <= 1'b0;
-      late_drop_reg <= 1'b0;
-    end else begin
-      late_wait_reg <= late_wait_next;
-      late_drop_reg <= late_wait_next && (late_wait_reg ? late_front_reg : held_front);
-    end
+    if (rst) late_wait_reg <= 1'b0;
+    else late_wait_reg <= late_wait_next;
   end
 
   always @(posedge clk) begin
@@ -898,16 +898,8 @@ module br_dec_align (
       late_end_reg   <= held_end[RW-1:0];
       late_pc_reg    <= held_pc;
       late_size_reg  <= held_size;
-      late_front_reg <= held_front;
     end
   end
-
-  // A head sent on to the next block must not reach the queue before the
-  // correction's squash removes it. From the cycle after the check, D2 and
-  // D3 drop it and D4 loads nothing until the correction is raised.
-  assign late_drop = late_drop_reg;
-  assign late_drop_ptr = late_ptr_reg;
-  assign late_drop_rel = late_start_reg;
 
   wire [VW-1:0] late_target = late_pc_reg + {{(VW - 4) {1'b0}}, late_size_reg, 1'b0};
 
@@ -1085,10 +1077,10 @@ module br_dec_align (
     if (late_go) begin
       pd_valid_next   = 1'b1;
       pd_ptr_next     = late_ptr_reg;
-      pd_rel_next     = late_front_reg ? late_start_reg : late_name_reg;
-      pd_cover_next   = late_front_reg;
-      pd_end_rel_next = late_front_reg ? late_start_reg : late_end_reg;
-      pd_target_next  = late_front_reg ? late_pc_reg : late_target;
+      pd_rel_next     = late_name_reg;
+      pd_cover_next   = 1'b0;
+      pd_end_rel_next = late_end_reg;
+      pd_target_next  = late_target;
       pd_pair_next    = 1'b0;
     end
 
@@ -1191,10 +1183,9 @@ module br_dec_align (
     d2_valid_next = d2_take ? {LANES{1'b0}} : d2_valid;
     if (grp_any) d2_valid_next = grp_valid;
     if (carry_out) d2_valid_next = {{(LANES - 2) {1'b0}}, pd_pair_reg, 1'b1};
-    // Kept off d2_valid, which steers the stage enable
-    for (k = 0; k < LANES; k = k + 1)
-    if (late_drop && (d2_ptr[PW*k+:PW] == late_drop_ptr) && (d2_rel[RW*k+:RW] >= late_drop_rel))
-      d2_valid_next[k] = 1'b0;
+    // A lane kept behind a pair head is restored here rather than in
+    // d2_valid, which steers the stage enable
+    if (!d2_take) d2_valid_next = d2_valid_next | d2_keep;
   end
 
   always @(posedge clk) begin

@@ -167,10 +167,9 @@ module br_dec_fetchbuf #(
     output wire                     h2_nocache,
     output wire                     h2_extra_end,
 
-    // End and start of the squashed block, from its newest last read
+    // End of the squashed block, from its newest last read
     output reg                      sq_end_found,
-    output reg  [    `BR_REL_W-1:0] sq_end_rel,
-    output reg  [              6:1] sq_start_hw
+    output reg  [    `BR_REL_W-1:0] sq_end_rel
 );
 
   `include "br_func.vh"
@@ -510,14 +509,12 @@ module br_dec_fetchbuf #(
   always @(*) begin
     sq_end_found = 1'b0;
     sq_end_rel   = {`BR_REL_W{1'b0}};
-    sq_start_hw  = 6'd0;
     for (j = 3; j > 0; j = j - 1) begin
       age_idx = wr_ptr_reg - j[IDX_W-1:0];
       if ((ptr_mem[age_idx] == sq_ptr) &&
           (verdict_here[age_idx] ? bv_last : last_mem[age_idx])) begin
         sq_end_found = 1'b1;
         sq_end_rel   = verdict_here[age_idx] ? bv_end_rel : end_rel_mem[age_idx];
-        sq_start_hw  = start_mem[age_idx][6:1];
       end
     end
   end

@@ -17,9 +17,11 @@ module br_dec_fuse (
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
-    input wire                     sq_drop,
-    input wire [`BR_FTQ_PTR_W-1:0] sq_drop_ptr,
-    input wire [    `BR_REL_W-1:0] sq_drop_rel,
+    input wire                     sq_brk,
+    input wire                     sq_taken,
+
+    // D2 lanes that a taken override keeps behind a pair head
+    input wire [`BR_DEC_WIDTH-1:0] in_keep,
 
     // Decoded group from D2
     input  wire [              `BR_DEC_WIDTH-1:0] in_valid,
@@ -66,7 +68,6 @@ module br_dec_fuse (
     output reg  [          2:0] late_size,
     output reg  [ `BR_VA_W-1:0] late_pc,
     output reg                  late_jump,
-    output reg                  late_head,
 
     output wire busy
 );
@@ -123,7 +124,7 @@ module br_dec_fuse (
 
   // Output stage flow
   wire                d4_hold = (|d4_valid) && !d4_ready;
-  wire                d4_load = !d4_hold && !sq_valid && !sq_drop;
+  wire                d4_load = !d4_hold && !sq_valid;
 
   // Nothing after an exception in the group is delivered
   reg     [LANES-1:0] live;
@@ -303,9 +304,11 @@ module br_dec_fuse (
   end
   assign stop_valid = d4_load && exc_taken;
 
-  // Instruction that holds the halfword a squash keeps last. A fused pair
-  // in D4 is one lane, so the pair holds it and is named by its second
-  // instruction. An exception holds no instruction to check.
+  // Instruction that holds the halfword a taken override keeps last. When
+  // it may head a fused pair, the override also keeps the instruction right
+  // behind it, so the two still fuse, and that one is checked instead. A
+  // fused pair in D4 is one lane, named by its second instruction. An
+  // exception holds no instruction to check.
   function is_jump;
     input [6:0] opcode;
     begin
@@ -313,17 +316,37 @@ module br_dec_fuse (
     end
   endfunction
 
-  reg [   2:0] hold_size;
-  reg [   2:0] first_size;
-  reg [RW-1:0] hold_name;
-  reg          hold_jump;
-  reg [   6:0] hold_end;
-  reg          hold_fused;
-  reg [   1:0] hold_kind;
-  reg [   2:0] hold_fkind;
-  reg [   6:0] hold_opcode;
-  reg          hold_rvc;
-  reg          hold_brvc;
+  wire ov_keep = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep;
+
+  reg [LANES-1:0] g_cover;
+  reg [LANES-1:0] g_keep;
+  reg [      2:0] hold_size;
+  reg [      2:0] first_size;
+  reg [   RW-1:0] hold_name;
+  reg             hold_jump;
+  reg [      6:0] hold_end;
+  reg             hold_fused;
+  reg [      1:0] hold_kind;
+  reg [      2:0] hold_fkind;
+  reg [      6:0] hold_opcode;
+  reg             hold_rvc;
+  reg             hold_brvc;
+  reg [   RW-1:0] next_rel;
+  reg [      6:0] cover_end;
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      cover_end  = {1'b0, g_rel[k]} + (g_rvc[k] ? 7'd1 : 7'd2);
+      g_cover[k] = g_valid[k] && !g_exc[k] && (g_ptr[k] == sq_ptr) && (g_rel[k] <= sq_rel) &&
+          (cover_end > {1'b0, sq_rel});
+    end
+    g_keep[0] = 1'b0;
+    for (k = 1; k < LANES; k = k + 1) begin
+      next_rel  = g_rel[k-1] + (g_rvc[k-1] ? 6'd1 : 6'd2);
+      g_keep[k] = ov_keep && g_cover[k-1] && (g_head_kind[k-1] != 2'd0) && g_valid[k] &&
+          !g_exc[k] && (g_ptr[k] == sq_ptr) && (g_rel[k] == next_rel);
+    end
+  end
+
   always @(*) begin
     late_hit   = 1'b0;
     late_rel   = {RW{1'b0}};
@@ -331,19 +354,14 @@ module br_dec_fuse (
     late_size  = 3'd0;
     late_pc    = {VW{1'b0}};
     late_jump  = 1'b0;
-    late_head  = 1'b0;
     for (k = 0; k < LANES; k = k + 1) begin
-      hold_size = g_rvc[k] ? 3'd1 : 3'd2;
-      hold_end  = {1'b0, g_rel[k]} + {4'd0, hold_size};
-      if (g_valid[k] && !g_exc[k] && (g_ptr[k] == sq_ptr) && (g_rel[k] <= sq_rel) &&
-          (hold_end > {1'b0, sq_rel})) begin
+      if ((g_cover[k] && !((k < LANES - 1) && g_keep[(k+1)%LANES])) || g_keep[k]) begin
         late_hit   = 1'b1;
         late_rel   = late_rel | g_rel[k];
         late_start = late_start | g_rel[k];
-        late_size  = late_size | hold_size;
+        late_size  = late_size | (g_rvc[k] ? 3'd1 : 3'd2);
         late_pc    = late_pc | g_pc[k];
         late_jump  = late_jump | is_jump(g_insn[k][6:0]);
-        late_head  = late_head | (g_head_kind[k] != 2'd0);
       end
     end
     for (l = 0; l < LANES; l = l + 1) begin
@@ -359,7 +377,7 @@ module br_dec_fuse (
       hold_jump   = hold_fused ?
           ((hold_fkind == `BR_FKIND_AUIPC_JALR) || (hold_fkind == `BR_FKIND_AUIPC_JR)) :
           is_jump(hold_opcode);
-      hold_end   = {1'b0, d4_rel[l]} + {4'd0, hold_size};
+      hold_end    = {1'b0, d4_rel[l]} + {4'd0, hold_size};
       if (d4_valid[l] && (hold_kind != `BR_KIND_EXC) &&
           (d4_ptr[PW*l+:PW] == sq_ptr) && (d4_rel[l] <= sq_rel) && (hold_end > {1'b0, sq_rel})) begin
         late_hit   = 1'b1;
@@ -433,19 +451,10 @@ module br_dec_fuse (
                   in_ptr[PW*k+:PW], in_rel[RW*k+:RW], sq_ptr, sq_rel, sq_keep
               ))
             g_valid_next[k] = 1'b0;
+          if (in_keep[k] && !(halt_reg || stop_valid)) g_valid_next[k] = 1'b1;
         end else begin
-          if (sq_backend || br_squashed(g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep))
+          if ((sq_backend || br_squashed(g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep)) && !g_keep[k])
             g_valid_next[k] = 1'b0;
-        end
-      end
-    end
-    if (sq_drop) begin
-      for (k = 0; k < LANES; k = k + 1) begin
-        if (g_done) begin
-          if ((in_ptr[PW*k+:PW] == sq_drop_ptr) && (in_rel[RW*k+:RW] >= sq_drop_rel))
-            g_valid_next[k] = 1'b0;
-        end else begin
-          if ((g_ptr[k] == sq_drop_ptr) && (g_rel[k] >= sq_drop_rel)) g_valid_next[k] = 1'b0;
         end
       end
     end

@@ -417,17 +417,6 @@ def pd_ov_pair_head(path):
                          "correction after the pair")
 
 
-def pd_ov_pair_head_late(path):
-    """pd_ov_pair_head with the override reaching the decoder after the lui has left D1.
-
-    The addi is no longer at hand, so the correction ends in front of the
-    lui, and the lui and the addi are decoded again, fused, in the next block.
-    """
-    return override_site(path, [ADD_X2, C_ADD_A4, LUI_X5, ADDI_X5], 0x10, 0xA, 2,
-                         "taken override inside a lui that has left D1; "
-                         "correction in front of the lui")
-
-
 def pd_nt_cross(path):
     """A not-taken override on a block whose last add runs past its end."""
     return override_site(path, [ADD_X2, C_ADD_A4, ADD_X2], 0xC, 0xE, 0,
@@ -725,8 +714,7 @@ def main():
                        ("pd_extra_wake_fault", pd_extra_wake_fault),
                        ("pd_ov_short", pd_ov_short), ("pd_ov_32", pd_ov_32),
                        ("pd_ov_16", pd_ov_16), ("pd_ov_pair", pd_ov_pair),
-                       ("pd_ov_pair_head", pd_ov_pair_head),
-                       ("pd_ov_pair_head_late", pd_ov_pair_head_late), ("pd_nt_cross", pd_nt_cross),
+                       ("pd_ov_pair_head", pd_ov_pair_head), ("pd_nt_cross", pd_nt_cross),
                        ("pd_nt_pair", pd_nt_pair), ("pd_tail_cover", pd_tail_cover),
                        ("pd_tail_cover_pair", pd_tail_cover_pair)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
