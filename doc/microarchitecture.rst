@@ -2785,20 +2785,16 @@ newest entries. When I is not a jump or branch that ends exactly there (a
 fused pair in D4 counts as one instruction, with the jalr of an auipc pair
 as the jump), D1 keeps the correction that it would have raised in its late
 registers and loads it in the next cycle without a squash. D1 waits from
-the squash cycle on, as for any correction, and the check uses only the
-squash and the stage registers, so no D1 position path sees it. A possible
-pair head that holds the cut has lost its second instruction to the squash.
-The correction then ends in front of the head, as for a head whose upper
-half was never fetched, and from the next cycle D2 and D3 drop the head and
-D4 loads nothing until the correction is raised, so the head only reaches
-the queue fused with its pair from the next block. A head that starts its
-block leaves no halfword in front of it to name, so the correction comes
-after the head, which leaves unfused, and its second instruction starts
-the next block. For example, take a stale 32-bit branch at 0x2008 ending at
-0x200C. If the override arrives with a c.add at 0x2008 in D3, the squash
-drops the c.add at 0x200A behind it and the correction goes to 0x200A. With
-a lui at 0x200A and its addi at 0x200E under a stale branch at 0x200C, the
-correction goes to 0x200A and the pair leaves fused from the next block.
+the squash cycle on, as for any correction. The check reads only the
+squash, the stage registers and the stored ends, so no D1 position path
+sees it. When I may head a
+fused pair, the squash keeps the instruction right behind it in D2 and D3,
+the two fuse as usual, and the correction comes after the second one, as
+D1 raises it behind a short end. For example, take a stale 32-bit branch at
+0x2008 ending at 0x200C. If the override arrives with a c.add at 0x2008 in
+D3, the squash drops the c.add at 0x200A behind it and the correction goes
+to 0x200A. With a lui at 0x200A and its addi at 0x200E under a stale branch
+at 0x200C, the addi stays and the correction goes to 0x2012.
 
 A taken end can also lie in an entry that the last instruction covered
 wholly, such as [0x200E, 0x2010) behind an addi at 0x200C. D1 finds it when
