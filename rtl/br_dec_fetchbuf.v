@@ -168,8 +168,8 @@ module br_dec_fetchbuf #(
     output wire                     h2_extra_end,
 
     // End of the squashed block, from its newest last read
-    output reg                      sq_end_found,
-    output reg  [    `BR_REL_W-1:0] sq_end_rel
+    output reg                 sq_end_found,
+    output reg [`BR_REL_W-1:0] sq_end_rel
 );
 
   `include "br_func.vh"

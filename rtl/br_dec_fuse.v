@@ -62,12 +62,12 @@ module br_dec_fuse (
     output reg  [    `BR_REL_W-1:0] stop_rel,
 
     // Instruction in D3 or D4 that holds the squash point
-    output reg                  late_hit,
-    output reg  [`BR_REL_W-1:0] late_rel,
-    output reg  [`BR_REL_W-1:0] late_start,
-    output reg  [          2:0] late_size,
-    output reg  [ `BR_VA_W-1:0] late_pc,
-    output reg                  late_jump,
+    output reg                 late_hit,
+    output reg [`BR_REL_W-1:0] late_rel,
+    output reg [`BR_REL_W-1:0] late_start,
+    output reg [          2:0] late_size,
+    output reg [ `BR_VA_W-1:0] late_pc,
+    output reg                 late_jump,
 
     output wire busy
 );
@@ -316,32 +316,32 @@ module br_dec_fuse (
     end
   endfunction
 
-  wire ov_keep = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep;
+  wire             ov_keep = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep;
 
-  reg [LANES-1:0] g_cover;
-  reg [LANES-1:0] g_keep;
-  reg [      2:0] hold_size;
-  reg [      2:0] first_size;
-  reg [   RW-1:0] hold_name;
-  reg             hold_jump;
-  reg [      6:0] hold_end;
-  reg             hold_fused;
-  reg [      1:0] hold_kind;
-  reg [      2:0] hold_fkind;
-  reg [      6:0] hold_opcode;
-  reg             hold_rvc;
-  reg             hold_brvc;
-  reg [   RW-1:0] next_rel;
-  reg [      6:0] cover_end;
+  reg  [LANES-1:0] g_cover;
+  reg  [LANES-1:0] g_keep;
+  reg  [      2:0] hold_size;
+  reg  [      2:0] first_size;
+  reg  [   RW-1:0] hold_name;
+  reg              hold_jump;
+  reg  [      6:0] hold_end;
+  reg              hold_fused;
+  reg  [      1:0] hold_kind;
+  reg  [      2:0] hold_fkind;
+  reg  [      6:0] hold_opcode;
+  reg              hold_rvc;
+  reg              hold_brvc;
+  reg  [   RW-1:0] next_rel;
+  reg  [      6:0] cover_end;
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
-      cover_end  = {1'b0, g_rel[k]} + (g_rvc[k] ? 7'd1 : 7'd2);
+      cover_end = {1'b0, g_rel[k]} + (g_rvc[k] ? 7'd1 : 7'd2);
       g_cover[k] = g_valid[k] && !g_exc[k] && (g_ptr[k] == sq_ptr) && (g_rel[k] <= sq_rel) &&
           (cover_end > {1'b0, sq_rel});
     end
     g_keep[0] = 1'b0;
     for (k = 1; k < LANES; k = k + 1) begin
-      next_rel  = g_rel[k-1] + (g_rvc[k-1] ? 6'd1 : 6'd2);
+      next_rel = g_rel[k-1] + (g_rvc[k-1] ? 6'd1 : 6'd2);
       g_keep[k] = ov_keep && g_cover[k-1] && (g_head_kind[k-1] != 2'd0) && g_valid[k] &&
           !g_exc[k] && (g_ptr[k] == sq_ptr) && (g_rel[k] == next_rel);
     end
@@ -365,19 +365,19 @@ module br_dec_fuse (
       end
     end
     for (l = 0; l < LANES; l = l + 1) begin
-      hold_kind   = d4_uop[UW*l+56+:2];
-      hold_fkind  = d4_uop[UW*l+51+:3];
+      hold_kind = d4_uop[UW*l+56+:2];
+      hold_fkind = d4_uop[UW*l+51+:3];
       hold_opcode = d4_uop[UW*l+:7];
-      hold_rvc    = d4_uop[UW*l+59];
-      hold_brvc   = d4_uop[UW*l+35];
-      hold_fused  = (hold_kind == `BR_KIND_FUSED);
-      first_size  = hold_rvc ? 3'd1 : 3'd2;
-      hold_size   = first_size + (hold_fused ? (hold_brvc ? 3'd1 : 3'd2) : 3'd0);
-      hold_name   = d4_rel[l] + (hold_fused ? {{(RW - 3) {1'b0}}, first_size} : {RW{1'b0}});
+      hold_rvc = d4_uop[UW*l+59];
+      hold_brvc = d4_uop[UW*l+35];
+      hold_fused = (hold_kind == `BR_KIND_FUSED);
+      first_size = hold_rvc ? 3'd1 : 3'd2;
+      hold_size = first_size + (hold_fused ? (hold_brvc ? 3'd1 : 3'd2) : 3'd0);
+      hold_name = d4_rel[l] + (hold_fused ? {{(RW - 3) {1'b0}}, first_size} : {RW{1'b0}});
       hold_jump   = hold_fused ?
           ((hold_fkind == `BR_FKIND_AUIPC_JALR) || (hold_fkind == `BR_FKIND_AUIPC_JR)) :
           is_jump(hold_opcode);
-      hold_end    = {1'b0, d4_rel[l]} + {4'd0, hold_size};
+      hold_end = {1'b0, d4_rel[l]} + {4'd0, hold_size};
       if (d4_valid[l] && (hold_kind != `BR_KIND_EXC) &&
           (d4_ptr[PW*l+:PW] == sq_ptr) && (d4_rel[l] <= sq_rel) && (hold_end > {1'b0, sq_rel})) begin
         late_hit   = 1'b1;
@@ -453,7 +453,9 @@ module br_dec_fuse (
             g_valid_next[k] = 1'b0;
           if (in_keep[k] && !(halt_reg || stop_valid)) g_valid_next[k] = 1'b1;
         end else begin
-          if ((sq_backend || br_squashed(g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep)) && !g_keep[k])
+          if ((sq_backend || br_squashed(
+                  g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep
+              )) && !g_keep[k])
             g_valid_next[k] = 1'b0;
         end
       end
