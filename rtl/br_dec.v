@@ -23,6 +23,7 @@ module br_dec (
     input wire [    `BR_REL_W-1:0] dsq_rel,
     input wire                     dsq_keep,
     input wire                     dsq_backend,
+    input wire                     dsq_brk,
     input wire                     dsq_taken,
 
     // Descriptor push
@@ -35,6 +36,7 @@ module br_dec (
     input  wire [     `BR_VA_W-1:0] fb_start,
     input  wire [    `BR_REL_W-1:0] fb_end_rel,
     input  wire                     fb_brk,
+    input  wire                     fb_taken,
     input  wire                     fb_last,
     input  wire                     fb_drop,
     input  wire [  `BR_FAULT_W-1:0] fb_fault,
@@ -138,16 +140,22 @@ module br_dec (
   wire                   d1_start_ok;
   wire                   d1_resume;
   wire                   h0_q_brk;
+  wire                   h0_q_taken;
+  wire                   h0_q_short;
   wire                   h0_q_dead;
   wire                   h1_q_first;
   wire [            1:0] h1_q_roff;
   wire                   h1_q_last;
   wire                   h1_q_brk;
+  wire                   h1_q_taken;
+  wire                   h1_q_short;
   wire                   h1_q_dead;
   wire                   h2_q_first;
   wire [            1:0] h2_q_roff;
   wire                   h2_q_last;
   wire                   h2_q_brk;
+  wire                   h2_q_taken;
+  wire                   h2_q_short;
   wire                   h2_q_dead;
   wire                   h0_has_data;
   wire                   h0_cut_valid;
@@ -192,6 +200,17 @@ module br_dec (
   wire                   bv_last;
   wire                   bv_moved;
   wire                   bv_redo;
+  wire                   sq_end_found;
+  wire [         RW-1:0] sq_end_rel;
+
+  // Instruction in D3 or D4 at the squash point
+  wire                   late_hit;
+  wire [         RW-1:0] late_rel;
+  wire [         RW-1:0] late_start;
+  wire [            2:0] late_size;
+  wire [         VW-1:0] late_pc;
+  wire                   late_jump;
+  wire [      LANES-1:0] d2_keep;
 
   br_dec_fetchbuf #(
       .DEPTH(FB_DEPTH),
@@ -205,6 +224,7 @@ module br_dec (
       .sq_rel        (dsq_rel),
       .sq_keep       (dsq_keep),
       .sq_backend    (dsq_backend),
+      .sq_brk        (dsq_brk),
       .sq_taken      (dsq_taken),
       .fb_push       (fb_push),
       .fb_space      (fb_space),
@@ -215,6 +235,7 @@ module br_dec (
       .fb_start      (fb_start),
       .fb_end_rel    (fb_end_rel),
       .fb_brk        (fb_brk),
+      .fb_taken      (fb_taken),
       .fb_last       (fb_last),
       .fb_drop       (fb_drop),
       .fb_fault      (fb_fault),
@@ -262,16 +283,22 @@ module br_dec (
       .h0_q_base2    (h0_q_base2),
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
+      .h0_q_taken    (h0_q_taken),
+      .h0_q_short    (h0_q_short),
       .h0_q_dead     (h0_q_dead),
       .h1_q_first    (h1_q_first),
       .h1_q_roff     (h1_q_roff),
       .h1_q_last     (h1_q_last),
       .h1_q_brk      (h1_q_brk),
+      .h1_q_taken    (h1_q_taken),
+      .h1_q_short    (h1_q_short),
       .h1_q_dead     (h1_q_dead),
       .h2_q_first    (h2_q_first),
       .h2_q_roff     (h2_q_roff),
       .h2_q_last     (h2_q_last),
       .h2_q_brk      (h2_q_brk),
+      .h2_q_taken    (h2_q_taken),
+      .h2_q_short    (h2_q_short),
       .h2_q_dead     (h2_q_dead),
       .h0_has_data   (h0_has_data),
       .h0_cut_valid  (h0_cut_valid),
@@ -311,7 +338,9 @@ module br_dec (
       .h2_fault      (h2_fault),
       .h2_data       (h2_data),
       .h2_nocache    (h2_nocache),
-      .h2_extra_end      (h2_extra_end)
+      .h2_extra_end      (h2_extra_end),
+      .sq_end_found  (sq_end_found),
+      .sq_end_rel    (sq_end_rel)
   );
 
   // D1
@@ -338,6 +367,8 @@ module br_dec (
       .sq_rel        (dsq_rel),
       .sq_keep       (dsq_keep),
       .sq_backend    (dsq_backend),
+      .sq_brk        (dsq_brk),
+      .sq_taken      (dsq_taken),
       .h0_new        (h0_new),
       .h1_new        (h1_new),
       .h2_new        (h2_new),
@@ -363,16 +394,22 @@ module br_dec (
       .h0_q_base2    (h0_q_base2),
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
+      .h0_q_taken    (h0_q_taken),
+      .h0_q_short    (h0_q_short),
       .h0_q_dead     (h0_q_dead),
       .h1_q_first    (h1_q_first),
       .h1_q_roff     (h1_q_roff),
       .h1_q_last     (h1_q_last),
       .h1_q_brk      (h1_q_brk),
+      .h1_q_taken    (h1_q_taken),
+      .h1_q_short    (h1_q_short),
       .h1_q_dead     (h1_q_dead),
       .h2_q_first    (h2_q_first),
       .h2_q_roff     (h2_q_roff),
       .h2_q_last     (h2_q_last),
       .h2_q_brk      (h2_q_brk),
+      .h2_q_taken    (h2_q_taken),
+      .h2_q_short    (h2_q_short),
       .h2_q_dead     (h2_q_dead),
       .h0_has_data   (h0_has_data),
       .h0_cut_valid  (h0_cut_valid),
@@ -442,6 +479,15 @@ module br_dec (
       .stop_valid    (stop_valid),
       .stop_ptr      (stop_ptr),
       .stop_rel      (stop_rel),
+      .late_hit      (late_hit),
+      .late_rel      (late_rel),
+      .late_start    (late_start),
+      .late_size     (late_size),
+      .late_pc       (late_pc),
+      .late_jump     (late_jump),
+      .sq_end_found  (sq_end_found),
+      .sq_end_rel    (sq_end_rel),
+      .d2_keep       (d2_keep),
       .busy          (align_busy)
   );
 
@@ -509,6 +555,9 @@ module br_dec (
       .sq_rel      (dsq_rel),
       .sq_keep     (dsq_keep),
       .sq_backend  (dsq_backend),
+      .sq_brk      (dsq_brk),
+      .sq_taken    (dsq_taken),
+      .in_keep     (d2_keep),
       .in_valid    (d2_valid),
       .in_take     (d2_take),
       .in_insn     (d3_insn),
@@ -539,6 +588,12 @@ module br_dec (
       .stop_valid  (stop_valid),
       .stop_ptr    (stop_ptr),
       .stop_rel    (stop_rel),
+      .late_hit    (late_hit),
+      .late_rel    (late_rel),
+      .late_start  (late_start),
+      .late_size   (late_size),
+      .late_pc     (late_pc),
+      .late_jump   (late_jump),
       .busy        (fuse_busy)
   );
 

@@ -21,6 +21,8 @@ module br_dec_align (
     input wire [    `BR_REL_W-1:0] sq_rel,
     input wire                     sq_keep,
     input wire                     sq_backend,
+    input wire                     sq_brk,
+    input wire                     sq_taken,
 
     // Entry i is the one being pushed
     input wire h0_new,
@@ -50,16 +52,22 @@ module br_dec_align (
     input wire [ 6:0] h0_q_own_end2,
     input wire [ 6:0] h0_q_base2,
     input wire        h0_q_brk,
+    input wire        h0_q_taken,
+    input wire        h0_q_short,
     input wire        h0_q_dead,
     input wire        h1_q_first,
     input wire [ 1:0] h1_q_roff,
     input wire        h1_q_last,
     input wire        h1_q_brk,
+    input wire        h1_q_taken,
+    input wire        h1_q_short,
     input wire        h1_q_dead,
     input wire        h2_q_first,
     input wire [ 1:0] h2_q_roff,
     input wire        h2_q_last,
     input wire        h2_q_brk,
+    input wire        h2_q_taken,
+    input wire        h2_q_short,
     input wire        h2_q_dead,
 
     // Oldest fetch-buffer entry
@@ -148,6 +156,21 @@ module br_dec_align (
     input wire                     stop_valid,
     input wire [`BR_FTQ_PTR_W-1:0] stop_ptr,
     input wire [    `BR_REL_W-1:0] stop_rel,
+
+    // Instruction in D3 or D4 that holds the squash point
+    input wire                  late_hit,
+    input wire [`BR_REL_W-1:0] late_rel,
+    input wire [`BR_REL_W-1:0] late_start,
+    input wire [          2:0] late_size,
+    input wire [ `BR_VA_W-1:0] late_pc,
+    input wire                  late_jump,
+
+    // End of the squashed block
+    input wire                  sq_end_found,
+    input wire [`BR_REL_W-1:0] sq_end_rel,
+
+    // Lanes that a taken override keeps behind a pair head
+    output reg  [`BR_DEC_WIDTH-1:0] d2_keep,
 
     output wire busy
 );
@@ -271,10 +294,11 @@ module br_dec_align (
   reg [     31:0] pd_second_next;
   reg             pd_second_jump_reg;
   reg             pd_second_jump_next;
+  reg             late_wait_reg;
 
   // A held instruction that is whole leaves without a read, so it keeps
-  // the clock running until it has left
-  assign busy = pd_valid || (carry_valid_reg && carry_full_reg);
+  // the clock running until it has left, and so does a late correction
+  assign busy = pd_valid || (carry_valid_reg && carry_full_reg) || late_wait_reg;
   assign pos_lo = pos_reg[6:1];
   assign start_ok = !sync_reg || fresh_reg;
   assign resume = resume_reg;
@@ -351,16 +375,22 @@ module br_dec_align (
       .h0_q_base2    (h0_q_base2),
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
+      .h0_q_taken    (h0_q_taken),
+      .h0_q_short    (h0_q_short),
       .h0_q_dead     (h0_q_dead),
       .h1_q_first    (h1_q_first),
       .h1_q_roff     (h1_q_roff),
       .h1_q_last     (h1_q_last),
       .h1_q_brk      (h1_q_brk),
+      .h1_q_taken    (h1_q_taken),
+      .h1_q_short    (h1_q_short),
       .h1_q_dead     (h1_q_dead),
       .h2_q_first    (h2_q_first),
       .h2_q_roff     (h2_q_roff),
       .h2_q_last     (h2_q_last),
       .h2_q_brk      (h2_q_brk),
+      .h2_q_taken    (h2_q_taken),
+      .h2_q_short    (h2_q_short),
       .h2_q_dead     (h2_q_dead),
       .h0_has_data   (h0_has_data),
       .h0_cut_valid  (h0_cut_valid),
@@ -780,6 +810,99 @@ module br_dec_align (
   // register to keep it off the position arithmetic.
   assign pd_rel = pd_rel_reg - {{(RW - 1) {1'b0}}, pd_cover_reg};
 
+  // Taken override behind D1. The instruction that holds the override's
+  // cut (I) has left D1, so its end was never checked as a taken one. We
+  // check it in the squash cycle, from the D2 to D4 registers and the
+  // block's stored end. When it fails, the correction that D1 would have
+  // raised is kept in the late registers while D1 waits, and it is loaded
+  // from them in the next cycle without a squash. When I may head a fused
+  // pair, the squash keeps the instruction right behind it in D2 and D3, so
+  // the two still fuse, and the correction comes after that one, as D1
+  // would raise it.
+  wire ov_keep = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep;
+
+  reg [LANES-1:0] d2_cover;
+  reg [   RW-1:0] next_rel;
+  reg [      2:0] lane_size;
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_size = (d2_bits[32*k+:2] == 2'b11) ? 3'd2 : 3'd1;
+      d2_cover[k] = d2_valid_reg[k] && !fix_kill[k] && (d2_fault[FW*k+:FW] == `BR_FAULT_NONE) &&
+          (d2_ptr[PW*k+:PW] == sq_ptr) && (d2_rel[RW*k+:RW] <= sq_rel) &&
+          (({1'b0, d2_rel[RW*k+:RW]} + {4'd0, lane_size}) > {1'b0, sq_rel});
+    end
+    d2_keep[0] = 1'b0;
+    for (k = 1; k < LANES; k = k + 1) begin
+      next_rel = d2_rel[RW*(k-1)+:RW] + ((d2_bits[32*(k-1)+:2] == 2'b11) ? 6'd2 : 6'd1);
+      d2_keep[k] = ov_keep && d2_cover[k-1] && d2_head_reg[k-1] && d2_valid_reg[k] && !fix_kill[k] &&
+          (d2_fault[FW*k+:FW] == `BR_FAULT_NONE) && (d2_ptr[PW*k+:PW] == sq_ptr) &&
+          (d2_rel[RW*k+:RW] == next_rel);
+    end
+  end
+
+  reg          held_hit;
+  reg [RW-1:0] held_start;
+  reg [   2:0] held_size;
+  reg [VW-1:0] held_pc;
+  reg          held_jump;
+  always @(*) begin
+    held_hit   = late_hit;
+    held_start = late_start;
+    held_size  = late_size;
+    held_pc    = late_pc;
+    held_jump  = late_jump;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if ((d2_cover[k] && !((k < LANES - 1) && d2_keep[(k+1)%LANES])) || d2_keep[k]) begin
+        held_hit   = 1'b1;
+        held_start = held_start | d2_rel[RW*k+:RW];
+        held_size  = held_size | ((d2_bits[32*k+:2] == 2'b11) ? 3'd2 : 3'd1);
+        held_pc    = held_pc | d2_pc[VW*k+:VW];
+        held_jump  = held_jump | d2_branch_reg[k];
+      end
+    end
+  end
+
+  wire [RW-1:0] held_name = late_hit ? late_rel : held_start;
+  wire [RW:0] held_end = {1'b0, held_start} + {4'd0, held_size};
+  wire held_real = held_jump && sq_end_found && (held_end == {1'b0, sq_end_rel});
+  wire held_fix = ov_keep && held_hit && !held_real;
+
+  // Late correction registers. The fields are loaded in every cycle
+  // without a late correction, so only the wait bit waits for the check.
+  reg          late_wait_next;
+  reg [PW-1:0] late_ptr_reg;
+  reg [RW-1:0] late_start_reg;
+  reg [RW-1:0] late_name_reg;
+  reg [RW-1:0] late_end_reg;
+  reg [VW-1:0] late_pc_reg;
+  reg [   2:0] late_size_reg;
+  wire late_go = late_wait_reg && !sq_arrive && !sq_valid;
+
+  always @(*) begin
+    late_wait_next = late_wait_reg && !late_go;
+    if (sq_valid && (sq_backend || br_squashed(late_ptr_reg, late_start_reg, sq_ptr, sq_rel, sq_keep)))
+      late_wait_next = 1'b0;
+    if (held_fix) late_wait_next = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst) late_wait_reg <= 1'b0;
+    else late_wait_reg <= late_wait_next;
+  end
+
+  always @(posedge clk) begin
+    if (!late_wait_reg) begin
+      late_ptr_reg   <= sq_ptr;
+      late_start_reg <= held_start;
+      late_name_reg  <= held_name;
+      late_end_reg   <= held_end[RW-1:0];
+      late_pc_reg    <= held_pc;
+      late_size_reg  <= held_size;
+    end
+  end
+
+  wire [VW-1:0] late_target = late_pc_reg + {{(VW - 4) {1'b0}}, late_size_reg, 1'b0};
+
   // State update
   always @(*) begin
     sync_next       = sync_cur;
@@ -941,6 +1064,26 @@ module br_dec_align (
       carry_go_next = carry_valid_next && carry_full_cur;
     end
 
+    // Correction on an instruction that D1 has passed. D1 waits from the
+    // squash cycle until the correction's own squash.
+    if (late_wait_next) begin
+      pd_wait_next     = 1'b1;
+      resume_next      = 1'b1;
+      sync_next        = 1'b0;
+      carry_valid_next = 1'b0;
+      carry_go_next    = 1'b0;
+      pd_pair_next     = 1'b0;
+    end
+    if (late_go) begin
+      pd_valid_next   = 1'b1;
+      pd_ptr_next     = late_ptr_reg;
+      pd_rel_next     = late_name_reg;
+      pd_cover_next   = 1'b0;
+      pd_end_rel_next = late_end_reg;
+      pd_target_next  = late_target;
+      pd_pair_next    = 1'b0;
+    end
+
     // An illegal encoding found in D2 stops the stream from D3. D3 reports
     // it after the squash that reaches D1 in this cycle, so the stop stands.
     if (stop_valid) begin
@@ -1040,6 +1183,9 @@ module br_dec_align (
     d2_valid_next = d2_take ? {LANES{1'b0}} : d2_valid;
     if (grp_any) d2_valid_next = grp_valid;
     if (carry_out) d2_valid_next = {{(LANES - 2) {1'b0}}, pd_pair_reg, 1'b1};
+    // A lane kept behind a pair head is restored here rather than in
+    // d2_valid, which steers the stage enable
+    if (!d2_take) d2_valid_next = d2_valid_next | d2_keep;
   end
 
   always @(posedge clk) begin
