@@ -111,6 +111,7 @@ module br_sel_uoc (
   reg [COPIES*REL_W-1:0] end_rel_reg;
   reg [COPIES-1:0] brk_reg;
   reg [COPIES-1:0] taken_reg;
+  reg [COPIES-1:0] bound_reg;
   reg [COPIES-1:0] extra_reg;
   reg [COPIES-1:0] present_reg;
   reg [COPIES*HW_W-1:0] uncovered_reg;
@@ -148,8 +149,17 @@ module br_sel_uoc (
   // so U1 never looks past that window within the block. An override that
   // makes the end taken keeps the taken bit, so that U3 still checks the
   // end for staleness, and the extra bit when its branch is 32-bit.
-  wire [REL_W:0] sq_taken_end = {1'b0, end_rel_reg[sq_idx*REL_W+:REL_W]} +
-      {{REL_W{1'b0}}, extra_reg[sq_idx]};
+  // The block the P2 register writes in this cycle is read from that
+  // register
+  wire sq_on_p2 = p2_valid && (p2_idx == sq_idx);
+  wire [REL_W-1:0] sq_old_end = sq_on_p2 ? p2_last_rel : end_rel_reg[sq_idx*REL_W+:REL_W];
+  wire sq_old_extra = sq_on_p2 ? extra_end(p2_end_rel) : extra_reg[sq_idx];
+  wire sq_old_taken = sq_on_p2 ? p2_taken : taken_reg[sq_idx];
+  wire [REL_W:0] sq_taken_end = {1'b0, sq_old_end} + {{REL_W{1'b0}}, sq_old_extra};
+  // A not-taken override of a taken end keeps the whole block, and an
+  // instruction must end at its end
+  wire sq_bound = !sq_backend && !sq_taken && (sq_src == `BR_SQSRC_OVERRIDE) &&
+      sq_old_taken && (sq_end_rel == sq_old_end);
   wire sq_long = sq_end_taken &&
       (sq_taken_end == ({1'b0, sq_rel} + {{(REL_W - 1) {1'b0}}, 2'd2}));
 
@@ -158,11 +168,13 @@ module br_sel_uoc (
       start_reg[p2_idx*VA_W+:VA_W] <= p2_start;
       end_rel_reg[p2_idx*REL_W+:REL_W] <= p2_last_rel;
       taken_reg[p2_idx] <= p2_taken;
+      bound_reg[p2_idx] <= 1'b0;
       extra_reg[p2_idx] <= extra_end(p2_end_rel);
     end
     if (sq_valid) begin
       end_rel_reg[sq_idx*REL_W+:REL_W] <= sq_end_rel;
       taken_reg[sq_idx] <= sq_end_taken;
+      bound_reg[sq_idx] <= sq_bound;
       extra_reg[sq_idx] <= sq_long;
     end
   end
@@ -388,9 +400,13 @@ module br_sel_uoc (
   reg [PTR_W-1:0] vet_ptr_reg;
   reg [REL_W-1:0] vet_rel_reg;
   reg vet_backend_reg;
+  reg vet_bound_reg;
+  // A not-taken override keeps the block's end, so it settles a request
+  // only for an instruction that ends exactly there
   wire pd_vet_settled = pd_vet_reg && (vet_backend_reg || br_ptr_older(
       vet_ptr_reg, pd_ptr
-  ) || ((vet_ptr_reg == pd_ptr) && (vet_rel_reg <= pd_rel)));
+  ) || ((vet_ptr_reg == pd_ptr) && (vet_bound_reg ? (vet_rel_reg + 1'b1 == pd_end_rel) :
+                                    (vet_rel_reg <= pd_rel))));
 
   // U3
   wire pop_stop;
@@ -400,6 +416,11 @@ module br_sel_uoc (
   wire [REL_W-1:0] pd_start_rel;
   wire [REL_W-1:0] pd_end_rel_next;
   wire [VA_W-1:0] pd_target_next;
+  wire late_pd;
+  wire [PTR_W-1:0] late_ptr;
+  wire [REL_W-1:0] late_start_rel;
+  wire [REL_W-1:0] late_end_rel;
+  wire [VA_W-1:0] late_target;
 
   br_sel_uoc_cut u_cut (
       .clk            (clk),
@@ -410,6 +431,8 @@ module br_sel_uoc (
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
       .sq_end_taken   (sq_end_taken),
+      .sq_long        (sq_long),
+      .sq_bound       (sq_bound),
       .p2_valid       (p2_valid),
       .p2_idx         (p2_idx),
       .p2_start_hw    (p2_start[HW_LSB+:HW_W]),
@@ -429,6 +452,7 @@ module br_sel_uoc (
       .copy_brk       (brk_reg),
       .copy_extra     (extra_reg),
       .copy_taken     (taken_reg),
+      .copy_bound     (bound_reg),
       .copy_present   (present_reg),
       .copy_uncovered (uncovered_reg),
       .u1_hit         (u1_hit),
@@ -450,6 +474,11 @@ module br_sel_uoc (
       .pd_start_rel   (pd_start_rel),
       .pd_end_rel_next(pd_end_rel_next),
       .pd_target_next (pd_target_next),
+      .late_pd        (late_pd),
+      .late_ptr       (late_ptr),
+      .late_start_rel (late_start_rel),
+      .late_end_rel   (late_end_rel),
+      .late_target    (late_target),
       .u3_valid       (u3_valid),
       .u3_uop         (u3_uop),
       .u3_pc          (u3_pc),
@@ -469,7 +498,7 @@ module br_sel_uoc (
 
   // U3's halt arrives last, behind the cut of the line, so it only selects
   // between the held state and everything else
-  wire u1_keep = head_halt && !stop_pending_reg && !u1_removed;
+  wire u1_keep = (head_halt || late_pd) && !stop_pending_reg && !u1_removed;
 
   always @* begin
     u1_ptr_final   = u1_ptr_next;
@@ -520,11 +549,11 @@ module br_sel_uoc (
       u1_start_reg <= u1_start_final;
       u1_seek_reg <= u1_seek_final;
       u1_tried_reg <= u1_tried_final;
-      lm_valid_reg <= lm_set && !sq_valid && !head_halt;
+      lm_valid_reg <= lm_set && !sq_valid && !head_halt && !late_pd;
       stop_pending_reg <= pop_stop;
-      if (pop_pd) pd_pending_reg <= 1'b1;
+      if (pop_pd || late_pd) pd_pending_reg <= 1'b1;
       else if (pd_settled || pd_vet_settled) pd_pending_reg <= 1'b0;
-      pd_vet_reg <= pop_pd && sq_valid;
+      pd_vet_reg <= (pop_pd || late_pd) && sq_valid;
     end
   end
 
@@ -536,7 +565,15 @@ module br_sel_uoc (
     vet_ptr_reg <= sq_ptr;
     vet_rel_reg <= sq_rel;
     vet_backend_reg <= sq_backend;
-    if (!pd_pending_reg) begin
+    vet_bound_reg <= sq_bound;
+    // A late check names an instruction handed over before any line U3
+    // holds now, so it takes the request
+    if (late_pd) begin
+      pd_ptr     <= late_ptr;
+      pd_rel     <= late_start_rel;
+      pd_end_rel <= late_end_rel;
+      pd_target  <= late_target;
+    end else if (!pd_pending_reg) begin
       pd_ptr     <= pd_blk_ptr;
       pd_rel     <= pd_start_rel;
       pd_end_rel <= pd_end_rel_next;

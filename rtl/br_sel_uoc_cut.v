@@ -16,6 +16,8 @@ module br_sel_uoc_cut (
     input wire                     sq_keep,
     input wire                     sq_backend,
     input wire                     sq_end_taken,
+    input wire                     sq_long,
+    input wire                     sq_bound,
 
     // Block copy writes of this cycle
     input wire                     p2_valid,
@@ -39,6 +41,7 @@ module br_sel_uoc_cut (
     input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_brk,
     input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_extra,
     input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_taken,
+    input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_bound,
     input wire [(1<<`BR_FTQ_IDX_W)-1:0] copy_present,
     input wire [(1<<`BR_FTQ_IDX_W)*8-1:0] copy_uncovered,
 
@@ -66,6 +69,11 @@ module br_sel_uoc_cut (
     output reg  [    `BR_REL_W-1:0] pd_start_rel,
     output reg  [    `BR_REL_W-1:0] pd_end_rel_next,
     output reg  [     `BR_VA_W-1:0] pd_target_next,
+    output wire                     late_pd,
+    output reg  [`BR_FTQ_PTR_W-1:0] late_ptr,
+    output reg  [    `BR_REL_W-1:0] late_start_rel,
+    output reg  [    `BR_REL_W-1:0] late_end_rel,
+    output reg  [     `BR_VA_W-1:0] late_target,
 
     // Offer to U4
     output reg  [              `BR_LANES-1:0] u3_valid,
@@ -117,7 +125,8 @@ module br_sel_uoc_cut (
   wire [IDX_W-1:0] sq_idx = sq_ptr[IDX_W-1:0];
   // A squash may name the block that the P2 register writes in this cycle
   wire sq_on_p2 = p2_valid && (p2_idx == sq_idx);
-  wire [BASE_W-1:0] sq_base = sq_on_p2 ? p2_start_hw[5:4] : copy_start[sq_idx*VA_W+BASE_LSB+:BASE_W];
+  wire [3:0] sq_start_bits = sq_on_p2 ? p2_start_hw[7:4] : copy_start[sq_idx*VA_W+BASE_LSB+:4];
+  wire [BASE_W-1:0] sq_base = sq_start_bits[BASE_W-1:0];
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
 
   // Shadow of the lines inside br_uoc, oldest in entry 0. The entries move
@@ -180,6 +189,7 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] view_known_reg[0:1];
   reg [SPAN-1:0] view_brk_reg[0:1];
   reg [SPAN-1:0] view_taken_reg[0:1];
+  reg [SPAN-1:0] view_bound_reg[0:1];
   reg [SPAN-1:0] view_present_reg[0:1];
   reg [SPAN*BASE_W-1:0] view_base_reg[0:1];
 
@@ -187,6 +197,7 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] blk_live;
   reg [SPAN-1:0] blk_brk;
   reg [SPAN-1:0] blk_taken;
+  reg [SPAN-1:0] blk_bound;
   reg [SPAN-1:0] blk_known;
   reg [SPAN-1:0] blk_present;
   reg [HW_W-1:0] blk_to_end[0:SPAN-1];
@@ -220,6 +231,8 @@ module br_sel_uoc_cut (
       blk_brk[j] = (view_own_reg && view_brk_reg[0][j]) || (view_behind_reg && view_brk_reg[1][j]);
       blk_taken[j] = (view_own_reg && view_taken_reg[0][j]) ||
           (view_behind_reg && view_taken_reg[1][j]);
+      blk_bound[j] = (view_own_reg && view_bound_reg[0][j]) ||
+          (view_behind_reg && view_bound_reg[1][j]);
       blk_present[j] = blk_probed || (view_own_reg && view_present_reg[0][j]) ||
           (view_behind_reg && view_present_reg[1][j]);
       blk_to_end[j] = ({HW_W{view_own_reg}} & view_to_end_reg[0][j*HW_W+:HW_W]) |
@@ -287,10 +300,15 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] at_uncovered;
   reg [SPAN-1:0] reaches_end;
   reg [SPAN-1:0] ends_at_end;
+  reg [SPAN-1:0] ends_at_last;
   reg [SPAN-1:0] passed;
   reg [SPAN-1:0] in_block;
   reg [SPAN-1:0] runs_into;
   reg [SPAN-1:0] stale_end;
+  reg [SPAN*LANES-1:0] lane_runs;
+  reg [LANES-1:0] lane_back;
+  reg cover_wait;
+  reg cover_out;
 
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
@@ -299,6 +317,7 @@ module br_sel_uoc_cut (
         at_uncovered[j] = at_or_past(lane_off[i], blk_to_uncovered[j]);
         reaches_end[j] = at_or_past(lane_end[i], blk_to_last[j]);
         ends_at_end[j] = {3'b000, lane_end[i]} == blk_to_end[j];
+        ends_at_last[j] = {3'b000, lane_end[i]} == blk_to_last[j];
       end
 
       // passed[j]: the lane lies past blocks 0 to j-1, none of them ends taken
@@ -308,15 +327,28 @@ module br_sel_uoc_cut (
 
       // An instruction that reaches a predicted-taken end must end there
       // and be a jump or branch, else the end is stale. That also holds for
-      // the end of a short block that the instruction covers wholly.
+      // the end of a short block that the instruction covers wholly. An
+      // instruction must not run past the end a not-taken override leaves.
       for (j = 0; j < SPAN; j = j + 1) begin
         if (j == 0) runs_into[j] = in_block[j];
         else
           runs_into[j] = in_block[j] ||
               (runs_into[j-1] && reaches_end[j-1] && !blk_brk[j-1] && blk_live[j]);
-        stale_end[j] = runs_into[j] && blk_brk[j] && blk_taken[j] && reaches_end[j] &&
-            !(ends_at_end[j] && lane_jump[i]);
+        stale_end[j] = runs_into[j] && blk_brk[j] && reaches_end[j] &&
+            (blk_taken[j] ? !(ends_at_end[j] && lane_jump[i]) : blk_bound[j] && !ends_at_last[j]);
+        lane_runs[i*SPAN+j] = runs_into[j];
       end
+
+      // An instruction that runs on into the next block is judged with
+      // that block's end, so it waits until the block is enqueued. One
+      // that runs out of the view goes in a pass based on its own block.
+      cover_wait = 1'b0;
+      for (j = 0; j < SPAN - 1; j = j + 1)
+      if (runs_into[j] && reaches_end[j] && !ends_at_last[j] && !blk_brk[j] && !blk_live[j+1])
+        cover_wait = 1'b1;
+      cover_out = runs_into[SPAN-1] && reaches_end[SPAN-1] && !ends_at_last[SPAN-1] &&
+          !blk_brk[SPAN-1];
+      lane_back[i] = 1'b0;
 
       lane_over[i] = passed[SPAN-1] && blk_live[SPAN-1] && at_end[SPAN-1] && !blk_brk[SPAN-1];
       lane_wait[i] = 1'b0;
@@ -330,7 +362,11 @@ module br_sel_uoc_cut (
           lane_blk[i] = j[BLK_W-1:0];
           if (!blk_known[j]) lane_wait[i] = 1'b1;
           else if (!blk_present[j] && at_uncovered[j]) lane_stop[i] = 1'b1;
-          else lane_offer[i] = 1'b1;
+          else if (cover_wait) lane_wait[i] = 1'b1;
+          else if (cover_out) begin
+            lane_over[i] = 1'b1;
+            lane_back[i] = 1'b1;
+          end else lane_offer[i] = 1'b1;
           lane_pd[i] = blk_known[j] && (blk_present[j] || !at_uncovered[j]) && lane_last[i] &&
               (stale_end != {SPAN{1'b0}});
         end
@@ -349,6 +385,7 @@ module br_sel_uoc_cut (
   reg line_stop;
   reg line_over;
   reg line_pd;
+  reg line_back;
   reg [LANE_IDX_W-1:0] act_lane;
 
   // A lane ends the offer when it is in the line, not before first_lane and
@@ -366,6 +403,7 @@ module br_sel_uoc_cut (
     line_stop = 1'b0;
     line_over = 1'b0;
     line_pd = 1'b0;
+    line_back = 1'b0;
     act_lane = {LANE_IDX_W{1'b0}};
     prefix_count = {(LANE_IDX_W + 1) {1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
@@ -376,9 +414,13 @@ module br_sel_uoc_cut (
       line_wait = line_wait || (first_bad[i] && lane_wait[i]);
       line_stop = line_stop || (first_bad[i] && lane_stop[i]);
       line_over = line_over || (first_bad[i] && lane_over[i]);
+      line_back = line_back || (first_bad[i] && lane_back[i]);
       if (first_bad[i]) act_lane = i[LANE_IDX_W-1:0];
     end
   end
+
+  // Block the next pass starts at
+  wire [PTR_W-1:0] over_base = line_back ? blk_ptr[{1'b0, lane_blk[act_lane]}] : blk_ptr[SPAN];
 
   wire head_here = ud_valid && head_valid && !rst;
   wire head_offer = head_here && !head_dead;
@@ -419,7 +461,7 @@ module br_sel_uoc_cut (
     end else if (head_part) begin
       first_lane_reg <= first_lane_reg + prefix_count[LANE_IDX_W-1:0];
       if (line_over) base_moved_reg <= 1'b1;
-      if (line_over && sq_valid && (sq_backend || ahead_of(sq_ptr, blk_ptr[SPAN])))
+      if (line_over && sq_valid && (sq_backend || ahead_of(sq_ptr, over_base)))
         moved_dead_reg <= 1'b1;
     end
   end
@@ -434,6 +476,8 @@ module br_sel_uoc_cut (
   // instruction reaches a stale end
   reg  [REL_W-1:0] lane_base_rel;
   reg  [  LOW_W:0] lane_end_low;
+  reg  [REL_W-1:0] lane_start_rel[0:LANES-1];
+  reg  [REL_W-1:0] lane_end_rel[0:LANES-1];
 
   always @* begin
     pd_blk_ptr = {PTR_W{1'b0}};
@@ -443,10 +487,12 @@ module br_sel_uoc_cut (
     for (i = 0; i < LANES; i = i + 1) begin
       lane_base_rel = {blk_base[lane_blk[i]], 4'b0000} - head_hw[REL_W-1:0];
       lane_end_low  = {1'b0, ud_pc[LOW_W-1:0]} + {1'b0, lane_end[i], 1'b0};
+      lane_start_rel[i] = {1'b0, lane_last_start[i]} - lane_base_rel;
+      lane_end_rel[i] = {1'b0, lane_end[i]} - lane_base_rel;
       if (prefix[i] && lane_pd[i]) begin
         pd_blk_ptr = pd_blk_ptr | blk_ptr[{1'b0, lane_blk[i]}];
-        pd_start_rel = pd_start_rel | ({1'b0, lane_last_start[i]} - lane_base_rel);
-        pd_end_rel_next = pd_end_rel_next | ({1'b0, lane_end[i]} - lane_base_rel);
+        pd_start_rel = pd_start_rel | lane_start_rel[i];
+        pd_end_rel_next = pd_end_rel_next | lane_end_rel[i];
         pd_target_next = pd_target_next |
             {lane_end_low[LOW_W] ? ud_high_inc : ud_high, lane_end_low[LOW_W-1:0]};
       end
@@ -491,6 +537,7 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] cand_known[0:1];
   reg [SPAN-1:0] cand_brk[0:1];
   reg [SPAN-1:0] cand_taken[0:1];
+  reg [SPAN-1:0] cand_bound[0:1];
   reg [SPAN-1:0] cand_present[0:1];
   reg [SPAN-1:0] cand_reported[0:1];
   reg [SPAN*BASE_W-1:0] cand_base[0:1];
@@ -533,6 +580,7 @@ module br_sel_uoc_cut (
         cand_to_uncovered[c][j*HW_W+:HW_W] = copy_uncovered[cand_idx*HW_W+:HW_W] - cand_hw[c];
         cand_brk[c][j] = copy_brk[cand_idx];
         cand_taken[c][j] = copy_taken[cand_idx];
+        cand_bound[c][j] = copy_bound[cand_idx];
         cand_present[c][j] = copy_present[cand_idx];
         cand_base[c][j*BASE_W+:BASE_W] = copy_start[cand_idx*VA_W+BASE_LSB+:BASE_W];
         // Copy writes of this cycle, in the order the copies take them
@@ -543,6 +591,7 @@ module br_sel_uoc_cut (
           cand_to_uncovered[c][j*HW_W+:HW_W] = p2_start_hw - cand_hw[c];
           cand_brk[c][j] = p2_taken;
           cand_taken[c][j] = p2_taken;
+          cand_bound[c][j] = 1'b0;
           cand_present[c][j] = 1'b0;
           cand_base[c][j*BASE_W+:BASE_W] = p2_start_hw[5:4];
         end
@@ -550,6 +599,7 @@ module br_sel_uoc_cut (
         if (cand_squashed) begin
           cand_brk[c][j]   = 1'b1;
           cand_taken[c][j] = sq_end_taken;
+          cand_bound[c][j] = sq_bound;
         end
         if (pr_live && (cand_idx == pr_idx)) begin
           cand_present[c][j] = pr_present;
@@ -599,7 +649,7 @@ module br_sel_uoc_cut (
     end else if (head_part && line_over) begin
       view_valid_next = 1'b0;
       for (j = 0; j <= SPAN; j = j + 1)
-      view_ptr_next[j*PTR_W+:PTR_W] = ptr_add(blk_ptr[SPAN], j[2:0]);
+      view_ptr_next[j*PTR_W+:PTR_W] = ptr_add(over_base, j[2:0]);
     end
   end
 
@@ -625,11 +675,101 @@ module br_sel_uoc_cut (
       view_known_reg[c]        <= cand_known[c];
       view_brk_reg[c]          <= cand_brk[c];
       view_taken_reg[c]        <= cand_taken[c];
+      view_bound_reg[c]        <= cand_bound[c];
       view_present_reg[c]      <= cand_present[c];
       view_reported_reg[c]     <= cand_reported[c];
       view_base_reg[c]         <= cand_base[c];
     end
   end
+
+  // Late check of a taken override. The view of the lanes handed over in
+  // the squash cycle was read before the squash, so their new taken end is
+  // judged a cycle later from registers: the handed instruction that holds
+  // the kept halfword must be a jump or branch ending at that end, else we
+  // raise its correction then. The compare stays off the squash bus.
+  reg rec_valid_reg;
+  reg [LANES-1:0] rec_last_reg;
+  reg [LANES-1:0] rec_jump_reg;
+  reg [LANES*VB_W-1:0] rec_off_reg;
+  reg [LANES*VB_W-1:0] rec_end_reg;
+  reg [LANES*REL_W-1:0] rec_start_rel_reg;
+  reg [LANES*REL_W-1:0] rec_end_rel_reg;
+  reg [SPAN*LANES-1:0] rec_runs_reg;
+  reg [LANES*BLK_W-1:0] rec_blk_reg;
+  reg [SPAN*PTR_W-1:0] rec_ptr_reg;
+  reg [VA_W-1:0] rec_pc_reg;
+  reg late_sq_reg;
+  reg late_long_reg;
+  reg [PTR_W-1:0] late_sq_ptr_reg;
+  reg [REL_W-1:0] late_sq_rel_reg;
+  reg [3:0] late_sq_bits_reg;
+
+  wire handed = head_offer && u3_ready && prefix_any;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rec_valid_reg <= 1'b0;
+      late_sq_reg   <= 1'b0;
+    end else begin
+      rec_valid_reg <= handed;
+      late_sq_reg   <= sq_valid && !sq_backend && sq_end_taken && sq_keep;
+    end
+  end
+
+  always @(posedge clk) begin
+    late_long_reg <= sq_long;
+    late_sq_ptr_reg <= sq_ptr;
+    late_sq_rel_reg <= sq_rel;
+    late_sq_bits_reg <= sq_start_bits;
+    rec_pc_reg <= ud_pc;
+    rec_runs_reg <= lane_runs;
+    for (j = 0; j < SPAN; j = j + 1) rec_ptr_reg[j*PTR_W+:PTR_W] <= blk_ptr[j];
+    for (i = 0; i < LANES; i = i + 1) begin
+      rec_last_reg[i] <= prefix[i] && lane_last[i];
+      rec_jump_reg[i] <= lane_jump[i];
+      rec_off_reg[i*VB_W+:VB_W] <= lane_off[i];
+      rec_end_reg[i*VB_W+:VB_W] <= lane_end[i];
+      rec_blk_reg[i*BLK_W+:BLK_W] <= lane_blk[i];
+      rec_start_rel_reg[i*REL_W+:REL_W] <= lane_start_rel[i];
+      rec_end_rel_reg[i*REL_W+:REL_W] <= lane_end_rel[i];
+    end
+  end
+
+  // Kept halfword and taken end as distances from the recorded line entry
+  wire [HW_W-1:0] late_kept = {late_sq_bits_reg, 4'b0000} + {2'b00, late_sq_rel_reg} -
+      rec_pc_reg[HW_LSB+:HW_W];
+  wire [HW_W-1:0] late_end = late_kept + {{(HW_W - 2) {1'b0}}, late_long_reg, !late_long_reg};
+  reg [SPAN-1:0] late_named;
+  reg [LANES-1:0] late_lane;
+  reg [HIGH_W-1:0] rec_high;
+  reg [LOW_W:0] late_low;
+
+  always @* begin
+    for (j = 0; j < SPAN; j = j + 1) late_named[j] = rec_ptr_reg[j*PTR_W+:PTR_W] == late_sq_ptr_reg;
+    for (i = 0; i < LANES; i = i + 1)
+    late_lane[i] = rec_valid_reg && late_sq_reg && rec_last_reg[i] &&
+        ((rec_runs_reg[i*SPAN+:SPAN] & late_named) != {SPAN{1'b0}}) && !late_kept[HW_W-1] &&
+        ({3'b000, rec_off_reg[i*VB_W+:VB_W]} <= late_kept) &&
+        (late_kept < {3'b000, rec_end_reg[i*VB_W+:VB_W]}) &&
+        !(rec_jump_reg[i] && ({3'b000, rec_end_reg[i*VB_W+:VB_W]} == late_end));
+    late_ptr = {PTR_W{1'b0}};
+    late_start_rel = {REL_W{1'b0}};
+    late_end_rel = {REL_W{1'b0}};
+    late_target = {VA_W{1'b0}};
+    rec_high = rec_pc_reg[VA_W-1:LOW_W];
+    for (i = 0; i < LANES; i = i + 1) begin
+      late_low = {1'b0, rec_pc_reg[LOW_W-1:0]} + {1'b0, rec_end_reg[i*VB_W+:VB_W], 1'b0};
+      if (late_lane[i]) begin
+        late_ptr = late_ptr | rec_ptr_reg[rec_blk_reg[i*BLK_W+:BLK_W]*PTR_W+:PTR_W];
+        late_start_rel = late_start_rel | rec_start_rel_reg[i*REL_W+:REL_W];
+        late_end_rel = late_end_rel | rec_end_rel_reg[i*REL_W+:REL_W];
+        late_target = late_target |
+            {late_low[LOW_W] ? increment(rec_high) : rec_high, late_low[LOW_W-1:0]};
+      end
+    end
+  end
+
+  assign late_pd = late_lane != {LANES{1'b0}};
 
   // Shadow entries: squash marks, the move on a take, then the push into
   // the first free entry
@@ -646,7 +786,8 @@ module br_sel_uoc_cut (
   wire [HW_W-1:0] u1_end = u1_hw + {{(HW_W - VB_W) {1'b0}}, ul_vb};
 
   always @* begin
-    sh_marked = sh_dead_reg | sh_removed | {{(SHADOW - 1) {1'b0}}, rest_removed} | {SHADOW{pop_drop}};
+    sh_marked = sh_dead_reg | sh_removed | {{(SHADOW - 1) {1'b0}}, rest_removed} |
+        {SHADOW{pop_drop || late_pd}};
     sh_valid_next = sh_valid_reg;
     sh_dead_next = sh_marked;
     sh_ptr_next = sh_ptr_reg;
@@ -667,7 +808,7 @@ module br_sel_uoc_cut (
     for (i = SHADOW - 1; i >= 0; i = i - 1) begin
       if (sh_push && !sh_valid_next[i] && ((i == 0) || sh_valid_next[(i>0)?i-1 : 0])) begin
         sh_valid_next[i] = 1'b1;
-        sh_dead_next[i] = head_halt;
+        sh_dead_next[i] = head_halt || late_pd;
         sh_ptr_next[i*PTR_W+:PTR_W] = u1_ptr;
         sh_hw_next[i*HW_W+:HW_W] = u1_hw;
         sh_vb_next[i*VB_W+:VB_W] = ul_vb;
