@@ -33,6 +33,19 @@ module tb_seluoc;
   int extra_stale_pct = 0;  // blocks with a stale taken end in the extra window
   int extra_stale;
   int taken_overrides;
+  int override_u3_pct = 0;  // front-end squashes aimed at a block of the line at U3's head
+  int nt_override_pct = 0;  // front-end squashes that make a taken end not taken
+  int pair_stale_pct = 0;  // blocks with a stale taken end inside a fused pair
+  int nt_stale_pct = 0;  // blocks that end not taken after an instruction that is no branch
+  int tail_pct = 0;  // blocks that end inside an instruction, before a block of its tail alone
+  int tail_taken_pct = 100;  // tail-only blocks that end taken
+  int min_own_cycle = 0;
+  int min_past_break = 0;
+  int min_tail_cover = 0;
+  int own_cycle_long;
+  int own_cycle_short;
+  int past_break;
+  int tail_cover;
   int backend_rate = 2;  // per thousand cycles
   int evict_rate = 6;  // per thousand cycles
   int jump_pct = 12;
@@ -359,7 +372,14 @@ module tb_seluoc;
   longint b_start[DEPTH];
   longint b_end[DEPTH];  // first PC whose instruction start lies past the block
   bit b_brk[DEPTH];
-  bit b_stale[DEPTH];
+  bit b_taken[DEPTH];
+  // Not-taken end of an override, which must be an instruction end
+  bit b_bound[DEPTH];
+  // Taken end in the extra window, one halfword past b_end
+  bit b_extra[DEPTH];
+  // The instruction that crosses the end must be corrected, whatever the
+  // blocks after it hold: the block before a stale tail-only block
+  bit b_due[DEPTH];
   bit b_first[DEPTH];  // starts a stream
   int b_stream[DEPTH];
   bit b_present[DEPTH];
@@ -391,6 +411,7 @@ module tb_seluoc;
     int end_rel;
     bit taken;
     bit stale;
+    bit due;
     longint next_pc;
   } block_t;
 
@@ -401,12 +422,17 @@ module tb_seluoc;
   block_t p2_next;
   bit p2_next_valid;
   logic [PTR_W-1:0] p2_next_ptr;
+  // The tail-only block that the predictor makes next, when tail_from is set
+  longint tail_from;
+  longint tail_to;
+  bit tail_taken;
 
   function automatic block_t make_block(longint pc);
     block_t b;
     longint base = (pc >> 5) << 5;
     longint size_end = base + 64;
     int k = first_at_or_after(pc);
+    b.due = 1'b0;
     if (loop_mode) begin
       b.start   = pc;
       b.stale   = 1'b0;
@@ -429,6 +455,15 @@ module tb_seluoc;
     b.stale   = 1'b0;
     b.end_rel = 32;
     b.next_pc = size_end;
+    if (tail_from != 0 && pc == tail_from) begin
+      // The upper half of the instruction that the block before ends in
+      b.end_rel = int'((tail_to - base) >> 1);
+      b.taken   = tail_taken;
+      b.stale   = tail_taken;
+      b.next_pc = tail_taken ? random_target() : tail_to;
+      tail_from = 0;
+      return b;
+    end
     if (k < 0 || pc + 128 >= code_end) begin
       // Near the end of the code: back to the start, a stale end too
       b.taken   = 1'b1;
@@ -448,6 +483,48 @@ module tb_seluoc;
         b.end_rel = 33;
         b.next_pc = random_target();
         extra_stale++;
+        return b;
+      end
+    end
+    if (tail_pct > 0 && $urandom_range(0, 99) < tail_pct) begin
+      // Not-taken end inside a 32-bit instruction, whose upper half the next
+      // block holds alone
+      int pick = k + $urandom_range(0, 3);
+      if (pick < prog.size() && prog[pick].len == 4 && !prog[pick].jump && prog[pick].pair != 2 &&
+          prog[pick].pc + 2 <= size_end) begin
+        tail_from = prog[pick].pc + 2;
+        tail_to = prog[pick].pc + 4;
+        tail_taken = $urandom_range(0, 99) < tail_taken_pct;
+        b.end_rel = int'((tail_from - base) >> 1);
+        b.due = tail_taken;
+        b.next_pc = tail_from;
+        return b;
+      end
+    end
+    if (nt_stale_pct > 0 && $urandom_range(0, 99) < nt_stale_pct) begin
+      // A branch the predictor still holds, now another instruction, close
+      // to the start so that the block's first line reaches it
+      int pick = k + $urandom_range(0, 3);
+      if (pick < prog.size() && !prog[pick].jump && prog[pick].pair == 0 &&
+          prog[pick].pc + prog[pick].len <= size_end) begin
+        b.end_rel = int'((prog[pick].pc + prog[pick].len - base) >> 1);
+        b.next_pc = prog[pick].pc + prog[pick].len;
+        return b;
+      end
+    end
+    if (pair_stale_pct > 0 && $urandom_range(0, 99) < pair_stale_pct) begin
+      // Stale taken end inside a fused pair: after its first instruction or
+      // in the middle of its second
+      int pick = k;
+      while (pick < k + 8 && pick + 1 < prog.size() && prog[pick].pair != 1) pick++;
+      if (pick + 1 < prog.size() && prog[pick].pair == 1 && prog[pick+1].pc + 2 <= size_end) begin
+        longint e = (prog[pick+1].len == 4 && $urandom_range(
+            0, 1
+        )) ? prog[pick+1].pc + 2 : prog[pick+1].pc;
+        b.taken   = 1'b1;
+        b.stale   = 1'b1;
+        b.end_rel = int'((e - base) >> 1);
+        b.next_pc = random_target();
         return b;
       end
     end
@@ -508,7 +585,17 @@ module tb_seluoc;
   int cycle;
   logic [PTR_W-1:0] last_ptr;
   longint last_pc;
+  longint last_end;
   bit last_valid;
+
+  // Last micro-ops of the instructions handed over in this cycle, judged
+  // once the cycle's squash is applied
+  typedef struct {
+    logic [PTR_W-1:0] ptr;
+    int k;
+  } handed_t;
+
+  handed_t handed[$];
 
   task automatic fail(string what);
     failed++;
@@ -584,19 +671,77 @@ module tb_seluoc;
     return k;
   endfunction
 
+  // Instruction that starts before block i and covers its last halfword,
+  // or -1
+  function automatic int cover_insn(int i);
+    for (longint a = b_start[i] - 2; a >= b_start[i] - 6; a -= 2)
+    if (index_of.exists(a)) begin
+      int k = index_of[a];
+      if (prog[k].pair == 2) k--;
+      return (span_end(k) >= b_end[i]) ? k : -1;
+    end
+    return -1;
+  endfunction
+
+  // Where a taken override of block i names the branch: the instruction that
+  // ends the block, or the last halfword of a block that an instruction
+  // from before it covers wholly
+  function automatic bit override_point(int i, output int rel);
+    int k = end_insn(i);
+    rel = 0;
+    if (k >= 0) rel = rel_of(prog[k].pc, b_start[i]);
+    else if (cover_insn(i) >= 0) rel = rel_of(b_end[i] - 2, b_start[i]);
+    else return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Why the instruction k, delivered in block p, must be followed by a
+  // correction: 0 for no correction, 1 for a taken end it reaches without
+  // being a jump that ends there, 2 for one of a block it covers wholly, 3
+  // for a not-taken override's end it runs past. It is followed through the
+  // stored blocks it covers, and at names the block whose end decides.
+  function automatic int needs_pd(logic [PTR_W-1:0] p, int k, output logic [PTR_W-1:0] at);
+    longint e = span_end(k);
+    int last = (prog[k].pair == 1) ? k + 1 : k;
+    logic [PTR_W-1:0] q = p;
+    at = p;
+    if (b_due[p[IDX_W-1:0]] && e > b_end[p[IDX_W-1:0]]) return 2;
+    for (int step = 0; step < 4; step++) begin
+      int i = q[IDX_W-1:0];
+      longint real_end = b_end[i] + (b_extra[i] ? 2 : 0);
+      if (pos(q) >= live_count() || e < b_end[i]) return 0;
+      at = q;
+      if (b_brk[i]) begin
+        if (b_taken[i]) return (prog[last].jump && e == real_end) ? 0 : (step == 0) ? 1 : 2;
+        if (b_bound[i]) return (e == real_end) ? 0 : 3;
+        return 0;
+      end
+      if (e == b_end[i]) return 0;
+      q = inc(q);
+    end
+    return 0;
+  endfunction
+
   // A taken override keeps the block's end, which is stale unless a jump
-  // ends there
+  // ends there. Any other squash ends the block just past the kept
+  // halfword, and a not-taken override's end must be an instruction end.
   task automatic apply_squash(logic [PTR_W-1:0] sp, int sr, logic keep, logic backend,
-                              longint target, bit continue_stream, bit taken_end);
+                              longint target, bit continue_stream, bit taken_end, bit bound);
     int i = sp[IDX_W-1:0];
     squash_expected(sp, sr, keep);
-    if (taken_end) begin
-      b_stale[i] = !prog[end_insn(i)].jump;
-    end else begin
+    if (!taken_end) begin
       b_end[i]   = ((b_start[i] >> 5) << 5) + 2 * (sr + keep);
-      b_stale[i] = 1'b0;
+      b_extra[i] = 1'b0;
+      if (sr + keep > 32) begin
+        b_end[i]   = ((b_start[i] >> 5) << 5) + 64;
+        b_extra[i] = 1'b1;
+      end
     end
     b_brk[i] = 1'b1;
+    b_taken[i] = taken_end;
+    b_bound[i] = bound;
+    b_due[i] = 1'b0;
+    tail_from = 0;
     tail = inc(sp);
     if (pos(probe) > pos(tail)) probe = tail;
     pred_pc = target;
@@ -620,6 +765,43 @@ module tb_seluoc;
 
   stage_t inflight[$];
 
+  // A squash never names a block that an instruction handed over reaches
+  // into, because the block's P3 is over before U3 may offer that
+  // instruction
+  function automatic bit reached(logic [PTR_W-1:0] p);
+    int i = p[IDX_W-1:0];
+    return last_valid && (pos(last_ptr) >= pos(p) || (last_pc < b_start[i] && b_start[i] < last_end));
+  endfunction
+
+  // A block of the line at U3's head for a taken override, whose branch lies
+  // in that line and whose micro-ops are not handed over yet
+  function automatic bit aim_at_head(output logic [PTR_W-1:0] pick, output int rel);
+    longint low;
+    longint high;
+    logic [PTR_W-1:0] p = commit;
+    pick = commit;
+    rel  = 0;
+    if (inflight.size() == 0 || inflight[0].due > cycle) return 1'b0;
+    low  = inflight[0].pc;
+    high = low + 2 * inflight[0].line.vb;
+    for (int n = 0; n < live_count(); n++) begin
+      int i;
+      int k;
+      if (n > 0) p = inc(p);
+      i = p[IDX_W-1:0];
+      if (b_brk[i] || reached(p) || b_end[i] <= low || b_start[i] >= high ||
+          !override_point(i, rel))
+        continue;
+      k = end_insn(i);
+      if (k < 0) k = cover_insn(i);
+      if (prog[k].pc >= low && prog[k].pc < high) begin
+        pick = p;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // ---------------------------------------------------------------------
   // Cycle loop
   // ---------------------------------------------------------------------
@@ -642,7 +824,10 @@ module tb_seluoc;
     // No instruction of a block starts past its second window
     if (offer.stale && offer.end_rel > 32) b_end[i] = ((offer.start >> 5) << 5) + 64;
     b_brk[i]   = offer.taken;
-    b_stale[i] = offer.stale;
+    b_taken[i] = offer.taken;
+    b_bound[i] = 1'b0;
+    b_extra[i] = offer.stale && offer.end_rel > 32;
+    b_due[i]   = offer.due;
     b_first[i] = pred_first;
     if (pred_first) stream_count++;
     b_stream[i] = stream_count;
@@ -692,6 +877,10 @@ module tb_seluoc;
         logic [PTR_W-1:0] p = commit;
         int k;
         int i;
+        int rel;
+        int aim_rel;
+        logic [PTR_W-1:0] aim_ptr;
+        bit ok;
         bit decoder_pd;
         int steps = $urandom_range(0, live_count() - 1);
         for (int n = 0; n < steps; n++) p = inc(p);
@@ -701,21 +890,45 @@ module tb_seluoc;
         // that it serves, and the stream goes on right after the kept
         // instruction. U1 may still be short of that part.
         decoder_pd = pos(p) < pos(probe) && !b_present[i] && $urandom_range(0, 99) < decoder_pd_pct;
-        k = first_at_or_after(decoder_pd ? b_uncovered[i] : b_start[i]);
-        if (decoder_pd && k >= 0 && prog[k].pair == 1) k++;
-
-        // An override that makes a not-taken end taken names the
-        // instruction at that end
-        if (override_taken_pct > 0 && !decoder_pd && !b_brk[i] && end_insn(i) >= 0 &&
-            $urandom_range(0, 99) < override_taken_pct) begin
-          k = end_insn(i);
+        if (!decoder_pd && override_u3_pct > 0 && $urandom_range(0, 99) < override_u3_pct &&
+            aim_at_head(aim_ptr, aim_rel)) begin
+          p = aim_ptr;
+          i = p[IDX_W-1:0];
+          rel = aim_rel;
           sq_taken = 1'b1;
         end
+        k = first_at_or_after(decoder_pd ? b_uncovered[i] : b_start[i]);
+        if (decoder_pd && k >= 0 && prog[k].pair == 1) k++;
+        ok = k >= 0 && prog[k].pc < b_end[i];
 
-        if (k >= 0 && prog[k].pc < b_end[i] && !(last_valid && pos(last_ptr) >= pos(p))) begin
+        if (decoder_pd) begin
+          if (ok) rel = rel_of(prog[k].pc, b_start[i]);
+        end else if (sq_taken) begin
+          ok = 1'b1;
+        end else if (override_taken_pct > 0 && !b_brk[i] && override_point(
+                i, rel
+            ) && $urandom_range(
+                0, 99
+            ) < override_taken_pct) begin
+          // An override that makes a not-taken end taken names the branch's
+          // first halfword, as if the instruction at the end were the branch
+          ok = 1'b1;
+          sq_taken = 1'b1;
+        end else if (nt_override_pct > 0 && b_brk[i] && b_taken[i] &&
+                     $urandom_range(0, 99) < nt_override_pct) begin
+          // A not-taken override keeps the whole block
+          ok  = 1'b1;
+          rel = b_extra[i] ? rel_of(b_end[i], b_start[i]) : rel_of(b_end[i] - 2, b_start[i]);
+        end else begin
+          // Or it ends the block with an instruction that ends inside it
+          ok  = ok && span_end(k) <= b_end[i];
+          rel = ok ? rel_of(span_end(k) - 2, b_start[i]) : 0;
+        end
+
+        if (ok && !reached(p)) begin
           sq_valid = 1'b1;
           sq_ptr   = p;
-          sq_rel   = rel_of(prog[k].pc, b_start[i]);
+          sq_rel   = rel;
           if (sq_taken) taken_overrides++;
           if (decoder_pd) begin
             sq_src = `BR_SQSRC_PREDECODE;
@@ -836,27 +1049,48 @@ module tb_seluoc;
           last_ptr = p;
           last_pc = pc;
           last_valid = 1'b1;
-          // The last micro-op of an instruction that reaches a stale end
-          // must be followed by a correction for it, also when a younger
-          // squash comes in the same cycle, which we count
-          if (b_stale[p[IDX_W-1:0]] && u[`BR_UOP_LAST] && index_of.exists(pc)) begin
-            int k = index_of[pc];
-            int last = (prog[k].pair == 1) ? k + 1 : k;
-            if (pc < b_end[p[IDX_W-1:0]] && span_end(
-                    k
-                ) >= b_end[p[IDX_W-1:0]] && !(prog[last].jump && span_end(
-                    k
-                ) == b_end[p[IDX_W-1:0]])) begin
-              if (sq_valid) stale_in_squash++;
-              pd_due = 1'b1;
-              pd_due_ptr = p;
-              pd_due_rel = rel_of(prog[last].pc, b_start[p[IDX_W-1:0]]);
-              pd_due_cycle = cycle + (sq_valid ? 5 : 4);
-            end
+          if (index_of.exists(pc)) begin
+            handed_t h;
+            h.ptr = p;
+            h.k = index_of[pc];
+            last_end = span_end(h.k);
+            if (u[`BR_UOP_LAST]) handed.push_back(h);
           end
         end
       end
     end
+  endtask
+
+  // An instruction handed over that reaches a stale end must be followed by
+  // a correction for it, also when a squash comes in the same cycle. We
+  // count those that a younger squash leaves, and those whose end a taken
+  // override of this cycle makes stale, by the length of the instruction
+  // at that end.
+  task automatic judge_handed();
+    foreach (handed[n]) begin
+      logic [PTR_W-1:0] p = handed[n].ptr;
+      logic [PTR_W-1:0] at;
+      int k = handed[n].k;
+      int last = (prog[k].pair == 1) ? k + 1 : k;
+      int why;
+      if (pos(p) >= live_count()) continue;
+      why = needs_pd(p, k, at);
+      if (why == 0) continue;
+      if (trace_from >= 0 && cycle >= trace_from) $display("%0d judge ptr %h k %0d pc %h len %0d pair %0d e %h why %0d at %h end %h brk %0d taken %0d bound %0d", cycle, p, k, prog[k].pc, prog[k].len, prog[k].pair, span_end(k), why, at, b_end[at[IDX_W-1:0]], b_brk[at[IDX_W-1:0]], b_taken[at[IDX_W-1:0]], b_bound[at[IDX_W-1:0]]);
+      if (sq_valid && sq_taken && sq_src == `BR_SQSRC_OVERRIDE && at == sq_ptr) begin
+        if (prog[last].len == 4) own_cycle_long++;
+        else own_cycle_short++;
+      end else if (sq_valid) begin
+        stale_in_squash++;
+      end
+      if (why == 2) tail_cover++;
+      if (why == 3) past_break++;
+      pd_due = 1'b1;
+      pd_due_ptr = p;
+      pd_due_rel = rel_of(prog[last].pc, b_start[p[IDX_W-1:0]]);
+      pd_due_cycle = cycle + (sq_valid ? 5 : 4);
+    end
+    handed.delete();
   endtask
 
   // A late miss must name a PC the plan gave to the cache and that has no
@@ -888,6 +1122,8 @@ module tb_seluoc;
     longint base;
     longint e;
     int k;
+    int first;
+    logic [PTR_W-1:0] at;
     // Only a squash at or before the stale end answers it
     if (pd_due && sq_valid && !(sq_src == `BR_SQSRC_PREDECODE && pd_valid && pd_ptr == pd_due_ptr) &&
         (sq_backend || pos(sq_ptr) < pos(pd_due_ptr) ||
@@ -905,9 +1141,10 @@ module tb_seluoc;
     e = b_end[i];
     k = first_at_or_after(b_start[i]);
     while (k >= 0 && prog[k].pc + prog[k].len < e) k++;
+    first = (k >= 0 && prog[k].pair == 2) ? k - 1 : k;
     // The request names the second instruction of a pair
     if (k >= 0 && prog[k].pair == 1) k++;
-    if (!b_stale[i])
+    if (first < 0 || needs_pd(pd_ptr, first, at) == 0)
       fail($sformatf(
            "predecode request for block %h [%h, %h) brk %0d, whose end is not stale: rel %0d end %0d target %h",
            pd_ptr,
@@ -934,13 +1171,16 @@ module tb_seluoc;
   task automatic trace_cycle();
     if (sq_valid)
       $display(
-          "%0d sq ptr %h rel %0d keep %0d be %0d src %0d",
+          "%0d sq ptr %h rel %0d keep %0d be %0d src %0d taken %0d block [%h, %h)",
           cycle,
           sq_ptr,
           sq_rel,
           sq_keep,
           sq_backend,
-          sq_src
+          sq_src,
+          sq_taken,
+          b_start[sq_ptr[IDX_W-1:0]],
+          b_end[sq_ptr[IDX_W-1:0]]
       );
     if (enq_valid && enq_ready && !sq_valid)
       $display(
@@ -1012,7 +1252,8 @@ module tb_seluoc;
       apply_squash(sq_ptr, sq_rel, sq_keep, sq_backend,
                    (sq_src != `BR_SQSRC_PREDECODE) ?
                    random_target() : pd_valid ? longint'(pd_target) : squash_target,
-                   sq_src == `BR_SQSRC_PREDECODE, sq_taken);
+                   sq_src == `BR_SQSRC_PREDECODE, sq_taken,
+                   !sq_backend && sq_src == `BR_SQSRC_OVERRIDE && !sq_taken);
       if (sq_backend) begin
         expected.delete();
         measuring = 1'b1;
@@ -1037,6 +1278,7 @@ module tb_seluoc;
         offer_valid = 1'b1;
       end
     end
+    judge_handed();
 
     // P2 register of the enqueue, seen from the next cycle
     p2_next_valid = !rst && enq_valid && enq_ready && !sq_valid;
@@ -1098,6 +1340,8 @@ module tb_seluoc;
     probe  = '0;
     expected.delete();
     inflight.delete();
+    handed.delete();
+    tail_from = 0;
     pd_due = 1'b0;
     pred_pc = random_target();
     pred_first = 1'b1;
@@ -1143,6 +1387,15 @@ module tb_seluoc;
     void'($value$plusargs("mid_reset=%d", mid_reset));
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("min_stale_in_squash=%d", min_stale_in_squash));
+    void'($value$plusargs("override_u3_pct=%d", override_u3_pct));
+    void'($value$plusargs("nt_override_pct=%d", nt_override_pct));
+    void'($value$plusargs("pair_stale_pct=%d", pair_stale_pct));
+    void'($value$plusargs("nt_stale_pct=%d", nt_stale_pct));
+    void'($value$plusargs("tail_pct=%d", tail_pct));
+    void'($value$plusargs("tail_taken_pct=%d", tail_taken_pct));
+    void'($value$plusargs("min_own_cycle=%d", min_own_cycle));
+    void'($value$plusargs("min_past_break=%d", min_past_break));
+    void'($value$plusargs("min_tail_cover=%d", min_tail_cover));
     if (latency_mode) begin
       line_pct   = 100;
       stale_pct  = 0;
@@ -1238,8 +1491,20 @@ module tb_seluoc;
     $display("  %0d stale ends handed over in a squash cycle that kept them", stale_in_squash);
     $display("  %0d overrides that made a block's end taken, %0d stale ends in the extra window",
              taken_overrides, extra_stale);
+    $display(
+        "  %0d stale ends made by a taken override in the cycle U3 handed them over (%0d 32-bit, %0d 16-bit)",
+        own_cycle_long + own_cycle_short, own_cycle_long, own_cycle_short);
+    $display(
+        "  %0d instructions past a not-taken override's end, %0d across a taken end of a block they cover",
+        past_break, tail_cover);
     if (stale_in_squash < min_stale_in_squash)
       fail($sformatf("only %0d stale ends handed over in a squash cycle", stale_in_squash));
+    if (own_cycle_long < min_own_cycle || own_cycle_short < min_own_cycle)
+      fail($sformatf("too few stale ends made in the cycle U3 handed them over"));
+    if (past_break < min_past_break)
+      fail($sformatf("only %0d instructions past a not-taken override's end", past_break));
+    if (tail_cover < min_tail_cover)
+      fail($sformatf("only %0d instructions across a taken end of a block they cover", tail_cover));
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
              latency_max, latency_count);
     if (min_uops < 0) min_uops = cycles / 4;
