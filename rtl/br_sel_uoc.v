@@ -431,7 +431,6 @@ module br_sel_uoc (
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
       .sq_end_taken   (sq_end_taken),
-      .sq_long        (sq_long),
       .sq_bound       (sq_bound),
       .p2_valid       (p2_valid),
       .p2_idx         (p2_idx),

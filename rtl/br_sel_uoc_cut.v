@@ -16,7 +16,6 @@ module br_sel_uoc_cut (
     input wire                     sq_keep,
     input wire                     sq_backend,
     input wire                     sq_end_taken,
-    input wire                     sq_long,
     input wire                     sq_bound,
 
     // Block copy writes of this cycle
@@ -134,6 +133,9 @@ module br_sel_uoc_cut (
   reg [SHADOW-1:0] sh_valid_reg;
   reg [SHADOW-1:0] sh_dead_reg;
   reg [SHADOW*PTR_W-1:0] sh_ptr_reg;
+  // Pointers of the blocks after the line behind the head (entry 1), so
+  // that the copy reads for that line start at flops
+  reg [SPAN*PTR_W-1:0] behind_after_reg;
   reg [SHADOW*HW_W-1:0] sh_hw_reg;
   reg [SHADOW*VB_W-1:0] sh_vb_reg;
   reg [SHADOW*HW_W-1:0] sh_end_reg;
@@ -558,8 +560,7 @@ module br_sel_uoc_cut (
   always @* begin
     cand_ptr[0] = view_ptr_reg;
     cand_hw[0]  = head_hw;
-    for (j = 0; j <= SPAN; j = j + 1)
-    cand_ptr[1][j*PTR_W+:PTR_W] = ptr_add(sh_ptr_reg[PTR_W+:PTR_W], j[2:0]);
+    cand_ptr[1] = {behind_after_reg, sh_ptr_reg[PTR_W+:PTR_W]};
     cand_hw[1] = sh_hw_reg[HW_W+:HW_W];
     for (c = 0; c < 2; c = c + 1) begin
       for (j = 0; j < SPAN; j = j + 1) begin
@@ -699,7 +700,6 @@ module br_sel_uoc_cut (
   reg [SPAN*PTR_W-1:0] rec_ptr_reg;
   reg [VA_W-1:0] rec_pc_reg;
   reg late_sq_reg;
-  reg late_long_reg;
   reg [PTR_W-1:0] late_sq_ptr_reg;
   reg [REL_W-1:0] late_sq_rel_reg;
   reg [3:0] late_sq_bits_reg;
@@ -717,7 +717,6 @@ module br_sel_uoc_cut (
   end
 
   always @(posedge clk) begin
-    late_long_reg <= sq_long;
     late_sq_ptr_reg <= sq_ptr;
     late_sq_rel_reg <= sq_rel;
     late_sq_bits_reg <= sq_start_bits;
@@ -735,10 +734,14 @@ module br_sel_uoc_cut (
     end
   end
 
-  // Kept halfword and taken end as distances from the recorded line entry
+  // Kept halfword and taken end as distances from the recorded line entry.
+  // The squash wrote the extra bit of a 32-bit branch into the copy, which
+  // we read here rather than from the squash bus.
   wire [HW_W-1:0] late_kept = {late_sq_bits_reg, 4'b0000} + {2'b00, late_sq_rel_reg} -
       rec_pc_reg[HW_LSB+:HW_W];
-  wire [HW_W-1:0] late_end = late_kept + {{(HW_W - 2) {1'b0}}, late_long_reg, !late_long_reg};
+  wire late_long = copy_extra[late_sq_ptr_reg[IDX_W-1:0]];
+  wire [HW_W-1:0] late_short_end = late_kept + 8'd1;
+  wire [HW_W-1:0] late_long_end = late_kept + 8'd2;
   reg [SPAN-1:0] late_named;
   reg [LANES-1:0] late_lane;
   reg [HIGH_W-1:0] rec_high;
@@ -751,7 +754,8 @@ module br_sel_uoc_cut (
         ((rec_runs_reg[i*SPAN+:SPAN] & late_named) != {SPAN{1'b0}}) && !late_kept[HW_W-1] &&
         ({3'b000, rec_off_reg[i*VB_W+:VB_W]} <= late_kept) &&
         (late_kept < {3'b000, rec_end_reg[i*VB_W+:VB_W]}) &&
-        !(rec_jump_reg[i] && ({3'b000, rec_end_reg[i*VB_W+:VB_W]} == late_end));
+        !(rec_jump_reg[i] && ({3'b000, rec_end_reg[i*VB_W+:VB_W]} ==
+          (late_long ? late_long_end : late_short_end)));
     late_ptr = {PTR_W{1'b0}};
     late_start_rel = {REL_W{1'b0}};
     late_end_rel = {REL_W{1'b0}};
@@ -779,6 +783,8 @@ module br_sel_uoc_cut (
   reg [SHADOW-1:0] sh_dead_next;
   reg [SHADOW-1:0] sh_marked;
   reg [SHADOW*PTR_W-1:0] sh_ptr_next;
+  reg [SPAN*PTR_W-1:0] behind_after_next;
+  reg [SPAN*PTR_W-1:0] third_after;
   reg [SHADOW*HW_W-1:0] sh_hw_next;
   reg [SHADOW*VB_W-1:0] sh_vb_next;
   reg [SHADOW*HW_W-1:0] sh_end_next;
@@ -791,6 +797,9 @@ module br_sel_uoc_cut (
     sh_valid_next = sh_valid_reg;
     sh_dead_next = sh_marked;
     sh_ptr_next = sh_ptr_reg;
+    for (j = 1; j <= SPAN; j = j + 1)
+    third_after[(j-1)*PTR_W+:PTR_W] = ptr_add(sh_ptr_reg[2*PTR_W+:PTR_W], j[2:0]);
+    behind_after_next = behind_after_reg;
     sh_hw_next = sh_hw_reg;
     sh_vb_next = sh_vb_reg;
     sh_end_next = sh_end_reg;
@@ -800,6 +809,7 @@ module br_sel_uoc_cut (
       sh_valid_next = {1'b0, sh_valid_reg[SHADOW-1:1]};
       sh_dead_next = {1'b0, sh_marked[SHADOW-1:1]};
       sh_ptr_next = {{PTR_W{1'b0}}, sh_ptr_reg[SHADOW*PTR_W-1:PTR_W]};
+      behind_after_next = third_after;
       sh_hw_next = {{HW_W{1'b0}}, sh_hw_reg[SHADOW*HW_W-1:HW_W]};
       sh_vb_next = {{VB_W{1'b0}}, sh_vb_reg[SHADOW*VB_W-1:VB_W]};
       sh_end_next = {{HW_W{1'b0}}, sh_end_reg[SHADOW*HW_W-1:HW_W]};
@@ -810,6 +820,7 @@ module br_sel_uoc_cut (
         sh_valid_next[i] = 1'b1;
         sh_dead_next[i] = head_halt || late_pd;
         sh_ptr_next[i*PTR_W+:PTR_W] = u1_ptr;
+        if (i == 1) behind_after_next = push_ptr[PTR_W+:SPAN*PTR_W];
         sh_hw_next[i*HW_W+:HW_W] = u1_hw;
         sh_vb_next[i*VB_W+:VB_W] = ul_vb;
         sh_end_next[i*HW_W+:HW_W] = u1_end;
@@ -826,6 +837,7 @@ module br_sel_uoc_cut (
   always @(posedge clk) begin
     sh_dead_reg <= sh_dead_next;
     sh_ptr_reg  <= sh_ptr_next;
+    behind_after_reg <= behind_after_next;
     sh_hw_reg   <= sh_hw_next;
     sh_vb_reg   <= sh_vb_next;
     sh_end_reg  <= sh_end_next;
