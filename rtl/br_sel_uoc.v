@@ -149,17 +149,14 @@ module br_sel_uoc (
   // so U1 never looks past that window within the block. An override that
   // makes the end taken keeps the taken bit, so that U3 still checks the
   // end for staleness, and the extra bit when its branch is 32-bit.
-  // The block the P2 register writes in this cycle is read from that
-  // register
-  wire sq_on_p2 = p2_valid && (p2_idx == sq_idx);
-  wire [REL_W-1:0] sq_old_end = sq_on_p2 ? p2_last_rel : end_rel_reg[sq_idx*REL_W+:REL_W];
-  wire sq_old_extra = sq_on_p2 ? extra_end(p2_end_rel) : extra_reg[sq_idx];
-  wire sq_old_taken = sq_on_p2 ? p2_taken : taken_reg[sq_idx];
-  wire [REL_W:0] sq_taken_end = {1'b0, sq_old_end} + {{REL_W{1'b0}}, sq_old_extra};
-  // A not-taken override of a taken end keeps the whole block, and an
-  // instruction must end at its end
-  wire sq_bound = !sq_backend && !sq_taken && (sq_src == `BR_SQSRC_OVERRIDE) &&
-      sq_old_taken && (sq_end_rel == sq_old_end);
+  wire [REL_W:0] sq_taken_end = {1'b0, end_rel_reg[sq_idx*REL_W+:REL_W]} +
+      {{REL_W{1'b0}}, extra_reg[sq_idx]};
+  // A not-taken override names the block's last halfword and keeps its
+  // end, which then bounds the block: an instruction must end there
+  wire sq_bound = !sq_backend && !sq_taken && (sq_src == `BR_SQSRC_OVERRIDE);
+  // A not-taken end in the extra window is kept like one from P2, as the
+  // window end and the extra bit
+  wire sq_extra_end = sq_bound && extra_end(sq_end_rel);
   wire sq_long = sq_end_taken &&
       (sq_taken_end == ({1'b0, sq_rel} + {{(REL_W - 1) {1'b0}}, 2'd2}));
 
@@ -172,10 +169,10 @@ module br_sel_uoc (
       extra_reg[p2_idx] <= extra_end(p2_end_rel);
     end
     if (sq_valid) begin
-      end_rel_reg[sq_idx*REL_W+:REL_W] <= sq_end_rel;
+      end_rel_reg[sq_idx*REL_W+:REL_W] <= last_rel(sq_end_rel);
       taken_reg[sq_idx] <= sq_end_taken;
       bound_reg[sq_idx] <= sq_bound;
-      extra_reg[sq_idx] <= sq_long;
+      extra_reg[sq_idx] <= sq_long || sq_extra_end;
     end
   end
 

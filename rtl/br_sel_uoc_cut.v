@@ -127,6 +127,7 @@ module br_sel_uoc_cut (
   wire [3:0] sq_start_bits = sq_on_p2 ? p2_start_hw[7:4] : copy_start[sq_idx*VA_W+BASE_LSB+:4];
   wire [BASE_W-1:0] sq_base = sq_start_bits[BASE_W-1:0];
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
+  wire [REL_W-1:0] sq_last_rel = last_rel(sq_rel + {{(REL_W - 1) {1'b0}}, sq_keep});
 
   // Shadow of the lines inside br_uoc, oldest in entry 0. The entries move
   // down when U3 takes a line, so U3 reads its line from fixed registers.
@@ -337,7 +338,7 @@ module br_sel_uoc_cut (
           runs_into[j] = in_block[j] ||
               (runs_into[j-1] && reaches_end[j-1] && !blk_brk[j-1] && blk_live[j]);
         stale_end[j] = runs_into[j] && blk_brk[j] && reaches_end[j] &&
-            (blk_taken[j] ? !(ends_at_end[j] && lane_jump[i]) : blk_bound[j] && !ends_at_last[j]);
+            (blk_taken[j] ? !(ends_at_end[j] && lane_jump[i]) : blk_bound[j] && !ends_at_end[j]);
         lane_runs[i*SPAN+j] = runs_into[j];
       end
 
@@ -612,16 +613,18 @@ module br_sel_uoc_cut (
         end
         // Lanes are placed against to_last. The taken end (to_end) lies one
         // halfword further for a 32-bit branch there, which only that
-        // branch may reach, and a taken override keeps it. The squash's end
+        // branch may reach, and a taken override keeps it. So does the end
+        // of a not-taken override in the extra window. The squash's end
         // goes in last, as a single add onto a distance from registers, to
         // keep the squash bus short here.
         cand_base_to_hw = {cand_start_bits, 4'b0000} - cand_hw[c];
         cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c] +
             {{(HW_W - 1) {1'b0}}, cand_extra};
         if (cand_squashed) begin
-          cand_to_last[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_rel} +
-              {{(HW_W - 1) {1'b0}}, sq_keep};
-          if (!sq_end_taken) cand_to_end[c][j*HW_W+:HW_W] = cand_to_last[c][j*HW_W+:HW_W];
+          cand_to_last[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_last_rel};
+          if (!sq_end_taken)
+            cand_to_end[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_rel} +
+                {{(HW_W - 1) {1'b0}}, sq_keep};
         end else begin
           cand_to_last[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
         end

@@ -1387,27 +1387,33 @@ module tb_sel;
       s = first_rel(b.start, b.phase);
       // A block with no instruction start has no squash point
       if (s >= b.end_rel) return;
-      k = (n == m_fetch) ? 0 : $urandom_range(0, (b.end_rel - 1 - s) / 2);
-      r = s + 2 * k;
-      sq_next = 1'b1;
       sq_ptr_n = n;
-      sq_rel_n = r;
       sq_keep_n = 1'b1;
       sq_backend_n = 1'b0;
-      sq_new_end = (r + 2 <= b.end_rel) ? r + 2 : b.end_rel;
       // With the cache on, a predecode correction comes from the paths
       // themselves, so the testbench only overrides. So it does while the
       // enable bit flips, because the bit may be set again before the
       // blocks behind the correction are planned.
       if (cache_on || toggle_rate > 0 || $urandom_range(0, 2) == 0) begin
+        // An override makes a predicted-taken end not taken. It names the
+        // block's last halfword and keeps the end, which stays a break, and
+        // the stream goes on at that end.
+        if (!b.brk) return;
+        sq_rel_n = b.end_rel - 1;
+        sq_new_end = b.end_rel;
         sq_src_n = `BR_SQSRC_OVERRIDE;
         sq_new_brk = 1'b1;
-        sq_target_n = random_target();
+        sq_target_n = win_base(b.start) + 48'(b.end_rel * 2);
       end else begin
+        k = (n == m_fetch) ? 0 : $urandom_range(0, (b.end_rel - 1 - s) / 2);
+        r = s + 2 * k;
+        sq_rel_n = r;
+        sq_new_end = (r + 2 <= b.end_rel) ? r + 2 : b.end_rel;
         sq_src_n = `BR_SQSRC_PREDECODE;
         sq_new_brk = 1'b0;
         sq_target_n = win_base(b.start) + 48'(sq_new_end * 2);
       end
+      sq_next = 1'b1;
     end
   endtask
 

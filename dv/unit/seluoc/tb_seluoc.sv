@@ -741,6 +741,9 @@ module tb_seluoc;
     b_taken[i] = taken_end;
     b_bound[i] = bound;
     b_due[i] = 1'b0;
+    // A tail-only block whose end is no longer taken leaves the covering
+    // instruction to the usual rules
+    if (!taken_end) b_due[(i == 0) ? DEPTH - 1 : i - 1] = 1'b0;
     tail_from = 0;
     tail = inc(sp);
     if (pos(probe) > pos(tail)) probe = tail;
@@ -919,11 +922,20 @@ module tb_seluoc;
           // A not-taken override keeps the whole block
           ok  = 1'b1;
           rel = b_extra[i] ? rel_of(b_end[i], b_start[i]) : rel_of(b_end[i] - 2, b_start[i]);
+        end else if (b_brk[i] && b_taken[i]) begin
+          // Or an override as the FTQ makes it: a taken end turns not taken
+          ok  = 1'b1;
+          rel = b_extra[i] ? rel_of(b_end[i], b_start[i]) : rel_of(b_end[i] - 2, b_start[i]);
+        end else if (!b_brk[i] && override_point(i, rel)) begin
+          // and a not-taken end turns taken at its branch
+          ok = 1'b1;
+          sq_taken = 1'b1;
         end else begin
-          // Or it ends the block with an instruction that ends inside it
-          ok  = ok && span_end(k) <= b_end[i];
-          rel = ok ? rel_of(span_end(k) - 2, b_start[i]) : 0;
+          ok = 1'b0;
         end
+
+        // An override comes in the block's P3, after its P2 write
+        if (!decoder_pd && p2_valid && p2_ptr == p) ok = 1'b0;
 
         if (ok && !reached(p)) begin
           sq_valid = 1'b1;
