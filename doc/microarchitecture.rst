@@ -1131,6 +1131,45 @@ stale-end check still sees the real taken end. For example, with an add at
 0x061E in the block [0x060A, 0x0622) overridden taken, U3 raises the
 correction at the add, and 0x0622 follows it.
 
+A taken override can come in the cycle in which U3 hands over lanes of its
+block. U3 judges those lanes from a view loaded a cycle earlier, which does
+not hold the new taken end, so it records the handed lanes (offsets, ends,
+jump bits and blocks) and the squash point and checks them one cycle later
+from those registers. The lane whose instruction holds the kept halfword
+must be a jump or branch that ends on the taken end, which lies one
+halfword further when the copy's extra bit is set. Otherwise U3 raises the
+correction for that instruction then, marks the lines behind dead and keeps
+U1 stopped, and the compare stays off the squash bus. For example, a 32-bit
+add at 0x800004B4 is handed over from the block [0x800004A6, 0x800004B8) in
+the cycle of a taken override at rel 10 (0x800004B4). In the next cycle U3
+raises the correction at the add, and 0x800004B8 follows it.
+
+An instruction that runs past its block's end is judged with the end of the
+block it runs into, so it waits in U3 until that block is enqueued. One
+that runs past the last block of the view ends the pass, and the next pass
+starts at the instruction's own block rather than at the block after the
+view, so the blocks it covers are judged together with it. For example,
+an add at 0x8000103E ends the block [0x80001000, 0x80001040) and covers the
+block [0x80001040, 0x80001042), which ends taken at a c.j that is no longer
+there. If that block is not enqueued when the line reaches U3, the add
+waits. Once it is, U3 finds that the add reaches the taken end without
+being a jump and raises the correction, and 0x80001042 follows the add.
+
+A not-taken override names the block's last halfword with keep, so the
+block keeps its end and break bit and the next block starts there. Because
+the predicted branch may be stale, our copy also sets a bound bit, which
+follows from the squash alone (not taken, from an override). An instruction
+that reaches a bound end must end exactly on it, or U3 raises the
+correction for it (after the second instruction of a fused pair), as for a
+stale taken end. No micro-op is marked taken there. A bound end in the
+extra window is kept like a taken one, as rel 32 with the extra bit, and
+the instruction that reaches rel 32 must end at rel 33. The ends that a
+back-end redirect or a predecode correction leaves lie after an instruction
+and are not checked. For example, after a not-taken override of the block
+[0x100012A0, 0x100012BC) at rel 13, the fused slli at 0x100012B6 and srli at
+0x100012BA run to 0x100012BE, so U3 ends the block there with a correction,
+and the next block starts at 0x100012BE.
+
 A line with a stale end can leave U3 in the cycle of a squash of a younger
 block, and the request must not be lost then, or the instruction is followed
 by the stale target's code. We do not compare the request with the squash in
@@ -1138,7 +1177,8 @@ that cycle, because both arrive late on the U3 path. Instead the request and
 the squash point are registered, and the request is held off ``pd_valid``
 for one cycle while the registered copies are compared. A squash at or
 before the stale end drops it, and a younger one lets it go out a cycle
-later than usual. The lines behind are marked dead either way, and U1 stays
+later than usual. A not-taken override of the request's own block drops it
+only when the instruction ends on the override's end. The lines behind are marked dead either way, and U1 stays
 stopped.
 
 U4 holds two cut lines, each with its lane PCs and FTQ pointers, so the
@@ -1208,7 +1248,8 @@ back-end squash. A lookup in that cycle is kept by br_uoc and becomes the
 first line of the shadow. A line that is only partly removed needs no cut
 of its own, because the squash rewrites the end and break bit of its block
 in our block copy and the removed lanes fall behind that end. The taken bit
-stays set only for a taken override. The squash
+stays set only for a taken override, and the bound bit only for a not-taken
+one. The squash
 bus is a crossing with a 1,000 ps share on our side, so U3 adds the
 squash's end to a distance computed from registers in one add.
 
