@@ -156,7 +156,8 @@ module br_sel_uoc (
   wire sq_bound = !sq_backend && !sq_taken && (sq_src == `BR_SQSRC_OVERRIDE);
   // A not-taken end in the extra window is kept like one from P2, as the
   // window end and the extra bit
-  wire sq_extra_end = sq_bound && extra_end(sq_end_rel);
+  wire sq_past_window = past_window(sq_rel, sq_keep);
+  wire sq_extra_end = sq_bound && sq_past_window;
   wire sq_long = sq_end_taken &&
       (sq_taken_end == ({1'b0, sq_rel} + {{(REL_W - 1) {1'b0}}, 2'd2}));
 
@@ -169,7 +170,7 @@ module br_sel_uoc (
       extra_reg[p2_idx] <= extra_end(p2_end_rel);
     end
     if (sq_valid) begin
-      end_rel_reg[sq_idx*REL_W+:REL_W] <= last_rel(sq_end_rel);
+      end_rel_reg[sq_idx*REL_W+:REL_W] <= sq_past_window ? {1'b1, {(REL_W - 1) {1'b0}}} : sq_end_rel;
       taken_reg[sq_idx] <= sq_end_taken;
       bound_reg[sq_idx] <= sq_bound;
       extra_reg[sq_idx] <= sq_long || sq_extra_end;

@@ -127,7 +127,7 @@ module br_sel_uoc_cut (
   wire [3:0] sq_start_bits = sq_on_p2 ? p2_start_hw[7:4] : copy_start[sq_idx*VA_W+BASE_LSB+:4];
   wire [BASE_W-1:0] sq_base = sq_start_bits[BASE_W-1:0];
   wire [IDX_W-1:0] pr_idx = pr_ptr[IDX_W-1:0];
-  wire [REL_W-1:0] sq_last_rel = last_rel(sq_rel + {{(REL_W - 1) {1'b0}}, sq_keep});
+  wire sq_past_window = past_window(sq_rel, sq_keep);
 
   // Shadow of the lines inside br_uoc, oldest in entry 0. The entries move
   // down when U3 takes a line, so U3 reads its line from fixed registers.
@@ -547,6 +547,7 @@ module br_sel_uoc_cut (
   reg [IDX_W-1:0] cand_idx;
   reg [HW_W-1:0] cand_end;
   reg cand_extra;
+  reg [HW_W-1:0] cand_sq_end;
   reg [HW_W-1:0] cand_base_to_hw;
   reg [3:0] cand_start_bits;
   reg cand_squashed;
@@ -621,10 +622,9 @@ module br_sel_uoc_cut (
         cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c] +
             {{(HW_W - 1) {1'b0}}, cand_extra};
         if (cand_squashed) begin
-          cand_to_last[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_last_rel};
-          if (!sq_end_taken)
-            cand_to_end[c][j*HW_W+:HW_W] = cand_base_to_hw + {2'b00, sq_rel} +
-                {{(HW_W - 1) {1'b0}}, sq_keep};
+          cand_sq_end = cand_base_to_hw + {2'b00, sq_rel} + {{(HW_W - 1) {1'b0}}, sq_keep};
+          cand_to_last[c][j*HW_W+:HW_W] = sq_past_window ? cand_base_to_hw + 8'd32 : cand_sq_end;
+          if (!sq_end_taken) cand_to_end[c][j*HW_W+:HW_W] = cand_sq_end;
         end else begin
           cand_to_last[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
         end

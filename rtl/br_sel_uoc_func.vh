@@ -81,3 +81,13 @@ function [REL_W-1:0] last_rel;
     last_rel = extra_end(end_rel) ? {1'b1, {(REL_W - 1) {1'b0}}} : end_rel;
   end
 endfunction
+
+// A squash end rel + keep in the extra window, from the bits of rel, so the
+// clamp to the window end waits on no add
+function past_window;
+  input [REL_W-1:0] rel;
+  input keep;
+  begin
+    past_window = rel[REL_W-1] && ((rel[REL_W-2:0] != {(REL_W - 1) {1'b0}}) || keep);
+  end
+endfunction
