@@ -621,8 +621,8 @@ module br_sel_uoc_cut (
         cand_base_to_hw = {cand_start_bits, 4'b0000} - cand_hw[c];
         cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c] +
             {{(HW_W - 1) {1'b0}}, cand_extra};
+        cand_sq_end = cand_base_to_hw + {2'b00, sq_rel} + {{(HW_W - 1) {1'b0}}, sq_keep};
         if (cand_squashed) begin
-          cand_sq_end = cand_base_to_hw + {2'b00, sq_rel} + {{(HW_W - 1) {1'b0}}, sq_keep};
           cand_to_last[c][j*HW_W+:HW_W] = sq_past_window ? cand_base_to_hw + 8'd32 : cand_sq_end;
           if (!sq_end_taken) cand_to_end[c][j*HW_W+:HW_W] = cand_sq_end;
         end else begin
