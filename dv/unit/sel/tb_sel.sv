@@ -26,6 +26,7 @@ module tb_sel;
   logic sq_keep;
   logic sq_backend;
   logic [`BR_SQSRC_W-1:0] sq_src;
+  logic sq_taken;
   logic [VA_W-1:0] sq_target;
   logic fetch_valid;
   logic [PTR_W-1:0] fetch_ptr;
@@ -132,7 +133,7 @@ module tb_sel;
       .sq_keep        (sq_keep),
       .sq_backend     (sq_backend),
       .sq_src         (sq_src),
-      .sq_taken       (1'b0),
+      .sq_taken       (sq_taken),
       .sq_target      (sq_target),
       .probe_ptr      (probe_ptr),
       .pr_valid       (pr_valid),
@@ -383,6 +384,9 @@ module tb_sel;
     bit brk;
     logic [1:0] fault;
     bit stream;
+    // Its end was set by a back-end redirect or a predecode correction, so
+    // the block is past P3 and no override names it
+    bit resolved;
     int widx;
     bit reported;
     // Probed with the cache on: the plan may give code to the cache
@@ -479,6 +483,9 @@ module tb_sel;
   block_t p2_blk;
   // Squash of the cycle before, and whether it restarted the probe
   bit squash_prev;
+  // An override chosen for the block in its P2 cycle comes a cycle later
+  bit override_wait;
+  logic [PTR_W-1:0] override_wait_ptr;
   bit squash_cut;
   bit cut_pending;
   bit start_miss_next;
@@ -524,6 +531,8 @@ module tb_sel;
   int be_rate;
   // Share of the chances to empty the block at the fetch pointer
   int empty_rate;
+  // Share of the random targets at the start of a page's last window
+  int page_end_pct;
   int fe_rate;
   int final_rate;
   int d4_rate;
@@ -558,8 +567,11 @@ module tb_sel;
   endfunction
 
   function automatic logic [VA_W-1:0] random_target();
-    int r = $urandom_range(0, 99);
+    int r;
     logic [VA_W-1:0] t;
+    if (page_end_pct > 0 && $urandom_range(0, 99) < page_end_pct)
+      return 48'h0000_8000_0FE0 + 48'($urandom_range(0, 15) * 4096);
+    r = $urandom_range(0, 99);
     if (r < 50) t = RESET_VECTOR + 48'($urandom_range(0, 32767) * 4);
     else if (r < 80)
       t = 48'h0000_8000_0FC0 + 48'($urandom_range(0, 15) * 4) + 48'($urandom_range(0, 15) * 4096);
@@ -588,6 +600,7 @@ module tb_sel;
     end
     b.fault = stream_fault_m;
     b.stream = 1'b0;
+    b.resolved = 1'b0;
     b.widx = 0;
     b.reported = 1'b0;
     b.planned = 1'b0;
@@ -745,6 +758,7 @@ module tb_sel;
     p2_has = 1'b0;
     stream_fault_m = 2'd0;
     squash_prev = 1'b0;
+    override_wait = 1'b0;
     squash_cut = 1'b0;
     cut_pending = 1'b0;
     start_miss_next = 1'b0;
@@ -766,7 +780,7 @@ module tb_sel;
   bit sq_next;
   logic [PTR_W-1:0] sq_ptr_n;
   int sq_rel_n;
-  bit sq_keep_n, sq_backend_n;
+  bit sq_keep_n, sq_backend_n, sq_taken_n;
   logic [1:0] sq_src_n;
   logic [VA_W-1:0] sq_target_n;
   int sq_new_end;
@@ -817,6 +831,7 @@ module tb_sel;
     sq_keep <= sq_keep_n;
     sq_backend <= sq_backend_n;
     sq_src <= sq_src_n;
+    sq_taken <= sq_taken_n;
     sq_target <= sq_target_n;
     iq_empty <= ($urandom_range(0, 1) == 0);
     // The enable bit flips under traffic, also with a squash on the bus
@@ -964,6 +979,11 @@ module tb_sel;
       check(!fb_push && !dm_req_valid && !fetch_adv && !lm_valid, "no request in reset");
       return;
     end
+
+    // Every predicted-taken end is a jal's and every not-taken override
+    // keeps an instruction end, so the cache path never finds a stale end
+    check(!pd_valid, $sformatf("no predecode correction from the cache path, block %h rel %0d",
+                               pd_ptr, pd_rel));
 
     // Output checks
     for (int k = 1; k < LANES; k++)
@@ -1241,6 +1261,10 @@ module tb_sel;
           p0_phase_m = p1_blk.brk ? p0_pc_m[1] : p1_blk.phase;
         end
       end
+      // A drain stops the predictor behind a taken end only. U3 holds an
+      // instruction that runs past a block's end until the next block is
+      // enqueued, and a predictor that stops there never sends one.
+      if (draining && p1_has && p1_blk.brk) npc_on = 1'b0;
       p0_has = npc_on && ($urandom_range(0, 99) < p0_rate);
     end
 
@@ -1292,6 +1316,7 @@ module tb_sel;
       // N now ends after the resolving instruction, or in front of it
       // without keep, which empties N when it is N's first instruction
       b.end_rel = sq_keep ? int'(sq_rel) + 1 : int'(sq_rel);
+      b.resolved = 1'b1;
     end else begin
       n_frontend++;
       while (expect_q.size() > 0 && squashed(
@@ -1302,6 +1327,7 @@ module tb_sel;
       end
       b.end_rel = sq_new_end;
       b.brk = sq_new_brk;
+      if (sq_src == `BR_SQSRC_PREDECODE) b.resolved = 1'b1;
     end
     ftq[n[IDX_W-1:0]] = b;
     stream_pending = b.brk;
@@ -1314,17 +1340,36 @@ module tb_sel;
     end
     if (p_older(m_tail, m_final)) m_final = m_tail;
     p1_has = 1'b0;
+    if (draining && !b.brk) npc_on = 1'b1;
     p0_has = npc_on;
     p0_pc_m = sq_target;
     p0_phase_m = sq_target[1];
     stream_fault_m = ($urandom_range(0, 9) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
   endtask
+
+  function automatic bit in_p2(input logic [PTR_W-1:0] p);
+    return p2_has && p2_ptr_m == p;
+  endfunction
+
+  // A block takes an override when it has an instruction start, is not
+  // resolved, and ends taken or after an instruction. The override comes in
+  // the block's P3, so never in the cycle of its P2 write.
+  function automatic bit override_ok(input logic [PTR_W-1:0] p);
+    block_t b = ftq[p[IDX_W-1:0]];
+    int f = first_rel(b.start, b.phase);
+    if (in_p2(p)) return 1'b0;
+    return !b.resolved && f < b.end_rel && (b.brk || (b.end_rel - f) % 2 == 0);
+  endfunction
+
   task automatic choose_squash();
+    bit retry = override_wait;
+    override_wait = 1'b0;
     sq_next = 1'b0;
     sq_ptr_n = '0;
     sq_rel_n = 0;
     sq_keep_n = 1'b1;
     sq_backend_n = 1'b0;
+    sq_taken_n = 1'b0;
     sq_src_n = `BR_SQSRC_BACKEND;
     sq_target_n = '0;
     if (draining || rst_next) return;
@@ -1362,9 +1407,9 @@ module tb_sel;
       sq_src_n = `BR_SQSRC_BACKEND;
       sq_target_n = random_target();
       have_last = 1'b0;
-    end else if ($urandom_range(
+    end else if (($urandom_range(
             0, 9999
-        ) < fe_rate && m_final != m_tail && !p_older(
+        ) < fe_rate || retry) && m_final != m_tail && !p_older(
             m_final, m_commit
         )) begin
       int span = p_dist(m_final, m_tail);
@@ -1383,28 +1428,43 @@ module tb_sel;
               0, 1
           ) == 0)
         n = m_fetch;
-      b = ftq[n[IDX_W-1:0]];
-      s = first_rel(b.start, b.phase);
-      // A block with no instruction start has no squash point
-      if (s >= b.end_rel) return;
-      sq_ptr_n = n;
-      sq_keep_n = 1'b1;
-      sq_backend_n = 1'b0;
+      if (retry && !p_older(override_wait_ptr, m_final) && p_older(override_wait_ptr, m_tail))
+        n = override_wait_ptr;
       // With the cache on, a predecode correction comes from the paths
       // themselves, so the testbench only overrides. So it does while the
       // enable bit flips, because the bit may be set again before the
       // blocks behind the correction are planned.
-      if (cache_on || toggle_rate > 0 || $urandom_range(0, 2) == 0) begin
-        // An override makes a predicted-taken end not taken. It names the
-        // block's last halfword and keeps the end, which stays a break, and
-        // the stream goes on at that end.
-        if (!b.brk) return;
-        sq_rel_n = b.end_rel - 1;
-        sq_new_end = b.end_rel;
+      if (retry || cache_on || toggle_rate > 0 || $urandom_range(0, 2) == 0) begin
+        // An override keeps the block's end and makes it a break. A taken
+        // end becomes not taken at the block's last halfword and the stream
+        // goes on at the end. A not-taken end becomes taken at the branch
+        // that ends the block. A block whose end splits an instruction has
+        // no such branch, so the override moves on to the next block that
+        // has one, from the tail back to final_ptr.
+        for (int i = 1; i < span && !override_ok(n) && !in_p2(n); i++)
+          n = (p_inc(n) == m_tail) ? m_final : p_inc(n);
+        if (in_p2(n)) begin
+          override_wait = 1'b1;
+          override_wait_ptr = n;
+        end
+        if (!override_ok(n)) return;
+        b = ftq[n[IDX_W-1:0]];
         sq_src_n = `BR_SQSRC_OVERRIDE;
+        sq_taken_n = !b.brk;
+        sq_new_end = b.end_rel;
         sq_new_brk = 1'b1;
-        sq_target_n = win_base(b.start) + 48'(b.end_rel * 2);
+        if (b.brk) begin
+          sq_rel_n = b.end_rel - 1;
+          sq_target_n = block_end_pc(b);
+        end else begin
+          sq_rel_n = b.end_rel - 2;
+          sq_target_n = random_target();
+        end
       end else begin
+        b = ftq[n[IDX_W-1:0]];
+        s = first_rel(b.start, b.phase);
+        // A block with no instruction start has no squash point
+        if (s >= b.end_rel) return;
         k = (n == m_fetch) ? 0 : $urandom_range(0, (b.end_rel - 1 - s) / 2);
         r = s + 2 * k;
         sq_rel_n = r;
@@ -1413,6 +1473,9 @@ module tb_sel;
         sq_new_brk = 1'b0;
         sq_target_n = win_base(b.start) + 48'(sq_new_end * 2);
       end
+      sq_ptr_n = n;
+      sq_keep_n = 1'b1;
+      sq_backend_n = 1'b0;
       sq_next = 1'b1;
     end
   endtask
@@ -1575,7 +1638,6 @@ module tb_sel;
   task automatic drain(input string name);
     int waited = 0;
     draining = 1'b1;
-    npc_on = 1'b0;
     ready_rate = 100;
     dm_ready_rate = 100;
     d4_rate = 100;
@@ -1642,6 +1704,7 @@ module tb_sel;
     n_toggles_squash = 0;
     n_emptied = 0;
     empty_rate = 0;
+    page_end_pct = 0;
     toggle_rate = 0;
     uoc_epoch = 0;
     cache_on = 1'b0;
@@ -1678,11 +1741,16 @@ module tb_sel;
     drain("front-end squashes");
 
     // Slow demand reads keep the fetch pointer at a block whose first
-    // window has already been delivered, where the back end empties it
+    // window has already been delivered, where the back end empties it.
+    // That takes a block whose first instruction is at rel 0, and such a
+    // block is read in two parts only when it crosses a page, so many
+    // targets start at a page's last window.
     empty_rate = 100;
+    page_end_pct = 30;
     run_phase("emptied blocks", 6000, 95, 100, 10, 0, 0, 80, 100, 1'b0);
     drain("emptied blocks");
     empty_rate = 0;
+    page_end_pct = 0;
 
     run_phase("mixed", 4000, 60, 50, 70, 80, 120, 40, 60, 1'b0);
     // Reset in mid-traffic, then traffic from the first cycle after it
