@@ -193,6 +193,7 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] view_brk_reg[0:1];
   reg [SPAN-1:0] view_taken_reg[0:1];
   reg [SPAN-1:0] view_bound_reg[0:1];
+  reg [SPAN-1:0] view_open_extra_reg[0:1];
   reg [SPAN-1:0] view_present_reg[0:1];
   reg [SPAN*BASE_W-1:0] view_base_reg[0:1];
 
@@ -201,6 +202,7 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] blk_brk;
   reg [SPAN-1:0] blk_taken;
   reg [SPAN-1:0] blk_bound;
+  reg [SPAN-1:0] blk_open_extra;
   reg [SPAN-1:0] blk_known;
   reg [SPAN-1:0] blk_present;
   reg [HW_W-1:0] blk_to_end[0:SPAN-1];
@@ -236,6 +238,8 @@ module br_sel_uoc_cut (
           (view_behind_reg && view_taken_reg[1][j]);
       blk_bound[j] = (view_own_reg && view_bound_reg[0][j]) ||
           (view_behind_reg && view_bound_reg[1][j]);
+      blk_open_extra[j] = (view_own_reg && view_open_extra_reg[0][j]) ||
+          (view_behind_reg && view_open_extra_reg[1][j]);
       blk_present[j] = blk_probed || (view_own_reg && view_present_reg[0][j]) ||
           (view_behind_reg && view_present_reg[1][j]);
       blk_to_end[j] = ({HW_W{view_own_reg}} & view_to_end_reg[0][j*HW_W+:HW_W]) |
@@ -307,6 +311,9 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] passed;
   reg [SPAN-1:0] in_block;
   reg [SPAN-1:0] runs_into;
+  reg [SPAN-1:0] starts_at_end;
+  reg [SPAN-1:0] in_gap;
+  reg [SPAN-1:0] at_end_before;
   reg [SPAN-1:0] stale_end;
   reg [SPAN*LANES-1:0] lane_runs;
   reg [LANES-1:0] lane_back;
@@ -321,24 +328,41 @@ module br_sel_uoc_cut (
         reaches_end[j] = at_or_past(lane_end[i], blk_to_last[j]);
         ends_at_end[j] = {3'b000, lane_end[i]} == blk_to_end[j];
         ends_at_last[j] = {3'b000, lane_end[i]} == blk_to_last[j];
+        starts_at_end[j] = {3'b000, lane_off[i]} == blk_to_end[j];
       end
+
+      // A not-taken end on rel 33 of a block that is no break leaves rel 32
+      // to neither block, because a block spans two windows and the next
+      // one starts at rel 33. A lane that starts there, or first past it
+      // behind an instruction that runs over rel 33, is dropped behind the
+      // correction of the instruction before it.
+      for (j = 0; j < SPAN; j = j + 1) begin
+        if (i == 0) in_gap[j] = blk_open_extra[j] && ({3'b000, lane_off[i]} == blk_to_last[j]);
+        else in_gap[j] = blk_open_extra[j] && at_end[j] && !at_end_before[j] && !starts_at_end[j];
+      end
+      at_end_before = at_end;
 
       // passed[j]: the lane lies past blocks 0 to j-1, none of them ends taken
       passed[0] = 1'b1;
-      for (j = 1; j < SPAN; j = j + 1) passed[j] = passed[j-1] && at_end[j-1] && !blk_brk[j-1];
+      for (j = 1; j < SPAN; j = j + 1)
+      passed[j] = passed[j-1] && at_end[j-1] && !blk_brk[j-1] && !in_gap[j-1];
       for (j = 0; j < SPAN; j = j + 1) in_block[j] = passed[j] && blk_live[j] && !at_end[j];
 
       // An instruction that reaches a predicted-taken end must end there
       // and be a jump or branch, else the end is stale. That also holds for
       // the end of a short block that the instruction covers wholly. An
-      // instruction must not run past the end a not-taken override leaves.
+      // instruction must not run past the end a not-taken override leaves,
+      // and one that reaches rel 32 of a not-taken end on rel 33 must end
+      // on rel 33.
       for (j = 0; j < SPAN; j = j + 1) begin
         if (j == 0) runs_into[j] = in_block[j];
         else
           runs_into[j] = in_block[j] ||
               (runs_into[j-1] && reaches_end[j-1] && !blk_brk[j-1] && blk_live[j]);
-        stale_end[j] = runs_into[j] && blk_brk[j] && reaches_end[j] &&
-            (blk_taken[j] ? !(ends_at_end[j] && lane_jump[i]) : blk_bound[j] && !ends_at_end[j]);
+        stale_end[j] = runs_into[j] && reaches_end[j] &&
+            ((blk_brk[j] && (blk_taken[j] ? !(ends_at_end[j] && lane_jump[i]) :
+                             blk_bound[j] && !ends_at_end[j])) ||
+             (blk_open_extra[j] && !ends_at_end[j]));
         lane_runs[i*SPAN+j] = runs_into[j];
       end
 
@@ -353,7 +377,8 @@ module br_sel_uoc_cut (
           !blk_brk[SPAN-1];
       lane_back[i] = 1'b0;
 
-      lane_over[i] = passed[SPAN-1] && blk_live[SPAN-1] && at_end[SPAN-1] && !blk_brk[SPAN-1];
+      lane_over[i] = passed[SPAN-1] && blk_live[SPAN-1] && at_end[SPAN-1] && !blk_brk[SPAN-1] &&
+          !in_gap[SPAN-1];
       lane_wait[i] = 1'b0;
       lane_stop[i] = 1'b0;
       lane_offer[i] = 1'b0;
@@ -541,6 +566,7 @@ module br_sel_uoc_cut (
   reg [SPAN-1:0] cand_brk[0:1];
   reg [SPAN-1:0] cand_taken[0:1];
   reg [SPAN-1:0] cand_bound[0:1];
+  reg [SPAN-1:0] cand_open_extra[0:1];
   reg [SPAN-1:0] cand_present[0:1];
   reg [SPAN-1:0] cand_reported[0:1];
   reg [SPAN*BASE_W-1:0] cand_base[0:1];
@@ -584,6 +610,7 @@ module br_sel_uoc_cut (
         cand_brk[c][j] = copy_brk[cand_idx];
         cand_taken[c][j] = copy_taken[cand_idx];
         cand_bound[c][j] = copy_bound[cand_idx];
+        cand_open_extra[c][j] = copy_extra[cand_idx] && !copy_brk[cand_idx];
         cand_present[c][j] = copy_present[cand_idx];
         cand_base[c][j*BASE_W+:BASE_W] = copy_start[cand_idx*VA_W+BASE_LSB+:BASE_W];
         // Copy writes of this cycle, in the order the copies take them
@@ -595,14 +622,16 @@ module br_sel_uoc_cut (
           cand_brk[c][j] = p2_taken;
           cand_taken[c][j] = p2_taken;
           cand_bound[c][j] = 1'b0;
+          cand_open_extra[c][j] = cand_extra && !p2_taken;
           cand_present[c][j] = 1'b0;
           cand_base[c][j*BASE_W+:BASE_W] = p2_start_hw[5:4];
         end
         cand_squashed = sq_valid && (cand_idx == sq_idx);
         if (cand_squashed) begin
-          cand_brk[c][j]   = 1'b1;
+          cand_brk[c][j] = 1'b1;
           cand_taken[c][j] = sq_end_taken;
           cand_bound[c][j] = sq_bound;
+          cand_open_extra[c][j] = 1'b0;
         end
         if (pr_live && (cand_idx == pr_idx)) begin
           cand_present[c][j] = pr_present;
@@ -680,6 +709,7 @@ module br_sel_uoc_cut (
       view_brk_reg[c]          <= cand_brk[c];
       view_taken_reg[c]        <= cand_taken[c];
       view_bound_reg[c]        <= cand_bound[c];
+      view_open_extra_reg[c]   <= cand_open_extra[c];
       view_present_reg[c]      <= cand_present[c];
       view_reported_reg[c]     <= cand_reported[c];
       view_base_reg[c]         <= cand_base[c];
