@@ -32,6 +32,10 @@ module tb_seluoc;
   int override_taken_pct = 0;  // other front-end squashes that make a block's end taken
   int extra_stale_pct = 0;  // blocks with a stale taken end in the extra window
   int extra_stale;
+  int nt_extra_pct = 0;  // not-taken ends on rel 33 with an instruction on rel 32
+  int nt_extra_blocks;
+  int nt_extra_cuts;
+  int min_nt_extra_cuts = 0;
   int taken_overrides;
   int override_u3_pct = 0;  // front-end squashes aimed at a block of the line at U3's head
   int nt_override_pct = 0;  // front-end squashes that make a taken end not taken
@@ -486,6 +490,15 @@ module tb_seluoc;
         return b;
       end
     end
+    if (nt_extra_pct > 0 && index_of.exists(size_end) && $urandom_range(0, 99) < nt_extra_pct) begin
+      // Stale 32-bit branch on rel 31, predicted not taken, where an
+      // instruction ends on rel 32 and the next one starts there
+      b.stale   = 1'b1;
+      b.end_rel = 33;
+      b.next_pc = size_end + 2;
+      nt_extra_blocks++;
+      return b;
+    end
     if (tail_pct > 0 && $urandom_range(0, 99) < tail_pct) begin
       // Not-taken end inside a 32-bit instruction, whose upper half the next
       // block holds alone
@@ -607,6 +620,10 @@ module tb_seluoc;
   task automatic probe_block(logic [PTR_W-1:0] p);
     int i = p[IDX_W-1:0];
     longint limit;
+    // No instruction of a block starts past its second window, so the chain
+    // covers a block once it reaches that window's end
+    longint cover_end = b_end[i];
+    if (cover_end > ((b_start[i] >> 5) << 5) + 64) cover_end = ((b_start[i] >> 5) << 5) + 64;
     if (b_first[i]) begin
       chain_pc = b_start[i];
       chain_missed = 1'b0;
@@ -617,7 +634,7 @@ module tb_seluoc;
     end else begin
       b_present[i]   = 1'b1;
       b_uncovered[i] = b_end[i];
-      while (chain_pc < b_end[i]) begin
+      while (chain_pc < cover_end) begin
         if (line_at(chain_pc)) begin
           chain_pc += 2 * lines[chain_pc].vb;
         end else begin
@@ -689,6 +706,8 @@ module tb_seluoc;
   function automatic bit override_point(int i, output int rel);
     int k = end_insn(i);
     rel = 0;
+    // The branch an override names never starts in the extra window
+    if (k >= 0 && prog[k].pc >= ((b_start[i] >> 5) << 5) + 64) return 1'b0;
     if (k >= 0) rel = rel_of(prog[k].pc, b_start[i]);
     else if (cover_insn(i) >= 0) rel = rel_of(b_end[i] - 2, b_start[i]);
     else return 1'b0;
@@ -698,8 +717,10 @@ module tb_seluoc;
   // Why the instruction k, delivered in block p, must be followed by a
   // correction: 0 for no correction, 1 for a taken end it reaches without
   // being a jump that ends there, 2 for one of a block it covers wholly, 3
-  // for a not-taken override's end it runs past. It is followed through the
-  // stored blocks it covers, and at names the block whose end decides.
+  // for a not-taken override's end it runs past, 4 for rel 32 of a
+  // not-taken end on rel 33 that it reaches without ending on rel 33. It is
+  // followed through the stored blocks it covers, and at names the block
+  // whose end decides.
   function automatic int needs_pd(logic [PTR_W-1:0] p, int k, output logic [PTR_W-1:0] at);
     longint e = span_end(k);
     int last = (prog[k].pair == 1) ? k + 1 : k;
@@ -709,7 +730,13 @@ module tb_seluoc;
     for (int step = 0; step < 4; step++) begin
       int i = q[IDX_W-1:0];
       longint real_end = b_end[i] + (b_extra[i] ? 2 : 0);
-      if (pos(q) >= live_count() || e < b_end[i]) return 0;
+      longint window_end = ((b_start[i] >> 5) << 5) + 64;
+      if (pos(q) >= live_count()) return 0;
+      if (!b_brk[i] && b_end[i] > window_end && e >= window_end) begin
+        at = q;
+        return (e == b_end[i]) ? 0 : 4;
+      end
+      if (e < b_end[i]) return 0;
       at = q;
       if (b_brk[i]) begin
         if (b_taken[i]) return (prog[last].jump && e == real_end) ? 0 : (step == 0) ? 1 : 2;
@@ -824,12 +851,13 @@ module tb_seluoc;
     int i = tail[IDX_W-1:0];
     b_start[i] = offer.start;
     b_end[i]   = ((offer.start >> 5) << 5) + 2 * offer.end_rel;
-    // No instruction of a block starts past its second window
-    if (offer.stale && offer.end_rel > 32) b_end[i] = ((offer.start >> 5) << 5) + 64;
+    // No instruction of a block starts past its second window. A not-taken
+    // end keeps rel 33, because the next block starts there.
+    if (offer.stale && offer.taken && offer.end_rel > 32) b_end[i] = ((offer.start >> 5) << 5) + 64;
     b_brk[i]   = offer.taken;
     b_taken[i] = offer.taken;
     b_bound[i] = 1'b0;
-    b_extra[i] = offer.stale && offer.end_rel > 32;
+    b_extra[i] = offer.stale && offer.taken && offer.end_rel > 32;
     b_due[i]   = offer.due;
     b_first[i] = pred_first;
     if (pred_first) stream_count++;
@@ -1097,6 +1125,7 @@ module tb_seluoc;
       end
       if (why == 2) tail_cover++;
       if (why == 3) past_break++;
+      if (why == 4) nt_extra_cuts++;
       pd_due = 1'b1;
       pd_due_ptr = p;
       pd_due_rel = rel_of(prog[last].pc, b_start[p[IDX_W-1:0]]);
@@ -1151,6 +1180,8 @@ module tb_seluoc;
     i = pd_ptr[IDX_W-1:0];
     base = (b_start[i] >> 5) << 5;
     e = b_end[i];
+    // The instruction that reaches rel 32 of a not-taken end on rel 33
+    if (!b_brk[i] && e > base + 64) e = base + 64;
     k = first_at_or_after(b_start[i]);
     while (k >= 0 && prog[k].pc + prog[k].len < e) k++;
     first = (k >= 0 && prog[k].pair == 2) ? k - 1 : k;
@@ -1380,6 +1411,8 @@ module tb_seluoc;
     void'($value$plusargs("decoder_pd_pct=%d", decoder_pd_pct));
     void'($value$plusargs("override_taken_pct=%d", override_taken_pct));
     void'($value$plusargs("extra_stale_pct=%d", extra_stale_pct));
+    void'($value$plusargs("nt_extra_pct=%d", nt_extra_pct));
+    void'($value$plusargs("min_nt_extra_cuts=%d", min_nt_extra_cuts));
     void'($value$plusargs("backend_rate=%d", backend_rate));
     void'($value$plusargs("evict_rate=%d", evict_rate));
     void'($value$plusargs("jump_pct=%d", jump_pct));
@@ -1509,12 +1542,18 @@ module tb_seluoc;
     $display(
         "  %0d instructions past a not-taken override's end, %0d across a taken end of a block they cover",
         past_break, tail_cover);
+    $display(
+        "  %0d not-taken ends on rel 33 with an instruction on rel 32, %0d instructions corrected there",
+        nt_extra_blocks, nt_extra_cuts);
     if (stale_in_squash < min_stale_in_squash)
       fail($sformatf("only %0d stale ends handed over in a squash cycle", stale_in_squash));
     if (own_cycle_long < min_own_cycle || own_cycle_short < min_own_cycle)
       fail($sformatf("too few stale ends made in the cycle U3 handed them over"));
     if (past_break < min_past_break)
       fail($sformatf("only %0d instructions past a not-taken override's end", past_break));
+    if (nt_extra_cuts < min_nt_extra_cuts)
+      fail($sformatf("only %0d instructions that reach rel 32 of a not-taken end on rel 33",
+                     nt_extra_cuts));
     if (tail_cover < min_tail_cover)
       fail($sformatf("only %0d instructions across a taken end of a block they cover", tail_cover));
     $display("  redirect to first lane %0d to %0d cycles over %0d back-end squashes", latency_min,
