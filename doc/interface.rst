@@ -636,9 +636,10 @@ Delivery rules
   The final predictor stage never makes that end taken again.
 * A predicted-taken 32-bit branch whose last halfword lies past the block's
   second window is still fetched whole: the front end reads the extra window.
-  No instruction of the block starts in the extra window. When that taken
-  end is stale, the block ends with its second window and the instruction
-  on the extra window's first halfword starts the next block. For example,
+  No instruction of a block whose end lies in the extra window starts there,
+  whether the end is taken or not. When such an end is stale, the block ends
+  with its second window and the instruction on the extra window's first
+  halfword starts the next block. For example,
   take a block from 0x80001000 whose taken end is a bne at 0x8000103e. If
   its four bytes become two c.add, the block ends at 0x80001040, and the
   c.add at 0x80001040 is delivered with the next block's FTQ index and

@@ -1124,6 +1124,13 @@ c.add at 0x103E reaches 0x1040 and is corrected with end rel 32 and target
 block. U1 steps to the next block at rel 32 as well, so it never looks up a
 line in the extra window within the block.
 
+A not-taken end in the extra window (P2's block after a predicted 32-bit
+branch on rel 31) is kept the same way, but the next block starts at rel 33,
+so a lane on rel 32 would belong to neither block. U3 therefore requires the
+instruction that reaches rel 32 to end at rel 33, or raises the correction
+with end rel 32 and the extra window's first PC as target and drops the
+lane on rel 32 behind it.
+
 An override that makes a block's end taken keeps the taken bit in our copy,
 while the end moves to just past the kept instruction as for every squash.
 The extra bit then tells whether the overridden branch was 32-bit, so the
