@@ -39,3 +39,39 @@
 m_return:
   csrw mtvec, s11
   .endm
+
+// The image at VA = PA under two tables, ASID 1 in s10 and ASID 2 in s11
+  .macro map_two_spaces
+  la a0, root_table
+  li a1, 0
+  li a2, 3
+  li a3, PTE_KERNEL
+  li a4, 1
+  call map_image
+  mv s10, a0
+  la a0, root_table2
+  li a1, 0
+  li a2, 3
+  li a3, PTE_KERNEL
+  li a4, 2
+  call map_image
+  mv s11, a0
+  .endm
+
+// One page at va, showing first under ASID 1 and second under ASID 2
+  .macro map_alias va, first, second
+  la a0, root_table
+  li a1, \va
+  la a2, \first
+  li a3, PTE_KERNEL
+  li a4, 3
+  li a5, 0
+  call map_page
+  la a0, root_table2
+  li a1, \va
+  la a2, \second
+  li a3, PTE_KERNEL
+  li a4, 3
+  li a5, 0
+  call map_page
+  .endm

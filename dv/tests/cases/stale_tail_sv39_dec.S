@@ -1,0 +1,5 @@
+// The tail-only stale end under Sv39 with the micro-op cache off
+// #tb: uoc_enable 0
+// #tb: count_from @switched
+// #tb: count_min SQ_PREDECODE 6
+#include "stale_tail_sv39.S"
