@@ -596,10 +596,130 @@ Stale ends, fused pairs and unit runs
        cache
      - Selector cache path unit test (unit_seluoc_override_taken,
        ``+override_taken_pct=60``): front-end overrides at the end
-       instruction of blocks predicted not taken. A program cannot make
-       TAGE overrule the fast prediction on a chosen block.
+       instruction of blocks predicted not taken. A program cannot choose
+       the cycle in which the override comes.
      - A correction for every stale end that an override makes taken,
        within five cycles
+     - written
+   * - A taken override on a plain instruction at a block's end, with a
+       16-bit or a 32-bit instruction there, also when the override comes in
+       the cycle in which the block's read is pushed into the decoder's
+       fetch buffer or U3 offers the block's lanes
+     - stale_override: under ASID 1 three sites end in a 32-bit bnez or a
+       jr, reached on two paths whose histories (stale_paths.h) give TAGE
+       and ITTAGE the other direction or target, while the fast prediction
+       follows the last outcome. Under ASID 2 the same VAs hold a c.li at
+       0x1000018a, an xor at 0x10000010 and a sub at 0x1000002c. After
+       the switch each site runs on the taken path, on the other and on the
+       taken path again, the last time with its lines in the micro-op cache.
+       stale_override_rvc does the same with an xor behind a c.add at
+       0x10000f82 and at 0x1000137a. stale_override_dec and
+       stale_override_rvc_dec run with the micro-op cache off. The programs
+       cannot choose the cycle of the override, and the override in the
+       cycle U3 offers the block's lanes is not forced by them. Selector
+       cache path unit test unit_seluoc_override_u3
+       (``+override_u3_pct=90``) covers that timing. It aims taken
+       overrides at blocks of the line at U3's head, and many blocks end not
+       taken after a plain instruction near their start
+       (``+nt_stale_pct=40``).
+     - Instruction chain and committed stream; predecode corrections as
+       bounded below. In the unit test a correction within five cycles for
+       every stale end that a taken override makes in the cycle U3 hands
+       its lanes over, and at least 10 such ends with a 32-bit and 10 with a
+       16-bit instruction (``+min_own_cycle=10``).
+     - written
+   * - A taken override on the decoder path that names a plain instruction,
+       with the block's data held back after its last push, with its last
+       push, and once the instruction that holds the cut has left D1
+     - Decoder unit tests dec_ov_short, dec_ov_32, dec_ov_16, dec_ov_pair
+       and dec_ov_pair_head, each run as _wait, _push and _late for the
+       three timings (``+ov_when``). The override names a 32-bit branch on
+       the first of two c.adds, on a 32-bit add, on the addi of a lui pair
+       and inside a lui whose addi lies past the cut, and a 16-bit branch on
+       a c.add.
+     - Exactly one correction, to the PC after the instruction or pair that
+       holds the cut (after the first c.add in dec_ov_short); micro-op
+       stream against the reference
+     - written
+   * - A stale taken end on a block that holds only the upper half of an
+       instruction that starts in the block before, with the micro-op cache
+       on and off
+     - stale_tail (``probe_on_store``): in each of 4 rounds a loop at
+       0x80001000 trains the block [0x80001040, 0x80001042) taken at its
+       c.j, then two stores turn the c.add at 0x8000103e and the c.j into
+       one 32-bit add, and an ecall restarts fetch once both lines' probes
+       are acknowledged. stale_tail_sv39 trains the same loop at 0x10001220
+       under ASID 1, while ASID 2 holds a 32-bit sd at 0x1000125e that
+       covers the block [0x10001260, 0x10001262). stale_tail_dec and
+       stale_tail_sv39_dec run with the micro-op cache off. Selector cache
+       path unit tests unit_seluoc_tail_taken (``+tail_pct=20``) and
+       unit_seluoc_tail_slow (with ``+enq_pct=30``, so the block that holds
+       the tail is often not yet enqueued when U3 hands over the
+       instruction) end blocks not taken inside a 32-bit instruction, ahead
+       of a block of its upper half alone that ends taken. Decoder unit
+       tests dec_tail_cover, dec_tail_cover_stored and dec_tail_cover_bypass
+       (stored and bypass reads) and dec_tail_cover_pair: the add at rel 31
+       of a block S that reads two windows, or the addi of a lui pair there,
+       covers the block [S+0x40, S+0x42), which ends taken.
+     - Instruction chain, committed stream and watchdog (0x80001042 follows
+       the add, 0x10001262 the sd); predecode corrections as bounded below.
+       In the selector unit tests a correction within five cycles for every
+       instruction across the taken end of a block it covers, at least 50
+       of them in unit_seluoc_tail_taken and 30 in unit_seluoc_tail_slow. In
+       the decoder unit tests exactly one correction, to S+0x42, and the
+       micro-op stream against the reference.
+     - written
+   * - A not-taken override at a stale 32-bit branch whose first halfword
+       is no instruction start, with an instruction that starts on the
+       branch's second halfword or a fused pair that runs past it
+     - stale_split: under ASID 1 a bnez at 0x10001306 and one at
+       0x100012b8 are taken on one path in and not taken on the other, and
+       a few runs on the taken path leave the fast direction taken. Under
+       ASID 2 a lui at 0x10001304 and an add at 0x10001308 hold the first,
+       a fused slli and srli from 0x100012b6 the second, and both sites run
+       on the not-taken path, where TAGE still says not taken.
+       stale_split_dec runs with the micro-op cache off. The not-taken
+       override at the fused pair is not forced by the programs and is
+       covered by the unit tests only. Selector cache path unit test
+       unit_seluoc_nt_override (``+nt_override_pct=60``,
+       ``+pair_stale_pct=30``) makes taken ends not taken, stale ends inside
+       fused pairs included. Decoder unit tests dec_nt_cross and
+       dec_nt_pair, each run as _wait and _push, make a taken end not taken
+       with an add or a lui and addi pair across it, and dec_nt_branch with
+       a real branch at it. FTQ unit tests ftq_override_edges,
+       ftq_random_edges_s4, unit_ftq_s2 and unit_ftq_s3 override blocks that
+       end at rel 32 or 33, blocks that end at the size end with no branch
+       and blocks of one halfword, beside corrections in the same and the
+       next cycle and redirects of older blocks in the same cycle.
+     - Instruction chain and committed stream (0x10001308 after the lui,
+       0x100012be after the pair, and no exception micro-op); predecode
+       corrections as bounded below. In the selector unit test a correction
+       for every instruction that runs past a not-taken override's end, at
+       least 5 of them. In the decoder unit tests exactly one correction,
+       after the add or the pair, and none in dec_nt_branch, whose branch
+       gets no taken mark while the next block starts a stream at the end.
+       In the FTQ unit tests a not-taken override names its block's last
+       halfword with keep, and the fetch, probe and probe-ahead words carry
+       the block's end with the break set.
+     - written
+   * - Stale ends over code rewritten at a halfword shift, at random
+       offsets from block and window edges, by a store and by a satp switch
+     - stale_stress_1 to stale_stress_4: 48 rounds of eight 256-byte
+       slots. Each slot has a trained site (one of 16 kinds of branch, jump,
+       call and fused jump) that ends on a halfword E at a block's or a
+       window's first or last halfword or anywhere, and then one of 22
+       shifted sequences around E takes its place (a 16-bit or 32-bit plain
+       instruction on E, two 16-bit ones, fusable pairs with E on either
+       instruction, a real branch, fused jumps, a call and stores). Rounds
+       alternate a store rewrite with fence.i in M-mode and a satp switch to
+       the other address space, which holds the shifted code at the same
+       VAs. Each program draws its layouts at run time from its own seed, so
+       Spike's log stays the reference. stale_stress_1 runs with the
+       micro-op cache on, stale_stress_2 with it off, stale_stress_3 with
+       the enable bit toggled under traffic and stale_stress_4 with
+       ``backpressure 35``.
+     - Instruction chain and committed stream; predecode corrections and
+       stale shapes as bounded below
      - written
    * - A predecode correction at block N with the corrected stream running
        into N+1, from the micro-op cache and from the decoder
@@ -1204,6 +1324,39 @@ of the program. Seeds 1 and 2 of every program are in the regression.
      - The window opens after the rewrite and the page move. The first
        patched run reads the faulting extra window behind the stale end.
      - SQ_PREDECODE at least 1.
+   * - stale_tail, stale_tail_dec
+     - The window opens at the first run after the first rewrite. Each of
+       the 4 rounds then runs the rewritten loop with the block
+       [0x80001040, 0x80001042) still trained taken at the old c.j.
+     - SQ_PREDECODE at least 4.
+   * - stale_tail_sv39, stale_tail_sv39_dec
+     - The window opens at the first visit after the first satp switch.
+       Each of the 6 rounds trains the loop under ASID 1 and then visits the
+       ASID 2 code twice, the first time with the block
+       [0x10001260, 0x10001262) still ending taken.
+     - SQ_PREDECODE at least 6.
+   * - stale_split, stale_split_dec
+     - The window opens at the first visit after the first satp switch. In
+       each of the 6 rounds the first ASID 2 run of each site meets its
+       block still ending at the old bnez, inside an instruction.
+     - SQ_PREDECODE at least 12 (2 sites in 6 rounds).
+   * - stale_override, stale_override_dec
+     - The window opens at the first visit after the first satp switch. In
+       each of the 6 rounds each of the three sites meets its old branch or
+       jr, now a plain instruction, on its first run on the taken path.
+     - SQ_PREDECODE at least 18 (3 sites in 6 rounds).
+   * - stale_override_rvc, stale_override_rvc_dec
+     - As stale_override, with two sites.
+     - SQ_PREDECODE at least 12 (2 sites in 6 rounds).
+   * - stale_stress_1 to stale_stress_4
+     - The window opens at the first patched run of the first round. Slot 0
+       of every round holds an unconditional jump or an always-taken branch
+       whose shift needs a correction. Of its 384 slots, the program counts
+       those whose trained site is mostly taken, by the shape that replaces
+       the 16 bytes around E.
+     - SQ_PREDECODE at least 48 (one a round). The program fails with fewer
+       than 128 ends on a 32-bit plain instruction, 128 ends in a fusable
+       pair, 256 with no jump or branch around E, or 8 tail-only blocks.
    * - pd_stretch, pd_stretch_near
      - The window opens at the first run after the first rewrite. Each
        round then has three runs whose block N still ends at a trained
