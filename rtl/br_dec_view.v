@@ -661,8 +661,9 @@ module br_dec_view (
 
       p_bits[m] = slot_is32[m] ? {hi, lo} : {16'b0, lo};
       // No instruction of a block starts in its extra window, so one there
-      // neither ends the block taken nor faults in it. The taken end is
-      // corrected like any stale one, and a fault comes from the next block.
+      // neither ends the block nor faults in it. It is corrected whether the
+      // end is taken, a not-taken break or no break, and a fault comes from
+      // the next block.
       // A slot lies in the extra window only when its entry ends one
       // halfword past it there. The entry flag and the stored end masks find
       // it without the slot's rel or owner, and a pushed head never has the
@@ -688,9 +689,11 @@ module br_dec_view (
       if ((own2 || (own1 && end_in2)) && brk_last2 && !p_exc[m] &&
           (past2 || (ends_at2 && !lo_branch) || (short2 && early2)))
         p_ready[m] = 1'b0;
+      if ((own1 || own2) && extra) p_ready[m] = 1'b0;
 
       p_pd[m] = !p_exc[m] &&
-          ((own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch && taken0) || (short0 && early0))) ||
+          ((own0 && extra) ||
+           (own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch && taken0) || (short0 && early0))) ||
            (own0 && end_in1 && (past1 || (ends_at1 && !lo_branch && taken1) || (short1 && early1))));
       p_taken[m] = (own0 && brk_last0 && taken0 && ends_at0 && lo_branch) ||
           ((own1 || (own0 && cont_brk1)) && brk_last1 && taken1 && ends_at1 && lo_branch) ||
