@@ -777,7 +777,8 @@ module br_sel_uoc_cut (
   wire [HW_W-1:0] late_long_end = late_kept + 8'd2;
   reg [SPAN-1:0] late_named;
   reg [LANES-1:0] late_lane;
-  reg [HIGH_W-1:0] rec_high;
+  wire [HIGH_W-1:0] rec_high = rec_pc_reg[VA_W-1:LOW_W];
+  wire [HIGH_W-1:0] rec_high_inc = increment(rec_high);
   reg [LOW_W:0] late_low;
 
   always @* begin
@@ -793,7 +794,6 @@ module br_sel_uoc_cut (
     late_start_rel = {REL_W{1'b0}};
     late_end_rel = {REL_W{1'b0}};
     late_target = {VA_W{1'b0}};
-    rec_high = rec_pc_reg[VA_W-1:LOW_W];
     for (i = 0; i < LANES; i = i + 1) begin
       late_low = {1'b0, rec_pc_reg[LOW_W-1:0]} + {1'b0, rec_end_reg[i*VB_W+:VB_W], 1'b0};
       if (late_lane[i]) begin
@@ -801,7 +801,7 @@ module br_sel_uoc_cut (
         late_start_rel = late_start_rel | rec_start_rel_reg[i*REL_W+:REL_W];
         late_end_rel = late_end_rel | rec_end_rel_reg[i*REL_W+:REL_W];
         late_target = late_target |
-            {late_low[LOW_W] ? increment(rec_high) : rec_high, late_low[LOW_W-1:0]};
+            {late_low[LOW_W] ? rec_high_inc : rec_high, late_low[LOW_W-1:0]};
       end
     end
   end
