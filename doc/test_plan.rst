@@ -608,8 +608,11 @@ Stale ends, fused pairs and unit runs
      - stale_override: under ASID 1 three sites end in a 32-bit bnez or a
        jr, reached on two paths whose histories (stale_paths.h) give TAGE
        and ITTAGE the other direction or target, while the fast prediction
-       follows the last outcome. Under ASID 2 the same VAs hold a c.li at
-       0x1000018a, an xor at 0x10000010 and a sub at 0x1000002c. After
+       follows the last outcome. The sites are trained once before the
+       rounds start, because the first round's taken run of the last bnez
+       site is otherwise predicted not taken. Under ASID 2 the same VAs
+       hold a c.li at 0x1000018a, an xor at 0x10000010 and a sub at
+       0x1000002c. After
        the switch each site runs on the taken path, on the other and on the
        taken path again, the last time with its lines in the micro-op cache.
        stale_override_rvc does the same with an xor behind a c.add at

@@ -7,7 +7,8 @@
 // (stale_paths.h) give it the other direction or target with another history.
 // TAGE and ITTAGE learn that from the history, while the fast prediction
 // follows the last outcome, which a few runs on the not-taken path leave not
-// taken or on the second target.
+// taken or on the second target. The sites are trained once more before the
+// first round, which would otherwise meet no stale end at its last bnez site.
 // #tb: count_from @switched
 // #tb: count_min SQ_PREDECODE 18
 #define OVERRIDE_SITES A, B, C

@@ -74,6 +74,11 @@ test_main:
   j enter_smode
 
 s_entry:
+  // Train every site once before the rounds. Without this pass the last
+  // bnez site's first taken run after the switch is predicted not taken in
+  // the first round, so no stale end is met there.
+  csrw satp, s10
+  each_site train_step
   li s6, 0
   li s7, 0
   li s8, 0
