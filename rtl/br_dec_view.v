@@ -607,6 +607,8 @@ module br_dec_view (
   reg          early2;
   reg          lo_branch;
   reg          extra;
+  reg          win_end;
+  reg          nt_head;
 
   always @(*) begin
     for (m = 0; m < VS; m = m + 1) begin
@@ -660,6 +662,7 @@ module br_dec_view (
       end
 
       p_bits[m] = slot_is32[m] ? {hi, lo} : {16'b0, lo};
+      win_end = (slot_pc[m][4:1] == 4'hf) || (slot_is32[m] && (slot_pc[m][4:1] == 4'he));
       // No instruction of a block starts in its extra window, so one there
       // neither ends the block nor faults in it. It is corrected whether the
       // end is taken, a not-taken break or no break, and a fault comes from
@@ -691,16 +694,24 @@ module br_dec_view (
         p_ready[m] = 1'b0;
       if ((own1 || own2) && extra) p_ready[m] = 1'b0;
 
+      // A possible pair head that ends on a not-taken break never waits for
+      // its successor, which starts a new stream that the cache may serve.
+      // When the successor in the head's own data may pair, the head is
+      // corrected as at a stale taken end, so a pair ends the block after
+      // its second instruction. Otherwise the head leaves alone.
+      nt_head = own0 && brk_last0 && !taken0 && ends_at0 && is_fuse_head(lo) && !win_end;
+
       p_pd[m] = !p_exc[m] &&
           ((own0 && extra) ||
+           (nt_head && next_pair0) ||
            (own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch && taken0) || (short0 && early0))) ||
            (own0 && end_in1 && (past1 || (ends_at1 && !lo_branch && taken1) || (short1 && early1))));
       p_taken[m] = (own0 && brk_last0 && taken0 && ends_at0 && lo_branch) ||
           ((own1 || (own0 && cont_brk1)) && brk_last1 && taken1 && ends_at1 && lo_branch) ||
           ((own2 || (own1 && cont_brk2)) && brk_last2 && taken2 && ends_at2 && lo_branch);
-      p_head[m] = is_fuse_head(lo);
+      p_head[m] = is_fuse_head(lo) && !(nt_head && !next_pair0);
       p_branch[m] = lo_branch;
-      p_win_end[m] = (slot_pc[m][4:1] == 4'hf) || (slot_is32[m] && (slot_pc[m][4:1] == 4'he));
+      p_win_end[m] = win_end;
     end
   end
 
