@@ -2810,7 +2810,11 @@ stale 32-bit branch at 0x1306 ends at 0x130A. A lui at 0x1304 leaves as
 usual, an add at 0x1308 runs past the end and is corrected to 0x130C, and a
 beq at 0x1306 leaves without a taken mark and without a correction. When the
 lui and the add pair, the correction comes after the add and the two leave
-fused.
+fused. A possible pair head that ends exactly on a not-taken break does not
+wait for the next block's entry, which starts a new stream and may be served
+by the micro-op cache. D1 reads the successor from the head's own data past
+the end. When it may pair, the head is corrected as at a stale taken end and
+the correction comes after the successor, otherwise the head leaves alone.
 
 A taken override at a 32-bit branch cuts the block behind the branch's
 first halfword, one halfword in front of its end. The fetch buffer flags
