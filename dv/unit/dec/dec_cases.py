@@ -2,6 +2,7 @@
 """Directed decoder vectors: predecode corrections and taken loops."""
 
 import argparse
+import contextlib
 import os
 import sys
 
@@ -9,6 +10,16 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import expand as ref  # noqa: E402
 from expand import Fetch  # noqa: E402
+
+
+# Runs of one case share its folder, so each file appears whole or not at all
+@contextlib.contextmanager
+def replace_file(path):
+    temp = "%s.%d" % (path, os.getpid())
+    with open(temp, "w") as handle:
+        yield handle
+    os.replace(temp, path)
+
 
 WINDOW = 32
 BASE = 0x80001000
@@ -80,7 +91,7 @@ class Program:
             else:
                 records.append(Fetch(pc, table[pc][0], table[pc][1]))
         windows = sorted({address - address % WINDOW for address in self.memory})
-        with open(path, "w") as handle:
+        with replace_file(path) as handle:
             handle.write("# %s\n" % note)
             for window in windows:
                 data = bytes(self.memory.get(window + index, 0) for index in range(WINDOW))
@@ -728,7 +739,7 @@ def main():
     verdict_branch(os.path.join(args.out, "verdict_branch.txt"))
     stale_last(os.path.join(args.out, "stale_last.txt"))
     nt_branch(os.path.join(args.out, "nt_branch.txt"))
-    with open(os.path.join(args.out, "targets.txt"), "w") as handle:
+    with replace_file(os.path.join(args.out, "targets.txt")) as handle:
         for name, target in targets.items():
             handle.write("%s %x\n" % (name, target))
     return 0
