@@ -39,6 +39,8 @@ AUIPC_X6 = 0x00000317       # auipc x6, 0
 JALR_X6_24 = 0x01830367     # jalr x6, 24(x6)
 C_ADD_A4 = 0x973E           # c.add a4, a5
 C_J_4 = 0xA011              # c.j .+4
+C_SLLI_A0 = 0x1502          # c.slli a0, 32
+C_SRLI_A0 = 0x9101          # c.srli a0, 32
 
 
 def jal_x0(offset):
@@ -451,6 +453,51 @@ def nt_branch(path):
                   "not-taken override on a real branch; no correction")
 
 
+def nt_head_site(path, code, second, pairs):
+    """A not-taken override on a block that ends right after a possible pair head.
+
+    code is laid out from W+4 and its last instruction, the head, ends on
+    the block's end. The next block starts with second and is served by
+    the micro-op cache, so its entry never reaches the decoder. When the two
+    fuse (pairs), the head takes second along and the correction ends after
+    it. When second is a possible pair head itself, the head leaves alone
+    and no correction is raised.
+    """
+    prog = Program()
+    window = BASE + 0x7C00
+    end = prog.straight(window + 4, code)
+    resume = prog.straight(end, [second])
+    stop = prog.straight(resume, [ADDI_X1, ADDI_X1])
+    prog.put(stop, jal_x0(0), 4)
+    blocks = [(window + 4, end, 1, end), (end, resume, 0, resume), (resume, stop + 4, 1, stop)]
+    path_pcs = [p for p, _, _ in prog.instrs if pairs or p != end]
+    prog.write(path, blocks, path_pcs,
+               "not-taken override right after a possible pair head, next block cached; %s"
+               % ("correction to %x" % resume if pairs else "no correction"),
+               overrides=[(window + 4, 0)], cached=[end])
+    return resume
+
+
+def pd_nt_lui_pair(path):
+    """A lui on a not-taken break end, with its addi in a cached block."""
+    return nt_head_site(path, [ADD_X2, C_ADD_A4, LUI_X5], ADDI_X5, True)
+
+
+def nt_lui_alone(path):
+    """A lui on a not-taken break end, with a second lui in a cached block."""
+    nt_head_site(path, [ADD_X2, C_ADD_A4, LUI_X5], LUI_X5, False)
+
+
+def pd_nt_slli_pair(path):
+    """A c.slli on a not-taken break end, with its c.srli in a cached block."""
+    return nt_head_site(path, [ADD_X2, C_ADD_A4, C_ADD_A4, C_SLLI_A0], C_SRLI_A0, True)
+
+
+def nt_slli_alone(path):
+    """A c.slli on a not-taken break end, with a second c.slli in a cached block."""
+    nt_head_site(path, [ADD_X2, C_ADD_A4, C_ADD_A4, C_SLLI_A0], C_SLLI_A0, False)
+
+
 def pd_tail_cover(path, pair=False):
     """A stale taken end on a block that holds only the upper half of an add.
 
@@ -727,7 +774,8 @@ def main():
                        ("pd_ov_16", pd_ov_16), ("pd_ov_pair", pd_ov_pair),
                        ("pd_ov_pair_head", pd_ov_pair_head), ("pd_nt_cross", pd_nt_cross),
                        ("pd_nt_pair", pd_nt_pair), ("pd_tail_cover", pd_tail_cover),
-                       ("pd_tail_cover_pair", pd_tail_cover_pair)):
+                       ("pd_tail_cover_pair", pd_tail_cover_pair),
+                       ("pd_nt_lui_pair", pd_nt_lui_pair), ("pd_nt_slli_pair", pd_nt_slli_pair)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))
@@ -739,6 +787,8 @@ def main():
     verdict_branch(os.path.join(args.out, "verdict_branch.txt"))
     stale_last(os.path.join(args.out, "stale_last.txt"))
     nt_branch(os.path.join(args.out, "nt_branch.txt"))
+    nt_lui_alone(os.path.join(args.out, "nt_lui_alone.txt"))
+    nt_slli_alone(os.path.join(args.out, "nt_slli_alone.txt"))
     with replace_file(os.path.join(args.out, "targets.txt")) as handle:
         for name, target in targets.items():
             handle.write("%s %x\n" % (name, target))
