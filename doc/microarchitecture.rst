@@ -2815,6 +2815,10 @@ wait for the next block's entry, which starts a new stream and may be served
 by the micro-op cache. D1 reads the successor from the head's own data past
 the end. When it may pair, the head is corrected as at a stale taken end and
 the correction comes after the successor, otherwise the head leaves alone.
+The same holds for a 32-bit head whose upper half is the whole of the next
+block when that block ends at a not-taken break (a lui at 0x130A with the
+block [0x130C, 0x130E) made not taken). Its successor then starts one
+halfword past the head's own block end.
 
 A taken override at a 32-bit branch cuts the block behind the branch's
 first halfword, one halfword in front of its end. The fetch buffer flags

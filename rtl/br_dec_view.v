@@ -608,7 +608,8 @@ module br_dec_view (
   reg          lo_branch;
   reg          extra;
   reg          win_end;
-  reg          nt_head;
+  reg          nt_head0;
+  reg          nt_head1;
 
   always @(*) begin
     for (m = 0; m < VS; m = m + 1) begin
@@ -698,18 +699,25 @@ module br_dec_view (
       // its successor, which starts a new stream that the cache may serve.
       // When the successor in the head's own data may pair, the head is
       // corrected as at a stale taken end, so a pair ends the block after
-      // its second instruction. Otherwise the head leaves alone.
-      nt_head = own0 && brk_last0 && !taken0 && ends_at0 && is_fuse_head(lo) && !win_end;
+      // its second instruction. Otherwise the head leaves alone. A head that
+      // ends on the break of a second entry holding only its upper half
+      // crosses the head's end, so its successor starts a halfword on. Its
+      // flag leaves out the owner because a head of the second entry that
+      // ends at its break is not ready anyway, which keeps the owner off
+      // the pair flag.
+      nt_head0 = own0 && brk_last0 && !taken0 && ends_at0 && is_fuse_head(lo) && !win_end;
+      nt_head1 = end_in1 && !taken1 && ends_at1 && is_fuse_head(lo) && !win_end;
 
       p_pd[m] = !p_exc[m] &&
           ((own0 && extra) ||
-           (nt_head && next_pair0) ||
+           (nt_head0 && next_pair0) ||
            (own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch && taken0) || (short0 && early0))) ||
-           (own0 && end_in1 && (past1 || (ends_at1 && !lo_branch && taken1) || (short1 && early1))));
+           (own0 && end_in1 && (past1 || (ends_at1 && !lo_branch && taken1) || (nt_head1 && next_pair1) ||
+            (short1 && early1))));
       p_taken[m] = (own0 && brk_last0 && taken0 && ends_at0 && lo_branch) ||
           ((own1 || (own0 && cont_brk1)) && brk_last1 && taken1 && ends_at1 && lo_branch) ||
           ((own2 || (own1 && cont_brk2)) && brk_last2 && taken2 && ends_at2 && lo_branch);
-      p_head[m] = is_fuse_head(lo) && !(nt_head && !next_pair0);
+      p_head[m] = is_fuse_head(lo) && !(nt_head0 && !next_pair0) && !(nt_head1 && !next_pair1);
       p_branch[m] = lo_branch;
       p_win_end[m] = win_end;
     end

@@ -453,7 +453,7 @@ def nt_branch(path):
                   "not-taken override on a real branch; no correction")
 
 
-def nt_head_site(path, code, second, pairs):
+def nt_head_site(path, code, second, pairs, cover=False):
     """A not-taken override on a block that ends right after a possible pair head.
 
     code is laid out from W+4 and its last instruction, the head, ends on
@@ -461,7 +461,9 @@ def nt_head_site(path, code, second, pairs):
     the micro-op cache, so its entry never reaches the decoder. When the two
     fuse (pairs), the head takes second along and the correction ends after
     it. When second is a possible pair head itself, the head leaves alone
-    and no correction is raised.
+    and no correction is raised. With cover set, the head is 32-bit and its
+    upper half alone is a block, which is the one that the override makes
+    not taken.
     """
     prog = Program()
     window = BASE + 0x7C00
@@ -469,12 +471,17 @@ def nt_head_site(path, code, second, pairs):
     resume = prog.straight(end, [second])
     stop = prog.straight(resume, [ADDI_X1, ADDI_X1])
     prog.put(stop, jal_x0(0), 4)
-    blocks = [(window + 4, end, 1, end), (end, resume, 0, resume), (resume, stop + 4, 1, stop)]
+    if cover:
+        blocks = [(window + 4, end - 2, 0, end - 2), (end - 2, end, 1, end)]
+    else:
+        blocks = [(window + 4, end, 1, end)]
+    override = blocks[-1][0]
+    blocks += [(end, resume, 0, resume), (resume, stop + 4, 1, stop)]
     path_pcs = [p for p, _, _ in prog.instrs if pairs or p != end]
     prog.write(path, blocks, path_pcs,
                "not-taken override right after a possible pair head, next block cached; %s"
                % ("correction to %x" % resume if pairs else "no correction"),
-               overrides=[(window + 4, 0)], cached=[end])
+               overrides=[(override, 0)], cached=[end])
     return resume
 
 
@@ -496,6 +503,16 @@ def pd_nt_slli_pair(path):
 def nt_slli_alone(path):
     """A c.slli on a not-taken break end, with a second c.slli in a cached block."""
     nt_head_site(path, [ADD_X2, C_ADD_A4, C_ADD_A4, C_SLLI_A0], C_SLLI_A0, False)
+
+
+def pd_nt_cover_pair(path):
+    """A lui that covers a tail-only block ending at a not-taken break, addi cached."""
+    return nt_head_site(path, [ADD_X2, C_ADD_A4, LUI_X5], ADDI_X5, True, cover=True)
+
+
+def nt_cover_alone(path):
+    """A lui that covers a tail-only block ending at a not-taken break, a lui cached."""
+    nt_head_site(path, [ADD_X2, C_ADD_A4, LUI_X5], LUI_X5, False, cover=True)
 
 
 def pd_tail_cover(path, pair=False):
@@ -775,7 +792,8 @@ def main():
                        ("pd_ov_pair_head", pd_ov_pair_head), ("pd_nt_cross", pd_nt_cross),
                        ("pd_nt_pair", pd_nt_pair), ("pd_tail_cover", pd_tail_cover),
                        ("pd_tail_cover_pair", pd_tail_cover_pair),
-                       ("pd_nt_lui_pair", pd_nt_lui_pair), ("pd_nt_slli_pair", pd_nt_slli_pair)):
+                       ("pd_nt_lui_pair", pd_nt_lui_pair), ("pd_nt_slli_pair", pd_nt_slli_pair),
+                       ("pd_nt_cover_pair", pd_nt_cover_pair)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))
@@ -789,6 +807,7 @@ def main():
     nt_branch(os.path.join(args.out, "nt_branch.txt"))
     nt_lui_alone(os.path.join(args.out, "nt_lui_alone.txt"))
     nt_slli_alone(os.path.join(args.out, "nt_slli_alone.txt"))
+    nt_cover_alone(os.path.join(args.out, "nt_cover_alone.txt"))
     with replace_file(os.path.join(args.out, "targets.txt")) as handle:
         for name, target in targets.items():
             handle.write("%s %x\n" % (name, target))
