@@ -168,7 +168,7 @@ module br_sel_dispatch (
 
   // The break of every block comes from the cache path's copy (copy_brk),
   // which is set by a taken end or by any squash of the block. The FTQ keeps
-  // its break bit only for a back-end redirect and a taken override, but
+  // its break bit only for a back-end redirect and an override, but
   // every squash restarts the probe and the cache path at the next block, so
   // the decoder's stretch must end there too. A predecode correction ends
   // the stretch without starting a new stream, which is recorded here.
