@@ -1239,3 +1239,167 @@ them. The findings and their fixes follow.
        br_tage's win a defined tie-break.
      - FTQ unit case override_pair, kept as the check of that tie-break.
        Passes.
+
+Faults found with stale predictor entries
+-----------------------------------------
+
+Programs and unit cases that change code under trained predictors, through
+the probe port and a replay or through a satp switch to other code at the
+same addresses, found the faults below in the released design. All use
+legal input only. Each test named here fails on the earlier RTL unless the
+row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V8-1
+     - A taken override that keeps a plain instruction at its cut was
+       checked by the decoder only when the cut kept the block's stored
+       end. An override that moved the end earlier, one that came with the
+       bypass verdict, and one that reached the decoder after D1 had passed
+       the kept instruction left the instruction unchecked, and the stale
+       target followed a c.li, an xor or a sub (Sv39, cache on and off).
+     - critical
+     - br_sel passes the FTQ's taken bit with each push (``fb_taken``) and
+       marks an override on the decoder's squash. Every override sets the
+       break and taken bit of its block's last read in the fetch buffer,
+       over a verdict of the same cycle, and a taken override at a 32-bit
+       branch also a short flag, so D1 corrects an instruction that ends a
+       halfword early. When the squash arrives with the kept instruction
+       already in D2 to D4, the decoder finds it there and takes the
+       block's end from the stored last read. If it is no jump or branch
+       ending on the end, D1 waits and raises the correction from late
+       registers in the next cycle. A possible pair head at the cut keeps
+       the instruction behind it, so the pair stays fused and the
+       correction follows it.
+     - Decoder unit tests dec_ov_short, dec_ov_32, dec_ov_16, dec_ov_pair and
+       dec_ov_pair_head, each with the override before the push
+       (``_wait``), with it (``_push``) and behind D1 (``_late``, and
+       ``_late3`` with the instruction in D4). Of the _wait, _push and
+       _late runs all but dec_ov_16_wait fail on the earlier RTL (for
+       example "micro-op 2: got pc 80009400, expected pc 80008c0a"). The
+       _late3 runs were written with the mend and not run on it. Programs stale_override and
+       stale_override_rvc with their ``_dec`` variants, seeds 1 and 2,
+       which fail on the earlier RTL with "delivery leaves the instruction
+       chain after an instruction that is not a jump or branch".
+   * - V8-2
+     - U3 judged stale ends from block views loaded a cycle ahead, so a
+       taken override in the cycle in which U3 handed over the kept
+       instruction was never checked on those lanes. A 32-bit add at
+       0x800004B4 was followed by the override's target 0x80000502.
+     - critical
+     - U3 records the lanes it hands over and the squash point, and checks
+       them one cycle later from those registers. The lane that holds the
+       kept halfword must be a jump or branch ending on the taken end, or
+       U3 raises the correction then.
+     - Selector cache path unit test unit_seluoc_override_u3, which fails
+       on the earlier RTL with "no predecode correction for the stale end
+       of block 02".
+   * - V8-3
+     - A block that holds only the tail of an instruction of the block
+       before, such as [0x80001040, 0x80001042) behind an add at
+       0x8000103E, kept a stale taken end. Neither the decoder nor U3
+       checked it, and the merge waited for a correction that never came
+       (hang with the cache on, the stale target with it off).
+     - critical
+     - D1 checks the head's instruction against the end of a second entry
+       that starts a later block, as it does for a later read of its own
+       block, and an instruction of the second entry that reaches a
+       covered third entry's end waits to be the head. U3 judges an
+       instruction that runs past its block's end against the end of the
+       block it runs into, waits for that block to be enqueued, and starts
+       its next pass at the instruction's own block when the instruction
+       runs past the four blocks it looks at.
+     - Programs stale_tail (M-mode), stale_tail_sv39 (a 32-bit store at
+       0x1000125E after a satp switch) and their ``_dec`` variants, seeds 1
+       and 2, which fail on the earlier RTL with "no progress on the
+       committed path", "delivery leaves the instruction chain" or
+       a_lone_decoder_next. Decoder unit tests dec_tail_cover and its
+       ``_stored``, ``_bypass`` and ``_pair`` variants ("predecode target
+       80001080, expected 80001042"). Selector cache path unit tests
+       unit_seluoc_tail_taken and unit_seluoc_tail_slow ("no predecode
+       correction for the stale end"). Programs stale_stress_1 to
+       stale_stress_4, which fail on the earlier RTL at their first
+       tail-only site.
+   * - V8-4
+     - A not-taken override named the stale branch's first halfword with
+       keep, while the block kept its end past the branch. When no
+       instruction started at that halfword, an instruction that started
+       between the cut and the end was lost (lui at 0x10001304 followed by
+       0x1000130A), or the next block started inside a fused pair's srli
+       and delivered an illegal-instruction exception at 0x100012BC.
+     - critical
+     - A not-taken override names the block's last halfword, so nothing of
+       the block is cut, and sets the break. The decoder and U3 correct an
+       instruction or pair that runs past a break end, and treat the end as
+       taken only with the taken bit (``fb_taken`` with each push, the
+       bound bit in U3's copy).
+     - Programs stale_split and stale_split_dec (3a, and the fused pair of
+       3b), seeds 1 and 2, which pass with the FTQ change alone, because
+       their overrides come before the block is fetched. They were not run
+       on the RTL before it. Decoder unit tests
+       dec_nt_branch ("taken-end flag 1, expected 0" on the earlier RTL),
+       dec_nt_cross and dec_nt_pair, which pass there too. Selector cache
+       path unit test unit_seluoc_nt_override ("no predecode correction
+       for the stale end of block 37"). FTQ unit tests ftq_override_edges
+       and ftq_random_edges_s4 check the rewrite against the documents.
+   * - V8-5
+     - A predicted not-taken 32-bit branch on rel 31 ends its block on rel
+       33. When that prediction is stale, an instruction starting on rel 32
+       belonged to neither block: U3 gave it the next block's index, whose
+       start lies after it, and the decoder gave it its own block's index
+       and an offset that another instruction of the block already had.
+     - critical
+     - U3 keeps a view bit for a not-taken end in the extra window and
+       requires the instruction that reaches rel 32 to end on rel 33, or
+       raises the correction with end rel 32 and the extra window's first
+       PC as target. D1 corrects an instruction that starts in the extra
+       window of its block's last read, whatever the end, and one in a
+       later entry waits to be the head.
+     - Programs stale_stress_2 (a_offset_unique on the RTL before the D1
+       change) and stale_stress_4 (a_after_start of the cache path checker
+       before the U3 change). Selector cache path unit test
+       unit_seluoc_nt_extra ("lane 0: got ptr 11 ..., expected ptr 10" and
+       a_after_start on the earlier RTL).
+   * - V8-6
+     - After a not-taken override, a possible pair head (a c.slli at
+       0x10000486) that ended exactly on the block's break end was held by
+       D1 for its successor, which lies in the next block. That block
+       starts a new stream, and the micro-op cache served it, so no read of
+       it reached the decoder, no correction came, and delivery stopped.
+       The same held for a head that covers a tail-only block whose end the
+       override made not taken.
+     - critical
+     - D1 judges such a head from its own entry's data past the end, or
+       one halfword on for a head that crosses into the covered block. If
+       the successor may pair, D1 raises the correction at the head and
+       takes the successor along, so the pair stays whole; otherwise the
+       head leaves alone.
+     - Program stale_stress_1 seed 2, which stops with "no progress on the
+       committed path" at cycle 471788 on the earlier RTL. Decoder unit
+       tests dec_nt_lui_pair, dec_nt_lui_alone, dec_nt_slli_pair,
+       dec_nt_slli_alone, dec_nt_cover_pair and dec_nt_cover_alone, each
+       as _wait and _push, which stop on the watchdog there ("2 of 6
+       micro-ops after 3013 cycles").
+   * - V8-7
+     - The routed br_ftq missed its port budget on ``count`` by 34.8 ps,
+       because the count was formed from the pointers after their
+       registers. The equivalence check of the routed br_ftq and br_dec
+       stopped on values that the RTL left open: 24-entry arrays read
+       through a 5-bit index, and D1's six chain lanes read through a 3-bit
+       index.
+     - minor
+     - ``count`` comes from a register loaded from the next pointers. The
+       FTQ's read arrays are padded to 32 entries with copies of entry 0,
+       and each of D1's final lanes picks between two chain lanes read at
+       constant indexes.
+     - ``make pnr UNIT=br_ftq`` and ``make equiv UNIT=br_ftq`` (Layout and
+       sign-off in the README), ``make formal-ftq``, the FTQ unit tests
+       and the decoder unit tests. ``make equiv UNIT=br_dec`` now reaches
+       the prover.
