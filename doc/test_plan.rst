@@ -636,7 +636,8 @@ Stale ends, fused pairs and unit runs
        push, and once the instruction that holds the cut has left D1
      - Decoder unit tests dec_ov_short, dec_ov_32, dec_ov_16, dec_ov_pair
        and dec_ov_pair_head, each run as _wait, _push and _late for the
-       three timings (``+ov_when``). The override names a 32-bit branch on
+       three timings (``+ov_when``), and as _late3 with the instruction
+       already in D4. The override names a 32-bit branch on
        the first of two c.adds, on a 32-bit add, on the addi of a lui pair
        and inside a lui whose addi lies past the cut, and a 16-bit branch on
        a c.add.
@@ -704,6 +705,33 @@ Stale ends, fused pairs and unit runs
        In the FTQ unit tests a not-taken override names its block's last
        halfword with keep, and the fetch, probe and probe-ahead words carry
        the block's end with the break set.
+     - written
+   * - A possible pair head (lui or c.slli) that ends on a not-taken break
+       end, whose successor lies in a block that the micro-op cache serves,
+       in the block's own entry and behind a tail-only block it covers
+     - Decoder unit tests dec_nt_lui_pair, dec_nt_lui_alone,
+       dec_nt_slli_pair and dec_nt_slli_alone (the successor pairs, or is
+       a second head that cannot), and dec_nt_cover_pair and
+       dec_nt_cover_alone (a lui crosses its block's end and covers the
+       block [W+0xC, W+0xE), which the override makes not taken), each run
+       as _wait and _push. The block after the break is marked as served
+       elsewhere, so no read of it reaches the decoder. stale_stress_1
+       meets the first shape at seed 2.
+     - Micro-op stream against the reference within the watchdog. With a
+       successor that pairs, exactly one correction, after the pair; with
+       one that cannot, none.
+     - written
+   * - A block that P2 ends on rel 33 after a predicted not-taken 32-bit
+       branch on rel 31, and a not-taken override of such a block, where the
+       code has an instruction that starts on rel 32
+     - Selector cache path unit test unit_seluoc_nt_extra
+       (``+nt_extra_pct=20``), with 16-bit and 32-bit instructions on rel
+       32. stale_stress_2 (micro-op cache off) meets the override's break
+       and stale_stress_4 the plain not-taken end.
+     - a_offset_unique and the cache path checker's a_after_start; in the
+       unit test a correction with end rel 32 and the extra window's first
+       PC as target for every such instruction, at least 100 of them
+       (``+min_nt_extra_cuts=100``)
      - written
    * - Stale ends over code rewritten at a halfword shift, at random
        offsets from block and window edges, by a store and by a satp switch
