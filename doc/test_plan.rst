@@ -546,7 +546,7 @@ Stale ends, fused pairs and unit runs
        cache path unit test (unit_seluoc_stale_squash,
        ``+min_stale_in_squash=10``)
      - Instruction chain and committed stream; cover point
-       c_stale_end_in_squash, which only the unit test now reaches; it
+       c_stale_end_in_squash, which stale_squash does not reach; it
        counts the cases and fails when a correction does not follow within
        five cycles
      - written
@@ -1860,14 +1860,14 @@ this table disagree on the list.
    * - br_uopq_checker
      - c_cut
      - An override cutting queued micro-ops
-     - Not reachable at the top level. A block's micro-ops are written
-       into the queue in its P4 at the earliest (the bypass read's D4, or
-       U4 after a lookup in P1), while an override names a block in its
-       P3, so everything the override removes is still in D4, U4 or
-       earlier. A predecode correction holds back every younger lane until
-       its squash. It stays at 0 in the coverage runs of
-       squash_fused_stall, redirect_full_queue and ftq_full_train, which
-       meet hundreds of overrides with rename stalled (``make coverage``).
+     - An override itself cannot reach queued micro-ops: a block's
+       micro-ops are written into the queue in its P4 at the earliest (the
+       bypass read's D4, or U4 after a lookup in P1), while an override
+       names a block in its P3. The point is reached by front-end squashes
+       in stale_stress_1, stale_stress_3 and stale_stress_4 (27, 17 and 30
+       times in their coverage runs, ``make coverage``), which cut lanes
+       of younger blocks that the merge had already written; which squash
+       kinds they are was not broken down.
    * - br_dec_checker
      - c_pd_load_squashed
      - A squash in the cycle a predecode correction is loaded
@@ -1938,6 +1938,7 @@ this table disagree on the list.
      - c_stale_end_in_squash
      - A plain instruction at a predicted-taken end handed over by U3 in a
        squash cycle of a younger block
-     - Not reached by the programs since this release's cache path timing,
-       stale_squash included. unit_seluoc_stale_squash reaches the case 26
-       times a run and fails with fewer than 10.
+     - Reached by stale_stress_1, stale_stress_3 and stale_stress_4 (15, 2
+       and 5 times in their coverage runs), not by stale_squash.
+       unit_seluoc_stale_squash reaches the case 26 times a run and fails
+       with fewer than 10.
