@@ -410,7 +410,10 @@ fault. Under Sv39, VA[47:39] must all equal VA[38], otherwise the fetch
 raises an instruction page fault. The 64-bit redirect target must be the sign
 extension of its bit 47 under Sv48 and Sv39 and have bits 63:44 clear
 otherwise; a target that fails is treated as if every byte fetched from it
-faulted in the same way.
+faulted in the same way. A predicted target is VA[47:0], zero-extended in
+M-mode and Bare mode and sign-extended under Sv39 and Sv48. A jump whose
+64-bit target differs from it is mispredicted, and the back end redirects it
+to that target.
 
 Register port
 ~~~~~~~~~~~~~
