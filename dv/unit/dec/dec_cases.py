@@ -41,6 +41,8 @@ C_ADD_A4 = 0x973E           # c.add a4, a5
 C_J_4 = 0xA011              # c.j .+4
 C_SLLI_A0 = 0x1502          # c.slli a0, 32
 C_SRLI_A0 = 0x9101          # c.srli a0, 32
+LUI_X6 = 0x12345337         # lui x6, 0x12345
+LUI_X7 = 0x123453B7         # lui x7, 0x12345
 
 
 def jal_x0(offset):
@@ -515,6 +517,73 @@ def nt_cover_alone(path):
     nt_head_site(path, [ADD_X2, C_ADD_A4, LUI_X5], LUI_X5, False, cover=True)
 
 
+def stale_next_site(path, code, second, third, layout="plain", lead=0):
+    """A possible pair head that ends its block at no break, with its successor
+    on the stale taken end of a later block.
+
+    code is laid out from W and its last instruction, the head, ends N. The
+    successor second lies in N+1, which the predictor still holds taken to a
+    bogus target right after it. third follows second. With layout "cover"
+    the head is 32-bit and its upper half alone is a block, and with "cross"
+    second is 32-bit and its first halfword alone is a block. In each layout
+    only the last of those blocks ends taken. The correction goes to the end
+    of second, after the pair when the head and second fuse. lead windows
+    of addi in front of W, one block each, keep D1 busy while the later
+    blocks arrive.
+    """
+    prog = Program()
+    window = BASE + 0x7400
+    prog.straight(window - WINDOW * lead, [ADDI_X1] * (WINDOW // 4) * lead)
+    end = prog.straight(window, code)
+    resume = prog.straight(end, [second])
+    stop = prog.straight(resume, [third, ADDI_X1, ADDI_X1])
+    prog.put(stop, jal_x0(0), 4)
+    bogus = window + 0x800
+    prog.straight(bogus, [ADDI_X1] * 4)
+    blocks = [(window - WINDOW * (lead - k), window - WINDOW * (lead - k - 1), 0,
+               window - WINDOW * (lead - k - 1)) for k in range(lead)]
+    if layout == "cover":
+        blocks += [(window, end - 2, 0, end - 2), (end - 2, end, 0, end)]
+    else:
+        blocks += [(window, end, 0, end)]
+    if layout == "cross":
+        blocks += [(end, end + 2, 0, end + 2), (end + 2, resume, 1, bogus)]
+    else:
+        blocks += [(end, resume, 1, bogus)]
+    blocks += [(bogus, bogus + 0x10, 0, bogus + 0x10), (resume, stop + 4, 1, stop)]
+    path_pcs = [p for p, _, _ in prog.instrs if p < bogus]
+    prog.write(path, blocks, path_pcs,
+               "possible pair head at a block end, successor on the next block's stale taken "
+               "end; correction to %x" % resume)
+    return resume
+
+
+def pd_next_alone(path):
+    """A lui at N's end and a second lui on N+1's stale taken end."""
+    return stale_next_site(path, [ADD_X2, C_ADD_A4, C_ADD_A4, LUI_X5], LUI_X6, LUI_X7)
+
+
+def pd_next_pair(path):
+    """A lui at N's end and its addi on N+1's stale taken end."""
+    return stale_next_site(path, [ADD_X2, C_ADD_A4, C_ADD_A4, LUI_X5], ADDI_X5, LUI_X7)
+
+
+def pd_next_cover_pair(path):
+    """A lui that covers a tail-only block, its addi on the stale taken end after it."""
+    return stale_next_site(path, [ADD_X2, C_ADD_A4, LUI_X5], ADDI_X5, LUI_X7, layout="cover")
+
+
+def pd_next_cross_pair(path):
+    """A lui at N's end and its addi across a tail-only block into a stale taken end."""
+    return stale_next_site(path, [ADD_X2, C_ADD_A4, C_ADD_A4, LUI_X5], ADDI_X5, LUI_X7,
+                           layout="cross", lead=2)
+
+
+def pd_next_slli_pair(path):
+    """A c.slli at N's end and its c.srli on N+1's stale taken end."""
+    return stale_next_site(path, [ADD_X2, C_ADD_A4, C_SLLI_A0], C_SRLI_A0, LUI_X7)
+
+
 def pd_tail_cover(path, pair=False):
     """A stale taken end on a block that holds only the upper half of an add.
 
@@ -793,7 +862,11 @@ def main():
                        ("pd_nt_pair", pd_nt_pair), ("pd_tail_cover", pd_tail_cover),
                        ("pd_tail_cover_pair", pd_tail_cover_pair),
                        ("pd_nt_lui_pair", pd_nt_lui_pair), ("pd_nt_slli_pair", pd_nt_slli_pair),
-                       ("pd_nt_cover_pair", pd_nt_cover_pair)):
+                       ("pd_nt_cover_pair", pd_nt_cover_pair),
+                       ("pd_next_alone", pd_next_alone), ("pd_next_pair", pd_next_pair),
+                       ("pd_next_cover_pair", pd_next_cover_pair),
+                       ("pd_next_cross_pair", pd_next_cross_pair),
+                       ("pd_next_slli_pair", pd_next_slli_pair)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))
