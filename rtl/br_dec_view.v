@@ -353,6 +353,49 @@ module br_dec_view (
   assign next_jump1 = is_branch(next_bits1[15:0]);
   assign next_odd = own_end0[0];
 
+  // Entry lengths in halfwords, from the stored ends alone
+  wire [SI_W-1:0] end1_in0 = h0_q_own_end1 - h0_q_base1;
+  wire [SI_W-1:0] len1 = end1_in0 - h0_q_own_end;
+  wire [SI_W-1:0] len2 = h0_q_own_end2 - h0_q_base2 - end1_in0;
+
+  // An instruction that starts a later entry of len halfwords with a break
+  // end waits there until that entry is the head (the p_ready waits below)
+  function waits_at_end;
+    input is32;
+    input jump;
+    input short_end;
+    input [SI_W-1:0] len;
+    begin
+      case (len)
+        7'd1: waits_at_end = is32 || !jump;
+        7'd2: waits_at_end = is32 ? !jump : short_end;
+        7'd3: waits_at_end = is32 && short_end;
+        default: waits_at_end = 1'b0;
+      endcase
+    end
+  endfunction
+
+  // The instruction after the head's block end waits so, in the second
+  // entry or across a tail-only second entry into the third. After a
+  // 32-bit head that covers a tail-only second entry, it starts the third.
+  // These flags read the successor from the head's own data at the stored
+  // end, as the pair check does, so they need neither the position nor the
+  // push.
+  wire next_is32_0 = (next_bits0[1:0] == 2'b11);
+  wire next_is32_1 = (next_bits1[1:0] == 2'b11);
+  wire next_stops1 = waits_at_end(next_is32_0, next_jump0, short1, len1);
+  wire next_stops2 = waits_at_end(1'b0, next_jump0, short2, len2);
+  wire cover_stops2 = waits_at_end(next_is32_1, next_jump1, short2, len2);
+  wire open_end0 = h0_last_known && !h0_brk_known && h1_ok;
+  wire tail1 = h2_ok && (len1 == 7'd1);
+  wire next_waits0 = open_end0 && (brk_last1 ? next_stops1 : (tail1 && brk_last2 && next_is32_0 && next_stops2));
+  wire next_waits1 = open_end0 && h1_last_known && !h1_brk_known && tail1 && brk_last2 && cover_stops2;
+
+  // A possible pair head at the head entry's end needs no successor from a
+  // later entry at a not-taken break or where that successor waits
+  wire free_end0 = (brk_last0 && !taken0) || next_waits0;
+  wire free_end1 = end_in1 && !taken1;
+
   // Halfword before the stream start, for a held crossing instruction
   wire [4:0] idx0_m1 = idx0[4:0] - 1'b1;
   assign pre_ok = (idx0 != {SI_W{1'b0}}) && !idx0[5];
@@ -695,25 +738,27 @@ module br_dec_view (
         p_ready[m] = 1'b0;
       if ((own1 || own2) && extra) p_ready[m] = 1'b0;
 
-      // A possible pair head that ends on a not-taken break never waits for
-      // its successor, which starts a new stream that the cache may serve.
-      // When the successor in the head's own data may pair, the head is
-      // corrected as at a stale taken end, so a pair ends the block after
-      // its second instruction. Otherwise the head leaves alone. A head that
-      // ends on the break of a second entry holding only its upper half
-      // crosses the head's end, so its successor starts a halfword on. Its
-      // flag leaves out the owner because a head of the second entry that
-      // ends at its break is not ready anyway, which keeps the owner off
-      // the pair flag.
-      nt_head0 = own0 && brk_last0 && !taken0 && ends_at0 && is_fuse_head(lo) && !win_end;
-      nt_head1 = end_in1 && !taken1 && ends_at1 && is_fuse_head(lo) && !win_end;
+      // A possible pair head at the end of the head entry's block does not
+      // wait for a successor that never reaches D1 (after a not-taken break,
+      // where the cache may serve the next block) or that waits itself for
+      // its entry to be the head, which the head's own entry holds up. When
+      // the successor in the head's own data may pair, the head is corrected
+      // as at a stale taken end, so the pair ends the block and the later
+      // entries go with the squash. Otherwise the head leaves alone. A
+      // 32-bit head whose upper half is the whole second entry has its
+      // successor a halfword on. nt_head1 leaves out the owner: a head of
+      // the second entry is never ready at that entry's break, and never
+      // 32-bit at the end of a tail-only second entry.
+      nt_head0 = own0 && free_end0 && ends_at0 && is_fuse_head(lo) && !win_end;
+      nt_head1 = (free_end1 || (next_waits1 && slot_is32[m])) && ends_at1 && is_fuse_head(lo) &&
+          !win_end;
 
       p_pd[m] = !p_exc[m] &&
           ((own0 && extra) ||
            (nt_head0 && next_pair0) ||
+           (nt_head1 && next_pair1) ||
            (own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch && taken0) || (short0 && early0))) ||
-           (own0 && end_in1 && (past1 || (ends_at1 && !lo_branch && taken1) || (nt_head1 && next_pair1) ||
-            (short1 && early1))));
+           (own0 && end_in1 && (past1 || (ends_at1 && !lo_branch && taken1) || (short1 && early1))));
       p_taken[m] = (own0 && brk_last0 && taken0 && ends_at0 && lo_branch) ||
           ((own1 || (own0 && cont_brk1)) && brk_last1 && taken1 && ends_at1 && lo_branch) ||
           ((own2 || (own1 && cont_brk2)) && brk_last2 && taken2 && ends_at2 && lo_branch);
