@@ -2820,6 +2820,21 @@ block when that block ends at a not-taken break (a lui at 0x130A with the
 block [0x130C, 0x130E) made not taken). Its successor then starts one
 halfword past the head's own block end.
 
+The rule also applies to a head whose block ends at no break when its
+successor lies on a later entry's break end (it ends there and is no jump or
+branch, runs past the end, or ends a halfword in front of a short end). Such
+a successor leaves only once its entry is the head, and that cannot happen
+before the head itself leaves. D1 checks the next block and, when that block
+is a single halfword with no break, the one after it, and also the block
+after a tail-only block that a 32-bit head covers. The check uses the stored
+ends and the head entry's data at its end, so it needs neither the decode
+position nor the push. For example, take N = [0x1560, 0x156C) ending after a
+lui at 0x1568 and N+1 = [0x156C, 0x1570) with a stale taken end at 0x156E.
+With a second lui at 0x156C the first lui leaves alone, and N+1's false end
+is corrected once N+1 is the head. With an addi of the same register at
+0x156C the head is corrected after the addi, so N ends at 0x1570, N+1 goes
+with the squash and the pair leaves fused with N's index.
+
 A taken override at a 32-bit branch cuts the block behind the branch's
 first halfword, one halfword in front of its end. The fetch buffer flags
 that entry short, and D1 then also corrects an instruction that ends one
