@@ -2867,6 +2867,36 @@ D3, the squash drops the c.add at 0x200A behind it and the correction goes
 to 0x200A. With a lui at 0x200A and its addi at 0x200E under a stale branch
 at 0x200C, the addi stays and the correction goes to 0x2012.
 
+D1 may still hold the read that I came from, when the override arrives in
+the cycle in which D1 would have finished that read. D1 then drops the rest
+of the read (``drop_head_reg``) along with the late correction, because all
+of it behind I, or behind the instruction kept with I, lies past the
+correction. Otherwise D1 would take a block's first read as a stream start
+after the squash and decode the block again. For example, take five c.nop
+from 0x2004, an xor at 0x200E and a c.li at 0x2012 that ends on a stale end
+at 0x2014, with a taken override at a 32-bit branch at 0x2010. The xor
+leaves D1 as the sixth lane of a group, and the override comes in the cycle
+in which D1 would correct at the c.li. The late correction goes to 0x2012,
+and the c.li starts the next block.
+
+D1's own correction can also meet an override of its block at the FTQ. The
+FTQ then applies the override first and the correction one cycle later, and
+the correction sets the block's end. An override of a block whose correction
+the FTQ has already registered is dropped. br_dec therefore keeps a bit
+(``pd_out_reg``) from the cycle in which its correction is on the port until
+the next squash that is not an override of that block. While it is set, an
+override of the correction's block (``ov_superseded``) removes nothing from
+D1 to D4. D1 keeps its held instruction, with B, and goes on waiting for the
+correction's own squash, and no late correction is raised. For example, take
+a lui at 0x2008 on a stale end at 0x200C and an ori at 0x200C, with a
+not-taken override of the block in the cycle in which D1 corrects after the
+ori. The override alone would cut behind 0x200A and drop the ori, but the
+lui and the ori leave as usual, and the next micro-op comes from 0x2010.
+Likewise, with a stale 32-bit branch at 0x2008 ending at 0x200C, a c.add at
+0x2008 and a c.li at 0x200A, D1 corrects after the c.li in the cycle in
+which a taken override keeps only the c.add. The c.li stays in D2 to D4, and
+the late check raises nothing at the c.add.
+
 A taken end can also lie in an entry that the last instruction covered
 wholly, such as [0x200E, 0x2010) behind an addi at 0x200C. D1 finds it when
 the entry becomes the head with the decode position already past it. The

@@ -211,6 +211,7 @@ module br_dec (
   wire [         VW-1:0] late_pc;
   wire                   late_jump;
   wire [      LANES-1:0] d2_keep;
+  wire                   ov_superseded;
 
   br_dec_fetchbuf #(
       .DEPTH(FB_DEPTH),
@@ -488,6 +489,7 @@ module br_dec (
       .sq_end_found  (sq_end_found),
       .sq_end_rel    (sq_end_rel),
       .d2_keep       (d2_keep),
+      .ov_superseded (ov_superseded),
       .busy          (align_busy)
   );
 
@@ -557,6 +559,7 @@ module br_dec (
       .sq_backend  (dsq_backend),
       .sq_brk      (dsq_brk),
       .sq_taken    (dsq_taken),
+      .sq_ignore   (ov_superseded),
       .in_keep     (d2_keep),
       .in_valid    (d2_valid),
       .in_take     (d2_take),

@@ -172,6 +172,9 @@ module br_dec_align (
     // Lanes that a taken override keeps behind a pair head
     output reg  [`BR_DEC_WIDTH-1:0] d2_keep,
 
+    // Override that the outstanding correction of its block supersedes
+    output wire ov_superseded,
+
     output wire busy
 );
 
@@ -250,6 +253,7 @@ module br_dec_align (
   reg             last_jump_cur;
   reg             fix_end;
   reg             fix_any;
+  reg [LANES-1:0] fix_kill;
 
   // Instruction held across a predecode correction
   reg             carry_valid_reg;
@@ -295,6 +299,7 @@ module br_dec_align (
   reg             pd_second_jump_reg;
   reg             pd_second_jump_next;
   reg             late_wait_reg;
+  reg             pd_out_reg;
 
   // A held instruction that is whole leaves without a read, so it keeps
   // the clock running until it has left, and so does a late correction
@@ -496,7 +501,9 @@ module br_dec_align (
   // the verdict has moved.
   // A cycle that fixes up new lanes only loads the fixed state, so that the
   // fixup stays off the D1 paths.
-  wire                d2_free = !(|d2_valid) || d2_take;
+  // D2's squash kills are left out of d2_free, because a squash stops D1
+  // through sq_valid anyway, and that keeps the squash compare off the enable
+  wire                d2_free = !(|(d2_valid_reg & ~fix_kill)) || d2_take;
   wire                run_base = !sq_valid && !pd_wait_reg && d2_free && !fix_any && !bv_moved;
   wire                run = !sq_arrive && run_base;
 
@@ -523,7 +530,6 @@ module br_dec_align (
   reg     [LANES-1:0] fix_drop;
   reg     [LANES-1:0] fix_pair;
   reg     [LANES-1:0] fix_bad;
-  reg     [LANES-1:0] fix_kill;
   reg     [LANES-1:0] fix_taken;
   reg     [     RW:0] fix_start;
   reg     [     RW:0] fix_stop;
@@ -810,6 +816,12 @@ module br_dec_align (
   // register to keep it off the position arithmetic.
   assign pd_rel = pd_rel_reg - {{(RW - 1) {1'b0}}, pd_cover_reg};
 
+  // The FTQ applies a correction that meets an override of its own block a
+  // cycle after the override, and the correction then sets the block's end.
+  // So while our correction is out, an override of its block removes
+  // nothing from D1 to D4, and D1 goes on waiting with its held instruction.
+  assign ov_superseded = sq_valid && !sq_backend && sq_brk && pd_out_reg && (sq_ptr == pd_ptr);
+
   // Taken override behind D1. The instruction that holds the override's
   // cut (I) has left D1, so its end was never checked as a taken one. We
   // check it in the squash cycle, from the D2 to D4 registers and the
@@ -819,7 +831,7 @@ module br_dec_align (
   // pair, the squash keeps the instruction right behind it in D2 and D3, so
   // the two still fuse, and the correction comes after that one, as D1
   // would raise it.
-  wire ov_keep = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep;
+  wire ov_keep = sq_valid && !sq_backend && sq_brk && sq_taken && sq_keep && !ov_superseded;
 
   reg [LANES-1:0] d2_cover;
   reg [   RW-1:0] next_rel;
@@ -888,6 +900,12 @@ module br_dec_align (
   always @(posedge clk) begin
     if (rst) late_wait_reg <= 1'b0;
     else late_wait_reg <= late_wait_next;
+  end
+
+  // Correction raised and its squash not yet seen
+  always @(posedge clk) begin
+    if (rst) pd_out_reg <= 1'b0;
+    else pd_out_reg <= pd_valid || (pd_out_reg && !(sq_valid && !ov_superseded));
   end
 
   always @(posedge clk) begin
@@ -1027,7 +1045,7 @@ module br_dec_align (
     end
 
     // Squash
-    if (sq_valid) begin
+    if (sq_valid && !ov_superseded) begin
       if (sq_backend) begin
         entry_wait_next  = 1'b0;
         resume_next      = 1'b0;
@@ -1065,7 +1083,9 @@ module br_dec_align (
     end
 
     // Correction on an instruction that D1 has passed. D1 waits from the
-    // squash cycle until the correction's own squash.
+    // squash cycle until the correction's own squash. The head entry may
+    // still be the one the instruction came from, when the override came
+    // before D1 finished it, and then the rest of that entry is dropped.
     if (late_wait_next) begin
       pd_wait_next     = 1'b1;
       resume_next      = 1'b1;
@@ -1074,6 +1094,7 @@ module br_dec_align (
       carry_go_next    = 1'b0;
       pd_pair_next     = 1'b0;
     end
+    if (held_fix && h0_has_data && (h0_ptr == sq_ptr)) drop_head_next = 1'b1;
     if (late_go) begin
       pd_valid_next   = 1'b1;
       pd_ptr_next     = late_ptr_reg;
@@ -1171,7 +1192,7 @@ module br_dec_align (
   reg [LANES-1:0] sq_kill;
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1)
-    sq_kill[k] = sq_valid &&
+    sq_kill[k] = sq_valid && !ov_superseded &&
         (sq_backend || br_squashed(d2_ptr[PW*k+:PW], d2_rel[RW*k+:RW], sq_ptr, sq_rel, sq_keep));
   end
 

@@ -20,6 +20,9 @@ module br_dec_fuse (
     input wire                     sq_brk,
     input wire                     sq_taken,
 
+    // Override that removes nothing here, as a correction of its block follows
+    input wire sq_ignore,
+
     // D2 lanes that a taken override keeps behind a pair head
     input wire [`BR_DEC_WIDTH-1:0] in_keep,
 
@@ -447,13 +450,13 @@ module br_dec_fuse (
     if (sq_valid) begin
       for (k = 0; k < LANES; k = k + 1) begin
         if (g_done) begin
-          if (sq_backend || br_squashed(
+          if (!sq_ignore && (sq_backend || br_squashed(
                   in_ptr[PW*k+:PW], in_rel[RW*k+:RW], sq_ptr, sq_rel, sq_keep
-              ))
+              )))
             g_valid_next[k] = 1'b0;
           if (in_keep[k] && !(halt_reg || stop_valid)) g_valid_next[k] = 1'b1;
         end else begin
-          if ((sq_backend || br_squashed(
+          if (!sq_ignore && (sq_backend || br_squashed(
                   g_ptr[k], g_rel[k], sq_ptr, sq_rel, sq_keep
               )) && !g_keep[k])
             g_valid_next[k] = 1'b0;
@@ -501,7 +504,9 @@ module br_dec_fuse (
     if (!d4_hold) d4_valid_next = d4_load ? lane_valid : {LANES{1'b0}};
     if (sq_valid) begin
       for (k = 0; k < LANES; k = k + 1)
-      if (sq_backend || br_squashed(d4_ptr[PW*k+:PW], d4_rel[k], sq_ptr, sq_rel, sq_keep))
+      if (!sq_ignore && (sq_backend || br_squashed(
+              d4_ptr[PW*k+:PW], d4_rel[k], sq_ptr, sq_rel, sq_keep
+          )))
         d4_valid_next[k] = 1'b0;
     end
   end

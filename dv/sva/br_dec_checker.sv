@@ -36,6 +36,8 @@ module br_dec_checker #(
     input logic                     d1_carry_out,
     input logic                     d1_carry_pair,
     input logic                     d1_drop_raise,
+    input logic                     d1_pd_out,
+    input logic                     d1_superseded,
 
     input logic                     fb_push,
     input logic [`BR_FTQ_PTR_W-1:0] fb_ptr,
@@ -371,7 +373,15 @@ module br_dec_checker #(
   else br_sva_pkg::fail($sformatf("%m"), $sformatf(
       "head entry %0d dropped by the younger squash at %0d", $sampled(d1_head_ptr), $sampled(sq_ptr)));
 
+  // The decoder judges an override against the pointer of its outstanding
+  // correction, which only holds while D1 stands still
+  a_pd_out_still :
+  assert property (d1_pd_out |-> !d1_run)
+  else br_sva_pkg::fail($sformatf("%m"), "D1 ran while its correction was out");
+
   // Covers
+  c_ov_superseded :
+  cover property (d1_superseded);
   c_verdict_trim :
   cover property (bv_moved && !bv_dead && (|d2_new));
   c_verdict_drop :
@@ -432,6 +442,8 @@ bind br_dec br_dec_checker u_br_dec_checker (
     .d1_carry_out (u_align.carry_out),
     .d1_carry_pair(u_align.pd_pair_reg),
     .d1_drop_raise(u_align.drop_head_next && !u_align.drop_head_reg),
+    .d1_pd_out    (u_align.pd_out_reg),
+    .d1_superseded(u_align.ov_superseded),
     .d1_start     ({
       u_align.u_view.st_oh[6],
       u_align.u_view.st_oh[5],
