@@ -43,6 +43,11 @@ C_SLLI_A0 = 0x1502          # c.slli a0, 32
 C_SRLI_A0 = 0x9101          # c.srli a0, 32
 LUI_X6 = 0x12345337         # lui x6, 0x12345
 LUI_X7 = 0x123453B7         # lui x7, 0x12345
+XOR_X5 = 0x0062C2B3         # xor x5, x5, x6
+C_LI_A0 = 0x4515            # c.li a0, 5
+ORI_X6 = 0xA0646313         # ori x6, x8, -1530
+AUIPC_RA = 0x00000097       # auipc ra, 0
+JALR_RA_8 = 0x008080E7      # jalr ra, 8(ra)
 
 
 def jal_x0(offset):
@@ -366,7 +371,7 @@ def override_site(path, code, end, target, kind, note):
     """A block from W+4 whose end an override changes, then the corrected path.
 
     code is laid out from W+4 and the block ends at W+end. A taken override
-    (kind 1 or 2) sends the block to a bogus target, and kind 0 takes a block
+    (kind 1 to 4) sends the block to a bogus target, and kind 0 takes a block
     pushed taken back to not taken, with the next block starting at its end.
     The corrected path continues at W+target, or at W+end when target is
     None.
@@ -430,6 +435,70 @@ def pd_ov_pair_head(path):
     return override_site(path, [ADD_X2, C_ADD_A4, LUI_X5, ADDI_X5], 0x10, 0x12, 2,
                          "taken override inside a lui with its addi past the cut; "
                          "correction after the pair")
+
+
+def pd_ov_hang(path):
+    """A stale taken end after a c.li, and a taken override at a 32-bit branch
+    whose first halfword is the upper half of the xor in front of the c.li.
+
+    The xor is the sixth instruction of the block, so it leaves D1 with a
+    full group, and the c.li stays in D1 with the block's only read. The
+    override comes in the cycle D1 would correct at the c.li
+    (+ov_when=load). The correction goes after the xor, and the c.li starts
+    the next block.
+    """
+    return override_site(path, [C_NOP] * 5 + [XOR_X5, C_LI_A0], 0x14, 0x12, 4,
+                         "taken override on the upper half of an xor that has left D1; "
+                         "correction after the xor")
+
+
+def pd_ov_twice(path):
+    """A stale taken end after a c.li, with a taken override of that end in the
+    cycle D1's correction is on the port (+ov_when=pd)."""
+    return override_site(path, [ADDI_X1, ADDI_X1, C_LI_A0], 0xE, None, 3,
+                         "correction after a c.li that meets a taken override; one correction")
+
+
+def pd_ov_past_cut(path):
+    """A stale 32-bit taken end over a c.add and a c.li, with a taken override
+    that keeps only the c.add in the cycle D1 corrects after the c.li
+    (+ov_when=pd). The FTQ takes the correction after the override, so the
+    c.li must still be delivered."""
+    return override_site(path, [ADDI_X1, C_ADD_A4, C_LI_A0], 0xC, None, 4,
+                         "correction past the cut of a taken override in its cycle")
+
+
+def pd_ov_lui_pair(path):
+    """A lui on a stale taken end, with the ori after it, and a not-taken
+    override in the cycle of D1's correction after the ori (+ov_when=pd)."""
+    return override_site(path, [ADD_X2, C_ADD_A4, LUI_X5, ORI_X6], 0xE, 0x12, 0,
+                         "pair correction after a lui that meets a not-taken override")
+
+
+def pd_ov_slli_held(path):
+    """A c.slli on a stale taken end, held to see the lui after it, and a
+    taken override at a 32-bit branch that keeps only the c.add in front of
+    the c.slli, in the cycle of D1's correction after the c.slli
+    (+ov_when=pd). The lui does not pair, so it starts the next block."""
+    return override_site(path, [ADD_X2, C_ADD_A4, C_SLLI_A0, LUI_X5], 0xC, None, 4,
+                         "held c.slli behind the cut of a taken override in its correction's "
+                         "cycle")
+
+
+def pd_ov_slli_pair(path):
+    """A c.slli on a stale taken end, with its c.srli after it, and a not-taken
+    override in the cycle of D1's correction after the c.srli (+ov_when=pd)."""
+    return override_site(path, [ADD_X2, C_ADD_A4, C_SLLI_A0, C_SRLI_A0], 0xC, 0xE, 0,
+                         "pair correction after a c.slli that meets a not-taken override")
+
+
+def pd_ov_call(path):
+    """An auipc and jalr call whose auipc ends on a stale taken end, with a
+    taken override that keeps the auipc's first halfword, in the cycle of
+    D1's correction after the jalr (+ov_when=pd). The call lands right
+    behind itself, so the sequential path is the committed one."""
+    return override_site(path, [LUI_X5, AUIPC_RA, JALR_RA_8], 0xC, 0x10, 4,
+                         "call correction after the jalr that meets a taken override")
 
 
 def pd_nt_cross(path):
@@ -866,7 +935,11 @@ def main():
                        ("pd_next_alone", pd_next_alone), ("pd_next_pair", pd_next_pair),
                        ("pd_next_cover_pair", pd_next_cover_pair),
                        ("pd_next_cross_pair", pd_next_cross_pair),
-                       ("pd_next_slli_pair", pd_next_slli_pair)):
+                       ("pd_next_slli_pair", pd_next_slli_pair), ("pd_ov_hang", pd_ov_hang),
+                       ("pd_ov_twice", pd_ov_twice),
+                       ("pd_ov_past_cut", pd_ov_past_cut), ("pd_ov_lui_pair", pd_ov_lui_pair),
+                       ("pd_ov_slli_held", pd_ov_slli_held),
+                       ("pd_ov_slli_pair", pd_ov_slli_pair), ("pd_ov_call", pd_ov_call)):
         targets[name] = case(os.path.join(args.out, name + ".txt"))
     loop(os.path.join(args.out, "loop.txt"))
     loop_a4(os.path.join(args.out, "loop_a4.txt"))

@@ -63,18 +63,48 @@ module tb_dec;
   bit frame_known[1<<PW];
   bit frame_shift[1<<PW];
   longint unsigned frame_win[1<<PW];
+  int frame_blk[1<<PW];
+
+  // A correction that meets an override of its own block is applied by the
+  // FTQ one cycle after the override, so the bench holds it for a cycle
+  bit pd_defer;
+  logic pd_late_valid;
+  logic [PW-1:0] pd_late_ptr;
+  logic [RW-1:0] pd_late_rel, pd_late_end_rel;
+  logic [VW-1:0] pd_late_target;
+
+  always_ff @(posedge clk) begin
+    pd_late_valid <= !rst && pd_defer;
+    if (pd_defer) begin
+      pd_late_ptr     <= pd_ptr;
+      pd_late_rel     <= pd_rel;
+      pd_late_end_rel <= pd_end_rel;
+      pd_late_target  <= pd_target;
+    end
+  end
+
+  // Correction the FTQ takes in this cycle
+  logic cor_valid;
+  logic [PW-1:0] cor_ptr;
+  logic [RW-1:0] cor_rel, cor_end_rel;
+  logic [VW-1:0] cor_target;
+  assign cor_valid = pd_late_valid || pd_valid;
+  assign cor_ptr = pd_late_valid ? pd_late_ptr : pd_ptr;
+  assign cor_rel = pd_late_valid ? pd_late_rel : pd_rel;
+  assign cor_end_rel = pd_late_valid ? pd_late_end_rel : pd_end_rel;
+  assign cor_target = pd_late_valid ? pd_late_target : pd_target;
 
   // The FTQ registers a correction in the extra window as one that keeps
   // the second window's last halfword
   logic [RW-1:0] pd_extra_rel;
   logic pd_extra;
   always_comb begin
-    pd_extra_rel = frame_shift[pd_ptr] ? RW'(16) : RW'(32);
-    pd_extra = pd_valid && (pd_rel >= pd_extra_rel);
-    if (pd_valid && !tb_sq_valid) begin
+    pd_extra_rel = frame_shift[cor_ptr] ? RW'(16) : RW'(32);
+    pd_extra = cor_valid && (cor_rel >= pd_extra_rel);
+    if (pd_late_valid || (pd_valid && !tb_sq_valid)) begin
       sq_valid   = 1'b1;
-      sq_ptr     = pd_ptr;
-      sq_rel     = pd_extra ? pd_extra_rel - 1'b1 : pd_rel;
+      sq_ptr     = cor_ptr;
+      sq_rel     = pd_extra ? pd_extra_rel - 1'b1 : cor_rel;
       sq_keep    = 1'b1;
       sq_backend = 1'b0;
       sq_taken   = 1'b0;
@@ -178,8 +208,9 @@ module tb_dec;
   bit cached_block[longint unsigned];
   // Blocks whose end an override changes, by start: 1 makes it taken at a
   // one-halfword branch, 2 at a two-halfword branch, and 0 makes a block
-  // pushed taken not taken. Every override keeps the block's end and marks
-  // it a break.
+  // pushed taken not taken. 3 and 4 are taken overrides at a one- and a
+  // two-halfword branch of a block pushed taken, as when P3 agrees with a
+  // stale P1 end. Every override keeps the block's end and marks it a break.
   int override_kind[longint unsigned];
   // Blocks whose decoder stream is woken at a PC in their second window,
   // behind the micro-op cache's lines
@@ -191,7 +222,9 @@ module tb_dec;
   int override_count = 0;
   // When the override comes: with the block's last push (push), after that
   // push with the block's data held back (wait), once the kept instruction
-  // is in D2 (late) or D3 (late3), or else after the last push
+  // is in D2 (late) or D3 (late3), in the cycle D1 would raise a correction
+  // of the block (load) or in the cycle that correction is on the port
+  // (pd), or else after the last push
   string ov_when = "";
   longint unsigned exp_pc[$];
   bit [63:0] exp_uop[$];
@@ -356,6 +389,7 @@ module tb_dec;
     frame_known[next_ptr] = 1'b1;
     frame_shift[next_ptr] = woken && (first_win != (blk_start[next_blk] >> 5));
     frame_win[next_ptr] = first_win;
+    frame_blk[next_ptr] = next_blk;
     last_win = (blk_end[next_blk] - 1) >> 5;
     w = first_win;
     while (w <= last_win) begin
@@ -367,7 +401,8 @@ module tb_dec;
       if (w != first_win && $urandom_range(1) == 0) r.stream = 1'b0;
       r.start = start;
       r.end_rel = int'((blk_end[next_blk] >> 1) - (first_win << 4));
-      r.brk = blk_brk[next_blk] && !(overridden && override_kind[start] != 0);
+      r.brk = blk_brk[next_blk] &&
+          !(overridden && (override_kind[start] == 1 || override_kind[start] == 2));
       // A block that an override makes not taken keeps its break
       r.taken = r.brk && (overridden || !override_kind.exists(blk_start[next_blk]) ||
                           override_kind[blk_start[next_blk]] != 0);
@@ -383,7 +418,7 @@ module tb_dec;
       override_armed = 1'b1;
       override_ptr   = next_ptr;
       override_rel   = int'((blk_end[next_blk] >> 1) - (first_win << 4)) -
-          ((override_kind[start] == 2) ? 2 : 1);
+          ((override_kind[start] == 2 || override_kind[start] == 4) ? 2 : 1);
       override_taken = (override_kind[start] != 0);
     end
 
@@ -515,6 +550,7 @@ module tb_dec;
     tb_sq_taken   = 1'b0;
     tb_sq_override = 1'b0;
     nocache_all   = 1'b0;
+    pd_defer      = 1'b0;
   endtask
 
   // Restart the stream at expected micro-op j
@@ -740,9 +776,11 @@ module tb_dec;
 
   // Override of a block once all its reads are pushed, and the next block
   // is not pushed before the squash
-  task automatic fire_override(input bit at_push = 1'b0);
-    if (!override_armed || !cur_done || tb_sq_valid || pd_valid) return;
+  task automatic fire_override(input bit at_push = 1'b0, input bit at_pd = 1'b0);
+    if (!override_armed || !cur_done || tb_sq_valid || pd_late_valid) return;
     if ((ov_when == "push") != at_push) return;
+    if ((ov_when == "load" || ov_when == "pd") != at_pd) return;
+    if (ov_when == "pd" ? !(pd_valid && pd_ptr == PW'(override_ptr)) : pd_valid) return;
     if (ov_when == "late" && !kept_in_d2()) return;
     if (ov_when == "late3" && !kept_in_d3()) return;
     tb_sq_valid    = 1'b1;
@@ -760,16 +798,19 @@ module tb_dec;
   task automatic handle_pd();
     int b;
     bit [VW-1:0] target;
-    if (!pd_valid || tb_sq_valid) return;
+    if (!cor_valid || (tb_sq_valid && !pd_late_valid)) return;
     pd_count++;
-    target = pd_extra ? VW'((frame_win[pd_ptr] + (frame_shift[pd_ptr] ? 1 : 2)) << 5) :
-        pd_target;
+    target = pd_extra ? VW'((frame_win[cor_ptr] + (frame_shift[cor_ptr] ? 1 : 2)) << 5) :
+        cor_target;
     check(pd_expected, $sformatf("unexpected predecode correction to %h", target));
     if (pd_expected)
       check(target == pd_expect[VW-1:0], $sformatf(
             "predecode target %h, expected %h", target, pd_expect));
     // The squash keeps the named halfword, so it must lie in the block
-    check(pd_rel < pd_end_rel, $sformatf("predecode rel %0d not below its end %0d", pd_rel, pd_end_rel));
+    check(cor_rel < cor_end_rel, $sformatf("predecode rel %0d not below its end %0d", cor_rel,
+          cor_end_rel));
+    // The FTQ drops an override of a block whose correction it has taken
+    if (override_armed && cor_ptr == PW'(override_ptr)) override_armed = 1'b0;
     // Continue the stream at the block that starts there. The corrected
     // block ends with no break, so the selector sends the next one without
     // the stream flag.
@@ -785,10 +826,20 @@ module tb_dec;
         if (blk_first[b] < 0 || blk_first[b] > j) blk_first[b] = j;
       end
     end
+    // An instruction between the corrected block's old end and the target
+    // now ends that block, as the second one of a pair that does not fuse
+    for (int j = rcv; j < exp_pc.size(); j++) begin
+      if (b < blk_start.size() && frame_known[cor_ptr] && exp_blk[j] > frame_blk[cor_ptr] &&
+          exp_blk[j] < b && exp_pc[j] < target) begin
+        exp_blk[j] = frame_blk[cor_ptr];
+        exp_ptr[j] = cor_ptr;
+        exp_rel[j] = int'(((exp_pc[j] >> 1) - (frame_win[cor_ptr] << 4)) & 63);
+      end
+    end
     // Blocks from the target on are fetched again under new pointers, also
     // when a late correction comes after they were pushed
     for (int j = rcv; j < exp_pc.size(); j++) if (exp_blk[j] >= b) exp_ptr[j] = -1;
-    next_ptr       = ptr_inc(pd_ptr);
+    next_ptr       = ptr_inc(cor_ptr);
     next_blk       = b;
     restart        = 1'b1;
     restart_stream = 1'b0;
@@ -807,7 +858,7 @@ module tb_dec;
     push_now = (reads.size() != 0) && (fb_space != 0) && ($urandom_range(99) < push_pct);
     if (check_latency && latency_t0 < 0 && !idle) push_now = 1'b0;
     // The new path is pushed from the cycle after its squash
-    if (tb_sq_valid || pd_valid) push_now = 1'b0;
+    if (tb_sq_valid || cor_valid) push_now = 1'b0;
     if (gap_wait && fb_space != 4'd8) push_now = 1'b0;
     // The decoder may itself wait for this block's bytes, so the wait for
     // idle is given up after a few cycles
@@ -1129,9 +1180,15 @@ module tb_dec;
     // The selector takes nothing from D4 while D4 applies a squash
     if (dsq_valid) d4_ready = 1'b0;
     cyc_sq = 1'b0;
-    if (!pd_valid) pick_squash();
+    if (!cor_valid) pick_squash();
     take_lanes();
     if (pd_race == "fire" && race_count == 0 && pd_valid) race_squash();
+    if (ov_when == "pd") fire_override(1'b0, 1'b1);
+    // The FTQ keeps a correction that an override of its own or a younger
+    // block meets, and takes it in the next cycle
+    if (pd_valid && tb_sq_valid && tb_sq_override &&
+        (pd_ptr == tb_sq_ptr || !removed(pd_ptr, pd_rel)))
+      pd_defer = 1'b1;
     handle_pd();
     fire_override();
     drive_fetch();
@@ -1142,6 +1199,11 @@ module tb_dec;
     if (pd_race == "load" && race_count == 0 && !tb_sq_valid) begin
       #1;
       if (dut.u_align.run_base && dut.u_align.pd_load) race_squash();
+    end
+    if (ov_when == "load" && override_armed && !tb_sq_valid && !cor_valid) begin
+      #1;
+      if (dut.u_align.run && dut.u_align.pd_load && dut.u_align.pd_ptr_next == PW'(override_ptr))
+        fire_override(1'b0, 1'b1);
     end
   endtask
 
