@@ -453,8 +453,9 @@ Signal        Width   Meaning
 ============= ======= ========================================================
 sq_valid      1       Squash this cycle.
 sq_ptr        6       Block N.
-sq_rel        6       Position of the resolving instruction in N.
-sq_keep       1       That instruction survives.
+sq_rel        6       Position of the resolving instruction in N, or N's
+                      last halfword for an override.
+sq_keep       1       The instruction there survives.
 sq_backend    1       Back-end redirect.
 sq_src        2       BR_SQSRC_*.
 sq_target     48      Where prediction restarts (block N+1's start).
@@ -1132,24 +1133,23 @@ instruction that reaches rel 32 to end at rel 33, or raises the correction
 with end rel 32 and the extra window's first PC as target and drops the
 lane on rel 32 behind it.
 
-An override that makes a block's end taken keeps the taken bit in our copy,
-while the end moves to just past the kept instruction as for every squash.
-The extra bit then tells whether the overridden branch was 32-bit, so the
-stale-end check still sees the real taken end. For example, with an add at
-0x061E in the block [0x060A, 0x0622) overridden taken, U3 raises the
-correction at the add, and 0x0622 follows it.
+An override names its block's last halfword, so the squash leaves the
+block's end in our copy where the FTQ holds it, and an end in the extra
+window keeps its extra bit. One that makes the end taken sets the taken bit,
+so the stale-end check sees that end. For example, with an add at 0x061E in
+the block [0x060A, 0x0622) overridden taken, U3 raises the correction at the
+add, and 0x0622 follows it.
 
 A taken override can come in the cycle in which U3 hands over lanes of its
 block. U3 judges those lanes from a view loaded a cycle earlier, which does
 not hold the new taken end, so it records the handed lanes (offsets, ends,
 jump bits and blocks) and the squash point and checks them one cycle later
 from those registers. The lane whose instruction holds the kept halfword
-must be a jump or branch that ends on the taken end, which lies one
-halfword further when the copy's extra bit is set. Otherwise U3 raises the
+must be a jump or branch that ends right after it. Otherwise U3 raises the
 correction for that instruction then, marks the lines behind dead and keeps
 U1 stopped, and the compare stays off the squash bus. For example, a 32-bit
 add at 0x800004B4 is handed over from the block [0x800004A6, 0x800004B8) in
-the cycle of a taken override at rel 10 (0x800004B4). In the next cycle U3
+the cycle of a taken override at rel 11 (0x800004B6). In the next cycle U3
 raises the correction at the add, and 0x800004B8 follows it.
 
 An instruction that runs past its block's end is judged with the end of the
@@ -1163,8 +1163,8 @@ there. If that block is not enqueued when the line reaches U3, the add
 waits. Once it is, U3 finds that the add reaches the taken end without
 being a jump and raises the correction, and 0x80001042 follows the add.
 
-A not-taken override names the block's last halfword with keep, so the
-block keeps its end and break bit and the next block starts there. Because
+A not-taken override leaves the block's end and break bit in the same way,
+and the next block starts there. Because
 the predicted branch may be stale, our copy also sets a bound bit, which
 follows from the squash alone (not taken, from an override). An instruction
 that reaches a bound end must end exactly on it, or U3 raises the
@@ -2426,13 +2426,21 @@ predecode correction, override or probe result that names a block no longer
 in the queue is ignored.
 
 An override at block N becomes a squash with ``sq_src`` OVERRIDE and keep
-set. A taken override names N's ending branch (``sq_rel`` is N's end minus
-the branch length). A not-taken one names N's last halfword, so that
-nothing of N is cut: the predicted branch may be stale, and an instruction
-can start on its second halfword. N keeps its end, branch type and RVC bit,
-and takes ``ov_taken``, the new target and the break bit. The decoder and
-U3 check that end as they check a taken one, so an instruction that runs
-past it is corrected.
+set at N's last halfword (``sq_rel`` is N's end minus one), whether it makes
+the end taken or not taken. N keeps its end, branch type and RVC bit, and
+takes ``ov_taken``, the new target and the break bit. Nothing of N is cut,
+because the predicted branch may be stale. Its first halfword can lie inside
+an instruction of this code, and an instruction can start on its second
+halfword. Every unit ends a squashed block just past its kept halfword, so
+the merge's block copy, U3's copy and the decoder's fetch buffer all end N
+where the FTQ holds its end, and the squash bus needs no field for it. The
+decoder and U3 check that end.
+An instruction that runs past it is corrected, and one that ends on a taken
+end is corrected unless it is a jump or branch. For example, take a block
+from 0x1162 whose stale 32-bit bne at 0x1166 is overridden taken (end
+0x116A, ``sq_rel`` 4), with a c.addiw at 0x1162, an addi at 0x1164 and an
+add at 0x1168 in this code. The addi and the add belong to N, and the
+correction after the add ends N at 0x116C.
 
 A predecode correction is held in a register for one cycle and then
 squashes at N with keep set, rewrites N to end at ``pd_end_rel`` with no
@@ -2818,7 +2826,9 @@ the correction comes after the successor, otherwise the head leaves alone.
 The same holds for a 32-bit head whose upper half is the whole of the next
 block when that block ends at a not-taken break (a lui at 0x130A with the
 block [0x130C, 0x130E) made not taken). Its successor then starts one
-halfword past the head's own block end.
+halfword past the head's own block end. The verdict on a bypass read can
+land in the cycle of the override, and then the override's break and taken
+bit win.
 
 The rule also applies to a head whose block ends at no break when its
 successor lies on a later entry's break end (it ends there and is no jump or
@@ -2835,17 +2845,6 @@ is corrected once N+1 is the head. With an addi of the same register at
 0x156C the head is corrected after the addi, so N ends at 0x1570, N+1 goes
 with the squash and the pair leaves fused with N's index.
 
-A taken override at a 32-bit branch cuts the block behind the branch's
-first halfword, one halfword in front of its end. The fetch buffer flags
-that entry short, and D1 then also corrects an instruction that ends one
-halfword in front of the end, because it holds the cut and is no branch
-ending at the end. A possible pair head there reads its successor from the
-entry's data at the halfword in front of the end. For example, with a
-stale branch at 0x2008 and the end at 0x200C, a c.add at 0x2008 is corrected
-to 0x200A, while a lui at 0x2006 and its addi at 0x200A leave fused with the
-correction after the addi. The verdict on a bypass read can land in the
-cycle of the override, and then the override's break and taken bit win.
-
 A taken override can also reach the decoder after D1 has passed the
 instruction that holds its cut (I). A bypass block is decoded in P1 and its
 override is on the bus in P3, so when ``dsq_*`` arrives I is in D2, D3 or
@@ -2861,11 +2860,12 @@ squash, the stage registers and the stored ends, so no D1 position path
 sees it. When I may head a
 fused pair, the squash keeps the instruction right behind it in D2 and D3,
 the two fuse as usual, and the correction comes after the second one, as
-D1 raises it behind a short end. For example, take a stale 32-bit branch at
-0x2008 ending at 0x200C. If the override arrives with a c.add at 0x2008 in
-D3, the squash drops the c.add at 0x200A behind it and the correction goes
-to 0x200A. With a lui at 0x200A and its addi at 0x200E under a stale branch
-at 0x200C, the addi stays and the correction goes to 0x2012.
+D1 raises it at a stale taken end. For example, take a stale 32-bit branch
+at 0x2008 ending at 0x200C. If the override arrives with c.adds at 0x2008
+and 0x200A in D3, both stay, the one at 0x200A holds the kept halfword, and
+the correction goes to 0x200C. With a lui at 0x200A and its addi at 0x200E
+under a stale branch at 0x200C, the addi holds the kept halfword, the two
+stay fused and the correction goes to 0x2012.
 
 D1 may still hold the read that I came from, when the override arrives in
 the cycle in which D1 would have finished that read. D1 then drops the rest

@@ -879,6 +879,11 @@ module br_dec_align (
   wire held_real = held_jump && sq_end_found && (held_end == {1'b0, sq_end_rel});
   wire held_fix = ov_keep && held_hit && !held_real;
 
+  // A taken override keeps its block's last halfword, which can be the
+  // upper half of the instruction that D1 passed last. That instruction's
+  // start then stands for the squash point when D1 drops the rest of its entry.
+  wire [RW-1:0] last_cut_rel = (ov_keep && held_hit) ? held_start : sq_rel;
+
   // Late correction registers. The fields are loaded in every cycle
   // without a late correction, so only the wait bit waits for the check.
   reg          late_wait_next;
@@ -1063,7 +1068,7 @@ module br_dec_align (
         // back, where the pointer compare fails, so we skip it. A squash that
         // removes that instruction also kills the entered entry.
         if (last_valid_cur && !entry_wait_cur &&
-            br_squashed(last_ptr_cur, last_rel_cur, sq_ptr, sq_rel, 1'b0)) begin
+            br_squashed(last_ptr_cur, last_rel_cur, sq_ptr, last_cut_rel, 1'b0)) begin
           sync_next       = 1'b0;
           last_valid_next = 1'b0;
           last_jump_next  = 1'b0;

@@ -184,11 +184,8 @@ module br_dec_fetchbuf #(
   reg  [     `BR_VA_W-1:0] start_mem                                                [0:DEPTH-1];
   reg  [    `BR_REL_W-1:0] end_rel_mem                                              [0:DEPTH-1];
   reg                      brk_mem                                                  [0:DEPTH-1];
-  // The break is a predicted-taken end, and for short the override's branch
-  // was two halfwords long, so the instruction at its cut may end one
-  // halfword in front of the end
+  // The break is a predicted-taken end
   reg                      taken_mem                                                [0:DEPTH-1];
-  reg                      short_mem                                                [0:DEPTH-1];
   reg                      last_mem                                                 [0:DEPTH-1];
   reg  [  `BR_FAULT_W-1:0] bfault_mem                                               [0:DEPTH-1];
   reg  [         2*FW-1:0] wfault_mem                                               [0:DEPTH-1];
@@ -481,22 +478,17 @@ module br_dec_fetchbuf #(
   end
 
   // Every override keeps its block's end and makes it a break, taken or not,
-  // so the block's last read gets the break here. A taken override at a
-  // two-halfword branch cuts behind the branch's first halfword. The
-  // verdict on a bypass entry may land in the same cycle, and then its end
-  // and last bit count and the override's mark wins.
+  // so the block's last read gets the break here. The verdict on a bypass
+  // entry may land in the same cycle, and then its last bit counts and the
+  // override's mark wins.
   reg [DEPTH-1:0] override_mark;
-  reg [DEPTH-1:0] override_short;
   reg [DEPTH-1:0] verdict_here;
   reg entry_last;
-  reg [`BR_REL_W-1:0] entry_end_rel;
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       verdict_here[i] = verdict_write && (bypass_idx_reg == i[IDX_W-1:0]);
       entry_last = verdict_here[i] ? bv_last : last_mem[i];
-      entry_end_rel = verdict_here[i] ? bv_end_rel : end_rel_mem[i];
       override_mark[i] = sq_valid && !sq_backend && sq_brk && (ptr_mem[i] == sq_ptr) && entry_last;
-      override_short[i] = sq_taken && ({1'b0, entry_end_rel} == {1'b0, sq_rel} + 7'd2);
     end
   end
 
@@ -522,10 +514,8 @@ module br_dec_fetchbuf #(
   // Mark of the head that moves up one slot, and of the verdict's entry
   wire head_marked = override_mark[rd_ptr_reg];
   wire head_taken = head_marked ? sq_taken : taken_mem[rd_ptr_reg];
-  wire head_short = head_marked ? override_short[rd_ptr_reg] : short_mem[rd_ptr_reg];
   wire verdict_marked = override_mark[bypass_idx_reg];
   wire verdict_taken = verdict_marked ? sq_taken : bv_brk;
-  wire verdict_short = verdict_marked && override_short[bypass_idx_reg];
 
   // Datapath storage, unreset
   always @(posedge clk) begin
@@ -534,7 +524,6 @@ module br_dec_fetchbuf #(
       if (override_mark[i]) begin
         brk_mem[i]   <= 1'b1;
         taken_mem[i] <= sq_taken;
-        short_mem[i] <= override_short[i];
       end
     end
     if (tail_free) begin
@@ -546,7 +535,6 @@ module br_dec_fetchbuf #(
       end_rel_mem[wr_ptr_reg] <= fb_end_rel;
       brk_mem[wr_ptr_reg]     <= fb_brk;
       taken_mem[wr_ptr_reg]   <= fb_taken;
-      short_mem[wr_ptr_reg]   <= 1'b0;
       last_mem[wr_ptr_reg]    <= fb_last;
       bfault_mem[wr_ptr_reg]  <= fb_fault;
       shift_mem[wr_ptr_reg]   <= fb_shift;
@@ -563,7 +551,6 @@ module br_dec_fetchbuf #(
       end_rel_mem[rd_ptr_plus1] <= end_rel_mem[rd_ptr_reg];
       brk_mem[rd_ptr_plus1]     <= brk_mem[rd_ptr_reg] || head_marked;
       taken_mem[rd_ptr_plus1]   <= head_taken;
-      short_mem[rd_ptr_plus1]   <= head_short;
       last_mem[rd_ptr_plus1]    <= last_mem[rd_ptr_reg];
       bfault_mem[rd_ptr_plus1]  <= bfault_mem[rd_ptr_reg];
       shift_mem[rd_ptr_plus1]   <= shift_mem[rd_ptr_reg];
@@ -581,7 +568,6 @@ module br_dec_fetchbuf #(
       end_rel_mem[bypass_idx_reg] <= bv_end_rel;
       brk_mem[bypass_idx_reg]     <= bv_brk || verdict_marked;
       taken_mem[bypass_idx_reg]   <= verdict_taken;
-      short_mem[bypass_idx_reg]   <= verdict_short;
       last_mem[bypass_idx_reg]    <= bv_last;
       own_end_mem[bypass_idx_reg] <= verdict_end;
       net_mem[bypass_idx_reg]     <= verdict_end - {3'b000, slot_mem[bypass_idx_reg]};
@@ -628,7 +614,7 @@ module br_dec_fetchbuf #(
   assign h2_new = stored_reg[1] && !stored_reg[2];
 
   // Small fields of each entry, read through the one-hot positions
-  localparam SW = 36;
+  localparam SW = 35;
   reg [SW-1:0] small_word[0:DEPTH-1];
   integer e;
   reg [SW-1:0] h0_word;
@@ -640,7 +626,6 @@ module br_dec_fetchbuf #(
     h2_word = {SW{1'b0}};
     for (e = 0; e < DEPTH; e = e + 1) begin
       small_word[e] = {
-        short_mem[e],
         taken_mem[e],
         shift_mem[e],
         ptr_mem[e],
@@ -789,21 +774,21 @@ module br_dec_fetchbuf #(
   assign h0_q_last = h0_w_last;
   assign h0_q_brk = h0_w_brk;
   assign h0_q_taken = h0_word[34];
-  assign h0_q_short = h0_word[35];
+  assign h0_q_short = 1'b0;
   assign h0_q_dead = h0_w_dead;
   assign h1_q_first = (h1_q_start_lo == h1_q_win_lo);
   assign h1_q_roff = h1_q_win_lo - h1_q_start_lo;
   assign h1_q_last = h1_word[16];
   assign h1_q_brk = h1_word[17];
   assign h1_q_taken = h1_word[34];
-  assign h1_q_short = h1_word[35];
+  assign h1_q_short = 1'b0;
   assign h1_q_dead = h1_word[18];
   assign h2_q_first = (h2_q_start_lo == h2_q_win_lo);
   assign h2_q_roff = h2_q_win_lo - h2_q_start_lo;
   assign h2_q_last = h2_word[16];
   assign h2_q_brk = h2_word[17];
   assign h2_q_taken = h2_word[34];
-  assign h2_q_short = h2_word[35];
+  assign h2_q_short = 1'b0;
   assign h2_q_dead = h2_word[18];
 
   // Window data and wide fields of the first three entries, read through

@@ -313,12 +313,10 @@ module br_ftq #(
   wire ov_live = ov_in_queue && !(pd_live && (ov_ptr == pd_ptr_reg));
   wire [`BR_REL_W-1:0] ov_end_rel = entry_end_rel[ov_sel];
 
-  // A taken override keeps the branch's first halfword. A not-taken one keeps
-  // the whole block, because the predicted branch may be stale and an
-  // instruction may start on its second halfword. Its end then stays a break
-  // that the decoder and U3 check like a taken end.
-  wire [`BR_REL_W-1:0] ov_length = (entry_br_rvc[ov_sel] || !ov_taken) ? 6'd1 : 6'd2;
-  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - ov_length;
+  // An override keeps the block's last halfword, taken or not, so the block
+  // keeps its end. The predicted branch may be stale, and an instruction of
+  // this code may start on its second halfword.
+  wire [`BR_REL_W-1:0] ov_rel = ov_end_rel - 6'd1;
 
   // Squash select by age. A back-end redirect is the oldest request: it
   // names a block that has passed P3, so it is older than any override, and

@@ -136,7 +136,7 @@ module br_sel_uoc (
   reg [VA_W-1:0] lm_set_pc;
   wire [IDX_W-1:0] lm_idx = lm_ptr[IDX_W-1:0];
 
-  // A squash rewrites the end of N to just past its kept instruction and
+  // A squash rewrites the end of N to just past its kept halfword and
   // marks the break, so lanes past the squash point fall behind a taken end
   // and no line cut needs to be kept per shadow entry. The break also makes
   // N+1 a stream start after a predecode correction, because the probe and
@@ -144,22 +144,18 @@ module br_sel_uoc (
   // N+1 to U1.
   //
   // The end is where lanes stop, and the extra bit puts the taken end one
-  // halfword further, where only a jump or branch may end. A taken end in
-  // the extra window is kept as the second window's end plus the extra bit,
-  // so U1 never looks past that window within the block. An override that
-  // makes the end taken keeps the taken bit, so that U3 still checks the
-  // end for staleness, and the extra bit when its branch is 32-bit.
-  wire [REL_W:0] sq_taken_end = {1'b0, end_rel_reg[sq_idx*REL_W+:REL_W]} +
-      {{REL_W{1'b0}}, extra_reg[sq_idx]};
-  // A not-taken override names the block's last halfword and keeps its
-  // end, which then bounds the block: an instruction must end there
-  wire sq_bound = !sq_backend && !sq_taken && (sq_src == `BR_SQSRC_OVERRIDE);
-  // A not-taken end in the extra window is kept like one from P2, as the
-  // window end and the extra bit
+  // halfword further, where only a jump or branch may end. An end in the
+  // extra window is kept as the second window's end plus the extra bit, so
+  // U1 never looks past that window within the block. An override keeps
+  // the block's last halfword and so its end. A taken one keeps the taken
+  // bit, so that U3 still checks the end for staleness.
+  //
+  // A not-taken override bounds the block instead: an instruction must end
+  // there
+  wire sq_override = !sq_backend && (sq_src == `BR_SQSRC_OVERRIDE);
+  wire sq_bound = sq_override && !sq_taken;
   wire sq_past_window = past_window(sq_rel, sq_keep);
-  wire sq_extra_end = sq_bound && sq_past_window;
-  wire sq_long = sq_end_taken &&
-      (sq_taken_end == ({1'b0, sq_rel} + {{(REL_W - 1) {1'b0}}, 2'd2}));
+  wire sq_extra_end = sq_override && sq_past_window;
 
   always @(posedge clk) begin
     if (p2_valid) begin
@@ -173,7 +169,7 @@ module br_sel_uoc (
       end_rel_reg[sq_idx*REL_W+:REL_W] <= sq_past_window ? {1'b1, {(REL_W - 1) {1'b0}}} : sq_end_rel;
       taken_reg[sq_idx] <= sq_end_taken;
       bound_reg[sq_idx] <= sq_bound;
-      extra_reg[sq_idx] <= sq_long || sq_extra_end;
+      extra_reg[sq_idx] <= sq_extra_end;
     end
   end
 

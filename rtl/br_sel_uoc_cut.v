@@ -642,18 +642,18 @@ module br_sel_uoc_cut (
           cand_to_uncovered[c][j*HW_W+:HW_W] = lm_hw - cand_hw[c];
         end
         // Lanes are placed against to_last. The taken end (to_end) lies one
-        // halfword further for a 32-bit branch there, which only that
-        // branch may reach, and a taken override keeps it. So does the end
-        // of a not-taken override in the extra window. The squash's end
-        // goes in last, as a single add onto a distance from registers, to
-        // keep the squash bus short here.
+        // halfword further for a 32-bit branch from the second window's last
+        // halfword, which only that branch may reach. A squash ends both
+        // just past its kept halfword, which for an override is the block's
+        // last. The squash's end goes in last, as a single add onto a
+        // distance from registers, to keep the squash bus short here.
         cand_base_to_hw = {cand_start_bits, 4'b0000} - cand_hw[c];
         cand_to_end[c][j*HW_W+:HW_W] = cand_end - cand_hw[c] +
             {{(HW_W - 1) {1'b0}}, cand_extra};
         cand_sq_end = cand_base_to_hw + {2'b00, sq_rel} + {{(HW_W - 1) {1'b0}}, sq_keep};
         if (cand_squashed) begin
           cand_to_last[c][j*HW_W+:HW_W] = sq_past_window ? cand_base_to_hw + 8'd32 : cand_sq_end;
-          if (!sq_end_taken) cand_to_end[c][j*HW_W+:HW_W] = cand_sq_end;
+          cand_to_end[c][j*HW_W+:HW_W]  = cand_sq_end;
         end else begin
           cand_to_last[c][j*HW_W+:HW_W] = cand_end - cand_hw[c];
         end
@@ -719,8 +719,9 @@ module br_sel_uoc_cut (
   // Late check of a taken override. The view of the lanes handed over in
   // the squash cycle was read before the squash, so their new taken end is
   // judged a cycle later from registers: the handed instruction that holds
-  // the kept halfword must be a jump or branch ending at that end, else we
-  // raise its correction then. The compare stays off the squash bus.
+  // the kept halfword, the block's last, must be a jump or branch ending
+  // right after it, else we raise its correction then. The compare stays off
+  // the squash bus.
   reg rec_valid_reg;
   reg [LANES-1:0] rec_last_reg;
   reg [LANES-1:0] rec_jump_reg;
@@ -767,14 +768,10 @@ module br_sel_uoc_cut (
     end
   end
 
-  // Kept halfword and taken end as distances from the recorded line entry.
-  // The squash wrote the extra bit of a 32-bit branch into the copy, which
-  // we read here rather than from the squash bus.
+  // Kept halfword and taken end as distances from the recorded line entry
   wire [HW_W-1:0] late_kept = {late_sq_bits_reg, 4'b0000} + {2'b00, late_sq_rel_reg} -
       rec_pc_reg[HW_LSB+:HW_W];
-  wire late_long = copy_extra[late_sq_ptr_reg[IDX_W-1:0]];
-  wire [HW_W-1:0] late_short_end = late_kept + 8'd1;
-  wire [HW_W-1:0] late_long_end = late_kept + 8'd2;
+  wire [HW_W-1:0] late_end = late_kept + 8'd1;
   reg [SPAN-1:0] late_named;
   reg [LANES-1:0] late_lane;
   wire [HIGH_W-1:0] rec_high = rec_pc_reg[VA_W-1:LOW_W];
@@ -788,8 +785,7 @@ module br_sel_uoc_cut (
         ((rec_runs_reg[i*SPAN+:SPAN] & late_named) != {SPAN{1'b0}}) && !late_kept[HW_W-1] &&
         ({3'b000, rec_off_reg[i*VB_W+:VB_W]} <= late_kept) &&
         (late_kept < {3'b000, rec_end_reg[i*VB_W+:VB_W]}) &&
-        !(rec_jump_reg[i] && ({3'b000, rec_end_reg[i*VB_W+:VB_W]} ==
-          (late_long ? late_long_end : late_short_end)));
+        !(rec_jump_reg[i] && ({3'b000, rec_end_reg[i*VB_W+:VB_W]} == late_end));
     late_ptr = {PTR_W{1'b0}};
     late_start_rel = {REL_W{1'b0}};
     late_end_rel = {REL_W{1'b0}};

@@ -400,11 +400,11 @@ def override_site(path, code, end, target, kind, note):
 def pd_ov_short(path):
     """A taken override at a 32-bit branch on a c.add and the c.add after it.
 
-    The c.add that holds the cut ends a halfword before the block's end, so
-    it takes the correction and the second c.add starts the next block.
+    The override keeps the block whole, so both c.adds stay in it, and the
+    second one, which ends on the taken end, takes the correction.
     """
-    return override_site(path, [ADD_X2, C_ADD_A4, C_ADD_A4], 0xC, 0xA, 2,
-                         "taken override ending inside a c.add pair; correction after the first")
+    return override_site(path, [ADD_X2, C_ADD_A4, C_ADD_A4], 0xC, None, 2,
+                         "taken override ending inside a c.add pair; correction after the second")
 
 
 def pd_ov_32(path):
@@ -428,9 +428,8 @@ def pd_ov_pair(path):
 def pd_ov_pair_head(path):
     """A taken override at a 32-bit branch that starts in the upper half of a lui.
 
-    The lui holds the cut and ends a halfword before the block's end. Its
-    addi lies past the cut, and the correction names the addi so that the
-    pair is not split.
+    The lui ends a halfword before the block's end, and its addi runs past
+    the end. The correction names the addi, so the pair is not split.
     """
     return override_site(path, [ADD_X2, C_ADD_A4, LUI_X5, ADDI_X5], 0x10, 0x12, 2,
                          "taken override inside a lui with its addi past the cut; "

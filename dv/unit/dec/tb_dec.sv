@@ -210,7 +210,8 @@ module tb_dec;
   // one-halfword branch, 2 at a two-halfword branch, and 0 makes a block
   // pushed taken not taken. 3 and 4 are taken overrides at a one- and a
   // two-halfword branch of a block pushed taken, as when P3 agrees with a
-  // stale P1 end. Every override keeps the block's end and marks it a break.
+  // stale P1 end. Every override names the block's last halfword, keeps the
+  // block's end and marks it a break.
   int override_kind[longint unsigned];
   // Blocks whose decoder stream is woken at a PC in their second window,
   // behind the micro-op cache's lines
@@ -417,8 +418,7 @@ module tb_dec;
     if (overridden) begin
       override_armed = 1'b1;
       override_ptr   = next_ptr;
-      override_rel   = int'((blk_end[next_blk] >> 1) - (first_win << 4)) -
-          ((override_kind[start] == 2 || override_kind[start] == 4) ? 2 : 1);
+      override_rel   = int'((blk_end[next_blk] >> 1) - (first_win << 4)) - 1;
       override_taken = (override_kind[start] != 0);
     end
 

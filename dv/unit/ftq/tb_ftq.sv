@@ -549,9 +549,8 @@ module tb_ftq;
         override = 1'b1;
         live = 1'b1;
         squash_seq = ov_seq;
-        // A not-taken override keeps the whole block
-        rel = model_entry[ov_seq%DEPTH].end_rel -
-            ((model_entry[ov_seq%DEPTH].br_rvc || !ov_taken) ? 6'd1 : 6'd2);
+        // An override keeps the whole block, taken or not
+        rel = model_entry[ov_seq%DEPTH].end_rel - 6'd1;
         keep_end = squash_seq + 1;
         exp_sq_ptr = ov_ptr;
       end else if (!squash && held_live) begin
@@ -1460,7 +1459,7 @@ module tb_ftq;
       default: {start, end_rel, br_type, rvc, taken, new_taken} =
           {48'h0000_8000_1022, 6'd2, `BR_BRT_COND, 1'b1, 1'b1, 1'b0};
     endcase
-    exp_rel = end_rel - ((new_taken && !rvc) ? 6'd2 : 6'd1);
+    exp_rel = end_rel - 6'd1;
     ov_to = 48'h0000_0000_d000 + 48'(shape * 256 + variant * 2);
     name = $sformatf("override edge %0d/%0d", shape, variant);
     if ($test$plusargs("trace")) $display("%s from cycle %0d", name, cycles);

@@ -1437,12 +1437,12 @@ module tb_sel;
       // enable bit flips, because the bit may be set again before the
       // blocks behind the correction are planned.
       if (retry || cache_on || toggle_rate > 0 || $urandom_range(0, 2) == 0) begin
-        // An override keeps the block's end and makes it a break. A taken
-        // end becomes not taken at the block's last halfword and the stream
-        // goes on at the end. A not-taken end becomes taken at the branch
-        // that ends the block. A block whose end splits an instruction has
-        // no such branch, so the override moves on to the next block that
-        // has one, from the tail back to final_ptr.
+        // An override keeps the block's end and makes it a break, naming
+        // the block's last halfword. A taken end becomes not taken and the
+        // stream goes on at the end. A not-taken end becomes taken at the
+        // branch that ends the block. A block whose end splits an
+        // instruction has no such branch, so the override moves on to the
+        // next block that has one, from the tail back to final_ptr.
         for (int i = 1; i < span && !override_ok(n) && !in_p2(n); i++)
           n = (p_inc(n) == m_tail) ? m_final : p_inc(n);
         if (in_p2(n)) begin
@@ -1455,13 +1455,8 @@ module tb_sel;
         sq_taken_n = !b.brk;
         sq_new_end = b.end_rel;
         sq_new_brk = 1'b1;
-        if (b.brk) begin
-          sq_rel_n = b.end_rel - 1;
-          sq_target_n = block_end_pc(b);
-        end else begin
-          sq_rel_n = b.end_rel - 2;
-          sq_target_n = random_target();
-        end
+        sq_rel_n = b.end_rel - 1;
+        sq_target_n = b.brk ? block_end_pc(b) : random_target();
       end else begin
         b = ftq[n[IDX_W-1:0]];
         s = first_rel(b.start, b.phase);

@@ -700,18 +700,15 @@ module tb_seluoc;
     return -1;
   endfunction
 
-  // Where a taken override of block i names the branch: the instruction that
-  // ends the block, or the last halfword of a block that an instruction
-  // from before it covers wholly
+  // A taken override of block i names its last halfword. It needs an
+  // instruction that ends the block, or one from before it that covers the
+  // block wholly.
   function automatic bit override_point(int i, output int rel);
     int k = end_insn(i);
-    rel = 0;
-    // The branch an override names never starts in the extra window
+    rel = rel_of(b_end[i] - 2, b_start[i]);
+    // The branch an override is about never starts in the extra window
     if (k >= 0 && prog[k].pc >= ((b_start[i] >> 5) << 5) + 64) return 1'b0;
-    if (k >= 0) rel = rel_of(prog[k].pc, b_start[i]);
-    else if (cover_insn(i) >= 0) rel = rel_of(b_end[i] - 2, b_start[i]);
-    else return 1'b0;
-    return 1'b1;
+    return k >= 0 || cover_insn(i) >= 0;
   endfunction
 
   // Why the instruction k, delivered in block p, must be followed by a
@@ -941,8 +938,8 @@ module tb_seluoc;
             ) && $urandom_range(
                 0, 99
             ) < override_taken_pct) begin
-          // An override that makes a not-taken end taken names the branch's
-          // first halfword, as if the instruction at the end were the branch
+          // An override that makes a not-taken end taken names the block's
+          // last halfword, as if the instruction at the end were the branch
           ok = 1'b1;
           sq_taken = 1'b1;
         end else if (nt_override_pct > 0 && b_brk[i] && b_taken[i] &&
