@@ -15,6 +15,9 @@
   .equ SITE_C, (PAGE0 + 0x020)
   .equ SITE_D, (PAGE0 + 0xf80)
   .equ SITE_E, (PAGE1 + 0x360)
+  .equ SITE_F, (PAGE1 + 0x800)
+  .equ SITE_G, (PAGE0 + 0x400)
+  .equ SITE_H, (PAGE0 + 0x900)
   .equ FAR_A, (PAGE1 + 0x540)
   .equ NEAR_A, (PAGE1 + 0x526)
   .equ FAR_B, (PAGE1 + 0x0c0)
@@ -25,6 +28,12 @@
   .equ NEAR_D, 0
   .equ FAR_E, 0
   .equ NEAR_E, 0
+  .equ FAR_F, 0
+  .equ NEAR_F, 0
+  .equ FAR_G, (PAGE0 + 0x880)
+  .equ NEAR_G, (PAGE0 + 0x8a0)
+  .equ FAR_H, 0
+  .equ NEAR_H, 0
 
 // A site's target, and other code at its VA
   .macro far_end
@@ -39,6 +48,22 @@
   .macro site_tail
   addi s6, s6, 1
   ret
+  .endm
+
+// Straight code in front of a site, the same in both spaces. It keeps the
+// decoder about twenty cycles behind the predictor, so the site's block is
+// read only after its override.
+  .macro site_lead count=256
+  .rept \count
+  add a2, a2, a3
+  .endr
+  .endm
+
+// The same, ending with t2 at the site's block plus 0xe
+  .macro site_jump_lead
+  site_lead 254
+  auipc t2, 0
+  addi t2, t2, 0x16
   .endm
 
 // Every site under one space
@@ -131,6 +156,26 @@ old_page0:
   add a2, a2, a3
   rvc c.nop
   rvc c.jr t1
+  .org old_page0 + 0x400
+  site_lead
+  add a2, a2, a3
+  add a2, a2, a3
+  rvc c.nop
+  jr t1
+  .org old_page0 + 0x880
+  far_end
+  .org old_page0 + 0x8a0
+  site_tail
+  .org old_page0 + 0x900
+  site_jump_lead
+  .rept 3
+  add a2, a2, a3
+  .endr
+  bnez a0, old_far_h
+  site_tail
+  .org old_page0 + 0xd40
+old_far_h:
+  far_end
   .org old_page0 + 0xea0
 old_far_c:
   far_end
@@ -159,6 +204,15 @@ old_far_e:
   site_tail
   .org old_page0 + 0x1540
   far_end
+  .org old_page0 + 0x1800
+  site_lead
+  rvc c.nop
+  add a2, a2, a3
+  bnez a0, old_far_f
+  site_tail
+  .org old_page0 + 0x1c40
+old_far_f:
+  far_end
 
 // The same VAs under ASID 2, with a plain instruction on each stale end and
 // other code at the old targets
@@ -182,6 +236,35 @@ new_page0:
   rvc c.nop
   rvc c.li a2, 5
   site_tail
+  // Six lanes up to the c.bnez fill one decode group, so the add that runs
+  // past the stale end comes in the next group
+  .org new_page0 + 0x400
+  site_lead
+  rvc c.li a5, 0
+  .rept 4
+  rvc c.nop
+  .endr
+  rvc c.bnez a5, 1f
+  add a2, a2, a4
+1:
+  site_tail
+  .org new_page0 + 0x880
+  far_other
+  .org new_page0 + 0x8a0
+  far_other
+  // The same for the jr, whose target is the add right behind it, so that
+  // the back end never redirects there
+  .org new_page0 + 0x900
+  site_jump_lead
+  rvc c.addi s6, 1
+  .rept 4
+  rvc c.nop
+  .endr
+  jr t2
+  add a2, a2, a4
+  ret
+  .org new_page0 + 0xd40
+  far_other
   .org new_page0 + 0xea0
   far_other
   .org new_page0 + 0xf80
@@ -206,6 +289,15 @@ new_page0:
   .org new_page0 + 0x1526
   far_other
   .org new_page0 + 0x1540
+  far_other
+  .org new_page0 + 0x1800
+  site_lead
+  rvc c.nop
+  rvc c.addiw a2, 1
+  addi a2, a2, 1
+  add a2, a2, a4
+  site_tail
+  .org new_page0 + 0x1c40
   far_other
   .balign 4096
   .option pop

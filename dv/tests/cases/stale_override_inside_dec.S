@@ -1,0 +1,5 @@
+// The override inside an addi with the micro-op cache off
+// #tb: uoc_enable 0
+// #tb: count_from @switched
+// #tb: count_min SQ_PREDECODE 6
+#include "stale_override_inside.S"
