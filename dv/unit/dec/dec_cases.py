@@ -437,17 +437,15 @@ def pd_ov_pair_head(path):
 
 
 def pd_ov_hang(path):
-    """A stale taken end after a c.li, and a taken override at a 32-bit branch
-    whose first halfword is the upper half of the xor in front of the c.li.
+    """A stale taken end on the upper half of an xor, and a taken override of
+    that end.
 
-    The xor is the sixth instruction of the block, so it leaves D1 with a
-    full group, and the c.li stays in D1 with the block's only read. The
-    override comes in the cycle D1 would correct at the c.li
-    (+ov_when=load). The correction goes after the xor, and the c.li starts
-    the next block.
+    The xor is the sixth instruction of the block. The override comes in the
+    cycle D1 would correct at the xor (+ov_when=load). The correction goes
+    after the xor, and the c.li behind it starts the next block.
     """
-    return override_site(path, [C_NOP] * 5 + [XOR_X5, C_LI_A0], 0x14, 0x12, 4,
-                         "taken override on the upper half of an xor that has left D1; "
+    return override_site(path, [C_NOP] * 5 + [XOR_X5, C_LI_A0], 0x12, None, 4,
+                         "taken override on the upper half of a stale-end xor; "
                          "correction after the xor")
 
 
