@@ -458,11 +458,11 @@ def pd_ov_twice(path):
 
 def pd_ov_past_cut(path):
     """A stale 32-bit taken end over a c.add and a c.li, with a taken override
-    that keeps only the c.add in the cycle D1 corrects after the c.li
-    (+ov_when=pd). The FTQ takes the correction after the override, so the
-    c.li must still be delivered."""
+    of that end in the cycle D1 corrects after the c.li (+ov_when=pd). The
+    override keeps the c.li, and the FTQ takes the correction after it, so
+    the c.li is delivered once and corrected once."""
     return override_site(path, [ADDI_X1, C_ADD_A4, C_LI_A0], 0xC, None, 4,
-                         "correction past the cut of a taken override in its cycle")
+                         "correction after a c.li under a 32-bit taken override in its cycle")
 
 
 def pd_ov_lui_pair(path):
@@ -474,12 +474,11 @@ def pd_ov_lui_pair(path):
 
 def pd_ov_slli_held(path):
     """A c.slli on a stale taken end, held to see the lui after it, and a
-    taken override at a 32-bit branch that keeps only the c.add in front of
-    the c.slli, in the cycle of D1's correction after the c.slli
-    (+ov_when=pd). The lui does not pair, so it starts the next block."""
+    taken override at a 32-bit branch in the cycle of D1's correction after
+    the c.slli (+ov_when=pd). The override keeps the c.slli. The lui does not
+    pair, so it starts the next block."""
     return override_site(path, [ADD_X2, C_ADD_A4, C_SLLI_A0, LUI_X5], 0xC, None, 4,
-                         "held c.slli behind the cut of a taken override in its correction's "
-                         "cycle")
+                         "held c.slli under a taken override in its correction's cycle")
 
 
 def pd_ov_slli_pair(path):
@@ -491,7 +490,7 @@ def pd_ov_slli_pair(path):
 
 def pd_ov_call(path):
     """An auipc and jalr call whose auipc ends on a stale taken end, with a
-    taken override that keeps the auipc's first halfword, in the cycle of
+    taken override that keeps the auipc's upper half, in the cycle of
     D1's correction after the jalr (+ov_when=pd). The call lands right
     behind itself, so the sequential path is the committed one."""
     return override_site(path, [LUI_X5, AUIPC_RA, JALR_RA_8], 0xC, 0x10, 4,
