@@ -2832,9 +2832,8 @@ bit win.
 
 The rule also applies to a head whose block ends at no break when its
 successor lies on a later entry's break end (it ends there and is no jump or
-branch, runs past the end, or ends a halfword in front of a short end). Such
-a successor leaves only once its entry is the head, and that cannot happen
-before the head itself leaves. D1 checks the next block and, when that block
+branch, or it runs past the end). Such a successor leaves only once its
+entry is the head, and that cannot happen before the head itself leaves. D1 checks the next block and, when that block
 is a single halfword with no break, the one after it, and also the block
 after a tail-only block that a 32-bit head covers. The check uses the stored
 ends and the head entry's data at its end, so it needs neither the decode
@@ -2846,38 +2845,37 @@ is corrected once N+1 is the head. With an addi of the same register at
 with the squash and the pair leaves fused with N's index.
 
 A taken override can also reach the decoder after D1 has passed the
-instruction that holds its cut (I). A bypass block is decoded in P1 and its
-override is on the bus in P3, so when ``dsq_*`` arrives I is in D2, D3 or
-D4, and the merge takes nothing from D4 in that cycle. br_dec then finds I
-among the lanes of D2 to D4 and takes the block's end from its last read,
-which stays stored in the fetch buffer after the pop and is among the three
-newest entries. When I is not a jump or branch that ends exactly there (a
-fused pair in D4 counts as one instruction, with the jalr of an auipc pair
-as the jump), D1 keeps the correction that it would have raised in its late
-registers and loads it in the next cycle without a squash. D1 waits from
-the squash cycle on, as for any correction. The check reads only the
-squash, the stage registers and the stored ends, so no D1 position path
-sees it. When I may head a
-fused pair, the squash keeps the instruction right behind it in D2 and D3,
-the two fuse as usual, and the correction comes after the second one, as
-D1 raises it at a stale taken end. For example, take a stale 32-bit branch
-at 0x2008 ending at 0x200C. If the override arrives with c.adds at 0x2008
-and 0x200A in D3, both stay, the one at 0x200A holds the kept halfword, and
-the correction goes to 0x200C. With a lui at 0x200A and its addi at 0x200E
-under a stale branch at 0x200C, the addi holds the kept halfword, the two
-stay fused and the correction goes to 0x2012.
+instruction that holds its kept halfword, N's last (I). A bypass block is
+decoded in P1 and its override is on the bus in P3, so when ``dsq_*``
+arrives I is in D2, D3 or D4, and the merge takes nothing from D4 in that
+cycle. br_dec then finds I among the lanes of D2 to D4 and takes the block's
+end from its last read, which stays stored in the fetch buffer after the pop
+and is among the three newest entries. When I is not a jump or branch that
+ends exactly there (a fused pair in D4 counts as one instruction, with the
+jalr of an auipc pair as the jump), D1 keeps the correction that it would
+have raised in its late registers and loads it in the next cycle without a
+squash. D1 waits from the squash cycle on, as for any correction. The check
+reads only the squash, the stage registers and the stored ends, so no D1
+position path sees it. When I may head a fused pair, the squash keeps the
+instruction right behind it in D2 and D3, the two fuse as usual, and the
+correction comes after the second one, as D1 raises it at a stale taken end.
+For example, take a stale 32-bit branch at 0x2008 ending at 0x200C. If the
+override arrives with c.adds at 0x2008 and 0x200A in D3, both stay, the one
+at 0x200A holds the kept halfword, and the correction goes to 0x200C. With a
+lui at 0x200A and its addi at 0x200E under a stale branch at 0x200C, the
+addi holds the kept halfword, the two stay fused and the correction goes to
+0x2012.
 
 D1 may still hold the read that I came from, when the override arrives in
-the cycle in which D1 would have finished that read. D1 then drops the rest
-of the read (``drop_head_reg``) along with the late correction, because all
-of it behind I, or behind the instruction kept with I, lies past the
-correction. Otherwise D1 would take a block's first read as a stream start
-after the squash and decode the block again. For example, take five c.nop
-from 0x2004, an xor at 0x200E and a c.li at 0x2012 that ends on a stale end
-at 0x2014, with a taken override at a 32-bit branch at 0x2010. The xor
-leaves D1 as the sixth lane of a group, and the override comes in the cycle
-in which D1 would correct at the c.li. The late correction goes to 0x2012,
-and the c.li starts the next block.
+the cycle in which D1 would have finished that read. All of the read behind
+I, or behind the instruction kept with I, lies past N's end. D1 therefore
+drops it (``drop_head_reg``) along with the late correction, and takes I's
+start as the squash point for its last instruction. Otherwise D1 would take
+the block's first read as a stream start after the squash and decode the
+block again. For example, take the block [0x2004, 0x200C) pushed not taken,
+with adds at 0x2004 and 0x2008, and a taken override that arrives with the
+add at 0x2008 in D2. The late correction goes to 0x200C, and the next
+micro-op comes from there.
 
 D1's own correction can also meet an override of its block at the FTQ. The
 FTQ then applies the override first and the correction one cycle later, and
@@ -2892,10 +2890,10 @@ a lui at 0x2008 on a stale end at 0x200C and an ori at 0x200C, with a
 not-taken override of the block in the cycle in which D1 corrects after the
 ori. The override alone would cut behind 0x200A and drop the ori, but the
 lui and the ori leave as usual, and the next micro-op comes from 0x2010.
-Likewise, with a stale 32-bit branch at 0x2008 ending at 0x200C, a c.add at
-0x2008 and a c.li at 0x200A, D1 corrects after the c.li in the cycle in
-which a taken override keeps only the c.add. The c.li stays in D2 to D4, and
-the late check raises nothing at the c.add.
+Likewise, with a c.li at 0x200A on a stale end at 0x200C, D1 corrects after
+the c.li in the cycle in which a taken override of that end arrives. The
+c.li stays in D2 to D4, and the late check raises no second correction at
+it.
 
 A taken end can also lie in an entry that the last instruction covered
 wholly, such as [0x200E, 0x2010) behind an addi at 0x200C. D1 finds it when
