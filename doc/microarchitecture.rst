@@ -2657,9 +2657,9 @@ is read through one-hot copies of the three read positions, kept in flops
 beside the read pointer, so no D1 path waits for a decoded pointer. Which of
 the first three entries are stored and which hold their data is also kept in
 flops beside the two counts, and the options for every pop count are formed
-before the pop count picks one. Each entry's end and start slot, in halfwords
-from its first window, are worked out when the entry is written or its
-verdict lands and are stored with it. From these the fetch buffer works out,
+before D1's pops, which arrive one-hot (``pop_sel``), pick one. Each entry's
+end and start slot, in halfwords from its first window, are worked out when
+the entry is written or its verdict lands and are stored with it. From these the fetch buffer works out,
 for every entry as a possible head, the decode index from D1's position and
 stream state, the ends of the two entries behind it and the halfwords from
 the index to each end. It then compares those three counts with the 18 view
@@ -2682,7 +2682,7 @@ chain is known, and let the chain and the group only steer one-hot selects:
   lane costs one AND-OR level.
 * Every view slot gets the checks of an instruction starting there (ready,
   predecode mismatch at a taken end, taken branch, fault, fused-pair head,
-  window end, bits and end PC), and a lane takes its slot's results. The
+  window end and bits), and a lane takes its slot's results. The
   flags are picked by the one-hot start and the wide fields (bits, PC, FTQ
   index and offset) by a binary copy of it, so their load stays off the
   chain.
@@ -2692,6 +2692,11 @@ chain is known, and let the chain and the group only steer one-hot selects:
   them last.
 * The next position is the start PC of the first unused lane, so the window
   address needs no decode after the group size is known.
+* The last instruction of a group and an instruction that stops the stream
+  are recorded as a one-hot lane (``last_lane_reg``, ``halt_lane_reg``).
+  Their FTQ index and offset are read from the D2 register in the next
+  cycle, when those lanes still hold the group, and only then written into
+  ``last_*_reg`` and ``halt_*_reg``.
 
 These steps change where the logic sits, not what it computes: every
 register of the decoder loads the same value as before.
@@ -2742,12 +2747,18 @@ stored entry then raises the correction at the addi, and both leave in one
 group and fuse.
 
 At a predecode correction D1 holds back the instruction at the false end (A)
-when it may head a fused pair or when its upper half was never fetched. A
-is copied from its D2 lane in the cycle after the correction is raised,
-while D1 waits for the squash, so the select of the correcting lane stays
-off the holding registers. The group that raises the correction is the same
-in every case. How A is held is decided on the correction's own registered
-path, so nothing is added to the pop or the decode position:
+when it may head a fused pair or when its upper half was never fetched. When A
+is a lane of the group, D1 only decides on the correction in its cycle and
+records A's lane (``carry_at_reg``). In the next cycle D1 waits and the D2
+register still holds A's lane, so A is copied from it, and the correction's
+fields (block, rel, end rel, target and how A is held) are formed from the
+lane there, with the bits after the end and the head's start halfword that D1
+registered beside the lanes (``next_bits*_reg``, ``start_hw_reg``). The
+correction is on the port in the cycle after that, so the group's stop select
+reaches neither the correction nor the holding registers. The group that
+raises the correction is the same in every case. A correction at the head
+entry's start, which the chain has already passed, needs no lane and is loaded
+in the cycle D1 decides on it. A is held in one of these ways:
 
 * A may head a pair, and the instruction after it (B) lies wholly in A's
   window and is not a possible pair head itself. D1 takes B's bits from the
@@ -2994,15 +3005,25 @@ new path and is kept. The new path of a back-end redirect loses no cycle,
 because its bypass data reaches D1 two cycles after the redirect.
 
 ====== ====================================== ==================================
-Cycle  Squash on the bus in cycle c           False taken end found by D1 in c
+Cycle  Squash on the bus in cycle c           D1 decides on a lane correction
+                                              in cycle c
 ====== ====================================== ==================================
-c      D1 waits. D2 to D4 run on.             The correction register is loaded.
-c+1    Every stage applies ``dsq_*``. D1      The correction is on the squash
-       waits, and the merge takes nothing     bus. D1 waits.
-       from D4.
-c+2    D1 runs.                               The decoder applies the squash.
-c+3                                           D1 decodes the corrected stream.
+c      D1 waits. D2 to D4 run on.             D1 starts to wait. Its group
+                                              and the lane load D2.
+c+1    Every stage applies ``dsq_*``. D1      The correction register is
+       waits, and the merge takes nothing     loaded from the D2 lane. D2
+       from D4.                               holds its lanes.
+c+2    D1 runs.                               The correction is on the port,
+                                              and the FTQ registers it. D3
+                                              takes the group.
+c+3                                           The correction is on the squash
+                                              bus.
+c+4                                           The decoder applies the squash.
+c+5                                           D1 decodes the corrected stream.
 ====== ====================================== ==================================
+
+A correction at the head entry's start loads the correction register in the
+cycle D1 decides on it, so each of its steps comes one cycle sooner.
 
 For example, take an override of block N on the bus in cycle c while D3
 holds a group of N+1 and D4 one of N. In c the merge may write N's group and
@@ -3044,13 +3065,27 @@ instruction whose next line faults: an override further down the path must
 not drop the entry before the upper-half read arrives, or no exception
 micro-op is delivered.
 
-A predecode correction therefore costs one cycle more than a correction
-taken straight from D1, which the timing of the squash bus does not allow.
-The correction register is loaded only in a cycle in which D1 runs, so a
-squash in the cycle it would be loaded cancels it, and D1 finds the false end
-again behind a younger squash. In the cycle the correction is on the bus the
-FTQ resolves it against a back-end redirect or an override by age, and the
-register holds it for that cycle only, so an older squash always wins over it.
+A predecode correction therefore costs one cycle more than a correction taken
+straight from D1, which the timing of the squash bus does not allow, and a
+correction of a lane costs one more, for forming its fields from the D2
+register. D1 decides on a correction only in a cycle in which it runs, so a
+squash in that cycle cancels it, and D1 finds the false end again behind a
+younger squash. In the cycle the correction is on the bus the FTQ resolves it
+against a back-end redirect or an override by age, and the register holds it
+for that cycle only, so an older squash always wins over it.
+
+A lane correction that D1 has decided on leaves in the first cycle with no
+squash on its way in or being applied (``pd_lane_wait_reg``), and D1 keeps
+waiting until then. A squash that holds it back drops it when it is a back-end
+redirect, when it removes the lane's instruction, or when it is not an
+override and lies in the same block at or in front of the rel that the
+correction names, which is the rule of the FTQ's port. A squash that removes
+only the second instruction of a pair taken along makes it a correction of A
+alone, and a late correction drops it. The lanes of its group stay in D2 until
+it leaves, so they reach D4 in the cycle in which its squash is applied, and
+the merge never takes one that the squash removes. That matters for an
+instruction in the extra window, which leaves with its group and which the
+FTQ's move of the correction to rel 31 removes (see br_ftq).
 
 A correction that reaches the FTQ's port in the cycle of an older squash is
 dropped there (see br_ftq), and D1 raises it again when it reaches the same

@@ -24,3 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/br_ifu.v" -match "*'fetch_taken'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'pp0_pc'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/br_uoc.v" -match "*'pp1_pc'*"
 
+// br_dec: the fetch buffer takes D1's pops one-hot, and the binary count
+// stays for the bound checker and the unit bench
+lint_off -rule UNUSEDSIGNAL -file "rtl/br_dec.v" -match "*'pop_count'*"

@@ -197,6 +197,7 @@ module br_dec (
   wire                   h2_nocache;
   wire                   h2_extra_end;
   wire [            1:0] pop_count;
+  wire [            3:0] pop_sel;
   wire                   bv_last;
   wire                   bv_moved;
   wire                   bv_redo;
@@ -254,7 +255,7 @@ module br_dec (
       .dm_resp_data  (dm_resp_data),
       .dm_resp_fault (dm_resp_fault),
       .nocache_all   (nocache_all),
-      .pop_count     (pop_count),
+      .pop_sel       (pop_sel),
       .pos_lo        (d1_pos_lo),
       .start_ok      (d1_start_ok),
       .resume        (d1_resume),
@@ -458,6 +459,7 @@ module br_dec (
       .bv_redo       (bv_redo),
       .nocache_all   (nocache_all),
       .pop_count     (pop_count),
+      .pop_sel       (pop_sel),
       .pos_lo        (d1_pos_lo),
       .start_ok      (d1_start_ok),
       .resume        (d1_resume),

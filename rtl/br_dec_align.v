@@ -126,6 +126,7 @@ module br_dec_align (
     input wire nocache_all,
 
     output wire [1:0] pop_count,
+    output wire [3:0] pop_sel,
 
     // Stage state for the head's index arithmetic
     output wire [6:1] pos_lo,
@@ -300,10 +301,26 @@ module br_dec_align (
   reg             pd_second_jump_next;
   reg             late_wait_reg;
   reg             pd_out_reg;
+  reg             pd_lane_wait_reg;
+  reg             pd_lane_wait_next;
+  reg             pd_lane_solo_reg;
+  reg             pd_lane_solo_next;
+  reg             next_pair0_reg;
+  reg             next_pair1_reg;
+  reg             next_odd_reg;
+  reg [      4:1] start_hw_reg;
+  reg [LANES-1:0] last_lane_reg;
+  reg [LANES-1:0] last_lane_next;
+  reg [LANES-1:0] halt_lane_reg;
+  reg [LANES-1:0] halt_lane_next;
+  reg [     31:0] next_bits0_reg;
+  reg [     31:0] next_bits1_reg;
+  reg             next_jump0_reg;
+  reg             next_jump1_reg;
 
   // A held instruction that is whole leaves without a read, so it keeps
   // the clock running until it has left, and so does a late correction
-  assign busy = pd_valid || (carry_valid_reg && carry_full_reg) || late_wait_reg;
+  assign busy = pd_valid || pd_lane_wait_reg || (carry_valid_reg && carry_full_reg) || late_wait_reg;
   assign pos_lo = pos_reg[6:1];
   assign start_ok = !sync_reg || fresh_reg;
   assign resume = resume_reg;
@@ -343,7 +360,6 @@ module br_dec_align (
   wire [       LANES-1:0] c_win_end;
   wire [    LANES*32-1:0] lane_bits;
   wire [    LANES*VW-1:0] lane_pc;
-  wire [    LANES*VW-1:0] lane_end_pc;
   wire [    LANES*PW-1:0] lane_ptr;
   wire [    LANES*RW-1:0] lane_rel;
   wire [       LANES-1:0] c_entry;
@@ -477,7 +493,6 @@ module br_dec_align (
       .c_win_end     (c_win_end),
       .lane_bits     (lane_bits),
       .lane_pc       (lane_pc),
-      .lane_end_pc   (lane_end_pc),
       .lane_ptr      (lane_ptr),
       .lane_rel      (lane_rel),
       .c_entry       (c_entry),
@@ -490,6 +505,32 @@ module br_dec_align (
   );
 
 
+
+  // Last instruction of the last group, and the instruction that stops the
+  // stream, are read from their D2 lanes in the cycle after the group, so
+  // the group's end select stays off these registers
+  reg [PW-1:0] last_ptr_lane;
+  reg [RW-1:0] last_rel_lane;
+  reg [PW-1:0] halt_ptr_lane;
+  reg [RW-1:0] halt_rel_lane;
+  integer n;
+  always @(*) begin
+    last_ptr_lane = {PW{1'b0}};
+    last_rel_lane = {RW{1'b0}};
+    halt_ptr_lane = {PW{1'b0}};
+    halt_rel_lane = {RW{1'b0}};
+    for (n = 0; n < LANES; n = n + 1) begin
+      last_ptr_lane = last_ptr_lane | ({PW{last_lane_reg[n]}} & d2_ptr[PW*n+:PW]);
+      last_rel_lane = last_rel_lane | ({RW{last_lane_reg[n]}} & d2_rel[RW*n+:RW]);
+      halt_ptr_lane = halt_ptr_lane | ({PW{halt_lane_reg[n]}} & d2_ptr[PW*n+:PW]);
+      halt_rel_lane = halt_rel_lane | ({RW{halt_lane_reg[n]}} & d2_rel[RW*n+:RW]);
+    end
+  end
+
+  wire [PW-1:0] last_ptr_base = (|last_lane_reg) ? last_ptr_lane : last_ptr_reg;
+  wire [RW-1:0] last_rel_base = (|last_lane_reg) ? last_rel_lane : last_rel_reg;
+  wire [PW-1:0] halt_ptr_base = (|halt_lane_reg) ? halt_ptr_lane : halt_ptr_reg;
+  wire [RW-1:0] halt_rel_base = (|halt_lane_reg) ? halt_rel_lane : halt_rel_reg;
 
   // Stage enable: nothing moves in a squash cycle, in the cycle after it
   // when the squash is applied, or while the D2 register is blocked, and
@@ -566,8 +607,8 @@ module br_dec_align (
     entry_wait_cur = entry_wait_reg;
     resume_cur     = resume_reg;
     last_valid_cur = last_valid_reg;
-    last_ptr_cur   = last_ptr_reg;
-    last_rel_cur   = last_rel_reg;
+    last_ptr_cur   = last_ptr_base;
+    last_rel_cur   = last_rel_base;
     last_jump_cur  = last_jump_reg;
     halt_cur       = halt_reg && !((|fix_bad) && late_halt_reg);
     fix_found      = fix_bad[0];
@@ -633,18 +674,9 @@ module br_dec_align (
   wire                pop0;
   wire                pop1;
   wire                pop2;
-  wire [      PW-1:0] end_ptr;
-  wire [      RW-1:0] end_rel;
+  wire [   LANES-1:0] end_lane;
   wire                end_jump;
   wire [   LANES-1:0] grp_valid;
-  wire [      PW-1:0] pd_lane_ptr;
-  wire [      RW-1:0] pd_lane_rel;
-  wire [      RW-1:0] pd_lane_end_rel;
-  wire [      VW-1:0] pd_lane_target;
-  wire                pd_lane_before;
-  wire                pd_lane_pair;
-  wire [        31:0] pd_lane_second;
-  wire                pd_lane_second_jump;
 
   wire                carry_join;
 
@@ -677,14 +709,6 @@ module br_dec_align (
       .pre_ok         (pre_ok),
       .pre_hw         (pre_hw),
       .pre_fault      (pre_fault),
-      .start_hw       (h0_start[4:1]),
-      .next_bits0     (next_bits0),
-      .next_bits1     (next_bits1),
-      .next_pair0     (next_pair0),
-      .next_pair1     (next_pair1),
-      .next_jump0     (next_jump0),
-      .next_jump1     (next_jump1),
-      .next_odd       (next_odd),
       .c_ready        (c_ready),
       .c_is32         (c_is32),
       .c_hi_ok        (c_hi_ok),
@@ -699,7 +723,6 @@ module br_dec_align (
       .c_win_end      (c_win_end),
       .lane_bits      (lane_bits),
       .lane_pc        (lane_pc),
-      .lane_end_pc    (lane_end_pc),
       .lane_ptr       (lane_ptr),
       .lane_rel       (lane_rel),
       .c_entry        (c_entry),
@@ -740,18 +763,10 @@ module br_dec_align (
       .pop1           (pop1),
       .pop2           (pop2),
       .pop_count      (pop_count),
-      .end_ptr        (end_ptr),
-      .end_rel        (end_rel),
+      .pop_sel        (pop_sel),
+      .end_lane       (end_lane),
       .end_jump       (end_jump),
-      .grp_valid      (grp_valid),
-      .pd_lane_ptr    (pd_lane_ptr),
-      .pd_lane_rel    (pd_lane_rel),
-      .pd_lane_end_rel(pd_lane_end_rel),
-      .pd_lane_target (pd_lane_target),
-      .pd_lane_before (pd_lane_before),
-      .pd_lane_pair   (pd_lane_pair),
-      .pd_lane_second (pd_lane_second),
-      .pd_lane_second_jump(pd_lane_second_jump)
+      .grp_valid      (grp_valid)
   );
 
   wire          grp_any = |grp_valid;
@@ -796,6 +811,38 @@ module br_dec_align (
   wire carry_nocache_cur = carry_load_reg ? carry_nocache_lane : carry_nocache_reg;
   wire carry_entry_cur = carry_load_reg ? carry_entry_lane : carry_entry_reg;
   wire carry_head_cur = carry_load_reg ? carry_head_lane : carry_head_reg;
+
+  // Correction of a D1 lane. D1 waits from the cycle in which it decides on
+  // the correction, so the lane still stands in the D2 register in the
+  // next cycle, and the fields are formed from it there, off the group's
+  // paths. The correction register is loaded in the first cycle after the
+  // decision with no squash on its way in or being applied. A squash that
+  // removes the lane drops it, and one that removes only the second
+  // instruction of a pair taken along makes it a correction of the head
+  // alone.
+  wire lane_is32 = (carry_lo_lane[1:0] == 2'b11);
+  wire lane_win_end = (carry_pc_lane[4:1] == 4'hf) || (lane_is32 && (carry_pc_lane[4:1] == 4'he));
+  wire lane_cross = carry_rel_lane[0] ^ !lane_is32 ^ next_odd_reg;
+  wire lane_pair = carry_head_lane && carry_full_lane && !lane_win_end &&
+      (lane_cross ? next_pair1_reg : next_pair0_reg) && !pd_lane_solo_reg;
+  wire lane_before = !carry_full_lane && (carry_rel_lane != {2'b00, start_hw_reg});
+  wire [31:0] lane_second = lane_cross ? next_bits1_reg : next_bits0_reg;
+  wire lane_second_jump = lane_cross ? next_jump1_reg : next_jump0_reg;
+  wire lane_second_is32 = (lane_second[1:0] == 2'b11);
+  wire [RW-1:0] lane_end_rel = carry_rel_lane + (lane_is32 ? 6'd2 : 6'd1);
+  wire [RW-1:0] lane_pair_end_rel = lane_end_rel + (lane_second_is32 ? 6'd2 : 6'd1);
+  wire [RW-1:0] lane_name_rel = lane_pair ? lane_end_rel : carry_rel_lane;
+  wire [RW-1:0] lane_name_end = lane_pair ? lane_pair_end_rel : (lane_before ? carry_rel_lane : lane_end_rel);
+  wire [2:0] lane_hw = lane_is32 ? 3'd2 : 3'd1;
+  wire [2:0] lane_step = lane_pair ? lane_hw + (lane_second_is32 ? 3'd2 : 3'd1) :
+      (lane_before ? 3'd0 : lane_hw);
+  wire [VW-1:0] lane_target = carry_pc_lane + {{(VW - 4) {1'b0}}, lane_step, 1'b0};
+
+  wire lane_go = pd_lane_wait_reg && !sq_arrive && !sq_valid;
+  wire lane_cut = sq_valid && (sq_backend ||
+      br_squashed(carry_ptr_lane, carry_rel_lane, sq_ptr, sq_rel, sq_keep) ||
+      (!sq_brk && (sq_ptr == carry_ptr_lane) && (sq_rel <= lane_name_rel)));
+  wire lane_split = sq_valid && br_squashed(carry_ptr_lane, lane_end_rel, sq_ptr, sq_rel, sq_keep);
 
   // Block and start halfword that continue the held instruction. They are
   // registered with it, so the head compare below waits only on the head's
@@ -932,8 +979,10 @@ module br_dec_align (
     fresh_next      = fresh_cur;
     pos_next        = pos_cur;
     halt_next       = halt_cur;
-    halt_ptr_next   = halt_ptr_reg;
-    halt_rel_next   = halt_rel_reg;
+    halt_ptr_next   = halt_ptr_base;
+    halt_rel_next   = halt_rel_base;
+    halt_lane_next  = {LANES{1'b0}};
+    last_lane_next  = {LANES{1'b0}};
     pd_wait_next    = pd_wait_reg;
     drop_head_next  = drop_head_reg && !(run && h0_skip);
     entry_wait_next = entry_wait_cur;
@@ -957,9 +1006,10 @@ module br_dec_align (
     carry_nocache_next = carry_nocache_cur || nocache_all;
     carry_entry_next   = carry_entry_cur;
     carry_head_next    = carry_head_cur;
-    pd_valid_next      = run && pd_load;
-    // Correction fields count only with pd_valid, so they are loaded in
-    // every cycle that D1 runs and the late group events never enable them
+    pd_valid_next      = run && pd_load && h0_active && !n0_pos && !carry_valid_reg;
+    // Correction fields count only with pd_valid, so they are loaded without
+    // an enable: at the entry in every cycle that D1 runs, and from the D2
+    // lane in every cycle that a lane correction waits
     pd_ptr_next        = pd_ptr;
     pd_rel_next        = pd_rel_reg;
     pd_cover_next      = pd_cover_reg;
@@ -975,20 +1025,20 @@ module br_dec_align (
       pd_end_rel_next = pos_rel;
       pd_target_next  = pos_eff;
       pd_pair_next    = 1'b0;
-    end else if (run) begin
-      pd_ptr_next     = pd_lane_ptr;
-      pd_rel_next     = pd_lane_rel;
-      pd_cover_next   = pd_lane_before;
-      pd_end_rel_next = pd_lane_end_rel;
-      pd_target_next  = pd_lane_target;
-      pd_pair_next    = pd_lane_pair;
-      pd_second_next  = pd_lane_second;
-      pd_second_jump_next = pd_lane_second_jump;
+    end else if (pd_lane_wait_reg) begin
+      pd_ptr_next     = carry_ptr_lane;
+      pd_rel_next     = lane_name_rel;
+      pd_cover_next   = lane_before;
+      pd_end_rel_next = lane_name_end;
+      pd_target_next  = lane_target;
+      pd_pair_next    = lane_pair;
+      pd_second_next  = lane_second;
+      pd_second_jump_next = lane_second_jump;
     end
 
     // An instruction sent on to the next block by its correction is not
     // held after all
-    if (carry_load_reg && pd_cover_reg) carry_valid_next = 1'b0;
+    if (carry_load_reg && lane_before) carry_valid_next = 1'b0;
 
     carry_go_next = carry_go_reg;
     if (carry_out) begin
@@ -1025,8 +1075,7 @@ module br_dec_align (
 
       if (!m_none) begin
         last_valid_next = 1'b1;
-        last_ptr_next   = end_ptr;
-        last_rel_next   = end_rel;
+        last_lane_next  = end_lane;
         last_jump_next  = end_jump;
       end
 
@@ -1034,8 +1083,7 @@ module br_dec_align (
 
       if (ev_exc) begin
         halt_next     = 1'b1;
-        halt_ptr_next = end_ptr;
-        halt_rel_next = end_rel;
+        halt_lane_next = end_lane;
       end
 
       if (ev_pd) begin
@@ -1075,7 +1123,7 @@ module br_dec_align (
           entry_wait_next = 1'b0;
           if (sync_cur && !fresh_cur) drop_head_next = 1'b1;
         end
-        if (halt_cur && br_squashed(halt_ptr_reg, halt_rel_reg, sq_ptr, sq_rel, sq_keep))
+        if (halt_cur && br_squashed(halt_ptr_base, halt_rel_base, sq_ptr, sq_rel, sq_keep))
           halt_next = 1'b0;
         if (carry_valid_reg && br_squashed(carry_ptr_cur, carry_rel_cur, sq_ptr, sq_rel, sq_keep))
           carry_valid_next = 1'b0;
@@ -1085,6 +1133,19 @@ module br_dec_align (
       // A whole held instruction still waits to leave
       pd_wait_next  = carry_valid_next && carry_full_cur;
       carry_go_next = carry_valid_next && carry_full_cur;
+    end
+
+    // Lane correction still to leave
+    pd_lane_wait_next = pd_lane_wait_reg && !lane_go && !lane_cut && !late_wait_next;
+    pd_lane_solo_next = pd_lane_solo_reg || lane_split;
+    if (run && pd_load && !(h0_active && !n0_pos && !carry_valid_reg)) begin
+      pd_lane_wait_next = 1'b1;
+      pd_lane_solo_next = 1'b0;
+    end
+    if (lane_go) pd_valid_next = 1'b1;
+    if (pd_lane_wait_next) begin
+      pd_wait_next  = 1'b1;
+      carry_go_next = 1'b0;
     end
 
     // Correction on an instruction that D1 has passed. D1 waits from the
@@ -1114,8 +1175,9 @@ module br_dec_align (
     // it after the squash that reaches D1 in this cycle, so the stop stands.
     if (stop_valid) begin
       halt_next     = 1'b1;
-      halt_ptr_next = stop_ptr;
-      halt_rel_next = stop_rel;
+      halt_ptr_next  = stop_ptr;
+      halt_rel_next  = stop_rel;
+      halt_lane_next = {LANES{1'b0}};
     end
   end
 
@@ -1134,6 +1196,10 @@ module br_dec_align (
       carry_valid_reg <= 1'b0;
       carry_load_reg  <= 1'b0;
       pd_valid        <= 1'b0;
+      pd_lane_wait_reg <= 1'b0;
+      pd_lane_solo_reg <= 1'b0;
+      last_lane_reg   <= {LANES{1'b0}};
+      halt_lane_reg   <= {LANES{1'b0}};
     end else begin
       sync_reg        <= sync_next;
       fresh_reg       <= fresh_next;
@@ -1148,6 +1214,10 @@ module br_dec_align (
       carry_valid_reg <= carry_valid_next;
       carry_load_reg  <= carry_load_next;
       pd_valid        <= pd_valid_next;
+      pd_lane_wait_reg <= pd_lane_wait_next;
+      pd_lane_solo_reg <= pd_lane_solo_next;
+      last_lane_reg   <= last_lane_next;
+      halt_lane_reg   <= halt_lane_next;
     end
   end
 
@@ -1160,8 +1230,8 @@ module br_dec_align (
     before_entry_wait_reg <= entry_wait_reg;
     before_resume_reg     <= resume_reg;
     before_last_valid_reg <= last_valid_reg;
-    before_last_ptr_reg   <= last_ptr_reg;
-    before_last_rel_reg   <= last_rel_reg;
+    before_last_ptr_reg   <= last_ptr_base;
+    before_last_rel_reg   <= last_rel_base;
     before_last_jump_reg  <= last_jump_reg;
   end
 
@@ -1201,17 +1271,24 @@ module br_dec_align (
         (sq_backend || br_squashed(d2_ptr[PW*k+:PW], d2_rel[RW*k+:RW], sq_ptr, sq_rel, sq_keep));
   end
 
-  assign d2_valid = d2_valid_reg & ~fix_kill & ~sq_kill;
+  // The group of a lane correction stays in D2 until the correction is
+  // loaded, so it reaches D4 only when the correction's squash is applied.
+  // The merge then never takes a lane that the squash removes, such as an
+  // instruction in the extra window.
+  wire [LANES-1:0] d2_live = d2_valid_reg & ~fix_kill & ~sq_kill;
+  wire d2_hold = pd_lane_wait_reg;
+  wire d2_out = d2_take && !d2_hold;
+  assign d2_valid = d2_live & {LANES{!d2_hold}};
   assign d2_taken = d2_taken_reg | fix_taken;
 
   reg [LANES-1:0] d2_valid_next;
   always @(*) begin
-    d2_valid_next = d2_take ? {LANES{1'b0}} : d2_valid;
+    d2_valid_next = d2_out ? {LANES{1'b0}} : d2_live;
     if (grp_any) d2_valid_next = grp_valid;
     if (carry_out) d2_valid_next = {{(LANES - 2) {1'b0}}, pd_pair_reg, 1'b1};
     // A lane kept behind a pair head is restored here rather than in
     // d2_valid, which steers the stage enable
-    if (!d2_take) d2_valid_next = d2_valid_next | d2_keep;
+    if (!d2_out) d2_valid_next = d2_valid_next | d2_keep;
   end
 
   always @(posedge clk) begin
@@ -1242,7 +1319,15 @@ module br_dec_align (
         d2_full_reg[k]     <= f_full[k];
         d2_head_reg[k]     <= f_head[k];
       end
-      carry_at_reg <= pd_at;
+      carry_at_reg   <= pd_at;
+      next_bits0_reg <= next_bits0;
+      next_bits1_reg <= next_bits1;
+      next_jump0_reg <= next_jump0;
+      next_jump1_reg <= next_jump1;
+      next_pair0_reg <= next_pair0;
+      next_pair1_reg <= next_pair1;
+      next_odd_reg   <= next_odd;
+      start_hw_reg   <= h0_start[4:1];
     end else if (carry_out) begin
       d2_bits[31:0]      <= carry_is32 ? {carry_hi_reg, carry_lo_reg} : {16'b0, carry_lo_reg};
       d2_pc[VW-1:0]      <= carry_pc_reg;

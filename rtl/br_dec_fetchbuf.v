@@ -66,8 +66,8 @@ module br_dec_fetchbuf #(
     // Windows read before a probe or flush
     input wire nocache_all,
 
-    // Entries taken by D1
-    input wire [1:0] pop_count,
+    // Entries taken by D1, one-hot
+    input wire [3:0] pop_sel,
 
     // D1 position, for the head's index arithmetic
     input wire [6:1] pos_lo,
@@ -396,44 +396,23 @@ module br_dec_fetchbuf #(
       nocache_next[rd_ptr_plus1]   = nocache_next[rd_ptr_reg];
     end
 
-    // Pointers and counts. D1's pop count arrives last, so it only selects.
+    // Pointers and counts. D1's pops arrive last, so they only select
+    // among the four outcomes.
     wr_ptr_next = wr_ptr_reg + {{(IDX_W - 1) {1'b0}}, push_live};
-    case (pop_count)
-      2'd0: begin
-        rd_ptr_next     = rd_ptr_base;
-        count_next      = count_base;
-        data_count_next = data_count_base;
-        stored_next     = above(count_base);
-        held_next       = above(data_count_base);
-      end
-      2'd1: begin
-        rd_ptr_next     = rd_ptr_base + {{(IDX_W - 1) {1'b0}}, 1'b1};
-        count_next      = count_base - {{(CNT_W - 1) {1'b0}}, 1'b1};
-        data_count_next = data_count_base - {{(CNT_W - 1) {1'b0}}, 1'b1};
-        stored_next     = above(count_base - {{(CNT_W - 1) {1'b0}}, 1'b1});
-        held_next       = above(data_count_base - {{(CNT_W - 1) {1'b0}}, 1'b1});
-      end
-      2'd2: begin
-        rd_ptr_next     = rd_ptr_base + {{(IDX_W - 2) {1'b0}}, 2'd2};
-        count_next      = count_base - {{(CNT_W - 2) {1'b0}}, 2'd2};
-        data_count_next = data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd2};
-        stored_next     = above(count_base - {{(CNT_W - 2) {1'b0}}, 2'd2});
-        held_next       = above(data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd2});
-      end
-      default: begin
-        rd_ptr_next     = rd_ptr_base + {{(IDX_W - 2) {1'b0}}, 2'd3};
-        count_next      = count_base - {{(CNT_W - 2) {1'b0}}, 2'd3};
-        data_count_next = data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd3};
-        stored_next     = above(count_base - {{(CNT_W - 2) {1'b0}}, 2'd3});
-        held_next       = above(data_count_base - {{(CNT_W - 2) {1'b0}}, 2'd3});
-      end
-    endcase
-    case (pop_count)
-      2'd0: head_sel_next = base_sel;
-      2'd1: head_sel_next = rotate_sel(base_sel, 2'd1);
-      2'd2: head_sel_next = rotate_sel(base_sel, 2'd2);
-      default: head_sel_next = rotate_sel(base_sel, 2'd3);
-    endcase
+    rd_ptr_next = {IDX_W{1'b0}};
+    count_next = {CNT_W{1'b0}};
+    data_count_next = {CNT_W{1'b0}};
+    stored_next = 3'b000;
+    held_next = 3'b000;
+    head_sel_next = {DEPTH{1'b0}};
+    for (i = 0; i < 4; i = i + 1) begin
+      rd_ptr_next = rd_ptr_next | ({IDX_W{pop_sel[i]}} & (rd_ptr_base + i[IDX_W-1:0]));
+      count_next = count_next | ({CNT_W{pop_sel[i]}} & (count_base - i[CNT_W-1:0]));
+      data_count_next = data_count_next | ({CNT_W{pop_sel[i]}} & (data_count_base - i[CNT_W-1:0]));
+      stored_next = stored_next | ({3{pop_sel[i]}} & above(count_base - i[CNT_W-1:0]));
+      held_next = held_next | ({3{pop_sel[i]}} & above(data_count_base - i[CNT_W-1:0]));
+      head_sel_next = head_sel_next | ({DEPTH{pop_sel[i]}} & rotate_sel(base_sel, i[1:0]));
+    end
     // Everything stored is dropped, and this cycle's push and answer stay
     if (flush) begin
       rd_ptr_next     = wr_ptr_reg;

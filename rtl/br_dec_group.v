@@ -39,16 +39,6 @@ module br_dec_group (
     input wire                   pre_ok,
     input wire [           15:0] pre_hw,
     input wire [`BR_FAULT_W-1:0] pre_fault,
-    input wire [            4:1] start_hw,
-
-    // Instruction after the head's taken end
-    input wire [31:0] next_bits0,
-    input wire [31:0] next_bits1,
-    input wire        next_pair0,
-    input wire        next_pair1,
-    input wire        next_jump0,
-    input wire        next_jump1,
-    input wire        next_odd,
 
     // First six instructions on the chain
     input wire [              `BR_DEC_WIDTH-1:0] c_ready,
@@ -65,7 +55,6 @@ module br_dec_group (
     input wire [              `BR_DEC_WIDTH-1:0] c_win_end,
     input wire [           `BR_DEC_WIDTH*32-1:0] lane_bits,
     input wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] lane_pc,
-    input wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] lane_end_pc,
     input wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] lane_ptr,
     input wire [    `BR_DEC_WIDTH*`BR_REL_W-1:0] lane_rel,
     input wire [              `BR_DEC_WIDTH-1:0] c_entry,
@@ -114,20 +103,10 @@ module br_dec_group (
     output reg                      pop1,
     output reg                      pop2,
     output reg  [              1:0] pop_count,
-    output reg  [`BR_FTQ_PTR_W-1:0] end_ptr,
-    output reg  [    `BR_REL_W-1:0] end_rel,
+    output reg  [              3:0] pop_sel,
+    output wire [`BR_DEC_WIDTH-1:0] end_lane,
     output reg                      end_jump,
-    output reg  [`BR_DEC_WIDTH-1:0] grp_valid,
-
-    // Correcting lane
-    output reg  [`BR_FTQ_PTR_W-1:0] pd_lane_ptr,
-    output wire [    `BR_REL_W-1:0] pd_lane_rel,
-    output wire [    `BR_REL_W-1:0] pd_lane_end_rel,
-    output wire [     `BR_VA_W-1:0] pd_lane_target,
-    output wire                     pd_lane_before,
-    output wire                     pd_lane_pair,
-    output wire [             31:0] pd_lane_second,
-    output wire                     pd_lane_second_jump
+    output reg  [`BR_DEC_WIDTH-1:0] grp_valid
 );
 
   localparam LANES = `BR_DEC_WIDTH;
@@ -145,18 +124,16 @@ module br_dec_group (
   wire [FW-1:0] c_cause[0:LANES-1];
   wire [31:0] c_bits[0:LANES-1];
   wire [VW-1:0] c_pc[0:LANES-1];
-  wire [VW-1:0] c_end_pc[0:LANES-1];
   wire [PW-1:0] c_ptr[0:LANES-1];
   wire [RW-1:0] c_rel[0:LANES-1];
   genvar g;
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
-      assign c_cause[g]  = lane_cause[FW*g+:FW];
-      assign c_bits[g]   = lane_bits[32*g+:32];
-      assign c_pc[g]     = lane_pc[VW*g+:VW];
-      assign c_end_pc[g] = lane_end_pc[VW*g+:VW];
-      assign c_ptr[g]    = lane_ptr[PW*g+:PW];
-      assign c_rel[g]    = lane_rel[RW*g+:RW];
+      assign c_cause[g] = lane_cause[FW*g+:FW];
+      assign c_bits[g]  = lane_bits[32*g+:32];
+      assign c_pc[g]    = lane_pc[VW*g+:VW];
+      assign c_ptr[g]   = lane_ptr[PW*g+:PW];
+      assign c_rel[g]   = lane_rel[RW*g+:RW];
     end
   endgenerate
 
@@ -180,7 +157,6 @@ module br_dec_group (
   reg [LANES-1:0] f_win_end;
   reg [31:0] f_bits[0:LANES-1];
   reg [VW-1:0] f_pc[0:LANES-1];
-  reg [VW-1:0] f_end_pc[0:LANES-1];
   reg [PW-1:0] f_ptr[0:LANES-1];
   reg [RW-1:0] f_rel[0:LANES-1];
   reg [2:0] src;
@@ -201,7 +177,6 @@ module br_dec_group (
         f_win_end[k] = k_win_end;
         f_bits[k]    = k_is32 ? {k_hi, carry_lo} : {16'b0, carry_lo};
         f_pc[k]      = carry_pc;
-        f_end_pc[k]  = carry_pc;
         f_ptr[k]     = carry_ptr;
         f_rel[k]     = carry_rel;
         f_entry[k]   = carry_entry;
@@ -226,7 +201,6 @@ module br_dec_group (
         f_win_end[k] = carry_valid ? c_win_end[src] : c_win_end[k];
         f_bits[k]    = carry_valid ? c_bits[src] : c_bits[k];
         f_pc[k]      = carry_valid ? c_pc[src] : c_pc[k];
-        f_end_pc[k]  = carry_valid ? c_end_pc[src] : c_end_pc[k];
         f_ptr[k]     = carry_valid ? c_ptr[src] : c_ptr[k];
         f_rel[k]     = carry_valid ? c_rel[src] : c_rel[k];
         f_entry[k]   = carry_valid ? c_entry[src] : c_entry[k];
@@ -282,9 +256,8 @@ module br_dec_group (
   reg     [  LANES:0] s_pop1;
   reg     [  LANES:0] s_pop2;
   reg     [      1:0] s_pop_count[0:LANES];
+  reg     [      3:1] s_pop_sel  [0:LANES];
   reg     [   VW-1:0] s_pc       [0:LANES];
-  reg     [   PW-1:0] s_end_ptr  [0:LANES];
-  reg     [   RW-1:0] s_end_rel  [0:LANES];
   reg     [  LANES:0] s_end_jump;
   reg     [LANES-1:0] s_grp      [0:LANES];
   reg                 s_above;
@@ -361,15 +334,12 @@ module br_dec_group (
       else if (s_pop1[j]) s_pop_count[j] = 2'd2;
       else if (s_pop0[j]) s_pop_count[j] = 2'd1;
       else s_pop_count[j] = 2'd0;
+      s_pop_sel[j]  = {s_pop2[j], s_pop1[j] && !s_pop2[j], s_pop0[j] && !s_pop1[j] && !s_pop2[j]};
 
       // Last lane of the group, and the lanes in it
-      s_end_ptr[j]  = {PW{1'b0}};
-      s_end_rel[j]  = {RW{1'b0}};
       s_end_jump[j] = 1'b0;
       s_above       = 1'b0;
       for (k = LANES - 1; k >= 0; k = k - 1) begin
-        s_end_ptr[j]  = s_end_ptr[j] | ({PW{s_m[j][k+1]}} & f_ptr[k]);
-        s_end_rel[j]  = s_end_rel[j] | ({RW{s_m[j][k+1]}} & f_rel[k]);
         s_end_jump[j] = s_end_jump[j] | (s_m[j][k+1] & f_branch[k]);
         s_above       = s_above || s_m[j][k+1];
         s_grp[j][k]   = s_above;
@@ -379,6 +349,7 @@ module br_dec_group (
 
   // Outcome of the stop lane
   reg [LANES-1:0] grp_above;
+  reg [      3:1] pop_run;
   always @(*) begin
     m_oh       = {LANES + 1{1'b0}};
     used_oh    = {LANES + 1{1'b0}};
@@ -393,9 +364,8 @@ module br_dec_group (
     pop1       = 1'b0;
     pop2       = 1'b0;
     pop_count  = 2'd0;
+    pop_run    = 3'b000;
     used_pc    = {VW{1'b0}};
-    end_ptr    = {PW{1'b0}};
-    end_rel    = {RW{1'b0}};
     end_jump   = 1'b0;
     grp_above  = {LANES{1'b0}};
     for (j = 0; j <= LANES; j = j + 1) begin
@@ -412,18 +382,21 @@ module br_dec_group (
       pop1       = pop1 | (stop[j] & s_pop1[j]);
       pop2       = pop2 | (stop[j] & s_pop2[j]);
       pop_count  = pop_count | ({2{stop[j]}} & s_pop_count[j]);
+      pop_run    = pop_run | ({3{stop[j]}} & s_pop_sel[j]);
       used_pc    = used_pc | ({VW{stop[j]}} & s_pc[j]);
-      end_ptr    = end_ptr | ({PW{stop[j]}} & s_end_ptr[j]);
-      end_rel    = end_rel | ({RW{stop[j]}} & s_end_rel[j]);
       end_jump   = end_jump | (stop[j] & s_end_jump[j]);
       grp_above  = grp_above | ({LANES{stop[j]}} & s_grp[j]);
     end
+    // The fixup cycle pops the fixed entry and nothing else, and D1 does
+    // not run then, so no stop lane counts
+    pop_sel = fix_end ? 4'b0010 : {pop_run, !(|pop_run)};
     // A taken end that the last instruction reaches exactly is a real one
     // when that instruction is a jump or branch, and needs no correction
     skip_pd = h0_active && !n0_pos && brk_last0 && !(last_jump && pos_at_end);
   end
 
   assign m_none    = m_oh[0];
+  assign end_lane  = m_oh[LANES:1];
   assign used_none = used_oh[0];
 
   // Emitted group
@@ -431,74 +404,6 @@ module br_dec_group (
     for (k = 0; k < LANES; k = k + 1)
     grp_valid[k] = run && h0_active && (n0_pos || carry_valid) && grp_above[k];
   end
-
-  // End of each lane, formed before the correcting lane is known
-  reg [RW-1:0] f_end_rel[0:LANES-1];
-  always @(*) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      f_end_rel[k] = f_rel[k] + ((f_bits[k][1:0] == 2'b11) ? 6'd2 : 6'd1);
-    end
-  end
-
-  // How the correcting lane's instruction is held. A possible pair head
-  // whose successor lies in the same window takes that successor along,
-  // and the correction ends after both, so that the pair never waits for a
-  // read. One whose upper half is missing goes to the next block, unless
-  // it starts its own block. The successor starts one halfword past the
-  // end when the head crosses it.
-  reg [LANES-1:0] f_cross;
-  reg [LANES-1:0] f_pair;
-  reg [LANES-1:0] f_before;
-  always @(*) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      f_cross[k]  = f_end_rel[k][0] ^ next_odd;
-      f_pair[k]   = f_head[k] && f_full[k] && !f_win_end[k] && (f_cross[k] ? next_pair1 : next_pair0);
-      f_before[k] = !f_full[k] && (f_rel[k] != {2'b00, start_hw});
-    end
-  end
-
-  // Correcting lane, one-hot
-  reg [RW-1:0] at_rel;
-  reg [RW-1:0] at_end_rel;
-  reg [VW-1:0] at_pc;
-  reg [VW-1:0] at_end_pc;
-  reg          at_cross;
-  reg          at_pair;
-  reg          at_before;
-  always @(*) begin
-    pd_lane_ptr = {PW{1'b0}};
-    at_rel      = {RW{1'b0}};
-    at_end_rel  = {RW{1'b0}};
-    at_pc       = {VW{1'b0}};
-    at_end_pc   = {VW{1'b0}};
-    at_cross    = 1'b0;
-    at_pair     = 1'b0;
-    at_before   = 1'b0;
-    for (k = 0; k < LANES; k = k + 1) begin
-      pd_lane_ptr = pd_lane_ptr | ({PW{pd_at[k]}} & f_ptr[k]);
-      at_rel      = at_rel | ({RW{pd_at[k]}} & f_rel[k]);
-      at_end_rel  = at_end_rel | ({RW{pd_at[k]}} & f_end_rel[k]);
-      at_pc       = at_pc | ({VW{pd_at[k]}} & f_pc[k]);
-      at_end_pc   = at_end_pc | ({VW{pd_at[k]}} & f_end_pc[k]);
-      at_cross    = at_cross | (pd_at[k] & f_cross[k]);
-      at_pair     = at_pair | (pd_at[k] & f_pair[k]);
-      at_before   = at_before | (pd_at[k] & f_before[k]);
-    end
-  end
-
-  // The correction names the successor when it is taken along (the squash
-  // on a fused pair names its second instruction), and for an instruction
-  // sent to the next block it ends in front of it
-  wire second_is32 = at_cross ? (next_bits1[1:0] == 2'b11) : (next_bits0[1:0] == 2'b11);
-  wire [RW-1:0] second_end_rel = at_end_rel + (second_is32 ? 6'd2 : 6'd1);
-  wire [VW-1:0] second_end_pc = at_end_pc + (second_is32 ? {{(VW - 3) {1'b0}}, 3'd4} : {{(VW - 3) {1'b0}}, 3'd2});
-  assign pd_lane_pair = at_pair;
-  assign pd_lane_before = at_before;
-  assign pd_lane_second = at_cross ? next_bits1 : next_bits0;
-  assign pd_lane_second_jump = at_cross ? next_jump1 : next_jump0;
-  assign pd_lane_rel = at_pair ? at_end_rel : at_rel;
-  assign pd_lane_end_rel = at_pair ? second_end_rel : (at_before ? at_rel : at_end_rel);
-  assign pd_lane_target = at_pair ? second_end_pc : (at_before ? at_pc : at_end_pc);
 
   // A correction is raised at the entry or from the group
   assign pd_load = h0_active && ((!n0_pos && !carry_valid) ? skip_pd : ev_pd);

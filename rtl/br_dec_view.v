@@ -150,7 +150,6 @@ module br_dec_view (
     output reg  [              `BR_DEC_WIDTH-1:0] c_win_end,
     output wire [           `BR_DEC_WIDTH*32-1:0] lane_bits,
     output wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] lane_pc,
-    output wire [     `BR_DEC_WIDTH*`BR_VA_W-1:0] lane_end_pc,
     output wire [`BR_DEC_WIDTH*`BR_FTQ_PTR_W-1:0] lane_ptr,
     output wire [    `BR_DEC_WIDTH*`BR_REL_W-1:0] lane_rel,
     output reg  [              `BR_DEC_WIDTH-1:0] c_entry,
@@ -619,7 +618,6 @@ module br_dec_view (
   // steers selects and none of the checks below wait for it.
   reg [FW-1:0] p_cause   [0:VS-1];
   reg [  31:0] p_bits    [0:VS-1];
-  reg [VW-1:0] p_end_pc  [0:VS-1];
   reg [VS-1:0] p_ready;
   reg [VS-1:0] p_hi_ok;
   reg [VS-1:0] p_exc;
@@ -679,7 +677,6 @@ module br_dec_view (
         past0       = past_end0[m+2];
         past1       = past_end1[m+2];
         past2       = past_end2[m+2];
-        p_end_pc[m] = slot_pc0[m+2];
         early0      = at_end0_wide[m+3];
         early1      = at_end1_wide[m+3];
         early2      = at_end2_wide[m+3];
@@ -690,7 +687,6 @@ module br_dec_view (
         past0       = past_end0[m+1];
         past1       = past_end1[m+1];
         past2       = past_end2[m+1];
-        p_end_pc[m] = slot_pc0[m+1];
         early0      = at_end0_wide[m+2];
         early1      = at_end1_wide[m+2];
         early2      = at_end2_wide[m+2];
@@ -772,7 +768,6 @@ module br_dec_view (
   reg [ FW-1:0] c_cause [0:LANES-1];
   reg [   31:0] c_bits  [0:LANES-1];
   reg [ VW-1:0] c_pc    [0:LANES-1];
-  reg [ VW-1:0] c_end_pc[0:LANES-1];
   reg [ PW-1:0] c_ptr   [0:LANES-1];
   reg [ RW-1:0] c_rel   [0:LANES-1];
   reg [NPC-1:0] s_oh;
@@ -800,7 +795,6 @@ module br_dec_view (
       c_entry[k]   = 1'b0;
       c_nocache[k] = 1'b0;
       c_new[k]     = 1'b0;
-      c_end_pc[k]  = {VW{1'b0}};
       for (m = 0; m < VS; m = m + 1) begin
         c_is32[k]    = c_is32[k] | (s_oh[m] & slot_is32[m]);
         c_ready[k]   = c_ready[k] | (s_oh[m] & p_ready[m]);
@@ -816,7 +810,6 @@ module br_dec_view (
         c_entry[k]   = c_entry[k] | (s_oh[m] & slot_entry[m]);
         c_nocache[k] = c_nocache[k] | (s_oh[m] & slot_nocache[m]);
         c_new[k]     = c_new[k] | (s_oh[m] & slot_new[m]);
-        c_end_pc[k]  = c_end_pc[k] | ({VW{s_oh[m]}} & p_end_pc[m]);
       end
       c_cause[k] = p_cause[s_bin];
       c_bits[k]  = p_bits[s_bin];
@@ -848,7 +841,6 @@ module br_dec_view (
       assign lane_cause[FW*g+:FW] = c_cause[g];
       assign lane_bits[32*g+:32]  = c_bits[g];
       assign lane_pc[VW*g+:VW]    = c_pc[g];
-      assign lane_end_pc[VW*g+:VW] = c_end_pc[g];
       assign lane_ptr[PW*g+:PW]   = c_ptr[g];
       assign lane_rel[RW*g+:RW]   = c_rel[g];
     end
