@@ -2692,25 +2692,28 @@ chain is known, and let the chain and the group only steer one-hot selects:
   them last.
 * The next position is the start PC of the first unused lane, so the window
   address needs no decode after the group size is known.
-* The last instruction of a group and an instruction that stops the stream
-  are recorded as a one-hot lane (``last_lane_reg``, ``halt_lane_reg``).
-  Their FTQ index and offset are read from the D2 register in the next
-  cycle, when those lanes still hold the group, and only then written into
-  ``last_*_reg`` and ``halt_*_reg``.
 
 These steps change where the logic sits, not what it computes: every
 register of the decoder loads the same value as before.
 
-The decoder's worst paths in ``make synth`` still run from the head entry's
-stored fields, D1's ``resume`` flop and the FTQ's fetch word (through the
-selector's dispatch) through the chain and the stop lane into the fetch
-buffer's pop (``stored_reg``, ``rd_ptr_reg``, ``head_sel_reg``). With the
-decoder alone changed they missed the clock by 224.7 ps in the default draw
-and by 265.5 ps with ``SYNTH_SEED=1``. On the RTL of this release they miss
-by 508.7 ps and 355.1 ps, a spread that synthesis shows for equivalent
-logic as the rest of the design changes. From the demand response ports (the
-``dm_resp_*`` row) D1 needs about 2,110 ps to its flops, so it misses its
-1,800 ps share by 309.1 ps. That figure comes from
+The last instruction of a group and an instruction that stops the stream
+are recorded as a one-hot lane (``last_lane_reg``, ``halt_lane_reg``). Their
+FTQ index and offset are read from the D2 register in the next cycle, while
+those lanes still hold the group, and written into ``last_*_reg`` and
+``halt_*_reg`` only then, so the group's end select stays off those
+registers.
+
+The decoder's worst paths in ``make synth`` run from the head entry's stored
+fields (``own_end_mem``, ``net_mem``) through the index
+arithmetic, the chain and the stop lane into the fetch buffer's pop
+(``head_sel_reg``, ``stored_reg``, ``count_reg``) and D1's ``fresh_reg`` and
+``pos_reg``. They miss the clock by 349.5 ps in the default draw and by
+235.0 ps with ``SYNTH_SEED=1``, a spread that synthesis shows for equivalent
+logic as the rest of the design changes. The correction's fields and the
+last and stopping instruction are formed from the D2 register in the cycle
+after the group, so they lie on none of these paths. From the demand
+response ports (the ``dm_resp_*`` row) D1 needs about 2,110 ps to its flops,
+so it misses its 1,800 ps share by 309.1 ps. That figure comes from
 ``make synth SYNTH_TOP=br_dec`` with every other input and every register
 start cut by false paths, because the bypass push (``fb_*``) fails first at
 the same endpoints and hides it. On the producer side,
