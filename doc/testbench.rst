@@ -434,6 +434,11 @@ Plusarg         Meaning
 +seed=N         Seed of the testbench's random generators (default 1).
 +prog=NAME      Name used in reports (default the folder's last name).
 +verbose        Print every redirect and every micro-op taken or discarded.
++wake_trace     Print one line per resteer for the early-wake share: its
+                cycle and target, the cycles served from the micro-op cache,
+                the switch cycle and its empty cycles, how the episode ended,
+                and a mark for each cycle from the third after the redirect
+                (U micro-op cache, D decoder, B both, S squash, . empty).
 =============== ==============================================================
 
 Reports

@@ -44,6 +44,12 @@ module tb_delivery (
   bit [37:0] lines_read[bit [37:0]];
   bit reading_lines;
 
+  // Episode trace (+wake_trace): one line per resteer, with a mark for
+  // every counted cycle (U cache, D decoder, B both, S squash, . empty)
+  bit wake_trace;
+  string ep_marks;
+  longint ep_switch_at;
+
   // Results
   int resteers = 0;
   int uoc_first = 0;
@@ -101,8 +107,20 @@ module tb_delivery (
     satp_prev              <= satp;
   end
 
+  function automatic void trace_end(string outcome);
+    if (!wake_trace) return;
+    if (ep_switch_at >= 0)
+      $display("wake trace: resteer at %0d to %h, %0d cycles from the micro-op cache, switch at %0d with %0d empty, %s: %s",
+               ep_start, ep_target, uoc_cycles, ep_switch_at, switch_gap, outcome, ep_marks);
+    else
+      $display("wake trace: resteer at %0d to %h, %0d cycles from the micro-op cache, %s: %s", ep_start,
+               ep_target, uoc_cycles, outcome, ep_marks);
+  endfunction
+
   function automatic void new_episode(bit [63:0] target);
     ep_state = EP_FIRST;
+    ep_marks = "";
+    ep_switch_at = -1;
     ep_start = cycle;
     ep_target = target;
     uoc_cycles = 0;
@@ -138,10 +156,12 @@ module tb_delivery (
     ep_state = EP_IDLE;
     if (!fetch_pa(pc, priv_prev, satp_prev, pa) || lines_read.exists(pa[43:6])) begin
       wake_line_missed++;
+      trace_end($sformatf("line of %h read from L2", pc));
       return;
     end
     wake_qualifying++;
     if (switch_gap <= 1) wake_good++;
+    trace_end($sformatf("qualifying at %h", pc));
     if (verbose)
       $display(
           "cycle %0d: wake switch at %h after %0d cycles from the micro-op cache, %0d empty",
@@ -160,6 +180,8 @@ module tb_delivery (
       source_from_uoc.push_back(0);
     end
   endfunction
+
+  initial wake_trace = $test$plusargs("wake_trace");
 
   always @(posedge clk) begin
     bit [`BR_CNT_NUM*4-1:0] events;
@@ -224,6 +246,11 @@ module tb_delivery (
           delivered_pc.push_back({{16{m_uop_pc_prev[lane*`BR_VA_W+47]}}, m_uop_pc_prev[lane*`BR_VA_W+:`BR_VA_W]});
       end
 
+      // Episode trace
+      if (wake_trace && (ep_state == EP_FIRST || ep_state == EP_UOC) && cycle > ep_start + 2)
+        ep_marks = {ep_marks, squash ? "S" : (from_uoc != 0 && from_dec != 0) ? "B" :
+                    (from_uoc != 0) ? "U" : (from_dec != 0) ? "D" : "."};
+
       // The front end applies the redirect a cycle after the port, so writes
       // counted in the two cycles after it may still come from the squashed path
       if (ep_state != EP_IDLE && cycle > ep_start + 2) begin
@@ -237,22 +264,26 @@ module tb_delivery (
               uoc_uops   = int'(from_uoc);
             end else begin
               ep_state = EP_IDLE;
+              trace_end("first write from the decoder");
             end
           end
           EP_UOC:
           if (squash) begin
             wake_interrupted++;
             ep_state = EP_IDLE;
+            trace_end("squashed");
           end else if (from_dec != 0) begin
             switch_gap = (from_uoc != 0) ? 0 : gap;
             if (from_uoc != 0) uoc_cycles++;
             switch_index  = uoc_uops + int'(from_uoc);
             reading_lines = 0;
+            ep_switch_at  = cycle - 1;
             if (uoc_cycles >= WAKE_UOC_CYCLES) begin
               wake_switches++;
               ep_state = EP_RESOLVE;
             end else begin
               ep_state = EP_IDLE;
+              trace_end("too few cycles from the micro-op cache");
             end
           end else if (from_uoc != 0) begin
             uoc_cycles++;
@@ -269,6 +300,7 @@ module tb_delivery (
       // A new resteer ends the episode before it
       if (s_redirect_valid_prev) begin
         if (ep_state == EP_UOC || ep_state == EP_RESOLVE) wake_interrupted++;
+        if (ep_state != EP_IDLE) trace_end("ended by the next redirect");
         resteers++;
         last_redirect_at = cycle;
         new_episode(s_redirect_target_prev);
