@@ -2509,7 +2509,16 @@ and is loaded at the end of every cycle with, in this order:
   that address in the next cycle (br_icache takes ``sq_valid`` and
   ``sq_target`` from the squash bus for this alone);
 * the page of the request in F1, or the next page once the kept translation
-  (below) holds the request's page and the low six VPN bits do not wrap.
+  (below) holds the request's page and the low six VPN bits do not wrap;
+* with no request in F1, the page of the next read that the dispatch will
+  issue, unless the register or the kept translation holds it already. This
+  is the page of br_pfe's newest report (``pr_vpn``, the first uncovered PC)
+  while ``pr_valid`` is high, and otherwise that of the first uncovered PC
+  in the FTQ's fetch word (``fetch_vpn``). The probe reports blocks in order
+  at or past the fetch pointer, so its newest report usually names the page
+  a cycle before the FTQ's word does. No pointer is compared, which keeps
+  the fetch and probe pointers, where D1's worst paths start, free of
+  another load. br_icache takes these ports for this alone.
 
 Beside the register we keep the translation that the last request took
 from the ITLB without a fault (``kept_vpn_reg``, ``kept_ppn_reg``). The
@@ -2527,8 +2536,15 @@ next, so it answers one cycle later than a hit. For example, a read in page
 either page in the next cycle answers at once, whether the stream runs on
 past the page end or jumps to the next page. A decoder stream that reaches
 any other page through a taken branch pays the cycle, and after a redirect
-the bypass read finds the target's page ready. Only the retry of a parked
-request and the squash target's lookup drive ``dl_valid``, so a guessed page
+the bypass read finds the target's page ready. When the micro-op cache
+streams into a new page while the decoder is idle, the read that wakes the
+decoder there finds its page ready as well, because the fetch pointer reaches
+its block, or a covered block before it, at least a cycle earlier. For
+example, after a resteer to 0x1052 the decoder reads page 0x1, the cache
+serves a call to 0x4800, and the read of the call's uncovered tail at 0x48a0
+answers at once, because the fetch pointer has named page 0x4 while it
+skipped the covered blocks from 0x4800. Only the retry of a parked request
+and the squash target's lookup drive ``dl_valid``, so a guessed page
 never starts a walk or takes a held fault. A request that misses the ITLB on
 a guessed page therefore parks and starts its walk on the retry, two cycles
 later than the lookup.

@@ -35,6 +35,13 @@ module br_icache #(
     // A PMP write, which ends every kept translation
     input wire pmp_update,
 
+    // Page of the first uncovered PC of the block at the FTQ's fetch
+    // pointer, and of br_pfe's newest report
+    input wire                 fetch_valid,
+    input wire [`BR_VPN_W-1:0] fetch_vpn,
+    input wire                 pr_valid,
+    input wire [`BR_VPN_W-1:0] pr_vpn,
+
     // ITLB demand lookup
     output wire                   dl_valid,
     output wire [  `BR_VPN_W-1:0] dl_vpn,
@@ -175,6 +182,8 @@ module br_icache #(
   wire                         f1_keep0;
   wire                         f1_keep1;
   wire [        `BR_VPN_W-1:0] park_vpn;
+  wire [        `BR_VPN_W-1:0] next_read_vpn;
+  wire                         next_read_new;
   wire [          GUESS_W-1:0] guess_low;
   wire                         guess_next;
   wire [     `BR_IC_SET_W-1:0] f1_set0;
@@ -452,15 +461,27 @@ module br_icache #(
   // always finds it. Otherwise the squash target's page is taken, because the
   // predictor starts there in the next cycle. Else a request's page goes to
   // the register, or the next page once the kept translation holds its own.
-  // Only the retry and the squash target count as lookups for the ITLB's
-  // walks and held faults. While a request is in F1 nothing else can park,
-  // so the page compare only picks between the request's own page and the
-  // choice made without it.
+  // With no request, the page of the next dispatch read is loaded unless
+  // either page already holds it, because the cache path can stream into a
+  // new page while the decoder is idle and the read that wakes the decoder
+  // there would park. Only the retry and the squash target count as lookups
+  // for the ITLB's walks and held faults. While a request is in F1 nothing
+  // else can park, so the page compare only picks between the request's own
+  // page and the choice made without it.
   assign kept_next = (f1_kept_ok || (f1_look_ok && dl_hit && (dl_fault == `BR_FAULT_NONE))) &&
       !pmp_update;
   assign guess_low = f1_vpn[GUESS_W-1:0] + 1'b1;
   assign guess_next = kept_next && (guess_low != {GUESS_W{1'b0}});
   assign park_vpn = req_win_reg[`BR_WADDR_W-1:PAGE_LSB];
+
+  // Next dispatch read. The probe reports blocks in order at or past the
+  // fetch pointer, so its newest report usually names the next read's page a
+  // cycle before the FTQ's word does. It is taken without a pointer compare,
+  // which keeps another load off the fetch and probe pointers, where D1's
+  // worst paths start.
+  assign next_read_vpn = pr_valid ? pr_vpn : fetch_vpn;
+  assign next_read_new = fetch_valid && (next_read_vpn != look_vpn_reg) &&
+      !(kept_valid && (next_read_vpn == kept_vpn));
 
   always @* begin
     look_vpn_next   = look_vpn_reg;
@@ -478,6 +499,8 @@ module br_icache #(
       look_count_next = !hold_wait_next;
     end else if (sq_valid) begin
       look_vpn_next = sq_target[`BR_VA_W-1:VA_PAGE_LSB];
+    end else if (next_read_new) begin
+      look_vpn_next = next_read_vpn;
     end
   end
 

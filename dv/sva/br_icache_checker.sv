@@ -42,6 +42,9 @@ module br_icache_checker #(
     input logic                         sq_valid,
     input logic [         `BR_VA_W-1:0] sq_target,
     input logic [        `BR_VPN_W-1:0] look_vpn_reg,
+    input logic                         f1_valid,
+    input logic                         next_read_new,
+    input logic [        `BR_VPN_W-1:0] next_read_vpn,
     input logic                         pmp_update,
     input logic                         kept_valid_reg,
     input logic                         kept_new_reg,
@@ -224,6 +227,16 @@ module br_icache_checker #(
       sq_valid && !hold_valid_next
   ) |-> look_vpn_reg == $past(
       sq_target[`BR_VA_W-1:12]
+  ))
+  else br_sva_pkg::fail($sformatf("%m"));
+
+  a_next_read_page :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && $past(
+      !f1_valid && !hold_valid_next && !sq_valid && next_read_new
+  ) |-> look_vpn_reg == $past(
+      next_read_vpn
   ))
   else br_sva_pkg::fail($sformatf("%m"));
 

@@ -31,6 +31,10 @@ module tb_icache;
   logic                      sq_valid = 1'b0;
   logic [      `BR_VA_W-1:0] sq_target = '0;
   logic                      pmp_update = 1'b0;
+  logic                      fetch_valid = 1'b0;
+  logic [     `BR_VPN_W-1:0] fetch_vpn = '0;
+  logic                      pr_valid = 1'b0;
+  logic [     `BR_VPN_W-1:0] pr_vpn = '0;
   logic                      dl_valid;
   logic [     `BR_VPN_W-1:0] dl_vpn;
   logic                      dl_hit;
@@ -75,6 +79,10 @@ module tb_icache;
       .sq_valid        (sq_valid),
       .sq_target       (sq_target),
       .pmp_update      (pmp_update),
+      .fetch_valid     (fetch_valid),
+      .fetch_vpn       (fetch_vpn),
+      .pr_valid        (pr_valid),
+      .pr_vpn          (pr_vpn),
       .dl_valid        (dl_valid),
       .dl_vpn          (dl_vpn),
       .dl_hit          (dl_hit),
@@ -743,8 +751,9 @@ module tb_icache;
   // Page register: a hit answers in the next cycle when the register or the
   // kept translation holds its page, and one cycle later otherwise. A squash
   // names the page of its target and ends the kept one, a read whose page is
-  // kept names the next page, and a PMP write ends the kept page. The
-  // windows sit in sets of their own, so way prediction never replays.
+  // kept names the next page, a PMP write ends the kept page, and an idle
+  // cycle names the page of the next dispatch read. The windows sit in sets
+  // of their own, so way prediction never replays.
   task automatic timed_issue(input logic [42:0] win, input bit two, output longint latency);
     longint accepted;
     int responses_before;
@@ -760,10 +769,13 @@ module tb_icache;
     logic [42:0] win_a;
     logic [42:0] win_b;
     logic [42:0] win_end;
+    logic [42:0] win_c;
     longint latency;
     win_a   = win_at(36'h95, 6'd1, 1'b0);
     win_b   = win_at(36'h96, 6'd2, 1'b0);
     win_end = win_at(36'h95, 6'd63, 1'b0);
+    win_c   = win_at(36'h97, 6'd4, 1'b0);
+    fetch(win_c, 1'b1);
     fetch(win_a, 1'b1);
     fetch(win_end, 1'b1);
     fetch(win_b, 1'b1);
@@ -796,6 +808,28 @@ module tb_icache;
     pmp_update = 1'b0;
     timed_issue(win_a, 1'b1, latency);
     check(latency == 2, $sformatf("hit after a PMP write answered after %0d cycles", latency));
+
+    // Next dispatch read, from the FTQ's word and from the probe report
+    timed_issue(win_a, 1'b1, latency);
+    @(negedge clk);
+    fetch_valid = 1'b1;
+    fetch_vpn   = win_c[42:7];
+    @(negedge clk);
+    fetch_valid = 1'b0;
+    timed_issue(win_c, 1'b1, latency);
+    check(latency == 1, $sformatf(
+          "hit in the next dispatch read's page answered after %0d cycles", latency));
+    timed_issue(win_a, 1'b1, latency);
+    @(negedge clk);
+    fetch_valid = 1'b1;
+    fetch_vpn   = 36'h98;
+    pr_valid    = 1'b1;
+    pr_vpn      = win_c[42:7];
+    @(negedge clk);
+    fetch_valid = 1'b0;
+    pr_valid    = 1'b0;
+    timed_issue(win_c, 1'b1, latency);
+    check(latency == 1, $sformatf("hit in the reported page answered after %0d cycles", latency));
     wait_quiet();
   endtask
 
