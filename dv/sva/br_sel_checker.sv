@@ -550,7 +550,7 @@ module br_sel_checker (
   // is a stall that never clears. Otherwise the woken decoder may wait for
   // lines that U4 has not offered yet. After a write that may cover two or
   // three blocks the merge counts them for a cycle, so the take may come one
-  // cycle late.
+  // cycle late, unless a squash closes the merge in that cycle.
   logic cache_used_reg;
 
   always_ff @(posedge clk) begin
@@ -561,7 +561,7 @@ module br_sel_checker (
   a_lone_decoder_next :
   assert property (@(posedge clk) disable iff (rst)
       !cache_used_reg && !u3_head_valid && d4_head_valid && !u4_head_valid && dec_open |->
-      ##[0:1] dec_select)
+      ##[0:1] (dec_select || !dec_open))
   else br_sva_pkg::fail($sformatf("%m"));
 
   // D3 and D4 apply a squash one cycle after the bus, so in that cycle
