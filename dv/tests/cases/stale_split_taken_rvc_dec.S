@@ -1,0 +1,6 @@
+// The overrides at the c.bnez with the micro-op cache off
+// #tb: uoc_enable 0
+// #tb: count_from @switched
+// #tb: count_min SQ_PREDECODE 26
+// #tb: max_cycles 1000000
+#include "stale_split_taken_rvc.S"
