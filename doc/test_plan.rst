@@ -706,6 +706,25 @@ Stale ends, fused pairs and unit runs
        halfword with keep, and the fetch, probe and probe-ahead words carry
        the block's end with the break set.
      - written
+   * - A taken override at a stale branch whose first halfword is no
+       instruction start of this code, so that the block must go on past the
+       override's end to the instruction on the branch's last halfword
+     - stale_split_taken: under ASID 1 each site has a bnez that is taken on
+       one path in and not taken on the other, and a few runs on the other
+       path leave the fast direction not taken. Under ASID 2 the site holds a
+       c.addiw, an addi whose upper half is the bnez's first halfword and an
+       xor on its last one, and runs on the taken path, where TAGE still says
+       taken. In stale_split_taken_rvc the old branch is a jr that an ITTAGE
+       override meets, and ASID 2 has a c.bnez on its first halfword and an
+       xor on its last one. In stale_split_taken_jalr ASID 2 has a real jalr
+       whose upper half is the old bnez's first halfword, with the xor after
+       it. A program cannot choose the cycle of the override, so each kind
+       has 7 or 26 sites that run 0 to 24 adds before the body and reach the
+       decoder at different distances behind the override. The _dec programs
+       run with the micro-op cache off.
+     - Instruction chain, committed stream and watchdog (the xor after the
+       addi, the c.bnez and the jalr); predecode corrections as bounded below
+     - written
    * - A possible pair head (lui or c.slli) that ends on a not-taken break
        end, whose successor lies in a block that the micro-op cache serves,
        in the block's own entry and behind a tail-only block it covers
@@ -735,7 +754,7 @@ Stale ends, fused pairs and unit runs
      - written
    * - Stale ends over code rewritten at a halfword shift, at random
        offsets from block and window edges, by a store and by a satp switch
-     - stale_stress_1 to stale_stress_4: 48 rounds of eight 256-byte
+     - stale_stress_1 to stale_stress_6: 48 rounds of eight 256-byte
        slots. Each slot has a trained site (one of 16 kinds of branch, jump,
        call and fused jump) that ends on a halfword E at a block's or a
        window's first or last halfword or anywhere, and then one of 22
@@ -748,7 +767,12 @@ Stale ends, fused pairs and unit runs
        Spike's log stays the reference. stale_stress_1 runs with the
        micro-op cache on, stale_stress_2 with it off, stale_stress_3 with
        the enable bit toggled under traffic and stale_stress_4 with
-       ``backpressure 35``.
+       ``backpressure 35``. stale_stress_5 (``backpressure 35``) and
+       stale_stress_6 (micro-op cache off) are further draws. The first
+       meets an ITTAGE override and D1's correction of the same stale end in
+       one cycle, and the second, at seed 2, an ITTAGE override whose jump
+       starts in the upper half of a 32-bit instruction after a store
+       rewrite.
      - Instruction chain and committed stream; predecode corrections and
        stale shapes as bounded below
      - written
@@ -1379,7 +1403,17 @@ of the program. Seeds 1 and 2 of every program are in the regression.
    * - stale_override_rvc, stale_override_rvc_dec
      - As stale_override, with two sites.
      - SQ_PREDECODE at least 12 (2 sites in 6 rounds).
-   * - stale_stress_1 to stale_stress_4
+   * - stale_split_taken, stale_split_taken_dec
+     - The window opens at the first visit after the first satp switch. Each
+       of the 3 rounds trains the 7 sites under ASID 1 and runs each under
+       ASID 2 on the taken path first. TAGE does not override on every such
+       run, so the bound asks for one correction a site.
+     - SQ_PREDECODE at least 7.
+   * - stale_split_taken_rvc, stale_split_taken_rvc_dec,
+       stale_split_taken_jalr, stale_split_taken_jalr_dec
+     - As stale_split_taken, with 26 sites.
+     - SQ_PREDECODE at least 26.
+   * - stale_stress_1 to stale_stress_6
      - The window opens at the first patched run of the first round. Slot 0
        of every round holds an unconditional jump or an always-taken branch
        whose shift needs a correction. Of its 384 slots, the program counts
