@@ -197,8 +197,9 @@ br_pfe     br_itlb    pl_*                        800     1,000      450
 
 Same-cycle paths that do not follow the rule yet, and that no row lists:
 br_sel builds ``dm_kill`` (for br_icache), ``fetch_adv`` (br_ftq),
-``fb_push`` (br_dec), ``dm_req_valid`` (br_icache), ``lm_valid`` and
-``ul_valid`` (br_uoc) from the squash bus in its own cycle, and passes
+``fb_push`` (br_dec), ``dm_req_valid`` (br_icache), ``lm_valid`` (br_ftq
+and br_pfe, masked by ``sq_valid`` alone) and ``ul_valid`` (br_uoc) from
+the squash bus in its own cycle, and passes
 the decoder's correction (``pd_*``) from br_dec straight on to br_ftq. Its
 dispatch also forms ``fb_*`` and ``dm_req_*`` from
 the probe result (``pr_*``, from br_pfe's flops) and the FTQ's fetch word in
@@ -1363,15 +1364,20 @@ to the cache (the line was evicted since the probe), br_sel_uoc raises
 ``lm_*`` for one cycle and stops its stream at X. br_sel then:
 
 #. cuts the decoder behind X: ``dsq_*`` carries a squash at (N, rel of X)
-   with keep low in place of the squash bus, one cycle later. A squash of
-   the same cycle that removes X itself wins and the miss is forgotten; a
-   younger one still goes to every other unit.
+   with keep low, one cycle later.
 #. records X in the FTQ (present cleared, first uncovered PC X) and rewinds
    the fetch pointer to N, unless the dispatch has not reached N yet. br_pfe
    flushes its prefetch queue and rewinds its own pointer.
 #. restarts the decoder at X as a new stream once the fetch buffer is empty,
    behind the older decoder work, which is delivered first. The decoder then
    serves the rest of the stream up to its next break.
+
+A late miss never goes out in a squash cycle. One raised then waits in
+br_sel's registers while the squash goes out, and D1 waits with it
+(``dsq_miss``). It leaves in the first cycle without a squash, unless a
+squash removes X itself, which drops it. The decoder then takes the squash
+first and the cut after it. This keeps the squash compare off ``lm_valid``,
+which the FTQ and br_pfe use in the cycle it arrives.
 
 Decoder squash (br_sel to br_dec). Every field but ``dsq_miss`` is a
 register loaded in the cycle of the squash or late miss and valid in the
@@ -1381,7 +1387,8 @@ next one:
 Signal                  Dir   Width  Meaning
 ======================= ===== ====== ==========================================
 dsq_miss                out   1      A late miss is raised (``lm_valid`` of
-                                     br_sel_uoc, a register), so D1 waits.
+                                     br_sel_uoc) or held over a squash, both
+                                     from registers, so D1 waits.
 dsq_valid               out   1      Squash bus or late-miss cut, one cycle
                                      later.
 dsq_ptr                 out   6

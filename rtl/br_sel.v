@@ -242,20 +242,37 @@ module br_sel (
     if (p2_valid) block_base_reg[p2_ptr[IDX_W-1:0]] <= p2_start[5];
   end
 
-  wire [REL_W-1:0] miss_rel = {
-    1'b0, uoc_lm_pc[5:1] - {block_base_reg[uoc_lm_ptr[IDX_W-1:0]], 4'b0000}
-  };
+  // A late miss never goes out in a squash cycle. It waits in registers
+  // while the squash goes out and leaves in the first cycle without one,
+  // unless a squash removes the missing PC itself. This keeps the squash
+  // compare off the lm_* ports, which the FTQ and the prefetcher use in the
+  // same cycle.
+  reg lm_held_reg;
+  reg [PTR_W-1:0] lm_held_ptr_reg;
+  reg [`BR_VA_W-1:0] lm_held_pc_reg;
 
-  // A squash that removes the missing PC itself wins, and the miss is
-  // forgotten. A younger squash goes to the FTQ and the predictor as usual
-  // while the decoder gets the cut, which removes more.
-  wire miss_take = uoc_lm_valid && !(sq_valid && (sq_backend || br_squashed(
-      uoc_lm_ptr, miss_rel, sq_ptr, sq_rel, sq_keep
-  )));
+  wire miss_raised = uoc_lm_valid || (lm_held_reg && !rst);
+  wire [PTR_W-1:0] miss_ptr = lm_held_reg ? lm_held_ptr_reg : uoc_lm_ptr;
+  wire [`BR_VA_W-1:0] miss_pc = lm_held_reg ? lm_held_pc_reg : uoc_lm_pc;
+  wire [REL_W-1:0] miss_rel = {1'b0, miss_pc[5:1] - {block_base_reg[miss_ptr[IDX_W-1:0]], 4'b0000}};
+  wire miss_removed = sq_backend || br_squashed(miss_ptr, miss_rel, sq_ptr, sq_rel, sq_keep);
+  wire miss_take = miss_raised && !sq_valid;
+
+  always @(posedge clk) begin
+    if (rst) lm_held_reg <= 1'b0;
+    else lm_held_reg <= miss_raised && sq_valid && !miss_removed;
+  end
+
+  always @(posedge clk) begin
+    if (sq_valid) begin
+      lm_held_ptr_reg <= miss_ptr;
+      lm_held_pc_reg  <= miss_pc;
+    end
+  end
 
   assign lm_valid = miss_take;
-  assign lm_ptr = uoc_lm_ptr;
-  assign lm_pc = uoc_lm_pc;
+  assign lm_ptr = miss_ptr;
+  assign lm_pc = miss_pc;
 
   // Blocks the decoder reads from their second window, because their
   // stream starts there. The decoder counts rel from that window, so every
@@ -268,23 +285,22 @@ module br_sel (
 
   // The decoder's rel of a cut point. A read of the cut block pushed in the
   // same cycle is cut by br_dec too, in the rel of its own push. The bus and
-  // the late miss are worked out side by side, and the miss's own check
-  // against the bus only picks one, because that check settles last.
+  // the late miss are worked out side by side, and never meet in one cycle.
   wire bus_pushed = fb_push && !fb_drop && (fb_ptr == sq_ptr);
   wire bus_shifted = bus_pushed ? fb_shift : shifted_reg[sq_ptr[IDX_W-1:0]];
   wire bus_before = bus_shifted && (sq_rel < REL_WINDOW);
   wire [REL_W-1:0] bus_dec_rel = bus_before ? {REL_W{1'b0}} : sq_rel - {1'b0, bus_shifted, 4'b0000};
 
-  wire miss_pushed = fb_push && !fb_drop && (fb_ptr == uoc_lm_ptr);
-  wire miss_shifted = miss_pushed ? fb_shift : shifted_reg[uoc_lm_ptr[IDX_W-1:0]];
+  wire miss_pushed = fb_push && !fb_drop && (fb_ptr == miss_ptr);
+  wire miss_shifted = miss_pushed ? fb_shift : shifted_reg[miss_ptr[IDX_W-1:0]];
   wire miss_before = miss_shifted && (miss_rel < REL_WINDOW);
   wire [REL_W-1:0] miss_dec_rel = miss_before ? {REL_W{1'b0}} :
       miss_rel - {1'b0, miss_shifted, 4'b0000};
 
   // The decoder applies the squash one cycle after the bus, and only its
-  // own D1 waits on the bus itself. A raised late miss makes D1 wait too,
-  // since either its cut or a squash that wins over it follows.
-  assign dsq_miss = uoc_lm_valid;
+  // own D1 waits on the bus itself. A raised or held late miss makes D1
+  // wait too, since either its cut or a squash that removes it follows.
+  assign dsq_miss = miss_raised;
 
   always @(posedge clk) begin
     if (rst) dsq_valid <= 1'b0;
@@ -293,7 +309,7 @@ module br_sel (
 
   always @(posedge clk) begin
     if (sq_valid || miss_take) begin
-      dsq_ptr     <= miss_take ? uoc_lm_ptr : sq_ptr;
+      dsq_ptr     <= miss_take ? miss_ptr : sq_ptr;
       dsq_rel     <= miss_take ? miss_dec_rel : bus_dec_rel;
       dsq_keep    <= !miss_take && sq_keep && !bus_before;
       dsq_backend <= sq_backend && !miss_take;
@@ -341,7 +357,7 @@ module br_sel (
       .fetch_uncovered (plan_uncovered),
       .start_miss      (start_miss),
       .lm_valid        (miss_take),
-      .lm_ptr          (uoc_lm_ptr),
+      .lm_ptr          (miss_ptr),
       .fetch_valid     (fetch_valid),
       .fetch_ptr       (fetch_ptr),
       .fetch_start     (fetch_start),
