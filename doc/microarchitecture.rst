@@ -1372,9 +1372,9 @@ to the cache (the line was evicted since the probe), br_sel_uoc raises
    behind the older decoder work, which is delivered first. The decoder then
    serves the rest of the stream up to its next break.
 
-A late miss never goes out in a squash cycle. One raised then waits in
-br_sel's registers while the squash goes out, and D1 waits with it
-(``dsq_miss``). It leaves in the first cycle without a squash, unless a
+A late miss never goes out in a squash cycle. One raised then waits while
+the squash goes out (br_sel keeps it raised, and br_sel_uoc keeps its block
+and PC in the ``lm_*`` registers), and D1 waits with it (``dsq_miss``). It leaves in the first cycle without a squash, unless a
 squash removes X itself, which drops it. The decoder then takes the squash
 first and the cut after it. This keeps the squash compare off ``lm_valid``,
 which the FTQ and br_pfe use in the cycle it arrives.

@@ -242,18 +242,16 @@ module br_sel (
     if (p2_valid) block_base_reg[p2_ptr[IDX_W-1:0]] <= p2_start[5];
   end
 
-  // A late miss never goes out in a squash cycle. It waits in registers
-  // while the squash goes out and leaves in the first cycle without one,
-  // unless a squash removes the missing PC itself. This keeps the squash
-  // compare off the lm_* ports, which the FTQ and the prefetcher use in the
-  // same cycle.
+  // A late miss never goes out in a squash cycle. It waits while the
+  // squash goes out and leaves in the first cycle without one, unless a
+  // squash removes the missing PC itself. br_sel_uoc keeps its PC and block
+  // meanwhile. This keeps the squash compare off the lm_* ports, which the
+  // FTQ and the prefetcher use in the same cycle.
   reg lm_held_reg;
-  reg [PTR_W-1:0] lm_held_ptr_reg;
-  reg [`BR_VA_W-1:0] lm_held_pc_reg;
 
   wire miss_raised = uoc_lm_valid || (lm_held_reg && !rst);
-  wire [PTR_W-1:0] miss_ptr = lm_held_reg ? lm_held_ptr_reg : uoc_lm_ptr;
-  wire [`BR_VA_W-1:0] miss_pc = lm_held_reg ? lm_held_pc_reg : uoc_lm_pc;
+  wire [PTR_W-1:0] miss_ptr = uoc_lm_ptr;
+  wire [`BR_VA_W-1:0] miss_pc = uoc_lm_pc;
   wire [REL_W-1:0] miss_rel = {1'b0, miss_pc[5:1] - {block_base_reg[miss_ptr[IDX_W-1:0]], 4'b0000}};
   wire miss_removed = sq_backend || br_squashed(miss_ptr, miss_rel, sq_ptr, sq_rel, sq_keep);
   wire miss_take = miss_raised && !sq_valid;
@@ -261,13 +259,6 @@ module br_sel (
   always @(posedge clk) begin
     if (rst) lm_held_reg <= 1'b0;
     else lm_held_reg <= miss_raised && sq_valid && !miss_removed;
-  end
-
-  always @(posedge clk) begin
-    if (sq_valid) begin
-      lm_held_ptr_reg <= miss_ptr;
-      lm_held_pc_reg  <= miss_pc;
-    end
   end
 
   assign lm_valid = miss_take;

@@ -553,8 +553,12 @@ module br_sel_uoc (
   always @(posedge clk) begin
     u1_pc_reg <= u1_pc_final;
     stop_ptr_reg <= act_ptr;
-    lm_ptr <= lm_set_ptr;
-    lm_pc <= lm_set_pc;
+    // br_sel holds a late miss over a squash and sends these registers
+    // then, so they load only with a miss that can go out
+    if (lm_set && !sq_valid) begin
+      lm_ptr <= lm_set_ptr;
+      lm_pc  <= lm_set_pc;
+    end
     vet_ptr_reg <= sq_ptr;
     vet_rel_reg <= sq_rel;
     vet_backend_reg <= sq_backend;
