@@ -1374,10 +1374,11 @@ to the cache (the line was evicted since the probe), br_sel_uoc raises
 
 A late miss never goes out in a squash cycle. One raised then waits while
 the squash goes out (br_sel keeps it raised, and br_sel_uoc keeps its block
-and PC in the ``lm_*`` registers), and D1 waits with it (``dsq_miss``). It leaves in the first cycle without a squash, unless a
-squash removes X itself, which drops it. The decoder then takes the squash
-first and the cut after it. This keeps the squash compare off ``lm_valid``,
-which the FTQ and br_pfe use in the cycle it arrives.
+and PC in the ``lm_*`` registers), and D1 waits with it (``dsq_miss``). It
+leaves in the first cycle without a squash, unless a squash removes X
+itself, which drops it. The decoder then takes the squash first and the cut
+after it. This keeps the squash compare off ``lm_valid``, which the FTQ and
+br_pfe use in the cycle it arrives.
 
 Decoder squash (br_sel to br_dec). Every field but ``dsq_miss`` is a
 register loaded in the cycle of the squash or late miss and valid in the
