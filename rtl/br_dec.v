@@ -98,7 +98,7 @@ module br_dec (
   wire fuse_busy;
   wire [LANES-1:0] d2_valid;
   wire [FB_CNT_W-1:0] fb_count;
-  wire stage_busy = (fb_count != {FB_CNT_W{1'b0}}) || (|d2_valid) || fuse_busy || (|d4_valid) || align_busy;
+  wire stage_busy = (fb_count != {FB_CNT_W{1'b0}}) || fuse_busy || (|d4_valid) || align_busy;
   wire clock_en = stage_busy || rst || fb_push || bv_valid || dm_resp_valid || dsq_valid ||
       nocache_all;
 

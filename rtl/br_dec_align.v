@@ -319,8 +319,11 @@ module br_dec_align (
   reg             next_jump1_reg;
 
   // A held instruction that is whole leaves without a read, so it keeps
-  // the clock running until it has left, and so does a late correction
-  assign busy = pd_valid || pd_lane_wait_reg || (carry_valid_reg && carry_full_reg) || late_wait_reg;
+  // the clock running until it has left, and so does a late correction.
+  // The D2 register counts before its fixup and squash masks, which keeps
+  // the bypass verdict off the idle output at the cost of a busy cycle.
+  assign busy = pd_valid || pd_lane_wait_reg || (carry_valid_reg && carry_full_reg) || late_wait_reg ||
+      (|d2_valid_reg);
   assign pos_lo = pos_reg[6:1];
   assign start_ok = !sync_reg || fresh_reg;
   assign resume = resume_reg;
