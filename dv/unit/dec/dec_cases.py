@@ -449,6 +449,15 @@ def pd_ov_hang(path):
                          "correction after the xor")
 
 
+def pd_ov_hang_late(path):
+    """The layout of pd_ov_hang pushed not taken, with a taken override that
+    arrives once the xor is in D2 (+ov_when=late). D1 still holds the
+    block's read, so it must drop the rest of it along with the late
+    correction after the xor."""
+    return override_site(path, [C_NOP] * 5 + [XOR_X5, C_LI_A0], 0x12, None, 2,
+                         "late taken override on an xor that has left D1; one correction")
+
+
 def pd_ov_twice(path):
     """A stale taken end after a c.li, with a taken override of that end in the
     cycle D1's correction is on the port (+ov_when=pd)."""
@@ -932,7 +941,7 @@ def main():
                        ("pd_next_cover_pair", pd_next_cover_pair),
                        ("pd_next_cross_pair", pd_next_cross_pair),
                        ("pd_next_slli_pair", pd_next_slli_pair), ("pd_ov_hang", pd_ov_hang),
-                       ("pd_ov_twice", pd_ov_twice),
+                       ("pd_ov_hang_late", pd_ov_hang_late), ("pd_ov_twice", pd_ov_twice),
                        ("pd_ov_past_cut", pd_ov_past_cut), ("pd_ov_lui_pair", pd_ov_lui_pair),
                        ("pd_ov_slli_held", pd_ov_slli_held),
                        ("pd_ov_slli_pair", pd_ov_slli_pair), ("pd_ov_call", pd_ov_call)):
