@@ -141,21 +141,18 @@ module br_dec (
   wire                   d1_resume;
   wire                   h0_q_brk;
   wire                   h0_q_taken;
-  wire                   h0_q_short;
   wire                   h0_q_dead;
   wire                   h1_q_first;
   wire [            1:0] h1_q_roff;
   wire                   h1_q_last;
   wire                   h1_q_brk;
   wire                   h1_q_taken;
-  wire                   h1_q_short;
   wire                   h1_q_dead;
   wire                   h2_q_first;
   wire [            1:0] h2_q_roff;
   wire                   h2_q_last;
   wire                   h2_q_brk;
   wire                   h2_q_taken;
-  wire                   h2_q_short;
   wire                   h2_q_dead;
   wire                   h0_has_data;
   wire                   h0_cut_valid;
@@ -286,21 +283,18 @@ module br_dec (
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
       .h0_q_taken    (h0_q_taken),
-      .h0_q_short    (h0_q_short),
       .h0_q_dead     (h0_q_dead),
       .h1_q_first    (h1_q_first),
       .h1_q_roff     (h1_q_roff),
       .h1_q_last     (h1_q_last),
       .h1_q_brk      (h1_q_brk),
       .h1_q_taken    (h1_q_taken),
-      .h1_q_short    (h1_q_short),
       .h1_q_dead     (h1_q_dead),
       .h2_q_first    (h2_q_first),
       .h2_q_roff     (h2_q_roff),
       .h2_q_last     (h2_q_last),
       .h2_q_brk      (h2_q_brk),
       .h2_q_taken    (h2_q_taken),
-      .h2_q_short    (h2_q_short),
       .h2_q_dead     (h2_q_dead),
       .h0_has_data   (h0_has_data),
       .h0_cut_valid  (h0_cut_valid),
@@ -397,21 +391,18 @@ module br_dec (
       .h0_q_last     (h0_q_last),
       .h0_q_brk      (h0_q_brk),
       .h0_q_taken    (h0_q_taken),
-      .h0_q_short    (h0_q_short),
       .h0_q_dead     (h0_q_dead),
       .h1_q_first    (h1_q_first),
       .h1_q_roff     (h1_q_roff),
       .h1_q_last     (h1_q_last),
       .h1_q_brk      (h1_q_brk),
       .h1_q_taken    (h1_q_taken),
-      .h1_q_short    (h1_q_short),
       .h1_q_dead     (h1_q_dead),
       .h2_q_first    (h2_q_first),
       .h2_q_roff     (h2_q_roff),
       .h2_q_last     (h2_q_last),
       .h2_q_brk      (h2_q_brk),
       .h2_q_taken    (h2_q_taken),
-      .h2_q_short    (h2_q_short),
       .h2_q_dead     (h2_q_dead),
       .h0_has_data   (h0_has_data),
       .h0_cut_valid  (h0_cut_valid),

@@ -105,21 +105,18 @@ module br_dec_fetchbuf #(
     output reg  [ 6:0] h0_q_base2,
     output wire        h0_q_brk,
     output wire        h0_q_taken,
-    output wire        h0_q_short,
     output wire        h0_q_dead,
     output wire        h1_q_first,
     output wire [ 1:0] h1_q_roff,
     output wire        h1_q_last,
     output wire        h1_q_brk,
     output wire        h1_q_taken,
-    output wire        h1_q_short,
     output wire        h1_q_dead,
     output wire        h2_q_first,
     output wire [ 1:0] h2_q_roff,
     output wire        h2_q_last,
     output wire        h2_q_brk,
     output wire        h2_q_taken,
-    output wire        h2_q_short,
     output wire        h2_q_dead,
 
     // Oldest entry
@@ -753,21 +750,18 @@ module br_dec_fetchbuf #(
   assign h0_q_last = h0_w_last;
   assign h0_q_brk = h0_w_brk;
   assign h0_q_taken = h0_word[34];
-  assign h0_q_short = 1'b0;
   assign h0_q_dead = h0_w_dead;
   assign h1_q_first = (h1_q_start_lo == h1_q_win_lo);
   assign h1_q_roff = h1_q_win_lo - h1_q_start_lo;
   assign h1_q_last = h1_word[16];
   assign h1_q_brk = h1_word[17];
   assign h1_q_taken = h1_word[34];
-  assign h1_q_short = 1'b0;
   assign h1_q_dead = h1_word[18];
   assign h2_q_first = (h2_q_start_lo == h2_q_win_lo);
   assign h2_q_roff = h2_q_win_lo - h2_q_start_lo;
   assign h2_q_last = h2_word[16];
   assign h2_q_brk = h2_word[17];
   assign h2_q_taken = h2_word[34];
-  assign h2_q_short = 1'b0;
   assign h2_q_dead = h2_word[18];
 
   // Window data and wide fields of the first three entries, read through

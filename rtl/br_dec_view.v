@@ -37,21 +37,18 @@ module br_dec_view (
     input wire [ 6:0] h0_q_base2,
     input wire        h0_q_brk,
     input wire        h0_q_taken,
-    input wire        h0_q_short,
     input wire        h0_q_dead,
     input wire        h1_q_first,
     input wire [ 1:0] h1_q_roff,
     input wire        h1_q_last,
     input wire        h1_q_brk,
     input wire        h1_q_taken,
-    input wire        h1_q_short,
     input wire        h1_q_dead,
     input wire        h2_q_first,
     input wire [ 1:0] h2_q_roff,
     input wire        h2_q_last,
     input wire        h2_q_brk,
     input wire        h2_q_taken,
-    input wire        h2_q_short,
     input wire        h2_q_dead,
 
     // Oldest fetch-buffer entry
@@ -180,7 +177,6 @@ module br_dec_view (
   localparam OWN_H2 = 2'd2;
   localparam OWN_NONE = 2'd3;
 
-
   // Halfwords and window faults of the entries
   wire [HW-1:0] h0_hw[0:31];
   wire [HW-1:0] h1_hw[0:31];
@@ -308,16 +304,10 @@ module br_dec_view (
   wire [SI_W-1:0] base2 = h0_q_base2;
   wire cont_brk2 = !h1_last_known && h2_ok && brk_last2;
 
-  // A break end is checked as a taken one only when it is predicted taken.
-  // Behind a taken override at a two-halfword branch (short), the
-  // instruction that holds the cut can also end a halfword in front of the
-  // end, and it is corrected there.
+  // A break end is checked as a taken one only when it is predicted taken
   wire taken0 = h0_q_taken;
   wire taken1 = h1_q_taken;
   wire taken2 = h2_q_taken;
-  wire short0 = brk_last0 && h0_q_short;
-  wire short1 = brk_last1 && h1_q_short;
-  wire short2 = brk_last2 && h2_q_short;
 
   // The second entry starts a block that ends at a break, and the head's
   // block does not, so an instruction of the head that reaches the second
@@ -339,15 +329,11 @@ module br_dec_view (
   wire [4:0] own_end0_p1 = own_end0[4:0] + 5'd1;
   wire [4:0] own_end0_p2 = own_end0[4:0] + 5'd2;
   assign next_bits0 = {h0_hw[own_end0_p1], alt_hw};
-  wire [4:0] own_end0_m1 = own_end0[4:0] - 5'd1;
-  // Behind a short end the head ends a halfword early, so its successor
-  // starts in front of the end
-  assign next_bits1 = h0_q_short ? {alt_hw, h0_hw[own_end0_m1]} :
-      {h0_hw[own_end0_p2], h0_hw[own_end0_p1]};
+  assign next_bits1 = {h0_hw[own_end0_p2], h0_hw[own_end0_p1]};
   assign next_pair0 = !is_fuse_head(next_bits0[15:0]) &&
       !((next_bits0[1:0] == 2'b11) && (own_end0[3:0] == 4'hf));
   assign next_pair1 = !is_fuse_head(next_bits1[15:0]) &&
-      !((next_bits1[1:0] == 2'b11) && (own_end0[3:0] == (h0_q_short ? 4'h0 : 4'he)));
+      !((next_bits1[1:0] == 2'b11) && (own_end0[3:0] == 4'he));
   assign next_jump0 = is_branch(next_bits0[15:0]);
   assign next_jump1 = is_branch(next_bits1[15:0]);
   assign next_odd = own_end0[0];
@@ -362,13 +348,11 @@ module br_dec_view (
   function waits_at_end;
     input is32;
     input jump;
-    input short_end;
     input [SI_W-1:0] len;
     begin
       case (len)
         7'd1: waits_at_end = is32 || !jump;
-        7'd2: waits_at_end = is32 ? !jump : short_end;
-        7'd3: waits_at_end = is32 && short_end;
+        7'd2: waits_at_end = is32 && !jump;
         default: waits_at_end = 1'b0;
       endcase
     end
@@ -382,9 +366,9 @@ module br_dec_view (
   // push.
   wire next_is32_0 = (next_bits0[1:0] == 2'b11);
   wire next_is32_1 = (next_bits1[1:0] == 2'b11);
-  wire next_stops1 = waits_at_end(next_is32_0, next_jump0, short1, len1);
-  wire next_stops2 = waits_at_end(1'b0, next_jump0, short2, len2);
-  wire cover_stops2 = waits_at_end(next_is32_1, next_jump1, short2, len2);
+  wire next_stops1 = waits_at_end(next_is32_0, next_jump0, len1);
+  wire next_stops2 = waits_at_end(1'b0, next_jump0, len2);
+  wire cover_stops2 = waits_at_end(next_is32_1, next_jump1, len2);
   wire open_end0 = h0_last_known && !h0_brk_known && h1_ok;
   wire tail1 = h2_ok && (len1 == 7'd1);
   wire next_waits0 = open_end0 && (brk_last1 ? next_stops1 : (tail1 && brk_last2 && next_is32_0 && next_stops2));
@@ -573,13 +557,6 @@ module br_dec_view (
     end
   end
 
-  // End masks with room for a lane that ends one slot in front of them. A
-  // short end is never on a pushed head, so the head's mask comes from the
-  // stored entry and the push stays off it.
-  wire [NPC:0] at_end0_wide = {1'b0, h0_q_at0};
-  wire [NPC:0] at_end1_wide = {1'b0, at_end1};
-  wire [NPC:0] at_end2_wide = {1'b0, at_end2};
-
   // Jump or branch predecode. Bit 12 is not needed because c.jr and c.jalr
   // are both jumps.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -643,9 +620,6 @@ module br_dec_view (
   reg          past0;
   reg          past1;
   reg          past2;
-  reg          early0;
-  reg          early1;
-  reg          early2;
   reg          lo_branch;
   reg          extra;
   reg          win_end;
@@ -677,9 +651,6 @@ module br_dec_view (
         past0       = past_end0[m+2];
         past1       = past_end1[m+2];
         past2       = past_end2[m+2];
-        early0      = at_end0_wide[m+3];
-        early1      = at_end1_wide[m+3];
-        early2      = at_end2_wide[m+3];
       end else begin
         ends_at0    = at_end0[m+1];
         ends_at1    = at_end1[m+1];
@@ -687,9 +658,6 @@ module br_dec_view (
         past0       = past_end0[m+1];
         past1       = past_end1[m+1];
         past2       = past_end2[m+1];
-        early0      = at_end0_wide[m+2];
-        early1      = at_end1_wide[m+2];
-        early2      = at_end2_wide[m+2];
       end
 
       cross_brk = own0 && brk_last0 && slot_is32[m] && at_end0[m+1];
@@ -726,11 +694,11 @@ module br_dec_view (
       // is the head, where the predecode check runs. One that crosses the
       // second entry's taken end also waits when the third entry follows,
       // since its upper half would come from the new stream.
-      if (own1 && brk_last1 && !p_exc[m] && (past1 || (ends_at1 && !lo_branch) || (short1 && early1)))
+      if (own1 && brk_last1 && !p_exc[m] && (past1 || (ends_at1 && !lo_branch)))
         p_ready[m] = 1'b0;
       if (own1 && brk_last1 && h2_ok && past1) p_ready[m] = 1'b0;
       if ((own2 || (own1 && end_in2)) && brk_last2 && !p_exc[m] &&
-          (past2 || (ends_at2 && !lo_branch) || (short2 && early2)))
+          (past2 || (ends_at2 && !lo_branch)))
         p_ready[m] = 1'b0;
       if ((own1 || own2) && extra) p_ready[m] = 1'b0;
 
@@ -753,8 +721,8 @@ module br_dec_view (
           ((own0 && extra) ||
            (nt_head0 && next_pair0) ||
            (nt_head1 && next_pair1) ||
-           (own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch && taken0) || (short0 && early0))) ||
-           (own0 && end_in1 && (past1 || (ends_at1 && !lo_branch && taken1) || (short1 && early1))));
+           (own0 && brk_last0 && (past0 || (ends_at0 && !lo_branch && taken0))) ||
+           (own0 && end_in1 && (past1 || (ends_at1 && !lo_branch && taken1))));
       p_taken[m] = (own0 && brk_last0 && taken0 && ends_at0 && lo_branch) ||
           ((own1 || (own0 && cont_brk1)) && brk_last1 && taken1 && ends_at1 && lo_branch) ||
           ((own2 || (own1 && cont_brk2)) && brk_last2 && taken2 && ends_at2 && lo_branch);
