@@ -746,6 +746,15 @@ module tb_dec;
   endtask
 
   // The kept instruction of the armed override has left D1
+  // Block of the correction that D1 decides on in this cycle. A lane
+  // correction takes its fields from the D2 register a cycle later, so its
+  // block is the chosen lane's.
+  function automatic bit load_names_override();
+    for (int k = 0; k < LANES; k++)
+      if (dut.u_align.pd_at[k] && dut.u_align.list_ptr[PW*k+:PW] == PW'(override_ptr)) return 1'b1;
+    return dut.u_align.pd_ptr_next == PW'(override_ptr);
+  endfunction
+
   function automatic bit kept_in_d2();
     int rel;
     int len;
@@ -1202,8 +1211,7 @@ module tb_dec;
     end
     if (ov_when == "load" && override_armed && !tb_sq_valid && !cor_valid) begin
       #1;
-      if (dut.u_align.run && dut.u_align.pd_load && dut.u_align.pd_ptr_next == PW'(override_ptr))
-        fire_override(1'b0, 1'b1);
+      if (dut.u_align.run && dut.u_align.pd_load && load_names_override()) fire_override(1'b0, 1'b1);
     end
   endtask
 
