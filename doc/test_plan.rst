@@ -642,8 +642,8 @@ Stale ends, fused pairs and unit runs
        and inside a lui whose addi lies past the cut, and a 16-bit branch on
        a c.add.
      - Exactly one correction, to the PC after the instruction or pair that
-       holds the cut (after the first c.add in dec_ov_short); micro-op
-       stream against the reference
+       holds the block's last halfword (after the second c.add in
+       dec_ov_short); micro-op stream against the reference
      - written
    * - A stale taken end on a block that holds only the upper half of an
        instruction that starts in the block before, with the micro-op cache
@@ -720,8 +720,13 @@ Stale ends, fused pairs and unit runs
        whose upper half is the old bnez's first halfword, with the xor after
        it. A program cannot choose the cycle of the override, so each kind
        has 7 or 26 sites that run 0 to 24 adds before the body and reach the
-       decoder at different distances behind the override. The _dec programs
-       run with the micro-op cache off.
+       decoder at different distances behind the override. stale_override_inside
+       puts an addi under the first halfword of a stale bnez at 0x10001c06,
+       stale_override_cbnez a c.bnez under a stale 32-bit jr that ITTAGE
+       overrides, and stale_override_jalr keeps the upper half of a real jr
+       whose target is the add behind it, each behind 1 KiB of straight
+       code so that the decoder reads the block after its override. The
+       _dec programs run with the micro-op cache off.
      - Instruction chain, committed stream and watchdog (the xor after the
        addi, the c.bnez and the jalr); predecode corrections as bounded below
      - written
@@ -739,6 +744,46 @@ Stale ends, fused pairs and unit runs
      - Micro-op stream against the reference within the watchdog. With a
        successor that pairs, exactly one correction, after the pair; with
        one that cannot, none.
+     - written
+   * - A possible pair head that ends its block at no break, whose
+       successor lies on a later entry's stale taken end, in the next
+       entry, across a tail-only entry into the third, and behind a
+       tail-only entry that a 32-bit head covers
+     - Decoder unit tests dec_next_alone and dec_next_alone_bypass (a lui
+       ends N, a second lui lies on N+1's stale end), dec_next_pair,
+       dec_next_pair_stored and dec_next_pair_bypass (an addi of the same
+       register in its place), dec_next_cover_pair (a lui whose upper half
+       is the whole block [W+8, W+0xA), its addi on the stale end of
+       [W+0xA, W+0xE)), dec_next_cross_pair (an addi across the tail-only
+       block [W+0xC, W+0xE) into the stale end of [W+0xE, W+0x10), behind
+       two one-window blocks, ``+ready_pct=30``) and dec_next_slli_pair (a
+       c.slli and its c.srli).
+     - Micro-op stream against the reference within the watchdog. Exactly
+       one correction: by N+1 after the second lui (W+0x10), or by N after
+       the pair (W+0x10, W+0xE and W+0xA), with the pair fused under N's
+       index.
+     - written
+   * - A taken override of a block whose correction D1 raises in the same
+       cycle, or decides on in that cycle, or has already passed to the
+       FTQ, with a single instruction and with a pair at the stale end
+     - Decoder unit tests dec_ov_hang_load (a stale end on the upper half
+       of an xor that is the sixth instruction of its block, with the
+       override in the cycle D1 decides on its correction,
+       ``+ov_when=load``), dec_ov_hang_late (the same layout pushed not
+       taken, with a taken override once the xor is in D2), dec_ov_twice_pd,
+       dec_ov_past_cut_pd and dec_ov_past_cut_slow (a c.li on a stale
+       32-bit taken end, override in the cycle of D1's correction,
+       ``+ov_when=pd``, the last with D4 ready 30% of cycles),
+       dec_ov_lui_pair_pd (a lui on a stale end and an ori after it, with a
+       not-taken override), dec_ov_slli_held_pd (a held c.slli on a stale
+       end and a lui after it), dec_ov_slli_pair_pd (a c.slli and its
+       c.srli) and dec_ov_call_pd (lui, auipc ra and jalr, with the
+       override keeping the auipc's first halfword). The bench applies an
+       override and a correction of one block as the FTQ does: the override
+       first, the correction a cycle later. Cover point c_ov_superseded.
+     - Exactly one correction (a_pd_once); the ori, the c.srli and the
+       jalr are delivered in the corrected block, and the pairs leave
+       fused; micro-op stream against the reference
      - written
    * - A block that P2 ends on rel 33 after a predicted not-taken 32-bit
        branch on rel 31, and a not-taken override of such a block, where the
@@ -1936,6 +1981,11 @@ this table disagree on the list.
      - c_verdict_drop
      - A verdict that kills a bypass read whose lanes are in D2
      - As c_verdict_trim
+   * - br_dec_checker
+     - c_ov_superseded
+     - An override of a block whose correction D1 has put on the port and
+       whose squash has not yet come
+     -
    * - br_icache_checker
      - c_victim_masked
      - A fill victim chosen away from ways other lines in flight hold
