@@ -836,10 +836,10 @@ module br_dec_align (
   wire [VW-1:0] lane_target = carry_pc_lane + {{(VW - 4) {1'b0}}, lane_step, 1'b0};
 
   wire lane_go = pd_lane_wait_reg && !sq_arrive && !sq_valid;
-  wire lane_cut = sq_valid && (sq_backend ||
+  wire lane_cut = sq_valid && !ov_superseded && (sq_backend ||
       br_squashed(carry_ptr_lane, carry_rel_lane, sq_ptr, sq_rel, sq_keep) ||
       (!sq_brk && (sq_ptr == carry_ptr_lane) && (sq_rel <= lane_name_rel)));
-  wire lane_split = sq_valid && br_squashed(carry_ptr_lane, lane_end_rel, sq_ptr, sq_rel, sq_keep);
+  wire lane_split = sq_valid && !ov_superseded && br_squashed(carry_ptr_lane, lane_end_rel, sq_ptr, sq_rel, sq_keep);
 
   // Block and start halfword that continue the held instruction. They are
   // registered with it, so the head compare below waits only on the head's
@@ -861,10 +861,13 @@ module br_dec_align (
   assign pd_rel = pd_rel_reg - {{(RW - 1) {1'b0}}, pd_cover_reg};
 
   // The FTQ applies a correction that meets an override of its own block a
-  // cycle after the override, and the correction then sets the block's end.
-  // So while our correction is out, an override of its block removes
-  // nothing from D1 to D4, and D1 goes on waiting with its held instruction.
-  assign ov_superseded = sq_valid && !sq_backend && sq_brk && pd_out_reg && (sq_ptr == pd_ptr);
+  // cycle after the override, and one that comes later after it anyway, and
+  // the correction then sets the block's end. So while our correction is
+  // out or a lane correction waits to leave, an override of its block
+  // removes nothing from D1 to D4, and D1 goes on waiting with its held
+  // instruction and the pair taken along.
+  assign ov_superseded = sq_valid && !sq_backend && sq_brk &&
+      ((pd_out_reg && (sq_ptr == pd_ptr)) || (pd_lane_wait_reg && (sq_ptr == carry_ptr_lane)));
 
   // Taken override behind D1. The instruction that holds the override's
   // cut (I) has left D1, so its end was never checked as a taken one. We
