@@ -1269,9 +1269,8 @@ row says otherwise.
      - br_sel passes the FTQ's taken bit with each push (``fb_taken``) and
        marks an override on the decoder's squash. Every override sets the
        break and taken bit of its block's last read in the fetch buffer,
-       over a verdict of the same cycle, and a taken override at a 32-bit
-       branch also a short flag, so D1 corrects an instruction that ends a
-       halfword early. When the squash arrives with the kept instruction
+       over a verdict of the same cycle. (A short flag for a taken override
+       at a 32-bit branch was added here and removed by V9-3.) When the squash arrives with the kept instruction
        already in D2 to D4, the decoder finds it there and takes the
        block's end from the stored last read. If it is no jump or branch
        ending on the end, D1 waits and raises the correction from late
@@ -1403,3 +1402,130 @@ row says otherwise.
        sign-off in the README), ``make formal-ftq``, the FTQ unit tests
        and the decoder unit tests. ``make equiv UNIT=br_dec`` now reaches
        the prover.
+
+Faults found with stale predictor entries, second round
+-------------------------------------------------------
+
+Further stale-predictor draws and directed cases found the faults below in
+the design with V8-1 to V8-7. All are legal cases after a satp write to an
+address space with other code at the same VAs. The decoder unit tests named
+here fail on the RTL before their mend. Where a later mend in the same round
+also clears the fault, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V9-1
+     - A taken override reached the decoder in the cycle in which D1 would
+       have finished the read that held the kept instruction (an xor that
+       had left D1 as the sixth lane of its group). The late check raised
+       the correction, D1 took the unpopped read as a stream start after
+       the squash and decoded the block again, so the correction came twice
+       and the merge waited for the repeated block.
+     - critical
+     - D1 drops the rest of the head read when the late check fires on the
+       override's block, and takes the start of the instruction that holds
+       the kept halfword as its squash point. Either change alone clears
+       the fault.
+     - Decoder unit tests dec_ov_32_late, dec_ov_pair_late,
+       dec_ov_32_late3 and dec_ov_hang_late, which fail with a_pd_once on
+       the RTL with neither change (dec_ov_hang_late at seeds 1, 2 and 4 of
+       four). dec_ov_hang_load brings the override in the cycle in which D1
+       decides on its correction.
+   * - V9-2
+     - D1's correction of a stale end and a taken override of the same end
+       reached the FTQ in one cycle. The FTQ applied the override, then the
+       correction, and the late check raised the same correction again, so
+       the next block was squashed and fetched twice.
+     - major
+     - br_dec keeps ``pd_out_reg`` from the cycle its correction is on the
+       port until the next squash that is not an override of that block.
+       While it is set, or while a lane correction waits to leave, an
+       override of the correction's block (``ov_superseded``) removes
+       nothing from D1 to D4 and raises no late correction, because the
+       FTQ applies the correction after the override.
+     - Decoder unit tests dec_ov_twice_pd, dec_ov_past_cut_pd and
+       dec_ov_past_cut_slow (a_pd_once on the earlier RTL). Program
+       stale_stress_5 at seeds 1 and 2, which stops on a_pd_once at cycles
+       167685 and 168291 on the earlier RTL.
+   * - V9-3
+     - A taken override at a stale branch that is no instruction of this
+       code (its first halfword the upper half of an addi, a c.bnez under a
+       stale 32-bit jr, or a real jr whose upper half was kept). The FTQ
+       kept the branch's first halfword and the entry's end, the merge
+       ended the block one halfword past the kept one, and the decoder
+       guessed the branch's length from P1's end. A correction then
+       extended a block that the merge had already closed, and the merge
+       never took the next micro-op (hang).
+     - critical
+     - Every override names its block's last halfword with keep, so every
+       unit ends the block where the FTQ holds its end, with no new field
+       on the squash bus. U3 keeps its extra bit only for an end in the
+       extra window, and the fetch buffer's short flag is gone.
+     - Programs stale_override_inside, stale_override_cbnez and
+       stale_override_jalr with their ``_dec`` variants, seeds 1 and 2,
+       which hang or stop on a_lone_decoder_next on the earlier RTL (all
+       but stale_override_inside_dec at seed 2). Programs
+       stale_split_taken, stale_split_taken_rvc and stale_split_taken_jalr
+       with their ``_dec`` variants, seven of whose twelve runs fail on the
+       earlier RTL, and stale_stress_6 at seed 2.
+   * - V9-4
+     - A possible pair head (lui at 0x10001568) ended its block at no
+       break, and its successor (lui at 0x1000156c) lay on the next block's
+       stale taken end. The successor waited for its entry to be the head,
+       which could not happen before the head left, so nothing was
+       delivered from then on.
+     - critical
+     - D1 works out from the stored ends and the head entry's data whether
+       the instruction after the head's block end waits for a later entry:
+       on the next entry's break end, across a tail-only entry into the
+       third's, or after a tail-only entry that a 32-bit head covers. If so
+       the head is judged as at a not-taken break. A successor that may
+       pair is taken along under the head's correction, and otherwise the
+       head leaves alone.
+     - Decoder unit tests dec_next_alone, dec_next_alone_bypass,
+       dec_next_pair, dec_next_pair_stored, dec_next_pair_bypass,
+       dec_next_cover_pair, dec_next_cross_pair and dec_next_slli_pair,
+       which stop on the watchdog on the earlier RTL ("3 of 9 micro-ops
+       after 3005 cycles").
+   * - V9-5
+     - A pair correction (after a lui's ori, a c.slli's c.srli or an
+       auipc's jalr) met an override of the same block at the FTQ. The
+       decoder applied the override's cut first and dropped the pair's
+       second instruction, which the correction named, so the ori was never
+       decoded (hang) or the call left split.
+     - critical
+     - As V9-2: the superseded override removes nothing from D1 to D4, and
+       D1 keeps its held pair and its wait.
+     - Decoder unit tests dec_ov_lui_pair_pd (the ori is never decoded),
+       dec_ov_slli_pair_pd (pair split) and dec_ov_call_pd (auipc alone) on
+       the earlier RTL. dec_ov_slli_held_pd passes there, because an
+       override that names the block's last halfword never removes a held
+       instruction, and is kept as a regression test. stale_stress_5 at seed 1
+       split an auipc pair this way while a lane correction waited, before
+       the lane wait counted as outstanding.
+   * - V9-6
+     - The repairs of V8-1 to V8-6 made listed misses worse: the worse
+       synthesis draw went from -410.3 ps to -524.7 ps, br_dec's layout
+       from -755.3 ps to -782.6 ps, br_sel's from -1,499.2 ps to -1,503.7
+       ps, and the footprint early-wake share from 88.9% and 76.9% to
+       80.0% and 72.7%.
+     - major
+     - D1 only decides on a lane correction and forms its fields from the
+       D2 register a cycle later, and the fetch buffer takes D1's pops
+       one-hot. idle and the decoder's clock enable count the D2 register
+       before its masks. br_sel holds a late miss raised in a squash cycle
+       in a register, so ``lm_valid`` no longer waits on the squash
+       compare. In an idle cycle the instruction cache's page register
+       takes the page of the next dispatch read, which removed the parked
+       wake reads behind every two-cycle switch in the footprint test.
+     - ``make synth`` in both draws, ``make pnr`` of br_dec and br_sel and
+       ``make prog-footprint`` (figures in the README). Instruction cache
+       unit test checks that a read in the named page answers in the next
+       cycle, and the checker's a_next_read_page.
